@@ -1,0 +1,80 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration and models of Tourmaline-HSR
+# =============================================================================
+
+include tools/flow.mk
+
+BUILD       ?= build
+SEED        ?= 1
+
+# every rtl/<top>.f is one shipped build whose top module is <top>
+BUILDS      := $(basename $(notdir $(wildcard rtl/tm_*.f)))
+
+# every dv/tests/<suite>/suite.cfg is one cocotb suite
+SUITES      := $(patsubst dv/tests/%/suite.cfg,%,$(wildcard dv/tests/*/suite.cfg))
+
+VERILATOR   ?= verilator
+SLANG       ?= slang
+RUMUR       ?= rumur
+MODEL_CC    ?= cc
+
+.PHONY: all lint test elab model mutants clean list
+all: lint test elab
+
+list:
+	@echo "builds: $(BUILDS)"
+	@echo "suites: $(SUITES)"
+
+# -----------------------------------------------------------------------------
+# lint
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt -F rtl/$*.f --top-module $*
+	$(SLANG) -q -Irtl/include -F rtl/$*.f --top $*
+
+# -----------------------------------------------------------------------------
+# test
+# -----------------------------------------------------------------------------
+test:
+	@rm -f $(BUILD)/summary.txt; mkdir -p $(BUILD)
+	@status=0; for s in $(SUITES); do \
+	    TM_SUMMARY=$(abspath $(BUILD))/summary.txt $(COCOTB_RUN) dv/tests/$$s $(BUILD)/test/$$s $(SEED) || status=1; \
+	done; \
+	python3 dv/lib/summary.py $(BUILD)/summary.txt $(words $(SUITES)) || status=1; \
+	exit $$status
+
+test-%:
+	@mkdir -p $(BUILD)
+	$(COCOTB_RUN) dv/tests/$* $(BUILD)/test/$* $(SEED)
+
+# -----------------------------------------------------------------------------
+# elab
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(ELAB_RUN) rtl/$*.f $*
+
+# -----------------------------------------------------------------------------
+# model (outside CI)
+# -----------------------------------------------------------------------------
+MODELS      := $(basename $(notdir $(wildcard dv/murphi/*.m)))
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	@mkdir -p $(BUILD)/model
+	$(RUMUR) --output $(BUILD)/model/$*.c dv/murphi/$*.m
+	$(MODEL_CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$*
+
+# -----------------------------------------------------------------------------
+# mutants
+# -----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
