@@ -1,0 +1,555 @@
+.. =============================================================================
+.. interface.rst : ports, registers and visible behaviour of tm_hsr_engine
+.. =============================================================================
+
+#####################################
+Tourmaline-HSR interface specification
+#####################################
+
+1. Overview
+===========
+
+``tm_hsr_engine`` is one HSR/PRP node with two ring ports (A and B, 32-bit
+XGMII), an interlink to the switch fabric (an AXI4-Stream pair), a host stream
+pair with a timestamp sideband, and an AXI4-Lite register slave. Everything
+runs on one clock, ``clk`` (312.5 MHz, 3.2 ns), with one synchronous
+active-high reset, ``rst``. This document specifies what is seen at the ports
+and registers, fully enough to build a reference model from it. Release 1 is
+an HSR DANH node. Features of later releases are marked as such and their
+registers read as zero until then.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The top-level ports are listed below. Directions are seen from the block.
+
+=====================  =====  ======  ===================================================
+Signal                 Dir    Width   Function
+=====================  =====  ======  ===================================================
+``clk``                in     1       312.5 MHz clock
+``rst``                in     1       synchronous reset, active high
+``xgmii_a_rxd``        in     32      ring A receive data, lane 0 in bits 7:0
+``xgmii_a_rxc``        in     4       ring A receive control, one bit a lane
+``xgmii_a_txd``        out    32      ring A transmit data
+``xgmii_a_txc``        out    4       ring A transmit control
+``xgmii_b_*``                         the same four signals for ring B
+``s_il_tdata``         in     32      interlink frames from the fabric
+``s_il_tkeep``         in     4       byte enables, contiguous from bit 0
+``s_il_tlast``         in     1       last beat of a frame
+``s_il_tuser``         in     2       bit 0 start of frame, bit 1 bad frame
+``s_il_tvalid``        in     1
+``s_il_tready``        out    1
+``m_il_tdata``         out    32      interlink frames to the fabric
+``m_il_tkeep``         out    4
+``m_il_tlast``         out    1
+``m_il_tuser``         out    2       bit 0 start of frame, bit 1 bad frame
+``m_il_tvalid``        out    1
+``m_il_tready``        in     1
+``s_host_tdata``       in     32      frames sent by the host
+``s_host_tkeep``       in     4
+``s_host_tlast``       in     1
+``s_host_tuser``       in     19      see section 2.4
+``s_host_tvalid``      in     1
+``s_host_tready``      out    1
+``m_host_tdata``       out    32      frames delivered to the host
+``m_host_tkeep``       out    4
+``m_host_tlast``       out    1
+``m_host_tuser``       out    104     see section 2.4
+``m_host_tvalid``      out    1
+``m_host_tready``      in     1
+``s_axil_awaddr``      in     16      AXI4-Lite write address
+``s_axil_awvalid``     in     1
+``s_axil_awready``     out    1
+``s_axil_wdata``       in     32
+``s_axil_wstrb``       in     4
+``s_axil_wvalid``      in     1
+``s_axil_wready``      out    1
+``s_axil_bresp``       out    2
+``s_axil_bvalid``      out    1
+``s_axil_bready``      in     1
+``s_axil_araddr``      in     16
+``s_axil_arvalid``     in     1
+``s_axil_arready``     out    1
+``s_axil_rdata``       out    32
+``s_axil_rresp``       out    2
+``s_axil_rvalid``      out    1
+``s_axil_rready``      in     1
+``irq``                out    1       level interrupt, section 4.9
+``pps_in``             in     1       external PPS, asynchronous (release 3)
+``pps_out``            out    1       PPS output (release 2), held low in release 1
+``event_in``           in     2       event-capture inputs, asynchronous (release 2)
+=====================  =====  ======  ===================================================
+
+2.2 XGMII
+---------
+
+The ring ports carry 32-bit single-data-rate XGMII, four bytes a cycle. Lane
+0 (bits 7:0, control bit 0) carries the earliest byte. Control characters
+are Idle (0x07), Start (0xFB), Terminate (0xFD) and Error (0xFE).
+
+On receive, Start and Terminate are accepted in any lane. A frame is the
+Start, six preamble bytes of 0x55, the SFD (0xD5), at least one data byte and
+the FCS, ended by Terminate. A frame whose preamble or SFD is wrong is
+ignored and counted as a bad preamble.
+
+On transmit, Start is always in lane 0 and frames are separated by at least
+12 bytes (Terminate and Idles), counted from the last FCS byte to the Start.
+No deficit idle count is used, so a frame of ``n`` bytes including FCS
+occupies ``ceil((n + 8) / 4)`` cycles plus the gap and the lane-0 alignment.
+Frames of fewer than 60 bytes before the FCS are padded with zeros. Idles are
+sent while the port is disabled, during reset and during initialization.
+
+Line rate on a ring port is the rate of this minimum-gap, lane-0 pacing. An
+upstream neighbour that uses deficit idle count can send up to 3 % faster
+for lengths that are not a multiple of four. The block absorbs such a burst
+of up to 64 frames per ring port without loss; sustained faster input is
+outside the specification.
+
+2.3 AXI4-Stream
+---------------
+
+The four stream ports carry Ethernet frames without preamble and FCS. Byte 0
+of a frame is in ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones
+except on the ``tlast`` beat, where it is contiguous from bit 0. A beat is
+transferred when ``tvalid`` and ``tready`` are both high. ``tvalid`` may drop
+inside a frame on every port.
+
+``tuser`` bit 0 (start of frame) is high on the first beat of every frame
+the block sends, and must be high on the first beat of every frame sent to
+the block. ``tuser`` bit 1 (bad frame) is meaningful on the ``tlast`` beat
+only.
+
+The block's ingress rules for ``s_il`` and ``s_host`` are:
+
+* After reset, beats are discarded until one carries the start-of-frame bit.
+* A beat with the start-of-frame bit inside an open frame ends the open frame,
+  which is dropped and counted as an error, and starts a new one.
+* A frame whose ``tlast`` beat has the bad-frame bit is dropped and counted.
+* A frame shorter than 14 bytes is dropped and counted.
+
+The block sets the bad-frame bit on ``m_il`` when a frame it is delivering by
+cut-through turns out bad after its first beat left (section 3.4). The fabric
+must discard such a frame, and must discard an open frame when it sees a new
+start-of-frame bit.
+
+2.4 Host sideband
+-----------------
+
+The host stream ports carry extra fields on ``tuser``. They are valid on the
+first beat of a frame. The bits of ``s_host_tuser`` are given below.
+
+========  ==============  =============================================================
+Bits      Field           Meaning
+========  ==============  =============================================================
+0         sof             start of frame
+1         bad             bad frame (``tlast`` beat)
+5:2       port_mask       egress ports for a raw frame: bit 0 A, bit 1 B, bit 2 interlink
+8:6       class           egress class
+9         redundant       1: send as an HSR frame (tag, sequence number, both ring ports)
+10        ts_request      1: report the egress timestamp in the transmit timestamp FIFO
+18:11     tag             8-bit frame tag returned with the timestamp
+========  ==============  =============================================================
+
+A raw frame (``redundant`` = 0) is sent unchanged to every port in
+``port_mask``. Bit 3 of ``port_mask`` is ignored. A redundant frame gets an
+HSR tag and a sequence number and goes to both ring ports, as an interlink
+frame does (section 3.3). ``port_mask`` is ignored for it.
+
+The bits of ``m_host_tuser`` are given below.
+
+========  ==============  =============================================================
+Bits      Field           Meaning
+========  ==============  =============================================================
+0         sof             start of frame
+1         bad             always 0 (the host receives good frames only)
+3:2       port            ingress port: 0 A, 1 B, 2 interlink
+7:4       kind            0 other, 1 PTP, 2 peer delay, 3 supervision
+103:8     timestamp       ingress SFD time: seconds (48), nanoseconds (32), 2^-16 ns (16)
+========  ==============  =============================================================
+
+3. Frame handling
+=================
+
+3.1 Frame format
+----------------
+
+The fields the block reads are located as follows. Offsets are in bytes from
+the first byte of the destination address. A VLAN tag (EtherType 0x8100)
+directly after the source address is recognized. The HSR tag (EtherType
+0x892F) follows the source address or the VLAN tag. Its second and third
+bytes hold the path identifier (upper four bits) and the LSDU size (lower
+twelve bits), and its fourth and fifth bytes the sequence number. The LSDU
+size counts the bytes from the path identifier to the end of the payload,
+without the FCS. Every field is encoded as tshark's HSR, PRP and PTP
+dissectors decode it.
+
+=======================  =========================  =========================
+Field                    Untagged                   VLAN tagged
+=======================  =========================  =========================
+HSR tag                  12 to 17                   16 to 21
+encapsulated EtherType   18 to 19                   22 to 23
+PTP messageType          20 (low nibble)            24 (low nibble)
+PTP domainNumber         24                         28
+PTP flagField            26 to 27                   30 to 31
+PTP correctionField      28 to 35                   32 to 39
+PTP sequenceId           50 to 51                   54 to 55
+=======================  =========================  =========================
+
+A frame is a PTP frame when its encapsulated EtherType (or its EtherType, if
+untagged) is 0x88F7, a supervision frame when it is 0x88FB, and a peer-delay
+frame when its destination is 01-80-C2-00-00-0E. A multicast frame has bit 0
+of its first byte set.
+
+The path identifier sent by the block is 0 on ring port A and 1 on ring port
+B.
+
+3.2 Ring ingress in DANH mode
+-----------------------------
+
+Every frame that ends on a ring port is classified in the order of the table
+below. The first rule that matches applies.
+
+=====================================================  ==================================================================
+Frame received on ring port P (other port Q)           Action
+=====================================================  ==================================================================
+bad preamble or SFD                                    ignored, ``BAD_PREAMBLE`` counted
+ended before byte 32 or with a runt length             dropped, ``RUNT`` or ``FCS_ERROR`` counted
+no HSR tag, peer-delay destination                     delivered to the host (kind 2), never forwarded
+no HSR tag, otherwise                                  dropped, ``UNTAGGED`` counted
+source address equal to ``OWN_MAC``                    removed, ``OWN`` counted
+HSR tagged                                             duplicate verdict (section 3.4), forwarding and delivery below
+=====================================================  ==================================================================
+
+An HSR-tagged frame is forwarded to port Q unless the duplicate table
+suppresses it (section 3.4), the frame is a unicast addressed to ``OWN_MAC``
+or to a registered host address, or port Q is disabled. It is delivered to the
+interlink, with its HSR tag removed, when its verdict is new and it is a
+multicast or is addressed to ``OWN_MAC`` or a registered host address.
+Supervision frames are never delivered to the interlink.
+
+PTP and supervision frames are also delivered to the host, every copy from
+either ring port, with the HSR tag removed, the ingress port, the frame kind
+and the ingress timestamp. These host copies are exempt from the duplicate
+verdict. The interlink copy of a PTP frame takes the ordinary verdict.
+
+3.3 Interlink and host ingress
+------------------------------
+
+Every good frame from the interlink gets an HSR tag and goes to both ring
+ports (each if enabled). The tag is inserted after the source address, or
+after the VLAN tag if the frame has one. The path identifier is that of the
+egress port, the LSDU size is computed from the frame, and both copies carry
+the same sequence number. The number is taken from the node's 16-bit sequence
+counter when the first ring egress commits to sending the frame, so numbers
+leave each ring port in increasing order even when classes overtake one
+another. At that time the pair (source address, number) is recorded in the
+duplicate table with both paths marked, so copies that return around the ring
+are neither delivered nor forwarded again, however late they come.
+
+A redundant host frame is handled like an interlink frame. A raw host frame
+is sent unchanged to the ports of its ``port_mask``.
+
+Interlink and host frames are never dropped for lack of buffer space. The
+block holds ``s_il_tready`` or ``s_host_tready`` low at the first beat of a
+frame until every queue the frame may enter can take a frame of
+``MAX_LEN`` bytes. Interlink and host frames are stored completely before
+they are sent.
+
+3.4 Duplicate discard
+---------------------
+
+The duplicate table keeps, for each of up to 1,024 sources, the newest
+sequence number received intact (``top``) and, for each of the 64 numbers
+from ``top`` - 63 to ``top``, whether an intact copy was received on port A
+and on port B. A number enters the table only when its frame has ended with a
+good FCS (and its interlink copy, if any, was admitted), so a corrupted
+sequence number never moves the window.
+
+Sequence numbers are compared modulo 2^16. A frame whose number is ahead of
+``top`` by 1 to 32,767, or whose source is not in the table, is new. A frame
+inside the window whose number has no copy recorded is new, one whose number
+has a copy recorded is a duplicate, and one behind the window is stale. A
+copy that arrives while the other port's copy of the same number is still
+being received is held back until the first copy's fate is known. It is then
+delivered if the first copy failed and discarded if it succeeded.
+
+A frame is forwarded unless an intact copy of it was already received on the
+same port, or a corrupted copy of it was received on the same port within the
+suppression time (``SUPPRESS_AGE``), or it is stale and its source is one the
+node itself sent into the ring.
+
+With A/B skew of up to 64 frames per source (the late copy of number ``s``
+arrives no later than the early copy of ``s`` + 64), each number from a source
+reaches the interlink at most once, and exactly once if a copy of it is
+intact on either path. The table holds 1,024 sources without eviction. An
+entry that has not been refreshed for ``AGING`` units is removed.
+
+A frame on the interlink delivered by cut-through whose FCS turns out bad
+carries the bad-frame bit on its last beat. A frame forwarded by cut-through
+whose FCS turns out bad leaves with its FCS inverted.
+
+3.5 Latency
+-----------
+
+With an idle egress, the first data of an HSR frame leaves no more than 48
+cycles after its Start is on the ring input: the Start on the other ring
+port, or the first beat (``tvalid``) on ``m_il``. A top-class frame behind
+saturating lower-class traffic waits at most 48 + 386 cycles.
+
+3.6 Classes and scheduling
+--------------------------
+
+Each egress has eight queues (classes 0 to 7, 7 highest). The class of a
+frame from the ring or the interlink is ``PCP_MAP`` of its ingress port
+applied to its VLAN priority, or the port's default class if it is
+untagged. PTP and supervision frames take the classes in ``SPECIAL_CLASS``.
+A host frame takes the class of its sideband. The ``STRICT`` top classes of
+an egress are served by strict priority. The rest share by deficit round
+robin with the quanta in ``QUANTUM``. Frames of one ingress port and class
+leave each egress in the order they arrived.
+
+A queue accepts a ring frame while its occupancy stays within its
+reservation, or within its limit while the shared pool has room. A ring frame
+that does not fit is dropped at that queue (``TAIL_DROP`` of that egress and
+class), and its other copies are unaffected.
+
+4. Registers
+============
+
+4.1 Access
+----------
+
+Registers are 32 bits wide at byte addresses that are multiples of 4. Writes
+honour ``wstrb``. A read of an undefined address returns 0 with ``OKAY``. A
+write to a read-only or undefined address is ignored with ``OKAY``. Reserved
+bits read as 0. The slave accepts a transfer in the first cycle after reset
+ends. A write and a read in the same cycle are both served, the write
+first, so the read returns the written value.
+
+4.2 Map
+-------
+
+The register map is given below. Offsets are in hexadecimal, and the reset
+value applies to the whole register.
+
+==========  ==================  ====  ===========  ==================================================
+Offset      Name                Type  Reset        Fields
+==========  ==================  ====  ===========  ==================================================
+0000        ``ID``              RO    544D4852     "TMHR"
+0004        ``VERSION``         RO    00010000     release 1.0
+0008        ``STATUS``          RO    0            0 initialization done
+000C        ``CTRL``            RW    0            0 ring A enable, 1 ring B enable, 2 interlink enable,
+                                                   3 host enable, 6:4 mode (0 DANH)
+0010        ``OWN_MAC_LO``      RW    0            own MAC address bits 31:0
+0014        ``OWN_MAC_HI``      RW    0            15:0 own MAC address bits 47:32
+0018        ``MAX_LEN``         RW    000005F8     13:0 maximum frame length in bytes with FCS (1,528)
+001C        ``AGING``           RW    00000774     15:0 entry forget time in units of 2^16 cycles
+0020        ``SUPPRESS_AGE``    RW    00000400     15:0 suppression time in units of 1,024 cycles
+0024        ``SPECIAL_CLASS``   RW    00000077     2:0 PTP class, 6:4 supervision class
+0040+8n     ``HOST_ADDR_LO``    RW    0            registered address n (0 to 3), bits 31:0
+0044+8n     ``HOST_ADDR_HI``    RW    0            15:0 bits 47:32, 31 valid
+0060+4p     ``PCP_MAP``         RW    00FAC688     ingress port p: 3c+2:3c class of PCP c, 26:24 default
+0070+4e     ``STRICT``          RW    1            egress e: 3:0 number of strict classes (0 to 8)
+0080+20e+4c ``QUANTUM``         RW    000005F8     egress e, class c: 15:0 DRR quantum in bytes
+0100+20e+4c ``QUEUE``           RW    see 4.5      egress e, class c: 11:0 reservation, 27:16 limit (cells)
+0180        ``PHY_RX_LAT_A``    RW    0            ring A receive PHY latency, ns in 16.16
+0184        ``PHY_TX_LAT_A``    RW    0            ring A transmit PHY latency, ns in 16.16
+0188        ``ASYM_A``          RW    0            ring A asymmetry, signed ns in 16.16 (release 2)
+0190        ``PHY_RX_LAT_B``    RW    0            ring B, as for A
+0194        ``PHY_TX_LAT_B``    RW    0
+0198        ``ASYM_B``          RW    0
+0200        ``PHC_CMD``         WO    0            0 set, 1 step, 2 latch (write 1)
+0204        ``PHC_SEC_HI``      RW    0            15:0 seconds 47:32 for set
+0208        ``PHC_SEC_LO``      RW    0            seconds 31:0 for set, signed seconds for step
+020C        ``PHC_NS``          RW    0            nanoseconds for set and step (below 10^9)
+0220        ``PHC_LATCH_SEC_HI`` RO   0            15:0 latched seconds 47:32
+0224        ``PHC_LATCH_SEC_LO`` RO   0            latched seconds 31:0
+0228        ``PHC_LATCH_NS``    RO    0            latched nanoseconds
+022C        ``PHC_LATCH_FRAC``  RO    0            15:0 latched 2^-16 ns
+0230        ``PHC_ADDEND_NS``   RW    3            7:0 nanoseconds added each cycle
+0234        ``PHC_ADDEND_FRAC`` RW    33333333     fraction added each cycle, 2^-32 ns
+0300        ``IRQ_STATUS``      W1C   0            see 4.9
+0304        ``IRQ_ENABLE``      RW    0            same bits as ``IRQ_STATUS``
+0310        ``TS_COUNT``        RO    0            4:0 entries in the transmit timestamp FIFO
+0314        ``TS_INFO``         RO    0            7:0 tag, 9:8 egress port, 31 valid (head entry)
+0318        ``TS_SEC_HI``       RO    0            15:0 head entry seconds 47:32
+031C        ``TS_SEC_LO``       RO    0            head entry seconds 31:0
+0320        ``TS_NS``           RO    0            head entry nanoseconds
+0324        ``TS_FRAC``         RO    0            15:0 head entry 2^-16 ns; a read pops the entry
+1000+80p+8k ``CNT_LO``          RO    0            port p counter k, bits 31:0 (section 4.8)
+1004+80p+8k ``CNT_HI``          RO    0            15:0 bits 47:32, latched by the ``CNT_LO`` read
+1400+40e+8c ``DROP_LO``         RO    0            tail drops at egress e, class c, bits 31:0
+1404+40e+8c ``DROP_HI``         RO    0            15:0 bits 47:32
+1600        ``EVICT_LO``        RO    0            duplicate-table evictions
+1604        ``EVICT_HI``        RO    0
+1608        ``ORPHAN_LO``       RO    0            orphan Follow_Up messages (release 2)
+160C        ``ORPHAN_HI``       RO    0
+==========  ==================  ====  ===========  ==================================================
+
+Ports and egresses are numbered 0 ring A, 1 ring B, 2 interlink, 3 host.
+
+4.3 Control
+-----------
+
+``CTRL`` enables each port. A disabled ring port ignores its input at frame
+boundaries, sends idles and is never chosen as a destination. A disabled
+interlink or host port holds its ``tready`` low and is never chosen as a
+destination. A change takes effect at the next frame boundary of each port.
+The mode field must be changed only while all ports are disabled. Release 1
+implements mode 0 (DANH) only.
+
+Registers that steer forwarding (``OWN_MAC``, ``HOST_ADDR``, ``PCP_MAP``,
+``SPECIAL_CLASS``, ``QUEUE``, ``QUANTUM``, ``STRICT``, ``MAX_LEN``) can be
+written while traffic flows. A frame in flight is handled wholly with either
+the old or the new value of each field, never a mixture.
+
+4.4 Maximum length and aging
+----------------------------
+
+A ring frame longer than ``MAX_LEN`` bytes with its FCS is cut there, dropped
+and counted as oversize, and if it was cut through it leaves with a stomped
+FCS. Interlink and host frames longer than ``MAX_LEN`` - 4 bytes are dropped
+and counted as oversize.
+
+An entry of the duplicate table is removed between ``AGING`` and
+``AGING`` + 2 units (of 2^16 cycles) after its last refresh. ``AGING`` = 0
+disables aging. The reset value, 1,908 units, is 400.1 ms.
+
+4.5 Queues
+----------
+
+A queue's reservation is the number of cells (64 bytes each, of 2,048) kept
+for it alone, and its limit the most it may hold. The shared pool is the
+cells not reserved. The reset value of ``QUEUE`` is a reservation of 0 and a
+limit of 2,047 cells for classes 0 to 6, and a reservation of 52 cells (two
+maximum frames) and a limit of 2,047 for class 7. A frame with a timestamp
+prefix occupies 20 more bytes of buffer.
+
+4.6 Class map
+-------------
+
+The reset value of ``PCP_MAP`` maps PCP c to class c and untagged frames to
+class 0.
+
+4.7 PHC
+-------
+
+Writing ``PHC_CMD`` bit 0 sets the clock to ``PHC_SEC_HI``, ``PHC_SEC_LO``
+and ``PHC_NS`` with a zero fraction. Writing bit 1 steps it by ``PHC_SEC_LO``
+seconds (signed) plus ``PHC_NS`` nanoseconds. Writing bit 2 latches the whole
+time into the ``PHC_LATCH`` registers at once. The new time is seen by
+timestamps taken from the fourth cycle after the write's response on. The
+clock advances by ``PHC_ADDEND_NS`` + ``PHC_ADDEND_FRAC`` x 2^-32 ns each
+cycle.
+
+A timestamp is the PHC time of the cycle in which the SFD is on the XGMII
+pins, plus 0.8 ns for each lane the SFD sits above lane 0, minus the port's
+receive PHY latency on receive and plus its transmit PHY latency on transmit.
+
+4.8 Counters
+------------
+
+Counters are 48 bits wide and never wrap before 2^48. A read of ``CNT_LO``
+latches bits 47:32 of the same counter into the value that the next read of
+``CNT_HI`` returns, so the pair is consistent while the counter increments.
+Every event is counted, even when several ports count into one counter in the
+same cycle. The counters of each port p are listed below.
+
+===  ================  =========================================================
+k    Name              Counts, for port p
+===  ================  =========================================================
+0    ``TX``            frames sent on p (stomped frames included)
+1    ``RX``            frames received on p (every frame that ended, any status)
+2    ``UNIQUE``        HSR frames received on p and judged new
+3    ``DUPLICATE``     HSR frames received on p and judged duplicates
+4    ``WRONG_LAN``     PRP frames with the wrong LAN identifier (release 3)
+5    ``FCS_ERROR``     frames received on p with a bad FCS (ring), or the bad-frame bit (streams)
+6    ``RUNT``          frames received on p shorter than 64 bytes (ring) or 14 bytes (streams)
+7    ``OVERSIZE``      frames received on p longer than ``MAX_LEN``
+8    ``STALE``         HSR frames received on p behind the window
+9    ``UNTAGGED``      frames without an HSR tag dropped at ring port p
+10   ``OWN``           own frames removed at ring port p
+11   ``BAD_PREAMBLE``  ring frames with a bad preamble or SFD, or stream frames cut by a new start
+12   ``SUPPRESSED``    HSR frames received on p not forwarded because a copy was seen before
+===  ================  =========================================================
+
+A held copy (section 3.4) is counted as unique or duplicate when it is
+settled.
+
+4.9 Interrupts
+--------------
+
+``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. A status bit is set by its event and cleared by writing 1 to
+it. An event in the same cycle as the clearing write leaves the bit set.
+
+===  ======================================================================
+Bit  Event
+===  ======================================================================
+0    initialization done
+1    transmit timestamp FIFO not empty
+2    transmit timestamp FIFO overflow (the new entry is lost)
+3    duplicate-table eviction
+4    tail drop at any egress
+===  ======================================================================
+
+4.10 Transmit timestamps
+------------------------
+
+A host frame with ``ts_request`` set puts an entry in the transmit timestamp
+FIFO when it leaves a ring port: its tag, the egress port and the egress SFD
+time. A redundant frame leaves on both ring ports and produces two entries.
+The FIFO holds 16 entries. ``TS_INFO`` and the ``TS_*`` registers show the
+head entry, and a read of ``TS_FRAC`` removes it.
+
+5. Reset and initialization
+===========================
+
+Reset clears every register to its reset value and every control state and
+pointer in the block. While ``rst`` is high and until initialization is done,
+no port accepts a transfer: ``s_il_tready`` and ``s_host_tready`` are low,
+``m_il_tvalid`` and ``m_host_tvalid`` are low, XGMII transmit sends Idles,
+and ring input is ignored. The AXI4-Lite slave is the exception and accepts
+a transfer in the first cycle after ``rst`` falls.
+
+After reset the block sweeps the duplicate table invalid and builds the free
+list of the buffer. ``STATUS`` bit 0 rises when this is done, no later than
+4,096 cycles after reset. Until then every ring ingress ignores frames at
+frame boundaries.
+
+A reset in mid-traffic ends every frame in progress. A frame cut short on
+``m_il`` or ``m_host`` is followed by a frame whose first beat carries the
+start-of-frame bit, by which the fabric recognizes the cut. A frame cut short
+on XGMII transmit ends without a Terminate, which the neighbour sees as an
+error. After reset, the AXI4-Stream inputs discard beats until a
+start-of-frame bit.
+
+The block has one clock domain, so there is no reset of a part of it.
+
+6. Ordering and collisions
+==========================
+
+Where requests can meet on one resource the outcome is listed below.
+
+==================================================  ==============================================================
+Case                                                Outcome
+==================================================  ==============================================================
+both copies of a frame end their headers in the     the copy with the older sequence number is judged first. For
+same cycle                                          the same number, A is judged first, so B's copy is held and
+                                                    discarded if A's copy is intact
+counter events from several ports in one cycle      all counted
+counter read while it increments                    returns the value before or after the increment. The latched
+                                                    high half matches the low half read
+register write while a frame is in flight           the frame uses either the old or the new value of each field
+PHC set or step during a timestamp                  the timestamp is taken with the old or the new time, according
+                                                    to the cycle rule of section 4.7
+PHC set or step while a frame is inside the node    its residence (release 2) uses the free-running time, so the
+                                                    step does not affect it
+``IRQ_STATUS`` event and clearing write together    the bit stays set
+reset while the fabric keeps sending                 ``s_il_tready`` stays low until initialization is done, then
+                                                    beats are discarded up to the next start-of-frame bit
+timestamp FIFO full                                 the new entry is dropped and bit 2 of ``IRQ_STATUS`` set
+==================================================  ==============================================================
