@@ -18,8 +18,11 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all lint test elab model mutants clean list
+.PHONY: all ci lint test test-models elab model mutants clean list
 all: lint test elab
+
+# the continuous-integration set
+ci: lint test elab mutants
 
 list:
 	@echo "builds: $(BUILDS)"
@@ -37,13 +40,13 @@ lint-%:
 # -----------------------------------------------------------------------------
 # test
 # -----------------------------------------------------------------------------
-test:
-	@rm -f $(BUILD)/summary.txt; mkdir -p $(BUILD)
-	@status=0; for s in $(SUITES); do \
-	    TM_SUMMARY=$(abspath $(BUILD))/summary.txt $(COCOTB_RUN) dv/tests/$$s $(BUILD)/test/$$s $(SEED) || status=1; \
-	done; \
-	python3 dv/lib/summary.py $(BUILD)/summary.txt $(words $(SUITES)) || status=1; \
-	exit $$status
+JOBS        ?= $(shell nproc)
+
+test: test-models
+	python3 dv/lib/run_suites.py --runner "$(COCOTB_RUN)" --build $(BUILD) --seed $(SEED) --jobs $(JOBS) $(SUITES)
+
+test-models:
+	python3 -m pytest -q dv/model
 
 test-%:
 	@mkdir -p $(BUILD)
