@@ -77,7 +77,8 @@ model-%:
 # mutants
 # -----------------------------------------------------------------------------
 mutants:
-	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

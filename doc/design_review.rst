@@ -1,0 +1,182 @@
+.. =============================================================================
+.. design_review.rst : faults found in the plan and their fixes
+.. =============================================================================
+
+######################
+Design review results
+######################
+
+1. Method
+=========
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and were given only the requirements and the plan. They worked concrete
+cases through it step by step and recomputed its budgets, and reported only
+faults they could show with a failing case. A second reading of the plan
+added the cases of section 3. Each fault is listed with its severity, the
+fix, and the test or run that covers it. A test that is named but not yet
+passing is marked as such, and the known-issues list of the README carries
+it.
+
+2. First review
+===============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Back-to-back 64-byte frames through a busy egress: commit at the last
+       beat, wait for a read slot and read, 24 cycles a frame against 21
+       arriving, so the queue grows until tail drop.
+     - high
+     - Two prefetch registers per egress hold the first cell of the best
+       strict head and of the DRR candidate.
+     - switch unit test, line rate through a busy egress (planned)
+   * - 2
+     - A 65-byte frame with lane-0 Start and a 12-byte gap takes 22 cycles,
+       a deficit-idle sender sends one every 21.25.
+     - medium
+     - Line rate is defined as the minimum-gap lane-0 pacing the block
+       sends. A burst of 64 frames at deficit-idle pacing is absorbed.
+     - top-level burst test at deficit-idle pacing (planned)
+   * - 3
+     - With VLAN and HSR tags the Follow_Up's correctionField precedes its
+       sequenceId, so the key arrives after the edit point.
+     - high
+     - The parser captures messageType, domain and sequenceId by byte 56.
+       The egress looks the Follow_Up up at commit, before its Start.
+     - parser unit test against tshark (planned). The editor belongs to
+       release 2
+   * - 4
+     - A Sync and its copy were both exempt from the verdict and reached the
+       interlink twice.
+     - high
+     - Only the host copies are exempt. The interlink copy takes the
+       ordinary verdict.
+     - forwarding unit test and top-level PTP test (planned)
+   * - 5
+     - A fabric frame with a foreign source came back on both ports, was
+       judged new, delivered and forwarded again.
+     - high
+     - MARK records every number the node sends into the ring, both paths
+       set.
+     - top-level ring loop-back test (planned)
+   * - 6
+     - Pdelay frames sent ahead of the queues added 23 cycles each after the
+       blocking frame, about 470 cycles against 434.
+     - high
+     - Local frames form a strict class directly below the top class.
+     - switch unit test with a local-frame stand-in (planned)
+   * - 7
+     - A's copy failed and released its in-flight register before its UNDO,
+       so B's copy was discarded and neither was delivered.
+     - high
+     - A number enters the table only when its frame ended good (COMMIT), so
+       a failed copy leaves nothing to undo. The in-flight register answers
+       until the COMMIT is visible.
+     - duplicate-table unit test, fate racing the other copy (planned)
+   * - 8
+     - Filling bank 0 first overflowed in 567 of 2,000 random populations of
+       1,024 sources.
+     - high
+     - Two-choice hashing into the emptier set, and a 16-entry stash. Only a
+       full stash evicts.
+     - duplicate-table unit test, 1,024 random sources (planned)
+   * - 9
+     - A reset in mid-frame left the rest of an interlink frame to be taken
+       as a new frame.
+     - high
+     - A start-of-frame bit on all four stream ports. Ingress resynchronizes
+       on it.
+     - top-level reset test and stream-adapter unit test (planned)
+   * - 10
+     - At exactly 64 frames of skew, A's copy of s + 64 was served first and
+       made B's late copy of s stale.
+     - high
+     - The skew bound is "no later than the early copy of s + 64", the older
+       number is served first, and LOOKUP no longer moves the window.
+     - duplicate-table unit test, skew 63 and 64 (planned)
+   * - 11
+     - 64-byte interlink frames at full rate grow by the HSR tag, so ring
+       queues overflow and about 9 % are dropped.
+     - high
+     - Interlink and host frames are admitted by backpressure, never
+       dropped.
+     - switch unit test, interlink at full rate (planned)
+   * - 12
+     - A PTP frame with a timestamp prefix cut through from the buffer ran
+       out of data in its second cell.
+     - high
+     - The prefix counts as removed bytes, so such a frame starts that much
+       later.
+     - switch unit test, prefixed frames cut through (planned)
+
+3. Second review
+================
+
+The cases below came from a second reading of the plan. The outcome column
+says whether the case held for the plan and what was done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A bit error makes sequence number 1001 read 17385. The LOOKUP slid
+       the window before the FCS was known, so the intact copy and every
+       later frame up to 17321 were stale.
+     - high
+     - LOOKUP never writes the table. A number enters it only by COMMIT,
+       after the frame ended good.
+     - duplicate-table unit test, corrupted number far ahead (planned)
+   * - S2
+     - A frame with a corrupted source address, stomped at every node,
+       circulates for ever because no node owns the address and UNDO
+       reopens forwarding.
+     - high
+     - An 8-entry suppression list of failed (port, source, number) stops
+       the second pass. Delivery of the other copy is unaffected.
+     - duplicate-table unit test, second pass on the same port (planned)
+   * - S3
+     - A RedBox's frames return more than 64 numbers late, are stale, and
+       stale frames are forwarded, so they circulate.
+     - high
+     - MARK sets a local flag on the entry. A stale frame of a local source
+       is neither delivered nor forwarded.
+     - duplicate-table unit test, marked numbers returning late (planned)
+   * - S4
+     - A class-0 interlink frame numbered at the decision is overtaken by 70
+       class-7 frames and arrives 70 numbers behind, hence stale.
+     - high
+     - The number is taken when the first ring egress commits to the frame,
+       and stored with it for the other egress.
+     - switch and top-level tests (planned)
+   * - S5
+     - A deferred copy waits hundreds of cycles in its queue while the
+       in-flight register it waits for is reused, so the outcome is lost.
+     - high
+     - Every fate is broadcast as a settlement. The switch records it in
+       the held frame's own state.
+     - switch unit test, settlement before the held copy reaches the head
+       (planned)
+   * - S6
+     - A PHC step during a peer-delay exchange or a Sync's residence puts the
+       step into the link delay and the correctionField.
+     - high
+     - A free-running time counter with the same addend, never set or
+       stepped, stamps residence and peer-delay times.
+     - PHC unit test of the free-running counter across a step (planned).
+       Residence and peer delay belong to release 2
