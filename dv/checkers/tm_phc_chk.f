@@ -1,0 +1,1 @@
+tm_phc_chk.sv

@@ -1,0 +1,193 @@
+// =============================================================================
+// tm_phc.v : PTP hardware clock counter and time bus
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_phc (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [          39:0] cfg_addend,
+    input  wire                  set_valid,
+    input  wire [          47:0] set_sec,
+    input  wire [          31:0] set_ns,
+    input  wire                  step_valid,
+    input  wire [          31:0] step_sec,
+    input  wire [          31:0] step_ns,
+    output wire [`TM_TIME_W-1:0] time_bus,
+    output wire [ `TM_RAW_W-1:0] raw_bus,
+    output wire                  pps_out
+);
+
+  localparam [32:0] NS_PER_SEC = 33'd1_000_000_000;
+  localparam [32:0] NS_PER_TWO_SEC = 33'd2_000_000_000;
+
+  // The counter is skewed: the fraction is one cycle ahead of the nanoseconds
+  // and two ahead of the seconds, so that no stage carries across more than one
+  // adder. The bus stage below realigns the three fields.
+
+  // ---------------------------------------------------------------------------
+  // Request staging
+  // ---------------------------------------------------------------------------
+  wire        step_take = step_valid && !set_valid;
+  wire [ 7:0] addend_ns = cfg_addend[39:32];
+  wire [31:0] addend_frac = cfg_addend[31:0];
+
+  reg  [31:0] ns_add_reg;
+  reg  [32:0] ns_add_m1_reg;
+  reg  [32:0] ns_add_m2_reg;
+  reg  [ 7:0] raw_add_reg;
+  reg  [47:0] sec_step_d1_reg;
+  reg  [47:0] sec_step_d2_reg;
+  reg         set_d1_reg;
+  reg         set_d2_reg;
+  reg  [31:0] set_ns_d1_reg;
+  reg  [47:0] set_sec_d1_reg;
+  reg  [47:0] set_sec_d2_reg;
+
+  wire [32:0] ns_add_next = {25'd0, addend_ns} + (step_take ? {1'b0, step_ns} : 33'd0);
+  wire [31:0] ns_add_low = ns_add_next[31:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ns_add_reg      <= 32'd0;
+      ns_add_m1_reg   <= 33'd0 - NS_PER_SEC;
+      ns_add_m2_reg   <= 33'd0 - NS_PER_TWO_SEC;
+      raw_add_reg     <= 8'd0;
+      sec_step_d1_reg <= 48'd0;
+      sec_step_d2_reg <= 48'd0;
+      set_d1_reg      <= 1'b0;
+      set_d2_reg      <= 1'b0;
+      set_ns_d1_reg   <= 32'd0;
+      set_sec_d1_reg  <= 48'd0;
+      set_sec_d2_reg  <= 48'd0;
+    end else begin
+      ns_add_reg <= ns_add_low;
+      ns_add_m1_reg <= ns_add_next - NS_PER_SEC;
+      ns_add_m2_reg <= ns_add_next - NS_PER_TWO_SEC;
+      raw_add_reg <= addend_ns;
+      sec_step_d1_reg <= step_take ? {{16{step_sec[31]}}, step_sec} : 48'd0;
+      sec_step_d2_reg <= sec_step_d1_reg;
+      set_d1_reg <= set_valid;
+      set_d2_reg <= set_d1_reg;
+      set_ns_d1_reg <= set_ns;
+      set_sec_d1_reg <= set_sec;
+      set_sec_d2_reg <= set_sec_d1_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fraction stage
+  // ---------------------------------------------------------------------------
+  reg  [31:0] frac_reg;
+  reg         carry_reg;
+  reg  [31:0] raw_frac_reg;
+  reg         raw_carry_reg;
+
+  wire [32:0] frac_sum = {1'b0, frac_reg} + {1'b0, addend_frac};
+  wire [32:0] raw_frac_sum = {1'b0, raw_frac_reg} + {1'b0, addend_frac};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frac_reg      <= 32'd0;
+      carry_reg     <= 1'b0;
+      raw_frac_reg  <= 32'd0;
+      raw_carry_reg <= 1'b0;
+    end else begin
+      frac_reg      <= set_valid ? 32'd0 : frac_sum[31:0];
+      carry_reg     <= set_valid ? 1'b0 : frac_sum[32];
+      raw_frac_reg  <= raw_frac_sum[31:0];
+      raw_carry_reg <= raw_frac_sum[32];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Nanosecond stage
+  // ---------------------------------------------------------------------------
+  reg  [31:0] ns_reg;
+  reg  [ 1:0] wraps_reg;
+  reg  [47:0] raw_ns_reg;
+
+  wire [31:0] ns_sum0 = ns_reg + ns_add_reg + {31'd0, carry_reg};
+  wire [32:0] ns_sum1 = {1'b0, ns_reg} + ns_add_m1_reg + {32'd0, carry_reg};
+  wire [32:0] ns_sum2 = {1'b0, ns_reg} + ns_add_m2_reg + {32'd0, carry_reg};
+
+  reg  [31:0] ns_next;
+  reg  [ 1:0] wraps_next;
+
+  always @(*) begin
+    if (!ns_sum2[32]) begin
+      ns_next    = ns_sum2[31:0];
+      wraps_next = 2'd2;
+    end else if (!ns_sum1[32]) begin
+      ns_next    = ns_sum1[31:0];
+      wraps_next = 2'd1;
+    end else begin
+      ns_next    = ns_sum0[31:0];
+      wraps_next = 2'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ns_reg     <= 32'd0;
+      wraps_reg  <= 2'd0;
+      raw_ns_reg <= 48'd0;
+    end else begin
+      ns_reg     <= set_d1_reg ? set_ns_d1_reg : ns_next;
+      wraps_reg  <= set_d1_reg ? 2'd0 : wraps_next;
+      raw_ns_reg <= raw_ns_reg + {40'd0, raw_add_reg} + {47'd0, raw_carry_reg};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Second stage
+  // ---------------------------------------------------------------------------
+  reg [47:0] sec_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sec_reg <= 48'd0;
+    end else begin
+      sec_reg <= set_d2_reg ? set_sec_d2_reg : sec_reg + sec_step_d2_reg + {46'd0, wraps_reg};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Field alignment and published buses
+  // ---------------------------------------------------------------------------
+  reg [15:0] frac_d1_reg;
+  reg [15:0] frac_d2_reg;
+  reg [31:0] ns_d1_reg;
+  reg [15:0] raw_frac_d1_reg;
+  reg [15:0] raw_frac_d2_reg;
+  reg [47:0] raw_ns_d1_reg;
+  reg [`TM_TIME_W-1:0] time_reg;
+  reg [`TM_RAW_W-1:0] raw_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frac_d1_reg     <= 16'd0;
+      frac_d2_reg     <= 16'd0;
+      ns_d1_reg       <= 32'd0;
+      raw_frac_d1_reg <= 16'd0;
+      raw_frac_d2_reg <= 16'd0;
+      raw_ns_d1_reg   <= 48'd0;
+      time_reg        <= {`TM_TIME_W{1'b0}};
+      raw_reg         <= {`TM_RAW_W{1'b0}};
+    end else begin
+      frac_d1_reg     <= frac_reg[31:16];
+      frac_d2_reg     <= frac_d1_reg;
+      ns_d1_reg       <= ns_reg;
+      raw_frac_d1_reg <= raw_frac_reg[31:16];
+      raw_frac_d2_reg <= raw_frac_d1_reg;
+      raw_ns_d1_reg   <= raw_ns_reg;
+      time_reg        <= {sec_reg, ns_d1_reg, frac_d2_reg};
+      raw_reg         <= {raw_ns_d1_reg, raw_frac_d2_reg};
+    end
+  end
+
+  assign time_bus = time_reg;
+  assign raw_bus  = raw_reg;
+  assign pps_out  = 1'b0;
+
+endmodule

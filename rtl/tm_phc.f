@@ -1,0 +1,1 @@
+phc/tm_phc.v
