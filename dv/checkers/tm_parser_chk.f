@@ -1,0 +1,1 @@
+tm_parser_chk.sv

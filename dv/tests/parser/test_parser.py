@@ -1,0 +1,380 @@
+# =============================================================================
+# test_parser.py : tm_parser against tshark decoding
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import hsr_frames as hf
+
+HDR_FIELDS = {
+    "DA": (0, 48),
+    "SA": (48, 48),
+    "VLAN": (96, 1),
+    "PCP": (97, 3),
+    "VID": (100, 12),
+    "HSR": (112, 1),
+    "PATH": (113, 4),
+    "SIZE": (117, 12),
+    "SEQ": (129, 16),
+    "ETYPE": (145, 16),
+    "PTP": (161, 1),
+    "PTP_TYPE": (162, 4),
+    "PTP_DOMAIN": (166, 8),
+    "TWO_STEP": (174, 1),
+    "SUP": (175, 1),
+    "PDELAY": (176, 1),
+    "SHORT": (177, 1),
+}
+
+TSHARK_FIELDS = [
+    "frame.protocols",
+    "eth.dst",
+    "eth.src",
+    "eth.type",
+    "vlan.priority",
+    "vlan.id",
+    "vlan.etype",
+    "hsr.path",
+    "hsr.lsdu_size",
+    "hsr.sequence_nr",
+    "hsr.type",
+    "ptp.v2.messagetype",
+    "ptp.v2.domainnumber",
+    "ptp.v2.flags.twostep",
+    "ptp.v2.sequenceid",
+]
+
+NODE = "02:00:5e:10:00:01"
+PEER = "02:00:5e:10:00:02"
+GOOSE = "01:0c:cd:01:00:01"
+PTP_MC = "01:1b:19:00:00:00"
+SUP_MC = "01:15:4e:00:01:00"
+
+
+def unpack_hdr(value):
+    return {name: (value >> lo) & ((1 << width) - 1) for name, (lo, width) in HDR_FIELDS.items()}
+
+
+def expected_from_tshark(frame, row):
+    """Expected header fields from tshark's decode; None where tshark has no value."""
+    protocols = row["frame.protocols"].split(":")
+    exp = {}
+    exp["DA"] = hf.mac_int(row["eth.dst"]) if row["eth.dst"] else None
+    exp["SA"] = hf.mac_int(row["eth.src"]) if row["eth.src"] else None
+    vlan = "vlan" in protocols
+    hsr = "hsr" in protocols
+    exp["VLAN"] = int(vlan)
+    exp["PCP"] = hf.tshark_int(row["vlan.priority"]) if vlan else 0
+    exp["VID"] = hf.tshark_int(row["vlan.id"]) if vlan else 0
+    exp["HSR"] = int(hsr)
+    exp["PATH"] = hf.tshark_int(row["hsr.path"]) if hsr else 0
+    exp["SIZE"] = hf.tshark_int(row["hsr.lsdu_size"]) if hsr else 0
+    exp["SEQ"] = hf.tshark_int(row["hsr.sequence_nr"]) if hsr else 0
+    if hsr:
+        etype = hf.tshark_int(row["hsr.type"])
+    elif vlan:
+        etype = hf.tshark_int(row["vlan.etype"])
+    else:
+        etype = hf.tshark_int(row["eth.type"])
+    exp["ETYPE"] = etype
+    ptp = etype == hf.ETYPE_PTP
+    exp["PTP"] = int(ptp)
+    if "ptp" in protocols:
+        exp["PTP_TYPE"] = hf.tshark_int(row["ptp.v2.messagetype"])
+        exp["PTP_DOMAIN"] = hf.tshark_int(row["ptp.v2.domainnumber"])
+        exp["TWO_STEP"] = hf.tshark_int(row["ptp.v2.flags.twostep"])
+    elif etype is not None and not ptp:
+        exp["PTP_TYPE"] = exp["PTP_DOMAIN"] = exp["TWO_STEP"] = 0
+    exp["SUP"] = int(etype == hf.ETYPE_SUP) if etype is not None else None
+    exp["PDELAY"] = int(row["eth.dst"] == hf.MAC_PDELAY) if row["eth.dst"] else None
+    # the frame ends before byte 14 or inside a tag tshark recognized
+    tag_end = 14 + (4 if vlan else 0) + (4 if hsr else 0)
+    if len(frame) < 14:
+        exp["SHORT"] = 1
+    elif len(frame) < 32:
+        exp["SHORT"] = int(len(frame) < tag_end)
+    else:
+        exp["SHORT"] = 0
+    seq = hf.tshark_int(row["ptp.v2.sequenceid"]) if "ptp" in protocols else None
+    return exp, seq, ptp
+
+
+class ParserBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.hdrs = []
+        self.ptps = []
+        self.ends = []
+        self.events = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 3.2, unit="ns").start())
+        self.idle()
+        cocotb.start_soon(self.monitor())
+
+    def idle(self):
+        d = self.dut
+        d.s_valid.value = 0
+        d.s_ready.value = 1
+        d.s_data.value = 0
+        d.s_keep.value = 0
+        d.s_sof.value = 0
+        d.s_eof.value = 0
+        d.s_status.value = 0
+
+    async def reset(self, cycles=4):
+        self.dut.rst.value = 1
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst.value = 0
+
+    async def monitor(self):
+        d = self.dut
+        while True:
+            await RisingEdge(d.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(d.rst.value):
+                continue
+            if int(d.hdr_valid.value):
+                self.hdrs.append((self.cycle, int(d.hdr.value)))
+                self.events.append(("hdr", self.cycle))
+            if int(d.ptp_valid.value):
+                self.ptps.append((self.cycle, int(d.ptp_seq_id.value)))
+                self.events.append(("ptp", self.cycle))
+            if int(d.end_valid.value):
+                self.ends.append((self.cycle, int(d.end_status.value), int(d.end_len.value)))
+                self.events.append(("end", self.cycle))
+
+    async def send(self, frame, status=0, rng=None, gaps=0.0, ready=1.0, beats_log=None):
+        """Send one frame. Returns the cycle of each accepted beat."""
+        d = self.dut
+        words = [frame[i : i + 4] for i in range(0, len(frame), 4)]
+        accepted = []
+        index = 0
+        while index < len(words):
+            word = words[index]
+            valid = 1 if (rng is None or rng.random() >= gaps) else 0
+            rdy = 1 if (rng is None or rng.random() < ready) else 0
+            d.s_valid.value = valid
+            d.s_ready.value = rdy
+            d.s_data.value = int.from_bytes(word.ljust(4, b"\0"), "little")
+            d.s_keep.value = (1 << len(word)) - 1
+            d.s_sof.value = int(index == 0)
+            d.s_eof.value = int(index == len(words) - 1)
+            d.s_status.value = status if index == len(words) - 1 else 0
+            await RisingEdge(d.clk)
+            if valid and rdy:
+                accepted.append(self.cycle + 1)
+                index += 1
+        self.idle()
+        return accepted
+
+
+def check_frames(bench, frames, statuses, beat_cycles, log):
+    rows = hf.tshark_fields(frames, TSHARK_FIELDS, os.environ.get("TM_BUILD_DIR"))
+    assert len(bench.hdrs) == len(frames), "headers %d, frames %d" % (len(bench.hdrs), len(frames))
+    assert len(bench.ends) == len(frames), "ends %d, frames %d" % (len(bench.ends), len(frames))
+    ptp_index = 0
+    checked_fields = 0
+    for n, frame in enumerate(frames):
+        exp, seq, ptp = expected_from_tshark(frame, rows[n])
+        cycle, value = bench.hdrs[n]
+        got = unpack_hdr(value)
+        for name, want in exp.items():
+            if want is None:
+                continue
+            checked_fields += 1
+            assert got[name] == want, "frame %d (%d bytes) field %s: got %#x, tshark %#x" % (
+                n,
+                len(frame),
+                name,
+                got[name],
+                want,
+            )
+        # registered at the edge that takes byte 31 or the last beat
+        beats = beat_cycles[n]
+        due = beats[min(7, len(beats) - 1)]
+        assert cycle == due, "frame %d header at %d, due %d" % (n, cycle, due)
+        end_cycle, end_status, end_len = bench.ends[n]
+        assert end_cycle == beats[-1]
+        assert end_status == statuses[n]
+        assert end_len == len(frame), "frame %d length %d, sent %d" % (n, end_len, len(frame))
+        if got["PTP"]:
+            pcycle, pseq = bench.ptps[ptp_index]
+            ptp_index += 1
+            assert cycle <= pcycle <= end_cycle
+            if seq is not None:
+                assert pseq == seq, "frame %d sequenceId %d, tshark %d" % (n, pseq, seq)
+                checked_fields += 1
+                offset = 14 + 4 * got["VLAN"] + 6 * got["HSR"] + 30
+                assert pcycle == beats[offset // 4], "frame %d sequenceId late" % n
+    assert ptp_index == len(bench.ptps), "extra PTP pulses"
+    log.info("%d frames, %d fields compared with tshark", len(frames), checked_fields)
+    return checked_fields
+
+
+def directed_frames():
+    frames = []
+    payload = bytes(range(46))
+    sync = hf.ptp_message(hf.PTP_SYNC, domain=0, two_step=True, seq_id=0x1234)
+    follow = hf.ptp_message(hf.PTP_FOLLOW_UP, domain=4, two_step=False, seq_id=0xBEEF)
+    announce = hf.ptp_message(hf.PTP_ANNOUNCE, domain=93, seq_id=7)
+    pdreq = hf.ptp_message(hf.PTP_PDELAY_REQ, seq_id=0x8001)
+    pdresp = hf.ptp_message(hf.PTP_PDELAY_RESP, two_step=True, seq_id=0x8002)
+    sup = bytes.fromhex("0000") + bytes.fromhex("0017") + bytes.fromhex("1706") + bytes.fromhex(NODE.replace(":", "")) + bytes(20)
+    for vlan in (None, (4, 92), (7, 1588)):
+        for hsr in (None, (0, 1), (1, 0xFFFF)):
+            frames.append(hf.build_frame(GOOSE, PEER, payload, hf.ETYPE_IPV4, vlan, hsr))
+            frames.append(hf.build_frame(PTP_MC, PEER, sync, hf.ETYPE_PTP, vlan, hsr))
+            frames.append(hf.build_frame(PTP_MC, PEER, follow, hf.ETYPE_PTP, vlan, hsr))
+            frames.append(hf.build_frame(PTP_MC, NODE, announce, hf.ETYPE_PTP, vlan, hsr))
+            frames.append(hf.build_frame(SUP_MC, PEER, sup, hf.ETYPE_SUP, vlan, hsr))
+    frames.append(hf.build_frame(hf.MAC_PDELAY, PEER, pdreq, hf.ETYPE_PTP))
+    frames.append(hf.build_frame(hf.MAC_PDELAY, PEER, pdresp, hf.ETYPE_PTP))
+    frames.append(hf.build_frame(hf.MAC_PDELAY, PEER, pdresp, hf.ETYPE_PTP, (6, 1)))
+    # long frame and a unicast with an odd length
+    frames.append(hf.build_frame(NODE, PEER, bytes(1500), hf.ETYPE_IPV4, None, (0, 300)))
+    frames.append(hf.build_frame(NODE, PEER, bytes(range(61)), 0x88B8, (3, 5), (1, 301)))
+    return frames
+
+
+@cocotb.test()
+async def test_tag_combinations(dut):
+    """Every tag combination and PTP kind, ring-style stream without gaps."""
+    bench = ParserBench(dut)
+    await bench.start()
+    await bench.reset()
+    frames = directed_frames()
+    beats = []
+    for frame in frames:
+        beats.append(await bench.send(frame))
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    check_frames(bench, frames, [0] * len(frames), beats, dut._log)
+
+
+@cocotb.test()
+async def test_short_frames(dut):
+    """Frames of 1 to 60 bytes, cut inside every tag, back to back."""
+    bench = ParserBench(dut)
+    await bench.start()
+    await bench.reset()
+    rng = random.Random(11)
+    full = [
+        hf.build_frame(GOOSE, PEER, bytes(range(40)), hf.ETYPE_IPV4, None, None),
+        hf.build_frame(GOOSE, PEER, bytes(range(40)), hf.ETYPE_IPV4, (2, 10), (1, 9)),
+        hf.build_frame(GOOSE, PEER, bytes(range(40)), hf.ETYPE_IPV4, None, (0, 10)),
+        hf.build_frame(PTP_MC, PEER, hf.ptp_message(hf.PTP_SYNC, 3, True, 555), hf.ETYPE_PTP, (1, 2), (1, 11)),
+        hf.build_frame(PTP_MC, PEER, hf.ptp_message(hf.PTP_SYNC, 3, True, 556), hf.ETYPE_PTP, None, None),
+    ]
+    frames = []
+    statuses = []
+    beats = []
+    for length in range(1, 61):
+        frame = rng.choice(full)[:length]
+        frames.append(frame)
+        statuses.append(rng.choice([0, 0, 2, 1]))
+        beats.append(await bench.send(frame, statuses[-1]))
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    rows = hf.tshark_fields(frames, TSHARK_FIELDS, os.environ.get("TM_BUILD_DIR"))
+    assert len(bench.hdrs) == len(frames) and len(bench.ends) == len(frames)
+    for n, frame in enumerate(frames):
+        got = unpack_hdr(bench.hdrs[n][1])
+        exp, _, _ = expected_from_tshark(frame, rows[n])
+        assert got["SHORT"] == exp["SHORT"], "length %d short %d" % (len(frame), got["SHORT"])
+        if len(frame) >= 14:
+            assert got["DA"] == exp["DA"] and got["SA"] == exp["SA"]
+        assert bench.ends[n][1:] == (statuses[n], len(frame))
+        # header and end together below 32 bytes
+        if len(frame) <= 32:
+            assert bench.hdrs[n][0] == bench.ends[n][0]
+    # one PTP pulse per PTP frame, at the sequenceId beat or with zero at the end
+    ptp_frames = [n for n in range(len(frames)) if unpack_hdr(bench.hdrs[n][1])["PTP"]]
+    assert len(bench.ptps) == len(ptp_frames)
+    for n, (cycle, seq) in zip(ptp_frames, bench.ptps):
+        got = unpack_hdr(bench.hdrs[n][1])
+        offset = 14 + 4 * got["VLAN"] + 6 * got["HSR"] + 30
+        frame = frames[n]
+        if len(frame) >= offset + 2:
+            want = hf.tshark_int(rows[n]["ptp.v2.sequenceid"])
+            if want is None:
+                want = int.from_bytes(frame[offset : offset + 2], "big")
+            assert (cycle, seq) == (beats[n][offset // 4], want), "length %d" % len(frame)
+        else:
+            assert (cycle, seq) == (bench.ends[n][0], 0), "length %d" % len(frame)
+    dut._log.info("%d short frames, %d with the PTP flag", len(frames), len(ptp_frames))
+
+
+@cocotb.test()
+async def test_random_backpressure(dut):
+    """Random frames with gaps and a stalling ready, as on the interlink."""
+    bench = ParserBench(dut)
+    await bench.start()
+    await bench.reset()
+    rng = random.Random(5)
+    frames = []
+    beats = []
+    statuses = []
+    for _ in range(120):
+        vlan = rng.choice([None, (rng.randrange(8), rng.randrange(4096))])
+        hsr = rng.choice([None, (rng.randrange(16), rng.randrange(65536))])
+        kind = rng.randrange(4)
+        if kind == 0:
+            msg = rng.choice(list(hf.PTP_LENGTHS))
+            body = hf.ptp_message(msg, rng.randrange(256), rng.random() < 0.5, rng.randrange(65536), rng.randrange(16))
+            frame = hf.build_frame(PTP_MC, PEER, body, hf.ETYPE_PTP, vlan, hsr)
+        elif kind == 1:
+            frame = hf.build_frame(SUP_MC, PEER, bytes(rng.randrange(256) for _ in range(30)), hf.ETYPE_SUP, vlan, hsr)
+        else:
+            size = rng.randrange(20, 200)
+            frame = hf.build_frame(GOOSE, NODE, bytes(rng.randrange(256) for _ in range(size)), rng.randrange(0x600, 0x10000), vlan, hsr)
+        frames.append(frame)
+        statuses.append(rng.choice([0] * 6 + [1, 4, 16, 24]))
+        beats.append(await bench.send(frame, statuses[-1], rng, gaps=0.3, ready=0.7))
+        for _ in range(rng.randrange(3)):
+            await RisingEdge(dut.clk)
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    check_frames(bench, frames, statuses, beats, dut._log)
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset inside a frame, the rest of it ignored, a frame in the first cycle after reset."""
+    bench = ParserBench(dut)
+    await bench.start()
+    await bench.reset()
+    sync = hf.ptp_message(hf.PTP_SYNC, 1, True, 4321)
+    first = hf.build_frame(PTP_MC, PEER, sync, hf.ETYPE_PTP, (5, 7), (0, 100))
+    d = dut
+    # 5 beats of the frame, then reset while the rest keeps coming
+    words = [first[i : i + 4] for i in range(0, len(first), 4)]
+    for index, word in enumerate(words):
+        d.s_valid.value = 1
+        d.s_data.value = int.from_bytes(word.ljust(4, b"\0"), "little")
+        d.s_keep.value = (1 << len(word)) - 1
+        d.s_sof.value = int(index == 0)
+        d.s_eof.value = int(index == len(words) - 1)
+        d.rst.value = int(5 <= index < 8)
+        await RisingEdge(d.clk)
+    bench.idle()
+    d.rst.value = 1
+    await RisingEdge(d.clk)
+    # next frame starts in the first cycle after reset
+    d.rst.value = 0
+    assert not bench.hdrs and not bench.ptps and not bench.ends, "pulses from the frame cut by reset"
+    second = hf.build_frame(PTP_MC, NODE, hf.ptp_message(hf.PTP_FOLLOW_UP, 2, False, 999), hf.ETYPE_PTP, None, (1, 101))
+    beats = [await bench.send(second)]
+    for _ in range(4):
+        await RisingEdge(d.clk)
+    check_frames(bench, [second], [0], beats, dut._log)

@@ -1,0 +1,292 @@
+// =============================================================================
+// tm_parser.v : frame header and PTP field extraction
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_parser (
+    input wire clk,
+    input wire rst,
+
+    // tapped ingress stream
+    input wire                  s_valid,
+    input wire                  s_ready,
+    input wire [`TM_DATA_W-1:0] s_data,
+    input wire [`TM_KEEP_W-1:0] s_keep,
+    input wire                  s_sof,
+    input wire                  s_eof,
+    input wire [`TM_STAT_W-1:0] s_status,
+
+    // header
+    output reg                 hdr_valid,
+    output reg [`TM_HDR_W-1:0] hdr,
+
+    // PTP sequenceId
+    output reg        ptp_valid,
+    output reg [15:0] ptp_seq_id,
+
+    // frame end
+    output reg                  end_valid,
+    output reg [`TM_STAT_W-1:0] end_status,
+    output reg [ `TM_LEN_W-1:0] end_len
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam BEAT_W = 4;
+  localparam HEAD_BEATS = 8;
+  localparam [BEAT_W-1:0] HEAD_LAST = 4'd7;
+  localparam BEAT_MAX = 4'd15;
+  localparam [`TM_LEN_W-1:0] LEN_MAX = {`TM_LEN_W{1'b1}};
+
+  // beat holding the sequenceId for each tag combination
+  localparam [BEAT_W-1:0] SEQ_BEAT_PLAIN = 4'd11;  // bytes 44 to 45
+  localparam [BEAT_W-1:0] SEQ_BEAT_VLAN = 4'd12;  // bytes 48 to 49
+  localparam [BEAT_W-1:0] SEQ_BEAT_HSR = 4'd12;  // bytes 50 to 51
+  localparam [BEAT_W-1:0] SEQ_BEAT_BOTH = 4'd13;  // bytes 54 to 55
+
+  // ---------------------------------------------------------------------------
+  // Beat tracking
+  // ---------------------------------------------------------------------------
+  wire                 beat = s_valid && s_ready;
+  wire                 first = beat && s_sof;
+
+  reg                  in_frame_reg;
+  reg  [   BEAT_W-1:0] beat_index_reg;
+  reg  [`TM_LEN_W-1:0] length_reg;
+  reg                  hdr_done_reg;
+  reg                  seq_done_reg;
+
+  wire                 active = first || (beat && in_frame_reg);
+  wire [   BEAT_W-1:0] beat_index = s_sof ? {BEAT_W{1'b0}} : beat_index_reg;
+  wire [`TM_LEN_W-1:0] length_before = s_sof ? {`TM_LEN_W{1'b0}} : length_reg;
+
+  reg  [          2:0] keep_count;
+  always @(*) begin
+    case (s_keep)
+      4'b0001: keep_count = 3'd1;
+      4'b0011: keep_count = 3'd2;
+      4'b0111: keep_count = 3'd3;
+      4'b1111: keep_count = 3'd4;
+      default: keep_count = 3'd4;
+    endcase
+  end
+
+  wire [`TM_LEN_W:0] length_sum = {1'b0, length_before} + {{(`TM_LEN_W - 2) {1'b0}}, keep_count};
+  wire [`TM_LEN_W-1:0] length_next = length_sum[`TM_LEN_W] ? LEN_MAX : length_sum[`TM_LEN_W-1:0];
+
+  // bytes beyond the last valid lane read as zero
+  wire [`TM_DATA_W-1:0] data_masked = s_data & {{8{s_keep[3]}}, {8{s_keep[2]}}, {8{s_keep[1]}}, {8{s_keep[0]}}};
+
+  // ---------------------------------------------------------------------------
+  // First 32 bytes
+  // ---------------------------------------------------------------------------
+  reg [`TM_DATA_W-1:0] head_reg[0:HEAD_BEATS-1];
+  reg [`TM_DATA_W-1:0] head_next[0:HEAD_BEATS-1];
+
+  integer i;
+  always @(*) begin
+    for (i = 0; i < HEAD_BEATS; i = i + 1) begin
+      if (s_sof) head_next[i] = {`TM_DATA_W{1'b0}};
+      else head_next[i] = head_reg[i];
+      if (beat_index == i[BEAT_W-1:0]) head_next[i] = data_masked;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (active && !beat_index[3]) begin
+      for (i = 0; i < HEAD_BEATS; i = i + 1) head_reg[i] <= head_next[i];
+    end
+  end
+
+  wire [8*HEAD_BEATS*4-1:0] head_flat = {
+    head_next[7],
+    head_next[6],
+    head_next[5],
+    head_next[4],
+    head_next[3],
+    head_next[2],
+    head_next[1],
+    head_next[0]
+  };
+
+  // ---------------------------------------------------------------------------
+  // Field extraction
+  // ---------------------------------------------------------------------------
+  wire [7:0] tci_high = head_flat[8*14+:8];
+  wire [7:0] tci_low = head_flat[8*15+:8];
+  wire [15:0] type_outer = {head_flat[8*12+:8], head_flat[8*13+:8]};
+  wire vlan = type_outer == `TM_ETYPE_VLAN;
+  wire [15:0] type_inner = vlan ? {head_flat[8*16+:8], head_flat[8*17+:8]} : type_outer;
+  wire hsr = type_inner == `TM_ETYPE_HSR;
+
+  wire [7:0] hsr_byte0 = vlan ? head_flat[8*18+:8] : head_flat[8*14+:8];
+  wire [7:0] hsr_byte1 = vlan ? head_flat[8*19+:8] : head_flat[8*15+:8];
+  wire [7:0] hsr_byte2 = vlan ? head_flat[8*20+:8] : head_flat[8*16+:8];
+  wire [7:0] hsr_byte3 = vlan ? head_flat[8*21+:8] : head_flat[8*17+:8];
+  wire [15:0] hsr_type = vlan ? {head_flat[8*22+:8], head_flat[8*23+:8]} : {head_flat[8*18+:8], head_flat[8*19+:8]};
+  wire [15:0] ether_type = hsr ? hsr_type : type_inner;
+
+  wire ptp = ether_type == `TM_ETYPE_PTP;
+  wire supervision = ether_type == `TM_ETYPE_PRP_SUP;
+
+  // PTP header at byte 14, 18, 20 or 24
+  reg [7:0] ptp_byte0;
+  reg [7:0] ptp_byte4;
+  reg [7:0] ptp_byte6;
+  always @(*) begin
+    case ({
+      vlan, hsr
+    })
+      2'b00: begin
+        ptp_byte0 = head_flat[8*14+:8];
+        ptp_byte4 = head_flat[8*18+:8];
+        ptp_byte6 = head_flat[8*20+:8];
+      end
+      2'b10: begin
+        ptp_byte0 = head_flat[8*18+:8];
+        ptp_byte4 = head_flat[8*22+:8];
+        ptp_byte6 = head_flat[8*24+:8];
+      end
+      2'b01: begin
+        ptp_byte0 = head_flat[8*20+:8];
+        ptp_byte4 = head_flat[8*24+:8];
+        ptp_byte6 = head_flat[8*26+:8];
+      end
+      default: begin
+        ptp_byte0 = head_flat[8*24+:8];
+        ptp_byte4 = head_flat[8*28+:8];
+        ptp_byte6 = head_flat[8*30+:8];
+      end
+    endcase
+  end
+
+  wire [47:0] dest_addr = {
+    head_flat[8*0+:8],
+    head_flat[8*1+:8],
+    head_flat[8*2+:8],
+    head_flat[8*3+:8],
+    head_flat[8*4+:8],
+    head_flat[8*5+:8]
+  };
+  wire [47:0] source_addr = {
+    head_flat[8*6+:8],
+    head_flat[8*7+:8],
+    head_flat[8*8+:8],
+    head_flat[8*9+:8],
+    head_flat[8*10+:8],
+    head_flat[8*11+:8]
+  };
+
+  // a frame that ends before its last recognized tag is complete
+  wire [`TM_LEN_W-1:0] tag_end = hsr ? (vlan ? 14'd22 : 14'd18) : (vlan ? 14'd18 : 14'd14);
+  wire short_frame = length_next < tag_end;
+
+  reg [`TM_HDR_W-1:0] hdr_fields;
+  always @(*) begin
+    hdr_fields                     = {`TM_HDR_W{1'b0}};
+    hdr_fields[`TM_HDR_DA]         = dest_addr;
+    hdr_fields[`TM_HDR_SA]         = source_addr;
+    hdr_fields[`TM_HDR_VLAN]       = vlan;
+    hdr_fields[`TM_HDR_PCP]        = vlan ? tci_high[7:5] : 3'd0;
+    hdr_fields[`TM_HDR_VID]        = vlan ? {tci_high[3:0], tci_low} : 12'd0;
+    hdr_fields[`TM_HDR_HSR]        = hsr;
+    hdr_fields[`TM_HDR_PATH]       = hsr ? hsr_byte0[7:4] : 4'd0;
+    hdr_fields[`TM_HDR_SIZE]       = hsr ? {hsr_byte0[3:0], hsr_byte1} : 12'd0;
+    hdr_fields[`TM_HDR_SEQ]        = hsr ? {hsr_byte2, hsr_byte3} : 16'd0;
+    hdr_fields[`TM_HDR_ETYPE]      = ether_type;
+    hdr_fields[`TM_HDR_PTP]        = ptp;
+    hdr_fields[`TM_HDR_PTP_TYPE]   = ptp ? ptp_byte0[3:0] : 4'd0;
+    hdr_fields[`TM_HDR_PTP_DOMAIN] = ptp ? ptp_byte4 : 8'd0;
+    hdr_fields[`TM_HDR_TWO_STEP]   = ptp && ptp_byte6[1];
+    hdr_fields[`TM_HDR_SUP]        = supervision;
+    hdr_fields[`TM_HDR_PDELAY]     = dest_addr == `TM_MAC_PDELAY;
+    hdr_fields[`TM_HDR_SHORT]      = short_frame;
+  end
+
+  // DEI, the major SDO nibble and the other flags are not needed
+  wire unused_fields = &{
+    1'b0,
+    head_flat[8*25+:8],
+    head_flat[8*27+:8],
+    head_flat[8*29+:8],
+    head_flat[8*31+:8],
+    tci_high[4], ptp_byte0[7:4], ptp_byte6[7:2], ptp_byte6[0]};
+
+  wire hdr_now = active && !(hdr_done_reg && !s_sof) && (s_eof || beat_index == HEAD_LAST);
+
+  // ---------------------------------------------------------------------------
+  // PTP sequenceId
+  // ---------------------------------------------------------------------------
+  reg ptp_reg;
+  reg [BEAT_W-1:0] seq_beat_reg;
+  reg seq_high_reg;
+
+  reg [BEAT_W-1:0] seq_beat;
+  always @(*) begin
+    case ({
+      vlan, hsr
+    })
+      2'b00:   seq_beat = SEQ_BEAT_PLAIN;
+      2'b10:   seq_beat = SEQ_BEAT_VLAN;
+      2'b01:   seq_beat = SEQ_BEAT_HSR;
+      default: seq_beat = SEQ_BEAT_BOTH;
+    endcase
+  end
+
+  // the header decides the beat for later beats, the beats before it are too early
+  wire seq_here = active && hdr_done_reg && !s_sof && ptp_reg && !seq_done_reg && beat_index == seq_beat_reg;
+  wire seq_at_end = active && !seq_here && s_eof && (hdr_now ? ptp : (ptp_reg && !seq_done_reg));
+  wire [15:0] seq_value = seq_high_reg ? {data_masked[23:16], data_masked[31:24]} : {data_masked[7:0], data_masked[15:8]};
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      in_frame_reg   <= 1'b0;
+      beat_index_reg <= {BEAT_W{1'b0}};
+      length_reg     <= {`TM_LEN_W{1'b0}};
+      hdr_done_reg   <= 1'b0;
+      seq_done_reg   <= 1'b0;
+      ptp_reg        <= 1'b0;
+      seq_beat_reg   <= {BEAT_W{1'b0}};
+      seq_high_reg   <= 1'b0;
+      hdr_valid      <= 1'b0;
+      ptp_valid      <= 1'b0;
+      end_valid      <= 1'b0;
+    end else begin
+      hdr_valid <= hdr_now;
+      ptp_valid <= seq_here || seq_at_end;
+      end_valid <= active && s_eof;
+
+      if (active) begin
+        in_frame_reg   <= !s_eof;
+        beat_index_reg <= (beat_index == BEAT_MAX) ? BEAT_MAX : beat_index + 4'd1;
+        length_reg     <= length_next;
+        if (s_sof) begin
+          hdr_done_reg <= 1'b0;
+          seq_done_reg <= 1'b0;
+        end
+        if (hdr_now) begin
+          hdr_done_reg <= 1'b1;
+          ptp_reg      <= ptp;
+          seq_beat_reg <= seq_beat;
+          seq_high_reg <= hsr;
+        end
+        if (seq_here) seq_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hdr_now) hdr <= hdr_fields;
+    if (seq_here) ptp_seq_id <= seq_value;
+    else if (seq_at_end) ptp_seq_id <= 16'd0;
+    if (active && s_eof) begin
+      end_status <= s_status;
+      end_len    <= length_next;
+    end
+  end
+
+endmodule

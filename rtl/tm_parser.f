@@ -1,0 +1,1 @@
+decide/tm_parser.v
