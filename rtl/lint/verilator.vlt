@@ -1,7 +1,12 @@
 // =============================================================================
-// verilator.vlt : lint waivers, each with its reason
+// lint/verilator.vlt : lint waivers, each with its reason
 // =============================================================================
 `verilator_config
 
 // RAM wrappers: macro columns past WIDTH are padding and their read bits are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tm_ram_*.v" -match "*'rd_sel'*"
+
+// AXI4-Stream egress adapter: the descriptor is a shared record of which only the
+// ingress port and frame-kind bits are read, and the interlink instance has no sideband
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_ts'*"

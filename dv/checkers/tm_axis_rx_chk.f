@@ -1,0 +1,1 @@
+tm_axis_rx_chk.sv

@@ -1,0 +1,128 @@
+// =============================================================================
+// tm_axis_rx_chk.sv : assertions for the AXI4-Stream ingress adapter
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_axis_rx_chk (
+    input wire                  clk,
+    input wire                  rst,
+    input wire                  init_done,
+    input wire                  s_axis_tvalid,
+    input wire                  s_axis_tready,
+    input wire [`TM_KEEP_W-1:0] s_axis_tkeep,
+    input wire                  s_axis_tlast,
+    input wire                  m_valid,
+    input wire                  m_ready,
+    input wire [`TM_DATA_W-1:0] m_data,
+    input wire [`TM_KEEP_W-1:0] m_keep,
+    input wire                  m_sof,
+    input wire                  m_eof,
+    input wire [`TM_STAT_W-1:0] m_status,
+    input wire                  start_valid,
+    input wire                  end_valid,
+    input wire                  ev_rx,
+    input wire                  ev_fcs_error,
+    input wire                  ev_runt,
+    input wire                  ev_oversize,
+    input wire                  ev_bad_preamble,
+    input wire [           1:0] count_reg
+);
+
+  // ---------------------------------------------------------------------------
+  // Output frame tracking
+  // ---------------------------------------------------------------------------
+  reg open_reg;
+  always @(posedge clk) begin
+    if (rst) open_reg <= 1'b0;
+    else if (m_valid && m_ready) open_reg <= ~m_eof;
+  end
+
+  reg report_open_reg;
+  always @(posedge clk) begin
+    if (rst) report_open_reg <= 1'b0;
+    else if (start_valid || end_valid) report_open_reg <= start_valid & ~end_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ingress handshake
+  // ---------------------------------------------------------------------------
+  a_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axis_tready);
+
+  a_ready_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_axis_tready);
+
+  // ---------------------------------------------------------------------------
+  // Internal stream
+  // ---------------------------------------------------------------------------
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      {m_data, m_keep, m_sof, m_eof, m_status}
+  ));
+
+  a_sof_opens :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !open_reg |-> m_sof);
+
+  a_no_sof_inside :
+  assert property (@(posedge clk) disable iff (rst) m_valid && open_reg |-> !m_sof);
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_eof |-> m_keep == 4'hF);
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (rst)
+      m_valid && m_eof |-> m_keep inside {4'h1, 4'h3, 4'h7, 4'hF});
+
+  a_status_on_eof :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_eof |-> m_status == 0);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (rst) count_reg <= 2);
+
+  // ---------------------------------------------------------------------------
+  // Reports and events
+  // ---------------------------------------------------------------------------
+  a_rx_per_end :
+  assert property (@(posedge clk) disable iff (rst) ev_rx == end_valid);
+
+  a_one_reason :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {ev_fcs_error, ev_runt, ev_oversize, ev_bad_preamble}
+  ));
+
+  a_reason_needs_end :
+  assert property (@(posedge clk) disable iff (rst)
+      (ev_fcs_error | ev_runt | ev_oversize | ev_bad_preamble) |-> end_valid);
+
+  a_start_when_closed :
+  assert property (@(posedge clk) disable iff (rst) start_valid |-> !report_open_reg);
+
+  a_end_when_open :
+  assert property (@(posedge clk) disable iff (rst) end_valid |-> report_open_reg || start_valid);
+
+endmodule
+
+bind tm_axis_rx tm_axis_rx_chk u_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .init_done      (init_done),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tkeep   (s_axis_tkeep),
+    .s_axis_tlast   (s_axis_tlast),
+    .m_valid        (m_valid),
+    .m_ready        (m_ready),
+    .m_data         (m_data),
+    .m_keep         (m_keep),
+    .m_sof          (m_sof),
+    .m_eof          (m_eof),
+    .m_status       (m_status),
+    .start_valid    (start_valid),
+    .end_valid      (end_valid),
+    .ev_rx          (ev_rx),
+    .ev_fcs_error   (ev_fcs_error),
+    .ev_runt        (ev_runt),
+    .ev_oversize    (ev_oversize),
+    .ev_bad_preamble(ev_bad_preamble),
+    .count_reg      (count_reg)
+);

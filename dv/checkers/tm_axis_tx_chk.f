@@ -1,0 +1,1 @@
+tm_axis_tx_chk.sv

@@ -1,0 +1,396 @@
+# =============================================================================
+# test_axis.py : AXI4-Stream adapter tests
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from axis_model import TUSER_BAD, TUSER_SOF, Beat, IngressModel, host_kind
+from tm_stream import StreamDriver, StreamFrame, StreamMonitor
+
+CLOCK_NS = 3.2
+MAX_LEN = 1528
+
+DESC_INGRESS = 0
+DESC_HSR_IN = 9
+DESC_PTP = 29
+DESC_SUP = 30
+
+
+# -----------------------------------------------------------------------------
+# Bench helpers
+# -----------------------------------------------------------------------------
+async def start(dut, max_len=MAX_LEN, init=True):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    dut.init_done.value = 0
+    dut.cfg_enable.value = 1
+    dut.cfg_max_len.value = max_len
+    dut.rx_axis_tvalid.value = 0
+    for prefix in ("htx", "itx"):
+        getattr(dut, prefix + "_valid").value = 0
+        getattr(dut, prefix + "_sof").value = 0
+        getattr(dut, prefix + "_eof").value = 0
+        getattr(dut, prefix + "_status").value = 0
+        getattr(dut, prefix + "_desc").value = 0
+        getattr(dut, prefix + "_ts").value = 0
+    dut.htx_axis_tready.value = 1
+    dut.itx_axis_tready.value = 1
+    dut.rx_ready.value = 1
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 4)
+    dut.rst.value = 0
+    if init:
+        dut.init_done.value = 1
+
+
+def pause_generator(rng, prob):
+    while True:
+        yield 1 if rng.random() < prob else 0
+
+
+class BeatMonitor:
+    """Records the ingress beats that the adapter accepts."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.beats = []
+        self.ready_in_reset = 0
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            ready = int(dut.rx_axis_tready.value)
+            if int(dut.rst.value) or not int(dut.init_done.value):
+                self.ready_in_reset += ready
+                continue
+            if not (ready and int(dut.rx_axis_tvalid.value)):
+                continue
+            keep = int(dut.rx_axis_tkeep.value)
+            last = int(dut.rx_axis_tlast.value)
+            count = 4 if not last else bin(keep).count("1")
+            data = int(dut.rx_axis_tdata.value).to_bytes(4, "little")[:count]
+            self.beats.append(Beat(data, last, int(dut.rx_axis_tuser.value)))
+
+
+class ReportMonitor:
+    """Records start and end reports and counter events of the ingress adapter."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.sides = []
+        self.ends = []
+        self.counts = {"rx": 0, "fcs_error": 0, "runt": 0, "oversize": 0, "bad_preamble": 0}
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst.value):
+                continue
+            if int(dut.rx_start_valid.value):
+                self.sides.append(int(dut.rx_start_side.value))
+            if int(dut.rx_end_valid.value):
+                self.ends.append((int(dut.rx_end_status.value), int(dut.rx_end_len.value)))
+            for name in self.counts:
+                self.counts[name] += int(getattr(dut, "rx_ev_" + name).value)
+
+
+def segment(rng, kind, length, cut_at=None):
+    """Bytes and per-byte tuser of one source transfer ending in tlast."""
+    data = bytes(rng.randrange(256) for _ in range(length))
+    beats = (length + 3) // 4
+    users = []
+    for index in range(beats):
+        user = rng.randrange(1 << 19) & ~(TUSER_SOF | TUSER_BAD)
+        if kind != "junk" and (index == 0 or index == cut_at):
+            user |= TUSER_SOF
+        if index == beats - 1 and kind == "bad":
+            user |= TUSER_BAD
+        width = min(4, length - 4 * index)
+        users += [user] * width
+    return AxiStreamFrame(data, tuser=users)
+
+
+def random_segment(rng, max_bytes):
+    roll = rng.random()
+    if roll < 0.08:
+        return segment(rng, "junk", rng.randint(1, 24))
+    if roll < 0.18:
+        length = rng.randint(8, max_bytes)
+        return segment(rng, "good", length, cut_at=rng.randint(1, (length - 1) // 4 + 1))
+    if roll < 0.28:
+        return segment(rng, "bad", rng.randint(1, max_bytes))
+    if roll < 0.36:
+        return segment(rng, "good", rng.randint(1, 13))
+    return segment(rng, "good", rng.randint(14, max_bytes))
+
+
+def check_ingress(dut, beats, monitor, reports, max_len):
+    model = IngressModel(max_len)
+    for beat in beats:
+        model.beat(beat)
+    assert not monitor.errors, monitor.errors
+    assert len(monitor.frames) == len(model.frames), \
+        "frames out %d, model %d" % (len(monitor.frames), len(model.frames))
+    for index, (got, want) in enumerate(zip(monitor.frames, model.frames)):
+        assert got.data == want.data, "frame %d data differs (%d, %d bytes)" % (index, len(got.data), len(want.data))
+        assert got.status == want.status, "frame %d status %#x, model %#x" % (index, got.status, want.status)
+    assert reports.sides == [frame.side for frame in model.frames], "start sideband differs"
+    assert reports.ends == [(frame.status, len(frame.data)) for frame in model.frames], "end reports differ"
+    assert reports.counts == model.counts, "counters %s, model %s" % (reports.counts, model.counts)
+    return model
+
+
+async def run_ingress(dut, rng, count, max_bytes, gap_prob, ready_prob, max_len):
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
+    if gap_prob:
+        source.set_pause_generator(pause_generator(rng, gap_prob))
+    beats = BeatMonitor(dut)
+    monitor = StreamMonitor(dut, "rx", ready_prob=ready_prob, seed=rng.randrange(1 << 30))
+    reports = ReportMonitor(dut)
+    for task in (beats, monitor, reports):
+        cocotb.start_soon(task.run())
+    for _ in range(count):
+        await source.send(random_segment(rng, max_bytes))
+    await source.wait()
+    await ClockCycles(dut.clk, 40)
+    model = check_ingress(dut, beats.beats, monitor, reports, max_len)
+    assert beats.ready_in_reset == 0, "tready high in reset or before initialization"
+    return model
+
+
+# -----------------------------------------------------------------------------
+# Ingress tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_rx_first_cycle_after_reset(dut):
+    """A frame offered from the first cycle after reset is taken whole."""
+    await start(dut)
+    rng = random.Random(11)
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
+    beats = BeatMonitor(dut)
+    monitor = StreamMonitor(dut, "rx")
+    reports = ReportMonitor(dut)
+    for task in (beats, monitor, reports):
+        cocotb.start_soon(task.run())
+    await source.send(segment(rng, "good", 64))
+    await source.wait()
+    await ClockCycles(dut.clk, 20)
+    model = check_ingress(dut, beats.beats, monitor, reports, MAX_LEN)
+    assert len(model.frames) == 1 and model.frames[0].status == 0
+
+
+@cocotb.test()
+async def test_rx_random_traffic(dut):
+    """Random good, bad, runt, cut and stray frames with gaps and backpressure."""
+    await start(dut)
+    model = await run_ingress(dut, random.Random(21), 300, 200, 0.2, 0.7, MAX_LEN)
+    assert model.counts["bad_preamble"] > 5 and model.counts["runt"] > 5 and model.counts["fcs_error"] > 5
+
+
+@cocotb.test()
+async def test_rx_full_rate(dut):
+    """Back-to-back frames with no gaps and no backpressure."""
+    await start(dut)
+    await run_ingress(dut, random.Random(22), 150, 120, 0.0, 1.0, MAX_LEN)
+
+
+@cocotb.test()
+async def test_rx_oversize(dut):
+    """A short MAX_LEN cuts long frames and discards their tails."""
+    max_len = 64
+    await start(dut, max_len=max_len)
+    model = await run_ingress(dut, random.Random(23), 200, 140, 0.1, 0.8, max_len)
+    assert model.counts["oversize"] > 20
+
+
+@cocotb.test()
+async def test_rx_reset_mid_frame(dut):
+    """Reset inside a frame: its tail is discarded, the next frame is taken."""
+    await start(dut)
+    rng = random.Random(24)
+    beats = BeatMonitor(dut)
+    monitor = StreamMonitor(dut, "rx", ready_prob=0.8, seed=5)
+    reports = ReportMonitor(dut)
+    for task in (beats, monitor, reports):
+        cocotb.start_soon(task.run())
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk)
+    first = segment(rng, "good", 80)
+    cut = segment(rng, "good", 400)
+    after = segment(rng, "good", 60)
+    await source.send(first)
+    await source.send(cut)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 3)
+    dut.rst.value = 0
+    await source.send(after)
+    await source.wait()
+    await ClockCycles(dut.clk, 30)
+
+    # the cut frame's tail carries no start bit and must be discarded
+    assert beats.ready_in_reset == 0, "tready high in reset"
+    assert not monitor.errors, monitor.errors
+    got = [(bytes(frame.data), frame.status) for frame in monitor.frames]
+    assert got == [(bytes(first.tdata), 0), (bytes(after.tdata), 0)], \
+        "frames %s" % [(len(data), status) for data, status in got]
+
+
+@cocotb.test()
+async def test_rx_disable(dut):
+    """A disabled port holds tready low between frames, not inside one."""
+    await start(dut)
+    rng = random.Random(25)
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
+    monitor = StreamMonitor(dut, "rx")
+    cocotb.start_soon(monitor.run())
+    await source.send(segment(rng, "good", 200))
+    await ClockCycles(dut.clk, 10)
+    dut.cfg_enable.value = 0
+    await source.wait()
+    await ClockCycles(dut.clk, 5)
+    assert len(monitor.frames) == 1 and len(monitor.frames[0].data) == 200
+    await ReadOnly()
+    assert not int(dut.rx_axis_tready.value), "tready high while disabled"
+    await RisingEdge(dut.clk)
+    await source.send(segment(rng, "good", 40))
+    await ClockCycles(dut.clk, 30)
+    assert len(monitor.frames) == 1, "frame taken while disabled"
+    dut.cfg_enable.value = 1
+    await source.wait()
+    await ClockCycles(dut.clk, 30)
+    assert len(monitor.frames) == 2 and len(monitor.frames[1].data) == 40
+
+
+@cocotb.test()
+async def test_rx_wait_for_init(dut):
+    """tready stays low until initialization is done."""
+    await start(dut, init=False)
+    rng = random.Random(26)
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
+    monitor = StreamMonitor(dut, "rx")
+    beats = BeatMonitor(dut)
+    cocotb.start_soon(monitor.run())
+    cocotb.start_soon(beats.run())
+    await source.send(segment(rng, "good", 100))
+    await ClockCycles(dut.clk, 50)
+    assert beats.ready_in_reset == 0 and not monitor.frames
+    dut.init_done.value = 1
+    await source.wait()
+    await ClockCycles(dut.clk, 20)
+    assert len(monitor.frames) == 1 and len(monitor.frames[0].data) == 100
+
+
+# -----------------------------------------------------------------------------
+# Egress tests
+# -----------------------------------------------------------------------------
+def random_egress_frame(rng):
+    length = rng.randint(14, 160)
+    data = bytes(rng.randrange(256) for _ in range(length))
+    ingress = rng.randrange(3)
+    hsr_in = rng.random() < 0.6
+    ptp = rng.random() < 0.3
+    sup = rng.random() < 0.2
+    desc = rng.getrandbits(96)
+    for bit, value in ((DESC_HSR_IN, hsr_in), (DESC_PTP, ptp), (DESC_SUP, sup)):
+        desc = (desc & ~(1 << bit)) | (int(value) << bit)
+    desc = (desc & ~0x3) | ingress
+    status = rng.choice([0, 0, 0, 0, 1 << 0, 1 << 3, 1 << 2])
+    ts = rng.getrandbits(96)
+    frame = StreamFrame(data, status, {"desc": desc, "ts": ts})
+    frame.kind = host_kind(ingress, hsr_in, ptp, sup)
+    frame.ingress = ingress
+    return frame
+
+
+async def run_egress(dut, sink, prefix, host, rng, count, gap_prob, pause_prob):
+    if pause_prob:
+        sink.set_pause_generator(pause_generator(rng, pause_prob))
+    else:
+        sink.clear_pause_generator()
+    driver = StreamDriver(dut, prefix, gap_prob=gap_prob, seed=rng.randrange(1 << 30))
+    frames = [random_egress_frame(rng) for _ in range(count)]
+    events = [0]
+    sink.clear()
+
+    async def count_events():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            events[0] += int(getattr(dut, prefix + "_ev_tx").value)
+
+    counter = cocotb.start_soon(count_events())
+    for frame in frames:
+        await driver.send(frame)
+    for index, frame in enumerate(frames):
+        got = await sink.recv()
+        assert bytes(got.tdata) == frame.data, "frame %d data differs" % index
+        users = got.tuser if isinstance(got.tuser, list) else [got.tuser] * len(got.tdata)
+        first, last = users[0], users[-1]
+        middle = users[4:-4] if len(users) > 8 else []
+        assert first & TUSER_SOF, "frame %d without start-of-frame bit" % index
+        assert all(not (user & TUSER_SOF) for user in users[4:]), "start bit after first beat"
+        assert bool(last & TUSER_BAD) == (frame.status != 0), "frame %d bad bit wrong" % index
+        assert all(not (user & TUSER_BAD) for user in middle), "bad bit inside frame"
+        if host:
+            assert (first >> 2) & 0x3 == frame.ingress, "frame %d port" % index
+            assert (first >> 4) & 0xF == frame.kind, "frame %d kind %d, model %d" % (index, (first >> 4) & 0xF, frame.kind)
+            assert first >> 8 == frame.extra["ts"], "frame %d timestamp" % index
+    await ClockCycles(dut.clk, 5)
+    counter.cancel()
+    assert events[0] == count, "TX events %d, frames %d" % (events[0], count)
+
+
+@cocotb.test()
+async def test_tx_host_random(dut):
+    """Host egress: sideband on the first beat, gaps and backpressure."""
+    await start(dut)
+    sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "htx_axis"), dut.clk, dut.rst)
+    await run_egress(dut, sink, "htx", True, random.Random(31), 150, 0.2, 0.3)
+
+
+@cocotb.test()
+async def test_tx_interlink_random(dut):
+    """Interlink egress: start bit and bad bit, full rate and backpressure."""
+    await start(dut)
+    sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "itx_axis"), dut.clk, dut.rst)
+    await run_egress(dut, sink, "itx", False, random.Random(32), 100, 0.0, 0.0)
+    await run_egress(dut, sink, "itx", False, random.Random(33), 100, 0.1, 0.5)
+
+
+@cocotb.test()
+async def test_tx_reset_mid_frame(dut):
+    """tvalid drops in reset and the next frame starts with the start bit."""
+    await start(dut)
+    rng = random.Random(34)
+    sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "itx_axis"), dut.clk, dut.rst)
+    driver = StreamDriver(dut, "itx", seed=3)
+    long_frame = StreamFrame(bytes(rng.randrange(256) for _ in range(300)), 0, {"desc": 0, "ts": 0})
+    task = cocotb.start_soon(driver.send(long_frame))
+    await ClockCycles(dut.clk, 20)
+    dut.rst.value = 1
+    task.cancel()
+    driver.idle()
+    valid_in_reset = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        valid_in_reset += int(dut.itx_axis_tvalid.value)
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    assert valid_in_reset == 0, "tvalid high in reset"
+    short = StreamFrame(bytes(rng.randrange(256) for _ in range(50)), 0, {"desc": 0, "ts": 0})
+    sink.clear()
+    await driver.send(short)
+    got = await sink.recv()
+    users = got.tuser if isinstance(got.tuser, list) else [got.tuser] * len(got.tdata)
+    assert bytes(got.tdata) == short.data and users[0] & TUSER_SOF

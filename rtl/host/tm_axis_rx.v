@@ -1,0 +1,261 @@
+// =============================================================================
+// tm_axis_rx.v : AXI4-Stream ingress adapter to the internal stream
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_axis_rx (
+    input wire clk,
+    input wire rst,
+
+    // configuration and status
+    input wire                 cfg_enable,
+    input wire                 init_done,
+    input wire [`TM_LEN_W-1:0] cfg_max_len,
+
+    // AXI4-Stream slave
+    input  wire [`TM_DATA_W-1:0] s_axis_tdata,
+    input  wire [`TM_KEEP_W-1:0] s_axis_tkeep,
+    input  wire                  s_axis_tlast,
+    input  wire [ `TM_HTX_W-1:0] s_axis_tuser,
+    input  wire                  s_axis_tvalid,
+    output wire                  s_axis_tready,
+
+    // internal stream
+    output wire                  m_valid,
+    input  wire                  m_ready,
+    output wire [`TM_DATA_W-1:0] m_data,
+    output wire [`TM_KEEP_W-1:0] m_keep,
+    output wire                  m_sof,
+    output wire                  m_eof,
+    output wire [`TM_STAT_W-1:0] m_status,
+
+    // frame start with its sideband, frame end with status and length
+    output wire                  start_valid,
+    output wire [ `TM_HTX_W-1:0] start_side,
+    output wire                  end_valid,
+    output wire [`TM_STAT_W-1:0] end_status,
+    output wire [ `TM_LEN_W-1:0] end_len,
+
+    // counter events
+    output wire ev_rx,
+    output wire ev_fcs_error,
+    output wire ev_runt,
+    output wire ev_oversize,
+    output wire ev_bad_preamble
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam MIN_BYTES = 14;
+  localparam FCS_BYTES = 4;
+  localparam DEPTH = 2;
+  localparam COUNT_W = 2;
+  localparam ENTRY_W = `TM_DATA_W + `TM_KEEP_W + 2 + `TM_STAT_W + `TM_HTX_W;
+
+  localparam [`TM_STAT_W-1:0] STAT_OK = {`TM_STAT_W{1'b0}};
+  localparam [`TM_STAT_W-1:0] STAT_BAD = 5'b1 << `TM_STAT_XGMII;
+  localparam [`TM_STAT_W-1:0] STAT_CUT = (5'b1 << `TM_STAT_XGMII) | (5'b1 << `TM_STAT_TRUNC);
+  localparam [`TM_STAT_W-1:0] STAT_OVERSIZE = 5'b1 << `TM_STAT_OVERSIZE;
+  localparam [`TM_STAT_W-1:0] STAT_RUNT = 5'b1 << `TM_STAT_RUNT;
+
+  // ===========================================================================
+  // Input state
+  // ===========================================================================
+  reg                  ready_reg;
+  reg                  open_reg;
+  reg                  discard_reg;
+  reg  [`TM_LEN_W-1:0] in_len_reg;
+  reg  [`TM_LEN_W-1:0] limit_reg;
+  reg  [`TM_LEN_W-1:0] frame_limit_reg;
+
+  // held beat: the newest beat of the open frame, or a finished last beat
+  reg                  held_valid_reg;
+  reg                  held_done_reg;
+  reg  [  ENTRY_W-1:0] held_reg;
+
+  // output queue
+  reg  [  ENTRY_W-1:0] entry0_reg;
+  reg  [  ENTRY_W-1:0] entry1_reg;
+  reg  [  COUNT_W-1:0] count_reg;
+
+  wire                 beat = s_axis_tvalid & ready_reg;
+  wire                 beat_sof = s_axis_tuser[`TM_TUSER_SOF];
+  wire                 beat_bad = s_axis_tuser[`TM_TUSER_BAD];
+  wire                 pop = m_valid & m_ready;
+
+  // byte count of the beat, assuming contiguous keep
+  reg  [          2:0] beat_bytes;
+  always @(*) begin
+    if (!s_axis_tlast || s_axis_tkeep[3]) beat_bytes = 3'd4;
+    else if (s_axis_tkeep[2]) beat_bytes = 3'd3;
+    else if (s_axis_tkeep[1]) beat_bytes = 3'd2;
+    else if (s_axis_tkeep[0]) beat_bytes = 3'd1;
+    else beat_bytes = 3'd0;
+  end
+
+  // ===========================================================================
+  // Frame tracking
+  // ===========================================================================
+  wire                  start_frame = beat & beat_sof;
+  wire                  cut_frame = start_frame & open_reg;
+  wire                  continue_frame = beat & ~beat_sof & open_reg;
+  wire                  take_beat = start_frame | continue_frame;
+
+  wire [ `TM_LEN_W-1:0] len_base = start_frame ? {`TM_LEN_W{1'b0}} : in_len_reg;
+  wire [ `TM_LEN_W-1:0] len_sum = len_base + {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes};
+  wire [ `TM_LEN_W-1:0] use_limit = start_frame ? limit_reg : frame_limit_reg;
+  wire                  too_long = len_sum > use_limit;
+
+  // a beat ends its frame at tlast or where it first passes the limit
+  wire                  beat_ends = s_axis_tlast | too_long;
+
+  reg  [`TM_STAT_W-1:0] beat_status;
+  always @(*) begin
+    if (!s_axis_tlast) beat_status = STAT_OVERSIZE;
+    else if (beat_bad) beat_status = STAT_BAD;
+    else if (too_long) beat_status = STAT_OVERSIZE;
+    else if (len_sum < MIN_BYTES) beat_status = STAT_RUNT;
+    else beat_status = STAT_OK;
+  end
+
+  wire [ENTRY_W-1:0] beat_entry = {
+    s_axis_tuser, beat_ends ? beat_status : STAT_OK, beat_ends, beat_sof, s_axis_tkeep, s_axis_tdata
+  };
+
+  // the held beat leaves when a beat follows it in the frame, when a new start
+  // cuts the frame, or on its own once it is a last beat
+  wire room = (count_reg < DEPTH) | pop;
+  wire push = held_valid_reg & ((held_done_reg & room) | take_beat);
+  wire [ENTRY_W-1:0] push_entry = cut_frame ?
+      {held_reg[ENTRY_W-1:ENTRY_W-`TM_HTX_W], STAT_CUT, 1'b1,
+       held_reg[`TM_DATA_W+`TM_KEEP_W], held_reg[`TM_DATA_W+`TM_KEEP_W-1:0]} :
+      held_reg;
+
+  wire open_next = take_beat ? ~beat_ends : open_reg;
+  wire discard_next = (take_beat & ~s_axis_tlast & too_long) |
+                      (discard_reg & ~(beat & (s_axis_tlast | beat_sof)));
+
+  wire [COUNT_W-1:0] count_next = count_reg + {{(COUNT_W - 1) {1'b0}}, push} -
+                                  {{(COUNT_W - 1) {1'b0}}, pop};
+  wire active_next = init_done & (open_next | discard_next | cfg_enable);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ready_reg       <= 1'b0;
+      open_reg        <= 1'b0;
+      discard_reg     <= 1'b0;
+      in_len_reg      <= {`TM_LEN_W{1'b0}};
+      held_valid_reg  <= 1'b0;
+      held_done_reg   <= 1'b0;
+      limit_reg       <= {`TM_LEN_W{1'b0}};
+      frame_limit_reg <= {`TM_LEN_W{1'b0}};
+    end else begin
+      ready_reg   <= active_next & (count_next < DEPTH);
+      open_reg    <= open_next;
+      discard_reg <= discard_next;
+      limit_reg   <= (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
+
+      if (take_beat) begin
+        in_len_reg     <= len_sum;
+        held_valid_reg <= 1'b1;
+        held_done_reg  <= beat_ends;
+      end else if (push) begin
+        held_valid_reg <= 1'b0;
+        held_done_reg  <= 1'b0;
+      end
+
+      if (start_frame) frame_limit_reg <= limit_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_beat) held_reg <= beat_entry;
+  end
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      count_reg <= count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      entry0_reg <= (count_reg == 2'd2) ? entry1_reg : push_entry;
+      if (push && count_reg == 2'd2) entry1_reg <= push_entry;
+    end else if (push) begin
+      if (count_reg == 2'd0) entry0_reg <= push_entry;
+      else entry1_reg <= push_entry;
+    end
+  end
+
+  // hold off the source in the first cycle of a reset too
+  assign s_axis_tready = ready_reg & ~rst;
+  assign m_valid       = (count_reg != 2'd0);
+  assign m_data        = entry0_reg[`TM_DATA_W-1:0];
+  assign m_keep        = entry0_reg[`TM_DATA_W+:`TM_KEEP_W];
+  assign m_sof         = entry0_reg[`TM_DATA_W+`TM_KEEP_W];
+  assign m_eof         = entry0_reg[`TM_DATA_W+`TM_KEEP_W+1];
+  assign m_status      = entry0_reg[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
+
+  // ===========================================================================
+  // Frame start and end reports
+  // ===========================================================================
+  reg [           2:0] out_bytes;
+  reg [ `TM_LEN_W-1:0] out_len_reg;
+  reg                  start_valid_reg;
+  reg [ `TM_HTX_W-1:0] start_side_reg;
+  reg                  end_valid_reg;
+  reg [`TM_STAT_W-1:0] end_status_reg;
+  reg [ `TM_LEN_W-1:0] end_len_reg;
+
+  always @(*) begin
+    if (m_keep[3]) out_bytes = 3'd4;
+    else if (m_keep[2]) out_bytes = 3'd3;
+    else if (m_keep[1]) out_bytes = 3'd2;
+    else if (m_keep[0]) out_bytes = 3'd1;
+    else out_bytes = 3'd0;
+  end
+
+  wire [`TM_LEN_W-1:0] out_len_sum = (m_sof ? {`TM_LEN_W{1'b0}} : out_len_reg) +
+                                     {{(`TM_LEN_W - 3) {1'b0}}, out_bytes};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_len_reg     <= {`TM_LEN_W{1'b0}};
+      start_valid_reg <= 1'b0;
+      end_valid_reg   <= 1'b0;
+    end else begin
+      start_valid_reg <= pop & m_sof;
+      end_valid_reg   <= pop & m_eof;
+      if (pop) out_len_reg <= out_len_sum;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop && m_sof) start_side_reg <= entry0_reg[ENTRY_W-1-:`TM_HTX_W];
+    if (pop && m_eof) begin
+      end_status_reg <= m_status;
+      end_len_reg    <= out_len_sum;
+    end
+  end
+
+  assign start_valid = start_valid_reg;
+  assign start_side = start_side_reg;
+  assign end_valid = end_valid_reg;
+  assign end_status = end_status_reg;
+  assign end_len = end_len_reg;
+
+  // one reason is counted for each bad frame
+  assign ev_rx = end_valid_reg;
+  assign ev_bad_preamble = end_valid_reg & end_status_reg[`TM_STAT_TRUNC];
+  assign ev_fcs_error    = end_valid_reg & end_status_reg[`TM_STAT_XGMII] & ~end_status_reg[`TM_STAT_TRUNC];
+  assign ev_oversize = end_valid_reg & end_status_reg[`TM_STAT_OVERSIZE];
+  assign ev_runt = end_valid_reg & end_status_reg[`TM_STAT_RUNT];
+
+endmodule

@@ -1,0 +1,115 @@
+// =============================================================================
+// tm_axis_tx.v : internal egress stream to AXI4-Stream master
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_axis_tx #(
+    parameter HOST   = 0,
+    parameter USER_W = HOST ? `TM_HRX_W : `TM_IL_TUSER_W
+) (
+    input wire clk,
+    input wire rst,
+
+    // internal egress stream, descriptor and timestamp on the first beat
+    input  wire                  s_valid,
+    output wire                  s_ready,
+    input  wire [`TM_DATA_W-1:0] s_data,
+    input  wire [`TM_KEEP_W-1:0] s_keep,
+    input  wire                  s_sof,
+    input  wire                  s_eof,
+    input  wire [`TM_STAT_W-1:0] s_status,
+    input  wire [`TM_DESC_W-1:0] s_desc,
+    input  wire [`TM_TIME_W-1:0] s_ts,
+
+    // AXI4-Stream master
+    output wire [`TM_DATA_W-1:0] m_axis_tdata,
+    output wire [`TM_KEEP_W-1:0] m_axis_tkeep,
+    output wire                  m_axis_tlast,
+    output wire [    USER_W-1:0] m_axis_tuser,
+    output wire                  m_axis_tvalid,
+    input  wire                  m_axis_tready,
+
+    // counter event
+    output wire ev_tx
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam DEPTH = 2;
+  localparam COUNT_W = 2;
+  localparam ENTRY_W = `TM_DATA_W + `TM_KEEP_W + 1 + USER_W;
+
+  // ===========================================================================
+  // Sideband
+  // ===========================================================================
+  wire [`TM_IL_TUSER_W-1:0] flags = {s_eof & (s_status != {`TM_STAT_W{1'b0}}), s_sof};
+  wire [        USER_W-1:0] user;
+
+  generate
+    if (HOST) begin : g_host
+      wire [`TM_PORT_W-1:0] ingress = s_desc[`TM_DESC_INGRESS];
+      wire from_ring = (ingress == `TM_PORT_A) | (ingress == `TM_PORT_B);
+      reg [3:0] kind;
+
+      // an untagged ring frame reaches the host only as a peer-delay frame
+      always @(*) begin
+        if (from_ring && !s_desc[`TM_DESC_HSR_IN]) kind = `TM_KIND_PDELAY;
+        else if (s_desc[`TM_DESC_PTP]) kind = `TM_KIND_PTP;
+        else if (s_desc[`TM_DESC_SUP]) kind = `TM_KIND_SUP;
+        else kind = `TM_KIND_OTHER;
+      end
+
+      assign user = s_sof ? {s_ts, kind, ingress, flags} : {{(USER_W - `TM_IL_TUSER_W) {1'b0}}, flags};
+    end else begin : g_interlink
+      assign user = flags;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+  reg [ENTRY_W-1:0] entry0_reg;
+  reg [ENTRY_W-1:0] entry1_reg;
+  reg [COUNT_W-1:0] count_reg;
+  reg ready_reg;
+  reg ev_tx_reg;
+
+  wire push = s_valid & ready_reg;
+  wire pop = m_axis_tvalid & m_axis_tready;
+  wire [ENTRY_W-1:0] push_entry = {user, s_eof, s_keep, s_data};
+  wire [COUNT_W-1:0] count_next = count_reg + {{(COUNT_W - 1) {1'b0}}, push} -
+                                  {{(COUNT_W - 1) {1'b0}}, pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg <= {COUNT_W{1'b0}};
+      ready_reg <= 1'b0;
+      ev_tx_reg <= 1'b0;
+    end else begin
+      count_reg <= count_next;
+      ready_reg <= (count_next < DEPTH);
+      ev_tx_reg <= pop & m_axis_tlast;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      entry0_reg <= (count_reg == 2'd2) ? entry1_reg : push_entry;
+      if (push && count_reg == 2'd2) entry1_reg <= push_entry;
+    end else if (push) begin
+      if (count_reg == 2'd0) entry0_reg <= push_entry;
+      else entry1_reg <= push_entry;
+    end
+  end
+
+  assign s_ready       = ready_reg;
+  // no beat is offered in the first cycle of a reset either
+  assign m_axis_tvalid = (count_reg != 2'd0) & ~rst;
+  assign m_axis_tdata  = entry0_reg[`TM_DATA_W-1:0];
+  assign m_axis_tkeep  = entry0_reg[`TM_DATA_W+:`TM_KEEP_W];
+  assign m_axis_tlast  = entry0_reg[`TM_DATA_W+`TM_KEEP_W];
+  assign m_axis_tuser  = entry0_reg[ENTRY_W-1-:USER_W];
+  assign ev_tx         = ev_tx_reg;
+
+endmodule

@@ -1,0 +1,1 @@
+host/tm_axis_tx.v
