@@ -1,0 +1,1 @@
+tm_frame_edit_chk.sv

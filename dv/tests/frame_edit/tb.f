@@ -1,0 +1,1 @@
+tb_frame_edit.v

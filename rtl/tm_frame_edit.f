@@ -1,0 +1,1 @@
+edit/tm_frame_edit.v
