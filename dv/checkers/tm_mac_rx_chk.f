@@ -1,0 +1,1 @@
+tm_mac_rx_chk.sv
