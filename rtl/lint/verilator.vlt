@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tm_ram_*.v" -match "*'rd_sel'*"
 // ingress port and frame-kind bits are read, and the interlink instance has no sideband
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_desc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_ts'*"
+
+// AXI4-Lite slave: registers are word aligned and the byte offset of an address is ignored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_awaddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_araddr'*"

@@ -1,0 +1,2 @@
+tm_host_regs_chk.sv
+tm_host_counters_chk.sv

@@ -1,0 +1,235 @@
+# =============================================================================
+# regs_model.py : model of the host register map
+# =============================================================================
+"""Register map of the interface specification, section 4, as seen from the
+AXI4-Lite port: reset values, field masks, access types, the counter latch,
+the interrupt status and the transmit timestamp FIFO."""
+
+from collections import deque
+
+# -----------------------------------------------------------------------------
+# Map
+# -----------------------------------------------------------------------------
+PORTS = 4
+CLASSES = 8
+PORT_COUNTERS = 13
+TS_DEPTH = 16
+
+# read-write registers: offset -> (mask, reset)
+RW = {
+    0x000C: (0x0000007F, 0x00000000),  # CTRL
+    0x0010: (0xFFFFFFFF, 0x00000000),  # OWN_MAC_LO
+    0x0014: (0x0000FFFF, 0x00000000),  # OWN_MAC_HI
+    0x0018: (0x00003FFF, 0x000005F8),  # MAX_LEN
+    0x001C: (0x0000FFFF, 0x00000774),  # AGING
+    0x0020: (0x0000FFFF, 0x00000400),  # SUPPRESS_AGE
+    0x0024: (0x00000077, 0x00000077),  # SPECIAL_CLASS
+    0x0180: (0xFFFFFFFF, 0x00000000),  # PHY_RX_LAT_A
+    0x0184: (0xFFFFFFFF, 0x00000000),  # PHY_TX_LAT_A
+    0x0190: (0xFFFFFFFF, 0x00000000),  # PHY_RX_LAT_B
+    0x0194: (0xFFFFFFFF, 0x00000000),  # PHY_TX_LAT_B
+    0x0204: (0x0000FFFF, 0x00000000),  # PHC_SEC_HI
+    0x0208: (0xFFFFFFFF, 0x00000000),  # PHC_SEC_LO
+    0x020C: (0xFFFFFFFF, 0x00000000),  # PHC_NS
+    0x0230: (0x000000FF, 0x00000003),  # PHC_ADDEND_NS
+    0x0234: (0xFFFFFFFF, 0x33333333),  # PHC_ADDEND_FRAC
+    0x0304: (0x0000001F, 0x00000000),  # IRQ_ENABLE
+}
+for _n in range(4):
+    RW[0x0040 + 8 * _n] = (0xFFFFFFFF, 0)  # HOST_ADDR_LO
+    RW[0x0044 + 8 * _n] = (0x8000FFFF, 0)  # HOST_ADDR_HI
+for _p in range(PORTS):
+    RW[0x0060 + 4 * _p] = (0x07FFFFFF, 0x00FAC688)  # PCP_MAP
+    RW[0x0070 + 4 * _p] = (0x0000000F, 0x00000001)  # STRICT
+    for _c in range(CLASSES):
+        RW[0x0080 + 0x20 * _p + 4 * _c] = (0x0000FFFF, 0x000005F8)  # QUANTUM
+        RW[0x0100 + 0x20 * _p + 4 * _c] = (0x0FFF0FFF, 0x07FF0034 if _c == 7 else 0x07FF0000)  # QUEUE
+
+ID = 0x0000
+VERSION = 0x0004
+STATUS = 0x0008
+PHC_CMD = 0x0200
+PHC_LATCH = (0x0220, 0x0224, 0x0228, 0x022C)
+IRQ_STATUS = 0x0300
+TS_COUNT = 0x0310
+TS_INFO = 0x0314
+TS_SEC_HI = 0x0318
+TS_SEC_LO = 0x031C
+TS_NS = 0x0320
+TS_FRAC = 0x0324
+
+IRQ_INIT = 1 << 0
+IRQ_TS_READY = 1 << 1
+IRQ_TS_OVERFLOW = 1 << 2
+IRQ_EVICT = 1 << 3
+IRQ_TAIL_DROP = 1 << 4
+
+MASK48 = (1 << 48) - 1
+
+# counter names of section 4.8, in index order
+PORT_COUNTER_NAMES = ["TX", "RX", "UNIQUE", "DUPLICATE", "WRONG_LAN", "FCS_ERROR", "RUNT", "OVERSIZE",
+                      "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED"]
+
+
+def port_counter_offset(port, index):
+    return 0x1000 + 0x80 * port + 8 * index
+
+
+def drop_counter_offset(egress, cls):
+    return 0x1400 + 0x40 * egress + 8 * cls
+
+
+EVICT_OFFSET = 0x1600
+ORPHAN_OFFSET = 0x1608
+
+
+def counter_offsets():
+    """Low-half offsets of every counter, keyed by a readable name."""
+    result = {}
+    for port in range(PORTS):
+        for index, name in enumerate(PORT_COUNTER_NAMES):
+            result["%s_%d" % (name, port)] = port_counter_offset(port, index)
+    for egress in range(PORTS):
+        for cls in range(CLASSES):
+            result["DROP_%d_%d" % (egress, cls)] = drop_counter_offset(egress, cls)
+    result["EVICT"] = EVICT_OFFSET
+    result["ORPHAN"] = ORPHAN_OFFSET
+    return result
+
+
+def time_fields(value):
+    """Split a 96-bit time into (seconds, nanoseconds, 2^-16 ns)."""
+    return value >> 48, (value >> 16) & 0xFFFFFFFF, value & 0xFFFF
+
+
+def strobe_mask(strb):
+    mask = 0
+    for byte in range(4):
+        if strb & (1 << byte):
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+# -----------------------------------------------------------------------------
+# Model
+# -----------------------------------------------------------------------------
+class RegsModel:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.regs = {offset: reset for offset, (_, reset) in RW.items()}
+        self.counters = {offset: 0 for offset in counter_offsets().values()}
+        self.latched = {offset: 0 for offset in self.counters}
+        self.latch_time = 0
+        self.irq_status = 0
+        self.init_done = 0
+        self.fifo = deque()
+        self.phc_commands = []
+
+    # -- accesses ------------------------------------------------------------
+    def write(self, address, data, strb=0xF):
+        address &= 0xFFFC
+        mask = strobe_mask(strb)
+        if address in RW:
+            field_mask, _ = RW[address]
+            old = self.regs[address]
+            self.regs[address] = ((old & ~mask) | (data & mask)) & field_mask
+        elif address == IRQ_STATUS:
+            self.irq_status &= ~(data & mask & 0x1F)
+            if self.fifo:
+                self.irq_status |= IRQ_TS_READY
+        elif address == PHC_CMD and strb & 1:
+            self.phc_commands.append(data & 0x7)
+
+    def read(self, address):
+        address &= 0xFFFC
+        if address in RW:
+            return self.regs[address]
+        if address == ID:
+            return 0x544D4852
+        if address == VERSION:
+            return 0x00010000
+        if address == STATUS:
+            return self.init_done
+        if address in PHC_LATCH:
+            seconds, nanoseconds, fraction = time_fields(self.latch_time)
+            return (seconds >> 32, seconds & 0xFFFFFFFF, nanoseconds, fraction)[PHC_LATCH.index(address)]
+        if address == IRQ_STATUS:
+            return self.irq_status
+        if address == TS_COUNT:
+            return len(self.fifo)
+        if address in (TS_INFO, TS_SEC_HI, TS_SEC_LO, TS_NS, TS_FRAC):
+            if not self.fifo:
+                return 0
+            port, tag, time = self.fifo[0]
+            seconds, nanoseconds, fraction = time_fields(time)
+            if address == TS_INFO:
+                return (1 << 31) | (port << 8) | tag
+            if address == TS_SEC_HI:
+                return seconds >> 32
+            if address == TS_SEC_LO:
+                return seconds & 0xFFFFFFFF
+            if address == TS_NS:
+                return nanoseconds
+            self.fifo.popleft()
+            return fraction
+        if address in self.counters:
+            value = self.counters[address]
+            self.latched[address] = value >> 32
+            return value & 0xFFFFFFFF
+        if address - 4 in self.counters:
+            return self.latched[address - 4] & 0xFFFF
+        return 0
+
+    # -- events --------------------------------------------------------------
+    def count(self, offset, events=1):
+        self.counters[offset] = (self.counters[offset] + events) & MASK48
+
+    def set_init_done(self, value):
+        if value and not self.init_done:
+            self.irq_status |= IRQ_INIT
+        self.init_done = value
+
+    def evict(self):
+        self.count(EVICT_OFFSET)
+        self.irq_status |= IRQ_EVICT
+
+    def tail_drop(self, egress, cls):
+        self.count(drop_counter_offset(egress, cls))
+        self.irq_status |= IRQ_TAIL_DROP
+
+    def timestamp(self, port, request, tag, time):
+        """A ring egress timestamp; only tagged requests enter the FIFO."""
+        if not request:
+            return
+        if len(self.fifo) >= TS_DEPTH:
+            self.irq_status |= IRQ_TS_OVERFLOW
+            return
+        self.fifo.append((port, tag, time))
+        self.irq_status |= IRQ_TS_READY
+
+    def latch(self, time):
+        self.latch_time = time
+
+    # -- configuration views -------------------------------------------------
+    def own_mac(self):
+        return (self.regs[0x0014] << 32) | self.regs[0x0010]
+
+    def quantum(self, egress, cls):
+        return self.regs[0x0080 + 0x20 * egress + 4 * cls]
+
+    def queue(self, egress, cls):
+        value = self.regs[0x0100 + 0x20 * egress + 4 * cls]
+        return value & 0xFFF, value >> 16
+
+    def host_addr(self, index):
+        high = self.regs[0x0044 + 8 * index]
+        return high >> 31, ((high & 0xFFFF) << 32) | self.regs[0x0040 + 8 * index]
+
+    def defined_offsets(self):
+        offsets = set(RW) | {ID, VERSION, STATUS, IRQ_STATUS, TS_COUNT, TS_INFO, TS_SEC_HI, TS_SEC_LO, TS_NS}
+        offsets |= set(PHC_LATCH)
+        for offset in self.counters:
+            offsets |= {offset, offset + 4}
+        return sorted(offsets)

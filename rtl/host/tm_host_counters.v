@@ -1,0 +1,148 @@
+// =============================================================================
+// tm_host_counters.v : 48-bit event counters in a register file
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_host_counters #(
+    parameter COUNT   = 86,
+    parameter INDEX_W = 7
+) (
+    input wire clk,
+    input wire rst,
+
+    // one event bit per counter
+    input wire [COUNT-1:0] ev,
+
+    // host access, result two cycles after the request
+    input  wire               rd_valid,
+    input  wire [INDEX_W-1:0] rd_index,
+    input  wire               rd_latch,
+    output wire [       31:0] rd_low,
+    output wire [       15:0] rd_high
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam VALUE_W = 48;
+  localparam LATCH_W = 16;
+  localparam WORD_W = VALUE_W + LATCH_W;
+  localparam PEND_W = 8;
+  localparam SLOTS = 1 << INDEX_W;
+
+  // ===========================================================================
+  // Pending events
+  // ===========================================================================
+  // Each counter collects its events in a small register until its turn in
+  // the read-modify-write loop folds them into the 48-bit value. The loop
+  // visits every counter at least once every 2 x COUNT cycles, because host
+  // reads take at most every second slot, so PEND_W = 8 cannot overflow.
+  // arrays span the whole index range so that no read can leave them, and
+  // slots past COUNT never see an event
+  reg  [ PEND_W-1:0] pend_reg                                  [0:SLOTS-1];
+  reg  [  SLOTS-1:0] init_reg;
+  wire [  SLOTS-1:0] ev_slot = {{(SLOTS - COUNT) {1'b0}}, ev};
+
+  // ===========================================================================
+  // Slot issue
+  // ===========================================================================
+  reg  [INDEX_W-1:0] scan_reg;
+  reg                s1_valid_reg;
+  reg  [INDEX_W-1:0] s1_index_reg;
+  reg                s1_host_reg;
+  reg                s1_latch_reg;
+
+  wire [INDEX_W-1:0] s0_index = rd_valid ? rd_index : scan_reg;
+  wire               scan_wrap = (scan_reg == COUNT - 1);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scan_reg     <= {INDEX_W{1'b0}};
+      s1_valid_reg <= 1'b0;
+      s1_host_reg  <= 1'b0;
+      s1_latch_reg <= 1'b0;
+      s1_index_reg <= {INDEX_W{1'b0}};
+    end else begin
+      if (!rd_valid) scan_reg <= scan_wrap ? {INDEX_W{1'b0}} : scan_reg + 1'b1;
+      s1_valid_reg <= 1'b1;
+      s1_host_reg  <= rd_valid;
+      s1_latch_reg <= rd_valid & rd_latch;
+      s1_index_reg <= s0_index;
+    end
+  end
+
+  // ===========================================================================
+  // Read-modify-write
+  // ===========================================================================
+  wire [ WORD_W-1:0] ram_word;
+  reg                wr_valid_reg;
+  reg  [INDEX_W-1:0] wr_index_reg;
+  reg  [ WORD_W-1:0] wr_word_reg;
+
+  // the register file returns old data when read and written together, so the
+  // word written in the previous slot is forwarded
+  wire               forward = wr_valid_reg & (wr_index_reg == s1_index_reg);
+  wire [ WORD_W-1:0] stored = forward ? wr_word_reg : ram_word;
+  wire [ WORD_W-1:0] current = init_reg[s1_index_reg] ? stored : {WORD_W{1'b0}};
+  wire [ PEND_W-1:0] pend_now = pend_reg[s1_index_reg];
+
+  wire [VALUE_W-1:0] value = current[VALUE_W-1:0] + {{(VALUE_W - PEND_W) {1'b0}}, pend_now};
+  wire [LATCH_W-1:0] latch = s1_latch_reg ? value[VALUE_W-1:32] : current[WORD_W-1:VALUE_W];
+  wire [ WORD_W-1:0] word = {latch, value};
+
+  tm_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (s1_valid_reg),
+      .wr_addr(s1_index_reg),
+      .wr_data(word),
+      .rd_en  (1'b1),
+      .rd_addr(s0_index),
+      .rd_data(ram_word)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_valid_reg <= 1'b0;
+      wr_index_reg <= {INDEX_W{1'b0}};
+      init_reg     <= {SLOTS{1'b0}};
+    end else begin
+      wr_valid_reg <= s1_valid_reg;
+      wr_index_reg <= s1_index_reg;
+      if (s1_valid_reg) init_reg[s1_index_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_word_reg <= word;
+  end
+
+  integer i;
+  always @(posedge clk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (rst) pend_reg[i] <= {PEND_W{1'b0}};
+      else if (s1_valid_reg && s1_index_reg == i[INDEX_W-1:0])
+        pend_reg[i] <= {{(PEND_W - 1) {1'b0}}, ev_slot[i]};
+      else pend_reg[i] <= pend_reg[i] + {{(PEND_W - 1) {1'b0}}, ev_slot[i]};
+    end
+  end
+
+  // ===========================================================================
+  // Host result
+  // ===========================================================================
+  reg [31:0] rd_low_reg;
+  reg [15:0] rd_high_reg;
+
+  always @(posedge clk) begin
+    if (s1_host_reg) begin
+      rd_low_reg  <= value[31:0];
+      rd_high_reg <= current[WORD_W-1:VALUE_W];
+    end
+  end
+
+  assign rd_low  = rd_low_reg;
+  assign rd_high = rd_high_reg;
+
+endmodule

@@ -1,0 +1,601 @@
+// =============================================================================
+// tm_host_regs.v : AXI4-Lite register file, counters and interrupts
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_host_regs (
+    input wire clk,
+    input wire rst,
+
+    // AXI4-Lite slave
+    input  wire [15:0] s_axil_awaddr,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [15:0] s_axil_araddr,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+
+    output wire irq,
+
+    // status
+    input wire init_done,
+
+    // configuration
+    output wire [              `TM_NPORT-1:0] cfg_port_enable,
+    output wire [             `TM_MODE_W-1:0] cfg_mode,
+    output wire [                       47:0] cfg_own_mac,
+    output wire [              `TM_LEN_W-1:0] cfg_max_len,
+    output wire [                       15:0] cfg_aging,
+    output wire [                       15:0] cfg_suppress_age,
+    output wire [            `TM_CLASS_W-1:0] cfg_ptp_class,
+    output wire [            `TM_CLASS_W-1:0] cfg_sup_class,
+    output wire [                   4*49-1:0] cfg_host_addr,
+    output wire [                   4*27-1:0] cfg_pcp_map,
+    output wire [            `TM_NPORT*4-1:0] cfg_strict,
+    output wire [`TM_NPORT*`TM_NCLASS*16-1:0] cfg_quantum,
+    output wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
+    output wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
+    output wire [            2*`TM_LAT_W-1:0] cfg_phy_rx_lat,
+    output wire [            2*`TM_LAT_W-1:0] cfg_phy_tx_lat,
+
+    // PTP hardware clock
+    output wire [          39:0] cfg_phc_addend,
+    output wire                  phc_set_valid,
+    output wire [          47:0] phc_set_sec,
+    output wire [          31:0] phc_set_ns,
+    output wire                  phc_step_valid,
+    output wire [          31:0] phc_step_sec,
+    output wire [          31:0] phc_step_ns,
+    input  wire [`TM_TIME_W-1:0] time_bus,
+
+    // egress timestamps of ring ports A and B, {request, tag}
+    input wire [             1:0] ts_valid,
+    input wire [         2*9-1:0] ts_tag,
+    input wire [2*`TM_TIME_W-1:0] ts_time,
+
+    // counter events: port p counter k at bit 13p + k
+    input wire [`TM_NPORT*13-1:0] ev_port,
+    input wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop,
+    input wire ev_evict,
+    input wire ev_orphan
+);
+
+  // ===========================================================================
+  // Register offsets
+  // ===========================================================================
+  localparam [15:0] ADDR_ID = 16'h0000;
+  localparam [15:0] ADDR_VERSION = 16'h0004;
+  localparam [15:0] ADDR_STATUS = 16'h0008;
+  localparam [15:0] ADDR_CTRL = 16'h000C;
+  localparam [15:0] ADDR_OWN_MAC_LO = 16'h0010;
+  localparam [15:0] ADDR_OWN_MAC_HI = 16'h0014;
+  localparam [15:0] ADDR_MAX_LEN = 16'h0018;
+  localparam [15:0] ADDR_AGING = 16'h001C;
+  localparam [15:0] ADDR_SUPPRESS_AGE = 16'h0020;
+  localparam [15:0] ADDR_SPECIAL_CLASS = 16'h0024;
+  localparam [15:0] ADDR_PHY_RX_LAT_A = 16'h0180;
+  localparam [15:0] ADDR_PHY_TX_LAT_A = 16'h0184;
+  localparam [15:0] ADDR_PHY_RX_LAT_B = 16'h0190;
+  localparam [15:0] ADDR_PHY_TX_LAT_B = 16'h0194;
+  localparam [15:0] ADDR_PHC_CMD = 16'h0200;
+  localparam [15:0] ADDR_PHC_SEC_HI = 16'h0204;
+  localparam [15:0] ADDR_PHC_SEC_LO = 16'h0208;
+  localparam [15:0] ADDR_PHC_NS = 16'h020C;
+  localparam [15:0] ADDR_PHC_LATCH_SEC_HI = 16'h0220;
+  localparam [15:0] ADDR_PHC_LATCH_SEC_LO = 16'h0224;
+  localparam [15:0] ADDR_PHC_LATCH_NS = 16'h0228;
+  localparam [15:0] ADDR_PHC_LATCH_FRAC = 16'h022C;
+  localparam [15:0] ADDR_PHC_ADDEND_NS = 16'h0230;
+  localparam [15:0] ADDR_PHC_ADDEND_FRAC = 16'h0234;
+  localparam [15:0] ADDR_IRQ_STATUS = 16'h0300;
+  localparam [15:0] ADDR_IRQ_ENABLE = 16'h0304;
+  localparam [15:0] ADDR_TS_COUNT = 16'h0310;
+  localparam [15:0] ADDR_TS_INFO = 16'h0314;
+  localparam [15:0] ADDR_TS_SEC_HI = 16'h0318;
+  localparam [15:0] ADDR_TS_SEC_LO = 16'h031C;
+  localparam [15:0] ADDR_TS_NS = 16'h0320;
+  localparam [15:0] ADDR_TS_FRAC = 16'h0324;
+
+  // regions, matched on the upper address bits
+  localparam [10:0] REGION_HOST_ADDR = 11'h002;  // 0040 to 005F, [15:5]
+  localparam [11:0] REGION_PCP_MAP = 12'h006;  // 0060 to 006F, [15:4]
+  localparam [11:0] REGION_STRICT = 12'h007;  // 0070 to 007F, [15:4]
+  localparam [8:0] REGION_QUANTUM = 9'h001;  // 0080 to 00FF, [15:7]
+  localparam [8:0] REGION_QUEUE = 9'h002;  // 0100 to 017F, [15:7]
+  localparam [6:0] REGION_CNT = 7'h08;  // 1000 to 11FF, [15:9]
+  localparam [7:0] REGION_DROP = 8'h14;  // 1400 to 14FF, [15:8]
+  localparam [11:0] REGION_GLOBAL_CNT = 12'h160;  // 1600 to 160F, [15:4]
+
+  // ===========================================================================
+  // Reset values and fields
+  // ===========================================================================
+  localparam [31:0] ID_VALUE = 32'h544D_4852;
+  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [13:0] MAX_LEN_RESET = 14'h05F8;
+  localparam [15:0] AGING_RESET = 16'h0774;
+  localparam [15:0] SUPPRESS_AGE_RESET = 16'h0400;
+  localparam [2:0] PTP_CLASS_RESET = 3'd7;
+  localparam [2:0] SUP_CLASS_RESET = 3'd7;
+  localparam [26:0] PCP_MAP_RESET = 27'h00F_AC688;
+  localparam [3:0] STRICT_RESET = 4'd1;
+  localparam [15:0] QUANTUM_RESET = 16'h05F8;
+  localparam [11:0] LIMIT_RESET = 12'd2047;
+  localparam [11:0] TOP_RESERVE_RESET = 12'd52;
+  localparam [7:0] ADDEND_NS_RESET = 8'd3;
+  localparam [31:0] ADDEND_FRAC_RESET = 32'h3333_3333;
+
+  localparam IRQ_W = 5;
+  localparam IRQ_INIT = 0;
+  localparam IRQ_TS_READY = 1;
+  localparam IRQ_TS_OVERFLOW = 2;
+  localparam IRQ_EVICT = 3;
+  localparam IRQ_TAIL_DROP = 4;
+
+  localparam NQUEUE = `TM_NPORT * `TM_NCLASS;
+  localparam NPORT_CNT = 13;
+  localparam NCOUNT = `TM_NPORT * NPORT_CNT + NQUEUE + 2;
+  localparam CNT_INDEX_W = 7;
+  localparam [CNT_INDEX_W-1:0] DROP_BASE = `TM_NPORT * NPORT_CNT;
+  localparam [CNT_INDEX_W-1:0] GLOBAL_BASE = DROP_BASE + NQUEUE;
+
+  localparam [1:0] RESP_OKAY = 2'b00;
+
+  // ===========================================================================
+  // Write channel
+  // ===========================================================================
+  reg         aw_held_reg;
+  reg  [15:2] aw_addr_reg;
+  reg         w_held_reg;
+  reg  [31:0] w_data_reg;
+  reg  [ 3:0] w_strb_reg;
+  reg         bvalid_reg;
+
+  wire        aw_take = s_axil_awvalid & s_axil_awready;
+  wire        w_take = s_axil_wvalid & s_axil_wready;
+  wire        write_fire = aw_held_reg & w_held_reg & (~bvalid_reg | s_axil_bready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_held_reg <= 1'b0;
+      w_held_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+    end else begin
+      if (aw_take) aw_held_reg <= 1'b1;
+      else if (write_fire) aw_held_reg <= 1'b0;
+      if (w_take) w_held_reg <= 1'b1;
+      else if (write_fire) w_held_reg <= 1'b0;
+      if (write_fire) bvalid_reg <= 1'b1;
+      else if (s_axil_bready) bvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_take) aw_addr_reg <= s_axil_awaddr[15:2];
+    if (w_take) begin
+      w_data_reg <= s_axil_wdata;
+      w_strb_reg <= s_axil_wstrb;
+    end
+  end
+
+  // the slave holds off every channel while in reset, and is ready in the
+  // first cycle after it
+  assign s_axil_awready = ~rst & ~aw_held_reg;
+  assign s_axil_wready  = ~rst & ~w_held_reg;
+  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bresp   = RESP_OKAY;
+
+  // ===========================================================================
+  // Write decode
+  // ===========================================================================
+  wire [31:0] strb_mask = {
+    {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
+  };
+  wire [15:0] wa = {aw_addr_reg, 2'b00};
+  wire [31:0] wd = w_data_reg;
+
+  // byte-masked update of the field at bits hi:lo of the write data
+  `define TM_WRITE(old, hi, lo) (((old) & ~strb_mask[hi:lo]) | (wd[hi:lo] & strb_mask[hi:lo]))
+
+  function wr_hit;
+    input fire;
+    input [15:0] address;
+    input [15:0] target;
+    begin
+      wr_hit = fire & (address == target);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Control and class registers
+  // ===========================================================================
+  reg     [ 6:0] ctrl_reg;
+  reg     [31:0] own_mac_lo_reg;
+  reg     [15:0] own_mac_hi_reg;
+  reg     [13:0] max_len_reg;
+  reg     [15:0] aging_reg;
+  reg     [15:0] suppress_age_reg;
+  reg     [ 2:0] ptp_class_reg;
+  reg     [ 2:0] sup_class_reg;
+  reg     [31:0] host_lo_reg                                             [       0:3];
+  reg     [15:0] host_hi_reg                                             [       0:3];
+  reg            host_valid_reg                                          [       0:3];
+  reg     [26:0] pcp_map_reg                                             [       0:3];
+  reg     [ 3:0] strict_reg                                              [       0:3];
+  reg     [15:0] quantum_reg                                             [0:NQUEUE-1];
+  reg     [11:0] reserve_reg                                             [0:NQUEUE-1];
+  reg     [11:0] limit_reg                                               [0:NQUEUE-1];
+  reg     [31:0] rx_lat_reg                                              [       0:1];
+  reg     [31:0] tx_lat_reg                                              [       0:1];
+
+  wire           hit_host = write_fire & (wa[15:5] == REGION_HOST_ADDR);
+  wire           hit_pcp = write_fire & (wa[15:4] == REGION_PCP_MAP);
+  wire           hit_strict = write_fire & (wa[15:4] == REGION_STRICT);
+  wire           hit_quantum = write_fire & (wa[15:7] == REGION_QUANTUM);
+  wire           hit_queue = write_fire & (wa[15:7] == REGION_QUEUE);
+
+  integer        n;
+  always @(posedge clk) begin
+    if (rst) begin
+      ctrl_reg         <= 7'd0;
+      own_mac_lo_reg   <= 32'd0;
+      own_mac_hi_reg   <= 16'd0;
+      max_len_reg      <= MAX_LEN_RESET;
+      aging_reg        <= AGING_RESET;
+      suppress_age_reg <= SUPPRESS_AGE_RESET;
+      ptp_class_reg    <= PTP_CLASS_RESET;
+      sup_class_reg    <= SUP_CLASS_RESET;
+    end else begin
+      if (wr_hit(write_fire, wa, ADDR_CTRL)) ctrl_reg <= `TM_WRITE(ctrl_reg, 6, 0);
+      if (wr_hit(write_fire, wa, ADDR_OWN_MAC_LO))
+        own_mac_lo_reg <= `TM_WRITE(own_mac_lo_reg, 31, 0);
+      if (wr_hit(write_fire, wa, ADDR_OWN_MAC_HI))
+        own_mac_hi_reg <= `TM_WRITE(own_mac_hi_reg, 15, 0);
+      if (wr_hit(write_fire, wa, ADDR_MAX_LEN)) max_len_reg <= `TM_WRITE(max_len_reg, 13, 0);
+      if (wr_hit(write_fire, wa, ADDR_AGING)) aging_reg <= `TM_WRITE(aging_reg, 15, 0);
+      if (wr_hit(write_fire, wa, ADDR_SUPPRESS_AGE))
+        suppress_age_reg <= `TM_WRITE(suppress_age_reg, 15, 0);
+      if (wr_hit(write_fire, wa, ADDR_SPECIAL_CLASS)) begin
+        ptp_class_reg <= `TM_WRITE(ptp_class_reg, 2, 0);
+        sup_class_reg <= `TM_WRITE(sup_class_reg, 6, 4);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (n = 0; n < 4; n = n + 1) begin
+      if (rst) begin
+        host_lo_reg[n]    <= 32'd0;
+        host_hi_reg[n]    <= 16'd0;
+        host_valid_reg[n] <= 1'b0;
+        pcp_map_reg[n]    <= PCP_MAP_RESET;
+        strict_reg[n]     <= STRICT_RESET;
+      end else begin
+        if (hit_host && wa[4:3] == n[1:0] && !wa[2])
+          host_lo_reg[n] <= `TM_WRITE(host_lo_reg[n], 31, 0);
+        if (hit_host && wa[4:3] == n[1:0] && wa[2]) begin
+          host_hi_reg[n] <= `TM_WRITE(host_hi_reg[n], 15, 0);
+          if (w_strb_reg[3]) host_valid_reg[n] <= wd[31];
+        end
+        if (hit_pcp && wa[3:2] == n[1:0]) pcp_map_reg[n] <= `TM_WRITE(pcp_map_reg[n], 26, 0);
+        if (hit_strict && wa[3:2] == n[1:0]) strict_reg[n] <= `TM_WRITE(strict_reg[n], 3, 0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (n = 0; n < NQUEUE; n = n + 1) begin
+      if (rst) begin
+        quantum_reg[n] <= QUANTUM_RESET;
+        reserve_reg[n] <= ((n % `TM_NCLASS) == `TM_NCLASS - 1) ? TOP_RESERVE_RESET : 12'd0;
+        limit_reg[n]   <= LIMIT_RESET;
+      end else begin
+        if (hit_quantum && wa[6:2] == n[4:0]) quantum_reg[n] <= `TM_WRITE(quantum_reg[n], 15, 0);
+        if (hit_queue && wa[6:2] == n[4:0]) begin
+          reserve_reg[n] <= `TM_WRITE(reserve_reg[n], 11, 0);
+          limit_reg[n]   <= `TM_WRITE(limit_reg[n], 27, 16);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rx_lat_reg[0] <= 32'd0;
+      rx_lat_reg[1] <= 32'd0;
+      tx_lat_reg[0] <= 32'd0;
+      tx_lat_reg[1] <= 32'd0;
+    end else begin
+      if (wr_hit(write_fire, wa, ADDR_PHY_RX_LAT_A))
+        rx_lat_reg[0] <= `TM_WRITE(rx_lat_reg[0], 31, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHY_TX_LAT_A))
+        tx_lat_reg[0] <= `TM_WRITE(tx_lat_reg[0], 31, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHY_RX_LAT_B))
+        rx_lat_reg[1] <= `TM_WRITE(rx_lat_reg[1], 31, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHY_TX_LAT_B))
+        tx_lat_reg[1] <= `TM_WRITE(tx_lat_reg[1], 31, 0);
+    end
+  end
+
+  // ===========================================================================
+  // PHC access
+  // ===========================================================================
+  reg  [          15:0] phc_sec_hi_reg;
+  reg  [          31:0] phc_sec_lo_reg;
+  reg  [          31:0] phc_ns_reg;
+  reg  [           7:0] addend_ns_reg;
+  reg  [          31:0] addend_frac_reg;
+  reg                   phc_set_reg;
+  reg                   phc_step_reg;
+  reg  [`TM_TIME_W-1:0] latch_time_reg;
+
+  wire                  cmd_write = wr_hit(write_fire, wa, ADDR_PHC_CMD) & w_strb_reg[0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phc_sec_hi_reg  <= 16'd0;
+      phc_sec_lo_reg  <= 32'd0;
+      phc_ns_reg      <= 32'd0;
+      addend_ns_reg   <= ADDEND_NS_RESET;
+      addend_frac_reg <= ADDEND_FRAC_RESET;
+      phc_set_reg     <= 1'b0;
+      phc_step_reg    <= 1'b0;
+      latch_time_reg  <= {`TM_TIME_W{1'b0}};
+    end else begin
+      if (wr_hit(write_fire, wa, ADDR_PHC_SEC_HI))
+        phc_sec_hi_reg <= `TM_WRITE(phc_sec_hi_reg, 15, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHC_SEC_LO))
+        phc_sec_lo_reg <= `TM_WRITE(phc_sec_lo_reg, 31, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHC_NS)) phc_ns_reg <= `TM_WRITE(phc_ns_reg, 31, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHC_ADDEND_NS))
+        addend_ns_reg <= `TM_WRITE(addend_ns_reg, 7, 0);
+      if (wr_hit(write_fire, wa, ADDR_PHC_ADDEND_FRAC))
+        addend_frac_reg <= `TM_WRITE(addend_frac_reg, 31, 0);
+      phc_set_reg  <= cmd_write & wd[0];
+      phc_step_reg <= cmd_write & wd[1];
+      if (cmd_write && wd[2]) latch_time_reg <= time_bus;
+    end
+  end
+
+  // ===========================================================================
+  // Transmit timestamp FIFO
+  // ===========================================================================
+  wire                  ts_pop;
+  wire [           4:0] ts_count;
+  wire [           7:0] ts_head_tag;
+  wire [`TM_PORT_W-1:0] ts_head_port;
+  wire [`TM_TIME_W-1:0] ts_head_time;
+  wire                  ts_overflow;
+
+  tm_host_ts_fifo u_ts_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .ts_valid (ts_valid),
+      .ts_tag   (ts_tag),
+      .ts_time  (ts_time),
+      .pop      (ts_pop),
+      .count    (ts_count),
+      .head_tag (ts_head_tag),
+      .head_port(ts_head_port),
+      .head_time(ts_head_time),
+      .overflow (ts_overflow)
+  );
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+  reg  [IRQ_W-1:0] irq_status_reg;
+  reg  [IRQ_W-1:0] irq_enable_reg;
+  reg              init_seen_reg;
+
+  // the timestamp bit follows the FIFO level, so clearing it while entries
+  // remain has no lasting effect
+  wire [IRQ_W-1:0] irq_event;
+  assign irq_event[IRQ_INIT]        = init_done & ~init_seen_reg;
+  assign irq_event[IRQ_TS_READY]    = (ts_count != 5'd0);
+  assign irq_event[IRQ_TS_OVERFLOW] = ts_overflow;
+  assign irq_event[IRQ_EVICT]       = ev_evict;
+  assign irq_event[IRQ_TAIL_DROP]   = |ev_tail_drop;
+
+  wire [IRQ_W-1:0] irq_clear = wr_hit(
+      write_fire, wa, ADDR_IRQ_STATUS
+  ) ? (wd[IRQ_W-1:0] & strb_mask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+      init_seen_reg  <= 1'b0;
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_event;
+      init_seen_reg  <= init_done;
+      if (wr_hit(write_fire, wa, ADDR_IRQ_ENABLE))
+        irq_enable_reg <= `TM_WRITE(irq_enable_reg, 4, 0);
+    end
+  end
+
+  assign irq = |(irq_status_reg & irq_enable_reg);
+
+  // ===========================================================================
+  // Read channel
+  // ===========================================================================
+  reg         ar_held_reg;
+  reg  [15:2] ar_addr_reg;
+  reg         rd_s1_reg;
+  reg         rd_s2_reg;
+  reg  [15:2] rd_addr_s1_reg;
+  reg  [15:2] rd_addr_s2_reg;
+  reg         rvalid_reg;
+  reg  [31:0] rdata_reg;
+
+  wire        ar_take = s_axil_arvalid & s_axil_arready;
+  wire        rd_issue = ar_held_reg & ~rd_s1_reg & ~rd_s2_reg & ~rvalid_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_held_reg <= 1'b0;
+      rd_s1_reg   <= 1'b0;
+      rd_s2_reg   <= 1'b0;
+      rvalid_reg  <= 1'b0;
+    end else begin
+      if (ar_take) ar_held_reg <= 1'b1;
+      else if (rd_issue) ar_held_reg <= 1'b0;
+      rd_s1_reg <= rd_issue;
+      rd_s2_reg <= rd_s1_reg;
+      if (rd_s2_reg) rvalid_reg <= 1'b1;
+      else if (s_axil_rready) rvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_take) ar_addr_reg <= s_axil_araddr[15:2];
+    rd_addr_s1_reg <= ar_addr_reg;
+    rd_addr_s2_reg <= rd_addr_s1_reg;
+  end
+
+  assign s_axil_arready = ~rst & ~ar_held_reg;
+  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rdata   = rdata_reg;
+  assign s_axil_rresp   = RESP_OKAY;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  wire [15:2] ra = ar_addr_reg;
+  wire cnt_port_hit = (ra[15:9] == REGION_CNT) & (ra[6:3] < NPORT_CNT);
+  wire cnt_drop_hit = (ra[15:8] == REGION_DROP);
+  wire cnt_global_hit = (ra[15:4] == REGION_GLOBAL_CNT);
+  wire cnt_hit = cnt_port_hit | cnt_drop_hit | cnt_global_hit;
+
+  // port p, counter k is at 13p + k
+  wire [CNT_INDEX_W-1:0] port_index = {2'b00, ra[8:7], 3'b000} + {3'b000, ra[8:7], 2'b00} + {5'd0, ra[8:7]} + {3'd0, ra[6:3]};
+  wire [CNT_INDEX_W-1:0] drop_index = DROP_BASE + {2'b00, ra[7:3]};
+  wire [CNT_INDEX_W-1:0] global_index = GLOBAL_BASE + {6'd0, ra[3]};
+  wire [CNT_INDEX_W-1:0] cnt_index = cnt_port_hit ? port_index : cnt_drop_hit ? drop_index : global_index;
+
+  wire [31:0] cnt_low;
+  wire [15:0] cnt_high;
+
+  tm_host_counters #(
+      .COUNT  (NCOUNT),
+      .INDEX_W(CNT_INDEX_W)
+  ) u_counters (
+      .clk     (clk),
+      .rst     (rst),
+      .ev      ({ev_orphan, ev_evict, ev_tail_drop, ev_port}),
+      .rd_valid(rd_issue & cnt_hit),
+      .rd_index(cnt_index),
+      .rd_latch(~ra[2]),
+      .rd_low  (cnt_low),
+      .rd_high (cnt_high)
+  );
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  wire [15:0] rq = {rd_addr_s2_reg, 2'b00};
+  reg  [31:0] read_value;
+
+  always @(*) begin
+    read_value = 32'd0;
+    case (rq)
+      ADDR_ID:               read_value = ID_VALUE;
+      ADDR_VERSION:          read_value = VERSION_VALUE;
+      ADDR_STATUS:           read_value = {31'd0, init_done};
+      ADDR_CTRL:             read_value = {25'd0, ctrl_reg};
+      ADDR_OWN_MAC_LO:       read_value = own_mac_lo_reg;
+      ADDR_OWN_MAC_HI:       read_value = {16'd0, own_mac_hi_reg};
+      ADDR_MAX_LEN:          read_value = {18'd0, max_len_reg};
+      ADDR_AGING:            read_value = {16'd0, aging_reg};
+      ADDR_SUPPRESS_AGE:     read_value = {16'd0, suppress_age_reg};
+      ADDR_SPECIAL_CLASS:    read_value = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
+      ADDR_PHY_RX_LAT_A:     read_value = rx_lat_reg[0];
+      ADDR_PHY_TX_LAT_A:     read_value = tx_lat_reg[0];
+      ADDR_PHY_RX_LAT_B:     read_value = rx_lat_reg[1];
+      ADDR_PHY_TX_LAT_B:     read_value = tx_lat_reg[1];
+      ADDR_PHC_SEC_HI:       read_value = {16'd0, phc_sec_hi_reg};
+      ADDR_PHC_SEC_LO:       read_value = phc_sec_lo_reg;
+      ADDR_PHC_NS:           read_value = phc_ns_reg;
+      ADDR_PHC_LATCH_SEC_HI: read_value = {16'd0, latch_time_reg[`TM_TIME_W-1-:16]};
+      ADDR_PHC_LATCH_SEC_LO: read_value = latch_time_reg[`TM_TIME_W-17-:32];
+      ADDR_PHC_LATCH_NS:     read_value = latch_time_reg[`TM_TIME_NS];
+      ADDR_PHC_LATCH_FRAC:   read_value = {16'd0, latch_time_reg[`TM_TIME_FRAC]};
+      ADDR_PHC_ADDEND_NS:    read_value = {24'd0, addend_ns_reg};
+      ADDR_PHC_ADDEND_FRAC:  read_value = addend_frac_reg;
+      ADDR_IRQ_STATUS:       read_value = {27'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE:       read_value = {27'd0, irq_enable_reg};
+      ADDR_TS_COUNT:         read_value = {27'd0, ts_count};
+      ADDR_TS_INFO:          read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
+      ADDR_TS_SEC_HI:        read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
+      ADDR_TS_SEC_LO:        read_value = ts_head_time[`TM_TIME_W-17-:32];
+      ADDR_TS_NS:            read_value = ts_head_time[`TM_TIME_NS];
+      ADDR_TS_FRAC:          read_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
+      default: begin
+        if (rq[15:5] == REGION_HOST_ADDR)
+          read_value = rq[2] ? {host_valid_reg[rq[4:3]], 15'd0, host_hi_reg[rq[4:3]]} : host_lo_reg[rq[4:3]];
+        else if (rq[15:4] == REGION_PCP_MAP) read_value = {5'd0, pcp_map_reg[rq[3:2]]};
+        else if (rq[15:4] == REGION_STRICT) read_value = {28'd0, strict_reg[rq[3:2]]};
+        else if (rq[15:7] == REGION_QUANTUM) read_value = {16'd0, quantum_reg[rq[6:2]]};
+        else if (rq[15:7] == REGION_QUEUE)
+          read_value = {4'd0, limit_reg[rq[6:2]], 4'd0, reserve_reg[rq[6:2]]};
+        else if (((rq[15:9] == REGION_CNT) && (rq[6:3] < NPORT_CNT)) || (rq[15:8] == REGION_DROP) ||
+                 (rq[15:4] == REGION_GLOBAL_CNT))
+          read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rd_s2_reg) rdata_reg <= read_value;
+  end
+
+  assign ts_pop = rd_s2_reg & (rq == ADDR_TS_FRAC);
+
+  // ===========================================================================
+  // Configuration outputs
+  // ===========================================================================
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_port
+      assign cfg_host_addr[49*g+:49] = {host_valid_reg[g], host_hi_reg[g], host_lo_reg[g]};
+      assign cfg_pcp_map[27*g+:27]   = pcp_map_reg[g];
+      assign cfg_strict[4*g+:4]      = strict_reg[g];
+    end
+    for (g = 0; g < NQUEUE; g = g + 1) begin : g_queue
+      assign cfg_quantum[16*g+:16] = quantum_reg[g];
+      assign cfg_reserve[12*g+:12] = reserve_reg[g];
+      assign cfg_limit[12*g+:12]   = limit_reg[g];
+    end
+  endgenerate
+
+  assign cfg_port_enable  = ctrl_reg[3:0];
+  assign cfg_mode         = ctrl_reg[6:4];
+  assign cfg_own_mac      = {own_mac_hi_reg, own_mac_lo_reg};
+  assign cfg_max_len      = max_len_reg;
+  assign cfg_aging        = aging_reg;
+  assign cfg_suppress_age = suppress_age_reg;
+  assign cfg_ptp_class    = ptp_class_reg;
+  assign cfg_sup_class    = sup_class_reg;
+  assign cfg_phy_rx_lat   = {rx_lat_reg[1], rx_lat_reg[0]};
+  assign cfg_phy_tx_lat   = {tx_lat_reg[1], tx_lat_reg[0]};
+  assign cfg_phc_addend   = {addend_ns_reg, addend_frac_reg};
+  assign phc_set_valid    = phc_set_reg;
+  assign phc_set_sec      = {phc_sec_hi_reg, phc_sec_lo_reg};
+  assign phc_set_ns       = phc_ns_reg;
+  assign phc_step_valid   = phc_step_reg;
+  assign phc_step_sec     = phc_sec_lo_reg;
+  assign phc_step_ns      = phc_ns_reg;
+
+  `undef TM_WRITE
+
+endmodule

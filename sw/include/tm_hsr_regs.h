@@ -1,0 +1,211 @@
+/* =============================================================================
+ * tm_hsr_regs.h : Tourmaline-HSR register offsets and fields
+ * ============================================================================= */
+#ifndef TM_HSR_REGS_H
+#define TM_HSR_REGS_H
+
+/* Byte offsets from the base of the AXI4-Lite register window. Every register
+ * is 32 bits wide. Ports and egresses are numbered 0 ring A, 1 ring B,
+ * 2 interlink, 3 host. */
+
+/* -----------------------------------------------------------------------------
+ * Identification and control
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_ID                   0x0000u
+#define TM_REG_VERSION              0x0004u
+#define TM_REG_STATUS               0x0008u
+#define TM_REG_CTRL                 0x000Cu
+#define TM_REG_OWN_MAC_LO           0x0010u
+#define TM_REG_OWN_MAC_HI           0x0014u
+#define TM_REG_MAX_LEN              0x0018u
+#define TM_REG_AGING                0x001Cu
+#define TM_REG_SUPPRESS_AGE         0x0020u
+#define TM_REG_SPECIAL_CLASS        0x0024u
+
+#define TM_ID_VALUE                 0x544D4852u
+#define TM_VERSION_VALUE            0x00010000u
+
+#define TM_STATUS_INIT_DONE_SHIFT   0
+#define TM_STATUS_INIT_DONE_MASK    0x00000001u
+
+#define TM_CTRL_RING_A_EN_SHIFT     0
+#define TM_CTRL_RING_A_EN_MASK      0x00000001u
+#define TM_CTRL_RING_B_EN_SHIFT     1
+#define TM_CTRL_RING_B_EN_MASK      0x00000002u
+#define TM_CTRL_INTERLINK_EN_SHIFT  2
+#define TM_CTRL_INTERLINK_EN_MASK   0x00000004u
+#define TM_CTRL_HOST_EN_SHIFT       3
+#define TM_CTRL_HOST_EN_MASK        0x00000008u
+#define TM_CTRL_MODE_SHIFT          4
+#define TM_CTRL_MODE_MASK           0x00000070u
+#define TM_CTRL_RESET               0x00000000u
+
+#define TM_MODE_DANH                0u
+#define TM_MODE_DANP                1u
+#define TM_MODE_REDBOX_SAN          2u
+#define TM_MODE_REDBOX_PRP          3u
+#define TM_MODE_QUADBOX             4u
+
+#define TM_OWN_MAC_HI_MASK          0x0000FFFFu
+
+#define TM_MAX_LEN_SHIFT            0
+#define TM_MAX_LEN_MASK             0x00003FFFu
+#define TM_MAX_LEN_RESET            0x000005F8u
+
+#define TM_AGING_SHIFT              0
+#define TM_AGING_MASK               0x0000FFFFu
+#define TM_AGING_RESET              0x00000774u
+
+#define TM_SUPPRESS_AGE_SHIFT       0
+#define TM_SUPPRESS_AGE_MASK        0x0000FFFFu
+#define TM_SUPPRESS_AGE_RESET       0x00000400u
+
+#define TM_SPECIAL_CLASS_PTP_SHIFT  0
+#define TM_SPECIAL_CLASS_PTP_MASK   0x00000007u
+#define TM_SPECIAL_CLASS_SUP_SHIFT  4
+#define TM_SPECIAL_CLASS_SUP_MASK   0x00000070u
+#define TM_SPECIAL_CLASS_RESET      0x00000077u
+
+/* -----------------------------------------------------------------------------
+ * Registered host addresses and class tables
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_HOST_ADDR_LO(n)      (0x0040u + 8u * (n))
+#define TM_REG_HOST_ADDR_HI(n)      (0x0044u + 8u * (n))
+#define TM_HOST_ADDR_COUNT          4u
+#define TM_HOST_ADDR_HI_MAC_SHIFT   0
+#define TM_HOST_ADDR_HI_MAC_MASK    0x0000FFFFu
+#define TM_HOST_ADDR_HI_VALID_SHIFT 31
+#define TM_HOST_ADDR_HI_VALID_MASK  0x80000000u
+
+#define TM_REG_PCP_MAP(p)           (0x0060u + 4u * (p))
+#define TM_PCP_MAP_CLASS_SHIFT(c)   (3u * (c))
+#define TM_PCP_MAP_CLASS_MASK(c)    (0x00000007u << (3u * (c)))
+#define TM_PCP_MAP_DEFAULT_SHIFT    24
+#define TM_PCP_MAP_DEFAULT_MASK     0x07000000u
+#define TM_PCP_MAP_RESET            0x00FAC688u
+
+#define TM_REG_STRICT(e)            (0x0070u + 4u * (e))
+#define TM_STRICT_SHIFT             0
+#define TM_STRICT_MASK              0x0000000Fu
+#define TM_STRICT_RESET             0x00000001u
+
+#define TM_REG_QUANTUM(e, c)        (0x0080u + 0x20u * (e) + 4u * (c))
+#define TM_QUANTUM_SHIFT            0
+#define TM_QUANTUM_MASK             0x0000FFFFu
+#define TM_QUANTUM_RESET            0x000005F8u
+
+#define TM_REG_QUEUE(e, c)          (0x0100u + 0x20u * (e) + 4u * (c))
+#define TM_QUEUE_RESERVE_SHIFT      0
+#define TM_QUEUE_RESERVE_MASK       0x00000FFFu
+#define TM_QUEUE_LIMIT_SHIFT        16
+#define TM_QUEUE_LIMIT_MASK         0x0FFF0000u
+#define TM_QUEUE_RESET              0x07FF0000u
+#define TM_QUEUE_TOP_CLASS_RESET    0x07FF0034u
+
+/* -----------------------------------------------------------------------------
+ * PHY latency and asymmetry, nanoseconds in 16.16
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_PHY_RX_LAT_A         0x0180u
+#define TM_REG_PHY_TX_LAT_A         0x0184u
+#define TM_REG_ASYM_A               0x0188u
+#define TM_REG_PHY_RX_LAT_B         0x0190u
+#define TM_REG_PHY_TX_LAT_B         0x0194u
+#define TM_REG_ASYM_B               0x0198u
+
+/* -----------------------------------------------------------------------------
+ * PTP hardware clock
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_PHC_CMD              0x0200u
+#define TM_REG_PHC_SEC_HI           0x0204u
+#define TM_REG_PHC_SEC_LO           0x0208u
+#define TM_REG_PHC_NS               0x020Cu
+#define TM_REG_PHC_LATCH_SEC_HI     0x0220u
+#define TM_REG_PHC_LATCH_SEC_LO     0x0224u
+#define TM_REG_PHC_LATCH_NS         0x0228u
+#define TM_REG_PHC_LATCH_FRAC       0x022Cu
+#define TM_REG_PHC_ADDEND_NS        0x0230u
+#define TM_REG_PHC_ADDEND_FRAC      0x0234u
+
+#define TM_PHC_CMD_SET              0x00000001u
+#define TM_PHC_CMD_STEP             0x00000002u
+#define TM_PHC_CMD_LATCH            0x00000004u
+#define TM_PHC_SEC_HI_MASK          0x0000FFFFu
+#define TM_PHC_FRAC_MASK            0x0000FFFFu
+#define TM_PHC_ADDEND_NS_MASK       0x000000FFu
+#define TM_PHC_ADDEND_NS_RESET      0x00000003u
+#define TM_PHC_ADDEND_FRAC_RESET    0x33333333u
+
+/* -----------------------------------------------------------------------------
+ * Interrupts
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_IRQ_STATUS           0x0300u
+#define TM_REG_IRQ_ENABLE           0x0304u
+
+#define TM_IRQ_INIT_DONE            0x00000001u
+#define TM_IRQ_TS_READY             0x00000002u
+#define TM_IRQ_TS_OVERFLOW          0x00000004u
+#define TM_IRQ_EVICT                0x00000008u
+#define TM_IRQ_TAIL_DROP            0x00000010u
+#define TM_IRQ_MASK                 0x0000001Fu
+
+/* -----------------------------------------------------------------------------
+ * Transmit timestamp FIFO, a TS_FRAC read removes the head entry
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_TS_COUNT             0x0310u
+#define TM_REG_TS_INFO              0x0314u
+#define TM_REG_TS_SEC_HI            0x0318u
+#define TM_REG_TS_SEC_LO            0x031Cu
+#define TM_REG_TS_NS                0x0320u
+#define TM_REG_TS_FRAC              0x0324u
+
+#define TM_TS_COUNT_MASK            0x0000001Fu
+#define TM_TS_DEPTH                 16u
+#define TM_TS_INFO_TAG_SHIFT        0
+#define TM_TS_INFO_TAG_MASK         0x000000FFu
+#define TM_TS_INFO_PORT_SHIFT       8
+#define TM_TS_INFO_PORT_MASK        0x00000300u
+#define TM_TS_INFO_VALID_SHIFT      31
+#define TM_TS_INFO_VALID_MASK       0x80000000u
+
+/* -----------------------------------------------------------------------------
+ * Counters, 48 bits: read LO first, which latches HI
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_CNT_LO(p, k)         (0x1000u + 0x80u * (p) + 8u * (k))
+#define TM_REG_CNT_HI(p, k)         (0x1004u + 0x80u * (p) + 8u * (k))
+#define TM_REG_DROP_LO(e, c)        (0x1400u + 0x40u * (e) + 8u * (c))
+#define TM_REG_DROP_HI(e, c)        (0x1404u + 0x40u * (e) + 8u * (c))
+#define TM_REG_EVICT_LO             0x1600u
+#define TM_REG_EVICT_HI             0x1604u
+#define TM_REG_ORPHAN_LO            0x1608u
+#define TM_REG_ORPHAN_HI            0x160Cu
+#define TM_CNT_HI_MASK              0x0000FFFFu
+
+#define TM_CNT_TX                   0u
+#define TM_CNT_RX                   1u
+#define TM_CNT_UNIQUE               2u
+#define TM_CNT_DUPLICATE            3u
+#define TM_CNT_WRONG_LAN            4u
+#define TM_CNT_FCS_ERROR            5u
+#define TM_CNT_RUNT                 6u
+#define TM_CNT_OVERSIZE             7u
+#define TM_CNT_STALE                8u
+#define TM_CNT_UNTAGGED             9u
+#define TM_CNT_OWN                  10u
+#define TM_CNT_BAD_PREAMBLE         11u
+#define TM_CNT_SUPPRESSED           12u
+#define TM_CNT_PER_PORT             13u
+
+/* -----------------------------------------------------------------------------
+ * Ports and host sideband
+ * ----------------------------------------------------------------------------- */
+#define TM_PORT_A                   0u
+#define TM_PORT_B                   1u
+#define TM_PORT_INTERLINK           2u
+#define TM_PORT_HOST                3u
+
+#define TM_KIND_OTHER               0u
+#define TM_KIND_PTP                 1u
+#define TM_KIND_PDELAY              2u
+#define TM_KIND_SUPERVISION         3u
+
+#endif /* TM_HSR_REGS_H */
