@@ -1,0 +1,1 @@
+tm_mac_tx_chk.sv

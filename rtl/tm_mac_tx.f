@@ -1,0 +1,1 @@
+mac/tm_mac_tx.v
