@@ -1,0 +1,193 @@
+# =============================================================================
+# switch_model.py : transaction model of the shared buffer and egresses
+# =============================================================================
+"""Expected egress traffic of tm_switch, written from doc/switch.rst and the
+interface specification. The model works on whole frames: it says which
+copies must leave which egress, with which bytes and descriptor fields, and
+which copies may legally be absent."""
+
+from collections import defaultdict
+
+PORT_A, PORT_B, PORT_IL, PORT_HOST = 0, 1, 2, 3
+NCELL = 2048
+CELL_BYTES = 64
+META_BYTES = 20
+
+DESC_FIELDS = {
+    "INGRESS": (0, 2),
+    "CLASS": (2, 3),
+    "DEST": (5, 4),
+    "HSR_IN": (9, 1),
+    "VLAN_IN": (10, 1),
+    "TAG_NEW": (11, 1),
+    "SEQ_NEW": (12, 1),
+    "SEQ": (13, 16),
+    "PTP": (29, 1),
+    "SUP": (30, 1),
+    "META": (31, 1),
+    "HOLD": (32, 1),
+    "HOLD_PORT": (33, 2),
+    "HOLD_GEN": (35, 4),
+    "HOST_TAG": (39, 8),
+    "TS_REQ": (47, 1),
+    "RAW": (48, 1),
+    "PTP_TYPE": (49, 4),
+    "PTP_DOMAIN": (53, 8),
+    "TWO_STEP": (61, 1),
+    "PTP_SEQ": (62, 16),
+    "LEN": (78, 14),
+    "PATH": (92, 4),
+}
+
+
+def pack_desc(**fields):
+    value = 0
+    for name, field_value in fields.items():
+        lo, width = DESC_FIELDS[name]
+        value |= (field_value & ((1 << width) - 1)) << lo
+    return value
+
+
+def unpack_desc(value):
+    return {name: (value >> lo) & ((1 << width) - 1) for name, (lo, width) in DESC_FIELDS.items()}
+
+
+def cells_of(length):
+    """Cells a frame of `length` bytes occupies: the first cell carries the
+    timestamp prefix and 44 frame bytes, every further cell 64 bytes."""
+    first = CELL_BYTES - META_BYTES
+    if length <= first:
+        return 1
+    return 1 + (length - first + CELL_BYTES - 1) // CELL_BYTES
+
+
+class Frame:
+    """One ingress frame and what the decision said about it."""
+
+    def __init__(self, ingress, data, desc, status=0, ts=0, raw=0, settle_ok=None, index=0):
+        self.ingress = ingress
+        self.data = bytes(data)
+        self.desc = desc
+        self.status = status
+        self.ts = ts
+        self.raw = raw
+        self.settle_ok = settle_ok
+        self.index = index
+        self.dropped = 0
+
+    @property
+    def fields(self):
+        return unpack_desc(self.desc)
+
+
+class SwitchModel:
+    """Frames in, expected copies out. The tail-drop outcome of a ring copy
+    is taken from adm_drop and checked for consistency elsewhere; every other
+    outcome follows from the frame and its decision alone."""
+
+    def __init__(self):
+        self.frames = []
+
+    def add(self, frame):
+        frame.index = len(self.frames)
+        self.frames.append(frame)
+
+    def expected(self, egress):
+        """List of (frame, required) for copies that may leave `egress`:
+        required copies must appear, optional ones (cut-through frames that
+        ended bad) may appear with a non-zero status or not at all."""
+        result = []
+        for frame in self.frames:
+            f = frame.fields
+            dest = f["DEST"] & ~(1 << frame.ingress)
+            if not dest >> egress & 1 or frame.dropped >> egress & 1:
+                continue
+            if egress == PORT_IL and f["HOLD"]:
+                if frame.settle_ok:
+                    continue
+                if frame.status:
+                    continue
+                result.append((frame, True))
+                continue
+            stream = frame.ingress >= PORT_IL
+            if frame.status:
+                if stream or egress == PORT_HOST:
+                    continue
+                result.append((frame, False))
+                continue
+            result.append((frame, True))
+        return result
+
+    @staticmethod
+    def out_desc(frame, egress, seq=None):
+        f = dict(frame.fields)
+        if egress < 2:
+            f["PATH"] = egress
+            if f["SEQ_NEW"] and seq is not None:
+                f["SEQ"] = seq
+        return f
+
+
+def check_egress(model, egress, received, errors, label):
+    """Match the frames seen at one egress against the model.
+
+    received: list of dicts with keys data, status, desc, ts, raw.
+    Checks bytes, status, descriptor fields, timestamps, order per ingress and
+    class, and that every required copy arrived exactly once."""
+    expected = model.expected(egress)
+    by_key = defaultdict(list)
+    for frame, required in expected:
+        by_key[(frame.ingress, frame.data)].append([frame, required, False])
+    last_index = {}
+    seqs = []
+    for rx in received:
+        candidates = by_key.get((unpack_desc(rx["desc"])["INGRESS"], rx["data"]))
+        match = None
+        if candidates:
+            for entry in candidates:
+                if not entry[2]:
+                    match = entry
+                    break
+        if match is None:
+            hint = ""
+            for frame, _ in expected:
+                if len(frame.data) == len(rx["data"]) and frame.ingress == unpack_desc(rx["desc"])["INGRESS"]:
+                    diff = [i for i in range(len(frame.data)) if frame.data[i] != rx["data"][i]]
+                    hint = " (frame %d differs at %d bytes from offset %d)" % (frame.index, len(diff), diff[0] if diff else -1)
+                    break
+            errors.append("%s: unexpected frame of %d bytes (desc %x)%s" % (label, len(rx["data"]), rx["desc"], hint))
+            continue
+        match[2] = True
+        frame, required = match[0], match[1]
+        f = unpack_desc(rx["desc"])
+        want = SwitchModel.out_desc(frame, egress)
+        for name in ("INGRESS", "CLASS", "DEST", "HOLD", "LEN", "TAG_NEW", "SEQ_NEW", "META", "PTP"):
+            if f[name] != want[name]:
+                errors.append("%s: frame %d field %s %x, want %x" % (label, frame.index, name, f[name], want[name]))
+        if egress < 2 and f["PATH"] != egress:
+            errors.append("%s: frame %d path %d" % (label, frame.index, f["PATH"]))
+        if want["SEQ_NEW"] and egress < 2:
+            seqs.append((frame.index, f["SEQ"]))
+        elif egress < 2 and f["SEQ"] != want["SEQ"]:
+            errors.append("%s: frame %d seq changed" % (label, frame.index))
+        if required and rx["status"] != 0:
+            errors.append("%s: frame %d status %x, want 0" % (label, frame.index, rx["status"]))
+        if not required and rx["status"] == 0:
+            errors.append("%s: frame %d ended bad at ingress but left with status 0" % (label, frame.index))
+        if frame.ingress < 2 and (rx["ts"] != frame.ts or rx["raw"] != frame.raw):
+            errors.append("%s: frame %d timestamp %x/%x, want %x/%x" % (label, frame.index, rx["ts"], rx["raw"], frame.ts, frame.raw))
+        key = (frame.ingress, frame.fields["CLASS"])
+        if key in last_index and last_index[key] > frame.index:
+            errors.append("%s: frame %d overtook frame %d of ingress %d class %d" % (label, frame.index, last_index[key], *key))
+        last_index[key] = max(last_index.get(key, -1), frame.index)
+    for entries in by_key.values():
+        for frame, required, seen in entries:
+            if required and not seen:
+                errors.append("%s: frame %d (ingress %d, %d bytes) missing" % (label, frame.index, frame.ingress, len(frame.data)))
+    return seqs
+
+
+def drr_shares(quanta, backlogged):
+    """Long-run byte shares of the backlogged DRR classes."""
+    total = sum(quanta[c] for c in backlogged)
+    return {c: quanta[c] / total for c in backlogged}

@@ -1,0 +1,505 @@
+// =============================================================================
+// tm_admit.v : admission, queue occupancy, reference counts and holds
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_admit (
+    input wire clk,
+    input wire rst,
+
+    input  wire [              `TM_NPORT-1:0] cfg_port_enable,
+    input  wire [              `TM_LEN_W-1:0] cfg_max_len,
+    input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
+    input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
+    output wire [                        6:0] max_cells,
+
+    // decisions
+    input  wire [           `TM_NPORT-1:0] dec_valid,
+    input  wire [`TM_NPORT*`TM_DESC_W-1:0] dec_desc,
+    output reg  [           `TM_NPORT-1:0] adm_valid,
+    output reg  [ `TM_NPORT*`TM_NPORT-1:0] adm_drop,
+    output reg  [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop,
+    input  wire                            settle_valid,
+    input  wire [          `TM_PORT_W-1:0] settle_port,
+    input  wire [           `TM_GEN_W-1:0] settle_gen,
+    input  wire                            settle_ok,
+
+    // oldest undecided frame of each writer
+    input  wire [           `TM_NPORT-1:0] und_valid,
+    input  wire [`TM_NPORT*`TM_CELL_W-1:0] und_head,
+    input  wire [           `TM_NPORT-1:0] und_done,
+    input  wire [           `TM_NPORT-1:0] und_empty,
+    input  wire [         `TM_NPORT*7-1:0] und_ncells,
+    input  wire [           `TM_NPORT-1:0] und_held,
+    input  wire [         `TM_NPORT*3-1:0] und_tag,
+    output reg  [           `TM_NPORT-1:0] res_valid,
+    output reg  [                     3:0] res_bufmask,
+    output reg  [                     6:0] res_charge,
+
+    // head FIFO holds of the ring ingresses, bypass of the ring egresses
+    input wire [1:0] bp_holding,
+    input wire [5:0] bp_tag,
+    output reg [1:0] bp_go,
+    output reg [1:0] bp_drop,
+    input wire [1:0] byp_ready,
+    output reg [1:0] byp_go,
+    output reg [`TM_DESC_W-1:0] byp_desc,
+
+    // descriptor store and queues
+    output reg                   dw_valid,
+    output reg [ `TM_CELL_W-1:0] dw_head,
+    output reg [ `TM_DESC_W+6:0] dw_data,
+    output reg [  `TM_NPORT-1:0] enq_valid,
+    output reg [`TM_CLASS_W-1:0] enq_class,
+    output reg [ `TM_CELL_W-1:0] enq_head,
+    output reg                   sq_clr,
+    output reg [ `TM_CELL_W-1:0] sq_clr_head,
+
+    // precharge of interlink and host frames
+    input  wire [1:0] pc_req,
+    output reg  [1:0] pc_gnt,
+
+    // releases from the egresses
+    input  wire [            `TM_NPORT-1:0] rel_valid,
+    input  wire [ `TM_NPORT*`TM_CELL_W-1:0] rel_head,
+    input  wire [ `TM_NPORT*`TM_CELL_W-1:0] rel_tail,
+    input  wire [          `TM_NPORT*7-1:0] rel_ncells,
+    input  wire [`TM_NPORT*`TM_CLASS_W-1:0] rel_class,
+    input  wire [          `TM_NPORT*7-1:0] rel_charge,
+    output reg  [            `TM_NPORT-1:0] rel_ready,
+
+    output reg                   fr_valid,
+    output reg  [`TM_CELL_W-1:0] fr_head,
+    output reg  [`TM_CELL_W-1:0] fr_tail,
+    output reg  [           6:0] fr_ncells,
+    input  wire                  fr_ready,
+
+    // hold state of the interlink head frame
+    input  wire [`TM_CELL_W-1:0] hold_head,
+    output wire                  hold_wait,
+    output wire                  hold_drop
+);
+
+  localparam CW = `TM_CELL_W;
+  localparam NQ = `TM_NPORT * `TM_NCLASS;
+  localparam DW = `TM_DESC_W;
+  localparam NCAM = 8;
+  // cells outside the shared pool: the free-list sentinel, the writers'
+  // spares and the two ring reserves
+  localparam POOL_TOTAL = `TM_NCELL - 1 - 8 - 12;
+
+  function [6:0] cells_of;
+    input [13:0] len;
+    reg [13:0] rest;
+    begin
+      if (len <= 14'd44) cells_of = 7'd1;
+      else begin
+        rest     = len - 14'd44 + 14'd63;
+        cells_of = 7'd1 + rest[12:6];
+      end
+    end
+  endfunction
+
+  reg [6:0] max_cells_reg;
+  always @(posedge clk) max_cells_reg <= cells_of(cfg_max_len - 14'd4);
+  assign max_cells = max_cells_reg;
+
+  // ---------------------------------------------------------------------------
+  // Hold table
+  // ---------------------------------------------------------------------------
+  reg                 cam_valid     [0:NCAM-1];
+  reg [          1:0] cam_port      [0:NCAM-1];
+  reg [          3:0] cam_gen       [0:NCAM-1];
+  reg                 cam_settled   [0:NCAM-1];
+  reg                 cam_ok        [0:NCAM-1];
+  reg                 cam_linked    [0:NCAM-1];
+  reg                 cam_orphan    [0:NCAM-1];
+  reg [       CW-1:0] cam_head      [0:NCAM-1];
+
+  reg [`TM_NCELL-1:0] hold_wait_reg;
+  reg [`TM_NCELL-1:0] hold_drop_reg;
+  assign hold_wait = hold_wait_reg[hold_head];
+  assign hold_drop = hold_drop_reg[hold_head];
+
+  // allocation at the decision input: A takes the lowest free entry, B the highest
+  reg     [2:0] cam_lo;
+  reg     [2:0] cam_hi;
+  reg           cam_lo_ok;
+  reg           cam_hi_ok;
+  integer       c;
+  always @(*) begin
+    cam_lo    = 3'd0;
+    cam_hi    = 3'd0;
+    cam_lo_ok = 1'b0;
+    cam_hi_ok = 1'b0;
+    for (c = NCAM - 1; c >= 0; c = c - 1) begin
+      if (!cam_valid[c]) begin
+        cam_lo    = c;
+        cam_lo_ok = 1'b1;
+      end
+    end
+    for (c = 0; c < NCAM; c = c + 1) begin
+      if (!cam_valid[c]) begin
+        cam_hi    = c;
+        cam_hi_ok = 1'b1;
+      end
+    end
+  end
+
+  wire [DW-1:0] desc_a = dec_desc[0*DW+:DW];
+  wire [DW-1:0] desc_b = dec_desc[1*DW+:DW];
+  wire [3:0] dest_a = desc_a[`TM_DESC_DEST];
+  wire [3:0] dest_b = desc_b[`TM_DESC_DEST];
+  wire want_a = dec_valid[0] && desc_a[`TM_DESC_HOLD] && dest_a[`TM_DEST_IL];
+  wire want_b = dec_valid[1] && desc_b[`TM_DESC_HOLD] && dest_b[`TM_DEST_IL];
+  wire got_a = want_a && cam_lo_ok;
+  wire got_b = want_b && cam_hi_ok && !(got_a && cam_lo == cam_hi);
+
+  // ---------------------------------------------------------------------------
+  // Decision FIFOs, two deep per port
+  // ---------------------------------------------------------------------------
+  reg [DW-1:0] dq_desc[0:`TM_NPORT*2-1];
+  reg [2:0] dq_cam[0:`TM_NPORT*2-1];
+  reg dq_camok[0:`TM_NPORT*2-1];
+  reg [1:0] dq_wp[0:`TM_NPORT-1];
+  reg [1:0] dq_rp[0:`TM_NPORT-1];
+
+  wire [`TM_NPORT-1:0] dq_nonempty;
+  genvar gp;
+  generate
+    for (gp = 0; gp < `TM_NPORT; gp = gp + 1) begin : g_dq
+      assign dq_nonempty[gp] = (dq_wp[gp] != dq_rp[gp]);
+    end
+  endgenerate
+
+  // round robin over ports whose frame record exists
+  reg     [1:0] rr_reg;
+  reg           pick;
+  reg     [1:0] pp;
+  reg     [1:0] idx;
+  integer       q;
+  always @(*) begin
+    pick = 1'b0;
+    pp   = 2'd0;
+    for (q = 3; q >= 0; q = q - 1) begin
+      idx = rr_reg + q;
+      if (dq_nonempty[idx] && und_valid[idx]) begin
+        pick = 1'b1;
+        pp   = idx;
+      end
+    end
+  end
+
+  wire    [   2:0] dslot = {pp, dq_rp[pp][0]};
+  wire    [DW-1:0] d = dq_desc[dslot];
+  wire             d_camok = dq_camok[dslot];
+  wire    [   2:0] d_cam = dq_cam[dslot];
+
+  // ---------------------------------------------------------------------------
+  // Occupancy and shared pool
+  // ---------------------------------------------------------------------------
+  reg     [  11:0] occ                        [0:NQ-1];
+  reg     [  17:0] committed_reg;
+  reg     [  12:0] adm_delta_reg;
+  reg     [  12:0] precharge_reg;
+  reg     [  17:0] committed_sum;
+  integer          m;
+  always @(*) begin
+    committed_sum = 18'd0;
+    for (m = 0; m < NQ; m = m + 1)
+    committed_sum = committed_sum + ((occ[m] > cfg_reserve[m*12+:12]) ? occ[m] : cfg_reserve[m*12+:12]);
+  end
+
+  wire [17:0] pool_used = committed_reg + adm_delta_reg + precharge_reg;
+  wire [13:0] shared_free = (pool_used >= POOL_TOTAL) ? 14'd0 : POOL_TOTAL - pool_used[13:0];
+
+  // release picked this cycle
+  reg  [ 1:0] rel_rr_reg;
+  reg         rel_pick;
+  reg  [ 1:0] rel_e;
+  reg  [ 1:0] rel_idx;
+  always @(*) begin
+    rel_pick = 1'b0;
+    rel_e    = 2'd0;
+    for (q = 3; q >= 0; q = q - 1) begin
+      rel_idx = rel_rr_reg + q;
+      if (rel_valid[rel_idx]) begin
+        rel_pick = 1'b1;
+        rel_e    = rel_idx;
+      end
+    end
+  end
+
+  reg [1:0] rc[0:`TM_NCELL-1];
+  wire [CW-1:0] r_head = rel_head[rel_e*CW+:CW];
+  wire [1:0] rc_now = rc[r_head];
+  wire rel_last = (rc_now == 2'd1);
+  wire rel_go = rel_pick && !(rel_last && fr_valid && !fr_ready);
+  wire [4:0] rel_q = {rel_e, rel_class[rel_e*3+:3]};
+  wire [6:0] rel_n = rel_charge[rel_e*7+:7];
+
+  reg [3:0] pend_enq;
+
+  // ---------------------------------------------------------------------------
+  // Admission of the picked decision
+  // ---------------------------------------------------------------------------
+  wire [1:0] p = pp;
+  wire ring = !p[1];
+  wire [3:0] dest = d[`TM_DESC_DEST] & ~(4'b0001 << p);
+  wire [2:0] cls = d[`TM_DESC_CLASS];
+  wire [CW-1:0] head = und_head[p*CW+:CW];
+  wire rec_done = und_done[p];
+  wire rec_empty = und_empty[p];
+  wire [13:0] est_len = (d[`TM_DESC_LEN] != 0) ? d[`TM_DESC_LEN] : cfg_max_len - 14'd4;
+  wire [6:0] charge = rec_done ? und_ncells[p*7+:7] : cells_of(est_len);
+  wire other = p[0] ? 1'b0 : 1'b1;
+  wire        bypass = ring && dest[other] && byp_ready[other] && !pend_enq[other] &&
+                       bp_holding[p[0]] && und_held[p] && (bp_tag[p[0]*3+:3] == und_tag[p*3+:3]);
+  wire        hold_match = ring && bp_holding[p[0]] && und_held[p] &&
+                           (bp_tag[p[0]*3+:3] == und_tag[p*3+:3]);
+
+  reg [3:0] acc;
+  reg [3:0] drop;
+  reg [13:0] left;
+  reg [13:0] need_sum;
+  reg [11:0] base;
+  reg [12:0] grown;
+  reg [11:0] resv;
+  reg [11:0] lim;
+  reg [12:0] need;
+  integer e;
+  always @(*) begin
+    acc      = 4'd0;
+    drop     = 4'd0;
+    left     = shared_free;
+    need_sum = 14'd0;
+    for (e = 0; e < 4; e = e + 1) begin
+      base  = occ[e*8+cls] - ((rel_go && rel_q == e * 8 + cls) ? {5'd0, rel_n} : 12'd0);
+      grown = base + charge;
+      resv  = cfg_reserve[(e*8+cls)*12+:12];
+      lim   = cfg_limit[(e*8+cls)*12+:12];
+      need  = ((grown > resv) ? grown : {1'b0, resv}) - ((base > resv) ? base : resv);
+      if (dest[e] && !(bypass && e == other)) begin
+        if (!ring) begin
+          acc[e]   = 1'b1;
+          need_sum = need_sum + need;
+        end else if ((rec_empty) || (e == `TM_DEST_IL && d[`TM_DESC_HOLD] && !d_camok)) begin
+          drop[e] = 1'b1;
+        end else if (grown <= resv || (grown <= lim && need <= left)) begin
+          acc[e]   = 1'b1;
+          left     = left - need;
+          need_sum = need_sum + need;
+        end else begin
+          drop[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // precharge check when no decision is taken
+  wire [1:0] pc_pick = pc_req[0] ? 2'd1 : pc_req[1] ? 2'd2 : 2'd0;
+  wire pc_host = pc_pick[1];
+  wire [1:0]  pc_k = pc_host ? (cfg_port_enable[0] + cfg_port_enable[1] + cfg_port_enable[2])
+                             : (cfg_port_enable[0] + cfg_port_enable[1]);
+  wire [1:0] pc_kk = (pc_k == 2'd0) ? 2'd1 : pc_k;
+  wire [12:0] pc_amount = max_cells_reg * pc_kk;
+  reg pc_fit;
+  always @(*) begin
+    pc_fit = (pc_amount <= shared_free);
+    for (m = 0; m < 24; m = m + 1) begin
+      if ((m < 16 || pc_host) && occ[m] + max_cells_reg > cfg_limit[m*12+:12]) pc_fit = 1'b0;
+    end
+  end
+  wire           pc_go = !pick && (pc_pick != 2'd0) && pc_fit;
+
+  // precharge amounts kept per stream port until its decision
+  reg     [12:0] pc_fifo                                                                  [0:7];
+  reg     [ 2:0] pc_wp                                                                    [0:1];
+  reg     [ 2:0] pc_rp                                                                    [0:1];
+  wire    [12:0] pc_release = (pick && !ring) ? pc_fifo[{p[0], pc_rp[p[0]][1:0]}] : 13'd0;
+
+  // ---------------------------------------------------------------------------
+  // Registered results
+  // ---------------------------------------------------------------------------
+  reg     [ 3:0] dw_mask_reg;
+  integer        z;
+  always @(posedge clk) begin
+    if (rst) begin
+      rr_reg        <= 2'd0;
+      rel_rr_reg    <= 2'd0;
+      committed_reg <= 18'd0;
+      adm_delta_reg <= 13'd0;
+      precharge_reg <= 13'd0;
+      adm_valid     <= 4'd0;
+      ev_tail_drop  <= {NQ{1'b0}};
+      res_valid     <= 4'd0;
+      bp_go         <= 2'd0;
+      bp_drop       <= 2'd0;
+      byp_go        <= 2'd0;
+      dw_valid      <= 1'b0;
+      dw_mask_reg   <= 4'd0;
+      enq_valid     <= 4'd0;
+      sq_clr        <= 1'b0;
+      pc_gnt        <= 2'd0;
+      fr_valid      <= 1'b0;
+      hold_wait_reg <= {`TM_NCELL{1'b0}};
+      for (z = 0; z < NQ; z = z + 1) occ[z] <= 12'd0;
+      for (z = 0; z < NCAM; z = z + 1) cam_valid[z] <= 1'b0;
+      for (z = 0; z < `TM_NPORT; z = z + 1) begin
+        dq_wp[z] <= 2'd0;
+        dq_rp[z] <= 2'd0;
+      end
+      for (z = 0; z < 2; z = z + 1) begin
+        pc_wp[z] <= 3'd0;
+        pc_rp[z] <= 3'd0;
+      end
+    end else begin
+      committed_reg <= committed_sum;
+      adm_delta_reg <= pick ? need_sum[12:0] : 13'd0;
+      precharge_reg <= precharge_reg + (pc_go ? pc_amount : 13'd0) - pc_release;
+
+      // decision capture
+      for (z = 0; z < `TM_NPORT; z = z + 1) begin
+        if (dec_valid[z]) begin
+          dq_desc[{z[1:0], dq_wp[z][0]}]  <= dec_desc[z*DW+:DW];
+          dq_camok[{z[1:0], dq_wp[z][0]}] <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
+          dq_cam[{z[1:0], dq_wp[z][0]}]   <= (z == 0) ? cam_lo : cam_hi;
+          dq_wp[z]                        <= dq_wp[z] + 1'b1;
+        end
+      end
+
+      // defaults for pulses
+      adm_valid    <= 4'd0;
+      ev_tail_drop <= {NQ{1'b0}};
+      res_valid    <= 4'd0;
+      bp_go        <= 2'd0;
+      bp_drop      <= 2'd0;
+      byp_go       <= 2'd0;
+      dw_valid     <= 1'b0;
+      sq_clr       <= 1'b0;
+      pc_gnt       <= 2'd0;
+
+      // enqueue one cycle after the descriptor write
+      enq_valid    <= dw_valid ? dw_mask_reg : 4'd0;
+      enq_head     <= dw_head;
+      enq_class    <= dw_data[`TM_DESC_CLASS];
+
+      if (pick) begin
+        rr_reg           <= p + 1'b1;
+        dq_rp[p]         <= dq_rp[p] + 1'b1;
+        adm_valid[p]     <= (dest != 4'd0);
+        adm_drop[p*4+:4] <= drop;
+        res_valid[p]     <= 1'b1;
+        res_bufmask      <= acc;
+        res_charge       <= charge;
+        for (z = 0; z < 4; z = z + 1) if (drop[z]) ev_tail_drop[z*8+cls] <= 1'b1;
+        if (bypass) begin
+          bp_go[p[0]]   <= 1'b1;
+          byp_go[other] <= 1'b1;
+        end else if (hold_match) begin
+          bp_drop[p[0]] <= 1'b1;
+        end
+        byp_desc    <= d;
+        dw_valid    <= (acc != 4'd0);
+        dw_mask_reg <= acc;
+        dw_head     <= head;
+        dw_data     <= {charge, d};
+        if (acc != 4'd0) rc[head] <= acc[0] + acc[1] + acc[2] + acc[3];
+        sq_clr      <= d[`TM_DESC_SEQ_NEW] && (acc[0] || acc[1]);
+        sq_clr_head <= head;
+        if (!ring) pc_rp[p[0]] <= pc_rp[p[0]] + 1'b1;
+      end
+
+      if (pc_go) begin
+        pc_gnt[pc_pick-1'b1]                    <= 1'b1;
+        pc_fifo[{pc_host, pc_wp[pc_host][1:0]}] <= pc_amount;
+        pc_wp[pc_host]                          <= pc_wp[pc_host] + 1'b1;
+      end
+
+      // occupancy
+      for (z = 0; z < NQ; z = z + 1) begin
+        occ[z] <= occ[z] + ((pick && acc[z>>3] && cls == (z & 7)) ? {5'd0, charge} : 12'd0)
+                         - ((rel_go && rel_q == z) ? {5'd0, rel_n} : 12'd0);
+      end
+
+      // releases
+      if (rel_go) begin
+        rel_rr_reg <= rel_e + 1'b1;
+        rc[r_head] <= rc_now - 1'b1;
+      end
+      if (fr_valid && fr_ready) fr_valid <= 1'b0;
+      if (rel_go && rel_last) begin
+        fr_valid  <= 1'b1;
+        fr_head   <= r_head;
+        fr_tail   <= rel_tail[rel_e*CW+:CW];
+        fr_ncells <= rel_ncells[rel_e*7+:7];
+      end
+
+      // hold table
+      if (got_a) begin
+        cam_valid[cam_lo]   <= 1'b1;
+        cam_port[cam_lo]    <= desc_a[`TM_DESC_HOLD_PORT];
+        cam_gen[cam_lo]     <= desc_a[`TM_DESC_HOLD_GEN];
+        cam_settled[cam_lo] <= 1'b0;
+        cam_linked[cam_lo]  <= 1'b0;
+        cam_orphan[cam_lo]  <= 1'b0;
+      end
+      if (got_b) begin
+        cam_valid[cam_hi]   <= 1'b1;
+        cam_port[cam_hi]    <= desc_b[`TM_DESC_HOLD_PORT];
+        cam_gen[cam_hi]     <= desc_b[`TM_DESC_HOLD_GEN];
+        cam_settled[cam_hi] <= 1'b0;
+        cam_linked[cam_hi]  <= 1'b0;
+        cam_orphan[cam_hi]  <= 1'b0;
+      end
+      for (z = 0; z < NCAM; z = z + 1) begin
+        if (cam_valid[z] && !cam_settled[z] && settle_valid && cam_port[z] == settle_port &&
+            cam_gen[z] == settle_gen && !(pick && d_camok && d_cam == z)) begin
+          if (cam_linked[z]) begin
+            cam_valid[z] <= 1'b0;
+            if (!cam_orphan[z]) begin
+              hold_wait_reg[cam_head[z]] <= 1'b0;
+              hold_drop_reg[cam_head[z]] <= settle_ok;
+            end
+          end else begin
+            cam_settled[z] <= 1'b1;
+            cam_ok[z]      <= settle_ok;
+          end
+        end
+      end
+      if (pick && d_camok) begin
+        if (cam_settled[d_cam] || (settle_valid && cam_port[d_cam] == settle_port &&
+                                   cam_gen[d_cam] == settle_gen)) begin
+          cam_valid[d_cam] <= 1'b0;
+          if (acc[`TM_DEST_IL]) begin
+            hold_wait_reg[head] <= 1'b0;
+            hold_drop_reg[head] <= cam_settled[d_cam] ? cam_ok[d_cam] : settle_ok;
+          end
+        end else begin
+          cam_linked[d_cam] <= 1'b1;
+          cam_orphan[d_cam] <= !acc[`TM_DEST_IL];
+          cam_head[d_cam]   <= head;
+          if (acc[`TM_DEST_IL]) begin
+            hold_wait_reg[head] <= 1'b1;
+            hold_drop_reg[head] <= 1'b0;
+          end
+        end
+      end else if (pick && acc[`TM_DEST_IL]) begin
+        hold_wait_reg[head] <= 1'b0;
+        hold_drop_reg[head] <= 1'b0;
+      end
+    end
+  end
+
+  // release handshake is combinational so a release is taken in one cycle
+  always @(*) begin
+    rel_ready = 4'd0;
+    if (rel_go) rel_ready[rel_e] = 1'b1;
+  end
+
+  // bypass must not pass a frame whose enqueue is still in flight
+  always @(*) begin
+    pend_enq = enq_valid | (dw_valid ? dw_mask_reg : 4'd0);
+  end
+
+endmodule

@@ -1,0 +1,674 @@
+// =============================================================================
+// tm_egress.v : egress scheduler, prefetch and frame streaming
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_egress #(
+    parameter EG    = 0,
+    parameter END_W = `TM_CELL_W + 12 + `TM_STAT_W + 7,
+    parameter REC_W = 2 + `TM_CELL_W + 7 + END_W,
+    parameter FD_W  = `TM_DESC_W + 7
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [              3:0] cfg_strict,
+    input wire [`TM_NCLASS*16-1:0] cfg_quantum,
+    input wire [    `TM_LEN_W-1:0] cfg_max_len,
+    input wire [              2:0] slot,
+
+    // class queues
+    input  wire [           `TM_NCLASS-1:0] q_nonempty,
+    input  wire [           `TM_NCLASS-1:0] q_head_valid,
+    input  wire [`TM_NCLASS*`TM_CELL_W-1:0] q_head,
+    input  wire                             q_empty,
+    input  wire                             q_busy,
+    output wire                             deq_valid,
+    output wire [          `TM_CLASS_W-1:0] deq_class,
+
+    // cell reads in this egress slot
+    output reg                   r_en,
+    output reg  [`TM_CELL_W-1:0] r_addr,
+    input  wire [         511:0] r_data,
+    input  wire [`TM_CELL_W-1:0] r_next,
+
+    // frame store
+    output wire                  dr_req,
+    output wire [`TM_CELL_W-1:0] dr_head,
+    input  wire                  dr_gnt,
+    input  wire                  dr_ack,
+    input  wire [      FD_W-1:0] dr_data,
+    output wire                  er_req,
+    output wire [`TM_CELL_W-1:0] er_head,
+    input  wire                  er_gnt,
+    input  wire                  er_ack,
+    input  wire [     END_W-1:0] er_data,
+
+    input wire [16*REC_W-1:0] rec_bus,
+
+    // held interlink copies
+    output wire [`TM_CELL_W-1:0] hold_head,
+    input  wire                  hold_wait,
+    input  wire                  hold_drop,
+
+    // sequence numbers
+    output wire                  sq_req,
+    output wire [`TM_CELL_W-1:0] sq_head,
+    output wire [          47:0] sq_src,
+    input  wire                  sq_gnt,
+    input  wire [          15:0] sq_num,
+
+    // releases
+    output wire                   rel_valid,
+    output wire [ `TM_CELL_W-1:0] rel_head,
+    output wire [ `TM_CELL_W-1:0] rel_tail,
+    output wire [            6:0] rel_ncells,
+    output wire [`TM_CLASS_W-1:0] rel_class,
+    output wire [            6:0] rel_charge,
+    input  wire                   rel_ready,
+
+    // bypass from the other ring's head FIFO
+    output reg                   byp_ready,
+    input  wire                  byp_go,
+    input  wire [`TM_DESC_W-1:0] byp_desc,
+    input  wire [         159:0] byp_meta,
+    input  wire                  b_valid,
+    input  wire [`TM_DATA_W-1:0] b_data,
+    input  wire [`TM_KEEP_W-1:0] b_keep,
+    input  wire                  b_eof,
+    input  wire [`TM_STAT_W-1:0] b_status,
+    output wire                  b_pop,
+
+    // local frames
+    input  wire                  loc_valid,
+    output wire                  loc_ready,
+    input  wire [`TM_DATA_W-1:0] loc_data,
+    input  wire [`TM_KEEP_W-1:0] loc_keep,
+    input  wire                  loc_sof,
+    input  wire                  loc_eof,
+
+    // egress stream
+    output reg                   m_valid,
+    input  wire                  m_ready,
+    output reg  [`TM_DATA_W-1:0] m_data,
+    output reg  [`TM_KEEP_W-1:0] m_keep,
+    output reg                   m_sof,
+    output reg                   m_eof,
+    output reg  [`TM_STAT_W-1:0] m_status,
+    output reg  [`TM_DESC_W-1:0] m_desc,
+    output reg  [`TM_TIME_W-1:0] m_ts,
+    output reg  [ `TM_RAW_W-1:0] m_raw,
+    output wire                  underrun
+);
+
+  localparam CW = `TM_CELL_W;
+  localparam NC = `TM_NCLASS;
+  localparam RING = (EG < 2);
+  localparam IL = (EG == 2);
+  localparam HOST = (EG == 3);
+
+  localparam SRC_IDLE = 2'd0;
+  localparam SRC_BUF = 2'd1;
+  localparam SRC_BYP = 2'd2;
+  localparam SRC_LOC = 2'd3;
+
+  localparam RD_NXT = 2'd0;
+  localparam RD_PF0 = 2'd1;
+  localparam RD_PF1 = 2'd2;
+
+  // end information fields
+  localparam E_TAIL = 0;
+  localparam E_LEN = CW;
+  localparam E_STAT = CW + 12;
+  localparam E_NCELL = CW + 12 + `TM_STAT_W;
+
+  // ---------------------------------------------------------------------------
+  // Class sets
+  // ---------------------------------------------------------------------------
+  wire [3:0] strict_n = (cfg_strict > 4'd8) ? 4'd8 : cfg_strict;
+  reg [NC-1:0] strict_set;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1) strict_set[i] = (i + strict_n >= NC);
+  end
+  wire [NC-1:0] strict_busy = q_nonempty & strict_set;
+  wire [NC-1:0] drr_busy = q_nonempty & ~strict_set;
+
+  reg  [   2:0] best_strict;
+  always @(*) begin
+    best_strict = 3'd0;
+    for (i = 0; i < NC; i = i + 1) if (strict_busy[i]) best_strict = i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prefetch registers: 0 best strict head, 1 deficit round robin candidate
+  // ---------------------------------------------------------------------------
+  reg              pf_valid  [0:1];
+  reg  [      2:0] pf_cls    [0:1];
+  reg  [   CW-1:0] pf_head   [0:1];
+  reg              pf_desc_ok[0:1];
+  reg  [ FD_W-1:0] pf_desc   [0:1];
+  reg              pf_end_ok [0:1];
+  reg  [END_W-1:0] pf_end    [0:1];
+  reg              pf_cell_ok[0:1];
+  reg  [    511:0] pf_cell   [0:1];
+  reg  [   CW-1:0] pf_next   [0:1];
+
+  wire             pf_found  [0:1];
+  wire             pf_done   [0:1];
+  wire [      6:0] pf_written[0:1];
+  wire [END_W-1:0] pf_info   [0:1];
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_pf_match
+      tm_rec_match #(
+          .END_W(END_W),
+          .REC_W(REC_W)
+      ) u_match (
+          .rec_bus(rec_bus),
+          .head   (pf_head[g]),
+          .found  (pf_found[g]),
+          .done   (pf_done[g]),
+          .written(pf_written[g]),
+          .info   (pf_info[g])
+      );
+    end
+  endgenerate
+
+  // end information as known this cycle
+  wire             pf_end_now_ok[0:1];
+  wire [END_W-1:0] pf_end_now   [0:1];
+  assign pf_end_now_ok[0] = pf_end_ok[0] || (pf_found[0] && pf_done[0]);
+  assign pf_end_now_ok[1] = pf_end_ok[1] || (pf_found[1] && pf_done[1]);
+  assign pf_end_now[0]    = pf_end_ok[0] ? pf_end[0] : pf_info[0];
+  assign pf_end_now[1]    = pf_end_ok[1] ? pf_end[1] : pf_info[1];
+
+  // ---------------------------------------------------------------------------
+  // Deficit round robin
+  // ---------------------------------------------------------------------------
+  reg        [ 2:0] drr_cls_reg;
+  reg signed [17:0] deficit_reg [0:NC-1];
+
+  reg        [ 2:0] drr_step;
+  reg               drr_found;
+  reg        [ 2:0] cand;
+  always @(*) begin
+    drr_step  = drr_cls_reg;
+    drr_found = 1'b0;
+    for (i = NC; i >= 1; i = i - 1) begin
+      cand = drr_cls_reg + i;
+      if (drr_busy[cand]) begin
+        drr_step  = cand;
+        drr_found = 1'b1;
+      end
+    end
+  end
+
+  wire             drr_cur_ok = drr_busy[drr_cls_reg] && (deficit_reg[drr_cls_reg] > 0);
+
+  // ---------------------------------------------------------------------------
+  // Current frame
+  // ---------------------------------------------------------------------------
+  reg  [      1:0] src_reg;
+  reg  [   CW-1:0] cur_head_reg;
+  reg  [      2:0] cur_cls_reg;
+  reg  [ FD_W-1:0] cur_desc_reg;
+  reg  [    511:0] cur_buf_reg;
+  reg              cur_valid_reg;
+  reg  [      3:0] cur_w_reg;
+  reg  [      6:0] cur_k_reg;
+  reg  [   CW-1:0] cur_next_reg;
+  reg              nxt_ok_reg;
+  reg  [    511:0] nxt_buf_reg;
+  reg  [   CW-1:0] nxt_next_reg;
+  reg  [     11:0] bytes_reg;
+  reg              end_known_reg;
+  reg  [END_W-1:0] end_reg;
+  reg              first_reg;
+  reg  [     15:0] seq_reg;
+
+  wire             cur_found;
+  wire             cur_done;
+  wire [      6:0] cur_written;
+  wire [END_W-1:0] cur_info;
+
+  tm_rec_match #(
+      .END_W(END_W),
+      .REC_W(REC_W)
+  ) u_cur_match (
+      .rec_bus(rec_bus),
+      .head   (cur_head_reg),
+      .found  (cur_found),
+      .done   (cur_done),
+      .written(cur_written),
+      .info   (cur_info)
+  );
+
+  wire end_now_ok = end_known_reg || (cur_found && cur_done);
+  wire [END_W-1:0] end_now = end_known_reg ? end_reg : cur_info;
+  wire [11:0] len_now = end_now[E_LEN+:12];
+  wire [6:0] ncells_now = end_now[E_NCELL+:7];
+  wire [11:0] remain = len_now - bytes_reg;
+
+  // ---------------------------------------------------------------------------
+  // Beat sources
+  // ---------------------------------------------------------------------------
+  wire ld = !m_valid || m_ready;
+  wire buf_avail = (src_reg == SRC_BUF) && cur_valid_reg && (!end_now_ok || remain != 0);
+  wire buf_last = end_now_ok && (remain <= 12'd4);
+  wire [31:0] buf_word = cur_buf_reg[cur_w_reg*32+:32];
+  wire [ 3:0] buf_keep = !buf_last ? 4'hF : (remain == 1) ? 4'h1 : (remain == 2) ? 4'h3 :
+                         (remain == 3) ? 4'h7 : 4'hF;
+
+  wire take_buf = ld && buf_avail;
+  wire take_byp = ld && (src_reg == SRC_BYP) && b_valid;
+  wire take_loc = ld && (src_reg == SRC_LOC) && loc_valid;
+  wire frame_end = (take_buf && buf_last) || (take_byp && b_eof) || (take_loc && loc_eof);
+  wire commit_point = (src_reg == SRC_IDLE) || frame_end;
+
+  assign b_pop     = take_byp;
+  assign loc_ready = RING && take_loc;
+
+  // ---------------------------------------------------------------------------
+  // Releases, four deep
+  // ---------------------------------------------------------------------------
+  reg [CW-1:0] rq_head  [0:3];
+  reg [CW-1:0] rq_tail  [0:3];
+  reg [   6:0] rq_ncells[0:3];
+  reg [   2:0] rq_class [0:3];
+  reg [   6:0] rq_charge[0:3];
+  reg [   2:0] rq_wp_reg;
+  reg [   2:0] rq_rp_reg;
+  wire [  2:0] rq_count = rq_wp_reg - rq_rp_reg;
+
+  assign rel_valid  = (rq_count != 0);
+  assign rel_head   = rq_head[rq_rp_reg[1:0]];
+  assign rel_tail   = rq_tail[rq_rp_reg[1:0]];
+  assign rel_ncells = rq_ncells[rq_rp_reg[1:0]];
+  assign rel_class  = rq_class[rq_rp_reg[1:0]];
+  assign rel_charge = rq_charge[rq_rp_reg[1:0]];
+
+  // ---------------------------------------------------------------------------
+  // Candidate choice
+  // ---------------------------------------------------------------------------
+  wire       top_strict = strict_busy[NC-1];
+  wire       loc_due = RING && loc_valid && loc_sof;
+  // 0 none, 1 prefetch 0, 2 local, 3 prefetch 1
+  reg  [1:0] sel;
+  always @(*) begin
+    if (top_strict) sel = 2'd1;
+    else if (loc_due) sel = 2'd2;
+    else if (strict_busy != 0) sel = 2'd1;
+    else if (drr_busy != 0) sel = 2'd3;
+    else sel = 2'd0;
+  end
+
+  wire                  sel_pf = (sel == 2'd1) ? 1'b0 : 1'b1;
+  wire                  sp_valid = pf_valid[sel_pf] && (sel_pf ? 1'b1 : pf_cls[0] == best_strict);
+  wire [      FD_W-1:0] sp_desc = pf_desc[sel_pf];
+  wire [`TM_DESC_W-1:0] sp_d = sp_desc[`TM_DESC_W-1:0];
+  wire                  sp_end_ok = pf_end_now_ok[sel_pf];
+  wire [     END_W-1:0] sp_end = pf_end_now[sel_pf];
+  wire                  sp_stream = sp_d[1];
+  wire                  sp_hold = IL && sp_d[`TM_DESC_HOLD];
+  wire                  sp_seq = RING && sp_d[`TM_DESC_SEQ_NEW];
+  wire                  sp_live2 = pf_found[sel_pf] && (pf_written[sel_pf] >= 7'd2);
+
+  assign hold_head = pf_head[sel_pf];
+
+  reg sp_start_ok;
+  always @(*) begin
+    if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
+    else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && !hold_wait) : sp_stream ? sp_end_ok : 1'b1;
+    else sp_start_ok = sp_end_ok;
+  end
+
+  wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok &&
+                    ((sp_end[E_STAT+:`TM_STAT_W] != 0) || (sp_hold && !hold_wait && hold_drop));
+
+  // sequence number for a new-tag frame
+  reg sq_have_reg;
+  reg sq_wait_reg;
+  reg [CW-1:0] sq_head_reg;
+  wire sq_ok = !sp_seq || (sq_have_reg && sq_head_reg == pf_head[sel_pf]);
+  wire sp_ready = sp_valid && pf_desc_ok[sel_pf] && pf_cell_ok[sel_pf] && sp_start_ok;
+
+  // source address from frame bytes 6 to 11 (cell words 6 and 7)
+  wire [511:0] sp_cell = pf_cell[sel_pf];
+  wire [63:0] sp_w67 = sp_cell[6*32+:64];
+  assign sq_req = sq_wait_reg && !sq_gnt;
+  assign sq_head = sq_head_reg;
+  assign sq_src = {
+    sp_w67[23:16], sp_w67[31:24], sp_w67[39:32], sp_w67[47:40], sp_w67[55:48], sp_w67[63:56]
+  };
+
+  wire room = (rq_count < 3'd2) && !q_busy;
+  wire go_byp = RING && (src_reg == SRC_IDLE) && byp_go;
+  wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_go;
+  wire go_discard = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
+  wire go_pf = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
+               sp_ready && sq_ok;
+  wire want_seq = commit_point && (sel == 2'd1 || sel == 2'd3) && sp_ready && !sp_discard && sp_seq && !sq_ok;
+
+  // ---------------------------------------------------------------------------
+  // Reads: current frame first, then the two prefetch registers
+  // ---------------------------------------------------------------------------
+  wire my_slot = (slot == 3'd4 + EG);
+  reg rd_busy_reg;
+  reg [1:0] rd_who_reg;
+  reg [CW-1:0] rd_head_reg;
+
+  wire [6:0] next_k = cur_k_reg + 1'b1;
+  wire nxt_exists = end_now_ok ? (next_k < ncells_now) : (cur_found && cur_written > next_k);
+  wire want_nxt = (src_reg == SRC_BUF) && !nxt_ok_reg && nxt_exists && !frame_end;
+  wire pf_can_read[0:1];
+  assign pf_can_read[0] = pf_valid[0] && !pf_cell_ok[0] && (pf_end_now_ok[0] || (pf_found[0] && pf_written[0] != 0));
+  assign pf_can_read[1] = pf_valid[1] && !pf_cell_ok[1] && (pf_end_now_ok[1] || (pf_found[1] && pf_written[1] != 0));
+
+  always @(*) begin
+    r_en   = 1'b0;
+    r_addr = cur_next_reg;
+    if (my_slot) begin
+      if (want_nxt) r_en = 1'b1;
+      else if (pf_can_read[0]) begin
+        r_en   = 1'b1;
+        r_addr = pf_head[0];
+      end else if (pf_can_read[1]) begin
+        r_en   = 1'b1;
+        r_addr = pf_head[1];
+      end
+    end
+  end
+  wire [   1:0] rd_who = want_nxt ? RD_NXT : pf_can_read[0] ? RD_PF0 : RD_PF1;
+
+  // descriptor and end reads for the prefetch registers
+  reg           dr_busy_reg;
+  reg           dr_who_reg;
+  reg  [CW-1:0] dr_for_reg;
+  reg           er_busy_reg;
+  reg           er_who_reg;
+  reg  [CW-1:0] er_for_reg;
+
+  wire          dr_want0 = pf_valid[0] && !pf_desc_ok[0];
+  wire          dr_want1 = pf_valid[1] && !pf_desc_ok[1];
+  wire          er_want0 = pf_valid[0] && !pf_end_now_ok[0] && !pf_found[0];
+  wire          er_want1 = pf_valid[1] && !pf_end_now_ok[1] && !pf_found[1];
+  assign dr_req  = !dr_busy_reg && (dr_want0 || dr_want1);
+  assign dr_head = dr_want0 ? pf_head[0] : pf_head[1];
+  assign er_req  = !er_busy_reg && (er_want0 || er_want1);
+  assign er_head = er_want0 ? pf_head[0] : pf_head[1];
+
+  // ---------------------------------------------------------------------------
+  // Outgoing descriptor
+  // ---------------------------------------------------------------------------
+  reg [`TM_DESC_W-1:0] out_desc;
+  always @(*) begin
+    out_desc = sp_d;
+    if (sp_seq) out_desc[`TM_DESC_SEQ] = sq_have_reg ? seq_reg : sq_num;
+    if (RING) out_desc[`TM_DESC_PATH] = EG;
+  end
+  reg [`TM_DESC_W-1:0] byp_out_desc;
+  always @(*) begin
+    byp_out_desc                = byp_desc;
+    byp_out_desc[`TM_DESC_PATH] = EG;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequential state
+  // ---------------------------------------------------------------------------
+  wire [13:0] drr_len = sp_end_ok ? {2'b00, sp_end[E_LEN+:12]} :
+                        (sp_d[`TM_DESC_LEN] != 0) ? sp_d[`TM_DESC_LEN] : cfg_max_len;
+  reg out_open_reg;
+  reg [`TM_DESC_W-1:0] next_desc_reg;
+  reg [159:0] next_meta_reg;
+
+  wire [1:0] disc_slot = rq_wp_reg[1:0] + ((frame_end && src_reg == SRC_BUF) ? 2'd1 : 2'd0);
+
+  integer j;
+  always @(posedge clk) begin
+    if (rst) begin
+      src_reg       <= SRC_IDLE;
+      m_valid       <= 1'b0;
+      out_open_reg  <= 1'b0;
+      rd_busy_reg   <= 1'b0;
+      dr_busy_reg   <= 1'b0;
+      er_busy_reg   <= 1'b0;
+      rq_wp_reg     <= 3'd0;
+      rq_rp_reg     <= 3'd0;
+      sq_have_reg   <= 1'b0;
+      sq_wait_reg   <= 1'b0;
+      drr_cls_reg   <= 3'd0;
+      byp_ready     <= 1'b0;
+      cur_valid_reg <= 1'b0;
+      nxt_ok_reg    <= 1'b0;
+      end_known_reg <= 1'b0;
+      for (j = 0; j < 2; j = j + 1) pf_valid[j] <= 1'b0;
+      for (j = 0; j < NC; j = j + 1) deficit_reg[j] <= 18'sd0;
+    end else begin
+      // prefetch targets
+      if (pf_valid[0] && (strict_busy == 0 || pf_cls[0] != best_strict)) pf_valid[0] <= 1'b0;
+      else if (!pf_valid[0] && strict_busy != 0 && q_head_valid[best_strict]) begin
+        pf_valid[0]   <= 1'b1;
+        pf_cls[0]     <= best_strict;
+        pf_head[0]    <= q_head[best_strict*CW+:CW];
+        pf_desc_ok[0] <= 1'b0;
+        pf_end_ok[0]  <= 1'b0;
+        pf_cell_ok[0] <= 1'b0;
+      end
+
+      if (pf_valid[1] && !drr_busy[pf_cls[1]]) pf_valid[1] <= 1'b0;
+      else if (!pf_valid[1] && drr_busy != 0) begin
+        if (drr_cur_ok) begin
+          if (q_head_valid[drr_cls_reg]) begin
+            pf_valid[1]   <= 1'b1;
+            pf_cls[1]     <= drr_cls_reg;
+            pf_head[1]    <= q_head[drr_cls_reg*CW+:CW];
+            pf_desc_ok[1] <= 1'b0;
+            pf_end_ok[1]  <= 1'b0;
+            pf_cell_ok[1] <= 1'b0;
+          end
+        end else if (drr_found) begin
+          drr_cls_reg <= drr_step;
+          deficit_reg[drr_step] <= deficit_reg[drr_step] + $signed(
+              {2'b00, cfg_quantum[drr_step*16+:16]}
+          );
+        end
+      end
+      for (j = 0; j < NC; j = j + 1) begin
+        if (!drr_busy[j]) deficit_reg[j] <= 18'sd0;
+      end
+
+      // end information of live frames
+      for (j = 0; j < 2; j = j + 1) begin
+        if (pf_valid[j] && !pf_end_ok[j] && pf_found[j] && pf_done[j]) begin
+          pf_end_ok[j] <= 1'b1;
+          pf_end[j]    <= pf_info[j];
+        end
+      end
+
+      // descriptor reads
+      if (dr_req && dr_gnt) begin
+        dr_busy_reg <= 1'b1;
+        dr_who_reg  <= !dr_want0;
+        dr_for_reg  <= dr_head;
+      end
+      if (dr_ack) begin
+        dr_busy_reg <= 1'b0;
+        if (pf_valid[dr_who_reg] && pf_head[dr_who_reg] == dr_for_reg) begin
+          pf_desc_ok[dr_who_reg] <= 1'b1;
+          pf_desc[dr_who_reg]    <= dr_data;
+        end
+      end
+      if (er_req && er_gnt) begin
+        er_busy_reg <= 1'b1;
+        er_who_reg  <= !er_want0;
+        er_for_reg  <= er_head;
+      end
+      if (er_ack) begin
+        er_busy_reg <= 1'b0;
+        if (pf_valid[er_who_reg] && pf_head[er_who_reg] == er_for_reg) begin
+          pf_end_ok[er_who_reg] <= 1'b1;
+          pf_end[er_who_reg]    <= er_data;
+        end
+      end
+
+      // cell reads
+      rd_busy_reg <= r_en;
+      rd_who_reg  <= rd_who;
+      rd_head_reg <= r_addr;
+      if (rd_busy_reg) begin
+        if (rd_who_reg == RD_NXT) begin
+          nxt_ok_reg   <= 1'b1;
+          nxt_buf_reg  <= r_data;
+          nxt_next_reg <= r_next;
+        end else begin
+          j = (rd_who_reg == RD_PF1);
+          if (pf_valid[j] && pf_head[j] == rd_head_reg) begin
+            pf_cell_ok[j] <= 1'b1;
+            pf_cell[j]    <= r_data;
+            pf_next[j]    <= r_next;
+          end
+        end
+      end
+
+      // sequence number
+      if (want_seq && !sq_wait_reg) begin
+        sq_wait_reg <= 1'b1;
+        sq_have_reg <= 1'b0;
+        sq_head_reg <= pf_head[sel_pf];
+      end
+      if (sq_gnt) begin
+        sq_wait_reg <= 1'b0;
+        sq_have_reg <= 1'b1;
+        seq_reg     <= sq_num;
+      end
+
+      // end information of the current frame
+      if (src_reg == SRC_BUF && !end_known_reg && cur_found && cur_done) begin
+        end_known_reg <= 1'b1;
+        end_reg       <= cur_info;
+      end
+
+      // current buffer frame streaming
+      if (take_buf) begin
+        bytes_reg <= bytes_reg + (buf_last ? remain : 12'd4);
+        cur_w_reg <= cur_w_reg + 1'b1;
+        if (cur_w_reg == 4'd15 && !buf_last) begin
+          cur_valid_reg <= nxt_ok_reg;
+          if (nxt_ok_reg) begin
+            cur_buf_reg  <= nxt_buf_reg;
+            cur_next_reg <= nxt_next_reg;
+            cur_k_reg    <= next_k;
+            nxt_ok_reg   <= 1'b0;
+          end
+        end
+      end else if (src_reg == SRC_BUF && !cur_valid_reg && nxt_ok_reg) begin
+        cur_valid_reg <= 1'b1;
+        cur_buf_reg   <= nxt_buf_reg;
+        cur_next_reg  <= nxt_next_reg;
+        cur_k_reg     <= next_k;
+        cur_w_reg     <= 4'd0;
+        nxt_ok_reg    <= 1'b0;
+      end
+
+      // output register
+      if (ld) begin
+        m_valid <= take_buf || take_byp || take_loc;
+        if (take_buf) begin
+          m_data   <= buf_word;
+          m_keep   <= buf_keep;
+          m_eof    <= buf_last;
+          m_status <= buf_last ? end_now[E_STAT+:`TM_STAT_W] : {`TM_STAT_W{1'b0}};
+        end else if (take_byp) begin
+          m_data   <= b_data;
+          m_keep   <= b_keep;
+          m_eof    <= b_eof;
+          m_status <= b_eof ? b_status : {`TM_STAT_W{1'b0}};
+        end else begin
+          m_data   <= loc_data;
+          m_keep   <= loc_keep;
+          m_eof    <= loc_eof;
+          m_status <= {`TM_STAT_W{1'b0}};
+        end
+        m_sof <= first_reg;
+        if (take_buf || take_byp || take_loc) begin
+          first_reg <= 1'b0;
+          if (first_reg) begin
+            m_desc <= next_desc_reg;
+            m_ts   <= next_meta_reg[`TM_TIME_W-1:0];
+            m_raw  <= next_meta_reg[159:`TM_TIME_W];
+          end
+        end
+      end
+      if (ld && (take_buf || take_byp || take_loc)) out_open_reg <= !frame_end;
+
+      // frame end: release a buffer frame
+      if (frame_end) begin
+        src_reg <= SRC_IDLE;
+        if (src_reg == SRC_BUF) begin
+          rq_head[rq_wp_reg[1:0]]   <= cur_head_reg;
+          rq_tail[rq_wp_reg[1:0]]   <= end_now[E_TAIL+:CW];
+          rq_ncells[rq_wp_reg[1:0]] <= ncells_now;
+          rq_class[rq_wp_reg[1:0]]  <= cur_cls_reg;
+          rq_charge[rq_wp_reg[1:0]] <= cur_desc_reg[FD_W-1-:7];
+        end
+      end
+
+      // commits
+      if (go_byp) begin
+        src_reg       <= SRC_BYP;
+        first_reg     <= 1'b1;
+        next_desc_reg <= byp_out_desc;
+        next_meta_reg <= byp_meta;
+      end else if (go_loc) begin
+        src_reg                      <= SRC_LOC;
+        first_reg                    <= 1'b1;
+        next_desc_reg                <= {`TM_DESC_W{1'b0}};
+        next_desc_reg[`TM_DESC_PATH] <= EG;
+        next_meta_reg                <= 160'd0;
+      end else if (go_pf || go_discard) begin
+        pf_valid[sel_pf] <= 1'b0;
+        if (sel_pf && go_pf)
+          deficit_reg[pf_cls[1]] <= deficit_reg[pf_cls[1]] - $signed({4'd0, drr_len});
+        if (sp_seq) sq_have_reg <= 1'b0;
+      end
+      if (go_pf) begin
+        src_reg       <= SRC_BUF;
+        first_reg     <= 1'b1;
+        next_desc_reg <= out_desc;
+        next_meta_reg <= sp_cell[159:0];
+        cur_head_reg  <= pf_head[sel_pf];
+        cur_cls_reg   <= pf_cls[sel_pf];
+        cur_desc_reg  <= sp_desc;
+        cur_buf_reg   <= sp_cell;
+        cur_valid_reg <= 1'b1;
+        cur_next_reg  <= pf_next[sel_pf];
+        cur_w_reg     <= 4'd5;
+        cur_k_reg     <= 7'd0;
+        nxt_ok_reg    <= 1'b0;
+        bytes_reg     <= 12'd0;
+        end_known_reg <= sp_end_ok;
+        end_reg       <= sp_end;
+      end
+      if (go_discard) begin
+        rq_head[disc_slot]   <= pf_head[sel_pf];
+        rq_tail[disc_slot]   <= sp_end[E_TAIL+:CW];
+        rq_ncells[disc_slot] <= sp_end[E_NCELL+:7];
+        rq_class[disc_slot]  <= pf_cls[sel_pf];
+        rq_charge[disc_slot] <= sp_desc[FD_W-1-:7];
+      end
+      rq_wp_reg <= rq_wp_reg + ((frame_end && src_reg == SRC_BUF) ? 3'd1 : 3'd0) + (go_discard ? 3'd1 : 3'd0);
+      if (rel_valid && rel_ready) rq_rp_reg <= rq_rp_reg + 1'b1;
+
+      byp_ready <= RING && (src_reg == SRC_IDLE) && !go_pf && !go_loc && !go_byp && q_empty &&
+                   !pf_valid[0] && !pf_valid[1] && !loc_valid;
+    end
+  end
+
+  assign deq_valid = go_pf || go_discard;
+  assign deq_class = pf_cls[sel_pf];
+
+  assign underrun  = RING && out_open_reg && m_ready && !m_valid;
+
+endmodule

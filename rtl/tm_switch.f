@@ -1,0 +1,11 @@
+common/tm_ram_sp.v
+switch/tm_buffer.v
+switch/tm_head_fifo.v
+switch/tm_cell_writer.v
+switch/tm_admit.v
+switch/tm_queue.v
+switch/tm_frame_store.v
+switch/tm_seq_unit.v
+switch/tm_rec_match.v
+switch/tm_egress.v
+switch/tm_switch.v
