@@ -1,0 +1,271 @@
+.. =============================================================================
+.. mac.rst : ring MAC datasheet
+.. =============================================================================
+
+#########
+Ring MACs
+#########
+
+1. Design
+=========
+
+Each ring port has a receive MAC (``tm_mac_rx``) and a transmit MAC
+(``tm_mac_tx``) on the 32-bit SDR XGMII of a 10GBASE-R PCS, lane 0 being
+bits 7:0 and the first byte on the wire. Both run on ``clk`` with the
+synchronous reset ``rst``.
+
+The receive MAC finds the Start in any lane, checks the preamble and SFD,
+realigns the frame so that frame byte 0 is in lane 0, checks and strips the
+FCS and stamps the frame with its SFD time. It cannot be stalled. The
+transmit MAC sends the Start in lane 0, the preamble and SFD, the padded
+frame and a regenerated FCS, keeps the 12-byte minimum gap and reports the
+egress SFD time of every frame.
+
+Both MACs use the reflected CRC-32 of IEEE 802.3, one byte at a time in a
+chain of four for each 32-bit word, so that a frame of any length is
+handled in the word that holds its end.
+
+2. Receive MAC
+==============
+
+2.1 Ports
+---------
+
+The ports of ``tm_mac_rx`` are listed below in their order.
+
+====================  =====  ======  ========================================================
+Port                  Dir    Width   Function
+====================  =====  ======  ========================================================
+``clk``, ``rst``      in     1       clock, synchronous active-high reset
+``cfg_enable``        in     1       frames whose Start arrives while low are ignored whole
+``cfg_max_len``       in     14      largest frame in bytes, FCS included (64 or more)
+``cfg_rx_latency``    in     32      receive PHY latency, unsigned ns in 16.16
+``time_bus``          in     96      PHC time of this cycle {sec 48, ns 32, 2^-16 ns 16}
+``raw_bus``           in     64      free-running time of this cycle {ns 48, 2^-16 ns 16}
+``xgmii_rxd``         in     32      receive data
+``xgmii_rxc``         in     4       receive control, one bit a lane
+``m_valid``           out    1       stream beat valid
+``m_data``            out    32      frame bytes, byte 0 of the beat in bits 7:0
+``m_keep``            out    4       1111 except on the last beat (0001, 0011, 0111 or 1111)
+``m_sof``, ``m_eof``  out    1       first and last beat
+``m_status``          out    5       end status on the last beat, zero on other beats
+``m_ts``              out    96      SFD timestamp, valid with ``m_sof`` and held to the next
+``m_raw``             out    64      free-running SFD timestamp, as ``m_ts``
+``ev_frame``          out    1       one pulse for every frame on the stream, with its last beat
+``ev_fcs_err``        out    1       pulse with the last beat of a frame with FCS error
+``ev_runt``           out    1       pulse for a runt frame (section 2.4)
+``ev_oversize``       out    1       pulse with the last beat of an oversize frame
+``ev_bad_preamble``   out    1       pulse for a frame ignored for its preamble or SFD
+``ev_xgmii_err``      out    1       pulse for a frame with XGMII error (section 2.4)
+====================  =====  ======  ========================================================
+
+2.2 Operation
+-------------
+
+A frame begins with a Start character (0xFB with its control bit) in any
+lane. The seven bytes after it must be six data bytes of 0x55 and the SFD,
+0xD5. The frame bytes follow up to the first Terminate (0xFD with its control
+bit), so the frame length L counts the bytes between SFD and Terminate,
+including the FCS. The stream carries frame bytes 0 to L-5. The MAC has no
+ready input and sends one beat in every cycle from ``m_sof`` to ``m_eof``.
+The stream is realigned whatever the Start lane, so the Terminate may sit in
+any lane too.
+
+The first beat of a frame whose Start is on ``xgmii_rxd`` in cycle 0 is on
+the stream in cycle 5, in every Start lane. The stream runs a fixed 4 bytes
+a cycle behind the pins from there on. This is one cycle more than the four
+cycles budgeted in the architecture (section 5). The first beat cannot leave
+before the MAC has seen frame byte 8, which is on the pins in cycle 4,
+because the beat is the last one when the Terminate falls at byte 5 to 8.
+The output is registered, so cycle 5 is the earliest.
+
+2.3 Status and events
+---------------------
+
+The status bits on the last beat are listed below. A frame with a zero
+status is good.
+
+===  ============  ===========================================================================
+Bit  Name          Set when
+===  ============  ===========================================================================
+0    FCS           the CRC over all L bytes does not give the residue 0xDEBB20E3
+1    runt          L is below 64 (the FCS is judged as well)
+2    oversize      the frame has more than ``cfg_max_len`` bytes (the FCS is not judged)
+3    XGMII         a control character other than the end is among frame bytes 0 to
+                   ``cfg_max_len`` - 1, or the frame is truncated
+4    truncated     a new Start arrived inside the frame
+===  ============  ===========================================================================
+
+Every counter event is a one-cycle pulse. ``ev_frame``, ``ev_fcs_err``,
+``ev_oversize`` and the frames counted by ``ev_runt`` and ``ev_xgmii_err``
+that reach the stream pulse together with the last beat. The frames that
+never reach the stream pulse ``ev_runt``, ``ev_xgmii_err`` or
+``ev_bad_preamble`` as given in section 2.4.
+
+2.4 Special cases
+-----------------
+
+An oversize frame is ended on the stream after ``cfg_max_len`` - 4 bytes,
+with the oversize status, and the rest of the wire frame is discarded up to
+the next Start.
+
+A Start inside an open frame ends it. The frame ends at the first
+Terminate or Start after its SFD, and the Start opens the next frame in the
+same cycle. When the old frame has put beats on the stream, its last beat is
+the one due in the cycle the new Start is on the pins, with keep 1111 and
+the XGMII and truncated bits. If the old Start was in cycle 0 and the new
+one is in cycle a, that beat carries frame bytes 4(a-4) to 4(a-4)+3. A new
+Start in the cycle of the oversize end or later only opens the next frame.
+
+Frames that end before their first beat are dropped:
+
+* a Terminate within 4 bytes after the SFD (no data byte) counts as a runt
+  (``ev_runt``),
+* a Start after the SFD and within 3 cycles of the old Start counts as an
+  XGMII error (``ev_xgmii_err``),
+* a preamble or SFD byte that is not as expected, a control character
+  among them included, counts on ``ev_bad_preamble``.
+
+When one word holds several Starts, the highest lane opens the frame and
+the lower ones are ignored. ``cfg_enable`` is sampled in the cycle of the
+Start. Reset returns the MAC to waiting for a Start, clears the stream
+outputs, and drops the open frame without an end on the stream.
+
+2.5 Timestamp
+-------------
+
+``m_ts`` is the ``time_bus`` value of the cycle in which the SFD is on
+``xgmii_rxd``, plus the SFD lane offset of the table below, minus
+``cfg_rx_latency``. The nanoseconds are corrected by one second up or down
+so that they stay below 10^9. ``m_raw`` is ``raw_bus`` corrected the same
+way, modulo 2^64. The SFD is in the cycle after the Start when the Start is
+in lane 0, and in the second cycle after it otherwise.
+
+The lane offsets, 0.8 ns a lane rounded to the nearest 2^-16 ns, are given
+below.
+
+=====================  ============  ================
+SFD lane (Start lane)  Offset, ns    Offset, 2^-16 ns
+=====================  ============  ================
+0 (1)                  0             0
+1 (2)                  0.8           52,429
+2 (3)                  1.6           104,858
+3 (0)                  2.4           157,286
+=====================  ============  ================
+
+``cfg_rx_latency`` is sampled in the cycle after the Start.
+
+3. Transmit MAC
+===============
+
+3.1 Ports
+---------
+
+The ports of ``tm_mac_tx`` are listed below in their order.
+
+====================  =====  ======  ========================================================
+Port                  Dir    Width   Function
+====================  =====  ======  ========================================================
+``clk``, ``rst``      in     1       clock, synchronous active-high reset
+``cfg_enable``        in     1       frames whose first beat is offered while low are dropped
+``cfg_tx_latency``    in     32      transmit PHY latency, unsigned ns in 16.16
+``time_bus``          in     96      PHC time of this cycle
+``raw_bus``           in     64      free-running time of this cycle
+``s_valid``           in     1       stream beat valid
+``s_ready``           out    1       beat taken when high with ``s_valid``
+``s_data``            in     32      frame bytes
+``s_keep``            in     4       1111 except on the last beat
+``s_sof``, ``s_eof``  in     1       first and last beat
+``s_status``          in     5       end status on the last beat, non-zero stomps the FCS
+``s_tag``             in     9       {timestamp request, tag}, taken with the first beat
+``xgmii_txd``         out    32      transmit data, registered
+``xgmii_txc``         out    4       transmit control, registered
+``ts_valid``          out    1       one pulse for every frame sent
+``ts_time``           out    96      egress SFD timestamp
+``ts_raw``            out    64      free-running egress SFD timestamp
+``ts_tag``            out    9       ``s_tag`` of the frame
+``ev_frame``          out    1       one pulse for every frame sent, with its Terminate
+``ev_underrun``       out    1       pulse when the source failed to deliver a beat
+====================  =====  ======  ========================================================
+
+3.2 Operation
+-------------
+
+A frame leaves as a Start in lane 0, six bytes of 0x55, the SFD, the frame
+bytes padded with zeros to 60, the FCS over the bytes sent, a Terminate and
+idles (0x07 with all control bits). Idles are sent when there is nothing to
+send and in reset. When ``s_status`` on the last beat is non-zero, the FCS is
+sent inverted, which kills a cut-through frame whose ingress failed.
+
+The gap from the byte after the FCS to the next Start is at least 12 bytes,
+Terminate included, with no deficit idle count. A frame that is ready when
+the gap ends leaves at the first lane-0 position that keeps it, so the gap
+is 12 to 15 bytes. The resulting pacing is listed below.
+
+=========================  =============================  ==============
+Frame on the wire (bytes)  Gap after it (bytes)           Cycles a frame
+=========================  =============================  ==============
+64                         12                             21
+65                         15                             22
+L                          12 + (4 - L mod 4) mod 4       (L + 8 + gap) / 4
+=========================  =============================  ==============
+
+3.3 Handshake
+-------------
+
+When the MAC is idle and its gap has elapsed, a first beat offered in cycle
+t (``s_valid`` and ``s_sof``) puts the Start on ``xgmii_txd`` in cycle t+1.
+The MAC holds ``s_ready`` low in cycle t, takes the first beat in cycle t+1
+and then one beat in every cycle up to the last. The source must keep
+``s_valid`` high in every one of these cycles (an assertion of the bound
+checker).
+
+If the source fails to deliver a beat anyway, the MAC sends an /E/ in lane
+0 of the next word, a stomped FCS and the Terminate, pulses ``ev_underrun``,
+and discards the rest of that frame up to its last beat. A beat offered
+without ``s_sof`` while the MAC is idle is taken and discarded. A frame
+offered while ``cfg_enable`` is low is taken and discarded whole, with no
+timestamp. Reset drops the frame being sent and the transmit data return to
+idles in the cycle after the reset edge. The gap counts as elapsed after
+reset.
+
+3.4 Timestamp
+-------------
+
+``ts_time`` is the ``time_bus`` value of the cycle in which the SFD word is
+on ``xgmii_txd``, plus 2.4 ns (157,286 in 2^-16 ns, lane 3), plus
+``cfg_tx_latency``, corrected into the next second when the nanoseconds reach
+10^9. ``ts_raw`` is corrected the same way, modulo 2^64. ``ts_valid`` pulses
+4 cycles after the Start is on ``xgmii_txd``, once for every frame sent, an
+underrun frame included. ``cfg_tx_latency`` is sampled in the cycle of the
+SFD.
+
+4. Verification
+===============
+
+The suites below run on the simulator from a random two-state initial state
+with the bound checkers of ``dv/checkers``. Expected frames come from a
+reference model of section 2 (receive) and from zlib's CRC-32 and the rules
+of section 3 (transmit). Timestamps are checked exactly against the model.
+
+========  =====  ===================================================================================
+Suite     Tests  Content
+========  =====  ===================================================================================
+mac_rx    7      every Start lane with 64 to 1,522 bytes, runts, every length near
+                 ``cfg_max_len``, /E/ and idles in frames, bad FCS, preamble and SFD faults, Start
+                 inside a frame, random traffic with enable toggling, second rollover and latency
+                 above the nanoseconds, reset in mid-frame and a Start in the first cycle after it,
+                 frames from the cocotbext-eth source
+mac_tx    7      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp with every status,
+                 Start latency and source gaps, timestamps with a carry into the next second,
+                 underrun, reset in mid-frame and a frame in the first cycle after it, disable,
+                 frames checked by the cocotbext-eth sink
+========  =====  ===================================================================================
+
+The figures measured by these tests are the receive latency of 5 cycles, the
+transmit Start 1 cycle after an offered frame, ``ts_valid`` 4 cycles after
+the Start and a 21-cycle period for back-to-back 64-byte frames.
+
+A synthesis run against the ASAP7 slow-corner cells, with 0.6 ns of input
+and output delay, met the 3.2 ns clock for both MACs. It is an estimate
+before placement, not a sign-off result.
