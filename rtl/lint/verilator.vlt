@@ -14,3 +14,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_ts'*"
 // AXI4-Lite slave: registers are word aligned and the byte offset of an address is ignored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_awaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_araddr'*"
+
+// Top level: the PPS and event-capture inputs serve the clock features of later
+// releases, and the ring MACs read only the timestamp tag of the egress descriptor
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'pps_in'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'event_in'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_a'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_b'*"

@@ -1,0 +1,876 @@
+// =============================================================================
+// tm_hsr_engine.v : HSR/PRP redundancy and timing engine top level
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_hsr_engine (
+    input wire clk,
+    input wire rst,
+
+    // ring A
+    input  wire [31:0] xgmii_a_rxd,
+    input  wire [ 3:0] xgmii_a_rxc,
+    output wire [31:0] xgmii_a_txd,
+    output wire [ 3:0] xgmii_a_txc,
+
+    // ring B
+    input  wire [31:0] xgmii_b_rxd,
+    input  wire [ 3:0] xgmii_b_rxc,
+    output wire [31:0] xgmii_b_txd,
+    output wire [ 3:0] xgmii_b_txc,
+
+    // interlink in
+    input  wire [    `TM_DATA_W-1:0] s_il_tdata,
+    input  wire [    `TM_KEEP_W-1:0] s_il_tkeep,
+    input  wire                      s_il_tlast,
+    input  wire [`TM_IL_TUSER_W-1:0] s_il_tuser,
+    input  wire                      s_il_tvalid,
+    output wire                      s_il_tready,
+
+    // interlink out
+    output wire [    `TM_DATA_W-1:0] m_il_tdata,
+    output wire [    `TM_KEEP_W-1:0] m_il_tkeep,
+    output wire                      m_il_tlast,
+    output wire [`TM_IL_TUSER_W-1:0] m_il_tuser,
+    output wire                      m_il_tvalid,
+    input  wire                      m_il_tready,
+
+    // host in
+    input  wire [`TM_DATA_W-1:0] s_host_tdata,
+    input  wire [`TM_KEEP_W-1:0] s_host_tkeep,
+    input  wire                  s_host_tlast,
+    input  wire [ `TM_HTX_W-1:0] s_host_tuser,
+    input  wire                  s_host_tvalid,
+    output wire                  s_host_tready,
+
+    // host out
+    output wire [`TM_DATA_W-1:0] m_host_tdata,
+    output wire [`TM_KEEP_W-1:0] m_host_tkeep,
+    output wire                  m_host_tlast,
+    output wire [ `TM_HRX_W-1:0] m_host_tuser,
+    output wire                  m_host_tvalid,
+    input  wire                  m_host_tready,
+
+    // registers
+    input  wire [15:0] s_axil_awaddr,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [15:0] s_axil_araddr,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+
+    output wire irq,
+
+    // timing
+    input  wire       pps_in,
+    output wire       pps_out,
+    input  wire [1:0] event_in
+);
+
+  // ===========================================================================
+  // Configuration and status
+  // ===========================================================================
+  wire                               init_done;
+  wire                               dup_init_done;
+  wire                               switch_init_done;
+  wire [              `TM_NPORT-1:0] cfg_port_enable;
+  wire [             `TM_MODE_W-1:0] cfg_mode;
+  wire [                       47:0] cfg_own_mac;
+  wire [              `TM_LEN_W-1:0] cfg_max_len;
+  wire [                       15:0] cfg_aging;
+  wire [                       15:0] cfg_suppress_age;
+  wire [            `TM_CLASS_W-1:0] cfg_ptp_class;
+  wire [            `TM_CLASS_W-1:0] cfg_sup_class;
+  wire [                   4*49-1:0] cfg_host_addr;
+  wire [                   4*27-1:0] cfg_pcp_map;
+  wire [            `TM_NPORT*4-1:0] cfg_strict;
+  wire [`TM_NPORT*`TM_NCLASS*16-1:0] cfg_quantum;
+  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve;
+  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit;
+  wire [            2*`TM_LAT_W-1:0] cfg_phy_rx_lat;
+  wire [            2*`TM_LAT_W-1:0] cfg_phy_tx_lat;
+
+  assign init_done = dup_init_done & switch_init_done;
+
+  // ring ports stay idle until the tables are swept
+  wire                  ring_a_enable = cfg_port_enable[`TM_DEST_A] & init_done;
+  wire                  ring_b_enable = cfg_port_enable[`TM_DEST_B] & init_done;
+
+  // ===========================================================================
+  // PTP hardware clock
+  // ===========================================================================
+  wire [          39:0] cfg_phc_addend;
+  wire                  phc_set_valid;
+  wire [          47:0] phc_set_sec;
+  wire [          31:0] phc_set_ns;
+  wire                  phc_step_valid;
+  wire [          31:0] phc_step_sec;
+  wire [          31:0] phc_step_ns;
+  wire [`TM_TIME_W-1:0] time_bus;
+  wire [ `TM_RAW_W-1:0] raw_bus;
+  wire                  phc_pps_unused;
+
+  tm_phc u_phc (
+      .clk       (clk),
+      .rst       (rst),
+      .cfg_addend(cfg_phc_addend),
+      .set_valid (phc_set_valid),
+      .set_sec   (phc_set_sec),
+      .set_ns    (phc_set_ns),
+      .step_valid(phc_step_valid),
+      .step_sec  (phc_step_sec),
+      .step_ns   (phc_step_ns),
+      .time_bus  (time_bus),
+      .raw_bus   (raw_bus),
+      .pps_out   (phc_pps_unused)
+  );
+
+  // PPS output and the timing inputs belong to later releases
+  assign pps_out = 1'b0;
+
+  // ===========================================================================
+  // Ring receive MACs
+  // ===========================================================================
+  wire [             1:0] rx_valid;
+  wire [2*`TM_DATA_W-1:0] rx_data;
+  wire [2*`TM_KEEP_W-1:0] rx_keep;
+  wire [             1:0] rx_sof;
+  wire [             1:0] rx_eof;
+  wire [2*`TM_STAT_W-1:0] rx_status;
+  wire [2*`TM_TIME_W-1:0] rx_ts;
+  wire [ 2*`TM_RAW_W-1:0] rx_raw;
+  wire [             1:0] mac_rx_ev_frame;
+  wire [             1:0] mac_rx_ev_fcs;
+  wire [             1:0] mac_rx_ev_runt;
+  wire [             1:0] mac_rx_ev_oversize;
+  wire [             1:0] mac_rx_ev_preamble;
+  wire [             1:0] mac_rx_ev_xgmii_unused;
+
+  tm_mac_rx u_mac_rx_a (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_enable     (ring_a_enable),
+      .cfg_max_len    (cfg_max_len),
+      .cfg_rx_latency (cfg_phy_rx_lat[0+:`TM_LAT_W]),
+      .time_bus       (time_bus),
+      .raw_bus        (raw_bus),
+      .xgmii_rxd      (xgmii_a_rxd),
+      .xgmii_rxc      (xgmii_a_rxc),
+      .m_valid        (rx_valid[0]),
+      .m_data         (rx_data[0+:`TM_DATA_W]),
+      .m_keep         (rx_keep[0+:`TM_KEEP_W]),
+      .m_sof          (rx_sof[0]),
+      .m_eof          (rx_eof[0]),
+      .m_status       (rx_status[0+:`TM_STAT_W]),
+      .m_ts           (rx_ts[0+:`TM_TIME_W]),
+      .m_raw          (rx_raw[0+:`TM_RAW_W]),
+      .ev_frame       (mac_rx_ev_frame[0]),
+      .ev_fcs_err     (mac_rx_ev_fcs[0]),
+      .ev_runt        (mac_rx_ev_runt[0]),
+      .ev_oversize    (mac_rx_ev_oversize[0]),
+      .ev_bad_preamble(mac_rx_ev_preamble[0]),
+      .ev_xgmii_err   (mac_rx_ev_xgmii_unused[0])
+  );
+
+  tm_mac_rx u_mac_rx_b (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_enable     (ring_b_enable),
+      .cfg_max_len    (cfg_max_len),
+      .cfg_rx_latency (cfg_phy_rx_lat[`TM_LAT_W+:`TM_LAT_W]),
+      .time_bus       (time_bus),
+      .raw_bus        (raw_bus),
+      .xgmii_rxd      (xgmii_b_rxd),
+      .xgmii_rxc      (xgmii_b_rxc),
+      .m_valid        (rx_valid[1]),
+      .m_data         (rx_data[`TM_DATA_W+:`TM_DATA_W]),
+      .m_keep         (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
+      .m_sof          (rx_sof[1]),
+      .m_eof          (rx_eof[1]),
+      .m_status       (rx_status[`TM_STAT_W+:`TM_STAT_W]),
+      .m_ts           (rx_ts[`TM_TIME_W+:`TM_TIME_W]),
+      .m_raw          (rx_raw[`TM_RAW_W+:`TM_RAW_W]),
+      .ev_frame       (mac_rx_ev_frame[1]),
+      .ev_fcs_err     (mac_rx_ev_fcs[1]),
+      .ev_runt        (mac_rx_ev_runt[1]),
+      .ev_oversize    (mac_rx_ev_oversize[1]),
+      .ev_bad_preamble(mac_rx_ev_preamble[1]),
+      .ev_xgmii_err   (mac_rx_ev_xgmii_unused[1])
+  );
+
+  // ===========================================================================
+  // Stream ingress adapters
+  // ===========================================================================
+  wire                  il_in_valid;
+  wire                  il_in_ready;
+  wire [`TM_DATA_W-1:0] il_in_data;
+  wire [`TM_KEEP_W-1:0] il_in_keep;
+  wire                  il_in_sof;
+  wire                  il_in_eof;
+  wire [`TM_STAT_W-1:0] il_in_status;
+  wire                  il_start_unused;
+  wire [ `TM_HTX_W-1:0] il_side_unused;
+  wire                  il_end_unused;
+  wire [`TM_STAT_W-1:0] il_end_status_unused;
+  wire [ `TM_LEN_W-1:0] il_end_len_unused;
+  wire                  il_ev_rx;
+  wire                  il_ev_fcs;
+  wire                  il_ev_runt;
+  wire                  il_ev_oversize;
+  wire                  il_ev_preamble;
+
+  tm_axis_rx u_il_rx (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_enable     (cfg_port_enable[`TM_DEST_IL]),
+      .init_done      (init_done),
+      .cfg_max_len    (cfg_max_len),
+      .s_axis_tdata   (s_il_tdata),
+      .s_axis_tkeep   (s_il_tkeep),
+      .s_axis_tlast   (s_il_tlast),
+      .s_axis_tuser   ({{(`TM_HTX_W - `TM_IL_TUSER_W) {1'b0}}, s_il_tuser}),
+      .s_axis_tvalid  (s_il_tvalid),
+      .s_axis_tready  (s_il_tready),
+      .m_valid        (il_in_valid),
+      .m_ready        (il_in_ready),
+      .m_data         (il_in_data),
+      .m_keep         (il_in_keep),
+      .m_sof          (il_in_sof),
+      .m_eof          (il_in_eof),
+      .m_status       (il_in_status),
+      .start_valid    (il_start_unused),
+      .start_side     (il_side_unused),
+      .end_valid      (il_end_unused),
+      .end_status     (il_end_status_unused),
+      .end_len        (il_end_len_unused),
+      .ev_rx          (il_ev_rx),
+      .ev_fcs_error   (il_ev_fcs),
+      .ev_runt        (il_ev_runt),
+      .ev_oversize    (il_ev_oversize),
+      .ev_bad_preamble(il_ev_preamble)
+  );
+
+  wire                  host_in_valid;
+  wire                  host_in_ready;
+  wire [`TM_DATA_W-1:0] host_in_data;
+  wire [`TM_KEEP_W-1:0] host_in_keep;
+  wire                  host_in_sof;
+  wire                  host_in_eof;
+  wire [`TM_STAT_W-1:0] host_in_status;
+  wire                  host_start;
+  wire [ `TM_HTX_W-1:0] host_side;
+  wire                  host_end_valid;
+  wire [`TM_STAT_W-1:0] host_end_status;
+  wire [ `TM_LEN_W-1:0] host_end_len;
+  wire                  host_ev_rx;
+  wire                  host_ev_fcs;
+  wire                  host_ev_runt;
+  wire                  host_ev_oversize;
+  wire                  host_ev_preamble;
+
+  tm_axis_rx u_host_rx (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_enable     (cfg_port_enable[`TM_DEST_HOST]),
+      .init_done      (init_done),
+      .cfg_max_len    (cfg_max_len),
+      .s_axis_tdata   (s_host_tdata),
+      .s_axis_tkeep   (s_host_tkeep),
+      .s_axis_tlast   (s_host_tlast),
+      .s_axis_tuser   (s_host_tuser),
+      .s_axis_tvalid  (s_host_tvalid),
+      .s_axis_tready  (s_host_tready),
+      .m_valid        (host_in_valid),
+      .m_ready        (host_in_ready),
+      .m_data         (host_in_data),
+      .m_keep         (host_in_keep),
+      .m_sof          (host_in_sof),
+      .m_eof          (host_in_eof),
+      .m_status       (host_in_status),
+      .start_valid    (host_start),
+      .start_side     (host_side),
+      .end_valid      (host_end_valid),
+      .end_status     (host_end_status),
+      .end_len        (host_end_len),
+      .ev_rx          (host_ev_rx),
+      .ev_fcs_error   (host_ev_fcs),
+      .ev_runt        (host_ev_runt),
+      .ev_oversize    (host_ev_oversize),
+      .ev_bad_preamble(host_ev_preamble)
+  );
+
+  // ===========================================================================
+  // Parsers: ring A, ring B, interlink
+  // ===========================================================================
+  wire [             2:0] hdr_valid;
+  wire [ 3*`TM_HDR_W-1:0] hdr;
+  wire [             2:0] ptp_valid;
+  wire [        3*16-1:0] ptp_seq_id;
+  wire [             2:0] end_valid;
+  wire [3*`TM_STAT_W-1:0] end_status;
+  wire [ 3*`TM_LEN_W-1:0] end_len;
+
+  tm_parser u_parser_a (
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (rx_valid[0]),
+      .s_ready   (1'b1),
+      .s_data    (rx_data[0+:`TM_DATA_W]),
+      .s_keep    (rx_keep[0+:`TM_KEEP_W]),
+      .s_sof     (rx_sof[0]),
+      .s_eof     (rx_eof[0]),
+      .s_status  (rx_status[0+:`TM_STAT_W]),
+      .hdr_valid (hdr_valid[0]),
+      .hdr       (hdr[0+:`TM_HDR_W]),
+      .ptp_valid (ptp_valid[0]),
+      .ptp_seq_id(ptp_seq_id[0+:16]),
+      .end_valid (end_valid[0]),
+      .end_status(end_status[0+:`TM_STAT_W]),
+      .end_len   (end_len[0+:`TM_LEN_W])
+  );
+
+  tm_parser u_parser_b (
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (rx_valid[1]),
+      .s_ready   (1'b1),
+      .s_data    (rx_data[`TM_DATA_W+:`TM_DATA_W]),
+      .s_keep    (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
+      .s_sof     (rx_sof[1]),
+      .s_eof     (rx_eof[1]),
+      .s_status  (rx_status[`TM_STAT_W+:`TM_STAT_W]),
+      .hdr_valid (hdr_valid[1]),
+      .hdr       (hdr[`TM_HDR_W+:`TM_HDR_W]),
+      .ptp_valid (ptp_valid[1]),
+      .ptp_seq_id(ptp_seq_id[16+:16]),
+      .end_valid (end_valid[1]),
+      .end_status(end_status[`TM_STAT_W+:`TM_STAT_W]),
+      .end_len   (end_len[`TM_LEN_W+:`TM_LEN_W])
+  );
+
+  tm_parser u_parser_il (
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (il_in_valid),
+      .s_ready   (il_in_ready),
+      .s_data    (il_in_data),
+      .s_keep    (il_in_keep),
+      .s_sof     (il_in_sof),
+      .s_eof     (il_in_eof),
+      .s_status  (il_in_status),
+      .hdr_valid (hdr_valid[2]),
+      .hdr       (hdr[2*`TM_HDR_W+:`TM_HDR_W]),
+      .ptp_valid (ptp_valid[2]),
+      .ptp_seq_id(ptp_seq_id[32+:16]),
+      .end_valid (end_valid[2]),
+      .end_status(end_status[2*`TM_STAT_W+:`TM_STAT_W]),
+      .end_len   (end_len[2*`TM_LEN_W+:`TM_LEN_W])
+  );
+
+  // ===========================================================================
+  // Forwarding decision and duplicate table
+  // ===========================================================================
+  wire [           `TM_NPORT-1:0] dec_valid;
+  wire [`TM_NPORT*`TM_DESC_W-1:0] dec_desc;
+  wire [           `TM_NPORT-1:0] adm_valid;
+  wire [ `TM_NPORT*`TM_NPORT-1:0] adm_drop;
+  wire                            settle_valid;
+  wire [          `TM_PORT_W-1:0] settle_port;
+  wire [           `TM_GEN_W-1:0] settle_gen;
+  wire                            settle_ok;
+  wire                            seq_take;
+  wire [                    47:0] seq_take_src;
+  wire [                    15:0] seq_next;
+  wire [            `TM_NREQ-1:0] fwd_lk_valid;
+  wire [            `TM_NREQ-1:0] lk_ready;
+  wire [         `TM_NREQ*48-1:0] lk_src;
+  wire [         `TM_NREQ*16-1:0] lk_seq;
+  wire [            `TM_NREQ-1:0] vd_valid;
+  wire [   `TM_NREQ*`TM_VD_W-1:0] vd_code;
+  wire [            `TM_NREQ-1:0] vd_forward;
+  wire [  `TM_NREQ*`TM_GEN_W-1:0] vd_gen;
+  wire [ `TM_NREQ*`TM_PORT_W-1:0] vd_wait_port;
+  wire [  `TM_NREQ*`TM_GEN_W-1:0] vd_wait_gen;
+  wire [            `TM_NREQ-1:0] fate_valid;
+  wire [            `TM_NREQ-1:0] fate_ok;
+  wire                            dt_settle_valid;
+  wire [          `TM_PORT_W-1:0] dt_settle_port;
+  wire [           `TM_GEN_W-1:0] dt_settle_gen;
+  wire                            dt_settle_ok;
+  wire                            mk_valid;
+  wire                            mk_ready;
+  wire [                    47:0] mk_src;
+  wire [                    15:0] mk_seq;
+  wire                            ev_evict;
+  wire [           `TM_NPORT-1:0] ev_unique;
+  wire [           `TM_NPORT-1:0] ev_duplicate;
+  wire [           `TM_NPORT-1:0] ev_stale;
+  wire [           `TM_NPORT-1:0] ev_untagged;
+  wire [           `TM_NPORT-1:0] ev_own;
+  wire [           `TM_NPORT-1:0] ev_wrong_lan;
+  wire [           `TM_NPORT-1:0] ev_suppressed;
+
+  tm_fwd u_fwd (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_mode       (cfg_mode),
+      .cfg_port_enable(cfg_port_enable),
+      .cfg_own_mac    (cfg_own_mac),
+      .cfg_host_addr  (cfg_host_addr),
+      .cfg_pcp_map    (cfg_pcp_map),
+      .cfg_ptp_class  (cfg_ptp_class),
+      .cfg_sup_class  (cfg_sup_class),
+      .hdr_valid      (hdr_valid),
+      .hdr            (hdr),
+      .ptp_valid      (ptp_valid),
+      .ptp_seq_id     (ptp_seq_id),
+      .end_valid      (end_valid),
+      .end_status     (end_status),
+      .end_len        (end_len),
+      .host_start     (host_start),
+      .host_side      (host_side),
+      .host_end_valid (host_end_valid),
+      .host_end_status(host_end_status),
+      .host_end_len   (host_end_len),
+      .dec_valid      (dec_valid),
+      .dec_desc       (dec_desc),
+      .adm_valid      (adm_valid),
+      .adm_drop       (adm_drop),
+      .settle_valid   (settle_valid),
+      .settle_port    (settle_port),
+      .settle_gen     (settle_gen),
+      .settle_ok      (settle_ok),
+      .seq_take       (seq_take),
+      .seq_take_src   (seq_take_src),
+      .seq_next       (seq_next),
+      .lk_valid       (fwd_lk_valid),
+      .lk_ready       (lk_ready),
+      .lk_src         (lk_src),
+      .lk_seq         (lk_seq),
+      .vd_valid       (vd_valid),
+      .vd_code        (vd_code),
+      .vd_forward     (vd_forward),
+      .vd_gen         (vd_gen),
+      .vd_wait_port   (vd_wait_port),
+      .vd_wait_gen    (vd_wait_gen),
+      .fate_valid     (fate_valid),
+      .fate_ok        (fate_ok),
+      .dt_settle_valid(dt_settle_valid),
+      .dt_settle_port (dt_settle_port),
+      .dt_settle_gen  (dt_settle_gen),
+      .dt_settle_ok   (dt_settle_ok),
+      .mk_valid       (mk_valid),
+      .mk_ready       (mk_ready),
+      .mk_src         (mk_src),
+      .mk_seq         (mk_seq),
+      .ev_unique      (ev_unique),
+      .ev_duplicate   (ev_duplicate),
+      .ev_stale       (ev_stale),
+      .ev_untagged    (ev_untagged),
+      .ev_own         (ev_own),
+      .ev_wrong_lan   (ev_wrong_lan),
+      .ev_suppressed  (ev_suppressed)
+  );
+
+  // the interlink requester is used by the PRP and RedBox modes only
+  wire fwd_lk_il_unused = fwd_lk_valid[2];
+
+  tm_dup_table u_dup_table (
+      .clk             (clk),
+      .rst             (rst),
+      .init_done       (dup_init_done),
+      .cfg_aging       (cfg_aging),
+      .cfg_suppress_age(cfg_suppress_age),
+      .lk_valid        ({1'b0, fwd_lk_valid[1:0]}),
+      .lk_ready        (lk_ready),
+      .lk_src          (lk_src),
+      .lk_seq          (lk_seq),
+      .vd_valid        (vd_valid),
+      .vd_code         (vd_code),
+      .vd_forward      (vd_forward),
+      .vd_gen          (vd_gen),
+      .vd_wait_port    (vd_wait_port),
+      .vd_wait_gen     (vd_wait_gen),
+      .fate_valid      (fate_valid),
+      .fate_ok         (fate_ok),
+      .settle_valid    (dt_settle_valid),
+      .settle_port     (dt_settle_port),
+      .settle_gen      (dt_settle_gen),
+      .settle_ok       (dt_settle_ok),
+      .mk_valid        (mk_valid),
+      .mk_ready        (mk_ready),
+      .mk_src          (mk_src),
+      .mk_seq          (mk_seq),
+      .ev_evict        (ev_evict)
+  );
+
+  // ===========================================================================
+  // Shared buffer and egress schedulers
+  // ===========================================================================
+  wire [           `TM_NPORT-1:0] in_ready;
+  wire [           `TM_NPORT-1:0] eg_valid;
+  wire [           `TM_NPORT-1:0] eg_ready;
+  wire [`TM_NPORT*`TM_DATA_W-1:0] eg_data;
+  wire [`TM_NPORT*`TM_KEEP_W-1:0] eg_keep;
+  wire [           `TM_NPORT-1:0] eg_sof;
+  wire [           `TM_NPORT-1:0] eg_eof;
+  wire [`TM_NPORT*`TM_STAT_W-1:0] eg_status;
+  wire [`TM_NPORT*`TM_DESC_W-1:0] eg_desc;
+  wire [`TM_NPORT*`TM_TIME_W-1:0] eg_ts;
+  wire [ `TM_NPORT*`TM_RAW_W-1:0] eg_raw_unused;
+  wire [            `TM_CELL_W:0] free_cells_unused;
+  wire [                     1:0] loc_ready_unused;
+  wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
+  wire [                     1:0] ring_in_ready_unused = in_ready[1:0];
+
+  assign il_in_ready   = in_ready[`TM_DEST_IL];
+  assign host_in_ready = in_ready[`TM_DEST_HOST];
+
+  tm_switch u_switch (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (switch_init_done),
+      .free_cells     (free_cells_unused),
+      .cfg_port_enable(cfg_port_enable),
+      .cfg_max_len    (cfg_max_len),
+      .cfg_strict     (cfg_strict),
+      .cfg_quantum    (cfg_quantum),
+      .cfg_reserve    (cfg_reserve),
+      .cfg_limit      (cfg_limit),
+      .s_in_valid     ({host_in_valid, il_in_valid, rx_valid}),
+      .s_in_ready     (in_ready),
+      .s_in_data      ({host_in_data, il_in_data, rx_data}),
+      .s_in_keep      ({host_in_keep, il_in_keep, rx_keep}),
+      .s_in_sof       ({host_in_sof, il_in_sof, rx_sof}),
+      .s_in_eof       ({host_in_eof, il_in_eof, rx_eof}),
+      .s_in_status    ({host_in_status, il_in_status, rx_status}),
+      .s_in_ts        (rx_ts),
+      .s_in_raw       (rx_raw),
+      .dec_valid      (dec_valid),
+      .dec_desc       (dec_desc),
+      .adm_valid      (adm_valid),
+      .adm_drop       (adm_drop),
+      .settle_valid   (settle_valid),
+      .settle_port    (settle_port),
+      .settle_gen     (settle_gen),
+      .settle_ok      (settle_ok),
+      .seq_take       (seq_take),
+      .seq_take_src   (seq_take_src),
+      .seq_next       (seq_next),
+      .s_loc_valid    (2'b00),
+      .s_loc_ready    (loc_ready_unused),
+      .s_loc_data     ({2 * `TM_DATA_W{1'b0}}),
+      .s_loc_keep     ({2 * `TM_KEEP_W{1'b0}}),
+      .s_loc_sof      (2'b00),
+      .s_loc_eof      (2'b00),
+      .m_eg_valid     (eg_valid),
+      .m_eg_ready     (eg_ready),
+      .m_eg_data      (eg_data),
+      .m_eg_keep      (eg_keep),
+      .m_eg_sof       (eg_sof),
+      .m_eg_eof       (eg_eof),
+      .m_eg_status    (eg_status),
+      .m_eg_desc      (eg_desc),
+      .m_eg_ts        (eg_ts),
+      .m_eg_raw       (eg_raw_unused),
+      .ev_tail_drop   (ev_tail_drop)
+  );
+
+  // ===========================================================================
+  // Egress editors
+  // ===========================================================================
+  wire [           `TM_NPORT-1:0] ed_valid;
+  wire [           `TM_NPORT-1:0] ed_ready;
+  wire [`TM_NPORT*`TM_DATA_W-1:0] ed_data;
+  wire [`TM_NPORT*`TM_KEEP_W-1:0] ed_keep;
+  wire [           `TM_NPORT-1:0] ed_sof;
+  wire [           `TM_NPORT-1:0] ed_eof;
+  wire [`TM_NPORT*`TM_STAT_W-1:0] ed_status;
+  wire [`TM_NPORT*`TM_DESC_W-1:0] ed_desc;
+
+  genvar p;
+  generate
+    for (p = 0; p < `TM_NPORT; p = p + 1) begin : g_edit
+      tm_frame_edit #(
+          .RING(p < 2)
+      ) u_edit (
+          .clk     (clk),
+          .rst     (rst),
+          .s_valid (eg_valid[p]),
+          .s_ready (eg_ready[p]),
+          .s_data  (eg_data[p*`TM_DATA_W+:`TM_DATA_W]),
+          .s_keep  (eg_keep[p*`TM_KEEP_W+:`TM_KEEP_W]),
+          .s_sof   (eg_sof[p]),
+          .s_eof   (eg_eof[p]),
+          .s_status(eg_status[p*`TM_STAT_W+:`TM_STAT_W]),
+          .s_desc  (eg_desc[p*`TM_DESC_W+:`TM_DESC_W]),
+          .m_valid (ed_valid[p]),
+          .m_ready (ed_ready[p]),
+          .m_data  (ed_data[p*`TM_DATA_W+:`TM_DATA_W]),
+          .m_keep  (ed_keep[p*`TM_KEEP_W+:`TM_KEEP_W]),
+          .m_sof   (ed_sof[p]),
+          .m_eof   (ed_eof[p]),
+          .m_status(ed_status[p*`TM_STAT_W+:`TM_STAT_W]),
+          .m_desc  (ed_desc[p*`TM_DESC_W+:`TM_DESC_W])
+      );
+    end
+  endgenerate
+
+  // The editor passes the descriptor but not the timestamp, so the host
+  // egress timestamp is held from the switch's first beat until the edited
+  // frame starts. The editor holds less than one frame, so one register
+  // is enough.
+  localparam HOST_DESC = `TM_DEST_HOST * `TM_DESC_W;
+  reg [`TM_TIME_W-1:0] host_ts_reg;
+  always @(posedge clk) begin
+    if (eg_valid[`TM_DEST_HOST] && eg_ready[`TM_DEST_HOST] && eg_sof[`TM_DEST_HOST])
+      host_ts_reg <= eg_ts[`TM_DEST_HOST*`TM_TIME_W+:`TM_TIME_W];
+  end
+  wire [3*`TM_TIME_W-1:0] eg_ts_ring_il_unused = eg_ts[0+:3*`TM_TIME_W];
+
+  // ===========================================================================
+  // Ring transmit MACs
+  // ===========================================================================
+  wire [  `TM_DESC_W-1:0] desc_a = ed_desc[0+:`TM_DESC_W];
+  wire [  `TM_DESC_W-1:0] desc_b = ed_desc[`TM_DESC_W+:`TM_DESC_W];
+  wire [             1:0] mac_tx_ts_valid;
+  wire [2*`TM_TIME_W-1:0] mac_tx_ts_time;
+  wire [ 2*`TM_RAW_W-1:0] mac_tx_ts_raw_unused;
+  wire [         2*9-1:0] mac_tx_ts_tag;
+  wire [             1:0] mac_tx_ev_frame;
+  wire [             1:0] mac_tx_ev_underrun_unused;
+
+  tm_mac_tx u_mac_tx_a (
+      .clk           (clk),
+      .rst           (rst),
+      .cfg_enable    (ring_a_enable),
+      .cfg_tx_latency(cfg_phy_tx_lat[0+:`TM_LAT_W]),
+      .time_bus      (time_bus),
+      .raw_bus       (raw_bus),
+      .s_valid       (ed_valid[0]),
+      .s_ready       (ed_ready[0]),
+      .s_data        (ed_data[0+:`TM_DATA_W]),
+      .s_keep        (ed_keep[0+:`TM_KEEP_W]),
+      .s_sof         (ed_sof[0]),
+      .s_eof         (ed_eof[0]),
+      .s_status      (ed_status[0+:`TM_STAT_W]),
+      .s_tag         ({desc_a[`TM_DESC_TS_REQ], desc_a[`TM_DESC_HOST_TAG]}),
+      .xgmii_txd     (xgmii_a_txd),
+      .xgmii_txc     (xgmii_a_txc),
+      .ts_valid      (mac_tx_ts_valid[0]),
+      .ts_time       (mac_tx_ts_time[0+:`TM_TIME_W]),
+      .ts_raw        (mac_tx_ts_raw_unused[0+:`TM_RAW_W]),
+      .ts_tag        (mac_tx_ts_tag[0+:9]),
+      .ev_frame      (mac_tx_ev_frame[0]),
+      .ev_underrun   (mac_tx_ev_underrun_unused[0])
+  );
+
+  tm_mac_tx u_mac_tx_b (
+      .clk           (clk),
+      .rst           (rst),
+      .cfg_enable    (ring_b_enable),
+      .cfg_tx_latency(cfg_phy_tx_lat[`TM_LAT_W+:`TM_LAT_W]),
+      .time_bus      (time_bus),
+      .raw_bus       (raw_bus),
+      .s_valid       (ed_valid[1]),
+      .s_ready       (ed_ready[1]),
+      .s_data        (ed_data[`TM_DATA_W+:`TM_DATA_W]),
+      .s_keep        (ed_keep[`TM_KEEP_W+:`TM_KEEP_W]),
+      .s_sof         (ed_sof[1]),
+      .s_eof         (ed_eof[1]),
+      .s_status      (ed_status[`TM_STAT_W+:`TM_STAT_W]),
+      .s_tag         ({desc_b[`TM_DESC_TS_REQ], desc_b[`TM_DESC_HOST_TAG]}),
+      .xgmii_txd     (xgmii_b_txd),
+      .xgmii_txc     (xgmii_b_txc),
+      .ts_valid      (mac_tx_ts_valid[1]),
+      .ts_time       (mac_tx_ts_time[`TM_TIME_W+:`TM_TIME_W]),
+      .ts_raw        (mac_tx_ts_raw_unused[`TM_RAW_W+:`TM_RAW_W]),
+      .ts_tag        (mac_tx_ts_tag[9+:9]),
+      .ev_frame      (mac_tx_ev_frame[1]),
+      .ev_underrun   (mac_tx_ev_underrun_unused[1])
+  );
+
+  // ===========================================================================
+  // Stream egress adapters
+  // ===========================================================================
+  wire il_ev_tx;
+  wire host_ev_tx;
+
+  tm_axis_tx #(
+      .HOST(0)
+  ) u_il_tx (
+      .clk          (clk),
+      .rst          (rst),
+      .s_valid      (ed_valid[`TM_DEST_IL]),
+      .s_ready      (ed_ready[`TM_DEST_IL]),
+      .s_data       (ed_data[`TM_DEST_IL*`TM_DATA_W+:`TM_DATA_W]),
+      .s_keep       (ed_keep[`TM_DEST_IL*`TM_KEEP_W+:`TM_KEEP_W]),
+      .s_sof        (ed_sof[`TM_DEST_IL]),
+      .s_eof        (ed_eof[`TM_DEST_IL]),
+      .s_status     (ed_status[`TM_DEST_IL*`TM_STAT_W+:`TM_STAT_W]),
+      .s_desc       (ed_desc[`TM_DEST_IL*`TM_DESC_W+:`TM_DESC_W]),
+      .s_ts         ({`TM_TIME_W{1'b0}}),
+      .m_axis_tdata (m_il_tdata),
+      .m_axis_tkeep (m_il_tkeep),
+      .m_axis_tlast (m_il_tlast),
+      .m_axis_tuser (m_il_tuser),
+      .m_axis_tvalid(m_il_tvalid),
+      .m_axis_tready(m_il_tready),
+      .ev_tx        (il_ev_tx)
+  );
+
+  tm_axis_tx #(
+      .HOST(1)
+  ) u_host_tx (
+      .clk          (clk),
+      .rst          (rst),
+      .s_valid      (ed_valid[`TM_DEST_HOST]),
+      .s_ready      (ed_ready[`TM_DEST_HOST]),
+      .s_data       (ed_data[`TM_DEST_HOST*`TM_DATA_W+:`TM_DATA_W]),
+      .s_keep       (ed_keep[`TM_DEST_HOST*`TM_KEEP_W+:`TM_KEEP_W]),
+      .s_sof        (ed_sof[`TM_DEST_HOST]),
+      .s_eof        (ed_eof[`TM_DEST_HOST]),
+      .s_status     (ed_status[`TM_DEST_HOST*`TM_STAT_W+:`TM_STAT_W]),
+      .s_desc       (ed_desc[HOST_DESC+:`TM_DESC_W]),
+      .s_ts         (host_ts_reg),
+      .m_axis_tdata (m_host_tdata),
+      .m_axis_tkeep (m_host_tkeep),
+      .m_axis_tlast (m_host_tlast),
+      .m_axis_tuser (m_host_tuser),
+      .m_axis_tvalid(m_host_tvalid),
+      .m_axis_tready(m_host_tready),
+      .ev_tx        (host_ev_tx)
+  );
+
+  // ===========================================================================
+  // Registers and counters
+  // ===========================================================================
+  // events of port p, counter k, at bit 13p + k
+  wire [12:0] events_a = {
+    ev_suppressed[0],
+    mac_rx_ev_preamble[0],
+    ev_own[0],
+    ev_untagged[0],
+    ev_stale[0],
+    mac_rx_ev_oversize[0],
+    mac_rx_ev_runt[0],
+    mac_rx_ev_fcs[0],
+    ev_wrong_lan[0],
+    ev_duplicate[0],
+    ev_unique[0],
+    mac_rx_ev_frame[0],
+    mac_tx_ev_frame[0]
+  };
+  wire [12:0] events_b = {
+    ev_suppressed[1],
+    mac_rx_ev_preamble[1],
+    ev_own[1],
+    ev_untagged[1],
+    ev_stale[1],
+    mac_rx_ev_oversize[1],
+    mac_rx_ev_runt[1],
+    mac_rx_ev_fcs[1],
+    ev_wrong_lan[1],
+    ev_duplicate[1],
+    ev_unique[1],
+    mac_rx_ev_frame[1],
+    mac_tx_ev_frame[1]
+  };
+  wire [12:0] events_il = {
+    ev_suppressed[2],
+    il_ev_preamble,
+    ev_own[2],
+    ev_untagged[2],
+    ev_stale[2],
+    il_ev_oversize,
+    il_ev_runt,
+    il_ev_fcs,
+    ev_wrong_lan[2],
+    ev_duplicate[2],
+    ev_unique[2],
+    il_ev_rx,
+    il_ev_tx
+  };
+  wire [12:0] events_host = {
+    ev_suppressed[3],
+    host_ev_preamble,
+    ev_own[3],
+    ev_untagged[3],
+    ev_stale[3],
+    host_ev_oversize,
+    host_ev_runt,
+    host_ev_fcs,
+    ev_wrong_lan[3],
+    ev_duplicate[3],
+    ev_unique[3],
+    host_ev_rx,
+    host_ev_tx
+  };
+
+  tm_host_regs u_regs (
+      .clk             (clk),
+      .rst             (rst),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
+      .init_done       (init_done),
+      .cfg_port_enable (cfg_port_enable),
+      .cfg_mode        (cfg_mode),
+      .cfg_own_mac     (cfg_own_mac),
+      .cfg_max_len     (cfg_max_len),
+      .cfg_aging       (cfg_aging),
+      .cfg_suppress_age(cfg_suppress_age),
+      .cfg_ptp_class   (cfg_ptp_class),
+      .cfg_sup_class   (cfg_sup_class),
+      .cfg_host_addr   (cfg_host_addr),
+      .cfg_pcp_map     (cfg_pcp_map),
+      .cfg_strict      (cfg_strict),
+      .cfg_quantum     (cfg_quantum),
+      .cfg_reserve     (cfg_reserve),
+      .cfg_limit       (cfg_limit),
+      .cfg_phy_rx_lat  (cfg_phy_rx_lat),
+      .cfg_phy_tx_lat  (cfg_phy_tx_lat),
+      .cfg_phc_addend  (cfg_phc_addend),
+      .phc_set_valid   (phc_set_valid),
+      .phc_set_sec     (phc_set_sec),
+      .phc_set_ns      (phc_set_ns),
+      .phc_step_valid  (phc_step_valid),
+      .phc_step_sec    (phc_step_sec),
+      .phc_step_ns     (phc_step_ns),
+      .time_bus        (time_bus),
+      .ts_valid        (mac_tx_ts_valid),
+      .ts_tag          (mac_tx_ts_tag),
+      .ts_time         (mac_tx_ts_time),
+      .ev_port         ({events_host, events_il, events_b, events_a}),
+      .ev_tail_drop    (ev_tail_drop),
+      .ev_evict        (ev_evict),
+      .ev_orphan       (1'b0)
+  );
+
+endmodule
