@@ -1,0 +1,160 @@
+.. =============================================================================
+.. top.rst : top level and stream adapters datasheet
+.. =============================================================================
+
+##################################
+Top level and stream adapters
+##################################
+
+1. Design
+=========
+
+``tm_hsr_engine`` connects the units of the architecture, section 3, with no
+logic of its own beyond enables, tie-offs and one timestamp register. Its
+ports are those of the interface specification, section 2.1. The frame path
+is drawn below.
+
+.. code-block:: text
+
+   xgmii_a_rx --> tm_mac_rx A --+--> tm_parser A --+
+   xgmii_b_rx --> tm_mac_rx B --+--> tm_parser B --+--> tm_fwd <--> tm_dup_table
+   s_il ------> tm_axis_rx IL --+--> tm_parser IL -+       |
+   s_host ----> tm_axis_rx H ---+-- sideband, end ---------+
+                                |                          | decisions, settlements
+                                v                          v
+                          +-----------------------------------------+
+                          | tm_switch: buffer, queues, 4 schedulers |
+                          +-----------------------------------------+
+                             |A          |B          |IL         |host
+                       tm_frame_edit  tm_frame_edit  tm_frame_edit  tm_frame_edit
+                             |           |           |           |
+                        tm_mac_tx A  tm_mac_tx B  tm_axis_tx IL  tm_axis_tx H
+                             |           |           |           |
+                        xgmii_a_tx   xgmii_b_tx     m_il       m_host
+
+   tm_phc --> time_bus, raw_bus --> MACs, tm_host_regs
+   tm_host_regs <--> s_axil; configuration to every unit; events from every unit
+
+2. Connections
+==============
+
+The table lists the connections that carry a rule of their own.
+
+====================================  ==============================================================
+Connection                            Rule
+====================================  ==============================================================
+``init_done``                         ``tm_dup_table`` done and ``tm_switch`` done
+ring receive and transmit enable      ``CTRL`` bit of the port and ``init_done``
+stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``
+parser inputs                         ring parsers tap the MAC streams with ready tied high, the
+                                      interlink parser taps the interlink adapter's output handshake
+host ingress to ``tm_fwd``            sideband at the first beat and end report from the host adapter
+duplicate-table requester 2           tied off, because the interlink LOOKUP serves release 3 modes
+switch local-frame inputs             tied off until the peer-delay and supervision units exist
+ring MAC timestamp tag                descriptor bits ``TS_REQ`` and ``HOST_TAG``
+``pps_out``                           held low in release 1
+counter events                        port p, counter k at bit 13p + k of ``ev_port``
+====================================  ==============================================================
+
+The egress editor passes the descriptor but not the timestamp. The top level
+therefore holds the host egress timestamp from the switch's first beat of a
+frame until the edited frame reaches the host adapter. This is correct while
+the editor holds less than one frame, which is the case for tag stripping.
+
+3. Stream ingress adapter
+=========================
+
+``tm_axis_rx`` turns ``s_il`` or ``s_host`` into the internal stream. It holds
+the newest beat of an open frame back by one beat, so that a start-of-frame
+bit inside the frame can still end the open frame on a beat that carries
+data. Its output is a two-entry queue, and ``tready`` is a register that is
+high only while the queue has room, the port is enabled or inside a frame,
+and ``init_done`` is high. ``tready`` is also forced low in every cycle that
+``rst`` is high. The ingress rules map to the end status and counters as
+given below. Exactly one reason is counted for a bad frame.
+
+=========================================  ===================  ===================
+Case                                       End status bits      Counter
+=========================================  ===================  ===================
+good frame                                 none                 ``RX``
+bad-frame bit on the last beat             XGMII error          ``FCS_ERROR``
+longer than ``MAX_LEN`` - 4 bytes          oversize             ``OVERSIZE``
+shorter than 14 bytes                      runt                 ``RUNT``
+start bit inside an open frame             XGMII error, trunc.  ``BAD_PREAMBLE``
+=========================================  ===================  ===================
+
+``RX`` counts every frame that ends, whatever its status. Where several cases
+apply, the first row of the table wins, in the order bad-frame bit, oversize,
+runt. An oversize frame ends at the beat that passes ``MAX_LEN`` - 4 bytes,
+and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is sampled at
+each frame's first beat. Beats without a start bit outside a frame are
+discarded without a count, and a frame that is already cut as oversize is not
+counted again when a new start ends its discard. A port disabled inside a
+frame keeps taking that frame to its end.
+
+4. Stream egress adapter
+========================
+
+``tm_axis_tx`` drives ``m_il`` or ``m_host`` from the edited egress stream
+through a two-entry queue, so both ``tready`` and ``tvalid`` come from
+registers. ``tvalid`` is also forced low while ``rst`` is high. The first beat
+of every frame carries the start-of-frame bit, and the last beat carries the
+bad-frame bit when the frame's end status is not zero. The host instance adds
+the ingress port, the kind and the ingress timestamp on the first beat. The
+kind is chosen in the order below.
+
+====================================================  ====
+Descriptor                                            Kind
+====================================================  ====
+ingress A or B and no HSR tag (peer-delay frame)      2
+``PTP``                                               1
+``SUP``                                               3
+otherwise                                             0
+====================================================  ====
+
+5. Latency budget
+=================
+
+The budget of the architecture, section 5, is repeated below for the frame
+path through the top level. The measured column is filled in from the top
+level smoke test once every unit of the path runs there. It has not been
+measured yet.
+
+========================================  ==========  ==========  ========
+Step                                      Ring, cyc.  IL, cyc.    Measured
+========================================  ==========  ==========  ========
+frame bytes 0 to 3 leave ``tm_mac_rx``    4           4           not yet
+parser has bytes 0 to 31                  13          13          not yet
+verdict returned                          27          27          not yet
+decision registered                       29          29          not yet
+first cell written, read slot and data                38          not yet
+Start out of ``tm_mac_tx`` / first beat   34          44          not yet
+========================================  ==========  ==========  ========
+
+The stream adapters add one cycle of input register and the held beat on
+ingress, and one queue stage on egress, to the interlink paths.
+
+6. Constraints
+==============
+
+``syn/constraints.sdc`` defines the 312.5 MHz clock (3,200 ps) and gives
+every input and output 40 % of the period for the neighbour's logic, with a
+minimum delay of zero. ``rst`` and the asynchronous timing inputs are timed
+as data inputs.
+
+7. Verification
+===============
+
+The suite ``axis`` runs both adapters in a testbench top against the model
+``dv/model/axis_model.py``. Its 10 tests pass: a frame offered from the first
+cycle after reset, 300 random segments of good, bad, runt, cut and stray
+frames with gaps and backpressure, full-rate traffic, oversize cuts with a
+short ``MAX_LEN``, a reset inside a frame, port disable, waiting for
+initialization, host and interlink egress with random descriptors and
+backpressure, and a reset inside an egress frame. The checkers
+``tm_axis_rx_chk``, ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and
+``tm_hsr_engine_chk`` hold the handshake, framing and reset assertions.
+
+The suite ``top_smoke`` sends one HSR frame from ring A to ring B and the
+interlink, and one interlink frame to both rings. It runs once the duplicate
+table and forwarding units are in the build.
