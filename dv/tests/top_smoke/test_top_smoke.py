@@ -49,8 +49,10 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        self.ring_a_in = XgmiiSource(dut.xgmii_a_rxd, dut.xgmii_a_rxc, dut.clk, dut.rst, enable_dic=False)
-        self.ring_b_in = XgmiiSource(dut.xgmii_b_rxd, dut.xgmii_b_rxc, dut.clk, dut.rst, enable_dic=False)
+        self.ring_a_in = XgmiiSource(dut.xgmii_a_rxd, dut.xgmii_a_rxc, dut.clk, dut.rst)
+        self.ring_b_in = XgmiiSource(dut.xgmii_b_rxd, dut.xgmii_b_rxc, dut.clk, dut.rst)
+        for source in (self.ring_a_in, self.ring_b_in):
+            source.enable_dic = False
         self.ring_a_out = XgmiiSink(dut.xgmii_a_txd, dut.xgmii_a_txc, dut.clk, dut.rst)
         self.ring_b_out = XgmiiSink(dut.xgmii_b_txd, dut.xgmii_b_txc, dut.clk, dut.rst)
         self.il_in = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_il"), dut.clk, dut.rst)
