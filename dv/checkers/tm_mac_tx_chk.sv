@@ -38,6 +38,10 @@ module tm_mac_tx_chk (
   assert property (@(posedge clk) disable iff (rst || !armed || allow_underrun) in_frame |-> s_valid)
   else $error("tm_mac_tx: source underrun inside a frame");
 
+  ap_no_sof_in_frame :
+  assert property (@(posedge clk) disable iff (rst || !armed) in_frame && s_valid |-> !s_sof)
+  else $error("tm_mac_tx: sof inside an open frame");
+
   ap_ready_in_frame :
   assert property (@(posedge clk) disable iff (rst || !armed) in_frame && s_valid |-> s_ready)
   else $error("tm_mac_tx: ready dropped inside a frame");
