@@ -1,0 +1,1 @@
+tm_fwd_chk.sv

@@ -1,0 +1,182 @@
+# =============================================================================
+# fwd_model.py : DANH forwarding decisions at transaction level
+# =============================================================================
+"""Decision, fate and counter rules of a DANH node, from the interface
+specification, sections 3.2 to 3.6 and 4.8. Frames are plain dicts."""
+
+PORT_A, PORT_B, PORT_IL, PORT_HOST = 0, 1, 2, 3
+VD_NEW, VD_DUP, VD_STALE, VD_DEFER = 0, 1, 2, 3
+MAC_PDELAY = 0x0180C200000E
+ETYPE_PTP = 0x88F7
+ETYPE_SUP = 0x88FB
+HEAD_BYTES = 32
+
+EVENTS = ("UNIQUE", "DUPLICATE", "STALE", "UNTAGGED", "OWN", "WRONG_LAN", "SUPPRESSED")
+
+
+class Config:
+    """Register values that steer forwarding."""
+
+    def __init__(self, own_mac=0x02005E100001):
+        self.port_enable = 0xF
+        self.own_mac = own_mac
+        self.host_addr = [(False, 0)] * 4
+        self.pcp_map = [0x00FAC688] * 4
+        self.ptp_class = 7
+        self.sup_class = 7
+
+    def copy(self):
+        other = Config(self.own_mac)
+        other.port_enable = self.port_enable
+        other.host_addr = list(self.host_addr)
+        other.pcp_map = list(self.pcp_map)
+        other.ptp_class = self.ptp_class
+        other.sup_class = self.sup_class
+        return other
+
+    def enabled(self, port):
+        return bool((self.port_enable >> port) & 1)
+
+    def frame_class(self, port, hdr):
+        if hdr["PTP"]:
+            return self.ptp_class
+        if hdr["SUP"]:
+            return self.sup_class
+        table = self.pcp_map[port]
+        if hdr["VLAN"]:
+            return (table >> (3 * hdr["PCP"])) & 7
+        return (table >> 24) & 7
+
+    def to_node(self, dest):
+        return dest == self.own_mac or any(valid and addr == dest for valid, addr in self.host_addr)
+
+
+def multicast(mac):
+    return bool((mac >> 40) & 1)
+
+
+def ring_kind(hdr, length_at_header, cfg):
+    """Classification of a ring frame, in the order of section 3.2."""
+    if hdr["SHORT"] or (length_at_header is not None and length_at_header < HEAD_BYTES):
+        return "drop"
+    if hdr["PDELAY"]:
+        return "pdelay"
+    if not hdr["HSR"]:
+        return "untagged"
+    if hdr["SA"] == cfg.own_mac:
+        return "own"
+    return "lookup"
+
+
+def base_desc(port, hdr, cfg):
+    return {
+        "INGRESS": port,
+        "CLASS": cfg.frame_class(port, hdr),
+        "HSR_IN": hdr["HSR"],
+        "VLAN_IN": hdr["VLAN"],
+        "SEQ": hdr["SEQ"],
+        "PTP": hdr["PTP"],
+        "SUP": hdr["SUP"],
+        "PTP_TYPE": hdr["PTP_TYPE"],
+        "PTP_DOMAIN": hdr["PTP_DOMAIN"],
+        "TWO_STEP": hdr["TWO_STEP"],
+        "PATH": hdr["PATH"],
+        "TAG_NEW": 0,
+        "SEQ_NEW": 0,
+        "HOLD": 0,
+        "HOLD_PORT": 0,
+        "HOLD_GEN": 0,
+        "HOST_TAG": 0,
+        "TS_REQ": 0,
+        "RAW": 0,
+    }
+
+
+def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg):
+    """Expected descriptor (without LEN) and decision-time events of a ring frame.
+
+    verdict is (code, forward, wait_port, wait_gen) for a looked-up frame."""
+    other = PORT_B if port == PORT_A else PORT_A
+    desc = base_desc(port, hdr, cfg)
+    events = dict.fromkeys(EVENTS, 0)
+    dest = 0
+    host_copy = (hdr["PTP"] or hdr["SUP"] or kind == "pdelay") and cfg.enabled(PORT_HOST)
+    if kind == "pdelay":
+        dest = (1 << PORT_HOST) if host_copy else 0
+    elif kind == "untagged":
+        events["UNTAGGED"] = 1
+    elif kind == "own":
+        events["OWN"] = 1
+    elif kind == "lookup":
+        code, forward, wait_port, wait_gen = verdict
+        to_node = cfg.to_node(hdr["DA"])
+        may_forward = not (to_node and not multicast(hdr["DA"])) and cfg.enabled(other)
+        may_deliver = (multicast(hdr["DA"]) or to_node) and not hdr["SUP"] and cfg.enabled(PORT_IL)
+        if forward and may_forward:
+            dest |= 1 << other
+        if code in (VD_NEW, VD_DEFER) and may_deliver:
+            dest |= 1 << PORT_IL
+            if code == VD_DEFER:
+                desc.update(HOLD=1, HOLD_PORT=wait_port, HOLD_GEN=wait_gen)
+        if host_copy:
+            dest |= 1 << PORT_HOST
+        events["UNIQUE"] = int(code == VD_NEW)
+        events["DUPLICATE"] = int(code == VD_DUP)
+        events["STALE"] = int(code == VD_STALE)
+        events["SUPPRESSED"] = int(not forward)
+    desc["DEST"] = dest
+    desc["META"] = int(bool(dest & (1 << PORT_HOST)) or bool(hdr["PTP"]))
+    desc["PTP_SEQ"] = ptp_seq if hdr["PTP"] else 0
+    return desc, events
+
+
+def deferred_events(settle_ok):
+    """A held copy is counted when the copy it waits for settles."""
+    events = dict.fromkeys(EVENTS, 0)
+    events["DUPLICATE" if settle_ok else "UNIQUE"] = 1
+    return events
+
+
+def ring_fate(status, desc, adm_drop):
+    """fate_ok: intact, and its interlink copy admitted where it had one."""
+    il_copy = bool(desc["DEST"] & (1 << PORT_IL))
+    return status == 0 and not (il_copy and (adm_drop >> PORT_IL) & 1)
+
+
+def il_decision(hdr, ptp_seq, status, length, cfg):
+    desc = base_desc(PORT_IL, hdr, cfg)
+    good = status == 0 and not hdr["SHORT"]
+    dest = 0
+    if good:
+        dest = ((1 << PORT_A) if cfg.enabled(PORT_A) else 0) | ((1 << PORT_B) if cfg.enabled(PORT_B) else 0)
+    desc.update(DEST=dest, TAG_NEW=1, SEQ_NEW=1, SEQ=0, PATH=0, META=int(bool(hdr["PTP"])), LEN=length)
+    desc["PTP_SEQ"] = ptp_seq if hdr["PTP"] else 0
+    if not hdr["PTP"]:
+        desc.update(PTP_TYPE=0, PTP_DOMAIN=0, TWO_STEP=0)
+    return desc
+
+
+def host_decision(side, status, length, cfg):
+    redundant = side["redundant"]
+    dest = 0
+    if status == 0:
+        if redundant:
+            dest = sum(1 << p for p in (PORT_A, PORT_B) if cfg.enabled(p))
+        else:
+            dest = sum(1 << p for p in (PORT_A, PORT_B, PORT_IL) if (side["mask"] >> p) & 1 and cfg.enabled(p))
+    desc = dict.fromkeys(
+        ["HSR_IN", "VLAN_IN", "SEQ", "PTP", "SUP", "META", "HOLD", "HOLD_PORT", "HOLD_GEN", "PTP_TYPE", "PTP_DOMAIN", "TWO_STEP", "PTP_SEQ", "PATH"],
+        0,
+    )
+    desc.update(
+        INGRESS=PORT_HOST,
+        CLASS=side["class"],
+        DEST=dest,
+        TAG_NEW=int(redundant),
+        SEQ_NEW=int(redundant),
+        RAW=int(not redundant),
+        HOST_TAG=side["tag"],
+        TS_REQ=side["ts_request"],
+        LEN=length,
+    )
+    return desc

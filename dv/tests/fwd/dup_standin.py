@@ -1,0 +1,143 @@
+# =============================================================================
+# dup_standin.py : transaction-level duplicate table for the tm_fwd testbench
+# =============================================================================
+"""Verdicts, commits, marks and settlements of the duplicate table, computed
+from its behaviour contract. Operations take effect in issue order."""
+
+import fwd_model as fm
+
+WINDOW = 64
+GEN_MOD = 16
+SUPPRESS_ENTRIES = 8
+
+
+class Entry:
+    def __init__(self, top):
+        self.top = top
+        self.rx = [0, 0]  # bit i stands for number top - i
+        self.local = False
+
+
+class InFlight:
+    def __init__(self, src, seq, gen):
+        self.src = src
+        self.seq = seq
+        self.gen = gen
+        self.state = "pending"
+
+
+class DupStandIn:
+    def __init__(self):
+        self.table = {}
+        self.inflight = [None, None, None]
+        self.gen = [0, 0, 0]
+        self.suppress = []
+        self.settle_queue = []
+        self.settled = {}  # (port, gen) -> ok, once broadcast
+        self.log = []
+
+    # -------------------------------------------------------------------------
+    # sequence arithmetic
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def position(entry, seq):
+        ahead = (seq - entry.top) & 0xFFFF
+        if 1 <= ahead <= 32767:
+            return "ahead", ahead
+        back = (entry.top - seq) & 0xFFFF
+        if back < WINDOW:
+            return "window", back
+        return "stale", None
+
+    # -------------------------------------------------------------------------
+    # operations
+    # -------------------------------------------------------------------------
+    def lookup(self, port, src, seq):
+        entry = self.table.get(src)
+        forward = True
+        if entry is None:
+            code = fm.VD_NEW
+        else:
+            where, back = self.position(entry, seq)
+            if where == "ahead":
+                code = fm.VD_NEW
+            elif where == "window":
+                bits = (entry.rx[0] | entry.rx[1]) >> back & 1
+                code = fm.VD_DUP if bits else fm.VD_NEW
+                if port < 2 and (entry.rx[port] >> back) & 1:
+                    forward = False
+            else:
+                code = fm.VD_STALE
+                if entry.local:
+                    forward = False
+        wait = (0, 0)
+        if code == fm.VD_NEW:
+            for other in range(3):
+                reg = self.inflight[other]
+                if other == port or reg is None or (reg.src, reg.seq) != (src, seq):
+                    continue
+                if reg.state == "pending":
+                    code = fm.VD_DEFER
+                    wait = (other, reg.gen)
+                elif reg.state == "good":
+                    code = fm.VD_DUP
+        if (port, src, seq) in self.suppress:
+            forward = False
+        gen = self.gen[port]
+        self.gen[port] = (gen + 1) % GEN_MOD
+        self.settled.pop((port, gen), None)
+        self.inflight[port] = InFlight(src, seq, gen)
+        verdict = {"code": code, "forward": int(forward), "gen": gen, "wait_port": wait[0], "wait_gen": wait[1]}
+        self.log.append(("lookup", port, src, seq, dict(verdict)))
+        return verdict
+
+    def commit(self, port, src, seq, both=False):
+        entry = self.table.get(src)
+        if entry is None:
+            entry = Entry(seq)
+            self.table[src] = entry
+            where, back = "window", 0
+        else:
+            where, back = self.position(entry, seq)
+        if where == "ahead":
+            shift = back
+            for lane in (0, 1):
+                entry.rx[lane] = (entry.rx[lane] << shift) & ((1 << WINDOW) - 1) if shift < WINDOW else 0
+            entry.top = seq
+            back = 0
+        if where != "stale":
+            lanes = (0, 1) if both else (port,)
+            for lane in lanes:
+                entry.rx[lane] |= 1 << back
+        if both:
+            entry.local = True
+
+    def mark(self, src, seq):
+        self.log.append(("mark", src, seq))
+        self.commit(None, src, seq, both=True)
+
+    def fate(self, port, ok):
+        reg = self.inflight[port]
+        assert reg is not None and reg.state == "pending", "fate for port %d without a pending lookup" % port
+        self.log.append(("fate", port, reg.src, reg.seq, ok))
+        if ok:
+            # the commit becomes visible to every later-issued operation at once
+            self.commit(port, reg.src, reg.seq)
+            reg.state = "good"
+        else:
+            reg.state = "failed"
+            self.suppress.append((port, reg.src, reg.seq))
+            if len(self.suppress) > SUPPRESS_ENTRIES:
+                self.suppress.pop(0)
+        self.settle_queue.append((port, reg.gen, int(ok)))
+
+    def resolve(self, verdict):
+        """A deferred verdict whose settlement has already gone out is returned resolved."""
+        if verdict["code"] != fm.VD_DEFER:
+            return verdict
+        key = (verdict["wait_port"], verdict["wait_gen"])
+        if key in self.settled:
+            verdict = dict(verdict)
+            verdict["code"] = fm.VD_DUP if self.settled[key] else fm.VD_NEW
+            verdict["wait_port"] = verdict["wait_gen"] = 0
+        return verdict

@@ -1,0 +1,539 @@
+# =============================================================================
+# fwd_bench.py : cycle loop around tm_fwd with parser, table and switch stand-ins
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, ReadOnly, RisingEdge
+
+import fwd_model as fm
+import tm_defs
+from dup_standin import DupStandIn
+
+HDR_ZERO = dict.fromkeys(tm_defs.HDR_FIELDS, 0)
+NPORT = 4
+SEQ_BEATS = {(0, 0): 11, (1, 0): 12, (0, 1): 12, (1, 1): 13}
+
+
+def make_hdr(**fields):
+    hdr = dict(HDR_ZERO)
+    hdr.update(fields)
+    return hdr
+
+
+class Frame:
+    """One frame as the parser reports it."""
+
+    def __init__(self, port, hdr, length, status=0, ptp_seq=0):
+        self.port = port
+        self.hdr = hdr
+        self.length = length
+        self.status = status
+        self.ptp_seq = ptp_seq
+        self.hdr_cycle = None
+        self.end_cycle = None
+        self.ptp_cycle = None
+        self.cfg = None
+        self.verdict = None
+        self.verdict_cycle = None
+        self.decision = None
+        self.decision_cycle = None
+        self.adm_drop = 0
+        self.fate = None
+        self.side = None
+        self.kind = None
+
+
+class FwdBench:
+    def __init__(self, dut, seed, verdict_delay=(3, 10), ready_rate=0.8, drop_rate=0.0, mark_ready=0.8):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.verdict_delay = verdict_delay
+        self.ready_rate = ready_rate
+        self.drop_rate = drop_rate
+        self.mark_ready = mark_ready
+        self.cfg = fm.Config()
+        self.cycle = 0
+        self.reset_all()
+
+    # -------------------------------------------------------------------------
+    # state
+    # -------------------------------------------------------------------------
+    def reset_all(self):
+        self.cfg_due = {}
+        self.table = DupStandIn()
+        self.pulses = {}
+        self.frames = [[] for _ in range(NPORT)]
+        self.hdr_order = [[] for _ in range(NPORT)]
+        self.lookup_order = [[] for _ in range(2)]
+        self.decisions = [[] for _ in range(NPORT)]
+        self.verdicts_due = {}
+        self.adm_due = [{} for _ in range(NPORT)]
+        self.adm_last = [0] * NPORT
+        self.take_due = {}
+        self.takes = []
+        self.marks = []
+        self.settles_in = []
+        self.settles_out = []
+        self.events = [dict.fromkeys(fm.EVENTS, 0) for _ in range(NPORT)]
+        self.expected_events = [dict.fromkeys(fm.EVENTS, 0) for _ in range(NPORT)]
+        self.pending_defer = []
+        self.fates = [[] for _ in range(2)]
+        self.lk_prev = [0, 0]
+        self.errors = []
+        self.next_free = [self.cycle + 2] * NPORT
+
+    def check(self, condition, message):
+        if not condition:
+            self.errors.append("cycle %d: %s" % (self.cycle, message))
+
+    # -------------------------------------------------------------------------
+    # start and reset
+    # -------------------------------------------------------------------------
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 3.2, unit="ns").start())
+        self.drive_idle()
+        self.drive_cfg()
+        self.dut.rst.value = 1
+        for _ in range(3):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst.value = 0
+        cocotb.start_soon(self.loop())
+
+    async def reset(self, cycles=3, after=None):
+        """Reset in the middle of whatever is running; the bench forgets all frames.
+
+        after() runs in the first cycle after reset, before that cycle is driven."""
+        self.reset_left = cycles
+        self.after_reset = after
+        self.reset_done = Event()
+        await self.reset_done.wait()
+
+    def drive_idle(self):
+        d = self.dut
+        for name in ("hdr_valid", "hdr", "ptp_valid", "ptp_seq_id", "end_valid", "end_status", "end_len",
+                     "host_start", "host_side", "host_end_valid", "host_end_status", "host_end_len",
+                     "adm_valid", "adm_drop", "seq_take", "seq_take_src", "lk_ready", "vd_valid", "vd_code",
+                     "vd_forward", "vd_gen", "vd_wait_port", "vd_wait_gen", "dt_settle_valid", "dt_settle_port",
+                     "dt_settle_gen", "dt_settle_ok", "mk_ready"):
+            getattr(d, name).value = 0
+        self.reset_left = 0
+        self.release = False
+
+    def drive_cfg(self):
+        d = self.dut
+        c = self.cfg
+        d.cfg_mode.value = 0
+        d.cfg_port_enable.value = c.port_enable
+        d.cfg_own_mac.value = c.own_mac
+        host = 0
+        for n, (valid, addr) in enumerate(c.host_addr):
+            host |= ((int(valid) << 48) | addr) << (49 * n)
+        d.cfg_host_addr.value = host
+        d.cfg_pcp_map.value = sum(m << (27 * n) for n, m in enumerate(c.pcp_map))
+        d.cfg_ptp_class.value = c.ptp_class
+        d.cfg_sup_class.value = c.sup_class
+
+    def set_cfg(self, cfg):
+        self.cfg = cfg
+        self.drive_cfg()
+
+    def schedule_cfg(self, cycle, cfg):
+        """Registers change at the start of a given cycle, in step with the pulses."""
+        self.cfg_due[cycle] = cfg
+
+    # -------------------------------------------------------------------------
+    # traffic
+    # -------------------------------------------------------------------------
+    def pulse(self, cycle, port, kind, frame):
+        self.pulses.setdefault(cycle, []).append((port, kind, frame))
+
+    def send_ring(self, frame, start=None, gap=5):
+        """Schedule the parser pulses of a ring frame from its first beat on."""
+        port = frame.port
+        first = max(self.next_free[port], self.cycle + 2) if start is None else start
+        beats = (frame.length + 3) // 4
+        frame.hdr_cycle = first + min(7, beats - 1)
+        frame.end_cycle = first + beats - 1
+        if frame.hdr["PTP"]:
+            seq_beat = SEQ_BEATS[(frame.hdr["VLAN"], frame.hdr["HSR"])]
+            frame.ptp_cycle = first + seq_beat if beats - 1 >= seq_beat else frame.end_cycle
+            if beats - 1 < seq_beat:
+                frame.ptp_seq = 0
+            self.pulse(frame.ptp_cycle, port, "ptp", frame)
+        self.pulse(frame.hdr_cycle, port, "hdr", frame)
+        self.pulse(frame.end_cycle, port, "end", frame)
+        self.next_free[port] = frame.end_cycle + gap + 1
+        self.frames[port].append(frame)
+        return frame
+
+    def send_il(self, frame, start=None, stretch=1.0):
+        """Interlink frames may pause between beats, so pulses spread out."""
+        first = max(self.next_free[fm.PORT_IL], self.cycle + 2) if start is None else start
+        beats = (frame.length + 3) // 4
+        span = int(beats * stretch)
+        frame.hdr_cycle = first + min(int(7 * stretch), span - 1) if beats > 8 else first + span - 1
+        frame.end_cycle = max(first + span - 1, frame.hdr_cycle)
+        if frame.hdr["PTP"]:
+            seq_beat = SEQ_BEATS[(frame.hdr["VLAN"], frame.hdr["HSR"])]
+            frame.ptp_cycle = min(max(first + int(seq_beat * stretch), frame.hdr_cycle), frame.end_cycle)
+            if beats - 1 < seq_beat:
+                frame.ptp_seq = 0
+                frame.ptp_cycle = frame.end_cycle
+            self.pulse(frame.ptp_cycle, fm.PORT_IL, "ptp", frame)
+        self.pulse(frame.hdr_cycle, fm.PORT_IL, "hdr", frame)
+        self.pulse(frame.end_cycle, fm.PORT_IL, "end", frame)
+        self.next_free[fm.PORT_IL] = frame.end_cycle + 2
+        self.frames[fm.PORT_IL].append(frame)
+        return frame
+
+    def send_host(self, frame, side, start=None):
+        first = max(self.next_free[fm.PORT_HOST], self.cycle + 2) if start is None else start
+        frame.side = side
+        beats = (frame.length + 3) // 4
+        frame.hdr_cycle = first
+        frame.end_cycle = first + beats - 1
+        self.pulse(first, fm.PORT_HOST, "start", frame)
+        self.pulse(frame.end_cycle, fm.PORT_HOST, "end", frame)
+        self.next_free[fm.PORT_HOST] = frame.end_cycle + 2
+        self.frames[fm.PORT_HOST].append(frame)
+        return frame
+
+    async def drain(self, limit=2000):
+        """Run until every frame is decided and everything queued has gone out."""
+        limit += max(0, max(self.next_free) - self.cycle)
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            busy = any(c >= self.cycle for c in self.pulses) or self.verdicts_due or self.take_due
+            busy = busy or any(self.adm_due[p] for p in range(NPORT)) or self.table.settle_queue
+            undecided = any(f.decision is None for p in range(NPORT) for f in self.frames[p])
+            if not busy and not undecided:
+                for _ in range(30):
+                    await RisingEdge(self.dut.clk)
+                return
+        self.errors.append("traffic did not drain")
+
+    # -------------------------------------------------------------------------
+    # cycle loop
+    # -------------------------------------------------------------------------
+    async def loop(self):
+        d = self.dut
+        while True:
+            await RisingEdge(d.clk)
+            self.cycle += 1
+            if self.reset_left:
+                d.rst.value = 1
+                self.reset_left -= 1
+                self.release = self.reset_left == 0
+                continue
+            if self.release:
+                self.release = False
+                d.rst.value = 0
+                self.reset_all()
+                if self.after_reset is not None:
+                    self.after_reset()
+                self.reset_done.set()
+            self.drive_cycle()
+            await ReadOnly()
+            self.sample_cycle()
+
+    def drive_cycle(self):
+        d = self.dut
+        rng = self.rng
+        hdr_valid = ptp_valid = end_valid = 0
+        hdr = ptp_seq = end_status = end_len = 0
+        host_start = host_end = 0
+        if self.cycle in self.cfg_due:
+            self.set_cfg(self.cfg_due.pop(self.cycle))
+        for port, kind, frame in self.pulses.pop(self.cycle, []):
+            if port == fm.PORT_HOST:
+                if kind == "start":
+                    host_start = 1
+                    s = frame.side
+                    d.host_side.value = (
+                        (s["mask"] << 2) | (s["class"] << 6) | (s["redundant"] << 9) | (s["ts_request"] << 10) | (s["tag"] << 11) | 1
+                    )
+                else:
+                    host_end = 1
+                    frame.cfg = self.cfg.copy()
+                    d.host_end_status.value = frame.status
+                    d.host_end_len.value = frame.length
+                continue
+            if kind == "hdr":
+                hdr_valid |= 1 << port
+                hdr |= tm_defs.pack("TM_HDR", **frame.hdr) << (tm_defs.DEFS["TM_HDR_W"] * port)
+                if port < 2:
+                    frame.cfg = self.cfg.copy()
+                    at_header = frame.length if frame.end_cycle == frame.hdr_cycle else None
+                    frame.kind = fm.ring_kind(frame.hdr, at_header, frame.cfg)
+                self.hdr_order[port].append(frame)
+            elif kind == "ptp":
+                ptp_valid |= 1 << port
+                ptp_seq |= frame.ptp_seq << (16 * port)
+            else:
+                end_valid |= 1 << port
+                end_status |= frame.status << (5 * port)
+                end_len |= frame.length << (14 * port)
+                if port == fm.PORT_IL:
+                    frame.cfg = self.cfg.copy()
+        d.hdr_valid.value = hdr_valid
+        d.hdr.value = hdr
+        d.ptp_valid.value = ptp_valid
+        d.ptp_seq_id.value = ptp_seq
+        d.end_valid.value = end_valid
+        d.end_status.value = end_status
+        d.end_len.value = end_len
+        d.host_start.value = host_start
+        d.host_end_valid.value = host_end
+
+        # table: settlements first, so a deferred verdict can be resolved against them
+        settle = 0
+        queue = self.table.settle_queue
+        if queue and queue[0][3] < self.cycle:
+            port, gen, ok, _ = queue.pop(0)
+            self.table.settled[(port, gen)] = ok
+            self.settles_in.append((self.cycle, port, gen, ok))
+            d.dt_settle_port.value = port
+            d.dt_settle_gen.value = gen
+            d.dt_settle_ok.value = ok
+            settle = 1
+            for entry in list(self.pending_defer):
+                if (entry[0], entry[1]) == (port, gen):
+                    self.pending_defer.remove(entry)
+                    for name, value in fm.deferred_events(ok).items():
+                        self.expected_events[entry[2]][name] += value
+        d.dt_settle_valid.value = settle
+
+        vd_valid = vd_code = vd_forward = vd_gen = vd_wait_port = vd_wait_gen = 0
+        for port, (verdict, frame) in list(self.verdicts_due.get(self.cycle, {}).items()):
+            verdict = self.table.resolve(verdict)
+            frame.verdict = verdict
+            frame.verdict_cycle = self.cycle
+            vd_valid |= 1 << port
+            vd_code |= verdict["code"] << (2 * port)
+            vd_forward |= verdict["forward"] << port
+            vd_gen |= verdict["gen"] << (4 * port)
+            vd_wait_port |= verdict["wait_port"] << (2 * port)
+            vd_wait_gen |= verdict["wait_gen"] << (4 * port)
+            if verdict["code"] == fm.VD_DEFER:
+                self.pending_defer.append((verdict["wait_port"], verdict["wait_gen"], port))
+        self.verdicts_due.pop(self.cycle, None)
+        d.vd_valid.value = vd_valid
+        d.vd_code.value = vd_code
+        d.vd_forward.value = vd_forward
+        d.vd_gen.value = vd_gen
+        d.vd_wait_port.value = vd_wait_port
+        d.vd_wait_gen.value = vd_wait_gen
+        d.lk_ready.value = sum(1 << p for p in range(2) if rng.random() < self.ready_rate)
+
+        # switch: admission results and sequence takes
+        adm_valid = adm_drop = 0
+        for port in range(NPORT):
+            frame = self.adm_due[port].pop(self.cycle, None)
+            if frame is not None:
+                adm_valid |= 1 << port
+                adm_drop |= frame.adm_drop << (4 * port)
+        d.adm_valid.value = adm_valid
+        d.adm_drop.value = adm_drop
+        take = self.take_due.pop(self.cycle, None)
+        d.seq_take.value = int(take is not None)
+        d.seq_take_src.value = take.hdr["SA"] if take is not None else 0
+        self.take_now = take
+        d.mk_ready.value = int(rng.random() < self.mark_ready)
+
+    def sample_cycle(self):
+        d = self.dut
+        rng = self.rng
+        if int(d.rst.value):
+            return
+
+        # fates before lookups: a fate may come in the cycle the next request rises
+        fate_valid = int(d.fate_valid.value)
+        fate_ok = int(d.fate_ok.value)
+        for port in range(2):
+            if (fate_valid >> port) & 1:
+                ok = (fate_ok >> port) & 1
+                frame = self.lookup_order[port][len(self.fates[port])] if len(self.fates[port]) < len(self.lookup_order[port]) else None
+                self.check(frame is not None and frame.decision is not None, "port %d fate before its decision" % port)
+                self.fates[port].append((self.cycle, ok))
+                if frame is not None:
+                    frame.fate = ok
+                self.table.fate(port, bool(ok))
+                queue = self.table.settle_queue
+                queue[-1] = queue[-1] + (self.cycle,)
+        if int(d.fate_valid.value) >> 2 & 1:
+            self.check(False, "fate on the interlink requester")
+
+        # lookups, the older number first when both are taken in one cycle
+        lk_valid = int(d.lk_valid.value)
+        lk_ready = int(d.lk_ready.value)
+        taken = []
+        for port in range(2):
+            valid = (lk_valid >> port) & 1
+            if valid and not self.lk_prev[port]:
+                reg = self.table.inflight[port]
+                self.check(reg is None or reg.state != "pending", "port %d lookup before the previous fate" % port)
+            self.lk_prev[port] = valid if not (valid and (lk_ready >> port) & 1) else 0
+            if valid and (lk_ready >> port) & 1:
+                src = (int(d.lk_src.value) >> (48 * port)) & ((1 << 48) - 1)
+                seq = (int(d.lk_seq.value) >> (16 * port)) & 0xFFFF
+                taken.append((port, src, seq))
+        self.check(not (lk_valid >> 2) & 1, "lookup on the interlink requester")
+        if len(taken) == 2 and taken[0][1] == taken[1][1]:
+            ahead = (taken[1][2] - taken[0][2]) & 0xFFFF
+            if 1 <= ahead <= 32767:
+                pass
+            elif ahead != 0:
+                taken.reverse()
+        for port, src, seq in taken:
+            index = len(self.lookup_order[port])
+            candidates = [f for f in self.hdr_order[port] if f.kind == "lookup"]
+            frame = candidates[index] if index < len(candidates) else None
+            self.check(frame is not None, "port %d lookup without a frame" % port)
+            if frame is None:
+                continue
+            self.check((src, seq) == (frame.hdr["SA"], frame.hdr["SEQ"]), "port %d lookup key" % port)
+            self.lookup_order[port].append(frame)
+            verdict = self.table.lookup(port, src, seq)
+            due = self.cycle + rng.randint(*self.verdict_delay)
+            while port in self.verdicts_due.get(due, {}):
+                due += 1
+            self.verdicts_due.setdefault(due, {})[port] = (verdict, frame)
+
+        # decisions
+        dec_valid = int(d.dec_valid.value)
+        dec_desc = int(d.dec_desc.value)
+        width = tm_defs.DEFS["TM_DESC_W"]
+        for port in range(NPORT):
+            if not (dec_valid >> port) & 1:
+                continue
+            desc = tm_defs.unpack("TM_DESC", (dec_desc >> (width * port)) & ((1 << width) - 1), tm_defs.DESC_FIELDS)
+            index = len(self.decisions[port])
+            self.decisions[port].append((self.cycle, desc))
+            order = self.hdr_order[port] if port < fm.PORT_HOST else self.frames[port]
+            if index >= len(order):
+                self.check(False, "port %d decision without a frame" % port)
+                continue
+            frame = order[index]
+            frame.decision = desc
+            frame.decision_cycle = self.cycle
+            self.check_decision(port, frame, desc)
+            if desc["DEST"]:
+                if port < 2 and self.rng.random() < self.drop_rate:
+                    frame.adm_drop = desc["DEST"] & self.rng.choice([1 << fm.PORT_IL, desc["DEST"], 1 << (1 - port)])
+                due = max(self.adm_last[port] + 1, self.cycle + rng.randint(1, 3))
+                self.adm_last[port] = due
+                self.adm_due[port][due] = frame
+            if desc["SEQ_NEW"] and desc["DEST"] & 3:
+                due = self.cycle + rng.randint(3, 40)
+                while due in self.take_due:
+                    due += 1
+                self.take_due[due] = frame
+
+        # sequence takes and marks
+        if self.take_now is not None:
+            self.takes.append((self.take_now.hdr["SA"], int(d.seq_next.value)))
+        if int(d.mk_valid.value) and int(d.mk_ready.value):
+            src, seq = int(d.mk_src.value), int(d.mk_seq.value)
+            self.marks.append((src, seq))
+            self.table.mark(src, seq)
+
+        # settlements and events
+        if int(d.settle_valid.value):
+            self.settles_out.append((self.cycle, int(d.settle_port.value), int(d.settle_gen.value), int(d.settle_ok.value)))
+        for name in fm.EVENTS:
+            value = int(getattr(d, "ev_" + name.lower()).value)
+            for port in range(NPORT):
+                self.events[port][name] += (value >> port) & 1
+
+    # -------------------------------------------------------------------------
+    # checks
+    # -------------------------------------------------------------------------
+    def check_decision(self, port, frame, desc):
+        if port < 2:
+            kind = frame.kind
+            if kind == "lookup" and frame.verdict is None:
+                self.check(False, "port %d decision before its verdict" % port)
+                return
+            verdict = None
+            if frame.verdict is not None:
+                verdict = tuple(frame.verdict[k] for k in ("code", "forward", "wait_port", "wait_gen"))
+            want, events = fm.ring_decision(port, frame.hdr, frame.ptp_seq, kind, verdict, frame.cfg)
+            for name, value in events.items():
+                self.expected_events[port][name] += value
+            # LEN is the length once the end was seen before the decision, else 0
+            want["LEN"] = frame.length if frame.end_cycle <= self.cycle - 2 else 0
+            if kind == "lookup":
+                ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
+                latest = max(frame.verdict_cycle, ptp_ready) + 2
+                self.check(self.cycle <= latest, "port %d decision %d cycles after the verdict" % (port, self.cycle - frame.verdict_cycle))
+        elif port == fm.PORT_IL:
+            want = fm.il_decision(frame.hdr, frame.ptp_seq, frame.status, frame.length, frame.cfg)
+            self.check(self.cycle == frame.end_cycle + 1, "interlink decision not one cycle after the end")
+        else:
+            want = fm.host_decision(frame.side, frame.status, frame.length, frame.cfg)
+            self.check(self.cycle == frame.end_cycle + 1, "host decision not one cycle after the end")
+        want.setdefault("DEST", 0)
+        for name in tm_defs.DESC_FIELDS:
+            self.check(desc[name] == want.get(name, 0), "port %d frame %s field %s: %#x, model %#x" % (
+                port, frame.hdr.get("SEQ"), name, desc[name], want.get(name, 0)))
+
+    def final_checks(self):
+        # every frame decided, every lookup fated
+        for port in range(NPORT):
+            self.check(len(self.decisions[port]) == len(self.frames[port]),
+                       "port %d: %d decisions for %d frames" % (port, len(self.decisions[port]), len(self.frames[port])))
+        for port in range(2):
+            self.check(len(self.fates[port]) == len(self.lookup_order[port]), "port %d: fates %d, lookups %d" % (
+                port, len(self.fates[port]), len(self.lookup_order[port])))
+            for frame in self.lookup_order[port]:
+                if frame.fate is not None and frame.decision is not None:
+                    want = fm.ring_fate(frame.status, frame.decision, frame.adm_drop)
+                    self.check(frame.fate == int(want), "port %d seq %d fate %d, model %d" % (port, frame.hdr["SEQ"], frame.fate, want))
+        # settlements pass through in order, each after the decisions held on it
+        self.check([s[1:] for s in self.settles_out] == [s[1:] for s in self.settles_in], "settlements changed on the way")
+        for p in range(2):
+            for frame in self.frames[p]:
+                desc = frame.decision
+                if not desc or not desc["HOLD"]:
+                    continue
+                key = (desc["HOLD_PORT"], desc["HOLD_GEN"])
+                later = [c for c, port, gen, _ in self.settles_out if (port, gen) == key and c > frame.verdict_cycle]
+                self.check(later and later[0] > frame.decision_cycle, "settlement %s not after its held decision" % (key,))
+        # one MARK for every number taken, numbers consecutive
+        self.check(self.marks == self.takes, "marks %s, takes %s" % (self.marks[:4], self.takes[:4]))
+        numbers = [n for _, n in self.takes]
+        self.check(numbers == [(numbers[0] + i) & 0xFFFF for i in range(len(numbers))] if numbers else True, "sequence numbers not consecutive")
+        # counter events
+        for port in range(NPORT):
+            self.check(self.events[port] == self.expected_events[port], "port %d events %s, model %s" % (
+                port, self.events[port], self.expected_events[port]))
+
+    def deliveries(self):
+        """Interlink deliveries per (source, number) from decisions, fates and settlements."""
+        count = {}
+        for port in range(2):
+            for frame in self.frames[port]:
+                desc = frame.decision
+                if not desc or not desc["DEST"] & (1 << fm.PORT_IL) or frame.status or frame.adm_drop & (1 << fm.PORT_IL):
+                    continue
+                key = (frame.hdr["SA"], frame.hdr["SEQ"])
+                if desc["HOLD"]:
+                    key_hold = (desc["HOLD_PORT"], desc["HOLD_GEN"])
+                    outcome = [ok for c, p, g, ok in self.settles_out if (p, g) == key_hold and c > frame.verdict_cycle]
+                    if not outcome or outcome[0] != 0:
+                        continue
+                count[key] = count.get(key, 0) + 1
+        return count
+
+    def finish(self, log):
+        self.final_checks()
+        for line in self.errors[:20]:
+            log.error(line)
+        assert not self.errors, "%d check failures, first: %s" % (len(self.errors), self.errors[0])
+        decisions = sum(len(x) for x in self.decisions)
+        log.info("%d decisions, %d lookups, %d settlements, %d marks checked against the model", decisions,
+                 sum(len(x) for x in self.lookup_order), len(self.settles_out), len(self.marks))
+        return decisions

@@ -1,0 +1,446 @@
+// =============================================================================
+// tm_fwd_ring.v : DANH decisions for one ring ingress port
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_fwd_ring #(
+    parameter [`TM_PORT_W-1:0] PORT = `TM_PORT_A
+) (
+    input wire clk,
+    input wire rst,
+
+    // configuration
+    input wire [  `TM_NPORT-1:0] cfg_port_enable,
+    input wire [           47:0] cfg_own_mac,
+    input wire [       4*49-1:0] cfg_host_addr,
+    input wire [           26:0] cfg_pcp_map,
+    input wire [`TM_CLASS_W-1:0] cfg_ptp_class,
+    input wire [`TM_CLASS_W-1:0] cfg_sup_class,
+
+    // parser
+    input wire                  hdr_valid,
+    input wire [ `TM_HDR_W-1:0] hdr,
+    input wire                  ptp_valid,
+    input wire [          15:0] ptp_seq_id,
+    input wire                  end_valid,
+    input wire [`TM_STAT_W-1:0] end_status,
+    input wire [ `TM_LEN_W-1:0] end_len,
+
+    // duplicate table
+    output reg                   lk_valid,
+    input  wire                  lk_ready,
+    output reg  [          47:0] lk_src,
+    output reg  [          15:0] lk_seq,
+    input  wire                  vd_valid,
+    input  wire [  `TM_VD_W-1:0] vd_code,
+    input  wire                  vd_forward,
+    input  wire [ `TM_GEN_W-1:0] vd_gen,
+    input  wire [`TM_PORT_W-1:0] vd_wait_port,
+    input  wire [ `TM_GEN_W-1:0] vd_wait_gen,
+    output reg                   fate_valid,
+    output reg                   fate_ok,
+    input  wire                  dt_settle_valid,
+    input  wire [`TM_PORT_W-1:0] dt_settle_port,
+    input  wire [ `TM_GEN_W-1:0] dt_settle_gen,
+    input  wire                  dt_settle_ok,
+
+    // switch
+    output reg                   dec_valid,
+    output reg  [`TM_DESC_W-1:0] dec_desc,
+    input  wire                  adm_valid,
+    input  wire [ `TM_NPORT-1:0] adm_drop,
+
+    // a deferred verdict waits for its decision
+    output wire hold_settle,
+
+    // counter events
+    output reg ev_unique,
+    output reg ev_duplicate,
+    output reg ev_stale,
+    output reg ev_untagged,
+    output reg ev_own,
+    output reg ev_suppressed
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam SLOTS = 4;
+  localparam PTR_W = 3;  // slot index and wrap bit
+  localparam ADM_DEPTH = 8;
+  localparam ADM_W = 4;
+  localparam WAIT_DEPTH = 4;
+  localparam WAIT_W = 3;
+
+  localparam [`TM_PORT_W-1:0] OTHER = (PORT == `TM_PORT_A) ? `TM_PORT_B : `TM_PORT_A;
+
+  // frame kinds
+  localparam KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_DROP = 3'd0;  // ended before byte 32 or cut inside a tag
+  localparam [KIND_W-1:0] KIND_UNTAGGED = 3'd1;
+  localparam [KIND_W-1:0] KIND_OWN = 3'd2;
+  localparam [KIND_W-1:0] KIND_PDELAY = 3'd3;
+  localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;
+
+  localparam [`TM_LEN_W-1:0] HEAD_LEN = 14'd32;
+
+  // ---------------------------------------------------------------------------
+  // Header classification, sampled once per frame
+  // ---------------------------------------------------------------------------
+  wire [47:0] dest_addr = hdr[`TM_HDR_DA];
+  wire [47:0] source_addr = hdr[`TM_HDR_SA];
+  wire multicast = dest_addr[40];
+
+  reg host_addr_hit;
+  integer n;
+  always @(*) begin
+    host_addr_hit = 1'b0;
+    for (n = 0; n < 4; n = n + 1) begin
+      if (cfg_host_addr[49*n+48] && cfg_host_addr[49*n+:48] == dest_addr) host_addr_hit = 1'b1;
+    end
+  end
+
+  wire to_node = dest_addr == cfg_own_mac || host_addr_hit;
+  wire from_node = source_addr == cfg_own_mac;
+  wire short_frame = hdr[`TM_HDR_SHORT] || (end_valid && end_len < HEAD_LEN);
+
+  reg [KIND_W-1:0] kind;
+  always @(*) begin
+    if (short_frame) kind = KIND_DROP;
+    else if (hdr[`TM_HDR_PDELAY]) kind = KIND_PDELAY;
+    else if (!hdr[`TM_HDR_HSR]) kind = KIND_UNTAGGED;
+    else if (from_node) kind = KIND_OWN;
+    else kind = KIND_LOOKUP;
+  end
+
+  reg [`TM_CLASS_W-1:0] frame_class;
+  always @(*) begin
+    if (hdr[`TM_HDR_PTP]) frame_class = cfg_ptp_class;
+    else if (hdr[`TM_HDR_SUP]) frame_class = cfg_sup_class;
+    else if (hdr[`TM_HDR_VLAN]) frame_class = cfg_pcp_map[3*hdr[`TM_HDR_PCP]+:3];
+    else frame_class = cfg_pcp_map[26:24];
+  end
+
+  reg [`TM_DESC_W-1:0] base_desc;
+  always @(*) begin
+    base_desc                      = {`TM_DESC_W{1'b0}};
+    base_desc[`TM_DESC_INGRESS]    = PORT;
+    base_desc[`TM_DESC_CLASS]      = frame_class;
+    base_desc[`TM_DESC_HSR_IN]     = hdr[`TM_HDR_HSR];
+    base_desc[`TM_DESC_VLAN_IN]    = hdr[`TM_HDR_VLAN];
+    base_desc[`TM_DESC_SEQ]        = hdr[`TM_HDR_SEQ];
+    base_desc[`TM_DESC_PTP]        = hdr[`TM_HDR_PTP];
+    base_desc[`TM_DESC_SUP]        = hdr[`TM_HDR_SUP];
+    base_desc[`TM_DESC_PTP_TYPE]   = hdr[`TM_HDR_PTP_TYPE];
+    base_desc[`TM_DESC_PTP_DOMAIN] = hdr[`TM_HDR_PTP_DOMAIN];
+    base_desc[`TM_DESC_TWO_STEP]   = hdr[`TM_HDR_TWO_STEP];
+    base_desc[`TM_DESC_PATH]       = hdr[`TM_HDR_PATH];
+  end
+
+  wire forward_ok = !(to_node && !multicast) && cfg_port_enable[OTHER];
+  wire deliver_ok = (multicast || to_node) && !hdr[`TM_HDR_SUP] && cfg_port_enable[`TM_DEST_IL];
+  wire host_copy = (hdr[`TM_HDR_PTP] || hdr[`TM_HDR_SUP] || kind == KIND_PDELAY) && cfg_port_enable[`TM_DEST_HOST];
+
+  // ---------------------------------------------------------------------------
+  // Frame slots
+  // ---------------------------------------------------------------------------
+  reg [`TM_DESC_W-1:0] slot_desc[0:SLOTS-1];
+  reg [47:0] slot_src[0:SLOTS-1];
+  reg [KIND_W-1:0] slot_kind[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_forward;
+  reg [SLOTS-1:0] slot_deliver;
+  reg [SLOTS-1:0] slot_host;
+  reg [SLOTS-1:0] slot_ptp_wait;
+  reg [15:0] slot_ptp_seq[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_end;
+  reg [SLOTS-1:0] slot_end_ok;
+  reg [`TM_LEN_W-1:0] slot_len[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_done;
+
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [PTR_W-1:0] decide_ptr_reg;
+  reg [PTR_W-1:0] retire_ptr_reg;
+
+  wire [PTR_W-2:0] write_slot = write_ptr_reg[PTR_W-2:0];
+  wire [PTR_W-2:0] newest_slot = write_slot - 2'd1;
+  wire [PTR_W-2:0] decide_slot = decide_ptr_reg[PTR_W-2:0];
+  wire [PTR_W-2:0] retire_slot = retire_ptr_reg[PTR_W-2:0];
+  wire slots_full = (write_ptr_reg ^ retire_ptr_reg) == 3'b100;
+  wire decide_any = decide_ptr_reg != write_ptr_reg;
+  wire retire_any = retire_ptr_reg != decide_ptr_reg;
+  wire [PTR_W-2:0] end_slot = hdr_valid ? write_slot : newest_slot;
+
+  // ---------------------------------------------------------------------------
+  // Active lookup
+  // ---------------------------------------------------------------------------
+  // One frame at a time holds the lookup, from its request until its fate.
+  reg act_busy_reg;
+  reg [PTR_W-2:0] act_slot_reg;
+  reg act_verdict_reg;
+  reg [`TM_VD_W-1:0] act_code_reg;
+  reg act_forward_reg;
+  reg [`TM_PORT_W-1:0] act_wait_port_reg;
+  reg [`TM_GEN_W-1:0] act_wait_gen_reg;
+  reg act_decided_reg;
+  reg act_il_reg;
+  reg act_adm_reg;
+  reg act_adm_ok_reg;
+
+  // deferred verdicts waiting for their settlement
+  reg [WAIT_DEPTH-1:0] wait_valid_reg;
+  reg [WAIT_DEPTH-1:0] wait_resolved_reg;
+  reg [WAIT_DEPTH-1:0] wait_ok_reg;
+  reg [`TM_PORT_W-1:0] wait_port_reg[0:WAIT_DEPTH-1];
+  reg [`TM_GEN_W-1:0] wait_gen_reg[0:WAIT_DEPTH-1];
+  reg [WAIT_W-1:0] wait_count_reg;
+  reg [WAIT_W-2:0] wait_head_reg;
+  reg [WAIT_W-2:0] wait_tail_reg;
+
+  // admission results still owed, and whether each belongs to the active frame
+  reg [ADM_DEPTH-1:0] adm_mark_reg;
+  reg [ADM_W-1:0] adm_head_reg;
+  reg [ADM_W-1:0] adm_tail_reg;
+
+  wire fate_now = act_busy_reg && act_decided_reg && slot_end[act_slot_reg] && (!act_il_reg || act_adm_reg);
+  wire act_free = !act_busy_reg || fate_now;
+
+  // ---------------------------------------------------------------------------
+  // Lookup issue
+  // ---------------------------------------------------------------------------
+  // The new header is looked up in its own cycle when nothing is queued ahead of it.
+  wire act_on_decide = act_busy_reg && act_slot_reg == decide_slot;
+  wire queued_lookup = decide_any && slot_kind[decide_slot] == KIND_LOOKUP && !act_on_decide;
+  wire direct_lookup = !decide_any && hdr_valid && kind == KIND_LOOKUP;
+  wire wait_room = wait_count_reg < WAIT_DEPTH;
+  wire issue = act_free && wait_room && (queued_lookup || direct_lookup);
+  wire [PTR_W-2:0] issue_slot = queued_lookup ? decide_slot : write_slot;
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+  wire [KIND_W-1:0] decide_kind = slot_kind[decide_slot];
+  wire ptp_ready = !slot_ptp_wait[decide_slot];
+  wire verdict_ready = act_busy_reg && act_verdict_reg && !act_decided_reg && act_slot_reg == decide_slot;
+  wire decide_now = decide_any && ptp_ready && (decide_kind != KIND_LOOKUP || verdict_ready);
+
+  wire code_new = act_code_reg == `TM_VD_NEW;
+  wire code_dup = act_code_reg == `TM_VD_DUP;
+  wire code_stale = act_code_reg == `TM_VD_STALE;
+  wire code_defer = act_code_reg == `TM_VD_DEFER;
+
+  reg [`TM_NPORT-1:0] dest;
+  reg hold;
+  always @(*) begin
+    dest = {`TM_NPORT{1'b0}};
+    hold = 1'b0;
+    case (decide_kind)
+      KIND_PDELAY: dest[`TM_DEST_HOST] = slot_host[decide_slot];
+      KIND_LOOKUP: begin
+        dest[OTHER]         = act_forward_reg && slot_forward[decide_slot];
+        dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot];
+        dest[`TM_DEST_HOST] = slot_host[decide_slot];
+        hold                = code_defer && slot_deliver[decide_slot];
+      end
+      default:     dest = {`TM_NPORT{1'b0}};
+    endcase
+  end
+
+  reg [`TM_DESC_W-1:0] desc;
+  always @(*) begin
+    desc = slot_desc[decide_slot];
+    desc[`TM_DESC_DEST] = dest;
+    desc[`TM_DESC_META] = dest[`TM_DEST_HOST] || slot_desc[decide_slot][`TM_DESC_PTP];
+    desc[`TM_DESC_HOLD] = hold;
+    desc[`TM_DESC_HOLD_PORT] = hold ? act_wait_port_reg : {`TM_PORT_W{1'b0}};
+    desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
+    desc[`TM_DESC_PTP_SEQ]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_seq[decide_slot] : 16'd0;
+    desc[`TM_DESC_LEN] = slot_end[decide_slot] ? slot_len[decide_slot] : {`TM_LEN_W{1'b0}};
+  end
+
+  wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
+  wire count_unique = lookup_decided && code_new;
+  wire count_duplicate = lookup_decided && code_dup;
+
+  // ---------------------------------------------------------------------------
+  // Settlement of deferred verdicts
+  // ---------------------------------------------------------------------------
+  wire [WAIT_W-2:0] wait_head = wait_head_reg;
+  wire wait_pop = wait_valid_reg[wait_head] && wait_resolved_reg[wait_head] && !count_unique && !count_duplicate;
+  wire wait_push = vd_valid && vd_code == `TM_VD_DEFER;
+
+  assign hold_settle = act_busy_reg && act_verdict_reg && !act_decided_reg && code_defer;
+
+  // ---------------------------------------------------------------------------
+  // Admission tracking
+  // ---------------------------------------------------------------------------
+  wire adm_push = decide_now && dest != {`TM_NPORT{1'b0}};
+  wire adm_mark = lookup_decided && dest[`TM_DEST_IL];
+  wire adm_for_act = adm_valid && adm_mark_reg[adm_head_reg[ADM_W-2:0]];
+
+  // ---------------------------------------------------------------------------
+  // Control registers
+  // ---------------------------------------------------------------------------
+  integer k;
+  always @(posedge clk) begin
+    if (rst) begin
+      write_ptr_reg   <= {PTR_W{1'b0}};
+      decide_ptr_reg  <= {PTR_W{1'b0}};
+      retire_ptr_reg  <= {PTR_W{1'b0}};
+      slot_done       <= {SLOTS{1'b0}};
+      slot_ptp_wait   <= {SLOTS{1'b0}};
+      slot_end        <= {SLOTS{1'b0}};
+      act_busy_reg    <= 1'b0;
+      act_verdict_reg <= 1'b0;
+      act_decided_reg <= 1'b0;
+      act_il_reg      <= 1'b0;
+      act_adm_reg     <= 1'b0;
+      lk_valid        <= 1'b0;
+      fate_valid      <= 1'b0;
+      dec_valid       <= 1'b0;
+      wait_valid_reg  <= {WAIT_DEPTH{1'b0}};
+      wait_count_reg  <= {WAIT_W{1'b0}};
+      wait_head_reg   <= {(WAIT_W - 1) {1'b0}};
+      wait_tail_reg   <= {(WAIT_W - 1) {1'b0}};
+      adm_head_reg    <= {ADM_W{1'b0}};
+      adm_tail_reg    <= {ADM_W{1'b0}};
+      ev_unique       <= 1'b0;
+      ev_duplicate    <= 1'b0;
+      ev_stale        <= 1'b0;
+      ev_untagged     <= 1'b0;
+      ev_own          <= 1'b0;
+      ev_suppressed   <= 1'b0;
+    end else begin
+      // header into a slot
+      if (hdr_valid && !slots_full) begin
+        write_ptr_reg             <= write_ptr_reg + 3'd1;
+        slot_done[write_slot]     <= 1'b0;
+        slot_ptp_wait[write_slot] <= hdr[`TM_HDR_PTP] && !ptp_valid;
+        slot_end[write_slot]      <= 1'b0;
+      end
+
+      // PTP sequenceId and frame end of the newest frame
+      if (ptp_valid) slot_ptp_wait[end_slot] <= 1'b0;
+      if (end_valid) slot_end[end_slot] <= 1'b1;
+
+      // lookup request
+      if (issue) begin
+        lk_valid        <= 1'b1;
+        act_busy_reg    <= 1'b1;
+        act_verdict_reg <= 1'b0;
+        act_decided_reg <= 1'b0;
+        act_il_reg      <= 1'b0;
+        act_adm_reg     <= 1'b0;
+      end else if (fate_now) begin
+        act_busy_reg <= 1'b0;
+      end
+      if (lk_valid && lk_ready) lk_valid <= 1'b0;
+
+      if (vd_valid) act_verdict_reg <= 1'b1;
+
+      // fate of the active frame
+      fate_valid <= fate_now;
+
+      // decision
+      dec_valid  <= decide_now;
+      if (decide_now) begin
+        decide_ptr_reg <= decide_ptr_reg + 3'd1;
+        if (decide_kind == KIND_LOOKUP) begin
+          act_decided_reg <= 1'b1;
+          act_il_reg      <= dest[`TM_DEST_IL];
+        end else begin
+          slot_done[decide_slot] <= 1'b1;
+        end
+      end
+      if (fate_now) slot_done[act_slot_reg] <= 1'b1;
+
+      // retire in order
+      if (retire_any && slot_done[retire_slot]) retire_ptr_reg <= retire_ptr_reg + 3'd1;
+
+      // admission results
+      if (adm_push) adm_tail_reg <= adm_tail_reg + 4'd1;
+      if (adm_valid) adm_head_reg <= adm_head_reg + 4'd1;
+      if (adm_for_act) act_adm_reg <= 1'b1;
+
+      // deferred verdicts
+      for (k = 0; k < WAIT_DEPTH; k = k + 1) begin
+        if (dt_settle_valid && wait_valid_reg[k] && !wait_resolved_reg[k] &&
+            wait_port_reg[k] == dt_settle_port && wait_gen_reg[k] == dt_settle_gen)
+          wait_resolved_reg[k] <= 1'b1;
+      end
+      if (wait_push) begin
+        wait_valid_reg[wait_tail_reg]    <= 1'b1;
+        wait_resolved_reg[wait_tail_reg] <= 1'b0;
+        wait_tail_reg                    <= wait_tail_reg + 2'd1;
+      end
+      if (wait_pop) begin
+        wait_valid_reg[wait_head] <= 1'b0;
+        wait_head_reg             <= wait_head_reg + 2'd1;
+      end
+      wait_count_reg <= wait_count_reg + {2'd0, wait_push} - {2'd0, wait_pop};
+
+      // counter events
+      ev_unique      <= count_unique || (wait_pop && !wait_ok_reg[wait_head]);
+      ev_duplicate   <= count_duplicate || (wait_pop && wait_ok_reg[wait_head]);
+      ev_stale       <= lookup_decided && code_stale;
+      ev_suppressed  <= lookup_decided && !act_forward_reg;
+      ev_untagged    <= decide_now && decide_kind == KIND_UNTAGGED;
+      ev_own         <= decide_now && decide_kind == KIND_OWN;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (hdr_valid && !slots_full) begin
+      slot_desc[write_slot]    <= base_desc;
+      slot_src[write_slot]     <= source_addr;
+      slot_kind[write_slot]    <= kind;
+      slot_forward[write_slot] <= forward_ok;
+      slot_deliver[write_slot] <= deliver_ok;
+      slot_host[write_slot]    <= host_copy;
+    end
+    if (ptp_valid) slot_ptp_seq[end_slot] <= ptp_seq_id;
+    if (end_valid) begin
+      slot_end_ok[end_slot] <= end_status == {`TM_STAT_W{1'b0}};
+      slot_len[end_slot]    <= end_len;
+    end
+
+    if (issue) begin
+      act_slot_reg <= issue_slot;
+      lk_src       <= queued_lookup ? slot_src[decide_slot] : source_addr;
+      lk_seq       <= queued_lookup ? slot_desc[decide_slot][`TM_DESC_SEQ] : hdr[`TM_HDR_SEQ];
+    end
+
+    if (vd_valid) begin
+      act_code_reg      <= vd_code;
+      act_forward_reg   <= vd_forward;
+      act_wait_port_reg <= vd_wait_port;
+      act_wait_gen_reg  <= vd_wait_gen;
+    end
+
+    if (fate_now) fate_ok <= slot_end_ok[act_slot_reg] && (!act_il_reg || act_adm_ok_reg);
+    if (decide_now) dec_desc <= desc;
+
+    if (adm_push) adm_mark_reg[adm_tail_reg[ADM_W-2:0]] <= adm_mark;
+    if (adm_for_act) act_adm_ok_reg <= !adm_drop[`TM_DEST_IL];
+
+    for (k = 0; k < WAIT_DEPTH; k = k + 1) begin
+      if (dt_settle_valid && wait_valid_reg[k] && !wait_resolved_reg[k] &&
+          wait_port_reg[k] == dt_settle_port && wait_gen_reg[k] == dt_settle_gen)
+        wait_ok_reg[k] <= dt_settle_ok;
+    end
+    if (wait_push) begin
+      wait_port_reg[wait_tail_reg] <= vd_wait_port;
+      wait_gen_reg[wait_tail_reg]  <= vd_wait_gen;
+    end
+  end
+
+  // only the interlink copy decides the fate
+  wire unused_inputs = &{
+    1'b0,
+    adm_drop[`TM_DEST_HOST],
+    adm_drop[`TM_DEST_B:`TM_DEST_A],
+    vd_gen, hdr[`TM_HDR_VID], hdr[`TM_HDR_SIZE], hdr[`TM_HDR_ETYPE]};
+
+endmodule
