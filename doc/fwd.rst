@@ -1,0 +1,225 @@
+.. =============================================================================
+.. fwd.rst : forwarding decision unit datasheet
+.. =============================================================================
+
+#########################
+Forwarding decision unit
+#########################
+
+1. Design
+=========
+
+``tm_fwd`` makes one decision for every frame that enters the node and hands
+it to the switch as a descriptor. In DANH mode, the only mode of release 1,
+it contains the units listed below.
+
+==================  =========  ==============================================================
+Module              Instances  Function
+==================  =========  ==============================================================
+``tm_fwd_ring``     2          ring ports A and B: classification, lookup, decision, fate
+``tm_fwd_il``       1          interlink frames, decided at their last beat
+``tm_fwd_host``     1          host frames, decided at their last beat
+``tm_fwd_seq``      1          node sequence counter and MARK queue
+``tm_fwd_settle``   1          settlement broadcast to the switch, kept behind held decisions
+==================  =========  ==============================================================
+
+The interlink requester of the duplicate table stays idle in DANH mode.
+
+2. Ring ports
+=============
+
+2.1 Frame slots
+---------------
+
+Each ring unit keeps the frames it has seen a header of in four slots. A slot
+is written at ``hdr_valid`` with the classification of section 2.2 and every
+descriptor field the header gives. The PTP sequenceId and the frame end are
+written into the newest slot, because the parser reports them before the
+next header. Slots are decided in order and freed in order, a frame with a
+lookup only after its fate.
+
+Every configuration field a ring frame uses is sampled once, in the cycle of
+its header, so a register write while traffic flows affects a frame wholly
+or not at all.
+
+2.2 Classification
+------------------
+
+A ring frame is classified by the first rule below that matches.
+
+=====  ====================================================  ============  =======================
+Rule   Condition                                             Kind          Event
+=====  ====================================================  ============  =======================
+1      ``SHORT``, or the frame ended before byte 32          drop          none
+2      ``PDELAY``                                            peer delay    none
+3      no HSR tag                                            untagged      ``UNTAGGED``
+4      ``SA`` equal to ``OWN_MAC``                           own           ``OWN``
+5      otherwise                                             lookup        from the verdict
+=====  ====================================================  ============  =======================
+
+A peer-delay frame is link-local whether or not it carries an HSR tag, so it
+is never looked up and never forwarded.
+
+2.3 Lookup and verdict
+----------------------
+
+Only one frame of a port holds a lookup at a time, from the request until its
+fate. The request for the next lookup frame rises in the cycle of the
+previous fate at the earliest, as the duplicate table requires. When no frame
+is queued ahead, ``lk_valid`` rises in the cycle after ``hdr_valid``. The
+request carries ``SA`` and the HSR sequence number and is held until
+``lk_ready``.
+
+2.4 Decision
+------------
+
+A frame is decided when it is the oldest undecided frame of its port, its
+PTP sequenceId is known if it is a PTP frame, and, for a lookup frame, its
+verdict has arrived. The decision is registered two cycles after the verdict.
+Destinations are set as below, each only while its port is enabled. A frame
+is addressed to the node when ``DA`` is ``OWN_MAC`` or a valid registered
+host address.
+
+==============  ====================================================================
+Destination     Set for a lookup frame when
+==============  ====================================================================
+other ring      ``vd_forward`` is 1 and the frame is not a unicast to the node
+interlink       the verdict is new or deferred, the frame is multicast or addressed
+                to the node, and it is not a supervision frame
+host            the frame is PTP or supervision (every copy, whatever the verdict)
+==============  ====================================================================
+
+A peer-delay frame goes to the host only, and the other kinds have no
+destination. An interlink copy of a deferred verdict is held: ``HOLD`` is set
+with ``HOLD_PORT`` and ``HOLD_GEN`` from the verdict. ``META`` is set when
+the host is a destination or the frame is PTP. ``LEN`` is the frame length if
+the frame had ended before the cycle of the decision, and 0 otherwise.
+``CLASS`` is ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise
+``PCP_MAP`` of the port.
+
+2.5 Fate
+--------
+
+The fate of a looked-up frame is given once its decision is out, its end has
+arrived and, if the interlink was a destination, its admission result is in.
+``fate_ok`` is 1 when the end status is zero and the interlink copy, if any,
+was not tail-dropped. Admission results are matched to decisions in order.
+
+2.6 Counter events
+------------------
+
+Events are one-cycle pulses per ingress port, listed below.
+
+=================  ==========================================================
+Event              Pulsed
+=================  ==========================================================
+``UNIQUE``         at the decision of a new verdict, or at the settlement a
+                   deferred verdict waits for when that settlement failed
+``DUPLICATE``      at the decision of a duplicate verdict, or at the
+                   settlement of a deferred verdict when it succeeded
+``STALE``          at the decision of a stale verdict
+``SUPPRESSED``     at the decision of a lookup frame with ``vd_forward`` 0
+``UNTAGGED``       at the decision of an untagged frame
+``OWN``            at the decision of an own frame
+``WRONG_LAN``      never in DANH mode
+=================  ==========================================================
+
+Up to four deferred verdicts per port wait for their settlements. A
+settlement event is sent in a cycle without a decision event of the same
+port, so no event is lost. A lookup is not requested while four are waiting.
+
+3. Interlink and host frames
+============================
+
+Interlink and host frames are decided in the cycle after their last beat,
+with the configuration of that cycle. A frame with a non-zero status, and an
+interlink frame with ``SHORT``, has no destination. The other fields are
+listed below.
+
+=================  ====================================  ====================================
+Field              Interlink frame                       Host frame
+=================  ====================================  ====================================
+destinations       rings A and B                         A and B when redundant, else the
+                                                         enabled ports of ``port_mask``
+``TAG_NEW``,       1                                     1 when redundant
+``SEQ_NEW``
+``CLASS``          as for ring frames, ``PCP_MAP`` of    sideband class
+                   the interlink
+``META``           1 for PTP                             0
+``RAW``            0                                     1 when not redundant
+``HOST_TAG``,      0                                     from the sideband
+``TS_REQ``
+``LEN``            frame length                          frame length
+=================  ====================================  ====================================
+
+A host frame has no parsed header, so its ``VLAN_IN`` is 0 and the ring
+editor finds a VLAN tag by itself.
+
+4. Sequence numbers and MARK
+============================
+
+``seq_next`` is the counter register, 0 after reset. Every ``seq_take``
+increments it and queues a MARK of ``seq_take_src`` with the number taken.
+The queue holds four requests, which is enough because a take comes at most
+once per interlink or host frame.
+
+5. Settlements
+==============
+
+Every settlement of the duplicate table is passed to the switch in the order
+it arrived, at least two cycles later. None leaves while a ring unit holds a
+deferred verdict whose decision is not yet out, so the switch always sees a
+held copy's decision before its outcome. The queue holds eight settlements.
+
+6. Limits
+=========
+
+The sizes that verification relies on are listed below. The checker asserts
+each of them.
+
+===========================  ======  ================================================
+Resource                     Size    Reason it suffices
+===========================  ======  ================================================
+frame slots per ring port    4       a 64-byte frame holds a slot about 22 cycles
+                                     against a 21-cycle frame period
+deferred verdicts per port   4       lookups wait while four are open
+admission results owed       8       results come within 4 cycles of a decision
+MARK queue                   4       one take per tagged frame
+settlement queue             8       a deferred decision waits a few cycles at most
+===========================  ======  ================================================
+
+7. Verification
+===============
+
+The suite ``fwd`` drives the ports of ``tm_fwd`` directly. The testbench plays
+the three parsers, a duplicate table that computes its verdicts, commits,
+marks, suppression and settlements from the table's behaviour contract, and
+the switch (admission results with optional tail drops, sequence takes). Each
+decision, fate, MARK, settlement and counter event is compared with the
+transaction-level model ``dv/model/fwd_model.py``. The testbench also counts
+interlink deliveries per source and number from the decisions, fates and
+settlements, and checks that no number is delivered twice and, where the
+test allows it, that every number intact on a path is delivered once. The
+cases are listed below.
+
+==============================  ===============================================================
+Test                            Content
+==============================  ===============================================================
+``test_ring_traffic``           random traffic on both rings with corrupt and missing copies,
+                                untagged, own, peer-delay and short frames
+``test_ptp_copies``             PTP copies on both rings: host gets both, interlink one
+``test_interlink_mark``         interlink frames with foreign sources, then their copies
+                                returning on both rings are neither delivered nor forwarded
+``test_first_copy_corrupted``   A's copy bad, B's before, at and after A's end, 60 and 1,518
+                                bytes, and both copies bad
+``test_same_cycle``             both headers in one cycle, equal and adjacent numbers, with
+                                the sequence number wrapping
+``test_host_frames``            raw and redundant host frames, every mask, enables changed
+``test_config_changes``         forwarding registers rewritten while traffic flows
+``test_backpressure``           slow lookups, late verdicts, tail drops, slow MARK queue
+``test_reset_mid_traffic``      reset in mid-traffic, headers in the first cycle after it
+==============================  ===============================================================
+
+The model and the RTL were written by the same designer, so a rule read the
+same wrong way in both would not be found here. The top-level tests and the
+duplicate table's own testbench are the independent checks.

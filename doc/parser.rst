@@ -1,0 +1,134 @@
+.. =============================================================================
+.. parser.rst : frame parser datasheet
+.. =============================================================================
+
+###########
+Frame parser
+###########
+
+1. Design
+=========
+
+``tm_parser`` taps an ingress stream without stalling it and reports, for every
+frame, its header, the PTP sequenceId where there is one, and its end. Three
+instances sit on ring port A, ring port B and the interlink. A beat counts
+when ``s_valid`` and ``s_ready`` are both high, so the interlink instance sees
+only the beats the stream adapter accepted. The ring instances have
+``s_ready`` tied high.
+
+The first eight beats (bytes 0 to 31) are kept in a head register, cleared at
+the start of every frame, with bytes past the end of the frame read as zero.
+The header is extracted from that register and the current beat in one
+cycle. A later beat supplies the sequenceId, and the byte count of the frame
+is kept up to its last beat.
+
+2. Ports
+========
+
+The ports are listed below. All outputs are registered.
+
+==============  =====  ===============  =============================================
+Signal          Dir    Width            Function
+==============  =====  ===============  =============================================
+``s_valid``     in     1                beat present
+``s_ready``     in     1                beat accepted by the stream's consumer
+``s_data``      in     32               byte 0 of the frame in bits 7:0 of the first beat
+``s_keep``      in     4                byte mask, contiguous from bit 0
+``s_sof``       in     1                first beat of a frame
+``s_eof``       in     1                last beat of a frame
+``s_status``    in     5                end status, on the last beat
+``hdr_valid``   out    1                one pulse per frame
+``hdr``         out    ``TM_HDR_W``     header record, valid with ``hdr_valid``
+``ptp_valid``   out    1                one pulse per PTP frame
+``ptp_seq_id``  out    16               PTP sequenceId, valid with ``ptp_valid``
+``end_valid``   out    1                one pulse per frame
+``end_status``  out    5                ``s_status`` of the last beat
+``end_len``     out    ``TM_LEN_W``     frame length in bytes without FCS
+==============  =====  ===============  =============================================
+
+3. Pulse timing
+===============
+
+The pulses of one frame come in the order ``hdr_valid``, ``ptp_valid``,
+``end_valid``. Each is registered on the clock edge that takes the beat it
+depends on, as given below.
+
+==============  ======================================================================
+Pulse           Beat that produces it
+==============  ======================================================================
+``hdr_valid``   beat 7 (bytes 28 to 31), or the last beat of a shorter frame
+``ptp_valid``   the beat that holds the sequenceId (table of section 4), or the last
+                beat if the frame ends first, with a sequenceId of 0
+``end_valid``   the last beat
+==============  ======================================================================
+
+A frame of 32 bytes or less therefore has its header and end pulses in the
+same cycle, and a PTP frame cut before its sequenceId has all three in one
+cycle. On a ring port the header is registered one cycle after bytes 28 to 31
+leave the receive MAC.
+
+4. Header fields
+================
+
+Every field is read as tshark's HSR, PRP and PTP dissectors decode it. A VLAN
+tag (0x8100) is recognized at byte 12 only, and an HSR tag (0x892F) at byte
+12 or, behind a VLAN tag, at byte 16. The offsets of the fields depend on the
+tags found, as listed below.
+
+========================  ========  ============  ============  ================
+Field                     Untagged  VLAN          HSR           VLAN and HSR
+========================  ========  ============  ============  ================
+path and LSDU size        none      none          14 to 15      18 to 19
+HSR sequence number       none      none          16 to 17      20 to 21
+EtherType reported        12 to 13  16 to 17      18 to 19      22 to 23
+PTP messageType           14        18            20            24
+PTP domainNumber          18        22            24            28
+PTP twoStepFlag (bit 1)   20        24            26            30
+PTP sequenceId            44 to 45  48 to 49      50 to 51      54 to 55
+========================  ========  ============  ============  ================
+
+The path identifier is the upper four bits of the path and size word (tshark's
+``hsr.path``, which is the network identifier above the lane identifier). The
+LSDU size is the lower twelve bits and is reported as received. ``hdr``
+carries the fields below. Fields of a tag that is absent, and PTP fields of a
+frame that is not PTP, are 0.
+
+===============  =============================================================
+Field            Content
+===============  =============================================================
+``DA``, ``SA``   addresses, byte 0 in bits 47:40
+``VLAN``         VLAN tag present, with ``PCP`` and ``VID``
+``HSR``          HSR tag present, with ``PATH``, ``SIZE`` and ``SEQ``
+``ETYPE``        EtherType behind the tags
+``PTP``          ``ETYPE`` is 0x88F7, with ``PTP_TYPE``, ``PTP_DOMAIN``, ``TWO_STEP``
+``SUP``          ``ETYPE`` is 0x88FB
+``PDELAY``       ``DA`` is 01-80-C2-00-00-0E
+``SHORT``        the frame ended before byte 14, or inside a VLAN or HSR tag it has
+===============  =============================================================
+
+5. Reset and errors
+===================
+
+Reset clears the frame state and the pulse outputs. Beats that arrive without
+a start of frame outside an open frame are ignored, so the remainder of a
+frame cut by reset produces no pulse. A start of frame inside an open frame
+restarts the parser, and the open frame gets no end pulse. The stream
+adapters never produce that case, and the checker flags it. The length
+saturates at 16,383 bytes.
+
+6. Verification
+===============
+
+The suite ``parser`` builds frames with scapy, decodes them with tshark and
+compares every field tshark reports with the parser's output, and checks the
+cycle of each pulse. The cases are listed below.
+
+==============================  ===============================================================
+Test                            Content
+==============================  ===============================================================
+``test_tag_combinations``       none, VLAN, HSR and both, with IPv4, Sync, Follow_Up, Announce,
+                                supervision and peer-delay frames, 1,514 and odd lengths
+``test_short_frames``           lengths 1 to 60 cut inside every tag, with error statuses
+``test_random_backpressure``    120 random frames with input gaps and a stalling ready
+``test_reset_mid_frame``        reset inside a frame and a frame in the first cycle after it
+==============================  ===============================================================
