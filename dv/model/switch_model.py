@@ -159,6 +159,7 @@ def check_egress(model, egress, received, errors, label):
             continue
         match[2] = True
         frame, required = match[0], match[1]
+        rx["frame"] = frame
         f = unpack_desc(rx["desc"])
         want = SwitchModel.out_desc(frame, egress)
         for name in ("INGRESS", "CLASS", "DEST", "HOLD", "LEN", "TAG_NEW", "SEQ_NEW", "META", "PTP"):

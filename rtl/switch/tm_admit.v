@@ -183,27 +183,30 @@ module tm_admit (
     pp   = 2'd0;
     for (q = 3; q >= 0; q = q - 1) begin
       idx = rr_reg + q;
-      if (dq_nonempty[idx] && und_valid[idx]) begin
+      if ((dq_nonempty[idx] || dec_valid[idx]) && und_valid[idx]) begin
         pick = 1'b1;
         pp   = idx;
       end
     end
   end
 
-  wire    [   2:0] dslot = {pp, dq_rp[pp][0]};
-  wire    [DW-1:0] d = dq_desc[dslot];
-  wire             d_camok = dq_camok[dslot];
-  wire    [   2:0] d_cam = dq_cam[dslot];
+  // a decision meeting an empty FIFO is taken straight from the input
+  wire [2:0] dslot = {pp, dq_rp[pp][0]};
+  wire fresh = !dq_nonempty[pp];
+  wire [DW-1:0] d = fresh ? dec_desc[pp*DW+:DW] : dq_desc[dslot];
+  wire d_camok = fresh ? ((pp == 2'd0) ? got_a : (pp == 2'd1) ? got_b : 1'b0) : dq_camok[dslot];
+  wire [2:0] d_cam = fresh ? ((pp == 2'd0) ? cam_lo : cam_hi) : dq_cam[dslot];
+  wire d_settled = !fresh && cam_settled[d_cam];
 
   // ---------------------------------------------------------------------------
   // Occupancy and shared pool
   // ---------------------------------------------------------------------------
-  reg     [  11:0] occ                        [0:NQ-1];
-  reg     [  17:0] committed_reg;
-  reg     [  12:0] adm_delta_reg;
-  reg     [  12:0] precharge_reg;
-  reg     [  17:0] committed_sum;
-  integer          m;
+  reg [11:0] occ[0:NQ-1];
+  reg [17:0] committed_reg;
+  reg [12:0] adm_delta_reg;
+  reg [12:0] precharge_reg;
+  reg [17:0] committed_sum;
+  integer m;
   always @(*) begin
     committed_sum = 18'd0;
     for (m = 0; m < NQ; m = m + 1)
@@ -360,7 +363,7 @@ module tm_admit (
 
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
-        if (dec_valid[z]) begin
+        if (dec_valid[z] && !(pick && pp == z && fresh)) begin
           dq_desc[{z[1:0], dq_wp[z][0]}]  <= dec_desc[z*DW+:DW];
           dq_camok[{z[1:0], dq_wp[z][0]}] <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
           dq_cam[{z[1:0], dq_wp[z][0]}]   <= (z == 0) ? cam_lo : cam_hi;
@@ -379,14 +382,14 @@ module tm_admit (
       sq_clr       <= 1'b0;
       pc_gnt       <= 2'd0;
 
-      // enqueue one cycle after the descriptor write
-      enq_valid    <= dw_valid ? dw_mask_reg : 4'd0;
-      enq_head     <= dw_head;
-      enq_class    <= dw_data[`TM_DESC_CLASS];
+      enq_valid    <= 4'd0;
 
       if (pick) begin
-        rr_reg           <= p + 1'b1;
-        dq_rp[p]         <= dq_rp[p] + 1'b1;
+        rr_reg <= p + 1'b1;
+        if (!fresh) dq_rp[p] <= dq_rp[p] + 1'b1;
+        enq_valid        <= acc;
+        enq_head         <= head;
+        enq_class        <= cls;
         adm_valid[p]     <= (dest != 4'd0);
         adm_drop[p*4+:4] <= drop;
         res_valid[p]     <= 1'b1;
@@ -468,12 +471,12 @@ module tm_admit (
         end
       end
       if (pick && d_camok) begin
-        if (cam_settled[d_cam] || (settle_valid && cam_port[d_cam] == settle_port &&
-                                   cam_gen[d_cam] == settle_gen)) begin
+        if (d_settled || (settle_valid && d[`TM_DESC_HOLD_PORT] == settle_port &&
+                          d[`TM_DESC_HOLD_GEN] == settle_gen)) begin
           cam_valid[d_cam] <= 1'b0;
           if (acc[`TM_DEST_IL]) begin
             hold_wait_reg[head] <= 1'b0;
-            hold_drop_reg[head] <= cam_settled[d_cam] ? cam_ok[d_cam] : settle_ok;
+            hold_drop_reg[head] <= d_settled ? cam_ok[d_cam] : settle_ok;
           end
         end else begin
           cam_linked[d_cam] <= 1'b1;

@@ -205,32 +205,35 @@ module tm_egress #(
     end
   end
 
-  wire             drr_cur_ok = drr_busy[drr_cls_reg] && (deficit_reg[drr_cls_reg] > 0);
+  wire signed [17:0] drr_refill = deficit_reg[drr_step] + $signed(
+      {2'b00, cfg_quantum[drr_step*16+:16]}
+  );
+  wire drr_cur_ok = drr_busy[drr_cls_reg] && (deficit_reg[drr_cls_reg] > 0);
 
   // ---------------------------------------------------------------------------
   // Current frame
   // ---------------------------------------------------------------------------
-  reg  [      1:0] src_reg;
-  reg  [   CW-1:0] cur_head_reg;
-  reg  [      2:0] cur_cls_reg;
-  reg  [ FD_W-1:0] cur_desc_reg;
-  reg  [    511:0] cur_buf_reg;
-  reg              cur_valid_reg;
-  reg  [      3:0] cur_w_reg;
-  reg  [      6:0] cur_k_reg;
-  reg  [   CW-1:0] cur_next_reg;
-  reg              nxt_ok_reg;
-  reg  [    511:0] nxt_buf_reg;
-  reg  [   CW-1:0] nxt_next_reg;
-  reg  [     11:0] bytes_reg;
-  reg              end_known_reg;
-  reg  [END_W-1:0] end_reg;
-  reg              first_reg;
-  reg  [     15:0] seq_reg;
+  reg [1:0] src_reg;
+  reg [CW-1:0] cur_head_reg;
+  reg [2:0] cur_cls_reg;
+  reg [FD_W-1:0] cur_desc_reg;
+  reg [511:0] cur_buf_reg;
+  reg cur_valid_reg;
+  reg [3:0] cur_w_reg;
+  reg [6:0] cur_k_reg;
+  reg [CW-1:0] cur_next_reg;
+  reg nxt_ok_reg;
+  reg [511:0] nxt_buf_reg;
+  reg [CW-1:0] nxt_next_reg;
+  reg [11:0] bytes_reg;
+  reg end_known_reg;
+  reg [END_W-1:0] end_reg;
+  reg first_reg;
+  reg [15:0] seq_reg;
 
-  wire             cur_found;
-  wire             cur_done;
-  wire [      6:0] cur_written;
+  wire cur_found;
+  wire cur_done;
+  wire [6:0] cur_written;
   wire [END_W-1:0] cur_info;
 
   tm_rec_match #(
@@ -262,7 +265,9 @@ module tm_egress #(
                          (remain == 3) ? 4'h7 : 4'hF;
 
   wire take_buf = ld && buf_avail;
-  wire take_byp = ld && (src_reg == SRC_BYP) && b_valid;
+  wire go_byp = RING && (src_reg == SRC_IDLE) && byp_go;
+  wire take_byp = ld && (src_reg == SRC_BYP || go_byp) && b_valid;
+  wire first_now = first_reg || go_byp;
   wire take_loc = ld && (src_reg == SRC_LOC) && loc_valid;
   wire frame_end = (take_buf && buf_last) || (take_byp && b_eof) || (take_loc && loc_eof);
   wire commit_point = (src_reg == SRC_IDLE) || frame_end;
@@ -344,11 +349,13 @@ module tm_egress #(
   };
 
   wire room = (rq_count < 3'd2) && !q_busy;
-  wire go_byp = RING && (src_reg == SRC_IDLE) && byp_go;
   wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_go;
   wire go_discard = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
   wire go_pf = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
                sp_ready && sq_ok;
+  // from idle the first word leaves in the commit cycle, except a frame of one beat
+  wire go_first = go_pf && (src_reg == SRC_IDLE) && ld &&
+                  !(sp_end_ok && sp_end[E_LEN+:12] <= 12'd4);
   wire want_seq = commit_point && (sel == 2'd1 || sel == 2'd3) && sp_ready && !sp_discard && sp_seq && !sq_ok;
 
   // ---------------------------------------------------------------------------
@@ -470,9 +477,15 @@ module tm_egress #(
           end
         end else if (drr_found) begin
           drr_cls_reg <= drr_step;
-          deficit_reg[drr_step] <= deficit_reg[drr_step] + $signed(
-              {2'b00, cfg_quantum[drr_step*16+:16]}
-          );
+          deficit_reg[drr_step] <= drr_refill;
+          if (drr_refill > 0 && q_head_valid[drr_step]) begin
+            pf_valid[1]   <= 1'b1;
+            pf_cls[1]     <= drr_step;
+            pf_head[1]    <= q_head[drr_step*CW+:CW];
+            pf_desc_ok[1] <= 1'b0;
+            pf_end_ok[1]  <= 1'b0;
+            pf_cell_ok[1] <= 1'b0;
+          end
         end
       end
       for (j = 0; j < NC; j = j + 1) begin
@@ -574,8 +587,13 @@ module tm_egress #(
 
       // output register
       if (ld) begin
-        m_valid <= take_buf || take_byp || take_loc;
-        if (take_buf) begin
+        m_valid <= take_buf || take_byp || take_loc || go_first;
+        if (go_first) begin
+          m_data   <= sp_cell[5*32+:32];
+          m_keep   <= 4'hF;
+          m_eof    <= 1'b0;
+          m_status <= {`TM_STAT_W{1'b0}};
+        end else if (take_buf) begin
           m_data   <= buf_word;
           m_keep   <= buf_keep;
           m_eof    <= buf_last;
@@ -591,17 +609,26 @@ module tm_egress #(
           m_eof    <= loc_eof;
           m_status <= {`TM_STAT_W{1'b0}};
         end
-        m_sof <= first_reg;
+        m_sof <= first_now || go_first;
+        if (go_first) begin
+          m_desc <= out_desc;
+          m_ts   <= sp_cell[`TM_TIME_W-1:0];
+          m_raw  <= sp_cell[159:`TM_TIME_W];
+        end
         if (take_buf || take_byp || take_loc) begin
           first_reg <= 1'b0;
-          if (first_reg) begin
+          if (go_byp) begin
+            m_desc <= byp_out_desc;
+            m_ts   <= byp_meta[`TM_TIME_W-1:0];
+            m_raw  <= byp_meta[159:`TM_TIME_W];
+          end else if (first_reg) begin
             m_desc <= next_desc_reg;
             m_ts   <= next_meta_reg[`TM_TIME_W-1:0];
             m_raw  <= next_meta_reg[159:`TM_TIME_W];
           end
         end
       end
-      if (ld && (take_buf || take_byp || take_loc)) out_open_reg <= !frame_end;
+      if (ld && (take_buf || take_byp || take_loc || go_first)) out_open_reg <= !frame_end;
 
       // frame end: release a buffer frame
       if (frame_end) begin
@@ -617,8 +644,8 @@ module tm_egress #(
 
       // commits
       if (go_byp) begin
-        src_reg       <= SRC_BYP;
-        first_reg     <= 1'b1;
+        src_reg       <= (take_byp && b_eof) ? SRC_IDLE : SRC_BYP;
+        first_reg     <= !take_byp;
         next_desc_reg <= byp_out_desc;
         next_meta_reg <= byp_meta;
       end else if (go_loc) begin
@@ -650,6 +677,11 @@ module tm_egress #(
         bytes_reg     <= 12'd0;
         end_known_reg <= sp_end_ok;
         end_reg       <= sp_end;
+      end
+      if (go_first) begin
+        cur_w_reg <= 4'd6;
+        bytes_reg <= 12'd4;
+        first_reg <= 1'b0;
       end
       if (go_discard) begin
         rq_head[disc_slot]   <= pf_head[sel_pf];

@@ -101,14 +101,14 @@ module tm_head_fifo #(
   // Bypass port
   // ---------------------------------------------------------------------------
   wire [BEAT_W-1:0] b_beat = mem[bp_ptr_reg[4:0]];
-  assign b_valid    = (bp_state_reg == BP_ACTIVE) && (used_b != 0);
-  assign b_data     = b_beat[`TM_DATA_W-1:0];
-  assign b_keep     = b_beat[`TM_DATA_W+:`TM_KEEP_W];
-  assign b_eof      = b_beat[`TM_DATA_W+`TM_KEEP_W+1];
-  assign b_status   = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
+  assign b_valid    = ((bp_state_reg == BP_ACTIVE) || (bp_state_reg == BP_HOLD && bp_go)) && (used_b != 0);
+  assign b_data = b_beat[`TM_DATA_W-1:0];
+  assign b_keep = b_beat[`TM_DATA_W+:`TM_KEEP_W];
+  assign b_eof = b_beat[`TM_DATA_W+`TM_KEEP_W+1];
+  assign b_status = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
   assign bp_holding = (bp_state_reg == BP_HOLD);
-  assign bp_tag     = bp_tag_reg;
-  assign bp_meta    = bp_meta_reg;
+  assign bp_tag = bp_tag_reg;
+  assign bp_meta = bp_meta_reg;
 
   // ---------------------------------------------------------------------------
   // Pointers and hold state
@@ -145,8 +145,13 @@ module tm_head_fifo #(
           end
         end
         BP_HOLD: begin
-          if (bp_go) bp_state_reg <= BP_ACTIVE;
-          else if (bp_drop || used_b >= HOLD_MAX) bp_state_reg <= BP_IDLE;
+          if (bp_go) begin
+            bp_state_reg <= BP_ACTIVE;
+            if (b_pop && b_valid) begin
+              bp_ptr_reg <= bp_ptr_reg + 1'b1;
+              if (b_eof) bp_state_reg <= BP_IDLE;
+            end
+          end else if (bp_drop || used_b >= HOLD_MAX) bp_state_reg <= BP_IDLE;
         end
         default: begin
           if (b_pop && b_valid) begin

@@ -102,9 +102,11 @@ module tm_queue (
   genvar g;
   generate
     for (g = 0; g < NC; g = g + 1) begin : g_out
-      assign q_nonempty[g]    = (count_reg[g] != 0);
-      assign q_head_valid[g]  = head_ok_reg[g];
-      assign q_head[g*CW+:CW] = head_reg[g];
+      // an enqueue into an empty queue is seen in its own cycle
+      wire arrive = enq_valid && (enq_class == g) && (count_reg[g] == 0);
+      assign q_nonempty[g]    = (count_reg[g] != 0) || arrive;
+      assign q_head_valid[g]  = head_ok_reg[g] || arrive;
+      assign q_head[g*CW+:CW] = arrive ? enq_head : head_reg[g];
     end
   endgenerate
 

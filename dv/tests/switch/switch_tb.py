@@ -57,6 +57,7 @@ class Harness:
         self.stream_valid_prob = [1.0, 1.0, 0.8, 0.8]
         self.ready_prob = [1.0, 1.0, 0.8, 0.8]
         self.dec_delay = 25
+        self.in_reset = False
         self.reset_state()
         self.quanta = [MAX_LEN] * 8
         self.strict = [1] * 4
@@ -235,8 +236,8 @@ class Harness:
             if cur and cur[1] == 0:
                 pass
 
-        # egress beats taken
-        for e in range(NPORT):
+        # egress beats taken; a frame cut by reset is dropped by the receiver
+        for e in range(NPORT if not self.in_reset else 0):
             if eg_valid >> e & 1:
                 self.busy_cycles[e] += 1
             if eg_valid >> e & 1 and eg_sof >> e & 1 and self.rx_cur[e] is None:
@@ -244,7 +245,7 @@ class Harness:
                 key = (e, sm.unpack_desc(desc)["INGRESS"])
                 self.first_out.setdefault((e, self.cycle), desc)
             if not (eg_valid >> e & 1 and eg_ready >> e & 1):
-                if e < 2 and self.rx_cur[e] is not None and eg_ready >> e & 1:
+                if e < 2 and self.rx_cur[e] is not None and eg_ready >> e & 1 and not self.in_reset:
                     self.underruns += 1
                     self.errors.append("underrun at egress %d cycle %d" % (e, self.cycle))
                 continue

@@ -54,3 +54,246 @@ async def test_random_all_ports(dut):
     random_traffic(h, 120, bad=0.1)
     await h.run(60000)
     h.check("random")
+
+
+def wire(size):
+    """Frame bytes without FCS for a frame of `size` bytes on the wire."""
+    return size - 4
+
+
+@cocotb.test()
+async def test_init_then_first_cycle_frames(dut):
+    """init_done within 4,096 cycles, then frames in the first cycle after it."""
+    h = Harness(dut, seed=11)
+    await h.start(wait_init=False)
+    await h.wait_init()
+    assert h.init_cycles <= 4096, "init took %d cycles" % h.init_cycles
+    h.queue(sm.PORT_A, make_frame(h.rng, 200), dest=0b0110)
+    h.queue(sm.PORT_IL, make_frame(h.rng, 120), dest=0b0011)
+    h.queue(sm.PORT_HOST, make_frame(h.rng, 90), dest=0b0100, seq_new=False)
+    h.drive()
+    await h.run(3000)
+    h.check("first cycle")
+    first = [f.sof_cycle for f in h.model.frames[:1]]
+    assert first[0] == 1, "ring frame started at cycle %d after init" % first[0]
+
+
+@cocotb.test()
+async def test_latency_figures(dut):
+    """Decision to first egress beat, bypass and through the buffer."""
+    h = Harness(dut, seed=12)
+    h.ready_prob = [1.0, 1.0, 1.0, 1.0]
+    await h.start()
+    for length in (60, 200, 1514):
+        h.queue(sm.PORT_A, make_frame(h.rng, length), dest=0b0110, idle_before=200)
+    for length in (60, 200, 1514):
+        h.queue(sm.PORT_B, make_frame(h.rng, length), dest=0b0101, idle_before=2000)
+    await h.run(12000)
+    h.check("latency")
+    bypass = []
+    buffered = []
+    for e in (0, 1, 2):
+        for rx in h.rx[e]:
+            frame = rx["frame"]
+            delay = rx["start"] - frame.dec_at
+            (bypass if e < 2 else buffered).append(delay)
+    dut._log.info("decision to first beat: bypass %s, buffer to interlink %s", bypass, buffered)
+    assert max(bypass) <= 3, "bypass latency %s" % bypass
+    assert max(buffered) <= 12, "buffer latency %s" % buffered
+
+
+@cocotb.test()
+async def test_finding1_line_rate_busy_egress(dut):
+    """Back-to-back 64, 65, 127 and 1,522-byte frames from A through a busy
+    egress B leave with no loss and no bubble beyond the MAC gap."""
+    h = Harness(dut, seed=13)
+    await h.start()
+    # a long interlink frame keeps egress B busy while the ring burst starts
+    h.queue(sm.PORT_IL, make_frame(h.rng, 1500), dest=0b0010)
+    first = True
+    for size in (64, 65, 127, 1522):
+        for _ in range(8 if size < 1000 else 3):
+            h.queue(sm.PORT_A, make_frame(h.rng, wire(size)), dest=0b0010, idle_before=400 if first else 0)
+            first = False
+    await h.run(12000)
+    h.check("finding 1")
+    rx = h.rx[1]
+    bubbles = 0
+    waited = 0
+    for before, after in zip(rx, rx[1:]):
+        gap = after["start"] - before["end"] - 1 - h.ring_gap[1]
+        # a frame decided well before the previous one ended was waiting in the queue
+        if after["frame"].dec_at + 12 <= before["end"]:
+            waited += 1
+            bubbles += gap
+    bypassed = sum(1 for r in rx if r["start"] - r["frame"].dec_at <= 3)
+    dut._log.info("finding 1: %d frames, %d by the bypass, %d queued, %d bubble cycles", len(rx), bypassed, waited, bubbles)
+    assert bubbles == 0, "egress B left %d idle cycles between queued frames" % bubbles
+    assert waited >= len(rx) // 2, "too few frames found the egress busy"
+    assert bypassed < len(rx), "the egress was never busy"
+
+
+@cocotb.test()
+async def test_finding6_top_class_behind_lower(dut):
+    """A top-class frame behind saturating 1,522-byte class 0 traffic, with
+    local frames due, waits at most one lower frame plus the local frames'
+    place below it."""
+    h = Harness(dut, seed=14)
+    await h.start()
+    for i in range(10):
+        h.queue(sm.PORT_B, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0)
+        h.queue(sm.PORT_IL, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0, seq_new=True)
+    top = []
+    for i in range(4):
+        top.append(h.queue(sm.PORT_B, make_frame(h.rng, wire(128)), dest=0b0001, cls=7))
+        h.queue(sm.PORT_B, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0)
+        h.queue(sm.PORT_B, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0)
+    for _ in range(12):
+        h.queue_local(0, sm_local(h.rng, 68))
+    await h.run(30000)
+    h.check("finding 6", conservation=True)
+    waits = []
+    for rx in h.rx[0]:
+        if rx["frame"] in top:
+            waits.append(rx["start"] - rx["frame"].dec_at)
+    dut._log.info("finding 6: top-class decision to first beat %s cycles", waits)
+    assert len(waits) == len(top)
+    assert max(waits) <= 386 + 12, "top-class wait %s" % waits
+
+
+def sm_local(rng, length):
+    from switch_tb import LOCAL_DA
+    return LOCAL_DA + bytes(rng.randrange(256) for _ in range(length - 6))
+
+
+@cocotb.test()
+async def test_finding11_interlink_full_rate(dut):
+    """Interlink frames at the full frame rate with ring egress A saturated by
+    ring B: no interlink frame is lost, ring forwarding keeps its share."""
+    h = Harness(dut, seed=15)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    await h.start()
+    for i in range(60):
+        h.queue(sm.PORT_IL, make_frame(h.rng, 60), dest=0b0011, cls=0)
+    for i in range(40):
+        h.queue(sm.PORT_B, make_frame(h.rng, 200), dest=0b0001, cls=1)
+    await h.run(20000)
+    h.check("finding 11", expect_no_drops=False)
+    il_lost = [f for f in h.model.frames if f.ingress == sm.PORT_IL and f.dropped]
+    assert not il_lost, "interlink frames tail-dropped"
+    ring_bytes = sum(len(r["data"]) for r in h.rx[0] if r["frame"].ingress == sm.PORT_B)
+    il_bytes = sum(len(r["data"]) for r in h.rx[0] if r["frame"].ingress == sm.PORT_IL)
+    dut._log.info("finding 11: egress A carried %d ring and %d interlink bytes", ring_bytes, il_bytes)
+    assert ring_bytes >= 0.4 * (ring_bytes + il_bytes)
+
+
+@cocotb.test()
+async def test_finding12_ptp_prefix_cut_through(dut):
+    """PTP frames with the timestamp prefix cut through from the buffer of a
+    busy ring egress: no underrun, timestamps presented on the first beat."""
+    h = Harness(dut, seed=16)
+    await h.start()
+    for size in (64, 90, 200, 700, 1522):
+        h.queue(sm.PORT_IL, make_frame(h.rng, 1400), dest=0b0010, cls=0)
+        h.queue(sm.PORT_A, make_frame(h.rng, wire(size), etype=0x88F7), dest=0b1010, cls=0, meta=1, ptp=1,
+                idle_before=120)
+    await h.run(12000)
+    h.check("finding 12")
+    cut = [r for r in h.rx[1] if r["frame"].ingress == sm.PORT_A and r["start"] < r["frame"].eof_cycle]
+    dut._log.info("finding 12: %d PTP frames left egress B before their ingress ended", len(cut))
+    assert cut, "no PTP frame was cut through from the buffer"
+
+
+@cocotb.test()
+async def test_strict_and_drr_shares(dut):
+    """Rings A (class 0) and B (class 1) overload the interlink egress: DRR
+    with quanta 3:1 splits the bytes 3:1, and strict class 5 waits at most
+    one frame."""
+    h = Harness(dut, seed=17)
+    h.ready_prob = [1.0, 1.0, 1.0, 1.0]
+    h.quanta = [3000, 1000] + [1528] * 6
+    h.strict = [3, 3, 3, 3]
+    await h.start()
+    for i in range(24):
+        h.queue(sm.PORT_A, make_frame(h.rng, 1000), dest=0b0100, cls=0)
+        h.queue(sm.PORT_B, make_frame(h.rng, 1000), dest=0b0100, cls=1)
+        if i % 6 == 5:
+            h.queue(sm.PORT_B, make_frame(h.rng, 300), dest=0b0100, cls=5)
+    await h.run(30000)
+    h.check("shares")
+    out = h.rx[2]
+    done = min(max(i for i, r in enumerate(out) if r["frame"].fields["CLASS"] == c) for c in (0, 1))
+    window = out[2:done]
+    b0 = sum(len(r["data"]) for r in window if r["frame"].fields["CLASS"] == 0)
+    b1 = sum(len(r["data"]) for r in window if r["frame"].fields["CLASS"] == 1)
+    want = sm.drr_shares(h.quanta, (0, 1))
+    dut._log.info("shares: class 0 %d bytes, class 1 %d bytes, model %s", b0, b1, want)
+    assert abs(b0 / (b0 + b1) - want[0]) < 0.1
+    for r in out:
+        if r["frame"].fields["CLASS"] == 5:
+            wait = r["start"] - r["frame"].dec_at
+            assert wait <= 256 + 12, "strict frame waited %d" % wait
+
+
+@cocotb.test()
+async def test_tail_drop_and_top_reservation(dut):
+    """Ring traffic overloads the interlink egress: class 0 is tail-dropped at
+    its limit and counted, class 7 keeps its reservation and loses nothing."""
+    h = Harness(dut, seed=18)
+    h.ready_prob = [1.0, 1.0, 0.3, 1.0]
+    h.limit[2][0] = 120
+    await h.start()
+    for i in range(40):
+        for p in (0, 1):
+            cls = 7 if i % 5 == 0 else 0
+            h.queue(p, make_frame(h.rng, 600), dest=0b0100, cls=cls)
+    await h.run(40000)
+    h.check("tail drop", expect_no_drops=False)
+    dropped0 = sum(1 for f in h.model.frames if f.dropped and f.fields["CLASS"] == 0)
+    dropped7 = sum(1 for f in h.model.frames if f.dropped and f.fields["CLASS"] == 7)
+    dut._log.info("tail drop: class 0 %d dropped, class 7 %d dropped, counters %s", dropped0, dropped7, h.tail_drops[2])
+    assert dropped0 > 0, "no tail drop under overload"
+    assert dropped7 == 0, "top class lost frames"
+    assert h.tail_drops[2][0] == dropped0
+
+
+@cocotb.test()
+async def test_holds_settled_early_and_late(dut):
+    """Held interlink copies: settled before, during and long after they
+    reach the head of a backpressured interlink queue."""
+    h = Harness(dut, seed=19)
+    h.ready_prob = [1.0, 1.0, 0.2, 1.0]
+    await h.start()
+    for i in range(24):
+        p = i % 2
+        h.queue(p, make_frame(h.rng, h.rng.choice((60, 300, 1000))), dest=0b0100 | (1 << (1 - p)),
+                cls=i % 3, hold=True, settle_ok=h.rng.randrange(2), settle_delay=h.rng.choice((0, 5, 40, 400)))
+    await h.run(30000)
+    h.check("holds")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with frames everywhere, then traffic from the first cycle after
+    initialization; every cell is back after it drains."""
+    h = Harness(dut, seed=20)
+    await h.start()
+    random_traffic(h, 30)
+    for _ in range(1500):
+        await h.step()
+    dut.rst.value = 1
+    h.rx_cur = [None] * 4
+    h.in_reset = True
+    await h.step()
+    await h.step()
+    dut.rst.value = 0
+    h.in_reset = False
+    h.model = sm.SwitchModel()
+    h.reset_state()
+    h.drive_idle()
+    h.init_cycles = 0
+    await h.wait_init()
+    random_traffic(h, 20)
+    h.drive()
+    await h.run(30000)
+    h.check("after reset")
