@@ -618,8 +618,9 @@ class NodeModel:
             return
         untagged = strip_hsr(record["payload"])
         if not failed:
+            h = parse(record["payload"])
             self._expect(egress=PORT_IL, data=untagged, ingress=port, klass=record["klass"],
-                         ident=record["ident"], key=("deliver",) + tuple(record["ident"][:2]))
+                         ident=record["ident"], key=("deliver", h.sa, h.seq))
         elif record["state"] != "held":
             self._expect(egress=PORT_IL, data=untagged, required=False, bad=True, ingress=port,
                          klass=record["klass"], ident=record["ident"], prefix_ok=record["oversize"])

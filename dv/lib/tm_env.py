@@ -1,0 +1,256 @@
+# =============================================================================
+# tm_env.py : top-level testbench of tm_hsr_engine
+# =============================================================================
+import logging
+import os
+import warnings
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+import node_model as nm
+from tm_fabric import StreamPort
+from tm_ring import CLOCK_STEPS, RingNeighbour, cycle_of
+from tm_scoreboard import Scoreboard
+
+OWN_MAC = bytes.fromhex("02AA00000001")
+INIT_LIMIT = nm.INIT_CYCLES_MAX
+
+
+def build_dir():
+    return os.environ.get("TM_BUILD_DIR", os.getcwd())
+
+
+class TopEnv:
+    """Clock, reset, the four frame ports, registers and the end-of-test checks."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.log = dut._log
+        self.seed = seed
+        self.writes = []
+        self.resets = []
+        self.inits = []
+        self.rings = {}
+        self.il = None
+        self.host = None
+        self.axil = None
+        self.own_mac = OWN_MAC
+        self.rx_latency = [0, 0]
+        self.scoreboard = None
+        self.model = None
+
+    def now(self):
+        return cycle_of(get_sim_time())
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    # start and reset ---------------------------------------------------------------
+    async def start(self, configure=True):
+        dut = self.dut
+        Clock(dut.clk, CLOCK_STEPS, unit="step").start()
+        dut.rst.value = 1
+        dut.pps_in.value = 0
+        dut.event_in.value = 0
+        await self.cycles(4)
+        clock = dut.clk
+        self.quiet_models()
+        self.rings = {nm.PORT_A: RingNeighbour(dut, nm.PORT_A, clock),
+                      nm.PORT_B: RingNeighbour(dut, nm.PORT_B, clock)}
+        self.il = StreamPort(dut, "il", nm.PORT_IL, clock, self.seed)
+        self.host = StreamPort(dut, "host", nm.PORT_HOST, clock, self.seed + 1)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clock)
+        self.resets.append(self.now())
+        await self.cycles(8)
+        await self.release_reset()
+        if configure:
+            await self.configure()
+
+    def quiet_models(self):
+        # per-frame logging of the bus models costs more than the simulation itself
+        warnings.filterwarnings("ignore", category=DeprecationWarning)
+        for name in ("xgmii_a_rxd", "xgmii_a_txd", "xgmii_b_rxd", "xgmii_b_txd", "s_il", "m_il",
+                     "s_host", "m_host", "s_axil"):
+            logging.getLogger("cocotb.%s.%s" % (self.dut._name, name)).setLevel(logging.WARNING)
+
+    async def release_reset(self):
+        self.dut.rst.value = 0
+        await RisingEdge(self.dut.clk)
+        released = self.now()
+        done = await self.wait_init(released)
+        return released, done
+
+    async def wait_init(self, released):
+        while True:
+            status = await self.read("STATUS")
+            if status & 1:
+                break
+            if self.now() - released > INIT_LIMIT + 64:
+                raise AssertionError("STATUS bit 0 still low %d cycles after reset" % (self.now() - released))
+            await self.cycles(16)
+        done = self.now()
+        if done - released > INIT_LIMIT + 24:
+            raise AssertionError("initialization took %d cycles" % (done - released))
+        self.inits.append(done)
+        return done
+
+    async def assert_reset(self, cycles=8):
+        await RisingEdge(self.dut.clk)
+        self.dut.rst.value = 1
+        self.resets.append(self.now())
+        await self.cycles(cycles)
+
+    async def configure(self, ctrl=nm.CTRL_ALL, own_mac=None):
+        if own_mac is not None:
+            self.own_mac = own_mac
+        value = nm.mac_int(self.own_mac)
+        await self.write("OWN_MAC_LO", value & 0xFFFFFFFF)
+        await self.write("OWN_MAC_HI", value >> 32)
+        await self.write("CTRL", ctrl)
+
+    # registers -----------------------------------------------------------------------
+    @staticmethod
+    def offset(name):
+        return nm.REG[name] if isinstance(name, str) else name
+
+    async def write(self, name, value, strb=0xF):
+        offset = self.offset(name)
+        if strb == 0xF:
+            await self.axil.write(offset, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
+        else:
+            for lane in range(4):
+                if strb >> lane & 1:
+                    await self.axil.write(offset + lane, bytes([value >> (8 * lane) & 0xFF]))
+        self.writes.append((self.now(), offset, value & 0xFFFFFFFF, strb))
+
+    async def read(self, name):
+        data = await self.axil.read(self.offset(name), 4)
+        return int.from_bytes(data.data, "little")
+
+    async def read_counter(self, port, index):
+        lo = await self.read(nm.counter_offset(port, index))
+        hi = await self.read(nm.counter_offset(port, index) + 4)
+        return (hi & 0xFFFF) << 32 | lo
+
+    async def read_drop(self, egress, klass):
+        lo = await self.read(nm.drop_offset(egress, klass))
+        hi = await self.read(nm.drop_offset(egress, klass) + 4)
+        return (hi & 0xFFFF) << 32 | lo
+
+    # traffic -------------------------------------------------------------------------
+    def sources_idle(self):
+        return all(r.idle() for r in self.rings.values()) and self.il.idle() and self.host.idle()
+
+    def egress_count(self):
+        return (sum(r.sink.count() + len(r.received) for r in self.rings.values())
+                + self.il.sink.count() + len(self.il.received)
+                + self.host.sink.count() + len(self.host.received)
+                + int(self.il.sink.active) + int(self.host.sink.active))
+
+    async def drain(self, quiet=600, limit=400000):
+        """Wait until every input is idle and no egress frame has appeared for quiet cycles."""
+        started = self.now()
+        last = self.egress_count()
+        still = 0
+        while still < quiet:
+            await self.cycles(32)
+            count = self.egress_count()
+            if count != last or not self.sources_idle():
+                still = 0
+                last = count
+            else:
+                still += 32
+            if self.now() - started > limit:
+                raise AssertionError("traffic did not drain within %d cycles" % limit)
+        self.collect()
+
+    def collect(self):
+        for ring in self.rings.values():
+            ring.collect()
+        self.il.collect()
+        self.host.collect()
+
+    def observed(self):
+        self.collect()
+        return {nm.PORT_A: self.rings[nm.PORT_A].received, nm.PORT_B: self.rings[nm.PORT_B].received,
+                nm.PORT_IL: self.il.received, nm.PORT_HOST: self.host.received}
+
+    # model and checks ----------------------------------------------------------------
+    def ring_arrivals(self):
+        return self.rings[nm.PORT_A].arrivals() + self.rings[nm.PORT_B].arrivals()
+
+    def stream_arrivals(self):
+        after = self.inits[-1] if self.inits else None
+        return self.il.arrivals(after) + self.host.arrivals(after)
+
+    def _commits(self, observed):
+        """Cycle at which a ring egress first carried each locally sourced frame."""
+        probe = nm.NodeModel()
+        expected = probe.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
+                             writes=self.writes, resets=self.resets, inits=self.inits)
+        wildcards = {}
+        for x in expected:
+            if x.local >= 0:
+                wildcards.setdefault((x.egress, x.data), []).append(x.local)
+        first = {}
+        for egress in (nm.PORT_A, nm.PORT_B):
+            used = set()
+            for o in observed[egress]:
+                for local in wildcards.get((egress, nm.wildcard_seq(o.data)), []):
+                    if local not in used:
+                        used.add(local)
+                        if o.start is not None:
+                            first[local] = min(first.get(local, o.start), o.start)
+                        break
+        return sorted((cycle, local) for local, cycle in first.items())
+
+    def run_model(self):
+        observed = self.observed()
+        commits = self._commits(observed)
+        self.model = nm.NodeModel()
+        expected = self.model.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
+                                  commits=commits, writes=self.writes, resets=self.resets,
+                                  inits=self.inits)
+        return expected, observed
+
+    async def check(self, name, counters=True, tshark=True):
+        """Scoreboard, captures, tshark decode and counters; raises on any error."""
+        await self.drain()
+        expected, observed = self.run_model()
+        board = Scoreboard(self.log)
+        self.scoreboard = board
+        board.match(expected, observed)
+        board.check_host(rx_latency=self.rx_latency)
+        folder = os.path.join(build_dir(), "pcap")
+        paths = board.write_pcaps(folder, name)
+        if tshark:
+            decoded = board.decode(paths)
+            self.log.info("tshark checked %d HSR tags and %d PTP messages", decoded["hsr"], decoded["ptp"])
+        if counters:
+            await self.check_counters(board, observed)
+        if board.errors:
+            raise AssertionError("%d scoreboard errors, first: %s" % (len(board.errors), board.errors[0]))
+        return board
+
+    async def check_counters(self, board, observed):
+        for port in range(4):
+            for index in range(nm.NCOUNT):
+                value = await self.read_counter(port, index)
+                name = "%s %s" % (nm.PORT_NAMES[port], nm.COUNTER_NAMES[index])
+                if index == nm.CNT_TX:
+                    sent = len(observed[port])
+                    if value != sent:
+                        board.error("counter %s reads %d, %d frames were seen" % (name, value, sent))
+                    continue
+                expected = self.model.counter_range(port, index)
+                if value not in expected:
+                    board.error("counter %s reads %d, model %d..%d" % (name, value, expected.low, expected.high))
+        for egress in range(4):
+            for klass in range(8):
+                value = await self.read_drop(egress, klass)
+                if value != self.model.drops[egress][klass]:
+                    board.error("tail drops at %s class %d read %d, model %d"
+                                % (nm.PORT_NAMES[egress], klass, value, self.model.drops[egress][klass]))

@@ -1,0 +1,219 @@
+# =============================================================================
+# tm_scoreboard.py : egress matching, pcap capture and tshark decode
+# =============================================================================
+import os
+import subprocess
+import xml.etree.ElementTree as ET
+
+from scapy.all import Ether, wrpcap
+
+import node_model as nm
+
+CLOCK_NS = 3.2
+ADDEND_32 = (3 << 32) | 0x33333333
+LANE_UNITS = int(0.8 * 65536)
+
+
+def timestamp_units(value):
+    """m_host_tuser timestamp as a count of 2^-16 ns."""
+    frac = value & 0xFFFF
+    ns = value >> 16 & 0xFFFFFFFF
+    seconds = value >> 48
+    return ((seconds * 1_000_000_000 + ns) << 16) + frac
+
+
+class Match:
+
+    def __init__(self, observed, expected):
+        self.observed = observed
+        self.expected = expected
+
+
+class Scoreboard:
+
+    def __init__(self, log):
+        self.log = log
+        self.errors = []
+        self.matches = {e: [] for e in range(4)}
+
+    def error(self, text):
+        self.errors.append(text)
+        self.log.error(text)
+
+    # matching ------------------------------------------------------------------
+    def _candidates(self, observed, pool):
+        out = []
+        for item in pool:
+            if item.get("used"):
+                continue
+            x = item["x"]
+            if x.deadline is not None and observed.start is not None and observed.start > x.deadline:
+                continue
+            if observed.egress in (nm.PORT_A, nm.PORT_B, nm.PORT_IL) and bool(observed.bad) != bool(x.bad):
+                if not (observed.truncated and x.prefix_ok):
+                    continue
+            if observed.data == x.data:
+                out.append(item)
+            elif x.prefix_ok and (observed.truncated or x.bad) and x.data.startswith(observed.data):
+                out.append(item)
+            elif x.prefix_ok and observed.truncated and observed.data.startswith(x.data[:8]):
+                out.append(item)
+        out.sort(key=lambda item: (not item["x"].required, item["x"].order))
+        return out
+
+    def match(self, expected, observed_by_egress):
+        for egress in range(4):
+            pool = [{"x": x} for x in expected if x.egress == egress]
+            for o in observed_by_egress.get(egress, []):
+                if egress in (nm.PORT_A, nm.PORT_B) and not o.truncated and not o.fcs_good and not o.stomped:
+                    self.error("%s egress frame at cycle %s has a bad FCS that is not a stomp"
+                               % (nm.PORT_NAMES[egress], o.start))
+                candidates = self._candidates(o, pool)
+                if not candidates:
+                    self.error("unexpected frame on %s at cycle %s: %d bytes%s%s %s"
+                               % (nm.PORT_NAMES[egress], o.start, len(o.data),
+                                  " bad" if o.bad else "", " truncated" if o.truncated else "",
+                                  o.data[:24].hex()))
+                    continue
+                chosen = candidates[0]
+                chosen["used"] = True
+                self.matches[egress].append(Match(o, chosen["x"]))
+            for item in pool:
+                x = item["x"]
+                if x.required and not item.get("used"):
+                    self.error("missing frame on %s: from %s, %d bytes, ident %s %s"
+                               % (nm.PORT_NAMES[egress], nm.PORT_NAMES[x.ingress], len(x.data),
+                                  x.ident, x.data[:24].hex()))
+        self._check_order()
+        return self.errors
+
+    def _check_order(self):
+        for egress, matches in self.matches.items():
+            last = {}
+            last_seq = None
+            for m in matches:
+                x = m.expected
+                group = (x.ingress, x.klass)
+                if group in last and x.order < last[group]:
+                    self.error("order broken on %s for ingress %s class %d at cycle %s"
+                               % (nm.PORT_NAMES[egress], nm.PORT_NAMES[x.ingress], x.klass, m.observed.start))
+                last[group] = x.order
+                if x.local >= 0 and egress in (nm.PORT_A, nm.PORT_B):
+                    seq = nm.parse(m.observed.data).seq
+                    if last_seq is not None and not 1 <= nm.seq_ahead(seq, last_seq) <= 32767:
+                        self.error("sequence numbers out of order on %s: %d after %d"
+                                   % (nm.PORT_NAMES[egress], seq, last_seq))
+                    last_seq = seq
+
+    def matched(self, egress):
+        return self.matches[egress]
+
+    # host sideband ---------------------------------------------------------------
+    def check_host(self, rx_latency=(0, 0), addend32=ADDEND_32):
+        offsets = []
+        for m in self.matches[nm.PORT_HOST]:
+            o, x = m.observed, m.expected
+            if x.local >= 0 or x.kind == nm.KIND_OTHER and x.sfd_cycle == 0:
+                continue
+            if o.ingress_port != x.ingress:
+                self.error("host frame from %s reports ingress port %d"
+                           % (nm.PORT_NAMES[x.ingress], o.ingress_port))
+            if o.kind != x.kind:
+                self.error("host frame from %s reports kind %d, expected %d"
+                           % (nm.PORT_NAMES[x.ingress], o.kind, x.kind))
+            if o.first_user & 2:
+                self.error("host frame carries the bad-frame bit")
+            predicted = (x.sfd_cycle * addend32 >> 16) + x.sfd_lane * LANE_UNITS - rx_latency[x.ingress]
+            offsets.append((timestamp_units(o.timestamp) - predicted, x))
+        if offsets:
+            values = [v for v, _ in offsets]
+            spread = max(values) - min(values)
+            if spread > 3:
+                self.error("host timestamps are not one clock apart per cycle: spread %d units of 2^-16 ns"
+                           % spread)
+        return offsets
+
+    # pcap and tshark -------------------------------------------------------------
+    def write_pcaps(self, folder, name):
+        paths = {}
+        os.makedirs(folder, exist_ok=True)
+        for egress, matches in self.matches.items():
+            packets = []
+            for m in matches:
+                pkt = Ether(bytes(m.observed.data))
+                pkt.time = (m.observed.start or 0) * CLOCK_NS * 1e-9
+                packets.append(pkt)
+            path = os.path.join(folder, "%s_%s.pcap" % (name, nm.PORT_NAMES[egress].lower()))
+            wrpcap(path, packets, linktype=1)
+            paths[egress] = path
+        return paths
+
+    def decode(self, paths):
+        """Decode every egress capture with tshark and compare its fields with the model's."""
+        checked = {"hsr": 0, "ptp": 0}
+        for egress, path in paths.items():
+            matches = self.matches[egress]
+            if not matches:
+                continue
+            result = subprocess.run(["tshark", "-n", "-r", path, "-T", "pdml"], capture_output=True,
+                                    text=True, timeout=120)
+            if result.returncode != 0:
+                self.error("tshark failed on %s: %s" % (path, result.stderr.strip()[:200]))
+                continue
+            packets = ET.fromstring(result.stdout).findall("packet")
+            if len(packets) != len(matches):
+                self.error("tshark decoded %d frames of %d in %s" % (len(packets), len(matches), path))
+                continue
+            for packet, m in zip(packets, matches):
+                fields = {}
+                for f in packet.iter("field"):
+                    name = f.get("name")
+                    if name and name not in fields:
+                        fields[name] = f
+                h = nm.parse(m.expected.data)
+                if h.hsr:
+                    checked["hsr"] += 1
+                    self._decode_hsr(fields, h, m, egress)
+                if h.ptp:
+                    checked["ptp"] += 1
+                    self._decode_ptp(fields, h, m, egress)
+        return checked
+
+    def _field(self, fields, name):
+        f = fields.get(name)
+        if f is None:
+            return None
+        value = f.get("show")
+        try:
+            return int(value, 0)
+        except (TypeError, ValueError):
+            return value
+
+    def _decode_hsr(self, fields, h, m, egress):
+        where = "%s frame at cycle %s" % (nm.PORT_NAMES[egress], m.observed.start)
+        seq = self._field(fields, "hsr.sequence_nr")
+        lsdu = self._field(fields, "hsr.lsdu_size")
+        lane = self._field(fields, "hsr.laneid")
+        if seq is None or lsdu is None:
+            self.error("tshark finds no HSR tag in %s" % where)
+            return
+        if seq != h.seq or lsdu != h.lsdu or lane != (h.path & 1):
+            self.error("tshark decodes %s as sequence %s, LSDU %s, lane %s; model %d, %d, %d"
+                       % (where, seq, lsdu, lane, h.seq, h.lsdu, h.path & 1))
+        showname = fields["hsr.lsdu_size"].get("showname", "")
+        if "[correct]" not in showname:
+            self.error("tshark flags the LSDU size of %s: %s" % (where, showname))
+        if m.expected.local >= 0 and lane != egress:
+            self.error("%s carries lane %s, expected the egress port's %d" % (where, lane, egress))
+
+    def _decode_ptp(self, fields, h, m, egress):
+        where = "%s frame at cycle %s" % (nm.PORT_NAMES[egress], m.observed.start)
+        message = self._field(fields, "ptp.v2.messagetype")
+        sequence = self._field(fields, "ptp.v2.sequenceid")
+        domain = self._field(fields, "ptp.v2.domainnumber")
+        if message is None or sequence is None:
+            self.error("tshark finds no PTP message in %s" % where)
+            return
+        if message != h.ptp_type or sequence != h.ptp_seq or domain != h.ptp_domain:
+            self.error("tshark decodes PTP in %s as type %s sequenceId %s domain %s; model %d %d %d"
+                       % (where, message, sequence, domain, h.ptp_type, h.ptp_seq, h.ptp_domain))
