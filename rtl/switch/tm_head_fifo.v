@@ -106,7 +106,8 @@ module tm_head_fifo #(
   assign b_keep = b_beat[`TM_DATA_W+:`TM_KEEP_W];
   assign b_eof = b_beat[`TM_DATA_W+`TM_KEEP_W+1];
   assign b_status = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
-  assign bp_holding = (bp_state_reg == BP_HOLD);
+  // margin for the beats that arrive while the decision is registered
+  assign bp_holding = (bp_state_reg == BP_HOLD) && (used_b < HOLD_MAX - 2);
   assign bp_tag = bp_tag_reg;
   assign bp_meta = bp_meta_reg;
 

@@ -1,0 +1,105 @@
+// =============================================================================
+// tm_egress_chk.sv : assertions for tm_egress
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_egress_chk #(
+    parameter EG = 0
+) (
+    input wire                  clk,
+    input wire                  rst,
+    input wire                  m_valid,
+    input wire                  m_ready,
+    input wire [`TM_DATA_W-1:0] m_data,
+    input wire                  m_sof,
+    input wire                  m_eof,
+    input wire                  underrun,
+    input wire [           2:0] rq_count,
+    input wire                  rel_valid,
+    input wire                  rel_ready,
+    input wire                  deq_valid,
+    input wire                  q_busy,
+    input wire                  b_pop,
+    input wire                  b_valid,
+    input wire                  loc_valid,
+    input wire                  loc_ready,
+    input wire                  loc_eof
+);
+
+  localparam RING = (EG < 2);
+
+  reg open_reg;
+  reg loc_open_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg     <= 1'b0;
+      loc_open_reg <= 1'b0;
+    end else begin
+      if (m_valid && m_ready) open_reg <= !m_eof;
+      if (loc_valid && loc_ready) loc_open_reg <= !loc_eof;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Egress stream
+  // ---------------------------------------------------------------------------
+  a_no_underrun :
+  assert property (@(posedge clk) disable iff (rst) RING |-> !underrun)
+  else $error("tm_egress_chk: ring egress %0d underran inside a frame", EG);
+
+  a_hold_beat :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(m_data))
+  else $error("tm_egress_chk: egress %0d beat changed under backpressure", EG);
+
+  a_sof_at_start :
+  assert property (@(posedge clk) disable iff (rst) m_valid |-> (m_sof == !open_reg))
+  else $error("tm_egress_chk: egress %0d start flag out of place", EG);
+
+  // ---------------------------------------------------------------------------
+  // Internal handshakes
+  // ---------------------------------------------------------------------------
+  a_release_room :
+  assert property (@(posedge clk) disable iff (rst) rq_count <= 3'd4)
+  else $error("tm_egress_chk: release FIFO overflow at egress %0d", EG);
+
+  a_release_hold :
+  assert property (@(posedge clk) disable iff (rst) rel_valid && !rel_ready |=> rel_valid)
+  else $error("tm_egress_chk: release withdrawn at egress %0d", EG);
+
+  a_deq_not_busy :
+  assert property (@(posedge clk) disable iff (rst) deq_valid |-> !q_busy)
+  else $error("tm_egress_chk: dequeue while the queue fetches at egress %0d", EG);
+
+  a_bypass_pop :
+  assert property (@(posedge clk) disable iff (rst) b_pop |-> b_valid)
+  else $error("tm_egress_chk: bypass pop without data at egress %0d", EG);
+
+  // local frames must keep a beat ready once started, or the ring would underrun
+  a_local_steady :
+  assert property (@(posedge clk) disable iff (rst) RING && loc_open_reg |-> loc_valid)
+  else $error("tm_egress_chk: local frame paused at egress %0d", EG);
+
+endmodule
+
+bind tm_egress tm_egress_chk #(
+    .EG(EG)
+) u_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .m_valid  (m_valid),
+    .m_ready  (m_ready),
+    .m_data   (m_data),
+    .m_sof    (m_sof),
+    .m_eof    (m_eof),
+    .underrun (underrun),
+    .rq_count (rq_count),
+    .rel_valid(rel_valid),
+    .rel_ready(rel_ready),
+    .deq_valid(deq_valid),
+    .q_busy   (q_busy),
+    .b_pop    (b_pop),
+    .b_valid  (b_valid),
+    .loc_valid(loc_valid),
+    .loc_ready(loc_ready),
+    .loc_eof  (loc_eof)
+);

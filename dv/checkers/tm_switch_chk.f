@@ -1,0 +1,4 @@
+tm_switch_chk.sv
+tm_buffer_chk.sv
+tm_head_fifo_chk.sv
+tm_egress_chk.sv
