@@ -13,3 +13,6 @@ SV_RUN       := bash tools/sv_sim.sh
 
 # structural checks: no latch, loop, undriven or multiply driven net
 ELAB_RUN     := bash tools/elab.sh
+
+# slow-corner synthesis: unit FILELIST TOP OUT_DIR, or all OUT_DIR TOP..
+SYNTH_RUN    := bash tools/synth.sh
