@@ -61,6 +61,16 @@ elab-%:
 	$(ELAB_RUN) rtl/$*.f $*
 
 # -----------------------------------------------------------------------------
+# synth (outside CI): every unit, then the top once its file list exists
+# -----------------------------------------------------------------------------
+.PHONY: synth
+synth:
+	$(SYNTH_RUN) all $(BUILD)/syn $(filter-out tm_common tm_hsr_engine,$(BUILDS)) $(filter tm_hsr_engine,$(BUILDS))
+
+synth-%:
+	$(SYNTH_RUN) unit rtl/$*.f $* $(BUILD)/syn/$*
+
+# -----------------------------------------------------------------------------
 # model (outside CI)
 # -----------------------------------------------------------------------------
 MODELS      := $(basename $(notdir $(wildcard dv/murphi/*.m)))
