@@ -6,7 +6,7 @@ import os
 import warnings
 
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
@@ -97,6 +97,77 @@ class TopEnv:
         self.inits.append(done)
         return done
 
+    async def first_cycle_access(self, write_offset, write_value, read_offset):
+        """Drop rst and present a write and a read in that same cycle, at the pins."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst.value = 0
+        dut.s_axil_awaddr.value = write_offset
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wdata.value = write_value
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_araddr.value = read_offset
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_bready.value = 1
+        dut.s_axil_rready.value = 1
+        result = {"aw": None, "w": None, "ar": None, "b": None, "r": None, "rdata": None, "bresp": None,
+                  "rresp": None}
+        count = 0
+        while count < 64 and None in (result["aw"], result["w"], result["ar"], result["b"], result["r"]):
+            await RisingEdge(dut.clk)
+            count += 1
+            if count == 1:
+                self.released = self.now() - 1
+            for channel in ("aw", "w", "ar"):
+                valid = getattr(dut, "s_axil_%svalid" % channel)
+                ready = getattr(dut, "s_axil_%sready" % channel)
+                if result[channel] is None and int(valid.value) and int(ready.value):
+                    result[channel] = count
+                    valid.value = 0
+            if result["b"] is None and int(dut.s_axil_bvalid.value):
+                result["b"] = count
+                result["bresp"] = int(dut.s_axil_bresp.value)
+            if result["r"] is None and int(dut.s_axil_rvalid.value):
+                result["r"] = count
+                result["rdata"] = int(dut.s_axil_rdata.value)
+                result["rresp"] = int(dut.s_axil_rresp.value)
+        dut.s_axil_awvalid.value = 0
+        dut.s_axil_wvalid.value = 0
+        dut.s_axil_arvalid.value = 0
+        await RisingEdge(dut.clk)
+        self.axil.write_if.b_channel.clear()
+        self.axil.read_if.r_channel.clear()
+        self.writes.append((self.released + (result["aw"] or 0), write_offset, write_value, 0xF))
+        return result
+
+    async def watch_irq(self, limit=INIT_LIMIT + 200):
+        """Cycle of the next rising edge of irq."""
+        try:
+            await with_timeout(RisingEdge(self.dut.irq), limit * CLOCK_STEPS, "step")
+        except SimTimeoutError:
+            raise AssertionError("irq did not rise within %d cycles" % limit)
+        return self.now()
+
+    async def guard_quiet(self, until_event, errors):
+        """Every cycle until the event: no port may accept or offer a transfer."""
+        dut = self.dut
+        idle_word = 0x07070707
+        while not until_event.is_set():
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.now()
+            for name in ("s_il_tready", "s_host_tready", "m_il_tvalid", "m_host_tvalid"):
+                if int(getattr(dut, name).value):
+                    errors.append("%s high at cycle %d during reset or initialization" % (name, cycle))
+            for ring in ("a", "b"):
+                if (int(getattr(dut, "xgmii_%s_txc" % ring).value) != 0xF
+                        or int(getattr(dut, "xgmii_%s_txd" % ring).value) != idle_word):
+                    errors.append("ring %s transmits other than Idle at cycle %d during reset or initialization"
+                                  % (ring.upper(), cycle))
+            if len(errors) > 20:
+                break
+
     async def assert_reset(self, cycles=8):
         await RisingEdge(self.dut.clk)
         self.dut.rst.value = 1
@@ -183,8 +254,8 @@ class TopEnv:
         return self.rings[nm.PORT_A].arrivals() + self.rings[nm.PORT_B].arrivals()
 
     def stream_arrivals(self):
-        after = self.inits[-1] if self.inits else None
-        return self.il.arrivals(after) + self.host.arrivals(after)
+        windows = list(zip(self.resets, self.inits))
+        return self.il.arrivals(windows) + self.host.arrivals(windows)
 
     def _commits(self, observed):
         """Cycle at which a ring egress first carried each locally sourced frame."""
@@ -241,7 +312,9 @@ class TopEnv:
                 value = await self.read_counter(port, index)
                 name = "%s %s" % (nm.PORT_NAMES[port], nm.COUNTER_NAMES[index])
                 if index == nm.CNT_TX:
-                    sent = len(observed[port])
+                    since = self.resets[-1] if self.resets else 0
+                    sent = sum(1 for o in observed[port]
+                               if (o.start if o.start is not None else o.end or 0) > since)
                     if value != sent:
                         board.error("counter %s reads %d, %d frames were seen" % (name, value, sent))
                     continue

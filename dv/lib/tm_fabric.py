@@ -112,11 +112,15 @@ class StreamPort:
             self.source.clear_pause_generator()
             self.source.pause = False
 
-    def send(self, data, bad=False, sideband=0, sof=True, ident=None, meta=None):
+    def send(self, data, bad=False, sideband=0, sof=True, ident=None, meta=None, extra_sof=()):
+        """Queue a frame; extra_sof lists byte offsets (multiples of 4) of beats that also carry SOF."""
         length = len(data)
         user = [0] * length
         for i in range(min(4, length)):
             user[i] = (SOF if sof else 0) | sideband
+        for offset in extra_sof:
+            for i in range(offset, min(offset + 4, length)):
+                user[i] |= SOF
         # the source drives the tuser of each beat's last byte
         last_beat = (length - 1) // 4 * 4
         for i in range(last_beat, length):
@@ -137,15 +141,17 @@ class StreamPort:
             self.accepted.extend(split_frames(self.port, self.monitor.recv_nowait(compact=False)))
         return self.received
 
-    def arrivals(self, after=None):
-        """Accepted input frames as the model takes them; frames begun before after are dropped."""
+    def arrivals(self, windows=()):
+        """Accepted input frames as the model takes them; frames that meet a reset window are left out."""
         out = []
         last_end = 0
         for frame in self.accepted:
             last_end = frame.end if frame.end is not None else last_end
             if not frame.sof:
                 continue
-            if after is not None and (frame.start is None or frame.start < after):
+            begin = frame.start if frame.start is not None else last_end
+            finish = frame.end if frame.end is not None else last_end
+            if any(finish >= low and begin <= high for low, high in windows):
                 continue
             side = frame.first_user
             arrival = nm.StreamArrival(port=self.port, data=frame.data, end=frame.end or last_end,

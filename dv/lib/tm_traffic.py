@@ -80,13 +80,14 @@ class PairPlan:
         """Largest number of frames of one source by which a late copy trailed its early copy."""
         starts = {}
         for record, key in self.records[self.early]:
-            starts.setdefault(key[0], []).append((key[1], record.start))
+            if record.sent:
+                starts.setdefault(key[0], []).append((key[1], record.start))
         worst = 0
         for record, key in self.records[self.late]:
             if key is None or not record.sent:
                 continue
             s, j = key
-            ahead = [jj for jj, start in starts[s] if start <= record.start]
+            ahead = [jj for jj, start in starts.get(s, []) if start <= record.start]
             if ahead:
                 worst = max(worst, max(ahead) - j)
         return worst

@@ -69,6 +69,7 @@ class Register:
 
 
 def _register_map():
+    # ASYM_A and ASYM_B belong to release 2 and read as zero until then
     regs = [
         Register("ID",              0x0000, "RO",  0x544D4852, 0xFFFFFFFF),
         Register("VERSION",         0x0004, "RO",  0x00010000, 0xFFFFFFFF),
@@ -100,10 +101,10 @@ def _register_map():
     regs += [
         Register("PHY_RX_LAT_A",     0x0180, "RW",  0, 0xFFFFFFFF),
         Register("PHY_TX_LAT_A",     0x0184, "RW",  0, 0xFFFFFFFF),
-        Register("ASYM_A",           0x0188, "RW",  0, 0xFFFFFFFF),
+        Register("ASYM_A",           0x0188, "RW",  0, 0x00000000),
         Register("PHY_RX_LAT_B",     0x0190, "RW",  0, 0xFFFFFFFF),
         Register("PHY_TX_LAT_B",     0x0194, "RW",  0, 0xFFFFFFFF),
-        Register("ASYM_B",           0x0198, "RW",  0, 0xFFFFFFFF),
+        Register("ASYM_B",           0x0198, "RW",  0, 0x00000000),
         Register("PHC_CMD",          0x0200, "WO",  0, 0x00000007),
         Register("PHC_SEC_HI",       0x0204, "RW",  0, 0x0000FFFF),
         Register("PHC_SEC_LO",       0x0208, "RW",  0, 0xFFFFFFFF),
@@ -394,6 +395,9 @@ class DuplicateTable:
 class NodeModel:
 
     def __init__(self):
+        self.expected = []
+        self.local_frames = []
+        self.order = 0
         self.reset()
         self.finish_init()
 
@@ -404,10 +408,7 @@ class NodeModel:
         self.drops = [[0] * 8 for _ in range(4)]
         self.table = DuplicateTable()
         self.seq_counter = 0
-        self.expected = []
         self.pending = {}
-        self.local_frames = []
-        self.order = 0
         self.init_done = False
 
     def finish_init(self):
@@ -717,14 +718,14 @@ class NodeModel:
                 group = self._order_headers(group)
             for _, _, item, what in group:
                 if what == "reset":
-                    kept = self.expected
-                    for item in kept:
+                    for item in self.expected:
                         if item.deadline is None:
                             item.required = False
                             item.prefix_ok = True
                             item.deadline = time + 2
+                    for local in self.local_frames:
+                        local["lost"] = True
                     self.reset()
-                    self.expected = kept
                     records.clear()
                 elif what == "write":
                     self.write(*item)
@@ -740,7 +741,8 @@ class NodeModel:
                 elif what == "stream":
                     self._stream_frame(item)
                 elif what == "commit":
-                    if item < len(self.local_frames) and self.local_frames[item]["seq"] is None:
+                    if (item < len(self.local_frames) and self.local_frames[item]["seq"] is None
+                            and not self.local_frames[item].get("lost")):
                         self._commit(self.local_frames[item])
         for local in self.local_frames:
             if local["seq"] is None:
