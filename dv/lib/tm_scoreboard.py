@@ -68,6 +68,9 @@ class Scoreboard:
                 if egress in (nm.PORT_A, nm.PORT_B) and not o.truncated and not o.fcs_good and not o.stomped:
                     self.error("%s egress frame at cycle %s has a bad FCS that is not a stomp"
                                % (nm.PORT_NAMES[egress], o.start))
+                if egress in (nm.PORT_IL, nm.PORT_HOST) and not o.sof:
+                    self.error("%s frame without the start-of-frame bit on its first beat"
+                               % nm.PORT_NAMES[egress])
                 candidates = self._candidates(o, pool)
                 if not candidates:
                     self.error("unexpected frame on %s at cycle %s: %d bytes%s%s %s"
