@@ -78,6 +78,38 @@ async def test_cut_through_latency(dut):
     assert worst <= LATENCY_LIMIT, "cut-through latency %d cycles exceeds %d" % (worst, LATENCY_LIMIT)
 
 
+@cocotb.test()
+async def test_top_class_behind_saturation(dut):
+    """A class 7 frame behind saturating class 0 traffic waits at most 48 + 386 cycles."""
+    env = TopEnv(dut, seed=34)
+    await env.start()
+    limit = LATENCY_LIMIT + 386
+    for n in range(16):
+        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000D0"), 1514, 880000 + n))
+    source = source_mac(60)
+    for n in range(12):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 881000 + n), ident=("bulk", n))
+    await env.cycles(386 * 6)
+    probes = []
+    for n in range(3):
+        record = env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, 12 + n, 0, 200, 882000 + n, vlan=0xE000 | 7),
+                                           ident=("top", n))
+        probes.append(record)
+        for k in range(3):
+            env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, 15 + 3 * n + k, 0, 1522, 883000 + 3 * n + k),
+                                      ident=("bulk", 100 + 3 * n + k))
+    await wait_sent(env)
+    board = await env.check("top_class_behind_saturation")
+    waits = []
+    for record in probes:
+        out = [m.observed for m in board.matched(nm.PORT_B) if m.expected.ident == record.ident]
+        assert out, "class 7 frame %s not forwarded" % (record.ident,)
+        waits.append(out[0].start - record.start)
+    report(env, "top_class_wait", ["Class 7 behind saturating class 0 on ring B: waits %s cycles, limit %d"
+                                   % (waits, limit)])
+    assert max(waits) <= limit, "class 7 frame waited %d cycles" % max(waits)
+
+
 # -----------------------------------------------------------------------------
 # Line rate
 # -----------------------------------------------------------------------------
