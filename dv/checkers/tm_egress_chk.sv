@@ -13,7 +13,6 @@ module tm_egress_chk #(
     input wire [`TM_DATA_W-1:0] m_data,
     input wire                  m_sof,
     input wire                  m_eof,
-    input wire                  underrun,
     input wire [           2:0] rq_count,
     input wire                  rel_valid,
     input wire                  rel_ready,
@@ -43,8 +42,9 @@ module tm_egress_chk #(
   // ---------------------------------------------------------------------------
   // Egress stream
   // ---------------------------------------------------------------------------
+  // an open frame on a ring egress must have its next beat whenever the MAC is ready
   a_no_underrun :
-  assert property (@(posedge clk) disable iff (rst) RING |-> !underrun)
+  assert property (@(posedge clk) disable iff (rst) RING && open_reg && m_ready |-> m_valid)
   else $error("tm_egress_chk: ring egress %0d underran inside a frame", EG);
 
   a_hold_beat :
@@ -91,7 +91,6 @@ bind tm_egress tm_egress_chk #(
     .m_data   (m_data),
     .m_sof    (m_sof),
     .m_eof    (m_eof),
-    .underrun (underrun),
     .rq_count (rq_count),
     .rel_valid(rel_valid),
     .rel_ready(rel_ready),

@@ -21,3 +21,20 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'pps_in'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'event_in'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_a'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_b'*"
+
+// Switch: the interlink and host ingress and egress instances leave open the
+// bypass, hold, sequence and local-frame connections that only ring ports use
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_switch.v" -match "*_x'*"
+
+// Switch head FIFO: the bypass port reads data, keep, end and status of a stored beat
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_head_fifo.v" -match "*'b_beat'*"
+
+// Switch admission: arriving ring decisions are read for their hold fields only,
+// the cell count takes bits 12:6 of the rounded length, and the host egress is
+// never a target of a precharge
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'desc_a'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'desc_b'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_a'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_b'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'rest'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'cfg_port_enable'*"

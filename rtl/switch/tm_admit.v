@@ -134,13 +134,13 @@ module tm_admit (
     cam_hi_ok = 1'b0;
     for (c = NCAM - 1; c >= 0; c = c - 1) begin
       if (!cam_valid[c]) begin
-        cam_lo    = c;
+        cam_lo    = c[2:0];
         cam_lo_ok = 1'b1;
       end
     end
     for (c = 0; c < NCAM; c = c + 1) begin
       if (!cam_valid[c]) begin
-        cam_hi    = c;
+        cam_hi    = c[2:0];
         cam_hi_ok = 1'b1;
       end
     end
@@ -182,7 +182,7 @@ module tm_admit (
     pick = 1'b0;
     pp   = 2'd0;
     for (q = 3; q >= 0; q = q - 1) begin
-      idx = rr_reg + q;
+      idx = rr_reg + q[1:0];
       if ((dq_nonempty[idx] || dec_valid[idx]) && und_valid[idx]) begin
         pick = 1'b1;
         pp   = idx;
@@ -210,10 +210,10 @@ module tm_admit (
   always @(*) begin
     committed_sum = 18'd0;
     for (m = 0; m < NQ; m = m + 1)
-    committed_sum = committed_sum + ((occ[m] > cfg_reserve[m*12+:12]) ? occ[m] : cfg_reserve[m*12+:12]);
+    committed_sum = committed_sum + {6'd0, (occ[m] > cfg_reserve[m*12+:12]) ? occ[m] : cfg_reserve[m*12+:12]};
   end
 
-  wire [17:0] pool_used = committed_reg + adm_delta_reg + precharge_reg;
+  wire [17:0] pool_used = committed_reg + {5'd0, adm_delta_reg} + {5'd0, precharge_reg};
   wire [13:0] shared_free = (pool_used >= POOL_TOTAL) ? 14'd0 : POOL_TOTAL - pool_used[13:0];
 
   // release picked this cycle
@@ -225,7 +225,7 @@ module tm_admit (
     rel_pick = 1'b0;
     rel_e    = 2'd0;
     for (q = 3; q >= 0; q = q - 1) begin
-      rel_idx = rel_rr_reg + q;
+      rel_idx = rel_rr_reg + q[1:0];
       if (rel_valid[rel_idx]) begin
         rel_pick = 1'b1;
         rel_e    = rel_idx;
@@ -255,8 +255,9 @@ module tm_admit (
   wire rec_empty = und_empty[p];
   wire [13:0] est_len = (d[`TM_DESC_LEN] != 0) ? d[`TM_DESC_LEN] : cfg_max_len - 14'd4;
   wire [6:0] charge = rec_done ? und_ncells[p*7+:7] : cells_of(est_len);
-  wire other = p[0] ? 1'b0 : 1'b1;
-  wire        bypass = ring && dest[other] && byp_ready[other] && !pend_enq[other] &&
+  wire other = !p[0];
+  wire [1:0] other_port = {1'b0, other};
+  wire        bypass = ring && dest[other_port] && byp_ready[other] && !pend_enq[other_port] &&
                        bp_holding[p[0]] && und_held[p] && (bp_tag[p[0]*3+:3] == und_tag[p*3+:3]);
   wire        hold_match = ring && bp_holding[p[0]] && und_held[p] &&
                            (bp_tag[p[0]*3+:3] == und_tag[p*3+:3]);
@@ -265,6 +266,7 @@ module tm_admit (
   reg [3:0] drop;
   reg [13:0] left;
   reg [13:0] need_sum;
+  reg [4:0] qi;
   reg [11:0] base;
   reg [12:0] grown;
   reg [11:0] resv;
@@ -277,18 +279,19 @@ module tm_admit (
     left     = shared_free;
     need_sum = 14'd0;
     for (e = 0; e < 4; e = e + 1) begin
-      base  = occ[e*8+cls] - ((rel_go && rel_q == e * 8 + cls) ? {5'd0, rel_n} : 12'd0);
-      grown = base + charge;
-      resv  = cfg_reserve[(e*8+cls)*12+:12];
-      lim   = cfg_limit[(e*8+cls)*12+:12];
-      need  = ((grown > resv) ? grown : {1'b0, resv}) - ((base > resv) ? base : resv);
-      if (dest[e] && !(bypass && e == other)) begin
+      qi    = {e[1:0], cls};
+      base  = occ[qi] - ((rel_go && rel_q == qi) ? {5'd0, rel_n} : 12'd0);
+      grown = {1'b0, base} + {6'd0, charge};
+      resv  = cfg_reserve[qi*12+:12];
+      lim   = cfg_limit[qi*12+:12];
+      need  = ((grown > {1'b0, resv}) ? grown : {1'b0, resv}) - {1'b0, (base > resv) ? base : resv};
+      if (dest[e] && !(bypass && e[1:0] == {1'b0, other})) begin
         if (!ring) begin
           acc[e]   = 1'b1;
           need_sum = need_sum + need;
         end else if ((rec_empty) || (e == `TM_DEST_IL && d[`TM_DESC_HOLD] && !d_camok)) begin
           drop[e] = 1'b1;
-        end else if (grown <= resv || (grown <= lim && need <= left)) begin
+        end else if (grown <= {1'b0, resv} || (grown <= {1'b0, lim} && {1'b0, need} <= left)) begin
           acc[e]   = 1'b1;
           left     = left - need;
           need_sum = need_sum + need;
@@ -308,9 +311,10 @@ module tm_admit (
   wire [12:0] pc_amount = max_cells_reg * pc_kk;
   reg pc_fit;
   always @(*) begin
-    pc_fit = (pc_amount <= shared_free);
+    pc_fit = ({1'b0, pc_amount} <= shared_free);
     for (m = 0; m < 24; m = m + 1) begin
-      if ((m < 16 || pc_host) && occ[m] + max_cells_reg > cfg_limit[m*12+:12]) pc_fit = 1'b0;
+      if ((m < 16 || pc_host) && occ[m] + {5'd0, max_cells_reg} > cfg_limit[m*12+:12])
+        pc_fit = 1'b0;
     end
   end
   wire           pc_go = !pick && (pc_pick != 2'd0) && pc_fit;
@@ -363,7 +367,7 @@ module tm_admit (
 
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
-        if (dec_valid[z] && !(pick && pp == z && fresh)) begin
+        if (dec_valid[z] && !(pick && pp == z[1:0] && fresh)) begin
           dq_desc[{z[1:0], dq_wp[z][0]}]  <= dec_desc[z*DW+:DW];
           dq_camok[{z[1:0], dq_wp[z][0]}] <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
           dq_cam[{z[1:0], dq_wp[z][0]}]   <= (z == 0) ? cam_lo : cam_hi;
@@ -395,7 +399,7 @@ module tm_admit (
         res_valid[p]     <= 1'b1;
         res_bufmask      <= acc;
         res_charge       <= charge;
-        for (z = 0; z < 4; z = z + 1) if (drop[z]) ev_tail_drop[z*8+cls] <= 1'b1;
+        for (z = 0; z < 4; z = z + 1) if (drop[z]) ev_tail_drop[{z[1:0], cls}] <= 1'b1;
         if (bypass) begin
           bp_go[p[0]]   <= 1'b1;
           byp_go[other] <= 1'b1;
@@ -414,15 +418,15 @@ module tm_admit (
       end
 
       if (pc_go) begin
-        pc_gnt[pc_pick-1'b1]                    <= 1'b1;
+        pc_gnt[pc_host]                         <= 1'b1;
         pc_fifo[{pc_host, pc_wp[pc_host][1:0]}] <= pc_amount;
         pc_wp[pc_host]                          <= pc_wp[pc_host] + 1'b1;
       end
 
       // occupancy
       for (z = 0; z < NQ; z = z + 1) begin
-        occ[z] <= occ[z] + ((pick && acc[z>>3] && cls == (z & 7)) ? {5'd0, charge} : 12'd0)
-                         - ((rel_go && rel_q == z) ? {5'd0, rel_n} : 12'd0);
+        occ[z] <= occ[z] + ((pick && acc[z[4:3]] && cls == z[2:0]) ? {5'd0, charge} : 12'd0)
+                         - ((rel_go && rel_q == z[4:0]) ? {5'd0, rel_n} : 12'd0);
       end
 
       // releases
@@ -457,7 +461,7 @@ module tm_admit (
       end
       for (z = 0; z < NCAM; z = z + 1) begin
         if (cam_valid[z] && !cam_settled[z] && settle_valid && cam_port[z] == settle_port &&
-            cam_gen[z] == settle_gen && !(pick && d_camok && d_cam == z)) begin
+            cam_gen[z] == settle_gen && !(pick && d_camok && d_cam == z[2:0])) begin
           if (cam_linked[z]) begin
             cam_valid[z] <= 1'b0;
             if (!cam_orphan[z]) begin

@@ -41,6 +41,8 @@ module tm_buffer (
   localparam NCELL = `TM_NCELL;
   localparam NREQ = `TM_NPORT + 1;
   localparam FREE_DEPTH = 8;
+  localparam [CW-1:0] LAST_CELL = {CW{1'b1}};
+  localparam [CW:0] ALL_CELLS = NCELL;
 
   // ---------------------------------------------------------------------------
   // Initialization and slot counter
@@ -56,7 +58,7 @@ module tm_buffer (
       slot_reg      <= 3'd0;
     end else if (!init_reg) begin
       init_addr_reg <= init_addr_reg + 1'b1;
-      if (init_addr_reg == NCELL - 1) init_reg <= 1'b1;
+      if (init_addr_reg == LAST_CELL) init_reg <= 1'b1;
     end else begin
       slot_reg <= slot_reg + 1'b1;
     end
@@ -118,9 +120,9 @@ module tm_buffer (
   // ---------------------------------------------------------------------------
   // Free requests
   // ---------------------------------------------------------------------------
-  reg     [  CW-1:0] fq_head                            [0:FREE_DEPTH-1];
-  reg     [  CW-1:0] fq_tail                            [0:FREE_DEPTH-1];
-  reg     [     6:0] fq_ncells                          [0:FREE_DEPTH-1];
+  reg     [  CW-1:0] fq_head                                        [0:FREE_DEPTH-1];
+  reg     [  CW-1:0] fq_tail                                        [0:FREE_DEPTH-1];
+  reg     [     6:0] fq_ncells                                      [0:FREE_DEPTH-1];
   reg     [     3:0] fq_wr_reg;
   reg     [     3:0] fq_rd_reg;
   reg     [     2:0] fq_rr_reg;
@@ -129,16 +131,19 @@ module tm_buffer (
   wire               fq_empty = (fq_count == 0);
 
   reg     [NREQ-1:0] fq_grant;
+  wire    [     7:0] fr_valid_ext = {{(8 - NREQ) {1'b0}}, fr_valid};
   reg     [     3:0] fq_pick;
+  // one-hot rows, so no write index can pass the end of the grant vector
+  wire    [    63:0] fq_one = 64'h8040_2010_0804_0201;
   integer            i;
   always @(*) begin
     fq_grant = {NREQ{1'b0}};
     for (i = NREQ - 1; i >= 0; i = i - 1) begin
-      fq_pick = fq_rr_reg + i;
+      fq_pick = {1'b0, fq_rr_reg} + i[3:0];
       if (fq_pick >= NREQ) fq_pick = fq_pick - NREQ;
-      if (fr_valid[fq_pick]) begin
+      if (fr_valid_ext[fq_pick[2:0]]) begin
         fq_grant = {NREQ{1'b0}};
-        fq_grant[fq_pick] = 1'b1;
+        fq_grant = fq_one[fq_pick[2:0]*8+:NREQ];
       end
     end
     if (fq_full || !init_reg) fq_grant = {NREQ{1'b0}};
@@ -155,7 +160,6 @@ module tm_buffer (
   reg [CW-1:0] free_tail_reg;
   reg [CW:0] free_count_reg;
   reg pop_prev_reg;
-  reg [1:0] pop_port_reg;
   wire [CW-1:0] link1_rdata;
   wire [CW-1:0] free_head_now = pop_prev_reg ? link1_rdata : free_head_reg;
 
@@ -178,7 +182,7 @@ module tm_buffer (
       for (k = `TM_NPORT - 1; k >= 0; k = k - 1) begin
         if (spare_count_reg[k] < 2) begin
           pop      = 1'b1;
-          pop_port = k;
+          pop_port = k[1:0];
         end
       end
       if (spare_count_reg[slot_port] < 2) pop_port = slot_port;
@@ -244,18 +248,16 @@ module tm_buffer (
   always @(posedge clk) begin
     if (rst) begin
       free_head_reg  <= {CW{1'b0}};
-      free_tail_reg  <= NCELL - 1;
+      free_tail_reg  <= LAST_CELL;
       free_count_reg <= {(CW + 1) {1'b0}};
       pop_prev_reg   <= 1'b0;
-      pop_port_reg   <= 2'd0;
       fq_wr_reg      <= 4'd0;
       fq_rd_reg      <= 4'd0;
       fq_rr_reg      <= 3'd0;
     end else begin
-      if (!init_reg && init_addr_reg == NCELL - 1) free_count_reg <= NCELL;
+      if (!init_reg && init_addr_reg == LAST_CELL) free_count_reg <= ALL_CELLS;
 
       pop_prev_reg <= pop;
-      pop_port_reg <= pop_port;
       if (pop_prev_reg) free_head_reg <= link1_rdata;
 
       if (append) begin
@@ -263,7 +265,7 @@ module tm_buffer (
         fq_rd_reg     <= fq_rd_reg + 1'b1;
       end
       if (init_reg)
-        free_count_reg <= free_count_reg + (append ? fq_ncells[fq_rd_reg[2:0]] : 7'd0) - (pop ? 1'b1 : 1'b0);
+        free_count_reg <= free_count_reg + (append ? {5'd0, fq_ncells[fq_rd_reg[2:0]]} : 12'd0) - {11'd0, pop};
 
       if (|fq_grant) begin
         fq_wr_reg <= fq_wr_reg + 1'b1;
@@ -294,7 +296,7 @@ module tm_buffer (
         spare_count_reg[s] <= 2'd0;
       end else begin
         case ({
-          pop && pop_port == s, spare_take[s] && spare_count_reg[s] != 0
+          pop && pop_port == s[1:0], spare_take[s] && spare_count_reg[s] != 0
         })
           2'b10: begin
             if (spare_count_reg[s] == 0) spare0_reg[s] <= free_head_now;
@@ -328,7 +330,7 @@ module tm_buffer (
 
   always @(*) begin
     spare_total = {(CW + 2) {1'b0}};
-    for (s = 0; s < `TM_NPORT; s = s + 1) spare_total = spare_total + spare_count_reg[s];
+    for (s = 0; s < `TM_NPORT; s = s + 1) spare_total = spare_total + {11'd0, spare_count_reg[s]};
   end
 
   assign free_cells = free_count_reg + spare_total[CW:0];

@@ -66,9 +66,7 @@ module tm_cell_writer #(
     output wire [`TM_CELL_W-1:0] fr_head,
     output wire [`TM_CELL_W-1:0] fr_tail,
     output wire [           6:0] fr_ncells,
-    input  wire                  fr_ready,
-
-    output wire [6:0] undecided_cells
+    input  wire                  fr_ready
 );
 
   localparam CW = `TM_CELL_W;
@@ -228,7 +226,7 @@ module tm_cell_writer #(
       end
     end else if (f_valid && in_frame_reg) begin
       asm_next[word_reg*32+:32] = f_data;
-      nbytes_next               = nbytes_reg + keep_bytes;
+      nbytes_next               = nbytes_reg + {9'd0, keep_bytes};
       word_next                 = word_reg + 1'b1;
       if (f_eof) begin
         if (!stg_valid_reg) begin
@@ -292,7 +290,6 @@ module tm_cell_writer #(
   assign und_ncells = rec_ncells[dp];
   assign und_held   = rec_held[dp];
   assign und_tag    = rec_tag[dp];
-  assign undecided_cells = undecided_reg;
 
   genvar g;
   generate

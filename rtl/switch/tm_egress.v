@@ -97,15 +97,13 @@ module tm_egress #(
     output reg  [`TM_STAT_W-1:0] m_status,
     output reg  [`TM_DESC_W-1:0] m_desc,
     output reg  [`TM_TIME_W-1:0] m_ts,
-    output reg  [ `TM_RAW_W-1:0] m_raw,
-    output wire                  underrun
+    output reg  [ `TM_RAW_W-1:0] m_raw
 );
 
   localparam CW = `TM_CELL_W;
   localparam NC = `TM_NCLASS;
   localparam RING = (EG < 2);
   localparam IL = (EG == 2);
-  localparam HOST = (EG == 3);
 
   localparam SRC_IDLE = 2'd0;
   localparam SRC_BUF = 2'd1;
@@ -129,7 +127,7 @@ module tm_egress #(
   reg [NC-1:0] strict_set;
   integer i;
   always @(*) begin
-    for (i = 0; i < NC; i = i + 1) strict_set[i] = (i + strict_n >= NC);
+    for (i = 0; i < NC; i = i + 1) strict_set[i] = ({1'b0, i[3:0]} + {1'b0, strict_n} >= 5'd8);
   end
   wire [NC-1:0] strict_busy = q_nonempty & strict_set;
   wire [NC-1:0] drr_busy = q_nonempty & ~strict_set;
@@ -137,7 +135,7 @@ module tm_egress #(
   reg  [   2:0] best_strict;
   always @(*) begin
     best_strict = 3'd0;
-    for (i = 0; i < NC; i = i + 1) if (strict_busy[i]) best_strict = i;
+    for (i = 0; i < NC; i = i + 1) if (strict_busy[i]) best_strict = i[2:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -197,7 +195,7 @@ module tm_egress #(
     drr_step  = drr_cls_reg;
     drr_found = 1'b0;
     for (i = NC; i >= 1; i = i - 1) begin
-      cand = drr_cls_reg + i;
+      cand = drr_cls_reg + i[2:0];
       if (drr_busy[cand]) begin
         drr_step  = cand;
         drr_found = 1'b1;
@@ -216,7 +214,7 @@ module tm_egress #(
   reg [1:0] src_reg;
   reg [CW-1:0] cur_head_reg;
   reg [2:0] cur_cls_reg;
-  reg [FD_W-1:0] cur_desc_reg;
+  reg [6:0] cur_charge_reg;
   reg [511:0] cur_buf_reg;
   reg cur_valid_reg;
   reg [3:0] cur_w_reg;
@@ -339,14 +337,12 @@ module tm_egress #(
   wire sq_ok = !sp_seq || (sq_have_reg && sq_head_reg == pf_head[sel_pf]);
   wire sp_ready = sp_valid && pf_desc_ok[sel_pf] && pf_cell_ok[sel_pf] && sp_start_ok;
 
-  // source address from frame bytes 6 to 11 (cell words 6 and 7)
+  // source address: frame bytes 6 to 11, behind the 5-word prefix
   wire [511:0] sp_cell = pf_cell[sel_pf];
-  wire [63:0] sp_w67 = sp_cell[6*32+:64];
+  wire [47:0] sp_sa = sp_cell[6*32+16+:48];
   assign sq_req = sq_wait_reg && !sq_gnt;
   assign sq_head = sq_head_reg;
-  assign sq_src = {
-    sp_w67[23:16], sp_w67[31:24], sp_w67[39:32], sp_w67[47:40], sp_w67[55:48], sp_w67[63:56]
-  };
+  assign sq_src = {sp_sa[7:0], sp_sa[15:8], sp_sa[23:16], sp_sa[31:24], sp_sa[39:32], sp_sa[47:40]};
 
   wire room = (rq_count < 3'd2) && !q_busy;
   wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_go;
@@ -426,7 +422,6 @@ module tm_egress #(
   // ---------------------------------------------------------------------------
   wire [13:0] drr_len = sp_end_ok ? {2'b00, sp_end[E_LEN+:12]} :
                         (sp_d[`TM_DESC_LEN] != 0) ? sp_d[`TM_DESC_LEN] : cfg_max_len;
-  reg out_open_reg;
   reg [`TM_DESC_W-1:0] next_desc_reg;
   reg [159:0] next_meta_reg;
 
@@ -437,7 +432,6 @@ module tm_egress #(
     if (rst) begin
       src_reg       <= SRC_IDLE;
       m_valid       <= 1'b0;
-      out_open_reg  <= 1'b0;
       rd_busy_reg   <= 1'b0;
       dr_busy_reg   <= 1'b0;
       er_busy_reg   <= 1'b0;
@@ -536,7 +530,7 @@ module tm_egress #(
           nxt_buf_reg  <= r_data;
           nxt_next_reg <= r_next;
         end else begin
-          j = (rd_who_reg == RD_PF1);
+          j = (rd_who_reg == RD_PF1) ? 1 : 0;
           if (pf_valid[j] && pf_head[j] == rd_head_reg) begin
             pf_cell_ok[j] <= 1'b1;
             pf_cell[j]    <= r_data;
@@ -628,7 +622,6 @@ module tm_egress #(
           end
         end
       end
-      if (ld && (take_buf || take_byp || take_loc || go_first)) out_open_reg <= !frame_end;
 
       // frame end: release a buffer frame
       if (frame_end) begin
@@ -638,7 +631,7 @@ module tm_egress #(
           rq_tail[rq_wp_reg[1:0]]   <= end_now[E_TAIL+:CW];
           rq_ncells[rq_wp_reg[1:0]] <= ncells_now;
           rq_class[rq_wp_reg[1:0]]  <= cur_cls_reg;
-          rq_charge[rq_wp_reg[1:0]] <= cur_desc_reg[FD_W-1-:7];
+          rq_charge[rq_wp_reg[1:0]] <= cur_charge_reg;
         end
       end
 
@@ -661,22 +654,22 @@ module tm_egress #(
         if (sp_seq) sq_have_reg <= 1'b0;
       end
       if (go_pf) begin
-        src_reg       <= SRC_BUF;
-        first_reg     <= 1'b1;
-        next_desc_reg <= out_desc;
-        next_meta_reg <= sp_cell[159:0];
-        cur_head_reg  <= pf_head[sel_pf];
-        cur_cls_reg   <= pf_cls[sel_pf];
-        cur_desc_reg  <= sp_desc;
-        cur_buf_reg   <= sp_cell;
-        cur_valid_reg <= 1'b1;
-        cur_next_reg  <= pf_next[sel_pf];
-        cur_w_reg     <= 4'd5;
-        cur_k_reg     <= 7'd0;
-        nxt_ok_reg    <= 1'b0;
-        bytes_reg     <= 12'd0;
-        end_known_reg <= sp_end_ok;
-        end_reg       <= sp_end;
+        src_reg        <= SRC_BUF;
+        first_reg      <= 1'b1;
+        next_desc_reg  <= out_desc;
+        next_meta_reg  <= sp_cell[159:0];
+        cur_head_reg   <= pf_head[sel_pf];
+        cur_cls_reg    <= pf_cls[sel_pf];
+        cur_charge_reg <= sp_desc[FD_W-1-:7];
+        cur_buf_reg    <= sp_cell;
+        cur_valid_reg  <= 1'b1;
+        cur_next_reg   <= pf_next[sel_pf];
+        cur_w_reg      <= 4'd5;
+        cur_k_reg      <= 7'd0;
+        nxt_ok_reg     <= 1'b0;
+        bytes_reg      <= 12'd0;
+        end_known_reg  <= sp_end_ok;
+        end_reg        <= sp_end;
       end
       if (go_first) begin
         cur_w_reg <= 4'd6;
@@ -701,6 +694,5 @@ module tm_egress #(
   assign deq_valid = go_pf || go_discard;
   assign deq_class = pf_cls[sel_pf];
 
-  assign underrun  = RING && out_open_reg && m_ready && !m_valid;
 
 endmodule

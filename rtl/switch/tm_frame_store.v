@@ -44,7 +44,7 @@ module tm_frame_store #(
   always @(*) begin
     dgnt = 4'd0;
     for (i = 3; i >= 0; i = i - 1) begin
-      didx = drr_reg + i;
+      didx = drr_reg + i[1:0];
       if (dr_req[didx]) begin
         dgnt       = 4'd0;
         dgnt[didx] = 1'b1;
@@ -83,14 +83,14 @@ module tm_frame_store #(
     wgnt = 4'd0;
     rgnt = 4'd0;
     for (i = 3; i >= 0; i = i - 1) begin
-      eidx = wrr_reg + i;
+      eidx = wrr_reg + i[1:0];
       if (ew_req[eidx]) begin
         wgnt       = 4'd0;
         wgnt[eidx] = 1'b1;
       end
     end
     for (i = 3; i >= 0; i = i - 1) begin
-      eidx = err_reg + i;
+      eidx = err_reg + i[1:0];
       if (er_req[eidx]) begin
         rgnt       = 4'd0;
         rgnt[eidx] = 1'b1;
@@ -142,9 +142,9 @@ module tm_frame_store #(
       dr_ack <= dgnt;
       er_ack <= rgnt;
       for (i = 0; i < 4; i = i + 1) begin
-        if (dgnt[i]) drr_reg <= i + 1;
-        if (wgnt[i]) wrr_reg <= i + 1;
-        if (rgnt[i]) err_reg <= i + 1;
+        if (dgnt[i]) drr_reg <= i[1:0] + 2'd1;
+        if (wgnt[i]) wrr_reg <= i[1:0] + 2'd1;
+        if (rgnt[i]) err_reg <= i[1:0] + 2'd1;
       end
     end
   end

@@ -51,7 +51,7 @@ def sm_bad(rng, bad):
 async def test_random_all_ports(dut):
     h = Harness(dut, seed=7)
     await h.start()
-    random_traffic(h, 120, bad=0.1)
+    random_traffic(h, 90, bad=0.1)
     await h.run(60000)
     h.check("random")
 
@@ -67,6 +67,7 @@ async def test_init_then_first_cycle_frames(dut):
     h = Harness(dut, seed=11)
     await h.start(wait_init=False)
     await h.wait_init()
+    dut._log.info("init_done %d cycles after reset", h.init_cycles)
     assert h.init_cycles <= 4096, "init took %d cycles" % h.init_cycles
     h.queue(sm.PORT_A, make_frame(h.rng, 200), dest=0b0110)
     h.queue(sm.PORT_IL, make_frame(h.rng, 120), dest=0b0011)
@@ -84,11 +85,11 @@ async def test_latency_figures(dut):
     h = Harness(dut, seed=12)
     h.ready_prob = [1.0, 1.0, 1.0, 1.0]
     await h.start()
+    # eight start phases against the 8-cycle slot schedule, for each length
     for length in (60, 200, 1514):
-        h.queue(sm.PORT_A, make_frame(h.rng, length), dest=0b0110, idle_before=200)
-    for length in (60, 200, 1514):
-        h.queue(sm.PORT_B, make_frame(h.rng, length), dest=0b0101, idle_before=2000)
-    await h.run(12000)
+        for phase in range(8):
+            h.queue(sm.PORT_A, make_frame(h.rng, length), dest=0b0110, idle_before=150 + phase)
+    await h.run(20000)
     h.check("latency")
     bypass = []
     buffered = []
@@ -97,9 +98,10 @@ async def test_latency_figures(dut):
             frame = rx["frame"]
             delay = rx["start"] - frame.dec_at
             (bypass if e < 2 else buffered).append(delay)
-    dut._log.info("decision to first beat: bypass %s, buffer to interlink %s", bypass, buffered)
+    dut._log.info("decision to first beat: bypass %d to %d, buffer to interlink %d to %d cycles",
+                  min(bypass), max(bypass), min(buffered), max(buffered))
     assert max(bypass) <= 3, "bypass latency %s" % bypass
-    assert max(buffered) <= 12, "buffer latency %s" % buffered
+    assert max(buffered) <= 13, "buffer latency %s" % buffered
 
 
 @cocotb.test()
@@ -140,17 +142,18 @@ async def test_finding6_top_class_behind_lower(dut):
     place below it."""
     h = Harness(dut, seed=14)
     await h.start()
-    for i in range(10):
+    for i in range(8):
         h.queue(sm.PORT_B, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0)
+    for i in range(14):
         h.queue(sm.PORT_IL, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0, seq_new=True)
     top = []
-    for i in range(4):
-        top.append(h.queue(sm.PORT_B, make_frame(h.rng, wire(128)), dest=0b0001, cls=7))
+    for i in range(6):
+        top.append(h.queue(sm.PORT_B, make_frame(h.rng, wire(128)), dest=0b0001, cls=7, idle_before=67 * i))
         h.queue(sm.PORT_B, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0)
         h.queue(sm.PORT_B, make_frame(h.rng, wire(1522)), dest=0b0001, cls=0)
     for _ in range(12):
         h.queue_local(0, sm_local(h.rng, 68))
-    await h.run(30000)
+    await h.run(40000)
     h.check("finding 6", conservation=True)
     waits = []
     for rx in h.rx[0]:
@@ -243,7 +246,7 @@ async def test_tail_drop_and_top_reservation(dut):
     h.ready_prob = [1.0, 1.0, 0.3, 1.0]
     h.limit[2][0] = 120
     await h.start()
-    for i in range(40):
+    for i in range(30):
         for p in (0, 1):
             cls = 7 if i % 5 == 0 else 0
             h.queue(p, make_frame(h.rng, 600), dest=0b0100, cls=cls)

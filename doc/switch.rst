@@ -1,0 +1,303 @@
+.. =============================================================================
+.. switch.rst : shared buffer, queues and egress schedulers of tm_switch
+.. =============================================================================
+
+##########################
+tm_switch design datasheet
+##########################
+
+1. Design
+=========
+
+``tm_switch`` holds every frame that is not cut through by the bypass in a
+128 KiB shared buffer of 2,048 cells of 64 bytes. Each of the four ingress
+streams (ring A, ring B, interlink, host) passes a 32-word head FIFO and a
+cell writer that packs the frame into cells from its first beat. Each frame
+has one decision from ``tm_fwd``. Admission turns the decision into queue
+entries, one per accepted destination, and four egress schedulers stream the
+frames out of the buffer. A ring frame bound for the other ring leaves
+directly from its head FIFO when that egress is idle with every queue empty.
+
+The unit is split into the modules below.
+
+=================  ============================================================
+Module             Function
+=================  ============================================================
+``tm_switch``      top level, ingress gating and interconnect
+``tm_buffer``      cell RAM, link RAM, free list, slot schedule
+``tm_head_fifo``   32-word ingress FIFO, bypass hold and read port
+``tm_cell_writer`` cell packing, frame records, reserve and truncation
+``tm_admit``       admission, occupancy, reference counts, hold table
+``tm_frame_store`` descriptor RAM and end-information RAM
+``tm_queue``       eight class queues of one egress
+``tm_egress``      scheduler, prefetch, streaming, bypass and local frames
+``tm_seq_unit``    sequence numbers of new-tag frames
+``tm_rec_match``   lookup of a frame among the writers' open records
+=================  ============================================================
+
+2. Buffer
+=========
+
+2.1 Cells
+---------
+
+The first cell of a frame carries a 20-byte prefix and 44 frame bytes, and
+every further cell 64 frame bytes. A frame of ``L`` bytes (without FCS) thus
+occupies ``1 + ceil((L - 44) / 64)`` cells, or one cell when ``L`` is 44 or
+less. The prefix holds the ingress timestamp as cell words 0 to 4: the PHC
+time in bits 95:0 and the raw time in bits 159:96. Every frame carries the
+prefix, because the first cell is written before the decision says whether
+the timestamp is needed. Interlink and host frames carry a zero prefix.
+
+The cell RAM is eight banks of 256 cells, each bank two 256 x 256 macros side
+by side. Cell address bits 10:8 select the bank.
+
+2.2 Slot schedule
+-----------------
+
+The buffer serves its eight clients on a fixed 8-cycle schedule. In every
+slot one cell is accessed, and the link RAM entry of the same cell goes with
+it.
+
+=====  ================  =================================================  ==========================
+Slot   Cell RAM          Link RAM copy 0                                    Link RAM copy 1
+=====  ================  =================================================  ==========================
+0-3    write, writer n   next pointer of a non-last cell, else a free       same write
+                         append
+4-7    read, egress n    read at the same address (next pointer)            free-list pop
+=====  ================  =================================================  ==========================
+
+The link RAM is kept in two single-port copies of 2,048 x 11 bits. Every
+write goes to both. Copy 0 follows the cell schedule, so a reader learns the
+next cell with the cell itself. Copy 1 serves the pops of the free list, so
+allocation never competes with the readers.
+
+The demand at line rate on all four ports is counted below for the worst
+case, 64-byte frames (60 bytes stored, two cells) every 21 cycles on every
+ingress, and every egress streaming. Multicast does not add cell accesses,
+because a frame is stored once and each egress reads at most its own line
+rate.
+
+================================  ==============================  ===================
+Access                            Needed per 21 cycles            Available
+================================  ==============================  ===================
+cell write, per writer            2                               2.6 (own slot)
+cell read, per egress             2 (stream and prefetch)         2.6 (own slot)
+link write (chain), per writer    1                               2.6 (own slot)
+free append, all frames           4                               6.4 (idle writer slots)
+free-list pop, all writers        8                               10.5 (slots 4-7)
+================================  ==============================  ===================
+
+For 1,518-byte frames the demand falls to one cell in 16 cycles per port and
+one free in 386 cycles. Runt frames of one beat at the minimum spacing would
+need more pops than the schedule gives, so their writer stalls on its spare
+cells and the head FIFO absorbs the difference.
+
+2.3 Free list
+-------------
+
+Free cells form a linked list in the link RAM. A frame returns to it with one
+write, the link of the list's tail set to the frame's head, so a free costs
+one slot whatever the frame's length. One cell always stays in the list,
+which keeps the tail valid and makes every append a single write. Each writer
+keeps two spare cells popped in advance.
+
+``free_cells`` counts the free list and the spares. It equals 2,048 whenever
+no frame is held.
+
+After reset the block writes the 2,048 links of the initial list, one a
+cycle, and raises ``init_done`` 2,049 cycles after reset falls.
+
+2.4 Frame records and tables
+----------------------------
+
+Each writer keeps up to four frame records, from the first beat until the
+frame is decided and complete. A record holds the head cell, the count of
+cells written, and at the end the tail, length, status and cell count.
+Egresses find a frame in progress by its head cell among the sixteen
+records. A complete frame's end information is written to the end RAM, and
+its descriptor with its charge to the descriptor RAM at admission, both
+indexed by the head cell.
+
+A reference count of two bits per head cell counts the egress copies still
+to leave. The egress that ends the last copy sends the frame to the free
+list. A frame that no buffered destination took is freed by its writer as
+soon as it is complete. No copy is released before its frame is complete, so
+no cell is freed while a reader holds it.
+
+3. Admission
+============
+
+3.1 Ring frames
+---------------
+
+A ring frame is admitted when its decision arrives, one decision a cycle,
+with the answer on ``adm_valid`` and ``adm_drop`` 1 to 4 cycles later. The
+charge is the frame's cell count if it is complete, otherwise the cell count
+of ``LEN``, or of ``MAX_LEN`` less 4 when ``LEN`` is 0. The writer truncates
+a frame that outgrows its charge and ends it with status bit 4.
+
+Each destination queue ``q`` of the frame is tested in the order A, B,
+interlink, host. The copy is accepted if ``occ[q] + n`` is within the
+reservation, or within the limit while the shared pool has the cells that the
+copy takes beyond the reservation. Otherwise it is dropped, counted on
+``ev_tail_drop`` and reported in ``adm_drop``.
+
+The shared pool holds the cells that neither a reservation, the free-list
+sentinel, the 8 spare cells nor the two ring reserves of 6 cells each set
+aside. Its use is the sum over the queues of ``max(occ, reservation)`` plus
+the interlink and host precharges. A multicast frame is charged to each of
+its queues, which overstates the cells in use and keeps admission safe.
+
+Before its decision, a ring frame is written from its ingress's reserve of 6
+cells, so the first cells never wait. A frame that starts with the reserve
+used up keeps its record but stores nothing, and its buffered copies are
+dropped at admission.
+
+3.2 Interlink and host frames
+-----------------------------
+
+An interlink or host frame waits at its first beat (``s_in_ready`` low) for a
+precharge of ``k`` maximum frames, where ``k`` is the number of enabled
+egresses it may reach (A and B for the interlink, A, B and the interlink for
+the host). The precharge is granted when the shared pool holds it and every
+class queue of those egresses has room for a maximum frame below its limit.
+At the decision the frame is charged its real cell count at each destination,
+never dropped, and the precharge is returned. Because the class is not known
+at the first beat, a queue near its limit in any class holds the stream.
+
+3.3 Held interlink copies
+-------------------------
+
+A decision with ``HOLD`` takes an entry of an 8-entry hold table in the cycle
+it arrives. The settlement of (``HOLD_PORT``, ``HOLD_GEN``) is matched there
+and recorded in two bits indexed by the frame's head cell, so the outcome
+stays with the frame however long it waits in the interlink queue. If the
+table is full, the interlink copy is dropped as a tail drop.
+
+4. Scheduling and egress
+========================
+
+4.1 Order of service
+--------------------
+
+Each egress has eight class queues, each a linked list of head cells through
+a next-frame RAM of its own. The ``STRICT`` top classes are served by strict
+priority. Local frames (``s_loc``, ring egresses only) rank directly below
+class 7 when class 7 is strict, otherwise above all classes. The remaining
+classes share by deficit round robin. A class's deficit grows by its quantum
+when its turn comes, and a frame is charged when it is committed, with its
+length if known and otherwise ``LEN`` or ``MAX_LEN``. The class keeps the
+turn while its deficit is positive, and an empty class loses its deficit.
+
+4.2 Prefetch and commit
+-----------------------
+
+Each egress keeps two prefetch registers: the head frame of the highest
+non-empty strict class, and the current deficit round robin candidate. Each
+holds the frame's first cell, its descriptor and its end information. A
+strict register aimed at a lower class is dropped as soon as a higher class
+fills, so a top-class frame replaces a prefetched lower one. The scheduler
+commits to the next frame at the last beat of the current one, and from idle
+the first beat leaves in the commit cycle.
+
+A prefetched frame may start when:
+
+=============================  ================================================
+Egress and frame               Start condition
+=============================  ================================================
+ring egress, ring frame        complete, or two cells written
+ring egress, stream frame      complete
+interlink, ring frame          first cell written
+interlink, held copy           complete and settled
+interlink, host frame          complete
+host egress                    complete
+=============================  ================================================
+
+A frame that is complete with a non-zero status when it would start is
+discarded and never sent. A held copy whose settlement says the first copy
+was intact is discarded. A frame that started before it was complete and
+ended bad leaves with its status on the last beat.
+
+The two-cell start rule keeps a ring egress from underrunning. Cells of a
+frame that is still arriving are written exactly 16 cycles apart, and an
+egress that has cell 1 when it starts has 11 beats of cell 0 to output while
+it reads the next cell in its slot (at most 7 cycles wait, 2 to load).
+
+4.3 Bypass
+----------
+
+A ring frame bound for the other ring takes the bypass when, at its
+decision, that egress is idle, all its queues and prefetch registers are
+empty, no local frame waits, and the frame's first word is still held in its
+head FIFO. The FIFO holds one frame's start at a time and gives up the hold
+28 words behind its write side. The bypassed copy is not charged and reads
+the head FIFO one word a cycle behind the ingress.
+
+4.4 Egress descriptor
+---------------------
+
+``m_eg_desc``, ``m_eg_ts`` and ``m_eg_raw`` are valid with the first beat.
+The descriptor is the decision's, with ``PATH`` set to the egress (0 for A,
+1 for B) on the ring egresses and ``SEQ`` filled for ``SEQ_NEW`` frames. The
+first ring egress to commit to a ``SEQ_NEW`` frame takes the number with
+``seq_take``, and the other ring egress reads it back, so both copies carry
+the same number. The timestamps come from the prefix. Local frames carry a
+zero descriptor with ``PATH`` set.
+
+A local source must present a beat in every cycle from its first beat to its
+last, because the egress passes it straight to the MAC.
+
+5. Latency
+==========
+
+The figures below were measured by the unit testbench from the cycle in which
+``dec_valid`` is sampled to the cycle in which the egress consumer takes the
+first beat, over eight start phases against the slot schedule.
+
+======================================  ===========  ========
+Path                                    Measured     Share
+======================================  ===========  ========
+ring to ring, bypass                    2 cycles     3
+ring to interlink, from the buffer      5 to 12      12
+top class behind 1,518-byte traffic     21 to 356    386 + 12
+======================================  ===========  ========
+
+6. Reset and initialization
+===========================
+
+Reset clears every pointer, count and record. ``s_in_ready`` stays low and
+ring input is ignored until ``init_done``, after which a ring ingress starts
+at the next start-of-frame beat and a stream ingress discards beats until one
+carries the start-of-frame bit.
+
+7. Verification
+===============
+
+The unit testbench (``dv/tests/switch``) drives all four ingress streams,
+plays the decision unit and the egress consumers, and checks every egress
+frame against ``dv/model/switch_model.py``: bytes, descriptor fields,
+timestamps, status, order per ingress and class, one sequence number for both
+ring copies, local frames, and ``free_cells`` back at 2,048 when the traffic
+has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
+``ev_tail_drop``. The bound checkers assert no ring underrun, stable beats
+under backpressure, the slot schedule, the free-list sentinel, no head FIFO
+overflow on a ring ingress, admission answers within 4 cycles, and cell
+conservation whenever nothing is in flight.
+
+==========================================  ============================================
+Test                                        Covers
+==========================================  ============================================
+``test_basic_paths``                        bypass and buffer paths of one ingress
+``test_random_all_ports``                   four ingresses, holds, bad frames, all classes
+``test_init_then_first_cycle_frames``       ``init_done`` time, frames in the first cycle
+``test_latency_figures``                    section 5 figures
+``test_finding1_line_rate_busy_egress``     design review finding 1
+``test_finding6_top_class_behind_lower``    design review finding 6
+``test_finding11_interlink_full_rate``      design review finding 11
+``test_finding12_ptp_prefix_cut_through``   design review finding 12
+``test_strict_and_drr_shares``              strict class and 3:1 deficit round robin
+``test_tail_drop_and_top_reservation``      tail drop and the class 7 reservation
+``test_holds_settled_early_and_late``       settlement before and long after the head
+``test_reset_mid_traffic``                  reset under traffic, traffic after it
+==========================================  ============================================
