@@ -78,6 +78,7 @@ class Harness:
         self.rx_cur = [None] * NPORT
         self.ring_wait = [0, 0]
         self.local_q = [deque(), deque()]
+        self.local_due = []
         self.local_cur = [None, None]
         self.local_rx = [[], []]
         self.local_sent = [[], []]
@@ -222,6 +223,10 @@ class Harness:
             frame, beat = cur
             if beat == 0:
                 frame.sof_cycle = self.cycle
+                trigger = getattr(frame, "local_after_sof", None)
+                if trigger is not None:
+                    ring, data, offset = trigger
+                    self.local_due.append((self.cycle + offset, ring, data))
             beat += 1
             if beat * 4 >= len(frame.data):
                 frame.eof_cycle = self.cycle
@@ -395,6 +400,10 @@ class Harness:
 
         # local frames: once started, a beat every cycle
         lvalid = lsof = leof = ldata = lkeep = 0
+        for due in list(self.local_due):
+            if due[0] <= self.cycle:
+                self.local_due.remove(due)
+                self.local_q[due[1]].append(due[2])
         for r in range(2):
             if self.local_cur[r] is None and self.local_q[r]:
                 self.local_cur[r] = (self.local_q[r].popleft(), 0)
@@ -421,7 +430,7 @@ class Harness:
     def busy(self):
         return (any(self.pending) or any(s is not None for s in self.sending) or any(self.decisions)
                 or self.settles or any(r is not None for r in self.rx_cur) or any(self.local_q)
-                or any(c is not None for c in self.local_cur))
+                or any(c is not None for c in self.local_cur) or self.local_due)
 
     async def run(self, max_cycles, drain=400):
         quiet = 0

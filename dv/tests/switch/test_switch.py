@@ -196,15 +196,19 @@ async def test_finding12_ptp_prefix_cut_through(dut):
     busy ring egress: no underrun, timestamps presented on the first beat."""
     h = Harness(dut, seed=16)
     await h.start()
-    for size in (64, 90, 200, 700, 1522):
-        h.queue(sm.PORT_IL, make_frame(h.rng, 1400), dest=0b0010, cls=0)
-        h.queue(sm.PORT_A, make_frame(h.rng, wire(size), etype=0x88F7), dest=0b1010, cls=0, meta=1, ptp=1,
-                idle_before=120)
+    # a local frame sent just before each PTP frame's decision keeps egress B
+    # busy, so the PTP frame is read from the buffer while it still arrives
+    for size in (64, 90, 200, 700, 1522, 300, 1000):
+        frame = h.queue(sm.PORT_A, make_frame(h.rng, wire(size), etype=0x88F7), dest=0b1110, cls=0, meta=1,
+                        ptp=1, idle_before=60)
+        frame.local_after_sof = (1, sm_local(h.rng, 68), 20)
     await h.run(12000)
     h.check("finding 12")
-    cut = [r for r in h.rx[1] if r["frame"].ingress == sm.PORT_A and r["start"] < r["frame"].eof_cycle]
-    dut._log.info("finding 12: %d PTP frames left egress B before their ingress ended", len(cut))
-    assert cut, "no PTP frame was cut through from the buffer"
+    cut = [r for r in h.rx[1] if r["frame"].ingress == sm.PORT_A and r["start"] < r["frame"].eof_cycle
+           and r["start"] - r["frame"].dec_at > 3]
+    dut._log.info("finding 12: %d of %d PTP frames left egress B from the buffer before their ingress ended",
+                  len(cut), len(h.rx[1]))
+    assert len(cut) >= 4, "too few PTP frames were cut through from the buffer"
 
 
 @cocotb.test()
