@@ -29,6 +29,11 @@ def pack(values, width):
     return word
 
 
+def value(handle):
+    sample = handle.value
+    return sample.to_unsigned() if hasattr(sample, "to_unsigned") else int(sample)
+
+
 def unpack(word, width):
     return [(word >> (index * width)) & ((1 << width) - 1) for index in range(dm.REQUESTERS)]
 
@@ -61,36 +66,31 @@ class Pins:
     def read(self):
         dut = self.dut
         out = {
-            "init_done": dut.init_done.value.to_unsigned(),
-            "lk_ready": unpack(dut.lk_ready.value.to_unsigned(), 1),
-            "mk_ready": dut.mk_ready.value.to_unsigned(),
-            "ev_evict": dut.ev_evict.value.to_unsigned(),
-            "settle_valid": dut.settle_valid.value.to_unsigned(),
+            "init_done": value(dut.init_done),
+            "lk_ready": unpack(value(dut.lk_ready), 1),
+            "mk_ready": value(dut.mk_ready),
+            "ev_evict": value(dut.ev_evict),
+            "settle_valid": value(dut.settle_valid),
         }
-        valid = dut.vd_valid.value.to_unsigned()
+        valid = value(dut.vd_valid)
         out["vd_valid"] = unpack(valid, 1)
         if valid:
-            out["vd_code"] = unpack(dut.vd_code.value.to_unsigned(), 2)
-            out["vd_forward"] = unpack(dut.vd_forward.value.to_unsigned(), 1)
-            out["vd_gen"] = unpack(dut.vd_gen.value.to_unsigned(), dm.GEN_BITS)
-            out["vd_wait_port"] = unpack(dut.vd_wait_port.value.to_unsigned(), 2)
-            out["vd_wait_gen"] = unpack(dut.vd_wait_gen.value.to_unsigned(), dm.GEN_BITS)
+            out["vd_code"] = unpack(value(dut.vd_code), 2)
+            out["vd_forward"] = unpack(value(dut.vd_forward), 1)
+            out["vd_gen"] = unpack(value(dut.vd_gen), dm.GEN_BITS)
+            out["vd_wait_port"] = unpack(value(dut.vd_wait_port), 2)
+            out["vd_wait_gen"] = unpack(value(dut.vd_wait_gen), dm.GEN_BITS)
         if out["settle_valid"]:
-            out["settle_port"] = dut.settle_port.value.to_unsigned()
-            out["settle_gen"] = dut.settle_gen.value.to_unsigned()
-            out["settle_ok"] = dut.settle_ok.value.to_unsigned()
+            out["settle_port"] = value(dut.settle_port)
+            out["settle_gen"] = value(dut.settle_gen)
+            out["settle_ok"] = value(dut.settle_ok)
         return out
 
 
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
-_clocks = {}
-
-
 async def run_bench(dut, bench, max_cycles=400000):
-    if id(dut) not in _clocks:
-        _clocks[id(dut)] = Clock(dut.clk, PERIOD_PS, unit="ps").start()
     dut.cfg_aging.value = bench.aging
     dut.cfg_suppress_age.value = bench.suppress_age
     pins = Pins(dut)
@@ -100,7 +100,7 @@ async def run_bench(dut, bench, max_cycles=400000):
     idle_since = None
     while True:
         cycle = int(get_sim_time("ps")) // PERIOD_PS - origin
-        init_done = dut.init_done.value.to_unsigned() if bench.reset_release is not None else 0
+        init_done = value(dut.init_done) if bench.reset_release is not None else 0
         pins.write(bench.drive(cycle, init_done))
         await ReadOnly()
         bench.sample(cycle, pins.read())
@@ -136,6 +136,7 @@ async def run_bench(dut, bench, max_cycles=400000):
 
 
 async def run_all(dut, benches):
+    Clock(dut.clk, PERIOD_PS, unit="ps").start()
     failures = []
     for bench in benches:
         errors = await run_bench(dut, bench)
