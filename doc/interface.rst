@@ -182,9 +182,9 @@ directly after the source address is recognized. The HSR tag (EtherType
 0x892F) follows the source address or the VLAN tag. Its second and third
 bytes hold the path identifier (upper four bits) and the LSDU size (lower
 twelve bits), and its fourth and fifth bytes the sequence number. The LSDU
-size counts the bytes from the path identifier to the end of the payload,
-without the FCS. Every field is encoded as tshark's HSR, PRP and PTP
-dissectors decode it.
+size counts the bytes from the path identifier to the end of the frame
+without the FCS, with a frame shorter than 60 bytes counted as padded to 60.
+Every field is encoded as tshark's HSR, PRP and PTP dissectors decode it.
 
 =======================  =========================  =========================
 Field                    Untagged                   VLAN tagged
@@ -244,10 +244,11 @@ after the VLAN tag if the frame has one. The path identifier is that of the
 egress port, the LSDU size is computed from the frame, and both copies carry
 the same sequence number. The number is taken from the node's 16-bit sequence
 counter when the first ring egress commits to sending the frame, so numbers
-leave each ring port in increasing order even when classes overtake one
-another. At that time the pair (source address, number) is recorded in the
-duplicate table with both paths marked, so copies that return around the ring
-are neither delivered nor forwarded again, however late they come.
+leave that ring port in increasing order even when classes overtake one
+another. The other ring port sends the frame with the same number in its own
+queue order. At that time the pair (source address, number) is recorded in
+the duplicate table with both paths marked, so copies that return around the
+ring are neither delivered nor forwarded again, however late they come.
 
 A redundant host frame is handled like an interlink frame. A raw host frame
 is sent unchanged to the ports of its ``port_mask``.
@@ -322,8 +323,8 @@ class), and its other copies are unaffected.
 4.1 Access
 ----------
 
-Registers are 32 bits wide at byte addresses that are multiples of 4. Writes
-honour ``wstrb``. A read of an undefined address returns 0 with ``OKAY``. A
+Registers are 32 bits wide at byte addresses that are multiples of 4. The
+two low address bits are ignored. Writes honour ``wstrb``. A read of an undefined address returns 0 with ``OKAY``. A
 write to a read-only or undefined address is ignored with ``OKAY``. Reserved
 bits read as 0. The slave accepts a transfer in the first cycle after reset
 ends. A write and a read in the same cycle are both served, the write
@@ -425,8 +426,10 @@ A queue's reservation is the number of cells (64 bytes each, of 2,048) kept
 for it alone, and its limit the most it may hold. The shared pool is the
 cells not reserved. The reset value of ``QUEUE`` is a reservation of 0 and a
 limit of 2,047 cells for classes 0 to 6, and a reservation of 52 cells (two
-maximum frames) and a limit of 2,047 for class 7. A frame with a timestamp
-prefix occupies 20 more bytes of buffer.
+maximum frames) and a limit of 2,047 for class 7. Every frame is stored with
+a 20-byte timestamp prefix, because its first cell is written before the
+decision, so a frame of L bytes without FCS occupies
+1 + ceil((L - 44) / 64) cells (one cell for L up to 44).
 
 4.6 Class map
 -------------
@@ -486,10 +489,13 @@ settled.
 ``IRQ_ENABLE``. A status bit is set by its event and cleared by writing 1 to
 it. An event in the same cycle as the clearing write leaves the bit set.
 
+Bit 1 is a level: it is set while the FIFO holds an entry, so writing 1
+clears it only once the FIFO is empty.
+
 ===  ======================================================================
 Bit  Event
 ===  ======================================================================
-0    initialization done
+0    initialization done (rising edge of ``STATUS`` bit 0)
 1    transmit timestamp FIFO not empty
 2    transmit timestamp FIFO overflow (the new entry is lost)
 3    duplicate-table eviction
