@@ -31,9 +31,13 @@ export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config 
 export PYTHONPATH="$root/$suite:$root/dv/lib:$root/dv/model${PYTHONPATH:+:$PYTHONPATH}"
 export TM_BUILD_DIR="$build"
 
+# cycle watchdog: simulated time limit in ns, when given
+limit=()
+if [ -n "${TM_SIM_LIMIT_NS:-}" ]; then limit=(-timeout "$((TM_SIM_LIMIT_NS * 1000))"); fi
+
 cd "$build"
 poppy sim "${args[@]}" -I "$root/rtl/include" --top "$TOP" --timescale 1ns/1ps \
-    --two-state=random:"$seed" --two-state-module "$TOP" \
+    --two-state=random:"$seed" --two-state-module "$TOP" "${limit[@]}" \
     -vpi "$vpi" > "$build/sim.log" 2>&1
 rc=$?
 cd "$root"
