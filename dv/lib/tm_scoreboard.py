@@ -93,7 +93,6 @@ class Scoreboard:
     def _check_order(self):
         for egress, matches in self.matches.items():
             last = {}
-            last_seq = None
             for m in matches:
                 x = m.expected
                 group = (x.ingress, x.klass)
@@ -101,12 +100,25 @@ class Scoreboard:
                     self.error("order broken on %s for ingress %s class %d at cycle %s"
                                % (nm.PORT_NAMES[egress], nm.PORT_NAMES[x.ingress], x.klass, m.observed.start))
                 last[group] = x.order
-                if x.local >= 0 and egress in (nm.PORT_A, nm.PORT_B):
-                    seq = nm.parse(m.observed.data).seq
-                    if last_seq is not None and not 1 <= nm.seq_ahead(seq, last_seq) <= 32767:
-                        self.error("sequence numbers out of order on %s: %d after %d"
-                                   % (nm.PORT_NAMES[egress], seq, last_seq))
-                    last_seq = seq
+
+        # numbers rise on the ring port that committed to each local frame first
+        first = {}
+        for egress in (nm.PORT_A, nm.PORT_B):
+            for m in self.matches[egress]:
+                if m.expected.local >= 0 and m.observed.start is not None:
+                    known = first.get(m.expected.local)
+                    if known is None or m.observed.start < known[1]:
+                        first[m.expected.local] = (egress, m.observed.start)
+        for egress in (nm.PORT_A, nm.PORT_B):
+            last_seq = None
+            for m in self.matches[egress]:
+                if m.expected.local < 0 or first.get(m.expected.local, (None,))[0] != egress:
+                    continue
+                seq = nm.parse(m.observed.data).seq
+                if last_seq is not None and not 1 <= nm.seq_ahead(seq, last_seq) <= 32767:
+                    self.error("sequence numbers out of order on %s: %d after %d"
+                               % (nm.PORT_NAMES[egress], seq, last_seq))
+                last_seq = seq
 
     def matched(self, egress):
         return self.matches[egress]
