@@ -130,13 +130,14 @@ run_unit() {
     [ -s "$out/$top.v" ] || { fail "no netlist written"; return 1; }
 
     # results
-    local cells registers area slack start end estimate
+    local cells registers area slack start end estimate register_slack
     cells=$(summary_field "$out/results.txt" cells)
     registers=$(summary_field "$out/results.txt" registers)
     area=$(summary_field "$out/results.txt" area)
     slack=$(summary_field "$out/results.txt" "worst slack")
     start=$(sed -n 's/^Startpoint \([^,]*\),.*/\1/p' "$out/worst_path.txt" | head -n 1)
     end=$(sed -n 's/^Endpoint \([^,]*\),.*/\1/p' "$out/worst_path.txt" | head -n 1)
+    register_slack=$(sed -n 's/^Endpoint .*, slack \([-0-9.]*\), from .*/\1/p' "$out/register_endpoints.txt" | head -n 1)
     estimate=$(sed -n 's/.*FLOW-040.* met with \([0-9.]*\) ps to spare.*/\1/p; s/.*FLOW-040.* missed by \([0-9.]*\) ps.*/-\1/p' "$log" | head -n 1)
 
     local macro_area warnings
@@ -148,6 +149,11 @@ run_unit() {
     [[ $area =~ $number ]] || { fail "area not parsed"; return 1; }
     [[ $slack =~ $number ]] || { fail "worst slack not parsed (no timed path?)"; return 1; }
     [[ $estimate =~ $number ]] || { fail "layout-estimate slack (FLOW-040) not parsed"; return 1; }
+    if [ "$registers" = 0 ]; then
+        register_slack=none
+    elif ! [[ $register_slack =~ $number ]]; then
+        fail "register-path slack not parsed"; return 1
+    fi
     [ -n "$start" ] && [ -n "$end" ] || { fail "worst path not parsed"; return 1; }
 
     {
@@ -158,6 +164,7 @@ run_unit() {
         echo "macro_area $macro_area"
         echo "warnings $warnings"
         echo "slack $slack"
+        echo "register_slack $register_slack"
         echo "estimate_slack $estimate"
         echo "startpoint $start"
         echo "endpoint $end"
@@ -186,18 +193,19 @@ table_field() {
 print_table() {
     local base=$1; shift
     local top s
-    local format='%-16s %8s %8s %11s %11s %10s %8s  %s\n'
-    printf "$format" unit cells regs "area um2" "macro um2" "slack ps" "est. ps" result
+    local format='%-16s %8s %8s %11s %11s %10s %10s %8s  %s\n'
+    printf "$format" unit cells regs "area um2" "macro um2" "slack ps" "reg. ps" "est. ps" result
     for top in "$@"; do
         s=$base/$top/summary.txt
         if [ ! -f "$s" ]; then
-            printf "$format" "$top" - - - - - - failed
+            printf "$format" "$top" - - - - - - - failed
             continue
         fi
         printf "$format" "$top" \
             "$(table_field "$s" cells)" "$(table_field "$s" registers)" \
             "$(table_field "$s" area)" "$(table_field "$s" macro_area)" \
-            "$(table_field "$s" slack)" "$(table_field "$s" estimate_slack)" \
+            "$(table_field "$s" slack)" "$(table_field "$s" register_slack)" \
+            "$(table_field "$s" estimate_slack)" \
             "$(table_field "$s" result)$(sed -n 's/^reason \(.*\)/ (\1)/p' "$s")"
     done
 }
