@@ -75,16 +75,18 @@ module tm_host_counters #(
   // Read-modify-write
   // ===========================================================================
   wire [ WORD_W-1:0] ram_word;
-  reg                wr_valid_reg;
-  reg  [INDEX_W-1:0] wr_index_reg;
   reg  [ WORD_W-1:0] wr_word_reg;
 
-  // the register file returns old data when read and written together, so the
-  // word written in the previous slot is forwarded
-  wire               forward = wr_valid_reg & (wr_index_reg == s1_index_reg);
-  wire [ WORD_W-1:0] stored = forward ? wr_word_reg : ram_word;
-  wire [ WORD_W-1:0] current = init_reg[s1_index_reg] ? stored : {WORD_W{1'b0}};
-  wire [ PEND_W-1:0] pend_now = pend_reg[s1_index_reg];
+  // The pending count, the init flag and the forward compare of a slot are
+  // taken from their next-state values at s0, so the add at s1 starts from
+  // registers instead of a 128-way select.
+  reg                forward_reg;
+  reg                init_now_reg;
+  reg  [ PEND_W-1:0] pend_now_reg;
+
+  wire [ WORD_W-1:0] stored = forward_reg ? wr_word_reg : ram_word;
+  wire [ WORD_W-1:0] current = init_now_reg ? stored : {WORD_W{1'b0}};
+  wire [ PEND_W-1:0] pend_now = pend_now_reg;
 
   wire [VALUE_W-1:0] value = current[VALUE_W-1:0] + {{(VALUE_W - PEND_W) {1'b0}}, pend_now};
   wire [LATCH_W-1:0] latch = s1_latch_reg ? value[VALUE_W-1:32] : current[WORD_W-1:VALUE_W];
@@ -104,28 +106,45 @@ module tm_host_counters #(
   );
 
   always @(posedge clk) begin
-    if (rst) begin
-      wr_valid_reg <= 1'b0;
-      wr_index_reg <= {INDEX_W{1'b0}};
-      init_reg     <= {SLOTS{1'b0}};
-    end else begin
-      wr_valid_reg <= s1_valid_reg;
-      wr_index_reg <= s1_index_reg;
-      if (s1_valid_reg) init_reg[s1_index_reg] <= 1'b1;
+    wr_word_reg <= word;
+  end
+
+  // pending counts, next state
+  reg     [PEND_W-1:0] pend_next [0:SLOTS-1];
+  reg     [ SLOTS-1:0] init_next;
+  integer              i;
+  always @(*) begin
+    init_next = init_reg;
+    if (s1_valid_reg) init_next[s1_index_reg] = 1'b1;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (s1_valid_reg && s1_index_reg == i[INDEX_W-1:0])
+        pend_next[i] = {{(PEND_W - 1) {1'b0}}, ev_slot[i]};
+      else pend_next[i] = pend_reg[i] + {{(PEND_W - 1) {1'b0}}, ev_slot[i]};
     end
   end
 
   always @(posedge clk) begin
-    wr_word_reg <= word;
-  end
-
-  integer i;
-  always @(posedge clk) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (rst) pend_reg[i] <= {PEND_W{1'b0}};
-      else if (s1_valid_reg && s1_index_reg == i[INDEX_W-1:0])
-        pend_reg[i] <= {{(PEND_W - 1) {1'b0}}, ev_slot[i]};
-      else pend_reg[i] <= pend_reg[i] + {{(PEND_W - 1) {1'b0}}, ev_slot[i]};
+      else pend_reg[i] <= pend_next[i];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) init_reg <= {SLOTS{1'b0}};
+    else init_reg <= init_next;
+  end
+
+  // s1 operands
+  always @(posedge clk) begin
+    if (rst) begin
+      forward_reg  <= 1'b0;
+      init_now_reg <= 1'b0;
+      pend_now_reg <= {PEND_W{1'b0}};
+    end else begin
+      forward_reg  <= s1_valid_reg & (s1_index_reg == s0_index);
+      init_now_reg <= init_next[s0_index];
+      pend_now_reg <= pend_next[s0_index];
     end
   end
 
