@@ -99,15 +99,24 @@ module tm_parser (
     end
   end
 
+  // The fields are decoded from the header as it stands without the
+  // start-of-frame clear, which keeps s_sof off the long decode paths. A frame
+  // that ends on its first beat gets its header from the first beat alone.
+  reg [`TM_DATA_W-1:0] head_cont[0:HEAD_BEATS-1];
+  always @(*) begin
+    for (i = 0; i < HEAD_BEATS; i = i + 1)
+    head_cont[i] = (beat_index_reg == i[BEAT_W-1:0]) ? data_masked : head_reg[i];
+  end
+
   wire [8*HEAD_BEATS*4-1:0] head_flat = {
-    head_next[7],
-    head_next[6],
-    head_next[5],
-    head_next[4],
-    head_next[3],
-    head_next[2],
-    head_next[1],
-    head_next[0]
+    head_cont[7],
+    head_cont[6],
+    head_cont[5],
+    head_cont[4],
+    head_cont[3],
+    head_cont[2],
+    head_cont[1],
+    head_cont[0]
   };
 
   // ---------------------------------------------------------------------------
@@ -204,6 +213,15 @@ module tm_parser (
     hdr_fields[`TM_HDR_SHORT]      = short_frame;
   end
 
+  reg [`TM_HDR_W-1:0] hdr_first;
+  always @(*) begin
+    hdr_first = {`TM_HDR_W{1'b0}};
+    hdr_first[`TM_HDR_DA] = {
+      data_masked[7:0], data_masked[15:8], data_masked[23:16], data_masked[31:24], 16'd0
+    };
+    hdr_first[`TM_HDR_SHORT] = 1'b1;
+  end
+
   // DEI, the major SDO nibble and the other flags are not needed
   wire unused_fields = &{
     1'b0,
@@ -236,7 +254,9 @@ module tm_parser (
 
   // the header decides the beat for later beats, the beats before it are too early
   wire seq_here = active && hdr_done_reg && !s_sof && ptp_reg && !seq_done_reg && beat_index == seq_beat_reg;
-  wire seq_at_end = active && !seq_here && s_eof && (hdr_now ? ptp : (ptp_reg && !seq_done_reg));
+  wire end_in_header = active && s_eof && (s_sof || !hdr_done_reg);
+  wire end_after_header = active && s_eof && !s_sof && hdr_done_reg && !seq_done_reg && !seq_here;
+  wire seq_at_end = (end_in_header && !s_sof && ptp) || (end_after_header && ptp_reg);
   wire [15:0] seq_value = seq_high_reg ? {data_masked[23:16], data_masked[31:24]} : {data_masked[7:0], data_masked[15:8]};
 
   // ---------------------------------------------------------------------------
@@ -280,9 +300,8 @@ module tm_parser (
   end
 
   always @(posedge clk) begin
-    if (hdr_now) hdr <= hdr_fields;
-    if (seq_here) ptp_seq_id <= seq_value;
-    else if (seq_at_end) ptp_seq_id <= 16'd0;
+    if (hdr_now) hdr <= s_sof ? hdr_first : hdr_fields;
+    if (seq_here || seq_at_end) ptp_seq_id <= seq_here ? seq_value : 16'd0;
     if (active && s_eof) begin
       end_status <= s_status;
       end_len    <= length_next;
