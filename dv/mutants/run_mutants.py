@@ -13,9 +13,13 @@ import shlex
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 
 WALL_LIMIT = 600
+
+# the cycle watchdog allows twice the unmutated simulated time plus this margin
+WATCHDOG_MARGIN_NS = 20000
 
 
 def read_table(path):
@@ -47,12 +51,37 @@ def passed_suites(summary):
     return good
 
 
+def sim_times(results):
+    """Simulated duration in ns of each test of an unmutated run."""
+    times = {}
+    if os.path.exists(results):
+        for case in ET.parse(results).getroot().findall(".//testcase"):
+            props = {p.get("name"): p.get("value") for p in case.findall(".//property")}
+            try:
+                times[case.get("name")] = float(props.get("sim_time_duration", "0"))
+            except ValueError:
+                times[case.get("name")] = 0.0
+    return times
+
+
+def failed_tests(results):
+    names = []
+    if os.path.exists(results):
+        for case in ET.parse(results).getroot().findall(".//testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                names.append(case.get("name"))
+    return names
+
+
 def shadow_tree(root, work):
+    # rtl and dv are copied so that no file list can reach the unmutated sources
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
-    shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"))
-    for name in ("dv", "tools", "Makefile"):
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"), ignore=ignore)
+    shutil.copytree(os.path.join(root, "dv"), os.path.join(work, "dv"), ignore=ignore)
+    for name in ("tools", "Makefile"):
         os.symlink(os.path.join(root, name), os.path.join(work, name))
 
 
@@ -62,22 +91,33 @@ def apply(work, row):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+        # the line may have moved: take it where it now stands if it is unique
+        found = [i for i, text in enumerate(lines) if row["old"] in text]
+        if len(found) != 1:
+            return False
+        index = found[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
     return True
 
 
-def run_row(root, build, runner, row):
+def run_row(root, build, runner, unmutated, row):
     work = os.path.join(build, row["id"])
     shadow_tree(root, work)
     if not apply(work, row):
         return row, "line-gone", ""
     env = dict(os.environ)
     env.pop("TM_SUMMARY", None)
+    times = sim_times(os.path.join(unmutated, "test", row["suite"], "results.xml"))
     if row["test"] not in ("*", ""):
-        env["COCOTB_TEST_FILTER"] = row["test"]
+        env["COCOTB_TEST_FILTER"] = r"(^|\.)%s$" % row["test"]
+        budget = times.get(row["test"], 0.0)
+    else:
+        budget = sum(times.values())
+    if budget <= 0:
+        return row, "no-baseline", ""
+    env["TM_SIM_LIMIT_NS"] = str(int(2 * budget + WATCHDOG_MARGIN_NS))
     out_dir = os.path.join(work, "out")
     try:
         proc = subprocess.run(shlex.split(runner) + [os.path.join("dv", "tests", row["suite"]), out_dir, "1"],
@@ -89,7 +129,7 @@ def run_row(root, build, runner, row):
     if "no results file" in text:
         return row, "build-error", text[-2000:]
     if proc.returncode != 0:
-        return row, "killed", text
+        return row, "killed", ",".join(failed_tests(os.path.join(out_dir, "results.xml")))
     return row, "survived", text
 
 
@@ -101,6 +141,8 @@ def main():
     parser.add_argument("--summary", required=True, help="results of the unmutated run")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--record", action="store_true",
+                        help="write the first killing test into rows whose test is '*'")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -118,15 +160,33 @@ def main():
             print("%s %-10s not run: suite %s did not pass unmutated" % (row["id"], row["unit"], row["suite"]))
 
     bad = 0
+    unmutated = os.path.dirname(os.path.abspath(args.summary))
+    recorded = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, text in pool.map(lambda r: run_row(root, build, args.runner, r), runnable):
+        for row, verdict, text in pool.map(lambda r: run_row(root, build, args.runner, unmutated, r), runnable):
             note = ""
             if verdict == "survived" and row["id"] in waived:
                 note = " (waived: %s)" % waived[row["id"]]
-            elif verdict != "killed":
+            elif verdict == "killed":
+                note = "  [%s]" % text
+                if row["test"] in ("*", "") and text:
+                    recorded[row["id"]] = text.split(",")[0]
+            else:
                 bad += 1
             print("%s %-10s %-8s %-11s %s:%s  %s  ->  %s%s" % (row["id"], row["unit"], row["kind"], verdict,
                   row["file"], row["line"], row["old"], row["new"], note))
+    if args.record and recorded:
+        with open(args.table) as handle:
+            lines = handle.readlines()
+        header = lines[0].rstrip("\n").split("\t")
+        column = header.index("test")
+        for index in range(1, len(lines)):
+            cells = lines[index].rstrip("\n").split("\t")
+            if cells[0] in recorded:
+                cells[column] = recorded[cells[0]]
+                lines[index] = "\t".join(cells) + "\n"
+        with open(args.table, "w") as handle:
+            handle.writelines(lines)
     killed_or_waived = len(runnable) - bad
     print("mutants: %d run, %d killed or waived, %d not killed, %d not run" %
           (len(runnable), killed_or_waived, bad, len(rows) - len(runnable)))
