@@ -294,6 +294,11 @@ async def test_short_frames(dut):
         assert got["SHORT"] == exp["SHORT"], "length %d short %d" % (len(frame), got["SHORT"])
         if len(frame) >= 14:
             assert got["DA"] == exp["DA"] and got["SA"] == exp["SA"]
+        else:
+            # the destination bytes that arrived, also for a frame of one beat
+            known = min(len(frame), 6)
+            assert got["DA"] >> (8 * (6 - known)) == int.from_bytes(frame[:known], "big"), "length %d" % len(frame)
+            assert not got["PTP"] and not got["HSR"], "length %d" % len(frame)
         assert bench.ends[n][1:] == (statuses[n], len(frame))
         # header and end together below 32 bytes
         if len(frame) <= 32:
