@@ -21,13 +21,15 @@ frame by two lanes, so from the tag on each output beat joins the upper two
 bytes of the previous input beat with the lower two of the current one. A
 frame whose last input beat holds three or four bytes after the shift needs
 one more output beat, which is sent while the next frame waits in the hold
-register. The descriptor goes out unchanged with the first beat.
+register. The descriptor and the two ingress timestamps go out unchanged with
+the first beat, so they stay with their frame however many frames the editor
+and the stage after it hold.
 
 2. Ports
 ========
 
-The ports are listed below. ``s_desc`` and ``m_desc`` are valid on the first
-beat of a frame, and the status on the last.
+The ports are listed below. The descriptor and the timestamps are valid on
+the first beat of a frame, and the status on the last.
 
 ==============  =====  ===============  =============================================
 Signal          Dir    Width            Function
@@ -40,6 +42,8 @@ Signal          Dir    Width            Function
 ``s_eof``       in     1                last beat
 ``s_status``    in     5                end status
 ``s_desc``      in     ``TM_DESC_W``    frame descriptor
+``s_ts``        in     ``TM_TIME_W``    ingress PHC timestamp from the buffer prefix
+``s_raw``       in     ``TM_RAW_W``     ingress raw timestamp from the buffer prefix
 ``m_*``         out                     the same set towards the MAC, with ``m_ready`` in
 ==============  =====  ===============  =============================================
 
@@ -92,17 +96,22 @@ in the first cycle after reset is taken.
 The suite ``frame_edit`` runs one instance of each kind side by side.
 Expected frames come from byte slicing of scapy frames, and every tagged
 output is padded as the MAC pads it and decoded by tshark, which must find the
-tag with the path, sequence number and LSDU size it expects. The cases are
-listed below.
+tag with the path, sequence number and LSDU size it expects. Every frame is
+driven with random timestamps, which must leave with it. The cases are listed
+below.
 
-=============================  ================================================================
-Test                           Content
-=============================  ================================================================
-``test_insert_every_length``   lengths 14 to 80 and 1,514 to 1,518, VLAN and not, full rate,
-                               no output gap
-``test_insert_backpressure``   150 frames, input gaps and a random output ready
-``test_insert_no_underrun``    input never starved, random output ready, no gap in a frame
-``test_strip``                 200 frames, HSR and not, VLAN and not, gaps and backpressure
-``test_reset_mid_frame``       reset inside a frame on both instances, then a frame in the
-                               first cycle after it
-=============================  ================================================================
+===================================  ==========================================================
+Test                                 Content
+===================================  ==========================================================
+``test_insert_every_length``         lengths 14 to 80 and 1,514 to 1,518, VLAN and not, full
+                                     rate, no output gap
+``test_insert_backpressure``         150 frames, input gaps and a random output ready
+``test_insert_no_underrun``          input never starved, random output ready, no gap in a
+                                     frame
+``test_strip``                       200 frames, HSR and not, VLAN and not, gaps and
+                                     backpressure
+``test_reset_mid_frame``             reset inside a frame on both instances, then a frame in
+                                     the first cycle after it
+``test_timestamps_follow_frames``    short frames back to back on both instances with a slow
+                                     output, each leaving with its own timestamps
+===================================  ==========================================================

@@ -10,9 +10,8 @@ Top level and stream adapters
 =========
 
 ``tm_hsr_engine`` connects the units of the architecture, section 3, with no
-logic of its own beyond enables, tie-offs and one timestamp register. Its
-ports are those of the interface specification, section 2.1. The frame path
-is drawn below.
+logic of its own beyond enables and tie-offs. Its ports are those of the
+interface specification, section 2.1. The frame path is drawn below.
 
 .. code-block:: text
 
@@ -54,12 +53,9 @@ switch local-frame inputs             tied off until the peer-delay and supervis
 ring MAC timestamp tag                descriptor bits ``TS_REQ`` and ``HOST_TAG``
 ``pps_out``                           held low in release 1
 counter events                        port p, counter k at bit 13p + k of ``ev_port``
+host egress timestamp                 from the switch through the host editor, which passes it
+                                      with the first beat of its frame
 ====================================  ==============================================================
-
-The egress editor passes the descriptor but not the timestamp. The top level
-therefore holds the host egress timestamp from the switch's first beat of a
-frame until the edited frame reaches the host adapter. This is correct while
-the editor holds less than one frame, which is the case for tag stripping.
 
 3. Stream ingress adapter
 =========================

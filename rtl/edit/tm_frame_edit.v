@@ -18,6 +18,8 @@ module tm_frame_edit #(
     input  wire                  s_eof,
     input  wire [`TM_STAT_W-1:0] s_status,
     input  wire [`TM_DESC_W-1:0] s_desc,
+    input  wire [`TM_TIME_W-1:0] s_ts,
+    input  wire [ `TM_RAW_W-1:0] s_raw,
 
     // to the MAC or stream adapter
     output reg                   m_valid,
@@ -27,7 +29,9 @@ module tm_frame_edit #(
     output reg                   m_sof,
     output reg                   m_eof,
     output reg  [`TM_STAT_W-1:0] m_status,
-    output reg  [`TM_DESC_W-1:0] m_desc
+    output reg  [`TM_DESC_W-1:0] m_desc,
+    output reg  [`TM_TIME_W-1:0] m_ts,
+    output reg  [ `TM_RAW_W-1:0] m_raw
 );
 
   // ---------------------------------------------------------------------------
@@ -59,6 +63,8 @@ module tm_frame_edit #(
   reg hold_eof_reg;
   reg [`TM_STAT_W-1:0] hold_status_reg;
   reg [`TM_DESC_W-1:0] hold_desc_reg;
+  reg [`TM_TIME_W-1:0] hold_ts_reg;
+  reg [`TM_RAW_W-1:0] hold_raw_reg;
 
   // ---------------------------------------------------------------------------
   // Frame state
@@ -230,6 +236,8 @@ module tm_frame_edit #(
       hold_eof_reg    <= s_eof;
       hold_status_reg <= s_status;
       hold_desc_reg   <= s_desc;
+      hold_ts_reg     <= s_ts;
+      hold_raw_reg    <= s_raw;
     end
 
     if (consume && hold_sof_reg) begin
@@ -251,6 +259,8 @@ module tm_frame_edit #(
       m_eof    <= out_eof;
       m_status <= out_status;
       m_desc   <= hold_desc_reg;
+      m_ts     <= hold_ts_reg;
+      m_raw    <= hold_raw_reg;
     end
   end
 

@@ -528,7 +528,7 @@ module tm_hsr_engine (
   wire [`TM_NPORT*`TM_STAT_W-1:0] eg_status;
   wire [`TM_NPORT*`TM_DESC_W-1:0] eg_desc;
   wire [`TM_NPORT*`TM_TIME_W-1:0] eg_ts;
-  wire [ `TM_NPORT*`TM_RAW_W-1:0] eg_raw_unused;
+  wire [ `TM_NPORT*`TM_RAW_W-1:0] eg_raw;
   wire [            `TM_CELL_W:0] free_cells_unused;
   wire [                     1:0] loc_ready_unused;
   wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
@@ -583,7 +583,7 @@ module tm_hsr_engine (
       .m_eg_status    (eg_status),
       .m_eg_desc      (eg_desc),
       .m_eg_ts        (eg_ts),
-      .m_eg_raw       (eg_raw_unused),
+      .m_eg_raw       (eg_raw),
       .ev_tail_drop   (ev_tail_drop)
   );
 
@@ -598,6 +598,8 @@ module tm_hsr_engine (
   wire [           `TM_NPORT-1:0] ed_eof;
   wire [`TM_NPORT*`TM_STAT_W-1:0] ed_status;
   wire [`TM_NPORT*`TM_DESC_W-1:0] ed_desc;
+  wire [`TM_NPORT*`TM_TIME_W-1:0] ed_ts;
+  wire [ `TM_NPORT*`TM_RAW_W-1:0] ed_raw_unused;
 
   genvar p;
   generate
@@ -615,6 +617,8 @@ module tm_hsr_engine (
           .s_eof   (eg_eof[p]),
           .s_status(eg_status[p*`TM_STAT_W+:`TM_STAT_W]),
           .s_desc  (eg_desc[p*`TM_DESC_W+:`TM_DESC_W]),
+          .s_ts    (eg_ts[p*`TM_TIME_W+:`TM_TIME_W]),
+          .s_raw   (eg_raw[p*`TM_RAW_W+:`TM_RAW_W]),
           .m_valid (ed_valid[p]),
           .m_ready (ed_ready[p]),
           .m_data  (ed_data[p*`TM_DATA_W+:`TM_DATA_W]),
@@ -622,22 +626,15 @@ module tm_hsr_engine (
           .m_sof   (ed_sof[p]),
           .m_eof   (ed_eof[p]),
           .m_status(ed_status[p*`TM_STAT_W+:`TM_STAT_W]),
-          .m_desc  (ed_desc[p*`TM_DESC_W+:`TM_DESC_W])
+          .m_desc  (ed_desc[p*`TM_DESC_W+:`TM_DESC_W]),
+          .m_ts    (ed_ts[p*`TM_TIME_W+:`TM_TIME_W]),
+          .m_raw   (ed_raw_unused[p*`TM_RAW_W+:`TM_RAW_W])
       );
     end
   endgenerate
 
-  // The editor passes the descriptor but not the timestamp, so the host
-  // egress timestamp is held from the switch's first beat until the edited
-  // frame starts. The editor holds less than one frame, so one register
-  // is enough.
   localparam HOST_DESC = `TM_DEST_HOST * `TM_DESC_W;
-  reg [`TM_TIME_W-1:0] host_ts_reg;
-  always @(posedge clk) begin
-    if (eg_valid[`TM_DEST_HOST] && eg_ready[`TM_DEST_HOST] && eg_sof[`TM_DEST_HOST])
-      host_ts_reg <= eg_ts[`TM_DEST_HOST*`TM_TIME_W+:`TM_TIME_W];
-  end
-  wire [3*`TM_TIME_W-1:0] eg_ts_ring_il_unused = eg_ts[0+:3*`TM_TIME_W];
+  wire [3*`TM_TIME_W-1:0] ed_ts_ring_il_unused = ed_ts[0+:3*`TM_TIME_W];
 
   // ===========================================================================
   // Ring transmit MACs
@@ -743,7 +740,7 @@ module tm_hsr_engine (
       .s_eof        (ed_eof[`TM_DEST_HOST]),
       .s_status     (ed_status[`TM_DEST_HOST*`TM_STAT_W+:`TM_STAT_W]),
       .s_desc       (ed_desc[HOST_DESC+:`TM_DESC_W]),
-      .s_ts         (host_ts_reg),
+      .s_ts         (ed_ts[`TM_DEST_HOST*`TM_TIME_W+:`TM_TIME_W]),
       .m_axis_tdata (m_host_tdata),
       .m_axis_tkeep (m_host_tkeep),
       .m_axis_tlast (m_host_tlast),

@@ -16,6 +16,8 @@ module tb_frame_edit (
     input  wire                  ring_s_eof,
     input  wire [`TM_STAT_W-1:0] ring_s_status,
     input  wire [`TM_DESC_W-1:0] ring_s_desc,
+    input  wire [`TM_TIME_W-1:0] ring_s_ts,
+    input  wire [ `TM_RAW_W-1:0] ring_s_raw,
     output wire                  ring_m_valid,
     input  wire                  ring_m_ready,
     output wire [`TM_DATA_W-1:0] ring_m_data,
@@ -24,6 +26,8 @@ module tb_frame_edit (
     output wire                  ring_m_eof,
     output wire [`TM_STAT_W-1:0] ring_m_status,
     output wire [`TM_DESC_W-1:0] ring_m_desc,
+    output wire [`TM_TIME_W-1:0] ring_m_ts,
+    output wire [ `TM_RAW_W-1:0] ring_m_raw,
 
     // interlink instance
     input  wire                  strip_s_valid,
@@ -34,6 +38,8 @@ module tb_frame_edit (
     input  wire                  strip_s_eof,
     input  wire [`TM_STAT_W-1:0] strip_s_status,
     input  wire [`TM_DESC_W-1:0] strip_s_desc,
+    input  wire [`TM_TIME_W-1:0] strip_s_ts,
+    input  wire [ `TM_RAW_W-1:0] strip_s_raw,
     output wire                  strip_m_valid,
     input  wire                  strip_m_ready,
     output wire [`TM_DATA_W-1:0] strip_m_data,
@@ -41,7 +47,9 @@ module tb_frame_edit (
     output wire                  strip_m_sof,
     output wire                  strip_m_eof,
     output wire [`TM_STAT_W-1:0] strip_m_status,
-    output wire [`TM_DESC_W-1:0] strip_m_desc
+    output wire [`TM_DESC_W-1:0] strip_m_desc,
+    output wire [`TM_TIME_W-1:0] strip_m_ts,
+    output wire [ `TM_RAW_W-1:0] strip_m_raw
 );
 
   tm_frame_edit #(
@@ -57,6 +65,8 @@ module tb_frame_edit (
       .s_eof   (ring_s_eof),
       .s_status(ring_s_status),
       .s_desc  (ring_s_desc),
+      .s_ts    (ring_s_ts),
+      .s_raw   (ring_s_raw),
       .m_valid (ring_m_valid),
       .m_ready (ring_m_ready),
       .m_data  (ring_m_data),
@@ -64,7 +74,9 @@ module tb_frame_edit (
       .m_sof   (ring_m_sof),
       .m_eof   (ring_m_eof),
       .m_status(ring_m_status),
-      .m_desc  (ring_m_desc)
+      .m_desc  (ring_m_desc),
+      .m_ts    (ring_m_ts),
+      .m_raw   (ring_m_raw)
   );
 
   tm_frame_edit #(
@@ -80,6 +92,8 @@ module tb_frame_edit (
       .s_eof   (strip_s_eof),
       .s_status(strip_s_status),
       .s_desc  (strip_s_desc),
+      .s_ts    (strip_s_ts),
+      .s_raw   (strip_s_raw),
       .m_valid (strip_m_valid),
       .m_ready (strip_m_ready),
       .m_data  (strip_m_data),
@@ -87,7 +101,9 @@ module tb_frame_edit (
       .m_sof   (strip_m_sof),
       .m_eof   (strip_m_eof),
       .m_status(strip_m_status),
-      .m_desc  (strip_m_desc)
+      .m_desc  (strip_m_desc),
+      .m_ts    (strip_m_ts),
+      .m_raw   (strip_m_raw)
   );
 
 endmodule

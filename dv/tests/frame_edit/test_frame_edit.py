@@ -32,11 +32,11 @@ class Source:
         return getattr(self.dut, "%s_%s" % (self.p, name))
 
     def idle(self):
-        for name in ("valid", "data", "keep", "sof", "eof", "status", "desc"):
+        for name in ("valid", "data", "keep", "sof", "eof", "status", "desc", "ts", "raw"):
             self.sig("s_" + name).value = 0
 
-    def put(self, frame, desc, status=0):
-        self.queue.append((frame, desc, status))
+    def put(self, frame, desc, status=0, stamp=(0, 0)):
+        self.queue.append((frame, desc, status, stamp))
 
     async def run(self):
         clk = self.dut.clk
@@ -45,7 +45,7 @@ class Source:
                 self.idle()
                 await RisingEdge(clk)
                 continue
-            frame, desc, status = self.queue.pop(0)
+            frame, desc, status, stamp = self.queue.pop(0)
             words = [frame[i : i + 4] for i in range(0, len(frame), 4)]
             index = 0
             while index < len(words):
@@ -62,6 +62,8 @@ class Source:
                 self.sig("s_eof").value = int(last)
                 self.sig("s_status").value = status if last else 0
                 self.sig("s_desc").value = desc if index == 0 else 0
+                self.sig("s_ts").value = stamp[0] if index == 0 else 0
+                self.sig("s_raw").value = stamp[1] if index == 0 else 0
                 await ReadOnly()
                 taken = int(self.sig("s_ready").value) and not int(self.dut.rst.value)
                 await RisingEdge(clk)
@@ -79,6 +81,7 @@ class Sink:
         self.rng = rng
         self.ready = ready
         self.frames = []
+        self.stamps = []
         self.current = None
         self.gaps = 0
 
@@ -106,6 +109,7 @@ class Sink:
                 if int(self.sig("m_sof").value):
                     assert self.current is None, "start of frame inside a frame"
                     self.current = [b"", int(self.sig("m_desc").value)]
+                    self.stamps.append((int(self.sig("m_ts").value), int(self.sig("m_raw").value)))
                 assert self.current is not None, "beat outside a frame"
                 self.current[0] += data[:count]
                 if int(self.sig("m_eof").value):
@@ -127,6 +131,11 @@ async def setup(dut):
 def ring_desc(frame, tag_new, path, seq):
     vlan = hf.Ether(frame).type == hf.ETYPE_VLAN
     return tm_defs.pack("TM_DESC", TAG_NEW=int(tag_new), VLAN_IN=int(vlan), PATH=path, SEQ=seq, LEN=len(frame), DEST=3)
+
+
+def random_stamp(rng):
+    """Ingress PHC and raw timestamps of one frame."""
+    return (rng.getrandbits(tm_defs.DEFS["TM_TIME_W"]), rng.getrandbits(tm_defs.DEFS["TM_RAW_W"]))
 
 
 def random_frame(rng, length, vlan, hsr=None):
@@ -158,6 +167,7 @@ async def ring_traffic(dut, rng, count, gaps, ready, lengths=None, tag_rate=0.7)
     cocotb.start_soon(sink.run())
     expected = []
     tagged = []
+    stamps = []
     for n in range(count):
         length = lengths[n] if lengths else rng.randrange(14, 140)
         vlan = rng.random() < 0.5 and length >= 18
@@ -167,7 +177,9 @@ async def ring_traffic(dut, rng, count, gaps, ready, lengths=None, tag_rate=0.7)
         seq = rng.randrange(65536)
         status = rng.choice([0] * 5 + [1, 8])
         desc = ring_desc(frame, tag_new, path, seq)
-        src.put(frame, desc, status)
+        stamp = random_stamp(rng)
+        src.put(frame, desc, status, stamp)
+        stamps.append(stamp)
         want = hf.insert_tag(frame, path, seq) if tag_new else frame
         expected.append((want, desc, status))
         if tag_new:
@@ -181,6 +193,7 @@ async def ring_traffic(dut, rng, count, gaps, ready, lengths=None, tag_rate=0.7)
         assert got[0] == want[0], "frame %d: got %s want %s" % (n, got[0].hex(), want[0].hex())
         assert got[1] == want[1], "frame %d descriptor" % n
         assert got[2] == want[2], "frame %d status" % n
+    assert sink.stamps == stamps, "timestamps do not follow their frames"
     return sink, tagged
 
 
@@ -224,6 +237,7 @@ async def test_strip(dut):
     cocotb.start_soon(src.run())
     cocotb.start_soon(sink.run())
     expected = []
+    stamps = []
     count = 200
     for n in range(count):
         vlan = rng.random() < 0.5
@@ -232,7 +246,9 @@ async def test_strip(dut):
         frame = random_frame(rng, length, vlan, (rng.randrange(16), rng.randrange(65536)) if hsr else None)
         status = rng.choice([0] * 5 + [1, 24])
         desc = tm_defs.pack("TM_DESC", HSR_IN=int(hsr), VLAN_IN=int(vlan), LEN=len(frame), DEST=4, INGRESS=rng.randrange(2))
-        src.put(frame, desc, status)
+        stamp = random_stamp(rng)
+        src.put(frame, desc, status, stamp)
+        stamps.append(stamp)
         expected.append((hf.strip_tag(frame, vlan) if hsr else frame, desc, status))
     timeout = 0
     while len(sink.frames) < count and timeout < 300 * count:
@@ -241,6 +257,7 @@ async def test_strip(dut):
     assert len(sink.frames) == count
     for n, (got, want) in enumerate(zip(sink.frames, expected)):
         assert got == want, "frame %d: got %s want %s" % (n, got[0].hex(), want[0].hex())
+    assert sink.stamps == stamps, "timestamps do not follow their frames"
     # tshark sees no HSR tag left in any output
     rows = hf.tshark_fields([f + bytes(max(0, 60 - len(f))) for f, _, _ in sink.frames], ["frame.protocols"], os.environ.get("TM_BUILD_DIR"))
     assert not any("hsr" in r["frame.protocols"].split(":") for r in rows)
@@ -287,3 +304,42 @@ async def test_reset_mid_frame(dut):
         await RisingEdge(dut.clk)
     assert [f for f, _, _ in ring_sink.frames] == [hf.insert_tag(ring_frame, 0, 9)]
     assert [f for f, _, _ in strip_sink.frames] == [hf.strip_tag(strip_frame, False)]
+
+
+@cocotb.test()
+async def test_timestamps_follow_frames(dut):
+    """Short frames back to back on both instances with a slow output: each keeps its own timestamps."""
+    await setup(dut)
+    rng = random.Random(26)
+    sources = {prefix: Source(dut, prefix, rng) for prefix in ("ring", "strip")}
+    sinks = {prefix: Sink(dut, prefix, rng, 0.4) for prefix in ("ring", "strip")}
+    for prefix in ("ring", "strip"):
+        cocotb.start_soon(sources[prefix].run())
+        cocotb.start_soon(sinks[prefix].run())
+    expected = {"ring": [], "strip": []}
+    count = 120
+    for n in range(count):
+        # ring: 14 to 24 bytes, tagged, so the tail beat meets the next frame in the hold stage
+        frame = random_frame(rng, rng.randrange(14, 25), False)
+        desc = ring_desc(frame, True, n % 2, n)
+        stamp = random_stamp(rng)
+        sources["ring"].put(frame, desc, 0, stamp)
+        expected["ring"].append((hf.insert_tag(frame, n % 2, n), stamp))
+        # interlink: tagged frames of 20 to 30 bytes lose their tag
+        vlan = rng.random() < 0.5
+        frame = random_frame(rng, rng.randrange(24 if vlan else 20, 31), vlan, (rng.randrange(16), n))
+        desc = tm_defs.pack("TM_DESC", HSR_IN=1, VLAN_IN=int(vlan), LEN=len(frame), DEST=4)
+        stamp = random_stamp(rng)
+        sources["strip"].put(frame, desc, 0, stamp)
+        expected["strip"].append((hf.strip_tag(frame, vlan), stamp))
+    timeout = 0
+    while min(len(sinks[p].frames) for p in sinks) < count and timeout < 100 * count:
+        await RisingEdge(dut.clk)
+        timeout += 1
+    for prefix in ("ring", "strip"):
+        sink = sinks[prefix]
+        assert len(sink.frames) == count, "%s: %d of %d frames out" % (prefix, len(sink.frames), count)
+        for n, ((data, _, _), stamp, (want, want_stamp)) in enumerate(zip(sink.frames, sink.stamps, expected[prefix])):
+            assert data == want, "%s frame %d: got %s want %s" % (prefix, n, data.hex(), want.hex())
+            assert stamp == want_stamp, "%s frame %d: timestamp of another frame" % (prefix, n)
+    dut._log.info("%d short frames per instance, timestamps in order", count)
