@@ -31,6 +31,8 @@ COARSE_CYCLES = 1 << 16
 SUPPRESS_ENTRIES = 8
 SUPPRESS_UNIT = 1024
 
+PURGE_INTERVAL = 4096
+
 GEN_BITS = 4
 GEN_MOD = 1 << GEN_BITS
 
@@ -509,6 +511,7 @@ class TimedDupModel:
         self.good = []
         self.pending = []
         self.evictions = 0
+        self.last_purge = epoch
 
     def keep_cycles(self):
         """An entry refreshed fewer cycles ago than this is never aged out."""
@@ -572,8 +575,20 @@ class TimedDupModel:
         contents[src] = replacement
         return evicted
 
+    def purge(self, now):
+        """Free the slots of entries that aging must have removed by now."""
+        self.last_purge = now
+        if self.aging == 0:
+            return
+        for src, timed in list(self.contents.items()):
+            if self.age_status(timed.last_seen, now) == "absent":
+                self.table.remove(src)
+                del self.contents[src]
+
     def settle_commits(self, now):
         """Apply every COMMIT that must have issued before cycle now."""
+        if now - self.last_purge >= PURGE_INTERVAL:
+            self.purge(now)
         while self.pending and self.pending[0].deadline < now:
             commit = self.pending.pop(0)
             if self._apply(self.table, self.contents, commit.record, commit.fate_cycle) is not None:

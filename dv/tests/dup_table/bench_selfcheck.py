@@ -202,6 +202,7 @@ SCENARIOS = {
     "fate_race_1522": lambda: sc.fate_race(1522),
     "reset": lambda: sc.reset_in_traffic(1),
     "aging": lambda: sc.aging(1),
+    "aging_churn": lambda: sc.aging_churn(1),
 }
 
 

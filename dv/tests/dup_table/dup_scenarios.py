@@ -347,3 +347,28 @@ def aging(seed):
                 checks.append(("idle removed", probe, lambda record: record.observed[0] == dm.NEW))
     bench.directed = checks
     return bench
+
+
+def aging_churn(seed):
+    """A full population leaves by aging and a new one takes its place."""
+    rng = random.Random(seed)
+    unit = dm.COARSE_CYCLES
+    bench = DupBench("aging_churn_%d" % seed, aging=2, suppress_age=1)
+    population = random_sources(rng, 1024 + 960)
+    rng.shuffle(population)
+    first = population[:1024]
+    second = population[1024:]
+    plan = source_plan(rng, first, 1)
+    interleave(rng, bench, plan, 12, START, 24, corrupt=0.02, long_share=0.0)
+    live = first[:64]
+    numbers = {src: seq for src, seq in plan if src in live}
+    for step in range(1, 9):
+        at = START + step * unit // 2
+        for index, src in enumerate(live):
+            numbers[src] += 1
+            bench.lookup(A, src, numbers[src], at=at + 12 * index)
+            bench.lookup(B, src, numbers[src], at=at + 12 * index + 6)
+    interleave(rng, bench, source_plan(rng, second, 1), 12, START + 4 * unit + unit // 2, 24,
+               corrupt=0.02, long_share=0.0)
+    bench.expect_no_eviction = True
+    return bench

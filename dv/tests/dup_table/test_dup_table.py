@@ -213,3 +213,8 @@ async def reset_in_traffic(dut):
 @cocotb.test()
 async def aging_with_live_traffic(dut):
     await run_all(dut, [sc.aging(1)])
+
+
+@cocotb.test()
+async def churn_by_aging(dut):
+    await run_all(dut, [sc.aging_churn(1)])
