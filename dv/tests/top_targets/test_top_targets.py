@@ -2,6 +2,7 @@
 # test_top_targets.py : cut-through latency and line-rate loss targets
 # =============================================================================
 import os
+import random
 
 import cocotb
 
@@ -141,6 +142,32 @@ async def test_line_rate_no_loss(dut, case):
     lines = ["Line rate %d bytes: %d frames a ring port, %d interlink frames offered, skew up to %d, "
              "%d delivered, no tail drop" % (size, len(plan.late_list), il_count, measured, delivered)]
     report(env, "line_rate_%d" % size, lines)
+
+
+@cocotb.test(skip=not os.environ.get("TM_SOAK"))
+async def test_random_soak(dut):
+    """Long random mix on all ports; runs only with TM_SOAK set (its value is the seed)."""
+    seed = int(os.environ.get("TM_SOAK", "1") or 1)
+    rng = random.Random(seed)
+    env = TopEnv(dut, seed=seed)
+    await env.start()
+    env.il.backpressure(0.2)
+    env.il.gaps(0.1)
+    for round_number in range(int(os.environ.get("TM_SOAK_ROUNDS", "20"))):
+        size = rng.choice((64, 65, 66, 67, 128, 333, 1000, 1522))
+        count = rng.randint(5, 40)
+        sources = rng.randint(1, 4)
+        skews = [rng.randint(0, 48) for _ in range(sources)]
+        corrupt = {(rng.randrange(sources), rng.randrange(count)) for _ in range(rng.randint(0, 3))}
+        plan = PairPlan([source_mac(100 + round_number * 4 + s) for s in range(sources)], count, size, skews,
+                        early=rng.choice((nm.PORT_A, nm.PORT_B)), first_seq=rng.randrange(65536),
+                        corrupt=corrupt, ident_base=1000000 * (round_number + 1))
+        plan.send(env)
+        for n in range(rng.randint(0, 20)):
+            env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000F0"), rng.randint(14, 1514),
+                                       5000000 + round_number * 100 + n))
+        await wait_sent(env)
+    await env.check("random_soak_%d" % seed)
 
 
 @cocotb.test()
