@@ -141,7 +141,9 @@ Each destination queue ``q`` of the frame is tested in the order A, B,
 interlink, host. The copy is accepted if ``occ[q] + n`` is within the
 reservation, or within the limit while the shared pool has the cells that the
 copy takes beyond the reservation. Otherwise it is dropped, counted on
-``ev_tail_drop`` and reported in ``adm_drop``.
+``ev_tail_drop`` and reported in ``adm_drop``. ``occ[q]`` is taken before any
+release of the same cycle, and the reservations, limits and ``MAX_LEN`` are
+registered, so a register write reaches admission one cycle later.
 
 The shared pool holds the cells that neither a reservation, the free-list
 sentinel, the 8 spare cells nor the two ring reserves of 6 cells each set

@@ -38,3 +38,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_a'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_b'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'rest'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'cfg_port_enable'*"
+
+// Switch admission: each arriving decision is read for its length here, to form
+// its cell count before the pick
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'arriving'*"

@@ -100,8 +100,18 @@ module tm_admit (
     end
   endfunction
 
+  // Static configuration is registered at the input so that no admission path
+  // starts at a configuration port. A change takes effect one cycle later.
   reg [6:0] max_cells_reg;
-  always @(posedge clk) max_cells_reg <= cells_of(cfg_max_len - 14'd4);
+  reg [NQ*12-1:0] reserve_reg;
+  reg [NQ*12-1:0] limit_reg;
+  reg [2:0] port_enable_reg;
+  always @(posedge clk) begin
+    max_cells_reg   <= cells_of(cfg_max_len - 14'd4);
+    reserve_reg     <= cfg_reserve;
+    limit_reg       <= cfg_limit;
+    port_enable_reg <= cfg_port_enable[2:0];
+  end
   assign max_cells = max_cells_reg;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +171,7 @@ module tm_admit (
   reg [DW-1:0] dq_desc[0:`TM_NPORT*2-1];
   reg [2:0] dq_cam[0:`TM_NPORT*2-1];
   reg dq_camok[0:`TM_NPORT*2-1];
+  reg [6:0] dq_cells[0:`TM_NPORT*2-1];
   reg [1:0] dq_wp[0:`TM_NPORT-1];
   reg [1:0] dq_rp[0:`TM_NPORT-1];
 
@@ -194,6 +205,21 @@ module tm_admit (
   wire [2:0] dslot = {pp, dq_rp[pp][0]};
   wire fresh = !dq_nonempty[pp];
   wire [DW-1:0] d = fresh ? dec_desc[pp*DW+:DW] : dq_desc[dslot];
+
+  // Each arriving decision's cell count from LEN is formed before the pick
+  // and kept in the FIFO with it, which keeps the length arithmetic off the
+  // admission path. An unknown length is charged as a maximum frame.
+  reg [DW-1:0] arriving;
+  reg [6:0] len_cells[0:`TM_NPORT-1];
+  integer n;
+  always @(*) begin
+    for (n = 0; n < `TM_NPORT; n = n + 1) begin
+      arriving = dec_desc[n*DW+:DW];
+      len_cells[n] = (arriving[`TM_DESC_LEN] != 0) ? cells_of(arriving[`TM_DESC_LEN]) :
+          max_cells_reg;
+    end
+  end
+  wire [6:0] d_cells = fresh ? len_cells[pp] : dq_cells[dslot];
   wire d_camok = fresh ? ((pp == 2'd0) ? got_a : (pp == 2'd1) ? got_b : 1'b0) : dq_camok[dslot];
   wire [2:0] d_cam = fresh ? ((pp == 2'd0) ? cam_lo : cam_hi) : dq_cam[dslot];
   wire d_settled = !fresh && cam_settled[d_cam];
@@ -210,7 +236,7 @@ module tm_admit (
   always @(*) begin
     committed_sum = 18'd0;
     for (m = 0; m < NQ; m = m + 1)
-    committed_sum = committed_sum + {6'd0, (occ[m] > cfg_reserve[m*12+:12]) ? occ[m] : cfg_reserve[m*12+:12]};
+    committed_sum = committed_sum + {6'd0, (occ[m] > reserve_reg[m*12+:12]) ? occ[m] : reserve_reg[m*12+:12]};
   end
 
   wire [17:0] pool_used = committed_reg + {5'd0, adm_delta_reg} + {5'd0, precharge_reg};
@@ -253,8 +279,7 @@ module tm_admit (
   wire [CW-1:0] head = und_head[p*CW+:CW];
   wire rec_done = und_done[p];
   wire rec_empty = und_empty[p];
-  wire [13:0] est_len = (d[`TM_DESC_LEN] != 0) ? d[`TM_DESC_LEN] : cfg_max_len - 14'd4;
-  wire [6:0] charge = rec_done ? und_ncells[p*7+:7] : cells_of(est_len);
+  wire [6:0] charge = rec_done ? und_ncells[p*7+:7] : d_cells;
   wire other = !p[0];
   wire [1:0] other_port = {1'b0, other};
   wire        bypass = ring && dest[other_port] && byp_ready[other] && !pend_enq[other_port] &&
@@ -262,6 +287,9 @@ module tm_admit (
   wire        hold_match = ring && bp_holding[p[0]] && und_held[p] &&
                            (bp_tag[p[0]*3+:3] == und_tag[p*3+:3]);
 
+  // A release in the same cycle is not credited to the admission, like the
+  // pool count, which is one cycle old. This keeps the release pick and its
+  // reference-count read off the admission path.
   reg [3:0] acc;
   reg [3:0] drop;
   reg [13:0] left;
@@ -280,10 +308,10 @@ module tm_admit (
     need_sum = 14'd0;
     for (e = 0; e < 4; e = e + 1) begin
       qi    = {e[1:0], cls};
-      base  = occ[qi] - ((rel_go && rel_q == qi) ? {5'd0, rel_n} : 12'd0);
+      base  = occ[qi];
       grown = {1'b0, base} + {6'd0, charge};
-      resv  = cfg_reserve[qi*12+:12];
-      lim   = cfg_limit[qi*12+:12];
+      resv  = reserve_reg[qi*12+:12];
+      lim   = limit_reg[qi*12+:12];
       need  = ((grown > {1'b0, resv}) ? grown : {1'b0, resv}) - {1'b0, (base > resv) ? base : resv};
       if (dest[e] && !(bypass && e[1:0] == {1'b0, other})) begin
         if (!ring) begin
@@ -305,51 +333,65 @@ module tm_admit (
   // precharge check when no decision is taken
   wire [1:0] pc_pick = pc_req[0] ? 2'd1 : pc_req[1] ? 2'd2 : 2'd0;
   wire pc_host = pc_pick[1];
-  wire [1:0]  pc_k = pc_host ? (cfg_port_enable[0] + cfg_port_enable[1] + cfg_port_enable[2])
-                             : (cfg_port_enable[0] + cfg_port_enable[1]);
+  wire [1:0]  pc_k = pc_host ? (port_enable_reg[0] + port_enable_reg[1] + port_enable_reg[2])
+                             : (port_enable_reg[0] + port_enable_reg[1]);
   wire [1:0] pc_kk = (pc_k == 2'd0) ? 2'd1 : pc_k;
   wire [12:0] pc_amount = max_cells_reg * pc_kk;
   reg pc_fit;
   always @(*) begin
     pc_fit = ({1'b0, pc_amount} <= shared_free);
     for (m = 0; m < 24; m = m + 1) begin
-      if ((m < 16 || pc_host) && occ[m] + {5'd0, max_cells_reg} > cfg_limit[m*12+:12])
+      if ((m < 16 || pc_host) && occ[m] + {5'd0, max_cells_reg} > limit_reg[m*12+:12])
         pc_fit = 1'b0;
     end
   end
-  wire           pc_go = !pick && (pc_pick != 2'd0) && pc_fit;
+  wire             pc_go = !pick && (pc_pick != 2'd0) && pc_fit;
 
   // precharge amounts kept per stream port until its decision
-  reg     [12:0] pc_fifo                                                                  [0:7];
-  reg     [ 2:0] pc_wp                                                                    [0:1];
-  reg     [ 2:0] pc_rp                                                                    [0:1];
-  wire    [12:0] pc_release = (pick && !ring) ? pc_fifo[{p[0], pc_rp[p[0]][1:0]}] : 13'd0;
+  reg     [  12:0] pc_fifo                                                                  [0:7];
+  reg     [   2:0] pc_wp                                                                    [0:1];
+  reg     [   2:0] pc_rp                                                                    [0:1];
+  wire    [  12:0] pc_release = (pick && !ring) ? pc_fifo[{p[0], pc_rp[p[0]][1:0]}] : 13'd0;
 
   // ---------------------------------------------------------------------------
   // Registered results
   // ---------------------------------------------------------------------------
-  reg     [ 3:0] dw_mask_reg;
-  integer        z;
+  reg     [   3:0] dw_mask_reg;
+
+  // The reference count and hold state of an admitted frame are written one
+  // cycle after its admission, off the admission path. Nothing reads them for
+  // that head before then, because its first queue entry is written in the
+  // same cycle.
+  reg              rc_wr_valid_reg;
+  reg     [CW-1:0] rc_wr_head_reg;
+  reg     [   1:0] rc_wr_count_reg;
+  reg              hold_wr_valid_reg;
+  reg     [CW-1:0] hold_wr_head_reg;
+  reg              hold_wr_wait_reg;
+  reg              hold_wr_drop_reg;
+  integer          z;
   always @(posedge clk) begin
     if (rst) begin
-      rr_reg        <= 2'd0;
-      rel_rr_reg    <= 2'd0;
-      committed_reg <= 18'd0;
-      adm_delta_reg <= 13'd0;
-      precharge_reg <= 13'd0;
-      adm_valid     <= 4'd0;
-      ev_tail_drop  <= {NQ{1'b0}};
-      res_valid     <= 4'd0;
-      bp_go         <= 2'd0;
-      bp_drop       <= 2'd0;
-      byp_go        <= 2'd0;
-      dw_valid      <= 1'b0;
-      dw_mask_reg   <= 4'd0;
-      enq_valid     <= 4'd0;
-      sq_clr        <= 1'b0;
-      pc_gnt        <= 2'd0;
-      fr_valid      <= 1'b0;
-      hold_wait_reg <= {`TM_NCELL{1'b0}};
+      rr_reg            <= 2'd0;
+      rel_rr_reg        <= 2'd0;
+      committed_reg     <= 18'd0;
+      adm_delta_reg     <= 13'd0;
+      precharge_reg     <= 13'd0;
+      adm_valid         <= 4'd0;
+      ev_tail_drop      <= {NQ{1'b0}};
+      res_valid         <= 4'd0;
+      bp_go             <= 2'd0;
+      bp_drop           <= 2'd0;
+      byp_go            <= 2'd0;
+      dw_valid          <= 1'b0;
+      dw_mask_reg       <= 4'd0;
+      rc_wr_valid_reg   <= 1'b0;
+      hold_wr_valid_reg <= 1'b0;
+      enq_valid         <= 4'd0;
+      sq_clr            <= 1'b0;
+      pc_gnt            <= 2'd0;
+      fr_valid          <= 1'b0;
+      hold_wait_reg     <= {`TM_NCELL{1'b0}};
       for (z = 0; z < NQ; z = z + 1) occ[z] <= 12'd0;
       for (z = 0; z < NCAM; z = z + 1) cam_valid[z] <= 1'b0;
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
@@ -371,22 +413,32 @@ module tm_admit (
           dq_desc[{z[1:0], dq_wp[z][0]}]  <= dec_desc[z*DW+:DW];
           dq_camok[{z[1:0], dq_wp[z][0]}] <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
           dq_cam[{z[1:0], dq_wp[z][0]}]   <= (z == 0) ? cam_lo : cam_hi;
+          dq_cells[{z[1:0], dq_wp[z][0]}] <= len_cells[z];
           dq_wp[z]                        <= dq_wp[z] + 1'b1;
         end
       end
 
       // defaults for pulses
-      adm_valid    <= 4'd0;
-      ev_tail_drop <= {NQ{1'b0}};
-      res_valid    <= 4'd0;
-      bp_go        <= 2'd0;
-      bp_drop      <= 2'd0;
-      byp_go       <= 2'd0;
-      dw_valid     <= 1'b0;
-      sq_clr       <= 1'b0;
-      pc_gnt       <= 2'd0;
+      adm_valid         <= 4'd0;
+      ev_tail_drop      <= {NQ{1'b0}};
+      res_valid         <= 4'd0;
+      bp_go             <= 2'd0;
+      bp_drop           <= 2'd0;
+      byp_go            <= 2'd0;
+      dw_valid          <= 1'b0;
+      sq_clr            <= 1'b0;
+      pc_gnt            <= 2'd0;
 
-      enq_valid    <= 4'd0;
+      enq_valid         <= 4'd0;
+
+      // delayed writes of the previous admission
+      rc_wr_valid_reg   <= 1'b0;
+      hold_wr_valid_reg <= 1'b0;
+      if (rc_wr_valid_reg) rc[rc_wr_head_reg] <= rc_wr_count_reg;
+      if (hold_wr_valid_reg) begin
+        hold_wait_reg[hold_wr_head_reg] <= hold_wr_wait_reg;
+        hold_drop_reg[hold_wr_head_reg] <= hold_wr_drop_reg;
+      end
 
       if (pick) begin
         rr_reg <= p + 1'b1;
@@ -406,14 +458,16 @@ module tm_admit (
         end else if (hold_match) begin
           bp_drop[p[0]] <= 1'b1;
         end
-        byp_desc    <= d;
-        dw_valid    <= (acc != 4'd0);
-        dw_mask_reg <= acc;
-        dw_head     <= head;
-        dw_data     <= {charge, d};
-        if (acc != 4'd0) rc[head] <= acc[0] + acc[1] + acc[2] + acc[3];
-        sq_clr      <= d[`TM_DESC_SEQ_NEW] && (acc[0] || acc[1]);
-        sq_clr_head <= head;
+        byp_desc        <= d;
+        dw_valid        <= (acc != 4'd0);
+        dw_mask_reg     <= acc;
+        dw_head         <= head;
+        dw_data         <= {charge, d};
+        rc_wr_valid_reg <= (acc != 4'd0);
+        rc_wr_head_reg  <= head;
+        rc_wr_count_reg <= acc[0] + acc[1] + acc[2] + acc[3];
+        sq_clr          <= d[`TM_DESC_SEQ_NEW] && (acc[0] || acc[1]);
+        sq_clr_head     <= head;
         if (!ring) pc_rp[p[0]] <= pc_rp[p[0]] + 1'b1;
       end
 
@@ -479,22 +533,26 @@ module tm_admit (
                           d[`TM_DESC_HOLD_GEN] == settle_gen)) begin
           cam_valid[d_cam] <= 1'b0;
           if (acc[`TM_DEST_IL]) begin
-            hold_wait_reg[head] <= 1'b0;
-            hold_drop_reg[head] <= d_settled ? cam_ok[d_cam] : settle_ok;
+            hold_wr_valid_reg <= 1'b1;
+            hold_wr_wait_reg  <= 1'b0;
+            hold_wr_drop_reg  <= d_settled ? cam_ok[d_cam] : settle_ok;
           end
         end else begin
           cam_linked[d_cam] <= 1'b1;
           cam_orphan[d_cam] <= !acc[`TM_DEST_IL];
           cam_head[d_cam]   <= head;
           if (acc[`TM_DEST_IL]) begin
-            hold_wait_reg[head] <= 1'b1;
-            hold_drop_reg[head] <= 1'b0;
+            hold_wr_valid_reg <= 1'b1;
+            hold_wr_wait_reg  <= 1'b1;
+            hold_wr_drop_reg  <= 1'b0;
           end
         end
       end else if (pick && acc[`TM_DEST_IL]) begin
-        hold_wait_reg[head] <= 1'b0;
-        hold_drop_reg[head] <= 1'b0;
+        hold_wr_valid_reg <= 1'b1;
+        hold_wr_wait_reg  <= 1'b0;
+        hold_wr_drop_reg  <= 1'b0;
       end
+      hold_wr_head_reg <= head;
     end
   end
 

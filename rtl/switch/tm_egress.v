@@ -123,12 +123,17 @@ module tm_egress #(
   // ---------------------------------------------------------------------------
   // Class sets
   // ---------------------------------------------------------------------------
+  // The strict set is registered from its configuration so that no path
+  // starts at cfg_strict. It follows a change one cycle later.
   wire [3:0] strict_n = (cfg_strict > 4'd8) ? 4'd8 : cfg_strict;
+  reg [NC-1:0] strict_next;
   reg [NC-1:0] strict_set;
   integer i;
   always @(*) begin
-    for (i = 0; i < NC; i = i + 1) strict_set[i] = ({1'b0, i[3:0]} + {1'b0, strict_n} >= 5'd8);
+    for (i = 0; i < NC; i = i + 1) strict_next[i] = ({1'b0, i[3:0]} + {1'b0, strict_n} >= 5'd8);
   end
+
+  always @(posedge clk) strict_set <= strict_next;
   wire [NC-1:0] strict_busy = q_nonempty & strict_set;
   wire [NC-1:0] drr_busy = q_nonempty & ~strict_set;
 
@@ -203,9 +208,19 @@ module tm_egress #(
     end
   end
 
-  wire signed [17:0] drr_refill = deficit_reg[drr_step] + $signed(
-      {2'b00, cfg_quantum[drr_step*16+:16]}
-  );
+  // every class's refilled deficit in parallel, selected after the search
+  reg signed [17:0] refill[0:NC-1];
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1)
+    refill[i] = deficit_reg[i] + $signed({2'b00, cfg_quantum[i*16+:16]});
+  end
+
+  reg [NC-1:0] refill_go;
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1) refill_go[i] = (refill[i] > 0) && q_head_valid[i];
+  end
+
+  wire signed [17:0] drr_refill = refill[drr_step];
   wire drr_cur_ok = drr_busy[drr_cls_reg] && (deficit_reg[drr_cls_reg] > 0);
 
   // ---------------------------------------------------------------------------
@@ -472,7 +487,7 @@ module tm_egress #(
         end else if (drr_found) begin
           drr_cls_reg <= drr_step;
           deficit_reg[drr_step] <= drr_refill;
-          if (drr_refill > 0 && q_head_valid[drr_step]) begin
+          if (refill_go[drr_step]) begin
             pf_valid[1]   <= 1'b1;
             pf_cls[1]     <= drr_step;
             pf_head[1]    <= q_head[drr_step*CW+:CW];
