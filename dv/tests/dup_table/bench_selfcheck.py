@@ -171,7 +171,7 @@ def run_fake(bench, fault=None, max_cycles=400000):
     while cycle < max_cycles:
         inputs = bench.drive(cycle, fake.init_done if bench.reset_release is not None else 0)
         bench.sample(cycle, fake.step(cycle, inputs))
-        if len(bench.errors) > 20:
+        if len(bench.errors) > 20 or bench.abort:
             break
         if bench.finished():
             quiet += 1

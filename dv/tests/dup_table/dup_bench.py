@@ -17,6 +17,7 @@ SETTLE_LIMIT = 64
 SWEEP_MIN = 256
 SWEEP_MAX = 4096
 ISSUE_SPACING = 2
+HANG_LIMIT = 1000
 
 
 # -----------------------------------------------------------------------------
@@ -104,6 +105,7 @@ class DupBench:
         self.drive_state = None
         self.directed = []
         self.expect_no_eviction = False
+        self.abort = False
 
     # traffic
     def lookup(self, port, src, seq, **options):
@@ -179,6 +181,10 @@ class DupBench:
             self.reset_release = cycle
             self.init_cycle = None
             self.model.reset(cycle)
+        if self.init_cycle is None and self.reset_release is not None and not init_done \
+                and cycle - self.reset_release > SWEEP_MAX:
+            self.error("init_done still low %d cycles after reset" % (cycle - self.reset_release))
+            self.abort = True
         if init_done and self.init_cycle is None and self.reset_release is not None:
             self.init_cycle = cycle
             sweep = cycle - self.reset_release
@@ -420,10 +426,16 @@ class DupBench:
                     requester.late_flagged = True
                     self.error("port %d: no verdict %d cycles after the request (%s)"
                                % (requester.port, cycle - start, requester.state))
+            if requester.state in ("request", "verdict") and cycle - max(requester.rise, self.init_cycle) > HANG_LIMIT:
+                self.error("port %d: no verdict after %d cycles, run stopped" % (requester.port, HANG_LIMIT))
+                self.abort = True
         for record in self.unsettled:
             if cycle - record.fate_cycle > SETTLE_LIMIT and not getattr(record, "settle_late", False):
                 record.settle_late = True
                 self.error("%r: no settlement %d cycles after its fate" % (record, cycle - record.fate_cycle))
+            if cycle - record.fate_cycle > HANG_LIMIT:
+                self.error("no settlement after %d cycles, run stopped" % HANG_LIMIT)
+                self.abort = True
 
     # -------------------------------------------------------------------------
     # End of test

@@ -104,7 +104,7 @@ async def run_bench(dut, bench, max_cycles=400000):
         pins.write(bench.drive(cycle, init_done))
         await ReadOnly()
         bench.sample(cycle, pins.read())
-        if len(bench.errors) >= 50 or cycle > max_cycles:
+        if len(bench.errors) >= 50 or bench.abort or cycle > max_cycles:
             bench.error("run stopped at cycle %d" % cycle)
             break
         if bench.finished():
