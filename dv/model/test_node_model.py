@@ -346,3 +346,80 @@ def test_reset_clears_table_and_demotes_open_expectations():
     assert before and not any(e.required for e in before)
     assert len([e for e in on(expected, PORT_IL) if e.deadline is None]) == 1
     assert node.read(REG["OWN_MAC_LO"]) == 0
+
+
+# -----------------------------------------------------------------------------
+# Scoreboard against model-made egress
+# -----------------------------------------------------------------------------
+def _scoreboard():
+    import logging
+    import os
+    import sys
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "lib"))
+    import tm_scoreboard
+    return tm_scoreboard.Scoreboard(logging.getLogger("scoreboard-selftest"))
+
+
+class _Seen:
+    def __init__(self, x, start):
+        self.egress = x.egress
+        self.data = x.data
+        self.start = start
+        self.end = start + 10
+        self.bad = x.bad
+        self.stomped = x.bad and x.egress in (PORT_A, PORT_B)
+        self.truncated = False
+        self.fcs_good = not x.bad
+        self.sof = True
+        self.first_user = 1 | x.ingress << 2 | x.kind << 4
+        self.ingress_port = x.ingress
+        self.kind = x.kind
+        self.timestamp = 0
+
+
+def _egress_of(expected):
+    observed = {p: [] for p in range(4)}
+    for n, x in enumerate(sorted(expected, key=lambda e: e.order)):
+        if x.required:
+            observed[x.egress].append(_Seen(x, 1000 + 30 * n))
+    return observed
+
+
+def _traffic():
+    node = model()
+    arrivals = []
+    for n in range(20):
+        arrivals.append(ring(PORT_A, hsr_frame(GROUP, PEER, n), 21 * n))
+        arrivals.append(ring(PORT_B, hsr_frame(GROUP, PEER, n, path=1), 21 * (n + 3)))
+    frame = GROUP + OTHER + struct.pack(">H", 0x88B5) + bytes(50)
+    streams = [StreamArrival(port=PORT_IL, data=frame, end=600)]
+    return node.run(ring=arrivals, streams=streams, commits=[(700, 0)])
+
+
+def test_scoreboard_accepts_model_egress(tmp_path):
+    expected = _traffic()
+    board = _scoreboard()
+    assert board.match(expected, _egress_of(expected)) == []
+    decoded = board.decode(board.write_pcaps(str(tmp_path), "selftest"))
+    assert board.errors == []
+    assert decoded["hsr"] == 20 + 20 + 2
+
+
+def test_scoreboard_flags_missing_and_doubled_delivery():
+    expected = _traffic()
+    observed = _egress_of(expected)
+    observed[PORT_IL].append(observed[PORT_IL][3])
+    observed[PORT_B].pop(5)
+    errors = _scoreboard().match(expected, observed)
+    assert any(e.startswith("unexpected frame on IL") for e in errors)
+    assert any(e.startswith("missing frame on B") for e in errors)
+
+
+def test_scoreboard_flags_reordering_and_bad_fcs():
+    expected = _traffic()
+    observed = _egress_of(expected)
+    observed[PORT_B][2], observed[PORT_B][3] = observed[PORT_B][3], observed[PORT_B][2]
+    observed[PORT_A][0].fcs_good = False
+    errors = _scoreboard().match(expected, observed)
+    assert any(e.startswith("order broken on B") for e in errors)
+    assert any("bad FCS" in e for e in errors)
