@@ -18,7 +18,7 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab model mutants clean list
+.PHONY: all ci lint test test-models elab model mutants mutants-equiv clean list
 all: lint test elab
 
 # the continuous-integration set
@@ -89,6 +89,18 @@ model-%:
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
 	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS)
+
+# equivalence proofs of surviving mutants (outside CI); needs the mutated copies of make mutants
+EQY         ?= eqy
+EQUIV       := $(basename $(notdir $(wildcard dv/mutants/equiv/*.eqy)))
+
+mutants-equiv: $(addprefix equiv-,$(EQUIV))
+
+equiv-%:
+	@test -d $(BUILD)/mutants/$* || { echo "run make mutants first: no $(BUILD)/mutants/$*"; exit 1; }
+	rm -rf $(BUILD)/equiv/$*
+	sed 's|build/mutants/|$(BUILD)/mutants/|' dv/mutants/equiv/$*.eqy > $(BUILD)/equiv-$*.eqy
+	$(EQY) -d $(BUILD)/equiv/$* -f $(BUILD)/equiv-$*.eqy
 
 clean:
 	rm -rf $(BUILD)

@@ -14,7 +14,7 @@ import subprocess
 import sys
 import tempfile
 
-HEADER = "id\tunit\tkind\tfile\tline\told\tnew\tsuite\ttest\n"
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\tsuite\ttest\toccurrence\n"
 
 # fixed operator list, tried in this order
 OPERATORS = [
@@ -112,7 +112,10 @@ def main():
             if operator is None:
                 continue
             want[kind] -= 1
-            added.append(["M%02d" % next_id, unit, kind, path, number, code.strip(), new.strip(), suite, "*"])
+            same = [n for p, n, _, c in lines if p == path and " ".join(c.split()) == " ".join(code.split())]
+            occurrence = same.index(int(number)) + 1
+            added.append(["M%02d" % next_id, unit, kind, path, number, code.strip(), new.strip(), suite, "*",
+                          str(occurrence)])
             next_id += 1
             if not any(want.values()):
                 break

@@ -85,18 +85,23 @@ def shadow_tree(root, work):
         os.symlink(os.path.join(root, name), os.path.join(work, name))
 
 
+def squash(text):
+    return " ".join(text.split("//")[0].split())
+
+
 def apply(work, row):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        # the line may have moved: take it where it now stands if it is unique
-        found = [i for i, text in enumerate(lines) if row["old"] in text]
-        if len(found) != 1:
-            return False
-        index = found[0]
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    wanted = squash(row["old"])
+    # the drawn line is the n-th line of its text (white space aside) in its file
+    found = [i for i, text in enumerate(lines) if squash(text) == wanted]
+    occurrence = int(row.get("occurrence") or 1)
+    if len(found) < occurrence:
+        return False
+    index = found[occurrence - 1]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
     return True
@@ -165,7 +170,11 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, text in pool.map(lambda r: run_row(root, build, args.runner, unmutated, r), runnable):
             note = ""
-            if verdict == "survived" and row["id"] in waived:
+            proof = os.path.join("dv", "mutants", "equiv", row["id"] + ".eqy")
+            if verdict == "survived" and os.path.exists(proof):
+                verdict = "equivalent"
+                note = " (proof %s, run by make mutants-equiv)" % proof
+            elif verdict == "survived" and row["id"] in waived:
                 note = " (waived: %s)" % waived[row["id"]]
             elif verdict == "killed":
                 note = "  [%s]" % text
@@ -188,7 +197,7 @@ def main():
         with open(args.table, "w") as handle:
             handle.writelines(lines)
     killed_or_waived = len(runnable) - bad
-    print("mutants: %d run, %d killed or waived, %d not killed, %d not run" %
+    print("mutants: %d run, %d killed, proved equivalent or waived, %d not killed, %d not run" %
           (len(runnable), killed_or_waived, bad, len(rows) - len(runnable)))
     sys.exit(1 if bad else 0)
 
