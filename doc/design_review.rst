@@ -39,42 +39,44 @@ The findings of the first review are listed below.
      - high
      - Two prefetch registers per egress hold the first cell of the best
        strict head and of the DRR candidate.
-     - switch unit test, line rate through a busy egress (planned)
+     - ``switch.test_finding1_line_rate_busy_egress`` (passes)
    * - 2
      - A 65-byte frame with lane-0 Start and a 12-byte gap takes 22 cycles,
        a deficit-idle sender sends one every 21.25.
      - medium
      - Line rate is defined as the minimum-gap lane-0 pacing the block
        sends. A burst of 64 frames at deficit-idle pacing is absorbed.
-     - top-level burst test at deficit-idle pacing (planned)
+     - ``top_targets.test_deficit_idle_burst``
    * - 3
      - With VLAN and HSR tags the Follow_Up's correctionField precedes its
        sequenceId, so the key arrives after the edit point.
      - high
      - The parser captures messageType, domain and sequenceId by byte 56.
        The egress looks the Follow_Up up at commit, before its Start.
-     - parser unit test against tshark (planned). The editor belongs to
-       release 2
+     - ``parser.test_tag_combinations`` (passes: sequenceId checked against
+       tshark). The editor belongs to release 2
    * - 4
      - A Sync and its copy were both exempt from the verdict and reached the
        interlink twice.
      - high
      - Only the host copies are exempt. The interlink copy takes the
        ordinary verdict.
-     - forwarding unit test and top-level PTP test (planned)
+     - ``fwd.test_ptp_copies`` (passes), ``top_forwarding.test_ptp_host_copies``
    * - 5
      - A fabric frame with a foreign source came back on both ports, was
        judged new, delivered and forwarded again.
      - high
      - MARK records every number the node sends into the ring, both paths
        set.
-     - top-level ring loop-back test (planned)
+     - ``fwd.test_interlink_mark`` (passes),
+       ``top_forwarding.test_interlink_tagging_and_return``
    * - 6
      - Pdelay frames sent ahead of the queues added 23 cycles each after the
        blocking frame, about 470 cycles against 434.
      - high
      - Local frames form a strict class directly below the top class.
-     - switch unit test with a local-frame stand-in (planned)
+     - ``switch.test_finding6_top_class_behind_lower`` (passes, local
+       frames from a testbench stand-in), ``top_targets.test_top_class_behind_saturation``
    * - 7
      - A's copy failed and released its in-flight register before its UNDO,
        so B's copy was discarded and neither was delivered.
@@ -96,7 +98,8 @@ The findings of the first review are listed below.
      - high
      - A start-of-frame bit on all four stream ports. Ingress resynchronizes
        on it.
-     - top-level reset test and stream-adapter unit test (planned)
+     - ``axis.test_rx_reset_mid_frame`` (passes),
+       ``top_errors.test_reset_cuts_interlink_frame``
    * - 10
      - At exactly 64 frames of skew, A's copy of s + 64 was served first and
        made B's late copy of s stale.
@@ -110,14 +113,14 @@ The findings of the first review are listed below.
      - high
      - Interlink and host frames are admitted by backpressure, never
        dropped.
-     - switch unit test, interlink at full rate (planned)
+     - ``switch.test_finding11_interlink_full_rate`` (passes)
    * - 12
      - A PTP frame with a timestamp prefix cut through from the buffer ran
        out of data in its second cell.
      - high
      - The prefix counts as removed bytes, so such a frame starts that much
        later.
-     - switch unit test, prefixed frames cut through (planned)
+     - ``switch.test_finding12_ptp_prefix_cut_through`` (passes)
 
 3. Second review
 ================
@@ -163,20 +166,21 @@ says whether the case held for the plan and what was done.
      - high
      - The number is taken when the first ring egress commits to the frame,
        and stored with it for the other egress.
-     - switch and top-level tests (planned)
+     - ``top_forwarding.test_interlink_tagging_and_return`` checks rising
+       numbers at the ring port that commits first. The other port may send
+       in its own class order (known issue)
    * - S5
      - A deferred copy waits hundreds of cycles in its queue while the
        in-flight register it waits for is reused, so the outcome is lost.
      - high
      - Every fate is broadcast as a settlement. The switch records it in
        the held frame's own state.
-     - switch unit test, settlement before the held copy reaches the head
-       (planned)
+     - ``switch.test_holds_settled_early_and_late`` (passes)
    * - S6
      - A PHC step during a peer-delay exchange or a Sync's residence puts the
        step into the link delay and the correctionField.
      - high
      - A free-running time counter with the same addend, never set or
        stepped, stamps residence and peer-delay times.
-     - PHC unit test of the free-running counter across a step (planned).
-       Residence and peer delay belong to release 2
+     - ``phc.steps`` (passes: the free-running time is checked every cycle
+       across steps). Residence and peer delay belong to release 2
