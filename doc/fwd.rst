@@ -97,6 +97,13 @@ the frame had ended before the cycle of the decision, and 0 otherwise.
 ``CLASS`` is ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise
 ``PCP_MAP`` of the port.
 
+A lookup frame whose end with a non-zero status arrived before the cycle of
+its decision has not started on any egress, so it gets no destination. If
+that status has the runt bit, the frame also raises none of the verdict
+events of section 2.6, at its decision or at a settlement it waits for,
+because it is counted as a runt only. A frame that ends bad after its
+decision keeps its destinations and is stomped on the way out.
+
 2.5 Fate
 --------
 
@@ -212,6 +219,8 @@ Test                            Content
                                 returning on both rings are neither delivered nor forwarded
 ``test_first_copy_corrupted``   A's copy bad, B's before, at and after A's end, 60 and 1,518
                                 bytes, and both copies bad
+``test_runt_after_lookup``      runts of 32 to 59 bytes alone, waiting on a long copy of the
+                                other port, and followed by an intact copy
 ``test_same_cycle``             both headers in one cycle, equal and adjacent numbers, with
                                 the sequence number wrapping
 ``test_host_frames``            raw and redundant host frames, every mask, enables changed

@@ -92,10 +92,16 @@ def base_desc(port, hdr, cfg):
     }
 
 
-def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg):
+STAT_RUNT = 2
+
+
+def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg, ended=None):
     """Expected descriptor (without LEN) and decision-time events of a ring frame.
 
-    verdict is (code, forward, wait_port, wait_gen) for a looked-up frame."""
+    verdict is (code, forward, wait_port, wait_gen) for a looked-up frame. ended
+    is the end status when the frame ended before its decision, else None. Such
+    a frame with a bad status has not started on any egress and is dropped, and
+    a runt is counted as a runt only, not by its verdict."""
     other = PORT_B if port == PORT_A else PORT_A
     desc = base_desc(port, hdr, cfg)
     events = dict.fromkeys(EVENTS, 0)
@@ -107,6 +113,13 @@ def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg):
         events["UNTAGGED"] = 1
     elif kind == "own":
         events["OWN"] = 1
+    elif kind == "lookup" and ended:
+        counted = not ended & STAT_RUNT
+        code, forward = verdict[0], verdict[1]
+        events["UNIQUE"] = int(counted and code == VD_NEW)
+        events["DUPLICATE"] = int(counted and code == VD_DUP)
+        events["STALE"] = int(counted and code == VD_STALE)
+        events["SUPPRESSED"] = int(counted and not forward)
     elif kind == "lookup":
         code, forward, wait_port, wait_gen = verdict
         to_node = cfg.to_node(hdr["DA"])

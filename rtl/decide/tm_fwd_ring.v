@@ -154,6 +154,7 @@ module tm_fwd_ring #(
   reg [15:0] slot_ptp_seq[0:SLOTS-1];
   reg [SLOTS-1:0] slot_end;
   reg [SLOTS-1:0] slot_end_ok;
+  reg [SLOTS-1:0] slot_end_runt;
   reg [`TM_LEN_W-1:0] slot_len[0:SLOTS-1];
   reg [SLOTS-1:0] slot_done;
 
@@ -181,6 +182,8 @@ module tm_fwd_ring #(
   reg act_forward_reg;
   reg [`TM_PORT_W-1:0] act_wait_port_reg;
   reg [`TM_GEN_W-1:0] act_wait_gen_reg;
+  reg act_wait_reg;
+  reg [WAIT_W-2:0] act_wait_slot_reg;
   reg act_decided_reg;
   reg act_il_reg;
   reg act_adm_reg;
@@ -190,6 +193,7 @@ module tm_fwd_ring #(
   reg [WAIT_DEPTH-1:0] wait_valid_reg;
   reg [WAIT_DEPTH-1:0] wait_resolved_reg;
   reg [WAIT_DEPTH-1:0] wait_ok_reg;
+  reg [WAIT_DEPTH-1:0] wait_counted_reg;
   reg [`TM_PORT_W-1:0] wait_port_reg[0:WAIT_DEPTH-1];
   reg [`TM_GEN_W-1:0] wait_gen_reg[0:WAIT_DEPTH-1];
   reg [WAIT_W-1:0] wait_count_reg;
@@ -228,6 +232,12 @@ module tm_fwd_ring #(
   wire code_stale = act_code_reg == `TM_VD_STALE;
   wire code_defer = act_code_reg == `TM_VD_DEFER;
 
+  // A frame that ended bad before its decision has not started on any egress,
+  // so it is dropped like a stored frame. A runt is also kept out of the verdict
+  // counters, because it is counted as a runt only.
+  wire ended_bad = slot_end[decide_slot] && !slot_end_ok[decide_slot];
+  wire ended_runt = slot_end[decide_slot] && slot_end_runt[decide_slot];
+
   reg [`TM_NPORT-1:0] dest;
   reg hold;
   always @(*) begin
@@ -236,10 +246,10 @@ module tm_fwd_ring #(
     case (decide_kind)
       KIND_PDELAY: dest[`TM_DEST_HOST] = slot_host[decide_slot];
       KIND_LOOKUP: begin
-        dest[OTHER]         = act_forward_reg && slot_forward[decide_slot];
-        dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot];
-        dest[`TM_DEST_HOST] = slot_host[decide_slot];
-        hold                = code_defer && slot_deliver[decide_slot];
+        dest[OTHER]         = act_forward_reg && slot_forward[decide_slot] && !ended_bad;
+        dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot] && !ended_bad;
+        dest[`TM_DEST_HOST] = slot_host[decide_slot] && !ended_bad;
+        hold                = code_defer && slot_deliver[decide_slot] && !ended_bad;
       end
       default:     dest = {`TM_NPORT{1'b0}};
     endcase
@@ -258,8 +268,9 @@ module tm_fwd_ring #(
   end
 
   wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
-  wire count_unique = lookup_decided && code_new;
-  wire count_duplicate = lookup_decided && code_dup;
+  wire lookup_counted = lookup_decided && !ended_runt;
+  wire count_unique = lookup_counted && code_new;
+  wire count_duplicate = lookup_counted && code_dup;
 
   // ---------------------------------------------------------------------------
   // Settlement of deferred verdicts
@@ -267,6 +278,11 @@ module tm_fwd_ring #(
   wire [WAIT_W-2:0] wait_head = wait_head_reg;
   wire wait_pop = wait_valid_reg[wait_head] && wait_resolved_reg[wait_head] && !count_unique && !count_duplicate;
   wire wait_push = vd_valid && vd_code == `TM_VD_DEFER;
+
+  // runt end of the active frame, known now or already
+  wire act_end_now = end_valid && act_busy_reg && end_slot == act_slot_reg;
+  wire act_runt = (slot_end[act_slot_reg] && slot_end_runt[act_slot_reg]) ||
+      (act_end_now && end_status[`TM_STAT_RUNT]);
 
   assign hold_settle = act_busy_reg && act_verdict_reg && !act_decided_reg && code_defer;
 
@@ -294,6 +310,7 @@ module tm_fwd_ring #(
       act_decided_reg <= 1'b0;
       act_il_reg      <= 1'b0;
       act_adm_reg     <= 1'b0;
+      act_wait_reg    <= 1'b0;
       lk_valid        <= 1'b0;
       fate_valid      <= 1'b0;
       dec_valid       <= 1'b0;
@@ -330,6 +347,7 @@ module tm_fwd_ring #(
         act_decided_reg <= 1'b0;
         act_il_reg      <= 1'b0;
         act_adm_reg     <= 1'b0;
+        act_wait_reg    <= 1'b0;
       end else if (fate_now) begin
         act_busy_reg <= 1'b0;
       end
@@ -371,6 +389,7 @@ module tm_fwd_ring #(
         wait_valid_reg[wait_tail_reg]    <= 1'b1;
         wait_resolved_reg[wait_tail_reg] <= 1'b0;
         wait_tail_reg                    <= wait_tail_reg + 2'd1;
+        act_wait_reg                     <= 1'b1;
       end
       if (wait_pop) begin
         wait_valid_reg[wait_head] <= 1'b0;
@@ -379,12 +398,12 @@ module tm_fwd_ring #(
       wait_count_reg <= wait_count_reg + {2'd0, wait_push} - {2'd0, wait_pop};
 
       // counter events
-      ev_unique      <= count_unique || (wait_pop && !wait_ok_reg[wait_head]);
-      ev_duplicate   <= count_duplicate || (wait_pop && wait_ok_reg[wait_head]);
-      ev_stale       <= lookup_decided && code_stale;
-      ev_suppressed  <= lookup_decided && !act_forward_reg;
-      ev_untagged    <= decide_now && decide_kind == KIND_UNTAGGED;
-      ev_own         <= decide_now && decide_kind == KIND_OWN;
+      ev_unique      <= count_unique || (wait_pop && wait_counted_reg[wait_head] && !wait_ok_reg[wait_head]);
+      ev_duplicate   <= count_duplicate || (wait_pop && wait_counted_reg[wait_head] && wait_ok_reg[wait_head]);
+      ev_stale <= lookup_counted && code_stale;
+      ev_suppressed <= lookup_counted && !act_forward_reg;
+      ev_untagged <= decide_now && decide_kind == KIND_UNTAGGED;
+      ev_own <= decide_now && decide_kind == KIND_OWN;
     end
   end
 
@@ -402,8 +421,9 @@ module tm_fwd_ring #(
     end
     if (ptp_valid) slot_ptp_seq[end_slot] <= ptp_seq_id;
     if (end_valid) begin
-      slot_end_ok[end_slot] <= end_status == {`TM_STAT_W{1'b0}};
-      slot_len[end_slot]    <= end_len;
+      slot_end_ok[end_slot]   <= end_status == {`TM_STAT_W{1'b0}};
+      slot_end_runt[end_slot] <= end_status[`TM_STAT_RUNT];
+      slot_len[end_slot]      <= end_len;
     end
 
     if (issue) begin
@@ -431,9 +451,13 @@ module tm_fwd_ring #(
         wait_ok_reg[k] <= dt_settle_ok;
     end
     if (wait_push) begin
-      wait_port_reg[wait_tail_reg] <= vd_wait_port;
-      wait_gen_reg[wait_tail_reg]  <= vd_wait_gen;
+      wait_port_reg[wait_tail_reg]    <= vd_wait_port;
+      wait_gen_reg[wait_tail_reg]     <= vd_wait_gen;
+      wait_counted_reg[wait_tail_reg] <= !act_runt;
+      act_wait_slot_reg               <= wait_tail_reg;
     end
+    if (act_end_now && end_status[`TM_STAT_RUNT] && act_wait_reg)
+      wait_counted_reg[act_wait_slot_reg] <= 1'b0;
   end
 
   // only the interlink copy decides the fate

@@ -302,6 +302,10 @@ class FwdBench:
             for entry in list(self.pending_defer):
                 if (entry[0], entry[1]) == (port, gen):
                     self.pending_defer.remove(entry)
+                    # a runt that has ended by its settlement is not counted by its verdict
+                    waiter = entry[3]
+                    if waiter.status & fm.STAT_RUNT and waiter.end_cycle <= self.cycle:
+                        continue
                     for name, value in fm.deferred_events(ok).items():
                         self.expected_events[entry[2]][name] += value
         d.dt_settle_valid.value = settle
@@ -318,7 +322,7 @@ class FwdBench:
             vd_wait_port |= verdict["wait_port"] << (2 * port)
             vd_wait_gen |= verdict["wait_gen"] << (4 * port)
             if verdict["code"] == fm.VD_DEFER:
-                self.pending_defer.append((verdict["wait_port"], verdict["wait_gen"], port))
+                self.pending_defer.append((verdict["wait_port"], verdict["wait_gen"], port, frame))
         self.verdicts_due.pop(self.cycle, None)
         d.vd_valid.value = vd_valid
         d.vd_code.value = vd_code
@@ -460,11 +464,13 @@ class FwdBench:
             verdict = None
             if frame.verdict is not None:
                 verdict = tuple(frame.verdict[k] for k in ("code", "forward", "wait_port", "wait_gen"))
-            want, events = fm.ring_decision(port, frame.hdr, frame.ptp_seq, kind, verdict, frame.cfg)
+            # LEN and the end status count once the end was seen before the decision
+            ended = frame.end_cycle <= self.cycle - 2
+            want, events = fm.ring_decision(port, frame.hdr, frame.ptp_seq, kind, verdict, frame.cfg,
+                                            ended=frame.status if ended else None)
             for name, value in events.items():
                 self.expected_events[port][name] += value
-            # LEN is the length once the end was seen before the decision, else 0
-            want["LEN"] = frame.length if frame.end_cycle <= self.cycle - 2 else 0
+            want["LEN"] = frame.length if ended else 0
             if kind == "lookup":
                 ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
                 latest = max(frame.verdict_cycle, ptp_ready) + 2

@@ -16,6 +16,7 @@ PTP_MC = 0x011B19000000
 SUP_MC = 0x01154E000100
 SOURCES = [0x02AB00000000 + n for n in range(1, 7)]
 STAT_FCS = 1
+STAT_RUNT = 2
 
 
 def ring_hdr(src, seq, da=GOOSE, vlan=None, ptp=None, sup=False, hsr=True):
@@ -227,6 +228,51 @@ async def test_first_copy_corrupted(dut):
     held = sum(1 for p in (0, 1) for f in bench.frames[p] if f.decision and f.decision["HOLD"])
     dut._log.info("%d held copies", held)
     bench.check(held > 0, "no copy was held")
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_runt_after_lookup(dut):
+    """Runts long enough to be looked up: never sent on, never counted by their verdict."""
+    bench = FwdBench(dut, seed=110, verdict_delay=(3, 12))
+    bench.set_cfg(node_cfg())
+    await bench.start()
+    rng = bench.rng
+    frames = []
+    seq = 3000
+    for n in range(40):
+        seq += 1
+        hdr = ring_hdr(SOURCES[n % 3], seq, GOOSE if n % 4 else NODE)
+        runt_port = n % 2
+        start = max(bench.next_free) + 20
+        case = n % 4
+        if case == 0:
+            # runt alone
+            bench.send_ring(copy_on(runt_port, hdr, rng.randint(32, 59), STAT_RUNT), start=start)
+        elif case == 1:
+            # the runt waits on a long intact copy of the other port, which is delivered
+            bench.send_ring(copy_on(1 - runt_port, hdr, 1200, 0), start=start)
+            bench.send_ring(copy_on(runt_port, hdr, rng.randint(32, 59), STAT_RUNT), start=start + 30)
+        elif case == 2:
+            # an intact copy after the runt is new and delivered
+            bench.send_ring(copy_on(runt_port, hdr, rng.randint(32, 59), STAT_RUNT), start=start)
+            bench.send_ring(copy_on(1 - runt_port, hdr, 64, 0), start=start + 40)
+        else:
+            # a runt that ended bad in the FCS too, then an intact copy on the same port
+            bench.send_ring(copy_on(runt_port, hdr, rng.randint(32, 59), STAT_RUNT | STAT_FCS), start=start)
+            bench.send_ring(copy_on(runt_port, hdr, 100, 0), start=start + 40)
+        frames.append((hdr, 64, 0))
+        bench.next_free[0] = bench.next_free[1] = max(bench.next_free) + 10
+    await bench.drain(limit=40000)
+    check_once(bench, frames)
+    for port in (0, 1):
+        for frame in bench.frames[port]:
+            if frame.status & STAT_RUNT and frame.decision is not None:
+                ended = frame.end_cycle <= frame.decision_cycle - 2
+                bench.check(not ended or frame.decision["DEST"] == 0,
+                            "runt %d on port %d sent to %#x" % (frame.hdr["SEQ"], port, frame.decision["DEST"]))
+    held = sum(1 for p in (0, 1) for f in bench.frames[p] if f.verdict and f.verdict["code"] == fm.VD_DEFER)
+    bench.check(held > 0, "no runt waited on the other copy")
     bench.finish(dut._log)
 
 
