@@ -221,7 +221,15 @@ class TopEnv:
                 + self.host.sink.count() + len(self.host.received)
                 + int(self.il.sink.active) + int(self.host.sink.active))
 
-    async def drain(self, quiet=600, limit=400000):
+    async def wait_sources(self, limit=100000):
+        """Wait until every input has sent all it was given; a port that never accepts fails."""
+        started = self.now()
+        while not self.sources_idle():
+            await self.cycles(32)
+            if self.now() - started > limit:
+                raise AssertionError("inputs still busy after %d cycles (a port stopped accepting)" % limit)
+
+    async def drain(self, quiet=600, limit=100000):
         """Wait until every input is idle and no egress frame has appeared for quiet cycles."""
         started = self.now()
         last = self.egress_count()

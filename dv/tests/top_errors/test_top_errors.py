@@ -16,8 +16,7 @@ PEER = bytes.fromhex("02BB00000042")
 
 
 async def wait_sent(env):
-    while not env.sources_idle():
-        await env.cycles(32)
+    await env.wait_sources()
 
 
 def stomped_on(board, egress, ident):

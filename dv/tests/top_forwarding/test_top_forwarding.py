@@ -15,8 +15,7 @@ SUP_ETYPE = nm.ETYPE_SUP
 
 
 async def wait_sent(env):
-    while not env.sources_idle():
-        await env.cycles(32)
+    await env.wait_sources()
 
 
 def check_skew(plan, wanted):

@@ -16,8 +16,7 @@ SIZES = (64, 65, 128, 256, 512, 1024, 1518, 1522)
 
 
 async def wait_sent(env):
-    while not env.sources_idle():
-        await env.cycles(32)
+    await env.wait_sources()
 
 
 def report(env, name, lines):
