@@ -409,6 +409,7 @@ class NodeModel:
         self.table = DuplicateTable()
         self.seq_counter = 0
         self.pending = {}
+        self.failed_copies = {}
         self.init_done = False
 
     def finish_init(self):
@@ -553,6 +554,10 @@ class NodeModel:
 
         # forwarding
         suppressed = self.table.seen_on(source, seq, port)
+        failed_at = self.failed_copies.get((source, seq, port))
+        suppress_cycles = (self.regs[REG["SUPPRESS_AGE"]] & 0xFFFF) * 1024
+        if failed_at is not None and arrival.start - failed_at <= suppress_cycles:
+            suppressed = True
         verdict = self.table.classify(source, seq)
         if verdict == "stale" and self.table.node_sent(source):
             suppressed = True
@@ -603,6 +608,8 @@ class NodeModel:
         self._settle(record, record["state"])
         if not record["failed"]:
             self.table.record(h.sa, h.seq, (port,))
+        else:
+            self.failed_copies[(h.sa, h.seq, port)] = arrival.end
         for holder in record["holders"]:
             outcome = "duplicate" if not record["failed"] else "new"
             self._settle(holder, outcome)

@@ -423,3 +423,16 @@ def test_scoreboard_flags_reordering_and_bad_fcs():
     errors = _scoreboard().match(expected, observed)
     assert any(e.startswith("order broken on B") for e in errors)
     assert any("bad FCS" in e for e in errors)
+
+
+def test_corrupted_copy_suppresses_forwarding_within_suppress_age():
+    node = model()
+    limit = 0x400 * 1024
+    arrivals = [ring(PORT_A, corrupt(hsr_frame(GROUP, PEER, 9, payload_len=200)), 0),
+                ring(PORT_A, hsr_frame(GROUP, PEER, 9, payload_len=200), 500),
+                ring(PORT_A, corrupt(hsr_frame(GROUP, PEER, 10, payload_len=200)), 1000),
+                ring(PORT_A, hsr_frame(GROUP, PEER, 10, payload_len=200), limit + 2000)]
+    expected = node.run(ring=arrivals)
+    forwarded = on(expected, PORT_B)
+    assert [nm.parse(e.data).seq for e in forwarded] == [10]
+    assert node.counters[PORT_A][nm.CNT_SUPPRESSED].low == 1
