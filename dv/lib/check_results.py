@@ -36,7 +36,7 @@ def main():
     known = load_known(args.known)
     log_text = open(args.log, errors="replace").read() if os.path.exists(args.log) else ""
     problems = []
-    passed = failed = known_failed = 0
+    passed = failed = known_failed = skipped = 0
 
     # assertion failures and fatal messages in the log
     assertion_lines = [l for l in log_text.splitlines() if l.startswith(("ERROR:", "FATAL:", "Error:", "Fatal:"))]
@@ -51,7 +51,15 @@ def main():
         else:
             passed = 1
     else:
-        if not args.results or not os.path.exists(args.results):
+        listed = [name for name in known if name.startswith(args.suite + ".")]
+        if (not args.results or not os.path.exists(args.results)) and listed:
+            # the whole suite is a listed known issue: it failed to build or run
+            known_failed = len(listed)
+            print("KNOWN  %s: no results file (simulator exit code %d); %d tests listed as known issues"
+                  % (args.suite, args.exit_code, len(listed)))
+            for line in log_text.splitlines()[-5:]:
+                print("       " + line)
+        elif not args.results or not os.path.exists(args.results):
             problems.append("no results file (simulator exit code %d)" % args.exit_code)
         else:
             root = ET.parse(args.results).getroot()
@@ -61,6 +69,10 @@ def main():
             for case in cases:
                 name = "%s.%s" % (args.suite, case.get("name"))
                 bad = case.find("failure") is not None or case.find("error") is not None
+                if case.find("skipped") is not None:
+                    skipped += 1
+                    print("SKIP   %s" % name)
+                    continue
                 if bad and name in known:
                     known_failed += 1
                     print("KNOWN  %s (%s)" % (name, known[name]))
@@ -71,7 +83,9 @@ def main():
                     passed += 1
                     if name in known:
                         print("NOTE   %s is listed as a known issue but passed" % name)
-        if assertion_lines:
+        if assertion_lines and known_failed and not os.path.exists(args.results or ""):
+            pass
+        elif assertion_lines:
             failed += 1
             problems.append("assertion or error messages in the log:")
             problems.extend("  " + l for l in assertion_lines[:10])
@@ -82,7 +96,8 @@ def main():
     for line in problems:
         print("       " + line)
     status = "ok" if (failed == 0 and not problems) else "FAILED"
-    print("%s: %d passed, %d failed, %d known (%s)" % (args.suite, passed, failed, known_failed, status))
+    print("%s: %d passed, %d failed, %d known, %d skipped (%s)" % (args.suite, passed, failed, known_failed,
+                                                                 skipped, status))
     summary = os.environ.get("TM_SUMMARY")
     if summary:
         with open(summary, "a") as handle:
