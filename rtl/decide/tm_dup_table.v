@@ -4,46 +4,807 @@
 `include "tm_defs.vh"
 
 module tm_dup_table (
-    input  wire                              clk,
-    input  wire                              rst,
+    input wire clk,
+    input wire rst,
 
     // status and configuration
-    output wire                              init_done,
-    input  wire [15:0]                       cfg_aging,
-    input  wire [15:0]                       cfg_suppress_age,
+    output wire        init_done,
+    input  wire [15:0] cfg_aging,
+    input  wire [15:0] cfg_suppress_age,
 
     // LOOKUP requests: 0 ring A, 1 ring B, 2 interlink (release 3, tied off)
-    input  wire [`TM_NREQ-1:0]               lk_valid,
-    output wire [`TM_NREQ-1:0]               lk_ready,
-    input  wire [`TM_NREQ*48-1:0]            lk_src,
-    input  wire [`TM_NREQ*16-1:0]            lk_seq,
+    input  wire [   `TM_NREQ-1:0] lk_valid,
+    output wire [   `TM_NREQ-1:0] lk_ready,
+    input  wire [`TM_NREQ*48-1:0] lk_src,
+    input  wire [`TM_NREQ*16-1:0] lk_seq,
 
     // verdicts, one per accepted LOOKUP, in request order per requester
-    output wire [`TM_NREQ-1:0]               vd_valid,
-    output wire [`TM_NREQ*`TM_VD_W-1:0]      vd_code,
-    output wire [`TM_NREQ-1:0]               vd_forward,
-    output wire [`TM_NREQ*`TM_GEN_W-1:0]     vd_gen,
-    output wire [`TM_NREQ*`TM_PORT_W-1:0]    vd_wait_port,
-    output wire [`TM_NREQ*`TM_GEN_W-1:0]     vd_wait_gen,
+    output wire [           `TM_NREQ-1:0] vd_valid,
+    output wire [  `TM_NREQ*`TM_VD_W-1:0] vd_code,
+    output wire [           `TM_NREQ-1:0] vd_forward,
+    output wire [ `TM_NREQ*`TM_GEN_W-1:0] vd_gen,
+    output wire [`TM_NREQ*`TM_PORT_W-1:0] vd_wait_port,
+    output wire [ `TM_NREQ*`TM_GEN_W-1:0] vd_wait_gen,
 
     // fate of each requester's latest looked-up frame
-    input  wire [`TM_NREQ-1:0]               fate_valid,
-    input  wire [`TM_NREQ-1:0]               fate_ok,
+    input wire [`TM_NREQ-1:0] fate_valid,
+    input wire [`TM_NREQ-1:0] fate_ok,
 
     // settlement broadcast for deferred copies
-    output wire                              settle_valid,
-    output wire [`TM_PORT_W-1:0]             settle_port,
-    output wire [`TM_GEN_W-1:0]              settle_gen,
-    output wire                              settle_ok,
+    output wire                  settle_valid,
+    output wire [`TM_PORT_W-1:0] settle_port,
+    output wire [ `TM_GEN_W-1:0] settle_gen,
+    output wire                  settle_ok,
 
     // MARK for frames the node sends into the ring
-    input  wire                              mk_valid,
-    output wire                              mk_ready,
-    input  wire [47:0]                       mk_src,
-    input  wire [15:0]                       mk_seq,
+    input  wire        mk_valid,
+    output wire        mk_ready,
+    input  wire [47:0] mk_src,
+    input  wire [15:0] mk_seq,
 
     // events
-    output wire                              ev_evict
+    output wire ev_evict
 );
+
+  // ---------------------------------------------------------------------------
+  // Geometry and entry fields
+  // ---------------------------------------------------------------------------
+  localparam NREQ = `TM_NREQ;
+  localparam PORT_W = `TM_PORT_W;
+  localparam GEN_W = `TM_GEN_W;
+  localparam SEEN_W = 17;
+  localparam ENT_W = 194 + SEEN_W;
+  localparam WAYS = 4;
+  localparam ROW_W = WAYS * ENT_W;
+  localparam SETS = 256;
+  localparam IDX_W = 8;
+
+  localparam E_VALID = 0;
+  localparam E_SRC = 1;
+  localparam E_TOP = 49;
+  localparam E_SEEN = 194;
+
+  localparam [1:0] K_LOOKUP = 2'd0;
+  localparam [1:0] K_COMMIT = 2'd1;
+  localparam [1:0] K_MARK = 2'd2;
+  localparam [1:0] K_SCRUB = 2'd3;
+
+  integer w;
+  integer p;
+  genvar g;
+
+  wire [      3:0] fate_seen = {{(4 - NREQ) {1'b0}}, fate_valid};
+  wire [      3:0] fate_good = {{(4 - NREQ) {1'b0}}, fate_ok};
+
+  // ---------------------------------------------------------------------------
+  // Init sweep and issue phase
+  // ---------------------------------------------------------------------------
+  reg  [IDX_W-1:0] sweep_reg;
+  reg              init_reg;
+  reg              phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_reg <= {IDX_W{1'b0}};
+      init_reg  <= 1'b0;
+      phase_reg <= 1'b0;
+    end else begin
+      phase_reg <= !phase_reg;
+      if (!init_reg) begin
+        sweep_reg <= sweep_reg + 1'b1;
+        if (&sweep_reg) init_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_reg;
+
+  // Rows are read only in the issue phase and written three cycles later, so
+  // the single RAM port never sees a read and a write in one cycle.
+  wire              slot = init_reg && phase_reg;
+
+  // ---------------------------------------------------------------------------
+  // Coarse time and SCRUB walk
+  // ---------------------------------------------------------------------------
+  reg  [      15:0] tick_reg;
+  reg  [SEEN_W-1:0] now_reg;
+  reg               walk_reg;
+  reg  [ IDX_W-1:0] walk_idx_reg;
+  wire              grant_scrub;
+  wire              aging_on = cfg_aging != 16'd0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_reg     <= 16'd0;
+      now_reg      <= {SEEN_W{1'b0}};
+      walk_reg     <= 1'b0;
+      walk_idx_reg <= {IDX_W{1'b0}};
+    end else begin
+      tick_reg <= tick_reg + 1'b1;
+      if (&tick_reg) now_reg <= now_reg + 1'b1;
+      if (&tick_reg && aging_on) begin
+        walk_reg     <= 1'b1;
+        walk_idx_reg <= {IDX_W{1'b0}};
+      end else if (grant_scrub) begin
+        walk_idx_reg <= walk_idx_reg + 1'b1;
+        if (&walk_idx_reg) walk_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arbiter
+  // ---------------------------------------------------------------------------
+  wire            issue;
+  wire            grant_commit;
+  wire            grant_mark;
+  wire [NREQ-1:0] grant_lookup;
+  wire            commit_req;
+
+  tm_dup_arb u_arb (
+      .clk         (clk),
+      .rst         (rst),
+      .slot        (slot),
+      .lk_valid    (lk_valid),
+      .ring_src    (lk_src[95:0]),
+      .ring_seq    (lk_seq[31:0]),
+      .lk_ready    (lk_ready),
+      .mk_valid    (mk_valid),
+      .mk_ready    (mk_ready),
+      .commit_req  (commit_req),
+      .scrub_req   (walk_reg),
+      .issue       (issue),
+      .grant_commit(grant_commit),
+      .grant_scrub (grant_scrub),
+      .grant_mark  (grant_mark),
+      .grant_lookup(grant_lookup)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issued operation
+  // ---------------------------------------------------------------------------
+  wire [    PORT_W-1:0] commit_port;
+  wire [          47:0] commit_src;
+  wire [          15:0] commit_seq;
+  wire [NREQ*GEN_W-1:0] gen;
+
+  reg  [    PORT_W-1:0] lk_port;
+  always @(*) begin
+    lk_port = {PORT_W{1'b0}};
+    for (p = 0; p < NREQ; p = p + 1) if (grant_lookup[p]) lk_port = p[PORT_W-1:0];
+  end
+
+  // padded to four requesters so that every port number selects a field
+  wire [4*48-1:0] lk_src_pad = {{(4 - NREQ) * 48{1'b0}}, lk_src};
+  wire [4*16-1:0] lk_seq_pad = {{(4 - NREQ) * 16{1'b0}}, lk_seq};
+  wire [47:0] lk_src_sel = lk_src_pad[48*lk_port+:48];
+  wire [15:0] lk_seq_sel = lk_seq_pad[16*lk_port+:16];
+
+  reg [1:0] op_kind;
+  reg [PORT_W-1:0] op_port;
+  reg [47:0] op_src;
+  reg [15:0] op_seq;
+
+  always @(*) begin
+    if (grant_commit) begin
+      op_kind = K_COMMIT;
+      op_port = commit_port;
+      op_src  = commit_src;
+      op_seq  = commit_seq;
+    end else if (grant_mark) begin
+      op_kind = K_MARK;
+      op_port = {PORT_W{1'b0}};
+      op_src  = mk_src;
+      op_seq  = mk_seq;
+    end else if (grant_scrub) begin
+      op_kind = K_SCRUB;
+      op_port = {PORT_W{1'b0}};
+      op_src  = 48'd0;
+      op_seq  = 16'd0;
+    end else begin
+      op_kind = K_LOOKUP;
+      op_port = lk_port;
+      op_src  = lk_src_sel;
+      op_seq  = lk_seq_sel;
+    end
+  end
+
+  // set index hashes
+  wire [7:0] b0 = op_src[7:0];
+  wire [7:0] b1 = op_src[15:8];
+  wire [7:0] b2 = op_src[23:16];
+  wire [7:0] b3 = op_src[31:24];
+  wire [7:0] b4 = op_src[39:32];
+  wire [7:0] b5 = op_src[47:40];
+  wire [7:0] hash0 = b0 ^ b1 ^ b2 ^ b3 ^ b4 ^ b5;
+  wire [7:0] hash1 = b0 ^ {b1[6:0], b1[7]} ^ {b2[5:0], b2[7:6]} ^ {b3[4:0], b3[7:5]} ^
+      {b4[3:0], b4[7:4]} ^ {b5[2:0], b5[7:3]};
+
+  wire [IDX_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
+  wire [IDX_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
+  wire [4*GEN_W-1:0] gen_pad = {{(4 - NREQ) * GEN_W{1'b0}}, gen};
+  wire [GEN_W-1:0] op_gen = gen_pad[GEN_W*lk_port+:GEN_W];
+
+  // ---------------------------------------------------------------------------
+  // Requester registers, settlements and suppression
+  // ---------------------------------------------------------------------------
+  reg [PORT_W-1:0] s1_port_reg;
+  reg [47:0] s1_src_reg;
+  reg [15:0] s1_seq_reg;
+  wire cmp_wait;
+  wire [PORT_W-1:0] cmp_wport;
+  wire [GEN_W-1:0] cmp_wgen;
+  wire cmp_good;
+  wire cmp_supp;
+
+  tm_dup_track u_track (
+      .clk             (clk),
+      .rst             (rst),
+      .cfg_suppress_age(cfg_suppress_age),
+      .lk_issue        (|grant_lookup),
+      .lk_port         (lk_port),
+      .lk_src          (lk_src_sel),
+      .lk_seq          (lk_seq_sel),
+      .gen             (gen),
+      .fate_valid      (fate_valid),
+      .fate_ok         (fate_ok),
+      .commit_req      (commit_req),
+      .commit_port     (commit_port),
+      .commit_src      (commit_src),
+      .commit_seq      (commit_seq),
+      .commit_issue    (grant_commit),
+      .cmp_port        (s1_port_reg),
+      .cmp_src         (s1_src_reg),
+      .cmp_seq         (s1_seq_reg),
+      .cmp_wait        (cmp_wait),
+      .cmp_wport       (cmp_wport),
+      .cmp_wgen        (cmp_wgen),
+      .cmp_good        (cmp_good),
+      .cmp_supp        (cmp_supp),
+      .settle_valid    (settle_valid),
+      .settle_port     (settle_port),
+      .settle_gen      (settle_gen),
+      .settle_ok       (settle_ok)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RAM banks
+  // ---------------------------------------------------------------------------
+  wire [ROW_W-1:0] rd_row0;
+  wire [ROW_W-1:0] rd_row1;
+  wire             wr_bank0;
+  wire             wr_bank1;
+  wire [ROW_W-1:0] wr_row0;
+  wire [ROW_W-1:0] wr_row1;
+  reg  [IDX_W-1:0] s3_idx0_reg;
+  reg  [IDX_W-1:0] s3_idx1_reg;
+
+  wire             sweep = !init_reg;
+  wire [IDX_W-1:0] addr0 = sweep ? sweep_reg : wr_bank0 ? s3_idx0_reg : op_idx0;
+  wire [IDX_W-1:0] addr1 = sweep ? sweep_reg : wr_bank1 ? s3_idx1_reg : op_idx1;
+
+  tm_ram_sp #(
+      .DEPTH(SETS),
+      .WIDTH(ROW_W)
+  ) u_bank0 (
+      .clk  (clk),
+      .en   (sweep || wr_bank0 || issue),
+      .we   (sweep || wr_bank0),
+      .addr (addr0),
+      .wdata(sweep ? {ROW_W{1'b0}} : wr_row0),
+      .rdata(rd_row0)
+  );
+
+  tm_ram_sp #(
+      .DEPTH(SETS),
+      .WIDTH(ROW_W)
+  ) u_bank1 (
+      .clk  (clk),
+      .en   (sweep || wr_bank1 || issue),
+      .we   (sweep || wr_bank1),
+      .addr (addr1),
+      .wdata(sweep ? {ROW_W{1'b0}} : wr_row1),
+      .rdata(rd_row1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stash
+  // ---------------------------------------------------------------------------
+  wire [     15:0] st_hit;
+  reg  [      3:0] st_rd_slot;
+  wire [ENT_W-1:0] st_rd_ent;
+  wire             st_free_any;
+  wire [      3:0] st_free_slot;
+  wire [      3:0] st_old_slot;
+  wire             st_wr;
+  wire [      3:0] st_wr_slot;
+  wire [ENT_W-1:0] st_wr_ent;
+
+  tm_dup_stash #(
+      .SEEN_W(SEEN_W),
+      .ENT_W (ENT_W)
+  ) u_stash (
+      .clk      (clk),
+      .rst      (rst),
+      .key      (s1_src_reg),
+      .hit      (st_hit),
+      .rd_slot  (st_rd_slot),
+      .rd_ent   (st_rd_ent),
+      .now      (now_reg),
+      .free_any (st_free_any),
+      .free_slot(st_free_slot),
+      .old_slot (st_old_slot),
+      .wr_en    (st_wr),
+      .wr_slot  (st_wr_slot),
+      .wr_ent   (st_wr_ent)
+  );
+
+  // ===========================================================================
+  // Stage 1: way, stash and in-flight compare
+  // ===========================================================================
+  reg             s1_valid_reg;
+  reg [      1:0] s1_kind_reg;
+  reg [IDX_W-1:0] s1_idx0_reg;
+  reg [IDX_W-1:0] s1_idx1_reg;
+  reg [GEN_W-1:0] s1_gen_reg;
+
+  always @(posedge clk) begin
+    if (rst) s1_valid_reg <= 1'b0;
+    else s1_valid_reg <= issue;
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      s1_kind_reg <= op_kind;
+      s1_port_reg <= op_port;
+      s1_src_reg  <= op_src;
+      s1_seq_reg  <= op_seq;
+      s1_idx0_reg <= op_idx0;
+      s1_idx1_reg <= op_idx1;
+      s1_gen_reg  <= op_gen;
+    end
+  end
+
+  wire            s1_keyed = s1_kind_reg != K_SCRUB;
+  wire            s1_lookup = s1_kind_reg == K_LOOKUP;
+  wire [WAYS-1:0] s1_hit0;
+  wire [WAYS-1:0] s1_hit1;
+
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : g_way_cmp
+      assign s1_hit0[g] = s1_keyed && rd_row0[g*ENT_W+E_VALID] &&
+          rd_row0[g*ENT_W+E_SRC+:48] == s1_src_reg;
+      assign s1_hit1[g] = s1_keyed && rd_row1[g*ENT_W+E_VALID] &&
+          rd_row1[g*ENT_W+E_SRC+:48] == s1_src_reg;
+    end
+  endgenerate
+
+  // the operation in stage 3 writes after this one read its rows
+  reg               s3_valid_reg;
+  reg  [       1:0] s3_kind_reg;
+  reg  [      47:0] s3_src_reg;
+  wire              s3_writes = s3_valid_reg && (s3_kind_reg == K_COMMIT || s3_kind_reg == K_MARK);
+  wire              s1_same = s1_keyed && s3_writes && s3_src_reg == s1_src_reg;
+
+  wire              s1_wait = s1_lookup && cmp_wait;
+
+  // ===========================================================================
+  // Stage 2: bypass of the previous write, entry select, window arithmetic
+  // ===========================================================================
+  reg               s2_valid_reg;
+  reg  [       1:0] s2_kind_reg;
+  reg  [PORT_W-1:0] s2_port_reg;
+  reg  [      47:0] s2_src_reg;
+  reg  [      15:0] s2_seq_reg;
+  reg  [ IDX_W-1:0] s2_idx0_reg;
+  reg  [ IDX_W-1:0] s2_idx1_reg;
+  reg  [ GEN_W-1:0] s2_gen_reg;
+  reg  [ ROW_W-1:0] s2_row0_reg;
+  reg  [ ROW_W-1:0] s2_row1_reg;
+  reg  [  WAYS-1:0] s2_hit0_reg;
+  reg  [  WAYS-1:0] s2_hit1_reg;
+  reg  [      15:0] s2_st_hit_reg;
+  reg               s2_same_reg;
+  reg               s2_wait_reg;
+  reg  [PORT_W-1:0] s2_wport_reg;
+  reg  [ GEN_W-1:0] s2_wgen_reg;
+  reg               s2_good_reg;
+  reg               s2_supp_reg;
+  reg               s2_res_reg;
+  reg               s2_res_ok_reg;
+
+  always @(posedge clk) begin
+    if (rst) s2_valid_reg <= 1'b0;
+    else s2_valid_reg <= s1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_kind_reg   <= s1_kind_reg;
+      s2_port_reg   <= s1_port_reg;
+      s2_src_reg    <= s1_src_reg;
+      s2_seq_reg    <= s1_seq_reg;
+      s2_idx0_reg   <= s1_idx0_reg;
+      s2_idx1_reg   <= s1_idx1_reg;
+      s2_gen_reg    <= s1_gen_reg;
+      s2_row0_reg   <= rd_row0;
+      s2_row1_reg   <= rd_row1;
+      s2_hit0_reg   <= s1_hit0;
+      s2_hit1_reg   <= s1_hit1;
+      s2_st_hit_reg <= s1_keyed ? st_hit : 16'd0;
+      s2_same_reg   <= s1_same;
+      s2_wait_reg   <= s1_wait;
+      s2_wport_reg  <= cmp_wport;
+      s2_wgen_reg   <= cmp_wgen;
+      s2_good_reg   <= s1_lookup && cmp_good;
+      s2_supp_reg   <= s1_lookup && cmp_supp;
+      s2_res_reg    <= s1_wait && fate_seen[cmp_wport];
+      s2_res_ok_reg <= fate_good[cmp_wport];
+    end
+  end
+
+  // what the previous operation left in stage 3
+  reg              last_wr_reg;
+  reg  [ENT_W-1:0] last_ent_reg;
+  reg              last_stash_reg;
+  reg              last_bank_reg;
+  reg  [      1:0] last_way_reg;
+  reg  [      3:0] last_slot_reg;
+  reg  [IDX_W-1:0] last_idx0_reg;
+  reg  [IDX_W-1:0] last_idx1_reg;
+  reg  [ WAYS-1:0] last_kill0_reg;
+  reg  [ WAYS-1:0] last_kill1_reg;
+  reg  [     15:0] last_kill_st_reg;
+
+  wire             same_row0 = last_idx0_reg == s2_idx0_reg;
+  wire             same_row1 = last_idx1_reg == s2_idx1_reg;
+
+  // rows with the previous write applied
+  reg  [ROW_W-1:0] row0;
+  reg  [ROW_W-1:0] row1;
+
+  always @(*) begin
+    row0 = s2_row0_reg;
+    row1 = s2_row1_reg;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (last_wr_reg && !last_stash_reg && !last_bank_reg && last_way_reg == w[1:0] && same_row0)
+        row0[w*ENT_W+:ENT_W] = last_ent_reg;
+      if (last_wr_reg && !last_stash_reg && last_bank_reg && last_way_reg == w[1:0] && same_row1)
+        row1[w*ENT_W+:ENT_W] = last_ent_reg;
+      if (last_kill0_reg[w] && same_row0) row0[w*ENT_W+E_VALID] = 1'b0;
+      if (last_kill1_reg[w] && same_row1) row1[w*ENT_W+E_VALID] = 1'b0;
+    end
+  end
+
+  wire [ WAYS-1:0] hit0 = s2_hit0_reg & ~(last_kill0_reg &{WAYS{same_row0}});
+  wire [ WAYS-1:0] hit1 = s2_hit1_reg & ~(last_kill1_reg &{WAYS{same_row1}});
+  wire [     15:0] hit_st = s2_st_hit_reg & ~last_kill_st_reg;
+  wire             found = s2_same_reg || |hit0 || |hit1 || |hit_st;
+
+  // entry select
+  reg  [ENT_W-1:0] ent;
+  reg              loc_stash;
+  reg              loc_bank;
+  reg  [      1:0] loc_way;
+  reg  [      3:0] loc_slot;
+  reg  [      3:0] hit_slot;
+
+  always @(*) begin
+    hit_slot = 4'd0;
+    for (w = 15; w >= 0; w = w - 1) if (hit_st[w]) hit_slot = w[3:0];
+    st_rd_slot = (s2_kind_reg == K_SCRUB) ? s2_idx0_reg[3:0] : hit_slot;
+  end
+
+  always @(*) begin
+    ent       = st_rd_ent;
+    loc_stash = 1'b1;
+    loc_bank  = 1'b0;
+    loc_way   = 2'd0;
+    loc_slot  = hit_slot;
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (hit1[w]) begin
+        ent       = row1[w*ENT_W+:ENT_W];
+        loc_stash = 1'b0;
+        loc_bank  = 1'b1;
+        loc_way   = w[1:0];
+      end
+    end
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (hit0[w]) begin
+        ent       = row0[w*ENT_W+:ENT_W];
+        loc_stash = 1'b0;
+        loc_bank  = 1'b0;
+        loc_way   = w[1:0];
+      end
+    end
+    if (s2_same_reg) begin
+      ent       = last_ent_reg;
+      loc_stash = last_stash_reg;
+      loc_bank  = last_bank_reg;
+      loc_way   = last_way_reg;
+      loc_slot  = last_slot_reg;
+    end
+  end
+
+  // window arithmetic
+  wire [15:0] top = ent[E_TOP+:16];
+  wire [15:0] gap = s2_seq_reg - top;
+  wire [15:0] back = top - s2_seq_reg;
+  wire        ahead = found && gap != 16'd0 && !gap[15];
+  wire        inwin = found && !ahead && back[15:6] == 10'd0;
+
+  // free ways of the two candidate sets
+  reg  [ 2:0] free0;
+  reg  [ 2:0] free1;
+  reg  [ 1:0] free_way0;
+  reg  [ 1:0] free_way1;
+
+  always @(*) begin
+    free0     = 3'd0;
+    free1     = 3'd0;
+    free_way0 = 2'd0;
+    free_way1 = 2'd0;
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (!row0[w*ENT_W+E_VALID]) begin
+        free0     = free0 + 3'd1;
+        free_way0 = w[1:0];
+      end
+      if (!row1[w*ENT_W+E_VALID]) begin
+        free1     = free1 + 3'd1;
+        free_way1 = w[1:0];
+      end
+    end
+  end
+
+  // where COMMIT or MARK puts the entry
+  reg       put_stash;
+  reg       put_bank;
+  reg [1:0] put_way;
+  reg [3:0] put_slot;
+  reg       put_evict;
+
+  always @(*) begin
+    put_stash = loc_stash;
+    put_bank  = loc_bank;
+    put_way   = loc_way;
+    put_slot  = loc_slot;
+    put_evict = 1'b0;
+    if (!found) begin
+      if (free0 != 3'd0 || free1 != 3'd0) begin
+        put_stash = 1'b0;
+        put_bank  = free1 > free0;
+        put_way   = (free1 > free0) ? free_way1 : free_way0;
+      end else begin
+        put_stash = 1'b1;
+        put_slot  = st_free_any ? st_free_slot : st_old_slot;
+        put_evict = !st_free_any;
+      end
+    end
+  end
+
+  wire              s2_res = s2_res_reg || (s2_wait_reg && fate_seen[s2_wport_reg]);
+  wire              s2_res_ok = s2_res_reg ? s2_res_ok_reg : fate_good[s2_wport_reg];
+
+  // ===========================================================================
+  // Stage 3: verdict, entry update and row write-back
+  // ===========================================================================
+  reg  [PORT_W-1:0] s3_port_reg;
+  reg  [      15:0] s3_seq_reg;
+  reg  [ GEN_W-1:0] s3_gen_reg;
+  reg  [ ROW_W-1:0] s3_row0_reg;
+  reg  [ ROW_W-1:0] s3_row1_reg;
+  reg               s3_found_reg;
+  reg  [ ENT_W-1:0] s3_ent_reg;
+  reg  [      15:0] s3_gap_reg;
+  reg  [       5:0] s3_back_reg;
+  reg               s3_ahead_reg;
+  reg               s3_inwin_reg;
+  reg               s3_stash_reg;
+  reg               s3_bank_reg;
+  reg  [       1:0] s3_way_reg;
+  reg  [       3:0] s3_slot_reg;
+  reg               s3_evict_reg;
+  reg               s3_wait_reg;
+  reg  [PORT_W-1:0] s3_wport_reg;
+  reg  [ GEN_W-1:0] s3_wgen_reg;
+  reg               s3_good_reg;
+  reg               s3_supp_reg;
+  reg               s3_res_reg;
+  reg               s3_res_ok_reg;
+
+  always @(posedge clk) begin
+    if (rst) s3_valid_reg <= 1'b0;
+    else s3_valid_reg <= s2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_kind_reg   <= s2_kind_reg;
+      s3_port_reg   <= s2_port_reg;
+      s3_src_reg    <= s2_src_reg;
+      s3_seq_reg    <= s2_seq_reg;
+      s3_idx0_reg   <= s2_idx0_reg;
+      s3_idx1_reg   <= s2_idx1_reg;
+      s3_gen_reg    <= s2_gen_reg;
+      s3_row0_reg   <= row0;
+      s3_row1_reg   <= row1;
+      s3_found_reg  <= found;
+      s3_ent_reg    <= ent;
+      s3_gap_reg   <= gap;
+      s3_back_reg   <= back[5:0];
+      s3_ahead_reg  <= ahead;
+      s3_inwin_reg  <= inwin;
+      s3_stash_reg  <= put_stash;
+      s3_bank_reg   <= put_bank;
+      s3_way_reg    <= put_way;
+      s3_slot_reg   <= put_slot;
+      s3_evict_reg  <= put_evict;
+      s3_wait_reg   <= s2_wait_reg;
+      s3_wport_reg  <= s2_wport_reg;
+      s3_wgen_reg   <= s2_wgen_reg;
+      s3_good_reg   <= s2_good_reg;
+      s3_supp_reg   <= s2_supp_reg;
+      s3_res_reg    <= s2_res;
+      s3_res_ok_reg <= s2_res_ok;
+    end
+  end
+
+  // entry arithmetic
+  wire             bit_a;
+  wire             bit_b;
+  wire             ent_local;
+  wire [ENT_W-1:0] new_ent;
+
+  tm_dup_entry #(
+      .SEEN_W(SEEN_W),
+      .ENT_W (ENT_W)
+  ) u_entry (
+      .ent       (s3_ent_reg),
+      .found     (s3_found_reg),
+      .ahead     (s3_ahead_reg),
+      .inwin     (s3_inwin_reg),
+      .gap       (s3_gap_reg),
+      .back      (s3_back_reg),
+      .key       (s3_src_reg),
+      .seq       (s3_seq_reg),
+      .port      (s3_port_reg),
+      .mark      (s3_kind_reg == K_MARK),
+      .now       (now_reg),
+      .bit_a     (bit_a),
+      .bit_b     (bit_b),
+      .local_flag(ent_local),
+      .new_ent   (new_ent)
+  );
+
+  // verdict
+  wire s3_lookup = s3_valid_reg && s3_kind_reg == K_LOOKUP;
+  wire stale = s3_found_reg && !s3_ahead_reg && !s3_inwin_reg;
+  wire seen_any = s3_inwin_reg && (bit_a || bit_b);
+  wire seen_own = s3_inwin_reg &&
+      ((s3_port_reg == `TM_PORT_A && bit_a) || (s3_port_reg == `TM_PORT_B && bit_b));
+  wire res = s3_res_reg || (s3_wait_reg && fate_seen[s3_wport_reg]);
+  wire res_ok = s3_res_reg ? s3_res_ok_reg : fate_good[s3_wport_reg];
+
+  reg [`TM_VD_W-1:0] code;
+  always @(*) begin
+    if (stale) code = `TM_VD_STALE;
+    else if (seen_any || s3_good_reg) code = `TM_VD_DUP;
+    else if (s3_wait_reg && !res) code = `TM_VD_DEFER;
+    else if (s3_wait_reg && res_ok) code = `TM_VD_DUP;
+    else code = `TM_VD_NEW;
+  end
+
+  wire forward = !seen_own && !s3_supp_reg && !(stale && ent_local);
+
+  // expired ways and stash slot of a SCRUB
+  wire [WAYS-1:0] old0;
+  wire [WAYS-1:0] old1;
+  wire [SEEN_W-1:0] st_age = now_reg - s3_ent_reg[E_SEEN+:SEEN_W];
+  wire old_st = aging_on && s3_ent_reg[E_VALID] && st_age > {1'b0, cfg_aging};
+
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : g_expire
+      wire [SEEN_W-1:0] age0 = now_reg - s3_row0_reg[g*ENT_W+E_SEEN+:SEEN_W];
+      wire [SEEN_W-1:0] age1 = now_reg - s3_row1_reg[g*ENT_W+E_SEEN+:SEEN_W];
+      assign old0[g] = aging_on && s3_row0_reg[g*ENT_W+E_VALID] && age0 > {1'b0, cfg_aging};
+      assign old1[g] = aging_on && s3_row1_reg[g*ENT_W+E_VALID] && age1 > {1'b0, cfg_aging};
+    end
+  endgenerate
+
+  // write-back
+  wire s3_update = s3_writes;
+  wire s3_scrub = s3_valid_reg && s3_kind_reg == K_SCRUB;
+
+  reg [ROW_W-1:0] new_row0;
+  reg [ROW_W-1:0] new_row1;
+
+  always @(*) begin
+    new_row0 = s3_row0_reg;
+    new_row1 = s3_row1_reg;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (s3_scrub) begin
+        if (old0[w]) new_row0[w*ENT_W+E_VALID] = 1'b0;
+        if (old1[w]) new_row1[w*ENT_W+E_VALID] = 1'b0;
+      end else if (s3_way_reg == w[1:0]) begin
+        new_row0[w*ENT_W+:ENT_W] = new_ent;
+        new_row1[w*ENT_W+:ENT_W] = new_ent;
+      end
+    end
+  end
+
+  assign wr_bank0   = s3_scrub || (s3_update && !s3_stash_reg && !s3_bank_reg);
+  assign wr_bank1   = s3_scrub || (s3_update && !s3_stash_reg && s3_bank_reg);
+  assign wr_row0    = new_row0;
+  assign wr_row1    = new_row1;
+
+  assign st_wr      = (s3_update && s3_stash_reg) || (s3_scrub && old_st);
+  assign st_wr_slot = s3_scrub ? s3_idx0_reg[3:0] : s3_slot_reg;
+  assign st_wr_ent  = s3_scrub ? {s3_ent_reg[ENT_W-1:1], 1'b0} : new_ent;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_wr_reg      <= 1'b0;
+      last_kill0_reg   <= {WAYS{1'b0}};
+      last_kill1_reg   <= {WAYS{1'b0}};
+      last_kill_st_reg <= 16'd0;
+    end else begin
+      last_wr_reg      <= s3_update;
+      last_kill0_reg   <= s3_scrub ? old0 : {WAYS{1'b0}};
+      last_kill1_reg   <= s3_scrub ? old1 : {WAYS{1'b0}};
+      last_kill_st_reg <= 16'd0;
+      if ((s3_scrub && old_st) || (s3_update && s3_evict_reg)) last_kill_st_reg[st_wr_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      last_ent_reg   <= new_ent;
+      last_stash_reg <= s3_stash_reg;
+      last_bank_reg  <= s3_bank_reg;
+      last_way_reg   <= s3_way_reg;
+      last_slot_reg  <= s3_slot_reg;
+      last_idx0_reg  <= s3_idx0_reg;
+      last_idx1_reg  <= s3_idx1_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict and event outputs
+  // ---------------------------------------------------------------------------
+  reg [    NREQ-1:0] vd_valid_reg;
+  reg [`TM_VD_W-1:0] vd_code_reg;
+  reg                vd_forward_reg;
+  reg [   GEN_W-1:0] vd_gen_reg;
+  reg [  PORT_W-1:0] vd_wport_reg;
+  reg [   GEN_W-1:0] vd_wgen_reg;
+  reg                ev_evict_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vd_valid_reg <= {NREQ{1'b0}};
+      ev_evict_reg <= 1'b0;
+    end else begin
+      for (p = 0; p < NREQ; p = p + 1) vd_valid_reg[p] <= s3_lookup && s3_port_reg == p[PORT_W-1:0];
+      ev_evict_reg <= s3_update && s3_evict_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_lookup) begin
+      vd_code_reg    <= code;
+      vd_forward_reg <= forward;
+      vd_gen_reg     <= s3_gen_reg;
+      vd_wport_reg   <= s3_wport_reg;
+      vd_wgen_reg    <= s3_wgen_reg;
+    end
+  end
+
+  assign vd_valid     = vd_valid_reg;
+  assign vd_code      = {NREQ{vd_code_reg}};
+  assign vd_forward   = {NREQ{vd_forward_reg}};
+  assign vd_gen       = {NREQ{vd_gen_reg}};
+  assign vd_wait_port = {NREQ{vd_wport_reg}};
+  assign vd_wait_gen  = {NREQ{vd_wgen_reg}};
+  assign ev_evict     = ev_evict_reg;
 
 endmodule

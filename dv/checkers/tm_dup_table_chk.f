@@ -1,0 +1,1 @@
+tm_dup_table_chk.sv
