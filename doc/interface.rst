@@ -256,8 +256,12 @@ is sent unchanged to the ports of its ``port_mask``.
 Interlink and host frames are never dropped for lack of buffer space. The
 block holds ``s_il_tready`` or ``s_host_tready`` low at the first beat of a
 frame until every queue the frame may enter can take a frame of
-``MAX_LEN`` bytes. Interlink and host frames are stored completely before
-they are sent.
+``MAX_LEN`` bytes, and every egress the frame may leave by holds no more than
+two frames of ``MAX_LEN`` bytes queued in all its classes. Ring traffic is
+admitted against the whole shared pool, so a ring egress that is saturated by
+forwarded frames holds the interlink off instead of losing ring frames, and
+the interlink gets the rest of the ring's capacity. Interlink and host frames
+are stored completely before they are sent.
 
 3.4 Duplicate discard
 ---------------------
