@@ -1,0 +1,36 @@
+common/tm_ram_sp.v
+common/tm_ram_1r1w.v
+common/tm_sync_2ff.v
+common/tm_common.v
+phc/tm_phc.v
+mac/tm_mac_rx.v
+mac/tm_mac_tx.v
+decide/tm_parser.v
+decide/tm_dup_arb.v
+decide/tm_dup_track.v
+decide/tm_dup_stash.v
+decide/tm_dup_entry.v
+decide/tm_dup_table.v
+decide/tm_fwd_ring.v
+decide/tm_fwd_il.v
+decide/tm_fwd_host.v
+decide/tm_fwd_seq.v
+decide/tm_fwd_settle.v
+decide/tm_fwd.v
+switch/tm_buffer.v
+switch/tm_head_fifo.v
+switch/tm_cell_writer.v
+switch/tm_admit.v
+switch/tm_queue.v
+switch/tm_frame_store.v
+switch/tm_seq_unit.v
+switch/tm_rec_match.v
+switch/tm_egress.v
+switch/tm_switch.v
+edit/tm_frame_edit.v
+host/tm_axis_rx.v
+host/tm_axis_tx.v
+host/tm_host_counters.v
+host/tm_host_ts_fifo.v
+host/tm_host_regs.v
+top/tm_hsr_engine.v
