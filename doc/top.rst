@@ -112,20 +112,35 @@ otherwise                                             0
 =================
 
 The budget of the architecture, section 5, is repeated below for the frame
-path through the top level. The measured column is filled in from the top
-level smoke test once every unit of the path runs there. It has not been
-measured yet.
+path through the top level, with an idle egress. The measured column gives
+the cycle in which each step was seen on the internal signals for one 64-byte
+HSR frame from ring A, counted from the cycle of its Start on
+``xgmii_a_rxd``. The duplicate table returned its verdict 5 cycles after the
+request, well inside its 14-cycle bound, which is where most of the margin
+comes from.
 
 ========================================  ==========  ==========  ========
 Step                                      Ring, cyc.  IL, cyc.    Measured
 ========================================  ==========  ==========  ========
-frame bytes 0 to 3 leave ``tm_mac_rx``    4           4           not yet
-parser has bytes 0 to 31                  13          13          not yet
-verdict returned                          27          27          not yet
-decision registered                       29          29          not yet
-first cell written, read slot and data                38          not yet
-Start out of ``tm_mac_tx`` / first beat   34          44          not yet
+frame bytes 0 to 3 leave ``tm_mac_rx``    4           4           5
+parser has bytes 0 to 31                  13          13          13
+verdict returned                          27          27          19
+decision registered                       29          29          21
+first cell written, read slot and data                38
+Start out of ``tm_mac_tx`` / first beat   34          44          26 / 34
 ========================================  ==========  ==========  ========
+
+The end-to-end latency is measured by ``test_cut_through_latency`` of
+``top_targets`` for both ring ports and the sizes 64, 65, 128, 256, 512,
+1,024, 1,518 and 1,522 bytes. Every size and direction gave the same figure,
+listed below against the limit of the interface specification, section 3.5.
+
+===========================================  ==========  =========
+Path, idle egress, 64 to 1,522 bytes         Measured    Limit
+===========================================  ==========  =========
+ring to ring, Start in to Start out          26 cycles   48 cycles
+ring to interlink, Start in to first beat    34 cycles   48 cycles
+===========================================  ==========  =========
 
 The stream adapters add one cycle of input register and the held beat on
 ingress, and one queue stage on egress, to the interlink paths.
@@ -152,5 +167,9 @@ backpressure, and a reset inside an egress frame. The checkers
 ``tm_hsr_engine_chk`` hold the handshake, framing and reset assertions.
 
 The suite ``top_smoke`` sends one HSR frame from ring A to ring B and the
-interlink, and one interlink frame to both rings. It runs once the duplicate
-table and forwarding units are in the build.
+interlink, and one interlink frame to both rings, and checks the register
+port from the first cycle after reset. Its 3 tests pass with every unit in
+the build. The top-level suites ``top_forwarding``, ``top_errors`` and
+``top_targets`` are written from the interface specification against the
+model ``dv/model/node_model.py``. Their tests that still fail are listed in
+``dv/known_issues.txt`` with the cause of each.
