@@ -31,7 +31,7 @@ module tm_dup_arb (
   localparam NRR = `TM_NREQ + 1;
 
   // ---------------------------------------------------------------------------
-  // Older number first on one source
+  // Older number first on one source, A first on the same number
   // ---------------------------------------------------------------------------
   wire [   47:0] src_a = ring_src[0+:48];
   wire [   47:0] src_b = ring_src[48+:48];
@@ -39,7 +39,7 @@ module tm_dup_arb (
   wire [   15:0] b_minus_a = ring_seq[16+:16] - ring_seq[0+:16];
   wire           both = lk_valid[`TM_PORT_A] && lk_valid[`TM_PORT_B] && src_a == src_b;
   wire           hold_a = both && a_minus_b != 16'd0 && !a_minus_b[15];
-  wire           hold_b = both && b_minus_a != 16'd0 && !b_minus_a[15];
+  wire           hold_b = both && (b_minus_a == 16'd0 || !b_minus_a[15]);
 
   // ---------------------------------------------------------------------------
   // Round robin over the lookups and MARK
