@@ -128,6 +128,8 @@ async def run_bench(dut, bench, max_cycles=400000):
             idle_since = None
         await FallingEdge(dut.clk)
 
+    # leave the read-only phase so that the next bench can drive the inputs
+    await FallingEdge(dut.clk)
     errors = bench.finish()
     dut._log.info("%s: %s", bench.name, dict(bench.stats))
     for line in errors[:20]:
