@@ -301,7 +301,7 @@ class TopEnv:
         expected, observed = self.run_model()
         board = Scoreboard(self.log)
         self.scoreboard = board
-        board.match(expected, observed)
+        board.match(expected, observed, resets=self.resets[1:])
         board.check_host(rx_latency=self.rx_latency)
         folder = os.path.join(build_dir(), "pcap")
         paths = board.write_pcaps(folder, name)

@@ -13,6 +13,9 @@ CLOCK_NS = 3.2
 ADDEND_32 = (3 << 32) | 0x33333333
 LANE_UNITS = int(0.8 * 65536)
 
+# last cycle a ring frame cut by a reset may still carry data, after the cycle rst was driven high
+RESET_CUT_CYCLES = 2
+
 
 def timestamp_units(value):
     """m_host_tuser timestamp as a count of 2^-16 ns."""
@@ -35,6 +38,8 @@ class Scoreboard:
         self.log = log
         self.errors = []
         self.matches = {e: [] for e in range(4)}
+        self.reset_cuts = {e: [] for e in range(4)}
+        self.resets = []
 
     def error(self, text):
         self.errors.append(text)
@@ -61,10 +66,31 @@ class Scoreboard:
         out.sort(key=lambda item: (not item["x"].required, item["x"].order))
         return out
 
-    def match(self, expected, observed_by_egress):
+    def cut_by_reset(self, o):
+        """Cycle of the reset that cut an incomplete frame, or None."""
+        if not o.truncated or o.start is None:
+            return None
+        for cycle in self.resets:
+            if o.start > cycle:
+                continue
+            if o.egress in (nm.PORT_IL, nm.PORT_HOST) or o.end is None:
+                return cycle
+            if o.end <= cycle + RESET_CUT_CYCLES:
+                return cycle
+        return None
+
+    def match(self, expected, observed_by_egress, resets=()):
+        self.resets = sorted(resets)
         for egress in range(4):
             pool = [{"x": x} for x in expected if x.egress == egress]
             for o in observed_by_egress.get(egress, []):
+                # a frame cut by a reset is no frame of the model, so it is kept out of the matching
+                cut = self.cut_by_reset(o)
+                if cut is not None:
+                    self.reset_cuts[egress].append(o)
+                    self.log.info("%s frame from cycle %s cut by the reset of cycle %d after %d bytes, last at %s"
+                                  % (nm.PORT_NAMES[egress], o.start, cut, len(o.data), o.end))
+                    continue
                 if egress in (nm.PORT_A, nm.PORT_B) and not o.truncated and not o.fcs_good and not o.stomped:
                     self.error("%s egress frame at cycle %s has a bad FCS that is not a stomp"
                                % (nm.PORT_NAMES[egress], o.start))
@@ -109,16 +135,38 @@ class Scoreboard:
                     known = first.get(m.expected.local)
                     if known is None or m.observed.start < known[1]:
                         first[m.expected.local] = (egress, m.observed.start)
+
+        # Reset is taken to clear the sequence counter to 0 with the other control state, so the
+        # first local frame after each reset must carry number 0 and the rising check starts over.
+        epochs = {}
+        for local, (egress, start) in first.items():
+            epoch = sum(1 for cycle in self.resets if cycle < start)
+            epochs.setdefault(epoch, []).append((start, local))
+        numbers = {}
         for egress in (nm.PORT_A, nm.PORT_B):
-            last_seq = None
             for m in self.matches[egress]:
-                if m.expected.local < 0 or first.get(m.expected.local, (None,))[0] != egress:
-                    continue
-                seq = nm.parse(m.observed.data).seq
-                if last_seq is not None and not 1 <= nm.seq_ahead(seq, last_seq) <= 32767:
-                    self.error("sequence numbers out of order on %s: %d after %d"
-                               % (nm.PORT_NAMES[egress], seq, last_seq))
-                last_seq = seq
+                if m.expected.local >= 0 and first.get(m.expected.local, (None,))[0] == egress:
+                    h = nm.parse(m.observed.data)
+                    if h is None or not h.hsr:
+                        self.error("local frame on %s at cycle %s carries no HSR tag"
+                                   % (nm.PORT_NAMES[egress], m.observed.start))
+                    else:
+                        numbers[m.expected.local] = h.seq
+        for epoch, frames in sorted(epochs.items()):
+            frames.sort()
+            opening = numbers.get(frames[0][1])
+            if opening is not None and opening != 0:
+                self.error("first local frame after reset %d carries number %d, not 0" % (epoch, opening))
+            for egress in (nm.PORT_A, nm.PORT_B):
+                last_seq = None
+                for start, local in frames:
+                    if first[local][0] != egress or local not in numbers:
+                        continue
+                    seq = numbers[local]
+                    if last_seq is not None and not 1 <= nm.seq_ahead(seq, last_seq) <= 32767:
+                        self.error("sequence numbers out of order on %s: %d after %d"
+                                   % (nm.PORT_NAMES[egress], seq, last_seq))
+                    last_seq = seq
 
     def matched(self, egress):
         return self.matches[egress]
@@ -215,8 +263,9 @@ class Scoreboard:
         if seq != h.seq or lsdu != h.lsdu or lane != (h.path & 1):
             self.error("tshark decodes %s as sequence %s, LSDU %s, lane %s; model %d, %d, %d"
                        % (where, seq, lsdu, lane, h.seq, h.lsdu, h.path & 1))
+        # a stomped frame keeps the LSDU size it arrived with, so the dissector's length check does not apply
         showname = fields["hsr.lsdu_size"].get("showname", "")
-        if "[correct]" not in showname:
+        if not m.observed.bad and "[correct]" not in showname:
             self.error("tshark flags the LSDU size of %s: %s" % (where, showname))
         if m.expected.local >= 0 and lane != egress:
             self.error("%s carries lane %s, expected the egress port's %d" % (where, lane, egress))

@@ -120,3 +120,8 @@ def ident_of(data):
     if position < 0:
         return None
     return struct.unpack(">I", data[position + 4:position + 8])[0]
+
+
+def tag_key(data):
+    """Tagged frame with path and number cleared, a key also for frames too short to hold an identifier."""
+    return nm.wildcard_seq(bytes(data))

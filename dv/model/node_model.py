@@ -728,7 +728,6 @@ class NodeModel:
                     for item in self.expected:
                         if item.deadline is None:
                             item.required = False
-                            item.prefix_ok = True
                             item.deadline = time + 2
                     for local in self.local_frames:
                         local["lost"] = True

@@ -124,11 +124,15 @@ async def test_interlink_tagging_and_return(dut):
     sources = [env.own_mac, bytes.fromhex("02EE00000001"), bytes.fromhex("02EE00000002")]
     sizes = [20, 60, 64, 333, 1514]
     ident = 0
+    sent = set()
     for size in sizes:
         for number, src in enumerate(sources):
             vlan = 0x6064 if ident % 4 == 3 else None
-            env.il.send(tf.plain_frame(GROUP if number != 2 else OTHER_NODE, src, size, 300000 + ident, vlan=vlan))
+            frame = tf.plain_frame(GROUP if number != 2 else OTHER_NODE, src, size, 300000 + ident, vlan=vlan)
+            sent.add(tf.tag_key(nm.pad60(nm.insert_hsr(frame, 0, 0))))
+            env.il.send(frame)
             ident += 1
+    assert len(sent) == ident, "two interlink frames cannot be told apart once tagged"
     await env.drain()
     first = {p: list(env.rings[p].received) for p in (nm.PORT_A, nm.PORT_B)}
     assert len(first[nm.PORT_A]) == len(first[nm.PORT_B]) == ident
@@ -139,14 +143,15 @@ async def test_interlink_tagging_and_return(dut):
         for frame in first[port]:
             h = nm.parse(frame.data)
             assert h.hsr and h.path == port
-            numbers.setdefault(tf.ident_of(frame.data), []).append(h.seq)
+            numbers.setdefault(tf.tag_key(frame.data), []).append(h.seq)
+    assert set(numbers) == sent, "ring copies do not correspond one to one with the interlink frames"
     for key, seqs in numbers.items():
-        assert len(seqs) == 2 and seqs[0] == seqs[1], "frame %s numbered %s" % (key, seqs)
+        assert len(seqs) == 2 and seqs[0] == seqs[1], "frame %s numbered %s" % (key[:24].hex(), seqs)
 
     # loop the ring: what left A returns on B and the other way round
     for port, back in ((nm.PORT_A, nm.PORT_B), (nm.PORT_B, nm.PORT_A)):
         for frame in first[port]:
-            env.rings[back].send(None, wire=frame.wire, ident=("returned", tf.ident_of(frame.data)))
+            env.rings[back].send(None, wire=frame.wire, ident=("returned", tf.tag_key(frame.data)))
     await wait_sent(env)
     board = await env.check("interlink_tagging_and_return")
     for port in (nm.PORT_A, nm.PORT_B):
