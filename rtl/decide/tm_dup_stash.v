@@ -18,7 +18,6 @@ module tm_dup_stash #(
     output wire [ENT_W-1:0] rd_ent,
 
     // allocation
-    input  wire [SEEN_W-1:0] now,
     output wire              free_any,
     output reg  [       3:0] free_slot,
     output wire [       3:0] old_slot,
@@ -72,39 +71,40 @@ module tm_dup_stash #(
   end
 
   // ---------------------------------------------------------------------------
-  // Oldest slot
+  // Eviction order
   // ---------------------------------------------------------------------------
-  // Ages are taken against the current time so that the order survives the
-  // wrap of the last-seen field. A tree keeps the lower slot on a tie.
-  wire [SEEN_W-1:0] age_l0 [0:15];
-  wire [SEEN_W-1:0] age_l1 [ 0:7];
-  wire [       3:0] slot_l1[ 0:7];
-  wire [SEEN_W-1:0] age_l2 [ 0:3];
-  wire [       3:0] slot_l2[ 0:3];
-  wire [SEEN_W-1:0] age_l3 [ 0:1];
-  wire [       3:0] slot_l3[ 0:1];
+  // before_reg[i][k] is set when slot i goes before slot k in eviction order:
+  // older last-seen time, or the same time and the lower slot. The order of
+  // two entries changes only when one of them is written, and a written entry
+  // carries the current time, so the row and column of the written slot are
+  // set from an equality compare instead of a search over the ages.
+  reg  [SLOTS-1:0] before_reg[0:SLOTS-1];
+  wire [SLOTS-1:0] leads;
+
+  always @(posedge clk) begin : order
+    reg ahead;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (wr_en && wr_ent[0] && wr_slot != i[3:0]) begin
+        ahead = ent_reg[i][E_SEEN+:SEEN_W] != wr_ent[E_SEEN+:SEEN_W] || i[3:0] < wr_slot;
+        before_reg[i][wr_slot] <= ahead;
+        before_reg[wr_slot][i] <= !ahead;
+      end
+    end
+  end
 
   generate
-    for (j = 0; j < 16; j = j + 1) begin : g_age
-      assign age_l0[j] = now - ent_reg[j][E_SEEN+:SEEN_W];
-    end
-    for (j = 0; j < 8; j = j + 1) begin : g_l1
-      wire upper = age_l0[2*j+1] > age_l0[2*j];
-      assign age_l1[j]  = upper ? age_l0[2*j+1] : age_l0[2*j];
-      assign slot_l1[j] = upper ? 2 * j + 1 : 2 * j;
-    end
-    for (j = 0; j < 4; j = j + 1) begin : g_l2
-      wire upper = age_l1[2*j+1] > age_l1[2*j];
-      assign age_l2[j]  = upper ? age_l1[2*j+1] : age_l1[2*j];
-      assign slot_l2[j] = upper ? slot_l1[2*j+1] : slot_l1[2*j];
-    end
-    for (j = 0; j < 2; j = j + 1) begin : g_l3
-      wire upper = age_l2[2*j+1] > age_l2[2*j];
-      assign age_l3[j]  = upper ? age_l2[2*j+1] : age_l2[2*j];
-      assign slot_l3[j] = upper ? slot_l2[2*j+1] : slot_l2[2*j];
+    for (j = 0; j < SLOTS; j = j + 1) begin : g_lead
+      localparam [SLOTS-1:0] SELF = 1 << j;
+      assign leads[j] = &(before_reg[j] | SELF);
     end
   endgenerate
 
-  assign old_slot = (age_l3[1] > age_l3[0]) ? slot_l3[1] : slot_l3[0];
+  reg [3:0] lead_slot;
+  always @(*) begin
+    lead_slot = 4'd0;
+    for (i = SLOTS - 1; i >= 0; i = i - 1) if (leads[i]) lead_slot = i[3:0];
+  end
+
+  assign old_slot = lead_slot;
 
 endmodule

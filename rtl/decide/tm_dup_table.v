@@ -330,7 +330,6 @@ module tm_dup_table (
       .hit      (st_hit),
       .rd_slot  (st_rd_slot),
       .rd_ent   (st_rd_ent),
-      .now      (now_reg),
       .free_any (st_free_any),
       .free_slot(st_free_slot),
       .old_slot (st_old_slot),
@@ -576,7 +575,7 @@ module tm_dup_table (
         put_way   = (free1 > free0) ? free_way1 : free_way0;
       end else begin
         put_stash = 1'b1;
-        put_slot  = st_free_any ? st_free_slot : st_old_slot;
+        put_slot  = st_free_slot;
         put_evict = !st_free_any;
       end
     end
@@ -604,6 +603,7 @@ module tm_dup_table (
   reg  [       1:0] s3_way_reg;
   reg  [       3:0] s3_slot_reg;
   reg               s3_evict_reg;
+  reg  [       3:0] s3_old_reg;
   reg               s3_wait_reg;
   reg  [PORT_W-1:0] s3_wport_reg;
   reg  [ GEN_W-1:0] s3_wgen_reg;
@@ -639,6 +639,7 @@ module tm_dup_table (
       s3_way_reg    <= put_way;
       s3_slot_reg   <= put_slot;
       s3_evict_reg  <= put_evict;
+      s3_old_reg    <= st_old_slot;
       s3_wait_reg   <= s2_wait_reg;
       s3_wport_reg  <= s2_wport_reg;
       s3_wgen_reg   <= s2_wgen_reg;
@@ -732,13 +733,16 @@ module tm_dup_table (
     end
   end
 
-  assign wr_bank0   = s3_scrub || (s3_update && !s3_stash_reg && !s3_bank_reg);
-  assign wr_bank1   = s3_scrub || (s3_update && !s3_stash_reg && s3_bank_reg);
-  assign wr_row0    = new_row0;
-  assign wr_row1    = new_row1;
+  assign wr_bank0 = s3_scrub || (s3_update && !s3_stash_reg && !s3_bank_reg);
+  assign wr_bank1 = s3_scrub || (s3_update && !s3_stash_reg && s3_bank_reg);
+  assign wr_row0  = new_row0;
+  assign wr_row1  = new_row1;
 
-  assign st_wr      = (s3_update && s3_stash_reg) || (s3_scrub && old_st);
-  assign st_wr_slot = s3_scrub ? s3_idx0_reg[3:0] : s3_slot_reg;
+  assign st_wr    = (s3_update && s3_stash_reg) || (s3_scrub && old_st);
+  // an eviction takes the oldest slot, found in stage 2 apart from the rest
+  wire [3:0] put_slot_final = s3_evict_reg ? s3_old_reg : s3_slot_reg;
+
+  assign st_wr_slot = s3_scrub ? s3_idx0_reg[3:0] : put_slot_final;
   assign st_wr_ent  = s3_scrub ? {s3_ent_reg[ENT_W-1:1], 1'b0} : new_ent;
 
   always @(posedge clk) begin
@@ -762,7 +766,7 @@ module tm_dup_table (
       last_stash_reg <= s3_stash_reg;
       last_bank_reg  <= s3_bank_reg;
       last_way_reg   <= s3_way_reg;
-      last_slot_reg  <= s3_slot_reg;
+      last_slot_reg  <= put_slot_final;
       last_idx0_reg  <= s3_idx0_reg;
       last_idx1_reg  <= s3_idx1_reg;
     end

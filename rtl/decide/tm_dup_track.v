@@ -210,15 +210,44 @@ module tm_dup_track (
   // Entries are written in turn, so the slot under the pointer always holds
   // the oldest write and a full list loses exactly that one.
   reg  [      SUPP-1:0] supp_valid_reg;
-  reg  [`TM_PORT_W-1:0] supp_port_reg                                               [0:SUPP-1];
-  reg  [          47:0] supp_src_reg                                                [0:SUPP-1];
-  reg  [          15:0] supp_seq_reg                                                [0:SUPP-1];
-  reg  [    TIME_W-1:0] supp_time_reg                                               [0:SUPP-1];
+  reg  [`TM_PORT_W-1:0] supp_port_reg                                [0:SUPP-1];
+  reg  [          47:0] supp_src_reg                                 [0:SUPP-1];
+  reg  [          15:0] supp_seq_reg                                 [0:SUPP-1];
+  reg  [    TIME_W-1:0] supp_time_reg                                [0:SUPP-1];
   reg  [           2:0] supp_ptr_reg;
   reg  [    TIME_W-1:0] cycle_reg;
 
-  wire [    TIME_W-1:0] lifetime = {1'b0, cfg_suppress_age, 10'd0};
-  wire [      NREQ-1:0] fail = fate & ~fate_ok & {NREQ{lifetime != {TIME_W{1'b0}}}};
+  // The configuration is taken through a register to keep it off the write path.
+  reg  [    TIME_W-1:0] lifetime_reg;
+  reg                   supp_on_reg;
+  wire [      NREQ-1:0] fail = fate & ~fate_ok & {NREQ{supp_on_reg}};
+
+  // Failed fates are staged for one cycle so that the fate inputs do not
+  // reach the slot pointer. The entry keeps the fate's own cycle.
+  reg  [      NREQ-1:0] fail_reg;
+  reg  [          47:0] fail_src_reg                                 [0:NREQ-1];
+  reg  [          15:0] fail_seq_reg                                 [0:NREQ-1];
+  reg  [    TIME_W-1:0] fail_time_reg;
+
+  always @(posedge clk) begin
+    if (rst) fail_reg <= {NREQ{1'b0}};
+    else fail_reg <= fail;
+  end
+
+  always @(posedge clk) begin
+    fail_time_reg <= cycle_reg;
+    for (p = 0; p < NREQ; p = p + 1) begin
+      if (fail[p]) begin
+        fail_src_reg[p] <= pend_src_reg[p];
+        fail_seq_reg[p] <= pend_seq_reg[p];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    lifetime_reg <= {1'b0, cfg_suppress_age, 10'd0};
+    supp_on_reg  <= cfg_suppress_age != 16'd0;
+  end
 
   always @(posedge clk) begin : supp_state
     reg [2:0] slot;
@@ -229,11 +258,11 @@ module tm_dup_track (
     end else begin
       cycle_reg <= cycle_reg + 1'b1;
       for (i = 0; i < SUPP; i = i + 1) begin
-        if (cycle_reg - supp_time_reg[i] >= lifetime) supp_valid_reg[i] <= 1'b0;
+        if (cycle_reg - supp_time_reg[i] >= lifetime_reg) supp_valid_reg[i] <= 1'b0;
       end
       slot = supp_ptr_reg;
       for (p = 0; p < NREQ; p = p + 1) begin
-        if (fail[p]) begin
+        if (fail_reg[p]) begin
           supp_valid_reg[slot] <= 1'b1;
           slot = slot + 3'd1;
         end
@@ -246,11 +275,11 @@ module tm_dup_track (
     reg [2:0] at;
     at = supp_ptr_reg;
     for (p = 0; p < NREQ; p = p + 1) begin
-      if (fail[p]) begin
+      if (fail_reg[p]) begin
         supp_port_reg[at] <= p[`TM_PORT_W-1:0];
-        supp_src_reg[at]  <= pend_src_reg[p];
-        supp_seq_reg[at]  <= pend_seq_reg[p];
-        supp_time_reg[at] <= cycle_reg;
+        supp_src_reg[at]  <= fail_src_reg[p];
+        supp_seq_reg[at]  <= fail_seq_reg[p];
+        supp_time_reg[at] <= fail_time_reg;
         at = at + 3'd1;
       end
     end
