@@ -1,0 +1,274 @@
+.. =============================================================================
+.. dup_table.rst : duplicate-discard table and its lookup pipeline
+.. =============================================================================
+
+#############################
+tm_dup_table design datasheet
+#############################
+
+1. Design
+=========
+
+``tm_dup_table`` decides for every ring frame whether its source and sequence
+number have been seen before. It holds 2,048 entries in two single-port RAM
+banks of 256 sets by 4 ways and a 16-entry stash in registers. A LOOKUP only
+reads the table. A frame's number enters the table when ``tm_fwd`` reports its
+fate as good, through a COMMIT that the unit queues itself. MARK records the
+frames that the node sends into the ring, and SCRUB removes entries by age.
+
+All operations pass one pipeline. An operation is issued at most every second
+cycle, reads its two candidate rows in the issue cycle and writes one or both
+rows back three cycles later, so the single RAM port of each bank never has a
+read and a write in the same cycle. Each operation sees the row writes of all
+operations issued before it, so the table behaves as if the operations ran
+one at a time in issue order.
+
+The unit is split into the modules below.
+
+=================  ============================================================
+Module             Function
+=================  ============================================================
+``tm_dup_table``   init sweep, coarse time, pipeline, RAM banks, verdicts
+``tm_dup_arb``     issue arbiter and the older-number rule
+``tm_dup_track``   in-flight registers, COMMIT queue, settlements, suppression
+``tm_dup_stash``   16-entry stash, key compare and eviction order
+``tm_dup_entry``   classification and update of one entry
+=================  ============================================================
+
+2. Ports
+========
+
+Requester index 0 is ring A, 1 is ring B and 2 is the interlink, which is
+tied off in release 1. The ports are listed below.
+
+=====================  ======  ===============================================
+Port                   Dir     Function
+=====================  ======  ===============================================
+``init_done``          out     the sweep after reset has ended
+``cfg_aging``          in      aging limit in coarse units of 2^16 cycles
+``cfg_suppress_age``   in      suppression lifetime in units of 1,024 cycles
+``lk_valid/ready``     in/out  LOOKUP handshake per requester
+``lk_src, lk_seq``     in      source MAC and sequence number per requester
+``vd_valid``           out     one-cycle verdict pulse per requester
+``vd_code``            out     NEW, DUP, STALE or DEFER (``TM_VD_*``)
+``vd_forward``         out     the frame may be forwarded on the ring
+``vd_gen``             out     generation given to this LOOKUP
+``vd_wait_port/gen``   out     frame a DEFER waits for
+``fate_valid, ok``     in      fate of the requester's latest frame
+``settle_*``           out     outcome of a frame for deferred copies
+``mk_valid/ready``     in/out  MARK handshake
+``mk_src, mk_seq``     in      source and number of a frame sent into the ring
+``ev_evict``           out     one-cycle pulse when a live stash entry is evicted
+=====================  ======  ===============================================
+
+Every output is driven from a register except ``lk_ready`` and ``mk_ready``,
+which are granted in the cycle of the request. The verdict fields of all three
+requesters carry the same value, and ``vd_valid`` selects the one it belongs
+to.
+
+3. Storage
+==========
+
+3.1 Entry
+---------
+
+An entry is 211 bits wide and a RAM row holds 4 entries, way 0 in the low
+bits. The fields are listed below.
+
+===========  ========  =======================================================
+Field        Bits      Meaning
+===========  ========  =======================================================
+valid        0         entry in use
+src          48:1      source MAC
+top          64:49     newest sequence number recorded
+rx_a         128:65    bit i: number ``top - i`` received on ring A
+rx_b         192:129   bit i: number ``top - i`` received on ring B
+local        193       set by MARK
+seen         210:194   coarse time of the last COMMIT or MARK
+===========  ========  =======================================================
+
+3.2 Sets and stash
+------------------
+
+With the source bytes ``b0 = src[7:0]`` to ``b5 = src[47:40]``, bank 0 uses set
+``b0 ^ b1 ^ b2 ^ b3 ^ b4 ^ b5`` and bank 1 uses set
+``b0 ^ rol1(b1) ^ rol2(b2) ^ rol3(b3) ^ rol4(b4) ^ rol5(b5)``. A source may
+live in the 4 ways of its bank 0 set, the 4 ways of its bank 1 set or any of
+the 16 stash slots, and never in two places at once.
+
+A COMMIT or MARK that finds no entry allocates one. It takes the candidate
+set with more free ways (bank 0 on a tie) and its lowest free way. When both
+sets are full it takes the lowest free stash slot, and when the stash is full
+it evicts the stash entry with the oldest last-seen time (the lowest slot on a
+tie) and pulses ``ev_evict``. The stash keeps a 16 by 16 order matrix for
+this, updated on each stash write, so that the choice is a 16-input AND per
+slot.
+
+After reset the unit writes every row of both banks to zero, one row per
+cycle, and raises ``init_done`` 256 cycles after the reset ends. The stash
+valid bits are reset. ``lk_ready`` and ``mk_ready`` stay low until
+``init_done``.
+
+4. Operations
+=============
+
+For an entry E and a number s, s is ahead when ``(s - E.top) mod 2^16`` lies
+in 1 to 32,767, in the window at bit ``back = (E.top - s) mod 2^16`` when
+``back`` is 63 or less, and stale otherwise. The operations are listed below.
+
+==========  ===================================================================
+Operation   Effect
+==========  ===================================================================
+LOOKUP      Returns NEW when the source is absent or s is ahead, DUP when s is
+            in the window with ``rx_a`` or ``rx_b`` set, NEW when both are
+            clear, STALE when s is behind the window. A NEW result then
+            becomes DUP when another requester's frame with the same source
+            and number is good but not yet committed, or DEFER when such a
+            frame is still pending. The table is not written.
+COMMIT      Finds or allocates the entry (``top = s``, bits clear), slides the
+            window when s is ahead (cleared when by 64 or more), sets the
+            requester's bit at the number and refreshes ``seen``. A stale
+            number changes no bit. An interlink COMMIT sets no ring bit.
+MARK        As COMMIT, but sets both bits and ``local``.
+SCRUB       Reads set i of both banks and stash slot ``i mod 16``, and clears
+            the valid bit of every entry older than ``cfg_aging``.
+==========  ===================================================================
+
+``vd_forward`` is 1 except when s is in the window and the requester's own
+bit is set, when the suppression list holds the requester, source and number,
+or when the result is STALE and ``local`` is set.
+
+5. Pipeline
+===========
+
+An operation issued in cycle t passes the stages below. Issue happens only in
+every second cycle (the issue phase), and row writes fall in the other phase.
+
+=======  =====  ===============================================================
+Stage    Cycle  Work
+=======  =====  ===============================================================
+issue    t      arbitration, hashes, RAM read of both candidate rows
+1        t + 1  compare of the 8 ways and 16 stash slots with the source,
+                compare with the in-flight, committing and suppression
+                registers, test whether the operation in stage 3 writes the
+                same source
+2        t + 2  previous row write applied to the rows read, entry select,
+                window arithmetic, free ways and the allocation target
+3        t + 3  verdict, entry update, row write-back or stash write
+out      t + 4  ``vd_valid`` and ``ev_evict``
+=======  =====  ===============================================================
+
+Because issues are two cycles apart, only the operation issued just before
+can write after an operation's read. Stage 2 therefore replaces the read data
+with that operation's written way and clears the hits on entries it removed
+(SCRUB or eviction). When that operation wrote the same source, stage 2 takes
+its entry and location directly, which covers a source allocated just before.
+Stash data are read in stage 2, after the previous write.
+
+6. Requesters
+=============
+
+6.1 Arbitration
+---------------
+
+In each issue phase a queued COMMIT goes first, in the order of the fates that
+queued it. Otherwise ring A, ring B, the interlink and MARK are served round
+robin, and SCRUB takes a phase that none of them wants. When ring A and ring
+B both request the same source, the one with the newer number is held back
+until the other is taken.
+
+6.2 In-flight registers
+-----------------------
+
+Each LOOKUP loads its requester's in-flight register with the source, the
+number and the next generation (``vd_gen``, 4 bits, wrapping). The register is
+pending until the fate. A good fate moves the frame to the requester's
+committing register and queues its COMMIT, and the committing register answers
+compares until the COMMIT is issued. Every operation issued later sees the
+COMMIT's write through the table or the stage 2 bypass. A failed fate releases
+the register and writes the suppression list.
+
+A LOOKUP compares the other requesters' registers in stage 1. A DEFER names
+the lowest matching port. A fate of that frame that arrives in stages 1 to 3
+resolves the verdict instead (DUP if good, NEW if failed).
+
+6.3 Settlements
+---------------
+
+Each fate is broadcast once on ``settle_*``, at the earliest two cycles after
+the fate, one per cycle and the lowest port first. A DEFER is decided in stage
+3 only when the fate has not yet arrived, so it leaves at least one cycle
+before the settlement of the frame it names.
+
+6.4 Suppression list
+--------------------
+
+The list has 8 entries of requester, source, number and write time, written in
+turn. A failed fate writes the slot under the pointer, which holds the oldest
+write. An entry stops matching ``cfg_suppress_age x 1,024`` cycles after its
+fate. A value of 0 disables the list.
+
+7. Aging
+========
+
+The coarse time advances every 2^16 cycles and the last-seen field is 17 bits
+wide. When ``cfg_aging`` (N) is not 0, a SCRUB walk of the 256 sets starts at
+each advance. An entry is removed when its age in coarse units is greater
+than N. For an entry refreshed in cycle T (the COMMIT or MARK write, at most
+10 cycles after its fate in release 1), the bounds are:
+
+* it is never removed by aging before cycle ``T + N x 2^16``,
+* it is gone by cycle ``T + (N + 1) x 2^16 + W``, where W is the length of
+  one walk.
+
+A walk needs 256 SCRUB issues, which take 512 cycles on an idle table and
+more under load, because SCRUB has the lowest priority. The contract's bound
+of ``(N + 2) x 2^16`` holds while W stays below 2^16 cycles, which ring traffic
+at line rate leaves ample room for. Eviction order compares last-seen values
+directly, which is exact while the stash entries were refreshed within 2^16
+coarse units of each other. With aging disabled, entries are never removed by
+age, and an entry older than 2^17 coarse units can look young when aging is
+enabled again.
+
+8. Timing
+=========
+
+The figures below hold for release 1 with the interlink tied off.
+
+=============================================  ===============================
+Figure                                         Value
+=============================================  ===============================
+issue spacing                                  2 cycles minimum
+acceptance (``lk_ready``) to ``vd_valid``      4 cycles
+request to ``vd_valid``, worst case            13 cycles
+fate to settlement                             2 to 4 cycles
+fate to COMMIT issue                           1 to 6 cycles
+reset release to ``init_done``                 256 cycles
+=============================================  ===============================
+
+A request may wait one cycle for the issue phase and then lose at most four
+issue phases: two queued COMMITs, the other ring and MARK. With the interlink
+active, a third COMMIT and the interlink's own turn add two phases and the
+worst case becomes 17 cycles, above the 14 of the contract.
+
+9. Verification
+===============
+
+The unit testbench in ``dv/tests/dup_table`` drives the pins as ``tm_fwd``
+does and checks every verdict against the model in ``dv/model/dup_model.py``.
+The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the handshakes,
+one verdict per accepted LOOKUP within 14 cycles, issue spacing, a DEFER
+before the settlement it names, and a single valid copy of each source among
+the ways and the stash that an operation reads.
+
+The Murphi model ``dv/murphi/dup_protocol.m`` checks the contract at message
+level: the frames of one ring source and of one source the node sends in,
+corruption, skew, the commit queue, settlements and suppression. The model
+``dv/murphi/dup_pipeline.m`` checks this pipeline cycle by cycle against an
+atomic reference: the issue phase, the three stages, the previous-write
+bypass, allocation and eviction, SCRUB, and fates that arrive in every stage.
+
+10. Model results
+=================
+
+No run of the two models has been recorded for this RTL yet.
