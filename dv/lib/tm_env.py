@@ -295,26 +295,34 @@ class TopEnv:
                                   inits=self.inits)
         return expected, observed
 
-    async def check(self, name, counters=True, tshark=True):
-        """Scoreboard, captures, tshark decode and counters; raises on any error."""
+    async def check(self, name, counters=True, tshark=True, timestamps=True, tail_drop=()):
+        """Scoreboard, captures, tshark decode and counters; raises on any error.
+
+        tail_drop lists (egress, class) queues set small enough to drop: which ring frames fit is
+        the scheduler's, so their forwards become optional and the DROP counter must count the missing.
+        timestamps=False leaves the host timestamps to a test that moves the PHC.
+        """
         await self.drain()
         expected, observed = self.run_model()
+        for x in expected:
+            if (x.egress, x.klass) in tail_drop and x.ingress in (nm.PORT_A, nm.PORT_B):
+                x.required = False
         board = Scoreboard(self.log)
         self.scoreboard = board
         board.match(expected, observed, resets=self.resets[1:])
-        board.check_host(rx_latency=self.rx_latency)
+        board.check_host(rx_latency=self.rx_latency, spread=timestamps)
         folder = os.path.join(build_dir(), "pcap")
         paths = board.write_pcaps(folder, name)
         if tshark:
             decoded = board.decode(paths)
             self.log.info("tshark checked %d HSR tags and %d PTP messages", decoded["hsr"], decoded["ptp"])
         if counters:
-            await self.check_counters(board, observed)
+            await self.check_counters(board, observed, tail_drop)
         if board.errors:
             raise AssertionError("%d scoreboard errors, first: %s" % (len(board.errors), board.errors[0]))
         return board
 
-    async def check_counters(self, board, observed):
+    async def check_counters(self, board, observed, tail_drop=()):
         for port in range(4):
             for index in range(nm.NCOUNT):
                 value = await self.read_counter(port, index)
@@ -332,6 +340,9 @@ class TopEnv:
         for egress in range(4):
             for klass in range(8):
                 value = await self.read_drop(egress, klass)
-                if value != self.model.drops[egress][klass]:
-                    board.error("tail drops at %s class %d read %d, model %d"
-                                % (nm.PORT_NAMES[egress], klass, value, self.model.drops[egress][klass]))
+                wanted = self.model.drops[egress][klass]
+                if (egress, klass) in tail_drop:
+                    wanted = board.tail_dropped(egress, klass)
+                if value != wanted:
+                    board.error("tail drops at %s class %d read %d, expected %d"
+                                % (nm.PORT_NAMES[egress], klass, value, wanted))

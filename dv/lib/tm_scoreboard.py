@@ -40,6 +40,7 @@ class Scoreboard:
         self.matches = {e: [] for e in range(4)}
         self.reset_cuts = {e: [] for e in range(4)}
         self.resets = []
+        self.unmatched = []
 
     def error(self, text):
         self.errors.append(text)
@@ -63,7 +64,12 @@ class Scoreboard:
                 out.append(item)
             elif x.prefix_ok and observed.truncated and observed.data.startswith(x.data[:8]):
                 out.append(item)
-        out.sort(key=lambda item: (not item["x"].required, item["x"].order))
+        # host copies of one frame from A and B are alike once untagged, so the reported port picks
+        if observed.egress == nm.PORT_HOST:
+            out.sort(key=lambda item: (item["x"].ingress != observed.ingress_port, not item["x"].required,
+                                       item["x"].order))
+        else:
+            out.sort(key=lambda item: (not item["x"].required, item["x"].order))
         return out
 
     def cut_by_reset(self, o):
@@ -109,6 +115,8 @@ class Scoreboard:
                 self.matches[egress].append(Match(o, chosen["x"]))
             for item in pool:
                 x = item["x"]
+                if not item.get("used"):
+                    self.unmatched.append(x)
                 if x.required and not item.get("used"):
                     self.error("missing frame on %s: from %s, %d bytes, ident %s %s"
                                % (nm.PORT_NAMES[egress], nm.PORT_NAMES[x.ingress], len(x.data),
@@ -171,8 +179,14 @@ class Scoreboard:
     def matched(self, egress):
         return self.matches[egress]
 
+    def tail_dropped(self, egress, klass):
+        """Good ring frames the model sent to a queue that never left it."""
+        return sum(1 for x in self.unmatched
+                   if x.egress == egress and x.klass == klass and x.ingress in (nm.PORT_A, nm.PORT_B)
+                   and not x.bad and x.deadline is None)
+
     # host sideband ---------------------------------------------------------------
-    def check_host(self, rx_latency=(0, 0), addend32=ADDEND_32):
+    def check_host(self, rx_latency=(0, 0), addend32=ADDEND_32, spread=True):
         offsets = []
         for m in self.matches[nm.PORT_HOST]:
             o, x = m.observed, m.expected
@@ -188,7 +202,7 @@ class Scoreboard:
                 self.error("host frame carries the bad-frame bit")
             predicted = (x.sfd_cycle * addend32 >> 16) + x.sfd_lane * LANE_UNITS - rx_latency[x.ingress]
             offsets.append((timestamp_units(o.timestamp) - predicted, x))
-        if offsets:
+        if offsets and spread:
             values = [v for v, _ in offsets]
             spread = max(values) - min(values)
             if spread > 3:

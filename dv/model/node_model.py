@@ -31,6 +31,7 @@ KIND_SUP = 3
 MIN_RING_FRAME = 64
 MIN_STREAM_FRAME = 14
 INIT_CYCLES_MAX = 4096
+AGING_UNIT = 1 << 16
 
 # counters of each port, in register order
 CNT_TX = 0
@@ -336,15 +337,41 @@ class DupEntry:
     top: int
     seen: dict = field(default_factory=dict)
     node_sent: bool = False
+    refreshed: int = 0
+    undecided: bool = False
+
+
+class AgingMargin(Exception):
+    """A lookup fell where the entry may or may not have aged out."""
 
 
 class DuplicateTable:
 
     def __init__(self):
         self.entries = {}
+        self.now = 0
+
+    def age(self, now, units):
+        """Remove entries idle past AGING + 2 units; an entry between the two bounds is left undecided."""
+        self.now = now
+        if not units or now < units * AGING_UNIT:
+            return
+        for source in list(self.entries):
+            idle = now - self.entries[source].refreshed
+            if idle >= (units + 2) * AGING_UNIT:
+                del self.entries[source]
+            elif idle >= units * AGING_UNIT:
+                self.entries[source].undecided = True
+
+    def _entry(self, source):
+        entry = self.entries.get(source)
+        if entry is not None and entry.undecided:
+            raise AgingMargin("source %s looked up %d cycles after its last refresh, inside the aging margin"
+                              % (source.hex(), self.now - entry.refreshed))
+        return entry
 
     def classify(self, source, seq):
-        entry = self.entries.get(source)
+        entry = self._entry(source)
         if entry is None:
             return "new"
         ahead = seq_ahead(seq, entry.top)
@@ -356,7 +383,7 @@ class DuplicateTable:
         return "stale"
 
     def seen_on(self, source, seq, port):
-        entry = self.entries.get(source)
+        entry = self._entry(source)
         if entry is None:
             return False
         if seq_ahead(entry.top, seq) >= WINDOW:
@@ -364,7 +391,7 @@ class DuplicateTable:
         return port in entry.seen.get(seq, ())
 
     def node_sent(self, source):
-        entry = self.entries.get(source)
+        entry = self._entry(source)
         return entry is not None and entry.node_sent
 
     def _slide(self, entry, seq):
@@ -372,10 +399,11 @@ class DuplicateTable:
         entry.seen = {s: p for s, p in entry.seen.items() if seq_ahead(seq, s) < WINDOW}
 
     def record(self, source, seq, ports):
-        entry = self.entries.get(source)
+        entry = self._entry(source)
         if entry is None:
             entry = DupEntry(top=seq)
             self.entries[source] = entry
+        entry.refreshed = self.now
         ahead = seq_ahead(seq, entry.top)
         if 1 <= ahead <= 32767:
             self._slide(entry, seq)
@@ -721,6 +749,7 @@ class NodeModel:
             while position < len(events) and events[position][:2] == (time, rank):
                 group.append(events[position])
                 position += 1
+            self.table.age(time, self.regs[REG["AGING"]] & 0xFFFF)
             if rank == 1:
                 group = self._order_headers(group)
             for _, _, item, what in group:

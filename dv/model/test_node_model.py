@@ -349,6 +349,37 @@ def test_reset_clears_table_and_demotes_open_expectations():
 
 
 # -----------------------------------------------------------------------------
+# Aging
+# -----------------------------------------------------------------------------
+def test_aged_source_is_new_again():
+    node = model()
+    writes = [(0, REG["CTRL"], nm.CTRL_ALL, 0xF), (0, REG["AGING"], 1, 0xF)]
+    first = hsr_frame(GROUP, PEER, 7)
+    later = 3 * nm.AGING_UNIT + 100
+    expected = node.run(ring=[ring(PORT_A, first, 10), ring(PORT_A, first, later)], writes=writes)
+    assert len(on(expected, PORT_IL)) == 2
+    assert len(on(expected, PORT_B)) == 2
+
+
+def test_source_inside_aging_is_still_known():
+    node = model()
+    writes = [(0, REG["CTRL"], nm.CTRL_ALL, 0xF), (0, REG["AGING"], 1, 0xF)]
+    first = hsr_frame(GROUP, PEER, 7)
+    expected = node.run(ring=[ring(PORT_A, first, 10), ring(PORT_A, first, nm.AGING_UNIT - 100)],
+                        writes=writes)
+    assert len(on(expected, PORT_IL)) == 1
+    assert len(on(expected, PORT_B)) == 1
+
+
+def test_lookup_in_aging_margin_is_refused():
+    node = model()
+    writes = [(0, REG["CTRL"], nm.CTRL_ALL, 0xF), (0, REG["AGING"], 1, 0xF)]
+    first = hsr_frame(GROUP, PEER, 7)
+    with pytest.raises(nm.AgingMargin):
+        node.run(ring=[ring(PORT_A, first, 10), ring(PORT_A, first, 2 * nm.AGING_UNIT)], writes=writes)
+
+
+# -----------------------------------------------------------------------------
 # Scoreboard against model-made egress
 # -----------------------------------------------------------------------------
 def _scoreboard():

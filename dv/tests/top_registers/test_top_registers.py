@@ -1,0 +1,403 @@
+# =============================================================================
+# test_top_registers.py : timestamp FIFO, PHC commands, queue limits and aging
+# =============================================================================
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import node_model as nm
+import tm_topframes as tf
+from tm_env import TopEnv
+from tm_fabric import host_sideband
+from tm_scoreboard import ADDEND_32, LANE_UNITS, timestamp_units
+
+PEER = bytes.fromhex("02BB00000051")
+GROUP = "01:00:5e:00:00:01"
+OTHER_NODE = bytes.fromhex("02CC00000003")
+SFD_LANE_UNITS = 3 * LANE_UNITS
+NS_PER_SECOND = 1_000_000_000
+TOLERANCE = 3
+
+
+def phc_units(seconds, nanoseconds, fraction=0):
+    return ((seconds * NS_PER_SECOND + nanoseconds) << 16) + fraction
+
+
+def cycle_units(cycles):
+    return cycles * ADDEND_32 >> 16
+
+
+def cells(length):
+    """Buffer cells of a frame of length bytes without FCS."""
+    return 1 if length <= 44 else 1 + (length - 44 + 63) // 64
+
+
+class Responses:
+    """Cycles in which a write response is on the pins with bready high."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                self.cycles.append(self.env.now())
+
+
+async def timed_write(env, responses, name, value):
+    """Write from the current cycle and return the number of cycles to its response."""
+    issued = env.now()
+    await cocotb.start_soon(env.write(name, value))
+    return responses.cycles[-1] - issued
+
+
+async def source_delay(env, port, frame, ident):
+    """Cycles from queueing a frame on an idle ring input to its Start."""
+    await env.wait_sources()
+    await env.cycles(8)
+    queued = env.now()
+    record = env.rings[port].send(frame, ident=ident)
+    await env.wait_sources()
+    return record.start - queued
+
+
+async def write_at_boundary(env, responses, latency, delay, name, value, frames):
+    """Issue a write and start frames so that each SFD falls a chosen number of cycles after the response.
+
+    frames holds (port, frame, ident, cycles after the response) and the records come back in that order.
+    """
+    lead = [latency + after - 1 - delay for _, _, _, after in frames]
+    begin = env.now() + 1 + max(0, -min(lead))
+    schedule = {}
+    for number, when in enumerate(lead):
+        schedule.setdefault(begin + when, []).append(number)
+    records = [None] * len(frames)
+    writer = None
+    while writer is None or schedule:
+        await RisingEdge(env.dut.clk)
+        cycle = env.now()
+        if cycle == begin:
+            writer = cocotb.start_soon(env.write(name, value))
+        for number in schedule.pop(cycle, []):
+            port, frame, ident, _ = frames[number]
+            records[number] = env.rings[port].send(frame, ident=ident)
+    await writer
+    await env.wait_sources()
+    response = responses.cycles[-1]
+    for record, (port, _, ident, after) in zip(records, frames):
+        placed = record.start + 1 - response
+        assert placed == after, "stimulus: SFD of %s fell %d cycles after the response, meant %d" % (ident, placed, after)
+    return response
+
+
+def host_timestamps(board):
+    """SFD cycle, ingress port, timestamp in 2^-16 ns, raw field and ident of every PTP copy at the host."""
+    out = []
+    for m in board.matched(nm.PORT_HOST):
+        if m.expected.kind != nm.KIND_PTP:
+            continue
+        out.append((m.expected.sfd_cycle, m.expected.ingress, timestamp_units(m.observed.timestamp),
+                    m.observed.timestamp, m.expected.ident))
+    out.sort(key=lambda item: item[0])
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Transmit timestamp FIFO
+# -----------------------------------------------------------------------------
+async def pop_timestamp(env):
+    info = await env.read("TS_INFO")
+    seconds = (await env.read("TS_SEC_HI") & 0xFFFF) << 32
+    seconds |= await env.read("TS_SEC_LO")
+    nanoseconds = await env.read("TS_NS")
+    fraction = await env.read("TS_FRAC") & 0xFFFF
+    return info, seconds, nanoseconds, phc_units(seconds, nanoseconds, fraction)
+
+
+@cocotb.test()
+async def test_transmit_timestamps(dut):
+    """Host frames with ts_request leave entries with tag, port and egress SFD time; TS_FRAC pops."""
+    env = TopEnv(dut, seed=41)
+    await env.start()
+    tx_latency = [0x00034000, 0x00071800]
+    await env.write("PHY_TX_LAT_A", tx_latency[0])
+    await env.write("PHY_TX_LAT_B", tx_latency[1])
+    await env.write("IRQ_ENABLE", 1 << nm.IRQ_TS_NOT_EMPTY)
+
+    # ingress reference for the PHC against the cycle count
+    env.rings[nm.PORT_A].send(tf.hsr_ptp_frame(PEER, 1, 0, 0x700), ident=("reference", 0))
+    await env.wait_sources()
+    assert await env.read("TS_COUNT") == 0
+    assert not int(dut.irq.value)
+
+    # redundant and raw frames with and without a request
+    frames = [
+        (0x5A, host_sideband(redundant=True, ts_request=True, tag=0x5A, klass=2), 100, True),
+        (0xA5, host_sideband(port_mask=0b111, ts_request=True, tag=0xA5, klass=5), 120, True),
+        (0x33, host_sideband(port_mask=0b100, ts_request=True, tag=0x33), 90, False),
+        (0x44, host_sideband(redundant=True, tag=0x44), 110, False),
+    ]
+    destinations = [GROUP, GROUP, OTHER_NODE, GROUP]
+    idents = {}
+    for number, (tag, side, size, _) in enumerate(frames):
+        ident = 610000 + number
+        idents[ident] = tag
+        env.host.send(tf.plain_frame(destinations[number], env.own_mac, size, ident), sideband=side)
+    board = await env.check("transmit_timestamps")
+
+    # egress SFD cycle of every requested frame on each ring port
+    wanted = {}
+    for port in (nm.PORT_A, nm.PORT_B):
+        for m in board.matched(port):
+            tag = idents.get(tf.ident_of(m.observed.data))
+            if tag is not None and any(t == tag and request for t, _, _, request in frames):
+                wanted[(tag, port)] = m.observed.start + 1
+    assert len(wanted) == 4, "requested frames left the rings as %s" % sorted(wanted)
+
+    reference = [item for item in host_timestamps(board) if item[4] == ("reference", 0)]
+    assert len(reference) == 1, "reference PTP frame not at the host"
+    cycle, _, stamp, _, _ = reference[0]
+    offset = stamp - (cycle_units(cycle) + SFD_LANE_UNITS)
+
+    count = await env.read("TS_COUNT")
+    assert count == 4, "TS_COUNT reads %d, four entries expected" % count
+    assert await env.read("IRQ_STATUS") >> nm.IRQ_TS_NOT_EMPTY & 1
+    assert int(dut.irq.value), "irq low with an entry in the FIFO and its interrupt enabled"
+
+    # the status bit is a level while an entry remains
+    await env.write("IRQ_STATUS", 1 << nm.IRQ_TS_NOT_EMPTY)
+    assert await env.read("IRQ_STATUS") >> nm.IRQ_TS_NOT_EMPTY & 1, "FIFO bit cleared with entries left"
+
+    entries = []
+    for left in range(4, 0, -1):
+        assert await env.read("TS_COUNT") == left
+        info, seconds, nanoseconds, stamp = await pop_timestamp(env)
+        assert info >> 31 & 1, "TS_INFO not valid with %d entries" % left
+        assert nanoseconds < NS_PER_SECOND
+        entries.append((info & 0xFF, info >> 8 & 3, stamp))
+    assert await env.read("TS_COUNT") == 0
+    assert not await env.read("TS_INFO") >> 31 & 1, "TS_INFO valid with the FIFO empty"
+    await env.write("IRQ_STATUS", 1 << nm.IRQ_TS_NOT_EMPTY)
+    assert not await env.read("IRQ_STATUS") >> nm.IRQ_TS_NOT_EMPTY & 1, "FIFO bit not cleared once empty"
+    assert not int(dut.irq.value)
+
+    # one entry for each requested frame and ring port, each at its own egress SFD time
+    assert sorted((tag, port) for tag, port, _ in entries) == sorted(wanted), "entries %s" % entries
+    for tag, port, stamp in entries:
+        predicted = offset + cycle_units(wanted[(tag, port)]) + SFD_LANE_UNITS + tx_latency[port]
+        assert abs(stamp - predicted) <= TOLERANCE, \
+            "entry of tag 0x%02x on %s is %d units from its egress SFD time" % (tag, nm.PORT_NAMES[port],
+                                                                                 stamp - predicted)
+
+    # entries in the order the frames left; two ports in one cycle may come in either order
+    sfd = [wanted[(tag, port)] for tag, port, _ in entries]
+    assert sfd == sorted(sfd), "entries out of egress order: SFD cycles %s" % sfd
+
+
+# -----------------------------------------------------------------------------
+# PHC set and step
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_phc_set_and_step(dut):
+    """Set and step through the registers; ingress timestamps follow from the fourth cycle after the response."""
+    env = TopEnv(dut, seed=42)
+    await env.start()
+    responses = Responses(env)
+    env.rx_latency = [0x00012000, 0x00058000]
+    await env.write("PHY_RX_LAT_A", env.rx_latency[0])
+    await env.write("PHY_RX_LAT_B", env.rx_latency[1])
+    number = [0]
+
+    def ptp(port):
+        number[0] += 1
+        frame = tf.hsr_ptp_frame(PEER, number[0], port, 0x100 + number[0], ident=number[0])
+        return port, frame, ("ptp", number[0])
+
+    async def send_at(after, base, port):
+        while env.now() < base + after - 1:
+            await env.cycles(1)
+        env.rings[port].send(*ptp(port)[1:])
+
+    # free-running time before any command
+    for n in range(4):
+        port, frame, ident = ptp(nm.PORT_A if n % 2 == 0 else nm.PORT_B)
+        delay = await source_delay(env, port, frame, ident)
+
+    # set just below a second, so the second rolls over shortly after
+    set_seconds = 0x0001_2345_6789
+    set_ns = 999_999_000
+    await timed_write(env, responses, "PHC_SEC_HI", set_seconds >> 32)
+    await timed_write(env, responses, "PHC_SEC_LO", set_seconds & 0xFFFFFFFF)
+    latency = await timed_write(env, responses, "PHC_NS", set_ns)
+    around = [(port, frame, ident, after) for after, (port, frame, ident) in
+              ((3, ptp(nm.PORT_A)), (4, ptp(nm.PORT_B)))]
+    set_response = await write_at_boundary(env, responses, latency, delay, "PHC_CMD", 1, around)
+    for after, port in ((60, nm.PORT_A), (300, nm.PORT_B), (318, nm.PORT_A), (330, nm.PORT_B), (700, nm.PORT_A)):
+        await send_at(after, set_response, port)
+    await env.wait_sources()
+
+    # step back three seconds and forward 999,999,500 ns, which carries into the seconds
+    step_seconds = -3
+    step_ns = 999_999_500
+    await timed_write(env, responses, "PHC_SEC_LO", step_seconds & 0xFFFFFFFF)
+    latency = await timed_write(env, responses, "PHC_NS", step_ns)
+    around = [(port, frame, ident, after) for after, (port, frame, ident) in
+              ((4, ptp(nm.PORT_A)), (3, ptp(nm.PORT_B)))]
+    step_response = await write_at_boundary(env, responses, latency, delay, "PHC_CMD", 2, around)
+    for after, port in ((45, nm.PORT_B), (400, nm.PORT_A)):
+        await send_at(after, step_response, port)
+    await env.wait_sources()
+
+    board = await env.check("phc_set_and_step", timestamps=False)
+    stamps = host_timestamps(board)
+    assert len(stamps) == number[0], "host got %d PTP copies of %d" % (len(stamps), number[0])
+
+    set_from = set_response + 4
+    step_from = step_response + 4
+    before = [item for item in stamps if item[0] < set_from]
+    offsets = [stamp - (cycle_units(cycle) + SFD_LANE_UNITS - env.rx_latency[port])
+               for cycle, port, stamp, _, _ in before]
+    assert max(offsets) - min(offsets) <= TOLERANCE, "free-running timestamps spread %d units" % (
+        max(offsets) - min(offsets))
+    free = offsets[0]
+    assert any(cycle == set_from - 1 for cycle, *_ in before), "no frame in the last cycle before the set"
+
+    # The specification leaves open whether the fourth cycle reads the set time itself or its
+    # first increment, so either is accepted, and then for every frame alike.
+    def set_time(cycle, first):
+        return phc_units(set_seconds, set_ns) + cycle_units(cycle - set_from + first)
+
+    after_set = [item for item in stamps if item[0] >= set_from]
+    cycle, port, stamp = after_set[0][:3]
+    assert cycle == set_from, "no frame in the fourth cycle after the set"
+    choices = [first for first in (0, 1)
+               if abs(stamp - (set_time(cycle, first) + SFD_LANE_UNITS - env.rx_latency[port])) <= TOLERANCE]
+    assert choices, "first timestamp after the set is %d units from the set time" % (
+        stamp - (set_time(cycle, 0) + SFD_LANE_UNITS - env.rx_latency[port]))
+    first = choices[0]
+    env.log.info("the fourth cycle after the set reads the set time plus %d increments", first)
+
+    step_units = phc_units(step_seconds, step_ns)
+    problems = []
+    rolled = False
+    for cycle, port, stamp, raw, ident in stamps:
+        if cycle < set_from:
+            time = free + cycle_units(cycle)
+        elif cycle < step_from:
+            time = set_time(cycle, first)
+        else:
+            time = set_time(cycle, first) + step_units
+        predicted = time + SFD_LANE_UNITS - env.rx_latency[port]
+        nanoseconds = raw >> 16 & 0xFFFFFFFF
+        if nanoseconds >= NS_PER_SECOND:
+            problems.append("%s stamped with %d ns" % (ident, nanoseconds))
+        if abs(stamp - predicted) > TOLERANCE:
+            problems.append("%s with SFD in cycle %d is %d units off (set from %d, step from %d)"
+                            % (ident, cycle, stamp - predicted, set_from, step_from))
+        if set_from <= cycle < step_from and raw >> 48 == set_seconds + 1:
+            rolled = True
+    assert any(cycle == step_from - 1 for cycle, *_ in stamps), "no frame in the last cycle before the step"
+    assert any(cycle == step_from for cycle, *_ in stamps), "no frame in the fourth cycle after the step"
+    assert rolled, "no timestamp after the second rolled over"
+    assert not problems, "; ".join(problems[:4])
+
+
+# -----------------------------------------------------------------------------
+# Tail drop
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_tail_drop_small_limit(dut):
+    """A class 0 ring queue limited to 4 cells behind strict class 7 traffic drops and counts the rest."""
+    env = TopEnv(dut, seed=43)
+    await env.start()
+    limit = 4
+    await env.write(0x0100 + 0x20 * nm.PORT_B, limit << 16)
+    assert await env.read("IRQ_STATUS") >> nm.IRQ_TAIL_DROP & 1 == 0
+
+    # the host keeps egress B busy with class 7
+    side = host_sideband(port_mask=0b010, klass=7)
+    for n in range(10):
+        env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 1514, 620000 + n), sideband=side)
+    await env.cycles(2000)
+
+    # class 0 ring frames from A, all bound for B and the interlink
+    burst = []
+    for seq in range(30):
+        frame = tf.hsr_frame(GROUP, PEER, seq, 0, 64, 621000 + seq)
+        burst.append(env.rings[nm.PORT_A].send(frame, ident=("burst", seq)))
+    await env.wait_sources(limit=20000)
+    burst_end = max(record.end for record in burst)
+
+    board = await env.check("tail_drop_small_limit", tail_drop=((nm.PORT_B, 0),))
+    forwarded = [m for m in board.matched(nm.PORT_B) if m.expected.ingress == nm.PORT_A]
+    early = [m.observed.start for m in forwarded if m.observed.start <= burst_end]
+    assert not early, "stimulus: class 0 was served on B during the burst, at cycles %s" % early
+    assert len(board.matched(nm.PORT_IL)) == len(burst), "interlink copies lost with the tail drop"
+
+    # while B never serves class 0 the queue takes exactly the frames that fit its limit
+    fit = limit // cells(60)
+    assert sorted(m.expected.ident for m in forwarded) == [("burst", seq) for seq in range(fit)], \
+        "forwarded %s" % [m.expected.ident for m in forwarded]
+    assert await env.read_drop(nm.PORT_B, 0) == len(burst) - fit
+    assert await env.read("IRQ_STATUS") >> nm.IRQ_TAIL_DROP & 1, "tail-drop interrupt bit not set"
+
+
+# -----------------------------------------------------------------------------
+# Aging
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_aging_forgets_source(dut):
+    """With AGING = 1 a source idle for three units is new again; one idle under a unit is still known."""
+    env = TopEnv(dut, seed=44)
+    await env.start()
+    await env.write("AGING", 1)
+    unit = nm.AGING_UNIT
+    forgotten = bytes.fromhex("02BB00000061")
+    kept = bytes.fromhex("02BB00000062")
+
+    first = env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, forgotten, 10, 0, 64, 630000), ident=("aged", 0))
+    env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, kept, 20, 0, 64, 630001), ident=("kept", 0))
+    await env.wait_sources()
+    await env.cycles(unit // 2)
+    env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, kept, 20, 1, 64, 630001), ident=("kept", 1))
+    await env.wait_sources()
+    while env.now() < first.end + 3 * unit + 1000:
+        await env.cycles(4096)
+    env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, forgotten, 10, 0, 64, 630000), ident=("aged", 1))
+    await env.wait_sources()
+
+    board = await env.check("aging_forgets_source")
+    delivered = sorted(m.expected.ident for m in board.matched(nm.PORT_IL))
+    assert delivered == [("aged", 0), ("aged", 1), ("kept", 0)], "delivered %s" % delivered
+    forwarded = sorted(m.expected.ident for m in board.matched(nm.PORT_B))
+    assert forwarded == [("aged", 0), ("aged", 1), ("kept", 0)], "forwarded to B %s" % forwarded
+
+
+@cocotb.test()
+async def test_tail_drop_counted_by_class(dut):
+    """Line-rate class 5 ring frames into a queue limited to 4 cells: every frame not forwarded is counted there."""
+    env = TopEnv(dut, seed=45)
+    await env.start()
+    klass = 5
+    await env.write(0x0100 + 0x20 * nm.PORT_B + 4 * klass, 4 << 16)
+    count = 40
+    for seq in range(count):
+        frame = tf.hsr_frame(GROUP, PEER, 500 + seq, 0, 64, 622000 + seq, vlan=klass << 13 | 5)
+        env.rings[nm.PORT_A].send(frame, ident=("class5", seq))
+    await env.wait_sources()
+
+    # Which frames fit depends on when the egress frees their cells, which the specification leaves
+    # to the scheduler, so the check is that every frame is either forwarded or counted at B class 5.
+    board = await env.check("tail_drop_counted_by_class", tail_drop=((nm.PORT_B, klass),))
+    forwarded = [m.expected.ident for m in board.matched(nm.PORT_B)]
+    dropped = await env.read_drop(nm.PORT_B, klass)
+    assert ("class5", 0) in forwarded, "the first frame met an empty queue and was not forwarded"
+    assert len(forwarded) + dropped == count
+    assert len(board.matched(nm.PORT_IL)) == count, "interlink copies lost with the tail drop"
+    assert await env.read("IRQ_STATUS") >> nm.IRQ_TAIL_DROP & 1 == int(dropped > 0)
+    env.log.info("class %d at B: %d forwarded, %d tail-dropped", klass, len(forwarded), dropped)
+
