@@ -131,18 +131,25 @@ no cell is freed while a reader holds it.
 3.1 Ring frames
 ---------------
 
-A ring frame is admitted when its decision arrives, one decision a cycle,
-with the answer on ``adm_valid`` and ``adm_drop`` 1 to 4 cycles later. The
-charge is the frame's cell count if it is complete, otherwise the cell count
-of ``LEN``, or of ``MAX_LEN`` less 4 when ``LEN`` is 0. The writer truncates
-a frame that outgrows its charge and ends it with status bit 4.
+Every decision is first registered in a two-entry FIFO of its port, and
+admission takes one decision a cycle from the FIFOs. Ring decisions are taken
+before interlink and host decisions, and ring A and ring B alternate when both
+wait, so a ring decision is answered on ``adm_valid`` and ``adm_drop`` 2 or
+3 cycles after it arrives. The choice of the next decision is registered a
+cycle ahead. A port is not taken again in the cycle after its last
+admission, because its writer moves to its next record only then.
+
+The charge is the frame's cell count if it is complete, otherwise the cell
+count of ``LEN``, or of ``MAX_LEN`` less 4 when ``LEN`` is 0. The writer
+truncates a frame that outgrows its charge and ends it with status bit 4.
 
 Each destination queue ``q`` of the frame is tested in the order A, B,
 interlink, host. The copy is accepted if ``occ[q] + n`` is within the
 reservation, or within the limit while the shared pool has the cells that the
 copy takes beyond the reservation. Otherwise it is dropped, counted on
-``ev_tail_drop`` and reported in ``adm_drop``. ``occ[q]`` is taken before any
-release of the same cycle, and the reservations, limits and ``MAX_LEN`` are
+``ev_tail_drop`` and reported in ``adm_drop``. A release lowers ``occ[q]`` one
+cycle after the egress hands it over, so admission sees the cells of a
+release one cycle late. The reservations, limits and ``MAX_LEN`` are
 registered, so a register write reaches admission one cycle later.
 
 The shared pool holds the cells that neither a reservation, the free-list
@@ -165,8 +172,10 @@ egresses it may reach (A and B for the interlink, A, B and the interlink for
 the host). The precharge is granted when the shared pool holds it and every
 class queue of those egresses has room for a maximum frame below its limit.
 At the decision the frame is charged its real cell count at each destination,
-never dropped, and the precharge is returned. Because the class is not known
-at the first beat, a queue near its limit in any class holds the stream.
+never dropped, and the precharge is returned. As nothing can be dropped,
+``adm_valid`` answers an interlink or host decision in the cycle after it
+arrives, ahead of its admission. Because the class is not known at the first
+beat, a queue near its limit in any class holds the stream.
 
 3.3 Held interlink copies
 -------------------------
@@ -226,14 +235,24 @@ frame that is still arriving are written exactly 16 cycles apart, and an
 egress that has cell 1 when it starts has 11 beats of cell 0 to output while
 it reads the next cell in its slot (at most 7 cycles wait, 2 to load).
 
+Whether the current frame has a further cell to read is decided from the
+writer records as they stood one cycle earlier, which keeps the record match
+off the cell RAM address. A cell is therefore never read before it is
+written, and a read is delayed only where a write slot directly precedes the
+read slot. That is the host writer (slot 3) and egress A (slot 4), and a host
+frame leaves a ring egress only when it is complete, so no frame loses a read
+slot.
+
 4.3 Bypass
 ----------
 
 A ring frame bound for the other ring takes the bypass when, at its
-decision, that egress is idle, all its queues and prefetch registers are
+admission, that egress is idle, all its queues and prefetch registers are
 empty, no local frame waits, and the frame's first word is still held in its
 head FIFO. The FIFO holds one frame's start at a time and gives up the hold
-28 words behind its write side. The bypassed copy is not charged and reads
+28 words behind its write side. Admission may start the bypass while the
+hold is less than 27 words deep, which leaves one word for the cycle in
+which the go is registered. The bypassed copy is not charged and reads
 the head FIFO one word a cycle behind the ingress.
 
 4.4 Egress descriptor
@@ -260,10 +279,16 @@ first beat, over eight start phases against the slot schedule.
 ======================================  ===========  ========
 Path                                    Measured     Share
 ======================================  ===========  ========
-ring to ring, bypass                    2 cycles     3
-ring to interlink, from the buffer      5 to 12      12
+ring to ring, bypass                    3 cycles     3
+ring to interlink, from the buffer      6 to 13      12
 top class behind 1,518-byte traffic     21 to 356    386 + 12
 ======================================  ===========  ========
+
+Registering every decision ahead of admission (section 3.1) costs both
+cut-through paths one cycle, against 2 and 5 to 12 cycles before. The ring to
+interlink path therefore takes one cycle more than its share, which comes
+from the 4 cycles of margin that the engine's latency budget keeps on that
+path.
 
 6. Reset and initialization
 ===========================
@@ -284,8 +309,9 @@ ring copies, local frames, and ``free_cells`` back at 2,048 when the traffic
 has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
 ``ev_tail_drop``. The bound checkers assert no ring underrun, stable beats
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
-overflow on a ring ingress, admission answers within 4 cycles, and cell
-conservation whenever nothing is in flight.
+overflow on a ring ingress, admission answers within 4 cycles, no admission
+against a record already decided, and cell conservation whenever nothing is
+in flight.
 
 ==========================================  ============================================
 Test                                        Covers
@@ -303,3 +329,71 @@ Test                                        Covers
 ``test_holds_settled_early_and_late``       settlement before and long after the head
 ``test_reset_mid_traffic``                  reset under traffic, traffic after it
 ==========================================  ============================================
+
+8. Timing
+=========
+
+The unit is synthesized alone at the slow corner with the constraints of the
+top (3,200 ps clock, 40 % of the period outside every port). The three
+slacks are those defined in the synthesis set-up (Synthesis, section 2). The
+table below compares the RTL of commit ``fcb8f9d`` with the current RTL.
+
+==================  ===========  ==========
+Slack (ps)          ``fcb8f9d``  Current
+==================  ===========  ==========
+netlist             -673         -295
+register-path       -118         -295
+layout estimate     -131         +88
+==================  ===========  ==========
+
+The paths that missed the clock at ``fcb8f9d`` were timed again on both
+netlists, from the same start points to the same end points. The release
+path now ends at a register that lowers the occupancy a cycle later, with
++1,476 ps. These figures come from the synthesized netlist as it stands and
+can differ from the synthesis report by a few picoseconds.
+
+=====================================================  ===========  ==============
+Path                                                   ``fcb8f9d``  Current
+=====================================================  ===========  ==============
+``dec_valid`` (port) to ``u_admit.occ``                -673         no path
+any decision port to any register                      -673         +1,098
+egress ``cur_head_reg`` to the cell RAM address        -120         no path
+egress ``cur_head_reg`` to ``cur_buf_reg``             -127         +351
+egress ``rq_wp_reg`` (release) to ``u_admit.occ``      -22          no path
+=====================================================  ===========  ==============
+
+The repairs are the registered decision FIFOs and the pick registered a
+cycle ahead (section 3.1), the occupancy lowered one cycle after a release
+(section 3.1), the next-cell read decided from the record match of the
+previous cycle (section 4.2), and the next cell loaded into the current
+buffer without the end test of the frame.
+
+Two register paths still miss the clock in the netlist measure. Both meet
+it in the layout estimate.
+
+===========================================  ==========  ===================================
+Path                                         Slack (ps)  Logic
+===========================================  ==========  ===================================
+``u_admit.pp`` to ``u_admit.occ``            -295        admission arithmetic of the picked
+                                                         decision
+``g_eg[1].u_egress.rq_wp_reg`` to            -55         release pick, reference-count read
+``u_admit.rc``                                           and write of a 2,048-entry array
+===========================================  ==========  ===================================
+
+The admission path selects the class counters of the picked decision, adds
+its charge and compares the sum with the reservation and the limit of each
+of up to four queues, tests the shared pool copy after copy, and updates the
+occupancy counters. Synthesis builds its adders as ripple chains, and most of
+the rest of the netlist figure is high-fan-out selects that layout buffers.
+Three restructurings were synthesized and none improved the netlist figure.
+They formed the admission of every port at once with the pick selecting the
+result, precomputed each queue's room below its reservation and limit with
+the pool test formed for every outcome of the earlier copies, and formed each
+occupancy with and without the charge before the result selects it, which
+synthesis merged back into one adder. Closing the path in the netlist measure
+would need the occupancy update moved into a second admission stage, which
+costs the cut-through paths another cycle beyond their shares.
+
+The release path to the reference counts is not changed by these repairs.
+Its slack moves between -55 and +148 ps with the rest of the netlist, and it
+was +115 ps at ``fcb8f9d``.

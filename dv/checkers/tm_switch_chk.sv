@@ -14,6 +14,9 @@ module tm_switch_chk (
     input wire [ `TM_NPORT-1:0]  dec_valid,
     input wire [`TM_NPORT*`TM_DESC_W-1:0] dec_desc,
     input wire [ `TM_NPORT-1:0]  adm_valid,
+    input wire                   adm_pick,
+    input wire [           1:0]  adm_port,
+    input wire [ `TM_NPORT-1:0]  res_valid,
     input wire                   quiet
 );
 
@@ -58,6 +61,11 @@ module tm_switch_chk (
     end
   endgenerate
 
+  // a port's next decision waits until its writer has taken the last result
+  a_adm_fresh_record :
+  assert property (@(posedge clk) disable iff (rst) adm_pick |-> !res_valid[adm_port])
+  else $error("tm_switch_chk: port %0d admitted against a record already decided", adm_port);
+
   // ---------------------------------------------------------------------------
   // Cells conserved whenever nothing is in flight
   // ---------------------------------------------------------------------------
@@ -78,6 +86,9 @@ bind tm_switch tm_switch_chk u_chk (
     .dec_valid (dec_valid),
     .dec_desc  (dec_desc),
     .adm_valid (adm_valid),
+    .adm_pick  (u_admit.pick),
+    .adm_port  (u_admit.pp),
+    .res_valid (u_admit.res_valid),
     .quiet     (!(|fr_valid) && !(|rel_valid) && !(|enq_valid) && !(|dec_valid) &&
                 (u_buffer.fq_count == 0) &&
                 g_eg[0].q_empty && g_eg[1].q_empty && g_eg[2].q_empty && g_eg[3].q_empty &&

@@ -165,6 +165,12 @@ module tm_admit (
   wire got_a = want_a && cam_lo_ok;
   wire got_b = want_b && cam_hi_ok && !(got_a && cam_lo == cam_hi);
 
+  // a settlement in the cycle of its decision is kept with the new entry
+  wire settle_a = settle_valid && desc_a[`TM_DESC_HOLD_PORT] == settle_port &&
+                  desc_a[`TM_DESC_HOLD_GEN] == settle_gen;
+  wire settle_b = settle_valid && desc_b[`TM_DESC_HOLD_PORT] == settle_port &&
+                  desc_b[`TM_DESC_HOLD_GEN] == settle_gen;
+
   // ---------------------------------------------------------------------------
   // Decision FIFOs, two deep per port
   // ---------------------------------------------------------------------------
@@ -175,42 +181,58 @@ module tm_admit (
   reg [1:0] dq_wp[0:`TM_NPORT-1];
   reg [1:0] dq_rp[0:`TM_NPORT-1];
 
-  wire [`TM_NPORT-1:0] dq_nonempty;
-  genvar gp;
-  generate
-    for (gp = 0; gp < `TM_NPORT; gp = gp + 1) begin : g_dq
-      assign dq_nonempty[gp] = (dq_wp[gp] != dq_rp[gp]);
-    end
-  endgenerate
-
-  // round robin over ports whose frame record exists
-  reg     [1:0] rr_reg;
-  reg           pick;
-  reg     [1:0] pp;
-  reg     [1:0] idx;
-  integer       q;
+  // Every decision is registered in its FIFO before it is picked, so no
+  // admission path starts at a decision port. The ring ports go first, which
+  // answers two ring decisions of one cycle within 3 cycles. Interlink and
+  // host frames are never dropped, so their answer leaves from the input.
+  //
+  // The pick is registered one cycle ahead, from the FIFO counts as they
+  // will be and the writer records as they are, so the pick drives the
+  // admission selects from a register. A port is not picked again until its
+  // writer has seen the previous result, because until then the oldest
+  // undecided record is still the frame just admitted.
+  reg pick;
+  reg [1:0] pp;
+  reg [1:0] rr_reg;
+  reg [1:0] rr_next;
+  reg [3:0] ready_next;
+  reg pick_next;
+  reg [1:0] pp_next;
+  reg [1:0] wp_next;
+  reg [1:0] rp_next;
+  integer y;
   always @(*) begin
-    pick = 1'b0;
-    pp   = 2'd0;
-    for (q = 3; q >= 0; q = q - 1) begin
-      idx = rr_reg + q[1:0];
-      if ((dq_nonempty[idx] || dec_valid[idx]) && und_valid[idx]) begin
-        pick = 1'b1;
-        pp   = idx;
-      end
+    rr_next = rr_reg;
+    if (pick) rr_next[pp[1]] = !pp[0];
+    for (y = 0; y < `TM_NPORT; y = y + 1) begin
+      wp_next = dq_wp[y] + {1'b0, dec_valid[y]};
+      rp_next = dq_rp[y] + {1'b0, pick && pp == y[1:0]};
+      ready_next[y] = (wp_next != rp_next) && und_valid[y] && !(pick && pp == y[1:0]) &&
+          !res_valid[y];
+    end
+
+    pick_next = 1'b1;
+    if (ready_next[1:0] == 2'b11) pp_next = {1'b0, rr_next[0]};
+    else if (ready_next[0]) pp_next = 2'd0;
+    else if (ready_next[1]) pp_next = 2'd1;
+    else if (ready_next[3:2] == 2'b11) pp_next = {1'b1, rr_next[1]};
+    else if (ready_next[2]) pp_next = 2'd2;
+    else if (ready_next[3]) pp_next = 2'd3;
+    else begin
+      pick_next = 1'b0;
+      pp_next   = 2'd0;
     end
   end
 
-  // a decision meeting an empty FIFO is taken straight from the input
   wire [2:0] dslot = {pp, dq_rp[pp][0]};
-  wire fresh = !dq_nonempty[pp];
-  wire [DW-1:0] d = fresh ? dec_desc[pp*DW+:DW] : dq_desc[dslot];
+  wire [DW-1:0] d = dq_desc[dslot];
 
   // Each arriving decision's cell count from LEN is formed before the pick
   // and kept in the FIFO with it, which keeps the length arithmetic off the
   // admission path. An unknown length is charged as a maximum frame.
   reg [DW-1:0] arriving;
   reg [6:0] len_cells[0:`TM_NPORT-1];
+  reg [3:2] stream_asks;
   integer n;
   always @(*) begin
     for (n = 0; n < `TM_NPORT; n = n + 1) begin
@@ -218,11 +240,15 @@ module tm_admit (
       len_cells[n] = (arriving[`TM_DESC_LEN] != 0) ? cells_of(arriving[`TM_DESC_LEN]) :
           max_cells_reg;
     end
+    for (n = 2; n < `TM_NPORT; n = n + 1) begin
+      arriving = dec_desc[n*DW+:DW];
+      stream_asks[n] = (arriving[`TM_DESC_DEST] & ~(4'b0001 << n)) != 4'd0;
+    end
   end
-  wire [6:0] d_cells = fresh ? len_cells[pp] : dq_cells[dslot];
-  wire d_camok = fresh ? ((pp == 2'd0) ? got_a : (pp == 2'd1) ? got_b : 1'b0) : dq_camok[dslot];
-  wire [2:0] d_cam = fresh ? ((pp == 2'd0) ? cam_lo : cam_hi) : dq_cam[dslot];
-  wire d_settled = !fresh && cam_settled[d_cam];
+  wire [6:0] d_cells = dq_cells[dslot];
+  wire d_camok = dq_camok[dslot];
+  wire [2:0] d_cam = dq_cam[dslot];
+  wire d_settled = cam_settled[d_cam];
 
   // ---------------------------------------------------------------------------
   // Occupancy and shared pool
@@ -239,14 +265,15 @@ module tm_admit (
     committed_sum = committed_sum + {6'd0, (occ[m] > reserve_reg[m*12+:12]) ? occ[m] : reserve_reg[m*12+:12]};
   end
 
-  wire [17:0] pool_used = committed_reg + {5'd0, adm_delta_reg} + {5'd0, precharge_reg};
-  wire [13:0] shared_free = (pool_used >= POOL_TOTAL) ? 14'd0 : POOL_TOTAL - pool_used[13:0];
+  wire    [17:0] pool_used = committed_reg + {5'd0, adm_delta_reg} + {5'd0, precharge_reg};
+  wire    [13:0] shared_free = (pool_used >= POOL_TOTAL) ? 14'd0 : POOL_TOTAL - pool_used[13:0];
 
   // release picked this cycle
-  reg  [ 1:0] rel_rr_reg;
-  reg         rel_pick;
-  reg  [ 1:0] rel_e;
-  reg  [ 1:0] rel_idx;
+  reg     [ 1:0] rel_rr_reg;
+  reg            rel_pick;
+  reg     [ 1:0] rel_e;
+  reg     [ 1:0] rel_idx;
+  integer        q;
   always @(*) begin
     rel_pick = 1'b0;
     rel_e    = 2'd0;
@@ -266,6 +293,12 @@ module tm_admit (
   wire rel_go = rel_pick && !(rel_last && fr_valid && !fr_ready);
   wire [4:0] rel_q = {rel_e, rel_class[rel_e*3+:3]};
   wire [6:0] rel_n = rel_charge[rel_e*7+:7];
+
+  // The occupancy is lowered one cycle after a release, which keeps the
+  // release pick and its reference-count read off the occupancy counters.
+  reg rel_dec_valid_reg;
+  reg [4:0] rel_dec_q_reg;
+  reg [6:0] rel_dec_n_reg;
 
   reg [3:0] pend_enq;
 
@@ -373,6 +406,8 @@ module tm_admit (
   always @(posedge clk) begin
     if (rst) begin
       rr_reg            <= 2'd0;
+      pick              <= 1'b0;
+      pp                <= 2'd0;
       rel_rr_reg        <= 2'd0;
       committed_reg     <= 18'd0;
       adm_delta_reg     <= 13'd0;
@@ -391,6 +426,7 @@ module tm_admit (
       sq_clr            <= 1'b0;
       pc_gnt            <= 2'd0;
       fr_valid          <= 1'b0;
+      rel_dec_valid_reg <= 1'b0;
       hold_wait_reg     <= {`TM_NCELL{1'b0}};
       for (z = 0; z < NQ; z = z + 1) occ[z] <= 12'd0;
       for (z = 0; z < NCAM; z = z + 1) cam_valid[z] <= 1'b0;
@@ -404,12 +440,15 @@ module tm_admit (
       end
     end else begin
       committed_reg <= committed_sum;
+      rr_reg        <= rr_next;
+      pick          <= pick_next;
+      pp            <= pp_next;
       adm_delta_reg <= pick ? need_sum[12:0] : 13'd0;
       precharge_reg <= precharge_reg + (pc_go ? pc_amount : 13'd0) - pc_release;
 
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
-        if (dec_valid[z] && !(pick && pp == z[1:0] && fresh)) begin
+        if (dec_valid[z]) begin
           dq_desc[{z[1:0], dq_wp[z][0]}]  <= dec_desc[z*DW+:DW];
           dq_camok[{z[1:0], dq_wp[z][0]}] <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
           dq_cam[{z[1:0], dq_wp[z][0]}]   <= (z == 0) ? cam_lo : cam_hi;
@@ -431,6 +470,10 @@ module tm_admit (
 
       enq_valid         <= 4'd0;
 
+      // answers of interlink and host decisions
+      adm_valid[3:2]    <= dec_valid[3:2] & stream_asks;
+      adm_drop[15:8]    <= 8'd0;
+
       // delayed writes of the previous admission
       rc_wr_valid_reg   <= 1'b0;
       hold_wr_valid_reg <= 1'b0;
@@ -441,16 +484,17 @@ module tm_admit (
       end
 
       if (pick) begin
-        rr_reg <= p + 1'b1;
-        if (!fresh) dq_rp[p] <= dq_rp[p] + 1'b1;
-        enq_valid        <= acc;
-        enq_head         <= head;
-        enq_class        <= cls;
-        adm_valid[p]     <= (dest != 4'd0);
-        adm_drop[p*4+:4] <= drop;
-        res_valid[p]     <= 1'b1;
-        res_bufmask      <= acc;
-        res_charge       <= charge;
+        dq_rp[p]  <= dq_rp[p] + 1'b1;
+        enq_valid <= acc;
+        enq_head  <= head;
+        enq_class <= cls;
+        if (ring) begin
+          adm_valid[p]     <= (dest != 4'd0);
+          adm_drop[p*4+:4] <= drop;
+        end
+        res_valid[p] <= 1'b1;
+        res_bufmask  <= acc;
+        res_charge   <= charge;
         for (z = 0; z < 4; z = z + 1) if (drop[z]) ev_tail_drop[{z[1:0], cls}] <= 1'b1;
         if (bypass) begin
           bp_go[p[0]]   <= 1'b1;
@@ -480,10 +524,13 @@ module tm_admit (
       // occupancy
       for (z = 0; z < NQ; z = z + 1) begin
         occ[z] <= occ[z] + ((pick && acc[z[4:3]] && cls == z[2:0]) ? {5'd0, charge} : 12'd0)
-                         - ((rel_go && rel_q == z[4:0]) ? {5'd0, rel_n} : 12'd0);
+                         - ((rel_dec_valid_reg && rel_dec_q_reg == z[4:0]) ? {5'd0, rel_dec_n_reg} : 12'd0);
       end
 
       // releases
+      rel_dec_valid_reg <= rel_go;
+      rel_dec_q_reg     <= rel_q;
+      rel_dec_n_reg     <= rel_n;
       if (rel_go) begin
         rel_rr_reg <= rel_e + 1'b1;
         rc[r_head] <= rc_now - 1'b1;
@@ -501,7 +548,8 @@ module tm_admit (
         cam_valid[cam_lo]   <= 1'b1;
         cam_port[cam_lo]    <= desc_a[`TM_DESC_HOLD_PORT];
         cam_gen[cam_lo]     <= desc_a[`TM_DESC_HOLD_GEN];
-        cam_settled[cam_lo] <= 1'b0;
+        cam_settled[cam_lo] <= settle_a;
+        cam_ok[cam_lo]      <= settle_ok;
         cam_linked[cam_lo]  <= 1'b0;
         cam_orphan[cam_lo]  <= 1'b0;
       end
@@ -509,7 +557,8 @@ module tm_admit (
         cam_valid[cam_hi]   <= 1'b1;
         cam_port[cam_hi]    <= desc_b[`TM_DESC_HOLD_PORT];
         cam_gen[cam_hi]     <= desc_b[`TM_DESC_HOLD_GEN];
-        cam_settled[cam_hi] <= 1'b0;
+        cam_settled[cam_hi] <= settle_b;
+        cam_ok[cam_hi]      <= settle_ok;
         cam_linked[cam_hi]  <= 1'b0;
         cam_orphan[cam_hi]  <= 1'b0;
       end

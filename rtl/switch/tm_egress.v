@@ -377,9 +377,15 @@ module tm_egress #(
   reg [1:0] rd_who_reg;
   reg [CW-1:0] rd_head_reg;
 
+  // The next-cell test uses the record match of the previous cycle, which
+  // keeps the 16-way match off the cell RAM address. A count one cycle old
+  // only delays a read, and the ring writers' slots end before any read slot.
+  reg cur_found_reg;
+  reg [6:0] cur_written_reg;
   wire [6:0] next_k = cur_k_reg + 1'b1;
-  wire nxt_exists = end_now_ok ? (next_k < ncells_now) : (cur_found && cur_written > next_k);
-  wire want_nxt = (src_reg == SRC_BUF) && !nxt_ok_reg && nxt_exists && !frame_end;
+  wire nxt_exists = end_known_reg ? (next_k < end_reg[E_NCELL+:7]) :
+                    (cur_found_reg && cur_written_reg > next_k);
+  wire want_nxt = (src_reg == SRC_BUF) && !nxt_ok_reg && nxt_exists;
   wire pf_can_read[0:1];
   assign pf_can_read[0] = pf_valid[0] && !pf_cell_ok[0] && (pf_end_now_ok[0] || (pf_found[0] && pf_written[0] != 0));
   assign pf_can_read[1] = pf_valid[1] && !pf_cell_ok[1] && (pf_end_now_ok[1] || (pf_found[1] && pf_written[1] != 0));
@@ -454,11 +460,13 @@ module tm_egress #(
       rq_rp_reg     <= 3'd0;
       sq_have_reg   <= 1'b0;
       sq_wait_reg   <= 1'b0;
+      sq_head_reg   <= {CW{1'b0}};
       drr_cls_reg   <= 3'd0;
       byp_ready     <= 1'b0;
       cur_valid_reg <= 1'b0;
       nxt_ok_reg    <= 1'b0;
       end_known_reg <= 1'b0;
+      cur_found_reg <= 1'b0;
       for (j = 0; j < 2; j = j + 1) pf_valid[j] <= 1'b0;
       for (j = 0; j < NC; j = j + 1) deficit_reg[j] <= 18'sd0;
     end else begin
@@ -566,6 +574,15 @@ module tm_egress #(
         seq_reg     <= sq_num;
       end
 
+      // record match for the next cycle
+      if (go_pf) begin
+        cur_found_reg   <= pf_found[sel_pf];
+        cur_written_reg <= pf_written[sel_pf];
+      end else begin
+        cur_found_reg   <= cur_found;
+        cur_written_reg <= cur_written;
+      end
+
       // end information of the current frame
       if (src_reg == SRC_BUF && !end_known_reg && cur_found && cur_done) begin
         end_known_reg <= 1'b1;
@@ -579,19 +596,23 @@ module tm_egress #(
         if (cur_w_reg == 4'd15 && !buf_last) begin
           cur_valid_reg <= nxt_ok_reg;
           if (nxt_ok_reg) begin
-            cur_buf_reg  <= nxt_buf_reg;
-            cur_next_reg <= nxt_next_reg;
-            cur_k_reg    <= next_k;
-            nxt_ok_reg   <= 1'b0;
+            cur_k_reg  <= next_k;
+            nxt_ok_reg <= 1'b0;
           end
         end
       end else if (src_reg == SRC_BUF && !cur_valid_reg && nxt_ok_reg) begin
         cur_valid_reg <= 1'b1;
-        cur_buf_reg   <= nxt_buf_reg;
-        cur_next_reg  <= nxt_next_reg;
         cur_k_reg     <= next_k;
         cur_w_reg     <= 4'd0;
         nxt_ok_reg    <= 1'b0;
+      end
+
+      // The next cell is loaded without the end test of the current frame,
+      // which keeps the record match off the 512-bit load enable. A load at
+      // the last word of a frame is never used.
+      if (src_reg == SRC_BUF && nxt_ok_reg && (!cur_valid_reg || (ld && cur_w_reg == 4'd15))) begin
+        cur_buf_reg  <= nxt_buf_reg;
+        cur_next_reg <= nxt_next_reg;
       end
 
       // output register

@@ -64,7 +64,6 @@ module tm_head_fifo #(
   reg  [ PTR_W-1:0] bp_ptr_reg;
   reg  [       1:0] bp_state_reg;
   reg  [       2:0] bp_tag_reg;
-  reg  [     159:0] bp_meta_reg;
 
   reg  [     159:0] meta_mem                                              [0:META_DEPTH-1];
   reg  [       2:0] meta_wp_reg;
@@ -106,10 +105,22 @@ module tm_head_fifo #(
   assign b_keep = b_beat[`TM_DATA_W+:`TM_KEEP_W];
   assign b_eof = b_beat[`TM_DATA_W+`TM_KEEP_W+1];
   assign b_status = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
-  // margin for the beats that arrive while the decision is registered
-  assign bp_holding = (bp_state_reg == BP_HOLD) && (used_b < HOLD_MAX - 2);
+  // one beat of margin for the cycle in which the admission registers its go
+  assign bp_holding = (bp_state_reg == BP_HOLD) && (used_b < HOLD_MAX - 1);
   assign bp_tag = bp_tag_reg;
-  assign bp_meta = bp_meta_reg;
+
+  // held frame timestamps, only where a bypass exists
+  generate
+    if (BYPASS) begin : g_bp_meta
+      reg [159:0] bp_meta_reg;
+      always @(posedge clk) begin
+        if (start_hold) bp_meta_reg <= in_meta;
+      end
+      assign bp_meta = bp_meta_reg;
+    end else begin : g_no_bp_meta
+      assign bp_meta = 160'd0;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Pointers and hold state
@@ -117,7 +128,6 @@ module tm_head_fifo #(
   always @(posedge clk) begin
     if (push) mem[wp_reg[4:0]] <= in_beat;
     if (push && in_sof) meta_mem[meta_wp_reg[1:0]] <= in_meta;
-    if (start_hold) bp_meta_reg <= in_meta;
   end
 
   always @(posedge clk) begin
