@@ -11,6 +11,7 @@ import argparse
 import os
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
@@ -124,13 +125,16 @@ def run_row(root, build, runner, unmutated, row):
         return row, "no-baseline", ""
     env["TM_SIM_LIMIT_NS"] = str(int(2 * budget + WATCHDOG_MARGIN_NS))
     out_dir = os.path.join(work, "out")
+    # own process group, so that a time-out also ends the simulator under the runner
+    proc = subprocess.Popen(shlex.split(runner) + [os.path.join("dv", "tests", row["suite"]), out_dir, "1"],
+                            cwd=work, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
     try:
-        proc = subprocess.run(shlex.split(runner) + [os.path.join("dv", "tests", row["suite"]), out_dir, "1"],
-                              cwd=work, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=WALL_LIMIT)
+        text, _ = proc.communicate(timeout=WALL_LIMIT)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return row, "timeout", ""
-    text = proc.stdout
     if "no results file" in text:
         return row, "build-error", text[-2000:]
     if proc.returncode != 0:
