@@ -46,7 +46,7 @@ The findings of the first review are listed below.
      - medium
      - Line rate is defined as the minimum-gap lane-0 pacing the block
        sends. A burst of 64 frames at deficit-idle pacing is absorbed.
-     - ``top_targets.test_deficit_idle_burst``
+     - ``top_targets.test_deficit_idle_burst`` (passes)
    * - 3
      - With VLAN and HSR tags the Follow_Up's correctionField precedes its
        sequenceId, so the key arrives after the edit point.
@@ -61,22 +61,25 @@ The findings of the first review are listed below.
      - high
      - Only the host copies are exempt. The interlink copy takes the
        ordinary verdict.
-     - ``fwd.test_ptp_copies`` (passes), ``top_forwarding.test_ptp_host_copies``
+     - ``fwd.test_ptp_copies`` and ``top_forwarding.test_ptp_host_copies``
+       (pass)
    * - 5
      - A fabric frame with a foreign source came back on both ports, was
        judged new, delivered and forwarded again.
      - high
      - MARK records every number the node sends into the ring, both paths
        set.
-     - ``fwd.test_interlink_mark`` (passes),
-       ``top_forwarding.test_interlink_tagging_and_return``
+     - ``fwd.test_interlink_mark`` and
+       ``top_forwarding.test_interlink_tagging_and_return`` (pass)
    * - 6
      - Pdelay frames sent ahead of the queues added 23 cycles each after the
        blocking frame, about 470 cycles against 434.
      - high
      - Local frames form a strict class directly below the top class.
      - ``switch.test_finding6_top_class_behind_lower`` (passes, local
-       frames from a testbench stand-in), ``top_targets.test_top_class_behind_saturation``
+       frames from a testbench stand-in), and
+       ``top_targets.test_top_class_behind_saturation`` (passes, 412 cycles
+       against 434)
    * - 7
      - A's copy failed and released its in-flight register before its UNDO,
        so B's copy was discarded and neither was delivered.
@@ -84,29 +87,32 @@ The findings of the first review are listed below.
      - A number enters the table only when its frame ended good (COMMIT), so
        a failed copy leaves nothing to undo. The in-flight register answers
        until the COMMIT is visible.
-     - duplicate-table unit test, fate racing the other copy (planned)
+     - ``dup_table.fate_races_lookup`` (passes), ``fwd.test_first_copy_corrupted``
+       (passes), ``top_forwarding.test_early_copy_corrupted`` (passes)
    * - 8
      - Filling bank 0 first overflowed in 567 of 2,000 random populations of
        1,024 sources.
      - high
      - Two-choice hashing into the emptier set, and a 16-entry stash. Only a
        full stash evicts.
-     - duplicate-table unit test, 1,024 random sources (planned)
+     - ``dup_table.many_sources_no_eviction`` and ``dup_table.churn_hot_sets``
+       (pass)
    * - 9
      - A reset in mid-frame left the rest of an interlink frame to be taken
        as a new frame.
      - high
      - A start-of-frame bit on all four stream ports. Ingress resynchronizes
        on it.
-     - ``axis.test_rx_reset_mid_frame`` (passes),
-       ``top_errors.test_reset_cuts_interlink_frame``
+     - ``axis.test_rx_reset_mid_frame`` and
+       ``top_errors.test_reset_cuts_interlink_frame`` (pass)
    * - 10
      - At exactly 64 frames of skew, A's copy of s + 64 was served first and
        made B's late copy of s stale.
      - high
      - The skew bound is "no later than the early copy of s + 64", the older
        number is served first, and LOOKUP no longer moves the window.
-     - duplicate-table unit test, skew 63 and 64 (planned)
+     - ``dup_table.skew_63_64_early_corrupt`` and
+       ``top_forwarding.test_skew_window`` (pass)
    * - 11
      - 64-byte interlink frames at full rate grow by the HSR tag, so ring
        queues overflow and about 9 % are dropped.
@@ -144,7 +150,8 @@ says whether the case held for the plan and what was done.
      - high
      - LOOKUP never writes the table. A number enters it only by COMMIT,
        after the frame ended good.
-     - duplicate-table unit test, corrupted number far ahead (planned)
+     - ``dup_table.corrupt_sequence_ahead`` and
+       ``top_errors.test_corrupt_sequence_keeps_window`` (pass)
    * - S2
      - A frame with a corrupted source address, stomped at every node,
        circulates for ever because no node owns the address and UNDO
@@ -152,14 +159,14 @@ says whether the case held for the plan and what was done.
      - high
      - An 8-entry suppression list of failed (port, source, number) stops
        the second pass. Delivery of the other copy is unaffected.
-     - duplicate-table unit test, second pass on the same port (planned)
+     - ``dup_table.suppression_list`` (passes)
    * - S3
      - A RedBox's frames return more than 64 numbers late, are stale, and
        stale frames are forwarded, so they circulate.
      - high
      - MARK sets a local flag on the entry. A stale frame of a local source
        is neither delivered nor forwarded.
-     - duplicate-table unit test, marked numbers returning late (planned)
+     - ``dup_table.mark_returns_late`` (passes)
    * - S4
      - A class-0 interlink frame numbered at the decision is overtaken by 70
        class-7 frames and arrives 70 numbers behind, hence stale.
