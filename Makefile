@@ -23,6 +23,7 @@ all: lint test elab
 
 # the continuous-integration set
 ci: lint test elab mutants
+	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
 
 list:
 	@echo "builds: $(BUILDS)"
