@@ -363,22 +363,62 @@ module tm_admit (
     end
   end
 
-  // precharge check when no decision is taken
-  wire [1:0] pc_pick = pc_req[0] ? 2'd1 : pc_req[1] ? 2'd2 : 2'd0;
-  wire pc_host = pc_pick[1];
-  wire [1:0]  pc_k = pc_host ? (port_enable_reg[0] + port_enable_reg[1] + port_enable_reg[2])
-                             : (port_enable_reg[0] + port_enable_reg[1]);
-  wire [1:0] pc_kk = (pc_k == 2'd0) ? 2'd1 : pc_k;
-  wire [12:0] pc_amount = max_cells_reg * pc_kk;
-  reg pc_fit;
+  // ---------------------------------------------------------------------------
+  // Stream hold-off
+  // ---------------------------------------------------------------------------
+  // An egress is closed to stream frames while it holds more than two maximum
+  // frames in all its classes, or while a class queue cannot take a maximum
+  // frame below its limit. A queue whose limit is below one maximum frame never
+  // closes its egress, because it could never take one.
+  reg     [14:0] egress_queued     [0:2];
+  reg     [ 2:0] egress_closed;
+  reg     [ 2:0] egress_closed_reg;
+  reg            pick_last_reg;
+  integer        g;
+  integer        h;
   always @(*) begin
-    pc_fit = ({1'b0, pc_amount} <= shared_free);
-    for (m = 0; m < 24; m = m + 1) begin
-      if ((m < 16 || pc_host) && occ[m] + {5'd0, max_cells_reg} > limit_reg[m*12+:12])
-        pc_fit = 1'b0;
+    for (g = 0; g < 3; g = g + 1) begin
+      egress_queued[g] = 15'd0;
+      egress_closed[g] = 1'b0;
+      for (h = 0; h < `TM_NCLASS; h = h + 1) begin
+        egress_queued[g] = egress_queued[g] + {3'd0, occ[g*8+h]};
+        if (limit_reg[(g*8+h)*12+:12] >= {5'd0, max_cells_reg} &&
+            {1'b0, occ[g*8+h]} + {6'd0, max_cells_reg} > {1'b0, limit_reg[(g*8+h)*12+:12]})
+          egress_closed[g] = 1'b1;
+      end
+      if (egress_queued[g] > {7'd0, max_cells_reg, 1'b0}) egress_closed[g] = 1'b1;
     end
   end
-  wire             pc_go = !pick && (pc_pick != 2'd0) && pc_fit;
+
+  // The closed flags lag the occupancy by a cycle, so no precharge is granted
+  // in the cycle after an admission, whose charge they do not show yet.
+  always @(posedge clk) begin
+    if (rst) begin
+      egress_closed_reg <= 3'd0;
+      pick_last_reg     <= 1'b0;
+    end else begin
+      egress_closed_reg <= egress_closed;
+      pick_last_reg     <= pick;
+    end
+  end
+
+  // precharge grant when no decision is taken
+  wire    [   2:0] il_reach = {1'b0, port_enable_reg[1:0]};
+  wire    [   2:0] host_reach = port_enable_reg[2:0];
+  wire    [   1:0] il_k = port_enable_reg[0] + port_enable_reg[1];
+  wire    [   1:0] host_k = il_k + port_enable_reg[2];
+  wire    [   1:0] il_kk = (il_k == 2'd0) ? 2'd1 : il_k;
+  wire    [   1:0] host_kk = (host_k == 2'd0) ? 2'd1 : host_k;
+  wire    [  12:0] il_amount = max_cells_reg * il_kk;
+  wire    [  12:0] host_amount = max_cells_reg * host_kk;
+  wire             il_open = (il_reach & egress_closed_reg) == 3'd0;
+  wire             host_open = (host_reach & egress_closed_reg) == 3'd0;
+  wire             il_go = pc_req[0] && il_open && ({1'b0, il_amount} <= shared_free);
+  wire             host_go = pc_req[1] && host_open && ({1'b0, host_amount} <= shared_free);
+  wire    [   1:0] pc_pick = il_go ? 2'd1 : host_go ? 2'd2 : 2'd0;
+  wire             pc_host = pc_pick[1];
+  wire    [  12:0] pc_amount = pc_host ? host_amount : il_amount;
+  wire             pc_go = !pick && !pick_last_reg && (pc_pick != 2'd0);
 
   // precharge amounts kept per stream port until its decision
   reg     [  12:0] pc_fifo                                                                  [0:7];
