@@ -5,7 +5,7 @@
 import cocotb
 
 import switch_model as sm
-from switch_tb import Harness, make_frame
+from switch_tb import Harness, make_frame, val
 
 
 @cocotb.test()
@@ -304,3 +304,58 @@ async def test_reset_mid_traffic(dut):
     h.drive()
     await h.run(30000)
     h.check("after reset")
+
+
+@cocotb.test()
+async def test_interlink_held_by_saturated_rings(dut):
+    """Rings A and B forward to each other at line rate while the interlink
+    offers 60-byte frames at full rate to both ring egresses: no ring frame is
+    dropped, the interlink is held off, and every interlink frame leaves."""
+    h = Harness(dut, seed=21)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    await h.start()
+    rings = []
+    for _ in range(600):
+        rings.append(h.queue(sm.PORT_A, make_frame(h.rng, wire(64)), dest=0b0010, cls=0))
+        rings.append(h.queue(sm.PORT_B, make_frame(h.rng, wire(64)), dest=0b0001, cls=0))
+    for _ in range(600):
+        h.queue(sm.PORT_IL, make_frame(h.rng, 60), dest=0b0011, cls=0)
+
+    # first beats of the interlink refused while the rings run
+    held = 0
+    while any(h.pending[p] or h.sending[p] is not None for p in (sm.PORT_A, sm.PORT_B)):
+        await h.step()
+        offered = val(dut.s_in_valid) & val(dut.s_in_sof) & ~val(dut.s_in_ready)
+        held += offered >> sm.PORT_IL & 1
+    await h.run(60000)
+    h.check("interlink held")
+    waits = [r["start"] - r["frame"].dec_at for e in (0, 1) for r in h.rx[e] if r["frame"].ingress < 2]
+    dut._log.info("interlink held: first beat refused for %d cycles while the rings ran, ring frames waited "
+                  "at most %d cycles at their egress", held, max(waits))
+    assert held > 5000, "interlink was not held off while the rings were saturated"
+    assert len(waits) == len(rings)
+
+
+@cocotb.test()
+async def test_stream_past_small_class_limit(dut):
+    """Ring B class 0 limited to 4 cells: host class 7 frames and interlink
+    frames bound for B are taken while that queue is empty and while it is
+    full, and only ring class 0 frames are tail-dropped there."""
+    h = Harness(dut, seed=22)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    h.limit[1][0] = 4
+    await h.start()
+    host = [h.queue(sm.PORT_HOST, make_frame(h.rng, 1514), dest=0b0010, cls=7, seq_new=False) for _ in range(10)]
+    for _ in range(8):
+        h.queue(sm.PORT_IL, make_frame(h.rng, 200), dest=0b0011, cls=3, idle_before=300)
+    for n in range(30):
+        h.queue(sm.PORT_A, make_frame(h.rng, wire(64)), dest=0b0010, cls=0, idle_before=1000 if n == 0 else 0)
+    await h.run(30000)
+    h.check("small limit", expect_no_drops=False)
+    taken = getattr(host[0], "sof_cycle", None)
+    dut._log.info("small limit: first host beat taken at cycle %s, ring class 0 drops %d", taken,
+                  h.tail_drops[1][0])
+    assert taken is not None and taken < 200, "first host frame taken at cycle %s" % taken
+    dropped = [f for f in h.model.frames if f.dropped]
+    assert all(f.ingress == sm.PORT_A and f.fields["CLASS"] == 0 for f in dropped)
+    assert h.tail_drops[1][0] == len(dropped) > 0
