@@ -20,20 +20,20 @@ directly from its head FIFO when that egress is idle with every queue empty.
 
 The unit is split into the modules below.
 
-=================  ============================================================
-Module             Function
-=================  ============================================================
-``tm_switch``      top level, ingress gating and interconnect
-``tm_buffer``      cell RAM, link RAM, free list, slot schedule
-``tm_head_fifo``   32-word ingress FIFO, bypass hold and read port
-``tm_cell_writer`` cell packing, frame records, reserve and truncation
-``tm_admit``       admission, occupancy, reference counts, hold table
-``tm_frame_store`` descriptor RAM and end-information RAM
-``tm_queue``       eight class queues of one egress
-``tm_egress``      scheduler, prefetch, streaming, bypass and local frames
-``tm_seq_unit``    sequence numbers of new-tag frames
-``tm_rec_match``   lookup of a frame among the writers' open records
-=================  ============================================================
+==================  ============================================================
+Module              Function
+==================  ============================================================
+``tm_switch``       top level, ingress gating and interconnect
+``tm_buffer``       cell RAM, link RAM, free list, slot schedule
+``tm_head_fifo``    32-word ingress FIFO, bypass hold and read port
+``tm_cell_writer``  cell packing, frame records, reserve and truncation
+``tm_admit``        admission, occupancy, reference counts, hold table
+``tm_frame_store``  descriptor RAM and end-information RAM
+``tm_queue``        eight class queues of one egress
+``tm_egress``       scheduler, prefetch, streaming, bypass and local frames
+``tm_seq_unit``     sequence numbers of new-tag frames
+``tm_rec_match``    lookup of a frame among the writers' open records
+==================  ============================================================
 
 2. Buffer
 =========
@@ -169,13 +169,35 @@ dropped at admission.
 An interlink or host frame waits at its first beat (``s_in_ready`` low) for a
 precharge of ``k`` maximum frames, where ``k`` is the number of enabled
 egresses it may reach (A and B for the interlink, A, B and the interlink for
-the host). The precharge is granted when the shared pool holds it and every
-class queue of those egresses has room for a maximum frame below its limit.
+the host). The precharge is granted when the shared pool holds it and none of
+those egresses is closed. An egress is closed while either of these holds:
+
+- it holds more than two maximum frames queued in all its classes,
+- one of its class queues cannot take a maximum frame below its limit.
+
+Ring frames are admitted against the whole pool. A ring egress saturated by
+forwarded frames therefore closes itself to the interlink and the host
+instead of losing ring frames, and the streams get what the ring traffic
+leaves of its capacity. The interlink is granted first when both streams
+wait, but each is judged against its own egresses, so a held interlink frame
+does not block a host frame that fits.
+
+The class of an interlink frame comes from the parser later in the frame,
+and the host sideband does not reach the switch, so every class queue of an
+egress takes part in the test. A queue whose limit is below one maximum
+frame could never take one, so it is left out of the test and a small limit
+never holds frames of other classes. A stream frame of that class is charged
+to the queue past its limit, and ring frames of the class are tail-dropped
+there until it drains.
+
+The closed flags are registered from the occupancy and show an admission one
+cycle late, so no precharge is granted in the cycle after an admission. A
+frame granted but not yet decided is not counted at its egresses.
+
 At the decision the frame is charged its real cell count at each destination,
 never dropped, and the precharge is returned. As nothing can be dropped,
 ``adm_valid`` answers an interlink or host decision in the cycle after it
-arrives, ahead of its admission. Because the class is not known at the first
-beat, a queue near its limit in any class holds the stream.
+arrives, ahead of its admission.
 
 3.3 Held interlink copies
 -------------------------
@@ -328,6 +350,8 @@ Test                                        Covers
 ``test_tail_drop_and_top_reservation``      tail drop and the class 7 reservation
 ``test_holds_settled_early_and_late``       settlement before and long after the head
 ``test_reset_mid_traffic``                  reset under traffic, traffic after it
+``test_interlink_held_by_saturated_rings``  interlink held off by line-rate ring egresses
+``test_stream_past_small_class_limit``      stream frames beside a 4-cell class limit
 ==========================================  ============================================
 
 8. Timing
