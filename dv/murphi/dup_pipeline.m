@@ -1,0 +1,675 @@
+-- =============================================================================
+-- dup_pipeline.m : duplicate table lookup pipeline, cycle by cycle
+-- =============================================================================
+
+-- -----------------------------------------------------------------------------
+-- Sizes
+-- -----------------------------------------------------------------------------
+-- Both banks have one set of one way, so every source shares a set in each
+-- bank, and the stash has one slot. Ring lookups use source 0 and MARK uses
+-- sources 1 and 2, so three sources fill the table.
+const
+  NSEQ     : 4;
+  HALF     : 2;
+  WIN      : 2;
+  NKEY     : 4;
+  NLOC     : 3;       -- 0 bank 0, 1 bank 1, 2 stash
+  LOC_ST   : 2;
+  NGOOD    : 1;       -- committing frames per port
+  MAXLOST  : 4;       -- wait of 1 + 2 x 4 cycles and 4 of pipeline, within 14
+
+type
+  seq_t    : 0..NSEQ-1;
+  key_t    : 0..NKEY-1;
+  port_t   : 0..1;
+  req_t    : 0..2;    -- round robin over ring A, ring B, MARK
+  gen_t    : 0..1;
+  bit_t    : 0..WIN-1;
+  loc_t    : 0..NLOC-1;
+  kind_t   : enum { K_LOOKUP, K_COMMIT, K_MARK, K_SCRUB };
+  vd_t     : enum { V_NEW, V_DUP, V_STALE, V_DEFER };
+  res_t    : enum { R_NONE, R_OK, R_FAIL };
+  env_t    : enum { E_IDLE, E_REQ, E_WAIT, E_ANS };
+
+  entry_t : record
+    valid : boolean;
+    key   : key_t;
+    top   : seq_t;
+    rx    : array [port_t] of array [bit_t] of boolean;
+    lcl   : boolean;
+    seen  : boolean;  -- coarse last-seen time, one bit
+  end;
+
+  table_t : array [loc_t] of entry_t;
+
+  verdict_t : record
+    vd    : vd_t;
+    fwd   : boolean;
+    wport : port_t;
+    wgen  : gen_t;
+  end;
+
+  op_t : record
+    valid  : boolean;
+    kind   : kind_t;
+    port   : port_t;
+    key    : key_t;
+    seq    : seq_t;
+    now    : boolean;      -- coarse time latched at issue
+    -- stage 1 results
+    hit    : array [loc_t] of boolean;
+    same   : boolean;      -- previous operation updated this source
+    waits  : boolean;      -- other port's frame pending
+    wport  : port_t;
+    wgen   : gen_t;
+    res    : res_t;        -- outcome of that frame if its fate came
+    good   : boolean;      -- a committing frame matches
+    owngood: boolean;
+    supp   : boolean;
+    -- stage 2 results
+    found  : boolean;
+    loc    : loc_t;
+    ent    : entry_t;
+    rows   : table_t;      -- bank rows with the previous write applied
+    -- expected outcome from the atomic reference
+    expv   : verdict_t;
+    xres   : res_t;        -- outcome of the frame the reference waits for
+    expe   : entry_t;
+  end;
+
+  -- what the operation in stage 3 leaves for the one behind it
+  last_t : record
+    valid  : boolean;
+    same   : boolean;      -- it was COMMIT or MARK and wrote an entry
+    key    : key_t;
+    loc    : loc_t;
+    ent    : entry_t;
+    wrote  : array [loc_t] of boolean;
+    row    : table_t;
+    kill   : array [loc_t] of boolean;
+  end;
+
+  pend_t : record
+    valid : boolean;
+    key   : key_t;
+    seq   : seq_t;
+    gen   : gen_t;
+  end;
+
+  good_t : record
+    valid : boolean;
+    key   : key_t;
+    seq   : seq_t;
+  end;
+
+  settle_t : record
+    valid : boolean;
+    gen   : gen_t;
+    ok    : boolean;
+  end;
+
+  env_port_t : record
+    st    : env_t;
+    key   : key_t;
+    seq   : seq_t;
+    lost  : 0..MAXLOST;  -- issue slots that passed this request by
+  end;
+
+-- -----------------------------------------------------------------------------
+-- State
+-- -----------------------------------------------------------------------------
+var
+  tbl      : table_t;          -- RAM rows and stash
+  ref      : table_t;          -- atomic reference, updated at issue
+  rdata    : table_t;          -- RAM read data of the operation in stage 1
+  s1       : op_t;
+  s2       : op_t;
+  s3       : op_t;
+  last     : last_t;
+  vout     : verdict_t;
+  vout_v   : boolean;
+  vout_p   : port_t;
+
+  phase    : boolean;          -- issue only in phase false
+  rr       : req_t;
+  now      : boolean;
+  pend     : array [port_t] of pend_t;
+  gen      : array [port_t] of gen_t;
+  good     : array [port_t] of array [0..NGOOD-1] of good_t;
+  settle   : array [port_t] of settle_t;
+  supp     : good_t;
+  supp_p   : port_t;
+
+  env      : array [port_t] of env_port_t;
+  mk_v     : boolean;
+  mk_key   : key_t;
+  mk_seq   : seq_t;
+  scrub_v  : boolean;
+  mix      : 0..2;             -- requesters that take part in this run
+
+-- -----------------------------------------------------------------------------
+-- Entry arithmetic, shared by the pipeline and the reference
+-- -----------------------------------------------------------------------------
+function diff(a : seq_t; b : seq_t) : seq_t;
+begin
+  return (a - b + NSEQ) % NSEQ;
+end;
+
+procedure clear_entry(var e : entry_t);
+begin
+  e.valid := false; e.key := 0; e.top := 0; e.lcl := false; e.seen := false;
+  for q : port_t do for i : bit_t do e.rx[q][i] := false; endfor; endfor;
+end;
+
+function update(e0 : entry_t; found : boolean; key : key_t; s : seq_t; mark : boolean;
+                p : port_t; t : boolean) : entry_t;
+var e : entry_t;
+var d : seq_t;
+begin
+  e := e0;
+  if !found then
+    clear_entry(e);
+    e.valid := true; e.key := key; e.top := s;
+  endif;
+  d := diff(s, e.top);
+  if d >= 1 & d < HALF then
+    for q : port_t do
+      for i := WIN - 1 to 0 by -1 do
+        if i >= d then e.rx[q][i] := e.rx[q][i - d]; else e.rx[q][i] := false; endif;
+      endfor;
+    endfor;
+    e.top := s;
+  endif;
+  if diff(e.top, s) < WIN then
+    if mark then
+      e.rx[0][diff(e.top, s)] := true; e.rx[1][diff(e.top, s)] := true;
+    else
+      e.rx[p][diff(e.top, s)] := true;
+    endif;
+  endif;
+  if mark then e.lcl := true; endif;
+  e.seen := t;
+  return e;
+end;
+
+-- verdict from the table alone, and the forward flag
+function classify(e : entry_t; found : boolean; s : seq_t; p : port_t;
+                  supp_hit : boolean; owngood : boolean) : verdict_t;
+var v : verdict_t;
+var d : seq_t;
+var b : seq_t;
+begin
+  v.wport := 0; v.wgen := 0; v.fwd := true;
+  d := diff(s, e.top);
+  b := diff(e.top, s);
+  if !found then
+    v.vd := V_NEW;
+  elsif d >= 1 & d < HALF then
+    v.vd := V_NEW;
+  elsif b < WIN then
+    if e.rx[0][b] | e.rx[1][b] then v.vd := V_DUP; else v.vd := V_NEW; endif;
+    if e.rx[p][b] then v.fwd := false; endif;
+  else
+    v.vd := V_STALE;
+    if e.lcl then v.fwd := false; endif;
+  endif;
+  if supp_hit | owngood then v.fwd := false; endif;
+  return v;
+end;
+
+-- where COMMIT or MARK puts a new source: emptier bank, then stash, then evict
+function alloc(t : table_t) : loc_t;
+begin
+  if !t[0].valid then return 0; endif;
+  if !t[1].valid then return 1; endif;
+  return LOC_ST;
+end;
+
+function find(t : table_t; k : key_t) : 0..NLOC;
+begin
+  for l : loc_t do
+    if t[l].valid & t[l].key = k then return l; endif;
+  endfor;
+  return NLOC;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Reference: one operation at its issue, on the reference table
+-- -----------------------------------------------------------------------------
+procedure reference(var o : op_t; waits : boolean; wgen : gen_t; good : boolean;
+                    owngood : boolean; supp_hit : boolean);
+var l : 0..NLOC;
+var e : entry_t;
+begin
+  l := find(ref, o.key);
+  clear_entry(o.expe);
+  if l < NLOC then e := ref[l]; else clear_entry(e); endif;
+
+  if o.kind = K_LOOKUP then
+    o.expv := classify(e, l < NLOC, o.seq, o.port, supp_hit, owngood);
+    if o.expv.vd = V_NEW then
+      if good then
+        o.expv.vd := V_DUP;
+      elsif waits then
+        o.expv.vd := V_DEFER; o.expv.wport := 1 - o.port; o.expv.wgen := wgen;
+      endif;
+    endif;
+  elsif o.kind = K_SCRUB then
+    for i : loc_t do
+      if ref[i].valid & ref[i].seen != o.now then clear_entry(ref[i]); endif;
+    endfor;
+  else
+    o.expe := update(e, l < NLOC, o.key, o.seq, o.kind = K_MARK, o.port, o.now);
+    if l < NLOC then
+      ref[l] := o.expe;
+    else
+      ref[alloc(ref)] := o.expe;
+    endif;
+  endif;
+end;
+
+-- a reference DEFER takes the outcome of a fate that comes before its verdict
+procedure ref_fate(var o : op_t; fate_v : array [port_t] of boolean; fate_ok : array [port_t] of boolean);
+begin
+  if o.valid & o.kind = K_LOOKUP & o.expv.vd = V_DEFER & o.xres = R_NONE & fate_v[o.expv.wport] then
+    if fate_ok[o.expv.wport] then o.xres := R_OK; else o.xres := R_FAIL; endif;
+  endif;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Start
+-- -----------------------------------------------------------------------------
+procedure clear_op(var o : op_t);
+begin
+  o.valid := false; o.kind := K_LOOKUP; o.port := 0; o.key := 0; o.seq := 0; o.now := false;
+  for l : loc_t do o.hit[l] := false; clear_entry(o.rows[l]); endfor;
+  o.same := false; o.waits := false; o.wport := 0; o.wgen := 0; o.res := R_NONE;
+  o.good := false; o.owngood := false; o.supp := false;
+  o.found := false; o.loc := 0; clear_entry(o.ent);
+  o.expv.vd := V_NEW; o.expv.fwd := false; o.expv.wport := 0; o.expv.wgen := 0; o.xres := R_NONE;
+  clear_entry(o.expe);
+end;
+
+procedure clear_last(var x : last_t);
+begin
+  x.valid := false; x.same := false; x.key := 0; x.loc := 0; clear_entry(x.ent);
+  for l : loc_t do x.wrote[l] := false; x.kill[l] := false; clear_entry(x.row[l]); endfor;
+end;
+
+ruleset m : 0..2 do
+startstate
+begin
+  mix := m;
+  for l : loc_t do clear_entry(tbl[l]); clear_entry(ref[l]); clear_entry(rdata[l]); endfor;
+  clear_op(s1); clear_op(s2); clear_op(s3); clear_last(last);
+  vout.vd := V_NEW; vout.fwd := false; vout.wport := 0; vout.wgen := 0;
+  vout_v := false; vout_p := 0;
+  phase := false; rr := 0; now := false;
+  for p : port_t do
+    pend[p].valid := false; pend[p].key := 0; pend[p].seq := 0; pend[p].gen := 0;
+    gen[p] := 0;
+    for i : 0..NGOOD-1 do good[p][i].valid := false; good[p][i].key := 0; good[p][i].seq := 0; endfor;
+    settle[p].valid := false; settle[p].gen := 0; settle[p].ok := false;
+    env[p].st := E_IDLE; env[p].key := 0; env[p].seq := 0; env[p].lost := 0;
+  endfor;
+  supp.valid := false; supp.key := 0; supp.seq := 0; supp_p := 0;
+  mk_v := false; mk_key := 1; mk_seq := 0;
+  scrub_v := false;
+end;
+endruleset;
+
+-- -----------------------------------------------------------------------------
+-- One clock cycle
+-- -----------------------------------------------------------------------------
+-- ia, ib : 0 nothing, 1 fate ok, 2 fate failed, 3..4 new request for number
+--          ia - 3, 5..6 fate ok and new request for number ia - 5. Ring B
+--          asks for number 0 only, which still gives both orders of age.
+-- im     : 0 nothing, 1..2 MARK request for source im, 4 SCRUB becomes due,
+--          5 SCRUB becomes due and the coarse time advances
+-- Each run takes one of three mixes, to keep it small: the ring ports alone;
+-- the ring ports with MARK of two more sources, which fills the stash; and
+-- the ring ports with MARK of one source and SCRUB. With MARK every fate is
+-- good and ring B never gives a fate and a request in one cycle, and with
+-- SCRUB ring B is silent.
+ruleset ia : 0..6; ib : 0..6; im : 0..5 do
+rule "clock"
+  (ia = 0 | ((ia >= 3 & ia <= 4) & env[0].st = E_IDLE) | (!(ia >= 3 & ia <= 4) & env[0].st = E_ANS)) &
+  (ib = 0 | ((ib >= 3 & ib <= 4) & env[1].st = E_IDLE) | (!(ib >= 3 & ib <= 4) & env[1].st = E_ANS)) &
+  ib != 4 & ib != 6 &
+  (mix = 0 | (ia != 2 & ib != 2 & ib != 5)) &
+  (mix != 2 | ib = 0) &
+  (im = 0 | (mix = 1 & im <= 2 & !mk_v) | (mix = 2 & im = 1 & !mk_v) | (mix = 2 & im >= 4 & !scrub_v))
+==>
+var fate_v   : array [port_t] of boolean;
+var fate_ok  : array [port_t] of boolean;
+var n1, n2, n3 : op_t;
+var nlast    : last_t;
+var o        : op_t;
+var e        : entry_t;
+var v        : verdict_t;
+var nvout    : verdict_t;
+var nvout_v  : boolean;
+var nvout_p  : port_t;
+var l        : loc_t;
+var q        : port_t;
+var grant    : 0..4;    -- 0 A, 1 B, 2 MARK, 3 COMMIT, 4 SCRUB
+var cport    : port_t;
+var issue    : boolean;
+var younger  : array [port_t] of boolean;
+var k        : 0..NGOOD;
+var done     : boolean;
+var rwaits, rgood, rowngood, rsupp : boolean;
+var rwgen    : gen_t;
+begin
+  fate_v[0] := (ia >= 1 & ia <= 2) | ia >= 5;  fate_ok[0] := ia = 1 | ia >= 5;
+  fate_v[1] := (ib >= 1 & ib <= 2) | ib >= 5;  fate_ok[1] := ib = 1 | ib >= 5;
+
+  -- -------------------------------------------------------------------------
+  -- settlement broadcast of this cycle, after every DEFER naming it
+  -- -------------------------------------------------------------------------
+  done := false;
+  for p : port_t do
+    if !done & settle[p].valid then
+      done := true;
+      if vout_v & vout.vd = V_DEFER & vout.wport = p & vout.wgen = settle[p].gen then
+        error "settlement in the cycle of the DEFER that waits for it";
+      endif;
+      for x : 0..2 do
+        if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
+        if o.valid & o.kind = K_LOOKUP & o.waits & o.res = R_NONE & o.wport = p & o.wgen = settle[p].gen then
+          error "settlement before the DEFER that waits for it";
+        endif;
+      endfor;
+      settle[p].valid := false;
+    endif;
+  endfor;
+
+  -- -------------------------------------------------------------------------
+  -- stage 3: compute, write back, verdict
+  -- -------------------------------------------------------------------------
+  clear_last(nlast);
+  nvout_v := false; nvout_p := 0;
+  nvout.vd := V_NEW; nvout.fwd := false; nvout.wport := 0; nvout.wgen := 0;
+  ref_fate(s3, fate_v, fate_ok);
+  if s3.valid then
+    o := s3;
+    nlast.valid := true;
+    nlast.key := o.key;
+    if o.kind = K_LOOKUP then
+      v := classify(o.ent, o.found, o.seq, o.port, o.supp, o.owngood);
+      if v.vd = V_NEW then
+        if o.good then
+          v.vd := V_DUP;
+        elsif o.waits then
+          if o.res = R_NONE & fate_v[o.wport] then
+            if fate_ok[o.wport] then o.res := R_OK; else o.res := R_FAIL; endif;
+          endif;
+          if o.res = R_OK then v.vd := V_DUP;
+          elsif o.res = R_FAIL then v.vd := V_NEW;
+          else v.vd := V_DEFER; v.wport := o.wport; v.wgen := o.wgen;
+          endif;
+        endif;
+      endif;
+      nvout := v; nvout_v := true; nvout_p := o.port;
+
+      -- against the reference, its DEFER resolved by the same fates
+      if o.expv.vd = V_DEFER & o.xres = R_OK then o.expv.vd := V_DUP;
+      elsif o.expv.vd = V_DEFER & o.xres = R_FAIL then o.expv.vd := V_NEW;
+      endif;
+      if v.vd != o.expv.vd then error "verdict differs from the atomic reference"; endif;
+      if v.fwd != o.expv.fwd then error "forward flag differs from the atomic reference"; endif;
+      if v.vd = V_DEFER & (v.wport != o.expv.wport | v.wgen != o.expv.wgen) then
+        error "DEFER names another frame than the reference";
+      endif;
+    elsif o.kind = K_SCRUB then
+      for i : loc_t do
+        if i = LOC_ST then e := tbl[LOC_ST]; else e := o.rows[i]; endif;
+        if e.valid & e.seen != o.now then
+          nlast.kill[i] := true;
+          clear_entry(e);
+        endif;
+        if i != LOC_ST then nlast.wrote[i] := true; nlast.row[i] := e; endif;
+        tbl[i] := e;
+      endfor;
+    else
+      e := update(o.ent, o.found, o.key, o.seq, o.kind = K_MARK, o.port, o.now);
+      if e != o.expe then error "COMMIT or MARK wrote an entry the reference does not hold"; endif;
+      if o.found then
+        l := o.loc;
+      elsif !o.rows[0].valid then
+        l := 0;
+      elsif !o.rows[1].valid then
+        l := 1;
+      else
+        l := LOC_ST;
+        if tbl[LOC_ST].valid then nlast.kill[LOC_ST] := true; endif;
+      endif;
+      nlast.same := true;
+      nlast.loc := l;
+      nlast.ent := e;
+      if l != LOC_ST then
+        nlast.wrote[l] := true;
+        nlast.row[l] := e;
+      endif;
+      tbl[l] := e;
+    endif;
+  endif;
+
+  -- -------------------------------------------------------------------------
+  -- stage 2: apply the previous operation, select the entry
+  -- -------------------------------------------------------------------------
+  n3 := s2;
+  ref_fate(n3, fate_v, fate_ok);
+  if s2.valid then
+    o := n3;
+    for i : loc_t do
+      if i != LOC_ST & last.valid & last.wrote[i] then o.rows[i] := last.row[i]; endif;
+      if last.valid & last.kill[i] then o.hit[i] := false; endif;
+    endfor;
+    o.found := false; o.loc := 0; clear_entry(o.ent);
+    if o.same then
+      o.found := true; o.loc := last.loc; o.ent := last.ent;
+    else
+      for i : loc_t do
+        if o.hit[i] then
+          o.found := true; o.loc := i;
+          if i = LOC_ST then o.ent := tbl[LOC_ST]; else o.ent := o.rows[i]; endif;
+        endif;
+      endfor;
+    endif;
+    if o.kind = K_LOOKUP & o.waits & o.res = R_NONE & fate_v[o.wport] then
+      if fate_ok[o.wport] then o.res := R_OK; else o.res := R_FAIL; endif;
+    endif;
+    n3 := o;
+  endif;
+
+  -- -------------------------------------------------------------------------
+  -- stage 1: compare with RAM rows, stash and in-flight registers
+  -- -------------------------------------------------------------------------
+  n2 := s1;
+  ref_fate(n2, fate_v, fate_ok);
+  if s1.valid then
+    o := n2;
+    for i : loc_t do
+      if i = LOC_ST then e := tbl[LOC_ST]; else e := rdata[i]; o.rows[i] := rdata[i]; endif;
+      o.hit[i] := e.valid & e.key = o.key;
+    endfor;
+    o.same := s3.valid & (s3.kind = K_COMMIT | s3.kind = K_MARK) & s3.key = o.key;
+    if o.kind = K_LOOKUP then
+      q := 1 - o.port;
+      if pend[q].valid & pend[q].key = o.key & pend[q].seq = o.seq then
+        o.waits := true; o.wport := q; o.wgen := pend[q].gen;
+        if fate_v[q] then
+          if fate_ok[q] then o.res := R_OK; else o.res := R_FAIL; endif;
+        endif;
+      endif;
+      for p : port_t do
+        for i : 0..NGOOD-1 do
+          if good[p][i].valid & good[p][i].key = o.key & good[p][i].seq = o.seq then
+            o.good := true;
+            if p = o.port then o.owngood := true; endif;
+          endif;
+        endfor;
+      endfor;
+      o.supp := supp.valid & supp_p = o.port & supp.key = o.key & supp.seq = o.seq;
+    endif;
+    n2 := o;
+  endif;
+
+  -- -------------------------------------------------------------------------
+  -- stage 0: arbitration and issue
+  -- -------------------------------------------------------------------------
+  clear_op(n1);
+  issue := false;
+  grant := 0;
+  cport := 0;
+  younger[0] := false; younger[1] := false;
+  -- older number first on one source, ring A first on the same number
+  if env[0].st = E_REQ & env[1].st = E_REQ & env[0].key = env[1].key then
+    if diff(env[0].seq, env[1].seq) >= HALF | env[0].seq = env[1].seq then younger[1] := true;
+    else younger[0] := true;
+    endif;
+  endif;
+  if !phase then
+    if good[0][0].valid & (rr != 1 | !good[1][0].valid) then
+      issue := true; grant := 3; cport := 0;
+    elsif good[1][0].valid then
+      issue := true; grant := 3; cport := 1;
+    else
+      for i := 2 to 0 by -1 do
+        if ((rr + i) % 3 = 0 & env[0].st = E_REQ & !younger[0]) |
+           ((rr + i) % 3 = 1 & env[1].st = E_REQ & !younger[1]) |
+           ((rr + i) % 3 = 2 & mk_v) then
+          issue := true; grant := (rr + i) % 3;
+        endif;
+      endfor;
+      if !issue & scrub_v then issue := true; grant := 4; endif;
+    endif;
+  endif;
+
+  if issue then
+    n1.valid := true;
+    n1.now := now;
+    if grant <= 1 then
+      n1.kind := K_LOOKUP; n1.port := grant; n1.key := env[grant].key; n1.seq := env[grant].seq;
+      -- a ring port held back for the older number of the other port is
+      -- served next, or MARK could pass it twice
+      if younger[1 - grant] then rr := 1 - grant; else rr := (grant + 1) % 3; endif;
+    elsif grant = 2 then
+      n1.kind := K_MARK; n1.key := mk_key; n1.seq := mk_seq;
+      rr := 0;
+      mk_v := false; mk_key := 1; mk_seq := 0;
+    elsif grant = 3 then
+      n1.kind := K_COMMIT; n1.port := cport; n1.key := good[cport][0].key; n1.seq := good[cport][0].seq;
+    else
+      n1.kind := K_SCRUB;
+      scrub_v := false;
+    endif;
+
+
+  endif;
+
+  -- RAM read of the issued operation; writes happen only in the other phase.
+  -- Read data that no stage needs any more is cleared to keep states apart.
+  for i : loc_t do
+    if issue & i != LOC_ST then rdata[i] := tbl[i]; else clear_entry(rdata[i]); endif;
+  endfor;
+
+  -- -------------------------------------------------------------------------
+  -- registers: fates, pending and committing frames
+  -- -------------------------------------------------------------------------
+  for p : port_t do
+    if fate_v[p] then
+      if !pend[p].valid then error "fate with no frame in flight"; endif;
+      if settle[p].valid then error "settlement of a port overwritten"; endif;
+      settle[p].valid := true; settle[p].gen := pend[p].gen; settle[p].ok := fate_ok[p];
+      if fate_ok[p] then
+        k := NGOOD;
+        for i := NGOOD - 1 to 0 by -1 do
+          if !good[p][i].valid then k := i; endif;
+        endfor;
+        if k = NGOOD then error "committing frames overflow"; endif;
+        good[p][k].valid := true; good[p][k].key := pend[p].key; good[p][k].seq := pend[p].seq;
+      else
+        supp.valid := true; supp.key := pend[p].key; supp.seq := pend[p].seq; supp_p := p;
+      endif;
+      pend[p].valid := false; pend[p].key := 0; pend[p].seq := 0; pend[p].gen := 0;
+    endif;
+  endfor;
+
+  -- reference of the issued operation, on the registers after this cycle's fates
+  if issue then
+    rwaits := false; rwgen := 0; rgood := false; rowngood := false; rsupp := false;
+    if n1.kind = K_LOOKUP then
+      q := 1 - n1.port;
+      if pend[q].valid & pend[q].key = n1.key & pend[q].seq = n1.seq then
+        rwaits := true; rwgen := pend[q].gen;
+      endif;
+      for p : port_t do
+        for i : 0..NGOOD-1 do
+          if good[p][i].valid & good[p][i].key = n1.key & good[p][i].seq = n1.seq then
+            rgood := true;
+            if p = n1.port then rowngood := true; endif;
+          endif;
+        endfor;
+      endfor;
+      rsupp := supp.valid & supp_p = n1.port & supp.key = n1.key & supp.seq = n1.seq;
+    endif;
+    reference(n1, rwaits, rwgen, rgood, rowngood, rsupp);
+  endif;
+
+  if issue & grant = 3 then
+    -- the COMMIT is issued, so every later operation sees it in the table
+    for i : 0..NGOOD-1 do
+      if i < NGOOD - 1 then good[cport][i] := good[cport][i + 1]; endif;
+    endfor;
+    good[cport][NGOOD - 1].valid := false; good[cport][NGOOD - 1].key := 0; good[cport][NGOOD - 1].seq := 0;
+  endif;
+  if issue & grant <= 1 then
+    gen[grant] := (gen[grant] + 1) % 2;
+    pend[grant].valid := true; pend[grant].key := n1.key; pend[grant].seq := n1.seq;
+    pend[grant].gen := gen[grant];
+  endif;
+
+  -- -------------------------------------------------------------------------
+  -- requesters
+  -- -------------------------------------------------------------------------
+  for p : port_t do
+    if env[p].st = E_REQ & !phase & !(issue & grant = p) then
+      if env[p].lost = MAXLOST then error "request waits past the verdict bound"; endif;
+      env[p].lost := env[p].lost + 1;
+    endif;
+    if issue & grant = p then env[p].st := E_WAIT; env[p].key := 0; env[p].seq := 0; env[p].lost := 0; endif;
+    if nvout_v & nvout_p = p then env[p].st := E_ANS; env[p].lost := 0; endif;
+    if fate_v[p] then env[p].st := E_IDLE; env[p].key := 0; env[p].seq := 0; endif;
+  endfor;
+  if ia >= 3 then env[0].st := E_REQ; env[0].key := 0; env[0].seq := (ia - 3) % 2; env[0].lost := 0; endif;
+  if ib >= 3 then env[1].st := E_REQ; env[1].key := 0; env[1].seq := (ib - 3) % 2; env[1].lost := 0; endif;
+  if im >= 1 & im <= 3 then mk_v := true; mk_key := im; mk_seq := 0; endif;
+  if im >= 4 then scrub_v := true; endif;
+  if im = 5 then now := !now; endif;
+
+  s3 := n3;
+  s2 := n2;
+  s1 := n1;
+  last := nlast;
+  vout_v := nvout_v;
+  vout := nvout;
+  vout_p := nvout_p;
+  phase := !phase;
+end;
+endruleset;
+
+-- -----------------------------------------------------------------------------
+-- Properties
+-- -----------------------------------------------------------------------------
+invariant "one valid copy of each source"
+  forall i : loc_t do forall j : loc_t do
+    i = j | !tbl[i].valid | !tbl[j].valid | tbl[i].key != tbl[j].key
+  endforall endforall;
+
+invariant "table equals the reference when the pipeline is empty"
+  s1.valid | s2.valid | s3.valid | tbl = ref;
+
+invariant "issues are two cycles apart"
+  !(s1.valid & s2.valid);
