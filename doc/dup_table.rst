@@ -266,9 +266,115 @@ level: the frames of one ring source and of one source the node sends in,
 corruption, skew, the commit queue, settlements and suppression. The model
 ``dv/murphi/dup_pipeline.m`` checks this pipeline cycle by cycle against an
 atomic reference: the issue phase, the three stages, the previous-write
-bypass, allocation and eviction, SCRUB, and fates that arrive in every stage.
+bypass, allocation into either bank and the stash, SCRUB, and fates that
+arrive in every stage. ``make model`` runs both. The directed cases of
+section 10 are in ``dv/tests/dup_smoke``.
 
 10. Model results
 =================
 
-No run of the two models has been recorded for this RTL yet.
+10.1 Message model
+------------------
+
+The message model takes 3-bit numbers, a window of 2 numbers and a skew
+bound of 2 frames, ports A and B, and a ring source that runs at most 3
+numbers ahead of its oldest open one. Every copy may be lost or end with
+either fate, one copy of the run comes round the ring a second time on the
+port it arrived on, and frames arrive short, so that a fate, a COMMIT and a
+settlement can each come before or after any other operation. A second run
+follows a source that the node sends in, with the node's numbers skipping one,
+so that copies come back both inside and behind the window. A LOOKUP, a
+MARK, a COMMIT, a returned verdict, a fate and a settlement are separate
+steps in any order, except that a LOOKUP or MARK can pass a queued COMMIT
+only in the cycle that the COMMIT was queued.
+
+The properties below are checked in every state.
+
+=====================================  ========================================
+Property                               Form
+=====================================  ========================================
+at most once per source and number     error when a number is delivered twice
+exactly once when a copy is intact     error when a number with a good copy
+                                       is closed undelivered
+frames sent in are never delivered     error on delivery of the node's source
+no second forward in one direction     error when the returning copy is
+                                       forwarded while its first pass is in
+                                       the table or the suppression list
+every DEFER is settled                 invariant: the awaited frame is in
+                                       flight or its settlement is queued
+=====================================  ========================================
+
+The run has 8.7 million states and took 74 s on 8 threads. It passes with
+the committing frames of the requester's own port compared (``OWN_GOOD``
+true). With the comparison limited to the other requesters, as the contract
+states it, the model fails in three steps: ring A's copy is judged NEW and
+forwarded, its fate is good and its COMMIT is queued, and the same copy comes
+round to ring A again and is looked up before the COMMIT issues. The table
+does not hold the number yet and no other requester holds it, so the copy is
+judged NEW and forwarded a second time.
+
+Four limits were taken as assumptions, not as faults. The table's top and
+every queued COMMIT stay within half the number space of the newest ring
+number, which 16-bit numbers break only after 32,768 frames lost in a row. A
+copy that the node sent in comes back before its source has moved half the
+number space on. Each requester's COMMIT issues and its settlement is
+broadcast before its next fate, which the pipeline model shows for ring A and
+B. The forwarding unit can hold one deferred frame per port at a time.
+
+10.2 Pipeline model
+-------------------
+
+The pipeline model has one set of one way in each bank and one stash slot,
+ring LOOKUPs of source 0 with numbers 0 and 1 in a 2-bit space, MARK of
+sources 1 and 2, SCRUB with a one-bit coarse time, the issue phase, round
+robin with the older-number rule, one committing frame per port and a
+settlement flag per port. Every cycle each ring port may raise a request, give
+a fate or both. The model keeps an atomic reference that executes each
+operation at its issue on the registers as they stand after that cycle's
+fates, and it checks every verdict and forward flag, every entry a COMMIT or
+MARK writes, the table whenever the pipeline is empty, a single copy of each
+source, issue spacing, no overflow of the committing frames or settlement
+flags, no settlement before the DEFER that names it, and the verdict bound.
+
+The run is split into three mixes to stay small: the ring ports alone with
+both fates, the ring ports with MARK of two sources (which fills the stash),
+and ring A with MARK and SCRUB. Together they have 3.9 million states and
+took 103 s on 8 threads. Six planted faults were each found within 11 s:
+no same-source bypass, no removal of hits that the previous operation
+invalidated, no previous-row bypass, no resolution of a DEFER by a fate in
+stage 3, no committing-frame comparison, and the round-robin fault below.
+
+The model found one fault of the round robin. With ring A waiting on a
+younger number of the source that ring B asks for, a grant to B for the older
+number moved the pointer past A to MARK, so a stream of MARKs could pass A
+twice. A then waited for its own COMMIT, a MARK, B's COMMIT, B's LOOKUP and a
+second MARK, and its verdict came 15 cycles after its request. The model
+passes when the pointer moves to A after such a grant.
+
+Eviction is left out, because a fourth source makes the run too large, and
+so is the interlink requester. Both are covered by simulation only.
+
+10.3 Directed cases
+-------------------
+
+Each counterexample is a directed case, listed below.
+
+=====================================  ========================================
+Case                                   Expected result
+=====================================  ========================================
+``own_port_repeat_before_commit``      a copy repeated on ring A or B 0 to 6
+                                       cycles after its good fate (fate 1 to 4
+                                       cycles after the verdict) gets DUP with
+                                       forward 0
+``verdict_bound_older_first_with``     ring A asks for number 101 and ring B
+``_marks``                             for 100 of one source, both give a good
+                                       fate for their previous frames and MARKs
+                                       never stop; every verdict comes within
+                                       14 cycles, over 48 relative timings
+=====================================  ========================================
+
+On the RTL at the time of writing both cases fail. The first fails in 4 of
+56 timings, with the fate in an issue cycle and the repeat in the same cycle,
+because the in-flight comparison leaves out the own port's committing frame.
+The second fails in 16 of 48 timings with verdicts after 15 cycles, which the
+bound checker reports too.
