@@ -79,10 +79,15 @@ module tm_dup_arb (
   assign lk_ready     = grant_lookup;
   assign mk_ready     = grant_mark;
 
+  // A ring port held back for the other port's older number is next after
+  // that grant. Moving on past it would let MARK pass it twice, and its
+  // verdict would miss the 14-cycle bound.
   always @(posedge clk) begin
     if (rst) rr_reg <= 2'd0;
     else if (rr_win) begin
-      for (k = 0; k < NRR; k = k + 1) if (pick[k]) rr_reg <= k[1:0] + 2'd1;
+      if (pick[`TM_PORT_B] && hold_a) rr_reg <= `TM_PORT_A;
+      else if (pick[`TM_PORT_A] && hold_b) rr_reg <= `TM_PORT_B;
+      else for (k = 0; k < NRR; k = k + 1) if (pick[k]) rr_reg <= k[1:0] + 2'd1;
     end
   end
 
