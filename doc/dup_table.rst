@@ -175,7 +175,8 @@ In each issue phase a queued COMMIT goes first, in the order of the fates that
 queued it. Otherwise ring A, ring B, the interlink and MARK are served round
 robin, and SCRUB takes a phase that none of them wants. When ring A and ring
 B both request the same source, the one with the newer number is held back
-until the other is taken.
+until the other is taken, and the pointer then moves to the port that was
+held back, so that MARK cannot pass it twice.
 
 6.2 In-flight registers
 -----------------------
@@ -373,8 +374,9 @@ Case                                   Expected result
                                        14 cycles, over 48 relative timings
 =====================================  ========================================
 
-On the RTL at the time of writing both cases fail. The first fails in 4 of
-56 timings, with the fate in an issue cycle and the repeat in the same cycle,
-because the in-flight comparison leaves out the own port's committing frame.
-The second fails in 16 of 48 timings with verdicts after 15 cycles, which the
-bound checker reports too.
+The second case failed in 16 of 48 timings, with verdicts after 15 cycles,
+until ``tm_dup_arb`` moved its pointer to the held port after such a grant.
+It now passes. The first case fails in 4 of 56 timings, with the fate in an
+issue cycle and the repeat raised in the same cycle, because the in-flight
+comparison follows the contract and leaves out the own port's committing
+frame. It stays a known issue until the contract takes that frame in.
