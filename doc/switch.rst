@@ -352,6 +352,7 @@ Test                                        Covers
 ``test_reset_mid_traffic``                  reset under traffic, traffic after it
 ``test_interlink_held_by_saturated_rings``  interlink held off by line-rate ring egresses
 ``test_stream_past_small_class_limit``      stream frames beside a 4-cell class limit
+``test_ring_reserve_used_up``               ring frames that start with the reserve used up
 ==========================================  ============================================
 
 8. Timing
