@@ -291,6 +291,7 @@ module tm_dup_track (
   wire [NREQ-1:0] pend_match;
   wire [NREQ-1:0] good_match;
   wire [SUPP-1:0] supp_match;
+  wire [NREQ-1:0] staged_match;
 
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_cmp
@@ -300,6 +301,13 @@ module tm_dup_track (
       assign good_match[g] = other && good_valid_reg[g] &&
           good_src_reg[g] == cmp_src && good_seq_reg[g] == cmp_seq;
     end
+    // A fate that failed in the cycle before stage 1 is still staged, and the
+    // requester's next LOOKUP may already be here, so the staged entry is
+    // compared too.
+    for (g = 0; g < NREQ; g = g + 1) begin : g_staged
+      assign staged_match[g] = fail_reg[g] && cmp_port == g && fail_src_reg[g] == cmp_src &&
+          fail_seq_reg[g] == cmp_seq;
+    end
     for (g = 0; g < SUPP; g = g + 1) begin : g_supp
       assign supp_match[g] = supp_valid_reg[g] && supp_port_reg[g] == cmp_port &&
           supp_src_reg[g] == cmp_src && supp_seq_reg[g] == cmp_seq;
@@ -308,7 +316,7 @@ module tm_dup_track (
 
   assign cmp_wait = |pend_match;
   assign cmp_good = |good_match;
-  assign cmp_supp = |supp_match;
+  assign cmp_supp = |supp_match || |staged_match;
 
   always @(*) begin
     cmp_wport = {`TM_PORT_W{1'b0}};
