@@ -372,6 +372,8 @@ Case                                   Expected result
                                        fate for their previous frames and MARKs
                                        never stop; every verdict comes within
                                        14 cycles, over 48 relative timings
+``own_port_repeat_after_failed_fate``  as the first case with a failed fate:
+                                       the repeat gets NEW with forward 0
 =====================================  ========================================
 
 The second case failed in 16 of 48 timings, with verdicts after 15 cycles,
@@ -380,3 +382,8 @@ It now passes. The first case fails in 4 of 56 timings, with the fate in an
 issue cycle and the repeat raised in the same cycle, because the in-flight
 comparison follows the contract and leaves out the own port's committing
 frame. It stays a known issue until the contract takes that frame in.
+
+The third case is not a model counterexample. It checks the same timing on
+the suppression list, whose writes ``tm_dup_track`` stages for a cycle that
+the model does not have. It failed in 4 of 56 timings, forwarding the repeat,
+until stage 1 also compared the staged entry.

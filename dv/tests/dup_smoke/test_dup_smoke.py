@@ -256,3 +256,41 @@ async def verdict_bound_older_first_with_marks(dut):
                 for _ in range(8):
                     await driver.step()
     assert not failures, "%d of %d timings late, first: %s" % (len(failures), trial, failures[0])
+
+
+# -----------------------------------------------------------------------------
+# Own-port repeat after a failed fate
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def own_port_repeat_after_failed_fate(dut):
+    """A corrupted copy seen again on the same port right after its fate.
+
+    The failed fate writes the suppression list, so the repeat is not
+    forwarded. The number never entered the table, so the verdict is NEW.
+    The fate comes 1 to 4 cycles after the verdict and the repeat 0 to 6
+    cycles after the fate, on ring A and on ring B.
+    """
+    driver = await start(dut)
+    failures = []
+    trial = 0
+    for port in (PORT_A, PORT_B):
+        for delay in range(1, 5):
+            for gap in range(7):
+                trial += 1
+                src = 0x02AB00000000 + trial
+                seq = 300 + trial
+                driver.lookup(port, src, seq, at=driver.cycle)
+                await driver.run()
+                driver.fate(port, False, at=driver.cycle + delay - 1)
+                driver.lookup(port, src, seq, at=driver.cycle + delay - 1 + gap)
+                await driver.run()
+                repeat = driver.results[-1]
+                if (repeat["code"], repeat["forward"]) != (VD_NEW, 0):
+                    failures.append("port %d fate delay %d gap %d: repeat got code %d forward %d,"
+                                    " wanted NEW and 0"
+                                    % (port, delay, gap, repeat["code"], repeat["forward"]))
+                driver.fate(port, False, at=driver.cycle)
+                await driver.run()
+                for _ in range(8):
+                    await driver.step()
+    assert not failures, "%d of %d timings wrong, first: %s" % (len(failures), trial, failures[0])
