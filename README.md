@@ -95,6 +95,7 @@ simulator or, for timing, by synthesis at the ASAP7 slow corner.
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
 | Initialization after reset | at most 4,096 cycles | 2,049 cycles | `make test-switch` |
 | Unit and top-level tests | all pass | all pass but the one listed below | `make test` |
+| Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads) | `make model` |
 | Mutants | 30 drawn, each killed or proved equivalent | 25 killed, 5 proved equivalent | `make mutants`, `make mutants-equiv` |
 | Slack at 312.5 MHz, slow corner, every unit but the switch | at least 0 ps | 71 ps or more | `make synth` |
 | Slack at 312.5 MHz, slow corner, switch and top | at least 0 ps | -183 ps (switch), -277 ps (top) | `make synth` |
