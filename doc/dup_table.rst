@@ -122,9 +122,10 @@ Operation   Effect
 LOOKUP      Returns NEW when the source is absent or s is ahead, DUP when s is
             in the window with ``rx_a`` or ``rx_b`` set, NEW when both are
             clear, STALE when s is behind the window. A NEW result then
-            becomes DUP when another requester's frame with the same source
-            and number is good but not yet committed, or DEFER when such a
-            frame is still pending. The table is not written.
+            becomes DUP when a frame with the same source and number is good
+            but not yet committed, or DEFER when another requester's such
+            frame is still pending. A good frame of the same port also sets
+            forward to 0. The table is not written.
 COMMIT      Finds or allocates the entry (``top = s``, bits clear), slides the
             window when s is ahead (cleared when by 64 or more), sets the
             requester's bit at the number and refreshes ``seen``. A stale
@@ -189,7 +190,8 @@ compares until the COMMIT is issued. Every operation issued later sees the
 COMMIT's write through the table or the stage 2 bypass. A failed fate releases
 the register and writes the suppression list.
 
-A LOOKUP compares the other requesters' registers in stage 1. A DEFER names
+A LOOKUP compares the other requesters' pending and good registers, and the
+good register of its own port, in stage 1. A DEFER names
 the lowest matching port. A fate of that frame that arrives in stages 1 to 3
 resolves the verdict instead (DUP if good, NEW if failed).
 
@@ -307,8 +309,8 @@ every DEFER is settled                 invariant: the awaited frame is in
 
 The run has 8.7 million states and took 74 s on 8 threads. It passes with
 the committing frames of the requester's own port compared (``OWN_GOOD``
-true). With the comparison limited to the other requesters, as the contract
-states it, the model fails in three steps: ring A's copy is judged NEW and
+true), which the RTL now does. With the comparison limited to the other
+requesters, as the first contract stated it, the model fails in three steps: ring A's copy is judged NEW and
 forwarded, its fate is good and its COMMIT is queued, and the same copy comes
 round to ring A again and is looked up before the COMMIT issues. The table
 does not hold the number yet and no other requester holds it, so the copy is
@@ -378,10 +380,10 @@ Case                                   Expected result
 
 The second case failed in 16 of 48 timings, with verdicts after 15 cycles,
 until ``tm_dup_arb`` moved its pointer to the held port after such a grant.
-It now passes. The first case fails in 4 of 56 timings, with the fate in an
-issue cycle and the repeat raised in the same cycle, because the in-flight
-comparison follows the contract and leaves out the own port's committing
-frame. It stays a known issue until the contract takes that frame in.
+It now passes. The first case failed in 4 of 56 timings, with the fate in an
+issue cycle and the repeat raised in the same cycle, while the in-flight
+comparison left out the own port's committing frame. It passes since stage 1
+compares that frame too.
 
 The third case is not a model counterexample. It checks the same timing on
 the suppression list, whose writes ``tm_dup_track`` stages for a cycle that

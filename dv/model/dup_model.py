@@ -389,6 +389,10 @@ class DupModel:
         if self.suppression.status(port, src, seq, now, self.suppress_age) == "yes":
             forward = False
         wait = None
+        own_good = any(r.port == port and (r.src, r.seq) == (src, seq) for r in self.commits)
+        if code == NEW and own_good:
+            # a good copy on this port whose COMMIT is still queued
+            code, forward = DUP, False
         if code == NEW:
             matches = self._matching(port, src, seq)
             if any(r.state == GOOD for r in matches):
@@ -665,6 +669,9 @@ class TimedDupModel:
             return None
         key = (record.src, record.seq)
         for other in good_here:
+            if other.port == record.port and (other.src, other.seq) == key and other.accept < record.accept:
+                return "own"
+        for other in good_here:
             if other.port != record.port and (other.src, other.seq) == key and other.accept < record.accept:
                 return "dup"
         waiting = None
@@ -686,6 +693,8 @@ class TimedDupModel:
                 allowed.add((code, forward, None))
             elif effect == "dup":
                 allowed.add((DUP, forward, None))
+            elif effect == "own":
+                allowed.add((DUP, False, None))
             else:
                 other = effect
                 if other.fate_cycle is None or other.fate_cycle >= now:

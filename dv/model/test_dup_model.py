@@ -88,9 +88,9 @@ def test_defer_and_good_register():
     assert (second.code, second.wait_port, second.wait_gen) == (dm.DEFER, dm.PORT_A, first.gen)
     assert model.fate(dm.PORT_A, True, 5) == (dm.PORT_A, first.gen, True)
     model.fate(dm.PORT_B, True, 6)
-    # A good, commit not issued yet: the register answers DUP
+    # B's own good copy, commit not issued yet: a duplicate on B, not forwarded
     third = model.lookup(dm.PORT_B, src, 7, 7)
-    assert third.code == dm.DUP and third.forward
+    assert third.code == dm.DUP and not third.forward
     model.fate(dm.PORT_B, False, 8)
     model.drain_commits(9)
     assert model.lookup(dm.PORT_B, src, 7, 10).key() == (dm.DUP, False, None, None)
@@ -401,9 +401,9 @@ def test_timed_commit_doubt():
     model = dm.TimedDupModel(commit_latency=8)
     first = timed_lookup(model, dm.PORT_A, 1, 100, 0)
     model.on_fate(first, True, 10)
-    # same port, same number, right after the fate: the COMMIT may not be visible
+    # same port, same number, right after the fate: the good register or the COMMIT answers
     again = timed_lookup(model, dm.PORT_A, 1, 100, 12)
-    assert codes(model.allowed(again, 20)) == {(dm.NEW, True, False), (dm.DUP, False, False)}
+    assert codes(model.allowed(again, 20)) == {(dm.DUP, False, False)}
     model.on_fate(again, False, 21)
     late = timed_lookup(model, dm.PORT_A, 1, 100, 40)
     assert codes(model.allowed(late, 50)) == {(dm.DUP, False, False)}

@@ -292,6 +292,7 @@ module tm_dup_track (
   wire [NREQ-1:0] good_match;
   wire [SUPP-1:0] supp_match;
   wire [NREQ-1:0] staged_match;
+  wire [NREQ-1:0] own_good_match;
 
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_cmp
@@ -308,6 +309,12 @@ module tm_dup_track (
       assign staged_match[g] = fail_reg[g] && cmp_port == g && fail_src_reg[g] == cmp_src &&
           fail_seq_reg[g] == cmp_seq;
     end
+    // A repeat on the port of a good frame whose COMMIT has not issued yet is a
+    // duplicate on that port, so it is neither delivered nor forwarded again.
+    for (g = 0; g < NREQ; g = g + 1) begin : g_own
+      assign own_good_match[g] = cmp_port == g && good_valid_reg[g] && good_src_reg[g] == cmp_src &&
+          good_seq_reg[g] == cmp_seq;
+    end
     for (g = 0; g < SUPP; g = g + 1) begin : g_supp
       assign supp_match[g] = supp_valid_reg[g] && supp_port_reg[g] == cmp_port &&
           supp_src_reg[g] == cmp_src && supp_seq_reg[g] == cmp_seq;
@@ -315,8 +322,8 @@ module tm_dup_track (
   endgenerate
 
   assign cmp_wait = |pend_match;
-  assign cmp_good = |good_match;
-  assign cmp_supp = |supp_match || |staged_match;
+  assign cmp_good = |good_match || |own_good_match;
+  assign cmp_supp = |supp_match || |staged_match || |own_good_match;
 
   always @(*) begin
     cmp_wport = {`TM_PORT_W{1'b0}};
