@@ -243,7 +243,8 @@ ports (each if enabled). The tag is inserted after the source address, or
 after the VLAN tag if the frame has one. The path identifier is that of the
 egress port, the LSDU size is computed from the frame, and both copies carry
 the same sequence number. The number is taken from the node's 16-bit sequence
-counter when the first ring egress commits to sending the frame, so numbers
+counter, which is 0 after reset, when the first ring egress commits to
+sending the frame, so numbers
 leave that ring port in increasing order even when classes overtake one
 another. The other ring port sends the frame with the same number in its own
 queue order. At that time the pair (source address, number) is recorded in
