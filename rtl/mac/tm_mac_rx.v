@@ -50,19 +50,7 @@ module tm_mac_rx (
   // ---------------------------------------------------------------------------
   // CRC-32, reflected, one byte
   // ---------------------------------------------------------------------------
-  function [31:0] crc_byte;
-    input [31:0] crc;
-    input [7:0] data;
-    integer i;
-    reg [31:0] c;
-    begin
-      c = crc;
-      for (i = 0; i < 8; i = i + 1) begin
-        c = (c >> 1) ^ (32'hEDB88320 & {32{c[0] ^ data[i]}});
-      end
-      crc_byte = c;
-    end
-  endfunction
+  `include "tm_crc32.vh"
 
   // ---------------------------------------------------------------------------
   // Lane decode at the pins

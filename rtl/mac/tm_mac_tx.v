@@ -53,19 +53,7 @@ module tm_mac_tx (
   localparam [1:0] TAIL_FCS = 2'd1;
   localparam [1:0] TAIL_TERM = 2'd2;
 
-  function [31:0] crc_byte;
-    input [31:0] crc;
-    input [7:0] data;
-    integer i;
-    reg [31:0] c;
-    begin
-      c = crc;
-      for (i = 0; i < 8; i = i + 1) begin
-        c = (c >> 1) ^ (32'hEDB88320 & {32{c[0] ^ data[i]}});
-      end
-      crc_byte = c;
-    end
-  endfunction
+  `include "tm_crc32.vh"
 
   // ---------------------------------------------------------------------------
   // Registers
