@@ -255,10 +255,11 @@ A redundant host frame is handled like an interlink frame. A raw host frame
 is sent unchanged to the ports of its ``port_mask``.
 
 Interlink and host frames are never dropped for lack of buffer space. The
-block holds ``s_il_tready`` or ``s_host_tready`` low at the first beat of a
-frame until every queue the frame may enter can take a frame of
-``MAX_LEN`` bytes, and every egress the frame may leave by holds no more than
-two frames of ``MAX_LEN`` bytes queued in all its classes. Ring traffic is
+block holds ``s_il_tready`` low at the first beat of an interlink frame until
+every queue the frame may enter can take a frame of ``MAX_LEN`` bytes, and
+every egress the frame may leave by holds no more than two frames of
+``MAX_LEN`` bytes queued in all its classes. Host frames are held off by
+their own class (section 3.8). Ring traffic is
 admitted against the whole shared pool, so a ring egress that is saturated by
 forwarded frames holds the interlink off instead of losing ring frames, and
 the interlink gets the rest of the ring's capacity. Interlink and host frames
@@ -322,6 +323,49 @@ reservation, or within its limit while the shared pool has room. A ring frame
 that does not fit is dropped at that queue (``TAIL_DROP`` of that egress and
 class), and its other copies are unaffected.
 
+3.7 Buffer charge and LSDU size
+-------------------------------
+
+A queue's occupancy counts the cells charged to the frames it holds. The
+charge of a copy is fixed when the frame is admitted and is returned when the
+copy leaves the queue or is discarded. A frame that has already ended when it
+is admitted is charged its own cell count (section 4.5). An interlink or host
+frame is always charged its own cell count, because it is stored completely
+before it is decided.
+
+A ring frame that is still arriving is charged the cells of the length that
+its HSR tag states, which is the LSDU size plus 14 bytes, or plus 18 bytes
+with a VLAN tag, and at least 60 bytes. An LSDU size below 6, which no HSR
+frame can have, states no length, and a frame longer than ``MAX_LEN`` - 4
+bytes is cut as oversize, so in both cases the frame is charged as a frame of
+``MAX_LEN`` - 4 bytes. The block does not otherwise compare a frame's length
+with its LSDU size, and forwards and delivers a frame whatever the LSDU size
+says. tshark marks such a frame's LSDU size as wrong.
+
+A frame shorter than its stated length keeps its whole charge until each copy
+leaves. A frame longer than its stated length outgrows its charge. Each
+buffered copy is then cut at the cells charged for it and ends bad: a ring
+egress sends it with a stomped FCS, the interlink sets the bad-frame bit on
+its last beat, and the host copy is not sent. Its cells are returned to the
+free list when the last copy has left. The frame counts as failed for the
+duplicate table, like a frame with a bad FCS, and is counted once in
+``LENGTH_ERROR`` of its ingress port. A copy that took the cut-through bypass
+is not charged and leaves whole. A frame is never cut short and sent on as
+good.
+
+3.8 Host frame admission
+------------------------
+
+A host frame's class is the class of its sideband. The block holds
+``s_host_tready`` low at the first beat of a host frame until, at every
+egress that the frame may leave by, the queue of that class can take a frame
+of ``MAX_LEN`` bytes within its limit, the shared pool or the queue's
+reservation holds those cells, and the egress holds no more than two frames
+of ``MAX_LEN`` bytes queued in that class and the classes above it. A
+top-class host frame is therefore admitted while a lower class of the same
+egress is backed up. Interlink frames, whose class is known only later in the
+frame, are held off against every class of their egresses (section 3.3).
+
 4. Registers
 ============
 
@@ -355,6 +399,8 @@ Offset      Name                Type  Reset        Fields
 001C        ``AGING``           RW    00000774     15:0 entry forget time in units of 2^16 cycles
 0020        ``SUPPRESS_AGE``    RW    00000400     15:0 suppression time in units of 1,024 cycles
 0024        ``SPECIAL_CLASS``   RW    00000077     2:0 PTP class, 6:4 supervision class
+0028        ``BUF_FREE``        RO    see 4.5      11:0 free cells now, 27:16 fewest free cells since the
+                                                   last read of this register
 0040+8n     ``HOST_ADDR_LO``    RW    0            registered address n (0 to 3), bits 31:0
 0044+8n     ``HOST_ADDR_HI``    RW    0            15:0 bits 47:32, 31 valid
 0060+4p     ``PCP_MAP``         RW    00FAC688     ingress port p: 3c+2:3c class of PCP c, 26:24 default
@@ -436,6 +482,13 @@ a 20-byte timestamp prefix, because its first cell is written before the
 decision, so a frame of L bytes without FCS occupies
 1 + ceil((L - 44) / 64) cells (one cell for L up to 44).
 
+``BUF_FREE`` shows the cells that no frame holds, 2,048 when the buffer is
+empty and initialization is done, and the fewest there have been since the
+register was last read. A read returns both and restarts the low-water mark
+from the current count, so the buffer's peak occupancy over an interval is
+2,048 minus the low-water mark read at its end. Before initialization is
+done both fields read 0.
+
 4.6 Class map
 -------------
 
@@ -482,6 +535,8 @@ k    Name              Counts, for port p
 10   ``OWN``           own frames removed at ring port p
 11   ``BAD_PREAMBLE``  ring frames with a bad preamble or SFD, or stream frames cut by a new start
 12   ``SUPPRESSED``    HSR frames received on p not forwarded because a copy was seen before
+13   ``LENGTH_ERROR``  HSR frames received on p that outgrew the length of their LSDU size
+                       (section 3.7)
 ===  ================  =========================================================
 
 A held copy (section 3.4) is counted as unique or duplicate when it is
