@@ -258,7 +258,9 @@ Interlink and host frames are never dropped for lack of buffer space. The
 block holds ``s_il_tready`` low at the first beat of an interlink frame until
 every queue the frame may enter can take a frame of ``MAX_LEN`` bytes, and
 every egress the frame may leave by holds no more than two frames of
-``MAX_LEN`` bytes queued in all its classes. Host frames are held off by
+``MAX_LEN`` bytes queued in all its classes. The cells are taken from the
+shared pool only, and a queue whose limit is below one frame of ``MAX_LEN``
+bytes is left out of the test (section 3.8). Host frames are held off by
 their own class (section 3.8). Ring traffic is
 admitted against the whole shared pool, so a ring egress that is saturated by
 forwarded frames holds the interlink off instead of losing ring frames, and
@@ -328,30 +330,31 @@ class), and its other copies are unaffected.
 
 A queue's occupancy counts the cells charged to the frames it holds. The
 charge of a copy is fixed when the frame is admitted and is returned when the
-copy leaves the queue or is discarded. A frame that has already ended when it
-is admitted is charged its own cell count (section 4.5). An interlink or host
-frame is always charged its own cell count, because it is stored completely
-before it is decided.
+copy leaves the queue or is discarded. An interlink or host frame is charged
+its own cell count (section 4.5), because it is stored completely before it
+is decided.
 
-A ring frame that is still arriving is charged the cells of the length that
-its HSR tag states, which is the LSDU size plus 14 bytes, or plus 18 bytes
-with a VLAN tag, and at least 60 bytes. An LSDU size below 6, which no HSR
-frame can have, states no length, and a frame longer than ``MAX_LEN`` - 4
-bytes is cut as oversize, so in both cases the frame is charged as a frame of
-``MAX_LEN`` - 4 bytes. The block does not otherwise compare a frame's length
-with its LSDU size, and forwards and delivers a frame whatever the LSDU size
-says. tshark marks such a frame's LSDU size as wrong.
+A ring frame's stated length is the LSDU size of its HSR tag plus 14 bytes,
+or plus 18 bytes with a VLAN tag, and at least 60 bytes. An LSDU size below
+6, which no HSR frame can have, states no length, and neither does a stated
+length above ``MAX_LEN`` - 4 bytes, because such a frame is cut as oversize.
+A ring frame is charged the cells of its stated length. A frame with no
+stated length is charged its own cell count if it has ended when it is
+admitted, and otherwise the cells of ``MAX_LEN`` - 4 bytes. The charge of a
+frame with a stated length thus does not depend on when its decision comes.
 
-A frame shorter than its stated length keeps its whole charge until each copy
-leaves. A frame longer than its stated length outgrows its charge. Each
-buffered copy is then cut at the cells charged for it and ends bad: a ring
-egress sends it with a stomped FCS, the interlink sets the bad-frame bit on
-its last beat, and the host copy is not sent. Its cells are returned to the
-free list when the last copy has left. The frame counts as failed for the
-duplicate table, like a frame with a bad FCS, and is counted once in
-``LENGTH_ERROR`` of its ingress port. A copy that took the cut-through bypass
-is not charged and leaves whole. A frame is never cut short and sent on as
-good.
+The block forwards and delivers a frame whatever its LSDU size says, with
+one exception. A ring frame that ends longer than its stated length is a
+length error, whenever it is admitted. Its buffered copies never leave as
+good frames: a copy already being sent is cut at its charge or at the end of
+the frame and ends bad (a ring egress stomps its FCS, the interlink sets the
+bad-frame bit on its last beat), a copy not yet started is discarded, and the
+host copy is not sent. The frame counts as failed for the duplicate table,
+like a frame with a bad FCS, and is counted once in ``LENGTH_ERROR`` of its
+ingress port. Its cells are returned to the free list when the last copy has
+left. A copy that took the cut-through bypass is not charged and leaves whole.
+A frame shorter than its stated length is sent whole and keeps its charge
+until each copy leaves. tshark marks the LSDU size of either kind as wrong.
 
 3.8 Host frame admission
 ------------------------
@@ -359,12 +362,20 @@ good.
 A host frame's class is the class of its sideband. The block holds
 ``s_host_tready`` low at the first beat of a host frame until, at every
 egress that the frame may leave by, the queue of that class can take a frame
-of ``MAX_LEN`` bytes within its limit, the shared pool or the queue's
-reservation holds those cells, and the egress holds no more than two frames
-of ``MAX_LEN`` bytes queued in that class and the classes above it. A
-top-class host frame is therefore admitted while a lower class of the same
-egress is backed up. Interlink frames, whose class is known only later in the
-frame, are held off against every class of their egresses (section 3.3).
+of ``MAX_LEN`` bytes within its limit, and the egress holds no more than two
+frames of ``MAX_LEN`` bytes queued in the classes served ahead of it or with
+it. These are the strict classes above it and, when its own class is shared
+by deficit round robin, every shared class. The cells are taken from the
+shared pool only, never from a reservation, so ring frames of the top class
+keep their reserved cells. A top-class host frame is therefore admitted while
+a lower class of the same egress is backed up. Interlink frames, whose class
+is known only later in the frame, are held off against every class of their
+egresses (section 3.3).
+
+A queue whose limit is below one frame of ``MAX_LEN`` bytes could never pass
+these tests, so it is left out of them. A stream frame of that class is
+charged to it past its limit, and ring frames of that class are tail-dropped
+there until it drains.
 
 4. Registers
 ============
