@@ -191,3 +191,102 @@ says whether the case held for the plan and what was done.
        stepped, stamps residence and peer-delay times.
      - ``phc.steps`` (passes: the free-running time is checked every cycle
        across steps). Residence and peer delay belong to release 2
+
+4. Review of the admission redesign
+===================================
+
+The two-stage admission of the switch, the per-frame state in RAM, the charge
+from the LSDU size and the host admission by class were reviewed in the same
+way while they were built, against the requirements, the architecture and
+the specification alone. The findings are listed below. Findings 2, 4, 6 and
+10 changed the specification (sections 3.3, 3.7 and 3.8 of the interface
+specification).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - With a pick every other cycle, a ring decision that arrives after the
+       worst lookup behind an interlink pick and a ring B decision is answered
+       6 cycles later, so ring to interlink takes 49 cycles against 48.
+     - high
+     - Pick every cycle, with the decision in stage 2 forwarded into stage 1.
+     - open
+   * - A2
+     - A host precharge granted against a queue's reservation is counted in
+       the pool only, so two later in-reserve top-class ring frames overdraw
+       the cells that back other reservations.
+     - high
+     - Stream precharges come from the shared pool only.
+     - open
+   * - A3
+     - A stream precharge granted in the cycle of a stage 2 ring admission
+       compares against the same committed pool use, so the pool is
+       overdrawn by the smaller of the two.
+     - high
+     - One pool-use register updated with every change of the cycle, and no
+       grant in or right after a stage 2 cycle.
+     - open
+   * - A4
+     - A host frame of a class whose limit is below one maximum frame could
+       never pass the hold-off test, so the host port hangs.
+     - high
+     - Such a queue is left out of the stream tests and charged past its
+       limit.
+     - open
+   * - A5
+     - The per-frame RAM has four writers (reference count at admission,
+       release write-back, hold-flag set-up, settlement). A deferred hold-flag
+       set-up that lands after its settlement leaves a held copy waiting for
+       ever and its cells never freed.
+     - high
+     - A write order in which a set-up is never deferred and a settlement
+       never precedes its set-up.
+     - open
+   * - A6
+     - Host top-class frames admitted on the reservation take the cells kept
+       for ring top-class frames, which are then tail-dropped.
+     - medium
+     - As A2. The egress test counts the classes served ahead of or with the
+       frame's class.
+     - open
+   * - A7
+     - Headroom kept in registers goes stale on a ``QUEUE`` write, so a frame
+       is admitted past a lowered limit or against a withdrawn reservation.
+     - medium
+     - Reload the headroom and the pool use on a ``QUEUE`` write and hold the
+       pick for that cycle.
+     - open
+   * - A8
+     - A ``MAX_LEN`` write inside a frame gives it a charge from one value and
+       an oversize cut from the other.
+     - medium
+     - Latch ``MAX_LEN`` at each frame's first beat for its charge, precharge
+       and oversize check.
+     - open
+   * - A9
+     - The bypass tested in stage 1 at hold depth 26 starts after the head
+       FIFO has given up the hold, and a local frame may commit the egress
+       while the go lands.
+     - medium
+     - Decide the bypass in stage 2 on the live state.
+     - open
+   * - A10
+     - A frame longer than its LSDU size was cut or sent whole depending on
+       whether its decision came before its end.
+     - medium
+     - The charge follows the stated length whenever the decision comes, and
+       the length error is judged at the frame's end.
+     - open
+   * - A11
+     - Back-to-back 60-byte stream frames bring 4.8 decisions per 21 cycles,
+       not 4. A pick every other cycle still serves 10.5.
+     - low
+     - None needed.
+     - open
