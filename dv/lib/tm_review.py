@@ -1,0 +1,241 @@
+# =============================================================================
+# tm_review.py : buffer, timing and hold-off helpers for top-level tests
+# =============================================================================
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import node_model as nm
+import tm_topframes as tf
+
+NCELL = 2048
+CELL_BYTES = 64
+PREFIX_BYTES = 20
+MAX_FRAME = 1524
+BUF_FREE = 0x0028
+CNT_LENGTH_ERROR = 13
+REG_MAX_LEN = 0x0018
+
+
+def cells(length):
+    """Cells of a stored frame of length bytes without FCS."""
+    first = CELL_BYTES - PREFIX_BYTES
+    return 1 if length <= first else 1 + (length - first + CELL_BYTES - 1) // CELL_BYTES
+
+
+def queue_offset(egress, klass):
+    return 0x0100 + 0x20 * egress + 4 * klass
+
+
+def queue_word(reserve, limit):
+    return (limit & 0xFFF) << 16 | (reserve & 0xFFF)
+
+
+async def set_queue(env, egress, klass, reserve, limit):
+    await env.write(queue_offset(egress, klass), queue_word(reserve, limit))
+
+
+def reset_reserve(klass):
+    return 52 if klass == 7 else 0
+
+
+def total_reserve(overrides):
+    """Reserved cells of all 32 queues, overrides maps (egress, class) to a reservation."""
+    total = 0
+    for egress in range(4):
+        for klass in range(8):
+            total += overrides.get((egress, klass), reset_reserve(klass))
+    return total
+
+
+# -----------------------------------------------------------------------------
+# Free cells
+# -----------------------------------------------------------------------------
+async def buf_free(env):
+    """(free cells now, fewest free since the last read)."""
+    value = await env.read(BUF_FREE)
+    return value & 0xFFF, value >> 16 & 0xFFF
+
+
+class FreeWatch:
+    """Polls BUF_FREE and keeps the lowest low-water mark seen with the cycle of its read."""
+
+    def __init__(self, env, period=64):
+        self.env = env
+        self.period = period
+        self.lowest = None
+        self.lowest_at = None
+        self.samples = []
+        self.running = False
+        self.task = None
+
+    def start(self):
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def restart(self):
+        """Drop what was seen so far; the read also restarts the register's own mark."""
+        await buf_free(self.env)
+        self.lowest = None
+        self.lowest_at = None
+        self.samples = []
+
+    async def _run(self):
+        while self.running:
+            free, low = await buf_free(self.env)
+            cycle = self.env.now()
+            self.samples.append((cycle, free, low))
+            if self.lowest is None or low < self.lowest:
+                self.lowest = low
+                self.lowest_at = cycle
+            await self.env.cycles(self.period)
+
+    async def stop(self):
+        self.running = False
+        if self.task is not None:
+            await self.task
+            self.task = None
+
+
+async def settle_free(env, limit=4000):
+    """Wait until the buffer is empty again; returns the free count last read."""
+    started = env.now()
+    free = None
+    while env.now() - started < limit:
+        free, _ = await buf_free(env)
+        if free == NCELL:
+            return free
+        await env.cycles(64)
+    return free
+
+
+# -----------------------------------------------------------------------------
+# Interlink egress stall
+# -----------------------------------------------------------------------------
+def stall_interlink(env):
+    env.il.sink.clear_pause_generator()
+    env.il.sink.pause = True
+
+
+def release_interlink(env):
+    env.il.sink.clear_pause_generator()
+    env.il.sink.pause = False
+
+
+# -----------------------------------------------------------------------------
+# Cycle-exact stimulus
+# -----------------------------------------------------------------------------
+class Scheduler:
+    """Queues frames on the ring inputs and stream inputs at chosen cycles.
+
+    The bus models start a frame a fixed number of cycles after it is queued on an idle input,
+    so each port's delay is measured once and taken off the wanted cycle.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.delay = {}
+        self.pending = []
+        self.task = None
+
+    async def calibrate(self, port, frame, ident, sideband=0):
+        env = self.env
+        await env.wait_sources()
+        await env.cycles(40)
+        queued = env.now()
+        record = self._queue(port, frame, ident, sideband)
+        await env.wait_sources()
+        env.collect()
+        if port in (nm.PORT_A, nm.PORT_B):
+            start = record.start
+        else:
+            stream = env.il if port == nm.PORT_IL else env.host
+            start = stream.accepted[-1].start
+        self.delay[port] = start - queued
+        return self.delay[port]
+
+    def _queue(self, port, frame, ident, sideband=0, corrupt=None):
+        env = self.env
+        if port in (nm.PORT_A, nm.PORT_B):
+            return env.rings[port].send(frame, ident=ident, corrupt=corrupt)
+        stream = env.il if port == nm.PORT_IL else env.host
+        return stream.send(frame, sideband=sideband, ident=ident)
+
+    def at(self, cycle, port, frame, ident=None, sideband=0, corrupt=None):
+        """Start a frame at cycle (ring Start, or the first stream beat offered)."""
+        entry = {"cycle": cycle - self.delay[port], "port": port, "frame": frame, "ident": ident,
+                 "sideband": sideband, "corrupt": corrupt, "record": None, "wanted": cycle}
+        self.pending.append(entry)
+        return entry
+
+    async def run(self):
+        env = self.env
+        order = sorted(self.pending, key=lambda e: e["cycle"])
+        self.pending = []
+        if order and order[0]["cycle"] <= env.now():
+            raise AssertionError("stimulus scheduled in the past: cycle %d at %d" % (order[0]["cycle"], env.now()))
+        for entry in order:
+            while env.now() < entry["cycle"]:
+                await RisingEdge(env.dut.clk)
+            entry["record"] = self._queue(entry["port"], entry["frame"], entry["ident"], entry["sideband"],
+                                          entry["corrupt"])
+        return order
+
+
+async def watch_high(env, signal, flag):
+    """Sets flag[0] to the first cycle signal is seen high."""
+    while flag[0] is None:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if int(signal.value):
+            flag[0] = env.now()
+
+
+# -----------------------------------------------------------------------------
+# Expectations
+# -----------------------------------------------------------------------------
+def ident_of(data):
+    return tf.ident_of(data)
+
+
+def mark_failed(expected, idents):
+    """Copies of the listed ring frames may be missing, cut or bad, but never good (spec 3.7)."""
+    marked = []
+    for x in expected:
+        if x.ingress in (nm.PORT_A, nm.PORT_B) and tf.ident_of(x.data) in idents:
+            x.required = False
+            x.bad = True
+            x.prefix_ok = True
+            marked.append(x)
+    return marked
+
+
+def widen(model, port, index, low_less=0, high_more=0):
+    """Let a model counter range take low_less fewer or high_more more events."""
+    counter = model.counters[port][index]
+    counter.low = max(0, counter.low - low_less)
+    counter.high += high_more
+
+
+async def check_with(env, name, adjust=None, tail_drop=(), tshark=True):
+    """The end-of-test check of TopEnv, with adjust(model, expected) applied before the matching."""
+    from tm_scoreboard import Scoreboard
+    await env.drain()
+    expected, observed = env.run_model()
+    for x in expected:
+        if (x.egress, x.klass) in tail_drop and x.ingress in (nm.PORT_A, nm.PORT_B):
+            x.required = False
+    if adjust is not None:
+        adjust(env.model, expected)
+    board = Scoreboard(env.log)
+    env.scoreboard = board
+    board.match(expected, observed, resets=env.resets[1:])
+    board.check_host(rx_latency=env.rx_latency)
+    if tshark:
+        import os
+        from tm_env import build_dir
+        paths = board.write_pcaps(os.path.join(build_dir(), "pcap"), name)
+        board.decode(paths)
+    await env.check_counters(board, observed, tail_drop)
+    if board.errors:
+        raise AssertionError("%d scoreboard errors, first: %s" % (len(board.errors), board.errors[0]))
+    return board
