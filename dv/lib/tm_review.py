@@ -1,11 +1,14 @@
 # =============================================================================
 # tm_review.py : buffer, timing and hold-off helpers for top-level tests
 # =============================================================================
-import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+import os
+
+from cocotb.triggers import RisingEdge
 
 import node_model as nm
 import tm_topframes as tf
+from tm_env import build_dir
+from tm_scoreboard import Scoreboard
 
 NCELL = 2048
 CELL_BYTES = 64
@@ -54,46 +57,6 @@ async def buf_free(env):
     """(free cells now, fewest free since the last read)."""
     value = await env.read(BUF_FREE)
     return value & 0xFFF, value >> 16 & 0xFFF
-
-
-class FreeWatch:
-    """Polls BUF_FREE and keeps the lowest low-water mark seen with the cycle of its read."""
-
-    def __init__(self, env, period=64):
-        self.env = env
-        self.period = period
-        self.lowest = None
-        self.lowest_at = None
-        self.samples = []
-        self.running = False
-        self.task = None
-
-    def start(self):
-        self.running = True
-        self.task = cocotb.start_soon(self._run())
-
-    async def restart(self):
-        """Drop what was seen so far; the read also restarts the register's own mark."""
-        await buf_free(self.env)
-        self.lowest = None
-        self.lowest_at = None
-        self.samples = []
-
-    async def _run(self):
-        while self.running:
-            free, low = await buf_free(self.env)
-            cycle = self.env.now()
-            self.samples.append((cycle, free, low))
-            if self.lowest is None or low < self.lowest:
-                self.lowest = low
-                self.lowest_at = cycle
-            await self.env.cycles(self.period)
-
-    async def stop(self):
-        self.running = False
-        if self.task is not None:
-            await self.task
-            self.task = None
 
 
 async def settle_free(env, limit=4000):
@@ -181,15 +144,6 @@ class Scheduler:
         return order
 
 
-async def watch_high(env, signal, flag):
-    """Sets flag[0] to the first cycle signal is seen high."""
-    while flag[0] is None:
-        await RisingEdge(env.dut.clk)
-        await ReadOnly()
-        if int(signal.value):
-            flag[0] = env.now()
-
-
 # -----------------------------------------------------------------------------
 # Expectations
 # -----------------------------------------------------------------------------
@@ -218,7 +172,6 @@ def widen(model, port, index, low_less=0, high_more=0):
 
 async def check_with(env, name, adjust=None, tail_drop=(), tshark=True):
     """The end-of-test check of TopEnv, with adjust(model, expected) applied before the matching."""
-    from tm_scoreboard import Scoreboard
     await env.drain()
     expected, observed = env.run_model()
     for x in expected:
@@ -231,8 +184,6 @@ async def check_with(env, name, adjust=None, tail_drop=(), tshark=True):
     board.match(expected, observed, resets=env.resets[1:])
     board.check_host(rx_latency=env.rx_latency)
     if tshark:
-        import os
-        from tm_env import build_dir
         paths = board.write_pcaps(os.path.join(build_dir(), "pcap"), name)
         board.decode(paths)
     await env.check_counters(board, observed, tail_drop)

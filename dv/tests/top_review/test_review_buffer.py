@@ -184,7 +184,9 @@ async def test_host_top_class_passes_backed_up_class(dut):
                  offered, accepted, sent, len(backlog), cells)
     assert cells > 2 * rv.cells(rv.MAX_FRAME), \
         "stimulus: class 0 backlog of %d cells when the host frame was taken" % cells
-    assert any(m.observed.start > sent for m in backlog), "host frame left after the class 0 backlog"
+    assert any(m.observed.start > sent for m in backlog), \
+        "host frame first beat taken at %d, last beat at %d, sent at %d, after the %d class 0 frames queued before it" \
+        % (accepted, taken[0].end, sent, len(backlog))
 
 
 # -----------------------------------------------------------------------------
@@ -232,12 +234,12 @@ async def test_host_top_class_waits_for_pool(dut):
     env.collect()
     early = [f for f in env.host.accepted if tf.ident_of(f.data) == host_ident]
     released = env.now()
+    assert not early, "host class 7 frame taken at cycle %d with %d pool cells free" % (
+        early[0].start, pool - 95)
     rv.release_interlink(env)
     await env.wait_sources(limit=20000)
     board = await env.check("host_top_class_waits_for_pool")
 
-    assert not early, "host class 7 frame taken at cycle %d with %d pool cells free" % (
-        early[0].start, pool - 95)
     for ident in top + fill:
         assert delivered(board, nm.PORT_IL, ident), "ring frame %d not delivered" % ident
     low, high = rv.NCELL - plug - held, rv.NCELL - held
@@ -339,6 +341,7 @@ async def test_stream_grant_races_ring_admission(dut):
                               host_sideband(port_mask=0b001))
     pool = 55
     trials = []
+    stuck = []
     number = 0
     for stream in (nm.PORT_IL, nm.PORT_HOST):
         for offset in range(0, 36, 3):
@@ -371,9 +374,13 @@ async def test_stream_grant_races_ring_admission(dut):
             try:
                 await env.wait_sources(limit=4000)
             except AssertionError:
+                # the pool is widened so that the frame can go and the sweep goes on
                 free, _ = await rv.buf_free(env)
-                raise AssertionError("%s frame of trial %d (offset %d) not taken within 4,000 cycles of the release, "
-                                     "BUF_FREE %d" % (nm.PORT_NAMES[stream], number, offset, free))
+                stuck.append("%s frame of trial %d (offset %d) not taken within 4,000 cycles of the release "
+                             "with the buffer drained, BUF_FREE %d" % (nm.PORT_NAMES[stream], number, offset, free))
+                env.log.error(stuck[-1])
+                await shrink_pool(env, 1500)
+                await env.wait_sources(limit=4000)
             await env.drain(quiet=300)
             trials.append({"stream": stream, "offset": offset, "ring": ring_ident,
                            "taken": taken[0] if taken and taken[0] < release else None})
@@ -391,6 +398,7 @@ async def test_stream_grant_races_ring_admission(dut):
     for line in lines:
         env.log.info(line)
     assert not both, "pool overdrawn, both the ring frame and the stream frame got cells: %s" % both
+    assert not stuck, "%d stream frames never taken with room in the pool, first: %s" % (len(stuck), stuck[0])
     drops = await env.read_drop(nm.PORT_IL, 0)
     admitted = sum(1 for t in trials if delivered(board, nm.PORT_IL, t["ring"]))
     assert drops == len(trials) - admitted, "%d tail drops, %d ring frames dropped" % (drops, len(trials) - admitted)

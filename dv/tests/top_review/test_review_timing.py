@@ -183,7 +183,7 @@ async def test_bypass_meets_local_frame(dut):
 # MAX_LEN written inside frames
 # -----------------------------------------------------------------------------
 def frame_outcome(board, ident):
-    """Good and bad copies of a frame on every egress."""
+    """Egresses that sent a frame good, and those that sent it bad."""
     good, bad = [], []
     for egress in range(4):
         for m in board.matched(egress):
@@ -215,10 +215,10 @@ async def test_max_len_writes_inside_frames(dut):
                 ident = 2391000 + number
                 if port == nm.PORT_A:
                     frame = tf.hsr_frame(GROUP, PEER, 600 + number, 0, size, ident)
-                    scheduler.at(base, nm.PORT_A, frame, ident)
+                    entry = scheduler.at(base, nm.PORT_A, frame, ident)
                 else:
-                    frame = tf.plain_frame(GROUP, FABRIC, size - 4, ident)
-                    scheduler.at(base, nm.PORT_IL, frame)
+                    entry = scheduler.at(base, nm.PORT_IL, tf.plain_frame(GROUP, FABRIC, size - 4, ident))
+
                 # unrelated short frames on the other inputs, below either value
                 scheduler.at(base + 5, nm.PORT_B, tf.hsr_frame(GROUP, PEER, 5000 + number, 1, 64, 2392000 + number),
                              2392000 + number)
@@ -226,51 +226,45 @@ async def test_max_len_writes_inside_frames(dut):
                 while env.now() < base + offset:
                     await env.cycles(1)
                 await env.write(rv.REG_MAX_LEN, after)
-                straddlers[ident] = (port, before, after, offset)
+                straddlers[ident] = {"port": port, "before": before, "after": after, "offset": offset,
+                                     "write": len(env.writes) - 1, "entry": entry}
                 await env.wait_sources()
                 await env.cycles(300)
     await env.write(rv.REG_MAX_LEN, 1528)
+    await env.drain()
 
-    def adjust(model, expected):
-        # either value may apply, so each copy may leave whole and good, or cut and bad
-        extra = []
-        for x in expected:
-            if rv.ident_of(x.data) in straddlers:
-                x.required = False
-                x.bad = False
-                x.prefix_ok = False
-                twin = nm.Expected(egress=x.egress, data=x.data, required=False, bad=True, ingress=x.ingress,
-                                   klass=x.klass, order=x.order, ident=x.ident, key=x.key, local=x.local,
-                                   prefix_ok=True)
-                extra.append(twin)
-        expected.extend(extra)
-        for ident, (port, _, _, _) in straddlers.items():
-            for index in (nm.CNT_OVERSIZE, nm.CNT_FCS_ERROR, nm.CNT_UNIQUE):
-                rv.widen(model, port, index, 1, 1)
-
-    board = await rv.check_with(env, "max_len_writes_inside_frames", adjust=adjust)
-    oversize = {nm.PORT_A: 0, nm.PORT_IL: 0}
-    mixed = []
+    # The value each frame was handled with is read from whether any copy left good, and its write
+    # is moved to the far side of the frame for the model. A copy handled with the other value then
+    # shows as a scoreboard error.
+    observed = env.observed()
+    whole = set()
+    for egress in range(4):
+        for frame in observed[egress]:
+            if not frame.bad and rv.ident_of(frame.data) in straddlers:
+                whole.add(rv.ident_of(frame.data))
+    env.collect()
     lines = []
-    for ident, (port, before, after, offset) in sorted(straddlers.items()):
-        good, bad = frame_outcome(board, ident)
-        wanted = [nm.PORT_B, nm.PORT_IL] if port == nm.PORT_A else [nm.PORT_A, nm.PORT_B]
-        if sorted(good) == wanted and not bad:
-            verdict = "whole"
-        elif not good:
-            verdict = "oversize"
-            oversize[port] += 1
+    for ident, item in sorted(straddlers.items()):
+        if item["port"] == nm.PORT_A:
+            begin, end = item["entry"]["record"].start, item["entry"]["record"].end
         else:
-            verdict = "mixed"
-            mixed.append((nm.PORT_NAMES[port], before, after, offset, good, bad))
-        lines.append("%s MAX_LEN %d -> %d at +%d: %s" % (nm.PORT_NAMES[port], before, after, offset, verdict))
+            taken = [f for f in env.il.accepted if rv.ident_of(f.data) == ident]
+            begin, end = taken[0].start, taken[0].end
+        used = 1528 if ident in whole else small
+        cycle, offset, value, strb = env.writes[item["write"]]
+        moved = end + 2 if used == item["before"] else begin - 2
+        env.writes[item["write"]] = (moved, offset, value, strb)
+        lines.append("%s MAX_LEN %d -> %d at +%d: handled with %d" % (nm.PORT_NAMES[item["port"]], item["before"],
+                                                                     item["after"], item["offset"], used))
+    env.writes.sort(key=lambda write: write[0])
     for line in lines:
         env.log.info(line)
-    assert not mixed, "frames handled with both values (port, old, new, offset, good copies, bad copies): %s" % mixed
-    for port, count in oversize.items():
-        counted = await env.read_counter(port, nm.CNT_OVERSIZE)
-        assert counted == count, "%s counts %d oversize frames, %d were not sent" % (
-            nm.PORT_NAMES[port], counted, count)
+    board = await env.check("max_len_writes_inside_frames")
+    for ident, item in straddlers.items():
+        good, bad = frame_outcome(board, ident)
+        if ident in whole:
+            wanted = [nm.PORT_B, nm.PORT_IL] if item["port"] == nm.PORT_A else [nm.PORT_A, nm.PORT_B]
+            assert sorted(good) == wanted and not bad, "frame %d left good on %s and bad on %s" % (ident, good, bad)
     await buffer_empty(env)
 
 
