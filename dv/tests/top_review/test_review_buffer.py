@@ -39,14 +39,12 @@ class OwnSender:
         self.source = source
         self.seq = 0
         self.ident = ident_base
-        self.records = []
 
     def send(self, wire, klass=None):
         self.ident += 1
         frame = ring_frame(self.env.own_mac, self.source, self.seq, wire, self.ident, klass, self.port)
         self.seq += 1
-        record = self.env.rings[self.port].send(frame, ident=self.ident)
-        self.records.append((self.ident, wire, klass, record))
+        self.env.rings[self.port].send(frame, ident=self.ident)
         return self.ident
 
 
@@ -385,21 +383,29 @@ async def test_stream_grant_races_ring_admission(dut):
             trials.append({"stream": stream, "offset": offset, "ring": ring_ident,
                            "taken": taken[0] if taken and taken[0] < release else None})
 
-    board = await env.check("stream_grant_races_ring_admission", tail_drop=((nm.PORT_IL, 0),))
+    # the sweep's own verdicts come first, the model's check after, and all are reported together
+    await env.drain()
+    ring_out = {rv.ident_of(f.data) for f in env.observed()[nm.PORT_IL] if not f.bad}
+    problems = []
     both = []
-    lines = []
     for trial in trials:
-        ring_out = bool(delivered(board, nm.PORT_IL, trial["ring"]))
-        lines.append("%s offset %2d: stream taken %s before the release, ring frame %s"
-                     % (nm.PORT_NAMES[trial["stream"]], trial["offset"], "" if trial["taken"] else "not",
-                        "admitted" if ring_out else "dropped"))
-        if ring_out and trial["taken"] is not None:
+        admitted = trial["ring"] in ring_out
+        env.log.info("%s offset %2d: stream taken %s before the release, ring frame %s",
+                     nm.PORT_NAMES[trial["stream"]], trial["offset"], "" if trial["taken"] else "not",
+                     "admitted" if admitted else "dropped")
+        if admitted and trial["taken"] is not None:
             both.append("%s stream at offset %d" % (nm.PORT_NAMES[trial["stream"]], trial["offset"]))
-    for line in lines:
-        env.log.info(line)
-    assert not both, "pool overdrawn, both the ring frame and the stream frame got cells: %s" % both
-    assert not stuck, "%d stream frames never taken with room in the pool, first: %s" % (len(stuck), stuck[0])
-    drops = await env.read_drop(nm.PORT_IL, 0)
-    admitted = sum(1 for t in trials if delivered(board, nm.PORT_IL, t["ring"]))
-    assert drops == len(trials) - admitted, "%d tail drops, %d ring frames dropped" % (drops, len(trials) - admitted)
-    await buffer_empty(env)
+    if both:
+        problems.append("pool overdrawn, both the ring frame and the stream frame got cells: %s" % both)
+    if stuck:
+        problems.append("%d stream frames never taken with room in the pool, first: %s" % (len(stuck), stuck[0]))
+    try:
+        await env.check("stream_grant_races_ring_admission", tail_drop=((nm.PORT_IL, 0),))
+        drops = await env.read_drop(nm.PORT_IL, 0)
+        admitted = sum(1 for t in trials if t["ring"] in ring_out)
+        if drops != len(trials) - admitted:
+            problems.append("%d tail drops, %d ring frames dropped" % (drops, len(trials) - admitted))
+        await buffer_empty(env)
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
