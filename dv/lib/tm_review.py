@@ -60,15 +60,24 @@ async def buf_free(env):
 
 
 async def settle_free(env, limit=4000):
-    """Wait until the buffer is empty again; returns the free count last read."""
+    """Wait until the buffer is empty again; returns the last (free, low-water) read."""
     started = env.now()
-    free = None
+    reading = (None, None)
     while env.now() - started < limit:
-        free, _ = await buf_free(env)
-        if free == NCELL:
-            return free
+        reading = await buf_free(env)
+        if reading[0] == NCELL:
+            break
         await env.cycles(64)
-    return free
+    return reading
+
+
+async def check_empty(env):
+    """Spec 4.5: 2,048 free cells once traffic has ended, and a read restarts the low-water mark."""
+    free, low = await settle_free(env)
+    assert free == NCELL, "BUF_FREE reads %s free cells after the traffic ended, not %d" % (free, NCELL)
+    assert low < NCELL, "BUF_FREE low-water mark reads %d after traffic, no frame held a cell" % low
+    again = await buf_free(env)
+    assert again == (NCELL, NCELL), "BUF_FREE reads %d, low-water %d right after a read of an empty buffer" % again
 
 
 # -----------------------------------------------------------------------------

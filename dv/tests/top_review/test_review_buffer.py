@@ -70,11 +70,6 @@ def delivered(board, egress, ident):
     return [m for m in board.matched(egress) if m.expected.ident == ident and not m.observed.bad]
 
 
-async def buffer_empty(env):
-    free = await rv.settle_free(env)
-    assert free == rv.NCELL, "BUF_FREE reads %s free cells after the traffic ended, not %d" % (free, rv.NCELL)
-
-
 # -----------------------------------------------------------------------------
 # Queue limit below one maximum frame
 # -----------------------------------------------------------------------------
@@ -104,7 +99,7 @@ async def test_small_limit_class_streams_flow(dut):
     streams = [m for e in (nm.PORT_A, nm.PORT_B, nm.PORT_IL) for m in board.matched(e)
                if m.expected.ingress in (nm.PORT_IL, nm.PORT_HOST)]
     assert len(streams) == 2 * len(sizes) + 2 * 3 + 3, "%d stream copies left the node" % len(streams)
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 # -----------------------------------------------------------------------------
@@ -137,7 +132,7 @@ async def test_host_top_class_keeps_ring_reservation(dut):
     dropped = await env.read_drop(nm.PORT_A, 0)
     env.log.info("class 0 at A: %d dropped of %d", dropped, 40 - len(top))
     assert dropped > 0, "class 0 at A never tail-dropped, so host class 7 was not taken beside its backlog"
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 @cocotb.test()
@@ -245,7 +240,7 @@ async def test_host_top_class_waits_for_pool(dut):
         free, held, plug)
     assert await env.read_drop(nm.PORT_IL, 7) == 0
     env.log.info("host frame held until the release at %d", released)
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 @cocotb.test()
@@ -322,7 +317,7 @@ async def test_queue_writes_under_traffic(dut):
     for free, cells_held, step in ((free_limit, held_limit, "limit"), (free_reserve, held_reserve, "reservation")):
         low, high = rv.NCELL - plug - cells_held, rv.NCELL - cells_held
         assert low <= free <= high, "BUF_FREE %d after the %s write with %d cells queued" % (free, step, cells_held)
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 @cocotb.test()
@@ -342,7 +337,7 @@ async def test_stream_grant_races_ring_admission(dut):
     stuck = []
     number = 0
     for stream in (nm.PORT_IL, nm.PORT_HOST):
-        for offset in range(0, 36, 3):
+        for offset in range(12, 34):
             number += 1
             await stalled_start(env, pool, sender)
             sender.send(WIRE_25)
@@ -405,7 +400,7 @@ async def test_stream_grant_races_ring_admission(dut):
         admitted = sum(1 for t in trials if t["ring"] in ring_out)
         if drops != len(trials) - admitted:
             problems.append("%d tail drops, %d ring frames dropped" % (drops, len(trials) - admitted))
-        await buffer_empty(env)
+        await rv.check_empty(env)
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems)

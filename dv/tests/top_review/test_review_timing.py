@@ -22,11 +22,6 @@ def other(port):
     return nm.PORT_B if port == nm.PORT_A else nm.PORT_A
 
 
-async def buffer_empty(env):
-    free = await rv.settle_free(env)
-    assert free == rv.NCELL, "BUF_FREE reads %s free cells after the traffic ended, not %d" % (free, rv.NCELL)
-
-
 def short_lsdu(frame):
     """Untagged HSR frame whose LSDU size states the largest length one cell below its own."""
     length = len(frame)
@@ -132,7 +127,7 @@ async def test_held_copy_settled_at_each_offset(dut):
         wanted = ("held", number) if bad else ("first", number)
         assert wanted in delivered, "frame %d (first on %s, %s, lead %d) not delivered from the right copy" % (
             number, nm.PORT_NAMES[first], "bad" if bad else "good", lead)
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 # -----------------------------------------------------------------------------
@@ -176,7 +171,7 @@ async def test_bypass_meets_local_frame(dut):
     local_out = [m for m in sent_to_a if m.expected.ingress in (nm.PORT_IL, nm.PORT_HOST)]
     assert len(ring_out) == number and len(local_out) == number, \
         "A sent %d ring and %d local frames of %d each" % (len(ring_out), len(local_out), number)
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 # -----------------------------------------------------------------------------
@@ -265,7 +260,7 @@ async def test_max_len_writes_inside_frames(dut):
         if ident in whole:
             wanted = [nm.PORT_B, nm.PORT_IL] if item["port"] == nm.PORT_A else [nm.PORT_A, nm.PORT_B]
             assert sorted(good) == wanted and not bad, "frame %d left good on %s and bad on %s" % (ident, good, bad)
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 # -----------------------------------------------------------------------------
@@ -318,7 +313,7 @@ async def test_short_lsdu_same_outcome_any_decision_time(dut):
     assert counted == len(wrong), "LENGTH_ERROR of A reads %d, %d frames outgrew their LSDU size" % (
         counted, len(wrong))
     assert await env.read_counter(nm.PORT_B, rv.CNT_LENGTH_ERROR) == 0
-    await buffer_empty(env)
+    await rv.check_empty(env)
 
 
 # -----------------------------------------------------------------------------
@@ -353,4 +348,4 @@ async def test_short_stream_frames_back_to_back(dut):
     starts = [f.start for f in env.host.accepted if f.start is not None]
     if len(starts) > 1:
         env.log.info("host frames taken every %.1f cycles on average", (starts[-1] - starts[0]) / (len(starts) - 1))
-    await buffer_empty(env)
+    await rv.check_empty(env)
