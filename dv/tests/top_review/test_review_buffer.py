@@ -322,7 +322,7 @@ async def test_queue_writes_under_traffic(dut):
 
 @cocotb.test()
 async def test_stream_grant_races_ring_admission(dut):
-    """Pool room for one maximum frame: a ring admission and a stream grant never both get it."""
+    """Room for one maximum frame: a ring admission never shares it with a stream grant or another ring admission."""
     env = TopEnv(dut, seed=106)
     await env.start()
     await env.write("CTRL", nm.CTRL_RING_A | nm.CTRL_IL | nm.CTRL_HOST)
@@ -336,8 +336,12 @@ async def test_stream_grant_races_ring_admission(dut):
     trials = []
     stuck = []
     number = 0
-    for stream in (nm.PORT_IL, nm.PORT_HOST):
-        for offset in range(12, 34):
+    await scheduler.calibrate(nm.PORT_B, ring_frame(OTHER_NODE, source_mac(10), 0, 64, 1069003, None, 1), 1069003)
+    sweeps = ((nm.PORT_IL, range(12, 34)), (nm.PORT_HOST, range(12, 34)), (nm.PORT_B, range(-4, 5)))
+    for stream, offsets in sweeps:
+        if stream == nm.PORT_B:
+            await env.write("CTRL", nm.CTRL_ALL)
+        for offset in offsets:
             number += 1
             await stalled_start(env, pool, sender)
             sender.send(WIRE_25)
@@ -352,13 +356,16 @@ async def test_stream_grant_races_ring_admission(dut):
             stream_ident = 1061000 + number
             if stream == nm.PORT_IL:
                 scheduler.at(base + offset, nm.PORT_IL, tf.plain_frame(GROUP, FABRIC, 1514, stream_ident))
+            elif stream == nm.PORT_B:
+                scheduler.at(base + offset, nm.PORT_B,
+                             ring_frame(env.own_mac, source_mac(10), number, WIRE_25, stream_ident, 2, 1), stream_ident)
             else:
                 scheduler.at(base + offset, nm.PORT_HOST, tf.plain_frame(OTHER_NODE, env.own_mac, 1514, stream_ident),
                              sideband=host_sideband(port_mask=0b100))
             await scheduler.run()
             await env.cycles(500)
             env.collect()
-            stream_port = env.il if stream == nm.PORT_IL else env.host
+            stream_port = env.host if stream == nm.PORT_HOST else env.il
             taken = [f.start for f in stream_port.accepted if tf.ident_of(f.data) == stream_ident]
             release = env.now()
             env.log.info("trial %d: %s offset %d, stream taken at %s, released at %d", number,
@@ -375,7 +382,7 @@ async def test_stream_grant_races_ring_admission(dut):
                 await shrink_pool(env, 1500)
                 await env.wait_sources(limit=4000)
             await env.drain(quiet=300)
-            trials.append({"stream": stream, "offset": offset, "ring": ring_ident,
+            trials.append({"stream": stream, "offset": offset, "ring": ring_ident, "other": stream_ident,
                            "taken": taken[0] if taken and taken[0] < release else None})
 
     # the sweep's own verdicts come first, the model's check after, and all are reported together
@@ -385,21 +392,23 @@ async def test_stream_grant_races_ring_admission(dut):
     both = []
     for trial in trials:
         admitted = trial["ring"] in ring_out
-        env.log.info("%s offset %2d: stream taken %s before the release, ring frame %s",
-                     nm.PORT_NAMES[trial["stream"]], trial["offset"], "" if trial["taken"] else "not",
+        if trial["stream"] == nm.PORT_B:
+            trial["taken"] = trial["other"] if trial["other"] in ring_out else None
+        env.log.info("%s offset %2d: competing frame %s before the release, ring A frame %s",
+                     nm.PORT_NAMES[trial["stream"]], trial["offset"], "taken" if trial["taken"] else "not taken",
                      "admitted" if admitted else "dropped")
         if admitted and trial["taken"] is not None:
-            both.append("%s stream at offset %d" % (nm.PORT_NAMES[trial["stream"]], trial["offset"]))
+            both.append("%s frame at offset %d" % (nm.PORT_NAMES[trial["stream"]], trial["offset"]))
     if both:
-        problems.append("pool overdrawn, both the ring frame and the stream frame got cells: %s" % both)
+        problems.append("pool overdrawn, both the ring A frame and the competing frame got cells: %s" % both)
     if stuck:
         problems.append("%d stream frames never taken with room in the pool, first: %s" % (len(stuck), stuck[0]))
     try:
         await env.check("stream_grant_races_ring_admission", tail_drop=((nm.PORT_IL, 0),))
         drops = await env.read_drop(nm.PORT_IL, 0)
-        admitted = sum(1 for t in trials if t["ring"] in ring_out)
-        if drops != len(trials) - admitted:
-            problems.append("%d tail drops, %d ring frames dropped" % (drops, len(trials) - admitted))
+        dropped = sum(1 for t in trials if t["ring"] not in ring_out)
+        if drops != dropped:
+            problems.append("%d tail drops at interlink class 0, %d ring frames dropped there" % (drops, dropped))
         await rv.check_empty(env)
     except AssertionError as error:
         problems.append(str(error))
