@@ -199,3 +199,20 @@ async def check_with(env, name, adjust=None, tail_drop=(), tshark=True):
     if board.errors:
         raise AssertionError("%d scoreboard errors, first: %s" % (len(board.errors), board.errors[0]))
     return board
+
+
+async def wait_taken(env, limit):
+    """wait_sources, naming the inputs still holding frames when it times out."""
+    started = env.now()
+    while not env.sources_idle():
+        if env.now() - started > limit:
+            env.collect()
+            busy = []
+            for name, stream in (("s_il", env.il), ("s_host", env.host)):
+                if not stream.idle():
+                    busy.append("%s (%d of %d frames taken)" % (name, len(stream.accepted), len(stream.sent)))
+            for port, ring in env.rings.items():
+                if not ring.idle():
+                    busy.append("ring %s input" % nm.PORT_NAMES[port])
+            raise AssertionError("inputs still busy %d cycles on: %s" % (limit, ", ".join(busy)))
+        await env.cycles(32)

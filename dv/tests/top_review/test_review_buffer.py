@@ -94,7 +94,7 @@ async def test_small_limit_class_streams_flow(dut):
                       sideband=host_sideband(redundant=True, klass=0))
         env.host.send(tf.plain_frame(GROUP, env.own_mac, 100 + 700 * n, 1012100 + n),
                       sideband=host_sideband(port_mask=0b100, klass=0))
-    await env.wait_sources(limit=30000)
+    await rv.wait_taken(env, 30000)
     board = await env.check("small_limit_class_streams_flow", tail_drop=((nm.PORT_A, 0), (nm.PORT_B, 0)))
     streams = [m for e in (nm.PORT_A, nm.PORT_B, nm.PORT_IL) for m in board.matched(e)
                if m.expected.ingress in (nm.PORT_IL, nm.PORT_HOST)]

@@ -338,7 +338,7 @@ async def test_short_stream_frames_back_to_back(dut):
         env.il.send(tf.plain_frame(GROUP, FABRIC, 60, 2592000 + n))
         env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 60, 2593000 + n),
                       sideband=host_sideband(port_mask=0b100, klass=n % 8))
-    await env.wait_sources(limit=40000)
+    await rv.wait_taken(env, 40000)
     board = await env.check("short_stream_frames_back_to_back")
     il_out = [m for e in (nm.PORT_A, nm.PORT_B) for m in board.matched(e) if m.expected.ingress == nm.PORT_IL]
     host_out = [m for m in board.matched(nm.PORT_IL) if m.expected.ingress == nm.PORT_HOST]
