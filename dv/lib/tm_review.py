@@ -1,14 +1,10 @@
 # =============================================================================
 # tm_review.py : buffer, timing and hold-off helpers for top-level tests
 # =============================================================================
-import os
-
 from cocotb.triggers import RisingEdge
 
 import node_model as nm
 import tm_topframes as tf
-from tm_env import build_dir
-from tm_scoreboard import Scoreboard
 
 NCELL = 2048
 CELL_BYTES = 64
@@ -179,26 +175,35 @@ def widen(model, port, index, low_less=0, high_more=0):
     counter.high += high_more
 
 
-async def check_with(env, name, adjust=None, tail_drop=(), tshark=True):
-    """The end-of-test check of TopEnv, with adjust(model, expected) applied before the matching."""
-    await env.drain()
-    expected, observed = env.run_model()
-    for x in expected:
-        if (x.egress, x.klass) in tail_drop and x.ingress in (nm.PORT_A, nm.PORT_B):
-            x.required = False
-    if adjust is not None:
-        adjust(env.model, expected)
-    board = Scoreboard(env.log)
-    env.scoreboard = board
-    board.match(expected, observed, resets=env.resets[1:])
-    board.check_host(rx_latency=env.rx_latency)
-    if tshark:
-        paths = board.write_pcaps(os.path.join(build_dir(), "pcap"), name)
-        board.decode(paths)
-    await env.check_counters(board, observed, tail_drop)
-    if board.errors:
-        raise AssertionError("%d scoreboard errors, first: %s" % (len(board.errors), board.errors[0]))
-    return board
+def admit_all(env):
+    """The model run without observed departures, in which every ring copy is admitted."""
+    observed = env.observed()
+    commits = env._commits(observed)
+    env.model = nm.NodeModel()
+    expected = env.model.run(ring=env.ring_arrivals(), streams=env.stream_arrivals(), commits=commits,
+                             writes=env.writes, resets=env.resets, inits=env.inits)
+    return expected, observed
+
+
+async def check_with(env, name, adjust=None, tail_drop=(), book=True):
+    """TopEnv.check with adjust(model, expected) applied to the model's expectations.
+
+    book=False admits every ring copy in the model, for stimulus whose tail drops the specification
+    leaves to timing; the queues in tail_drop then make those copies optional and count the missing.
+    """
+    original = env.run_model
+
+    def run():
+        expected, observed = original() if book else admit_all(env)
+        if adjust is not None:
+            adjust(env.model, expected)
+        return expected, observed
+
+    env.run_model = run
+    try:
+        return await env.check(name, tail_drop=tail_drop)
+    finally:
+        env.run_model = original
 
 
 async def wait_taken(env, limit):

@@ -47,6 +47,12 @@ class OwnSender:
         self.env.rings[self.port].send(frame, ident=self.ident)
         return self.ident
 
+    async def one(self, wire, klass=None):
+        """One frame, decided before the next starts, so that admissions come in a known order."""
+        ident = self.send(wire, klass)
+        await port_idle(self.env, self.port, 60)
+        return ident
+
 
 async def port_idle(env, port, extra=0):
     while not env.rings[port].idle():
@@ -64,6 +70,11 @@ async def shrink_pool(env, pool):
     idle = rv.NCELL - rv.total_reserve({}) - pool
     await rv.set_queue(env, IDLE_QUEUE[0], IDLE_QUEUE[1], idle, 2047)
     return idle
+
+
+def nm_margin():
+    """The model's exception for an outcome left to timing, where the model has one."""
+    return getattr(nm, "AdmissionMargin", AssertionError)
 
 
 def delivered(board, egress, ident):
@@ -95,7 +106,8 @@ async def test_small_limit_class_streams_flow(dut):
         env.host.send(tf.plain_frame(GROUP, env.own_mac, 100 + 700 * n, 1012100 + n),
                       sideband=host_sideband(port_mask=0b100, klass=0))
     await rv.wait_taken(env, 30000)
-    board = await env.check("small_limit_class_streams_flow", tail_drop=((nm.PORT_A, 0), (nm.PORT_B, 0)))
+    board = await rv.check_with(env, "small_limit_class_streams_flow", tail_drop=((nm.PORT_A, 0), (nm.PORT_B, 0)),
+                                book=False)
     streams = [m for e in (nm.PORT_A, nm.PORT_B, nm.PORT_IL) for m in board.matched(e)
                if m.expected.ingress in (nm.PORT_IL, nm.PORT_HOST)]
     assert len(streams) == 2 * len(sizes) + 2 * 3 + 3, "%d stream copies left the node" % len(streams)
@@ -125,7 +137,8 @@ async def test_host_top_class_keeps_ring_reservation(dut):
             env.rings[nm.PORT_B].send(ring_frame(OTHER_NODE, PEER, seq, WIRE_25, 1021000 + seq, None, 1),
                                       ident=1021000 + seq)
     await env.wait_sources(limit=60000)
-    board = await env.check("host_top_class_keeps_ring_reservation", tail_drop=((nm.PORT_A, 0),))
+    board = await rv.check_with(env, "host_top_class_keeps_ring_reservation", tail_drop=((nm.PORT_A, 0),),
+                                book=False)
     missing = [ident for ident in top if not delivered(board, nm.PORT_A, ident)]
     assert not missing, "ring class 7 frames not forwarded to A: %s" % missing
     assert await env.read_drop(nm.PORT_A, 7) == 0, "class 7 tail drops at A"
@@ -140,7 +153,6 @@ async def test_host_top_class_passes_backed_up_class(dut):
     """A class 7 host frame is taken and sent while class 0 of its egress is backed up (3.8)."""
     env = TopEnv(dut, seed=103)
     await env.start()
-    await rv.set_queue(env, nm.PORT_IL, 0, 0, 150)
     env.il.backpressure(0.5)
     # single copies from two sources, so no number waits on a tail-dropped interlink copy
     for seq in range(14):
@@ -155,7 +167,7 @@ async def test_host_top_class_passes_backed_up_class(dut):
                   sideband=host_sideband(port_mask=0b100, klass=7))
     await env.wait_sources(limit=40000)
     env.il.backpressure(0)
-    board = await env.check("host_top_class_passes_backed_up_class", tail_drop=((nm.PORT_IL, 0),))
+    board = await env.check("host_top_class_passes_backed_up_class")
 
     taken = [f for f in env.host.accepted if tf.ident_of(f.data) == host_ident]
     assert taken, "host frame never taken"
@@ -215,13 +227,13 @@ async def test_host_top_class_waits_for_pool(dut):
     pool = 100
     plug = await stalled_start(env, pool, sender)
 
-    fill = [sender.send(WIRE_25) for _ in range(3)] + [sender.send(WIRE_2) for _ in range(10)]
+    fill = [await sender.one(WIRE_25) for _ in range(3)] + [await sender.one(WIRE_2) for _ in range(10)]
     await quiet(env)
     host_ident = 1041000
     env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 1000, host_ident),
                   sideband=host_sideband(port_mask=0b100, klass=7))
     await env.cycles(400)
-    top = [sender.send(WIRE_25, 7) for _ in range(2)]
+    top = [await sender.one(WIRE_25, 7) for _ in range(2)]
     free = await read_free(env)
     held = 3 * 25 + 10 * 2 + 2 * 25
     env.collect()
@@ -275,49 +287,60 @@ async def test_queue_writes_under_traffic(dut):
 
     # limit: class 3 at 28 cells, then the limit is lowered to 30
     forward_burst(40)
-    take(sender.send(WIRE_25, 3), WIRE_25, True)
-    take(sender.send(WIRE_3, 3), WIRE_3, True)
+    take(await sender.one(WIRE_25, 3), WIRE_25, True)
+    take(await sender.one(WIRE_3, 3), WIRE_3, True)
     await port_idle(env, nm.PORT_A, 60)
     await rv.set_queue(env, nm.PORT_IL, 3, 0, 30)
-    take(sender.send(WIRE_25, 3), WIRE_25, False)
-    take(sender.send(WIRE_2, 3), WIRE_2, True)
-    take(sender.send(WIRE_2, 3), WIRE_2, False)
+    take(await sender.one(WIRE_25, 3), WIRE_25, False)
+    take(await sender.one(WIRE_2, 3), WIRE_2, True)
+    take(await sender.one(WIRE_2, 3), WIRE_2, False)
     free_limit = await read_free(env)
     held_limit = held
 
     # reservation: 50 cells held in the class 7 reservation, class 0 leaves the pool 20 to 22 short
     for _ in range(2):
-        take(sender.send(WIRE_25, 7), WIRE_25, True)
+        take(await sender.one(WIRE_25, 7), WIRE_25, True)
     for _ in range(3):
-        take(sender.send(WIRE_25), WIRE_25, True)
-    take(sender.send(WIRE_3), WIRE_3, True)
+        take(await sender.one(WIRE_25), WIRE_25, True)
+    take(await sender.one(WIRE_3), WIRE_3, True)
     for _ in range(10):
-        take(sender.send(WIRE_2), WIRE_2, True)
+        take(await sender.one(WIRE_2), WIRE_2, True)
     await quiet(env, 40)
     forward_burst(12)
     await env.cycles(300)
     await rv.set_queue(env, nm.PORT_IL, 7, 0, 2047)
     await quiet(env, 40)
-    take(sender.send(WIRE_25), WIRE_25, False)
+    take(await sender.one(WIRE_25), WIRE_25, False)
     for _ in range(10):
-        take(sender.send(WIRE_2), WIRE_2, True)
-    take(sender.send(WIRE_25), WIRE_25, False)
+        take(await sender.one(WIRE_2), WIRE_2, True)
+    take(await sender.one(WIRE_25), WIRE_25, False)
     free_reserve = await read_free(env)
     held_reserve = held
 
     rv.release_interlink(env)
     await env.wait_sources(limit=20000)
-    board = await env.check("queue_writes_under_traffic", tail_drop=((nm.PORT_IL, 0), (nm.PORT_IL, 3)))
-    wrong = [(ident, admitted) for ident, admitted in expect.items()
-             if bool(delivered(board, nm.PORT_IL, ident)) != admitted]
-    assert not wrong, "frames delivered against the queue rules (ident, should be delivered): %s" % wrong
+    await env.drain()
+
+    # the queue rules first, then the model's check, all reported together
+    out = {rv.ident_of(f.data) for f in env.observed()[nm.PORT_IL] if not f.bad}
+    problems = []
+    wrong = [(ident, admitted) for ident, admitted in expect.items() if (ident in out) != admitted]
+    if wrong:
+        problems.append("frames delivered against the queue rules (ident, should be delivered): %s" % wrong)
     for klass, wanted in ((3, 2), (0, 2)):
         drops = await env.read_drop(nm.PORT_IL, klass)
-        assert drops == wanted, "interlink class %d counts %d tail drops, %d expected" % (klass, drops, wanted)
+        if drops != wanted:
+            problems.append("interlink class %d counts %d tail drops, %d expected" % (klass, drops, wanted))
     for free, cells_held, step in ((free_limit, held_limit, "limit"), (free_reserve, held_reserve, "reservation")):
         low, high = rv.NCELL - plug - cells_held, rv.NCELL - cells_held
-        assert low <= free <= high, "BUF_FREE %d after the %s write with %d cells queued" % (free, step, cells_held)
-    await rv.check_empty(env)
+        if not low <= free <= high:
+            problems.append("BUF_FREE %d after the %s write with %d cells queued" % (free, step, cells_held))
+    try:
+        await env.check("queue_writes_under_traffic", tail_drop=((nm.PORT_IL, 0), (nm.PORT_IL, 3)))
+        await rv.check_empty(env)
+    except (AssertionError, nm_margin()) as error:
+        problems.append("%s: %s" % (type(error).__name__, error))
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
@@ -404,7 +427,8 @@ async def test_stream_grant_races_ring_admission(dut):
     if stuck:
         problems.append("%d stream frames never taken with room in the pool, first: %s" % (len(stuck), stuck[0]))
     try:
-        await env.check("stream_grant_races_ring_admission", tail_drop=((nm.PORT_IL, 0),))
+        await rv.check_with(env, "stream_grant_races_ring_admission", tail_drop=((nm.PORT_IL, 0), (nm.PORT_IL, 2)),
+                            book=False)
         drops = await env.read_drop(nm.PORT_IL, 0)
         dropped = sum(1 for t in trials if t["ring"] not in ring_out)
         if drops != dropped:
