@@ -15,6 +15,7 @@ module tm_fwd (
     input wire [       4*27-1:0] cfg_pcp_map,
     input wire [`TM_CLASS_W-1:0] cfg_ptp_class,
     input wire [`TM_CLASS_W-1:0] cfg_sup_class,
+    input wire [  `TM_LEN_W-1:0] cfg_max_len,
 
     // parsed headers: 0 ring A, 1 ring B, 2 interlink
     input wire [             2:0] hdr_valid,
@@ -108,6 +109,7 @@ module tm_fwd (
           .cfg_pcp_map    (cfg_pcp_map[27*p+:27]),
           .cfg_ptp_class  (cfg_ptp_class),
           .cfg_sup_class  (cfg_sup_class),
+          .cfg_max_len    (cfg_max_len),
           .hdr_valid      (hdr_valid[p]),
           .hdr            (hdr[`TM_HDR_W*p+:`TM_HDR_W]),
           .ptp_valid      (ptp_valid[p]),

@@ -16,6 +16,7 @@ module tm_fwd_ring #(
     input wire [           26:0] cfg_pcp_map,
     input wire [`TM_CLASS_W-1:0] cfg_ptp_class,
     input wire [`TM_CLASS_W-1:0] cfg_sup_class,
+    input wire [  `TM_LEN_W-1:0] cfg_max_len,
 
     // parser
     input wire                  hdr_valid,
@@ -83,6 +84,8 @@ module tm_fwd_ring #(
   localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;
 
   localparam [`TM_LEN_W-1:0] HEAD_LEN = 14'd32;
+  localparam [`TM_LEN_W-1:0] MIN_LEN = 14'd60;
+  localparam [11:0] MIN_LSDU = 12'd6;
 
   // ---------------------------------------------------------------------------
   // Header classification, sampled once per frame
@@ -137,6 +140,12 @@ module tm_fwd_ring #(
     base_desc[`TM_DESC_PATH]       = hdr[`TM_HDR_PATH];
   end
 
+  // length stated by the HSR tag, 0 when it states none or exceeds MAX_LEN - 4
+  wire [`TM_LEN_W-1:0] lsdu_len = {2'b00, hdr[`TM_HDR_SIZE]} + (hdr[`TM_HDR_VLAN] ? 14'd18 : 14'd14);
+  wire [`TM_LEN_W-1:0] stated_len = (lsdu_len < MIN_LEN) ? MIN_LEN : lsdu_len;
+  wire stated_ok = hdr[`TM_HDR_HSR] && hdr[`TM_HDR_SIZE] >= MIN_LSDU &&
+      {1'b0, stated_len} + 15'd4 <= {1'b0, cfg_max_len};
+
   wire forward_ok = !(to_node && !multicast) && cfg_port_enable[OTHER];
   wire deliver_ok = (multicast || to_node) && !hdr[`TM_HDR_SUP] && cfg_port_enable[`TM_DEST_IL];
   wire host_copy = (hdr[`TM_HDR_PTP] || hdr[`TM_HDR_SUP] || kind == KIND_PDELAY) && cfg_port_enable[`TM_DEST_HOST];
@@ -156,6 +165,7 @@ module tm_fwd_ring #(
   reg [SLOTS-1:0] slot_end_ok;
   reg [SLOTS-1:0] slot_end_runt;
   reg [`TM_LEN_W-1:0] slot_len[0:SLOTS-1];
+  reg [`TM_LEN_W-1:0] slot_stated[0:SLOTS-1];
   reg [SLOTS-1:0] slot_done;
 
   reg [PTR_W-1:0] write_ptr_reg;
@@ -264,7 +274,7 @@ module tm_fwd_ring #(
     desc[`TM_DESC_HOLD_PORT] = hold ? act_wait_port_reg : {`TM_PORT_W{1'b0}};
     desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
     desc[`TM_DESC_PTP_SEQ]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_seq[decide_slot] : 16'd0;
-    desc[`TM_DESC_LEN] = slot_end[decide_slot] ? slot_len[decide_slot] : {`TM_LEN_W{1'b0}};
+    desc[`TM_DESC_LEN] = slot_end[decide_slot] ? slot_len[decide_slot] : slot_stated[decide_slot];
   end
 
   wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
@@ -418,6 +428,7 @@ module tm_fwd_ring #(
       slot_forward[write_slot] <= forward_ok;
       slot_deliver[write_slot] <= deliver_ok;
       slot_host[write_slot]    <= host_copy;
+      slot_stated[write_slot]  <= stated_ok ? stated_len : {`TM_LEN_W{1'b0}};
     end
     if (ptp_valid) slot_ptp_seq[end_slot] <= ptp_seq_id;
     if (end_valid) begin
@@ -465,6 +476,6 @@ module tm_fwd_ring #(
     1'b0,
     adm_drop[`TM_DEST_HOST],
     adm_drop[`TM_DEST_B:`TM_DEST_A],
-    vd_gen, hdr[`TM_HDR_VID], hdr[`TM_HDR_SIZE], hdr[`TM_HDR_ETYPE]};
+    vd_gen, hdr[`TM_HDR_VID], hdr[`TM_HDR_ETYPE]};
 
 endmodule

@@ -431,6 +431,7 @@ module tm_hsr_engine (
       .cfg_pcp_map    (cfg_pcp_map),
       .cfg_ptp_class  (cfg_ptp_class),
       .cfg_sup_class  (cfg_sup_class),
+      .cfg_max_len    (cfg_max_len),
       .hdr_valid      (hdr_valid),
       .hdr            (hdr),
       .ptp_valid      (ptp_valid),
