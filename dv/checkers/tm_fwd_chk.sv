@@ -78,7 +78,10 @@ module tm_fwd_ring_chk (
     input wire       act_verdict_reg,
     input wire       lk_valid,
     input wire       wait_push,
-    input wire [2:0] wait_count_reg
+    input wire [2:0] wait_count_reg,
+    input wire       charge_valid,
+    input wire [3:0] chg_head_reg,
+    input wire [3:0] chg_tail_reg
 );
 
   a_slot_room :
@@ -100,6 +103,14 @@ module tm_fwd_ring_chk (
   a_wait_room :
   assert property (@(posedge clk) disable iff (rst) wait_push |-> wait_count_reg < 3'd4)
   else $error("tm_fwd_chk: deferred-verdict list overflow");
+
+  a_charge_owed :
+  assert property (@(posedge clk) disable iff (rst) charge_valid |-> chg_head_reg != chg_tail_reg)
+  else $error("tm_fwd_chk: charge report without a decision");
+
+  a_charge_room :
+  assert property (@(posedge clk) disable iff (rst) (chg_tail_reg - chg_head_reg) <= 4'd8)
+  else $error("tm_fwd_chk: charge report tracking overflow");
 
 endmodule
 
@@ -160,7 +171,10 @@ bind tm_fwd_ring tm_fwd_ring_chk u_chk (
     .act_verdict_reg(act_verdict_reg),
     .lk_valid       (lk_valid),
     .wait_push      (wait_push),
-    .wait_count_reg (wait_count_reg)
+    .wait_count_reg (wait_count_reg),
+    .charge_valid   (charge_valid),
+    .chg_head_reg   (chg_head_reg),
+    .chg_tail_reg   (chg_tail_reg)
 );
 
 bind tm_fwd_seq tm_fwd_seq_chk u_chk (

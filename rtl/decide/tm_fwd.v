@@ -39,6 +39,11 @@ module tm_fwd (
     input  wire [           `TM_NPORT-1:0] adm_valid,
     input  wire [ `TM_NPORT*`TM_NPORT-1:0] adm_drop,
 
+    // charge reports of the ring writers, one per decision, in order
+    input wire [1:0] charge_valid,
+    input wire [1:0] charge_cut,
+    input wire [1:0] charge_over,
+
     // settlement of held interlink copies, ordered after the decisions they settle
     output wire                  settle_valid,
     output wire [`TM_PORT_W-1:0] settle_port,
@@ -79,7 +84,8 @@ module tm_fwd (
     output wire [`TM_NPORT-1:0] ev_untagged,
     output wire [`TM_NPORT-1:0] ev_own,
     output wire [`TM_NPORT-1:0] ev_wrong_lan,
-    output wire [`TM_NPORT-1:0] ev_suppressed
+    output wire [`TM_NPORT-1:0] ev_suppressed,
+    output wire [`TM_NPORT-1:0] ev_length_error
 );
 
   // ---------------------------------------------------------------------------
@@ -94,6 +100,7 @@ module tm_fwd (
   wire [1:0] ring_untagged;
   wire [1:0] ring_own;
   wire [1:0] ring_suppressed;
+  wire [1:0] ring_length_error;
 
   genvar p;
   generate
@@ -137,13 +144,17 @@ module tm_fwd (
           .dec_desc       (ring_dec_desc[`TM_DESC_W*p+:`TM_DESC_W]),
           .adm_valid      (adm_valid[p]),
           .adm_drop       (adm_drop[`TM_NPORT*p+:`TM_NPORT]),
+          .charge_valid   (charge_valid[p]),
+          .charge_cut     (charge_cut[p]),
+          .charge_over    (charge_over[p]),
           .hold_settle    (ring_hold[p]),
           .ev_unique      (ring_unique[p]),
           .ev_duplicate   (ring_duplicate[p]),
           .ev_stale       (ring_stale[p]),
           .ev_untagged    (ring_untagged[p]),
           .ev_own         (ring_own[p]),
-          .ev_suppressed  (ring_suppressed[p])
+          .ev_suppressed  (ring_suppressed[p]),
+          .ev_length_error(ring_length_error[p])
       );
     end
   endgenerate
@@ -242,6 +253,7 @@ module tm_fwd (
   assign ev_untagged                = {2'b00, ring_untagged};
   assign ev_own                     = {2'b00, ring_own};
   assign ev_suppressed              = {2'b00, ring_suppressed};
+  assign ev_length_error            = {2'b00, ring_length_error};
   assign ev_wrong_lan               = {`TM_NPORT{1'b0}};
 
   // release 1 runs DANH whatever the mode field says

@@ -50,6 +50,9 @@ module tm_fwd_ring #(
     output reg  [`TM_DESC_W-1:0] dec_desc,
     input  wire                  adm_valid,
     input  wire [ `TM_NPORT-1:0] adm_drop,
+    input  wire                  charge_valid,
+    input  wire                  charge_cut,
+    input  wire                  charge_over,
 
     // a deferred verdict waits for its decision
     output wire hold_settle,
@@ -60,7 +63,8 @@ module tm_fwd_ring #(
     output reg ev_stale,
     output reg ev_untagged,
     output reg ev_own,
-    output reg ev_suppressed
+    output reg ev_suppressed,
+    output reg ev_length_error
 );
 
   // ---------------------------------------------------------------------------
@@ -72,6 +76,8 @@ module tm_fwd_ring #(
   localparam ADM_W = 4;
   localparam WAIT_DEPTH = 4;
   localparam WAIT_W = 3;
+  localparam CHG_DEPTH = 8;
+  localparam CHG_W = 4;
 
   localparam [`TM_PORT_W-1:0] OTHER = (PORT == `TM_PORT_A) ? `TM_PORT_B : `TM_PORT_A;
 
@@ -198,6 +204,8 @@ module tm_fwd_ring #(
   reg act_il_reg;
   reg act_adm_reg;
   reg act_adm_ok_reg;
+  reg act_charge_reg;
+  reg act_cut_reg;
 
   // deferred verdicts waiting for their settlement
   reg [WAIT_DEPTH-1:0] wait_valid_reg;
@@ -215,7 +223,15 @@ module tm_fwd_ring #(
   reg [ADM_W-1:0] adm_head_reg;
   reg [ADM_W-1:0] adm_tail_reg;
 
-  wire fate_now = act_busy_reg && act_decided_reg && slot_end[act_slot_reg] && (!act_il_reg || act_adm_reg);
+  // charge reports still owed, one per decision, and whether each belongs to
+  // the active frame or was charged from a stated length
+  reg [CHG_DEPTH-1:0] chg_mark_reg;
+  reg [CHG_DEPTH-1:0] chg_stated_reg;
+  reg [CHG_W-1:0] chg_head_reg;
+  reg [CHG_W-1:0] chg_tail_reg;
+
+  wire fate_now = act_busy_reg && act_decided_reg && slot_end[act_slot_reg] && act_charge_reg &&
+      (!act_il_reg || act_adm_reg);
   wire act_free = !act_busy_reg || fate_now;
 
   // ---------------------------------------------------------------------------
@@ -277,6 +293,8 @@ module tm_fwd_ring #(
     desc[`TM_DESC_LEN] = slot_end[decide_slot] ? slot_len[decide_slot] : slot_stated[decide_slot];
   end
 
+  wire decide_stated = !slot_end[decide_slot] && slot_stated[decide_slot] != {`TM_LEN_W{1'b0}};
+
   wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
   wire lookup_counted = lookup_decided && !ended_runt;
   wire count_unique = lookup_counted && code_new;
@@ -304,6 +322,15 @@ module tm_fwd_ring #(
   wire adm_for_act = adm_valid && adm_mark_reg[adm_head_reg[ADM_W-2:0]];
 
   // ---------------------------------------------------------------------------
+  // Charge reports
+  // ---------------------------------------------------------------------------
+  // The switch reports, for every decision in order, whether the frame's
+  // buffered copies were cut. A cut frame has failed, like a bad FCS.
+  wire [CHG_W-2:0] chg_head = chg_head_reg[CHG_W-2:0];
+  wire chg_for_act = charge_valid && chg_mark_reg[chg_head];
+  wire chg_over_stated = charge_valid && charge_over && chg_stated_reg[chg_head];
+
+  // ---------------------------------------------------------------------------
   // Control registers
   // ---------------------------------------------------------------------------
   integer k;
@@ -320,6 +347,7 @@ module tm_fwd_ring #(
       act_decided_reg <= 1'b0;
       act_il_reg      <= 1'b0;
       act_adm_reg     <= 1'b0;
+      act_charge_reg  <= 1'b0;
       act_wait_reg    <= 1'b0;
       lk_valid        <= 1'b0;
       fate_valid      <= 1'b0;
@@ -330,12 +358,15 @@ module tm_fwd_ring #(
       wait_tail_reg   <= {(WAIT_W - 1) {1'b0}};
       adm_head_reg    <= {ADM_W{1'b0}};
       adm_tail_reg    <= {ADM_W{1'b0}};
+      chg_head_reg    <= {CHG_W{1'b0}};
+      chg_tail_reg    <= {CHG_W{1'b0}};
       ev_unique       <= 1'b0;
       ev_duplicate    <= 1'b0;
       ev_stale        <= 1'b0;
       ev_untagged     <= 1'b0;
       ev_own          <= 1'b0;
       ev_suppressed   <= 1'b0;
+      ev_length_error <= 1'b0;
     end else begin
       // header into a slot
       if (hdr_valid && !slots_full) begin
@@ -357,6 +388,7 @@ module tm_fwd_ring #(
         act_decided_reg <= 1'b0;
         act_il_reg      <= 1'b0;
         act_adm_reg     <= 1'b0;
+        act_charge_reg  <= 1'b0;
         act_wait_reg    <= 1'b0;
       end else if (fate_now) begin
         act_busy_reg <= 1'b0;
@@ -389,6 +421,11 @@ module tm_fwd_ring #(
       if (adm_valid) adm_head_reg <= adm_head_reg + 4'd1;
       if (adm_for_act) act_adm_reg <= 1'b1;
 
+      // charge reports
+      if (decide_now) chg_tail_reg <= chg_tail_reg + 4'd1;
+      if (charge_valid) chg_head_reg <= chg_head_reg + 4'd1;
+      if (chg_for_act) act_charge_reg <= 1'b1;
+
       // deferred verdicts
       for (k = 0; k < WAIT_DEPTH; k = k + 1) begin
         if (dt_settle_valid && wait_valid_reg[k] && !wait_resolved_reg[k] &&
@@ -414,6 +451,7 @@ module tm_fwd_ring #(
       ev_suppressed <= lookup_counted && !act_forward_reg;
       ev_untagged <= decide_now && decide_kind == KIND_UNTAGGED;
       ev_own <= decide_now && decide_kind == KIND_OWN;
+      ev_length_error <= chg_over_stated;
     end
   end
 
@@ -450,11 +488,17 @@ module tm_fwd_ring #(
       act_wait_gen_reg  <= vd_wait_gen;
     end
 
-    if (fate_now) fate_ok <= slot_end_ok[act_slot_reg] && (!act_il_reg || act_adm_ok_reg);
+    if (fate_now) fate_ok <= slot_end_ok[act_slot_reg] && !act_cut_reg && (!act_il_reg || act_adm_ok_reg);
     if (decide_now) dec_desc <= desc;
 
     if (adm_push) adm_mark_reg[adm_tail_reg[ADM_W-2:0]] <= adm_mark;
     if (adm_for_act) act_adm_ok_reg <= !adm_drop[`TM_DEST_IL];
+
+    if (decide_now) begin
+      chg_mark_reg[chg_tail_reg[CHG_W-2:0]]   <= lookup_decided;
+      chg_stated_reg[chg_tail_reg[CHG_W-2:0]] <= decide_stated;
+    end
+    if (chg_for_act) act_cut_reg <= charge_cut;
 
     for (k = 0; k < WAIT_DEPTH; k = k + 1) begin
       if (dt_settle_valid && wait_valid_reg[k] && !wait_resolved_reg[k] &&

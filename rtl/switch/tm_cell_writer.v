@@ -66,7 +66,12 @@ module tm_cell_writer #(
     output wire [`TM_CELL_W-1:0] fr_head,
     output wire [`TM_CELL_W-1:0] fr_tail,
     output wire [           6:0] fr_ncells,
-    input  wire                  fr_ready
+    input  wire                  fr_ready,
+
+    // charge report of every decided ring frame, in record order
+    output reg charge_valid,
+    output reg charge_cut,
+    output reg charge_over
 );
 
   localparam CW = `TM_CELL_W;
@@ -91,13 +96,18 @@ module tm_cell_writer #(
   reg  [           6:0] rec_charge                                   [0:NREC-1];
   reg                   rec_held                                     [0:NREC-1];
   reg  [           2:0] rec_tag                                      [0:NREC-1];
+  reg                   rec_settled                                  [0:NREC-1];
+  reg                   rec_cut                                      [0:NREC-1];
+  reg                   rec_over                                     [0:NREC-1];
 
   reg  [           2:0] rec_wp_reg;
   reg  [           2:0] rec_rp_reg;
   reg  [           2:0] rec_dp_reg;
+  reg  [           2:0] rec_cp_reg;
   wire [           1:0] wp = rec_wp_reg[1:0];
   wire [           1:0] rp = rec_rp_reg[1:0];
   wire [           1:0] dp = rec_dp_reg[1:0];
+  wire [           1:0] cp = rec_cp_reg[1:0];
   wire                  rec_full = (rec_wp_reg - rec_rp_reg) == NREC;
 
   // ---------------------------------------------------------------------------
@@ -135,10 +145,16 @@ module tm_cell_writer #(
   // ---------------------------------------------------------------------------
   // Beat handling
   // ---------------------------------------------------------------------------
+  // The charge counts from the cycle its result arrives, so no cell is taken
+  // past it while the result is being recorded.
+  wire res_cur = res_valid && (dp == cur_rec_reg);
   wire cur_decided = rec_decided[cur_rec_reg];
-  wire cur_stop = in_frame_reg && !skip_reg && cur_decided && (rec_bufmask[cur_rec_reg] == 4'd0);
-  wire [6:0] cur_limit = !RING ? max_cells : cur_decided ? rec_charge[cur_rec_reg] : 7'd127;
-  wire reserve_ok = !RING || cur_decided || (undecided_reg < RESERVE);
+  wire cur_decided_now = cur_decided || res_cur;
+  wire [6:0] cur_charge = cur_decided ? rec_charge[cur_rec_reg] : res_charge;
+  wire cur_stop = in_frame_reg && !skip_reg && cur_decided &&
+      (rec_bufmask[cur_rec_reg] == 4'd0 || rec_over[cur_rec_reg]);
+  wire [6:0] cur_limit = !RING ? max_cells : cur_decided_now ? cur_charge : 7'd127;
+  wire reserve_ok = !RING || cur_decided_now || (undecided_reg < RESERVE);
   wire may_grow = (ncells_reg < cur_limit) && reserve_ok;
   wire start_ok = !RING || (undecided_reg < RESERVE);
 
@@ -272,7 +288,8 @@ module tm_cell_writer #(
   // ---------------------------------------------------------------------------
   // Retirement of the oldest record
   // ---------------------------------------------------------------------------
-  wire ret_ready = (rec_rp_reg != rec_wp_reg) && rec_decided[rp] && rec_done[rp];
+  wire [2:0] ret_end = RING ? rec_cp_reg : rec_wp_reg;
+  wire ret_ready = (rec_rp_reg != ret_end) && rec_decided[rp] && rec_done[rp];
   wire ret_keep = rec_bufmask[rp] != 4'd0;
   assign ew_req    = ret_ready && !rec_empty[rp] && ret_keep;
   assign ew_head   = rec_head[rp];
@@ -309,6 +326,17 @@ module tm_cell_writer #(
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Charge check
+  // ---------------------------------------------------------------------------
+  // A frame decided after it took more cells than its charge has outgrown it
+  // already. It is cut at its current cell, or marked bad if it has ended.
+  wire res_over = RING && res_valid && (res_bufmask != 4'd0) && !rec_empty[dp] &&
+      (rec_ncells[dp] > res_charge);
+  wire cut_at_charge = RING && (stage_status == TRUNC) && goto_skip && cur_decided_now;
+  wire report = RING && (rec_cp_reg != rec_dp_reg) && rec_settled[cp];
+  wire report_kept = rec_bufmask[cp] != 4'd0;
+
+  // ---------------------------------------------------------------------------
   // State update
   // ---------------------------------------------------------------------------
   wire alloc_undecided = RING && take && (new_rec || !cur_decided);
@@ -321,6 +349,8 @@ module tm_cell_writer #(
       rec_wp_reg    <= 3'd0;
       rec_rp_reg    <= 3'd0;
       rec_dp_reg    <= 3'd0;
+      rec_cp_reg    <= 3'd0;
+      charge_valid  <= 1'b0;
       in_frame_reg  <= 1'b0;
       skip_reg      <= 1'b0;
       stg_valid_reg <= 1'b0;
@@ -347,6 +377,9 @@ module tm_cell_writer #(
         rec_len[new_idx]     <= 12'd0;
         rec_status[new_idx]  <= {`TM_STAT_W{1'b0}};
         rec_tail[new_idx]    <= spare_cell;
+        rec_settled[new_idx] <= new_empty || frame_end;
+        rec_cut[new_idx]     <= 1'b0;
+        rec_over[new_idx]    <= 1'b0;
         rec_wp_reg           <= rec_wp_reg + 1'b1;
         cur_rec_reg          <= new_idx;
         in_frame_reg         <= 1'b1;
@@ -359,6 +392,12 @@ module tm_cell_writer #(
         skip_reg     <= 1'b0;
       end
       if (goto_skip) skip_reg <= 1'b1;
+      if (frame_end && !new_rec) rec_settled[cur_rec_reg] <= 1'b1;
+      if (goto_skip) begin
+        rec_settled[cur_rec_reg] <= 1'b1;
+        rec_cut[cur_rec_reg]     <= 1'b1;
+      end
+      if (cut_at_charge) rec_over[cur_rec_reg] <= 1'b1;
       if (mark_empty_done) rec_done[new_rec?new_idx : cur_rec_reg] <= 1'b1;
 
       // staging
@@ -384,7 +423,8 @@ module tm_cell_writer #(
           rec_done[stg_rec_reg]   <= 1'b1;
           rec_tail[stg_rec_reg]   <= stg_addr_reg;
           rec_len[stg_rec_reg]    <= stg_len_reg;
-          rec_status[stg_rec_reg] <= stg_status_reg;
+          rec_status[stg_rec_reg] <= (rec_cut[stg_rec_reg] || (res_over && dp == stg_rec_reg)) ?
+              (stg_status_reg | TRUNC) : stg_status_reg;
           rec_ncells[stg_rec_reg] <= stg_ncells_reg;
         end
       end
@@ -396,8 +436,20 @@ module tm_cell_writer #(
         rec_charge[dp]  <= res_charge;
         rec_dp_reg      <= rec_dp_reg + 1'b1;
       end
+      if (res_over) begin
+        rec_cut[dp]  <= 1'b1;
+        rec_over[dp] <= 1'b1;
+        if (rec_done[dp]) rec_status[dp] <= rec_status[dp] | TRUNC;
+      end
+
+      // charge report
+      charge_valid <= report;
+      if (report) rec_cp_reg <= rec_cp_reg + 1'b1;
       undecided_reg <= undecided_reg + (alloc_undecided && !(res_valid && alloc_to_dp) ? 7'd1 : 7'd0)
                      - (res_valid && RING ? rec_ncells[dp] : 7'd0);
+
+      charge_cut  <= report && report_kept && rec_cut[cp];
+      charge_over <= report && report_kept && rec_over[cp];
 
       if (retire) begin
         rec_valid[rp] <= 1'b0;

@@ -38,6 +38,11 @@ module tm_switch (
     input  wire [           `TM_GEN_W-1:0] settle_gen,
     input  wire                            settle_ok,
 
+    // ring frames whose buffered copies were cut at their charge
+    output wire [1:0] charge_valid,
+    output wire [1:0] charge_cut,
+    output wire [1:0] charge_over,
+
     // sequence numbers for new-tag frames
     output wire        seq_take,
     output wire [47:0] seq_take_src,
@@ -215,6 +220,9 @@ module tm_switch (
       wire [`TM_KEEP_W-1:0] b_keep_x;
       wire                  b_eof_x;
       wire [`TM_STAT_W-1:0] b_status_x;
+      wire                  charge_valid_x;
+      wire                  charge_cut_x;
+      wire                  charge_over_x;
 
       tm_head_fifo #(
           .BYPASS(RING)
@@ -261,6 +269,9 @@ module tm_switch (
         assign b_keep[p*`TM_KEEP_W+:`TM_KEEP_W]   = b_keep_x;
         assign b_eof[p]                           = b_eof_x;
         assign b_status[p*`TM_STAT_W+:`TM_STAT_W] = b_status_x;
+        assign charge_valid[p]                    = charge_valid_x;
+        assign charge_cut[p]                      = charge_cut_x;
+        assign charge_over[p]                     = charge_over_x;
       end
 
       tm_cell_writer #(
@@ -310,7 +321,10 @@ module tm_switch (
           .fr_head    (fr_head[p*CW+:CW]),
           .fr_tail    (fr_tail[p*CW+:CW]),
           .fr_ncells  (fr_ncells[p*7+:7]),
-          .fr_ready   (fr_ready[p])
+          .fr_ready   (fr_ready[p]),
+          .charge_valid(charge_valid_x),
+          .charge_cut  (charge_cut_x),
+          .charge_over (charge_over_x)
       );
     end
   endgenerate

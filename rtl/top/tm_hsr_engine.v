@@ -420,6 +420,10 @@ module tm_hsr_engine (
   wire [           `TM_NPORT-1:0] ev_own;
   wire [           `TM_NPORT-1:0] ev_wrong_lan;
   wire [           `TM_NPORT-1:0] ev_suppressed;
+  wire [           `TM_NPORT-1:0] ev_length_error;
+  wire [                     1:0] charge_valid;
+  wire [                     1:0] charge_cut;
+  wire [                     1:0] charge_over;
 
   tm_fwd u_fwd (
       .clk            (clk),
@@ -448,6 +452,9 @@ module tm_hsr_engine (
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),
       .adm_drop       (adm_drop),
+      .charge_valid   (charge_valid),
+      .charge_cut     (charge_cut),
+      .charge_over    (charge_over),
       .settle_valid   (settle_valid),
       .settle_port    (settle_port),
       .settle_gen     (settle_gen),
@@ -481,7 +488,8 @@ module tm_hsr_engine (
       .ev_untagged    (ev_untagged),
       .ev_own         (ev_own),
       .ev_wrong_lan   (ev_wrong_lan),
-      .ev_suppressed  (ev_suppressed)
+      .ev_suppressed  (ev_suppressed),
+      .ev_length_error(ev_length_error)
   );
 
   // the interlink requester is used by the PRP and RedBox modes only
@@ -566,6 +574,9 @@ module tm_hsr_engine (
       .settle_port    (settle_port),
       .settle_gen     (settle_gen),
       .settle_ok      (settle_ok),
+      .charge_valid   (charge_valid),
+      .charge_cut     (charge_cut),
+      .charge_over    (charge_over),
       .seq_take       (seq_take),
       .seq_take_src   (seq_take_src),
       .seq_next       (seq_next),
