@@ -4,7 +4,7 @@
 `include "tm_defs.vh"
 
 module tm_host_counters #(
-    parameter COUNT   = 86,
+    parameter COUNT   = 90,
     parameter INDEX_W = 7
 ) (
     input wire clk,
@@ -53,7 +53,8 @@ module tm_host_counters #(
   reg                s1_latch_reg;
 
   wire [INDEX_W-1:0] s0_index = rd_valid ? rd_index : scan_reg;
-  wire               scan_wrap = (scan_reg == COUNT - 1);
+  localparam [INDEX_W-1:0] LAST = COUNT - 1;
+  wire               scan_wrap = (scan_reg == LAST);
 
   always @(posedge clk) begin
     if (rst) begin

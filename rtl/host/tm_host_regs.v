@@ -29,7 +29,8 @@ module tm_host_regs (
     output wire irq,
 
     // status
-    input wire init_done,
+    input wire                init_done,
+    input wire [`TM_CELL_W:0] buf_free,
 
     // configuration
     output wire [              `TM_NPORT-1:0] cfg_port_enable,
@@ -64,8 +65,8 @@ module tm_host_regs (
     input wire [         2*9-1:0] ts_tag,
     input wire [2*`TM_TIME_W-1:0] ts_time,
 
-    // counter events: port p counter k at bit 13p + k
-    input wire [`TM_NPORT*13-1:0] ev_port,
+    // counter events: port p counter k at bit 14p + k
+    input wire [`TM_NPORT*14-1:0] ev_port,
     input wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop,
     input wire ev_evict,
     input wire ev_orphan
@@ -84,6 +85,7 @@ module tm_host_regs (
   localparam [15:0] ADDR_AGING = 16'h001C;
   localparam [15:0] ADDR_SUPPRESS_AGE = 16'h0020;
   localparam [15:0] ADDR_SPECIAL_CLASS = 16'h0024;
+  localparam [15:0] ADDR_BUF_FREE = 16'h0028;
   localparam [15:0] ADDR_PHY_RX_LAT_A = 16'h0180;
   localparam [15:0] ADDR_PHY_TX_LAT_A = 16'h0184;
   localparam [15:0] ADDR_PHY_RX_LAT_B = 16'h0190;
@@ -143,7 +145,7 @@ module tm_host_regs (
   localparam IRQ_TAIL_DROP = 4;
 
   localparam NQUEUE = `TM_NPORT * `TM_NCLASS;
-  localparam NPORT_CNT = 13;
+  localparam NPORT_CNT = 14;
   localparam NCOUNT = `TM_NPORT * NPORT_CNT + NQUEUE + 2;
   localparam CNT_INDEX_W = 7;
   localparam [CNT_INDEX_W-1:0] DROP_BASE = `TM_NPORT * NPORT_CNT;
@@ -427,6 +429,30 @@ module tm_host_regs (
   assign irq = |(irq_status_reg & irq_enable_reg);
 
   // ===========================================================================
+  // Free cells and their low-water mark
+  // ===========================================================================
+  localparam FREE_W = `TM_CELL_W + 1;
+
+  reg  [FREE_W-1:0] free_reg;
+  reg  [FREE_W-1:0] free_low_reg;
+  wire [FREE_W-1:0] free_low = (free_reg < free_low_reg) ? free_reg : free_low_reg;
+  wire              free_read;
+
+  // A read returns the mark including the current count, then restarts it
+  // from that count. Both read 0 until initialization is done.
+  always @(posedge clk) begin
+    if (rst) begin
+      free_reg     <= {FREE_W{1'b0}};
+      free_low_reg <= {FREE_W{1'b1}};
+    end else begin
+      free_reg <= init_done ? buf_free : {FREE_W{1'b0}};
+      if (!init_done) free_low_reg <= {FREE_W{1'b1}};
+      else if (free_read) free_low_reg <= free_reg;
+      else free_low_reg <= free_low;
+    end
+  end
+
+  // ===========================================================================
   // Read channel
   // ===========================================================================
   reg         ar_held_reg;
@@ -477,8 +503,8 @@ module tm_host_regs (
   wire cnt_global_hit = (ra[15:4] == REGION_GLOBAL_CNT);
   wire cnt_hit = cnt_port_hit | cnt_drop_hit | cnt_global_hit;
 
-  // port p, counter k is at 13p + k
-  wire [CNT_INDEX_W-1:0] port_index = {2'b00, ra[8:7], 3'b000} + {3'b000, ra[8:7], 2'b00} + {5'd0, ra[8:7]} + {3'd0, ra[6:3]};
+  // port p, counter k is at 14p + k
+  wire [CNT_INDEX_W-1:0] port_index = {1'b0, ra[8:7], 4'b0000} - {4'b0000, ra[8:7], 1'b0} + {3'd0, ra[6:3]};
   wire [CNT_INDEX_W-1:0] drop_index = DROP_BASE + {2'b00, ra[7:3]};
   wire [CNT_INDEX_W-1:0] global_index = GLOBAL_BASE + {6'd0, ra[3]};
   wire [CNT_INDEX_W-1:0] cnt_index = cnt_port_hit ? port_index : cnt_drop_hit ? drop_index : global_index;
@@ -519,6 +545,7 @@ module tm_host_regs (
       ADDR_AGING:            read_value = {16'd0, aging_reg};
       ADDR_SUPPRESS_AGE:     read_value = {16'd0, suppress_age_reg};
       ADDR_SPECIAL_CLASS:    read_value = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
+      ADDR_BUF_FREE:         read_value = init_done ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
       ADDR_PHY_RX_LAT_A:     read_value = rx_lat_reg[0];
       ADDR_PHY_TX_LAT_A:     read_value = tx_lat_reg[0];
       ADDR_PHY_RX_LAT_B:     read_value = rx_lat_reg[1];
@@ -559,7 +586,8 @@ module tm_host_regs (
     if (rd_s2_reg) rdata_reg <= read_value;
   end
 
-  assign ts_pop = rd_s2_reg & (rq == ADDR_TS_FRAC);
+  assign ts_pop    = rd_s2_reg & (rq == ADDR_TS_FRAC);
+  assign free_read = rd_s2_reg & (rq == ADDR_BUF_FREE);
 
   // ===========================================================================
   // Configuration outputs

@@ -538,7 +538,7 @@ module tm_hsr_engine (
   wire [`TM_NPORT*`TM_DESC_W-1:0] eg_desc;
   wire [`TM_NPORT*`TM_TIME_W-1:0] eg_ts;
   wire [ `TM_NPORT*`TM_RAW_W-1:0] eg_raw;
-  wire [            `TM_CELL_W:0] free_cells_unused;
+  wire [            `TM_CELL_W:0] free_cells;
   wire [                     1:0] loc_ready_unused;
   wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
   wire [                     1:0] ring_in_ready_unused = in_ready[1:0];
@@ -550,7 +550,7 @@ module tm_hsr_engine (
       .clk            (clk),
       .rst            (rst),
       .init_done      (switch_init_done),
-      .free_cells     (free_cells_unused),
+      .free_cells     (free_cells),
       .cfg_port_enable(cfg_port_enable),
       .cfg_max_len    (cfg_max_len),
       .cfg_strict     (cfg_strict),
@@ -765,8 +765,9 @@ module tm_hsr_engine (
   // ===========================================================================
   // Registers and counters
   // ===========================================================================
-  // events of port p, counter k, at bit 13p + k
-  wire [12:0] events_a = {
+  // events of port p, counter k, at bit 14p + k
+  wire [13:0] events_a = {
+    ev_length_error[0],
     ev_suppressed[0],
     mac_rx_ev_preamble[0],
     ev_own[0],
@@ -781,7 +782,8 @@ module tm_hsr_engine (
     mac_rx_ev_frame[0],
     mac_tx_ev_frame[0]
   };
-  wire [12:0] events_b = {
+  wire [13:0] events_b = {
+    ev_length_error[1],
     ev_suppressed[1],
     mac_rx_ev_preamble[1],
     ev_own[1],
@@ -796,7 +798,8 @@ module tm_hsr_engine (
     mac_rx_ev_frame[1],
     mac_tx_ev_frame[1]
   };
-  wire [12:0] events_il = {
+  wire [13:0] events_il = {
+    ev_length_error[2],
     ev_suppressed[2],
     il_ev_preamble,
     ev_own[2],
@@ -811,7 +814,8 @@ module tm_hsr_engine (
     il_ev_rx,
     il_ev_tx
   };
-  wire [12:0] events_host = {
+  wire [13:0] events_host = {
+    ev_length_error[3],
     ev_suppressed[3],
     host_ev_preamble,
     ev_own[3],
@@ -849,6 +853,7 @@ module tm_hsr_engine (
       .s_axil_rready   (s_axil_rready),
       .irq             (irq),
       .init_done       (init_done),
+      .buf_free        (free_cells),
       .cfg_port_enable (cfg_port_enable),
       .cfg_mode        (cfg_mode),
       .cfg_own_mac     (cfg_own_mac),
