@@ -439,14 +439,18 @@ module tm_host_regs (
   wire              free_read;
 
   // A read returns the mark including the current count, then restarts it
-  // from that count. Both read 0 until initialization is done.
+  // from that count. The count is valid from the cycle after init_done rises,
+  // and both read 0 until then.
+  reg free_valid_reg;
   always @(posedge clk) begin
     if (rst) begin
-      free_reg     <= {FREE_W{1'b0}};
-      free_low_reg <= {FREE_W{1'b1}};
+      free_valid_reg <= 1'b0;
+      free_reg       <= {FREE_W{1'b0}};
+      free_low_reg   <= {FREE_W{1'b1}};
     end else begin
-      free_reg <= init_done ? buf_free : {FREE_W{1'b0}};
-      if (!init_done) free_low_reg <= {FREE_W{1'b1}};
+      free_valid_reg <= init_done;
+      free_reg       <= buf_free;
+      if (!free_valid_reg) free_low_reg <= {FREE_W{1'b1}};
       else if (free_read) free_low_reg <= free_reg;
       else free_low_reg <= free_low;
     end
@@ -545,7 +549,7 @@ module tm_host_regs (
       ADDR_AGING:            read_value = {16'd0, aging_reg};
       ADDR_SUPPRESS_AGE:     read_value = {16'd0, suppress_age_reg};
       ADDR_SPECIAL_CLASS:    read_value = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
-      ADDR_BUF_FREE:         read_value = init_done ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
+      ADDR_BUF_FREE:         read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
       ADDR_PHY_RX_LAT_A:     read_value = rx_lat_reg[0];
       ADDR_PHY_TX_LAT_A:     read_value = tx_lat_reg[0];
       ADDR_PHY_RX_LAT_B:     read_value = rx_lat_reg[1];

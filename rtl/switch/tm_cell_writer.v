@@ -351,6 +351,8 @@ module tm_cell_writer #(
       rec_dp_reg    <= 3'd0;
       rec_cp_reg    <= 3'd0;
       charge_valid  <= 1'b0;
+      charge_cut    <= 1'b0;
+      charge_over   <= 1'b0;
       in_frame_reg  <= 1'b0;
       skip_reg      <= 1'b0;
       stg_valid_reg <= 1'b0;
