@@ -40,7 +40,8 @@ lookup only after its fate.
 
 Every configuration field a ring frame uses is sampled once, in the cycle of
 its header, so a register write while traffic flows affects a frame wholly
-or not at all.
+or not at all. ``MAX_LEN`` is one of them, for the stated length of
+section 2.4.
 
 2.2 Classification
 ------------------
@@ -92,10 +93,25 @@ host            the frame is PTP or supervision (every copy, whatever the verdic
 A peer-delay frame goes to the host only, and the other kinds have no
 destination. An interlink copy of a deferred verdict is held: ``HOLD`` is set
 with ``HOLD_PORT`` and ``HOLD_GEN`` from the verdict. ``META`` is set when
-the host is a destination or the frame is PTP. ``LEN`` is the frame length if
-the frame had ended before the cycle of the decision, and 0 otherwise.
-``CLASS`` is ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise
-``PCP_MAP`` of the port.
+the host is a destination or the frame is PTP. ``CLASS`` is
+``SPECIAL_CLASS`` for PTP and supervision frames, otherwise ``PCP_MAP`` of
+the port.
+
+``LEN`` is the frame length if the frame had ended before the cycle of the
+decision. Otherwise it is the length that the HSR tag states, which the
+switch charges until the frame ends. The stated length is formed at the
+header from the LSDU size ``S`` as listed below, and 0 makes admission
+charge a frame of ``MAX_LEN`` - 4 bytes.
+
+=========================================================  ============================
+Frame at the header                                        ``LEN`` while still arriving
+=========================================================  ============================
+no HSR tag                                                 0
+``S`` below 6                                              0
+``max(60, S + 14)`` untagged, ``max(60, S + 18)`` with a   that length
+VLAN tag, at most ``MAX_LEN`` - 4
+that length above ``MAX_LEN`` - 4                          0
+=========================================================  ============================
 
 A lookup frame whose end with a non-zero status arrived before the cycle of
 its decision has not started on any egress, so it gets no destination. If
@@ -108,9 +124,20 @@ decision keeps its destinations and is stomped on the way out.
 --------
 
 The fate of a looked-up frame is given once its decision is out, its end has
-arrived and, if the interlink was a destination, its admission result is in.
-``fate_ok`` is 1 when the end status is zero and the interlink copy, if any,
-was not tail-dropped. Admission results are matched to decisions in order.
+arrived, its charge report has arrived and, if the interlink was a
+destination, its admission result is in. ``fate_ok`` is 1 when the end
+status is zero, the frame was not cut and the interlink copy, if any, was not
+tail-dropped. Admission results are matched to decisions in order.
+
+The switch sends one charge report (``charge_valid``) for every decision of
+a ring port, in decision order, once the frame has ended in its cell writer
+and been admitted. ``charge_cut`` says that its buffered copies were cut,
+either at their charge (``charge_over``) or because the ingress reserve ran
+out before the decision. A cut frame fails like a frame with a bad FCS, so
+the duplicate table undoes it and a held copy of the other port is
+delivered. The cell writer registers the report after the frame's admission
+result, so the fate of every looked-up frame now follows its admission
+result, not only that of a frame with an interlink destination.
 
 2.6 Counter events
 ------------------
@@ -126,6 +153,8 @@ Event              Pulsed
                    settlement of a deferred verdict when it succeeded
 ``STALE``          at the decision of a stale verdict
 ``SUPPRESSED``     at the decision of a lookup frame with ``vd_forward`` 0
+``LENGTH_ERROR``   at the charge report of a frame cut at its charge, when
+                   its ``LEN`` was a stated length
 ``UNTAGGED``       at the decision of an untagged frame
 ``OWN``            at the decision of an own frame
 ``WRONG_LAN``      never in DANH mode
@@ -191,6 +220,8 @@ frame slots per ring port    4       a 64-byte frame holds a slot about 22 cycle
                                      against a 21-cycle frame period
 deferred verdicts per port   4       lookups wait while four are open
 admission results owed       8       results come within 4 cycles of a decision
+charge reports owed          8       the cell writer holds 4 frames, and admission
+                                     holds 2 decisions per port
 MARK queue                   4       one take per tagged frame
 settlement queue             8       a deferred decision waits a few cycles at most
 ===========================  ======  ================================================
@@ -201,7 +232,11 @@ settlement queue             8       a deferred decision waits a few cycles at m
 The suite ``fwd`` drives the ports of ``tm_fwd`` directly. The testbench plays
 the three parsers, a duplicate table that computes its verdicts, commits,
 marks, suppression and settlements from the table's behaviour contract, and
-the switch (admission results with optional tail drops, sequence takes). Each
+the switch (admission results with optional tail drops, charge reports,
+sequence takes). The charge reports follow the switch's rule: a frame still
+arriving at its decision is cut when its cell count exceeds that of its
+``LEN``, or of ``MAX_LEN`` - 4 when ``LEN`` is 0, and the testbench can add
+cuts at a given rate that are not at the charge. Each
 decision, fate, MARK, settlement and counter event is compared with the
 transaction-level model ``dv/model/fwd_model.py``. The testbench also counts
 interlink deliveries per source and number from the decisions, fates and
@@ -225,7 +260,12 @@ Test                            Content
                                 the sequence number wrapping
 ``test_host_frames``            raw and redundant host frames, every mask, enables changed
 ``test_config_changes``         forwarding registers rewritten while traffic flows
-``test_backpressure``           slow lookups, late verdicts, tail drops, slow MARK queue
+``test_backpressure``           slow lookups, late verdicts, tail drops, slow MARK queue, cuts
+                                that are not at the charge
+``test_len_from_lsdu``          ``LEN`` from LSDU sizes exact, one cell short, long, 0, 5, 6,
+                                at and above ``MAX_LEN`` - 4, with and without VLAN tag and
+                                ``MAX_LEN`` of 1,528 and 700, and the fate and
+                                ``LENGTH_ERROR`` of each cut frame
 ``test_reset_mid_traffic``      reset in mid-traffic, headers in the first cycle after it
 ==============================  ===============================================================
 

@@ -46,12 +46,13 @@ strobes given.
 3. Counters
 ===========
 
-The 86 counters (13 per port, 32 tail-drop counters, evictions and orphan
+The 90 counters (14 per port, 32 tail-drop counters, evictions and orphan
 Follow_Ups) live in a 128 x 64 one-read one-write register file behind
 ``tm_ram_1r1w``. Each word holds the 48-bit count and the 16-bit high half
 latched by the last ``CNT_LO`` read of that counter, so every counter has its
-own latch. The counter index is 13p + k for port counters, 52 + 8e + c for
-tail drops, 84 for evictions and 85 for orphans.
+own latch. The counter index is 14p + k for port counters, which is also the
+bit of ``ev_port`` that counts them, 56 + 8e + c for tail drops, 88 for
+evictions and 89 for orphans.
 
 Each counter has an 8-bit pending register in flops that adds its events in
 the cycle they arrive. A read-modify-write loop visits one counter per
@@ -59,7 +60,7 @@ cycle, in turn, and folds its pending count into the stored value. A host
 read of a counter takes the next slot for that counter, so its value and the
 stored value are the same sum. Events that arrive in the cycle of the fold
 stay pending, so no event is lost. Host reads take at most one slot in four,
-so a counter is folded at least once every 172 cycles and its pending count
+so a counter is folded at least once every 180 cycles and its pending count
 stays below 255 even with an event in every cycle. An assertion checks that
 bound.
 
@@ -69,7 +70,20 @@ after reset without a sweep. The register file returns old data when one
 address is read and written in the same cycle, so the word written in the
 previous slot is forwarded.
 
-4. Interrupts
+4. Free cells
+=============
+
+``BUF_FREE`` is formed from the switch's ``free_cells``, which is registered
+once in ``buf_free``. A low-water register takes the smaller of itself and
+the registered count in every cycle. A read of ``BUF_FREE`` returns the count
+and the smaller of the two, and in the cycle its data is taken the low-water
+register is loaded with the count, so the next read starts from it. The
+low-water register is held at its maximum, and both fields read 0, until the
+cycle after ``init_done`` rises, which is the first cycle whose registered
+count was sampled with initialization done. A dip of one cycle is kept, and the count read is
+the switch's count of one cycle before the read data is selected.
+
+5. Interrupts
 =============
 
 ``irq`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, taken from registers.
@@ -90,7 +104,7 @@ Bit  Event                                        Set condition
 Because bit 1 follows the FIFO level, writing 1 to it clears it only once the
 FIFO is empty.
 
-5. Transmit timestamp FIFO
+6. Transmit timestamp FIFO
 ==========================
 
 The FIFO holds 16 entries of tag, egress port and 96-bit time in flops. Ring
@@ -101,7 +115,7 @@ same cycle frees its slot for a new entry. An entry that finds the FIFO full
 is dropped and sets status bit 2. A read of ``TS_FRAC`` pops the head entry,
 and the ``TS_*`` registers read zero while the FIFO is empty.
 
-6. Configuration outputs
+7. Configuration outputs
 ========================
 
 The configuration buses and their packing are given below. Ports and
@@ -136,20 +150,23 @@ A write of ``PHC_CMD`` bit 0 or bit 1 gives a one-cycle ``phc_set_valid`` or
 the latch registers in the cycle of the write. The ``ASYM`` registers belong
 to release 2 and read as zero.
 
-7. Verification
+8. Verification
 ===============
 
 The suite ``host_regs`` runs the block alone against the register model
 ``dv/model/regs_model.py``, which is written from the interface
-specification. Its 14 tests pass: reset values of every defined register and
+specification. The testbench adds counter 13 of each port and ``BUF_FREE``
+to the model, and checks ``BUF_FREE`` against the rule of section 4 with
+the free-cell input driven by the test. Its 16 tests pass: reset values of every defined register and
 of 60 undefined addresses, an access in the first cycle after reset, 400
 random writes with random strobes, a write and a read of one register in the
 same cycle, all counters under dense events, reads while every counter counts
 in every cycle, the per-counter high-half latch, interrupts with the event in
 the exact cycle of the clearing write, the timestamp FIFO with paired pushes
 and overflow, PHC commands and latch, the packing of every configuration
-output, a reset in the middle of traffic, and a compiled check of the C
-header against the model. Counts above 2^32 are not reached in simulation,
+output, a reset in the middle of traffic, counter 13 of each port alone,
+``BUF_FREE`` before and after initialization with dips between reads and a
+dip of one cycle, and a compiled check of the C header against the model. Counts above 2^32 are not reached in simulation,
 so the high halves are only seen as zero.
 
 One synthesis run of the block alone at the slow corner met the 3.2 ns clock

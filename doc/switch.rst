@@ -125,6 +125,33 @@ list. A frame that no buffered destination took is freed by its writer as
 soon as it is complete. No copy is released before its frame is complete, so
 no cell is freed while a reader holds it.
 
+2.5 Cut at the charge
+---------------------
+
+A ring writer takes no cell beyond the charge of a decided frame, counting
+from the cycle in which the admission result arrives. A frame that needs
+another cell is cut at the end of its last charged cell and ends with status
+bit 4, and the rest of it is discarded up to its end. A frame admitted after
+it had already taken more cells than its charge is cut at its current cell,
+or given status bit 4 if its last cell is already written. Its cells return
+to the free list when the last copy has left, like those of any frame.
+
+Every copy of a cut frame leaves bad or not at all. A ring egress that has
+started the frame ends it with status bit 4, which the transmit MAC sends
+with a stomped FCS, and the interlink adapter sets the bad-frame bit on the
+last beat. A copy that is complete when its egress would start it is
+discarded (section 4.2), which is always the case for the host copy. A
+bypassed copy reads the head FIFO and leaves whole.
+
+Once a decided ring frame has ended in its writer, or been cut, the writer
+sends one charge report per frame in record order on ``charge_valid``, with
+``charge_cut`` when a buffered copy was cut for any reason and
+``charge_over`` when the cut was at the charge. ``tm_fwd`` fails the fate of
+a cut frame and counts a cut at a stated length as ``LENGTH_ERROR``. A
+record retires only after its report. The test ``test_switch_charge`` checks
+cut, whole and maximum charges against the charge rule of the interface
+specification, section 3.7.
+
 3. Admission
 ============
 

@@ -52,7 +52,14 @@ duplicate-table requester 2           tied off, because the interlink LOOKUP ser
 switch local-frame inputs             tied off until the peer-delay and supervision units exist
 ring MAC timestamp tag                descriptor bits ``TS_REQ`` and ``HOST_TAG``
 ``pps_out``                           held low in release 1
-counter events                        port p, counter k at bit 13p + k of ``ev_port``
+counter events                        port p, counter k at bit 14p + k of ``ev_port``, with the
+                                      length errors of ``tm_fwd`` at k = 13
+switch charge reports to ``tm_fwd``   ``charge_valid``, ``charge_cut`` and ``charge_over`` of ring
+                                      ingress A in bit 0 and B in bit 1
+``MAX_LEN`` to ``tm_fwd``             ``cfg_max_len``, which bounds the length a ring frame's HSR
+                                      tag may state
+``BUF_FREE``                          ``free_cells`` of ``tm_switch`` to ``buf_free`` of
+                                      ``tm_host_regs``
 host egress timestamp                 from the switch through the host editor, which passes it
                                       with the first beat of its frame
 ====================================  ==============================================================

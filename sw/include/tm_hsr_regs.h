@@ -21,6 +21,7 @@
 #define TM_REG_AGING                0x001Cu
 #define TM_REG_SUPPRESS_AGE         0x0020u
 #define TM_REG_SPECIAL_CLASS        0x0024u
+#define TM_REG_BUF_FREE             0x0028u
 
 #define TM_ID_VALUE                 0x544D4852u
 #define TM_VERSION_VALUE            0x00010000u
@@ -65,6 +66,13 @@
 #define TM_SPECIAL_CLASS_SUP_SHIFT  4
 #define TM_SPECIAL_CLASS_SUP_MASK   0x00000070u
 #define TM_SPECIAL_CLASS_RESET      0x00000077u
+
+/* free cells now and the fewest since the last read, which restarts the mark */
+#define TM_BUF_FREE_NOW_SHIFT       0
+#define TM_BUF_FREE_NOW_MASK        0x00000FFFu
+#define TM_BUF_FREE_LOW_SHIFT       16
+#define TM_BUF_FREE_LOW_MASK        0x0FFF0000u
+#define TM_BUF_CELLS                2048u
 
 /* -----------------------------------------------------------------------------
  * Registered host addresses and class tables
@@ -193,7 +201,8 @@
 #define TM_CNT_OWN                  10u
 #define TM_CNT_BAD_PREAMBLE         11u
 #define TM_CNT_SUPPRESSED           12u
-#define TM_CNT_PER_PORT             13u
+#define TM_CNT_LENGTH_ERROR         13u
+#define TM_CNT_PER_PORT             14u
 
 /* -----------------------------------------------------------------------------
  * Ports and host sideband
