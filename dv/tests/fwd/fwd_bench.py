@@ -14,6 +14,7 @@ from dup_standin import DupStandIn
 
 HDR_ZERO = dict.fromkeys(tm_defs.HDR_FIELDS, 0)
 NPORT = 4
+MAX_LEN = 1528
 SEQ_BEATS = {(0, 0): 11, (1, 0): 12, (0, 1): 12, (1, 1): 13}
 
 
@@ -21,6 +22,19 @@ def make_hdr(**fields):
     hdr = dict(HDR_ZERO)
     hdr.update(fields)
     return hdr
+
+
+def stated_length(hdr, max_len):
+    """Length an HSR tag states: LSDU size plus the header before the tag's path field."""
+    if not hdr["HSR"] or hdr["SIZE"] < 6:
+        return 0
+    length = max(60, hdr["SIZE"] + (18 if hdr["VLAN"] else 14))
+    return length if length <= max_len - 4 else 0
+
+
+def cells(length):
+    """Buffer cells of a frame of this many bytes: a 20-byte prefix, then 64-byte cells."""
+    return 1 if length <= 44 else 1 + (length - 44 + 63) // 64
 
 
 class Frame:
@@ -44,16 +58,22 @@ class Frame:
         self.fate = None
         self.side = None
         self.kind = None
+        self.max_len = MAX_LEN
+        self.cut = False
+        self.over = False
 
 
 class FwdBench:
-    def __init__(self, dut, seed, verdict_delay=(3, 10), ready_rate=0.8, drop_rate=0.0, mark_ready=0.8):
+    def __init__(self, dut, seed, verdict_delay=(3, 10), ready_rate=0.8, drop_rate=0.0, mark_ready=0.8,
+                 cut_rate=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.verdict_delay = verdict_delay
         self.ready_rate = ready_rate
         self.drop_rate = drop_rate
         self.mark_ready = mark_ready
+        self.cut_rate = cut_rate
+        self.max_len = MAX_LEN
         self.cfg = fm.Config()
         self.cycle = 0
         self.reset_all()
@@ -72,6 +92,10 @@ class FwdBench:
         self.verdicts_due = {}
         self.adm_due = [{} for _ in range(NPORT)]
         self.adm_last = [0] * NPORT
+        self.charge_due = [{} for _ in range(2)]
+        self.charge_last = [0, 0]
+        self.length_errors = [0, 0]
+        self.expected_length_errors = [0, 0]
         self.take_due = {}
         self.takes = []
         self.marks = []
@@ -117,7 +141,7 @@ class FwdBench:
                      "host_start", "host_side", "host_end_valid", "host_end_status", "host_end_len",
                      "adm_valid", "adm_drop", "seq_take", "seq_take_src", "lk_ready", "vd_valid", "vd_code",
                      "vd_forward", "vd_gen", "vd_wait_port", "vd_wait_gen", "dt_settle_valid", "dt_settle_port",
-                     "dt_settle_gen", "dt_settle_ok", "mk_ready"):
+                     "dt_settle_gen", "dt_settle_ok", "mk_ready", "charge_valid", "charge_cut", "charge_over"):
             getattr(d, name).value = 0
         self.reset_left = 0
         self.release = False
@@ -135,6 +159,7 @@ class FwdBench:
         d.cfg_pcp_map.value = sum(m << (27 * n) for n, m in enumerate(c.pcp_map))
         d.cfg_ptp_class.value = c.ptp_class
         d.cfg_sup_class.value = c.sup_class
+        d.cfg_max_len.value = self.max_len
 
     def set_cfg(self, cfg):
         self.cfg = cfg
@@ -208,6 +233,7 @@ class FwdBench:
             await RisingEdge(self.dut.clk)
             busy = any(c >= self.cycle for c in self.pulses) or self.verdicts_due or self.take_due
             busy = busy or any(self.adm_due[p] for p in range(NPORT)) or self.table.settle_queue
+            busy = busy or any(self.charge_due[p] for p in range(2))
             undecided = any(f.decision is None for p in range(NPORT) for f in self.frames[p])
             if not busy and not undecided:
                 for _ in range(30):
@@ -266,6 +292,7 @@ class FwdBench:
                 hdr |= tm_defs.pack("TM_HDR", **frame.hdr) << (tm_defs.DEFS["TM_HDR_W"] * port)
                 if port < 2:
                     frame.cfg = self.cfg.copy()
+                    frame.max_len = self.max_len
                     at_header = frame.length if frame.end_cycle == frame.hdr_cycle else None
                     frame.kind = fm.ring_kind(frame.hdr, at_header, frame.cfg)
                 self.hdr_order[port].append(frame)
@@ -341,6 +368,16 @@ class FwdBench:
                 adm_drop |= frame.adm_drop << (4 * port)
         d.adm_valid.value = adm_valid
         d.adm_drop.value = adm_drop
+        charge_valid = charge_cut = charge_over = 0
+        for port in range(2):
+            frame = self.charge_due[port].pop(self.cycle, None)
+            if frame is not None:
+                charge_valid |= 1 << port
+                charge_cut |= int(frame.cut) << port
+                charge_over |= int(frame.over) << port
+        d.charge_valid.value = charge_valid
+        d.charge_cut.value = charge_cut
+        d.charge_over.value = charge_over
         take = self.take_due.pop(self.cycle, None)
         d.seq_take.value = int(take is not None)
         d.seq_take_src.value = take.hdr["SA"] if take is not None else 0
@@ -430,6 +467,8 @@ class FwdBench:
                 due = max(self.adm_last[port] + 1, self.cycle + rng.randint(1, 3))
                 self.adm_last[port] = due
                 self.adm_due[port][due] = frame
+            if port < 2:
+                self.schedule_charge(port, frame, desc)
             if desc["SEQ_NEW"] and desc["DEST"] & 3:
                 due = self.cycle + rng.randint(3, 40)
                 while due in self.take_due:
@@ -451,6 +490,29 @@ class FwdBench:
             value = int(getattr(d, "ev_" + name.lower()).value)
             for port in range(NPORT):
                 self.events[port][name] += (value >> port) & 1
+        value = int(d.ev_length_error.value)
+        self.check(value >> 2 == 0, "length error on a stream port")
+        for port in range(2):
+            self.length_errors[port] += (value >> port) & 1
+
+    def schedule_charge(self, port, frame, desc):
+        """Play the ring writer: one report per decision, in order, once the frame has ended.
+
+        A frame still arriving at its decision is charged the cells of LEN, or of
+        MAX_LEN - 4 when LEN is 0. Its buffered copies are cut when it needs more
+        cells, and cut_rate adds cuts that are not at the charge (reserve used up)."""
+        ended = frame.end_cycle <= self.cycle - 2
+        kept = desc["DEST"] & ~frame.adm_drop
+        if not ended and kept:
+            charge = cells(desc["LEN"]) if desc["LEN"] else cells(frame.max_len - 4)
+            frame.over = cells(frame.length) > charge
+            frame.cut = frame.over or self.rng.random() < self.cut_rate
+        if frame.over and desc["LEN"]:
+            self.expected_length_errors[port] += 1
+        due = max(self.cycle + self.rng.randint(3, 6), frame.end_cycle + self.rng.randint(1, 3),
+                  self.charge_last[port] + 1)
+        self.charge_last[port] = due
+        self.charge_due[port][due] = frame
 
     # -------------------------------------------------------------------------
     # checks
@@ -470,7 +532,7 @@ class FwdBench:
                                             ended=frame.status if ended else None)
             for name, value in events.items():
                 self.expected_events[port][name] += value
-            want["LEN"] = frame.length if ended else 0
+            want["LEN"] = frame.length if ended else stated_length(frame.hdr, frame.max_len)
             if kind == "lookup":
                 ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
                 latest = max(frame.verdict_cycle, ptp_ready) + 2
@@ -496,7 +558,7 @@ class FwdBench:
                 port, len(self.fates[port]), len(self.lookup_order[port])))
             for frame in self.lookup_order[port]:
                 if frame.fate is not None and frame.decision is not None:
-                    want = fm.ring_fate(frame.status, frame.decision, frame.adm_drop)
+                    want = fm.ring_fate(frame.status, frame.decision, frame.adm_drop) and not frame.cut
                     self.check(frame.fate == int(want), "port %d seq %d fate %d, model %d" % (port, frame.hdr["SEQ"], frame.fate, want))
         # settlements pass through in order, each after the decisions held on it
         self.check([s[1:] for s in self.settles_out] == [s[1:] for s in self.settles_in], "settlements changed on the way")
@@ -516,6 +578,8 @@ class FwdBench:
         for port in range(NPORT):
             self.check(self.events[port] == self.expected_events[port], "port %d events %s, model %s" % (
                 port, self.events[port], self.expected_events[port]))
+        self.check(self.length_errors == self.expected_length_errors, "length errors %s, expected %s" % (
+            self.length_errors, self.expected_length_errors))
 
     def deliveries(self):
         """Interlink deliveries per (source, number) from decisions, fates and settlements."""
@@ -523,7 +587,8 @@ class FwdBench:
         for port in range(2):
             for frame in self.frames[port]:
                 desc = frame.decision
-                if not desc or not desc["DEST"] & (1 << fm.PORT_IL) or frame.status or frame.adm_drop & (1 << fm.PORT_IL):
+                if not desc or not desc["DEST"] & (1 << fm.PORT_IL) or frame.status or frame.cut or \
+                        frame.adm_drop & (1 << fm.PORT_IL):
                     continue
                 key = (frame.hdr["SA"], frame.hdr["SEQ"])
                 if desc["HOLD"]:

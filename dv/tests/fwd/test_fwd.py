@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import fwd_model as fm
-from fwd_bench import Frame, FwdBench, make_hdr
+from fwd_bench import Frame, FwdBench, cells, make_hdr
 
 NODE = 0x02005E100001
 HOST_ADDR = 0x02005E1000AA
@@ -19,9 +19,10 @@ STAT_FCS = 1
 STAT_RUNT = 2
 
 
-def ring_hdr(src, seq, da=GOOSE, vlan=None, ptp=None, sup=False, hsr=True):
-    """vlan is a PCP, ptp is (type, domain, two_step)."""
-    hdr = make_hdr(DA=da, SA=src, HSR=int(hsr), SEQ=seq if hsr else 0, PATH=0 if hsr else 0, ETYPE=0x88B8)
+def ring_hdr(src, seq, da=GOOSE, vlan=None, ptp=None, sup=False, hsr=True, size=0):
+    """vlan is a PCP, ptp is (type, domain, two_step), size the LSDU size of the tag."""
+    hdr = make_hdr(DA=da, SA=src, HSR=int(hsr), SEQ=seq if hsr else 0, PATH=0 if hsr else 0, ETYPE=0x88B8,
+                   SIZE=size if hsr else 0)
     if vlan is not None:
         hdr.update(VLAN=1, PCP=vlan, VID=92)
     if ptp is not None:
@@ -108,7 +109,8 @@ def check_once(bench, frames, exactly=True):
             if not (fm.multicast(hdr["DA"]) or frame.cfg.to_node(hdr["DA"])):
                 continue
             key = (hdr["SA"], hdr["SEQ"])
-            intact = [f for p in (0, 1) for f in bench.frames[p] if (f.hdr["SA"], f.hdr["SEQ"]) == key and f.status == 0 and f.kind == "lookup"]
+            intact = [f for p in (0, 1) for f in bench.frames[p]
+                      if (f.hdr["SA"], f.hdr["SEQ"]) == key and f.status == 0 and not f.cut and f.kind == "lookup"]
             if intact:
                 bench.check(count.get(key, 0) == 1, "%s intact on a path but delivered %d times" % (key, count.get(key, 0)))
 
@@ -366,7 +368,8 @@ async def test_config_changes(dut):
 @cocotb.test()
 async def test_backpressure(dut):
     """Slow lookups, late verdicts, tail-dropped interlink copies and a slow MARK queue."""
-    bench = FwdBench(dut, seed=108, verdict_delay=(6, 12), ready_rate=0.3, drop_rate=0.25, mark_ready=0.3)
+    bench = FwdBench(dut, seed=108, verdict_delay=(6, 12), ready_rate=0.3, drop_rate=0.25, mark_ready=0.3,
+                     cut_rate=0.1)
     bench.set_cfg(node_cfg())
     await bench.start()
     frames = logical_frames(bench.rng, 100)
@@ -375,6 +378,45 @@ async def test_backpressure(dut):
         bench.send_il(Frame(fm.PORT_IL, make_hdr(DA=GOOSE, SA=SOURCES[n % 4]), 64))
     await bench.drain(limit=20000)
     check_once(bench, frames, exactly=False)
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_len_from_lsdu(dut):
+    """LEN of ring decisions from the LSDU size, and the fate and count of frames cut at their charge."""
+    bench = FwdBench(dut, seed=111, verdict_delay=(3, 6))
+    bench.set_cfg(node_cfg())
+    await bench.start()
+    seq = 4000
+    small = []
+    for max_len in (1528, 700):
+        bench.max_len = max_len
+        bench.drive_cfg()
+        for vlan in (None, 3):
+            extra = 18 if vlan is not None else 14
+            for length in (100, 300, 1000, 1518):
+                exact = length - extra
+                # the most the LSDU size can state with one cell fewer than the frame needs
+                short = 44 + 64 * (cells(length) - 2) - extra
+                sizes = [exact, short, short + 1, exact + 300, 0, 5, 6, max_len - 4 - extra,
+                         max_len - 3 - extra, 4095]
+                for size in sizes:
+                    seq += 1
+                    port = seq % 2
+                    hdr = ring_hdr(SOURCES[seq % 3], seq, GOOSE, vlan=vlan, size=size)
+                    frame = bench.send_ring(copy_on(port, hdr, length), gap=20)
+                    stated = max(60, size + extra)
+                    if size >= 6 and stated <= max_len - 4 and cells(stated) < cells(length):
+                        small.append(frame)
+        await bench.drain(limit=20000)
+    for frame in small:
+        bench.check(frame.cut and frame.fate == 0, "seq %d of %d bytes with LSDU size %d not failed by its cut" % (
+            frame.hdr["SEQ"], frame.length, frame.hdr["SIZE"]))
+    stated = [f for p in (0, 1) for f in bench.frames[p] if f.decision and f.decision["LEN"] not in (0, f.length)]
+    bench.check(len(small) >= 10 and len(stated) > len(small), "too few stated lengths: %d, %d cut" % (
+        len(stated), len(small)))
+    bench.check(sum(bench.length_errors) == len(small), "%d length errors for %d cut frames" % (
+        sum(bench.length_errors), len(small)))
     bench.finish(dut._log)
 
 

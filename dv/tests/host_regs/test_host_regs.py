@@ -13,8 +13,35 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 import regs_model as rm
 
 CLOCK_NS = 3.2
-N_PORT_EVENTS = rm.PORTS * rm.PORT_COUNTERS
+LENGTH_ERROR = 13
+PORT_COUNTERS = 14
+BUF_FREE = 0x0028
+N_PORT_EVENTS = rm.PORTS * PORT_COUNTERS
 N_DROP_EVENTS = rm.PORTS * rm.CLASSES
+
+
+# -----------------------------------------------------------------------------
+# Register map additions of the interface specification, sections 4.2 and 4.8
+# -----------------------------------------------------------------------------
+def counter_offsets():
+    result = rm.counter_offsets()
+    for port in range(rm.PORTS):
+        result["LENGTH_ERROR_%d" % port] = rm.port_counter_offset(port, LENGTH_ERROR)
+    return result
+
+
+class RegsModel(rm.RegsModel):
+    """The register model with counter 13 of each port and BUF_FREE. BUF_FREE reads 0
+    here, which holds while the free-cell input is 0, as in every test but test_buf_free."""
+
+    def reset(self):
+        super().reset()
+        for offset in counter_offsets().values():
+            self.counters.setdefault(offset, 0)
+            self.latched.setdefault(offset, 0)
+
+    def defined_offsets(self):
+        return sorted(set(super().defined_offsets()) | {BUF_FREE})
 
 
 # -----------------------------------------------------------------------------
@@ -22,6 +49,7 @@ N_DROP_EVENTS = rm.PORTS * rm.CLASSES
 # -----------------------------------------------------------------------------
 def idle_inputs(dut):
     dut.init_done.value = 0
+    dut.buf_free.value = 0
     dut.time_bus.value = 0
     dut.ts_valid.value = 0
     dut.ts_tag.value = 0
@@ -123,8 +151,8 @@ class EventDriver:
             dut.ev_orphan.value = orphan
             await RisingEdge(dut.clk)
             for port in range(rm.PORTS):
-                for index in range(rm.PORT_COUNTERS):
-                    if port_bits >> (13 * port + index) & 1:
+                for index in range(PORT_COUNTERS):
+                    if port_bits >> (PORT_COUNTERS * port + index) & 1:
                         self.model.count(rm.port_counter_offset(port, index))
             for egress in range(rm.PORTS):
                 for cls in range(rm.CLASSES):
@@ -178,11 +206,11 @@ async def test_first_cycle_after_reset(dut):
         bvalid |= bool(int(dut.s_axil_bvalid.value))
         if rdata is not None and bvalid:
             break
-    assert rdata == rm.RegsModel().read(rm.ID), "ID read %r" % rdata
+    assert rdata == RegsModel().read(rm.ID), "ID read %r" % rdata
     assert bvalid, "no write response"
     await RisingEdge(dut.clk)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     model.write(0x0010, 0xA5A55A5A)
     await compare_map(axil, model, [0x0010])
 
@@ -192,7 +220,7 @@ async def test_reset_values(dut):
     """Every defined register and a sample of undefined ones read their reset values."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     await compare_map(axil, model, model.defined_offsets())
     await compare_map(axil, model, undefined_offsets(random.Random(41), model, 60))
 
@@ -202,7 +230,7 @@ async def test_random_access(dut):
     """Random writes with random strobes, read back against the model."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(42)
     writable = sorted(rm.RW)
     read_only = [rm.ID, rm.VERSION, rm.STATUS, rm.TS_COUNT, 0x1000, 0x1404]
@@ -230,7 +258,7 @@ async def test_write_and_read_together(dut):
     """A write and a read of one register in the same cycle return the written value."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(43)
     for _ in range(30):
         offset = rng.choice(sorted(rm.RW))
@@ -249,12 +277,12 @@ async def test_counters(dut):
     """Dense events on every counter, then every counter and its high half."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(44)
     driver = EventDriver(dut, model, rng, 0.7)
     await driver.run(cycles=600)
     await ClockCycles(dut.clk, 4)
-    offsets = rm.counter_offsets()
+    offsets = counter_offsets()
     for name, offset in offsets.items():
         low = await read(axil, offset)
         assert low == model.read(offset), "%s low %d, model %d" % (name, low, model.counters[offset])
@@ -267,11 +295,11 @@ async def test_counters_while_counting(dut):
     """Reads during events return a value between the counts before and after the read."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(45)
     driver = EventDriver(dut, model, rng, 1.0)
     cocotb.start_soon(driver.run())
-    offsets = list(rm.counter_offsets().values())
+    offsets = list(counter_offsets().values())
     for _ in range(60):
         offset = rng.choice(offsets)
         before = model.counters[offset]
@@ -290,10 +318,10 @@ async def test_counter_high_half(dut):
     await start(dut)
     axil = master(dut)
     rng = random.Random(46)
-    model = rm.RegsModel()
+    model = RegsModel()
     driver = EventDriver(dut, model, rng, 0.5)
     await driver.run(cycles=50)
-    offsets = rm.counter_offsets()
+    offsets = counter_offsets()
 
     # without a low-half read, a high half returns what was latched last (zero)
     for offset in list(offsets.values())[:10]:
@@ -314,7 +342,7 @@ async def test_interrupts(dut):
     """Status bits set by events, cleared by writing one, and the irq level."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     dut.init_done.value = 1
     model.set_init_done(1)
     await ClockCycles(dut.clk, 3)
@@ -370,7 +398,7 @@ async def test_timestamp_fifo(dut):
     """Entries from both ports, tag filter, order, pop by TS_FRAC, overflow."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(47)
 
     async def push(valid_a, valid_b, request_a=1, request_b=1):
@@ -422,7 +450,7 @@ async def test_phc_access(dut):
     """Set and step commands carry the register values, latch samples the time bus."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(48)
     commands = []
 
@@ -466,7 +494,7 @@ async def test_config_outputs(dut):
     """Configuration outputs follow the registers with the documented packing."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(49)
     for offset in sorted(rm.RW):
         value = rng.getrandbits(32)
@@ -511,7 +539,7 @@ async def test_reset_mid_traffic(dut):
     """Reset during writes, reads and events, then reset values and a first access."""
     await start(dut)
     axil = master(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
     rng = random.Random(50)
     driver = EventDriver(dut, model, rng, 0.5)
     events = cocotb.start_soon(driver.run())
@@ -530,15 +558,15 @@ async def test_reset_mid_traffic(dut):
     await events
     await ClockCycles(dut.clk, 3)
     dut.rst.value = 0
-    fresh = rm.RegsModel()
-    await compare_map(axil, fresh, sorted(rm.RW) + list(rm.counter_offsets().values())[:20])
+    fresh = RegsModel()
+    await compare_map(axil, fresh, sorted(rm.RW) + list(counter_offsets().values())[:20])
 
 
 @cocotb.test()
 async def test_event_wins_over_clear(dut):
     """An event in the exact cycle of the clearing write leaves its bit set."""
     await start(dut)
-    model = rm.RegsModel()
+    model = RegsModel()
 
     async def pin_write(address, value, event_at_fire):
         dut.s_axil_awaddr.value = address
@@ -591,6 +619,72 @@ async def test_event_wins_over_clear(dut):
 
 
 @cocotb.test()
+async def test_length_error_counter(dut):
+    """Counter 13 of each port takes event bit 14p + 13 and no other counter moves."""
+    await start(dut)
+    axil = master(dut)
+    for port in range(rm.PORTS):
+        for _ in range(port + 1):
+            dut.ev_port.value = 1 << (PORT_COUNTERS * port + LENGTH_ERROR)
+            await RisingEdge(dut.clk)
+            dut.ev_port.value = 0
+            await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 4)
+    for port in range(rm.PORTS):
+        for index in range(PORT_COUNTERS):
+            got = await read(axil, rm.port_counter_offset(port, index))
+            want = port + 1 if index == LENGTH_ERROR else 0
+            assert got == want, "port %d counter %d reads %d, want %d" % (port, index, got, want)
+
+
+@cocotb.test()
+async def test_buf_free(dut):
+    """BUF_FREE: the free cells and their low-water mark since the last read, which a
+    read restarts from the current count; both 0 until initialization is done."""
+    await start(dut)
+    axil = master(dut)
+
+    def word(now, low):
+        return (low << 16) | now
+
+    async def settle(value, cycles=6):
+        dut.buf_free.value = value
+        await ClockCycles(dut.clk, cycles)
+
+    await settle(1234)
+    assert await read(axil, BUF_FREE) == 0, "BUF_FREE before initialization"
+    dut.init_done.value = 1
+    await settle(2048)
+    assert await read(axil, BUF_FREE) == word(2048, 2048)
+
+    # a dip between reads is kept, a dip before the last read is not
+    expected = []
+    lowest = 2048
+    for value in (2000, 1500, 1800):
+        await settle(value)
+        lowest = min(lowest, value)
+    expected.append((await read(axil, BUF_FREE), word(1800, lowest)))
+    expected.append((await read(axil, BUF_FREE), word(1800, 1800)))
+
+    # a dip of one cycle
+    dut.buf_free.value = 100
+    await RisingEdge(dut.clk)
+    await settle(1900)
+    expected.append((await read(axil, BUF_FREE), word(1900, 100)))
+    expected.append((await read(axil, BUF_FREE), word(1900, 1900)))
+    await settle(0)
+    expected.append((await read(axil, BUF_FREE), word(0, 0)))
+    await settle(2048)
+    expected.append((await read(axil, BUF_FREE), word(2048, 0)))
+    for n, (got, want) in enumerate(expected):
+        assert got == want, "read %d: BUF_FREE %08X, want %08X" % (n, got, want)
+
+    dut.init_done.value = 0
+    await settle(2048)
+    assert await read(axil, BUF_FREE) == 0, "BUF_FREE after initialization fell"
+
+
+@cocotb.test()
 async def test_c_header(dut):
     """The software header gives the model's offsets, masks and reset values."""
     import os
@@ -606,7 +700,7 @@ async def test_c_header(dut):
         ("PHC_LATCH_SEC_HI", rm.PHC_LATCH[0]), ("PHC_LATCH_FRAC", rm.PHC_LATCH[3]),
         ("PHC_ADDEND_NS", 0x0230), ("PHC_ADDEND_FRAC", 0x0234), ("IRQ_STATUS", rm.IRQ_STATUS),
         ("IRQ_ENABLE", 0x0304), ("TS_COUNT", rm.TS_COUNT), ("TS_INFO", rm.TS_INFO), ("TS_FRAC", rm.TS_FRAC),
-        ("EVICT_LO", rm.EVICT_OFFSET), ("ORPHAN_LO", rm.ORPHAN_OFFSET))]
+        ("EVICT_LO", rm.EVICT_OFFSET), ("ORPHAN_LO", rm.ORPHAN_OFFSET), ("BUF_FREE", BUF_FREE))]
     for index in range(4):
         checks.append(("TM_REG_HOST_ADDR_HI(%d)" % index, 0x0044 + 8 * index))
         checks.append(("TM_REG_PCP_MAP(%d)" % index, 0x0060 + 4 * index))
@@ -615,7 +709,7 @@ async def test_c_header(dut):
             checks.append(("TM_REG_QUANTUM(%d, %d)" % (index, cls), 0x0080 + 0x20 * index + 4 * cls))
             checks.append(("TM_REG_QUEUE(%d, %d)" % (index, cls), 0x0100 + 0x20 * index + 4 * cls))
             checks.append(("TM_REG_DROP_LO(%d, %d)" % (index, cls), rm.drop_counter_offset(index, cls)))
-        for counter in range(rm.PORT_COUNTERS):
+        for counter in range(PORT_COUNTERS):
             checks.append(("TM_REG_CNT_LO(%d, %d)" % (index, counter), rm.port_counter_offset(index, counter)))
     for name, (mask, reset) in (("MAX_LEN", rm.RW[0x0018]), ("AGING", rm.RW[0x001C]),
                                 ("SUPPRESS_AGE", rm.RW[0x0020]), ("SPECIAL_CLASS", rm.RW[0x0024]),
@@ -630,7 +724,9 @@ async def test_c_header(dut):
                 "TM_CTRL_HOST_EN_MASK | TM_CTRL_MODE_MASK", rm.RW[0x000C][0]),
                ("TM_PCP_MAP_CLASS_MASK(7) | TM_PCP_MAP_DEFAULT_MASK", 0x07E00000),
                ("TM_SPECIAL_CLASS_PTP_MASK | TM_SPECIAL_CLASS_SUP_MASK", rm.RW[0x0024][0]),
-               ("TM_IRQ_MASK", 0x1F), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", 0x00010000)]
+               ("TM_IRQ_MASK", 0x1F), ("TM_BUF_FREE_NOW_MASK", 0x00000FFF), ("TM_BUF_FREE_LOW_MASK", 0x0FFF0000),
+               ("TM_BUF_FREE_LOW_SHIFT", 16), ("TM_CNT_LENGTH_ERROR", LENGTH_ERROR),
+               ("TM_CNT_PER_PORT", PORT_COUNTERS), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", 0x00010000)]
     source = os.path.join(build, "header_check.c")
     binary = os.path.join(build, "header_check")
     with open(source, "w") as handle:
