@@ -335,6 +335,8 @@ module tm_cell_writer #(
   wire cut_at_charge = RING && (stage_status == TRUNC) && goto_skip && cur_decided_now;
   wire report = RING && (rec_cp_reg != rec_dp_reg) && rec_settled[cp];
   wire report_kept = rec_bufmask[cp] != 4'd0;
+  wire last_cut = rec_cut[stg_rec_reg] || (res_over && dp == stg_rec_reg);
+  wire [`TM_STAT_W-1:0] last_status = last_cut ? (stg_status_reg | TRUNC) : stg_status_reg;
 
   // ---------------------------------------------------------------------------
   // State update
@@ -425,8 +427,7 @@ module tm_cell_writer #(
           rec_done[stg_rec_reg]   <= 1'b1;
           rec_tail[stg_rec_reg]   <= stg_addr_reg;
           rec_len[stg_rec_reg]    <= stg_len_reg;
-          rec_status[stg_rec_reg] <= (rec_cut[stg_rec_reg] || (res_over && dp == stg_rec_reg)) ?
-              (stg_status_reg | TRUNC) : stg_status_reg;
+          rec_status[stg_rec_reg] <= last_status;
           rec_ncells[stg_rec_reg] <= stg_ncells_reg;
         end
       end
@@ -444,14 +445,14 @@ module tm_cell_writer #(
         if (rec_done[dp]) rec_status[dp] <= rec_status[dp] | TRUNC;
       end
 
-      // charge report
-      charge_valid <= report;
-      if (report) rec_cp_reg <= rec_cp_reg + 1'b1;
       undecided_reg <= undecided_reg + (alloc_undecided && !(res_valid && alloc_to_dp) ? 7'd1 : 7'd0)
                      - (res_valid && RING ? rec_ncells[dp] : 7'd0);
 
-      charge_cut  <= report && report_kept && rec_cut[cp];
-      charge_over <= report && report_kept && rec_over[cp];
+      // charge report
+      charge_valid <= report;
+      charge_cut   <= report && report_kept && rec_cut[cp];
+      charge_over  <= report && report_kept && rec_over[cp];
+      if (report) rec_cp_reg <= rec_cp_reg + 1'b1;
 
       if (retire) begin
         rec_valid[rp] <= 1'b0;
