@@ -232,3 +232,59 @@ async def test_charge_admission(dut):
             monitor.cuts, monitor.overs, cuts))
     check_common(h, monitor, "admission")
     finish(h)
+
+
+@cocotb.test()
+async def test_charge_late_decisions(dut):
+    """300-byte frames stating 60 bytes, admitted from well inside the frame to after its
+    end. A frame admitted with more cells than its charge is cut where it stands and
+    leaves bad; one complete at its admission is charged its own cells and leaves whole.
+    No copy is ever short and good, and the charge report agrees with what left."""
+    h = Harness(dut, seed=63)
+    monitor = ChargeMonitor(dut)
+    await h.start()
+
+    length = 300
+    beats = (length + 3) // 4
+    frames = []
+    for delay in range(40, 110, 3):
+        data = hsr_frame(h.rng, length, 6)
+        frame = h.queue(sm.PORT_A, data, dest=0b1100, cls=0, dec_delay=delay, idle_before=150)
+        fields = frame.fields
+        fields["LEN"] = stated_length(data)
+        frame.desc = sm.pack_desc(**fields)
+        frames.append((delay, frame))
+
+    await h.run(30000)
+
+    cells = charge(60)
+    keep = sm.CELL_BYTES - sm.META_BYTES + sm.CELL_BYTES * (cells - 1)
+    cut_frames = 0
+    for delay, frame in frames:
+        what = "decision %d cycles after the first beat" % delay
+        got = copies_of(h, sm.PORT_IL, frame)
+        host = copies_of(h, sm.PORT_HOST, frame)
+        whole = len(got) == 1 and got[0]["data"] == frame.data and not got[0]["status"]
+        if len(got) > 1:
+            h.errors.append("%s: %d interlink copies" % (what, len(got)))
+        for copy in got:
+            if copy["data"] != frame.data and not copy["status"]:
+                h.errors.append("%s: %d of %d bytes sent as good" % (what, len(copy["data"]), length))
+            if copy["status"] and len(copy["data"]) < keep:
+                h.errors.append("%s: cut at %d bytes, inside its charge of %d" % (what, len(copy["data"]), keep))
+        if whole != (len(host) == 1 and host[0]["data"] == frame.data and not host[0]["status"]):
+            h.errors.append("%s: the host and interlink copies disagree" % what)
+        if not whole:
+            cut_frames += 1
+        if delay + 10 < beats and whole:
+            h.errors.append("%s: admitted inside the frame but left whole" % what)
+        if delay > beats + 10 and not whole:
+            h.errors.append("%s: complete at its admission but cut" % what)
+    if monitor.cuts != [cut_frames, 0] or monitor.overs != [cut_frames, 0]:
+        h.errors.append("cuts reported %s at the charge %s, %d frames left cut" % (monitor.cuts, monitor.overs,
+                                                                                  cut_frames))
+    if cut_frames == 0 or cut_frames == len(frames):
+        h.errors.append("%d of %d frames cut: the sweep missed one side" % (cut_frames, len(frames)))
+    check_common(h, monitor, "late decisions")
+    dut._log.info("late decisions: %d of %d frames cut", cut_frames, len(frames))
+    finish(h)
