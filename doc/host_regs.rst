@@ -169,7 +169,10 @@ output, a reset in the middle of traffic, counter 13 of each port alone,
 dip of one cycle, and a compiled check of the C header against the model. Counts above 2^32 are not reached in simulation,
 so the high halves are only seen as zero.
 
-One synthesis run of the block alone at the slow corner met the 3.2 ns clock
-with 26 ps to spare by the layout estimate, at about 20,000 cells. The
-critical path is the counter fold, from the slot index through the pending
-multiplexer and the 48-bit add to the register file's write data.
+Synthesis of the block alone at the slow corner (``make synth-tm_host_regs``)
+meets the 3.2 ns clock by all three measures, with 90 counters and
+``BUF_FREE``, at 21,810 cells. The netlist and register-path slacks are
+463 ps, on the counter fold from the slot's init flag through the pending
+multiplexer and the 48-bit add to the register file's write data. The layout
+estimate leaves 6 ps, on the path from ``rst`` through its fan-out to
+``s_axil_arready``.
