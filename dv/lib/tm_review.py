@@ -185,7 +185,7 @@ def admit_all(env):
     return expected, observed
 
 
-async def check_with(env, name, adjust=None, tail_drop=(), book=True):
+async def check_with(env, name, adjust=None, tail_drop=(), book=True, tshark=True):
     """TopEnv.check with adjust(model, expected) applied to the model's expectations.
 
     book=False admits every ring copy in the model, for stimulus whose tail drops the specification
@@ -201,7 +201,7 @@ async def check_with(env, name, adjust=None, tail_drop=(), book=True):
 
     env.run_model = run
     try:
-        return await env.check(name, tail_drop=tail_drop)
+        return await env.check(name, tail_drop=tail_drop, tshark=tshark)
     finally:
         env.run_model = original
 

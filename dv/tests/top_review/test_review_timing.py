@@ -292,23 +292,35 @@ async def test_short_lsdu_same_outcome_any_decision_time(dut):
                 frame = tf.hsr_frame(GROUP, source_mac(60), number, 0, size, ident)
                 if not good:
                     frame = short_lsdu(frame)
-                    wrong[ident] = (load, size)
-                env.rings[nm.PORT_A].send(frame, ident=ident)
+                record = env.rings[nm.PORT_A].send(frame, ident=ident)
+                if not good:
+                    wrong[ident] = (load, size, frame, record)
         await env.wait_sources(limit=60000)
         await env.cycles(200)
 
+    # a forwarded copy that took the cut-through bypass is not charged and may leave whole and good
     def adjust(model, expected):
-        rv.mark_failed(expected, set(wrong))
+        for x in rv.mark_failed(expected, set(wrong)):
+            if x.egress == nm.PORT_B:
+                frame = wrong[rv.ident_of(x.data)][2]
+                expected.append(nm.Expected(egress=x.egress, data=frame, required=False, ingress=x.ingress,
+                                            klass=x.klass, order=x.order, ident=x.ident))
         rv.widen(model, nm.PORT_A, nm.CNT_UNIQUE, len(wrong), 0)
 
-    board = await rv.check_with(env, "short_lsdu_same_outcome", adjust=adjust)
+    # tshark would flag every bypassed copy, whose LSDU size is wrong on purpose
+    board = await rv.check_with(env, "short_lsdu_same_outcome", adjust=adjust, tshark=False)
     forms = {}
-    for ident, (load, size) in wrong.items():
+    for ident, (load, size, _, record) in wrong.items():
         good, bad = frame_outcome(board, ident)
-        assert not good, "frame of %d bytes under %s load left good on %s" % (size, load, good)
-        forms.setdefault(tuple(sorted(bad)), []).append((load, size))
+        late = [m.observed.start - record.start for m in board.matched(nm.PORT_B)
+                if m.expected.ident == ident and not m.observed.bad
+                and m.observed.start - record.start > LATENCY_LIMIT]
+        assert good in ([], [nm.PORT_B]) and not late, \
+            "frame of %d bytes under %s load left good on %s, %s cycles after its Start" % (size, load, good, late)
+        form = ("whole through the bypass" if good else "bad") + " on %s" % [nm.PORT_NAMES[p] for p in good + bad]
+        forms.setdefault(form, []).append((load, size))
     for form, cases in sorted(forms.items()):
-        env.log.info("length errors with bad copies on %s: %d frames", [nm.PORT_NAMES[p] for p in form], len(cases))
+        env.log.info("length errors %s: %d frames %s", form, len(cases), cases)
     counted = await env.read_counter(nm.PORT_A, rv.CNT_LENGTH_ERROR)
     assert counted == len(wrong), "LENGTH_ERROR of A reads %d, %d frames outgrew their LSDU size" % (
         counted, len(wrong))
