@@ -146,7 +146,7 @@ async def test_bypass_meets_local_frame(dut):
     number = 0
     for kind in ("short", "odd", "ptp", "long"):
         for stream in (nm.PORT_IL, nm.PORT_HOST):
-            for offset in range(4, 32, 2):
+            for offset in range(4, 32):
                 number += 1
                 base = env.now() + 40
                 ident = 2291000 + number
