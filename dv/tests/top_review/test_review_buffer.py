@@ -189,6 +189,10 @@ async def test_host_top_class_passes_backed_up_class(dut):
                  offered, accepted, sent, len(backlog), cells)
     assert cells > 2 * rv.cells(rv.MAX_FRAME), \
         "stimulus: class 0 backlog of %d cells when the host frame was taken" % cells
+    # once its first beat is taken the frame is admitted, so the rest follows at about one beat a cycle
+    beats = (1000 + 3) // 4
+    assert taken[0].end - accepted <= 2 * beats, \
+        "host frame first beat taken at %d, last beat only at %d (%d beats)" % (accepted, taken[0].end, beats)
     assert any(m.observed.start > sent for m in backlog), \
         "host frame first beat taken at %d, last beat at %d, sent at %d, after the %d class 0 frames queued before it" \
         % (accepted, taken[0].end, sent, len(backlog))
