@@ -48,22 +48,22 @@ async def test_ring_to_interlink_latency_colliding_decisions(dut):
 
     trials = []
     number = 0
-    for il_offset in (0, 5, 10):
+    for b_offset, il_offset in [(b, i) for b in (0, 6, 12) for i in (0, 5, 10)]:
         for delta in range(-10, 14):
             number += 1
             base = env.now() + 60
 
             # ring B: a forwarded frame whose lookup and commit crowd A's, then a peer-delay frame
             # decided without a lookup
-            scheduler.at(base - 20, nm.PORT_B, tf.hsr_frame(OTHER_NODE, PEER, 100 + number, 1, 64, 2091000 + number),
-                         2091000 + number)
-            pdelay = scheduler.at(base + 1, nm.PORT_B, tf.pdelay_frame(PEER, number), ("pdelay", number))
+            scheduler.at(base - 20 + b_offset, nm.PORT_B,
+                         tf.hsr_frame(OTHER_NODE, PEER, 100 + number, 1, 64, 2091000 + number), 2091000 + number)
+            pdelay = scheduler.at(base + 1 + b_offset, nm.PORT_B, tf.pdelay_frame(PEER, number), ("pdelay", number))
             scheduler.at(base + il_offset, nm.PORT_IL, tf.plain_frame(GROUP, FABRIC, 60, 2092000 + number))
             ident = 2093000 + number
             probe = scheduler.at(base + delta, nm.PORT_A,
                                  tf.hsr_frame(GROUP, source_mac(40 + number), number, 0, 128, ident), ident)
             await scheduler.run()
-            trials.append((il_offset, delta, probe, pdelay))
+            trials.append(((b_offset, il_offset), delta, probe, pdelay))
             await env.cycles(120)
     await env.wait_sources()
     board = await env.check("latency_colliding_decisions")
@@ -82,7 +82,8 @@ async def test_ring_to_interlink_latency_colliding_decisions(dut):
             late.append((il_offset, delta, latency))
     env.log.info("ring A to interlink with colliding decisions: worst %d cycles over %d trials", worst, len(trials))
     assert phases == set(range(8)), "stimulus covered phases %s" % sorted(phases)
-    assert not late, "latency over %d cycles (interlink offset, A offset, cycles): %s" % (LATENCY_LIMIT, late)
+    assert not late, "latency over %d cycles ((B offset, interlink offset), A offset, cycles): %s" % (
+        LATENCY_LIMIT, late)
 
 
 # -----------------------------------------------------------------------------
