@@ -130,9 +130,15 @@
 // -----------------------------------------------------------------------------
 // Buffer geometry
 // -----------------------------------------------------------------------------
+// The cell count is a build option (256, 512 or 2048 cells, banks of 256).
+// TM_CELL_W must be its base-2 logarithm.
 `define TM_CELL_BYTES       64
+`ifndef TM_NCELL
 `define TM_NCELL            2048
+`endif
+`ifndef TM_CELL_W
 `define TM_CELL_W           11
+`endif
 `define TM_NCLASS           8
 `define TM_CLASS_W          3
 

@@ -71,14 +71,19 @@ module tm_buffer (
   wire [      1:0] slot_port = slot_reg[1:0];
 
   // ---------------------------------------------------------------------------
-  // Cell RAM: 8 banks of 256 cells
+  // Cell RAM: banks of 256 cells
   // ---------------------------------------------------------------------------
-  reg              cell_en;
-  reg              cell_we;
-  reg  [   CW-1:0] cell_addr;
-  reg  [    511:0] cell_wdata;
-  reg  [      2:0] bank_reg;
-  wire [8*512-1:0] bank_rdata;
+  localparam NBANK = (NCELL > 256) ? NCELL / 256 : 1;
+  localparam BANK_W = (CW > 8) ? CW - 8 : 1;
+  localparam ROW_W = (CW > 8) ? 8 : CW;
+
+  reg                  cell_en;
+  reg                  cell_we;
+  reg  [       CW-1:0] cell_addr;
+  reg  [        511:0] cell_wdata;
+  reg  [   BANK_W-1:0] bank_reg;
+  wire [   BANK_W-1:0] cell_bank;
+  wire [NBANK*512-1:0] bank_rdata;
 
   always @(*) begin
     cell_en    = 1'b0;
@@ -94,21 +99,29 @@ module tm_buffer (
     end
   end
 
+  generate
+    if (CW > 8) begin : g_banked
+      assign cell_bank = cell_addr[CW-1:8];
+    end else begin : g_one_bank
+      assign cell_bank = 1'b0;
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    if (cell_en) bank_reg <= cell_addr[CW-1:8];
+    if (cell_en) bank_reg <= cell_bank;
   end
 
   genvar b;
   generate
-    for (b = 0; b < 8; b = b + 1) begin : g_bank
+    for (b = 0; b < NBANK; b = b + 1) begin : g_bank
       tm_ram_sp #(
-          .DEPTH(256),
+          .DEPTH(NCELL / NBANK),
           .WIDTH(512)
       ) u_cells (
           .clk  (clk),
-          .en   (cell_en && (cell_addr[CW-1:8] == b)),
+          .en   (cell_en && (cell_bank == b)),
           .we   (cell_we),
-          .addr (cell_addr[7:0]),
+          .addr (cell_addr[ROW_W-1:0]),
           .wdata(cell_wdata),
           .rdata(bank_rdata[b*512+:512])
       );
@@ -265,7 +278,8 @@ module tm_buffer (
         fq_rd_reg     <= fq_rd_reg + 1'b1;
       end
       if (init_reg)
-        free_count_reg <= free_count_reg + (append ? {5'd0, fq_ncells[fq_rd_reg[2:0]]} : 12'd0) - {11'd0, pop};
+        free_count_reg <= free_count_reg + (append ? {{(CW - 6) {1'b0}}, fq_ncells[fq_rd_reg[2:0]]} :
+                                            {(CW + 1) {1'b0}}) - {{CW{1'b0}}, pop};
 
       if (|fq_grant) begin
         fq_wr_reg <= fq_wr_reg + 1'b1;
@@ -330,7 +344,7 @@ module tm_buffer (
 
   always @(*) begin
     spare_total = {(CW + 2) {1'b0}};
-    for (s = 0; s < `TM_NPORT; s = s + 1) spare_total = spare_total + {11'd0, spare_count_reg[s]};
+    for (s = 0; s < `TM_NPORT; s = s + 1) spare_total = spare_total + {{CW{1'b0}}, spare_count_reg[s]};
   end
 
   assign free_cells = free_count_reg + spare_total[CW:0];
