@@ -1,4 +1,5 @@
 common/tm_ram_sp.v
+common/tm_ram_1r1w.v
 switch/tm_buffer.v
 switch/tm_head_fifo.v
 switch/tm_cell_writer.v

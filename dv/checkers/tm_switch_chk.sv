@@ -17,7 +17,29 @@ module tm_switch_chk (
     input wire                   adm_pick,
     input wire [           1:0]  adm_port,
     input wire [ `TM_NPORT-1:0]  res_valid,
-    input wire                   quiet
+    input wire                   quiet,
+
+    // admission stages and per-cell state
+    input wire                   adm_s2,
+    input wire                   pc_go,
+    input wire                   rc_adm_we,
+    input wire [`TM_CELL_W-1:0]  rc_adm_head,
+    input wire                   rc_we,
+    input wire [`TM_CELL_W-1:0]  rc_waddr,
+    input wire [           1:0]  rc_wdata,
+    input wire                   rel_go,
+    input wire [`TM_CELL_W-1:0]  rel_head,
+    input wire                   r1_valid,
+    input wire [`TM_CELL_W-1:0]  r1_head,
+    input wire [           1:0]  r1_count,
+    input wire                   hold_we,
+    input wire [`TM_CELL_W-1:0]  hold_waddr,
+    input wire [           1:0]  hold_wdata,
+    input wire                   il_go_pf,
+    input wire                   il_go_discard,
+    input wire                   il_sp_hold,
+    input wire [`TM_CELL_W-1:0]  il_sp_head,
+    input wire [`TM_STAT_W-1:0]  il_sp_status
 );
 
   // ---------------------------------------------------------------------------
@@ -32,7 +54,7 @@ module tm_switch_chk (
   else $error("tm_switch_chk: egress valid before initialization");
 
   // ---------------------------------------------------------------------------
-  // One admission answer per decision with a destination, within 4 cycles
+  // One admission answer per decision with a destination, within 6 cycles
   // ---------------------------------------------------------------------------
   genvar p;
   generate
@@ -56,8 +78,8 @@ module tm_switch_chk (
       assert property (@(posedge clk) disable iff (rst) adm_valid[p] |-> open_reg != 0 || asks)
       else $error("tm_switch_chk: admission answer without a decision on port %0d", p);
       a_adm_prompt :
-      assert property (@(posedge clk) disable iff (rst) age_reg <= 3'd4)
-      else $error("tm_switch_chk: admission answer later than 4 cycles on port %0d", p);
+      assert property (@(posedge clk) disable iff (rst) age_reg <= 3'd6)
+      else $error("tm_switch_chk: admission answer later than 6 cycles on port %0d", p);
     end
   endgenerate
 
@@ -65,6 +87,58 @@ module tm_switch_chk (
   a_adm_fresh_record :
   assert property (@(posedge clk) disable iff (rst) adm_pick |-> !res_valid[adm_port])
   else $error("tm_switch_chk: port %0d admitted against a record already decided", adm_port);
+
+  // ---------------------------------------------------------------------------
+  // Admission stages
+  // ---------------------------------------------------------------------------
+  // stage 1 never runs beside stage 2, so it reads a settled occupancy
+  a_adm_pick_spacing :
+  assert property (@(posedge clk) disable iff (rst) adm_pick |-> !adm_s2)
+  else $error("tm_switch_chk: pick in the cycle after a pick");
+
+  a_adm_precharge_alone :
+  assert property (@(posedge clk) disable iff (rst) pc_go |-> !adm_pick && !adm_s2)
+  else $error("tm_switch_chk: precharge granted beside an admission stage");
+
+  // ---------------------------------------------------------------------------
+  // Reference counts: one write a cycle, no read of a count being set up, and
+  // the count used by a release equals the last one written (forwarding)
+  // ---------------------------------------------------------------------------
+  reg [1:0] rc_shadow[0:`TM_NCELL-1];
+  always @(posedge clk) if (rc_we) rc_shadow[rc_waddr] <= rc_wdata;
+
+  a_rc_one_writer :
+  assert property (@(posedge clk) disable iff (rst) !(rc_adm_we && r1_valid))
+  else $error("tm_switch_chk: admission and release write the reference counts together");
+
+  a_rc_no_read_of_new_frame :
+  assert property (@(posedge clk) disable iff (rst) !(rc_adm_we && rel_go && rel_head == rc_adm_head))
+  else $error("tm_switch_chk: release of head %0d while its count is written", rel_head);
+
+  a_rc_forwarded :
+  assert property (@(posedge clk) disable iff (rst) r1_valid |-> r1_count == rc_shadow[r1_head])
+  else $error("tm_switch_chk: release of head %0d used count %0d, last written %0d", r1_head, r1_count,
+              rc_shadow[r1_head]);
+
+  a_rc_not_zero :
+  assert property (@(posedge clk) disable iff (rst) r1_valid |-> r1_count != 2'd0)
+  else $error("tm_switch_chk: release of head %0d with no copy left", r1_head);
+
+  // ---------------------------------------------------------------------------
+  // Hold state: a held interlink copy starts only when its current state says
+  // settled and intact, and is discarded for its hold only when settled
+  // ---------------------------------------------------------------------------
+  reg [1:0] hold_shadow[0:`TM_NCELL-1];
+  always @(posedge clk) if (hold_we) hold_shadow[hold_waddr] <= hold_wdata;
+
+  a_hold_start_settled :
+  assert property (@(posedge clk) disable iff (rst) il_go_pf && il_sp_hold |-> hold_shadow[il_sp_head] == 2'b00)
+  else $error("tm_switch_chk: held copy %0d started with hold state %b", il_sp_head, hold_shadow[il_sp_head]);
+
+  a_hold_discard_settled :
+  assert property (@(posedge clk) disable iff (rst)
+                   il_go_discard && il_sp_hold && il_sp_status == 0 |-> hold_shadow[il_sp_head] == 2'b01)
+  else $error("tm_switch_chk: held copy %0d discarded with hold state %b", il_sp_head, hold_shadow[il_sp_head]);
 
   // ---------------------------------------------------------------------------
   // Cells conserved whenever nothing is in flight
@@ -89,7 +163,27 @@ bind tm_switch tm_switch_chk u_chk (
     .adm_pick  (u_admit.pick),
     .adm_port  (u_admit.pp),
     .res_valid (u_admit.res_valid),
-    .quiet     (!(|fr_valid) && !(|rel_valid) && !(|enq_valid) && !(|dec_valid) &&
+    .adm_s2       (u_admit.s2),
+    .pc_go        (u_admit.pc_go),
+    .rc_adm_we    (u_admit.rc_wr_valid_reg),
+    .rc_adm_head  (u_admit.rc_wr_head_reg),
+    .rc_we        (u_admit.rc_we),
+    .rc_waddr     (u_admit.rc_waddr),
+    .rc_wdata     (u_admit.rc_wdata),
+    .rel_go       (u_admit.rel_go),
+    .rel_head     (u_admit.r_head),
+    .r1_valid     (u_admit.r1_valid),
+    .r1_head      (u_admit.r1_head),
+    .r1_count     (u_admit.r1_count),
+    .hold_we      (u_admit.hold_we),
+    .hold_waddr   (u_admit.hold_waddr),
+    .hold_wdata   (u_admit.hold_wdata),
+    .il_go_pf     (g_eg[2].u_egress.go_pf),
+    .il_go_discard(g_eg[2].u_egress.go_discard),
+    .il_sp_hold   (g_eg[2].u_egress.sp_hold),
+    .il_sp_head   (g_eg[2].u_egress.pf_head[g_eg[2].u_egress.sel_pf]),
+    .il_sp_status (g_eg[2].u_egress.sp_end[g_eg[2].u_egress.E_STAT+:`TM_STAT_W]),
+    .quiet     (!(|fr_valid) && !(|rel_valid) && !(|enq_valid) && !(|dec_valid) && !u_admit.r1_valid &&
                 (u_buffer.fq_count == 0) &&
                 g_eg[0].q_empty && g_eg[1].q_empty && g_eg[2].q_empty && g_eg[3].q_empty &&
                 (g_eg[0].u_egress.src_reg == 0) && (g_eg[1].u_egress.src_reg == 0) &&

@@ -46,7 +46,7 @@ module tm_egress #(
 
     input wire [16*REC_W-1:0] rec_bus,
 
-    // held interlink copies
+    // held interlink copies: state read one cycle after the address
     output wire [`TM_CELL_W-1:0] hold_head,
     input  wire                  hold_wait,
     input  wire                  hold_drop,
@@ -261,8 +261,11 @@ module tm_egress #(
       .info   (cur_info)
   );
 
-  wire end_now_ok = end_known_reg || (cur_found && cur_done);
-  wire [END_W-1:0] end_now = end_known_reg ? end_reg : cur_info;
+  // The end of the current frame is taken from its register only, which keeps
+  // the record match off the frame end and the dequeue behind it. A frame
+  // still arriving is done in its record well before its last cell is read.
+  wire end_now_ok = end_known_reg;
+  wire [END_W-1:0] end_now = end_reg;
   wire [11:0] len_now = end_now[E_LEN+:12];
   wire [6:0] ncells_now = end_now[E_NCELL+:7];
   wire [11:0] remain = len_now - bytes_reg;
@@ -333,17 +336,31 @@ module tm_egress #(
   wire                  sp_seq = RING && sp_d[`TM_DESC_SEQ_NEW];
   wire                  sp_live2 = pf_found[sel_pf] && (pf_written[sel_pf] >= 7'd2);
 
-  assign hold_head = pf_head[sel_pf];
+  // The hold state of the two prefetch heads is read in turn and kept with
+  // each register. A read that returns after its register was reloaded is
+  // dropped, and a settlement written while a read is in flight is seen by
+  // the next read, so a stale state only delays the start.
+  reg          hold_who_reg;
+  reg          hold_rd_valid_reg;
+  reg          hold_rd_who_reg;
+  reg [CW-1:0] hold_rd_head_reg;
+  reg          pf_hold_ok  [0:1];
+  reg          pf_hold_wait[0:1];
+  reg          pf_hold_drop[0:1];
+
+  assign hold_head = pf_head[hold_who_reg];
+  wire sp_settled = pf_hold_ok[sel_pf] && !pf_hold_wait[sel_pf];
 
   reg sp_start_ok;
   always @(*) begin
     if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
-    else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && !hold_wait) : sp_stream ? sp_end_ok : 1'b1;
+    else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
     else sp_start_ok = sp_end_ok;
   end
 
   wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok &&
-                    ((sp_end[E_STAT+:`TM_STAT_W] != 0) || (sp_hold && !hold_wait && hold_drop));
+                    ((sp_end[E_STAT+:`TM_STAT_W] != 0) ||
+                     (sp_hold && sp_settled && pf_hold_drop[sel_pf]));
 
   // sequence number for a new-tag frame
   reg sq_have_reg;
@@ -441,8 +458,10 @@ module tm_egress #(
   // ---------------------------------------------------------------------------
   // Sequential state
   // ---------------------------------------------------------------------------
-  wire [13:0] drr_len = sp_end_ok ? {2'b00, sp_end[E_LEN+:12]} :
-                        (sp_d[`TM_DESC_LEN] != 0) ? sp_d[`TM_DESC_LEN] : cfg_max_len;
+  // the deficit round robin charge is formed from its own prefetch register
+  wire [`TM_LEN_W-1:0] drr_desc_len = pf_desc[1][`TM_DESC_LEN];
+  wire [13:0] drr_len = pf_end_now_ok[1] ? {2'b00, pf_end_now[1][E_LEN+:12]} :
+                        (drr_desc_len != 0) ? drr_desc_len : cfg_max_len;
   reg [`TM_DESC_W-1:0] next_desc_reg;
   reg [159:0] next_meta_reg;
 
@@ -467,9 +486,23 @@ module tm_egress #(
       nxt_ok_reg    <= 1'b0;
       end_known_reg <= 1'b0;
       cur_found_reg <= 1'b0;
+      hold_who_reg  <= 1'b0;
+      hold_rd_valid_reg <= 1'b0;
       for (j = 0; j < 2; j = j + 1) pf_valid[j] <= 1'b0;
+      for (j = 0; j < 2; j = j + 1) pf_hold_ok[j] <= 1'b0;
       for (j = 0; j < NC; j = j + 1) deficit_reg[j] <= 18'sd0;
     end else begin
+      // hold state reads
+      hold_who_reg      <= !hold_who_reg;
+      hold_rd_valid_reg <= pf_valid[hold_who_reg];
+      hold_rd_who_reg   <= hold_who_reg;
+      hold_rd_head_reg  <= pf_head[hold_who_reg];
+      if (hold_rd_valid_reg && pf_valid[hold_rd_who_reg] && pf_head[hold_rd_who_reg] == hold_rd_head_reg) begin
+        pf_hold_ok[hold_rd_who_reg]   <= 1'b1;
+        pf_hold_wait[hold_rd_who_reg] <= hold_wait;
+        pf_hold_drop[hold_rd_who_reg] <= hold_drop;
+      end
+
       // prefetch targets
       if (pf_valid[0] && (strict_busy == 0 || pf_cls[0] != best_strict)) pf_valid[0] <= 1'b0;
       else if (!pf_valid[0] && strict_busy != 0 && q_head_valid[best_strict]) begin
@@ -479,6 +512,7 @@ module tm_egress #(
         pf_desc_ok[0] <= 1'b0;
         pf_end_ok[0]  <= 1'b0;
         pf_cell_ok[0] <= 1'b0;
+        pf_hold_ok[0] <= 1'b0;
       end
 
       if (pf_valid[1] && !drr_busy[pf_cls[1]]) pf_valid[1] <= 1'b0;
@@ -491,6 +525,7 @@ module tm_egress #(
             pf_desc_ok[1] <= 1'b0;
             pf_end_ok[1]  <= 1'b0;
             pf_cell_ok[1] <= 1'b0;
+            pf_hold_ok[1] <= 1'b0;
           end
         end else if (drr_found) begin
           drr_cls_reg <= drr_step;
@@ -502,6 +537,7 @@ module tm_egress #(
             pf_desc_ok[1] <= 1'b0;
             pf_end_ok[1]  <= 1'b0;
             pf_cell_ok[1] <= 1'b0;
+            pf_hold_ok[1] <= 1'b0;
           end
         end
       end

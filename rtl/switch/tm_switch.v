@@ -27,6 +27,7 @@ module tm_switch (
     input  wire [`TM_NPORT*`TM_STAT_W-1:0] s_in_status,
     input  wire [        2*`TM_TIME_W-1:0] s_in_ts,
     input  wire [         2*`TM_RAW_W-1:0] s_in_raw,
+    input  wire [         `TM_CLASS_W-1:0] s_host_class,
 
     // decisions and admission
     input  wire [           `TM_NPORT-1:0] dec_valid,
@@ -383,6 +384,7 @@ module tm_switch (
       .sq_clr         (sq_clr),
       .sq_clr_head    (sq_clr_head),
       .pc_req         (pc_req),
+      .pc_class       (s_host_class),
       .pc_gnt         (pc_gnt),
       .rel_valid      (rel_valid),
       .rel_head       (rel_head),

@@ -133,6 +133,7 @@ class Harness:
         dut.s_in_status.value = 0
         dut.s_in_ts.value = 0
         dut.s_in_raw.value = 0
+        dut.s_host_class.value = 0
         dut.dec_desc.value = 0
         dut.settle_port.value = 0
         dut.settle_gen.value = 0
@@ -314,6 +315,7 @@ class Harness:
         valid = sof = eof = 0
         data = keep = status = 0
         ts = raw = 0
+        host_class = 0
         for p in range(NPORT):
             if self.sending[p] is None:
                 if self.idle_left[p] > 0:
@@ -341,6 +343,8 @@ class Harness:
             keep |= ((1 << len(chunk)) - 1) << (4 * p)
             if beat == 0:
                 sof |= 1 << p
+                if p == sm.PORT_HOST:
+                    host_class = frame.fields["CLASS"]
                 if p < 2:
                     ts |= frame.ts << (TIME_W * p)
                     raw |= frame.raw << (RAW_W * p)
@@ -355,6 +359,7 @@ class Harness:
         dut.s_in_status.value = status
         dut.s_in_ts.value = ts
         dut.s_in_raw.value = raw
+        dut.s_host_class.value = host_class
 
         # decisions, in frame order per port
         dec_valid = 0

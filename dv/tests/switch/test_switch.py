@@ -101,7 +101,7 @@ async def test_latency_figures(dut):
     dut._log.info("decision to first beat: bypass %d to %d, buffer to interlink %d to %d cycles",
                   min(bypass), max(bypass), min(buffered), max(buffered))
     assert max(bypass) <= 3, "bypass latency %s" % bypass
-    assert max(buffered) <= 13, "buffer latency %s" % buffered
+    assert max(buffered) <= 14, "buffer latency %s" % buffered
 
 
 @cocotb.test()

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_switch_edges.py : tm_switch ring reserve and late decisions
+# test_switch_edges.py : tm_switch ring reserve, late decisions, host classes
 # =============================================================================
 
 import cocotb
@@ -9,8 +9,8 @@ from switch_tb import Harness, make_frame
 
 RING_RESERVE = 6
 
-# admission answers a ring decision 2 or 3 cycles after it arrives
-ADMIT_LATE = 3
+# admission answers a ring decision 3 to 5 cycles after it arrives
+ADMIT_LATE = 4
 
 
 def reserve_in_use(frames, frame, stored):
@@ -70,3 +70,47 @@ async def test_ring_reserve_used_up(dut):
                                                                                   buffered)
     dut._log.info("reserve used up: frames %s started with no reserve left", [f.index for f in empty])
     assert {f.ingress for f in empty} == {sm.PORT_A, sm.PORT_B}, "the reserve was not used up on both rings"
+
+
+@cocotb.test()
+async def test_host_class_beside_backed_up_class(dut):
+    """Egress A drains slowly while ring B fills its class 0 queue up to the
+    limit. A host class 7 frame for A is taken at once and leaves A ahead of
+    the class 0 backlog, and a host class 0 frame behind it waits until class
+    0 at A can take a maximum frame again."""
+    h = Harness(dut, seed=32)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    h.ring_gap = [1200, 6]
+    h.limit[0][0] = 160
+    await h.start()
+
+    backlog = [h.queue(sm.PORT_B, make_frame(h.rng, 1514), dest=0b0001, cls=0) for _ in range(40)]
+    top = h.queue(sm.PORT_HOST, make_frame(h.rng, 1514), dest=0b0001, cls=7, seq_new=False, idle_before=1500)
+    low = h.queue(sm.PORT_HOST, make_frame(h.rng, 300), dest=0b0001, cls=0, seq_new=False)
+
+    # egress A waits 1,200 cycles after each frame, so class 0 backs up
+    offered = {}
+    while h.busy():
+        await h.step()
+        cur = h.sending[sm.PORT_HOST]
+        if cur is not None and cur[1] == 0:
+            offered.setdefault(cur[0].index, h.cycle)
+        if h.cycle > 200000:
+            break
+    # the backlog drains one frame per 1,600 cycles
+    await h.run(200000, drain=3000)
+    h.check("host class", expect_no_drops=False)
+
+    rx = h.rx[0]
+    order = [r["frame"] for r in rx]
+    top_wait = top.sof_cycle - offered[top.index]
+    low_wait = low.sof_cycle - offered[low.index]
+    queued_after_top = sum(1 for f in order[order.index(top) + 1:] if f in backlog)
+    dropped = sum(1 for f in backlog if f.dropped)
+    dut._log.info("host class: class 7 first beat taken %d cycles after it was offered, class 0 after %d; "
+                  "%d ring class 0 frames left A after the class 7 frame, %d were tail-dropped",
+                  top_wait, low_wait, queued_after_top, dropped)
+    assert dropped > 0, "class 0 at egress A never reached its limit"
+    assert top_wait <= 40, "host class 7 frame held for %d cycles beside a backed-up class 0" % top_wait
+    assert queued_after_top >= 2, "the class 7 frame did not overtake the class 0 backlog"
+    assert low_wait > 1000, "host class 0 frame taken after %d cycles while class 0 was backed up" % low_wait
