@@ -28,6 +28,7 @@ module tm_axis_rx (
     output wire                  m_sof,
     output wire                  m_eof,
     output wire [`TM_STAT_W-1:0] m_status,
+    output wire [`TM_CLASS_W-1:0] m_class,
 
     // frame start with its sideband, frame end with status and length
     output wire                  start_valid,
@@ -202,6 +203,10 @@ module tm_axis_rx (
   assign m_sof         = entry0_reg[`TM_DATA_W+`TM_KEEP_W];
   assign m_eof         = entry0_reg[`TM_DATA_W+`TM_KEEP_W+1];
   assign m_status      = entry0_reg[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
+
+  // class field of the head beat's sideband, valid with m_sof
+  wire [`TM_HTX_W-1:0] head_side = entry0_reg[ENTRY_W-1-:`TM_HTX_W];
+  assign m_class = head_side[`TM_HTX_CLASS];
 
   // ===========================================================================
   // Frame start and end reports

@@ -221,6 +221,7 @@ module tm_hsr_engine (
   wire [`TM_STAT_W-1:0] il_in_status;
   wire                  il_start_unused;
   wire [ `TM_HTX_W-1:0] il_side_unused;
+  wire [`TM_CLASS_W-1:0] il_class_unused;
   wire                  il_end_unused;
   wire [`TM_STAT_W-1:0] il_end_status_unused;
   wire [ `TM_LEN_W-1:0] il_end_len_unused;
@@ -249,6 +250,7 @@ module tm_hsr_engine (
       .m_sof          (il_in_sof),
       .m_eof          (il_in_eof),
       .m_status       (il_in_status),
+      .m_class        (il_class_unused),
       .start_valid    (il_start_unused),
       .start_side     (il_side_unused),
       .end_valid      (il_end_unused),
@@ -270,6 +272,7 @@ module tm_hsr_engine (
   wire [`TM_STAT_W-1:0] host_in_status;
   wire                  host_start;
   wire [ `TM_HTX_W-1:0] host_side;
+  wire [`TM_CLASS_W-1:0] host_in_class;
   wire                  host_end_valid;
   wire [`TM_STAT_W-1:0] host_end_status;
   wire [ `TM_LEN_W-1:0] host_end_len;
@@ -298,6 +301,7 @@ module tm_hsr_engine (
       .m_sof          (host_in_sof),
       .m_eof          (host_in_eof),
       .m_status       (host_in_status),
+      .m_class        (host_in_class),
       .start_valid    (host_start),
       .start_side     (host_side),
       .end_valid      (host_end_valid),
@@ -557,6 +561,7 @@ module tm_hsr_engine (
       .s_in_status    ({host_in_status, il_in_status, rx_status}),
       .s_in_ts        (rx_ts),
       .s_in_raw       (rx_raw),
+      .s_host_class   (host_in_class),
       .dec_valid      (dec_valid),
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),
