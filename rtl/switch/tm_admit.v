@@ -544,13 +544,23 @@ module tm_admit (
   // is not granted twice, because no grant follows a grant.
   reg [1:0] pc_req_reg;
   reg [2:0] pc_class_reg;
+  reg [1:0] pc_taken;
   always @(posedge clk) begin
     if (rst) pc_req_reg <= 2'd0;
-    else pc_req_reg <= pc_req & ~pc_gnt;
+    else pc_req_reg <= pc_req & ~pc_gnt & ~pc_taken;
     pc_class_reg <= pc_class;
   end
 
+  // A grant takes effect from a register in the next cycle: the pick that
+  // would read the occupancy in that cycle is held back, and the tests,
+  // which lag the occupancy by a cycle, wait two cycles for the next grant.
   reg pc_go_last;
+  reg pc_go_last2;
+  reg pc_go_reg;
+  reg pc_host_reg;
+  reg [8:0] pc_amount_reg;
+  reg [2:0] host_resm_reg;
+  reg [2:0] pc_class_go_reg;
   wire [2:0] il_reach = {1'b0, port_enable_reg[1:0]};
   wire [2:0] host_reach = port_enable_reg[2:0];
   wire [1:0] il_k = port_enable_reg[0] + port_enable_reg[1];
@@ -576,10 +586,14 @@ module tm_admit (
 
   wire il_go = pc_req_reg[0] && il_open && ({{(PW - 9) {1'b0}}, il_amount} <= free_reg);
   wire host_go = pc_req_reg[1] && host_open && ({{(PW - 9) {1'b0}}, host_amount} <= free_reg);
-  wire pc_go = !pick && !s2 && !s2_last && !pc_go_last && (il_go || host_go);
+  wire pc_go = !pick && !s2 && !s2_last && !pc_go_last && !pc_go_last2 && (il_go || host_go);
   wire pc_host = !il_go;
   wire [8:0] pc_amount = pc_host ? host_amount : il_amount;
-  wire [2:0] pc_hold = (pc_go && pc_host) ? host_resm : 3'd0;
+  wire [2:0] pc_hold = (pc_go_reg && pc_host_reg) ? host_resm_reg : 3'd0;
+  always @(*) begin
+    pc_taken = 2'd0;
+    if (pc_go_reg) pc_taken[pc_host_reg] = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // Hold state RAM
@@ -634,7 +648,7 @@ module tm_admit (
       occ_early[o] = {OW{1'b0}};
       if (s2 && o / 8 != 3 && s2_resm[o/8] && s2_pc_cls == o[2:0])
         occ_early[o] = occ_early[o] - {{(OW - 7) {1'b0}}, s2_pc_max};
-      if (o / 8 != 3 && pc_hold[o/8] && pc_class_reg == o[2:0])
+      if (o / 8 != 3 && pc_hold[o/8] && pc_class_go_reg == o[2:0])
         occ_early[o] = occ_early[o] + {{(OW - 7) {1'b0}}, max_cells_reg};
       if (rel_dec_valid_reg && rel_dec_q_reg == o[4:0])
         occ_early[o] = occ_early[o] - {{(OW - 7) {1'b0}}, rel_dec_n_reg};
@@ -715,6 +729,8 @@ module tm_admit (
       sq_clr            <= 1'b0;
       pc_gnt            <= 2'd0;
       pc_go_last        <= 1'b0;
+      pc_go_last2       <= 1'b0;
+      pc_go_reg         <= 1'b0;
       fr_valid          <= 1'b0;
       r1_valid          <= 1'b0;
       r1_fwd            <= 1'b0;
@@ -736,7 +752,7 @@ module tm_admit (
       end
     end else begin
       rr_reg  <= rr_next;
-      pick    <= pick_next;
+      pick    <= pick_next && !pc_go;
       pp      <= pp_next;
       s2      <= pick;
       s2_last <= s2;
@@ -749,7 +765,7 @@ module tm_admit (
       free_reg      <= (pool_used >= POOL_LIMIT) ? {PW{1'b0}} : pool_left;
       free_small_reg <= (pool_used >= POOL_LIMIT) ? {SW{1'b0}} :
                         (pool_left >= {{(PW - SW) {1'b0}}, {SW{1'b1}}}) ? {SW{1'b1}} : pool_left[SW-1:0];
-      precharge_reg <= precharge_reg + (pc_go ? {4'd0, pc_amount} : 13'd0) -
+      precharge_reg <= precharge_reg + (pc_go_reg ? {4'd0, pc_amount_reg} : 13'd0) -
                        ((s2 && !ring) ? s2_pc_amount : 13'd0);
 
       // stream tests
@@ -758,6 +774,8 @@ module tm_admit (
       fit_res_reg       <= fit_res;
       few_above_reg     <= few_above;
       pc_go_last        <= pc_go;
+      pc_go_last2       <= pc_go_last;
+      pc_go_reg         <= pc_go;
 
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
@@ -837,12 +855,18 @@ module tm_admit (
       end
 
       if (pc_go) begin
-        pc_gnt[pc_host]                                <= 1'b1;
-        pc_fifo_amount[{pc_host, pc_wp[pc_host][1:0]}] <= {4'd0, pc_amount};
-        pc_fifo_resm[{pc_host, pc_wp[pc_host][1:0]}]   <= pc_host ? host_resm : 3'd0;
-        pc_fifo_cls[{pc_host, pc_wp[pc_host][1:0]}]    <= pc_class_reg;
-        pc_fifo_max[{pc_host, pc_wp[pc_host][1:0]}]    <= max_cells_reg;
-        pc_wp[pc_host]                                 <= pc_wp[pc_host] + 1'b1;
+        pc_host_reg     <= pc_host;
+        pc_amount_reg   <= pc_amount;
+        host_resm_reg   <= pc_host ? host_resm : 3'd0;
+        pc_class_go_reg <= pc_class_reg;
+      end
+      if (pc_go_reg) begin
+        pc_gnt[pc_host_reg]                                    <= 1'b1;
+        pc_fifo_amount[{pc_host_reg, pc_wp[pc_host_reg][1:0]}] <= {4'd0, pc_amount_reg};
+        pc_fifo_resm[{pc_host_reg, pc_wp[pc_host_reg][1:0]}]   <= host_resm_reg;
+        pc_fifo_cls[{pc_host_reg, pc_wp[pc_host_reg][1:0]}]    <= pc_class_go_reg;
+        pc_fifo_max[{pc_host_reg, pc_wp[pc_host_reg][1:0]}]    <= max_cells_reg;
+        pc_wp[pc_host_reg]                                     <= pc_wp[pc_host_reg] + 1'b1;
       end
 
       for (z = 0; z < NQ; z = z + 1) occ[z] <= late_sel[z] ? occ_grown[z] : occ_base[z];
