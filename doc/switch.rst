@@ -27,7 +27,7 @@ Module              Function
 ``tm_buffer``       cell RAM, link RAM, free list, slot schedule
 ``tm_head_fifo``    32-word ingress FIFO, bypass hold and read port
 ``tm_cell_writer``  cell packing, frame records, reserve and truncation
-``tm_admit``        admission, occupancy, reference counts, hold table
+``tm_admit``        two-stage admission, occupancy, reference counts, hold table
 ``tm_frame_store``  descriptor RAM and end-information RAM
 ``tm_queue``        eight class queues of one egress
 ``tm_egress``       scheduler, prefetch, streaming, bypass and local frames
@@ -51,6 +51,28 @@ the timestamp is needed. Interlink and host frames carry a zero prefix.
 
 The cell RAM is eight banks of 256 cells, each bank two 256 x 256 macros side
 by side. Cell address bits 10:8 select the bank.
+
+2.1.1 Buffer size
+^^^^^^^^^^^^^^^^^
+
+The cell count is a build option. ``TM_NCELL`` sets the number of cells and
+``TM_CELL_W`` the width of a cell address, which must be its base-2 logarithm.
+Both default to the values below and can be defined on the command line. The
+pool, the initial free list, the RAM depths and the bank count follow from
+them, and every macro type and pipeline stage is kept at every size.
+
+===============  ==========  =============  =====
+``TM_NCELL``     Buffer      ``TM_CELL_W``  Banks
+===============  ==========  =============  =====
+2,048 (default)  128 KiB     11             8
+512              32 KiB      9              2
+256              16 KiB      8              1
+===============  ==========  =============  =====
+
+The occupancy, reservation and limit fields stay 12 bits wide, so the cell
+count must stay below 4,096. At 512 cells and below the link RAM holds no
+more than 4,096 bits and is built from flip-flops by its wrapper. The figures
+in this datasheet are those of the default size.
 
 2.2 Slot schedule
 -----------------
@@ -121,7 +143,14 @@ indexed by the head cell.
 
 A reference count of two bits per head cell counts the egress copies still
 to leave. The egress that ends the last copy sends the frame to the free
-list. A frame that no buffered destination took is freed by its writer as
+list. The counts and the hold states of section 3.3 are kept in RAMs of one
+row per head cell behind ``tm_ram_1r1w``, with a registered read.
+
+A release is taken in stage R0, which reads the count, and the count is
+decremented and written back in R1. The last copy's frame goes to the free
+list from R1. A release is not taken while a free waits for the buffer or
+while R1 holds a last copy, nor in the cycle of admission stage 2, whose
+count is written in the next cycle. A frame that no buffered destination took is freed by its writer as
 soon as it is complete. No copy is released before its frame is complete, so
 no cell is freed while a reader holds it.
 
@@ -131,13 +160,29 @@ no cell is freed while a reader holds it.
 3.1 Ring frames
 ---------------
 
-Every decision is first registered in a two-entry FIFO of its port, and
-admission takes one decision a cycle from the FIFOs. Ring decisions are taken
-before interlink and host decisions, and ring A and ring B alternate when both
-wait, so a ring decision is answered on ``adm_valid`` and ``adm_drop`` 2 or
-3 cycles after it arrives. The choice of the next decision is registered a
-cycle ahead. A port is not taken again in the cycle after its last
-admission, because its writer moves to its next record only then.
+Every decision is first registered in a two-entry FIFO of its port. The choice
+of the next decision (the pick) is registered a cycle ahead, and admission
+then takes two stages.
+
+=======  ======================================================================
+Stage    Work
+=======  ======================================================================
+pick     ring decisions before interlink and host decisions, A and B in turn
+1        descriptor, charge, and at each egress the occupancy, reservation and
+         limit of the frame's class, the need from the pool, the reservation
+         and limit tests, the bypass
+2        shared-pool test, accepted copies, occupancy, queue entries, results
+=======  ======================================================================
+
+A pick is never made in the cycle after a pick. Stage 1 therefore always
+reads an occupancy that the stage 2 before it has finished writing, and no
+result needs to be forwarded. At most four decisions arrive in a 21-cycle
+minimum frame, which a pick every other cycle serves in 8 cycles. A ring
+decision is answered on ``adm_valid`` and ``adm_drop`` 3 cycles after it
+arrives, or 5 cycles if the other ring's decision goes first, and at most 6
+cycles when a stream decision was picked in the cycle it arrived. A port is
+not picked again until its writer has taken the previous result, because
+until then its oldest undecided record is the frame just admitted.
 
 The charge is the frame's cell count if it is complete, otherwise the cell
 count of ``LEN``, or of ``MAX_LEN`` less 4 when ``LEN`` is 0. The writer
@@ -147,16 +192,24 @@ Each destination queue ``q`` of the frame is tested in the order A, B,
 interlink, host. The copy is accepted if ``occ[q] + n`` is within the
 reservation, or within the limit while the shared pool has the cells that the
 copy takes beyond the reservation. Otherwise it is dropped, counted on
-``ev_tail_drop`` and reported in ``adm_drop``. A release lowers ``occ[q]`` one
-cycle after the egress hands it over, so admission sees the cells of a
-release one cycle late. The reservations, limits and ``MAX_LEN`` are
-registered, so a register write reaches admission one cycle later.
+``ev_tail_drop`` and reported in ``adm_drop``. Stage 1 registers each copy's
+need from the pool and the sums of the needs of every combination of copies.
+Stage 2 compares all of them with the free pool at once, and each copy then
+takes the comparison of itself with the copies accepted before it, so the
+outcome is that of testing the copies one after another. A release lowers
+``occ[q]`` one cycle after the egress hands it over, so admission sees the
+cells of a release one cycle late. The reservations, limits and ``MAX_LEN``
+are registered, so a register write reaches admission one cycle later.
 
 The shared pool holds the cells that neither a reservation, the free-list
 sentinel, the 8 spare cells nor the two ring reserves of 6 cells each set
 aside. Its use is the sum over the queues of ``max(occ, reservation)`` plus
-the interlink and host precharges. A multicast frame is charged to each of
-its queues, which overstates the cells in use and keeps admission safe.
+the interlink and host precharges. The sum is added in two registered steps
+(eight queues of an egress, then the four egresses), so it lags the occupancy
+by two cycles, and the registered needs of the two latest stage-2 admissions
+are added to it. The free pool is registered from this use. A multicast frame
+is charged to each of its queues, which overstates the cells in use and keeps
+admission safe.
 
 Before its decision, a ring frame is written from its ingress's reserve of 6
 cells, so the first cells never wait. A frame that starts with the reserve
@@ -167,13 +220,30 @@ dropped at admission.
 -----------------------------
 
 An interlink or host frame waits at its first beat (``s_in_ready`` low) for a
-precharge of ``k`` maximum frames, where ``k`` is the number of enabled
-egresses it may reach (A and B for the interlink, A, B and the interlink for
-the host). The precharge is granted when the shared pool holds it and none of
-those egresses is closed. An egress is closed while either of these holds:
+precharge of one maximum frame at each enabled egress it may reach (A and B
+for the interlink, A, B and the interlink for the host).
+
+An interlink frame's precharge of ``k`` maximum frames, ``k`` being the
+number of those egresses, is granted when the shared pool holds it and none
+of them is closed. An egress is closed while either of these holds:
 
 - it holds more than two maximum frames queued in all its classes,
 - one of its class queues cannot take a maximum frame below its limit.
+
+A host frame is judged by its own class, which ``s_host_class`` gives with
+its first beat. At each egress it may reach, the queue of that class must
+take a maximum frame within its limit, and the egress must hold no more than
+two maximum frames queued in that class and the classes above it. Where the
+queue's reservation holds a maximum frame, the frame is precharged to that
+queue's occupancy, and elsewhere to the shared pool, which must hold it. At
+its decision each queue precharge is returned and the frame is charged as
+usual, so a higher class is admitted while a lower class of the same egress
+is backed up.
+
+The tests of both streams are registered from the occupancy. A grant is
+therefore made only when neither a stage 2 nor a grant has changed the
+occupancy in the cycle before, and never in the cycle of a pick or of a stage
+2, which read and write it.
 
 Ring frames are admitted against the whole pool. A ring egress saturated by
 forwarded frames therefore closes itself to the interlink and the host
@@ -183,16 +253,16 @@ wait, but each is judged against its own egresses, so a held interlink frame
 does not block a host frame that fits.
 
 The class of an interlink frame comes from the parser later in the frame,
-and the host sideband does not reach the switch, so every class queue of an
-egress takes part in the test. A queue whose limit is below one maximum
-frame could never take one, so it is left out of the test and a small limit
-never holds frames of other classes. A stream frame of that class is charged
-to the queue past its limit, and ring frames of the class are tail-dropped
-there until it drains.
+so every class queue of an egress takes part in its test. A queue whose limit
+is below one maximum frame could never take one, so it is left out of the
+interlink test and a small limit never holds frames of other classes. An
+interlink frame of that class is charged to the queue past its limit, and
+ring frames of the class are tail-dropped there until it drains. A host frame
+of a class whose limit is below one maximum frame is held until the limit is
+raised.
 
-The closed flags are registered from the occupancy and show an admission one
-cycle late, so no precharge is granted in the cycle after an admission. A
-frame granted but not yet decided is not counted at its egresses.
+An interlink frame granted but not yet decided is not counted at its
+egresses.
 
 At the decision the frame is charged its real cell count at each destination,
 never dropped, and the precharge is returned. As nothing can be dropped,
@@ -203,10 +273,40 @@ arrives, ahead of its admission.
 -------------------------
 
 A decision with ``HOLD`` takes an entry of an 8-entry hold table in the cycle
-it arrives. The settlement of (``HOLD_PORT``, ``HOLD_GEN``) is matched there
-and recorded in two bits indexed by the frame's head cell, so the outcome
-stays with the frame however long it waits in the interlink queue. If the
-table is full, the interlink copy is dropped as a tail drop.
+it arrives. The settlement of (``HOLD_PORT``, ``HOLD_GEN``) is matched there.
+Every interlink copy writes its hold state (waiting, drop) to the hold RAM,
+one row per head cell, in the cycle after its stage 2, so the outcome stays
+with the frame however long it waits in the interlink queue. A copy whose
+settlement has not come by stage 2 is linked to its entry and written as
+waiting. When the settlement comes, the entry writes the outcome in the next
+cycle in which admission does not write, and is then freed. If the table is
+full, the interlink copy is dropped as a tail drop.
+
+The interlink egress reads the hold state of its two prefetch registers in
+turn, one cycle after it gives the address, and keeps it with each register.
+A held copy starts only when its kept state says settled and intact.
+
+3.4 Hazards
+-----------
+
+The pipelines above meet the hazards below as stated. Each is asserted in
+the bound checker.
+
+====================================================  ==========================================================
+Hazard                                                Handling
+====================================================  ==========================================================
+stage 1 reads an occupancy that stage 2 is writing     no pick in the cycle after a pick
+grant beside an admission stage                        no grant in the cycle of a pick or a stage 2, or after a
+                                                       stage 2 or a grant
+release reads a count that R1 writes in that cycle     the written count is forwarded to R1 of the second release
+release count written by admission and by R1           no release is taken in stage 2, whose count is written in
+                                                       the next cycle
+release of a frame whose count is being written        cannot occur, the frame is not yet queued
+hold state written while the egress reads it           the RAM gives the old state, which only delays the start,
+                                                       and the next read sees the new one
+hold read that returns after its register reloaded     dropped, the register's state is cleared at every load
+admission and settlement write the hold RAM together   admission first, the settled entry waits in the table
+====================================================  ==========================================================
 
 4. Scheduling and egress
 ========================
@@ -302,15 +402,15 @@ first beat, over eight start phases against the slot schedule.
 Path                                    Measured     Share
 ======================================  ===========  ========
 ring to ring, bypass                    3 cycles     3
-ring to interlink, from the buffer      6 to 13      12
+ring to interlink, from the buffer      7 to 14      12
 top class behind 1,518-byte traffic     21 to 356    386 + 12
 ======================================  ===========  ========
 
-Registering every decision ahead of admission (section 3.1) costs both
-cut-through paths one cycle, against 2 and 5 to 12 cycles before. The ring to
-interlink path therefore takes one cycle more than its share, which comes
-from the 4 cycles of margin that the engine's latency budget keeps on that
-path.
+The bypass is decided in admission stage 1 and keeps its 3 cycles. A copy
+through the buffer is queued after stage 2, one cycle later than with the
+single-stage admission, so the ring to interlink path takes two cycles more
+than its share. They come from the margin that the engine's latency budget
+keeps on that path.
 
 6. Reset and initialization
 ===========================
@@ -331,9 +431,12 @@ ring copies, local frames, and ``free_cells`` back at 2,048 when the traffic
 has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
 ``ev_tail_drop``. The bound checkers assert no ring underrun, stable beats
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
-overflow on a ring ingress, admission answers within 4 cycles, no admission
-against a record already decided, and cell conservation whenever nothing is
-in flight.
+overflow on a ring ingress, admission answers within 6 cycles, no admission
+against a record already decided, cell conservation whenever nothing is in
+flight, and the hazards of section 3.4. The reference counts and hold states
+are checked against shadow copies of every write, so a release that uses a
+count other than the last one written, or a held copy that starts or is
+discarded against its current state, fails.
 
 ==========================================  ============================================
 Test                                        Covers
@@ -353,6 +456,7 @@ Test                                        Covers
 ``test_interlink_held_by_saturated_rings``  interlink held off by line-rate ring egresses
 ``test_stream_past_small_class_limit``      stream frames beside a 4-cell class limit
 ``test_ring_reserve_used_up``               ring frames that start with the reserve used up
+``test_host_class_beside_backed_up_class``  host class 7 taken beside a backed-up class 0
 ==========================================  ============================================
 
 8. Timing
@@ -361,64 +465,23 @@ Test                                        Covers
 The unit is synthesized alone at the slow corner with the constraints of the
 top (3,200 ps clock, 40 % of the period outside every port). The three
 slacks are those defined in the synthesis set-up (Synthesis, section 2). The
-table below compares the RTL of commit ``fcb8f9d`` with the current RTL.
+table below compares the single-stage admission of commit ``d6673c5`` with
+the current RTL, both measured with ``make synth-tm_switch``.
 
 ==================  ===========  ==========
-Slack (ps)          ``fcb8f9d``  Current
+Slack (ps)          ``d6673c5``  Current
 ==================  ===========  ==========
-netlist             -673         -295
-register-path       -118         -295
-layout estimate     -131         +88
+netlist             -183         +14
+register-path       -183         +14
+layout estimate     +38          +17
 ==================  ===========  ==========
 
-The paths that missed the clock at ``fcb8f9d`` were timed again on both
-netlists, from the same start points to the same end points. The release
-path now ends at a register that lowers the occupancy a cycle later, with
-+1,476 ps. These figures come from the synthesized netlist as it stands and
-can differ from the synthesis report by a few picoseconds.
-
-=====================================================  ===========  ==============
-Path                                                   ``fcb8f9d``  Current
-=====================================================  ===========  ==============
-``dec_valid`` (port) to ``u_admit.occ``                -673         no path
-any decision port to any register                      -673         +1,098
-egress ``cur_head_reg`` to the cell RAM address        -120         no path
-egress ``cur_head_reg`` to ``cur_buf_reg``             -127         +351
-egress ``rq_wp_reg`` (release) to ``u_admit.occ``      -22          no path
-=====================================================  ===========  ==============
-
-The repairs are the registered decision FIFOs and the pick registered a
-cycle ahead (section 3.1), the occupancy lowered one cycle after a release
-(section 3.1), the next-cell read decided from the record match of the
-previous cycle (section 4.2), and the next cell loaded into the current
-buffer without the end test of the frame.
-
-Two register paths still miss the clock in the netlist measure. Both meet
-it in the layout estimate.
-
-===========================================  ==========  ===================================
-Path                                         Slack (ps)  Logic
-===========================================  ==========  ===================================
-``u_admit.pp`` to ``u_admit.occ``            -295        admission arithmetic of the picked
-                                                         decision
-``g_eg[1].u_egress.rq_wp_reg`` to            -55         release pick, reference-count read
-``u_admit.rc``                                           and write of a 2,048-entry array
-===========================================  ==========  ===================================
-
-The admission path selects the class counters of the picked decision, adds
-its charge and compares the sum with the reservation and the limit of each
-of up to four queues, tests the shared pool copy after copy, and updates the
-occupancy counters. Synthesis builds its adders as ripple chains, and most of
-the rest of the netlist figure is high-fan-out selects that layout buffers.
-Three restructurings were synthesized and none improved the netlist figure.
-They formed the admission of every port at once with the pick selecting the
-result, precomputed each queue's room below its reservation and limit with
-the pool test formed for every outcome of the earlier copies, and formed each
-occupancy with and without the charge before the result selects it, which
-synthesis merged back into one adder. Closing the path in the netlist measure
-would need the occupancy update moved into a second admission stage, which
-costs the cut-through paths another cycle beyond their shares.
-
-The release path to the reference counts is not changed by these repairs.
-Its slack moves between -55 and +148 ps with the rest of the netlist, and it
-was +115 ps at ``fcb8f9d``.
+The worst path of the current netlist runs from the pick (``u_admit.pp``)
+through the descriptor and headroom selection and the needs to the subset
+sums of stage 1. The repairs that brought the unit to the clock are the two
+admission stages with the pool test for all combinations of copies at once
+(section 3.1), the headroom registers that make stage 1 a select and a
+compare, the stage-2 charge selected into values formed with and without it,
+the registered precharge requests and grants (section 3.2), the current
+frame's end taken from its register in the egress, and the deficit charge
+formed from its own prefetch register.
