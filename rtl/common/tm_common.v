@@ -42,6 +42,12 @@ module tm_common (
     input wire small_rf_rd_en,
     input wire [4:0] small_rf_rd_addr,
     output wire [31:0] small_rf_rd_data,
+    input wire narrow_rf_wr_en,
+    input wire [10:0] narrow_rf_wr_addr,
+    input wire [1:0] narrow_rf_wr_data,
+    input wire narrow_rf_rd_en,
+    input wire [10:0] narrow_rf_rd_addr,
+    output wire [1:0] narrow_rf_rd_data,
     input wire [2:0] sync_d,
     output wire [2:0] sync_q
 );
@@ -130,6 +136,19 @@ module tm_common (
       .rd_en  (small_rf_rd_en),
       .rd_addr(small_rf_rd_addr),
       .rd_data(small_rf_rd_data)
+  );
+
+  tm_ram_1r1w #(
+      .DEPTH(2048),
+      .WIDTH(2)
+  ) u_narrow_rf (
+      .clk    (clk),
+      .wr_en  (narrow_rf_wr_en),
+      .wr_addr(narrow_rf_wr_addr),
+      .wr_data(narrow_rf_wr_data),
+      .rd_en  (narrow_rf_rd_en),
+      .rd_addr(narrow_rf_rd_addr),
+      .rd_data(narrow_rf_rd_data)
   );
 
   tm_sync_2ff #(

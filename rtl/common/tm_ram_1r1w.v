@@ -17,8 +17,13 @@ module tm_ram_1r1w #(
 );
 
 `ifdef TM_ASAP7_MACROS
-  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+  // A narrow array of 4,096 bits or more is packed, several entries to a
+  // register file row, and written through the row's bit mask.
+  localparam USE_PACK = (WIDTH == 1 || WIDTH == 2 || WIDTH == 4 || WIDTH == 8 || WIDTH == 16) &&
+                        (DEPTH * WIDTH >= 4096);
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096) && !USE_PACK;
 `else
+  localparam USE_PACK = 0;
   localparam USE_MACRO = 0;
 `endif
 
@@ -34,8 +39,85 @@ module tm_ram_1r1w #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam WIDE_W = COLS * MACRO_WIDTH;
 
+  // packed layout: entries per 64-bit row and rows of the array
+  localparam PER_ROW = (WIDTH <= 32) ? 64 / WIDTH : 1;
+  localparam SLOT_W = (PER_ROW > 1) ? $clog2(PER_ROW) : 1;
+  localparam PACK_ROWS = (DEPTH + PER_ROW - 1) / PER_ROW;
+  localparam PACK_DEPTH = (PACK_ROWS <= 64) ? 64 : 128;
+  localparam PACK_ADDR_W = $clog2(PACK_DEPTH);
+  localparam PACK_TILES = (PACK_ROWS + PACK_DEPTH - 1) / PACK_DEPTH;
+  localparam TILE_W = (PACK_TILES > 1) ? $clog2(PACK_TILES) : 1;
+
   generate
-    if (!USE_MACRO) begin : g_array
+    if (USE_PACK) begin : g_packed
+
+      // -----------------------------------------------------------------------
+      // Packed register file tiles
+      // -----------------------------------------------------------------------
+      wire [     SLOT_W-1:0] wr_slot = wr_addr[SLOT_W-1:0];
+      wire [     SLOT_W-1:0] rd_slot = rd_addr[SLOT_W-1:0];
+      wire [PACK_ADDR_W-1:0] wr_line = wr_addr[SLOT_W+:PACK_ADDR_W];
+      wire [PACK_ADDR_W-1:0] rd_line = rd_addr[SLOT_W+:PACK_ADDR_W];
+      wire [     TILE_W-1:0] wr_tile;
+      wire [     TILE_W-1:0] rd_tile;
+      reg  [     TILE_W-1:0] rd_tile_reg;
+      reg  [     SLOT_W-1:0] rd_slot_reg;
+      wire [           63:0] wr_wide = {PER_ROW{wr_data}};
+      wire [           63:0] wr_mask = {{(64 - WIDTH) {1'b0}}, {WIDTH{1'b1}}} << (wr_slot * WIDTH);
+      wire [PACK_TILES*64-1:0] rd_tiles;
+
+      if (PACK_TILES > 1) begin : g_tiles
+        assign wr_tile = wr_addr[SLOT_W+PACK_ADDR_W+:TILE_W];
+        assign rd_tile = rd_addr[SLOT_W+PACK_ADDR_W+:TILE_W];
+      end else begin : g_one_tile
+        assign wr_tile = 1'b0;
+        assign rd_tile = 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_tile_reg <= rd_tile;
+          rd_slot_reg <= rd_slot;
+        end
+      end
+
+      genvar t;
+      for (t = 0; t < PACK_TILES; t = t + 1) begin : g_tile
+        wire tile_wr_en = wr_en && (wr_tile == t);
+        wire tile_rd_en = rd_en && (rd_tile == t);
+        wire [63:0] rd;
+        if (PACK_DEPTH == 64) begin : g_m
+          fakeregfile_64x64 u_rf (
+              .rclk     (clk),
+              .ren_in   (tile_rd_en),
+              .raddr_in (rd_line),
+              .rdata_out(rd),
+              .wclk     (clk),
+              .wen_in   (tile_wr_en),
+              .waddr_in (wr_line),
+              .wdata_in (wr_wide),
+              .wmask_in (wr_mask)
+          );
+        end else begin : g_m
+          fakeregfile_128x64 u_rf (
+              .rclk     (clk),
+              .ren_in   (tile_rd_en),
+              .raddr_in (rd_line),
+              .rdata_out(rd),
+              .wclk     (clk),
+              .wen_in   (tile_wr_en),
+              .waddr_in (wr_line),
+              .wdata_in (wr_wide),
+              .wmask_in (wr_mask)
+          );
+        end
+        assign rd_tiles[t*64+:64] = rd;
+      end
+
+      wire [63:0] rd_line_data = rd_tiles[rd_tile_reg*64+:64];
+      assign rd_data = rd_line_data[rd_slot_reg*WIDTH+:WIDTH];
+
+    end else if (!USE_MACRO) begin : g_array
 
       // -----------------------------------------------------------------------
       // Behavioral array
