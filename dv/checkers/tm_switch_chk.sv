@@ -21,6 +21,7 @@ module tm_switch_chk (
 
     // admission stages and per-cell state
     input wire                   adm_s2,
+    input wire [           1:0]  adm_s2_port,
     input wire                   pc_go,
     input wire                   rc_adm_we,
     input wire [`TM_CELL_W-1:0]  rc_adm_head,
@@ -54,7 +55,7 @@ module tm_switch_chk (
   else $error("tm_switch_chk: egress valid before initialization");
 
   // ---------------------------------------------------------------------------
-  // One admission answer per decision with a destination, within 6 cycles
+  // One admission answer per decision with a destination, within 5 cycles
   // ---------------------------------------------------------------------------
   genvar p;
   generate
@@ -78,8 +79,8 @@ module tm_switch_chk (
       assert property (@(posedge clk) disable iff (rst) adm_valid[p] |-> open_reg != 0 || asks)
       else $error("tm_switch_chk: admission answer without a decision on port %0d", p);
       a_adm_prompt :
-      assert property (@(posedge clk) disable iff (rst) age_reg <= 3'd6)
-      else $error("tm_switch_chk: admission answer later than 6 cycles on port %0d", p);
+      assert property (@(posedge clk) disable iff (rst) age_reg <= 3'd5)
+      else $error("tm_switch_chk: admission answer later than 5 cycles on port %0d", p);
     end
   endgenerate
 
@@ -91,10 +92,10 @@ module tm_switch_chk (
   // ---------------------------------------------------------------------------
   // Admission stages
   // ---------------------------------------------------------------------------
-  // stage 1 never runs beside stage 2, so it reads a settled occupancy
-  a_adm_pick_spacing :
-  assert property (@(posedge clk) disable iff (rst) adm_pick |-> !adm_s2)
-  else $error("tm_switch_chk: pick in the cycle after a pick");
+  // stage 1 and stage 2 never hold decisions of the same port
+  a_adm_stage_ports :
+  assert property (@(posedge clk) disable iff (rst) adm_pick && adm_s2 |-> adm_port != adm_s2_port)
+  else $error("tm_switch_chk: port %0d in both admission stages", adm_port);
 
   a_adm_precharge_alone :
   assert property (@(posedge clk) disable iff (rst) pc_go |-> !adm_pick && !adm_s2)
@@ -164,6 +165,7 @@ bind tm_switch tm_switch_chk u_chk (
     .adm_port  (u_admit.pp),
     .res_valid (u_admit.res_valid),
     .adm_s2       (u_admit.s2),
+    .adm_s2_port  (u_admit.s2_port),
     .pc_go        (u_admit.pc_go),
     .rc_adm_we    (u_admit.rc_wr_valid_reg),
     .rc_adm_head  (u_admit.rc_wr_head_reg),

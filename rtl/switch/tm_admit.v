@@ -9,6 +9,7 @@ module tm_admit (
 
     input  wire [              `TM_NPORT-1:0] cfg_port_enable,
     input  wire [              `TM_LEN_W-1:0] cfg_max_len,
+    input  wire [            `TM_NPORT*4-1:0] cfg_strict,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
     output wire [                        6:0] max_cells,
@@ -107,21 +108,45 @@ module tm_admit (
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
   // Static configuration is registered at the input so that no admission path
-  // starts at a configuration port. A change takes effect one cycle later.
+  // starts at a configuration port. A change of a reservation or a limit
+  // holds the pick for a cycle and the grants for three, until the headrooms
+  // and the pool use are formed from the new values.
   reg [6:0] max_cells_reg;
+  reg [13:0] max_len_reg;
   reg [NQ*12-1:0] reserve_reg;
   reg [NQ*12-1:0] limit_reg;
   reg [2:0] port_enable_reg;
   reg [8:0] max_x2_reg;
   reg [8:0] max_x3_reg;
+  reg [NQ-1:0] strict_reg;
+  reg cfg_new_reg;
+  reg [1:0] cfg_age_reg;
+  integer i;
   always @(posedge clk) begin
     max_cells_reg   <= cells_of(cfg_max_len - 14'd4);
+    max_len_reg     <= cfg_max_len - 14'd4;
     max_x2_reg      <= {1'b0, max_cells_reg, 1'b0};
     max_x3_reg      <= {1'b0, max_cells_reg, 1'b0} + {2'b00, max_cells_reg};
     reserve_reg     <= cfg_reserve;
     limit_reg       <= cfg_limit;
     port_enable_reg <= cfg_port_enable[2:0];
+    for (i = 0; i < NQ; i = i + 1)
+    strict_reg[i] <= ({1'b0, i[2:0]} + {1'b0, cfg_strict[(i/8)*4+:4]} >= 5'd8);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cfg_new_reg <= 1'b0;
+      cfg_age_reg <= 2'd0;
+    end else begin
+      cfg_new_reg <= (cfg_reserve != reserve_reg) || (cfg_limit != limit_reg);
+      if (cfg_new_reg) cfg_age_reg <= 2'd3;
+      else if (cfg_age_reg != 2'd0) cfg_age_reg <= cfg_age_reg - 2'd1;
+    end
   end
   assign max_cells = max_cells_reg;
 
@@ -199,6 +224,7 @@ module tm_admit (
   reg [2:0] dq_cam[0:`TM_NPORT*2-1];
   reg dq_camok[0:`TM_NPORT*2-1];
   reg [6:0] dq_cells[0:`TM_NPORT*2-1];
+  reg dq_stated[0:`TM_NPORT*2-1];
   reg [1:0] dq_wp[0:`TM_NPORT-1];
   reg [1:0] dq_rp[0:`TM_NPORT-1];
 
@@ -206,19 +232,21 @@ module tm_admit (
   // admission path starts at a decision port. The ring ports go first.
   //
   // Admission takes two stages. Stage 1 (pick) selects the decision and the
-  // occupancy of its class at each egress and registers the needs and the
-  // reservation and limit tests. Stage 2 (s2) checks the shared pool and
-  // updates the occupancy. A pick is never made in the cycle after a pick,
-  // so stage 1 always reads an occupancy that stage 2 has finished with.
+  // headroom of its class at each egress and registers the needs and the
+  // reservation and limit tests. Stage 2 (s2) tests the shared pool and
+  // updates the occupancy. A pick may follow a pick. Stage 1 then counts the
+  // copies of the decision in stage 2 as accepted wherever they are
+  // candidates in the same class, and stage 2 counts its needs as taken from
+  // the pool, until its result shows in the registers a cycle later.
   //
   // The pick is registered one cycle ahead. A port is not picked again until
   // its writer has seen the previous result, because until then the oldest
-  // undecided record is still the frame just admitted. The port of the pick
-  // is held through stage 2, which reads the same FIFO entry.
+  // undecided record is still the frame just admitted.
   reg pick;
   reg s2;
   reg s2_last;
   reg [1:0] pp;
+  reg [1:0] s2_port;
   reg [1:0] rr_reg;
   reg [1:0] rr_next;
   reg [3:0] ready_next;
@@ -232,12 +260,12 @@ module tm_admit (
     if (pick) rr_next[pp[1]] = !pp[0];
     for (y = 0; y < `TM_NPORT; y = y + 1) begin
       wp_next = dq_wp[y] + {1'b0, dec_valid[y]};
-      rp_next = dq_rp[y] + {1'b0, s2 && pp == y[1:0]};
-      ready_next[y] = (wp_next != rp_next) && und_valid[y] && !((pick || s2) && pp == y[1:0]) &&
-          !res_valid[y];
+      rp_next = dq_rp[y] + {1'b0, s2 && s2_port == y[1:0]};
+      ready_next[y] = (wp_next != rp_next) && und_valid[y] && !(pick && pp == y[1:0]) &&
+          !(s2 && s2_port == y[1:0]) && !res_valid[y];
     end
 
-    pick_next = !pick;
+    pick_next = !cfg_new_reg;
     pp_next   = pp;
     if (ready_next[1:0] == 2'b11) pp_next = {1'b0, rr_next[0]};
     else if (ready_next[0]) pp_next = 2'd0;
@@ -246,7 +274,6 @@ module tm_admit (
     else if (ready_next[2]) pp_next = 2'd2;
     else if (ready_next[3]) pp_next = 2'd3;
     else pick_next = 1'b0;
-    if (pick) pp_next = pp;
   end
 
   wire [2:0] dslot = {pp, dq_rp[pp][0]};
@@ -254,16 +281,17 @@ module tm_admit (
 
   // Each arriving decision's cell count from LEN is formed before the pick
   // and kept in the FIFO with it, which keeps the length arithmetic off the
-  // admission path. An unknown length is charged as a maximum frame.
+  // admission path. A LEN of 0 or above MAX_LEN - 4 states no length.
   reg [DW-1:0] arriving;
   reg [6:0] len_cells[0:`TM_NPORT-1];
+  reg [`TM_NPORT-1:0] len_stated;
   reg [3:2] stream_asks;
   integer n;
   always @(*) begin
     for (n = 0; n < `TM_NPORT; n = n + 1) begin
-      arriving = dec_desc[n*DW+:DW];
-      len_cells[n] = (arriving[`TM_DESC_LEN] != 0) ? cells_of(arriving[`TM_DESC_LEN]) :
-          max_cells_reg;
+      arriving      = dec_desc[n*DW+:DW];
+      len_stated[n] = (arriving[`TM_DESC_LEN] != 0) && (arriving[`TM_DESC_LEN] <= max_len_reg);
+      len_cells[n]  = len_stated[n] ? cells_of(arriving[`TM_DESC_LEN]) : max_cells_reg;
     end
     for (n = 2; n < `TM_NPORT; n = n + 1) begin
       arriving = dec_desc[n*DW+:DW];
@@ -271,8 +299,7 @@ module tm_admit (
     end
   end
   wire [6:0] d_cells = dq_cells[dslot];
-  wire d_camok = dq_camok[dslot];
-  wire [2:0] d_cam = dq_cam[dslot];
+  wire d_stated = dq_stated[dslot];
 
   // ---------------------------------------------------------------------------
   // Occupancy and shared pool
@@ -398,7 +425,11 @@ module tm_admit (
   wire [3:0] dest = d[`TM_DESC_DEST] & ~(4'b0001 << p);
   wire [2:0] cls = d[`TM_DESC_CLASS];
   wire [CW-1:0] head = und_head[p*CW+:CW];
-  wire [6:0] charge = und_done[p] ? und_ncells[p*7+:7] : d_cells;
+  wire [6:0] own_cells = und_ncells[p*7+:7];
+
+  // A ring frame is charged its stated length, or without one its own cell
+  // count once ended and a maximum frame before. A stream frame has ended.
+  wire [6:0] charge = (!ring || (!d_stated && und_done[p])) ? own_cells : d_cells;
   wire other = !p[0];
   wire [1:0] other_port = {1'b0, other};
   reg [3:0] pend_enq;
@@ -406,66 +437,70 @@ module tm_admit (
   wire bypass = ring && dest[other_port] && byp_ready[other] && !pend_enq[other_port] && held_here;
   wire hold_match = ring && held_here;
 
-  // precharge record of a stream decision
+  // precharge of a stream decision, returned to the pool in its stage 2
   reg [12:0] pc_fifo_amount[0:7];
-  reg [2:0] pc_fifo_resm[0:7];
-  reg [2:0] pc_fifo_cls[0:7];
-  reg [6:0] pc_fifo_max[0:7];
   reg [2:0] pc_wp[0:1];
   reg [2:0] pc_rp[0:1];
   wire [2:0] pc_slot = {p[0], pc_rp[p[0]][1:0]};
-  wire [2:0] pc_resm = pc_fifo_resm[pc_slot];
-  wire [2:0] pc_rcls = pc_fifo_cls[pc_slot];
-  wire [6:0] pc_max = pc_fifo_max[pc_slot];
-
-  // For a queue q of the frame's class, with headroom r = reservation - occ,
-  // the copy stays within the reservation if the charge fits r, and takes
-  // from the pool the part of the charge beyond r. The headrooms below the
-  // reservation and the limit are kept in registers with the occupancy.
-  reg [3:0] cand;
-  reg [3:0] forced;
-  reg [3:0] in_res;
-  reg [3:0] in_lim;
-  reg [6:0] need[0:3];
-  reg [SW-1:0] subset[0:15];
-  reg signed [HW-1:0] room_res;
-  reg signed [HW-1:0] room_lim;
-  reg signed [HW-1:0] want;
-  reg [4:0] qi;
-  integer e;
-  integer s;
-  always @(*) begin
-    want = {{(HW - 7) {1'b0}}, charge};
-    for (e = 0; e < 4; e = e + 1) begin
-      qi       = {e[1:0], cls};
-      room_res = room_res_reg[qi];
-      room_lim = room_lim_reg[qi];
-      in_res[e] = (want <= room_res);
-      in_lim[e] = (want <= room_lim);
-      if (in_res[e]) need[e] = 7'd0;
-      else if (room_res <= 0) need[e] = charge;
-      else need[e] = charge - room_res[6:0];
-      cand[e] = dest[e] && !(bypass && e[1:0] == other_port);
-      forced[e] = ring && (und_empty[p] || (e == `TM_DEST_IL && d[`TM_DESC_HOLD] && !d_camok));
-    end
-    for (s = 0; s < 16; s = s + 1) begin
-      subset[s] = {SW{1'b0}};
-      for (e = 0; e < 4; e = e + 1) if (s[e]) subset[s] = subset[s] + {{(SW - 7) {1'b0}}, need[e]};
-    end
-  end
 
   // stage-2 registers
   reg [3:0] s2_cand;
   reg [3:0] s2_forced;
   reg [3:0] s2_in_res;
   reg [3:0] s2_in_lim;
-  reg [SW-1:0] s2_subset[0:15];
+  reg [6:0] s2_need[0:3];
+  reg [SW-1:0] s2_pair[0:15];
   reg [CW-1:0] s2_head;
   reg [6:0] s2_charge;
-  reg [2:0] s2_resm;
-  reg [6:0] s2_pc_max;
-  reg [2:0] s2_pc_cls;
+  reg [2:0] s2_cls;
   reg [12:0] s2_pc_amount;
+
+  // For a queue q of the frame's class, with headroom r = reservation - occ,
+  // the copy stays within the reservation if the charge fits r, and takes
+  // from the pool the part of the charge beyond r. The headrooms below the
+  // reservation and the limit are kept in registers with the occupancy. A
+  // copy of the decision in stage 2 in the same queue is added to the charge.
+  reg [3:0] cand;
+  reg [3:0] forced;
+  reg [3:0] in_res;
+  reg [3:0] in_lim;
+  reg [6:0] need[0:3];
+  reg [SW-1:0] pair[0:15];
+  reg signed [HW-1:0] room_res;
+  reg signed [HW-1:0] room_lim;
+  reg signed [HW-1:0] ahead;
+  reg signed [HW-1:0] want;
+  reg [7:0] total;
+  reg [4:0] qi;
+  integer e;
+  integer s;
+  always @(*) begin
+    for (e = 0; e < 4; e = e + 1) begin
+      qi       = {e[1:0], cls};
+      room_res = room_res_reg[qi];
+      room_lim = room_lim_reg[qi];
+      ahead    = (s2 && s2_cls == cls && s2_cand[e]) ? $signed({{(HW - 7) {1'b0}}, s2_charge}) :
+          {HW{1'b0}};
+      total    = {1'b0, charge} + ahead[7:0];
+      want     = $signed({{(HW - 8) {1'b0}}, total});
+      in_res[e] = (want <= room_res);
+      in_lim[e] = (want <= room_lim);
+      if (in_res[e]) need[e] = 7'd0;
+      else if (room_res <= ahead) need[e] = charge;
+      else need[e] = total[6:0] - room_res[6:0];
+      cand[e] = dest[e] && !(bypass && e[1:0] == other_port);
+      forced[e] = ring && (und_empty[p] || (e == `TM_DEST_IL && d[`TM_DESC_HOLD] && !dq_camok[dslot]));
+    end
+
+    // sums of pairs of needs; larger sets are completed in stage 2
+    for (s = 0; s < 16; s = s + 1) begin
+      pair[s] = {SW{1'b0}};
+      for (e = 0; e < 4; e = e + 1)
+      if (s[e] && (s[3:0] == 4'b0011 || s[3:0] == 4'b0101 || s[3:0] == 4'b1001 ||
+                   s[3:0] == 4'b0110 || s[3:0] == 4'b1010 || s[3:0] == 4'b1100))
+        pair[s] = pair[s] + {{(SW - 7) {1'b0}}, need[e]};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 2: shared pool and results
@@ -473,6 +508,14 @@ module tm_admit (
   // Every combination of earlier copies is tested against the pool at once,
   // and each copy then selects the test of the copies accepted before it. A
   // copy within its reservation needs nothing from the pool.
+  wire [2:0] s2_slot = {s2_port, dq_rp[s2_port][0]};
+  wire [DW-1:0] s2_d = dq_desc[s2_slot];
+  wire s2_camok = dq_camok[s2_slot];
+  wire [2:0] s2_cam = dq_cam[s2_slot];
+  wire s2_ring = !s2_port[1];
+  wire [3:0] s2_dest = s2_d[`TM_DESC_DEST] & ~(4'b0001 << s2_port);
+
+  reg [SW-1:0] sum[0:15];
   reg [15:0] fits;
   reg [3:0] acc;
   reg [3:0] drop;
@@ -480,13 +523,25 @@ module tm_admit (
   integer f;
   integer t;
   always @(*) begin
-    for (f = 0; f < 16; f = f + 1) fits[f] = (s2_subset[f] <= free_small_reg);
+    for (f = 0; f < 16; f = f + 1) begin
+      case (f)
+        0: sum[f] = {SW{1'b0}};
+        1, 2, 4, 8: sum[f] = {{(SW - 7) {1'b0}}, s2_need[(f==1)?0:(f==2)?1:(f==4)?2:3]};
+        3, 5, 6, 9, 10, 12: sum[f] = s2_pair[f];
+        7: sum[f] = s2_pair[3] + {{(SW - 7) {1'b0}}, s2_need[2]};
+        11: sum[f] = s2_pair[3] + {{(SW - 7) {1'b0}}, s2_need[3]};
+        13: sum[f] = s2_pair[5] + {{(SW - 7) {1'b0}}, s2_need[3]};
+        14: sum[f] = s2_pair[6] + {{(SW - 7) {1'b0}}, s2_need[3]};
+        default: sum[f] = s2_pair[3] + s2_pair[12];
+      endcase
+      fits[f] = (sum[f] <= free_small_reg);
+    end
     acc   = 4'd0;
     drop  = 4'd0;
     sofar = 4'd0;
     for (t = 0; t < 4; t = t + 1) begin
       if (s2_cand[t]) begin
-        if (!ring) acc[t] = 1'b1;
+        if (!s2_ring) acc[t] = 1'b1;
         else if (s2_forced[t]) drop[t] = 1'b1;
         else if (s2_in_res[t] || (s2_in_lim[t] && fits[sofar|(4'b0001<<t)])) acc[t] = 1'b1;
         else drop[t] = 1'b1;
@@ -494,30 +549,39 @@ module tm_admit (
       if (acc[t]) sofar[t] = 1'b1;
     end
   end
-  wire [SW-1:0] need_taken = s2_subset[acc];
+  wire [SW-1:0] need_taken = sum[acc];
+  wire [SW-1:0] need_cand = sum[s2_cand];
+
+  // The next stage 2 tests against the pool less every candidate need of
+  // this one, which never depends on this one's pool test.
+  wire [PW-1:0] left_next = pool_left - (s2 ? {{(PW - SW) {1'b0}}, need_cand} : {PW{1'b0}});
+  wire left_none = (pool_used >= POOL_LIMIT) || (s2 && {{(PW - SW) {1'b0}}, need_cand} > pool_left);
 
   // ---------------------------------------------------------------------------
   // Stream hold-off
   // ---------------------------------------------------------------------------
-  // These tests are registered from the occupancy, so a precharge is granted
-  // only when neither stage 2 nor a grant has changed the occupancy in the
-  // cycle before, and never beside a pick, whose stage 1 reads it.
+  // Stream frames take their precharge from the shared pool only. The tests
+  // are registered from the occupancy, so a precharge is granted only when
+  // neither stage 2 nor a grant has changed the occupancy or the pool in the
+  // cycles before, and never beside a pick.
   //
   // Interlink: an egress is closed while it holds more than two maximum frames
   // in all its classes, or while a class queue cannot take a maximum frame
-  // below its limit. A queue whose limit is below one maximum frame never
-  // closes its egress, because it could never take one.
+  // below its limit.
   //
   // Host: at each egress the queue of the frame's class must take a maximum
-  // frame within its limit, with the classes from it up holding no more than
-  // two maximum frames. Where the reservation holds the frame, it is held in
-  // the queue's occupancy, elsewhere in the pool.
+  // frame within its limit, and the classes served ahead of it or with it
+  // must hold no more than two maximum frames. These are the classes from it
+  // up for a strict class, and all classes for a class of the deficit round
+  // robin.
+  //
+  // A queue whose limit is below one maximum frame is left out of both tests,
+  // because it could never take one.
   reg [NQ-1:0] fit_lim_reg;
-  reg [NQ-1:0] fit_res_reg;
   reg [NQ-1:0] few_above_reg;
+  reg [NQ-1:0] small_lim_reg;
   reg [2:0] egress_closed_reg;
   reg [NQ-1:0] fit_lim;
-  reg [NQ-1:0] fit_res;
   reg [NQ-1:0] few_above;
   reg [NQ-1:0] small_lim;
   reg [2:0] egress_closed;
@@ -528,7 +592,6 @@ module tm_admit (
     for (g = 0; g < NQ; g = g + 1) begin
       grown        = {1'b0, occ[g]} + {6'd0, max_cells_reg};
       fit_lim[g]   = (grown <= {1'b0, limit_reg[g*12+:12]});
-      fit_res[g]   = (grown <= {1'b0, reserve_reg[g*12+:12]});
       few_above[g] = (above[g] <= {{(OW - 6) {1'b0}}, max_x2_reg});
       small_lim[g] = (limit_reg[g*12+:12] < {5'd0, max_cells_reg});
     end
@@ -540,8 +603,8 @@ module tm_admit (
   end
 
   // Requests and the host class are registered at the input, so no port
-  // reaches the occupancy. A request seen again in the cycle after its grant
-  // is not granted twice, because no grant follows a grant.
+  // reaches the grant. A request seen again in the cycles after its grant is
+  // masked until the grant has reached the ingress.
   reg [1:0] pc_req_reg;
   reg [2:0] pc_class_reg;
   reg [1:0] pc_taken;
@@ -551,45 +614,41 @@ module tm_admit (
     pc_class_reg <= pc_class;
   end
 
-  // A grant takes effect from a register in the next cycle: the pick that
-  // would read the occupancy in that cycle is held back, and the tests,
-  // which lag the occupancy by a cycle, wait two cycles for the next grant.
+  // A grant takes effect from a register in the next cycle. The pick of that
+  // cycle is held back, because its stage 2 would test the pool without it.
   reg pc_go_last;
   reg pc_go_last2;
   reg pc_go_reg;
   reg pc_host_reg;
   reg [8:0] pc_amount_reg;
-  reg [2:0] host_resm_reg;
-  reg [2:0] pc_class_go_reg;
   wire [2:0] il_reach = {1'b0, port_enable_reg[1:0]};
   wire [2:0] host_reach = port_enable_reg[2:0];
   wire [1:0] il_k = port_enable_reg[0] + port_enable_reg[1];
+  wire [1:0] host_k = il_k + port_enable_reg[2];
   wire [8:0] il_amount = (il_k == 2'd2) ? max_x2_reg : {2'b00, max_cells_reg};
+  wire [8:0] host_amount = (host_k == 2'd3) ? max_x3_reg : (host_k == 2'd2) ? max_x2_reg :
+                           {2'b00, max_cells_reg};
   wire il_open = (il_reach & egress_closed_reg) == 3'd0;
 
   reg [2:0] host_ok;
-  reg [2:0] host_resm;
   reg [4:0] hq;
   integer b;
   always @(*) begin
     for (b = 0; b < 3; b = b + 1) begin
-      hq           = {b[1:0], pc_class_reg};
-      host_ok[b]   = !host_reach[b] || (fit_lim_reg[hq] && few_above_reg[hq]);
-      host_resm[b] = host_reach[b] && fit_res_reg[hq];
+      hq         = {b[1:0], pc_class_reg};
+      host_ok[b] = !host_reach[b] || small_lim_reg[hq] ||
+          (fit_lim_reg[hq] && (strict_reg[hq] ? few_above_reg[hq] : few_above_reg[b*8]));
     end
   end
-  wire [2:0] host_pool = host_reach & ~host_resm;
-  wire [1:0] host_k = host_pool[0] + host_pool[1] + host_pool[2];
-  wire [8:0] host_amount = (host_k == 2'd3) ? max_x3_reg : (host_k == 2'd2) ? max_x2_reg :
-                           (host_k == 2'd1 || host_reach == 3'd0) ? {2'b00, max_cells_reg} : 9'd0;
   wire host_open = (host_ok == 3'b111);
 
   wire il_go = pc_req_reg[0] && il_open && ({{(PW - 9) {1'b0}}, il_amount} <= free_reg);
   wire host_go = pc_req_reg[1] && host_open && ({{(PW - 9) {1'b0}}, host_amount} <= free_reg);
-  wire pc_go = !pick && !s2 && !s2_last && !pc_go_last && !pc_go_last2 && (il_go || host_go);
+  wire pc_quiet = !pick && !s2 && !s2_last && !pc_go_last && !pc_go_last2 && !cfg_new_reg &&
+                  (cfg_age_reg == 2'd0);
+  wire pc_go = pc_quiet && (il_go || host_go);
   wire pc_host = !il_go;
   wire [8:0] pc_amount = pc_host ? host_amount : il_amount;
-  wire [2:0] pc_hold = (pc_go_reg && pc_host_reg) ? host_resm_reg : 3'd0;
   always @(*) begin
     pc_taken = 2'd0;
     if (pc_go_reg) pc_taken[pc_host_reg] = 1'b1;
@@ -631,34 +690,23 @@ module tm_admit (
   assign hold_drop = hold_rdata[0];
 
   // ---------------------------------------------------------------------------
-  // Registered state
+  // Occupancy and headroom updates
   // ---------------------------------------------------------------------------
-  reg [3:0] dw_mask_reg;
-  wire d_settled = cam_settled[d_cam];
-  wire d_settles_now = settle_valid && d[`TM_DESC_HOLD_PORT] == settle_port &&
-                       d[`TM_DESC_HOLD_GEN] == settle_gen;
-  // Occupancy changes. A host frame whose reservation held it at its grant
-  // returns that maximum frame at its decision and is charged as usual. The
-  // charge of stage 2 comes last, from the pool test.
+  // Every value is formed with and without the stage-2 charge ahead of the
+  // pool test, which then only selects. The kept nets stop synthesis from
+  // folding the selection back into the adders behind the test.
   reg [OW-1:0] occ_early[0:NQ-1];
   reg [NQ-1:0] late_sel;
   integer o;
   always @(*) begin
     for (o = 0; o < NQ; o = o + 1) begin
       occ_early[o] = {OW{1'b0}};
-      if (s2 && o / 8 != 3 && s2_resm[o/8] && s2_pc_cls == o[2:0])
-        occ_early[o] = occ_early[o] - {{(OW - 7) {1'b0}}, s2_pc_max};
-      if (o / 8 != 3 && pc_hold[o/8] && pc_class_go_reg == o[2:0])
-        occ_early[o] = occ_early[o] + {{(OW - 7) {1'b0}}, max_cells_reg};
       if (rel_dec_valid_reg && rel_dec_q_reg == o[4:0])
         occ_early[o] = occ_early[o] - {{(OW - 7) {1'b0}}, rel_dec_n_reg};
-      late_sel[o] = s2 && acc[o/8] && cls == o[2:0];
+      late_sel[o] = s2 && acc[o/8] && s2_cls == o[2:0];
     end
   end
 
-  // Every value is formed with and without the stage-2 charge ahead of the
-  // pool test, which then only selects. The kept nets stop synthesis from
-  // folding the selection back into the adders behind the test.
   (* keep *) wire [OW-1:0] occ_base[0:NQ-1];
   (* keep *) wire [OW-1:0] occ_grown[0:NQ-1];
   genvar gq;
@@ -669,8 +717,8 @@ module tm_admit (
     end
   endgenerate
 
-  // Headrooms follow the occupancy in the same edge. A register write of a
-  // reservation or limit reaches them one cycle after the registered copy.
+  // A register write of a reservation or limit reaches the headrooms one
+  // cycle after the registered copy, while the pick is held.
   reg signed [HW-1:0] base_res[0:NQ-1];
   reg signed [HW-1:0] base_lim[0:NQ-1];
   integer r;
@@ -683,7 +731,6 @@ module tm_admit (
     end
   end
 
-  integer v;
   (* keep *) wire signed [HW-1:0] res_less[0:NQ-1];
   (* keep *) wire signed [HW-1:0] lim_less[0:NQ-1];
   generate
@@ -693,6 +740,7 @@ module tm_admit (
     end
   endgenerate
 
+  integer v;
   always @(posedge clk) begin
     for (v = 0; v < NQ; v = v + 1) begin
       room_res_reg[v] <= late_sel[v] ? res_less[v] : base_res[v];
@@ -700,6 +748,13 @@ module tm_admit (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Registered state
+  // ---------------------------------------------------------------------------
+  reg [3:0] dw_mask_reg;
+  wire s2_settled = cam_settled[s2_cam];
+  wire s2_settles_now = settle_valid && s2_d[`TM_DESC_HOLD_PORT] == settle_port &&
+                        s2_d[`TM_DESC_HOLD_GEN] == settle_gen;
   integer z;
   always @(posedge clk) begin
     if (rst) begin
@@ -708,6 +763,7 @@ module tm_admit (
       s2                <= 1'b0;
       s2_last           <= 1'b0;
       pp                <= 2'd0;
+      s2_port           <= 2'd0;
       rel_rr_reg        <= 2'd0;
       committed_reg     <= {PW{1'b0}};
       free_reg          <= {PW{1'b0}};
@@ -737,8 +793,8 @@ module tm_admit (
       rel_dec_valid_reg <= 1'b0;
       egress_closed_reg <= 3'd0;
       fit_lim_reg       <= {NQ{1'b0}};
-      fit_res_reg       <= {NQ{1'b0}};
       few_above_reg     <= {NQ{1'b0}};
+      small_lim_reg     <= {NQ{1'b0}};
       for (z = 0; z < `TM_NPORT; z = z + 1) part_reg[z] <= {PW{1'b0}};
       for (z = 0; z < NQ; z = z + 1) occ[z] <= {OW{1'b0}};
       for (z = 0; z < NCAM; z = z + 1) cam_valid[z] <= 1'b0;
@@ -756,23 +812,24 @@ module tm_admit (
       pp      <= pp_next;
       s2      <= pick;
       s2_last <= s2;
+      s2_port <= pp;
 
       // pool
       for (z = 0; z < `TM_NPORT; z = z + 1) part_reg[z] <= part_sum[z];
-      committed_reg <= part_reg[0] + part_reg[1] + part_reg[2] + part_reg[3];
-      need1_reg     <= s2 ? need_taken : {SW{1'b0}};
-      need2_reg     <= need1_reg;
-      free_reg      <= (pool_used >= POOL_LIMIT) ? {PW{1'b0}} : pool_left;
-      free_small_reg <= (pool_used >= POOL_LIMIT) ? {SW{1'b0}} :
-                        (pool_left >= {{(PW - SW) {1'b0}}, {SW{1'b1}}}) ? {SW{1'b1}} : pool_left[SW-1:0];
-      precharge_reg <= precharge_reg + (pc_go_reg ? {4'd0, pc_amount_reg} : 13'd0) -
-                       ((s2 && !ring) ? s2_pc_amount : 13'd0);
+      committed_reg  <= part_reg[0] + part_reg[1] + part_reg[2] + part_reg[3];
+      need1_reg      <= s2 ? need_taken : {SW{1'b0}};
+      need2_reg      <= need1_reg;
+      free_reg       <= (pool_used >= POOL_LIMIT) ? {PW{1'b0}} : pool_left;
+      free_small_reg <= left_none ? {SW{1'b0}} :
+                        (left_next >= {{(PW - SW) {1'b0}}, {SW{1'b1}}}) ? {SW{1'b1}} : left_next[SW-1:0];
+      precharge_reg  <= precharge_reg + (pc_go_reg ? {4'd0, pc_amount_reg} : 13'd0) -
+                        ((s2 && !s2_ring) ? s2_pc_amount : 13'd0);
 
       // stream tests
       egress_closed_reg <= egress_closed;
       fit_lim_reg       <= fit_lim;
-      fit_res_reg       <= fit_res;
       few_above_reg     <= few_above;
+      small_lim_reg     <= small_lim;
       pc_go_last        <= pc_go;
       pc_go_last2       <= pc_go_last;
       pc_go_reg         <= pc_go;
@@ -780,11 +837,12 @@ module tm_admit (
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
         if (dec_valid[z]) begin
-          dq_desc[{z[1:0], dq_wp[z][0]}]  <= dec_desc[z*DW+:DW];
-          dq_camok[{z[1:0], dq_wp[z][0]}] <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
-          dq_cam[{z[1:0], dq_wp[z][0]}]   <= (z == 0) ? cam_lo : cam_hi;
-          dq_cells[{z[1:0], dq_wp[z][0]}] <= len_cells[z];
-          dq_wp[z]                        <= dq_wp[z] + 1'b1;
+          dq_desc[{z[1:0], dq_wp[z][0]}]   <= dec_desc[z*DW+:DW];
+          dq_camok[{z[1:0], dq_wp[z][0]}]  <= (z == 0) ? got_a : (z == 1) ? got_b : 1'b0;
+          dq_cam[{z[1:0], dq_wp[z][0]}]    <= (z == 0) ? cam_lo : cam_hi;
+          dq_cells[{z[1:0], dq_wp[z][0]}]  <= len_cells[z];
+          dq_stated[{z[1:0], dq_wp[z][0]}] <= len_stated[z];
+          dq_wp[z]                         <= dq_wp[z] + 1'b1;
         end
       end
 
@@ -812,12 +870,11 @@ module tm_admit (
         s2_forced <= forced;
         s2_in_res <= in_res;
         s2_in_lim <= in_lim;
-        for (z = 0; z < 16; z = z + 1) s2_subset[z] <= subset[z];
+        for (z = 0; z < 4; z = z + 1) s2_need[z] <= need[z];
+        for (z = 0; z < 16; z = z + 1) s2_pair[z] <= pair[z];
         s2_head      <= head;
         s2_charge    <= charge;
-        s2_resm      <= (p == `TM_PORT_HOST) ? pc_resm : 3'd0;
-        s2_pc_max    <= pc_max;
-        s2_pc_cls    <= pc_rcls;
+        s2_cls       <= cls;
         s2_pc_amount <= ring ? 13'd0 : pc_fifo_amount[pc_slot];
         if (bypass) begin
           bp_go[p[0]]   <= 1'b1;
@@ -830,42 +887,37 @@ module tm_admit (
 
       // stage 2
       if (s2) begin
-        dq_rp[p]  <= dq_rp[p] + 1'b1;
-        enq_valid <= acc;
-        enq_head  <= s2_head;
-        enq_class <= cls;
-        if (ring) begin
-          adm_valid[p]     <= (dest != 4'd0);
-          adm_drop[p*4+:4] <= drop;
+        dq_rp[s2_port] <= dq_rp[s2_port] + 1'b1;
+        enq_valid      <= acc;
+        enq_head       <= s2_head;
+        enq_class      <= s2_cls;
+        if (s2_ring) begin
+          adm_valid[s2_port]     <= (s2_dest != 4'd0);
+          adm_drop[s2_port*4+:4] <= drop;
         end
-        res_valid[p] <= 1'b1;
-        res_bufmask  <= acc;
-        res_charge   <= s2_charge;
-        for (z = 0; z < 4; z = z + 1) if (drop[z]) ev_tail_drop[{z[1:0], cls}] <= 1'b1;
+        res_valid[s2_port] <= 1'b1;
+        res_bufmask        <= acc;
+        res_charge         <= s2_charge;
+        for (z = 0; z < 4; z = z + 1) if (drop[z]) ev_tail_drop[{z[1:0], s2_cls}] <= 1'b1;
         dw_valid        <= (acc != 4'd0);
         dw_mask_reg     <= acc;
         dw_head         <= s2_head;
-        dw_data         <= {s2_charge, d};
+        dw_data         <= {s2_charge, s2_d};
         rc_wr_valid_reg <= (acc != 4'd0);
         rc_wr_head_reg  <= s2_head;
         rc_wr_count_reg <= acc[0] + acc[1] + acc[2] + acc[3];
-        sq_clr          <= d[`TM_DESC_SEQ_NEW] && (acc[0] || acc[1]);
+        sq_clr          <= s2_d[`TM_DESC_SEQ_NEW] && (acc[0] || acc[1]);
         sq_clr_head     <= s2_head;
-        if (!ring) pc_rp[p[0]] <= pc_rp[p[0]] + 1'b1;
+        if (!s2_ring) pc_rp[s2_port[0]] <= pc_rp[s2_port[0]] + 1'b1;
       end
 
       if (pc_go) begin
-        pc_host_reg     <= pc_host;
-        pc_amount_reg   <= pc_amount;
-        host_resm_reg   <= pc_host ? host_resm : 3'd0;
-        pc_class_go_reg <= pc_class_reg;
+        pc_host_reg   <= pc_host;
+        pc_amount_reg <= pc_amount;
       end
       if (pc_go_reg) begin
         pc_gnt[pc_host_reg]                                    <= 1'b1;
         pc_fifo_amount[{pc_host_reg, pc_wp[pc_host_reg][1:0]}] <= {4'd0, pc_amount_reg};
-        pc_fifo_resm[{pc_host_reg, pc_wp[pc_host_reg][1:0]}]   <= host_resm_reg;
-        pc_fifo_cls[{pc_host_reg, pc_wp[pc_host_reg][1:0]}]    <= pc_class_go_reg;
-        pc_fifo_max[{pc_host_reg, pc_wp[pc_host_reg][1:0]}]    <= max_cells_reg;
         pc_wp[pc_host_reg]                                     <= pc_wp[pc_host_reg] + 1'b1;
       end
 
@@ -917,18 +969,18 @@ module tm_admit (
         end
       end
       if (wb_free) cam_valid[wb_entry] <= 1'b0;
-      if (s2 && d_camok) begin
-        if (d_settled || d_settles_now) begin
-          cam_valid[d_cam] <= 1'b0;
+      if (s2 && s2_camok) begin
+        if (s2_settled || s2_settles_now) begin
+          cam_valid[s2_cam] <= 1'b0;
           if (acc[`TM_DEST_IL]) begin
             hold_wr_valid_reg <= 1'b1;
             hold_wr_wait_reg  <= 1'b0;
-            hold_wr_drop_reg  <= d_settled ? cam_ok[d_cam] : settle_ok;
+            hold_wr_drop_reg  <= s2_settled ? cam_ok[s2_cam] : settle_ok;
           end
         end else begin
-          cam_linked[d_cam] <= 1'b1;
-          cam_orphan[d_cam] <= !acc[`TM_DEST_IL];
-          cam_head[d_cam]   <= s2_head;
+          cam_linked[s2_cam] <= 1'b1;
+          cam_orphan[s2_cam] <= !acc[`TM_DEST_IL];
+          cam_head[s2_cam]   <= s2_head;
           if (acc[`TM_DEST_IL]) begin
             hold_wr_valid_reg <= 1'b1;
             hold_wr_wait_reg  <= 1'b1;

@@ -458,9 +458,11 @@ module tm_egress #(
   // ---------------------------------------------------------------------------
   // Sequential state
   // ---------------------------------------------------------------------------
-  // the deficit round robin charge is formed from its own prefetch register
+  // The deficit round robin charge is formed from its own prefetch register,
+  // with the end information as registered. An end found in the commit cycle
+  // itself is not used, and the frame is charged its LEN or MAX_LEN.
   wire [`TM_LEN_W-1:0] drr_desc_len = pf_desc[1][`TM_DESC_LEN];
-  wire [13:0] drr_len = pf_end_now_ok[1] ? {2'b00, pf_end_now[1][E_LEN+:12]} :
+  wire [13:0] drr_len = pf_end_ok[1] ? {2'b00, pf_end[1][E_LEN+:12]} :
                         (drr_desc_len != 0) ? drr_desc_len : cfg_max_len;
   reg [`TM_DESC_W-1:0] next_desc_reg;
   reg [159:0] next_meta_reg;
@@ -619,10 +621,16 @@ module tm_egress #(
         cur_written_reg <= cur_written;
       end
 
-      // end information of the current frame
+      // End information of the current frame. That of the prefetched frame is
+      // loaded whenever the egress could commit to it, which keeps the commit
+      // off the load enable. Outside a buffer frame the register is not read.
       if (src_reg == SRC_BUF && !end_known_reg && cur_found && cur_done) begin
         end_known_reg <= 1'b1;
         end_reg       <= cur_info;
+      end
+      if (src_reg == SRC_IDLE || frame_end) begin
+        end_known_reg <= sp_end_ok;
+        end_reg       <= sp_end;
       end
 
       // current buffer frame streaming
@@ -740,8 +748,6 @@ module tm_egress #(
         cur_k_reg      <= 7'd0;
         nxt_ok_reg     <= 1'b0;
         bytes_reg      <= 12'd0;
-        end_known_reg  <= sp_end_ok;
-        end_reg        <= sp_end;
       end
       if (go_first) begin
         cur_w_reg <= 4'd6;

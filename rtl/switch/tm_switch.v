@@ -346,6 +346,7 @@ module tm_switch (
       .rst            (rst),
       .cfg_port_enable(cfg_port_enable),
       .cfg_max_len    (cfg_max_len),
+      .cfg_strict     (cfg_strict),
       .cfg_reserve    (cfg_reserve),
       .cfg_limit      (cfg_limit),
       .max_cells      (max_cells),

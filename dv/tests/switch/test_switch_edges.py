@@ -9,8 +9,8 @@ from switch_tb import Harness, make_frame
 
 RING_RESERVE = 6
 
-# admission answers a ring decision 3 to 5 cycles after it arrives
-ADMIT_LATE = 4
+# admission answers a ring decision 3 or 4 cycles after it arrives
+ADMIT_LATE = 3
 
 
 def reserve_in_use(frames, frame, stored):
