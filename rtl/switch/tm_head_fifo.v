@@ -45,8 +45,11 @@ module tm_head_fifo #(
     input  wire                  b_pop
 );
 
-  localparam DEPTH = 32;
+  // A ring FIFO holds a frame's start for the bypass. A stream ingress is
+  // flow controlled, so its FIFO only covers the writer's slot.
+  localparam DEPTH = BYPASS ? 32 : 8;
   localparam PTR_W = 6;
+  localparam IDX_W = BYPASS ? 5 : 3;
   localparam HOLD_MAX = 28;
   localparam BEAT_W = `TM_DATA_W + `TM_KEEP_W + 2 + `TM_STAT_W + 4;
   localparam META_DEPTH = 4;
@@ -85,7 +88,7 @@ module tm_head_fifo #(
   // ---------------------------------------------------------------------------
   // Writer port
   // ---------------------------------------------------------------------------
-  wire [BEAT_W-1:0] w_beat = mem[rp_reg[4:0]];
+  wire [BEAT_W-1:0] w_beat = mem[rp_reg[IDX_W-1:0]];
   assign w_valid  = (used_w != 0);
   assign w_data   = w_beat[`TM_DATA_W-1:0];
   assign w_keep   = w_beat[`TM_DATA_W+:`TM_KEEP_W];
@@ -99,7 +102,7 @@ module tm_head_fifo #(
   // ---------------------------------------------------------------------------
   // Bypass port
   // ---------------------------------------------------------------------------
-  wire [BEAT_W-1:0] b_beat = mem[bp_ptr_reg[4:0]];
+  wire [BEAT_W-1:0] b_beat = mem[bp_ptr_reg[IDX_W-1:0]];
   assign b_valid    = ((bp_state_reg == BP_ACTIVE) || (bp_state_reg == BP_HOLD && bp_go)) && (used_b != 0);
   assign b_data = b_beat[`TM_DATA_W-1:0];
   assign b_keep = b_beat[`TM_DATA_W+:`TM_KEEP_W];
@@ -126,7 +129,7 @@ module tm_head_fifo #(
   // Pointers and hold state
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (push) mem[wp_reg[4:0]] <= in_beat;
+    if (push) mem[wp_reg[IDX_W-1:0]] <= in_beat;
     if (push && in_sof) meta_mem[meta_wp_reg[1:0]] <= in_meta;
   end
 
