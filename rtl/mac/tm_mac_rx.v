@@ -324,6 +324,23 @@ module tm_mac_rx (
   wire [48:0] sum_up = sum_reg - NS_FRAC_PER_SEC;
   wire [47:0] sum_down = sum_reg[47:0] + NS_FRAC_PER_SEC[47:0];
 
+  // Both times take the offset in two parts: the low 34 bits add it, and the
+  // high bits select themselves, one more or one less by the carry and the
+  // offset's sign, so no carry ripples through the whole width.
+  wire [34:0] sum_low = {1'b0, ns_frac[33:0]} + {1'b0, offset_reg};
+  wire [14:0] sum_high_same = ns_frac[48:34];
+  wire [14:0] sum_high_up = ns_frac[48:34] + 15'd1;
+  wire [14:0] sum_high_down = ns_frac[48:34] - 15'd1;
+  wire [14:0] sum_high = (sum_low[34] && !offset_reg[33]) ? sum_high_up :
+                         (!sum_low[34] && offset_reg[33]) ? sum_high_down : sum_high_same;
+
+  wire [34:0] raw_low = {1'b0, cap_raw_reg[33:0]} + {1'b0, offset_reg};
+  wire [29:0] raw_high_same = cap_raw_reg[63:34];
+  wire [29:0] raw_high_up = cap_raw_reg[63:34] + 30'd1;
+  wire [29:0] raw_high_down = cap_raw_reg[63:34] - 30'd1;
+  wire [29:0] raw_high = (raw_low[34] && !offset_reg[33]) ? raw_high_up :
+                         (!raw_low[34] && offset_reg[33]) ? raw_high_down : raw_high_same;
+
   reg [`TM_TIME_W-1:0] ts_next;
   always @(*) begin
     if (sum_reg[48]) ts_next = {sec_down_reg, sum_down};
@@ -339,11 +356,11 @@ module tm_mac_rx (
     if (active_reg && age_reg == 3'd1) begin
       offset_reg <= {16'd0, lane_offset} - {2'b00, cfg_rx_latency};
     end
-    sum_reg      <= ns_frac + {{15{offset_reg[33]}}, offset_reg};
+    sum_reg      <= {sum_high, sum_low[33:0]};
     sec_reg      <= cap_time_reg[`TM_TIME_SEC];
     sec_up_reg   <= cap_time_reg[`TM_TIME_SEC] + 48'd1;
     sec_down_reg <= cap_time_reg[`TM_TIME_SEC] - 48'd1;
-    raw_sum_reg  <= cap_raw_reg + {{30{offset_reg[33]}}, offset_reg};
+    raw_sum_reg  <= {raw_high, raw_low[33:0]};
   end
 
   // ---------------------------------------------------------------------------
