@@ -185,13 +185,16 @@ module tm_axis_rx (
     end
   end
 
+  // A free entry takes the pushed beat whether or not a push comes, so the
+  // source's tvalid only moves the count and never the entry enables. An
+  // entry past the count is never read.
   always @(posedge clk) begin
     if (pop) begin
       entry0_reg <= (count_reg == 2'd2) ? entry1_reg : push_entry;
-      if (push && count_reg == 2'd2) entry1_reg <= push_entry;
-    end else if (push) begin
+      if (count_reg == 2'd2) entry1_reg <= push_entry;
+    end else begin
       if (count_reg == 2'd0) entry0_reg <= push_entry;
-      else entry1_reg <= push_entry;
+      if (count_reg == 2'd1) entry1_reg <= push_entry;
     end
   end
 
