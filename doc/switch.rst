@@ -11,8 +11,9 @@ tm_switch design datasheet
 
 ``tm_switch`` holds every frame that is not cut through by the bypass in a
 128 KiB shared buffer of 2,048 cells of 64 bytes. Each of the four ingress
-streams (ring A, ring B, interlink, host) passes a 32-word head FIFO and a
-cell writer that packs the frame into cells from its first beat. Each frame
+streams (ring A, ring B, interlink, host) passes a head FIFO (32 words on a
+ring, 8 words on the flow-controlled interlink and host streams) and a cell
+writer that packs the frame into cells from its first beat. Each frame
 has one decision from ``tm_fwd``. Admission turns the decision into queue
 entries, one per accepted destination, and four egress schedulers stream the
 frames out of the buffer. A ring frame bound for the other ring leaves
@@ -25,7 +26,7 @@ Module              Function
 ==================  ============================================================
 ``tm_switch``       top level, ingress gating and interconnect
 ``tm_buffer``       cell RAM, link RAM, free list, slot schedule
-``tm_head_fifo``    32-word ingress FIFO, bypass hold and read port
+``tm_head_fifo``    ingress FIFO, bypass hold and read port
 ``tm_cell_writer``  cell packing, frame records, reserve and truncation
 ``tm_admit``        two-stage admission, occupancy, reference counts, hold table
 ``tm_frame_store``  descriptor RAM and end-information RAM
@@ -144,14 +145,18 @@ indexed by the head cell.
 A reference count of two bits per head cell counts the egress copies still
 to leave. The egress that ends the last copy sends the frame to the free
 list. The counts and the hold states of section 3.3 are kept in RAMs of one
-row per head cell behind ``tm_ram_1r1w``, with a registered read.
+entry per head cell behind ``tm_ram_1r1w``, with a registered read. Each is
+2,048 x 2 bits, which the wrapper packs 32 entries to a row of a 64 x 64
+register file with bit-masked writes.
 
 A release is taken in stage R0, which reads the count, and the count is
 decremented and written back in R1. The last copy's frame goes to the free
 list from R1. A release is not taken while a free waits for the buffer or
 while R1 holds a last copy, nor in the cycle of admission stage 2, whose
-count is written in the next cycle. A frame that no buffered destination took is freed by its writer as
-soon as it is complete. No copy is released before its frame is complete, so
+count is written in the next cycle.
+
+A frame that no buffered destination took is freed by its writer as soon as
+it is complete. No copy is released before its frame is complete, so
 no cell is freed while a reader holds it.
 
 3. Admission
@@ -174,19 +179,25 @@ pick     ring decisions before interlink and host decisions, A and B in turn
 2        shared-pool test, accepted copies, occupancy, queue entries, results
 =======  ======================================================================
 
-A pick is never made in the cycle after a pick. Stage 1 therefore always
-reads an occupancy that the stage 2 before it has finished writing, and no
-result needs to be forwarded. At most four decisions arrive in a 21-cycle
-minimum frame, which a pick every other cycle serves in 8 cycles. A ring
-decision is answered on ``adm_valid`` and ``adm_drop`` 3 cycles after it
-arrives, or 5 cycles if the other ring's decision goes first, and at most 6
-cycles when a stream decision was picked in the cycle it arrived. A port is
+A decision can be picked in every cycle. The occupancy and the headrooms
+below the reservation and the limit of every queue are registered together,
+so stage 1 reads them after the stage 2 of the cycle before. The decision
+then in stage 2 is forwarded: wherever it has a candidate copy in the same
+class, stage 1 adds its charge to the charge being tested, and its stage 2
+registers a free pool less the needs of all its candidate copies. Both count
+the copy as accepted before its pool test is known, which can only drop a
+copy that would have fitted when the copy ahead of it in the same queue was
+dropped. A ring decision is answered on ``adm_valid`` and ``adm_drop`` 3
+cycles after it arrives, or 4 cycles if the other ring's decision goes first,
+and at most 5 cycles when a precharge grant holds the pick back. A port is
 not picked again until its writer has taken the previous result, because
 until then its oldest undecided record is the frame just admitted.
 
-The charge is the frame's cell count if it is complete, otherwise the cell
-count of ``LEN``, or of ``MAX_LEN`` less 4 when ``LEN`` is 0. The writer
-truncates a frame that outgrows its charge and ends it with status bit 4.
+A ring frame is charged the cells of its stated length (``LEN``). A ``LEN`` of
+0 or above ``MAX_LEN`` - 4 states no length, and the frame is then charged
+its own cell count if it has ended, otherwise the cells of ``MAX_LEN`` - 4
+bytes. An interlink or host frame is charged its own cell count. The writer
+cuts a frame that outgrows its charge and ends it with status bit 4.
 
 Each destination queue ``q`` of the frame is tested in the order A, B,
 interlink, host. The copy is accepted if ``occ[q] + n`` is within the
@@ -199,7 +210,10 @@ takes the comparison of itself with the copies accepted before it, so the
 outcome is that of testing the copies one after another. A release lowers
 ``occ[q]`` one cycle after the egress hands it over, so admission sees the
 cells of a release one cycle late. The reservations, limits and ``MAX_LEN``
-are registered, so a register write reaches admission one cycle later.
+are registered, so a register write reaches admission one cycle later. A
+write of a reservation or a limit holds the pick for one cycle and the
+precharge grants for three, until the headrooms and the pool use are formed
+from the new values.
 
 The shared pool holds the cells that neither a reservation, the free-list
 sentinel, the 8 spare cells nor the two ring reserves of 6 cells each set
@@ -231,19 +245,20 @@ of them is closed. An egress is closed while either of these holds:
 - one of its class queues cannot take a maximum frame below its limit.
 
 A host frame is judged by its own class, which ``s_host_class`` gives with
-its first beat. At each egress it may reach, the queue of that class must
-take a maximum frame within its limit, and the egress must hold no more than
-two maximum frames queued in that class and the classes above it. Where the
-queue's reservation holds a maximum frame, the frame is precharged to that
-queue's occupancy, and elsewhere to the shared pool, which must hold it. At
-its decision each queue precharge is returned and the frame is charged as
-usual, so a higher class is admitted while a lower class of the same egress
-is backed up.
+its first beat. Its precharge of ``k`` maximum frames is granted when the
+shared pool holds it and, at each egress it may reach, the queue of that
+class can take a maximum frame within its limit and the classes served ahead
+of it or with it hold no more than two maximum frames. For a strict class
+these are the classes from it up, and for a class of the deficit round robin
+all classes. A higher class is therefore admitted while a lower class of the
+same egress is backed up. Stream precharges never come from a reservation,
+so ring frames of a class keep its reserved cells.
 
-The tests of both streams are registered from the occupancy. A grant is
-therefore made only when neither a stage 2 nor a grant has changed the
-occupancy in the cycle before, and never in the cycle of a pick or of a stage
-2, which read and write it.
+The tests of both streams are registered from the occupancy, and a grant
+takes effect from a register in the next cycle. A grant is therefore made
+only when no stage 2 and no grant has come in the two cycles before, and
+never beside a pick. The pick in the cycle after a grant is held back,
+because its stage 2 would test the pool without the grant.
 
 Ring frames are admitted against the whole pool. A ring egress saturated by
 forwarded frames therefore closes itself to the interlink and the host
@@ -257,9 +272,8 @@ so every class queue of an egress takes part in its test. A queue whose limit
 is below one maximum frame could never take one, so it is left out of the
 interlink test and a small limit never holds frames of other classes. An
 interlink frame of that class is charged to the queue past its limit, and
-ring frames of the class are tail-dropped there until it drains. A host frame
-of a class whose limit is below one maximum frame is held until the limit is
-raised.
+ring frames of the class are tail-dropped there until it drains. The host
+test leaves such a queue out in the same way.
 
 An interlink frame granted but not yet decided is not counted at its
 egresses.
@@ -289,23 +303,26 @@ A held copy starts only when its kept state says settled and intact.
 3.4 Hazards
 -----------
 
-The pipelines above meet the hazards below as stated. Each is asserted in
-the bound checker.
+The pipelines above meet the hazards below as stated. The bound checker
+asserts the stage and grant spacing, and checks the reference counts and hold
+states against shadow copies of every write.
 
 ====================================================  ==========================================================
 Hazard                                                Handling
 ====================================================  ==========================================================
-stage 1 reads an occupancy that stage 2 is writing     no pick in the cycle after a pick
-grant beside an admission stage                        no grant in the cycle of a pick or a stage 2, or after a
-                                                       stage 2 or a grant
-release reads a count that R1 writes in that cycle     the written count is forwarded to R1 of the second release
-release count written by admission and by R1           no release is taken in stage 2, whose count is written in
-                                                       the next cycle
-release of a frame whose count is being written        cannot occur, the frame is not yet queued
-hold state written while the egress reads it           the RAM gives the old state, which only delays the start,
-                                                       and the next read sees the new one
-hold read that returns after its register reloaded     dropped, the register's state is cleared at every load
-admission and settlement write the hold RAM together   admission first, the settled entry waits in the table
+stage 1 reads a queue that stage 2 is changing        the copy in stage 2 is counted as accepted in stage 1 and
+                                                      in the pool of the next stage 2
+grant beside an admission stage                       no grant beside a pick or a stage 2, or in the two cycles
+                                                      after a stage 2 or a grant, no pick right after a grant
+register write of a reservation or limit              pick held one cycle, grants three
+release reads a count that R1 writes in that cycle    the written count is forwarded to R1 of the second release
+reference count written by admission and by R1        no release is taken in stage 2, whose count is written in
+                                                      the next cycle
+release of a frame whose count is being written       cannot occur, the frame is not yet queued
+hold state written while the egress reads it          the RAM gives the old state, which only delays the start,
+                                                      and the next read sees the new one
+hold read that returns after its register reloaded    dropped, the register's state is cleared at every load
+admission and settlement write the hold RAM together  admission first, the settled entry waits in the table
 ====================================================  ==========================================================
 
 4. Scheduling and egress
@@ -385,8 +402,11 @@ The descriptor is the decision's, with ``PATH`` set to the egress (0 for A,
 1 for B) on the ring egresses and ``SEQ`` filled for ``SEQ_NEW`` frames. The
 first ring egress to commit to a ``SEQ_NEW`` frame takes the number with
 ``seq_take``, and the other ring egress reads it back, so both copies carry
-the same number. The timestamps come from the prefix. Local frames carry a
-zero descriptor with ``PATH`` set.
+the same number. The number and a taken flag are kept in the sequence RAM,
+one row per head cell. Admission clears the flag, and a request reads the
+row and, if the flag is clear, writes the new number, so it is answered two
+cycles after it is made. The timestamps come from the prefix. Local frames
+carry a zero descriptor with ``PATH`` set.
 
 A local source must present a beat in every cycle from its first beat to its
 last, because the egress passes it straight to the MAC.
@@ -431,7 +451,7 @@ ring copies, local frames, and ``free_cells`` back at 2,048 when the traffic
 has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
 ``ev_tail_drop``. The bound checkers assert no ring underrun, stable beats
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
-overflow on a ring ingress, admission answers within 6 cycles, no admission
+overflow on a ring ingress, admission answers within 5 cycles, no admission
 against a record already decided, cell conservation whenever nothing is in
 flight, and the hazards of section 3.4. The reference counts and hold states
 are checked against shadow copies of every write, so a release that uses a
@@ -471,17 +491,18 @@ the current RTL, both measured with ``make synth-tm_switch``.
 ==================  ===========  ==========
 Slack (ps)          ``d6673c5``  Current
 ==================  ===========  ==========
-netlist             -183         +14
-register-path       -183         +14
-layout estimate     +38          +17
+netlist             -183         +111
+register-path       -183         +354
+layout estimate     +38          +64
 ==================  ===========  ==========
 
-The worst path of the current netlist runs from the pick (``u_admit.pp``)
-through the descriptor and headroom selection and the needs to the subset
-sums of stage 1. The repairs that brought the unit to the clock are the two
-admission stages with the pool test for all combinations of copies at once
-(section 3.1), the headroom registers that make stage 1 a select and a
-compare, the stage-2 charge selected into values formed with and without it,
-the registered precharge requests and grants (section 3.2), the current
-frame's end taken from its register in the egress, and the deficit charge
-formed from its own prefetch register.
+The worst path now runs from the local-frame input ``s_loc_sof`` to the
+egress descriptor register. The repairs that brought the unit to the clock
+are the two admission stages with the pool test for every combination of
+copies at once (section 3.1), the headroom registers that make stage 1 a
+select and a compare, the stage-2 charge selected into values formed with and
+without it, the registered precharge requests and grants (section 3.2), the
+per-cell state in register files (section 2.4), the current frame's end taken
+from its register in the egress, whose end information for the next frame is
+loaded whenever it could commit, and the deficit charge formed from its own
+prefetch register.
