@@ -453,10 +453,16 @@ has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
 overflow on a ring ingress, admission answers within 5 cycles, no admission
 against a record already decided, cell conservation whenever nothing is in
-flight, and the hazards of section 3.4. The reference counts and hold states
-are checked against shadow copies of every write, so a release that uses a
-count other than the last one written, or a held copy that starts or is
-discarded against its current state, fails.
+flight, the committed cells and precharges within the shared pool, and the
+hazards of section 3.4. The reference counts and hold states are checked
+against shadow copies of every write, so a release that uses a count other
+than the last one written, or a held copy that starts or is discarded
+against its current state, fails.
+
+Built at 512 cells, the testbench passes 14 of its 16 tests.
+``test_random_all_ports`` and ``test_strict_and_drr_shares`` expect no tail
+drop, but their traffic needs more than the 491 cells of the smaller pool,
+and ring copies are dropped there.
 
 ==========================================  ============================================
 Test                                        Covers

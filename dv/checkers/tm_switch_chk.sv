@@ -21,6 +21,7 @@ module tm_switch_chk (
 
     // admission stages and per-cell state
     input wire                   adm_s2,
+    input wire [          17:0]  pool_use,
     input wire [           1:0]  adm_s2_port,
     input wire                   pc_go,
     input wire                   rc_adm_we,
@@ -97,6 +98,13 @@ module tm_switch_chk (
   assert property (@(posedge clk) disable iff (rst) adm_pick && adm_s2 |-> adm_port != adm_s2_port)
   else $error("tm_switch_chk: port %0d in both admission stages", adm_port);
 
+  // The cells committed to the queues (occupancy or reservation, whichever is
+  // larger) and the precharges of undecided stream frames never exceed the
+  // shared pool, whatever the lag of the registered pool use.
+  a_pool_not_overdrawn :
+  assert property (@(posedge clk) disable iff (rst) init_done |-> pool_use <= `TM_NCELL - 21)
+  else $error("tm_switch_chk: %0d cells committed against a pool of %0d", pool_use, `TM_NCELL - 21);
+
   a_adm_precharge_alone :
   assert property (@(posedge clk) disable iff (rst) pc_go |-> !adm_pick && !adm_s2)
   else $error("tm_switch_chk: precharge granted beside an admission stage");
@@ -165,6 +173,8 @@ bind tm_switch tm_switch_chk u_chk (
     .adm_port  (u_admit.pp),
     .res_valid (u_admit.res_valid),
     .adm_s2       (u_admit.s2),
+    .pool_use     (u_admit.part_sum[0] + u_admit.part_sum[1] + u_admit.part_sum[2] + u_admit.part_sum[3] +
+                   {5'd0, u_admit.precharge_reg}),
     .adm_s2_port  (u_admit.s2_port),
     .pc_go        (u_admit.pc_go),
     .rc_adm_we    (u_admit.rc_wr_valid_reg),
