@@ -349,7 +349,7 @@ async def test_queue_writes_under_traffic(dut):
 
 @cocotb.test()
 async def test_stream_grant_races_ring_admission(dut):
-    """Room for one maximum frame: a ring admission never shares it with a stream grant or another ring admission."""
+    """Room for one maximum frame: exactly one of two competing admissions or grants gets it."""
     env = TopEnv(dut, seed=106)
     await env.start()
     await env.write("CTRL", nm.CTRL_RING_A | nm.CTRL_IL | nm.CTRL_HOST)
@@ -359,7 +359,7 @@ async def test_stream_grant_races_ring_admission(dut):
     await scheduler.calibrate(nm.PORT_IL, tf.plain_frame(GROUP, FABRIC, 60, 1069001), None)
     await scheduler.calibrate(nm.PORT_HOST, tf.plain_frame(GROUP, env.own_mac, 60, 1069002), None,
                               host_sideband(port_mask=0b001))
-    pool = 55
+    pool = 74
     trials = []
     stuck = []
     number = 0
@@ -374,7 +374,7 @@ async def test_stream_grant_races_ring_admission(dut):
             sender.send(WIRE_25)
             await quiet(env)
 
-            # room 28 to 30 cells: one 25-cell admission fits, two do not
+            # room 47 to 49 cells: one 25-cell admission fits, two do not
             base = env.now() + 40
             sender.ident += 1
             ring_ident = sender.ident
@@ -417,6 +417,7 @@ async def test_stream_grant_races_ring_admission(dut):
     ring_out = {rv.ident_of(f.data) for f in env.observed()[nm.PORT_IL] if not f.bad}
     problems = []
     both = []
+    neither = []
     for trial in trials:
         admitted = trial["ring"] in ring_out
         if trial["stream"] == nm.PORT_B:
@@ -424,10 +425,15 @@ async def test_stream_grant_races_ring_admission(dut):
         env.log.info("%s offset %2d: competing frame %s before the release, ring A frame %s",
                      nm.PORT_NAMES[trial["stream"]], trial["offset"], "taken" if trial["taken"] else "not taken",
                      "admitted" if admitted else "dropped")
+        where = "%s frame at offset %d" % (nm.PORT_NAMES[trial["stream"]], trial["offset"])
         if admitted and trial["taken"] is not None:
-            both.append("%s frame at offset %d" % (nm.PORT_NAMES[trial["stream"]], trial["offset"]))
+            both.append(where)
+        if not admitted and trial["taken"] is None:
+            neither.append(where)
     if both:
         problems.append("pool overdrawn, both the ring A frame and the competing frame got cells: %s" % both)
+    if neither:
+        problems.append("neither the ring A frame nor the competing frame got the room for one: %s" % neither)
     if stuck:
         problems.append("%d stream frames never taken with room in the pool, first: %s" % (len(stuck), stuck[0]))
     try:
