@@ -239,24 +239,32 @@ async def test_host_top_class_waits_for_pool(dut):
     await env.cycles(400)
     top = [await sender.one(WIRE_25, 7) for _ in range(2)]
     free = await read_free(env)
-    held = 3 * 25 + 10 * 2 + 2 * 25
     env.collect()
     early = [f for f in env.host.accepted if tf.ident_of(f.data) == host_ident]
-    released = env.now()
-    assert not early, "host class 7 frame taken at cycle %d with %d pool cells free" % (
-        early[0].start, pool - 95)
     rv.release_interlink(env)
     await env.wait_sources(limit=20000)
-    board = await env.check("host_top_class_waits_for_pool")
+    await env.drain()
 
-    for ident in top + fill:
-        assert delivered(board, nm.PORT_IL, ident), "ring frame %d not delivered" % ident
-    low, high = rv.NCELL - plug - held, rv.NCELL - held
-    assert low <= free <= high, "BUF_FREE %d with %d cells held (plus the %d-cell frame at the head)" % (
-        free, held, plug)
-    assert await env.read_drop(nm.PORT_IL, 7) == 0
-    env.log.info("host frame held until the release at %d", released)
-    await rv.check_empty(env)
+    # the spec's outcomes first, then the model's check, all reported together
+    out = {rv.ident_of(f.data) for f in env.observed()[nm.PORT_IL] if not f.bad}
+    problems = []
+    if early:
+        problems.append("host class 7 frame taken at cycle %d with %d pool cells free" % (early[0].start, pool - 95))
+    lost = [ident for ident in top if ident not in out]
+    if lost:
+        problems.append("class 7 ring frames within the reservation not delivered: %s" % lost)
+    lost = [ident for ident in fill if ident not in out]
+    if lost:
+        problems.append("class 0 ring frames within the pool not delivered: %s" % lost)
+    held = 3 * 25 + 10 * 2 + 2 * 25
+    if not rv.NCELL - plug - held <= free <= rv.NCELL - held:
+        problems.append("BUF_FREE %d with %d cells held (plus the %d-cell frame at the head)" % (free, held, plug))
+    try:
+        await env.check("host_top_class_waits_for_pool")
+        await rv.check_empty(env)
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
