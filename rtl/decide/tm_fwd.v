@@ -42,7 +42,6 @@ module tm_fwd (
     // charge reports of the ring writers, one per decision, in order
     input wire [1:0] charge_valid,
     input wire [1:0] charge_cut,
-    input wire [1:0] charge_over,
 
     // settlement of held interlink copies, ordered after the decisions they settle
     output wire                  settle_valid,
@@ -146,7 +145,6 @@ module tm_fwd (
           .adm_drop       (adm_drop[`TM_NPORT*p+:`TM_NPORT]),
           .charge_valid   (charge_valid[p]),
           .charge_cut     (charge_cut[p]),
-          .charge_over    (charge_over[p]),
           .hold_settle    (ring_hold[p]),
           .ev_unique      (ring_unique[p]),
           .ev_duplicate   (ring_duplicate[p]),

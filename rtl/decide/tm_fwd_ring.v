@@ -52,7 +52,6 @@ module tm_fwd_ring #(
     input  wire [ `TM_NPORT-1:0] adm_drop,
     input  wire                  charge_valid,
     input  wire                  charge_cut,
-    input  wire                  charge_over,
 
     // a deferred verdict waits for its decision
     output wire hold_settle,
@@ -170,6 +169,7 @@ module tm_fwd_ring #(
   reg [SLOTS-1:0] slot_end;
   reg [SLOTS-1:0] slot_end_ok;
   reg [SLOTS-1:0] slot_end_runt;
+  reg [SLOTS-1:0] slot_end_long;
   reg [`TM_LEN_W-1:0] slot_len[0:SLOTS-1];
   reg [`TM_LEN_W-1:0] slot_stated[0:SLOTS-1];
   reg [SLOTS-1:0] slot_done;
@@ -224,9 +224,8 @@ module tm_fwd_ring #(
   reg [ADM_W-1:0] adm_tail_reg;
 
   // charge reports still owed, one per decision, and whether each belongs to
-  // the active frame or was charged from a stated length
+  // the active frame
   reg [CHG_DEPTH-1:0] chg_mark_reg;
-  reg [CHG_DEPTH-1:0] chg_stated_reg;
   reg [CHG_W-1:0] chg_head_reg;
   reg [CHG_W-1:0] chg_tail_reg;
 
@@ -290,10 +289,9 @@ module tm_fwd_ring #(
     desc[`TM_DESC_HOLD_PORT] = hold ? act_wait_port_reg : {`TM_PORT_W{1'b0}};
     desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
     desc[`TM_DESC_PTP_SEQ]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_seq[decide_slot] : 16'd0;
-    desc[`TM_DESC_LEN] = slot_end[decide_slot] ? slot_len[decide_slot] : slot_stated[decide_slot];
+    desc[`TM_DESC_LEN] = (slot_stated[decide_slot] != {`TM_LEN_W{1'b0}}) ? slot_stated[decide_slot] :
+        slot_end[decide_slot] ? slot_len[decide_slot] : {`TM_LEN_W{1'b0}};
   end
-
-  wire decide_stated = !slot_end[decide_slot] && slot_stated[decide_slot] != {`TM_LEN_W{1'b0}};
 
   wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
   wire lookup_counted = lookup_decided && !ended_runt;
@@ -328,7 +326,15 @@ module tm_fwd_ring #(
   // buffered copies were cut. A cut frame has failed, like a bad FCS.
   wire [CHG_W-2:0] chg_head = chg_head_reg[CHG_W-2:0];
   wire chg_for_act = charge_valid && chg_mark_reg[chg_head];
-  wire chg_over_stated = charge_valid && charge_over && chg_stated_reg[chg_head];
+
+  // ---------------------------------------------------------------------------
+  // Length error
+  // ---------------------------------------------------------------------------
+  // A frame that ends longer than its stated length has failed, whatever the
+  // time of its decision. A frame that ends with its header is under 33 bytes,
+  // so it is never longer than the 60 bytes a tag states at least.
+  wire [`TM_LEN_W-1:0] end_stated = slot_stated[newest_slot];
+  wire end_long = end_valid && !hdr_valid && end_stated != {`TM_LEN_W{1'b0}} && end_len > end_stated;
 
   // ---------------------------------------------------------------------------
   // Control registers
@@ -451,7 +457,7 @@ module tm_fwd_ring #(
       ev_suppressed <= lookup_counted && !act_forward_reg;
       ev_untagged <= decide_now && decide_kind == KIND_UNTAGGED;
       ev_own <= decide_now && decide_kind == KIND_OWN;
-      ev_length_error <= chg_over_stated;
+      ev_length_error <= end_long;
     end
   end
 
@@ -472,6 +478,7 @@ module tm_fwd_ring #(
     if (end_valid) begin
       slot_end_ok[end_slot]   <= end_status == {`TM_STAT_W{1'b0}};
       slot_end_runt[end_slot] <= end_status[`TM_STAT_RUNT];
+      slot_end_long[end_slot] <= end_long;
       slot_len[end_slot]      <= end_len;
     end
 
@@ -488,16 +495,15 @@ module tm_fwd_ring #(
       act_wait_gen_reg  <= vd_wait_gen;
     end
 
-    if (fate_now) fate_ok <= slot_end_ok[act_slot_reg] && !act_cut_reg && (!act_il_reg || act_adm_ok_reg);
+    if (fate_now)
+      fate_ok <= slot_end_ok[act_slot_reg] && !slot_end_long[act_slot_reg] && !act_cut_reg &&
+          (!act_il_reg || act_adm_ok_reg);
     if (decide_now) dec_desc <= desc;
 
     if (adm_push) adm_mark_reg[adm_tail_reg[ADM_W-2:0]] <= adm_mark;
     if (adm_for_act) act_adm_ok_reg <= !adm_drop[`TM_DEST_IL];
 
-    if (decide_now) begin
-      chg_mark_reg[chg_tail_reg[CHG_W-2:0]]   <= lookup_decided;
-      chg_stated_reg[chg_tail_reg[CHG_W-2:0]] <= decide_stated;
-    end
+    if (decide_now) chg_mark_reg[chg_tail_reg[CHG_W-2:0]] <= lookup_decided;
     if (chg_for_act) act_cut_reg <= charge_cut;
 
     for (k = 0; k < WAIT_DEPTH; k = k + 1) begin

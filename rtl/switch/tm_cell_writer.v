@@ -43,6 +43,10 @@ module tm_cell_writer #(
     input wire [3:0] res_bufmask,
     input wire [6:0] res_charge,
 
+    // LEN of each decision of this port, in decision order
+    input wire                 dec_valid,
+    input wire [`TM_LEN_W-1:0] dec_len,
+
     // oldest undecided frame
     output wire                  und_valid,
     output wire [`TM_CELL_W-1:0] und_head,
@@ -70,14 +74,15 @@ module tm_cell_writer #(
 
     // charge report of every decided ring frame, in record order
     output reg charge_valid,
-    output reg charge_cut,
-    output reg charge_over
+    output reg charge_cut
 );
 
   localparam CW = `TM_CELL_W;
   localparam RESERVE = 6;
   localparam NREC = 4;
   localparam TRUNC = 1 << `TM_STAT_TRUNC;
+  localparam NLEN = 4;
+  localparam LW = `TM_LEN_W;
 
   // ---------------------------------------------------------------------------
   // Frame records
@@ -99,6 +104,7 @@ module tm_cell_writer #(
   reg                   rec_settled                                  [0:NREC-1];
   reg                   rec_cut                                      [0:NREC-1];
   reg                   rec_over                                     [0:NREC-1];
+  reg  [        LW-1:0] rec_dec_len                                  [0:NREC-1];
 
   reg  [           2:0] rec_wp_reg;
   reg  [           2:0] rec_rp_reg;
@@ -109,6 +115,16 @@ module tm_cell_writer #(
   wire [           1:0] dp = rec_dp_reg[1:0];
   wire [           1:0] cp = rec_cp_reg[1:0];
   wire                  rec_full = (rec_wp_reg - rec_rp_reg) == NREC;
+
+  // ---------------------------------------------------------------------------
+  // LEN of the decisions still waiting for their admission results
+  // ---------------------------------------------------------------------------
+  // Admission answers the decisions of a port in order, one result each, and
+  // holds at most three of them, so four entries never fill.
+  reg  [        LW-1:0] len_fifo                                     [0:NLEN-1];
+  reg  [           2:0] len_wp_reg;
+  reg  [           2:0] len_rp_reg;
+  wire [        LW-1:0] res_len = len_fifo[len_rp_reg[1:0]];
 
   // ---------------------------------------------------------------------------
   // Current frame and staging register
@@ -332,11 +348,33 @@ module tm_cell_writer #(
   // already. It is cut at its current cell, or marked bad if it has ended.
   wire res_over = RING && res_valid && (res_bufmask != 4'd0) && !rec_empty[dp] &&
       (rec_ncells[dp] > res_charge);
-  wire cut_at_charge = RING && (stage_status == TRUNC) && goto_skip && cur_decided_now;
   wire report = RING && (rec_cp_reg != rec_dp_reg) && rec_settled[cp];
   wire report_kept = rec_bufmask[cp] != 4'd0;
   wire last_cut = rec_cut[stg_rec_reg] || (res_over && dp == stg_rec_reg);
-  wire [`TM_STAT_W-1:0] last_status = last_cut ? (stg_status_reg | TRUNC) : stg_status_reg;
+
+  // ---------------------------------------------------------------------------
+  // Length check
+  // ---------------------------------------------------------------------------
+  // A frame that ends longer than the LEN of its decision ends bad, whether
+  // its result came before its last cell was written, with it or after it.
+  // LEN is 0 or the frame's own length for a frame with no stated length,
+  // so only a stated length can fail.
+  wire res_long = RING && res_valid && (res_len != {LW{1'b0}}) && rec_done[dp] && !rec_empty[dp] &&
+      ({{(LW - 12) {1'b0}}, rec_len[dp]} > res_len);
+  wire last_decided = rec_decided[stg_rec_reg] || (res_valid && dp == stg_rec_reg);
+  wire [LW-1:0] last_limit = rec_decided[stg_rec_reg] ? rec_dec_len[stg_rec_reg] : res_len;
+  wire last_long = RING && stg_last_reg && last_decided && (last_limit != {LW{1'b0}}) &&
+      ({{(LW - 12) {1'b0}}, stg_len_reg} > last_limit);
+  wire [`TM_STAT_W-1:0] last_status = (last_cut || last_long) ? (stg_status_reg | TRUNC) : stg_status_reg;
+
+  // A frame that had outgrown its charge when its result came is closed at its
+  // current cell, but its length is set to the bytes of its charged cells, so
+  // every copy ends at the charge. The cells past it are freed with the frame.
+  // No copy starts before the result, and the close is written within 10
+  // cycles of it, so no copy has passed the charge of at least 108 bytes.
+  wire [12:0] charge_bytes = {rec_charge[stg_rec_reg], 6'd0} - 13'd20;
+  wire [11:0] charge_len = charge_bytes[12] ? 12'hFFF : charge_bytes[11:0];
+  wire [11:0] last_len = rec_over[stg_rec_reg] ? charge_len : stg_len_reg;
 
   // ---------------------------------------------------------------------------
   // State update
@@ -352,9 +390,10 @@ module tm_cell_writer #(
       rec_rp_reg    <= 3'd0;
       rec_dp_reg    <= 3'd0;
       rec_cp_reg    <= 3'd0;
+      len_wp_reg    <= 3'd0;
+      len_rp_reg    <= 3'd0;
       charge_valid  <= 1'b0;
       charge_cut    <= 1'b0;
-      charge_over   <= 1'b0;
       in_frame_reg  <= 1'b0;
       skip_reg      <= 1'b0;
       stg_valid_reg <= 1'b0;
@@ -381,7 +420,7 @@ module tm_cell_writer #(
         rec_len[new_idx]     <= 12'd0;
         rec_status[new_idx]  <= {`TM_STAT_W{1'b0}};
         rec_tail[new_idx]    <= spare_cell;
-        rec_settled[new_idx] <= new_empty || frame_end;
+        rec_settled[new_idx] <= new_empty;
         rec_cut[new_idx]     <= 1'b0;
         rec_over[new_idx]    <= 1'b0;
         rec_wp_reg           <= rec_wp_reg + 1'b1;
@@ -395,13 +434,10 @@ module tm_cell_writer #(
         in_frame_reg <= 1'b0;
         skip_reg     <= 1'b0;
       end
-      if (goto_skip) skip_reg <= 1'b1;
-      if (frame_end && !new_rec) rec_settled[cur_rec_reg] <= 1'b1;
       if (goto_skip) begin
-        rec_settled[cur_rec_reg] <= 1'b1;
-        rec_cut[cur_rec_reg]     <= 1'b1;
+        skip_reg             <= 1'b1;
+        rec_cut[cur_rec_reg] <= 1'b1;
       end
-      if (cut_at_charge) rec_over[cur_rec_reg] <= 1'b1;
       if (mark_empty_done) rec_done[new_rec?new_idx : cur_rec_reg] <= 1'b1;
 
       // staging
@@ -424,9 +460,11 @@ module tm_cell_writer #(
       if (stg_write) begin
         rec_written[stg_rec_reg] <= rec_written[stg_rec_reg] + 1'b1;
         if (stg_last_reg) begin
-          rec_done[stg_rec_reg]   <= 1'b1;
+          rec_done[stg_rec_reg]    <= 1'b1;
+          rec_settled[stg_rec_reg] <= 1'b1;
+          if (last_long) rec_cut[stg_rec_reg] <= 1'b1;
           rec_tail[stg_rec_reg]   <= stg_addr_reg;
-          rec_len[stg_rec_reg]    <= stg_len_reg;
+          rec_len[stg_rec_reg]    <= last_len;
           rec_status[stg_rec_reg] <= last_status;
           rec_ncells[stg_rec_reg] <= stg_ncells_reg;
         end
@@ -437,13 +475,22 @@ module tm_cell_writer #(
         rec_decided[dp] <= 1'b1;
         rec_bufmask[dp] <= res_bufmask;
         rec_charge[dp]  <= res_charge;
+        rec_dec_len[dp] <= res_len;
         rec_dp_reg      <= rec_dp_reg + 1'b1;
       end
       if (res_over) begin
         rec_cut[dp]  <= 1'b1;
         rec_over[dp] <= 1'b1;
-        if (rec_done[dp]) rec_status[dp] <= rec_status[dp] | TRUNC;
       end
+      if (res_long) rec_cut[dp] <= 1'b1;
+      if ((res_over || res_long) && rec_done[dp]) rec_status[dp] <= rec_status[dp] | TRUNC;
+
+      // LEN queue
+      if (dec_valid) begin
+        len_fifo[len_wp_reg[1:0]] <= dec_len;
+        len_wp_reg                <= len_wp_reg + 1'b1;
+      end
+      if (res_valid) len_rp_reg <= len_rp_reg + 1'b1;
 
       undecided_reg <= undecided_reg + (alloc_undecided && !(res_valid && alloc_to_dp) ? 7'd1 : 7'd0)
                      - (res_valid && RING ? rec_ncells[dp] : 7'd0);
@@ -451,7 +498,6 @@ module tm_cell_writer #(
       // charge report
       charge_valid <= report;
       charge_cut   <= report && report_kept && rec_cut[cp];
-      charge_over  <= report && report_kept && rec_over[cp];
       if (report) rec_cp_reg <= rec_cp_reg + 1'b1;
 
       if (retire) begin

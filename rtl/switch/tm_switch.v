@@ -38,10 +38,9 @@ module tm_switch (
     input  wire [           `TM_GEN_W-1:0] settle_gen,
     input  wire                            settle_ok,
 
-    // ring frames whose buffered copies were cut at their charge
+    // charge report of each ring frame: its buffered copies cut or ended bad
     output wire [1:0] charge_valid,
     output wire [1:0] charge_cut,
-    output wire [1:0] charge_over,
 
     // sequence numbers for new-tag frames
     output wire        seq_take,
@@ -195,6 +194,10 @@ module tm_switch (
                              !pc_gnt[p-2];
       end
 
+      // the writer reads only LEN of its port's decisions
+      wire [`TM_DESC_W-1:0] dec_in = dec_desc[p*`TM_DESC_W+:`TM_DESC_W];
+      wire                  dec_unused = &{1'b0, dec_in};
+
       wire [159:0] meta;
       if (RING) begin : g_meta
         assign meta = {s_in_raw[p*`TM_RAW_W+:`TM_RAW_W], s_in_ts[p*`TM_TIME_W+:`TM_TIME_W]};
@@ -222,7 +225,6 @@ module tm_switch (
       wire [`TM_STAT_W-1:0] b_status_x;
       wire                  charge_valid_x;
       wire                  charge_cut_x;
-      wire                  charge_over_x;
 
       tm_head_fifo #(
           .BYPASS(RING)
@@ -271,7 +273,6 @@ module tm_switch (
         assign b_status[p*`TM_STAT_W+:`TM_STAT_W] = b_status_x;
         assign charge_valid[p]                    = charge_valid_x;
         assign charge_cut[p]                      = charge_cut_x;
-        assign charge_over[p]                     = charge_over_x;
       end
 
       tm_cell_writer #(
@@ -305,6 +306,8 @@ module tm_switch (
           .res_valid  (res_valid[p]),
           .res_bufmask(res_bufmask),
           .res_charge (res_charge),
+          .dec_valid  (dec_valid[p]),
+          .dec_len    (dec_in[`TM_DESC_LEN]),
           .und_valid  (und_valid[p]),
           .und_head   (und_head[p*CW+:CW]),
           .und_done   (und_done[p]),
@@ -323,8 +326,7 @@ module tm_switch (
           .fr_ncells  (fr_ncells[p*7+:7]),
           .fr_ready   (fr_ready[p]),
           .charge_valid(charge_valid_x),
-          .charge_cut  (charge_cut_x),
-          .charge_over (charge_over_x)
+          .charge_cut  (charge_cut_x)
       );
     end
   endgenerate

@@ -423,7 +423,6 @@ module tm_hsr_engine (
   wire [           `TM_NPORT-1:0] ev_length_error;
   wire [                     1:0] charge_valid;
   wire [                     1:0] charge_cut;
-  wire [                     1:0] charge_over;
 
   tm_fwd u_fwd (
       .clk            (clk),
@@ -454,7 +453,6 @@ module tm_hsr_engine (
       .adm_drop       (adm_drop),
       .charge_valid   (charge_valid),
       .charge_cut     (charge_cut),
-      .charge_over    (charge_over),
       .settle_valid   (settle_valid),
       .settle_port    (settle_port),
       .settle_gen     (settle_gen),
@@ -576,7 +574,6 @@ module tm_hsr_engine (
       .settle_ok      (settle_ok),
       .charge_valid   (charge_valid),
       .charge_cut     (charge_cut),
-      .charge_over    (charge_over),
       .seq_take       (seq_take),
       .seq_take_src   (seq_take_src),
       .seq_next       (seq_next),
