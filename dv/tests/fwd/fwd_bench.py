@@ -32,6 +32,12 @@ def stated_length(hdr, max_len):
     return length if length <= max_len - 4 else 0
 
 
+def length_error(frame):
+    """A ring frame that ends longer than its stated length, whenever it is decided."""
+    stated = stated_length(frame.hdr, frame.max_len)
+    return bool(stated) and frame.length > stated
+
+
 def cells(length):
     """Buffer cells of a frame of this many bytes: a 20-byte prefix, then 64-byte cells."""
     return 1 if length <= 44 else 1 + (length - 44 + 63) // 64
@@ -60,7 +66,8 @@ class Frame:
         self.kind = None
         self.max_len = MAX_LEN
         self.cut = False
-        self.over = False
+        self.verdict_at = None
+        self.unbuffered = False
 
 
 class FwdBench:
@@ -95,7 +102,6 @@ class FwdBench:
         self.charge_due = [{} for _ in range(2)]
         self.charge_last = [0, 0]
         self.length_errors = [0, 0]
-        self.expected_length_errors = [0, 0]
         self.take_due = {}
         self.takes = []
         self.marks = []
@@ -141,7 +147,7 @@ class FwdBench:
                      "host_start", "host_side", "host_end_valid", "host_end_status", "host_end_len",
                      "adm_valid", "adm_drop", "seq_take", "seq_take_src", "lk_ready", "vd_valid", "vd_code",
                      "vd_forward", "vd_gen", "vd_wait_port", "vd_wait_gen", "dt_settle_valid", "dt_settle_port",
-                     "dt_settle_gen", "dt_settle_ok", "mk_ready", "charge_valid", "charge_cut", "charge_over"):
+                     "dt_settle_gen", "dt_settle_ok", "mk_ready", "charge_valid", "charge_cut"):
             getattr(d, name).value = 0
         self.reset_left = 0
         self.release = False
@@ -368,16 +374,14 @@ class FwdBench:
                 adm_drop |= frame.adm_drop << (4 * port)
         d.adm_valid.value = adm_valid
         d.adm_drop.value = adm_drop
-        charge_valid = charge_cut = charge_over = 0
+        charge_valid = charge_cut = 0
         for port in range(2):
             frame = self.charge_due[port].pop(self.cycle, None)
             if frame is not None:
                 charge_valid |= 1 << port
                 charge_cut |= int(frame.cut) << port
-                charge_over |= int(frame.over) << port
         d.charge_valid.value = charge_valid
         d.charge_cut.value = charge_cut
-        d.charge_over.value = charge_over
         take = self.take_due.pop(self.cycle, None)
         d.seq_take.value = int(take is not None)
         d.seq_take_src.value = take.hdr["SA"] if take is not None else 0
@@ -439,6 +443,8 @@ class FwdBench:
             self.lookup_order[port].append(frame)
             verdict = self.table.lookup(port, src, seq)
             due = self.cycle + rng.randint(*self.verdict_delay)
+            if frame.verdict_at is not None:
+                due = max(self.cycle + 1, frame.verdict_at)
             while port in self.verdicts_due.get(due, {}):
                 due += 1
             self.verdicts_due.setdefault(due, {})[port] = (verdict, frame)
@@ -498,17 +504,13 @@ class FwdBench:
     def schedule_charge(self, port, frame, desc):
         """Play the ring writer: one report per decision, in order, once the frame has ended.
 
-        A frame still arriving at its decision is charged the cells of LEN, or of
-        MAX_LEN - 4 when LEN is 0. Its buffered copies are cut when it needs more
-        cells, and cut_rate adds cuts that are not at the charge (reserve used up)."""
-        ended = frame.end_cycle <= self.cycle - 2
+        The buffered copies of a frame longer than its stated length end bad, so
+        they are reported cut, and cut_rate adds cuts for other reasons (reserve
+        used up). A frame marked unbuffered has all its copies bypassed or
+        dropped, so nothing is reported cut even for a length error."""
         kept = desc["DEST"] & ~frame.adm_drop
-        if not ended and kept:
-            charge = cells(desc["LEN"]) if desc["LEN"] else cells(frame.max_len - 4)
-            frame.over = cells(frame.length) > charge
-            frame.cut = frame.over or self.rng.random() < self.cut_rate
-        if frame.over and desc["LEN"]:
-            self.expected_length_errors[port] += 1
+        if kept and not frame.unbuffered:
+            frame.cut = length_error(frame) or self.rng.random() < self.cut_rate
         due = max(self.cycle + self.rng.randint(3, 6), frame.end_cycle + self.rng.randint(1, 3),
                   self.charge_last[port] + 1)
         self.charge_last[port] = due
@@ -532,7 +534,8 @@ class FwdBench:
                                             ended=frame.status if ended else None)
             for name, value in events.items():
                 self.expected_events[port][name] += value
-            want["LEN"] = frame.length if ended else stated_length(frame.hdr, frame.max_len)
+            stated = stated_length(frame.hdr, frame.max_len)
+            want["LEN"] = stated if stated else frame.length if ended else 0
             if kind == "lookup":
                 ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
                 latest = max(frame.verdict_cycle, ptp_ready) + 2
@@ -558,7 +561,8 @@ class FwdBench:
                 port, len(self.fates[port]), len(self.lookup_order[port])))
             for frame in self.lookup_order[port]:
                 if frame.fate is not None and frame.decision is not None:
-                    want = fm.ring_fate(frame.status, frame.decision, frame.adm_drop) and not frame.cut
+                    want = fm.ring_fate(frame.status, frame.decision, frame.adm_drop) and not frame.cut and \
+                        not length_error(frame)
                     self.check(frame.fate == int(want), "port %d seq %d fate %d, model %d" % (port, frame.hdr["SEQ"], frame.fate, want))
         # settlements pass through in order, each after the decisions held on it
         self.check([s[1:] for s in self.settles_out] == [s[1:] for s in self.settles_in], "settlements changed on the way")
@@ -578,8 +582,8 @@ class FwdBench:
         for port in range(NPORT):
             self.check(self.events[port] == self.expected_events[port], "port %d events %s, model %s" % (
                 port, self.events[port], self.expected_events[port]))
-        self.check(self.length_errors == self.expected_length_errors, "length errors %s, expected %s" % (
-            self.length_errors, self.expected_length_errors))
+        expected = [sum(length_error(f) for f in self.frames[p] if f.kind is not None) for p in range(2)]
+        self.check(self.length_errors == expected, "length errors %s, expected %s" % (self.length_errors, expected))
 
     def deliveries(self):
         """Interlink deliveries per (source, number) from decisions, fates and settlements."""
@@ -588,7 +592,7 @@ class FwdBench:
             for frame in self.frames[port]:
                 desc = frame.decision
                 if not desc or not desc["DEST"] & (1 << fm.PORT_IL) or frame.status or frame.cut or \
-                        frame.adm_drop & (1 << fm.PORT_IL):
+                        length_error(frame) or frame.adm_drop & (1 << fm.PORT_IL):
                     continue
                 key = (frame.hdr["SA"], frame.hdr["SEQ"])
                 if desc["HOLD"]:

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import fwd_model as fm
-from fwd_bench import Frame, FwdBench, cells, make_hdr
+from fwd_bench import Frame, FwdBench, cells, length_error, make_hdr
 
 NODE = 0x02005E100001
 HOST_ADDR = 0x02005E1000AA
@@ -110,7 +110,8 @@ def check_once(bench, frames, exactly=True):
                 continue
             key = (hdr["SA"], hdr["SEQ"])
             intact = [f for p in (0, 1) for f in bench.frames[p]
-                      if (f.hdr["SA"], f.hdr["SEQ"]) == key and f.status == 0 and not f.cut and f.kind == "lookup"]
+                      if (f.hdr["SA"], f.hdr["SEQ"]) == key and f.status == 0 and not f.cut and f.kind == "lookup"
+                      and not length_error(f)]
             if intact:
                 bench.check(count.get(key, 0) == 1, "%s intact on a path but delivered %d times" % (key, count.get(key, 0)))
 
@@ -383,12 +384,11 @@ async def test_backpressure(dut):
 
 @cocotb.test()
 async def test_len_from_lsdu(dut):
-    """LEN of ring decisions from the LSDU size, and the fate and count of frames cut at their charge."""
+    """LEN of ring decisions from the LSDU size, and the fate and count of frames longer than stated."""
     bench = FwdBench(dut, seed=111, verdict_delay=(3, 6))
     bench.set_cfg(node_cfg())
     await bench.start()
     seq = 4000
-    small = []
     for max_len in (1528, 700):
         bench.max_len = max_len
         bench.drive_cfg()
@@ -398,25 +398,86 @@ async def test_len_from_lsdu(dut):
                 exact = length - extra
                 # the most the LSDU size can state with one cell fewer than the frame needs
                 short = 44 + 64 * (cells(length) - 2) - extra
-                sizes = [exact, short, short + 1, exact + 300, 0, 5, 6, max_len - 4 - extra,
+                sizes = [exact, short, short + 1, exact - 1, exact + 300, 0, 5, 6, max_len - 4 - extra,
                          max_len - 3 - extra, 4095]
                 for size in sizes:
                     seq += 1
                     port = seq % 2
                     hdr = ring_hdr(SOURCES[seq % 3], seq, GOOSE, vlan=vlan, size=size)
-                    frame = bench.send_ring(copy_on(port, hdr, length), gap=20)
-                    stated = max(60, size + extra)
-                    if size >= 6 and stated <= max_len - 4 and cells(stated) < cells(length):
-                        small.append(frame)
+                    bench.send_ring(copy_on(port, hdr, length), gap=20)
         await bench.drain(limit=20000)
-    for frame in small:
-        bench.check(frame.cut and frame.fate == 0, "seq %d of %d bytes with LSDU size %d not failed by its cut" % (
+    frames = [f for p in (0, 1) for f in bench.frames[p]]
+    long = [f for f in frames if length_error(f)]
+    for frame in long:
+        bench.check(frame.fate == 0, "seq %d of %d bytes with LSDU size %d not failed" % (
             frame.hdr["SEQ"], frame.length, frame.hdr["SIZE"]))
-    stated = [f for p in (0, 1) for f in bench.frames[p] if f.decision and f.decision["LEN"] not in (0, f.length)]
-    bench.check(len(small) >= 10 and len(stated) > len(small), "too few stated lengths: %d, %d cut" % (
-        len(stated), len(small)))
-    bench.check(sum(bench.length_errors) == len(small), "%d length errors for %d cut frames" % (
-        sum(bench.length_errors), len(small)))
+    stated = [f for f in frames if f.decision and f.decision["LEN"] not in (0, f.length)]
+    bench.check(len(long) >= 20 and len(stated) > len(long), "too few stated lengths: %d, %d too long" % (
+        len(stated), len(long)))
+    bench.check(sum(bench.length_errors) == len(long), "%d length errors for %d long frames" % (
+        sum(bench.length_errors), len(long)))
+    bench.finish(dut._log)
+
+
+def lsdu_for(variant, length):
+    """LSDU size of an untagged frame of this length, for each relation to its stated length."""
+    exact = length - 14
+    return {
+        "cell": 44 + 64 * (cells(length) - 2) - 14,  # one cell fewer than the frame needs
+        "bytes": exact - 3,                            # three bytes short, same cells
+        "shorter": exact + 40,
+        "exact": exact,
+        "zero": 0,
+        "above": 4095,
+    }[variant]
+
+
+@cocotb.test()
+async def test_length_error_timing(dut):
+    """A frame one cell or three bytes longer than stated, one shorter, and one with no stated
+    length (LSDU size 0 or above MAX_LEN - 4), decided from 30 cycles before its end to 30
+    after. LEN, fate and LENGTH_ERROR follow the length alone. A long frame fails even when
+    the switch reports no cut, because all its copies were bypassed or dropped."""
+    bench = FwdBench(dut, seed=112, ready_rate=1.0)
+    bench.set_cfg(node_cfg())
+    await bench.start()
+    length = 300
+    assert cells(length - 3) == cells(length) and cells(lsdu_for("cell", length) + 14) == cells(length) - 1
+    seq = 7000
+    cases = []
+    for variant in ("cell", "bytes", "shorter", "exact", "zero", "above"):
+        for offset in (-30, -3, -2, -1, 0, 1, 2, 3, 30):
+            for unbuffered in (False, True):
+                seq += 1
+                port = seq % 2
+                hdr = ring_hdr(SOURCES[seq % 5], seq, GOOSE, size=lsdu_for(variant, length))
+                frame = copy_on(port, hdr, length)
+                frame.unbuffered = unbuffered
+                bench.send_ring(frame, start=max(bench.next_free) + 40)
+                # the decision is registered two cycles after the verdict
+                frame.verdict_at = frame.end_cycle + offset - 2
+                cases.append((variant, offset, frame))
+    await bench.drain(limit=20000)
+
+    errors = 0
+    timing = set()
+    for variant, offset, frame in cases:
+        what = "%s, decision %+d cycles from the end" % (variant, offset)
+        long = variant in ("cell", "bytes")
+        errors += long
+        if frame.decision is None or frame.fate is None:
+            bench.check(False, "%s: not decided or no fate" % what)
+            continue
+        delta = frame.decision_cycle - frame.end_cycle
+        timing.add((delta > 0) - (delta < 0))
+        stated = {"zero": 0, "above": 0}.get(variant, lsdu_for(variant, length) + 14)
+        want_len = stated if stated else (length if frame.end_cycle <= frame.decision_cycle - 2 else 0)
+        bench.check(frame.decision["LEN"] == want_len, "%s: LEN %d, want %d" % (what, frame.decision["LEN"], want_len))
+        bench.check(frame.fate == int(not long), "%s: fate %d" % (what, frame.fate))
+        bench.check(frame.decision["DEST"] & (1 << fm.PORT_IL), "%s: no interlink copy" % what)
+    bench.check(timing == {-1, 0, 1}, "decisions only on sides %s of the end" % sorted(timing))
+    bench.check(bench.length_errors[0] + bench.length_errors[1] == errors, "length errors %s, want %d" % (
+        bench.length_errors, errors))
     bench.finish(dut._log)
 
 
