@@ -26,8 +26,14 @@ def stated_length(data, max_len=MAX_LEN):
 
 
 def charge(length_field, max_len=MAX_LEN):
-    """Cells charged to a ring frame still arriving at its admission."""
+    """Cells charged to a ring frame with a stated length, or still arriving without one."""
     return sm.cells_of(length_field if length_field else max_len - 4)
+
+
+def too_long(data):
+    """A length error: the frame ends longer than the length its tag states."""
+    stated = stated_length(data)
+    return bool(stated) and len(data) > stated
 
 
 def hsr_frame(rng, length, size):
@@ -47,15 +53,21 @@ def size_for(variant, length):
 # Observation
 # -----------------------------------------------------------------------------
 class ChargeMonitor:
-    """Counts the charge reports of each ring ingress."""
+    """Records the charge reports of each ring ingress, in order."""
 
     def __init__(self, dut):
         self.dut = dut
-        self.reports = [0, 0]
-        self.cuts = [0, 0]
-        self.overs = [0, 0]
+        self.cut_bits = [[], []]
         self.stray = 0
         cocotb.start_soon(self.run())
+
+    @property
+    def reports(self):
+        return [len(bits) for bits in self.cut_bits]
+
+    @property
+    def cuts(self):
+        return [sum(bits) for bits in self.cut_bits]
 
     async def run(self):
         while True:
@@ -64,12 +76,10 @@ class ChargeMonitor:
                 continue
             valid = val(self.dut.charge_valid)
             cut = val(self.dut.charge_cut)
-            over = val(self.dut.charge_over)
-            self.stray += bin((cut | over) & ~valid & 3).count("1")
+            self.stray += bin(cut & ~valid & 3).count("1")
             for port in range(2):
-                self.reports[port] += valid >> port & 1
-                self.cuts[port] += valid >> port & cut >> port & 1
-                self.overs[port] += valid >> port & over >> port & 1
+                if valid >> port & 1:
+                    self.cut_bits[port].append(cut >> port & 1)
 
 
 def copies_of(h, egress, frame):
@@ -87,16 +97,17 @@ def expect_whole(h, egress, frame, what):
             what, egress, len(got[0]["data"]), got[0]["status"]))
 
 
-def expect_cut(h, egress, frame, cells, what):
-    """A cut copy is absent or ends bad exactly at the cells charged; never good."""
+def expect_bad(h, egress, frame, cells, what):
+    """A copy of a length error is absent, or ends bad at the cells charged or at the end of
+    the frame. It is never good."""
     got = copies_of(h, egress, frame)
     keep = sm.CELL_BYTES - sm.META_BYTES + sm.CELL_BYTES * (cells - 1)
     if len(got) > 1:
         h.errors.append("%s: %d copies at egress %d" % (what, len(got), egress))
     for copy in got:
-        if not copy["status"] or copy["data"] != frame.data[:keep]:
-            h.errors.append("%s: egress %d sent %d bytes with status %#x, want %d bytes ending bad" % (
-                what, egress, len(copy["data"]), copy["status"], keep))
+        if not copy["status"] or copy["data"] not in (frame.data[:keep], frame.data):
+            h.errors.append("%s: egress %d sent %d bytes with status %#x, want %d or %d bytes ending bad" % (
+                what, egress, len(copy["data"]), copy["status"], min(keep, len(frame.data)), len(frame.data)))
     return len(got)
 
 
@@ -126,9 +137,9 @@ def finish(h):
 @cocotb.test()
 async def test_charge_cut_and_bypass(dut):
     """Ring A frames to B, the interlink and the host with exact, short, long and no
-    stated length. A frame one cell longer than its charge is cut: its buffered ring
-    copy and interlink copy end bad at the charge, its host copy is not sent, and its
-    bypassed ring copy leaves whole. Every cell comes back."""
+    stated length, decided inside the frame. A frame one cell longer than stated is a
+    length error: its buffered ring copy and interlink copy end bad, its host copy is
+    not sent, and its bypassed ring copy leaves whole. Every cell comes back."""
     h = Harness(dut, seed=61)
     monitor = ChargeMonitor(dut)
     await h.start()
@@ -149,38 +160,36 @@ async def test_charge_cut_and_bypass(dut):
 
     await h.run(20000)
 
-    cut_frames = 0
+    bad_frames = 0
     stomped = bad_il = 0
     for variant, busy, frame in cases:
         cells = charge(frame.fields["LEN"])
-        cut = sm.cells_of(len(frame.data)) > cells
+        bad = too_long(frame.data)
         what = "%s length, egress B %s" % (variant, "busy" if busy else "idle")
         if frame.dropped:
             h.errors.append("%s: tail-dropped at %x" % (what, frame.dropped))
-        if (variant == "short") != cut:
-            h.errors.append("%s: the stimulus %s a cut" % (what, "makes" if cut else "misses"))
-        if not cut:
+        if (variant == "short") != bad:
+            h.errors.append("%s: the stimulus %s a length error" % (what, "makes" if bad else "misses"))
+        if not bad:
             for egress in (sm.PORT_B, sm.PORT_IL, sm.PORT_HOST):
                 expect_whole(h, egress, frame, what)
             continue
-        cut_frames += 1
+        bad_frames += 1
         if busy:
-            stomped += expect_cut(h, sm.PORT_B, frame, cells, what)
+            stomped += expect_bad(h, sm.PORT_B, frame, cells, what)
         else:
             expect_whole(h, sm.PORT_B, frame, what + ", bypass")
-        bad_il += expect_cut(h, sm.PORT_IL, frame, cells, what)
+        bad_il += expect_bad(h, sm.PORT_IL, frame, cells, what)
         if copies_of(h, sm.PORT_HOST, frame):
-            h.errors.append("%s: the host copy of a cut frame was sent" % what)
+            h.errors.append("%s: the host copy of a length error was sent" % what)
 
     if stomped == 0 or bad_il == 0:
-        h.errors.append("no cut copy left egress B (%d) or the interlink (%d) bad" % (stomped, bad_il))
-    if monitor.reports != [len(cases), 0]:
-        h.errors.append("charge reports %s, want %s" % (monitor.reports, [len(cases), 0]))
-    if monitor.cuts != [cut_frames, 0] or monitor.overs != [cut_frames, 0]:
-        h.errors.append("cuts %s and cuts at the charge %s reported, want %d" % (monitor.cuts, monitor.overs,
-                                                                                cut_frames))
+        h.errors.append("no bad copy left egress B (%d) or the interlink (%d)" % (stomped, bad_il))
+    want = [int(too_long(frame.data)) for _, _, frame in cases]
+    if monitor.cut_bits != [want, []]:
+        h.errors.append("charge reports %s, want %s" % (monitor.cut_bits, [want, []]))
     check_common(h, monitor, "charge")
-    dut._log.info("%d cut frames: %d stomped on B, %d bad on the interlink", cut_frames, stomped, bad_il)
+    dut._log.info("%d length errors: %d stomped on B, %d bad on the interlink", bad_frames, stomped, bad_il)
     finish(h)
 
 
@@ -208,7 +217,7 @@ async def test_charge_admission(dut):
 
     await h.run(20000)
 
-    drops = cuts = 0
+    drops = bad = 0
     for size, frame in frames:
         cells = charge(frame.fields["LEN"])
         fits = cells <= 12
@@ -219,72 +228,125 @@ async def test_charge_admission(dut):
             drops += 1
             if copies_of(h, sm.PORT_IL, frame):
                 h.errors.append("%s: sent after its drop" % what)
-        elif sm.cells_of(len(frame.data)) > cells:
-            cuts += 1
-            expect_cut(h, sm.PORT_IL, frame, cells, what)
+        elif too_long(frame.data):
+            bad += 1
+            expect_bad(h, sm.PORT_IL, frame, cells, what)
         else:
             expect_whole(h, sm.PORT_IL, frame, what)
     if h.tail_drops[sm.PORT_IL][1] != drops or drops != 5:
         h.errors.append("%d tail drops counted, %d expected, 5 in the stimulus" % (h.tail_drops[sm.PORT_IL][1],
                                                                                   drops))
-    if cuts != 2 or monitor.cuts != [cuts, 0] or monitor.overs != [cuts, 0]:
-        h.errors.append("cuts reported %s at the charge %s, expected %d, 2 in the stimulus" % (
-            monitor.cuts, monitor.overs, cuts))
+    if bad != 2 or monitor.cuts != [bad, 0]:
+        h.errors.append("cuts reported %s, expected %d, 2 in the stimulus" % (monitor.cuts, bad))
     check_common(h, monitor, "admission")
     finish(h)
 
 
+# Relation of a 300-byte frame to its stated length, with its class. Each class
+# has its own limits, so the admission results pin down the charge.
+TIMING_LEN = 300
+TIMING_VARIANTS = {
+    "one cell longer": (0, 44 + 64 * (sm.cells_of(TIMING_LEN) - 2) - 14),
+    "3 bytes longer": (1, TIMING_LEN - 14 - 3),
+    "shorter": (2, TIMING_LEN - 14 + 40),
+    "exact": (3, TIMING_LEN - 14),
+    "LSDU size 0": (4, 0),
+    "above MAX_LEN": (5, 4095),
+}
+# decision relative to the cycle of the last beat on the ring input
+TIMING_OFFSETS = (-20, -3, -2, -1, 0, 1, 2, 3, 4, 6, 40)
+
+
+def timing_case(variant, offset):
+    """Expected charge, admission and copies of one frame, from the charge rule alone.
+
+    The charge of a frame with a stated length is its cells. Without one it is the
+    frame's own cells once ended and a maximum frame before, which for a decision
+    within a few cycles of the end may be either."""
+    cls, size = TIMING_VARIANTS[variant]
+    stated = max(60, size + 14) if 6 <= size and max(60, size + 14) <= MAX_LEN - 4 else 0
+    if stated:
+        charges = {sm.cells_of(stated)}
+    elif offset < -2:
+        charges = {sm.cells_of(MAX_LEN - 4)}
+    elif offset > 6:
+        charges = {sm.cells_of(TIMING_LEN)}
+    else:
+        charges = {sm.cells_of(TIMING_LEN), sm.cells_of(MAX_LEN - 4)}
+    return cls, size, stated, charges
+
+
 @cocotb.test()
-async def test_charge_late_decisions(dut):
-    """300-byte frames stating 60 bytes, admitted from well inside the frame to after its
-    end. A frame admitted with more cells than its charge is cut where it stands and
-    leaves bad; one complete at its admission is charged its own cells and leaves whole.
-    No copy is ever short and good, and the charge report agrees with what left."""
-    h = Harness(dut, seed=63)
+async def test_charge_timing(dut):
+    """300-byte ring frames one cell or 3 bytes longer than stated, shorter, exact, and
+    with no stated length (LSDU size 0 or above MAX_LEN - 4), decided from 20 cycles
+    before their last beat to 40 after it. Each class has an interlink limit equal to the
+    expected charge and a ring B limit one cell below it, so the copy to B is dropped and
+    the interlink copy admitted exactly when the charge is as expected. The charge, the
+    interlink and host copies and the charge report follow the rule whatever the time of
+    the decision."""
+    h = Harness(dut, seed=64)
+    for variant, (cls, size) in TIMING_VARIANTS.items():
+        _, _, stated, _ = timing_case(variant, 0)
+        cells = sm.cells_of(stated) if stated else sm.cells_of(TIMING_LEN)
+        h.limit[sm.PORT_IL][cls] = cells
+        h.limit[sm.PORT_B][cls] = cells - 1
     monitor = ChargeMonitor(dut)
     await h.start()
 
-    length = 300
-    beats = (length + 3) // 4
-    frames = []
-    for delay in range(40, 110, 3):
-        data = hsr_frame(h.rng, length, 6)
-        frame = h.queue(sm.PORT_A, data, dest=0b1100, cls=0, dec_delay=delay, idle_before=150)
-        fields = frame.fields
-        fields["LEN"] = stated_length(data)
-        frame.desc = sm.pack_desc(**fields)
-        frames.append((delay, frame))
+    beats = (TIMING_LEN + 3) // 4
+    cases = []
+    for variant, (cls, size) in TIMING_VARIANTS.items():
+        for offset in TIMING_OFFSETS:
+            data = hsr_frame(h.rng, TIMING_LEN, size)
+            frame = h.queue(sm.PORT_A, data, dest=0b1110, cls=cls, dec_delay=beats - 1 + offset, idle_before=150)
+            fields = frame.fields
+            # LEN as the decision unit gives it: stated, else the length once it has seen the end
+            fields["LEN"] = stated_length(data) or (TIMING_LEN if offset >= 2 else 0)
+            frame.desc = sm.pack_desc(**fields)
+            cases.append((variant, offset, frame))
 
-    await h.run(30000)
+    await h.run(40000)
 
-    cells = charge(60)
-    keep = sm.CELL_BYTES - sm.META_BYTES + sm.CELL_BYTES * (cells - 1)
-    cut_frames = 0
-    for delay, frame in frames:
-        what = "decision %d cycles after the first beat" % delay
-        got = copies_of(h, sm.PORT_IL, frame)
-        host = copies_of(h, sm.PORT_HOST, frame)
-        whole = len(got) == 1 and got[0]["data"] == frame.data and not got[0]["status"]
-        if len(got) > 1:
-            h.errors.append("%s: %d interlink copies" % (what, len(got)))
-        for copy in got:
-            if copy["data"] != frame.data and not copy["status"]:
-                h.errors.append("%s: %d of %d bytes sent as good" % (what, len(copy["data"]), length))
-            if copy["status"] and len(copy["data"]) < keep:
-                h.errors.append("%s: cut at %d bytes, inside its charge of %d" % (what, len(copy["data"]), keep))
-        if whole != (len(host) == 1 and host[0]["data"] == frame.data and not host[0]["status"]):
-            h.errors.append("%s: the host and interlink copies disagree" % what)
-        if not whole:
-            cut_frames += 1
-        if delay + 10 < beats and whole:
-            h.errors.append("%s: admitted inside the frame but left whole" % what)
-        if delay > beats + 10 and not whole:
-            h.errors.append("%s: complete at its admission but cut" % what)
-    if monitor.cuts != [cut_frames, 0] or monitor.overs != [cut_frames, 0]:
-        h.errors.append("cuts reported %s at the charge %s, %d frames left cut" % (monitor.cuts, monitor.overs,
-                                                                                  cut_frames))
-    if cut_frames == 0 or cut_frames == len(frames):
-        h.errors.append("%d of %d frames cut: the sweep missed one side" % (cut_frames, len(frames)))
-    check_common(h, monitor, "late decisions")
-    dut._log.info("late decisions: %d of %d frames cut", cut_frames, len(frames))
+    sides = set()
+    for variant, offset, frame in cases:
+        cls, size, stated, charges = timing_case(variant, offset)
+        bad = bool(stated) and TIMING_LEN > stated
+        what = "%s, decision %+d cycles from the last beat" % (variant, offset)
+        delta = frame.dec_at - frame.eof_cycle
+        sides.add((delta > 0) - (delta < 0))
+        if delta != offset:
+            h.errors.append("%s: decision %+d cycles from the last beat" % (what, delta))
+
+        # admission: B takes a charge of at most its limit, the interlink likewise
+        limit_b = h.limit[sm.PORT_B][cls]
+        limit_il = h.limit[sm.PORT_IL][cls]
+        allowed = set()
+        for cells in charges:
+            allowed.add(((cells > limit_b) << sm.PORT_B) | ((cells > limit_il) << sm.PORT_IL))
+        if frame.dropped not in allowed:
+            h.errors.append("%s: dropped at %x, want one of %s (charge %s)" % (
+                what, frame.dropped, sorted(allowed), sorted(charges)))
+
+        if copies_of(h, sm.PORT_B, frame) and frame.dropped & (1 << sm.PORT_B):
+            h.errors.append("%s: ring B copy sent after its drop" % what)
+        if frame.dropped & (1 << sm.PORT_IL):
+            if copies_of(h, sm.PORT_IL, frame):
+                h.errors.append("%s: interlink copy sent after its drop" % what)
+        elif bad:
+            expect_bad(h, sm.PORT_IL, frame, min(charges), what)
+        else:
+            expect_whole(h, sm.PORT_IL, frame, what)
+        if bad:
+            if copies_of(h, sm.PORT_HOST, frame):
+                h.errors.append("%s: the host copy of a length error was sent" % what)
+        else:
+            expect_whole(h, sm.PORT_HOST, frame, what)
+
+    want = [int(bool(timing_case(v, o)[2]) and TIMING_LEN > timing_case(v, o)[2]) for v, o, _ in cases]
+    if monitor.cut_bits[0] != want or monitor.cut_bits[1]:
+        h.errors.append("charge reports %s, want %s" % (monitor.cut_bits, [want, []]))
+    if sides != {-1, 0, 1}:
+        h.errors.append("decisions only on sides %s of the last beat" % sorted(sides))
+    check_common(h, monitor, "timing")
     finish(h)
