@@ -97,21 +97,22 @@ the host is a destination or the frame is PTP. ``CLASS`` is
 ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise ``PCP_MAP`` of
 the port.
 
-``LEN`` is the frame length if the frame had ended before the cycle of the
-decision. Otherwise it is the length that the HSR tag states, which the
-switch charges until the frame ends. The stated length is formed at the
-header from the LSDU size ``S`` as listed below, and 0 makes admission
-charge a frame of ``MAX_LEN`` - 4 bytes.
+``LEN`` is the length that the HSR tag states, whether or not the frame has
+ended by its decision, so the switch charges a frame the same cells whenever
+it is decided. The stated length is formed at the header from the LSDU size
+``S`` as listed below. A frame whose tag states no length has as ``LEN`` its
+own length if it had ended before the cycle of the decision, and otherwise
+0, which makes admission charge a frame of ``MAX_LEN`` - 4 bytes.
 
-=========================================================  ============================
-Frame at the header                                        ``LEN`` while still arriving
-=========================================================  ============================
-no HSR tag                                                 0
-``S`` below 6                                              0
+=========================================================  ====================
+Frame at the header                                        Stated length
+=========================================================  ====================
+no HSR tag                                                 none
+``S`` below 6                                              none
 ``max(60, S + 14)`` untagged, ``max(60, S + 18)`` with a   that length
 VLAN tag, at most ``MAX_LEN`` - 4
-that length above ``MAX_LEN`` - 4                          0
-=========================================================  ============================
+that length above ``MAX_LEN`` - 4                          none
+=========================================================  ====================
 
 A lookup frame whose end with a non-zero status arrived before the cycle of
 its decision has not started on any egress, so it gets no destination. If
@@ -126,18 +127,25 @@ decision keeps its destinations and is stomped on the way out.
 The fate of a looked-up frame is given once its decision is out, its end has
 arrived, its charge report has arrived and, if the interlink was a
 destination, its admission result is in. ``fate_ok`` is 1 when the end
-status is zero, the frame was not cut and the interlink copy, if any, was not
-tail-dropped. Admission results are matched to decisions in order.
+status is zero, the frame is not a length error, its buffered copies were not
+cut and the interlink copy, if any, was not tail-dropped. Admission results
+are matched to decisions in order.
+
+A frame with a stated length whose ``end_len`` exceeds that length is a
+length error, whatever the time of its decision. The unit judges this itself
+at the end of the frame, because the switch can report only on buffered
+copies, and a frame whose copies were all bypassed, dropped or never made
+must fail as well.
 
 The switch sends one charge report (``charge_valid``) for every decision of
-a ring port, in decision order, once the frame has ended in its cell writer
-and been admitted. ``charge_cut`` says that its buffered copies were cut,
-either at their charge (``charge_over``) or because the ingress reserve ran
-out before the decision. A cut frame fails like a frame with a bad FCS, so
-the duplicate table undoes it and a held copy of the other port is
-delivered. The cell writer registers the report after the frame's admission
-result, so the fate of every looked-up frame now follows its admission
-result, not only that of a frame with an interlink destination.
+a ring port, in decision order, once the frame's last cell is written in its
+cell writer and the frame has been admitted. ``charge_cut`` says that its
+buffered copies were cut or end bad, because the frame is a length error or
+the ingress reserve ran out before the decision. A failed frame fails like a
+frame with a bad FCS, so the duplicate table undoes it and a held copy of the
+other port is delivered. The cell writer registers the report after the
+frame's admission result, so the fate of every looked-up frame follows its
+admission result, not only that of a frame with an interlink destination.
 
 2.6 Counter events
 ------------------
@@ -153,8 +161,8 @@ Event              Pulsed
                    settlement of a deferred verdict when it succeeded
 ``STALE``          at the decision of a stale verdict
 ``SUPPRESSED``     at the decision of a lookup frame with ``vd_forward`` 0
-``LENGTH_ERROR``   at the charge report of a frame cut at its charge, when
-                   its ``LEN`` was a stated length
+``LENGTH_ERROR``   in the cycle after the end of a length error (section 2.5),
+                   whatever the frame's kind and end status
 ``UNTAGGED``       at the decision of an untagged frame
 ``OWN``            at the decision of an own frame
 ``WRONG_LAN``      never in DANH mode
@@ -233,12 +241,15 @@ The suite ``fwd`` drives the ports of ``tm_fwd`` directly. The testbench plays
 the three parsers, a duplicate table that computes its verdicts, commits,
 marks, suppression and settlements from the table's behaviour contract, and
 the switch (admission results with optional tail drops, charge reports,
-sequence takes). The charge reports follow the switch's rule: a frame still
-arriving at its decision is cut when its cell count exceeds that of its
-``LEN``, or of ``MAX_LEN`` - 4 when ``LEN`` is 0, and the testbench can add
-cuts at a given rate that are not at the charge. Each
-decision, fate, MARK, settlement and counter event is compared with the
-transaction-level model ``dv/model/fwd_model.py``. The testbench also counts
+sequence takes). The charge reports follow the switch's rule: the buffered
+copies of a frame longer than its stated length are reported cut. The
+testbench can add cuts for other reasons at a given rate, and can mark a
+frame as having no buffered copy, so that nothing is reported cut for it.
+Each decision, fate, MARK, settlement and counter event is compared with the
+transaction-level model ``dv/model/fwd_model.py``. The stated length, the
+``LEN`` of each ring decision and the length errors, which that model does
+not cover, are computed by the testbench from the rule of the interface
+specification, section 3.7. The testbench also counts
 interlink deliveries per source and number from the decisions, fates and
 settlements, and checks that no number is delivered twice and, where the
 test allows it, that every number intact on a path is delivered once. The
@@ -262,10 +273,14 @@ Test                            Content
 ``test_config_changes``         forwarding registers rewritten while traffic flows
 ``test_backpressure``           slow lookups, late verdicts, tail drops, slow MARK queue, cuts
                                 that are not at the charge
-``test_len_from_lsdu``          ``LEN`` from LSDU sizes exact, one cell short, long, 0, 5, 6,
-                                at and above ``MAX_LEN`` - 4, with and without VLAN tag and
-                                ``MAX_LEN`` of 1,528 and 700, and the fate and
-                                ``LENGTH_ERROR`` of each cut frame
+``test_len_from_lsdu``          ``LEN`` from LSDU sizes exact, one byte and one cell short,
+                                long, 0, 5, 6, at and above ``MAX_LEN`` - 4, with and without
+                                VLAN tag and ``MAX_LEN`` of 1,528 and 700, and the fate and
+                                ``LENGTH_ERROR`` of each frame longer than stated
+``test_length_error_timing``    frames one cell and 3 bytes longer than stated, shorter,
+                                exact, LSDU size 0 and above ``MAX_LEN`` - 4, decided from 30
+                                cycles before their end to 30 after, with and without
+                                buffered copies: ``LEN``, fate and ``LENGTH_ERROR``
 ``test_reset_mid_traffic``      reset in mid-traffic, headers in the first cycle after it
 ==============================  ===============================================================
 

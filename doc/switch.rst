@@ -125,32 +125,45 @@ list. A frame that no buffered destination took is freed by its writer as
 soon as it is complete. No copy is released before its frame is complete, so
 no cell is freed while a reader holds it.
 
-2.5 Cut at the charge
----------------------
+2.5 Length check and cut at the charge
+--------------------------------------
+
+A ring writer keeps the ``LEN`` of each decision of its port in a four-entry
+queue until that decision's admission result arrives, and then in the
+frame's record. A decided frame that ends longer than a non-zero ``LEN`` is a
+length error. Only a stated length can be exceeded, because ``LEN`` is
+otherwise the frame's own length or 0. The last cell of a length error is
+written with status bit 4 when the result arrived before or with that write.
+When the result arrives after it, the status of the record is given bit 4.
 
 A ring writer takes no cell beyond the charge of a decided frame, counting
 from the cycle in which the admission result arrives. A frame that needs
 another cell is cut at the end of its last charged cell and ends with status
 bit 4, and the rest of it is discarded up to its end. A frame admitted after
-it had already taken more cells than its charge is cut at its current cell,
-or given status bit 4 if its last cell is already written. Its cells return
-to the free list when the last copy has left, like those of any frame.
+it had already taken more cells than its charge is closed at its current
+cell, with status bit 4 and the length of its charged cells, so its copies
+also end at the charge. If its last cell is already written, it is given
+status bit 4 only. Its cells return to the free list when the last copy has
+left, like those of any frame. Until then such a frame holds up to the 6
+cells of the ingress reserve beyond its charge.
 
-Every copy of a cut frame leaves bad or not at all. A ring egress that has
-started the frame ends it with status bit 4, which the transmit MAC sends
-with a stomped FCS, and the interlink adapter sets the bad-frame bit on the
-last beat. A copy that is complete when its egress would start it is
-discarded (section 4.2), which is always the case for the host copy. A
-bypassed copy reads the head FIFO and leaves whole.
+Every copy of a length error or cut frame leaves bad or not at all. A ring
+egress that has started the frame ends it with status bit 4, which the
+transmit MAC sends with a stomped FCS, and the interlink adapter sets the
+bad-frame bit on the last beat. A copy that is complete when its egress would
+start it is discarded (section 4.2), which is always the case for the host
+copy. A bypassed copy reads the head FIFO and leaves whole.
 
-Once a decided ring frame has ended in its writer, or been cut, the writer
-sends one charge report per frame in record order on ``charge_valid``, with
-``charge_cut`` when a buffered copy was cut for any reason and
-``charge_over`` when the cut was at the charge. ``tm_fwd`` fails the fate of
-a cut frame and counts a cut at a stated length as ``LENGTH_ERROR``. A
-record retires only after its report. The test ``test_switch_charge`` checks
-cut, whole and maximum charges against the charge rule of the interface
-specification, section 3.7.
+Once the last cell of a decided ring frame is written, the writer sends one
+charge report per frame in record order on ``charge_valid``, with
+``charge_cut`` when a buffered copy was cut or ends bad for any reason: a
+length error, a cut at the charge or the reserve used up. ``tm_fwd`` fails
+the fate of a cut frame, and judges length errors and counts
+``LENGTH_ERROR`` from the parser's frame length itself. A record retires only
+after its report. The test ``test_switch_charge`` checks charges, admission
+results, copies and reports against the charge rule of the interface
+specification, section 3.7, with decisions from inside a frame to after its
+end.
 
 3. Admission
 ============
