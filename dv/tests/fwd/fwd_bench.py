@@ -609,6 +609,7 @@ class FwdBench:
             log.error(line)
         assert not self.errors, "%d check failures, first: %s" % (len(self.errors), self.errors[0])
         decisions = sum(len(x) for x in self.decisions)
-        log.info("%d decisions, %d lookups, %d settlements, %d marks checked against the model", decisions,
-                 sum(len(x) for x in self.lookup_order), len(self.settles_out), len(self.marks))
+        log.info("%d decisions, %d lookups, %d settlements, %d marks checked against the model, %d length errors",
+                 decisions, sum(len(x) for x in self.lookup_order), len(self.settles_out), len(self.marks),
+                 sum(self.length_errors))
         return decisions

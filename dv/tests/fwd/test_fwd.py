@@ -65,7 +65,14 @@ def logical_frames(rng, count, sources=SOURCES):
             da = SUP_MC
             sup = True
         length = rng.choice([60, 64, rng.randrange(60, 200), rng.randrange(60, 200), rng.randrange(200, 1518)])
-        out.append((ring_hdr(src, seq[src], da, vlan, ptp, sup), length, rng.randrange(65536)))
+        # mostly the true LSDU size, sometimes one that states a longer or a shorter frame
+        size = max(length, 60) - (18 if vlan is not None else 14)
+        wrong = rng.random()
+        if wrong < 0.03:
+            size = max(0, size - rng.choice([3, 64]))
+        elif wrong < 0.06:
+            size += 40
+        out.append((ring_hdr(src, seq[src], da, vlan, ptp, sup, size=size), length, rng.randrange(65536)))
     return out
 
 
