@@ -138,8 +138,8 @@ copies, and a frame whose copies were all bypassed, dropped or never made
 must fail as well.
 
 The switch sends one charge report (``charge_valid``) for every decision of
-a ring port, in decision order, once the frame's last cell is written in its
-cell writer and the frame has been admitted. ``charge_cut`` says that its
+a ring port, in decision order, once the frame has ended in its cell writer
+and been admitted. ``charge_cut`` says that its
 buffered copies were cut or end bad, because the frame is a length error or
 the ingress reserve ran out before the decision. A failed frame fails like a
 frame with a bad FCS, so the duplicate table undoes it and a held copy of the

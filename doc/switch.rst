@@ -132,9 +132,11 @@ A ring writer keeps the ``LEN`` of each decision of its port in a four-entry
 queue until that decision's admission result arrives, and then in the
 frame's record. A decided frame that ends longer than a non-zero ``LEN`` is a
 length error. Only a stated length can be exceeded, because ``LEN`` is
-otherwise the frame's own length or 0. The last cell of a length error is
-written with status bit 4 when the result arrived before or with that write.
-When the result arrives after it, the status of the record is given bit 4.
+otherwise the frame's own length or 0. The frame is judged when its last cell
+is staged if its result has arrived by then, and otherwise when the result
+arrives, from the length staged or written. The last cell of a length error
+is written with status bit 4, or, if it was already written, the status of
+the record is given bit 4.
 
 A ring writer takes no cell beyond the charge of a decided frame, counting
 from the cycle in which the admission result arrives. A frame that needs
@@ -154,8 +156,8 @@ bad-frame bit on the last beat. A copy that is complete when its egress would
 start it is discarded (section 4.2), which is always the case for the host
 copy. A bypassed copy reads the head FIFO and leaves whole.
 
-Once the last cell of a decided ring frame is written, the writer sends one
-charge report per frame in record order on ``charge_valid``, with
+Once a decided ring frame has ended in its writer, or been cut, the writer
+sends one charge report per frame in record order on ``charge_valid``, with
 ``charge_cut`` when a buffered copy was cut or ends bad for any reason: a
 length error, a cut at the charge or the reserve used up. ``tm_fwd`` fails
 the fate of a cut frame, and judges length errors and counts

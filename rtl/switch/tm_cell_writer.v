@@ -350,22 +350,25 @@ module tm_cell_writer #(
       (rec_ncells[dp] > res_charge);
   wire report = RING && (rec_cp_reg != rec_dp_reg) && rec_settled[cp];
   wire report_kept = rec_bufmask[cp] != 4'd0;
-  wire last_cut = rec_cut[stg_rec_reg] || (res_over && dp == stg_rec_reg);
 
   // ---------------------------------------------------------------------------
   // Length check
   // ---------------------------------------------------------------------------
-  // A frame that ends longer than the LEN of its decision ends bad, whether
-  // its result came before its last cell was written, with it or after it.
-  // LEN is 0 or the frame's own length for a frame with no stated length,
-  // so only a stated length can fail.
-  wire res_long = RING && res_valid && (res_len != {LW{1'b0}}) && rec_done[dp] && !rec_empty[dp] &&
-      ({{(LW - 12) {1'b0}}, rec_len[dp]} > res_len);
-  wire last_decided = rec_decided[stg_rec_reg] || (res_valid && dp == stg_rec_reg);
-  wire [LW-1:0] last_limit = rec_decided[stg_rec_reg] ? rec_dec_len[stg_rec_reg] : res_len;
-  wire last_long = RING && stg_last_reg && last_decided && (last_limit != {LW{1'b0}}) &&
-      ({{(LW - 12) {1'b0}}, stg_len_reg} > last_limit);
-  wire [`TM_STAT_W-1:0] last_status = (last_cut || last_long) ? (stg_status_reg | TRUNC) : stg_status_reg;
+  // A frame that ends longer than the LEN of its decision ends bad. It is
+  // judged when its last cell is staged if its result has come by then, and
+  // otherwise when the result comes, from the staged or written length. LEN is
+  // 0 or the frame's own length for a frame with no stated length, so only a
+  // stated length can fail.
+  wire [LW-1:0] end_limit = cur_decided ? rec_dec_len[cur_rec_reg] : res_len;
+  wire stage_long = RING && frame_end && !new_rec && cur_decided_now && (end_limit != {LW{1'b0}}) &&
+      ({{(LW - 12) {1'b0}}, nbytes_next} > end_limit);
+  wire staged_last = stg_valid_reg && stg_last_reg && (stg_rec_reg == dp);
+  wire [11:0] known_len = rec_done[dp] ? rec_len[dp] : stg_len_reg;
+  wire res_long = RING && res_valid && (res_len != {LW{1'b0}}) && !rec_empty[dp] && (rec_done[dp] || staged_last) &&
+      ({{(LW - 12) {1'b0}}, known_len} > res_len);
+
+  wire last_cut = rec_cut[stg_rec_reg] || ((res_over || res_long) && dp == stg_rec_reg);
+  wire [`TM_STAT_W-1:0] last_status = last_cut ? (stg_status_reg | TRUNC) : stg_status_reg;
 
   // A frame that had outgrown its charge when its result came is closed at its
   // current cell, but its length is set to the bytes of its charged cells, so
@@ -420,7 +423,7 @@ module tm_cell_writer #(
         rec_len[new_idx]     <= 12'd0;
         rec_status[new_idx]  <= {`TM_STAT_W{1'b0}};
         rec_tail[new_idx]    <= spare_cell;
-        rec_settled[new_idx] <= new_empty;
+        rec_settled[new_idx] <= new_empty || frame_end;
         rec_cut[new_idx]     <= 1'b0;
         rec_over[new_idx]    <= 1'b0;
         rec_wp_reg           <= rec_wp_reg + 1'b1;
@@ -434,10 +437,13 @@ module tm_cell_writer #(
         in_frame_reg <= 1'b0;
         skip_reg     <= 1'b0;
       end
+      if (goto_skip) skip_reg <= 1'b1;
+      if (frame_end && !new_rec) rec_settled[cur_rec_reg] <= 1'b1;
       if (goto_skip) begin
-        skip_reg             <= 1'b1;
-        rec_cut[cur_rec_reg] <= 1'b1;
+        rec_settled[cur_rec_reg] <= 1'b1;
+        rec_cut[cur_rec_reg]     <= 1'b1;
       end
+      if (stage_long) rec_cut[cur_rec_reg] <= 1'b1;
       if (mark_empty_done) rec_done[new_rec?new_idx : cur_rec_reg] <= 1'b1;
 
       // staging
@@ -450,7 +456,7 @@ module tm_cell_writer #(
         stg_last_reg   <= stage_last;
         stg_rec_reg    <= new_rec ? new_idx : cur_rec_reg;
         stg_len_reg    <= nbytes_next;
-        stg_status_reg <= stage_last ? stage_status : {`TM_STAT_W{1'b0}};
+        stg_status_reg <= !stage_last ? {`TM_STAT_W{1'b0}} : stage_long ? (stage_status | TRUNC) : stage_status;
         stg_ncells_reg <= ncells_next;
         if (new_rec) stg_addr_reg <= spare_cell;
       end else if (stg_write) begin
@@ -460,9 +466,7 @@ module tm_cell_writer #(
       if (stg_write) begin
         rec_written[stg_rec_reg] <= rec_written[stg_rec_reg] + 1'b1;
         if (stg_last_reg) begin
-          rec_done[stg_rec_reg]    <= 1'b1;
-          rec_settled[stg_rec_reg] <= 1'b1;
-          if (last_long) rec_cut[stg_rec_reg] <= 1'b1;
+          rec_done[stg_rec_reg]   <= 1'b1;
           rec_tail[stg_rec_reg]   <= stg_addr_reg;
           rec_len[stg_rec_reg]    <= last_len;
           rec_status[stg_rec_reg] <= last_status;
