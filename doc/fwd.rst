@@ -161,8 +161,8 @@ Event              Pulsed
                    settlement of a deferred verdict when it succeeded
 ``STALE``          at the decision of a stale verdict
 ``SUPPRESSED``     at the decision of a lookup frame with ``vd_forward`` 0
-``LENGTH_ERROR``   in the cycle after the end of a length error (section 2.5),
-                   whatever the frame's kind and end status
+``LENGTH_ERROR``   in the cycle after the end of a lookup frame that is a
+                   length error (section 2.5), whatever its end status
 ``UNTAGGED``       at the decision of an untagged frame
 ``OWN``            at the decision of an own frame
 ``WRONG_LAN``      never in DANH mode

@@ -332,9 +332,11 @@ module tm_fwd_ring #(
   // ---------------------------------------------------------------------------
   // A frame that ends longer than its stated length has failed, whatever the
   // time of its decision. A frame that ends with its header is under 33 bytes,
-  // so it is never longer than the 60 bytes a tag states at least.
+  // so it is never longer than the 60 bytes a tag states at least. Only frames
+  // that take a verdict are counted.
   wire [`TM_LEN_W-1:0] end_stated = slot_stated[newest_slot];
   wire end_long = end_valid && !hdr_valid && end_stated != {`TM_LEN_W{1'b0}} && end_len > end_stated;
+  wire count_long = end_long && slot_kind[newest_slot] == KIND_LOOKUP;
 
   // ---------------------------------------------------------------------------
   // Control registers
@@ -457,7 +459,7 @@ module tm_fwd_ring #(
       ev_suppressed <= lookup_counted && !act_forward_reg;
       ev_untagged <= decide_now && decide_kind == KIND_UNTAGGED;
       ev_own <= decide_now && decide_kind == KIND_OWN;
-      ev_length_error <= end_long;
+      ev_length_error <= count_long;
     end
   end
 

@@ -582,7 +582,7 @@ class FwdBench:
         for port in range(NPORT):
             self.check(self.events[port] == self.expected_events[port], "port %d events %s, model %s" % (
                 port, self.events[port], self.expected_events[port]))
-        expected = [sum(length_error(f) for f in self.frames[p] if f.kind is not None) for p in range(2)]
+        expected = [sum(length_error(f) for f in self.frames[p] if f.kind == "lookup") for p in range(2)]
         self.check(self.length_errors == expected, "length errors %s, expected %s" % (self.length_errors, expected))
 
     def deliveries(self):

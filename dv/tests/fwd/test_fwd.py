@@ -83,7 +83,8 @@ def local_frame(rng, port, cfg):
     elif pick < 0.55:
         hdr = ring_hdr(rng.choice(SOURCES), 0, fm.MAC_PDELAY, ptp=(2, 0, False), hsr=False)
     elif pick < 0.8:
-        hdr = ring_hdr(cfg.own_mac, rng.randrange(65536), GOOSE)
+        # an own frame that outgrows its LSDU size is removed, never counted as a length error
+        hdr = ring_hdr(cfg.own_mac, rng.randrange(65536), GOOSE, size=rng.choice([0, 46]))
     else:
         hdr = ring_hdr(rng.choice(SOURCES), rng.randrange(65536), GOOSE)
         return copy_on(port, hdr, rng.randrange(14, 32), rng.choice([0, 2]))
