@@ -139,13 +139,13 @@ must fail as well.
 
 The switch sends one charge report (``charge_valid``) for every decision of
 a ring port, in decision order, once the frame has ended in its cell writer
-and been admitted. ``charge_cut`` says that its
-buffered copies were cut or end bad, because the frame is a length error or
-the ingress reserve ran out before the decision. A failed frame fails like a
-frame with a bad FCS, so the duplicate table undoes it and a held copy of the
-other port is delivered. The cell writer registers the report after the
-frame's admission result, so the fate of every looked-up frame follows its
-admission result, not only that of a frame with an interlink destination.
+and been admitted. ``charge_cut`` says that its buffered copies were cut or
+end bad, because the frame is a length error or the ingress reserve ran out
+before the decision. A length error or a cut frame fails like a frame with a
+bad FCS, so the duplicate table undoes it and a held copy of the other port
+is delivered. The cell writer registers the report after the frame's
+admission result, so the fate of every looked-up frame follows its admission
+result, not only that of a frame with an interlink destination.
 
 2.6 Counter events
 ------------------
