@@ -360,7 +360,7 @@ module tm_cell_writer #(
   // 0 or the frame's own length for a frame with no stated length, so only a
   // stated length can fail.
   wire [LW-1:0] end_limit = cur_decided ? rec_dec_len[cur_rec_reg] : res_len;
-  wire stage_long = RING && frame_end && !new_rec && cur_decided_now && (end_limit != {LW{1'b0}}) &&
+  wire stage_long = RING && stage && frame_end && !new_rec && cur_decided_now && (end_limit != {LW{1'b0}}) &&
       ({{(LW - 12) {1'b0}}, nbytes_next} > end_limit);
   wire staged_last = stg_valid_reg && stg_last_reg && (stg_rec_reg == dp);
   wire [11:0] known_len = rec_done[dp] ? rec_len[dp] : stg_len_reg;
