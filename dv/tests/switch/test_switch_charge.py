@@ -43,10 +43,10 @@ def hsr_frame(rng, length, size):
 
 
 def size_for(variant, length):
-    """LSDU size of an untagged frame: exact, one cell short, long, or none."""
+    """LSDU size of an untagged frame: exact, one cell short, 3 bytes short, long, or none."""
     exact = length - 14
     short = 44 + 64 * (sm.cells_of(length) - 2) - 14
-    return {"exact": exact, "short": short, "large": exact + 400, "zero": 0}[variant]
+    return {"exact": exact, "short": short, "bytes": exact - 3, "large": exact + 400, "zero": 0}[variant]
 
 
 # -----------------------------------------------------------------------------
@@ -137,15 +137,16 @@ def finish(h):
 @cocotb.test()
 async def test_charge_cut_and_bypass(dut):
     """Ring A frames to B, the interlink and the host with exact, short, long and no
-    stated length, decided inside the frame. A frame one cell longer than stated is a
-    length error: its buffered ring copy and interlink copy end bad, its host copy is
-    not sent, and its bypassed ring copy leaves whole. Every cell comes back."""
+    stated length, decided inside the frame. A frame one cell or 3 bytes longer than
+    stated is a length error: its buffered ring copy and interlink copy end bad, its
+    host copy is not sent, and its bypassed ring copy leaves whole. Every cell comes
+    back."""
     h = Harness(dut, seed=61)
     monitor = ChargeMonitor(dut)
     await h.start()
 
     cases = []
-    for variant in ("exact", "short", "large", "zero"):
+    for variant in ("exact", "short", "bytes", "large", "zero"):
         for busy in (True, False):
             data = hsr_frame(h.rng, FRAME_LEN, size_for(variant, FRAME_LEN))
             frame = h.queue(sm.PORT_A, data, dest=0b1110, cls=0, dec_delay=15, idle_before=400)
@@ -168,7 +169,7 @@ async def test_charge_cut_and_bypass(dut):
         what = "%s length, egress B %s" % (variant, "busy" if busy else "idle")
         if frame.dropped:
             h.errors.append("%s: tail-dropped at %x" % (what, frame.dropped))
-        if (variant == "short") != bad:
+        if (variant in ("short", "bytes")) != bad:
             h.errors.append("%s: the stimulus %s a length error" % (what, "makes" if bad else "misses"))
         if not bad:
             for egress in (sm.PORT_B, sm.PORT_IL, sm.PORT_HOST):
