@@ -54,8 +54,8 @@ ring MAC timestamp tag                descriptor bits ``TS_REQ`` and ``HOST_TAG`
 ``pps_out``                           held low in release 1
 counter events                        port p, counter k at bit 14p + k of ``ev_port``, with the
                                       length errors of ``tm_fwd`` at k = 13
-switch charge reports to ``tm_fwd``   ``charge_valid``, ``charge_cut`` and ``charge_over`` of ring
-                                      ingress A in bit 0 and B in bit 1
+switch charge reports to ``tm_fwd``   ``charge_valid`` and ``charge_cut`` of ring ingress A in bit 0
+                                      and B in bit 1
 ``MAX_LEN`` to ``tm_fwd``             ``cfg_max_len``, which bounds the length a ring frame's HSR
                                       tag may state
 ``BUF_FREE``                          ``free_cells`` of ``tm_switch`` to ``buf_free`` of
