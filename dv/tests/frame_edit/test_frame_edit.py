@@ -123,6 +123,7 @@ async def setup(dut):
     dut.rst.value = 1
     for name in ("ring", "strip"):
         getattr(dut, name + "_m_ready").value = 0
+        getattr(dut, name + "_s_valid").value = 0
     for _ in range(4):
         await RisingEdge(dut.clk)
     dut.rst.value = 0
