@@ -1,0 +1,1 @@
+tm_cover_host_regs.sv

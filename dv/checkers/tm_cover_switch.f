@@ -1,0 +1,3 @@
+tm_cover_switch.sv
+tm_cover_egress.sv
+tm_cover_cell_writer.sv
