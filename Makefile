@@ -18,11 +18,11 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab model mutants mutants-equiv clean list
+.PHONY: all ci lint test test-models elab coverage model mutants mutants-equiv clean list
 all: lint test elab
 
 # the continuous-integration set
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
 
 list:
@@ -53,6 +53,24 @@ test-models:
 test-%:
 	@mkdir -p $(BUILD)
 	$(COCOTB_RUN) dv/tests/$* $(BUILD)/test/$* $(SEED)
+
+# -----------------------------------------------------------------------------
+# coverage: every suite on Verilator, merged line, branch and cover-point figures
+# -----------------------------------------------------------------------------
+COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
+COV_LIMIT   ?= 90
+
+coverage:
+	rm -rf $(BUILD)/coverage/run
+	python3 dv/lib/run_suites.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/run --seed $(SEED) \
+	    --jobs $(JOBS) $(SUITES); run=$$?; \
+	python3 dv/lib/coverage_report.py --runs $(BUILD)/coverage/run/test --out $(BUILD)/coverage \
+	    --exclusions dv/coverage_exclusions.txt --testplan doc/testplan.rst --threshold $(COV_LIMIT) \
+	    $(SUITES) && exit $$run
+
+cov-%:
+	@mkdir -p $(BUILD)
+	$(COV_RUN) dv/tests/$* $(BUILD)/coverage/run/test/$* $(SEED)
 
 # -----------------------------------------------------------------------------
 # elab
