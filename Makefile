@@ -60,10 +60,14 @@ test-%:
 COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
 COV_LIMIT   ?= 90
 
+# the top-level suites, with the longest model build, and the longest suites go first
+COV_FIRST   := $(filter top_%,$(SUITES)) $(filter dup_table switch,$(SUITES))
+COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
+
 coverage:
 	rm -rf $(BUILD)/coverage/run
 	python3 dv/lib/run_suites.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/run --seed $(SEED) \
-	    --jobs $(JOBS) $(SUITES); run=$$?; \
+	    --jobs $(JOBS) $(COV_SUITES); run=$$?; \
 	python3 dv/lib/coverage_report.py --runs $(BUILD)/coverage/run/test --out $(BUILD)/coverage \
 	    --exclusions dv/coverage_exclusions.txt --testplan doc/testplan.rst --threshold $(COV_LIMIT) \
 	    $(SUITES) && exit $$run

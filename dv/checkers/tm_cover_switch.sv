@@ -62,31 +62,31 @@ module tm_cover_switch (
       m_eg_valid[0] && m_eg_ready[0] && m_eg_eof[0] && m_eg_status[`TM_STAT_FCS]);
 
   // ---------------------------------------------------------------------------
-  // Tail drop in every class of ring egress A
+  // Tail drop in every class of a ring egress
   // ---------------------------------------------------------------------------
   c_tail_drop_class0 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[0]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[0] || ev_tail_drop[8]);
 
   c_tail_drop_class1 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[1]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[1] || ev_tail_drop[9]);
 
   c_tail_drop_class2 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[2]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[2] || ev_tail_drop[10]);
 
   c_tail_drop_class3 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[3]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[3] || ev_tail_drop[11]);
 
   c_tail_drop_class4 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[4]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[4] || ev_tail_drop[12]);
 
   c_tail_drop_class5 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[5]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[5] || ev_tail_drop[13]);
 
   c_tail_drop_class6 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[6]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[6] || ev_tail_drop[14]);
 
   c_tail_drop_class7 :
-  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[7]);
+  cover property (@(posedge clk) disable iff (rst) ev_tail_drop[7] || ev_tail_drop[15]);
 
   // ---------------------------------------------------------------------------
   // Interlink and host held at their first beat

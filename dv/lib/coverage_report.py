@@ -144,9 +144,11 @@ def load_exclusions(path, problems):
 def load_testplan(path):
     rows = []
     for line in open(path):
-        match = re.match(r"^``(c_\w+)``\s+(\S+)\s+``(\w+)\.(\w+)``\s*$", line.rstrip())
+        match = re.match(r"^``(c_\w+)``\s+.*?\s+``(\w+)``\s+``(\w+)\.(\w+)``\s*$", line.rstrip())
         if match:
             rows.append(match.groups())
+        elif line.startswith("``c_"):
+            raise ValueError("%s: unparsed cover-point row %r" % (path, line.strip()))
     return rows
 
 
@@ -313,9 +315,18 @@ def main():
     # cover points
     out.append("")
     out.append("Cover points of %s" % args.testplan)
-    plan = load_testplan(args.testplan)
+    try:
+        plan = load_testplan(args.testplan)
+    except ValueError as error:
+        problems.append(str(error))
+        plan = []
     if not plan:
         problems.append("%s: no cover point rows" % args.testplan)
+    declared = set()
+    for path in glob.glob("dv/checkers/tm_cover_*.sv"):
+        declared.update(re.findall(r"^\s*(c_\w+)\s*:", open(path).read(), flags=re.M))
+    for point in sorted(declared - set(row[0] for row in plan)):
+        problems.append("%s is declared in dv/checkers but not in %s" % (point, args.testplan))
     counts_by_suite = {}
     for point, where, suite, test in plan:
         if suite not in counts_by_suite:
