@@ -60,8 +60,8 @@ test-%:
 COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
 COV_LIMIT   ?= 90
 
-# the top-level suites, with the longest model build, and the longest suites go first
-COV_FIRST   := $(filter top_%,$(SUITES)) $(filter dup_table switch,$(SUITES))
+# the long suites go first, and the two top-level models are built side by side
+COV_FIRST   := $(foreach suite,top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
 COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
 
 coverage:
