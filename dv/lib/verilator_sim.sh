@@ -26,10 +26,13 @@ key=$(printf '%s|%s|%s' "$TOP" "$FILELISTS" "$DEFINES" | md5sum | cut -c1-12)
 mdir="$models/$TOP-$key"
 libs=$(cocotb-config --lib-dir)
 
+# one build at a time per model, again when a source or file list is newer;
 # X values become random two-state values fixed by the seed at run time
 (
     flock 9
-    if [ ! -x "$mdir/Vtop" ] || [ -n "$(find "$root/rtl" "$root/dv/checkers" "$root/$suite" -newer "$mdir/Vtop" -name '*.*v' -print -quit)" ]; then
+    newer=$(find "$root/rtl" "$root/dv/checkers" "$root/$suite" -newer "$mdir/Vtop" \
+        \( -name '*.*v' -o -name '*.f' \) -print -quit 2>/dev/null)
+    if [ ! -x "$mdir/Vtop" ] || [ -n "$newer" ]; then
         rm -rf "$mdir"
         verilator --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop -Mdir "$mdir" \
             --top-module "$TOP" --timescale 1ns/1ps --assert \
@@ -57,8 +60,9 @@ export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config 
 export PYTHONPATH="$root/$suite:$root/dv/lib:$root/dv/model${PYTHONPATH:+:$PYTHONPATH}"
 export TM_BUILD_DIR="$build"
 
+# a hung run fails at the wall-clock limit instead of holding the target
 cd "$build"
-"$mdir/Vtop" $PLUSARGS +verilator+rand+reset+2 +verilator+seed+"$seed" \
+timeout "${TM_SIM_TIMEOUT:-1800}" "$mdir/Vtop" $PLUSARGS +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$build/coverage.dat" > "$build/sim.log" 2>&1
 rc=$?
 cd "$root"
