@@ -1,0 +1,150 @@
+.. =============================================================================
+.. testplan.rst : coverage measurement and cover points of the test plan
+.. =============================================================================
+
+##############################
+Test plan and coverage figures
+##############################
+
+1. Design
+=========
+
+The cocotb suites run on the simulator in ``make test``. The simulator counts
+no line or branch coverage, so ``make coverage`` runs the same suites again on
+Verilator, built with line and branch coverage, the bound assertions and the
+cover properties of ``dv/checkers``. Each suite starts from a random two-state
+state as under ``make test`` (``-x-initial unique`` at build and
+``+verilator+rand+reset+2`` with the run's seed), and is judged by
+``dv/lib/check_results.py`` with the list of known issues. A suite that fails,
+crashes, writes no coverage data or runs no test fails the target.
+
+``dv/lib/verilator_sim.sh`` builds one Verilator model per top, file lists and
+defines, and every suite with the same three shares it. Its results go to
+``build/coverage/run/test/<suite>``. ``dv/lib/coverage_report.py`` then merges
+the suites and writes ``build/coverage/summary.txt`` with the figures of every
+unit, the cover points, every line and branch not hit and every exclusion.
+``build/coverage/merged.dat`` serves ``verilator_coverage --annotate``.
+``make cov-<suite>`` runs one suite the same way, for a look at its data.
+
+2. Measured quantities
+======================
+
+2.1 Units
+---------
+
+A unit is the set of RTL files of one ``rtl/<unit>.f`` build. A file listed
+in several builds belongs to the smallest of them, and the files of
+``rtl/tm_common.f`` and ``rtl/include`` to ``tm_common``. The top unit keeps
+only the files that no other build lists. Files under ``dv/`` are never
+counted. A file of instances and continuous assignments only (``tm_common.v``,
+``tm_fwd.v``, ``tm_hsr_engine.v``) has no line or branch point, and any other
+RTL file without coverage data fails the target.
+
+2.2 Lines and branches
+----------------------
+
+The same point seen in several hierarchies or builds (a unit in its own suite
+and in the top) is counted once, as hit if any run hit it.
+
+=========  ==================================================================
+Figure     Definition
+=========  ==================================================================
+line       a source line inside a Verilator line or branch point, hit when a
+           point through it was hit
+branch     a Verilator branch point: each arm of an ``if``, each ``case``
+           item and each arm of a ``?:`` operator
+=========  ==================================================================
+
+Continuous assignments carry no line point in Verilator, so the line figure
+covers the procedural code, and the ``?:`` arms of continuous assignments
+are counted as branches.
+
+2.3 Threshold and exclusions
+----------------------------
+
+The target fails when the line or the branch figure of any unit, or of the
+total, is below 90 %. Every exclusion is listed in
+``dv/coverage_exclusions.txt`` with its reason, and a gap is closed with a
+test, not an exclusion. An entry names a file and a piece of source text that
+must match exactly one line, so an entry that no longer matches fails the
+target instead of excluding another line. The table lists the exclusions.
+
+=====================================  ==========================================================
+Excluded                               Reason
+=====================================  ==========================================================
+``rtl/common/asap7/*.v``, whole files  simulation models of the ASAP7 RAM macros, which replace
+                                       them in synthesis
+=====================================  ==========================================================
+
+3. Cover points
+===============
+
+Each cover point is a ``cover property`` in a bound checker
+``dv/checkers/tm_cover_*.sv``, which the suites named below list in their
+file lists, so that both simulators build them. The target fails when a point
+of the table has no hit in the Verilator run of the suite that holds its test,
+or when that test did not pass. The hit is counted over the whole suite run.
+When each test was written into the table, the named test was also run alone
+and hit its point.
+
+The skew points are counted at the duplicate table. With a skew of 64
+frames, the late copy of number ``s`` is looked up while ``top`` is
+``s`` + 63, the oldest number of the window. With a skew of 65 it is looked
+up after ``s`` + 64 has committed, one number behind the window. A bypass
+refused because of a queued frame is a ring decision for the other ring while
+that egress has a frame queued for the four cycles in which admission
+answers. A held interlink copy counts as settled before its admission when
+the settlement comes before the switch answers the ring decision that carries
+it. Reset under traffic counts a reset while a frame is open on the port's
+input or output.
+
+The table lists the cover points.
+
+===================================  ===========================================================  ==================  =================================================
+Cover point                          Event                                                        Observed in         Test
+===================================  ===========================================================  ==================  =================================================
+``c_both_copies_same_cycle``         LOOKUP of both copies of one frame in the same cycle         ``tm_dup_table``    ``dup_table.same_cycle_copies``
+``c_window_wrap``                    lookup in a window across the wrap of the number             ``tm_dup_table``    ``dup_table.sequence_wrap``
+``c_skew_64``                        late copy at the oldest number of the window                 ``tm_dup_table``    ``dup_table.skew_63_64_early_corrupt``
+``c_skew_65``                        late copy one number behind the window                       ``tm_dup_table``    ``dup_table.skew_beyond_window``
+``c_fcs_after_cut_through_a``        ring A frame leaves B and ends with an FCS error             ``tm_switch``       ``top_errors.test_fcs_error_after_cut_through``
+``c_fcs_after_cut_through_b``        ring B frame leaves A and ends with an FCS error             ``tm_switch``       ``top_errors.test_fcs_error_after_cut_through``
+``c_runt``                           runt counted on a ring port                                  ``tm_mac_rx``       ``mac_rx.runts_and_oversize``
+``c_oversize``                       oversize frame counted on a ring port                        ``tm_mac_rx``       ``mac_rx.runts_and_oversize``
+``c_bypass_taken``                   ring frame takes the bypass to the other ring                ``tm_switch``       ``switch.test_basic_paths``
+``c_bypass_refused_queued_a``        ring A frame finds a frame queued at B                       ``tm_switch``       ``switch.test_interlink_held_by_saturated_rings``
+``c_bypass_refused_queued_b``        ring B frame finds a frame queued at A                       ``tm_switch``       ``switch.test_interlink_held_by_saturated_rings``
+``c_stash_use``                      entry written to the stash                                   ``tm_dup_table``    ``dup_table.churn_hot_sets``
+``c_stash_evict``                    stash entry evicted                                          ``tm_dup_table``    ``dup_table.churn_hot_sets``
+``c_suppress_hit``                   lookup matches the suppression list                          ``tm_dup_table``    ``dup_table.suppression_list``
+``c_local_stale_drop``               stale frame of a local source, not forwarded                 ``tm_dup_table``    ``dup_table.mark_returns_late``
+``c_ring_reserve_used_up``           ring frame starts with the ingress reserve used up           ``tm_cell_writer``  ``switch.test_ring_reserve_used_up``
+``c_tail_drop_class0``               tail drop in class 0 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class1``               tail drop in class 1 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class2``               tail drop in class 2 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class3``               tail drop in class 3 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class4``               tail drop in class 4 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class5``               tail drop in class 5 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class6``               tail drop in class 6 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_tail_drop_class7``               tail drop in class 7 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
+``c_drr_deficit_carried``            class turn begins with the deficit left from its last turn   ``tm_egress``       ``switch.test_drr_deficit_carried``
+``c_interlink_held_off``             interlink first beat waits with ``tready`` low               ``tm_switch``       ``switch.test_interlink_held_by_saturated_rings``
+``c_host_held_off``                  host first beat waits with ``tready`` low                    ``tm_switch``       ``switch.test_stream_past_small_class_limit``
+``c_hold_settled_before_admission``  held interlink copy settled before the decision is answered  ``tm_switch``       ``switch.test_holds_settled_early_and_late``
+``c_hold_settled_after_admission``   held interlink copy settled after the decision is answered   ``tm_switch``       ``switch.test_holds_settled_early_and_late``
+``c_aging``                          scrub removes an aged source                                 ``tm_dup_table``    ``dup_table.aging_with_live_traffic``
+``c_reset_traffic_ring_a``           reset with a frame open on ring A                            ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
+``c_reset_traffic_ring_b``           reset with a frame open on ring B                            ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
+``c_reset_traffic_interlink``        reset with a frame open on the interlink                     ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
+``c_reset_traffic_host``             reset with a frame open on the host port                     ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
+``c_irq_init_raised``                ``IRQ_STATUS`` bit 0 set                                     ``tm_host_regs``    ``host_regs.test_interrupts``
+``c_irq_init_cleared``               ``IRQ_STATUS`` bit 0 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupts``
+``c_irq_ts_ready_raised``            ``IRQ_STATUS`` bit 1 set                                     ``tm_host_regs``    ``host_regs.test_timestamp_bits_cleared``
+``c_irq_ts_ready_cleared``           ``IRQ_STATUS`` bit 1 cleared                                 ``tm_host_regs``    ``host_regs.test_timestamp_bits_cleared``
+``c_irq_ts_overflow_raised``         ``IRQ_STATUS`` bit 2 set                                     ``tm_host_regs``    ``host_regs.test_timestamp_bits_cleared``
+``c_irq_ts_overflow_cleared``        ``IRQ_STATUS`` bit 2 cleared                                 ``tm_host_regs``    ``host_regs.test_timestamp_bits_cleared``
+``c_irq_evict_raised``               ``IRQ_STATUS`` bit 3 set                                     ``tm_host_regs``    ``host_regs.test_interrupts``
+``c_irq_evict_cleared``              ``IRQ_STATUS`` bit 3 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupts``
+``c_irq_tail_drop_raised``           ``IRQ_STATUS`` bit 4 set                                     ``tm_host_regs``    ``host_regs.test_interrupts``
+``c_irq_tail_drop_cleared``          ``IRQ_STATUS`` bit 4 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupts``
+===================================  ===========================================================  ==================  =================================================
