@@ -1,11 +1,13 @@
 # =============================================================================
-# test_switch_drr.py : tm_switch deficit carried from one round to the next
+# test_switch_drr.py : tm_switch deficit carried across rounds, stream runts
 # =============================================================================
 
 import cocotb
 
 import switch_model as sm
 from switch_tb import Harness, make_frame
+
+RUNT = 1
 
 
 @cocotb.test()
@@ -30,3 +32,18 @@ async def test_drr_deficit_carried(dut):
     want = sm.drr_shares(h.quanta, (0, 1))
     dut._log.info("shares: class 0 %d bytes, class 1 %d bytes, model %s", b0, b1, want)
     assert abs(b0 / (b0 + b1) - want[0]) < 0.1
+
+
+@cocotb.test()
+async def test_stream_runts(dut):
+    """Interlink and host runts of 1 to 13 bytes, one-beat frames among them,
+    between good frames: each runt is discarded and the good frames pass."""
+    h = Harness(dut, seed=23)
+    await h.start()
+    for index in range(24):
+        for port in (sm.PORT_IL, sm.PORT_HOST):
+            length = 1 + index % 13
+            h.queue(port, make_frame(h.rng, 60)[:length], status=1 << RUNT, dest=0b0011)
+            h.queue(port, make_frame(h.rng, 60 + 8 * index), dest=0b0011)
+    await h.run(40000)
+    h.check("stream runts")
