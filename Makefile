@@ -76,6 +76,13 @@ cov-%:
 	@mkdir -p $(BUILD)
 	$(COV_RUN) dv/tests/$* $(BUILD)/coverage/run/test/$* $(SEED)
 
+# outside CI: each test of the test plan alone must hit its cover points
+.PHONY: coverage-tests
+coverage-tests:
+	rm -rf $(BUILD)/coverage/by_test
+	PYTHONPATH=dv/lib python3 dv/lib/cover_by_test.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/by_test \
+	    --testplan doc/testplan.rst --seed $(SEED) --jobs $(JOBS)
+
 # -----------------------------------------------------------------------------
 # elab
 # -----------------------------------------------------------------------------

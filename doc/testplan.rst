@@ -84,8 +84,8 @@ Each cover point is a ``cover property`` in a bound checker
 file lists, so that both simulators build them. The target fails when a point
 of the table has no hit in the Verilator run of the suite that holds its test,
 or when that test did not pass. The hit is counted over the whole suite run.
-When each test was written into the table, the named test was also run alone
-and hit its point.
+``make coverage-tests``, outside CI, runs each named test alone and fails
+when it does not hit every point the table gives it.
 
 The skew points are counted at the duplicate table. With a skew of 64
 frames, the late copy of number ``s`` is looked up while ``top`` is
