@@ -153,30 +153,32 @@ Cover point                          Event                                      
 ==========
 
 The figures below were measured by ``make coverage JOBS=3`` on 18 suites,
-all of which passed under Verilator. Every unit is above the 90 % threshold
-in lines and branches, and every cover point of section 3 was hit in the run
-of its suite. The whole target took 584 s with three jobs on a shared
-machine, model builds included.
+all of which passed under Verilator (147 tests). Every unit is above the 90 %
+threshold in lines and branches, and every cover point of section 3 was hit
+in the run of its suite. ``make coverage-tests`` confirmed each point with
+its test run alone. The whole target took 499 s with three jobs on a shared
+machine, the builds of the models included.
 
 =================  ==========  ==========  ======  ===========  ===========  ======
 Unit               Lines       Hit         %       Branches     Hit          %
 =================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``     76          75          98.7    36           35           97.2
+``tm_axis_rx``     76          76          100.0   38           37           97.4
 ``tm_axis_tx``     22          22          100.0   12           11           91.7
-``tm_common``      26          26          100.0   14           14           100.0
+``tm_common``      30          30          100.0   16           16           100.0
 ``tm_dup_table``   410         410         100.0   168          166          98.8
 ``tm_frame_edit``  113         109         96.5    60           59           98.3
-``tm_fwd``         286         285         99.7    152          152          100.0
+``tm_fwd``         287         287         100.0   154          154          100.0
 ``tm_host_regs``   258         258         100.0   140          140          100.0
-``tm_mac_rx``      162         162         100.0   62           61           98.4
+``tm_mac_rx``      166         166         100.0   70           68           97.1
 ``tm_mac_tx``      175         174         99.4    50           49           98.0
 ``tm_parser``      116         116         100.0   72           71           98.6
 ``tm_phc``         79          79          100.0   22           22           100.0
-``tm_switch``      998         981         98.3    440          422          95.9
-total              2,721       2,697       99.1    1,228        1,202        97.9
+``tm_switch``      1,132       1,127       99.6    494          482          97.6
+total              2,864       2,854       99.7    1,296        1,275        98.4
 =================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.
-They are arms that no testbench drives, for example a one-beat frame into
-the cell writer of the switch, or a scrub that removes an entry followed at
-once by a lookup of the same row in the duplicate table.
+They are arms that no testbench drives, for example a frame of the stripping
+editor that ends inside its HSR tag, a scrub that removes an entry followed
+at once by an operation on the same row of the duplicate table, or a transmit
+underrun in the preamble.
