@@ -58,7 +58,7 @@ test-%:
 # coverage: every suite on Verilator, merged line, branch and cover-point figures
 # -----------------------------------------------------------------------------
 COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
-COV_LIMIT   ?= 90
+COV_LIMIT   := 90
 
 # the long suites go first, and the two top-level models are built side by side
 COV_FIRST   := $(foreach suite,top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
