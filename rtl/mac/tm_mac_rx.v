@@ -53,7 +53,26 @@ module tm_mac_rx (
   `include "tm_crc32.vh"
 
   // ---------------------------------------------------------------------------
-  // Lane decode at the pins
+  // Input register
+  // ---------------------------------------------------------------------------
+  // The enable is registered with the word it applies to, and resets low so
+  // that a word taken in during reset is never opened as a frame.
+  reg [31:0] rxd_reg;
+  reg [ 3:0] rxc_reg;
+  reg        enable_reg;
+
+  always @(posedge clk) begin
+    rxd_reg <= xgmii_rxd;
+    rxc_reg <= xgmii_rxc;
+  end
+
+  always @(posedge clk) begin
+    if (rst) enable_reg <= 1'b0;
+    else enable_reg <= cfg_enable;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane decode of the registered word
   // ---------------------------------------------------------------------------
   reg  [31:0] in_data_reg;
 
@@ -62,8 +81,8 @@ module tm_mac_rx (
   genvar l;
   generate
     for (l = 0; l < 4; l = l + 1) begin : g_lane
-      assign is_start[l] = xgmii_rxc[l] && (xgmii_rxd[8*l+:8] == CH_START);
-      assign is_term[l]  = xgmii_rxc[l] && (xgmii_rxd[8*l+:8] == CH_TERM);
+      assign is_start[l] = rxc_reg[l] && (rxd_reg[8*l+:8] == CH_START);
+      assign is_term[l]  = rxc_reg[l] && (rxd_reg[8*l+:8] == CH_TERM);
     end
   endgenerate
 
@@ -71,7 +90,7 @@ module tm_mac_rx (
   wire [1:0] start_lane = is_start[3] ? 2'd3 : is_start[2] ? 2'd2 : is_start[1] ? 2'd1 : 2'd0;
 
   always @(posedge clk) begin
-    in_data_reg <= xgmii_rxd;
+    in_data_reg <= rxd_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -120,8 +139,8 @@ module tm_mac_rx (
   integer k;
   always @(*) begin
     for (k = 0; k < 4; k = k + 1) begin
-      pre_lane_bad[k] = pre_mask[k] && (xgmii_rxc[k] || (xgmii_rxd[8*k+:8] != (pre_sfd[k] ? SFD : PREAMBLE)));
-      start_lane_bad[k] = start_mask[k] && (xgmii_rxc[k] || (xgmii_rxd[8*k+:8] != PREAMBLE));
+      pre_lane_bad[k] = pre_mask[k] && (rxc_reg[k] || (rxd_reg[8*k+:8] != (pre_sfd[k] ? SFD : PREAMBLE)));
+      start_lane_bad[k] = start_mask[k] && (rxc_reg[k] || (rxd_reg[8*k+:8] != PREAMBLE));
     end
   end
   wire pre_bad = |pre_lane_bad;
@@ -144,7 +163,7 @@ module tm_mac_rx (
     pos_reg + 16'd1 < max_plus_lane,
     pos_reg < max_plus_lane
   };
-  wire err_now = |(data_mask & xgmii_rxc & before_end & below_max);
+  wire err_now = |(data_mask & rxc_reg & before_end & below_max);
 
   // end position: frame length including FCS
   wire [15:0] end_pos = pos_reg + {14'd0, end_lane} - {14'd0, lane_reg};
@@ -218,7 +237,7 @@ module tm_mac_rx (
   reg  [31:0] aligned_reg;
   reg  [31:0] crc_reg;
 
-  wire [63:0] window = {xgmii_rxd, in_data_reg};
+  wire [63:0] window = {rxd_reg, in_data_reg};
   wire [31:0] aligned = window[8*align_lane_reg+:32];
 
   wire        crc_first = active_reg && age_reg == 3'd3;
@@ -246,7 +265,7 @@ module tm_mac_rx (
   // ---------------------------------------------------------------------------
   // Tracker update
   // ---------------------------------------------------------------------------
-  wire start_take = any_start && cfg_enable && !start_bad;
+  wire start_take = any_start && enable_reg && !start_bad;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -307,12 +326,16 @@ module tm_mac_rx (
   reg [47:0] sec_down_reg;
   reg [`TM_RAW_W-1:0] raw_sum_reg;
 
-  wire sfd_now = active_reg && ((age_reg == 3'd1 && lane_reg == 2'd0) ||
-      (age_reg == 3'd2 && lane_reg != 2'd0));
+  // The tracker runs one cycle behind the pins, so the time of the SFD word
+  // is taken one word early: with a lane-0 Start, or at age 1 of another
+  // lane. The latency is sampled when the tracker sees the Start, which is
+  // the cycle after the Start on the pins.
+  wire sfd_on_pins = (any_start && start_lane == 2'd0) ||
+      (active_reg && age_reg == 3'd1 && lane_reg != 2'd0);
 
   reg [17:0] lane_offset;
   always @(*) begin
-    case (lane_reg)
+    case (start_lane)
       2'd0: lane_offset = LANE_OFF_3;
       2'd1: lane_offset = 18'd0;
       2'd2: lane_offset = LANE_OFF_1;
@@ -349,11 +372,11 @@ module tm_mac_rx (
   end
 
   always @(posedge clk) begin
-    if (sfd_now) begin
+    if (sfd_on_pins) begin
       cap_time_reg <= time_bus;
       cap_raw_reg  <= raw_bus;
     end
-    if (active_reg && age_reg == 3'd1) begin
+    if (any_start) begin
       offset_reg <= {16'd0, lane_offset} - {2'b00, cfg_rx_latency};
     end
     sum_reg      <= {sum_high, sum_low[33:0]};
@@ -428,7 +451,7 @@ module tm_mac_rx (
       ev_fcs_reg      <= emit_valid && emit_last && status_next[`TM_STAT_FCS];
       ev_runt_reg     <= (emit_valid && emit_last && status_next[`TM_STAT_RUNT]) || drop_runt;
       ev_oversize_reg <= emit_valid && emit_last && status_next[`TM_STAT_OVERSIZE];
-      ev_pre_reg      <= drop_pre || (any_start && cfg_enable && start_bad);
+      ev_pre_reg      <= drop_pre || (any_start && enable_reg && start_bad);
       ev_xgmii_reg    <= (emit_valid && emit_last && status_next[`TM_STAT_XGMII]) || drop_cut;
     end
   end

@@ -14,7 +14,7 @@ from xgmii_util import (ERROR, IDLE, PREAMBLE, START, TERM, StreamBuilder, ctrl,
                         with_fcs)
 
 UNITS_PER_CYCLE = 209715  # 3.2 ns in 2^-16 ns
-SFD_TO_SOF_LATENCY = 5    # Start cycle to first beat, every lane
+SFD_TO_SOF_LATENCY = 6    # Start cycle to first beat, every lane
 IDLE_WORD = (0x07070707, 0xF)
 
 
