@@ -72,12 +72,16 @@ The stream is realigned whatever the Start lane, so the Terminate may sit in
 any lane too.
 
 The first beat of a frame whose Start is on ``xgmii_rxd`` in cycle 0 is on
-the stream in cycle 5, in every Start lane. The stream runs a fixed 4 bytes
-a cycle behind the pins from there on. This is one cycle more than the four
+the stream in cycle 6, in every Start lane. The stream runs a fixed 4 bytes
+a cycle behind the pins from there on. This is two cycles more than the four
 cycles budgeted in the architecture (section 5). The first beat cannot leave
 before the MAC has seen frame byte 8, which is on the pins in cycle 4,
 because the beat is the last one when the Terminate falls at byte 5 to 8.
-The output is registered, so cycle 5 is the earliest.
+``xgmii_rxd``, ``xgmii_rxc`` and ``cfg_enable`` are registered before any
+decoding, which adds one cycle, and the output is registered as well, so
+cycle 6 is the earliest. The input register keeps the lane decode, the FCS
+check and the end status off the pins, because the constraints leave an
+input path only 60 % of the clock period.
 
 2.3 Status and events
 ---------------------
@@ -262,10 +266,11 @@ mac_tx    7      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp wit
                  frames checked by the cocotbext-eth sink
 ========  =====  ===================================================================================
 
-The figures measured by these tests are the receive latency of 5 cycles, the
+The figures measured by these tests are the receive latency of 6 cycles, the
 transmit Start 1 cycle after an offered frame, ``ts_valid`` 4 cycles after
 the Start and a 21-cycle period for back-to-back 64-byte frames.
 
-A synthesis run against the ASAP7 slow-corner cells, with 0.6 ns of input
-and output delay, met the 3.2 ns clock for both MACs. It is an estimate
-before placement, not a sign-off result.
+Synthesis at the ASAP7 slow corner, with 40 % of the period given to the
+logic outside every port, met the 3.2 ns clock for both MACs alone and in
+the top. The figures are listed in the synthesis results (Synthesis,
+section 3). They are estimates before placement, not sign-off results.

@@ -122,19 +122,20 @@ The budget of the architecture, section 5, is repeated below for the frame
 path through the top level, with an idle egress. The measured column gives
 the cycle in which each step was seen on the internal signals for one 64-byte
 HSR frame from ring A, counted from the cycle of its Start on
-``xgmii_a_rxd``. The duplicate table returned its verdict 5 cycles after the
-request, well inside its 14-cycle bound, which is where most of the margin
-comes from.
+``xgmii_a_rxd``. The receive MAC takes two cycles more than its budget, one
+of them for the register at its XGMII inputs (Ring MACs, section 2.2). The
+duplicate table returned its verdict 5 cycles after the request, well inside
+its 14-cycle bound, which is where most of the margin comes from.
 
 ========================================  ==========  ==========  ========
 Step                                      Ring, cyc.  IL, cyc.    Measured
 ========================================  ==========  ==========  ========
-frame bytes 0 to 3 leave ``tm_mac_rx``    4           4           5
-parser has bytes 0 to 31                  13          13          13
-verdict returned                          27          27          19
-decision registered                       29          29          21
+frame bytes 0 to 3 leave ``tm_mac_rx``    4           4           6
+parser has bytes 0 to 31                  13          13          14
+verdict returned                          27          27          20
+decision registered                       29          29          22
 first cell written, read slot and data                38
-Start out of ``tm_mac_tx`` / first beat   34          44          26 / 34
+Start out of ``tm_mac_tx`` / first beat   34          44          28 / 35
 ========================================  ==========  ==========  ========
 
 The end-to-end latency is measured by ``test_cut_through_latency`` of
@@ -145,9 +146,15 @@ listed below against the limit of the interface specification, section 3.5.
 ===========================================  ==========  =========
 Path, idle egress, 64 to 1,522 bytes         Measured    Limit
 ===========================================  ==========  =========
-ring to ring, Start in to Start out          26 cycles   48 cycles
+ring to ring, Start in to Start out          27 cycles   48 cycles
 ring to interlink, Start in to first beat    34 cycles   48 cycles
 ===========================================  ==========  =========
+
+The latency depends on the cycle of the Start against the duplicate table's
+two-cycle issue phase and the switch's 8-cycle slot schedule. A 64-byte
+frame from ring A, sent once at each of 16 successive start phases on the
+simulator, took 27 or 28 cycles to ring B and 32 to 39 cycles to the
+interlink.
 
 The stream adapters add one cycle of input register and the held beat on
 ingress, and one queue stage on egress, to the interlink paths.
