@@ -67,11 +67,12 @@ async def settle_free(env, limit=4000):
     return reading
 
 
-async def check_empty(env):
+async def check_empty(env, traffic_since_read=True):
     """Spec 4.5: 2,048 free cells once traffic has ended, and a read restarts the low-water mark."""
     free, low = await settle_free(env)
     assert free == NCELL, "BUF_FREE reads %s free cells after the traffic ended, not %d" % (free, NCELL)
-    assert low < NCELL, "BUF_FREE low-water mark reads %d after traffic, no frame held a cell" % low
+    if traffic_since_read:
+        assert low < NCELL, "BUF_FREE low-water mark reads %d after traffic, no frame held a cell" % low
     again = await buf_free(env)
     assert again == (NCELL, NCELL), "BUF_FREE reads %d, low-water %d right after a read of an empty buffer" % again
 

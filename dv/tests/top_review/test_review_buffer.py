@@ -417,6 +417,13 @@ async def test_stream_grant_races_ring_admission(dut):
                 await shrink_pool(env, 1500)
                 await env.wait_sources(limit=4000)
             await env.drain(quiet=300)
+
+            # the next trial stalls m_il again, so the buffer must be empty first, the last frame out whole
+            while env.il.sink.active or env.host.sink.active:
+                await env.cycles(16)
+            free, _ = await rv.settle_free(env)
+            if free != rv.NCELL:
+                stuck.append("BUF_FREE %d after trial %d had drained" % (free, number))
             trials.append({"stream": stream, "offset": offset, "ring": ring_ident, "other": stream_ident,
                            "taken": taken[0] if taken and taken[0] < release else None})
 
@@ -451,7 +458,7 @@ async def test_stream_grant_races_ring_admission(dut):
         dropped = sum(1 for t in trials if t["ring"] not in ring_out)
         if drops != dropped:
             problems.append("%d tail drops at interlink class 0, %d ring frames dropped there" % (drops, dropped))
-        await rv.check_empty(env)
+        await rv.check_empty(env, traffic_since_read=False)
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems)
