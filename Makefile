@@ -18,11 +18,11 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab model mutants mutants-equiv clean list
+.PHONY: all ci lint test test-models elab formal model mutants mutants-equiv clean list
 all: lint test elab
 
 # the continuous-integration set
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
 
 list:
@@ -61,6 +61,16 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(ELAB_RUN) rtl/$*.f $*
+
+# -----------------------------------------------------------------------------
+# formal: every dv/formal/*.sby, each task with its own time limit
+# -----------------------------------------------------------------------------
+FORMAL_JOBS    ?= 3
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	python3 dv/formal/run_formal.py --folder dv/formal --build $(BUILD)/formal \
+	    --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # -----------------------------------------------------------------------------
 # synth (outside CI): every unit, then the top once its file list exists

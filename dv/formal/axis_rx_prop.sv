@@ -1,0 +1,115 @@
+// =============================================================================
+// axis_rx_prop.sv : AXI4-Stream slave handshake of tm_axis_rx
+// =============================================================================
+`include "tm_defs.vh"
+
+module axis_rx_prop (
+    input wire clk,
+    input wire rst,
+
+    input wire                  cfg_enable,
+    input wire                  init_done,
+    input wire [ `TM_LEN_W-1:0] cfg_max_len,
+    input wire [`TM_DATA_W-1:0] s_axis_tdata,
+    input wire [`TM_KEEP_W-1:0] s_axis_tkeep,
+    input wire                  s_axis_tlast,
+    input wire [ `TM_HTX_W-1:0] s_axis_tuser,
+    input wire                  s_axis_tvalid,
+    input wire                  m_ready
+);
+
+  localparam BEAT_W = `TM_DATA_W + `TM_KEEP_W + 2 + `TM_STAT_W;
+
+  wire                  s_axis_tready;
+  wire                  m_valid;
+  wire [`TM_DATA_W-1:0] m_data;
+  wire [`TM_KEEP_W-1:0] m_keep;
+  wire                  m_sof;
+  wire                  m_eof;
+  wire [`TM_STAT_W-1:0] m_status;
+  wire                  start_valid;
+  wire [ `TM_HTX_W-1:0] start_side;
+  wire                  end_valid;
+  wire [`TM_STAT_W-1:0] end_status;
+  wire [ `TM_LEN_W-1:0] end_len;
+  wire                  ev_rx;
+  wire                  ev_fcs_error;
+  wire                  ev_runt;
+  wire                  ev_oversize;
+  wire                  ev_bad_preamble;
+
+  tm_axis_rx dut (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_enable     (cfg_enable),
+      .init_done      (init_done),
+      .cfg_max_len    (cfg_max_len),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tkeep   (s_axis_tkeep),
+      .s_axis_tlast   (s_axis_tlast),
+      .s_axis_tuser   (s_axis_tuser),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .m_valid        (m_valid),
+      .m_ready        (m_ready),
+      .m_data         (m_data),
+      .m_keep         (m_keep),
+      .m_sof          (m_sof),
+      .m_eof          (m_eof),
+      .m_status       (m_status),
+      .start_valid    (start_valid),
+      .start_side     (start_side),
+      .end_valid      (end_valid),
+      .end_status     (end_status),
+      .end_len        (end_len),
+      .ev_rx          (ev_rx),
+      .ev_fcs_error   (ev_fcs_error),
+      .ev_runt        (ev_runt),
+      .ev_oversize    (ev_oversize),
+      .ev_bad_preamble(ev_bad_preamble)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset from the first cycle
+  // ---------------------------------------------------------------------------
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+  always @(*) if (!started_reg) assume (rst);
+
+  // the buffer's init_done is cleared by reset and then only rises
+  reg rst_reg = 1'b1;
+  reg init_reg = 1'b0;
+  always @(posedge clk) begin
+    rst_reg  <= rst;
+    init_reg <= init_done;
+  end
+  always @(*) begin
+    if (rst_reg) assume (!init_done);
+    else if (init_reg) assume (init_done);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Previous cycle
+  // ---------------------------------------------------------------------------
+  wire [BEAT_W-1:0] beat = {m_status, m_eof, m_sof, m_keep, m_data};
+  reg               held_reg = 1'b0;
+  reg  [BEAT_W-1:0] beat_reg;
+
+  always @(posedge clk) begin
+    held_reg <= !rst && m_valid && !m_ready;
+    beat_reg <= beat;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    // no beat accepted in reset or before the buffer is initialized
+    if (rst) assert (!s_axis_tready);
+    if (!init_done) assert (!s_axis_tready);
+
+    // internal valid held until ready, payload stable
+    if (held_reg && !rst) assert (m_valid && beat == beat_reg);
+  end
+
+endmodule
