@@ -3,7 +3,10 @@
 // =============================================================================
 `include "tm_defs.vh"
 
-module tm_dup_table (
+module tm_dup_table #(
+    parameter SETS = 256,
+    parameter WAYS = 4
+) (
     input wire clk,
     input wire rst,
 
@@ -54,10 +57,10 @@ module tm_dup_table (
   localparam GEN_W = `TM_GEN_W;
   localparam SEEN_W = 17;
   localparam ENT_W = 194 + SEEN_W;
-  localparam WAYS = 4;
   localparam ROW_W = WAYS * ENT_W;
-  localparam SETS = 256;
-  localparam IDX_W = 8;
+  localparam IDX_W = $clog2(SETS);
+  localparam WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam HASH_W = 8;
 
   localparam E_VALID = 0;
   localparam E_SRC = 1;
@@ -109,7 +112,7 @@ module tm_dup_table (
   reg  [      15:0] tick_reg;
   reg  [SEEN_W-1:0] now_reg;
   reg               walk_reg;
-  reg  [ IDX_W-1:0] walk_idx_reg;
+  reg  [HASH_W-1:0] walk_idx_reg;
   wire              grant_scrub;
   wire              aging_on = cfg_aging != 16'd0;
 
@@ -118,13 +121,13 @@ module tm_dup_table (
       tick_reg     <= 16'd0;
       now_reg      <= {SEEN_W{1'b0}};
       walk_reg     <= 1'b0;
-      walk_idx_reg <= {IDX_W{1'b0}};
+      walk_idx_reg <= {HASH_W{1'b0}};
     end else begin
       tick_reg <= tick_reg + 1'b1;
       if (&tick_reg) now_reg <= now_reg + 1'b1;
       if (&tick_reg && aging_on) begin
         walk_reg     <= 1'b1;
-        walk_idx_reg <= {IDX_W{1'b0}};
+        walk_idx_reg <= {HASH_W{1'b0}};
       end else if (grant_scrub) begin
         walk_idx_reg <= walk_idx_reg + 1'b1;
         if (&walk_idx_reg) walk_reg <= 1'b0;
@@ -220,8 +223,8 @@ module tm_dup_table (
   wire [7:0] hash1 = b0 ^ {b1[6:0], b1[7]} ^ {b2[5:0], b2[7:6]} ^ {b3[4:0], b3[7:5]} ^
       {b4[3:0], b4[7:4]} ^ {b5[2:0], b5[7:3]};
 
-  wire [IDX_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
-  wire [IDX_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
+  wire [HASH_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
+  wire [HASH_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
   wire [4*GEN_W-1:0] gen_pad = {{(4 - NREQ) * GEN_W{1'b0}}, gen};
   wire [GEN_W-1:0] op_gen = gen_pad[GEN_W*lk_port+:GEN_W];
 
@@ -276,12 +279,13 @@ module tm_dup_table (
   wire             wr_bank1;
   wire [ROW_W-1:0] wr_row0;
   wire [ROW_W-1:0] wr_row1;
-  reg  [IDX_W-1:0] s3_idx0_reg;
-  reg  [IDX_W-1:0] s3_idx1_reg;
+  reg  [HASH_W-1:0] s3_idx0_reg;
+  reg  [HASH_W-1:0] s3_idx1_reg;
 
   wire             sweep = !init_reg;
-  wire [IDX_W-1:0] addr0 = sweep ? sweep_reg : wr_bank0 ? s3_idx0_reg : op_idx0;
-  wire [IDX_W-1:0] addr1 = sweep ? sweep_reg : wr_bank1 ? s3_idx1_reg : op_idx1;
+  // the sets are the low bits of the 8-bit hashes
+  wire [IDX_W-1:0] addr0 = sweep ? sweep_reg : wr_bank0 ? s3_idx0_reg[IDX_W-1:0] : op_idx0[IDX_W-1:0];
+  wire [IDX_W-1:0] addr1 = sweep ? sweep_reg : wr_bank1 ? s3_idx1_reg[IDX_W-1:0] : op_idx1[IDX_W-1:0];
 
   tm_ram_sp #(
       .DEPTH(SETS),
@@ -343,8 +347,8 @@ module tm_dup_table (
   // ===========================================================================
   reg             s1_valid_reg;
   reg [      1:0] s1_kind_reg;
-  reg [IDX_W-1:0] s1_idx0_reg;
-  reg [IDX_W-1:0] s1_idx1_reg;
+  reg [HASH_W-1:0] s1_idx0_reg;
+  reg [HASH_W-1:0] s1_idx1_reg;
   reg [GEN_W-1:0] s1_gen_reg;
 
   always @(posedge clk) begin
@@ -395,8 +399,8 @@ module tm_dup_table (
   reg  [PORT_W-1:0] s2_port_reg;
   reg  [      47:0] s2_src_reg;
   reg  [      15:0] s2_seq_reg;
-  reg  [ IDX_W-1:0] s2_idx0_reg;
-  reg  [ IDX_W-1:0] s2_idx1_reg;
+  reg  [HASH_W-1:0] s2_idx0_reg;
+  reg  [HASH_W-1:0] s2_idx1_reg;
   reg  [ GEN_W-1:0] s2_gen_reg;
   reg  [ ROW_W-1:0] s2_row0_reg;
   reg  [ ROW_W-1:0] s2_row1_reg;
@@ -447,16 +451,16 @@ module tm_dup_table (
   reg  [ENT_W-1:0] last_ent_reg;
   reg              last_stash_reg;
   reg              last_bank_reg;
-  reg  [      1:0] last_way_reg;
+  reg  [WAY_W-1:0] last_way_reg;
   reg  [      3:0] last_slot_reg;
-  reg  [IDX_W-1:0] last_idx0_reg;
-  reg  [IDX_W-1:0] last_idx1_reg;
+  reg  [ IDX_W-1:0] last_idx0_reg;
+  reg  [ IDX_W-1:0] last_idx1_reg;
   reg  [ WAYS-1:0] last_kill0_reg;
   reg  [ WAYS-1:0] last_kill1_reg;
   reg  [     15:0] last_kill_st_reg;
 
-  wire             same_row0 = last_idx0_reg == s2_idx0_reg;
-  wire             same_row1 = last_idx1_reg == s2_idx1_reg;
+  wire             same_row0 = last_idx0_reg == s2_idx0_reg[IDX_W-1:0];
+  wire             same_row1 = last_idx1_reg == s2_idx1_reg[IDX_W-1:0];
 
   // rows with the previous write applied
   reg  [ROW_W-1:0] row0;
@@ -466,9 +470,9 @@ module tm_dup_table (
     row0 = s2_row0_reg;
     row1 = s2_row1_reg;
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (last_wr_reg && !last_stash_reg && !last_bank_reg && last_way_reg == w[1:0] && same_row0)
+      if (last_wr_reg && !last_stash_reg && !last_bank_reg && last_way_reg == w[WAY_W-1:0] && same_row0)
         row0[w*ENT_W+:ENT_W] = last_ent_reg;
-      if (last_wr_reg && !last_stash_reg && last_bank_reg && last_way_reg == w[1:0] && same_row1)
+      if (last_wr_reg && !last_stash_reg && last_bank_reg && last_way_reg == w[WAY_W-1:0] && same_row1)
         row1[w*ENT_W+:ENT_W] = last_ent_reg;
       if (last_kill0_reg[w] && same_row0) row0[w*ENT_W+E_VALID] = 1'b0;
       if (last_kill1_reg[w] && same_row1) row1[w*ENT_W+E_VALID] = 1'b0;
@@ -484,7 +488,7 @@ module tm_dup_table (
   reg  [ENT_W-1:0] ent;
   reg              loc_stash;
   reg              loc_bank;
-  reg  [      1:0] loc_way;
+  reg  [WAY_W-1:0] loc_way;
   reg  [      3:0] loc_slot;
   reg  [      3:0] hit_slot;
 
@@ -498,14 +502,14 @@ module tm_dup_table (
     ent       = st_rd_ent;
     loc_stash = 1'b1;
     loc_bank  = 1'b0;
-    loc_way   = 2'd0;
+    loc_way   = {WAY_W{1'b0}};
     loc_slot  = hit_slot;
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       if (hit1[w]) begin
         ent       = row1[w*ENT_W+:ENT_W];
         loc_stash = 1'b0;
         loc_bank  = 1'b1;
-        loc_way   = w[1:0];
+        loc_way   = w[WAY_W-1:0];
       end
     end
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
@@ -513,7 +517,7 @@ module tm_dup_table (
         ent       = row0[w*ENT_W+:ENT_W];
         loc_stash = 1'b0;
         loc_bank  = 1'b0;
-        loc_way   = w[1:0];
+        loc_way   = w[WAY_W-1:0];
       end
     end
     if (s2_same_reg) begin
@@ -535,22 +539,22 @@ module tm_dup_table (
   // free ways of the two candidate sets
   reg  [ 2:0] free0;
   reg  [ 2:0] free1;
-  reg  [ 1:0] free_way0;
-  reg  [ 1:0] free_way1;
+  reg  [WAY_W-1:0] free_way0;
+  reg  [WAY_W-1:0] free_way1;
 
   always @(*) begin
     free0     = 3'd0;
     free1     = 3'd0;
-    free_way0 = 2'd0;
-    free_way1 = 2'd0;
+    free_way0 = {WAY_W{1'b0}};
+    free_way1 = {WAY_W{1'b0}};
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       if (!row0[w*ENT_W+E_VALID]) begin
         free0     = free0 + 3'd1;
-        free_way0 = w[1:0];
+        free_way0 = w[WAY_W-1:0];
       end
       if (!row1[w*ENT_W+E_VALID]) begin
         free1     = free1 + 3'd1;
-        free_way1 = w[1:0];
+        free_way1 = w[WAY_W-1:0];
       end
     end
   end
@@ -558,7 +562,7 @@ module tm_dup_table (
   // where COMMIT or MARK puts the entry
   reg       put_stash;
   reg       put_bank;
-  reg [1:0] put_way;
+  reg [WAY_W-1:0] put_way;
   reg [3:0] put_slot;
   reg       put_evict;
 
@@ -600,7 +604,7 @@ module tm_dup_table (
   reg               s3_inwin_reg;
   reg               s3_stash_reg;
   reg               s3_bank_reg;
-  reg  [       1:0] s3_way_reg;
+  reg  [ WAY_W-1:0] s3_way_reg;
   reg  [       3:0] s3_slot_reg;
   reg               s3_evict_reg;
   reg  [       3:0] s3_old_reg;
@@ -726,7 +730,7 @@ module tm_dup_table (
       if (s3_scrub) begin
         if (old0[w]) new_row0[w*ENT_W+E_VALID] = 1'b0;
         if (old1[w]) new_row1[w*ENT_W+E_VALID] = 1'b0;
-      end else if (s3_way_reg == w[1:0]) begin
+      end else if (s3_way_reg == w[WAY_W-1:0]) begin
         new_row0[w*ENT_W+:ENT_W] = new_ent;
         new_row1[w*ENT_W+:ENT_W] = new_ent;
       end
@@ -767,8 +771,8 @@ module tm_dup_table (
       last_bank_reg  <= s3_bank_reg;
       last_way_reg   <= s3_way_reg;
       last_slot_reg  <= put_slot_final;
-      last_idx0_reg  <= s3_idx0_reg;
-      last_idx1_reg  <= s3_idx1_reg;
+      last_idx0_reg  <= s3_idx0_reg[IDX_W-1:0];
+      last_idx1_reg  <= s3_idx1_reg[IDX_W-1:0];
     end
   end
 
