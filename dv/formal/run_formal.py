@@ -67,9 +67,9 @@ def describe(workdir):
 
 
 def run_one(name, path, task, build, limit):
-    prefix = os.path.join(build, name[: -len(task) - 1] if task else name)
-    workdir = prefix + "_" + task if task else prefix
-    command = ["sby", "-f", "--prefix" if task else "-d", prefix, path]
+    # one work folder per task, so that tasks of one file run side by side
+    workdir = os.path.join(build, name)
+    command = ["sby", "-f", "-d", workdir, path]
     if task:
         command.append(task)
     start = time.time()
@@ -128,7 +128,7 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     todo = proofs(args.folder)
     if args.only:
-        todo = [p for p in todo if p[0] in args.only or p[0].split("_")[0] in args.only]
+        todo = [p for p in todo if p[0] in args.only or any(p[0].startswith(o + "_") for o in args.only)]
     if not todo:
         print("formal: no proof found")
         sys.exit(1)
