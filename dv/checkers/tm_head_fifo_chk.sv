@@ -16,8 +16,20 @@ module tm_head_fifo_chk #(
     input wire       b_valid,
     input wire       bp_go,
     input wire       bp_drop,
-    input wire [1:0] bp_state_reg
+    input wire [1:0] bp_state_reg,
+    input wire       in_sof,
+    input wire       w_sof,
+    input wire [5:0] wp_reg,
+    input wire [5:0] rp_reg,
+    input wire [5:0] bp_ptr_reg,
+    input wire [2:0] meta_wp_reg,
+    input wire [2:0] meta_rp_reg
 );
+
+  wire [5:0] used_w = wp_reg - rp_reg;
+  wire [5:0] used_b = wp_reg - bp_ptr_reg;
+  wire [2:0] meta_used = meta_wp_reg - meta_rp_reg;
+  wire       push = in_valid && !in_full;
 
   // ring ingress has no ready, so its FIFO must never fill
   a_ring_no_overflow :
@@ -36,6 +48,30 @@ module tm_head_fifo_chk #(
   assert property (@(posedge clk) disable iff (rst) bp_go |-> bp_state_reg == 2'd1)
   else $error("tm_head_fifo_chk: bypass decision for a frame not held");
 
+  // ---------------------------------------------------------------------------
+  // Word and timestamp FIFOs never overflow or underflow
+  // ---------------------------------------------------------------------------
+  a_words_bounded :
+  assert property (@(posedge clk) disable iff (rst) used_w <= 6'd32)
+  else $error("tm_head_fifo_chk: %0d words between the pointers", used_w);
+
+  a_bypass_inside :
+  assert property (@(posedge clk) disable iff (rst) bp_state_reg != 2'd0 |-> used_b <= 6'd32)
+  else $error("tm_head_fifo_chk: bypass pointer outside the written words");
+
+  a_write_free_word :
+  assert property (@(posedge clk) disable iff (rst)
+      push |-> used_w < 6'd32 && (bp_state_reg == 2'd0 || used_b < 6'd32))
+  else $error("tm_head_fifo_chk: word written over one still to be read");
+
+  a_meta_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) push && in_sof |-> meta_used < 3'd4)
+  else $error("tm_head_fifo_chk: frame start with %0d timestamps already held", meta_used);
+
+  a_meta_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) w_pop && w_valid && w_sof |-> meta_used != 3'd0)
+  else $error("tm_head_fifo_chk: frame start read with no timestamp held");
+
 endmodule
 
 bind tm_head_fifo tm_head_fifo_chk #(
@@ -51,5 +87,12 @@ bind tm_head_fifo tm_head_fifo_chk #(
     .b_valid     (b_valid),
     .bp_go       (bp_go),
     .bp_drop     (bp_drop),
-    .bp_state_reg(bp_state_reg)
+    .bp_state_reg(bp_state_reg),
+    .in_sof      (in_sof),
+    .w_sof       (w_sof),
+    .wp_reg      (wp_reg),
+    .rp_reg      (rp_reg),
+    .bp_ptr_reg  (bp_ptr_reg),
+    .meta_wp_reg (meta_wp_reg),
+    .meta_rp_reg (meta_rp_reg)
 );

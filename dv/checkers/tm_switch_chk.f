@@ -2,3 +2,4 @@ tm_switch_chk.sv
 tm_buffer_chk.sv
 tm_head_fifo_chk.sv
 tm_egress_chk.sv
+tm_cell_owner_chk.sv
