@@ -4,15 +4,16 @@
 `include "tm_defs.vh"
 
 module tm_dup_entry #(
+    parameter WIN    = 64,
     parameter SEEN_W = 17,
-    parameter ENT_W  = 194 + SEEN_W
+    parameter ENT_W  = 66 + 2 * WIN + SEEN_W
 ) (
     input  wire [     ENT_W-1:0] ent,
     input  wire                  found,
     input  wire                  ahead,
     input  wire                  inwin,
     input  wire [          15:0] gap,
-    input  wire [           5:0] back,
+    input  wire [$clog2(WIN)-1:0] back,
     input  wire [          47:0] key,
     input  wire [          15:0] seq,
     input  wire [`TM_PORT_W-1:0] port,
@@ -31,13 +32,14 @@ module tm_dup_entry #(
   localparam E_SRC = 1;
   localparam E_TOP = 49;
   localparam E_RXA = 65;
-  localparam E_RXB = 129;
-  localparam E_LOCAL = 193;
-  localparam E_SEEN = 194;
+  localparam E_RXB = 65 + WIN;
+  localparam E_LOCAL = 65 + 2 * WIN;
+  localparam E_SEEN = 66 + 2 * WIN;
+  localparam BACK_W = $clog2(WIN);
 
-  wire [15:0] top = ent[E_TOP+:16];
-  wire [63:0] rx_a = ent[E_RXA+:64];
-  wire [63:0] rx_b = ent[E_RXB+:64];
+  wire [   15:0] top = ent[E_TOP+:16];
+  wire [WIN-1:0] rx_a = ent[E_RXA+:WIN];
+  wire [WIN-1:0] rx_b = ent[E_RXB+:WIN];
 
   assign bit_a      = rx_a[back];
   assign bit_b      = rx_b[back];
@@ -46,20 +48,20 @@ module tm_dup_entry #(
   // ---------------------------------------------------------------------------
   // Window slide
   // ---------------------------------------------------------------------------
-  wire        far = gap[15:6] != 10'd0;
-  wire [63:0] slid_a = far ? 64'd0 : rx_a << gap[5:0];
-  wire [63:0] slid_b = far ? 64'd0 : rx_b << gap[5:0];
+  wire           far = (gap >> BACK_W) != 16'd0;
+  wire [WIN-1:0] slid_a = far ? {WIN{1'b0}} : rx_a << gap[BACK_W-1:0];
+  wire [WIN-1:0] slid_b = far ? {WIN{1'b0}} : rx_b << gap[BACK_W-1:0];
 
-  reg  [15:0] base_top;
-  reg  [63:0] base_a;
-  reg  [63:0] base_b;
-  reg         base_local;
+  reg  [   15:0] base_top;
+  reg  [WIN-1:0] base_a;
+  reg  [WIN-1:0] base_b;
+  reg            base_local;
 
   always @(*) begin
     if (!found) begin
       base_top   = seq;
-      base_a     = 64'd0;
-      base_b     = 64'd0;
+      base_a     = {WIN{1'b0}};
+      base_b     = {WIN{1'b0}};
       base_local = 1'b0;
     end else if (ahead) begin
       base_top   = seq;
@@ -77,17 +79,17 @@ module tm_dup_entry #(
   // ---------------------------------------------------------------------------
   // Receive bits
   // ---------------------------------------------------------------------------
-  wire        place = !found || ahead || inwin;
-  wire [ 5:0] pos = (found && !ahead) ? back : 6'd0;
-  wire [63:0] one_hot = 64'd1 << pos;
+  wire              place = !found || ahead || inwin;
+  wire [BACK_W-1:0] pos = (found && !ahead) ? back : {BACK_W{1'b0}};
+  wire [   WIN-1:0] one_hot = {{(WIN - 1) {1'b0}}, 1'b1} << pos;
   wire        set_a = place && (mark || port == `TM_PORT_A);
   wire        set_b = place && (mark || port == `TM_PORT_B);
 
   assign new_ent[E_VALID]        = 1'b1;
   assign new_ent[E_SRC+:48]      = key;
   assign new_ent[E_TOP+:16]      = base_top;
-  assign new_ent[E_RXA+:64]      = base_a | (set_a ? one_hot : 64'd0);
-  assign new_ent[E_RXB+:64]      = base_b | (set_b ? one_hot : 64'd0);
+  assign new_ent[E_RXA+:WIN]     = base_a | (set_a ? one_hot : {WIN{1'b0}});
+  assign new_ent[E_RXB+:WIN]     = base_b | (set_b ? one_hot : {WIN{1'b0}});
   assign new_ent[E_LOCAL]        = base_local | mark;
   assign new_ent[E_SEEN+:SEEN_W] = now;
 

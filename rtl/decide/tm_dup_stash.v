@@ -3,34 +3,36 @@
 // =============================================================================
 
 module tm_dup_stash #(
+    parameter SLOTS  = 16,
+    parameter WIN    = 64,
     parameter SEEN_W = 17,
-    parameter ENT_W  = 194 + SEEN_W
+    parameter ENT_W  = 66 + 2 * WIN + SEEN_W
 ) (
     input wire clk,
     input wire rst,
 
     // compare
-    input  wire [47:0] key,
-    output wire [15:0] hit,
+    input  wire [     47:0] key,
+    output wire [SLOTS-1:0] hit,
 
     // read
-    input  wire [      3:0] rd_slot,
-    output wire [ENT_W-1:0] rd_ent,
+    input  wire [$clog2(SLOTS)-1:0] rd_slot,
+    output wire [        ENT_W-1:0] rd_ent,
 
     // allocation
-    output wire              free_any,
-    output reg  [       3:0] free_slot,
-    output wire [       3:0] old_slot,
+    output wire                     free_any,
+    output reg  [$clog2(SLOTS)-1:0] free_slot,
+    output wire [$clog2(SLOTS)-1:0] old_slot,
 
     // write
-    input wire             wr_en,
-    input wire [      3:0] wr_slot,
-    input wire [ENT_W-1:0] wr_ent
+    input wire                     wr_en,
+    input wire [$clog2(SLOTS)-1:0] wr_slot,
+    input wire [        ENT_W-1:0] wr_ent
 );
 
-  localparam SLOTS = 16;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam E_SRC = 1;
-  localparam E_SEEN = 194;
+  localparam E_SEEN = 66 + 2 * WIN;
 
   reg [ENT_W-1:0] ent_reg   [0:SLOTS-1];
   reg [SLOTS-1:0] valid_reg;
@@ -66,8 +68,8 @@ module tm_dup_stash #(
   assign free_any = ~&valid_reg;
 
   always @(*) begin
-    free_slot = 4'd0;
-    for (i = SLOTS - 1; i >= 0; i = i - 1) if (!valid_reg[i]) free_slot = i[3:0];
+    free_slot = {SLOT_W{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) if (!valid_reg[i]) free_slot = i[SLOT_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -84,8 +86,8 @@ module tm_dup_stash #(
   always @(posedge clk) begin : order
     reg ahead;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (wr_en && wr_ent[0] && wr_slot != i[3:0]) begin
-        ahead = ent_reg[i][E_SEEN+:SEEN_W] != wr_ent[E_SEEN+:SEEN_W] || i[3:0] < wr_slot;
+      if (wr_en && wr_ent[0] && wr_slot != i[SLOT_W-1:0]) begin
+        ahead = ent_reg[i][E_SEEN+:SEEN_W] != wr_ent[E_SEEN+:SEEN_W] || i[SLOT_W-1:0] < wr_slot;
         before_reg[i][wr_slot] <= ahead;
         before_reg[wr_slot][i] <= !ahead;
       end
@@ -99,10 +101,10 @@ module tm_dup_stash #(
     end
   endgenerate
 
-  reg [3:0] lead_slot;
+  reg [SLOT_W-1:0] lead_slot;
   always @(*) begin
-    lead_slot = 4'd0;
-    for (i = SLOTS - 1; i >= 0; i = i - 1) if (leads[i]) lead_slot = i[3:0];
+    lead_slot = {SLOT_W{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) if (leads[i]) lead_slot = i[SLOT_W-1:0];
   end
 
   assign old_slot = lead_slot;

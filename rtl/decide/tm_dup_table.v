@@ -4,8 +4,10 @@
 `include "tm_defs.vh"
 
 module tm_dup_table #(
-    parameter SETS = 256,
-    parameter WAYS = 4
+    parameter SETS  = 256,
+    parameter WAYS  = 4,
+    parameter STASH = 16,
+    parameter WIN   = 64
 ) (
     input wire clk,
     input wire rst,
@@ -56,7 +58,9 @@ module tm_dup_table #(
   localparam PORT_W = `TM_PORT_W;
   localparam GEN_W = `TM_GEN_W;
   localparam SEEN_W = 17;
-  localparam ENT_W = 194 + SEEN_W;
+  localparam BACK_W = $clog2(WIN);
+  localparam ENT_W = 66 + 2 * WIN + SEEN_W;
+  localparam SLOT_W = $clog2(STASH);
   localparam ROW_W = WAYS * ENT_W;
   localparam IDX_W = $clog2(SETS);
   localparam WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
@@ -65,7 +69,7 @@ module tm_dup_table #(
   localparam E_VALID = 0;
   localparam E_SRC = 1;
   localparam E_TOP = 49;
-  localparam E_SEEN = 194;
+  localparam E_SEEN = 66 + 2 * WIN;
 
   localparam [1:0] K_LOOKUP = 2'd0;
   localparam [1:0] K_COMMIT = 2'd1;
@@ -314,17 +318,19 @@ module tm_dup_table #(
   // ---------------------------------------------------------------------------
   // Stash
   // ---------------------------------------------------------------------------
-  wire [     15:0] st_hit;
-  reg  [      3:0] st_rd_slot;
+  wire [ STASH-1:0] st_hit;
+  reg  [SLOT_W-1:0] st_rd_slot;
   wire [ENT_W-1:0] st_rd_ent;
   wire             st_free_any;
-  wire [      3:0] st_free_slot;
-  wire [      3:0] st_old_slot;
+  wire [SLOT_W-1:0] st_free_slot;
+  wire [SLOT_W-1:0] st_old_slot;
   wire             st_wr;
-  wire [      3:0] st_wr_slot;
+  wire [SLOT_W-1:0] st_wr_slot;
   wire [ENT_W-1:0] st_wr_ent;
 
   tm_dup_stash #(
+      .SLOTS (STASH),
+      .WIN   (WIN),
       .SEEN_W(SEEN_W),
       .ENT_W (ENT_W)
   ) u_stash (
@@ -406,7 +412,7 @@ module tm_dup_table #(
   reg  [ ROW_W-1:0] s2_row1_reg;
   reg  [  WAYS-1:0] s2_hit0_reg;
   reg  [  WAYS-1:0] s2_hit1_reg;
-  reg  [      15:0] s2_st_hit_reg;
+  reg  [ STASH-1:0] s2_st_hit_reg;
   reg               s2_same_reg;
   reg               s2_wait_reg;
   reg  [PORT_W-1:0] s2_wport_reg;
@@ -434,7 +440,7 @@ module tm_dup_table #(
       s2_row1_reg   <= rd_row1;
       s2_hit0_reg   <= s1_hit0;
       s2_hit1_reg   <= s1_hit1;
-      s2_st_hit_reg <= s1_keyed ? st_hit : 16'd0;
+      s2_st_hit_reg <= s1_keyed ? st_hit : {STASH{1'b0}};
       s2_same_reg   <= s1_same;
       s2_wait_reg   <= s1_wait;
       s2_wport_reg  <= cmp_wport;
@@ -452,12 +458,12 @@ module tm_dup_table #(
   reg              last_stash_reg;
   reg              last_bank_reg;
   reg  [WAY_W-1:0] last_way_reg;
-  reg  [      3:0] last_slot_reg;
+  reg  [SLOT_W-1:0] last_slot_reg;
   reg  [ IDX_W-1:0] last_idx0_reg;
   reg  [ IDX_W-1:0] last_idx1_reg;
   reg  [ WAYS-1:0] last_kill0_reg;
   reg  [ WAYS-1:0] last_kill1_reg;
-  reg  [     15:0] last_kill_st_reg;
+  reg  [ STASH-1:0] last_kill_st_reg;
 
   wire             same_row0 = last_idx0_reg == s2_idx0_reg[IDX_W-1:0];
   wire             same_row1 = last_idx1_reg == s2_idx1_reg[IDX_W-1:0];
@@ -481,7 +487,7 @@ module tm_dup_table #(
 
   wire [ WAYS-1:0] hit0 = s2_hit0_reg & ~(last_kill0_reg &{WAYS{same_row0}});
   wire [ WAYS-1:0] hit1 = s2_hit1_reg & ~(last_kill1_reg &{WAYS{same_row1}});
-  wire [     15:0] hit_st = s2_st_hit_reg & ~last_kill_st_reg;
+  wire [ STASH-1:0] hit_st = s2_st_hit_reg & ~last_kill_st_reg;
   wire             found = s2_same_reg || |hit0 || |hit1 || |hit_st;
 
   // entry select
@@ -489,13 +495,13 @@ module tm_dup_table #(
   reg              loc_stash;
   reg              loc_bank;
   reg  [WAY_W-1:0] loc_way;
-  reg  [      3:0] loc_slot;
-  reg  [      3:0] hit_slot;
+  reg  [SLOT_W-1:0] loc_slot;
+  reg  [SLOT_W-1:0] hit_slot;
 
   always @(*) begin
-    hit_slot = 4'd0;
-    for (w = 15; w >= 0; w = w - 1) if (hit_st[w]) hit_slot = w[3:0];
-    st_rd_slot = (s2_kind_reg == K_SCRUB) ? s2_idx0_reg[3:0] : hit_slot;
+    hit_slot = {SLOT_W{1'b0}};
+    for (w = STASH - 1; w >= 0; w = w - 1) if (hit_st[w]) hit_slot = w[SLOT_W-1:0];
+    st_rd_slot = (s2_kind_reg == K_SCRUB) ? s2_idx0_reg[SLOT_W-1:0] : hit_slot;
   end
 
   always @(*) begin
@@ -534,7 +540,7 @@ module tm_dup_table #(
   wire [15:0] gap = s2_seq_reg - top;
   wire [15:0] back = top - s2_seq_reg;
   wire        ahead = found && gap != 16'd0 && !gap[15];
-  wire        inwin = found && !ahead && back[15:6] == 10'd0;
+  wire        inwin = found && !ahead && (back >> BACK_W) == 16'd0;
 
   // free ways of the two candidate sets
   reg  [ 2:0] free0;
@@ -563,7 +569,7 @@ module tm_dup_table #(
   reg       put_stash;
   reg       put_bank;
   reg [WAY_W-1:0] put_way;
-  reg [3:0] put_slot;
+  reg [SLOT_W-1:0] put_slot;
   reg       put_evict;
 
   always @(*) begin
@@ -599,15 +605,15 @@ module tm_dup_table #(
   reg               s3_found_reg;
   reg  [ ENT_W-1:0] s3_ent_reg;
   reg  [      15:0] s3_gap_reg;
-  reg  [       5:0] s3_back_reg;
+  reg  [BACK_W-1:0] s3_back_reg;
   reg               s3_ahead_reg;
   reg               s3_inwin_reg;
   reg               s3_stash_reg;
   reg               s3_bank_reg;
   reg  [ WAY_W-1:0] s3_way_reg;
-  reg  [       3:0] s3_slot_reg;
+  reg  [SLOT_W-1:0] s3_slot_reg;
   reg               s3_evict_reg;
-  reg  [       3:0] s3_old_reg;
+  reg  [SLOT_W-1:0] s3_old_reg;
   reg               s3_wait_reg;
   reg  [PORT_W-1:0] s3_wport_reg;
   reg  [ GEN_W-1:0] s3_wgen_reg;
@@ -635,7 +641,7 @@ module tm_dup_table #(
       s3_found_reg  <= found;
       s3_ent_reg    <= ent;
       s3_gap_reg   <= gap;
-      s3_back_reg   <= back[5:0];
+      s3_back_reg   <= back[BACK_W-1:0];
       s3_ahead_reg  <= ahead;
       s3_inwin_reg  <= inwin;
       s3_stash_reg  <= put_stash;
@@ -661,6 +667,7 @@ module tm_dup_table #(
   wire [ENT_W-1:0] new_ent;
 
   tm_dup_entry #(
+      .WIN   (WIN),
       .SEEN_W(SEEN_W),
       .ENT_W (ENT_W)
   ) u_entry (
@@ -744,9 +751,9 @@ module tm_dup_table #(
 
   assign st_wr    = (s3_update && s3_stash_reg) || (s3_scrub && old_st);
   // an eviction takes the oldest slot, found in stage 2 apart from the rest
-  wire [3:0] put_slot_final = s3_evict_reg ? s3_old_reg : s3_slot_reg;
+  wire [SLOT_W-1:0] put_slot_final = s3_evict_reg ? s3_old_reg : s3_slot_reg;
 
-  assign st_wr_slot = s3_scrub ? s3_idx0_reg[3:0] : put_slot_final;
+  assign st_wr_slot = s3_scrub ? s3_idx0_reg[SLOT_W-1:0] : put_slot_final;
   assign st_wr_ent  = s3_scrub ? {s3_ent_reg[ENT_W-1:1], 1'b0} : new_ent;
 
   always @(posedge clk) begin
@@ -754,12 +761,12 @@ module tm_dup_table #(
       last_wr_reg      <= 1'b0;
       last_kill0_reg   <= {WAYS{1'b0}};
       last_kill1_reg   <= {WAYS{1'b0}};
-      last_kill_st_reg <= 16'd0;
+      last_kill_st_reg <= {STASH{1'b0}};
     end else begin
       last_wr_reg      <= s3_update;
       last_kill0_reg   <= s3_scrub ? old0 : {WAYS{1'b0}};
       last_kill1_reg   <= s3_scrub ? old1 : {WAYS{1'b0}};
-      last_kill_st_reg <= 16'd0;
+      last_kill_st_reg <= {STASH{1'b0}};
       if ((s3_scrub && old_st) || (s3_update && s3_evict_reg)) last_kill_st_reg[st_wr_slot] <= 1'b1;
     end
   end
