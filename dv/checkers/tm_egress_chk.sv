@@ -22,7 +22,10 @@ module tm_egress_chk #(
     input wire                  b_valid,
     input wire                  loc_valid,
     input wire                  loc_ready,
-    input wire                  loc_eof
+    input wire                  loc_eof,
+    input wire [`TM_LEN_W-1:0]  cfg_max_len,
+    input wire [           2:0] deq_class,
+    input wire                  top_ready
 );
 
   localparam RING = (EG < 2);
@@ -74,6 +77,21 @@ module tm_egress_chk #(
   assert property (@(posedge clk) disable iff (rst) b_pop |-> b_valid)
   else $error("tm_egress_chk: bypass pop without data at egress %0d", EG);
 
+  // ---------------------------------------------------------------------------
+  // A complete top-class frame at the head of a strict class 7 is committed
+  // within one maximum frame and 24 cycles in which the consumer takes beats
+  // ---------------------------------------------------------------------------
+  reg [`TM_LEN_W-1:0] top_wait_reg;
+  wire [`TM_LEN_W-1:0] top_bound = (cfg_max_len >> 2) + 14'd25;
+  always @(posedge clk) begin
+    if (rst || !top_ready || (deq_valid && deq_class == 3'd7)) top_wait_reg <= {`TM_LEN_W{1'b0}};
+    else if (m_ready || !m_valid) top_wait_reg <= top_wait_reg + 1'b1;
+  end
+
+  a_top_class_starts :
+  assert property (@(posedge clk) disable iff (rst) !RING || top_wait_reg <= top_bound)
+  else $error("tm_egress_chk: top-class frame waited %0d cycles at egress %0d", top_wait_reg, EG);
+
   // local frames must keep a beat ready once started, or the ring would underrun
   a_local_steady :
   assert property (@(posedge clk) disable iff (rst) RING && loc_open_reg |-> loc_valid)
@@ -100,5 +118,8 @@ bind tm_egress tm_egress_chk #(
     .b_valid  (b_valid),
     .loc_valid(loc_valid),
     .loc_ready(loc_ready),
-    .loc_eof  (loc_eof)
+    .loc_eof  (loc_eof),
+    .cfg_max_len(cfg_max_len),
+    .deq_class(deq_class),
+    .top_ready(strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0])
 );

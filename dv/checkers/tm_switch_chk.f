@@ -3,3 +3,4 @@ tm_buffer_chk.sv
 tm_head_fifo_chk.sv
 tm_egress_chk.sv
 tm_cell_owner_chk.sv
+tm_queue_chk.sv

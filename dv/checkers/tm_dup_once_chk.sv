@@ -1,0 +1,187 @@
+// =============================================================================
+// tm_dup_once_chk.sv : one delivery per source and number, read-only LOOKUP
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_dup_once_chk (
+    input wire clk,
+    input wire rst,
+    input wire init_done,
+
+    input wire [                2*48-1:0] lk_src,
+    input wire [                2*16-1:0] lk_seq,
+    input wire [                     1:0] lk_take,
+    input wire [                     1:0] vd_valid,
+    input wire [           `TM_VD_W-1:0] vd_code,
+    input wire [         `TM_PORT_W-1:0] vd_wait_port,
+    input wire [          `TM_GEN_W-1:0] vd_wait_gen,
+    input wire [                     1:0] fate_valid,
+    input wire [                     1:0] fate_ok,
+    input wire                            settle_valid,
+    input wire [         `TM_PORT_W-1:0] settle_port,
+    input wire [          `TM_GEN_W-1:0] settle_gen,
+    input wire                            settle_ok,
+    input wire                            ev_evict,
+
+    input wire       table_write,
+    input wire       s3_valid,
+    input wire [1:0] s3_kind
+);
+
+  localparam RECENT = 16;
+  localparam [1:0] K_LOOKUP = 2'd0;
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP never writes a row or the stash
+  // ---------------------------------------------------------------------------
+  a_lookup_read_only :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && table_write |-> s3_valid && s3_kind != K_LOOKUP)
+  else $error("tm_dup_once_chk: table written by a LOOKUP");
+
+  // ---------------------------------------------------------------------------
+  // Ring A and B frames: verdict and fate in either order
+  // ---------------------------------------------------------------------------
+  reg [          47:0] src_reg    [0:1];
+  reg [          15:0] seq_reg    [0:1];
+  reg [           1:0] code_ok_reg;
+  reg [`TM_VD_W-1:0]   code_reg   [0:1];
+  reg [`TM_PORT_W-1:0] wport_reg  [0:1];
+  reg [ `TM_GEN_W-1:0] wgen_reg   [0:1];
+  reg [           1:0] fated_reg;
+  reg [           1:0] good_reg;
+
+  // a deferred good frame waits for the settlement it names
+  reg [           1:0] wait_reg;
+  reg [          47:0] wait_src   [0:1];
+  reg [          15:0] wait_seq   [0:1];
+  reg [`TM_PORT_W-1:0] wait_port  [0:1];
+  reg [ `TM_GEN_W-1:0] wait_gen   [0:1];
+
+  // deliveries of the last 2^16 cycles, cleared when an entry is evicted
+  reg [RECENT-1:0] used_reg;
+  reg [      47:0] d_src   [0:RECENT-1];
+  reg [      15:0] d_seq   [0:RECENT-1];
+  reg [      16:0] d_age   [0:RECENT-1];
+  reg [       3:0] d_wp_reg;
+
+  reg              twice_reg;
+  reg [      47:0] twice_src_reg;
+  reg [      15:0] twice_seq_reg;
+
+  integer p;
+  integer k;
+  reg [`TM_VD_W-1:0] code;
+  reg                known;
+  reg                fated;
+  reg                good;
+  reg                now;
+  reg                deliver;
+  reg [        47:0] dsrc;
+  reg [        15:0] dseq;
+
+  task automatic record(input [47:0] src, input [15:0] seq);
+    begin
+      for (k = 0; k < RECENT; k = k + 1) begin
+        if (used_reg[k] && d_src[k] == src && d_seq[k] == seq) begin
+          twice_reg     <= 1'b1;
+          twice_src_reg <= src;
+          twice_seq_reg <= seq;
+        end
+      end
+      used_reg[d_wp_reg] = 1'b1;
+      d_src[d_wp_reg]    = src;
+      d_seq[d_wp_reg]    = seq;
+      d_age[d_wp_reg]    = 17'd0;
+      d_wp_reg           = d_wp_reg + 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    twice_reg <= 1'b0;
+    if (rst) begin
+      code_ok_reg = 2'b00;
+      fated_reg   = 2'b00;
+      wait_reg    = 2'b00;
+      used_reg    = {RECENT{1'b0}};
+      d_wp_reg    = 4'd0;
+    end else begin
+      for (k = 0; k < RECENT; k = k + 1) begin
+        if (d_age[k][16]) used_reg[k] = 1'b0;
+        else d_age[k] = d_age[k] + 1'b1;
+      end
+      if (ev_evict) used_reg = {RECENT{1'b0}};
+
+      for (p = 0; p < 2; p = p + 1) begin
+        // a settlement of a failed first copy delivers the deferred one
+        if (wait_reg[p] && settle_valid && settle_port == wait_port[p] &&
+            settle_gen == wait_gen[p]) begin
+          wait_reg[p] = 1'b0;
+          if (!settle_ok) record(wait_src[p], wait_seq[p]);
+        end
+
+        if (lk_take[p]) begin
+          src_reg[p]     = lk_src[p*48+:48];
+          seq_reg[p]     = lk_seq[p*16+:16];
+          code_ok_reg[p] = 1'b0;
+          fated_reg[p]   = 1'b0;
+        end
+
+        code  = vd_valid[p] ? vd_code : code_reg[p];
+        known = vd_valid[p] || code_ok_reg[p];
+        fated = fate_valid[p] || fated_reg[p];
+        good  = fate_valid[p] ? fate_ok[p] : good_reg[p];
+        now   = (vd_valid[p] && !code_ok_reg[p]) || (fate_valid[p] && !fated_reg[p]);
+        if (known && fated && now && good) begin
+          if (code == `TM_VD_NEW) record(src_reg[p], seq_reg[p]);
+          if (code == `TM_VD_DEFER) begin
+            wait_reg[p]  = 1'b1;
+            wait_src[p]  = src_reg[p];
+            wait_seq[p]  = seq_reg[p];
+            wait_port[p] = vd_valid[p] ? vd_wait_port : wport_reg[p];
+            wait_gen[p]  = vd_valid[p] ? vd_wait_gen : wgen_reg[p];
+          end
+        end
+
+        if (vd_valid[p]) begin
+          code_ok_reg[p] = 1'b1;
+          code_reg[p]    = vd_code;
+          wport_reg[p]   = vd_wait_port;
+          wgen_reg[p]    = vd_wait_gen;
+        end
+        if (fate_valid[p]) begin
+          fated_reg[p] = 1'b1;
+          good_reg[p]  = fate_ok[p];
+        end
+      end
+    end
+  end
+
+  a_deliver_once :
+  assert property (@(posedge clk) disable iff (rst) !twice_reg)
+  else $error("tm_dup_once_chk: source %h number %0d delivered twice", twice_src_reg, twice_seq_reg);
+
+endmodule
+
+bind tm_dup_table tm_dup_once_chk u_once_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .init_done   (init_done),
+    .lk_src      (lk_src[95:0]),
+    .lk_seq      (lk_seq[31:0]),
+    .lk_take     (lk_valid[1:0] & lk_ready[1:0]),
+    .vd_valid    (vd_valid[1:0]),
+    .vd_code     (vd_code[`TM_VD_W-1:0]),
+    .vd_wait_port(vd_wait_port[`TM_PORT_W-1:0]),
+    .vd_wait_gen (vd_wait_gen[`TM_GEN_W-1:0]),
+    .fate_valid  (fate_valid[1:0]),
+    .fate_ok     (fate_ok[1:0]),
+    .settle_valid(settle_valid),
+    .settle_port (settle_port),
+    .settle_gen  (settle_gen),
+    .settle_ok   (settle_ok),
+    .ev_evict    (ev_evict),
+    .table_write (wr_bank0 || wr_bank1 || st_wr),
+    .s3_valid    (s3_valid_reg),
+    .s3_kind     (s3_kind_reg)
+);
