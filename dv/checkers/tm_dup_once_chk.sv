@@ -46,28 +46,40 @@ module tm_dup_once_chk (
   reg [          15:0] seq_reg    [0:1];
   reg [           1:0] code_ok_reg;
   reg [`TM_VD_W-1:0]   code_reg   [0:1];
-  reg [`TM_PORT_W-1:0] wport_reg  [0:1];
-  reg [ `TM_GEN_W-1:0] wgen_reg   [0:1];
   reg [           1:0] fated_reg;
   reg [           1:0] good_reg;
 
-  // a deferred good frame waits for the settlement it names
-  reg [           1:0] wait_reg;
-  reg [          47:0] wait_src   [0:1];
-  reg [          15:0] wait_seq   [0:1];
-  reg [`TM_PORT_W-1:0] wait_port  [0:1];
-  reg [ `TM_GEN_W-1:0] wait_gen   [0:1];
+  // a deferred frame, from its verdict until both its own fate and the
+  // settlement it names are known; four per port
+  localparam NDEF = 8;
+  reg [      NDEF-1:0] w_valid;
+  reg [      NDEF-1:0] w_current;
+  reg [      NDEF-1:0] w_settled;
+  reg [      NDEF-1:0] w_failed;
+  reg [      NDEF-1:0] w_fated;
+  reg [      NDEF-1:0] w_good;
+  reg [          47:0] w_src      [0:NDEF-1];
+  reg [          15:0] w_seq      [0:NDEF-1];
+  reg [`TM_PORT_W-1:0] w_port     [0:NDEF-1];
+  reg [ `TM_GEN_W-1:0] w_gen      [0:NDEF-1];
+  reg                  full_reg;
+  integer              j;
+  reg                  placed;
 
   // deliveries of the last 2^16 cycles, cleared when an entry is evicted
   reg [RECENT-1:0] used_reg;
   reg [      47:0] d_src   [0:RECENT-1];
   reg [      15:0] d_seq   [0:RECENT-1];
   reg [      16:0] d_age   [0:RECENT-1];
+  reg [       1:0] d_how   [0:RECENT-1];
   reg [       3:0] d_wp_reg;
 
   reg              twice_reg;
   reg [      47:0] twice_src_reg;
   reg [      15:0] twice_seq_reg;
+  reg [       1:0] twice_first_reg;
+  reg [       1:0] twice_then_reg;
+  reg [      16:0] twice_ago_reg;
 
   integer p;
   integer k;
@@ -80,29 +92,35 @@ module tm_dup_once_chk (
   reg [        47:0] dsrc;
   reg [        15:0] dseq;
 
-  task automatic record(input [47:0] src, input [15:0] seq);
+  // how: port in bit 0, bit 1 set for a deferred copy after its settlement
+  task automatic record(input [47:0] src, input [15:0] seq, input [1:0] how);
     begin
       for (k = 0; k < RECENT; k = k + 1) begin
         if (used_reg[k] && d_src[k] == src && d_seq[k] == seq) begin
-          twice_reg     <= 1'b1;
-          twice_src_reg <= src;
-          twice_seq_reg <= seq;
+          twice_reg       <= 1'b1;
+          twice_src_reg   <= src;
+          twice_seq_reg   <= seq;
+          twice_first_reg <= d_how[k];
+          twice_then_reg  <= how;
+          twice_ago_reg   <= d_age[k];
         end
       end
       used_reg[d_wp_reg] = 1'b1;
       d_src[d_wp_reg]    = src;
       d_seq[d_wp_reg]    = seq;
       d_age[d_wp_reg]    = 17'd0;
+      d_how[d_wp_reg]    = how;
       d_wp_reg           = d_wp_reg + 1'b1;
     end
   endtask
 
   always @(posedge clk) begin
     twice_reg <= 1'b0;
+    full_reg  <= 1'b0;
     if (rst) begin
       code_ok_reg = 2'b00;
       fated_reg   = 2'b00;
-      wait_reg    = 2'b00;
+      w_valid     = {NDEF{1'b0}};
       used_reg    = {RECENT{1'b0}};
       d_wp_reg    = 4'd0;
     end else begin
@@ -112,46 +130,76 @@ module tm_dup_once_chk (
       end
       if (ev_evict) used_reg = {RECENT{1'b0}};
 
+      // settlements of the frames that deferred copies name
+      for (j = 0; j < NDEF; j = j + 1) begin
+        if (w_valid[j] && !w_settled[j] && settle_valid && settle_port == w_port[j] &&
+            settle_gen == w_gen[j]) begin
+          w_settled[j] = 1'b1;
+          w_failed[j]  = !settle_ok;
+        end
+      end
+
       for (p = 0; p < 2; p = p + 1) begin
-        // a settlement of a failed first copy delivers the deferred one
-        if (wait_reg[p] && settle_valid && settle_port == wait_port[p] &&
-            settle_gen == wait_gen[p]) begin
-          wait_reg[p] = 1'b0;
-          if (!settle_ok) record(wait_src[p], wait_seq[p]);
-        end
-
-        if (lk_take[p]) begin
-          src_reg[p]     = lk_src[p*48+:48];
-          seq_reg[p]     = lk_seq[p*16+:16];
-          code_ok_reg[p] = 1'b0;
-          fated_reg[p]   = 1'b0;
-        end
-
         code  = vd_valid[p] ? vd_code : code_reg[p];
         known = vd_valid[p] || code_ok_reg[p];
         fated = fate_valid[p] || fated_reg[p];
-        good  = fate_valid[p] ? fate_ok[p] : good_reg[p];
+        good  = (fate_valid[p] && !fated_reg[p]) ? fate_ok[p] : good_reg[p];
         now   = (vd_valid[p] && !code_ok_reg[p]) || (fate_valid[p] && !fated_reg[p]);
-        if (known && fated && now && good) begin
-          if (code == `TM_VD_NEW) record(src_reg[p], seq_reg[p]);
-          if (code == `TM_VD_DEFER) begin
-            wait_reg[p]  = 1'b1;
-            wait_src[p]  = src_reg[p];
-            wait_seq[p]  = seq_reg[p];
-            wait_port[p] = vd_valid[p] ? vd_wait_port : wport_reg[p];
-            wait_gen[p]  = vd_valid[p] ? vd_wait_gen : wgen_reg[p];
+        if (known && fated && now && good && code == `TM_VD_NEW)
+          record(src_reg[p], seq_reg[p], {1'b0, p[0]});
+
+        // a DEFER opens a record that follows the frame's own fate
+        if (vd_valid[p] && !code_ok_reg[p] && vd_code == `TM_VD_DEFER) begin
+          placed = 1'b0;
+          for (j = p * NDEF / 2; j < (p + 1) * NDEF / 2; j = j + 1) begin
+            if (!w_valid[j] && !placed) begin
+              placed       = 1'b1;
+              w_valid[j]   = 1'b1;
+              w_current[j] = 1'b1;
+              w_settled[j] = 1'b0;
+              w_fated[j]   = fated;
+              w_good[j]    = good;
+              w_src[j]     = src_reg[p];
+              w_seq[j]     = seq_reg[p];
+              w_port[j]    = vd_wait_port;
+              w_gen[j]     = vd_wait_gen;
+            end
+          end
+          if (!placed) full_reg <= 1'b1;
+        end
+        for (j = p * NDEF / 2; j < (p + 1) * NDEF / 2; j = j + 1) begin
+          if (w_valid[j] && w_current[j] && fate_valid[p] && !fated_reg[p]) begin
+            w_fated[j] = 1'b1;
+            w_good[j]  = fate_ok[p];
           end
         end
 
         if (vd_valid[p]) begin
           code_ok_reg[p] = 1'b1;
           code_reg[p]    = vd_code;
-          wport_reg[p]   = vd_wait_port;
-          wgen_reg[p]    = vd_wait_gen;
         end
-        if (fate_valid[p]) begin
+        if (fate_valid[p] && !fated_reg[p]) begin
           fated_reg[p] = 1'b1;
           good_reg[p]  = fate_ok[p];
+        end
+
+        // a request taken in this cycle is the next frame, after any fate or
+        // verdict of the current one
+        if (lk_take[p]) begin
+          src_reg[p]     = lk_src[p*48+:48];
+          seq_reg[p]     = lk_seq[p*16+:16];
+          code_ok_reg[p] = 1'b0;
+          fated_reg[p]   = 1'b0;
+          for (j = p * NDEF / 2; j < (p + 1) * NDEF / 2; j = j + 1) w_current[j] = 1'b0;
+        end
+      end
+
+      // a deferred copy with a good fate is delivered when its first copy failed
+      for (j = 0; j < NDEF; j = j + 1) begin
+        if (w_valid[j] && w_fated[j] && !w_good[j]) w_valid[j] = 1'b0;
+        else if (w_valid[j] && w_fated[j] && w_settled[j]) begin
+          w_valid[j] = 1'b0;
+          if (w_failed[j]) record(w_src[j], w_seq[j], {1'b1, j >= NDEF / 2});
         end
       end
     end
@@ -159,7 +207,15 @@ module tm_dup_once_chk (
 
   a_deliver_once :
   assert property (@(posedge clk) disable iff (rst) !twice_reg)
-  else $error("tm_dup_once_chk: source %h number %0d delivered twice", twice_src_reg, twice_seq_reg);
+  else
+    $error(
+        "tm_dup_once_chk: source %h number %0d delivered twice (port %0d%s, then port %0d%s %0d cycles later)",
+        twice_src_reg, twice_seq_reg, twice_first_reg[0], twice_first_reg[1] ? " deferred" : "",
+        twice_then_reg[0], twice_then_reg[1] ? " deferred" : "", twice_ago_reg);
+
+  a_defer_room :
+  assert property (@(posedge clk) disable iff (rst) !full_reg)
+  else $error("tm_dup_once_chk: more than four deferred frames open on one port");
 
 endmodule
 
