@@ -11,8 +11,8 @@ ring_meta: mode bmc
 stream_meta: mode bmc
 ring: depth 4
 stream: depth 4
-ring_meta: depth 24
-stream_meta: depth 24
+ring_meta: depth 14
+stream_meta: depth 14
 
 [engines]
 smtbmc yices

@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --single-unit -I. egress_prop.sv tm_ram_sp.v tm_queue.v tm_rec_match.v tm_egress.v --top egress_prop
+prep -top egress_prop
+memory_map
+opt -fast
+
+[files]
+rtl/include/tm_defs.vh
+rtl/common/tm_ram_sp.v
+rtl/switch/tm_queue.v
+rtl/switch/tm_rec_match.v
+rtl/switch/tm_egress.v
+dv/formal/egress_prop.sv
