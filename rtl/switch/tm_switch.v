@@ -27,6 +27,7 @@ module tm_switch (
     input  wire [`TM_NPORT*`TM_STAT_W-1:0] s_in_status,
     input  wire [        2*`TM_TIME_W-1:0] s_in_ts,
     input  wire [         2*`TM_RAW_W-1:0] s_in_raw,
+    input  wire [         `TM_CLASS_W-1:0] s_host_class,
 
     // decisions and admission
     input  wire [           `TM_NPORT-1:0] dec_valid,
@@ -37,6 +38,11 @@ module tm_switch (
     input  wire [          `TM_PORT_W-1:0] settle_port,
     input  wire [           `TM_GEN_W-1:0] settle_gen,
     input  wire                            settle_ok,
+
+    // ring frames whose buffered copies were cut at their charge
+    output wire [1:0] charge_valid,
+    output wire [1:0] charge_cut,
+    output wire [1:0] charge_over,
 
     // sequence numbers for new-tag frames
     output wire        seq_take,
@@ -215,6 +221,9 @@ module tm_switch (
       wire [`TM_KEEP_W-1:0] b_keep_x;
       wire                  b_eof_x;
       wire [`TM_STAT_W-1:0] b_status_x;
+      wire                  charge_valid_x;
+      wire                  charge_cut_x;
+      wire                  charge_over_x;
 
       tm_head_fifo #(
           .BYPASS(RING)
@@ -261,6 +270,9 @@ module tm_switch (
         assign b_keep[p*`TM_KEEP_W+:`TM_KEEP_W]   = b_keep_x;
         assign b_eof[p]                           = b_eof_x;
         assign b_status[p*`TM_STAT_W+:`TM_STAT_W] = b_status_x;
+        assign charge_valid[p]                    = charge_valid_x;
+        assign charge_cut[p]                      = charge_cut_x;
+        assign charge_over[p]                     = charge_over_x;
       end
 
       tm_cell_writer #(
@@ -310,7 +322,10 @@ module tm_switch (
           .fr_head    (fr_head[p*CW+:CW]),
           .fr_tail    (fr_tail[p*CW+:CW]),
           .fr_ncells  (fr_ncells[p*7+:7]),
-          .fr_ready   (fr_ready[p])
+          .fr_ready   (fr_ready[p]),
+          .charge_valid(charge_valid_x),
+          .charge_cut  (charge_cut_x),
+          .charge_over (charge_over_x)
       );
     end
   endgenerate
@@ -345,6 +360,7 @@ module tm_switch (
       .rst            (rst),
       .cfg_port_enable(cfg_port_enable),
       .cfg_max_len    (cfg_max_len),
+      .cfg_strict     (cfg_strict),
       .cfg_reserve    (cfg_reserve),
       .cfg_limit      (cfg_limit),
       .max_cells      (max_cells),
@@ -383,6 +399,7 @@ module tm_switch (
       .sq_clr         (sq_clr),
       .sq_clr_head    (sq_clr_head),
       .pc_req         (pc_req),
+      .pc_class       (s_host_class),
       .pc_gnt         (pc_gnt),
       .rel_valid      (rel_valid),
       .rel_head       (rel_head),
