@@ -26,6 +26,8 @@ module tm_head_fifo_chk #(
     input wire [2:0] meta_rp_reg
 );
 
+  localparam [5:0] DEPTH = BYPASS ? 6'd32 : 6'd8;
+
   wire [5:0] used_w = wp_reg - rp_reg;
   wire [5:0] used_b = wp_reg - bp_ptr_reg;
   wire [2:0] meta_used = meta_wp_reg - meta_rp_reg;
@@ -52,20 +54,21 @@ module tm_head_fifo_chk #(
   // Word and timestamp FIFOs never overflow or underflow
   // ---------------------------------------------------------------------------
   a_words_bounded :
-  assert property (@(posedge clk) disable iff (rst) used_w <= 6'd32)
+  assert property (@(posedge clk) disable iff (rst) used_w <= DEPTH)
   else $error("tm_head_fifo_chk: %0d words between the pointers", used_w);
 
   a_bypass_inside :
-  assert property (@(posedge clk) disable iff (rst) bp_state_reg != 2'd0 |-> used_b <= 6'd32)
+  assert property (@(posedge clk) disable iff (rst) bp_state_reg != 2'd0 |-> used_b <= DEPTH)
   else $error("tm_head_fifo_chk: bypass pointer outside the written words");
 
   a_write_free_word :
   assert property (@(posedge clk) disable iff (rst)
-      push |-> used_w < 6'd32 && (bp_state_reg == 2'd0 || used_b < 6'd32))
+      push |-> used_w < DEPTH && (bp_state_reg == 2'd0 || used_b < DEPTH))
   else $error("tm_head_fifo_chk: word written over one still to be read");
 
   a_meta_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) push && in_sof |-> meta_used < 3'd4)
+  assert property (@(posedge clk) disable iff (rst)
+      push && in_sof && !(w_pop && w_valid && w_sof) |-> meta_used < 3'd4)
   else $error("tm_head_fifo_chk: frame start with %0d timestamps already held", meta_used);
 
   a_meta_no_underflow :

@@ -1,13 +1,10 @@
 // =============================================================================
 // egress_prop.sv : start bound of a top-class frame at a ring egress
 // =============================================================================
-// The class queues are cut to 4 cells. The guard of tm_defs.vh keeps the
-// units from reading the shipped sizes again.
-`include "tm_defs.vh"
-`undef TM_NCELL
-`undef TM_CELL_W
+// cut to 4 cells
 `define TM_NCELL 4
 `define TM_CELL_W 2
+`include "tm_defs.vh"
 
 module egress_prop #(
     parameter BOUND = 24

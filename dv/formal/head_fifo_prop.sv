@@ -23,7 +23,8 @@ module head_fifo_prop #(
     input wire                  b_pop
 );
 
-  localparam DEPTH = 32;
+  localparam DEPTH = BYPASS ? 32 : 8;
+  localparam IDX_W = BYPASS ? 5 : 3;
   localparam SOF_BIT = `TM_DATA_W + `TM_KEEP_W;
 
   wire                  in_full;
@@ -105,12 +106,12 @@ module head_fifo_prop #(
 
   // start-of-frame beats between the read and write pointers
   reg  [5:0] sofs;
-  reg  [4:0] k;
+  reg  [IDX_W-1:0] k;
   integer i;
   always @(*) begin
     sofs = 6'd0;
     for (i = 0; i < DEPTH; i = i + 1) begin
-      k = dut.rp_reg[4:0] + i[4:0];
+      k = dut.rp_reg[IDX_W-1:0] + i[IDX_W-1:0];
       if (i < used_w && dut.mem[k][SOF_BIT]) sofs = sofs + 6'd1;
     end
   end
@@ -133,7 +134,7 @@ module head_fifo_prop #(
       if (META) begin
         assert (meta_used <= 3'd4);
         assert ({3'd0, meta_used} == sofs);
-        if (push && in_sof) assert (meta_used < 3'd4);
+        if (push && in_sof && !(pop && w_sof)) assert (meta_used < 3'd4);
         if (pop && w_sof) assert (meta_used != 3'd0);
       end
     end

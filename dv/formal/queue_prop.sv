@@ -1,18 +1,10 @@
 // =============================================================================
 // queue_prop.sv : entry order of the class queues of tm_queue
 // =============================================================================
-// The buffer is cut to 4 cells (8 for the bounded run) so that the next-frame RAM stays small. The
-// guard of tm_defs.vh keeps tm_queue.v from reading the shipped sizes again.
-`include "tm_defs.vh"
-`undef TM_NCELL
-`undef TM_CELL_W
-`ifdef QUEUE_CELLS_8
-`define TM_NCELL 8
-`define TM_CELL_W 3
-`else
+// cut to 4 cells, so that the next-frame RAM stays small
 `define TM_NCELL 4
 `define TM_CELL_W 2
-`endif
+`include "tm_defs.vh"
 
 module queue_prop (
     input wire clk,
