@@ -135,6 +135,7 @@ def main():
     known = known_failures(args.known)
 
     rows = []
+    begin = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, n, p, t, args.build, args.timeout) for n, p, t in todo]
         for future in futures:
@@ -153,8 +154,8 @@ def main():
     passed = sum(1 for r in rows if r[1] == "PASS")
     failed = len(rows) - passed
     known_failed = sum(1 for r in rows if r[1] != "PASS" and r[0] in known)
-    total = "formal: %d proofs, %d passed, %d failed (%d of them known)" % (len(rows), passed, failed,
-                                                                          known_failed)
+    total = "formal: %d proofs, %d passed, %d failed (%d of them known) in %.0f s" % (
+        len(rows), passed, failed, known_failed, time.time() - begin)
     print(total)
     with open(os.path.join(args.build, "summary.txt"), "w") as handle:
         for row in rows:
