@@ -263,6 +263,14 @@ The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the handshakes,
 one verdict per accepted LOOKUP within 14 cycles, issue spacing, a DEFER
 before the settlement it names, and a single valid copy of each source among
 the ways and the stash that an operation reads.
+``tm_dup_once_chk`` asserts that a LOOKUP never writes the table and that
+ring A and ring B deliver each source and number at most once, where a
+delivery is a NEW verdict with a good fate or a DEFER whose named frame
+failed.
+
+The parameters ``SETS``, ``WAYS``, ``STASH`` and ``WIN`` (256, 4, 16 and 64
+as shipped) build a small table for the formal proofs, which are listed in the
+Formal proofs datasheet.
 
 The Murphi model ``dv/murphi/dup_protocol.m`` checks the contract at message
 level: the frames of one ring source and of one source the node sends in,

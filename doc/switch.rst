@@ -484,7 +484,13 @@ flight, the committed cells and precharges within the shared pool, and the
 hazards of section 3.4. The reference counts and hold states are checked
 against shadow copies of every write, so a release that uses a count other
 than the last one written, or a held copy that starts or is discarded
-against its current state, fails.
+against its current state, fails. Further checkers follow the owner of every
+cell from its take by a writer to the return of its frame, the entry order of
+each class queue against a reference list, the head FIFO pointers and
+timestamp count, and the start of a complete top-class frame at a ring egress
+within ``MAX_LEN / 4 + 25`` cycles. The formal proofs of the head FIFO, the
+class queues, egress progress and the free list are listed in the Formal
+proofs datasheet.
 
 Built at 512 cells, the testbench passes 14 of its 16 tests.
 ``test_random_all_ports`` and ``test_strict_and_drr_shares`` expect no tail
