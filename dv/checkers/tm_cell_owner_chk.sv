@@ -102,11 +102,11 @@ module tm_cell_owner_chk (
   // ---------------------------------------------------------------------------
   a_take_free :
   assert property (@(posedge clk) disable iff (rst) !twice_reg)
-  else $error("tm_cell_owner_chk: a writer took a walk_cell that a writer or a frame holds");
+  else $error("tm_cell_owner_chk: a writer took a cell that a writer or a frame holds");
 
   a_free_once :
   assert property (@(posedge clk) disable iff (rst) !unowned_reg)
-  else $error("tm_cell_owner_chk: a returned frame holds a walk_cell that was free");
+  else $error("tm_cell_owner_chk: a returned frame holds a cell that was free");
 
   a_chain_to_tail :
   assert property (@(posedge clk) disable iff (rst) !off_chain_reg)
