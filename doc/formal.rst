@@ -37,12 +37,12 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 139 s in all.
+with three tasks in parallel, which took 190 s in all.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
 =========================  =====================================  ====================================  ===============  =============  ======  ======
-``axis_rx``                ``tm_axis_rx`` as shipped              no ``tready`` in reset or before      smtbmc yices     full, 20       pass    1 s
+``axis_rx``                ``tm_axis_rx`` as shipped              no ``tready`` in reset or before      smtbmc yices     full, 20       pass    2 s
                                                                   ``init_done``, internal valid held
                                                                   with a stable beat
 ``axis_tx_il``             ``tm_axis_tx``, interlink              ``tvalid`` held until ``tready``      smtbmc yices     full, 20       pass    1 s
@@ -50,7 +50,7 @@ Task                       Unit and size                          Property      
                                                                   in reset, no ``s_ready`` after it
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    11 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    12 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -59,30 +59,31 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     bounded, 14    fail    55 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     bounded, 14    fail    51 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     bounded, 14    fail    8 s
 ``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    12 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    61 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    55 s
                            ``tm_queue``, 4 cells                  within 24 cycles
 ``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
                            2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
                                                                   SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    44 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    41 s
                            sharing their set in both banks        number, exactly one once a good copy
                                                                   was judged inside the window and all
                                                                   is settled
-``buffer``                 ``tm_buffer``, 64 cells                a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    138 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    136 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    189 s
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 
 The harnesses of ``axis_tx``, ``queue``, ``egress``, ``dup_table`` and
-``buffer`` were also run once with a planted assertion that the trigger of
+``buffer_writers`` were also run once with a planted assertion that the trigger of
 their property never occurs (a held beat, a dequeue from a class of two cells,
 a wait above 20 cycles, a delivery, a settled pair delivered once, an append
 to the free list). Each of these failed,
@@ -176,11 +177,20 @@ state of every cell (free, held, or returned and waiting in the free FIFO)
 and counts the held and returning cells as they move.
 
 The initialization writes the 64 links one a cycle, so ``init_done`` rises at
-cycle 65 and the depth leaves 11 cycles of traffic. In them spares are popped
-and taken, frames are returned, and the first append of a returned frame to
-the free list is reached at cycle 73. A returned cell is appended at the tail
-of a 64-cell list, so it is not handed out again within the depth, and a
-longer run was not affordable (cycle 77 alone took over 2 minutes).
+cycle 65. ``buffer_writers`` lets all four writers take spares and leaves 11
+cycles of traffic. In them spares are popped and taken, frames are returned,
+and the first append of a returned frame to the free list is reached at cycle
+73, but no writer holds two spares yet. ``buffer_one_writer`` keeps writers 1
+to 3 idle, which makes each cycle cheaper, and reaches cycle 81, where writer
+0 takes its second spare. A returned cell is appended at the tail of a
+64-cell list, so it is not handed out again within either depth, and longer
+runs were not affordable (cycle 77 of ``buffer_writers`` alone took over 2
+minutes).
+
+A planted fault in a copy of ``tm_buffer`` that leaves a taken spare at the
+head of its spare FIFO is found by ``buffer_one_writer`` (a writer takes a
+held cell at cycle 80), not by ``buffer_writers``, and by the ownership
+checker of section 6 in ``test_random_all_ports`` of the ``switch`` suite.
 
 3. Known failures
 =================

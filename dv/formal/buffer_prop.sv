@@ -174,9 +174,16 @@ module buffer_prop (
       if (w_en[p]) assume (slot == p && init_done);
       if (w_link[p]) assume (w_en[p] && state_reg[addr_of[p]] == HELD && state_reg[next_of[p]] == HELD);
     end
+`ifdef BUFFER_ONE_WRITER
+    // writer 0 takes spares and returns frames, as do the egress releases,
+    // and the other writers stay idle with their spares full, which lets the
+    // run reach the second spare of writer 0
+    for (q = 1; q < NP; q = q + 1) assume (!fr_valid[q] && !spare_take[q] && !w_en[q]);
+`else
     // writer 0 and the egress releases return frames, the other writers
     // only take spares
     for (q = 1; q < NP; q = q + 1) assume (!fr_valid[q]);
+`endif
     for (q = 0; q < NR; q = q + 1) begin
       // a return is held with its fields until taken
       if (started_reg && fr_hold_reg[q] && !rst) begin
