@@ -59,10 +59,10 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     bounded, 14    fail    51 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    1 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
-``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     bounded, 14    fail    8 s
+``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
 ``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    12 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
@@ -192,24 +192,25 @@ head of its spare FIFO is found by ``buffer_one_writer`` (a writer takes a
 held cell at cycle 80), not by ``buffer_writers``, and by the ownership
 checker of section 6 in ``test_random_all_ports`` of the ``switch`` suite.
 
-3. Known failures
-=================
+3. Faults found
+===============
 
-The proofs below find a fault in the RTL. They stay in the target and are
-listed in ``dv/known_issues.txt``.
+The proofs below found a fault in the RTL, which was then fixed. They stay
+in the target.
 
 ==========================  =================================================================
 Task                        Case
 ==========================  =================================================================
-``head_fifo_ring_meta``,    ``meta_full`` compares ``meta_wp_reg - meta_rp_reg`` with the
-``head_fifo_stream_meta``   32-bit ``META_DEPTH``, so the 3-bit difference is taken in 32
-                            bits and the test never fires once ``meta_wp_reg`` has wrapped
+``head_fifo_ring_meta``,    ``meta_full`` compared ``meta_wp_reg - meta_rp_reg`` with the
+``head_fifo_stream_meta``   32-bit ``META_DEPTH``, so the 3-bit difference was taken in 32
+                            bits and the test never fired once ``meta_wp_reg`` had wrapped
                             below ``meta_rp_reg``. Trace of 10 cycles after reset: eight
                             one-beat frame starts are written while the writer pops four,
                             leaving ``meta_wp_reg`` at 0 and ``meta_rp_reg`` at 4.
-                            ``in_full`` stays low, a ninth frame start is taken without a
-                            pop, and its timestamp overwrites that of the oldest frame not
-                            yet read. The word FIFO itself never overflows.
+                            ``in_full`` stayed low, a ninth frame start was taken without a
+                            pop, and its timestamp overwrote that of the oldest frame not
+                            yet read. The difference is now a 3-bit wire, and both proofs
+                            close by induction.
 ==========================  =================================================================
 
 4. Not proved

@@ -7,12 +7,12 @@ stream_meta
 [options]
 ring: mode prove
 stream: mode prove
-ring_meta: mode bmc
-stream_meta: mode bmc
+ring_meta: mode prove
+stream_meta: mode prove
 ring: depth 4
 stream: depth 4
-ring_meta: depth 14
-stream_meta: depth 14
+ring_meta: depth 6
+stream_meta: depth 6
 
 [engines]
 smtbmc yices

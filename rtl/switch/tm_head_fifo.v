@@ -76,7 +76,8 @@ module tm_head_fifo #(
   wire [ PTR_W-1:0] used_b = wp_reg - bp_ptr_reg;
   wire              bp_keep = (bp_state_reg != BP_IDLE);
   wire [ PTR_W-1:0] used = (bp_keep && used_b > used_w) ? used_b : used_w;
-  wire              meta_full = (meta_wp_reg - meta_rp_reg) == META_DEPTH;
+  wire [       2:0] meta_used = meta_wp_reg - meta_rp_reg;
+  wire              meta_full = (meta_used == META_DEPTH);
 
   assign in_full = (used == DEPTH) || meta_full;
 
