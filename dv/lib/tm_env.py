@@ -206,6 +206,11 @@ class TopEnv:
         hi = await self.read(nm.counter_offset(port, index) + 4)
         return (hi & 0xFFFF) << 32 | lo
 
+    async def read_buf_free(self):
+        """BUF_FREE as (free cells now, fewest since the last read)."""
+        value = await self.read("BUF_FREE")
+        return value & 0xFFF, value >> 16 & 0xFFF
+
     async def read_drop(self, egress, klass):
         lo = await self.read(nm.drop_offset(egress, klass))
         hi = await self.read(nm.drop_offset(egress, klass) + 4)
@@ -286,13 +291,32 @@ class TopEnv:
                         break
         return sorted((cycle, local) for local, cycle in first.items())
 
+    def _departures(self, observed, commits):
+        """First and last cycle of every copy at its egress, matched against a model that admits all."""
+        probe = nm.NodeModel()
+        expected = probe.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(), commits=commits,
+                             writes=self.writes, resets=self.resets, inits=self.inits)
+        quiet = logging.getLogger("tm.departures")
+        quiet.setLevel(logging.CRITICAL + 1)
+        board = Scoreboard(quiet)
+        board.match(expected, observed, resets=self.resets[1:])
+        departures = {}
+        for egress in range(4):
+            for m in board.matched(egress):
+                first = m.observed.start
+                last = m.observed.end if m.observed.end is not None else first
+                if first is not None:
+                    departures[nm.book_key(m.expected)] = (first, last)
+        return departures
+
     def run_model(self):
         observed = self.observed()
         commits = self._commits(observed)
+        departures = self._departures(observed, commits)
         self.model = nm.NodeModel()
         expected = self.model.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
                                   commits=commits, writes=self.writes, resets=self.resets,
-                                  inits=self.inits)
+                                  inits=self.inits, departures=departures)
         return expected, observed
 
     async def check(self, name, counters=True, tshark=True, timestamps=True, tail_drop=()):
@@ -342,7 +366,8 @@ class TopEnv:
                 value = await self.read_drop(egress, klass)
                 wanted = self.model.drops[egress][klass]
                 if (egress, klass) in tail_drop:
-                    wanted = board.tail_dropped(egress, klass)
-                if value != wanted:
-                    board.error("tail drops at %s class %d read %d, expected %d"
-                                % (nm.PORT_NAMES[egress], klass, value, wanted))
+                    count = wanted.low + board.tail_dropped(egress, klass)
+                    wanted = nm.CounterRange(count, count)
+                if value not in wanted:
+                    board.error("tail drops at %s class %d read %d, expected %d..%d"
+                                % (nm.PORT_NAMES[egress], klass, value, wanted.low, wanted.high))

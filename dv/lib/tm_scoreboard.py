@@ -47,22 +47,44 @@ class Scoreboard:
         self.log.error(text)
 
     # matching ------------------------------------------------------------------
-    def _candidates(self, observed, pool):
-        out = []
+    @staticmethod
+    def _fits(observed, data, bad, prefix_ok):
+        if observed.egress in (nm.PORT_A, nm.PORT_B, nm.PORT_IL) and bool(observed.bad) != bool(bad):
+            if not (observed.truncated and prefix_ok):
+                return False
+        if observed.data == data:
+            return True
+        if prefix_ok and (observed.truncated or bad) and data.startswith(observed.data):
+            return True
+        return prefix_ok and observed.truncated and observed.data.startswith(data[:8])
+
+    @staticmethod
+    def _index(pool):
+        """Items by exact data, and the few that may also match a prefix or another form."""
+        exact = {}
+        loose = []
         for item in pool:
-            if item.get("used"):
+            x = item["x"]
+            exact.setdefault(x.data, []).append(item)
+            for data, _ in x.alternatives:
+                exact.setdefault(data, []).append(item)
+            if x.prefix_ok:
+                loose.append(item)
+        return exact, loose
+
+    def _candidates(self, observed, pool, index=None):
+        exact, loose = index if index is not None else self._index(pool)
+        out = []
+        seen = set()
+        for item in exact.get(observed.data, []) + loose:
+            if item.get("used") or id(item) in seen:
                 continue
+            seen.add(id(item))
             x = item["x"]
             if x.deadline is not None and observed.start is not None and observed.start > x.deadline:
                 continue
-            if observed.egress in (nm.PORT_A, nm.PORT_B, nm.PORT_IL) and bool(observed.bad) != bool(x.bad):
-                if not (observed.truncated and x.prefix_ok):
-                    continue
-            if observed.data == x.data:
-                out.append(item)
-            elif x.prefix_ok and (observed.truncated or x.bad) and x.data.startswith(observed.data):
-                out.append(item)
-            elif x.prefix_ok and observed.truncated and observed.data.startswith(x.data[:8]):
+            forms = [(x.data, x.bad, x.prefix_ok)] + [(data, bad, False) for data, bad in x.alternatives]
+            if any(self._fits(observed, data, bad, prefix_ok) for data, bad, prefix_ok in forms):
                 out.append(item)
         # host copies of one frame from A and B are alike once untagged, so the reported port picks
         if observed.egress == nm.PORT_HOST:
@@ -89,6 +111,7 @@ class Scoreboard:
         self.resets = sorted(resets)
         for egress in range(4):
             pool = [{"x": x} for x in expected if x.egress == egress]
+            index = self._index(pool)
             for o in observed_by_egress.get(egress, []):
                 # a frame cut by a reset is no frame of the model, so it is kept out of the matching
                 cut = self.cut_by_reset(o)
@@ -103,7 +126,7 @@ class Scoreboard:
                 if egress in (nm.PORT_IL, nm.PORT_HOST) and not o.sof:
                     self.error("%s frame without the start-of-frame bit on its first beat"
                                % nm.PORT_NAMES[egress])
-                candidates = self._candidates(o, pool)
+                candidates = self._candidates(o, pool, index)
                 if not candidates:
                     self.error("unexpected frame on %s at cycle %s: %d bytes%s%s %s"
                                % (nm.PORT_NAMES[egress], o.start, len(o.data),
@@ -277,10 +300,15 @@ class Scoreboard:
         if seq != h.seq or lsdu != h.lsdu or lane != (h.path & 1):
             self.error("tshark decodes %s as sequence %s, LSDU %s, lane %s; model %d, %d, %d"
                        % (where, seq, lsdu, lane, h.seq, h.lsdu, h.path & 1))
-        # a stomped frame keeps the LSDU size it arrived with, so the dissector's length check does not apply
+        # A stomped frame keeps the LSDU size it arrived with, so the dissector's length check does not
+        # apply. A frame that arrived with a wrong LSDU size is forwarded with it and must be flagged.
         showname = fields["hsr.lsdu_size"].get("showname", "")
-        if not m.observed.bad and "[correct]" not in showname:
+        data = m.observed.data
+        truthful = h.lsdu == max(len(data), 60) - (h.hsr_offset + 2)
+        if not m.observed.bad and truthful and "[correct]" not in showname:
             self.error("tshark flags the LSDU size of %s: %s" % (where, showname))
+        if not m.observed.bad and not truthful and "[correct]" in showname:
+            self.error("tshark takes the wrong LSDU size of %s as correct: %s" % (where, showname))
         if m.expected.local >= 0 and lane != egress:
             self.error("%s carries lane %s, expected the egress port's %d" % (where, lane, egress))
 

@@ -5,6 +5,8 @@ import struct
 import zlib
 from dataclasses import dataclass, field
 
+import switch_model as sm
+
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
@@ -47,8 +49,9 @@ CNT_UNTAGGED = 9
 CNT_OWN = 10
 CNT_BAD_PREAMBLE = 11
 CNT_SUPPRESSED = 12
+CNT_LENGTH_ERROR = 13
 COUNTER_NAMES = ("TX", "RX", "UNIQUE", "DUPLICATE", "WRONG_LAN", "FCS_ERROR", "RUNT",
-                 "OVERSIZE", "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED")
+                 "OVERSIZE", "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED", "LENGTH_ERROR")
 NCOUNT = len(COUNTER_NAMES)
 
 IRQ_INIT_DONE = 0
@@ -56,6 +59,17 @@ IRQ_TS_NOT_EMPTY = 1
 IRQ_TS_OVERFLOW = 2
 IRQ_EVICT = 3
 IRQ_TAIL_DROP = 4
+
+# Ring admission falls after the header is in (byte 32) and before the first
+# data may leave an idle egress (section 3.5), counted from the Start.
+ADMIT_EARLIEST = 10
+ADMIT_LATEST = 48
+
+# a stream frame is admitted within this many cycles of its last beat
+STREAM_ADMIT = 64
+
+# a copy discarded without being sent leaves its queue within this many cycles of its end
+DISCARD_CYCLES = 200
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -82,6 +96,7 @@ def _register_map():
         Register("AGING",           0x001C, "RW",  0x00000774, 0x0000FFFF),
         Register("SUPPRESS_AGE",    0x0020, "RW",  0x00000400, 0x0000FFFF),
         Register("SPECIAL_CLASS",   0x0024, "RW",  0x00000077, 0x00000077),
+        Register("BUF_FREE",        0x0028, "RO",  0x00000000, 0x0FFF0FFF),
     ]
     for n in range(4):
         regs.append(Register("HOST_ADDR_LO%d" % n, 0x0040 + 8 * n, "RW", 0, 0xFFFFFFFF))
@@ -279,6 +294,7 @@ class RingArrival:
     preamble_ok: bool = True
     xgmii_error: bool = False
     ident: object = None
+    bypass: object = None
 
 
 @dataclass
@@ -314,6 +330,19 @@ class Expected:
     local: int = -1
     prefix_ok: bool = False
     deadline: object = None
+    alternatives: list = field(default_factory=list)
+    length_error: bool = False
+    book: object = None
+
+
+def book_key(item):
+    """Key of one expected copy, the same in every run of the model over one stimulus."""
+    if item.book is not None:
+        return item.book
+    ident = item.ident
+    if ident is None:
+        ident = ("local", item.local)
+    return (item.egress, item.ingress, ident)
 
 
 @dataclass
@@ -343,6 +372,10 @@ class DupEntry:
 
 class AgingMargin(Exception):
     """A lookup fell where the entry may or may not have aged out."""
+
+
+class AdmissionMargin(Exception):
+    """A frame's outcome depends on admission timing that the specification leaves open."""
 
 
 class DuplicateTable:
@@ -426,6 +459,8 @@ class NodeModel:
         self.expected = []
         self.local_frames = []
         self.order = 0
+        self.departures = None
+        self.streams_seen = 0
         self.reset()
         self.finish_init()
 
@@ -433,7 +468,8 @@ class NodeModel:
     def reset(self):
         self.regs = {r.offset: r.reset for r in REGISTERS}
         self.counters = [[CounterRange() for _ in range(NCOUNT)] for _ in range(4)]
-        self.drops = [[0] * 8 for _ in range(4)]
+        self.drops = [[CounterRange() for _ in range(8)] for _ in range(4)]
+        self.book = sm.QueueBook()
         self.table = DuplicateTable()
         self.seq_counter = 0
         self.pending = {}
@@ -443,6 +479,7 @@ class NodeModel:
     def finish_init(self):
         self.init_done = True
         self.regs[REG["STATUS"]] |= 1
+        self.regs[REG["BUF_FREE"]] = sm.NCELL << 16 | sm.NCELL
         self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_INIT_DONE
 
     def write(self, offset, value, strb=0xF):
@@ -468,7 +505,7 @@ class NodeModel:
             egress, rest = divmod(offset - 0x1400, 0x40)
             klass, half = divmod(rest, 8)
             if egress < 4 and half in (0, 4):
-                value = self.drops[egress][klass]
+                value = self.drops[egress][klass].low
                 return value & 0xFFFFFFFF if half == 0 else (value >> 32) & 0xFFFF
             return 0
         reg = REG_BY_OFFSET.get(offset)
@@ -580,6 +617,18 @@ class NodeModel:
         klass = self.frame_class(port, h)
         ident = arrival.ident if arrival.ident is not None else (source, seq, port)
 
+        # charge and length (section 3.7)
+        window = (arrival.start + ADMIT_EARLIEST, arrival.start + ADMIT_LATEST)
+        arriving = arrival.end > window[1]
+        stated = sm.ring_charge(len(payload), h.lsdu, h.vlan, self.max_len, ended=False)
+        own = sm.cells_of(len(payload))
+        charge = (stated, stated) if arriving else (min(stated, own), max(stated, own))
+        outgrown = not oversize and sm.outgrows(len(payload), stated)
+        if outgrown and not arriving:
+            raise AdmissionMargin("frame of %d bytes from %s outgrows its LSDU size %d but may have ended "
+                                  "before admission" % (length, PORT_NAMES[port], h.lsdu))
+        cut = bytes(payload[:sm.cell_capacity(stated)]) if outgrown else None
+
         # forwarding
         suppressed = self.table.seen_on(source, seq, port)
         failed_at = self.failed_copies.get((source, seq, port))
@@ -594,18 +643,6 @@ class NodeModel:
             forward = False
         if suppressed:
             self._count(port, CNT_SUPPRESSED)
-        if forward:
-            if not failed:
-                self._expect(egress=other, data=payload, ingress=port, klass=klass, ident=ident)
-            else:
-                self._expect(egress=other, data=payload, required=False, bad=True, ingress=port,
-                             klass=klass, ident=ident, prefix_ok=oversize)
-
-        # host copy, exempt from the verdict
-        if (h.ptp or h.sup) and not failed and self.enabled(PORT_HOST):
-            self._expect(egress=PORT_HOST, data=strip_hsr(payload), ingress=port, klass=klass,
-                         kind=KIND_PTP if h.ptp else KIND_SUP, sfd_cycle=arrival.start + 1,
-                         sfd_lane=3, ident=ident)
 
         # delivery verdict
         deliverable = (h.multicast or self.addressed_here(h)) and not h.sup and self.enabled(PORT_IL)
@@ -615,13 +652,120 @@ class NodeModel:
             state = "held"
         else:
             state = verdict
-        record = {"port": port, "state": state, "failed": failed, "deliverable": deliverable,
+        il_copy = deliverable and state in ("new", "held")
+        host_copy = (h.ptp or h.sup) and self.enabled(PORT_HOST)
+        may_bypass = self._may_bypass(arrival, (other, port, ident), window)
+
+        # a frame that outgrows its charge fails when a copy of it is buffered
+        length_error = False
+        if outgrown and not failed:
+            buffered = il_copy or host_copy or (forward and not may_bypass)
+            if buffered:
+                length_error = True
+                failed = True
+                self._count(port, CNT_LENGTH_ERROR)
+            elif forward:
+                raise AdmissionMargin("frame from %s outgrows its LSDU size %d and its only copy may take "
+                                      "the bypass" % (PORT_NAMES[port], h.lsdu))
+            else:
+                self._count(port, CNT_LENGTH_ERROR, 0, 1)
+        elif outgrown:
+            self._count(port, CNT_LENGTH_ERROR, 0, 1)
+
+        intact = not failed
+
+        # interlink copy, admitted at the decision like the others
+        il_outcome = None
+        if il_copy:
+            il_outcome = self._admit(PORT_IL, klass, charge, window, port, (PORT_IL, port, ident), arrival.end)
+            if il_outcome == "either":
+                raise AdmissionMargin("interlink copy of %s may or may not be tail-dropped" % (ident,))
+            if il_outcome == "drop":
+                failed = True
+
+        if forward:
+            outcome = self._admit(other, klass, charge, window, port, (other, port, ident), arrival.end,
+                                  may_bypass)
+            if outcome != "drop":
+                required = outcome == "admit"
+                if length_error and may_bypass:
+                    item = self._expect(egress=other, data=payload, required=required, ingress=port, klass=klass,
+                                        ident=ident, alternatives=[(cut, True)])
+                    item.length_error = True
+                elif length_error:
+                    item = self._expect(egress=other, data=cut, required=required, bad=True, ingress=port,
+                                        klass=klass, ident=ident)
+                    item.length_error = True
+                elif intact:
+                    self._expect(egress=other, data=payload, required=required, ingress=port, klass=klass,
+                                 ident=ident)
+                else:
+                    self._expect(egress=other, data=payload, required=False, bad=True, ingress=port,
+                                 klass=klass, ident=ident, prefix_ok=oversize or outgrown)
+
+        # host copy, exempt from the verdict
+        if host_copy:
+            self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident), arrival.end)
+            if intact:
+                self._expect(egress=PORT_HOST, data=strip_hsr(payload), ingress=port, klass=klass,
+                             kind=KIND_PTP if h.ptp else KIND_SUP, sfd_cycle=arrival.start + 1,
+                             sfd_lane=3, ident=ident)
+
+        record = {"port": port, "state": state, "failed": failed, "deliverable": deliverable and il_outcome != "drop",
                   "payload": payload, "klass": klass, "ident": ident, "holders": [],
-                  "oversize": oversize}
+                  "oversize": oversize, "length_error": length_error, "cut": cut, "outgrown": outgrown}
         if state == "held":
             first["holders"].append(record)
         self.pending[key] = record
         return record
+
+    # queues ---------------------------------------------------------------------
+    def queue_regs(self):
+        rows = []
+        for egress in range(4):
+            row = []
+            for klass in range(8):
+                value = self.regs[0x100 + 0x20 * egress + 4 * klass]
+                row.append((value & 0xFFF, value >> 16 & 0xFFF))
+            rows.append(row)
+        return rows
+
+    def _may_bypass(self, arrival, key, window):
+        if arrival.bypass is False:
+            return False
+        seen = self.departures.get(key) if self.departures else None
+        # a copy that left after the bypass would have sent it was buffered
+        return seen is None or seen[0] <= window[1]
+
+    def _departure(self, key, admit_low, end):
+        seen = self.departures.get(key) if self.departures else None
+        if seen is not None:
+            return seen
+        return (admit_low, end + DISCARD_CYCLES)
+
+    def _admit(self, egress, klass, charge, window, ingress, key, end, may_bypass=False):
+        """Tail-drop outcome of one ring copy, 'admit', 'drop' or 'either', with its charge booked.
+
+        Without observed departures the model admits every copy."""
+        if self.departures is None:
+            return "admit"
+        departure = self._departure(key, window[0], end)
+        outcome = self.book.decide(egress, klass, charge, window, ingress, self.queue_regs())
+        if may_bypass and outcome != "admit":
+            # a copy that takes the bypass is not charged, and the bypass needs empty queues
+            busy = any(e.egress == egress and self.book._present(e, window, ingress, True)
+                       for e in self.book.entries)
+            if not busy:
+                outcome = "either"
+        if outcome == "drop":
+            self.drops[egress][klass].add(1)
+            self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_TAIL_DROP
+            return outcome
+        if outcome == "either":
+            self.drops[egress][klass].add(0, 1)
+        low = 0 if may_bypass or outcome == "either" else charge[0]
+        self.book.add(egress, klass, (low, charge[1]), window, departure, ingress)
+        return outcome
 
     def _ring_end(self, arrival, record):
         if record is None:
@@ -653,7 +797,12 @@ class NodeModel:
         if outcome != "new" or not record["deliverable"]:
             return
         untagged = strip_hsr(record["payload"])
-        if not failed:
+        if record["length_error"]:
+            item = self._expect(egress=PORT_IL, data=strip_hsr(record["cut"]), bad=True,
+                                required=record["state"] != "held", ingress=port, klass=record["klass"],
+                                ident=record["ident"], prefix_ok=record["state"] == "held")
+            item.length_error = True
+        elif not failed:
             h = parse(record["payload"])
             self._expect(egress=PORT_IL, data=untagged, ingress=port, klass=record["klass"],
                          ident=record["ident"], key=("deliver", h.sa, h.seq))
@@ -688,12 +837,25 @@ class NodeModel:
             self._count(port, CNT_OVERSIZE)
             return
         h = parse(data)
+        number = self.streams_seen
+        self.streams_seen += 1
+        ident = arrival.ident if arrival.ident is not None else ("stream", port, number)
+        window = (arrival.end, arrival.end + STREAM_ADMIT)
+        charge = (sm.cells_of(len(data)),) * 2
+
+        def book(item):
+            item.book = (item.egress, port, ident)
+            if self.departures is not None:
+                self.book.add(item.egress, item.klass, charge, window,
+                              self._departure(item.book, window[0], arrival.end), port)
+            return item
+
         if port == PORT_HOST and not arrival.redundant:
             for egress in (PORT_A, PORT_B, PORT_IL):
                 if arrival.raw_mask >> egress & 1 and self.enabled(egress):
                     out = pad60(data) if egress != PORT_IL else data
-                    self._expect(egress=egress, data=out, ingress=port, klass=arrival.klass,
-                                 ident=arrival.ident)
+                    book(self._expect(egress=egress, data=out, ingress=port, klass=arrival.klass,
+                                      ident=arrival.ident))
             return
         klass = arrival.klass if port == PORT_HOST else self.frame_class(port, h)
         index = len(self.local_frames)
@@ -704,7 +866,7 @@ class NodeModel:
             if self.enabled(egress):
                 item = self._expect(egress=egress, data=wildcard_seq(pad60(insert_hsr(data, 0, 0))),
                                     ingress=port, klass=klass, ident=arrival.ident, local=index)
-                local["expects"].append(item)
+                local["expects"].append(book(item))
         return local
 
     def _commit(self, local):
@@ -717,12 +879,16 @@ class NodeModel:
         self.table.mark(local["source"], seq)
 
     # event loop ----------------------------------------------------------------
-    def run(self, ring=(), streams=(), commits=(), writes=(), resets=(), inits=()):
+    def run(self, ring=(), streams=(), commits=(), writes=(), resets=(), inits=(), departures=None):
         """Process every transaction in cycle order and return the expected egress frames.
 
         commits holds (cycle, local index) pairs: the cycle a ring egress first committed
         to each local frame, which the scheduler decides and the model takes as given.
+        departures maps the book key of each copy seen at an egress to its (first, last)
+        cycle there. With it the model books queue charges and decides tail drops, and
+        without it every ring copy is admitted.
         """
+        self.departures = departures
         events = []
         for arrival in ring:
             h = parse(arrival.data[:-4]) if len(arrival.data) >= 18 else None

@@ -12,8 +12,9 @@ from collections import deque
 # -----------------------------------------------------------------------------
 PORTS = 4
 CLASSES = 8
-PORT_COUNTERS = 13
+PORT_COUNTERS = 14
 TS_DEPTH = 16
+NCELL = 2048
 
 # read-write registers: offset -> (mask, reset)
 RW = {
@@ -48,6 +49,7 @@ for _p in range(PORTS):
 ID = 0x0000
 VERSION = 0x0004
 STATUS = 0x0008
+BUF_FREE = 0x0028
 PHC_CMD = 0x0200
 PHC_LATCH = (0x0220, 0x0224, 0x0228, 0x022C)
 IRQ_STATUS = 0x0300
@@ -68,7 +70,7 @@ MASK48 = (1 << 48) - 1
 
 # counter names of section 4.8, in index order
 PORT_COUNTER_NAMES = ["TX", "RX", "UNIQUE", "DUPLICATE", "WRONG_LAN", "FCS_ERROR", "RUNT", "OVERSIZE",
-                      "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED"]
+                      "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED", "LENGTH_ERROR"]
 
 
 def port_counter_offset(port, index):
@@ -126,6 +128,8 @@ class RegsModel:
         self.init_done = 0
         self.fifo = deque()
         self.phc_commands = []
+        self.free_cells = 0
+        self.fewest_free = 0
 
     # -- accesses ------------------------------------------------------------
     def write(self, address, data, strb=0xF):
@@ -152,6 +156,10 @@ class RegsModel:
             return 0x00010000
         if address == STATUS:
             return self.init_done
+        if address == BUF_FREE:
+            value = self.fewest_free << 16 | self.free_cells
+            self.fewest_free = self.free_cells
+            return value
         if address in PHC_LATCH:
             seconds, nanoseconds, fraction = time_fields(self.latch_time)
             return (seconds >> 32, seconds & 0xFFFFFFFF, nanoseconds, fraction)[PHC_LATCH.index(address)]
@@ -189,7 +197,15 @@ class RegsModel:
     def set_init_done(self, value):
         if value and not self.init_done:
             self.irq_status |= IRQ_INIT
+            self.free_cells = self.fewest_free = NCELL
         self.init_done = value
+
+    def take_cells(self, count):
+        self.free_cells -= count
+        self.fewest_free = min(self.fewest_free, self.free_cells)
+
+    def return_cells(self, count):
+        self.free_cells += count
 
     def evict(self):
         self.count(EVICT_OFFSET)
@@ -228,7 +244,7 @@ class RegsModel:
         return high >> 31, ((high & 0xFFFF) << 32) | self.regs[0x0040 + 8 * index]
 
     def defined_offsets(self):
-        offsets = set(RW) | {ID, VERSION, STATUS, IRQ_STATUS, TS_COUNT, TS_INFO, TS_SEC_HI, TS_SEC_LO, TS_NS}
+        offsets = set(RW) | {ID, VERSION, STATUS, BUF_FREE, IRQ_STATUS, TS_COUNT, TS_INFO, TS_SEC_HI, TS_SEC_LO, TS_NS}
         offsets |= set(PHC_LATCH)
         for offset in self.counters:
             offsets |= {offset, offset + 4}

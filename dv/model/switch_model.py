@@ -192,3 +192,156 @@ def drr_shares(quanta, backlogged):
     """Long-run byte shares of the backlogged DRR classes."""
     total = sum(quanta[c] for c in backlogged)
     return {c: quanta[c] / total for c in backlogged}
+
+
+# -----------------------------------------------------------------------------
+# Buffer charge
+# -----------------------------------------------------------------------------
+MIN_LSDU = 6
+MIN_FRAME = 60
+
+
+def cell_capacity(cells):
+    """Frame bytes that fit in `cells` cells behind the timestamp prefix."""
+    return CELL_BYTES - META_BYTES + CELL_BYTES * (cells - 1)
+
+
+def stated_length(lsdu, vlan):
+    """Frame length without FCS that an HSR tag states, or None for an LSDU size below 6."""
+    if lsdu < MIN_LSDU:
+        return None
+    return max(MIN_FRAME, lsdu + (18 if vlan else 14))
+
+
+def ring_charge(length, lsdu, vlan, max_len, ended):
+    """Cells charged to each buffered copy of a ring frame of `length` bytes without FCS.
+
+    max_len is the MAX_LEN register (with FCS). A frame that has ended at admission
+    is charged its own cells, one still arriving the cells of its stated length."""
+    if ended:
+        return cells_of(length)
+    stated = stated_length(lsdu, vlan)
+    if stated is None or stated > max_len - 4:
+        stated = max_len - 4
+    return cells_of(stated)
+
+
+def outgrows(length, charge):
+    """True when a frame of `length` bytes needs more cells than it was charged."""
+    return cells_of(length) > charge
+
+
+# -----------------------------------------------------------------------------
+# Stream admission
+# -----------------------------------------------------------------------------
+def max_frame_cells(max_len):
+    return cells_of(max_len - 4)
+
+
+def stream_admissible(port, klass, egresses, occupancy, queues, shared_free, max_len):
+    """Whether s_il or s_host may take the first beat of a frame now.
+
+    occupancy[e][c] holds the cells charged to queue (e, c), queues[e][c] its
+    (reservation, limit). An interlink frame is checked against every class of
+    each egress, a host frame against its own class and the classes above it."""
+    frame = max_frame_cells(max_len)
+    classes = range(8) if port == PORT_IL else [klass]
+    for egress in egresses:
+        for c in classes:
+            reservation, limit = queues[egress][c]
+            held = occupancy[egress][c]
+            if held + frame > limit:
+                return False
+            if held + frame > reservation and shared_free < frame:
+                return False
+        above = range(8) if port == PORT_IL else range(klass, 8)
+        if sum(occupancy[egress][c] for c in above) > 2 * frame:
+            return False
+    return True
+
+
+# -----------------------------------------------------------------------------
+# Queue book
+# -----------------------------------------------------------------------------
+NEVER = float("inf")
+
+
+class QueueEntry:
+
+    def __init__(self, egress, klass, charge, admit, depart, ingress, order):
+        self.egress = egress
+        self.klass = klass
+        self.charge = charge
+        self.admit = admit
+        self.depart = depart
+        self.ingress = ingress
+        self.order = order
+
+
+class QueueBook:
+    """Charges held by each egress queue, with the uncertainty of the cycle of
+    each admission and departure, so that a tail-drop decision is made only
+    where every timing inside those windows gives the same answer.
+
+    charge and the windows are (low, high) pairs. Admissions of one ingress
+    port are taken in arrival order."""
+
+    def __init__(self, total=NCELL):
+        self.total = total
+        self.entries = []
+        self.order = 0
+
+    def clear(self):
+        self.entries = []
+
+    def _present(self, entry, window, ingress, surely):
+        low, high = window
+        earlier_same_port = entry.ingress == ingress and entry.ingress in (PORT_A, PORT_B)
+        if surely:
+            admitted = earlier_same_port or entry.admit[1] < low
+            return admitted and entry.depart[0] > high
+        admitted = earlier_same_port or entry.admit[0] <= high
+        return admitted and entry.depart[1] > low
+
+    def occupancy(self, egress, klass, window, ingress, surely):
+        index = 0 if surely else 1
+        return sum(e.charge[index] for e in self.entries
+                   if e.egress == egress and e.klass == klass and self._present(e, window, ingress, surely))
+
+    def shared_used(self, queues, window, ingress, surely):
+        index = 0 if surely else 1
+        used = 0
+        for egress in range(4):
+            for klass in range(8):
+                held = sum(e.charge[index] for e in self.entries
+                           if e.egress == egress and e.klass == klass
+                           and self._present(e, window, ingress, surely))
+                used += max(0, held - queues[egress][klass][0])
+        return used
+
+    @staticmethod
+    def fits(held, charge, reservation, limit, shared_room):
+        if held + charge <= reservation:
+            return True
+        return held + charge <= limit and shared_room >= held + charge - max(reservation, held)
+
+    def decide(self, egress, klass, charge, window, ingress, queues):
+        """'admit', 'drop' or 'either' for a ring copy; charge and window are (low, high)."""
+        reservation, limit = queues[egress][klass]
+        shared = self.total - sum(queues[e][c][0] for e in range(4) for c in range(8))
+        outcomes = set()
+        for surely, amount in ((True, charge[0]), (False, charge[1])):
+            held = self.occupancy(egress, klass, window, ingress, surely)
+            room = shared - self.shared_used(queues, window, ingress, surely)
+            outcomes.add(self.fits(held, amount, reservation, limit, room))
+        if outcomes == {True}:
+            return "admit"
+        if outcomes == {False}:
+            return "drop"
+        return "either"
+
+    def add(self, egress, klass, charge, admit, depart, ingress):
+        self.order += 1
+        entry = QueueEntry(egress, klass, charge, admit, depart, ingress, self.order)
+        self.entries.append(entry)
+        return entry

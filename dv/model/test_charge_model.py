@@ -1,0 +1,255 @@
+# =============================================================================
+# test_charge_model.py : self-tests of the buffer charge and admission models
+# =============================================================================
+import struct
+
+import pytest
+
+import node_model as nm
+import regs_model as rm
+import switch_model as sm
+from node_model import PORT_A, PORT_B, PORT_HOST, PORT_IL, REG, NodeModel, RingArrival
+
+OWN = bytes.fromhex("02AA00000001")
+PEER = bytes.fromhex("02BB00000002")
+GROUP = bytes.fromhex("01005E000001")
+MAX_LEN = 1528
+QUEUES = [[(0, 2047)] * 7 + [(52, 2047)] for _ in range(4)]
+
+
+def frame(length, lsdu=None, seq=1, path=0, vlan=None, src=PEER):
+    """HSR frame of length bytes without FCS, with the LSDU size given or the true one."""
+    head = GROUP + src + (struct.pack(">HH", nm.ETYPE_VLAN, vlan) if vlan is not None else b"")
+    offset = len(head)
+    true = max(length, 60) - (offset + 2)
+    tag = struct.pack(">HHH", nm.ETYPE_HSR, (path << 12) | (true if lsdu is None else lsdu), seq)
+    body = struct.pack(">H", 0x88B5) + bytes((7 * i) & 0xFF for i in range(length - offset - 8))
+    data = head + tag + body
+    assert len(data) == length
+    return data + nm.fcs_bytes(data)
+
+
+def arrival(port, wire, start, ident=None, bypass=None):
+    cycles = (len(wire) + 8 + 3) // 4
+    return RingArrival(port=port, data=wire, start=start, end=start + cycles, ident=ident, bypass=bypass)
+
+
+def node():
+    model = NodeModel()
+    model.write(REG["CTRL"], nm.CTRL_ALL)
+    model.set_own_mac(OWN)
+    return model
+
+
+def on(expected, egress):
+    return [e for e in expected if e.egress == egress]
+
+
+# -----------------------------------------------------------------------------
+# Charge arithmetic
+# -----------------------------------------------------------------------------
+def test_cells_and_capacity_agree():
+    for cells in range(1, 30):
+        capacity = sm.cell_capacity(cells)
+        assert sm.cells_of(capacity) == cells
+        assert sm.cells_of(capacity + 1) == cells + 1
+    assert sm.cells_of(44) == 1 and sm.cells_of(45) == 2 and sm.cells_of(60) == 2
+
+
+def test_stated_length():
+    assert sm.stated_length(46, False) == 60
+    assert sm.stated_length(10, False) == 60
+    assert sm.stated_length(1000, False) == 1014
+    assert sm.stated_length(1000, True) == 1018
+    assert sm.stated_length(5, False) is None
+    assert sm.stated_length(0, True) is None
+
+
+def test_ring_charge():
+    maximum = sm.cells_of(MAX_LEN - 4)
+    assert maximum == 25
+    assert sm.ring_charge(1000, 1000 - 14, False, MAX_LEN, ended=False) == sm.cells_of(1000)
+    assert sm.ring_charge(1000, 0, False, MAX_LEN, ended=False) == maximum
+    assert sm.ring_charge(1000, 3000, False, MAX_LEN, ended=False) == maximum
+    assert sm.ring_charge(1000, 1600, False, MAX_LEN, ended=False) == maximum
+    assert sm.ring_charge(1000, 0, False, MAX_LEN, ended=True) == sm.cells_of(1000)
+    assert sm.ring_charge(1000, 0, False, 200, ended=False) == sm.cells_of(196)
+    short = 1000 - 64 - 14
+    assert sm.ring_charge(1000, short, False, MAX_LEN, ended=False) == sm.cells_of(1000) - 1
+    assert sm.outgrows(1000, sm.cells_of(1000) - 1)
+    assert not sm.outgrows(1000, sm.cells_of(1000))
+
+
+# -----------------------------------------------------------------------------
+# Stream admission
+# -----------------------------------------------------------------------------
+def empty():
+    return [[0] * 8 for _ in range(4)]
+
+
+def test_host_top_class_admitted_while_class_0_backed_up():
+    occupancy = empty()
+    occupancy[PORT_B][0] = 3 * 25
+    free = 2048 - 75
+    assert not sm.stream_admissible(PORT_HOST, 0, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
+    assert sm.stream_admissible(PORT_HOST, 7, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
+    assert sm.stream_admissible(PORT_HOST, 3, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
+    assert not sm.stream_admissible(PORT_IL, 7, [PORT_A, PORT_B], occupancy, QUEUES, free, MAX_LEN)
+    assert sm.stream_admissible(PORT_IL, 0, [PORT_A], occupancy, QUEUES, free, MAX_LEN)
+
+
+def test_host_class_limit_and_pool():
+    occupancy = empty()
+    queues = [list(row) for row in QUEUES]
+    queues[PORT_A][2] = (0, 24)
+    assert not sm.stream_admissible(PORT_HOST, 2, [PORT_A], occupancy, queues, 2048, MAX_LEN)
+    assert sm.stream_admissible(PORT_HOST, 2, [PORT_B], occupancy, queues, 2048, MAX_LEN)
+    assert not sm.stream_admissible(PORT_HOST, 1, [PORT_A], occupancy, queues, 10, MAX_LEN)
+    assert sm.stream_admissible(PORT_HOST, 7, [PORT_A], occupancy, queues, 10, MAX_LEN)
+    occupancy[PORT_A][7] = 2 * 25 + 1
+    assert not sm.stream_admissible(PORT_HOST, 7, [PORT_A], occupancy, queues, 2048, MAX_LEN)
+
+
+# -----------------------------------------------------------------------------
+# Queue book
+# -----------------------------------------------------------------------------
+def test_book_decides_only_when_timing_agrees():
+    queues = [list(row) for row in QUEUES]
+    queues[PORT_B][0] = (0, 4)
+    book = sm.QueueBook()
+    book.add(PORT_B, 0, (2, 2), (100, 110), (500, 520), PORT_A)
+    assert book.decide(PORT_B, 0, (2, 2), (120, 130), PORT_A, queues) == "admit"
+    book.add(PORT_B, 0, (2, 2), (120, 130), (600, 620), PORT_A)
+    assert book.decide(PORT_B, 0, (2, 2), (140, 150), PORT_A, queues) == "drop"
+    assert book.decide(PORT_B, 0, (2, 2), (700, 720), PORT_A, queues) == "admit"
+    assert book.decide(PORT_B, 0, (3, 3), (590, 610), PORT_A, queues) == "either"
+    assert book.decide(PORT_B, 0, (2, 2), (590, 610), PORT_A, queues) == "admit"
+    assert book.decide(PORT_B, 0, (2, 2), (140, 150), PORT_IL, queues) == "drop"
+    assert book.decide(PORT_B, 1, (2, 2), (140, 150), PORT_A, queues) == "admit"
+
+
+def test_book_reservation_and_shared_pool():
+    queues = [[(0, 2047)] * 8 for _ in range(4)]
+    queues[PORT_A][1] = (2000, 2047)
+    book = sm.QueueBook()
+    book.add(PORT_B, 0, (40, 40), (0, 10), (1000, 1000), PORT_A)
+    assert book.decide(PORT_B, 0, (9, 9), (20, 30), PORT_A, queues) == "drop"
+    assert book.decide(PORT_B, 0, (8, 8), (20, 30), PORT_A, queues) == "admit"
+    assert book.decide(PORT_A, 1, (25, 25), (20, 30), PORT_B, queues) == "admit"
+
+
+# -----------------------------------------------------------------------------
+# BUF_FREE
+# -----------------------------------------------------------------------------
+def test_buf_free_low_water_restarts_on_read():
+    regs = rm.RegsModel()
+    assert regs.read(rm.BUF_FREE) == 0
+    regs.set_init_done(1)
+    assert regs.read(rm.BUF_FREE) == 2048 << 16 | 2048
+    regs.take_cells(30)
+    regs.take_cells(5)
+    regs.return_cells(30)
+    assert regs.read(rm.BUF_FREE) == (2048 - 35) << 16 | (2048 - 5)
+    assert regs.read(rm.BUF_FREE) == (2048 - 5) << 16 | (2048 - 5)
+    regs.return_cells(5)
+    assert regs.read(rm.BUF_FREE) == (2048 - 5) << 16 | 2048
+    assert rm.BUF_FREE in regs.defined_offsets()
+    assert rm.port_counter_offset(3, 13) == 0x1000 + 0x180 + 0x68
+
+
+def test_node_registers_for_charge():
+    model = NodeModel()
+    assert model.read(REG["BUF_FREE"]) == 2048 << 16 | 2048
+    model.reset()
+    assert model.read(REG["BUF_FREE"]) == 0
+    assert nm.COUNTER_NAMES[nm.CNT_LENGTH_ERROR] == "LENGTH_ERROR" and nm.NCOUNT == 14
+
+
+# -----------------------------------------------------------------------------
+# LSDU size at the node
+# -----------------------------------------------------------------------------
+def test_lsdu_one_cell_short_is_cut_and_failed():
+    model = node()
+    length = 1000
+    short = frame(length, lsdu=length - 14 - 64)
+    copy = frame(length, path=1)
+    expected = model.run(ring=[arrival(PORT_A, short, 0, "short", bypass=False),
+                               arrival(PORT_B, copy, 600, "copy")])
+    capacity = sm.cell_capacity(sm.cells_of(length) - 1)
+    forward = on(expected, PORT_B)
+    assert len(forward) == 1 and forward[0].bad and forward[0].required
+    assert forward[0].data == short[:capacity]
+    delivered = on(expected, PORT_IL)
+    assert [(e.ident, e.bad, e.required) for e in delivered] == [("short", True, True), ("copy", False, True)]
+    assert delivered[0].data == nm.strip_hsr(short[:capacity])
+    assert model.counters[PORT_A][nm.CNT_LENGTH_ERROR].low == 1
+    assert model.counters[PORT_B][nm.CNT_LENGTH_ERROR].high == 0
+    # the later copy is forwarded, because the cut one was not recorded as received intact
+    assert [e.ident for e in on(expected, PORT_A)] == ["copy"]
+
+
+def test_lsdu_short_forward_may_take_bypass():
+    model = node()
+    length = 800
+    short = frame(length, lsdu=length - 14 - 64)
+    expected = model.run(ring=[arrival(PORT_A, short, 0, "short")])
+    forward = on(expected, PORT_B)
+    assert len(forward) == 1 and not forward[0].bad and forward[0].data == short[:-4]
+    assert forward[0].alternatives == [(short[:sm.cell_capacity(sm.cells_of(length) - 1)], True)]
+
+
+def test_lsdu_short_on_frame_ended_before_admission_is_refused():
+    model = node()
+    short = frame(120, lsdu=20)
+    with pytest.raises(nm.AdmissionMargin):
+        model.run(ring=[arrival(PORT_A, short, 0, "short")])
+
+
+def test_lsdu_short_only_forward_copy_undecided():
+    model = node()
+    unicast = bytearray(frame(900, lsdu=900 - 14 - 64))
+    unicast[0] = 0x02
+    unicast = bytes(unicast[:-4]) + nm.fcs_bytes(bytes(unicast[:-4]))
+    with pytest.raises(nm.AdmissionMargin):
+        model.run(ring=[arrival(PORT_A, unicast, 0, "unicast")])
+
+
+@pytest.mark.parametrize("lsdu", [0, 5, 1400, 4000])
+def test_lsdu_large_or_zero_sent_whole(lsdu):
+    model = node()
+    wire = frame(700, lsdu=lsdu)
+    expected = model.run(ring=[arrival(PORT_A, wire, 0, "big")])
+    assert [(e.egress, e.bad, e.data) for e in expected] == [(PORT_B, False, wire[:-4]),
+                                                            (PORT_IL, False, nm.strip_hsr(wire[:-4]))]
+    assert model.counters[PORT_A][nm.CNT_LENGTH_ERROR].high == 0
+
+
+def test_zero_lsdu_charged_as_maximum_frame():
+    """A queue of 24 cells takes the true frame but not the one charged 25 cells."""
+    model = node()
+    model.write(0x100 + 0x20 * PORT_IL, 24 << 16)
+    model.write(0x100 + 0x20 * PORT_B, 24 << 16)
+    true = frame(700, seq=1)
+    zero = frame(700, lsdu=0, seq=2)
+    arrivals = [arrival(PORT_A, true, 0, "true", bypass=False), arrival(PORT_A, zero, 2000, "zero", bypass=False)]
+    departures = {(PORT_B, PORT_A, "true"): (100, 300), (PORT_IL, PORT_A, "true"): (100, 300)}
+    expected = model.run(ring=arrivals, departures=departures)
+    assert [(e.egress, e.ident) for e in expected] == [(PORT_B, "true"), (PORT_IL, "true")]
+    assert model.drops[PORT_B][0].low == 1 and model.drops[PORT_IL][0].low == 1
+    # the dropped interlink copy fails the frame, so its number is not recorded
+    again = model.run(ring=[arrival(PORT_B, frame(700, lsdu=0, seq=2, path=1), 4000, "again", bypass=False)],
+                      departures=departures)
+    assert ("again" in [e.ident for e in again if e.egress == PORT_A])
+
+
+def test_tail_drop_small_limit_fit():
+    """Back-to-back minimum frames into a class queue of 4 cells that is not served meanwhile."""
+    model = node()
+    model.write(0x100 + 0x20 * PORT_B, 4 << 16)
+    arrivals = [arrival(PORT_A, frame(60, seq=n), 21 * n, ("burst", n)) for n in range(30)]
+    departures = {(PORT_B, PORT_A, ("burst", n)): (5000 + 30 * n, 5020 + 30 * n) for n in range(2)}
+    departures.update({(PORT_IL, PORT_A, ("burst", n)): (30 + 21 * n, 50 + 21 * n) for n in range(30)})
+    expected = model.run(ring=arrivals, departures=departures)
+    assert [e.ident for e in on(expected, PORT_B)] == [("burst", 0), ("burst", 1)]
+    assert model.drops[PORT_B][0].low == model.drops[PORT_B][0].high == 28
+    assert len(on(expected, PORT_IL)) == 30
