@@ -125,3 +125,17 @@ def ident_of(data):
 def tag_key(data):
     """Tagged frame with path and number cleared, a key also for frames too short to hold an identifier."""
     return nm.wildcard_seq(bytes(data))
+
+
+def with_lsdu(data, lsdu):
+    """The same HSR frame with its LSDU size field set to lsdu."""
+    out = bytearray(data)
+    h = nm.parse(bytes(out))
+    offset = h.hsr_offset + 2
+    out[offset:offset + 2] = struct.pack(">H", (h.path << 12) | (lsdu & 0xFFF))
+    return bytes(out)
+
+
+def true_lsdu(data):
+    h = nm.parse(bytes(data))
+    return max(len(data), 60) - (h.hsr_offset + 2)

@@ -1,0 +1,235 @@
+# =============================================================================
+# test_top_charge.py : buffer charge, LSDU size, BUF_FREE and host admission
+# =============================================================================
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import node_model as nm
+import switch_model as sm
+import tm_topframes as tf
+from tm_env import TopEnv
+from tm_fabric import host_sideband
+
+PEER = bytes.fromhex("02BB00000071")
+OTHER_NODE = bytes.fromhex("02CC00000003")
+FABRIC = bytes.fromhex("02EE000000E0")
+GROUP = "01:00:5e:00:00:01"
+HOST_FRAME = 1514
+
+
+def queue_offset(egress, klass):
+    return 0x0100 + 0x20 * egress + 4 * klass
+
+
+async def busy_egress_b(env, count, ident_base):
+    """Queue host frames for B and wait until the first is on the wire, so B is not idle."""
+    side = host_sideband(port_mask=0b010, klass=0)
+    for n in range(count):
+        env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, HOST_FRAME, ident_base + n), sideband=side)
+    dut = env.dut
+    for _ in range(4000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.xgmii_b_txc.value) != 0xF:
+            break
+    else:
+        raise AssertionError("stimulus: host frames never reached ring B")
+    await RisingEdge(dut.clk)
+
+
+async def check_buffer_empty(env, label):
+    """After a drain the free count is the model's idle figure, and a second read restarts the low-water mark."""
+    idle = env.model.read(nm.REG["BUF_FREE"])
+    now, fewest = await env.read_buf_free()
+    env.log.info("%s: BUF_FREE now %d, fewest %d since the last read (peak %d cells)"
+                 % (label, now, fewest, sm.NCELL - fewest))
+    assert now == idle & 0xFFF, "%s: BUF_FREE reads %d free cells after the drain, model %d" % (
+        label, now, idle & 0xFFF)
+    assert fewest <= now, "%s: low-water mark %d above the free count %d" % (label, fewest, now)
+    again = await env.read_buf_free()
+    assert again == (idle & 0xFFF, idle >> 16), "%s: second read %s, model %s" % (
+        label, again, (idle & 0xFFF, idle >> 16))
+    return fewest
+
+
+# -----------------------------------------------------------------------------
+# LSDU size
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_lsdu_one_cell_short(dut):
+    """A frame one cell longer than its LSDU size is cut on its buffered copies and fails."""
+    env = TopEnv(dut, seed=51)
+    await env.start()
+    size = 1000
+    ident = 640000
+    wire_frame = tf.hsr_frame(GROUP, PEER, 40, 0, size, ident)
+    short_lsdu = tf.true_lsdu(wire_frame) - sm.CELL_BYTES
+    short = tf.with_lsdu(wire_frame, short_lsdu)
+
+    # buffered forward: B is busy with host frames when the frame is decided
+    await busy_egress_b(env, 2, 641000)
+    env.rings[nm.PORT_A].send(short, ident=("short", 0))
+    await env.wait_sources()
+    await env.cycles(1500)
+
+    # the other copy, intact, follows on B and is delivered and forwarded
+    env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, PEER, 40, 1, size, ident), ident=("copy", 0))
+    await env.wait_sources()
+    await env.cycles(500)
+
+    # the same on an idle B, where the forward copy may take the bypass
+    later = tf.with_lsdu(tf.hsr_frame(GROUP, PEER, 41, 0, size, ident + 1), short_lsdu)
+    env.rings[nm.PORT_A].send(later, ident=("short", 1))
+    await env.wait_sources()
+
+    board = await env.check("lsdu_one_cell_short")
+    stomped = [m for m in board.matched(nm.PORT_B) if m.expected.ident == ("short", 0)]
+    assert stomped and stomped[0].observed.stomped, "forward copy through the buffer not stomped"
+    cut = [m for m in board.matched(nm.PORT_IL) if m.expected.ident[0] == "short"]
+    assert len(cut) == 2 and all(m.observed.bad for m in cut), "interlink copies %s" % [
+        (m.expected.ident, m.observed.bad) for m in cut]
+    errors = await env.read_counter(nm.PORT_A, nm.CNT_LENGTH_ERROR)
+    assert errors in env.model.counter_range(nm.PORT_A, nm.CNT_LENGTH_ERROR)
+    path = [m.observed.stomped for m in board.matched(nm.PORT_B) if m.expected.ident == ("short", 1)]
+    env.log.info("LENGTH_ERROR of A reads %d; idle-egress copy %s", errors,
+                 "stomped" if path and path[0] else "whole")
+    await check_buffer_empty(env, "lsdu_one_cell_short")
+
+
+@cocotb.test()
+async def test_lsdu_too_large(dut):
+    """Frames shorter than their LSDU size are sent whole on every port and counted as no error."""
+    env = TopEnv(dut, seed=52)
+    await env.start()
+    cases = [(700, 1400), (200, 1000), (1000, 4000)]
+    await busy_egress_b(env, 1, 642000)
+    for number, (size, lsdu) in enumerate(cases):
+        frame = tf.with_lsdu(tf.hsr_frame(GROUP, PEER, 60 + number, 0, size, 643000 + number), lsdu)
+        env.rings[nm.PORT_A].send(frame, ident=("large", number))
+    await env.wait_sources()
+    board = await env.check("lsdu_too_large")
+    whole = [m for m in board.matched(nm.PORT_IL) if m.expected.ident[0] == "large" and not m.observed.bad]
+    assert len(whole) == len(cases)
+    await check_buffer_empty(env, "lsdu_too_large")
+
+
+@cocotb.test()
+async def test_lsdu_zero(dut):
+    """LSDU size 0 states no length, so the frame is charged as a maximum frame."""
+    env = TopEnv(dut, seed=53)
+    await env.start()
+    size = 700
+    limit = sm.cells_of(1528 - 4) - 1
+
+    # with the default limits both are sent whole
+    for number in range(2):
+        frame = tf.hsr_frame(GROUP, PEER, 80 + number, 0, size, 644000 + number)
+        if number:
+            frame = tf.with_lsdu(frame, 0)
+        env.rings[nm.PORT_A].send(frame, ident=("open", number))
+        await env.wait_sources()
+        await env.cycles(600)
+
+    # an interlink queue one cell short of a maximum frame takes the true frame only
+    await env.write(queue_offset(nm.PORT_IL, 0), limit << 16)
+    for number in range(2):
+        frame = tf.hsr_frame(GROUP, PEER, 90 + number, 0, size, 645000 + number)
+        if number:
+            frame = tf.with_lsdu(frame, 0)
+        env.rings[nm.PORT_A].send(frame, ident=("limited", number))
+        await env.wait_sources()
+        await env.cycles(600)
+    board = await env.check("lsdu_zero")
+    delivered = sorted(m.expected.ident for m in board.matched(nm.PORT_IL))
+    env.log.info("delivered %s; tail drops at the interlink class 0: %d", delivered,
+                 await env.read_drop(nm.PORT_IL, 0))
+    assert env.model.drops[nm.PORT_IL][0].low == 1, "stimulus: the model sees no tail drop of the zero-LSDU frame"
+    await check_buffer_empty(env, "lsdu_zero")
+
+
+# -----------------------------------------------------------------------------
+# BUF_FREE
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_buf_free_register(dut):
+    """Zero before initialization, all cells after it, and the low-water mark of a backed-up interlink."""
+    env = TopEnv(dut, seed=55)
+    await env.start(configure=False)
+    await env.assert_reset(8)
+    dut.rst.value = 0
+    await RisingEdge(dut.clk)
+    released = env.now()
+    early = await env.read("BUF_FREE")
+    status = await env.read("STATUS")
+    model = nm.NodeModel()
+    model.reset()
+    assert status & 1 == 0, "stimulus: initialization done before BUF_FREE was read"
+    assert early == model.read(nm.REG["BUF_FREE"]), "BUF_FREE reads 0x%08x during initialization" % early
+    await env.wait_init(released)
+    await env.configure()
+    model.finish_init()
+    idle = model.read(nm.REG["BUF_FREE"])
+    value = await env.read("BUF_FREE")
+    assert value == idle, "BUF_FREE reads 0x%08x after initialization, model 0x%08x" % (value, idle)
+
+    # ring frames delivered to an interlink that is often not ready
+    env.il.backpressure(0.6)
+    sizes = (1522, 64, 700, 1522, 300, 1522)
+    for number, size in enumerate(sizes):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, PEER, 200 + number, 0, size, 646000 + number),
+                                  ident=("fill", number))
+    await env.wait_sources()
+    board = await env.check("buf_free_register")
+    largest = max(sm.cells_of(len(m.expected.data) + 6) for m in board.matched(nm.PORT_IL))
+    fewest = await check_buffer_empty(env, "buf_free_register")
+    assert fewest <= sm.NCELL - largest, "low-water mark %d, yet a frame of %d cells was buffered" % (
+        fewest, largest)
+
+
+# -----------------------------------------------------------------------------
+# Host admission by class
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_host_top_class_past_backlog(dut):
+    """A class 7 host frame is admitted and sent while class 0 at ring B is backed up."""
+    env = TopEnv(dut, seed=56)
+    await env.start()
+    frame_time = (1522 + 8 + 12 + 3) // 4
+    source = bytes.fromhex("02BB00000072")
+    ring_count = 40
+    for n in range(ring_count):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 650000 + n), ident=("ring", n))
+    for n in range(30):
+        env.il.send(tf.plain_frame(GROUP, FABRIC, 1514, 651000 + n))
+    await env.cycles(10 * frame_time)
+
+    offered = env.now()
+    env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 200, 652000),
+                  sideband=host_sideband(port_mask=0b010, klass=7))
+    while True:
+        await env.cycles(4)
+        env.collect()
+        if env.host.accepted or env.now() - offered > ring_count * frame_time:
+            break
+    il_before = sum(1 for f in env.il.accepted if f.start is not None and f.start <= offered)
+    await env.wait_sources()
+    board = await env.check("host_top_class_past_backlog")
+
+    accepted = env.host.accepted[0].start
+    il_after = [f.start for f in env.il.accepted if f.start is not None and f.start > accepted]
+    on_b = [m.observed for m in board.matched(nm.PORT_B) if m.expected.ingress == nm.PORT_HOST]
+    ring_on_b = [m.observed.start for m in board.matched(nm.PORT_B) if m.expected.ingress == nm.PORT_A]
+    env.log.info("class 7 host frame offered at %d, first beat taken after %d cycles, last at %s, on B at %s; "
+                 "%d interlink frames taken before it, next one %s cycles after it", offered, accepted - offered,
+                 env.host.accepted[0].end, on_b[0].start if on_b else None, il_before,
+                 il_after[0] - accepted if il_after else None)
+    assert il_before < 30 and il_after, "stimulus: the interlink was not held off around the host frame"
+    assert accepted - offered <= frame_time, \
+        "class 7 host frame waited %d cycles for admission behind class 0 at B" % (accepted - offered)
+    assert on_b and on_b[0].start < max(ring_on_b), "class 7 host frame did not overtake the class 0 backlog"
+
+    # stored whole, it then waits at most for the frame on the wire, as a top-class ring frame does
+    stored = env.host.accepted[0].end
+    limit = 48 + 386
+    assert on_b[0].start - stored <= limit, \
+        "class 7 host frame left B %d cycles after its last beat, limit %d" % (on_b[0].start - stored, limit)
