@@ -54,6 +54,16 @@ test-%:
 	@mkdir -p $(BUILD)
 	$(COCOTB_RUN) dv/tests/$* $(BUILD)/test/$* $(SEED)
 
+# long random mix at the top level (outside CI): SOAK_SEED picks the traffic, SOAK_ROUNDS its length
+SOAK_SEED   ?= 1
+SOAK_ROUNDS ?= 40
+
+.PHONY: soak
+soak:
+	@mkdir -p $(BUILD)
+	TM_SOAK=$(SOAK_SEED) TM_SOAK_ROUNDS=$(SOAK_ROUNDS) COCOTB_TEST_FILTER=test_random_soak \
+	    $(COCOTB_RUN) dv/tests/top_targets $(BUILD)/soak/$(SOAK_SEED) $(SEED)
+
 # -----------------------------------------------------------------------------
 # elab
 # -----------------------------------------------------------------------------

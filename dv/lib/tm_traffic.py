@@ -20,7 +20,7 @@ class PairPlan:
     """Both copies of each frame of several sources, with a chosen skew per source."""
 
     def __init__(self, sources, count, size, skews, early=nm.PORT_A, first_seq=0, dst=GROUP,
-                 corrupt=(), ident_base=0, vlan=None):
+                 corrupt=(), ident_base=0, vlan=None, mangle=None):
         self.early = early
         self.late = nm.PORT_B if early == nm.PORT_A else nm.PORT_A
         self.sources = [source_mac(i) for i in range(sources)] if isinstance(sources, int) else list(sources)
@@ -30,6 +30,7 @@ class PairPlan:
         self.first_seq = first_seq
         self.dst = dst
         self.corrupt = set(corrupt)
+        self.mangle = dict(mangle or {})
         self.ident_base = ident_base
         self.vlan = vlan
         self.early_list = []
@@ -51,6 +52,8 @@ class PairPlan:
         for s in range(n):
             for j in range(self.count):
                 frame, ident = self._frame(s, j, self.early)
+                if (s, j) in self.mangle:
+                    frame = self.mangle[(s, j)](frame)
                 bad = (s, j) in self.corrupt
                 self.early_list.append((frame, ident, bad, (s, j)))
                 frame, ident = self._frame(s, j, self.late)
@@ -96,3 +99,81 @@ class PairPlan:
 def random_skews(count, limit, seed):
     rng = random.Random(seed)
     return [rng.randint(0, limit) for _ in range(count)]
+
+
+# -----------------------------------------------------------------------------
+# Random mix
+# -----------------------------------------------------------------------------
+MIX_SIZES = (64, 65, 66, 67, 128, 333, 700, 1000, 1522)
+MIX_FABRIC = bytes.fromhex("02EE000000F0")
+MIX_OTHER = bytes.fromhex("02CC000000F3")
+
+
+def _lsdu_fault(rng, size):
+    """A wrong LSDU size for an early copy: larger, none, or one cell short on a frame still arriving at admission."""
+    choice = rng.choice(("large", "zero", "short"))
+    if choice == "large":
+        return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) + rng.randint(1, 1500))
+    if choice == "zero":
+        return lambda frame: tf.with_lsdu(frame, rng.randint(0, 5))
+    return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) - 64 * rng.randint(1, (size - 300) // 64))
+
+
+def random_round(env, rng, number, ident_base):
+    """Queue one round of mixed traffic on every port; returns the ring plan."""
+    from tm_fabric import host_sideband
+
+    size = rng.choice(MIX_SIZES) if rng.random() < 0.7 else rng.randint(64, 1522)
+    count = rng.randint(5, 30)
+    sources = rng.randint(1, 4)
+    skews = [rng.randint(0, 64) for _ in range(sources)]
+    corrupt = {(rng.randrange(sources), rng.randrange(count)) for _ in range(rng.randint(0, 3))}
+    mangle = {}
+    if size >= 400:
+        for _ in range(rng.randint(0, 2)):
+            s, j = rng.randrange(sources), rng.randrange(count)
+            if skews[s] >= 1 and (s, j) not in corrupt:
+                mangle[(s, j)] = _lsdu_fault(rng, size)
+    vlan = None if rng.random() < 0.5 else rng.randrange(8) << 13 | rng.randint(1, 4094)
+    dst = rng.choice((GROUP, GROUP, GROUP, MIX_OTHER, env.own_mac))
+    if dst != GROUP:
+        mangle = {}
+    plan = PairPlan([source_mac(100 + number * 4 + s) for s in range(sources)], count, size, skews,
+                    early=rng.choice((nm.PORT_A, nm.PORT_B)), first_seq=rng.randrange(nm.SEQ_MOD),
+                    corrupt=corrupt, ident_base=ident_base, vlan=vlan, dst=dst, mangle=mangle)
+    plan.send(env)
+
+    # PTP copies for the host from both ring ports
+    for n in range(rng.randint(0, 2)):
+        source = source_mac(100 + number * 4)
+        seq = (plan.first_seq + count + 10 + n) % nm.SEQ_MOD
+        for port in (nm.PORT_A, nm.PORT_B):
+            frame = tf.hsr_ptp_frame(source, seq, port, rng.randrange(nm.SEQ_MOD), ident=number * 10 + n)
+            env.rings[port].send(frame, ident=("ptp", number, n, port))
+
+    # interlink: good frames with and without VLAN, bad-frame bit and runts
+    for n in range(rng.randint(0, 20)):
+        ident = ident_base + 50000 + n
+        length = rng.randint(14, 1514)
+        roll = rng.random()
+        if roll < 0.1:
+            env.il.send(tf.plain_frame(GROUP, MIX_FABRIC, max(length, 20), ident), bad=True)
+        elif roll < 0.15:
+            env.il.send(tf.plain_frame(GROUP, MIX_FABRIC, 20, ident)[:rng.randint(1, 13)])
+        elif roll < 0.4:
+            env.il.send(tf.plain_frame(GROUP, MIX_FABRIC, max(length, 18), ident, vlan=rng.randrange(8) << 13 | 7))
+        else:
+            env.il.send(tf.plain_frame(GROUP, MIX_FABRIC, length, ident))
+
+    # host: raw frames to a random set of ports and redundant frames, every class
+    for n in range(rng.randint(0, 8)):
+        ident = ident_base + 60000 + n
+        klass = rng.randrange(8)
+        if rng.random() < 0.5:
+            side = host_sideband(port_mask=rng.randint(1, 7), klass=klass)
+            frame = tf.plain_frame(MIX_OTHER, env.own_mac, rng.randint(14, 1514), ident)
+        else:
+            side = host_sideband(redundant=True, klass=klass)
+            frame = tf.plain_frame(GROUP, env.own_mac, rng.randint(14, 1514), ident)
+        env.host.send(frame, sideband=side, bad=rng.random() < 0.05)
+    return plan
