@@ -620,14 +620,12 @@ class NodeModel:
         # charge and length (section 3.7)
         window = (arrival.start + ADMIT_EARLIEST, arrival.start + ADMIT_LATEST)
         arriving = arrival.end > window[1]
-        stated = sm.ring_charge(len(payload), h.lsdu, h.vlan, self.max_len, ended=False)
-        own = sm.cells_of(len(payload))
-        charge = (stated, stated) if arriving else (min(stated, own), max(stated, own))
-        outgrown = not oversize and sm.outgrows(len(payload), stated)
-        if outgrown and not arriving:
-            raise AdmissionMargin("frame of %d bytes from %s outgrows its LSDU size %d but may have ended "
-                                  "before admission" % (length, PORT_NAMES[port], h.lsdu))
-        cut = bytes(payload[:sm.cell_capacity(stated)]) if outgrown else None
+        stated = sm.stated_length(h.lsdu, h.vlan, self.max_len)
+        charges = {sm.ring_charge(len(payload), h.lsdu, h.vlan, self.max_len, ended=not arriving),
+                   sm.ring_charge(len(payload), h.lsdu, h.vlan, self.max_len, ended=False)}
+        charge = (min(charges), max(charges))
+        overlong = stated is not None and len(payload) > stated
+        cut = bytes(payload[:sm.cut_length(len(payload), charge[0])]) if overlong else None
 
         # forwarding
         suppressed = self.table.seen_on(source, seq, port)
@@ -656,20 +654,12 @@ class NodeModel:
         host_copy = (h.ptp or h.sup) and self.enabled(PORT_HOST)
         may_bypass = self._may_bypass(arrival, (other, port, ident), window)
 
-        # a frame that outgrows its charge fails when a copy of it is buffered
-        length_error = False
-        if outgrown and not failed:
-            buffered = il_copy or host_copy or (forward and not may_bypass)
-            if buffered:
-                length_error = True
-                failed = True
-                self._count(port, CNT_LENGTH_ERROR)
-            elif forward:
-                raise AdmissionMargin("frame from %s outgrows its LSDU size %d and its only copy may take "
-                                      "the bypass" % (PORT_NAMES[port], h.lsdu))
-            else:
-                self._count(port, CNT_LENGTH_ERROR, 0, 1)
-        elif outgrown:
+        # a frame longer than its stated length fails, and its buffered copies never leave good
+        length_error = overlong and not failed
+        if length_error:
+            failed = True
+            self._count(port, CNT_LENGTH_ERROR)
+        elif overlong:
             self._count(port, CNT_LENGTH_ERROR, 0, 1)
 
         intact = not failed
@@ -688,32 +678,30 @@ class NodeModel:
                                   may_bypass)
             if outcome != "drop":
                 required = outcome == "admit"
-                if length_error and may_bypass:
-                    item = self._expect(egress=other, data=payload, required=required, ingress=port, klass=klass,
-                                        ident=ident, alternatives=[(cut, True)])
-                    item.length_error = True
-                elif length_error:
-                    item = self._expect(egress=other, data=cut, required=required, bad=True, ingress=port,
-                                        klass=klass, ident=ident)
+                if length_error:
+                    # cut and stomped if it was being sent, discarded if not, whole through the bypass
+                    item = self._expect(egress=other, data=cut, required=False, bad=True, ingress=port,
+                                        klass=klass, ident=ident,
+                                        alternatives=[(payload, False)] if may_bypass else [])
                     item.length_error = True
                 elif intact:
                     self._expect(egress=other, data=payload, required=required, ingress=port, klass=klass,
                                  ident=ident)
                 else:
                     self._expect(egress=other, data=payload, required=False, bad=True, ingress=port,
-                                 klass=klass, ident=ident, prefix_ok=oversize or outgrown)
+                                 klass=klass, ident=ident, prefix_ok=oversize or overlong)
 
         # host copy, exempt from the verdict
         if host_copy:
-            self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident), arrival.end)
-            if intact:
+            outcome = self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident), arrival.end)
+            if intact and outcome != "drop":
                 self._expect(egress=PORT_HOST, data=strip_hsr(payload), ingress=port, klass=klass,
                              kind=KIND_PTP if h.ptp else KIND_SUP, sfd_cycle=arrival.start + 1,
-                             sfd_lane=3, ident=ident)
+                             sfd_lane=3, ident=ident, required=outcome == "admit")
 
         record = {"port": port, "state": state, "failed": failed, "deliverable": deliverable and il_outcome != "drop",
                   "payload": payload, "klass": klass, "ident": ident, "holders": [],
-                  "oversize": oversize, "length_error": length_error, "cut": cut, "outgrown": outgrown}
+                  "oversize": oversize, "length_error": length_error, "cut": cut}
         if state == "held":
             first["holders"].append(record)
         self.pending[key] = record
@@ -798,9 +786,9 @@ class NodeModel:
             return
         untagged = strip_hsr(record["payload"])
         if record["length_error"]:
-            item = self._expect(egress=PORT_IL, data=strip_hsr(record["cut"]), bad=True,
-                                required=record["state"] != "held", ingress=port, klass=record["klass"],
-                                ident=record["ident"], prefix_ok=record["state"] == "held")
+            item = self._expect(egress=PORT_IL, data=strip_hsr(record["cut"]), bad=True, required=False,
+                                ingress=port, klass=record["klass"], ident=record["ident"],
+                                prefix_ok=record["state"] == "held")
             item.length_error = True
         elif not failed:
             h = parse(record["payload"])

@@ -206,29 +206,38 @@ def cell_capacity(cells):
     return CELL_BYTES - META_BYTES + CELL_BYTES * (cells - 1)
 
 
-def stated_length(lsdu, vlan):
-    """Frame length without FCS that an HSR tag states, or None for an LSDU size below 6."""
+def stated_length(lsdu, vlan, max_len):
+    """Frame length without FCS that an HSR tag states, or None when it states none.
+
+    An LSDU size below 6 states no length, and neither does one above MAX_LEN - 4."""
     if lsdu < MIN_LSDU:
         return None
-    return max(MIN_FRAME, lsdu + (18 if vlan else 14))
+    stated = max(MIN_FRAME, lsdu + (18 if vlan else 14))
+    return stated if stated <= max_len - 4 else None
 
 
 def ring_charge(length, lsdu, vlan, max_len, ended):
     """Cells charged to each buffered copy of a ring frame of `length` bytes without FCS.
 
-    max_len is the MAX_LEN register (with FCS). A frame that has ended at admission
-    is charged its own cells, one still arriving the cells of its stated length."""
-    if ended:
-        return cells_of(length)
-    stated = stated_length(lsdu, vlan)
-    if stated is None or stated > max_len - 4:
-        stated = max_len - 4
-    return cells_of(stated)
+    max_len is the MAX_LEN register (with FCS). A frame with a stated length is
+    charged its cells whenever it is decided. One without is charged its own cells
+    if it has ended at admission, and a maximum frame otherwise."""
+    stated = stated_length(lsdu, vlan, max_len)
+    if stated is not None:
+        return cells_of(stated)
+    return cells_of(length) if ended else cells_of(max_len - 4)
 
 
-def outgrows(length, charge):
-    """True when a frame of `length` bytes needs more cells than it was charged."""
-    return cells_of(length) > charge
+def length_error(length, lsdu, vlan, max_len):
+    """A ring frame that ends longer than its stated length."""
+    stated = stated_length(lsdu, vlan, max_len)
+    return stated is not None and length > stated
+
+
+def cut_length(length, charge):
+    """Bytes of a copy being sent when its frame turns out a length error: cut at
+    its charge, or at the end of the frame when the frame still fits it."""
+    return min(length, cell_capacity(charge))
 
 
 # -----------------------------------------------------------------------------
@@ -238,24 +247,36 @@ def max_frame_cells(max_len):
     return cells_of(max_len - 4)
 
 
-def stream_admissible(port, klass, egresses, occupancy, queues, shared_free, max_len):
+def served_with(klass, strict):
+    """Classes served ahead of or with `klass` when the top `strict` classes are strict."""
+    first_strict = 8 - strict
+    if klass >= first_strict:
+        return list(range(klass, 8))
+    return list(range(first_strict, 8)) + list(range(first_strict))
+
+
+def stream_admissible(port, klass, egresses, occupancy, queues, pool_free, max_len, strict=(1, 1, 1, 1)):
     """Whether s_il or s_host may take the first beat of a frame now.
 
     occupancy[e][c] holds the cells charged to queue (e, c), queues[e][c] its
-    (reservation, limit). An interlink frame is checked against every class of
-    each egress, a host frame against its own class and the classes above it."""
+    (reservation, limit), pool_free the free cells of the shared pool and
+    strict[e] the STRICT register of egress e. An interlink frame is checked
+    against every class of each egress, a host frame against its own class and
+    the classes served ahead of it or with it. A queue whose limit is below one
+    maximum frame is left out."""
     frame = max_frame_cells(max_len)
-    classes = range(8) if port == PORT_IL else [klass]
+    if pool_free < frame:
+        return False
     for egress in egresses:
+        classes = range(8) if port == PORT_IL else [klass]
         for c in classes:
-            reservation, limit = queues[egress][c]
-            held = occupancy[egress][c]
-            if held + frame > limit:
+            limit = queues[egress][c][1]
+            if limit < frame:
+                continue
+            if occupancy[egress][c] + frame > limit:
                 return False
-            if held + frame > reservation and shared_free < frame:
-                return False
-        above = range(8) if port == PORT_IL else range(klass, 8)
-        if sum(occupancy[egress][c] for c in above) > 2 * frame:
+        ahead = range(8) if port == PORT_IL else served_with(klass, strict[egress])
+        if sum(occupancy[egress][c] for c in ahead) > 2 * frame:
             return False
     return True
 

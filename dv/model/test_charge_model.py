@@ -57,27 +57,40 @@ def test_cells_and_capacity_agree():
 
 
 def test_stated_length():
-    assert sm.stated_length(46, False) == 60
-    assert sm.stated_length(10, False) == 60
-    assert sm.stated_length(1000, False) == 1014
-    assert sm.stated_length(1000, True) == 1018
-    assert sm.stated_length(5, False) is None
-    assert sm.stated_length(0, True) is None
+    assert sm.stated_length(46, False, MAX_LEN) == 60
+    assert sm.stated_length(10, False, MAX_LEN) == 60
+    assert sm.stated_length(1000, False, MAX_LEN) == 1014
+    assert sm.stated_length(1000, True, MAX_LEN) == 1018
+    assert sm.stated_length(1510, False, MAX_LEN) == 1524
+    assert sm.stated_length(1511, False, MAX_LEN) is None
+    assert sm.stated_length(1507, True, MAX_LEN) is None
+    assert sm.stated_length(5, False, MAX_LEN) is None
+    assert sm.stated_length(0, True, MAX_LEN) is None
 
 
 def test_ring_charge():
     maximum = sm.cells_of(MAX_LEN - 4)
     assert maximum == 25
-    assert sm.ring_charge(1000, 1000 - 14, False, MAX_LEN, ended=False) == sm.cells_of(1000)
+    for ended in (False, True):
+        assert sm.ring_charge(1000, 1000 - 14, False, MAX_LEN, ended) == sm.cells_of(1000)
+        assert sm.ring_charge(1000, 1400 - 14, False, MAX_LEN, ended) == sm.cells_of(1400)
+        assert sm.ring_charge(1000, 1000 - 14 - 64, False, MAX_LEN, ended) == sm.cells_of(1000) - 1
     assert sm.ring_charge(1000, 0, False, MAX_LEN, ended=False) == maximum
     assert sm.ring_charge(1000, 3000, False, MAX_LEN, ended=False) == maximum
-    assert sm.ring_charge(1000, 1600, False, MAX_LEN, ended=False) == maximum
     assert sm.ring_charge(1000, 0, False, MAX_LEN, ended=True) == sm.cells_of(1000)
     assert sm.ring_charge(1000, 0, False, 200, ended=False) == sm.cells_of(196)
-    short = 1000 - 64 - 14
-    assert sm.ring_charge(1000, short, False, MAX_LEN, ended=False) == sm.cells_of(1000) - 1
-    assert sm.outgrows(1000, sm.cells_of(1000) - 1)
-    assert not sm.outgrows(1000, sm.cells_of(1000))
+
+
+def test_length_error_and_cut():
+    assert sm.length_error(1000, 1000 - 14 - 64, False, MAX_LEN)
+    assert sm.length_error(1000, 1000 - 14 - 1, False, MAX_LEN)
+    assert not sm.length_error(1000, 1000 - 14, False, MAX_LEN)
+    assert not sm.length_error(1000, 0, False, MAX_LEN)
+    assert not sm.length_error(1000, 4000, False, MAX_LEN)
+    assert not sm.length_error(59, 10, False, MAX_LEN)
+    short = sm.cells_of(1000) - 1
+    assert sm.cut_length(1000, short) == sm.cell_capacity(short) < 1000
+    assert sm.cut_length(1000, sm.cells_of(1000)) == 1000
 
 
 # -----------------------------------------------------------------------------
@@ -90,24 +103,47 @@ def empty():
 def test_host_top_class_admitted_while_class_0_backed_up():
     occupancy = empty()
     occupancy[PORT_B][0] = 3 * 25
-    free = 2048 - 75
+    free = 2048 - 208 - 75
     assert not sm.stream_admissible(PORT_HOST, 0, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
     assert sm.stream_admissible(PORT_HOST, 7, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
-    assert sm.stream_admissible(PORT_HOST, 3, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
+    assert not sm.stream_admissible(PORT_HOST, 3, [PORT_B], occupancy, QUEUES, free, MAX_LEN)
+    assert sm.stream_admissible(PORT_HOST, 3, [PORT_B], occupancy, QUEUES, free, MAX_LEN, strict=(1, 5, 1, 1))
     assert not sm.stream_admissible(PORT_IL, 7, [PORT_A, PORT_B], occupancy, QUEUES, free, MAX_LEN)
     assert sm.stream_admissible(PORT_IL, 0, [PORT_A], occupancy, QUEUES, free, MAX_LEN)
 
 
-def test_host_class_limit_and_pool():
+def test_served_with():
+    assert sm.served_with(7, 1) == [7]
+    assert sm.served_with(0, 1) == [7, 0, 1, 2, 3, 4, 5, 6]
+    assert sm.served_with(5, 4) == [5, 6, 7]
+    assert sm.served_with(2, 4) == [4, 5, 6, 7, 0, 1, 2, 3]
+    assert sm.served_with(3, 0) == list(range(8))
+    assert sm.served_with(0, 8) == list(range(8))
+
+
+def test_stream_admission_from_pool_only():
     occupancy = empty()
     queues = [list(row) for row in QUEUES]
-    queues[PORT_A][2] = (0, 24)
+    queues[PORT_A][2] = (0, 30)
+    assert sm.stream_admissible(PORT_HOST, 2, [PORT_A], occupancy, queues, 2048, MAX_LEN)
+    occupancy[PORT_A][2] = 6
     assert not sm.stream_admissible(PORT_HOST, 2, [PORT_A], occupancy, queues, 2048, MAX_LEN)
     assert sm.stream_admissible(PORT_HOST, 2, [PORT_B], occupancy, queues, 2048, MAX_LEN)
-    assert not sm.stream_admissible(PORT_HOST, 1, [PORT_A], occupancy, queues, 10, MAX_LEN)
-    assert sm.stream_admissible(PORT_HOST, 7, [PORT_A], occupancy, queues, 10, MAX_LEN)
+    # the pool alone must hold the frame, whatever the reservation of class 7
+    assert not sm.stream_admissible(PORT_HOST, 7, [PORT_A], empty(), queues, 24, MAX_LEN)
+    assert sm.stream_admissible(PORT_HOST, 7, [PORT_A], empty(), queues, 25, MAX_LEN)
+    occupancy = empty()
     occupancy[PORT_A][7] = 2 * 25 + 1
     assert not sm.stream_admissible(PORT_HOST, 7, [PORT_A], occupancy, queues, 2048, MAX_LEN)
+
+
+def test_small_limit_queue_left_out():
+    queues = [list(row) for row in QUEUES]
+    queues[PORT_B][0] = (0, 4)
+    occupancy = empty()
+    occupancy[PORT_B][0] = 10
+    assert sm.stream_admissible(PORT_HOST, 0, [PORT_B], occupancy, queues, 2048, MAX_LEN)
+    assert sm.stream_admissible(PORT_IL, 0, [PORT_A, PORT_B], occupancy, queues, 2048, MAX_LEN)
 
 
 # -----------------------------------------------------------------------------
@@ -168,7 +204,7 @@ def test_node_registers_for_charge():
 # -----------------------------------------------------------------------------
 # LSDU size at the node
 # -----------------------------------------------------------------------------
-def test_lsdu_one_cell_short_is_cut_and_failed():
+def test_lsdu_one_cell_short_fails_and_is_never_sent_good():
     model = node()
     length = 1000
     short = frame(length, lsdu=length - 14 - 64)
@@ -177,10 +213,9 @@ def test_lsdu_one_cell_short_is_cut_and_failed():
                                arrival(PORT_B, copy, 600, "copy")])
     capacity = sm.cell_capacity(sm.cells_of(length) - 1)
     forward = on(expected, PORT_B)
-    assert len(forward) == 1 and forward[0].bad and forward[0].required
-    assert forward[0].data == short[:capacity]
+    assert [(e.bad, e.required, e.data, e.alternatives) for e in forward] == [(True, False, short[:capacity], [])]
     delivered = on(expected, PORT_IL)
-    assert [(e.ident, e.bad, e.required) for e in delivered] == [("short", True, True), ("copy", False, True)]
+    assert [(e.ident, e.bad, e.required) for e in delivered] == [("short", True, False), ("copy", False, True)]
     assert delivered[0].data == nm.strip_hsr(short[:capacity])
     assert model.counters[PORT_A][nm.CNT_LENGTH_ERROR].low == 1
     assert model.counters[PORT_B][nm.CNT_LENGTH_ERROR].high == 0
@@ -194,24 +229,29 @@ def test_lsdu_short_forward_may_take_bypass():
     short = frame(length, lsdu=length - 14 - 64)
     expected = model.run(ring=[arrival(PORT_A, short, 0, "short")])
     forward = on(expected, PORT_B)
-    assert len(forward) == 1 and not forward[0].bad and forward[0].data == short[:-4]
-    assert forward[0].alternatives == [(short[:sm.cell_capacity(sm.cells_of(length) - 1)], True)]
+    capacity = sm.cell_capacity(sm.cells_of(length) - 1)
+    assert len(forward) == 1 and forward[0].bad and forward[0].data == short[:capacity]
+    assert forward[0].alternatives == [(short[:-4], False)]
 
 
-def test_lsdu_short_on_frame_ended_before_admission_is_refused():
+@pytest.mark.parametrize("length", [120, 700])
+def test_lsdu_short_within_its_cells_cut_at_the_end(length):
     model = node()
-    short = frame(120, lsdu=20)
-    with pytest.raises(nm.AdmissionMargin):
-        model.run(ring=[arrival(PORT_A, short, 0, "short")])
+    short = frame(length, lsdu=length - 14 - 3)
+    expected = model.run(ring=[arrival(PORT_A, short, 0, "short", bypass=False)])
+    assert [(e.egress, e.bad, e.data) for e in expected] == [(PORT_B, True, short[:-4]),
+                                                            (PORT_IL, True, nm.strip_hsr(short[:-4]))]
+    assert model.counters[PORT_A][nm.CNT_LENGTH_ERROR].low == 1
 
 
-def test_lsdu_short_only_forward_copy_undecided():
+def test_lsdu_short_unicast_counted_once():
     model = node()
     unicast = bytearray(frame(900, lsdu=900 - 14 - 64))
     unicast[0] = 0x02
     unicast = bytes(unicast[:-4]) + nm.fcs_bytes(bytes(unicast[:-4]))
-    with pytest.raises(nm.AdmissionMargin):
-        model.run(ring=[arrival(PORT_A, unicast, 0, "unicast")])
+    expected = model.run(ring=[arrival(PORT_A, unicast, 0, "unicast")])
+    assert [e.required for e in expected] == [False]
+    assert model.counters[PORT_A][nm.CNT_LENGTH_ERROR].low == 1
 
 
 @pytest.mark.parametrize("lsdu", [0, 5, 1400, 4000])
@@ -219,8 +259,8 @@ def test_lsdu_large_or_zero_sent_whole(lsdu):
     model = node()
     wire = frame(700, lsdu=lsdu)
     expected = model.run(ring=[arrival(PORT_A, wire, 0, "big")])
-    assert [(e.egress, e.bad, e.data) for e in expected] == [(PORT_B, False, wire[:-4]),
-                                                            (PORT_IL, False, nm.strip_hsr(wire[:-4]))]
+    assert [(e.egress, e.bad, e.data, e.required) for e in expected] == [
+        (PORT_B, False, wire[:-4], True), (PORT_IL, False, nm.strip_hsr(wire[:-4]), True)]
     assert model.counters[PORT_A][nm.CNT_LENGTH_ERROR].high == 0
 
 
@@ -236,10 +276,25 @@ def test_zero_lsdu_charged_as_maximum_frame():
     expected = model.run(ring=arrivals, departures=departures)
     assert [(e.egress, e.ident) for e in expected] == [(PORT_B, "true"), (PORT_IL, "true")]
     assert model.drops[PORT_B][0].low == 1 and model.drops[PORT_IL][0].low == 1
-    # the dropped interlink copy fails the frame, so its number is not recorded
-    again = model.run(ring=[arrival(PORT_B, frame(700, lsdu=0, seq=2, path=1), 4000, "again", bypass=False)],
-                      departures=departures)
-    assert ("again" in [e.ident for e in again if e.egress == PORT_A])
+
+
+def test_zero_lsdu_on_a_short_frame_may_be_charged_its_own_cells():
+    model = node()
+    model.write(0x100 + 0x20 * PORT_IL, 24 << 16)
+    zero = frame(100, lsdu=0)
+    with pytest.raises(nm.AdmissionMargin):
+        model.run(ring=[arrival(PORT_A, zero, 0, "zero")], departures={})
+
+
+def test_dropped_interlink_copy_fails_the_frame():
+    model = node()
+    model.write(0x100 + 0x20 * PORT_IL, 24 << 16)
+    zero = frame(700, lsdu=0, seq=2)
+    again = frame(700, lsdu=0, seq=2, path=1)
+    expected = model.run(ring=[arrival(PORT_A, zero, 0, "zero"), arrival(PORT_B, again, 1000, "again")],
+                         departures={})
+    assert ("again" in [e.ident for e in expected if e.egress == PORT_A])
+    assert model.counters[PORT_B][nm.CNT_DUPLICATE].high == 0
 
 
 def test_tail_drop_small_limit_fit():

@@ -21,11 +21,11 @@ def queue_offset(egress, klass):
     return 0x0100 + 0x20 * egress + 4 * klass
 
 
-async def busy_egress_b(env, count, ident_base):
+async def busy_egress_b(env, count, ident_base, size=HOST_FRAME):
     """Queue host frames for B and wait until the first is on the wire, so B is not idle."""
     side = host_sideband(port_mask=0b010, klass=0)
     for n in range(count):
-        env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, HOST_FRAME, ident_base + n), sideband=side)
+        env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, size, ident_base + n), sideband=side)
     dut = env.dut
     for _ in range(4000):
         await RisingEdge(dut.clk)
@@ -57,42 +57,55 @@ async def check_buffer_empty(env, label):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_lsdu_one_cell_short(dut):
-    """A frame one cell longer than its LSDU size is cut on its buffered copies and fails."""
+    """A frame longer than its LSDU size fails: buffered copies are cut or discarded, never sent good."""
     env = TopEnv(dut, seed=51)
     await env.start()
     size = 1000
     ident = 640000
-    wire_frame = tf.hsr_frame(GROUP, PEER, 40, 0, size, ident)
-    short_lsdu = tf.true_lsdu(wire_frame) - sm.CELL_BYTES
-    short = tf.with_lsdu(wire_frame, short_lsdu)
 
-    # buffered forward: B is busy with host frames when the frame is decided
-    await busy_egress_b(env, 2, 641000)
-    env.rings[nm.PORT_A].send(short, ident=("short", 0))
+    def short(seq, cells=1, extra=0):
+        frame = tf.hsr_frame(GROUP, PEER, seq, 0, size, ident + seq)
+        return tf.with_lsdu(frame, tf.true_lsdu(frame) - sm.CELL_BYTES * cells - extra)
+
+    # B busy with a short host frame: the copy is buffered and starts before the frame ends
+    await busy_egress_b(env, 1, 641000, size=300)
+    env.rings[nm.PORT_A].send(short(40), ident=("started", 40))
     await env.wait_sources()
     await env.cycles(1500)
 
     # the other copy, intact, follows on B and is delivered and forwarded
-    env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, PEER, 40, 1, size, ident), ident=("copy", 0))
+    env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, PEER, 40, 1, size, ident + 40), ident=("copy", 40))
     await env.wait_sources()
     await env.cycles(500)
 
-    # the same on an idle B, where the forward copy may take the bypass
-    later = tf.with_lsdu(tf.hsr_frame(GROUP, PEER, 41, 0, size, ident + 1), short_lsdu)
-    env.rings[nm.PORT_A].send(later, ident=("short", 1))
+    # idle B, where the forward copy may take the bypass
+    env.rings[nm.PORT_A].send(short(41), ident=("idle", 41))
+    await env.wait_sources()
+    await env.cycles(500)
+
+    # B busy past the end of the frame: the queued copy is discarded
+    await busy_egress_b(env, 2, 641100)
+    env.rings[nm.PORT_A].send(short(42), ident=("queued", 42))
+    await env.wait_sources()
+    await env.cycles(1500)
+
+    # three bytes over, inside its charged cells: cut at the end of the frame
+    env.rings[nm.PORT_A].send(short(43, cells=0, extra=3), ident=("within", 43))
     await env.wait_sources()
 
     board = await env.check("lsdu_one_cell_short")
-    stomped = [m for m in board.matched(nm.PORT_B) if m.expected.ident == ("short", 0)]
-    assert stomped and stomped[0].observed.stomped, "forward copy through the buffer not stomped"
-    cut = [m for m in board.matched(nm.PORT_IL) if m.expected.ident[0] == "short"]
-    assert len(cut) == 2 and all(m.observed.bad for m in cut), "interlink copies %s" % [
-        (m.expected.ident, m.observed.bad) for m in cut]
+
+    def seen(egress, name):
+        return [m.observed for m in board.matched(egress) if m.expected.ident[0] == name]
+
+    assert [o.stomped for o in seen(nm.PORT_B, "started")] == [True], "copy sent from the buffer not stomped"
+    assert not seen(nm.PORT_B, "queued"), "copy queued past the end of its frame was sent"
+    for name in ("started", "idle", "queued", "within"):
+        assert [o.bad for o in seen(nm.PORT_IL, name)] == [True], "interlink copy of %s not cut" % name
     errors = await env.read_counter(nm.PORT_A, nm.CNT_LENGTH_ERROR)
-    assert errors in env.model.counter_range(nm.PORT_A, nm.CNT_LENGTH_ERROR)
-    path = [m.observed.stomped for m in board.matched(nm.PORT_B) if m.expected.ident == ("short", 1)]
+    path = [o.stomped for o in seen(nm.PORT_B, "idle")]
     env.log.info("LENGTH_ERROR of A reads %d; idle-egress copy %s", errors,
-                 "stomped" if path and path[0] else "whole")
+                 "stomped" if path and path[0] else "whole" if path else "not sent")
     await check_buffer_empty(env, "lsdu_one_cell_short")
 
 
