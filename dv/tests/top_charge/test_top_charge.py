@@ -237,12 +237,13 @@ async def test_host_top_class_past_backlog(dut):
                  env.host.accepted[0].end, on_b[0].start if on_b else None, il_before,
                  il_after[0] - accepted if il_after else None)
     assert il_before < 30 and il_after, "stimulus: the interlink was not held off around the host frame"
-    assert accepted - offered <= frame_time, \
-        "class 7 host frame waited %d cycles for admission behind class 0 at B" % (accepted - offered)
+    stored = env.host.accepted[0].end
+    assert accepted - offered <= frame_time and stored - offered <= frame_time, \
+        "class 7 host frame of 200 bytes taken %d to %d cycles after it was offered, behind class 0 at B" % (
+            accepted - offered, stored - offered)
     assert on_b and on_b[0].start < max(ring_on_b), "class 7 host frame did not overtake the class 0 backlog"
 
     # stored whole, it then waits at most for the frame on the wire, as a top-class ring frame does
-    stored = env.host.accepted[0].end
     limit = 48 + 386
     assert on_b[0].start - stored <= limit, \
         "class 7 host frame left B %d cycles after its last beat, limit %d" % (on_b[0].start - stored, limit)
