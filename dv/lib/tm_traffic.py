@@ -20,7 +20,7 @@ class PairPlan:
     """Both copies of each frame of several sources, with a chosen skew per source."""
 
     def __init__(self, sources, count, size, skews, early=nm.PORT_A, first_seq=0, dst=GROUP,
-                 corrupt=(), ident_base=0, vlan=None, mangle=None):
+                 corrupt=(), ident_base=0, vlan=None, mangle=None, fill_dst=GROUP):
         self.early = early
         self.late = nm.PORT_B if early == nm.PORT_A else nm.PORT_A
         self.sources = [source_mac(i) for i in range(sources)] if isinstance(sources, int) else list(sources)
@@ -31,6 +31,7 @@ class PairPlan:
         self.dst = dst
         self.corrupt = set(corrupt)
         self.mangle = dict(mangle or {})
+        self.fill_dst = fill_dst
         self.ident_base = ident_base
         self.vlan = vlan
         self.early_list = []
@@ -67,7 +68,7 @@ class PairPlan:
                 fill = _fill_numbers[0]
                 _fill_numbers[0] = (fill + 1) % nm.SEQ_MOD
                 size = self._size(position)
-                frame = tf.hsr_frame(GROUP, FILL_SOURCE, fill, self.late, size, 900000 + fill)
+                frame = tf.hsr_frame(self.fill_dst, FILL_SOURCE, fill, self.late, size, 900000 + fill)
                 self.late_list.append((frame, 900000 + fill, False, None))
 
     def send(self, env):

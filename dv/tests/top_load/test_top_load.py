@@ -15,11 +15,17 @@ from tm_traffic import PairPlan, source_mac
 GROUP = "01:00:5e:00:00:01"
 FABRIC = bytes.fromhex("02EE000000C1")
 
-# size, sources, frames a source, skew of each source in frames, interlink frames offered
+OTHER_NODE = "02:cc:00:00:00:c3"
+
+# Size, sources, frames a source, skew of each source in frames, interlink frames offered, and the
+# destination of the single-copy frames that fill the late input until its first copies arrive.
+# Multicast fill is delivered as well, so the interlink takes up to twice the line rate while the
+# skew builds up. That fits the buffer for minimum frames, but 128 maximum frames of fill would
+# exceed it, so there the fill is addressed to another node and only forwarded.
 CASES = {
-    "minimum": (64, 4, 250, (0, 21, 45, 64), 1500),
-    "odd": (65, 4, 250, (64, 3, 33, 0), 1500),
-    "maximum": (1522, 2, 70, (8, 64), 150),
+    "minimum": (64, 4, 250, (0, 21, 45, 64), 1500, GROUP),
+    "odd": (65, 4, 250, (64, 3, 33, 0), 1500, GROUP),
+    "maximum": (1522, 2, 70, (8, 64), 150, OTHER_NODE),
 }
 
 
@@ -34,13 +40,13 @@ def report(env, name, lines):
 @cocotb.test()
 async def test_sustained_line_rate(dut, case):
     """Both ring inputs back to back at line rate with skew up to 64 and the interlink always offered."""
-    size, sources, count, skews, il_count = CASES[case]
+    size, sources, count, skews, il_count, fill = CASES[case]
     began = time.time()
     env = TopEnv(dut, seed=70 + size)
     await env.start()
     plan = PairPlan([source_mac(120 + s) for s in range(sources)], count, size, list(skews),
                     early=nm.PORT_A if size != 65 else nm.PORT_B, first_seq=size * 17,
-                    ident_base=size * 10000)
+                    ident_base=size * 10000, fill_dst=fill)
 
     # restart the low-water mark, then offer everything at once
     await env.read_buf_free()
