@@ -62,7 +62,7 @@ SOAK_ROUNDS ?= 40
 soak:
 	@mkdir -p $(BUILD)
 	TM_SOAK=$(SOAK_SEED) TM_SOAK_ROUNDS=$(SOAK_ROUNDS) COCOTB_TEST_FILTER=test_random_soak \
-	    $(COCOTB_RUN) dv/tests/top_targets $(BUILD)/soak/$(SOAK_SEED) $(SEED)
+	    $(COCOTB_RUN) dv/tests/top_mix $(BUILD)/soak/$(SOAK_SEED) $(SEED)
 
 # -----------------------------------------------------------------------------
 # elab

@@ -232,7 +232,10 @@ class TopEnv:
         while not self.sources_idle():
             await self.cycles(32)
             if self.now() - started > limit:
-                raise AssertionError("inputs still busy after %d cycles (a port stopped accepting)" % limit)
+                busy = [nm.PORT_NAMES[p] for p, r in self.rings.items() if not r.idle()]
+                busy += [name for name, port in (("IL", self.il), ("HOST", self.host)) if not port.idle()]
+                raise AssertionError("inputs still busy after %d cycles (%s stopped accepting)"
+                                     % (limit, ", ".join(busy)))
 
     async def drain(self, quiet=600, limit=100000):
         """Wait until every input is idle and no egress frame has appeared for quiet cycles."""

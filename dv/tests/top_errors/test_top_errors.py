@@ -89,7 +89,9 @@ async def test_corrupt_sequence_keeps_window(dut):
     plan.send(env)
     await wait_sent(env)
     board = await env.check("corrupt_sequence_keeps_window")
-    assert len([m for m in board.matched(nm.PORT_IL) if not m.observed.bad]) == 12
+    delivered = [m for m in board.matched(nm.PORT_IL) if not m.observed.bad]
+    assert len(delivered) == len(plan.sources) * 6 * 2, "stimulus: %d frames delivered" % len(delivered)
+    assert env.model.counter_range(nm.PORT_A, nm.CNT_STALE).high == 0, "the model judged a frame stale"
 
 
 # -----------------------------------------------------------------------------
@@ -186,11 +188,13 @@ async def test_stream_ingress_errors(dut):
     plan.send(env)
     await wait_sent(env)
     await env.check("stream_ingress_errors")
-    assert await env.read_counter(nm.PORT_IL, nm.CNT_FCS_ERROR) == 1
-    assert await env.read_counter(nm.PORT_IL, nm.CNT_RUNT) == 1
-    assert await env.read_counter(nm.PORT_IL, nm.CNT_OVERSIZE) == 1
-    assert await env.read_counter(nm.PORT_IL, nm.CNT_BAD_PREAMBLE) == 1
-    assert await env.read_counter(nm.PORT_HOST, nm.CNT_FCS_ERROR) == 1
+
+    # each error was sent once, so the model must count it once; the registers were compared with it
+    for port, index in ((nm.PORT_IL, nm.CNT_FCS_ERROR), (nm.PORT_IL, nm.CNT_RUNT), (nm.PORT_IL, nm.CNT_OVERSIZE),
+                        (nm.PORT_IL, nm.CNT_BAD_PREAMBLE), (nm.PORT_HOST, nm.CNT_FCS_ERROR)):
+        wanted = env.model.counter_range(port, index)
+        assert wanted.low == wanted.high == 1, "stimulus: the model counts %s %s as %d..%d" % (
+            nm.PORT_NAMES[port], nm.COUNTER_NAMES[index], wanted.low, wanted.high)
 
 
 # -----------------------------------------------------------------------------

@@ -2,14 +2,13 @@
 # test_top_targets.py : cut-through latency and line-rate loss targets
 # =============================================================================
 import os
-import random
 
 import cocotb
 
 import node_model as nm
 import tm_topframes as tf
 from tm_env import TopEnv, build_dir
-from tm_traffic import GROUP, PairPlan, random_round, source_mac
+from tm_traffic import GROUP, PairPlan, source_mac
 
 LATENCY_LIMIT = 48
 SIZES = (64, 65, 128, 256, 512, 1024, 1518, 1522)
@@ -141,49 +140,6 @@ async def test_line_rate_no_loss(dut, case):
     lines = ["Line rate %d bytes: %d frames a ring port, %d interlink frames offered, skew up to %d, "
              "%d delivered, no tail drop" % (size, len(plan.late_list), il_count, measured, delivered)]
     report(env, "line_rate_%d" % size, lines)
-
-
-MIX_SEEDS = {"alder": 11, "birch": 23, "cedar": 37}
-MIX_ROUNDS = 5
-
-
-async def random_mix(env, seed, rounds, name):
-    rng = random.Random(seed)
-    env.il.backpressure(rng.uniform(0.05, 0.25))
-    env.il.gaps(rng.uniform(0.0, 0.2))
-    env.host.backpressure(rng.uniform(0.0, 0.5))
-    env.host.gaps(rng.uniform(0.0, 0.2))
-    plans = []
-    for number in range(rounds):
-        plans.append(random_round(env, rng, number, 3000000 + 100000 * number))
-        await wait_sent(env)
-        await env.cycles(rng.randint(0, 400))
-    board = await env.check(name)
-    lines = ["Random mix %s: %d rounds, %d ring frames, %d interlink and %d host frames offered; "
-             "delivered %d, forwarded %d and %d, %d to the host"
-             % (name, rounds, sum(len(r.sent) for r in env.rings.values()), len(env.il.sent), len(env.host.sent),
-                len(board.matched(nm.PORT_IL)), len(board.matched(nm.PORT_A)), len(board.matched(nm.PORT_B)),
-                len(board.matched(nm.PORT_HOST)))]
-    report(env, name, lines)
-
-
-@cocotb.parametrize(name=list(MIX_SEEDS))
-@cocotb.test()
-async def test_random_mix(dut, name):
-    """Bounded random mix on every port with errors, wrong LSDU sizes, backpressure and all classes."""
-    seed = MIX_SEEDS[name]
-    env = TopEnv(dut, seed=seed)
-    await env.start()
-    await random_mix(env, seed, MIX_ROUNDS, "random_mix_%s" % name)
-
-
-@cocotb.test(skip=not os.environ.get("TM_SOAK"))
-async def test_random_soak(dut):
-    """Long random mix on every port; runs only with TM_SOAK set (its value is the seed)."""
-    seed = int(os.environ.get("TM_SOAK", "1") or 1)
-    env = TopEnv(dut, seed=seed)
-    await env.start()
-    await random_mix(env, seed, int(os.environ.get("TM_SOAK_ROUNDS", "40")), "random_soak_%d" % seed)
 
 
 @cocotb.test()

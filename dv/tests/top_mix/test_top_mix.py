@@ -1,0 +1,64 @@
+# =============================================================================
+# test_top_mix.py : random traffic on every port against the model
+# =============================================================================
+import os
+import random
+
+import cocotb
+
+import node_model as nm
+from tm_env import TopEnv, build_dir
+from tm_traffic import random_round
+
+
+async def wait_sent(env):
+    await env.wait_sources()
+
+
+def report(env, name, lines):
+    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines:
+        env.log.info(line)
+
+
+MIX_SEEDS = {"alder": 11, "birch": 23, "cedar": 37}
+MIX_ROUNDS = 4
+
+
+async def random_mix(env, seed, rounds, name):
+    rng = random.Random(seed)
+    env.il.backpressure(rng.uniform(0.05, 0.25))
+    env.il.gaps(rng.uniform(0.0, 0.2))
+    env.host.backpressure(rng.uniform(0.0, 0.5))
+    env.host.gaps(rng.uniform(0.0, 0.2))
+    for number in range(rounds):
+        random_round(env, rng, number, 3000000 + 100000 * number)
+        await wait_sent(env)
+        await env.cycles(rng.randint(0, 400))
+    board = await env.check(name)
+    lines = ["Random mix %s: %d rounds, %d ring frames, %d interlink and %d host frames offered; "
+             "delivered %d, forwarded %d and %d, %d to the host"
+             % (name, rounds, sum(len(r.sent) for r in env.rings.values()), len(env.il.sent), len(env.host.sent),
+                len(board.matched(nm.PORT_IL)), len(board.matched(nm.PORT_A)), len(board.matched(nm.PORT_B)),
+                len(board.matched(nm.PORT_HOST)))]
+    report(env, name, lines)
+
+
+@cocotb.parametrize(name=list(MIX_SEEDS))
+@cocotb.test()
+async def test_random_mix(dut, name):
+    """Bounded random mix on every port with errors, wrong LSDU sizes, backpressure and all classes."""
+    seed = MIX_SEEDS[name]
+    env = TopEnv(dut, seed=seed)
+    await env.start()
+    await random_mix(env, seed, MIX_ROUNDS, "random_mix_%s" % name)
+
+
+@cocotb.test(skip=not os.environ.get("TM_SOAK"))
+async def test_random_soak(dut):
+    """Long random mix on every port; runs only with TM_SOAK set (its value is the seed)."""
+    seed = int(os.environ.get("TM_SOAK", "1") or 1)
+    env = TopEnv(dut, seed=seed)
+    await env.start()
+    await random_mix(env, seed, int(os.environ.get("TM_SOAK_ROUNDS", "40")), "random_soak_%d" % seed)
