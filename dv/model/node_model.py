@@ -669,7 +669,9 @@ class NodeModel:
         if il_copy:
             il_outcome = self._admit(PORT_IL, klass, charge, window, port, (PORT_IL, port, ident), arrival.end)
             if il_outcome == "either":
-                raise AdmissionMargin("interlink copy of %s may or may not be tail-dropped" % (ident,))
+                raise AdmissionMargin("interlink copy of %s at cycles %d..%d may or may not be tail-dropped: %s"
+                                      % (ident, window[0], window[1],
+                                         self.book.describe(PORT_IL, klass, window, port, self.queue_regs())))
             if il_outcome == "drop":
                 failed = True
 

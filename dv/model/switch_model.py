@@ -361,6 +361,13 @@ class QueueBook:
             return "drop"
         return "either"
 
+    def describe(self, egress, klass, window, ingress, queues):
+        """Occupancy of one queue and of the shared pool at a decision, at least and at most."""
+        held = [self.occupancy(egress, klass, window, ingress, surely) for surely in (True, False)]
+        pool = [self.shared_used(queues, window, ingress, surely) for surely in (True, False)]
+        return "queue %d..%d cells of limit %d, shared pool %d..%d cells used" % (
+            held[0], held[1], queues[egress][klass][1], pool[0], pool[1])
+
     def add(self, egress, klass, charge, admit, depart, ingress):
         self.order += 1
         entry = QueueEntry(egress, klass, charge, admit, depart, ingress, self.order)
