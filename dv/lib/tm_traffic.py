@@ -139,9 +139,14 @@ def random_round(env, rng, number, ident_base):
     dst = rng.choice((GROUP, GROUP, GROUP, MIX_OTHER, env.own_mac))
     if dst != GROUP:
         mangle = {}
+
+    # Delivered fill adds to the interlink load while the skew builds up, so above a few cells a
+    # frame it goes to another node, to keep the interlink queue clear of its limit.
+    fill_dst = GROUP if size <= 172 else MIX_OTHER
     plan = PairPlan([source_mac(100 + number * 4 + s) for s in range(sources)], count, size, skews,
                     early=rng.choice((nm.PORT_A, nm.PORT_B)), first_seq=rng.randrange(nm.SEQ_MOD),
-                    corrupt=corrupt, ident_base=ident_base, vlan=vlan, dst=dst, mangle=mangle)
+                    corrupt=corrupt, ident_base=ident_base, vlan=vlan, dst=dst, mangle=mangle,
+                    fill_dst=fill_dst)
     plan.send(env)
 
     # PTP copies for the host from both ring ports

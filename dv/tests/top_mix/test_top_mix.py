@@ -12,7 +12,8 @@ from tm_traffic import random_round
 
 
 async def wait_sent(env):
-    await env.wait_sources()
+    # a round of maximum frames with skew 64 keeps a ring input busy for up to 150,000 cycles
+    await env.wait_sources(limit=400000)
 
 
 def report(env, name, lines):
