@@ -245,7 +245,8 @@ class TopEnv:
         while still < quiet:
             await self.cycles(32)
             count = self.egress_count()
-            if count != last or not self.sources_idle():
+            # a stream egress held off by tready may spend longer than quiet on one frame
+            if count != last or not self.sources_idle() or self.il.sink.active or self.host.sink.active:
                 still = 0
                 last = count
             else:

@@ -121,7 +121,9 @@ def _lsdu_fault(rng, size):
 
 
 def random_round(env, rng, number, ident_base):
-    """Queue one round of mixed traffic on every port; returns the ring plan."""
+    """Queue one round of mixed traffic on every port; returns the ring plan.
+
+    The round uses identifiers from ident_base up to ident_base + 500,000."""
     from tm_fabric import host_sideband
 
     size = rng.choice(MIX_SIZES) if rng.random() < 0.7 else rng.randint(64, 1522)

@@ -365,8 +365,14 @@ class QueueBook:
         """Occupancy of one queue and of the shared pool at a decision, at least and at most."""
         held = [self.occupancy(egress, klass, window, ingress, surely) for surely in (True, False)]
         pool = [self.shared_used(queues, window, ingress, surely) for surely in (True, False)]
-        return "queue %d..%d cells of limit %d, shared pool %d..%d cells used" % (
-            held[0], held[1], queues[egress][klass][1], pool[0], pool[1])
+        busy = []
+        for e in range(4):
+            for c in range(8):
+                low, high = (self.occupancy(e, c, window, ingress, surely) for surely in (True, False))
+                if high:
+                    busy.append("%d/%d %d..%d" % (e, c, low, high))
+        return "queue %d..%d cells of limit %d, shared pool %d..%d cells used (egress/class: %s)" % (
+            held[0], held[1], queues[egress][klass][1], pool[0], pool[1], ", ".join(busy))
 
     def add(self, egress, klass, charge, admit, depart, ingress):
         self.order += 1

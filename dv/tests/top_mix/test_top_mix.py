@@ -34,7 +34,7 @@ async def random_mix(env, seed, rounds, name):
     env.host.backpressure(rng.uniform(0.0, 0.5))
     env.host.gaps(rng.uniform(0.0, 0.2))
     for number in range(rounds):
-        random_round(env, rng, number, 3000000 + 100000 * number)
+        random_round(env, rng, number, 10000000 + 1000000 * number)
         await wait_sent(env)
         await env.cycles(rng.randint(0, 400))
     board = await env.check(name)
