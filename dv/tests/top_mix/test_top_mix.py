@@ -38,9 +38,12 @@ async def random_mix(env, seed, rounds, name):
         await wait_sent(env)
         await env.cycles(rng.randint(0, 400))
     board = await env.check(name)
-    lines = ["Random mix %s: %d rounds, %d ring frames, %d interlink and %d host frames offered; "
-             "delivered %d, forwarded %d and %d, %d to the host"
-             % (name, rounds, sum(len(r.sent) for r in env.rings.values()), len(env.il.sent), len(env.host.sent),
+    errors = {index: sum(env.model.counter_range(port, index).low for port in (nm.PORT_A, nm.PORT_B))
+              for index in (nm.CNT_FCS_ERROR, nm.CNT_LENGTH_ERROR)}
+    lines = ["Random mix %s: %d rounds, %d ring frames (%d FCS errors, %d length errors), %d interlink and "
+             "%d host frames offered; delivered %d, forwarded %d and %d, %d to the host"
+             % (name, rounds, sum(len(r.sent) for r in env.rings.values()), errors[nm.CNT_FCS_ERROR],
+                errors[nm.CNT_LENGTH_ERROR], len(env.il.sent), len(env.host.sent),
                 len(board.matched(nm.PORT_IL)), len(board.matched(nm.PORT_A)), len(board.matched(nm.PORT_B)),
                 len(board.matched(nm.PORT_HOST)))]
     report(env, name, lines)
