@@ -111,13 +111,16 @@ MIX_OTHER = bytes.fromhex("02CC000000F3")
 
 
 def _lsdu_fault(rng, size):
-    """A wrong LSDU size for an early copy: larger, none, or one cell short on a frame still arriving at admission."""
-    choice = rng.choice(("large", "zero", "short"))
+    """A wrong LSDU size for an early copy: larger, none, or one or more cells short."""
+    kinds = ["large", "short", "short"] + (["zero"] if size >= 400 else [])
+    choice = rng.choice(kinds)
     if choice == "large":
         return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) + rng.randint(1, 1500))
     if choice == "zero":
         return lambda frame: tf.with_lsdu(frame, rng.randint(0, 5))
-    return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) - 64 * rng.randint(1, (size - 300) // 64))
+    # whole cells short, because a length error inside the charged cells is a directed case
+    cells = rng.randint(1, (size - 4 - 60) // 64)
+    return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) - 64 * cells)
 
 
 def random_round(env, rng, number, ident_base):
@@ -132,15 +135,13 @@ def random_round(env, rng, number, ident_base):
     skews = [rng.randint(0, 64) for _ in range(sources)]
     corrupt = {(rng.randrange(sources), rng.randrange(count)) for _ in range(rng.randint(0, 3))}
     mangle = {}
-    if size >= 400:
-        for _ in range(rng.randint(0, 2)):
+    if size >= 200:
+        for _ in range(rng.randint(1, 3)):
             s, j = rng.randrange(sources), rng.randrange(count)
             if skews[s] >= 1 and (s, j) not in corrupt:
                 mangle[(s, j)] = _lsdu_fault(rng, size)
     vlan = None if rng.random() < 0.5 else rng.randrange(8) << 13 | rng.randint(1, 4094)
     dst = rng.choice((GROUP, GROUP, GROUP, MIX_OTHER, env.own_mac))
-    if dst != GROUP:
-        mangle = {}
 
     # Delivered fill adds to the interlink load while the skew builds up, so above a few cells a
     # frame it goes to another node, to keep the interlink queue clear of its limit.
