@@ -743,7 +743,7 @@ class NodeModel:
         outcome = self.book.decide(egress, klass, charge, window, ingress, self.queue_regs())
         if may_bypass and outcome != "admit":
             # a copy that takes the bypass is not charged, and the bypass needs empty queues
-            busy = any(e.egress == egress and self.book._present(e, window, ingress, True)
+            busy = any(e.egress == egress and self.book.present(e, window, ingress, True)
                        for e in self.book.entries)
             if not busy:
                 outcome = "either"

@@ -315,7 +315,7 @@ class QueueBook:
     def clear(self):
         self.entries = []
 
-    def _present(self, entry, window, ingress, surely):
+    def present(self, entry, window, ingress, surely):
         low, high = window
         earlier_same_port = entry.ingress == ingress and entry.ingress in (PORT_A, PORT_B)
         if surely:
@@ -327,7 +327,7 @@ class QueueBook:
     def occupancy(self, egress, klass, window, ingress, surely):
         index = 0 if surely else 1
         return sum(e.charge[index] for e in self.entries
-                   if e.egress == egress and e.klass == klass and self._present(e, window, ingress, surely))
+                   if e.egress == egress and e.klass == klass and self.present(e, window, ingress, surely))
 
     def shared_used(self, queues, window, ingress, surely):
         index = 0 if surely else 1
@@ -336,7 +336,7 @@ class QueueBook:
             for klass in range(8):
                 held = sum(e.charge[index] for e in self.entries
                            if e.egress == egress and e.klass == klass
-                           and self._present(e, window, ingress, surely))
+                           and self.present(e, window, ingress, surely))
                 used += max(0, held - queues[egress][klass][0])
         return used
 
