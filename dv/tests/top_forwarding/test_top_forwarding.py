@@ -174,6 +174,50 @@ async def test_host_raw_and_redundant(dut):
     await env.check("host_raw_and_redundant")
 
 
+def numbers_by_first_port(env, sources):
+    """Numbers of local frames in order of transmission on the ring port that sent each first."""
+    first = {}
+    sent = {nm.PORT_A: [], nm.PORT_B: []}
+    for port in (nm.PORT_A, nm.PORT_B):
+        for frame in env.rings[port].received:
+            h = nm.parse(frame.data)
+            if h is not None and h.hsr and h.sa in sources:
+                sent[port].append((frame.start, h.seq, "IL" if h.sa != env.own_mac else "H"))
+                if h.seq not in first or frame.start < first[h.seq][0]:
+                    first[h.seq] = (frame.start, port)
+    return {port: [(start, seq, kind) for start, seq, kind in sorted(sent[port]) if first[seq][1] == port]
+            for port in (nm.PORT_A, nm.PORT_B)}
+
+
+@cocotb.test()
+async def test_numbers_rise_past_top_class(dut):
+    """An interlink frame of class 3 and a class 7 host frame, released together by one CTRL write,
+    complete a few cycles apart for idle rings: the numbers still rise on each ring port."""
+    env = TopEnv(dut, seed=18)
+    await env.start()
+    fabric = bytes.fromhex("02EE00000006")
+    rings_only = nm.CTRL_RING_A | nm.CTRL_RING_B
+    for trial, host_size in enumerate(range(290, 360, 4)):
+        await env.write("CTRL", rings_only)
+        env.il.send(tf.plain_frame(GROUP, fabric, 322, 431000 + trial, vlan=3 << 13 | 7))
+        env.host.send(tf.plain_frame(GROUP, env.own_mac, host_size, 432000 + trial),
+                      sideband=host_sideband(redundant=True, klass=7))
+        await env.cycles(40)
+        await env.write("CTRL", nm.CTRL_ALL)
+        await env.cycles(500)
+    await wait_sent(env)
+    await env.drain()
+
+    falls = []
+    for port, order in numbers_by_first_port(env, (fabric, env.own_mac)).items():
+        env.log.info("%s sent first: %s", nm.PORT_NAMES[port],
+                     " ".join("%s%d@%d" % (kind, seq, start) for start, seq, kind in order))
+        falls += [(nm.PORT_NAMES[port], a, b) for a, b in zip(order, order[1:])
+                  if not 1 <= nm.seq_ahead(b[1], a[1]) <= 32767]
+    assert not falls, "numbers fall on the ring port that sent the frames first: %s" % falls[:3]
+    await env.check("numbers_rise_past_top_class")
+
+
 # -----------------------------------------------------------------------------
 # PTP, peer delay and supervision
 # -----------------------------------------------------------------------------
