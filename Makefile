@@ -18,11 +18,11 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab model mutants mutants-equiv clean list
+.PHONY: all ci lint test test-models elab coverage model mutants mutants-equiv clean list
 all: lint test elab
 
 # the continuous-integration set
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
 
 list:
@@ -63,6 +63,35 @@ soak:
 	@mkdir -p $(BUILD)
 	TM_SOAK=$(SOAK_SEED) TM_SOAK_ROUNDS=$(SOAK_ROUNDS) COCOTB_TEST_FILTER=test_random_soak \
 	    $(COCOTB_RUN) dv/tests/top_mix $(BUILD)/soak/$(SOAK_SEED) $(SEED)
+
+# -----------------------------------------------------------------------------
+# coverage: every suite on Verilator, merged line, branch and cover-point figures
+# -----------------------------------------------------------------------------
+COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
+COV_LIMIT   := 90
+
+# the long suites go first, and the two top-level models are built side by side
+COV_FIRST   := $(foreach suite,top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
+COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
+
+coverage:
+	rm -rf $(BUILD)/coverage/run
+	python3 dv/lib/run_suites.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/run --seed $(SEED) \
+	    --jobs $(JOBS) $(COV_SUITES); run=$$?; \
+	python3 dv/lib/coverage_report.py --runs $(BUILD)/coverage/run/test --out $(BUILD)/coverage \
+	    --exclusions dv/coverage_exclusions.txt --testplan doc/testplan.rst --threshold $(COV_LIMIT) \
+	    $(SUITES) && exit $$run
+
+cov-%:
+	@mkdir -p $(BUILD)
+	$(COV_RUN) dv/tests/$* $(BUILD)/coverage/run/test/$* $(SEED)
+
+# outside CI: each test of the test plan alone must hit its cover points
+.PHONY: coverage-tests
+coverage-tests:
+	rm -rf $(BUILD)/coverage/by_test
+	PYTHONPATH=dv/lib python3 dv/lib/cover_by_test.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/by_test \
+	    --testplan doc/testplan.rst --seed $(SEED) --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
 # elab
