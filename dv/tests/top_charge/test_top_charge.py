@@ -261,3 +261,29 @@ async def test_host_top_class_past_backlog(dut):
     limit = 48 + 386
     assert on_b[0].start - stored <= limit, \
         "class 7 host frame left B %d cycles after its last beat, limit %d" % (on_b[0].start - stored, limit)
+
+
+@cocotb.test()
+async def test_interlink_held_at_first_beat(dut):
+    """An interlink frame held off by a backed-up egress is held at its first beat, not inside the frame."""
+    env = TopEnv(dut, seed=58)
+    await env.start()
+    source = bytes.fromhex("02BB00000073")
+    for n in range(24):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 653000 + n), ident=("ring", n))
+    sizes = (1514, 1514, 1514, 1514, 600, 1514, 200, 1514)
+    for n, size in enumerate(sizes):
+        env.il.send(tf.plain_frame(GROUP, FABRIC, size, 654000 + n))
+    await env.wait_sources()
+    await env.check("interlink_held_at_first_beat")
+
+    # with no gaps offered, a frame taken at its first beat streams in at one beat a cycle
+    stalls = []
+    for frame in env.il.accepted:
+        beats = (len(frame.data) + 3) // 4
+        taken = frame.end - frame.start + 1
+        env.log.info("interlink frame of %d bytes taken over %d cycles from cycle %d", len(frame.data), taken,
+                     frame.start)
+        if taken > beats + 4:
+            stalls.append((len(frame.data), frame.start, taken))
+    assert not stalls, "interlink frames stalled inside the frame (bytes, first beat, cycles): %s" % stalls
