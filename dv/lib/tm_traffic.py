@@ -111,16 +111,15 @@ MIX_OTHER = bytes.fromhex("02CC000000F3")
 
 
 def _lsdu_fault(rng, size):
-    """A wrong LSDU size for an early copy: larger, none, or one or more cells short."""
+    """A wrong LSDU size for an early copy: larger, none, a few bytes or whole cells short."""
     kinds = ["large", "short", "short"] + (["zero"] if size >= 400 else [])
     choice = rng.choice(kinds)
     if choice == "large":
         return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) + rng.randint(1, 1500))
     if choice == "zero":
         return lambda frame: tf.with_lsdu(frame, rng.randint(0, 5))
-    # whole cells short, because a length error inside the charged cells is a directed case
-    cells = rng.randint(1, (size - 4 - 60) // 64)
-    return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) - 64 * cells)
+    short = rng.choice((rng.randint(1, 63), 64 * rng.randint(1, (size - 4 - 60) // 64)))
+    return lambda frame: tf.with_lsdu(frame, tf.true_lsdu(frame) - short)
 
 
 def random_round(env, rng, number, ident_base):
