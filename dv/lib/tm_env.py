@@ -206,6 +206,11 @@ class TopEnv:
         hi = await self.read(nm.counter_offset(port, index) + 4)
         return (hi & 0xFFFF) << 32 | lo
 
+    async def read_buf_free(self):
+        """BUF_FREE as (free cells now, fewest since the last read)."""
+        value = await self.read("BUF_FREE")
+        return value & 0xFFF, value >> 16 & 0xFFF
+
     async def read_drop(self, egress, klass):
         lo = await self.read(nm.drop_offset(egress, klass))
         hi = await self.read(nm.drop_offset(egress, klass) + 4)
@@ -227,7 +232,10 @@ class TopEnv:
         while not self.sources_idle():
             await self.cycles(32)
             if self.now() - started > limit:
-                raise AssertionError("inputs still busy after %d cycles (a port stopped accepting)" % limit)
+                busy = [nm.PORT_NAMES[p] for p, r in self.rings.items() if not r.idle()]
+                busy += [name for name, port in (("IL", self.il), ("HOST", self.host)) if not port.idle()]
+                raise AssertionError("inputs still busy after %d cycles (%s stopped accepting)"
+                                     % (limit, ", ".join(busy)))
 
     async def drain(self, quiet=600, limit=100000):
         """Wait until every input is idle and no egress frame has appeared for quiet cycles."""
@@ -237,7 +245,8 @@ class TopEnv:
         while still < quiet:
             await self.cycles(32)
             count = self.egress_count()
-            if count != last or not self.sources_idle():
+            # a stream egress held off by tready may spend longer than quiet on one frame
+            if count != last or not self.sources_idle() or self.il.sink.active or self.host.sink.active:
                 still = 0
                 last = count
             else:
@@ -286,13 +295,32 @@ class TopEnv:
                         break
         return sorted((cycle, local) for local, cycle in first.items())
 
+    def _departures(self, observed, commits):
+        """First and last cycle of every copy at its egress, matched against a model that admits all."""
+        probe = nm.NodeModel()
+        expected = probe.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(), commits=commits,
+                             writes=self.writes, resets=self.resets, inits=self.inits)
+        quiet = logging.getLogger("tm.departures")
+        quiet.setLevel(logging.CRITICAL + 1)
+        board = Scoreboard(quiet)
+        board.match(expected, observed, resets=self.resets[1:])
+        departures = {}
+        for egress in range(4):
+            for m in board.matched(egress):
+                first = m.observed.start
+                last = m.observed.end if m.observed.end is not None else first
+                if first is not None:
+                    departures[nm.book_key(m.expected)] = (first, last)
+        return departures
+
     def run_model(self):
         observed = self.observed()
         commits = self._commits(observed)
+        departures = self._departures(observed, commits)
         self.model = nm.NodeModel()
         expected = self.model.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
                                   commits=commits, writes=self.writes, resets=self.resets,
-                                  inits=self.inits)
+                                  inits=self.inits, departures=departures)
         return expected, observed
 
     async def check(self, name, counters=True, tshark=True, timestamps=True, tail_drop=()):
@@ -342,7 +370,8 @@ class TopEnv:
                 value = await self.read_drop(egress, klass)
                 wanted = self.model.drops[egress][klass]
                 if (egress, klass) in tail_drop:
-                    wanted = board.tail_dropped(egress, klass)
-                if value != wanted:
-                    board.error("tail drops at %s class %d read %d, expected %d"
-                                % (nm.PORT_NAMES[egress], klass, value, wanted))
+                    count = wanted.low + board.tail_dropped(egress, klass)
+                    wanted = nm.CounterRange(count, count)
+                if value not in wanted:
+                    board.error("tail drops at %s class %d read %d, expected %d..%d"
+                                % (nm.PORT_NAMES[egress], klass, value, wanted.low, wanted.high))
