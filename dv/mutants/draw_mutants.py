@@ -4,7 +4,8 @@
 # =============================================================================
 """Lines are drawn with shuf from a named random source; each line's fault is
 the first operator of a fixed list that applies to it. Rows are only added,
-never redrawn: units already in the table are skipped."""
+never redrawn: a unit already in the table is skipped under --unit, and under
+--add it gets further rows on lines that no row holds yet."""
 
 import argparse
 import hashlib
@@ -64,6 +65,39 @@ def candidate_lines(files):
     return rows
 
 
+def squash(text):
+    return " ".join(text.split("//")[0].split())
+
+
+def with_occurrence(lines):
+    # the n-th line of the same text in its file, as the runner finds it
+    seen = {}
+    numbered = []
+    for path, number, kind, code in lines:
+        key = (path, squash(code))
+        seen[key] = seen.get(key, 0) + 1
+        numbered.append((path, number, kind, code, seen[key]))
+    return numbered
+
+
+def held_lines(rows):
+    return {(row[3], squash(row[5]), int(row[9] or 1)) for row in rows}
+
+
+def locate(rows):
+    """Current line of each row's old text, or None where it is gone."""
+    found = {}
+    cache = {}
+    for row in rows:
+        path = row[3]
+        if path not in cache:
+            cache[path] = open(path).read().splitlines() if os.path.exists(path) else []
+        hits = [i + 1 for i, text in enumerate(cache[path]) if squash(text) == squash(row[5])]
+        occurrence = int(row[9] or 1)
+        found[row[0]] = hits[occurrence - 1] if len(hits) >= occurrence else None
+    return found
+
+
 def mutate(code):
     for name, regex, replacement in OPERATORS:
         match = regex.search(code)
@@ -72,63 +106,106 @@ def mutate(code):
     return None, None
 
 
+def draw(lines, source, counts, held):
+    listing = "\n".join("%s\t%d\t%s" % (p, n, k) for p, n, k, _, _ in lines) + "\n"
+    shuffled = subprocess.run(["shuf", "--random-source=" + source], input=listing,
+                              stdout=subprocess.PIPE, text=True, check=True).stdout.splitlines()
+    want = dict(counts)
+    by_key = {(p, n): (code, occurrence) for p, n, _, code, occurrence in lines}
+    picked = []
+    for entry in shuffled:
+        if not any(want.values()):
+            break
+        path, number, kind = entry.split("\t")
+        if want[kind] == 0:
+            continue
+        code, occurrence = by_key[(path, int(number))]
+        if (path, squash(code), occurrence) in held:
+            continue
+        operator, new = mutate(code)
+        if operator is None:
+            continue
+        want[kind] -= 1
+        picked.append((kind, path, number, code.strip(), new.strip(), occurrence))
+    return picked, any(want.values())
+
+
+def write_rows(path, rows):
+    with open(path, "w") as handle:
+        handle.write(HEADER)
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
-    parser.add_argument("--seed", required=True, help="readable name of the random source")
-    parser.add_argument("--unit", action="append", required=True,
-                        help="unit:suite:control:data:file[,file...]")
+    parser.add_argument("--seed", help="readable name of the random source")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="unit:suite:control:data:file[,file...] for a unit not yet drawn")
+    parser.add_argument("--add", action="append", default=[],
+                        help="unit:suite:control:data:file[,file...] adds rows to a unit already drawn")
+    parser.add_argument("--lines", action="store_true",
+                        help="rewrite the line column to where each row's old text now stands")
+    parser.add_argument("--drop-gone", action="store_true",
+                        help="remove the rows whose old text is no longer found")
     args = parser.parse_args()
+    if (args.unit or args.add) and not args.seed:
+        parser.error("a draw needs --seed")
 
     existing = []
     if os.path.exists(args.table):
         with open(args.table) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle][1:]
+            existing = [line.rstrip("\n").split("\t") for line in handle if line.strip()][1:]
+
+    # bookkeeping of rows already drawn
+    if args.lines or args.drop_gone:
+        where = locate(existing)
+        kept = []
+        for row in existing:
+            if where[row[0]] is None:
+                print("%s: line gone (%s: %s)%s" % (row[0], row[3], row[5],
+                                                     ", removed" if args.drop_gone else ""))
+                if args.drop_gone:
+                    continue
+            elif args.lines:
+                row[4] = str(where[row[0]])
+            kept.append(row)
+        existing = kept
+        write_rows(args.table, existing)
+
     done_units = {row[1] for row in existing}
+    held = held_lines(existing)
     next_id = 1 + max([int(row[0][1:]) for row in existing] or [0])
+
+    if not (args.unit or args.add):
+        return
 
     source = tempfile.NamedTemporaryFile(delete=False)
     source.close()
     random_source(args.seed, source.name)
 
     added = []
-    for spec in args.unit:
+    specs = [(spec, False) for spec in args.unit] + [(spec, True) for spec in args.add]
+    for spec, more in specs:
         unit, suite, n_control, n_data, files = spec.split(":")
-        if unit in done_units:
+        if unit in done_units and not more:
             print("%s: already drawn, skipped" % unit)
             continue
-        lines = candidate_lines(files.split(","))
-        listing = "\n".join("%s\t%d\t%s" % (p, n, k) for p, n, k, _ in lines) + "\n"
-        shuffled = subprocess.run(["shuf", "--random-source=" + source.name], input=listing,
-                                  stdout=subprocess.PIPE, text=True, check=True).stdout.splitlines()
-        want = {"control": int(n_control), "data": int(n_data)}
-        by_key = {(p, n): code for p, n, _, code in lines}
-        for entry in shuffled:
-            path, number, kind = entry.split("\t")
-            if want[kind] == 0:
-                continue
-            code = by_key[(path, int(number))]
-            operator, new = mutate(code)
-            if operator is None:
-                continue
-            want[kind] -= 1
-            same = [n for p, n, _, c in lines if p == path and " ".join(c.split()) == " ".join(code.split())]
-            occurrence = same.index(int(number)) + 1
-            added.append(["M%02d" % next_id, unit, kind, path, number, code.strip(), new.strip(), suite, "*",
-                          str(occurrence)])
+        if more and unit not in done_units:
+            print("%s: not drawn yet, use --unit" % unit, file=sys.stderr)
+            continue
+        lines = with_occurrence(candidate_lines(files.split(",")))
+        picked, short = draw(lines, source.name, {"control": int(n_control), "data": int(n_data)}, held)
+        for kind, path, number, old, new, occurrence in picked:
+            added.append(["M%02d" % next_id, unit, kind, path, number, old, new, suite, "*", str(occurrence)])
+            held.add((path, squash(old), occurrence))
             next_id += 1
-            if not any(want.values()):
-                break
-        if any(want.values()):
+        if short:
             print("%s: not enough candidate lines" % unit, file=sys.stderr)
     os.unlink(source.name)
 
-    write_header = not os.path.exists(args.table)
-    with open(args.table, "a") as handle:
-        if write_header:
-            handle.write(HEADER)
-        for row in added:
-            handle.write("\t".join(row) + "\n")
+    write_rows(args.table, existing + added)
     print("added %d rows" % len(added))
 
 
