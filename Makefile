@@ -117,9 +117,12 @@ model-%:
 # -----------------------------------------------------------------------------
 # mutants
 # -----------------------------------------------------------------------------
+# MUTANTS_FLAGS=--record writes the killing test into rows whose test is '*'
+MUTANTS_FLAGS ?=
+
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS)
+	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS) $(MUTANTS_FLAGS)
 
 # equivalence proofs of surviving mutants (outside CI); needs the mutated copies of make mutants
 EQY         ?= eqy
