@@ -18,11 +18,11 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab coverage model mutants mutants-equiv clean list
+.PHONY: all ci lint test test-models elab coverage formal model mutants mutants-equiv clean list
 all: lint test elab
 
 # the continuous-integration set
-ci: lint test elab coverage mutants
+ci: lint test elab coverage formal mutants
 	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
 
 list:
@@ -53,6 +53,16 @@ test-models:
 test-%:
 	@mkdir -p $(BUILD)
 	$(COCOTB_RUN) dv/tests/$* $(BUILD)/test/$* $(SEED)
+
+# long random mix at the top level (outside CI): SOAK_SEED picks the traffic, SOAK_ROUNDS its length
+SOAK_SEED   ?= 1
+SOAK_ROUNDS ?= 40
+
+.PHONY: soak
+soak:
+	@mkdir -p $(BUILD)
+	TM_SOAK=$(SOAK_SEED) TM_SOAK_ROUNDS=$(SOAK_ROUNDS) COCOTB_TEST_FILTER=test_random_soak \
+	    $(COCOTB_RUN) dv/tests/top_mix $(BUILD)/soak/$(SOAK_SEED) $(SEED)
 
 # -----------------------------------------------------------------------------
 # coverage: every suite on Verilator, merged line, branch and cover-point figures
@@ -92,6 +102,16 @@ elab-%:
 	$(ELAB_RUN) rtl/$*.f $*
 
 # -----------------------------------------------------------------------------
+# formal: every dv/formal/*.sby, each task with its own time limit
+# -----------------------------------------------------------------------------
+FORMAL_JOBS    ?= 3
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	python3 dv/formal/run_formal.py --folder dv/formal --build $(BUILD)/formal \
+	    --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
+# -----------------------------------------------------------------------------
 # synth (outside CI): every unit, then the top once its file list exists
 # -----------------------------------------------------------------------------
 .PHONY: synth
@@ -117,9 +137,12 @@ model-%:
 # -----------------------------------------------------------------------------
 # mutants
 # -----------------------------------------------------------------------------
+# MUTANTS_FLAGS=--record writes the killing test into rows whose test is '*'
+MUTANTS_FLAGS ?=
+
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS)
+	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS) $(MUTANTS_FLAGS)
 
 # equivalence proofs of surviving mutants (outside CI); needs the mutated copies of make mutants
 EQY         ?= eqy

@@ -192,3 +192,190 @@ def drr_shares(quanta, backlogged):
     """Long-run byte shares of the backlogged DRR classes."""
     total = sum(quanta[c] for c in backlogged)
     return {c: quanta[c] / total for c in backlogged}
+
+
+# -----------------------------------------------------------------------------
+# Buffer charge
+# -----------------------------------------------------------------------------
+MIN_LSDU = 6
+MIN_FRAME = 60
+
+
+def cell_capacity(cells):
+    """Frame bytes that fit in `cells` cells behind the timestamp prefix."""
+    return CELL_BYTES - META_BYTES + CELL_BYTES * (cells - 1)
+
+
+def stated_length(lsdu, vlan, max_len):
+    """Frame length without FCS that an HSR tag states, or None when it states none.
+
+    An LSDU size below 6 states no length, and neither does one above MAX_LEN - 4."""
+    if lsdu < MIN_LSDU:
+        return None
+    stated = max(MIN_FRAME, lsdu + (18 if vlan else 14))
+    return stated if stated <= max_len - 4 else None
+
+
+def ring_charge(length, lsdu, vlan, max_len, ended):
+    """Cells charged to each buffered copy of a ring frame of `length` bytes without FCS.
+
+    max_len is the MAX_LEN register (with FCS). A frame with a stated length is
+    charged its cells whenever it is decided. One without is charged its own cells
+    if it has ended at admission, and a maximum frame otherwise."""
+    stated = stated_length(lsdu, vlan, max_len)
+    if stated is not None:
+        return cells_of(stated)
+    return cells_of(length) if ended else cells_of(max_len - 4)
+
+
+def length_error(length, lsdu, vlan, max_len):
+    """A ring frame that ends longer than its stated length."""
+    stated = stated_length(lsdu, vlan, max_len)
+    return stated is not None and length > stated
+
+
+def cut_length(length, charge):
+    """Bytes of a copy being sent when its frame turns out a length error: cut at
+    its charge, or at the end of the frame when the frame still fits it."""
+    return min(length, cell_capacity(charge))
+
+
+# -----------------------------------------------------------------------------
+# Stream admission
+# -----------------------------------------------------------------------------
+def max_frame_cells(max_len):
+    return cells_of(max_len - 4)
+
+
+def served_with(klass, strict):
+    """Classes served ahead of or with `klass` when the top `strict` classes are strict."""
+    first_strict = 8 - strict
+    if klass >= first_strict:
+        return list(range(klass, 8))
+    return list(range(first_strict, 8)) + list(range(first_strict))
+
+
+def stream_admissible(port, klass, egresses, occupancy, queues, pool_free, max_len, strict=(1, 1, 1, 1)):
+    """Whether s_il or s_host may take the first beat of a frame now.
+
+    occupancy[e][c] holds the cells charged to queue (e, c), queues[e][c] its
+    (reservation, limit), pool_free the free cells of the shared pool and
+    strict[e] the STRICT register of egress e. An interlink frame is checked
+    against every class of each egress, a host frame against its own class and
+    the classes served ahead of it or with it. A queue whose limit is below one
+    maximum frame is left out."""
+    frame = max_frame_cells(max_len)
+    if pool_free < frame:
+        return False
+    for egress in egresses:
+        classes = range(8) if port == PORT_IL else [klass]
+        for c in classes:
+            limit = queues[egress][c][1]
+            if limit < frame:
+                continue
+            if occupancy[egress][c] + frame > limit:
+                return False
+        ahead = range(8) if port == PORT_IL else served_with(klass, strict[egress])
+        if sum(occupancy[egress][c] for c in ahead) > 2 * frame:
+            return False
+    return True
+
+
+# -----------------------------------------------------------------------------
+# Queue book
+# -----------------------------------------------------------------------------
+NEVER = float("inf")
+
+
+class QueueEntry:
+
+    def __init__(self, egress, klass, charge, admit, depart, ingress, order):
+        self.egress = egress
+        self.klass = klass
+        self.charge = charge
+        self.admit = admit
+        self.depart = depart
+        self.ingress = ingress
+        self.order = order
+
+
+class QueueBook:
+    """Charges held by each egress queue, with the uncertainty of the cycle of
+    each admission and departure, so that a tail-drop decision is made only
+    where every timing inside those windows gives the same answer.
+
+    charge and the windows are (low, high) pairs. Admissions of one ingress
+    port are taken in arrival order."""
+
+    def __init__(self, total=NCELL):
+        self.total = total
+        self.entries = []
+        self.order = 0
+
+    def clear(self):
+        self.entries = []
+
+    def present(self, entry, window, ingress, surely):
+        low, high = window
+        earlier_same_port = entry.ingress == ingress and entry.ingress in (PORT_A, PORT_B)
+        if surely:
+            admitted = earlier_same_port or entry.admit[1] < low
+            return admitted and entry.depart[0] > high
+        admitted = earlier_same_port or entry.admit[0] <= high
+        return admitted and entry.depart[1] > low
+
+    def occupancy(self, egress, klass, window, ingress, surely):
+        index = 0 if surely else 1
+        return sum(e.charge[index] for e in self.entries
+                   if e.egress == egress and e.klass == klass and self.present(e, window, ingress, surely))
+
+    def shared_used(self, queues, window, ingress, surely):
+        index = 0 if surely else 1
+        used = 0
+        for egress in range(4):
+            for klass in range(8):
+                held = sum(e.charge[index] for e in self.entries
+                           if e.egress == egress and e.klass == klass
+                           and self.present(e, window, ingress, surely))
+                used += max(0, held - queues[egress][klass][0])
+        return used
+
+    @staticmethod
+    def fits(held, charge, reservation, limit, shared_room):
+        if held + charge <= reservation:
+            return True
+        return held + charge <= limit and shared_room >= held + charge - max(reservation, held)
+
+    def decide(self, egress, klass, charge, window, ingress, queues):
+        """'admit', 'drop' or 'either' for a ring copy; charge and window are (low, high)."""
+        reservation, limit = queues[egress][klass]
+        shared = self.total - sum(queues[e][c][0] for e in range(4) for c in range(8))
+        outcomes = set()
+        for surely, amount in ((True, charge[0]), (False, charge[1])):
+            held = self.occupancy(egress, klass, window, ingress, surely)
+            room = shared - self.shared_used(queues, window, ingress, surely)
+            outcomes.add(self.fits(held, amount, reservation, limit, room))
+        if outcomes == {True}:
+            return "admit"
+        if outcomes == {False}:
+            return "drop"
+        return "either"
+
+    def describe(self, egress, klass, window, ingress, queues):
+        """Occupancy of one queue and of the shared pool at a decision, at least and at most."""
+        held = [self.occupancy(egress, klass, window, ingress, surely) for surely in (True, False)]
+        pool = [self.shared_used(queues, window, ingress, surely) for surely in (True, False)]
+        busy = []
+        for e in range(4):
+            for c in range(8):
+                low, high = (self.occupancy(e, c, window, ingress, surely) for surely in (True, False))
+                if high:
+                    busy.append("%d/%d %d..%d" % (e, c, low, high))
+        return "queue %d..%d cells of limit %d, shared pool %d..%d cells used (egress/class: %s)" % (
+            held[0], held[1], queues[egress][klass][1], pool[0], pool[1], ", ".join(busy))
+
+    def add(self, egress, klass, charge, admit, depart, ingress):
+        self.order += 1
+        entry = QueueEntry(egress, klass, charge, admit, depart, ingress, self.order)
+        self.entries.append(entry)
+        return entry
