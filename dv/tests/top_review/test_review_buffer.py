@@ -72,11 +72,6 @@ async def shrink_pool(env, pool):
     return idle
 
 
-def nm_margin():
-    """The model's exception for an outcome left to timing, where the model has one."""
-    return getattr(nm, "AdmissionMargin", AssertionError)
-
-
 def delivered(board, egress, ident):
     return [m for m in board.matched(egress) if m.expected.ident == ident and not m.observed.bad]
 
@@ -350,7 +345,7 @@ async def test_queue_writes_under_traffic(dut):
     try:
         await env.check("queue_writes_under_traffic", tail_drop=((nm.PORT_IL, 0), (nm.PORT_IL, 3)))
         await rv.check_empty(env)
-    except (AssertionError, nm_margin()) as error:
+    except (AssertionError, nm.AdmissionMargin) as error:
         problems.append("%s: %s" % (type(error).__name__, error))
     assert not problems, "; ".join(problems)
 
