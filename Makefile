@@ -155,6 +155,7 @@ equiv-%:
 	rm -rf $(BUILD)/equiv/$*
 	sed 's|build/mutants/|$(BUILD)/mutants/|' dv/mutants/equiv/$*.eqy > $(BUILD)/equiv-$*.eqy
 	$(EQY) -d $(BUILD)/equiv/$* -f $(BUILD)/equiv-$*.eqy
+	python3 dv/mutants/proof_stamp.py $*
 
 clean:
 	rm -rf $(BUILD)

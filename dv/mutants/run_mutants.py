@@ -17,6 +17,8 @@ import sys
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 
+from proof_stamp import read_stamps, stamp_matches
+
 WALL_LIMIT = 600
 
 # the cycle watchdog allows twice the unmutated simulated time plus this margin
@@ -158,6 +160,7 @@ def main():
     build = os.path.abspath(args.build)
     rows = read_table(args.table)
     waived = read_waivers(args.waivers)
+    stamps = read_stamps(os.path.join(os.path.dirname(os.path.abspath(args.table)), "equiv", "proved.txt"))
     good = passed_suites(args.summary)
     if not os.path.exists(args.summary):
         print("no results of the unmutated run: run the suites first")
@@ -175,9 +178,13 @@ def main():
         for row, verdict, text in pool.map(lambda r: run_row(root, build, args.runner, unmutated, r), runnable):
             note = ""
             proof = os.path.join("dv", "mutants", "equiv", row["id"] + ".eqy")
-            if verdict == "survived" and os.path.exists(proof):
+            if verdict == "survived" and os.path.exists(proof) and stamp_matches(stamps, row["id"], row["file"]):
                 verdict = "equivalent"
-                note = " (proof %s, run by make mutants-equiv)" % proof
+                note = " (proof %s, run by make mutants-equiv on this RTL)" % proof
+            elif verdict == "survived" and os.path.exists(proof):
+                verdict = "proof-stale"
+                note = " (%s changed since make mutants-equiv last proved %s)" % (row["file"], proof)
+                bad += 1
             elif verdict == "survived" and row["id"] in waived:
                 note = " (waived: %s)" % waived[row["id"]]
             elif verdict == "killed":
