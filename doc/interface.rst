@@ -485,8 +485,11 @@ disables aging. The reset value, 1,908 units, is 400.1 ms.
 ----------
 
 A queue's reservation is the number of cells (64 bytes each, of 2,048) kept
-for it alone, and its limit the most it may hold. The shared pool is the
-cells not reserved. The reset value of ``QUEUE`` is a reservation of 0 and a
+for it alone, and its limit the most it may hold. The block keeps 21 of the
+2,048 cells for itself: one that always stays in the free list, two spare
+cells for each of the four ingress writers, and six for each ring ingress to
+store the start of a frame before its decision. The shared pool is the other
+2,027 cells less the sum of the reservations. The reset value of ``QUEUE`` is a reservation of 0 and a
 limit of 2,047 cells for classes 0 to 6, and a reservation of 52 cells (two
 maximum frames) and a limit of 2,047 for class 7. Every frame is stored with
 a 20-byte timestamp prefix, because its first cell is written before the

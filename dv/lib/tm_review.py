@@ -7,6 +7,8 @@ import node_model as nm
 import tm_topframes as tf
 
 NCELL = 2048
+# interface 4.5: the free-list sentinel, two spares per writer, six per ring ingress
+KEPT_CELLS = 21
 CELL_BYTES = 64
 PREFIX_BYTES = 20
 MAX_FRAME = 1524

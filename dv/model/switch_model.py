@@ -10,6 +10,10 @@ from collections import defaultdict
 
 PORT_A, PORT_B, PORT_IL, PORT_HOST = 0, 1, 2, 3
 NCELL = 2048
+# cells the block keeps for itself (interface 4.5): the free-list sentinel,
+# two spares per ingress writer and six per ring ingress
+KEPT_CELLS = 1 + 4 * 2 + 2 * 6
+POOL_CELLS = NCELL - KEPT_CELLS
 CELL_BYTES = 64
 META_BYTES = 20
 
@@ -307,7 +311,7 @@ class QueueBook:
     charge and the windows are (low, high) pairs. Admissions of one ingress
     port are taken in arrival order."""
 
-    def __init__(self, total=NCELL):
+    def __init__(self, total=POOL_CELLS):
         self.total = total
         self.entries = []
         self.order = 0

@@ -166,7 +166,7 @@ def test_book_decides_only_when_timing_agrees():
 
 def test_book_reservation_and_shared_pool():
     queues = [[(0, 2047)] * 8 for _ in range(4)]
-    queues[PORT_A][1] = (2000, 2047)
+    queues[PORT_A][1] = (sm.POOL_CELLS - 48, 2047)
     book = sm.QueueBook()
     book.add(PORT_B, 0, (40, 40), (0, 10), (1000, 1000), PORT_A)
     assert book.decide(PORT_B, 0, (9, 9), (20, 30), PORT_A, queues) == "drop"

@@ -67,7 +67,7 @@ async def quiet(env, extra=120):
 
 async def shrink_pool(env, pool):
     """Reserve every cell but pool (and the class 7 reservations) at a queue that sees no traffic."""
-    idle = rv.NCELL - rv.total_reserve({}) - pool
+    idle = rv.NCELL - rv.KEPT_CELLS - rv.total_reserve({}) - pool
     await rv.set_queue(env, IDLE_QUEUE[0], IDLE_QUEUE[1], idle, 2047)
     return idle
 
