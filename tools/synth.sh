@@ -62,7 +62,7 @@ run_unit() {
     local list=$1 top=$2 out=$3
     mkdir -p "$out"
     out=$(cd "$out" && pwd)
-    rm -f "$out"/*.txt "$out"/*.log "$out"/*.v
+    rm -rf "$out"/*.txt "$out"/*.log "$out"/*.v "$out"/stages
     local summary=$out/summary.txt
     local log=$out/synth.log
     echo "top $top" > "$summary"
@@ -90,9 +90,17 @@ run_unit() {
         [ -f "$f" ] || { fail "platform file $f not found"; return 1; }
     done
 
-    sources=(); includes=("$root/rtl/include"); defines=(TM_ASAP7_MACROS)
+    sources=(); includes=("$root/rtl/include"); defines=(TM_ASAP7_MACROS ${SYNTH_EXTRA_DEFINES:-})
     read_list "$list"
     [ ${#sources[@]} -gt 0 ] || { fail "no sources in $list"; return 1; }
+
+    # resolved source list, for the equivalence reference of the same build
+    {
+        for f in "${includes[@]}"; do echo "-I $f"; done
+        for f in "${defines[@]}"; do echo "-D $f"; done
+        for f in ${SYNTH_PARAMETERS:-}; do echo "-G $f"; done
+        printf '%s\n' "${sources[@]}"
+    } > "$out/sources.f"
 
     # macros used: elaborate against every macro library of the platform
     local all_macro_libs=() define_args=() include_args=()
@@ -101,7 +109,9 @@ run_unit() {
     done
     for f in "${defines[@]}"; do define_args+=(-D "$f"); done
     for f in "${includes[@]}"; do include_args+=(-I "$f"); done
-    if ! gatesyn elab --top "$top" "${all_macro_libs[@]}" "${include_args[@]}" "${define_args[@]}" \
+    local parameter_args=()
+    for f in ${SYNTH_PARAMETERS:-}; do parameter_args+=(-G "$f"); done
+    if ! gatesyn elab --top "$top" "${all_macro_libs[@]}" "${include_args[@]}" "${define_args[@]}" "${parameter_args[@]}" \
             -o "$out/elab.v" "${sources[@]}" > "$out/elab.log" 2>&1; then
         fail "elaboration failed"; return 1
     fi

@@ -36,6 +36,11 @@ foreach dir $env(SYNTH_INCLUDES) {
 foreach define $env(SYNTH_DEFINES) {
     lappend read_options -define $define
 }
+if {[info exists env(SYNTH_PARAMETERS)]} {
+    foreach parameter $env(SYNTH_PARAMETERS) {
+        lappend read_options -parameter $parameter
+    }
+}
 read_rtl {*}$read_options {*}$env(SYNTH_SOURCES)
 
 read_sdc $env(SYNTH_SDC)
@@ -43,7 +48,8 @@ read_sdc $env(SYNTH_SDC)
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+# inner stages guide the equivalence checker
+synthesize -stages $out/stages
 
 report_results              > $out/results.txt
 report_checks -path_count 1 > $out/worst_path.txt
