@@ -73,6 +73,41 @@ synth-%:
 	$(SYNTH_RUN) unit rtl/$*.f $* $(BUILD)/syn/$*
 
 # -----------------------------------------------------------------------------
+# layout and netlist checks (outside CI), one layout at a time
+# -----------------------------------------------------------------------------
+PNR_UNITS   := tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit tm_fwd tm_host_regs
+PNR_TABLE   := python3 syn/pnr/read_reports.py --table $(BUILD)/pnr
+
+.PHONY: pnr netlist-equiv netlist-sim netlist-sim-smoke netlist-sim-reset
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do $(PNR_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done; \
+	$(PNR_TABLE) $(PNR_UNITS); exit $$status
+
+pnr-%:
+	$(PNR_RUN) $* $(BUILD)/pnr/$*
+
+netlist-equiv:
+	@status=0; for unit in $(PNR_UNITS); do $(EQUIV_NETLIST_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done; \
+	$(PNR_TABLE) $(PNR_UNITS); exit $$status
+
+netlist-equiv-%:
+	$(EQUIV_NETLIST_RUN) $* $(BUILD)/pnr/$*
+
+# synthesized top, simulated from an unknown start
+NETLIST_TOP := $(BUILD)/netlist/tm_hsr_engine/tm_hsr_engine.v
+
+netlist-sim: netlist-sim-smoke netlist-sim-reset
+
+$(NETLIST_TOP): rtl/tm_hsr_engine.f $(wildcard rtl/*/*.v rtl/include/*.vh)
+	$(SYNTH_RUN) unit rtl/tm_hsr_engine.f tm_hsr_engine $(BUILD)/netlist/tm_hsr_engine || test -s $@
+
+netlist-sim-smoke: $(NETLIST_TOP)
+	$(NETLIST_SIM_RUN) $(NETLIST_TOP) tm_hsr_engine dv/tests/top_smoke test_top_smoke $(BUILD)/netlist/smoke $(SEED)
+
+netlist-sim-reset: $(NETLIST_TOP)
+	$(NETLIST_SIM_RUN) $(NETLIST_TOP) tm_hsr_engine dv/netlist test_reset_x $(BUILD)/netlist/reset $(SEED)
+
+# -----------------------------------------------------------------------------
 # model (outside CI)
 # -----------------------------------------------------------------------------
 MODELS      := $(basename $(notdir $(wildcard dv/murphi/*.m)))
