@@ -2,12 +2,14 @@
 # test_reset_x.py : control outputs known after reset, from an unknown start
 # =============================================================================
 
+import os
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 CLOCK_NS = 3.2
-RESET_CYCLES = 8
+RESET_CYCLES = int(os.environ.get("TM_RESET_CYCLES", "8"))
 WATCH_CYCLES = 256
 XGMII_IDLE = 0x07070707
 
@@ -65,7 +67,8 @@ def unknown(handle):
 @cocotb.test()
 async def test_control_outputs_known_after_reset(dut):
     """Every control output is 0 or 1 from the first cycle after reset, with idle inputs."""
-    dut.rst.value = 1
+    # TM_RESET_CYCLES=0 leaves reset off, which must fail
+    dut.rst.value = 1 if RESET_CYCLES else 0
     for name, value in IDLE_INPUTS.items():
         getattr(dut, name).value = value
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
