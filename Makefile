@@ -86,6 +86,36 @@ pnr:
 pnr-%:
 	$(PNR_RUN) $* $(BUILD)/pnr/$*
 
+# Units above 40,000 cells, each at one size: VARIANT_<unit> names the size
+# and SETTINGS_<variant> its defines or parameters. The switch buffer shrinks
+# to 512 cells, alone and in the top. The duplicate table is laid out whole.
+PNR_LARGE              := tm_dup_table tm_switch tm_hsr_engine
+VARIANT_tm_dup_table   := full
+VARIANT_tm_switch      := ncell512
+VARIANT_tm_hsr_engine  := ncell512
+SETTINGS_full          :=
+SETTINGS_ncell512      := -D TM_NCELL=512 -D TM_CELL_W=9
+
+large_dir = $(BUILD)/pnr/$(1)_$(VARIANT_$(1))
+LARGE_DIRS := $(foreach unit,$(PNR_LARGE),$(unit)_$(VARIANT_$(unit)))
+
+.PHONY: pnr-large netlist-equiv-large
+pnr-large:
+	@status=0; \
+	$(foreach unit,$(PNR_LARGE),$(PNR_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) $(SETTINGS_$(VARIANT_$(unit))) || status=1;) \
+	$(PNR_TABLE) $(LARGE_DIRS); exit $$status
+
+pnr-large-%:
+	$(PNR_RUN) $* $(call large_dir,$*) $(VARIANT_$*) $(SETTINGS_$(VARIANT_$*))
+
+netlist-equiv-large:
+	@status=0; \
+	$(foreach unit,$(PNR_LARGE),$(EQUIV_NETLIST_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) || status=1;) \
+	$(PNR_TABLE) $(LARGE_DIRS); exit $$status
+
+netlist-equiv-large-%:
+	$(EQUIV_NETLIST_RUN) $* $(call large_dir,$*) $(VARIANT_$*)
+
 netlist-equiv:
 	@status=0; for unit in $(PNR_UNITS); do $(EQUIV_NETLIST_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done; \
 	$(PNR_TABLE) $(PNR_UNITS); exit $$status
