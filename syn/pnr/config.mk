@@ -50,8 +50,14 @@ export CORE_UTILIZATION     = 15
 export PLACE_DENSITY        = 0.40
 endif
 
-ifneq ($(filter tm_fwd tm_host_regs,$(DESIGN_NAME)),)
+ifeq ($(DESIGN_NAME),tm_fwd)
 export CORE_UTILIZATION     = 20
+export PLACE_DENSITY        = 0.45
+endif
+
+# 2,551 ports: at 20 % the pin-side M4 tracks were left with shorts
+ifeq ($(DESIGN_NAME),tm_host_regs)
+export CORE_UTILIZATION     = 15
 export PLACE_DENSITY        = 0.45
 endif
 
