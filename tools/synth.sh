@@ -62,7 +62,7 @@ run_unit() {
     local list=$1 top=$2 out=$3
     mkdir -p "$out"
     out=$(cd "$out" && pwd)
-    rm -rf "$out"/*.txt "$out"/*.log "$out"/*.v "$out"/stages
+    rm -rf "$out"/*.txt "$out"/*.log "$out"/*.v "$out"/stages "$out"/src
     local summary=$out/summary.txt
     local log=$out/synth.log
     echo "top $top" > "$summary"
@@ -94,12 +94,20 @@ run_unit() {
     read_list "$list"
     [ ${#sources[@]} -gt 0 ] || { fail "no sources in $list"; return 1; }
 
-    # resolved source list, for the equivalence reference of the same build
+    # copy of the sources and their list, so that the equivalence reference
+    # is built from the RTL of this netlist
+    local copy=$out/src relative
+    rm -rf "$copy"
+    for f in "${sources[@]}" "${includes[@]}"; do
+        relative=${f#"$root"/}
+        mkdir -p "$copy/$(dirname "$relative")"
+        cp -r "$f" "$copy/$relative"
+    done
     {
-        for f in "${includes[@]}"; do echo "-I $f"; done
+        for f in "${includes[@]}"; do echo "-I $copy/${f#"$root"/}"; done
         for f in "${defines[@]}"; do echo "-D $f"; done
         for f in ${SYNTH_PARAMETERS:-}; do echo "-G $f"; done
-        printf '%s\n' "${sources[@]}"
+        for f in "${sources[@]}"; do echo "$copy/${f#"$root"/}"; done
     } > "$out/sources.f"
 
     # macros used: elaborate against every macro library of the platform
