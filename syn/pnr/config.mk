@@ -61,6 +61,12 @@ export CORE_UTILIZATION     = 15
 export PLACE_DENSITY        = 0.45
 endif
 
+# the channels between the top's macros shorted on M4 at 40 %
+ifeq ($(DESIGN_NAME),tm_hsr_engine)
+export CORE_UTILIZATION     = 30
+export PLACE_DENSITY        = 0.50
+endif
+
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
