@@ -18,11 +18,11 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab model mutants mutants-equiv clean list
+.PHONY: all ci lint test test-models elab coverage formal model mutants mutants-equiv clean list
 all: lint test elab
 
 # the continuous-integration set
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
 
 list:
@@ -55,12 +55,51 @@ test-%:
 	$(COCOTB_RUN) dv/tests/$* $(BUILD)/test/$* $(SEED)
 
 # -----------------------------------------------------------------------------
+# coverage: every suite on Verilator, merged line, branch and cover-point figures
+# -----------------------------------------------------------------------------
+COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
+COV_LIMIT   := 90
+
+# the long suites go first, and the two top-level models are built side by side
+COV_FIRST   := $(foreach suite,top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
+COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
+
+coverage:
+	rm -rf $(BUILD)/coverage/run
+	python3 dv/lib/run_suites.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/run --seed $(SEED) \
+	    --jobs $(JOBS) $(COV_SUITES); run=$$?; \
+	python3 dv/lib/coverage_report.py --runs $(BUILD)/coverage/run/test --out $(BUILD)/coverage \
+	    --exclusions dv/coverage_exclusions.txt --testplan doc/testplan.rst --threshold $(COV_LIMIT) \
+	    $(SUITES) && exit $$run
+
+cov-%:
+	@mkdir -p $(BUILD)
+	$(COV_RUN) dv/tests/$* $(BUILD)/coverage/run/test/$* $(SEED)
+
+# outside CI: each test of the test plan alone must hit its cover points
+.PHONY: coverage-tests
+coverage-tests:
+	rm -rf $(BUILD)/coverage/by_test
+	PYTHONPATH=dv/lib python3 dv/lib/cover_by_test.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/by_test \
+	    --testplan doc/testplan.rst --seed $(SEED) --jobs $(JOBS)
+
+# -----------------------------------------------------------------------------
 # elab
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(ELAB_RUN) rtl/$*.f $*
+
+# -----------------------------------------------------------------------------
+# formal: every dv/formal/*.sby, each task with its own time limit
+# -----------------------------------------------------------------------------
+FORMAL_JOBS    ?= 3
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	python3 dv/formal/run_formal.py --folder dv/formal --build $(BUILD)/formal \
+	    --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # -----------------------------------------------------------------------------
 # synth (outside CI): every unit, then the top once its file list exists

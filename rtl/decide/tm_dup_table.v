@@ -3,7 +3,12 @@
 // =============================================================================
 `include "tm_defs.vh"
 
-module tm_dup_table (
+module tm_dup_table #(
+    parameter SETS  = 256,
+    parameter WAYS  = 4,
+    parameter STASH = 16,
+    parameter WIN   = 64
+) (
     input wire clk,
     input wire rst,
 
@@ -53,16 +58,18 @@ module tm_dup_table (
   localparam PORT_W = `TM_PORT_W;
   localparam GEN_W = `TM_GEN_W;
   localparam SEEN_W = 17;
-  localparam ENT_W = 194 + SEEN_W;
-  localparam WAYS = 4;
+  localparam BACK_W = $clog2(WIN);
+  localparam ENT_W = 66 + 2 * WIN + SEEN_W;
+  localparam SLOT_W = $clog2(STASH);
   localparam ROW_W = WAYS * ENT_W;
-  localparam SETS = 256;
-  localparam IDX_W = 8;
+  localparam IDX_W = $clog2(SETS);
+  localparam WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
+  localparam HASH_W = 8;
 
   localparam E_VALID = 0;
   localparam E_SRC = 1;
   localparam E_TOP = 49;
-  localparam E_SEEN = 194;
+  localparam E_SEEN = 66 + 2 * WIN;
 
   localparam [1:0] K_LOOKUP = 2'd0;
   localparam [1:0] K_COMMIT = 2'd1;
@@ -109,7 +116,7 @@ module tm_dup_table (
   reg  [      15:0] tick_reg;
   reg  [SEEN_W-1:0] now_reg;
   reg               walk_reg;
-  reg  [ IDX_W-1:0] walk_idx_reg;
+  reg  [HASH_W-1:0] walk_idx_reg;
   wire              grant_scrub;
   wire              aging_on = cfg_aging != 16'd0;
 
@@ -118,13 +125,13 @@ module tm_dup_table (
       tick_reg     <= 16'd0;
       now_reg      <= {SEEN_W{1'b0}};
       walk_reg     <= 1'b0;
-      walk_idx_reg <= {IDX_W{1'b0}};
+      walk_idx_reg <= {HASH_W{1'b0}};
     end else begin
       tick_reg <= tick_reg + 1'b1;
       if (&tick_reg) now_reg <= now_reg + 1'b1;
       if (&tick_reg && aging_on) begin
         walk_reg     <= 1'b1;
-        walk_idx_reg <= {IDX_W{1'b0}};
+        walk_idx_reg <= {HASH_W{1'b0}};
       end else if (grant_scrub) begin
         walk_idx_reg <= walk_idx_reg + 1'b1;
         if (&walk_idx_reg) walk_reg <= 1'b0;
@@ -220,8 +227,8 @@ module tm_dup_table (
   wire [7:0] hash1 = b0 ^ {b1[6:0], b1[7]} ^ {b2[5:0], b2[7:6]} ^ {b3[4:0], b3[7:5]} ^
       {b4[3:0], b4[7:4]} ^ {b5[2:0], b5[7:3]};
 
-  wire [IDX_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
-  wire [IDX_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
+  wire [HASH_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
+  wire [HASH_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
   wire [4*GEN_W-1:0] gen_pad = {{(4 - NREQ) * GEN_W{1'b0}}, gen};
   wire [GEN_W-1:0] op_gen = gen_pad[GEN_W*lk_port+:GEN_W];
 
@@ -276,12 +283,13 @@ module tm_dup_table (
   wire             wr_bank1;
   wire [ROW_W-1:0] wr_row0;
   wire [ROW_W-1:0] wr_row1;
-  reg  [IDX_W-1:0] s3_idx0_reg;
-  reg  [IDX_W-1:0] s3_idx1_reg;
+  reg  [HASH_W-1:0] s3_idx0_reg;
+  reg  [HASH_W-1:0] s3_idx1_reg;
 
   wire             sweep = !init_reg;
-  wire [IDX_W-1:0] addr0 = sweep ? sweep_reg : wr_bank0 ? s3_idx0_reg : op_idx0;
-  wire [IDX_W-1:0] addr1 = sweep ? sweep_reg : wr_bank1 ? s3_idx1_reg : op_idx1;
+  // the sets are the low bits of the 8-bit hashes
+  wire [IDX_W-1:0] addr0 = sweep ? sweep_reg : wr_bank0 ? s3_idx0_reg[IDX_W-1:0] : op_idx0[IDX_W-1:0];
+  wire [IDX_W-1:0] addr1 = sweep ? sweep_reg : wr_bank1 ? s3_idx1_reg[IDX_W-1:0] : op_idx1[IDX_W-1:0];
 
   tm_ram_sp #(
       .DEPTH(SETS),
@@ -310,17 +318,19 @@ module tm_dup_table (
   // ---------------------------------------------------------------------------
   // Stash
   // ---------------------------------------------------------------------------
-  wire [     15:0] st_hit;
-  reg  [      3:0] st_rd_slot;
+  wire [ STASH-1:0] st_hit;
+  reg  [SLOT_W-1:0] st_rd_slot;
   wire [ENT_W-1:0] st_rd_ent;
   wire             st_free_any;
-  wire [      3:0] st_free_slot;
-  wire [      3:0] st_old_slot;
+  wire [SLOT_W-1:0] st_free_slot;
+  wire [SLOT_W-1:0] st_old_slot;
   wire             st_wr;
-  wire [      3:0] st_wr_slot;
+  wire [SLOT_W-1:0] st_wr_slot;
   wire [ENT_W-1:0] st_wr_ent;
 
   tm_dup_stash #(
+      .SLOTS (STASH),
+      .WIN   (WIN),
       .SEEN_W(SEEN_W),
       .ENT_W (ENT_W)
   ) u_stash (
@@ -343,8 +353,8 @@ module tm_dup_table (
   // ===========================================================================
   reg             s1_valid_reg;
   reg [      1:0] s1_kind_reg;
-  reg [IDX_W-1:0] s1_idx0_reg;
-  reg [IDX_W-1:0] s1_idx1_reg;
+  reg [HASH_W-1:0] s1_idx0_reg;
+  reg [HASH_W-1:0] s1_idx1_reg;
   reg [GEN_W-1:0] s1_gen_reg;
 
   always @(posedge clk) begin
@@ -395,14 +405,14 @@ module tm_dup_table (
   reg  [PORT_W-1:0] s2_port_reg;
   reg  [      47:0] s2_src_reg;
   reg  [      15:0] s2_seq_reg;
-  reg  [ IDX_W-1:0] s2_idx0_reg;
-  reg  [ IDX_W-1:0] s2_idx1_reg;
+  reg  [HASH_W-1:0] s2_idx0_reg;
+  reg  [HASH_W-1:0] s2_idx1_reg;
   reg  [ GEN_W-1:0] s2_gen_reg;
   reg  [ ROW_W-1:0] s2_row0_reg;
   reg  [ ROW_W-1:0] s2_row1_reg;
   reg  [  WAYS-1:0] s2_hit0_reg;
   reg  [  WAYS-1:0] s2_hit1_reg;
-  reg  [      15:0] s2_st_hit_reg;
+  reg  [ STASH-1:0] s2_st_hit_reg;
   reg               s2_same_reg;
   reg               s2_wait_reg;
   reg  [PORT_W-1:0] s2_wport_reg;
@@ -430,7 +440,7 @@ module tm_dup_table (
       s2_row1_reg   <= rd_row1;
       s2_hit0_reg   <= s1_hit0;
       s2_hit1_reg   <= s1_hit1;
-      s2_st_hit_reg <= s1_keyed ? st_hit : 16'd0;
+      s2_st_hit_reg <= s1_keyed ? st_hit : {STASH{1'b0}};
       s2_same_reg   <= s1_same;
       s2_wait_reg   <= s1_wait;
       s2_wport_reg  <= cmp_wport;
@@ -447,16 +457,16 @@ module tm_dup_table (
   reg  [ENT_W-1:0] last_ent_reg;
   reg              last_stash_reg;
   reg              last_bank_reg;
-  reg  [      1:0] last_way_reg;
-  reg  [      3:0] last_slot_reg;
-  reg  [IDX_W-1:0] last_idx0_reg;
-  reg  [IDX_W-1:0] last_idx1_reg;
+  reg  [WAY_W-1:0] last_way_reg;
+  reg  [SLOT_W-1:0] last_slot_reg;
+  reg  [ IDX_W-1:0] last_idx0_reg;
+  reg  [ IDX_W-1:0] last_idx1_reg;
   reg  [ WAYS-1:0] last_kill0_reg;
   reg  [ WAYS-1:0] last_kill1_reg;
-  reg  [     15:0] last_kill_st_reg;
+  reg  [ STASH-1:0] last_kill_st_reg;
 
-  wire             same_row0 = last_idx0_reg == s2_idx0_reg;
-  wire             same_row1 = last_idx1_reg == s2_idx1_reg;
+  wire             same_row0 = last_idx0_reg == s2_idx0_reg[IDX_W-1:0];
+  wire             same_row1 = last_idx1_reg == s2_idx1_reg[IDX_W-1:0];
 
   // rows with the previous write applied
   reg  [ROW_W-1:0] row0;
@@ -466,9 +476,9 @@ module tm_dup_table (
     row0 = s2_row0_reg;
     row1 = s2_row1_reg;
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (last_wr_reg && !last_stash_reg && !last_bank_reg && last_way_reg == w[1:0] && same_row0)
+      if (last_wr_reg && !last_stash_reg && !last_bank_reg && last_way_reg == w[WAY_W-1:0] && same_row0)
         row0[w*ENT_W+:ENT_W] = last_ent_reg;
-      if (last_wr_reg && !last_stash_reg && last_bank_reg && last_way_reg == w[1:0] && same_row1)
+      if (last_wr_reg && !last_stash_reg && last_bank_reg && last_way_reg == w[WAY_W-1:0] && same_row1)
         row1[w*ENT_W+:ENT_W] = last_ent_reg;
       if (last_kill0_reg[w] && same_row0) row0[w*ENT_W+E_VALID] = 1'b0;
       if (last_kill1_reg[w] && same_row1) row1[w*ENT_W+E_VALID] = 1'b0;
@@ -477,35 +487,35 @@ module tm_dup_table (
 
   wire [ WAYS-1:0] hit0 = s2_hit0_reg & ~(last_kill0_reg &{WAYS{same_row0}});
   wire [ WAYS-1:0] hit1 = s2_hit1_reg & ~(last_kill1_reg &{WAYS{same_row1}});
-  wire [     15:0] hit_st = s2_st_hit_reg & ~last_kill_st_reg;
+  wire [ STASH-1:0] hit_st = s2_st_hit_reg & ~last_kill_st_reg;
   wire             found = s2_same_reg || |hit0 || |hit1 || |hit_st;
 
   // entry select
   reg  [ENT_W-1:0] ent;
   reg              loc_stash;
   reg              loc_bank;
-  reg  [      1:0] loc_way;
-  reg  [      3:0] loc_slot;
-  reg  [      3:0] hit_slot;
+  reg  [WAY_W-1:0] loc_way;
+  reg  [SLOT_W-1:0] loc_slot;
+  reg  [SLOT_W-1:0] hit_slot;
 
   always @(*) begin
-    hit_slot = 4'd0;
-    for (w = 15; w >= 0; w = w - 1) if (hit_st[w]) hit_slot = w[3:0];
-    st_rd_slot = (s2_kind_reg == K_SCRUB) ? s2_idx0_reg[3:0] : hit_slot;
+    hit_slot = {SLOT_W{1'b0}};
+    for (w = STASH - 1; w >= 0; w = w - 1) if (hit_st[w]) hit_slot = w[SLOT_W-1:0];
+    st_rd_slot = (s2_kind_reg == K_SCRUB) ? s2_idx0_reg[SLOT_W-1:0] : hit_slot;
   end
 
   always @(*) begin
     ent       = st_rd_ent;
     loc_stash = 1'b1;
     loc_bank  = 1'b0;
-    loc_way   = 2'd0;
+    loc_way   = {WAY_W{1'b0}};
     loc_slot  = hit_slot;
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       if (hit1[w]) begin
         ent       = row1[w*ENT_W+:ENT_W];
         loc_stash = 1'b0;
         loc_bank  = 1'b1;
-        loc_way   = w[1:0];
+        loc_way   = w[WAY_W-1:0];
       end
     end
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
@@ -513,7 +523,7 @@ module tm_dup_table (
         ent       = row0[w*ENT_W+:ENT_W];
         loc_stash = 1'b0;
         loc_bank  = 1'b0;
-        loc_way   = w[1:0];
+        loc_way   = w[WAY_W-1:0];
       end
     end
     if (s2_same_reg) begin
@@ -530,27 +540,27 @@ module tm_dup_table (
   wire [15:0] gap = s2_seq_reg - top;
   wire [15:0] back = top - s2_seq_reg;
   wire        ahead = found && gap != 16'd0 && !gap[15];
-  wire        inwin = found && !ahead && back[15:6] == 10'd0;
+  wire        inwin = found && !ahead && (back >> BACK_W) == 16'd0;
 
   // free ways of the two candidate sets
   reg  [ 2:0] free0;
   reg  [ 2:0] free1;
-  reg  [ 1:0] free_way0;
-  reg  [ 1:0] free_way1;
+  reg  [WAY_W-1:0] free_way0;
+  reg  [WAY_W-1:0] free_way1;
 
   always @(*) begin
     free0     = 3'd0;
     free1     = 3'd0;
-    free_way0 = 2'd0;
-    free_way1 = 2'd0;
+    free_way0 = {WAY_W{1'b0}};
+    free_way1 = {WAY_W{1'b0}};
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       if (!row0[w*ENT_W+E_VALID]) begin
         free0     = free0 + 3'd1;
-        free_way0 = w[1:0];
+        free_way0 = w[WAY_W-1:0];
       end
       if (!row1[w*ENT_W+E_VALID]) begin
         free1     = free1 + 3'd1;
-        free_way1 = w[1:0];
+        free_way1 = w[WAY_W-1:0];
       end
     end
   end
@@ -558,8 +568,8 @@ module tm_dup_table (
   // where COMMIT or MARK puts the entry
   reg       put_stash;
   reg       put_bank;
-  reg [1:0] put_way;
-  reg [3:0] put_slot;
+  reg [WAY_W-1:0] put_way;
+  reg [SLOT_W-1:0] put_slot;
   reg       put_evict;
 
   always @(*) begin
@@ -595,15 +605,15 @@ module tm_dup_table (
   reg               s3_found_reg;
   reg  [ ENT_W-1:0] s3_ent_reg;
   reg  [      15:0] s3_gap_reg;
-  reg  [       5:0] s3_back_reg;
+  reg  [BACK_W-1:0] s3_back_reg;
   reg               s3_ahead_reg;
   reg               s3_inwin_reg;
   reg               s3_stash_reg;
   reg               s3_bank_reg;
-  reg  [       1:0] s3_way_reg;
-  reg  [       3:0] s3_slot_reg;
+  reg  [ WAY_W-1:0] s3_way_reg;
+  reg  [SLOT_W-1:0] s3_slot_reg;
   reg               s3_evict_reg;
-  reg  [       3:0] s3_old_reg;
+  reg  [SLOT_W-1:0] s3_old_reg;
   reg               s3_wait_reg;
   reg  [PORT_W-1:0] s3_wport_reg;
   reg  [ GEN_W-1:0] s3_wgen_reg;
@@ -631,7 +641,7 @@ module tm_dup_table (
       s3_found_reg  <= found;
       s3_ent_reg    <= ent;
       s3_gap_reg   <= gap;
-      s3_back_reg   <= back[5:0];
+      s3_back_reg   <= back[BACK_W-1:0];
       s3_ahead_reg  <= ahead;
       s3_inwin_reg  <= inwin;
       s3_stash_reg  <= put_stash;
@@ -657,6 +667,7 @@ module tm_dup_table (
   wire [ENT_W-1:0] new_ent;
 
   tm_dup_entry #(
+      .WIN   (WIN),
       .SEEN_W(SEEN_W),
       .ENT_W (ENT_W)
   ) u_entry (
@@ -726,7 +737,7 @@ module tm_dup_table (
       if (s3_scrub) begin
         if (old0[w]) new_row0[w*ENT_W+E_VALID] = 1'b0;
         if (old1[w]) new_row1[w*ENT_W+E_VALID] = 1'b0;
-      end else if (s3_way_reg == w[1:0]) begin
+      end else if (s3_way_reg == w[WAY_W-1:0]) begin
         new_row0[w*ENT_W+:ENT_W] = new_ent;
         new_row1[w*ENT_W+:ENT_W] = new_ent;
       end
@@ -740,9 +751,9 @@ module tm_dup_table (
 
   assign st_wr    = (s3_update && s3_stash_reg) || (s3_scrub && old_st);
   // an eviction takes the oldest slot, found in stage 2 apart from the rest
-  wire [3:0] put_slot_final = s3_evict_reg ? s3_old_reg : s3_slot_reg;
+  wire [SLOT_W-1:0] put_slot_final = s3_evict_reg ? s3_old_reg : s3_slot_reg;
 
-  assign st_wr_slot = s3_scrub ? s3_idx0_reg[3:0] : put_slot_final;
+  assign st_wr_slot = s3_scrub ? s3_idx0_reg[SLOT_W-1:0] : put_slot_final;
   assign st_wr_ent  = s3_scrub ? {s3_ent_reg[ENT_W-1:1], 1'b0} : new_ent;
 
   always @(posedge clk) begin
@@ -750,12 +761,12 @@ module tm_dup_table (
       last_wr_reg      <= 1'b0;
       last_kill0_reg   <= {WAYS{1'b0}};
       last_kill1_reg   <= {WAYS{1'b0}};
-      last_kill_st_reg <= 16'd0;
+      last_kill_st_reg <= {STASH{1'b0}};
     end else begin
       last_wr_reg      <= s3_update;
       last_kill0_reg   <= s3_scrub ? old0 : {WAYS{1'b0}};
       last_kill1_reg   <= s3_scrub ? old1 : {WAYS{1'b0}};
-      last_kill_st_reg <= 16'd0;
+      last_kill_st_reg <= {STASH{1'b0}};
       if ((s3_scrub && old_st) || (s3_update && s3_evict_reg)) last_kill_st_reg[st_wr_slot] <= 1'b1;
     end
   end
@@ -767,8 +778,8 @@ module tm_dup_table (
       last_bank_reg  <= s3_bank_reg;
       last_way_reg   <= s3_way_reg;
       last_slot_reg  <= put_slot_final;
-      last_idx0_reg  <= s3_idx0_reg;
-      last_idx1_reg  <= s3_idx1_reg;
+      last_idx0_reg  <= s3_idx0_reg[IDX_W-1:0];
+      last_idx1_reg  <= s3_idx1_reg[IDX_W-1:0];
     end
   end
 
