@@ -62,7 +62,7 @@ run_unit() {
     local list=$1 top=$2 out=$3
     mkdir -p "$out"
     out=$(cd "$out" && pwd)
-    rm -f "$out"/*.txt "$out"/*.log "$out"/*.v
+    rm -rf "$out"/*.txt "$out"/*.log "$out"/*.v "$out"/stages "$out"/src
     local summary=$out/summary.txt
     local log=$out/synth.log
     echo "top $top" > "$summary"
@@ -90,9 +90,25 @@ run_unit() {
         [ -f "$f" ] || { fail "platform file $f not found"; return 1; }
     done
 
-    sources=(); includes=("$root/rtl/include"); defines=(TM_ASAP7_MACROS)
+    sources=(); includes=("$root/rtl/include"); defines=(TM_ASAP7_MACROS ${SYNTH_EXTRA_DEFINES:-})
     read_list "$list"
     [ ${#sources[@]} -gt 0 ] || { fail "no sources in $list"; return 1; }
+
+    # copy of the sources and their list, so that the equivalence reference
+    # is built from the RTL of this netlist
+    local copy=$out/src relative
+    rm -rf "$copy"
+    for f in "${sources[@]}" "${includes[@]}"; do
+        relative=${f#"$root"/}
+        mkdir -p "$copy/$(dirname "$relative")"
+        cp -r "$f" "$copy/$relative"
+    done
+    {
+        for f in "${includes[@]}"; do echo "-I $copy/${f#"$root"/}"; done
+        for f in "${defines[@]}"; do echo "-D $f"; done
+        for f in ${SYNTH_PARAMETERS:-}; do echo "-G $f"; done
+        for f in "${sources[@]}"; do echo "$copy/${f#"$root"/}"; done
+    } > "$out/sources.f"
 
     # macros used: elaborate against every macro library of the platform
     local all_macro_libs=() define_args=() include_args=()
@@ -101,7 +117,9 @@ run_unit() {
     done
     for f in "${defines[@]}"; do define_args+=(-D "$f"); done
     for f in "${includes[@]}"; do include_args+=(-I "$f"); done
-    if ! gatesyn elab --top "$top" "${all_macro_libs[@]}" "${include_args[@]}" "${define_args[@]}" \
+    local parameter_args=()
+    for f in ${SYNTH_PARAMETERS:-}; do parameter_args+=(-G "$f"); done
+    if ! gatesyn elab --top "$top" "${all_macro_libs[@]}" "${include_args[@]}" "${define_args[@]}" "${parameter_args[@]}" \
             -o "$out/elab.v" "${sources[@]}" > "$out/elab.log" 2>&1; then
         fail "elaboration failed"; return 1
     fi
