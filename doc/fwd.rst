@@ -40,8 +40,12 @@ lookup only after its fate.
 
 Every configuration field a ring frame uses is sampled once, in the cycle of
 its header, so a register write while traffic flows affects a frame wholly
-or not at all. ``MAX_LEN`` is one of them, for the stated length of
-section 2.4.
+or not at all. ``MAX_LEN`` is the exception, because the receive MAC cuts
+the frame at the value it took at the Start, before the header is seen.
+Each ring MAC therefore passes that value on ``frame_max_len``, held from
+the frame's first beat to the next frame's, and the slot keeps it from the
+header on. It bounds the stated length and gives ``LEN`` of a frame with no
+stated length (section 2.4).
 
 2.2 Classification
 ------------------
@@ -102,7 +106,10 @@ ended by its decision, so the switch charges a frame the same cells whenever
 it is decided. The stated length is formed at the header from the LSDU size
 ``S`` as listed below. A frame whose tag states no length has as ``LEN`` its
 own length if it had ended before the cycle of the decision, and otherwise
-0, which makes admission charge a frame of ``MAX_LEN`` - 4 bytes.
+its ``MAX_LEN`` - 4 bytes, the longest it can become. Admission charges
+every non-zero ``LEN`` as it stands, so the charge never comes from a
+``MAX_LEN`` written after the frame's Start. In the table, ``MAX_LEN`` is
+the frame's own value.
 
 =========================================================  ====================
 Frame at the header                                        Stated length
@@ -255,34 +262,38 @@ settlements, and checks that no number is delivered twice and, where the
 test allows it, that every number intact on a path is delivered once. The
 cases are listed below.
 
-==============================  ===============================================================
-Test                            Content
-==============================  ===============================================================
-``test_ring_traffic``           random traffic on both rings with corrupt and missing copies,
-                                untagged, own, peer-delay and short frames
-``test_ptp_copies``             PTP copies on both rings: host gets both, interlink one
-``test_interlink_mark``         interlink frames with foreign sources, then their copies
-                                returning on both rings are neither delivered nor forwarded
-``test_first_copy_corrupted``   A's copy bad, B's before, at and after A's end, 60 and 1,518
-                                bytes, and both copies bad
-``test_runt_after_lookup``      runts of 32 to 59 bytes alone, waiting on a long copy of the
-                                other port, and followed by an intact copy
-``test_same_cycle``             both headers in one cycle, equal and adjacent numbers, with
-                                the sequence number wrapping
-``test_host_frames``            raw and redundant host frames, every mask, enables changed
-``test_config_changes``         forwarding registers rewritten while traffic flows
-``test_backpressure``           slow lookups, late verdicts, tail drops, slow MARK queue, cuts
-                                that are not at the charge
-``test_len_from_lsdu``          ``LEN`` from LSDU sizes exact, one byte and one cell short,
-                                long, 0, 5, 6, at and above ``MAX_LEN`` - 4, with and without
-                                VLAN tag and ``MAX_LEN`` of 1,528 and 700, and the fate and
-                                ``LENGTH_ERROR`` of each frame longer than stated
-``test_length_error_timing``    frames one cell and 3 bytes longer than stated, shorter,
-                                exact, LSDU size 0 and above ``MAX_LEN`` - 4, decided from 30
-                                cycles before their end to 30 after, with and without
-                                buffered copies: ``LEN``, fate and ``LENGTH_ERROR``
-``test_reset_mid_traffic``      reset in mid-traffic, headers in the first cycle after it
-==============================  ===============================================================
+======================================  ===============================================================
+Test                                    Content
+======================================  ===============================================================
+``test_ring_traffic``                   random traffic on both rings with corrupt and missing copies,
+                                        untagged, own, peer-delay and short frames
+``test_ptp_copies``                     PTP copies on both rings: host gets both, interlink one
+``test_interlink_mark``                 interlink frames with foreign sources, then their copies
+                                        returning on both rings are neither delivered nor forwarded
+``test_first_copy_corrupted``           A's copy bad, B's before, at and after A's end, 60 and 1,518
+                                        bytes, and both copies bad
+``test_runt_after_lookup``              runts of 32 to 59 bytes alone, waiting on a long copy of the
+                                        other port, and followed by an intact copy
+``test_same_cycle``                     both headers in one cycle, equal and adjacent numbers, with
+                                        the sequence number wrapping
+``test_host_frames``                    raw and redundant host frames, every mask, enables changed
+``test_config_changes``                 forwarding registers rewritten while traffic flows
+``test_backpressure``                   slow lookups, late verdicts, tail drops, slow MARK queue, cuts
+                                        that are not at the charge
+``test_len_from_lsdu``                  ``LEN`` from LSDU sizes exact, one byte and one cell short,
+                                        long, 0, 5, 6, at and above ``MAX_LEN`` - 4, with and without
+                                        VLAN tag and ``MAX_LEN`` of 1,528 and 700, and the fate and
+                                        ``LENGTH_ERROR`` of each frame longer than stated
+``test_length_error_timing``            frames one cell and 3 bytes longer than stated, shorter,
+                                        exact, LSDU size 0 and above ``MAX_LEN`` - 4, decided from 30
+                                        cycles before their end to 30 after, with and without
+                                        buffered copies: ``LEN``, fate and ``LENGTH_ERROR``
+``test_max_len_writes_inside_frames``   ``MAX_LEN`` moved between 1,528 and 700 at random cycles under
+                                        back-to-back ring frames with stated lengths below, between and
+                                        without the two values: ``LEN`` and fate from the value at
+                                        each frame's first beat
+``test_reset_mid_traffic``              reset in mid-traffic, headers in the first cycle after it
+======================================  ===============================================================
 
 The model and the RTL were written by the same designer, so a rule read the
 same wrong way in both would not be found here. The top-level tests and the

@@ -51,6 +51,8 @@ Port                  Dir    Width   Function
 ``m_status``          out    5       end status on the last beat, zero on other beats
 ``m_ts``              out    96      SFD timestamp, valid with ``m_sof`` and held to the next
 ``m_raw``             out    64      free-running SFD timestamp, as ``m_ts``
+``m_max_len``         out    14      ``cfg_max_len`` taken at the Start, valid with ``m_sof`` and held
+                                     to the next
 ``ev_frame``          out    1       one pulse for every frame on the stream, with its last beat
 ``ev_fcs_err``        out    1       pulse with the last beat of a frame with FCS error
 ``ev_runt``           out    1       pulse for a runt frame (section 2.4)
@@ -109,9 +111,12 @@ never reach the stream pulse ``ev_runt``, ``ev_xgmii_err`` or
 2.4 Special cases
 -----------------
 
-An oversize frame is ended on the stream after ``cfg_max_len`` - 4 bytes,
-with the oversize status, and the rest of the wire frame is discarded up to
-the next Start.
+``cfg_max_len`` is sampled in the cycle of the Start, and the frame is
+handled wholly with that value, so a write inside a frame applies from the
+next frame on. The value is passed on ``m_max_len`` for the forwarding
+decision. An oversize frame is ended on the stream after ``cfg_max_len`` - 4
+bytes, with the oversize status, and the rest of the wire frame is discarded
+up to the next Start.
 
 A Start inside an open frame ends it. The frame ends at the first
 Terminate or Start after its SFD, and the Start opens the next frame in the
@@ -255,11 +260,12 @@ of section 3 (transmit). Timestamps are checked exactly against the model.
 ========  =====  ===================================================================================
 Suite     Tests  Content
 ========  =====  ===================================================================================
-mac_rx    7      every Start lane with 64 to 1,522 bytes, runts, every length near
+mac_rx    8      every Start lane with 64 to 1,522 bytes, runts, every length near
                  ``cfg_max_len``, /E/ and idles in frames, bad FCS, preamble and SFD faults, Start
                  inside a frame, random traffic with enable toggling, second rollover and latency
                  above the nanoseconds, reset in mid-frame and a Start in the first cycle after it,
-                 frames from the cocotbext-eth source
+                 frames from the cocotbext-eth source, ``cfg_max_len`` moved across a frame's
+                 length from 2 cycles before its Start to after its end and at random
 mac_tx    7      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp with every status,
                  Start latency and source gaps, timestamps with a carry into the next second,
                  underrun, reset in mid-frame and a frame in the first cycle after it, disable,

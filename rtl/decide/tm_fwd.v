@@ -15,7 +15,9 @@ module tm_fwd (
     input wire [       4*27-1:0] cfg_pcp_map,
     input wire [`TM_CLASS_W-1:0] cfg_ptp_class,
     input wire [`TM_CLASS_W-1:0] cfg_sup_class,
-    input wire [  `TM_LEN_W-1:0] cfg_max_len,
+
+    // MAX_LEN of the frame on each ring stream, taken by its MAC at the Start
+    input wire [2*`TM_LEN_W-1:0] frame_max_len,
 
     // parsed headers: 0 ring A, 1 ring B, 2 interlink
     input wire [             2:0] hdr_valid,
@@ -115,7 +117,7 @@ module tm_fwd (
           .cfg_pcp_map    (cfg_pcp_map[27*p+:27]),
           .cfg_ptp_class  (cfg_ptp_class),
           .cfg_sup_class  (cfg_sup_class),
-          .cfg_max_len    (cfg_max_len),
+          .frame_max_len  (frame_max_len[`TM_LEN_W*p+:`TM_LEN_W]),
           .hdr_valid      (hdr_valid[p]),
           .hdr            (hdr[`TM_HDR_W*p+:`TM_HDR_W]),
           .ptp_valid      (ptp_valid[p]),

@@ -16,7 +16,9 @@ module tm_fwd_ring #(
     input wire [           26:0] cfg_pcp_map,
     input wire [`TM_CLASS_W-1:0] cfg_ptp_class,
     input wire [`TM_CLASS_W-1:0] cfg_sup_class,
-    input wire [  `TM_LEN_W-1:0] cfg_max_len,
+
+    // MAX_LEN taken by the MAC at the frame's Start, held to the next frame
+    input wire [  `TM_LEN_W-1:0] frame_max_len,
 
     // parser
     input wire                  hdr_valid,
@@ -149,7 +151,10 @@ module tm_fwd_ring #(
   wire [`TM_LEN_W-1:0] lsdu_len = {2'b00, hdr[`TM_HDR_SIZE]} + (hdr[`TM_HDR_VLAN] ? 14'd18 : 14'd14);
   wire [`TM_LEN_W-1:0] stated_len = (lsdu_len < MIN_LEN) ? MIN_LEN : lsdu_len;
   wire stated_ok = hdr[`TM_HDR_HSR] && hdr[`TM_HDR_SIZE] >= MIN_LSDU &&
-      {1'b0, stated_len} + 15'd4 <= {1'b0, cfg_max_len};
+      {1'b0, stated_len} + 15'd4 <= {1'b0, frame_max_len};
+
+  // longest frame the MAC lets through, without FCS
+  wire [`TM_LEN_W-1:0] frame_limit = (frame_max_len < 14'd4) ? {`TM_LEN_W{1'b0}} : frame_max_len - 14'd4;
 
   wire forward_ok = !(to_node && !multicast) && cfg_port_enable[OTHER];
   wire deliver_ok = (multicast || to_node) && !hdr[`TM_HDR_SUP] && cfg_port_enable[`TM_DEST_IL];
@@ -172,6 +177,7 @@ module tm_fwd_ring #(
   reg [SLOTS-1:0] slot_end_long;
   reg [`TM_LEN_W-1:0] slot_len[0:SLOTS-1];
   reg [`TM_LEN_W-1:0] slot_stated[0:SLOTS-1];
+  reg [`TM_LEN_W-1:0] slot_limit[0:SLOTS-1];
   reg [SLOTS-1:0] slot_done;
 
   reg [PTR_W-1:0] write_ptr_reg;
@@ -290,7 +296,7 @@ module tm_fwd_ring #(
     desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
     desc[`TM_DESC_PTP_SEQ]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_seq[decide_slot] : 16'd0;
     desc[`TM_DESC_LEN] = (slot_stated[decide_slot] != {`TM_LEN_W{1'b0}}) ? slot_stated[decide_slot] :
-        slot_end[decide_slot] ? slot_len[decide_slot] : {`TM_LEN_W{1'b0}};
+        slot_end[decide_slot] ? slot_len[decide_slot] : slot_limit[decide_slot];
   end
 
   wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
@@ -475,6 +481,7 @@ module tm_fwd_ring #(
       slot_deliver[write_slot] <= deliver_ok;
       slot_host[write_slot]    <= host_copy;
       slot_stated[write_slot]  <= stated_ok ? stated_len : {`TM_LEN_W{1'b0}};
+      slot_limit[write_slot]   <= frame_limit;
     end
     if (ptp_valid) slot_ptp_seq[end_slot] <= ptp_seq_id;
     if (end_valid) begin

@@ -21,6 +21,7 @@ module tm_mac_rx (
     output wire [`TM_STAT_W-1:0] m_status,
     output wire [`TM_TIME_W-1:0] m_ts,
     output wire [ `TM_RAW_W-1:0] m_raw,
+    output wire [ `TM_LEN_W-1:0] m_max_len,
     output wire                  ev_frame,
     output wire                  ev_fcs_err,
     output wire                  ev_runt,
@@ -57,13 +58,15 @@ module tm_mac_rx (
   // ---------------------------------------------------------------------------
   // The enable is registered with the word it applies to, and resets low so
   // that a word taken in during reset is never opened as a frame.
-  reg [31:0] rxd_reg;
-  reg [ 3:0] rxc_reg;
-  reg        enable_reg;
+  reg [          31:0] rxd_reg;
+  reg [           3:0] rxc_reg;
+  reg                  enable_reg;
+  reg [`TM_LEN_W-1:0] max_len_in_reg;
 
   always @(posedge clk) begin
-    rxd_reg <= xgmii_rxd;
-    rxc_reg <= xgmii_rxc;
+    rxd_reg        <= xgmii_rxd;
+    rxc_reg        <= xgmii_rxc;
+    max_len_in_reg <= cfg_max_len;
   end
 
   always @(posedge clk) begin
@@ -101,6 +104,7 @@ module tm_mac_rx (
   reg [ 1:0] lane_reg;
   reg [15:0] pos_reg;
   reg        err_reg;
+  reg [`TM_LEN_W-1:0] frame_max_len_reg;
 
   // pos_reg is the frame byte index of lane lane_reg in this cycle, from age 2
 
@@ -154,8 +158,9 @@ module tm_mac_rx (
   wire end_start = has_end && !is_term[end_lane];
   wire [3:0] before_end = has_end ? lanes_below(end_lane) : 4'b1111;
 
-  // control characters before the end, inside the first cfg_max_len bytes
-  wire [15:0] max_len = {{(16 - `TM_LEN_W) {1'b0}}, cfg_max_len};
+  // control characters before the end, inside the first MAX_LEN bytes of the
+  // value taken at the Start
+  wire [15:0] max_len = {{(16 - `TM_LEN_W) {1'b0}}, frame_max_len_reg};
   wire [15:0] max_plus_lane = max_len + {14'd0, lane_reg};
   wire [3:0] below_max = {
     pos_reg + 16'd3 < max_plus_lane,
@@ -314,6 +319,11 @@ module tm_mac_rx (
     end
   end
 
+  // MAX_LEN of the open frame, taken with its Start
+  always @(posedge clk) begin
+    if (any_start) frame_max_len_reg <= max_len_in_reg;
+  end
+
   // ---------------------------------------------------------------------------
   // SFD timestamp
   // ---------------------------------------------------------------------------
@@ -397,6 +407,7 @@ module tm_mac_rx (
   reg [`TM_STAT_W-1:0] m_status_reg;
   reg [`TM_TIME_W-1:0] m_ts_reg;
   reg [ `TM_RAW_W-1:0] m_raw_reg;
+  reg [ `TM_LEN_W-1:0] m_max_len_reg;
   reg                  ev_frame_reg;
   reg                  ev_fcs_reg;
   reg                  ev_runt_reg;
@@ -459,8 +470,9 @@ module tm_mac_rx (
   always @(posedge clk) begin
     m_data_reg <= data_next;
     if (emit_sof) begin
-      m_ts_reg  <= ts_next;
-      m_raw_reg <= raw_sum_reg;
+      m_ts_reg      <= ts_next;
+      m_raw_reg     <= raw_sum_reg;
+      m_max_len_reg <= frame_max_len_reg;
     end
   end
 
@@ -472,6 +484,7 @@ module tm_mac_rx (
   assign m_status        = m_status_reg;
   assign m_ts            = m_ts_reg;
   assign m_raw           = m_raw_reg;
+  assign m_max_len       = m_max_len_reg;
   assign ev_frame        = ev_frame_reg;
   assign ev_fcs_err      = ev_fcs_reg;
   assign ev_runt         = ev_runt_reg;

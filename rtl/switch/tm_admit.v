@@ -116,7 +116,6 @@ module tm_admit (
   // holds the pick for a cycle and the grants for three, until the headrooms
   // and the pool use are formed from the new values.
   reg [6:0] max_cells_reg;
-  reg [13:0] max_len_reg;
   reg [NQ*12-1:0] reserve_reg;
   reg [NQ*12-1:0] limit_reg;
   reg [2:0] port_enable_reg;
@@ -128,7 +127,6 @@ module tm_admit (
   integer i;
   always @(posedge clk) begin
     max_cells_reg   <= cells_of(cfg_max_len - 14'd4);
-    max_len_reg     <= cfg_max_len - 14'd4;
     max_x2_reg      <= {1'b0, max_cells_reg, 1'b0};
     max_x3_reg      <= {1'b0, max_cells_reg, 1'b0} + {2'b00, max_cells_reg};
     reserve_reg     <= cfg_reserve;
@@ -281,7 +279,9 @@ module tm_admit (
 
   // Each arriving decision's cell count from LEN is formed before the pick
   // and kept in the FIFO with it, which keeps the length arithmetic off the
-  // admission path. A LEN of 0 or above MAX_LEN - 4 states no length.
+  // admission path. A LEN of 0 states no length. A non-zero LEN is not
+  // compared with MAX_LEN here, because a write since the frame's Start may
+  // have moved it.
   reg [DW-1:0] arriving;
   reg [6:0] len_cells[0:`TM_NPORT-1];
   reg [`TM_NPORT-1:0] len_stated;
@@ -290,7 +290,7 @@ module tm_admit (
   always @(*) begin
     for (n = 0; n < `TM_NPORT; n = n + 1) begin
       arriving      = dec_desc[n*DW+:DW];
-      len_stated[n] = (arriving[`TM_DESC_LEN] != 0) && (arriving[`TM_DESC_LEN] <= max_len_reg);
+      len_stated[n] = arriving[`TM_DESC_LEN] != 0;
       len_cells[n]  = len_stated[n] ? cells_of(arriving[`TM_DESC_LEN]) : max_cells_reg;
     end
     for (n = 2; n < `TM_NPORT; n = n + 1) begin

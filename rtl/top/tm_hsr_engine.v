@@ -150,6 +150,7 @@ module tm_hsr_engine (
   wire [2*`TM_STAT_W-1:0] rx_status;
   wire [2*`TM_TIME_W-1:0] rx_ts;
   wire [ 2*`TM_RAW_W-1:0] rx_raw;
+  wire [ 2*`TM_LEN_W-1:0] rx_max_len;
   wire [             1:0] mac_rx_ev_frame;
   wire [             1:0] mac_rx_ev_fcs;
   wire [             1:0] mac_rx_ev_runt;
@@ -175,6 +176,7 @@ module tm_hsr_engine (
       .m_status       (rx_status[0+:`TM_STAT_W]),
       .m_ts           (rx_ts[0+:`TM_TIME_W]),
       .m_raw          (rx_raw[0+:`TM_RAW_W]),
+      .m_max_len      (rx_max_len[0+:`TM_LEN_W]),
       .ev_frame       (mac_rx_ev_frame[0]),
       .ev_fcs_err     (mac_rx_ev_fcs[0]),
       .ev_runt        (mac_rx_ev_runt[0]),
@@ -201,6 +203,7 @@ module tm_hsr_engine (
       .m_status       (rx_status[`TM_STAT_W+:`TM_STAT_W]),
       .m_ts           (rx_ts[`TM_TIME_W+:`TM_TIME_W]),
       .m_raw          (rx_raw[`TM_RAW_W+:`TM_RAW_W]),
+      .m_max_len      (rx_max_len[`TM_LEN_W+:`TM_LEN_W]),
       .ev_frame       (mac_rx_ev_frame[1]),
       .ev_fcs_err     (mac_rx_ev_fcs[1]),
       .ev_runt        (mac_rx_ev_runt[1]),
@@ -438,7 +441,7 @@ module tm_hsr_engine (
       .cfg_pcp_map    (cfg_pcp_map),
       .cfg_ptp_class  (cfg_ptp_class),
       .cfg_sup_class  (cfg_sup_class),
-      .cfg_max_len    (cfg_max_len),
+      .frame_max_len  (rx_max_len),
       .hdr_valid      (hdr_valid),
       .hdr            (hdr),
       .ptp_valid      (ptp_valid),

@@ -90,6 +90,8 @@ class FwdBench:
     # -------------------------------------------------------------------------
     def reset_all(self):
         self.cfg_due = {}
+        self.max_len_due = {}
+        self.frame_max_len = [self.max_len, self.max_len]
         self.table = DupStandIn()
         self.pulses = {}
         self.frames = [[] for _ in range(NPORT)]
@@ -165,7 +167,12 @@ class FwdBench:
         d.cfg_pcp_map.value = sum(m << (27 * n) for n, m in enumerate(c.pcp_map))
         d.cfg_ptp_class.value = c.ptp_class
         d.cfg_sup_class.value = c.sup_class
-        d.cfg_max_len.value = self.max_len
+        self.drive_frame_max_len()
+
+    def drive_frame_max_len(self):
+        # the ring MACs hold the MAX_LEN they took at each frame's first beat
+        d = self.dut
+        d.frame_max_len.value = self.frame_max_len[0] | (self.frame_max_len[1] << 14)
 
     def set_cfg(self, cfg):
         self.cfg = cfg
@@ -174,6 +181,10 @@ class FwdBench:
     def schedule_cfg(self, cycle, cfg):
         """Registers change at the start of a given cycle, in step with the pulses."""
         self.cfg_due[cycle] = cfg
+
+    def schedule_max_len(self, cycle, value):
+        """MAX_LEN changes at the start of a given cycle, in step with the pulses."""
+        self.max_len_due[cycle] = value
 
     # -------------------------------------------------------------------------
     # traffic
@@ -194,6 +205,7 @@ class FwdBench:
             if beats - 1 < seq_beat:
                 frame.ptp_seq = 0
             self.pulse(frame.ptp_cycle, port, "ptp", frame)
+        self.pulse(first, port, "first", frame)
         self.pulse(frame.hdr_cycle, port, "hdr", frame)
         self.pulse(frame.end_cycle, port, "end", frame)
         self.next_free[port] = frame.end_cycle + gap + 1
@@ -279,7 +291,15 @@ class FwdBench:
         host_start = host_end = 0
         if self.cycle in self.cfg_due:
             self.set_cfg(self.cfg_due.pop(self.cycle))
+        if self.cycle in self.max_len_due:
+            self.max_len = self.max_len_due.pop(self.cycle)
         for port, kind, frame in self.pulses.pop(self.cycle, []):
+            if kind == "first":
+                # the MAC takes MAX_LEN at the Start and holds it from the first beat
+                frame.max_len = self.max_len
+                self.frame_max_len[port] = self.max_len
+                self.drive_frame_max_len()
+                continue
             if port == fm.PORT_HOST:
                 if kind == "start":
                     host_start = 1
@@ -298,7 +318,6 @@ class FwdBench:
                 hdr |= tm_defs.pack("TM_HDR", **frame.hdr) << (tm_defs.DEFS["TM_HDR_W"] * port)
                 if port < 2:
                     frame.cfg = self.cfg.copy()
-                    frame.max_len = self.max_len
                     at_header = frame.length if frame.end_cycle == frame.hdr_cycle else None
                     frame.kind = fm.ring_kind(frame.hdr, at_header, frame.cfg)
                 self.hdr_order[port].append(frame)
@@ -535,7 +554,7 @@ class FwdBench:
             for name, value in events.items():
                 self.expected_events[port][name] += value
             stated = stated_length(frame.hdr, frame.max_len)
-            want["LEN"] = stated if stated else frame.length if ended else 0
+            want["LEN"] = stated if stated else frame.length if ended else max(frame.max_len - 4, 0)
             if kind == "lookup":
                 ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
                 latest = max(frame.verdict_cycle, ptp_ready) + 2

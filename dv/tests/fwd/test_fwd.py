@@ -427,6 +427,48 @@ async def test_len_from_lsdu(dut):
     bench.finish(dut._log)
 
 
+@cocotb.test()
+async def test_max_len_writes_inside_frames(dut):
+    """MAX_LEN moved between 1,528 and 700 at random offsets inside back-to-back ring frames.
+
+    Each frame must be judged with the value its MAC took at the first beat: the
+    stated length against it, and LEN of a frame with no stated length that is
+    still arriving at its decision is that value less 4. Late verdicts put many
+    decisions after the next frame's first beat has brought another value."""
+    bench = FwdBench(dut, seed=171, verdict_delay=(3, 40))
+    bench.set_cfg(node_cfg())
+    await bench.start()
+    values = (1528, 700)
+    start = bench.cycle + 20
+    cycle = start
+    writes = 0
+    while cycle < start + 40000:
+        cycle += bench.rng.randint(5, 160)
+        bench.schedule_max_len(cycle, values[writes % 2 == 0])
+        writes += 1
+    seq = 7000
+    while bench.next_free[0] < start + 39000 or bench.next_free[1] < start + 39000:
+        seq += 1
+        port = bench.rng.randrange(2)
+        length = bench.rng.choice([64, 200, 600, 690])
+        # stated exactly, stated above 696 (a frame shorter than stated), or not at all
+        size = bench.rng.choice([length - 14, 750 - 14, 0])
+        hdr = ring_hdr(SOURCES[seq % 6], seq, GOOSE, size=size)
+        bench.send_ring(copy_on(port, hdr, length), start=max(bench.next_free[port], start),
+                        gap=bench.rng.choice([8, 20, 40]))
+    await bench.drain(limit=60000)
+    frames = [f for p in (0, 1) for f in bench.frames[p]]
+    small = [f for f in frames if f.max_len == 700]
+    both = [f for f in frames if f.decision and f.hdr["SIZE"] == 736]
+    stated = [f for f in both if f.decision["LEN"] == 750]
+    arriving = [f for f in frames if f.decision and f.decision["LEN"] == 696]
+    bench.check(len(small) > 50 and len(frames) - len(small) > 50, "values not both used: %d of %d frames at 700" % (
+        len(small), len(frames)))
+    bench.check(len(stated) > 10 and len(both) - len(stated) > 10, "stated length 750 judged both ways too rarely")
+    bench.check(len(arriving) > 10, "too few decisions inside frames with no stated length at 700")
+    bench.finish(dut._log)
+
+
 def lsdu_for(variant, length):
     """LSDU size of an untagged frame of this length, for each relation to its stated length."""
     exact = length - 14
@@ -479,7 +521,8 @@ async def test_length_error_timing(dut):
         delta = frame.decision_cycle - frame.end_cycle
         timing.add((delta > 0) - (delta < 0))
         stated = {"zero": 0, "above": 0}.get(variant, lsdu_for(variant, length) + 14)
-        want_len = stated if stated else (length if frame.end_cycle <= frame.decision_cycle - 2 else 0)
+        want_len = stated if stated else (length if frame.end_cycle <= frame.decision_cycle - 2 else
+                                          frame.max_len - 4)
         bench.check(frame.decision["LEN"] == want_len, "%s: LEN %d, want %d" % (what, frame.decision["LEN"], want_len))
         bench.check(frame.fate == int(not long), "%s: fate %d" % (what, frame.fate))
         bench.check(frame.decision["DEST"] & (1 << fm.PORT_IL), "%s: no interlink copy" % what)

@@ -28,7 +28,12 @@ class RxFrame:
 
 
 def run_model(words, enable, times, raws, max_len, latency):
-    """Return (frames, events) for a cycle list of (data, ctrl) words."""
+    """Return (frames, events) for a cycle list of (data, ctrl) words.
+
+    max_len is one value, or a list of the cfg_max_len of every cycle. A frame
+    is handled wholly with the value of the cycle in which its Start is on the
+    pins."""
+    max_lens = max_len if isinstance(max_len, (list, tuple)) else [max_len] * len(words)
     lanes = []
     for cycle, (data, ctl) in enumerate(words):
         for lane in range(4):
@@ -62,6 +67,7 @@ def run_model(words, enable, times, raws, max_len, latency):
             i += 1
             continue
         start_cycle, start_lane = cycle, lane
+        max_len = max_lens[start_cycle]
 
         # preamble and SFD
         j = i + 1

@@ -92,13 +92,15 @@ class RxBench:
             self.got.append(self.open)
             self.open = None
 
-    async def play(self, words, enable=None, times=None, raws=None, tail=12):
+    async def play(self, words, enable=None, times=None, raws=None, tail=12, max_lens=None):
         """Drive one cycle list and return the model's expectation for it."""
         dut = self.dut
         words = list(words) + [IDLE_WORD] * tail
         count = len(words)
         enable = enable or [1] * count
         enable = enable + [1] * (count - len(enable))
+        max_lens = list(max_lens or [self.max_len] * count)
+        max_lens = max_lens + [max_lens[-1]] * (count - len(max_lens))
         times = times or time_series(count, 1000, 500_000_000)
         raws = raws or raw_series(count, 0x123456789A)
         first_cycle = self.cycle
@@ -107,12 +109,14 @@ class RxBench:
             dut.xgmii_rxd.value = data
             dut.xgmii_rxc.value = ctl
             dut.cfg_enable.value = enable[n]
+            dut.cfg_max_len.value = max_lens[n]
             dut.time_bus.value = times[n]
             dut.raw_bus.value = raws[n]
             await FallingEdge(dut.clk)
             self.cycle += 1
             self.sample()
-        frames, events = run_model(words, enable, times, raws, self.max_len, self.latency)
+        frames, events = run_model(words, enable, times, raws, max_lens, self.latency)
+        self.max_len = max_lens[-1]
         for frame in frames:
             frame.start_cycle += first_cycle
         return frames, events
@@ -251,6 +255,49 @@ async def random_traffic(dut):
     frames, events = await bench.play(words, enable=enable)
     assert bench.check(frames, events) >= 60
 
+
+@cocotb.test()
+async def max_len_writes_inside_frames(dut):
+    """cfg_max_len moved across a frame's length at offsets from 2 cycles before its Start to its end."""
+    bench = RxBench(dut)
+    await bench.start()
+    rng = random.Random(808)
+    low, high = 300, 600
+    size = 450
+    builder = StreamBuilder()
+    max_lens = []
+    starts = []
+    for before, after in ((high, low), (low, high)):
+        for offset in (-2, -1, 0, 1, 2, 3, 5, 20, 60, 74, 110, 116, 117, 120):
+            lane = rng.randrange(4)
+            builder.idle_to_lane(lane, 12)
+            start = builder.add(wire_frame(frame_bytes(rng, size))) // 4
+            starts.append(start)
+            builder.idle_cycles(rng.randint(2, 8))
+            end = len(builder.lanes) // 4
+            max_lens += [before] * (end - len(max_lens))
+            max_lens[start + offset:] = [after] * (end - start - offset)
+    # random writes under random traffic, some frames near either value
+    for _ in range(120):
+        length = rng.choice([rng.randint(280, 320), rng.randint(580, 620), rng.randint(64, 700)])
+        items = wire_frame(frame_bytes(rng, length))
+        if rng.random() < 0.1:
+            items[rng.randrange(8, len(items) - 1)] = (ERROR, 1)
+        place(builder, rng.randrange(4), items, gap=rng.choice([5, 8, 12]))
+    words = builder.words()
+    value = max_lens[-1]
+    while len(max_lens) < len(words) + 12:
+        if rng.random() < 0.02:
+            value = low if value == high else high
+        max_lens.append(value)
+    frames, events = await bench.play(words, max_lens=max_lens)
+    assert bench.check(frames, events) == 148
+    # the sweep is decided by the value of the Start cycle alone
+    for n, frame in enumerate(frames[:28]):
+        before, after = (high, low) if n < 14 else (low, high)
+        offset = (-2, -1, 0, 1, 2, 3, 5, 20, 60, 74, 110, 116, 117, 120)[n % 14]
+        used = after if offset <= 0 else before
+        assert (frame.status == STAT_OVERSIZE) == (used == low), "sweep frame %d status %#x" % (n, frame.status)
 
 @cocotb.test()
 async def timestamps(dut):
