@@ -166,7 +166,8 @@ A ring writer keeps the ``LEN`` of each decision of its port in a four-entry
 queue until that decision's admission result arrives, and then in the
 frame's record. A decided frame that ends longer than a non-zero ``LEN`` is a
 length error. Only a stated length can be exceeded, because ``LEN`` is
-otherwise the frame's own length or 0. The frame is judged when its last cell
+otherwise the frame's own length, 0, or its ``MAX_LEN`` - 4 bytes, where the
+MAC has already cut it. The frame is judged when its last cell
 is staged if its result has arrived by then, and otherwise when the result
 arrives, from the length staged or written. The last cell of a length error
 is written with status bit 4, or, if it was already written, the status of
@@ -235,11 +236,16 @@ and at most 5 cycles when a precharge grant holds the pick back. A port is
 not picked again until its writer has taken the previous result, because
 until then its oldest undecided record is the frame just admitted.
 
-A ring frame is charged the cells of its stated length (``LEN``). A ``LEN`` of
-0 or above ``MAX_LEN`` - 4 states no length, and the frame is then charged
-its own cell count if it has ended, otherwise the cells of ``MAX_LEN`` - 4
-bytes. An interlink or host frame is charged its own cell count. The writer
-cuts a frame that outgrows its charge and ends it with status bit 4.
+A ring frame is charged the cells of its ``LEN``. ``tm_fwd`` gives the
+stated length, the frame's own length once it has ended, or the frame's
+``MAX_LEN`` - 4 bytes, as taken by its MAC at the Start, while it is still
+arriving, so ``LEN`` is not compared with the live ``MAX_LEN`` here. A
+``LEN`` of 0 states no length, and the frame is then charged its own cell
+count if it has ended, otherwise the cells of ``MAX_LEN`` - 4 bytes. An
+interlink or host frame is charged its own cell count. The writer cuts a
+ring frame that outgrows its charge and ends it with status bit 4. A stream
+frame is not cut by its writer, because its adapter has already cut it at
+the ``MAX_LEN`` of its first beat.
 
 Each destination queue ``q`` of the frame is tested in the order A, B,
 interlink, host. The copy is accepted if ``occ[q] + n`` is within the

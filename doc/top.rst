@@ -56,7 +56,8 @@ counter events                        port p, counter k at bit 14p + k of ``ev_p
                                       length errors of ``tm_fwd`` at k = 13
 switch charge reports to ``tm_fwd``   ``charge_valid`` and ``charge_cut`` of ring ingress A in bit 0
                                       and B in bit 1
-``MAX_LEN`` to ``tm_fwd``             ``cfg_max_len``, which bounds the length a ring frame's HSR
+``MAX_LEN`` to ``tm_fwd``             ``m_max_len`` of each ring MAC to ``frame_max_len``, the value
+                                      taken at the frame's Start, which bounds the length its HSR
                                       tag may state
 ``BUF_FREE``                          ``free_cells`` of ``tm_switch`` to ``buf_free`` of
                                       ``tm_host_regs``
@@ -89,8 +90,12 @@ start bit inside an open frame             XGMII error, trunc.  ``BAD_PREAMBLE``
 ``RX`` counts every frame that ends, whatever its status. Where several cases
 apply, the first row of the table wins, in the order bad-frame bit, oversize,
 runt. An oversize frame ends at the beat that passes ``MAX_LEN`` - 4 bytes,
-and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is sampled at
-each frame's first beat. Beats without a start bit outside a frame are
+and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is registered
+at the adapter input and taken with each frame's first beat, so a frame is
+handled wholly with the value that stood in the cycle before its first beat
+was taken. A write inside a frame applies from the next frame on. The
+switch does not cut a stream frame against ``MAX_LEN`` again, so a frame
+the adapter passes whole is stored whole. Beats without a start bit outside a frame are
 discarded without a count, and a frame that is already cut as oversize is not
 counted again when a new start ends its discard. A port disabled inside a
 frame keeps taking that frame to its end.
@@ -171,10 +176,12 @@ as data inputs.
 ===============
 
 The suite ``axis`` runs both adapters in a testbench top against the model
-``dv/model/axis_model.py``. Its 10 tests pass: a frame offered from the first
+``dv/model/axis_model.py``. Its 11 tests pass: a frame offered from the first
 cycle after reset, 300 random segments of good, bad, runt, cut and stray
 frames with gaps and backpressure, full-rate traffic, oversize cuts with a
-short ``MAX_LEN``, a reset inside a frame, port disable, waiting for
+short ``MAX_LEN``, ``MAX_LEN`` moved between 1,528 and 100 at random cycles
+inside 300 frames of 60 to 200 bytes (the model takes the limit afresh at
+each first beat), a reset inside a frame, port disable, waiting for
 initialization, host and interlink egress with random descriptors and
 backpressure, and a reset inside an egress frame. The checkers
 ``tm_axis_rx_chk``, ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and

@@ -12,7 +12,6 @@ module tm_admit (
     input  wire [            `TM_NPORT*4-1:0] cfg_strict,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
-    output wire [                        6:0] max_cells,
 
     // decisions
     input  wire [           `TM_NPORT-1:0] dec_valid,
@@ -146,7 +145,6 @@ module tm_admit (
       else if (cfg_age_reg != 2'd0) cfg_age_reg <= cfg_age_reg - 2'd1;
     end
   end
-  assign max_cells = max_cells_reg;
 
   // ---------------------------------------------------------------------------
   // Hold table

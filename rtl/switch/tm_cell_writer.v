@@ -13,7 +13,6 @@ module tm_cell_writer #(
     input wire rst,
 
     input wire [2:0] slot,
-    input wire [6:0] max_cells,
 
     // head FIFO
     input  wire                  f_valid,
@@ -169,7 +168,10 @@ module tm_cell_writer #(
   wire [6:0] cur_charge = cur_decided ? rec_charge[cur_rec_reg] : res_charge;
   wire cur_stop = in_frame_reg && !skip_reg && cur_decided &&
       (rec_bufmask[cur_rec_reg] == 4'd0 || rec_over[cur_rec_reg]);
-  wire [6:0] cur_limit = !RING ? max_cells : cur_decided_now ? cur_charge : 7'd127;
+  // A stream frame is bounded by its adapter, which cuts it at the MAX_LEN
+  // of its first beat. A limit here from the live MAX_LEN would cut a frame
+  // that the adapter passed after a write inside it.
+  wire [6:0] cur_limit = (RING && cur_decided_now) ? cur_charge : 7'd127;
   wire reserve_ok = !RING || cur_decided_now || (undecided_reg < RESERVE);
   wire may_grow = (ncells_reg < cur_limit) && reserve_ok;
   wire start_ok = !RING || (undecided_reg < RESERVE);
@@ -357,8 +359,8 @@ module tm_cell_writer #(
   // A frame that ends longer than the LEN of its decision ends bad. It is
   // judged when its last cell is staged if its result has come by then, and
   // otherwise when the result comes, from the staged or written length. LEN is
-  // 0 or the frame's own length for a frame with no stated length, so only a
-  // stated length can fail.
+  // 0, the frame's own length or its MAC's cut for a frame with no stated
+  // length, so only a stated length can fail.
   wire [LW-1:0] end_limit = cur_decided ? rec_dec_len[cur_rec_reg] : res_len;
   wire stage_long = RING && stage && frame_end && !new_rec && cur_decided_now && (end_limit != {LW{1'b0}}) &&
       ({{(LW - 12) {1'b0}}, nbytes_next} > end_limit);

@@ -147,7 +147,6 @@ module tm_switch (
   wire [   `TM_NPORT*CW-1:0] ew_head;
   wire [`TM_NPORT*END_W-1:0] ew_info;
   wire [      `TM_NPORT-1:0] ew_gnt;
-  wire [                6:0] max_cells;
   wire [                1:0] bp_holding;
   wire [                5:0] bp_tag;
   wire [          2*160-1:0] bp_meta;
@@ -285,7 +284,6 @@ module tm_switch (
           .clk        (clk),
           .rst        (rst),
           .slot       (slot),
-          .max_cells  (max_cells),
           .f_valid    (f_valid),
           .f_data     (f_data),
           .f_keep     (f_keep),
@@ -365,7 +363,6 @@ module tm_switch (
       .cfg_strict     (cfg_strict),
       .cfg_reserve    (cfg_reserve),
       .cfg_limit      (cfg_limit),
-      .max_cells      (max_cells),
       .dec_valid      (dec_valid),
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),

@@ -212,6 +212,96 @@ async def test_rx_oversize(dut):
     assert model.counts["oversize"] > 20
 
 
+class LimitBeatMonitor(BeatMonitor):
+    """Accepted beats, each with cfg_max_len as it stood in the cycle before it."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.limits = []
+        self.previous = int(dut.cfg_max_len.value)
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            count = len(self.beats)
+            taken = (not int(dut.rst.value) and int(dut.init_done.value) and int(dut.rx_axis_tready.value)
+                     and int(dut.rx_axis_tvalid.value))
+            if taken:
+                keep = int(dut.rx_axis_tkeep.value)
+                last = int(dut.rx_axis_tlast.value)
+                width = 4 if not last else bin(keep).count("1")
+                data = int(dut.rx_axis_tdata.value).to_bytes(4, "little")[:width]
+                self.beats.append(Beat(data, last, int(dut.rx_axis_tuser.value)))
+                self.limits.append(self.previous)
+            assert len(self.beats) - count in (0, 1)
+            self.previous = int(dut.cfg_max_len.value)
+
+
+@cocotb.test()
+async def test_rx_max_len_writes_inside_frames(dut):
+    """MAX_LEN moved between 1,528 and 100 at random points inside frames of 60 to 200 bytes.
+
+    The adapter registers cfg_max_len, so a frame is handled wholly with the
+    value that stood in the cycle before its first beat was taken."""
+    await start(dut)
+    rng = random.Random(26)
+    values = (1528, 100)
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
+    source.set_pause_generator(pause_generator(rng, 0.15))
+    beats = LimitBeatMonitor(dut)
+    monitor = StreamMonitor(dut, "rx", ready_prob=0.8, seed=rng.randrange(1 << 30))
+    reports = ReportMonitor(dut)
+    for task in (beats, monitor, reports):
+        cocotb.start_soon(task.run())
+
+    async def writes():
+        value = 0
+        while True:
+            await ClockCycles(dut.clk, rng.randint(1, 60))
+            value ^= 1
+            dut.cfg_max_len.value = values[value]
+
+    writer = cocotb.start_soon(writes())
+    for _ in range(300):
+        await source.send(segment(rng, "good", rng.randint(60, 200)))
+    await source.wait()
+    writer.cancel()
+    await ClockCycles(dut.clk, 40)
+
+    # the ingress model takes its limit afresh at every first beat
+    model = IngressModel(values[0])
+    straddled = {"lowered": 0, "raised": 0}
+    frame_limits = []
+    for beat, limit in zip(beats.beats, beats.limits):
+        if beat.sof:
+            model.limit = max(limit - 4, 0)
+            frame_limits.append(limit)
+        model.beat(beat)
+    assert len(model.frames) == len(frame_limits) == 300
+    assert not monitor.errors, monitor.errors
+    assert len(monitor.frames) == len(model.frames), \
+        "frames out %d, model %d" % (len(monitor.frames), len(model.frames))
+    for index, (got, want) in enumerate(zip(monitor.frames, model.frames)):
+        assert got.data == want.data, "frame %d data differs (%d, %d bytes)" % (index, len(got.data), len(want.data))
+        assert got.status == want.status, "frame %d status %#x, model %#x" % (index, got.status, want.status)
+    assert reports.ends == [(frame.status, len(frame.data)) for frame in model.frames], "end reports differ"
+    assert reports.counts == model.counts, "counters %s, model %s" % (reports.counts, model.counts)
+
+    # frames whose outcome depends on the value: the value moved inside them both ways
+    position = 0
+    for limit in frame_limits:
+        first = position
+        position += 1
+        while position < len(beats.beats) and not beats.beats[position].sof:
+            position += 1
+        inside = set(beats.limits[first:position])
+        if len(inside) > 1:
+            straddled["lowered" if limit == values[0] else "raised"] += 1
+    assert straddled["lowered"] > 20 and straddled["raised"] > 20, "too few frames with a write inside: %s" % straddled
+    assert model.counts["oversize"] > 20 and model.counts["oversize"] < 280
+
 @cocotb.test()
 async def test_rx_reset_mid_frame(dut):
     """Reset inside a frame: its tail is discarded, the next frame is taken."""
