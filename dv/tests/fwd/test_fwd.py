@@ -466,6 +466,10 @@ async def test_max_len_writes_inside_frames(dut):
         len(small), len(frames)))
     bench.check(len(stated) > 10 and len(both) - len(stated) > 10, "stated length 750 judged both ways too rarely")
     bench.check(len(arriving) > 10, "too few decisions inside frames with no stated length at 700")
+    # no frame here is longer than stated, and a LEN from MAX_LEN is no stated length
+    bench.check(bench.length_errors == [0, 0], "length errors %s" % bench.length_errors)
+    bench.check(all(f.fate == 1 for f in frames if f.kind == "lookup" and f.fate is not None),
+                "a frame failed its fate")
     bench.finish(dut._log)
 
 
