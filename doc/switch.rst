@@ -275,9 +275,21 @@ dropped at admission.
 3.2 Interlink and host frames
 -----------------------------
 
-An interlink or host frame waits at its first beat (``s_in_ready`` low) for a
-precharge of one maximum frame at each enabled egress it may reach (A and B
-for the interlink, A, B and the interlink for the host).
+An interlink or host frame waits at its first beat for a precharge of one
+maximum frame at each enabled egress it may reach (A and B for the
+interlink, A, B and the interlink for the host). The request comes from the
+source, which holds the first beat outside and raises ``s_start_wait``, or
+from a first beat offered on ``s_in``. The grant is a one-cycle pulse on
+``s_start_grant``, and from the next cycle ``s_in_ready`` takes the first
+beat. In the engine the ingress adapter holds the first beat, so a frame that
+may not yet enter waits before any of its beats is taken.
+
+Once its first beat is taken, a stream frame is taken at one beat a cycle
+except for short waits. Its writer may wait at a cell boundary for a spare
+cell (one pop in its own slot every 8 cycles) and for its staging register
+(written in its own slot), and at a frame start for a record. The 8-word head
+FIFO absorbs most of these, and the bound checker asserts that an open stream
+frame with data offered is never stalled for more than 32 cycles.
 
 An interlink frame's precharge of ``k`` maximum frames, ``k`` being the
 number of those egresses, is granted when the shared pool holds it and none
@@ -495,8 +507,9 @@ has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
 overflow on a ring ingress, admission answers within 5 cycles, no admission
 against a record already decided, cell conservation whenever nothing is in
-flight, the committed cells and precharges within the shared pool, and the
-hazards of section 3.4. The reference counts and hold states are checked
+flight, the committed cells and precharges within the shared pool, no open
+stream frame stalled for more than 32 cycles (section 3.2), and the hazards
+of section 3.4. The reference counts and hold states are checked
 against shadow copies of every write, so a release that uses a count other
 than the last one written, or a held copy that starts or is discarded
 against its current state, fails. Further checkers follow the owner of every
@@ -531,6 +544,8 @@ Test                                        Covers
 ``test_stream_past_small_class_limit``      stream frames beside a 4-cell class limit
 ``test_ring_reserve_used_up``               ring frames that start with the reserve used up
 ``test_host_class_beside_backed_up_class``  host class 7 taken beside a backed-up class 0
+``test_stream_first_beat_held_outside``     first beats held outside until granted, ring B
+                                            backed up by ring A
 ==========================================  ============================================
 
 8. Timing

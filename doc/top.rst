@@ -73,8 +73,23 @@ bit inside the frame can still end the open frame on a beat that carries
 data. Its output is a two-entry queue, and ``tready`` is a register that is
 high only while the queue has room, the port is enabled or inside a frame,
 and ``init_done`` is high. ``tready`` is also forced low in every cycle that
-``rst`` is high. The ingress rules map to the end status and counters as
-given below. Exactly one reason is counted for a bad frame.
+``rst`` is high.
+
+A first beat outside a frame is taken only with a start grant from the
+switch. While the source offers a start-of-frame beat and the adapter holds
+no grant, ``tready`` stays low and the adapter raises ``start_wait`` (with the
+beat's class on ``m_class`` for the host). The switch answers on
+``start_grant`` once it has precharged the frame (Switch datasheet, section
+3.2), and ``tready`` rises in the next cycle. The frame then streams in at one
+beat a cycle, because the switch stalls an open frame only for its own short
+waits. A beat without a start bit outside a frame is taken one cycle after
+it is offered. A start bit inside an open frame or an oversize discard is
+taken at once, as before, and the grant that the switch then gives that frame
+is used up without opening the next one. Such a frame can wait inside, after
+its first beat, for its precharge.
+
+The ingress rules map to the end status and counters as given below.
+Exactly one reason is counted for a bad frame.
 
 =========================================  ===================  ===================
 Case                                       End status bits      Counter
@@ -157,7 +172,9 @@ simulator, took 27 or 28 cycles to ring B and 32 to 39 cycles to the
 interlink.
 
 The stream adapters add one cycle of input register and the held beat on
-ingress, and one queue stage on egress, to the interlink paths.
+ingress, and one queue stage on egress, to the interlink paths. A stream
+frame from an idle source waits 5 cycles at its first beat for the start
+grant.
 
 6. Constraints
 ==============

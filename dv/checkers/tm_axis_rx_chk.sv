@@ -25,7 +25,11 @@ module tm_axis_rx_chk (
     input wire                  ev_runt,
     input wire                  ev_oversize,
     input wire                  ev_bad_preamble,
-    input wire [           1:0] count_reg
+    input wire [           1:0] count_reg,
+    input wire                  sof_beat,
+    input wire                  frame_open,
+    input wire                  discard,
+    input wire                  start_token
 );
 
   // ---------------------------------------------------------------------------
@@ -51,6 +55,11 @@ module tm_axis_rx_chk (
 
   a_ready_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_axis_tready);
+
+  // a first beat outside a frame is taken only with a start grant
+  a_first_beat_granted :
+  assert property (@(posedge clk) disable iff (rst)
+      s_axis_tvalid && s_axis_tready && sof_beat && !frame_open && !discard |-> start_token);
 
   // ---------------------------------------------------------------------------
   // Internal stream
@@ -124,5 +133,9 @@ bind tm_axis_rx tm_axis_rx_chk u_chk (
     .ev_runt        (ev_runt),
     .ev_oversize    (ev_oversize),
     .ev_bad_preamble(ev_bad_preamble),
+    .sof_beat       (s_axis_tuser[`TM_TUSER_SOF]),
+    .frame_open     (open_reg),
+    .discard        (discard_reg),
+    .start_token    (token_now),
     .count_reg      (count_reg)
 );

@@ -1,13 +1,20 @@
 // =============================================================================
 // tm_hsr_engine_chk.sv : top-level port assertions
 // =============================================================================
+`include "tm_defs.vh"
 
 module tm_hsr_engine_chk (
     input wire        clk,
     input wire        rst,
     input wire        init_done,
+    input wire        s_il_tvalid,
     input wire        s_il_tready,
+    input wire        s_il_tlast,
+    input wire        s_il_sof,
+    input wire        s_host_tvalid,
     input wire        s_host_tready,
+    input wire        s_host_tlast,
+    input wire        s_host_sof,
     input wire        m_il_tvalid,
     input wire        m_host_tvalid,
     input wire [31:0] xgmii_a_txd,
@@ -36,14 +43,55 @@ module tm_hsr_engine_chk (
   a_pps_low :
   assert property (@(posedge clk) !pps_out);
 
+  // A frame whose first beat was taken is taken at the stream rate. The
+  // buffer stalls an open stream frame for at most 32 cycles (switch
+  // checker), and the ingress adapter adds its two-entry queue, its held beat
+  // and its registered ready, so tready stays low inside a frame for at most
+  // 40 cycles.
+  localparam IN_STALL_MAX = 40;
+
+  wire [1:0] in_valid = {s_host_tvalid, s_il_tvalid};
+  wire [1:0] in_ready = {s_host_tready, s_il_tready};
+  wire [1:0] in_last = {s_host_tlast, s_il_tlast};
+  wire [1:0] in_sof = {s_host_sof, s_il_sof};
+
+  genvar s;
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_in
+      reg       open_reg;
+      reg [6:0] stall_reg;
+      wire      stalled = open_reg && in_valid[s] && !in_ready[s];
+      always @(posedge clk) begin
+        if (rst) begin
+          open_reg  <= 1'b0;
+          stall_reg <= 7'd0;
+        end else begin
+          if (in_valid[s] && in_ready[s] && (open_reg || in_sof[s])) open_reg <= !in_last[s];
+          if (!stalled) stall_reg <= 7'd0;
+          else if (stall_reg != 7'h7F) stall_reg <= stall_reg + 1'b1;
+        end
+      end
+      a_open_frame_streams :
+      assert property (@(posedge clk) disable iff (rst) stall_reg <= IN_STALL_MAX)
+      else $error("tm_hsr_engine_chk: %s frame held inside the frame for more than %0d cycles",
+                  s ? "host" : "interlink", IN_STALL_MAX);
+    end
+  endgenerate
+
 endmodule
 
 bind tm_hsr_engine tm_hsr_engine_chk u_chk (
     .clk          (clk),
     .rst          (rst),
     .init_done    (init_done),
+    .s_il_tvalid  (s_il_tvalid),
     .s_il_tready  (s_il_tready),
+    .s_il_tlast   (s_il_tlast),
+    .s_il_sof     (s_il_tuser[`TM_TUSER_SOF]),
+    .s_host_tvalid(s_host_tvalid),
     .s_host_tready(s_host_tready),
+    .s_host_tlast (s_host_tlast),
+    .s_host_sof   (s_host_tuser[`TM_TUSER_SOF]),
     .m_il_tvalid  (m_il_tvalid),
     .m_host_tvalid(m_host_tvalid),
     .xgmii_a_txd  (xgmii_a_txd),

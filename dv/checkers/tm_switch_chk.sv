@@ -10,6 +10,8 @@ module tm_switch_chk (
     input wire [  `TM_CELL_W:0]  free_cells,
     input wire [ `TM_NPORT-1:0]  s_in_valid,
     input wire [ `TM_NPORT-1:0]  s_in_ready,
+    input wire [ `TM_NPORT-1:0]  s_in_sof,
+    input wire [ `TM_NPORT-1:0]  s_in_eof,
     input wire [ `TM_NPORT-1:0]  m_eg_valid,
     input wire [ `TM_NPORT-1:0]  dec_valid,
     input wire [`TM_NPORT*`TM_DESC_W-1:0] dec_desc,
@@ -54,6 +56,41 @@ module tm_switch_chk (
   a_no_egress_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> m_eg_valid == 0)
   else $error("tm_switch_chk: egress valid before initialization");
+
+  // ---------------------------------------------------------------------------
+  // Stream frames are held only at their first beat
+  // ---------------------------------------------------------------------------
+  // Inside a frame a stream ingress stalls only while its 8-word head FIFO is
+  // full, which lasts while the writer waits for a spare cell (one pop in its
+  // own slot every 8 cycles) and then for its staging register (written in
+  // its slot, at most 8 cycles), or at a frame start for a record, which an
+  // older frame frees within 16 cycles of its decision. Both waits together
+  // stay within 32 cycles. A longer stall means a frame found no cell it was
+  // precharged.
+  localparam STALL_MAX = 32;
+
+  genvar q;
+  generate
+    for (q = 2; q < `TM_NPORT; q = q + 1) begin : g_stream
+      reg       open_reg;
+      reg [5:0] stall_reg;
+      wire      push = s_in_valid[q] && s_in_ready[q] && (open_reg || s_in_sof[q]);
+      wire      stalled = open_reg && s_in_valid[q] && !s_in_ready[q];
+      always @(posedge clk) begin
+        if (rst) begin
+          open_reg  <= 1'b0;
+          stall_reg <= 6'd0;
+        end else begin
+          if (push) open_reg <= !s_in_eof[q];
+          if (!stalled) stall_reg <= 6'd0;
+          else if (stall_reg != 6'h3F) stall_reg <= stall_reg + 1'b1;
+        end
+      end
+      a_stream_stall_bound :
+      assert property (@(posedge clk) disable iff (rst) stall_reg <= STALL_MAX)
+      else $error("tm_switch_chk: stream ingress %0d stalled inside a frame for more than %0d cycles", q, STALL_MAX);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // One admission answer per decision with a destination, within 5 cycles
@@ -165,6 +202,8 @@ bind tm_switch tm_switch_chk u_chk (
     .free_cells(free_cells),
     .s_in_valid(s_in_valid),
     .s_in_ready(s_in_ready),
+    .s_in_sof  (s_in_sof),
+    .s_in_eof  (s_in_eof),
     .m_eg_valid(m_eg_valid),
     .dec_valid (dec_valid),
     .dec_desc  (dec_desc),

@@ -15,7 +15,8 @@ module axis_rx_prop (
     input wire                  s_axis_tlast,
     input wire [ `TM_HTX_W-1:0] s_axis_tuser,
     input wire                  s_axis_tvalid,
-    input wire                  m_ready
+    input wire                  m_ready,
+    input wire                  start_grant
 );
 
   localparam BEAT_W = `TM_DATA_W + `TM_KEEP_W + 2 + `TM_STAT_W;
@@ -37,6 +38,7 @@ module axis_rx_prop (
   wire                  ev_runt;
   wire                  ev_oversize;
   wire                  ev_bad_preamble;
+  wire                  start_wait;
 
   tm_axis_rx dut (
       .clk            (clk),
@@ -66,7 +68,9 @@ module axis_rx_prop (
       .ev_fcs_error   (ev_fcs_error),
       .ev_runt        (ev_runt),
       .ev_oversize    (ev_oversize),
-      .ev_bad_preamble(ev_bad_preamble)
+      .ev_bad_preamble(ev_bad_preamble),
+      .start_wait     (start_wait),
+      .start_grant    (start_grant)
   );
 
   // ---------------------------------------------------------------------------

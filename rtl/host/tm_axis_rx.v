@@ -30,6 +30,10 @@ module tm_axis_rx (
     output wire [`TM_STAT_W-1:0] m_status,
     output wire [`TM_CLASS_W-1:0] m_class,
 
+    // first beat held outside until the buffer grants its frame
+    output reg  start_wait,
+    input  wire start_grant,
+
     // frame start with its sideband, frame end with status and length
     output wire                  start_valid,
     output wire [ `TM_HTX_W-1:0] start_side,
@@ -137,6 +141,24 @@ module tm_axis_rx (
   wire discard_next = (take_beat & ~s_axis_tlast & too_long) |
                       (discard_reg & ~(beat & (s_axis_tlast | beat_sof)));
 
+  // ===========================================================================
+  // Start grants
+  // ===========================================================================
+  // A first beat is taken only with a grant from the buffer, so a frame that
+  // may not enter waits outside with tready low. A start bit inside an open
+  // or discarded frame is taken at once, and the grant the buffer then gives
+  // that frame pays it off instead of opening the next one.
+  reg                  token_reg;
+  reg                  owe_reg;
+  reg [`TM_CLASS_W-1:0] start_class_reg;
+
+  wire token_now = token_reg | (start_grant & ~owe_reg);
+  wire token_next = token_now & ~start_frame;
+  wire owe_next = (owe_reg & ~start_grant) | (start_frame & ~token_now);
+  wire first_waits = s_axis_tvalid & beat_sof & ~beat;
+  wire stray_waits = s_axis_tvalid & ~beat_sof & ~beat;
+  wire gate_next = open_next | discard_next | token_next | stray_waits;
+
   wire [COUNT_W-1:0] count_next = count_reg + {{(COUNT_W - 1) {1'b0}}, push} -
                                   {{(COUNT_W - 1) {1'b0}}, pop};
   wire active_next = init_done & (open_next | discard_next | cfg_enable);
@@ -144,6 +166,9 @@ module tm_axis_rx (
   always @(posedge clk) begin
     if (rst) begin
       ready_reg       <= 1'b0;
+      token_reg       <= 1'b0;
+      owe_reg         <= 1'b0;
+      start_wait      <= 1'b0;
       open_reg        <= 1'b0;
       discard_reg     <= 1'b0;
       in_len_reg      <= {`TM_LEN_W{1'b0}};
@@ -152,7 +177,10 @@ module tm_axis_rx (
       limit_reg       <= {`TM_LEN_W{1'b0}};
       frame_limit_reg <= {`TM_LEN_W{1'b0}};
     end else begin
-      ready_reg   <= active_next & (count_next < DEPTH);
+      ready_reg   <= active_next & (count_next < DEPTH) & gate_next;
+      token_reg   <= token_next;
+      owe_reg     <= owe_next;
+      start_wait  <= init_done & cfg_enable & first_waits & ~open_next & ~discard_next & ~token_next;
       open_reg    <= open_next;
       discard_reg <= discard_next;
       limit_reg   <= (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
@@ -172,6 +200,7 @@ module tm_axis_rx (
 
   always @(posedge clk) begin
     if (take_beat) held_reg <= beat_entry;
+    if (first_waits) start_class_reg <= s_axis_tuser[`TM_HTX_CLASS];
   end
 
   // ===========================================================================
@@ -207,9 +236,9 @@ module tm_axis_rx (
   assign m_eof         = entry0_reg[`TM_DATA_W+`TM_KEEP_W+1];
   assign m_status      = entry0_reg[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
 
-  // class field of the head beat's sideband, valid with m_sof
+  // class of the waiting first beat, else of the head beat, valid with m_sof
   wire [`TM_HTX_W-1:0] head_side = entry0_reg[ENTRY_W-1-:`TM_HTX_W];
-  assign m_class = head_side[`TM_HTX_CLASS];
+  assign m_class = start_wait ? start_class_reg : head_side[`TM_HTX_CLASS];
 
   // ===========================================================================
   // Frame start and end reports

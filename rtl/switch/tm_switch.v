@@ -17,7 +17,8 @@ module tm_switch (
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
 
-    // ingress streams: A and B never stall, interlink and host by ready
+    // ingress streams: A and B never stall, interlink and host by ready and
+    // by start grants to a source that holds its first beat
     input  wire [           `TM_NPORT-1:0] s_in_valid,
     output wire [           `TM_NPORT-1:0] s_in_ready,
     input  wire [`TM_NPORT*`TM_DATA_W-1:0] s_in_data,
@@ -28,6 +29,8 @@ module tm_switch (
     input  wire [        2*`TM_TIME_W-1:0] s_in_ts,
     input  wire [         2*`TM_RAW_W-1:0] s_in_raw,
     input  wire [         `TM_CLASS_W-1:0] s_host_class,
+    input  wire [                     1:0] s_start_wait,
+    output wire [                     1:0] s_start_grant,
 
     // decisions and admission
     input  wire [           `TM_NPORT-1:0] dec_valid,
@@ -162,6 +165,8 @@ module tm_switch (
   wire [                1:0] pc_req;
   wire [                1:0] pc_gnt;
 
+  assign s_start_grant = pc_gnt;
+
   genvar p;
   generate
     for (p = 0; p < `TM_NPORT; p = p + 1) begin : g_in
@@ -191,8 +196,8 @@ module tm_switch (
 
       assign s_in_ready[p] = !RING && ready;
       if (!RING) begin : g_pc
-        assign pc_req[p-2] = init_ok && !granted_reg && !open_reg && s_in_valid[p] && sof &&
-                             !pc_gnt[p-2];
+        assign pc_req[p-2] = init_ok && !granted_reg && !open_reg && !pc_gnt[p-2] &&
+                             ((s_in_valid[p] && sof) || s_start_wait[p-2]);
       end
 
       // the writer reads only LEN of its port's decisions

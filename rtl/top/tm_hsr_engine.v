@@ -231,6 +231,10 @@ module tm_hsr_engine (
   wire                  il_ev_oversize;
   wire                  il_ev_preamble;
 
+  wire                  il_start_wait;
+  wire                  host_start_wait;
+  wire [           1:0] start_grant;
+
   tm_axis_rx u_il_rx (
       .clk            (clk),
       .rst            (rst),
@@ -251,6 +255,8 @@ module tm_hsr_engine (
       .m_eof          (il_in_eof),
       .m_status       (il_in_status),
       .m_class        (il_class_unused),
+      .start_wait     (il_start_wait),
+      .start_grant    (start_grant[0]),
       .start_valid    (il_start_unused),
       .start_side     (il_side_unused),
       .end_valid      (il_end_unused),
@@ -302,6 +308,8 @@ module tm_hsr_engine (
       .m_eof          (host_in_eof),
       .m_status       (host_in_status),
       .m_class        (host_in_class),
+      .start_wait     (host_start_wait),
+      .start_grant    (start_grant[1]),
       .start_valid    (host_start),
       .start_side     (host_side),
       .end_valid      (host_end_valid),
@@ -569,6 +577,8 @@ module tm_hsr_engine (
       .s_in_ts        (rx_ts),
       .s_in_raw       (rx_raw),
       .s_host_class   (host_in_class),
+      .s_start_wait   ({host_start_wait, il_start_wait}),
+      .s_start_grant  (start_grant),
       .dec_valid      (dec_valid),
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),

@@ -100,7 +100,9 @@ module tb_axis (
       .ev_fcs_error   (rx_ev_fcs_error),
       .ev_runt        (rx_ev_runt),
       .ev_oversize    (rx_ev_oversize),
-      .ev_bad_preamble(rx_ev_bad_preamble)
+      .ev_bad_preamble(rx_ev_bad_preamble),
+      .start_wait     (),
+      .start_grant    (1'b1)
   );
 
   tm_axis_tx #(

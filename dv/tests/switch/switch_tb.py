@@ -57,6 +57,7 @@ class Harness:
         self.stream_valid_prob = [1.0, 1.0, 0.8, 0.8]
         self.ready_prob = [1.0, 1.0, 0.8, 0.8]
         self.dec_delay = 25
+        self.start_wait = [False] * NPORT
         self.in_reset = False
         self.reset_state()
         self.quanta = [MAX_LEN] * 8
@@ -88,6 +89,8 @@ class Harness:
         self.first_out = {}
         self.gen = [0, 0]
         self.busy_cycles = [0] * NPORT
+        self.start_token = [False] * NPORT
+        self.start_held = [0] * NPORT
 
     # ------------------------------------------------------------------
     # configuration
@@ -134,6 +137,7 @@ class Harness:
         dut.s_in_ts.value = 0
         dut.s_in_raw.value = 0
         dut.s_host_class.value = 0
+        dut.s_start_wait.value = 0
         dut.dec_desc.value = 0
         dut.settle_port.value = 0
         dut.settle_gen.value = 0
@@ -198,6 +202,18 @@ class Harness:
             self.seq_next = (self.seq_next + 1) & 0xFFFF
             self.seq_taken += 1
 
+        # start grants to a stream source that holds its first beat
+        grants = val(dut.s_start_grant)
+        waits = val(dut.s_start_wait)
+        for p in (sm.PORT_IL, sm.PORT_HOST):
+            if not self.start_wait[p]:
+                continue
+            self.start_held[p] += waits >> (p - 2) & 1
+            if grants >> (p - 2) & 1:
+                if self.start_token[p]:
+                    self.errors.append("start grant on port %d with a grant unused" % p)
+                self.start_token[p] = True
+
         if adm_valid:
             drops = val(dut.adm_drop)
             for p in range(NPORT):
@@ -222,6 +238,10 @@ class Harness:
             if p >= 2 and not (in_ready >> p & 1):
                 continue
             frame, beat = cur
+            if beat == 0 and self.start_wait[p]:
+                if not self.start_token[p]:
+                    self.errors.append("first beat on port %d taken without a start grant" % p)
+                self.start_token[p] = False
             if beat == 0:
                 frame.sof_cycle = self.cycle
                 trigger = getattr(frame, "local_after_sof", None)
@@ -316,6 +336,7 @@ class Harness:
         data = keep = status = 0
         ts = raw = 0
         host_class = 0
+        start_wait = 0
         for p in range(NPORT):
             if self.sending[p] is None:
                 if self.idle_left[p] > 0:
@@ -332,6 +353,12 @@ class Harness:
                 if p < 2:
                     self.schedule_decision(frame, self.cycle + frame.dec_delay)
             frame, beat = self.sending[p]
+            if beat == 0 and self.start_wait[p] and not self.start_token[p]:
+                # first beat held back until the switch grants the frame
+                start_wait |= 1 << (p - 2)
+                if p == sm.PORT_HOST:
+                    host_class = frame.fields["CLASS"]
+                continue
             if p >= 2 and beat > 0 and rng.random() > self.stream_valid_prob[p]:
                 continue
             if p >= 2 and beat == 0 and rng.random() > self.stream_valid_prob[p]:
@@ -360,6 +387,7 @@ class Harness:
         dut.s_in_ts.value = ts
         dut.s_in_raw.value = raw
         dut.s_host_class.value = host_class
+        dut.s_start_wait.value = start_wait
 
         # decisions, in frame order per port
         dec_valid = 0

@@ -359,3 +359,33 @@ async def test_stream_past_small_class_limit(dut):
     dropped = [f for f in h.model.frames if f.dropped]
     assert all(f.ingress == sm.PORT_A and f.fields["CLASS"] == 0 for f in dropped)
     assert h.tail_drops[1][0] == len(dropped) > 0
+
+
+@cocotb.test()
+async def test_stream_first_beat_held_outside(dut):
+    """Ring A fills ring B at line rate with maximum frames while the
+    interlink and the host hold each first beat outside until the switch
+    grants it: every first beat waits for its grant, and every frame taken is
+    taken at one beat a cycle, whatever the ring traffic does."""
+    h = Harness(dut, seed=23)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    h.start_wait = [False, False, True, True]
+    await h.start()
+    for _ in range(24):
+        h.queue(sm.PORT_A, make_frame(h.rng, wire(1522)), dest=0b0010, cls=0)
+    il = [h.queue(sm.PORT_IL, make_frame(h.rng, size), dest=0b0011, cls=0)
+          for size in (1514, 1514, 1514, 1514, 600, 1514, 200, 1514)]
+    host = [h.queue(sm.PORT_HOST, make_frame(h.rng, size), dest=0b0010, cls=0, seq_new=False)
+            for size in (1514, 1514, 60, 1514)]
+    await h.run(40000)
+    h.check("first beat held outside")
+    stalls = []
+    for frame in il + host:
+        beats = (len(frame.data) + 3) // 4
+        taken = frame.eof_cycle - frame.sof_cycle + 1
+        if taken > beats:
+            stalls.append((frame.ingress, len(frame.data), frame.sof_cycle, taken - beats))
+    dut._log.info("first beat held outside: start requests held %d cycles on the interlink, %d on the host",
+                  h.start_held[sm.PORT_IL], h.start_held[sm.PORT_HOST])
+    assert h.start_held[sm.PORT_IL] > 2000, "interlink was not held off at its first beat"
+    assert not stalls, "frames stalled inside (ingress, bytes, first beat, cycles): %s" % stalls
