@@ -520,7 +520,9 @@ within ``MAX_LEN / 4 + 25`` cycles. The formal proofs of the head FIFO, the
 class queues, egress progress and the free list are listed in the Formal
 proofs datasheet.
 
-Built at 512 cells, the testbench passes 14 of its 16 tests.
+Built at 512 cells, the testbench passes 14 of the first 16 tests in the
+table below, and ``test_stream_first_beat_held_outside`` has not been run at
+that size.
 ``test_random_all_ports`` and ``test_strict_and_drr_shares`` expect no tail
 drop, but their traffic needs more than the 491 cells of the smaller pool,
 and ring copies are dropped there.
