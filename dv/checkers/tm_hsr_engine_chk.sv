@@ -47,7 +47,8 @@ module tm_hsr_engine_chk (
   // buffer stalls an open stream frame for at most 32 cycles (switch
   // checker), and the ingress adapter adds its two-entry queue, its held beat
   // and its registered ready, so tready stays low inside a frame for at most
-  // 40 cycles.
+  // 40 cycles. A frame started by a start bit inside an open frame is taken
+  // without a grant and may wait for it inside, so it is left out.
   localparam IN_STALL_MAX = 40;
 
   wire [1:0] in_valid = {s_host_tvalid, s_il_tvalid};
@@ -59,14 +60,18 @@ module tm_hsr_engine_chk (
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_in
       reg       open_reg;
+      reg       cut_reg;
       reg [6:0] stall_reg;
-      wire      stalled = open_reg && in_valid[s] && !in_ready[s];
+      wire      take = in_valid[s] && in_ready[s] && (open_reg || in_sof[s]);
+      wire      stalled = open_reg && !cut_reg && in_valid[s] && !in_ready[s];
       always @(posedge clk) begin
         if (rst) begin
           open_reg  <= 1'b0;
+          cut_reg   <= 1'b0;
           stall_reg <= 7'd0;
         end else begin
-          if (in_valid[s] && in_ready[s] && (open_reg || in_sof[s])) open_reg <= !in_last[s];
+          if (take) open_reg <= !in_last[s];
+          if (take) cut_reg <= !in_last[s] && (cut_reg || (open_reg && in_sof[s]));
           if (!stalled) stall_reg <= 7'd0;
           else if (stall_reg != 7'h7F) stall_reg <= stall_reg + 1'b1;
         end
