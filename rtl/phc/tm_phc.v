@@ -142,13 +142,31 @@ module tm_phc (
   // ---------------------------------------------------------------------------
   // Second stage
   // ---------------------------------------------------------------------------
-  reg [47:0] sec_reg;
+  reg  [47:0] sec_reg;
+
+  // The seconds add is split at bit 24 with the upper half formed for every
+  // carry the lower half can give (0 to 2), so no carry ripples through all
+  // 48 bits in one cycle.
+  wire [25:0] sec_lo_sum = {2'd0, sec_reg[23:0]} + {2'd0, sec_step_d2_reg[23:0]} + {24'd0, wraps_reg};
+  wire [23:0] sec_hi_sum0 = sec_reg[47:24] + sec_step_d2_reg[47:24];
+  wire [23:0] sec_hi_sum1 = sec_reg[47:24] + sec_step_d2_reg[47:24] + 24'd1;
+  wire [23:0] sec_hi_sum2 = sec_reg[47:24] + sec_step_d2_reg[47:24] + 24'd2;
+
+  reg  [23:0] sec_hi_next;
+
+  always @(*) begin
+    case (sec_lo_sum[25:24])
+      2'd0:    sec_hi_next = sec_hi_sum0;
+      2'd1:    sec_hi_next = sec_hi_sum1;
+      default: sec_hi_next = sec_hi_sum2;
+    endcase
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       sec_reg <= 48'd0;
     end else begin
-      sec_reg <= set_d2_reg ? set_sec_d2_reg : sec_reg + sec_step_d2_reg + {46'd0, wraps_reg};
+      sec_reg <= set_d2_reg ? set_sec_d2_reg : {sec_hi_next, sec_lo_sum[23:0]};
     end
   end
 
