@@ -215,8 +215,10 @@ async def test_max_len_writes_inside_frames(dut):
                 else:
                     entry = scheduler.at(base, nm.PORT_IL, tf.plain_frame(GROUP, FABRIC, size - 4, ident))
 
-                # unrelated short frames on the other inputs, below either value
-                scheduler.at(base + 5, nm.PORT_B, tf.hsr_frame(GROUP, PEER, 5000 + number, 1, 64, 2392000 + number),
+                # unrelated short frames on the other inputs, below either value, from a source of
+                # their own so that their numbers leave the straddlers' window alone
+                scheduler.at(base + 5, nm.PORT_B, tf.hsr_frame(GROUP, source_mac(61), 5000 + number, 1, 64,
+                                                               2392000 + number),
                              2392000 + number)
                 await scheduler.run()
                 while env.now() < base + offset:
