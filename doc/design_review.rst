@@ -78,7 +78,7 @@ The findings of the first review are listed below.
      - Local frames form a strict class directly below the top class.
      - ``switch.test_finding6_top_class_behind_lower`` (passes, local
        frames from a testbench stand-in), and
-       ``top_targets.test_top_class_behind_saturation`` (passes, 412 cycles
+       ``top_targets.test_top_class_behind_saturation`` (passes, 413 cycles
        against 434)
    * - 7
      - A's copy failed and released its in-flight register before its UNDO,
@@ -200,7 +200,8 @@ from the LSDU size and the host admission by class were reviewed in the same
 way while they were built, against the requirements, the architecture and
 the specification alone. The findings are listed below. Findings 2, 4, 6 and
 10 changed the specification (sections 3.3, 3.7 and 3.8 of the interface
-specification).
+specification). Each finding is covered by a test of the top-level suite
+``top_review``, written from the specification without the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -216,77 +217,81 @@ specification).
        worst lookup behind an interlink pick and a ring B decision is answered
        6 cycles later, so ring to interlink takes 49 cycles against 48.
      - high
-     - Pick every cycle, with the decision in stage 2 forwarded into stage 1.
-     - open
+     - Pick every cycle, with the decision in stage 2 counted as accepted
+       by the next stage 1 and pool test.
+     - ``top_review.test_ring_to_interlink_latency_colliding_decisions`` (passes, 41 cycles worst over 216 start phases)
    * - A2
      - A host precharge granted against a queue's reservation is counted in
        the pool only, so two later in-reserve top-class ring frames overdraw
        the cells that back other reservations.
      - high
      - Stream precharges come from the shared pool only.
-     - open
+     - ``top_review.test_host_top_class_waits_for_pool`` (passes)
    * - A3
      - A stream precharge granted in the cycle of a stage 2 ring admission
        compares against the same committed pool use, so the pool is
        overdrawn by the smaller of the two.
      - high
-     - One pool-use register updated with every change of the cycle, and no
-       grant in or right after a stage 2 cycle.
-     - open
+     - One pool-use register updated with every change of the cycle, and
+       the precharge grant registered and ordered against stage 2.
+     - ``top_review.test_stream_grant_races_ring_admission`` (passes, exactly one winner in 53 trials)
    * - A4
      - A host frame of a class whose limit is below one maximum frame could
        never pass the hold-off test, so the host port hangs.
      - high
      - Such a queue is left out of the stream tests and charged past its
        limit.
-     - open
+     - ``top_review.test_small_limit_class_streams_flow`` (passes)
    * - A5
      - The per-frame RAM has four writers (reference count at admission,
        release write-back, hold-flag set-up, settlement). A deferred hold-flag
        set-up that lands after its settlement leaves a held copy waiting for
        ever and its cells never freed.
      - high
-     - A write order in which a set-up is never deferred and a settlement
-       never precedes its set-up.
-     - open
+     - None needed. The reference counts and hold states sit in two
+       register files, and their write order was checked against this case
+       and kept.
+     - ``top_review.test_held_copy_settled_at_each_offset`` (passes)
    * - A6
      - Host top-class frames admitted on the reservation take the cells kept
        for ring top-class frames, which are then tail-dropped.
      - medium
      - As A2. The egress test counts the classes served ahead of or with the
        frame's class.
-     - open
+     - ``top_review.test_host_top_class_keeps_ring_reservation`` and ``top_charge`` host class case (pass)
    * - A7
      - Headroom kept in registers goes stale on a ``QUEUE`` write, so a frame
        is admitted past a lowered limit or against a withdrawn reservation.
      - medium
-     - Reload the headroom and the pool use on a ``QUEUE`` write and hold the
-       pick for that cycle.
-     - open
+     - The headrooms and the pool use are reloaded on a ``QUEUE`` write,
+       and the pick and grants are held for that cycle.
+     - ``top_review.test_queue_writes_under_traffic`` (passes)
    * - A8
      - A ``MAX_LEN`` write inside a frame gives it a charge from one value and
        an oversize cut from the other.
      - medium
-     - Latch ``MAX_LEN`` at each frame's first beat for its charge, precharge
-       and oversize check.
-     - open
+     - Each ingress takes ``MAX_LEN`` at a frame's first beat for its cut,
+       stated length and charge, and the stream writers no longer cut at
+       the live value.
+     - ``top_review.test_max_len_writes_inside_frames`` and the ``MAX_LEN`` cases of the ``mac_rx``, ``axis`` and ``fwd`` suites (pass)
    * - A9
      - The bypass tested in stage 1 at hold depth 26 starts after the head
        FIFO has given up the hold, and a local frame may commit the egress
        while the go lands.
      - medium
-     - Decide the bypass in stage 2 on the live state.
-     - open
+     - Not changed. The bypass is decided on the live state in the cycle
+       of the pick, as before the redesign.
+     - ``top_review.test_bypass_meets_local_frame`` (passes)
    * - A10
      - A frame longer than its LSDU size was cut or sent whole depending on
        whether its decision came before its end.
      - medium
      - The charge follows the stated length whenever the decision comes, and
        the length error is judged at the frame's end.
-     - open
+     - ``top_review.test_short_lsdu_same_outcome_any_decision_time``, ``switch.test_charge_timing`` and ``fwd.test_length_error_timing`` (pass)
    * - A11
      - Back-to-back 60-byte stream frames bring 4.8 decisions per 21 cycles,
        not 4. A pick every other cycle still serves 10.5.
      - low
      - None needed.
-     - open
+     - ``top_review.test_short_stream_frames_back_to_back`` (passes, no loss and no hang; a full decision FIFO is not visible at the ports)
