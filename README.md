@@ -32,19 +32,20 @@ the ASAP7 PDK.
 
 ## Features
 
-The first release is an HSR DANH node. The table lists what is built.
+Release 1.0 is an HSR DANH node. The table lists what is built.
 
 | Feature | State |
 |---|---|
-| Ring MAC receive: Start and Terminate in any lane, FCS check and strip, runt, oversize, SFD timestamp with PHY-latency correction | built |
+| Ring MAC receive: XGMII inputs registered, Start and Terminate in any lane, FCS check and strip, runt, oversize, SFD timestamp with PHY-latency correction, `MAX_LEN` held per frame | built |
 | Ring MAC transmit: lane-0 Start, 12-byte minimum gap, padding, FCS regenerate or stomp, egress timestamp | built |
 | PHC time base: 48-bit seconds, 32-bit nanoseconds, 32-bit fraction, addend trim, set, step, free-running time for residence | built |
 | Parser: VLAN, HSR tag, PTP, supervision, peer delay within 32 bytes, PTP sequenceId by byte 56 | built, checked against tshark |
-| Duplicate discard: 1,024 sources, two hashed banks of 256 x 4 ways, 16-entry stash, 64-number window, COMMIT after a good FCS, suppression list, local flag for own numbers, aging | built, model-checked in Murphi |
-| DANH forwarding: own-frame removal, suppression, delivery once to the interlink, PTP and supervision copies to the host, tagging with one sequence number for both ring copies | built |
-| Shared 128 KiB buffer, eight classes per egress, strict priority over DRR, cut-through bypass, counted tail drop, interlink and host held off by `tready` | built |
+| Duplicate discard: 1,024 sources, two hashed banks of 256 x 4 ways, 16-entry stash, 64-number window, COMMIT after a good FCS, suppression list, local flag for own numbers, aging | built, model-checked in Murphi, proved at a small size |
+| DANH forwarding: own-frame removal, suppression, delivery once to the interlink, PTP and supervision copies to the host, one sequence number for both ring copies | built |
+| Shared 128 KiB buffer: two-stage admission, eight classes per egress, strict priority over DRR, cut-through bypass, counted tail drop, ring frames charged from their HSR tag's LSDU size, length errors judged at the frame's end | built |
+| Interlink and host admission by backpressure at a frame's first beat, host frames by their own class | built |
 | HSR tag insert and strip | built |
-| AXI4-Stream interlink and host adapters, AXI4-Lite registers, 48-bit counters, interrupts, transmit timestamp FIFO, C register header | built |
+| AXI4-Stream interlink and host adapters, AXI4-Lite registers, 48-bit counters, free-cell register, interrupts, transmit timestamp FIFO, C register header | built |
 | Transparent clock, peer delay, PPS output and event capture | next release (`pps_out` is held low) |
 | PRP, RedBox and QuadBox modes, supervision frames, servo, holdover, time-source voting | later release |
 
@@ -53,11 +54,11 @@ The first release is an HSR DANH node. The table lists what is built.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, one file list `rtl/<top>.f` per build, shared definitions in `rtl/include/tm_defs.vh` |
-| `dv/` | cocotb suites (`dv/tests/<suite>`), transaction-level models (`dv/model`), bound checkers (`dv/checkers`), Murphi models (`dv/murphi`), mutant table and scripts (`dv/mutants`) |
-| `doc/` | interface specification, architecture, design review and one datasheet per unit |
+| `dv/` | cocotb suites (`dv/tests/<suite>`), transaction-level models (`dv/model`), bound checkers with the cover points (`dv/checkers`), proofs (`dv/formal`), Murphi models (`dv/murphi`), mutant table and scripts (`dv/mutants`) |
+| `doc/` | interface specification, architecture, design review, test plan, formal proofs and one datasheet per unit |
 | `sw/include/` | C register header `tm_hsr_regs.h` |
-| `syn/` | timing constraints and the synthesis set-up and results |
-| `tools/` | wrappers of the team's simulator and synthesis tools, their versions and the steps they run |
+| `syn/` | timing constraints, synthesis results, and the layout set-up and results (`syn/pnr`) |
+| `tools/` | wrappers of the team's simulator, synthesis, layout and equivalence tools, their versions and the steps they run |
 
 ## Build and test
 
@@ -70,49 +71,67 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on each build), `make test`
 (the model self-tests with pytest and every cocotb suite on the simulator,
 from a random two-state initial state with assertions on), `make elab` (the
-synthesis reader refuses latches, loops and undriven or multiply driven nets)
-and `make mutants` (one-line faults of each unit whose suite passed). `.ci/run`
-installs the Debian and Python packages and then runs `make ci`. The Python
-packages are listed in `dv/requirements.txt`.
+synthesis reader refuses latches, loops and undriven or multiply driven
+nets), `make coverage` (every suite again on Verilator with line, branch and
+cover-point coverage, checked against `doc/testplan.rst`), `make formal`
+(SymbiYosys proofs, `doc/formal.rst`) and `make mutants` (30 one-line RTL
+faults, `dv/mutants/README.rst`). `.ci/run` installs the Debian and Python
+packages and then runs `make ci`. The Python packages are listed in
+`dv/requirements.txt`.
 
 Other targets run outside CI: `make model` (Murphi models with rumur),
-`make synth` (synthesis of every unit at the ASAP7 slow corner) and
-`make mutants-equiv` (equivalence proofs of surviving mutants). The tools and
-their versions are listed in `tools/README.rst`.
+`make synth` (synthesis of every unit at the ASAP7 slow corner),
+`make mutants-equiv` (equivalence proofs of surviving mutants), `make soak`
+(long random top-level mix, `SOAK_SEED` and `SOAK_ROUNDS`), `make pnr` and
+`make pnr-large` (layout), `make netlist-equiv` (routed netlists against the
+RTL) and `make netlist-sim` (the synthesized top on the simulator). The tools
+and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it, on the
-simulator or, for timing, by synthesis at the ASAP7 slow corner.
+Each figure below was measured by the make target named beside it.
 
 | Figure | Requirement or budget | Measured | Make target |
 |---|---|---|---|
-| Cut-through latency ring to ring, idle egress, 64 to 1,522 bytes | at most 48 cycles | 26 cycles (83.2 ns) | `make test-top_targets` |
+| Cut-through latency ring to ring, idle egress, 64 to 1,522 bytes | at most 48 cycles | 27 cycles (86.4 ns) | `make test-top_targets` |
 | Cut-through latency ring to interlink, idle egress, 64 to 1,522 bytes | at most 48 cycles | 34 cycles (108.8 ns) | `make test-top_targets` |
-| Top-class frame behind saturating lower-class traffic | at most 48 + 386 cycles | 412 cycles worst seen | `make test-top_targets` |
-| Loss at line rate on all three ports, A/B skew up to 64 frames | no loss | none lost with 64, 65 and 1,522-byte frames, skew up to 64 and the interlink offered at full rate | `make test-top_targets` |
-| Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 5 cycles | `make test-mac_rx` |
+| Ring to interlink with colliding decisions, 216 start phases | at most 48 cycles | 41 cycles worst seen | `make test-top_review` |
+| Top-class frame behind saturating lower-class traffic | at most 48 + 386 cycles | 413 cycles worst seen | `make test-top_targets` |
+| Loss at line rate on all three ports, A/B skew 64 frames | no loss | none lost: 1,000 frames of 64 and of 65 bytes and 140 of 1,522 bytes per ring port, interlink offered at full rate; peak buffer occupancy 224, 114 and 204 cells | `make test-top_load` |
+| Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
-| Initialization after reset | at most 4,096 cycles | 2,049 cycles | `make test-switch` |
-| Unit and top-level tests | all pass | all pass but the one listed below | `make test` |
-| Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads) | `make model` |
+| Unit and top-level tests | all pass | 176 passed, 1 known failure (below) | `make test` |
+| Line and branch coverage | 90 % in every unit | CI_COVERAGE | `make coverage` |
+| Cover points of the test plan | every point hit | CI_COVERPOINTS | `make coverage` |
+| Formal proofs | every proof passes | CI_FORMAL | `make formal` |
 | Mutants | 30 drawn, each killed or proved equivalent | 25 killed, 5 proved equivalent | `make mutants`, `make mutants-equiv` |
-| Slack at 312.5 MHz, slow corner, every unit but the switch | at least 0 ps | 71 ps or more | `make synth` |
-| Slack at 312.5 MHz, slow corner, switch and top | at least 0 ps | -183 ps (switch), -277 ps (top) | `make synth` |
+| Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads), measured before this release's parameters were added | `make model` |
+| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | SYN_FIGURE | `make synth` |
+| Layout, units below 40,000 cells and the full duplicate table, WC and BC corners | every net routed, no DRC, no negative setup or hold | LAYOUT_SMALL | `make pnr`, `make pnr-large-tm_dup_table` |
+| Layout, switch and top at a 512-cell buffer | as above | LAYOUT_LARGE | `make pnr-large` |
+| Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
+| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known | `make netlist-sim` |
+| CI time on the 8-core developer machine | about 30 minutes | CI_TIME | `.ci/run` |
 
-`syn/README.rst` gives the synthesis results of every unit, and
-`doc/top.rst` the latency of each step.
+`syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
+the layout results, and `doc/top.rst` the latency of each step.
 
 ## Known issues
 
+No item in this list corrupts a frame or hangs the block, so none is held
+to stop the release. The sequence-order item can make the copy sent by the
+second ring port stale at a receiver when more than 64 frames of the same
+source overtake it there, so that copy then protects nothing.
+
 | Item | Reason |
 |---|---|
-| Switch timing | the admission occupancy path misses 3.2 ns at the slow corner by 183 ps in the switch and 277 ps in the top (best figures after two rounds of restructuring), while the layout estimate meets it |
-| `top_registers.test_tail_drop_small_limit` | fails: ring frames are charged at admission as maximum frames because the decision does not take the length from the HSR tag's LSDU size |
-| Host frame admission | the switch does not see a host frame's class, so it holds host frames off like interlink frames, against every class of the egresses they may reach |
-| Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order |
+| Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order; `top_forwarding.test_numbers_rise_past_top_class` fails on it (numbers 27 then 26 on ring A) |
+| Raw host frames held off against every enabled egress | a raw host frame waits until every enabled egress can take a maximum frame, not only those of its port mask, so it can wait longer than the specification requires (seen in a debug run, no test yet) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
-| Receive MAC latency | 5 cycles against the 4 of the latency budget, taken from the interlink path's margin |
-| Suite run time | the duplicate-table suite takes about 3 minutes, over the one-minute guide per suite |
-| Not yet run | line and branch coverage, formal proofs, place and route, and equivalence of netlists belong to later landings |
+| Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
+| Thin synthesis margins | the layout estimate of the top and the switch is within 10 ps of the clock, and small RTL changes elsewhere moved the switch's unit-level slack by up to 400 ps on its local-frame inputs, which the top ties off in this release |
+| Layout at reduced size | LAYOUT_ISSUE |
+| Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
+| Proof depths | the egress progress, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists |
+| Suite run time | the duplicate-table suite takes about 3 minutes and `top_load` about 3 minutes, over the one-minute guide per suite |
 | `pps_out` | held low until the clock features of the next release |
