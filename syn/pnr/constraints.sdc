@@ -13,14 +13,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port budgets
 # -----------------------------------------------------------------------------
 # Every neighbour runs on the same clock. Each side of a port gets 40 % of the
-# period at the slow corner. For hold an input is taken to change right at
-# the edge (the neighbour's fastest register with no logic behind it), and
-# an output must stay stable for 20 ps after the edge, which covers the hold
-# time of a receiving register at the fast corner.
+# period at the slow corner.
 set input_max  [expr {0.4 * $clock_period}]
-set input_min  0
 set output_max [expr {0.4 * $clock_period}]
-set output_min -20
+
+# Every neighbour is a register on the chip clock tree, whose insertion delay
+# at the fast corner is at least 190 ps (the top with every unit on one tree
+# shows 196 ps at its earliest sink). A port therefore changes no earlier than
+# that latency plus 20 ps, less than a flop's clock-to-output delay and more
+# than its hold time, and an output must hold its value until then.
+set tree_latency_min 190
+set port_hold        [expr {$tree_latency_min + 20}]
+set input_min        $port_hold
+set output_min       [expr {-$port_hold}]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 
