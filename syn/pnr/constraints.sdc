@@ -17,20 +17,29 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set input_max  [expr {0.4 * $clock_period}]
 set output_max [expr {0.4 * $clock_period}]
 
-# Every neighbour is a register on the chip clock tree, whose insertion delay
-# at the fast corner is at least 190 ps (the top with every unit on one tree
-# shows 196 ps at its earliest sink). A port therefore changes no earlier than
-# that latency plus 20 ps, less than a flop's clock-to-output delay and more
-# than its hold time, and an output must hold its value until then.
-set tree_latency_min 190
-set port_hold        [expr {$tree_latency_min + 20}]
-set input_min        $port_hold
-set output_min       [expr {-$port_hold}]
-
+# Every neighbour is a register on the chip clock tree, balanced with this
+# unit's own registers, so a port changes no earlier than a register's clock
+# arrival plus 20 ps (below a flop's clock-to-output delay, above its hold
+# time), and an output holds its value that long. The minimum delays are
+# taken from the clock pin of one flip-flop so that they follow the tree of
+# each unit. A single figure did not fit every unit: at the fast corner the
+# tree is 35 ps deep in tm_axis_tx and 280 ps in the 512-cell switch.
+set port_hold 20
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+
+set tree_reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+        set tree_reference $pin
+        break
+    }
+}
+if {$tree_reference eq ""} {
+    error "constraints.sdc: no flip-flop to take the clock arrival from"
+}
 
 # rst is synchronous and is timed as data
 set_input_delay  -clock clk -max $input_max  $data_inputs
-set_input_delay  -clock clk -min $input_min  $data_inputs
+set_input_delay  -clock clk -min $port_hold  -reference_pin $tree_reference $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_output_delay -clock clk -min [expr {-$port_hold}] -reference_pin $tree_reference [all_outputs]
