@@ -166,7 +166,8 @@ A ring writer keeps the ``LEN`` of each decision of its port in a four-entry
 queue until that decision's admission result arrives, and then in the
 frame's record. A decided frame that ends longer than a non-zero ``LEN`` is a
 length error. Only a stated length can be exceeded, because ``LEN`` is
-otherwise the frame's own length or 0. The frame is judged when its last cell
+otherwise the frame's own length, 0, or its ``MAX_LEN`` - 4 bytes, where the
+MAC has already cut it. The frame is judged when its last cell
 is staged if its result has arrived by then, and otherwise when the result
 arrives, from the length staged or written. The last cell of a length error
 is written with status bit 4, or, if it was already written, the status of
@@ -235,11 +236,16 @@ and at most 5 cycles when a precharge grant holds the pick back. A port is
 not picked again until its writer has taken the previous result, because
 until then its oldest undecided record is the frame just admitted.
 
-A ring frame is charged the cells of its stated length (``LEN``). A ``LEN`` of
-0 or above ``MAX_LEN`` - 4 states no length, and the frame is then charged
-its own cell count if it has ended, otherwise the cells of ``MAX_LEN`` - 4
-bytes. An interlink or host frame is charged its own cell count. The writer
-cuts a frame that outgrows its charge and ends it with status bit 4.
+A ring frame is charged the cells of its ``LEN``. ``tm_fwd`` gives the
+stated length, the frame's own length once it has ended, or the frame's
+``MAX_LEN`` - 4 bytes, as taken by its MAC at the Start, while it is still
+arriving, so ``LEN`` is not compared with the live ``MAX_LEN`` here. A
+``LEN`` of 0 states no length, and the frame is then charged its own cell
+count if it has ended, otherwise the cells of ``MAX_LEN`` - 4 bytes. An
+interlink or host frame is charged its own cell count. The writer cuts a
+ring frame that outgrows its charge and ends it with status bit 4. A stream
+frame is not cut by its writer, because its adapter has already cut it at
+the ``MAX_LEN`` of its first beat.
 
 Each destination queue ``q`` of the frame is tested in the order A, B,
 interlink, host. The copy is accepted if ``occ[q] + n`` is within the
@@ -275,9 +281,21 @@ dropped at admission.
 3.2 Interlink and host frames
 -----------------------------
 
-An interlink or host frame waits at its first beat (``s_in_ready`` low) for a
-precharge of one maximum frame at each enabled egress it may reach (A and B
-for the interlink, A, B and the interlink for the host).
+An interlink or host frame waits at its first beat for a precharge of one
+maximum frame at each enabled egress it may reach (A and B for the
+interlink, A, B and the interlink for the host). The request comes from the
+source, which holds the first beat outside and raises ``s_start_wait``, or
+from a first beat offered on ``s_in``. The grant is a one-cycle pulse on
+``s_start_grant``, and from the next cycle ``s_in_ready`` takes the first
+beat. In the engine the ingress adapter holds the first beat, so a frame that
+may not yet enter waits before any of its beats is taken.
+
+Once its first beat is taken, a stream frame is taken at one beat a cycle
+except for short waits. Its writer may wait at a cell boundary for a spare
+cell (one pop in its own slot every 8 cycles) and for its staging register
+(written in its own slot), and at a frame start for a record. The 8-word head
+FIFO absorbs most of these, and the bound checker asserts that an open stream
+frame with data offered is never stalled for more than 32 cycles.
 
 An interlink frame's precharge of ``k`` maximum frames, ``k`` being the
 number of those egresses, is granted when the shared pool holds it and none
@@ -495,8 +513,9 @@ has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
 overflow on a ring ingress, admission answers within 5 cycles, no admission
 against a record already decided, cell conservation whenever nothing is in
-flight, the committed cells and precharges within the shared pool, and the
-hazards of section 3.4. The reference counts and hold states are checked
+flight, the committed cells and precharges within the shared pool, no open
+stream frame stalled for more than 32 cycles (section 3.2), and the hazards
+of section 3.4. The reference counts and hold states are checked
 against shadow copies of every write, so a release that uses a count other
 than the last one written, or a held copy that starts or is discarded
 against its current state, fails. Further checkers follow the owner of every
@@ -507,7 +526,9 @@ within ``MAX_LEN / 4 + 25`` cycles. The formal proofs of the head FIFO, the
 class queues, egress progress and the free list are listed in the Formal
 proofs datasheet.
 
-Built at 512 cells, the testbench passes 14 of its 16 tests.
+Built at 512 cells, the testbench passes 14 of the first 16 tests in the
+table below, and ``test_stream_first_beat_held_outside`` has not been run at
+that size.
 ``test_random_all_ports`` and ``test_strict_and_drr_shares`` expect no tail
 drop, but their traffic needs more than the 491 cells of the smaller pool,
 and ring copies are dropped there.
@@ -531,6 +552,8 @@ Test                                        Covers
 ``test_stream_past_small_class_limit``      stream frames beside a 4-cell class limit
 ``test_ring_reserve_used_up``               ring frames that start with the reserve used up
 ``test_host_class_beside_backed_up_class``  host class 7 taken beside a backed-up class 0
+``test_stream_first_beat_held_outside``     first beats held outside until granted, ring B
+                                            backed up by ring A
 ==========================================  ============================================
 
 8. Timing

@@ -56,7 +56,8 @@ counter events                        port p, counter k at bit 14p + k of ``ev_p
                                       length errors of ``tm_fwd`` at k = 13
 switch charge reports to ``tm_fwd``   ``charge_valid`` and ``charge_cut`` of ring ingress A in bit 0
                                       and B in bit 1
-``MAX_LEN`` to ``tm_fwd``             ``cfg_max_len``, which bounds the length a ring frame's HSR
+``MAX_LEN`` to ``tm_fwd``             ``m_max_len`` of each ring MAC to ``frame_max_len``, the value
+                                      taken at the frame's Start, which bounds the length its HSR
                                       tag may state
 ``BUF_FREE``                          ``free_cells`` of ``tm_switch`` to ``buf_free`` of
                                       ``tm_host_regs``
@@ -73,8 +74,23 @@ bit inside the frame can still end the open frame on a beat that carries
 data. Its output is a two-entry queue, and ``tready`` is a register that is
 high only while the queue has room, the port is enabled or inside a frame,
 and ``init_done`` is high. ``tready`` is also forced low in every cycle that
-``rst`` is high. The ingress rules map to the end status and counters as
-given below. Exactly one reason is counted for a bad frame.
+``rst`` is high.
+
+A first beat outside a frame is taken only with a start grant from the
+switch. While the source offers a start-of-frame beat and the adapter holds
+no grant, ``tready`` stays low and the adapter raises ``start_wait`` (with the
+beat's class on ``m_class`` for the host). The switch answers on
+``start_grant`` once it has precharged the frame (Switch datasheet, section
+3.2), and ``tready`` rises in the next cycle. The frame then streams in at one
+beat a cycle, because the switch stalls an open frame only for its own short
+waits. A beat without a start bit outside a frame is taken one cycle after
+it is offered. A start bit inside an open frame or an oversize discard is
+taken at once, as before, and the grant that the switch then gives that frame
+is used up without opening the next one. Such a frame can wait inside, after
+its first beat, for its precharge.
+
+The ingress rules map to the end status and counters as given below.
+Exactly one reason is counted for a bad frame.
 
 =========================================  ===================  ===================
 Case                                       End status bits      Counter
@@ -89,8 +105,12 @@ start bit inside an open frame             XGMII error, trunc.  ``BAD_PREAMBLE``
 ``RX`` counts every frame that ends, whatever its status. Where several cases
 apply, the first row of the table wins, in the order bad-frame bit, oversize,
 runt. An oversize frame ends at the beat that passes ``MAX_LEN`` - 4 bytes,
-and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is sampled at
-each frame's first beat. Beats without a start bit outside a frame are
+and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is registered
+at the adapter input and taken with each frame's first beat, so a frame is
+handled wholly with the value that stood in the cycle before its first beat
+was taken. A write inside a frame applies from the next frame on. The
+switch does not cut a stream frame against ``MAX_LEN`` again, so a frame
+the adapter passes whole is stored whole. Beats without a start bit outside a frame are
 discarded without a count, and a frame that is already cut as oversize is not
 counted again when a new start ends its discard. A port disabled inside a
 frame keeps taking that frame to its end.
@@ -157,7 +177,9 @@ simulator, took 27 or 28 cycles to ring B and 32 to 39 cycles to the
 interlink.
 
 The stream adapters add one cycle of input register and the held beat on
-ingress, and one queue stage on egress, to the interlink paths.
+ingress, and one queue stage on egress, to the interlink paths. A stream
+frame from an idle source waits 5 cycles at its first beat for the start
+grant.
 
 6. Constraints
 ==============
@@ -171,10 +193,12 @@ as data inputs.
 ===============
 
 The suite ``axis`` runs both adapters in a testbench top against the model
-``dv/model/axis_model.py``. Its 10 tests pass: a frame offered from the first
+``dv/model/axis_model.py``. Its 11 tests pass: a frame offered from the first
 cycle after reset, 300 random segments of good, bad, runt, cut and stray
 frames with gaps and backpressure, full-rate traffic, oversize cuts with a
-short ``MAX_LEN``, a reset inside a frame, port disable, waiting for
+short ``MAX_LEN``, ``MAX_LEN`` moved between 1,528 and 100 at random cycles
+inside 300 frames of 60 to 200 bytes (the model takes the limit afresh at
+each first beat), a reset inside a frame, port disable, waiting for
 initialization, host and interlink egress with random descriptors and
 backpressure, and a reset inside an egress frame. The checkers
 ``tm_axis_rx_chk``, ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and

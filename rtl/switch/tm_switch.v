@@ -17,7 +17,8 @@ module tm_switch (
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
 
-    // ingress streams: A and B never stall, interlink and host by ready
+    // ingress streams: A and B never stall, interlink and host by ready and
+    // by start grants to a source that holds its first beat
     input  wire [           `TM_NPORT-1:0] s_in_valid,
     output wire [           `TM_NPORT-1:0] s_in_ready,
     input  wire [`TM_NPORT*`TM_DATA_W-1:0] s_in_data,
@@ -28,6 +29,8 @@ module tm_switch (
     input  wire [        2*`TM_TIME_W-1:0] s_in_ts,
     input  wire [         2*`TM_RAW_W-1:0] s_in_raw,
     input  wire [         `TM_CLASS_W-1:0] s_host_class,
+    input  wire [                     1:0] s_start_wait,
+    output wire [                     1:0] s_start_grant,
 
     // decisions and admission
     input  wire [           `TM_NPORT-1:0] dec_valid,
@@ -147,7 +150,6 @@ module tm_switch (
   wire [   `TM_NPORT*CW-1:0] ew_head;
   wire [`TM_NPORT*END_W-1:0] ew_info;
   wire [      `TM_NPORT-1:0] ew_gnt;
-  wire [                6:0] max_cells;
   wire [                1:0] bp_holding;
   wire [                5:0] bp_tag;
   wire [          2*160-1:0] bp_meta;
@@ -161,6 +163,8 @@ module tm_switch (
   wire [                1:0] b_pop;
   wire [                1:0] pc_req;
   wire [                1:0] pc_gnt;
+
+  assign s_start_grant = pc_gnt;
 
   genvar p;
   generate
@@ -191,8 +195,8 @@ module tm_switch (
 
       assign s_in_ready[p] = !RING && ready;
       if (!RING) begin : g_pc
-        assign pc_req[p-2] = init_ok && !granted_reg && !open_reg && s_in_valid[p] && sof &&
-                             !pc_gnt[p-2];
+        assign pc_req[p-2] = init_ok && !granted_reg && !open_reg && !pc_gnt[p-2] &&
+                             ((s_in_valid[p] && sof) || s_start_wait[p-2]);
       end
 
       // the writer reads only LEN of its port's decisions
@@ -285,7 +289,6 @@ module tm_switch (
           .clk        (clk),
           .rst        (rst),
           .slot       (slot),
-          .max_cells  (max_cells),
           .f_valid    (f_valid),
           .f_data     (f_data),
           .f_keep     (f_keep),
@@ -365,7 +368,6 @@ module tm_switch (
       .cfg_strict     (cfg_strict),
       .cfg_reserve    (cfg_reserve),
       .cfg_limit      (cfg_limit),
-      .max_cells      (max_cells),
       .dec_valid      (dec_valid),
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),

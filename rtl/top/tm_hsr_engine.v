@@ -150,6 +150,7 @@ module tm_hsr_engine (
   wire [2*`TM_STAT_W-1:0] rx_status;
   wire [2*`TM_TIME_W-1:0] rx_ts;
   wire [ 2*`TM_RAW_W-1:0] rx_raw;
+  wire [ 2*`TM_LEN_W-1:0] rx_max_len;
   wire [             1:0] mac_rx_ev_frame;
   wire [             1:0] mac_rx_ev_fcs;
   wire [             1:0] mac_rx_ev_runt;
@@ -175,6 +176,7 @@ module tm_hsr_engine (
       .m_status       (rx_status[0+:`TM_STAT_W]),
       .m_ts           (rx_ts[0+:`TM_TIME_W]),
       .m_raw          (rx_raw[0+:`TM_RAW_W]),
+      .m_max_len      (rx_max_len[0+:`TM_LEN_W]),
       .ev_frame       (mac_rx_ev_frame[0]),
       .ev_fcs_err     (mac_rx_ev_fcs[0]),
       .ev_runt        (mac_rx_ev_runt[0]),
@@ -201,6 +203,7 @@ module tm_hsr_engine (
       .m_status       (rx_status[`TM_STAT_W+:`TM_STAT_W]),
       .m_ts           (rx_ts[`TM_TIME_W+:`TM_TIME_W]),
       .m_raw          (rx_raw[`TM_RAW_W+:`TM_RAW_W]),
+      .m_max_len      (rx_max_len[`TM_LEN_W+:`TM_LEN_W]),
       .ev_frame       (mac_rx_ev_frame[1]),
       .ev_fcs_err     (mac_rx_ev_fcs[1]),
       .ev_runt        (mac_rx_ev_runt[1]),
@@ -231,6 +234,10 @@ module tm_hsr_engine (
   wire                  il_ev_oversize;
   wire                  il_ev_preamble;
 
+  wire                  il_start_wait;
+  wire                  host_start_wait;
+  wire [           1:0] start_grant;
+
   tm_axis_rx u_il_rx (
       .clk            (clk),
       .rst            (rst),
@@ -251,6 +258,8 @@ module tm_hsr_engine (
       .m_eof          (il_in_eof),
       .m_status       (il_in_status),
       .m_class        (il_class_unused),
+      .start_wait     (il_start_wait),
+      .start_grant    (start_grant[0]),
       .start_valid    (il_start_unused),
       .start_side     (il_side_unused),
       .end_valid      (il_end_unused),
@@ -302,6 +311,8 @@ module tm_hsr_engine (
       .m_eof          (host_in_eof),
       .m_status       (host_in_status),
       .m_class        (host_in_class),
+      .start_wait     (host_start_wait),
+      .start_grant    (start_grant[1]),
       .start_valid    (host_start),
       .start_side     (host_side),
       .end_valid      (host_end_valid),
@@ -438,7 +449,7 @@ module tm_hsr_engine (
       .cfg_pcp_map    (cfg_pcp_map),
       .cfg_ptp_class  (cfg_ptp_class),
       .cfg_sup_class  (cfg_sup_class),
-      .cfg_max_len    (cfg_max_len),
+      .frame_max_len  (rx_max_len),
       .hdr_valid      (hdr_valid),
       .hdr            (hdr),
       .ptp_valid      (ptp_valid),
@@ -569,6 +580,8 @@ module tm_hsr_engine (
       .s_in_ts        (rx_ts),
       .s_in_raw       (rx_raw),
       .s_host_class   (host_in_class),
+      .s_start_wait   ({host_start_wait, il_start_wait}),
+      .s_start_grant  (start_grant),
       .dec_valid      (dec_valid),
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),
