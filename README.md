@@ -101,17 +101,17 @@ Each figure below was measured by the make target named beside it.
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
 | Unit and top-level tests | all pass | 176 passed, 1 known failure (below) | `make test` |
-| Line and branch coverage | 90 % in every unit | CI_COVERAGE | `make coverage` |
-| Cover points of the test plan | every point hit | CI_COVERPOINTS | `make coverage` |
-| Formal proofs | every proof passes | CI_FORMAL | `make formal` |
+| Line and branch coverage | 90 % in every unit | 99.6 % of lines and 98.4 % of branches in total; lowest unit 96.5 % of lines (`tm_frame_edit`) and 91.7 % of branches (`tm_axis_tx`) | `make coverage` |
+| Cover points of the test plan | every point hit | 44 of 44 hit | `make coverage` |
+| Formal proofs | every proof passes, none undecided | 14 of 14 pass, 10 full proofs and 4 bounded (depths in `doc/formal.rst`), 158 s | `make formal` |
 | Mutants | 30 drawn, each killed or proved equivalent | 25 killed, 5 proved equivalent | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads), measured before this release's parameters were added | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | SYN_FIGURE | `make synth` |
-| Layout, units below 40,000 cells and the full duplicate table, WC and BC corners | every net routed, no DRC, no negative setup or hold | LAYOUT_SMALL | `make pnr`, `make pnr-large-tm_dup_table` |
-| Layout, switch and top at a 512-cell buffer | as above | LAYOUT_LARGE | `make pnr-large` |
+| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | every unit meets; thinnest are the top (52 ps netlist, 6 ps layout estimate) and the switch (130 ps netlist, 4 ps estimate) | `make synth` |
+| Layout, units below 40,000 cells and the full duplicate table, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass, each with every net routed and no DRC violation; worst slacks WC setup +102 ps (duplicate table), WC hold +17 ps, BC setup +379 ps, BC hold +16 ps | `make pnr`, `make pnr-large-tm_dup_table` |
+| Layout, switch and top at a 512-cell buffer | as above | switch passes (WC setup +429 ps, hold +10 ps, BC setup +524 ps, hold +9 ps, 160,334 cells); the top misses (below) | `make pnr-large` |
 | Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | CI_TIME | `.ci/run` |
+| CI time on the 8-core developer machine | about 30 minutes | 16 minutes | `.ci/run` |
 
 `syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
 the layout results, and `doc/top.rst` the latency of each step.
@@ -130,7 +130,8 @@ source overtake it there, so that copy then protects nothing.
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
 | Thin synthesis margins | the layout estimate of the top and the switch is within 10 ps of the clock, and small RTL changes elsewhere moved the switch's unit-level slack by up to 400 ps on its local-frame inputs, which the top ties off in this release |
-| Layout at reduced size | LAYOUT_ISSUE |
+| Layout of the top | with a 512-cell buffer the router leaves violations at the pins of the counter register file (`fakeregfile_128x64`) after two attempts, best 230 at 40 % utilization; setup and hold are met at both corners on global-route estimates, with the earlier port constraints |
+| Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists |
 | Suite run time | the duplicate-table suite takes about 3 minutes and `top_load` about 3 minutes, over the one-minute guide per suite |
