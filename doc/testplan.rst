@@ -152,29 +152,30 @@ Cover point                          Event                                      
 4. Results
 ==========
 
-The figures below were measured by ``make coverage JOBS=3`` on 18 suites,
-all of which passed under Verilator (147 tests). Every unit is above the 90 %
-threshold in lines and branches, and every cover point of section 3 was hit
-in the run of its suite. ``make coverage-tests`` confirmed each point with
-its test run alone. The whole target took 499 s with three jobs on a shared
-machine, the builds of the models included.
+The figures below were measured by ``make coverage`` in the release's
+continuous-integration run (eight jobs), on 22 suites, all of which passed
+under Verilator. Every unit is above the 90 % threshold in lines and
+branches, and every cover point of section 3 was hit in the run of its
+suite. ``make coverage-tests`` confirmed each point with its test run alone
+on an earlier commit with 18 suites, where the whole target took 499 s with
+three jobs on a shared machine.
 
 =================  ==========  ==========  ======  ===========  ===========  ======
 Unit               Lines       Hit         %       Branches     Hit          %
 =================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``     76          76          100.0   38           37           97.4
+``tm_axis_rx``     84          84          100.0   42           41           97.6
 ``tm_axis_tx``     22          22          100.0   12           11           91.7
 ``tm_common``      30          30          100.0   16           16           100.0
 ``tm_dup_table``   410         410         100.0   168          166          98.8
 ``tm_frame_edit``  113         109         96.5    60           59           98.3
-``tm_fwd``         287         287         100.0   154          154          100.0
+``tm_fwd``         289         289         100.0   156          155          99.4
 ``tm_host_regs``   258         258         100.0   140          140          100.0
-``tm_mac_rx``      166         166         100.0   70           68           97.1
+``tm_mac_rx``      176         176         100.0   74           72           97.3
 ``tm_mac_tx``      175         174         99.4    50           49           98.0
 ``tm_parser``      116         116         100.0   72           71           98.6
-``tm_phc``         79          79          100.0   22           22           100.0
-``tm_switch``      1,132       1,127       99.6    494          482          97.6
-total              2,864       2,854       99.7    1,296        1,275        98.4
+``tm_phc``         84          83          98.8    22           22           100.0
+``tm_switch``      1,131       1,126       99.6    492          481          97.8
+total              2,888       2,877       99.6    1,304        1,283        98.4
 =================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.
