@@ -46,6 +46,17 @@ def make_frame(rng, length, src=None, dst=None, etype=0x892F):
     return (head + body)[:length]
 
 
+def check_drr_shares(log, out, quanta):
+    """Bytes of classes 0 and 1 at an egress while both are backed up, against the model's DRR shares."""
+    done = min(max(i for i, r in enumerate(out) if r["frame"].fields["CLASS"] == c) for c in (0, 1))
+    window = out[2:done]
+    b0 = sum(len(r["data"]) for r in window if r["frame"].fields["CLASS"] == 0)
+    b1 = sum(len(r["data"]) for r in window if r["frame"].fields["CLASS"] == 1)
+    want = sm.drr_shares(quanta, (0, 1))
+    log.info("shares: class 0 %d bytes, class 1 %d bytes, model %s", b0, b1, want)
+    assert abs(b0 / (b0 + b1) - want[0]) < 0.1
+
+
 class Harness:
     def __init__(self, dut, seed=1):
         self.dut = dut

@@ -5,7 +5,7 @@
 import cocotb
 
 import switch_model as sm
-from switch_tb import Harness, make_frame, val
+from switch_tb import Harness, check_drr_shares, make_frame, val
 
 
 @cocotb.test()
@@ -229,13 +229,7 @@ async def test_strict_and_drr_shares(dut):
     await h.run(30000)
     h.check("shares")
     out = h.rx[2]
-    done = min(max(i for i, r in enumerate(out) if r["frame"].fields["CLASS"] == c) for c in (0, 1))
-    window = out[2:done]
-    b0 = sum(len(r["data"]) for r in window if r["frame"].fields["CLASS"] == 0)
-    b1 = sum(len(r["data"]) for r in window if r["frame"].fields["CLASS"] == 1)
-    want = sm.drr_shares(h.quanta, (0, 1))
-    dut._log.info("shares: class 0 %d bytes, class 1 %d bytes, model %s", b0, b1, want)
-    assert abs(b0 / (b0 + b1) - want[0]) < 0.1
+    check_drr_shares(dut._log, out, h.quanta)
     for r in out:
         if r["frame"].fields["CLASS"] == 5:
             wait = r["start"] - r["frame"].dec_at
