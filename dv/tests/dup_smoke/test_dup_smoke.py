@@ -166,6 +166,21 @@ async def start(dut):
     return driver
 
 
+async def repeat_after_fate(driver, port, src, seq, intact, delay, gap):
+    """Give the first pass its fate after delay cycles and look the pair up
+    again gap cycles later on the same port. Returns the repeat's result once
+    the repeat has had its own fate and the pipeline has drained."""
+    driver.fate(port, intact, at=driver.cycle + delay - 1)
+    driver.lookup(port, src, seq, at=driver.cycle + delay - 1 + gap)
+    await driver.run()
+    repeat = driver.results[-1]
+    driver.fate(port, intact, at=driver.cycle)
+    await driver.run()
+    for _ in range(8):
+        await driver.step()
+    return repeat
+
+
 # -----------------------------------------------------------------------------
 # Own-port repeat before its COMMIT
 # -----------------------------------------------------------------------------
@@ -193,18 +208,11 @@ async def own_port_repeat_before_commit(dut):
                 if (first["code"], first["forward"]) != (VD_NEW, 1):
                     failures.append("port %d: first pass got code %d forward %d"
                                     % (port, first["code"], first["forward"]))
-                driver.fate(port, True, at=driver.cycle + delay - 1)
-                driver.lookup(port, src, seq, at=driver.cycle + delay - 1 + gap)
-                await driver.run()
-                repeat = driver.results[-1]
+                repeat = await repeat_after_fate(driver, port, src, seq, True, delay, gap)
                 if (repeat["code"], repeat["forward"]) != (VD_DUP, 0):
                     failures.append("port %d fate delay %d gap %d: repeat got code %d forward %d,"
                                     " wanted DUP and 0"
                                     % (port, delay, gap, repeat["code"], repeat["forward"]))
-                driver.fate(port, True, at=driver.cycle)
-                await driver.run()
-                for _ in range(8):
-                    await driver.step()
     assert not failures, "%d of %d timings wrong, first: %s" % (len(failures), trial, failures[0])
 
 
@@ -281,16 +289,9 @@ async def own_port_repeat_after_failed_fate(dut):
                 seq = 300 + trial
                 driver.lookup(port, src, seq, at=driver.cycle)
                 await driver.run()
-                driver.fate(port, False, at=driver.cycle + delay - 1)
-                driver.lookup(port, src, seq, at=driver.cycle + delay - 1 + gap)
-                await driver.run()
-                repeat = driver.results[-1]
+                repeat = await repeat_after_fate(driver, port, src, seq, False, delay, gap)
                 if (repeat["code"], repeat["forward"]) != (VD_NEW, 0):
                     failures.append("port %d fate delay %d gap %d: repeat got code %d forward %d,"
                                     " wanted NEW and 0"
                                     % (port, delay, gap, repeat["code"], repeat["forward"]))
-                driver.fate(port, False, at=driver.cycle)
-                await driver.run()
-                for _ in range(8):
-                    await driver.step()
     assert not failures, "%d of %d timings wrong, first: %s" % (len(failures), trial, failures[0])
