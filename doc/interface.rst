@@ -15,8 +15,9 @@ pair with a timestamp sideband, and an AXI4-Lite register slave. Everything
 runs on one clock, ``clk`` (312.5 MHz, 3.2 ns), with one synchronous
 active-high reset, ``rst``. This document specifies what is seen at the ports
 and registers, fully enough to build a reference model from it. Release 1 is
-an HSR DANH node. Features of later releases are marked as such and their
-registers read as zero until then.
+an HSR DANH node. Release 2 adds the PPS output and event capture, the
+peer-to-peer transparent clock and the peer-delay engine. Features of later
+releases are marked as such and their registers read as zero until then.
 
 2. Ports
 ========
@@ -78,9 +79,9 @@ Signal                 Dir    Width   Function
 ``s_axil_rvalid``      out    1
 ``s_axil_rready``      in     1
 ``irq``                out    1       level interrupt, section 4.9
-``pps_in``             in     1       external PPS, asynchronous (release 3)
-``pps_out``            out    1       PPS output (release 2), held low in release 1
-``event_in``           in     2       event-capture inputs, asynchronous (release 2)
+``pps_in``             in     1       external PPS, asynchronous, captured (section 3.11)
+``pps_out``            out    1       PPS output gated by the clock state (section 3.11)
+``event_in``           in     2       event-capture inputs, asynchronous (section 3.11)
 =====================  =====  ======  ===================================================
 
 2.2 XGMII
@@ -306,7 +307,10 @@ whose FCS turns out bad leaves with its FCS inverted.
 With an idle egress, the first data of an HSR frame leaves no more than 48
 cycles after its Start is on the ring input: the Start on the other ring
 port, or the first beat (``tvalid``) on ``m_il``. A top-class frame behind
-saturating lower-class traffic waits at most 48 + 386 cycles.
+saturating lower-class traffic waits at most 48 + 386 cycles. Both limits
+include the transparent-clock delay D of section 3.9, which every frame sent
+on a ring port takes whatever its kind, so the latency of a frame never
+depends on PTP traffic.
 
 3.6 Classes and scheduling
 --------------------------
@@ -377,6 +381,216 @@ these tests, so it is left out of them. A stream frame of that class is
 charged to it past its limit, and ring frames of that class are tail-dropped
 there until it drains.
 
+3.9 Transparent clock
+---------------------
+
+The block is a peer-to-peer transparent clock between its ring ports. It
+uses two times, both kept by the PHC and both advanced by the same addend.
+PTP time is what the host sets and steps, what timestamps and ``pps_out``
+follow, and what goes into message timestamp fields. Free-running time
+counts nanoseconds modulo 2^48 with 16 fraction bits and is never set or
+stepped. Every difference below (residence, the one-step Pdelay turnaround,
+t4 - t1) is taken in free-running time, so a set or step of PTP time never
+enters a correction. A frame's free-running SFD time follows the timestamp
+rule of section 4.7 with free-running time in place of PTP time.
+
+A PTP frame received on one ring port and forwarded to the other is edited
+while ``TC_CTRL`` bit 0 is set. Its delta is its free-running SFD time at the
+egress minus its free-running SFD time at the ingress, plus the ingress
+port's ``PD_DELAY`` (section 4.14) and plus the ingress port's ``ASYM``
+register, in units of 2^-16 ns. A Sync forwarded from A leaves B corrected
+with A's link delay and asymmetry, and the other way round. ``PD_DELAY`` and
+``ASYM`` are taken as they stand while the frame leaves, so a change that
+falls within the frame's transmission may apply its old or its new value.
+
+The messages are edited as the table below gives. Every other PTP message
+type is forwarded unchanged.
+
+=====================================  ==================================================================
+Frame forwarded ring to ring           Edit
+=====================================  ==================================================================
+Sync, twoStepFlag clear (one-step)     correctionField raised by the delta as the frame streams out
+Sync, twoStepFlag set (two-step)       sent unchanged, its delta kept in the residence table of its egress
+Follow_Up matching a good entry        correctionField raised by the entry's delta, the entry is freed
+Follow_Up with no good entry           dropped before its Start, counted in ``ORPHAN`` of its egress
+=====================================  ==================================================================
+
+The FCS is regenerated after the edit. A cut-through frame whose ingress
+ends bad still leaves with a stomped FCS (section 3.4). The correctionField
+is a signed 64-bit value. A sum above 2^63 - 1 is sent as
+0x7FFF_FFFF_FFFF_FFFF, the value IEEE 1588 reserves for a correction too
+large to represent, and a field that already holds that value is sent
+unchanged. A sum below -2^63 is sent as 0x8000_0000_0000_0000.
+
+Frames sent to the interlink or the host are never edited, and PTP frames
+from the interlink or the host are never edited, looked up or dropped as
+orphans, whatever their message type. A host that acts as a two-step master
+thus has its Sync and Follow_Up sent unchanged.
+
+Each ring egress keeps a residence table of 8 entries, keyed by
+domainNumber, sequenceId and sourcePortIdentity. An entry is taken when the
+egress commits to sending a two-step Sync, filled with the Sync's delta when
+the Sync leaves, and marked good when the Sync ends with a good status or bad
+when it ends stomped or cut. A forwarded Follow_Up is looked up when the
+egress commits to it, before its Start, and this lookup sees the mark of a
+Sync whose last beat is committed in the same cycle, so a Follow_Up sent at
+the minimum gap behind its Sync finds its entry. A Follow_Up takes at most
+one entry, and only one of its own key. A Sync whose key is already in the
+table replaces that entry.
+
+When all 8 entries are in use, a new two-step Sync replaces the oldest entry
+and counts in ``REPLACE`` of its egress. An entry not taken within
+``TC_AGE`` units of 1,024 cycles after it was made is freed silently,
+between ``TC_AGE`` and ``TC_AGE`` + 1 units after. ``TC_AGE`` = 0 disables
+aging. An egress commits to one frame a cycle, so a lookup never meets an
+allocation in one cycle. A lookup in the cycle in which its entry ages out
+takes the entry.
+
+``TC_CTRL`` bit 0 is taken by each frame when its egress commits to it.
+Clearing it frees every entry. A Follow_Up committed while it is set is
+looked up even if its Sync was committed while it was clear, so the first
+Follow_Up of each master after the transparent clock is enabled is dropped
+as an orphan. This is deliberate: a Follow_Up without its residence would
+give the slave a wrong time, while a lost Follow_Up only costs it one
+sample. A Follow_Up committed while the bit is clear leaves unchanged.
+
+The delay that every frame takes at a ring egress for the edit is D = 8
+cycles, part of the latency limits of section 3.5.
+
+The table key compares the 10-byte sourcePortIdentity through a 16-bit
+CRC (polynomial 0x1021, initial value 0xFFFF, bytes in wire order) rather
+than the whole field. Two masters in one domain whose identities have the
+same CRC and whose Syncs carry the same sequenceId within the table's age can
+take each other's entries.
+
+3.10 Peer delay
+---------------
+
+Each ring port runs a peer-delay responder and initiator of its own. Both
+take peer-delay frames received on their port with a good FCS and ignore
+every other frame. A received peer-delay frame is one addressed to
+01-80-C2-00-00-0E, with or without a VLAN tag, without an HSR tag, with
+EtherType 0x88F7 and versionPTP 2. Every such frame is also delivered to the
+host as section 3.2 gives, and none is forwarded.
+
+The frames the block sends are listed below. Each is sent on its own port
+only, without VLAN or HSR tag, from ``OWN_MAC`` to 01-80-C2-00-00-0E, as
+EtherType 0x88F7 with a 54-byte PTP message (68 bytes before the FCS). They
+take the local-frame class of the egress, directly below the top class.
+sourcePortIdentity is ``CLOCK_ID`` with portNumber 1 on ring A and 2 on ring
+B. versionPTP is 2, minorVersionPTP 0, and the reserved fields are zero.
+
+=========================  ==========================================================================
+Frame                      Fields
+=========================  ==========================================================================
+Pdelay_Req                 messageType 2, domainNumber and majorSdoId from ``PTP_CFG``, flags 0,
+                           correctionField 0, sequenceId from the port's own counter (0 after reset,
+                           plus 1 for each request), controlField 5, logMessageInterval from
+                           ``PTP_CFG``, originTimestamp 0
+Pdelay_Resp, two-step      messageType 3, twoStepFlag set, domainNumber, majorSdoId and sequenceId of
+                           the request, correctionField 0, controlField 5, logMessageInterval 0x7F,
+                           requestReceiptTimestamp t2 (whole nanoseconds), requestingPortIdentity the
+                           request's sourcePortIdentity
+Pdelay_Resp_Follow_Up      messageType 0xA, flags 0, as the response above, correctionField the
+                           request's correctionField plus the fraction of t3 below 1 ns,
+                           responseOriginTimestamp t3 in whole nanoseconds
+Pdelay_Resp, one-step      messageType 3, twoStepFlag clear, requestReceiptTimestamp 0,
+                           correctionField the request's correctionField plus the turnaround, other
+                           fields as the two-step response
+=========================  ==========================================================================
+
+t2 is the request's ingress timestamp in PTP time (section 4.7), cut to
+whole nanoseconds. The turnaround is the response's free-running SFD time at
+the egress minus the request's free-running SFD time at the ingress, in
+2^-16 ns. In two-step form t3 is t2 plus the turnaround, so a step of PTP
+time between the request and the response never reaches the neighbour's
+measurement.
+
+The responder is enabled by ``PD_CTRL`` bit 0 and answers in one-step form
+when bit 2 is set. It answers every Pdelay_Req. One response is outstanding
+per port, from the request's end until the last frame of its answer has
+left. A request that ends while one is outstanding is dropped and counted
+in ``PD_BUSY``. Every request answered counts in ``PD_ANSWERED``.
+
+The initiator is enabled by ``PD_CTRL`` bit 1. It sends a Pdelay_Req every
+``PD_INTERVAL`` cycles, the first one ``PD_INTERVAL`` cycles after the bit
+is set. t1 is the request's free-running SFD time at the egress and t4 the
+response's free-running SFD time at the ingress. It accepts a Pdelay_Resp
+and a Pdelay_Resp_Follow_Up whose requestingPortIdentity is its own
+sourcePortIdentity and whose sequenceId is that of its latest request, and
+ignores every other response. The exchange is complete with a one-step
+response (twoStepFlag clear), or with a two-step response and its
+follow-up. An exchange that is not complete when the next request is sent
+is lost and counted in ``PD_LOST``. An exchange that gets a second response
+or a second follow-up is discarded, counted once in ``PD_DOUBLE``, and
+yields no sample.
+
+The arithmetic of an exchange is given below with all times in units of
+2^-16 ns and every division by a power of two rounding toward minus
+infinity. A timestamp field of seconds s and nanoseconds n stands for
+(s x 10^9 + n) x 2^16. The difference of two such fields whose seconds
+differ by more than 127 gives no sample and counts in ``PD_BOUND``.
+
+* turnaround: the response's correctionField (one-step), or
+  responseOriginTimestamp - requestReceiptTimestamp + the correctionFields of
+  the response and the follow-up (two-step).
+* rate ratio, two-step only: with t3 = responseOriginTimestamp + the
+  follow-up's correctionField, and the t3 and t4 of the previous complete
+  two-step exchange, q = floor((t3 - t3prev) x 2^32 / (t4 - t4prev)). A
+  sample needs both differences above zero and abs(q - 2^32) at most
+  858,993 (200 ppm), and counts in ``PD_BOUND`` otherwise. The first
+  two-step exchange after a restart sets only t3prev and t4prev.
+* ratio in use: r = 2^32 + ``PD_NRR`` while ``PD_STATUS`` bit 1 is set,
+  otherwise 2^32. A one-step exchange therefore uses the last ratio and
+  leaves the ratio alone.
+* delay: d = (floor((t4 - t1) x r / 2^32) - turnaround) / 2. A sample needs
+  ``PD_MIN_DELAY`` <= d <= ``PD_MAX_DELAY``, and counts in ``PD_BOUND``
+  otherwise. A ratio sample and a delay sample of one exchange are judged
+  apart, and each that fails counts once.
+
+The samples of an exchange enter the filters when the next request is sent,
+so an exchange that turns out double has entered nothing. Each filter keeps
+a state with 16 more fraction bits than its register. The first sample
+after a restart loads the state directly (state = sample x 2^16), and each
+later one moves it by state = state + (sample x 2^16 - state) / 2^k, where k
+is ``PD_CTRL`` bits 11:8. ``PD_DELAY`` is floor(delay state / 2^16) and
+``PD_NRR`` is floor(ratio state / 2^16) with the ratio sample taken as
+q - 2^32. The valid bits of ``PD_STATUS`` rise with the first sample of each
+filter.
+
+A restart clears both valid bits, forgets t3prev and t4prev, and makes the
+next good sample of each filter load directly. ``PD_DELAY`` and ``PD_NRR``
+keep their values until then. A restart happens when the initiator is
+enabled, on a write to the port's ``PHY_RX_LAT``, ``PHY_TX_LAT`` or ``ASYM``
+register, and when ``PD_LOSS_LIMIT`` exchanges in a row (lost or discarded)
+have failed. Each restart counts in ``PD_RESTART``. An out-of-bound sample
+does not count as a failed exchange, because the filter follows a changed
+cable or neighbour by its absolute bounds alone.
+
+3.11 PPS output and event capture
+---------------------------------
+
+``pps_out`` rises in the first cycle whose PTP time, as timestamps take it
+(section 4.7), shows a new second reached by counting. That is a cycle c
+whose time has a seconds value above that of cycle c - 1 while neither a set
+nor a step took effect between the two. It stays high for ``PPS_WIDTH`` cycles. A set
+or a step never makes an edge, and a second reached in the cycle in which a
+set or step takes effect makes none. A new second reached while the pulse is
+high restarts its width.
+
+A pulse starts only while ``PPS_CTRL`` bit 0 is set and ``CLOCK_STATE`` is 1
+(locked) or 2 (holdover within its limit). A pulse in progress when either
+changes completes its width, so no shortened pulse is made. ``PPS_WIDTH`` = 0
+makes no pulse.
+
+``event_in[0]``, ``event_in[1]`` and ``pps_in`` are captured alike. Each
+rising edge puts the PTP time of the first rising edge of ``clk`` that
+samples the input high into a FIFO of 4 entries for that input, so the
+captured time is at most one clock period after the edge. An input must stay
+high and low for at least two cycles each. An edge that finds its FIFO full
+is lost and counts in ``EVT_OVF`` of its input. Section 4.12 gives the
+read rules.
+
 4. Registers
 ============
 
@@ -400,7 +614,7 @@ value applies to the whole register.
 Offset      Name                Type  Reset        Fields
 ==========  ==================  ====  ===========  ==================================================
 0000        ``ID``              RO    544D4852     "TMHR"
-0004        ``VERSION``         RO    00010000     release 1.0
+0004        ``VERSION``         RO    00020000     release 2.0
 0008        ``STATUS``          RO    0            0 initialization done
 000C        ``CTRL``            RW    0            0 ring A enable, 1 ring B enable, 2 interlink enable,
                                                    3 host enable, 6:4 mode (0 DANH)
@@ -420,7 +634,7 @@ Offset      Name                Type  Reset        Fields
 0100+20e+4c ``QUEUE``           RW    see 4.5      egress e, class c: 11:0 reservation, 27:16 limit (cells)
 0180        ``PHY_RX_LAT_A``    RW    0            ring A receive PHY latency, ns in 16.16
 0184        ``PHY_TX_LAT_A``    RW    0            ring A transmit PHY latency, ns in 16.16
-0188        ``ASYM_A``          RW    0            ring A asymmetry, signed ns in 16.16 (release 2)
+0188        ``ASYM_A``          RW    0            ring A asymmetry, signed ns in 16.16 (section 3.9)
 0190        ``PHY_RX_LAT_B``    RW    0            ring B, as for A
 0194        ``PHY_TX_LAT_B``    RW    0
 0198        ``ASYM_B``          RW    0
@@ -434,6 +648,18 @@ Offset      Name                Type  Reset        Fields
 022C        ``PHC_LATCH_FRAC``  RO    0            15:0 latched 2^-16 ns
 0230        ``PHC_ADDEND_NS``   RW    3            7:0 nanoseconds added each cycle
 0234        ``PHC_ADDEND_FRAC`` RW    33333333     fraction added each cycle, 2^-32 ns
+0240        ``CLOCK_STATE``     RW    0            1:0 clock state (section 4.11)
+0244        ``PPS_CTRL``        RW    0            0 PPS output enable
+0248        ``PPS_WIDTH``       RW    01DCD650     27:0 PPS pulse width in cycles (100 ms)
+0250        ``CLOCK_ID_HI``     RW    0            clockIdentity bits 63:32
+0254        ``CLOCK_ID_LO``     RW    0            clockIdentity bits 31:0
+0258        ``PTP_CFG``         RW    0            7:0 domainNumber, 11:8 majorSdoId, 23:16
+                                                   logMessageInterval (signed) of Pdelay_Req
+0260+20i    ``EVT_INFO``        RO    0            input i: 2:0 entries (0 to 4), 31 head entry valid
+0264+20i    ``EVT_SEC_HI``      RO    0            input i head entry: 15:0 seconds 47:32
+0268+20i    ``EVT_SEC_LO``      RO    0            input i head entry: seconds 31:0
+026C+20i    ``EVT_NS``          RO    0            input i head entry: nanoseconds
+0270+20i    ``EVT_FRAC``        RO    0            input i head entry: 15:0 2^-16 ns; a read pops it
 0300        ``IRQ_STATUS``      W1C   0            see 4.9
 0304        ``IRQ_ENABLE``      RW    0            same bits as ``IRQ_STATUS``
 0310        ``TS_COUNT``        RO    0            4:0 entries in the transmit timestamp FIFO
@@ -442,17 +668,39 @@ Offset      Name                Type  Reset        Fields
 031C        ``TS_SEC_LO``       RO    0            head entry seconds 31:0
 0320        ``TS_NS``           RO    0            head entry nanoseconds
 0324        ``TS_FRAC``         RO    0            15:0 head entry 2^-16 ns; a read pops the entry
+0400        ``TC_CTRL``         RW    0            0 transparent clock enable
+0404        ``TC_AGE``          RW    00000400     15:0 residence entry age in units of 1,024 cycles
+0500+40p    ``PD_CTRL``         RW    0            ring port p: 0 responder enable, 1 initiator enable,
+                                                   2 responder one-step, 11:8 averaging depth k
+0504+40p    ``PD_INTERVAL``     RW    12A05F20     request interval in cycles (1 s)
+0508+40p    ``PD_MAX_DELAY``    RW    03E80000     largest delay sample, signed ns in 16.16 (1,000 ns)
+050C+40p    ``PD_MIN_DELAY``    RW    FFF00000     smallest delay sample, signed ns in 16.16 (-16 ns)
+0510+40p    ``PD_LOSS_LIMIT``   RW    00000003     7:0 failed exchanges in a row before a restart,
+                                                   0 never
+0514+40p    ``PD_STATUS``       RO    0            0 delay valid, 1 ratio valid, 2 response
+                                                   outstanding
+0518+40p    ``PD_DELAY``        RO    0            averaged meanLinkDelay, signed ns in 16.16
+051C+40p    ``PD_NRR``          RO    0            averaged neighborRateRatio - 1, signed, 2^-32
 1000+80p+8k ``CNT_LO``          RO    0            port p counter k, bits 31:0 (section 4.8)
 1004+80p+8k ``CNT_HI``          RO    0            15:0 bits 47:32, latched by the ``CNT_LO`` read
 1400+40e+8c ``DROP_LO``         RO    0            tail drops at egress e, class c, bits 31:0
 1404+40e+8c ``DROP_HI``         RO    0            15:0 bits 47:32
 1600        ``EVICT_LO``        RO    0            duplicate-table evictions
 1604        ``EVICT_HI``        RO    0
-1608        ``ORPHAN_LO``       RO    0            orphan Follow_Up messages (release 2)
-160C        ``ORPHAN_HI``       RO    0
+1608+10e    ``ORPHAN_LO``       RO    0            ring egress e: orphan Follow_Up messages dropped
+160C+10e    ``ORPHAN_HI``       RO    0
+1610+10e    ``REPLACE_LO``      RO    0            ring egress e: residence entries replaced while in use
+1614+10e    ``REPLACE_HI``      RO    0
+1640+8i     ``EVT_OVF_LO``      RO    0            capture input i: edges lost to a full FIFO
+1644+8i     ``EVT_OVF_HI``      RO    0
+1700+40p+8k ``PD_CNT_LO``       RO    0            ring port p, peer-delay counter k (section 4.14)
+1704+40p+8k ``PD_CNT_HI``       RO    0
 ==========  ==================  ====  ===========  ==================================================
 
 Ports and egresses are numbered 0 ring A, 1 ring B, 2 interlink, 3 host.
+Capture inputs are numbered 0 ``event_in[0]``, 1 ``event_in[1]``, 2
+``pps_in``. Every counter of the map is a 48-bit counter read as section 4.8
+gives.
 
 4.3 Control
 -----------
@@ -563,8 +811,9 @@ settled.
 ``IRQ_ENABLE``. A status bit is set by its event and cleared by writing 1 to
 it. An event in the same cycle as the clearing write leaves the bit set.
 
-Bit 1 is a level: it is set while the FIFO holds an entry, so writing 1
-clears it only once the FIFO is empty.
+Bits 1 and 5 are levels: each is set while its FIFO (for bit 5, any of the
+three capture FIFOs) holds an entry, so writing 1 clears it only once the
+FIFO is empty.
 
 ===  ======================================================================
 Bit  Event
@@ -574,6 +823,12 @@ Bit  Event
 2    transmit timestamp FIFO overflow (the new entry is lost)
 3    duplicate-table eviction
 4    tail drop at any egress
+5    a capture FIFO not empty (a level, like bit 1)
+6    capture FIFO overflow (an edge lost)
+7    peer-delay fault on ring A: an exchange lost, double or out of bound, a
+     request dropped as busy, or a restart
+8    peer-delay fault on ring B, as bit 7
+9    orphan Follow_Up dropped at either ring egress
 ===  ======================================================================
 
 4.10 Transmit timestamps
@@ -584,6 +839,54 @@ FIFO when it leaves a ring port: its tag, the egress port and the egress SFD
 time. A redundant frame leaves on both ring ports and produces two entries.
 The FIFO holds 16 entries. ``TS_INFO`` and the ``TS_*`` registers show the
 head entry, and a read of ``TS_FRAC`` removes it.
+
+4.11 Clock state and PPS
+------------------------
+
+``CLOCK_STATE`` holds the state of the clock for the PPS gate of section
+3.11: 0 unsynchronized, 1 locked, 2 holdover within its limit, 3 holdover
+past its limit. In this release the host writes it. ``PPS_CTRL`` bit 0
+enables the output, and ``PPS_WIDTH`` gives the pulse width in cycles.
+
+4.12 Event capture
+------------------
+
+Each capture input has a FIFO of 4 entries. ``EVT_INFO`` shows the number of
+entries and whether the head entry is valid, and the other ``EVT_*``
+registers of the input show the head entry. The head entry changes only when
+a read of its ``EVT_FRAC`` removes it, so the fields of one capture are read
+whole in any order, and reads of the three inputs can be interleaved freely.
+A read of ``EVT_FRAC`` on an empty FIFO returns 0 and removes nothing. A
+capture and a read of ``EVT_FRAC`` in one cycle are both served.
+
+4.13 Transparent clock
+----------------------
+
+``TC_CTRL`` bit 0 enables the edits and the residence tables of section
+3.9, and ``TC_AGE`` sets the age of an unused residence entry. The counters
+``ORPHAN`` and ``REPLACE`` of each ring egress count dropped Follow_Up
+messages and entries replaced before their Follow_Up came.
+
+4.14 Peer delay
+---------------
+
+Each ring port p has the registers at 0500 + 40p and the counters at
+1700 + 40p + 8k of the map. The counters are listed below.
+
+===  ================  =========================================================
+k    Name              Counts, for ring port p
+===  ================  =========================================================
+0    ``PD_LOST``       exchanges not complete when the next request was sent
+1    ``PD_DOUBLE``     exchanges discarded for a second response or follow-up
+2    ``PD_BOUND``      samples outside their bounds, each filter apart
+3    ``PD_BUSY``       requests dropped while a response was outstanding
+4    ``PD_RESTART``    filter restarts
+5    ``PD_ANSWERED``   requests answered
+===  ================  =========================================================
+
+``PD_DELAY`` is the value the transparent clock adds for frames received on
+the port (section 3.9). It is 0 after reset and holds its last value across
+a restart, so the host can tell a fresh value by ``PD_STATUS`` bit 0.
 
 5. Reset and initialization
 ===========================
@@ -600,7 +903,10 @@ list of the buffer. ``STATUS`` bit 0 rises when this is done, no later than
 4,096 cycles after reset. Until then every ring ingress ignores frames at
 frame boundaries.
 
-A reset in mid-traffic ends every frame in progress. A frame cut short on
+A reset in mid-traffic ends every frame in progress. It also empties the
+residence tables and the capture FIFOs, ends every peer-delay exchange and
+outstanding response without a count, ends a PPS pulse in progress, and
+restarts both peer-delay filters. A frame cut short on
 ``m_il`` or ``m_host`` is followed by a frame whose first beat carries the
 start-of-frame bit, by which the fabric recognizes the cut. A frame cut short
 on XGMII transmit ends without a Terminate, which the neighbour sees as an
@@ -632,4 +938,18 @@ PHC set or step while a frame is inside the node    its residence (release 2) us
 reset while the fabric keeps sending                 ``s_il_tready`` stays low until initialization is done, then
                                                     beats are discarded up to the next start-of-frame bit
 timestamp FIFO full                                 the new entry is dropped and bit 2 of ``IRQ_STATUS`` set
+Follow_Up lookup in the cycle its Sync is marked    the lookup sees the mark
+Follow_Up lookup in the cycle its entry ages out    the Follow_Up takes the entry
+two-step Sync with a key already in the table       the new Sync replaces the entry, ``REPLACE`` not counted
+residence table full at a two-step Sync             the oldest entry is replaced and ``REPLACE`` counted
+``TC_CTRL`` changed between a Sync and its          each frame follows the bit as it stood at its commit, so a
+Follow_Up                                           Follow_Up committed after it was set and its Sync before is an
+                                                    orphan
+Pdelay_Req while a response is outstanding          dropped, ``PD_BUSY`` counted
+second response or follow-up for one request        the exchange yields no sample, ``PD_DOUBLE`` counted once
+PHC set or step during a peer-delay turnaround      the turnaround and t3 use free-running time, so it has no effect
+latency or asymmetry write during an exchange       the filters restart, the exchange's sample loads them
+capture and ``EVT_FRAC`` read in one cycle          both served; the capture goes behind the head entry
+capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
+set or step in the cycle a second is reached        no PPS edge that second
 ==================================================  ==============================================================

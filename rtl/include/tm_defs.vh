@@ -122,7 +122,42 @@
 `define TM_DESC_PTP_SEQ     77:62
 `define TM_DESC_LEN         91:78
 `define TM_DESC_PATH        95:92
-`define TM_DESC_W           96
+`define TM_DESC_PTP_SRC     111:96
+`define TM_DESC_DEC_W       112
+
+// set by the ring egress at its commit, never stored with the frame
+`define TM_DESC_TC_OP       114:112
+`define TM_DESC_TC_IDX      117:115
+`define TM_DESC_LOCAL       118
+`define TM_DESC_W           119
+
+// transparent-clock edits at a ring egress
+`define TM_TC_OP_W          3
+`define TM_TC_NONE          3'd0
+`define TM_TC_SYNC1         3'd1
+`define TM_TC_SYNC2         3'd2
+`define TM_TC_FOLLOW        3'd3
+`define TM_TC_LOCAL         3'd4
+`define TM_TC_IDX_W         3
+`define TM_TC_ENTRIES       8
+`define TM_TC_KEY_W         40
+`define TM_TC_KEY_DOMAIN    39:32
+`define TM_TC_KEY_SEQ       31:16
+`define TM_TC_KEY_SRC       15:0
+`define TM_TC_DELTA_W       64
+
+// PTP message types
+`define TM_PTP_SYNC         4'h0
+`define TM_PTP_PDELAY_REQ   4'h2
+`define TM_PTP_PDELAY_RESP  4'h3
+`define TM_PTP_FOLLOW_UP    4'h8
+`define TM_PTP_PDELAY_FU    4'hA
+
+// transmit MAC timestamp tag {local, ts_request, tag}
+`define TM_MAC_TAG_W        10
+`define TM_MAC_TAG_LOCAL    9
+`define TM_MAC_TAG_REQ      8
+`define TM_MAC_TAG_ID       7:0
 
 // ingress timestamp prefix in the first cell: {time, raw, 0 pad}
 `define TM_META_BYTES       20
