@@ -307,7 +307,8 @@ whose FCS turns out bad leaves with its FCS inverted.
 With an idle egress, the first data of an HSR frame leaves no more than 48
 cycles after its Start is on the ring input: the Start on the other ring
 port, or the first beat (``tvalid``) on ``m_il``. A top-class frame behind
-saturating lower-class traffic waits at most 48 + 386 cycles. Both limits
+saturating lower-class traffic waits at most 48 + 386 cycles, 386 being the
+time of a 1,522-byte frame with its preamble and gap. Both limits
 include the transparent-clock delay D of section 3.9, which every frame sent
 on a ring port takes whatever its kind, so the latency of a frame never
 depends on PTP traffic.
@@ -388,8 +389,10 @@ The block is a peer-to-peer transparent clock between its ring ports. It
 uses two times, both kept by the PHC and both advanced by the same addend.
 PTP time is what the host sets and steps, what timestamps and ``pps_out``
 follow, and what goes into message timestamp fields. Free-running time
-counts nanoseconds modulo 2^48 with 16 fraction bits and is never set or
-stepped. Every difference below (residence, the one-step Pdelay turnaround,
+counts nanoseconds modulo 2^48 with a 32-bit fraction, starts at 0 with PTP
+time at reset, and is never set or stepped. Its stamps, like those of PTP
+time, carry the upper 16 bits of the fraction, and differences of stamps are
+taken modulo 2^64 in units of 2^-16 ns. Every difference below (residence, the one-step Pdelay turnaround,
 t4 - t1) is taken in free-running time, so a set or step of PTP time never
 enters a correction. A frame's free-running SFD time follows the timestamp
 rule of section 4.7 with free-running time in place of PTP time.
@@ -397,8 +400,10 @@ rule of section 4.7 with free-running time in place of PTP time.
 A PTP frame received on one ring port and forwarded to the other is edited
 while ``TC_CTRL`` bit 0 is set. Its delta is its free-running SFD time at the
 egress minus its free-running SFD time at the ingress, plus the ingress
-port's ``PD_DELAY`` (section 4.14) and plus the ingress port's ``ASYM``
-register, in units of 2^-16 ns. A Sync forwarded from A leaves B corrected
+port's ``PD_DELAY`` (section 4.14) times 2^8 and plus the ingress port's
+``ASYM`` register, in units of 2^-16 ns. ``PD_DELAY`` is added as it stands,
+whether ``PD_STATUS`` bit 0 is set or not, so software watches that bit and
+interrupt bit 7 or 8 for a link whose delay is not being measured. A Sync forwarded from A leaves B corrected
 with A's link delay and asymmetry, and the other way round. ``PD_DELAY`` and
 ``ASYM`` are taken as they stand while the frame leaves, so a change that
 falls within the frame's transmission may apply its old or its new value.
@@ -438,13 +443,18 @@ the minimum gap behind its Sync finds its entry. A Follow_Up takes at most
 one entry, and only one of its own key. A Sync whose key is already in the
 table replaces that entry.
 
-When all 8 entries are in use, a new two-step Sync replaces the oldest entry
-and counts in ``REPLACE`` of its egress. An entry not taken within
-``TC_AGE`` units of 1,024 cycles after it was made is freed silently,
-between ``TC_AGE`` and ``TC_AGE`` + 1 units after. ``TC_AGE`` = 0 disables
-aging. An egress commits to one frame a cycle, so a lookup never meets an
-allocation in one cycle. A lookup in the cycle in which its entry ages out
-takes the entry.
+An entry is in use from its allocation until it is taken and its
+Follow_Up has left, or until it is freed. When all 8 entries are in use, a
+new two-step Sync replaces the oldest entry that is not taken and counts in
+``REPLACE`` of its egress. An entry not taken within ``TC_AGE`` units of
+2^16 cycles after it was made is freed silently, between ``TC_AGE`` and
+``TC_AGE`` + 1 units after. ``TC_AGE`` = 0 disables aging. The reset value
+of 5,000 units (1.05 s) covers a two-step master that sends its Follow_Up as
+late as the power profile's one-second Sync interval allows. An egress
+commits to one frame a cycle, so a lookup never meets an allocation in one
+cycle. A lookup in the cycle in which its entry ages out takes the entry,
+and an entry that ages out in the cycle of an allocation is not free for
+that allocation.
 
 ``TC_CTRL`` bit 0 is taken by each frame when its egress commits to it.
 Clearing it frees every entry. A Follow_Up committed while it is set is
@@ -507,10 +517,17 @@ time between the request and the response never reaches the neighbour's
 measurement.
 
 The responder is enabled by ``PD_CTRL`` bit 0 and answers in one-step form
-when bit 2 is set. It answers every Pdelay_Req. One response is outstanding
-per port, from the request's end until the last frame of its answer has
-left. A request that ends while one is outstanding is dropped and counted
-in ``PD_BUSY``. Every request answered counts in ``PD_ANSWERED``.
+when bit 2 is set, as the bit stands when the request ends. It answers every
+Pdelay_Req. One response is outstanding per port, from the request's end
+until the last frame of its answer has left. A request that ends while one
+is outstanding is dropped and counted in ``PD_BUSY``. Every request answered
+counts in ``PD_ANSWERED``. A response whose next frame the egress has not
+taken within 2^20 cycles (3.4 ms) is abandoned and counted in ``PD_BUSY``,
+so strict top-class traffic or a disabled egress never blocks the responder
+for good. Clearing ``PD_CTRL`` bit 0 abandons an outstanding response
+without a count. A frame whose first beat the egress has taken is always
+sent whole. The one-step edit of a Pdelay_Resp does not depend on
+``TC_CTRL``.
 
 The initiator is enabled by ``PD_CTRL`` bit 1. It sends a Pdelay_Req every
 ``PD_INTERVAL`` cycles, the first one ``PD_INTERVAL`` cycles after the bit
@@ -544,26 +561,31 @@ differ by more than 127 gives no sample and counts in ``PD_BOUND``.
   otherwise 2^32. A one-step exchange therefore uses the last ratio and
   leaves the ratio alone.
 * delay: d = (floor((t4 - t1) x r / 2^32) - turnaround) / 2. A sample needs
-  ``PD_MIN_DELAY`` <= d <= ``PD_MAX_DELAY``, and counts in ``PD_BOUND``
-  otherwise. A ratio sample and a delay sample of one exchange are judged
-  apart, and each that fails counts once.
+  ``PD_MIN_DELAY`` x 2^8 <= d <= ``PD_MAX_DELAY`` x 2^8, and counts in
+  ``PD_BOUND`` otherwise. A ratio sample and a delay sample of one exchange
+  are judged apart, and each that fails counts once. r is taken when the
+  exchange completes, before the exchange's own ratio sample enters.
 
 The samples of an exchange enter the filters when the next request is sent,
 so an exchange that turns out double has entered nothing. Each filter keeps
 a state with 16 more fraction bits than its register. The first sample
 after a restart loads the state directly (state = sample x 2^16), and each
 later one moves it by state = state + (sample x 2^16 - state) / 2^k, where k
-is ``PD_CTRL`` bits 11:8. ``PD_DELAY`` is floor(delay state / 2^16) and
-``PD_NRR`` is floor(ratio state / 2^16) with the ratio sample taken as
-q - 2^32. The valid bits of ``PD_STATUS`` rise with the first sample of each
+is ``PD_CTRL`` bits 11:8. ``PD_DELAY`` is floor(delay state / 2^24), in
+units of 2^-8 ns, and ``PD_NRR`` is floor(ratio state / 2^16) with the ratio
+sample taken as q - 2^32. The valid bits of ``PD_STATUS`` rise with the first sample of each
 filter.
 
-A restart clears both valid bits, forgets t3prev and t4prev, and makes the
-next good sample of each filter load directly. ``PD_DELAY`` and ``PD_NRR``
+A restart clears both valid bits, forgets t3prev and t4prev, discards the
+exchange in progress and any sample not yet entered, and makes the next good
+sample of each filter load directly. That sample comes from a request sent
+after the restart. ``PD_DELAY`` and ``PD_NRR``
 keep their values until then. A restart happens when the initiator is
 enabled, on a write to the port's ``PHY_RX_LAT``, ``PHY_TX_LAT`` or ``ASYM``
 register, and when ``PD_LOSS_LIMIT`` exchanges in a row (lost or discarded)
-have failed. Each restart counts in ``PD_RESTART``. An out-of-bound sample
+have failed. Each restart counts in ``PD_RESTART``. The initiator is enabled
+when ``PD_CTRL`` bit 1 goes from 0 to 1, and a write that leaves it set is
+no restart. Reset restarts the filters without a count. An out-of-bound sample
 does not count as a failed exchange, because the filter follows a changed
 cable or neighbour by its absolute bounds alone.
 
@@ -587,8 +609,10 @@ makes no pulse.
 rising edge puts the PTP time of the first rising edge of ``clk`` that
 samples the input high into a FIFO of 4 entries for that input, so the
 captured time is at most one clock period after the edge. An input must stay
-high and low for at least two cycles each. An edge that finds its FIFO full
-is lost and counts in ``EVT_OVF`` of its input. Section 4.12 gives the
+high and low for at least two cycles each. An edge captured within four
+cycles of a set or step may carry the time from before or after it. An edge
+that finds its FIFO full, after a pop in the same cycle has been served, is
+lost and counts in ``EVT_OVF`` of its input. Section 4.12 gives the
 read rules.
 
 4. Registers
@@ -669,17 +693,17 @@ Offset      Name                Type  Reset        Fields
 0320        ``TS_NS``           RO    0            head entry nanoseconds
 0324        ``TS_FRAC``         RO    0            15:0 head entry 2^-16 ns; a read pops the entry
 0400        ``TC_CTRL``         RW    0            0 transparent clock enable
-0404        ``TC_AGE``          RW    00000400     15:0 residence entry age in units of 1,024 cycles
+0404        ``TC_AGE``          RW    00001388     15:0 residence entry age in units of 2^16 cycles
 0500+40p    ``PD_CTRL``         RW    0            ring port p: 0 responder enable, 1 initiator enable,
                                                    2 responder one-step, 11:8 averaging depth k
 0504+40p    ``PD_INTERVAL``     RW    12A05F20     request interval in cycles (1 s)
-0508+40p    ``PD_MAX_DELAY``    RW    03E80000     largest delay sample, signed ns in 16.16 (1,000 ns)
-050C+40p    ``PD_MIN_DELAY``    RW    FFF00000     smallest delay sample, signed ns in 16.16 (-16 ns)
+0508+40p    ``PD_MAX_DELAY``    RW    00EA6000     largest delay sample, signed, 2^-8 ns (60 us)
+050C+40p    ``PD_MIN_DELAY``    RW    FFFFF000     smallest delay sample, signed, 2^-8 ns (-16 ns)
 0510+40p    ``PD_LOSS_LIMIT``   RW    00000003     7:0 failed exchanges in a row before a restart,
                                                    0 never
 0514+40p    ``PD_STATUS``       RO    0            0 delay valid, 1 ratio valid, 2 response
                                                    outstanding
-0518+40p    ``PD_DELAY``        RO    0            averaged meanLinkDelay, signed ns in 16.16
+0518+40p    ``PD_DELAY``        RO    0            averaged meanLinkDelay, signed, 2^-8 ns
 051C+40p    ``PD_NRR``          RO    0            averaged neighborRateRatio - 1, signed, 2^-32
 1000+80p+8k ``CNT_LO``          RO    0            port p counter k, bits 31:0 (section 4.8)
 1004+80p+8k ``CNT_HI``          RO    0            15:0 bits 47:32, latched by the ``CNT_LO`` read
@@ -813,7 +837,8 @@ it. An event in the same cycle as the clearing write leaves the bit set.
 
 Bits 1 and 5 are levels: each is set while its FIFO (for bit 5, any of the
 three capture FIFOs) holds an entry, so writing 1 clears it only once the
-FIFO is empty.
+FIFO is empty. Once set, the bit stays set after the FIFO empties until a 1
+is written to it.
 
 ===  ======================================================================
 Bit  Event
@@ -949,7 +974,7 @@ Pdelay_Req while a response is outstanding          dropped, ``PD_BUSY`` counted
 second response or follow-up for one request        the exchange yields no sample, ``PD_DOUBLE`` counted once
 PHC set or step during a peer-delay turnaround      the turnaround and t3 use free-running time, so it has no effect
 latency or asymmetry write during an exchange       the filters restart, the exchange's sample loads them
-capture and ``EVT_FRAC`` read in one cycle          both served; the capture goes behind the head entry
+capture and ``EVT_FRAC`` read in one cycle          both served, the pop first, so a full FIFO takes the capture
 capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
 set or step in the cycle a second is reached        no PPS edge that second
 ==================================================  ==============================================================
