@@ -2,6 +2,7 @@ common/tm_ram_sp.v
 common/tm_ram_1r1w.v
 common/tm_sync_2ff.v
 common/tm_common.v
+phc/tm_phc_capture.v
 phc/tm_phc.v
 mac/tm_mac_rx.v
 mac/tm_mac_tx.v

@@ -15,11 +15,25 @@ module tm_phc (
     input  wire [          31:0] step_ns,
     output wire [`TM_TIME_W-1:0] time_bus,
     output wire [ `TM_RAW_W-1:0] raw_bus,
-    output wire                  pps_out
+
+    // PPS output and its gate
+    input  wire [ 1:0] cfg_clock_state,
+    input  wire        cfg_pps_enable,
+    input  wire [27:0] cfg_pps_width,
+    output wire        pps_out,
+
+    // capture inputs {pps_in, event_in[1], event_in[0]} and their FIFOs
+    input  wire [             2:0] cap_in,
+    input  wire [             2:0] cap_pop,
+    output wire [         3*3-1:0] cap_count,
+    output wire [3*`TM_TIME_W-1:0] cap_head,
+    output wire [             2:0] ev_cap_overflow
 );
 
   localparam [32:0] NS_PER_SEC = 33'd1_000_000_000;
   localparam [32:0] NS_PER_TWO_SEC = 33'd2_000_000_000;
+  localparam [1:0] STATE_LOCKED = 2'd1;
+  localparam [1:0] STATE_HOLDOVER = 2'd2;
 
   // The counter is skewed: the fraction is one cycle ahead of the nanoseconds
   // and two ahead of the seconds, so that no stage carries across more than one
@@ -38,6 +52,7 @@ module tm_phc (
   reg  [ 7:0] raw_add_reg;
   reg  [47:0] sec_step_d1_reg;
   reg  [47:0] sec_step_d2_reg;
+  reg         step_d1_reg;
   reg         set_d1_reg;
   reg         set_d2_reg;
   reg  [31:0] set_ns_d1_reg;
@@ -55,6 +70,7 @@ module tm_phc (
       raw_add_reg     <= 8'd0;
       sec_step_d1_reg <= 48'd0;
       sec_step_d2_reg <= 48'd0;
+      step_d1_reg     <= 1'b0;
       set_d1_reg      <= 1'b0;
       set_d2_reg      <= 1'b0;
       set_ns_d1_reg   <= 32'd0;
@@ -67,6 +83,7 @@ module tm_phc (
       raw_add_reg <= addend_ns;
       sec_step_d1_reg <= step_take ? {{16{step_sec[31]}}, step_sec} : 48'd0;
       sec_step_d2_reg <= sec_step_d1_reg;
+      step_d1_reg <= step_take;
       set_d1_reg <= set_valid;
       set_d2_reg <= set_d1_reg;
       set_ns_d1_reg <= set_ns;
@@ -142,7 +159,7 @@ module tm_phc (
   // ---------------------------------------------------------------------------
   // Second stage
   // ---------------------------------------------------------------------------
-  reg  [47:0] sec_reg;
+  reg [47:0] sec_reg;
 
   // The seconds add is split at bit 24 with the upper half formed for every
   // carry the lower half can give (0 to 2), so no carry ripples through all
@@ -152,7 +169,7 @@ module tm_phc (
   wire [23:0] sec_hi_sum1 = sec_reg[47:24] + sec_step_d2_reg[47:24] + 24'd1;
   wire [23:0] sec_hi_sum2 = sec_reg[47:24] + sec_step_d2_reg[47:24] + 24'd2;
 
-  reg  [23:0] sec_hi_next;
+  reg [23:0] sec_hi_next;
 
   always @(*) begin
     case (sec_lo_sum[25:24])
@@ -206,6 +223,56 @@ module tm_phc (
 
   assign time_bus = time_reg;
   assign raw_bus  = raw_reg;
-  assign pps_out  = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // PPS output
+  // ---------------------------------------------------------------------------
+  // A second reached by counting is known at the nanosecond stage, three
+  // cycles before the bus shows it. The tick is delayed two cycles so the
+  // output register rises in the cycle the bus shows the new second.
+  reg tick_reg;
+  reg tick_d1_reg;
+  reg pps_reg;
+  reg [27:0] pps_left_reg;
+
+  wire tick_next = (wraps_next != 2'd0) & ~step_d1_reg & ~set_d1_reg;
+  wire       pps_gate = cfg_pps_enable &
+      ((cfg_clock_state == STATE_LOCKED) | (cfg_clock_state == STATE_HOLDOVER));
+  wire pps_start = tick_d1_reg & pps_gate & (cfg_pps_width != 28'd0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_reg     <= 1'b0;
+      tick_d1_reg  <= 1'b0;
+      pps_reg      <= 1'b0;
+      pps_left_reg <= 28'd0;
+    end else begin
+      tick_reg    <= tick_next;
+      tick_d1_reg <= tick_reg;
+      if (pps_start) begin
+        pps_reg      <= 1'b1;
+        pps_left_reg <= cfg_pps_width - 28'd1;
+      end else if (pps_reg) begin
+        if (pps_left_reg == 28'd0) pps_reg <= 1'b0;
+        else pps_left_reg <= pps_left_reg - 28'd1;
+      end
+    end
+  end
+
+  assign pps_out = pps_reg;
+
+  // ---------------------------------------------------------------------------
+  // Event capture
+  // ---------------------------------------------------------------------------
+  tm_phc_capture u_capture (
+      .clk            (clk),
+      .rst            (rst),
+      .cap_in         (cap_in),
+      .time_bus       (time_reg),
+      .cap_pop        (cap_pop),
+      .cap_count      (cap_count),
+      .cap_head       (cap_head),
+      .ev_cap_overflow(ev_cap_overflow)
+  );
 
 endmodule
