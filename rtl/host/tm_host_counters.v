@@ -53,8 +53,8 @@ module tm_host_counters #(
   reg                s1_latch_reg;
 
   wire [INDEX_W-1:0] s0_index = rd_valid ? rd_index : scan_reg;
-  localparam [INDEX_W-1:0] LAST = COUNT - 1;
-  wire               scan_wrap = (scan_reg == LAST);
+  localparam integer LAST = COUNT - 1;
+  wire               scan_wrap = (scan_reg == LAST[INDEX_W-1:0]);
 
   always @(posedge clk) begin
     if (rst) begin

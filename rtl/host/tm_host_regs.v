@@ -60,6 +60,42 @@ module tm_host_regs (
     output wire [          31:0] phc_step_ns,
     input  wire [`TM_TIME_W-1:0] time_bus,
 
+    // clock state, PPS and PTP identity
+    output wire [ 1:0] cfg_clock_state,
+    output wire        cfg_pps_enable,
+    output wire [27:0] cfg_pps_width,
+    output wire [63:0] cfg_clock_id,
+    output wire [ 7:0] cfg_ptp_domain,
+    output wire [ 3:0] cfg_ptp_sdo,
+    output wire [ 7:0] cfg_ptp_log_interval,
+
+    // event capture FIFOs, input i at index i
+    input  wire [         3*3-1:0] cap_count,
+    input  wire [3*`TM_TIME_W-1:0] cap_head,
+    output wire [             2:0] cap_pop,
+    input  wire [             2:0] ev_cap_overflow,
+
+    // transparent clock
+    output wire        cfg_tc_enable,
+    output wire [15:0] cfg_tc_age,
+
+    // peer delay, ring port p at index p
+    output wire [2*`TM_LAT_W-1:0] cfg_asym,
+    output wire [            1:0] cfg_pd_resp_enable,
+    output wire [            1:0] cfg_pd_init_enable,
+    output wire [            1:0] cfg_pd_one_step,
+    output wire [        2*4-1:0] cfg_pd_avg_depth,
+    output wire [       2*32-1:0] cfg_pd_interval,
+    output wire [       2*32-1:0] cfg_pd_max_delay,
+    output wire [       2*32-1:0] cfg_pd_min_delay,
+    output wire [        2*8-1:0] cfg_pd_loss_limit,
+    output wire [            1:0] pd_restart,
+    input  wire [       2*32-1:0] pd_delay,
+    input  wire [       2*32-1:0] pd_nrr,
+    input  wire [            1:0] pd_delay_valid,
+    input  wire [            1:0] pd_nrr_valid,
+    input  wire [            1:0] pd_pending,
+
     // egress timestamps of ring ports A and B, {request, tag}
     input wire [             1:0] ts_valid,
     input wire [         2*9-1:0] ts_tag,
@@ -69,7 +105,10 @@ module tm_host_regs (
     input wire [`TM_NPORT*14-1:0] ev_port,
     input wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop,
     input wire ev_evict,
-    input wire ev_orphan
+    input wire [1:0] ev_orphan,
+    input wire [1:0] ev_replace,
+    // ring port p at 6p: {answered, restart, busy, bound, double, lost}
+    input wire [2*6-1:0] ev_pd
 );
 
   // ===========================================================================
@@ -90,16 +129,6 @@ module tm_host_regs (
   localparam [15:0] ADDR_PHY_TX_LAT_A = 16'h0184;
   localparam [15:0] ADDR_PHY_RX_LAT_B = 16'h0190;
   localparam [15:0] ADDR_PHY_TX_LAT_B = 16'h0194;
-  localparam [15:0] ADDR_PHC_CMD = 16'h0200;
-  localparam [15:0] ADDR_PHC_SEC_HI = 16'h0204;
-  localparam [15:0] ADDR_PHC_SEC_LO = 16'h0208;
-  localparam [15:0] ADDR_PHC_NS = 16'h020C;
-  localparam [15:0] ADDR_PHC_LATCH_SEC_HI = 16'h0220;
-  localparam [15:0] ADDR_PHC_LATCH_SEC_LO = 16'h0224;
-  localparam [15:0] ADDR_PHC_LATCH_NS = 16'h0228;
-  localparam [15:0] ADDR_PHC_LATCH_FRAC = 16'h022C;
-  localparam [15:0] ADDR_PHC_ADDEND_NS = 16'h0230;
-  localparam [15:0] ADDR_PHC_ADDEND_FRAC = 16'h0234;
   localparam [15:0] ADDR_IRQ_STATUS = 16'h0300;
   localparam [15:0] ADDR_IRQ_ENABLE = 16'h0304;
   localparam [15:0] ADDR_TS_COUNT = 16'h0310;
@@ -117,13 +146,14 @@ module tm_host_regs (
   localparam [8:0] REGION_QUEUE = 9'h002;  // 0100 to 017F, [15:7]
   localparam [6:0] REGION_CNT = 7'h08;  // 1000 to 11FF, [15:9]
   localparam [7:0] REGION_DROP = 8'h14;  // 1400 to 14FF, [15:8]
-  localparam [11:0] REGION_GLOBAL_CNT = 12'h160;  // 1600 to 160F, [15:4]
+  localparam [7:0] REGION_GLOBAL_CNT = 8'h16;  // 1600 to 16FF, [15:8]
+  localparam [7:0] REGION_PD_CNT = 8'h17;  // 1700 to 17FF, [15:8]
 
   // ===========================================================================
   // Reset values and fields
   // ===========================================================================
   localparam [31:0] ID_VALUE = 32'h544D_4852;
-  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [31:0] VERSION_VALUE = 32'h0002_0000;
   localparam [13:0] MAX_LEN_RESET = 14'h05F8;
   localparam [15:0] AGING_RESET = 16'h0774;
   localparam [15:0] SUPPRESS_AGE_RESET = 16'h0400;
@@ -134,22 +164,28 @@ module tm_host_regs (
   localparam [15:0] QUANTUM_RESET = 16'h05F8;
   localparam [11:0] LIMIT_RESET = 12'd2047;
   localparam [11:0] TOP_RESERVE_RESET = 12'd52;
-  localparam [7:0] ADDEND_NS_RESET = 8'd3;
-  localparam [31:0] ADDEND_FRAC_RESET = 32'h3333_3333;
 
-  localparam IRQ_W = 5;
+  localparam IRQ_W = 10;
   localparam IRQ_INIT = 0;
   localparam IRQ_TS_READY = 1;
   localparam IRQ_TS_OVERFLOW = 2;
   localparam IRQ_EVICT = 3;
   localparam IRQ_TAIL_DROP = 4;
+  localparam IRQ_CAP_READY = 5;
+  localparam IRQ_CAP_OVERFLOW = 6;
+  localparam IRQ_PD_FAULT_A = 7;
+  localparam IRQ_PD_FAULT_B = 8;
+  localparam IRQ_ORPHAN = 9;
 
   localparam NQUEUE = `TM_NPORT * `TM_NCLASS;
   localparam NPORT_CNT = 14;
-  localparam NCOUNT = `TM_NPORT * NPORT_CNT + NQUEUE + 2;
+  localparam NPD_CNT = 6;
+  localparam NCOUNT = `TM_NPORT * NPORT_CNT + NQUEUE + 5 + 3 + 2 * NPD_CNT;
   localparam CNT_INDEX_W = 7;
   localparam [CNT_INDEX_W-1:0] DROP_BASE = `TM_NPORT * NPORT_CNT;
   localparam [CNT_INDEX_W-1:0] GLOBAL_BASE = DROP_BASE + NQUEUE;
+  localparam [CNT_INDEX_W-1:0] CAP_BASE = GLOBAL_BASE + 5;
+  localparam [CNT_INDEX_W-1:0] PD_BASE = CAP_BASE + 3;
 
   localparam [1:0] RESP_OKAY = 2'b00;
 
@@ -330,46 +366,6 @@ module tm_host_regs (
   end
 
   // ===========================================================================
-  // PHC access
-  // ===========================================================================
-  reg  [          15:0] phc_sec_hi_reg;
-  reg  [          31:0] phc_sec_lo_reg;
-  reg  [          31:0] phc_ns_reg;
-  reg  [           7:0] addend_ns_reg;
-  reg  [          31:0] addend_frac_reg;
-  reg                   phc_set_reg;
-  reg                   phc_step_reg;
-  reg  [`TM_TIME_W-1:0] latch_time_reg;
-
-  wire                  cmd_write = wr_hit(write_fire, wa, ADDR_PHC_CMD) & w_strb_reg[0];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      phc_sec_hi_reg  <= 16'd0;
-      phc_sec_lo_reg  <= 32'd0;
-      phc_ns_reg      <= 32'd0;
-      addend_ns_reg   <= ADDEND_NS_RESET;
-      addend_frac_reg <= ADDEND_FRAC_RESET;
-      phc_set_reg     <= 1'b0;
-      phc_step_reg    <= 1'b0;
-      latch_time_reg  <= {`TM_TIME_W{1'b0}};
-    end else begin
-      if (wr_hit(write_fire, wa, ADDR_PHC_SEC_HI))
-        phc_sec_hi_reg <= `TM_WRITE(phc_sec_hi_reg, 15, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHC_SEC_LO))
-        phc_sec_lo_reg <= `TM_WRITE(phc_sec_lo_reg, 31, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHC_NS)) phc_ns_reg <= `TM_WRITE(phc_ns_reg, 31, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHC_ADDEND_NS))
-        addend_ns_reg <= `TM_WRITE(addend_ns_reg, 7, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHC_ADDEND_FRAC))
-        addend_frac_reg <= `TM_WRITE(addend_frac_reg, 31, 0);
-      phc_set_reg  <= cmd_write & wd[0];
-      phc_step_reg <= cmd_write & wd[1];
-      if (cmd_write && wd[2]) latch_time_reg <= time_bus;
-    end
-  end
-
-  // ===========================================================================
   // Transmit timestamp FIFO
   // ===========================================================================
   wire                  ts_pop;
@@ -400,14 +396,19 @@ module tm_host_regs (
   reg  [IRQ_W-1:0] irq_enable_reg;
   reg              init_seen_reg;
 
-  // the timestamp bit follows the FIFO level, so clearing it while entries
-  // remain has no lasting effect
+  // the timestamp and capture bits follow their FIFO levels, so clearing
+  // them while entries remain has no lasting effect
   wire [IRQ_W-1:0] irq_event;
-  assign irq_event[IRQ_INIT]        = init_done & ~init_seen_reg;
-  assign irq_event[IRQ_TS_READY]    = (ts_count != 5'd0);
-  assign irq_event[IRQ_TS_OVERFLOW] = ts_overflow;
-  assign irq_event[IRQ_EVICT]       = ev_evict;
-  assign irq_event[IRQ_TAIL_DROP]   = |ev_tail_drop;
+  assign irq_event[IRQ_INIT]         = init_done & ~init_seen_reg;
+  assign irq_event[IRQ_TS_READY]     = (ts_count != 5'd0);
+  assign irq_event[IRQ_TS_OVERFLOW]  = ts_overflow;
+  assign irq_event[IRQ_EVICT]        = ev_evict;
+  assign irq_event[IRQ_TAIL_DROP]    = |ev_tail_drop;
+  assign irq_event[IRQ_CAP_READY]    = |cap_count;
+  assign irq_event[IRQ_CAP_OVERFLOW] = |ev_cap_overflow;
+  assign irq_event[IRQ_PD_FAULT_A]   = |ev_pd[4:0];
+  assign irq_event[IRQ_PD_FAULT_B]   = |ev_pd[10:6];
+  assign irq_event[IRQ_ORPHAN]       = |ev_orphan;
 
   wire [IRQ_W-1:0] irq_clear = wr_hit(
       write_fire, wa, ADDR_IRQ_STATUS
@@ -422,7 +423,7 @@ module tm_host_regs (
       irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_event;
       init_seen_reg  <= init_done;
       if (wr_hit(write_fire, wa, ADDR_IRQ_ENABLE))
-        irq_enable_reg <= `TM_WRITE(irq_enable_reg, 4, 0);
+        irq_enable_reg <= `TM_WRITE(irq_enable_reg, IRQ_W - 1, 0);
     end
   end
 
@@ -441,7 +442,7 @@ module tm_host_regs (
   // A read returns the mark including the current count, then restarts it
   // from that count. The count is valid from the cycle after init_done rises,
   // and both read 0 until then.
-  reg free_valid_reg;
+  reg               free_valid_reg;
   always @(posedge clk) begin
     if (rst) begin
       free_valid_reg <= 1'b0;
@@ -493,6 +494,8 @@ module tm_host_regs (
     rd_addr_s2_reg <= rd_addr_s1_reg;
   end
 
+  wire [15:0] rq = {rd_addr_s2_reg, 2'b00};
+
   assign s_axil_arready = ~rst & ~ar_held_reg;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
@@ -502,16 +505,42 @@ module tm_host_regs (
   // Counters
   // ===========================================================================
   wire [15:2] ra = ar_addr_reg;
-  wire cnt_port_hit = (ra[15:9] == REGION_CNT) & (ra[6:3] < NPORT_CNT);
-  wire cnt_drop_hit = (ra[15:8] == REGION_DROP);
-  wire cnt_global_hit = (ra[15:4] == REGION_GLOBAL_CNT);
-  wire cnt_hit = cnt_port_hit | cnt_drop_hit | cnt_global_hit;
+  function [4:0] cnt_decode;
+    input [15:3] address;
+    begin
+      cnt_decode[0] = (address[15:9] == REGION_CNT) & (address[6:3] < NPORT_CNT);
+      cnt_decode[1] = (address[15:8] == REGION_DROP);
+      cnt_decode[2] = (address[15:8] == REGION_GLOBAL_CNT) & (address[7:6] == 2'd0) &
+          (address[5:3] <= 3'd4);
+      cnt_decode[3] = (address[15:8] == REGION_GLOBAL_CNT) & (address[7:6] == 2'd1) &
+          (address[5:3] <= 3'd2);
+      cnt_decode[4] = (address[15:8] == REGION_PD_CNT) & ~address[7] & (address[5:3] < NPD_CNT);
+    end
+  endfunction
+
+  wire [4:0] cnt_region = cnt_decode(ra[15:3]);
+  wire cnt_port_hit = cnt_region[0];
+  wire cnt_drop_hit = cnt_region[1];
+  wire cnt_global_hit = cnt_region[2];
+  wire cnt_cap_hit = cnt_region[3];
+  wire cnt_hit = |cnt_region;
 
   // port p, counter k is at 14p + k
   wire [CNT_INDEX_W-1:0] port_index = {1'b0, ra[8:7], 4'b0000} - {4'b0000, ra[8:7], 1'b0} + {3'd0, ra[6:3]};
   wire [CNT_INDEX_W-1:0] drop_index = DROP_BASE + {2'b00, ra[7:3]};
-  wire [CNT_INDEX_W-1:0] global_index = GLOBAL_BASE + {6'd0, ra[3]};
-  wire [CNT_INDEX_W-1:0] cnt_index = cnt_port_hit ? port_index : cnt_drop_hit ? drop_index : global_index;
+  // evictions, then orphans and replacements of each ring egress in turn
+  wire [CNT_INDEX_W-1:0] global_index = GLOBAL_BASE + {4'd0, ra[5:3]};
+  wire [CNT_INDEX_W-1:0] cap_index = CAP_BASE + {5'd0, ra[4:3]};
+  wire [CNT_INDEX_W-1:0] pd_index = PD_BASE + (ra[6] ? 7'd6 : 7'd0) + {4'd0, ra[5:3]};
+
+  reg [CNT_INDEX_W-1:0] cnt_index;
+  always @(*) begin
+    if (cnt_port_hit) cnt_index = port_index;
+    else if (cnt_drop_hit) cnt_index = drop_index;
+    else if (cnt_global_hit) cnt_index = global_index;
+    else if (cnt_cap_hit) cnt_index = cap_index;
+    else cnt_index = pd_index;
+  end
 
   wire [31:0] cnt_low;
   wire [15:0] cnt_high;
@@ -520,57 +549,112 @@ module tm_host_regs (
       .COUNT  (NCOUNT),
       .INDEX_W(CNT_INDEX_W)
   ) u_counters (
-      .clk     (clk),
-      .rst     (rst),
-      .ev      ({ev_orphan, ev_evict, ev_tail_drop, ev_port}),
+      .clk(clk),
+      .rst(rst),
+      .ev({
+        ev_pd,
+        ev_cap_overflow,
+        ev_replace[1],
+        ev_orphan[1],
+        ev_replace[0],
+        ev_orphan[0],
+        ev_evict,
+        ev_tail_drop,
+        ev_port
+      }),
       .rd_valid(rd_issue & cnt_hit),
       .rd_index(cnt_index),
       .rd_latch(~ra[2]),
-      .rd_low  (cnt_low),
-      .rd_high (cnt_high)
+      .rd_low(cnt_low),
+      .rd_high(cnt_high)
+  );
+
+  // ===========================================================================
+  // Clock, capture, transparent-clock and peer-delay registers
+  // ===========================================================================
+  wire        ptp_hit;
+  wire [31:0] ptp_value;
+
+  tm_host_ptp_regs u_ptp (
+      .clk                 (clk),
+      .rst                 (rst),
+      .wr_valid            (write_fire),
+      .wr_addr             (wa),
+      .wr_data             (wd),
+      .wr_strb             (w_strb_reg),
+      .rd_valid            (rd_s2_reg),
+      .rd_addr             (rq),
+      .rd_hit              (ptp_hit),
+      .rd_data             (ptp_value),
+      .cfg_phc_addend      (cfg_phc_addend),
+      .phc_set_valid       (phc_set_valid),
+      .phc_set_sec         (phc_set_sec),
+      .phc_set_ns          (phc_set_ns),
+      .phc_step_valid      (phc_step_valid),
+      .phc_step_sec        (phc_step_sec),
+      .phc_step_ns         (phc_step_ns),
+      .time_bus            (time_bus),
+      .cfg_clock_state     (cfg_clock_state),
+      .cfg_pps_enable      (cfg_pps_enable),
+      .cfg_pps_width       (cfg_pps_width),
+      .cfg_clock_id        (cfg_clock_id),
+      .cfg_ptp_domain      (cfg_ptp_domain),
+      .cfg_ptp_sdo         (cfg_ptp_sdo),
+      .cfg_ptp_log_interval(cfg_ptp_log_interval),
+      .cap_count           (cap_count),
+      .cap_head            (cap_head),
+      .cap_pop             (cap_pop),
+      .cfg_tc_enable       (cfg_tc_enable),
+      .cfg_tc_age          (cfg_tc_age),
+      .cfg_asym            (cfg_asym),
+      .cfg_pd_resp_enable  (cfg_pd_resp_enable),
+      .cfg_pd_init_enable  (cfg_pd_init_enable),
+      .cfg_pd_one_step     (cfg_pd_one_step),
+      .cfg_pd_avg_depth    (cfg_pd_avg_depth),
+      .cfg_pd_interval     (cfg_pd_interval),
+      .cfg_pd_max_delay    (cfg_pd_max_delay),
+      .cfg_pd_min_delay    (cfg_pd_min_delay),
+      .cfg_pd_loss_limit   (cfg_pd_loss_limit),
+      .pd_restart          (pd_restart),
+      .pd_delay            (pd_delay),
+      .pd_nrr              (pd_nrr),
+      .pd_delay_valid      (pd_delay_valid),
+      .pd_nrr_valid        (pd_nrr_valid),
+      .pd_pending          (pd_pending)
   );
 
   // ===========================================================================
   // Read data
   // ===========================================================================
-  wire [15:0] rq = {rd_addr_s2_reg, 2'b00};
+  wire        cnt_read = |cnt_decode(rd_addr_s2_reg[15:3]);
   reg  [31:0] read_value;
 
   always @(*) begin
     read_value = 32'd0;
     case (rq)
-      ADDR_ID:               read_value = ID_VALUE;
-      ADDR_VERSION:          read_value = VERSION_VALUE;
-      ADDR_STATUS:           read_value = {31'd0, init_done};
-      ADDR_CTRL:             read_value = {25'd0, ctrl_reg};
-      ADDR_OWN_MAC_LO:       read_value = own_mac_lo_reg;
-      ADDR_OWN_MAC_HI:       read_value = {16'd0, own_mac_hi_reg};
-      ADDR_MAX_LEN:          read_value = {18'd0, max_len_reg};
-      ADDR_AGING:            read_value = {16'd0, aging_reg};
-      ADDR_SUPPRESS_AGE:     read_value = {16'd0, suppress_age_reg};
-      ADDR_SPECIAL_CLASS:    read_value = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
-      ADDR_BUF_FREE:         read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
-      ADDR_PHY_RX_LAT_A:     read_value = rx_lat_reg[0];
-      ADDR_PHY_TX_LAT_A:     read_value = tx_lat_reg[0];
-      ADDR_PHY_RX_LAT_B:     read_value = rx_lat_reg[1];
-      ADDR_PHY_TX_LAT_B:     read_value = tx_lat_reg[1];
-      ADDR_PHC_SEC_HI:       read_value = {16'd0, phc_sec_hi_reg};
-      ADDR_PHC_SEC_LO:       read_value = phc_sec_lo_reg;
-      ADDR_PHC_NS:           read_value = phc_ns_reg;
-      ADDR_PHC_LATCH_SEC_HI: read_value = {16'd0, latch_time_reg[`TM_TIME_W-1-:16]};
-      ADDR_PHC_LATCH_SEC_LO: read_value = latch_time_reg[`TM_TIME_W-17-:32];
-      ADDR_PHC_LATCH_NS:     read_value = latch_time_reg[`TM_TIME_NS];
-      ADDR_PHC_LATCH_FRAC:   read_value = {16'd0, latch_time_reg[`TM_TIME_FRAC]};
-      ADDR_PHC_ADDEND_NS:    read_value = {24'd0, addend_ns_reg};
-      ADDR_PHC_ADDEND_FRAC:  read_value = addend_frac_reg;
-      ADDR_IRQ_STATUS:       read_value = {27'd0, irq_status_reg};
-      ADDR_IRQ_ENABLE:       read_value = {27'd0, irq_enable_reg};
-      ADDR_TS_COUNT:         read_value = {27'd0, ts_count};
-      ADDR_TS_INFO:          read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
-      ADDR_TS_SEC_HI:        read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
-      ADDR_TS_SEC_LO:        read_value = ts_head_time[`TM_TIME_W-17-:32];
-      ADDR_TS_NS:            read_value = ts_head_time[`TM_TIME_NS];
-      ADDR_TS_FRAC:          read_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
+      ADDR_ID:            read_value = ID_VALUE;
+      ADDR_VERSION:       read_value = VERSION_VALUE;
+      ADDR_STATUS:        read_value = {31'd0, init_done};
+      ADDR_CTRL:          read_value = {25'd0, ctrl_reg};
+      ADDR_OWN_MAC_LO:    read_value = own_mac_lo_reg;
+      ADDR_OWN_MAC_HI:    read_value = {16'd0, own_mac_hi_reg};
+      ADDR_MAX_LEN:       read_value = {18'd0, max_len_reg};
+      ADDR_AGING:         read_value = {16'd0, aging_reg};
+      ADDR_SUPPRESS_AGE:  read_value = {16'd0, suppress_age_reg};
+      ADDR_SPECIAL_CLASS: read_value = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
+      ADDR_BUF_FREE:      read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
+      ADDR_PHY_RX_LAT_A:  read_value = rx_lat_reg[0];
+      ADDR_PHY_TX_LAT_A:  read_value = tx_lat_reg[0];
+      ADDR_PHY_RX_LAT_B:  read_value = rx_lat_reg[1];
+      ADDR_PHY_TX_LAT_B:  read_value = tx_lat_reg[1];
+      ADDR_IRQ_STATUS:    read_value = {22'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE:    read_value = {22'd0, irq_enable_reg};
+      ADDR_TS_COUNT:      read_value = {27'd0, ts_count};
+      ADDR_TS_INFO:       read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
+      ADDR_TS_SEC_HI:     read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
+      ADDR_TS_SEC_LO:     read_value = ts_head_time[`TM_TIME_W-17-:32];
+      ADDR_TS_NS:         read_value = ts_head_time[`TM_TIME_NS];
+      ADDR_TS_FRAC:       read_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
       default: begin
         if (rq[15:5] == REGION_HOST_ADDR)
           read_value = rq[2] ? {host_valid_reg[rq[4:3]], 15'd0, host_hi_reg[rq[4:3]]} : host_lo_reg[rq[4:3]];
@@ -579,9 +663,8 @@ module tm_host_regs (
         else if (rq[15:7] == REGION_QUANTUM) read_value = {16'd0, quantum_reg[rq[6:2]]};
         else if (rq[15:7] == REGION_QUEUE)
           read_value = {4'd0, limit_reg[rq[6:2]], 4'd0, reserve_reg[rq[6:2]]};
-        else if (((rq[15:9] == REGION_CNT) && (rq[6:3] < NPORT_CNT)) || (rq[15:8] == REGION_DROP) ||
-                 (rq[15:4] == REGION_GLOBAL_CNT))
-          read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
+        else if (cnt_read) read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
+        else if (ptp_hit) read_value = ptp_value;
       end
     endcase
   end
@@ -620,13 +703,6 @@ module tm_host_regs (
   assign cfg_sup_class    = sup_class_reg;
   assign cfg_phy_rx_lat   = {rx_lat_reg[1], rx_lat_reg[0]};
   assign cfg_phy_tx_lat   = {tx_lat_reg[1], tx_lat_reg[0]};
-  assign cfg_phc_addend   = {addend_ns_reg, addend_frac_reg};
-  assign phc_set_valid    = phc_set_reg;
-  assign phc_set_sec      = {phc_sec_hi_reg, phc_sec_lo_reg};
-  assign phc_set_ns       = phc_ns_reg;
-  assign phc_step_valid   = phc_step_reg;
-  assign phc_step_sec     = phc_sec_lo_reg;
-  assign phc_step_ns      = phc_ns_reg;
 
   `undef TM_WRITE
 
