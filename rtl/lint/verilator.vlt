@@ -18,10 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'head_side'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_awaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_araddr'*"
 
-// Top level: the PPS and event-capture inputs serve the clock features of later
-// releases, and the ring MACs read only the timestamp tag of the egress descriptor
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'pps_in'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'event_in'*"
+// Top level: the ring MACs read only the timestamp tag of the egress descriptor
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_a'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_b'*"
 

@@ -104,39 +104,54 @@ module tm_hsr_engine (
   assign init_done = dup_init_done & switch_init_done;
 
   // ring ports stay idle until the tables are swept
-  wire                  ring_a_enable = cfg_port_enable[`TM_DEST_A] & init_done;
-  wire                  ring_b_enable = cfg_port_enable[`TM_DEST_B] & init_done;
+  wire                    ring_a_enable = cfg_port_enable[`TM_DEST_A] & init_done;
+  wire                    ring_b_enable = cfg_port_enable[`TM_DEST_B] & init_done;
 
   // ===========================================================================
   // PTP hardware clock
   // ===========================================================================
-  wire [          39:0] cfg_phc_addend;
-  wire                  phc_set_valid;
-  wire [          47:0] phc_set_sec;
-  wire [          31:0] phc_set_ns;
-  wire                  phc_step_valid;
-  wire [          31:0] phc_step_sec;
-  wire [          31:0] phc_step_ns;
-  wire [`TM_TIME_W-1:0] time_bus;
-  wire [ `TM_RAW_W-1:0] raw_bus;
-  wire                  phc_pps_unused;
+  wire [            39:0] cfg_phc_addend;
+  wire                    phc_set_valid;
+  wire [            47:0] phc_set_sec;
+  wire [            31:0] phc_set_ns;
+  wire                    phc_step_valid;
+  wire [            31:0] phc_step_sec;
+  wire [            31:0] phc_step_ns;
+  wire [  `TM_TIME_W-1:0] time_bus;
+  wire [   `TM_RAW_W-1:0] raw_bus;
+  wire                    phc_pps_unused;
+  wire [             1:0] cfg_clock_state;
+  wire                    cfg_pps_enable;
+  wire [            27:0] cfg_pps_width;
+  wire [             2:0] cap_pop;
+  wire [         3*3-1:0] cap_count;
+  wire [3*`TM_TIME_W-1:0] cap_head;
+  wire [             2:0] ev_cap_overflow;
 
   tm_phc u_phc (
-      .clk       (clk),
-      .rst       (rst),
-      .cfg_addend(cfg_phc_addend),
-      .set_valid (phc_set_valid),
-      .set_sec   (phc_set_sec),
-      .set_ns    (phc_set_ns),
-      .step_valid(phc_step_valid),
-      .step_sec  (phc_step_sec),
-      .step_ns   (phc_step_ns),
-      .time_bus  (time_bus),
-      .raw_bus   (raw_bus),
-      .pps_out   (phc_pps_unused)
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_addend     (cfg_phc_addend),
+      .set_valid      (phc_set_valid),
+      .set_sec        (phc_set_sec),
+      .set_ns         (phc_set_ns),
+      .step_valid     (phc_step_valid),
+      .step_sec       (phc_step_sec),
+      .step_ns        (phc_step_ns),
+      .time_bus       (time_bus),
+      .raw_bus        (raw_bus),
+      .cfg_clock_state(cfg_clock_state),
+      .cfg_pps_enable (cfg_pps_enable),
+      .cfg_pps_width  (cfg_pps_width),
+      .pps_out        (phc_pps_unused),
+      .cap_in         ({pps_in, event_in}),
+      .cap_pop        (cap_pop),
+      .cap_count      (cap_count),
+      .cap_head       (cap_head),
+      .ev_cap_overflow(ev_cap_overflow)
   );
 
-  // PPS output and the timing inputs belong to later releases
+  // PPS output held low
   assign pps_out = 1'b0;
 
   // ===========================================================================
@@ -215,28 +230,28 @@ module tm_hsr_engine (
   // ===========================================================================
   // Stream ingress adapters
   // ===========================================================================
-  wire                  il_in_valid;
-  wire                  il_in_ready;
-  wire [`TM_DATA_W-1:0] il_in_data;
-  wire [`TM_KEEP_W-1:0] il_in_keep;
-  wire                  il_in_sof;
-  wire                  il_in_eof;
-  wire [`TM_STAT_W-1:0] il_in_status;
-  wire                  il_start_unused;
-  wire [ `TM_HTX_W-1:0] il_side_unused;
+  wire                   il_in_valid;
+  wire                   il_in_ready;
+  wire [ `TM_DATA_W-1:0] il_in_data;
+  wire [ `TM_KEEP_W-1:0] il_in_keep;
+  wire                   il_in_sof;
+  wire                   il_in_eof;
+  wire [ `TM_STAT_W-1:0] il_in_status;
+  wire                   il_start_unused;
+  wire [  `TM_HTX_W-1:0] il_side_unused;
   wire [`TM_CLASS_W-1:0] il_class_unused;
-  wire                  il_end_unused;
-  wire [`TM_STAT_W-1:0] il_end_status_unused;
-  wire [ `TM_LEN_W-1:0] il_end_len_unused;
-  wire                  il_ev_rx;
-  wire                  il_ev_fcs;
-  wire                  il_ev_runt;
-  wire                  il_ev_oversize;
-  wire                  il_ev_preamble;
+  wire                   il_end_unused;
+  wire [ `TM_STAT_W-1:0] il_end_status_unused;
+  wire [  `TM_LEN_W-1:0] il_end_len_unused;
+  wire                   il_ev_rx;
+  wire                   il_ev_fcs;
+  wire                   il_ev_runt;
+  wire                   il_ev_oversize;
+  wire                   il_ev_preamble;
 
-  wire                  il_start_wait;
-  wire                  host_start_wait;
-  wire [           1:0] start_grant;
+  wire                   il_start_wait;
+  wire                   host_start_wait;
+  wire [            1:0] start_grant;
 
   tm_axis_rx u_il_rx (
       .clk            (clk),
@@ -272,24 +287,24 @@ module tm_hsr_engine (
       .ev_bad_preamble(il_ev_preamble)
   );
 
-  wire                  host_in_valid;
-  wire                  host_in_ready;
-  wire [`TM_DATA_W-1:0] host_in_data;
-  wire [`TM_KEEP_W-1:0] host_in_keep;
-  wire                  host_in_sof;
-  wire                  host_in_eof;
-  wire [`TM_STAT_W-1:0] host_in_status;
-  wire                  host_start;
-  wire [ `TM_HTX_W-1:0] host_side;
+  wire                   host_in_valid;
+  wire                   host_in_ready;
+  wire [ `TM_DATA_W-1:0] host_in_data;
+  wire [ `TM_KEEP_W-1:0] host_in_keep;
+  wire                   host_in_sof;
+  wire                   host_in_eof;
+  wire [ `TM_STAT_W-1:0] host_in_status;
+  wire                   host_start;
+  wire [  `TM_HTX_W-1:0] host_side;
   wire [`TM_CLASS_W-1:0] host_in_class;
-  wire                  host_end_valid;
-  wire [`TM_STAT_W-1:0] host_end_status;
-  wire [ `TM_LEN_W-1:0] host_end_len;
-  wire                  host_ev_rx;
-  wire                  host_ev_fcs;
-  wire                  host_ev_runt;
-  wire                  host_ev_oversize;
-  wire                  host_ev_preamble;
+  wire                   host_end_valid;
+  wire [ `TM_STAT_W-1:0] host_end_status;
+  wire [  `TM_LEN_W-1:0] host_end_len;
+  wire                   host_ev_rx;
+  wire                   host_ev_fcs;
+  wire                   host_ev_runt;
+  wire                   host_ev_oversize;
+  wire                   host_ev_preamble;
 
   tm_axis_rx u_host_rx (
       .clk            (clk),
@@ -846,60 +861,108 @@ module tm_hsr_engine (
     host_ev_tx
   };
 
+  // transparent-clock and peer-delay connections until those units are placed
+  wire [63:0] cfg_clock_id_unused;
+  wire [7:0] cfg_ptp_domain_unused;
+  wire [3:0] cfg_ptp_sdo_unused;
+  wire [7:0] cfg_ptp_log_interval_unused;
+  wire cfg_tc_enable_unused;
+  wire [15:0] cfg_tc_age_unused;
+  wire [63:0] cfg_asym_unused;
+  wire [1:0] cfg_pd_resp_enable_unused;
+  wire [1:0] cfg_pd_init_enable_unused;
+  wire [1:0] cfg_pd_one_step_unused;
+  wire [7:0] cfg_pd_avg_depth_unused;
+  wire [63:0] cfg_pd_interval_unused;
+  wire [63:0] cfg_pd_max_delay_unused;
+  wire [63:0] cfg_pd_min_delay_unused;
+  wire [15:0] cfg_pd_loss_limit_unused;
+  wire [1:0] pd_restart_unused;
+
   tm_host_regs u_regs (
-      .clk             (clk),
-      .rst             (rst),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .irq             (irq),
-      .init_done       (init_done),
-      .buf_free        (free_cells),
-      .cfg_port_enable (cfg_port_enable),
-      .cfg_mode        (cfg_mode),
-      .cfg_own_mac     (cfg_own_mac),
-      .cfg_max_len     (cfg_max_len),
-      .cfg_aging       (cfg_aging),
-      .cfg_suppress_age(cfg_suppress_age),
-      .cfg_ptp_class   (cfg_ptp_class),
-      .cfg_sup_class   (cfg_sup_class),
-      .cfg_host_addr   (cfg_host_addr),
-      .cfg_pcp_map     (cfg_pcp_map),
-      .cfg_strict      (cfg_strict),
-      .cfg_quantum     (cfg_quantum),
-      .cfg_reserve     (cfg_reserve),
-      .cfg_limit       (cfg_limit),
-      .cfg_phy_rx_lat  (cfg_phy_rx_lat),
-      .cfg_phy_tx_lat  (cfg_phy_tx_lat),
-      .cfg_phc_addend  (cfg_phc_addend),
-      .phc_set_valid   (phc_set_valid),
-      .phc_set_sec     (phc_set_sec),
-      .phc_set_ns      (phc_set_ns),
-      .phc_step_valid  (phc_step_valid),
-      .phc_step_sec    (phc_step_sec),
-      .phc_step_ns     (phc_step_ns),
-      .time_bus        (time_bus),
-      .ts_valid        (mac_tx_ts_valid),
-      .ts_tag          (mac_tx_ts_tag),
-      .ts_time         (mac_tx_ts_time),
-      .ev_port         ({events_host, events_il, events_b, events_a}),
-      .ev_tail_drop    (ev_tail_drop),
-      .ev_evict        (ev_evict),
-      .ev_orphan       (1'b0)
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .irq                 (irq),
+      .init_done           (init_done),
+      .buf_free            (free_cells),
+      .cfg_port_enable     (cfg_port_enable),
+      .cfg_mode            (cfg_mode),
+      .cfg_own_mac         (cfg_own_mac),
+      .cfg_max_len         (cfg_max_len),
+      .cfg_aging           (cfg_aging),
+      .cfg_suppress_age    (cfg_suppress_age),
+      .cfg_ptp_class       (cfg_ptp_class),
+      .cfg_sup_class       (cfg_sup_class),
+      .cfg_host_addr       (cfg_host_addr),
+      .cfg_pcp_map         (cfg_pcp_map),
+      .cfg_strict          (cfg_strict),
+      .cfg_quantum         (cfg_quantum),
+      .cfg_reserve         (cfg_reserve),
+      .cfg_limit           (cfg_limit),
+      .cfg_phy_rx_lat      (cfg_phy_rx_lat),
+      .cfg_phy_tx_lat      (cfg_phy_tx_lat),
+      .cfg_phc_addend      (cfg_phc_addend),
+      .phc_set_valid       (phc_set_valid),
+      .phc_set_sec         (phc_set_sec),
+      .phc_set_ns          (phc_set_ns),
+      .phc_step_valid      (phc_step_valid),
+      .phc_step_sec        (phc_step_sec),
+      .phc_step_ns         (phc_step_ns),
+      .time_bus            (time_bus),
+      .cfg_clock_state     (cfg_clock_state),
+      .cfg_pps_enable      (cfg_pps_enable),
+      .cfg_pps_width       (cfg_pps_width),
+      .cfg_clock_id        (cfg_clock_id_unused),
+      .cfg_ptp_domain      (cfg_ptp_domain_unused),
+      .cfg_ptp_sdo         (cfg_ptp_sdo_unused),
+      .cfg_ptp_log_interval(cfg_ptp_log_interval_unused),
+      .cap_count           (cap_count),
+      .cap_head            (cap_head),
+      .cap_pop             (cap_pop),
+      .ev_cap_overflow     (ev_cap_overflow),
+      .cfg_tc_enable       (cfg_tc_enable_unused),
+      .cfg_tc_age          (cfg_tc_age_unused),
+      .cfg_asym            (cfg_asym_unused),
+      .cfg_pd_resp_enable  (cfg_pd_resp_enable_unused),
+      .cfg_pd_init_enable  (cfg_pd_init_enable_unused),
+      .cfg_pd_one_step     (cfg_pd_one_step_unused),
+      .cfg_pd_avg_depth    (cfg_pd_avg_depth_unused),
+      .cfg_pd_interval     (cfg_pd_interval_unused),
+      .cfg_pd_max_delay    (cfg_pd_max_delay_unused),
+      .cfg_pd_min_delay    (cfg_pd_min_delay_unused),
+      .cfg_pd_loss_limit   (cfg_pd_loss_limit_unused),
+      .pd_restart          (pd_restart_unused),
+      .pd_delay            (64'd0),
+      .pd_nrr              (64'd0),
+      .pd_delay_valid      (2'b00),
+      .pd_nrr_valid        (2'b00),
+      .pd_pending          (2'b00),
+      .ts_valid            (mac_tx_ts_valid),
+      .ts_tag              (mac_tx_ts_tag),
+      .ts_time             (mac_tx_ts_time),
+      .ev_port             ({events_host, events_il, events_b, events_a}),
+      .ev_tail_drop        (ev_tail_drop),
+      .ev_evict            (ev_evict),
+      .ev_orphan           (2'b00),
+      .ev_replace          (2'b00),
+      .ev_pd               (12'd0)
   );
 
 endmodule
