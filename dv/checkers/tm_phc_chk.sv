@@ -1,13 +1,18 @@
 // =============================================================================
-// tm_phc_chk.sv : PHC time bus invariants
+// tm_phc_chk.sv : PHC time bus, PPS and capture FIFO invariants
 // =============================================================================
 `include "tm_defs.vh"
 
 module tm_phc_chk (
-    input wire                  clk,
-    input wire                  rst,
-    input wire [`TM_TIME_W-1:0] time_bus,
-    input wire                  pps_out
+    input wire                    clk,
+    input wire                    rst,
+    input wire                    set_valid,
+    input wire                    step_valid,
+    input wire [  `TM_TIME_W-1:0] time_bus,
+    input wire                    pps_out,
+    input wire [             2:0] cap_pop,
+    input wire [           3*3-1:0] cap_count,
+    input wire [             2:0] ev_cap_overflow
 );
 
   // checks start after the first reset, because the buses are random before it
@@ -22,19 +27,73 @@ module tm_phc_chk (
     armed <= reset_seen;
   end
 
+  // cycles since reset, so that $past never reaches into it
+  reg [2:0] settled_reg;
+  always @(posedge clk) begin
+    if (rst) settled_reg <= 3'd0;
+    else if (settled_reg != 3'd7) settled_reg <= settled_reg + 3'd1;
+  end
+  wire settled = armed && (settled_reg == 3'd7);
+
   ap_ns_below_one_second :
   assert property (@(posedge clk) disable iff (!armed) time_bus[`TM_TIME_NS] < 32'd1_000_000_000)
   else $error("tm_phc: time_bus nanoseconds %0d not below 10^9", time_bus[`TM_TIME_NS]);
 
-  ap_pps_low :
-  assert property (@(posedge clk) disable iff (rst || !armed) !pps_out)
-  else $error("tm_phc: pps_out driven in release 1");
+  // ---------------------------------------------------------------------------
+  // PPS
+  // ---------------------------------------------------------------------------
+  // a rising edge shows a new second on the bus, and the request that moved
+  // the counter to it, four cycles back, was neither a set nor a step
+  ap_pps_at_counted_second :
+  assert property (@(posedge clk) disable iff (rst || !settled)
+      $rose(pps_out) |-> (time_bus[`TM_TIME_SEC] != $past(time_bus[`TM_TIME_SEC])) &&
+      !$past(set_valid, 4) && !$past(step_valid, 4))
+  else $error("tm_phc: pps_out rose at %0d.%09d, not a counted second",
+              time_bus[`TM_TIME_SEC], time_bus[`TM_TIME_NS]);
+
+  ap_pps_low_after_reset :
+  assert property (@(posedge clk) disable iff (!armed) rst |=> !pps_out)
+  else $error("tm_phc: pps_out high after a reset cycle");
+
+  // ---------------------------------------------------------------------------
+  // Capture FIFOs
+  // ---------------------------------------------------------------------------
+  genvar i;
+  generate
+    for (i = 0; i < 3; i = i + 1) begin : g_input
+      wire [2:0] count = cap_count[3*i+:3];
+
+      ap_count_bound :
+      assert property (@(posedge clk) disable iff (rst || !armed) count <= 3'd4)
+      else $error("tm_phc: capture FIFO %0d holds %0d entries", i, count);
+
+      ap_count_step :
+      assert property (@(posedge clk) disable iff (rst || !settled)
+          (count == $past(count)) || (count == $past(count) + 3'd1) || (count + 3'd1 == $past(count)))
+      else $error("tm_phc: capture FIFO %0d count jumped", i);
+
+      ap_pop_empty :
+      assert property (@(posedge clk) disable iff (rst || !settled)
+          ($past(count) == 3'd0) |-> (count <= 3'd1))
+      else $error("tm_phc: capture FIFO %0d popped while empty", i);
+
+      ap_overflow_when_full :
+      assert property (@(posedge clk) disable iff (rst || !settled)
+          ev_cap_overflow[i] |-> ($past(count, 2) == 3'd4) && ($past(count) == 3'd4) && !$past(cap_pop[i], 2))
+      else $error("tm_phc: capture FIFO %0d lost an edge while not full", i);
+    end
+  endgenerate
 
 endmodule
 
 bind tm_phc tm_phc_chk u_chk (
-    .clk     (clk),
-    .rst     (rst),
-    .time_bus(time_bus),
-    .pps_out (pps_out)
+    .clk            (clk),
+    .rst            (rst),
+    .set_valid      (set_valid),
+    .step_valid     (step_valid),
+    .time_bus       (time_bus),
+    .pps_out        (pps_out),
+    .cap_pop        (cap_pop),
+    .cap_count      (cap_count),
+    .ev_cap_overflow(ev_cap_overflow)
 );

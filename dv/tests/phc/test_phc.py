@@ -5,25 +5,47 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
-from phc_model import NS_PER_SEC, PhcModel
+from phc_model import NS_PER_SEC, CaptureFifo, PhcModel, PpsModel
 
 NOMINAL = (3 << 32) | 0x33333333
+PERIOD_PS = 3200
+INPUTS = 3
+TIME_MASK = (1 << 96) - 1
 
 
 class PhcBench:
     def __init__(self, dut):
         self.dut = dut
         self.model = PhcModel()
+        self.pps = PpsModel()
+        self.fifos = [CaptureFifo() for _ in range(INPUTS)]
         self.addend = NOMINAL
+        self.clock_state = 0
+        self.pps_enable = 0
+        self.pps_width = 0
         self.cycles = 0
-        self.checked = 0
+        self.pulses = []
+        self.pin = [0] * INPUTS
+        self.edges = []
+        self.shown = {}
+        self.pops = 0
+        self.pop_rate = 0.0
+        self.rng = random.Random(5)
+        self.captured = 0
+        self.lost = 0
+        self.rises = 0
+        self.phase = 0
+        self.armed_from = None
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 3200, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
         self.idle_inputs()
         self.dut.rst.value = 1
+        await RisingEdge(self.dut.clk)
+        self.phase = get_sim_time("ps") % PERIOD_PS
         await FallingEdge(self.dut.clk)
         await self.reset(4)
 
@@ -36,17 +58,90 @@ class PhcBench:
         dut.step_valid.value = 0
         dut.step_sec.value = 0
         dut.step_ns.value = 0
+        dut.cfg_clock_state.value = self.clock_state
+        dut.cfg_pps_enable.value = self.pps_enable
+        dut.cfg_pps_width.value = self.pps_width
+        dut.cap_in.value = 0
+        dut.cap_pop.value = 0
 
     async def reset(self, cycles):
         self.dut.rst.value = 1
+        self.dut.cap_pop.value = 0
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             assert int(self.dut.time_bus.value) == 0, "time_bus not zero in reset"
             assert int(self.dut.raw_bus.value) == 0, "raw_bus not zero in reset"
+            assert int(self.dut.pps_out.value) == 0, "pps_out high in reset"
+            assert int(self.dut.cap_count.value) == 0, "capture FIFO not empty in reset"
         self.dut.rst.value = 0
         self.model.reset()
+        self.pps.reset()
+        self.fifos = [CaptureFifo() for _ in range(INPUTS)]
+        self.pops = 0
+        # an input first sampled at the clock edge opening the first cycle after
+        # reset is compared with a sample taken in reset, so it is never an edge
+        now = get_sim_time("ps")
+        self.armed_from = now + PERIOD_PS // 2
+        self.edges = [edge for edge in self.edges if edge[0] > now]
 
-    async def cycle(self, set_req=None, step_req=None):
+    # -- capture inputs --------------------------------------------------------
+    def next_clock_edge(self, when):
+        """First rising edge of clk strictly after when (ps)."""
+        offset = (when - self.phase) % PERIOD_PS
+        assert offset != 0, "capture input changed on a clock edge"
+        return when + PERIOD_PS - offset
+
+    def drive_pin(self, index, value):
+        self.pin[index] = value
+        self.dut.cap_in.value = sum(bit << n for n, bit in enumerate(self.pin))
+        if value:
+            edge = self.next_clock_edge(get_sim_time("ps"))
+            self.edges.append((edge, index))
+            self.rises += 1
+
+    async def pulse_pin(self, index, delay_ps, high_ps):
+        """Raise input index delay_ps from now and lower it high_ps later."""
+        await Timer(delay_ps, unit="ps")
+        self.drive_pin(index, 1)
+        await Timer(high_ps, unit="ps")
+        self.drive_pin(index, 0)
+
+    def capture_step(self, edge_now):
+        """Model the FIFOs for the cycle whose opening edge is edge_now: the
+        pops of the cycle before and the edges it detected (sampled high at the
+        edge two before this one) take effect now."""
+        sampled = edge_now - 2 * PERIOD_PS
+        captures = [None] * INPUTS
+        for edge, index in self.edges:
+            if edge == sampled and (self.armed_from is None or edge > self.armed_from):
+                captures[index] = self.shown[edge]
+        self.edges = [edge for edge in self.edges if edge[0] > sampled]
+        lost = 0
+        for index in range(INPUTS):
+            if self.fifos[index].step(self.pops >> index & 1, captures[index]):
+                lost |= 1 << index
+            elif captures[index] is not None:
+                self.captured += 1
+        self.lost += bin(lost).count("1")
+        return lost
+
+    def check_capture(self, lost):
+        dut = self.dut
+        counts = int(dut.cap_count.value)
+        got_lost = int(dut.ev_cap_overflow.value)
+        assert got_lost == lost, "cycle %d overflow %s, model %s" % (self.cycles, bin(got_lost), bin(lost))
+        heads = int(dut.cap_head.value) if counts else 0
+        for index in range(INPUTS):
+            want = self.fifos[index].entries
+            count = counts >> (3 * index) & 7
+            assert count == len(want), "cycle %d input %d holds %d, model %d" % (
+                self.cycles, index, count, len(want))
+            if want:
+                head = heads >> (96 * index) & TIME_MASK
+                assert head == want[0], "cycle %d input %d head %s, model %s" % (
+                    self.cycles, index, fmt_time(head), fmt_time(want[0]))
+
+    async def cycle(self, set_req=None, step_req=None, pops=None):
         """One clock cycle: inputs set and outputs checked at its falling edge."""
         dut = self.dut
         dut.cfg_addend.value = self.addend
@@ -57,13 +152,35 @@ class PhcBench:
         if step_req is not None:
             dut.step_sec.value = step_req[0] & 0xFFFFFFFF
             dut.step_ns.value = step_req[1]
+        dut.cfg_clock_state.value = self.clock_state
+        dut.cfg_pps_enable.value = self.pps_enable
+        dut.cfg_pps_width.value = self.pps_width
         want_time, want_raw = self.model.cycle(self.addend, set_req, step_req)
         got_time = int(dut.time_bus.value)
         got_raw = int(dut.raw_bus.value)
         assert got_time == want_time, "cycle %d time_bus %s, model %s" % (
             self.cycles, fmt_time(got_time), fmt_time(want_time))
         assert got_raw == want_raw, "cycle %d raw_bus %x, model %x" % (self.cycles, got_raw, want_raw)
-        assert int(dut.pps_out.value) == 0
+        want_pps = self.pps.cycle(self.model.shown_tick, self.clock_state, self.pps_enable, self.pps_width)
+        got_pps = int(dut.pps_out.value)
+        assert got_pps == want_pps, "cycle %d pps_out %d, model %d at %s" % (
+            self.cycles, got_pps, want_pps, fmt_time(want_time))
+        if want_pps and not (self.pulses and self.pulses[-1][1] == self.cycles - 1):
+            self.pulses.append([self.cycles, self.cycles, want_time])
+        elif want_pps:
+            self.pulses[-1][1] = self.cycles
+        edge_now = get_sim_time("ps") - PERIOD_PS // 2
+        self.shown[edge_now] = want_time
+        self.shown.pop(edge_now - 8 * PERIOD_PS, None)
+        self.check_capture(self.capture_step(edge_now))
+        self.pops = 0
+        if pops is not None:
+            self.pops = pops
+        elif self.pop_rate:
+            for index in range(INPUTS):
+                if self.rng.random() < self.pop_rate:
+                    self.pops |= 1 << index
+        dut.cap_pop.value = self.pops
         self.cycles += 1
         await FallingEdge(dut.clk)
 
@@ -182,3 +299,260 @@ async def reset_mid_run(dut):
     await bench.reset(1)
     await bench.cycle(step_req=(-3, 999_999_999))
     await bench.run(20)
+
+
+# -----------------------------------------------------------------------------
+# PPS output
+# -----------------------------------------------------------------------------
+def ppm_addend(ppm):
+    """The nominal 3.2 ns addend trimmed by ppm parts per million."""
+    return round(3.2 * (1 + ppm * 1e-6) * (1 << 32))
+
+
+async def cross_second(bench, sec, margin_ns=900, cycles=400):
+    """Set the clock margin_ns below second sec + 1 and count through it."""
+    await bench.cycle(set_req=(sec, NS_PER_SEC - margin_ns))
+    await bench.run(cycles)
+
+
+def check_pulse_edges(bench, first):
+    """Every pulse from index first rose in a cycle whose time is a whole
+    second plus less than one addend: an independent check of the model."""
+    for start, _, shown in bench.pulses[first:]:
+        ns = (shown >> 16) & 0xFFFFFFFF
+        assert ns < 8, "pulse at cycle %d rose at %s" % (start, fmt_time(shown))
+
+
+@cocotb.test()
+async def pps_counted_seconds(dut):
+    """PPS edges at the nominal addend and trimmed by tens of ppm, in the model's cycles."""
+    bench = PhcBench(dut)
+    await bench.start()
+    bench.clock_state, bench.pps_enable, bench.pps_width = 1, 1, 40
+    second = 100
+    for ppm in (0, 10, -10, 50, -50, 99, -99):
+        bench.addend = ppm_addend(ppm)
+        for margin in (900, 3, 1):
+            await cross_second(bench, second, margin_ns=margin)
+            second += 1
+    assert len(bench.pulses) == 21, "%d pulses for 21 counted seconds" % len(bench.pulses)
+    for start, end, _ in bench.pulses:
+        assert end - start + 1 == 40, "pulse of %d cycles" % (end - start + 1)
+    check_pulse_edges(bench, 0)
+
+
+@cocotb.test()
+async def pps_set_and_step(dut):
+    """A set or step never makes an edge, also when it lands on or jumps over a second."""
+    bench = PhcBench(dut)
+    await bench.start()
+    bench.clock_state, bench.pps_enable, bench.pps_width = 2, 1, 6
+    # set exactly onto a second, and a step across one
+    await bench.cycle(set_req=(7, 0))
+    await bench.run(20)
+    await bench.cycle(set_req=(8, 500))
+    await bench.cycle(step_req=(0, NS_PER_SEC - 100))
+    await bench.run(20)
+    await bench.cycle(step_req=(3, 0))
+    await bench.run(20)
+    await bench.cycle(step_req=(-2, 999_999_000))
+    await bench.run(20)
+    assert not bench.pulses, "pulse after a set or step"
+    # a step in the cycle whose count reaches the second, small and zero
+    for step in ((0, 1), (0, 0), (-1, 0)):
+        await bench.cycle(set_req=(20, NS_PER_SEC - 10))
+        await bench.run(3)
+        await bench.cycle(step_req=step)
+        await bench.run(20)
+    assert not bench.pulses, "pulse for a second reached with a step"
+    # a step one cycle before the count reaches the second leaves that edge
+    await bench.cycle(set_req=(30, NS_PER_SEC - 20))
+    await bench.run(2)
+    await bench.cycle(step_req=(0, 4))
+    await bench.run(20)
+    assert len(bench.pulses) == 1
+    check_pulse_edges(bench, 0)
+    # steps and sets at random around seconds
+    rng = random.Random(31)
+    for _ in range(60):
+        await bench.cycle(set_req=(rng.randint(0, 1 << 40), NS_PER_SEC - rng.randint(1, 40)))
+        for _ in range(rng.randint(2, 30)):
+            roll = rng.random()
+            if roll < 0.15:
+                await bench.cycle(step_req=(rng.choice([0, 1, -1]), rng.randint(0, NS_PER_SEC - 1)))
+            elif roll < 0.2:
+                await bench.cycle(set_req=(rng.randint(0, 1 << 40), NS_PER_SEC - rng.randint(1, 30)))
+            else:
+                await bench.cycle()
+
+
+@cocotb.test()
+async def pps_widths_and_gate(dut):
+    """Widths from 0 up, the gate opened and closed mid-pulse and between pulses, a restart while high."""
+    bench = PhcBench(dut)
+    await bench.start()
+    bench.pps_enable = 1
+    second = 1000
+    for width in (1, 2, 7, 250):
+        bench.clock_state, bench.pps_width = 1, width
+        await cross_second(bench, second, cycles=width + 300)
+        second += 1
+        assert bench.pulses[-1][1] - bench.pulses[-1][0] + 1 == width
+    count = len(bench.pulses)
+
+    # zero width, unsynchronized, holdover past its limit and a disabled output make no pulse
+    for state, enable, width in ((1, 1, 0), (0, 1, 20), (3, 1, 20), (1, 0, 20), (2, 0, 20)):
+        bench.clock_state, bench.pps_enable, bench.pps_width = state, enable, width
+        await cross_second(bench, second)
+        second += 1
+    assert len(bench.pulses) == count, "pulse with the gate closed"
+
+    # the gate closed mid-pulse by each of its inputs: the pulse completes
+    for state, enable in ((0, 1), (3, 1), (1, 0)):
+        bench.clock_state, bench.pps_enable, bench.pps_width = 1, 1, 80
+        await bench.cycle(set_req=(second, NS_PER_SEC - 60))
+        second += 1
+        await bench.run(40)
+        bench.clock_state, bench.pps_enable = state, enable
+        await bench.run(150)
+        assert bench.pulses[-1][1] - bench.pulses[-1][0] + 1 == 80
+    # the gate opened mid-second and in the very cycle before the edge
+    bench.clock_state, bench.pps_enable, bench.pps_width = 0, 1, 30
+    for lead in (5, 2, 1, 0):
+        bench.clock_state = 0
+        await bench.cycle(set_req=(second, NS_PER_SEC - 60))
+        second += 1
+        target = bench.cycles + 3 + 19 - lead
+        while bench.cycles < target:
+            await bench.cycle()
+        bench.clock_state = 2
+        await bench.run(60)
+    # a width change during a pulse applies to the next one
+    bench.clock_state, bench.pps_width = 1, 50
+    await bench.cycle(set_req=(second, NS_PER_SEC - 40))
+    second += 1
+    await bench.run(20)
+    bench.pps_width = 5
+    await bench.run(100)
+    # a new second while the pulse is high restarts its width
+    bench.pps_width = 400
+    await cross_second(bench, second, margin_ns=100, cycles=100)
+    await cross_second(bench, second + 1, margin_ns=100, cycles=600)
+    second += 2
+    assert bench.pulses[-1][1] - bench.pulses[-1][0] + 1 > 400, "pulse not restarted"
+    check_pulse_edges(bench, 0)
+
+
+@cocotb.test()
+async def pps_reset_mid_pulse(dut):
+    """A reset ends the pulse, and the next counted second makes a full one."""
+    bench = PhcBench(dut)
+    await bench.start()
+    bench.clock_state, bench.pps_enable, bench.pps_width = 1, 1, 100
+    await cross_second(bench, 3, cycles=340)
+    await bench.reset(3)
+    await bench.run(5)
+    await cross_second(bench, 4, cycles=450)
+    assert [end - start + 1 for start, end, _ in bench.pulses][-1] == 100
+    assert len(bench.pulses) == 2
+
+
+# -----------------------------------------------------------------------------
+# Event capture
+# -----------------------------------------------------------------------------
+def random_phase(rng):
+    """A delay in ps that never lands on a clock edge."""
+    while True:
+        delay = rng.randint(1, 3 * PERIOD_PS)
+        if delay % (PERIOD_PS // 2):
+            return delay
+
+
+async def pin_traffic(bench, rng, index, pulses, low_cycles=(2, 40), high_cycles=(2, 12)):
+    """Pulses on one input at random phases, each level held at least two cycles."""
+    for _ in range(pulses):
+        low = rng.randint(*low_cycles) * PERIOD_PS + random_phase(rng)
+        high = rng.randint(*high_cycles) * PERIOD_PS + random_phase(rng)
+        await bench.pulse_pin(index, low, high)
+
+
+async def run_until(bench, task, extra=12):
+    while not task.done():
+        await bench.cycle()
+    await bench.run(extra)
+
+
+@cocotb.test()
+async def capture_random_phase(dut):
+    """Edges at random phases on all three inputs, with pops at random, against the model."""
+    bench = PhcBench(dut)
+    await bench.start()
+    bench.pop_rate = 0.02
+    await bench.cycle(set_req=(12, NS_PER_SEC - 2000))
+    tasks = [cocotb.start_soon(pin_traffic(bench, random.Random(100 + index), index, 60)) for index in range(INPUTS)]
+    for task in tasks:
+        await run_until(bench, task, 0)
+    bench.pop_rate = 0.5
+    await bench.run(60)
+    assert bench.rises == 180 and bench.captured + bench.lost == 180, \
+        "%d edges, %d captured, %d lost" % (bench.rises, bench.captured, bench.lost)
+    assert bench.captured >= 60 and bench.lost > 0, "%d captured, %d lost" % (bench.captured, bench.lost)
+
+
+@cocotb.test()
+async def capture_full_and_overflow(dut):
+    """Four captures fill a FIFO, the fifth is lost, a pop and a capture in one cycle are both served."""
+    bench = PhcBench(dut)
+    await bench.start()
+    bench.addend = ppm_addend(-20)
+    rng = random.Random(78)
+    for index in range(INPUTS):
+        task = cocotb.start_soon(pin_traffic(bench, rng, index, 6, low_cycles=(3, 6), high_cycles=(2, 3)))
+        await run_until(bench, task)
+    assert [len(fifo.entries) for fifo in bench.fifos] == [4, 4, 4]
+    assert bench.lost == 6
+
+    # a pop in the cycle the capture is stored: both inputs 0 and 1 in the same cycle
+    for offset in range(-2, 3):
+        phase = random_phase(rng) % PERIOD_PS
+        await bench.cycle()
+        for index in (0, 1):
+            cocotb.start_soon(bench.pulse_pin(index, 2 * PERIOD_PS + phase, 3 * PERIOD_PS))
+        target = bench.cycles + 3 + offset
+        while bench.cycles < target:
+            await bench.cycle()
+        await bench.cycle(pops=0b011)
+        await bench.run(12)
+    # drain everything
+    bench.pop_rate = 1.0
+    await bench.run(10)
+    assert all(not fifo.entries for fifo in bench.fifos)
+
+
+@cocotb.test()
+async def capture_same_cycle_and_reset(dut):
+    """All three inputs in one cycle, a reset with entries queued, an input held high through reset."""
+    bench = PhcBench(dut)
+    await bench.start()
+    rng = random.Random(79)
+    for _ in range(3):
+        phase = random_phase(rng)
+        tasks = [cocotb.start_soon(bench.pulse_pin(index, phase + 7 * index, 4 * PERIOD_PS)) for index in range(INPUTS)]
+        for task in tasks:
+            await run_until(bench, task, 0)
+        await bench.run(8)
+    assert [len(fifo.entries) for fifo in bench.fifos] == [3, 3, 3]
+
+    # reset with entries queued, input 2 raised before reset and held through it
+    cocotb.start_soon(bench.pulse_pin(2, random_phase(rng), 40 * PERIOD_PS))
+    await bench.run(8)
+    assert len(bench.fifos[2].entries) == 4
+    await bench.reset(3)
+    await bench.run(45)
+    assert [len(fifo.entries) for fifo in bench.fifos] == [0, 0, 0]
+    # the first edges after reset are captured
+    tasks = [cocotb.start_soon(bench.pulse_pin(index, random_phase(rng), 3 * PERIOD_PS)) for index in range(INPUTS)]
+    for task in tasks:
+        await run_until(bench, task, 0)
+    await bench.run(8)
+    assert [len(fifo.entries) for fifo in bench.fifos] == [1, 1, 1]
