@@ -147,6 +147,16 @@ Cover point                          Event                                      
 ``c_irq_evict_cleared``              ``IRQ_STATUS`` bit 3 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupts``
 ``c_irq_tail_drop_raised``           ``IRQ_STATUS`` bit 4 set                                     ``tm_host_regs``    ``host_regs.test_interrupts``
 ``c_irq_tail_drop_cleared``          ``IRQ_STATUS`` bit 4 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupts``
+``c_irq_cap_ready_raised``           ``IRQ_STATUS`` bit 5 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_cap_ready_cleared``          ``IRQ_STATUS`` bit 5 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_cap_overflow_raised``        ``IRQ_STATUS`` bit 6 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_cap_overflow_cleared``       ``IRQ_STATUS`` bit 6 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_pd_fault_a_raised``          ``IRQ_STATUS`` bit 7 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_pd_fault_a_cleared``         ``IRQ_STATUS`` bit 7 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_pd_fault_b_raised``          ``IRQ_STATUS`` bit 8 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_pd_fault_b_cleared``         ``IRQ_STATUS`` bit 8 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_orphan_raised``              ``IRQ_STATUS`` bit 9 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_irq_orphan_cleared``             ``IRQ_STATUS`` bit 9 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ===================================  ===========================================================  ==================  =================================================
 
 4. Results

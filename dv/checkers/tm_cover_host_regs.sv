@@ -5,13 +5,13 @@
 module tm_cover_host_regs (
     input wire       clk,
     input wire       rst,
-    input wire [4:0] irq_status
+    input wire [9:0] irq_status
 );
 
-  reg [4:0] last_reg;
+  reg [9:0] last_reg;
 
   always @(posedge clk) begin
-    if (rst) last_reg <= 5'd0;
+    if (rst) last_reg <= 10'd0;
     else last_reg <= irq_status;
   end
 
@@ -45,6 +45,36 @@ module tm_cover_host_regs (
 
   c_irq_tail_drop_cleared :
   cover property (@(posedge clk) disable iff (rst) last_reg[4] && !irq_status[4]);
+
+  c_irq_cap_ready_raised :
+  cover property (@(posedge clk) disable iff (rst) !last_reg[5] && irq_status[5]);
+
+  c_irq_cap_ready_cleared :
+  cover property (@(posedge clk) disable iff (rst) last_reg[5] && !irq_status[5]);
+
+  c_irq_cap_overflow_raised :
+  cover property (@(posedge clk) disable iff (rst) !last_reg[6] && irq_status[6]);
+
+  c_irq_cap_overflow_cleared :
+  cover property (@(posedge clk) disable iff (rst) last_reg[6] && !irq_status[6]);
+
+  c_irq_pd_fault_a_raised :
+  cover property (@(posedge clk) disable iff (rst) !last_reg[7] && irq_status[7]);
+
+  c_irq_pd_fault_a_cleared :
+  cover property (@(posedge clk) disable iff (rst) last_reg[7] && !irq_status[7]);
+
+  c_irq_pd_fault_b_raised :
+  cover property (@(posedge clk) disable iff (rst) !last_reg[8] && irq_status[8]);
+
+  c_irq_pd_fault_b_cleared :
+  cover property (@(posedge clk) disable iff (rst) last_reg[8] && !irq_status[8]);
+
+  c_irq_orphan_raised :
+  cover property (@(posedge clk) disable iff (rst) !last_reg[9] && irq_status[9]);
+
+  c_irq_orphan_cleared :
+  cover property (@(posedge clk) disable iff (rst) last_reg[9] && !irq_status[9]);
 
 endmodule
 

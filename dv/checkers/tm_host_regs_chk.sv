@@ -19,9 +19,12 @@ module tm_host_regs_chk (
     input wire [31:0] s_axil_rdata,
     input wire [ 1:0] s_axil_rresp,
     input wire        irq,
-    input wire [ 4:0] irq_status_reg,
-    input wire [ 4:0] irq_enable_reg,
+    input wire [ 9:0] irq_status_reg,
+    input wire [ 9:0] irq_enable_reg,
     input wire [ 4:0] ts_count,
+    input wire [ 8:0] cap_count,
+    input wire [ 2:0] cap_pop,
+    input wire [ 1:0] pd_restart,
     input wire        write_fire,
     input wire        rd_issue
 );
@@ -103,6 +106,24 @@ module tm_host_regs_chk (
   a_ts_flag :
   assert property (@(posedge clk) disable iff (rst) ts_count != 0 |=> irq_status_reg[1]);
 
+  // ---------------------------------------------------------------------------
+  // Capture FIFOs and peer-delay restarts
+  // ---------------------------------------------------------------------------
+  a_cap_flag :
+  assert property (@(posedge clk) disable iff (rst) cap_count != 0 |=> irq_status_reg[5]);
+
+  a_cap_one_pop :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(cap_pop));
+
+  a_cap_pop_is_read :
+  assert property (@(posedge clk) disable iff (rst) cap_pop != 0 |-> $past(rd_issue, 2));
+
+  a_restart_one_cycle :
+  assert property (@(posedge clk) disable iff (rst) pd_restart != 0 |=> pd_restart == 0);
+
+  a_restart_is_write :
+  assert property (@(posedge clk) disable iff (rst) pd_restart != 0 |-> $past(write_fire));
+
 endmodule
 
 bind tm_host_regs tm_host_regs_chk u_chk (
@@ -125,6 +146,9 @@ bind tm_host_regs tm_host_regs_chk u_chk (
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
     .ts_count      (ts_count),
+    .cap_count     (cap_count),
+    .cap_pop       (cap_pop),
+    .pd_restart    (pd_restart),
     .write_fire    (write_fire),
     .rd_issue      (rd_issue)
 );

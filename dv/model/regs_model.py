@@ -3,7 +3,7 @@
 # =============================================================================
 """Register map of the interface specification, section 4, as seen from the
 AXI4-Lite port: reset values, field masks, access types, the counter latch,
-the interrupt status and the transmit timestamp FIFO."""
+the interrupt status, the transmit timestamp FIFO and the capture FIFOs."""
 
 from collections import deque
 
@@ -15,6 +15,11 @@ CLASSES = 8
 PORT_COUNTERS = 14
 TS_DEPTH = 16
 NCELL = 2048
+RING_PORTS = 2
+CAPTURE_INPUTS = 3
+CAPTURE_DEPTH = 4
+PD_COUNTERS = 6
+VERSION_VALUE = 0x00020000
 
 # read-write registers: offset -> (mask, reset)
 RW = {
@@ -29,13 +34,29 @@ RW = {
     0x0184: (0xFFFFFFFF, 0x00000000),  # PHY_TX_LAT_A
     0x0190: (0xFFFFFFFF, 0x00000000),  # PHY_RX_LAT_B
     0x0194: (0xFFFFFFFF, 0x00000000),  # PHY_TX_LAT_B
+    0x0188: (0xFFFFFFFF, 0x00000000),  # ASYM_A
+    0x0198: (0xFFFFFFFF, 0x00000000),  # ASYM_B
     0x0204: (0x0000FFFF, 0x00000000),  # PHC_SEC_HI
     0x0208: (0xFFFFFFFF, 0x00000000),  # PHC_SEC_LO
     0x020C: (0xFFFFFFFF, 0x00000000),  # PHC_NS
     0x0230: (0x000000FF, 0x00000003),  # PHC_ADDEND_NS
     0x0234: (0xFFFFFFFF, 0x33333333),  # PHC_ADDEND_FRAC
-    0x0304: (0x0000001F, 0x00000000),  # IRQ_ENABLE
+    0x0240: (0x00000003, 0x00000000),  # CLOCK_STATE
+    0x0244: (0x00000001, 0x00000000),  # PPS_CTRL
+    0x0248: (0x0FFFFFFF, 0x01DCD650),  # PPS_WIDTH
+    0x0250: (0xFFFFFFFF, 0x00000000),  # CLOCK_ID_HI
+    0x0254: (0xFFFFFFFF, 0x00000000),  # CLOCK_ID_LO
+    0x0258: (0x00FF0FFF, 0x00000000),  # PTP_CFG
+    0x0304: (0x000003FF, 0x00000000),  # IRQ_ENABLE
+    0x0400: (0x00000001, 0x00000000),  # TC_CTRL
+    0x0404: (0x0000FFFF, 0x00000400),  # TC_AGE
 }
+for _p in range(RING_PORTS):
+    RW[0x0500 + 0x40 * _p] = (0x00000F07, 0x00000000)  # PD_CTRL
+    RW[0x0504 + 0x40 * _p] = (0xFFFFFFFF, 0x12A05F20)  # PD_INTERVAL
+    RW[0x0508 + 0x40 * _p] = (0xFFFFFFFF, 0x03E80000)  # PD_MAX_DELAY
+    RW[0x050C + 0x40 * _p] = (0xFFFFFFFF, 0xFFF00000)  # PD_MIN_DELAY
+    RW[0x0510 + 0x40 * _p] = (0x000000FF, 0x00000003)  # PD_LOSS_LIMIT
 for _n in range(4):
     RW[0x0040 + 8 * _n] = (0xFFFFFFFF, 0)  # HOST_ADDR_LO
     RW[0x0044 + 8 * _n] = (0x8000FFFF, 0)  # HOST_ADDR_HI
@@ -65,6 +86,23 @@ IRQ_TS_READY = 1 << 1
 IRQ_TS_OVERFLOW = 1 << 2
 IRQ_EVICT = 1 << 3
 IRQ_TAIL_DROP = 1 << 4
+IRQ_CAP_READY = 1 << 5
+IRQ_CAP_OVERFLOW = 1 << 6
+IRQ_PD_FAULT = (1 << 7, 1 << 8)
+IRQ_ORPHAN = 1 << 9
+IRQ_MASK = 0x3FF
+
+PHY_LAT_OFFSETS = ((0x0180, 0x0184, 0x0188), (0x0190, 0x0194, 0x0198))
+
+
+def evt_offset(index, field):
+    """Capture input index: field 0 INFO, 1 SEC_HI, 2 SEC_LO, 3 NS, 4 FRAC."""
+    return 0x0260 + 0x20 * index + 4 * field
+
+
+def pd_offset(port, field):
+    """Ring port p: field 5 PD_STATUS, 6 PD_DELAY, 7 PD_NRR (0 to 4 read-write)."""
+    return 0x0500 + 0x40 * port + 4 * field
 
 MASK48 = (1 << 48) - 1
 
@@ -84,6 +122,25 @@ def drop_counter_offset(egress, cls):
 EVICT_OFFSET = 0x1600
 ORPHAN_OFFSET = 0x1608
 
+# peer-delay counters of section 4.14, in index order
+PD_COUNTER_NAMES = ["PD_LOST", "PD_DOUBLE", "PD_BOUND", "PD_BUSY", "PD_RESTART", "PD_ANSWERED"]
+
+
+def orphan_offset(egress):
+    return 0x1608 + 0x10 * egress
+
+
+def replace_offset(egress):
+    return 0x1610 + 0x10 * egress
+
+
+def evt_overflow_offset(index):
+    return 0x1640 + 8 * index
+
+
+def pd_counter_offset(port, index):
+    return 0x1700 + 0x40 * port + 8 * index
+
 
 def counter_offsets():
     """Low-half offsets of every counter, keyed by a readable name."""
@@ -95,7 +152,14 @@ def counter_offsets():
         for cls in range(CLASSES):
             result["DROP_%d_%d" % (egress, cls)] = drop_counter_offset(egress, cls)
     result["EVICT"] = EVICT_OFFSET
-    result["ORPHAN"] = ORPHAN_OFFSET
+    for egress in range(RING_PORTS):
+        result["ORPHAN_%d" % egress] = orphan_offset(egress)
+        result["REPLACE_%d" % egress] = replace_offset(egress)
+    for index in range(CAPTURE_INPUTS):
+        result["EVT_OVF_%d" % index] = evt_overflow_offset(index)
+    for port in range(RING_PORTS):
+        for index, name in enumerate(PD_COUNTER_NAMES):
+            result["%s_%d" % (name, port)] = pd_counter_offset(port, index)
     return result
 
 
@@ -130,19 +194,29 @@ class RegsModel:
         self.phc_commands = []
         self.free_cells = 0
         self.fewest_free = 0
+        self.captures = [deque() for _ in range(CAPTURE_INPUTS)]
+        self.pd_status = [0] * RING_PORTS
+        self.pd_delay = [0] * RING_PORTS
+        self.pd_nrr = [0] * RING_PORTS
+        self.pd_restarts = [0] * RING_PORTS
 
     # -- accesses ------------------------------------------------------------
     def write(self, address, data, strb=0xF):
         address &= 0xFFFC
         mask = strobe_mask(strb)
+        for port in range(RING_PORTS):
+            if address in PHY_LAT_OFFSETS[port]:
+                self.pd_restarts[port] += 1
         if address in RW:
             field_mask, _ = RW[address]
             old = self.regs[address]
             self.regs[address] = ((old & ~mask) | (data & mask)) & field_mask
         elif address == IRQ_STATUS:
-            self.irq_status &= ~(data & mask & 0x1F)
+            self.irq_status &= ~(data & mask & IRQ_MASK)
             if self.fifo:
                 self.irq_status |= IRQ_TS_READY
+            if any(self.captures):
+                self.irq_status |= IRQ_CAP_READY
         elif address == PHC_CMD and strb & 1:
             self.phc_commands.append(data & 0x7)
 
@@ -153,7 +227,7 @@ class RegsModel:
         if address == ID:
             return 0x544D4852
         if address == VERSION:
-            return 0x00010000
+            return VERSION_VALUE
         if address == STATUS:
             return self.init_done
         if address == BUF_FREE:
@@ -182,6 +256,24 @@ class RegsModel:
                 return nanoseconds
             self.fifo.popleft()
             return fraction
+        if 0x0260 <= address < 0x0260 + 0x20 * CAPTURE_INPUTS and (address - 0x0260) % 0x20 <= 0x10:
+            index, field = (address - 0x0260) // 0x20, (address - 0x0260) % 0x20 // 4
+            entries = self.captures[index]
+            if field == 0:
+                return (int(bool(entries)) << 31) | len(entries)
+            if not entries:
+                return 0
+            seconds, nanoseconds, fraction = time_fields(entries[0])
+            if field == 4:
+                entries.popleft()
+            return (0, seconds >> 32, seconds & 0xFFFFFFFF, nanoseconds, fraction)[field]
+        for port in range(RING_PORTS):
+            if address == pd_offset(port, 5):
+                return self.pd_status[port]
+            if address == pd_offset(port, 6):
+                return self.pd_delay[port]
+            if address == pd_offset(port, 7):
+                return self.pd_nrr[port]
         if address in self.counters:
             value = self.counters[address]
             self.latched[address] = value >> 32
@@ -228,6 +320,31 @@ class RegsModel:
     def latch(self, time):
         self.latch_time = time
 
+    def capture(self, index, time):
+        """An edge on capture input index; a full FIFO loses it."""
+        if len(self.captures[index]) >= CAPTURE_DEPTH:
+            self.capture_overflow(index)
+            return
+        self.captures[index].append(time)
+        self.irq_status |= IRQ_CAP_READY
+
+    def capture_overflow(self, index):
+        self.count(evt_overflow_offset(index))
+        self.irq_status |= IRQ_CAP_OVERFLOW
+
+    def orphan(self, egress):
+        self.count(orphan_offset(egress))
+        self.irq_status |= IRQ_ORPHAN
+
+    def replace(self, egress):
+        self.count(replace_offset(egress))
+
+    def pd_event(self, port, index):
+        """Peer-delay counter index of ring port p; all but answered are faults."""
+        self.count(pd_counter_offset(port, index))
+        if PD_COUNTER_NAMES[index] != "PD_ANSWERED":
+            self.irq_status |= IRQ_PD_FAULT[port]
+
     # -- configuration views -------------------------------------------------
     def own_mac(self):
         return (self.regs[0x0014] << 32) | self.regs[0x0010]
@@ -246,6 +363,8 @@ class RegsModel:
     def defined_offsets(self):
         offsets = set(RW) | {ID, VERSION, STATUS, BUF_FREE, IRQ_STATUS, TS_COUNT, TS_INFO, TS_SEC_HI, TS_SEC_LO, TS_NS}
         offsets |= set(PHC_LATCH)
+        offsets |= {evt_offset(index, field) for index in range(CAPTURE_INPUTS) for field in range(4)}
+        offsets |= {pd_offset(port, field) for port in range(RING_PORTS) for field in (5, 6, 7)}
         for offset in self.counters:
             offsets |= {offset, offset + 4}
         return sorted(offsets)

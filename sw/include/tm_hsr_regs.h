@@ -24,7 +24,7 @@
 #define TM_REG_BUF_FREE             0x0028u
 
 #define TM_ID_VALUE                 0x544D4852u
-#define TM_VERSION_VALUE            0x00010000u
+#define TM_VERSION_VALUE            0x00020000u
 
 #define TM_STATUS_INIT_DONE_SHIFT   0
 #define TM_STATUS_INIT_DONE_MASK    0x00000001u
@@ -144,6 +144,48 @@
 #define TM_PHC_ADDEND_FRAC_RESET    0x33333333u
 
 /* -----------------------------------------------------------------------------
+ * Clock state, PPS output and PTP identity
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_CLOCK_STATE          0x0240u
+#define TM_REG_PPS_CTRL             0x0244u
+#define TM_REG_PPS_WIDTH            0x0248u
+#define TM_REG_CLOCK_ID_HI          0x0250u
+#define TM_REG_CLOCK_ID_LO          0x0254u
+#define TM_REG_PTP_CFG              0x0258u
+
+#define TM_CLOCK_STATE_MASK         0x00000003u
+#define TM_CLOCK_UNSYNCHRONIZED     0u
+#define TM_CLOCK_LOCKED             1u
+#define TM_CLOCK_HOLDOVER           2u
+#define TM_CLOCK_HOLDOVER_EXPIRED   3u
+#define TM_PPS_CTRL_ENABLE          0x00000001u
+#define TM_PPS_WIDTH_MASK           0x0FFFFFFFu
+#define TM_PPS_WIDTH_RESET          0x01DCD650u
+#define TM_PTP_CFG_DOMAIN_SHIFT     0
+#define TM_PTP_CFG_DOMAIN_MASK      0x000000FFu
+#define TM_PTP_CFG_SDO_SHIFT        8
+#define TM_PTP_CFG_SDO_MASK         0x00000F00u
+#define TM_PTP_CFG_LOG_INTERVAL_SHIFT 16
+#define TM_PTP_CFG_LOG_INTERVAL_MASK 0x00FF0000u
+
+/* -----------------------------------------------------------------------------
+ * Event capture, input i: 0 event_in[0], 1 event_in[1], 2 pps_in.
+ * An EVT_FRAC read removes the head entry.
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_EVT_INFO(i)          (0x0260u + 0x20u * (i))
+#define TM_REG_EVT_SEC_HI(i)        (0x0264u + 0x20u * (i))
+#define TM_REG_EVT_SEC_LO(i)        (0x0268u + 0x20u * (i))
+#define TM_REG_EVT_NS(i)            (0x026Cu + 0x20u * (i))
+#define TM_REG_EVT_FRAC(i)          (0x0270u + 0x20u * (i))
+
+#define TM_EVT_INPUTS               3u
+#define TM_EVT_DEPTH                4u
+#define TM_EVT_INFO_COUNT_SHIFT     0
+#define TM_EVT_INFO_COUNT_MASK      0x00000007u
+#define TM_EVT_INFO_VALID_SHIFT     31
+#define TM_EVT_INFO_VALID_MASK      0x80000000u
+
+/* -----------------------------------------------------------------------------
  * Interrupts
  * ----------------------------------------------------------------------------- */
 #define TM_REG_IRQ_STATUS           0x0300u
@@ -154,7 +196,12 @@
 #define TM_IRQ_TS_OVERFLOW          0x00000004u
 #define TM_IRQ_EVICT                0x00000008u
 #define TM_IRQ_TAIL_DROP            0x00000010u
-#define TM_IRQ_MASK                 0x0000001Fu
+#define TM_IRQ_CAP_READY            0x00000020u
+#define TM_IRQ_CAP_OVERFLOW         0x00000040u
+#define TM_IRQ_PD_FAULT_A           0x00000080u
+#define TM_IRQ_PD_FAULT_B           0x00000100u
+#define TM_IRQ_ORPHAN               0x00000200u
+#define TM_IRQ_MASK                 0x000003FFu
 
 /* -----------------------------------------------------------------------------
  * Transmit timestamp FIFO, a TS_FRAC read removes the head entry
@@ -176,6 +223,42 @@
 #define TM_TS_INFO_VALID_MASK       0x80000000u
 
 /* -----------------------------------------------------------------------------
+ * Transparent clock
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_TC_CTRL              0x0400u
+#define TM_REG_TC_AGE               0x0404u
+
+#define TM_TC_CTRL_ENABLE           0x00000001u
+#define TM_TC_AGE_MASK              0x0000FFFFu
+#define TM_TC_AGE_RESET             0x00000400u
+
+/* -----------------------------------------------------------------------------
+ * Peer delay, ring port p (0 A, 1 B)
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_PD_CTRL(p)           (0x0500u + 0x40u * (p))
+#define TM_REG_PD_INTERVAL(p)       (0x0504u + 0x40u * (p))
+#define TM_REG_PD_MAX_DELAY(p)      (0x0508u + 0x40u * (p))
+#define TM_REG_PD_MIN_DELAY(p)      (0x050Cu + 0x40u * (p))
+#define TM_REG_PD_LOSS_LIMIT(p)     (0x0510u + 0x40u * (p))
+#define TM_REG_PD_STATUS(p)         (0x0514u + 0x40u * (p))
+#define TM_REG_PD_DELAY(p)          (0x0518u + 0x40u * (p))
+#define TM_REG_PD_NRR(p)            (0x051Cu + 0x40u * (p))
+
+#define TM_PD_CTRL_RESP_EN          0x00000001u
+#define TM_PD_CTRL_INIT_EN          0x00000002u
+#define TM_PD_CTRL_ONE_STEP         0x00000004u
+#define TM_PD_CTRL_DEPTH_SHIFT      8
+#define TM_PD_CTRL_DEPTH_MASK       0x00000F00u
+#define TM_PD_INTERVAL_RESET        0x12A05F20u
+#define TM_PD_MAX_DELAY_RESET       0x03E80000u
+#define TM_PD_MIN_DELAY_RESET       0xFFF00000u
+#define TM_PD_LOSS_LIMIT_MASK       0x000000FFu
+#define TM_PD_LOSS_LIMIT_RESET      0x00000003u
+#define TM_PD_STATUS_DELAY_VALID    0x00000001u
+#define TM_PD_STATUS_NRR_VALID      0x00000002u
+#define TM_PD_STATUS_PENDING        0x00000004u
+
+/* -----------------------------------------------------------------------------
  * Counters, 48 bits: read LO first, which latches HI
  * ----------------------------------------------------------------------------- */
 #define TM_REG_CNT_LO(p, k)         (0x1000u + 0x80u * (p) + 8u * (k))
@@ -184,8 +267,14 @@
 #define TM_REG_DROP_HI(e, c)        (0x1404u + 0x40u * (e) + 8u * (c))
 #define TM_REG_EVICT_LO             0x1600u
 #define TM_REG_EVICT_HI             0x1604u
-#define TM_REG_ORPHAN_LO            0x1608u
-#define TM_REG_ORPHAN_HI            0x160Cu
+#define TM_REG_ORPHAN_LO(e)         (0x1608u + 0x10u * (e))
+#define TM_REG_ORPHAN_HI(e)         (0x160Cu + 0x10u * (e))
+#define TM_REG_REPLACE_LO(e)        (0x1610u + 0x10u * (e))
+#define TM_REG_REPLACE_HI(e)        (0x1614u + 0x10u * (e))
+#define TM_REG_EVT_OVF_LO(i)        (0x1640u + 8u * (i))
+#define TM_REG_EVT_OVF_HI(i)        (0x1644u + 8u * (i))
+#define TM_REG_PD_CNT_LO(p, k)      (0x1700u + 0x40u * (p) + 8u * (k))
+#define TM_REG_PD_CNT_HI(p, k)      (0x1704u + 0x40u * (p) + 8u * (k))
 #define TM_CNT_HI_MASK              0x0000FFFFu
 
 #define TM_CNT_TX                   0u
@@ -203,6 +292,14 @@
 #define TM_CNT_SUPPRESSED           12u
 #define TM_CNT_LENGTH_ERROR         13u
 #define TM_CNT_PER_PORT             14u
+
+#define TM_CNT_PD_LOST              0u
+#define TM_CNT_PD_DOUBLE            1u
+#define TM_CNT_PD_BOUND             2u
+#define TM_CNT_PD_BUSY              3u
+#define TM_CNT_PD_RESTART           4u
+#define TM_CNT_PD_ANSWERED          5u
+#define TM_PD_CNT_PER_PORT          6u
 
 /* -----------------------------------------------------------------------------
  * Ports and host sideband

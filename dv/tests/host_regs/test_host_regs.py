@@ -18,6 +18,7 @@ PORT_COUNTERS = 14
 BUF_FREE = 0x0028
 N_PORT_EVENTS = rm.PORTS * PORT_COUNTERS
 N_DROP_EVENTS = rm.PORTS * rm.CLASSES
+N_PD_EVENTS = rm.RING_PORTS * rm.PD_COUNTERS
 
 
 # -----------------------------------------------------------------------------
@@ -58,6 +59,16 @@ def idle_inputs(dut):
     dut.ev_tail_drop.value = 0
     dut.ev_evict.value = 0
     dut.ev_orphan.value = 0
+    dut.ev_replace.value = 0
+    dut.ev_pd.value = 0
+    dut.ev_cap_overflow.value = 0
+    dut.cap_count.value = 0
+    dut.cap_head.value = 0
+    dut.pd_delay.value = 0
+    dut.pd_nrr.value = 0
+    dut.pd_delay_valid.value = 0
+    dut.pd_nrr_valid.value = 0
+    dut.pd_pending.value = 0
 
 
 def axil_idle(dut):
@@ -112,6 +123,7 @@ async def compare_map(axil, model, offsets):
 
 def undefined_offsets(rng, model, count):
     defined = set(model.defined_offsets()) | {rm.PHC_CMD, rm.TS_FRAC}
+    defined |= {rm.evt_offset(index, 4) for index in range(rm.CAPTURE_INPUTS)}
     result = []
     while len(result) < count:
         offset = rng.randrange(0x2000) & ~3
@@ -144,11 +156,17 @@ class EventDriver:
             port_bits = self._bits(N_PORT_EVENTS)
             drop_bits = self._bits(N_DROP_EVENTS)
             evict = int(self.rng.random() < self.density)
-            orphan = int(self.rng.random() < self.density)
+            orphan = self._bits(rm.RING_PORTS)
+            replace = self._bits(rm.RING_PORTS)
+            pd_bits = self._bits(N_PD_EVENTS)
+            overflow = self._bits(rm.CAPTURE_INPUTS)
             dut.ev_port.value = port_bits
             dut.ev_tail_drop.value = drop_bits
             dut.ev_evict.value = evict
             dut.ev_orphan.value = orphan
+            dut.ev_replace.value = replace
+            dut.ev_pd.value = pd_bits
+            dut.ev_cap_overflow.value = overflow
             await RisingEdge(dut.clk)
             for port in range(rm.PORTS):
                 for index in range(PORT_COUNTERS):
@@ -160,13 +178,26 @@ class EventDriver:
                         self.model.tail_drop(egress, cls)
             if evict:
                 self.model.evict()
-            if orphan:
-                self.model.count(rm.ORPHAN_OFFSET)
+            for egress in range(rm.RING_PORTS):
+                if orphan >> egress & 1:
+                    self.model.orphan(egress)
+                if replace >> egress & 1:
+                    self.model.replace(egress)
+            for port in range(rm.RING_PORTS):
+                for index in range(rm.PD_COUNTERS):
+                    if pd_bits >> (rm.PD_COUNTERS * port + index) & 1:
+                        self.model.pd_event(port, index)
+            for index in range(rm.CAPTURE_INPUTS):
+                if overflow >> index & 1:
+                    self.model.capture_overflow(index)
             cycle += 1
         dut.ev_port.value = 0
         dut.ev_tail_drop.value = 0
         dut.ev_evict.value = 0
         dut.ev_orphan.value = 0
+        dut.ev_replace.value = 0
+        dut.ev_pd.value = 0
+        dut.ev_cap_overflow.value = 0
 
 
 # -----------------------------------------------------------------------------
@@ -532,6 +563,32 @@ async def test_config_outputs(dut):
     tx = int(dut.cfg_phy_tx_lat.value)
     assert rx == model.regs[0x0180] | (model.regs[0x0190] << 32)
     assert tx == model.regs[0x0184] | (model.regs[0x0194] << 32)
+    check_ptp_outputs(dut, model)
+
+
+def check_ptp_outputs(dut, model):
+    """Clock, PPS, identity, transparent-clock and peer-delay outputs, section 7 of the datasheet."""
+    regs = model.regs
+    assert int(dut.cfg_clock_state.value) == regs[0x0240]
+    assert int(dut.cfg_pps_enable.value) == regs[0x0244]
+    assert int(dut.cfg_pps_width.value) == regs[0x0248]
+    assert int(dut.cfg_clock_id.value) == (regs[0x0250] << 32) | regs[0x0254]
+    assert int(dut.cfg_ptp_domain.value) == regs[0x0258] & 0xFF
+    assert int(dut.cfg_ptp_sdo.value) == (regs[0x0258] >> 8) & 0xF
+    assert int(dut.cfg_ptp_log_interval.value) == (regs[0x0258] >> 16) & 0xFF
+    assert int(dut.cfg_tc_enable.value) == regs[0x0400]
+    assert int(dut.cfg_tc_age.value) == regs[0x0404]
+    assert int(dut.cfg_asym.value) == regs[0x0188] | (regs[0x0198] << 32)
+    for port in range(rm.RING_PORTS):
+        ctrl = regs[0x0500 + 0x40 * port]
+        assert int(dut.cfg_pd_resp_enable.value) >> port & 1 == ctrl & 1
+        assert int(dut.cfg_pd_init_enable.value) >> port & 1 == ctrl >> 1 & 1
+        assert int(dut.cfg_pd_one_step.value) >> port & 1 == ctrl >> 2 & 1
+        assert int(dut.cfg_pd_avg_depth.value) >> (4 * port) & 0xF == ctrl >> 8 & 0xF
+        for name, field in (("cfg_pd_interval", 1), ("cfg_pd_max_delay", 2), ("cfg_pd_min_delay", 3)):
+            got = int(getattr(dut, name).value) >> (32 * port) & 0xFFFFFFFF
+            assert got == regs[0x0500 + 0x40 * port + 4 * field], "%s port %d" % (name, port)
+        assert int(dut.cfg_pd_loss_limit.value) >> (8 * port) & 0xFF == regs[0x0510 + 0x40 * port]
 
 
 @cocotb.test()
@@ -700,7 +757,21 @@ async def test_c_header(dut):
         ("PHC_LATCH_SEC_HI", rm.PHC_LATCH[0]), ("PHC_LATCH_FRAC", rm.PHC_LATCH[3]),
         ("PHC_ADDEND_NS", 0x0230), ("PHC_ADDEND_FRAC", 0x0234), ("IRQ_STATUS", rm.IRQ_STATUS),
         ("IRQ_ENABLE", 0x0304), ("TS_COUNT", rm.TS_COUNT), ("TS_INFO", rm.TS_INFO), ("TS_FRAC", rm.TS_FRAC),
-        ("EVICT_LO", rm.EVICT_OFFSET), ("ORPHAN_LO", rm.ORPHAN_OFFSET), ("BUF_FREE", BUF_FREE))]
+        ("EVICT_LO", rm.EVICT_OFFSET), ("BUF_FREE", BUF_FREE), ("ASYM_A", 0x0188), ("ASYM_B", 0x0198),
+        ("CLOCK_STATE", 0x0240), ("PPS_CTRL", 0x0244), ("PPS_WIDTH", 0x0248), ("CLOCK_ID_HI", 0x0250),
+        ("CLOCK_ID_LO", 0x0254), ("PTP_CFG", 0x0258), ("TC_CTRL", 0x0400), ("TC_AGE", 0x0404))]
+    for egress in range(rm.RING_PORTS):
+        checks.append(("TM_REG_ORPHAN_LO(%d)" % egress, rm.orphan_offset(egress)))
+        checks.append(("TM_REG_REPLACE_LO(%d)" % egress, rm.replace_offset(egress)))
+        for counter in range(rm.PD_COUNTERS):
+            checks.append(("TM_REG_PD_CNT_LO(%d, %d)" % (egress, counter), rm.pd_counter_offset(egress, counter)))
+        for field, name in enumerate(("PD_CTRL", "PD_INTERVAL", "PD_MAX_DELAY", "PD_MIN_DELAY", "PD_LOSS_LIMIT",
+                                      "PD_STATUS", "PD_DELAY", "PD_NRR")):
+            checks.append(("TM_REG_%s(%d)" % (name, egress), rm.pd_offset(egress, field)))
+    for index in range(rm.CAPTURE_INPUTS):
+        checks.append(("TM_REG_EVT_OVF_LO(%d)" % index, rm.evt_overflow_offset(index)))
+        for field, name in enumerate(("EVT_INFO", "EVT_SEC_HI", "EVT_SEC_LO", "EVT_NS", "EVT_FRAC")):
+            checks.append(("TM_REG_%s(%d)" % (name, index), rm.evt_offset(index, field)))
     for index in range(4):
         checks.append(("TM_REG_HOST_ADDR_HI(%d)" % index, 0x0044 + 8 * index))
         checks.append(("TM_REG_PCP_MAP(%d)" % index, 0x0060 + 4 * index))
@@ -714,8 +785,24 @@ async def test_c_header(dut):
     for name, (mask, reset) in (("MAX_LEN", rm.RW[0x0018]), ("AGING", rm.RW[0x001C]),
                                 ("SUPPRESS_AGE", rm.RW[0x0020]), ("SPECIAL_CLASS", rm.RW[0x0024]),
                                 ("PCP_MAP", rm.RW[0x0060]), ("STRICT", rm.RW[0x0070]),
-                                ("QUANTUM", rm.RW[0x0080])):
+                                ("QUANTUM", rm.RW[0x0080]), ("PPS_WIDTH", rm.RW[0x0248]),
+                                ("TC_AGE", rm.RW[0x0404]), ("PD_INTERVAL", rm.RW[0x0504]),
+                                ("PD_MAX_DELAY", rm.RW[0x0508]), ("PD_MIN_DELAY", rm.RW[0x050C]),
+                                ("PD_LOSS_LIMIT", rm.RW[0x0510])):
         checks.append(("TM_%s_RESET" % name, reset))
+    checks += [("TM_CLOCK_STATE_MASK", rm.RW[0x0240][0]), ("TM_PPS_CTRL_ENABLE", rm.RW[0x0244][0]),
+               ("TM_PPS_WIDTH_MASK", rm.RW[0x0248][0]), ("TM_TC_CTRL_ENABLE", rm.RW[0x0400][0]),
+               ("TM_TC_AGE_MASK", rm.RW[0x0404][0]),
+               ("TM_PTP_CFG_DOMAIN_MASK | TM_PTP_CFG_SDO_MASK | TM_PTP_CFG_LOG_INTERVAL_MASK", rm.RW[0x0258][0]),
+               ("TM_PD_CTRL_RESP_EN | TM_PD_CTRL_INIT_EN | TM_PD_CTRL_ONE_STEP | TM_PD_CTRL_DEPTH_MASK",
+                rm.RW[0x0500][0]),
+               ("TM_PD_LOSS_LIMIT_MASK", rm.RW[0x0510][0]),
+               ("TM_IRQ_CAP_READY", rm.IRQ_CAP_READY), ("TM_IRQ_CAP_OVERFLOW", rm.IRQ_CAP_OVERFLOW),
+               ("TM_IRQ_PD_FAULT_A", rm.IRQ_PD_FAULT[0]), ("TM_IRQ_PD_FAULT_B", rm.IRQ_PD_FAULT[1]),
+               ("TM_IRQ_ORPHAN", rm.IRQ_ORPHAN), ("TM_EVT_DEPTH", rm.CAPTURE_DEPTH),
+               ("TM_PD_CNT_PER_PORT", rm.PD_COUNTERS)]
+    for index, name in enumerate(rm.PD_COUNTER_NAMES):
+        checks.append(("TM_CNT_%s" % name, index))
     checks += [("TM_QUEUE_RESET", rm.RW[0x0100][1]), ("TM_QUEUE_TOP_CLASS_RESET", rm.RW[0x011C][1]),
                ("TM_PHC_ADDEND_NS_RESET", rm.RW[0x0230][1]), ("TM_PHC_ADDEND_FRAC_RESET", rm.RW[0x0234][1]),
                ("TM_HOST_ADDR_HI_VALID_MASK | TM_HOST_ADDR_HI_MAC_MASK", rm.RW[0x0044][0]),
@@ -724,9 +811,9 @@ async def test_c_header(dut):
                 "TM_CTRL_HOST_EN_MASK | TM_CTRL_MODE_MASK", rm.RW[0x000C][0]),
                ("TM_PCP_MAP_CLASS_MASK(7) | TM_PCP_MAP_DEFAULT_MASK", 0x07E00000),
                ("TM_SPECIAL_CLASS_PTP_MASK | TM_SPECIAL_CLASS_SUP_MASK", rm.RW[0x0024][0]),
-               ("TM_IRQ_MASK", 0x1F), ("TM_BUF_FREE_NOW_MASK", 0x00000FFF), ("TM_BUF_FREE_LOW_MASK", 0x0FFF0000),
+               ("TM_IRQ_MASK", rm.IRQ_MASK), ("TM_BUF_FREE_NOW_MASK", 0x00000FFF), ("TM_BUF_FREE_LOW_MASK", 0x0FFF0000),
                ("TM_BUF_FREE_LOW_SHIFT", 16), ("TM_CNT_LENGTH_ERROR", LENGTH_ERROR),
-               ("TM_CNT_PER_PORT", PORT_COUNTERS), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", 0x00010000)]
+               ("TM_CNT_PER_PORT", PORT_COUNTERS), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", rm.VERSION_VALUE)]
     source = os.path.join(build, "header_check.c")
     binary = os.path.join(build, "header_check")
     with open(source, "w") as handle:
