@@ -121,7 +121,7 @@ async def test_registers_after_reset(dut):
     bench = Bench(dut)
     await bench.reset()
     assert await bench.read(rm.ID) == 0x544D4852
-    assert await bench.read(rm.VERSION) == 0x00010000
+    assert await bench.read(rm.VERSION) == rm.VERSION_VALUE
     await bench.wait_init()
     status = await bench.read(rm.IRQ_STATUS)
     assert status & rm.IRQ_INIT, "init-done interrupt bit not set (%02X)" % status
