@@ -11,9 +11,15 @@ Host register block
 
 ``tm_host_regs`` is the AXI4-Lite slave of the block. It holds the
 configuration registers of the interface specification, section 4, drives
-them to the units as packed configuration buses, and contains three
-sub-blocks: the counter file (``tm_host_counters``), the transmit timestamp
-FIFO (``tm_host_ts_fifo``) and the interrupt logic. The register map, reset
+them to the units as packed configuration buses, and contains the interrupt
+logic and three sub-blocks: the counter file (``tm_host_counters``), the
+transmit timestamp FIFO (``tm_host_ts_fifo``) and the timing register block
+(``tm_host_ptp_regs``). The timing block holds the PHC access registers, the
+clock state, PPS and identity registers, the capture read ports, the
+transparent-clock registers, and the asymmetry and peer-delay registers of
+both ring ports. It decodes the write that the slave issues, and it returns
+read data combinationally for the address of the read stage, which the
+slave selects when no register of its own matches. The register map, reset
 values and access types are those of the interface specification and of the
 C header ``sw/include/tm_hsr_regs.h``, which the host register tests compare
 against the register model.
@@ -46,13 +52,23 @@ strobes given.
 3. Counters
 ===========
 
-The 90 counters (14 per port, 32 tail-drop counters, evictions and orphan
-Follow_Ups) live in a 128 x 64 one-read one-write register file behind
-``tm_ram_1r1w``. Each word holds the 48-bit count and the 16-bit high half
-latched by the last ``CNT_LO`` read of that counter, so every counter has its
-own latch. The counter index is 14p + k for port counters, which is also the
-bit of ``ev_port`` that counts them, 56 + 8e + c for tail drops, 88 for
-evictions and 89 for orphans.
+The 108 counters of the map live in a 128 x 64 one-read one-write register
+file behind ``tm_ram_1r1w``. Each word holds the 48-bit count and the 16-bit
+high half latched by the last ``CNT_LO`` read of that counter, so every
+counter has its own latch. The counter indices, which are also the bits of
+the event vector of the file, are listed below.
+
+============  ==============================  =============================
+Index         Counter                         Event input
+============  ==============================  =============================
+14p + k       port p, counter k               ``ev_port`` bit 14p + k
+56 + 8e + c   tail drops, egress e, class c   ``ev_tail_drop`` bit 8e + c
+88            evictions                       ``ev_evict``
+89 + 2e       orphans, ring egress e          ``ev_orphan`` bit e
+90 + 2e       replacements, ring egress e     ``ev_replace`` bit e
+93 + i        capture overflow, input i       ``ev_cap_overflow`` bit i
+96 + 6p + k   peer delay, ring port p, k      ``ev_pd`` bit 6p + k
+============  ==============================  =============================
 
 Each counter has an 8-bit pending register in flops that adds its events in
 the cycle they arrive. A read-modify-write loop visits one counter per
@@ -60,7 +76,7 @@ cycle, in turn, and folds its pending count into the stored value. A host
 read of a counter takes the next slot for that counter, so its value and the
 stored value are the same sum. Events that arrive in the cycle of the fold
 stay pending, so no event is lost. Host reads take at most one slot in four,
-so a counter is folded at least once every 180 cycles and its pending count
+so a counter is folded at least once every 144 cycles and its pending count
 stays below 255 even with an event in every cycle. An assertion checks that
 bound.
 
@@ -99,10 +115,17 @@ Bit  Event                                        Set condition
 2    transmit timestamp FIFO overflow             an entry with the request bit was lost
 3    duplicate-table eviction                     ``ev_evict``
 4    tail drop at any egress                      any bit of ``ev_tail_drop``
+5    a capture FIFO not empty                     every cycle any field of ``cap_count`` is
+                                                  not zero
+6    capture FIFO overflow                        any bit of ``ev_cap_overflow``
+7    peer-delay fault on ring A                   any of ``ev_pd`` bits 4:0
+8    peer-delay fault on ring B                   any of ``ev_pd`` bits 10:6
+9    orphan Follow_Up                             any bit of ``ev_orphan``
 ===  ===========================================  ===========================================
 
-Because bit 1 follows the FIFO level, writing 1 to it clears it only once the
-FIFO is empty.
+Because bits 1 and 5 follow their FIFO levels, writing 1 to either clears it
+only once its FIFOs are empty. The answered requests (``ev_pd`` bits 5 and
+11) and the replacements count without an interrupt.
 
 6. Transmit timestamp FIFO
 ==========================
@@ -142,37 +165,124 @@ Output                    Width  Contents
 ``cfg_phy_rx_lat``        64     ring A in bits 31:0, ring B in bits 63:32
 ``cfg_phy_tx_lat``        64     ring A in bits 31:0, ring B in bits 63:32
 ``cfg_phc_addend``        40     ``PHC_ADDEND_NS``, ``PHC_ADDEND_FRAC``
+``cfg_clock_state``       2      ``CLOCK_STATE`` bits 1:0
+``cfg_pps_enable``        1      ``PPS_CTRL`` bit 0
+``cfg_pps_width``         28     ``PPS_WIDTH`` bits 27:0
+``cfg_clock_id``          64     ``CLOCK_ID_HI``, ``CLOCK_ID_LO``
+``cfg_ptp_domain``        8      ``PTP_CFG`` bits 7:0
+``cfg_ptp_sdo``           4      ``PTP_CFG`` bits 11:8
+``cfg_ptp_log_interval``  8      ``PTP_CFG`` bits 23:16
+``cfg_tc_enable``         1      ``TC_CTRL`` bit 0
+``cfg_tc_age``            16     ``TC_AGE``
+``cfg_asym``              64     ring A in bits 31:0, ring B in bits 63:32
+``cfg_pd_resp_enable``    2      ``PD_CTRL`` bit 0 of ring port p at bit p
+``cfg_pd_init_enable``    2      ``PD_CTRL`` bit 1 of ring port p at bit p
+``cfg_pd_one_step``       2      ``PD_CTRL`` bit 2 of ring port p at bit p
+``cfg_pd_avg_depth``      8      ``PD_CTRL`` bits 11:8 of ring port p at bits 4p+3:4p
+``cfg_pd_interval``       64     ``PD_INTERVAL`` of ring port p at bits 32p+31:32p
+``cfg_pd_max_delay``      64     ``PD_MAX_DELAY``, packed as above
+``cfg_pd_min_delay``      64     ``PD_MIN_DELAY``, packed as above
+``cfg_pd_loss_limit``     16     ``PD_LOSS_LIMIT`` of ring port p at bits 8p+7:8p
 ========================  =====  ====================================================
 
 A write of ``PHC_CMD`` bit 0 or bit 1 gives a one-cycle ``phc_set_valid`` or
 ``phc_step_valid`` in the cycle after the write, with the values of
 ``PHC_SEC_HI``, ``PHC_SEC_LO`` and ``PHC_NS``. Bit 2 copies ``time_bus`` into
-the latch registers in the cycle of the write. The ``ASYM`` registers belong
-to release 2 and read as zero.
+the latch registers in the cycle of the write.
 
-8. Verification
+``pd_restart`` bit p is high for one cycle, the cycle in which the registers
+are updated, after every write to ``PHY_RX_LAT``, ``PHY_TX_LAT`` or ``ASYM``
+of ring port p, whatever its strobes.
+
+8. Timing inputs
+================
+
+The status inputs of the timing block are listed below.
+
+=====================  =====  ==============================================================
+Input                  Width  Contents
+=====================  =====  ==============================================================
+``cap_count``          9      entries of capture input i at bits 3i+2:3i
+``cap_head``           288    head entry of input i at bits 96i+95:96i
+``ev_cap_overflow``    3      one-cycle pulse per lost edge of input i
+``pd_delay``           64     ``PD_DELAY`` of ring port p at bits 32p+31:32p
+``pd_nrr``             64     ``PD_NRR``, packed as above
+``pd_delay_valid``     2      ``PD_STATUS`` bit 0 of ring port p at bit p
+``pd_nrr_valid``       2      ``PD_STATUS`` bit 1
+``pd_pending``         2      ``PD_STATUS`` bit 2
+``ev_pd``              12     ring port p at bits 6p+5:6p, counter k of section 4.14 at bit k
+``ev_orphan``          2      ring egress e at bit e
+``ev_replace``         2      ring egress e at bit e
+=====================  =====  ==============================================================
+
+The ``EVT_*`` registers of input i show ``cap_count`` and ``cap_head`` of
+that input. While its count is zero, every field but ``EVT_INFO`` reads 0.
+``cap_pop`` bit i is high for one cycle, the cycle in which the read data is
+selected, for every read of ``EVT_FRAC`` of input i, also when the FIFO is
+empty, because the PHC ignores a pop of an empty FIFO. No other read
+changes the head entry, so a capture is read whole in any order, and reads
+of the three inputs can be interleaved. The next read is issued at least
+two cycles after the pop, so it sees the new head.
+
+9. Verification
 ===============
 
 The suite ``host_regs`` runs the block alone against the register model
 ``dv/model/regs_model.py``, which is written from the interface
 specification. The testbench adds counter 13 of each port and ``BUF_FREE``
 to the model, and checks ``BUF_FREE`` against the rule of section 4 with
-the free-cell input driven by the test. Its 16 tests pass: reset values of every defined register and
-of 60 undefined addresses, an access in the first cycle after reset, 400
-random writes with random strobes, a write and a read of one register in the
-same cycle, all counters under dense events, reads while every counter counts
-in every cycle, the per-counter high-half latch, interrupts with the event in
-the exact cycle of the clearing write, the timestamp FIFO with paired pushes
-and overflow, PHC commands and latch, the packing of every configuration
-output, a reset in the middle of traffic, counter 13 of each port alone,
-``BUF_FREE`` before and after initialization with dips between reads and a
-dip of one cycle, and a compiled check of the C header against the model. Counts above 2^32 are not reached in simulation,
-so the high halves are only seen as zero.
+the free-cell input driven by the test. A small model of the PHC capture
+FIFOs stands in for ``tm_phc``, with the count and head registered and a pop
+applied at the clock edge that samples it. The 21 tests are listed below,
+and all of them pass.
+
+=================================  ============================================================
+Test                               Cases
+=================================  ============================================================
+``test_first_cycle_after_reset``   an access in the first cycle after reset
+``test_reset_values``              every defined register and 60 undefined addresses
+``test_random_access``             400 random writes with random strobes, release-2 registers
+                                   included
+``test_write_and_read_together``   a write and a read of one register in the same cycle
+``test_counters``                  all 108 counters under dense events
+``test_counters_while_counting``   reads while every counter counts in every cycle
+``test_counter_high_half``         the per-counter high-half latch
+``test_interrupts``                bits 0, 3 and 4, the ``irq`` level and its enables
+``test_timestamp_fifo``            paired pushes, the request filter, overflow
+``test_phc_access``                set, step and latch commands, the addend
+``test_config_outputs``            the packing of every configuration output
+``test_reset_mid_traffic``         reset during writes, reads and events
+``test_event_wins_over_clear``     an event in the exact cycle of the clearing write
+``test_length_error_counter``      counter 13 of each port alone
+``test_buf_free``                  before and after initialization, dips, a one-cycle dip
+``test_c_header``                  the C header compiled and compared with the model
+``test_timestamp_bits_cleared``    bits 1 and 2 cleared with and without entries
+``test_capture_reads``             capture fields of three inputs read in random interleavings,
+                                   repeated head reads, ``EVT_FRAC`` of an empty FIFO
+``test_peer_delay_status``         ``PD_STATUS``, ``PD_DELAY`` and ``PD_NRR`` of both ports
+``test_peer_delay_restart``        ``pd_restart`` pulses for 80 random writes with strobes
+``test_interrupt_bits_5_to_9``     the capture level bit, each fault source of bits 6 to 9,
+                                   answered and replaced events without a bit, an event in
+                                   the cycle of the clearing write
+=================================  ============================================================
+
+Counts above 2^32 are not reached in simulation, so the high halves are only
+seen as zero. Two faults put into the RTL by hand (a pop on every capture
+field read, and bit 5 held as an edge instead of a level) each failed a
+test. The bound checker also asserts that bit 5 is set in the cycle after a
+capture FIFO holds an entry, that at most one ``cap_pop`` bit is high and
+only two cycles after a read was issued, and that a ``pd_restart`` pulse
+lasts one cycle and follows a write.
 
 Synthesis of the block alone at the slow corner (``make synth-tm_host_regs``)
-meets the 3.2 ns clock by all three measures, with 90 counters and
-``BUF_FREE``, at 21,810 cells. The netlist and register-path slacks are
-463 ps, on the counter fold from the slot's init flag through the pending
-multiplexer and the 48-bit add to the register file's write data. The layout
-estimate leaves 6 ps, on the path from ``rst`` through its fan-out to
-``s_axil_arready``.
+meets the 3.2 ns clock by all three measures, with 108 counters, at 26,383
+cells. The results are listed below.
+
+===========================  =======  =================================================
+Measure                      Slack    Worst path
+===========================  =======  =================================================
+netlist                      223 ps   ``cap_count`` through the capture read multiplexer
+                                      to ``rdata_reg``
+register to register         438 ps   the counter fold into the register file
+layout estimate              26 ps    ``rst`` through its fan-out to ``s_axil_wready``
+===========================  =======  =================================================
