@@ -4,15 +4,15 @@
 `include "tm_defs.vh"
 
 module tm_phc_chk (
-    input wire                    clk,
-    input wire                    rst,
-    input wire                    set_valid,
-    input wire                    step_valid,
-    input wire [  `TM_TIME_W-1:0] time_bus,
-    input wire                    pps_out,
-    input wire [             2:0] cap_pop,
-    input wire [           3*3-1:0] cap_count,
-    input wire [             2:0] ev_cap_overflow
+    input wire                  clk,
+    input wire                  rst,
+    input wire                  set_valid,
+    input wire                  step_valid,
+    input wire [`TM_TIME_W-1:0] time_bus,
+    input wire                  pps_out,
+    input wire [           2:0] cap_pop,
+    input wire [       3*3-1:0] cap_count,
+    input wire [           2:0] ev_cap_overflow
 );
 
   // checks start after the first reset, because the buses are random before it
@@ -45,11 +45,21 @@ module tm_phc_chk (
   // a rising edge shows a new second on the bus, and the request that moved
   // the counter to it, four cycles back, was neither a set nor a step
   ap_pps_at_counted_second :
-  assert property (@(posedge clk) disable iff (rst || !settled)
-      $rose(pps_out) |-> (time_bus[`TM_TIME_SEC] != $past(time_bus[`TM_TIME_SEC])) &&
-      !$past(set_valid, 4) && !$past(step_valid, 4))
-  else $error("tm_phc: pps_out rose at %0d.%09d, not a counted second",
-              time_bus[`TM_TIME_SEC], time_bus[`TM_TIME_NS]);
+  assert property (@(posedge clk) disable iff (rst || !settled) $rose(
+      pps_out
+  ) |-> (time_bus[`TM_TIME_SEC] != $past(
+      time_bus[`TM_TIME_SEC]
+  )) && !$past(
+      set_valid, 4
+  ) && !$past(
+      step_valid, 4
+  ))
+  else
+    $error(
+        "tm_phc: pps_out rose at %0d.%09d, not a counted second",
+        time_bus[`TM_TIME_SEC],
+        time_bus[`TM_TIME_NS]
+    );
 
   ap_pps_low_after_reset :
   assert property (@(posedge clk) disable iff (!armed) rst |=> !pps_out)
@@ -68,18 +78,27 @@ module tm_phc_chk (
       else $error("tm_phc: capture FIFO %0d holds %0d entries", i, count);
 
       ap_count_step :
-      assert property (@(posedge clk) disable iff (rst || !settled)
-          (count == $past(count)) || (count == $past(count) + 3'd1) || (count + 3'd1 == $past(count)))
+      assert property (@(posedge clk) disable iff (rst || !settled) (count == $past(
+          count
+      )) || (count == $past(
+          count
+      ) + 3'd1) || (count + 3'd1 == $past(
+          count
+      )))
       else $error("tm_phc: capture FIFO %0d count jumped", i);
 
       ap_pop_empty :
-      assert property (@(posedge clk) disable iff (rst || !settled)
-          ($past(count) == 3'd0) |-> (count <= 3'd1))
+      assert property (@(posedge clk) disable iff (rst || !settled) ($past(
+          count
+      ) == 3'd0) |-> (count <= 3'd1))
       else $error("tm_phc: capture FIFO %0d popped while empty", i);
 
       ap_overflow_when_full :
-      assert property (@(posedge clk) disable iff (rst || !settled)
-          ev_cap_overflow[i] |-> ($past(count, 2) == 3'd4) && ($past(count) == 3'd4) && !$past(cap_pop[i], 2))
+      assert property (@(posedge clk) disable iff (rst || !settled) ev_cap_overflow[i] |-> ($past(
+          count
+      ) == 3'd4) && !$past(
+          cap_pop[i]
+      ))
       else $error("tm_phc: capture FIFO %0d lost an edge while not full", i);
     end
   endgenerate

@@ -124,10 +124,13 @@ class CaptureFifo:
 
     def __init__(self):
         self.entries = deque()
+        self.full_pop_and_capture = 0
 
     def step(self, pop, capture):
         """Applies one cycle's pop and capture (a time or None); returns True
         when the capture was lost."""
+        if pop and capture is not None and len(self.entries) >= CAPTURE_DEPTH:
+            self.full_pop_and_capture += 1
         if pop and self.entries:
             self.entries.popleft()
         if capture is None:

@@ -523,6 +523,8 @@ async def capture_full_and_overflow(dut):
             await bench.cycle()
         await bench.cycle(pops=0b011)
         await bench.run(12)
+    assert all(bench.fifos[index].full_pop_and_capture for index in (0, 1)), \
+        "no pop in the cycle of a capture into a full FIFO"
     # drain everything
     bench.pop_rate = 1.0
     await bench.run(10)
