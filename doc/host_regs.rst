@@ -12,14 +12,25 @@ Host register block
 ``tm_host_regs`` is the AXI4-Lite slave of the block. It holds the
 configuration registers of the interface specification, section 4, drives
 them to the units as packed configuration buses, and contains the interrupt
-logic and three sub-blocks: the counter file (``tm_host_counters``), the
-transmit timestamp FIFO (``tm_host_ts_fifo``) and the timing register block
-(``tm_host_ptp_regs``). The timing block holds the PHC access registers, the
-clock state, PPS and identity registers, the capture read ports, the
-transparent-clock registers, and the asymmetry and peer-delay registers of
-both ring ports. It decodes the write that the slave issues, and it returns
-read data combinationally for the address of the read stage, which the
-slave selects when no register of its own matches. The register map, reset
+logic, the identity, status and ``BUF_FREE`` registers and four sub-blocks,
+which are listed below.
+
+========================  ============================================================
+Sub-block                 Contents
+========================  ============================================================
+``tm_host_cfg_regs``      ``CTRL``, own address, ``MAX_LEN``, aging, special classes,
+                          host addresses, class maps, queues and PHY latencies
+``tm_host_ptp_regs``      PHC access, clock state, PPS, clock identity, ``PTP_CFG``,
+                          capture read ports, transparent clock, ``ASYM`` and peer
+                          delay of both ring ports
+``tm_host_counters``      the 48-bit counters in a register file
+``tm_host_ts_fifo``       the transmit timestamp FIFO
+========================  ============================================================
+
+Both register sub-blocks decode the write that the slave issues, in the
+cycle it takes effect, and return read data combinationally for the address
+of the read stage together with a hit flag. The slave selects their data
+when no register of its own matches. The register map, reset
 values and access types are those of the interface specification and of the
 C header ``sw/include/tm_hsr_regs.h``, which the host register tests compare
 against the register model.
@@ -275,14 +286,14 @@ only two cycles after a read was issued, and that a ``pd_restart`` pulse
 lasts one cycle and follows a write.
 
 Synthesis of the block alone at the slow corner (``make synth-tm_host_regs``)
-meets the 3.2 ns clock by all three measures, with 108 counters, at 26,383
+meets the 3.2 ns clock by all three measures, with 108 counters, at 27,121
 cells. The results are listed below.
 
 ===========================  =======  =================================================
 Measure                      Slack    Worst path
 ===========================  =======  =================================================
-netlist                      223 ps   ``cap_count`` through the capture read multiplexer
+netlist                      264 ps   ``cap_head`` through the capture read multiplexer
                                       to ``rdata_reg``
-register to register         438 ps   the counter fold into the register file
-layout estimate              26 ps    ``rst`` through its fan-out to ``s_axil_wready``
+register to register         529 ps   the counter fold into the register file
+layout estimate              16 ps    ``rst`` through its fan-out to ``s_axil_arready``
 ===========================  =======  =================================================

@@ -33,6 +33,7 @@ host/tm_axis_rx.v
 host/tm_axis_tx.v
 host/tm_host_counters.v
 host/tm_host_ts_fifo.v
+host/tm_host_cfg_regs.v
 host/tm_host_ptp_regs.v
 host/tm_host_regs.v
 top/tm_hsr_engine.v

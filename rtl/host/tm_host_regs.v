@@ -117,18 +117,7 @@ module tm_host_regs (
   localparam [15:0] ADDR_ID = 16'h0000;
   localparam [15:0] ADDR_VERSION = 16'h0004;
   localparam [15:0] ADDR_STATUS = 16'h0008;
-  localparam [15:0] ADDR_CTRL = 16'h000C;
-  localparam [15:0] ADDR_OWN_MAC_LO = 16'h0010;
-  localparam [15:0] ADDR_OWN_MAC_HI = 16'h0014;
-  localparam [15:0] ADDR_MAX_LEN = 16'h0018;
-  localparam [15:0] ADDR_AGING = 16'h001C;
-  localparam [15:0] ADDR_SUPPRESS_AGE = 16'h0020;
-  localparam [15:0] ADDR_SPECIAL_CLASS = 16'h0024;
   localparam [15:0] ADDR_BUF_FREE = 16'h0028;
-  localparam [15:0] ADDR_PHY_RX_LAT_A = 16'h0180;
-  localparam [15:0] ADDR_PHY_TX_LAT_A = 16'h0184;
-  localparam [15:0] ADDR_PHY_RX_LAT_B = 16'h0190;
-  localparam [15:0] ADDR_PHY_TX_LAT_B = 16'h0194;
   localparam [15:0] ADDR_IRQ_STATUS = 16'h0300;
   localparam [15:0] ADDR_IRQ_ENABLE = 16'h0304;
   localparam [15:0] ADDR_TS_COUNT = 16'h0310;
@@ -139,31 +128,16 @@ module tm_host_regs (
   localparam [15:0] ADDR_TS_FRAC = 16'h0324;
 
   // regions, matched on the upper address bits
-  localparam [10:0] REGION_HOST_ADDR = 11'h002;  // 0040 to 005F, [15:5]
-  localparam [11:0] REGION_PCP_MAP = 12'h006;  // 0060 to 006F, [15:4]
-  localparam [11:0] REGION_STRICT = 12'h007;  // 0070 to 007F, [15:4]
-  localparam [8:0] REGION_QUANTUM = 9'h001;  // 0080 to 00FF, [15:7]
-  localparam [8:0] REGION_QUEUE = 9'h002;  // 0100 to 017F, [15:7]
   localparam [6:0] REGION_CNT = 7'h08;  // 1000 to 11FF, [15:9]
   localparam [7:0] REGION_DROP = 8'h14;  // 1400 to 14FF, [15:8]
   localparam [7:0] REGION_GLOBAL_CNT = 8'h16;  // 1600 to 16FF, [15:8]
   localparam [7:0] REGION_PD_CNT = 8'h17;  // 1700 to 17FF, [15:8]
 
   // ===========================================================================
-  // Reset values and fields
+  // Identity, interrupt bits and counter layout
   // ===========================================================================
   localparam [31:0] ID_VALUE = 32'h544D_4852;
   localparam [31:0] VERSION_VALUE = 32'h0002_0000;
-  localparam [13:0] MAX_LEN_RESET = 14'h05F8;
-  localparam [15:0] AGING_RESET = 16'h0774;
-  localparam [15:0] SUPPRESS_AGE_RESET = 16'h0400;
-  localparam [2:0] PTP_CLASS_RESET = 3'd7;
-  localparam [2:0] SUP_CLASS_RESET = 3'd7;
-  localparam [26:0] PCP_MAP_RESET = 27'h00F_AC688;
-  localparam [3:0] STRICT_RESET = 4'd1;
-  localparam [15:0] QUANTUM_RESET = 16'h05F8;
-  localparam [11:0] LIMIT_RESET = 12'd2047;
-  localparam [11:0] TOP_RESERVE_RESET = 12'd52;
 
   localparam IRQ_W = 10;
   localparam IRQ_INIT = 0;
@@ -236,9 +210,8 @@ module tm_host_regs (
   // ===========================================================================
   // Write decode
   // ===========================================================================
-  wire [31:0] strb_mask = {
-    {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
-  };
+  // the interrupt registers are the only fields written here
+  wire [IRQ_W-1:0] strb_mask = {{(IRQ_W - 8) {w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
   wire [15:0] wa = {aw_addr_reg, 2'b00};
   wire [31:0] wd = w_data_reg;
 
@@ -253,117 +226,6 @@ module tm_host_regs (
       wr_hit = fire & (address == target);
     end
   endfunction
-
-  // ===========================================================================
-  // Control and class registers
-  // ===========================================================================
-  reg     [ 6:0] ctrl_reg;
-  reg     [31:0] own_mac_lo_reg;
-  reg     [15:0] own_mac_hi_reg;
-  reg     [13:0] max_len_reg;
-  reg     [15:0] aging_reg;
-  reg     [15:0] suppress_age_reg;
-  reg     [ 2:0] ptp_class_reg;
-  reg     [ 2:0] sup_class_reg;
-  reg     [31:0] host_lo_reg                                             [       0:3];
-  reg     [15:0] host_hi_reg                                             [       0:3];
-  reg            host_valid_reg                                          [       0:3];
-  reg     [26:0] pcp_map_reg                                             [       0:3];
-  reg     [ 3:0] strict_reg                                              [       0:3];
-  reg     [15:0] quantum_reg                                             [0:NQUEUE-1];
-  reg     [11:0] reserve_reg                                             [0:NQUEUE-1];
-  reg     [11:0] limit_reg                                               [0:NQUEUE-1];
-  reg     [31:0] rx_lat_reg                                              [       0:1];
-  reg     [31:0] tx_lat_reg                                              [       0:1];
-
-  wire           hit_host = write_fire & (wa[15:5] == REGION_HOST_ADDR);
-  wire           hit_pcp = write_fire & (wa[15:4] == REGION_PCP_MAP);
-  wire           hit_strict = write_fire & (wa[15:4] == REGION_STRICT);
-  wire           hit_quantum = write_fire & (wa[15:7] == REGION_QUANTUM);
-  wire           hit_queue = write_fire & (wa[15:7] == REGION_QUEUE);
-
-  integer        n;
-  always @(posedge clk) begin
-    if (rst) begin
-      ctrl_reg         <= 7'd0;
-      own_mac_lo_reg   <= 32'd0;
-      own_mac_hi_reg   <= 16'd0;
-      max_len_reg      <= MAX_LEN_RESET;
-      aging_reg        <= AGING_RESET;
-      suppress_age_reg <= SUPPRESS_AGE_RESET;
-      ptp_class_reg    <= PTP_CLASS_RESET;
-      sup_class_reg    <= SUP_CLASS_RESET;
-    end else begin
-      if (wr_hit(write_fire, wa, ADDR_CTRL)) ctrl_reg <= `TM_WRITE(ctrl_reg, 6, 0);
-      if (wr_hit(write_fire, wa, ADDR_OWN_MAC_LO))
-        own_mac_lo_reg <= `TM_WRITE(own_mac_lo_reg, 31, 0);
-      if (wr_hit(write_fire, wa, ADDR_OWN_MAC_HI))
-        own_mac_hi_reg <= `TM_WRITE(own_mac_hi_reg, 15, 0);
-      if (wr_hit(write_fire, wa, ADDR_MAX_LEN)) max_len_reg <= `TM_WRITE(max_len_reg, 13, 0);
-      if (wr_hit(write_fire, wa, ADDR_AGING)) aging_reg <= `TM_WRITE(aging_reg, 15, 0);
-      if (wr_hit(write_fire, wa, ADDR_SUPPRESS_AGE))
-        suppress_age_reg <= `TM_WRITE(suppress_age_reg, 15, 0);
-      if (wr_hit(write_fire, wa, ADDR_SPECIAL_CLASS)) begin
-        ptp_class_reg <= `TM_WRITE(ptp_class_reg, 2, 0);
-        sup_class_reg <= `TM_WRITE(sup_class_reg, 6, 4);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (n = 0; n < 4; n = n + 1) begin
-      if (rst) begin
-        host_lo_reg[n]    <= 32'd0;
-        host_hi_reg[n]    <= 16'd0;
-        host_valid_reg[n] <= 1'b0;
-        pcp_map_reg[n]    <= PCP_MAP_RESET;
-        strict_reg[n]     <= STRICT_RESET;
-      end else begin
-        if (hit_host && wa[4:3] == n[1:0] && !wa[2])
-          host_lo_reg[n] <= `TM_WRITE(host_lo_reg[n], 31, 0);
-        if (hit_host && wa[4:3] == n[1:0] && wa[2]) begin
-          host_hi_reg[n] <= `TM_WRITE(host_hi_reg[n], 15, 0);
-          if (w_strb_reg[3]) host_valid_reg[n] <= wd[31];
-        end
-        if (hit_pcp && wa[3:2] == n[1:0]) pcp_map_reg[n] <= `TM_WRITE(pcp_map_reg[n], 26, 0);
-        if (hit_strict && wa[3:2] == n[1:0]) strict_reg[n] <= `TM_WRITE(strict_reg[n], 3, 0);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (n = 0; n < NQUEUE; n = n + 1) begin
-      if (rst) begin
-        quantum_reg[n] <= QUANTUM_RESET;
-        reserve_reg[n] <= ((n % `TM_NCLASS) == `TM_NCLASS - 1) ? TOP_RESERVE_RESET : 12'd0;
-        limit_reg[n]   <= LIMIT_RESET;
-      end else begin
-        if (hit_quantum && wa[6:2] == n[4:0]) quantum_reg[n] <= `TM_WRITE(quantum_reg[n], 15, 0);
-        if (hit_queue && wa[6:2] == n[4:0]) begin
-          reserve_reg[n] <= `TM_WRITE(reserve_reg[n], 11, 0);
-          limit_reg[n]   <= `TM_WRITE(limit_reg[n], 27, 16);
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rx_lat_reg[0] <= 32'd0;
-      rx_lat_reg[1] <= 32'd0;
-      tx_lat_reg[0] <= 32'd0;
-      tx_lat_reg[1] <= 32'd0;
-    end else begin
-      if (wr_hit(write_fire, wa, ADDR_PHY_RX_LAT_A))
-        rx_lat_reg[0] <= `TM_WRITE(rx_lat_reg[0], 31, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHY_TX_LAT_A))
-        tx_lat_reg[0] <= `TM_WRITE(tx_lat_reg[0], 31, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHY_RX_LAT_B))
-        rx_lat_reg[1] <= `TM_WRITE(rx_lat_reg[1], 31, 0);
-      if (wr_hit(write_fire, wa, ADDR_PHY_TX_LAT_B))
-        tx_lat_reg[1] <= `TM_WRITE(tx_lat_reg[1], 31, 0);
-    end
-  end
 
   // ===========================================================================
   // Transmit timestamp FIFO
@@ -570,6 +432,40 @@ module tm_host_regs (
   );
 
   // ===========================================================================
+  // Forwarding, class and queue configuration
+  // ===========================================================================
+  wire        cfg_hit;
+  wire [31:0] cfg_value;
+
+  tm_host_cfg_regs u_cfg (
+      .clk             (clk),
+      .rst             (rst),
+      .wr_valid        (write_fire),
+      .wr_addr         (wa),
+      .wr_data         (wd),
+      .wr_strb         (w_strb_reg),
+      .rd_addr         (rq),
+      .rd_hit          (cfg_hit),
+      .rd_data         (cfg_value),
+      .cfg_port_enable (cfg_port_enable),
+      .cfg_mode        (cfg_mode),
+      .cfg_own_mac     (cfg_own_mac),
+      .cfg_max_len     (cfg_max_len),
+      .cfg_aging       (cfg_aging),
+      .cfg_suppress_age(cfg_suppress_age),
+      .cfg_ptp_class   (cfg_ptp_class),
+      .cfg_sup_class   (cfg_sup_class),
+      .cfg_host_addr   (cfg_host_addr),
+      .cfg_pcp_map     (cfg_pcp_map),
+      .cfg_strict      (cfg_strict),
+      .cfg_quantum     (cfg_quantum),
+      .cfg_reserve     (cfg_reserve),
+      .cfg_limit       (cfg_limit),
+      .cfg_phy_rx_lat  (cfg_phy_rx_lat),
+      .cfg_phy_tx_lat  (cfg_phy_tx_lat)
+  );
+
+  // ===========================================================================
   // Clock, capture, transparent-clock and peer-delay registers
   // ===========================================================================
   wire        ptp_hit;
@@ -632,37 +528,20 @@ module tm_host_regs (
   always @(*) begin
     read_value = 32'd0;
     case (rq)
-      ADDR_ID:            read_value = ID_VALUE;
-      ADDR_VERSION:       read_value = VERSION_VALUE;
-      ADDR_STATUS:        read_value = {31'd0, init_done};
-      ADDR_CTRL:          read_value = {25'd0, ctrl_reg};
-      ADDR_OWN_MAC_LO:    read_value = own_mac_lo_reg;
-      ADDR_OWN_MAC_HI:    read_value = {16'd0, own_mac_hi_reg};
-      ADDR_MAX_LEN:       read_value = {18'd0, max_len_reg};
-      ADDR_AGING:         read_value = {16'd0, aging_reg};
-      ADDR_SUPPRESS_AGE:  read_value = {16'd0, suppress_age_reg};
-      ADDR_SPECIAL_CLASS: read_value = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
-      ADDR_BUF_FREE:      read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
-      ADDR_PHY_RX_LAT_A:  read_value = rx_lat_reg[0];
-      ADDR_PHY_TX_LAT_A:  read_value = tx_lat_reg[0];
-      ADDR_PHY_RX_LAT_B:  read_value = rx_lat_reg[1];
-      ADDR_PHY_TX_LAT_B:  read_value = tx_lat_reg[1];
-      ADDR_IRQ_STATUS:    read_value = {22'd0, irq_status_reg};
-      ADDR_IRQ_ENABLE:    read_value = {22'd0, irq_enable_reg};
-      ADDR_TS_COUNT:      read_value = {27'd0, ts_count};
-      ADDR_TS_INFO:       read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
-      ADDR_TS_SEC_HI:     read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
-      ADDR_TS_SEC_LO:     read_value = ts_head_time[`TM_TIME_W-17-:32];
-      ADDR_TS_NS:         read_value = ts_head_time[`TM_TIME_NS];
-      ADDR_TS_FRAC:       read_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
+      ADDR_ID:         read_value = ID_VALUE;
+      ADDR_VERSION:    read_value = VERSION_VALUE;
+      ADDR_STATUS:     read_value = {31'd0, init_done};
+      ADDR_BUF_FREE:   read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
+      ADDR_IRQ_STATUS: read_value = {22'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE: read_value = {22'd0, irq_enable_reg};
+      ADDR_TS_COUNT:   read_value = {27'd0, ts_count};
+      ADDR_TS_INFO:    read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
+      ADDR_TS_SEC_HI:  read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
+      ADDR_TS_SEC_LO:  read_value = ts_head_time[`TM_TIME_W-17-:32];
+      ADDR_TS_NS:      read_value = ts_head_time[`TM_TIME_NS];
+      ADDR_TS_FRAC:    read_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
       default: begin
-        if (rq[15:5] == REGION_HOST_ADDR)
-          read_value = rq[2] ? {host_valid_reg[rq[4:3]], 15'd0, host_hi_reg[rq[4:3]]} : host_lo_reg[rq[4:3]];
-        else if (rq[15:4] == REGION_PCP_MAP) read_value = {5'd0, pcp_map_reg[rq[3:2]]};
-        else if (rq[15:4] == REGION_STRICT) read_value = {28'd0, strict_reg[rq[3:2]]};
-        else if (rq[15:7] == REGION_QUANTUM) read_value = {16'd0, quantum_reg[rq[6:2]]};
-        else if (rq[15:7] == REGION_QUEUE)
-          read_value = {4'd0, limit_reg[rq[6:2]], 4'd0, reserve_reg[rq[6:2]]};
+        if (cfg_hit) read_value = cfg_value;
         else if (cnt_read) read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
         else if (ptp_hit) read_value = ptp_value;
       end
@@ -675,34 +554,6 @@ module tm_host_regs (
 
   assign ts_pop    = rd_s2_reg & (rq == ADDR_TS_FRAC);
   assign free_read = rd_s2_reg & (rq == ADDR_BUF_FREE);
-
-  // ===========================================================================
-  // Configuration outputs
-  // ===========================================================================
-  genvar g;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_port
-      assign cfg_host_addr[49*g+:49] = {host_valid_reg[g], host_hi_reg[g], host_lo_reg[g]};
-      assign cfg_pcp_map[27*g+:27]   = pcp_map_reg[g];
-      assign cfg_strict[4*g+:4]      = strict_reg[g];
-    end
-    for (g = 0; g < NQUEUE; g = g + 1) begin : g_queue
-      assign cfg_quantum[16*g+:16] = quantum_reg[g];
-      assign cfg_reserve[12*g+:12] = reserve_reg[g];
-      assign cfg_limit[12*g+:12]   = limit_reg[g];
-    end
-  endgenerate
-
-  assign cfg_port_enable  = ctrl_reg[3:0];
-  assign cfg_mode         = ctrl_reg[6:4];
-  assign cfg_own_mac      = {own_mac_hi_reg, own_mac_lo_reg};
-  assign cfg_max_len      = max_len_reg;
-  assign cfg_aging        = aging_reg;
-  assign cfg_suppress_age = suppress_age_reg;
-  assign cfg_ptp_class    = ptp_class_reg;
-  assign cfg_sup_class    = sup_class_reg;
-  assign cfg_phy_rx_lat   = {rx_lat_reg[1], rx_lat_reg[0]};
-  assign cfg_phy_tx_lat   = {tx_lat_reg[1], tx_lat_reg[0]};
 
   `undef TM_WRITE
 
