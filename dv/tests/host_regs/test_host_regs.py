@@ -264,7 +264,9 @@ async def test_random_access(dut):
     model = RegsModel()
     rng = random.Random(42)
     writable = sorted(rm.RW)
-    read_only = [rm.ID, rm.VERSION, rm.STATUS, rm.TS_COUNT, 0x1000, 0x1404]
+    read_only = [rm.ID, rm.VERSION, rm.STATUS, rm.TS_COUNT, 0x1000, 0x1404, 0x1610, 0x1700]
+    read_only += [rm.pd_offset(port, field) for port in range(rm.RING_PORTS) for field in (5, 6, 7)]
+    read_only += [rm.evt_offset(index, field) for index in range(rm.CAPTURE_INPUTS) for field in (0, 4)]
     for _ in range(400):
         roll = rng.random()
         if roll < 0.7:
