@@ -521,7 +521,7 @@ when bit 2 is set, as the bit stands when the request ends. It answers every
 Pdelay_Req. One response is outstanding per port, from the request's end
 until the last frame of its answer has left. A request that ends while one
 is outstanding is dropped and counted in ``PD_BUSY``. Every request answered
-counts in ``PD_ANSWERED``. A response whose next frame the egress has not
+counts in ``PD_ANSWERED`` when the request ends. A response whose next frame the egress has not
 taken within 2^20 cycles (3.4 ms) is abandoned and counted in ``PD_BUSY``,
 so strict top-class traffic or a disabled egress never blocks the responder
 for good. Clearing ``PD_CTRL`` bit 0 abandons an outstanding response
@@ -539,8 +539,10 @@ ignores every other response. The exchange is complete with a one-step
 response (twoStepFlag clear), or with a two-step response and its
 follow-up. An exchange that is not complete when the next request is sent
 is lost and counted in ``PD_LOST``. An exchange that gets a second response
-or a second follow-up is discarded, counted once in ``PD_DOUBLE``, and
-yields no sample.
+or a second follow-up is discarded, counted once in ``PD_DOUBLE`` and not as
+lost, and yields no sample. A follow-up is accepted before or after its
+response. Clearing ``PD_CTRL`` bit 1 ends the open exchange without a
+count.
 
 The arithmetic of an exchange is given below with all times in units of
 2^-16 ns and every division by a power of two rounding toward minus
@@ -568,7 +570,7 @@ differ by more than 127 gives no sample and counts in ``PD_BOUND``.
 
 The samples of an exchange enter the filters when the next request is sent,
 so an exchange that turns out double has entered nothing. Each filter keeps
-a state with 16 more fraction bits than its register. The first sample
+a state with 16 more fraction bits than its samples. The first sample
 after a restart loads the state directly (state = sample x 2^16), and each
 later one moves it by state = state + (sample x 2^16 - state) / 2^k, where k
 is ``PD_CTRL`` bits 11:8. ``PD_DELAY`` is floor(delay state / 2^24), in
@@ -973,7 +975,7 @@ Follow_Up                                           Follow_Up committed after it
 Pdelay_Req while a response is outstanding          dropped, ``PD_BUSY`` counted
 second response or follow-up for one request        the exchange yields no sample, ``PD_DOUBLE`` counted once
 PHC set or step during a peer-delay turnaround      the turnaround and t3 use free-running time, so it has no effect
-latency or asymmetry write during an exchange       the filters restart, the exchange's sample loads them
+latency or asymmetry write during an exchange       the filters restart and the exchange is discarded
 capture and ``EVT_FRAC`` read in one cycle          both served, the pop first, so a full FIFO takes the capture
 capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
 set or step in the cycle a second is reached        no PPS edge that second

@@ -119,10 +119,10 @@ module tm_host_ptp_regs (
   localparam [7:0] ADDEND_NS_RESET = 8'd3;
   localparam [31:0] ADDEND_FRAC_RESET = 32'h3333_3333;
   localparam [27:0] PPS_WIDTH_RESET = 28'h1DC_D650;
-  localparam [15:0] TC_AGE_RESET = 16'h0400;
+  localparam [15:0] TC_AGE_RESET = 16'h1388;
   localparam [31:0] PD_INTERVAL_RESET = 32'h12A0_5F20;
-  localparam [31:0] PD_MAX_DELAY_RESET = 32'h03E8_0000;
-  localparam [31:0] PD_MIN_DELAY_RESET = 32'hFFF0_0000;
+  localparam [31:0] PD_MAX_DELAY_RESET = 32'h00EA_6000;
+  localparam [31:0] PD_MIN_DELAY_RESET = 32'hFFFF_F000;
   localparam [7:0] PD_LOSS_LIMIT_RESET = 8'd3;
 
   // ===========================================================================

@@ -230,7 +230,7 @@
 
 #define TM_TC_CTRL_ENABLE           0x00000001u
 #define TM_TC_AGE_MASK              0x0000FFFFu
-#define TM_TC_AGE_RESET             0x00000400u
+#define TM_TC_AGE_RESET             0x00001388u
 
 /* -----------------------------------------------------------------------------
  * Peer delay, ring port p (0 A, 1 B)
@@ -250,8 +250,8 @@
 #define TM_PD_CTRL_DEPTH_SHIFT      8
 #define TM_PD_CTRL_DEPTH_MASK       0x00000F00u
 #define TM_PD_INTERVAL_RESET        0x12A05F20u
-#define TM_PD_MAX_DELAY_RESET       0x03E80000u
-#define TM_PD_MIN_DELAY_RESET       0xFFF00000u
+#define TM_PD_MAX_DELAY_RESET       0x00EA6000u
+#define TM_PD_MIN_DELAY_RESET       0xFFFFF000u
 #define TM_PD_LOSS_LIMIT_MASK       0x000000FFu
 #define TM_PD_LOSS_LIMIT_RESET      0x00000003u
 #define TM_PD_STATUS_DELAY_VALID    0x00000001u
