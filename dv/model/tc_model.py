@@ -1,0 +1,284 @@
+# =============================================================================
+# tc_model.py : transparent-clock edits and residence tables
+# =============================================================================
+from dataclasses import dataclass, field
+
+PORT_A = 0
+PORT_B = 1
+
+TC_CTRL = 0x0400
+TC_AGE = 0x0404
+TC_AGE_RESET = 0x400
+TC_AGE_UNIT = 1024
+TABLE_ENTRIES = 8
+EDIT_DELAY = 8
+
+PHY_RX_LAT = (0x0180, 0x0190)
+PHY_TX_LAT = (0x0184, 0x0194)
+ASYM = (0x0188, 0x0198)
+PD_DELAY = (0x0518, 0x0558)
+ORPHAN = (0x1608, 0x1618)
+REPLACE = (0x1610, 0x1620)
+IRQ_ORPHAN = 9
+
+UNITS_PER_NS = 1 << 16
+LANE_UNITS = 52429
+TOLERANCE = int(3.2 * UNITS_PER_NS)
+ADDEND_RESET = 3 << 32 | 0x33333333
+
+CORRECTION_MAX = (1 << 63) - 1
+CORRECTION_MIN = -(1 << 63)
+
+SYNC = 0x0
+FOLLOW_UP = 0x8
+
+
+class TcMargin(Exception):
+    """A stimulus whose outcome the specification leaves open within its timing window."""
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def corrected(correction, delta):
+    if correction == CORRECTION_MAX:
+        return correction
+    total = correction + delta
+    if total > CORRECTION_MAX:
+        return CORRECTION_MAX
+    if total < CORRECTION_MIN:
+        return CORRECTION_MIN
+    return total
+
+
+def free_running(cycle, addend=ADDEND_RESET):
+    """Free-running time of a cycle, in 2^-16 ns, counted from an arbitrary origin."""
+    return cycle * addend >> 16
+
+
+def sfd_time(cycle, lane, addend=ADDEND_RESET):
+    return free_running(cycle, addend) + lane * LANE_UNITS
+
+
+# -----------------------------------------------------------------------------
+# Register history
+# -----------------------------------------------------------------------------
+class RegisterHistory:
+    """Values of the registers the edits use, from the log of writes (cycle, offset, value)."""
+
+    RESET = {TC_CTRL: 0, TC_AGE: TC_AGE_RESET}
+
+    def __init__(self, writes, resets=()):
+        self.writes = sorted((cycle, offset, value) for cycle, offset, value, *_ in writes)
+        self.resets = sorted(resets)
+
+    def _last_reset(self, cycle):
+        last = None
+        for r in self.resets:
+            if r <= cycle:
+                last = r
+        return last
+
+    def value(self, offset, cycle):
+        start = self._last_reset(cycle)
+        value = self.RESET.get(offset, 0)
+        for when, where, data in self.writes:
+            if when > cycle:
+                break
+            if where == offset and (start is None or when >= start):
+                value = data
+        return value
+
+    def changes(self, offset, low, high):
+        """Writes of offset in cycles low..high that change its value, and resets in that window."""
+        out = [c for c, o, v in self.writes if o == offset and low < c <= high]
+        out += [r for r in self.resets if low < r <= high]
+        return sorted(out)
+
+    def enabled_at(self, window):
+        low, high = window
+        first = self.value(TC_CTRL, low) & 1
+        if any(self.value(TC_CTRL, c) & 1 != first for c in self.changes(TC_CTRL, low, high)):
+            raise TcMargin("TC_CTRL changes within the commit window %d..%d" % window)
+        return bool(first)
+
+    def clears(self, low, high):
+        """Cycles in low..high where the enable bit falls or a reset frees every entry."""
+        out = []
+        previous = self.value(TC_CTRL, low) & 1
+        for c in self.changes(TC_CTRL, low, high):
+            now = self.value(TC_CTRL, c) & 1
+            if c in self.resets or (previous and not now):
+                out.append(c)
+            previous = now
+        return out
+
+
+# -----------------------------------------------------------------------------
+# Frames and outcomes
+# -----------------------------------------------------------------------------
+@dataclass
+class TcFrame:
+    """One PTP frame forwarded ring to ring, in the commit order of its egress.
+
+    commit is the window (first, last cycle) in which its egress can have committed to it.
+    delta is the frame's own residence plus the ingress link terms, known once it has left.
+    """
+    egress: int
+    message_type: int
+    two_step: bool
+    key: tuple
+    correction: int
+    commit: tuple
+    delta: object = None
+    sent_good: object = None
+    ident: object = None
+
+
+@dataclass
+class TcOutcome:
+    frame: TcFrame
+    action: str
+    correction: object = None
+    entry: object = None
+
+
+@dataclass
+class Entry:
+    key: tuple
+    made: tuple
+    delta: object
+    good: object
+    sync: TcFrame = None
+    order: int = 0
+
+
+@dataclass
+class TcResult:
+    outcomes: list = field(default_factory=list)
+    orphans: list = field(default_factory=lambda: [0, 0])
+    replaced: list = field(default_factory=lambda: [0, 0])
+
+    def of(self, ident):
+        return [o for o in self.outcomes if o.frame.ident == ident]
+
+
+class ResidenceTable:
+
+    def __init__(self, egress):
+        self.egress = egress
+        self.entries = []
+        self.made = 0
+
+    def expire(self, window, age):
+        """Drop entries surely aged by the window; fail on one whose fate the window leaves open."""
+        if age == 0:
+            return
+        keep = []
+        for entry in self.entries:
+            lower = window[0] - entry.made[1]
+            upper = window[1] - entry.made[0]
+            if lower >= (age + 1) * TC_AGE_UNIT:
+                continue
+            if upper >= age * TC_AGE_UNIT:
+                entry.uncertain = True
+            keep.append(entry)
+        self.entries = keep
+
+    def clear(self):
+        self.entries = []
+
+
+class TcModel:
+
+    def __init__(self, history):
+        self.history = history
+        self.tables = {PORT_A: ResidenceTable(PORT_A), PORT_B: ResidenceTable(PORT_B)}
+
+    def _age(self, window):
+        low, high = window
+        age = self.history.value(TC_AGE, low) & 0xFFFF
+        if self.history.changes(TC_AGE, low, high):
+            raise TcMargin("TC_AGE written within the commit window %d..%d" % window)
+        return age
+
+    def _clear_between(self, table, last, window):
+        if self.history.clears(last, window[1]):
+            if any(c > window[0] for c in self.history.clears(last, window[1])):
+                raise TcMargin("residence table cleared within the commit window %d..%d" % window)
+            table.clear()
+
+    def run(self, frames):
+        """frames: every forwarded ring-to-ring PTP frame of both egresses, each list in commit order."""
+        result = TcResult()
+        for egress in (PORT_A, PORT_B):
+            table = self.tables[egress]
+            last = -1
+            for frame in [f for f in frames if f.egress == egress]:
+                self._clear_between(table, last, frame.commit)
+                last = frame.commit[0]
+                result.outcomes.append(self._one(table, frame, result))
+        return result
+
+    def _one(self, table, frame, result):
+        enabled = self.history.enabled_at(frame.commit)
+        age = self._age(frame.commit)
+        table.expire(frame.commit, age)
+        for entry in table.entries:
+            entry.uncertain = getattr(entry, "uncertain", False)
+
+        if frame.message_type == SYNC and not frame.two_step:
+            if not enabled:
+                return TcOutcome(frame, "keep", frame.correction)
+            delta = frame.delta
+            return TcOutcome(frame, "edit", None if delta is None else corrected(frame.correction, delta))
+
+        if frame.message_type == SYNC:
+            if not enabled:
+                return TcOutcome(frame, "keep", frame.correction)
+            same = [e for e in table.entries if e.key == frame.key]
+            if same:
+                table.entries.remove(same[0])
+            elif len(table.entries) >= TABLE_ENTRIES:
+                if any(e.uncertain for e in table.entries):
+                    raise TcMargin("an entry may age out as a Sync needs its place")
+                oldest = min(table.entries, key=lambda e: e.order)
+                table.entries.remove(oldest)
+                result.replaced[table.egress] += 1
+            table.made += 1
+            entry = Entry(frame.key, frame.commit, frame.delta, frame.sent_good, frame, table.made)
+            entry.uncertain = False
+            table.entries.append(entry)
+            return TcOutcome(frame, "keep", frame.correction, entry)
+
+        if frame.message_type == FOLLOW_UP:
+            if not enabled:
+                return TcOutcome(frame, "keep", frame.correction)
+            mine = [e for e in table.entries if e.key == frame.key]
+            if mine and mine[0].uncertain:
+                raise TcMargin("the entry of Follow_Up %s may have aged out" % (frame.ident,))
+            if mine and mine[0].good:
+                entry = mine[0]
+                table.entries.remove(entry)
+                value = None if entry.delta is None else corrected(frame.correction, entry.delta)
+                return TcOutcome(frame, "edit", value, entry)
+            result.orphans[table.egress] += 1
+            return TcOutcome(frame, "drop")
+
+        return TcOutcome(frame, "keep", frame.correction)
+
+
+# -----------------------------------------------------------------------------
+# Delta from the pins
+# -----------------------------------------------------------------------------
+def residence_delta(history, ingress, ingress_sfd, egress_sfd, addend=ADDEND_RESET, pd_delay=0):
+    """Delta of a frame from the (cycle, lane) of its SFD on the ingress and egress pins."""
+    egress = 1 - ingress
+    cycle_in, lane_in = ingress_sfd
+    cycle_out, lane_out = egress_sfd
+    time_in = sfd_time(cycle_in, lane_in, addend) - history.value(PHY_RX_LAT[ingress], cycle_in)
+    time_out = sfd_time(cycle_out, lane_out, addend) + history.value(PHY_TX_LAT[egress], cycle_out)
+    link = pd_delay + signed32(history.value(ASYM[ingress], cycle_out))
+    return time_out - time_in + link
