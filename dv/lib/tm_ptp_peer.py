@@ -8,7 +8,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import pdelay_model as pm
-from pdelay_model import ONE, UNIT, PdelayMessage, PortIdentity, Timestamp
+import tm_ptp
+from pdelay_model import ONE, UNIT, PortIdentity, Timestamp
 from tm_ring import CLOCK_STEPS
 
 PS_PER_NS = 1000
@@ -150,7 +151,7 @@ class PdelayPeer:
                     self.send_request()
 
     def transmit(self, message, done=None):
-        data = pm.pdelay_frame(self.mac, message)
+        data = tm_ptp.ptp_frame(message, self.mac, dst=tm_ptp.PDELAY_GROUP)
         record = self.ring.send(data, ident=("peer", self.port, message.message_type, message.sequence_id))
         record.message = message
         self.sent.append(record)
@@ -182,11 +183,11 @@ class PdelayPeer:
 
     # responder -------------------------------------------------------------------------
     def answer_fields(self, request):
-        requesting = request.source
+        requesting = (request.source.clock, request.source.port)
         if self.take_fault("foreign_identity"):
-            requesting = PortIdentity(requesting.clock, requesting.port ^ 0x10)
-        return dict(sequence_id=request.sequence_id, source=self.identity, domain=request.domain,
-                    sdo=request.sdo, log_interval=pm.LOG_INTERVAL_RESP, requesting=requesting)
+            requesting = (requesting[0], requesting[1] ^ 0x10)
+        return dict(requesting=requesting, domain=request.domain, major_sdo=request.sdo,
+                    clock_identity=self.identity.clock, port_number=self.identity.port)
 
     def answer(self, request, t2):
         fields = self.answer_fields(request)
@@ -207,7 +208,8 @@ class PdelayPeer:
         await FallingEdge(self.clk)
         planned = self.env.now() + 1
         t3 = self.tx_stamp(planned)
-        message = PdelayMessage(message_type=pm.PDELAY_RESP, correction=request.correction + t3 - t2, **fields)
+        message = tm_ptp.pdelay_resp(request.sequence_id, two_step=False,
+                                     correction=request.correction + t3 - t2, **fields)
         if drop:
             return
 
@@ -219,14 +221,15 @@ class PdelayPeer:
 
     def send_two_step(self, fields, request, t2, drop_response, drop_follow_up):
         t2_field, t2_fraction = split(t2)
-        response = PdelayMessage(message_type=pm.PDELAY_RESP, flags=pm.TWO_STEP_FLAG, correction=-t2_fraction,
-                                 timestamp=t2_field, **fields)
+        response = tm_ptp.pdelay_resp(request.sequence_id, two_step=True, correction=-t2_fraction,
+                                      timestamp=(t2_field.seconds, t2_field.nanoseconds), **fields)
 
         def follow(record):
             t3_field, t3_fraction = split(self.tx_stamp(record.start))
             if not drop_follow_up:
-                self.transmit(PdelayMessage(message_type=pm.PDELAY_RESP_FU, timestamp=t3_field,
-                                            correction=request.correction + t3_fraction, **fields))
+                self.transmit(tm_ptp.pdelay_resp_follow_up(
+                    request.sequence_id, correction=request.correction + t3_fraction,
+                    timestamp=(t3_field.seconds, t3_field.nanoseconds), **fields))
 
         if drop_response:
             # the follow-up still goes, stamped as if the response had left now
@@ -237,9 +240,9 @@ class PdelayPeer:
 
     # initiator -------------------------------------------------------------------------
     def send_request(self):
-        message = PdelayMessage(message_type=pm.PDELAY_REQ, sequence_id=self.sequence & 0xFFFF,
-                                source=self.identity, domain=self.domain, sdo=self.sdo,
-                                correction=self.request_correction)
+        message = tm_ptp.pdelay_req(self.sequence & 0xFFFF, domain=self.domain, major_sdo=self.sdo,
+                                    correction=self.request_correction, clock_identity=self.identity.clock,
+                                    port_number=self.identity.port, control=pm.CONTROL_FIELD)
         exchange = {"sequence_id": self.sequence & 0xFFFF, "t1": None, "response": None, "t4": None,
                     "follow_up": None, "cycle": self.env.now()}
         self.sequence += 1
