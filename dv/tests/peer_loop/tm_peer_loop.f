@@ -1,0 +1,1 @@
+tm_peer_loop.v
