@@ -293,7 +293,9 @@ class Answer:
     one_step: bool
     response: object = None
     response_stamp: int = 0
-    left: bool = False
+    response_cycle: object = None
+    left: object = None
+    cut: bool = False
 
 
 # -----------------------------------------------------------------------------
@@ -308,6 +310,8 @@ class PortModel:
         self.snapshots = {}
         self.answers = []
         self.exchanges = []
+        self.expected_frames = []
+        self.periods = []
         self.reset()
 
     def reset(self):
@@ -381,8 +385,19 @@ class PortModel:
         return self
 
     def on_reset(self, event):
+        self.close_period(event.cycle)
+        if self.outstanding is not None:
+            self.outstanding.cut = True
         self.reset()
-        self.exchange = None
+
+    def unanswered(self, now, limit=1500):
+        return ["ring %s: Pdelay_Req %d ending at cycle %d was not answered within %d cycles"
+                % ("AB"[self.port], answer.request.sequence_id, answer.end, limit)
+                for answer in self.answers if answer.left is None and not answer.cut and answer.end < now - limit]
+
+    def close_period(self, cycle):
+        if self.periods and self.periods[-1][1] is None:
+            self.periods[-1][1] = cycle
 
     def on_snapshot(self, event):
         self.snapshots[event.tag] = {
@@ -407,8 +422,10 @@ class PortModel:
             self.regs[offset] = event.value & 0x0F07
             if self.ctrl & CTRL_INITIATOR and not before & CTRL_INITIATOR:
                 self.restart()
+                self.periods.append([event.cycle, None, self.reg(PD_INTERVAL)])
             if not self.ctrl & CTRL_INITIATOR:
                 self.exchange = None
+                self.close_period(event.cycle)
             return
         if offset == register(PD_LOSS_LIMIT, self.port):
             self.regs[offset] = event.value & 0xFF
@@ -416,6 +433,27 @@ class PortModel:
         if offset in (register(PD_INTERVAL, self.port), register(PD_MAX_DELAY, self.port),
                       register(PD_MIN_DELAY, self.port)):
             self.regs[offset] = event.value & MASK32
+
+    def schedule_errors(self, starts, now, early=16, late=96):
+        """Requests against the schedule of every period the initiator was enabled; the write's
+        cycle is taken when its response came, so a request may lead it by a few cycles."""
+        errors = []
+        for begin, end, interval in self.periods:
+            stop = now if end is None else end
+            inside = [s for s in starts if begin - early < s <= stop + late]
+            due = [begin + n * interval for n in range(1, (stop - begin) // interval + 1)]
+            for n, cycle in enumerate(due):
+                if n < len(inside):
+                    if not -early <= inside[n] - cycle <= late:
+                        errors.append("Pdelay_Req %d of the period from cycle %d left at %d, due %d"
+                                      % (n, begin, inside[n], cycle))
+                elif cycle < stop - late:
+                    errors.append("Pdelay_Req %d of the period from cycle %d, due at %d, never left"
+                                  % (n, begin, cycle))
+                    break
+            if len(inside) > len(due) + 1:
+                errors.append("%d requests in the period from cycle %d, %d due" % (len(inside), begin, len(due)))
+        return ["ring %s: %s" % ("AB"[self.port], text) for text in errors]
 
     # frames sent by the block ---------------------------------------------------------
     def on_tx(self, event):
@@ -443,6 +481,7 @@ class PortModel:
                              log_interval=config >> 16 & 0xFF)
 
     def compare(self, seen, wanted, what, cycle):
+        self.expected_frames.append((cycle, wanted))
         if seen != wanted:
             differences = ["%s %r not %r" % (name, getattr(seen, name), getattr(wanted, name))
                            for name in wanted.__dataclass_fields__ if getattr(seen, name) != getattr(wanted, name)]
@@ -514,6 +553,7 @@ class PortModel:
                 return
             answer.response = message
             answer.response_stamp = event.stamp
+            answer.response_cycle = event.cycle
             turnaround = free_difference(event.stamp, answer.stamp)
             t2 = message.timestamp
             if answer.ptp_time is not None and not answer.one_step:
@@ -523,17 +563,16 @@ class PortModel:
             answer.expected = self.expected_answer(answer, turnaround, t2)
             self.compare(message, answer.expected[0], "Pdelay_Resp", event.cycle)
             if answer.one_step:
-                self.answer_left(answer)
+                self.answer_left(answer, event)
         else:
             if message.message_type != PDELAY_RESP_FU:
                 self.error("second response at cycle %d" % event.cycle)
                 return
             self.compare(message, answer.expected[1], "Pdelay_Resp_Follow_Up", event.cycle)
-            self.answer_left(answer)
-        answer.end = event.end
+            self.answer_left(answer, event)
 
-    def answer_left(self, answer):
-        answer.left = True
+    def answer_left(self, answer, event):
+        answer.left = event.end
         self.outstanding = None
 
     def request_received(self, event, message):
