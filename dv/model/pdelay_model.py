@@ -30,6 +30,10 @@ UNIT           = 1 << 16
 ONE            = 1 << 32
 RATIO_LIMIT    = 858993
 SECONDS_LIMIT  = 127
+ABANDON_CYCLES = 1 << 20
+DELAY_SHIFT    = 24
+RATIO_SHIFT    = 16
+BOUND_SCALE    = 1 << 8
 MOD64          = 1 << 64
 MASK32         = (1 << 32) - 1
 
@@ -55,8 +59,8 @@ PHC_CMD        = 0x0200
 RESET_VALUES = {
     PD_CTRL:       0x00000000,
     PD_INTERVAL:   0x12A05F20,
-    PD_MAX_DELAY:  0x03E80000,
-    PD_MIN_DELAY:  0xFFF00000,
+    PD_MAX_DELAY:  0x00EA6000,
+    PD_MIN_DELAY:  0xFFFFF000,
     PD_LOSS_LIMIT: 0x00000003,
 }
 
@@ -238,8 +242,8 @@ def filter_step(state, sample, k, first):
     return state + (((sample << 16) - state) >> k)
 
 
-def register_of(state):
-    return (state >> 16) & MASK32
+def register_of(state, shift):
+    return (state >> shift) & MASK32
 
 
 # -----------------------------------------------------------------------------
@@ -296,6 +300,7 @@ class Answer:
     response_cycle: object = None
     left: object = None
     cut: bool = False
+    waiting_since: int = 0
 
 
 # -----------------------------------------------------------------------------
@@ -357,10 +362,10 @@ class PortModel:
         return value
 
     def delay_register(self):
-        return register_of(self.delay_state)
+        return register_of(self.delay_state, DELAY_SHIFT)
 
     def nrr_register(self):
-        return register_of(self.ratio_state)
+        return register_of(self.ratio_state, RATIO_SHIFT)
 
     def ratio_in_use(self):
         return ONE + signed(self.nrr_register(), 32) if self.ratio_valid else ONE
@@ -372,6 +377,7 @@ class PortModel:
 
     def restart(self):
         self.restart_state()
+        self.exchange = None
         self.failures = 0
         self.fault(RESTART)
 
@@ -381,8 +387,16 @@ class PortModel:
     # replay ---------------------------------------------------------------------------
     def run(self, events):
         for event in sorted(events, key=Event.order):
+            self.abandon_stale(event.cycle)
             getattr(self, "on_" + event.kind)(event)
         return self
+
+    def abandon_stale(self, cycle):
+        answer = self.outstanding
+        if answer is not None and cycle - answer.waiting_since > ABANDON_CYCLES:
+            answer.cut = True
+            self.outstanding = None
+            self.fault(BUSY)
 
     def on_reset(self, event):
         self.close_period(event.cycle)
@@ -420,6 +434,9 @@ class PortModel:
         if offset == register(PD_CTRL, self.port):
             before = self.ctrl
             self.regs[offset] = event.value & 0x0F07
+            if not self.ctrl & CTRL_RESPONDER and self.outstanding is not None:
+                self.outstanding.cut = True
+                self.outstanding = None
             if self.ctrl & CTRL_INITIATOR and not before & CTRL_INITIATOR:
                 self.restart()
                 self.periods.append([event.cycle, None, self.reg(PD_INTERVAL)])
@@ -554,6 +571,7 @@ class PortModel:
             answer.response = message
             answer.response_stamp = event.stamp
             answer.response_cycle = event.cycle
+            answer.waiting_since = event.cycle
             turnaround = free_difference(event.stamp, answer.stamp)
             t2 = message.timestamp
             if answer.ptp_time is not None and not answer.one_step:
@@ -582,7 +600,8 @@ class PortModel:
             self.fault(BUSY)
             return
         self.counters[ANSWERED] += 1
-        answer = Answer(message, event.stamp, event.end, event.ptp_time, bool(self.ctrl & CTRL_ONE_STEP))
+        answer = Answer(message, event.stamp, event.end, event.ptp_time, bool(self.ctrl & CTRL_ONE_STEP),
+                        waiting_since=event.end)
         self.answers.append(answer)
         self.outstanding = answer
 
@@ -642,7 +661,9 @@ class PortModel:
             self.fault(BOUND)
             return
         d = delay_sample(free_difference(exchange.t4, exchange.t1), self.ratio_in_use(), turnaround)
-        if signed(self.reg(PD_MIN_DELAY), 32) <= d <= signed(self.reg(PD_MAX_DELAY), 32):
+        low = signed(self.reg(PD_MIN_DELAY), 32) * BOUND_SCALE
+        high = signed(self.reg(PD_MAX_DELAY), 32) * BOUND_SCALE
+        if low <= d <= high:
             exchange.delay = d
         else:
             self.fault(BOUND)

@@ -62,7 +62,7 @@ def test_filter_loads_then_moves():
     assert state == 100 << 16
     state = pm.filter_step(state, 200, 2, False)
     assert state == (100 << 16) + (100 << 16) // 4
-    assert pm.register_of(state) == 125
+    assert pm.register_of(state, 16) == 125
 
 
 def test_filter_negative_step_floors():
@@ -77,7 +77,14 @@ def test_filter_negative_step_floors():
 
 def test_filter_register_is_signed_32():
     state = pm.filter_step(0, -16 * UNIT, 0, True)
-    assert pm.register_of(state) == 0xFFF00000
+    assert pm.register_of(state, pm.DELAY_SHIFT) == 0xFFFFF000
+    assert pm.register_of(state, pm.RATIO_SHIFT) == 0xFFF00000
+
+
+def test_delay_register_in_eighth_bits():
+    # 100.5 ns plus 2^-16 ns loads as 25,728 units of 2^-8 ns, the extra bit below the register
+    state = pm.filter_step(0, int(100.5 * UNIT) + 1, 3, True)
+    assert pm.register_of(state, pm.DELAY_SHIFT) == 25_728
 
 
 def test_timestamp_units_round_trip():
@@ -153,7 +160,7 @@ def test_one_step_exchanges_fill_the_delay_filter():
     assert model.status() & pm.STATUS_DELAY_VALID
     assert not model.status() & pm.STATUS_RATIO_VALID
     # 100, then 100 + 50 / 2, then 125 + 25 / 2
-    assert model.delay_register() == int(137.5 * UNIT)
+    assert model.delay_register() == int(137.5 * 256)
     assert model.counters == [0, 0, 0, 0, 1, 0]
 
 
@@ -174,7 +181,7 @@ def test_two_step_ratio_and_rate_corrected_delay():
     assert model.nrr_register() == q - ONE
     assert model.status() & pm.STATUS_RATIO_VALID
     # the second delay is taken with the unit ratio, because the first ratio enters with it
-    assert model.delay_register() == 250 * UNIT
+    assert model.delay_register() == 250 * 256
 
 
 def test_lost_exchanges_restart_at_the_limit():
@@ -186,6 +193,33 @@ def test_lost_exchanges_restart_at_the_limit():
     assert model.counters[pm.LOST] == 3
     assert model.counters[pm.RESTART] == 2
     assert model.irq
+
+
+def test_delay_bound_in_eighth_bits():
+    model, events = setup_port()
+    events.append(Event(4, "write", offset=pm.PD_MAX_DELAY, value=100 * 256))
+    for n in range(3):
+        events.append(Event(100 + 1000 * n, "tx", data=our_request(model, n), stamp=1000 * n * UNIT))
+        # 200.5 ns round trip without turnaround: 100.25 ns, above the 100 ns bound
+        turnaround = 0 if n == 0 else int(0.5 * UNIT)
+        events.append(Event(150 + 1000 * n, "rx", data=peer_answer(model, n, turnaround)[0],
+                            stamp=1000 * n * UNIT + int(200.5 * UNIT)))
+    model.run(events)
+    # the first sample is out and the second, exactly 100 ns, enters with the third request
+    assert model.counters[pm.BOUND] == 1
+    assert model.delay_register() == 100 * 256
+
+
+def test_restart_discards_the_open_exchange():
+    model, events = setup_port()
+    events.append(Event(100, "tx", data=our_request(model, 0), stamp=0))
+    events.append(Event(150, "rx", data=peer_answer(model, 0, 800 * UNIT)[0], stamp=1000 * UNIT))
+    events.append(Event(500, "write", offset=pm.latency_register(pm.ASYM, 0), value=1))
+    events.append(Event(1100, "tx", data=our_request(model, 1), stamp=0))
+    model.run(events)
+    assert model.counters[pm.RESTART] == 2
+    assert model.counters[pm.LOST] == 0
+    assert not model.status() & pm.STATUS_DELAY_VALID
 
 
 def test_double_response_counts_once():
