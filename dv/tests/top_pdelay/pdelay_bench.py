@@ -1,6 +1,7 @@
 # =============================================================================
 # pdelay_bench.py : peer-delay partners, register reads and model replay
 # =============================================================================
+import hsr_frames as hf
 import node_model as nm
 import pdelay_model as pm
 from pdelay_model import UNIT, Event, FreeClock
@@ -13,13 +14,18 @@ CLOCK_ID = 0x02AA00FFFE000001
 PEER_CLOCK_ID = (0x0011_22FF_FE33_4400, 0x0011_22FF_FE33_4401)
 PEER_MAC = (bytes.fromhex("02CC00000A01"), bytes.fromhex("02CC00000B01"))
 PTP_CFG_VALUE = 0x00FD_0105
-NS = UNIT
 DELAY_TOLERANCE_NS = 3.2
 IRQ_FAULTS = 1 << 7 | 1 << 8
 
 
 def ns_fixed(value_ns):
+    """Latency and asymmetry registers, ns in 16.16."""
     return round(value_ns * UNIT) & pm.MASK32
+
+
+def delay_fixed(value_ns):
+    """Delay registers and bounds, in units of 2^-8 ns."""
+    return round(value_ns * pm.BOUND_SCALE) & pm.MASK32
 
 
 class PdelayBench:
@@ -52,8 +58,8 @@ class PdelayBench:
         if loss_limit is not None:
             await env.write(pm.register(pm.PD_LOSS_LIMIT, port), loss_limit)
         if bounds is not None:
-            await env.write(pm.register(pm.PD_MIN_DELAY, port), ns_fixed(bounds[0]))
-            await env.write(pm.register(pm.PD_MAX_DELAY, port), ns_fixed(bounds[1]))
+            await env.write(pm.register(pm.PD_MIN_DELAY, port), delay_fixed(bounds[0]))
+            await env.write(pm.register(pm.PD_MAX_DELAY, port), delay_fixed(bounds[1]))
         ctrl = (pm.CTRL_RESPONDER if responder else 0) | (pm.CTRL_INITIATOR if initiator else 0)
         ctrl |= (pm.CTRL_ONE_STEP if one_step else 0) | depth << 8
         await env.write(pm.register(pm.PD_CTRL, port), ctrl)
@@ -180,4 +186,64 @@ def fmt(value):
 
 
 def delay_ns(register_value):
-    return pm.signed(register_value, 32) / UNIT
+    return pm.signed(register_value, 32) / pm.BOUND_SCALE
+
+
+# -----------------------------------------------------------------------------
+# Dissector fields
+# -----------------------------------------------------------------------------
+PDELAY_FIELDS = [
+    "ptp.v2.majorsdoid", "ptp.v2.messagetype", "ptp.v2.minorversionptp", "ptp.v2.versionptp",
+    "ptp.v2.messagelength", "ptp.v2.domainnumber", "ptp.v2.minorsdoid", "ptp.v2.flags",
+    "ptp.v2.correction.ns", "ptp.v2.correction.subns", "ptp.v2.clockidentity", "ptp.v2.sourceportid",
+    "ptp.v2.sequenceid", "ptp.v2.controlfield", "ptp.v2.logmessageperiod",
+    "ptp.v2.pdrq.origintimestamp.seconds", "ptp.v2.pdrq.origintimestamp.nanoseconds",
+    "ptp.v2.pdrs.requestreceipttimestamp.seconds", "ptp.v2.pdrs.requestreceipttimestamp.nanoseconds",
+    "ptp.v2.pdrs.requestingportidentity", "ptp.v2.pdrs.requestingsourceportid",
+    "ptp.v2.pdfu.responseorigintimestamp.seconds", "ptp.v2.pdfu.responseorigintimestamp.nanoseconds",
+    "ptp.v2.pdfu.requestingportidentity", "ptp.v2.pdfu.requestingsourceportid",
+    "eth.dst", "eth.src", "eth.type",
+]
+
+
+def decoded_mismatches(data, row, message, own_mac):
+    def number(name):
+        return hf.tshark_int(row.get(name))
+
+    expect = {
+        "ptp.v2.majorsdoid": message.sdo, "ptp.v2.messagetype": message.message_type,
+        "ptp.v2.minorversionptp": 0, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 54,
+        "ptp.v2.domainnumber": message.domain, "ptp.v2.minorsdoid": 0, "ptp.v2.flags": message.flags,
+        "ptp.v2.correction.ns": message.correction >> 16, "ptp.v2.clockidentity": message.source.clock,
+        "ptp.v2.sourceportid": message.source.port, "ptp.v2.sequenceid": message.sequence_id,
+        "ptp.v2.controlfield": 5, "ptp.v2.logmessageperiod": pm.signed(message.log_interval, 8),
+        "eth.type": pm.ETYPE_PTP,
+    }
+    prefix = {pm.PDELAY_REQ: "ptp.v2.pdrq.origintimestamp", pm.PDELAY_RESP: "ptp.v2.pdrs.requestreceipttimestamp",
+              pm.PDELAY_RESP_FU: "ptp.v2.pdfu.responseorigintimestamp"}[message.message_type]
+    if message.message_type == pm.PDELAY_REQ and message.sdo == 1:
+        # the dissector reads an 802.1AS Pdelay_Req body as reserved, so its bytes are checked here
+        expect[prefix + ".seconds"] = None
+        expect[prefix + ".nanoseconds"] = None
+        body = bytes(data[14 + 34:14 + 54])
+        if body != bytes(20):
+            out_of_band = ["type 0x2 seq %d: reserved body %s" % (message.sequence_id, body.hex())]
+        else:
+            out_of_band = []
+    else:
+        expect[prefix + ".seconds"] = message.timestamp.seconds
+        expect[prefix + ".nanoseconds"] = message.timestamp.nanoseconds
+        out_of_band = []
+    if message.message_type != pm.PDELAY_REQ:
+        tag = "pdrs" if message.message_type == pm.PDELAY_RESP else "pdfu"
+        expect["ptp.v2.%s.requestingportidentity" % tag] = message.requesting.clock
+        expect["ptp.v2.%s.requestingsourceportid" % tag] = message.requesting.port
+    out = out_of_band
+    for name, value in expect.items():
+        got = number(name)
+        if got != value:
+            out.append("type 0x%X seq %d: %s decoded %r, expected %r" % (message.message_type, message.sequence_id,
+                                                                        name, row.get(name), value))
+    if hf.mac_int(row.get("eth.dst", "")) != int.from_bytes(pm.PDELAY_MAC, "big") or hf.mac_int(row.get("eth.src", "")) != nm.mac_int(own_mac):
+        out.append("addresses decoded %s from %s" % (row.get("eth.dst"), row.get("eth.src")))
+    return out

@@ -11,7 +11,7 @@ import node_model as nm
 import pdelay_model as pm
 import tm_ptp
 import tm_topframes as tf
-from pdelay_bench import DELAY_TOLERANCE_NS, PdelayBench, delay_ns, ns_fixed
+from pdelay_bench import DELAY_TOLERANCE_NS, PDELAY_FIELDS, PdelayBench, decoded_mismatches, delay_ns, ns_fixed
 from tm_env import TopEnv, build_dir
 from tm_ptp_peer import PeerClock
 from tm_traffic import GROUP, source_mac
@@ -456,16 +456,6 @@ async def test_frames_decoded_by_tshark(dut):
     stop_peer_requests(bench)
     await env.cycles(600)
     assert_clean(bench)
-    fields = ["ptp.v2.majorsdoid", "ptp.v2.messagetype", "ptp.v2.minorversionptp", "ptp.v2.versionptp",
-              "ptp.v2.messagelength", "ptp.v2.domainnumber", "ptp.v2.minorsdoid", "ptp.v2.flags",
-              "ptp.v2.correction.ns", "ptp.v2.correction.subns", "ptp.v2.clockidentity", "ptp.v2.sourceportid",
-              "ptp.v2.sequenceid", "ptp.v2.controlfield", "ptp.v2.logmessageperiod",
-              "ptp.v2.pdrq.origintimestamp.seconds", "ptp.v2.pdrq.origintimestamp.nanoseconds",
-              "ptp.v2.pdrs.requestreceipttimestamp.seconds", "ptp.v2.pdrs.requestreceipttimestamp.nanoseconds",
-              "ptp.v2.pdrs.requestingportidentity", "ptp.v2.pdrs.requestingsourceportid",
-              "ptp.v2.pdfu.responseorigintimestamp.seconds", "ptp.v2.pdfu.responseorigintimestamp.nanoseconds",
-              "ptp.v2.pdfu.requestingportidentity", "ptp.v2.pdfu.requestingsourceportid", "eth.dst", "eth.src",
-              "eth.type"]
     frames = []
     wanted = []
     for port in (A, B):
@@ -478,42 +468,10 @@ async def test_frames_decoded_by_tshark(dut):
     folder = os.path.join(build_dir(), "pcap")
     os.makedirs(folder, exist_ok=True)
     wrpcap(os.path.join(folder, "pdelay_egress.pcap"), [Raw(f) for f in frames], linktype=1)
-    rows = hf.tshark_fields(frames, fields, build_dir())
+    rows = hf.tshark_fields(frames, PDELAY_FIELDS, build_dir())
     errors = []
     for data, row, message in zip(frames, rows, wanted):
         errors += decoded_mismatches(data, row, message, env.own_mac)
     for text in errors[:20]:
         env.log.error(text)
     assert not errors, "%d fields decoded otherwise than the model sends them" % len(errors)
-
-
-def decoded_mismatches(data, row, message, own_mac):
-    def number(name):
-        return hf.tshark_int(row.get(name))
-
-    expect = {
-        "ptp.v2.majorsdoid": message.sdo, "ptp.v2.messagetype": message.message_type,
-        "ptp.v2.minorversionptp": 0, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 54,
-        "ptp.v2.domainnumber": message.domain, "ptp.v2.minorsdoid": 0, "ptp.v2.flags": message.flags,
-        "ptp.v2.correction.ns": message.correction >> 16, "ptp.v2.clockidentity": message.source.clock,
-        "ptp.v2.sourceportid": message.source.port, "ptp.v2.sequenceid": message.sequence_id,
-        "ptp.v2.controlfield": 5, "ptp.v2.logmessageperiod": pm.signed(message.log_interval, 8),
-        "eth.type": pm.ETYPE_PTP,
-    }
-    prefix = {pm.PDELAY_REQ: "ptp.v2.pdrq.origintimestamp", pm.PDELAY_RESP: "ptp.v2.pdrs.requestreceipttimestamp",
-              pm.PDELAY_RESP_FU: "ptp.v2.pdfu.responseorigintimestamp"}[message.message_type]
-    expect[prefix + ".seconds"] = message.timestamp.seconds
-    expect[prefix + ".nanoseconds"] = message.timestamp.nanoseconds
-    if message.message_type != pm.PDELAY_REQ:
-        tag = "pdrs" if message.message_type == pm.PDELAY_RESP else "pdfu"
-        expect["ptp.v2.%s.requestingportidentity" % tag] = message.requesting.clock
-        expect["ptp.v2.%s.requestingsourceportid" % tag] = message.requesting.port
-    out = []
-    for name, value in expect.items():
-        got = number(name)
-        if got != value:
-            out.append("type 0x%X seq %d: %s decoded %r, expected %r" % (message.message_type, message.sequence_id,
-                                                                        name, row.get(name), value))
-    if hf.mac_int(row.get("eth.dst", "")) != int.from_bytes(pm.PDELAY_MAC, "big") or hf.mac_int(row.get("eth.src", "")) != nm.mac_int(own_mac):
-        out.append("addresses decoded %s from %s" % (row.get("eth.dst"), row.get("eth.src")))
-    return out
