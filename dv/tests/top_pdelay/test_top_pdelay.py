@@ -93,6 +93,16 @@ def assert_peer_measured(peer, cable_ns, minimum=3):
                                                                           cable_ns)
 
 
+async def fill_egress(env, due, ident):
+    """Class 0 interlink frames that keep both ring egresses busy from before cycle due onwards.
+
+    Interlink frames are stored whole before they leave, so they are offered early enough for
+    the first to be on the wire when the partner's request ends."""
+    await wait_until(env, due - 500)
+    for n in range(4):
+        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000E0"), 1514, ident + n))
+
+
 async def program_asymmetry(env):
     for port in (A, B):
         await env.write(pm.latency_register(pm.ASYM, port), ns_fixed(ASYM_NS[port]))
@@ -184,7 +194,8 @@ async def fault_run(dut, seed, name, one_step=False, port=A, counts=None, before
     await bench.clear_irq()
     await bench.snapshot("before", ports=(port,))
     peer.fault(name)
-    await env.cycles(INTERVAL)
+    # a lost exchange counts only when the request after it is sent
+    await env.cycles(2 * INTERVAL)
     await quiet_read_point(env, enabled)
     await bench.snapshot("fault", ports=(port,))
     await env.cycles(after * INTERVAL)
@@ -312,9 +323,7 @@ async def test_step_during_turnaround(dut, one_step):
     await env.cycles(2 * 3000 + 200)
     # lower-class frames fill ring A's egress, so the next answer waits behind them
     due = peer.next_request
-    await wait_until(env, due - 60)
-    for n in range(3):
-        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000E0"), 1514, 890000 + n))
+    await fill_egress(env, due, 890000)
     await wait_until(env, due + 30)
     written = env.now()
     await env.write(nm.REG["PHC_SEC_LO"], 7)
@@ -324,6 +333,9 @@ async def test_step_during_turnaround(dut, one_step):
     await env.cycles(2 * 3000)
     stop_peer_requests(bench)
     await env.cycles(600)
+    env.collect()
+    busy = [f for f in env.rings[A].received if f.start <= due + 24 and f.end is not None and f.end > step_cycle]
+    assert busy, "ring A's egress was idle when the request ended, so the answer did not wait"
     assert_clean(bench, (A,))
     straddled = [a for a in bench.models[A].answers
                  if a.end < written and a.response_cycle is not None and a.response_cycle > step_cycle]
@@ -415,9 +427,7 @@ async def test_reset_mid_exchange(dut):
     await bench.enable(A, depth=2)
     await env.cycles(3 * 3000)
     due = peer.next_request
-    await wait_until(env, due - 60)
-    for n in range(3):
-        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000E1"), 1514, 891000 + n))
+    await fill_egress(env, due, 891000)
     await wait_until(env, due + 40)
     await env.assert_reset()
     reset_at = env.resets[-1]
