@@ -317,6 +317,8 @@ class PortModel:
         self.exchanges = []
         self.expected_frames = []
         self.periods = []
+        self.faults = []
+        self.now = 0
         self.reset()
 
     def reset(self):
@@ -374,6 +376,7 @@ class PortModel:
         if index is not None:
             self.counters[index] += 1
         self.irq = True
+        self.faults.append((self.now, COUNTER_NAMES[index] if index is not None else "fault"))
 
     def restart(self):
         self.restart_state()
@@ -387,6 +390,7 @@ class PortModel:
     # replay ---------------------------------------------------------------------------
     def run(self, events):
         for event in sorted(events, key=Event.order):
+            self.now = event.cycle
             self.abandon_stale(event.cycle)
             getattr(self, "on_" + event.kind)(event)
         return self

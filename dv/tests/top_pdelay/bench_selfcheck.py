@@ -70,6 +70,10 @@ class Frame(SimpleNamespace):
     pass
 
 
+def host_copy(record):
+    return SimpleNamespace(ingress_port=0, kind=nm.KIND_PDELAY, timestamp=0, data=record.wire[:-4])
+
+
 def hand_run(interval=2000, cable_ns=150):
     """One port: the initiator enabled at cycle 100, four one-step exchanges answered at once."""
     bench = pb.PdelayBench.__new__(pb.PdelayBench)
@@ -97,9 +101,11 @@ def hand_run(interval=2000, cable_ns=150):
         wire = data + nm.fcs_bytes(data)
         sent.append(Frame(start=back, end=back + 19, sent=True, wire=wire))
     ring = SimpleNamespace(received=received, sent=sent, collect=lambda: received)
-    host = SimpleNamespace(received=[], collect=lambda: [])
+    host = SimpleNamespace(received=[host_copy(record) for record in sent], collect=lambda: [])
+    interlink = SimpleNamespace(received=[], collect=lambda: [])
     log = SimpleNamespace(error=lambda *args: None)
-    bench.env = SimpleNamespace(writes=writes, resets=[0], rings={0: ring}, host=host, own_mac=OWN_MAC, log=log,
+    bench.env = SimpleNamespace(writes=writes, resets=[0], inits=[8], rings={0: ring}, host=host, il=interlink,
+                                own_mac=OWN_MAC, log=log,
                                 now=lambda: 100 + 4 * interval + 900)
     return bench
 
@@ -121,7 +127,8 @@ def test_hand_run_is_clean():
     assert pb.delay_ns(model.delay_register()) == 150
 
 
-@pytest.mark.parametrize("fault", ["delay", "counter", "late_request", "missing_request", "wrong_field"])
+@pytest.mark.parametrize("fault", ["delay", "counter", "late_request", "missing_request", "wrong_field",
+                                   "not_delivered"])
 def test_bench_reports_seeded_faults(fault):
     bench = hand_run()
     ring = bench.env.rings[0]
@@ -139,4 +146,6 @@ def test_bench_reports_seeded_faults(fault):
         data = bytearray(ring.received[1].data)
         data[14 + 33] = 0
         ring.received[1].data = bytes(data)
+    elif fault == "not_delivered":
+        bench.env.host.received.pop(1)
     assert bench.check((0,)), "fault %s went unreported" % fault

@@ -91,6 +91,13 @@ class PdelayBench:
         self.reads.append((cycle, tag, seen))
         return seen
 
+    async def read_status(self, tag, port):
+        """PD_STATUS alone, for a read inside an exchange where counters may be moving."""
+        cycle = self.env.now()
+        value = await self.env.read(pm.register(pm.PD_STATUS, port))
+        self.reads.append((cycle, tag, {port: {"PD_STATUS": value}}))
+        return value
+
     # model replay ---------------------------------------------------------------------
     def latency_at(self, port, offset, cycle):
         register = pm.latency_register(offset, port)
@@ -156,18 +163,42 @@ class PdelayBench:
                 wanted = models[port].snapshots[tag]
                 got = seen[port]
                 for name in ("PD_STATUS", "PD_DELAY", "PD_NRR", "irq"):
-                    if got[name] != wanted[name]:
+                    if name in got and got[name] != wanted[name]:
                         errors.append("ring %s %s at %s (cycle %d): read %s, model %s"
                                       % ("AB"[port], name, tag, cycle, fmt(got[name]), fmt(wanted[name])))
+                        if name == "irq":
+                            errors.append("ring %s faults in the model: %s" % ("AB"[port], models[port].faults[-4:]))
                 for index, name in enumerate(pm.COUNTER_NAMES):
-                    if got["counters"][index] != wanted["counters"][index]:
+                    if "counters" in got and got["counters"][index] != wanted["counters"][index]:
                         errors.append("ring %s %s at %s: read %d, model %d"
                                       % ("AB"[port], name, tag, got["counters"][index], wanted["counters"][index]))
+            errors += self.delivery_errors(port)
         for peer in self.peers.values():
             errors += ["partner %s: %s" % ("AB"[peer.port], text) for text in peer.errors]
         for text in errors[:40]:
             self.env.log.error(text)
         return errors
+
+    def delivery_errors(self, port):
+        """Every good peer-delay frame of the partner reaches the host, and never the interlink."""
+        env = self.env
+        host = self.host_times(port)
+        windows = list(zip(env.resets, env.inits))
+        errors = []
+        for record in env.rings[port].sent:
+            if not record.sent or not nm.fcs_ok(record.wire) or pm.parse_pdelay(record.wire[:-4]) is None:
+                continue
+            if any(begin - 8 <= record.start <= end + 8 for begin, end in windows):
+                continue
+            if not host.get(bytes(record.wire[:-4])):
+                errors.append("ring %s: peer-delay frame ending at cycle %d not delivered to the host"
+                              % ("AB"[port], record.end))
+            else:
+                host[bytes(record.wire[:-4])].pop(0)
+        env.il.collect()
+        errors += ["peer-delay frame on the interlink at cycle %d" % frame.start for frame in env.il.received
+                   if bytes(frame.data[:6]) == pm.PDELAY_MAC]
+        return errors[:8]
 
     def requests(self, port):
         """Start cycles of the block's Pdelay_Req frames on a port."""

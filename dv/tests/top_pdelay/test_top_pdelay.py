@@ -330,6 +330,7 @@ async def test_step_during_turnaround(dut, one_step):
     await env.write(nm.REG["PHC_NS"], 250_000)
     await env.write(nm.REG["PHC_CMD"], 2)
     step_cycle = env.writes[-1][0] + 4
+    await bench.read_status("waiting", A)
     await env.cycles(2 * 3000)
     stop_peer_requests(bench)
     await env.cycles(600)
@@ -340,6 +341,7 @@ async def test_step_during_turnaround(dut, one_step):
     straddled = [a for a in bench.models[A].answers
                  if a.end < written and a.response_cycle is not None and a.response_cycle > step_cycle]
     assert straddled, "the step did not fall inside a turnaround"
+    assert bench.models[A].snapshots["waiting"]["PD_STATUS"] & pm.STATUS_OUTSTANDING
     assert_peer_measured(peer, peer.mean_cable_ns())
 
 
