@@ -4,6 +4,8 @@
 """The partner sends on the port's XGMII input and watches the port's output.
 Every time it keeps is an integer in units of 2^-16 ns of its own clock."""
 
+from types import SimpleNamespace
+
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -233,8 +235,7 @@ class PdelayPeer:
 
         if drop_response:
             # the follow-up still goes, stamped as if the response had left now
-            record = type("Dropped", (), {"start": self.env.now()})()
-            follow(record)
+            follow(SimpleNamespace(start=self.env.now()))
             return
         self.transmit(response, follow)
 
