@@ -275,6 +275,7 @@ def decoded_mismatches(data, row, message, own_mac):
         if got != value:
             out.append("type 0x%X seq %d: %s decoded %r, expected %r" % (message.message_type, message.sequence_id,
                                                                         name, row.get(name), value))
-    if hf.mac_int(row.get("eth.dst", "")) != int.from_bytes(pm.PDELAY_MAC, "big") or hf.mac_int(row.get("eth.src", "")) != nm.mac_int(own_mac):
+    addresses = (hf.mac_int(row.get("eth.dst") or "0"), hf.mac_int(row.get("eth.src") or "0"))
+    if addresses != (nm.mac_int(pm.PDELAY_MAC), nm.mac_int(own_mac)):
         out.append("addresses decoded %s from %s" % (row.get("eth.dst"), row.get("eth.src")))
     return out

@@ -11,7 +11,8 @@ import node_model as nm
 import pdelay_model as pm
 import tm_ptp
 import tm_topframes as tf
-from pdelay_bench import DELAY_TOLERANCE_NS, PDELAY_FIELDS, PdelayBench, decoded_mismatches, delay_ns, ns_fixed
+from pdelay_bench import (ADDEND_FRAC, ADDEND_NS, DELAY_TOLERANCE_NS, PDELAY_FIELDS, PdelayBench,
+                          decoded_mismatches, delay_ns, ns_fixed)
 from tm_env import TopEnv, build_dir
 from tm_ptp_peer import PeerClock
 from tm_traffic import GROUP, source_mac
@@ -20,11 +21,18 @@ A = nm.PORT_A
 B = nm.PORT_B
 INTERVAL = 2000
 LATENCY_LIMIT = 48 + 386
+NRR_TOLERANCE = 4295  # 1 ppm
 
 # cables as (partner to block, block to partner) in ns, asymmetries of opposite sign
 CABLE = {A: (182.5, 141.3), B: (468.2, 531.7)}
 ASYM_NS = {A: (182.5 - 141.3) / 2, B: (468.2 - 531.7) / 2}
 PEER_CLOCK = {A: (1_000_123_456_789, 38_000), B: (5_000_000_000_017, -41_000)}
+
+
+def expected_nrr(rate_ppb):
+    """Partner's rate over the block's free-running rate, less one, in 2^-32."""
+    ours = ((ADDEND_NS << 16) + (ADDEND_FRAC >> 16)) / (3.2 * pm.UNIT)
+    return round(((1 + rate_ppb * 1e-9) / ours - 1) * pm.ONE)
 
 
 def peer_clock(port):
@@ -136,6 +144,12 @@ async def test_delay_and_ratio(dut, case):
         assert seen[port]["PD_STATUS"] & pm.STATUS_DELAY_VALID, "ring %s delay not valid" % "AB"[port]
         assert_delay_near(seen[port]["PD_DELAY"], mean, "ring %s PD_DELAY" % "AB"[port])
         assert_peer_measured(peers[port], mean)
+        if (two_step_a, two_step_b)[port]:
+            assert seen[port]["PD_STATUS"] & pm.STATUS_RATIO_VALID, "ring %s ratio not valid" % "AB"[port]
+            nrr = pm.signed(seen[port]["PD_NRR"], 32)
+            wanted = expected_nrr(PEER_CLOCK[port][1])
+            assert abs(nrr - wanted) <= NRR_TOLERANCE, \
+                "ring %s PD_NRR %d, the clocks' rates give %d" % ("AB"[port], nrr, wanted)
     env.log.info("PD_DELAY A %.3f ns B %.3f ns, PD_NRR A %d B %d (k = %d)", delay_ns(seen[A]["PD_DELAY"]),
                  delay_ns(seen[B]["PD_DELAY"]), pm.signed(seen[A]["PD_NRR"], 32), pm.signed(seen[B]["PD_NRR"], 32),
                  depth)
