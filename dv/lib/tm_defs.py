@@ -61,6 +61,7 @@ def unpack(prefix, word, names):
 DESC_FIELDS = [
     "INGRESS", "CLASS", "DEST", "HSR_IN", "VLAN_IN", "TAG_NEW", "SEQ_NEW", "SEQ", "PTP", "SUP", "META", "HOLD",
     "HOLD_PORT", "HOLD_GEN", "HOST_TAG", "TS_REQ", "RAW", "PTP_TYPE", "PTP_DOMAIN", "TWO_STEP", "PTP_SEQ", "LEN", "PATH",
+    "PTP_SRC",
 ]
 
 HDR_FIELDS = [

@@ -95,7 +95,7 @@ def base_desc(port, hdr, cfg):
 STAT_RUNT = 2
 
 
-def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg, ended=None):
+def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg, ended=None, ptp_src=0):
     """Expected descriptor (without LEN) and decision-time events of a ring frame.
 
     verdict is (code, forward, wait_port, wait_gen) for a looked-up frame. ended
@@ -140,6 +140,7 @@ def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg, ended=None):
     desc["DEST"] = dest
     desc["META"] = int(bool(dest & (1 << PORT_HOST)) or bool(hdr["PTP"]))
     desc["PTP_SEQ"] = ptp_seq if hdr["PTP"] else 0
+    desc["PTP_SRC"] = ptp_src if hdr["PTP"] else 0
     return desc, events
 
 
@@ -156,7 +157,7 @@ def ring_fate(status, desc, adm_drop):
     return status == 0 and not (il_copy and (adm_drop >> PORT_IL) & 1)
 
 
-def il_decision(hdr, ptp_seq, status, length, cfg):
+def il_decision(hdr, ptp_seq, status, length, cfg, ptp_src=0):
     desc = base_desc(PORT_IL, hdr, cfg)
     good = status == 0 and not hdr["SHORT"]
     dest = 0
@@ -164,6 +165,7 @@ def il_decision(hdr, ptp_seq, status, length, cfg):
         dest = ((1 << PORT_A) if cfg.enabled(PORT_A) else 0) | ((1 << PORT_B) if cfg.enabled(PORT_B) else 0)
     desc.update(DEST=dest, TAG_NEW=1, SEQ_NEW=1, SEQ=0, PATH=0, META=int(bool(hdr["PTP"])), LEN=length)
     desc["PTP_SEQ"] = ptp_seq if hdr["PTP"] else 0
+    desc["PTP_SRC"] = ptp_src if hdr["PTP"] else 0
     if not hdr["PTP"]:
         desc.update(PTP_TYPE=0, PTP_DOMAIN=0, TWO_STEP=0)
     return desc

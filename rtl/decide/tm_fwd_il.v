@@ -18,6 +18,7 @@ module tm_fwd_il (
     input wire [ `TM_HDR_W-1:0] hdr,
     input wire                  ptp_valid,
     input wire [          15:0] ptp_seq_id,
+    input wire [          15:0] ptp_src_crc,
     input wire                  end_valid,
     input wire [`TM_STAT_W-1:0] end_status,
     input wire [ `TM_LEN_W-1:0] end_len,
@@ -40,6 +41,7 @@ module tm_fwd_il (
   reg  [            7:0] ptp_domain_reg;
   reg                    two_step_reg;
   reg  [           15:0] ptp_seq_reg;
+  reg  [           15:0] ptp_src_reg;
 
   wire                   short_now = hdr_valid ? hdr[`TM_HDR_SHORT] : short_reg;
   wire                   vlan_now = hdr_valid ? hdr[`TM_HDR_VLAN] : vlan_reg;
@@ -51,6 +53,7 @@ module tm_fwd_il (
   wire [            7:0] ptp_domain_now = hdr_valid ? hdr[`TM_HDR_PTP_DOMAIN] : ptp_domain_reg;
   wire                   two_step_now = hdr_valid ? hdr[`TM_HDR_TWO_STEP] : two_step_reg;
   wire [           15:0] ptp_seq_now = ptp_valid ? ptp_seq_id : ptp_seq_reg;
+  wire [           15:0] ptp_src_now = ptp_valid ? ptp_src_crc : ptp_src_reg;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -89,6 +92,7 @@ module tm_fwd_il (
     desc[`TM_DESC_PTP_DOMAIN] = ptp_now ? ptp_domain_now : 8'd0;
     desc[`TM_DESC_TWO_STEP]   = ptp_now && two_step_now;
     desc[`TM_DESC_PTP_SEQ]    = ptp_now ? ptp_seq_now : 16'd0;
+    desc[`TM_DESC_PTP_SRC]    = ptp_now ? ptp_src_now : 16'd0;
     desc[`TM_DESC_LEN]        = end_len;
   end
 
@@ -112,7 +116,10 @@ module tm_fwd_il (
       ptp_domain_reg <= hdr[`TM_HDR_PTP_DOMAIN];
       two_step_reg   <= hdr[`TM_HDR_TWO_STEP];
     end
-    if (ptp_valid) ptp_seq_reg <= ptp_seq_id;
+    if (ptp_valid) begin
+      ptp_seq_reg <= ptp_seq_id;
+      ptp_src_reg <= ptp_src_crc;
+    end
     if (end_valid) dec_desc <= desc;
   end
 

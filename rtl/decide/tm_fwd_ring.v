@@ -18,13 +18,14 @@ module tm_fwd_ring #(
     input wire [`TM_CLASS_W-1:0] cfg_sup_class,
 
     // MAX_LEN taken by the MAC at the frame's Start, held to the next frame
-    input wire [  `TM_LEN_W-1:0] frame_max_len,
+    input wire [`TM_LEN_W-1:0] frame_max_len,
 
     // parser
     input wire                  hdr_valid,
     input wire [ `TM_HDR_W-1:0] hdr,
     input wire                  ptp_valid,
     input wire [          15:0] ptp_seq_id,
+    input wire [          15:0] ptp_src_crc,
     input wire                  end_valid,
     input wire [`TM_STAT_W-1:0] end_status,
     input wire [ `TM_LEN_W-1:0] end_len,
@@ -171,6 +172,7 @@ module tm_fwd_ring #(
   reg [SLOTS-1:0] slot_host;
   reg [SLOTS-1:0] slot_ptp_wait;
   reg [15:0] slot_ptp_seq[0:SLOTS-1];
+  reg [15:0] slot_ptp_src[0:SLOTS-1];
   reg [SLOTS-1:0] slot_end;
   reg [SLOTS-1:0] slot_end_ok;
   reg [SLOTS-1:0] slot_end_runt;
@@ -295,6 +297,7 @@ module tm_fwd_ring #(
     desc[`TM_DESC_HOLD_PORT] = hold ? act_wait_port_reg : {`TM_PORT_W{1'b0}};
     desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
     desc[`TM_DESC_PTP_SEQ]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_seq[decide_slot] : 16'd0;
+    desc[`TM_DESC_PTP_SRC]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_src[decide_slot] : 16'd0;
     desc[`TM_DESC_LEN] = (slot_stated[decide_slot] != {`TM_LEN_W{1'b0}}) ? slot_stated[decide_slot] :
         slot_end[decide_slot] ? slot_len[decide_slot] : slot_limit[decide_slot];
   end
@@ -483,7 +486,10 @@ module tm_fwd_ring #(
       slot_stated[write_slot]  <= stated_ok ? stated_len : {`TM_LEN_W{1'b0}};
       slot_limit[write_slot]   <= frame_limit;
     end
-    if (ptp_valid) slot_ptp_seq[end_slot] <= ptp_seq_id;
+    if (ptp_valid) begin
+      slot_ptp_seq[end_slot] <= ptp_seq_id;
+      slot_ptp_src[end_slot] <= ptp_src_crc;
+    end
     if (end_valid) begin
       slot_end_ok[end_slot]   <= end_status == {`TM_STAT_W{1'b0}};
       slot_end_runt[end_slot] <= end_status[`TM_STAT_RUNT];

@@ -20,9 +20,10 @@ module tm_parser (
     output reg                 hdr_valid,
     output reg [`TM_HDR_W-1:0] hdr,
 
-    // PTP sequenceId
+    // PTP sequenceId and CRC-16 of sourcePortIdentity
     output reg        ptp_valid,
     output reg [15:0] ptp_seq_id,
+    output reg [15:0] ptp_src_crc,
 
     // frame end
     output reg                  end_valid,
@@ -44,6 +45,14 @@ module tm_parser (
   localparam [BEAT_W-1:0] SEQ_BEAT_VLAN = 4'd12;  // bytes 48 to 49
   localparam [BEAT_W-1:0] SEQ_BEAT_HSR = 4'd12;  // bytes 50 to 51
   localparam [BEAT_W-1:0] SEQ_BEAT_BOTH = 4'd13;  // bytes 54 to 55
+
+  // first byte of sourcePortIdentity, 10 bytes ending just before the sequenceId
+  localparam [5:0] SRC_BYTE_PLAIN = 6'd34;
+  localparam [5:0] SRC_BYTE_VLAN = 6'd38;
+  localparam [5:0] SRC_BYTE_HSR = 6'd40;
+  localparam [5:0] SRC_BYTE_BOTH = 6'd44;
+  localparam [5:0] SRC_BYTES = 6'd10;
+  localparam [15:0] SRC_CRC_INIT = 16'hFFFF;
 
   // ---------------------------------------------------------------------------
   // Beat tracking
@@ -260,6 +269,50 @@ module tm_parser (
   wire [15:0] seq_value = seq_high_reg ? {data_masked[23:16], data_masked[31:24]} : {data_masked[7:0], data_masked[15:8]};
 
   // ---------------------------------------------------------------------------
+  // sourcePortIdentity CRC
+  // ---------------------------------------------------------------------------
+  function [15:0] crc16_byte;
+    input [15:0] crc;
+    input [7:0] value;
+    integer bit_index;
+    begin
+      crc16_byte = crc ^ {value, 8'd0};
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1)
+      crc16_byte = crc16_byte[15] ? {crc16_byte[14:0], 1'b0} ^ 16'h1021 : {crc16_byte[14:0], 1'b0};
+    end
+  endfunction
+
+  reg [5:0] src_first;
+  always @(*) begin
+    case ({
+      vlan, hsr
+    })
+      2'b00:   src_first = SRC_BYTE_PLAIN;
+      2'b10:   src_first = SRC_BYTE_VLAN;
+      2'b01:   src_first = SRC_BYTE_HSR;
+      default: src_first = SRC_BYTE_BOTH;
+    endcase
+  end
+
+  reg  [ 5:0] src_first_reg;
+  reg  [15:0] src_crc_reg;
+
+  // the identity never starts before byte 34, so the header is always decided first
+  wire        src_beat = active && hdr_done_reg && !s_sof && ptp_reg;
+  wire [ 5:0] beat_byte = {beat_index, 2'b00};
+
+  reg  [15:0] src_crc_next;
+  reg  [ 5:0] lane_byte;
+  always @(*) begin
+    src_crc_next = src_crc_reg;
+    for (i = 0; i < 4; i = i + 1) begin
+      lane_byte = beat_byte + i[5:0];
+      if (lane_byte >= src_first_reg && lane_byte < src_first_reg + SRC_BYTES)
+        src_crc_next = crc16_byte(src_crc_next, data_masked[8*i+:8]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -272,6 +325,7 @@ module tm_parser (
       ptp_reg        <= 1'b0;
       seq_beat_reg   <= {BEAT_W{1'b0}};
       seq_high_reg   <= 1'b0;
+      src_first_reg  <= SRC_BYTE_PLAIN;
       hdr_valid      <= 1'b0;
       ptp_valid      <= 1'b0;
       end_valid      <= 1'b0;
@@ -289,10 +343,11 @@ module tm_parser (
           seq_done_reg <= 1'b0;
         end
         if (hdr_now) begin
-          hdr_done_reg <= 1'b1;
-          ptp_reg      <= ptp;
-          seq_beat_reg <= seq_beat;
-          seq_high_reg <= hsr;
+          hdr_done_reg  <= 1'b1;
+          ptp_reg       <= ptp;
+          seq_beat_reg  <= seq_beat;
+          seq_high_reg  <= hsr;
+          src_first_reg <= src_first;
         end
         if (seq_here) seq_done_reg <= 1'b1;
       end
@@ -301,7 +356,12 @@ module tm_parser (
 
   always @(posedge clk) begin
     if (hdr_now) hdr <= s_sof ? hdr_first : hdr_fields;
-    if (seq_here || seq_at_end) ptp_seq_id <= seq_here ? seq_value : 16'd0;
+    if (seq_here || seq_at_end) begin
+      ptp_seq_id  <= seq_here ? seq_value : 16'd0;
+      ptp_src_crc <= seq_here ? src_crc_next : 16'd0;
+    end
+    if (hdr_now) src_crc_reg <= SRC_CRC_INIT;
+    else if (src_beat) src_crc_reg <= src_crc_next;
     if (active && s_eof) begin
       end_status <= s_status;
       end_len    <= length_next;

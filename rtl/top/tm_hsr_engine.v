@@ -332,65 +332,69 @@ module tm_hsr_engine (
   wire [ 3*`TM_HDR_W-1:0] hdr;
   wire [             2:0] ptp_valid;
   wire [        3*16-1:0] ptp_seq_id;
+  wire [        3*16-1:0] ptp_src_crc;
   wire [             2:0] end_valid;
   wire [3*`TM_STAT_W-1:0] end_status;
   wire [ 3*`TM_LEN_W-1:0] end_len;
 
   tm_parser u_parser_a (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (rx_valid[0]),
-      .s_ready   (1'b1),
-      .s_data    (rx_data[0+:`TM_DATA_W]),
-      .s_keep    (rx_keep[0+:`TM_KEEP_W]),
-      .s_sof     (rx_sof[0]),
-      .s_eof     (rx_eof[0]),
-      .s_status  (rx_status[0+:`TM_STAT_W]),
-      .hdr_valid (hdr_valid[0]),
-      .hdr       (hdr[0+:`TM_HDR_W]),
-      .ptp_valid (ptp_valid[0]),
-      .ptp_seq_id(ptp_seq_id[0+:16]),
-      .end_valid (end_valid[0]),
-      .end_status(end_status[0+:`TM_STAT_W]),
-      .end_len   (end_len[0+:`TM_LEN_W])
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (rx_valid[0]),
+      .s_ready    (1'b1),
+      .s_data     (rx_data[0+:`TM_DATA_W]),
+      .s_keep     (rx_keep[0+:`TM_KEEP_W]),
+      .s_sof      (rx_sof[0]),
+      .s_eof      (rx_eof[0]),
+      .s_status   (rx_status[0+:`TM_STAT_W]),
+      .hdr_valid  (hdr_valid[0]),
+      .hdr        (hdr[0+:`TM_HDR_W]),
+      .ptp_valid  (ptp_valid[0]),
+      .ptp_seq_id (ptp_seq_id[0+:16]),
+      .ptp_src_crc(ptp_src_crc[0+:16]),
+      .end_valid  (end_valid[0]),
+      .end_status (end_status[0+:`TM_STAT_W]),
+      .end_len    (end_len[0+:`TM_LEN_W])
   );
 
   tm_parser u_parser_b (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (rx_valid[1]),
-      .s_ready   (1'b1),
-      .s_data    (rx_data[`TM_DATA_W+:`TM_DATA_W]),
-      .s_keep    (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
-      .s_sof     (rx_sof[1]),
-      .s_eof     (rx_eof[1]),
-      .s_status  (rx_status[`TM_STAT_W+:`TM_STAT_W]),
-      .hdr_valid (hdr_valid[1]),
-      .hdr       (hdr[`TM_HDR_W+:`TM_HDR_W]),
-      .ptp_valid (ptp_valid[1]),
-      .ptp_seq_id(ptp_seq_id[16+:16]),
-      .end_valid (end_valid[1]),
-      .end_status(end_status[`TM_STAT_W+:`TM_STAT_W]),
-      .end_len   (end_len[`TM_LEN_W+:`TM_LEN_W])
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (rx_valid[1]),
+      .s_ready    (1'b1),
+      .s_data     (rx_data[`TM_DATA_W+:`TM_DATA_W]),
+      .s_keep     (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
+      .s_sof      (rx_sof[1]),
+      .s_eof      (rx_eof[1]),
+      .s_status   (rx_status[`TM_STAT_W+:`TM_STAT_W]),
+      .hdr_valid  (hdr_valid[1]),
+      .hdr        (hdr[`TM_HDR_W+:`TM_HDR_W]),
+      .ptp_valid  (ptp_valid[1]),
+      .ptp_seq_id (ptp_seq_id[16+:16]),
+      .ptp_src_crc(ptp_src_crc[16+:16]),
+      .end_valid  (end_valid[1]),
+      .end_status (end_status[`TM_STAT_W+:`TM_STAT_W]),
+      .end_len    (end_len[`TM_LEN_W+:`TM_LEN_W])
   );
 
   tm_parser u_parser_il (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (il_in_valid),
-      .s_ready   (il_in_ready),
-      .s_data    (il_in_data),
-      .s_keep    (il_in_keep),
-      .s_sof     (il_in_sof),
-      .s_eof     (il_in_eof),
-      .s_status  (il_in_status),
-      .hdr_valid (hdr_valid[2]),
-      .hdr       (hdr[2*`TM_HDR_W+:`TM_HDR_W]),
-      .ptp_valid (ptp_valid[2]),
-      .ptp_seq_id(ptp_seq_id[32+:16]),
-      .end_valid (end_valid[2]),
-      .end_status(end_status[2*`TM_STAT_W+:`TM_STAT_W]),
-      .end_len   (end_len[2*`TM_LEN_W+:`TM_LEN_W])
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (il_in_valid),
+      .s_ready    (il_in_ready),
+      .s_data     (il_in_data),
+      .s_keep     (il_in_keep),
+      .s_sof      (il_in_sof),
+      .s_eof      (il_in_eof),
+      .s_status   (il_in_status),
+      .hdr_valid  (hdr_valid[2]),
+      .hdr        (hdr[2*`TM_HDR_W+:`TM_HDR_W]),
+      .ptp_valid  (ptp_valid[2]),
+      .ptp_seq_id (ptp_seq_id[32+:16]),
+      .ptp_src_crc(ptp_src_crc[32+:16]),
+      .end_valid  (end_valid[2]),
+      .end_status (end_status[2*`TM_STAT_W+:`TM_STAT_W]),
+      .end_len    (end_len[2*`TM_LEN_W+:`TM_LEN_W])
   );
 
   // ===========================================================================
@@ -454,6 +458,7 @@ module tm_hsr_engine (
       .hdr            (hdr),
       .ptp_valid      (ptp_valid),
       .ptp_seq_id     (ptp_seq_id),
+      .ptp_src_crc    (ptp_src_crc),
       .end_valid      (end_valid),
       .end_status     (end_status),
       .end_len        (end_len),

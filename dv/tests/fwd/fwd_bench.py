@@ -52,6 +52,7 @@ class Frame:
         self.length = length
         self.status = status
         self.ptp_seq = ptp_seq
+        self.ptp_src = 0
         self.hdr_cycle = None
         self.end_cycle = None
         self.ptp_cycle = None
@@ -75,6 +76,7 @@ class FwdBench:
                  cut_rate=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.source_rng = random.Random(seed + 1)
         self.verdict_delay = verdict_delay
         self.ready_rate = ready_rate
         self.drop_rate = drop_rate
@@ -145,7 +147,7 @@ class FwdBench:
 
     def drive_idle(self):
         d = self.dut
-        for name in ("hdr_valid", "hdr", "ptp_valid", "ptp_seq_id", "end_valid", "end_status", "end_len",
+        for name in ("hdr_valid", "hdr", "ptp_valid", "ptp_seq_id", "ptp_src_crc", "end_valid", "end_status", "end_len",
                      "host_start", "host_side", "host_end_valid", "host_end_status", "host_end_len",
                      "adm_valid", "adm_drop", "seq_take", "seq_take_src", "lk_ready", "vd_valid", "vd_code",
                      "vd_forward", "vd_gen", "vd_wait_port", "vd_wait_gen", "dt_settle_valid", "dt_settle_port",
@@ -202,8 +204,10 @@ class FwdBench:
         if frame.hdr["PTP"]:
             seq_beat = SEQ_BEATS[(frame.hdr["VLAN"], frame.hdr["HSR"])]
             frame.ptp_cycle = first + seq_beat if beats - 1 >= seq_beat else frame.end_cycle
+            frame.ptp_src = self.source_rng.randrange(1 << 16)
             if beats - 1 < seq_beat:
                 frame.ptp_seq = 0
+                frame.ptp_src = 0
             self.pulse(frame.ptp_cycle, port, "ptp", frame)
         self.pulse(first, port, "first", frame)
         self.pulse(frame.hdr_cycle, port, "hdr", frame)
@@ -222,8 +226,10 @@ class FwdBench:
         if frame.hdr["PTP"]:
             seq_beat = SEQ_BEATS[(frame.hdr["VLAN"], frame.hdr["HSR"])]
             frame.ptp_cycle = min(max(first + int(seq_beat * stretch), frame.hdr_cycle), frame.end_cycle)
+            frame.ptp_src = self.source_rng.randrange(1 << 16)
             if beats - 1 < seq_beat:
                 frame.ptp_seq = 0
+                frame.ptp_src = 0
                 frame.ptp_cycle = frame.end_cycle
             self.pulse(frame.ptp_cycle, fm.PORT_IL, "ptp", frame)
         self.pulse(frame.hdr_cycle, fm.PORT_IL, "hdr", frame)
@@ -287,7 +293,7 @@ class FwdBench:
         d = self.dut
         rng = self.rng
         hdr_valid = ptp_valid = end_valid = 0
-        hdr = ptp_seq = end_status = end_len = 0
+        hdr = ptp_seq = ptp_src = end_status = end_len = 0
         host_start = host_end = 0
         if self.cycle in self.cfg_due:
             self.set_cfg(self.cfg_due.pop(self.cycle))
@@ -324,6 +330,7 @@ class FwdBench:
             elif kind == "ptp":
                 ptp_valid |= 1 << port
                 ptp_seq |= frame.ptp_seq << (16 * port)
+                ptp_src |= frame.ptp_src << (16 * port)
             else:
                 end_valid |= 1 << port
                 end_status |= frame.status << (5 * port)
@@ -334,6 +341,7 @@ class FwdBench:
         d.hdr.value = hdr
         d.ptp_valid.value = ptp_valid
         d.ptp_seq_id.value = ptp_seq
+        d.ptp_src_crc.value = ptp_src
         d.end_valid.value = end_valid
         d.end_status.value = end_status
         d.end_len.value = end_len
@@ -550,7 +558,7 @@ class FwdBench:
             # LEN and the end status count once the end was seen before the decision
             ended = frame.end_cycle <= self.cycle - 2
             want, events = fm.ring_decision(port, frame.hdr, frame.ptp_seq, kind, verdict, frame.cfg,
-                                            ended=frame.status if ended else None)
+                                            ended=frame.status if ended else None, ptp_src=frame.ptp_src)
             for name, value in events.items():
                 self.expected_events[port][name] += value
             stated = stated_length(frame.hdr, frame.max_len)
@@ -560,7 +568,7 @@ class FwdBench:
                 latest = max(frame.verdict_cycle, ptp_ready) + 2
                 self.check(self.cycle <= latest, "port %d decision %d cycles after the verdict" % (port, self.cycle - frame.verdict_cycle))
         elif port == fm.PORT_IL:
-            want = fm.il_decision(frame.hdr, frame.ptp_seq, frame.status, frame.length, frame.cfg)
+            want = fm.il_decision(frame.hdr, frame.ptp_seq, frame.status, frame.length, frame.cfg, ptp_src=frame.ptp_src)
             self.check(self.cycle == frame.end_cycle + 1, "interlink decision not one cycle after the end")
         else:
             want = fm.host_decision(frame.side, frame.status, frame.length, frame.cfg)

@@ -2,6 +2,7 @@
 # test_parser.py : tm_parser against tshark decoding
 # =============================================================================
 
+import binascii
 import os
 import random
 
@@ -54,6 +55,17 @@ PEER = "02:00:5e:10:00:02"
 GOOSE = "01:0c:cd:01:00:01"
 PTP_MC = "01:1b:19:00:00:00"
 SUP_MC = "01:15:4e:00:01:00"
+
+
+def with_source(body, source):
+    """PTP message with its 10-byte sourcePortIdentity replaced."""
+    return body[:20] + source + body[30:]
+
+
+def source_crc(frame, vlan, hsr):
+    """CRC-16 of sourcePortIdentity computed by Python, poly 0x1021 from 0xFFFF."""
+    start = 14 + 4 * vlan + 6 * hsr + 20
+    return binascii.crc_hqx(frame[start : start + 10], 0xFFFF)
 
 
 def unpack_hdr(value):
@@ -146,7 +158,7 @@ class ParserBench:
                 self.hdrs.append((self.cycle, int(d.hdr.value)))
                 self.events.append(("hdr", self.cycle))
             if int(d.ptp_valid.value):
-                self.ptps.append((self.cycle, int(d.ptp_seq_id.value)))
+                self.ptps.append((self.cycle, int(d.ptp_seq_id.value), int(d.ptp_src_crc.value)))
                 self.events.append(("ptp", self.cycle))
             if int(d.end_valid.value):
                 self.ends.append((self.cycle, int(d.end_status.value), int(d.end_len.value)))
@@ -207,7 +219,7 @@ def check_frames(bench, frames, statuses, beat_cycles, log):
         assert end_status == statuses[n]
         assert end_len == len(frame), "frame %d length %d, sent %d" % (n, end_len, len(frame))
         if got["PTP"]:
-            pcycle, pseq = bench.ptps[ptp_index]
+            pcycle, pseq, pcrc = bench.ptps[ptp_index]
             ptp_index += 1
             assert cycle <= pcycle <= end_cycle
             if seq is not None:
@@ -215,6 +227,9 @@ def check_frames(bench, frames, statuses, beat_cycles, log):
                 checked_fields += 1
                 offset = 14 + 4 * got["VLAN"] + 6 * got["HSR"] + 30
                 assert pcycle == beats[offset // 4], "frame %d sequenceId late" % n
+                want_crc = source_crc(frame, got["VLAN"], got["HSR"])
+                assert pcrc == want_crc, "frame %d source CRC %#06x, expected %#06x" % (n, pcrc, want_crc)
+                checked_fields += 1
     assert ptp_index == len(bench.ptps), "extra PTP pulses"
     log.info("%d frames, %d fields compared with tshark", len(frames), checked_fields)
     return checked_fields
@@ -223,10 +238,10 @@ def check_frames(bench, frames, statuses, beat_cycles, log):
 def directed_frames():
     frames = []
     payload = bytes(range(46))
-    sync = hf.ptp_message(hf.PTP_SYNC, domain=0, two_step=True, seq_id=0x1234)
-    follow = hf.ptp_message(hf.PTP_FOLLOW_UP, domain=4, two_step=False, seq_id=0xBEEF)
-    announce = hf.ptp_message(hf.PTP_ANNOUNCE, domain=93, seq_id=7)
-    pdreq = hf.ptp_message(hf.PTP_PDELAY_REQ, seq_id=0x8001)
+    sync = with_source(hf.ptp_message(hf.PTP_SYNC, domain=0, two_step=True, seq_id=0x1234), bytes(range(1, 11)))
+    follow = with_source(hf.ptp_message(hf.PTP_FOLLOW_UP, domain=4, two_step=False, seq_id=0xBEEF), bytes.fromhex("0011 22ff fe33 4455 0002"))
+    announce = with_source(hf.ptp_message(hf.PTP_ANNOUNCE, domain=93, seq_id=7), bytes([0xFF] * 10))
+    pdreq = with_source(hf.ptp_message(hf.PTP_PDELAY_REQ, seq_id=0x8001), bytes.fromhex("a0b1c2d3e4f5a6b70001"))
     pdresp = hf.ptp_message(hf.PTP_PDELAY_RESP, two_step=True, seq_id=0x8002)
     sup = bytes.fromhex("0000") + bytes.fromhex("0017") + bytes.fromhex("1706") + bytes.fromhex(NODE.replace(":", "")) + bytes(20)
     for vlan in (None, (4, 92), (7, 1588)):
@@ -273,8 +288,8 @@ async def test_short_frames(dut):
         hf.build_frame(GOOSE, PEER, bytes(range(40)), hf.ETYPE_IPV4, None, None),
         hf.build_frame(GOOSE, PEER, bytes(range(40)), hf.ETYPE_IPV4, (2, 10), (1, 9)),
         hf.build_frame(GOOSE, PEER, bytes(range(40)), hf.ETYPE_IPV4, None, (0, 10)),
-        hf.build_frame(PTP_MC, PEER, hf.ptp_message(hf.PTP_SYNC, 3, True, 555), hf.ETYPE_PTP, (1, 2), (1, 11)),
-        hf.build_frame(PTP_MC, PEER, hf.ptp_message(hf.PTP_SYNC, 3, True, 556), hf.ETYPE_PTP, None, None),
+        hf.build_frame(PTP_MC, PEER, with_source(hf.ptp_message(hf.PTP_SYNC, 3, True, 555), bytes(range(0x90, 0x9A))), hf.ETYPE_PTP, (1, 2), (1, 11)),
+        hf.build_frame(PTP_MC, PEER, with_source(hf.ptp_message(hf.PTP_SYNC, 3, True, 556), bytes(range(0x31, 0x3B))), hf.ETYPE_PTP, None, None),
     ]
     frames = []
     statuses = []
@@ -306,7 +321,7 @@ async def test_short_frames(dut):
     # one PTP pulse per PTP frame, at the sequenceId beat or with zero at the end
     ptp_frames = [n for n in range(len(frames)) if unpack_hdr(bench.hdrs[n][1])["PTP"]]
     assert len(bench.ptps) == len(ptp_frames)
-    for n, (cycle, seq) in zip(ptp_frames, bench.ptps):
+    for n, (cycle, seq, crc) in zip(ptp_frames, bench.ptps):
         got = unpack_hdr(bench.hdrs[n][1])
         offset = 14 + 4 * got["VLAN"] + 6 * got["HSR"] + 30
         frame = frames[n]
@@ -314,9 +329,10 @@ async def test_short_frames(dut):
             want = hf.tshark_int(rows[n]["ptp.v2.sequenceid"])
             if want is None:
                 want = int.from_bytes(frame[offset : offset + 2], "big")
-            assert (cycle, seq) == (beats[n][offset // 4], want), "length %d" % len(frame)
+            want_crc = source_crc(frame, got["VLAN"], got["HSR"])
+            assert (cycle, seq, crc) == (beats[n][offset // 4], want, want_crc), "length %d" % len(frame)
         else:
-            assert (cycle, seq) == (bench.ends[n][0], 0), "length %d" % len(frame)
+            assert (cycle, seq, crc) == (bench.ends[n][0], 0, 0), "length %d" % len(frame)
     dut._log.info("%d short frames, %d with the PTP flag", len(frames), len(ptp_frames))
 
 
@@ -337,6 +353,7 @@ async def test_random_backpressure(dut):
         if kind == 0:
             msg = rng.choice(list(hf.PTP_LENGTHS))
             body = hf.ptp_message(msg, rng.randrange(256), rng.random() < 0.5, rng.randrange(65536), rng.randrange(16))
+            body = with_source(body, bytes(rng.randrange(256) for _ in range(10)))
             frame = hf.build_frame(PTP_MC, PEER, body, hf.ETYPE_PTP, vlan, hsr)
         elif kind == 1:
             frame = hf.build_frame(SUP_MC, PEER, bytes(rng.randrange(256) for _ in range(30)), hf.ETYPE_SUP, vlan, hsr)
