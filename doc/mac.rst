@@ -186,13 +186,13 @@ Port                  Dir    Width   Function
 ``s_keep``            in     4       1111 except on the last beat
 ``s_sof``, ``s_eof``  in     1       first and last beat
 ``s_status``          in     5       end status on the last beat, non-zero stomps the FCS
-``s_tag``             in     9       {timestamp request, tag}, taken with the first beat
+``s_tag``             in     10      {local, timestamp request, tag}, taken with the first beat
 ``xgmii_txd``         out    32      transmit data, registered
 ``xgmii_txc``         out    4       transmit control, registered
 ``ts_valid``          out    1       one pulse for every frame sent
 ``ts_time``           out    96      egress SFD timestamp
 ``ts_raw``            out    64      free-running egress SFD timestamp
-``ts_tag``            out    9       ``s_tag`` of the frame
+``ts_tag``            out    10      ``s_tag`` of the frame
 ``ev_frame``          out    1       one pulse for every frame sent, with its Terminate
 ``ev_underrun``       out    1       pulse when the source failed to deliver a beat
 ====================  =====  ======  ========================================================
@@ -244,10 +244,22 @@ reset.
 ``ts_time`` is the ``time_bus`` value of the cycle in which the SFD word is
 on ``xgmii_txd``, plus 2.4 ns (157,286 in 2^-16 ns, lane 3), plus
 ``cfg_tx_latency``, corrected into the next second when the nanoseconds reach
-10^9. ``ts_raw`` is corrected the same way, modulo 2^64. ``ts_valid`` pulses
-4 cycles after the Start is on ``xgmii_txd``, once for every frame sent, an
-underrun frame included. ``cfg_tx_latency`` is sampled in the cycle of the
-SFD.
+10^9. ``ts_raw`` is corrected the same way, modulo 2^64. ``cfg_tx_latency``
+is sampled in the cycle of the SFD.
+
+Every frame the MAC starts is reported once with ``ts_valid``, an underrun
+frame included. The report comes exactly 3 cycles after the cycle in which
+the MAC takes the frame's first beat, which is also the cycle in which the
+Start is on ``xgmii_txd``. The SFD follows one cycle later, so the report
+is 2 cycles behind the SFD. This latency is fixed because the
+transparent-clock editor in front of the MAC plans its correction add
+around it (Transparent-clock editor, section 3). The second rollover is
+therefore formed beside the sum, from an offset less one second kept in a
+register, instead of in a stage of its own.
+
+The tag is passed through unchanged. The local bit marks frames of the
+peer-delay engine, whose reports go to that engine rather than to the
+transmit timestamp FIFO.
 
 4. Verification
 ===============
@@ -266,15 +278,17 @@ mac_rx    8      every Start lane with 64 to 1,522 bytes, runts, every length ne
                  above the nanoseconds, reset in mid-frame and a Start in the first cycle after it,
                  frames from the cocotbext-eth source, ``cfg_max_len`` moved across a frame's
                  length from 2 cycles before its Start to after its end and at random
-mac_tx    7      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp with every status,
+mac_tx    8      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp with every status,
                  Start latency and source gaps, timestamps with a carry into the next second,
-                 underrun, reset in mid-frame and a frame in the first cycle after it, disable,
+                 report 3 cycles after the first beat for every frame, underrun at every beat
+                 position, reset in mid-frame and a frame in the first cycle after it, disable,
                  frames checked by the cocotbext-eth sink
 ========  =====  ===================================================================================
 
 The figures measured by these tests are the receive latency of 6 cycles, the
-transmit Start 1 cycle after an offered frame, ``ts_valid`` 4 cycles after
-the Start and a 21-cycle period for back-to-back 64-byte frames.
+transmit Start 1 cycle after an offered frame, ``ts_valid`` 3 cycles after
+the first beat is taken and a 21-cycle period for back-to-back 64-byte
+frames.
 
 Synthesis at the ASAP7 slow corner, with 40 % of the period given to the
 logic outside every port, met the 3.2 ns clock for both MACs alone and in

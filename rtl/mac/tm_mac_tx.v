@@ -4,28 +4,28 @@
 `include "tm_defs.vh"
 
 module tm_mac_tx (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire                  cfg_enable,
-    input  wire [ `TM_LAT_W-1:0] cfg_tx_latency,
-    input  wire [`TM_TIME_W-1:0] time_bus,
-    input  wire [ `TM_RAW_W-1:0] raw_bus,
-    input  wire                  s_valid,
-    output wire                  s_ready,
-    input  wire [          31:0] s_data,
-    input  wire [           3:0] s_keep,
-    input  wire                  s_sof,
-    input  wire                  s_eof,
-    input  wire [`TM_STAT_W-1:0] s_status,
-    input  wire [           8:0] s_tag,
-    output wire [          31:0] xgmii_txd,
-    output wire [           3:0] xgmii_txc,
-    output wire                  ts_valid,
-    output wire [`TM_TIME_W-1:0] ts_time,
-    output wire [ `TM_RAW_W-1:0] ts_raw,
-    output wire [           8:0] ts_tag,
-    output wire                  ev_frame,
-    output wire                  ev_underrun
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     cfg_enable,
+    input  wire [    `TM_LAT_W-1:0] cfg_tx_latency,
+    input  wire [   `TM_TIME_W-1:0] time_bus,
+    input  wire [    `TM_RAW_W-1:0] raw_bus,
+    input  wire                     s_valid,
+    output wire                     s_ready,
+    input  wire [             31:0] s_data,
+    input  wire [              3:0] s_keep,
+    input  wire                     s_sof,
+    input  wire                     s_eof,
+    input  wire [   `TM_STAT_W-1:0] s_status,
+    input  wire [`TM_MAC_TAG_W-1:0] s_tag,
+    output wire [             31:0] xgmii_txd,
+    output wire [              3:0] xgmii_txc,
+    output wire                     ts_valid,
+    output wire [   `TM_TIME_W-1:0] ts_time,
+    output wire [    `TM_RAW_W-1:0] ts_raw,
+    output wire [`TM_MAC_TAG_W-1:0] ts_tag,
+    output wire                     ev_frame,
+    output wire                     ev_underrun
 );
 
   // ---------------------------------------------------------------------------
@@ -321,20 +321,24 @@ module tm_mac_tx (
   // ---------------------------------------------------------------------------
   // Egress SFD timestamp
   // ---------------------------------------------------------------------------
-  reg  [`TM_TIME_W-1:0] cap_time_reg;
-  reg  [ `TM_RAW_W-1:0] cap_raw_reg;
-  reg  [          33:0] offset_reg;
-  reg  [          48:0] sum_reg;
-  reg  [          47:0] sec_reg;
-  reg  [ `TM_RAW_W-1:0] raw_sum_reg;
-  reg  [           8:0] tag_reg;
-  reg  [           1:0] ts_pipe_reg;
-  reg                   ts_valid_reg;
-  reg  [`TM_TIME_W-1:0] ts_time_reg;
-  reg  [ `TM_RAW_W-1:0] ts_raw_reg;
-  reg  [           8:0] ts_tag_reg;
+  // The report must reach the transparent-clock editor 3 cycles after the first
+  // beat is taken, so the second rollover is formed beside the sum rather than
+  // after it, with the offset less one second kept ready in a register.
+  reg [`TM_TIME_W-1:0] cap_time_reg;
+  reg [`TM_RAW_W-1:0] cap_raw_reg;
+  reg [33:0] offset_reg;
+  reg [48:0] offset_wrap_reg;
+  reg [`TM_MAC_TAG_W-1:0] tag_reg;
+  reg cap_valid_reg;
+  reg ts_valid_reg;
+  reg [`TM_TIME_W-1:0] ts_time_reg;
+  reg [`TM_RAW_W-1:0] ts_raw_reg;
+  reg [`TM_MAC_TAG_W-1:0] ts_tag_reg;
 
-  wire [          48:0] sum_up = sum_reg - NS_FRAC_PER_SEC;
+  wire [48:0] cap_ns_frac = {1'b0, cap_time_reg[`TM_TIME_NS], cap_time_reg[`TM_TIME_FRAC]};
+  wire [47:0] sum_same = cap_ns_frac[47:0] + {14'd0, offset_reg};
+  wire [48:0] sum_next = cap_ns_frac + offset_wrap_reg;
+  wire [47:0] sec_same = cap_time_reg[`TM_TIME_SEC];
 
   always @(posedge clk) begin
     if (sfd_out_reg) begin
@@ -342,24 +346,22 @@ module tm_mac_tx (
       cap_raw_reg  <= raw_bus;
     end
     if (state_reg == ST_PRE && s_valid) tag_reg <= s_tag;
-    offset_reg <= {16'd0, LANE_OFF_3} + {2'b00, cfg_tx_latency};
-    sum_reg <= {1'b0, cap_time_reg[`TM_TIME_NS], cap_time_reg[`TM_TIME_FRAC]} + {15'd0, offset_reg};
-    sec_reg <= cap_time_reg[`TM_TIME_SEC];
-    raw_sum_reg <= cap_raw_reg + {30'd0, offset_reg};
-    if (ts_pipe_reg[1]) begin
-      ts_time_reg <= sum_up[48] ? {sec_reg, sum_reg[47:0]} : {sec_reg + 48'd1, sum_up[47:0]};
-      ts_raw_reg  <= raw_sum_reg;
-      ts_tag_reg  <= tag_reg;
+    offset_reg      <= {16'd0, LANE_OFF_3} + {2'b00, cfg_tx_latency};
+    offset_wrap_reg <= {31'd0, LANE_OFF_3} + {17'd0, cfg_tx_latency} - NS_FRAC_PER_SEC;
+    if (cap_valid_reg) begin
+      ts_time_reg <= sum_next[48] ? {sec_same, sum_same} : {sec_same + 48'd1, sum_next[47:0]};
+      ts_raw_reg <= cap_raw_reg + {30'd0, offset_reg};
+      ts_tag_reg <= tag_reg;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      ts_pipe_reg  <= 2'd0;
-      ts_valid_reg <= 1'b0;
+      cap_valid_reg <= 1'b0;
+      ts_valid_reg  <= 1'b0;
     end else begin
-      ts_pipe_reg  <= {ts_pipe_reg[0], sfd_out_reg};
-      ts_valid_reg <= ts_pipe_reg[1];
+      cap_valid_reg <= sfd_out_reg;
+      ts_valid_reg  <= cap_valid_reg;
     end
   end
 

@@ -676,7 +676,7 @@ module tm_hsr_engine (
   wire [             1:0] mac_tx_ts_valid;
   wire [2*`TM_TIME_W-1:0] mac_tx_ts_time;
   wire [ 2*`TM_RAW_W-1:0] mac_tx_ts_raw_unused;
-  wire [         2*9-1:0] mac_tx_ts_tag;
+  wire [2*`TM_MAC_TAG_W-1:0] mac_tx_ts_tag;
   wire [             1:0] mac_tx_ev_frame;
   wire [             1:0] mac_tx_ev_underrun_unused;
 
@@ -694,13 +694,13 @@ module tm_hsr_engine (
       .s_sof         (ed_sof[0]),
       .s_eof         (ed_eof[0]),
       .s_status      (ed_status[0+:`TM_STAT_W]),
-      .s_tag         ({desc_a[`TM_DESC_TS_REQ], desc_a[`TM_DESC_HOST_TAG]}),
+      .s_tag         ({1'b0, desc_a[`TM_DESC_TS_REQ], desc_a[`TM_DESC_HOST_TAG]}),
       .xgmii_txd     (xgmii_a_txd),
       .xgmii_txc     (xgmii_a_txc),
       .ts_valid      (mac_tx_ts_valid[0]),
       .ts_time       (mac_tx_ts_time[0+:`TM_TIME_W]),
       .ts_raw        (mac_tx_ts_raw_unused[0+:`TM_RAW_W]),
-      .ts_tag        (mac_tx_ts_tag[0+:9]),
+      .ts_tag        (mac_tx_ts_tag[0+:`TM_MAC_TAG_W]),
       .ev_frame      (mac_tx_ev_frame[0]),
       .ev_underrun   (mac_tx_ev_underrun_unused[0])
   );
@@ -719,16 +719,25 @@ module tm_hsr_engine (
       .s_sof         (ed_sof[1]),
       .s_eof         (ed_eof[1]),
       .s_status      (ed_status[`TM_STAT_W+:`TM_STAT_W]),
-      .s_tag         ({desc_b[`TM_DESC_TS_REQ], desc_b[`TM_DESC_HOST_TAG]}),
+      .s_tag         ({1'b0, desc_b[`TM_DESC_TS_REQ], desc_b[`TM_DESC_HOST_TAG]}),
       .xgmii_txd     (xgmii_b_txd),
       .xgmii_txc     (xgmii_b_txc),
       .ts_valid      (mac_tx_ts_valid[1]),
       .ts_time       (mac_tx_ts_time[`TM_TIME_W+:`TM_TIME_W]),
       .ts_raw        (mac_tx_ts_raw_unused[`TM_RAW_W+:`TM_RAW_W]),
-      .ts_tag        (mac_tx_ts_tag[9+:9]),
+      .ts_tag        (mac_tx_ts_tag[`TM_MAC_TAG_W+:`TM_MAC_TAG_W]),
       .ev_frame      (mac_tx_ev_frame[1]),
       .ev_underrun   (mac_tx_ev_underrun_unused[1])
   );
+
+  // reports of local frames stay out of the host timestamp FIFO
+  wire [1:0] host_ts_valid = {
+    mac_tx_ts_valid[1] && !mac_tx_ts_tag[`TM_MAC_TAG_W+`TM_MAC_TAG_LOCAL],
+    mac_tx_ts_valid[0] && !mac_tx_ts_tag[`TM_MAC_TAG_LOCAL]
+  };
+  wire [2*9-1:0] host_ts_tag = {
+    mac_tx_ts_tag[`TM_MAC_TAG_W+:9], mac_tx_ts_tag[0+:9]
+  };
 
   // ===========================================================================
   // Stream egress adapters
@@ -898,8 +907,8 @@ module tm_hsr_engine (
       .phc_step_sec    (phc_step_sec),
       .phc_step_ns     (phc_step_ns),
       .time_bus        (time_bus),
-      .ts_valid        (mac_tx_ts_valid),
-      .ts_tag          (mac_tx_ts_tag),
+      .ts_valid        (host_ts_valid),
+      .ts_tag          (host_ts_tag),
       .ts_time         (mac_tx_ts_time),
       .ev_port         ({events_host, events_il, events_b, events_a}),
       .ev_tail_drop    (ev_tail_drop),

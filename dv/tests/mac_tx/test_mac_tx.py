@@ -14,7 +14,8 @@ from xgmii_util import LANE_OFFSET, ERROR, IDLE, START, TERM, raw_add, time_add
 
 UNITS_PER_CYCLE = 209715
 START_LATENCY = 1     # first sof beat offered to Start on the pins, idle MAC
-TS_DELAY = 4          # Start on the pins to ts_valid
+TS_DELAY = 3          # Start on the pins to ts_valid
+REPORT_DELAY = 3      # first beat taken to ts_valid
 MIN_GAP = 12
 
 
@@ -40,6 +41,7 @@ class TxFrame:
         self.underrun_at = underrun_at
         self.gap_before = gap_before
         self.offered = None
+        self.taken = None
 
 
 class TxBench:
@@ -124,6 +126,8 @@ class TxBench:
             await Timer(1, "ps")
             self.sample()
             if offered and int(dut.s_ready.value):
+                if self.beat_pos == 0:
+                    self.current.taken = self.cycle
                 self.beat_pos += 1
                 if self.beat_pos == len(self.beats):
                     self.sent.append(self.current)
@@ -215,6 +219,7 @@ def check_timestamps(bench, wire, frames, latency):
     assert len(bench.ts) == len(wire)
     for (cycle, t, r, tag), w, f in zip(bench.ts, wire, frames):
         assert cycle == w["start"] + TS_DELAY, "ts_valid at +%d" % (cycle - w["start"])
+        assert cycle == f.taken + REPORT_DELAY, "ts_valid %d cycles after the first beat" % (cycle - f.taken)
         assert t == time_add(time_of(w["sfd"]), LANE_OFFSET[3] + latency), "ts %x" % t
         assert r == raw_add(raw_of(w["sfd"]), LANE_OFFSET[3] + latency)
         assert tag == f.tag
@@ -227,7 +232,7 @@ async def lengths_and_gaps(dut):
     await bench.start()
     rng = random.Random(31)
     lengths = list(range(1, 70)) + [124, 125, 126, 127, 1000, 1514, 1515, 1516, 1517, 1518]
-    frames = [random_frame(rng, n, tag=rng.randrange(512)) for n in lengths]
+    frames = [random_frame(rng, n, tag=rng.randrange(1024)) for n in lengths]
     bench.queue = list(frames)
     await bench.run(20000)
     wire = check_frames(bench, frames)

@@ -6,7 +6,7 @@ import zlib
 
 import cocotb
 
-from test_mac_tx import MIN_GAP, TxBench, decode, expected_wire, random_frame
+from test_mac_tx import MIN_GAP, TS_DELAY, TxBench, decode, expected_wire, random_frame
 from xgmii_util import ERROR
 
 
@@ -49,8 +49,8 @@ async def underrun_every_position(dut):
              (30, 3), (30, 7), (59, 14), (60, 14), (61, 15), (64, 15), (1514, 300)]
     frames = []
     for length, beat in cases:
-        frames.append(random_frame(rng, length, underrun_at=beat, tag=rng.randrange(512)))
-        frames.append(random_frame(rng, rng.choice([20, 64, 101]), tag=rng.randrange(512)))
+        frames.append(random_frame(rng, length, underrun_at=beat, tag=rng.randrange(1024)))
+        frames.append(random_frame(rng, rng.choice([20, 64, 101]), tag=rng.randrange(1024)))
     bench.queue = list(frames)
     await bench.run(20000)
     dut.u_chk.allow_underrun.value = 0
@@ -68,3 +68,5 @@ async def underrun_every_position(dut):
     assert bench.ev_frame == len(frames)
     assert len(bench.ts) == len(frames)
     assert [tag for _, _, _, tag in bench.ts] == [f.tag for f in frames]
+    # the report keeps its fixed distance from the Start when the first beat itself is missing
+    assert [cycle for cycle, _, _, _ in bench.ts] == [w["start"] + TS_DELAY for w in wire]
