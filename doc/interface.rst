@@ -454,7 +454,7 @@ as an orphan. This is deliberate: a Follow_Up without its residence would
 give the slave a wrong time, while a lost Follow_Up only costs it one
 sample. A Follow_Up committed while the bit is clear leaves unchanged.
 
-The delay that every frame takes at a ring egress for the edit is D = 8
+The delay that every frame takes at a ring egress for the edit is D = 5
 cycles, part of the latency limits of section 3.5.
 
 The table key compares the 10-byte sourcePortIdentity through a 16-bit

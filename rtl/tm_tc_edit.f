@@ -1,0 +1,1 @@
+edit/tm_tc_edit.v
