@@ -1,0 +1,1 @@
+tm_tc_edit_chk.sv

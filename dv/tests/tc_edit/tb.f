@@ -1,0 +1,1 @@
+tb_tc_edit.v
