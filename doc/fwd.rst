@@ -33,8 +33,9 @@ The interlink requester of the duplicate table stays idle in DANH mode.
 
 Each ring unit keeps the frames it has seen a header of in four slots. A slot
 is written at ``hdr_valid`` with the classification of section 2.2 and every
-descriptor field the header gives. The PTP sequenceId and the frame end are
-written into the newest slot, because the parser reports them before the
+descriptor field the header gives. The PTP sequenceId, the CRC of the
+sourcePortIdentity (``PTP_SRC``) and the frame end are written into the
+newest slot, because the parser reports them before the
 next header. Slots are decided in order and freed in order, a frame with a
 lookup only after its fate.
 

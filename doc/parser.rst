@@ -10,7 +10,8 @@ Frame parser
 =========
 
 ``tm_parser`` taps an ingress stream without stalling it and reports, for every
-frame, its header, the PTP sequenceId where there is one, and its end. Three
+frame, its header, the PTP sequenceId and source identity where there are
+ones, and its end. Three
 instances sit on ring port A, ring port B and the interlink. A beat counts
 when ``s_valid`` and ``s_ready`` are both high, so the interlink instance sees
 only the beats the stream adapter accepted. The ring instances have
@@ -19,32 +20,34 @@ only the beats the stream adapter accepted. The ring instances have
 The first eight beats (bytes 0 to 31) are kept in a head register, cleared at
 the start of every frame, with bytes past the end of the frame read as zero.
 The header is extracted from that register and the current beat in one
-cycle. A later beat supplies the sequenceId, and the byte count of the frame
-is kept up to its last beat.
+cycle. Later beats supply the sourcePortIdentity, which is reduced to a
+CRC-16 as it passes, and the sequenceId, and the byte count of the frame is
+kept up to its last beat.
 
 2. Ports
 ========
 
 The ports are listed below. All outputs are registered.
 
-==============  =====  ===============  =============================================
-Signal          Dir    Width            Function
-==============  =====  ===============  =============================================
-``s_valid``     in     1                beat present
-``s_ready``     in     1                beat accepted by the stream's consumer
-``s_data``      in     32               byte 0 of the frame in bits 7:0 of the first beat
-``s_keep``      in     4                byte mask, contiguous from bit 0
-``s_sof``       in     1                first beat of a frame
-``s_eof``       in     1                last beat of a frame
-``s_status``    in     5                end status, on the last beat
-``hdr_valid``   out    1                one pulse per frame
-``hdr``         out    ``TM_HDR_W``     header record, valid with ``hdr_valid``
-``ptp_valid``   out    1                one pulse per PTP frame
-``ptp_seq_id``  out    16               PTP sequenceId, valid with ``ptp_valid``
-``end_valid``   out    1                one pulse per frame
-``end_status``  out    5                ``s_status`` of the last beat
-``end_len``     out    ``TM_LEN_W``     frame length in bytes without FCS
-==============  =====  ===============  =============================================
+===============  =====  ===============  ======================================================
+Signal           Dir    Width            Function
+===============  =====  ===============  ======================================================
+``s_valid``      in     1                beat present
+``s_ready``      in     1                beat accepted by the stream's consumer
+``s_data``       in     32               byte 0 of the frame in bits 7:0 of the first beat
+``s_keep``       in     4                byte mask, contiguous from bit 0
+``s_sof``        in     1                first beat of a frame
+``s_eof``        in     1                last beat of a frame
+``s_status``     in     5                end status, on the last beat
+``hdr_valid``    out    1                one pulse per frame
+``hdr``          out    ``TM_HDR_W``     header record, valid with ``hdr_valid``
+``ptp_valid``    out    1                one pulse per PTP frame
+``ptp_seq_id``   out    16               PTP sequenceId, valid with ``ptp_valid``
+``ptp_src_crc``  out    16               CRC-16 of sourcePortIdentity, valid with ``ptp_valid``
+``end_valid``    out    1                one pulse per frame
+``end_status``   out    5                ``s_status`` of the last beat
+``end_len``      out    ``TM_LEN_W``     frame length in bytes without FCS
+===============  =====  ===============  ======================================================
 
 3. Pulse timing
 ===============
@@ -58,7 +61,7 @@ Pulse           Beat that produces it
 ==============  ======================================================================
 ``hdr_valid``   beat 7 (bytes 28 to 31), or the last beat of a shorter frame
 ``ptp_valid``   the beat that holds the sequenceId (table of section 4), or the last
-                beat if the frame ends first, with a sequenceId of 0
+                beat if the frame ends first, with a sequenceId and a CRC of 0
 ``end_valid``   the last beat
 ==============  ======================================================================
 
@@ -84,8 +87,15 @@ EtherType reported        12 to 13  16 to 17      18 to 19      22 to 23
 PTP messageType           14        18            20            24
 PTP domainNumber          18        22            24            28
 PTP twoStepFlag (bit 1)   20        24            26            30
+PTP sourcePortIdentity    34 to 43  38 to 47      40 to 49      44 to 53
 PTP sequenceId            44 to 45  48 to 49      50 to 51      54 to 55
 ========================  ========  ============  ============  ================
+
+``ptp_src_crc`` is the CRC-16 of the ten sourcePortIdentity bytes in wire
+order, with polynomial 0x1021, initial value 0xFFFF, the most significant bit
+first and no final inversion (the CCITT-FALSE form). The residence tables of
+the transparent clock use it as part of their key. The identity always ends
+in or before the beat of the sequenceId, so both are reported together.
 
 The path identifier is the upper four bits of the path and size word (tshark's
 ``hsr.path``, which is the network identifier above the lane identifier). The
@@ -121,7 +131,9 @@ saturates at 16,383 bytes.
 
 The suite ``parser`` builds frames with scapy, decodes them with tshark and
 compares every field tshark reports with the parser's output, and checks the
-cycle of each pulse. The cases are listed below.
+cycle of each pulse. The expected source CRC is Python's own CRC-16
+(``binascii.crc_hqx`` from 0xFFFF) of the identity bytes, which the tests
+set to distinct and random values. The cases are listed below.
 
 ==============================  ===============================================================
 Test                            Content
