@@ -254,8 +254,11 @@ Start is on ``xgmii_txd``. The SFD follows one cycle later, so the report
 is 2 cycles behind the SFD. This latency is fixed because the
 transparent-clock editor in front of the MAC plans its correction add
 around it (Transparent-clock editor, section 3). The second rollover is
-therefore formed beside the sum, from an offset less one second kept in a
-register, instead of in a stage of its own.
+therefore formed beside the sum instead of in a stage of its own. The offset
+less one second is kept in a register, and the seconds plus one are taken
+with the SFD, so the rollover only selects. ``ts_time``, ``ts_raw`` and
+``ts_tag`` hold their values from one report to the next, which the editor
+relies on when its add falls after the report cycle.
 
 The tag is passed through unchanged. The local bit marks frames of the
 peer-delay engine, whose reports go to that engine rather than to the
@@ -293,4 +296,6 @@ frames.
 Synthesis at the ASAP7 slow corner, with 40 % of the period given to the
 logic outside every port, met the 3.2 ns clock for both MACs alone and in
 the top. The figures are listed in the synthesis results (Synthesis,
-section 3). They are estimates before placement, not sign-off results.
+section 3). They are estimates before placement, not sign-off results. The
+table predates the 3-cycle report. With it, the transmit MAC alone met the
+clock with 289 ps of slack in a unit synthesis.

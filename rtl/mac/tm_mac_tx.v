@@ -323,9 +323,11 @@ module tm_mac_tx (
   // ---------------------------------------------------------------------------
   // The report must reach the transparent-clock editor 3 cycles after the first
   // beat is taken, so the second rollover is formed beside the sum rather than
-  // after it, with the offset less one second kept ready in a register.
+  // after it. The offset less one second is kept ready in a register, and the
+  // seconds plus one are taken with the SFD, so the rollover only selects.
   reg [`TM_TIME_W-1:0] cap_time_reg;
   reg [`TM_RAW_W-1:0] cap_raw_reg;
+  reg [47:0] cap_sec_up_reg;
   reg [33:0] offset_reg;
   reg [48:0] offset_wrap_reg;
   reg [`TM_MAC_TAG_W-1:0] tag_reg;
@@ -342,16 +344,17 @@ module tm_mac_tx (
 
   always @(posedge clk) begin
     if (sfd_out_reg) begin
-      cap_time_reg <= time_bus;
-      cap_raw_reg  <= raw_bus;
+      cap_time_reg   <= time_bus;
+      cap_raw_reg    <= raw_bus;
+      cap_sec_up_reg <= time_bus[`TM_TIME_SEC] + 48'd1;
     end
     if (state_reg == ST_PRE && s_valid) tag_reg <= s_tag;
     offset_reg      <= {16'd0, LANE_OFF_3} + {2'b00, cfg_tx_latency};
     offset_wrap_reg <= {31'd0, LANE_OFF_3} + {17'd0, cfg_tx_latency} - NS_FRAC_PER_SEC;
     if (cap_valid_reg) begin
-      ts_time_reg <= sum_next[48] ? {sec_same, sum_same} : {sec_same + 48'd1, sum_next[47:0]};
-      ts_raw_reg <= cap_raw_reg + {30'd0, offset_reg};
-      ts_tag_reg <= tag_reg;
+      ts_time_reg <= sum_next[48] ? {sec_same, sum_same} : {cap_sec_up_reg, sum_next[47:0]};
+      ts_raw_reg  <= cap_raw_reg + {30'd0, offset_reg};
+      ts_tag_reg  <= tag_reg;
     end
   end
 
