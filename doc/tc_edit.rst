@@ -32,10 +32,12 @@ frame. It is formed in a short pipeline that runs every cycle and is ready
 four cycles after the first beat is taken. The last value is the egress SFD
 time, which the MAC reports a fixed 3 cycles after it takes the first beat.
 The add of these three is split into two registered stages. The first stage
-reduces them with a carry-save row and adds both 32-bit halves, the upper
-half for either carry. The second stage selects the upper half, applies the
-saturation rule and writes the field's first bytes into the last stage. The
-later bytes of the field come from the held result.
+reduces them with a carry-save row and adds each 16-bit block of the result
+for both carries in. The second stage resolves the four block carries,
+applies the saturation rule and writes the field's first bytes into the last
+stage. The later bytes of the field come from the held result. The report
+reaches the first stage late in its cycle, which is why that stage adds no
+more than 16 bits.
 
 2. Ports
 ========
@@ -83,8 +85,9 @@ must not change without a new derivation here.
 
 The field starts in beat b and ends in beat e. The second add stage writes
 beat b into the last stage in cycle T + b - 1, so the first add stage runs in
-cycle T + b - 2. It takes the report straight from the input when the report
-arrives in the same cycle, which requires T + b - 2 >= T + 3, that is b >= 5.
+cycle T + b - 2. It reads the report from ``mac_ts_raw`` without a register
+of its own, because the MAC holds the value up to its next report, and this
+requires T + b - 2 >= T + 3, that is b >= 5.
 The first add stage also reads the first stage of the line directly, so the
 field is complete if beat e reaches it no later than that cycle:
 T + e - D + 1 <= T + b - 2, that is D >= e - b + 3. The offset of the field
@@ -213,6 +216,12 @@ Test                                Content
 ``test_disabled_mac``               frames dropped by a disabled MAC fill nothing, traffic after
                                     it is edited
 ==================================  ===========================================================
+
+Synthesis of the editor alone at the ASAP7 slow corner, with the constraints
+of the other units, met the 3.2 ns clock with 119 ps of slack, on the input
+path from ``in_link_delay``. Register-to-register paths had 886 ps. These are
+estimates before placement. The line contains 1,595 registers, most of them
+the five copies of the descriptor that ``m_desc`` needs.
 
 The bound checker ``tm_tc_edit_chk`` asserts that a stalled output holds,
 that the input is held only by the MAC, that the MAC never stalls the output

@@ -54,6 +54,8 @@ module tm_tc_edit (
   localparam INDEX_W = 4;
   localparam [INDEX_W-1:0] INDEX_MAX = 4'd15;
   localparam ID_W = 2;
+  localparam BLOCK = 16;
+  localparam BLOCKS = 4;
 
   // correctionField offset: Ethernet header, PTP header to the field, tags
   localparam [5:0] CORR_BASE = 6'd22;
@@ -239,16 +241,12 @@ module tm_tc_edit (
   // ---------------------------------------------------------------------------
   // SFD report
   // ---------------------------------------------------------------------------
-  reg [`TM_RAW_W-1:0] sfd_raw_reg;
-  always @(posedge clk) begin
-    if (mac_ts_valid) sfd_raw_reg <= mac_ts_raw;
-  end
-
-  wire [`TM_RAW_W-1:0] sfd_raw = mac_ts_valid ? mac_ts_raw : sfd_raw_reg;
+  // mac_ts_raw is read without a register of its own, because the MAC holds it
+  // up to its next report and the first add stage may fall in the report cycle.
 
   // A frame that the MAC drops while disabled has no report. It is left
   // unedited and fills nothing rather than take the previous frame's time.
-  reg report_reg;
+  reg  report_reg;
   wire frame_out = advance && line_valid_reg[LAST-1] && line_sof_reg[LAST-1];
 
   always @(posedge clk) begin
@@ -262,14 +260,15 @@ module tm_tc_edit (
   // ---------------------------------------------------------------------------
   // Fires as the beat before the field enters the last stage, which is the
   // report cycle itself for the earliest field (bytes 22 to 29). The three
-  // operands are reduced by a carry-save row, and each upper half is formed for
-  // both carries so that the second stage only selects.
+  // operands are reduced by a carry-save row, and every 16-bit block is added
+  // for both carries in, so the second stage only resolves four block carries.
+  // The report arrives late in the cycle, which leaves no time for a wider add.
   wire add_first = advance && line_valid_reg[LAST-1] && line_id_reg[LAST-1] == rec_id_reg &&
       line_index_reg[LAST-1] == rec_first_beat_reg - 1'b1 && rec_op_reg != `TM_TC_NONE;
 
   wire apply = corr_ready && (report_reg || mac_ts_valid || rec_op_reg == `TM_TC_FOLLOW);
 
-  wire [63:0] operand = (rec_op_reg == `TM_TC_FOLLOW) ? 64'd0 : sfd_raw;
+  wire [63:0] operand = (rec_op_reg == `TM_TC_FOLLOW) ? 64'd0 : mac_ts_raw;
   wire [63:0] save_sum = operand ^ corr_view ^ base_reg;
   wire [63:0] save_carry = {
     (operand[62:0] & corr_view[62:0]) | (operand[62:0] & base_reg[62:0]) | (corr_view[62:0] & base_reg[62:0]),
@@ -282,41 +281,54 @@ module tm_tc_edit (
   reg [`TM_TC_IDX_W-1:0] a_idx_reg;
   reg a_corr_max_reg;
   reg a_corr_sign_reg;
-  reg [32:0] a_sum_low_reg;
-  reg [31:0] a_sum_high_reg;
-  reg [31:0] a_sum_high_up_reg;
-  reg [32:0] a_delta_low_reg;
-  reg [31:0] a_delta_high_reg;
-  reg [31:0] a_delta_high_up_reg;
+  reg [BLOCK:0] a_sum_reg[0:BLOCKS-1];
+  reg [BLOCK:0] a_sum_up_reg[0:BLOCKS-1];
+  reg [BLOCK:0] a_delta_reg[0:BLOCKS-1];
+  reg [BLOCK:0] a_delta_up_reg[0:BLOCKS-1];
 
   always @(posedge clk) begin
     if (rst) a_valid_reg <= 1'b0;
     else a_valid_reg <= add_first;
   end
 
+  integer k;
   always @(posedge clk) begin
     if (add_first) begin
-      a_op_reg            <= rec_op_reg;
-      a_apply_reg         <= apply;
-      a_idx_reg           <= rec_idx_reg;
-      a_corr_max_reg      <= corr_view == CORR_MAX;
-      a_corr_sign_reg     <= corr_view[63];
-      a_sum_low_reg       <= {1'b0, save_sum[31:0]} + {1'b0, save_carry[31:0]};
-      a_sum_high_reg      <= save_sum[63:32] + save_carry[63:32];
-      a_sum_high_up_reg   <= save_sum[63:32] + save_carry[63:32] + 32'd1;
-      a_delta_low_reg     <= {1'b0, operand[31:0]} + {1'b0, base_reg[31:0]};
-      a_delta_high_reg    <= operand[63:32] + base_reg[63:32];
-      a_delta_high_up_reg <= operand[63:32] + base_reg[63:32] + 32'd1;
+      a_op_reg        <= rec_op_reg;
+      a_apply_reg     <= apply;
+      a_idx_reg       <= rec_idx_reg;
+      a_corr_max_reg  <= corr_view == CORR_MAX;
+      a_corr_sign_reg <= corr_view[63];
+      for (k = 0; k < BLOCKS; k = k + 1) begin
+        a_sum_reg[k] <= {1'b0, save_sum[BLOCK*k+:BLOCK]} + {1'b0, save_carry[BLOCK*k+:BLOCK]};
+        a_sum_up_reg[k] <= {1'b0, save_sum[BLOCK*k+:BLOCK]} +
+            {1'b0, save_carry[BLOCK*k+:BLOCK]} + 1'b1;
+        a_delta_reg[k] <= {1'b0, operand[BLOCK*k+:BLOCK]} + {1'b0, base_reg[BLOCK*k+:BLOCK]};
+        a_delta_up_reg[k] <= {1'b0, operand[BLOCK*k+:BLOCK]} +
+            {1'b0, base_reg[BLOCK*k+:BLOCK]} + 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Add, second stage: carry select and saturation
+  // Add, second stage: block carries and saturation
   // ---------------------------------------------------------------------------
-  wire [63:0] sum = {a_sum_low_reg[32] ? a_sum_high_up_reg : a_sum_high_reg, a_sum_low_reg[31:0]};
-  wire [63:0] delta = {
-    a_delta_low_reg[32] ? a_delta_high_up_reg : a_delta_high_reg, a_delta_low_reg[31:0]
-  };
+  reg [63:0] sum;
+  reg [63:0] delta;
+  reg sum_carry;
+  reg delta_carry;
+  integer j;
+  always @(*) begin
+    sum_carry   = 1'b0;
+    delta_carry = 1'b0;
+    for (j = 0; j < BLOCKS; j = j + 1) begin
+      sum[BLOCK*j+:BLOCK] = sum_carry ? a_sum_up_reg[j][BLOCK-1:0] : a_sum_reg[j][BLOCK-1:0];
+      sum_carry = sum_carry ? a_sum_up_reg[j][BLOCK] : a_sum_reg[j][BLOCK];
+      delta[BLOCK*j+:BLOCK] = delta_carry ? a_delta_up_reg[j][BLOCK-1:0] :
+          a_delta_reg[j][BLOCK-1:0];
+      delta_carry = delta_carry ? a_delta_up_reg[j][BLOCK] : a_delta_reg[j][BLOCK];
+    end
+  end
 
   wire over_up = !a_corr_sign_reg && !delta[63] && sum[63];
   wire over_down = a_corr_sign_reg && delta[63] && !sum[63];
