@@ -283,7 +283,8 @@ mac_rx    8      every Start lane with 64 to 1,522 bytes, runts, every length ne
                  length from 2 cycles before its Start to after its end and at random
 mac_tx    8      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp with every status,
                  Start latency and source gaps, timestamps with a carry into the next second,
-                 report 3 cycles after the first beat for every frame, underrun at every beat
+                 report 3 cycles after the first beat for every frame and held to the next
+                 report, underrun at every beat
                  position, reset in mid-frame and a frame in the first cycle after it, disable,
                  frames checked by the cocotbext-eth sink
 ========  =====  ===================================================================================

@@ -220,8 +220,8 @@ Test                                Content
 Synthesis of the editor alone at the ASAP7 slow corner, with the constraints
 of the other units, met the 3.2 ns clock with 119 ps of slack, on the input
 path from ``in_link_delay``. Register-to-register paths had 886 ps. These are
-estimates before placement. The line contains 1,595 registers, most of them
-the five copies of the descriptor that ``m_desc`` needs.
+estimates before placement. The unit has 1,595 registers, of which the five
+copies of the descriptor that ``m_desc`` needs take 595.
 
 The bound checker ``tm_tc_edit_chk`` asserts that a stalled output holds,
 that the input is held only by the MAC, that the MAC never stalls the output

@@ -148,8 +148,12 @@ class TxBench:
         ctl = int(dut.xgmii_txc.value)
         for lane in range(4):
             self.lanes.append((data >> (8 * lane) & 0xFF, ctl >> lane & 1, self.cycle))
+        report = (int(dut.ts_time.value), int(dut.ts_raw.value), int(dut.ts_tag.value))
         if int(dut.ts_valid.value):
-            self.ts.append((self.cycle, int(dut.ts_time.value), int(dut.ts_raw.value), int(dut.ts_tag.value)))
+            self.ts.append((self.cycle,) + report)
+        elif self.ts:
+            # the editor reads the report after its cycle, so it must hold
+            assert report == self.ts[-1][1:], "report changed at cycle %d before the next one" % self.cycle
         self.ev_frame += int(dut.ev_frame.value)
         self.ev_underrun += int(dut.ev_underrun.value)
 
