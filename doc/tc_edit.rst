@@ -18,8 +18,8 @@ frame whose status is bad, so the editor leaves status and FCS alone.
 
 Every frame passes through the same delay line of D = 5 register stages,
 whatever its kind, so the latency of a frame never depends on PTP traffic.
-The line moves as one: it stops only while the MAC has not yet taken a first
-beat that waits in the last stage, and it never stops inside a frame. The
+The line moves as one. It stops only while the MAC has not yet taken a first
+beat that waits in the last stage, and never inside a frame. The
 correctionField is big-endian, so its most significant byte leaves first and
 the whole sum, with its carry and its saturation decision, must be formed
 before that byte enters the last stage. Section 3 derives D from this rule.
@@ -110,7 +110,8 @@ after the first beat enters the line, and the MAC cannot take that beat
 earlier than D + 1 cycles after it entered, because it holds ``s_ready`` low
 in the cycle a first beat is offered.
 
-The timing of a local frame at the minimum gap is shown below.
+The timing of a local frame whose first beat waited for the MAC is shown
+below.
 
 =========  ================================  ================================================
 Cycle      Last stage and MAC                Editor
@@ -139,8 +140,8 @@ values are in 2^-16 ns, and the delta of a Sync is formed modulo 2^64.
 ==========  ========================================================================  ============
 ``TC_OP``   Action                                                                    Saturation
 ==========  ========================================================================  ============
-NONE        frame unchanged                                                            none
-SYNC1       field + (egress SFD - ingress SFD + link delay + asymmetry)                yes
+NONE        frame unchanged                                                           none
+SYNC1       field + (egress SFD - ingress SFD + link delay + asymmetry)               yes
 SYNC2       frame unchanged, entry ``TC_IDX`` filled with that delta                  none
 FOLLOW      field + entry ``TC_IDX``, the read frees the entry                        yes
 LOCAL       field + egress SFD, modulo 2^64                                           none
@@ -154,8 +155,8 @@ round.
 4.2 Saturation
 --------------
 
-The field and the delta are signed. A field of 0x7FFF_FFFF_FFFF_FFFF is sent
-unchanged. Otherwise a sum above 2^63 - 1 is sent as 0x7FFF_FFFF_FFFF_FFFF
+The field and the delta are signed. In the saturating edits a field of
+0x7FFF_FFFF_FFFF_FFFF is sent unchanged. Otherwise a sum above 2^63 - 1 is sent as 0x7FFF_FFFF_FFFF_FFFF
 and a sum below -2^63 as 0x8000_0000_0000_0000. Both are found from the signs
 of field, delta and modulo sum, so no wider adder is needed.
 
