@@ -48,7 +48,7 @@ module tm_tc_edit (
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  // D: register stages from the input to the MAC (section 3 of the datasheet)
+  // D, the register stages from the input to the MAC
   localparam DEPTH = 5;
   localparam LAST = DEPTH - 1;
   localparam INDEX_W = 4;

@@ -12,7 +12,7 @@ import hsr_frames as hf
 import tm_defs
 from xgmii_util import IDLE, LANE_OFFSET, START, TERM
 
-DELAY = 5                 # editor delay D in cycles, the datasheet's figure
+DELAY = 5                 # editor delay D in cycles
 UNITS_PER_CYCLE = 209715  # 3.2 ns in 2^-16 ns
 MASK64 = (1 << 64) - 1
 CORR_MAX = (1 << 63) - 1
@@ -49,7 +49,7 @@ def signed32(value):
 
 
 def saturating_add(corr, delta):
-    """IEEE 1588 correction plus a signed delta, clamped as interface section 3.9 gives."""
+    """Signed correction plus a signed delta, clamped at both ends. The largest value stays."""
     if corr == CORR_MAX:
         return CORR_MAX
     total = signed64(corr) + signed64(delta)
