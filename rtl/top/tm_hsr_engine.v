@@ -347,6 +347,7 @@ module tm_hsr_engine (
   wire [ 3*`TM_HDR_W-1:0] hdr;
   wire [             2:0] ptp_valid;
   wire [        3*16-1:0] ptp_seq_id;
+  wire [        3*16-1:0] ptp_src_crc;
   wire [             2:0] end_valid;
   wire [3*`TM_STAT_W-1:0] end_status;
   wire [ 3*`TM_LEN_W-1:0] end_len;
@@ -365,6 +366,7 @@ module tm_hsr_engine (
       .hdr       (hdr[0+:`TM_HDR_W]),
       .ptp_valid (ptp_valid[0]),
       .ptp_seq_id(ptp_seq_id[0+:16]),
+      .ptp_src_crc(ptp_src_crc[0+:16]),
       .end_valid (end_valid[0]),
       .end_status(end_status[0+:`TM_STAT_W]),
       .end_len   (end_len[0+:`TM_LEN_W])
@@ -384,6 +386,7 @@ module tm_hsr_engine (
       .hdr       (hdr[`TM_HDR_W+:`TM_HDR_W]),
       .ptp_valid (ptp_valid[1]),
       .ptp_seq_id(ptp_seq_id[16+:16]),
+      .ptp_src_crc(ptp_src_crc[16+:16]),
       .end_valid (end_valid[1]),
       .end_status(end_status[`TM_STAT_W+:`TM_STAT_W]),
       .end_len   (end_len[`TM_LEN_W+:`TM_LEN_W])
@@ -403,6 +406,7 @@ module tm_hsr_engine (
       .hdr       (hdr[2*`TM_HDR_W+:`TM_HDR_W]),
       .ptp_valid (ptp_valid[2]),
       .ptp_seq_id(ptp_seq_id[32+:16]),
+      .ptp_src_crc(ptp_src_crc[32+:16]),
       .end_valid (end_valid[2]),
       .end_status(end_status[2*`TM_STAT_W+:`TM_STAT_W]),
       .end_len   (end_len[2*`TM_LEN_W+:`TM_LEN_W])
@@ -469,6 +473,7 @@ module tm_hsr_engine (
       .hdr            (hdr),
       .ptp_valid      (ptp_valid),
       .ptp_seq_id     (ptp_seq_id),
+      .ptp_src_crc    (ptp_src_crc),
       .end_valid      (end_valid),
       .end_status     (end_status),
       .end_len        (end_len),
@@ -686,7 +691,7 @@ module tm_hsr_engine (
   wire [             1:0] mac_tx_ts_valid;
   wire [2*`TM_TIME_W-1:0] mac_tx_ts_time;
   wire [ 2*`TM_RAW_W-1:0] mac_tx_ts_raw_unused;
-  wire [         2*9-1:0] mac_tx_ts_tag;
+  wire [2*`TM_MAC_TAG_W-1:0] mac_tx_ts_tag;
   wire [             1:0] mac_tx_ev_frame;
   wire [             1:0] mac_tx_ev_underrun_unused;
 
@@ -704,13 +709,13 @@ module tm_hsr_engine (
       .s_sof         (ed_sof[0]),
       .s_eof         (ed_eof[0]),
       .s_status      (ed_status[0+:`TM_STAT_W]),
-      .s_tag         ({desc_a[`TM_DESC_TS_REQ], desc_a[`TM_DESC_HOST_TAG]}),
+      .s_tag         ({1'b0, desc_a[`TM_DESC_TS_REQ], desc_a[`TM_DESC_HOST_TAG]}),
       .xgmii_txd     (xgmii_a_txd),
       .xgmii_txc     (xgmii_a_txc),
       .ts_valid      (mac_tx_ts_valid[0]),
       .ts_time       (mac_tx_ts_time[0+:`TM_TIME_W]),
       .ts_raw        (mac_tx_ts_raw_unused[0+:`TM_RAW_W]),
-      .ts_tag        (mac_tx_ts_tag[0+:9]),
+      .ts_tag        (mac_tx_ts_tag[0+:`TM_MAC_TAG_W]),
       .ev_frame      (mac_tx_ev_frame[0]),
       .ev_underrun   (mac_tx_ev_underrun_unused[0])
   );
@@ -729,16 +734,25 @@ module tm_hsr_engine (
       .s_sof         (ed_sof[1]),
       .s_eof         (ed_eof[1]),
       .s_status      (ed_status[`TM_STAT_W+:`TM_STAT_W]),
-      .s_tag         ({desc_b[`TM_DESC_TS_REQ], desc_b[`TM_DESC_HOST_TAG]}),
+      .s_tag         ({1'b0, desc_b[`TM_DESC_TS_REQ], desc_b[`TM_DESC_HOST_TAG]}),
       .xgmii_txd     (xgmii_b_txd),
       .xgmii_txc     (xgmii_b_txc),
       .ts_valid      (mac_tx_ts_valid[1]),
       .ts_time       (mac_tx_ts_time[`TM_TIME_W+:`TM_TIME_W]),
       .ts_raw        (mac_tx_ts_raw_unused[`TM_RAW_W+:`TM_RAW_W]),
-      .ts_tag        (mac_tx_ts_tag[9+:9]),
+      .ts_tag        (mac_tx_ts_tag[`TM_MAC_TAG_W+:`TM_MAC_TAG_W]),
       .ev_frame      (mac_tx_ev_frame[1]),
       .ev_underrun   (mac_tx_ev_underrun_unused[1])
   );
+
+  // reports of local frames stay out of the host timestamp FIFO
+  wire [1:0] host_ts_valid = {
+    mac_tx_ts_valid[1] && !mac_tx_ts_tag[`TM_MAC_TAG_W+`TM_MAC_TAG_LOCAL],
+    mac_tx_ts_valid[0] && !mac_tx_ts_tag[`TM_MAC_TAG_LOCAL]
+  };
+  wire [2*9-1:0] host_ts_tag = {
+    mac_tx_ts_tag[`TM_MAC_TAG_W+:9], mac_tx_ts_tag[0+:9]
+  };
 
   // ===========================================================================
   // Stream egress adapters
@@ -954,8 +968,8 @@ module tm_hsr_engine (
       .pd_delay_valid      (2'b00),
       .pd_nrr_valid        (2'b00),
       .pd_pending          (2'b00),
-      .ts_valid            (mac_tx_ts_valid),
-      .ts_tag              (mac_tx_ts_tag),
+      .ts_valid            (host_ts_valid),
+      .ts_tag              (host_ts_tag),
       .ts_time             (mac_tx_ts_time),
       .ev_port             ({events_host, events_il, events_b, events_a}),
       .ev_tail_drop        (ev_tail_drop),
