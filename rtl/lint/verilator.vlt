@@ -45,3 +45,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'cfg_port_en
 // Switch admission: each arriving decision is read for its length here, to form
 // its cell count before the pick
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'arriving'*"
+
+// Peer delay: every difference is taken in free-running time, so the PTP time of
+// an egress report is not read, and t2 is cut to whole nanoseconds
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay.v" -match "*'ts_time'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay_rx.v" -match "*'s_ts'*"

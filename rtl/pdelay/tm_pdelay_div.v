@@ -1,0 +1,94 @@
+// =============================================================================
+// tm_pdelay_div.v : shift-subtract divider, 33-bit quotient
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_pdelay_div (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire        start,
+    input  wire [63:0] numerator,
+    input  wire [63:0] denominator,
+    output wire        done,
+    output wire [32:0] quotient,
+    output wire        overflow
+);
+
+  // Computes floor(numerator x 2^32 / denominator) for operands in 1 to 2^63 - 1.
+  // Step 0 tests numerator >= 2 x denominator, which would need a 34th quotient
+  // bit. Steps 1 to 33 each make one quotient bit from a 64-bit trial subtract.
+  // Every step takes two cycles, low word then high word, so no adder is wider
+  // than 32 bits.
+
+  reg         busy_reg;
+  reg         done_reg;
+  reg         half_reg;
+  reg         carry_reg;
+  reg  [31:0] low_reg;
+  reg  [ 5:0] step_reg;
+  reg  [63:0] remainder_reg;
+  reg  [63:0] divisor_reg;
+  reg  [32:0] quotient_reg;
+  reg         overflow_reg;
+
+  // remainder stays below the divisor, so its double fits in 64 bits
+  wire [63:0] trial_a = (step_reg <= 6'd1) ? remainder_reg : {remainder_reg[62:0], 1'b0};
+  wire [63:0] trial_b = (step_reg == 6'd0) ? {divisor_reg[62:0], 1'b0} : divisor_reg;
+
+  wire [31:0] a_word = half_reg ? trial_a[63:32] : trial_a[31:0];
+  wire [31:0] b_word = half_reg ? trial_b[63:32] : trial_b[31:0];
+  wire [32:0] word_sum = {1'b0, a_word} + {1'b0, ~b_word} + {32'd0, half_reg ? carry_reg : 1'b1};
+  wire        fits = word_sum[32];
+  wire [63:0] difference = {word_sum[31:0], low_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg     <= 1'b0;
+      done_reg     <= 1'b0;
+      half_reg     <= 1'b0;
+      carry_reg    <= 1'b0;
+      step_reg     <= 6'd0;
+      overflow_reg <= 1'b0;
+    end else begin
+      done_reg  <= 1'b0;
+      carry_reg <= word_sum[32];
+      if (start && !busy_reg) begin
+        busy_reg     <= 1'b1;
+        half_reg     <= 1'b0;
+        step_reg     <= 6'd0;
+        overflow_reg <= 1'b0;
+      end else if (busy_reg) begin
+        half_reg <= !half_reg;
+        if (half_reg) begin
+          step_reg <= step_reg + 6'd1;
+          if (step_reg == 6'd0 && fits) begin
+            overflow_reg <= 1'b1;
+            busy_reg     <= 1'b0;
+            done_reg     <= 1'b1;
+          end
+          if (step_reg == 6'd33) begin
+            busy_reg <= 1'b0;
+            done_reg <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!half_reg) low_reg <= word_sum[31:0];
+    if (start && !busy_reg) begin
+      remainder_reg <= numerator;
+      divisor_reg   <= denominator;
+      quotient_reg  <= 33'd0;
+    end else if (busy_reg && half_reg && step_reg != 6'd0) begin
+      quotient_reg  <= {quotient_reg[31:0], fits};
+      remainder_reg <= fits ? difference : trial_a;
+    end
+  end
+
+  assign done     = done_reg;
+  assign quotient = quotient_reg;
+  assign overflow = overflow_reg;
+
+endmodule

@@ -1,0 +1,459 @@
+// =============================================================================
+// tm_pdelay_math.v : serial peer-delay arithmetic and filters
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_pdelay_math (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire [ 3:0] cfg_avg_depth,
+    input  wire [31:0] cfg_max_delay,
+    input  wire [31:0] cfg_min_delay,
+    input  wire        start,
+    input  wire        restart,
+    input  wire        in_two_step,
+    input  wire [63:0] in_t1,
+    input  wire [63:0] in_t4,
+    input  wire [63:0] in_resp_corr,
+    input  wire [63:0] in_follow_corr,
+    input  wire [47:0] in_t2_sec,
+    input  wire [31:0] in_t2_ns,
+    input  wire [47:0] in_t3_sec,
+    input  wire [31:0] in_t3_ns,
+    output wire        busy,
+    output wire [31:0] link_delay,
+    output wire [31:0] nrr,
+    output wire        delay_valid,
+    output wire        nrr_valid,
+    output wire        ev_bound
+);
+
+  localparam [63:0] NS_PER_SEC = 64'd1_000_000_000;
+  localparam [31:0] RATIO_LIMIT = 32'd858_993;
+
+  // ---------------------------------------------------------------------------
+  // States
+  // ---------------------------------------------------------------------------
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_TSEC = 5'd1;  // turnaround: seconds difference
+  localparam [4:0] S_TMUL = 5'd2;  // times 10^9
+  localparam [4:0] S_TNSA = 5'd3;  // plus t3 nanoseconds
+  localparam [4:0] S_TNSB = 5'd4;  // minus t2 nanoseconds
+  localparam [4:0] S_TCA = 5'd5;  // plus response correction
+  localparam [4:0] S_TCB = 5'd6;  // plus follow-up correction
+  localparam [4:0] S_RSEC = 5'd7;  // t3 - t3prev: seconds difference
+  localparam [4:0] S_RMUL = 5'd8;
+  localparam [4:0] S_RNSA = 5'd9;
+  localparam [4:0] S_RNSB = 5'd10;
+  localparam [4:0] S_RCA = 5'd11;
+  localparam [4:0] S_RCB = 5'd12;
+  localparam [4:0] S_RDEN = 5'd13;  // t4 - t4prev
+  localparam [4:0] S_RDIV = 5'd14;
+  localparam [4:0] S_RFA = 5'd15;  // ratio filter difference
+  localparam [4:0] S_RFB = 5'd16;  // ratio filter step
+  localparam [4:0] S_DX = 5'd17;  // t4 - t1
+  localparam [4:0] S_DMUL = 5'd18;
+  localparam [4:0] S_DM = 5'd19;  // plus rate correction
+  localparam [4:0] S_DT = 5'd20;  // minus turnaround
+  localparam [4:0] S_DCHK = 5'd21;  // delay bounds
+  localparam [4:0] S_DFA = 5'd22;
+  localparam [4:0] S_DFB = 5'd23;
+  localparam [4:0] S_DONE = 5'd24;
+
+  reg  [ 4:0] state_reg;
+  reg         half_reg;
+  reg         carry_reg;
+  reg  [31:0] low_reg;
+  reg  [ 2:0] digit_reg;
+  reg  [ 7:0] seconds_reg;
+  reg         turn_ok_reg;
+  reg         ratio_ok_reg;
+  reg         overflow_reg;
+  reg         bound_reg;
+  reg         restart_reg;
+
+  reg  [63:0] t1_reg;
+  reg  [63:0] t4_reg;
+  reg  [63:0] resp_corr_reg;
+  reg  [63:0] follow_corr_reg;
+  reg  [47:0] t2_sec_reg;
+  reg  [31:0] t2_ns_reg;
+  reg  [47:0] t3_sec_reg;
+  reg  [31:0] t3_ns_reg;
+
+  reg  [63:0] acc_reg;
+  reg  [63:0] turn_reg;
+  reg  [63:0] num_reg;
+  reg  [63:0] x_reg;
+  reg  [31:0] sample_reg;
+
+  reg         prev_valid_reg;
+  reg  [47:0] prev_sec_reg;
+  reg  [31:0] prev_ns_reg;
+  reg  [63:0] prev_corr_reg;
+  reg  [63:0] prev_t4_reg;
+
+  reg  [47:0] ratio_state_reg;
+  reg  [47:0] delay_state_reg;
+  reg         nrr_valid_reg;
+  reg         delay_valid_reg;
+
+  // ---------------------------------------------------------------------------
+  // Serial units
+  // ---------------------------------------------------------------------------
+  wire        op_last = half_reg;
+  wire [32:0] quotient;
+  wire        quotient_over;
+  wire [63:0] rate_product;
+  wire        div_start;
+  wire        div_done;
+  wire        mul_start;
+  wire        mul_done;
+
+
+  // ---------------------------------------------------------------------------
+  // Operands
+  // ---------------------------------------------------------------------------
+  wire [63:0] acc_shift16 = {acc_reg[47:0], 16'd0};
+  wire [63:0] ratio_state_wide = {{16{ratio_state_reg[47]}}, ratio_state_reg};
+  wire [63:0] delay_state_wide = {{16{delay_state_reg[47]}}, delay_state_reg};
+  wire [63:0] sample_wide = {{16{sample_reg[31]}}, sample_reg, 16'd0};
+  wire [63:0] filter_step = $signed(acc_reg) >>> cfg_avg_depth;
+  wire        digit = seconds_reg[digit_reg];
+
+  reg  [63:0] op_a;
+  reg  [63:0] op_b;
+  reg         op_sub;
+
+  always @(*) begin
+    op_a   = acc_reg;
+    op_b   = 64'd0;
+    op_sub = 1'b0;
+    case (state_reg)
+      S_TSEC: begin
+        op_a   = {16'd0, t3_sec_reg};
+        op_b   = {16'd0, t2_sec_reg};
+        op_sub = 1'b1;
+      end
+      S_RSEC: begin
+        op_a   = {16'd0, t3_sec_reg};
+        op_b   = {16'd0, prev_sec_reg};
+        op_sub = 1'b1;
+      end
+      S_TMUL, S_RMUL: begin
+        // Horner over the signed seconds difference, sign bit first
+        op_a   = (digit_reg == 3'd7) ? 64'd0 : {acc_reg[62:0], 1'b0};
+        op_b   = digit ? NS_PER_SEC : 64'd0;
+        op_sub = digit && (digit_reg == 3'd7);
+      end
+      S_TNSA, S_RNSA: op_b = {32'd0, t3_ns_reg};
+      S_TNSB: begin
+        op_b   = {32'd0, t2_ns_reg};
+        op_sub = 1'b1;
+      end
+      S_RNSB: begin
+        op_b   = {32'd0, prev_ns_reg};
+        op_sub = 1'b1;
+      end
+      S_TCA: begin
+        op_a = acc_shift16;
+        op_b = resp_corr_reg;
+      end
+      S_TCB: op_b = follow_corr_reg;
+      S_RCA: begin
+        op_a = acc_shift16;
+        op_b = follow_corr_reg;
+      end
+      S_RCB: begin
+        op_b   = prev_corr_reg;
+        op_sub = 1'b1;
+      end
+      S_RDEN: begin
+        op_a   = t4_reg;
+        op_b   = prev_t4_reg;
+        op_sub = 1'b1;
+      end
+      S_RFA: begin
+        op_a   = sample_wide;
+        op_b   = ratio_state_wide;
+        op_sub = 1'b1;
+      end
+      S_RFB: begin
+        op_a = ratio_state_wide;
+        op_b = filter_step;
+      end
+      S_DX: begin
+        op_a   = t4_reg;
+        op_b   = t1_reg;
+        op_sub = 1'b1;
+      end
+      S_DM: begin
+        op_a = x_reg;
+        op_b = rate_product;
+      end
+      S_DT: begin
+        op_b   = turn_reg;
+        op_sub = 1'b1;
+      end
+      S_DFA: begin
+        op_a   = sample_wide;
+        op_b   = delay_state_wide;
+        op_sub = 1'b1;
+      end
+      S_DFB: begin
+        op_a = delay_state_wide;
+        op_b = filter_step;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Split 64-bit adder
+  // ---------------------------------------------------------------------------
+  wire [31:0] a_word = half_reg ? op_a[63:32] : op_a[31:0];
+  wire [31:0] b_word = half_reg ? op_b[63:32] : op_b[31:0];
+  wire [31:0] b_eff = op_sub ? ~b_word : b_word;
+  wire [32:0] word_sum = {1'b0, a_word} + {1'b0, b_eff} + {32'd0, half_reg ? carry_reg : op_sub};
+  wire [63:0] result = {word_sum[31:0], low_reg};
+  wire result_over = (a_word[31] == b_eff[31]) && (word_sum[31] != a_word[31]);
+  wire result_positive = !result[63] && (result != 64'd0);
+
+  // a seconds difference of -127 to 127
+  wire        seconds_in_range = (result[63:7] == 57'd0) ||
+                                 ((result[63:7] == {57{1'b1}}) && (result[6:0] != 7'd0));
+
+  wire        ratio_try = prev_valid_reg && ratio_ok_reg && !overflow_reg && result_positive &&
+                          !num_reg[63] && (num_reg != 64'd0);
+  wire delay_try = turn_ok_reg && (result[63] == result[62]);
+
+  assign div_start = (state_reg == S_RDEN) && op_last && ratio_try;
+  assign mul_start = (state_reg == S_DX) && op_last && delay_try;
+
+  // ---------------------------------------------------------------------------
+  // Judgements on registered results
+  // ---------------------------------------------------------------------------
+  wire        ratio_in_range = quotient[32] ? (quotient[31:0] <= RATIO_LIMIT) :
+                                              (quotient[31:0] >= (32'd0 - RATIO_LIMIT));
+  wire delay_fits = (acc_reg[63:32] == 32'd0) || (acc_reg[63:32] == 32'hFFFF_FFFF);
+  wire [31:0] delay_sample = acc_reg[32:1];
+  wire delay_in_range = delay_fits && ($signed(
+      delay_sample
+  ) <= $signed(
+      cfg_max_delay
+  )) && ($signed(
+      delay_sample
+  ) >= $signed(
+      cfg_min_delay
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  wire idle = (state_reg == S_IDLE);
+  wire        op_state = (state_reg != S_IDLE) && (state_reg != S_RDIV) &&
+                         (state_reg != S_DMUL) && (state_reg != S_DCHK) && (state_reg != S_DONE);
+  wire restart_now = (restart || restart_reg) && (idle || state_reg == S_DONE) && !(start && idle);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg       <= S_IDLE;
+      half_reg        <= 1'b0;
+      carry_reg       <= 1'b0;
+      bound_reg       <= 1'b0;
+      restart_reg     <= 1'b0;
+      prev_valid_reg  <= 1'b0;
+      nrr_valid_reg   <= 1'b0;
+      delay_valid_reg <= 1'b0;
+      ratio_state_reg <= 48'd0;
+      delay_state_reg <= 48'd0;
+    end else begin
+      carry_reg <= word_sum[32];
+      half_reg  <= op_state && !half_reg;
+      bound_reg <= 1'b0;
+
+      if (restart_now) begin
+        restart_reg     <= 1'b0;
+        prev_valid_reg  <= 1'b0;
+        nrr_valid_reg   <= 1'b0;
+        delay_valid_reg <= 1'b0;
+      end else if (restart) begin
+        restart_reg <= 1'b1;
+      end
+
+      case (state_reg)
+        S_IDLE:  if (start) state_reg <= in_two_step ? S_TSEC : S_DX;
+        S_TSEC:  if (op_last) state_reg <= S_TMUL;
+        S_TMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_TNSA;
+        S_TNSA, S_TNSB, S_TCA, S_RSEC, S_RNSA, S_RNSB, S_RCA, S_RCB: begin
+          if (op_last) state_reg <= state_reg + 5'd1;
+        end
+        S_TCB:   if (op_last) state_reg <= S_RSEC;
+        S_RMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_RNSA;
+        S_RDEN: begin
+          if (op_last) begin
+            prev_valid_reg <= 1'b1;
+            if (ratio_try) begin
+              state_reg <= S_RDIV;
+            end else begin
+              bound_reg <= prev_valid_reg;
+              state_reg <= S_DX;
+            end
+          end
+        end
+        S_RDIV: begin
+          if (div_done) begin
+            if (!quotient_over && ratio_in_range) begin
+              state_reg <= nrr_valid_reg ? S_RFA : S_DX;
+              if (!nrr_valid_reg) begin
+                ratio_state_reg <= {quotient[31:0], 16'd0};
+                nrr_valid_reg   <= 1'b1;
+              end
+            end else begin
+              bound_reg <= 1'b1;
+              state_reg <= S_DX;
+            end
+          end
+        end
+        S_RFA:   if (op_last) state_reg <= S_RFB;
+        S_RFB: begin
+          if (op_last) begin
+            ratio_state_reg <= result[47:0];
+            state_reg       <= S_DX;
+          end
+        end
+        S_DX: begin
+          if (op_last) begin
+            if (delay_try) begin
+              state_reg <= S_DMUL;
+            end else begin
+              bound_reg <= 1'b1;
+              state_reg <= S_DONE;
+            end
+          end
+        end
+        S_DMUL:  if (mul_done) state_reg <= S_DM;
+        S_DM:    if (op_last) state_reg <= S_DT;
+        S_DT:    if (op_last) state_reg <= S_DCHK;
+        S_DCHK: begin
+          if (!overflow_reg && delay_in_range) begin
+            state_reg <= delay_valid_reg ? S_DFA : S_DONE;
+            if (!delay_valid_reg) begin
+              delay_state_reg <= {delay_sample, 16'd0};
+              delay_valid_reg <= 1'b1;
+            end
+          end else begin
+            bound_reg <= 1'b1;
+            state_reg <= S_DONE;
+          end
+        end
+        S_DFA:   if (op_last) state_reg <= S_DFB;
+        S_DFB: begin
+          if (op_last) begin
+            delay_state_reg <= result[47:0];
+            state_reg       <= S_DONE;
+          end
+        end
+        S_DONE:  state_reg <= S_IDLE;
+        default: state_reg <= S_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Datapath registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!half_reg) low_reg <= word_sum[31:0];
+
+    if (idle && start) begin
+      t1_reg          <= in_t1;
+      t4_reg          <= in_t4;
+      resp_corr_reg   <= in_resp_corr;
+      follow_corr_reg <= in_follow_corr;
+      t2_sec_reg      <= in_t2_sec;
+      t2_ns_reg       <= in_t2_ns;
+      t3_sec_reg      <= in_t3_sec;
+      t3_ns_reg       <= in_t3_ns;
+      turn_reg        <= in_resp_corr;
+      turn_ok_reg     <= 1'b1;
+      overflow_reg    <= 1'b0;
+    end
+
+    if (op_last) begin
+      case (state_reg)
+        S_TSEC, S_RSEC: begin
+          seconds_reg  <= result[7:0];
+          digit_reg    <= 3'd7;
+          overflow_reg <= 1'b0;
+          if (state_reg == S_TSEC) turn_ok_reg <= seconds_in_range;
+          else ratio_ok_reg <= seconds_in_range;
+        end
+        S_TMUL, S_RMUL: begin
+          acc_reg   <= result;
+          digit_reg <= digit_reg - 3'd1;
+        end
+        S_TNSA, S_TNSB, S_RNSA, S_RNSB, S_RFA, S_DFA, S_DM: acc_reg <= result;
+        S_TCA, S_RCA: begin
+          acc_reg      <= result;
+          overflow_reg <= overflow_reg || result_over;
+        end
+        S_TCB: begin
+          turn_reg    <= result;
+          turn_ok_reg <= turn_ok_reg && !overflow_reg && !result_over;
+        end
+        S_RCB: begin
+          num_reg      <= result;
+          overflow_reg <= overflow_reg || result_over;
+        end
+        S_RDEN: begin
+          prev_sec_reg  <= t3_sec_reg;
+          prev_ns_reg   <= t3_ns_reg;
+          prev_corr_reg <= follow_corr_reg;
+          prev_t4_reg   <= t4_reg;
+        end
+        S_DX: begin
+          x_reg        <= result;
+          overflow_reg <= 1'b0;
+        end
+        S_DT: begin
+          acc_reg      <= result;
+          overflow_reg <= result_over;
+        end
+        default:                                            ;
+      endcase
+    end
+
+    if (state_reg == S_RDIV && div_done) sample_reg <= quotient[31:0];
+    if (state_reg == S_DCHK) sample_reg <= delay_sample;
+  end
+
+  tm_pdelay_div u_div (
+      .clk        (clk),
+      .rst        (rst),
+      .start      (div_start),
+      .numerator  (num_reg),
+      .denominator(result),
+      .done       (div_done),
+      .quotient   (quotient),
+      .overflow   (quotient_over)
+  );
+
+  tm_pdelay_mul u_mul (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (mul_start),
+      .multiplicand(result),
+      .multiplier  (nrr_valid_reg ? ratio_state_reg[47:16] : 32'd0),
+      .done        (mul_done),
+      .product_high(rate_product)
+  );
+
+  assign busy        = !idle;
+  assign link_delay  = delay_state_reg[47:16];
+  assign nrr         = ratio_state_reg[47:16];
+  assign delay_valid = delay_valid_reg;
+  assign nrr_valid   = nrr_valid_reg;
+  assign ev_bound    = bound_reg;
+
+endmodule
