@@ -1,0 +1,1 @@
+tm_pdelay_chk.sv

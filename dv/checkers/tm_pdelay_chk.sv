@@ -1,0 +1,181 @@
+// =============================================================================
+// tm_pdelay_chk.sv : peer-delay stream, responder and serial-unit rules
+// =============================================================================
+`include "tm_defs.vh"
+
+// -----------------------------------------------------------------------------
+// Local stream and events
+// -----------------------------------------------------------------------------
+module tm_pdelay_chk (
+    input wire                  clk,
+    input wire                  rst,
+    input wire                  m_loc_valid,
+    input wire                  m_loc_ready,
+    input wire [`TM_DATA_W-1:0] m_loc_data,
+    input wire                  m_loc_sof,
+    input wire                  m_loc_eof,
+    input wire [           7:0] m_loc_tag,
+    input wire                  m_loc_ts_req,
+    input wire                  m_loc_edit,
+    input wire                  resp_pending,
+    input wire                  ev_busy,
+    input wire                  ev_answered,
+    input wire                  math_start,
+    input wire                  math_busy
+);
+
+  reg armed;
+  reg in_frame;
+  initial begin
+    armed = 1'b0;
+    in_frame = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    armed <= armed || rst;
+    if (rst) in_frame <= 1'b0;
+    else if (m_loc_valid && m_loc_ready && m_loc_eof) in_frame <= 1'b0;
+    else if (m_loc_valid && m_loc_ready && m_loc_sof) in_frame <= 1'b1;
+  end
+
+  ap_no_gap_in_frame :
+  assert property (@(posedge clk) disable iff (rst || !armed) in_frame |-> m_loc_valid && !m_loc_sof)
+  else $error("tm_pdelay: local stream gap or restart inside a frame");
+
+  ap_first_beat_held :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      m_loc_valid && !m_loc_ready |=> m_loc_valid && $stable(m_loc_data) && $stable(m_loc_sof) &&
+      $stable(m_loc_eof))
+  else $error("tm_pdelay: local beat withdrawn before it was taken");
+
+  ap_sideband_stable :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      in_frame |-> $stable(m_loc_tag) && $stable(m_loc_ts_req) && $stable(m_loc_edit))
+  else $error("tm_pdelay: tag or edit request changed inside a frame");
+
+  ap_edit_without_report :
+  assert property (@(posedge clk) disable iff (rst || !armed) m_loc_valid |-> !(m_loc_edit && m_loc_ts_req))
+  else $error("tm_pdelay: one-step response asks for a report");
+
+  ap_busy_only_when_pending :
+  assert property (@(posedge clk) disable iff (rst || !armed) ev_busy |-> resp_pending)
+  else $error("tm_pdelay: busy counted with no response outstanding");
+
+  ap_answered_ends_pending :
+  assert property (@(posedge clk) disable iff (rst || !armed) ev_answered |-> resp_pending ##1 !resp_pending)
+  else $error("tm_pdelay: answered without ending the outstanding response");
+
+  ap_math_start_idle :
+  assert property (@(posedge clk) disable iff (rst || !armed) math_start |-> !math_busy)
+  else $error("tm_pdelay: arithmetic started while busy");
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Responder: one response outstanding
+// -----------------------------------------------------------------------------
+module tm_pdelay_resp_chk (
+    input wire       clk,
+    input wire       rst,
+    input wire       accept,
+    input wire [3:0] state_reg,
+    input wire       tx_go,
+    input wire       tx_ack
+);
+
+  reg armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= armed || rst;
+
+  ap_one_outstanding :
+  assert property (@(posedge clk) disable iff (rst || !armed) accept |-> state_reg == 4'd0)
+  else $error("tm_pdelay_resp: request accepted with a response outstanding");
+
+  ap_go_held :
+  assert property (@(posedge clk) disable iff (rst || !armed) tx_go && !tx_ack |=> tx_go)
+  else $error("tm_pdelay_resp: frame request withdrawn before it was taken");
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Serial divider and multiplier
+// -----------------------------------------------------------------------------
+module tm_pdelay_serial_chk #(
+    parameter integer STEPS = 34
+) (
+    input wire clk,
+    input wire rst,
+    input wire start,
+    input wire busy_reg,
+    input wire done
+);
+
+  reg armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= armed || rst;
+
+  ap_start_when_idle :
+  assert property (@(posedge clk) disable iff (rst || !armed) start |-> !busy_reg)
+  else $error("tm_pdelay: serial unit started while busy");
+
+  ap_start_makes_busy :
+  assert property (@(posedge clk) disable iff (rst || !armed) start |=> busy_reg)
+  else $error("tm_pdelay: serial unit did not take its start");
+
+  ap_done_ends_busy :
+  assert property (@(posedge clk) disable iff (rst || !armed) done |-> !busy_reg && $past(busy_reg))
+  else $error("tm_pdelay: done without a busy period");
+
+  ap_busy_bounded :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      start |=> busy_reg [* 1: 2 * STEPS] ##1 (!busy_reg && done))
+  else $error("tm_pdelay: serial unit busy longer than %0d steps", STEPS);
+
+endmodule
+
+bind tm_pdelay tm_pdelay_chk u_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .m_loc_valid (m_loc_valid),
+    .m_loc_ready (m_loc_ready),
+    .m_loc_data  (m_loc_data),
+    .m_loc_sof   (m_loc_sof),
+    .m_loc_eof   (m_loc_eof),
+    .m_loc_tag   (m_loc_tag),
+    .m_loc_ts_req(m_loc_ts_req),
+    .m_loc_edit  (m_loc_edit),
+    .resp_pending(resp_pending),
+    .ev_busy     (ev_busy),
+    .ev_answered (ev_answered),
+    .math_start  (math_start),
+    .math_busy   (math_busy)
+);
+
+bind tm_pdelay_resp tm_pdelay_resp_chk u_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .accept   (accept),
+    .state_reg(state_reg),
+    .tx_go    (tx_go),
+    .tx_ack   (tx_ack)
+);
+
+bind tm_pdelay_div tm_pdelay_serial_chk #(
+    .STEPS(34)
+) u_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .start   (start),
+    .busy_reg(busy_reg),
+    .done    (done)
+);
+
+bind tm_pdelay_mul tm_pdelay_serial_chk #(
+    .STEPS(32)
+) u_chk (
+    .clk     (clk),
+    .rst     (rst),
+    .start   (start),
+    .busy_reg(busy_reg),
+    .done    (done)
+);
