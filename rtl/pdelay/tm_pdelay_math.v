@@ -59,6 +59,8 @@ module tm_pdelay_math (
   localparam [4:0] S_DFA = 5'd22;
   localparam [4:0] S_DFB = 5'd23;
   localparam [4:0] S_DONE = 5'd24;
+  localparam [4:0] S_RGO = 5'd25;  // ratio judged, divider started
+  localparam [4:0] S_DGO = 5'd26;  // round trip judged, multiplier started
 
   reg  [ 4:0] state_reg;
   reg         half_reg;
@@ -84,6 +86,7 @@ module tm_pdelay_math (
   reg  [63:0] acc_reg;
   reg  [63:0] turn_reg;
   reg  [63:0] num_reg;
+  reg  [63:0] den_reg;
   reg  [63:0] x_reg;
   reg  [31:0] sample_reg;
 
@@ -118,7 +121,7 @@ module tm_pdelay_math (
   wire [63:0] ratio_state_wide = {{16{ratio_state_reg[47]}}, ratio_state_reg};
   wire [63:0] delay_state_wide = {{16{delay_state_reg[47]}}, delay_state_reg};
   wire [63:0] sample_wide = {{16{sample_reg[31]}}, sample_reg, 16'd0};
-  wire [63:0] filter_step = $signed(acc_reg) >>> cfg_avg_depth;
+
   wire        digit = seconds_reg[digit_reg];
 
   reg  [63:0] op_a;
@@ -180,7 +183,7 @@ module tm_pdelay_math (
       end
       S_RFB: begin
         op_a = ratio_state_wide;
-        op_b = filter_step;
+        op_b = acc_reg;
       end
       S_DX: begin
         op_a   = t4_reg;
@@ -202,7 +205,7 @@ module tm_pdelay_math (
       end
       S_DFB: begin
         op_a = delay_state_wide;
-        op_b = filter_step;
+        op_b = acc_reg;
       end
       default: ;
     endcase
@@ -217,18 +220,23 @@ module tm_pdelay_math (
   wire [32:0] word_sum = {1'b0, a_word} + {1'b0, b_eff} + {32'd0, half_reg ? carry_reg : op_sub};
   wire [63:0] result = {word_sum[31:0], low_reg};
   wire result_over = (a_word[31] == b_eff[31]) && (word_sum[31] != a_word[31]);
-  wire result_positive = !result[63] && (result != 64'd0);
+
 
   // a seconds difference of -127 to 127
   wire        seconds_in_range = (result[63:7] == 57'd0) ||
                                  ((result[63:7] == {57{1'b1}}) && (result[6:0] != 7'd0));
 
-  wire        ratio_try = prev_valid_reg && ratio_ok_reg && !overflow_reg && result_positive &&
-                          !num_reg[63] && (num_reg != 64'd0);
-  wire delay_try = turn_ok_reg && (result[63] == result[62]);
+  // The serial units start from registered operands one cycle after the last
+  // sum, so that no adder output reaches their control in the same cycle.
+  wire        ratio_try = prev_valid_reg && ratio_ok_reg && !overflow_reg && !num_reg[63] &&
+                          (num_reg != 64'd0) && !den_reg[63] && (den_reg != 64'd0);
+  wire delay_try = turn_ok_reg && (x_reg[63] == x_reg[62]);
 
-  assign div_start = (state_reg == S_RDEN) && op_last && ratio_try;
-  assign mul_start = (state_reg == S_DX) && op_last && delay_try;
+  assign div_start = (state_reg == S_RGO) && ratio_try;
+  assign mul_start = (state_reg == S_DGO) && delay_try;
+
+  // filter difference, divided by 2^k as it is written
+  wire [63:0] filter_step = $signed(result) >>> cfg_avg_depth;
 
   // ---------------------------------------------------------------------------
   // Judgements on registered results
@@ -252,7 +260,8 @@ module tm_pdelay_math (
   // ---------------------------------------------------------------------------
   wire idle = (state_reg == S_IDLE);
   wire        op_state = (state_reg != S_IDLE) && (state_reg != S_RDIV) &&
-                         (state_reg != S_DMUL) && (state_reg != S_DCHK) && (state_reg != S_DONE);
+                         (state_reg != S_DMUL) && (state_reg != S_DCHK) && (state_reg != S_DONE) &&
+                         (state_reg != S_RGO) && (state_reg != S_DGO);
   wire restart_now = (restart || restart_reg) && (idle || state_reg == S_DONE) && !(start && idle);
 
   always @(posedge clk) begin
@@ -290,15 +299,14 @@ module tm_pdelay_math (
         end
         S_TCB:   if (op_last) state_reg <= S_RSEC;
         S_RMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_RNSA;
-        S_RDEN: begin
-          if (op_last) begin
-            prev_valid_reg <= 1'b1;
-            if (ratio_try) begin
-              state_reg <= S_RDIV;
-            end else begin
-              bound_reg <= prev_valid_reg;
-              state_reg <= S_DX;
-            end
+        S_RDEN:  if (op_last) state_reg <= S_RGO;
+        S_RGO: begin
+          prev_valid_reg <= 1'b1;
+          if (ratio_try) begin
+            state_reg <= S_RDIV;
+          end else begin
+            bound_reg <= prev_valid_reg;
+            state_reg <= S_DX;
           end
         end
         S_RDIV: begin
@@ -322,14 +330,13 @@ module tm_pdelay_math (
             state_reg       <= S_DX;
           end
         end
-        S_DX: begin
-          if (op_last) begin
-            if (delay_try) begin
-              state_reg <= S_DMUL;
-            end else begin
-              bound_reg <= 1'b1;
-              state_reg <= S_DONE;
-            end
+        S_DX:    if (op_last) state_reg <= S_DGO;
+        S_DGO: begin
+          if (delay_try) begin
+            state_reg <= S_DMUL;
+          end else begin
+            bound_reg <= 1'b1;
+            state_reg <= S_DONE;
           end
         end
         S_DMUL:  if (mul_done) state_reg <= S_DM;
@@ -393,7 +400,8 @@ module tm_pdelay_math (
           acc_reg   <= result;
           digit_reg <= digit_reg - 3'd1;
         end
-        S_TNSA, S_TNSB, S_RNSA, S_RNSB, S_RFA, S_DFA, S_DM: acc_reg <= result;
+        S_TNSA, S_TNSB, S_RNSA, S_RNSB, S_DM: acc_reg <= result;
+        S_RFA, S_DFA:                         acc_reg <= filter_step;
         S_TCA, S_RCA: begin
           acc_reg      <= result;
           overflow_reg <= overflow_reg || result_over;
@@ -411,6 +419,7 @@ module tm_pdelay_math (
           prev_ns_reg   <= t3_ns_reg;
           prev_corr_reg <= follow_corr_reg;
           prev_t4_reg   <= t4_reg;
+          den_reg       <= result;
         end
         S_DX: begin
           x_reg        <= result;
@@ -420,7 +429,7 @@ module tm_pdelay_math (
           acc_reg      <= result;
           overflow_reg <= result_over;
         end
-        default:                                            ;
+        default:                              ;
       endcase
     end
 
@@ -433,7 +442,7 @@ module tm_pdelay_math (
       .rst        (rst),
       .start      (div_start),
       .numerator  (num_reg),
-      .denominator(result),
+      .denominator(den_reg),
       .done       (div_done),
       .quotient   (quotient),
       .overflow   (quotient_over)
@@ -443,7 +452,7 @@ module tm_pdelay_math (
       .clk         (clk),
       .rst         (rst),
       .start       (mul_start),
-      .multiplicand(result),
+      .multiplicand(x_reg),
       .multiplier  (nrr_valid_reg ? ratio_state_reg[47:16] : 32'd0),
       .done        (mul_done),
       .product_high(rate_product)
