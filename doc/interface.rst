@@ -471,7 +471,9 @@ take peer-delay frames received on their port with a good FCS and ignore
 every other frame. A received peer-delay frame is one addressed to
 01-80-C2-00-00-0E, with or without a VLAN tag, without an HSR tag, with
 EtherType 0x88F7 and versionPTP 2. Every such frame is also delivered to the
-host as section 3.2 gives, and none is forwarded.
+host as section 3.2 gives, and none is forwarded. A peer-delay message must
+hold its full 54 bytes to be taken, and bytes after them (TLVs) are ignored.
+domainNumber and majorSdoId are not checked by either side.
 
 The frames the block sends are listed below. Each is sent on its own port
 only, without VLAN or HSR tag, from ``OWN_MAC`` to 01-80-C2-00-00-0E, as
@@ -510,7 +512,13 @@ The responder is enabled by ``PD_CTRL`` bit 0 and answers in one-step form
 when bit 2 is set. It answers every Pdelay_Req. One response is outstanding
 per port, from the request's end until the last frame of its answer has
 left. A request that ends while one is outstanding is dropped and counted
-in ``PD_BUSY``. Every request answered counts in ``PD_ANSWERED``.
+in ``PD_BUSY``. Every request answered counts in ``PD_ANSWERED``, when the
+last frame of its answer has left. The enable and the form are taken when a
+request ends, so a response outstanding when they change is completed as it
+began. A two-step response waits at most 2^20 cycles after its request for
+the egress timestamp of its Pdelay_Resp. Without it the response is abandoned
+without its follow-up and without a count, so that a lost timestamp cannot
+keep the port busy.
 
 The initiator is enabled by ``PD_CTRL`` bit 1. It sends a Pdelay_Req every
 ``PD_INTERVAL`` cycles, the first one ``PD_INTERVAL`` cycles after the bit
@@ -519,11 +527,17 @@ response's free-running SFD time at the ingress. It accepts a Pdelay_Resp
 and a Pdelay_Resp_Follow_Up whose requestingPortIdentity is its own
 sourcePortIdentity and whose sequenceId is that of its latest request, and
 ignores every other response. The exchange is complete with a one-step
-response (twoStepFlag clear), or with a two-step response and its
-follow-up. An exchange that is not complete when the next request is sent
-is lost and counted in ``PD_LOST``. An exchange that gets a second response
-or a second follow-up is discarded, counted once in ``PD_DOUBLE``, and
-yields no sample.
+response (twoStepFlag clear), or with a two-step response and its follow-up
+in either order, once t1 is known. An exchange that is not complete when the
+next request is sent is lost and counted in ``PD_LOST``. An exchange that
+gets a second response or a second follow-up is discarded, counted once in
+``PD_DOUBLE``, and yields no sample.
+
+A request that falls due while the arithmetic of the previous exchange is
+still running leaves when it ends (section 6), which can only happen with
+``PD_INTERVAL`` below 210 cycles. Clearing ``PD_CTRL`` bit 1 stops the
+requests, and the exchange left open is dropped without a count when the bit
+is set again.
 
 The arithmetic of an exchange is given below with all times in units of
 2^-16 ns and every division by a power of two rounding toward minus
@@ -546,7 +560,12 @@ differ by more than 127 gives no sample and counts in ``PD_BOUND``.
 * delay: d = (floor((t4 - t1) x r / 2^32) - turnaround) / 2. A sample needs
   ``PD_MIN_DELAY`` <= d <= ``PD_MAX_DELAY``, and counts in ``PD_BOUND``
   otherwise. A ratio sample and a delay sample of one exchange are judged
-  apart, and each that fails counts once.
+  apart, and each that fails counts once. The ratio sample enters its filter
+  first, so the delay of a two-step exchange uses a ratio that includes the
+  exchange's own sample.
+* limits: a round trip t4 - t1 of magnitude above 2^62, and a turnaround or a
+  t3 - t3prev whose sums leave the signed 64-bit range, give no sample and
+  count in ``PD_BOUND``.
 
 The samples of an exchange enter the filters when the next request is sent,
 so an exchange that turns out double has entered nothing. Each filter keeps
@@ -563,9 +582,12 @@ next good sample of each filter load directly. ``PD_DELAY`` and ``PD_NRR``
 keep their values until then. A restart happens when the initiator is
 enabled, on a write to the port's ``PHY_RX_LAT``, ``PHY_TX_LAT`` or ``ASYM``
 register, and when ``PD_LOSS_LIMIT`` exchanges in a row (lost or discarded)
-have failed. Each restart counts in ``PD_RESTART``. An out-of-bound sample
-does not count as a failed exchange, because the filter follows a changed
-cable or neighbour by its absolute bounds alone.
+have failed. Each restart counts in ``PD_RESTART``, the register writes also
+while the initiator is disabled. Several causes in one cycle make one
+restart. A restart that comes while the arithmetic of an exchange is running
+takes effect when it ends, so the samples of that exchange enter the filters
+first. An out-of-bound sample does not count as a failed exchange, because
+the filter follows a changed cable or neighbour by its absolute bounds alone.
 
 3.11 PPS output and event capture
 ---------------------------------
@@ -949,6 +971,9 @@ Pdelay_Req while a response is outstanding          dropped, ``PD_BUSY`` counted
 second response or follow-up for one request        the exchange yields no sample, ``PD_DOUBLE`` counted once
 PHC set or step during a peer-delay turnaround      the turnaround and t3 use free-running time, so it has no effect
 latency or asymmetry write during an exchange       the filters restart, the exchange's sample loads them
+restart while an exchange's arithmetic runs         it takes effect when the arithmetic ends, after the exchange's
+                                                    samples have entered the filters
+Pdelay_Req due while the arithmetic runs            sent when the arithmetic ends
 capture and ``EVT_FRAC`` read in one cycle          both served; the capture goes behind the head entry
 capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
 set or step in the cycle a second is reached        no PPS edge that second
