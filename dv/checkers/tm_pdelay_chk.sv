@@ -110,9 +110,17 @@ module tm_pdelay_serial_chk #(
     input wire done
 );
 
-  reg armed;
-  initial armed = 1'b0;
-  always @(posedge clk) armed <= armed || rst;
+  reg       armed;
+  reg [7:0] busy_cycles;
+  initial begin
+    armed = 1'b0;
+    busy_cycles = 8'd0;
+  end
+  always @(posedge clk) begin
+    armed <= armed || rst;
+    if (rst || start) busy_cycles <= 8'd0;
+    else if (busy_reg && busy_cycles != 8'hFF) busy_cycles <= busy_cycles + 8'd1;
+  end
 
   ap_start_when_idle :
   assert property (@(posedge clk) disable iff (rst || !armed) start |-> !busy_reg)
@@ -127,9 +135,12 @@ module tm_pdelay_serial_chk #(
   else $error("tm_pdelay: done without a busy period");
 
   ap_busy_bounded :
-  assert property (@(posedge clk) disable iff (rst || !armed)
-      start |=> busy_reg [* 1: 2 * STEPS] ##1 (!busy_reg && done))
+  assert property (@(posedge clk) disable iff (rst || !armed) busy_cycles <= 2 * STEPS)
   else $error("tm_pdelay: serial unit busy longer than %0d steps", STEPS);
+
+  ap_busy_ends_with_done :
+  assert property (@(posedge clk) disable iff (rst || !armed) $fell(busy_reg) |-> done)
+  else $error("tm_pdelay: serial unit went idle without done");
 
 endmodule
 

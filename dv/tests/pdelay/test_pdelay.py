@@ -250,12 +250,17 @@ class InitiatorRun:
         self.bench.apply_cfg(init_enable=1, interval=self.interval, **cfg)
         self.model.enable()
 
-    async def exchange(self, peer, answer=True, extra=None):
+    async def exchange(self, peer, answer=True, extra=None, restart_in_arithmetic=False):
         """One request out, its report, the peer's messages in."""
         bench = self.bench
         req = await bench.next_frame()
         assert req.msg_type == 2 and req.ts_req and not req.edit
         seq = self.model.request_sent(self.cfg())
+        if restart_in_arithmetic:
+            # the arithmetic of the exchange judged at this request is still running
+            assert int(bench.dut.u_math.busy.value) == 1
+            await bench.pulse_restart()
+            self.model.restart()
         assert req.seq == seq, "sequenceId %d, expected %d" % (req.seq, seq)
         assert req.tag == (seq & 0x7F), "request tag"
         await bench.cycles(ARITHMETIC_WAIT)
@@ -439,7 +444,8 @@ async def test_initiator_bounds(dut):
 
 @cocotb.test()
 async def test_initiator_restarts(dut):
-    """Restarts on enable, on the restart pulse and after the loss limit."""
+    """Restarts on enable, on the restart pulse, during the arithmetic and
+    after the loss limit."""
     bench = PdelayBench(dut, seed=36)
     await bench.start()
     bench.apply_cfg(avg_depth=4, loss_limit=2)
@@ -452,6 +458,12 @@ async def test_initiator_restarts(dut):
     await bench.pulse_restart()
     run.model.restart()
     for _ in range(3):
+        await run.exchange(peer)
+    # restart while the arithmetic runs: that exchange's samples enter first
+    await run.exchange(peer, restart_in_arithmetic=True)
+    await run.exchange(peer)
+    await run.exchange(peer, restart_in_arithmetic=True)
+    for _ in range(2):
         await run.exchange(peer)
     # two lost exchanges in a row
     await run.exchange(peer, answer=False)
@@ -469,7 +481,7 @@ async def test_initiator_restarts(dut):
         await run.exchange(peer)
     await run.exchange(peer, answer=False)
     run.summary()
-    assert run.model.counts["restart"] == 4, run.model.counts
+    assert run.model.counts["restart"] == 6, run.model.counts
 
 
 @cocotb.test()
