@@ -14,11 +14,8 @@ module tm_pdelay_div (
     output wire        overflow
 );
 
-  // Computes floor(numerator x 2^32 / denominator) for operands in 1 to 2^63 - 1.
-  // Step 0 tests numerator >= 2 x denominator, which would need a 34th quotient
-  // bit. Steps 1 to 33 each make one quotient bit from a 64-bit trial subtract.
-  // Every step takes two cycles, low word then high word, so no adder is wider
-  // than 32 bits.
+  // Operands must lie in 1 to 2^63 - 1. Step 0 only tests numerator >= 2 x
+  // denominator, because that quotient would need a 34th bit.
 
   reg         busy_reg;
   reg         done_reg;

@@ -13,11 +13,9 @@ module tm_pdelay_mul (
     output wire [63:0] product_high
 );
 
-  // Computes floor(multiplicand x multiplier / 2^32), both signed, one
-  // multiplier bit per step from the LSB. The last bit carries negative weight
-  // and is subtracted. The caller keeps abs(multiplicand) at or below 2^62, so
-  // the partial sum never leaves 64 bits. Each step takes two cycles, low word
-  // then high word.
+  // The caller keeps abs(multiplicand) at or below 2^62, so the partial sum
+  // never leaves 64 bits. The last multiplier bit has negative weight and is
+  // subtracted.
 
   reg busy_reg;
   reg done_reg;
