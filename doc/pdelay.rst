@@ -253,6 +253,8 @@ Test                                      Checks                                
 ``test_responder_busy_and_ignored``       busy requests, report with a foreign tag, bad FCS, cut      pass
                                           short, HSR tag, other address, versionPTP 1, other
                                           EtherType, Sync, short message, responder disabled
+``test_responder_report_wait``            two-step response without its report: abandoned after 2^20  pass
+                                          cycles, no follow-up, no count, next request answered
 ``test_initiator_two_step_depths``        11 exchanges each at k = 0, 3, 8 and 15 with four rate      pass
                                           ratios
 ``test_initiator_one_step``               one-step neighbour after two-step ones, last ratio kept     pass

@@ -5,7 +5,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from pdelay_bench import (CLOCK_ID, MASK64, OWN_MAC, PEER_CLOCK, PORT_NUMBER, PdelayBench,
                           decode, message_fields, ptp_frame)
@@ -550,3 +550,25 @@ async def test_arithmetic_latency(dut):
     # two-step spans: first without a ratio (no previous t3, t4), then with one
     assert len(spans) == 6 and spans[0] < spans[1] <= spans[2] == spans[3], spans
     assert max(spans) <= 256, spans
+
+
+@cocotb.test()
+async def test_responder_report_wait(dut):
+    """A two-step response whose report never comes is abandoned after 2^20
+    cycles without a follow-up or a count, and the next request is answered."""
+    bench = PdelayBench(dut, seed=39, ready_prob=1.0)
+    await bench.start()
+    bench.apply_cfg(resp_enable=1)
+    await bench.rx(ptp_frame(2, 40), stamp=(3, 0, 0), raw=10 << 16)
+    resp = await bench.next_frame()
+    assert resp.msg_type == 3
+    await ClockCycles(dut.clk, (1 << 20) - 200)
+    await FallingEdge(dut.clk)
+    assert int(dut.resp_pending.value) == 1, "response abandoned early"
+    await bench.cycles(200)
+    assert int(dut.resp_pending.value) == 0, "response still outstanding"
+    await bench.report(resp.tag, 99 << 16)
+    await bench.no_frame(100)
+    assert bench.counts["answered"] == 0 and bench.counts["busy"] == 0
+    await answer_request(bench, 41, True, random.Random(3))
+    assert bench.counts["answered"] == 1
