@@ -481,7 +481,9 @@ take peer-delay frames received on their port with a good FCS and ignore
 every other frame. A received peer-delay frame is one addressed to
 01-80-C2-00-00-0E, with or without a VLAN tag, without an HSR tag, with
 EtherType 0x88F7 and versionPTP 2. Every such frame is also delivered to the
-host as section 3.2 gives, and none is forwarded.
+host as section 3.2 gives, and none is forwarded. A peer-delay message must
+hold its full 54 bytes to be taken, and bytes after them (TLVs) are ignored.
+domainNumber and majorSdoId are not checked by either side.
 
 The frames the block sends are listed below. Each is sent on its own port
 only, without VLAN or HSR tag, from ``OWN_MAC`` to 01-80-C2-00-00-0E, as
@@ -521,9 +523,11 @@ when bit 2 is set, as the bit stands when the request ends. It answers every
 Pdelay_Req. One response is outstanding per port, from the request's end
 until the last frame of its answer has left. A request that ends while one
 is outstanding is dropped and counted in ``PD_BUSY``. Every request answered
-counts in ``PD_ANSWERED`` when the request ends. A response whose next frame the egress has not
-taken within 2^20 cycles (3.4 ms) is abandoned and counted in ``PD_BUSY``,
-so strict top-class traffic or a disabled egress never blocks the responder
+counts in ``PD_ANSWERED`` when the request ends. A response that has not
+left whole within 2^20 cycles (3.4 ms) of its request's end, because the
+egress has not taken its frames or the egress timestamp of its Pdelay_Resp
+has not come, is abandoned and counted in ``PD_BUSY``, so strict top-class
+traffic, a disabled egress or a lost timestamp never blocks the responder
 for good. Clearing ``PD_CTRL`` bit 0 abandons an outstanding response
 without a count. A frame whose first beat the egress has taken is always
 sent whole. The one-step edit of a Pdelay_Resp does not depend on
@@ -536,13 +540,16 @@ response's free-running SFD time at the ingress. It accepts a Pdelay_Resp
 and a Pdelay_Resp_Follow_Up whose requestingPortIdentity is its own
 sourcePortIdentity and whose sequenceId is that of its latest request, and
 ignores every other response. The exchange is complete with a one-step
-response (twoStepFlag clear), or with a two-step response and its
-follow-up. An exchange that is not complete when the next request is sent
-is lost and counted in ``PD_LOST``. An exchange that gets a second response
-or a second follow-up is discarded, counted once in ``PD_DOUBLE`` and not as
-lost, and yields no sample. A follow-up is accepted before or after its
-response. Clearing ``PD_CTRL`` bit 1 ends the open exchange without a
-count.
+response (twoStepFlag clear), or with a two-step response and its follow-up
+in either order, once t1 is known. An exchange that is not complete when the
+next request is sent is lost and counted in ``PD_LOST``. An exchange that
+gets a second response or a second follow-up is discarded, counted once in
+``PD_DOUBLE`` and not as lost, and yields no sample. Clearing ``PD_CTRL``
+bit 1 stops the requests and ends the open exchange without a count.
+
+A request that falls due while the arithmetic of the previous exchange is
+still running leaves when it ends (section 6), which can only happen with
+``PD_INTERVAL`` below 210 cycles.
 
 The arithmetic of an exchange is given below with all times in units of
 2^-16 ns and every division by a power of two rounding toward minus
@@ -567,6 +574,9 @@ differ by more than 127 gives no sample and counts in ``PD_BOUND``.
   ``PD_BOUND`` otherwise. A ratio sample and a delay sample of one exchange
   are judged apart, and each that fails counts once. r is taken when the
   exchange completes, before the exchange's own ratio sample enters.
+* limits: a round trip t4 - t1 of magnitude above 2^62, and a turnaround or a
+  t3 - t3prev whose sums leave the signed 64-bit range, give no sample and
+  count in ``PD_BOUND``.
 
 The samples of an exchange enter the filters when the next request is sent,
 so an exchange that turns out double has entered nothing. Each filter keeps
@@ -585,11 +595,14 @@ after the restart. ``PD_DELAY`` and ``PD_NRR``
 keep their values until then. A restart happens when the initiator is
 enabled, on a write to the port's ``PHY_RX_LAT``, ``PHY_TX_LAT`` or ``ASYM``
 register, and when ``PD_LOSS_LIMIT`` exchanges in a row (lost or discarded)
-have failed. Each restart counts in ``PD_RESTART``. The initiator is enabled
-when ``PD_CTRL`` bit 1 goes from 0 to 1, and a write that leaves it set is
-no restart. Reset restarts the filters without a count. An out-of-bound sample
-does not count as a failed exchange, because the filter follows a changed
-cable or neighbour by its absolute bounds alone.
+have failed. Each restart counts in ``PD_RESTART``, a register write also
+while the initiator is disabled, and several causes in one cycle make one
+restart. The initiator is enabled when ``PD_CTRL`` bit 1 goes from 0 to 1,
+and a write that leaves it set is no restart. A restart while the arithmetic
+of an exchange runs discards that exchange's samples. Reset restarts the
+filters without a count. An out-of-bound sample does not count as a failed
+exchange, because the filter follows a changed cable or neighbour by its
+absolute bounds alone.
 
 3.11 PPS output and event capture
 ---------------------------------
@@ -976,6 +989,8 @@ Pdelay_Req while a response is outstanding          dropped, ``PD_BUSY`` counted
 second response or follow-up for one request        the exchange yields no sample, ``PD_DOUBLE`` counted once
 PHC set or step during a peer-delay turnaround      the turnaround and t3 use free-running time, so it has no effect
 latency or asymmetry write during an exchange       the filters restart and the exchange is discarded
+restart while an exchange's arithmetic runs         the exchange's samples are discarded
+Pdelay_Req due while the arithmetic runs            sent when the arithmetic ends
 capture and ``EVT_FRAC`` read in one cycle          both served, the pop first, so a full FIFO takes the capture
 capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
 set or step in the cycle a second is reached        no PPS edge that second
