@@ -49,6 +49,7 @@ test: test-models
 test-models:
 	python3 -m pytest -q dv/model
 	cd dv/tests/dup_table && python3 -m pytest -q bench_selfcheck.py
+	cd dv/tests/top_phc && python3 -m pytest -q bench_selfcheck.py
 
 test-%:
 	@mkdir -p $(BUILD)
