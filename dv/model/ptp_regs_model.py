@@ -35,14 +35,14 @@ RW.update({
     0x0258: (0x00FF0FFF, 0x00000000),  # PTP_CFG
     0x0304: (0x000003FF, 0x00000000),  # IRQ_ENABLE
     0x0400: (0x00000001, 0x00000000),  # TC_CTRL
-    0x0404: (0x0000FFFF, 0x00000400),  # TC_AGE
+    0x0404: (0x0000FFFF, 0x00001388),  # TC_AGE
 })
 for _p in range(RING_PORTS):
     _base = 0x0500 + 0x40 * _p
     RW[_base + 0x00] = (0x00000F07, 0x00000000)  # PD_CTRL
     RW[_base + 0x04] = (0xFFFFFFFF, 0x12A05F20)  # PD_INTERVAL
-    RW[_base + 0x08] = (0xFFFFFFFF, 0x03E80000)  # PD_MAX_DELAY
-    RW[_base + 0x0C] = (0xFFFFFFFF, 0xFFF00000)  # PD_MIN_DELAY
+    RW[_base + 0x08] = (0xFFFFFFFF, 0x00EA6000)  # PD_MAX_DELAY
+    RW[_base + 0x0C] = (0xFFFFFFFF, 0xFFFFF000)  # PD_MIN_DELAY
     RW[_base + 0x10] = (0x000000FF, 0x00000003)  # PD_LOSS_LIMIT
 
 

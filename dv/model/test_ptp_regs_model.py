@@ -24,10 +24,10 @@ def test_reset_values_and_version():
     assert model.read(0x0004) == 0x00020000
     assert model.read(0x0000) == 0x544D4852
     assert model.read(0x0248) == 0x01DCD650
-    assert model.read(0x0404) == 0x00000400
+    assert model.read(0x0404) == 0x00001388
     assert model.read(0x0504) == 0x12A05F20 and model.read(0x0544) == 0x12A05F20
-    assert model.read(0x0508) == 0x03E80000
-    assert model.read(0x050C) == 0xFFF00000
+    assert model.read(0x0508) == 0x00EA6000 and model.read(0x0548) == 0x00EA6000
+    assert model.read(0x050C) == 0xFFFFF000 and model.read(0x054C) == 0xFFFFF000
     assert model.read(0x0510) == 3 and model.read(0x0550) == 3
     assert model.read(0x0230) == 3 and model.read(0x0234) == 0x33333333
 

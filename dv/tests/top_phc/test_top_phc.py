@@ -14,6 +14,7 @@ from tm_ring import CLOCK_STEPS
 
 NS = 10**9
 READINGS = (0, 1)
+SETTLE = 8
 CHANNEL_NAMES = ("event_in[0]", "event_in[1]", "pps_in")
 OFFSET = {"VERSION": 0x0004, "PHC_CMD": 0x0200, "PHC_SEC_HI": 0x0204, "PHC_SEC_LO": 0x0208,
           "PHC_NS": 0x020C, "PHC_ADDEND_NS": 0x0230, "PHC_ADDEND_FRAC": 0x0234,
@@ -34,6 +35,8 @@ class PhcBench:
         self.log = dut._log
         self.levels = {}
         self.responses = []
+        self.read_addresses = []
+        self.read_data = []
         self.events = {}
         self.edges = []
         self.inputs = 0
@@ -56,6 +59,10 @@ class PhcBench:
             self.levels[cycle] = int(dut.pps_out.value)
             if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
                 self.responses.append(cycle)
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.read_addresses.append((cycle, int(dut.s_axil_araddr.value)))
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                self.read_data.append(cycle)
             reset = bool(int(dut.rst.value))
             if reset != in_reset:
                 # rst driven in this cycle acts from the next edge
@@ -92,6 +99,7 @@ class PhcBench:
         await self.write(OFFSET["PHC_NS"], nanoseconds)
         response = await self.write(OFFSET["PHC_CMD"], 1)
         self.add_event(response + 4, ("set", seconds, nanoseconds))
+        await self.until(response + 4 + SETTLE)
         return response + 4
 
     async def step_clock(self, seconds, nanoseconds):
@@ -99,6 +107,7 @@ class PhcBench:
         await self.write(OFFSET["PHC_NS"], nanoseconds)
         response = await self.write(OFFSET["PHC_CMD"], 2)
         self.add_event(response + 4, ("step", seconds, nanoseconds))
+        await self.until(response + 4 + SETTLE)
         return response + 4
 
     async def wait_cycles(self, count):
@@ -193,6 +202,11 @@ def check_captures(bench, captured, label):
     captured holds (channel, rise time in steps, 96-bit time read) in the order of the FIFO.
     """
     tolerance = tolerance_units(NOMINAL_ADDEND)
+    jumps = [cycle for cycle, events in bench.events.items() if any(e[0] in ("set", "step") for e in events)]
+    for channel, rise, _ in captured:
+        near = [cycle for cycle in jumps if 0 <= bench.capture_cycle(rise) - cycle < 4 + 2]
+        assert not near, "stimulus: %s edge at %d ps within four cycles of a set or step" % (
+            CHANNEL_NAMES[channel], rise)
     problems = {}
     for first in READINGS:
         model = bench.model(first)
@@ -594,6 +608,62 @@ async def test_capture_with_frac_reads(dut):
         _, time = await bench.read_entry(0, [1, 2, 3])
         captured.append((0, bench.edges.pop()[1], time))
     check_captures(bench, captured, "capture around pops")
+
+
+@cocotb.test()
+async def test_capture_full_fifo_and_pop(dut):
+    """An edge around the EVT_FRAC pop of a full FIFO is lost before the pop and taken from it on."""
+    bench = PhcBench(dut, seed=86)
+    await bench.start()
+    await bench.set_clock(41, 0)
+    frac = pr.evt_offset(1, 4)
+    lost = 0
+    outcomes = []
+    for shift in range(-10, 11):
+        for _ in range(4):
+            await bench.pulse(1, 3 * CLOCK_STEPS + 1100, 3 * CLOCK_STEPS)
+        kept = [rise for _, rise in bench.edges]
+        bench.edges = []
+        await bench.wait_cycles(4)
+
+        async def late_edge():
+            await Timer(12 * CLOCK_STEPS + 1700, unit="step")
+            await bench.pulse(1, 3 * CLOCK_STEPS, 3 * CLOCK_STEPS)
+        task = cocotb.start_soon(late_edge())
+        await bench.wait_cycles(12 + shift)
+        await bench.read(frac)
+        address, response = bench.read_addresses[-1], bench.read_data[-1]
+        assert address[1] & 0xFFFC == frac
+        await task
+        await bench.wait_cycles(6)
+        rise = bench.edges.pop()[1]
+        sampled = bench.capture_cycle(rise)
+
+        # either the edge was lost against the full FIFO or it went in behind the three left
+        info = await bench.read(pr.evt_offset(1, 0))
+        overflow = await bench.read(pr.evt_ovf_offset(1))
+        captured = []
+        taken = info == (1 << 31) | 4
+        if taken:
+            assert overflow == lost, "shift %d: edge kept and EVT_OVF moved to %d" % (shift, overflow)
+        else:
+            lost += 1
+            assert info == (1 << 31) | 3 and overflow == lost, \
+                "shift %d: EVT_INFO %08X, EVT_OVF %d after a pop of a full FIFO and one edge" % (shift, info, overflow)
+        for kept_rise in kept[1:] + ([rise] if taken else []):
+            _, time = await bench.read_entry(1, [3, 2, 1])
+            captured.append((1, kept_rise, time))
+        check_captures(bench, captured, "shift %d" % shift)
+        if sampled >= response + 2:
+            assert taken, "shift %d: edge sampled in cycle %d lost, the pop's read data came in cycle %d" % (
+                shift, sampled, response)
+        outcomes.append((sampled - address[0], taken))
+    outcomes.sort()
+    bench.log.info("edge cycle against the pop's address cycle, and whether it was taken: %s", outcomes)
+    taken = [outcome for _, outcome in outcomes]
+    assert all(later or not earlier for earlier, later in zip(taken, taken[1:])), \
+        "a later edge was lost where an earlier one was taken: %s" % outcomes
+    assert not taken[0] and taken[-1], "stimulus: the sweep did not span the pop (%s)" % outcomes
 
 
 # -----------------------------------------------------------------------------
