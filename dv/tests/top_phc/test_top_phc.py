@@ -36,6 +36,7 @@ class PhcBench:
         self.levels = {}
         self.responses = []
         self.read_addresses = []
+        self.write_addresses = []
         self.read_data = []
         self.events = {}
         self.edges = []
@@ -59,6 +60,8 @@ class PhcBench:
             self.levels[cycle] = int(dut.pps_out.value)
             if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
                 self.responses.append(cycle)
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self.write_addresses.append((cycle, int(dut.s_axil_awaddr.value)))
             if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
                 self.read_addresses.append((cycle, int(dut.s_axil_araddr.value)))
             if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
@@ -664,6 +667,43 @@ async def test_capture_full_fifo_and_pop(dut):
     assert all(later or not earlier for earlier, later in zip(taken, taken[1:])), \
         "a later edge was lost where an earlier one was taken: %s" % outcomes
     assert not taken[0] and taken[-1], "stimulus: the sweep did not span the pop (%s)" % outcomes
+
+
+@cocotb.test()
+async def test_overflow_bit_against_clear(dut):
+    """A lost edge around the W1C write of IRQ bit 6 leaves the bit set unless it came before the write."""
+    bench = PhcBench(dut, seed=87)
+    await bench.start()
+    for _ in range(4):
+        await bench.pulse(0, 3 * CLOCK_STEPS + 900, 3 * CLOCK_STEPS)
+    outcomes = []
+    for shift in range(-10, 11):
+        async def late_edge():
+            await Timer(12 * CLOCK_STEPS + 2300, unit="step")
+            await bench.pulse(0, 3 * CLOCK_STEPS, 3 * CLOCK_STEPS)
+        task = cocotb.start_soon(late_edge())
+        await bench.wait_cycles(12 + shift)
+        response = await bench.write(OFFSET["IRQ_STATUS"], pr.IRQ_CAPTURE_OVERFLOW)
+        address = bench.write_addresses[-1]
+        assert address[1] & 0xFFFC == OFFSET["IRQ_STATUS"]
+        await task
+        await bench.wait_cycles(6)
+        sampled = bench.capture_cycle(bench.edges.pop()[1])
+        status = await bench.read(OFFSET["IRQ_STATUS"])
+        overflow = await bench.read(pr.evt_ovf_offset(0))
+        assert overflow == shift + 11, "shift %d: EVT_OVF %d after %d lost edges" % (shift, overflow, shift + 11)
+        held = bool(status & pr.IRQ_CAPTURE_OVERFLOW)
+        if sampled >= response + 2:
+            assert held, "shift %d: edge sampled in cycle %d after the clear's response in %d, bit 6 clear" % (
+                shift, sampled, response)
+        outcomes.append((sampled - address[0], held))
+        await bench.write(OFFSET["IRQ_STATUS"], pr.IRQ_CAPTURE_OVERFLOW)
+    outcomes.sort()
+    bench.log.info("edge cycle against the clear's address cycle, and whether bit 6 stayed set: %s", outcomes)
+    held = [outcome for _, outcome in outcomes]
+    assert all(later or not earlier for earlier, later in zip(held, held[1:])), \
+        "bit 6 cleared by a write before a later edge but kept for an earlier one: %s" % outcomes
+    assert not held[0] and held[-1], "stimulus: the sweep did not span the clear (%s)" % outcomes
 
 
 # -----------------------------------------------------------------------------
