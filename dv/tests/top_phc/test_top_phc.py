@@ -7,12 +7,17 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+import node_model as nm
 import ptp_regs_model as pr
+import tm_topframes as tf
 from ptp_regs_model import NOMINAL_ADDEND, PpsModel, PtpRegsModel, time_units
 from tm_env import TopEnv
 from tm_ring import CLOCK_STEPS
+from tm_scoreboard import LANE_UNITS, timestamp_units
 
 NS = 10**9
+PEER = bytes.fromhex("02BB00000091")
+STAMP_TOLERANCE = 3
 READINGS = (0, 1)
 SETTLE = 8
 CHANNEL_NAMES = ("event_in[0]", "event_in[1]", "pps_in")
@@ -44,8 +49,8 @@ class PhcBench:
         self.first_cycle = None
         self.regs = PtpRegsModel()
 
-    async def start(self):
-        await self.env.start(configure=False)
+    async def start(self, configure=False):
+        await self.env.start(configure=configure)
         self.first_cycle = self.env.now()
         cocotb.start_soon(self._monitor())
         await RisingEdge(self.dut.clk)
@@ -127,13 +132,13 @@ class PhcBench:
         model.run(self.first_cycle, stop, self.events)
         return model
 
-    def check_pps(self, since=None):
+    def check_pps(self, since=None, readings=READINGS):
         """pps_out against the model over the whole run, under one reading of the set cycle."""
         stop = self.env.now()
         since = since if since is not None else self.first_cycle
         observed = [c for c in range(since, stop) if self.levels.get(c, 0) and not self.levels.get(c - 1, 0)]
         results = {}
-        for first in READINGS:
+        for first in readings:
             model = self.model(first, stop)
             wrong = [c for c in range(since + 1, stop - 1) if c in self.levels and model.levels[c] != self.levels[c]]
             results[first] = (model, wrong)
@@ -141,7 +146,7 @@ class PhcBench:
                 self.log.info("pps_out matches the model in %d cycles, edges %s, set cycle reading %d",
                               stop - since, observed, first)
                 return model, first
-        model, wrong = results[0]
+        model, wrong = results[readings[0]]
         expected = [c for c in model.rising_edges() if c >= since]
         raise AssertionError("pps_out differs from the model in %d cycles, first %s; edges seen %s, model %s"
                              % (len(wrong), wrong[:6], observed[:12], expected[:12]))
@@ -244,6 +249,37 @@ async def test_pps_nominal_widths(dut):
         await bench.until(effect + cycles_to_second(NS - lead) + width + 100)
         seconds += 3
     bench.check_pps()
+
+
+@cocotb.test()
+async def test_pps_follows_timestamps(dut):
+    """The PPS edge takes the set cycle exactly as ingress timestamps of the same run take it."""
+    bench = PhcBench(dut, seed=76)
+    await bench.start(configure=True)
+    await bench.write_gate(ctrl=1, state=1, width=60)
+
+    effect = await bench.set_clock(3, NS - 1500)
+    edge = effect + cycles_to_second(NS - 1500)
+    for number, after in enumerate((20, edge - effect - 3, edge - effect + 40)):
+        await bench.until(effect + after)
+        frame = tf.hsr_ptp_frame(PEER, 300 + number, 0, 0x400 + number, ident=number)
+        bench.env.rings[nm.PORT_A].send(frame, ident=("ptp", number))
+    await bench.until(edge + 300)
+    board = await bench.env.check("pps_follows_timestamps", timestamps=False)
+
+    # the reading of the set cycle that every ingress timestamp fits
+    stamps = [(m.expected.sfd_cycle, timestamp_units(m.observed.timestamp))
+              for m in board.matched(nm.PORT_HOST) if m.expected.kind == nm.KIND_PTP]
+    assert len(stamps) == 3, "host got %d PTP copies of 3" % len(stamps)
+    fits = []
+    for first in READINGS:
+        model = bench.model(first)
+        errors = [stamp - (time_units(model.time_at(cycle)) + 3 * LANE_UNITS) for cycle, stamp in stamps]
+        if all(abs(error) <= STAMP_TOLERANCE for error in errors):
+            fits.append(first)
+        bench.log.info("timestamps against set cycle reading %d: %s units", first, errors)
+    assert fits, "no reading of the set cycle fits the ingress timestamps"
+    bench.check_pps(readings=tuple(fits))
 
 
 @cocotb.test()
