@@ -5,7 +5,7 @@ from collections import deque
 
 import phc_model as pm
 import regs_model as rm
-from regs_model import MASK48, RegsModel, strobe_mask, time_fields
+from regs_model import RegsModel, strobe_mask, time_fields
 
 # -----------------------------------------------------------------------------
 # Map additions
