@@ -171,17 +171,18 @@ async def test_irq_capture_bits(dut):
 
 @cocotb.test()
 async def test_irq_peer_delay_restart_bits(dut):
-    """Enabling an initiator restarts its filters: bit 7 or 8 set, PD_RESTART counted, W1C clears."""
+    """Enabling an initiator from 0 restarts its filters: bit 7 or 8 set, PD_RESTART counted, W1C clears."""
     env, model = await start(dut, 106)
     await env.write(pr.IRQ_ENABLE, 0x3FF)
     model.write(pr.IRQ_ENABLE, 0x3FF)
     await env.write(rm.IRQ_STATUS, 1)
     model.write(rm.IRQ_STATUS, 1)
 
+    # a write that leaves bit 1 set is no restart
     for port, bit in ((0, pr.IRQ_PD_FAULT_A), (1, pr.IRQ_PD_FAULT_B)):
-        await env.write(0x0500 + 0x40 * port, 0x2)
-        await env.cycles(16)
-        await env.write(0x0500 + 0x40 * port, 0x0)
+        for value in (0x2, 0x2, 0x3, 0x0):
+            await env.write(0x0500 + 0x40 * port, value)
+            await env.cycles(16)
         model.irq_status |= bit
         model.count(pr.pd_counter_offset(port, 4))
         await expect_status(env, model, "initiator %d enabled" % port)
@@ -196,6 +197,16 @@ async def test_irq_peer_delay_restart_bits(dut):
     await env.write(rm.IRQ_STATUS, pr.IRQ_PD_FAULT_B)
     model.write(rm.IRQ_STATUS, pr.IRQ_PD_FAULT_B)
     await expect_status(env, model, "bit 8 cleared")
+
+    # enabled again from 0, a second restart
+    await env.write(0x0500, 0x2)
+    await env.cycles(16)
+    await env.write(0x0500, 0x0)
+    model.irq_status |= pr.IRQ_PD_FAULT_A
+    model.count(pr.pd_counter_offset(0, 4))
+    await expect_status(env, model, "initiator 0 enabled again")
+    assert await read_counter(env, pr.pd_counter_offset(0, 4)) == 2, "PD_RESTART of ring A after two enables"
+    assert await read_counter(env, pr.pd_counter_offset(1, 4)) == 1
 
 
 @cocotb.test()
