@@ -427,6 +427,49 @@ async def test_pps_restart_while_high(dut):
     bench.check_pps()
 
 
+@cocotb.test()
+async def test_pps_random_operations(dut):
+    """Random sets, steps, widths and gate writes over many seconds against the model."""
+    bench = PhcBench(dut, seed=77)
+    await bench.start()
+    await bench.write_gate(ctrl=1, state=1, width=25)
+    seconds = 900
+    margin = 40
+
+    async def clear_of_seconds():
+        # gate and width writes keep away from any second, whose cycle they may or may not reach
+        while True:
+            now = bench.env.now()
+            model = bench.model(0, now + 1)
+            nanoseconds = model.time_at(now) >> 16 & 0xFFFFFFFF
+            high = any(model.levels.get(cycle, 0) for cycle in range(now - 2, now + 1))
+            if cycles_to_second(nanoseconds) > margin + 10 and not high:
+                return
+            await bench.wait_cycles(margin)
+
+    for _ in range(30):
+        choice = bench.random.random()
+        if choice < 0.5:
+            lead = bench.random.randrange(150, 2500)
+            seconds += bench.random.randrange(-3, 4)
+            await bench.set_clock(seconds, NS - lead)
+        elif choice < 0.65:
+            await bench.step_clock(bench.random.randrange(-2, 3), bench.random.randrange(0, NS))
+        elif choice < 0.77:
+            await clear_of_seconds()
+            await bench.write_gate(width=bench.random.choice((0, 1, 2, 25, 25, 400)))
+        elif choice < 0.9:
+            await clear_of_seconds()
+            await bench.write_gate(state=bench.random.choice((0, 1, 1, 2, 2, 3)))
+        else:
+            await clear_of_seconds()
+            await bench.write_gate(ctrl=bench.random.choice((0, 1, 1)))
+        await bench.wait_cycles(bench.random.randrange(20, 900))
+    bench.check_pps()
+    edges = bench.model(0).rising_edges()
+    assert len(edges) >= 4, "stimulus: only %d pulses in the random run" % len(edges)
+
+
 # -----------------------------------------------------------------------------
 # Event capture
 # -----------------------------------------------------------------------------
