@@ -2,6 +2,7 @@ common/tm_ram_sp.v
 common/tm_ram_1r1w.v
 common/tm_sync_2ff.v
 common/tm_common.v
+phc/tm_phc_capture.v
 phc/tm_phc.v
 mac/tm_mac_rx.v
 mac/tm_mac_tx.v
@@ -32,5 +33,7 @@ host/tm_axis_rx.v
 host/tm_axis_tx.v
 host/tm_host_counters.v
 host/tm_host_ts_fifo.v
+host/tm_host_cfg_regs.v
+host/tm_host_ptp_regs.v
 host/tm_host_regs.v
 top/tm_hsr_engine.v
