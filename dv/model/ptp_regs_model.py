@@ -102,13 +102,6 @@ def ptp_counter_offsets():
     return result
 
 
-def counter_offsets():
-    result = rm.counter_offsets()
-    del result["ORPHAN"]
-    result.update(ptp_counter_offsets())
-    return result
-
-
 # -----------------------------------------------------------------------------
 # Names of the C header
 # -----------------------------------------------------------------------------
