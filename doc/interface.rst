@@ -613,7 +613,9 @@ whose time has a seconds value above that of cycle c - 1 while neither a set
 nor a step took effect between the two. It stays high for ``PPS_WIDTH`` cycles. A set
 or a step never makes an edge, and a second reached in the cycle in which a
 set or step takes effect makes none. A new second reached while the pulse is
-high restarts its width.
+high and the gate below is open restarts its width. A write to
+``CLOCK_STATE``, ``PPS_CTRL`` or ``PPS_WIDTH`` applies to edges from the
+fourth cycle after the write's response on.
 
 A pulse starts only while ``PPS_CTRL`` bit 0 is set and ``CLOCK_STATE`` is 1
 (locked) or 2 (holdover within its limit). A pulse in progress when either
