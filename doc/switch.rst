@@ -21,20 +21,23 @@ directly from its head FIFO when that egress is idle with every queue empty.
 
 The unit is split into the modules below.
 
-==================  ============================================================
-Module              Function
-==================  ============================================================
-``tm_switch``       top level, ingress gating and interconnect
-``tm_buffer``       cell RAM, link RAM, free list, slot schedule
-``tm_head_fifo``    ingress FIFO, bypass hold and read port
-``tm_cell_writer``  cell packing, frame records, reserve and truncation
-``tm_admit``        two-stage admission, occupancy, reference counts, hold table
-``tm_frame_store``  descriptor RAM and end-information RAM
-``tm_queue``        eight class queues of one egress
-``tm_egress``       scheduler, prefetch, streaming, bypass and local frames
-``tm_seq_unit``     sequence numbers of new-tag frames
-``tm_rec_match``    lookup of a frame among the writers' open records
-==================  ============================================================
+====================  ==========================================================
+Module                Function
+====================  ==========================================================
+``tm_switch``         top level, ingress gating and interconnect
+``tm_buffer``         cell RAM, link RAM, free list, slot schedule
+``tm_head_fifo``      ingress FIFO, bypass hold and read port
+``tm_cell_writer``    cell packing, frame records, reserve and truncation
+``tm_admit``          two-stage admission, occupancy and shared pool
+``tm_admit_hold``     hold table and hold state RAM
+``tm_admit_release``  reference counts, releases and frees of last copies
+``tm_admit_stream``   precharge grants of interlink and host frames
+``tm_frame_store``    descriptor RAM and end-information RAM
+``tm_queue``          eight class queues of one egress
+``tm_egress``         scheduler, prefetch, streaming, bypass and local frames
+``tm_seq_unit``       sequence numbers of new-tag frames
+``tm_rec_match``      lookup of a frame among the writers' open records
+====================  ==========================================================
 
 2. Buffer
 =========

@@ -4,6 +4,9 @@ switch/tm_buffer.v
 switch/tm_head_fifo.v
 switch/tm_cell_writer.v
 switch/tm_admit.v
+switch/tm_admit_hold.v
+switch/tm_admit_release.v
+switch/tm_admit_stream.v
 switch/tm_queue.v
 switch/tm_frame_store.v
 switch/tm_seq_unit.v

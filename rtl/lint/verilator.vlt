@@ -35,10 +35,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_head_fifo.v" -match "*'b_beat'
 // Switch admission: arriving ring decisions are read for their hold fields only,
 // the cell count takes bits 12:6 of the rounded length, and the host egress is
 // never a target of a precharge
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'desc_a'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'desc_b'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_a'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_b'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'ring_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'ring_dest'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'rest'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'cfg_port_enable'*"
 

@@ -58,7 +58,7 @@ module tm_admit (
     // precharge of interlink and host frames, host class at the first beat
     input  wire [            1:0] pc_req,
     input  wire [`TM_CLASS_W-1:0] pc_class,
-    output reg  [            1:0] pc_gnt,
+    output wire [            1:0] pc_gnt,
 
     // releases from the egresses
     input  wire [            `TM_NPORT-1:0] rel_valid,
@@ -67,12 +67,12 @@ module tm_admit (
     input  wire [          `TM_NPORT*7-1:0] rel_ncells,
     input  wire [`TM_NPORT*`TM_CLASS_W-1:0] rel_class,
     input  wire [          `TM_NPORT*7-1:0] rel_charge,
-    output reg  [            `TM_NPORT-1:0] rel_ready,
+    output wire [            `TM_NPORT-1:0] rel_ready,
 
-    output reg                   fr_valid,
-    output reg  [`TM_CELL_W-1:0] fr_head,
-    output reg  [`TM_CELL_W-1:0] fr_tail,
-    output reg  [           6:0] fr_ncells,
+    output wire                  fr_valid,
+    output wire [`TM_CELL_W-1:0] fr_head,
+    output wire [`TM_CELL_W-1:0] fr_tail,
+    output wire [           6:0] fr_ncells,
     input  wire                  fr_ready,
 
     // hold state of an interlink prefetch head, one cycle after its address
@@ -84,11 +84,12 @@ module tm_admit (
   localparam CW = `TM_CELL_W;
   localparam NQ = `TM_NPORT * `TM_NCLASS;
   localparam DW = `TM_DESC_W;
-  localparam NCAM = 8;
   localparam OW = 12;
   localparam HW = 14;
   localparam PW = 18;
   localparam SW = 9;
+
+  genvar gq;
 
   // cells outside the shared pool: the free-list sentinel, the writers'
   // spares and the two ring reserves
@@ -149,67 +150,23 @@ module tm_admit (
   // ---------------------------------------------------------------------------
   // Hold table
   // ---------------------------------------------------------------------------
-  reg                 cam_valid     [0:NCAM-1];
-  reg [          1:0] cam_port      [0:NCAM-1];
-  reg [          3:0] cam_gen       [0:NCAM-1];
-  reg                 cam_settled   [0:NCAM-1];
-  reg                 cam_ok        [0:NCAM-1];
-  reg                 cam_linked    [0:NCAM-1];
-  reg                 cam_orphan    [0:NCAM-1];
-  reg [       CW-1:0] cam_head      [0:NCAM-1];
-
-  // allocation at the decision input: A takes the lowest free entry, B the highest
-  reg     [2:0] cam_lo;
-  reg     [2:0] cam_hi;
-  reg           cam_lo_ok;
-  reg           cam_hi_ok;
-  integer       c;
+  wire [2:0] cam_lo;
+  wire [2:0] cam_hi;
+  wire got_a;
+  wire got_b;
+  reg [1:0] hold_want;
+  reg [2*`TM_PORT_W-1:0] hold_port;
+  reg [2*`TM_GEN_W-1:0] hold_gen;
+  reg [DW-1:0] ring_desc;
+  reg [3:0] ring_dest;
+  integer j;
   always @(*) begin
-    cam_lo    = 3'd0;
-    cam_hi    = 3'd0;
-    cam_lo_ok = 1'b0;
-    cam_hi_ok = 1'b0;
-    for (c = NCAM - 1; c >= 0; c = c - 1) begin
-      if (!cam_valid[c]) begin
-        cam_lo    = c[2:0];
-        cam_lo_ok = 1'b1;
-      end
-    end
-    for (c = 0; c < NCAM; c = c + 1) begin
-      if (!cam_valid[c]) begin
-        cam_hi    = c[2:0];
-        cam_hi_ok = 1'b1;
-      end
-    end
-  end
-
-  wire [DW-1:0] desc_a = dec_desc[0*DW+:DW];
-  wire [DW-1:0] desc_b = dec_desc[1*DW+:DW];
-  wire [3:0] dest_a = desc_a[`TM_DESC_DEST];
-  wire [3:0] dest_b = desc_b[`TM_DESC_DEST];
-  wire want_a = dec_valid[0] && desc_a[`TM_DESC_HOLD] && dest_a[`TM_DEST_IL];
-  wire want_b = dec_valid[1] && desc_b[`TM_DESC_HOLD] && dest_b[`TM_DEST_IL];
-  wire got_a = want_a && cam_lo_ok;
-  wire got_b = want_b && cam_hi_ok && !(got_a && cam_lo == cam_hi);
-
-  // a settlement in the cycle of its decision is kept with the new entry
-  wire settle_a = settle_valid && desc_a[`TM_DESC_HOLD_PORT] == settle_port &&
-                  desc_a[`TM_DESC_HOLD_GEN] == settle_gen;
-  wire settle_b = settle_valid && desc_b[`TM_DESC_HOLD_PORT] == settle_port &&
-                  desc_b[`TM_DESC_HOLD_GEN] == settle_gen;
-
-  // settled entries of linked frames write their outcome back, lowest first
-  reg     [2:0] wb_entry;
-  reg           wb_any;
-  integer       w;
-  always @(*) begin
-    wb_entry = 3'd0;
-    wb_any   = 1'b0;
-    for (w = NCAM - 1; w >= 0; w = w - 1) begin
-      if (cam_valid[w] && cam_linked[w] && cam_settled[w]) begin
-        wb_entry = w[2:0];
-        wb_any   = 1'b1;
-      end
+    for (j = 0; j < 2; j = j + 1) begin
+      ring_desc = dec_desc[j*DW+:DW];
+      ring_dest = ring_desc[`TM_DESC_DEST];
+      hold_want[j] = dec_valid[j] && ring_desc[`TM_DESC_HOLD] && ring_dest[`TM_DEST_IL];
+      hold_port[j*`TM_PORT_W+:`TM_PORT_W] = ring_desc[`TM_DESC_HOLD_PORT];
+      hold_gen[j*`TM_GEN_W+:`TM_GEN_W] = ring_desc[`TM_DESC_HOLD_GEN];
     end
   end
 
@@ -338,82 +295,14 @@ module tm_admit (
   reg [SW-1:0] free_small_reg;
 
   // suffix sums of each egress's occupancy from a class up, for the stream tests
-  reg [OW+2:0] above[0:NQ-1];
-  integer a;
-  integer u;
-  always @(*) begin
-    for (a = 0; a < `TM_NPORT; a = a + 1) begin
-      above[a*8+7] = {3'd0, occ[a*8+7]};
-      for (u = 6; u >= 0; u = u - 1) above[a*8+u] = above[a*8+u+1] + {3'd0, occ[a*8+u]};
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Releases
   // ---------------------------------------------------------------------------
-  // The reference counts sit in a RAM with a registered read. A release is
-  // taken in stage R0, which reads the count, and decremented in R1. A count
-  // written in R1 and read again in the same cycle is forwarded. The count of
-  // an admitted frame is written in the cycle after stage 2, so no release
-  // is taken in stage 2, which keeps that cycle's write port free.
-  reg     [ 1:0] rel_rr_reg;
-  reg            rel_pick;
-  reg     [ 1:0] rel_e;
-  reg     [ 1:0] rel_idx;
-  integer        q;
-  always @(*) begin
-    rel_pick = 1'b0;
-    rel_e    = 2'd0;
-    for (q = 3; q >= 0; q = q - 1) begin
-      rel_idx = rel_rr_reg + q[1:0];
-      if (rel_valid[rel_idx]) begin
-        rel_pick = 1'b1;
-        rel_e    = rel_idx;
-      end
-    end
-  end
-
-  reg r1_valid;
-  reg [CW-1:0] r1_head;
-  reg [CW-1:0] r1_tail;
-  reg [6:0] r1_ncells;
-  reg r1_fwd;
-  reg [1:0] r1_fwd_count;
-  wire [1:0] rc_rdata;
-  wire [1:0] r1_count = r1_fwd ? r1_fwd_count : rc_rdata;
-  wire r1_last = r1_valid && (r1_count == 2'd1);
-
-  wire [CW-1:0] r_head = rel_head[rel_e*CW+:CW];
-  wire rel_go = rel_pick && !s2 && !(fr_valid && !fr_ready) && !r1_last;
-  wire [4:0] rel_q = {rel_e, rel_class[rel_e*3+:3]};
-  wire [6:0] rel_n = rel_charge[rel_e*7+:7];
-
   // The occupancy is lowered one cycle after a release, which keeps the
   // release pick off the occupancy counters.
-  reg rel_dec_valid_reg;
-  reg [4:0] rel_dec_q_reg;
-  reg [6:0] rel_dec_n_reg;
-
-  reg rc_wr_valid_reg;
-  reg [CW-1:0] rc_wr_head_reg;
-  reg [1:0] rc_wr_count_reg;
-
-  wire rc_we = rc_wr_valid_reg || r1_valid;
-  wire [CW-1:0] rc_waddr = rc_wr_valid_reg ? rc_wr_head_reg : r1_head;
-  wire [1:0] rc_wdata = rc_wr_valid_reg ? rc_wr_count_reg : r1_count - 2'd1;
-
-  tm_ram_1r1w #(
-      .DEPTH(`TM_NCELL),
-      .WIDTH(2)
-  ) u_refcount (
-      .clk    (clk),
-      .wr_en  (rc_we),
-      .wr_addr(rc_waddr),
-      .wr_data(rc_wdata),
-      .rd_en  (rel_go),
-      .rd_addr(r_head),
-      .rd_data(rc_rdata)
-  );
+  wire rel_dec_valid_reg;
+  wire [4:0] rel_dec_q_reg;
+  wire [6:0] rel_dec_n_reg;
 
   // ---------------------------------------------------------------------------
   // Stage 1: needs and tests at each egress
@@ -436,10 +325,7 @@ module tm_admit (
   wire hold_match = ring && held_here;
 
   // precharge of a stream decision, returned to the pool in its stage 2
-  reg [12:0] pc_fifo_amount[0:7];
-  reg [2:0] pc_wp[0:1];
-  reg [2:0] pc_rp[0:1];
-  wire [2:0] pc_slot = {p[0], pc_rp[p[0]][1:0]};
+  wire [2*13-1:0] pc_head_amount;
 
   // stage-2 registers
   reg [3:0] s2_cand;
@@ -556,136 +442,95 @@ module tm_admit (
   wire left_none = (pool_used >= POOL_LIMIT) || (s2 && {{(PW - SW) {1'b0}}, need_cand} > pool_left);
 
   // ---------------------------------------------------------------------------
+  // Hold table and releases
+  // ---------------------------------------------------------------------------
+  tm_admit_hold u_hold (
+      .clk         (clk),
+      .rst         (rst),
+      .dec_want    (hold_want),
+      .dec_hold_port(hold_port),
+      .dec_hold_gen(hold_gen),
+      .cam_lo      (cam_lo),
+      .cam_hi      (cam_hi),
+      .got_a       (got_a),
+      .got_b       (got_b),
+      .settle_valid(settle_valid),
+      .settle_port (settle_port),
+      .settle_gen  (settle_gen),
+      .settle_ok   (settle_ok),
+      .s2_valid    (s2),
+      .s2_camok    (s2_camok),
+      .s2_cam      (s2_cam),
+      .s2_hold_port(s2_d[`TM_DESC_HOLD_PORT]),
+      .s2_hold_gen (s2_d[`TM_DESC_HOLD_GEN]),
+      .s2_il       (acc[`TM_DEST_IL]),
+      .s2_head     (s2_head),
+      .hold_head   (hold_head),
+      .hold_wait   (hold_wait),
+      .hold_drop   (hold_drop)
+  );
+
+  tm_admit_release u_release (
+      .clk       (clk),
+      .rst       (rst),
+      .s2_valid  (s2),
+      .s2_accept (acc),
+      .s2_head   (s2_head),
+      .rel_valid (rel_valid),
+      .rel_head  (rel_head),
+      .rel_tail  (rel_tail),
+      .rel_ncells(rel_ncells),
+      .rel_class (rel_class),
+      .rel_charge(rel_charge),
+      .rel_ready (rel_ready),
+      .dec_valid (rel_dec_valid_reg),
+      .dec_queue (rel_dec_q_reg),
+      .dec_cells (rel_dec_n_reg),
+      .fr_valid  (fr_valid),
+      .fr_head   (fr_head),
+      .fr_tail   (fr_tail),
+      .fr_ncells (fr_ncells),
+      .fr_ready  (fr_ready)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stream hold-off
   // ---------------------------------------------------------------------------
   // Stream frames take their precharge from the shared pool only. The tests
   // are registered from the occupancy, so a precharge is granted only when
   // neither stage 2 nor a grant has changed the occupancy or the pool in the
   // cycles before, and never beside a pick.
-  //
-  // Interlink: an egress is closed while it holds more than two maximum frames
-  // in all its classes, or while a class queue cannot take a maximum frame
-  // below its limit.
-  //
-  // Host: at each egress the queue of the frame's class must take a maximum
-  // frame within its limit, and the classes served ahead of it or with it
-  // must hold no more than two maximum frames. These are the classes from it
-  // up for a strict class, and all classes for a class of the deficit round
-  // robin.
-  //
-  // A queue whose limit is below one maximum frame is left out of both tests,
-  // because it could never take one.
-  reg [NQ-1:0] fit_lim_reg;
-  reg [NQ-1:0] few_above_reg;
-  reg [NQ-1:0] small_lim_reg;
-  reg [2:0] egress_closed_reg;
-  reg [NQ-1:0] fit_lim;
-  reg [NQ-1:0] few_above;
-  reg [NQ-1:0] small_lim;
-  reg [2:0] egress_closed;
-  reg [12:0] grown;
-  integer g;
-  integer h;
-  always @(*) begin
-    for (g = 0; g < NQ; g = g + 1) begin
-      grown        = {1'b0, occ[g]} + {6'd0, max_cells_reg};
-      fit_lim[g]   = (grown <= {1'b0, limit_reg[g*12+:12]});
-      few_above[g] = (above[g] <= {{(OW - 6) {1'b0}}, max_x2_reg});
-      small_lim[g] = (limit_reg[g*12+:12] < {5'd0, max_cells_reg});
+  wire pc_go;
+  wire pc_go_reg;
+  wire [8:0] pc_amount_reg;
+  wire [NQ*OW-1:0] occ_bus;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_occ_bus
+      assign occ_bus[gq*OW+:OW] = occ[gq];
     end
-    for (g = 0; g < 3; g = g + 1) begin
-      egress_closed[g] = !few_above[g*8];
-      for (h = 0; h < `TM_NCLASS; h = h + 1)
-      if (!small_lim[g*8+h] && !fit_lim[g*8+h]) egress_closed[g] = 1'b1;
-    end
-  end
+  endgenerate
 
-  // Requests and the host class are registered at the input, so no port
-  // reaches the grant. A request seen again in the cycles after its grant is
-  // masked until the grant has reached the ingress.
-  reg [1:0] pc_req_reg;
-  reg [2:0] pc_class_reg;
-  reg [1:0] pc_taken;
-  always @(posedge clk) begin
-    if (rst) pc_req_reg <= 2'd0;
-    else pc_req_reg <= pc_req & ~pc_gnt & ~pc_taken;
-    pc_class_reg <= pc_class;
-  end
-
-  // A grant takes effect from a register in the next cycle. The pick of that
-  // cycle is held back, because its stage 2 would test the pool without it.
-  reg pc_go_last;
-  reg pc_go_last2;
-  reg pc_go_reg;
-  reg pc_host_reg;
-  reg [8:0] pc_amount_reg;
-  wire [2:0] il_reach = {1'b0, port_enable_reg[1:0]};
-  wire [2:0] host_reach = port_enable_reg[2:0];
-  wire [1:0] il_k = port_enable_reg[0] + port_enable_reg[1];
-  wire [1:0] host_k = il_k + port_enable_reg[2];
-  wire [8:0] il_amount = (il_k == 2'd2) ? max_x2_reg : {2'b00, max_cells_reg};
-  wire [8:0] host_amount = (host_k == 2'd3) ? max_x3_reg : (host_k == 2'd2) ? max_x2_reg :
-                           {2'b00, max_cells_reg};
-  wire il_open = (il_reach & egress_closed_reg) == 3'd0;
-
-  reg [2:0] host_ok;
-  reg [4:0] hq;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 3; b = b + 1) begin
-      hq         = {b[1:0], pc_class_reg};
-      host_ok[b] = !host_reach[b] || small_lim_reg[hq] ||
-          (fit_lim_reg[hq] && (strict_reg[hq] ? few_above_reg[hq] : few_above_reg[b*8]));
-    end
-  end
-  wire host_open = (host_ok == 3'b111);
-
-  wire il_go = pc_req_reg[0] && il_open && ({{(PW - 9) {1'b0}}, il_amount} <= free_reg);
-  wire host_go = pc_req_reg[1] && host_open && ({{(PW - 9) {1'b0}}, host_amount} <= free_reg);
-  wire pc_quiet = !pick && !s2 && !s2_last && !pc_go_last && !pc_go_last2 && !cfg_new_reg &&
-                  (cfg_age_reg == 2'd0);
-  wire pc_go = pc_quiet && (il_go || host_go);
-  wire pc_host = !il_go;
-  wire [8:0] pc_amount = pc_host ? host_amount : il_amount;
-  always @(*) begin
-    pc_taken = 2'd0;
-    if (pc_go_reg) pc_taken[pc_host_reg] = 1'b1;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Hold state RAM
-  // ---------------------------------------------------------------------------
-  // Written at admission for every interlink copy ({wait, drop}) and again
-  // when a linked entry settles. The admission write goes first, and a
-  // settled entry waits in the table until the port is free. The interlink
-  // egress reads it one cycle after it gives the address.
-  reg hold_wr_valid_reg;
-  reg [CW-1:0] hold_wr_head_reg;
-  reg hold_wr_wait_reg;
-  reg hold_wr_drop_reg;
-  wire wb_write = wb_any && !cam_orphan[wb_entry] && !hold_wr_valid_reg;
-  wire wb_free = wb_any && (cam_orphan[wb_entry] || !hold_wr_valid_reg);
-  wire hold_we = hold_wr_valid_reg || wb_write;
-  wire [CW-1:0] hold_waddr = hold_wr_valid_reg ? hold_wr_head_reg : cam_head[wb_entry];
-  wire [1:0] hold_wdata = hold_wr_valid_reg ? {hold_wr_wait_reg, hold_wr_drop_reg} :
-                          {1'b0, cam_ok[wb_entry]};
-  wire [1:0] hold_rdata;
-
-  tm_ram_1r1w #(
-      .DEPTH(`TM_NCELL),
-      .WIDTH(2)
-  ) u_hold (
-      .clk    (clk),
-      .wr_en  (hold_we),
-      .wr_addr(hold_waddr),
-      .wr_data(hold_wdata),
-      .rd_en  (1'b1),
-      .rd_addr(hold_head),
-      .rd_data(hold_rdata)
+  tm_admit_stream u_stream (
+      .clk           (clk),
+      .rst           (rst),
+      .port_enable   (port_enable_reg),
+      .max_cells     (max_cells_reg),
+      .max_x2        (max_x2_reg),
+      .max_x3        (max_x3_reg),
+      .strict        (strict_reg),
+      .limit         (limit_reg),
+      .occ_bus       (occ_bus),
+      .free          (free_reg),
+      .busy          (pick || s2 || s2_last || cfg_new_reg || (cfg_age_reg != 2'd0)),
+      .pc_req        (pc_req),
+      .pc_class      (pc_class),
+      .pc_gnt        (pc_gnt),
+      .pc_go         (pc_go),
+      .pc_go_reg     (pc_go_reg),
+      .pc_amount_reg (pc_amount_reg),
+      .pc_pop        ((s2 && !s2_ring) ? (2'b01 << s2_port[0]) : 2'b00),
+      .pc_head_amount(pc_head_amount)
   );
-
-  assign hold_wait = hold_rdata[1];
-  assign hold_drop = hold_rdata[0];
 
   // ---------------------------------------------------------------------------
   // Occupancy and headroom updates
@@ -707,7 +552,6 @@ module tm_admit (
 
   (* keep *) wire [OW-1:0] occ_base[0:NQ-1];
   (* keep *) wire [OW-1:0] occ_grown[0:NQ-1];
-  genvar gq;
   generate
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_occ
       assign occ_base[gq]  = occ[gq] + occ_early[gq];
@@ -750,9 +594,6 @@ module tm_admit (
   // Registered state
   // ---------------------------------------------------------------------------
   reg [3:0] dw_mask_reg;
-  wire s2_settled = cam_settled[s2_cam];
-  wire s2_settles_now = settle_valid && s2_d[`TM_DESC_HOLD_PORT] == settle_port &&
-                        s2_d[`TM_DESC_HOLD_GEN] == settle_gen;
   integer z;
   always @(posedge clk) begin
     if (rst) begin
@@ -762,7 +603,6 @@ module tm_admit (
       s2_last           <= 1'b0;
       pp                <= 2'd0;
       s2_port           <= 2'd0;
-      rel_rr_reg        <= 2'd0;
       committed_reg     <= {PW{1'b0}};
       free_reg          <= {PW{1'b0}};
       free_small_reg    <= {SW{1'b0}};
@@ -777,32 +617,13 @@ module tm_admit (
       byp_go            <= 2'd0;
       dw_valid          <= 1'b0;
       dw_mask_reg       <= 4'd0;
-      rc_wr_valid_reg   <= 1'b0;
-      hold_wr_valid_reg <= 1'b0;
       enq_valid         <= 4'd0;
       sq_clr            <= 1'b0;
-      pc_gnt            <= 2'd0;
-      pc_go_last        <= 1'b0;
-      pc_go_last2       <= 1'b0;
-      pc_go_reg         <= 1'b0;
-      fr_valid          <= 1'b0;
-      r1_valid          <= 1'b0;
-      r1_fwd            <= 1'b0;
-      rel_dec_valid_reg <= 1'b0;
-      egress_closed_reg <= 3'd0;
-      fit_lim_reg       <= {NQ{1'b0}};
-      few_above_reg     <= {NQ{1'b0}};
-      small_lim_reg     <= {NQ{1'b0}};
       for (z = 0; z < `TM_NPORT; z = z + 1) part_reg[z] <= {PW{1'b0}};
       for (z = 0; z < NQ; z = z + 1) occ[z] <= {OW{1'b0}};
-      for (z = 0; z < NCAM; z = z + 1) cam_valid[z] <= 1'b0;
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
         dq_wp[z] <= 2'd0;
         dq_rp[z] <= 2'd0;
-      end
-      for (z = 0; z < 2; z = z + 1) begin
-        pc_wp[z] <= 3'd0;
-        pc_rp[z] <= 3'd0;
       end
     end else begin
       rr_reg  <= rr_next;
@@ -822,15 +643,6 @@ module tm_admit (
                         (left_next >= {{(PW - SW) {1'b0}}, {SW{1'b1}}}) ? {SW{1'b1}} : left_next[SW-1:0];
       precharge_reg  <= precharge_reg + (pc_go_reg ? {4'd0, pc_amount_reg} : 13'd0) -
                         ((s2 && !s2_ring) ? s2_pc_amount : 13'd0);
-
-      // stream tests
-      egress_closed_reg <= egress_closed;
-      fit_lim_reg       <= fit_lim;
-      few_above_reg     <= few_above;
-      small_lim_reg     <= small_lim;
-      pc_go_last        <= pc_go;
-      pc_go_last2       <= pc_go_last;
-      pc_go_reg         <= pc_go;
 
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin
@@ -853,10 +665,7 @@ module tm_admit (
       byp_go            <= 2'd0;
       dw_valid          <= 1'b0;
       sq_clr            <= 1'b0;
-      pc_gnt            <= 2'd0;
       enq_valid         <= 4'd0;
-      rc_wr_valid_reg   <= 1'b0;
-      hold_wr_valid_reg <= 1'b0;
 
       // answers of interlink and host decisions
       adm_valid[3:2]    <= dec_valid[3:2] & stream_asks;
@@ -873,7 +682,7 @@ module tm_admit (
         s2_head      <= head;
         s2_charge    <= charge;
         s2_cls       <= cls;
-        s2_pc_amount <= ring ? 13'd0 : pc_fifo_amount[pc_slot];
+        s2_pc_amount <= ring ? 13'd0 : pc_head_amount[p[0]*13+:13];
         if (bypass) begin
           bp_go[p[0]]   <= 1'b1;
           byp_go[other] <= 1'b1;
@@ -901,103 +710,12 @@ module tm_admit (
         dw_mask_reg     <= acc;
         dw_head         <= s2_head;
         dw_data         <= {s2_charge, s2_d};
-        rc_wr_valid_reg <= (acc != 4'd0);
-        rc_wr_head_reg  <= s2_head;
-        rc_wr_count_reg <= acc[0] + acc[1] + acc[2] + acc[3];
         sq_clr          <= s2_d[`TM_DESC_SEQ_NEW] && (acc[0] || acc[1]);
         sq_clr_head     <= s2_head;
-        if (!s2_ring) pc_rp[s2_port[0]] <= pc_rp[s2_port[0]] + 1'b1;
-      end
-
-      if (pc_go) begin
-        pc_host_reg   <= pc_host;
-        pc_amount_reg <= pc_amount;
-      end
-      if (pc_go_reg) begin
-        pc_gnt[pc_host_reg]                                    <= 1'b1;
-        pc_fifo_amount[{pc_host_reg, pc_wp[pc_host_reg][1:0]}] <= {4'd0, pc_amount_reg};
-        pc_wp[pc_host_reg]                                     <= pc_wp[pc_host_reg] + 1'b1;
       end
 
       for (z = 0; z < NQ; z = z + 1) occ[z] <= late_sel[z] ? occ_grown[z] : occ_base[z];
-
-      // releases
-      rel_dec_valid_reg <= rel_go;
-      rel_dec_q_reg     <= rel_q;
-      rel_dec_n_reg     <= rel_n;
-      r1_valid          <= rel_go;
-      r1_head           <= r_head;
-      r1_tail           <= rel_tail[rel_e*CW+:CW];
-      r1_ncells         <= rel_ncells[rel_e*7+:7];
-      r1_fwd            <= rel_go && r1_valid && (r1_head == r_head);
-      r1_fwd_count      <= r1_count - 2'd1;
-      if (rel_go) rel_rr_reg <= rel_e + 1'b1;
-      if (fr_valid && fr_ready) fr_valid <= 1'b0;
-      if (r1_last) begin
-        fr_valid  <= 1'b1;
-        fr_head   <= r1_head;
-        fr_tail   <= r1_tail;
-        fr_ncells <= r1_ncells;
-      end
-
-      // hold table
-      if (got_a) begin
-        cam_valid[cam_lo]   <= 1'b1;
-        cam_port[cam_lo]    <= desc_a[`TM_DESC_HOLD_PORT];
-        cam_gen[cam_lo]     <= desc_a[`TM_DESC_HOLD_GEN];
-        cam_settled[cam_lo] <= settle_a;
-        cam_ok[cam_lo]      <= settle_ok;
-        cam_linked[cam_lo]  <= 1'b0;
-        cam_orphan[cam_lo]  <= 1'b0;
-      end
-      if (got_b) begin
-        cam_valid[cam_hi]   <= 1'b1;
-        cam_port[cam_hi]    <= desc_b[`TM_DESC_HOLD_PORT];
-        cam_gen[cam_hi]     <= desc_b[`TM_DESC_HOLD_GEN];
-        cam_settled[cam_hi] <= settle_b;
-        cam_ok[cam_hi]      <= settle_ok;
-        cam_linked[cam_hi]  <= 1'b0;
-        cam_orphan[cam_hi]  <= 1'b0;
-      end
-      for (z = 0; z < NCAM; z = z + 1) begin
-        if (cam_valid[z] && !cam_settled[z] && settle_valid && cam_port[z] == settle_port &&
-            cam_gen[z] == settle_gen) begin
-          cam_settled[z] <= 1'b1;
-          cam_ok[z]      <= settle_ok;
-        end
-      end
-      if (wb_free) cam_valid[wb_entry] <= 1'b0;
-      if (s2 && s2_camok) begin
-        if (s2_settled || s2_settles_now) begin
-          cam_valid[s2_cam] <= 1'b0;
-          if (acc[`TM_DEST_IL]) begin
-            hold_wr_valid_reg <= 1'b1;
-            hold_wr_wait_reg  <= 1'b0;
-            hold_wr_drop_reg  <= s2_settled ? cam_ok[s2_cam] : settle_ok;
-          end
-        end else begin
-          cam_linked[s2_cam] <= 1'b1;
-          cam_orphan[s2_cam] <= !acc[`TM_DEST_IL];
-          cam_head[s2_cam]   <= s2_head;
-          if (acc[`TM_DEST_IL]) begin
-            hold_wr_valid_reg <= 1'b1;
-            hold_wr_wait_reg  <= 1'b1;
-            hold_wr_drop_reg  <= 1'b0;
-          end
-        end
-      end else if (s2 && acc[`TM_DEST_IL]) begin
-        hold_wr_valid_reg <= 1'b1;
-        hold_wr_wait_reg  <= 1'b0;
-        hold_wr_drop_reg  <= 1'b0;
-      end
-      hold_wr_head_reg <= s2_head;
     end
-  end
-
-  // release handshake is combinational so a release is taken in one cycle
-  always @(*) begin
-    rel_ready = 4'd0;
-    if (rel_go) rel_ready[rel_e] = 1'b1;
   end
 
   // bypass must not pass a frame whose enqueue is still in flight
