@@ -285,8 +285,10 @@ dropped at admission.
 -----------------------------
 
 An interlink or host frame waits at its first beat for a precharge of one
-maximum frame at each enabled egress it may reach (A and B for the
-interlink, A, B and the interlink for the host). The request comes from the
+maximum frame at each enabled egress it may reach. The interlink reaches A
+and B. A host frame reaches the egresses that ``s_host_reach`` gives with its
+first beat, which are A and B for a redundant frame and the ports of its
+``port_mask`` for a raw frame. The request comes from the
 source, which holds the first beat outside and raises ``s_start_wait``, or
 from a first beat offered on ``s_in``. The grant is a one-cycle pulse on
 ``s_start_grant``, and from the next cycle ``s_in_ready`` takes the first
@@ -308,7 +310,7 @@ of them is closed. An egress is closed while either of these holds:
 - one of its class queues cannot take a maximum frame below its limit.
 
 A host frame is judged by its own class, which ``s_host_class`` gives with
-its first beat. Its precharge of ``k`` maximum frames is granted when the
+its first beat, and only at the egresses it may reach. Its precharge of ``k`` maximum frames is granted when the
 shared pool holds it and, at each egress it may reach, the queue of that
 class can take a maximum frame within its limit and the classes served ahead
 of it or with it hold no more than two maximum frames. For a strict class
@@ -536,28 +538,30 @@ that size.
 drop, but their traffic needs more than the 491 cells of the smaller pool,
 and ring copies are dropped there.
 
-==========================================  ============================================
-Test                                        Covers
-==========================================  ============================================
-``test_basic_paths``                        bypass and buffer paths of one ingress
-``test_random_all_ports``                   four ingresses, holds, bad frames, all classes
-``test_init_then_first_cycle_frames``       ``init_done`` time, frames in the first cycle
-``test_latency_figures``                    section 5 figures
-``test_finding1_line_rate_busy_egress``     design review finding 1
-``test_finding6_top_class_behind_lower``    design review finding 6
-``test_finding11_interlink_full_rate``      design review finding 11
-``test_finding12_ptp_prefix_cut_through``   design review finding 12
-``test_strict_and_drr_shares``              strict class and 3:1 deficit round robin
-``test_tail_drop_and_top_reservation``      tail drop and the class 7 reservation
-``test_holds_settled_early_and_late``       settlement before and long after the head
-``test_reset_mid_traffic``                  reset under traffic, traffic after it
-``test_interlink_held_by_saturated_rings``  interlink held off by line-rate ring egresses
-``test_stream_past_small_class_limit``      stream frames beside a 4-cell class limit
-``test_ring_reserve_used_up``               ring frames that start with the reserve used up
-``test_host_class_beside_backed_up_class``  host class 7 taken beside a backed-up class 0
-``test_stream_first_beat_held_outside``     first beats held outside until granted, ring B
-                                            backed up by ring A
-==========================================  ============================================
+===============================================  ============================================
+Test                                             Covers
+===============================================  ============================================
+``test_basic_paths``                             bypass and buffer paths of one ingress
+``test_random_all_ports``                        four ingresses, holds, bad frames, all classes
+``test_init_then_first_cycle_frames``            ``init_done`` time, frames in the first cycle
+``test_latency_figures``                         section 5 figures
+``test_finding1_line_rate_busy_egress``          design review finding 1
+``test_finding6_top_class_behind_lower``         design review finding 6
+``test_finding11_interlink_full_rate``           design review finding 11
+``test_finding12_ptp_prefix_cut_through``        design review finding 12
+``test_strict_and_drr_shares``                   strict class and 3:1 deficit round robin
+``test_tail_drop_and_top_reservation``           tail drop and the class 7 reservation
+``test_holds_settled_early_and_late``            settlement before and long after the head
+``test_reset_mid_traffic``                       reset under traffic, traffic after it
+``test_interlink_held_by_saturated_rings``       interlink held off by line-rate ring egresses
+``test_stream_past_small_class_limit``           stream frames beside a 4-cell class limit
+``test_ring_reserve_used_up``                    ring frames that start with the reserve used up
+``test_host_class_beside_backed_up_class``       host class 7 taken beside a backed-up class 0
+``test_stream_first_beat_held_outside``          first beats held outside until granted, ring B
+                                                 backed up by ring A
+``test_raw_host_frame_beside_backed_up_ring``    raw host frame for ring A taken while ring B
+                                                 is backed up
+===============================================  ============================================
 
 8. Timing
 =========

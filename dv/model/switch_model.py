@@ -56,6 +56,16 @@ def unpack_desc(value):
     return {name: (value >> lo) & ((1 << width) - 1) for name, (lo, width) in DESC_FIELDS.items()}
 
 
+def host_reach(frame):
+    """Egresses a host frame may leave by, which its admission tests
+    (interface 2.4 and 3.8): both ring ports for a redundant frame, otherwise
+    bits 2:0 of its port mask. A raw frame's mask is its destination set
+    unless the test gives one."""
+    if frame.fields["TAG_NEW"]:
+        return 0b011
+    return getattr(frame, "port_mask", frame.fields["DEST"]) & 0b111
+
+
 def cells_of(length):
     """Cells a frame of `length` bytes occupies: the first cell carries the
     timestamp prefix and 44 frame bytes, every further cell 64 bytes."""

@@ -29,6 +29,7 @@ module tm_axis_rx (
     output wire                  m_eof,
     output wire [`TM_STAT_W-1:0] m_status,
     output wire [`TM_CLASS_W-1:0] m_class,
+    output wire [              2:0] m_reach,
 
     // first beat held outside until the buffer grants its frame
     output reg  start_wait,
@@ -151,6 +152,11 @@ module tm_axis_rx (
   reg                  token_reg;
   reg                  owe_reg;
   reg [`TM_CLASS_W-1:0] start_class_reg;
+  reg [              2:0] start_reach_reg;
+
+  // egresses a host frame may leave by: both rings if redundant, else its mask
+  wire [3:0] beat_mask = s_axis_tuser[`TM_HTX_MASK];
+  wire [2:0] beat_reach = s_axis_tuser[`TM_HTX_REDUNDANT] ? 3'b011 : beat_mask[2:0];
 
   wire token_now = token_reg | (start_grant & ~owe_reg);
   wire token_next = token_now & ~start_frame;
@@ -201,6 +207,7 @@ module tm_axis_rx (
   always @(posedge clk) begin
     if (take_beat) held_reg <= beat_entry;
     if (first_waits) start_class_reg <= s_axis_tuser[`TM_HTX_CLASS];
+    if (first_waits) start_reach_reg <= beat_reach;
   end
 
   // ===========================================================================
@@ -238,7 +245,10 @@ module tm_axis_rx (
 
   // class of the waiting first beat, else of the head beat, valid with m_sof
   wire [`TM_HTX_W-1:0] head_side = entry0_reg[ENTRY_W-1-:`TM_HTX_W];
+  wire [3:0] head_mask = head_side[`TM_HTX_MASK];
   assign m_class = start_wait ? start_class_reg : head_side[`TM_HTX_CLASS];
+  assign m_reach = start_wait ? start_reach_reg :
+                   head_side[`TM_HTX_REDUNDANT] ? 3'b011 : head_mask[2:0];
 
   // ===========================================================================
   // Frame start and end reports

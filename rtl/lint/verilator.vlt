@@ -14,6 +14,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_ts'*"
 // AXI4-Stream ingress adapter: only the class field of the head beat's sideband leaves
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'head_side'*"
 
+// AXI4-Stream ingress adapter: bit 3 of a host frame's port mask is ignored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'beat_mask'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'head_mask'*"
+
 // AXI4-Lite slave: registers are word aligned and the byte offset of an address is ignored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_awaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_araddr'*"

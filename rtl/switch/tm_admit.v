@@ -55,9 +55,10 @@ module tm_admit (
     output reg                   sq_clr,
     output reg [ `TM_CELL_W-1:0] sq_clr_head,
 
-    // precharge of interlink and host frames, host class at the first beat
+    // precharge of interlink and host frames, host class and egresses at the first beat
     input  wire [            1:0] pc_req,
     input  wire [`TM_CLASS_W-1:0] pc_class,
+    input  wire [            2:0] pc_reach,
     output wire [            1:0] pc_gnt,
 
     // releases from the egresses
@@ -524,6 +525,7 @@ module tm_admit (
       .busy          (pick || s2 || s2_last || cfg_new_reg || (cfg_age_reg != 2'd0)),
       .pc_req        (pc_req),
       .pc_class      (pc_class),
+      .pc_reach      (pc_reach),
       .pc_gnt        (pc_gnt),
       .pc_go         (pc_go),
       .pc_go_reg     (pc_go_reg),

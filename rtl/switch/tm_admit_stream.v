@@ -21,6 +21,7 @@ module tm_admit_stream (
     // requests at the first beat, host class with them
     input  wire [            1:0] pc_req,
     input  wire [`TM_CLASS_W-1:0] pc_class,
+    input  wire [            2:0] pc_reach,
     output reg  [            1:0] pc_gnt,
     output wire                   pc_go,
     output reg                    pc_go_reg,
@@ -102,11 +103,13 @@ module tm_admit_stream (
   // masked until the grant has reached the ingress.
   reg [1:0] pc_req_reg;
   reg [2:0] pc_class_reg;
+  reg [2:0] pc_reach_reg;
   reg [1:0] pc_taken;
   always @(posedge clk) begin
     if (rst) pc_req_reg <= 2'd0;
     else pc_req_reg <= pc_req & ~pc_gnt & ~pc_taken;
     pc_class_reg <= pc_class;
+    pc_reach_reg <= pc_reach;
   end
 
   // A grant takes effect from a register in the next cycle. The pick of that
@@ -115,9 +118,9 @@ module tm_admit_stream (
   reg pc_go_last2;
   reg pc_host_reg;
   wire [2:0] il_reach = {1'b0, port_enable[1:0]};
-  wire [2:0] host_reach = port_enable[2:0];
+  wire [2:0] host_reach = port_enable[2:0] & pc_reach_reg;
   wire [1:0] il_k = port_enable[0] + port_enable[1];
-  wire [1:0] host_k = il_k + port_enable[2];
+  wire [1:0] host_k = host_reach[0] + host_reach[1] + host_reach[2];
   wire [8:0] il_amount = (il_k == 2'd2) ? max_x2 : {2'b00, max_cells};
   wire [8:0] host_amount = (host_k == 2'd3) ? max_x3 : (host_k == 2'd2) ? max_x2 :
                            {2'b00, max_cells};

@@ -29,6 +29,7 @@ module tm_switch (
     input  wire [        2*`TM_TIME_W-1:0] s_in_ts,
     input  wire [         2*`TM_RAW_W-1:0] s_in_raw,
     input  wire [         `TM_CLASS_W-1:0] s_host_class,
+    input  wire [                     2:0] s_host_reach,
     input  wire [                     1:0] s_start_wait,
     output wire [                     1:0] s_start_grant,
 
@@ -404,6 +405,7 @@ module tm_switch (
       .sq_clr_head    (sq_clr_head),
       .pc_req         (pc_req),
       .pc_class       (s_host_class),
+      .pc_reach       (s_host_reach),
       .pc_gnt         (pc_gnt),
       .rel_valid      (rel_valid),
       .rel_head       (rel_head),

@@ -13,10 +13,11 @@ from cocotb.triggers import RisingEdge
 from scapy.layers.l2 import Ether
 
 import switch_model as sm
+from tm_defs import DEFS
 
 CLK_NS = 3.2
 NPORT = 4
-DESC_W = 96
+DESC_W = DEFS["TM_DESC_W"]
 TIME_W = 96
 RAW_W = 64
 RING_GAP = 6  # FCS, minimum IFG and preamble: 24 byte times
@@ -148,6 +149,7 @@ class Harness:
         dut.s_in_ts.value = 0
         dut.s_in_raw.value = 0
         dut.s_host_class.value = 0
+        dut.s_host_reach.value = 0
         dut.s_start_wait.value = 0
         dut.dec_desc.value = 0
         dut.settle_port.value = 0
@@ -347,6 +349,7 @@ class Harness:
         data = keep = status = 0
         ts = raw = 0
         host_class = 0
+        host_reach = 0
         start_wait = 0
         for p in range(NPORT):
             if self.sending[p] is None:
@@ -369,6 +372,7 @@ class Harness:
                 start_wait |= 1 << (p - 2)
                 if p == sm.PORT_HOST:
                     host_class = frame.fields["CLASS"]
+                    host_reach = sm.host_reach(frame)
                 continue
             if p >= 2 and beat > 0 and rng.random() > self.stream_valid_prob[p]:
                 continue
@@ -383,6 +387,7 @@ class Harness:
                 sof |= 1 << p
                 if p == sm.PORT_HOST:
                     host_class = frame.fields["CLASS"]
+                    host_reach = sm.host_reach(frame)
                 if p < 2:
                     ts |= frame.ts << (TIME_W * p)
                     raw |= frame.raw << (RAW_W * p)
@@ -398,6 +403,7 @@ class Harness:
         dut.s_in_ts.value = ts
         dut.s_in_raw.value = raw
         dut.s_host_class.value = host_class
+        dut.s_host_reach.value = host_reach
         dut.s_start_wait.value = start_wait
 
         # decisions, in frame order per port

@@ -114,3 +114,39 @@ async def test_host_class_beside_backed_up_class(dut):
     assert top_wait <= 40, "host class 7 frame held for %d cycles beside a backed-up class 0" % top_wait
     assert queued_after_top >= 2, "the class 7 frame did not overtake the class 0 backlog"
     assert low_wait > 1000, "host class 0 frame taken after %d cycles while class 0 was backed up" % low_wait
+
+
+@cocotb.test()
+async def test_raw_host_frame_beside_backed_up_ring(dut):
+    """Egress B drains slowly while ring A fills it. A raw host frame whose
+    port mask names ring A only is taken at once, and a raw host frame for
+    both rings behind it waits until B can take a maximum frame again."""
+    h = Harness(dut, seed=41)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    h.ring_gap = [6, 1200]
+    await h.start()
+
+    backlog = [h.queue(sm.PORT_A, make_frame(h.rng, 1514), dest=0b0010, cls=0) for _ in range(20)]
+    solo = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0001, cls=0, seq_new=False, idle_before=4000)
+    both = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0011, cls=0, seq_new=False)
+    assert sm.host_reach(solo) == 0b001 and sm.host_reach(both) == 0b011
+
+    offered = {}
+    while h.busy():
+        await h.step()
+        cur = h.sending[sm.PORT_HOST]
+        if cur is not None and cur[1] == 0:
+            offered.setdefault(cur[0].index, h.cycle)
+        if h.cycle > 100000:
+            break
+    await h.run(100000, drain=3000)
+    h.check("raw host", expect_no_drops=False)
+
+    solo_wait = solo.sof_cycle - offered[solo.index]
+    both_wait = both.sof_cycle - offered[both.index]
+    queued_b = sum(1 for f in backlog if f.sof_cycle < offered[solo.index]) - 1
+    dut._log.info("raw host: A-only frame taken %d cycles after it was offered, A and B frame after %d; "
+                  "%d ring frames had entered for B by then", solo_wait, both_wait, queued_b)
+    assert queued_b > 3, "egress B was not backed up when the host frame came"
+    assert solo_wait <= 40, "raw host frame for ring A held for %d cycles by egress B" % solo_wait
+    assert both_wait > 1000, "raw host frame for both rings taken after %d cycles while B was backed up" % both_wait

@@ -264,6 +264,50 @@ async def test_host_top_class_past_backlog(dut):
 
 
 @cocotb.test()
+async def test_raw_host_frame_beside_backed_up_ring(dut):
+    """A raw host frame for ring A only is admitted while ring B is backed up."""
+    env = TopEnv(dut, seed=57)
+    await env.start()
+    frame_time = (1522 + 8 + 12 + 3) // 4
+    source = bytes.fromhex("02BB00000074")
+    ring_count = 40
+    for n in range(ring_count):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 655000 + n), ident=("ring", n))
+    for n in range(30):
+        env.il.send(tf.plain_frame(GROUP, FABRIC, 1514, 656000 + n))
+    await env.cycles(10 * frame_time)
+
+    offered = env.now()
+    env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 200, 657000),
+                  sideband=host_sideband(port_mask=0b001, klass=0))
+    while True:
+        await env.cycles(4)
+        env.collect()
+        if env.host.accepted or env.now() - offered > ring_count * frame_time:
+            break
+    il_before = sum(1 for f in env.il.accepted if f.start is not None and f.start <= offered)
+    await env.wait_sources()
+    board = await env.check("raw_host_frame_beside_backed_up_ring")
+
+    accepted = env.host.accepted[0].start
+    il_after = [f.start for f in env.il.accepted if f.start is not None and f.start > accepted]
+    on_a = [m.observed for m in board.matched(nm.PORT_A) if m.expected.ingress == nm.PORT_HOST]
+    on_b = [m.observed for m in board.matched(nm.PORT_B) if m.expected.ingress == nm.PORT_HOST]
+    env.log.info("raw host frame for A offered at %d, first beat taken after %d cycles, on A at %s; "
+                 "%d interlink frames taken before it, next one %s cycles after it", offered, accepted - offered,
+                 on_a[0].start if on_a else None, il_before, il_after[0] - accepted if il_after else None)
+    assert il_before < 30 and il_after, "stimulus: the interlink was not held off around the host frame"
+    assert on_a and not on_b, "raw host frame for ring A left by A %d times and by B %d times" % (
+        len(on_a), len(on_b))
+
+    # A holds at most its frame on the wire and one granted interlink frame
+    limit = 2 * frame_time
+    assert accepted - offered <= limit, \
+        "raw host frame for ring A taken %d cycles after it was offered, limit %d, while B was backed up" % (
+            accepted - offered, limit)
+
+
+@cocotb.test()
 async def test_interlink_held_at_first_beat(dut):
     """An interlink frame held off by a backed-up egress is held at its first beat, not inside the frame."""
     env = TopEnv(dut, seed=58)

@@ -126,7 +126,6 @@ source overtake it there, so that copy then protects nothing.
 | Item | Reason |
 |---|---|
 | Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order; `top_forwarding.test_numbers_rise_past_top_class` fails on it (numbers 27 then 26 on ring A) |
-| Raw host frames held off against every enabled egress | a raw host frame waits until every enabled egress can take a maximum frame, not only those of its port mask, so it can wait longer than the specification requires (seen in a debug run, no test yet) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
 | Thin synthesis margins | the layout estimate of the top and the switch is within 10 ps of the clock, and small RTL changes elsewhere moved the switch's unit-level slack by up to 400 ps on its local-frame inputs, which the top ties off in this release |
