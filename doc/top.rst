@@ -48,6 +48,8 @@ stream ingress enable                 ``CTRL`` bit of the port; the adapter also
 parser inputs                         ring parsers tap the MAC streams with ready tied high, the
                                       interlink parser taps the interlink adapter's output handshake
 host ingress to ``tm_fwd``            sideband at the first beat and end report from the host adapter
+host class and reach to the switch    ``m_class`` and ``m_reach`` of the host adapter, valid with its
+                                      waiting or first beat
 duplicate-table requester 2           tied off, because the interlink LOOKUP serves release 3 modes
 switch local-frame inputs             tied off until the peer-delay and supervision units exist
 ring MAC timestamp tag                descriptor bits ``TS_REQ`` and ``HOST_TAG``

@@ -225,6 +225,7 @@ module tm_hsr_engine (
   wire                  il_start_unused;
   wire [ `TM_HTX_W-1:0] il_side_unused;
   wire [`TM_CLASS_W-1:0] il_class_unused;
+  wire [            2:0] il_reach_unused;
   wire                  il_end_unused;
   wire [`TM_STAT_W-1:0] il_end_status_unused;
   wire [ `TM_LEN_W-1:0] il_end_len_unused;
@@ -258,6 +259,7 @@ module tm_hsr_engine (
       .m_eof          (il_in_eof),
       .m_status       (il_in_status),
       .m_class        (il_class_unused),
+      .m_reach        (il_reach_unused),
       .start_wait     (il_start_wait),
       .start_grant    (start_grant[0]),
       .start_valid    (il_start_unused),
@@ -282,6 +284,7 @@ module tm_hsr_engine (
   wire                  host_start;
   wire [ `TM_HTX_W-1:0] host_side;
   wire [`TM_CLASS_W-1:0] host_in_class;
+  wire [            2:0] host_in_reach;
   wire                  host_end_valid;
   wire [`TM_STAT_W-1:0] host_end_status;
   wire [ `TM_LEN_W-1:0] host_end_len;
@@ -311,6 +314,7 @@ module tm_hsr_engine (
       .m_eof          (host_in_eof),
       .m_status       (host_in_status),
       .m_class        (host_in_class),
+      .m_reach        (host_in_reach),
       .start_wait     (host_start_wait),
       .start_grant    (start_grant[1]),
       .start_valid    (host_start),
@@ -580,6 +584,7 @@ module tm_hsr_engine (
       .s_in_ts        (rx_ts),
       .s_in_raw       (rx_raw),
       .s_host_class   (host_in_class),
+      .s_host_reach   (host_in_reach),
       .s_start_wait   ({host_start_wait, il_start_wait}),
       .s_start_grant  (start_grant),
       .dec_valid      (dec_valid),
