@@ -22,7 +22,7 @@ module egress_prop #(
 
     input wire [`TM_CELL_W-1:0] r_next,
     input wire                  dr_gnt,
-    input wire [`TM_DESC_W+6:0] dr_data,
+    input wire [`TM_DESC_DEC_W+6:0] dr_data,
     input wire                  er_gnt,
     input wire [           2:0] er_tail,
     input wire [          11:0] er_len,
@@ -35,7 +35,7 @@ module egress_prop #(
   localparam NCELL = `TM_NCELL;
   localparam END_W = CW + 12 + `TM_STAT_W + 7;
   localparam REC_W = 2 + CW + 7 + END_W;
-  localparam FD_W = `TM_DESC_W + 7;
+  localparam FD_W = `TM_DESC_DEC_W + 7;
 
   // ---------------------------------------------------------------------------
   // Class queues and the egress

@@ -48,7 +48,7 @@ module tm_admit (
     // descriptor store and queues
     output reg                   dw_valid,
     output reg [ `TM_CELL_W-1:0] dw_head,
-    output reg [ `TM_DESC_W+6:0] dw_data,
+    output reg [`TM_DESC_DEC_W+6:0] dw_data,
     output reg [  `TM_NPORT-1:0] enq_valid,
     output reg [`TM_CLASS_W-1:0] enq_class,
     output reg [ `TM_CELL_W-1:0] enq_head,
@@ -394,7 +394,7 @@ module tm_admit (
   // and each copy then selects the test of the copies accepted before it. A
   // copy within its reservation needs nothing from the pool.
   wire [2:0] s2_slot = {s2_port, dq_rp[s2_port][0]};
-  wire [DW-1:0] s2_d = dq_desc[s2_slot];
+  wire [`TM_DESC_DEC_W-1:0] s2_d = dq_desc[s2_slot][`TM_DESC_DEC_W-1:0];
   wire s2_camok = dq_camok[s2_slot];
   wire [2:0] s2_cam = dq_cam[s2_slot];
   wire s2_ring = !s2_port[1];

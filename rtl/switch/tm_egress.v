@@ -7,7 +7,7 @@ module tm_egress #(
     parameter EG    = 0,
     parameter END_W = `TM_CELL_W + 12 + `TM_STAT_W + 7,
     parameter REC_W = 2 + `TM_CELL_W + 7 + END_W,
-    parameter FD_W  = `TM_DESC_W + 7
+    parameter FD_W  = `TM_DESC_DEC_W + 7
 ) (
     input wire clk,
     input wire rst,
@@ -328,7 +328,7 @@ module tm_egress #(
   wire                  sel_pf = (sel == 2'd1) ? 1'b0 : 1'b1;
   wire                  sp_valid = pf_valid[sel_pf] && (sel_pf ? 1'b1 : pf_cls[0] == best_strict);
   wire [      FD_W-1:0] sp_desc = pf_desc[sel_pf];
-  wire [`TM_DESC_W-1:0] sp_d = sp_desc[`TM_DESC_W-1:0];
+  wire [`TM_DESC_W-1:0] sp_d = {{(`TM_DESC_W - `TM_DESC_DEC_W) {1'b0}}, sp_desc[`TM_DESC_DEC_W-1:0]};
   wire                  sp_end_ok = pf_end_now_ok[sel_pf];
   wire [     END_W-1:0] sp_end = pf_end_now[sel_pf];
   wire                  sp_stream = sp_d[1];

@@ -81,7 +81,7 @@ module tm_switch (
   localparam DW = `TM_DESC_W;
   localparam END_W = CW + 12 + `TM_STAT_W + 7;
   localparam REC_W = 2 + CW + 7 + END_W;
-  localparam FD_W = DW + 7;
+  localparam FD_W = `TM_DESC_DEC_W + 7;
 
   // ---------------------------------------------------------------------------
   // Buffer
