@@ -35,6 +35,9 @@ Module                Function
 ``tm_frame_store``    descriptor RAM and end-information RAM
 ``tm_queue``          eight class queues of one egress
 ``tm_egress``         scheduler, prefetch, streaming, bypass and local frames
+``tm_egress_class``   strict class sets and deficit round robin search
+``tm_egress_tc``      transparent-clock commit rules of a ring egress
+``tm_tc_table``       residence table of a ring egress
 ``tm_seq_unit``       sequence numbers of new-tag frames
 ``tm_rec_match``      lookup of a frame among the writers' open records
 ====================  ==========================================================
@@ -457,24 +460,110 @@ head FIFO. The FIFO holds one frame's start at a time and gives up the hold
 28 words behind its write side. Admission may start the bypass while the
 hold is less than 27 words deep, which leaves one word for the cycle in
 which the go is registered. The bypassed copy is not charged and reads
-the head FIFO one word a cycle behind the ingress.
+the head FIFO one word a cycle behind the ingress. A PTP Follow_Up received
+with an HSR tag never takes the bypass, so that its lookup (section 4.5) is
+always made on a complete frame.
 
 4.4 Egress descriptor
 ---------------------
 
 ``m_eg_desc``, ``m_eg_ts`` and ``m_eg_raw`` are valid with the first beat.
 The descriptor is the decision's, with ``PATH`` set to the egress (0 for A,
-1 for B) on the ring egresses and ``SEQ`` filled for ``SEQ_NEW`` frames. The
+1 for B) on the ring egresses, ``SEQ`` filled for ``SEQ_NEW`` frames and
+``TC_OP``, ``TC_IDX`` and ``LOCAL`` set at the commit (section 4.5). The
+frame store keeps only the decision's ``TM_DESC_DEC_W`` bits. The
 first ring egress to commit to a ``SEQ_NEW`` frame takes the number with
 ``seq_take``, and the other ring egress reads it back, so both copies carry
 the same number. The number and a taken flag are kept in the sequence RAM,
 one row per head cell. Admission clears the flag, and a request reads the
 row and, if the flag is clear, writes the new number, so it is answered two
 cycles after it is made. The timestamps come from the prefix. Local frames
-carry a zero descriptor with ``PATH`` set.
+carry a descriptor with ``PATH``, ``LOCAL`` = 1, ``TS_REQ`` from
+``s_loc_ts_req``, ``HOST_TAG`` from ``s_loc_tag`` and ``TC_OP`` = ``LOCAL``
+when ``s_loc_edit`` is set, all three taken with ``s_loc_sof``, and zero
+elsewhere.
 
 A local source must present a beat in every cycle from its first beat to its
 last, because the egress passes it straight to the MAC.
+
+4.5 Transparent clock
+---------------------
+
+Each ring egress keeps a residence table of 8 entries (``tm_tc_table``) for
+the two-step Syncs it forwards. An entry is keyed by the frame's
+domainNumber, sequenceId and source CRC (``PTP_DOMAIN``, ``PTP_SEQ``,
+``PTP_SRC``, 40 bits) and is in one of the states free, allocated, good, bad
+and taken. The editor behind the egress writes a Sync's residence into its
+entry (fill) and reads it for the Follow_Up (read), which frees the entry.
+
+The rules below are applied when the egress commits to a frame (a buffer
+commit or a bypass start) with ``cfg_tc_enable`` high, to a frame whose
+descriptor has ``INGRESS`` A or B, ``PTP`` and ``HSR_IN`` set. Every other
+frame, and every frame committed with the enable low, leaves with ``TC_OP``
+= ``NONE``.
+
+==============================  =================================================================
+Frame                           Action at the commit
+==============================  =================================================================
+Sync, ``TWO_STEP`` = 0          ``TC_OP`` = ``SYNC1``
+Sync, ``TWO_STEP`` = 1          entry allocated with the frame's key, ``TC_OP`` = ``SYNC2``,
+                                ``TC_IDX`` = entry, marked good or bad at its last beat
+Follow_Up, good entry           entry taken, ``TC_OP`` = ``FOLLOW``, ``TC_IDX`` = entry
+Follow_Up, no good entry        discarded before its Start, cells returned, ``ev_orphan`` pulses
+==============================  =================================================================
+
+A two-step Sync's entry is marked good at the Sync's last beat out of the
+egress if its end status is zero, and bad otherwise. A Follow_Up committed
+at that same last beat sees the mark, so a Follow_Up at the minimum gap
+behind its Sync finds its entry. A Follow_Up that is looked up starts only
+when it is complete, so that an orphan can be discarded with its end
+information like any other discarded frame.
+
+An allocation whose key is held by an entry that is not taken reuses that
+entry without a count, so the table holds at most one untaken entry per
+key and a lookup hits at most one entry. Otherwise the lowest free entry is
+taken, and with none free the oldest untaken entry is replaced and
+``ev_replace`` pulses one cycle later. The allocation order is kept in an
+8 x 8 matrix of older-than bits. An entry is freed by the editor's read once
+taken, by ``cfg_tc_enable`` low (every entry), or by aging. Every entry
+counts ticks of 1,024 cycles from its allocation and is freed at the tick
+after its count reaches ``cfg_tc_age``, so more than ``cfg_tc_age`` and at
+most ``cfg_tc_age`` + 1 units after it was made. ``cfg_tc_age`` = 0 disables
+aging. A lookup in the cycle in which its entry ages out takes the entry.
+
+The key compare of a lookup is taken off the commit path. The table
+compares the keys of both prefetch registers with every entry in each cycle
+and registers the result, so the commit sees only the registered matches,
+the entry states and the mark of its own cycle. A Follow_Up is therefore not
+committed in the first cycle after its descriptor arrives. Keys change only
+at an allocation, and a lookup follows an allocation of the same egress by
+at least one frame. The allocation compares the committing frame's key
+directly, because it is a bypass descriptor or a prefetch register.
+
+The ports below connect the tables to the egress editors and the registers.
+Index ``e`` of each bus is ring egress ``e``.
+
+==================  =========  ===================================================
+Port                Direction  Function
+==================  =========  ===================================================
+``cfg_tc_enable``   in         transparent clock enable, low frees every entry
+``cfg_tc_age``      in         entry age in units of 1,024 cycles, 0 never
+``s_loc_tag``       in         tag of a local frame (8 bits per ring), with
+                               ``s_loc_sof``
+``s_loc_ts_req``    in         timestamp request of a local frame, with ``s_loc_sof``
+``s_loc_edit``      in         local frame edited by the editor, with ``s_loc_sof``
+``tc_fill_valid``   in         residence of a two-step Sync into entry ``tc_fill_idx``
+``tc_fill_idx``     in         entry filled (3 bits per ring)
+``tc_fill_delta``   in         residence written (64 bits per ring)
+``tc_rd_valid``     in         read of a taken entry, which frees it
+``tc_rd_idx``       in         entry read (3 bits per ring)
+``tc_rd_delta``     out        residence of the entry read, the cycle after
+                               ``tc_rd_valid``
+``ev_orphan``       out        Follow_Up dropped as an orphan, one-cycle pulse
+``ev_replace``      out        entry replaced before its Follow_Up, one-cycle pulse
+``s_host_reach``    in         egresses a host frame may leave by, with
+                               ``s_host_class`` (section 3.2)
+==================  =========  ===================================================
 
 5. Latency
 ==========
@@ -513,7 +602,11 @@ plays the decision unit and the egress consumers, and checks every egress
 frame against ``dv/model/switch_model.py``: bytes, descriptor fields,
 timestamps, status, order per ingress and class, one sequence number for both
 ring copies, local frames, and ``free_cells`` back at 2,048 when the traffic
-has drained. Tail-drop outcomes are taken from ``adm_drop`` and must match
+has drained. The transparent-clock tests take their expected ``TC_OP``,
+``TC_IDX``, orphans and replacements from a model of the commit rules in
+the testbench, which also plays the editor: it fills an entry 8 cycles after
+a two-step Sync's first beat and reads it 8 cycles after its Follow_Up's,
+and checks the residence read back. Tail-drop outcomes are taken from ``adm_drop`` and must match
 ``ev_tail_drop``. The bound checkers assert no ring underrun, stable beats
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
 overflow on a ring ingress, admission answers within 5 cycles, no admission
@@ -527,7 +620,10 @@ against its current state, fails. Further checkers follow the owner of every
 cell from its take by a writer to the return of its frame, the entry order of
 each class queue against a reference list, the head FIFO pointers and
 timestamp count, and the start of a complete top-class frame at a ring egress
-within ``MAX_LEN / 4 + 25`` cycles. The formal proofs of the head FIFO, the
+within ``MAX_LEN / 4 + 25`` cycles. The residence table checker asserts
+that a Follow_Up takes at most one entry and only one of its own key, that a
+bad entry is never taken, and that no two untaken entries hold one key. The
+formal proofs of the head FIFO, the
 class queues, egress progress and the free list are listed in the Formal
 proofs datasheet.
 
@@ -561,6 +657,14 @@ Test                                             Covers
                                                  backed up by ring A
 ``test_raw_host_frame_beside_backed_up_ring``    raw host frame for ring A taken while ring B
                                                  is backed up
+``test_tc_sync_then_follow_at_minimum_gap``      mark and lookup in one cycle, one-step Sync
+``test_tc_follow_without_sync``                  orphan dropped, counted, cells returned
+``test_tc_bad_sync_then_follow``                 bad Sync marks its entry bad, orphan
+``test_tc_full_table_replacement``               oldest entry replaced and counted, key reuse
+``test_tc_aging``                                entry found inside its age, freed after it
+``test_tc_enable_cleared_between``               enable low frees every entry, no edits
+``test_tc_stream_follow_ups_not_looked_up``      interlink and host PTP frames never looked up
+``test_tc_local_sideband``                       ``LOCAL``, tag, request and edit of local frames
 ===============================================  ============================================
 
 8. Timing

@@ -11,5 +11,8 @@ switch/tm_queue.v
 switch/tm_frame_store.v
 switch/tm_seq_unit.v
 switch/tm_rec_match.v
+switch/tm_egress_class.v
+switch/tm_egress_tc.v
 switch/tm_egress.v
+switch/tm_tc_table.v
 switch/tm_switch.v

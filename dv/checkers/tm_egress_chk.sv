@@ -25,7 +25,8 @@ module tm_egress_chk #(
     input wire                  loc_eof,
     input wire [`TM_LEN_W-1:0]  cfg_max_len,
     input wire [           2:0] deq_class,
-    input wire                  top_ready
+    input wire                  top_ready,
+    input wire                  top_queued
 );
 
   localparam RING = (EG < 2);
@@ -92,6 +93,12 @@ module tm_egress_chk #(
   assert property (@(posedge clk) disable iff (rst) !RING || top_wait_reg <= top_bound)
   else $error("tm_egress_chk: top-class frame waited %0d cycles at egress %0d", top_wait_reg, EG);
 
+  // no lower frame is committed or discarded while the top class waits, so a
+  // top-class frame queued before a commit is never passed
+  a_top_class_holds_commit :
+  assert property (@(posedge clk) disable iff (rst) RING && top_queued && deq_valid |-> deq_class == 3'd7)
+  else $error("tm_egress_chk: class %0d committed past a queued top-class frame at egress %0d", deq_class, EG);
+
   // local frames must keep a beat ready once started, or the ring would underrun
   a_local_steady :
   assert property (@(posedge clk) disable iff (rst) RING && loc_open_reg |-> loc_valid)
@@ -121,5 +128,6 @@ bind tm_egress tm_egress_chk #(
     .loc_eof  (loc_eof),
     .cfg_max_len(cfg_max_len),
     .deq_class(deq_class),
-    .top_ready(strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0])
+    .top_ready(u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
+    .top_queued(strict_busy[7])
 );

@@ -41,6 +41,10 @@ DESC_FIELDS = {
     "PTP_SEQ": (62, 16),
     "LEN": (78, 14),
     "PATH": (92, 4),
+    "PTP_SRC": (96, 16),
+    "TC_OP": (112, 3),
+    "TC_IDX": (115, 3),
+    "LOCAL": (118, 1),
 }
 
 
@@ -115,6 +119,8 @@ class SwitchModel:
             f = frame.fields
             dest = f["DEST"] & ~(1 << frame.ingress)
             if not dest >> egress & 1 or frame.dropped >> egress & 1:
+                continue
+            if getattr(frame, "orphaned", 0) >> egress & 1:
                 continue
             if egress == PORT_IL and f["HOLD"]:
                 if frame.settle_ok:

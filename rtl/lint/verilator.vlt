@@ -33,6 +33,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_b'*"
 // bypass, hold, sequence and local-frame connections that only ring ports use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_switch.v" -match "*_x'*"
 
+// Switch egress: the transparent-clock rules read only the PTP fields of a descriptor
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_egress_tc.v" -match "*'desc'*"
+
 // Switch head FIFO: the bypass port reads data, keep, end and status of a stored beat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_head_fifo.v" -match "*'b_beat'*"
 

@@ -15,6 +15,8 @@ module tm_egress #(
     input wire [              3:0] cfg_strict,
     input wire [`TM_NCLASS*16-1:0] cfg_quantum,
     input wire [    `TM_LEN_W-1:0] cfg_max_len,
+    input wire                     cfg_tc_enable,
+    input wire [             15:0] cfg_tc_age,
     input wire [              2:0] slot,
 
     // class queues
@@ -86,6 +88,19 @@ module tm_egress #(
     input  wire [`TM_KEEP_W-1:0] loc_keep,
     input  wire                  loc_sof,
     input  wire                  loc_eof,
+    input  wire [           7:0] loc_tag,
+    input  wire                  loc_ts_req,
+    input  wire                  loc_edit,
+
+    // residence table
+    input  wire                      tc_fill_valid,
+    input  wire [  `TM_TC_IDX_W-1:0] tc_fill_idx,
+    input  wire [`TM_TC_DELTA_W-1:0] tc_fill_delta,
+    input  wire                      tc_rd_valid,
+    input  wire [  `TM_TC_IDX_W-1:0] tc_rd_idx,
+    output wire [`TM_TC_DELTA_W-1:0] tc_rd_delta,
+    output wire                      ev_orphan,
+    output wire                      ev_replace,
 
     // egress stream
     output reg                   m_valid,
@@ -119,29 +134,6 @@ module tm_egress #(
   localparam E_LEN = CW;
   localparam E_STAT = CW + 12;
   localparam E_NCELL = CW + 12 + `TM_STAT_W;
-
-  // ---------------------------------------------------------------------------
-  // Class sets
-  // ---------------------------------------------------------------------------
-  // The strict set is registered from its configuration so that no path
-  // starts at cfg_strict. It follows a change one cycle later.
-  wire [3:0] strict_n = (cfg_strict > 4'd8) ? 4'd8 : cfg_strict;
-  reg [NC-1:0] strict_next;
-  reg [NC-1:0] strict_set;
-  integer i;
-  always @(*) begin
-    for (i = 0; i < NC; i = i + 1) strict_next[i] = ({1'b0, i[3:0]} + {1'b0, strict_n} >= 5'd8);
-  end
-
-  always @(posedge clk) strict_set <= strict_next;
-  wire [NC-1:0] strict_busy = q_nonempty & strict_set;
-  wire [NC-1:0] drr_busy = q_nonempty & ~strict_set;
-
-  reg  [   2:0] best_strict;
-  always @(*) begin
-    best_strict = 3'd0;
-    for (i = 0; i < NC; i = i + 1) if (strict_busy[i]) best_strict = i[2:0];
-  end
 
   // ---------------------------------------------------------------------------
   // Prefetch registers: 0 best strict head, 1 deficit round robin candidate
@@ -188,40 +180,44 @@ module tm_egress #(
   assign pf_end_now[1]    = pf_end_ok[1] ? pf_end[1] : pf_info[1];
 
   // ---------------------------------------------------------------------------
-  // Deficit round robin
+  // Class sets and deficit round robin
   // ---------------------------------------------------------------------------
-  reg        [ 2:0] drr_cls_reg;
-  reg signed [17:0] deficit_reg [0:NC-1];
+  reg        [     2:0] drr_cls_reg;
+  reg signed [    17:0] deficit_reg [0:NC-1];
+  wire       [NC*18-1:0] deficit_bus;
+  wire       [  NC-1:0] strict_busy;
+  wire       [  NC-1:0] drr_busy;
+  wire       [     2:0] best_strict;
+  wire       [     2:0] drr_step;
+  wire                  drr_found;
+  wire signed [   17:0] drr_refill;
+  wire                  drr_refill_go;
+  wire                  drr_cur_ok;
 
-  reg        [ 2:0] drr_step;
-  reg               drr_found;
-  reg        [ 2:0] cand;
-  always @(*) begin
-    drr_step  = drr_cls_reg;
-    drr_found = 1'b0;
-    for (i = NC; i >= 1; i = i - 1) begin
-      cand = drr_cls_reg + i[2:0];
-      if (drr_busy[cand]) begin
-        drr_step  = cand;
-        drr_found = 1'b1;
-      end
+  genvar gc;
+  generate
+    for (gc = 0; gc < NC; gc = gc + 1) begin : g_deficit
+      assign deficit_bus[gc*18+:18] = deficit_reg[gc];
     end
-  end
+  endgenerate
 
-  // every class's refilled deficit in parallel, selected after the search
-  reg signed [17:0] refill[0:NC-1];
-  always @(*) begin
-    for (i = 0; i < NC; i = i + 1)
-    refill[i] = deficit_reg[i] + $signed({2'b00, cfg_quantum[i*16+:16]});
-  end
-
-  reg [NC-1:0] refill_go;
-  always @(*) begin
-    for (i = 0; i < NC; i = i + 1) refill_go[i] = (refill[i] > 0) && q_head_valid[i];
-  end
-
-  wire signed [17:0] drr_refill = refill[drr_step];
-  wire drr_cur_ok = drr_busy[drr_cls_reg] && (deficit_reg[drr_cls_reg] > 0);
+  tm_egress_class u_class (
+      .clk          (clk),
+      .cfg_strict   (cfg_strict),
+      .cfg_quantum  (cfg_quantum),
+      .q_nonempty   (q_nonempty),
+      .q_head_valid (q_head_valid),
+      .drr_cls      (drr_cls_reg),
+      .deficit      (deficit_bus),
+      .strict_busy  (strict_busy),
+      .drr_busy     (drr_busy),
+      .best_strict  (best_strict),
+      .drr_step     (drr_step),
+      .drr_found    (drr_found),
+      .drr_refill   (drr_refill),
+      .drr_refill_go(drr_refill_go),
+      .drr_cur_ok   (drr_cur_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // Current frame
@@ -351,16 +347,28 @@ module tm_egress #(
   assign hold_head = pf_head[hold_who_reg];
   wire sp_settled = pf_hold_ok[sel_pf] && !pf_hold_wait[sel_pf];
 
+  // A Follow_Up to be looked up starts only when complete, so that an orphan
+  // can still be discarded with its end information.
+  wire sp_look;
+  wire sp_alloc_unused;
+  wire [6:0] sp_tc;
+  wire [6:0] byp_tc;
+  wire [`TM_DESC_W-1:0] loc_desc;
+  wire [1:0] pf_key_ok;
+  wire tc_look_hit;
+  wire sp_orphan = sp_look && pf_key_ok[sel_pf] && !tc_look_hit;
+
   reg sp_start_ok;
   always @(*) begin
-    if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
+    if (RING) sp_start_ok = sp_look ? (sp_end_ok && pf_key_ok[sel_pf]) :
+                            sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
     else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
     else sp_start_ok = sp_end_ok;
   end
 
+  wire sp_bad = sp_end[E_STAT+:`TM_STAT_W] != 0;
   wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok &&
-                    ((sp_end[E_STAT+:`TM_STAT_W] != 0) ||
-                     (sp_hold && sp_settled && pf_hold_drop[sel_pf]));
+                    (sp_bad || (sp_hold && sp_settled && pf_hold_drop[sel_pf]) || sp_orphan);
 
   // sequence number for a new-tag frame
   reg sq_have_reg;
@@ -384,6 +392,7 @@ module tm_egress #(
   // from idle the first word leaves in the commit cycle, except a frame of one beat
   wire go_first = go_pf && (src_reg == SRC_IDLE) && ld &&
                   !(sp_end_ok && sp_end[E_LEN+:12] <= 12'd4);
+  wire go_orphan = go_discard && sp_orphan && !sp_bad;
   wire want_seq = commit_point && (sel == 2'd1 || sel == 2'd3) && sp_ready && !sp_discard && sp_seq && !sq_ok;
 
   // ---------------------------------------------------------------------------
@@ -448,12 +457,54 @@ module tm_egress #(
     out_desc = sp_d;
     if (sp_seq) out_desc[`TM_DESC_SEQ] = sq_have_reg ? seq_reg : sq_num;
     if (RING) out_desc[`TM_DESC_PATH] = EG;
+    if (RING) out_desc[`TM_DESC_W-1:`TM_DESC_DEC_W] = sp_tc;
   end
   reg [`TM_DESC_W-1:0] byp_out_desc;
   always @(*) begin
-    byp_out_desc                = byp_desc;
-    byp_out_desc[`TM_DESC_PATH] = EG;
+    byp_out_desc                                  = byp_desc;
+    byp_out_desc[`TM_DESC_PATH]                   = EG;
+    byp_out_desc[`TM_DESC_W-1:`TM_DESC_DEC_W]     = byp_tc;
   end
+
+  // ---------------------------------------------------------------------------
+  // Transparent-clock commit rules
+  // ---------------------------------------------------------------------------
+  tm_egress_tc #(
+      .EG(EG)
+  ) u_tc (
+      .clk        (clk),
+      .rst        (rst),
+      .cfg_enable (cfg_tc_enable),
+      .cfg_age    (cfg_tc_age),
+      .pf_desc    ({pf_desc[1][`TM_DESC_DEC_W-1:0], pf_desc[0][`TM_DESC_DEC_W-1:0]}),
+      .pf_desc_ok ({pf_desc_ok[1], pf_desc_ok[0]}),
+      .pf_key_ok  (pf_key_ok),
+      .sel_pf     (sel_pf),
+      .sp_look    (sp_look),
+      .sp_alloc   (sp_alloc_unused),
+      .sp_fields  (sp_tc),
+      .byp_desc   (byp_desc[`TM_DESC_DEC_W-1:0]),
+      .byp_fields (byp_tc),
+      .loc_tag    (loc_tag),
+      .loc_ts_req (loc_ts_req),
+      .loc_edit   (loc_edit),
+      .loc_desc   (loc_desc),
+      .go_pf      (go_pf),
+      .go_byp     (go_byp),
+      .go_loc     (go_loc),
+      .go_orphan  (go_orphan),
+      .frame_end  (frame_end),
+      .end_status ((src_reg == SRC_BUF) ? end_now[E_STAT+:`TM_STAT_W] : b_status),
+      .look_hit   (tc_look_hit),
+      .fill_valid (tc_fill_valid),
+      .fill_idx   (tc_fill_idx),
+      .fill_delta (tc_fill_delta),
+      .rd_valid   (tc_rd_valid),
+      .rd_idx     (tc_rd_idx),
+      .rd_delta   (tc_rd_delta),
+      .ev_orphan  (ev_orphan),
+      .ev_replace (ev_replace)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequential state
@@ -532,7 +583,7 @@ module tm_egress #(
         end else if (drr_found) begin
           drr_cls_reg <= drr_step;
           deficit_reg[drr_step] <= drr_refill;
-          if (refill_go[drr_step]) begin
+          if (drr_refill_go) begin
             pf_valid[1]   <= 1'b1;
             pf_cls[1]     <= drr_step;
             pf_head[1]    <= q_head[drr_step*CW+:CW];
@@ -722,11 +773,10 @@ module tm_egress #(
         next_desc_reg <= byp_out_desc;
         next_meta_reg <= byp_meta;
       end else if (go_loc) begin
-        src_reg                      <= SRC_LOC;
-        first_reg                    <= 1'b1;
-        next_desc_reg                <= {`TM_DESC_W{1'b0}};
-        next_desc_reg[`TM_DESC_PATH] <= EG;
-        next_meta_reg                <= 160'd0;
+        src_reg       <= SRC_LOC;
+        first_reg     <= 1'b1;
+        next_desc_reg <= loc_desc;
+        next_meta_reg <= 160'd0;
       end else if (go_pf || go_discard) begin
         pf_valid[sel_pf] <= 1'b0;
         if (sel_pf && go_pf)

@@ -16,6 +16,8 @@ module tm_switch (
     input  wire [`TM_NPORT*`TM_NCLASS*16-1:0] cfg_quantum,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
+    input  wire                               cfg_tc_enable,
+    input  wire [                       15:0] cfg_tc_age,
 
     // ingress streams: A and B never stall, interlink and host by ready and
     // by start grants to a source that holds its first beat
@@ -59,6 +61,17 @@ module tm_switch (
     input  wire [2*`TM_KEEP_W-1:0] s_loc_keep,
     input  wire [             1:0] s_loc_sof,
     input  wire [             1:0] s_loc_eof,
+    input  wire [         2*8-1:0] s_loc_tag,
+    input  wire [             1:0] s_loc_ts_req,
+    input  wire [             1:0] s_loc_edit,
+
+    // residence tables of the ring egresses
+    input  wire [                 1:0] tc_fill_valid,
+    input  wire [  2*`TM_TC_IDX_W-1:0] tc_fill_idx,
+    input  wire [2*`TM_TC_DELTA_W-1:0] tc_fill_delta,
+    input  wire [                 1:0] tc_rd_valid,
+    input  wire [  2*`TM_TC_IDX_W-1:0] tc_rd_idx,
+    output wire [2*`TM_TC_DELTA_W-1:0] tc_rd_delta,
 
     // egress streams: A, B, interlink, host
     output wire [           `TM_NPORT-1:0] m_eg_valid,
@@ -73,7 +86,9 @@ module tm_switch (
     output wire [ `TM_NPORT*`TM_RAW_W-1:0] m_eg_raw,
 
     // events
-    output wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop
+    output wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop,
+    output wire [                     1:0] ev_orphan,
+    output wire [                     1:0] ev_replace
 );
 
 
@@ -507,6 +522,9 @@ module tm_switch (
       wire [           CW-1:0] hold_head_x;
       wire                     b_pop_x;
       wire                     loc_ready_x;
+      wire [`TM_TC_DELTA_W-1:0] rd_delta_x;
+      wire                     orphan_x;
+      wire                     replace_x;
 
       tm_queue u_queue (
           .clk         (clk),
@@ -534,6 +552,7 @@ module tm_switch (
           .cfg_strict  (cfg_strict[e*4+:4]),
           .cfg_quantum (cfg_quantum[e*`TM_NCLASS*16+:`TM_NCLASS*16]),
           .cfg_max_len (cfg_max_len),
+          .cfg_tc_enable(RING ? cfg_tc_enable : 1'b0),
           .slot        (slot),
           .q_nonempty  (q_nonempty),
           .q_head_valid(q_head_valid),
@@ -588,6 +607,18 @@ module tm_switch (
           .loc_keep    (s_loc_keep[(e%2)*`TM_KEEP_W+:`TM_KEEP_W]),
           .loc_sof     (s_loc_sof[e%2]),
           .loc_eof     (s_loc_eof[e%2]),
+          .loc_tag     (s_loc_tag[(e%2)*8+:8]),
+          .loc_ts_req  (s_loc_ts_req[e%2]),
+          .loc_edit    (s_loc_edit[e%2]),
+          .cfg_tc_age  (cfg_tc_age),
+          .tc_fill_valid(RING ? tc_fill_valid[e%2] : 1'b0),
+          .tc_fill_idx (tc_fill_idx[(e%2)*`TM_TC_IDX_W+:`TM_TC_IDX_W]),
+          .tc_fill_delta(tc_fill_delta[(e%2)*`TM_TC_DELTA_W+:`TM_TC_DELTA_W]),
+          .tc_rd_valid (RING ? tc_rd_valid[e%2] : 1'b0),
+          .tc_rd_idx   (tc_rd_idx[(e%2)*`TM_TC_IDX_W+:`TM_TC_IDX_W]),
+          .tc_rd_delta (rd_delta_x),
+          .ev_orphan   (orphan_x),
+          .ev_replace  (replace_x),
           .m_valid     (m_eg_valid[e]),
           .m_ready     (m_eg_ready[e]),
           .m_data      (m_eg_data[e*`TM_DATA_W+:`TM_DATA_W]),
@@ -601,6 +632,9 @@ module tm_switch (
       );
 
       if (RING) begin : g_ring
+        assign tc_rd_delta[e*`TM_TC_DELTA_W+:`TM_TC_DELTA_W] = rd_delta_x;
+        assign ev_replace[e]     = replace_x;
+        assign ev_orphan[e]      = orphan_x;
         assign byp_ready[e]      = byp_ready_x;
         assign sq_req[e]         = sq_req_x;
         assign sq_head[e*CW+:CW] = sq_head_x;

@@ -24,6 +24,9 @@ RING_GAP = 6  # FCS, minimum IFG and preamble: 24 byte times
 MAX_LEN = 1528
 LOCAL_DA = bytes.fromhex("0180c200000e")
 
+TC_SYNC2 = 2
+TC_FOLLOW = 3
+
 STAT_FCS = 1 << 0
 STAT_XGMII = 1 << 3
 
@@ -77,6 +80,8 @@ class Harness:
         self.reserve = [[0] * 7 + [52] for _ in range(4)]
         self.limit = [[2047] * 8 for _ in range(4)]
         self.max_len = MAX_LEN
+        self.tc_enable = 0
+        self.tc_age = 0
 
     def reset_state(self):
         self.pending = [deque() for _ in range(NPORT)]
@@ -93,6 +98,7 @@ class Harness:
         self.local_q = [deque(), deque()]
         self.local_due = []
         self.local_cur = [None, None]
+        self.local_side = {}
         self.local_rx = [[], []]
         self.local_sent = [[], []]
         self.tail_drops = [[0] * 8 for _ in range(NPORT)]
@@ -103,6 +109,11 @@ class Harness:
         self.busy_cycles = [0] * NPORT
         self.start_token = [False] * NPORT
         self.start_held = [0] * NPORT
+        self.orphans = [0, 0]
+        self.replaces = [0, 0]
+        self.tc_due = []
+        self.tc_delta = [{}, {}]
+        self.tc_reads = 0
 
     # ------------------------------------------------------------------
     # configuration
@@ -115,6 +126,8 @@ class Harness:
         dut.cfg_quantum.value = sum(self.quanta[c] << (16 * (e * 8 + c)) for e in range(4) for c in range(8))
         dut.cfg_reserve.value = sum(self.reserve[e][c] << (12 * (e * 8 + c)) for e in range(4) for c in range(8))
         dut.cfg_limit.value = sum(self.limit[e][c] << (12 * (e * 8 + c)) for e in range(4) for c in range(8))
+        dut.cfg_tc_enable.value = self.tc_enable
+        dut.cfg_tc_age.value = self.tc_age
 
     async def start(self, wait_init=True):
         dut = self.dut
@@ -141,7 +154,8 @@ class Harness:
     def drive_idle(self):
         dut = self.dut
         for name in ("s_in_valid", "s_in_sof", "s_in_eof", "dec_valid", "settle_valid", "s_loc_valid",
-                     "s_loc_sof", "s_loc_eof"):
+                     "s_loc_sof", "s_loc_eof", "s_loc_tag", "s_loc_ts_req", "s_loc_edit", "tc_fill_valid",
+                     "tc_fill_idx", "tc_fill_delta", "tc_rd_valid", "tc_rd_idx"):
             getattr(dut, name).value = 0
         dut.s_in_data.value = 0
         dut.s_in_keep.value = 0
@@ -164,7 +178,7 @@ class Harness:
     # traffic
     # ------------------------------------------------------------------
     def queue(self, ingress, data, status=0, cls=0, dest=None, hold=False, settle_ok=0, settle_delay=10,
-              seq_new=None, meta=0, ptp=0, known_len=True, dec_delay=None, idle_before=0):
+              seq_new=None, meta=0, ptp=0, known_len=True, dec_delay=None, idle_before=0, extra=None):
         """Queue one frame and the decision that goes with it."""
         if dest is None:
             dest = 0b0110 if ingress == sm.PORT_A else 0b0101 if ingress == sm.PORT_B else 0b0011
@@ -181,6 +195,8 @@ class Harness:
                             HSR_IN=int(ingress < 2), META=meta, PTP=ptp, HOLD=int(hold), HOLD_PORT=hold_port,
                             HOLD_GEN=hold_gen, LEN=len(data) if known_len else 0,
                             SEQ=self.rng.randrange(1 << 16) if ingress < 2 else 0)
+        if extra:
+            desc |= sm.pack_desc(**extra)
         frame = sm.Frame(ingress, data, desc, status=status, ts=ts, raw=raw, settle_ok=settle_ok if hold else None)
         frame.settle_delay = settle_delay
         frame.dec_delay = self.dec_delay if dec_delay is None else dec_delay
@@ -191,6 +207,11 @@ class Harness:
 
     def queue_local(self, ring, data):
         self.local_q[ring].append(bytes(data))
+
+    def queue_local_side(self, ring, data, tag=0, ts_req=0, edit=0):
+        """A local frame with its sideband (tag, timestamp request, edit)."""
+        self.local_side[bytes(data)] = (tag, ts_req, edit)
+        self.queue_local(ring, data)
 
     # ------------------------------------------------------------------
     # one clock cycle
@@ -210,6 +231,13 @@ class Harness:
         adm_valid = val(dut.adm_valid)
         loc_valid = val(dut.s_loc_valid)
         loc_ready = val(dut.s_loc_ready)
+
+        orphan = val(dut.ev_orphan)
+        replace = val(dut.ev_replace)
+        for r in range(2):
+            self.orphans[r] += orphan >> r & 1
+            self.replaces[r] += replace >> r & 1
+        self.check_tc_read()
 
         if val(dut.seq_take):
             self.seq_next = (self.seq_next + 1) & 0xFFFF
@@ -302,6 +330,8 @@ class Harness:
                     "raw": field(val(dut.m_eg_raw), e, RAW_W),
                     "start": self.cycle,
                 }
+                if e < 2:
+                    self.edit_request(e, self.rx_cur[e]["desc"])
             cur = self.rx_cur[e]
             if cur is None:
                 self.errors.append("egress %d: beat without sof" % e)
@@ -335,6 +365,50 @@ class Harness:
                     self.local_cur[r] = (data, beat)
 
         self.drive()
+
+    # ------------------------------------------------------------------
+    # the egress editor's side of the residence tables
+    # ------------------------------------------------------------------
+    def edit_request(self, e, desc):
+        """A two-step Sync fills its entry and a Follow_Up reads and frees its
+        own, both the editor's fixed 8 cycles after the first beat."""
+        f = sm.unpack_desc(desc)
+        if f["TC_OP"] == TC_SYNC2:
+            self.tc_due.append((self.cycle + 8, "fill", e, f["TC_IDX"], self.rng.getrandbits(64)))
+        elif f["TC_OP"] == TC_FOLLOW:
+            self.tc_due.append((self.cycle + 8, "read", e, f["TC_IDX"], None))
+
+    def drive_tc(self):
+        fill_valid = fill_idx = fill_delta = rd_valid = rd_idx = 0
+        for due in [d for d in self.tc_due if d[0] <= self.cycle]:
+            self.tc_due.remove(due)
+            _, kind, e, idx, delta = due
+            if kind == "fill":
+                fill_valid |= 1 << e
+                fill_idx |= idx << (3 * e)
+                fill_delta |= delta << (64 * e)
+                self.tc_delta[e][idx] = delta
+            else:
+                rd_valid |= 1 << e
+                rd_idx |= idx << (3 * e)
+                self.tc_check = getattr(self, "tc_check", [])
+                self.tc_check.append((self.cycle + 2, e, idx, self.tc_delta[e].get(idx)))
+        self.dut.tc_fill_valid.value = fill_valid
+        self.dut.tc_fill_idx.value = fill_idx
+        self.dut.tc_fill_delta.value = fill_delta
+        self.dut.tc_rd_valid.value = rd_valid
+        self.dut.tc_rd_idx.value = rd_idx
+
+    def check_tc_read(self):
+        for check in [c for c in getattr(self, "tc_check", []) if c[0] == self.cycle]:
+            self.tc_check.remove(check)
+            _, e, idx, want = check
+            got = field(val(self.dut.tc_rd_delta), e, 64)
+            self.tc_reads += 1
+            if want is None:
+                self.errors.append("egress %d: Follow_Up read entry %d, which no Sync filled" % (e, idx))
+            elif got != want:
+                self.errors.append("egress %d: entry %d read %x, filled %x" % (e, idx, got, want))
 
     def schedule_decision(self, frame, due):
         self.decisions[frame.ingress].append((due, frame))
@@ -450,6 +524,7 @@ class Harness:
 
         # local frames: once started, a beat every cycle
         lvalid = lsof = leof = ldata = lkeep = 0
+        ltag = lreq = ledit = 0
         for due in list(self.local_due):
             if due[0] <= self.cycle:
                 self.local_due.remove(due)
@@ -466,6 +541,10 @@ class Harness:
             lkeep |= ((1 << len(chunk)) - 1) << (4 * r)
             if beat == 0:
                 lsof |= 1 << r
+                tag, req, edit = self.local_side.get(data, (0, 0, 0))
+                ltag |= tag << (8 * r)
+                lreq |= req << r
+                ledit |= edit << r
             if (beat + 1) * 4 >= len(data):
                 leof |= 1 << r
         dut.s_loc_valid.value = lvalid
@@ -473,6 +552,10 @@ class Harness:
         dut.s_loc_eof.value = leof
         dut.s_loc_data.value = ldata
         dut.s_loc_keep.value = lkeep
+        self.drive_tc()
+        dut.s_loc_tag.value = ltag
+        dut.s_loc_ts_req.value = lreq
+        dut.s_loc_edit.value = ledit
 
     # ------------------------------------------------------------------
     # running and checking

@@ -1,0 +1,194 @@
+// =============================================================================
+// tm_tc_table.v : residence table of one ring egress
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_tc_table (
+    input wire clk,
+    input wire rst,
+
+    input wire        cfg_enable,
+    input wire [15:0] cfg_age,
+
+    // two-step Sync commit
+    input  wire                    alloc_valid,
+    input  wire [`TM_TC_KEY_W-1:0] alloc_key,
+    output reg  [`TM_TC_IDX_W-1:0] alloc_idx,
+
+    // last egress beat of a two-step Sync
+    input wire                    mark_valid,
+    input wire [`TM_TC_IDX_W-1:0] mark_idx,
+    input wire                    mark_good,
+
+    // keys of the two prefetch registers, compared a cycle ahead
+    input wire [2*`TM_TC_KEY_W-1:0] pre_key,
+
+    // Follow_Up commit: the key is that of prefetch register look_sel
+    input  wire                    look_valid,
+    input  wire                    look_sel,
+    output wire                    look_hit,
+    output reg  [`TM_TC_IDX_W-1:0] look_idx,
+
+    // residence of a two-step Sync, and its read by the Follow_Up
+    input  wire                      fill_valid,
+    input  wire [  `TM_TC_IDX_W-1:0] fill_idx,
+    input  wire [`TM_TC_DELTA_W-1:0] fill_delta,
+    input  wire                      rd_valid,
+    input  wire [  `TM_TC_IDX_W-1:0] rd_idx,
+    output reg  [`TM_TC_DELTA_W-1:0] rd_delta,
+
+    output reg ev_replace
+);
+
+  localparam N = `TM_TC_ENTRIES;
+  localparam KW = `TM_TC_KEY_W;
+
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_ALLOC = 3'd1;
+  localparam [2:0] ST_GOOD = 3'd2;
+  localparam [2:0] ST_BAD = 3'd3;
+  localparam [2:0] ST_TAKEN = 3'd4;
+
+  reg     [               2:0] state_reg [0:N-1];
+  reg     [            KW-1:0] key_reg   [0:N-1];
+  reg     [`TM_TC_DELTA_W-1:0] delta_reg [0:N-1];
+  reg     [              15:0] age_reg   [0:N-1];
+  reg     [             N-1:0] older_reg [0:N-1];
+  reg     [             N-1:0] pre_eq_reg[  0:1];
+  reg     [               9:0] tick_reg;
+
+  integer                      i;
+  integer                      k;
+
+  // ---------------------------------------------------------------------------
+  // Entry classes
+  // ---------------------------------------------------------------------------
+  reg     [             N-1:0] free_vec;
+  reg     [             N-1:0] live_vec;
+  reg     [             N-1:0] same_vec;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      free_vec[i] = (state_reg[i] == ST_FREE);
+      live_vec[i] = (state_reg[i] != ST_FREE) && (state_reg[i] != ST_TAKEN);
+      same_vec[i] = live_vec[i] && (key_reg[i] == alloc_key);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+  // The oldest entry is the one allocated before every other candidate. Taken
+  // entries are replaced only when all eight are taken, which a single egress
+  // cannot reach because every taken entry is read within its Follow_Up.
+  reg [N-1:0] cand_vec;
+  reg [N-1:0] oldest_vec;
+  reg [`TM_TC_IDX_W-1:0] free_idx;
+  reg [`TM_TC_IDX_W-1:0] same_idx;
+  reg [`TM_TC_IDX_W-1:0] oldest_idx;
+  always @(*) begin
+    cand_vec = (live_vec != {N{1'b0}}) ? live_vec : ~free_vec;
+    for (i = 0; i < N; i = i + 1) begin
+      oldest_vec[i] = cand_vec[i];
+      for (k = 0; k < N; k = k + 1)
+      if (k != i && cand_vec[k] && !older_reg[i][k]) oldest_vec[i] = 1'b0;
+    end
+
+    free_idx   = {`TM_TC_IDX_W{1'b0}};
+    same_idx   = {`TM_TC_IDX_W{1'b0}};
+    oldest_idx = {`TM_TC_IDX_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (free_vec[i]) free_idx = i[`TM_TC_IDX_W-1:0];
+      if (same_vec[i]) same_idx = i[`TM_TC_IDX_W-1:0];
+      if (oldest_vec[i]) oldest_idx = i[`TM_TC_IDX_W-1:0];
+    end
+
+    if (same_vec != {N{1'b0}}) alloc_idx = same_idx;
+    else if (free_vec != {N{1'b0}}) alloc_idx = free_idx;
+    else alloc_idx = oldest_idx;
+  end
+
+  wire replace = alloc_valid && (same_vec == {N{1'b0}}) && (free_vec == {N{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+  // The key compare is registered from the prefetch keys, so the commit sees
+  // only the entry states and the mark of the same cycle. Keys change only at
+  // a commit, and a Follow_Up commits at least one frame after it.
+  reg [N-1:0] hit_vec;
+  always @(*) begin
+    look_idx = {`TM_TC_IDX_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      hit_vec[i] = pre_eq_reg[look_sel][i] &&
+          ((state_reg[i] == ST_GOOD) ||
+           (state_reg[i] == ST_ALLOC && mark_valid && mark_good && mark_idx == i[`TM_TC_IDX_W-1:0]));
+    end
+    for (i = N - 1; i >= 0; i = i - 1) if (hit_vec[i]) look_idx = i[`TM_TC_IDX_W-1:0];
+  end
+
+  assign look_hit = (hit_vec != {N{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Aging
+  // ---------------------------------------------------------------------------
+  // An entry counts the 1,024-cycle ticks since its allocation and is freed at
+  // the tick after the count reaches cfg_age, so it lives more than cfg_age
+  // and at most cfg_age + 1 units.
+  wire tick = (tick_reg == 10'd1023);
+  reg [N-1:0] expire;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1)
+    expire[i] = tick && (cfg_age != 16'd0) && !free_vec[i] && (age_reg[i] >= cfg_age);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry updates
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_reg   <= 10'd0;
+      ev_replace <= 1'b0;
+      for (i = 0; i < N; i = i + 1) begin
+        state_reg[i] <= ST_FREE;
+        older_reg[i] <= {N{1'b0}};
+      end
+      pre_eq_reg[0] <= {N{1'b0}};
+      pre_eq_reg[1] <= {N{1'b0}};
+    end else begin
+      tick_reg   <= tick_reg + 10'd1;
+      ev_replace <= replace;
+
+      for (k = 0; k < 2; k = k + 1)
+      for (i = 0; i < N; i = i + 1) pre_eq_reg[k][i] <= (pre_key[k*KW+:KW] == key_reg[i]);
+
+      for (i = 0; i < N; i = i + 1) begin
+        if (tick && age_reg[i] != 16'hFFFF) age_reg[i] <= age_reg[i] + 16'd1;
+
+        // mark, aging, take, read, allocation: later steps win
+        if (mark_valid && mark_idx == i[`TM_TC_IDX_W-1:0] && state_reg[i] == ST_ALLOC)
+          state_reg[i] <= mark_good ? ST_GOOD : ST_BAD;
+        if (expire[i]) state_reg[i] <= ST_FREE;
+        if (look_valid && hit_vec[i]) state_reg[i] <= ST_TAKEN;
+        if (rd_valid && rd_idx == i[`TM_TC_IDX_W-1:0] && state_reg[i] == ST_TAKEN)
+          state_reg[i] <= ST_FREE;
+        if (alloc_valid && alloc_idx == i[`TM_TC_IDX_W-1:0]) begin
+          state_reg[i] <= ST_ALLOC;
+          key_reg[i]   <= alloc_key;
+          age_reg[i]   <= 16'd0;
+        end
+        if (!cfg_enable) state_reg[i] <= ST_FREE;
+
+        // allocation order: the new entry is younger than every other
+        if (alloc_valid) begin
+          if (alloc_idx == i[`TM_TC_IDX_W-1:0]) older_reg[i] <= {N{1'b0}};
+          else older_reg[i][alloc_idx] <= 1'b1;
+        end
+      end
+
+      if (fill_valid) delta_reg[fill_idx] <= fill_delta;
+    end
+  end
+
+  always @(posedge clk) rd_delta <= delta_reg[rd_idx];
+
+endmodule
