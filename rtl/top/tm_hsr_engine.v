@@ -557,6 +557,9 @@ module tm_hsr_engine (
   wire [ `TM_NPORT*`TM_RAW_W-1:0] eg_raw;
   wire [            `TM_CELL_W:0] free_cells;
   wire [                     1:0] loc_ready_unused;
+  wire [     2*`TM_TC_DELTA_W-1:0] tc_rd_delta_unused;
+  wire [                     1:0] ev_orphan_unused;
+  wire [                     1:0] ev_replace_unused;
   wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
   wire [                     1:0] ring_in_ready_unused = in_ready[1:0];
 
@@ -574,6 +577,8 @@ module tm_hsr_engine (
       .cfg_quantum    (cfg_quantum),
       .cfg_reserve    (cfg_reserve),
       .cfg_limit      (cfg_limit),
+      .cfg_tc_enable  (1'b0),
+      .cfg_tc_age     (16'd0),
       .s_in_valid     ({host_in_valid, il_in_valid, rx_valid}),
       .s_in_ready     (in_ready),
       .s_in_data      ({host_in_data, il_in_data, rx_data}),
@@ -606,6 +611,15 @@ module tm_hsr_engine (
       .s_loc_keep     ({2 * `TM_KEEP_W{1'b0}}),
       .s_loc_sof      (2'b00),
       .s_loc_eof      (2'b00),
+      .s_loc_tag      (16'd0),
+      .s_loc_ts_req   (2'b00),
+      .s_loc_edit     (2'b00),
+      .tc_fill_valid  (2'b00),
+      .tc_fill_idx    ({2 * `TM_TC_IDX_W{1'b0}}),
+      .tc_fill_delta  ({2 * `TM_TC_DELTA_W{1'b0}}),
+      .tc_rd_valid    (2'b00),
+      .tc_rd_idx      ({2 * `TM_TC_IDX_W{1'b0}}),
+      .tc_rd_delta    (tc_rd_delta_unused),
       .m_eg_valid     (eg_valid),
       .m_eg_ready     (eg_ready),
       .m_eg_data      (eg_data),
@@ -616,7 +630,9 @@ module tm_hsr_engine (
       .m_eg_desc      (eg_desc),
       .m_eg_ts        (eg_ts),
       .m_eg_raw       (eg_raw),
-      .ev_tail_drop   (ev_tail_drop)
+      .ev_tail_drop   (ev_tail_drop),
+      .ev_orphan      (ev_orphan_unused),
+      .ev_replace     (ev_replace_unused)
   );
 
   // ===========================================================================
