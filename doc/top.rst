@@ -183,6 +183,41 @@ ingress, and one queue stage on egress, to the interlink paths. A stream
 frame from an idle source waits 5 cycles at its first beat for the start
 grant.
 
+A top-class frame behind saturating lower-class traffic must start on the
+other ring port within 48 + 386 = 434 cycles of its Start (interface
+specification, section 3.5). The worst case is a top-class frame that
+becomes visible in its class queue one cycle after the egress committed to a
+maximum frame of the deficit round robin. From the cycle in which the
+top class is not empty, the scheduler commits only to the strict prefetch
+register, and so holds its commit at a frame's last beat until the top-class
+frame's prefetch has landed (Switch datasheet, section 4.2). No further lower
+frame can pass it, and only the time before it is queued counts. The steps
+below use the budget figures of the table above and D = 8 for the ring
+editor of the transparent clock.
+
+==========================================================  ==========  ==========
+Step                                                        Cycles      Cycle
+==========================================================  ==========  ==========
+Start on the ring input                                     0           0
+decision registered                                         29          29
+queued, with a precharge grant holding the pick             5           34
+maximum lower frame committed one cycle earlier                         33
+that frame, 1,522 bytes with preamble and gap, until the
+commit at its last beat                                     386         419
+first beat of the top-class frame to the editor             1           420
+editor delay D                                              8           428
+editor output to the Start out of ``tm_mac_tx``             2           430
+==========================================================  ==========  ==========
+
+The worst case is therefore 430 cycles against the limit of 434, and 422
+cycles without the editor. The prefetch of the top-class frame lands 10
+cycles after it is queued (load, at most 7 cycles to the egress read slot, 2
+to load the cell), which is far inside the 386 cycles of the blocking frame.
+Without the hold at the commit, a frame queued in those 10 cycles could
+still be passed by a lower frame, and the worst case would be 440 cycles. The
+same steps with the measured decision time of 22 cycles give 415 cycles
+without the editor, against the 413 cycles measured by ``top_targets``.
+
 6. Constraints
 ==============
 
