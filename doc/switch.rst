@@ -537,8 +537,10 @@ and registers the result, so the commit sees only the registered matches,
 the entry states and the mark of its own cycle. A Follow_Up is therefore not
 committed in the first cycle after its descriptor arrives. Keys change only
 at an allocation, and a lookup follows an allocation of the same egress by
-at least one frame. The allocation compares the committing frame's key
-directly, because it is a bypass descriptor or a prefetch register.
+at least one frame. An allocation from a prefetch register uses the same
+registered matches, so a two-step Sync also waits that first cycle. An
+allocation at a bypass start compares the bypass descriptor, which comes
+from a register, with the entries directly.
 
 The ports below connect the tables to the egress editors and the registers.
 Index ``e`` of each bus is ring egress ``e``.

@@ -348,9 +348,10 @@ module tm_egress #(
   wire sp_settled = pf_hold_ok[sel_pf] && !pf_hold_wait[sel_pf];
 
   // A Follow_Up to be looked up starts only when complete, so that an orphan
-  // can still be discarded with its end information.
+  // can still be discarded with its end information. It and a two-step Sync
+  // wait for the table's key compare of their descriptor.
   wire sp_look;
-  wire sp_alloc_unused;
+  wire sp_alloc;
   wire [6:0] sp_tc;
   wire [6:0] byp_tc;
   wire [`TM_DESC_W-1:0] loc_desc;
@@ -360,8 +361,9 @@ module tm_egress #(
 
   reg sp_start_ok;
   always @(*) begin
-    if (RING) sp_start_ok = sp_look ? (sp_end_ok && pf_key_ok[sel_pf]) :
-                            sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
+    if (RING)
+      sp_start_ok = sp_look ? (sp_end_ok && pf_key_ok[sel_pf]) :
+                    ((sp_stream ? sp_end_ok : (sp_end_ok || sp_live2)) && (!sp_alloc || pf_key_ok[sel_pf]));
     else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
     else sp_start_ok = sp_end_ok;
   end
@@ -481,7 +483,7 @@ module tm_egress #(
       .pf_key_ok  (pf_key_ok),
       .sel_pf     (sel_pf),
       .sp_look    (sp_look),
-      .sp_alloc   (sp_alloc_unused),
+      .sp_alloc   (sp_alloc),
       .sp_fields  (sp_tc),
       .byp_desc   (byp_desc[`TM_DESC_DEC_W-1:0]),
       .byp_fields (byp_tc),

@@ -150,6 +150,7 @@ module tm_egress_tc #(
           .cfg_enable (cfg_enable),
           .cfg_age    (cfg_age),
           .alloc_valid(alloc_valid),
+          .alloc_pre  (!go_byp),
           .alloc_key  (alloc_key),
           .alloc_idx  (alloc_idx),
           .mark_valid (mark_valid),

@@ -10,8 +10,9 @@ module tm_tc_table (
     input wire        cfg_enable,
     input wire [15:0] cfg_age,
 
-    // two-step Sync commit
+    // two-step Sync commit, from a prefetch register (alloc_pre) or the bypass
     input  wire                    alloc_valid,
+    input  wire                    alloc_pre,
     input  wire [`TM_TC_KEY_W-1:0] alloc_key,
     output reg  [`TM_TC_IDX_W-1:0] alloc_idx,
 
@@ -23,7 +24,7 @@ module tm_tc_table (
     // keys of the two prefetch registers, compared a cycle ahead
     input wire [2*`TM_TC_KEY_W-1:0] pre_key,
 
-    // Follow_Up commit: the key is that of prefetch register look_sel
+    // Follow_Up commit, its key that of prefetch register look_sel
     input  wire                    look_valid,
     input  wire                    look_sel,
     output wire                    look_hit,
@@ -70,7 +71,7 @@ module tm_tc_table (
     for (i = 0; i < N; i = i + 1) begin
       free_vec[i] = (state_reg[i] == ST_FREE);
       live_vec[i] = (state_reg[i] != ST_FREE) && (state_reg[i] != ST_TAKEN);
-      same_vec[i] = live_vec[i] && (key_reg[i] == alloc_key);
+      same_vec[i] = live_vec[i] && (alloc_pre ? pre_eq_reg[look_sel][i] : (key_reg[i] == alloc_key));
     end
   end
 
