@@ -196,14 +196,13 @@ below use the budget figures of the table above and D = 8 for the ring
 editor of the transparent clock.
 
 ==========================================================  ==========  ==========
-Step                                                        Cycles      Cycle
+Step                                                        Cycles      At cycle
 ==========================================================  ==========  ==========
 Start on the ring input                                     0           0
 decision registered                                         29          29
 queued, with a precharge grant holding the pick             5           34
 maximum lower frame committed one cycle earlier                         33
-that frame, 1,522 bytes with preamble and gap, until the
-commit at its last beat                                     386         419
+that frame, with preamble and gap, to its last beat         386         419
 first beat of the top-class frame to the editor             1           420
 editor delay D                                              8           428
 editor output to the Start out of ``tm_mac_tx``             2           430
