@@ -63,7 +63,8 @@ module tm_egress_tc #(
   // PTP frame forwarded from a ring port with its HSR tag
   function ring_ptp;
     input [DEC_W-1:0] desc;
-    ring_ptp = RING && !desc[1] && desc[`TM_DESC_PTP] && desc[`TM_DESC_HSR_IN];
+    ring_ptp = RING && (desc[`TM_DESC_INGRESS] == `TM_PORT_A || desc[`TM_DESC_INGRESS] == `TM_PORT_B) &&
+        desc[`TM_DESC_PTP] && desc[`TM_DESC_HSR_IN];
   endfunction
 
   // table requests and answers
@@ -117,7 +118,6 @@ module tm_egress_tc #(
   reg cur_sync2_reg;
   reg [`TM_TC_IDX_W-1:0] cur_idx_reg;
 
-
   assign alloc_valid = (go_pf && sp_alloc) || (go_byp && byp_alloc);
   assign alloc_key   = go_byp ? key_of(byp) : key_of(sp);
   assign look_valid  = go_pf && sp_look;
@@ -127,7 +127,8 @@ module tm_egress_tc #(
   assign mark_good   = (end_status == {`TM_STAT_W{1'b0}});
 
   // The key compare in the table follows a descriptor one cycle late, so a
-  // Follow_Up is not committed in the cycle its descriptor arrives.
+  // Follow_Up or a two-step Sync is not committed in the cycle its descriptor
+  // arrives.
   always @(posedge clk) begin
     if (rst) begin
       pf_key_ok     <= 2'b00;
