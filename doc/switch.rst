@@ -36,6 +36,7 @@ Module                Function
 ``tm_queue``          eight class queues of one egress
 ``tm_egress``         scheduler, prefetch, streaming, bypass and local frames
 ``tm_egress_class``   strict class sets and deficit round robin search
+``tm_egress_relq``    release queue of an egress
 ``tm_egress_tc``      transparent-clock commit rules of a ring egress
 ``tm_tc_table``       residence table of a ring egress
 ``tm_seq_unit``       sequence numbers of new-tag frames

@@ -12,6 +12,7 @@ switch/tm_frame_store.v
 switch/tm_seq_unit.v
 switch/tm_rec_match.v
 switch/tm_egress_class.v
+switch/tm_egress_relq.v
 switch/tm_egress_tc.v
 switch/tm_egress.v
 switch/tm_tc_table.v

@@ -288,23 +288,9 @@ module tm_egress #(
   assign loc_ready = RING && take_loc;
 
   // ---------------------------------------------------------------------------
-  // Releases, four deep
+  // Releases, four deep, queued at a frame end or a discard
   // ---------------------------------------------------------------------------
-  reg [CW-1:0] rq_head  [0:3];
-  reg [CW-1:0] rq_tail  [0:3];
-  reg [   6:0] rq_ncells[0:3];
-  reg [   2:0] rq_class [0:3];
-  reg [   6:0] rq_charge[0:3];
-  reg [   2:0] rq_wp_reg;
-  reg [   2:0] rq_rp_reg;
-  wire [  2:0] rq_count = rq_wp_reg - rq_rp_reg;
-
-  assign rel_valid  = (rq_count != 0);
-  assign rel_head   = rq_head[rq_rp_reg[1:0]];
-  assign rel_tail   = rq_tail[rq_rp_reg[1:0]];
-  assign rel_ncells = rq_ncells[rq_rp_reg[1:0]];
-  assign rel_class  = rq_class[rq_rp_reg[1:0]];
-  assign rel_charge = rq_charge[rq_rp_reg[1:0]];
+  wire [2:0] rq_count;
 
   // ---------------------------------------------------------------------------
   // Candidate choice
@@ -520,7 +506,31 @@ module tm_egress #(
   reg [`TM_DESC_W-1:0] next_desc_reg;
   reg [159:0] next_meta_reg;
 
-  wire [1:0] disc_slot = rq_wp_reg[1:0] + ((frame_end && src_reg == SRC_BUF) ? 2'd1 : 2'd0);
+  // release queue
+  tm_egress_relq u_relq (
+      .clk        (clk),
+      .rst        (rst),
+      .end_valid  (frame_end && src_reg == SRC_BUF),
+      .end_head   (cur_head_reg),
+      .end_tail   (end_now[E_TAIL+:CW]),
+      .end_ncells (ncells_now),
+      .end_class  (cur_cls_reg),
+      .end_charge (cur_charge_reg),
+      .disc_valid (go_discard),
+      .disc_head  (pf_head[sel_pf]),
+      .disc_tail  (sp_end[E_TAIL+:CW]),
+      .disc_ncells(sp_end[E_NCELL+:7]),
+      .disc_class (pf_cls[sel_pf]),
+      .disc_charge(sp_desc[FD_W-1-:7]),
+      .count      (rq_count),
+      .rel_valid  (rel_valid),
+      .rel_head   (rel_head),
+      .rel_tail   (rel_tail),
+      .rel_ncells (rel_ncells),
+      .rel_class  (rel_class),
+      .rel_charge (rel_charge),
+      .rel_ready  (rel_ready)
+  );
 
   integer j;
   always @(posedge clk) begin
@@ -530,8 +540,6 @@ module tm_egress #(
       rd_busy_reg   <= 1'b0;
       dr_busy_reg   <= 1'b0;
       er_busy_reg   <= 1'b0;
-      rq_wp_reg     <= 3'd0;
-      rq_rp_reg     <= 3'd0;
       sq_have_reg   <= 1'b0;
       sq_wait_reg   <= 1'b0;
       sq_head_reg   <= {CW{1'b0}};
@@ -756,17 +764,7 @@ module tm_egress #(
         end
       end
 
-      // frame end: release a buffer frame
-      if (frame_end) begin
-        src_reg <= SRC_IDLE;
-        if (src_reg == SRC_BUF) begin
-          rq_head[rq_wp_reg[1:0]]   <= cur_head_reg;
-          rq_tail[rq_wp_reg[1:0]]   <= end_now[E_TAIL+:CW];
-          rq_ncells[rq_wp_reg[1:0]] <= ncells_now;
-          rq_class[rq_wp_reg[1:0]]  <= cur_cls_reg;
-          rq_charge[rq_wp_reg[1:0]] <= cur_charge_reg;
-        end
-      end
+      if (frame_end) src_reg <= SRC_IDLE;
 
       // commits
       if (go_byp) begin
@@ -806,15 +804,6 @@ module tm_egress #(
         bytes_reg <= 12'd4;
         first_reg <= 1'b0;
       end
-      if (go_discard) begin
-        rq_head[disc_slot]   <= pf_head[sel_pf];
-        rq_tail[disc_slot]   <= sp_end[E_TAIL+:CW];
-        rq_ncells[disc_slot] <= sp_end[E_NCELL+:7];
-        rq_class[disc_slot]  <= pf_cls[sel_pf];
-        rq_charge[disc_slot] <= sp_desc[FD_W-1-:7];
-      end
-      rq_wp_reg <= rq_wp_reg + ((frame_end && src_reg == SRC_BUF) ? 3'd1 : 3'd0) + (go_discard ? 3'd1 : 3'd0);
-      if (rel_valid && rel_ready) rq_rp_reg <= rq_rp_reg + 1'b1;
 
       byp_ready <= RING && (src_reg == SRC_IDLE) && !go_pf && !go_loc && !go_byp && q_empty &&
                    !pf_valid[0] && !pf_valid[1] && !loc_valid;
