@@ -22,13 +22,29 @@ switch/tm_buffer.v
 switch/tm_head_fifo.v
 switch/tm_cell_writer.v
 switch/tm_admit.v
+switch/tm_admit_hold.v
+switch/tm_admit_release.v
+switch/tm_admit_stream.v
 switch/tm_queue.v
 switch/tm_frame_store.v
 switch/tm_seq_unit.v
 switch/tm_rec_match.v
+switch/tm_egress_class.v
+switch/tm_egress_relq.v
+switch/tm_egress_tc.v
 switch/tm_egress.v
+switch/tm_tc_table.v
 switch/tm_switch.v
 edit/tm_frame_edit.v
+edit/tm_tc_edit.v
+pdelay/tm_pdelay_rx.v
+pdelay/tm_pdelay_resp.v
+pdelay/tm_pdelay_init.v
+pdelay/tm_pdelay_div.v
+pdelay/tm_pdelay_mul.v
+pdelay/tm_pdelay_math.v
+pdelay/tm_pdelay_tx.v
+pdelay/tm_pdelay.v
 host/tm_axis_rx.v
 host/tm_axis_tx.v
 host/tm_host_counters.v
@@ -36,4 +52,5 @@ host/tm_host_ts_fifo.v
 host/tm_host_cfg_regs.v
 host/tm_host_ptp_regs.v
 host/tm_host_regs.v
+top/tm_ring_port.v
 top/tm_hsr_engine.v

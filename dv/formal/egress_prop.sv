@@ -22,7 +22,7 @@ module egress_prop #(
 
     input wire [`TM_CELL_W-1:0] r_next,
     input wire                  dr_gnt,
-    input wire [`TM_DESC_W+6:0] dr_data,
+    input wire [`TM_DESC_DEC_W+6:0] dr_data,
     input wire                  er_gnt,
     input wire [           2:0] er_tail,
     input wire [          11:0] er_len,
@@ -35,7 +35,7 @@ module egress_prop #(
   localparam NCELL = `TM_NCELL;
   localparam END_W = CW + 12 + `TM_STAT_W + 7;
   localparam REC_W = 2 + CW + 7 + END_W;
-  localparam FD_W = `TM_DESC_W + 7;
+  localparam FD_W = `TM_DESC_DEC_W + 7;
 
   // ---------------------------------------------------------------------------
   // Class queues and the egress
@@ -87,6 +87,8 @@ module egress_prop #(
       .cfg_strict (cfg_strict),
       .cfg_quantum(cfg_quantum),
       .cfg_max_len(cfg_max_len),
+      .cfg_tc_enable(1'b0),
+      .cfg_tc_age (16'd0),
       .slot       (slot_reg),
       .q_nonempty (q_nonempty),
       .q_head_valid(q_head_valid),
@@ -141,6 +143,17 @@ module egress_prop #(
       .loc_keep   (4'd0),
       .loc_sof    (1'b0),
       .loc_eof    (1'b0),
+      .loc_tag    (8'd0),
+      .loc_ts_req (1'b0),
+      .loc_edit   (1'b0),
+      .tc_fill_valid(1'b0),
+      .tc_fill_idx(3'd0),
+      .tc_fill_delta(64'd0),
+      .tc_rd_valid(1'b0),
+      .tc_rd_idx  (3'd0),
+      .tc_rd_delta(),
+      .ev_orphan  (),
+      .ev_replace (),
       .m_valid    (m_valid),
       .m_ready    (1'b1),
       .m_data     (),

@@ -41,6 +41,10 @@ DESC_FIELDS = {
     "PTP_SEQ": (62, 16),
     "LEN": (78, 14),
     "PATH": (92, 4),
+    "PTP_SRC": (96, 16),
+    "TC_OP": (112, 3),
+    "TC_IDX": (115, 3),
+    "LOCAL": (118, 1),
 }
 
 
@@ -54,6 +58,16 @@ def pack_desc(**fields):
 
 def unpack_desc(value):
     return {name: (value >> lo) & ((1 << width) - 1) for name, (lo, width) in DESC_FIELDS.items()}
+
+
+def host_reach(frame):
+    """Egresses a host frame may leave by, which its admission tests
+    (interface 2.4 and 3.8): both ring ports for a redundant frame, otherwise
+    bits 2:0 of its port mask. A raw frame's mask is its destination set
+    unless the test gives one."""
+    if frame.fields["TAG_NEW"]:
+        return 0b011
+    return getattr(frame, "port_mask", frame.fields["DEST"]) & 0b111
 
 
 def cells_of(length):
@@ -105,6 +119,8 @@ class SwitchModel:
             f = frame.fields
             dest = f["DEST"] & ~(1 << frame.ingress)
             if not dest >> egress & 1 or frame.dropped >> egress & 1:
+                continue
+            if getattr(frame, "orphaned", 0) >> egress & 1:
                 continue
             if egress == PORT_IL and f["HOLD"]:
                 if frame.settle_ok:

@@ -14,17 +14,23 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_tx.v" -match "*'s_ts'*"
 // AXI4-Stream ingress adapter: only the class field of the head beat's sideband leaves
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'head_side'*"
 
+// AXI4-Stream ingress adapter: bit 3 of a host frame's port mask is ignored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'beat_mask'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_axis_rx.v" -match "*'head_mask'*"
+
 // AXI4-Lite slave: registers are word aligned and the byte offset of an address is ignored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_awaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/host/tm_host_regs.v" -match "*'s_axil_araddr'*"
 
-// Top level: the ring MACs read only the timestamp tag of the egress descriptor
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_a'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_hsr_engine.v" -match "*'desc_b'*"
+// Ring port: the transmit MAC reads only the timestamp tag of the egress descriptor
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/tm_ring_port.v" -match "*'tx_desc'*"
 
 // Switch: the interlink and host ingress and egress instances leave open the
 // bypass, hold, sequence and local-frame connections that only ring ports use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_switch.v" -match "*_x'*"
+
+// Switch egress: the transparent-clock rules read only the PTP fields of a descriptor
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_egress_tc.v" -match "*'desc'*"
 
 // Switch head FIFO: the bypass port reads data, keep, end and status of a stored beat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_head_fifo.v" -match "*'b_beat'*"
@@ -32,10 +38,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_head_fifo.v" -match "*'b_beat'
 // Switch admission: arriving ring decisions are read for their hold fields only,
 // the cell count takes bits 12:6 of the rounded length, and the host egress is
 // never a target of a precharge
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'desc_a'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'desc_b'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_a'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'dest_b'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'ring_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'ring_dest'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'rest'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'cfg_port_enable'*"
 

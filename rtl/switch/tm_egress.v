@@ -7,7 +7,7 @@ module tm_egress #(
     parameter EG    = 0,
     parameter END_W = `TM_CELL_W + 12 + `TM_STAT_W + 7,
     parameter REC_W = 2 + `TM_CELL_W + 7 + END_W,
-    parameter FD_W  = `TM_DESC_W + 7
+    parameter FD_W  = `TM_DESC_DEC_W + 7
 ) (
     input wire clk,
     input wire rst,
@@ -15,6 +15,8 @@ module tm_egress #(
     input wire [              3:0] cfg_strict,
     input wire [`TM_NCLASS*16-1:0] cfg_quantum,
     input wire [    `TM_LEN_W-1:0] cfg_max_len,
+    input wire                     cfg_tc_enable,
+    input wire [             15:0] cfg_tc_age,
     input wire [              2:0] slot,
 
     // class queues
@@ -86,6 +88,19 @@ module tm_egress #(
     input  wire [`TM_KEEP_W-1:0] loc_keep,
     input  wire                  loc_sof,
     input  wire                  loc_eof,
+    input  wire [           7:0] loc_tag,
+    input  wire                  loc_ts_req,
+    input  wire                  loc_edit,
+
+    // residence table
+    input  wire                      tc_fill_valid,
+    input  wire [  `TM_TC_IDX_W-1:0] tc_fill_idx,
+    input  wire [`TM_TC_DELTA_W-1:0] tc_fill_delta,
+    input  wire                      tc_rd_valid,
+    input  wire [  `TM_TC_IDX_W-1:0] tc_rd_idx,
+    output wire [`TM_TC_DELTA_W-1:0] tc_rd_delta,
+    output wire                      ev_orphan,
+    output wire                      ev_replace,
 
     // egress stream
     output reg                   m_valid,
@@ -119,29 +134,6 @@ module tm_egress #(
   localparam E_LEN = CW;
   localparam E_STAT = CW + 12;
   localparam E_NCELL = CW + 12 + `TM_STAT_W;
-
-  // ---------------------------------------------------------------------------
-  // Class sets
-  // ---------------------------------------------------------------------------
-  // The strict set is registered from its configuration so that no path
-  // starts at cfg_strict. It follows a change one cycle later.
-  wire [3:0] strict_n = (cfg_strict > 4'd8) ? 4'd8 : cfg_strict;
-  reg [NC-1:0] strict_next;
-  reg [NC-1:0] strict_set;
-  integer i;
-  always @(*) begin
-    for (i = 0; i < NC; i = i + 1) strict_next[i] = ({1'b0, i[3:0]} + {1'b0, strict_n} >= 5'd8);
-  end
-
-  always @(posedge clk) strict_set <= strict_next;
-  wire [NC-1:0] strict_busy = q_nonempty & strict_set;
-  wire [NC-1:0] drr_busy = q_nonempty & ~strict_set;
-
-  reg  [   2:0] best_strict;
-  always @(*) begin
-    best_strict = 3'd0;
-    for (i = 0; i < NC; i = i + 1) if (strict_busy[i]) best_strict = i[2:0];
-  end
 
   // ---------------------------------------------------------------------------
   // Prefetch registers: 0 best strict head, 1 deficit round robin candidate
@@ -188,40 +180,44 @@ module tm_egress #(
   assign pf_end_now[1]    = pf_end_ok[1] ? pf_end[1] : pf_info[1];
 
   // ---------------------------------------------------------------------------
-  // Deficit round robin
+  // Class sets and deficit round robin
   // ---------------------------------------------------------------------------
-  reg        [ 2:0] drr_cls_reg;
-  reg signed [17:0] deficit_reg [0:NC-1];
+  reg        [     2:0] drr_cls_reg;
+  reg signed [    17:0] deficit_reg [0:NC-1];
+  wire       [NC*18-1:0] deficit_bus;
+  wire       [  NC-1:0] strict_busy;
+  wire       [  NC-1:0] drr_busy;
+  wire       [     2:0] best_strict;
+  wire       [     2:0] drr_step;
+  wire                  drr_found;
+  wire signed [   17:0] drr_refill;
+  wire                  drr_refill_go;
+  wire                  drr_cur_ok;
 
-  reg        [ 2:0] drr_step;
-  reg               drr_found;
-  reg        [ 2:0] cand;
-  always @(*) begin
-    drr_step  = drr_cls_reg;
-    drr_found = 1'b0;
-    for (i = NC; i >= 1; i = i - 1) begin
-      cand = drr_cls_reg + i[2:0];
-      if (drr_busy[cand]) begin
-        drr_step  = cand;
-        drr_found = 1'b1;
-      end
+  genvar gc;
+  generate
+    for (gc = 0; gc < NC; gc = gc + 1) begin : g_deficit
+      assign deficit_bus[gc*18+:18] = deficit_reg[gc];
     end
-  end
+  endgenerate
 
-  // every class's refilled deficit in parallel, selected after the search
-  reg signed [17:0] refill[0:NC-1];
-  always @(*) begin
-    for (i = 0; i < NC; i = i + 1)
-    refill[i] = deficit_reg[i] + $signed({2'b00, cfg_quantum[i*16+:16]});
-  end
-
-  reg [NC-1:0] refill_go;
-  always @(*) begin
-    for (i = 0; i < NC; i = i + 1) refill_go[i] = (refill[i] > 0) && q_head_valid[i];
-  end
-
-  wire signed [17:0] drr_refill = refill[drr_step];
-  wire drr_cur_ok = drr_busy[drr_cls_reg] && (deficit_reg[drr_cls_reg] > 0);
+  tm_egress_class u_class (
+      .clk          (clk),
+      .cfg_strict   (cfg_strict),
+      .cfg_quantum  (cfg_quantum),
+      .q_nonempty   (q_nonempty),
+      .q_head_valid (q_head_valid),
+      .drr_cls      (drr_cls_reg),
+      .deficit      (deficit_bus),
+      .strict_busy  (strict_busy),
+      .drr_busy     (drr_busy),
+      .best_strict  (best_strict),
+      .drr_step     (drr_step),
+      .drr_found    (drr_found),
+      .drr_refill   (drr_refill),
+      .drr_refill_go(drr_refill_go),
+      .drr_cur_ok   (drr_cur_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // Current frame
@@ -292,23 +288,9 @@ module tm_egress #(
   assign loc_ready = RING && take_loc;
 
   // ---------------------------------------------------------------------------
-  // Releases, four deep
+  // Releases, four deep, queued at a frame end or a discard
   // ---------------------------------------------------------------------------
-  reg [CW-1:0] rq_head  [0:3];
-  reg [CW-1:0] rq_tail  [0:3];
-  reg [   6:0] rq_ncells[0:3];
-  reg [   2:0] rq_class [0:3];
-  reg [   6:0] rq_charge[0:3];
-  reg [   2:0] rq_wp_reg;
-  reg [   2:0] rq_rp_reg;
-  wire [  2:0] rq_count = rq_wp_reg - rq_rp_reg;
-
-  assign rel_valid  = (rq_count != 0);
-  assign rel_head   = rq_head[rq_rp_reg[1:0]];
-  assign rel_tail   = rq_tail[rq_rp_reg[1:0]];
-  assign rel_ncells = rq_ncells[rq_rp_reg[1:0]];
-  assign rel_class  = rq_class[rq_rp_reg[1:0]];
-  assign rel_charge = rq_charge[rq_rp_reg[1:0]];
+  wire [2:0] rq_count;
 
   // ---------------------------------------------------------------------------
   // Candidate choice
@@ -328,7 +310,7 @@ module tm_egress #(
   wire                  sel_pf = (sel == 2'd1) ? 1'b0 : 1'b1;
   wire                  sp_valid = pf_valid[sel_pf] && (sel_pf ? 1'b1 : pf_cls[0] == best_strict);
   wire [      FD_W-1:0] sp_desc = pf_desc[sel_pf];
-  wire [`TM_DESC_W-1:0] sp_d = sp_desc[`TM_DESC_W-1:0];
+  wire [`TM_DESC_W-1:0] sp_d = {{(`TM_DESC_W - `TM_DESC_DEC_W) {1'b0}}, sp_desc[`TM_DESC_DEC_W-1:0]};
   wire                  sp_end_ok = pf_end_now_ok[sel_pf];
   wire [     END_W-1:0] sp_end = pf_end_now[sel_pf];
   wire                  sp_stream = sp_d[1];
@@ -351,16 +333,30 @@ module tm_egress #(
   assign hold_head = pf_head[hold_who_reg];
   wire sp_settled = pf_hold_ok[sel_pf] && !pf_hold_wait[sel_pf];
 
+  // A Follow_Up to be looked up starts only when complete, so that an orphan
+  // can still be discarded with its end information. It and a two-step Sync
+  // wait for the table's key compare of their descriptor.
+  wire sp_look;
+  wire sp_alloc;
+  wire [6:0] sp_tc;
+  wire [6:0] byp_tc;
+  wire [`TM_DESC_W-1:0] loc_desc;
+  wire [1:0] pf_key_ok;
+  wire tc_look_hit;
+  wire sp_orphan = sp_look && pf_key_ok[sel_pf] && !tc_look_hit;
+
   reg sp_start_ok;
   always @(*) begin
-    if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
+    if (RING)
+      sp_start_ok = sp_look ? (sp_end_ok && pf_key_ok[sel_pf]) :
+                    ((sp_stream ? sp_end_ok : (sp_end_ok || sp_live2)) && (!sp_alloc || pf_key_ok[sel_pf]));
     else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
     else sp_start_ok = sp_end_ok;
   end
 
+  wire sp_bad = sp_end[E_STAT+:`TM_STAT_W] != 0;
   wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok &&
-                    ((sp_end[E_STAT+:`TM_STAT_W] != 0) ||
-                     (sp_hold && sp_settled && pf_hold_drop[sel_pf]));
+                    (sp_bad || (sp_hold && sp_settled && pf_hold_drop[sel_pf]) || sp_orphan);
 
   // sequence number for a new-tag frame
   reg sq_have_reg;
@@ -384,6 +380,7 @@ module tm_egress #(
   // from idle the first word leaves in the commit cycle, except a frame of one beat
   wire go_first = go_pf && (src_reg == SRC_IDLE) && ld &&
                   !(sp_end_ok && sp_end[E_LEN+:12] <= 12'd4);
+  wire go_orphan = go_discard && sp_orphan && !sp_bad;
   wire want_seq = commit_point && (sel == 2'd1 || sel == 2'd3) && sp_ready && !sp_discard && sp_seq && !sq_ok;
 
   // ---------------------------------------------------------------------------
@@ -448,12 +445,54 @@ module tm_egress #(
     out_desc = sp_d;
     if (sp_seq) out_desc[`TM_DESC_SEQ] = sq_have_reg ? seq_reg : sq_num;
     if (RING) out_desc[`TM_DESC_PATH] = EG;
+    if (RING) out_desc[`TM_DESC_W-1:`TM_DESC_DEC_W] = sp_tc;
   end
   reg [`TM_DESC_W-1:0] byp_out_desc;
   always @(*) begin
-    byp_out_desc                = byp_desc;
-    byp_out_desc[`TM_DESC_PATH] = EG;
+    byp_out_desc                                  = byp_desc;
+    byp_out_desc[`TM_DESC_PATH]                   = EG;
+    byp_out_desc[`TM_DESC_W-1:`TM_DESC_DEC_W]     = byp_tc;
   end
+
+  // ---------------------------------------------------------------------------
+  // Transparent-clock commit rules
+  // ---------------------------------------------------------------------------
+  tm_egress_tc #(
+      .EG(EG)
+  ) u_tc (
+      .clk        (clk),
+      .rst        (rst),
+      .cfg_enable (cfg_tc_enable),
+      .cfg_age    (cfg_tc_age),
+      .pf_desc    ({pf_desc[1][`TM_DESC_DEC_W-1:0], pf_desc[0][`TM_DESC_DEC_W-1:0]}),
+      .pf_desc_ok ({pf_desc_ok[1], pf_desc_ok[0]}),
+      .pf_key_ok  (pf_key_ok),
+      .sel_pf     (sel_pf),
+      .sp_look    (sp_look),
+      .sp_alloc   (sp_alloc),
+      .sp_fields  (sp_tc),
+      .byp_desc   (byp_desc[`TM_DESC_DEC_W-1:0]),
+      .byp_fields (byp_tc),
+      .loc_tag    (loc_tag),
+      .loc_ts_req (loc_ts_req),
+      .loc_edit   (loc_edit),
+      .loc_desc   (loc_desc),
+      .go_pf      (go_pf),
+      .go_byp     (go_byp),
+      .go_loc     (go_loc),
+      .go_orphan  (go_orphan),
+      .frame_end  (frame_end),
+      .end_status ((src_reg == SRC_BUF) ? end_now[E_STAT+:`TM_STAT_W] : b_status),
+      .look_hit   (tc_look_hit),
+      .fill_valid (tc_fill_valid),
+      .fill_idx   (tc_fill_idx),
+      .fill_delta (tc_fill_delta),
+      .rd_valid   (tc_rd_valid),
+      .rd_idx     (tc_rd_idx),
+      .rd_delta   (tc_rd_delta),
+      .ev_orphan  (ev_orphan),
+      .ev_replace (ev_replace)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequential state
@@ -467,7 +506,31 @@ module tm_egress #(
   reg [`TM_DESC_W-1:0] next_desc_reg;
   reg [159:0] next_meta_reg;
 
-  wire [1:0] disc_slot = rq_wp_reg[1:0] + ((frame_end && src_reg == SRC_BUF) ? 2'd1 : 2'd0);
+  // release queue
+  tm_egress_relq u_relq (
+      .clk        (clk),
+      .rst        (rst),
+      .end_valid  (frame_end && src_reg == SRC_BUF),
+      .end_head   (cur_head_reg),
+      .end_tail   (end_now[E_TAIL+:CW]),
+      .end_ncells (ncells_now),
+      .end_class  (cur_cls_reg),
+      .end_charge (cur_charge_reg),
+      .disc_valid (go_discard),
+      .disc_head  (pf_head[sel_pf]),
+      .disc_tail  (sp_end[E_TAIL+:CW]),
+      .disc_ncells(sp_end[E_NCELL+:7]),
+      .disc_class (pf_cls[sel_pf]),
+      .disc_charge(sp_desc[FD_W-1-:7]),
+      .count      (rq_count),
+      .rel_valid  (rel_valid),
+      .rel_head   (rel_head),
+      .rel_tail   (rel_tail),
+      .rel_ncells (rel_ncells),
+      .rel_class  (rel_class),
+      .rel_charge (rel_charge),
+      .rel_ready  (rel_ready)
+  );
 
   integer j;
   always @(posedge clk) begin
@@ -477,8 +540,6 @@ module tm_egress #(
       rd_busy_reg   <= 1'b0;
       dr_busy_reg   <= 1'b0;
       er_busy_reg   <= 1'b0;
-      rq_wp_reg     <= 3'd0;
-      rq_rp_reg     <= 3'd0;
       sq_have_reg   <= 1'b0;
       sq_wait_reg   <= 1'b0;
       sq_head_reg   <= {CW{1'b0}};
@@ -532,7 +593,7 @@ module tm_egress #(
         end else if (drr_found) begin
           drr_cls_reg <= drr_step;
           deficit_reg[drr_step] <= drr_refill;
-          if (refill_go[drr_step]) begin
+          if (drr_refill_go) begin
             pf_valid[1]   <= 1'b1;
             pf_cls[1]     <= drr_step;
             pf_head[1]    <= q_head[drr_step*CW+:CW];
@@ -703,17 +764,7 @@ module tm_egress #(
         end
       end
 
-      // frame end: release a buffer frame
-      if (frame_end) begin
-        src_reg <= SRC_IDLE;
-        if (src_reg == SRC_BUF) begin
-          rq_head[rq_wp_reg[1:0]]   <= cur_head_reg;
-          rq_tail[rq_wp_reg[1:0]]   <= end_now[E_TAIL+:CW];
-          rq_ncells[rq_wp_reg[1:0]] <= ncells_now;
-          rq_class[rq_wp_reg[1:0]]  <= cur_cls_reg;
-          rq_charge[rq_wp_reg[1:0]] <= cur_charge_reg;
-        end
-      end
+      if (frame_end) src_reg <= SRC_IDLE;
 
       // commits
       if (go_byp) begin
@@ -722,11 +773,10 @@ module tm_egress #(
         next_desc_reg <= byp_out_desc;
         next_meta_reg <= byp_meta;
       end else if (go_loc) begin
-        src_reg                      <= SRC_LOC;
-        first_reg                    <= 1'b1;
-        next_desc_reg                <= {`TM_DESC_W{1'b0}};
-        next_desc_reg[`TM_DESC_PATH] <= EG;
-        next_meta_reg                <= 160'd0;
+        src_reg       <= SRC_LOC;
+        first_reg     <= 1'b1;
+        next_desc_reg <= loc_desc;
+        next_meta_reg <= 160'd0;
       end else if (go_pf || go_discard) begin
         pf_valid[sel_pf] <= 1'b0;
         if (sel_pf && go_pf)
@@ -754,15 +804,6 @@ module tm_egress #(
         bytes_reg <= 12'd4;
         first_reg <= 1'b0;
       end
-      if (go_discard) begin
-        rq_head[disc_slot]   <= pf_head[sel_pf];
-        rq_tail[disc_slot]   <= sp_end[E_TAIL+:CW];
-        rq_ncells[disc_slot] <= sp_end[E_NCELL+:7];
-        rq_class[disc_slot]  <= pf_cls[sel_pf];
-        rq_charge[disc_slot] <= sp_desc[FD_W-1-:7];
-      end
-      rq_wp_reg <= rq_wp_reg + ((frame_end && src_reg == SRC_BUF) ? 3'd1 : 3'd0) + (go_discard ? 3'd1 : 3'd0);
-      if (rel_valid && rel_ready) rq_rp_reg <= rq_rp_reg + 1'b1;
 
       byp_ready <= RING && (src_reg == SRC_IDLE) && !go_pf && !go_loc && !go_byp && q_empty &&
                    !pf_valid[0] && !pf_valid[1] && !loc_valid;

@@ -100,6 +100,22 @@ module tm_hsr_engine (
   wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit;
   wire [            2*`TM_LAT_W-1:0] cfg_phy_rx_lat;
   wire [            2*`TM_LAT_W-1:0] cfg_phy_tx_lat;
+  wire [            2*`TM_LAT_W-1:0] cfg_asym;
+  wire [                       63:0] cfg_clock_id;
+  wire [                        7:0] cfg_ptp_domain;
+  wire [                        3:0] cfg_ptp_sdo;
+  wire [                        7:0] cfg_ptp_log_interval;
+  wire                               cfg_tc_enable;
+  wire [                       15:0] cfg_tc_age;
+  wire [                        1:0] cfg_pd_resp_enable;
+  wire [                        1:0] cfg_pd_init_enable;
+  wire [                        1:0] cfg_pd_one_step;
+  wire [                    2*4-1:0] cfg_pd_avg_depth;
+  wire [                   2*32-1:0] cfg_pd_interval;
+  wire [                   2*32-1:0] cfg_pd_max_delay;
+  wire [                   2*32-1:0] cfg_pd_min_delay;
+  wire [                    2*8-1:0] cfg_pd_loss_limit;
+  wire [                        1:0] pd_restart;
 
   assign init_done = dup_init_done & switch_init_done;
 
@@ -119,7 +135,6 @@ module tm_hsr_engine (
   wire [            31:0] phc_step_ns;
   wire [  `TM_TIME_W-1:0] time_bus;
   wire [   `TM_RAW_W-1:0] raw_bus;
-  wire                    phc_pps_unused;
   wire [             1:0] cfg_clock_state;
   wire                    cfg_pps_enable;
   wire [            27:0] cfg_pps_width;
@@ -143,7 +158,7 @@ module tm_hsr_engine (
       .cfg_clock_state(cfg_clock_state),
       .cfg_pps_enable (cfg_pps_enable),
       .cfg_pps_width  (cfg_pps_width),
-      .pps_out        (phc_pps_unused),
+      .pps_out        (pps_out),
       .cap_in         ({pps_in, event_in}),
       .cap_pop        (cap_pop),
       .cap_count      (cap_count),
@@ -151,11 +166,8 @@ module tm_hsr_engine (
       .ev_cap_overflow(ev_cap_overflow)
   );
 
-  // PPS output held low
-  assign pps_out = 1'b0;
-
   // ===========================================================================
-  // Ring receive MACs
+  // Ring ports: receive side
   // ===========================================================================
   wire [             1:0] rx_valid;
   wire [2*`TM_DATA_W-1:0] rx_data;
@@ -171,87 +183,33 @@ module tm_hsr_engine (
   wire [             1:0] mac_rx_ev_runt;
   wire [             1:0] mac_rx_ev_oversize;
   wire [             1:0] mac_rx_ev_preamble;
-  wire [             1:0] mac_rx_ev_xgmii_unused;
-
-  tm_mac_rx u_mac_rx_a (
-      .clk            (clk),
-      .rst            (rst),
-      .cfg_enable     (ring_a_enable),
-      .cfg_max_len    (cfg_max_len),
-      .cfg_rx_latency (cfg_phy_rx_lat[0+:`TM_LAT_W]),
-      .time_bus       (time_bus),
-      .raw_bus        (raw_bus),
-      .xgmii_rxd      (xgmii_a_rxd),
-      .xgmii_rxc      (xgmii_a_rxc),
-      .m_valid        (rx_valid[0]),
-      .m_data         (rx_data[0+:`TM_DATA_W]),
-      .m_keep         (rx_keep[0+:`TM_KEEP_W]),
-      .m_sof          (rx_sof[0]),
-      .m_eof          (rx_eof[0]),
-      .m_status       (rx_status[0+:`TM_STAT_W]),
-      .m_ts           (rx_ts[0+:`TM_TIME_W]),
-      .m_raw          (rx_raw[0+:`TM_RAW_W]),
-      .m_max_len      (rx_max_len[0+:`TM_LEN_W]),
-      .ev_frame       (mac_rx_ev_frame[0]),
-      .ev_fcs_err     (mac_rx_ev_fcs[0]),
-      .ev_runt        (mac_rx_ev_runt[0]),
-      .ev_oversize    (mac_rx_ev_oversize[0]),
-      .ev_bad_preamble(mac_rx_ev_preamble[0]),
-      .ev_xgmii_err   (mac_rx_ev_xgmii_unused[0])
-  );
-
-  tm_mac_rx u_mac_rx_b (
-      .clk            (clk),
-      .rst            (rst),
-      .cfg_enable     (ring_b_enable),
-      .cfg_max_len    (cfg_max_len),
-      .cfg_rx_latency (cfg_phy_rx_lat[`TM_LAT_W+:`TM_LAT_W]),
-      .time_bus       (time_bus),
-      .raw_bus        (raw_bus),
-      .xgmii_rxd      (xgmii_b_rxd),
-      .xgmii_rxc      (xgmii_b_rxc),
-      .m_valid        (rx_valid[1]),
-      .m_data         (rx_data[`TM_DATA_W+:`TM_DATA_W]),
-      .m_keep         (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
-      .m_sof          (rx_sof[1]),
-      .m_eof          (rx_eof[1]),
-      .m_status       (rx_status[`TM_STAT_W+:`TM_STAT_W]),
-      .m_ts           (rx_ts[`TM_TIME_W+:`TM_TIME_W]),
-      .m_raw          (rx_raw[`TM_RAW_W+:`TM_RAW_W]),
-      .m_max_len      (rx_max_len[`TM_LEN_W+:`TM_LEN_W]),
-      .ev_frame       (mac_rx_ev_frame[1]),
-      .ev_fcs_err     (mac_rx_ev_fcs[1]),
-      .ev_runt        (mac_rx_ev_runt[1]),
-      .ev_oversize    (mac_rx_ev_oversize[1]),
-      .ev_bad_preamble(mac_rx_ev_preamble[1]),
-      .ev_xgmii_err   (mac_rx_ev_xgmii_unused[1])
-  );
 
   // ===========================================================================
   // Stream ingress adapters
   // ===========================================================================
-  wire                   il_in_valid;
-  wire                   il_in_ready;
-  wire [ `TM_DATA_W-1:0] il_in_data;
-  wire [ `TM_KEEP_W-1:0] il_in_keep;
-  wire                   il_in_sof;
-  wire                   il_in_eof;
-  wire [ `TM_STAT_W-1:0] il_in_status;
-  wire                   il_start_unused;
-  wire [  `TM_HTX_W-1:0] il_side_unused;
-  wire [`TM_CLASS_W-1:0] il_class_unused;
-  wire                   il_end_unused;
-  wire [ `TM_STAT_W-1:0] il_end_status_unused;
-  wire [  `TM_LEN_W-1:0] il_end_len_unused;
-  wire                   il_ev_rx;
-  wire                   il_ev_fcs;
-  wire                   il_ev_runt;
-  wire                   il_ev_oversize;
-  wire                   il_ev_preamble;
+  wire                    il_in_valid;
+  wire                    il_in_ready;
+  wire [  `TM_DATA_W-1:0] il_in_data;
+  wire [  `TM_KEEP_W-1:0] il_in_keep;
+  wire                    il_in_sof;
+  wire                    il_in_eof;
+  wire [  `TM_STAT_W-1:0] il_in_status;
+  wire                    il_start_unused;
+  wire [   `TM_HTX_W-1:0] il_side_unused;
+  wire [ `TM_CLASS_W-1:0] il_class_unused;
+  wire [             2:0] il_reach_unused;
+  wire                    il_end_unused;
+  wire [  `TM_STAT_W-1:0] il_end_status_unused;
+  wire [   `TM_LEN_W-1:0] il_end_len_unused;
+  wire                    il_ev_rx;
+  wire                    il_ev_fcs;
+  wire                    il_ev_runt;
+  wire                    il_ev_oversize;
+  wire                    il_ev_preamble;
 
-  wire                   il_start_wait;
-  wire                   host_start_wait;
-  wire [            1:0] start_grant;
+  wire                    il_start_wait;
+  wire                    host_start_wait;
+  wire [             1:0] start_grant;
 
   tm_axis_rx u_il_rx (
       .clk            (clk),
@@ -273,6 +231,7 @@ module tm_hsr_engine (
       .m_eof          (il_in_eof),
       .m_status       (il_in_status),
       .m_class        (il_class_unused),
+      .m_reach        (il_reach_unused),
       .start_wait     (il_start_wait),
       .start_grant    (start_grant[0]),
       .start_valid    (il_start_unused),
@@ -297,6 +256,7 @@ module tm_hsr_engine (
   wire                   host_start;
   wire [  `TM_HTX_W-1:0] host_side;
   wire [`TM_CLASS_W-1:0] host_in_class;
+  wire [            2:0] host_in_reach;
   wire                   host_end_valid;
   wire [ `TM_STAT_W-1:0] host_end_status;
   wire [  `TM_LEN_W-1:0] host_end_len;
@@ -326,6 +286,7 @@ module tm_hsr_engine (
       .m_eof          (host_in_eof),
       .m_status       (host_in_status),
       .m_class        (host_in_class),
+      .m_reach        (host_in_reach),
       .start_wait     (host_start_wait),
       .start_grant    (start_grant[1]),
       .start_valid    (host_start),
@@ -353,63 +314,63 @@ module tm_hsr_engine (
   wire [ 3*`TM_LEN_W-1:0] end_len;
 
   tm_parser u_parser_a (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (rx_valid[0]),
-      .s_ready   (1'b1),
-      .s_data    (rx_data[0+:`TM_DATA_W]),
-      .s_keep    (rx_keep[0+:`TM_KEEP_W]),
-      .s_sof     (rx_sof[0]),
-      .s_eof     (rx_eof[0]),
-      .s_status  (rx_status[0+:`TM_STAT_W]),
-      .hdr_valid (hdr_valid[0]),
-      .hdr       (hdr[0+:`TM_HDR_W]),
-      .ptp_valid (ptp_valid[0]),
-      .ptp_seq_id(ptp_seq_id[0+:16]),
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (rx_valid[0]),
+      .s_ready    (1'b1),
+      .s_data     (rx_data[0+:`TM_DATA_W]),
+      .s_keep     (rx_keep[0+:`TM_KEEP_W]),
+      .s_sof      (rx_sof[0]),
+      .s_eof      (rx_eof[0]),
+      .s_status   (rx_status[0+:`TM_STAT_W]),
+      .hdr_valid  (hdr_valid[0]),
+      .hdr        (hdr[0+:`TM_HDR_W]),
+      .ptp_valid  (ptp_valid[0]),
+      .ptp_seq_id (ptp_seq_id[0+:16]),
       .ptp_src_crc(ptp_src_crc[0+:16]),
-      .end_valid (end_valid[0]),
-      .end_status(end_status[0+:`TM_STAT_W]),
-      .end_len   (end_len[0+:`TM_LEN_W])
+      .end_valid  (end_valid[0]),
+      .end_status (end_status[0+:`TM_STAT_W]),
+      .end_len    (end_len[0+:`TM_LEN_W])
   );
 
   tm_parser u_parser_b (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (rx_valid[1]),
-      .s_ready   (1'b1),
-      .s_data    (rx_data[`TM_DATA_W+:`TM_DATA_W]),
-      .s_keep    (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
-      .s_sof     (rx_sof[1]),
-      .s_eof     (rx_eof[1]),
-      .s_status  (rx_status[`TM_STAT_W+:`TM_STAT_W]),
-      .hdr_valid (hdr_valid[1]),
-      .hdr       (hdr[`TM_HDR_W+:`TM_HDR_W]),
-      .ptp_valid (ptp_valid[1]),
-      .ptp_seq_id(ptp_seq_id[16+:16]),
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (rx_valid[1]),
+      .s_ready    (1'b1),
+      .s_data     (rx_data[`TM_DATA_W+:`TM_DATA_W]),
+      .s_keep     (rx_keep[`TM_KEEP_W+:`TM_KEEP_W]),
+      .s_sof      (rx_sof[1]),
+      .s_eof      (rx_eof[1]),
+      .s_status   (rx_status[`TM_STAT_W+:`TM_STAT_W]),
+      .hdr_valid  (hdr_valid[1]),
+      .hdr        (hdr[`TM_HDR_W+:`TM_HDR_W]),
+      .ptp_valid  (ptp_valid[1]),
+      .ptp_seq_id (ptp_seq_id[16+:16]),
       .ptp_src_crc(ptp_src_crc[16+:16]),
-      .end_valid (end_valid[1]),
-      .end_status(end_status[`TM_STAT_W+:`TM_STAT_W]),
-      .end_len   (end_len[`TM_LEN_W+:`TM_LEN_W])
+      .end_valid  (end_valid[1]),
+      .end_status (end_status[`TM_STAT_W+:`TM_STAT_W]),
+      .end_len    (end_len[`TM_LEN_W+:`TM_LEN_W])
   );
 
   tm_parser u_parser_il (
-      .clk       (clk),
-      .rst       (rst),
-      .s_valid   (il_in_valid),
-      .s_ready   (il_in_ready),
-      .s_data    (il_in_data),
-      .s_keep    (il_in_keep),
-      .s_sof     (il_in_sof),
-      .s_eof     (il_in_eof),
-      .s_status  (il_in_status),
-      .hdr_valid (hdr_valid[2]),
-      .hdr       (hdr[2*`TM_HDR_W+:`TM_HDR_W]),
-      .ptp_valid (ptp_valid[2]),
-      .ptp_seq_id(ptp_seq_id[32+:16]),
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (il_in_valid),
+      .s_ready    (il_in_ready),
+      .s_data     (il_in_data),
+      .s_keep     (il_in_keep),
+      .s_sof      (il_in_sof),
+      .s_eof      (il_in_eof),
+      .s_status   (il_in_status),
+      .hdr_valid  (hdr_valid[2]),
+      .hdr        (hdr[2*`TM_HDR_W+:`TM_HDR_W]),
+      .ptp_valid  (ptp_valid[2]),
+      .ptp_seq_id (ptp_seq_id[32+:16]),
       .ptp_src_crc(ptp_src_crc[32+:16]),
-      .end_valid (end_valid[2]),
-      .end_status(end_status[2*`TM_STAT_W+:`TM_STAT_W]),
-      .end_len   (end_len[2*`TM_LEN_W+:`TM_LEN_W])
+      .end_valid  (end_valid[2]),
+      .end_status (end_status[2*`TM_STAT_W+:`TM_STAT_W]),
+      .end_len    (end_len[2*`TM_LEN_W+:`TM_LEN_W])
   );
 
   // ===========================================================================
@@ -572,7 +533,23 @@ module tm_hsr_engine (
   wire [`TM_NPORT*`TM_TIME_W-1:0] eg_ts;
   wire [ `TM_NPORT*`TM_RAW_W-1:0] eg_raw;
   wire [            `TM_CELL_W:0] free_cells;
-  wire [                     1:0] loc_ready_unused;
+  wire [                     1:0] loc_valid;
+  wire [                     1:0] loc_ready;
+  wire [        2*`TM_DATA_W-1:0] loc_data;
+  wire [        2*`TM_KEEP_W-1:0] loc_keep;
+  wire [                     1:0] loc_sof;
+  wire [                     1:0] loc_eof;
+  wire [                 2*8-1:0] loc_tag;
+  wire [                     1:0] loc_ts_req;
+  wire [                     1:0] loc_edit;
+  wire [                     1:0] tc_fill_valid;
+  wire [      2*`TM_TC_IDX_W-1:0] tc_fill_idx;
+  wire [    2*`TM_TC_DELTA_W-1:0] tc_fill_delta;
+  wire [                     1:0] tc_rd_valid;
+  wire [      2*`TM_TC_IDX_W-1:0] tc_rd_idx;
+  wire [    2*`TM_TC_DELTA_W-1:0] tc_rd_delta;
+  wire [                     1:0] ev_orphan;
+  wire [                     1:0] ev_replace;
   wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
   wire [                     1:0] ring_in_ready_unused = in_ready[1:0];
 
@@ -600,6 +577,7 @@ module tm_hsr_engine (
       .s_in_ts        (rx_ts),
       .s_in_raw       (rx_raw),
       .s_host_class   (host_in_class),
+      .s_host_reach   (host_in_reach),
       .s_start_wait   ({host_start_wait, il_start_wait}),
       .s_start_grant  (start_grant),
       .dec_valid      (dec_valid),
@@ -615,12 +593,25 @@ module tm_hsr_engine (
       .seq_take       (seq_take),
       .seq_take_src   (seq_take_src),
       .seq_next       (seq_next),
-      .s_loc_valid    (2'b00),
-      .s_loc_ready    (loc_ready_unused),
-      .s_loc_data     ({2 * `TM_DATA_W{1'b0}}),
-      .s_loc_keep     ({2 * `TM_KEEP_W{1'b0}}),
-      .s_loc_sof      (2'b00),
-      .s_loc_eof      (2'b00),
+      .s_loc_valid    (loc_valid),
+      .s_loc_ready    (loc_ready),
+      .s_loc_data     (loc_data),
+      .s_loc_keep     (loc_keep),
+      .s_loc_sof      (loc_sof),
+      .s_loc_eof      (loc_eof),
+      .s_loc_tag      (loc_tag),
+      .s_loc_ts_req   (loc_ts_req),
+      .s_loc_edit     (loc_edit),
+      .cfg_tc_enable  (cfg_tc_enable),
+      .cfg_tc_age     (cfg_tc_age),
+      .tc_fill_valid  (tc_fill_valid),
+      .tc_fill_idx    (tc_fill_idx),
+      .tc_fill_delta  (tc_fill_delta),
+      .tc_rd_valid    (tc_rd_valid),
+      .tc_rd_idx      (tc_rd_idx),
+      .tc_rd_delta    (tc_rd_delta),
+      .ev_orphan      (ev_orphan),
+      .ev_replace     (ev_replace),
       .m_eg_valid     (eg_valid),
       .m_eg_ready     (eg_ready),
       .m_eg_data      (eg_data),
@@ -646,7 +637,7 @@ module tm_hsr_engine (
   wire [`TM_NPORT*`TM_STAT_W-1:0] ed_status;
   wire [`TM_NPORT*`TM_DESC_W-1:0] ed_desc;
   wire [`TM_NPORT*`TM_TIME_W-1:0] ed_ts;
-  wire [ `TM_NPORT*`TM_RAW_W-1:0] ed_raw_unused;
+  wire [ `TM_NPORT*`TM_RAW_W-1:0] ed_raw;
 
   genvar p;
   generate
@@ -675,84 +666,127 @@ module tm_hsr_engine (
           .m_status(ed_status[p*`TM_STAT_W+:`TM_STAT_W]),
           .m_desc  (ed_desc[p*`TM_DESC_W+:`TM_DESC_W]),
           .m_ts    (ed_ts[p*`TM_TIME_W+:`TM_TIME_W]),
-          .m_raw   (ed_raw_unused[p*`TM_RAW_W+:`TM_RAW_W])
+          .m_raw   (ed_raw[p*`TM_RAW_W+:`TM_RAW_W])
       );
     end
   endgenerate
 
   localparam HOST_DESC = `TM_DEST_HOST * `TM_DESC_W;
   wire [3*`TM_TIME_W-1:0] ed_ts_ring_il_unused = ed_ts[0+:3*`TM_TIME_W];
+  wire [ 2*`TM_RAW_W-1:0] ed_raw_stream_unused = ed_raw[2*`TM_RAW_W+:2*`TM_RAW_W];
 
   // ===========================================================================
-  // Ring transmit MACs
+  // Ring ports: editors, transmit MACs and peer delay
   // ===========================================================================
-  wire [  `TM_DESC_W-1:0] desc_a = ed_desc[0+:`TM_DESC_W];
-  wire [  `TM_DESC_W-1:0] desc_b = ed_desc[`TM_DESC_W+:`TM_DESC_W];
   wire [             1:0] mac_tx_ts_valid;
   wire [2*`TM_TIME_W-1:0] mac_tx_ts_time;
-  wire [ 2*`TM_RAW_W-1:0] mac_tx_ts_raw_unused;
-  wire [2*`TM_MAC_TAG_W-1:0] mac_tx_ts_tag;
+  wire [         2*9-1:0] mac_tx_ts_tag;
   wire [             1:0] mac_tx_ev_frame;
-  wire [             1:0] mac_tx_ev_underrun_unused;
+  wire [             1:0] pd_delay_valid;
+  wire [             1:0] pd_nrr_valid;
+  wire [             1:0] pd_pending;
+  wire [        2*32-1:0] pd_delay;
+  wire [        2*32-1:0] pd_nrr;
+  wire [         2*6-1:0] ev_pd;
+  wire [             1:0] ring_enable = {ring_b_enable, ring_a_enable};
+  wire [        2*32-1:0] xgmii_rxd_ring = {xgmii_b_rxd, xgmii_a_rxd};
+  wire [         2*4-1:0] xgmii_rxc_ring = {xgmii_b_rxc, xgmii_a_rxc};
+  wire [        2*32-1:0] xgmii_txd_ring;
+  wire [         2*4-1:0] xgmii_txc_ring;
 
-  tm_mac_tx u_mac_tx_a (
-      .clk           (clk),
-      .rst           (rst),
-      .cfg_enable    (ring_a_enable),
-      .cfg_tx_latency(cfg_phy_tx_lat[0+:`TM_LAT_W]),
-      .time_bus      (time_bus),
-      .raw_bus       (raw_bus),
-      .s_valid       (ed_valid[0]),
-      .s_ready       (ed_ready[0]),
-      .s_data        (ed_data[0+:`TM_DATA_W]),
-      .s_keep        (ed_keep[0+:`TM_KEEP_W]),
-      .s_sof         (ed_sof[0]),
-      .s_eof         (ed_eof[0]),
-      .s_status      (ed_status[0+:`TM_STAT_W]),
-      .s_tag         ({1'b0, desc_a[`TM_DESC_TS_REQ], desc_a[`TM_DESC_HOST_TAG]}),
-      .xgmii_txd     (xgmii_a_txd),
-      .xgmii_txc     (xgmii_a_txc),
-      .ts_valid      (mac_tx_ts_valid[0]),
-      .ts_time       (mac_tx_ts_time[0+:`TM_TIME_W]),
-      .ts_raw        (mac_tx_ts_raw_unused[0+:`TM_RAW_W]),
-      .ts_tag        (mac_tx_ts_tag[0+:`TM_MAC_TAG_W]),
-      .ev_frame      (mac_tx_ev_frame[0]),
-      .ev_underrun   (mac_tx_ev_underrun_unused[0])
-  );
+  assign xgmii_a_txd = xgmii_txd_ring[0+:32];
+  assign xgmii_b_txd = xgmii_txd_ring[32+:32];
+  assign xgmii_a_txc = xgmii_txc_ring[0+:4];
+  assign xgmii_b_txc = xgmii_txc_ring[4+:4];
 
-  tm_mac_tx u_mac_tx_b (
-      .clk           (clk),
-      .rst           (rst),
-      .cfg_enable    (ring_b_enable),
-      .cfg_tx_latency(cfg_phy_tx_lat[`TM_LAT_W+:`TM_LAT_W]),
-      .time_bus      (time_bus),
-      .raw_bus       (raw_bus),
-      .s_valid       (ed_valid[1]),
-      .s_ready       (ed_ready[1]),
-      .s_data        (ed_data[`TM_DATA_W+:`TM_DATA_W]),
-      .s_keep        (ed_keep[`TM_KEEP_W+:`TM_KEEP_W]),
-      .s_sof         (ed_sof[1]),
-      .s_eof         (ed_eof[1]),
-      .s_status      (ed_status[`TM_STAT_W+:`TM_STAT_W]),
-      .s_tag         ({1'b0, desc_b[`TM_DESC_TS_REQ], desc_b[`TM_DESC_HOST_TAG]}),
-      .xgmii_txd     (xgmii_b_txd),
-      .xgmii_txc     (xgmii_b_txc),
-      .ts_valid      (mac_tx_ts_valid[1]),
-      .ts_time       (mac_tx_ts_time[`TM_TIME_W+:`TM_TIME_W]),
-      .ts_raw        (mac_tx_ts_raw_unused[`TM_RAW_W+:`TM_RAW_W]),
-      .ts_tag        (mac_tx_ts_tag[`TM_MAC_TAG_W+:`TM_MAC_TAG_W]),
-      .ev_frame      (mac_tx_ev_frame[1]),
-      .ev_underrun   (mac_tx_ev_underrun_unused[1])
-  );
+  // each editor adds the link delay and asymmetry of the port its frames came in by
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_ring
+      localparam OTHER = 1 - p;
+      localparam [15:0] PORT_NUMBER = p + 1;
 
-  // reports of local frames stay out of the host timestamp FIFO
-  wire [1:0] host_ts_valid = {
-    mac_tx_ts_valid[1] && !mac_tx_ts_tag[`TM_MAC_TAG_W+`TM_MAC_TAG_LOCAL],
-    mac_tx_ts_valid[0] && !mac_tx_ts_tag[`TM_MAC_TAG_LOCAL]
-  };
-  wire [2*9-1:0] host_ts_tag = {
-    mac_tx_ts_tag[`TM_MAC_TAG_W+:9], mac_tx_ts_tag[0+:9]
-  };
+      tm_ring_port #(
+          .PORT_NUMBER(PORT_NUMBER)
+      ) u_port (
+          .clk                 (clk),
+          .rst                 (rst),
+          .cfg_enable          (ring_enable[p]),
+          .cfg_max_len         (cfg_max_len),
+          .cfg_rx_latency      (cfg_phy_rx_lat[p*`TM_LAT_W+:`TM_LAT_W]),
+          .cfg_tx_latency      (cfg_phy_tx_lat[p*`TM_LAT_W+:`TM_LAT_W]),
+          .time_bus            (time_bus),
+          .raw_bus             (raw_bus),
+          .cfg_pd_resp_enable  (cfg_pd_resp_enable[p]),
+          .cfg_pd_init_enable  (cfg_pd_init_enable[p]),
+          .cfg_pd_one_step     (cfg_pd_one_step[p]),
+          .cfg_pd_avg_depth    (cfg_pd_avg_depth[p*4+:4]),
+          .cfg_pd_interval     (cfg_pd_interval[p*32+:32]),
+          .cfg_pd_max_delay    (cfg_pd_max_delay[p*32+:32]),
+          .cfg_pd_min_delay    (cfg_pd_min_delay[p*32+:32]),
+          .cfg_pd_loss_limit   (cfg_pd_loss_limit[p*8+:8]),
+          .cfg_clock_id        (cfg_clock_id),
+          .cfg_ptp_domain      (cfg_ptp_domain),
+          .cfg_ptp_sdo         (cfg_ptp_sdo),
+          .cfg_ptp_log_interval(cfg_ptp_log_interval),
+          .cfg_own_mac         (cfg_own_mac),
+          .cfg_pd_restart      (pd_restart[p]),
+          .in_link_delay       (pd_delay[OTHER*32+:32]),
+          .in_asym             (cfg_asym[OTHER*`TM_LAT_W+:`TM_LAT_W]),
+          .xgmii_rxd           (xgmii_rxd_ring[p*32+:32]),
+          .xgmii_rxc           (xgmii_rxc_ring[p*4+:4]),
+          .xgmii_txd           (xgmii_txd_ring[p*32+:32]),
+          .xgmii_txc           (xgmii_txc_ring[p*4+:4]),
+          .m_rx_valid          (rx_valid[p]),
+          .m_rx_data           (rx_data[p*`TM_DATA_W+:`TM_DATA_W]),
+          .m_rx_keep           (rx_keep[p*`TM_KEEP_W+:`TM_KEEP_W]),
+          .m_rx_sof            (rx_sof[p]),
+          .m_rx_eof            (rx_eof[p]),
+          .m_rx_status         (rx_status[p*`TM_STAT_W+:`TM_STAT_W]),
+          .m_rx_ts             (rx_ts[p*`TM_TIME_W+:`TM_TIME_W]),
+          .m_rx_raw            (rx_raw[p*`TM_RAW_W+:`TM_RAW_W]),
+          .m_rx_max_len        (rx_max_len[p*`TM_LEN_W+:`TM_LEN_W]),
+          .s_eg_valid          (ed_valid[p]),
+          .s_eg_ready          (ed_ready[p]),
+          .s_eg_data           (ed_data[p*`TM_DATA_W+:`TM_DATA_W]),
+          .s_eg_keep           (ed_keep[p*`TM_KEEP_W+:`TM_KEEP_W]),
+          .s_eg_sof            (ed_sof[p]),
+          .s_eg_eof            (ed_eof[p]),
+          .s_eg_status         (ed_status[p*`TM_STAT_W+:`TM_STAT_W]),
+          .s_eg_desc           (ed_desc[p*`TM_DESC_W+:`TM_DESC_W]),
+          .s_eg_raw            (ed_raw[p*`TM_RAW_W+:`TM_RAW_W]),
+          .m_loc_valid         (loc_valid[p]),
+          .m_loc_ready         (loc_ready[p]),
+          .m_loc_data          (loc_data[p*`TM_DATA_W+:`TM_DATA_W]),
+          .m_loc_keep          (loc_keep[p*`TM_KEEP_W+:`TM_KEEP_W]),
+          .m_loc_sof           (loc_sof[p]),
+          .m_loc_eof           (loc_eof[p]),
+          .m_loc_tag           (loc_tag[p*8+:8]),
+          .m_loc_ts_req        (loc_ts_req[p]),
+          .m_loc_edit          (loc_edit[p]),
+          .tbl_fill_valid      (tc_fill_valid[p]),
+          .tbl_fill_idx        (tc_fill_idx[p*`TM_TC_IDX_W+:`TM_TC_IDX_W]),
+          .tbl_fill_delta      (tc_fill_delta[p*`TM_TC_DELTA_W+:`TM_TC_DELTA_W]),
+          .tbl_rd_valid        (tc_rd_valid[p]),
+          .tbl_rd_idx          (tc_rd_idx[p*`TM_TC_IDX_W+:`TM_TC_IDX_W]),
+          .tbl_rd_delta        (tc_rd_delta[p*`TM_TC_DELTA_W+:`TM_TC_DELTA_W]),
+          .ts_valid            (mac_tx_ts_valid[p]),
+          .ts_tag              (mac_tx_ts_tag[p*9+:9]),
+          .ts_time             (mac_tx_ts_time[p*`TM_TIME_W+:`TM_TIME_W]),
+          .pd_delay            (pd_delay[p*32+:32]),
+          .pd_nrr              (pd_nrr[p*32+:32]),
+          .pd_delay_valid      (pd_delay_valid[p]),
+          .pd_nrr_valid        (pd_nrr_valid[p]),
+          .pd_pending          (pd_pending[p]),
+          .ev_rx_frame         (mac_rx_ev_frame[p]),
+          .ev_rx_fcs           (mac_rx_ev_fcs[p]),
+          .ev_rx_runt          (mac_rx_ev_runt[p]),
+          .ev_rx_oversize      (mac_rx_ev_oversize[p]),
+          .ev_rx_preamble      (mac_rx_ev_preamble[p]),
+          .ev_tx_frame         (mac_tx_ev_frame[p]),
+          .ev_pd               (ev_pd[p*6+:6])
+      );
+    end
+  endgenerate
 
   // ===========================================================================
   // Stream egress adapters
@@ -875,24 +909,6 @@ module tm_hsr_engine (
     host_ev_tx
   };
 
-  // transparent-clock and peer-delay connections until those units are placed
-  wire [63:0] cfg_clock_id_unused;
-  wire [7:0] cfg_ptp_domain_unused;
-  wire [3:0] cfg_ptp_sdo_unused;
-  wire [7:0] cfg_ptp_log_interval_unused;
-  wire cfg_tc_enable_unused;
-  wire [15:0] cfg_tc_age_unused;
-  wire [63:0] cfg_asym_unused;
-  wire [1:0] cfg_pd_resp_enable_unused;
-  wire [1:0] cfg_pd_init_enable_unused;
-  wire [1:0] cfg_pd_one_step_unused;
-  wire [7:0] cfg_pd_avg_depth_unused;
-  wire [63:0] cfg_pd_interval_unused;
-  wire [63:0] cfg_pd_max_delay_unused;
-  wire [63:0] cfg_pd_min_delay_unused;
-  wire [15:0] cfg_pd_loss_limit_unused;
-  wire [1:0] pd_restart_unused;
-
   tm_host_regs u_regs (
       .clk                 (clk),
       .rst                 (rst),
@@ -943,40 +959,40 @@ module tm_hsr_engine (
       .cfg_clock_state     (cfg_clock_state),
       .cfg_pps_enable      (cfg_pps_enable),
       .cfg_pps_width       (cfg_pps_width),
-      .cfg_clock_id        (cfg_clock_id_unused),
-      .cfg_ptp_domain      (cfg_ptp_domain_unused),
-      .cfg_ptp_sdo         (cfg_ptp_sdo_unused),
-      .cfg_ptp_log_interval(cfg_ptp_log_interval_unused),
+      .cfg_clock_id        (cfg_clock_id),
+      .cfg_ptp_domain      (cfg_ptp_domain),
+      .cfg_ptp_sdo         (cfg_ptp_sdo),
+      .cfg_ptp_log_interval(cfg_ptp_log_interval),
       .cap_count           (cap_count),
       .cap_head            (cap_head),
       .cap_pop             (cap_pop),
       .ev_cap_overflow     (ev_cap_overflow),
-      .cfg_tc_enable       (cfg_tc_enable_unused),
-      .cfg_tc_age          (cfg_tc_age_unused),
-      .cfg_asym            (cfg_asym_unused),
-      .cfg_pd_resp_enable  (cfg_pd_resp_enable_unused),
-      .cfg_pd_init_enable  (cfg_pd_init_enable_unused),
-      .cfg_pd_one_step     (cfg_pd_one_step_unused),
-      .cfg_pd_avg_depth    (cfg_pd_avg_depth_unused),
-      .cfg_pd_interval     (cfg_pd_interval_unused),
-      .cfg_pd_max_delay    (cfg_pd_max_delay_unused),
-      .cfg_pd_min_delay    (cfg_pd_min_delay_unused),
-      .cfg_pd_loss_limit   (cfg_pd_loss_limit_unused),
-      .pd_restart          (pd_restart_unused),
-      .pd_delay            (64'd0),
-      .pd_nrr              (64'd0),
-      .pd_delay_valid      (2'b00),
-      .pd_nrr_valid        (2'b00),
-      .pd_pending          (2'b00),
-      .ts_valid            (host_ts_valid),
-      .ts_tag              (host_ts_tag),
+      .cfg_tc_enable       (cfg_tc_enable),
+      .cfg_tc_age          (cfg_tc_age),
+      .cfg_asym            (cfg_asym),
+      .cfg_pd_resp_enable  (cfg_pd_resp_enable),
+      .cfg_pd_init_enable  (cfg_pd_init_enable),
+      .cfg_pd_one_step     (cfg_pd_one_step),
+      .cfg_pd_avg_depth    (cfg_pd_avg_depth),
+      .cfg_pd_interval     (cfg_pd_interval),
+      .cfg_pd_max_delay    (cfg_pd_max_delay),
+      .cfg_pd_min_delay    (cfg_pd_min_delay),
+      .cfg_pd_loss_limit   (cfg_pd_loss_limit),
+      .pd_restart          (pd_restart),
+      .pd_delay            (pd_delay),
+      .pd_nrr              (pd_nrr),
+      .pd_delay_valid      (pd_delay_valid),
+      .pd_nrr_valid        (pd_nrr_valid),
+      .pd_pending          (pd_pending),
+      .ts_valid            (mac_tx_ts_valid),
+      .ts_tag              (mac_tx_ts_tag),
       .ts_time             (mac_tx_ts_time),
       .ev_port             ({events_host, events_il, events_b, events_a}),
       .ev_tail_drop        (ev_tail_drop),
       .ev_evict            (ev_evict),
-      .ev_orphan           (2'b00),
-      .ev_replace          (2'b00),
-      .ev_pd               (12'd0)
+      .ev_orphan           (ev_orphan),
+      .ev_replace          (ev_replace),
+      .ev_pd               (ev_pd)
   );
 
 endmodule
