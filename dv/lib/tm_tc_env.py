@@ -30,10 +30,15 @@ class PinFrame:
         self.closed = False
         self.error = False
         self.used = False
+        self.end = None
 
     @property
     def sfd(self):
         return (self.cycle, self.lane)
+
+    @property
+    def start(self):
+        return (4 * self.cycle + self.lane - 7) // 4
 
     @property
     def data(self):
@@ -80,6 +85,7 @@ class XgmiiWatch:
                     self.state = "idle"
             elif self.state == "data":
                 if control:
+                    self.current.end = cycle
                     self.current.closed = byte == 0xFD
                     self.current.error = byte != 0xFD
                     self.state = "idle"
@@ -130,7 +136,8 @@ class TcEnv(TopEnv):
                 for p, n in ((nm.PORT_A, "a"), (nm.PORT_B, "b")) for d in ("rx", "tx")]
         while True:
             await RisingEdge(dut.clk)
-            cycle = self.now()
+            # values read at the edge are those of the cycle before it, as the bus monitors count
+            cycle = self.now() - 1
             for watch, data, ctrl in pins:
                 try:
                     d = int(data.value)

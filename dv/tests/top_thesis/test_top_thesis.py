@@ -56,6 +56,9 @@ class Phase:
         self.two_step = two_step
         self.sv = []
         self.ptp_pairs = 0
+        self.ptp_slots = set()
+        self.ring = []
+        self.gaps = {}
 
 
 async def run_phase(env, phase, counters):
@@ -68,6 +71,7 @@ async def run_phase(env, phase, counters):
         pairs = int(round(PHASE_SECONDS * phase.load))
         for n in range(pairs):
             ptp_slots.add(int((n + 0.5) * slots / pairs))
+    phase.ptp_slots = ptp_slots
     for slot in range(slots):
         ident = counters["ident"]
         counters["ident"] += 1
@@ -97,21 +101,38 @@ async def run_phase(env, phase, counters):
     await env.cycles(300)
 
 
+def gap_before(frames, frame):
+    """Idle cycles between the end of the frame before this one and its Start."""
+    index = frames.index(frame)
+    if index == 0 or frames[index - 1].end is None:
+        return None
+    return frame.start - frames[index - 1].end
+
+
 def measure(env, phase):
     """Start in to Start out on ring B and to the first beat on m_il, in cycles, per SV frame."""
     env.collect()
-    ring_out = {tf.ident_of(f.data): f for f in env.rings[B].received}
+    ring_in = {tf.ident_of(f.data): f for f in env.watch[(A, "rx")].frames if f.closed}
+    ring_out = {tf.ident_of(f.data): f for f in env.watch[(B, "tx")].frames if f.closed}
     il_out = {tf.ident_of(f.data): f for f in env.il.received}
     ring_latency = []
     il_latency = []
     missing = 0
-    for ident, record in phase.sv:
+    for slot, (ident, record) in enumerate(phase.sv):
+        source = ring_in.get(ident)
+        if source is None:
+            missing += 2
+            continue
         if ident in ring_out:
-            ring_latency.append(ring_out[ident].start - record.start)
+            out = ring_out[ident]
+            ring_latency.append(out.start - source.start)
+            phase.ring.append((slot, ring_latency[-1]))
+            phase.gaps[slot] = (gap_before(env.watch[(A, "rx")].frames, source),
+                                gap_before(env.watch[(B, "tx")].frames, out))
         else:
             missing += 1
         if ident in il_out:
-            il_latency.append(il_out[ident].start - record.start)
+            il_latency.append(il_out[ident].start - source.start)
         else:
             missing += 1
     return ring_latency, il_latency, missing
@@ -128,10 +149,12 @@ async def test_sv_latency_independent_of_ptp(dut):
     await env.enable_tc()
     counters = {"ident": 600000, "sv_seq": 0, "ptp_seq": 0, "hsr_seq": 0}
     rows = []
+    phases = []
     problems = []
     for two_step in (False, True):
         for load in LOADS:
             phase = Phase(load, two_step)
+            phases.append(phase)
             await run_phase(env, phase, counters)
             ring_latency, il_latency, missing = measure(env, phase)
             if missing or not ring_latency or not il_latency:
@@ -147,6 +170,13 @@ async def test_sv_latency_independent_of_ptp(dut):
     for two_step, load, pairs, rmin, rmax, imin, imax, count in rows:
         lines.append("  %-8s  %5d  %5d  %10d  %4d  %11d  %4d  %6d"
                      % ("two-step" if two_step else "one-step", load, pairs, rmin, rmax, imin, imax, count))
+    for phase in phases:
+        low = min((latency for _, latency in phase.ring), default=0)
+        odd = [(slot, latency, phase.gaps.get(slot)) for slot, latency in phase.ring if latency != low]
+        if odd:
+            lines.append("  %s at %d PTP/s: A to B above %d cycles for (slot, latency, (gap in, gap out)) %s; PTP messages follow slots %s"
+                         % ("two-step" if phase.two_step else "one-step", phase.load, low, odd[:12],
+                            sorted(phase.ptp_slots)))
     results(env, lines)
 
     for two_step in (False, True):
