@@ -121,7 +121,7 @@ class TcEnv(TopEnv):
         self.tc_records = []
         self.pd_delay = [0, 0]
         self.addend = tc.ADDEND_RESET
-        self.margin_ok = False
+        self.own_pdelay = False
 
     async def start(self, configure=True):
         for port, name in ((nm.PORT_A, "a"), (nm.PORT_B, "b")):
@@ -205,7 +205,19 @@ class TcEnv(TopEnv):
         pairs = self._pairs()
         self._normalize(pairs)
         expected, observed = super().run_model()
+        if self.own_pdelay:
+            expected += self._own_pdelay(observed)
         return self._apply_tc(expected, pairs), observed
+
+    def _own_pdelay(self, observed):
+        """The block's own peer-delay frames, which the node model does not send, taken as they came."""
+        out = []
+        for egress in (nm.PORT_A, nm.PORT_B):
+            for number, frame in enumerate(observed[egress]):
+                if frame.data[:6] == tp.PDELAY_GROUP and not frame.bad:
+                    out.append(nm.Expected(egress=egress, data=frame.data, ingress=egress, klass=6,
+                                           order=number, ident=("own_pdelay", egress, number)))
+        return out
 
     def _apply_tc(self, expected, pairs):
         history = tc.RegisterHistory(self.writes, self.resets)

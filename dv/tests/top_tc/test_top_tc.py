@@ -10,6 +10,7 @@ import tc_model as tc
 import tm_ptp as tp
 import tm_topframes as tf
 from tm_fabric import host_sideband
+from tm_ptp_peer import PdelayPeer
 from tm_tc_env import TcEnv
 from tm_traffic import GROUP, source_mac
 
@@ -438,3 +439,75 @@ async def test_reset_in_mid_traffic(dut):
         problems.append(str(error))
     assert not problems, "; ".join(problems)
     assert env.tc_result.orphans == [0, 1]
+
+
+# -----------------------------------------------------------------------------
+# Measured link delay
+# -----------------------------------------------------------------------------
+CLOCK_ID_HI = 0x0250
+CLOCK_ID_LO = 0x0254
+PD_CTRL = (0x0500, 0x0540)
+PD_INTERVAL = (0x0504, 0x0544)
+PD_STATUS = (0x0514, 0x0554)
+CABLE_NS = {A: (500.0, 500.0), B: (10.0, 10.0)}
+
+
+@cocotb.test()
+async def test_cables_of_different_length(dut):
+    """Cables of 100 m on A and 2 m on B measured by the peer-delay engine enter the corrections."""
+    env = await start(dut, 414)
+    env.own_pdelay = True
+    peers = {}
+    for port in (A, B):
+        peers[port] = PdelayPeer(env, port, 0x0011_22FF_FE00_0100 + port, bytes.fromhex("02DD000001%02X" % port),
+                                 cable_ns=CABLE_NS[port]).start()
+    await env.write(CLOCK_ID_HI, 0x02AA00FF)
+    await env.write(CLOCK_ID_LO, 0xFE000001)
+    for port in (A, B):
+        await env.write(PD_INTERVAL[port], 3000)
+        await env.write(PD_CTRL[port], 1 << 1)
+
+    # filters settle
+    valid = {A: False, B: False}
+    for _ in range(40):
+        await env.cycles(1000)
+        for port in (A, B):
+            valid[port] = bool(await env.read(PD_STATUS[port]) & 1)
+        if all(valid.values()):
+            break
+    await env.cycles(7000)
+    for port in (A, B):
+        await env.write(PD_CTRL[port], 0)
+    await env.cycles(4000)
+    for port in (A, B):
+        peers[port].stop()
+    delay = {p: tc.signed32(await env.read(tc.PD_DELAY[p])) for p in (A, B)}
+    env.pd_delay = [delay[A], delay[B]]
+    env.log.info("PD_DELAY A %.3f ns, B %.3f ns; partner cables %.1f and %.1f ns", delay[A] / NS, delay[B] / NS,
+                 peers[A].mean_cable_ns(), peers[B].mean_cable_ns())
+
+    masters = {A: Master(env, A, 19), B: Master(env, B, 19)}
+    for vlan in (None, VLAN_PTP):
+        for port in (A, B):
+            masters[port].sync(False, vlan=vlan)
+            await settle(env, 100)
+            masters[port].sync(True, vlan=vlan)
+            await settle(env, 60)
+            masters[port].follow_up(vlan=vlan)
+            await settle(env, 100)
+    after = {p: tc.signed32(await env.read(tc.PD_DELAY[p])) for p in (A, B)}
+
+    problems = []
+    if not all(valid.values()):
+        problems.append("PD_STATUS delay valid never rose: %s" % valid)
+    if after != delay:
+        problems.append("PD_DELAY moved while the initiators were off: %s then %s" % (delay, after))
+    if abs(delay[A] - delay[B]) < 400 * NS:
+        problems.append("PD_DELAY of A and B differ by %.1f ns, the cables by %.1f ns"
+                        % ((delay[A] - delay[B]) / NS, peers[A].mean_cable_ns() - peers[B].mean_cable_ns()))
+    try:
+        await env.check_tc("tc_cables")
+    except AssertionError as error:
+        problems.append(str(error))
+    assert not problems, "; ".join(problems)
+    assert len(edits(env)) == 8
