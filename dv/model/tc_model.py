@@ -204,7 +204,10 @@ class TcModel:
             raise TcMargin("TC_AGE written within the commit window %d..%d" % window)
         return age
 
-    def _clear_between(self, table, last, window):
+    def _clear_between(self, table, last, window, result):
+        if any(last < r <= window[0] for r in self.history.resets):
+            result.orphans[table.egress] = 0
+            result.replaced[table.egress] = 0
         if self.history.clears(last, window[1]):
             if any(c > window[0] for c in self.history.clears(last, window[1])):
                 raise TcMargin("residence table cleared within the commit window %d..%d" % window)
@@ -217,7 +220,7 @@ class TcModel:
             table = self.tables[egress]
             last = -1
             for frame in [f for f in frames if f.egress == egress]:
-                self._clear_between(table, last, frame.commit)
+                self._clear_between(table, last, frame.commit, result)
                 last = frame.commit[0]
                 result.outcomes.append(self._one(table, frame, result))
         return result

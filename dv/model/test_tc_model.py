@@ -105,9 +105,12 @@ def test_write_inside_window_is_margin():
         run([sync(KEY, 100)], [(120, tc.TC_CTRL, 1)])
 
 
-def test_reset_frees_entries():
-    result = run([sync(KEY, 100), follow(KEY, 400)], [ENABLE, (300, tc.TC_CTRL, 1)], resets=[250])
-    assert result.outcomes[1].action == "drop"
+def test_reset_frees_entries_and_counters():
+    other = (0, 9, KEY[2])
+    frames = [follow(other, 50), sync(KEY, 100), follow(KEY, 400)]
+    result = run(frames, [ENABLE, (300, tc.TC_CTRL, 1)], resets=[250])
+    assert [o.action for o in result.outcomes] == ["drop", "keep", "drop"]
+    assert result.orphans == [0, 1]
 
 
 @pytest.mark.parametrize("start, delta, out", [

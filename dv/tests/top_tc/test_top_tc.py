@@ -249,6 +249,8 @@ async def test_bad_sync_then_follow_up(dut):
     master.follow_up()
     await settle(env)
     await env.check_tc("tc_bad_sync")
+    stomped = [r for r in env.tc_records if not r["good"]]
+    assert len(stomped) == 1, "the corrupted Sync did not leave B cut through and stomped"
     assert env.tc_result.orphans == [0, 1]
     status = await env.read("IRQ_STATUS")
     assert status >> tc.IRQ_ORPHAN & 1, "IRQ_STATUS bit 9 not set by the orphan"
