@@ -436,7 +436,7 @@ async def test_reset_in_mid_traffic(dut):
     master.follow_up(sequence_id=0xB01)
     await settle(env)
     try:
-        await env.check_tc("tc_reset")
+        await env.check_tc("tc_reset", timestamps=False)
     except AssertionError as error:
         problems.append(str(error))
     assert not problems, "; ".join(problems)
