@@ -104,12 +104,6 @@ def masked(data):
     return view.with_correction(0)
 
 
-class TcCheck:
-
-    def __init__(self, text):
-        self.text = text
-
-
 class TcEnv(TopEnv):
     """Top-level bench with the XGMII pins watched and forwarded PTP frames checked against the model."""
 
@@ -124,9 +118,9 @@ class TcEnv(TopEnv):
         self.own_pdelay = False
 
     async def start(self, configure=True):
-        for port, name in ((nm.PORT_A, "a"), (nm.PORT_B, "b")):
-            self.watch[(port, "rx")] = XgmiiWatch(port, "rx")
-            self.watch[(port, "tx")] = XgmiiWatch(port, "tx")
+        for port in (nm.PORT_A, nm.PORT_B):
+            for direction in ("rx", "tx"):
+                self.watch[(port, direction)] = XgmiiWatch(port, direction)
         cocotb.start_soon(self._watch_pins())
         await super().start(configure)
 
@@ -149,9 +143,6 @@ class TcEnv(TopEnv):
                 watch.take(cycle, d, c)
 
     # registers of the release ------------------------------------------------------
-    async def tc_write(self, offset, value):
-        await self.write(offset, value)
-
     async def enable_tc(self, age=None):
         if age is not None:
             await self.write(tc.TC_AGE, age)

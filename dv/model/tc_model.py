@@ -11,7 +11,6 @@ TC_AGE = 0x0404
 TC_AGE_RESET = 0x400
 TC_AGE_UNIT = 1024
 TABLE_ENTRIES = 8
-EDIT_DELAY = 8
 
 PHY_RX_LAT = (0x0180, 0x0190)
 PHY_TX_LAT = (0x0184, 0x0194)
@@ -153,6 +152,7 @@ class Entry:
     good: object
     sync: TcFrame = None
     order: int = 0
+    uncertain: bool = False
 
 
 @dataclass
@@ -229,8 +229,6 @@ class TcModel:
         enabled = self.history.enabled_at(frame.commit)
         age = self._age(frame.commit)
         table.expire(frame.commit, age)
-        for entry in table.entries:
-            entry.uncertain = getattr(entry, "uncertain", False)
 
         if frame.message_type == SYNC and not frame.two_step:
             if not enabled:
@@ -252,7 +250,6 @@ class TcModel:
                 result.replaced[table.egress] += 1
             table.made += 1
             entry = Entry(frame.key, frame.commit, frame.delta, frame.sent_good, frame, table.made)
-            entry.uncertain = False
             table.entries.append(entry)
             return TcOutcome(frame, "keep", frame.correction, entry)
 

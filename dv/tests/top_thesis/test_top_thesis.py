@@ -10,7 +10,7 @@ import tc_model as tc
 import tm_ptp as tp
 import tm_topframes as tf
 from tm_env import build_dir
-from tm_tc_env import TcEnv
+from tm_tc_env import TcEnv, masked
 
 A = nm.PORT_A
 B = nm.PORT_B
@@ -59,6 +59,7 @@ class Phase:
         self.ptp_slots = set()
         self.ring = []
         self.gaps = {}
+        self.ptp = {}
 
 
 async def run_phase(env, phase, counters):
@@ -135,6 +136,15 @@ def measure(env, phase):
             il_latency.append(il_out[ident].start - source.start)
         else:
             missing += 1
+    seen = env.__dict__.setdefault("ptp_seen", set())
+    outputs = {masked(f.data): f for f in env.watch[(B, "tx")].frames if f.closed}
+    for frame in env.watch[(A, "rx")].frames:
+        view = tp.PtpView(frame.data)
+        if frame.closed and view.is_ptp and id(frame) not in seen:
+            seen.add(id(frame))
+            out = outputs.get(masked(frame.data))
+            if out is not None:
+                phase.ptp.setdefault(view.message_type, []).append(out.start - frame.start)
     return ring_latency, il_latency, missing
 
 
@@ -170,6 +180,11 @@ async def test_sv_latency_independent_of_ptp(dut):
     for two_step, load, pairs, rmin, rmax, imin, imax, count in rows:
         lines.append("  %-8s  %5d  %5d  %10d  %4d  %11d  %4d  %6d"
                      % ("two-step" if two_step else "one-step", load, pairs, rmin, rmax, imin, imax, count))
+    for phase in phases:
+        for kind, values in sorted(phase.ptp.items()):
+            lines.append("  %s at %d PTP/s: %s A to B %d..%d cycles"
+                         % ("two-step" if phase.two_step else "one-step", phase.load, tp.MESSAGE_NAMES[kind],
+                            min(values), max(values)))
     for phase in phases:
         low = min((latency for _, latency in phase.ring), default=0)
         odd = [(slot, latency, phase.gaps.get(slot)) for slot, latency in phase.ring if latency != low]
