@@ -6,7 +6,6 @@ import os
 import cocotb
 
 import node_model as nm
-import tc_model as tc
 import tm_ptp as tp
 import tm_topframes as tf
 from tm_env import build_dir
@@ -176,7 +175,7 @@ async def test_sv_latency_independent_of_ptp(dut):
     lines = ["Sampled-values latency under PTP load (1 s scaled to %d cycles, %.1f s a phase, %d SV frames "
              "of %d bytes a second on VLAN 92 priority 4, PTP on VLAN 1588 priority 4)"
              % (SECOND_CYCLES, PHASE_SECONDS, SV_RATE, SV_SIZE),
-             "  mode      PTP/s  pairs  A to B min  max   A to IL min  max   frames"]
+             "  mode      PTP/s  sent   A to B min  max   A to IL min  max   frames"]
     for two_step, load, pairs, rmin, rmax, imin, imax, count in rows:
         lines.append("  %-8s  %5d  %5d  %10d  %4d  %11d  %4d  %6d"
                      % ("two-step" if two_step else "one-step", load, pairs, rmin, rmax, imin, imax, count))
