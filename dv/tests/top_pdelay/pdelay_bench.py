@@ -1,6 +1,7 @@
 # =============================================================================
 # pdelay_bench.py : peer-delay partners, register reads and model replay
 # =============================================================================
+import hsr_frames as hf
 import node_model as nm
 import pdelay_model as pm
 from pdelay_model import UNIT, Event, FreeClock
@@ -13,13 +14,18 @@ CLOCK_ID = 0x02AA00FFFE000001
 PEER_CLOCK_ID = (0x0011_22FF_FE33_4400, 0x0011_22FF_FE33_4401)
 PEER_MAC = (bytes.fromhex("02CC00000A01"), bytes.fromhex("02CC00000B01"))
 PTP_CFG_VALUE = 0x00FD_0105
-NS = UNIT
 DELAY_TOLERANCE_NS = 3.2
 IRQ_FAULTS = 1 << 7 | 1 << 8
 
 
 def ns_fixed(value_ns):
+    """Latency and asymmetry registers, ns in 16.16."""
     return round(value_ns * UNIT) & pm.MASK32
+
+
+def delay_fixed(value_ns):
+    """Delay registers and bounds, in units of 2^-8 ns."""
+    return round(value_ns * pm.BOUND_SCALE) & pm.MASK32
 
 
 class PdelayBench:
@@ -52,8 +58,8 @@ class PdelayBench:
         if loss_limit is not None:
             await env.write(pm.register(pm.PD_LOSS_LIMIT, port), loss_limit)
         if bounds is not None:
-            await env.write(pm.register(pm.PD_MIN_DELAY, port), ns_fixed(bounds[0]))
-            await env.write(pm.register(pm.PD_MAX_DELAY, port), ns_fixed(bounds[1]))
+            await env.write(pm.register(pm.PD_MIN_DELAY, port), delay_fixed(bounds[0]))
+            await env.write(pm.register(pm.PD_MAX_DELAY, port), delay_fixed(bounds[1]))
         ctrl = (pm.CTRL_RESPONDER if responder else 0) | (pm.CTRL_INITIATOR if initiator else 0)
         ctrl |= (pm.CTRL_ONE_STEP if one_step else 0) | depth << 8
         await env.write(pm.register(pm.PD_CTRL, port), ctrl)
@@ -84,6 +90,13 @@ class PdelayBench:
             seen[port]["irq"] = bool(irq >> pm.IRQ_FAULT_BIT[port] & 1)
         self.reads.append((cycle, tag, seen))
         return seen
+
+    async def read_status(self, tag, port):
+        """PD_STATUS alone, for a read inside an exchange where counters may be moving."""
+        cycle = self.env.now()
+        value = await self.env.read(pm.register(pm.PD_STATUS, port))
+        self.reads.append((cycle, tag, {port: {"PD_STATUS": value}}))
+        return value
 
     # model replay ---------------------------------------------------------------------
     def latency_at(self, port, offset, cycle):
@@ -150,18 +163,42 @@ class PdelayBench:
                 wanted = models[port].snapshots[tag]
                 got = seen[port]
                 for name in ("PD_STATUS", "PD_DELAY", "PD_NRR", "irq"):
-                    if got[name] != wanted[name]:
+                    if name in got and got[name] != wanted[name]:
                         errors.append("ring %s %s at %s (cycle %d): read %s, model %s"
                                       % ("AB"[port], name, tag, cycle, fmt(got[name]), fmt(wanted[name])))
+                        if name == "irq":
+                            errors.append("ring %s faults in the model: %s" % ("AB"[port], models[port].faults[-4:]))
                 for index, name in enumerate(pm.COUNTER_NAMES):
-                    if got["counters"][index] != wanted["counters"][index]:
+                    if "counters" in got and got["counters"][index] != wanted["counters"][index]:
                         errors.append("ring %s %s at %s: read %d, model %d"
                                       % ("AB"[port], name, tag, got["counters"][index], wanted["counters"][index]))
+            errors += self.delivery_errors(port)
         for peer in self.peers.values():
             errors += ["partner %s: %s" % ("AB"[peer.port], text) for text in peer.errors]
         for text in errors[:40]:
             self.env.log.error(text)
         return errors
+
+    def delivery_errors(self, port):
+        """Every good peer-delay frame of the partner reaches the host, and never the interlink."""
+        env = self.env
+        host = self.host_times(port)
+        windows = list(zip(env.resets, env.inits))
+        errors = []
+        for record in env.rings[port].sent:
+            if not record.sent or not nm.fcs_ok(record.wire) or pm.parse_pdelay(record.wire[:-4]) is None:
+                continue
+            if any(begin - 8 <= record.start <= end + 8 for begin, end in windows):
+                continue
+            if not host.get(bytes(record.wire[:-4])):
+                errors.append("ring %s: peer-delay frame ending at cycle %d not delivered to the host"
+                              % ("AB"[port], record.end))
+            else:
+                host[bytes(record.wire[:-4])].pop(0)
+        env.il.collect()
+        errors += ["peer-delay frame on the interlink at cycle %d" % frame.start for frame in env.il.received
+                   if bytes(frame.data[:6]) == pm.PDELAY_MAC]
+        return errors[:8]
 
     def requests(self, port):
         """Start cycles of the block's Pdelay_Req frames on a port."""
@@ -180,4 +217,65 @@ def fmt(value):
 
 
 def delay_ns(register_value):
-    return pm.signed(register_value, 32) / UNIT
+    return pm.signed(register_value, 32) / pm.BOUND_SCALE
+
+
+# -----------------------------------------------------------------------------
+# Dissector fields
+# -----------------------------------------------------------------------------
+PDELAY_FIELDS = [
+    "ptp.v2.majorsdoid", "ptp.v2.messagetype", "ptp.v2.minorversionptp", "ptp.v2.versionptp",
+    "ptp.v2.messagelength", "ptp.v2.domainnumber", "ptp.v2.minorsdoid", "ptp.v2.flags",
+    "ptp.v2.correction.ns", "ptp.v2.correction.subns", "ptp.v2.clockidentity", "ptp.v2.sourceportid",
+    "ptp.v2.sequenceid", "ptp.v2.controlfield", "ptp.v2.logmessageperiod",
+    "ptp.v2.pdrq.origintimestamp.seconds", "ptp.v2.pdrq.origintimestamp.nanoseconds",
+    "ptp.v2.pdrs.requestreceipttimestamp.seconds", "ptp.v2.pdrs.requestreceipttimestamp.nanoseconds",
+    "ptp.v2.pdrs.requestingportidentity", "ptp.v2.pdrs.requestingsourceportid",
+    "ptp.v2.pdfu.responseorigintimestamp.seconds", "ptp.v2.pdfu.responseorigintimestamp.nanoseconds",
+    "ptp.v2.pdfu.requestingportidentity", "ptp.v2.pdfu.requestingsourceportid",
+    "eth.dst", "eth.src", "eth.type",
+]
+
+
+def decoded_mismatches(data, row, message, own_mac):
+    def number(name):
+        return hf.tshark_int(row.get(name))
+
+    expect = {
+        "ptp.v2.majorsdoid": message.sdo, "ptp.v2.messagetype": message.message_type,
+        "ptp.v2.minorversionptp": 0, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 54,
+        "ptp.v2.domainnumber": message.domain, "ptp.v2.minorsdoid": 0, "ptp.v2.flags": message.flags,
+        "ptp.v2.correction.ns": message.correction >> 16, "ptp.v2.clockidentity": message.source.clock,
+        "ptp.v2.sourceportid": message.source.port, "ptp.v2.sequenceid": message.sequence_id,
+        "ptp.v2.controlfield": 5, "ptp.v2.logmessageperiod": pm.signed(message.log_interval, 8),
+        "eth.type": pm.ETYPE_PTP,
+    }
+    prefix = {pm.PDELAY_REQ: "ptp.v2.pdrq.origintimestamp", pm.PDELAY_RESP: "ptp.v2.pdrs.requestreceipttimestamp",
+              pm.PDELAY_RESP_FU: "ptp.v2.pdfu.responseorigintimestamp"}[message.message_type]
+    if message.message_type == pm.PDELAY_REQ and message.sdo == 1:
+        # the dissector reads an 802.1AS Pdelay_Req body as reserved, so its bytes are checked here
+        expect[prefix + ".seconds"] = None
+        expect[prefix + ".nanoseconds"] = None
+        body = bytes(data[14 + 34:14 + 54])
+        if body != bytes(20):
+            out_of_band = ["type 0x2 seq %d: reserved body %s" % (message.sequence_id, body.hex())]
+        else:
+            out_of_band = []
+    else:
+        expect[prefix + ".seconds"] = message.timestamp.seconds
+        expect[prefix + ".nanoseconds"] = message.timestamp.nanoseconds
+        out_of_band = []
+    if message.message_type != pm.PDELAY_REQ:
+        tag = "pdrs" if message.message_type == pm.PDELAY_RESP else "pdfu"
+        expect["ptp.v2.%s.requestingportidentity" % tag] = message.requesting.clock
+        expect["ptp.v2.%s.requestingsourceportid" % tag] = message.requesting.port
+    out = out_of_band
+    for name, value in expect.items():
+        got = number(name)
+        if got != value:
+            out.append("type 0x%X seq %d: %s decoded %r, expected %r" % (message.message_type, message.sequence_id,
+                                                                        name, row.get(name), value))
+    addresses = (hf.mac_int(row.get("eth.dst") or "0"), hf.mac_int(row.get("eth.src") or "0"))
+    if addresses != (nm.mac_int(pm.PDELAY_MAC), nm.mac_int(own_mac)):
+        out.append("addresses decoded %s from %s" % (row.get("eth.dst"), row.get("eth.src")))
+    return out

@@ -11,7 +11,8 @@ import node_model as nm
 import pdelay_model as pm
 import tm_ptp
 import tm_topframes as tf
-from pdelay_bench import DELAY_TOLERANCE_NS, PdelayBench, delay_ns, ns_fixed
+from pdelay_bench import (ADDEND_FRAC, ADDEND_NS, DELAY_TOLERANCE_NS, PDELAY_FIELDS, PdelayBench,
+                          decoded_mismatches, delay_ns, ns_fixed)
 from tm_env import TopEnv, build_dir
 from tm_ptp_peer import PeerClock
 from tm_traffic import GROUP, source_mac
@@ -20,11 +21,18 @@ A = nm.PORT_A
 B = nm.PORT_B
 INTERVAL = 2000
 LATENCY_LIMIT = 48 + 386
+NRR_TOLERANCE = 4295  # 1 ppm
 
 # cables as (partner to block, block to partner) in ns, asymmetries of opposite sign
 CABLE = {A: (182.5, 141.3), B: (468.2, 531.7)}
 ASYM_NS = {A: (182.5 - 141.3) / 2, B: (468.2 - 531.7) / 2}
 PEER_CLOCK = {A: (1_000_123_456_789, 38_000), B: (5_000_000_000_017, -41_000)}
+
+
+def expected_nrr(rate_ppb):
+    """Partner's rate over the block's free-running rate, less one, in 2^-32."""
+    ours = ((ADDEND_NS << 16) + (ADDEND_FRAC >> 16)) / (3.2 * pm.UNIT)
+    return round(((1 + rate_ppb * 1e-9) / ours - 1) * pm.ONE)
 
 
 def peer_clock(port):
@@ -93,6 +101,16 @@ def assert_peer_measured(peer, cable_ns, minimum=3):
                                                                           cable_ns)
 
 
+async def fill_egress(env, due, ident):
+    """Class 0 interlink frames that keep both ring egresses busy from before cycle due onwards.
+
+    Interlink frames are stored whole before they leave, so they are offered early enough for
+    the first to be on the wire when the partner's request ends."""
+    await wait_until(env, due - 500)
+    for n in range(4):
+        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000E0"), 1514, ident + n))
+
+
 async def program_asymmetry(env):
     for port in (A, B):
         await env.write(pm.latency_register(pm.ASYM, port), ns_fixed(ASYM_NS[port]))
@@ -126,6 +144,12 @@ async def test_delay_and_ratio(dut, case):
         assert seen[port]["PD_STATUS"] & pm.STATUS_DELAY_VALID, "ring %s delay not valid" % "AB"[port]
         assert_delay_near(seen[port]["PD_DELAY"], mean, "ring %s PD_DELAY" % "AB"[port])
         assert_peer_measured(peers[port], mean)
+        if (two_step_a, two_step_b)[port]:
+            assert seen[port]["PD_STATUS"] & pm.STATUS_RATIO_VALID, "ring %s ratio not valid" % "AB"[port]
+            nrr = pm.signed(seen[port]["PD_NRR"], 32)
+            wanted = expected_nrr(PEER_CLOCK[port][1])
+            assert abs(nrr - wanted) <= NRR_TOLERANCE, \
+                "ring %s PD_NRR %d, the clocks' rates give %d" % ("AB"[port], nrr, wanted)
     env.log.info("PD_DELAY A %.3f ns B %.3f ns, PD_NRR A %d B %d (k = %d)", delay_ns(seen[A]["PD_DELAY"]),
                  delay_ns(seen[B]["PD_DELAY"]), pm.signed(seen[A]["PD_NRR"], 32), pm.signed(seen[B]["PD_NRR"], 32),
                  depth)
@@ -184,7 +208,8 @@ async def fault_run(dut, seed, name, one_step=False, port=A, counts=None, before
     await bench.clear_irq()
     await bench.snapshot("before", ports=(port,))
     peer.fault(name)
-    await env.cycles(INTERVAL)
+    # a lost exchange counts only when the request after it is sent
+    await env.cycles(2 * INTERVAL)
     await quiet_read_point(env, enabled)
     await bench.snapshot("fault", ports=(port,))
     await env.cycles(after * INTERVAL)
@@ -312,22 +337,25 @@ async def test_step_during_turnaround(dut, one_step):
     await env.cycles(2 * 3000 + 200)
     # lower-class frames fill ring A's egress, so the next answer waits behind them
     due = peer.next_request
-    await wait_until(env, due - 60)
-    for n in range(3):
-        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000E0"), 1514, 890000 + n))
+    await fill_egress(env, due, 890000)
     await wait_until(env, due + 30)
     written = env.now()
     await env.write(nm.REG["PHC_SEC_LO"], 7)
     await env.write(nm.REG["PHC_NS"], 250_000)
     await env.write(nm.REG["PHC_CMD"], 2)
     step_cycle = env.writes[-1][0] + 4
+    await bench.read_status("waiting", A)
     await env.cycles(2 * 3000)
     stop_peer_requests(bench)
     await env.cycles(600)
+    env.collect()
+    busy = [f for f in env.rings[A].received if f.start <= due + 24 and f.end is not None and f.end > step_cycle]
+    assert busy, "ring A's egress was idle when the request ended, so the answer did not wait"
     assert_clean(bench, (A,))
     straddled = [a for a in bench.models[A].answers
                  if a.end < written and a.response_cycle is not None and a.response_cycle > step_cycle]
     assert straddled, "the step did not fall inside a turnaround"
+    assert bench.models[A].snapshots["waiting"]["PD_STATUS"] & pm.STATUS_OUTSTANDING
     assert_peer_measured(peer, peer.mean_cable_ns())
 
 
@@ -415,9 +443,7 @@ async def test_reset_mid_exchange(dut):
     await bench.enable(A, depth=2)
     await env.cycles(3 * 3000)
     due = peer.next_request
-    await wait_until(env, due - 60)
-    for n in range(3):
-        env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000E1"), 1514, 891000 + n))
+    await fill_egress(env, due, 891000)
     await wait_until(env, due + 40)
     await env.assert_reset()
     reset_at = env.resets[-1]
@@ -456,16 +482,6 @@ async def test_frames_decoded_by_tshark(dut):
     stop_peer_requests(bench)
     await env.cycles(600)
     assert_clean(bench)
-    fields = ["ptp.v2.majorsdoid", "ptp.v2.messagetype", "ptp.v2.minorversionptp", "ptp.v2.versionptp",
-              "ptp.v2.messagelength", "ptp.v2.domainnumber", "ptp.v2.minorsdoid", "ptp.v2.flags",
-              "ptp.v2.correction.ns", "ptp.v2.correction.subns", "ptp.v2.clockidentity", "ptp.v2.sourceportid",
-              "ptp.v2.sequenceid", "ptp.v2.controlfield", "ptp.v2.logmessageperiod",
-              "ptp.v2.pdrq.origintimestamp.seconds", "ptp.v2.pdrq.origintimestamp.nanoseconds",
-              "ptp.v2.pdrs.requestreceipttimestamp.seconds", "ptp.v2.pdrs.requestreceipttimestamp.nanoseconds",
-              "ptp.v2.pdrs.requestingportidentity", "ptp.v2.pdrs.requestingsourceportid",
-              "ptp.v2.pdfu.responseorigintimestamp.seconds", "ptp.v2.pdfu.responseorigintimestamp.nanoseconds",
-              "ptp.v2.pdfu.requestingportidentity", "ptp.v2.pdfu.requestingsourceportid", "eth.dst", "eth.src",
-              "eth.type"]
     frames = []
     wanted = []
     for port in (A, B):
@@ -478,42 +494,10 @@ async def test_frames_decoded_by_tshark(dut):
     folder = os.path.join(build_dir(), "pcap")
     os.makedirs(folder, exist_ok=True)
     wrpcap(os.path.join(folder, "pdelay_egress.pcap"), [Raw(f) for f in frames], linktype=1)
-    rows = hf.tshark_fields(frames, fields, build_dir())
+    rows = hf.tshark_fields(frames, PDELAY_FIELDS, build_dir())
     errors = []
     for data, row, message in zip(frames, rows, wanted):
         errors += decoded_mismatches(data, row, message, env.own_mac)
     for text in errors[:20]:
         env.log.error(text)
     assert not errors, "%d fields decoded otherwise than the model sends them" % len(errors)
-
-
-def decoded_mismatches(data, row, message, own_mac):
-    def number(name):
-        return hf.tshark_int(row.get(name))
-
-    expect = {
-        "ptp.v2.majorsdoid": message.sdo, "ptp.v2.messagetype": message.message_type,
-        "ptp.v2.minorversionptp": 0, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 54,
-        "ptp.v2.domainnumber": message.domain, "ptp.v2.minorsdoid": 0, "ptp.v2.flags": message.flags,
-        "ptp.v2.correction.ns": message.correction >> 16, "ptp.v2.clockidentity": message.source.clock,
-        "ptp.v2.sourceportid": message.source.port, "ptp.v2.sequenceid": message.sequence_id,
-        "ptp.v2.controlfield": 5, "ptp.v2.logmessageperiod": pm.signed(message.log_interval, 8),
-        "eth.type": pm.ETYPE_PTP,
-    }
-    prefix = {pm.PDELAY_REQ: "ptp.v2.pdrq.origintimestamp", pm.PDELAY_RESP: "ptp.v2.pdrs.requestreceipttimestamp",
-              pm.PDELAY_RESP_FU: "ptp.v2.pdfu.responseorigintimestamp"}[message.message_type]
-    expect[prefix + ".seconds"] = message.timestamp.seconds
-    expect[prefix + ".nanoseconds"] = message.timestamp.nanoseconds
-    if message.message_type != pm.PDELAY_REQ:
-        tag = "pdrs" if message.message_type == pm.PDELAY_RESP else "pdfu"
-        expect["ptp.v2.%s.requestingportidentity" % tag] = message.requesting.clock
-        expect["ptp.v2.%s.requestingsourceportid" % tag] = message.requesting.port
-    out = []
-    for name, value in expect.items():
-        got = number(name)
-        if got != value:
-            out.append("type 0x%X seq %d: %s decoded %r, expected %r" % (message.message_type, message.sequence_id,
-                                                                        name, row.get(name), value))
-    if hf.mac_int(row.get("eth.dst", "")) != int.from_bytes(pm.PDELAY_MAC, "big") or hf.mac_int(row.get("eth.src", "")) != nm.mac_int(own_mac):
-        out.append("addresses decoded %s from %s" % (row.get("eth.dst"), row.get("eth.src")))
-    return out
