@@ -252,7 +252,7 @@ class TcEnv(TopEnv):
                     if view.message_type == tp.SYNC:
                         continue
                 frame = tc.TcFrame(egress, view.message_type, view.two_step, view.key, view.correction,
-                                   commit, delta, good, ident=x.ident)
+                                   commit, delta, good, ident=x.ident, leaves=None if out is None else out.end)
                 frame.out = out
                 frame.expected = x
                 frames.append(frame)

@@ -8,8 +8,8 @@ PORT_B = 1
 
 TC_CTRL = 0x0400
 TC_AGE = 0x0404
-TC_AGE_RESET = 0x400
-TC_AGE_UNIT = 1024
+TC_AGE_RESET = 5000
+TC_AGE_UNIT = 1 << 16
 TABLE_ENTRIES = 8
 
 PHY_RX_LAT = (0x0180, 0x0190)
@@ -22,6 +22,7 @@ IRQ_ORPHAN = 9
 
 UNITS_PER_NS = 1 << 16
 LANE_UNITS = 52429
+PD_DELAY_SCALE = 1 << 8
 TOLERANCE = int(3.2 * UNITS_PER_NS)
 ADDEND_RESET = 3 << 32 | 0x33333333
 
@@ -134,6 +135,7 @@ class TcFrame:
     delta: object = None
     sent_good: object = None
     ident: object = None
+    leaves: object = None
 
 
 @dataclass
@@ -153,6 +155,8 @@ class Entry:
     sync: TcFrame = None
     order: int = 0
     uncertain: bool = False
+    taken: bool = False
+    release: object = None
 
 
 @dataclass
@@ -178,6 +182,9 @@ class ResidenceTable:
             return
         keep = []
         for entry in self.entries:
+            if entry.taken:
+                keep.append(entry)
+                continue
             lower = window[0] - entry.made[1]
             upper = window[1] - entry.made[0]
             if lower >= (age + 1) * TC_AGE_UNIT:
@@ -186,6 +193,20 @@ class ResidenceTable:
                 entry.uncertain = True
             keep.append(entry)
         self.entries = keep
+
+    def release(self, window):
+        """Free taken entries whose Follow_Up has surely left; report whether one may still be in use."""
+        open_end = False
+        keep = []
+        for entry in self.entries:
+            if entry.taken:
+                if entry.release is not None and entry.release < window[0]:
+                    continue
+                if entry.release is None or entry.release <= window[1]:
+                    open_end = True
+            keep.append(entry)
+        self.entries = keep
+        return open_end
 
     def clear(self):
         self.entries = []
@@ -239,13 +260,17 @@ class TcModel:
         if frame.message_type == SYNC:
             if not enabled:
                 return TcOutcome(frame, "keep", frame.correction)
+            open_end = table.release(frame.commit)
             same = [e for e in table.entries if e.key == frame.key]
             if same:
                 table.entries.remove(same[0])
             elif len(table.entries) >= TABLE_ENTRIES:
-                if any(e.uncertain for e in table.entries):
-                    raise TcMargin("an entry may age out as a Sync needs its place")
-                oldest = min(table.entries, key=lambda e: e.order)
+                if open_end or any(e.uncertain for e in table.entries):
+                    raise TcMargin("an entry may be freed as a Sync needs its place")
+                candidates = [e for e in table.entries if not e.taken]
+                if not candidates:
+                    raise TcMargin("every entry is taken by a Follow_Up still leaving")
+                oldest = min(candidates, key=lambda e: e.order)
                 table.entries.remove(oldest)
                 result.replaced[table.egress] += 1
             table.made += 1
@@ -256,12 +281,13 @@ class TcModel:
         if frame.message_type == FOLLOW_UP:
             if not enabled:
                 return TcOutcome(frame, "keep", frame.correction)
-            mine = [e for e in table.entries if e.key == frame.key]
+            mine = [e for e in table.entries if e.key == frame.key and not e.taken]
             if mine and mine[0].uncertain:
                 raise TcMargin("the entry of Follow_Up %s may have aged out" % (frame.ident,))
             if mine and mine[0].good:
                 entry = mine[0]
-                table.entries.remove(entry)
+                entry.taken = True
+                entry.release = frame.leaves
                 value = None if entry.delta is None else corrected(frame.correction, entry.delta)
                 return TcOutcome(frame, "edit", value, entry)
             result.orphans[table.egress] += 1
@@ -274,11 +300,13 @@ class TcModel:
 # Delta from the pins
 # -----------------------------------------------------------------------------
 def residence_delta(history, ingress, ingress_sfd, egress_sfd, addend=ADDEND_RESET, pd_delay=0):
-    """Delta of a frame from the (cycle, lane) of its SFD on the ingress and egress pins."""
+    """Delta of a frame from the (cycle, lane) of its SFD on the ingress and egress pins.
+
+    pd_delay is the ingress port's PD_DELAY register, in 2^-8 ns."""
     egress = 1 - ingress
     cycle_in, lane_in = ingress_sfd
     cycle_out, lane_out = egress_sfd
     time_in = sfd_time(cycle_in, lane_in, addend) - history.value(PHY_RX_LAT[ingress], cycle_in)
     time_out = sfd_time(cycle_out, lane_out, addend) + history.value(PHY_TX_LAT[egress], cycle_out)
-    link = pd_delay + signed32(history.value(ASYM[ingress], cycle_out))
+    link = pd_delay * PD_DELAY_SCALE + signed32(history.value(ASYM[ingress], cycle_out))
     return time_out - time_in + link

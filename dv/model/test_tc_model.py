@@ -15,7 +15,8 @@ def sync(key, commit, delta=1000, two_step=True, good=True, egress=PORT_B, corre
 
 
 def follow(key, commit, egress=PORT_B, correction=0, ident=None):
-    return TcFrame(egress, FOLLOW_UP, False, key, correction, (commit, commit + 40), None, None, ident)
+    return TcFrame(egress, FOLLOW_UP, False, key, correction, (commit, commit + 40), None, None, ident,
+                   leaves=commit + 70)
 
 
 def run(frames, writes=(ENABLE,), resets=()):
@@ -65,6 +66,17 @@ def test_replacement_of_oldest():
     assert result.outcomes[10].correction == 8
 
 
+def test_taken_entry_in_use_until_follow_up_left():
+    keys = [(0, n, KEY[2]) for n in range(9)]
+    table = [sync(k, 100 + 50 * n) for n, k in enumerate(keys[:8])] + [follow(keys[0], 500)]
+    busy = run(table + [sync(keys[8], 520), follow(keys[1], 800)])
+    assert busy.replaced == [0, 1] and busy.outcomes[-1].action == "drop"
+    left = run(table + [sync(keys[8], 700), follow(keys[1], 800)])
+    assert left.replaced == [0, 0] and left.outcomes[-1].action == "edit"
+    with pytest.raises(TcMargin):
+        run(table + [sync(keys[8], 540)])
+
+
 def test_same_key_replaces_without_count():
     result = run([sync(KEY, 100, delta=1), sync(KEY, 200, delta=2), follow(KEY, 300)])
     assert result.replaced == [0, 0] and result.outcomes[2].correction == 2
@@ -73,12 +85,12 @@ def test_same_key_replaces_without_count():
 def test_aging_window():
     age = 2
     writes = [ENABLE, (11, tc.TC_AGE, age)]
-    alive = run([sync(KEY, 100), follow(KEY, 100 + age * 1024 - 50)], writes)
+    alive = run([sync(KEY, 100), follow(KEY, 100 + age * tc.TC_AGE_UNIT - 50)], writes)
     assert alive.outcomes[1].action == "edit"
-    gone = run([sync(KEY, 100), follow(KEY, 100 + (age + 1) * 1024 + 50)], writes)
+    gone = run([sync(KEY, 100), follow(KEY, 100 + (age + 1) * tc.TC_AGE_UNIT + 50)], writes)
     assert gone.outcomes[1].action == "drop"
     with pytest.raises(TcMargin):
-        run([sync(KEY, 100), follow(KEY, 100 + age * 1024 + 500)], writes)
+        run([sync(KEY, 100), follow(KEY, 100 + age * tc.TC_AGE_UNIT + 500)], writes)
 
 
 def test_age_zero_never_ages():
@@ -127,8 +139,8 @@ def test_saturation(start, delta, out):
 def test_delta_from_pins():
     history = RegisterHistory([(0, tc.PHY_RX_LAT[PORT_A], 10 << 16), (0, tc.PHY_TX_LAT[PORT_B], 20 << 16),
                                (0, tc.ASYM[PORT_A], (-7 << 16) & 0xFFFFFFFF), (0, tc.ASYM[PORT_B], 99 << 16)])
-    delta = tc.residence_delta(history, PORT_A, (100, 3), (150, 3), pd_delay=5 << 16)
+    delta = tc.residence_delta(history, PORT_A, (100, 3), (150, 3), pd_delay=5 << 8)
     expected = (50 * 3.2 + 10 + 20 - 7 + 5) * 65536
     assert abs(delta - expected) < 2
-    lane = tc.residence_delta(history, PORT_A, (100, 1), (150, 3), pd_delay=5 << 16) - delta
+    lane = tc.residence_delta(history, PORT_A, (100, 1), (150, 3), pd_delay=5 << 8) - delta
     assert abs(lane - 1.6 * 65536) < 2

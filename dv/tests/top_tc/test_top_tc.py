@@ -284,10 +284,10 @@ async def test_follow_up_without_sync(dut):
 @cocotb.test()
 async def test_unfollowed_sync_ages_out(dut):
     """A Sync whose Follow_Up never comes ages out; eight later Syncs then replace nothing."""
-    env = await start(dut, 408, age=2)
+    env = await start(dut, 408, age=1)
     master = Master(env, A, 10)
     master.sync(True, sequence_id=0x10)
-    await settle(env, (2 + 1) * tc.TC_AGE_UNIT + 600)
+    await settle(env, (1 + 1) * tc.TC_AGE_UNIT + 600)
     for n in range(8):
         master.sync(True, sequence_id=0x20 + n)
         await settle(env, 40)
@@ -485,8 +485,9 @@ async def test_cables_of_different_length(dut):
         peers[port].stop()
     delay = {p: tc.signed32(await env.read(tc.PD_DELAY[p])) for p in (A, B)}
     env.pd_delay = [delay[A], delay[B]]
-    env.log.info("PD_DELAY A %.3f ns, B %.3f ns; partner cables %.1f and %.1f ns", delay[A] / NS, delay[B] / NS,
-                 peers[A].mean_cable_ns(), peers[B].mean_cable_ns())
+    scale = tc.PD_DELAY_SCALE
+    env.log.info("PD_DELAY A %.3f ns, B %.3f ns; partner cables %.1f and %.1f ns", delay[A] / scale,
+                 delay[B] / scale, peers[A].mean_cable_ns(), peers[B].mean_cable_ns())
 
     masters = {A: Master(env, A, 19), B: Master(env, B, 19)}
     for vlan in (None, VLAN_PTP):
@@ -504,9 +505,9 @@ async def test_cables_of_different_length(dut):
         problems.append("PD_STATUS delay valid never rose: %s" % valid)
     if after != delay:
         problems.append("PD_DELAY moved while the initiators were off: %s then %s" % (delay, after))
-    if abs(delay[A] - delay[B]) < 400 * NS:
+    if abs(delay[A] - delay[B]) < 400 * scale:
         problems.append("PD_DELAY of A and B differ by %.1f ns, the cables by %.1f ns"
-                        % ((delay[A] - delay[B]) / NS, peers[A].mean_cable_ns() - peers[B].mean_cable_ns()))
+                        % ((delay[A] - delay[B]) / scale, peers[A].mean_cable_ns() - peers[B].mean_cable_ns()))
     try:
         await env.check_tc("tc_cables")
     except AssertionError as error:
