@@ -188,9 +188,9 @@ async def test_sv_latency_independent_of_ptp(dut):
         low = min((latency for _, latency in phase.ring), default=0)
         odd = [(slot, latency, phase.gaps.get(slot)) for slot, latency in phase.ring if latency != low]
         if odd:
-            lines.append("  %s at %d PTP/s: A to B above %d cycles for (slot, latency, (gap in, gap out)) %s; PTP messages follow slots %s"
-                         % ("two-step" if phase.two_step else "one-step", phase.load, low, odd[:12],
-                            sorted(phase.ptp_slots)))
+            lines.append("  %s at %d PTP/s: A to B above %d cycles for (slot, latency, (gap in, gap out)) %s"
+                         % ("two-step" if phase.two_step else "one-step", phase.load, low, odd[:12]))
+            lines.append("    PTP messages follow slots %s" % sorted(phase.ptp_slots))
     results(env, lines)
 
     for two_step in (False, True):
