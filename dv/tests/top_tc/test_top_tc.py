@@ -185,6 +185,9 @@ async def test_cut_through_across_second(dut):
         if n % 2:
             master.follow_up()
     await settle(env, 300)
+    env.collect()
+    seconds = sorted({f.timestamp >> 48 for f in env.host.received if f.kind == nm.KIND_PTP})
+    assert seconds == [41, 42], "Sync ingress stamps fall in seconds %s, not on both sides of 42" % seconds
     await env.check_tc("tc_across_second", timestamps=False)
     assert len(edits(env)) == 4
 
