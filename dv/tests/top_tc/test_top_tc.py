@@ -504,8 +504,9 @@ async def test_cables_of_different_length(dut):
     after = {p: tc.signed32(await env.read(tc.PD_DELAY[p])) for p in (A, B)}
 
     problems = []
+    requests = {p: sum(1 for f in env.watch[(p, "tx")].frames if f.data[:6] == tp.PDELAY_GROUP) for p in (A, B)}
     if not all(valid.values()):
-        problems.append("PD_STATUS delay valid never rose: %s" % valid)
+        problems.append("PD_STATUS delay valid never rose: %s, peer-delay frames sent %s" % (valid, requests))
     if after != delay:
         problems.append("PD_DELAY moved while the initiators were off: %s then %s" % (delay, after))
     if abs(delay[A] - delay[B]) < 400 * scale:
