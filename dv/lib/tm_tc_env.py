@@ -30,10 +30,15 @@ class PinFrame:
         self.closed = False
         self.error = False
         self.used = False
+        self.end = None
 
     @property
     def sfd(self):
         return (self.cycle, self.lane)
+
+    @property
+    def start(self):
+        return (4 * self.cycle + self.lane - 7) // 4
 
     @property
     def data(self):
@@ -80,6 +85,7 @@ class XgmiiWatch:
                     self.state = "idle"
             elif self.state == "data":
                 if control:
+                    self.current.end = cycle
                     self.current.closed = byte == 0xFD
                     self.current.error = byte != 0xFD
                     self.state = "idle"
@@ -98,12 +104,6 @@ def masked(data):
     return view.with_correction(0)
 
 
-class TcCheck:
-
-    def __init__(self, text):
-        self.text = text
-
-
 class TcEnv(TopEnv):
     """Top-level bench with the XGMII pins watched and forwarded PTP frames checked against the model."""
 
@@ -115,12 +115,12 @@ class TcEnv(TopEnv):
         self.tc_records = []
         self.pd_delay = [0, 0]
         self.addend = tc.ADDEND_RESET
-        self.margin_ok = False
+        self.own_pdelay = False
 
     async def start(self, configure=True):
-        for port, name in ((nm.PORT_A, "a"), (nm.PORT_B, "b")):
-            self.watch[(port, "rx")] = XgmiiWatch(port, "rx")
-            self.watch[(port, "tx")] = XgmiiWatch(port, "tx")
+        for port in (nm.PORT_A, nm.PORT_B):
+            for direction in ("rx", "tx"):
+                self.watch[(port, direction)] = XgmiiWatch(port, direction)
         cocotb.start_soon(self._watch_pins())
         await super().start(configure)
 
@@ -130,7 +130,8 @@ class TcEnv(TopEnv):
                 for p, n in ((nm.PORT_A, "a"), (nm.PORT_B, "b")) for d in ("rx", "tx")]
         while True:
             await RisingEdge(dut.clk)
-            cycle = self.now()
+            # values read at the edge are those of the cycle before it, as the bus monitors count
+            cycle = self.now() - 1
             for watch, data, ctrl in pins:
                 try:
                     d = int(data.value)
@@ -142,9 +143,6 @@ class TcEnv(TopEnv):
                 watch.take(cycle, d, c)
 
     # registers of the release ------------------------------------------------------
-    async def tc_write(self, offset, value):
-        await self.write(offset, value)
-
     async def enable_tc(self, age=None):
         if age is not None:
             await self.write(tc.TC_AGE, age)
@@ -198,7 +196,19 @@ class TcEnv(TopEnv):
         pairs = self._pairs()
         self._normalize(pairs)
         expected, observed = super().run_model()
+        if self.own_pdelay:
+            expected += self._own_pdelay(observed)
         return self._apply_tc(expected, pairs), observed
+
+    def _own_pdelay(self, observed):
+        """The block's own peer-delay frames, which the node model does not send, taken as they came."""
+        out = []
+        for egress in (nm.PORT_A, nm.PORT_B):
+            for number, frame in enumerate(observed[egress]):
+                if frame.data[:6] == tp.PDELAY_GROUP and not frame.bad:
+                    out.append(nm.Expected(egress=egress, data=frame.data, ingress=egress, klass=6,
+                                           order=number, ident=("own_pdelay", egress, number)))
+        return out
 
     def _apply_tc(self, expected, pairs):
         history = tc.RegisterHistory(self.writes, self.resets)
@@ -242,7 +252,7 @@ class TcEnv(TopEnv):
                     if view.message_type == tp.SYNC:
                         continue
                 frame = tc.TcFrame(egress, view.message_type, view.two_step, view.key, view.correction,
-                                   commit, delta, good, ident=x.ident)
+                                   commit, delta, good, ident=x.ident, leaves=None if out is None else out.end)
                 frame.out = out
                 frame.expected = x
                 frames.append(frame)
