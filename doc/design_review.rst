@@ -295,3 +295,174 @@ specification). Each finding is covered by a test of the top-level suite
      - low
      - None needed.
      - ``top_review.test_short_stream_frames_back_to_back`` (passes, no loss and no hang; a full decision FIFO is not visible at the ports)
+
+5. Review of the release-2 plan
+===============================
+
+The plan of the second release (clock outputs, transparent clock and peer
+delay) was read against the requirements and the built block by a reviewer
+with no part in it. Each of the five findings below changed the plan before
+the design began. The status column of the test names whether the test
+passes on the release RTL, and the README's known-issues list carries every
+test that does not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A two-step Follow_Up at the minimum gap behind its Sync is committed
+       before the Sync's last beat leaves the pins, so an entry made valid
+       only then is missed and the Follow_Up is dropped as an orphan. A
+       node's own two-step master would lose every Follow_Up the same way.
+     - high
+     - The entry is allocated at the Sync's commit, filled by the editor,
+       marked by the Sync's end status at its last scheduler beat and looked
+       up with the same-cycle mark forwarded. The Follow_Up carries the entry
+       index. Only forwarded Follow_Ups are looked up.
+     - ``top_tc.test_follow_up_minimum_gap``, ``top_tc.test_bad_sync_then_follow_up``,
+       ``top_tc.test_host_and_interlink_ptp_unchanged``,
+       ``switch.test_tc_sync_then_follow_at_minimum_gap``, ``switch.test_tc_bad_sync_then_follow``
+   * - R2
+     - The plan wired each port's link delay to the editor of the same
+       egress, so a Sync from A out of B got B's link delay. Equal cables in
+       the testbench hid it.
+     - high
+     - The editor of egress B adds ring port A's link delay and asymmetry,
+       and the other way round.
+     - ``top_tc.test_correction_both_directions`` (asymmetries of opposite sign),
+       ``top_tc.test_cables_of_different_length``
+   * - R3
+     - A filter rejecting samples far from its running average locks out for
+       good after a neighbour's latency change or a first ratio sample taken
+       across a clock set.
+     - high
+     - Absolute bounds only (delay range, ratio within 200 ppm), and a
+       restart on enable, on latency or asymmetry writes and after
+       consecutive losses.
+     - ``top_pdelay.test_neighbour_latency_change``, ``test_neighbour_clock_set``,
+       ``test_cable_change``, ``test_latency_write_restarts``, ``test_loss_limit_restart``
+   * - R4
+     - The editor's fixed delay adds to a top-class worst case that the
+       plan's figures put at 433 of 434 cycles.
+     - medium
+     - The delay is stated (D = 5 cycles, interface section 3.9) and the
+       worst case recomputed in the top-level datasheet. The scheduler
+       already commits only to the top-class prefetch while that class holds
+       a frame, so no further hold was needed.
+     - ``top_thesis.test_top_class_sweep``, ``top_pdelay.test_top_class_with_pdelay_due``
+   * - R5
+     - One-step Pdelay answers carry no t3, so a ratio from (t3, t4) pairs
+       would be 0, and a two-step responder sending t3 in PTP time lets a
+       host step during the turnaround shift the neighbour's delay.
+     - medium
+     - A one-step answer updates only the delay, with the last ratio. The
+       two-step responder sends t3 as t2 plus the free-running turnaround.
+     - ``top_pdelay.test_delay_and_ratio`` (one-step and two-step partners),
+       ``top_pdelay.test_step_during_turnaround``, ``pdelay.test_initiator_one_step``
+
+The two low-severity collisions that the plan review left to the designers
+are settled in the interface specification, section 6. A residence-table
+take never meets an allocation in one cycle, because an egress commits to
+one frame a cycle. A Follow_Up committed after ``TC_CTRL`` was set, whose
+Sync was committed before, is an orphan (``top_tc.test_tc_ctrl_between_sync_and_follow_up``).
+
+6. Review of the release-2 specification
+========================================
+
+The interface specification of the second release was reviewed in the same
+way before its RTL was written, against the requirements and the plan alone.
+The review worked concrete cases through the rules, recomputed the latency
+budget with the editor delay, and checked the arithmetic of the peer-delay
+engine at its edges. Findings 1 to 4 changed the specification. Findings 6
+to 8 were not fixed in this release and stand in the README's known-issues
+list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - A residence entry aged in units of 1,024 cycles lived at most
+       215 ms. A two-step master that sends its Follow_Up several
+       milliseconds after its Sync lost every Follow_Up at every node with
+       the reset value of 3.4 ms, so its slaves could never lock.
+     - high
+     - ``TC_AGE`` counts units of 2^16 cycles, with a reset value of
+       5,000 units (1.05 s), which covers the one-second Sync interval.
+     - ``top_tc.test_unfollowed_sync_ages_out``, ``switch.test_tc_aging``
+   * - S2
+     - After a latency write the exchange still in progress, measured with
+       the old latency, loaded the restarted filter directly. With k = 8 its
+       error of 50 ns took about 700 exchanges to fall below 3.2 ns.
+     - medium
+     - A restart discards the exchange in progress and every sample not yet
+       entered, and the first sample comes from a request sent after it.
+     - ``top_pdelay.test_latency_write_restarts``, ``pdelay.test_initiator_restarts``
+   * - S3
+     - The link delay in 16.16 ns could not exceed 32.8 us and the default
+       maximum of 1,000 ns rejected every sample of a 300 m link, while the
+       editor still added a delay of 0.
+     - medium
+     - ``PD_DELAY`` and its bounds are in 2^-8 ns (up to 8.4 ms) with a
+       default maximum of 60 us. The specification states that the editor
+       adds ``PD_DELAY`` whether it is valid or not.
+     - ``top_pdelay.test_bounds_reject_samples``, ``top_pdelay.test_delay_and_ratio``
+   * - S4
+     - A response whose frames the egress never took (responder disabled
+       in between, a disabled port, saturating strict traffic) kept the
+       responder busy for good.
+     - medium
+     - A response not sent whole within 2^20 cycles of its request is
+       abandoned and counted in ``PD_BUSY``. Clearing the responder enable
+       abandons it without a count.
+     - ``pdelay.test_responder_report_wait`` (unit bench only, because
+       2^20 cycles of the whole block would take several minutes)
+   * - S5
+     - With the editor delay the plan's budget figures gave 436 cycles for
+       a top-class frame, and the commit hold that the plan proposed would
+       insert idle cycles into a rate-matched egress.
+     - medium
+     - No hold. The worst case on the built scheduler, with D = 5, is in the
+       top-level datasheet, and 386 cycles are stated to be a 1,522-byte
+       frame.
+     - ``top_thesis.test_top_class_sweep``, ``top_pdelay.test_top_class_with_pdelay_due``
+   * - S6
+     - A host two-step master sends one redundant Sync and one Follow_Up for
+       both ring ports, whose egress times differ by the queueing at each
+       port, so one direction gets a wrong preciseOriginTimestamp.
+     - medium
+     - Not fixed in this release (known issue). A redundant host frame
+       sent only to the ring ports of its port mask would let the master
+       send one pair per port.
+     - none
+   * - S7
+     - Syncs from the interlink leave the ring ports without their
+       residence in the node.
+     - medium
+     - Not fixed in this release (known issue). It needs an ingress stamp
+       on the interlink and edits of interlink frames at the ring egress.
+     - none
+   * - S8
+     - An HSR-tagged frame to the peer-delay address is forwarded around
+       the ring and ignored by the peer-delay engine.
+     - low
+     - Not fixed in this release (known issue).
+     - ``top_pdelay.test_request_acceptance`` checks that such a request is not answered
+
+The review also listed ten places where the specification allowed two
+readings (interrupt levels, a capture into a full FIFO with a pop, the
+free-running fraction, the ratio an exchange uses, what counts as a replaced
+entry, the edges of PPS and capture around a set, the one-step edit and
+``TC_CTRL``, the filter restart at reset). Each is now settled in the
+interface specification, sections 3.9 to 3.11, 4.9 and 6.
