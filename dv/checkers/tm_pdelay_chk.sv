@@ -18,6 +18,7 @@ module tm_pdelay_chk (
     input wire                  m_loc_ts_req,
     input wire                  m_loc_edit,
     input wire                  resp_pending,
+    input wire                  resp_abandon,
     input wire                  ev_busy,
     input wire                  ev_answered,
     input wire                  math_start,
@@ -42,10 +43,11 @@ module tm_pdelay_chk (
   assert property (@(posedge clk) disable iff (rst || !armed) in_frame |-> m_loc_valid && !m_loc_sof)
   else $error("tm_pdelay: local stream gap or restart inside a frame");
 
-  ap_first_beat_held :
+  // only an abandoned response may withdraw its untaken first beat
+  ap_beat_held :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      m_loc_valid && !m_loc_ready |=> m_loc_valid && $stable(m_loc_data) && $stable(m_loc_sof) &&
-      $stable(m_loc_eof))
+      m_loc_valid && !m_loc_ready && !(m_loc_sof && resp_abandon) |=> m_loc_valid &&
+      $stable(m_loc_data) && $stable(m_loc_sof) && $stable(m_loc_eof))
   else $error("tm_pdelay: local beat withdrawn before it was taken");
 
   ap_sideband_stable :
@@ -61,9 +63,9 @@ module tm_pdelay_chk (
   assert property (@(posedge clk) disable iff (rst || !armed) ev_busy |-> resp_pending)
   else $error("tm_pdelay: busy counted with no response outstanding");
 
-  ap_answered_ends_pending :
-  assert property (@(posedge clk) disable iff (rst || !armed) ev_answered |-> resp_pending ##1 !resp_pending)
-  else $error("tm_pdelay: answered without ending the outstanding response");
+  ap_answered_starts_pending :
+  assert property (@(posedge clk) disable iff (rst || !armed) ev_answered |=> resp_pending)
+  else $error("tm_pdelay: answered without a response outstanding");
 
   ap_math_start_idle :
   assert property (@(posedge clk) disable iff (rst || !armed) math_start |-> !math_busy)
@@ -75,12 +77,15 @@ endmodule
 // Responder: one response outstanding
 // -----------------------------------------------------------------------------
 module tm_pdelay_resp_chk (
-    input wire       clk,
-    input wire       rst,
-    input wire       accept,
-    input wire [3:0] state_reg,
-    input wire       tx_go,
-    input wire       tx_ack
+    input wire        clk,
+    input wire        rst,
+    input wire        accept,
+    input wire [ 3:0] state_reg,
+    input wire        tx_go,
+    input wire        tx_ack,
+    input wire        abandon,
+    input wire        expire,
+    input wire [19:0] wait_reg
 );
 
   reg armed;
@@ -88,12 +93,20 @@ module tm_pdelay_resp_chk (
   always @(posedge clk) armed <= armed || rst;
 
   ap_one_outstanding :
-  assert property (@(posedge clk) disable iff (rst || !armed) accept |-> state_reg == 4'd0)
+  assert property (@(posedge clk) disable iff (rst || !armed) accept |-> state_reg == 4'd0 || expire)
   else $error("tm_pdelay_resp: request accepted with a response outstanding");
 
   ap_go_held :
-  assert property (@(posedge clk) disable iff (rst || !armed) tx_go && !tx_ack |=> tx_go)
+  assert property (@(posedge clk) disable iff (rst || !armed) tx_go && !tx_ack |=> tx_go || abandon)
   else $error("tm_pdelay_resp: frame request withdrawn before it was taken");
+
+  ap_abandon_frees :
+  assert property (@(posedge clk) disable iff (rst || !armed) abandon && !accept |=> state_reg == 4'd0)
+  else $error("tm_pdelay_resp: abandoned response still outstanding");
+
+  ap_expire_late :
+  assert property (@(posedge clk) disable iff (rst || !armed) expire |-> wait_reg == 20'hFFFFF)
+  else $error("tm_pdelay_resp: response abandoned before its time");
 
 endmodule
 
@@ -106,6 +119,7 @@ module tm_pdelay_serial_chk #(
     input wire clk,
     input wire rst,
     input wire start,
+    input wire cancel,
     input wire busy_reg,
     input wire done
 );
@@ -139,7 +153,7 @@ module tm_pdelay_serial_chk #(
   else $error("tm_pdelay: serial unit busy longer than %0d steps", STEPS);
 
   ap_busy_ends_with_done :
-  assert property (@(posedge clk) disable iff (rst || !armed) $fell(busy_reg) |-> done)
+  assert property (@(posedge clk) disable iff (rst || !armed) $fell(busy_reg) |-> done || $past(cancel))
   else $error("tm_pdelay: serial unit went idle without done");
 
 endmodule
@@ -156,6 +170,7 @@ bind tm_pdelay tm_pdelay_chk u_chk (
     .m_loc_ts_req(m_loc_ts_req),
     .m_loc_edit  (m_loc_edit),
     .resp_pending(resp_pending),
+    .resp_abandon(resp_abandon),
     .ev_busy     (ev_busy),
     .ev_answered (ev_answered),
     .math_start  (math_start),
@@ -168,7 +183,10 @@ bind tm_pdelay_resp tm_pdelay_resp_chk u_chk (
     .accept   (accept),
     .state_reg(state_reg),
     .tx_go    (tx_go),
-    .tx_ack   (tx_ack)
+    .tx_ack   (tx_ack),
+    .abandon  (abandon),
+    .expire   (expire),
+    .wait_reg (wait_reg)
 );
 
 bind tm_pdelay_div tm_pdelay_serial_chk #(
@@ -177,6 +195,7 @@ bind tm_pdelay_div tm_pdelay_serial_chk #(
     .clk     (clk),
     .rst     (rst),
     .start   (start),
+    .cancel  (cancel),
     .busy_reg(busy_reg),
     .done    (done)
 );
@@ -187,6 +206,7 @@ bind tm_pdelay_mul tm_pdelay_serial_chk #(
     .clk     (clk),
     .rst     (rst),
     .start   (start),
+    .cancel  (cancel),
     .busy_reg(busy_reg),
     .done    (done)
 );

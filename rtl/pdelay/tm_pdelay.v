@@ -117,6 +117,7 @@ module tm_pdelay #(
   wire [79:0] resp_requester;
   wire        resp_ack;
   wire        resp_sent;
+  wire        resp_abandon;
 
   tm_pdelay_resp u_resp (
       .clk         (clk),
@@ -146,6 +147,7 @@ module tm_pdelay #(
       .tx_requester(resp_requester),
       .tx_ack      (resp_ack),
       .tx_sent     (resp_sent),
+      .tx_abandon  (resp_abandon),
       .pending     (resp_pending),
       .ev_busy     (ev_busy),
       .ev_answered (ev_answered)
@@ -159,6 +161,8 @@ module tm_pdelay #(
   wire        init_ack;
   wire        math_busy;
   wire        math_start;
+  wire        math_enter;
+  wire        math_discard;
   wire        math_restart;
   wire        ex_two_step;
   wire [63:0] ex_t1;
@@ -197,6 +201,8 @@ module tm_pdelay #(
       .tx_ack        (init_ack),
       .math_busy     (math_busy),
       .math_start    (math_start),
+      .math_enter    (math_enter),
+      .math_discard  (math_discard),
       .math_restart  (math_restart),
       .ex_two_step   (ex_two_step),
       .ex_t1         (ex_t1),
@@ -222,6 +228,8 @@ module tm_pdelay #(
       .cfg_max_delay (cfg_max_delay),
       .cfg_min_delay (cfg_min_delay),
       .start         (math_start),
+      .enter         (math_enter),
+      .discard       (math_discard),
       .restart       (math_restart),
       .in_two_step   (ex_two_step),
       .in_t1         (ex_t1),
@@ -264,6 +272,7 @@ module tm_pdelay #(
       .resp_requester  (resp_requester),
       .resp_ack        (resp_ack),
       .resp_sent       (resp_sent),
+      .resp_abandon    (resp_abandon),
       .init_go         (init_go),
       .init_seq        (init_seq),
       .init_ack        (init_ack),

@@ -7,6 +7,7 @@ module tm_pdelay_div (
     input  wire        clk,
     input  wire        rst,
     input  wire        start,
+    input  wire        cancel,
     input  wire [63:0] numerator,
     input  wire [63:0] denominator,
     output wire        done,
@@ -49,7 +50,9 @@ module tm_pdelay_div (
     end else begin
       done_reg  <= 1'b0;
       carry_reg <= word_sum[32];
-      if (start && !busy_reg) begin
+      if (cancel) begin
+        busy_reg <= 1'b0;
+      end else if (start && !busy_reg) begin
         busy_reg     <= 1'b1;
         half_reg     <= 1'b0;
         step_reg     <= 6'd0;

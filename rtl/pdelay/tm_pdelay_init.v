@@ -34,6 +34,8 @@ module tm_pdelay_init #(
     // arithmetic
     input  wire                 math_busy,
     output wire                 math_start,
+    output wire                 math_enter,
+    output wire                 math_discard,
     output wire                 math_restart,
     output wire                 ex_two_step,
     output wire [         63:0] ex_t1,
@@ -62,7 +64,6 @@ module tm_pdelay_init #(
   wire [31:0] timer_next = timer_reg + 32'd1;
   wire        timer_end = cfg_enable && !enable_rise && (timer_next >= cfg_interval);
 
-  assign tx_go  = due_reg && cfg_enable && !math_busy;
   assign tx_seq = next_seq_reg;
 
   // ---------------------------------------------------------------------------
@@ -74,6 +75,7 @@ module tm_pdelay_init #(
   reg resp_seen_reg;
   reg follow_seen_reg;
   reg double_reg;
+  reg started_reg;
   reg two_step_reg;
   reg [63:0] t1_reg;
   reg [63:0] t4_reg;
@@ -91,9 +93,17 @@ module tm_pdelay_init #(
   wire second = (response && resp_seen_reg) || (follow && follow_seen_reg);
   wire report = ts_valid && open_reg && !t1_valid_reg && (ts_tag == {1'b0, seq_reg[6:0]});
 
-  wire        complete = t1_valid_reg && resp_seen_reg && (!two_step_reg || follow_seen_reg) &&
-                         !double_reg;
-  wire judge = tx_ack && open_reg;
+  wire        complete = open_reg && t1_valid_reg && resp_seen_reg &&
+                         (!two_step_reg || follow_seen_reg) && !double_reg;
+
+  // The arithmetic starts once the exchange is complete, and the next request
+  // waits for it, so that its samples are ready to enter when it leaves.
+  wire start_due = complete && !started_reg;
+  assign tx_go = due_reg && cfg_enable && !math_busy && !start_due;
+
+  // A restart pulse in the cycle of a request discards the exchange before it
+  // and keeps the one the request opens.
+  wire judge = tx_ack && open_reg && !cfg_restart;
   wire failed = judge && !complete;
   wire loss_restart = failed && (cfg_loss_limit != 8'd0) && (failures_reg + 8'd1 >= cfg_loss_limit);
   wire restart = enable_rise || cfg_restart || loss_restart;
@@ -110,6 +120,7 @@ module tm_pdelay_init #(
       resp_seen_reg   <= 1'b0;
       follow_seen_reg <= 1'b0;
       double_reg      <= 1'b0;
+      started_reg     <= 1'b0;
       failures_reg    <= 8'd0;
     end else begin
       enable_reg <= cfg_enable;
@@ -126,6 +137,7 @@ module tm_pdelay_init #(
       if (follow && !follow_seen_reg) follow_seen_reg <= 1'b1;
       if (second) double_reg <= 1'b1;
       if (report) t1_valid_reg <= 1'b1;
+      if (math_start) started_reg <= 1'b1;
 
       // request sent: judge the exchange before it, open a new one
       if (judge) begin
@@ -133,20 +145,19 @@ module tm_pdelay_init #(
         else failures_reg <= 8'd0;
       end
       if (tx_ack) begin
-        open_reg        <= 1'b1;
         seq_reg         <= next_seq_reg;
         next_seq_reg    <= next_seq_reg + 16'd1;
         t1_valid_reg    <= 1'b0;
         resp_seen_reg   <= 1'b0;
         follow_seen_reg <= 1'b0;
         double_reg      <= 1'b0;
+        started_reg     <= 1'b0;
       end
-      if (enable_rise) begin
-        open_reg     <= 1'b0;
-        failures_reg <= 8'd0;
-      end else if (cfg_restart) begin
-        failures_reg <= 8'd0;
-      end
+
+      // restart and disable end the open exchange
+      if (enable_rise || cfg_restart) failures_reg <= 8'd0;
+      if (tx_ack) open_reg <= 1'b1;
+      else if (!cfg_enable || cfg_restart) open_reg <= 1'b0;
     end
   end
 
@@ -166,7 +177,9 @@ module tm_pdelay_init #(
     end
   end
 
-  assign math_start     = judge && complete;
+  assign math_start     = start_due && !math_busy && cfg_enable && !cfg_restart;
+  assign math_enter     = judge && complete;
+  assign math_discard   = !cfg_enable;
   assign math_restart   = restart;
   assign ex_two_step    = two_step_reg;
   assign ex_t1          = t1_reg;

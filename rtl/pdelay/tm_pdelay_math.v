@@ -10,6 +10,8 @@ module tm_pdelay_math (
     input  wire [31:0] cfg_max_delay,
     input  wire [31:0] cfg_min_delay,
     input  wire        start,
+    input  wire        enter,
+    input  wire        discard,
     input  wire        restart,
     input  wire        in_two_step,
     input  wire [63:0] in_t1,
@@ -49,18 +51,18 @@ module tm_pdelay_math (
   localparam [4:0] S_RCB = 5'd12;
   localparam [4:0] S_RDEN = 5'd13;  // t4 - t4prev
   localparam [4:0] S_RDIV = 5'd14;
-  localparam [4:0] S_RFA = 5'd15;  // ratio filter difference
-  localparam [4:0] S_RFB = 5'd16;  // ratio filter step
-  localparam [4:0] S_DX = 5'd17;  // t4 - t1
-  localparam [4:0] S_DMUL = 5'd18;
-  localparam [4:0] S_DM = 5'd19;  // plus rate correction
-  localparam [4:0] S_DT = 5'd20;  // minus turnaround
-  localparam [4:0] S_DCHK = 5'd21;  // delay bounds
-  localparam [4:0] S_DFA = 5'd22;
-  localparam [4:0] S_DFB = 5'd23;
-  localparam [4:0] S_DONE = 5'd24;
-  localparam [4:0] S_RGO = 5'd25;  // ratio judged, divider started
-  localparam [4:0] S_DGO = 5'd26;  // round trip judged, multiplier started
+  localparam [4:0] S_DX = 5'd15;  // t4 - t1
+  localparam [4:0] S_DMUL = 5'd16;
+  localparam [4:0] S_DM = 5'd17;  // plus rate correction
+  localparam [4:0] S_DT = 5'd18;  // minus turnaround
+  localparam [4:0] S_DCHK = 5'd19;  // delay bounds
+  localparam [4:0] S_DONE = 5'd20;
+  localparam [4:0] S_RGO = 5'd21;  // ratio judged, divider started
+  localparam [4:0] S_DGO = 5'd22;  // round trip judged, multiplier started
+  localparam [4:0] S_RFA = 5'd23;  // ratio filter difference
+  localparam [4:0] S_RFB = 5'd24;  // ratio filter step
+  localparam [4:0] S_DFA = 5'd25;  // delay filter difference
+  localparam [4:0] S_DFB = 5'd26;  // delay filter step
 
   reg  [ 4:0] state_reg;
   reg         half_reg;
@@ -72,7 +74,6 @@ module tm_pdelay_math (
   reg         ratio_ok_reg;
   reg         overflow_reg;
   reg         bound_reg;
-  reg         restart_reg;
 
   reg  [63:0] t1_reg;
   reg  [63:0] t4_reg;
@@ -88,7 +89,11 @@ module tm_pdelay_math (
   reg  [63:0] num_reg;
   reg  [63:0] den_reg;
   reg  [63:0] x_reg;
-  reg  [31:0] sample_reg;
+  reg  [31:0] ratio_sample_reg;
+  reg  [39:0] delay_sample_reg;
+  reg         ratio_pending_reg;
+  reg         delay_pending_reg;
+  reg         delay_next_reg;
 
   reg         prev_valid_reg;
   reg  [47:0] prev_sec_reg;
@@ -97,7 +102,7 @@ module tm_pdelay_math (
   reg  [63:0] prev_t4_reg;
 
   reg  [47:0] ratio_state_reg;
-  reg  [47:0] delay_state_reg;
+  reg  [55:0] delay_state_reg;
   reg         nrr_valid_reg;
   reg         delay_valid_reg;
 
@@ -119,8 +124,9 @@ module tm_pdelay_math (
   // ---------------------------------------------------------------------------
   wire [63:0] acc_shift16 = {acc_reg[47:0], 16'd0};
   wire [63:0] ratio_state_wide = {{16{ratio_state_reg[47]}}, ratio_state_reg};
-  wire [63:0] delay_state_wide = {{16{delay_state_reg[47]}}, delay_state_reg};
-  wire [63:0] sample_wide = {{16{sample_reg[31]}}, sample_reg, 16'd0};
+  wire [63:0] delay_state_wide = {{8{delay_state_reg[55]}}, delay_state_reg};
+  wire [63:0] ratio_sample_wide = {{16{ratio_sample_reg[31]}}, ratio_sample_reg, 16'd0};
+  wire [63:0] delay_sample_wide = {{8{delay_sample_reg[39]}}, delay_sample_reg, 16'd0};
 
   wire        digit = seconds_reg[digit_reg];
 
@@ -177,7 +183,7 @@ module tm_pdelay_math (
         op_sub = 1'b1;
       end
       S_RFA: begin
-        op_a   = sample_wide;
+        op_a   = ratio_sample_wide;
         op_b   = ratio_state_wide;
         op_sub = 1'b1;
       end
@@ -199,7 +205,7 @@ module tm_pdelay_math (
         op_sub = 1'b1;
       end
       S_DFA: begin
-        op_a   = sample_wide;
+        op_a   = delay_sample_wide;
         op_b   = delay_state_wide;
         op_sub = 1'b1;
       end
@@ -230,7 +236,8 @@ module tm_pdelay_math (
   // sum, so that no adder output reaches their control in the same cycle.
   wire        ratio_try = prev_valid_reg && ratio_ok_reg && !overflow_reg && !num_reg[63] &&
                           (num_reg != 64'd0) && !den_reg[63] && (den_reg != 64'd0);
-  wire delay_try = turn_ok_reg && (x_reg[63] == x_reg[62]);
+  wire x_limit = (x_reg == 64'h4000_0000_0000_0000);
+  wire delay_try = turn_ok_reg && ((x_reg[63] == x_reg[62]) || x_limit);
 
   assign div_start = (state_reg == S_RGO) && ratio_try;
   assign mul_start = (state_reg == S_DGO) && delay_try;
@@ -243,55 +250,74 @@ module tm_pdelay_math (
   // ---------------------------------------------------------------------------
   wire        ratio_in_range = quotient[32] ? (quotient[31:0] <= RATIO_LIMIT) :
                                               (quotient[31:0] >= (32'd0 - RATIO_LIMIT));
-  wire delay_fits = (acc_reg[63:32] == 32'd0) || (acc_reg[63:32] == 32'hFFFF_FFFF);
-  wire [31:0] delay_sample = acc_reg[32:1];
-  wire delay_in_range = delay_fits && ($signed(
-      delay_sample
-  ) <= $signed(
+  // The bounds are in 2^-8 ns and d in 2^-16 ns. d is compared through
+  // floor(d / 2^8), with its low byte deciding at the upper bound itself.
+  wire delay_fits = (acc_reg[63:40] == 24'd0) || (acc_reg[63:40] == {24{1'b1}});
+  wire [39:0] delay_sample = acc_reg[40:1];
+  wire [31:0] delay_coarse = acc_reg[40:9];
+  wire delay_fine = (acc_reg[8:1] != 8'd0);
+  wire max_ok = ($signed(
+      delay_coarse
+  ) < $signed(
       cfg_max_delay
-  )) && ($signed(
-      delay_sample
-  ) >= $signed(
-      cfg_min_delay
-  ));
+  )) || ((delay_coarse == cfg_max_delay) && !delay_fine);
+  wire min_ok = ($signed(delay_coarse) >= $signed(cfg_min_delay));
+  wire delay_in_range = delay_fits && max_ok && min_ok;
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   wire idle = (state_reg == S_IDLE);
-  wire        op_state = (state_reg != S_IDLE) && (state_reg != S_RDIV) &&
-                         (state_reg != S_DMUL) && (state_reg != S_DCHK) && (state_reg != S_DONE) &&
-                         (state_reg != S_RGO) && (state_reg != S_DGO);
-  wire restart_now = (restart || restart_reg) && (idle || state_reg == S_DONE) && !(start && idle);
+  wire filtering = (state_reg == S_RFA) || (state_reg == S_RFB) || (state_reg == S_DFA) ||
+                   (state_reg == S_DFB);
+  wire op_state = (state_reg != S_IDLE) && (state_reg != S_RDIV) && (state_reg != S_DMUL) &&
+                  (state_reg != S_DCHK) && (state_reg != S_DONE) && (state_reg != S_RGO) &&
+                  (state_reg != S_DGO);
+
+  // Samples enter when the next request leaves. A first sample loads its
+  // filter at once, a later one goes through the two filter sums.
+  wire take = idle && enter && !restart && !discard;
+  wire ratio_load = take && ratio_pending_reg && !nrr_valid_reg;
+  wire delay_load = take && delay_pending_reg && !delay_valid_reg;
+  wire ratio_step = take && ratio_pending_reg && nrr_valid_reg;
+  wire delay_step = take && delay_pending_reg && delay_valid_reg;
+
+  // A restart or disable stops the sums of an exchange, but a filter step
+  // already begun finishes, because its sample has entered.
+  wire abort = (restart || discard) && !idle && !filtering;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg       <= S_IDLE;
-      half_reg        <= 1'b0;
-      carry_reg       <= 1'b0;
-      bound_reg       <= 1'b0;
-      restart_reg     <= 1'b0;
-      prev_valid_reg  <= 1'b0;
-      nrr_valid_reg   <= 1'b0;
-      delay_valid_reg <= 1'b0;
-      ratio_state_reg <= 48'd0;
-      delay_state_reg <= 48'd0;
+      state_reg         <= S_IDLE;
+      half_reg          <= 1'b0;
+      carry_reg         <= 1'b0;
+      bound_reg         <= 1'b0;
+      prev_valid_reg    <= 1'b0;
+      nrr_valid_reg     <= 1'b0;
+      delay_valid_reg   <= 1'b0;
+      ratio_pending_reg <= 1'b0;
+      delay_pending_reg <= 1'b0;
+      delay_next_reg    <= 1'b0;
+      ratio_state_reg   <= 48'd0;
+      delay_state_reg   <= 56'd0;
     end else begin
       carry_reg <= word_sum[32];
       half_reg  <= op_state && !half_reg;
       bound_reg <= 1'b0;
 
-      if (restart_now) begin
-        restart_reg     <= 1'b0;
-        prev_valid_reg  <= 1'b0;
-        nrr_valid_reg   <= 1'b0;
-        delay_valid_reg <= 1'b0;
-      end else if (restart) begin
-        restart_reg <= 1'b1;
-      end
-
       case (state_reg)
-        S_IDLE:  if (start) state_reg <= in_two_step ? S_TSEC : S_DX;
+        S_IDLE: begin
+          if (start) begin
+            state_reg         <= in_two_step ? S_TSEC : S_DX;
+            ratio_pending_reg <= 1'b0;
+            delay_pending_reg <= 1'b0;
+          end else if (take) begin
+            state_reg         <= ratio_step ? S_RFA : delay_step ? S_DFA : S_IDLE;
+            delay_next_reg    <= delay_step;
+            ratio_pending_reg <= 1'b0;
+            delay_pending_reg <= 1'b0;
+          end
+        end
         S_TSEC:  if (op_last) state_reg <= S_TMUL;
         S_TMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_TNSA;
         S_TNSA, S_TNSB, S_TCA, S_RSEC, S_RNSA, S_RNSB, S_RCA, S_RCB: begin
@@ -311,23 +337,9 @@ module tm_pdelay_math (
         end
         S_RDIV: begin
           if (div_done) begin
-            if (!quotient_over && ratio_in_range) begin
-              state_reg <= nrr_valid_reg ? S_RFA : S_DX;
-              if (!nrr_valid_reg) begin
-                ratio_state_reg <= {quotient[31:0], 16'd0};
-                nrr_valid_reg   <= 1'b1;
-              end
-            end else begin
-              bound_reg <= 1'b1;
-              state_reg <= S_DX;
-            end
-          end
-        end
-        S_RFA:   if (op_last) state_reg <= S_RFB;
-        S_RFB: begin
-          if (op_last) begin
-            ratio_state_reg <= result[47:0];
-            state_reg       <= S_DX;
+            state_reg <= S_DX;
+            if (!quotient_over && ratio_in_range) ratio_pending_reg <= 1'b1;
+            else bound_reg <= 1'b1;
           end
         end
         S_DX:    if (op_last) state_reg <= S_DGO;
@@ -343,27 +355,52 @@ module tm_pdelay_math (
         S_DM:    if (op_last) state_reg <= S_DT;
         S_DT:    if (op_last) state_reg <= S_DCHK;
         S_DCHK: begin
-          if (!overflow_reg && delay_in_range) begin
-            state_reg <= delay_valid_reg ? S_DFA : S_DONE;
-            if (!delay_valid_reg) begin
-              delay_state_reg <= {delay_sample, 16'd0};
-              delay_valid_reg <= 1'b1;
-            end
-          end else begin
-            bound_reg <= 1'b1;
-            state_reg <= S_DONE;
+          state_reg <= S_DONE;
+          if (!overflow_reg && delay_in_range) delay_pending_reg <= 1'b1;
+          else bound_reg <= 1'b1;
+        end
+        S_RFA:   if (op_last) state_reg <= S_RFB;
+        S_RFB: begin
+          if (op_last) begin
+            ratio_state_reg <= result[47:0];
+            state_reg       <= delay_next_reg ? S_DFA : S_DONE;
           end
         end
         S_DFA:   if (op_last) state_reg <= S_DFB;
         S_DFB: begin
           if (op_last) begin
-            delay_state_reg <= result[47:0];
+            delay_state_reg <= result[55:0];
             state_reg       <= S_DONE;
           end
         end
         S_DONE:  state_reg <= S_IDLE;
         default: state_reg <= S_IDLE;
       endcase
+
+      // direct loads
+      if (ratio_load) begin
+        ratio_state_reg <= {ratio_sample_reg, 16'd0};
+        nrr_valid_reg   <= 1'b1;
+      end
+      if (delay_load) begin
+        delay_state_reg <= {delay_sample_reg, 16'd0};
+        delay_valid_reg <= 1'b1;
+      end
+
+      // restart and disable
+      if (abort) begin
+        state_reg <= S_IDLE;
+        half_reg  <= 1'b0;
+      end
+      if (restart || discard) begin
+        ratio_pending_reg <= 1'b0;
+        delay_pending_reg <= 1'b0;
+      end
+      if (restart) begin
+        prev_valid_reg  <= 1'b0;
+        nrr_valid_reg   <= 1'b0;
+        delay_valid_reg <= 1'b0;
+      end
     end
   end
 
@@ -433,14 +470,15 @@ module tm_pdelay_math (
       endcase
     end
 
-    if (state_reg == S_RDIV && div_done) sample_reg <= quotient[31:0];
-    if (state_reg == S_DCHK) sample_reg <= delay_sample;
+    if (state_reg == S_RDIV && div_done) ratio_sample_reg <= quotient[31:0];
+    if (state_reg == S_DCHK) delay_sample_reg <= delay_sample;
   end
 
   tm_pdelay_div u_div (
       .clk        (clk),
       .rst        (rst),
       .start      (div_start),
+      .cancel     (abort),
       .numerator  (num_reg),
       .denominator(den_reg),
       .done       (div_done),
@@ -452,6 +490,7 @@ module tm_pdelay_math (
       .clk         (clk),
       .rst         (rst),
       .start       (mul_start),
+      .cancel      (abort),
       .multiplicand(x_reg),
       .multiplier  (nrr_valid_reg ? ratio_state_reg[47:16] : 32'd0),
       .done        (mul_done),
@@ -459,7 +498,7 @@ module tm_pdelay_math (
   );
 
   assign busy        = !idle;
-  assign link_delay  = delay_state_reg[47:16];
+  assign link_delay  = delay_state_reg[55:24];
   assign nrr         = ratio_state_reg[47:16];
   assign delay_valid = delay_valid_reg;
   assign nrr_valid   = nrr_valid_reg;

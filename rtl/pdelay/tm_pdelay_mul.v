@@ -7,6 +7,7 @@ module tm_pdelay_mul (
     input  wire        clk,
     input  wire        rst,
     input  wire        start,
+    input  wire        cancel,
     input  wire [63:0] multiplicand,
     input  wire [31:0] multiplier,
     output wire        done,
@@ -47,7 +48,9 @@ module tm_pdelay_mul (
     end else begin
       done_reg  <= 1'b0;
       carry_reg <= word_sum[32];
-      if (start && !busy_reg) begin
+      if (cancel) begin
+        busy_reg <= 1'b0;
+      end else if (start && !busy_reg) begin
         busy_reg <= 1'b1;
         half_reg <= 1'b0;
         step_reg <= 5'd0;

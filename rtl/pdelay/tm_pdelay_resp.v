@@ -34,6 +34,7 @@ module tm_pdelay_resp (
     output wire [         79:0] tx_requester,
     input  wire                 tx_ack,
     input  wire                 tx_sent,
+    output wire                 tx_abandon,
     // status
     output wire                 pending,
     output wire                 ev_busy,
@@ -46,9 +47,9 @@ module tm_pdelay_resp (
 
   localparam [31:0] NS_PER_SEC = 32'd1_000_000_000;
 
-  // A two-step response whose egress report has not come back this long after
-  // the request is abandoned, so that a lost report cannot block the port.
-  localparam [19:0] REPORT_WAIT = 20'hFFFFF;
+  // A response that has not left whole this long after its request is
+  // abandoned, so that a blocked egress or a lost report cannot hold the port.
+  localparam [19:0] ANSWER_WAIT = 20'hFFFFF;
 
   // ---------------------------------------------------------------------------
   // States
@@ -89,8 +90,14 @@ module tm_pdelay_resp (
   reg         sec_carry_reg;
   reg  [47:0] t3_sec_reg;
 
+  wire        idle = (state_reg == ST_IDLE);
   wire        request = rx_valid && (rx_type == `TM_PTP_PDELAY_REQ);
-  wire        accept = request && cfg_enable && (state_reg == ST_IDLE);
+  wire        left = tx_sent && ((state_reg == ST_SENT) || (state_reg == ST_LAST));
+
+  // abandonment frees the port for a request ending in the same cycle
+  wire        expire = !idle && (wait_reg == ANSWER_WAIT) && !left && cfg_enable;
+  wire        abandon = expire || (!idle && !cfg_enable);
+  wire        accept = request && cfg_enable && (idle || expire);
   wire        report = ts_valid && (ts_tag == {1'b1, seq_reg[6:0]}) && (state_reg == ST_REPORT);
 
   // ---------------------------------------------------------------------------
@@ -157,24 +164,16 @@ module tm_pdelay_resp (
     end else begin
       half_reg  <= 1'b0;
       carry_reg <= word_sum[32];
-      wait_reg  <= (wait_reg == REPORT_WAIT) ? wait_reg : wait_reg + 20'd1;
+      wait_reg  <= (wait_reg == ANSWER_WAIT) ? wait_reg : wait_reg + 20'd1;
       case (state_reg)
-        ST_IDLE: begin
-          if (accept) begin
-            state_reg <= cfg_one_step ? ST_CORR : ST_SEND;
-            wait_reg  <= 20'd0;
-          end
-        end
+        ST_IDLE:   ;
         ST_CORR: begin
           half_reg <= !half_reg;
           if (add_done) state_reg <= ST_SEND;
         end
         ST_SEND:   if (tx_ack) state_reg <= one_step_reg ? ST_SENT : ST_REPORT;
         ST_SENT:   if (tx_sent) state_reg <= ST_IDLE;
-        ST_REPORT: begin
-          if (report) state_reg <= ST_TURN;
-          else if (wait_reg == REPORT_WAIT) state_reg <= ST_IDLE;
-        end
+        ST_REPORT: if (report) state_reg <= ST_TURN;
         ST_TURN, ST_FRAC, ST_NS, ST_WRAP: begin
           half_reg <= !half_reg;
           if (add_done) state_reg <= state_reg + 4'd1;
@@ -187,6 +186,15 @@ module tm_pdelay_resp (
         ST_LAST:   if (tx_sent) state_reg <= ST_IDLE;
         default:   state_reg <= ST_IDLE;
       endcase
+
+      if (abandon) begin
+        state_reg <= ST_IDLE;
+        half_reg  <= 1'b0;
+      end
+      if (accept) begin
+        state_reg <= cfg_one_step ? ST_CORR : ST_SEND;
+        wait_reg  <= 20'd0;
+      end
     end
   end
 
@@ -235,7 +243,7 @@ module tm_pdelay_resp (
   // ---------------------------------------------------------------------------
   wire follow = (state_reg == ST_FOLLOW);
 
-  assign tx_go        = (state_reg == ST_SEND) || follow;
+  assign tx_go        = ((state_reg == ST_SEND) || follow) && !abandon;
   assign tx_kind      = follow ? KIND_FOLLOW : one_step_reg ? KIND_RESP_ONE : KIND_RESP_TWO;
   assign tx_sdo       = sdo_reg;
   assign tx_domain    = domain_reg;
@@ -245,8 +253,9 @@ module tm_pdelay_resp (
   assign tx_ns        = follow ? t3_ns_reg : one_step_reg ? 32'd0 : t2_ns_reg;
   assign tx_requester = requester_reg;
 
-  assign pending      = (state_reg != ST_IDLE);
-  assign ev_busy      = request && cfg_enable && (state_reg != ST_IDLE);
-  assign ev_answered  = tx_sent && ((state_reg == ST_SENT) || (state_reg == ST_LAST));
+  assign tx_abandon   = abandon;
+  assign pending      = !idle;
+  assign ev_busy      = expire || (request && cfg_enable && !idle && !abandon);
+  assign ev_answered  = accept;
 
 endmodule

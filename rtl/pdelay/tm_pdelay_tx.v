@@ -25,6 +25,7 @@ module tm_pdelay_tx #(
     input  wire [          79:0] resp_requester,
     output wire                  resp_ack,
     output wire                  resp_sent,
+    input  wire                  resp_abandon,
     // initiator requests
     input  wire                  init_go,
     input  wire [          15:0] init_seq,
@@ -78,6 +79,10 @@ module tm_pdelay_tx #(
   wire        beat_take = active_reg && m_loc_ready;
   wire        last_take = beat_take && (beat_reg == LAST_BEAT);
 
+  // an abandoned response is withdrawn only before its first beat is taken
+  wire        resp_waiting = active_reg && owner_resp_reg && (beat_reg == 5'd0);
+  wire        withdraw = resp_waiting && resp_abandon && !m_loc_ready;
+
   assign resp_ack  = take_resp;
   assign init_ack  = take_init;
   assign resp_sent = last_take && owner_resp_reg;
@@ -94,6 +99,8 @@ module tm_pdelay_tx #(
         beat_reg       <= 5'd0;
         owner_resp_reg <= take_resp;
         kind_reg       <= take_resp ? resp_kind : KIND_REQ;
+      end else if (withdraw) begin
+        active_reg <= 1'b0;
       end else if (beat_take) begin
         if (beat_reg == LAST_BEAT) active_reg <= 1'b0;
         beat_reg <= beat_reg + 5'd1;
