@@ -10,7 +10,7 @@ import struct
 import cocotb
 from cocotb.clock import Clock
 from cocotb.queue import Queue
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import hsr_frames as hf
 
@@ -28,8 +28,8 @@ DEFAULTS = {
     "resp_one_step": 0,
     "avg_depth": 0,
     "interval": 0x12A05F20,
-    "max_delay": 0x03E80000,
-    "min_delay": 0xFFF00000,
+    "max_delay": 0x00EA6000,
+    "min_delay": 0xFFFFF000,
     "loss_limit": 3,
     "clock_id": CLOCK_ID,
     "domain": 0,
@@ -160,6 +160,8 @@ class PdelayBench:
         self.errors = []
         self._partial = None
         self._in_frame = False
+        self._quiet = False
+        self._wake = Event()
 
     async def start(self):
         dut = self.dut
@@ -224,6 +226,8 @@ class PdelayBench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            if self._quiet:
+                await self._wake.wait()
             if self._in_frame:
                 dut.m_loc_ready.value = 1
             else:
@@ -233,6 +237,9 @@ class PdelayBench:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            if self._quiet:
+                await self._wake.wait()
+                continue
             await ReadOnly()
             self.cycle += 1
             if int(dut.rst.value):
@@ -266,6 +273,30 @@ class PdelayBench:
                 self.frames.put_nowait(frame)
                 self._partial = None
                 self._in_frame = False
+
+    # Long waits without traffic: the per-cycle monitor and ready driver sleep,
+    # ready is held, and the event pulses are counted by their rising edges.
+    async def quiet(self, cycles):
+        dut = self.dut
+        assert not self._in_frame, "quiet wait inside a frame"
+        await FallingEdge(dut.clk)
+        dut.m_loc_ready.value = int(self.ready_prob >= 1.0)
+        self._wake.clear()
+        self._quiet = True
+        watchers = [cocotb.start_soon(self._count_edges(name)) for name in EVENTS]
+        await Timer(cycles * 3200, unit="ps")
+        self._quiet = False
+        self._wake.set()
+        for watcher in watchers:
+            watcher.cancel()
+        self.cycle += cycles
+        await FallingEdge(dut.clk)
+
+    async def _count_edges(self, name):
+        signal = getattr(self.dut, "ev_" + name)
+        while True:
+            await RisingEdge(signal)
+            self.counts[name] += 1
 
     async def next_frame(self, limit=20000):
         for _ in range(limit):

@@ -5,7 +5,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import FallingEdge
 
 from pdelay_bench import (CLOCK_ID, MASK64, OWN_MAC, PEER_CLOCK, PORT_NUMBER, PdelayBench,
                           decode, message_fields, ptp_frame)
@@ -145,9 +145,13 @@ async def test_responder_busy_and_ignored(dut):
     rng = random.Random(23)
 
     request = ptp_frame(2, 100, source=(PEER_CLOCK, 1))
+    bench.ready_prob = 0.0
     await bench.rx(request, stamp=(7, 5000, 0), raw=1000 << 16)
-    await bench.cycles(2)
+    await bench.cycles(4)
     assert int(dut.resp_pending.value) == 1
+    assert bench.counts["answered"] == 1, "answered counts when the request ends"
+    assert bench.frames.empty() and not bench._in_frame
+    bench.ready_prob = 0.5
     await bench.rx(ptp_frame(2, 101), stamp=(7, 9000, 0), raw=2000 << 16)
     resp = await bench.next_frame()
     assert resp.seq == 100
@@ -250,24 +254,22 @@ class InitiatorRun:
         self.bench.apply_cfg(init_enable=1, interval=self.interval, **cfg)
         self.model.enable()
 
-    async def exchange(self, peer, answer=True, extra=None, restart_in_arithmetic=False):
-        """One request out, its report, the peer's messages in."""
+    async def exchange(self, peer, answer=True, extra=None, restart_in_arithmetic=False,
+                       restart_after=False, disable_after=False):
+        """One request out, its report, the peer's messages in. The registers
+        are compared after the request (samples entered) and once the
+        exchange's arithmetic has ended (nothing entered yet)."""
         bench = self.bench
         req = await bench.next_frame()
         assert req.msg_type == 2 and req.ts_req and not req.edit
         seq = self.model.request_sent(self.cfg())
-        if restart_in_arithmetic:
-            # the arithmetic of the exchange judged at this request is still running
-            assert int(bench.dut.u_math.busy.value) == 1
-            await bench.pulse_restart()
-            self.model.restart()
         assert req.seq == seq, "sequenceId %d, expected %d" % (req.seq, seq)
         assert req.tag == (seq & 0x7F), "request tag"
         await bench.cycles(ARITHMETIC_WAIT)
         self.compare()
         self.t1 = (self.t1 + 125_000_000 * UNITS_PER_NS + self.rng.getrandbits(20)) & MASK64
         await bench.report(req.tag, self.t1, delay=2)
-        self.model.report(req.tag & 0x7F, self.t1)
+        self.model.report(req.tag & 0x7F, self.t1, self.cfg())
         if not answer:
             return req
         messages = peer.answer(seq, self.t1) + (extra or [])
@@ -275,7 +277,23 @@ class InitiatorRun:
             await bench.rx(data, stamp=(1, 2, 3), raw=raw)
             fields = message_fields(data)
             fields["raw"] = raw & MASK64
-            self.model.received(fields)
+            self.model.received(fields, self.cfg())
+        if restart_in_arithmetic:
+            for _ in range(20):
+                if int(bench.dut.u_math.busy.value):
+                    break
+                await bench.cycles(1)
+            assert int(bench.dut.u_math.busy.value) == 1, "arithmetic not running"
+            await bench.pulse_restart()
+            self.model.restart()
+        await bench.cycles(ARITHMETIC_WAIT)
+        self.compare()
+        if restart_after:
+            await bench.pulse_restart()
+            self.model.restart()
+        if disable_after:
+            bench.apply_cfg(init_enable=0)
+            self.model.disable()
         return req
 
     def summary(self):
@@ -410,7 +428,7 @@ async def test_initiator_bounds(dut):
     """Delay and ratio outside their bounds and the seconds-difference limit."""
     bench = PdelayBench(dut, seed=35)
     await bench.start()
-    bench.apply_cfg(avg_depth=0, max_delay=500 << 16, min_delay=(-16 << 16) & 0xFFFFFFFF)
+    bench.apply_cfg(avg_depth=0, max_delay=500 << 8, min_delay=(-16 << 8) & 0xFFFFFFFF)
     run = InitiatorRun(bench, random.Random(9))
     peer = Peer(run.rng, ratio_ppm=30.0, delay_ns=300)
     await run.enable()
@@ -444,8 +462,9 @@ async def test_initiator_bounds(dut):
 
 @cocotb.test()
 async def test_initiator_restarts(dut):
-    """Restarts on enable, on the restart pulse, during the arithmetic and
-    after the loss limit."""
+    """Restarts on enable, on the restart pulse after an exchange completed
+    and while its arithmetic runs, after the loss limit, while disabled and
+    together with the enable."""
     bench = PdelayBench(dut, seed=36)
     await bench.start()
     bench.apply_cfg(avg_depth=4, loss_limit=2)
@@ -454,34 +473,44 @@ async def test_initiator_restarts(dut):
     await run.enable()
     for _ in range(4):
         await run.exchange(peer)
-    # restart pulse in mid-exchange: the exchange's samples load the filters
-    await bench.pulse_restart()
-    run.model.restart()
+    # complete exchange, restart before its samples enter: they are discarded
+    await run.exchange(peer, restart_after=True)
     for _ in range(3):
         await run.exchange(peer)
-    # restart while the arithmetic runs: that exchange's samples enter first
+    # restart while the arithmetic of an exchange runs
     await run.exchange(peer, restart_in_arithmetic=True)
+    assert int(dut.u_math.busy.value) == 0, "arithmetic not stopped by the restart"
     await run.exchange(peer)
     await run.exchange(peer, restart_in_arithmetic=True)
-    for _ in range(2):
+    for _ in range(3):
         await run.exchange(peer)
     # two lost exchanges in a row
     await run.exchange(peer, answer=False)
     await run.exchange(peer, answer=False)
     for _ in range(3):
         await run.exchange(peer)
-    # disable and enable: the open exchange is dropped without a count
-    await run.exchange(peer, answer=False)
-    bench.apply_cfg(init_enable=0)
+    # a complete exchange, then the initiator disabled: no sample enters
+    await run.exchange(peer, disable_after=True)
     await bench.cycles(3000)
     assert bench.frames.empty()
     run.compare()
-    await run.enable()
+    # a restart pulse counts while the initiator is disabled
+    await bench.pulse_restart()
+    run.model.restart()
+    await bench.cycles(4)
+    run.compare()
+    # enable and restart pulse in one cycle make one restart
+    await FallingEdge(dut.clk)
+    bench.apply_cfg(init_enable=1, interval=run.interval)
+    dut.cfg_restart.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_restart.value = 0
+    run.model.enable()
     for _ in range(3):
         await run.exchange(peer)
     await run.exchange(peer, answer=False)
     run.summary()
-    assert run.model.counts["restart"] == 6, run.model.counts
+    assert run.model.counts["restart"] == 7, run.model.counts
 
 
 @cocotb.test()
@@ -519,6 +548,27 @@ async def test_reset_mid_exchange(dut):
 
 
 @cocotb.test()
+async def test_initiator_delay_bounds_exact(dut):
+    """One-step samples on either side of PD_MAX_DELAY x 2^8 and
+    PD_MIN_DELAY x 2^8, with bounds that are not multiples of 1 ns."""
+    bench = PdelayBench(dut, seed=40)
+    await bench.start()
+    high = (300 << 8) + 5
+    low = -(2 << 8) - 3
+    bench.apply_cfg(avg_depth=1, max_delay=high, min_delay=low & 0xFFFFFFFF)
+    run = InitiatorRun(bench, random.Random(23))
+    peer = Peer(run.rng, ratio_ppm=0.0, delay_ns=100, two_step=False)
+    await run.enable()
+    await run.exchange(peer)
+    for delay in (high << 8, (high << 8) + 1, low << 8, (low << 8) - 1, (high << 8) - 1, 7):
+        peer.delay = delay
+        await run.exchange(peer)
+    await run.exchange(peer, answer=False)
+    run.summary()
+    assert run.model.counts["bound"] == 2 and run.model.delay.valid, run.model.counts
+
+
+@cocotb.test()
 async def test_arithmetic_latency(dut):
     """Cycles from the arithmetic start to its end, one-step and two-step."""
     bench = PdelayBench(dut, seed=38)
@@ -547,28 +597,81 @@ async def test_arithmetic_latency(dut):
         await run.exchange(peer)
     await run.exchange(peer, answer=False)
     dut._log.info("arithmetic spans in cycles: %s", spans)
-    # two-step spans: first without a ratio (no previous t3, t4), then with one
+    # filter steps at each request are short; the exchanges' own spans follow,
+    # two-step first without a ratio (no previous t3, t4), then with one
+    steps = [span for span in spans if span < 20]
+    spans = [span for span in spans if span >= 20]
     assert len(spans) == 6 and spans[0] < spans[1] <= spans[2] == spans[3], spans
-    assert max(spans) <= 256, spans
+    assert max(spans) <= 256 and max(steps) <= 12, (spans, steps)
+
+
+async def wait_outstanding(bench, cycles):
+    """Wait until just before and just after a response's time runs out."""
+    dut = bench.dut
+    await bench.quiet(cycles - 200)
+    assert int(dut.resp_pending.value) == 1, "response abandoned early"
+    await bench.cycles(400)
+    assert int(dut.resp_pending.value) == 0, "response still outstanding"
 
 
 @cocotb.test()
-async def test_responder_report_wait(dut):
-    """A two-step response whose report never comes is abandoned after 2^20
-    cycles without a follow-up or a count, and the next request is answered."""
+async def test_responder_abandon(dut):
+    """Responses abandoned 2^20 cycles after their request, counted as busy:
+    a two-step response whose report never comes and a response the egress
+    never takes. Clearing the enable abandons without a count, except that a
+    frame already started is sent whole."""
     bench = PdelayBench(dut, seed=39, ready_prob=1.0)
     await bench.start()
     bench.apply_cfg(resp_enable=1)
+    wait = 1 << 20
+
+    # report lost
     await bench.rx(ptp_frame(2, 40), stamp=(3, 0, 0), raw=10 << 16)
     resp = await bench.next_frame()
     assert resp.msg_type == 3
-    await ClockCycles(dut.clk, (1 << 20) - 200)
-    await FallingEdge(dut.clk)
-    assert int(dut.resp_pending.value) == 1, "response abandoned early"
-    await bench.cycles(200)
-    assert int(dut.resp_pending.value) == 0, "response still outstanding"
+    await wait_outstanding(bench, wait - 40)
     await bench.report(resp.tag, 99 << 16)
     await bench.no_frame(100)
-    assert bench.counts["answered"] == 0 and bench.counts["busy"] == 0
-    await answer_request(bench, 41, True, random.Random(3))
-    assert bench.counts["answered"] == 1
+    assert bench.counts["answered"] == 1 and bench.counts["busy"] == 1
+
+    # egress never takes the response: withdrawn before its first beat
+    bench.ready_prob = 0.0
+    await bench.rx(ptp_frame(2, 41), stamp=(3, 0, 0), raw=20 << 16)
+    await bench.cycles(8)
+    assert int(dut.m_loc_valid.value) == 1
+    await wait_outstanding(bench, wait)
+    assert int(dut.m_loc_valid.value) == 0, "abandoned response still offered"
+    bench.ready_prob = 1.0
+    await bench.no_frame(200)
+    assert bench.counts["answered"] == 2 and bench.counts["busy"] == 2
+
+    # enable cleared while the response waits for the egress
+    bench.ready_prob = 0.0
+    await bench.rx(ptp_frame(2, 42), stamp=(3, 0, 0), raw=30 << 16)
+    await bench.cycles(50)
+    assert int(dut.m_loc_valid.value) == 1 and int(dut.resp_pending.value) == 1
+    bench.apply_cfg(resp_enable=0)
+    await bench.cycles(2)
+    assert int(dut.m_loc_valid.value) == 0 and int(dut.resp_pending.value) == 0
+    bench.ready_prob = 1.0
+    await bench.no_frame(200)
+    assert bench.counts["answered"] == 3 and bench.counts["busy"] == 2
+
+    # enable cleared after the first beat was taken: the frame leaves whole
+    bench.apply_cfg(resp_enable=1, resp_one_step=1)
+    await bench.rx(ptp_frame(2, 43), stamp=(3, 0, 0), raw=40 << 16)
+    for _ in range(100):
+        await bench.cycles(1)
+        if bench._in_frame:
+            break
+    assert bench._in_frame, "response not started"
+    bench.apply_cfg(resp_enable=0)
+    frame = await bench.next_frame()
+    assert frame.seq == 43 and len(frame.data) == 68 and frame.edit
+    assert int(dut.resp_pending.value) == 0
+    assert bench.counts["answered"] == 4 and bench.counts["busy"] == 2
+
+    bench.apply_cfg(resp_enable=1, resp_one_step=0)
+    await answer_request(bench, 44, True, random.Random(3))
+    assert bench.counts["answered"] == 5 and bench.counts["busy"] == 2
+    assert not bench.errors, bench.errors
