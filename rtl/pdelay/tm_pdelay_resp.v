@@ -92,10 +92,11 @@ module tm_pdelay_resp (
 
   wire        idle = (state_reg == ST_IDLE);
   wire        request = rx_valid && (rx_type == `TM_PTP_PDELAY_REQ);
-  wire        left = tx_sent && ((state_reg == ST_SENT) || (state_reg == ST_LAST));
 
-  // abandonment frees the port for a request ending in the same cycle
-  wire        expire = !idle && (wait_reg == ANSWER_WAIT) && !left && cfg_enable;
+  // Abandonment frees the port for a request ending in the same cycle. It
+  // does not look at the last beat's ready, which keeps the egress handshake
+  // out of the builder's arbitration and the event outputs.
+  wire        expire = !idle && (wait_reg == ANSWER_WAIT) && cfg_enable;
   wire        abandon = expire || (!idle && !cfg_enable);
   wire        accept = request && cfg_enable && (idle || expire);
   wire        report = ts_valid && (ts_tag == {1'b1, seq_reg[6:0]}) && (state_reg == ST_REPORT);
