@@ -270,9 +270,7 @@ class InitiatorRun:
         self.t1 = (self.t1 + 125_000_000 * UNITS_PER_NS + self.rng.getrandbits(20)) & MASK64
         await bench.report(req.tag, self.t1, delay=2)
         self.model.report(req.tag & 0x7F, self.t1, self.cfg())
-        if not answer:
-            return req
-        messages = peer.answer(seq, self.t1) + (extra or [])
+        messages = (peer.answer(seq, self.t1) if answer else []) + (extra or [])
         for data, raw in messages:
             await bench.rx(data, stamp=(1, 2, 3), raw=raw)
             fields = message_fields(data)
@@ -286,8 +284,9 @@ class InitiatorRun:
             assert int(bench.dut.u_math.busy.value) == 1, "arithmetic not running"
             await bench.pulse_restart()
             self.model.restart()
-        await bench.cycles(ARITHMETIC_WAIT)
-        self.compare()
+        if answer:
+            await bench.cycles(ARITHMETIC_WAIT)
+            self.compare()
         if restart_after:
             await bench.pulse_restart()
             self.model.restart()
@@ -475,6 +474,8 @@ async def test_initiator_restarts(dut):
         await run.exchange(peer)
     # complete exchange, restart before its samples enter: they are discarded
     await run.exchange(peer, restart_after=True)
+    # unanswered exchange, restart before the next request: not lost
+    await run.exchange(peer, answer=False, restart_after=True)
     for _ in range(3):
         await run.exchange(peer)
     # restart while the arithmetic of an exchange runs
@@ -510,7 +511,7 @@ async def test_initiator_restarts(dut):
         await run.exchange(peer)
     await run.exchange(peer, answer=False)
     run.summary()
-    assert run.model.counts["restart"] == 7, run.model.counts
+    assert run.model.counts["restart"] == 8 and run.model.counts["lost"] == 2, run.model.counts
 
 
 @cocotb.test()
