@@ -45,13 +45,38 @@ egress to add the free-running egress time (``m_loc_edit``), so the frame
 leaves with the request's correctionField plus the turnaround. In two-step
 form the Pdelay_Resp asks for an egress report, and the report's ``ts_raw``
 gives the turnaround and from it t3 and the follow-up's correctionField.
+``ev_answered`` pulses when a request is accepted.
+
+A response that has not left whole 2^20 cycles after its request was
+accepted is abandoned with an ``ev_busy`` pulse, and clearing
+``cfg_resp_enable`` abandons it without one. A request that ends in the
+cycle of the abandonment is accepted. The builder withdraws an abandoned
+response whose first beat the egress has not taken and finishes one that
+has started.
 
 The initiator's timer starts when ``cfg_init_enable`` rises and marks a
-request due every ``cfg_interval`` cycles. When the builder takes the
-request, the open exchange is judged: a complete exchange starts the
-arithmetic with its own copy of the stamps, and any other exchange counts as
-lost or, when discarded as double, as a failure only. Responses and
-follow-ups are matched by sequenceId and requestingPortIdentity.
+request due every ``cfg_interval`` cycles. Responses and follow-ups are
+matched by sequenceId and requestingPortIdentity. The arithmetic starts in
+the cycle after the exchange is complete and takes its own copy of the
+stamps. It judges both samples against their bounds, pulses ``ev_bound``
+for each that fails and keeps the others, and it takes t3prev and t4prev
+from a two-step exchange, even one that later turns out double. When
+the builder takes the next request, the open exchange is judged: the samples
+of a complete exchange enter the filters, and any other exchange counts as
+lost or, when discarded as double, as a failure only. A request that falls
+due while the arithmetic runs, or in the cycle the exchange completes, waits
+for the arithmetic to end.
+
+A restart (rising ``cfg_init_enable``, ``cfg_restart`` or the loss limit)
+clears both valid bits, t3prev and t4prev, closes the open exchange, stops
+its arithmetic and drops the kept samples. A ``cfg_restart`` pulse in the
+cycle the builder takes a request discards the exchange before it and keeps
+the new one. Clearing ``cfg_init_enable`` closes the open exchange and drops
+its samples the same way without touching the filters. A filter step that
+has begun is finished in either case, because its sample has entered.
+Several causes in one cycle give one ``ev_restart`` pulse, and a
+``cfg_restart`` pulse also restarts and counts while the initiator is
+disabled.
 
 The arithmetic unit has one 64-bit adder built as two 32-bit halves, the low
 word in the first cycle and the high word with the kept carry in the second.
@@ -62,9 +87,10 @@ No adder in the unit is wider than 33 bits.
 ========
 
 The ports of ``tm_pdelay`` are listed below. Every output is registered or
-decoded from registers, except the event pulses ``ev_busy``, ``ev_lost`` and
-``ev_restart``, which also depend on ``cfg_resp_enable``, ``cfg_init_enable``
-and ``cfg_restart``.
+decoded from registers, except ``m_loc_valid`` and the event pulses
+``ev_busy``, ``ev_answered``, ``ev_lost`` and ``ev_restart``, which also
+depend on ``m_loc_ready``, the received request, ``cfg_resp_enable``,
+``cfg_init_enable`` and ``cfg_restart``.
 
 =======================  =====  =====  ===============================================================
 Port                     Dir    Width  Function
@@ -75,8 +101,8 @@ Port                     Dir    Width  Function
 ``cfg_resp_one_step``    in     1      ``PD_CTRL`` bit 2, one-step responses
 ``cfg_avg_depth``        in     4      ``PD_CTRL`` bits 11:8, filter depth k
 ``cfg_interval``         in     32     ``PD_INTERVAL``, request interval in cycles
-``cfg_max_delay``        in     32     ``PD_MAX_DELAY``, signed ns in 16.16
-``cfg_min_delay``        in     32     ``PD_MIN_DELAY``, signed ns in 16.16
+``cfg_max_delay``        in     32     ``PD_MAX_DELAY``, signed, 2^-8 ns
+``cfg_min_delay``        in     32     ``PD_MIN_DELAY``, signed, 2^-8 ns
 ``cfg_loss_limit``       in     8      ``PD_LOSS_LIMIT``, 0 never restarts
 ``cfg_clock_id``         in     64     ``CLOCK_ID``
 ``cfg_domain``           in     8      ``PTP_CFG`` domainNumber
@@ -92,7 +118,8 @@ Port                     Dir    Width  Function
 ``s_status``             in     5      end status with ``s_eof``
 ``s_ts``                 in     96     ingress PTP time with ``s_sof``
 ``s_raw``                in     64     ingress free-running time with ``s_sof``
-``m_loc_valid``          out    1      local beat, held high from first beat to last
+``m_loc_valid``          out    1      local beat, held until taken, except the first beat of an
+                                       abandoned response
 ``m_loc_ready``          in     1      beat taken
 ``m_loc_data``           out    32     beat data
 ``m_loc_keep``           out    4      always 0xF (68 bytes)
@@ -105,7 +132,7 @@ Port                     Dir    Width  Function
 ``ts_tag``               in     8      its tag
 ``ts_time``              in     96     its PTP time, not used
 ``ts_raw``               in     64     its free-running time
-``link_delay``           out    32     ``PD_DELAY``
+``link_delay``           out    32     ``PD_DELAY``, signed, 2^-8 ns
 ``nrr``                  out    32     ``PD_NRR``
 ``delay_valid``          out    1      ``PD_STATUS`` bit 0
 ``nrr_valid``            out    1      ``PD_STATUS`` bit 1
@@ -127,7 +154,10 @@ interface section 4.14 take them directly.
 Every frame is 68 bytes (17 beats) before the FCS, which the MAC appends.
 The builder latches the fields and ``CLOCK_ID`` and ``OWN_MAC`` when it
 takes a frame, so a register write never splits one. Responder frames go
-first when both sides wait. The table below gives the sideband of each
+first when both sides wait. A response withdrawn before its first beat drops
+``m_loc_valid`` without a beat having been taken, so an egress that has
+already chosen the local input for its next frame waits for the next local
+frame. The table below gives the sideband of each
 frame.
 
 ==========================  ==================  ==============  ==============
@@ -168,8 +198,9 @@ Offset   Bytes  Content
 4. Arithmetic
 =============
 
-The sequencer runs once per complete exchange, when the next request is
-taken. Each 64-bit sum takes two cycles. Its steps are listed below.
+The sequencer runs once per complete exchange, from the cycle after it
+completes, and again for a few cycles when the next request enters its
+samples. Each 64-bit sum takes two cycles. Its steps are listed below.
 
 ==================================  =======================================  ========
 Step                                Operation                                Cycles
@@ -180,37 +211,46 @@ turnaround (two-step)               seconds difference, times 10^9 by        26
 t3 - t3prev, t4 - t4prev            as above, then one 64-bit difference     28
 ratio judgement                     seconds limit, signs, t3prev and t4prev  1
 division                            34 steps of a 64-bit trial subtract      68 to 70
-ratio filter                        difference, shift by k, sum              4
 t4 - t1 and its judgement           64-bit difference, magnitude up to 2^62  3
 multiplication by ``PD_NRR``        32 steps, one multiplier bit each        64 to 66
-delay and its bounds                two sums, halving, 32-bit compare        5
-delay filter                        difference, shift by k, sum              4
+delay and its bounds                two sums, halving, bound compare         5
+ratio filter, at the next request   difference, shift by k, sum              4
+delay filter, at the next request   difference, shift by k, sum              4
 ==================================  =======================================  ========
 
 The divider first checks that t3 - t3prev is less than twice t4 - t4prev,
 because a larger ratio would need a 34th quotient bit and is far outside the
 bound in any case. The multiplier forms floor((t4 - t1) x ``PD_NRR`` /
 2^32), and the delay adds t4 - t1 to it, which equals floor((t4 - t1) x r /
-2^32). The ratio sample is entered before the multiplication, so a two-step
-exchange uses its own ratio.
+2^32). The filters change only when a request enters samples and the
+arithmetic of the next exchange cannot start before that has ended, so r is
+the ratio standing when the exchange completed, without its own sample.
+
+The delay sample d, in 2^-16 ns, is held to 40 bits. It is compared with
+the bounds, in 2^-8 ns, through floor(d / 2^8), and at the upper bound
+itself the low eight bits of d must be zero. The delay filter state holds
+56 bits, of which ``PD_DELAY`` is bits 55:24, and the ratio filter state
+48 bits, of which ``PD_NRR`` is bits 47:16. A first sample after a restart
+is loaded in the cycle the request enters it.
 
 The measured span from the start of the arithmetic to its end, counted by
 the unit testbench, is listed below. A request that falls due during the
 span waits for its end.
 
 ======================================================  ==========
-Exchange                                                Cycles
+Span                                                    Cycles
 ======================================================  ==========
-one-step                                                78
-two-step, first after a restart (no ratio sample)       129
-two-step, first ratio sample (the filter loads)         202
-two-step, both filters running                          206
+one-step exchange                                       74
+two-step exchange, first after a restart (no ratio)     129
+two-step exchange with a ratio sample                   198
+entry of one sample into a running filter               5
+entry of both samples into running filters              9
 ======================================================  ==========
 
-A restart that arrives during the span is held and applied when the span
-ends. A two-step response waits at most 2^20 cycles for its report, and the
-t3 carry into the seconds assumes a turnaround below one second, which this
-wait guarantees.
+A restart or a cleared ``cfg_init_enable`` during an exchange's span stops
+it, the divider and the multiplier at once. A response waits at most 2^20
+cycles, and the t3 carry into the seconds assumes a turnaround below one
+second, which this wait guarantees.
 
 5. Registers served
 ===================
@@ -222,7 +262,7 @@ section 4.14. ``tm_host_regs`` reads them as listed below.
 Register           Source
 =================  ==============================================================
 ``PD_STATUS``      {``resp_pending``, ``nrr_valid``, ``delay_valid``}
-``PD_DELAY``       ``link_delay``, bits 47:16 of the delay filter state
+``PD_DELAY``       ``link_delay``, bits 55:24 of the delay filter state
 ``PD_NRR``         ``nrr``, bits 47:16 of the ratio filter state
 ``PD_CNT`` 0 to 5  ``ev_lost``, ``ev_double``, ``ev_bound``, ``ev_busy``,
                    ``ev_restart``, ``ev_answered``
@@ -237,11 +277,15 @@ an egress would (ready at random before a frame, then every cycle) and
 answers the timestamp requests as the MAC does. Every sent frame is written
 to a pcap and decoded by tshark, and the fields are checked as the dissector
 reads them. One-step responses are decoded after the bench adds the egress
-time as the egress editor does. The initiator results are compared after
-every exchange with the integer reference ``dv/model/pdelay_model.py``,
-written from interface section 3.10: ``PD_DELAY``, ``PD_NRR``, both valid
-bits and the lost, double, bound and restart counts. The tests and their
-results in the simulator are listed below.
+time as the egress editor does. The initiator results are compared with the
+integer reference ``dv/tests/pdelay/pdelay_ref.py``, written from interface
+section 3.10, twice per exchange: after the request that enters the samples
+of the exchange before it, and after the exchange's own arithmetic has
+ended, before anything of it has entered. The comparison covers
+``PD_DELAY``, ``PD_NRR``, both valid bits and the lost, double, bound and
+restart counts. The long waits of the abandonment test run with the
+per-cycle monitor asleep and the event pulses counted by their edges. The
+tests and their results in the simulator are listed below.
 
 ========================================  ==========================================================  ======
 Test                                      Checks                                                      Result
@@ -250,11 +294,14 @@ Test                                      Checks                                
                                           every field, t2, t3 with its seconds carry, follow-up
                                           correction
 ``test_responder_one_step``               12 requests: every field, correction plus turnaround        pass
-``test_responder_busy_and_ignored``       busy requests, report with a foreign tag, bad FCS, cut      pass
-                                          short, HSR tag, other address, versionPTP 1, other
-                                          EtherType, Sync, short message, responder disabled
-``test_responder_report_wait``            two-step response without its report: abandoned after 2^20  pass
-                                          cycles, no follow-up, no count, next request answered
+``test_responder_busy_and_ignored``       answered counted at the request's end, busy requests,       pass
+                                          report with a foreign tag, bad FCS, cut short, HSR tag,
+                                          other address, versionPTP 1, other EtherType, Sync, short
+                                          message, responder disabled
+``test_responder_abandon``                abandoned and counted busy 2^20 cycles after the request    pass
+                                          for a lost report and for an egress that never takes the
+                                          response, which is withdrawn; enable cleared before the
+                                          first beat (withdrawn, no count) and after it (sent whole)
 ``test_initiator_two_step_depths``        11 exchanges each at k = 0, 3, 8 and 15 with four rate      pass
                                           ratios
 ``test_initiator_one_step``               one-step neighbour after two-step ones, last ratio kept     pass
@@ -264,22 +311,28 @@ Test                                      Checks                                
                                           foreign clock, foreign sequenceId
 ``test_initiator_bounds``                 delay above and below its bounds, ratio out of bound,       pass
                                           200 s step of the neighbour, 128 s turnaround field
-``test_initiator_restarts``               restart pulse in mid-exchange and during the arithmetic,    pass
-                                          loss limit, disable and enable
+``test_initiator_restarts``               restart pulse after an exchange completed and during its    pass
+                                          arithmetic, loss limit, disable after a complete exchange,
+                                          restart pulse while disabled, enable and pulse in one cycle
 ``test_reset_mid_exchange``               reset with a response and an exchange open                  pass
+``test_initiator_delay_bounds_exact``     one-step delays at, and one unit of 2^-16 ns past, both     pass
+                                          bounds, which are not whole nanoseconds
 ``test_arithmetic_latency``               spans of section 4                                          pass
 ========================================  ==========================================================  ======
 
-The model has its own hand-worked cases in ``dv/model/test_pdelay_model.py``.
-The bound checker ``dv/checkers/tm_pdelay_chk.sv`` asserts that the local
-stream never gaps or restarts inside a frame, holds a beat until it is taken
-and keeps its sideband steady, that busy is counted only with a response
-outstanding and a request accepted only with none, that the arithmetic
-starts only when idle, and the start, busy and done protocol of the divider
-and the multiplier. A changed filter shift and a gap in the local stream
-were each seen to fail the suite.
+The reference has its own hand-worked cases in
+``dv/tests/pdelay/ref_selfcheck.py``. The bound checker
+``dv/checkers/tm_pdelay_chk.sv`` asserts that the local stream never gaps or
+restarts inside a frame, holds a beat until it is taken unless it is the
+first beat of an abandoned response, and keeps its sideband steady, that
+busy is counted only with a response outstanding and a request accepted only
+with none or in the cycle of an abandonment, that an abandonment frees the
+responder and comes no earlier than 2^20 cycles, that the arithmetic starts
+only when idle, and the start, busy, done and cancel protocol of the
+divider and the multiplier. A comparison at the upper delay bound through
+floor(d / 2^8) alone was seen to fail ``test_initiator_delay_bounds_exact``.
 
 A synthesis run of ``tm_pdelay`` against the ASAP7 slow-corner cells met the
-3.2 ns clock with 106 ps of slack (47 ps in the layout estimate), 13,644
-cells and 3,597 registers. It is an estimate before placement, not a
+3.2 ns clock with 90 ps of slack (15 ps in the layout estimate), 13,878
+cells and 3,648 registers. It is an estimate before placement, not a
 sign-off result.
