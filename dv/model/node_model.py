@@ -84,10 +84,9 @@ class Register:
 
 
 def _register_map():
-    # ASYM_A and ASYM_B belong to release 2 and read as zero until then
     regs = [
         Register("ID",              0x0000, "RO",  0x544D4852, 0xFFFFFFFF),
-        Register("VERSION",         0x0004, "RO",  0x00010000, 0xFFFFFFFF),
+        Register("VERSION",         0x0004, "RO",  0x00020000, 0xFFFFFFFF),
         Register("STATUS",          0x0008, "RO",  0x00000000, 0x00000001),
         Register("CTRL",            0x000C, "RW",  0x00000000, 0x0000007F),
         Register("OWN_MAC_LO",      0x0010, "RW",  0x00000000, 0xFFFFFFFF),
@@ -117,10 +116,10 @@ def _register_map():
     regs += [
         Register("PHY_RX_LAT_A",     0x0180, "RW",  0, 0xFFFFFFFF),
         Register("PHY_TX_LAT_A",     0x0184, "RW",  0, 0xFFFFFFFF),
-        Register("ASYM_A",           0x0188, "RW",  0, 0x00000000),
+        Register("ASYM_A",           0x0188, "RW",  0, 0xFFFFFFFF),
         Register("PHY_RX_LAT_B",     0x0190, "RW",  0, 0xFFFFFFFF),
         Register("PHY_TX_LAT_B",     0x0194, "RW",  0, 0xFFFFFFFF),
-        Register("ASYM_B",           0x0198, "RW",  0, 0x00000000),
+        Register("ASYM_B",           0x0198, "RW",  0, 0xFFFFFFFF),
         Register("PHC_CMD",          0x0200, "WO",  0, 0x00000007),
         Register("PHC_SEC_HI",       0x0204, "RW",  0, 0x0000FFFF),
         Register("PHC_SEC_LO",       0x0208, "RW",  0, 0xFFFFFFFF),
@@ -131,8 +130,8 @@ def _register_map():
         Register("PHC_LATCH_FRAC",   0x022C, "RO",  0, 0x0000FFFF),
         Register("PHC_ADDEND_NS",    0x0230, "RW",  3, 0x000000FF),
         Register("PHC_ADDEND_FRAC",  0x0234, "RW",  0x33333333, 0xFFFFFFFF),
-        Register("IRQ_STATUS",       0x0300, "W1C", 0, 0x0000001F),
-        Register("IRQ_ENABLE",       0x0304, "RW",  0, 0x0000001F),
+        Register("IRQ_STATUS",       0x0300, "W1C", 0, 0x000003FF),
+        Register("IRQ_ENABLE",       0x0304, "RW",  0, 0x000003FF),
         Register("TS_COUNT",         0x0310, "RO",  0, 0x0000001F),
         Register("TS_INFO",          0x0314, "RO",  0, 0x800003FF),
         Register("TS_SEC_HI",        0x0318, "RO",  0, 0x0000FFFF),
@@ -141,8 +140,10 @@ def _register_map():
         Register("TS_FRAC",          0x0324, "RO",  0, 0x0000FFFF),
         Register("EVICT_LO",         0x1600, "RO",  0, 0xFFFFFFFF),
         Register("EVICT_HI",         0x1604, "RO",  0, 0x0000FFFF),
-        Register("ORPHAN_LO",        0x1608, "RO",  0, 0xFFFFFFFF),
-        Register("ORPHAN_HI",        0x160C, "RO",  0, 0x0000FFFF),
+        Register("ORPHAN_LO_A",      0x1608, "RO",  0, 0xFFFFFFFF),
+        Register("ORPHAN_HI_A",      0x160C, "RO",  0, 0x0000FFFF),
+        Register("ORPHAN_LO_B",      0x1618, "RO",  0, 0xFFFFFFFF),
+        Register("ORPHAN_HI_B",      0x161C, "RO",  0, 0x0000FFFF),
     ]
     return regs
 

@@ -74,7 +74,7 @@ def on(expected, egress, required=True):
 def test_register_reset_values():
     node = NodeModel()
     assert node.read(REG["ID"]) == 0x544D4852
-    assert node.read(REG["VERSION"]) == 0x00010000
+    assert node.read(REG["VERSION"]) == 0x00020000
     assert node.read(REG["MAX_LEN"]) == 1528
     assert node.read(REG["AGING"]) == 1908
     assert node.read(REG["SUPPRESS_AGE"]) == 0x400
