@@ -35,6 +35,7 @@ DELAY_SHIFT    = 24
 RATIO_SHIFT    = 16
 BOUND_SCALE    = 1 << 8
 MOD64          = 1 << 64
+ROUND_TRIP_LIMIT = 1 << 62
 MASK32         = (1 << 32) - 1
 
 # registers of ring port p
@@ -220,6 +221,20 @@ def free_difference(later, earlier):
     return signed(later - earlier, 64)
 
 
+def in_range64(value):
+    return -(1 << 63) <= value < 1 << 63
+
+
+def checked_sum(*terms):
+    """Sum of the terms in the order given, None when a partial sum leaves the signed 64-bit range."""
+    total = 0
+    for term in terms:
+        total += term
+        if not in_range64(total):
+            return None
+    return total
+
+
 def rate_quotient(t3_diff, t4_diff):
     """q of a two-step exchange, or None when either difference is not above zero."""
     if t3_diff is None or t3_diff <= 0 or t4_diff <= 0:
@@ -333,6 +348,7 @@ class PortModel:
         self.exchange = None
         self.outstanding = None
         self.failures = 0
+        self.restarted_at = None
         self.restart_state()
         self.delay_state = 0
         self.ratio_state = 0
@@ -382,7 +398,9 @@ class PortModel:
         self.restart_state()
         self.exchange = None
         self.failures = 0
-        self.fault(RESTART)
+        if self.restarted_at != self.now:
+            self.fault(RESTART)
+        self.restarted_at = self.now
 
     def error(self, text):
         self.errors.append("ring %s: %s" % ("AB"[self.port], text))
@@ -575,7 +593,6 @@ class PortModel:
             answer.response = message
             answer.response_stamp = event.stamp
             answer.response_cycle = event.cycle
-            answer.waiting_since = event.cycle
             turnaround = free_difference(event.stamp, answer.stamp)
             t2 = message.timestamp
             if answer.ptp_time is not None and not answer.one_step:
@@ -647,24 +664,25 @@ class PortModel:
             turnaround = response.correction
         else:
             span = field_difference(follow_up.timestamp, response.timestamp)
-            turnaround = None if span is None else span + response.correction + follow_up.correction
+            turnaround = None if span is None else checked_sum(span, response.correction, follow_up.correction)
             t3_field = follow_up.timestamp
             t3 = t3_field.units() + follow_up.correction
             if self.previous is not None:
                 t3_previous_field, t3_previous, t4_previous = self.previous
                 t3_diff = field_difference(t3_field, t3_previous_field)
                 if t3_diff is not None:
-                    t3_diff = t3 - t3_previous
+                    t3_diff = checked_sum(t3_diff, follow_up.correction, -(t3_previous - t3_previous_field.units()))
                 q = rate_quotient(t3_diff, free_difference(exchange.t4, t4_previous))
                 if ratio_in_bound(q):
                     exchange.ratio = q
                 else:
                     self.fault(BOUND)
             self.previous = (t3_field, t3, exchange.t4)
-        if turnaround is None:
+        round_trip = free_difference(exchange.t4, exchange.t1)
+        if turnaround is None or abs(round_trip) > ROUND_TRIP_LIMIT:
             self.fault(BOUND)
             return
-        d = delay_sample(free_difference(exchange.t4, exchange.t1), self.ratio_in_use(), turnaround)
+        d = delay_sample(round_trip, self.ratio_in_use(), turnaround)
         low = signed(self.reg(PD_MIN_DELAY), 32) * BOUND_SCALE
         high = signed(self.reg(PD_MAX_DELAY), 32) * BOUND_SCALE
         if low <= d <= high:

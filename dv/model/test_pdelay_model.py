@@ -259,3 +259,57 @@ def test_responder_answers_and_flags_busy():
     assert model.counters[pm.ANSWERED] == 1
     assert model.counters[pm.BUSY] == 1
     assert model.status() == 0
+
+
+def test_restart_causes_in_one_cycle_count_once():
+    model, events = setup_port()
+    for n in range(2):
+        events.append(Event(100 + 1000 * n, "tx", data=our_request(model, n), stamp=0))
+    # the third lost exchange reaches the limit in the cycle of a latency write
+    events.append(Event(2100, "write", offset=pm.latency_register(pm.PHY_RX_LAT, 0), value=1))
+    events.append(Event(2100, "tx", data=our_request(model, 2), stamp=0))
+    model.run(events)
+    assert model.counters[pm.RESTART] == 2
+
+
+def test_latency_write_restarts_with_the_initiator_disabled():
+    model = pm.PortModel(0, OWN_MAC)
+    model.run([Event(5, "write", offset=pm.latency_register(pm.PHY_TX_LAT, 0), value=7)])
+    assert model.counters[pm.RESTART] == 1
+
+
+def test_abandonment_runs_from_the_request_end():
+    model = pm.PortModel(0, OWN_MAC)
+    events = [Event(1, "write", offset=pm.register(pm.PD_CTRL, 0), value=pm.CTRL_RESPONDER)]
+    request = PdelayMessage(message_type=pm.PDELAY_REQ, sequence_id=4, source=PEER)
+    events.append(Event(100, "rx", data=pm.pdelay_frame(bytes(6), request), stamp=1000, end=100))
+    response = PdelayMessage(message_type=pm.PDELAY_RESP, sequence_id=4, source=PortIdentity(0, 1),
+                             flags=pm.TWO_STEP_FLAG, control=5, log_interval=0x7F, requesting=PEER)
+    # the response leaves at once and its follow-up never does
+    events.append(Event(200, "tx", data=pm.pdelay_frame(OWN_MAC, response), stamp=5000, end=220))
+    events.append(Event(100 + pm.ABANDON_CYCLES + 1, "snapshot", tag="late"))
+    model.run(events)
+    assert model.counters[pm.BUSY] == 1
+    assert model.snapshots["late"]["PD_STATUS"] == 0
+
+
+def test_sums_outside_64_bits_are_out_of_bound():
+    assert pm.checked_sum(1 << 62, 1 << 62) is None
+    assert pm.checked_sum(-(1 << 63), -1) is None
+    assert pm.checked_sum((1 << 63) - 2, 1, -5) == (1 << 63) - 6
+    model, events = setup_port()
+    events.append(Event(100, "tx", data=our_request(model, 0), stamp=0))
+    frames = peer_answer(model, 0, two_step=True, t2=Timestamp(10, 0), t3=Timestamp(10, 500),
+                         fu_correction=(1 << 63) - 1)
+    events.append(Event(150, "rx", data=frames[0], stamp=1000 * UNIT))
+    events.append(Event(160, "rx", data=frames[1], stamp=0))
+    model.run(events)
+    assert model.counters[pm.BOUND] == 1
+
+
+def test_round_trip_above_two_to_the_62_is_out_of_bound():
+    model, events = setup_port()
+    events.append(Event(100, "tx", data=our_request(model, 0), stamp=0))
+    events.append(Event(150, "rx", data=peer_answer(model, 0, 0)[0], stamp=(1 << 62) + 1))
+    model.run(events)
+    assert model.counters[pm.BOUND] == 1
