@@ -83,7 +83,7 @@ def hand_run(interval=2000, cable_ns=150):
     bench.models = None
     received = []
     sent = []
-    writes = [(10, pm.CLOCK_ID_HI, pb.CLOCK_ID >> 32, 0xF), (12, pm.CLOCK_ID_LO, pb.CLOCK_ID & pm.MASK32, 0xF),
+    writes = [(9, nm.REG["CTRL"], nm.CTRL_ALL, 0xF), (10, pm.CLOCK_ID_HI, pb.CLOCK_ID >> 32, 0xF), (12, pm.CLOCK_ID_LO, pb.CLOCK_ID & pm.MASK32, 0xF),
               (14, pm.PTP_CFG, pb.PTP_CFG_VALUE, 0xF), (16, pm.register(pm.PD_INTERVAL, 0), interval, 0xF),
               (100, pm.register(pm.PD_CTRL, 0), pm.CTRL_INITIATOR | 2 << 8, 0xF)]
     for n in range(4):
@@ -149,3 +149,16 @@ def test_bench_reports_seeded_faults(fault):
     elif fault == "not_delivered":
         bench.env.host.received.pop(1)
     assert bench.check((0,)), "fault %s went unreported" % fault
+
+
+def test_frame_queued_for_the_host_at_a_reset_may_be_lost():
+    bench = hand_run()
+    read_as_model(bench, "end", bench.env.now())
+    bench.env.host.received.pop(3)
+    # the last answer ends 19 cycles before a reset that leaves the port enabled
+    reset = bench.env.rings[0].sent[3].end + 19
+    bench.env.resets.append(reset)
+    bench.env.writes.append((reset + 2100, nm.REG["CTRL"], nm.CTRL_ALL, 0xF))
+    assert not bench.delivery_errors(0)
+    bench.env.resets[-1] = reset + pb.HELD_AT_RESET + 1
+    assert bench.delivery_errors(0)

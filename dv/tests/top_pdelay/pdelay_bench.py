@@ -16,6 +16,8 @@ PEER_MAC = (bytes.fromhex("02CC00000A01"), bytes.fromhex("02CC00000B01"))
 PTP_CFG_VALUE = 0x00FD_0105
 DELAY_TOLERANCE_NS = 3.2
 IRQ_FAULTS = 1 << 7 | 1 << 8
+# a frame still queued for the host when a reset empties the buffer is lost with it
+HELD_AT_RESET = 4096
 
 
 def ns_fixed(value_ns):
@@ -183,7 +185,7 @@ class PdelayBench:
         """Every good peer-delay frame of the partner reaches the host, and never the interlink."""
         env = self.env
         host = self.host_times(port)
-        windows = list(zip(env.resets, env.inits))
+        windows = [(reset, self.port_enabled_after(reset, port)) for reset in env.resets]
         errors = []
         for record in env.rings[port].sent:
             if not record.sent or not nm.fcs_ok(record.wire) or pm.parse_pdelay(record.wire[:-4]) is None:
@@ -191,6 +193,8 @@ class PdelayBench:
             if any(begin - 8 <= record.start <= end + 8 for begin, end in windows):
                 continue
             if not host.get(bytes(record.wire[:-4])):
+                if any(record.end <= reset <= record.end + HELD_AT_RESET for reset in env.resets[1:]):
+                    continue
                 errors.append("ring %s: peer-delay frame ending at cycle %d not delivered to the host"
                               % ("AB"[port], record.end))
             else:
@@ -199,6 +203,14 @@ class PdelayBench:
         errors += ["peer-delay frame on the interlink at cycle %d" % frame.start for frame in env.il.received
                    if bytes(frame.data[:6]) == pm.PDELAY_MAC]
         return errors[:8]
+
+    def port_enabled_after(self, reset, port):
+        """Cycle of the first CTRL write after a reset that enables the ring port (reset leaves it
+        disabled), or the end of time."""
+        for cycle, offset, value, _ in self.env.writes:
+            if cycle >= reset and offset == nm.REG["CTRL"] and value >> port & 1:
+                return cycle
+        return float("inf")
 
     def requests(self, port):
         """Start cycles of the block's Pdelay_Req frames on a port."""

@@ -453,6 +453,7 @@ async def test_reset_mid_exchange(dut):
     assert result["bresp"] == 0 and result["rresp"] == 0
     assert result["rdata"] == 777, "read in the first cycle returned 0x%X" % result["rdata"]
     await env.wait_init(env.released)
+    await env.configure()
     await bench.setup()
     env.collect()
     late = [f for f in env.rings[A].received if f.start > reset_at
