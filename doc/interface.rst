@@ -549,7 +549,9 @@ bit 1 stops the requests and ends the open exchange without a count.
 
 A request that falls due while the arithmetic of the previous exchange is
 still running leaves when it ends (section 6), which can only happen with
-``PD_INTERVAL`` below 210 cycles.
+``PD_INTERVAL`` below 210 cycles. The initiator runs while its ring port is
+disabled (``CTRL``), so its requests are not sent, their exchanges are lost
+and counted, and the filters restart after ``PD_LOSS_LIMIT`` of them.
 
 The arithmetic of an exchange is given below with all times in units of
 2^-16 ns and every division by a power of two rounding toward minus
