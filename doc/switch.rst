@@ -461,9 +461,8 @@ head FIFO. The FIFO holds one frame's start at a time and gives up the hold
 28 words behind its write side. Admission may start the bypass while the
 hold is less than 27 words deep, which leaves one word for the cycle in
 which the go is registered. The bypassed copy is not charged and reads
-the head FIFO one word a cycle behind the ingress. A PTP Follow_Up received
-with an HSR tag never takes the bypass, so that its lookup (section 4.5) is
-always made on a complete frame.
+the head FIFO one word a cycle behind the ingress. PTP frames take the
+bypass like any other frame.
 
 4.4 Egress descriptor
 ---------------------
@@ -510,15 +509,26 @@ Sync, ``TWO_STEP`` = 0          ``TC_OP`` = ``SYNC1``
 Sync, ``TWO_STEP`` = 1          entry allocated with the frame's key, ``TC_OP`` = ``SYNC2``,
                                 ``TC_IDX`` = entry, marked good or bad at its last beat
 Follow_Up, good entry           entry taken, ``TC_OP`` = ``FOLLOW``, ``TC_IDX`` = entry
-Follow_Up, no good entry        discarded before its Start, cells returned, ``ev_orphan`` pulses
+Follow_Up, no good entry        dropped before its Start, cells returned, ``ev_orphan`` pulses
 ==============================  =================================================================
+
+None of these rules delays a frame. A Sync or Follow_Up is committed in the
+same cycle, by the same bypass or buffer path, as any other ring frame of
+its size, and a looked-up Follow_Up that hits starts at that commit.
 
 A two-step Sync's entry is marked good at the Sync's last beat out of the
 egress if its end status is zero, and bad otherwise. A Follow_Up committed
 at that same last beat sees the mark, so a Follow_Up at the minimum gap
-behind its Sync finds its entry. A Follow_Up that is looked up starts only
-when it is complete, so that an orphan can be discarded with its end
-information like any other discarded frame.
+behind its Sync finds its entry. That case arises only at a buffer commit,
+because a bypass commit finds the egress idle.
+
+An orphan sends nothing. One whose end is already known at the commit is
+discarded at once with its end information. One still arriving is dequeued
+at the commit and held in a drop state until its end appears in its write
+record, and its cells are then released like those of a sent frame. An
+orphan on the bypass has its words popped from the head FIFO unsent until
+its last. ``ev_orphan`` pulses once the orphan's end is reached, and only
+for a good end, because a bad Follow_Up is discarded as a bad frame.
 
 An allocation whose key is held by an entry that is not taken reuses that
 entry without a count, so the table holds at most one untaken entry per
@@ -532,16 +542,15 @@ after its count reaches ``cfg_tc_age``, so more than ``cfg_tc_age`` and at
 most ``cfg_tc_age`` + 1 units after it was made. ``cfg_tc_age`` = 0 disables
 aging. A lookup in the cycle in which its entry ages out takes the entry.
 
-The key compare of a lookup is taken off the commit path. The table
-compares the keys of both prefetch registers with every entry in each cycle
-and registers the result, so the commit sees only the registered matches,
-the entry states and the mark of its own cycle. A Follow_Up is therefore not
-committed in the first cycle after its descriptor arrives. Keys change only
-at an allocation, and a lookup follows an allocation of the same egress by
-at least one frame. An allocation from a prefetch register uses the same
-registered matches, so a two-step Sync also waits that first cycle. An
-allocation at a bypass start compares the bypass descriptor, which comes
-from a register, with the entries directly.
+The key compare is taken off the commit path. For each prefetch register
+the table registers the compare of its key with every entry, computed from
+the descriptor as it is loaded, so the compare is ready in the cycle the
+descriptor is. The commit sees only the registered matches, the entry
+states and the mark of its own cycle. Keys change only at an allocation, and
+the next commit of the same egress falls at the allocated Sync's last beat,
+by which time the matches have followed the new key. A bypass commit
+compares the bypass descriptor, which comes from a register, with the
+entries directly.
 
 The ports below connect the tables to the egress editors and the registers.
 Index ``e`` of each bus is ring egress ``e``.
@@ -668,6 +677,8 @@ Test                                             Covers
 ``test_tc_enable_cleared_between``               enable low frees every entry, no edits
 ``test_tc_stream_follow_ups_not_looked_up``      interlink and host PTP frames never looked up
 ``test_tc_local_sideband``                       ``LOCAL``, tag, request and edit of local frames
+``test_tc_ptp_frames_not_delayed``               PTP frames on the bypass and cut through like
+                                                 any other frame, orphans dropped from both
 ===============================================  ============================================
 
 8. Timing

@@ -8,7 +8,9 @@ module tm_tc_table_chk (
     input wire rst,
 
     input wire                          look_valid,
-    input wire                          look_sel,
+    input wire                          byp_sel,
+    input wire                          pre_sel,
+    input wire [   `TM_TC_KEY_W-1:0]    byp_key,
     input wire [ `TM_TC_ENTRIES-1:0]    hit_vec,
     input wire [   `TM_TC_IDX_W-1:0]    look_idx,
     input wire [ 2*`TM_TC_KEY_W-1:0]    pre_key,
@@ -22,7 +24,7 @@ module tm_tc_table_chk (
   localparam [2:0] ST_BAD = 3'd3;
   localparam [2:0] ST_TAKEN = 3'd4;
 
-  wire [KW-1:0] look_key = pre_key[look_sel*KW+:KW];
+  wire [KW-1:0] look_key = byp_sel ? byp_key : pre_key[pre_sel*KW+:KW];
   wire [KW-1:0] hit_key = keys[look_idx*KW+:KW];
 
   // ---------------------------------------------------------------------------
@@ -74,7 +76,9 @@ bind tm_tc_table tm_tc_table_chk u_chk (
     .clk       (clk),
     .rst       (rst),
     .look_valid(look_valid),
-    .look_sel  (look_sel),
+    .byp_sel   (byp_sel),
+    .pre_sel   (pre_sel),
+    .byp_key   (byp_key),
     .hit_vec   (hit_vec),
     .look_idx  (look_idx),
     .pre_key   (pre_key),

@@ -322,11 +322,7 @@ module tm_admit (
   wire [1:0] other_port = {1'b0, other};
   reg [3:0] pend_enq;
   wire held_here = bp_holding[p[0]] && und_held[p] && (bp_tag[p[0]*3+:3] == und_tag[p*3+:3]);
-  // Follow_Ups of the rings are kept off the bypass, so their lookup is always
-  // made on a complete frame in the buffer.
-  wire follow = d[`TM_DESC_PTP] && d[`TM_DESC_HSR_IN] && (d[`TM_DESC_PTP_TYPE] == `TM_PTP_FOLLOW_UP);
-  wire bypass = ring && dest[other_port] && byp_ready[other] && !pend_enq[other_port] && held_here &&
-                !follow;
+  wire bypass = ring && dest[other_port] && byp_ready[other] && !pend_enq[other_port] && held_here;
   wire hold_match = ring && held_here;
 
   // precharge of a stream decision, returned to the pool in its stage 2

@@ -120,10 +120,12 @@ module tm_egress #(
   localparam RING = (EG < 2);
   localparam IL = (EG == 2);
 
-  localparam SRC_IDLE = 2'd0;
-  localparam SRC_BUF = 2'd1;
-  localparam SRC_BYP = 2'd2;
-  localparam SRC_LOC = 2'd3;
+  localparam SRC_IDLE = 3'd0;
+  localparam SRC_BUF = 3'd1;
+  localparam SRC_BYP = 3'd2;
+  localparam SRC_LOC = 3'd3;
+  localparam SRC_DROP_BUF = 3'd4;
+  localparam SRC_DROP_BYP = 3'd5;
 
   localparam RD_NXT = 2'd0;
   localparam RD_PF0 = 2'd1;
@@ -222,7 +224,7 @@ module tm_egress #(
   // ---------------------------------------------------------------------------
   // Current frame
   // ---------------------------------------------------------------------------
-  reg [1:0] src_reg;
+  reg [2:0] src_reg;
   reg [CW-1:0] cur_head_reg;
   reg [2:0] cur_cls_reg;
   reg [6:0] cur_charge_reg;
@@ -276,15 +278,24 @@ module tm_egress #(
   wire [ 3:0] buf_keep = !buf_last ? 4'hF : (remain == 1) ? 4'h1 : (remain == 2) ? 4'h3 :
                          (remain == 3) ? 4'h7 : 4'hF;
 
+  // An orphan Follow_Up is dropped whole: from the bypass its beats are popped
+  // unsent, and from the buffer its cells are released once its end is known.
+  // Its last beat is popped in SRC_DROP_BYP only, which keeps the table's
+  // answer off the frame end.
+  wire byp_orphan;
   wire take_buf = ld && buf_avail;
   wire go_byp = RING && (src_reg == SRC_IDLE) && byp_go;
-  wire take_byp = ld && (src_reg == SRC_BYP || go_byp) && b_valid;
+  wire take_byp = ld && (src_reg == SRC_BYP || (go_byp && !byp_orphan)) && b_valid;
+  wire drop_byp_end = (src_reg == SRC_DROP_BYP) && b_valid && b_eof;
+  wire drop_byp = ((src_reg == SRC_DROP_BYP) || (go_byp && byp_orphan && !b_eof)) && b_valid;
+  wire drop_buf_end = (src_reg == SRC_DROP_BUF) && end_known_reg;
   wire first_now = first_reg || go_byp;
   wire take_loc = ld && (src_reg == SRC_LOC) && loc_valid;
-  wire frame_end = (take_buf && buf_last) || (take_byp && b_eof) || (take_loc && loc_eof);
+  wire frame_end = (take_buf && buf_last) || (take_byp && b_eof) || (take_loc && loc_eof) || drop_buf_end ||
+                   drop_byp_end;
   wire commit_point = (src_reg == SRC_IDLE) || frame_end;
 
-  assign b_pop     = take_byp;
+  assign b_pop     = take_byp || drop_byp;
   assign loc_ready = RING && take_loc;
 
   // ---------------------------------------------------------------------------
@@ -333,23 +344,16 @@ module tm_egress #(
   assign hold_head = pf_head[hold_who_reg];
   wire sp_settled = pf_hold_ok[sel_pf] && !pf_hold_wait[sel_pf];
 
-  // A Follow_Up to be looked up starts only when complete, so that an orphan
-  // can still be discarded with its end information. It and a two-step Sync
-  // wait for the table's key compare of their descriptor.
-  wire sp_look;
-  wire sp_alloc;
+  // PTP frames start as any other frame does. An orphan Follow_Up whose end
+  // is still unknown is committed at its start and dropped in SRC_DROP_BUF.
+  wire sp_orphan;
   wire [6:0] sp_tc;
   wire [6:0] byp_tc;
   wire [`TM_DESC_W-1:0] loc_desc;
-  wire [1:0] pf_key_ok;
-  wire tc_look_hit;
-  wire sp_orphan = sp_look && pf_key_ok[sel_pf] && !tc_look_hit;
 
   reg sp_start_ok;
   always @(*) begin
-    if (RING)
-      sp_start_ok = sp_look ? (sp_end_ok && pf_key_ok[sel_pf]) :
-                    ((sp_stream ? sp_end_ok : (sp_end_ok || sp_live2)) && (!sp_alloc || pf_key_ok[sel_pf]));
+    if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
     else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
     else sp_start_ok = sp_end_ok;
   end
@@ -375,12 +379,17 @@ module tm_egress #(
   wire room = (rq_count < 3'd2) && !q_busy;
   wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_go;
   wire go_discard = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
-  wire go_pf = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
-               sp_ready && sq_ok;
+  wire go_start = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
+                  sp_ready && sq_ok;
+  wire go_pf = go_start && !sp_orphan;
+  wire go_drop = go_start && sp_orphan;
   // from idle the first word leaves in the commit cycle, except a frame of one beat
   wire go_first = go_pf && (src_reg == SRC_IDLE) && ld &&
                   !(sp_end_ok && sp_end[E_LEN+:12] <= 12'd4);
-  wire go_orphan = go_discard && sp_orphan && !sp_bad;
+  // an orphan counts once, when dropped with a good end
+  wire go_orphan = (go_discard && sp_orphan && !sp_bad) ||
+                   (drop_buf_end && end_now[E_STAT+:`TM_STAT_W] == {`TM_STAT_W{1'b0}}) ||
+                   (drop_byp_end && b_status == {`TM_STAT_W{1'b0}});
   wire want_seq = commit_point && (sel == 2'd1 || sel == 2'd3) && sp_ready && !sp_discard && sp_seq && !sq_ok;
 
   // ---------------------------------------------------------------------------
@@ -429,6 +438,8 @@ module tm_egress #(
   reg  [CW-1:0] er_for_reg;
 
   wire          dr_want0 = pf_valid[0] && !pf_desc_ok[0];
+  wire          dr_load0 = dr_ack && !dr_who_reg && pf_valid[0] && pf_head[0] == dr_for_reg;
+  wire          dr_load1 = dr_ack && dr_who_reg && pf_valid[1] && pf_head[1] == dr_for_reg;
   wire          dr_want1 = pf_valid[1] && !pf_desc_ok[1];
   wire          er_want0 = pf_valid[0] && !pf_end_now_ok[0] && !pf_found[0];
   wire          er_want1 = pf_valid[1] && !pf_end_now_ok[1] && !pf_found[1];
@@ -465,13 +476,13 @@ module tm_egress #(
       .cfg_enable (cfg_tc_enable),
       .cfg_age    (cfg_tc_age),
       .pf_desc    ({pf_desc[1][`TM_DESC_DEC_W-1:0], pf_desc[0][`TM_DESC_DEC_W-1:0]}),
-      .pf_desc_ok ({pf_desc_ok[1], pf_desc_ok[0]}),
-      .pf_key_ok  (pf_key_ok),
+      .pf_load    ({dr_load1, dr_load0}),
+      .load_desc  (dr_data[`TM_DESC_DEC_W-1:0]),
       .sel_pf     (sel_pf),
-      .sp_look    (sp_look),
-      .sp_alloc   (sp_alloc),
+      .sp_orphan  (sp_orphan),
       .sp_fields  (sp_tc),
       .byp_desc   (byp_desc[`TM_DESC_DEC_W-1:0]),
+      .byp_orphan (byp_orphan),
       .byp_fields (byp_tc),
       .loc_tag    (loc_tag),
       .loc_ts_req (loc_ts_req),
@@ -483,7 +494,6 @@ module tm_egress #(
       .go_orphan  (go_orphan),
       .frame_end  (frame_end),
       .end_status ((src_reg == SRC_BUF) ? end_now[E_STAT+:`TM_STAT_W] : b_status),
-      .look_hit   (tc_look_hit),
       .fill_valid (tc_fill_valid),
       .fill_idx   (tc_fill_idx),
       .fill_delta (tc_fill_delta),
@@ -510,7 +520,7 @@ module tm_egress #(
   tm_egress_relq u_relq (
       .clk        (clk),
       .rst        (rst),
-      .end_valid  (frame_end && src_reg == SRC_BUF),
+      .end_valid  (frame_end && (src_reg == SRC_BUF || src_reg == SRC_DROP_BUF)),
       .end_head   (cur_head_reg),
       .end_tail   (end_now[E_TAIL+:CW]),
       .end_ncells (ncells_now),
@@ -622,12 +632,10 @@ module tm_egress #(
         dr_who_reg  <= !dr_want0;
         dr_for_reg  <= dr_head;
       end
-      if (dr_ack) begin
-        dr_busy_reg <= 1'b0;
-        if (pf_valid[dr_who_reg] && pf_head[dr_who_reg] == dr_for_reg) begin
-          pf_desc_ok[dr_who_reg] <= 1'b1;
-          pf_desc[dr_who_reg]    <= dr_data;
-        end
+      if (dr_ack) dr_busy_reg <= 1'b0;
+      if (dr_load0 || dr_load1) begin
+        pf_desc_ok[dr_who_reg] <= 1'b1;
+        pf_desc[dr_who_reg]    <= dr_data;
       end
       if (er_req && er_gnt) begin
         er_busy_reg <= 1'b1;
@@ -685,7 +693,7 @@ module tm_egress #(
       // End information of the current frame. That of the prefetched frame is
       // loaded whenever the egress could commit to it, which keeps the commit
       // off the load enable. Outside a buffer frame the register is not read.
-      if (src_reg == SRC_BUF && !end_known_reg && cur_found && cur_done) begin
+      if ((src_reg == SRC_BUF || src_reg == SRC_DROP_BUF) && !end_known_reg && cur_found && cur_done) begin
         end_known_reg <= 1'b1;
         end_reg       <= cur_info;
       end
@@ -768,7 +776,7 @@ module tm_egress #(
 
       // commits
       if (go_byp) begin
-        src_reg       <= (take_byp && b_eof) ? SRC_IDLE : SRC_BYP;
+        src_reg       <= byp_orphan ? SRC_DROP_BYP : (take_byp && b_eof) ? SRC_IDLE : SRC_BYP;
         first_reg     <= !take_byp;
         next_desc_reg <= byp_out_desc;
         next_meta_reg <= byp_meta;
@@ -777,11 +785,17 @@ module tm_egress #(
         first_reg     <= 1'b1;
         next_desc_reg <= loc_desc;
         next_meta_reg <= 160'd0;
-      end else if (go_pf || go_discard) begin
+      end else if (go_pf || go_discard || go_drop) begin
         pf_valid[sel_pf] <= 1'b0;
         if (sel_pf && go_pf)
           deficit_reg[pf_cls[1]] <= deficit_reg[pf_cls[1]] - $signed({4'd0, drr_len});
         if (sp_seq) sq_have_reg <= 1'b0;
+      end
+      if (go_drop) begin
+        src_reg        <= SRC_DROP_BUF;
+        cur_head_reg   <= pf_head[sel_pf];
+        cur_cls_reg    <= pf_cls[sel_pf];
+        cur_charge_reg <= sp_desc[FD_W-1-:7];
       end
       if (go_pf) begin
         src_reg        <= SRC_BUF;
@@ -810,7 +824,7 @@ module tm_egress #(
     end
   end
 
-  assign deq_valid = go_pf || go_discard;
+  assign deq_valid = go_pf || go_discard || go_drop;
   assign deq_class = pf_cls[sel_pf];
 
 

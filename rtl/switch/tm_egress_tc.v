@@ -12,17 +12,17 @@ module tm_egress_tc #(
     input wire        cfg_enable,
     input wire [15:0] cfg_age,
 
-    // prefetch registers
+    // prefetch registers, and a descriptor loading into one
     input  wire [2*`TM_DESC_DEC_W-1:0] pf_desc,
-    input  wire [                 1:0] pf_desc_ok,
-    output reg  [                 1:0] pf_key_ok,
+    input  wire [                 1:0] pf_load,
+    input  wire [  `TM_DESC_DEC_W-1:0] load_desc,
     input  wire                        sel_pf,
-    output wire                        sp_look,
-    output wire                        sp_alloc,
+    output wire                        sp_orphan,
     output wire [                 6:0] sp_fields,
 
     // bypass and local frames
     input  wire [`TM_DESC_DEC_W-1:0] byp_desc,
+    output wire                      byp_orphan,
     output wire [               6:0] byp_fields,
     input  wire [               7:0] loc_tag,
     input  wire                      loc_ts_req,
@@ -36,8 +36,6 @@ module tm_egress_tc #(
     input wire                  go_orphan,
     input wire                  frame_end,
     input wire [`TM_STAT_W-1:0] end_status,
-
-    output wire look_hit,
 
     // residence of two-step Syncs, from the editor
     input  wire                      fill_valid,
@@ -75,7 +73,8 @@ module tm_egress_tc #(
   wire [`TM_TC_IDX_W-1:0] mark_idx;
   wire mark_good;
   wire look_valid;
-  wire look_sel;
+  wire byp_hit;
+  wire pre_hit;
   wire [`TM_TC_IDX_W-1:0] look_idx;
 
   // ---------------------------------------------------------------------------
@@ -90,18 +89,23 @@ module tm_egress_tc #(
   wire sp_sync = ring_ptp(sp) && sp[`TM_DESC_PTP_TYPE] == `TM_PTP_SYNC;
   wire sp_follow = ring_ptp(sp) && sp[`TM_DESC_PTP_TYPE] == `TM_PTP_FOLLOW_UP;
   wire byp_sync = ring_ptp(byp) && byp[`TM_DESC_PTP_TYPE] == `TM_PTP_SYNC;
+  wire byp_follow = ring_ptp(byp) && byp[`TM_DESC_PTP_TYPE] == `TM_PTP_FOLLOW_UP;
 
-  assign sp_look  = cfg_enable && sp_follow;
-  assign sp_alloc = cfg_enable && sp_sync && sp[`TM_DESC_TWO_STEP];
+  wire sp_look = cfg_enable && sp_follow;
+  wire sp_alloc = cfg_enable && sp_sync && sp[`TM_DESC_TWO_STEP];
+  wire byp_look = cfg_enable && byp_follow;
   wire byp_alloc = cfg_enable && byp_sync && byp[`TM_DESC_TWO_STEP];
+
+  assign sp_orphan  = sp_look && !pre_hit;
+  assign byp_orphan = byp_look && !byp_hit;
 
   // {LOCAL, TC_IDX, TC_OP}
   wire [2:0] sp_op = !cfg_enable ? `TM_TC_NONE : sp_alloc ? `TM_TC_SYNC2 : sp_sync ? `TM_TC_SYNC1 :
                      sp_follow ? `TM_TC_FOLLOW : `TM_TC_NONE;
   wire [2:0] byp_op = !cfg_enable ? `TM_TC_NONE : byp_alloc ? `TM_TC_SYNC2 : byp_sync ? `TM_TC_SYNC1 :
-                      `TM_TC_NONE;
+                      byp_follow ? `TM_TC_FOLLOW : `TM_TC_NONE;
   assign sp_fields  = {1'b0, sp_follow ? look_idx : alloc_idx, sp_op};
-  assign byp_fields = {1'b0, alloc_idx, byp_op};
+  assign byp_fields = {1'b0, byp_follow ? look_idx : alloc_idx, byp_op};
 
   always @(*) begin
     loc_desc                    = {`TM_DESC_W{1'b0}};
@@ -120,22 +124,16 @@ module tm_egress_tc #(
 
   assign alloc_valid = (go_pf && sp_alloc) || (go_byp && byp_alloc);
   assign alloc_key   = go_byp ? key_of(byp) : key_of(sp);
-  assign look_valid  = go_pf && sp_look;
-  assign look_sel    = sel_pf;
+  assign look_valid  = (go_pf && sp_look) || (go_byp && byp_look);
   assign mark_valid  = frame_end && cur_sync2_reg;
   assign mark_idx    = cur_idx_reg;
   assign mark_good   = (end_status == {`TM_STAT_W{1'b0}});
 
-  // The key compare in the table follows a descriptor one cycle late, so a
-  // Follow_Up or a two-step Sync is not committed in the cycle its descriptor
-  // arrives.
   always @(posedge clk) begin
     if (rst) begin
-      pf_key_ok     <= 2'b00;
       cur_sync2_reg <= 1'b0;
       ev_orphan     <= 1'b0;
     end else begin
-      pf_key_ok <= pf_desc_ok;
       ev_orphan <= go_orphan;
       if (frame_end) cur_sync2_reg <= 1'b0;
       if (go_pf || go_byp || go_loc) cur_sync2_reg <= alloc_valid;
@@ -150,17 +148,21 @@ module tm_egress_tc #(
           .rst        (rst),
           .cfg_enable (cfg_enable),
           .cfg_age    (cfg_age),
+          .pre_key    (pre_key),
+          .pre_load   (pf_load),
+          .load_key   (key_of(load_desc)),
+          .byp_key    (key_of(byp)),
+          .byp_sel    (go_byp),
+          .pre_sel    (sel_pf),
           .alloc_valid(alloc_valid),
-          .alloc_pre  (!go_byp),
           .alloc_key  (alloc_key),
           .alloc_idx  (alloc_idx),
           .mark_valid (mark_valid),
           .mark_idx   (mark_idx),
           .mark_good  (mark_good),
-          .pre_key    (pre_key),
           .look_valid (look_valid),
-          .look_sel   (look_sel),
-          .look_hit   (look_hit),
+          .byp_hit    (byp_hit),
+          .pre_hit    (pre_hit),
           .look_idx   (look_idx),
           .fill_valid (fill_valid),
           .fill_idx   (fill_idx),
@@ -171,10 +173,11 @@ module tm_egress_tc #(
           .ev_replace (ev_replace)
       );
     end else begin : g_none
-      wire tc_unused = &{1'b0, cfg_age, fill_valid, fill_idx, fill_delta, rd_valid, rd_idx, pre_key, alloc_valid,
-                         alloc_key, mark_valid, mark_idx, mark_good, look_valid, look_sel};
+      wire tc_unused = &{1'b0, cfg_age, fill_valid, fill_idx, fill_delta, rd_valid, rd_idx, pre_key, pf_load,
+                         load_desc, alloc_valid, alloc_key, mark_valid, mark_idx, mark_good, look_valid};
       assign alloc_idx  = {`TM_TC_IDX_W{1'b0}};
-      assign look_hit   = 1'b0;
+      assign byp_hit    = 1'b0;
+      assign pre_hit    = 1'b0;
       assign look_idx   = {`TM_TC_IDX_W{1'b0}};
       assign rd_delta   = {`TM_TC_DELTA_W{1'b0}};
       assign ev_replace = 1'b0;

@@ -10,9 +10,20 @@ module tm_tc_table (
     input wire        cfg_enable,
     input wire [15:0] cfg_age,
 
-    // two-step Sync commit, from a prefetch register (alloc_pre) or the bypass
+    // keys of the two prefetch registers, and a descriptor loading into one
+    input wire [2*`TM_TC_KEY_W-1:0] pre_key,
+    input wire [               1:0] pre_load,
+    input wire [  `TM_TC_KEY_W-1:0] load_key,
+
+    // key of the bypass frame
+    input wire [`TM_TC_KEY_W-1:0] byp_key,
+
+    // frame committed this cycle: bypass, or prefetch register pre_sel
+    input wire byp_sel,
+    input wire pre_sel,
+
+    // two-step Sync commit
     input  wire                    alloc_valid,
-    input  wire                    alloc_pre,
     input  wire [`TM_TC_KEY_W-1:0] alloc_key,
     output reg  [`TM_TC_IDX_W-1:0] alloc_idx,
 
@@ -21,13 +32,10 @@ module tm_tc_table (
     input wire [`TM_TC_IDX_W-1:0] mark_idx,
     input wire                    mark_good,
 
-    // keys of the two prefetch registers, compared a cycle ahead
-    input wire [2*`TM_TC_KEY_W-1:0] pre_key,
-
-    // Follow_Up commit, its key that of prefetch register look_sel
+    // Follow_Up commit, answered for the bypass frame and the prefetch frame
     input  wire                    look_valid,
-    input  wire                    look_sel,
-    output wire                    look_hit,
+    output wire                    byp_hit,
+    output wire                    pre_hit,
     output reg  [`TM_TC_IDX_W-1:0] look_idx,
 
     // residence of a two-step Sync, and its read by the Follow_Up
@@ -64,14 +72,20 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Entry classes
   // ---------------------------------------------------------------------------
+  // The compare of a prefetch key is registered as its descriptor loads, so
+  // it is ready in the first cycle the frame can commit. A key is rewritten
+  // only by the commit of a two-step Sync, and the next commit falls at that
+  // Sync's last beat, so a compare one cycle old is never used.
+  reg     [             N-1:0] key_eq;
   reg     [             N-1:0] free_vec;
   reg     [             N-1:0] live_vec;
   reg     [             N-1:0] same_vec;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
+      key_eq[i]   = byp_sel ? (key_reg[i] == byp_key) : pre_eq_reg[pre_sel][i];
       free_vec[i] = (state_reg[i] == ST_FREE);
       live_vec[i] = (state_reg[i] != ST_FREE) && (state_reg[i] != ST_TAKEN);
-      same_vec[i] = live_vec[i] && (alloc_pre ? pre_eq_reg[look_sel][i] : (key_reg[i] == alloc_key));
+      same_vec[i] = live_vec[i] && key_eq[i];
     end
   end
 
@@ -113,21 +127,25 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  // The key compare is registered from the prefetch keys, so the commit sees
-  // only the entry states and the mark of the same cycle. Keys change only at
-  // a commit, and a Follow_Up commits at least one frame after it.
+  // A bypass commit finds the egress idle, so no mark falls in its cycle. Its
+  // answer leaves the mark out, which keeps the frame end off the bypass pop.
+  reg [N-1:0] byp_hit_vec;
+  reg [N-1:0] pre_hit_vec;
   reg [N-1:0] hit_vec;
   always @(*) begin
     look_idx = {`TM_TC_IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      hit_vec[i] = pre_eq_reg[look_sel][i] &&
+      byp_hit_vec[i] = (key_reg[i] == byp_key) && (state_reg[i] == ST_GOOD);
+      pre_hit_vec[i] = pre_eq_reg[pre_sel][i] &&
           ((state_reg[i] == ST_GOOD) ||
            (state_reg[i] == ST_ALLOC && mark_valid && mark_good && mark_idx == i[`TM_TC_IDX_W-1:0]));
     end
+    hit_vec = byp_sel ? byp_hit_vec : pre_hit_vec;
     for (i = N - 1; i >= 0; i = i - 1) if (hit_vec[i]) look_idx = i[`TM_TC_IDX_W-1:0];
   end
 
-  assign look_hit = (hit_vec != {N{1'b0}});
+  assign byp_hit = (byp_hit_vec != {N{1'b0}});
+  assign pre_hit = (pre_hit_vec != {N{1'b0}});
 
   // ---------------------------------------------------------------------------
   // Aging
@@ -160,7 +178,8 @@ module tm_tc_table (
       ev_replace <= replace;
 
       for (k = 0; k < 2; k = k + 1)
-      for (i = 0; i < N; i = i + 1) pre_eq_reg[k][i] <= (pre_key[k*KW+:KW] == key_reg[i]);
+      for (i = 0; i < N; i = i + 1)
+      pre_eq_reg[k][i] <= ((pre_load[k] ? load_key : pre_key[k*KW+:KW]) == key_reg[i]);
 
       for (i = 0; i < N; i = i + 1) begin
         if (tick && age_reg[i] != 16'hFFFF) age_reg[i] <= age_reg[i] + 16'd1;

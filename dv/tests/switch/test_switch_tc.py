@@ -184,8 +184,8 @@ async def test_tc_sync_then_follow_at_minimum_gap(dut):
 
 @cocotb.test()
 async def test_tc_follow_without_sync(dut):
-    """A Follow_Up with no Sync is dropped before its Start, counted once,
-    and its cells return to the free list."""
+    """A Follow_Up with no Sync, which takes the bypass, is dropped before
+    its Start, counted once, and its cells return to the free list."""
     h = await start(dut, seed=72)
     frames = [ring_ptp(h, ptp(FOLLOW_UP, 7), length=76), h.queue(sm.PORT_A, make_frame(h.rng, 200), dest=0b0010)]
     await h.run(20000)
@@ -236,8 +236,8 @@ async def test_tc_aging(dut):
     plan = []
     for frame in (sync_a, follow_a, sync_b):
         plan.append((frame, True, start_of(h, 1, frame), False))
-    # the orphan never leaves: it is committed when complete, after its last beat at the ingress
-    plan.append((follow_b, True, follow_b.sof_cycle + 19 + 40, False))
+    # the orphan never leaves: it is committed from the bypass within a few cycles of its Start
+    plan.append((follow_b, True, follow_b.sof_cycle, False))
     check_against_model(h, 1, model, plan, "aging")
 
 
@@ -301,3 +301,76 @@ async def test_tc_local_sideband(dut):
         assert (f["LOCAL"], f["HOST_TAG"], f["TS_REQ"], f["TC_OP"], f["PATH"]) == \
             (1, tag, req, TC_LOCAL if edit else TC_NONE, ring), "local frame fields %s" % f
     await RisingEdge(dut.clk)
+
+
+async def count_drop_cycles(dut, counts):
+    """Cycles egress B spends dropping an orphan: [from the buffer, from the bypass]."""
+    egress = dut.g_eg[1].u_egress
+    while True:
+        await RisingEdge(dut.clk)
+        src = val(egress.src_reg)
+        if src == 4:
+            counts[0] += 1
+        elif src == 5:
+            counts[1] += 1
+
+
+@cocotb.test()
+async def test_tc_ptp_frames_not_delayed(dut):
+    """Syncs and Follow_Ups take the path and latency of any other ring frame.
+    With egress B idle, a plain frame, two-step and one-step Syncs, a
+    Follow_Up that hits and an orphan all take the bypass, at each of eight
+    start phases. With egress B busy with an interlink frame, 600-byte
+    frames of each kind start cut-through at the minimum gap behind it while
+    still arriving, and the orphan among them is dropped from the buffer."""
+    h = await start(dut, seed=79)
+    drops = [0, 0]
+    cocotb.start_soon(count_drop_cycles(dut, drops))
+    idle = []
+    for phase in range(8):
+        seq = 500 + phase
+        kinds = [("plain", h.queue(sm.PORT_A, make_frame(h.rng, 90), dest=0b0010, idle_before=150 + phase)),
+                 ("sync2", ring_ptp(h, ptp(SYNC, seq, two_step=1), idle_before=150)),
+                 ("follow", ring_ptp(h, ptp(FOLLOW_UP, seq), length=76, idle_before=150)),
+                 ("sync1", ring_ptp(h, ptp(SYNC, seq), idle_before=150)),
+                 ("orphan", ring_ptp(h, ptp(FOLLOW_UP, seq + 100), length=76, idle_before=150))]
+        idle.extend(kinds)
+    await h.run(12000)
+
+    busy = []
+    for kind, fields in (("plain", None), ("sync2", ptp(SYNC, 600, two_step=1)), ("follow", ptp(FOLLOW_UP, 600)),
+                         ("orphan", ptp(FOLLOW_UP, 700))):
+        h.queue(sm.PORT_IL, make_frame(h.rng, 200), dest=0b0010, seq_new=False)
+        if fields is None:
+            frame = h.queue(sm.PORT_A, make_frame(h.rng, 600), dest=0b0010, idle_before=50)
+        else:
+            frame = ring_ptp(h, fields, length=600, idle_before=50)
+        busy.append((kind, frame))
+        await h.run(1500)
+
+    frames = [f for _, f in idle] + [f for _, f in busy]
+    check_against_model(h, 1, TcModel(), [(f, True, None, False) for f in frames], "not delayed")
+
+    delays = {}
+    for kind, frame in idle:
+        if kind != "orphan":
+            delays.setdefault(kind, []).append(start_of(h, 1, frame) - frame.dec_at)
+    dut._log.info("not delayed: decision to first beat at an idle egress %s", delays)
+    assert all(set(d) <= set(delays["plain"]) for d in delays.values()), \
+        "PTP frames delayed at an idle egress: %s" % delays
+    assert max(delays["plain"]) <= 3, "not by the bypass: %s" % delays
+
+    gaps = {}
+    for kind, frame in busy:
+        if kind == "orphan":
+            continue
+        start_b = start_of(h, 1, frame)
+        ahead = max(rx["end"] for rx in h.rx[1] if rx["start"] < start_b)
+        gaps[kind] = (start_b - ahead, start_b < frame.eof_cycle)
+    dut._log.info("not delayed: gap behind the interlink frame and cut-through at a busy egress %s", gaps)
+    assert all(gap == (h.ring_gap[1] + 1, True) for gap in gaps.values()), \
+        "PTP frames delayed at a busy egress: %s" % gaps
+    dut._log.info("not delayed: %d cycles dropping from the buffer, %d from the bypass", drops[0], drops[1])
+    assert drops[0] > 0 and drops[1] > 0, "an orphan path was not taken: %s" % drops
+    assert h.orphans[1] == 9
+    assert val(dut.free_cells) == sm.NCELL
