@@ -537,7 +537,7 @@ taken, and with none free the oldest untaken entry is replaced and
 ``ev_replace`` pulses one cycle later. The allocation order is kept in an
 8 x 8 matrix of older-than bits. An entry is freed by the editor's read once
 taken, by ``cfg_tc_enable`` low (every entry), or by aging. Every entry
-counts ticks of 1,024 cycles from its allocation and is freed at the tick
+counts ticks of 2^16 cycles from its allocation and is freed at the tick
 after its count reaches ``cfg_tc_age``, so more than ``cfg_tc_age`` and at
 most ``cfg_tc_age`` + 1 units after it was made. ``cfg_tc_age`` = 0 disables
 aging. A lookup in the cycle in which its entry ages out takes the entry.
@@ -559,7 +559,7 @@ Index ``e`` of each bus is ring egress ``e``.
 Port                Direction  Function
 ==================  =========  ===================================================
 ``cfg_tc_enable``   in         transparent clock enable, low frees every entry
-``cfg_tc_age``      in         entry age in units of 1,024 cycles, 0 never
+``cfg_tc_age``      in         entry age in units of 2^16 cycles, 0 never
 ``s_loc_tag``       in         tag of a local frame (8 bits per ring), with
                                ``s_loc_sof``
 ``s_loc_ts_req``    in         timestamp request of a local frame, with ``s_loc_sof``

@@ -64,7 +64,7 @@ module tm_tc_table (
   reg     [              15:0] age_reg   [0:N-1];
   reg     [             N-1:0] older_reg [0:N-1];
   reg     [             N-1:0] pre_eq_reg[  0:1];
-  reg     [               9:0] tick_reg;
+  reg     [              15:0] tick_reg;
 
   integer                      i;
   integer                      k;
@@ -150,10 +150,10 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Aging
   // ---------------------------------------------------------------------------
-  // An entry counts the 1,024-cycle ticks since its allocation and is freed at
+  // An entry counts the 2^16-cycle ticks since its allocation and is freed at
   // the tick after the count reaches cfg_age, so it lives more than cfg_age
   // and at most cfg_age + 1 units.
-  wire tick = (tick_reg == 10'd1023);
+  wire tick = (tick_reg == 16'hFFFF);
   reg [N-1:0] expire;
   always @(*) begin
     for (i = 0; i < N; i = i + 1)
@@ -165,7 +165,7 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      tick_reg   <= 10'd0;
+      tick_reg   <= 16'd0;
       ev_replace <= 1'b0;
       for (i = 0; i < N; i = i + 1) begin
         state_reg[i] <= ST_FREE;
@@ -174,7 +174,7 @@ module tm_tc_table (
       pre_eq_reg[0] <= {N{1'b0}};
       pre_eq_reg[1] <= {N{1'b0}};
     end else begin
-      tick_reg   <= tick_reg + 10'd1;
+      tick_reg   <= tick_reg + 16'd1;
       ev_replace <= replace;
 
       for (k = 0; k < 2; k = k + 1)

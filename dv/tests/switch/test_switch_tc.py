@@ -11,7 +11,7 @@ from switch_tb import Harness, make_frame, val
 TC_NONE, TC_SYNC1, TC_SYNC2, TC_FOLLOW, TC_LOCAL = 0, 1, 2, 3, 4
 SYNC, FOLLOW_UP = 0x0, 0x8
 ENTRIES = 8
-AGE_UNIT = 1024
+AGE_UNIT = 1 << 16
 
 
 # -----------------------------------------------------------------------------
@@ -224,15 +224,15 @@ async def test_tc_full_table_replacement(dut):
 
 @cocotb.test()
 async def test_tc_aging(dut):
-    """With an age of 2 units, a Follow_Up 500 cycles behind its Sync finds
-    its entry and one 3,600 cycles behind is an orphan."""
-    h = await start(dut, seed=75, age=2)
+    """With an age of 1 unit (2^16 cycles), a Follow_Up 65,000 cycles behind
+    its Sync finds its entry and one 131,500 cycles behind is an orphan."""
+    h = await start(dut, seed=75, age=1)
     sync_a = ring_ptp(h, ptp(SYNC, 40, two_step=1))
-    follow_a = ring_ptp(h, ptp(FOLLOW_UP, 40), length=76, idle_before=500)
+    follow_a = ring_ptp(h, ptp(FOLLOW_UP, 40), length=76, idle_before=65000)
     sync_b = ring_ptp(h, ptp(SYNC, 41, two_step=1), idle_before=200)
-    follow_b = ring_ptp(h, ptp(FOLLOW_UP, 41), length=76, idle_before=3600)
-    await h.run(40000)
-    model = TcModel(age=2)
+    follow_b = ring_ptp(h, ptp(FOLLOW_UP, 41), length=76, idle_before=131500)
+    await h.run(200000)
+    model = TcModel(age=1)
     plan = []
     for frame in (sync_a, follow_a, sync_b):
         plan.append((frame, True, start_of(h, 1, frame), False))
