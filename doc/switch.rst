@@ -535,12 +535,20 @@ entry without a count, so the table holds at most one untaken entry per
 key and a lookup hits at most one entry. Otherwise the lowest free entry is
 taken, and with none free the oldest untaken entry is replaced and
 ``ev_replace`` pulses one cycle later. The allocation order is kept in an
-8 x 8 matrix of older-than bits. An entry is freed by the editor's read once
-taken, by ``cfg_tc_enable`` low (every entry), or by aging. Every entry
-counts ticks of 2^16 cycles from its allocation and is freed at the tick
-after its count reaches ``cfg_tc_age``, so more than ``cfg_tc_age`` and at
-most ``cfg_tc_age`` + 1 units after it was made. ``cfg_tc_age`` = 0 disables
-aging. A lookup in the cycle in which its entry ages out takes the entry.
+8 x 8 matrix of older-than bits. An entry is in use from its allocation
+until the editor's read once taken, or until ``cfg_tc_enable`` low frees
+every entry, or until it ages out. An untaken entry counts ticks of 2^16
+cycles from its allocation and is freed at the tick after its count reaches
+``cfg_tc_age``, so more than ``cfg_tc_age`` and at most ``cfg_tc_age`` + 1
+units after it was made. A taken entry does not age, because its Follow_Up
+is already leaving. ``cfg_tc_age`` = 0 disables aging. A lookup in the cycle
+in which its entry ages out takes the entry.
+
+All eight entries taken at once cannot occur, because an egress sends one
+Follow_Up at a time and the editor frees its entry as it leaves. Should it
+occur, the oldest taken entry would be replaced and counted, and the
+Follow_Up that holds it would leave with the new Sync's residence if that
+Sync's fill came first.
 
 The key compare is taken off the commit path. For each prefetch register
 the table registers the compare of its key with every entry, computed from
@@ -674,6 +682,7 @@ Test                                             Covers
 ``test_tc_bad_sync_then_follow``                 bad Sync marks its entry bad, orphan
 ``test_tc_full_table_replacement``               oldest entry replaced and counted, key reuse
 ``test_tc_aging``                                entry found inside its age, freed after it
+``test_tc_taken_entry_kept_until_read``          a taken entry outlives its age until its read
 ``test_tc_enable_cleared_between``               enable low frees every entry, no edits
 ``test_tc_stream_follow_ups_not_looked_up``      interlink and host PTP frames never looked up
 ``test_tc_local_sideband``                       ``LOCAL``, tag, request and edit of local frames

@@ -92,9 +92,9 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
-  // The oldest entry is the one allocated before every other candidate. Taken
-  // entries are replaced only when all eight are taken, which a single egress
-  // cannot reach because every taken entry is read within its Follow_Up.
+  // The oldest entry is the one allocated before every other candidate. A
+  // taken entry is replaced only when all eight are taken, which an egress
+  // cannot reach because each taken entry is freed as its Follow_Up leaves.
   reg [N-1:0] cand_vec;
   reg [N-1:0] oldest_vec;
   reg [`TM_TC_IDX_W-1:0] free_idx;
@@ -152,12 +152,12 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // An entry counts the 2^16-cycle ticks since its allocation and is freed at
   // the tick after the count reaches cfg_age, so it lives more than cfg_age
-  // and at most cfg_age + 1 units.
+  // and at most cfg_age + 1 units. A taken entry waits for its read instead.
   wire tick = (tick_reg == 16'hFFFF);
   reg [N-1:0] expire;
   always @(*) begin
     for (i = 0; i < N; i = i + 1)
-    expire[i] = tick && (cfg_age != 16'd0) && !free_vec[i] && (age_reg[i] >= cfg_age);
+    expire[i] = tick && (cfg_age != 16'd0) && live_vec[i] && (age_reg[i] >= cfg_age);
   end
 
   // ---------------------------------------------------------------------------

@@ -82,6 +82,7 @@ class Harness:
         self.max_len = MAX_LEN
         self.tc_enable = 0
         self.tc_age = 0
+        self.tc_read_delay = 8
 
     def reset_state(self):
         self.pending = [deque() for _ in range(NPORT)]
@@ -370,13 +371,13 @@ class Harness:
     # the egress editor's side of the residence tables
     # ------------------------------------------------------------------
     def edit_request(self, e, desc):
-        """A two-step Sync fills its entry and a Follow_Up reads and frees its
-        own, both the editor's fixed 8 cycles after the first beat."""
+        """A two-step Sync fills its entry 8 cycles after its first beat and a
+        Follow_Up reads and frees its own tc_read_delay cycles after its."""
         f = sm.unpack_desc(desc)
         if f["TC_OP"] == TC_SYNC2:
             self.tc_due.append((self.cycle + 8, "fill", e, f["TC_IDX"], self.rng.getrandbits(64)))
         elif f["TC_OP"] == TC_FOLLOW:
-            self.tc_due.append((self.cycle + 8, "read", e, f["TC_IDX"], None))
+            self.tc_due.append((self.cycle + self.tc_read_delay, "read", e, f["TC_IDX"], None))
 
     def drive_tc(self):
         fill_valid = fill_idx = fill_delta = rd_valid = rd_idx = 0

@@ -41,7 +41,7 @@ class TcModel:
 
     def expire(self, now):
         for idx, entry in list(self.entries.items()):
-            if not self.age:
+            if not self.age or entry["state"] == "taken":
                 continue
             lived = now - entry["made"]
             if lived > (self.age + 1) * AGE_UNIT:
@@ -110,21 +110,26 @@ async def start(dut, seed, age=0):
     return h
 
 
-def check_against_model(h, egress, model, plan, label):
+def check_against_model(h, egress, model, plan, label, reads=None):
     """plan: (frame, enabled, commit time or None, ends bad) in commit order,
     a frame of None standing for the enable falling, which frees every entry.
-    Marks orphans in the frame model, then checks TC fields, events, reads
-    and the rest through the harness."""
+    A Follow_Up's entry is read at once, or where the plan holds ("read",
+    entry, None, None) when reads is "planned". Marks orphans in the frame
+    model, then checks TC fields, events, reads and the rest through the
+    harness."""
     want = {}
     for frame, enabled, now, bad in plan:
         if frame is None:
             model.entries.clear()
             continue
+        if frame == "read":
+            model.read(enabled)
+            continue
         op, idx, orphan = model.commit(frame, enabled, now or 0, bad)
         want[frame.index] = (op, idx)
         if orphan:
             frame.orphaned = getattr(frame, "orphaned", 0) | 1 << egress
-        if op == TC_FOLLOW:
+        if op == TC_FOLLOW and reads != "planned":
             model.read(idx)
     h.check(label)
     for rx in h.rx[egress]:
@@ -239,6 +244,29 @@ async def test_tc_aging(dut):
     # the orphan never leaves: it is committed from the bypass within a few cycles of its Start
     plan.append((follow_b, True, follow_b.sof_cycle, False))
     check_against_model(h, 1, model, plan, "aging")
+
+
+@cocotb.test()
+async def test_tc_taken_entry_kept_until_read(dut):
+    """A taken entry stays in use until the editor reads it, however long
+    that takes. With an age of 1 unit and the read of the first Follow_Up
+    held back for 140,000 cycles, a Sync 135,000 cycles later must take the
+    next entry, not the one the first Follow_Up holds."""
+    h = await start(dut, seed=80, age=1)
+    h.tc_read_delay = 140000
+    sync_a = ring_ptp(h, ptp(SYNC, 80, two_step=1))
+    follow_a = ring_ptp(h, ptp(FOLLOW_UP, 80), length=76, idle_before=500)
+    await h.run(3000)
+    h.tc_read_delay = 8
+    sync_b = ring_ptp(h, ptp(SYNC, 81, two_step=1), idle_before=135000)
+    follow_b = ring_ptp(h, ptp(FOLLOW_UP, 81), length=76, idle_before=500)
+    await h.run(142000)
+    assert start_of(h, 1, sync_b) < follow_a.sof_cycle + 140000, "the held read came before the second Sync"
+    plan = [(sync_a, True, start_of(h, 1, sync_a), False), (follow_a, True, start_of(h, 1, follow_a), False),
+            (sync_b, True, start_of(h, 1, sync_b), False), (follow_b, True, start_of(h, 1, follow_b), False),
+            ("read", 1, None, None), ("read", 0, None, None)]
+    check_against_model(h, 1, TcModel(age=1), plan, "taken kept", reads="planned")
+    assert h.tc_reads == 2
 
 
 @cocotb.test()
