@@ -192,8 +192,9 @@ top class is not empty, the scheduler commits only to the strict prefetch
 register, and so holds its commit at a frame's last beat until the top-class
 frame's prefetch has landed (Switch datasheet, section 4.2). No further lower
 frame can pass it, and only the time before it is queued counts. The steps
-below use the budget figures of the table above and D = 8 for the ring
-editor of the transparent clock.
+below use the budget figures of the table above and the delay D = 5 that
+every frame takes in the ring editor of the transparent clock (interface
+specification, section 3.9).
 
 ==========================================================  ==========  ==========
 Step                                                        Cycles      At cycle
@@ -204,11 +205,11 @@ queued, with a precharge grant holding the pick             5           34
 maximum lower frame committed one cycle earlier                         33
 that frame, with preamble and gap, to its last beat         386         419
 first beat of the top-class frame to the editor             1           420
-editor delay D                                              8           428
-editor output to the Start out of ``tm_mac_tx``             2           430
+editor delay D                                              5           425
+editor output to the Start out of ``tm_mac_tx``             2           427
 ==========================================================  ==========  ==========
 
-The worst case is therefore 430 cycles against the limit of 434, and 422
+The worst case is therefore 427 cycles against the limit of 434, and 422
 cycles without the editor. The prefetch of the top-class frame lands 10
 cycles after it is queued (load, at most 7 cycles to the egress read slot, 2
 to load the cell), which is far inside the 386 cycles of the blocking frame.
