@@ -543,6 +543,11 @@ registered matches, so a two-step Sync also waits that first cycle. An
 allocation at a bypass start compares the bypass descriptor, which comes
 from a register, with the entries directly.
 
+An allocation is written into its entry in the cycle after the commit. It is
+held in a pending register until then, and every compare, lookup and aging
+step of that cycle sees the entry as allocated, so the late commit drives
+only the pending register and not the key, age and order registers.
+
 The ports below connect the tables to the egress editors and the registers.
 Index ``e`` of each bus is ring egress ``e``.
 

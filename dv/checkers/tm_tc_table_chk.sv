@@ -78,7 +78,7 @@ bind tm_tc_table tm_tc_table_chk u_chk (
     .hit_vec   (hit_vec),
     .look_idx  (look_idx),
     .pre_key   (pre_key),
-    .states    ({state_reg[7], state_reg[6], state_reg[5], state_reg[4],
-                 state_reg[3], state_reg[2], state_reg[1], state_reg[0]}),
-    .keys      ({key_reg[7], key_reg[6], key_reg[5], key_reg[4], key_reg[3], key_reg[2], key_reg[1], key_reg[0]})
+    .states    ({state_now[7], state_now[6], state_now[5], state_now[4],
+                 state_now[3], state_now[2], state_now[1], state_now[0]}),
+    .keys      ({key_now[7], key_now[6], key_now[5], key_now[4], key_now[3], key_now[2], key_now[1], key_now[0]})
 );

@@ -50,28 +50,64 @@ module tm_tc_table (
   localparam [2:0] ST_BAD = 3'd3;
   localparam [2:0] ST_TAKEN = 3'd4;
 
-  reg     [               2:0] state_reg [0:N-1];
-  reg     [            KW-1:0] key_reg   [0:N-1];
-  reg     [`TM_TC_DELTA_W-1:0] delta_reg [0:N-1];
-  reg     [              15:0] age_reg   [0:N-1];
-  reg     [             N-1:0] older_reg [0:N-1];
-  reg     [             N-1:0] pre_eq_reg[  0:1];
+  reg     [               2:0] state_reg    [0:N-1];
+  reg     [            KW-1:0] key_reg      [0:N-1];
+  reg     [`TM_TC_DELTA_W-1:0] delta_reg    [0:N-1];
+  reg     [              15:0] age_reg      [0:N-1];
+  reg     [             N-1:0] older_reg    [0:N-1];
+  reg     [             N-1:0] pre_eq_reg   [  0:1];
   reg     [               9:0] tick_reg;
+
+  // allocation written into the entry one cycle late
+  reg                          pend_reg;
+  reg                          pend_on_reg;
+  reg     [  `TM_TC_IDX_W-1:0] pend_idx_reg;
+  reg     [            KW-1:0] pend_key_reg;
 
   integer                      i;
   integer                      k;
 
   // ---------------------------------------------------------------------------
-  // Entry classes
+  // Entries as they stand
   // ---------------------------------------------------------------------------
-  reg     [             N-1:0] free_vec;
-  reg     [             N-1:0] live_vec;
-  reg     [             N-1:0] same_vec;
+  // An allocation is held for one cycle in the pending registers and written
+  // into its entry in the next, which keeps the late commit off the enables
+  // of the key, age and order registers. Every read below sees the entry with
+  // the pending allocation applied, so the table behaves as if it were
+  // written at the commit.
+  reg     [             N-1:0] pend_vec;
+  reg     [               2:0] state_now    [0:N-1];
+  reg     [            KW-1:0] key_now      [0:N-1];
+  reg     [              15:0] age_now      [0:N-1];
+  reg     [             N-1:0] older_now    [0:N-1];
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      free_vec[i] = (state_reg[i] == ST_FREE);
-      live_vec[i] = (state_reg[i] != ST_FREE) && (state_reg[i] != ST_TAKEN);
-      same_vec[i] = live_vec[i] && (alloc_pre ? pre_eq_reg[look_sel][i] : (key_reg[i] == alloc_key));
+      pend_vec[i]  = pend_reg && (pend_idx_reg == i[`TM_TC_IDX_W-1:0]);
+      state_now[i] = (pend_vec[i] && pend_on_reg) ? ST_ALLOC : state_reg[i];
+      key_now[i]   = pend_vec[i] ? pend_key_reg : key_reg[i];
+      age_now[i]   = pend_vec[i] ? 16'd0 : age_reg[i];
+      older_now[i] = pend_vec[i] ? {N{1'b0}} : older_reg[i];
+      if (pend_reg && !pend_vec[i]) older_now[i][pend_idx_reg] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry classes
+  // ---------------------------------------------------------------------------
+  // The bypass key is compared with the stored key and with the pending one,
+  // and the pending entry picks its result, so the key mux stays off the
+  // compare.
+  wire         pend_key_eq = (pend_key_reg == alloc_key);
+  reg  [N-1:0] free_vec;
+  reg  [N-1:0] live_vec;
+  reg  [N-1:0] same_vec;
+  reg  [N-1:0] key_eq;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      key_eq[i]   = pend_vec[i] ? pend_key_eq : (key_reg[i] == alloc_key);
+      free_vec[i] = (state_now[i] == ST_FREE);
+      live_vec[i] = (state_now[i] != ST_FREE) && (state_now[i] != ST_TAKEN);
+      same_vec[i] = live_vec[i] && (alloc_pre ? pre_eq_reg[look_sel][i] : key_eq[i]);
     end
   end
 
@@ -91,7 +127,7 @@ module tm_tc_table (
     for (i = 0; i < N; i = i + 1) begin
       oldest_vec[i] = cand_vec[i];
       for (k = 0; k < N; k = k + 1)
-      if (k != i && cand_vec[k] && !older_reg[i][k]) oldest_vec[i] = 1'b0;
+      if (k != i && cand_vec[k] && !older_now[i][k]) oldest_vec[i] = 1'b0;
     end
 
     free_idx   = {`TM_TC_IDX_W{1'b0}};
@@ -121,8 +157,8 @@ module tm_tc_table (
     look_idx = {`TM_TC_IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       hit_vec[i] = pre_eq_reg[look_sel][i] &&
-          ((state_reg[i] == ST_GOOD) ||
-           (state_reg[i] == ST_ALLOC && mark_valid && mark_good && mark_idx == i[`TM_TC_IDX_W-1:0]));
+          ((state_now[i] == ST_GOOD) ||
+           (state_now[i] == ST_ALLOC && mark_valid && mark_good && mark_idx == i[`TM_TC_IDX_W-1:0]));
     end
     for (i = N - 1; i >= 0; i = i - 1) if (hit_vec[i]) look_idx = i[`TM_TC_IDX_W-1:0];
   end
@@ -139,16 +175,33 @@ module tm_tc_table (
   reg [N-1:0] expire;
   always @(*) begin
     for (i = 0; i < N; i = i + 1)
-    expire[i] = tick && (cfg_age != 16'd0) && !free_vec[i] && (age_reg[i] >= cfg_age);
+    expire[i] = tick && (cfg_age != 16'd0) && !free_vec[i] && (age_now[i] >= cfg_age);
   end
 
   // ---------------------------------------------------------------------------
   // Entry updates
   // ---------------------------------------------------------------------------
+  reg [2:0] state_next[0:N-1];
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      // mark, aging, take, read: later steps win, the allocation is pending
+      state_next[i] = state_now[i];
+      if (mark_valid && mark_idx == i[`TM_TC_IDX_W-1:0] && state_now[i] == ST_ALLOC)
+        state_next[i] = mark_good ? ST_GOOD : ST_BAD;
+      if (expire[i]) state_next[i] = ST_FREE;
+      if (look_valid && hit_vec[i]) state_next[i] = ST_TAKEN;
+      if (rd_valid && rd_idx == i[`TM_TC_IDX_W-1:0] && state_now[i] == ST_TAKEN)
+        state_next[i] = ST_FREE;
+      if (!cfg_enable) state_next[i] = ST_FREE;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      tick_reg   <= 10'd0;
+      tick_reg <= 10'd0;
       ev_replace <= 1'b0;
+      pend_reg <= 1'b0;
+      pend_on_reg <= 1'b0;
       for (i = 0; i < N; i = i + 1) begin
         state_reg[i] <= ST_FREE;
         older_reg[i] <= {N{1'b0}};
@@ -160,30 +213,21 @@ module tm_tc_table (
       ev_replace <= replace;
 
       for (k = 0; k < 2; k = k + 1)
-      for (i = 0; i < N; i = i + 1) pre_eq_reg[k][i] <= (pre_key[k*KW+:KW] == key_reg[i]);
+      for (i = 0; i < N; i = i + 1) pre_eq_reg[k][i] <= (pre_key[k*KW+:KW] == key_now[i]);
+
+      // the allocation of this cycle waits; an entry left with the enable
+      // low stays free
+      pend_reg     <= alloc_valid;
+      pend_on_reg  <= cfg_enable;
+      pend_idx_reg <= alloc_idx;
+      pend_key_reg <= alloc_key;
 
       for (i = 0; i < N; i = i + 1) begin
-        if (tick && age_reg[i] != 16'hFFFF) age_reg[i] <= age_reg[i] + 16'd1;
-
-        // mark, aging, take, read, allocation: later steps win
-        if (mark_valid && mark_idx == i[`TM_TC_IDX_W-1:0] && state_reg[i] == ST_ALLOC)
-          state_reg[i] <= mark_good ? ST_GOOD : ST_BAD;
-        if (expire[i]) state_reg[i] <= ST_FREE;
-        if (look_valid && hit_vec[i]) state_reg[i] <= ST_TAKEN;
-        if (rd_valid && rd_idx == i[`TM_TC_IDX_W-1:0] && state_reg[i] == ST_TAKEN)
-          state_reg[i] <= ST_FREE;
-        if (alloc_valid && alloc_idx == i[`TM_TC_IDX_W-1:0]) begin
-          state_reg[i] <= ST_ALLOC;
-          key_reg[i]   <= alloc_key;
-          age_reg[i]   <= 16'd0;
-        end
-        if (!cfg_enable) state_reg[i] <= ST_FREE;
-
-        // allocation order: the new entry is younger than every other
-        if (alloc_valid) begin
-          if (alloc_idx == i[`TM_TC_IDX_W-1:0]) older_reg[i] <= {N{1'b0}};
-          else older_reg[i][alloc_idx] <= 1'b1;
-        end
+        state_reg[i] <= state_next[i];
+        key_reg[i]   <= key_now[i];
+        older_reg[i] <= older_now[i];
+        age_reg[i]   <= age_now[i];
+        if (tick && age_now[i] != 16'hFFFF) age_reg[i] <= age_now[i] + 16'd1;
       end
 
       if (fill_valid) delta_reg[fill_idx] <= fill_delta;
