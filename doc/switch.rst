@@ -707,13 +707,17 @@ the current RTL, both measured with ``make synth-tm_switch``.
 ==================  ===========  ==========
 Slack (ps)          ``d6673c5``  Current
 ==================  ===========  ==========
-netlist             -183         +111
-register-path       -183         +354
-layout estimate     +38          +64
+netlist             -183         +54
+register-path       -183         +54
+layout estimate     +38          +19
 ==================  ===========  ==========
 
-The worst path now runs from the local-frame input ``s_loc_sof`` to the
-egress descriptor register. The repairs that brought the unit to the clock
+The worst path now runs from the head of the interlink egress's deficit
+round robin prefetch register through its record match and commit to the
+current cell register. No path of the residence tables or of the bypass
+commit is among the 30 worst endpoints. Note that the results move by about
+100 ps with small changes away from the worst path, so small differences
+between revisions are not significant. The repairs that brought the unit to the clock
 are the two admission stages with the pool test for every combination of
 copies at once (section 3.1), the headroom registers that make stage 1 a
 select and a compare, the stage-2 charge selected into values formed with and
