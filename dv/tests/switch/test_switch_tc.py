@@ -261,6 +261,11 @@ async def test_tc_taken_entry_kept_until_read(dut):
     sync_b = ring_ptp(h, ptp(SYNC, 81, two_step=1), idle_before=135000)
     follow_b = ring_ptp(h, ptp(FOLLOW_UP, 81), length=76, idle_before=500)
     await h.run(142000)
+    # the run ends once traffic drains, so wait out the held read
+    for _ in range(10000):
+        if not h.tc_due and not getattr(h, "tc_check", []):
+            break
+        await h.step()
     assert start_of(h, 1, sync_b) < follow_a.sof_cycle + 140000, "the held read came before the second Sync"
     plan = [(sync_a, True, start_of(h, 1, sync_a), False), (follow_a, True, start_of(h, 1, follow_a), False),
             (sync_b, True, start_of(h, 1, sync_b), False), (follow_b, True, start_of(h, 1, follow_b), False),
