@@ -461,9 +461,8 @@ head FIFO. The FIFO holds one frame's start at a time and gives up the hold
 28 words behind its write side. Admission may start the bypass while the
 hold is less than 27 words deep, which leaves one word for the cycle in
 which the go is registered. The bypassed copy is not charged and reads
-the head FIFO one word a cycle behind the ingress. A PTP Follow_Up received
-with an HSR tag never takes the bypass, so that its lookup (section 4.5) is
-always made on a complete frame.
+the head FIFO one word a cycle behind the ingress. PTP frames take the
+bypass like any other frame.
 
 4.4 Egress descriptor
 ---------------------
@@ -510,38 +509,61 @@ Sync, ``TWO_STEP`` = 0          ``TC_OP`` = ``SYNC1``
 Sync, ``TWO_STEP`` = 1          entry allocated with the frame's key, ``TC_OP`` = ``SYNC2``,
                                 ``TC_IDX`` = entry, marked good or bad at its last beat
 Follow_Up, good entry           entry taken, ``TC_OP`` = ``FOLLOW``, ``TC_IDX`` = entry
-Follow_Up, no good entry        discarded before its Start, cells returned, ``ev_orphan`` pulses
+Follow_Up, no good entry        dropped before its Start, cells returned, ``ev_orphan`` pulses
 ==============================  =================================================================
+
+None of these rules delays a frame. A Sync or Follow_Up is committed in the
+same cycle, by the same bypass or buffer path, as any other ring frame of
+its size, and a looked-up Follow_Up that hits starts at that commit.
 
 A two-step Sync's entry is marked good at the Sync's last beat out of the
 egress if its end status is zero, and bad otherwise. A Follow_Up committed
 at that same last beat sees the mark, so a Follow_Up at the minimum gap
-behind its Sync finds its entry. A Follow_Up that is looked up starts only
-when it is complete, so that an orphan can be discarded with its end
-information like any other discarded frame.
+behind its Sync finds its entry. That case arises only at a buffer commit,
+because a bypass commit finds the egress idle.
+
+An orphan sends nothing. One whose end is already known at the commit is
+discarded at once with its end information. One still arriving is dequeued
+at the commit and held in a drop state until its end appears in its write
+record, and its cells are then released like those of a sent frame. An
+orphan on the bypass has its words popped from the head FIFO unsent until
+its last. ``ev_orphan`` pulses once the orphan's end is reached, and only
+for a good end, because a bad Follow_Up is discarded as a bad frame.
 
 An allocation whose key is held by an entry that is not taken reuses that
 entry without a count, so the table holds at most one untaken entry per
 key and a lookup hits at most one entry. Otherwise the lowest free entry is
 taken, and with none free the oldest untaken entry is replaced and
 ``ev_replace`` pulses one cycle later. The allocation order is kept in an
-8 x 8 matrix of older-than bits. An entry is freed by the editor's read once
-taken, by ``cfg_tc_enable`` low (every entry), or by aging. Every entry
-counts ticks of 1,024 cycles from its allocation and is freed at the tick
-after its count reaches ``cfg_tc_age``, so more than ``cfg_tc_age`` and at
-most ``cfg_tc_age`` + 1 units after it was made. ``cfg_tc_age`` = 0 disables
-aging. A lookup in the cycle in which its entry ages out takes the entry.
+8 x 8 matrix of older-than bits. An entry is in use from its allocation
+until the editor's read once taken, or until ``cfg_tc_enable`` low frees
+every entry, or until it ages out. An untaken entry counts ticks of 2^16
+cycles from its allocation and is freed at the tick after its count reaches
+``cfg_tc_age``, so more than ``cfg_tc_age`` and at most ``cfg_tc_age`` + 1
+units after it was made. A taken entry does not age, because its Follow_Up
+is already leaving. ``cfg_tc_age`` = 0 disables aging. A lookup in the cycle
+in which its entry ages out takes the entry.
 
-The key compare of a lookup is taken off the commit path. The table
-compares the keys of both prefetch registers with every entry in each cycle
-and registers the result, so the commit sees only the registered matches,
-the entry states and the mark of its own cycle. A Follow_Up is therefore not
-committed in the first cycle after its descriptor arrives. Keys change only
-at an allocation, and a lookup follows an allocation of the same egress by
-at least one frame. An allocation from a prefetch register uses the same
-registered matches, so a two-step Sync also waits that first cycle. An
-allocation at a bypass start compares the bypass descriptor, which comes
-from a register, with the entries directly.
+All eight entries taken at once cannot occur, because an egress sends one
+Follow_Up at a time and the editor frees its entry as it leaves. Should it
+occur, the oldest taken entry would be replaced and counted, and the
+Follow_Up that holds it would leave with the new Sync's residence if that
+Sync's fill came first.
+
+The key compare is taken off the commit path. For each prefetch register
+the table registers the compare of its key with every entry, computed from
+the descriptor as it is loaded, so the compare is ready in the cycle the
+descriptor is. The commit sees only the registered matches, the entry
+states and the mark of its own cycle. Keys change only at an allocation, and
+the next commit of the same egress falls at the allocated Sync's last beat,
+by which time the matches have followed the new key. A bypass commit
+compares the bypass descriptor, which comes from a register, with the
+entries directly.
+
+An allocation is written into its entry in the cycle after the commit. It is
+held in a pending register until then, and every compare, lookup and aging
+step of that cycle sees the entry as allocated, so the late commit drives
+only the pending register and not the key, age and order registers.
 
 The ports below connect the tables to the egress editors and the registers.
 Index ``e`` of each bus is ring egress ``e``.
@@ -550,7 +572,7 @@ Index ``e`` of each bus is ring egress ``e``.
 Port                Direction  Function
 ==================  =========  ===================================================
 ``cfg_tc_enable``   in         transparent clock enable, low frees every entry
-``cfg_tc_age``      in         entry age in units of 1,024 cycles, 0 never
+``cfg_tc_age``      in         entry age in units of 2^16 cycles, 0 never
 ``s_loc_tag``       in         tag of a local frame (8 bits per ring), with
                                ``s_loc_sof``
 ``s_loc_ts_req``    in         timestamp request of a local frame, with ``s_loc_sof``
@@ -665,9 +687,12 @@ Test                                             Covers
 ``test_tc_bad_sync_then_follow``                 bad Sync marks its entry bad, orphan
 ``test_tc_full_table_replacement``               oldest entry replaced and counted, key reuse
 ``test_tc_aging``                                entry found inside its age, freed after it
+``test_tc_taken_entry_kept_until_read``          a taken entry outlives its age until its read
 ``test_tc_enable_cleared_between``               enable low frees every entry, no edits
 ``test_tc_stream_follow_ups_not_looked_up``      interlink and host PTP frames never looked up
 ``test_tc_local_sideband``                       ``LOCAL``, tag, request and edit of local frames
+``test_tc_ptp_frames_not_delayed``               PTP frames on the bypass and cut through like
+                                                 any other frame, orphans dropped from both
 ===============================================  ============================================
 
 8. Timing
@@ -682,13 +707,17 @@ the current RTL, both measured with ``make synth-tm_switch``.
 ==================  ===========  ==========
 Slack (ps)          ``d6673c5``  Current
 ==================  ===========  ==========
-netlist             -183         +111
-register-path       -183         +354
-layout estimate     +38          +64
+netlist             -183         +54
+register-path       -183         +54
+layout estimate     +38          +19
 ==================  ===========  ==========
 
-The worst path now runs from the local-frame input ``s_loc_sof`` to the
-egress descriptor register. The repairs that brought the unit to the clock
+The worst path now runs from the head of the interlink egress's deficit
+round robin prefetch register through its record match and commit to the
+current cell register. No path of the residence tables or of the bypass
+commit is among the 30 worst endpoints. Note that the results move by about
+100 ps with small changes away from the worst path, so small differences
+between revisions are not significant. The repairs that brought the unit to the clock
 are the two admission stages with the pool test for every combination of
 copies at once (section 3.1), the headroom registers that make stage 1 a
 select and a compare, the stage-2 charge selected into values formed with and
