@@ -7,8 +7,14 @@ module tm_tc_table_chk (
     input wire clk,
     input wire rst,
 
+    input wire                          alloc_valid,
+    input wire [   `TM_TC_IDX_W-1:0]    alloc_idx,
+    input wire                          mark_valid,
+    input wire [   `TM_TC_IDX_W-1:0]    mark_idx,
+    input wire                          mark_good,
     input wire                          look_valid,
     input wire                          look_sel,
+    input wire                          look_hit,
     input wire [ `TM_TC_ENTRIES-1:0]    hit_vec,
     input wire [   `TM_TC_IDX_W-1:0]    look_idx,
     input wire [ 2*`TM_TC_KEY_W-1:0]    pre_key,
@@ -21,6 +27,9 @@ module tm_tc_table_chk (
   localparam [2:0] ST_FREE = 3'd0;
   localparam [2:0] ST_BAD = 3'd3;
   localparam [2:0] ST_TAKEN = 3'd4;
+
+  integer i;
+  integer j;
 
   wire [KW-1:0] look_key = pre_key[look_sel*KW+:KW];
   wire [KW-1:0] hit_key = keys[look_idx*KW+:KW];
@@ -50,11 +59,53 @@ module tm_tc_table_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Takes seen in the entry states, as the formal proof states them
+  // ---------------------------------------------------------------------------
+  reg [N-1:0] bad_reg;
+  always @(posedge clk) begin
+    if (rst) bad_reg <= {N{1'b0}};
+    else begin
+      if (mark_valid && !mark_good) bad_reg[mark_idx] <= 1'b1;
+      if (alloc_valid) bad_reg[alloc_idx] <= 1'b0;
+    end
+  end
+
+  reg [N*3-1:0] states_prev_reg;
+  always @(posedge clk) states_prev_reg <= states;
+
+  reg [N-1:0] taken_vec;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1)
+    taken_vec[i] = (states[i*3+:3] == ST_TAKEN) && (states_prev_reg[i*3+:3] != ST_TAKEN);
+  end
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(taken_vec))
+  else $error("tm_tc_table_chk: entries %b taken in one cycle", taken_vec);
+
+  genvar e;
+  generate
+    for (e = 0; e < N; e = e + 1) begin : g_entry
+      a_take_named :
+      assert property (@(posedge clk) disable iff (rst) !$past(rst) && taken_vec[e] |->
+                       $past(look_valid && look_hit && look_idx == e))
+      else $error("tm_tc_table_chk: entry %0d taken without a lookup naming it", e);
+
+      a_take_own_key :
+      assert property (@(posedge clk) disable iff (rst) !$past(rst) && taken_vec[e] |->
+                       keys[e*KW+:KW] == $past(look_key))
+      else $error("tm_tc_table_chk: entry %0d taken by another key", e);
+
+      a_marked_bad_not_taken :
+      assert property (@(posedge clk) disable iff (rst) !$past(rst) && taken_vec[e] |-> !bad_reg[e])
+      else $error("tm_tc_table_chk: entry %0d taken after a bad mark", e);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // At most one untaken entry per key
   // ---------------------------------------------------------------------------
   reg twice;
-  integer i;
-  integer j;
   always @(*) begin
     twice = 1'b0;
     for (i = 0; i < N; i = i + 1)
@@ -73,8 +124,14 @@ endmodule
 bind tm_tc_table tm_tc_table_chk u_chk (
     .clk       (clk),
     .rst       (rst),
+    .alloc_valid(alloc_valid),
+    .alloc_idx (alloc_idx),
+    .mark_valid(mark_valid),
+    .mark_idx  (mark_idx),
+    .mark_good (mark_good),
     .look_valid(look_valid),
     .look_sel  (look_sel),
+    .look_hit  (look_hit),
     .hit_vec   (hit_vec),
     .look_idx  (look_idx),
     .pre_key   (pre_key),
