@@ -26,7 +26,10 @@ module tm_egress_chk #(
     input wire [`TM_LEN_W-1:0]  cfg_max_len,
     input wire [           2:0] deq_class,
     input wire                  top_ready,
-    input wire                  top_queued
+    input wire                  top_queued,
+    input wire                  loc_sof,
+    input wire                  other_beat,
+    input wire                  byp_commit
 );
 
   localparam RING = (EG < 2);
@@ -99,6 +102,33 @@ module tm_egress_chk #(
   assert property (@(posedge clk) disable iff (rst) RING && top_queued && deq_valid |-> deq_class == 3'd7)
   else $error("tm_egress_chk: class %0d committed past a queued top-class frame at egress %0d", deq_class, EG);
 
+  // ---------------------------------------------------------------------------
+  // A local frame start waits at most 2 cycles besides the beats of other
+  // frames while no top-class frame is queued. Only a bypass granted on the
+  // ready of the cycle before the start was presented may pass it.
+  // ---------------------------------------------------------------------------
+  wire loc_due = RING && loc_valid && loc_sof && !loc_ready;
+  reg [`TM_LEN_W-1:0] loc_wait_reg;
+  reg [1:0] loc_age_reg;
+  always @(posedge clk) begin
+    if (rst || !loc_due || top_queued) loc_wait_reg <= {`TM_LEN_W{1'b0}};
+    else if (!other_beat && (m_ready || !m_valid)) loc_wait_reg <= loc_wait_reg + 1'b1;
+    if (rst || !loc_due) loc_age_reg <= 2'd0;
+    else if (loc_age_reg != 2'd3) loc_age_reg <= loc_age_reg + 2'd1;
+  end
+
+  a_local_starts :
+  assert property (@(posedge clk) disable iff (rst) loc_wait_reg <= 2)
+  else $error("tm_egress_chk: local frame waited %0d cycles at egress %0d", loc_wait_reg, EG);
+
+  a_local_not_passed :
+  assert property (@(posedge clk) disable iff (rst) loc_due && !top_queued |-> !deq_valid)
+  else $error("tm_egress_chk: class %0d committed past a local frame at egress %0d", deq_class, EG);
+
+  a_local_bypass_window :
+  assert property (@(posedge clk) disable iff (rst) loc_due && byp_commit |-> loc_age_reg <= 2'd1)
+  else $error("tm_egress_chk: bypass committed past a waiting local frame at egress %0d", EG);
+
   // local frames must keep a beat ready once started, or the ring would underrun
   a_local_steady :
   assert property (@(posedge clk) disable iff (rst) RING && loc_open_reg |-> loc_valid)
@@ -129,5 +159,8 @@ bind tm_egress tm_egress_chk #(
     .cfg_max_len(cfg_max_len),
     .deq_class(deq_class),
     .top_ready(u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
-    .top_queued(strict_busy[7])
+    .top_queued(strict_busy[7]),
+    .loc_sof  (loc_sof),
+    .other_beat(take_buf || take_byp || go_first),
+    .byp_commit(go_byp)
 );
