@@ -10,6 +10,8 @@ module tm_tc_edit_chk (
     input wire                    s_ready,
     input wire                    s_sof,
     input wire                    s_eof,
+    input wire [  `TM_KEEP_W-1:0] s_keep,
+    input wire [  `TM_STAT_W-1:0] s_status,
     input wire [  `TM_DESC_W-1:0] s_desc,
     input wire                    m_valid,
     input wire                    m_ready,
@@ -92,6 +94,42 @@ module tm_tc_edit_chk (
   else $error("tm_tc_edit_chk: output gap inside a frame that the source did not leave");
 
   // ---------------------------------------------------------------------------
+  // Every beat leaves 5 line moves after it entered, as the formal proof
+  // states it: the line moves whenever its last stage is free or taken
+  // ---------------------------------------------------------------------------
+  reg [4:0] ref_valid_reg;
+  reg [4:0] ref_sof_reg;
+  reg [4:0] ref_eof_reg;
+  reg [`TM_KEEP_W-1:0] ref_keep_reg[0:4];
+  reg [`TM_STAT_W-1:0] ref_status_reg[0:4];
+  wire ref_move = !ref_valid_reg[4] || m_ready;
+  integer k;
+  always @(posedge clk) begin
+    if (rst) ref_valid_reg <= 5'd0;
+    else if (ref_move) ref_valid_reg <= {ref_valid_reg[3:0], s_valid};
+    if (ref_move) begin
+      ref_sof_reg       <= {ref_sof_reg[3:0], s_sof};
+      ref_eof_reg       <= {ref_eof_reg[3:0], s_eof};
+      ref_keep_reg[0]   <= s_keep;
+      ref_status_reg[0] <= s_status;
+      for (k = 1; k < 5; k = k + 1) begin
+        ref_keep_reg[k]   <= ref_keep_reg[k-1];
+        ref_status_reg[k] <= ref_status_reg[k-1];
+      end
+    end
+  end
+
+  a_constant_delay :
+  assert property (@(posedge clk) disable iff (rst) s_ready == ref_move && m_valid == ref_valid_reg[4])
+  else $error("tm_tc_edit_chk: beat left after other than 5 line moves");
+
+  a_delayed_framing :
+  assert property (@(posedge clk) disable iff (rst) m_valid |->
+                   m_sof == ref_sof_reg[4] && m_eof == ref_eof_reg[4] &&
+                   m_keep == ref_keep_reg[4] && m_status == ref_status_reg[4])
+  else $error("tm_tc_edit_chk: framing, keep or status changed in the line");
+
+  // ---------------------------------------------------------------------------
   // Residence table ports
   // ---------------------------------------------------------------------------
   a_read_per_follow :
@@ -111,6 +149,8 @@ bind tm_tc_edit tm_tc_edit_chk u_chk (
     .s_ready       (s_ready),
     .s_sof         (s_sof),
     .s_eof         (s_eof),
+    .s_keep        (s_keep),
+    .s_status      (s_status),
     .s_desc        (s_desc),
     .m_valid       (m_valid),
     .m_ready       (m_ready),
