@@ -1,5 +1,5 @@
 .. =============================================================================
-.. formal.rst : formal proofs of the switch, host and duplicate-table units
+.. formal.rst : formal proofs of the datapath, timing and host units
 .. =============================================================================
 
 #######################
@@ -37,13 +37,12 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 190 s in all. The run of the
-release's continuous integration took 158 s.
+with three tasks in parallel, which took 192 s in all.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
 =========================  =====================================  ====================================  ===============  =============  ======  ======
-``axis_rx``                ``tm_axis_rx`` as shipped              no ``tready`` in reset or before      smtbmc yices     full, 20       pass    2 s
+``axis_rx``                ``tm_axis_rx`` as shipped              no ``tready`` in reset or before      smtbmc yices     full, 20       pass    1 s
                                                                   ``init_done``, internal valid held
                                                                   with a stable beat
 ``axis_tx_il``             ``tm_axis_tx``, interlink              ``tvalid`` held until ``tready``      smtbmc yices     full, 20       pass    1 s
@@ -60,27 +59,48 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    1 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    6 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
 ``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    12 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    55 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    45 s
                            ``tm_queue``, 4 cells                  within 24 cycles
-``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
+``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    1 s
                            2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
                                                                   SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    41 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    30 s
                            sharing their set in both banks        number, exactly one once a good copy
                                                                   was judged inside the window and all
                                                                   is settled
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    136 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    106 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    189 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    157 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    9 s
+                           entries                                the one it names, of its own key and
+                                                                  never one marked bad, no two live
+                                                                  entries share a key
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    113 s
+                           ``tm_queue``, 4 cells                  cycles besides the beats of other
+                                                                  frames, and only class 7 and a
+                                                                  bypass granted before it pass it
+``tc_edit``                ``tm_tc_edit`` as shipped              every beat leaves 5 line moves after  smtbmc yices     full, 4        pass    1 s
+                                                                  entry with its framing, keep and
+                                                                  status, input held only while the
+                                                                  MAC holds a first beat
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    23 s
+                                                                  pulse: an edge at every second
+                                                                  reached by counting with the gate
+                                                                  open and at no other, ``PPS_WIDTH``
+                                                                  cycles high
+``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    6 s
+                                                                  count within 4, no pop of an empty
+                                                                  FIFO, head the oldest time, a loss
+                                                                  exactly when full
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 
 The harnesses of ``axis_tx``, ``queue``, ``egress``, ``dup_table`` and
@@ -193,6 +213,125 @@ head of its spare FIFO is found by ``buffer_one_writer`` (a writer takes a
 held cell at cycle 80), not by ``buffer_writers``, and by the ownership
 checker of section 6 in ``test_random_all_ports`` of the ``switch`` suite.
 
+2.6 Residence table
+-------------------
+
+The table proof drives ``tm_tc_table`` as the commit rules of
+``tm_egress_tc`` do and leaves the age, ``TC_CTRL`` bit 0, fills and reads
+free. A commit is an allocation or a lookup, one a cycle. An allocation opens
+a two-step Sync, whose mark comes with its last beat two or more cycles later
+(a Sync has 11 beats or more), and no commit is made while the Sync streams
+before that beat. A prefetched frame commits with the key its prefetch
+register held in the cycle before, and a prefetched allocation uses that key.
+The harness records the entries marked bad and clears the record at the
+entry's next allocation.
+
+The entry states are checked: an entry becomes taken only in the cycle after
+a lookup that hit and named it, at most one entry becomes taken at a time,
+the taken entry holds the lookup's key and was not marked bad, and no two
+entries that are neither free nor taken hold one key. The induction is
+strengthened by the registered key compare, which matches the keys unless an
+allocation was made in the cycle before, by the open Sync's entry being the
+only allocated one, and by an entry marked bad staying bad or free. With
+yices the proof was still undecided after 5 minutes at depth 4. A take is
+first reached at cycle 5, as is a lookup meeting a bad entry of its own key.
+
+2.7 Local frames
+----------------
+
+The local-frame proof extends the harness of section 2.3 with bypass and
+local frames. Admission gives ``byp_go`` only in the cycle after
+``byp_ready``, and a bypassed frame has a word every cycle. A local frame is
+held at its first beat until that beat is taken, and then has a beat every
+cycle. The consumer takes every beat.
+
+A local frame is due from the cycle its first beat is presented until that
+beat is taken. The wait counts the cycles in which a local frame is due, no
+class 7 frame is queued and no beat of another frame is taken. It stays
+within 2 cycles to depth 40, so a local frame presented to an idle egress
+starts within 2 cycles, and behind a frame in progress within that frame's
+remaining beats and 2 cycles. A bound of 1 fails at cycle 5: ``byp_ready``
+was set in the cycle the local frame came, which holds the local commit for
+one cycle. While a local frame is due and no class 7 frame is queued, no
+frame is dequeued, and a bypass is committed only in the first two cycles of
+the wait. A local frame committed at the last beat of a buffer frame is
+reached at cycle 9, and at the last beat of a bypassed frame at cycle 5.
+
+That bypass was granted on the ``byp_ready`` of the cycle before the local
+frame came, and a local frame presented then waits for the whole bypassed
+frame. A planted assertion that no bypass commits while a local frame is due
+fails at cycle 4 (section 4).
+
+2.8 Editor delay
+----------------
+
+``tm_tc_edit`` is compared with a reference line of 5 stages that moves
+whenever its last stage is empty or taken. The MAC holds only a first beat,
+and every other input is free. Output valid, start, end, keep and status
+equal those of the reference, ``s_ready`` is the reference's move, and the
+input is held only while the MAC holds a first beat. A gap toward the MAC
+inside a frame is therefore one the input had, and every beat takes 5 line
+moves. A held output beat is reached at cycle 7.
+
+2.9 PPS output
+--------------
+
+``tm_phc`` is built as shipped with the capture inputs tied low. After reset
+every input is free, with set and step nanoseconds below 10^9, so the solver
+chooses set and step values that bring a second boundary within the depth.
+The reference marks cycle c as a second reached by counting when the seconds
+of ``time_bus`` differ from those of cycle c - 1 and no set or step was
+requested in cycle c - 4, whose request takes effect on the bus in cycle c.
+A pulse starts at such a second if the gate of cycle c - 1 is open
+(``PPS_CTRL`` bit 0, ``CLOCK_STATE`` 1 or 2, ``PPS_WIDTH`` not 0) and lasts
+``PPS_WIDTH`` cycles from its last start. ``pps_out`` equals the reference
+pulse to depth 24. Within the depth the first edge comes at cycle 7, a
+second edge at cycle 9, a set or step that changes the seconds with the gate
+open at cycle 7, and the restart of a pulse in progress at cycle 9.
+
+2.10 Event capture
+------------------
+
+``tm_phc_capture`` is compared with a reference queue of 4 times per input.
+An input first sampled high by the clock edge that opens cycle c captures
+the time of cycle c, and edges sampled in the first three cycles after reset
+are ignored. The inputs stay high and low for two cycles or more. The count
+equals the reference count, so it stays within 4 and a pop of an empty FIFO
+changes nothing, the head is the oldest reference time, and
+``ev_cap_overflow`` is set exactly when an edge finds the reference full
+after the pop of its cycle. The induction is strengthened by the pointers,
+the memory words and the synchronizer and edge registers. A bounded check of
+32 cycles reaches an edge and a pop at a full FIFO at cycle 21 and a loss
+at cycle 22.
+
+2.11 Faults planted in copies
+-----------------------------
+
+Each new proof was run on copies of its unit with one planted fault, kept
+out of the repository. Every fault below fails the proof in a trace from
+reset, at the cycle given. The prove tasks were run as bounded checks for
+this.
+
+==================  ======================================================================  =====
+Task                Fault in the copy                                                       Cycle
+==================  ======================================================================  =====
+``tc_table``        a lookup also takes an entry marked bad                                 6
+``tc_table``        an allocation finds only good entries of its key                        5
+``tc_table``        a lookup hits on the key compare of either prefetch register            5
+``egress_local``    local frames rank below every strict class                              5
+``egress_local``    a local frame commits only while every class queue is empty             5
+``egress_local``    ``byp_ready`` ignores a waiting local frame                             5
+``tc_edit``         the line moves only while the MAC is ready                              2
+``tc_edit``         the last keep stage is not shifted                                      7
+``phc_pps``         no set mask on the tick                                                 7
+``phc_pps``         no step mask on the tick                                                6
+``phc_pps``         the pulse starts one cycle early                                        6
+``phc_pps``         the pulse is one cycle too long                                         8
+``phc_capture``     an empty FIFO is popped                                                 3
+``phc_capture``     the time of the cycle after is stored                                   6
+``phc_capture``     an edge is lost that a pop of its cycle made room for                   22
+==================  ======================================================================  =====
+
 3. Faults found
 ===============
 
@@ -222,6 +361,14 @@ and the buffer schedule, and is checked in simulation only
 (``a_ring_no_overflow``). Cell conservation through the cell writers,
 admission and the egresses is proved only with those units replaced by the
 assumptions of section 2.5, and is checked at full size in simulation.
+
+The residence table proof takes the egress's commit rules as assumptions
+(section 2.6), which are not proved for ``tm_egress_tc``. The switch
+datasheet (section 4.3) takes the bypass only when no local frame waits. A
+bypass granted on the ``byp_ready`` of the cycle before a local frame is
+presented still commits in the first two cycles of its wait (section 2.7),
+so the rule holds from the third cycle of the wait only. The data of frames
+that ``tm_tc_edit`` does not edit is not proved.
 
 5. Sizes
 ========
@@ -261,6 +408,14 @@ Checker                    Suite                        Properties
                                                         eviction), ``a_defer_room``
 ``tm_cell_owner_chk``      ``switch``                   ``a_take_free``, ``a_free_once``,
                                                         ``a_chain_to_tail``, ``a_cells_add_up``
+``tm_tc_table_chk``        ``switch``                   ``a_one_take``, ``a_take_named``, ``a_take_own_key``,
+                                                        ``a_marked_bad_not_taken``, ``a_one_entry_per_key``
+``tm_egress_chk``          ``switch``                   ``a_local_starts``, ``a_local_not_passed``,
+                                                        ``a_local_bypass_window`` (ring egresses)
+``tm_tc_edit_chk``         ``tc_edit``                  ``a_constant_delay``, ``a_delayed_framing``
+``tm_phc_chk``             ``phc``                      ``ap_pps_edge_gated``, ``ap_pps_every_second``,
+                                                        ``ap_pps_width``, ``ap_count_ref``, ``ap_head_oldest``,
+                                                        ``ap_overflow_ref``
 =========================  ===========================  =====================================================
 
 ``tm_cell_owner_chk`` keeps the owner of every cell at full size: a cell
@@ -270,3 +425,11 @@ through the link writes. ``tm_dup_once_chk`` follows ring A and ring B frames
 from request to fate as the formal harness does. None of the new assertions
 fired in the ``switch``, ``dup_table`` and ``dup_smoke`` suites. The timestamp
 overflow of section 3 was not reached by the ``switch`` suite.
+
+The checkers of the residence table, the local frames, the editor and the PHC
+carry the reference models of their proofs, and none of their assertions fired
+in the ``switch``, ``tc_edit`` and ``phc`` suites. Copies of ``tm_phc`` with a
+pulse one cycle too long, and of ``tm_phc_capture`` losing an edge that a pop
+of its cycle made room for, were run in the ``phc`` suite with the testbench's
+own compare of that output turned off, and ``ap_pps_width`` and
+``ap_count_ref`` fired.
