@@ -433,3 +433,11 @@ pulse one cycle too long, and of ``tm_phc_capture`` losing an edge that a pop
 of its cycle made room for, were run in the ``phc`` suite with the testbench's
 own compare of that output turned off, and ``ap_pps_width`` and
 ``ap_count_ref`` fired.
+
+In the ``switch`` suite, a copy of ``tm_tc_table`` whose lookup also takes a
+bad entry fired ``a_marked_bad_not_taken``, a copy of ``tm_egress`` that
+commits a local frame only while every class queue is empty fired
+``a_local_starts``, and one whose ``byp_ready`` ignores a waiting local frame
+fired ``a_local_bypass_window``. A copy that ranks local frames below every
+strict class passed the suite, so that case is found by the ``egress_local``
+proof alone.
