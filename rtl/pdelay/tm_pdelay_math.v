@@ -62,56 +62,56 @@ module tm_pdelay_math (
   localparam [4:0] S_RGO = 5'd25;  // ratio judged, divider started
   localparam [4:0] S_DGO = 5'd26;  // round trip judged, multiplier started
 
-  reg  [ 4:0] state_reg;
-  reg         half_reg;
-  reg         carry_reg;
-  reg  [31:0] low_reg;
-  reg  [ 2:0] digit_reg;
-  reg  [ 7:0] seconds_reg;
-  reg         turn_ok_reg;
-  reg         ratio_ok_reg;
-  reg         overflow_reg;
-  reg         bound_reg;
-  reg         restart_reg;
+  reg [4:0] state_reg;
+  reg half_reg;
+  reg carry_reg;
+  reg [31:0] low_reg;
+  reg [2:0] digit_reg;
+  reg [7:0] seconds_reg;
+  reg turn_ok_reg;
+  reg ratio_ok_reg;
+  reg overflow_reg;
+  reg bound_reg;
+  reg restart_reg;
 
-  reg  [63:0] t1_reg;
-  reg  [63:0] t4_reg;
-  reg  [63:0] resp_corr_reg;
-  reg  [63:0] follow_corr_reg;
-  reg  [47:0] t2_sec_reg;
-  reg  [31:0] t2_ns_reg;
-  reg  [47:0] t3_sec_reg;
-  reg  [31:0] t3_ns_reg;
+  reg [63:0] t1_reg;
+  reg [63:0] t4_reg;
+  reg [63:0] resp_corr_reg;
+  reg [63:0] follow_corr_reg;
+  reg [47:0] t2_sec_reg;
+  reg [31:0] t2_ns_reg;
+  reg [47:0] t3_sec_reg;
+  reg [31:0] t3_ns_reg;
 
-  reg  [63:0] acc_reg;
-  reg  [63:0] turn_reg;
-  reg  [63:0] num_reg;
-  reg  [63:0] den_reg;
-  reg  [63:0] x_reg;
-  reg  [31:0] sample_reg;
+  reg [63:0] acc_reg;
+  reg [63:0] turn_reg;
+  reg [63:0] num_reg;
+  reg [63:0] den_reg;
+  reg [63:0] x_reg;
+  reg [31:0] sample_reg;
 
-  reg         prev_valid_reg;
-  reg  [47:0] prev_sec_reg;
-  reg  [31:0] prev_ns_reg;
-  reg  [63:0] prev_corr_reg;
-  reg  [63:0] prev_t4_reg;
+  reg prev_valid_reg;
+  reg [47:0] prev_sec_reg;
+  reg [31:0] prev_ns_reg;
+  reg [63:0] prev_corr_reg;
+  reg [63:0] prev_t4_reg;
 
-  reg  [47:0] ratio_state_reg;
-  reg  [47:0] delay_state_reg;
-  reg         nrr_valid_reg;
-  reg         delay_valid_reg;
+  reg [47:0] ratio_state_reg;
+  reg [47:0] delay_state_reg;
+  reg nrr_valid_reg;
+  reg delay_valid_reg;
 
   // ---------------------------------------------------------------------------
   // Serial units
   // ---------------------------------------------------------------------------
-  wire        op_last = half_reg;
+  wire op_last = half_reg;
   wire [32:0] quotient;
-  wire        quotient_over;
+  wire quotient_over;
   wire [63:0] rate_product;
-  wire        div_start;
-  wire        div_done;
-  wire        mul_start;
-  wire        mul_done;
+  wire div_start;
+  wire div_done;
+  wire mul_start;
+  wire mul_done;
 
 
   // ---------------------------------------------------------------------------
@@ -122,100 +122,70 @@ module tm_pdelay_math (
   wire [63:0] delay_state_wide = {{16{delay_state_reg[47]}}, delay_state_reg};
   wire [63:0] sample_wide = {{16{sample_reg[31]}}, sample_reg, 16'd0};
 
-  wire        digit = seconds_reg[digit_reg];
+  wire digit = seconds_reg[digit_reg];
 
-  reg  [63:0] op_a;
-  reg  [63:0] op_b;
-  reg         op_sub;
+  // The operands are selected by one-hot copies of the state, registered from
+  // the next state, so that no state decode lies in front of the adder. Row
+  // 0 is set in the low half of an operation and row 1 in the high half, so
+  // each flag selects one word of one source and no select fans out to the
+  // whole adder.
+  reg [26:0] in_reg;
+  reg [26:0] word_reg[0:1];
+  wire [63:0] op_a_row[0:1];
+  wire [63:0] op_b_row[0:1];
 
-  always @(*) begin
-    op_a   = acc_reg;
-    op_b   = 64'd0;
-    op_sub = 1'b0;
-    case (state_reg)
-      S_TSEC: begin
-        op_a   = {16'd0, t3_sec_reg};
-        op_b   = {16'd0, t2_sec_reg};
-        op_sub = 1'b1;
-      end
-      S_RSEC: begin
-        op_a   = {16'd0, t3_sec_reg};
-        op_b   = {16'd0, prev_sec_reg};
-        op_sub = 1'b1;
-      end
-      S_TMUL, S_RMUL: begin
-        // Horner over the signed seconds difference, sign bit first
-        op_a   = (digit_reg == 3'd7) ? 64'd0 : {acc_reg[62:0], 1'b0};
-        op_b   = digit ? NS_PER_SEC : 64'd0;
-        op_sub = digit && (digit_reg == 3'd7);
-      end
-      S_TNSA, S_RNSA: op_b = {32'd0, t3_ns_reg};
-      S_TNSB: begin
-        op_b   = {32'd0, t2_ns_reg};
-        op_sub = 1'b1;
-      end
-      S_RNSB: begin
-        op_b   = {32'd0, prev_ns_reg};
-        op_sub = 1'b1;
-      end
-      S_TCA: begin
-        op_a = acc_shift16;
-        op_b = resp_corr_reg;
-      end
-      S_TCB: op_b = follow_corr_reg;
-      S_RCA: begin
-        op_a = acc_shift16;
-        op_b = follow_corr_reg;
-      end
-      S_RCB: begin
-        op_b   = prev_corr_reg;
-        op_sub = 1'b1;
-      end
-      S_RDEN: begin
-        op_a   = t4_reg;
-        op_b   = prev_t4_reg;
-        op_sub = 1'b1;
-      end
-      S_RFA: begin
-        op_a   = sample_wide;
-        op_b   = ratio_state_wide;
-        op_sub = 1'b1;
-      end
-      S_RFB: begin
-        op_a = ratio_state_wide;
-        op_b = acc_reg;
-      end
-      S_DX: begin
-        op_a   = t4_reg;
-        op_b   = t1_reg;
-        op_sub = 1'b1;
-      end
-      S_DM: begin
-        op_a = x_reg;
-        op_b = rate_product;
-      end
-      S_DT: begin
-        op_b   = turn_reg;
-        op_sub = 1'b1;
-      end
-      S_DFA: begin
-        op_a   = sample_wide;
-        op_b   = delay_state_wide;
-        op_sub = 1'b1;
-      end
-      S_DFB: begin
-        op_a = delay_state_wide;
-        op_b = acc_reg;
-      end
-      default: ;
-    endcase
-  end
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_row
+      wire [26:0] w = word_reg[h];
+      wire a_tsec = w[S_TSEC] || w[S_RSEC];
+      wire a_mul = w[S_TMUL] || w[S_RMUL];
+      wire a_shift16 = w[S_TCA] || w[S_RCA];
+      wire a_t4 = w[S_RDEN] || w[S_DX];
+      wire a_sample = w[S_RFA] || w[S_DFA];
+      wire a_acc = (w != 27'd0) && !(a_tsec || a_mul || a_shift16 || a_t4 || a_sample || w[S_RFB] ||
+                                     w[S_DM] || w[S_DFB]);
+
+      assign op_a_row[h] = ({64{a_tsec}} & {16'd0, t3_sec_reg}) |
+                           ({64{a_mul && digit_reg != 3'd7}} & {acc_reg[62:0], 1'b0}) |
+                           ({64{a_shift16}} & acc_shift16) |
+                           ({64{a_t4}} & t4_reg) |
+                           ({64{a_sample}} & sample_wide) |
+                           ({64{w[S_RFB]}} & ratio_state_wide) |
+                           ({64{w[S_DM]}} & x_reg) |
+                           ({64{w[S_DFB]}} & delay_state_wide) |
+                           ({64{a_acc}} & acc_reg);
+
+      // Horner over the signed seconds difference, sign bit first
+      assign op_b_row[h] = ({64{w[S_TSEC]}} & {16'd0, t2_sec_reg}) |
+                           ({64{w[S_RSEC]}} & {16'd0, prev_sec_reg}) |
+                           ({64{a_mul && digit}} & NS_PER_SEC) |
+                           ({64{w[S_TNSA] || w[S_RNSA]}} & {32'd0, t3_ns_reg}) |
+                           ({64{w[S_TNSB]}} & {32'd0, t2_ns_reg}) |
+                           ({64{w[S_RNSB]}} & {32'd0, prev_ns_reg}) |
+                           ({64{w[S_TCA]}} & resp_corr_reg) |
+                           ({64{w[S_TCB] || w[S_RCA]}} & follow_corr_reg) |
+                           ({64{w[S_RCB]}} & prev_corr_reg) |
+                           ({64{w[S_RDEN]}} & prev_t4_reg) |
+                           ({64{w[S_RFA]}} & ratio_state_wide) |
+                           ({64{w[S_RFB] || w[S_DFB]}} & acc_reg) |
+                           ({64{w[S_DX]}} & t1_reg) |
+                           ({64{w[S_DM]}} & rate_product) |
+                           ({64{w[S_DT]}} & turn_reg) |
+                           ({64{w[S_DFA]}} & delay_state_wide);
+    end
+  endgenerate
+
+  wire a_mul = in_reg[S_TMUL] || in_reg[S_RMUL];
+  wire op_sub = in_reg[S_TSEC] || in_reg[S_RSEC] || (a_mul && digit && digit_reg == 3'd7) ||
+                in_reg[S_TNSB] || in_reg[S_RNSB] || in_reg[S_RCB] || in_reg[S_RDEN] ||
+                in_reg[S_RFA] || in_reg[S_DX] || in_reg[S_DT] || in_reg[S_DFA];
 
   // ---------------------------------------------------------------------------
   // Split 64-bit adder
   // ---------------------------------------------------------------------------
-  wire [31:0] a_word = half_reg ? op_a[63:32] : op_a[31:0];
-  wire [31:0] b_word = half_reg ? op_b[63:32] : op_b[31:0];
+  wire [31:0] a_word = op_a_row[0][31:0] | op_a_row[1][63:32];
+  wire [31:0] b_word = op_b_row[0][31:0] | op_b_row[1][63:32];
   wire [31:0] b_eff = op_sub ? ~b_word : b_word;
   wire [32:0] word_sum = {1'b0, a_word} + {1'b0, b_eff} + {32'd0, half_reg ? carry_reg : op_sub};
   wire [63:0] result = {word_sum[31:0], low_reg};
@@ -262,11 +232,48 @@ module tm_pdelay_math (
   wire        op_state = (state_reg != S_IDLE) && (state_reg != S_RDIV) &&
                          (state_reg != S_DMUL) && (state_reg != S_DCHK) && (state_reg != S_DONE) &&
                          (state_reg != S_RGO) && (state_reg != S_DGO);
+  wire half_next = op_state && !half_reg;
   wire restart_now = (restart || restart_reg) && (idle || state_reg == S_DONE) && !(start && idle);
+
+  reg [4:0] state_next;
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE:  if (start) state_next = in_two_step ? S_TSEC : S_DX;
+      S_TSEC:  if (op_last) state_next = S_TMUL;
+      S_TMUL:  if (op_last && digit_reg == 3'd0) state_next = S_TNSA;
+      S_TNSA, S_TNSB, S_TCA, S_RSEC, S_RNSA, S_RNSB, S_RCA, S_RCB: begin
+        if (op_last) state_next = state_reg + 5'd1;
+      end
+      S_TCB:   if (op_last) state_next = S_RSEC;
+      S_RMUL:  if (op_last && digit_reg == 3'd0) state_next = S_RNSA;
+      S_RDEN:  if (op_last) state_next = S_RGO;
+      S_RGO:   state_next = ratio_try ? S_RDIV : S_DX;
+      S_RDIV: begin
+        if (div_done) state_next = (!quotient_over && ratio_in_range && nrr_valid_reg) ? S_RFA : S_DX;
+      end
+      S_RFA:   if (op_last) state_next = S_RFB;
+      S_RFB:   if (op_last) state_next = S_DX;
+      S_DX:    if (op_last) state_next = S_DGO;
+      S_DGO:   state_next = delay_try ? S_DMUL : S_DONE;
+      S_DMUL:  if (mul_done) state_next = S_DM;
+      S_DM:    if (op_last) state_next = S_DT;
+      S_DT:    if (op_last) state_next = S_DCHK;
+      S_DCHK: begin
+        state_next = (!overflow_reg && delay_in_range && delay_valid_reg) ? S_DFA : S_DONE;
+      end
+      S_DFA:   if (op_last) state_next = S_DFB;
+      S_DFB:   if (op_last) state_next = S_DONE;
+      default: state_next = S_IDLE;
+    endcase
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       state_reg       <= S_IDLE;
+      in_reg          <= 27'd1 << S_IDLE;
+      word_reg[0]     <= 27'd1 << S_IDLE;
+      word_reg[1]     <= 27'd0;
       half_reg        <= 1'b0;
       carry_reg       <= 1'b0;
       bound_reg       <= 1'b0;
@@ -277,8 +284,12 @@ module tm_pdelay_math (
       ratio_state_reg <= 48'd0;
       delay_state_reg <= 48'd0;
     end else begin
+      state_reg <= state_next;
+      in_reg    <= 27'd1 << state_next;
+      word_reg[0] <= half_next ? 27'd0 : 27'd1 << state_next;
+      word_reg[1] <= half_next ? 27'd1 << state_next : 27'd0;
       carry_reg <= word_sum[32];
-      half_reg  <= op_state && !half_reg;
+      half_reg  <= half_next;
       bound_reg <= 1'b0;
 
       if (restart_now) begin
@@ -291,78 +302,36 @@ module tm_pdelay_math (
       end
 
       case (state_reg)
-        S_IDLE:  if (start) state_reg <= in_two_step ? S_TSEC : S_DX;
-        S_TSEC:  if (op_last) state_reg <= S_TMUL;
-        S_TMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_TNSA;
-        S_TNSA, S_TNSB, S_TCA, S_RSEC, S_RNSA, S_RNSB, S_RCA, S_RCB: begin
-          if (op_last) state_reg <= state_reg + 5'd1;
-        end
-        S_TCB:   if (op_last) state_reg <= S_RSEC;
-        S_RMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_RNSA;
-        S_RDEN:  if (op_last) state_reg <= S_RGO;
         S_RGO: begin
           prev_valid_reg <= 1'b1;
-          if (ratio_try) begin
-            state_reg <= S_RDIV;
-          end else begin
-            bound_reg <= prev_valid_reg;
-            state_reg <= S_DX;
-          end
+          if (!ratio_try) bound_reg <= prev_valid_reg;
         end
         S_RDIV: begin
           if (div_done) begin
             if (!quotient_over && ratio_in_range) begin
-              state_reg <= nrr_valid_reg ? S_RFA : S_DX;
               if (!nrr_valid_reg) begin
                 ratio_state_reg <= {quotient[31:0], 16'd0};
                 nrr_valid_reg   <= 1'b1;
               end
             end else begin
               bound_reg <= 1'b1;
-              state_reg <= S_DX;
             end
           end
         end
-        S_RFA:   if (op_last) state_reg <= S_RFB;
-        S_RFB: begin
-          if (op_last) begin
-            ratio_state_reg <= result[47:0];
-            state_reg       <= S_DX;
-          end
-        end
-        S_DX:    if (op_last) state_reg <= S_DGO;
-        S_DGO: begin
-          if (delay_try) begin
-            state_reg <= S_DMUL;
-          end else begin
-            bound_reg <= 1'b1;
-            state_reg <= S_DONE;
-          end
-        end
-        S_DMUL:  if (mul_done) state_reg <= S_DM;
-        S_DM:    if (op_last) state_reg <= S_DT;
-        S_DT:    if (op_last) state_reg <= S_DCHK;
+        S_RFB:   if (op_last) ratio_state_reg <= result[47:0];
+        S_DGO:   if (!delay_try) bound_reg <= 1'b1;
         S_DCHK: begin
           if (!overflow_reg && delay_in_range) begin
-            state_reg <= delay_valid_reg ? S_DFA : S_DONE;
             if (!delay_valid_reg) begin
               delay_state_reg <= {delay_sample, 16'd0};
               delay_valid_reg <= 1'b1;
             end
           end else begin
             bound_reg <= 1'b1;
-            state_reg <= S_DONE;
           end
         end
-        S_DFA:   if (op_last) state_reg <= S_DFB;
-        S_DFB: begin
-          if (op_last) begin
-            delay_state_reg <= result[47:0];
-            state_reg       <= S_DONE;
-          end
-        end
-        S_DONE:  state_reg <= S_IDLE;
-        default: state_reg <= S_IDLE;
+        S_DFB:   if (op_last) delay_state_reg <= result[47:0];
+        default: ;
       endcase
     end
   end
