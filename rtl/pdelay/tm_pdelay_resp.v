@@ -145,6 +145,11 @@ module tm_pdelay_resp (
   wire [63:0] add_result = {word_sum[31:0], low_reg};
   wire add_done = half_reg;
 
+  // The carry of the wrap subtraction is the compare of its registered sum
+  // with one second, and its low word is already in low_reg, so the t3
+  // update waits on neither half of the adder.
+  wire wrap = (ns_sum_reg >= {32'd0, NS_PER_SEC});
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -219,8 +224,8 @@ module tm_pdelay_resp (
           sec_carry_reg <= 1'b0;
         end
         ST_WRAP: begin
-          if (word_sum[32]) begin
-            t3_ns_reg     <= add_result[31:0];
+          if (wrap) begin
+            t3_ns_reg     <= low_reg;
             sec_carry_reg <= 1'b1;
           end
         end
