@@ -28,9 +28,14 @@ module tm_pdelay_div (
   reg  [32:0] quotient_reg;
   reg         overflow_reg;
 
+  // step 0 and steps up to 1, registered beside the step count so that no
+  // compare lies in front of the operand selects
+  reg         step0_reg;
+  reg         step01_reg;
+
   // remainder stays below the divisor, so its double fits in 64 bits
-  wire [63:0] trial_a = (step_reg <= 6'd1) ? remainder_reg : {remainder_reg[62:0], 1'b0};
-  wire [63:0] trial_b = (step_reg == 6'd0) ? {divisor_reg[62:0], 1'b0} : divisor_reg;
+  wire [63:0] trial_a = step01_reg ? remainder_reg : {remainder_reg[62:0], 1'b0};
+  wire [63:0] trial_b = step0_reg ? {divisor_reg[62:0], 1'b0} : divisor_reg;
 
   wire [31:0] a_word = half_reg ? trial_a[63:32] : trial_a[31:0];
   wire [31:0] b_word = half_reg ? trial_b[63:32] : trial_b[31:0];
@@ -45,6 +50,8 @@ module tm_pdelay_div (
       half_reg     <= 1'b0;
       carry_reg    <= 1'b0;
       step_reg     <= 6'd0;
+      step0_reg    <= 1'b1;
+      step01_reg   <= 1'b1;
       overflow_reg <= 1'b0;
     end else begin
       done_reg  <= 1'b0;
@@ -53,11 +60,15 @@ module tm_pdelay_div (
         busy_reg     <= 1'b1;
         half_reg     <= 1'b0;
         step_reg     <= 6'd0;
+        step0_reg    <= 1'b1;
+        step01_reg   <= 1'b1;
         overflow_reg <= 1'b0;
       end else if (busy_reg) begin
         half_reg <= !half_reg;
         if (half_reg) begin
-          step_reg <= step_reg + 6'd1;
+          step_reg   <= step_reg + 6'd1;
+          step0_reg  <= 1'b0;
+          step01_reg <= (step_reg == 6'd0);
           if (step_reg == 6'd0 && fits) begin
             overflow_reg <= 1'b1;
             busy_reg     <= 1'b0;
