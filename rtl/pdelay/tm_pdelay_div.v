@@ -35,12 +35,37 @@ module tm_pdelay_div (
 
   // remainder stays below the divisor, so its double fits in 64 bits
   wire [63:0] trial_a = step01_reg ? remainder_reg : {remainder_reg[62:0], 1'b0};
-  wire [63:0] trial_b = step0_reg ? {divisor_reg[62:0], 1'b0} : divisor_reg;
 
-  wire [31:0] a_word = half_reg ? trial_a[63:32] : trial_a[31:0];
-  wire [31:0] b_word = half_reg ? trial_b[63:32] : trial_b[31:0];
+  // Each operand word is picked by its own registered flag, one for each
+  // half and step case, so no single select fans out to the whole adder.
+  reg  [ 3:0] pick_reg;
+  localparam P_LO_FIRST = 0;
+  localparam P_LO_LATER = 1;
+  localparam P_HI_FIRST = 2;
+  localparam P_HI_LATER = 3;
+
+  wire [31:0] a_word = ({32{pick_reg[P_LO_FIRST]}} & remainder_reg[31:0]) |
+                       ({32{pick_reg[P_LO_LATER]}} & {remainder_reg[30:0], 1'b0}) |
+                       ({32{pick_reg[P_HI_FIRST]}} & remainder_reg[63:32]) |
+                       ({32{pick_reg[P_HI_LATER]}} & remainder_reg[62:31]);
+  wire [31:0] b_word = ({32{pick_reg[P_LO_FIRST] && step0_reg}} & {divisor_reg[30:0], 1'b0}) |
+                       ({32{pick_reg[P_LO_FIRST] && !step0_reg}} & divisor_reg[31:0]) |
+                       ({32{pick_reg[P_LO_LATER]}} & divisor_reg[31:0]) |
+                       ({32{pick_reg[P_HI_FIRST] && step0_reg}} & divisor_reg[62:31]) |
+                       ({32{pick_reg[P_HI_FIRST] && !step0_reg}} & divisor_reg[63:32]) |
+                       ({32{pick_reg[P_HI_LATER]}} & divisor_reg[63:32]);
+  wire load = start && !busy_reg;
+  wire half_next = load ? 1'b0 : busy_reg ? !half_reg : half_reg;
+  wire step01_next = load ? 1'b1 : (busy_reg && half_reg) ? (step_reg == 6'd0) : step01_reg;
+  wire [3:0] pick_next = {
+    half_next && !step01_next,
+    half_next && step01_next,
+    !half_next && !step01_next,
+    !half_next && step01_next
+  };
+
   wire [32:0] word_sum = {1'b0, a_word} + {1'b0, ~b_word} + {32'd0, half_reg ? carry_reg : 1'b1};
-  wire        fits = word_sum[32];
+  wire fits = word_sum[32];
   wire [63:0] difference = {word_sum[31:0], low_reg};
 
   always @(posedge clk) begin
@@ -52,10 +77,12 @@ module tm_pdelay_div (
       step_reg     <= 6'd0;
       step0_reg    <= 1'b1;
       step01_reg   <= 1'b1;
+      pick_reg     <= 4'b0001;
       overflow_reg <= 1'b0;
     end else begin
       done_reg  <= 1'b0;
       carry_reg <= word_sum[32];
+      pick_reg  <= pick_next;
       if (start && !busy_reg) begin
         busy_reg     <= 1'b1;
         half_reg     <= 1'b0;
