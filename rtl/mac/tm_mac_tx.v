@@ -41,6 +41,8 @@ module tm_mac_tx (
   localparam [3:0] PAD_LAST = 4'd14;
   localparam [17:0] LANE_OFF_3 = 18'd157286;
   localparam [48:0] NS_FRAC_PER_SEC = 49'd1_000_000_000 << 16;
+  localparam [13:0] K_HI = NS_FRAC_PER_SEC[47:34];
+  localparam [34:0] K_LO_REST = 35'h4_0000_0000 - {1'b0, NS_FRAC_PER_SEC[33:0]};
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PRE = 3'd1;
@@ -325,11 +327,20 @@ module tm_mac_tx (
   // beat is taken, so the second rollover is formed beside the sum rather than
   // after it. The offset less one second is kept ready in a register, and the
   // seconds plus one are taken with the SFD, so the rollover only selects.
+  // The offset is 34 bits wide, so both stamps add it to their low 34 bits
+  // only. The upper 14 bits of nanoseconds and fraction are formed with the
+  // SFD for each carry the low sum can give (0 to 3 against the offset less
+  // the low part of one second), together with whether the stamp stays in
+  // its second, so the carry of the low sum only selects.
   reg [`TM_TIME_W-1:0] cap_time_reg;
   reg [`TM_RAW_W-1:0] cap_raw_reg;
   reg [47:0] cap_sec_up_reg;
+  reg [29:0] cap_raw_up_reg;
+  reg [13:0] cap_hi_up_reg;
+  reg [13:0] cap_wrap_hi_reg[0:3];
+  reg [3:0] cap_stay_reg;
+  reg [34:0] offset_lo_wrap_reg;
   reg [33:0] offset_reg;
-  reg [48:0] offset_wrap_reg;
   reg [`TM_MAC_TAG_W-1:0] tag_reg;
   reg cap_valid_reg;
   reg ts_valid_reg;
@@ -337,23 +348,41 @@ module tm_mac_tx (
   reg [`TM_RAW_W-1:0] ts_raw_reg;
   reg [`TM_MAC_TAG_W-1:0] ts_tag_reg;
 
-  wire [48:0] cap_ns_frac = {1'b0, cap_time_reg[`TM_TIME_NS], cap_time_reg[`TM_TIME_FRAC]};
-  wire [47:0] sum_same = cap_ns_frac[47:0] + {14'd0, offset_reg};
-  wire [48:0] sum_next = cap_ns_frac + offset_wrap_reg;
-  wire [47:0] sec_same = cap_time_reg[`TM_TIME_SEC];
+  wire [47:0] cap_ns_frac = {cap_time_reg[`TM_TIME_NS], cap_time_reg[`TM_TIME_FRAC]};
+  wire [13:0] time_hi = time_bus[47:34];
 
+  // same second
+  wire [34:0] same_low = {1'b0, cap_ns_frac[33:0]} + {1'b0, offset_reg};
+  wire [47:0] sum_same = {same_low[34] ? cap_hi_up_reg : cap_ns_frac[47:34], same_low[33:0]};
+
+  // next second: carry q of the low sum against the offset less K_LO
+  wire [35:0] next_low = {2'b00, cap_ns_frac[33:0]} + {1'b0, offset_lo_wrap_reg};
+  wire [1:0] next_carry = next_low[35:34];
+  wire stay = cap_stay_reg[next_carry];
+  wire [47:0] sum_next = {cap_wrap_hi_reg[next_carry], next_low[33:0]};
+  wire [47:0] sec_same = cap_time_reg[`TM_TIME_SEC];
+  wire [34:0] raw_low = {1'b0, cap_raw_reg[33:0]} + {1'b0, offset_reg};
+  wire [63:0] raw_sum = {raw_low[34] ? cap_raw_up_reg : cap_raw_reg[63:34], raw_low[33:0]};
+
+  integer carry;
   always @(posedge clk) begin
     if (sfd_out_reg) begin
       cap_time_reg   <= time_bus;
       cap_raw_reg    <= raw_bus;
       cap_sec_up_reg <= time_bus[`TM_TIME_SEC] + 48'd1;
+      cap_raw_up_reg <= raw_bus[63:34] + 30'd1;
+      cap_hi_up_reg  <= time_hi + 14'd1;
+      for (carry = 0; carry < 4; carry = carry + 1) begin
+        cap_wrap_hi_reg[carry] <= time_hi + carry[13:0] - K_HI - 14'd1;
+        cap_stay_reg[carry]    <= (({1'b0, time_hi} + carry[14:0]) <= {1'b0, K_HI});
+      end
     end
     if (state_reg == ST_PRE && s_valid) tag_reg <= s_tag;
-    offset_reg      <= {16'd0, LANE_OFF_3} + {2'b00, cfg_tx_latency};
-    offset_wrap_reg <= {31'd0, LANE_OFF_3} + {17'd0, cfg_tx_latency} - NS_FRAC_PER_SEC;
+    offset_reg         <= {16'd0, LANE_OFF_3} + {2'b00, cfg_tx_latency};
+    offset_lo_wrap_reg <= {17'd0, LANE_OFF_3} + {3'd0, cfg_tx_latency} + K_LO_REST;
     if (cap_valid_reg) begin
-      ts_time_reg <= sum_next[48] ? {sec_same, sum_same} : {cap_sec_up_reg, sum_next[47:0]};
-      ts_raw_reg  <= cap_raw_reg + {30'd0, offset_reg};
+      ts_time_reg <= stay ? {sec_same, sum_same} : {cap_sec_up_reg, sum_next};
+      ts_raw_reg  <= raw_sum;
       ts_tag_reg  <= tag_reg;
     end
   end
