@@ -130,98 +130,68 @@ module tm_pdelay_math (
 
   wire        digit = seconds_reg[digit_reg];
 
-  reg  [63:0] op_a;
-  reg  [63:0] op_b;
-  reg         op_sub;
+  // The operands are selected by one-hot copies of the state, registered from
+  // the next state, so that no state decode lies in front of the adder. Row
+  // 0 is set in the low half of an operation and row 1 in the high half, so
+  // each flag selects one word of one source and no select fans out to the
+  // whole adder.
+  reg  [26:0] in_reg;
+  reg  [26:0] word_reg                                                                  [0:1];
+  wire [63:0] op_a_row                                                                  [0:1];
+  wire [63:0] op_b_row                                                                  [0:1];
 
-  always @(*) begin
-    op_a   = acc_reg;
-    op_b   = 64'd0;
-    op_sub = 1'b0;
-    case (state_reg)
-      S_TSEC: begin
-        op_a   = {16'd0, t3_sec_reg};
-        op_b   = {16'd0, t2_sec_reg};
-        op_sub = 1'b1;
-      end
-      S_RSEC: begin
-        op_a   = {16'd0, t3_sec_reg};
-        op_b   = {16'd0, prev_sec_reg};
-        op_sub = 1'b1;
-      end
-      S_TMUL, S_RMUL: begin
-        // Horner over the signed seconds difference, sign bit first
-        op_a   = (digit_reg == 3'd7) ? 64'd0 : {acc_reg[62:0], 1'b0};
-        op_b   = digit ? NS_PER_SEC : 64'd0;
-        op_sub = digit && (digit_reg == 3'd7);
-      end
-      S_TNSA, S_RNSA: op_b = {32'd0, t3_ns_reg};
-      S_TNSB: begin
-        op_b   = {32'd0, t2_ns_reg};
-        op_sub = 1'b1;
-      end
-      S_RNSB: begin
-        op_b   = {32'd0, prev_ns_reg};
-        op_sub = 1'b1;
-      end
-      S_TCA: begin
-        op_a = acc_shift16;
-        op_b = resp_corr_reg;
-      end
-      S_TCB: op_b = follow_corr_reg;
-      S_RCA: begin
-        op_a = acc_shift16;
-        op_b = follow_corr_reg;
-      end
-      S_RCB: begin
-        op_b   = prev_corr_reg;
-        op_sub = 1'b1;
-      end
-      S_RDEN: begin
-        op_a   = t4_reg;
-        op_b   = prev_t4_reg;
-        op_sub = 1'b1;
-      end
-      S_RFA: begin
-        op_a   = ratio_sample_wide;
-        op_b   = ratio_state_wide;
-        op_sub = 1'b1;
-      end
-      S_RFB: begin
-        op_a = ratio_state_wide;
-        op_b = acc_reg;
-      end
-      S_DX: begin
-        op_a   = t4_reg;
-        op_b   = t1_reg;
-        op_sub = 1'b1;
-      end
-      S_DM: begin
-        op_a = x_reg;
-        op_b = rate_product;
-      end
-      S_DT: begin
-        op_b   = turn_reg;
-        op_sub = 1'b1;
-      end
-      S_DFA: begin
-        op_a   = delay_sample_wide;
-        op_b   = delay_state_wide;
-        op_sub = 1'b1;
-      end
-      S_DFB: begin
-        op_a = delay_state_wide;
-        op_b = acc_reg;
-      end
-      default: ;
-    endcase
-  end
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_row
+      wire [26:0] w = word_reg[h];
+      wire a_tsec = w[S_TSEC] || w[S_RSEC];
+      wire a_mul = w[S_TMUL] || w[S_RMUL];
+      wire a_shift16 = w[S_TCA] || w[S_RCA];
+      wire a_t4 = w[S_RDEN] || w[S_DX];
+      wire a_acc = (w != 27'd0) && !(a_tsec || a_mul || a_shift16 || a_t4 || w[S_RFA] || w[S_DFA] ||
+                                     w[S_RFB] || w[S_DM] || w[S_DFB]);
+
+      assign op_a_row[h] = ({64{a_tsec}} & {16'd0, t3_sec_reg}) |
+                           ({64{a_mul && digit_reg != 3'd7}} & {acc_reg[62:0], 1'b0}) |
+                           ({64{a_shift16}} & acc_shift16) |
+                           ({64{a_t4}} & t4_reg) |
+                           ({64{w[S_RFA]}} & ratio_sample_wide) |
+                           ({64{w[S_DFA]}} & delay_sample_wide) |
+                           ({64{w[S_RFB]}} & ratio_state_wide) |
+                           ({64{w[S_DM]}} & x_reg) |
+                           ({64{w[S_DFB]}} & delay_state_wide) |
+                           ({64{a_acc}} & acc_reg);
+
+      // Horner over the signed seconds difference, sign bit first
+      assign op_b_row[h] = ({64{w[S_TSEC]}} & {16'd0, t2_sec_reg}) |
+                           ({64{w[S_RSEC]}} & {16'd0, prev_sec_reg}) |
+                           ({64{a_mul && digit}} & NS_PER_SEC) |
+                           ({64{w[S_TNSA] || w[S_RNSA]}} & {32'd0, t3_ns_reg}) |
+                           ({64{w[S_TNSB]}} & {32'd0, t2_ns_reg}) |
+                           ({64{w[S_RNSB]}} & {32'd0, prev_ns_reg}) |
+                           ({64{w[S_TCA]}} & resp_corr_reg) |
+                           ({64{w[S_TCB] || w[S_RCA]}} & follow_corr_reg) |
+                           ({64{w[S_RCB]}} & prev_corr_reg) |
+                           ({64{w[S_RDEN]}} & prev_t4_reg) |
+                           ({64{w[S_RFA]}} & ratio_state_wide) |
+                           ({64{w[S_RFB] || w[S_DFB]}} & acc_reg) |
+                           ({64{w[S_DX]}} & t1_reg) |
+                           ({64{w[S_DM]}} & rate_product) |
+                           ({64{w[S_DT]}} & turn_reg) |
+                           ({64{w[S_DFA]}} & delay_state_wide);
+    end
+  endgenerate
+
+  wire a_mul = in_reg[S_TMUL] || in_reg[S_RMUL];
+  wire op_sub = in_reg[S_TSEC] || in_reg[S_RSEC] || (a_mul && digit && digit_reg == 3'd7) ||
+                in_reg[S_TNSB] || in_reg[S_RNSB] || in_reg[S_RCB] || in_reg[S_RDEN] ||
+                in_reg[S_RFA] || in_reg[S_DX] || in_reg[S_DT] || in_reg[S_DFA];
 
   // ---------------------------------------------------------------------------
   // Split 64-bit adder
   // ---------------------------------------------------------------------------
-  wire [31:0] a_word = half_reg ? op_a[63:32] : op_a[31:0];
-  wire [31:0] b_word = half_reg ? op_b[63:32] : op_b[31:0];
+  wire [31:0] a_word = op_a_row[0][31:0] | op_a_row[1][63:32];
+  wire [31:0] b_word = op_b_row[0][31:0] | op_b_row[1][63:32];
   wire [31:0] b_eff = op_sub ? ~b_word : b_word;
   wire [32:0] word_sum = {1'b0, a_word} + {1'b0, b_eff} + {32'd0, half_reg ? carry_reg : op_sub};
   wire [63:0] result = {word_sum[31:0], low_reg};
@@ -286,9 +256,49 @@ module tm_pdelay_math (
   // already begun finishes, because its sample has entered.
   wire abort = (restart || discard) && !idle && !filtering;
 
+  reg [4:0] state_next;
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE: begin
+        if (start) state_next = in_two_step ? S_TSEC : S_DX;
+        else if (take) state_next = ratio_step ? S_RFA : delay_step ? S_DFA : S_IDLE;
+      end
+      S_TSEC:  if (op_last) state_next = S_TMUL;
+      S_TMUL:  if (op_last && digit_reg == 3'd0) state_next = S_TNSA;
+      S_TNSA, S_TNSB, S_TCA, S_RSEC, S_RNSA, S_RNSB, S_RCA, S_RCB: begin
+        if (op_last) state_next = state_reg + 5'd1;
+      end
+      S_TCB:   if (op_last) state_next = S_RSEC;
+      S_RMUL:  if (op_last && digit_reg == 3'd0) state_next = S_RNSA;
+      S_RDEN:  if (op_last) state_next = S_RGO;
+      S_RGO:   state_next = ratio_try ? S_RDIV : S_DX;
+      S_RDIV:  if (div_done) state_next = S_DX;
+      S_DX:    if (op_last) state_next = S_DGO;
+      S_DGO:   state_next = delay_try ? S_DMUL : S_DONE;
+      S_DMUL:  if (mul_done) state_next = S_DM;
+      S_DM:    if (op_last) state_next = S_DT;
+      S_DT:    if (op_last) state_next = S_DCHK;
+      S_DCHK:  state_next = S_DONE;
+      S_RFA:   if (op_last) state_next = S_RFB;
+      S_RFB:   if (op_last) state_next = delay_next_reg ? S_DFA : S_DONE;
+      S_DFA:   if (op_last) state_next = S_DFB;
+      S_DFB:   if (op_last) state_next = S_DONE;
+      default: state_next = S_IDLE;
+    endcase
+
+    // restart and disable
+    if (abort) state_next = S_IDLE;
+  end
+
+  wire half_next = op_state && !half_reg && !abort;
+
   always @(posedge clk) begin
     if (rst) begin
       state_reg         <= S_IDLE;
+      in_reg            <= 27'd1 << S_IDLE;
+      word_reg[0]       <= 27'd1 << S_IDLE;
+      word_reg[1]       <= 27'd0;
       half_reg          <= 1'b0;
       carry_reg         <= 1'b0;
       bound_reg         <= 1'b0;
@@ -301,80 +311,43 @@ module tm_pdelay_math (
       ratio_state_reg   <= 48'd0;
       delay_state_reg   <= 56'd0;
     end else begin
-      carry_reg <= word_sum[32];
-      half_reg  <= op_state && !half_reg;
-      bound_reg <= 1'b0;
+      state_reg   <= state_next;
+      in_reg      <= 27'd1 << state_next;
+      word_reg[0] <= half_next ? 27'd0 : 27'd1 << state_next;
+      word_reg[1] <= half_next ? 27'd1 << state_next : 27'd0;
+      carry_reg   <= word_sum[32];
+      half_reg    <= half_next;
+      bound_reg   <= 1'b0;
 
       case (state_reg)
         S_IDLE: begin
           if (start) begin
-            state_reg         <= in_two_step ? S_TSEC : S_DX;
             ratio_pending_reg <= 1'b0;
             delay_pending_reg <= 1'b0;
           end else if (take) begin
-            state_reg         <= ratio_step ? S_RFA : delay_step ? S_DFA : S_IDLE;
             delay_next_reg    <= delay_step;
             ratio_pending_reg <= 1'b0;
             delay_pending_reg <= 1'b0;
           end
         end
-        S_TSEC:  if (op_last) state_reg <= S_TMUL;
-        S_TMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_TNSA;
-        S_TNSA, S_TNSB, S_TCA, S_RSEC, S_RNSA, S_RNSB, S_RCA, S_RCB: begin
-          if (op_last) state_reg <= state_reg + 5'd1;
-        end
-        S_TCB:   if (op_last) state_reg <= S_RSEC;
-        S_RMUL:  if (op_last && digit_reg == 3'd0) state_reg <= S_RNSA;
-        S_RDEN:  if (op_last) state_reg <= S_RGO;
         S_RGO: begin
           prev_valid_reg <= 1'b1;
-          if (ratio_try) begin
-            state_reg <= S_RDIV;
-          end else begin
-            bound_reg <= prev_valid_reg;
-            state_reg <= S_DX;
-          end
+          if (!ratio_try) bound_reg <= prev_valid_reg;
         end
         S_RDIV: begin
           if (div_done) begin
-            state_reg <= S_DX;
             if (!quotient_over && ratio_in_range) ratio_pending_reg <= 1'b1;
             else bound_reg <= 1'b1;
           end
         end
-        S_DX:    if (op_last) state_reg <= S_DGO;
-        S_DGO: begin
-          if (delay_try) begin
-            state_reg <= S_DMUL;
-          end else begin
-            bound_reg <= 1'b1;
-            state_reg <= S_DONE;
-          end
-        end
-        S_DMUL:  if (mul_done) state_reg <= S_DM;
-        S_DM:    if (op_last) state_reg <= S_DT;
-        S_DT:    if (op_last) state_reg <= S_DCHK;
+        S_DGO:   if (!delay_try) bound_reg <= 1'b1;
         S_DCHK: begin
-          state_reg <= S_DONE;
           if (!overflow_reg && delay_in_range) delay_pending_reg <= 1'b1;
           else bound_reg <= 1'b1;
         end
-        S_RFA:   if (op_last) state_reg <= S_RFB;
-        S_RFB: begin
-          if (op_last) begin
-            ratio_state_reg <= result[47:0];
-            state_reg       <= delay_next_reg ? S_DFA : S_DONE;
-          end
-        end
-        S_DFA:   if (op_last) state_reg <= S_DFB;
-        S_DFB: begin
-          if (op_last) begin
-            delay_state_reg <= result[55:0];
-            state_reg       <= S_DONE;
-          end
-        end
-        S_DONE:  state_reg <= S_IDLE;
-        default: state_reg <= S_IDLE;
+        S_RFB:   if (op_last) ratio_state_reg <= result[47:0];
+        S_DFB:   if (op_last) delay_state_reg <= result[55:0];
+        default: ;
       endcase
 
       // direct loads
@@ -388,10 +361,6 @@ module tm_pdelay_math (
       end
 
       // restart and disable
-      if (abort) begin
-        state_reg <= S_IDLE;
-        half_reg  <= 1'b0;
-      end
       if (restart || discard) begin
         ratio_pending_reg <= 1'b0;
         delay_pending_reg <= 1'b0;
