@@ -105,67 +105,92 @@ module tm_pdelay_resp (
   // Split 64-bit adder
   // ---------------------------------------------------------------------------
   // Each 64-bit sum takes two cycles, the low word first with its carry kept,
-  // to keep every adder at 32 bits.
-  reg  [63:0] add_a;
-  reg  [63:0] add_b;
-  reg         add_sub;
+  // to keep every adder at 32 bits. The operand words are selected by
+  // one-hot rows of the adding states, registered for the next cycle: row 0
+  // in the low half and row 1 in the high half, so no state decode or half
+  // select lies in front of the adder.
+  localparam R_CORR = 0;
+  localparam R_TURN = 1;
+  localparam R_FRAC = 2;
+  localparam R_NS = 3;
+  localparam R_WRAP = 4;
+  localparam R_SEC = 5;
 
+  wire add_done = half_reg;
+
+  reg [5:0] row_reg[0:1];
+  reg [5:0] row_now;
+  reg [5:0] row_enter;
   always @(*) begin
-    add_a   = 64'd0;
-    add_b   = 64'd0;
-    add_sub = 1'b0;
+    row_now = 6'd0;
     case (state_reg)
-      ST_CORR: begin
-        add_a   = req_corr_reg;
-        add_b   = req_raw_reg;
-        add_sub = 1'b1;
-      end
-      ST_TURN: begin
-        add_a   = egress_raw_reg;
-        add_b   = req_raw_reg;
-        add_sub = 1'b1;
-      end
-      ST_FRAC: begin
-        add_a = req_corr_reg;
-        add_b = {48'd0, turn_reg[15:0]};
-      end
-      ST_NS: begin
-        add_a = {32'd0, t2_ns_reg};
-        add_b = {32'd0, turn_reg[47:16]};
-      end
-      ST_WRAP: begin
-        add_a   = ns_sum_reg;
-        add_b   = {32'd0, NS_PER_SEC};
-        add_sub = 1'b1;
-      end
-      ST_SEC: begin
-        add_a = {16'd0, t2_sec_reg};
-        add_b = {63'd0, sec_carry_reg};
-      end
+      ST_CORR: row_now[R_CORR] = 1'b1;
+      ST_TURN: row_now[R_TURN] = 1'b1;
+      ST_FRAC: row_now[R_FRAC] = 1'b1;
+      ST_NS:   row_now[R_NS] = 1'b1;
+      ST_WRAP: row_now[R_WRAP] = 1'b1;
+      ST_SEC:  row_now[R_SEC] = 1'b1;
       default: ;
     endcase
+
+    // adding state entered at the next edge, as the sequence below moves
+    row_enter         = 6'd0;
+    row_enter[R_CORR] = accept && cfg_one_step;
+    row_enter[R_TURN] = report && !abandon;
+    row_enter[R_FRAC] = add_done && row_now[R_TURN] && !abandon;
+    row_enter[R_NS]   = add_done && row_now[R_FRAC] && !abandon;
+    row_enter[R_WRAP] = add_done && row_now[R_NS] && !abandon;
+    row_enter[R_SEC]  = add_done && row_now[R_WRAP] && !abandon;
   end
 
-  wire [31:0] a_word = half_reg ? add_a[63:32] : add_a[31:0];
-  wire [31:0] b_word = half_reg ? add_b[63:32] : add_b[31:0];
+  wire add_sub = (state_reg == ST_CORR) || (state_reg == ST_TURN) || (state_reg == ST_WRAP);
+
+  reg [31:0] a_word;
+  reg [31:0] b_word;
+  integer h;
+  always @(*) begin
+    a_word = 32'd0;
+    b_word = 32'd0;
+    for (h = 0; h < 2; h = h + 1) begin
+      a_word = a_word | ({32{row_reg[h][R_CORR] || row_reg[h][R_FRAC]}} & req_corr_reg[h*32+:32]) |
+          ({32{row_reg[h][R_TURN]}} & egress_raw_reg[h*32+:32]) |
+          ({32{row_reg[h][R_NS] && h == 0}} & t2_ns_reg) |
+          ({32{row_reg[h][R_WRAP]}} & ns_sum_reg[h*32+:32]) |
+          ({32{row_reg[h][R_SEC]}} & (h == 0 ? t2_sec_reg[31:0] : {16'd0, t2_sec_reg[47:32]}));
+      b_word = b_word | ({32{row_reg[h][R_CORR] || row_reg[h][R_TURN]}} & req_raw_reg[h*32+:32]) |
+          ({32{row_reg[h][R_FRAC] && h == 0}} & {16'd0, turn_reg[15:0]}) |
+          ({32{row_reg[h][R_NS] && h == 0}} & turn_reg[47:16]) |
+          ({32{row_reg[h][R_WRAP] && h == 0}} & NS_PER_SEC) |
+          ({32{row_reg[h][R_SEC] && h == 0}} & {31'd0, sec_carry_reg});
+    end
+  end
+
   wire [32:0] word_sum = {1'b0, a_word} + {1'b0, add_sub ? ~b_word : b_word} +
                          {32'd0, half_reg ? carry_reg : add_sub};
   wire [63:0] add_result = {word_sum[31:0], low_reg};
-  wire add_done = half_reg;
+
+  // The carry of the wrap subtraction is the compare of its registered sum
+  // with one second, and its low word is already in low_reg, so the t3
+  // update waits on neither half of the adder.
+  wire wrap = (ns_sum_reg >= {32'd0, NS_PER_SEC});
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-      half_reg  <= 1'b0;
-      carry_reg <= 1'b0;
-      wait_reg  <= 20'd0;
+      state_reg  <= ST_IDLE;
+      row_reg[0] <= 6'd0;
+      row_reg[1] <= 6'd0;
+      half_reg   <= 1'b0;
+      carry_reg  <= 1'b0;
+      wait_reg   <= 20'd0;
     end else begin
-      half_reg  <= 1'b0;
-      carry_reg <= word_sum[32];
-      wait_reg  <= (wait_reg == ANSWER_WAIT) ? wait_reg : wait_reg + 20'd1;
+      half_reg   <= 1'b0;
+      carry_reg  <= word_sum[32];
+      row_reg[0] <= row_enter;
+      row_reg[1] <= (half_reg || abandon) ? 6'd0 : row_now;
+      wait_reg   <= (wait_reg == ANSWER_WAIT) ? wait_reg : wait_reg + 20'd1;
       case (state_reg)
         ST_IDLE:   ;
         ST_CORR: begin
@@ -228,8 +253,8 @@ module tm_pdelay_resp (
           sec_carry_reg <= 1'b0;
         end
         ST_WRAP: begin
-          if (word_sum[32]) begin
-            t3_ns_reg     <= add_result[31:0];
+          if (wrap) begin
+            t3_ns_reg     <= low_reg;
             sec_carry_reg <= 1'b1;
           end
         end
