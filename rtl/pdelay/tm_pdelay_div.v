@@ -29,14 +29,46 @@ module tm_pdelay_div (
   reg  [32:0] quotient_reg;
   reg         overflow_reg;
 
-  // remainder stays below the divisor, so its double fits in 64 bits
-  wire [63:0] trial_a = (step_reg <= 6'd1) ? remainder_reg : {remainder_reg[62:0], 1'b0};
-  wire [63:0] trial_b = (step_reg == 6'd0) ? {divisor_reg[62:0], 1'b0} : divisor_reg;
+  // step 0 and steps up to 1, registered beside the step count so that no
+  // compare lies in front of the operand selects
+  reg         step0_reg;
+  reg         step01_reg;
 
-  wire [31:0] a_word = half_reg ? trial_a[63:32] : trial_a[31:0];
-  wire [31:0] b_word = half_reg ? trial_b[63:32] : trial_b[31:0];
+  // remainder stays below the divisor, so its double fits in 64 bits
+  wire [63:0] trial_a = step01_reg ? remainder_reg : {remainder_reg[62:0], 1'b0};
+
+  // Each operand word is picked by its own registered flag, one for each
+  // half and step case, so no single select fans out to the whole adder.
+  localparam P_LO_FIRST = 0;
+  localparam P_LO_LATER = 1;
+  localparam P_HI_FIRST = 2;
+  localparam P_HI_LATER = 3;
+
+  reg [3:0] pick_reg;
+  wire [31:0] a_word = ({32{pick_reg[P_LO_FIRST]}} & remainder_reg[31:0]) |
+                       ({32{pick_reg[P_LO_LATER]}} & {remainder_reg[30:0], 1'b0}) |
+                       ({32{pick_reg[P_HI_FIRST]}} & remainder_reg[63:32]) |
+                       ({32{pick_reg[P_HI_LATER]}} & remainder_reg[62:31]);
+  wire [31:0] b_word = ({32{pick_reg[P_LO_FIRST] && step0_reg}} & {divisor_reg[30:0], 1'b0}) |
+                       ({32{pick_reg[P_LO_FIRST] && !step0_reg}} & divisor_reg[31:0]) |
+                       ({32{pick_reg[P_LO_LATER]}} & divisor_reg[31:0]) |
+                       ({32{pick_reg[P_HI_FIRST] && step0_reg}} & divisor_reg[62:31]) |
+                       ({32{pick_reg[P_HI_FIRST] && !step0_reg}} & divisor_reg[63:32]) |
+                       ({32{pick_reg[P_HI_LATER]}} & divisor_reg[63:32]);
+
+  // half and step case of the next cycle, as the sequence below moves
+  wire load = !cancel && start && !busy_reg;
+  wire step = !cancel && !load && busy_reg && half_reg;
+  wire half_next = load ? 1'b0 : (!cancel && busy_reg) ? !half_reg : half_reg;
+  wire step01_next = load ? 1'b1 : step ? (step_reg == 6'd0) : step01_reg;
+  wire [3:0] pick_next = {
+    half_next && !step01_next,
+    half_next && step01_next,
+    !half_next && !step01_next,
+    !half_next && step01_next
+  };
   wire [32:0] word_sum = {1'b0, a_word} + {1'b0, ~b_word} + {32'd0, half_reg ? carry_reg : 1'b1};
-  wire        fits = word_sum[32];
+  wire fits = word_sum[32];
   wire [63:0] difference = {word_sum[31:0], low_reg};
 
   always @(posedge clk) begin
@@ -46,21 +78,29 @@ module tm_pdelay_div (
       half_reg     <= 1'b0;
       carry_reg    <= 1'b0;
       step_reg     <= 6'd0;
+      step0_reg    <= 1'b1;
+      step01_reg   <= 1'b1;
+      pick_reg     <= 4'b0001;
       overflow_reg <= 1'b0;
     end else begin
       done_reg  <= 1'b0;
       carry_reg <= word_sum[32];
+      pick_reg  <= pick_next;
       if (cancel) begin
         busy_reg <= 1'b0;
       end else if (start && !busy_reg) begin
         busy_reg     <= 1'b1;
         half_reg     <= 1'b0;
         step_reg     <= 6'd0;
+        step0_reg    <= 1'b1;
+        step01_reg   <= 1'b1;
         overflow_reg <= 1'b0;
       end else if (busy_reg) begin
         half_reg <= !half_reg;
         if (half_reg) begin
-          step_reg <= step_reg + 6'd1;
+          step_reg   <= step_reg + 6'd1;
+          step0_reg  <= 1'b0;
+          step01_reg <= (step_reg == 6'd0);
           if (step_reg == 6'd0 && fits) begin
             overflow_reg <= 1'b1;
             busy_reg     <= 1'b0;
