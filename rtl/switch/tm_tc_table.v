@@ -10,9 +10,20 @@ module tm_tc_table (
     input wire        cfg_enable,
     input wire [15:0] cfg_age,
 
-    // two-step Sync commit, from a prefetch register (alloc_pre) or the bypass
+    // keys of the two prefetch registers, and a descriptor loading into one
+    input wire [2*`TM_TC_KEY_W-1:0] pre_key,
+    input wire [               1:0] pre_load,
+    input wire [  `TM_TC_KEY_W-1:0] load_key,
+
+    // key of the bypass frame
+    input wire [`TM_TC_KEY_W-1:0] byp_key,
+
+    // frame committed this cycle: bypass, or prefetch register pre_sel
+    input wire byp_sel,
+    input wire pre_sel,
+
+    // two-step Sync commit
     input  wire                    alloc_valid,
-    input  wire                    alloc_pre,
     input  wire [`TM_TC_KEY_W-1:0] alloc_key,
     output reg  [`TM_TC_IDX_W-1:0] alloc_idx,
 
@@ -21,13 +32,10 @@ module tm_tc_table (
     input wire [`TM_TC_IDX_W-1:0] mark_idx,
     input wire                    mark_good,
 
-    // keys of the two prefetch registers, compared a cycle ahead
-    input wire [2*`TM_TC_KEY_W-1:0] pre_key,
-
-    // Follow_Up commit, its key that of prefetch register look_sel
+    // Follow_Up commit, answered for the bypass frame and the prefetch frame
     input  wire                    look_valid,
-    input  wire                    look_sel,
-    output wire                    look_hit,
+    output wire                    byp_hit,
+    output wire                    pre_hit,
     output reg  [`TM_TC_IDX_W-1:0] look_idx,
 
     // residence of a two-step Sync, and its read by the Follow_Up
@@ -56,7 +64,7 @@ module tm_tc_table (
   reg     [              15:0] age_reg      [0:N-1];
   reg     [             N-1:0] older_reg    [0:N-1];
   reg     [             N-1:0] pre_eq_reg   [  0:1];
-  reg     [               9:0] tick_reg;
+  reg     [              15:0] tick_reg;
 
   // allocation written into the entry one cycle late
   reg                          pend_reg;
@@ -94,29 +102,34 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Entry classes
   // ---------------------------------------------------------------------------
-  // The bypass key is compared with the stored key and with the pending one,
-  // and the pending entry picks its result, so the key mux stays off the
-  // compare.
-  wire         pend_key_eq = (pend_key_reg == alloc_key);
+  // The compare of a prefetch key is registered as its descriptor loads, so
+  // it is ready in the first cycle the frame can commit. A key is rewritten
+  // only by the commit of a two-step Sync, and the next commit falls at that
+  // Sync's last beat, so a compare one cycle old is never used. The bypass
+  // key is compared with the stored key and with the pending one, and the
+  // pending entry picks its result, so the key mux stays off the compare.
+  wire         pend_byp_eq = (pend_key_reg == byp_key);
+  reg  [N-1:0] byp_eq;
+  reg  [N-1:0] key_eq;
   reg  [N-1:0] free_vec;
   reg  [N-1:0] live_vec;
   reg  [N-1:0] same_vec;
-  reg  [N-1:0] key_eq;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      key_eq[i]   = pend_vec[i] ? pend_key_eq : (key_reg[i] == alloc_key);
+      byp_eq[i]   = pend_vec[i] ? pend_byp_eq : (key_reg[i] == byp_key);
+      key_eq[i]   = byp_sel ? byp_eq[i] : pre_eq_reg[pre_sel][i];
       free_vec[i] = (state_now[i] == ST_FREE);
       live_vec[i] = (state_now[i] != ST_FREE) && (state_now[i] != ST_TAKEN);
-      same_vec[i] = live_vec[i] && (alloc_pre ? pre_eq_reg[look_sel][i] : key_eq[i]);
+      same_vec[i] = live_vec[i] && key_eq[i];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
-  // The oldest entry is the one allocated before every other candidate. Taken
-  // entries are replaced only when all eight are taken, which a single egress
-  // cannot reach because every taken entry is read within its Follow_Up.
+  // The oldest entry is the one allocated before every other candidate. A
+  // taken entry is replaced only when all eight are taken, which an egress
+  // cannot reach because each taken entry is freed as its Follow_Up leaves.
   reg [N-1:0] cand_vec;
   reg [N-1:0] oldest_vec;
   reg [`TM_TC_IDX_W-1:0] free_idx;
@@ -149,33 +162,37 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  // The key compare is registered from the prefetch keys, so the commit sees
-  // only the entry states and the mark of the same cycle. Keys change only at
-  // a commit, and a Follow_Up commits at least one frame after it.
+  // A bypass commit finds the egress idle, so no mark falls in its cycle. Its
+  // answer leaves the mark out, which keeps the frame end off the bypass pop.
+  reg [N-1:0] byp_hit_vec;
+  reg [N-1:0] pre_hit_vec;
   reg [N-1:0] hit_vec;
   always @(*) begin
     look_idx = {`TM_TC_IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      hit_vec[i] = pre_eq_reg[look_sel][i] &&
+      byp_hit_vec[i] = byp_eq[i] && (state_now[i] == ST_GOOD);
+      pre_hit_vec[i] = pre_eq_reg[pre_sel][i] &&
           ((state_now[i] == ST_GOOD) ||
            (state_now[i] == ST_ALLOC && mark_valid && mark_good && mark_idx == i[`TM_TC_IDX_W-1:0]));
     end
+    hit_vec = byp_sel ? byp_hit_vec : pre_hit_vec;
     for (i = N - 1; i >= 0; i = i - 1) if (hit_vec[i]) look_idx = i[`TM_TC_IDX_W-1:0];
   end
 
-  assign look_hit = (hit_vec != {N{1'b0}});
+  assign byp_hit = (byp_hit_vec != {N{1'b0}});
+  assign pre_hit = (pre_hit_vec != {N{1'b0}});
 
   // ---------------------------------------------------------------------------
   // Aging
   // ---------------------------------------------------------------------------
-  // An entry counts the 1,024-cycle ticks since its allocation and is freed at
+  // An entry counts the 2^16-cycle ticks since its allocation and is freed at
   // the tick after the count reaches cfg_age, so it lives more than cfg_age
-  // and at most cfg_age + 1 units.
-  wire tick = (tick_reg == 10'd1023);
+  // and at most cfg_age + 1 units. A taken entry waits for its read instead.
+  wire tick = (tick_reg == 16'hFFFF);
   reg [N-1:0] expire;
   always @(*) begin
     for (i = 0; i < N; i = i + 1)
-    expire[i] = tick && (cfg_age != 16'd0) && !free_vec[i] && (age_now[i] >= cfg_age);
+    expire[i] = tick && (cfg_age != 16'd0) && live_vec[i] && (age_now[i] >= cfg_age);
   end
 
   // ---------------------------------------------------------------------------
@@ -198,7 +215,7 @@ module tm_tc_table (
 
   always @(posedge clk) begin
     if (rst) begin
-      tick_reg <= 10'd0;
+      tick_reg <= 16'd0;
       ev_replace <= 1'b0;
       pend_reg <= 1'b0;
       pend_on_reg <= 1'b0;
@@ -209,11 +226,12 @@ module tm_tc_table (
       pre_eq_reg[0] <= {N{1'b0}};
       pre_eq_reg[1] <= {N{1'b0}};
     end else begin
-      tick_reg   <= tick_reg + 10'd1;
+      tick_reg   <= tick_reg + 16'd1;
       ev_replace <= replace;
 
       for (k = 0; k < 2; k = k + 1)
-      for (i = 0; i < N; i = i + 1) pre_eq_reg[k][i] <= (pre_key[k*KW+:KW] == key_now[i]);
+      for (i = 0; i < N; i = i + 1)
+      pre_eq_reg[k][i] <= ((pre_load[k] ? load_key : pre_key[k*KW+:KW]) == key_now[i]);
 
       // the allocation of this cycle waits; an entry left with the enable
       // low stays free
