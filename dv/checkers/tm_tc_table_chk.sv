@@ -7,6 +7,16 @@ module tm_tc_table_chk (
     input wire clk,
     input wire rst,
 
+    input wire                          cfg_enable,
+    input wire                          alloc_valid,
+    input wire [   `TM_TC_IDX_W-1:0]    alloc_idx,
+    input wire                          mark_valid,
+    input wire [   `TM_TC_IDX_W-1:0]    mark_idx,
+    input wire                          mark_good,
+    input wire                          rd_valid,
+    input wire [   `TM_TC_IDX_W-1:0]    rd_idx,
+    input wire                          byp_hit,
+    input wire                          pre_hit,
     input wire                          look_valid,
     input wire                          byp_sel,
     input wire                          pre_sel,
@@ -52,6 +62,69 @@ module tm_tc_table_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Takes seen in the entry states, as the formal proof states them
+  // ---------------------------------------------------------------------------
+  wire look_hit = byp_sel ? byp_hit : pre_hit;
+
+  reg [N-1:0] bad_reg;
+  reg [N-1:0] wait_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      bad_reg  <= {N{1'b0}};
+      wait_reg <= {N{1'b0}};
+    end else begin
+      if (mark_valid && !mark_good) bad_reg[mark_idx] <= 1'b1;
+      if (alloc_valid) bad_reg[alloc_idx] <= 1'b0;
+
+      // a disable frees every entry, taken ones included
+      if (rd_valid) wait_reg[rd_idx] <= 1'b0;
+      if (look_valid && look_hit) wait_reg[look_idx] <= 1'b1;
+      if (!cfg_enable) wait_reg <= {N{1'b0}};
+    end
+  end
+
+  reg [N*3-1:0] states_prev_reg;
+  always @(posedge clk) states_prev_reg <= states;
+
+  reg [N-1:0] taken_vec;
+  integer t;
+  always @(*) begin
+    for (t = 0; t < N; t = t + 1)
+    taken_vec[t] = (states[t*3+:3] == ST_TAKEN) && (states_prev_reg[t*3+:3] != ST_TAKEN);
+  end
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(taken_vec))
+  else $error("tm_tc_table_chk: entries %b taken in one cycle", taken_vec);
+
+  a_alloc_not_waiting :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !wait_reg[alloc_idx])
+  else $error("tm_tc_table_chk: entry %0d allocated before its read", alloc_idx);
+
+  genvar e;
+  generate
+    for (e = 0; e < N; e = e + 1) begin : g_entry
+      a_take_named :
+      assert property (@(posedge clk) disable iff (rst) !$past(rst) && taken_vec[e] |->
+                       $past(look_valid && look_hit && look_idx == e))
+      else $error("tm_tc_table_chk: entry %0d taken without a lookup naming it", e);
+
+      a_take_own_key :
+      assert property (@(posedge clk) disable iff (rst) !$past(rst) && taken_vec[e] |->
+                       keys[e*KW+:KW] == $past(look_key))
+      else $error("tm_tc_table_chk: entry %0d taken by another key", e);
+
+      a_marked_bad_not_taken :
+      assert property (@(posedge clk) disable iff (rst) !$past(rst) && taken_vec[e] |-> !$past(bad_reg[e]))
+      else $error("tm_tc_table_chk: entry %0d taken after a bad mark", e);
+
+      a_taken_until_read :
+      assert property (@(posedge clk) disable iff (rst) wait_reg[e] |-> states[e*3+:3] == ST_TAKEN)
+      else $error("tm_tc_table_chk: entry %0d left the taken state before its read", e);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // At most one untaken entry per key
   // ---------------------------------------------------------------------------
   reg twice;
@@ -75,6 +148,16 @@ endmodule
 bind tm_tc_table tm_tc_table_chk u_chk (
     .clk       (clk),
     .rst       (rst),
+    .cfg_enable(cfg_enable),
+    .alloc_valid(alloc_valid),
+    .alloc_idx (alloc_idx),
+    .mark_valid(mark_valid),
+    .mark_idx  (mark_idx),
+    .mark_good (mark_good),
+    .rd_valid  (rd_valid),
+    .rd_idx    (rd_idx),
+    .byp_hit   (byp_hit),
+    .pre_hit   (pre_hit),
     .look_valid(look_valid),
     .byp_sel   (byp_sel),
     .pre_sel   (pre_sel),
