@@ -83,7 +83,8 @@ Task                       Unit and size                          Property      
 ``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    9 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
-                                                                  entries share a key
+                                                                  entries share a key, a taken entry
+                                                                  stays taken until its read
 ``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    113 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
                                                                   frames, and only class 7 and a
@@ -216,25 +217,46 @@ checker of section 6 in ``test_random_all_ports`` of the ``switch`` suite.
 2.6 Residence table
 -------------------
 
-The table proof drives ``tm_tc_table`` as the commit rules of
-``tm_egress_tc`` do and leaves the age, ``TC_CTRL`` bit 0, fills and reads
-free. A commit is an allocation or a lookup, one a cycle. An allocation opens
-a two-step Sync, whose mark comes with its last beat two or more cycles later
-(a Sync has 11 beats or more), and no commit is made while the Sync streams
-before that beat. A prefetched frame commits with the key its prefetch
-register held in the cycle before, and a prefetched allocation uses that key.
-The harness records the entries marked bad and clears the record at the
-entry's next allocation.
+The table proof builds ``tm_tc_table`` as shipped and wires it as
+``tm_egress_tc`` does. The harness holds the two prefetch key registers,
+which load ``load_key`` under ``pre_load`` as the egress's prefetch
+descriptors do, and commits with the bypass key when ``byp_sel`` is set or
+with the key of prefetch register ``pre_sel`` otherwise, for allocations and
+lookups alike. The keys, the loads, the selects, the age, ``TC_CTRL`` bit 0
+and the fills are free. The commit rules of the egress are assumed as listed
+below.
 
-The entry states are checked: an entry becomes taken only in the cycle after
-a lookup that hit and named it, at most one entry becomes taken at a time,
-the taken entry holds the lookup's key and was not marked bad, and no two
-entries that are neither free nor taken hold one key. The induction is
-strengthened by the registered key compare, which matches the keys unless an
-allocation was made in the cycle before, by the open Sync's entry being the
-only allocated one, and by an entry marked bad staying bad or free. With
-yices the proof was still undecided after 5 minutes at depth 4. A take is
-first reached at cycle 5, as is a lookup meeting a bad entry of its own key.
+* A commit is an allocation or a lookup, one a cycle.
+* An allocation opens a two-step Sync. Its mark comes with its last beat two
+  or more cycles later (a Sync has 11 beats or more), and no commit is made
+  while the Sync streams before that beat.
+* The editor reads only an entry that was taken and not yet read since
+  ``TC_CTRL`` bit 0 was last low.
+* A Follow_Up commits only while fewer than seven taken entries await their
+  read. The editor reads an entry a fixed number of cycles after the commit
+  of its Follow_Up, which is far shorter than seven Follow_Ups.
+
+The harness records the entries marked bad and clears the record at the
+entry's next allocation. It also records the entries taken and not yet read,
+and clears that record when ``TC_CTRL`` bit 0 is low, because a disable frees
+every entry.
+
+The entry states, with the pending allocation applied, are checked: an
+entry becomes taken only in the cycle after a lookup that hit and named it,
+at most one entry becomes taken at a time, the taken entry holds the
+lookup's key and was not marked bad, no two entries that are neither free
+nor taken hold one key, and an entry taken and not yet read stays taken.
+The induction is strengthened by the pending allocation being the open
+Sync's, by its entry being the only allocated one, by an entry marked bad
+staying bad or free, by every taken entry awaiting its read, by valid state
+codes, by a total allocation order among the entries in use, and by the
+registered prefetch compare, which matches the keys unless an allocation
+was made in the cycle before. The allocation order is needed because an
+allocation that finds no oldest candidate falls back to entry 0.
+
+A bypass compare of the pending key is not reached under these rules,
+because no commit follows an allocation in the next cycle. A copy whose
+bypass compare ignores the pending key therefore still passes.
 
 2.7 Local frames
 ----------------
@@ -257,10 +279,15 @@ frame is dequeued, and a bypass is committed only in the first two cycles of
 the wait. A local frame committed at the last beat of a buffer frame is
 reached at cycle 9, and at the last beat of a bypassed frame at cycle 5.
 
-That bypass was granted on the ``byp_ready`` of the cycle before the local
-frame came, and a local frame presented then waits for the whole bypassed
-frame. A planted assertion that no bypass commits while a local frame is due
-fails at cycle 4 (section 4).
+The bypass window comes from ``byp_ready`` being a register. It is computed
+from the cycle before, so it is still high in the first cycle a local frame
+is presented and falls only in the second. Admission answers the
+``byp_ready`` of the previous cycle with ``byp_go``, so a bypass commits in
+the first cycle of the wait when ``byp_ready`` was high in the cycle before
+the local frame came, and in the second cycle when ``byp_ready`` was high in
+the cycle the local frame came. The local frame then waits for the whole
+bypassed frame. A cover run of the harness reaches both cases at cycle 4,
+and no bypass commits from the third cycle of the wait on.
 
 2.8 Editor delay
 ----------------
@@ -315,9 +342,9 @@ this.
 ==================  ======================================================================  =====
 Task                Fault in the copy                                                       Cycle
 ==================  ======================================================================  =====
-``tc_table``        a lookup also takes an entry marked bad                                 6
-``tc_table``        an allocation finds only good entries of its key                        5
-``tc_table``        a lookup hits on the key compare of either prefetch register            5
+``tc_table``        a bypass lookup also takes an entry marked bad                          6
+``tc_table``        a prefetch lookup hits on the key compare of either prefetch register   5
+``tc_table``        a read frees every taken entry, not only the one it names               9
 ``egress_local``    local frames rank below every strict class                              5
 ``egress_local``    a local frame commits only while every class queue is empty             5
 ``egress_local``    ``byp_ready`` ignores a waiting local frame                             5
@@ -363,11 +390,13 @@ admission and the egresses is proved only with those units replaced by the
 assumptions of section 2.5, and is checked at full size in simulation.
 
 The residence table proof takes the egress's commit rules as assumptions
-(section 2.6), which are not proved for ``tm_egress_tc``. The switch
+(section 2.6), which are not proved for ``tm_egress_tc``. Reads after a
+disable of entries taken before it are outside the proof. The switch
 datasheet (section 4.3) takes the bypass only when no local frame waits. A
-bypass granted on the ``byp_ready`` of the cycle before a local frame is
-presented still commits in the first two cycles of its wait (section 2.7),
-so the rule holds from the third cycle of the wait only. The data of frames
+bypass granted on a ``byp_ready`` of the cycle before a local frame is
+presented, or of the cycle it is presented, still commits in the first or
+second cycle of its wait (section 2.7), so the rule holds from the third
+cycle of the wait only. The data of frames
 that ``tm_tc_edit`` does not edit is not proved.
 
 5. Sizes
@@ -408,8 +437,11 @@ Checker                    Suite                        Properties
                                                         eviction), ``a_defer_room``
 ``tm_cell_owner_chk``      ``switch``                   ``a_take_free``, ``a_free_once``,
                                                         ``a_chain_to_tail``, ``a_cells_add_up``
-``tm_tc_table_chk``        ``switch``                   ``a_one_take``, ``a_take_named``, ``a_take_own_key``,
-                                                        ``a_marked_bad_not_taken``, ``a_one_entry_per_key``
+``tm_tc_table_chk``        ``switch``                   ``a_one_entry_taken``, ``a_own_key_taken``,
+                                                        ``a_bad_never_taken``, ``a_one_take``,
+                                                        ``a_take_named``, ``a_take_own_key``,
+                                                        ``a_marked_bad_not_taken``, ``a_alloc_not_waiting``,
+                                                        ``a_taken_until_read``, ``a_one_entry_per_key``
 ``tm_egress_chk``          ``switch``                   ``a_local_starts``, ``a_local_not_passed``,
                                                         ``a_local_bypass_window`` (ring egresses)
 ``tm_tc_edit_chk``         ``tc_edit``                  ``a_constant_delay``, ``a_delayed_framing``
