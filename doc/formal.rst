@@ -466,8 +466,11 @@ of its cycle made room for, were run in the ``phc`` suite with the testbench's
 own compare of that output turned off, and ``ap_pps_width`` and
 ``ap_count_ref`` fired.
 
-In the ``switch`` suite, a copy of ``tm_tc_table`` whose lookup also takes a
-bad entry fired ``a_marked_bad_not_taken``, a copy of ``tm_egress`` that
+In the ``test_switch_tc`` tests of the ``switch`` suite, a copy of
+``tm_tc_table`` whose lookups also take a bad entry fired
+``a_bad_never_taken`` and ``a_marked_bad_not_taken``, and a copy whose read
+frees every taken entry fired ``a_taken_until_read``. In the whole suite, run
+on the egress before PTP frames took the bypass, a copy of ``tm_egress`` that
 commits a local frame only while every class queue is empty fired
 ``a_local_starts``, and one whose ``byp_ready`` ignores a waiting local frame
 fired ``a_local_bypass_window``. A copy that ranks local frames below every
