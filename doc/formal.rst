@@ -37,7 +37,7 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 192 s in all.
+with three tasks in parallel, which took 245 s in all.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -50,7 +50,7 @@ Task                       Unit and size                          Property      
                                                                   in reset, no ``s_ready`` after it
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    12 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    21 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -59,33 +59,33 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    6 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    8 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
-``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    12 s
+``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    13 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    45 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    60 s
                            ``tm_queue``, 4 cells                  within 24 cycles
 ``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    1 s
                            2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
                                                                   SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    30 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    36 s
                            sharing their set in both banks        number, exactly one once a good copy
                                                                   was judged inside the window and all
                                                                   is settled
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    106 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    129 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    157 s
-``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    9 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    191 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    30 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
                                                                   entries share a key, a taken entry
                                                                   stays taken until its read
-``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    113 s
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    146 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
                                                                   frames, and only class 7 and a
                                                                   bypass granted before it pass it
@@ -93,12 +93,12 @@ Task                       Unit and size                          Property      
                                                                   entry with its framing, keep and
                                                                   status, input held only while the
                                                                   MAC holds a first beat
-``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    23 s
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    21 s
                                                                   pulse: an edge at every second
                                                                   reached by counting with the gate
                                                                   open and at no other, ``PPS_WIDTH``
                                                                   cycles high
-``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    6 s
+``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    8 s
                                                                   count within 4, no pop of an empty
                                                                   FIFO, head the oldest time, a loss
                                                                   exactly when full
