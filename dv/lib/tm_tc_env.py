@@ -335,6 +335,24 @@ class TcEnv(TopEnv):
                                       % (record["where"], ns, sub, want / 65536))
         return len(records)
 
+    # accuracy figure -------------------------------------------------------------------
+    def record_accuracy(self, name):
+        """Append the worst correction error of the edited frames of this check to a file of
+        the build folder, so the suite leaves the figure the README quotes."""
+        errors = [abs(r["out"] - r["want"]) / 65536 for r in self.tc_records
+                  if r["good"] and r["action"] == "edit"]
+        if not errors:
+            return
+        path = os.path.join(build_dir(), "tc_accuracy.txt")
+        lines = []
+        if os.path.exists(path):
+            with open(path) as handle:
+                lines = [line for line in handle if line.split(" ", 1)[0] != name]
+        lines.append("%s %d edited frames, worst error %.3f ns (limit %.1f ns)\n"
+                     % (name, len(errors), max(errors), tc.TOLERANCE / 65536))
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+
     # the whole check ---------------------------------------------------------------
     async def check_tc(self, name, counters=True, tshark=True, timestamps=True, tail_drop=()):
         failure = None
@@ -348,6 +366,7 @@ class TcEnv(TopEnv):
         edits = sum(1 for r in self.tc_records if r["action"] == "edit")
         self.log.info("transparent clock: %d PTP frames checked at ring egress, %d edited, %d dissected",
                       len(self.tc_records), edits, decoded)
+        self.record_accuracy(name)
         if self.tc_result is not None:
             for egress in (nm.PORT_A, nm.PORT_B):
                 orphan = await self.read_wide(tc.ORPHAN[egress])

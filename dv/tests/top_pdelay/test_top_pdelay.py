@@ -89,7 +89,21 @@ def assert_schedule(bench, port, enabled, interval=INTERVAL, slack=96):
 
 def assert_delay_near(value, cable_ns, what):
     seen = delay_ns(value)
+    record_delay_error(what, seen - cable_ns)
     assert abs(seen - cable_ns) <= DELAY_TOLERANCE_NS, "%s %.3f ns, cable %.3f ns" % (what, seen, cable_ns)
+
+
+DELAY_ERRORS = []
+
+
+def record_delay_error(what, error_ns):
+    """Keep every PD_DELAY error against the cable of this run in the build folder, worst
+    first, for the README."""
+    DELAY_ERRORS.append((abs(error_ns), what, error_ns))
+    DELAY_ERRORS.sort(reverse=True)
+    with open(os.path.join(build_dir(), "delay_accuracy.txt"), "w") as handle:
+        for _, name, error in DELAY_ERRORS:
+            handle.write("%s: %+.3f ns (limit %.1f ns)\n" % (name, error, DELAY_TOLERANCE_NS))
 
 
 def assert_peer_measured(peer, cable_ns, minimum=3):
