@@ -51,3 +51,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/switch/tm_admit.v" -match "*'arriving'*"
 // an egress report is not read, and t2 is cut to whole nanoseconds
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay.v" -match "*'ts_time'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay_rx.v" -match "*'s_ts'*"
+
+// Peer-delay arithmetic: the upper sums of the carry-select adder hold their
+// carry in a low bit that is dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay_math.v" -match "*'sum_high*'*"

@@ -60,96 +60,100 @@ module tm_pdelay_math (
   localparam [4:0] S_RGO = 5'd21;  // ratio judged, divider started
   localparam [4:0] S_DGO = 5'd22;  // round trip judged, multiplier started
   localparam [4:0] S_RFA = 5'd23;  // ratio filter difference
-  localparam [4:0] S_RFB = 5'd24;  // ratio filter step
-  localparam [4:0] S_DFA = 5'd25;  // delay filter difference
-  localparam [4:0] S_DFB = 5'd26;  // delay filter step
+  localparam [4:0] S_RFS = 5'd24;  // ratio filter shift by k
+  localparam [4:0] S_RFB = 5'd25;  // ratio filter step
+  localparam [4:0] S_DFA = 5'd26;  // delay filter difference
+  localparam [4:0] S_DFS = 5'd27;  // delay filter shift by k
+  localparam [4:0] S_DFB = 5'd28;  // delay filter step
+  localparam STATES = 29;
 
-  reg  [ 4:0] state_reg;
-  reg         half_reg;
-  reg         carry_reg;
-  reg  [31:0] low_reg;
-  reg  [ 2:0] digit_reg;
-  reg  [ 7:0] seconds_reg;
-  reg         turn_ok_reg;
-  reg         ratio_ok_reg;
-  reg         overflow_reg;
-  reg         bound_reg;
+  reg  [       4:0] state_reg;
+  reg               half_reg;
+  reg               carry_reg;
+  reg  [      31:0] low_reg;
+  reg  [       2:0] digit_reg;
+  reg  [       7:0] seconds_reg;
+  reg               turn_ok_reg;
+  reg               ratio_ok_reg;
+  reg               overflow_reg;
+  reg               bound_reg;
 
-  reg  [63:0] t1_reg;
-  reg  [63:0] t4_reg;
-  reg  [63:0] resp_corr_reg;
-  reg  [63:0] follow_corr_reg;
-  reg  [47:0] t2_sec_reg;
-  reg  [31:0] t2_ns_reg;
-  reg  [47:0] t3_sec_reg;
-  reg  [31:0] t3_ns_reg;
+  reg  [      63:0] t1_reg;
+  reg  [      63:0] t4_reg;
+  reg  [      63:0] resp_corr_reg;
+  reg  [      63:0] follow_corr_reg;
+  reg  [      47:0] t2_sec_reg;
+  reg  [      31:0] t2_ns_reg;
+  reg  [      47:0] t3_sec_reg;
+  reg  [      31:0] t3_ns_reg;
 
-  reg  [63:0] acc_reg;
-  reg  [63:0] turn_reg;
-  reg  [63:0] num_reg;
-  reg  [63:0] den_reg;
-  reg  [63:0] x_reg;
-  reg  [31:0] ratio_sample_reg;
-  reg  [39:0] delay_sample_reg;
-  reg         ratio_pending_reg;
-  reg         delay_pending_reg;
-  reg         delay_next_reg;
+  reg  [      63:0] acc_reg;
+  reg  [      63:0] turn_reg;
+  reg  [      63:0] num_reg;
+  reg  [      63:0] den_reg;
+  reg  [      63:0] x_reg;
+  reg  [      31:0] ratio_sample_reg;
+  reg  [      39:0] delay_sample_reg;
+  reg               ratio_pending_reg;
+  reg               delay_pending_reg;
+  reg               delay_next_reg;
 
-  reg         prev_valid_reg;
-  reg  [47:0] prev_sec_reg;
-  reg  [31:0] prev_ns_reg;
-  reg  [63:0] prev_corr_reg;
-  reg  [63:0] prev_t4_reg;
+  reg               prev_valid_reg;
+  reg  [      47:0] prev_sec_reg;
+  reg  [      31:0] prev_ns_reg;
+  reg  [      63:0] prev_corr_reg;
+  reg  [      63:0] prev_t4_reg;
 
-  reg  [47:0] ratio_state_reg;
-  reg  [55:0] delay_state_reg;
-  reg         nrr_valid_reg;
-  reg         delay_valid_reg;
+  reg  [      47:0] ratio_state_reg;
+  reg  [      55:0] delay_state_reg;
+  reg               nrr_valid_reg;
+  reg               delay_valid_reg;
 
   // ---------------------------------------------------------------------------
   // Serial units
   // ---------------------------------------------------------------------------
-  wire        op_last = half_reg;
-  wire [32:0] quotient;
-  wire        quotient_over;
-  wire [63:0] rate_product;
-  wire        div_start;
-  wire        div_done;
-  wire        mul_start;
-  wire        mul_done;
+  wire              op_last = half_reg;
+  wire [      32:0] quotient;
+  wire              quotient_over;
+  wire [      63:0] rate_product;
+  wire              div_start;
+  wire              div_done;
+  wire              mul_start;
+  wire              mul_done;
 
 
   // ---------------------------------------------------------------------------
   // Operands
   // ---------------------------------------------------------------------------
-  wire [63:0] acc_shift16 = {acc_reg[47:0], 16'd0};
-  wire [63:0] ratio_state_wide = {{16{ratio_state_reg[47]}}, ratio_state_reg};
-  wire [63:0] delay_state_wide = {{8{delay_state_reg[55]}}, delay_state_reg};
-  wire [63:0] ratio_sample_wide = {{16{ratio_sample_reg[31]}}, ratio_sample_reg, 16'd0};
-  wire [63:0] delay_sample_wide = {{8{delay_sample_reg[39]}}, delay_sample_reg, 16'd0};
+  wire [      63:0] acc_shift16 = {acc_reg[47:0], 16'd0};
+  wire [      63:0] ratio_state_wide = {{16{ratio_state_reg[47]}}, ratio_state_reg};
+  wire [      63:0] delay_state_wide = {{8{delay_state_reg[55]}}, delay_state_reg};
+  wire [      63:0] ratio_sample_wide = {{16{ratio_sample_reg[31]}}, ratio_sample_reg, 16'd0};
+  wire [      63:0] delay_sample_wide = {{8{delay_sample_reg[39]}}, delay_sample_reg, 16'd0};
 
-  wire        digit = seconds_reg[digit_reg];
+  wire              digit = seconds_reg[digit_reg];
 
   // The operands are selected by one-hot copies of the state, registered from
   // the next state, so that no state decode lies in front of the adder. Row
   // 0 is set in the low half of an operation and row 1 in the high half, so
   // each flag selects one word of one source and no select fans out to the
   // whole adder.
-  reg  [26:0] in_reg;
-  reg  [26:0] word_reg                                                                  [0:1];
-  wire [63:0] op_a_row                                                                  [0:1];
-  wire [63:0] op_b_row                                                                  [0:1];
+  reg  [STATES-1:0] in_reg;
+  reg  [STATES-1:0] word_reg                                                                  [0:1];
+  wire [      63:0] op_a_row                                                                  [0:1];
+  wire [      63:0] op_b_row                                                                  [0:1];
 
   genvar h;
   generate
     for (h = 0; h < 2; h = h + 1) begin : g_row
-      wire [26:0] w = word_reg[h];
+      wire [STATES-1:0] w = word_reg[h];
       wire a_tsec = w[S_TSEC] || w[S_RSEC];
       wire a_mul = w[S_TMUL] || w[S_RMUL];
       wire a_shift16 = w[S_TCA] || w[S_RCA];
       wire a_t4 = w[S_RDEN] || w[S_DX];
-      wire a_acc = (w != 27'd0) && !(a_tsec || a_mul || a_shift16 || a_t4 || w[S_RFA] || w[S_DFA] ||
-                                     w[S_RFB] || w[S_DM] || w[S_DFB]);
+      wire a_acc = (w != {STATES{1'b0}}) &&
+                   !(a_tsec || a_mul || a_shift16 || a_t4 || w[S_RFA] || w[S_DFA] || w[S_RFB] ||
+                     w[S_DM] || w[S_DFB]);
 
       assign op_a_row[h] = ({64{a_tsec}} & {16'd0, t3_sec_reg}) |
                            ({64{a_mul && digit_reg != 3'd7}} & {acc_reg[62:0], 1'b0}) |
@@ -193,14 +197,25 @@ module tm_pdelay_math (
   wire [31:0] a_word = op_a_row[0][31:0] | op_a_row[1][63:32];
   wire [31:0] b_word = op_b_row[0][31:0] | op_b_row[1][63:32];
   wire [31:0] b_eff = op_sub ? ~b_word : b_word;
-  wire [32:0] word_sum = {1'b0, a_word} + {1'b0, b_eff} + {32'd0, half_reg ? carry_reg : op_sub};
+  wire carry_in = half_reg ? carry_reg : op_sub;
+
+  // The word adder is written as carry select, because synthesis builds a
+  // plain 32-bit sum as one ripple chain that misses the clock in the top.
+  // The upper half is summed for both carries. The carry of one enters
+  // through an extra low bit of each operand, so the two sums are not shared.
+  wire [16:0] sum_low = {1'b0, a_word[15:0]} + {1'b0, b_eff[15:0]} + {16'd0, carry_in};
+  wire [17:0] sum_high0 = {1'b0, a_word[31:16], 1'b0} + {1'b0, b_eff[31:16], 1'b0};
+  wire [17:0] sum_high1 = {1'b0, a_word[31:16], 1'b1} + {1'b0, b_eff[31:16], 1'b1};
+  wire [16:0] sum_high = sum_low[16] ? sum_high1[17:1] : sum_high0[17:1];
+  wire [32:0] word_sum = {sum_high, sum_low[15:0]};
   wire [63:0] result = {word_sum[31:0], low_reg};
   wire result_over = (a_word[31] == b_eff[31]) && (word_sum[31] != a_word[31]);
 
 
-  // a seconds difference of -127 to 127
-  wire        seconds_in_range = (result[63:7] == 57'd0) ||
-                                 ((result[63:7] == {57{1'b1}}) && (result[6:0] != 7'd0));
+  // a seconds difference of -127 to 127, judged from acc_reg in the cycle
+  // after its sum
+  wire        seconds_in_range = (acc_reg[63:7] == 57'd0) ||
+                                 ((acc_reg[63:7] == {57{1'b1}}) && (acc_reg[6:0] != 7'd0));
 
   // The serial units start from registered operands one cycle after the last
   // sum, so that no adder output reaches their control in the same cycle.
@@ -212,8 +227,9 @@ module tm_pdelay_math (
   assign div_start = (state_reg == S_RGO) && ratio_try;
   assign mul_start = (state_reg == S_DGO) && delay_try;
 
-  // filter difference, divided by 2^k as it is written
-  wire [63:0] filter_step = $signed(result) >>> cfg_avg_depth;
+  // The filter difference is divided by 2^k in a cycle of its own, from
+  // acc_reg, because the shift behind the 32-bit sum does not fit the clock.
+  wire [63:0] filter_step = $signed(acc_reg) >>> cfg_avg_depth;
 
   // ---------------------------------------------------------------------------
   // Judgements on registered results
@@ -238,11 +254,11 @@ module tm_pdelay_math (
   // Sequence
   // ---------------------------------------------------------------------------
   wire idle = (state_reg == S_IDLE);
-  wire filtering = (state_reg == S_RFA) || (state_reg == S_RFB) || (state_reg == S_DFA) ||
-                   (state_reg == S_DFB);
+  wire filtering = (state_reg == S_RFA) || (state_reg == S_RFS) || (state_reg == S_RFB) ||
+                   (state_reg == S_DFA) || (state_reg == S_DFS) || (state_reg == S_DFB);
   wire op_state = (state_reg != S_IDLE) && (state_reg != S_RDIV) && (state_reg != S_DMUL) &&
                   (state_reg != S_DCHK) && (state_reg != S_DONE) && (state_reg != S_RGO) &&
-                  (state_reg != S_DGO);
+                  (state_reg != S_DGO) && (state_reg != S_RFS) && (state_reg != S_DFS);
 
   // Samples enter when the next request leaves. A first sample loads its
   // filter at once, a later one goes through the two filter sums.
@@ -280,9 +296,11 @@ module tm_pdelay_math (
       S_DM:    if (op_last) state_next = S_DT;
       S_DT:    if (op_last) state_next = S_DCHK;
       S_DCHK:  state_next = S_DONE;
-      S_RFA:   if (op_last) state_next = S_RFB;
+      S_RFA:   if (op_last) state_next = S_RFS;
+      S_RFS:   state_next = S_RFB;
       S_RFB:   if (op_last) state_next = delay_next_reg ? S_DFA : S_DONE;
-      S_DFA:   if (op_last) state_next = S_DFB;
+      S_DFA:   if (op_last) state_next = S_DFS;
+      S_DFS:   state_next = S_DFB;
       S_DFB:   if (op_last) state_next = S_DONE;
       default: state_next = S_IDLE;
     endcase
@@ -292,13 +310,14 @@ module tm_pdelay_math (
   end
 
   wire half_next = op_state && !half_reg && !abort;
+  wire [STATES-1:0] state_onehot = {{(STATES - 1) {1'b0}}, 1'b1} << state_next;
 
   always @(posedge clk) begin
     if (rst) begin
       state_reg         <= S_IDLE;
-      in_reg            <= 27'd1 << S_IDLE;
-      word_reg[0]       <= 27'd1 << S_IDLE;
-      word_reg[1]       <= 27'd0;
+      in_reg            <= {{(STATES - 1) {1'b0}}, 1'b1} << S_IDLE;
+      word_reg[0]       <= {{(STATES - 1) {1'b0}}, 1'b1} << S_IDLE;
+      word_reg[1]       <= {STATES{1'b0}};
       half_reg          <= 1'b0;
       carry_reg         <= 1'b0;
       bound_reg         <= 1'b0;
@@ -312,9 +331,9 @@ module tm_pdelay_math (
       delay_state_reg   <= 56'd0;
     end else begin
       state_reg   <= state_next;
-      in_reg      <= 27'd1 << state_next;
-      word_reg[0] <= half_next ? 27'd0 : 27'd1 << state_next;
-      word_reg[1] <= half_next ? 27'd1 << state_next : 27'd0;
+      in_reg      <= state_onehot;
+      word_reg[0] <= half_next ? {STATES{1'b0}} : state_onehot;
+      word_reg[1] <= half_next ? state_onehot : {STATES{1'b0}};
       carry_reg   <= word_sum[32];
       half_reg    <= half_next;
       bound_reg   <= 1'b0;
@@ -396,18 +415,17 @@ module tm_pdelay_math (
     if (op_last) begin
       case (state_reg)
         S_TSEC, S_RSEC: begin
+          acc_reg      <= result;
           seconds_reg  <= result[7:0];
           digit_reg    <= 3'd7;
           overflow_reg <= 1'b0;
-          if (state_reg == S_TSEC) turn_ok_reg <= seconds_in_range;
-          else ratio_ok_reg <= seconds_in_range;
         end
         S_TMUL, S_RMUL: begin
           acc_reg   <= result;
           digit_reg <= digit_reg - 3'd1;
         end
         S_TNSA, S_TNSB, S_RNSA, S_RNSB, S_DM: acc_reg <= result;
-        S_RFA, S_DFA:                         acc_reg <= filter_step;
+        S_RFA, S_DFA:                         acc_reg <= result;
         S_TCA, S_RCA: begin
           acc_reg      <= result;
           overflow_reg <= overflow_reg || result_over;
@@ -439,6 +457,12 @@ module tm_pdelay_math (
       endcase
     end
 
+    if (state_reg == S_RFS || state_reg == S_DFS) acc_reg <= filter_step;
+
+    // The first multiply step adds nothing to acc_reg, which holds the
+    // seconds difference until that step ends.
+    if (state_reg == S_TMUL && digit_reg == 3'd7) turn_ok_reg <= seconds_in_range;
+    if (state_reg == S_RMUL && digit_reg == 3'd7) ratio_ok_reg <= seconds_in_range;
     if (state_reg == S_RDIV && div_done) ratio_sample_reg <= quotient[31:0];
     if (state_reg == S_DCHK) delay_sample_reg <= delay_sample;
   end
