@@ -81,7 +81,9 @@ disabled.
 The arithmetic unit has one 64-bit adder built as two 32-bit halves, the low
 word in the first cycle and the high word with the kept carry in the second.
 The divider and the multiplier have their own split adders in the same form.
-No adder in the unit is wider than 33 bits.
+No adder in the unit is wider than 33 bits. The word adder of the arithmetic
+unit is a carry-select adder of two 16-bit halves, and neither the shift by
+k nor the seconds limit follows it in the same cycle.
 
 2. Ports
 ========
@@ -200,7 +202,10 @@ Offset   Bytes  Content
 
 The sequencer runs once per complete exchange, from the cycle after it
 completes, and again for a few cycles when the next request enters its
-samples. Each 64-bit sum takes two cycles. Its steps are listed below.
+samples. Each 64-bit sum takes two cycles, and the shift of a filter
+difference by k takes a third cycle of its own. The seconds difference is
+held to -127 to 127 in the first cycle of its multiplication, from the
+registered difference. The steps are listed below.
 
 ==================================  =======================================  ========
 Step                                Operation                                Cycles
@@ -214,8 +219,8 @@ division                            34 steps of a 64-bit trial subtract      68 
 t4 - t1 and its judgement           64-bit difference, magnitude up to 2^62  3
 multiplication by ``PD_NRR``        32 steps, one multiplier bit each        64 to 66
 delay and its bounds                two sums, halving, bound compare         5
-ratio filter, at the next request   difference, shift by k, sum              4
-delay filter, at the next request   difference, shift by k, sum              4
+ratio filter, at the next request   difference, shift by k, sum              5
+delay filter, at the next request   difference, shift by k, sum              5
 ==================================  =======================================  ========
 
 The divider first checks that t3 - t3prev is less than twice t4 - t4prev,
@@ -243,8 +248,8 @@ Span                                                    Cycles
 one-step exchange                                       74
 two-step exchange, first after a restart (no ratio)     129
 two-step exchange with a ratio sample                   198
-entry of one sample into a running filter               5
-entry of both samples into running filters              9
+entry of one sample into a running filter               6
+entry of both samples into running filters              11
 ======================================================  ==========
 
 A restart or a cleared ``cfg_init_enable`` during an exchange's span stops
