@@ -484,7 +484,12 @@ when ``s_loc_edit`` is set, all three taken with ``s_loc_sof``, and zero
 elsewhere.
 
 A local source must present a beat in every cycle from its first beat to its
-last, because the egress passes it straight to the MAC.
+last, because the egress passes it straight to the MAC. Before the first beat
+is taken the source may withdraw it. The egress commits to a local frame when
+it sees the first beat and takes that beat in a later cycle, so an egress
+that finds the first beat gone returns to idle with nothing sent and commits
+anew. The bound checker asserts that a committed egress waits no more than
+two cycles in which the MAC is ready for a first beat.
 
 4.5 Transparent clock
 ---------------------
@@ -693,6 +698,8 @@ Test                                             Covers
 ``test_tc_local_sideband``                       ``LOCAL``, tag, request and edit of local frames
 ``test_tc_ptp_frames_not_delayed``               PTP frames on the bypass and cut through like
                                                  any other frame, orphans dropped from both
+``test_local_first_beat_withdrawn``              local first beats withdrawn around the commit,
+                                                 ring frames behind them still leave
 ===============================================  ============================================
 
 8. Timing

@@ -26,7 +26,8 @@ module tm_egress_chk #(
     input wire [`TM_LEN_W-1:0]  cfg_max_len,
     input wire [           2:0] deq_class,
     input wire                  top_ready,
-    input wire                  top_queued
+    input wire                  top_queued,
+    input wire                  loc_first_wait
 );
 
   localparam RING = (EG < 2);
@@ -104,6 +105,18 @@ module tm_egress_chk #(
   assert property (@(posedge clk) disable iff (rst) RING && loc_open_reg |-> loc_valid)
   else $error("tm_egress_chk: local frame paused at egress %0d", EG);
 
+  // a local frame committed to waits for its first beat only while the MAC
+  // holds the egress, or for the one cycle in which a withdrawal is seen
+  reg [2:0] loc_wait_reg;
+  always @(posedge clk) begin
+    if (rst || !loc_first_wait) loc_wait_reg <= 3'd0;
+    else if ((m_ready || !m_valid) && loc_wait_reg != 3'd7) loc_wait_reg <= loc_wait_reg + 1'b1;
+  end
+
+  a_local_first_beat_bound :
+  assert property (@(posedge clk) disable iff (rst) loc_wait_reg <= 3'd2)
+  else $error("tm_egress_chk: egress %0d waited %0d cycles for a local first beat", EG, loc_wait_reg);
+
 endmodule
 
 bind tm_egress tm_egress_chk #(
@@ -129,5 +142,6 @@ bind tm_egress tm_egress_chk #(
     .cfg_max_len(cfg_max_len),
     .deq_class(deq_class),
     .top_ready(u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
-    .top_queued(strict_busy[7])
+    .top_queued(strict_busy[7]),
+    .loc_first_wait(src_reg == SRC_LOC && first_reg)
 );

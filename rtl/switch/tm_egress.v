@@ -291,6 +291,9 @@ module tm_egress #(
   wire drop_buf_end = (src_reg == SRC_DROP_BUF) && end_known_reg;
   wire first_now = first_reg || go_byp;
   wire take_loc = ld && (src_reg == SRC_LOC) && loc_valid;
+  // The local source may withdraw a first beat that is not yet taken, so the
+  // egress returns to idle rather than wait for the next local frame.
+  wire loc_gone = (src_reg == SRC_LOC) && first_reg && !loc_valid;
   wire frame_end = (take_buf && buf_last) || (take_byp && b_eof) || (take_loc && loc_eof) || drop_buf_end ||
                    drop_byp_end;
   wire commit_point = (src_reg == SRC_IDLE) || frame_end;
@@ -772,7 +775,7 @@ module tm_egress #(
         end
       end
 
-      if (frame_end) src_reg <= SRC_IDLE;
+      if (frame_end || loc_gone) src_reg <= SRC_IDLE;
 
       // commits
       if (go_byp) begin

@@ -102,6 +102,9 @@ class Harness:
         self.local_side = {}
         self.local_rx = [[], []]
         self.local_sent = [[], []]
+        self.local_hold = {}
+        self.local_deadline = [None, None]
+        self.local_withdrawn = [[], []]
         self.tail_drops = [[0] * 8 for _ in range(NPORT)]
         self.underruns = 0
         self.dec_cycle = {}
@@ -208,6 +211,12 @@ class Harness:
 
     def queue_local(self, ring, data):
         self.local_q[ring].append(bytes(data))
+
+    def offer_local(self, ring, data, cycle, hold):
+        """A local frame whose first beat is withdrawn after `hold` cycles
+        unless the egress takes it by then."""
+        self.local_hold[bytes(data)] = hold
+        self.local_due.append((cycle, ring, bytes(data)))
 
     def queue_local_side(self, ring, data, tag=0, ts_req=0, edit=0):
         """A local frame with its sideband (tag, timestamp request, edit)."""
@@ -359,6 +368,7 @@ class Harness:
             if cur is not None and loc_valid >> r & 1 and loc_ready >> r & 1:
                 data, beat = cur
                 beat += 1
+                self.local_deadline[r] = None
                 if beat * 4 >= len(data):
                     self.local_sent[r].append(data)
                     self.local_cur[r] = None
@@ -531,8 +541,17 @@ class Harness:
                 self.local_due.remove(due)
                 self.local_q[due[1]].append(due[2])
         for r in range(2):
+            cur = self.local_cur[r]
+            if cur is not None and cur[1] == 0 and self.local_deadline[r] is not None \
+                    and self.cycle >= self.local_deadline[r]:
+                self.local_withdrawn[r].append(cur[0])
+                self.local_cur[r] = None
+                self.local_deadline[r] = None
+                continue
             if self.local_cur[r] is None and self.local_q[r]:
                 self.local_cur[r] = (self.local_q[r].popleft(), 0)
+                hold = self.local_hold.get(self.local_cur[r][0])
+                self.local_deadline[r] = None if hold is None else self.cycle + hold
             if self.local_cur[r] is None:
                 continue
             data, beat = self.local_cur[r]

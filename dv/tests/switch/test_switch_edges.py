@@ -150,3 +150,84 @@ async def test_raw_host_frame_beside_backed_up_ring(dut):
     assert queued_b > 3, "egress B was not backed up when the host frame came"
     assert solo_wait <= 40, "raw host frame for ring A held for %d cycles by egress B" % solo_wait
     assert both_wait > 1000, "raw host frame for both rings taken after %d cycles while B was backed up" % both_wait
+
+
+# an idle ring egress takes a local first beat within this many cycles
+IDLE_LOCAL_TAKE = 4
+
+
+async def run_counting(h, ring, count, cycles=3000, drain=60):
+    """Run until the traffic drains, counting the cycles in which the egress
+    is committed to a local frame whose first beat is not offered."""
+    egress = h.dut.g_eg[ring].u_egress
+    quiet = 0
+    for _ in range(cycles):
+        await h.step()
+        src = int(egress.src_reg.value)
+        if src == 3 and int(egress.first_reg.value) and not int(egress.loc_valid.value):
+            count[ring] += 1
+        quiet = 0 if h.busy() else quiet + 1
+        if quiet >= drain:
+            return
+    h.errors.append("traffic did not drain in %d cycles" % cycles)
+
+
+def local_frame(rng, length):
+    from switch_tb import LOCAL_DA
+    return LOCAL_DA + bytes(rng.randrange(256) for _ in range(length - 6))
+
+
+@cocotb.test()
+async def test_local_first_beat_withdrawn(dut):
+    """A local first beat offered for 1 to 3 cycles, at an idle ring egress and
+    at the cycles around the end of a forwarded frame, is either taken and
+    the frame sent whole or withdrawn with nothing sent, and the ring frames
+    queued behind every withdrawal still leave."""
+    h = Harness(dut, seed=47)
+    await h.start()
+    offered = [[], []]
+    idle_cases = []
+    gone_after_commit = [0, 0]
+
+    for ring in range(2):
+        other = 1 - ring
+
+        # idle egress: a beat held for one cycle is never taken, two or more are
+        for hold in range(1, 6):
+            data = local_frame(h.rng, 64 + hold)
+            h.offer_local(ring, data, h.cycle + 2, hold)
+            offered[ring].append(data)
+            idle_cases.append((ring, hold, data))
+            for _ in range(3):
+                h.queue(other, make_frame(h.rng, 80), dest=0b0100 | (1 << ring), idle_before=20)
+            await run_counting(h, ring, gone_after_commit)
+
+        # busy egress: the beat appears and goes around the forwarded frame's last beat
+        for offset in range(10, 22):
+            for hold in range(1, 4):
+                h.queue(other, make_frame(h.rng, 64), dest=0b0100 | (1 << ring), idle_before=20)
+                for _ in range(400):
+                    await h.step()
+                    if h.rx_cur[ring] is not None:
+                        break
+                data = local_frame(h.rng, 70)
+                h.offer_local(ring, data, h.cycle + offset, hold)
+                offered[ring].append(data)
+                h.queue(other, make_frame(h.rng, 100), dest=0b0100 | (1 << ring), idle_before=30)
+                await run_counting(h, ring, gone_after_commit)
+
+    h.check("local first beat withdrawn")
+    for ring in range(2):
+        sent = set(h.local_sent[ring])
+        gone = set(h.local_withdrawn[ring])
+        assert not sent & gone, "ring %d: a withdrawn local frame was also sent" % ring
+        assert sent | gone == set(offered[ring]), "ring %d: local frames neither sent nor withdrawn" % ring
+        dut._log.info("ring %d: %d local frames sent, %d withdrawn", ring, len(sent), len(gone))
+        assert gone and len(sent) > 3, "ring %d: withdrawals not exercised on both sides" % ring
+        assert gone_after_commit[ring], "ring %d: no first beat withdrawn after the egress committed" % ring
+    for ring, hold, data in idle_cases:
+        if hold == 1:
+            assert data in h.local_withdrawn[ring], "ring %d: one-cycle first beat taken at an idle egress" % ring
+        elif hold >= IDLE_LOCAL_TAKE:
+            assert data in h.local_sent[ring], "ring %d: %d-cycle first beat not taken at an idle egress" % (ring,
+                                                                                                        hold)
