@@ -104,7 +104,8 @@ the slave rules hold for any master.
 ------------------------------
 
 The head FIFO proof leaves the writer and bypass pops free and assumes only
-that admission gives ``bp_go`` while ``bp_holding`` is high. The timestamp
+that admission gives ``bp_go`` while ``bp_holding`` is high, which covers
+the go of the second hold while the first frame streams. The timestamp
 property compares the timestamp count with the frame starts between the word
 pointers, which the harness counts from the FIFO memory. A frame start written
 in the cycle where one is read may find four timestamps held.

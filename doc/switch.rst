@@ -457,12 +457,43 @@ slot.
 A ring frame bound for the other ring takes the bypass when, at its
 admission, that egress is idle, all its queues and prefetch registers are
 empty, no local frame waits, and the frame's first word is still held in its
-head FIFO. The FIFO holds one frame's start at a time and gives up the hold
-28 words behind its write side. Admission may start the bypass while the
-hold is less than 27 words deep, which leaves one word for the cycle in
-which the go is registered. The bypassed copy is not charged and reads
-the head FIFO one word a cycle behind the ingress. PTP frames take the
-bypass like any other frame.
+head FIFO. A hold is given up 28 words behind the write side of the FIFO.
+Admission may start the bypass while the hold is less than 27 words deep,
+which leaves one word for the cycle in which the go is registered. The
+bypassed copy is not charged and reads the head FIFO one word a cycle behind
+the ingress. PTP frames take the bypass like any other frame.
+
+The FIFO keeps two holds. The first frame start that arrives while the
+FIFO is idle takes the first hold. The frame directly behind it takes the
+second hold, while the first frame waits for its decision or streams on the
+bypass. When the first frame ends or loses its hold, the second hold becomes
+the first. A frame start that finds both holds taken is not held, and no
+later frame is held until the FIFO has passed that frame, because the bypass
+reads across a frame boundary only into the frame that follows.
+
+An egress streaming a bypassed frame counts as idle for the frame behind it
+from the same ingress, provided its queues and prefetch registers are empty
+and no local frame waits. Admission then starts that frame's bypass while
+the first one is still leaving, and the egress takes it on at the first
+frame's last beat without returning to idle, so the transparent-clock rules
+of section 4.5 apply at that beat. The MAC makes the gap between the two
+frames by holding ``m_ready`` low, and the FIFO absorbs the words that arrive
+meanwhile. Admission may start the second frame only while the FIFO holds
+less than 27 words behind the bypass read, so the gap fits in the FIFO. The
+frame is committed before that gap is seen, so the egress chains only while
+the gap its MAC took after the last frame was 8 cycles or less. For the same
+reason an idle egress whose MAC is in a gap takes a bypass only in the first
+8 cycles of that gap, and only if the gap before it was no longer. Behind a
+MAC that waits longer, the next frame goes through the buffer. No buffered
+or local frame is committed while a chained frame is due.
+
+Back-to-back frames of one ingress thus leave at the bypass latency whenever
+each frame's decision comes before the start of the frame two places behind
+it reaches the FIFO. A frame decided while the one ahead of it still leaves
+follows it after the MAC's gap. The unit testbench checks both with frames of
+64 to 1,518 bytes at the minimum gap, first with every decision 18 cycles
+after the first beat and then with decisions alternately 24 and 12 cycles
+after it (``test_bypass_back_to_back_min_gap``).
 
 4.4 Egress descriptor
 ---------------------
@@ -700,6 +731,8 @@ Test                                             Covers
                                                  any other frame, orphans dropped from both
 ``test_local_first_beat_withdrawn``              local first beats withdrawn around the commit,
                                                  ring frames behind them still leave
+``test_bypass_back_to_back_min_gap``             ring frames of one ingress at the minimum gap
+                                                 all leave at the bypass latency
 ===============================================  ============================================
 
 8. Timing
@@ -714,15 +747,14 @@ the current RTL, both measured with ``make synth-tm_switch``.
 ==================  ===========  ==========
 Slack (ps)          ``d6673c5``  Current
 ==================  ===========  ==========
-netlist             -183         +54
-register-path       -183         +54
-layout estimate     +38          +19
+netlist             -183         +130
+register-path       -183         +379
+layout estimate     +38          +74
 ==================  ===========  ==========
 
-The worst path now runs from the head of the interlink egress's deficit
-round robin prefetch register through its record match and commit to the
-current cell register. No path of the residence tables or of the bypass
-commit is among the 30 worst endpoints. Note that the results move by about
+The worst path now runs from the ``cfg_tc_enable`` input to the release
+queue of ring egress B, and the worst register-to-register path from the
+admission's port pick to the stage-2 pool sums. Note that the results move by about
 100 ps with small changes away from the worst path, so small differences
 between revisions are not significant. The repairs that brought the unit to the clock
 are the two admission stages with the pool test for every combination of
@@ -732,4 +764,7 @@ without it, the registered precharge requests and grants (section 3.2), the
 per-cell state in register files (section 2.4), the current frame's end taken
 from its register in the egress, whose end information for the next frame is
 loaded whenever it could commit, and the deficit charge formed from its own
-prefetch register.
+prefetch register. The first cell of the prefetched frame is loaded into
+the current cell register whenever the egress could commit to it, and the
+prefetch select follows the strict classes alone, which keeps a local
+frame's start off that 512-bit load.

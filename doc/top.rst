@@ -178,6 +178,14 @@ frame from ring A, sent once at each of 16 successive start phases on the
 simulator, took 27 or 28 cycles to ring B and 32 to 39 cycles to the
 interlink.
 
+A ring frame that arrives while the frame ahead of it from the same ring
+port is still leaving on the bypass stays on the bypass (Switch datasheet,
+section 4.3), so the latency of a frame does not depend on the frame before
+it. In ``top_thesis``, sampled-values frames of 141 bytes every 100 cycles on
+ring A, with one-step or two-step PTP traffic at 0, 96 and 128 messages a
+second scaled, took 32 cycles from ring A to ring B at every load, and
+the Syncs and Follow_Ups between them took 33 cycles.
+
 The stream adapters add one cycle of input register and the held beat on
 ingress, and one queue stage on egress, to the interlink paths. A stream
 frame from an idle source waits 5 cycles at its first beat for the start

@@ -17,6 +17,10 @@ module tm_head_fifo_chk #(
     input wire       bp_go,
     input wire       bp_drop,
     input wire [1:0] bp_state_reg,
+    input wire       pend_reg,
+    input wire       pend_go_reg,
+    input wire [5:0] pend_ptr_reg,
+    input wire       b_eof,
     input wire       in_sof,
     input wire       w_sof,
     input wire [5:0] wp_reg,
@@ -47,8 +51,16 @@ module tm_head_fifo_chk #(
   else $error("tm_head_fifo_chk: bypass pop without data");
 
   a_go_while_holding :
-  assert property (@(posedge clk) disable iff (rst) bp_go |-> bp_state_reg == 2'd1)
+  assert property (@(posedge clk) disable iff (rst) bp_go |->
+      bp_state_reg == 2'd1 || (bp_state_reg == 2'd2 && pend_reg && !pend_go_reg))
   else $error("tm_head_fifo_chk: bypass decision for a frame not held");
+
+  // the second hold is always the frame directly behind the bypassed one,
+  // so the bypass reads on into it across the boundary
+  a_second_hold_adjacent :
+  assert property (@(posedge clk) disable iff (rst)
+      bp_state_reg == 2'd2 && pend_reg && b_pop && b_valid && b_eof |-> pend_ptr_reg == bp_ptr_reg + 6'd1)
+  else $error("tm_head_fifo_chk: second hold not directly behind the bypassed frame");
 
   // ---------------------------------------------------------------------------
   // Word and timestamp FIFOs never overflow or underflow
@@ -91,6 +103,10 @@ bind tm_head_fifo tm_head_fifo_chk #(
     .bp_go       (bp_go),
     .bp_drop     (bp_drop),
     .bp_state_reg(bp_state_reg),
+    .pend_reg    (pend_reg),
+    .pend_go_reg (pend_go_reg),
+    .pend_ptr_reg(pend_ptr_reg),
+    .b_eof       (b_eof),
     .in_sof      (in_sof),
     .w_sof       (w_sof),
     .wp_reg      (wp_reg),

@@ -127,6 +127,9 @@ module tm_egress #(
   localparam SRC_DROP_BUF = 3'd4;
   localparam SRC_DROP_BYP = 3'd5;
 
+  // longest gap after a last beat that still lets the egress chain bypassed frames
+  localparam GAP_MAX = 4'd8;
+
   localparam RD_NXT = 2'd0;
   localparam RD_PF0 = 2'd1;
   localparam RD_PF1 = 2'd2;
@@ -285,6 +288,21 @@ module tm_egress #(
   wire byp_orphan;
   wire take_buf = ld && buf_avail;
   wire go_byp = RING && (src_reg == SRC_IDLE) && byp_go;
+
+  // A frame of the same ingress bypassed behind the current one is taken on
+  // at the current frame's last beat, and the MAC makes the gap.
+  reg chain_reg;
+  reg gap_open_reg;
+  reg [3:0] gap_cnt_reg;
+  reg gap_short_reg;
+  reg [`TM_DESC_W-1:0] chain_desc_reg;
+  reg [159:0] chain_meta_reg;
+  wire chain_end;
+  wire chain_go = RING && (src_reg == SRC_BYP) && byp_go && !chain_end;
+  wire chain_now = chain_end && (chain_reg || byp_go);
+  wire mac_ok = !gap_open_reg || (gap_short_reg && gap_cnt_reg < GAP_MAX);
+  wire [`TM_DESC_W-1:0] byp_cur_desc = chain_reg ? chain_desc_reg : byp_desc;
+  wire [159:0] byp_cur_meta = chain_reg ? chain_meta_reg : byp_meta;
   wire take_byp = ld && (src_reg == SRC_BYP || (go_byp && !byp_orphan)) && b_valid;
   wire drop_byp_end = (src_reg == SRC_DROP_BYP) && b_valid && b_eof;
   wire drop_byp = ((src_reg == SRC_DROP_BYP) || (go_byp && byp_orphan && !b_eof)) && b_valid;
@@ -299,6 +317,7 @@ module tm_egress #(
   wire commit_point = (src_reg == SRC_IDLE) || frame_end;
 
   assign b_pop     = take_byp || drop_byp;
+  assign chain_end = RING && (src_reg == SRC_BYP) && take_byp && b_eof;
   assign loc_ready = RING && take_loc;
 
   // ---------------------------------------------------------------------------
@@ -321,7 +340,9 @@ module tm_egress #(
     else sel = 2'd0;
   end
 
-  wire                  sel_pf = (sel == 2'd1) ? 1'b0 : 1'b1;
+  // Outside the strict choice the register is that of the deficit round
+  // robin, which keeps the local frame's start off the prefetch select.
+  wire                  sel_pf = (strict_busy == 0);
   wire                  sp_valid = pf_valid[sel_pf] && (sel_pf ? 1'b1 : pf_cls[0] == best_strict);
   wire [      FD_W-1:0] sp_desc = pf_desc[sel_pf];
   wire [`TM_DESC_W-1:0] sp_d = {{(`TM_DESC_W - `TM_DESC_DEC_W) {1'b0}}, sp_desc[`TM_DESC_DEC_W-1:0]};
@@ -380,9 +401,10 @@ module tm_egress #(
   assign sq_src = {sp_sa[7:0], sp_sa[15:8], sp_sa[23:16], sp_sa[31:24], sp_sa[39:32], sp_sa[47:40]};
 
   wire room = (rq_count < 3'd2) && !q_busy;
-  wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_go;
-  wire go_discard = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
-  wire go_start = commit_point && !byp_go && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
+  wire byp_due = byp_go || chain_reg;
+  wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_due;
+  wire go_discard = commit_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
+  wire go_start = commit_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
                   sp_ready && sq_ok;
   wire go_pf = go_start && !sp_orphan;
   wire go_drop = go_start && sp_orphan;
@@ -463,7 +485,7 @@ module tm_egress #(
   end
   reg [`TM_DESC_W-1:0] byp_out_desc;
   always @(*) begin
-    byp_out_desc                                  = byp_desc;
+    byp_out_desc                                  = byp_cur_desc;
     byp_out_desc[`TM_DESC_PATH]                   = EG;
     byp_out_desc[`TM_DESC_W-1:`TM_DESC_DEC_W]     = byp_tc;
   end
@@ -484,7 +506,7 @@ module tm_egress #(
       .sel_pf     (sel_pf),
       .sp_orphan  (sp_orphan),
       .sp_fields  (sp_tc),
-      .byp_desc   (byp_desc[`TM_DESC_DEC_W-1:0]),
+      .byp_desc   (byp_cur_desc[`TM_DESC_DEC_W-1:0]),
       .byp_orphan (byp_orphan),
       .byp_fields (byp_tc),
       .loc_tag    (loc_tag),
@@ -492,7 +514,7 @@ module tm_egress #(
       .loc_edit   (loc_edit),
       .loc_desc   (loc_desc),
       .go_pf      (go_pf),
-      .go_byp     (go_byp),
+      .go_byp     (go_byp || chain_now),
       .go_loc     (go_loc),
       .go_orphan  (go_orphan),
       .frame_end  (frame_end),
@@ -558,6 +580,10 @@ module tm_egress #(
       sq_head_reg   <= {CW{1'b0}};
       drr_cls_reg   <= 3'd0;
       byp_ready     <= 1'b0;
+      chain_reg     <= 1'b0;
+      gap_open_reg  <= 1'b0;
+      gap_cnt_reg   <= 4'd0;
+      gap_short_reg <= 1'b0;
       cur_valid_reg <= 1'b0;
       nxt_ok_reg    <= 1'b0;
       end_known_reg <= 1'b0;
@@ -731,6 +757,11 @@ module tm_egress #(
         cur_next_reg <= nxt_next_reg;
       end
 
+      // The first cell of the prefetched frame is loaded whenever the egress
+      // could commit to a buffered frame, which keeps the commit, and the
+      // local frame's inputs behind it, off the 512-bit load enable.
+      if (src_reg != SRC_BUF || (take_buf && buf_last)) cur_buf_reg <= sp_cell;
+
       // output register
       if (ld) begin
         m_valid <= take_buf || take_byp || take_loc || go_first;
@@ -808,7 +839,6 @@ module tm_egress #(
         cur_head_reg   <= pf_head[sel_pf];
         cur_cls_reg    <= pf_cls[sel_pf];
         cur_charge_reg <= sp_desc[FD_W-1-:7];
-        cur_buf_reg    <= sp_cell;
         cur_valid_reg  <= 1'b1;
         cur_next_reg   <= pf_next[sel_pf];
         cur_w_reg      <= 4'd5;
@@ -822,8 +852,35 @@ module tm_egress #(
         first_reg <= 1'b0;
       end
 
-      byp_ready <= RING && (src_reg == SRC_IDLE) && !go_pf && !go_loc && !go_byp && q_empty &&
-                   !pf_valid[0] && !pf_valid[1] && !loc_valid;
+      // bypass chain
+      if (chain_go) begin
+        chain_reg      <= 1'b1;
+        chain_desc_reg <= byp_desc;
+        chain_meta_reg <= byp_meta;
+      end
+      if (chain_now) begin
+        chain_reg     <= 1'b0;
+        src_reg       <= byp_orphan ? SRC_DROP_BYP : SRC_BYP;
+        first_reg     <= 1'b1;
+        next_desc_reg <= byp_out_desc;
+        next_meta_reg <= byp_cur_meta;
+      end
+
+      // The chained frame is committed before the MAC shows its gap, so the
+      // egress chains only while the MAC's last gap fitted in the head FIFO.
+      if (m_valid && m_ready && m_eof) begin
+        gap_open_reg <= 1'b1;
+        gap_cnt_reg  <= 4'd0;
+      end else if (gap_open_reg) begin
+        if (m_ready) begin
+          gap_open_reg  <= 1'b0;
+          gap_short_reg <= (gap_cnt_reg <= GAP_MAX);
+        end else if (gap_cnt_reg != 4'hF) gap_cnt_reg <= gap_cnt_reg + 1'b1;
+      end
+
+      // An idle egress whose MAC holds a longer gap takes no bypass either.
+      byp_ready <= RING && !go_pf && !go_loc && !byp_due && q_empty && !pf_valid[0] && !pf_valid[1] &&
+                   !loc_valid && (src_reg == SRC_BYP ? gap_short_reg : (src_reg == SRC_IDLE && mac_ok));
     end
   end
 

@@ -67,6 +67,12 @@ module tm_head_fifo #(
   reg  [ PTR_W-1:0] bp_ptr_reg;
   reg  [       1:0] bp_state_reg;
   reg  [       2:0] bp_tag_reg;
+  reg  [       2:0] tag_reg;
+  reg               pend_reg;
+  reg               pend_go_reg;
+  reg  [ PTR_W-1:0] pend_ptr_reg;
+  reg  [       2:0] pend_tag_reg;
+  reg               last_held_reg;
 
   reg  [     159:0] meta_mem                                              [0:META_DEPTH-1];
   reg  [       2:0] meta_wp_reg;
@@ -82,9 +88,26 @@ module tm_head_fifo #(
   assign in_full = (used == DEPTH) || meta_full;
 
   wire push = in_valid && !in_full;
-  wire start_hold = BYPASS && push && in_sof && (bp_state_reg == BP_IDLE);
-  wire [2:0] tag_next = bp_tag_reg + 1'b1;
-  wire [BEAT_W-1:0] in_beat = {tag_next, start_hold, in_status, in_eof, in_sof, in_keep, in_data};
+  wire [2:0] tag_next = tag_reg + 1'b1;
+
+  // The frame behind the held or bypassed one can take a second hold, so it
+  // may follow on the bypass. It must be the very next frame, because the
+  // bypass reads on across the boundary, so a frame that missed the hold ends
+  // the chain until the FIFO is idle again.
+  wire [PTR_W-1:0] used_p = wp_reg - pend_ptr_reg;
+  wire pend_go = (bp_state_reg == BP_ACTIVE) && bp_go;
+  wire pend_drop = pend_reg && (((bp_state_reg == BP_ACTIVE) && bp_drop) || used_p >= HOLD_MAX);
+  wire pend_live = pend_reg && !pend_drop;
+  wire bp_last = b_pop && b_valid && b_eof;
+  wire first_end = (bp_state_reg == BP_HOLD) ? (bp_go ? bp_last : (bp_drop || used_b >= HOLD_MAX)) :
+                   (bp_state_reg == BP_ACTIVE) && bp_last;
+  wire new_sof = BYPASS && push && in_sof;
+  wire start_hold = new_sof && ((bp_state_reg == BP_IDLE) || (first_end && !pend_live));
+  wire start_pend = new_sof && (bp_state_reg != BP_IDLE) && last_held_reg && !pend_drop &&
+                    (pend_reg ? first_end : !first_end);
+  wire [BEAT_W-1:0] in_beat = {
+    tag_next, start_hold || start_pend, in_status, in_eof, in_sof, in_keep, in_data
+  };
 
   // ---------------------------------------------------------------------------
   // Writer port
@@ -109,18 +132,24 @@ module tm_head_fifo #(
   assign b_keep = b_beat[`TM_DATA_W+:`TM_KEEP_W];
   assign b_eof = b_beat[`TM_DATA_W+`TM_KEEP_W+1];
   assign b_status = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
-  // one beat of margin for the cycle in which the admission registers its go
-  assign bp_holding = (bp_state_reg == BP_HOLD) && (used_b < HOLD_MAX - 1);
-  assign bp_tag = bp_tag_reg;
+  // One beat of margin for the cycle in which the admission registers its go.
+  // While the first frame streams, the admission sees the second hold, whose
+  // depth is counted from the bypass read so the MAC's gap still fits.
+  assign bp_holding = (bp_state_reg == BP_HOLD) ? (used_b < HOLD_MAX - 1) :
+                      (bp_state_reg == BP_ACTIVE) && pend_reg && !pend_go_reg && (used_b < HOLD_MAX - 1);
+  assign bp_tag = (bp_state_reg == BP_HOLD) ? bp_tag_reg : pend_tag_reg;
 
   // held frame timestamps, only where a bypass exists
   generate
     if (BYPASS) begin : g_bp_meta
       reg [159:0] bp_meta_reg;
+      reg [159:0] pend_meta_reg;
       always @(posedge clk) begin
+        if (first_end && pend_live) bp_meta_reg <= pend_meta_reg;
         if (start_hold) bp_meta_reg <= in_meta;
+        if (start_pend) pend_meta_reg <= in_meta;
       end
-      assign bp_meta = bp_meta_reg;
+      assign bp_meta = (bp_state_reg == BP_HOLD) ? bp_meta_reg : pend_meta_reg;
     end else begin : g_no_bp_meta
       assign bp_meta = 160'd0;
     end
@@ -136,13 +165,19 @@ module tm_head_fifo #(
 
   always @(posedge clk) begin
     if (rst) begin
-      wp_reg       <= {PTR_W{1'b0}};
-      rp_reg       <= {PTR_W{1'b0}};
-      bp_ptr_reg   <= {PTR_W{1'b0}};
-      bp_state_reg <= BP_IDLE;
-      bp_tag_reg   <= 3'd0;
-      meta_wp_reg  <= 3'd0;
-      meta_rp_reg  <= 3'd0;
+      wp_reg        <= {PTR_W{1'b0}};
+      rp_reg        <= {PTR_W{1'b0}};
+      bp_ptr_reg    <= {PTR_W{1'b0}};
+      bp_state_reg  <= BP_IDLE;
+      bp_tag_reg    <= 3'd0;
+      tag_reg       <= 3'd0;
+      pend_reg      <= 1'b0;
+      pend_go_reg   <= 1'b0;
+      pend_ptr_reg  <= {PTR_W{1'b0}};
+      pend_tag_reg  <= 3'd0;
+      last_held_reg <= 1'b0;
+      meta_wp_reg   <= 3'd0;
+      meta_rp_reg   <= 3'd0;
     end else begin
       if (push) wp_reg <= wp_reg + 1'b1;
       if (push && in_sof) meta_wp_reg <= meta_wp_reg + 1'b1;
@@ -151,30 +186,40 @@ module tm_head_fifo #(
         if (w_sof) meta_rp_reg <= meta_rp_reg + 1'b1;
       end
 
-      case (bp_state_reg)
-        BP_IDLE: begin
-          if (start_hold) begin
-            bp_state_reg <= BP_HOLD;
-            bp_ptr_reg   <= wp_reg;
-            bp_tag_reg   <= tag_next;
-          end
+      if (new_sof) begin
+        last_held_reg <= start_hold || start_pend;
+        if (start_hold || start_pend) tag_reg <= tag_next;
+      end else if (pend_drop) last_held_reg <= 1'b0;
+
+      // first hold
+      if (b_pop && b_valid) bp_ptr_reg <= bp_ptr_reg + 1'b1;
+      if (bp_state_reg == BP_HOLD && bp_go) bp_state_reg <= BP_ACTIVE;
+      if (first_end) begin
+        bp_state_reg <= BP_IDLE;
+        if (pend_live) begin
+          bp_state_reg <= (pend_go_reg || pend_go) ? BP_ACTIVE : BP_HOLD;
+          bp_ptr_reg   <= pend_ptr_reg;
+          bp_tag_reg   <= pend_tag_reg;
         end
-        BP_HOLD: begin
-          if (bp_go) begin
-            bp_state_reg <= BP_ACTIVE;
-            if (b_pop && b_valid) begin
-              bp_ptr_reg <= bp_ptr_reg + 1'b1;
-              if (b_eof) bp_state_reg <= BP_IDLE;
-            end
-          end else if (bp_drop || used_b >= HOLD_MAX) bp_state_reg <= BP_IDLE;
-        end
-        default: begin
-          if (b_pop && b_valid) begin
-            bp_ptr_reg <= bp_ptr_reg + 1'b1;
-            if (b_eof) bp_state_reg <= BP_IDLE;
-          end
-        end
-      endcase
+      end
+      if (start_hold) begin
+        bp_state_reg <= BP_HOLD;
+        bp_ptr_reg   <= wp_reg;
+        bp_tag_reg   <= tag_next;
+      end
+
+      // second hold
+      if (pend_go) pend_go_reg <= 1'b1;
+      if (pend_drop || first_end) begin
+        pend_reg    <= 1'b0;
+        pend_go_reg <= 1'b0;
+      end
+      if (start_pend) begin
+        pend_reg     <= 1'b1;
+        pend_go_reg  <= 1'b0;
+        pend_ptr_reg <= wp_reg;
+        pend_tag_reg <= tag_next;
+      end
     end
   end
 

@@ -5,7 +5,7 @@
 import cocotb
 
 import switch_model as sm
-from switch_tb import Harness, make_frame
+from switch_tb import Harness, make_frame, RING_GAP
 
 RING_RESERVE = 6
 
@@ -231,3 +231,89 @@ async def test_local_first_beat_withdrawn(dut):
         elif hold >= IDLE_LOCAL_TAKE:
             assert data in h.local_sent[ring], "ring %d: %d-cycle first beat not taken at an idle egress" % (ring,
                                                                                                         hold)
+
+
+# ring to ring on the bypass, decision to first beat (section 5)
+BYPASS_LATENCY = 3
+
+
+@cocotb.test()
+async def test_bypass_back_to_back_min_gap(dut):
+    """Ring frames of one ingress at the minimum gap to an idle egress all
+    leave on the bypass, each at the latency of a lone bypassed frame."""
+    h = Harness(dut, seed=53)
+    h.dec_delay = 18
+    await h.start()
+    lone = []
+    streams = []
+    chained = [0, 0]
+    for ingress in (sm.PORT_A, sm.PORT_B):
+        dest = 1 << (1 - ingress)
+        lone.append(h.queue(ingress, make_frame(h.rng, 64), dest=dest, idle_before=10))
+        await h.run(2000, drain=60)
+        frames = []
+        for n in range(40):
+            length = h.rng.choice((64, 72, 100, 141, 141, 256, 600, 1518)) if n % 3 else 141
+            frames.append(h.queue(ingress, make_frame(h.rng, length), dest=dest))
+        streams.append(frames)
+        egress = h.dut.g_eg[1 - ingress].u_egress
+        quiet = 0
+        for _ in range(30000):
+            await h.step()
+            chained[ingress] += int(egress.chain_now.value)
+            quiet = 0 if h.busy() else quiet + 1
+            if quiet >= 60:
+                break
+    # decisions alternately early and late, so a frame is often decided while
+    # the one ahead of it still leaves and must be taken on behind it
+    mixed = []
+    for ingress in (sm.PORT_A, sm.PORT_B):
+        dest = 1 << (1 - ingress)
+        frames = []
+        for n in range(40):
+            length = h.rng.choice((64, 100, 141, 256, 600))
+            frames.append(h.queue(ingress, make_frame(h.rng, length), dest=dest, dec_delay=12 if n % 2 else 24,
+                                  idle_before=200 if n == 0 else 0))
+        mixed.append(frames)
+        egress = h.dut.g_eg[1 - ingress].u_egress
+        quiet = 0
+        for _ in range(30000):
+            await h.step()
+            chained[ingress] += int(egress.chain_now.value)
+            quiet = 0 if h.busy() else quiet + 1
+            if quiet >= 60:
+                break
+    h.check("back-to-back bypass")
+
+    starts = {}
+    for e in range(2):
+        for rx in h.rx[e]:
+            starts[rx["frame"].index] = rx["start"]
+    for frame in lone:
+        assert starts[frame.index] - frame.dec_at == BYPASS_LATENCY, \
+            "lone frame %d left %d cycles after its decision" % (frame.index, starts[frame.index] - frame.dec_at)
+    for frame, frames in zip(lone, streams):
+        want = starts[frame.index] - frame.sof_cycle
+        got = [starts[f.index] - f.sof_cycle for f in frames]
+        dut._log.info("ingress %d: lone frame %d cycles, stream %d to %d", frame.ingress, want, min(got), max(got))
+        late = [(f.index, len(f.data), g) for f, g in zip(frames, got) if g != want]
+        assert not late, "frames off the bypass latency %d: %s" % (want, late[:8])
+        dut._log.info("ingress %d: %d frames taken on across a frame boundary", frame.ingress,
+                      chained[frame.ingress])
+        assert chained[frame.ingress] > 0, "no frame was taken on behind a bypassed frame"
+
+    # on the bypass a frame leaves 3 cycles after its decision, or behind the
+    # frame ahead of it and the MAC's gap, whichever is later
+    ends = {}
+    for e in range(2):
+        for rx in h.rx[e]:
+            ends[rx["frame"].index] = rx["end"]
+    for frames in mixed:
+        off = []
+        for prev, frame in zip([None] + frames[:-1], frames):
+            want = frame.dec_at + BYPASS_LATENCY
+            if prev is not None:
+                want = max(want, ends[prev.index] + RING_GAP + 1)
+            if starts[frame.index] != want:
+                off.append((frame.index, starts[frame.index] - want))
+        assert not off, "frames off the bypass: %s" % off[:8]
