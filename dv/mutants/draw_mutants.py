@@ -50,34 +50,47 @@ def random_source(seed_name, path):
             handle.write(block)
 
 
+def section_span(lines, title):
+    """First and last line of the ruled section headed by title."""
+    heading = [i for i, text in enumerate(lines) if text.strip() == "// " + title]
+    if len(heading) != 1:
+        sys.exit("section %r found %d times" % (title, len(heading)))
+    first = heading[0] + 2
+    last = len(lines)
+    for i in range(first, len(lines)):
+        if lines[i].strip().startswith("// ----") and i + 1 < len(lines) and lines[i + 1].strip().startswith("// "):
+            last = i
+            break
+    return first + 1, last
+
+
 def candidate_lines(files):
     rows = []
-    for path in files:
+    for spec in files:
+        path, _, title = spec.partition("@")
         with open(path) as handle:
-            for number, text in enumerate(handle, 1):
-                code = text.split("//")[0].rstrip("\n")
-                if not code.strip() or SKIP.match(code):
-                    continue
-                if not any(regex.search(code) for _, regex, _ in OPERATORS):
-                    continue
-                kind = "control" if CONTROL.search(code) else "data"
-                rows.append((path, number, kind, code))
+            lines = handle.read().splitlines()
+        first, last = section_span(lines, title) if title else (1, len(lines))
+
+        # the n-th line of the same text in the whole file, as the runner finds it
+        seen = {}
+        for number, text in enumerate(lines, 1):
+            key = squash(text)
+            seen[key] = seen.get(key, 0) + 1
+            if number < first or number > last:
+                continue
+            code = text.split("//")[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            if not any(regex.search(code) for _, regex, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            rows.append((path, number, kind, code, seen[key]))
     return rows
 
 
 def squash(text):
     return " ".join(text.split("//")[0].split())
-
-
-def with_occurrence(lines):
-    # the n-th line of the same text in its file, as the runner finds it
-    seen = {}
-    numbered = []
-    for path, number, kind, code in lines:
-        key = (path, squash(code))
-        seen[key] = seen.get(key, 0) + 1
-        numbered.append((path, number, kind, code, seen[key]))
-    return numbered
 
 
 def held_lines(rows):
@@ -142,7 +155,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed", help="readable name of the random source")
     parser.add_argument("--unit", action="append", default=[],
-                        help="unit:suite:control:data:file[,file...] for a unit not yet drawn")
+                        help="unit:suite:control:data:file[,file...] for a unit not yet drawn; "
+                        "file@title keeps the lines of the ruled section of that title")
     parser.add_argument("--add", action="append", default=[],
                         help="unit:suite:control:data:file[,file...] adds rows to a unit already drawn")
     parser.add_argument("--lines", action="store_true",
@@ -195,7 +209,7 @@ def main():
         if more and unit not in done_units:
             print("%s: not drawn yet, use --unit" % unit, file=sys.stderr)
             continue
-        lines = with_occurrence(candidate_lines(files.split(",")))
+        lines = candidate_lines(files.split(","))
         picked, short = draw(lines, source.name, {"control": int(n_control), "data": int(n_data)}, held)
         for kind, path, number, old, new, occurrence in picked:
             added.append(["M%02d" % next_id, unit, kind, path, number, old, new, suite, "*", str(occurrence)])
