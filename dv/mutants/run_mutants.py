@@ -43,6 +43,20 @@ def read_waivers(path):
     return waived
 
 
+def wanted_rows(spec):
+    """Row ids named by a list such as M33-M44,M47, or None for every row."""
+    if not spec:
+        return None
+    names = set()
+    for part in spec.split(","):
+        first, _, last = part.partition("-")
+        if last:
+            names.update("M%02d" % n for n in range(int(first[1:]), int(last[1:]) + 1))
+        else:
+            names.add(first)
+    return names
+
+
 def passed_suites(summary):
     good = set()
     if os.path.exists(summary):
@@ -152,6 +166,7 @@ def main():
     parser.add_argument("--summary", required=True, help="results of the unmutated run")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--rows", help="run only these rows, for example M33-M44,M47")
     parser.add_argument("--record", action="store_true",
                         help="write the first killing test into rows whose test is '*'")
     args = parser.parse_args()
@@ -159,6 +174,9 @@ def main():
     root = os.getcwd()
     build = os.path.abspath(args.build)
     rows = read_table(args.table)
+    wanted = wanted_rows(args.rows)
+    if wanted is not None:
+        rows = [r for r in rows if r["id"] in wanted]
     waived = read_waivers(args.waivers)
     stamps = read_stamps(os.path.join(os.path.dirname(os.path.abspath(args.table)), "equiv", "proved.txt"))
     good = passed_suites(args.summary)
