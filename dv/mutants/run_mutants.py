@@ -98,7 +98,8 @@ def shadow_tree(root, work):
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"), ignore=ignore)
     shutil.copytree(os.path.join(root, "dv"), os.path.join(work, "dv"), ignore=ignore)
-    for name in ("tools", "Makefile"):
+    # the C header test compiles against sw/include
+    for name in ("tools", "Makefile", "sw"):
         os.symlink(os.path.join(root, name), os.path.join(work, name))
 
 
