@@ -36,6 +36,8 @@ module tm_switch_chk (
     input wire                   r1_valid,
     input wire [`TM_CELL_W-1:0]  r1_head,
     input wire [           1:0]  r1_count,
+    input wire                   hold_s2_il,
+    input wire [`TM_CELL_W-1:0]  hold_s2_head,
     input wire                   hold_we,
     input wire [`TM_CELL_W-1:0]  hold_waddr,
     input wire [           1:0]  hold_wdata,
@@ -177,6 +179,11 @@ module tm_switch_chk (
   reg [1:0] hold_shadow[0:`TM_NCELL-1];
   always @(posedge clk) if (hold_we) hold_shadow[hold_waddr] <= hold_wdata;
 
+  // every interlink copy writes its row in the cycle after its stage 2
+  a_hold_written :
+  assert property (@(posedge clk) disable iff (rst) hold_s2_il |=> hold_we && hold_waddr == $past(hold_s2_head))
+  else $error("tm_switch_chk: no hold state written for interlink copy %0d", $past(hold_s2_head));
+
   a_hold_start_settled :
   assert property (@(posedge clk) disable iff (rst) il_go_pf && il_sp_hold |-> hold_shadow[il_sp_head] == 2'b00)
   else $error("tm_switch_chk: held copy %0d started with hold state %b", il_sp_head, hold_shadow[il_sp_head]);
@@ -226,6 +233,8 @@ bind tm_switch tm_switch_chk u_chk (
     .r1_valid     (u_admit.u_release.r1_valid),
     .r1_head      (u_admit.u_release.r1_head),
     .r1_count     (u_admit.u_release.r1_count),
+    .hold_s2_il   (u_admit.u_hold.s2_valid && u_admit.u_hold.s2_il),
+    .hold_s2_head (u_admit.u_hold.s2_head),
     .hold_we      (u_admit.u_hold.hold_we),
     .hold_waddr   (u_admit.u_hold.hold_waddr),
     .hold_wdata   (u_admit.u_hold.hold_wdata),
