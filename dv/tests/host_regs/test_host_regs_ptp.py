@@ -16,8 +16,9 @@ class CaptureFifos:
     registered, a pop takes effect at the clock edge that samples it and is
     ignored when the FIFO is empty."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, stale=None):
         self.dut = dut
+        self.stale = stale
         self.entries = [deque() for _ in range(rm.CAPTURE_INPUTS)]
         self.arriving = []
         self.pops = [0] * rm.CAPTURE_INPUTS
@@ -49,6 +50,8 @@ class CaptureFifos:
                 count |= len(self.entries[index]) << (3 * index)
                 if self.entries[index]:
                     head |= self.entries[index][0] << (96 * index)
+                elif self.stale:
+                    head |= self.stale[index] << (96 * index)
             dut.cap_count.value = count
             dut.cap_head.value = head
 
@@ -110,6 +113,36 @@ async def test_capture_reads(dut):
             await check(axil, model, rm.evt_offset(index, 4), "drain")
     await ClockCycles(dut.clk, 2)
     assert all(not entries for entries in fifos.entries)
+
+
+@cocotb.test()
+async def test_capture_empty_reads_zero(dut):
+    """An empty FIFO reads 0 in every field, though its head still shows an old entry."""
+    await start(dut)
+    axil = master(dut)
+    model = RegsModel()
+    rng = random.Random(64)
+
+    # A FIFO in RAM keeps showing the entry at its read pointer after the last pop.
+    stale = [rng.getrandbits(96) | 1 << 95 for _ in range(rm.CAPTURE_INPUTS)]
+    fifos = CaptureFifos(dut, stale)
+    for _ in range(5):
+        for index in range(rm.CAPTURE_INPUTS):
+            for field in rng.sample(range(5), 5):
+                assert await check(axil, model, rm.evt_offset(index, field), "empty") == 0
+        for index in range(rm.CAPTURE_INPUTS):
+            for _ in range(rng.randint(1, 4)):
+                time = rng.getrandbits(96)
+                fifos.push(index, time)
+                model.capture(index, time)
+                stale[index] = time
+        await ClockCycles(dut.clk, 2)
+        for index in range(rm.CAPTURE_INPUTS):
+            while model.captures[index]:
+                for field in range(5):
+                    await check(axil, model, rm.evt_offset(index, field), "input %d field %d" % (index, field))
+        await ClockCycles(dut.clk, 2)
+        assert all(not entries for entries in fifos.entries)
 
 
 @cocotb.test()
