@@ -423,6 +423,26 @@ async def test_initiator_lost_double_foreign(dut):
 
 
 @cocotb.test()
+async def test_initiator_lost_after_sample(dut):
+    """A lost answer after completed exchanges enters nothing at the next
+    request, while the link delay moves between exchanges."""
+    bench = PdelayBench(dut, seed=41)
+    await bench.start()
+    bench.apply_cfg(avg_depth=2, loss_limit=0)
+    run = InitiatorRun(bench, random.Random(41))
+    peer = Peer(run.rng, ratio_ppm=-30.0, delay_ns=400)
+    await run.enable()
+    for _ in range(6):
+        for _ in range(2):
+            peer.delay = run.rng.randrange(100, 900) * UNITS_PER_NS
+            await run.exchange(peer)
+        await run.exchange(peer, answer=False)
+    await run.exchange(peer)
+    run.summary()
+    assert run.model.counts["lost"] == 6 and run.model.delay.valid
+
+
+@cocotb.test()
 async def test_initiator_bounds(dut):
     """Delay and ratio outside their bounds and the seconds-difference limit."""
     bench = PdelayBench(dut, seed=35)
