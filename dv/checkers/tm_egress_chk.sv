@@ -137,15 +137,15 @@ module tm_egress_chk #(
 
   // a local frame committed to waits for its first beat only while the MAC
   // holds the egress, or for the one cycle in which a withdrawal is seen
-  reg [2:0] loc_wait_reg;
+  reg [2:0] first_wait_reg;
   always @(posedge clk) begin
-    if (rst || !loc_first_wait) loc_wait_reg <= 3'd0;
-    else if ((m_ready || !m_valid) && loc_wait_reg != 3'd7) loc_wait_reg <= loc_wait_reg + 1'b1;
+    if (rst || !loc_first_wait) first_wait_reg <= 3'd0;
+    else if ((m_ready || !m_valid) && first_wait_reg != 3'd7) first_wait_reg <= first_wait_reg + 1'b1;
   end
 
   a_local_first_beat_bound :
-  assert property (@(posedge clk) disable iff (rst) loc_wait_reg <= 3'd2)
-  else $error("tm_egress_chk: egress %0d waited %0d cycles for a local first beat", EG, loc_wait_reg);
+  assert property (@(posedge clk) disable iff (rst) first_wait_reg <= 3'd2)
+  else $error("tm_egress_chk: egress %0d waited %0d cycles for a local first beat", EG, first_wait_reg);
 
 endmodule
 
