@@ -14,39 +14,47 @@ the ASAP7 PDK.
  xgmii_b_rx -> tm_mac_rx B -+-> tm_parser B -+-> tm_fwd <--> tm_dup_table
  s_il ----> tm_axis_rx IL --+-> tm_parser IL +      |
  s_host --> tm_axis_rx H ---+-- sideband ----------+ decisions, settlements
-                            v                       v
-                  +-------------------------------------------+
-                  | tm_switch: 128 KiB cell buffer, queues,   |
-                  | admission, four egress schedulers, bypass |
-                  +-------------------------------------------+
+          |                 v                       v
+          |      +---------------------------------------------+
+  tm_pdelay A, B | tm_switch: 128 KiB cell buffer, queues,     |
+  (snoop rx) --->| admission, four egress schedulers, bypass,  |
+  local frames   | residence table per ring egress             |
+                 +---------------------------------------------+
                       |A           |B           |IL          |host
                 tm_frame_edit  tm_frame_edit  tm_frame_edit  tm_frame_edit
+                      |            |            |            |
+                 tm_tc_edit A  tm_tc_edit B     |            |
                       |            |            |            |
                  tm_mac_tx A   tm_mac_tx B  tm_axis_tx IL  tm_axis_tx H
                       |            |            |            |
                  xgmii_a_tx    xgmii_b_tx      m_il        m_host
 
- tm_phc -> PTP time and free-running time -> MACs, registers
+ tm_phc -> PTP time and free-running time -> MACs, editors, peer delay
+        -> pps_out (gated by clock state); event_in[1:0], pps_in capture
  tm_host_regs <-> s_axil; configuration to and counter events from every unit
 ```
 
 ## Features
 
-Release 1.0 is an HSR DANH node. The table lists what is built.
+Release 2.0 adds the clock outputs, the peer-to-peer transparent clock and
+the peer-delay engine to the HSR DANH node of release 1.0. The table lists
+what is built.
 
 | Feature | State |
 |---|---|
 | Ring MAC receive: XGMII inputs registered, Start and Terminate in any lane, FCS check and strip, runt, oversize, SFD timestamp with PHY-latency correction, `MAX_LEN` held per frame | built |
-| Ring MAC transmit: lane-0 Start, 12-byte minimum gap, padding, FCS regenerate or stomp, egress timestamp | built |
-| PHC time base: 48-bit seconds, 32-bit nanoseconds, 32-bit fraction, addend trim, set, step, free-running time for residence | built |
-| Parser: VLAN, HSR tag, PTP, supervision, peer delay within 32 bytes, PTP sequenceId by byte 56 | built, checked against tshark |
+| Ring MAC transmit: lane-0 Start, 12-byte minimum gap, padding, FCS regenerate or stomp, SFD report for every frame 3 cycles after its first beat | built |
+| PHC: 48-bit seconds, 32-bit nanoseconds, 32-bit fraction, addend trim, set, step, free-running time for every difference | built |
+| PHC outputs: `pps_out` on the counted second, gated by the clock state register, width by register; capture of `event_in[1:0]` and `pps_in` into 4-entry FIFOs with overflow counters | built |
+| Parser: VLAN, HSR tag, PTP, supervision, peer delay within 32 bytes, PTP sequenceId and a CRC of sourcePortIdentity by byte 56 | built, checked against tshark |
 | Duplicate discard: 1,024 sources, two hashed banks of 256 x 4 ways, 16-entry stash, 64-number window, COMMIT after a good FCS, suppression list, local flag for own numbers, aging | built, model-checked in Murphi, proved at a small size |
 | DANH forwarding: own-frame removal, suppression, delivery once to the interlink, PTP and supervision copies to the host, one sequence number for both ring copies | built |
 | Shared 128 KiB buffer: two-stage admission, eight classes per egress, strict priority over DRR, cut-through bypass, counted tail drop, ring frames charged from their HSR tag's LSDU size, length errors judged at the frame's end | built |
-| Interlink and host admission by backpressure at a frame's first beat, host frames by their own class | built |
+| Interlink and host admission by backpressure at a frame's first beat, host frames by their own class and port mask | built |
+| Peer-to-peer transparent clock: one-step Sync corrected as it streams out, two-step residence held in an 8-entry table per ring egress and added to the Follow_Up, orphan Follow_Ups dropped before their Start and counted, the ingress port's link delay and asymmetry added, a fixed 5-cycle editor delay for every ring frame | built |
+| Peer delay per ring port: responder (one-step or two-step) and initiator, neighborRateRatio by a shift-subtract divider, meanLinkDelay by a serial multiplier, exponential averaging over 2^k exchanges, absolute bounds, restarts, fault counters | built |
 | HSR tag insert and strip | built |
 | AXI4-Stream interlink and host adapters, AXI4-Lite registers, 48-bit counters, free-cell register, interrupts, transmit timestamp FIFO, C register header | built |
-| Transparent clock, peer delay, PPS output and event capture | next release (`pps_out` is held low) |
 | PRP, RedBox and QuadBox modes, supervision frames, servo, holdover, time-source voting | later release |
 
 ## Repository
