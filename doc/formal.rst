@@ -37,7 +37,8 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 245 s in all.
+with three tasks in parallel, which took 143 s in all. ``egress_local``
+fails on the current egress (section 2.7).
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -50,7 +51,7 @@ Task                       Unit and size                          Property      
                                                                   in reset, no ``s_ready`` after it
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    21 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    13 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -59,33 +60,33 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    8 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    7 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
-``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    13 s
+``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    11 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    60 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    44 s
                            ``tm_queue``, 4 cells                  within 24 cycles
-``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    1 s
+``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
                            2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
                                                                   SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    36 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    25 s
                            sharing their set in both banks        number, exactly one once a good copy
                                                                   was judged inside the window and all
                                                                   is settled
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    129 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    99 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    191 s
-``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    30 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    142 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    24 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
                                                                   entries share a key, a taken entry
                                                                   stays taken until its read
-``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    146 s
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    fail    3 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
                                                                   frames, and only class 7 and a
                                                                   bypass granted before it pass it
@@ -93,12 +94,12 @@ Task                       Unit and size                          Property      
                                                                   entry with its framing, keep and
                                                                   status, input held only while the
                                                                   MAC holds a first beat
-``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    21 s
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    14 s
                                                                   pulse: an edge at every second
                                                                   reached by counting with the gate
                                                                   open and at no other, ``PPS_WIDTH``
                                                                   cycles high
-``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    8 s
+``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    6 s
                                                                   count within 4, no pop of an empty
                                                                   FIFO, head the oldest time, a loss
                                                                   exactly when full
@@ -280,15 +281,28 @@ frame is dequeued, and a bypass is committed only in the first two cycles of
 the wait. A local frame committed at the last beat of a buffer frame is
 reached at cycle 9, and at the last beat of a bypassed frame at cycle 5.
 
+These results were obtained on the egress before it chained bypassed frames
+of one ingress. On the current egress the proof fails at cycle 9, because
+the harness gives words only to bypassed frames granted while the egress is
+idle. A frame granted while another is sent gets none, and the egress waits
+for it with the local frame due. A harness that counts the granted frames
+still fails, at cycle 34, after more grants than frames sent had wrapped its
+3-bit count, so the admission's grant rule for chained frames has to be
+stated before the bound can be proved again.
+
 The bypass window comes from ``byp_ready`` being a register. It is computed
 from the cycle before, so it is still high in the first cycle a local frame
 is presented and falls only in the second. Admission answers the
-``byp_ready`` of the previous cycle with ``byp_go``, so a bypass commits in
-the first cycle of the wait when ``byp_ready`` was high in the cycle before
-the local frame came, and in the second cycle when ``byp_ready`` was high in
-the cycle the local frame came. The local frame then waits for the whole
-bypassed frame. A cover run of the harness reaches both cases at cycle 4,
-and no bypass commits from the third cycle of the wait on.
+``byp_ready`` of the previous cycle with ``byp_go``, so a bypass is granted
+only in the first or second cycle of the wait. An idle egress commits the
+bypass in the cycle of the grant. An egress sending a bypassed frame chains
+the granted frame behind it and commits it at that frame's last beat, which
+can fall in any later cycle of the wait, so the local frame then waits for
+both frames. A cover run of the harness reaches a commit by an idle egress in
+the first and in the second cycle of the wait at cycle 4, a grant in the
+second cycle at cycle 5, and a chained commit in the third cycle of the wait
+or later at cycle 6. These cover runs used the harness with the granted
+frames counted.
 
 2.8 Editor delay
 ----------------
@@ -394,10 +408,21 @@ The residence table proof takes the egress's commit rules as assumptions
 (section 2.6), which are not proved for ``tm_egress_tc``. Reads after a
 disable of entries taken before it are outside the proof. The switch
 datasheet (section 4.3) takes the bypass only when no local frame waits. A
-bypass granted on a ``byp_ready`` of the cycle before a local frame is
-presented, or of the cycle it is presented, still commits in the first or
-second cycle of its wait (section 2.7), so the rule holds from the third
-cycle of the wait only. The data of frames
+bypass is still granted in the first or second cycle of a local frame's wait
+on a ``byp_ready`` of the cycle before it was presented or of the cycle it
+was presented (section 2.7). An idle egress commits it then, and a chained
+one at the last beat of the bypassed frame in progress, so the rule holds
+for grants from the third cycle of the wait only.
+
+When the egress chains bypassed frames of one ingress, a bypass commit can
+fall at the last beat of a bypassed two-step Sync, which carries that Sync's
+mark. The table's bypass answer leaves out the entry marked in its cycle, so
+a Follow_Up chained directly behind its own Sync finds no entry and is
+dropped as an orphan. A cover run of the table harness reaches such a miss
+at cycle 4, where a prefetched Follow_Up in the same place hits. It was not
+run at the egress.
+
+The data of frames
 that ``tm_tc_edit`` does not edit is not proved.
 
 5. Sizes
