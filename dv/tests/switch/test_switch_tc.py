@@ -407,3 +407,46 @@ async def test_tc_ptp_frames_not_delayed(dut):
     assert drops[0] > 0 and drops[1] > 0, "an orphan path was not taken: %s" % drops
     assert h.orphans[1] == 9
     assert val(dut.free_cells) == sm.NCELL
+
+
+async def count_chained_lookups(dut, seen):
+    """Bypass lookups of egress B in the cycle of a Sync's mark, by mark."""
+    tc = dut.g_eg[1].u_egress.u_tc
+    while True:
+        await RisingEdge(dut.clk)
+        if val(tc.go_byp) and val(tc.look_valid) and val(tc.mark_valid):
+            seen[val(tc.mark_good)] += 1
+
+
+@cocotb.test()
+async def test_tc_follow_chained_on_bypass(dut):
+    """A two-step Sync and its Follow_Up at the minimum gap from ring A to an
+    idle egress B, over a sweep of both decision delays, with the Sync ending
+    good and ending bad. Where the Follow_Up is chained on the bypass behind
+    its Sync it is committed at the Sync's last beat, in the cycle of the
+    mark, and must take the entry after a good end and be dropped after a
+    bad one. Decisions come 13 cycles or more after the first beat, because
+    a PTP frame is decided only once its sequenceId has arrived."""
+    h = await start(dut, seed=81)
+    seen = [0, 0]
+    cocotb.start_soon(count_chained_lookups(dut, seen))
+    cases = []
+    seq = 1000
+    for sync_delay in range(13, 27):
+        for follow_delay in range(13, 33):
+            for bad in (False, True):
+                sync = ring_ptp(h, ptp(SYNC, seq, two_step=1), dec_delay=sync_delay, status=int(bad),
+                                idle_before=100)
+                follow = ring_ptp(h, ptp(FOLLOW_UP, seq), length=76, dec_delay=follow_delay)
+                cases.append((sync, follow, bad))
+                seq += 1
+    await h.run(len(cases) * 300)
+
+    plan = []
+    for sync, follow, bad in cases:
+        if any(rx["data"] == sync.data for rx in h.rx[1]):
+            plan.append((sync, True, None, bad))
+        plan.append((follow, True, None, False))
+    dut._log.info("chained behind sync: bypass lookups at a good mark %d, at a bad mark %d", seen[1], seen[0])
+    check_against_model(h, 1, TcModel(), plan, "chained behind sync")
+    assert seen[1] > 0 and seen[0] > 0, "no Follow_Up committed at its Sync's mark: %s" % seen
