@@ -555,8 +555,11 @@ its size, and a looked-up Follow_Up that hits starts at that commit.
 A two-step Sync's entry is marked good at the Sync's last beat out of the
 egress if its end status is zero, and bad otherwise. A Follow_Up committed
 at that same last beat sees the mark, so a Follow_Up at the minimum gap
-behind its Sync finds its entry. That case arises only at a buffer commit,
-because a bypass commit finds the egress idle.
+behind its Sync finds its entry. This happens at a buffer commit and at a
+chained bypass commit (section 4.3), and both lookups see the mark. The
+frame end that drives the mark leaves out the first beat of a bypassed
+frame, which is never its last, so the bypass answer does not depend on the
+pop of its own frame.
 
 An orphan sends nothing. One whose end is already known at the commit is
 discarded at once with its end information. One still arriving is dequeued
@@ -729,6 +732,10 @@ Test                                             Covers
 ``test_tc_local_sideband``                       ``LOCAL``, tag, request and edit of local frames
 ``test_tc_ptp_frames_not_delayed``               PTP frames on the bypass and cut through like
                                                  any other frame, orphans dropped from both
+``test_tc_follow_chained_on_bypass``             Sync and Follow_Up at the minimum gap to an
+                                                 idle egress, both decision delays swept, Sync
+                                                 ending good and bad, Follow_Up chained at the
+                                                 Sync's mark
 ``test_local_first_beat_withdrawn``              local first beats withdrawn around the commit,
                                                  ring frames behind them still leave
 ``test_bypass_back_to_back_min_gap``             ring frames of one ingress at the minimum gap
@@ -747,14 +754,14 @@ the current RTL, both measured with ``make synth-tm_switch``.
 ==================  ===========  ==========
 Slack (ps)          ``d6673c5``  Current
 ==================  ===========  ==========
-netlist             -183         +130
-register-path       -183         +379
-layout estimate     +38          +74
+netlist             -183         +82
+register-path       -183         +393
+layout estimate     +38          +54
 ==================  ===========  ==========
 
-The worst path now runs from the ``cfg_tc_enable`` input to the release
-queue of ring egress B, and the worst register-to-register path from the
-admission's port pick to the stage-2 pool sums. Note that the results move by about
+The worst path now runs from the ``m_eg_ready`` input of ring egress B to
+that egress's release queue, and the worst register-to-register path from
+the admission's queued class to the interlink queue's counts. Note that the results move by about
 100 ps with small changes away from the worst path, so small differences
 between revisions are not significant. The repairs that brought the unit to the clock
 are the two admission stages with the pool test for every combination of

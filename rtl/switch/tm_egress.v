@@ -316,6 +316,12 @@ module tm_egress #(
                    drop_byp_end;
   wire commit_point = (src_reg == SRC_IDLE) || frame_end;
 
+  // The table's frame end leaves out the first beat of a bypassed frame,
+  // which is never its last. A chained Follow_Up's lookup sees the mark at
+  // the end of a bypassed Sync, and the bypass answer stays off its own pop.
+  wire tc_end = (take_buf && buf_last) || (ld && (src_reg == SRC_BYP) && b_valid && b_eof) ||
+                (take_loc && loc_eof) || drop_buf_end || drop_byp_end;
+
   assign b_pop     = take_byp || drop_byp;
   assign chain_end = RING && (src_reg == SRC_BYP) && take_byp && b_eof;
   assign loc_ready = RING && take_loc;
@@ -517,7 +523,7 @@ module tm_egress #(
       .go_byp     (go_byp || chain_now),
       .go_loc     (go_loc),
       .go_orphan  (go_orphan),
-      .frame_end  (frame_end),
+      .frame_end  (tc_end),
       .end_status ((src_reg == SRC_BUF) ? end_now[E_STAT+:`TM_STAT_W] : b_status),
       .fill_valid (tc_fill_valid),
       .fill_idx   (tc_fill_idx),

@@ -162,18 +162,20 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  // A bypass commit finds the egress idle, so no mark falls in its cycle. Its
-  // answer leaves the mark out, which keeps the frame end off the bypass pop.
+  // A Follow_Up chained on the bypass is committed at its Sync's last beat,
+  // so both answers take the entry marked good in the same cycle.
+  reg [N-1:0] mark_vec;
+  reg [N-1:0] good_vec;
   reg [N-1:0] byp_hit_vec;
   reg [N-1:0] pre_hit_vec;
   reg [N-1:0] hit_vec;
   always @(*) begin
     look_idx = {`TM_TC_IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      byp_hit_vec[i] = byp_eq[i] && (state_now[i] == ST_GOOD);
-      pre_hit_vec[i] = pre_eq_reg[pre_sel][i] &&
-          ((state_now[i] == ST_GOOD) ||
-           (state_now[i] == ST_ALLOC && mark_valid && mark_good && mark_idx == i[`TM_TC_IDX_W-1:0]));
+      mark_vec[i]    = mark_valid && mark_good && (mark_idx == i[`TM_TC_IDX_W-1:0]);
+      good_vec[i]    = (state_now[i] == ST_GOOD) || (state_now[i] == ST_ALLOC && mark_vec[i]);
+      byp_hit_vec[i] = byp_eq[i] && good_vec[i];
+      pre_hit_vec[i] = pre_eq_reg[pre_sel][i] && good_vec[i];
     end
     hit_vec = byp_sel ? byp_hit_vec : pre_hit_vec;
     for (i = N - 1; i >= 0; i = i - 1) if (hit_vec[i]) look_idx = i[`TM_TC_IDX_W-1:0];
