@@ -20,6 +20,6 @@ prep -top tm_tc_table
 gold-nomatch free_idx
 gold-match *
 
-[strategy sat]
-use sat
-depth 2
+[strategy pdr]
+use sby
+engine abc pdr
