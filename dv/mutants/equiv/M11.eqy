@@ -9,6 +9,8 @@
 # can only change bytes 0 to 3, which the header of a first beat takes from
 # the beat itself. The control state is left unmatched so that PDR proves the
 # outputs equal from the reset state of both designs.
+# The CRC register of the source port identity is matched, so that PDR does
+# not have to search its state within the partitions of ptp_src_crc.
 
 [gold]
 read_verilog -I rtl/include rtl/decide/tm_parser.v
@@ -21,7 +23,7 @@ prep -top tm_parser
 sim -clock clk -reset rst -rstlen 1 -n 1 -w
 
 [match *]
-gold-nomatch /(?!(clk|rst|s_.*|hdr|hdr_valid|ptp_valid|ptp_seq_id|end_valid|end_status|end_len|head_reg.*|length_reg)$).*/
+gold-nomatch /(?!(clk|rst|s_.*|hdr|hdr_valid|ptp_valid|ptp_seq_id|end_valid|end_status|end_len|head_reg.*|length_reg|src_crc_reg)$).*/
 gold-match *
 
 [strategy pdr]
