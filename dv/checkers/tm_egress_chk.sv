@@ -23,13 +23,14 @@ module tm_egress_chk #(
     input wire                  loc_valid,
     input wire                  loc_ready,
     input wire                  loc_eof,
-    input wire [`TM_LEN_W-1:0]  cfg_max_len,
+    input wire [ `TM_LEN_W-1:0] cfg_max_len,
     input wire [           2:0] deq_class,
     input wire                  top_ready,
     input wire                  top_queued,
     input wire                  loc_sof,
     input wire                  other_beat,
-    input wire                  byp_commit,
+    input wire                  byp_go,
+    input wire                  byp_start,
     input wire                  loc_first_wait
 );
 
@@ -56,7 +57,9 @@ module tm_egress_chk #(
   else $error("tm_egress_chk: ring egress %0d underran inside a frame", EG);
 
   a_hold_beat :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(m_data))
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ))
   else $error("tm_egress_chk: egress %0d beat changed under backpressure", EG);
 
   a_sof_at_start :
@@ -86,7 +89,7 @@ module tm_egress_chk #(
   // A complete top-class frame at the head of a strict class 7 is committed
   // within one maximum frame and 24 cycles in which the consumer takes beats
   // ---------------------------------------------------------------------------
-  reg [`TM_LEN_W-1:0] top_wait_reg;
+  reg  [`TM_LEN_W-1:0] top_wait_reg;
   wire [`TM_LEN_W-1:0] top_bound = (cfg_max_len >> 2) + 14'd25;
   always @(posedge clk) begin
     if (rst || !top_ready || (deq_valid && deq_class == 3'd7)) top_wait_reg <= {`TM_LEN_W{1'b0}};
@@ -101,21 +104,31 @@ module tm_egress_chk #(
   // top-class frame queued before a commit is never passed
   a_top_class_holds_commit :
   assert property (@(posedge clk) disable iff (rst) RING && top_queued && deq_valid |-> deq_class == 3'd7)
-  else $error("tm_egress_chk: class %0d committed past a queued top-class frame at egress %0d", deq_class, EG);
+  else
+    $error(
+        "tm_egress_chk: class %0d committed past a queued top-class frame at egress %0d",
+        deq_class,
+        EG
+    );
 
   // ---------------------------------------------------------------------------
   // A local frame start waits at most 2 cycles besides the beats of other
-  // frames while no top-class frame is queued. Only a bypass granted on the
-  // ready of the cycle before the start was presented may pass it.
+  // frames while no top-class frame is queued. Besides the frame in progress,
+  // only one bypassed frame may pass it, granted in the first two cycles of
+  // the wait. A chaining egress starts that frame at the last beat of the
+  // one it sends, which can fall in any later cycle of the wait.
   // ---------------------------------------------------------------------------
   wire loc_due = RING && loc_valid && loc_sof && !loc_ready;
   reg [`TM_LEN_W-1:0] loc_wait_reg;
   reg [1:0] loc_age_reg;
+  reg loc_passed_reg;
   always @(posedge clk) begin
     if (rst || !loc_due || top_queued) loc_wait_reg <= {`TM_LEN_W{1'b0}};
     else if (!other_beat && (m_ready || !m_valid)) loc_wait_reg <= loc_wait_reg + 1'b1;
     if (rst || !loc_due) loc_age_reg <= 2'd0;
     else if (loc_age_reg != 2'd3) loc_age_reg <= loc_age_reg + 2'd1;
+    if (rst || !loc_due) loc_passed_reg <= 1'b0;
+    else if (byp_start) loc_passed_reg <= 1'b1;
   end
 
   a_local_starts :
@@ -127,8 +140,12 @@ module tm_egress_chk #(
   else $error("tm_egress_chk: class %0d committed past a local frame at egress %0d", deq_class, EG);
 
   a_local_bypass_window :
-  assert property (@(posedge clk) disable iff (rst) loc_due && byp_commit |-> loc_age_reg <= 2'd1)
-  else $error("tm_egress_chk: bypass committed past a waiting local frame at egress %0d", EG);
+  assert property (@(posedge clk) disable iff (rst) loc_due && byp_go |-> loc_age_reg <= 2'd1)
+  else $error("tm_egress_chk: bypass granted past a waiting local frame at egress %0d", EG);
+
+  a_local_one_bypass :
+  assert property (@(posedge clk) disable iff (rst) loc_due && byp_start |-> !loc_passed_reg)
+  else $error("tm_egress_chk: second bypassed frame started past a local frame at egress %0d", EG);
 
   // local frames must keep a beat ready once started, or the ring would underrun
   a_local_steady :
@@ -140,41 +157,46 @@ module tm_egress_chk #(
   reg [2:0] first_wait_reg;
   always @(posedge clk) begin
     if (rst || !loc_first_wait) first_wait_reg <= 3'd0;
-    else if ((m_ready || !m_valid) && first_wait_reg != 3'd7) first_wait_reg <= first_wait_reg + 1'b1;
+    else if ((m_ready || !m_valid) && first_wait_reg != 3'd7)
+      first_wait_reg <= first_wait_reg + 1'b1;
   end
 
   a_local_first_beat_bound :
   assert property (@(posedge clk) disable iff (rst) first_wait_reg <= 3'd2)
-  else $error("tm_egress_chk: egress %0d waited %0d cycles for a local first beat", EG, first_wait_reg);
+  else
+    $error(
+        "tm_egress_chk: egress %0d waited %0d cycles for a local first beat", EG, first_wait_reg
+    );
 
 endmodule
 
 bind tm_egress tm_egress_chk #(
     .EG(EG)
 ) u_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .m_valid  (m_valid),
-    .m_ready  (m_ready),
-    .m_data   (m_data),
-    .m_sof    (m_sof),
-    .m_eof    (m_eof),
-    .rq_count (rq_count),
-    .rel_valid(rel_valid),
-    .rel_ready(rel_ready),
-    .deq_valid(deq_valid),
-    .q_busy   (q_busy),
-    .b_pop    (b_pop),
-    .b_valid  (b_valid),
-    .loc_valid(loc_valid),
-    .loc_ready(loc_ready),
-    .loc_eof  (loc_eof),
-    .cfg_max_len(cfg_max_len),
-    .deq_class(deq_class),
-    .top_ready(u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
-    .top_queued(strict_busy[7]),
-    .loc_sof  (loc_sof),
-    .other_beat(take_buf || take_byp || go_first),
-    .byp_commit(go_byp),
+    .clk           (clk),
+    .rst           (rst),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .m_data        (m_data),
+    .m_sof         (m_sof),
+    .m_eof         (m_eof),
+    .rq_count      (rq_count),
+    .rel_valid     (rel_valid),
+    .rel_ready     (rel_ready),
+    .deq_valid     (deq_valid),
+    .q_busy        (q_busy),
+    .b_pop         (b_pop),
+    .b_valid       (b_valid),
+    .loc_valid     (loc_valid),
+    .loc_ready     (loc_ready),
+    .loc_eof       (loc_eof),
+    .cfg_max_len   (cfg_max_len),
+    .deq_class     (deq_class),
+    .top_ready     (u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
+    .top_queued    (strict_busy[7]),
+    .loc_sof       (loc_sof),
+    .other_beat    (take_buf || take_byp || go_first),
+    .byp_go        (byp_go),
+    .byp_start     (go_byp || chain_now),
     .loc_first_wait(src_reg == SRC_LOC && first_reg)
 );

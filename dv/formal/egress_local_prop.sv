@@ -30,8 +30,8 @@ module egress_local_prop #(
     input wire                      rel_ready,
 
     input wire byp_go,
-    input wire b_valid,
-    input wire b_eof,
+    input wire in_start,
+    input wire b_eof_in,
     input wire loc_valid,
     input wire loc_sof,
     input wire loc_eof
@@ -86,6 +86,8 @@ module egress_local_prop #(
   wire             m_sof;
   wire             m_eof;
   wire             byp_ready;
+  wire             b_valid;
+  wire             b_eof = b_eof_in;
   wire             b_pop;
   wire             loc_ready;
 
@@ -218,23 +220,45 @@ module egress_local_prop #(
   end
 
   // ---------------------------------------------------------------------------
-  // Bypass and local frames in progress
+  // Head FIFO behind the bypass: at most two held frames, the second directly
+  // behind the first. A frame is granted only once its start is held, and the
+  // ingress writes a word every cycle of a frame, so the bypass read, one word
+  // a cycle behind, finds a word in every cycle of a granted frame.
+  // ---------------------------------------------------------------------------
+  reg [1:0] held_reg;
+  reg [1:0] granted_reg;
+  reg       hold_ok_reg;
+
+  assign b_valid = (granted_reg != 2'd0) || byp_go;
+
+  wire pop_end = b_pop && b_valid && b_eof;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_reg    <= 2'd0;
+      granted_reg <= 2'd0;
+      hold_ok_reg <= 1'b0;
+    end else begin
+      held_reg    <= held_reg + in_start - pop_end;
+      granted_reg <= granted_reg + byp_go - pop_end;
+      hold_ok_reg <= !byp_go && held_reg > granted_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Local frames in progress
   // ---------------------------------------------------------------------------
   reg byp_ready_reg;
-  reg byp_open_reg;
   reg loc_pend_reg;
   reg loc_open_reg;
   always @(posedge clk) begin
     if (rst) begin
       byp_ready_reg <= 1'b0;
-      byp_open_reg  <= 1'b0;
       loc_pend_reg  <= 1'b0;
       loc_open_reg  <= 1'b0;
     end else begin
       byp_ready_reg <= byp_ready;
-      if (byp_go) byp_open_reg <= 1'b1;
-      if (b_pop && b_eof) byp_open_reg <= 1'b0;
-      loc_pend_reg <= loc_valid && loc_sof && !loc_ready;
+      loc_pend_reg  <= loc_valid && loc_sof && !loc_ready;
       if (loc_valid && loc_ready) loc_open_reg <= !loc_eof;
     end
   end
@@ -266,10 +290,10 @@ module egress_local_prop #(
     if (rel_ready) assume (rel_valid);
     if (rel_wait_reg >= 3'd4) assume (rel_ready || !rel_valid);
 
-    // admission registers the bypass go from the ready of the cycle before,
-    // and the head FIFO gives a bypassed frame one word a cycle
-    if (byp_go) assume (byp_ready_reg);
-    if (byp_open_reg || byp_go) assume (b_valid);
+    // admission registers the bypass go from the ready and the hold of the
+    // cycle before, and a frame start is held only while fewer than two are
+    if (byp_go) assume (byp_ready_reg && hold_ok_reg);
+    if (in_start) assume (held_reg < 2'd2 && !pop_end);
 
     // a local frame is held until taken and then given a beat every cycle,
     // with the start flag on its first beat only
@@ -280,27 +304,33 @@ module egress_local_prop #(
 
   // ---------------------------------------------------------------------------
   // Properties: a due local frame waits at most BOUND cycles besides the beats
-  // of other frames, and is passed by no frame but the top class and one
-  // bypass granted before it was seen
+  // of other frames. It is passed by no frame but the top class and one
+  // bypassed frame granted in the first two cycles of its wait, which an idle
+  // egress starts at once and a chaining one at the last beat of its frame.
   // ---------------------------------------------------------------------------
   wire       loc_due = loc_valid && loc_sof && !loc_ready;
   wire       top_queued = dut.strict_busy[7];
   wire       other_beat = dut.take_buf || dut.take_byp || dut.go_first;
+  wire       byp_start = dut.go_byp || dut.chain_now;
   wire       m_ready_w = 1'b1;
   reg  [7:0] wait_reg;
   reg  [1:0] due_age_reg;
+  reg        byp_started_reg;
   always @(posedge clk) begin
     if (rst || !loc_due || top_queued) wait_reg <= 8'd0;
     else if (!other_beat && (m_ready_w || !m_valid)) wait_reg <= wait_reg + 1'b1;
     if (rst || !loc_due) due_age_reg <= 2'd0;
     else if (due_age_reg != 2'd3) due_age_reg <= due_age_reg + 2'd1;
+    if (rst || !loc_due) byp_started_reg <= 1'b0;
+    else if (byp_start) byp_started_reg <= 1'b1;
   end
 
   always @(posedge clk) begin
     if (!rst && started_reg) begin
       assert (wait_reg <= BOUND);
       if (loc_due && !top_queued) assert (!deq_valid);
-      if (loc_due && dut.go_byp) assert (due_age_reg <= 2'd1);
+      if (loc_due && byp_go) assert (due_age_reg <= 2'd1);
+      if (loc_due && byp_start) assert (!byp_started_reg);
     end
   end
 
