@@ -37,8 +37,7 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 143 s in all. ``egress_local``
-fails on the current egress (section 2.7).
+with three tasks in parallel, which took 176 s in all.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -51,7 +50,7 @@ Task                       Unit and size                          Property      
                                                                   in reset, no ``s_ready`` after it
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    13 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    12 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -60,46 +59,47 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    7 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    6 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
-``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    11 s
+``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass     9 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    44 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    49 s
                            ``tm_queue``, 4 cells                  within 24 cycles
 ``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
                            2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
                                                                   SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    25 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    31 s
                            sharing their set in both banks        number, exactly one once a good copy
                                                                   was judged inside the window and all
                                                                   is settled
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    99 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    103 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    142 s
-``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    24 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    140 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    21 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
                                                                   entries share a key, a taken entry
                                                                   stays taken until its read
-``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    fail    3 s
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    92 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
-                                                                  frames, and only class 7 and a
-                                                                  bypass granted before it pass it
+                                                                  frames, and only class 7 and one
+                                                                  bypassed frame granted in its first
+                                                                  two cycles pass it
 ``tc_edit``                ``tm_tc_edit`` as shipped              every beat leaves 5 line moves after  smtbmc yices     full, 4        pass    1 s
                                                                   entry with its framing, keep and
                                                                   status, input held only while the
                                                                   MAC holds a first beat
-``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    14 s
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    12 s
                                                                   pulse: an edge at every second
                                                                   reached by counting with the gate
                                                                   open and at no other, ``PPS_WIDTH``
                                                                   cycles high
-``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    6 s
+``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    5 s
                                                                   count within 4, no pop of an empty
                                                                   FIFO, head the oldest time, a loss
                                                                   exactly when full
@@ -264,45 +264,44 @@ bypass compare ignores the pending key therefore still passes.
 ----------------
 
 The local-frame proof extends the harness of section 2.3 with bypass and
-local frames. Admission gives ``byp_go`` only in the cycle after
-``byp_ready``, and a bypassed frame has a word every cycle. A local frame is
-held at its first beat until that beat is taken, and then has a beat every
-cycle. The consumer takes every beat.
+local frames. The bypass side stands for the head FIFO and the admission of
+the other ring. A frame start is held only while fewer than two frames are
+held, so the second held frame is the one directly behind the first. A frame
+is granted only while it is held and not yet granted, and admission gives
+``byp_go`` in the cycle after ``byp_ready`` and after the hold it answers,
+so at most two frames are granted and not yet sent. A granted frame has a
+word in every cycle until its last, because its start is already written
+when it is granted and the ingress writes a word every cycle of a frame
+while the bypass reads one a cycle behind. The frame lengths are free. The
+27-word limit on a hold is left out, which only adds grants. A local frame
+is held at its first beat until that beat is taken, and then has a beat
+every cycle. The consumer takes every beat.
 
 A local frame is due from the cycle its first beat is presented until that
 beat is taken. The wait counts the cycles in which a local frame is due, no
 class 7 frame is queued and no beat of another frame is taken. It stays
-within 2 cycles to depth 40, so a local frame presented to an idle egress
-starts within 2 cycles, and behind a frame in progress within that frame's
-remaining beats and 2 cycles. A bound of 1 fails at cycle 5: ``byp_ready``
+within 2 cycles to depth 40. A bound of 1 fails at cycle 5: ``byp_ready``
 was set in the cycle the local frame came, which holds the local commit for
 one cycle. While a local frame is due and no class 7 frame is queued, no
-frame is dequeued, and a bypass is committed only in the first two cycles of
-the wait. A local frame committed at the last beat of a buffer frame is
-reached at cycle 9, and at the last beat of a bypassed frame at cycle 5.
+frame is dequeued, ``byp_go`` comes only in the first two cycles of the
+wait, and at most one bypassed frame starts, either at once from idle or
+chained at the last beat of the bypassed frame in progress.
 
-These results were obtained on the egress before it chained bypassed frames
-of one ingress. On the current egress the proof fails at cycle 9, because
-the harness gives words only to bypassed frames granted while the egress is
-idle. A frame granted while another is sent gets none, and the egress waits
-for it with the local frame due. A harness that counts the granted frames
-still fails, at cycle 34, after more grants than frames sent had wrapped its
-3-bit count, so the admission's grant rule for chained frames has to be
-stated before the bound can be proved again.
+The bound for a ring egress is therefore as follows. A local frame presented
+to an idle egress starts after the beats of at most one bypassed frame and
+2 cycles. Behind a frame in progress it starts after that frame's remaining
+beats, the beats of at most one more bypassed frame and 2 cycles. The
+bypassed frame may pass it when it was granted on a ``byp_ready`` of the
+cycle before the local frame was presented or of the cycle it was, or when
+it was granted before and chained behind the frame in progress. Its start
+can fall in any later cycle of the wait, at the last beat of that frame.
 
-The bypass window comes from ``byp_ready`` being a register. It is computed
-from the cycle before, so it is still high in the first cycle a local frame
-is presented and falls only in the second. Admission answers the
-``byp_ready`` of the previous cycle with ``byp_go``, so a bypass is granted
-only in the first or second cycle of the wait. An idle egress commits the
-bypass in the cycle of the grant. An egress sending a bypassed frame chains
-the granted frame behind it and commits it at that frame's last beat, which
-can fall in any later cycle of the wait, so the local frame then waits for
-both frames. A cover run of the harness reaches a commit by an idle egress in
-the first and in the second cycle of the wait at cycle 4, a grant in the
-second cycle at cycle 5, and a chained commit in the third cycle of the wait
-or later at cycle 6. These cover runs used the harness with the granted
-frames counted.
+A cover run of the harness to depth 20 reaches a grant in the second cycle
+of the wait by an idle egress at cycle 4, a chained grant during the wait at
+cycle 10, and a chained start in the third cycle of the wait or later at
+cycle 11. The egress checker states the same bound in simulation
+(``a_local_starts``, ``a_local_not_passed``, ``a_local_bypass_window`` and
+``a_local_one_bypass``).
 
 2.8 Editor delay
 ----------------
@@ -352,7 +351,9 @@ at cycle 22.
 Each new proof was run on copies of its unit with one planted fault, kept
 out of the repository. Every fault below fails the proof in a trace from
 reset, at the cycle given. The prove tasks were run as bounded checks for
-this.
+this. The last ``egress_local`` fault was run on the current harness of
+section 2.7, the others on the harness before the egress chained bypassed
+frames.
 
 ==================  ======================================================================  =====
 Task                Fault in the copy                                                       Cycle
@@ -363,6 +364,7 @@ Task                Fault in the copy                                           
 ``egress_local``    local frames rank below every strict class                              5
 ``egress_local``    a local frame commits only while every class queue is empty             5
 ``egress_local``    ``byp_ready`` ignores a waiting local frame                             5
+``egress_local``    ``byp_ready`` ignores a local frame while a bypassed frame leaves       10
 ``tc_edit``         the line moves only while the MAC is ready                              2
 ``tc_edit``         the last keep stage is not shifted                                      7
 ``phc_pps``         no set mask on the tick                                                 7
@@ -412,15 +414,16 @@ bypass is still granted in the first or second cycle of a local frame's wait
 on a ``byp_ready`` of the cycle before it was presented or of the cycle it
 was presented (section 2.7). An idle egress commits it then, and a chained
 one at the last beat of the bypassed frame in progress, so the rule holds
-for grants from the third cycle of the wait only.
+for grants from the third cycle of the wait only. The local-frame proof
+leaves out the 27-word hold limit of the switch datasheet (section 4.3),
+which only adds grants, and drives ``m_ready`` high, so it sees no MAC gap.
 
 When the egress chains bypassed frames of one ingress, a bypass commit can
 fall at the last beat of a bypassed two-step Sync, which carries that Sync's
-mark. The table's bypass answer leaves out the entry marked in its cycle, so
-a Follow_Up chained directly behind its own Sync finds no entry and is
-dropped as an orphan. A cover run of the table harness reaches such a miss
-at cycle 4, where a prefetched Follow_Up in the same place hits. It was not
-run at the egress.
+mark. The table's bypass answer takes the entry marked good in that cycle,
+as the prefetch answer does, and the table proof of section 2.6 passes on
+it. A Follow_Up chained directly behind its own Sync was not run at the
+egress in a proof.
 
 The data of frames
 that ``tm_tc_edit`` does not edit is not proved.
