@@ -73,32 +73,31 @@ module tm_phc_chk (
     for (i = 0; i < 3; i = i + 1) begin : g_input
       wire [2:0] count = cap_count[3*i+:3];
 
+      // The $past form of these checks failed on Verilator 5.052 while the
+      // count held still, so the previous count and pop are kept in registers
+      reg  [2:0] count_prev_reg;
+      reg        pop_prev_reg;
+      always @(posedge clk) begin
+        count_prev_reg <= count;
+        pop_prev_reg   <= cap_pop[i];
+      end
+
       ap_count_bound :
       assert property (@(posedge clk) disable iff (rst || !armed) count <= 3'd4)
       else $error("tm_phc: capture FIFO %0d holds %0d entries", i, count);
 
       ap_count_step :
-      assert property (@(posedge clk) disable iff (rst || !settled) (count == $past(
-          count
-      )) || (count == $past(
-          count
-      ) + 3'd1) || (count + 3'd1 == $past(
-          count
-      )))
+      assert property (@(posedge clk) disable iff (rst || !settled)
+          (count == count_prev_reg) || (count == count_prev_reg + 3'd1) || (count + 3'd1 == count_prev_reg))
       else $error("tm_phc: capture FIFO %0d count jumped", i);
 
       ap_pop_empty :
-      assert property (@(posedge clk) disable iff (rst || !settled) ($past(
-          count
-      ) == 3'd0) |-> (count <= 3'd1))
+      assert property (@(posedge clk) disable iff (rst || !settled) (count_prev_reg == 3'd0) |-> (count <= 3'd1))
       else $error("tm_phc: capture FIFO %0d popped while empty", i);
 
       ap_overflow_when_full :
-      assert property (@(posedge clk) disable iff (rst || !settled) ev_cap_overflow[i] |-> ($past(
-          count
-      ) == 3'd4) && !$past(
-          cap_pop[i]
-      ))
+      assert property (@(posedge clk) disable iff (rst || !settled)
+          ev_cap_overflow[i] |-> (count_prev_reg == 3'd4) && !pop_prev_reg)
       else $error("tm_phc: capture FIFO %0d lost an edge while not full", i);
     end
   endgenerate
