@@ -37,8 +37,9 @@ in several builds belongs to the smallest of them, and the files of
 ``rtl/tm_common.f`` and ``rtl/include`` to ``tm_common``. The top unit keeps
 only the files that no other build lists. Files under ``dv/`` are never
 counted. A file of instances and continuous assignments only (``tm_common.v``,
-``tm_fwd.v``, ``tm_hsr_engine.v``) has no line or branch point, and any other
-RTL file without coverage data fails the target.
+``tm_fwd.v``, ``tm_pdelay.v``, ``tm_ring_port.v``, ``tm_hsr_engine.v``) has no
+line or branch point, and any other RTL file without coverage data fails the
+target.
 
 2.2 Lines and branches
 ----------------------
@@ -98,11 +99,23 @@ the settlement comes before the switch answers the ring decision that carries
 it. Reset under traffic counts a reset while a frame is open on the port's
 input or output.
 
+The transparent-clock edits are counted at the editor's input, when the
+first beat of a frame with that edit is taken, and the two-step edits by the
+editor's fill and read of the residence table. A residence entry is taken
+when a Follow_Up lookup hits it and counts again when the editor's read
+frees it. The peer-delay responder is counted when the egress takes its
+one-step Pdelay_Resp or the Pdelay_Resp_Follow_Up of a two-step answer, and
+the initiator when a complete exchange starts its arithmetic. A filter
+restart is a restart while either valid bit of ``PD_STATUS`` is set. The
+fault points count the unit's event pulses of the ``PD_*`` counters. A gated
+second is a second reached by counting while the PPS gate is closed, and a
+gated pulse completes its width with the gate closed.
+
 The table lists the cover points.
 
-===================================  ===========================================================  ==================  =================================================
+===================================  ===========================================================  ==================  ===================================================
 Cover point                          Event                                                        Observed in         Test
-===================================  ===========================================================  ==================  =================================================
+===================================  ===========================================================  ==================  ===================================================
 ``c_both_copies_same_cycle``         LOOKUP of both copies of one frame in the same cycle         ``tm_dup_table``    ``dup_table.same_cycle_copies``
 ``c_window_wrap``                    lookup in a window across the wrap of the number             ``tm_dup_table``    ``dup_table.sequence_wrap``
 ``c_skew_64``                        late copy at the oldest number of the window                 ``tm_dup_table``    ``dup_table.skew_63_64_early_corrupt``
@@ -157,7 +170,11 @@ Cover point                          Event                                      
 ``c_irq_pd_fault_b_cleared``         ``IRQ_STATUS`` bit 8 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_raised``              ``IRQ_STATUS`` bit 9 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_cleared``             ``IRQ_STATUS`` bit 9 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
-===================================  ===========================================================  ==================  =================================================
+``c_pps_second_gated``               second reached with the PPS gate closed                      ``tm_phc``          ``phc.pps_widths_and_gate``
+``c_pps_completes_gated``            pulse completes its width after the gate closed              ``tm_phc``          ``phc.pps_widths_and_gate``
+``c_capture_overflow``               capture edge lost to a full FIFO                             ``tm_phc``          ``phc.capture_full_and_overflow``
+``c_capture_both_events``            ``event_in[0]`` and ``event_in[1]`` captured in one cycle    ``tm_phc``          ``phc.capture_same_cycle_and_reset``
+===================================  ===========================================================  ==================  ===================================================
 
 4. Results
 ==========
