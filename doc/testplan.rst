@@ -170,6 +170,18 @@ Cover point                          Event                                      
 ``c_irq_pd_fault_b_cleared``         ``IRQ_STATUS`` bit 8 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_raised``              ``IRQ_STATUS`` bit 9 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_cleared``             ``IRQ_STATUS`` bit 9 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_pd_resp_one_step``               responder sends a one-step Pdelay_Resp                       ``tm_pdelay``       ``pdelay.test_responder_one_step``
+``c_pd_resp_two_step``               responder sends the follow-up of a two-step answer           ``tm_pdelay``       ``pdelay.test_responder_two_step``
+``c_pd_init_one_step``               initiator completes an exchange with a one-step answer       ``tm_pdelay``       ``pdelay.test_initiator_one_step``
+``c_pd_init_two_step``               initiator completes an exchange with a two-step answer       ``tm_pdelay``       ``pdelay.test_initiator_two_step_depths``
+``c_pd_delay_filter_load``           first delay sample loads the delay filter                    ``tm_pdelay``       ``pdelay.test_initiator_two_step_depths``
+``c_pd_ratio_filter_load``           first ratio sample loads the ratio filter                    ``tm_pdelay``       ``pdelay.test_initiator_two_step_depths``
+``c_pd_filter_restart``              restart with a valid filter                                  ``tm_pdelay``       ``pdelay.test_initiator_restarts``
+``c_pd_lost``                        exchange counted in ``PD_LOST``                              ``tm_pdelay``       ``pdelay.test_initiator_lost_double_foreign``
+``c_pd_double``                      exchange counted in ``PD_DOUBLE``                            ``tm_pdelay``       ``pdelay.test_initiator_lost_double_foreign``
+``c_pd_bound``                       sample counted in ``PD_BOUND``                               ``tm_pdelay``       ``pdelay.test_initiator_bounds``
+``c_pd_busy``                        request or response counted in ``PD_BUSY``                   ``tm_pdelay``       ``pdelay.test_responder_busy_and_ignored``
+``c_pd_restart``                     restart counted in ``PD_RESTART``                            ``tm_pdelay``       ``pdelay.test_initiator_restarts``
 ``c_pps_second_gated``               second reached with the PPS gate closed                      ``tm_phc``          ``phc.pps_widths_and_gate``
 ``c_pps_completes_gated``            pulse completes its width after the gate closed              ``tm_phc``          ``phc.pps_widths_and_gate``
 ``c_capture_overflow``               capture edge lost to a full FIFO                             ``tm_phc``          ``phc.capture_full_and_overflow``
