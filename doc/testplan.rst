@@ -170,6 +170,10 @@ Cover point                          Event                                      
 ``c_irq_pd_fault_b_cleared``         ``IRQ_STATUS`` bit 8 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_raised``              ``IRQ_STATUS`` bit 9 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_cleared``             ``IRQ_STATUS`` bit 9 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
+``c_tc_one_step_sync``               one-step Sync enters the correctionField edit                ``tm_tc_edit``      ``tc_edit.test_one_step_sync``
+``c_tc_two_step_fill``               two-step Sync fills its residence entry                      ``tm_tc_edit``      ``tc_edit.test_two_step_fill_and_follow``
+``c_tc_follow_up_add``               Follow_Up reads its residence to add it                      ``tm_tc_edit``      ``tc_edit.test_two_step_fill_and_follow``
+``c_tc_local_pdelay_resp``           local one-step Pdelay_Resp enters the edit                   ``tm_tc_edit``      ``tc_edit.test_local_pdelay_resp``
 ``c_pd_resp_one_step``               responder sends a one-step Pdelay_Resp                       ``tm_pdelay``       ``pdelay.test_responder_one_step``
 ``c_pd_resp_two_step``               responder sends the follow-up of a two-step answer           ``tm_pdelay``       ``pdelay.test_responder_two_step``
 ``c_pd_init_one_step``               initiator completes an exchange with a one-step answer       ``tm_pdelay``       ``pdelay.test_initiator_one_step``

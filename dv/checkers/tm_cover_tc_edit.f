@@ -1,0 +1,1 @@
+tm_cover_tc_edit.sv
