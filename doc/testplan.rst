@@ -174,6 +174,12 @@ Cover point                          Event                                      
 ``c_tc_two_step_fill``               two-step Sync fills its residence entry                      ``tm_tc_edit``      ``tc_edit.test_two_step_fill_and_follow``
 ``c_tc_follow_up_add``               Follow_Up reads its residence to add it                      ``tm_tc_edit``      ``tc_edit.test_two_step_fill_and_follow``
 ``c_tc_local_pdelay_resp``           local one-step Pdelay_Resp enters the edit                   ``tm_tc_edit``      ``tc_edit.test_local_pdelay_resp``
+``c_tc_table_hit``                   Follow_Up lookup finds a good entry                          ``tm_tc_table``     ``switch.test_tc_sync_then_follow_at_minimum_gap``
+``c_tc_table_hit_at_mark``           lookup hit on the mark of a Sync ending in the same cycle    ``tm_tc_table``     ``switch.test_tc_sync_then_follow_at_minimum_gap``
+``c_tc_table_take``                  taken entry read and freed by its Follow_Up                  ``tm_tc_table``     ``switch.test_tc_taken_entry_kept_until_read``
+``c_tc_table_replace``               two-step Sync replaces the oldest entry of a full table      ``tm_tc_table``     ``switch.test_tc_full_table_replacement``
+``c_tc_table_aging``                 entry freed by aging                                         ``tm_tc_table``     ``switch.test_tc_aging``
+``c_tc_orphan_drop``                 Follow_Up without a good entry dropped and counted           ``tm_egress_tc``    ``switch.test_tc_follow_without_sync``
 ``c_pd_resp_one_step``               responder sends a one-step Pdelay_Resp                       ``tm_pdelay``       ``pdelay.test_responder_one_step``
 ``c_pd_resp_two_step``               responder sends the follow-up of a two-step answer           ``tm_pdelay``       ``pdelay.test_responder_two_step``
 ``c_pd_init_one_step``               initiator completes an exchange with a one-step answer       ``tm_pdelay``       ``pdelay.test_initiator_one_step``
