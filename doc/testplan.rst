@@ -201,34 +201,39 @@ Cover point                          Event                                      
 4. Results
 ==========
 
-The figures below were measured by ``make coverage`` in the release's
-continuous-integration run (eight jobs), on 22 suites, all of which passed
-under Verilator. Every unit is above the 90 % threshold in lines and
-branches, and every cover point of section 3 was hit in the run of its
-suite. ``make coverage-tests`` confirmed each point with its test run alone
-on an earlier commit with 18 suites, where the whole target took 499 s with
-three jobs on a shared machine.
+The figures below were measured by ``make coverage`` with four jobs on a
+shared machine, on 30 suites, all of which passed under Verilator (two tests
+failed as listed known issues). The whole target took 981 s. Every unit is
+above the 90 % threshold in lines and branches, and every cover point of
+section 3 was hit in the run of its suite. ``make coverage-tests`` confirmed
+the points of the transparent clock, the residence table, PPS and capture
+with each test run alone, the peer-delay points before the last rework of
+its arithmetic, and the earlier points on an earlier commit.
+
+The table lists the figures per unit.
 
 =================  ==========  ==========  ======  ===========  ===========  ======
 Unit               Lines       Hit         %       Branches     Hit          %
 =================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``     84          84          100.0   42           41           97.6
+``tm_axis_rx``     88          88          100.0   50           50           100.0
 ``tm_axis_tx``     22          22          100.0   12           11           91.7
 ``tm_common``      30          30          100.0   16           16           100.0
 ``tm_dup_table``   410         410         100.0   168          166          98.8
 ``tm_frame_edit``  113         109         96.5    60           59           98.3
-``tm_fwd``         289         289         100.0   156          155          99.4
-``tm_host_regs``   258         258         100.0   140          140          100.0
-``tm_mac_rx``      176         176         100.0   74           72           97.3
-``tm_mac_tx``      175         174         99.4    50           49           98.0
-``tm_parser``      116         116         100.0   72           71           98.6
-``tm_phc``         84          83          98.8    22           22           100.0
-``tm_switch``      1,131       1,126       99.6    492          481          97.8
-total              2,888       2,877       99.6    1,304        1,283        98.4
+``tm_fwd``         296         296         100.0   162          161          99.4
+``tm_host_regs``   379         379         100.0   162          162          100.0
+``tm_mac_rx``      176         176         100.0   74           71           95.9
+``tm_mac_tx``      179         178         99.4    50           49           98.0
+``tm_parser``      141         141         100.0   80           79           98.8
+``tm_pdelay``      474         473         99.8    268          268          100.0
+``tm_phc``         124         123         99.2    42           42           100.0
+``tm_switch``      1,262       1,257       99.6    584          574          98.3
+``tm_tc_edit``     143         143         100.0   54           54           100.0
+total              3,837       3,825       99.7    1,782        1,762        98.9
 =================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.
 They are arms that no testbench drives, for example a frame of the stripping
 editor that ends inside its HSR tag, a scrub that removes an entry followed
-at once by an operation on the same row of the duplicate table, or a transmit
-underrun in the preamble.
+at once by an operation on the same row of the duplicate table, a transmit
+underrun in the preamble, or the default arm of a peer-delay state register.
