@@ -37,8 +37,9 @@ in several builds belongs to the smallest of them, and the files of
 ``rtl/tm_common.f`` and ``rtl/include`` to ``tm_common``. The top unit keeps
 only the files that no other build lists. Files under ``dv/`` are never
 counted. A file of instances and continuous assignments only (``tm_common.v``,
-``tm_fwd.v``, ``tm_hsr_engine.v``) has no line or branch point, and any other
-RTL file without coverage data fails the target.
+``tm_fwd.v``, ``tm_pdelay.v``, ``tm_ring_port.v``, ``tm_hsr_engine.v``) has no
+line or branch point, and any other RTL file without coverage data fails the
+target.
 
 2.2 Lines and branches
 ----------------------
@@ -98,11 +99,23 @@ the settlement comes before the switch answers the ring decision that carries
 it. Reset under traffic counts a reset while a frame is open on the port's
 input or output.
 
+The transparent-clock edits are counted at the editor's input, when the
+first beat of a frame with that edit is taken, and the two-step edits by the
+editor's fill and read of the residence table. A residence entry is taken
+when a Follow_Up lookup hits it and counts again when the editor's read
+frees it. The peer-delay responder is counted when the egress takes its
+one-step Pdelay_Resp or the Pdelay_Resp_Follow_Up of a two-step answer, and
+the initiator when a complete exchange starts its arithmetic. A filter
+restart is a restart while either valid bit of ``PD_STATUS`` is set. The
+fault points count the unit's event pulses of the ``PD_*`` counters. A gated
+second is a second reached by counting while the PPS gate is closed, and a
+gated pulse completes its width with the gate closed.
+
 The table lists the cover points.
 
-===================================  ===========================================================  ==================  =================================================
+===================================  ===========================================================  ==================  ===================================================
 Cover point                          Event                                                        Observed in         Test
-===================================  ===========================================================  ==================  =================================================
+===================================  ===========================================================  ==================  ===================================================
 ``c_both_copies_same_cycle``         LOOKUP of both copies of one frame in the same cycle         ``tm_dup_table``    ``dup_table.same_cycle_copies``
 ``c_window_wrap``                    lookup in a window across the wrap of the number             ``tm_dup_table``    ``dup_table.sequence_wrap``
 ``c_skew_64``                        late copy at the oldest number of the window                 ``tm_dup_table``    ``dup_table.skew_63_64_early_corrupt``
@@ -157,39 +170,70 @@ Cover point                          Event                                      
 ``c_irq_pd_fault_b_cleared``         ``IRQ_STATUS`` bit 8 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_raised``              ``IRQ_STATUS`` bit 9 set                                     ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
 ``c_irq_orphan_cleared``             ``IRQ_STATUS`` bit 9 cleared                                 ``tm_host_regs``    ``host_regs.test_interrupt_bits_5_to_9``
-===================================  ===========================================================  ==================  =================================================
+``c_tc_one_step_sync``               one-step Sync enters the correctionField edit                ``tm_tc_edit``      ``tc_edit.test_one_step_sync``
+``c_tc_two_step_fill``               two-step Sync fills its residence entry                      ``tm_tc_edit``      ``tc_edit.test_two_step_fill_and_follow``
+``c_tc_follow_up_add``               Follow_Up reads its residence to add it                      ``tm_tc_edit``      ``tc_edit.test_two_step_fill_and_follow``
+``c_tc_local_pdelay_resp``           local one-step Pdelay_Resp enters the edit                   ``tm_tc_edit``      ``tc_edit.test_local_pdelay_resp``
+``c_tc_table_hit``                   Follow_Up lookup finds a good entry                          ``tm_tc_table``     ``switch.test_tc_sync_then_follow_at_minimum_gap``
+``c_tc_table_hit_at_mark``           lookup hit on the mark of a Sync ending in the same cycle    ``tm_tc_table``     ``switch.test_tc_sync_then_follow_at_minimum_gap``
+``c_tc_table_take``                  taken entry read and freed by its Follow_Up                  ``tm_tc_table``     ``switch.test_tc_taken_entry_kept_until_read``
+``c_tc_table_replace``               two-step Sync replaces the oldest entry of a full table      ``tm_tc_table``     ``switch.test_tc_full_table_replacement``
+``c_tc_table_aging``                 entry freed by aging                                         ``tm_tc_table``     ``switch.test_tc_aging``
+``c_tc_orphan_drop``                 Follow_Up without a good entry dropped and counted           ``tm_egress_tc``    ``switch.test_tc_follow_without_sync``
+``c_pd_resp_one_step``               responder sends a one-step Pdelay_Resp                       ``tm_pdelay``       ``pdelay.test_responder_one_step``
+``c_pd_resp_two_step``               responder sends the follow-up of a two-step answer           ``tm_pdelay``       ``pdelay.test_responder_two_step``
+``c_pd_init_one_step``               initiator completes an exchange with a one-step answer       ``tm_pdelay``       ``pdelay.test_initiator_one_step``
+``c_pd_init_two_step``               initiator completes an exchange with a two-step answer       ``tm_pdelay``       ``pdelay.test_initiator_two_step_depths``
+``c_pd_delay_filter_load``           first delay sample loads the delay filter                    ``tm_pdelay``       ``pdelay.test_initiator_two_step_depths``
+``c_pd_ratio_filter_load``           first ratio sample loads the ratio filter                    ``tm_pdelay``       ``pdelay.test_initiator_two_step_depths``
+``c_pd_filter_restart``              restart with a valid filter                                  ``tm_pdelay``       ``pdelay.test_initiator_restarts``
+``c_pd_lost``                        exchange counted in ``PD_LOST``                              ``tm_pdelay``       ``pdelay.test_initiator_lost_double_foreign``
+``c_pd_double``                      exchange counted in ``PD_DOUBLE``                            ``tm_pdelay``       ``pdelay.test_initiator_lost_double_foreign``
+``c_pd_bound``                       sample counted in ``PD_BOUND``                               ``tm_pdelay``       ``pdelay.test_initiator_bounds``
+``c_pd_busy``                        request or response counted in ``PD_BUSY``                   ``tm_pdelay``       ``pdelay.test_responder_busy_and_ignored``
+``c_pd_restart``                     restart counted in ``PD_RESTART``                            ``tm_pdelay``       ``pdelay.test_initiator_restarts``
+``c_pps_second_gated``               second reached with the PPS gate closed                      ``tm_phc``          ``phc.pps_widths_and_gate``
+``c_pps_completes_gated``            pulse completes its width after the gate closed              ``tm_phc``          ``phc.pps_widths_and_gate``
+``c_capture_overflow``               capture edge lost to a full FIFO                             ``tm_phc``          ``phc.capture_full_and_overflow``
+``c_capture_both_events``            ``event_in[0]`` and ``event_in[1]`` captured in one cycle    ``tm_phc``          ``phc.capture_same_cycle_and_reset``
+===================================  ===========================================================  ==================  ===================================================
 
 4. Results
 ==========
 
-The figures below were measured by ``make coverage`` in the release's
-continuous-integration run (eight jobs), on 22 suites, all of which passed
-under Verilator. Every unit is above the 90 % threshold in lines and
-branches, and every cover point of section 3 was hit in the run of its
-suite. ``make coverage-tests`` confirmed each point with its test run alone
-on an earlier commit with 18 suites, where the whole target took 499 s with
-three jobs on a shared machine.
+The figures below were measured by ``make coverage`` with four jobs on a
+shared machine, on 30 suites, all of which passed under Verilator (two tests
+failed as listed known issues). The whole target took 981 s. Every unit is
+above the 90 % threshold in lines and branches, and every cover point of
+section 3 was hit in the run of its suite. ``make coverage-tests`` confirmed
+the points of the transparent clock, the residence table, PPS and capture
+with each test run alone, the peer-delay points before the last rework of
+its arithmetic, and the earlier points on an earlier commit.
+
+The table lists the figures per unit.
 
 =================  ==========  ==========  ======  ===========  ===========  ======
 Unit               Lines       Hit         %       Branches     Hit          %
 =================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``     84          84          100.0   42           41           97.6
+``tm_axis_rx``     88          88          100.0   50           50           100.0
 ``tm_axis_tx``     22          22          100.0   12           11           91.7
 ``tm_common``      30          30          100.0   16           16           100.0
 ``tm_dup_table``   410         410         100.0   168          166          98.8
 ``tm_frame_edit``  113         109         96.5    60           59           98.3
-``tm_fwd``         289         289         100.0   156          155          99.4
-``tm_host_regs``   258         258         100.0   140          140          100.0
-``tm_mac_rx``      176         176         100.0   74           72           97.3
-``tm_mac_tx``      175         174         99.4    50           49           98.0
-``tm_parser``      116         116         100.0   72           71           98.6
-``tm_phc``         84          83          98.8    22           22           100.0
-``tm_switch``      1,131       1,126       99.6    492          481          97.8
-total              2,888       2,877       99.6    1,304        1,283        98.4
+``tm_fwd``         296         296         100.0   162          161          99.4
+``tm_host_regs``   379         379         100.0   162          162          100.0
+``tm_mac_rx``      176         176         100.0   74           71           95.9
+``tm_mac_tx``      179         178         99.4    50           49           98.0
+``tm_parser``      141         141         100.0   80           79           98.8
+``tm_pdelay``      474         473         99.8    268          268          100.0
+``tm_phc``         124         123         99.2    42           42           100.0
+``tm_switch``      1,262       1,257       99.6    584          574          98.3
+``tm_tc_edit``     143         143         100.0   54           54           100.0
+total              3,837       3,825       99.7    1,782        1,762        98.9
 =================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.
 They are arms that no testbench drives, for example a frame of the stripping
 editor that ends inside its HSR tag, a scrub that removes an entry followed
-at once by an operation on the same row of the duplicate table, or a transmit
-underrun in the preamble.
+at once by an operation on the same row of the duplicate table, a transmit
+underrun in the preamble, or the default arm of a peer-delay state register.
