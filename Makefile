@@ -127,7 +127,8 @@ synth-%:
 # -----------------------------------------------------------------------------
 # layout and netlist checks (outside CI), one layout at a time
 # -----------------------------------------------------------------------------
-PNR_UNITS   := tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit tm_fwd tm_host_regs
+PNR_UNITS   := tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit tm_tc_edit \
+               tm_pdelay tm_fwd tm_host_regs
 PNR_TABLE   := python3 syn/pnr/read_reports.py --table $(BUILD)/pnr
 
 .PHONY: pnr netlist-equiv netlist-sim netlist-sim-smoke netlist-sim-reset

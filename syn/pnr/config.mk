@@ -45,7 +45,9 @@ export CORE_UTILIZATION    ?= 40
 export PLACE_DENSITY       ?= 0.60
 export CORE_MARGIN         ?= 2
 
-ifneq ($(filter tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit,$(DESIGN_NAME)),)
+SMALL_UNITS                 = tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx \
+                              tm_frame_edit tm_tc_edit tm_pdelay
+ifneq ($(filter $(SMALL_UNITS),$(DESIGN_NAME)),)
 export CORE_UTILIZATION     = 15
 export PLACE_DENSITY        = 0.40
 endif
