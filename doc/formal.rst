@@ -37,7 +37,8 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 192 s in all.
+with three tasks in parallel, which took 143 s in all. ``egress_local``
+fails on the current egress (section 2.7).
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -50,7 +51,7 @@ Task                       Unit and size                          Property      
                                                                   in reset, no ``s_ready`` after it
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    12 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    13 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -59,32 +60,33 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    6 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    7 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
-``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    12 s
+``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    11 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    45 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    44 s
                            ``tm_queue``, 4 cells                  within 24 cycles
-``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    1 s
+``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
                            2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
                                                                   SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    30 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    25 s
                            sharing their set in both banks        number, exactly one once a good copy
                                                                   was judged inside the window and all
                                                                   is settled
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    106 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    99 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    157 s
-``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    9 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    142 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    24 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
-                                                                  entries share a key
-``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    113 s
+                                                                  entries share a key, a taken entry
+                                                                  stays taken until its read
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    fail    3 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
                                                                   frames, and only class 7 and a
                                                                   bypass granted before it pass it
@@ -92,7 +94,7 @@ Task                       Unit and size                          Property      
                                                                   entry with its framing, keep and
                                                                   status, input held only while the
                                                                   MAC holds a first beat
-``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    23 s
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    14 s
                                                                   pulse: an edge at every second
                                                                   reached by counting with the gate
                                                                   open and at no other, ``PPS_WIDTH``
@@ -124,7 +126,8 @@ the slave rules hold for any master.
 ------------------------------
 
 The head FIFO proof leaves the writer and bypass pops free and assumes only
-that admission gives ``bp_go`` while ``bp_holding`` is high. The timestamp
+that admission gives ``bp_go`` while ``bp_holding`` is high, which covers
+the go of the second hold while the first frame streams. The timestamp
 property compares the timestamp count with the frame starts between the word
 pointers, which the harness counts from the FIFO memory. A frame start written
 in the cycle where one is read may find four timestamps held.
@@ -216,25 +219,46 @@ checker of section 6 in ``test_random_all_ports`` of the ``switch`` suite.
 2.6 Residence table
 -------------------
 
-The table proof drives ``tm_tc_table`` as the commit rules of
-``tm_egress_tc`` do and leaves the age, ``TC_CTRL`` bit 0, fills and reads
-free. A commit is an allocation or a lookup, one a cycle. An allocation opens
-a two-step Sync, whose mark comes with its last beat two or more cycles later
-(a Sync has 11 beats or more), and no commit is made while the Sync streams
-before that beat. A prefetched frame commits with the key its prefetch
-register held in the cycle before, and a prefetched allocation uses that key.
-The harness records the entries marked bad and clears the record at the
-entry's next allocation.
+The table proof builds ``tm_tc_table`` as shipped and wires it as
+``tm_egress_tc`` does. The harness holds the two prefetch key registers,
+which load ``load_key`` under ``pre_load`` as the egress's prefetch
+descriptors do, and commits with the bypass key when ``byp_sel`` is set or
+with the key of prefetch register ``pre_sel`` otherwise, for allocations and
+lookups alike. The keys, the loads, the selects, the age, ``TC_CTRL`` bit 0
+and the fills are free. The commit rules of the egress are assumed as listed
+below.
 
-The entry states are checked: an entry becomes taken only in the cycle after
-a lookup that hit and named it, at most one entry becomes taken at a time,
-the taken entry holds the lookup's key and was not marked bad, and no two
-entries that are neither free nor taken hold one key. The induction is
-strengthened by the registered key compare, which matches the keys unless an
-allocation was made in the cycle before, by the open Sync's entry being the
-only allocated one, and by an entry marked bad staying bad or free. With
-yices the proof was still undecided after 5 minutes at depth 4. A take is
-first reached at cycle 5, as is a lookup meeting a bad entry of its own key.
+* A commit is an allocation or a lookup, one a cycle.
+* An allocation opens a two-step Sync. Its mark comes with its last beat two
+  or more cycles later (a Sync has 11 beats or more), and no commit is made
+  while the Sync streams before that beat.
+* The editor reads only an entry that was taken and not yet read since
+  ``TC_CTRL`` bit 0 was last low.
+* A Follow_Up commits only while fewer than seven taken entries await their
+  read. The editor reads an entry a fixed number of cycles after the commit
+  of its Follow_Up, which is far shorter than seven Follow_Ups.
+
+The harness records the entries marked bad and clears the record at the
+entry's next allocation. It also records the entries taken and not yet read,
+and clears that record when ``TC_CTRL`` bit 0 is low, because a disable frees
+every entry.
+
+The entry states, with the pending allocation applied, are checked: an
+entry becomes taken only in the cycle after a lookup that hit and named it,
+at most one entry becomes taken at a time, the taken entry holds the
+lookup's key and was not marked bad, no two entries that are neither free
+nor taken hold one key, and an entry taken and not yet read stays taken.
+The induction is strengthened by the pending allocation being the open
+Sync's, by its entry being the only allocated one, by an entry marked bad
+staying bad or free, by every taken entry awaiting its read, by valid state
+codes, by a total allocation order among the entries in use, and by the
+registered prefetch compare, which matches the keys unless an allocation
+was made in the cycle before. The allocation order is needed because an
+allocation that finds no oldest candidate falls back to entry 0.
+
+A bypass compare of the pending key is not reached under these rules,
+because no commit follows an allocation in the next cycle. A copy whose
+bypass compare ignores the pending key therefore still passes.
 
 2.7 Local frames
 ----------------
@@ -257,10 +281,28 @@ frame is dequeued, and a bypass is committed only in the first two cycles of
 the wait. A local frame committed at the last beat of a buffer frame is
 reached at cycle 9, and at the last beat of a bypassed frame at cycle 5.
 
-That bypass was granted on the ``byp_ready`` of the cycle before the local
-frame came, and a local frame presented then waits for the whole bypassed
-frame. A planted assertion that no bypass commits while a local frame is due
-fails at cycle 4 (section 4).
+These results were obtained on the egress before it chained bypassed frames
+of one ingress. On the current egress the proof fails at cycle 9, because
+the harness gives words only to bypassed frames granted while the egress is
+idle. A frame granted while another is sent gets none, and the egress waits
+for it with the local frame due. A harness that counts the granted frames
+still fails, at cycle 34, after more grants than frames sent had wrapped its
+3-bit count, so the admission's grant rule for chained frames has to be
+stated before the bound can be proved again.
+
+The bypass window comes from ``byp_ready`` being a register. It is computed
+from the cycle before, so it is still high in the first cycle a local frame
+is presented and falls only in the second. Admission answers the
+``byp_ready`` of the previous cycle with ``byp_go``, so a bypass is granted
+only in the first or second cycle of the wait. An idle egress commits the
+bypass in the cycle of the grant. An egress sending a bypassed frame chains
+the granted frame behind it and commits it at that frame's last beat, which
+can fall in any later cycle of the wait, so the local frame then waits for
+both frames. A cover run of the harness reaches a commit by an idle egress in
+the first and in the second cycle of the wait at cycle 4, a grant in the
+second cycle at cycle 5, and a chained commit in the third cycle of the wait
+or later at cycle 6. These cover runs used the harness with the granted
+frames counted.
 
 2.8 Editor delay
 ----------------
@@ -315,9 +357,9 @@ this.
 ==================  ======================================================================  =====
 Task                Fault in the copy                                                       Cycle
 ==================  ======================================================================  =====
-``tc_table``        a lookup also takes an entry marked bad                                 6
-``tc_table``        an allocation finds only good entries of its key                        5
-``tc_table``        a lookup hits on the key compare of either prefetch register            5
+``tc_table``        a bypass lookup also takes an entry marked bad                          6
+``tc_table``        a prefetch lookup hits on the key compare of either prefetch register   5
+``tc_table``        a read frees every taken entry, not only the one it names               9
 ``egress_local``    local frames rank below every strict class                              5
 ``egress_local``    a local frame commits only while every class queue is empty             5
 ``egress_local``    ``byp_ready`` ignores a waiting local frame                             5
@@ -363,11 +405,24 @@ admission and the egresses is proved only with those units replaced by the
 assumptions of section 2.5, and is checked at full size in simulation.
 
 The residence table proof takes the egress's commit rules as assumptions
-(section 2.6), which are not proved for ``tm_egress_tc``. The switch
+(section 2.6), which are not proved for ``tm_egress_tc``. Reads after a
+disable of entries taken before it are outside the proof. The switch
 datasheet (section 4.3) takes the bypass only when no local frame waits. A
-bypass granted on the ``byp_ready`` of the cycle before a local frame is
-presented still commits in the first two cycles of its wait (section 2.7),
-so the rule holds from the third cycle of the wait only. The data of frames
+bypass is still granted in the first or second cycle of a local frame's wait
+on a ``byp_ready`` of the cycle before it was presented or of the cycle it
+was presented (section 2.7). An idle egress commits it then, and a chained
+one at the last beat of the bypassed frame in progress, so the rule holds
+for grants from the third cycle of the wait only.
+
+When the egress chains bypassed frames of one ingress, a bypass commit can
+fall at the last beat of a bypassed two-step Sync, which carries that Sync's
+mark. The table's bypass answer leaves out the entry marked in its cycle, so
+a Follow_Up chained directly behind its own Sync finds no entry and is
+dropped as an orphan. A cover run of the table harness reaches such a miss
+at cycle 4, where a prefetched Follow_Up in the same place hits. It was not
+run at the egress.
+
+The data of frames
 that ``tm_tc_edit`` does not edit is not proved.
 
 5. Sizes
@@ -408,8 +463,11 @@ Checker                    Suite                        Properties
                                                         eviction), ``a_defer_room``
 ``tm_cell_owner_chk``      ``switch``                   ``a_take_free``, ``a_free_once``,
                                                         ``a_chain_to_tail``, ``a_cells_add_up``
-``tm_tc_table_chk``        ``switch``                   ``a_one_take``, ``a_take_named``, ``a_take_own_key``,
-                                                        ``a_marked_bad_not_taken``, ``a_one_entry_per_key``
+``tm_tc_table_chk``        ``switch``                   ``a_one_entry_taken``, ``a_own_key_taken``,
+                                                        ``a_bad_never_taken``, ``a_one_take``,
+                                                        ``a_take_named``, ``a_take_own_key``,
+                                                        ``a_marked_bad_not_taken``, ``a_alloc_not_waiting``,
+                                                        ``a_taken_until_read``, ``a_one_entry_per_key``
 ``tm_egress_chk``          ``switch``                   ``a_local_starts``, ``a_local_not_passed``,
                                                         ``a_local_bypass_window`` (ring egresses)
 ``tm_tc_edit_chk``         ``tc_edit``                  ``a_constant_delay``, ``a_delayed_framing``
@@ -434,8 +492,11 @@ of its cycle made room for, were run in the ``phc`` suite with the testbench's
 own compare of that output turned off, and ``ap_pps_width`` and
 ``ap_count_ref`` fired.
 
-In the ``switch`` suite, a copy of ``tm_tc_table`` whose lookup also takes a
-bad entry fired ``a_marked_bad_not_taken``, a copy of ``tm_egress`` that
+In the ``test_switch_tc`` tests of the ``switch`` suite, a copy of
+``tm_tc_table`` whose lookups also take a bad entry fired
+``a_bad_never_taken`` and ``a_marked_bad_not_taken``, and a copy whose read
+frees every taken entry fired ``a_taken_until_read``. In the whole suite, run
+on the egress before PTP frames took the bypass, a copy of ``tm_egress`` that
 commits a local frame only while every class queue is empty fired
 ``a_local_starts``, and one whose ``byp_ready`` ignores a waiting local frame
 fired ``a_local_bypass_window``. A copy that ranks local frames below every

@@ -5,7 +5,7 @@
 import cocotb
 
 import switch_model as sm
-from switch_tb import Harness, make_frame
+from switch_tb import Harness, make_frame, RING_GAP
 
 RING_RESERVE = 6
 
@@ -150,3 +150,170 @@ async def test_raw_host_frame_beside_backed_up_ring(dut):
     assert queued_b > 3, "egress B was not backed up when the host frame came"
     assert solo_wait <= 40, "raw host frame for ring A held for %d cycles by egress B" % solo_wait
     assert both_wait > 1000, "raw host frame for both rings taken after %d cycles while B was backed up" % both_wait
+
+
+# an idle ring egress takes a local first beat within this many cycles
+IDLE_LOCAL_TAKE = 4
+
+
+async def run_counting(h, ring, count, cycles=3000, drain=60):
+    """Run until the traffic drains, counting the cycles in which the egress
+    is committed to a local frame whose first beat is not offered."""
+    egress = h.dut.g_eg[ring].u_egress
+    quiet = 0
+    for _ in range(cycles):
+        await h.step()
+        src = int(egress.src_reg.value)
+        if src == 3 and int(egress.first_reg.value) and not int(egress.loc_valid.value):
+            count[ring] += 1
+        quiet = 0 if h.busy() else quiet + 1
+        if quiet >= drain:
+            return
+    h.errors.append("traffic did not drain in %d cycles" % cycles)
+
+
+def local_frame(rng, length):
+    from switch_tb import LOCAL_DA
+    return LOCAL_DA + bytes(rng.randrange(256) for _ in range(length - 6))
+
+
+@cocotb.test()
+async def test_local_first_beat_withdrawn(dut):
+    """A local first beat offered for 1 to 3 cycles, at an idle ring egress and
+    at the cycles around the end of a forwarded frame, is either taken and
+    the frame sent whole or withdrawn with nothing sent, and the ring frames
+    queued behind every withdrawal still leave."""
+    h = Harness(dut, seed=47)
+    await h.start()
+    offered = [[], []]
+    idle_cases = []
+    gone_after_commit = [0, 0]
+
+    for ring in range(2):
+        other = 1 - ring
+
+        # idle egress: a beat held for one cycle is never taken, two or more are
+        for hold in range(1, 6):
+            data = local_frame(h.rng, 64 + hold)
+            h.offer_local(ring, data, h.cycle + 2, hold)
+            offered[ring].append(data)
+            idle_cases.append((ring, hold, data))
+            for _ in range(3):
+                h.queue(other, make_frame(h.rng, 80), dest=0b0100 | (1 << ring), idle_before=20)
+            await run_counting(h, ring, gone_after_commit)
+
+        # busy egress: the beat appears and goes around the forwarded frame's last beat
+        for offset in range(10, 22):
+            for hold in range(1, 4):
+                h.queue(other, make_frame(h.rng, 64), dest=0b0100 | (1 << ring), idle_before=20)
+                for _ in range(400):
+                    await h.step()
+                    if h.rx_cur[ring] is not None:
+                        break
+                data = local_frame(h.rng, 70)
+                h.offer_local(ring, data, h.cycle + offset, hold)
+                offered[ring].append(data)
+                h.queue(other, make_frame(h.rng, 100), dest=0b0100 | (1 << ring), idle_before=30)
+                await run_counting(h, ring, gone_after_commit)
+
+    h.check("local first beat withdrawn")
+    for ring in range(2):
+        sent = set(h.local_sent[ring])
+        gone = set(h.local_withdrawn[ring])
+        assert not sent & gone, "ring %d: a withdrawn local frame was also sent" % ring
+        assert sent | gone == set(offered[ring]), "ring %d: local frames neither sent nor withdrawn" % ring
+        dut._log.info("ring %d: %d local frames sent, %d withdrawn", ring, len(sent), len(gone))
+        assert gone and len(sent) > 3, "ring %d: withdrawals not exercised on both sides" % ring
+        assert gone_after_commit[ring], "ring %d: no first beat withdrawn after the egress committed" % ring
+    for ring, hold, data in idle_cases:
+        if hold == 1:
+            assert data in h.local_withdrawn[ring], "ring %d: one-cycle first beat taken at an idle egress" % ring
+        elif hold >= IDLE_LOCAL_TAKE:
+            assert data in h.local_sent[ring], "ring %d: %d-cycle first beat not taken at an idle egress" % (ring,
+                                                                                                        hold)
+
+
+# ring to ring on the bypass, decision to first beat (section 5)
+BYPASS_LATENCY = 3
+
+
+@cocotb.test()
+async def test_bypass_back_to_back_min_gap(dut):
+    """Ring frames of one ingress at the minimum gap to an idle egress all
+    leave on the bypass, each at the latency of a lone bypassed frame."""
+    h = Harness(dut, seed=53)
+    h.dec_delay = 18
+    await h.start()
+    lone = []
+    streams = []
+    chained = [0, 0]
+    for ingress in (sm.PORT_A, sm.PORT_B):
+        dest = 1 << (1 - ingress)
+        lone.append(h.queue(ingress, make_frame(h.rng, 64), dest=dest, idle_before=10))
+        await h.run(2000, drain=60)
+        frames = []
+        for n in range(40):
+            length = h.rng.choice((64, 72, 100, 141, 141, 256, 600, 1518)) if n % 3 else 141
+            frames.append(h.queue(ingress, make_frame(h.rng, length), dest=dest))
+        streams.append(frames)
+        egress = h.dut.g_eg[1 - ingress].u_egress
+        quiet = 0
+        for _ in range(30000):
+            await h.step()
+            chained[ingress] += int(egress.chain_now.value)
+            quiet = 0 if h.busy() else quiet + 1
+            if quiet >= 60:
+                break
+    # decisions alternately early and late, so a frame is often decided while
+    # the one ahead of it still leaves and must be taken on behind it
+    mixed = []
+    for ingress in (sm.PORT_A, sm.PORT_B):
+        dest = 1 << (1 - ingress)
+        frames = []
+        for n in range(40):
+            length = h.rng.choice((64, 100, 141, 256, 600))
+            frames.append(h.queue(ingress, make_frame(h.rng, length), dest=dest, dec_delay=12 if n % 2 else 24,
+                                  idle_before=200 if n == 0 else 0))
+        mixed.append(frames)
+        egress = h.dut.g_eg[1 - ingress].u_egress
+        quiet = 0
+        for _ in range(30000):
+            await h.step()
+            chained[ingress] += int(egress.chain_now.value)
+            quiet = 0 if h.busy() else quiet + 1
+            if quiet >= 60:
+                break
+    h.check("back-to-back bypass")
+
+    starts = {}
+    for e in range(2):
+        for rx in h.rx[e]:
+            starts[rx["frame"].index] = rx["start"]
+    for frame in lone:
+        assert starts[frame.index] - frame.dec_at == BYPASS_LATENCY, \
+            "lone frame %d left %d cycles after its decision" % (frame.index, starts[frame.index] - frame.dec_at)
+    for frame, frames in zip(lone, streams):
+        want = starts[frame.index] - frame.sof_cycle
+        got = [starts[f.index] - f.sof_cycle for f in frames]
+        dut._log.info("ingress %d: lone frame %d cycles, stream %d to %d", frame.ingress, want, min(got), max(got))
+        late = [(f.index, len(f.data), g) for f, g in zip(frames, got) if g != want]
+        assert not late, "frames off the bypass latency %d: %s" % (want, late[:8])
+        dut._log.info("ingress %d: %d frames taken on across a frame boundary", frame.ingress,
+                      chained[frame.ingress])
+        assert chained[frame.ingress] > 0, "no frame was taken on behind a bypassed frame"
+
+    # on the bypass a frame leaves 3 cycles after its decision, or behind the
+    # frame ahead of it and the MAC's gap, whichever is later
+    ends = {}
+    for e in range(2):
+        for rx in h.rx[e]:
+            ends[rx["frame"].index] = rx["end"]
+    for frames in mixed:
+        off = []
+        for prev, frame in zip([None] + frames[:-1], frames):
+            want = frame.dec_at + BYPASS_LATENCY
+            if prev is not None:
+                want = max(want, ends[prev.index] + RING_GAP + 1)
+            if starts[frame.index] != want:
+                off.append((frame.index, starts[frame.index] - want))
+        assert not off, "frames off the bypass: %s" % off[:8]
