@@ -1,5 +1,5 @@
 // =============================================================================
-// tm_host_counters.v : 48-bit event counters in a register file
+// tm_host_counters.v : 48-bit event counters in two RAM banks
 // =============================================================================
 `include "tm_defs.vh"
 
@@ -93,18 +93,35 @@ module tm_host_counters #(
   wire [LATCH_W-1:0] latch = s1_latch_reg ? value[VALUE_W-1:32] : current[WORD_W-1:VALUE_W];
   wire [ WORD_W-1:0] word = {latch, value};
 
-  tm_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(WORD_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (s1_valid_reg),
-      .wr_addr(s1_index_reg),
-      .wr_data(word),
-      .rd_en  (1'b1),
-      .rd_addr(s0_index),
-      .rd_data(ram_word)
-  );
+  // Two banks of half the slots each, selected by the top index bit. Each
+  // bank stays at or below the RAM wrapper's macro threshold, so the storage
+  // is spread over the standard cells instead of one register file whose
+  // pins crowd a single edge.
+  localparam BANK_W = INDEX_W - 1;
+  localparam BANK_DEPTH = SLOTS / 2;
+
+  wire [WORD_W-1:0] bank_word[0:1];
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      tm_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (s1_valid_reg && (s1_index_reg[INDEX_W-1] == b)),
+          .wr_addr(s1_index_reg[BANK_W-1:0]),
+          .wr_data(word),
+          .rd_en  (1'b1),
+          .rd_addr(s0_index[BANK_W-1:0]),
+          .rd_data(bank_word[b])
+      );
+    end
+  endgenerate
+
+  // s1_index_reg holds the index of the read in flight
+  assign ram_word = bank_word[s1_index_reg[INDEX_W-1]];
 
   always @(posedge clk) begin
     wr_word_reg <= word;
