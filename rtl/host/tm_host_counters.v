@@ -77,15 +77,20 @@ module tm_host_counters #(
   // ===========================================================================
   wire [ WORD_W-1:0] ram_word;
   reg  [ WORD_W-1:0] wr_word_reg;
+  reg  [ WORD_W-1:0] wr_word_old_reg;
+  reg                s2_valid_reg;
+  reg  [INDEX_W-1:0] s2_index_reg;
 
-  // The pending count, the init flag and the forward compare of a slot are
+  // The pending count, the init flag and the forward compares of a slot are
   // taken from their next-state values at s0, so the add at s1 starts from
   // registers instead of a 128-way select.
   reg                forward_reg;
+  reg                forward_old_reg;
   reg                init_now_reg;
   reg  [ PEND_W-1:0] pend_now_reg;
 
-  wire [ WORD_W-1:0] stored = forward_reg ? wr_word_reg : ram_word;
+  wire [ WORD_W-1:0] stored = forward_reg ? wr_word_reg :
+                              forward_old_reg ? wr_word_old_reg : ram_word;
   wire [ WORD_W-1:0] current = init_now_reg ? stored : {WORD_W{1'b0}};
   wire [ PEND_W-1:0] pend_now = pend_now_reg;
 
@@ -96,7 +101,10 @@ module tm_host_counters #(
   // Two banks of half the slots each, selected by the top index bit. Each
   // bank stays at or below the RAM wrapper's macro threshold, so the storage
   // is spread over the standard cells instead of one register file whose
-  // pins crowd a single edge.
+  // pins crowd a single edge. The word is written from a register at s2,
+  // because the add and the fan-out to every bank row do not fit one cycle.
+  // A read therefore takes the words at s1 and s2, not yet in the bank, from
+  // their registers.
   localparam BANK_W = INDEX_W - 1;
   localparam BANK_DEPTH = SLOTS / 2;
 
@@ -110,9 +118,9 @@ module tm_host_counters #(
           .WIDTH(WORD_W)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (s1_valid_reg && (s1_index_reg[INDEX_W-1] == b)),
-          .wr_addr(s1_index_reg[BANK_W-1:0]),
-          .wr_data(word),
+          .wr_en  (s2_valid_reg && (s2_index_reg[INDEX_W-1] == b)),
+          .wr_addr(s2_index_reg[BANK_W-1:0]),
+          .wr_data(wr_word_reg),
           .rd_en  (1'b1),
           .rd_addr(s0_index[BANK_W-1:0]),
           .rd_data(bank_word[b])
@@ -124,7 +132,18 @@ module tm_host_counters #(
   assign ram_word = bank_word[s1_index_reg[INDEX_W-1]];
 
   always @(posedge clk) begin
-    wr_word_reg <= word;
+    wr_word_reg     <= word;
+    wr_word_old_reg <= wr_word_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+      s2_index_reg <= {INDEX_W{1'b0}};
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      s2_index_reg <= s1_index_reg;
+    end
   end
 
   // pending counts, next state
@@ -156,13 +175,15 @@ module tm_host_counters #(
   // s1 operands
   always @(posedge clk) begin
     if (rst) begin
-      forward_reg  <= 1'b0;
-      init_now_reg <= 1'b0;
-      pend_now_reg <= {PEND_W{1'b0}};
+      forward_reg     <= 1'b0;
+      forward_old_reg <= 1'b0;
+      init_now_reg    <= 1'b0;
+      pend_now_reg    <= {PEND_W{1'b0}};
     end else begin
-      forward_reg  <= s1_valid_reg & (s1_index_reg == s0_index);
-      init_now_reg <= init_next[s0_index];
-      pend_now_reg <= pend_next[s0_index];
+      forward_reg     <= s1_valid_reg & (s1_index_reg == s0_index);
+      forward_old_reg <= s2_valid_reg & (s2_index_reg == s0_index);
+      init_now_reg    <= init_next[s0_index];
+      pend_now_reg    <= pend_next[s0_index];
     end
   end
 
