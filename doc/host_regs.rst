@@ -23,7 +23,7 @@ Sub-block                 Contents
 ``tm_host_ptp_regs``      PHC access, clock state, PPS, clock identity, ``PTP_CFG``,
                           capture read ports, transparent clock, ``ASYM`` and peer
                           delay of both ring ports
-``tm_host_counters``      the 48-bit counters in a register file
+``tm_host_counters``      the 48-bit counters in two RAM banks
 ``tm_host_ts_fifo``       the transmit timestamp FIFO
 ========================  ============================================================
 
@@ -91,11 +91,15 @@ so a counter is folded at least once every 144 cycles and its pending count
 stays below 255 even with an event in every cycle. An assertion checks that
 bound.
 
-The file is not cleared by reset. A valid bit per word, cleared by reset,
-makes a word read as zero until its first write, so every counter reads zero
-after reset without a sweep. The register file returns old data when one
-address is read and written in the same cycle, so the word written in the
-previous slot is forwarded.
+The stored words are held in two RAM banks of 64 words, the lower and the
+upper half of the counter index, which the RAM wrapper builds from
+flip-flops. A single 128-word register file put all of its pins on one edge,
+where the router of the top left shorts. The banks are not cleared by reset.
+A valid bit per word, cleared by reset, makes a word read as zero until its
+first write, so every counter reads zero after reset without a sweep. A word
+is written one cycle after its fold, from a register, and a bank returns old
+data when one address is read and written in the same cycle, so the words of
+the two previous slots are forwarded.
 
 4. Free cells
 =============
