@@ -63,13 +63,10 @@ export CORE_UTILIZATION     = 15
 export PLACE_DENSITY        = 0.45
 endif
 
-# the channels between the top's macros shorted on M4 at 40 %, and at 30 %
-# the pins of the counter register file still did, so that macro faces the
-# core with a clear band in front of its pins
+# the channels between the top's macros shorted on M4 at 40 %
 ifeq ($(DESIGN_NAME),tm_hsr_engine)
 export CORE_UTILIZATION     = 30
 export PLACE_DENSITY        = 0.50
-export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_place_post.tcl
 endif
 
 # -----------------------------------------------------------------------------
