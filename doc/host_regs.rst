@@ -23,7 +23,7 @@ Sub-block                 Contents
 ``tm_host_ptp_regs``      PHC access, clock state, PPS, clock identity, ``PTP_CFG``,
                           capture read ports, transparent clock, ``ASYM`` and peer
                           delay of both ring ports
-``tm_host_counters``      the 48-bit counters in a register file
+``tm_host_counters``      the 48-bit counters in two RAM banks
 ``tm_host_ts_fifo``       the transmit timestamp FIFO
 ========================  ============================================================
 
@@ -91,11 +91,15 @@ so a counter is folded at least once every 144 cycles and its pending count
 stays below 255 even with an event in every cycle. An assertion checks that
 bound.
 
-The file is not cleared by reset. A valid bit per word, cleared by reset,
-makes a word read as zero until its first write, so every counter reads zero
-after reset without a sweep. The register file returns old data when one
-address is read and written in the same cycle, so the word written in the
-previous slot is forwarded.
+The stored words are held in two RAM banks of 64 words, the lower and the
+upper half of the counter index, which the RAM wrapper builds from
+flip-flops. A single 128-word register file put all of its pins on one edge,
+where the router of the top left shorts. The banks are not cleared by reset.
+A valid bit per word, cleared by reset, makes a word read as zero until its
+first write, so every counter reads zero after reset without a sweep. A word
+is written one cycle after its fold, from a register, and a bank returns old
+data when one address is read and written in the same cycle, so the words of
+the two previous slots are forwarded.
 
 4. Free cells
 =============
@@ -286,14 +290,15 @@ only two cycles after a read was issued, and that a ``pd_restart`` pulse
 lasts one cycle and follows a write.
 
 Synthesis of the block alone at the slow corner (``make synth-tm_host_regs``)
-meets the 3.2 ns clock by all three measures, with 108 counters, at 27,121
-cells. The results are listed below.
+meets the 3.2 ns clock by all three measures, with 108 counters, at 56,837
+cells, of which the two counter banks take about half. The results are
+listed below.
 
 ===========================  =======  =================================================
 Measure                      Slack    Worst path
 ===========================  =======  =================================================
-netlist                      264 ps   ``cap_head`` through the capture read multiplexer
-                                      to ``rdata_reg``
-register to register         529 ps   the counter fold into the register file
-layout estimate              16 ps    ``rst`` through its fan-out to ``s_axil_arready``
+netlist                      146 ps   ``rst`` through its fan-out to ``s_axil_arready``
+register to register         240 ps   the counter fold, ``init_now_reg`` to
+                                      ``wr_word_reg``
+layout estimate              34 ps    ``rst`` through its fan-out to ``s_axil_wready``
 ===========================  =======  =================================================
