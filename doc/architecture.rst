@@ -28,12 +28,14 @@ Unit                  Instances  Function
 ====================  =========  ==========================================================
 ``tm_mac_rx``         2          XGMII decode in any lane, FCS check and strip, SFD timestamp
 ``tm_mac_tx``         2          lane-0 Start, 12-byte gap, FCS regenerate or stomp, timestamp
-``tm_phc``            1          PTP time and a free-running time, addend trim, set and step
+``tm_phc``            1          PTP time, free-running time, PPS output, event capture
 ``tm_parser``         3          header fields within 32 bytes, PTP sequenceId by byte 56
 ``tm_dup_table``      1          duplicate verdicts for 1,024 sources, COMMIT and MARK
 ``tm_fwd``            1          per-frame decision, sequence counter, counter events
 ``tm_switch``         1          128 KiB cell buffer, queues, admission, four egresses
 ``tm_frame_edit``     4          HSR tag insert on ring egress, strip on stream egress
+``tm_tc_edit``        2          correctionField edits on ring egress, fixed 5-cycle delay
+``tm_pdelay``         2          peer-delay responder and initiator, link delay and rate ratio
 ``tm_axis_rx``        2          interlink and host ingress adapters
 ``tm_axis_tx``        2          interlink and host egress adapters
 ``tm_host_regs``      1          AXI4-Lite registers, counters, interrupts, timestamp FIFO
@@ -99,3 +101,31 @@ ring port in order even when a higher class overtakes a queued frame.
 fraction) and a free-running time that uses the same addend but is never set
 or stepped. The MACs stamp both at the SFD. The free-running time is for
 residence and peer-delay measurements, so a host step cannot corrupt them.
+
+6. Transparent clock and peer delay
+===================================
+
+Every frame sent on a ring port passes ``tm_tc_edit``, which delays it by
+a fixed 5 cycles. The transmit MAC reports each frame's SFD time 3 cycles
+after it takes the first beat, and the editor forms the 64-bit sum in two
+registered stages before the first correctionField byte leaves. A one-step
+Sync forwarded ring to ring gets its residence in free-running time plus the
+ingress port's link delay and asymmetry. A two-step Sync leaves its delta in
+an 8-entry residence table of its egress, inside the switch, and the
+Follow_Up that the egress looks up at its commit carries the entry index to
+the editor. A Follow_Up with no good entry is dropped before its Start.
+
+Each ring port has a ``tm_pdelay`` engine that snoops the port's receive
+stream and sends its Pdelay frames through the switch's local-frame input of
+the port's egress, the strict class directly below the top class. Its
+serial unit computes the rate ratio by a shift-subtract divider and the
+link delay by a multi-cycle multiplier once per exchange, and both are
+averaged by exponential filters. The link delay of port A feeds the editor
+of egress B and the other way round. ``tm_ring_port`` groups the receive
+MAC, the editor, the transmit MAC and the peer-delay engine of one ring port
+at the top level.
+
+The egress keeps a ring frame on the cut-through bypass behind a bypassed
+frame of the same ingress when nothing else is queued, so back-to-back ring
+frames of one ingress, PTP frames among them, leave at the bypass latency
+and the latency of a frame does not depend on the PTP traffic around it.
