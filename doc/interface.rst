@@ -976,7 +976,7 @@ counter read while it increments                    returns the value before or 
 register write while a frame is in flight           the frame uses either the old or the new value of each field
 PHC set or step during a timestamp                  the timestamp is taken with the old or the new time, according
                                                     to the cycle rule of section 4.7
-PHC set or step while a frame is inside the node    its residence (release 2) uses the free-running time, so the
+PHC set or step while a frame is inside the node    its residence uses the free-running time, so the
                                                     step does not affect it
 ``IRQ_STATUS`` event and clearing write together    the bit stays set
 reset while the fabric keeps sending                 ``s_il_tready`` stays low until initialization is done, then

@@ -51,9 +51,14 @@ host ingress to ``tm_fwd``            sideband at the first beat and end report 
 host class and reach to the switch    ``m_class`` and ``m_reach`` of the host adapter, valid with its
                                       waiting or first beat
 duplicate-table requester 2           tied off, because the interlink LOOKUP serves release 3 modes
-switch local-frame inputs             tied off until the peer-delay and supervision units exist
-ring MAC timestamp tag                descriptor bits ``TS_REQ`` and ``HOST_TAG``
-``pps_out``                           held low in release 1
+switch local-frame inputs             the peer-delay engine of each ring port, with its tag, timestamp
+                                      request and edit flag
+ring MAC timestamp reports            reports with the local bit go to the port's peer-delay engine, the
+                                      others to the host timestamp FIFO
+editor link delay and asymmetry       the editor of egress B takes ``PD_DELAY`` and ``ASYM`` of ring A,
+                                      and the other way round
+ring MAC timestamp tag                descriptor bits ``LOCAL``, ``TS_REQ`` and ``HOST_TAG``
+``pps_out``                           from ``tm_phc``; ``event_in`` and ``pps_in`` enter its capture inputs
 counter events                        port p, counter k at bit 14p + k of ``ev_port``, with the
                                       length errors of ``tm_fwd`` at k = 13
 switch charge reports to ``tm_fwd``   ``charge_valid`` and ``charge_cut`` of ring ingress A in bit 0
