@@ -20,19 +20,26 @@ interface specification, section 2.1. The frame path is drawn below.
    s_il ------> tm_axis_rx IL --+--> tm_parser IL -+       |
    s_host ----> tm_axis_rx H ---+-- sideband, end ---------+
                                 |                          | decisions, settlements
-                                v                          v
-                          +-----------------------------------------+
-                          | tm_switch: buffer, queues, 4 schedulers |
+   tm_pdelay A, B <-- rx        v                          v
+        | local frames    +-----------------------------------------+
+        +---------------->| tm_switch: buffer, queues, 4 schedulers,|
+                          | residence table per ring egress         |
                           +-----------------------------------------+
                              |A          |B          |IL         |host
                        tm_frame_edit  tm_frame_edit  tm_frame_edit  tm_frame_edit
+                             |           |           |           |
+                        tm_tc_edit A tm_tc_edit B     |           |
                              |           |           |           |
                         tm_mac_tx A  tm_mac_tx B  tm_axis_tx IL  tm_axis_tx H
                              |           |           |           |
                         xgmii_a_tx   xgmii_b_tx     m_il       m_host
 
-   tm_phc --> time_bus, raw_bus --> MACs, tm_host_regs
+   tm_phc --> time_bus, raw_bus --> MACs, editors, peer delay, tm_host_regs
+   tm_phc --> pps_out; event_in, pps_in --> tm_phc capture
    tm_host_regs <--> s_axil; configuration to every unit; events from every unit
+
+The receive MAC, editor, transmit MAC and peer-delay engine of each ring port
+sit in ``tm_ring_port``, which the top places twice.
 
 2. Connections
 ==============
