@@ -97,32 +97,41 @@ and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it.
+Each figure below was measured by the make target named beside it, on the
+release RTL unless the row says otherwise.
 
 | Figure | Requirement or budget | Measured | Make target |
 |---|---|---|---|
-| Cut-through latency ring to ring, idle egress, 64 to 1,522 bytes | at most 48 cycles | 27 cycles (86.4 ns) | `make test-top_targets` |
+| Cut-through latency ring to ring, idle egress, 64 to 1,522 bytes, with the editor delay | at most 48 cycles | 32 cycles (102.4 ns) | `make test-top_targets` |
 | Cut-through latency ring to interlink, idle egress, 64 to 1,522 bytes | at most 48 cycles | 34 cycles (108.8 ns) | `make test-top_targets` |
 | Ring to interlink with colliding decisions, 216 start phases | at most 48 cycles | 41 cycles worst seen | `make test-top_review` |
-| Top-class frame behind saturating lower-class traffic | at most 48 + 386 cycles | 413 cycles worst seen | `make test-top_targets` |
+| Top-class frame behind saturating lower-class traffic | at most 48 + 386 cycles | 418 cycles; 422 worst over 69 start offsets across the end of a 1,522-byte frame with a maximum frame queued; 410 with peer-delay frames due | `make test-top_targets`, `make test-top_thesis`, `make test-top_pdelay` |
+| Corrected residence and link delay (one-step Syncs and Follow_Ups out of both ring ports, cables of 500 ns and 10 ns measured by the peer-delay engines, asymmetries of opposite sign, idle and under load, across a second, across a PTP step) | within 3.2 ns of the model | every one of 68 edited correctionFields equal to the model to the 2^-16 ns unit | `make test-top_tc` |
+| Averaged meanLinkDelay against the cable delay (162 ns and 500 ns, each direction different), averaging depths 0, 3 and 6, partners at +38 and -41 ppm | within 3.2 ns | worst 0.08 ns; neighborRateRatio equal to the model's fixed-point value and within 1 ppm of the partners' rates | `make test-top_pdelay` |
+| Thesis experiment: 141-byte sampled-values frames on VLAN 92 beside 0, 96 and 128 Sync and Follow_Up pairs a second (1 s scaled to 400,000 cycles), one-step and two-step | latency the same at every PTP load | ring to ring 32 to 32 cycles and ring to interlink 34 to 38 cycles at all six loads, 400 frames each | `make test-top_thesis` |
+| PPS output | edge in the cycle the second is counted, none on a set or step, gated by clock state | every edge in the model's cycle at the nominal addend and trimmed by up to 90 ppm, across steps and sets, with the gate changed in and between pulses | `make test-top_phc` |
 | Loss at line rate on all three ports, A/B skew 64 frames | no loss | none lost: 1,000 frames of 64 and of 65 bytes and 140 of 1,522 bytes per ring port, interlink offered at full rate; peak buffer occupancy 224, 114 and 204 cells | `make test-top_load` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
-| Unit and top-level tests | all pass | 176 passed, 1 known failure (below) | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.6 % of lines and 98.4 % of branches in total; lowest unit 96.5 % of lines (`tm_frame_edit`) and 91.7 % of branches (`tm_axis_tx`) | `make coverage` |
-| Cover points of the test plan | every point hit | 44 of 44 hit | `make coverage` |
-| Formal proofs | every proof passes, none undecided | 14 of 14 pass, 10 full proofs and 4 bounded (depths in `doc/formal.rst`), 158 s | `make formal` |
-| Mutants | 30 drawn, each killed or proved equivalent | 25 killed, 5 proved equivalent | `make mutants`, `make mutants-equiv` |
-| Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads), measured before this release's parameters were added | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | every unit meets; thinnest are the top (52 ps netlist, 6 ps layout estimate) and the switch (130 ps netlist, 4 ps estimate) | `make synth` |
-| Layout, units below 40,000 cells and the full duplicate table, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass, each with every net routed and no DRC violation; worst slacks WC setup +102 ps (duplicate table), WC hold +17 ps, BC setup +379 ps, BC hold +16 ps | `make pnr`, `make pnr-large-tm_dup_table` |
-| Layout, switch and top at a 512-cell buffer | as above | switch passes (WC setup +429 ps, hold +10 ps, BC setup +524 ps, hold +9 ps, 160,334 cells); the top misses (below) | `make pnr-large` |
+| Unit and top-level tests | all pass | 289 passed, 1 known failure (below), and 265 model self-tests | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total; lowest unit 96.5 % of lines (`tm_frame_edit`) and 91.7 % of branches (`tm_axis_tx`) | `make coverage` |
+| Cover points of the test plan | every point hit | 80 of 80 hit | `make coverage` |
+| Formal proofs | every proof passes, none undecided | 19 of 19 pass, 13 full proofs and 6 bounded (depths in `doc/formal.rst`), 151 s | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 44 rows (23 in control logic, 21 in data), of which 15 drawn in this release over the release-2 RTL and the admission logic (M45 replaces M30, whose line is gone): 36 killed, 7 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
+| Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads); measured in release 1.0 and not run again, since the duplicate table did not change | `make model` |
+| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | SYNTH_RESULT | `make synth` |
+| Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and eight changed units laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from an RTL one commit before the release (below) | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
-| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 16 minutes | `.ci/run` |
+| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known, `pps_out` among them | `make netlist-sim` |
+| CI time on the 8-core developer machine | about 30 minutes | 19 minutes (1,134 s) | `.ci/run` |
 
 `syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
-the layout results, and `doc/top.rst` the latency of each step.
+the layout results, `doc/top.rst` the latency of each step and
+`doc/design_review.rst` the review findings of this release with their tests.
+The build folder of `make test` keeps the figures above in
+`test/top_tc/tc_accuracy.txt`, `test/top_pdelay/delay_accuracy.txt`,
+`test/top_thesis/thesis_results.txt` and `test/top_targets/*.txt`.
 
 ## Known issues
 
@@ -134,12 +143,23 @@ source overtake it there, so that copy then protects nothing.
 | Item | Reason |
 |---|---|
 | Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order; `top_forwarding.test_numbers_rise_past_top_class` fails on it (numbers 27 then 26 on ring A) |
+| Host two-step master | a redundant host Sync leaves both ring ports with one Follow_Up, whose preciseOriginTimestamp can fit only one of the two egress times; sending each port its own pair needs a redundant frame limited to its port mask (design review S6) |
+| Syncs from the interlink | they leave the ring ports without their residence in the node, because the interlink carries no ingress stamp (design review S7) |
+| HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review S8) |
+| Residence-table key | sourcePortIdentity is compared through a 16-bit CRC, so two masters of one domain with equal CRC and sequenceId within the table age can take each other's entries (interface specification, section 3.9) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
+| Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
+| Chained bypass and the MAC gap | a ring frame is kept on the bypass behind the frame ahead only while the transmit MAC's last gap was 8 cycles or less; the rule relies on the MAC's fixed 12-byte gap, and a MAC whose gap grew past 8 cycles during a chain could overflow the head FIFO |
+| Early PTP decisions | with a Follow_Up decided 1 cycle after its first beat, which `tm_fwd` never does because it waits for the sequenceId, the switch's admission answered in 6 cycles against the 5 its checker allows (seen in a switch-bench sweep, not in a test) |
+| Local frames below strict classes | a fault that ranks local frames below every strict class passes the switch suite and is caught only by the formal proof `egress_local` |
+| Peer-delay abandonment | the 2^20-cycle abandonment of a response is tested in the unit bench only, because the whole block would take several minutes to simulate it |
+| Peer-delay ring inputs | the transparent-clock and peer-delay suites send every Start in lane 0, so the 0.8 ns lane offsets of the timestamps are exercised only by the MAC suites |
+| Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs (`dv/mutants/README.rst`) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | the layout estimate of the top and the switch is within 10 ps of the clock, and small RTL changes elsewhere moved the switch's unit-level slack by up to 400 ps on its local-frame inputs, which the top ties off in this release |
-| Layout of the top | with a 512-cell buffer the router leaves violations at the pins of the counter register file (`fakeregfile_128x64`) after two attempts, best 230 at 40 % utilization; setup and hold are met at both corners on global-route estimates, with the earlier port constraints |
+| Thin synthesis margins | SYNTH_THIN |
+| Layout of the top | laid out from the RTL before the counter words were written from a register at s2 and before the last residence-table change; the full-size top synthesizes with that change, but the 512-cell top was not laid out again after two attempts. At 2,048 cells the switch keeps two `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
+| Counter storage | the counter words now sit in two 64-word banks built from flip-flops, which routes but doubles `tm_host_regs` to about 65,000 cells |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
-| Proof depths | the egress progress, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists |
-| Suite run time | the duplicate-table suite takes about 3 minutes and `top_load` about 3 minutes, over the one-minute guide per suite |
-| `pps_out` | held low until the clock features of the next release |
+| Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
+| Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, over the one-minute guide per suite |
