@@ -201,14 +201,15 @@ Cover point                          Event                                      
 4. Results
 ==========
 
-The figures below were measured by ``make coverage`` with four jobs on a
-shared machine, on 30 suites, all of which passed under Verilator (two tests
-failed as listed known issues). The whole target took 981 s. Every unit is
-above the 90 % threshold in lines and branches, and every cover point of
-section 3 was hit in the run of its suite. ``make coverage-tests`` confirmed
-the points of the transparent clock, the residence table, PPS and capture
-with each test run alone, the peer-delay points before the last rework of
-its arithmetic, and the earlier points on an earlier commit.
+The figures below were measured by ``make coverage`` within ``.ci/run`` on
+a clean clone of the release, on 30 suites, all of which passed under
+Verilator (one test failed as a listed known issue). The whole CI run took
+1,134 s on the 8-core machine. Every unit is above the 90 % threshold in lines
+and branches, and all 80 cover points of section 3 were hit in the run of
+their suites. ``make coverage-tests`` confirmed the points of the
+transparent clock, the residence table, PPS and capture with each test run
+alone, the peer-delay points before the last rework of its arithmetic, and
+the earlier points on an earlier commit.
 
 The table lists the figures per unit.
 
@@ -221,15 +222,15 @@ Unit               Lines       Hit         %       Branches     Hit          %
 ``tm_dup_table``   410         410         100.0   168          166          98.8
 ``tm_frame_edit``  113         109         96.5    60           59           98.3
 ``tm_fwd``         296         296         100.0   162          161          99.4
-``tm_host_regs``   379         379         100.0   162          162          100.0
+``tm_host_regs``   390         390         100.0   166          166          100.0
 ``tm_mac_rx``      176         176         100.0   74           71           95.9
 ``tm_mac_tx``      179         178         99.4    50           49           98.0
 ``tm_parser``      141         141         100.0   80           79           98.8
 ``tm_pdelay``      474         473         99.8    268          268          100.0
 ``tm_phc``         124         123         99.2    42           42           100.0
-``tm_switch``      1,262       1,257       99.6    584          574          98.3
+``tm_switch``      1,309       1,304       99.6    622          614          98.7
 ``tm_tc_edit``     143         143         100.0   54           54           100.0
-total              3,837       3,825       99.7    1,782        1,762        98.9
+total              3,895       3,883       99.7    1,824        1,806        99.0
 =================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.
