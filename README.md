@@ -108,7 +108,7 @@ release RTL unless the row says otherwise.
 | Top-class frame behind saturating lower-class traffic | at most 48 + 386 cycles | 418 cycles; 422 worst over 69 start offsets across the end of a 1,522-byte frame with a maximum frame queued; 410 with peer-delay frames due | `make test-top_targets`, `make test-top_thesis`, `make test-top_pdelay` |
 | Corrected residence and link delay (one-step Syncs and Follow_Ups out of both ring ports, cables of 500 ns and 10 ns measured by the peer-delay engines, asymmetries of opposite sign, idle and under load, across a second, across a PTP step) | within 3.2 ns of the model | every one of 68 edited correctionFields equal to the model to the 2^-16 ns unit | `make test-top_tc` |
 | Averaged meanLinkDelay against the cable delay (162 ns and 500 ns, each direction different), averaging depths 0, 3 and 6, partners at +38 and -41 ppm | within 3.2 ns | worst 0.08 ns; neighborRateRatio equal to the model's fixed-point value and within 1 ppm of the partners' rates | `make test-top_pdelay` |
-| Thesis experiment: 141-byte sampled-values frames on VLAN 92 beside 0, 96 and 128 Sync and Follow_Up pairs a second (1 s scaled to 400,000 cycles), one-step and two-step | latency the same at every PTP load | ring to ring 32 to 32 cycles and ring to interlink 34 to 38 cycles at all six loads, 400 frames each | `make test-top_thesis` |
+| Sampled-values experiment of the thesis *Time Synchronization and Communication Network Redundancy for Power Network Automation*, section 6.6: 141-byte sampled-values frames on VLAN 92 beside 0, 96 and 128 Sync and Follow_Up pairs a second (1 s scaled to 400,000 cycles), one-step and two-step | latency the same at every PTP load | ring to ring 32 to 32 cycles and ring to interlink 34 to 38 cycles at all six loads, 400 frames each | `make test-top_thesis` |
 | PPS output | edge in the cycle the second is counted, none on a set or step, gated by clock state | every edge in the model's cycle at the nominal addend and trimmed by up to 90 ppm, across steps and sets, with the gate changed in and between pulses | `make test-top_phc` |
 | Loss at line rate on all three ports, A/B skew 64 frames | no loss | none lost: 1,000 frames of 64 and of 65 bytes and 140 of 1,522 bytes per ring port, interlink offered at full rate; peak buffer occupancy 224, 114 and 204 cells | `make test-top_load` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
