@@ -11,6 +11,7 @@ prep -top host_regs_prop
 
 [files]
 rtl/include/tm_defs.vh
+rtl/include/tm_reg_write.vh
 rtl/common/tm_ram_1r1w.v
 rtl/host/tm_host_counters.v
 rtl/host/tm_host_ts_fifo.v

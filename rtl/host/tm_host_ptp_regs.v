@@ -131,17 +131,7 @@ module tm_host_ptp_regs (
   wire [31:0] strb_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
   wire [31:0] wd = wr_data;
 
-  // byte-masked update of the field at bits hi:lo of the write data
-  `define TM_WRITE(old, hi, lo) (((old) & ~strb_mask[hi:lo]) | (wd[hi:lo] & strb_mask[hi:lo]))
-
-  function wr_hit;
-    input fire;
-    input [15:0] address;
-    input [15:0] target;
-    begin
-      wr_hit = fire & (address == target);
-    end
-  endfunction
+  `include "tm_reg_write.vh"
 
   // ===========================================================================
   // PHC access

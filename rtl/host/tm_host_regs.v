@@ -215,17 +215,7 @@ module tm_host_regs (
   wire [15:0] wa = {aw_addr_reg, 2'b00};
   wire [31:0] wd = w_data_reg;
 
-  // byte-masked update of the field at bits hi:lo of the write data
-  `define TM_WRITE(old, hi, lo) (((old) & ~strb_mask[hi:lo]) | (wd[hi:lo] & strb_mask[hi:lo]))
-
-  function wr_hit;
-    input fire;
-    input [15:0] address;
-    input [15:0] target;
-    begin
-      wr_hit = fire & (address == target);
-    end
-  endfunction
+  `include "tm_reg_write.vh"
 
   // ===========================================================================
   // Transmit timestamp FIFO
