@@ -25,7 +25,7 @@ Module               Function
 ``tm_pdelay_resp``   responder, one response outstanding, t3 and the one-step correction
 ``tm_pdelay_init``   request timer, exchange state, judgement of each exchange, events
 ``tm_pdelay_math``   serial arithmetic sequencer, bounds and both filters
-``tm_pdelay_div``    shift-subtract divider, 33-bit quotient
+``tm_pdelay_div``    non-restoring divider, 33-bit quotient
 ``tm_pdelay_mul``    serial signed multiplier, high word of the product
 ``tm_pdelay_tx``     frame builder and arbiter of the local stream
 ===================  =====================================================================
@@ -215,7 +215,8 @@ turnaround (two-step)               seconds difference, times 10^9 by        26
                                     nanoseconds and both corrections
 t3 - t3prev, t4 - t4prev            as above, then one 64-bit difference     28
 ratio judgement                     seconds limit, signs, t3prev and t4prev  1
-division                            34 steps of a 64-bit trial subtract      68 to 70
+division                            34 non-restoring steps of a 64-bit add   68 to 70
+                                    or subtract
 t4 - t1 and its judgement           64-bit difference, magnitude up to 2^62  3
 multiplication by ``PD_NRR``        32 steps, one multiplier bit each        64 to 66
 delay and its bounds                two sums, halving, bound compare         5
@@ -225,11 +226,15 @@ delay filter, at the next request   difference, shift by k, sum              5
 
 The divider first checks that t3 - t3prev is less than twice t4 - t4prev,
 because a larger ratio would need a 34th quotient bit and is far outside the
-bound in any case. The multiplier forms floor((t4 - t1) x ``PD_NRR`` /
-2^32), and the delay adds t4 - t1 to it, which equals floor((t4 - t1) x r /
-2^32). The filters change only when a request enters samples and the
-arithmetic of the next exchange cannot start before that has ended, so r is
-the ratio standing when the exchange completed, without its own sample.
+bound in any case. Its later steps are non-restoring. Each sum becomes the
+remainder, its sign gives the quotient bit and chooses whether the next step
+adds or subtracts the divisor, and the quotient equals that of a restoring
+divider. No select across the remainder then follows the high-word carry.
+The multiplier forms floor((t4 - t1) x ``PD_NRR`` / 2^32), and the delay
+adds t4 - t1 to it, which equals floor((t4 - t1) x r / 2^32). The filters
+change only when a request enters samples and the arithmetic of the next
+exchange cannot start before that has ended, so r is the ratio standing when
+the exchange completed, without its own sample.
 
 The delay sample d, in 2^-16 ns, is held to 40 bits. It is compared with
 the bounds, in 2^-8 ns, through floor(d / 2^8), and at the upper bound
