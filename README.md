@@ -119,7 +119,7 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 19 of 19 pass, 13 full proofs and 6 bounded (depths in `doc/formal.rst`), 151 s | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 44 rows (23 in control logic, 21 in data), of which 15 drawn in this release over the release-2 RTL and the admission logic (M45 replaces M30, whose line is gone): 36 killed, 7 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads); measured in release 1.0 and not run again, since the duplicate table did not change | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | SYNTH_RESULT | `make synth` |
+| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; thinnest are the top (12 ps netlist and register path, on the PHC seconds adder) and the duplicate table (8 ps layout estimate) | `make synth` |
 | Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and eight changed units laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from the RTL before its last two changes (below) | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
@@ -156,7 +156,7 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the transparent-clock and peer-delay suites send every Start in lane 0, so the 0.8 ns lane offsets of the timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs (`dv/mutants/README.rst`) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | SYNTH_THIN |
+| Thin synthesis margins | the full top meets by 12 ps on the PHC seconds adder, and its figure moved by up to 100 ps between runs as other units changed; the duplicate table's layout estimate is 8 ps and the peer-delay unit's 20 ps |
 | Layout of the top | laid out from the RTL before the counter words were written from a register at s2 and before the last residence-table change; the full-size top synthesizes with that change, but the 512-cell top was not laid out again after two attempts. At 2,048 cells the switch keeps two `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words now sit in two 64-word banks built from flip-flops, which routes but doubles `tm_host_regs` to about 65,000 cells |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
