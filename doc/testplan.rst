@@ -204,7 +204,7 @@ Cover point                          Event                                      
 The figures below were measured by ``make coverage`` within ``.ci/run`` on
 a clean clone of the release, on 30 suites, all of which passed under
 Verilator (one test failed as a listed known issue). The whole CI run took
-1,134 s on the 8-core machine. Every unit is above the 90 % threshold in lines
+1,109 s on the 8-core machine. Every unit is above the 90 % threshold in lines
 and branches, and all 80 cover points of section 3 were hit in the run of
 their suites. ``make coverage-tests`` confirmed the points of the
 transparent clock, the residence table, PPS and capture with each test run
@@ -218,19 +218,19 @@ Unit               Lines       Hit         %       Branches     Hit          %
 =================  ==========  ==========  ======  ===========  ===========  ======
 ``tm_axis_rx``     88          88          100.0   50           50           100.0
 ``tm_axis_tx``     22          22          100.0   12           11           91.7
-``tm_common``      30          30          100.0   16           16           100.0
+``tm_common``      33          33          100.0   16           16           100.0
 ``tm_dup_table``   410         410         100.0   168          166          98.8
 ``tm_frame_edit``  113         109         96.5    60           59           98.3
 ``tm_fwd``         296         296         100.0   162          161          99.4
-``tm_host_regs``   390         390         100.0   166          166          100.0
+``tm_host_regs``   381         381         100.0   166          166          100.0
 ``tm_mac_rx``      176         176         100.0   74           71           95.9
 ``tm_mac_tx``      179         178         99.4    50           49           98.0
 ``tm_parser``      141         141         100.0   80           79           98.8
-``tm_pdelay``      474         473         99.8    268          268          100.0
+``tm_pdelay``      478         477         99.8    270          270          100.0
 ``tm_phc``         124         123         99.2    42           42           100.0
 ``tm_switch``      1,309       1,304       99.6    622          614          98.7
 ``tm_tc_edit``     143         143         100.0   54           54           100.0
-total              3,895       3,883       99.7    1,824        1,806        99.0
+total              3,893       3,881       99.7    1,826        1,808        99.0
 =================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.

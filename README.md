@@ -124,7 +124,7 @@ release RTL unless the row says otherwise.
 | Layout of the top at a 512-cell buffer | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from the RTL before its last two changes (below) | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known, `pps_out` among them | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 19 minutes (1,134 s) | `.ci/run` |
+| CI time on the 8-core developer machine | about 30 minutes | 18.5 minutes (1,109 s) | `.ci/run` |
 
 `syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
 the layout results, `doc/top.rst` the latency of each step and
