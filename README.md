@@ -116,7 +116,7 @@ release RTL unless the row says otherwise.
 | Unit and top-level tests | all pass | 289 passed, 1 known failure (below), and 265 model self-tests | `make test` |
 | Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total; lowest unit 96.5 % of lines (`tm_frame_edit`) and 91.7 % of branches (`tm_axis_tx`) | `make coverage` |
 | Cover points of the test plan | every point hit | 80 of 80 hit | `make coverage` |
-| Formal proofs | every proof passes, none undecided | 19 of 19 pass, 13 full proofs and 6 bounded (depths in `doc/formal.rst`), 151 s | `make formal` |
+| Formal proofs | every proof passes, none undecided | 19 of 19 pass, 13 full proofs and 6 bounded (depths in `doc/formal.rst`), 166 s | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 44 rows (23 in control logic, 21 in data), of which 15 drawn in this release over the release-2 RTL and the admission logic (M45 replaces M30, whose line is gone): 36 killed, 7 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads); measured in release 1.0 and not run again, since the duplicate table did not change | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; thinnest are the top (12 ps netlist and register path, on the PHC seconds adder) and the duplicate table (8 ps layout estimate) | `make synth` |
