@@ -120,7 +120,7 @@ release RTL unless the row says otherwise.
 | Mutants | each killed or proved equivalent, at most two waived | 44 rows (23 in control logic, 21 in data), of which 15 drawn in this release over the release-2 RTL and the admission logic (M45 replaces M30, whose line is gone): 36 killed, 7 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads); measured in release 1.0 and not run again, since the duplicate table did not change | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; thinnest are the top (12 ps netlist and register path, on the PHC seconds adder) and the duplicate table (8 ps layout estimate) | `make synth` |
-| Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and eight changed units laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and the nine units that changed since release 1.0 laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from the RTL before its last two changes (below) | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known, `pps_out` among them | `make netlist-sim` |
