@@ -216,31 +216,41 @@ async def test_buf_free_register(dut):
 # -----------------------------------------------------------------------------
 # Host admission by class
 # -----------------------------------------------------------------------------
+FRAME_TIME = (1522 + 8 + 12 + 3) // 4
+BACKLOG_FRAMES = 40
+
+
+async def host_frame_beside_backlog(env, name, source, ident_base, sideband):
+    """Back up class 0 at ring B with 1,522-byte ring frames and hold the interlink off, then
+    offer one 200-byte host frame with the given sideband. Returns the cycle it was offered,
+    the interlink frames taken before it and the checked scoreboard."""
+    for n in range(BACKLOG_FRAMES):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, bytes.fromhex(source), n, 0, 1522, ident_base + n),
+                                  ident=("ring", n))
+    for n in range(30):
+        env.il.send(tf.plain_frame(GROUP, FABRIC, 1514, ident_base + 1000 + n))
+    await env.cycles(10 * FRAME_TIME)
+
+    offered = env.now()
+    env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 200, ident_base + 2000), sideband=sideband)
+    while True:
+        await env.cycles(4)
+        env.collect()
+        if env.host.accepted or env.now() - offered > BACKLOG_FRAMES * FRAME_TIME:
+            break
+    il_before = sum(1 for f in env.il.accepted if f.start is not None and f.start <= offered)
+    await env.wait_sources()
+    board = await env.check(name)
+    return offered, il_before, board
+
+
 @cocotb.test()
 async def test_host_top_class_past_backlog(dut):
     """A class 7 host frame is admitted and sent while class 0 at ring B is backed up."""
     env = TopEnv(dut, seed=56)
     await env.start()
-    frame_time = (1522 + 8 + 12 + 3) // 4
-    source = bytes.fromhex("02BB00000072")
-    ring_count = 40
-    for n in range(ring_count):
-        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 650000 + n), ident=("ring", n))
-    for n in range(30):
-        env.il.send(tf.plain_frame(GROUP, FABRIC, 1514, 651000 + n))
-    await env.cycles(10 * frame_time)
-
-    offered = env.now()
-    env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 200, 652000),
-                  sideband=host_sideband(port_mask=0b010, klass=7))
-    while True:
-        await env.cycles(4)
-        env.collect()
-        if env.host.accepted or env.now() - offered > ring_count * frame_time:
-            break
-    il_before = sum(1 for f in env.il.accepted if f.start is not None and f.start <= offered)
-    await env.wait_sources()
-    board = await env.check("host_top_class_past_backlog")
+    offered, il_before, board = await host_frame_beside_backlog(
+        env, "host_top_class_past_backlog", "02BB00000072", 650000, host_sideband(port_mask=0b010, klass=7))
 
     accepted = env.host.accepted[0].start
     il_after = [f.start for f in env.il.accepted if f.start is not None and f.start > accepted]
@@ -252,7 +262,7 @@ async def test_host_top_class_past_backlog(dut):
                  il_after[0] - accepted if il_after else None)
     assert il_before < 30 and il_after, "stimulus: the interlink was not held off around the host frame"
     stored = env.host.accepted[0].end
-    assert accepted - offered <= frame_time and stored - offered <= frame_time, \
+    assert accepted - offered <= FRAME_TIME and stored - offered <= FRAME_TIME, \
         "class 7 host frame of 200 bytes taken %d to %d cycles after it was offered, behind class 0 at B" % (
             accepted - offered, stored - offered)
     assert on_b and on_b[0].start < max(ring_on_b), "class 7 host frame did not overtake the class 0 backlog"
@@ -268,26 +278,9 @@ async def test_raw_host_frame_beside_backed_up_ring(dut):
     """A raw host frame for ring A only is admitted while ring B is backed up."""
     env = TopEnv(dut, seed=57)
     await env.start()
-    frame_time = (1522 + 8 + 12 + 3) // 4
-    source = bytes.fromhex("02BB00000074")
-    ring_count = 40
-    for n in range(ring_count):
-        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 655000 + n), ident=("ring", n))
-    for n in range(30):
-        env.il.send(tf.plain_frame(GROUP, FABRIC, 1514, 656000 + n))
-    await env.cycles(10 * frame_time)
-
-    offered = env.now()
-    env.host.send(tf.plain_frame(OTHER_NODE, env.own_mac, 200, 657000),
-                  sideband=host_sideband(port_mask=0b001, klass=0))
-    while True:
-        await env.cycles(4)
-        env.collect()
-        if env.host.accepted or env.now() - offered > ring_count * frame_time:
-            break
-    il_before = sum(1 for f in env.il.accepted if f.start is not None and f.start <= offered)
-    await env.wait_sources()
-    board = await env.check("raw_host_frame_beside_backed_up_ring")
+    offered, il_before, board = await host_frame_beside_backlog(
+        env, "raw_host_frame_beside_backed_up_ring", "02BB00000074", 655000,
+        host_sideband(port_mask=0b001, klass=0))
 
     accepted = env.host.accepted[0].start
     il_after = [f.start for f in env.il.accepted if f.start is not None and f.start > accepted]
@@ -301,7 +294,7 @@ async def test_raw_host_frame_beside_backed_up_ring(dut):
         len(on_a), len(on_b))
 
     # A holds at most its frame on the wire and one granted interlink frame
-    limit = 2 * frame_time
+    limit = 2 * FRAME_TIME
     assert accepted - offered <= limit, \
         "raw host frame for ring A taken %d cycles after it was offered, limit %d, while B was backed up" % (
             accepted - offered, limit)
