@@ -16,8 +16,10 @@ runs on one clock, ``clk`` (312.5 MHz, 3.2 ns), with one synchronous
 active-high reset, ``rst``. This document specifies what is seen at the ports
 and registers, fully enough to build a reference model from it. Release 1 is
 an HSR DANH node. Release 2 adds the PPS output and event capture, the
-peer-to-peer transparent clock and the peer-delay engine. Features of later
-releases are marked as such and their registers read as zero until then.
+peer-to-peer transparent clock and the peer-delay engine. Release 3 adds the
+DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox modes with the PRP trailer,
+supervision with the node table, and the servo with its time-source
+monitor (sections 3.12 to 3.16).
 
 2. Ports
 ========
@@ -288,8 +290,7 @@ delivered if the first copy failed and discarded if it succeeded.
 
 A frame is forwarded unless an intact copy of it was already received on the
 same port, or a corrupted copy of it was received on the same port within the
-suppression time (``SUPPRESS_AGE``), or it is stale and its source is one the
-node itself sent into the ring.
+suppression time (``SUPPRESS_AGE``), or it is stale (section 3.14).
 
 With A/B skew of up to 64 frames per source (the late copy of number ``s``
 arrives no later than the early copy of ``s`` + 64), each number from a source
@@ -634,6 +635,435 @@ that finds its FIFO full, after a pop in the same cycle has been served, is
 lost and counts in ``EVT_OVF`` of its input. Section 4.12 gives the
 read rules.
 
+3.12 Operating modes
+--------------------
+
+``CTRL`` bits 6:4 select the mode. The table lists the five modes and the
+role of each port. Ring-to-ring forwarding, suppression, own-frame removal,
+the transparent clock and peer delay work in every HSR mode exactly as in
+DANH (sections 3.2 to 3.10).
+
+======  ==================  ==========================  ==========================================
+Code    Mode                Ports A and B               Interlink
+======  ==================  ==========================  ==========================================
+0       DANH                HSR ring                    the node's upper layers
+1       DANP                PRP LAN A and LAN B         the node's upper layers
+2       HSR-SAN RedBox      HSR ring                    a LAN of singly attached nodes (SANs)
+3       HSR-PRP RedBox      HSR ring                    one PRP LAN (``PRP_CFG`` bit 1) of the
+                                                        network ``PRP_CFG`` bits 6:4 (NetId)
+4       QuadBox             HSR ring                    the interlink of the QuadBox half on the
+                                                        other ring
+======  ==================  ==========================  ==========================================
+
+Codes 5 to 7 are reserved. A write to ``CTRL`` is accepted only if its mode
+field equals the current mode or every enable bit of ``CTRL`` is clear
+before the write, and the new mode is not reserved. Any other write to
+``CTRL`` is ignored as a whole, sets ``STATUS`` bit 2 and ``IRQ_STATUS`` bit
+13. ``STATUS`` bit 2 clears at the next accepted ``CTRL`` write. An accepted
+write that changes the mode clears ``STATUS`` bit 0 and sweeps the duplicate
+table, the node table and the residence tables as after reset (section 5),
+and every port is held as during initialization until ``STATUS`` bit 0 rises
+again, no later than 4,096 cycles after the write. No entry learned in one
+mode is seen in another.
+
+The rules of each path are given below. "Delivered once" means through the
+duplicate verdict of sections 3.4 and 3.14. A frame is addressed to the node
+when its destination is ``OWN_MAC`` or a registered host address.
+
+==========================  =============================================================================
+Mode                        Ring (LAN) to interlink
+==========================  =============================================================================
+DANH                        delivered once, HSR tag stripped, if a multicast or addressed to the node
+DANP                        store and forward. A frame with a valid trailer is delivered once, trailer
+                            stripped unless ``PRP_CFG`` bit 0 is set, if a multicast or addressed to the
+                            node. A frame without one is delivered as it is, with no duplicate discard,
+                            under the same address rule
+HSR-SAN RedBox              delivered once, HSR tag stripped, if a multicast or not addressed to the node
+HSR-PRP RedBox              as HSR-SAN RedBox, and a trailer is appended carrying the tag's sequence
+                            number and the RedBox's LAN. A frame whose path field carries the RedBox's
+                            own NetId (bits 3:1) is not delivered
+QuadBox                     delivered once with its HSR tag, if a multicast or not addressed to the node
+==========================  =============================================================================
+
+==========================  =============================================================================
+Mode                        Interlink to ring (LAN)
+==========================  =============================================================================
+DANH, HSR-SAN RedBox        HSR tag inserted with the node's sequence number, both ring ports, MARK
+DANP                        trailer appended with the node's sequence number and the LAN identifier of
+                            the egress (0xA on A, 0xB on B), both LANs, MARK
+HSR-PRP RedBox              a frame with a valid trailer: interlink LOOKUP (section 3.14); if new, the
+                            trailer is stripped and an HSR tag inserted with the trailer's sequence
+                            number and the path field {NetId, LanId}, both ring ports. The trailer's
+                            sequence number is used whatever its LAN identifier. A frame without a valid
+                            trailer: as HSR-SAN RedBox
+QuadBox                     an HSR-tagged frame: interlink LOOKUP; if new, sent unchanged (tag, path field
+                            and sequence number kept) to both ring ports. An untagged frame is dropped
+                            and counted in ``UNTAGGED`` of the interlink
+==========================  =============================================================================
+
+A unicast addressed to the node is never forwarded to the other ring port.
+In the RedBox and QuadBox modes it is delivered to the host (kind 0) and not
+to the interlink. PTP, peer-delay and supervision frames go to the host as
+section 3.2 gives in every mode, and supervision frames never go to the
+interlink. In DANP, PTP frames are delivered to the host only, never to the
+interlink, and never carry a trailer.
+
+Redundant host frames and the supervision frames of section 3.15 take the
+DANH interlink-to-ring path (tag inserted, node's sequence number, MARK) in
+every HSR mode, QuadBox included, and the DANP path in DANP, except that a
+redundant PTP frame in DANP gets no trailer. Raw host frames go by their port
+mask unchanged in every mode. The path field of every tag the block inserts
+is 0 on ring A and 1 on ring B, except for the trailer frames of HSR-PRP
+RedBox mode above.
+
+In DANP a LAN port never forwards to the other LAN, and frames without an
+HSR tag are not counted as ``UNTAGGED``: the ring rules of section 3.2 apply
+with "no HSR tag, otherwise" replaced by the DANP delivery rule above. The
+DANP path from a LAN to the interlink waits for the frame's end, so it is
+outside the latency limits of section 3.5, which hold for every ring-to-ring
+and ring-to-interlink path of the HSR modes. Every interlink-to-ring path
+stays store and forward.
+
+3.13 PRP trailer
+----------------
+
+The redundancy control trailer is the last six bytes of a frame before its
+FCS: sequence number (2 bytes), LAN identifier (upper 4 bits) with LSDU size
+(lower 12 bits), and the suffix 0x88FB. The LSDU size is the frame's length
+without FCS, including the trailer and any padding before it, less 14 bytes,
+or less 18 bytes with a VLAN tag. The parsers of A, B and the interlink find
+it at every frame's end. A trailer is valid when its suffix is 0x88FB and its
+size matches. A frame with a wrong suffix or size is a frame without trailer.
+A valid trailer whose LAN identifier is not that of its port (0xA on A, 0xB
+on B) is counted in ``WRONG_LAN`` of that port, and the frame is otherwise
+handled as any frame with a valid trailer. On the interlink in HSR-PRP RedBox
+mode, ``WRONG_LAN`` counts trailers whose LAN identifier is not the RedBox's
+LAN. Frames without a valid trailer received where a trailer is expected
+(LAN ports in DANP, the interlink in HSR-PRP RedBox mode) count in
+``NO_TRAILER`` of their port, PTP and peer-delay frames excepted.
+
+An appended trailer follows the frame's last byte. A frame shorter than 54
+bytes without FCS is first padded with zeros to 54 bytes, so that it reaches
+60 bytes with its trailer. A stripped trailer leaves the rest of the frame,
+padding included, unchanged.
+
+3.14 Duplicate discard in every mode
+------------------------------------
+
+Section 3.4 holds, with the changes below, in every mode. In DANP the LAN
+ports take the place of the ring ports and the sequence number is the
+trailer's. The lookup of a DANP frame happens at the frame's end.
+
+A frame whose number is behind the window is stale. It is neither delivered
+nor forwarded, in every mode, and counts in ``STALE`` of its port. The one
+exception is the skew-time rule: a number that is neither in the window nor
+up to 32,767 ahead of ``top`` is new, and restarts the window at that number
+(``top`` becomes the number, and only its bit is recorded), when the source's
+entry has not been refreshed for more than ``SKEW_TIME`` units of 2^16
+cycles. Such a frame counts in ``WINDOW_RESTART`` of its port and is handled
+as new. An entry counts as not refreshed for more than ``SKEW_TIME`` units
+between ``SKEW_TIME`` + 1 and ``SKEW_TIME`` + 2 units after the last frame of
+the source that entered the table. ``SKEW_TIME`` = 0 disables the rule. The
+register must stay below the time the source's counter takes to move 32,768
+numbers (about 2.2 ms at the full frame rate) and above the A/B skew in
+time.
+
+In HSR-PRP RedBox mode (trailer frames) and in QuadBox mode (tagged frames),
+a frame from the interlink is looked up by its source and sequence number
+when it has ended good, before it is admitted. Its outcome is final at that
+time. The verdicts are given below.
+
+===========================================  ====================================  ==========================
+Entry state for the source and number        Interlink frame                       Entry afterwards
+===========================================  ====================================  ==========================
+not in the table, ahead, or restarted        sent to both ring ports               both paths recorded
+in the window, no copy recorded, or only a   sent to both ring ports               both paths recorded
+copy that failed
+in the window, a copy recorded               dropped, ``DUPLICATE`` of the         unchanged
+                                             interlink counted
+in the window, a ring copy still being       held until that copy's fate is        as above once settled
+received                                     final, then dropped if it succeeded
+                                             and sent if it failed
+stale                                        dropped, ``STALE`` of the interlink   unchanged
+                                             counted
+===========================================  ====================================  ==========================
+
+A ring frame whose number has both paths recorded by an interlink frame is a
+duplicate, so it is neither delivered to the interlink nor, once its port's
+path is recorded, forwarded again. No frame therefore circulates between two
+rings or between the ring and a PRP LAN.
+
+3.15 Supervision and node table
+-------------------------------
+
+While ``SUP_CTRL`` bit 0 is set, the block sends its own supervision frame
+every ``SUP_INTERVAL`` cycles, the first one ``SUP_INTERVAL`` cycles after
+the bit is set. In the two RedBox modes with ``SUP_CTRL`` bit 2 set, it also
+sends one proxy frame for each proxy entry of the node table. A walker
+starts at entry 0 with each own frame and visits one entry every
+``SUP_INTERVAL`` / 256 cycles (rounded down), so the proxy frames are spread
+across the interval.
+
+Each frame enters the switch as a redundant host frame of the supervision
+class (``SPECIAL_CLASS`` bits 6:4) and takes the path of section 3.12: an HSR
+tag and one sequence number for both ring ports in the HSR modes, a trailer
+in DANP, and the MARK. It is multiplexed with ``s_host`` at frame boundaries,
+the two taking turns when both are waiting, so a supervision frame waits at
+most one host frame and a host frame at most one supervision frame. The frame
+is built as below, before its tag or trailer, and padded to 60 bytes by the
+transmit path.
+
+=======  ======  ================================================================
+Offset   Bytes   Field
+=======  ======  ================================================================
+0        6       destination 01-15-4E-00-01-XX, XX = ``SUP_CTRL`` bits 15:8
+6        6       source ``OWN_MAC``
+12       2       EtherType 0x88FB
+14       2       SupPath 0 (bits 15:12) and SupVersion 1 (bits 11:0)
+16       2       SupSequenceNumber: one counter for own and proxy frames, 0 after
+                 reset, plus 1 for each frame sent
+18       8       TLV type 23 (HSR modes) or 20 (DANP), length 6, the MAC announced:
+                 ``OWN_MAC`` in the own frame, the proxy entry's MAC in a proxy frame
+26       8       proxy frames only: TLV type 30, length 6, ``OWN_MAC``
+26 (34)  2       TLV type 0, length 0
+=======  ======  ================================================================
+
+A received supervision frame is a frame on ring port A or B, ending good,
+whose destination is 01-15-4E-00-01-xx (any xx), with an HSR tag or not, with
+a VLAN tag or not, with EtherType 0x88FB and SupVersion 0 or 1. Its first TLV
+must have type 20 or 23 and length 6, and the frame must hold it whole.
+Otherwise it counts in ``SUP_MALFORMED`` and is not used. Supervision frames
+are forwarded and delivered to the host whatever this unit does with them. A
+frame whose first TLV carries ``OWN_MAC`` is the node's own frame coming back
+and updates the own-frame record of its port. Every other frame updates the
+node table entry of the MAC in its first TLV, for its port, while ``SUP_CTRL``
+bit 1 is set. Each good supervision frame taken counts in ``SUP_RX``.
+
+The node table holds 256 entries in 64 sets of 4 ways. The set of MAC m is
+the exclusive or of its eight 6-bit groups, m[5:0] ^ m[11:6] ^ ... ^
+m[47:42]. An entry holds the MAC, a kind (ring node, or proxy learned from
+the interlink), a last-seen time for path A and for path B, and a one-path
+flag. Times are counted in units of ``SUP_UNIT`` cycles by a 16-bit counter
+that starts at 0 after reset (``SUP_TIME``).
+
+The table is updated as below. A new entry takes the lowest free way of its
+set. A new node whose set is full is not stored and counts in ``NODE_FULL``,
+with ``IRQ_STATUS`` bit 14.
+
+=====================================  ===============================================================
+Event                                  Entry
+=====================================  ===============================================================
+supervision on port P, MAC known       last-seen of P set to now; a proxy entry becomes a ring node
+supervision on port P, MAC new         new ring node, both last-seen times set to now
+learn, MAC known as proxy              both last-seen times set to now
+learn, MAC known as ring node          unchanged
+learn, MAC new                         new proxy entry, both last-seen times set to now
+=====================================  ===============================================================
+
+Learning happens in the two RedBox modes only. The source of every interlink
+frame, unless it is a multicast address or ``OWN_MAC``, is offered as a learn
+when its header has been parsed. The table serves one read-modify-write at a
+time, in the priority order supervision of A, supervision of B, learn, and the
+sweep with host reads. Each port keeps one supervision update waiting, which
+is enough because a supervision frame lasts at least 21 cycles. A learn that
+cannot be served in the cycle it is offered is dropped and counts in
+``LEARN_DROP``, because the next frame of that source refreshes the entry.
+
+The sweep visits one set every ``SUP_SWEEP`` cycles, in set order, so every
+set is visited within 64 x ``SUP_SWEEP`` cycles. Ages are now minus a
+last-seen time, modulo 2^16. A ring node whose ages on both paths exceed
+``SUP_FORGET``, or a proxy entry whose age exceeds it, is freed. A ring node
+whose age on one path is at most ``SUP_BREAK`` while its age on the other
+exceeds ``SUP_BREAK`` gets its one-path flag. When the flag rises it counts in
+``RING_BREAK`` and sets ``IRQ_STATUS`` bit 10. A ring node whose ages are both
+at most ``SUP_BREAK`` has its flag cleared. ``SUP_FORGET`` and ``SUP_BREAK``
+must be below 32,768 units, and the sweep must visit every set at least once
+in 16,384 units, so that no age is read after its counter wrapped.
+
+The own-frame records hold the time the node's own frame was last seen on A
+and on B. At every sweep visit, while ``SUP_CTRL`` bit 0 is set, they are
+judged like an entry: the own one-path flag (``SUP_STATUS`` bit 0) rises,
+counts in ``RING_BREAK`` and sets ``IRQ_STATUS`` bit 10 when one record's age
+is at most ``SUP_BREAK`` and the other's exceeds it, and clears when both are
+at most ``SUP_BREAK``. A record never seen since reset or since the bit was
+set counts as seen when the bit was set. A break anywhere in the ring is
+therefore seen even with no other node on it. In DANP the two paths are the
+two LANs.
+
+The host reads an entry by writing its index (set x 4 + way) to
+``NODE_INDEX``. The entry's fields are latched into ``NODE_INFO``,
+``NODE_MAC_LO`` and ``NODE_SEEN`` within 64 cycles, when ``NODE_INFO`` bit 31
+rises. ``NODE_COUNT`` gives the number of valid entries. Reset and a mode
+change free every entry and clear both own-frame records.
+
+3.16 Servo and time-source monitor
+----------------------------------
+
+The servo disciplines PTP time to one grandmaster, named by ``GM_ID`` (its
+clockIdentity) and ``SERVO_DOMAIN``, seen through ring port A, through ring
+port B, and to an external PPS on ``pps_in``. It runs while ``SERVO_CTRL``
+bit 0 is set. Bits 1, 2 and 3 enable the sources A, B and PPS. All values
+below are in units of 2^-16 ns unless stated, and every division by a power
+of two rounds toward minus infinity.
+
+3.16.1 Samples
+~~~~~~~~~~~~~~
+
+Each ring port has a receiver. It takes PTP frames received on its port that
+end good, with or without VLAN and HSR tags, with versionPTP 2, the
+domainNumber ``SERVO_DOMAIN`` and a sourcePortIdentity whose clockIdentity is
+``GM_ID``, holding at least 44 bytes of PTP message. It ignores every other
+frame. A Sync (messageType 0) with twoStepFlag set becomes the port's pending
+Sync: its sequenceId, its correctionField cS and its ingress timestamp t2
+(section 4.7). A pending Sync that is replaced by a new Sync counts in
+``FU_MISSING`` of the port. A Follow_Up (messageType 8) whose sequenceId is
+that of the pending Sync makes a sample and clears the pending Sync. Any other
+Follow_Up counts in ``FU_UNMATCHED`` of the port and is ignored. A Sync with
+twoStepFlag clear makes a sample at once (with cF = 0), and replaces a pending
+Sync as above.
+
+A sample is the offset of PTP time from the grandmaster,
+
+    O = t2 - T - cS - cF - D - A,
+
+where T is the Follow_Up's preciseOriginTimestamp (the Sync's
+originTimestamp for a one-step Sync), cF the Follow_Up's correctionField, D
+the port's ``PD_DELAY`` times 2^8 and A the port's ``ASYM`` register. These are
+the signs with which the transparent clock of section 3.9 adds link delay and
+asymmetry. The receiver forms C = cS + cF + D + A. A sample with C at or beyond
+plus or minus 10^9 x 2^16 is not used and counts in ``SAMPLE_RANGE``. Otherwise
+O is held as whole seconds s and a remainder f, 0 <= f < 10^9 x 2^16, with O =
+s x 10^9 x 2^16 + f. A sample with s at or beyond plus or minus 2^31 is not used
+and counts in ``SAMPLE_RANGE``. Each used sample counts in ``SAMPLES`` of its
+source.
+
+The phase of a sample is its signed distance to the nearest whole second:
+phi = f and W = s when f < 5 x 10^8 x 2^16, otherwise phi = f - 10^9 x 2^16
+and W = s + 1, so that O = W x 10^9 x 2^16 + phi.
+
+The PPS source takes each ``pps_in`` capture (section 3.11) when it is
+captured. With the captured time's nanoseconds n and fraction r, its sample is
+phi_P = n x 2^16 + r when n < 5 x 10^8, otherwise n x 2^16 + r - 10^9 x 2^16,
+minus ``PPS_DELAY`` x 2^16. It counts in ``SAMPLES`` of the PPS and replaces
+the previous PPS sample. It measures phase only.
+
+3.16.2 Rounds and vote
+~~~~~~~~~~~~~~~~~~~~~~
+
+Samples are voted in rounds. The first ring sample opens a round with its
+sequenceId. The round closes when the other enabled ring port gives a sample
+of the same sequenceId, or ``ROUND_WAIT`` cycles after it opened, whichever
+comes first. A ring sample with another sequenceId while a round is open
+closes the open round first and then opens a new one. A ring source that is
+not enabled gives no samples. While neither ring source is enabled, each PPS
+sample closes a round of its own at once. The PPS takes part in a ring round
+if it is enabled, its sample was captured no more than ``PPS_AGE`` cycles
+before the round closes, and no step came after the capture.
+
+The reference whole second W_ref is W of ring A if A takes part, else W of
+ring B, else 0. Each source taking part gets a relative value: r = phi for
+the PPS and for the reference source, and r = (W - W_ref) x 10^9 x 2^16 + phi
+for the other ring source, taken as 2^62 with the sign of W - W_ref when W and
+W_ref differ by more than 1. Two sources agree when their relative values
+differ by at most ``VOTE_THRESHOLD`` x 2^16. The vote is 2F+1 with F = 1.
+
+===============  ==============================================================  ==========================
+Sources          Rule                                                            Relative value used, m
+===============  ==============================================================  ==========================
+three            if exactly one pair agrees, the third source is rejected;       median; or floor of the
+                 if no pair agrees, no majority                                  mean of the pair; or none
+two              agree, or no majority                                           floor of the mean, or none
+one              not voted                                                       its value
+===============  ==============================================================  ==========================
+
+A rejected source is flagged in ``SERVO_STATUS``, counts in ``REJECT`` of the
+source and sets ``IRQ_STATUS`` bit 11. A round without majority flags every
+source taking part, counts in ``NO_MAJORITY`` and sets ``IRQ_STATUS`` bit 11.
+It uses no offset. A round that uses an offset uses O_used = W_ref x 10^9 x
+2^16 + m. The whole seconds of an offset therefore always come from a ring
+source, and with only the PPS taking part the servo keeps the seconds it has.
+
+3.16.3 Servo
+~~~~~~~~~~~~
+
+The nominal addend N is the 40-bit value of ``PHC_ADDEND_NS`` and
+``PHC_ADDEND_FRAC`` (units of 2^-32 ns a cycle). The servo keeps a signed
+integral I of 40 bits, 0 when the servo is enabled. Kp and Ki are each a
+signed 16-bit mantissa M and a shift S (``KP``, ``KI``), and X * K stands for
+floor(M x X / 2^S).
+
+A round with an offset steps when W_ref is not -1, 0 or 1, or when the
+magnitude of O_used exceeds ``STEP_THRESHOLD`` x 2^16. A step moves PTP time by
+-O_used cut to whole nanoseconds: with n = floor(m / 2^16), the step is by -W_ref
+seconds and -n nanoseconds, normalized to seconds and 0 to 10^9 - 1
+nanoseconds, applied through the same port as a host step (section 4.7). It
+keeps I and sets the addend to N + I, drops both pending Syncs, the open
+round and the PPS sample, counts in ``STEPS`` and enters LOCKING.
+
+Otherwise the offset o = O_used enters the PI servo:
+
+    I = sat40(I - o * Ki),
+    addend = clamp(N + I - o * Kp),
+
+where sat40 saturates to -2^39 .. 2^39 - 1 and clamp to 0 .. 2^40 - 1. The
+servo writes the new addend into the PHC within 200 cycles of the round's
+close. ``SERVO_ADDEND`` shows the addend in use.
+
+3.16.4 Clock state
+~~~~~~~~~~~~~~~~~~
+
+The state machine moves on offsets, missed rounds and the holdover timer as
+below. The lock counter counts consecutive offsets of magnitude at most
+``LOCK_THRESHOLD`` x 2^16 in LOCKING, and is cleared on entry to LOCKING.
+``LOCK_COUNT`` = 0 acts as 1.
+
+=================  ============================  ==================================================
+From               To                            When
+=================  ============================  ==================================================
+FREE_RUN           LOCKING                       servo enabled and a round with an offset (stepping
+                                                 if beyond the step threshold)
+LOCKING            LOCKED                        the lock counter reaches ``LOCK_COUNT``
+LOCKED             LOCKING                       an offset of magnitude above ``UNLOCK_THRESHOLD``
+                                                 x 2^16, or a step
+LOCKING            LOCKING                       a step (the lock counter restarts)
+LOCKED             HOLDOVER                      ``MISS_LIMIT`` consecutive missed rounds
+LOCKING            FREE_RUN                      ``MISS_LIMIT`` consecutive missed rounds
+HOLDOVER           LOCKED                        an offset of magnitude at most ``LOCK_THRESHOLD``
+                                                 x 2^16
+HOLDOVER           LOCKING                       any other offset, or a step
+HOLDOVER           UNSYNCHRONIZED                ``HOLDOVER_LIMIT`` x 256 cycles in HOLDOVER
+UNSYNCHRONIZED     LOCKING                       a round with an offset (stepping if beyond the
+                                                 step threshold)
+any                FREE_RUN                      ``SERVO_CTRL`` bit 0 cleared
+=================  ============================  ==================================================
+
+A round timer counts cycles from the servo's enable and from each round that
+used an offset or was counted as missed. When it reaches ``ROUND_PERIOD``, a
+round is counted as missed (``MISSED_ROUNDS``) and the timer restarts. A round
+that uses an offset clears the missed count and restarts the timer. A round
+without majority does neither, so it is counted as missed when the timer runs
+out. ``MISS_LIMIT`` values below 2 are taken and read back as 2, so one missed
+round, such as one lost Follow_Up on both ports, never leaves LOCKED.
+
+In HOLDOVER and UNSYNCHRONIZED the addend is N + I, with I as it stood after
+the last offset used. In FREE_RUN with the servo enabled the addend is N and
+I is 0. A step, a Follow_Up lost on one port, or a round closed by its wait
+with one sample never changes the state by itself.
+
+``SERVO_STATE`` shows the state and every change sets ``IRQ_STATUS`` bit 12.
+While the servo is enabled, ``CLOCK_STATE`` bits 1:0 follow it (LOCKED 1,
+HOLDOVER 2, UNSYNCHRONIZED 3, the others 0) and gate ``pps_out`` as section
+3.11 gives, and host writes of ``CLOCK_STATE``, ``PHC_ADDEND_NS``,
+``PHC_ADDEND_FRAC`` and of the set and step commands of ``PHC_CMD`` are
+ignored and set ``IRQ_STATUS`` bit 13. ``PHC_CMD`` bit 2 (latch) still works.
+While the servo is disabled, the PHC uses the host's addend and the host
+writes ``CLOCK_STATE`` as in release 2.
+
+With the holdover addend N + I held from the last offset used, the phase
+drift over a holdover of t seconds is the grandmaster's frequency error
+against N + I times t. The scenarios of the test plan state the bound they
+check against the model.
+
 4. Registers
 ============
 
@@ -657,10 +1087,11 @@ value applies to the whole register.
 Offset      Name                Type  Reset        Fields
 ==========  ==================  ====  ===========  ==================================================
 0000        ``ID``              RO    544D4852     "TMHR"
-0004        ``VERSION``         RO    00020000     release 2.0
-0008        ``STATUS``          RO    0            0 initialization done
+0004        ``VERSION``         RO    00030000     release 3.0
+0008        ``STATUS``          RO    0            0 initialization done, 1 mode sweep running,
+                                                   2 last ``CTRL`` write ignored
 000C        ``CTRL``            RW    0            0 ring A enable, 1 ring B enable, 2 interlink enable,
-                                                   3 host enable, 6:4 mode (0 DANH)
+                                                   3 host enable, 6:4 mode (section 3.12)
 0010        ``OWN_MAC_LO``      RW    0            own MAC address bits 31:0
 0014        ``OWN_MAC_HI``      RW    0            15:0 own MAC address bits 47:32
 0018        ``MAX_LEN``         RW    000005F8     13:0 maximum frame length in bytes with FCS (1,528)
@@ -669,6 +1100,9 @@ Offset      Name                Type  Reset        Fields
 0024        ``SPECIAL_CLASS``   RW    00000077     2:0 PTP class, 6:4 supervision class
 0028        ``BUF_FREE``        RO    see 4.5      11:0 free cells now, 27:16 fewest free cells since the
                                                    last read of this register
+002C        ``PRP_CFG``         RW    0            0 trailer keep (DANP delivery), 1 RedBox LAN (0 A,
+                                                   1 B), 6:4 NetId of HSR-PRP RedBox mode
+0030        ``SKEW_TIME``       RW    00000008     15:0 skew time in units of 2^16 cycles (section 3.14)
 0040+8n     ``HOST_ADDR_LO``    RW    0            registered address n (0 to 3), bits 31:0
 0044+8n     ``HOST_ADDR_HI``    RW    0            15:0 bits 47:32, 31 valid
 0060+4p     ``PCP_MAP``         RW    00FAC688     ingress port p: 3c+2:3c class of PCP c, 26:24 default
@@ -713,6 +1147,51 @@ Offset      Name                Type  Reset        Fields
 0324        ``TS_FRAC``         RO    0            15:0 head entry 2^-16 ns; a read pops the entry
 0400        ``TC_CTRL``         RW    0            0 transparent clock enable
 0404        ``TC_AGE``          RW    00001388     15:0 residence entry age in units of 2^16 cycles
+0800        ``SERVO_CTRL``      RW    0            0 servo enable, 1 source A, 2 source B, 3 source PPS
+0804        ``SERVO_STATE``     RO    0            2:0 state: 0 FREE_RUN, 1 LOCKING, 2 LOCKED,
+                                                   3 HOLDOVER, 4 UNSYNCHRONIZED
+0808        ``SERVO_STATUS``    RO    0            last round: 2:0 sources taking part (0 A, 1 B,
+                                                   2 PPS), 6:4 sources flagged, 8 no majority,
+                                                   9 not voted (one source), 10 stepped
+0810        ``GM_ID_HI``        RW    0            grandmaster clockIdentity bits 63:32
+0814        ``GM_ID_LO``        RW    0            grandmaster clockIdentity bits 31:0
+0818        ``SERVO_DOMAIN``    RW    0            7:0 domainNumber of the grandmaster
+0820        ``KP``              RW    0            15:0 mantissa (signed), 21:16 shift
+0824        ``KI``              RW    0            15:0 mantissa (signed), 21:16 shift
+0828        ``STEP_THRESHOLD``  RW    000F4240     29:0 ns (1 ms)
+082C        ``LOCK_THRESHOLD``  RW    00000064     29:0 ns (100 ns)
+0830        ``UNLOCK_THRESHOLD`` RW   000003E8     29:0 ns (1 us)
+0834        ``VOTE_THRESHOLD``  RW    000003E8     29:0 ns (1 us)
+0838        ``LOCK_COUNT``      RW    00000004     7:0 offsets within the lock threshold in a row
+083C        ``MISS_LIMIT``      RW    00000003     7:0 missed rounds before holdover (at least 2)
+0840        ``ROUND_WAIT``      RW    0004C4B4     round wait in cycles (1 ms)
+0844        ``ROUND_PERIOD``    RW    1BF08EB0     missed-round period in cycles (1.5 s)
+0848        ``HOLDOVER_LIMIT``  RW    045D964B     holdover limit in units of 256 cycles (60 s)
+084C        ``PPS_DELAY``       RW    0            signed ns subtracted from the PPS phase
+0850        ``PPS_AGE``         RW    12A05F20     oldest PPS sample a round takes, cycles (1 s)
+0860+8s     ``OFFSET_HI``       RO    0            source s (0 A, 1 B, 2 PPS, 3 used) in the last
+0864+8s     ``OFFSET_LO``       RO    0            round: signed 64-bit offset, saturated
+0880        ``SERVO_ADDEND_HI`` RO    3            7:0 addend in use, ns
+0884        ``SERVO_ADDEND_LO`` RO    33333333     addend in use, 2^-32 ns
+0888        ``INTEGRAL_HI``     RO    0            integral I bits 39:32, sign-extended
+088C        ``INTEGRAL_LO``     RO    0            integral I bits 31:0
+0890        ``ROUND_COUNT``     RO    0            rounds closed since reset
+0900        ``SUP_CTRL``        RW    0            0 transmit enable, 1 node table enable, 2 proxy
+                                                   frames enable, 15:8 destination byte XX
+0904        ``SUP_INTERVAL``    RW    2540BE40     supervision interval in cycles (2 s)
+0908        ``SUP_UNIT``        RW    00098968     23:0 cycles per time unit (2 ms)
+090C        ``SUP_FORGET``      RW    00007530     14:0 forget time in units (60 s)
+0910        ``SUP_BREAK``       RW    00000BB8     14:0 break time in units (6 s)
+0914        ``SUP_SWEEP``       RW    00010000     23:0 cycles between two set visits
+0918        ``NODE_INDEX``      RW    0            7:0 entry to read (set x 4 + way)
+091C        ``NODE_INFO``       RO    0            15:0 MAC bits 47:32, 16 valid, 17 proxy, 18 one
+                                                   path, 31 fields latched
+0920        ``NODE_MAC_LO``     RO    0            MAC bits 31:0
+0924        ``NODE_SEEN``       RO    0            15:0 last-seen A, 31:16 last-seen B, in units
+0928        ``NODE_COUNT``      RO    0            8:0 valid entries
+092C        ``SUP_STATUS``      RO    0            0 own one-path flag
+0930        ``SUP_TIME``        RO    0            15:0 time in units
+0934        ``SUP_SEQ``         RO    0            15:0 next SupSequenceNumber
 0500+40p    ``PD_CTRL``         RW    0            ring port p: 0 responder enable, 1 initiator enable,
                                                    2 responder one-step, 11:8 averaging depth k
 0504+40p    ``PD_INTERVAL``     RW    12A05F20     request interval in cycles (1 s)
@@ -738,6 +1217,10 @@ Offset      Name                Type  Reset        Fields
 1644+8i     ``EVT_OVF_HI``      RO    0
 1700+40p+8k ``PD_CNT_LO``       RO    0            ring port p, peer-delay counter k (section 4.14)
 1704+40p+8k ``PD_CNT_HI``       RO    0
+1800+8k     ``SERVO_CNT_LO``    RO    0            servo counter k (section 4.15)
+1804+8k     ``SERVO_CNT_HI``    RO    0
+1880+8k     ``SUP_CNT_LO``      RO    0            supervision counter k (section 4.16)
+1884+8k     ``SUP_CNT_HI``      RO    0
 ==========  ==================  ====  ===========  ==================================================
 
 Ports and egresses are numbered 0 ring A, 1 ring B, 2 interlink, 3 host.
@@ -752,8 +1235,7 @@ gives.
 boundaries, sends idles and is never chosen as a destination. A disabled
 interlink or host port holds its ``tready`` low and is never chosen as a
 destination. A change takes effect at the next frame boundary of each port.
-The mode field must be changed only while all ports are disabled. Release 1
-implements mode 0 (DANH) only.
+The mode field is changed only while every port is disabled (section 3.12).
 
 Registers that steer forwarding (``OWN_MAC``, ``HOST_ADDR``, ``PCP_MAP``,
 ``SPECIAL_CLASS``, ``QUEUE``, ``QUANTUM``, ``STRICT``, ``MAX_LEN``) can be
@@ -831,17 +1313,21 @@ k    Name              Counts, for port p
 1    ``RX``            frames received on p (every frame that ended, any status)
 2    ``UNIQUE``        HSR frames received on p and judged new
 3    ``DUPLICATE``     HSR frames received on p and judged duplicates
-4    ``WRONG_LAN``     PRP frames with the wrong LAN identifier (release 3)
+4    ``WRONG_LAN``     PRP trailers with the wrong LAN identifier (section 3.13)
 5    ``FCS_ERROR``     frames received on p with a bad FCS (ring), or the bad-frame bit (streams)
 6    ``RUNT``          frames received on p shorter than 64 bytes (ring) or 14 bytes (streams)
 7    ``OVERSIZE``      frames received on p longer than ``MAX_LEN``
-8    ``STALE``         HSR frames received on p behind the window
+8    ``STALE``         frames received on p behind the window, neither delivered nor forwarded
 9    ``UNTAGGED``      frames without an HSR tag dropped at ring port p
 10   ``OWN``           own frames removed at ring port p
 11   ``BAD_PREAMBLE``  ring frames with a bad preamble or SFD, or stream frames cut by a new start
 12   ``SUPPRESSED``    HSR frames received on p not forwarded because a copy was seen before
 13   ``LENGTH_ERROR``  HSR frames received on p that outgrew the length of their LSDU size
                        (section 3.7)
+14   ``NO_TRAILER``    frames received on p without a valid trailer where one is expected
+                       (section 3.13)
+15   ``WINDOW_RESTART`` frames received on p that restarted their source's window (section
+                       3.14)
 ===  ================  =========================================================
 
 A held copy (section 3.4) is counted as unique or duplicate when it is
@@ -873,6 +1359,12 @@ Bit  Event
      request dropped as busy, or a restart
 8    peer-delay fault on ring B, as bit 7
 9    orphan Follow_Up dropped at either ring egress
+10   ring break: a one-path flag raised (section 3.15)
+11   a time source rejected, or a round without majority (section 3.16)
+12   servo state change
+13   a write ignored: ``CTRL`` while a port is enabled, or a clock write while
+     the servo runs
+14   node table set full
 ===  ======================================================================
 
 4.10 Transmit timestamps
@@ -889,7 +1381,8 @@ head entry, and a read of ``TS_FRAC`` removes it.
 
 ``CLOCK_STATE`` holds the state of the clock for the PPS gate of section
 3.11: 0 unsynchronized, 1 locked, 2 holdover within its limit, 3 holdover
-past its limit. In this release the host writes it. ``PPS_CTRL`` bit 0
+past its limit. The host writes it while the servo is disabled, and it
+follows the servo while the servo is enabled (section 3.16.4). ``PPS_CTRL`` bit 0
 enables the output, and ``PPS_WIDTH`` gives the pulse width in cycles.
 
 4.12 Event capture
@@ -932,6 +1425,63 @@ k    Name              Counts, for ring port p
 the port (section 3.9). It is 0 after reset and holds its last value across
 a restart, so the host can tell a fresh value by ``PD_STATUS`` bit 0.
 
+4.15 Servo
+----------
+
+``SERVO_CTRL``, the grandmaster identity, the gains, thresholds and times
+configure section 3.16. A write takes effect at the next round. The
+``OFFSET`` registers of source s hold the sample that took part in the last
+round closed, and those of s = 3 the offset used (the step's offset in a
+stepping round). Sources that did not take part keep their last value. They
+and ``SERVO_STATUS``, ``INTEGRAL`` and ``ROUND_COUNT`` change together when a
+round closes, so a read between rounds sees one round. A ring offset beyond
+the 64-bit range reads as 0x7FFF_FFFF_FFFF_FFFF or 0x8000_0000_0000_0000. The
+servo counters at 1800 + 8k are listed below.
+
+===  ================  =========================================================
+k    Name              Counts
+===  ================  =========================================================
+0    ``SAMPLES_A``     samples of ring A used
+1    ``SAMPLES_B``     samples of ring B used
+2    ``SAMPLES_PPS``   PPS samples
+3    ``FU_MISSING_A``  pending two-step Syncs of ring A replaced without Follow_Up
+4    ``FU_MISSING_B``  the same for ring B
+5    ``FU_UNMATCHED_A`` Follow_Ups of ring A without their Sync
+6    ``FU_UNMATCHED_B`` the same for ring B
+7    ``STEPS``         steps of PTP time made by the servo
+8    ``REJECT_A``      rounds that rejected ring A
+9    ``REJECT_B``      rounds that rejected ring B
+10   ``REJECT_PPS``    rounds that rejected the PPS
+11   ``NO_MAJORITY``   rounds without majority
+12   ``MISSED_ROUNDS`` rounds counted as missed
+13   ``SAMPLE_RANGE``  ring samples out of range
+===  ================  =========================================================
+
+4.16 Supervision
+----------------
+
+``SUP_CTRL`` and the times configure section 3.15. The supervision counters
+at 1880 + 8k are listed below.
+
+===  ================  =========================================================
+k    Name              Counts
+===  ================  =========================================================
+0    ``SUP_TX``        supervision frames sent, own and proxy
+1    ``SUP_RX``        good supervision frames taken on A and B
+2    ``SUP_MALFORMED`` supervision frames ignored as malformed
+3    ``NODE_FULL``     new nodes not stored because their set was full
+4    ``RING_BREAK``    one-path flags raised, entries and own frames
+5    ``LEARN_DROP``    learns dropped while the table was busy
+===  ================  =========================================================
+
+4.17 Modes and trailer
+----------------------
+
+``CTRL`` bits 6:4, ``PRP_CFG`` and ``SKEW_TIME`` configure sections 3.12 to
+3.14. ``PRP_CFG`` and ``SKEW_TIME`` follow the rule of section 4.3 for
+registers written while traffic flows. ``STATUS`` bit 1 is set while the sweep
+after a mode change runs, and bit 2 while the last ``CTRL`` write was ignored.
+
 5. Reset and initialization
 ===========================
 
@@ -942,15 +1492,17 @@ no port accepts a transfer: ``s_il_tready`` and ``s_host_tready`` are low,
 and ring input is ignored. The AXI4-Lite slave is the exception and accepts
 a transfer in the first cycle after ``rst`` falls.
 
-After reset the block sweeps the duplicate table invalid and builds the free
-list of the buffer. ``STATUS`` bit 0 rises when this is done, no later than
+After reset the block sweeps the duplicate table and the node table invalid
+and builds the free list of the buffer. ``STATUS`` bit 0 rises when this is done, no later than
 4,096 cycles after reset. Until then every ring ingress ignores frames at
 frame boundaries.
 
 A reset in mid-traffic ends every frame in progress. It also empties the
 residence tables and the capture FIFOs, ends every peer-delay exchange and
 outstanding response without a count, ends a PPS pulse in progress, and
-restarts both peer-delay filters. A frame cut short on
+restarts both peer-delay filters. It disables the servo (FREE_RUN), drops
+its samples, and stops supervision until ``SUP_CTRL`` is written. A frame cut
+short on
 ``m_il`` or ``m_host`` is followed by a frame whose first beat carries the
 start-of-frame bit, by which the fabric recognizes the cut. A frame cut short
 on XGMII transmit ends without a Terminate, which the neighbour sees as an
@@ -998,4 +1550,15 @@ Pdelay_Req due while the arithmetic runs            sent when the arithmetic end
 capture and ``EVT_FRAC`` read in one cycle          both served, the pop first, so a full FIFO takes the capture
 capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
 set or step in the cycle a second is reached        no PPS edge that second
+``CTRL`` write changing the mode while a port is   ignored as a whole, ``STATUS`` bit 2 and ``IRQ_STATUS`` bit 13 set
+enabled
+interlink and ring LOOKUP of one source and         order free: exactly one of the two copies is delivered or
+number in one cycle                                 injected if both are intact
+supervision frame and host frame both waiting       they take turns at frame boundaries
+supervision updates of A and B and a learn in one   A, then B are served; the learn is dropped and ``LEARN_DROP``
+cycle                                               counted
+``NODE_INDEX`` write during a sweep visit            the read is served after the visit, within 64 cycles
+PPS capture in the cycle a round closes             order free: the capture may or may not take part
+host clock write while the servo is enabled         ignored, ``IRQ_STATUS`` bit 13 set
+``SERVO_CTRL`` bit 0 cleared while a step is due    the step is dropped, the state is FREE_RUN
 ==================================================  ==============================================================

@@ -85,6 +85,18 @@
 `define TM_HSR_TAG_BYTES    6
 `define TM_VLAN_TAG_BYTES   4
 
+// PRP redundancy control trailer found at the frame's end (tm_parser, with
+// the end status): valid when suffix and size both match
+`define TM_RCT_VALID        0
+`define TM_RCT_SUFFIX       1
+`define TM_RCT_LAN          5:2
+`define TM_RCT_SEQ          21:6
+`define TM_RCT_SIZE         33:22
+`define TM_RCT_W            34
+`define TM_RCT_BYTES        6
+`define TM_RCT_LAN_A        4'hA
+`define TM_RCT_LAN_B        4'hB
+
 // -----------------------------------------------------------------------------
 // Duplicate-discard verdicts (tm_dup_table to tm_fwd)
 // -----------------------------------------------------------------------------
@@ -123,13 +135,14 @@
 `define TM_DESC_LEN         91:78
 `define TM_DESC_PATH        95:92
 `define TM_DESC_PTP_SRC     111:96
-`define TM_DESC_DEC_W       112
+`define TM_DESC_RCT         112
+`define TM_DESC_DEC_W       113
 
 // set by the ring egress at its commit, never stored with the frame
-`define TM_DESC_TC_OP       114:112
-`define TM_DESC_TC_IDX      117:115
-`define TM_DESC_LOCAL       118
-`define TM_DESC_W           119
+`define TM_DESC_TC_OP       115:113
+`define TM_DESC_TC_IDX      118:116
+`define TM_DESC_LOCAL       119
+`define TM_DESC_W           120
 
 // transparent-clock edits at a ring egress
 `define TM_TC_OP_W          3
@@ -214,5 +227,31 @@
 `define TM_MODE_REDBOX_SAN  3'd2
 `define TM_MODE_REDBOX_PRP  3'd3
 `define TM_MODE_QUADBOX     3'd4
+
+// -----------------------------------------------------------------------------
+// Unit register bus (tm_host_regs to the units that decode their own region)
+// -----------------------------------------------------------------------------
+// Writes arrive as one-cycle strobes with address, data and byte strobes. A
+// read offers rd_addr in the cycle rd_valid is high; the unit answers in the
+// same cycle with rd_hit and rd_data, and may treat rd_valid as the read's
+// side-effect strobe.
+`define TM_REGION_SERVO     8'h08
+`define TM_REGION_SUP       8'h09
+
+// -----------------------------------------------------------------------------
+// Servo and clock states
+// -----------------------------------------------------------------------------
+`define TM_SERVO_STATE_W    3
+`define TM_SERVO_FREE_RUN   3'd0
+`define TM_SERVO_LOCKING    3'd1
+`define TM_SERVO_LOCKED     3'd2
+`define TM_SERVO_HOLDOVER   3'd3
+`define TM_SERVO_UNSYNC     3'd4
+
+// PPS gate codes of CLOCK_STATE
+`define TM_CLOCK_UNSYNC     2'd0
+`define TM_CLOCK_LOCKED     2'd1
+`define TM_CLOCK_HOLDOVER   2'd2
+`define TM_CLOCK_EXPIRED    2'd3
 
 `endif
