@@ -38,8 +38,8 @@ Module             Function
 2. Ports
 ========
 
-Requester index 0 is ring A, 1 is ring B and 2 is the interlink, which is
-tied off in release 1. The ports are listed below.
+Requester index 0 is ring A, 1 is ring B and 2 is the interlink (section
+6.5). The ports are listed below.
 
 =====================  ======  ===============================================
 Port                   Dir     Function
@@ -137,7 +137,16 @@ SCRUB       Reads set i of both banks and stash slot ``i mod 16``, and clears
 
 ``vd_forward`` is 1 except when s is in the window and the requester's own
 bit is set, when the suppression list holds the requester, source and number,
-or when the result is STALE and ``local`` is set.
+or when the result is STALE. A stale frame is never forwarded, in any mode.
+
+A number that is neither ahead nor in the window is stale only while the
+entry is young. When the entry's last refresh is more than
+``cfg_skew_time`` + 1 coarse units old (``now - seen > cfg_skew_time + 1``)
+and ``cfg_skew_time`` is not 0, the number restarts the window instead: the
+LOOKUP returns NEW, and the write that records it sets ``top`` to the number
+with only its own bits set and pulses ``ev_window_restart`` for its
+requester (bit 0 ring A, bit 1 ring B, bit 2 interlink). The coarse unit is
+2^16 cycles.
 
 5. Pipeline
 ===========
@@ -210,6 +219,52 @@ The list has 8 entries of requester, source, number and write time, written in
 turn. A failed fate writes the slot under the pointer, which holds the oldest
 write. An entry stops matching ``cfg_suppress_age x 1,024`` cycles after its
 fate. A value of 0 disables the list.
+
+6.5 Interlink requester
+-----------------------
+
+Requester 2 is the interlink. ``tm_fwd`` raises ``lk_valid[2]`` with
+``lk_src[2]`` and ``lk_seq[2]`` once an interlink frame that needs the
+verdict (a tagged frame in QuadBox mode, a frame with a valid trailer in
+HSR-PRP RedBox mode) has ended good, and holds them until ``lk_ready[2]``.
+The frame's outcome is final at that point, so the interlink never holds a
+pending in-flight register, and ``fate_valid[2]`` and ``fate_ok[2]`` are
+ignored. The interlink shares the fourth round-robin place with MARK. When
+both ask, they take that place in turn.
+
+``lk_ready[2]`` is asserted in the issue cycle t of the grant, as for the
+rings, and stays low while an earlier interlink LOOKUP is still in the
+pipeline or its deferral is open, as described below. The verdict comes with
+``vd_valid[2]`` in cycle t + 4. Its fields mean the following for the
+interlink.
+
+============  ================================================================
+``vd_code``   Interlink frame
+============  ================================================================
+NEW           sent to both ring ports; the table recorded the number on both
+              paths, as MARK does, in cycle t + 3
+DUP           dropped and counted as a duplicate; table unchanged
+STALE         dropped and counted as stale; table unchanged
+DEFER         held until the settlement named by ``vd_wait_port`` (always 2)
+              and ``vd_wait_gen`` (this LOOKUP's ``vd_gen``)
+============  ================================================================
+
+``vd_forward`` is 1 for NEW and 0 otherwise. A DEFER is given when a ring
+copy of the same source and number is pending in its in-flight register. The
+table itself then waits for the fates of every ring copy that was pending at
+stage 1. The first good fate settles the interlink frame with
+``settle_ok`` = 1 (drop, count a duplicate). When all of them have failed it
+is settled with ``settle_ok`` = 0 (send to both ring ports), and the table
+records the number on both paths through the MARK place, ahead of MARK. The
+settlement uses the ordinary bus (``settle_port`` = 2, ``settle_gen`` = the
+deferred LOOKUP's generation), three cycles after the deciding fate at the
+earliest and after the ring settlements of the same cycle. A deferred
+interlink frame is settled exactly once, and never before its DEFER.
+
+While an interlink frame is deferred, or settled to be sent and not yet
+recorded, a ring LOOKUP of the same source and number gets DUP with
+``vd_forward`` = 0, because the number is then taken either by the ring copy
+that was pending or by the interlink frame.
 
 7. Aging
 ========
