@@ -214,8 +214,8 @@ endmodule
 bind tm_phc tm_phc_chk u_chk (
     .clk            (clk),
     .rst            (rst),
-    .set_valid      (set_valid),
-    .step_valid     (step_valid),
+    .set_valid      (host_set),
+    .step_valid     (step_take),
     .time_bus       (time_bus),
     .pps_out        (pps_out),
     .cfg_clock_state(cfg_clock_state),

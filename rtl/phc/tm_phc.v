@@ -27,7 +27,16 @@ module tm_phc (
     input  wire [             2:0] cap_pop,
     output wire [         3*3-1:0] cap_count,
     output wire [3*`TM_TIME_W-1:0] cap_head,
-    output wire [             2:0] ev_cap_overflow
+    output wire [             2:0] ev_cap_overflow,
+
+    // servo: addend and step while active, and the pps_in captures it samples
+    input  wire                  srv_active,
+    input  wire [          39:0] srv_addend,
+    input  wire                  srv_step_valid,
+    input  wire [          31:0] srv_step_sec,
+    input  wire [          31:0] srv_step_ns,
+    output wire                  pps_cap_valid,
+    output wire [`TM_TIME_W-1:0] pps_cap_time
 );
 
   localparam [32:0] NS_PER_SEC = 33'd1_000_000_000;
@@ -42,9 +51,25 @@ module tm_phc (
   // ---------------------------------------------------------------------------
   // Request staging
   // ---------------------------------------------------------------------------
-  wire        step_take = step_valid && !set_valid;
-  wire [ 7:0] addend_ns = cfg_addend[39:32];
-  wire [31:0] addend_frac = cfg_addend[31:0];
+  // The addend source is chosen one cycle ahead into a register, so the
+  // fraction adder still sees a flop at its input and the counter path gains
+  // no mux. A host addend write therefore applies one cycle later than the
+  // register's own update.
+  reg  [39:0] addend_reg;
+
+  always @(posedge clk) begin
+    addend_reg <= srv_active ? srv_addend : cfg_addend;
+  end
+
+  // host and servo requests, each only while it owns the clock
+  wire        host_set = set_valid && !srv_active;
+  wire        host_step = step_valid && !srv_active;
+  wire        servo_step = srv_step_valid && srv_active;
+  wire        step_take = (host_step || servo_step) && !host_set;
+  wire [31:0] step_sec_sel = ({32{host_step}} & step_sec) | ({32{servo_step}} & srv_step_sec);
+  wire [31:0] step_ns_sel = ({32{host_step}} & step_ns) | ({32{servo_step}} & srv_step_ns);
+  wire [ 7:0] addend_ns = addend_reg[39:32];
+  wire [31:0] addend_frac = addend_reg[31:0];
 
   reg  [31:0] ns_add_reg;
   reg  [32:0] ns_add_m1_reg;
@@ -59,7 +84,7 @@ module tm_phc (
   reg  [47:0] set_sec_d1_reg;
   reg  [47:0] set_sec_d2_reg;
 
-  wire [32:0] ns_add_next = {25'd0, addend_ns} + (step_take ? {1'b0, step_ns} : 33'd0);
+  wire [32:0] ns_add_next = {25'd0, addend_ns} + (step_take ? {1'b0, step_ns_sel} : 33'd0);
   wire [31:0] ns_add_low = ns_add_next[31:0];
 
   always @(posedge clk) begin
@@ -81,10 +106,10 @@ module tm_phc (
       ns_add_m1_reg <= ns_add_next - NS_PER_SEC;
       ns_add_m2_reg <= ns_add_next - NS_PER_TWO_SEC;
       raw_add_reg <= addend_ns;
-      sec_step_d1_reg <= step_take ? {{16{step_sec[31]}}, step_sec} : 48'd0;
+      sec_step_d1_reg <= step_take ? {{16{step_sec_sel[31]}}, step_sec_sel} : 48'd0;
       sec_step_d2_reg <= sec_step_d1_reg;
       step_d1_reg <= step_take;
-      set_d1_reg <= set_valid;
+      set_d1_reg <= host_set;
       set_d2_reg <= set_d1_reg;
       set_ns_d1_reg <= set_ns;
       set_sec_d1_reg <= set_sec;
@@ -110,8 +135,8 @@ module tm_phc (
       raw_frac_reg  <= 32'd0;
       raw_carry_reg <= 1'b0;
     end else begin
-      frac_reg      <= set_valid ? 32'd0 : frac_sum[31:0];
-      carry_reg     <= set_valid ? 1'b0 : frac_sum[32];
+      frac_reg      <= host_set ? 32'd0 : frac_sum[31:0];
+      carry_reg     <= host_set ? 1'b0 : frac_sum[32];
       raw_frac_reg  <= raw_frac_sum[31:0];
       raw_carry_reg <= raw_frac_sum[32];
     end
@@ -272,7 +297,9 @@ module tm_phc (
       .cap_pop        (cap_pop),
       .cap_count      (cap_count),
       .cap_head       (cap_head),
-      .ev_cap_overflow(ev_cap_overflow)
+      .ev_cap_overflow(ev_cap_overflow),
+      .pps_cap_valid  (pps_cap_valid),
+      .pps_cap_time   (pps_cap_time)
   );
 
 endmodule

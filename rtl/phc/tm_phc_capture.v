@@ -17,7 +17,11 @@ module tm_phc_capture (
     input  wire [             2:0] cap_pop,
     output wire [         3*3-1:0] cap_count,
     output wire [3*`TM_TIME_W-1:0] cap_head,
-    output wire [             2:0] ev_cap_overflow
+    output wire [             2:0] ev_cap_overflow,
+
+    // every pps_in edge with its time, whether or not its FIFO has room
+    output wire                  pps_cap_valid,
+    output wire [`TM_TIME_W-1:0] pps_cap_time
 );
 
   // ===========================================================================
@@ -110,5 +114,10 @@ module tm_phc_capture (
       assign ev_cap_overflow[i]                 = overflow_reg;
     end
   endgenerate
+
+  // The servo takes every pps_in edge, so a host that never empties the
+  // capture FIFO cannot starve the PPS source.
+  assign pps_cap_valid = rise[2];
+  assign pps_cap_time  = time_d1_reg;
 
 endmodule

@@ -23,6 +23,7 @@ class PhcBench:
         self.pps = PpsModel()
         self.fifos = [CaptureFifo() for _ in range(INPUTS)]
         self.addend = NOMINAL
+        self.addend_applied = NOMINAL
         self.clock_state = 0
         self.pps_enable = 0
         self.pps_width = 0
@@ -63,10 +64,17 @@ class PhcBench:
         dut.cfg_pps_width.value = self.pps_width
         dut.cap_in.value = 0
         dut.cap_pop.value = 0
+        dut.srv_active.value = 0
+        dut.srv_addend.value = 0
+        dut.srv_step_valid.value = 0
+        dut.srv_step_sec.value = 0
+        dut.srv_step_ns.value = 0
 
     async def reset(self, cycles):
         self.dut.rst.value = 1
         self.dut.cap_pop.value = 0
+        self.dut.cfg_addend.value = self.addend
+        self.addend_applied = self.addend
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             assert int(self.dut.time_bus.value) == 0, "time_bus not zero in reset"
@@ -155,7 +163,9 @@ class PhcBench:
         dut.cfg_clock_state.value = self.clock_state
         dut.cfg_pps_enable.value = self.pps_enable
         dut.cfg_pps_width.value = self.pps_width
-        want_time, want_raw = self.model.cycle(self.addend, set_req, step_req)
+        # the PHC registers its addend select, so a new addend counts from the next cycle
+        want_time, want_raw = self.model.cycle(self.addend_applied, set_req, step_req)
+        self.addend_applied = self.addend
         got_time = int(dut.time_bus.value)
         got_raw = int(dut.raw_bus.value)
         assert got_time == want_time, "cycle %d time_bus %s, model %s" % (
