@@ -12,14 +12,14 @@ from collections import deque
 # -----------------------------------------------------------------------------
 PORTS = 4
 CLASSES = 8
-PORT_COUNTERS = 14
+PORT_COUNTERS = 16
 TS_DEPTH = 16
 NCELL = 2048
 RING_PORTS = 2
 CAPTURE_INPUTS = 3
 CAPTURE_DEPTH = 4
 PD_COUNTERS = 6
-VERSION_VALUE = 0x00020000
+VERSION_VALUE = 0x00030000
 
 # read-write registers: offset -> (mask, reset)
 RW = {
@@ -30,6 +30,8 @@ RW = {
     0x001C: (0x0000FFFF, 0x00000774),  # AGING
     0x0020: (0x0000FFFF, 0x00000400),  # SUPPRESS_AGE
     0x0024: (0x00000077, 0x00000077),  # SPECIAL_CLASS
+    0x002C: (0x00000073, 0x00000000),  # PRP_CFG
+    0x0030: (0x0000FFFF, 0x00000008),  # SKEW_TIME
     0x0180: (0xFFFFFFFF, 0x00000000),  # PHY_RX_LAT_A
     0x0184: (0xFFFFFFFF, 0x00000000),  # PHY_TX_LAT_A
     0x0190: (0xFFFFFFFF, 0x00000000),  # PHY_RX_LAT_B
@@ -47,7 +49,7 @@ RW = {
     0x0250: (0xFFFFFFFF, 0x00000000),  # CLOCK_ID_HI
     0x0254: (0xFFFFFFFF, 0x00000000),  # CLOCK_ID_LO
     0x0258: (0x00FF0FFF, 0x00000000),  # PTP_CFG
-    0x0304: (0x000003FF, 0x00000000),  # IRQ_ENABLE
+    0x0304: (0x00007FFF, 0x00000000),  # IRQ_ENABLE
     0x0400: (0x00000001, 0x00000000),  # TC_CTRL
     0x0404: (0x0000FFFF, 0x00001388),  # TC_AGE
 }
@@ -70,6 +72,7 @@ for _p in range(PORTS):
 ID = 0x0000
 VERSION = 0x0004
 STATUS = 0x0008
+CTRL = 0x000C
 BUF_FREE = 0x0028
 PHC_CMD = 0x0200
 PHC_LATCH = (0x0220, 0x0224, 0x0228, 0x022C)
@@ -90,7 +93,21 @@ IRQ_CAP_READY = 1 << 5
 IRQ_CAP_OVERFLOW = 1 << 6
 IRQ_PD_FAULT = (1 << 7, 1 << 8)
 IRQ_ORPHAN = 1 << 9
-IRQ_MASK = 0x3FF
+IRQ_RING_BREAK = 1 << 10
+IRQ_SOURCE = 1 << 11
+IRQ_SERVO_STATE = 1 << 12
+IRQ_IGNORED = 1 << 13
+IRQ_NODE_FULL = 1 << 14
+IRQ_MASK = 0x7FFF
+
+# STATUS bits and the CTRL mode field
+STATUS_INIT_DONE = 1 << 0
+STATUS_MODE_SWEEP = 1 << 1
+STATUS_CTRL_IGNORED = 1 << 2
+CTRL_ENABLES = 0x0F
+CTRL_MODE_SHIFT = 4
+CTRL_MODE_MASK = 0x70
+MODES = 5
 
 PHY_LAT_OFFSETS = ((0x0180, 0x0184, 0x0188), (0x0190, 0x0194, 0x0198))
 
@@ -108,7 +125,8 @@ MASK48 = (1 << 48) - 1
 
 # counter names of section 4.8, in index order
 PORT_COUNTER_NAMES = ["TX", "RX", "UNIQUE", "DUPLICATE", "WRONG_LAN", "FCS_ERROR", "RUNT", "OVERSIZE",
-                      "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED", "LENGTH_ERROR"]
+                      "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED", "LENGTH_ERROR", "NO_TRAILER",
+                      "WINDOW_RESTART"]
 
 
 def port_counter_offset(port, index):
@@ -190,6 +208,9 @@ class RegsModel:
         self.latch_time = 0
         self.irq_status = 0
         self.init_done = 0
+        self.mode_sweep = 0
+        self.ctrl_ignored = 0
+        self.mode_changes = 0
         self.fifo = deque()
         self.phc_commands = []
         self.free_cells = 0
@@ -207,7 +228,9 @@ class RegsModel:
         for port in range(RING_PORTS):
             if address in PHY_LAT_OFFSETS[port]:
                 self.pd_restarts[port] += 1
-        if address in RW:
+        if address == CTRL:
+            self.write_ctrl(data, mask)
+        elif address in RW:
             field_mask, _ = RW[address]
             old = self.regs[address]
             self.regs[address] = ((old & ~mask) | (data & mask)) & field_mask
@@ -220,6 +243,30 @@ class RegsModel:
         elif address == PHC_CMD and strb & 1:
             self.phc_commands.append(data & 0x7)
 
+    def write_ctrl(self, data, mask):
+        """A mode change needs every enable clear before the write and a defined mode, or the write is ignored."""
+        old = self.regs[CTRL]
+        new = ((old & ~mask) | (data & mask)) & RW[CTRL][0]
+        mode = (new & CTRL_MODE_MASK) >> CTRL_MODE_SHIFT
+        changes = (new ^ old) & CTRL_MODE_MASK
+        if mode >= MODES or (changes and old & CTRL_ENABLES):
+            self.ctrl_ignored = 1
+            self.irq_status |= IRQ_IGNORED
+            return False
+        self.ctrl_ignored = 0
+        self.regs[CTRL] = new
+        if changes:
+            self.init_done = 0
+            self.mode_sweep = 1
+            self.mode_changes += 1
+        return True
+
+    def mode(self):
+        return (self.regs[CTRL] & CTRL_MODE_MASK) >> CTRL_MODE_SHIFT
+
+    def status(self):
+        return (self.init_done | self.mode_sweep << 1 | self.ctrl_ignored << 2)
+
     def read(self, address):
         address &= 0xFFFC
         if address in RW:
@@ -229,7 +276,7 @@ class RegsModel:
         if address == VERSION:
             return VERSION_VALUE
         if address == STATUS:
-            return self.init_done
+            return self.status()
         if address == BUF_FREE:
             value = self.fewest_free << 16 | self.free_cells
             self.fewest_free = self.free_cells
@@ -290,6 +337,7 @@ class RegsModel:
         if value and not self.init_done:
             self.irq_status |= IRQ_INIT
             self.free_cells = self.fewest_free = NCELL
+            self.mode_sweep = 0
         self.init_done = value
 
     def take_cells(self, count):

@@ -21,7 +21,7 @@ def first_cycle_at(start, start_units, addend, target_units):
 # -----------------------------------------------------------------------------
 def test_reset_values_and_version():
     model = PtpRegsModel()
-    assert model.read(0x0004) == 0x00020000
+    assert model.read(0x0004) == 0x00030000
     assert model.read(0x0000) == 0x544D4852
     assert model.read(0x0248) == 0x01DCD650
     assert model.read(0x0404) == 0x00001388
@@ -35,7 +35,7 @@ def test_reset_values_and_version():
 def test_writable_masks():
     model = PtpRegsModel()
     for offset, mask in ((0x0240, 0x3), (0x0244, 0x1), (0x0248, 0x0FFFFFFF), (0x0258, 0x00FF0FFF),
-                         (0x0304, 0x3FF), (0x0400, 0x1), (0x0404, 0xFFFF), (0x0500, 0xF07),
+                         (0x0304, 0x7FFF), (0x0400, 0x1), (0x0404, 0xFFFF), (0x0500, 0xF07),
                          (0x0540, 0xF07), (0x0188, 0xFFFFFFFF), (0x0198, 0xFFFFFFFF)):
         model.write(offset, 0xFFFFFFFF)
         assert model.read(offset) == mask, hex(offset)
@@ -49,13 +49,13 @@ def test_strobes_and_read_only():
     assert model.read(0x0248) == 0x01DCCC50
     for offset in (0x0004, 0x0260, 0x0270, 0x0514, 0x0518, 0x1640, 0x1700, 0x1610):
         model.write(offset, 0xFFFFFFFF)
-        assert model.read(offset) == (0x00020000 if offset == 4 else 0)
+        assert model.read(offset) == (0x00030000 if offset == 4 else 0)
 
 
 def test_new_counters_latch_high_half():
     model = PtpRegsModel()
     offsets = pr.ptp_counter_offsets()
-    assert len(offsets) == 2 * 2 + 3 + 2 * 6
+    assert len(offsets) == 2 * 2 + 3 + 2 * 6 + 14 + 6
     assert len(set(offsets.values())) == len(offsets)
     for name, offset in offsets.items():
         model.count(offset, (5 << 32) | 7)
@@ -66,10 +66,87 @@ def test_new_counters_latch_high_half():
         assert model.read(offset + 4) == 6
 
 
+def test_release_three_reset_values():
+    model = PtpRegsModel()
+    expected = {0x002C: 0, 0x0030: 8, 0x0800: 0, 0x0828: 0x000F4240, 0x082C: 0x64, 0x0830: 0x3E8,
+                0x0834: 0x3E8, 0x0838: 4, 0x083C: 3, 0x0840: 0x0004C4B4, 0x0844: 0x1BF08EB0,
+                0x0848: 0x045D964B, 0x0850: 0x12A05F20, 0x0880: 3, 0x0884: 0x33333333, 0x0890: 0,
+                0x0900: 0, 0x0904: 0x2540BE40, 0x0908: 0x00098968, 0x090C: 0x7530, 0x0910: 0x0BB8,
+                0x0914: 0x00010000, 0x0918: 0, 0x091C: 0, 0x0934: 0, 0x1868: 0, 0x18A8: 0}
+    for offset, value in expected.items():
+        assert model.read(offset) == value, hex(offset)
+    for offset in (0x1068, 0x1070, 0x11F0, 0x1868, 0x18A8):
+        assert offset in model.defined_offsets()
+    for offset in (0x0034, 0x080C, 0x0854, 0x0858, 0x0894, 0x0938, 0x1870, 0x18B0):
+        assert offset not in model.defined_offsets()
+
+
+def test_release_three_masks():
+    model = PtpRegsModel()
+    for offset, mask in ((0x002C, 0x73), (0x0030, 0xFFFF), (0x0800, 0xF), (0x0820, 0x3FFFFF),
+                         (0x0828, 0x3FFFFFFF), (0x0838, 0xFF), (0x0900, 0xFF07), (0x0908, 0xFFFFFF),
+                         (0x090C, 0x7FFF), (0x0910, 0x7FFF), (0x0914, 0xFFFFFF), (0x0918, 0xFF)):
+        model.write(offset, 0xFFFFFFFF)
+        assert model.read(offset) == mask, hex(offset)
+
+
+def test_miss_limit_least_two():
+    model = PtpRegsModel()
+    for value, seen in ((0, 2), (1, 2), (2, 2), (3, 3), (0xFF, 0xFF), (0x101, 2)):
+        model.write(pr.MISS_LIMIT, value)
+        assert model.read(pr.MISS_LIMIT) == seen
+
+
+def test_ctrl_mode_rule():
+    model = PtpRegsModel()
+    model.set_init_done(1)
+    model.write(rm.IRQ_STATUS, 0x7FFF)
+    model.write(rm.CTRL, 0x2F)
+    assert model.read(rm.CTRL) == 0x2F and model.read(rm.STATUS) == 0b010
+    model.set_init_done(1)
+    assert model.read(rm.STATUS) == 0b001 and model.read(rm.IRQ_STATUS) == rm.IRQ_INIT
+    model.write(rm.CTRL, 0x3F)
+    assert model.read(rm.CTRL) == 0x2F and model.read(rm.STATUS) == 0b101
+    assert model.read(rm.IRQ_STATUS) & rm.IRQ_IGNORED
+    model.write(rm.CTRL, 0x20)
+    assert model.read(rm.CTRL) == 0x20 and model.read(rm.STATUS) == 0b001
+    for mode in (5, 6, 7):
+        model.write(rm.CTRL, mode << 4)
+        assert model.read(rm.CTRL) == 0x20 and model.read(rm.STATUS) == 0b101
+    model.write(rm.CTRL, 0x1F, strb=0b0010)
+    assert model.read(rm.CTRL) == 0x20 and model.read(rm.STATUS) == 0b001
+    model.write(rm.CTRL, 0x40)
+    assert model.read(rm.CTRL) == 0x40 and model.read(rm.STATUS) == 0b010 and model.mode() == 4
+
+
+def test_clock_writes_while_servo_runs():
+    model = PtpRegsModel()
+    model.write(0x0240, 2)
+    model.write(0x0230, 4)
+    assert model.read(0x0240) == 2 and model.read(pr.SERVO_ADDEND_HI) == 4
+    model.write(pr.SERVO_CTRL, 1)
+    assert model.read(0x0240) == 0 and model.read(pr.SERVO_STATE) == 0
+    for offset, value in ((0x0240, 1), (0x0230, 7), (0x0234, 5)):
+        model.write(offset, value)
+        assert model.read(rm.IRQ_STATUS) & pr.IRQ_IGNORED
+        model.write(rm.IRQ_STATUS, pr.IRQ_IGNORED)
+    assert model.read(0x0230) == 4 and model.read(0x0234) == 0x33333333
+    model.write(rm.PHC_CMD, 0x5)
+    assert model.phc_commands == [0x4] and model.read(rm.IRQ_STATUS) & pr.IRQ_IGNORED
+    model.write(rm.PHC_CMD, 0x2)
+    assert model.phc_commands == [0x4]
+    model.servo_state = pr.SERVO_HOLDOVER
+    assert model.read(0x0240) == 2
+    model.write(pr.SERVO_CTRL, 0)
+    assert model.read(pr.SERVO_STATE) == 0 and model.read(0x0240) == 2
+    model.write(rm.PHC_CMD, 0x1)
+    assert model.phc_commands == [0x4, 0x1]
+
+
 def test_irq_new_bits_w1c():
     model = PtpRegsModel()
-    model.write(0x0304, 0x3FF)
-    for bit in (6, 7, 8, 9):
+    model.write(0x0304, 0x7FFF)
+    for bit in (6, 7, 8, 9, 10, 11, 12, 13, 14):
         model.irq_status |= 1 << bit
         assert model.irq()
         model.write(0x0300, 1 << bit)
