@@ -22,12 +22,18 @@
 #define TM_REG_SUPPRESS_AGE         0x0020u
 #define TM_REG_SPECIAL_CLASS        0x0024u
 #define TM_REG_BUF_FREE             0x0028u
+#define TM_REG_PRP_CFG              0x002Cu
+#define TM_REG_SKEW_TIME            0x0030u
 
 #define TM_ID_VALUE                 0x544D4852u
-#define TM_VERSION_VALUE            0x00020000u
+#define TM_VERSION_VALUE            0x00030000u
 
 #define TM_STATUS_INIT_DONE_SHIFT   0
 #define TM_STATUS_INIT_DONE_MASK    0x00000001u
+#define TM_STATUS_SWEEP_SHIFT       1
+#define TM_STATUS_SWEEP_MASK        0x00000002u
+#define TM_STATUS_CTRL_REFUSED_SHIFT 2
+#define TM_STATUS_CTRL_REFUSED_MASK 0x00000004u
 
 #define TM_CTRL_RING_A_EN_SHIFT     0
 #define TM_CTRL_RING_A_EN_MASK      0x00000001u
@@ -66,6 +72,19 @@
 #define TM_SPECIAL_CLASS_SUP_SHIFT  4
 #define TM_SPECIAL_CLASS_SUP_MASK   0x00000070u
 #define TM_SPECIAL_CLASS_RESET      0x00000077u
+
+/* PRP trailer and RedBox settings */
+#define TM_PRP_CFG_KEEP_SHIFT       0
+#define TM_PRP_CFG_KEEP_MASK        0x00000001u
+#define TM_PRP_CFG_LAN_SHIFT        1
+#define TM_PRP_CFG_LAN_MASK         0x00000002u
+#define TM_PRP_CFG_NETID_SHIFT      4
+#define TM_PRP_CFG_NETID_MASK       0x00000070u
+#define TM_PRP_CFG_RESET            0x00000000u
+
+/* skew time in units of 2^16 cycles */
+#define TM_SKEW_TIME_MASK           0x0000FFFFu
+#define TM_SKEW_TIME_RESET          0x00000008u
 
 /* free cells now and the fewest since the last read, which restarts the mark */
 #define TM_BUF_FREE_NOW_SHIFT       0
@@ -201,7 +220,12 @@
 #define TM_IRQ_PD_FAULT_A           0x00000080u
 #define TM_IRQ_PD_FAULT_B           0x00000100u
 #define TM_IRQ_ORPHAN               0x00000200u
-#define TM_IRQ_MASK                 0x000003FFu
+#define TM_IRQ_RING_BREAK           0x00000400u
+#define TM_IRQ_SOURCE_REJECT        0x00000800u
+#define TM_IRQ_SERVO_STATE          0x00001000u
+#define TM_IRQ_WRITE_IGNORED        0x00002000u
+#define TM_IRQ_NODE_FULL            0x00004000u
+#define TM_IRQ_MASK                 0x00007FFFu
 
 /* -----------------------------------------------------------------------------
  * Transmit timestamp FIFO, a TS_FRAC read removes the head entry
@@ -291,7 +315,9 @@
 #define TM_CNT_BAD_PREAMBLE         11u
 #define TM_CNT_SUPPRESSED           12u
 #define TM_CNT_LENGTH_ERROR         13u
-#define TM_CNT_PER_PORT             14u
+#define TM_CNT_NO_TRAILER           14u
+#define TM_CNT_WINDOW_RESTART       15u
+#define TM_CNT_PER_PORT             16u
 
 #define TM_CNT_PD_LOST              0u
 #define TM_CNT_PD_DOUBLE            1u
@@ -300,6 +326,151 @@
 #define TM_CNT_PD_RESTART           4u
 #define TM_CNT_PD_ANSWERED          5u
 #define TM_PD_CNT_PER_PORT          6u
+
+/* -----------------------------------------------------------------------------
+ * Servo and time-source monitor
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_SERVO_CTRL           0x0800u
+#define TM_REG_SERVO_STATE          0x0804u
+#define TM_REG_SERVO_STATUS         0x0808u
+#define TM_REG_GM_ID_HI             0x0810u
+#define TM_REG_GM_ID_LO             0x0814u
+#define TM_REG_SERVO_DOMAIN         0x0818u
+#define TM_REG_KP                   0x0820u
+#define TM_REG_KI                   0x0824u
+#define TM_REG_STEP_THRESHOLD       0x0828u
+#define TM_REG_LOCK_THRESHOLD       0x082Cu
+#define TM_REG_UNLOCK_THRESHOLD     0x0830u
+#define TM_REG_VOTE_THRESHOLD       0x0834u
+#define TM_REG_LOCK_COUNT           0x0838u
+#define TM_REG_MISS_LIMIT           0x083Cu
+#define TM_REG_ROUND_WAIT           0x0840u
+#define TM_REG_ROUND_PERIOD         0x0844u
+#define TM_REG_HOLDOVER_LIMIT       0x0848u
+#define TM_REG_PPS_DELAY            0x084Cu
+#define TM_REG_PPS_AGE              0x0850u
+#define TM_REG_OFFSET_HI(s)         (0x0860u + 8u * (s))
+#define TM_REG_OFFSET_LO(s)         (0x0864u + 8u * (s))
+#define TM_REG_SERVO_ADDEND_HI      0x0880u
+#define TM_REG_SERVO_ADDEND_LO      0x0884u
+#define TM_REG_INTEGRAL_HI          0x0888u
+#define TM_REG_INTEGRAL_LO          0x088Cu
+#define TM_REG_ROUND_COUNT          0x0890u
+
+#define TM_SERVO_CTRL_ENABLE        0x00000001u
+#define TM_SERVO_CTRL_SOURCE_A      0x00000002u
+#define TM_SERVO_CTRL_SOURCE_B      0x00000004u
+#define TM_SERVO_CTRL_SOURCE_PPS    0x00000008u
+
+#define TM_SERVO_STATE_MASK         0x00000007u
+#define TM_SERVO_FREE_RUN           0u
+#define TM_SERVO_LOCKING            1u
+#define TM_SERVO_LOCKED             2u
+#define TM_SERVO_HOLDOVER           3u
+#define TM_SERVO_UNSYNCHRONIZED     4u
+
+#define TM_SERVO_STATUS_TOOK_SHIFT  0
+#define TM_SERVO_STATUS_TOOK_MASK   0x00000007u
+#define TM_SERVO_STATUS_FLAG_SHIFT  4
+#define TM_SERVO_STATUS_FLAG_MASK   0x00000070u
+#define TM_SERVO_STATUS_NO_MAJORITY 0x00000100u
+#define TM_SERVO_STATUS_NOT_VOTED   0x00000200u
+#define TM_SERVO_STATUS_STEPPED     0x00000400u
+
+#define TM_SOURCE_A                 0u
+#define TM_SOURCE_B                 1u
+#define TM_SOURCE_PPS               2u
+#define TM_SOURCE_USED              3u
+
+#define TM_GAIN_MANTISSA_MASK       0x0000FFFFu
+#define TM_GAIN_SHIFT_SHIFT         16
+#define TM_GAIN_SHIFT_MASK          0x003F0000u
+#define TM_THRESHOLD_MASK           0x3FFFFFFFu
+
+#define TM_STEP_THRESHOLD_RESET     0x000F4240u
+#define TM_LOCK_THRESHOLD_RESET     0x00000064u
+#define TM_UNLOCK_THRESHOLD_RESET   0x000003E8u
+#define TM_VOTE_THRESHOLD_RESET     0x000003E8u
+#define TM_LOCK_COUNT_RESET         0x00000004u
+#define TM_MISS_LIMIT_RESET         0x00000003u
+#define TM_ROUND_WAIT_RESET         0x0004C4B4u
+#define TM_ROUND_PERIOD_RESET       0x1BF08EB0u
+#define TM_HOLDOVER_LIMIT_RESET     0x045D964Bu
+#define TM_PPS_AGE_RESET            0x12A05F20u
+
+#define TM_REG_SERVO_CNT_LO(k)      (0x1800u + 8u * (k))
+#define TM_REG_SERVO_CNT_HI(k)      (0x1804u + 8u * (k))
+#define TM_CNT_SAMPLES_A            0u
+#define TM_CNT_SAMPLES_B            1u
+#define TM_CNT_SAMPLES_PPS          2u
+#define TM_CNT_FU_MISSING_A         3u
+#define TM_CNT_FU_MISSING_B         4u
+#define TM_CNT_FU_UNMATCHED_A       5u
+#define TM_CNT_FU_UNMATCHED_B       6u
+#define TM_CNT_STEPS                7u
+#define TM_CNT_REJECT_A             8u
+#define TM_CNT_REJECT_B             9u
+#define TM_CNT_REJECT_PPS           10u
+#define TM_CNT_NO_MAJORITY          11u
+#define TM_CNT_MISSED_ROUNDS        12u
+#define TM_CNT_SAMPLE_RANGE         13u
+#define TM_SERVO_CNT_COUNT          14u
+
+/* -----------------------------------------------------------------------------
+ * Supervision and node table
+ * ----------------------------------------------------------------------------- */
+#define TM_REG_SUP_CTRL             0x0900u
+#define TM_REG_SUP_INTERVAL         0x0904u
+#define TM_REG_SUP_UNIT             0x0908u
+#define TM_REG_SUP_FORGET           0x090Cu
+#define TM_REG_SUP_BREAK            0x0910u
+#define TM_REG_SUP_SWEEP            0x0914u
+#define TM_REG_NODE_INDEX           0x0918u
+#define TM_REG_NODE_INFO            0x091Cu
+#define TM_REG_NODE_MAC_LO          0x0920u
+#define TM_REG_NODE_SEEN            0x0924u
+#define TM_REG_NODE_COUNT           0x0928u
+#define TM_REG_SUP_STATUS           0x092Cu
+#define TM_REG_SUP_TIME             0x0930u
+#define TM_REG_SUP_SEQ              0x0934u
+
+#define TM_SUP_CTRL_TX_EN           0x00000001u
+#define TM_SUP_CTRL_TABLE_EN        0x00000002u
+#define TM_SUP_CTRL_PROXY_EN        0x00000004u
+#define TM_SUP_CTRL_DEST_SHIFT      8
+#define TM_SUP_CTRL_DEST_MASK       0x0000FF00u
+
+#define TM_SUP_INTERVAL_RESET       0x2540BE40u
+#define TM_SUP_UNIT_MASK            0x00FFFFFFu
+#define TM_SUP_UNIT_RESET           0x00098968u
+#define TM_SUP_TIME_MASK            0x0000FFFFu
+#define TM_SUP_LIMIT_MASK           0x00007FFFu
+#define TM_SUP_FORGET_RESET         0x00007530u
+#define TM_SUP_BREAK_RESET          0x00000BB8u
+#define TM_SUP_SWEEP_MASK           0x00FFFFFFu
+#define TM_SUP_SWEEP_RESET          0x00010000u
+
+#define TM_NODE_INFO_MAC_HI_MASK    0x0000FFFFu
+#define TM_NODE_INFO_VALID          0x00010000u
+#define TM_NODE_INFO_PROXY          0x00020000u
+#define TM_NODE_INFO_ONE_PATH       0x00040000u
+#define TM_NODE_INFO_LATCHED        0x80000000u
+#define TM_NODE_SEEN_A_SHIFT        0
+#define TM_NODE_SEEN_A_MASK         0x0000FFFFu
+#define TM_NODE_SEEN_B_SHIFT        16
+#define TM_NODE_SEEN_B_MASK         0xFFFF0000u
+#define TM_NODE_COUNT_MASK          0x000001FFu
+#define TM_SUP_STATUS_OWN_ONE_PATH  0x00000001u
+
+#define TM_REG_SUP_CNT_LO(k)        (0x1880u + 8u * (k))
+#define TM_REG_SUP_CNT_HI(k)        (0x1884u + 8u * (k))
+#define TM_CNT_SUP_TX               0u
+#define TM_CNT_SUP_RX               1u
+#define TM_CNT_SUP_MALFORMED        2u
+#define TM_CNT_NODE_FULL            3u
+#define TM_CNT_RING_BREAK           4u
+#define TM_CNT_LEARN_DROP           5u
+#define TM_SUP_CNT_COUNT            6u
 
 /* -----------------------------------------------------------------------------
  * Ports and host sideband
