@@ -11,7 +11,7 @@ Frame parser
 
 ``tm_parser`` taps an ingress stream without stalling it and reports, for every
 frame, its header, the PTP sequenceId and source identity where there are
-ones, and its end. Three
+ones, and its end with the PRP redundancy control trailer found there. Three
 instances sit on ring port A, ring port B and the interlink. A beat counts
 when ``s_valid`` and ``s_ready`` are both high, so the interlink instance sees
 only the beats the stream adapter accepted. The ring instances have
@@ -22,7 +22,8 @@ the start of every frame, with bytes past the end of the frame read as zero.
 The header is extracted from that register and the current beat in one
 cycle. Later beats supply the sourcePortIdentity, which is reduced to a
 CRC-16 as it passes, and the sequenceId, and the byte count of the frame is
-kept up to its last beat.
+kept up to its last beat. The last two beats are kept as well, because the
+trailer's six bytes can span the last beat and the two before it.
 
 2. Ports
 ========
@@ -47,6 +48,7 @@ Signal           Dir    Width            Function
 ``end_valid``    out    1                one pulse per frame
 ``end_status``   out    5                ``s_status`` of the last beat
 ``end_len``      out    ``TM_LEN_W``     frame length in bytes without FCS
+``end_rct``      out    ``TM_RCT_W``     trailer record (section 5), valid with ``end_valid``
 ===============  =====  ===============  ======================================================
 
 3. Pulse timing
@@ -62,7 +64,7 @@ Pulse           Beat that produces it
 ``hdr_valid``   beat 7 (bytes 28 to 31), or the last beat of a shorter frame
 ``ptp_valid``   the beat that holds the sequenceId (table of section 4), or the last
                 beat if the frame ends first, with a sequenceId and a CRC of 0
-``end_valid``   the last beat
+``end_valid``   the last beat, with ``end_status``, ``end_len`` and ``end_rct``
 ==============  ======================================================================
 
 A frame of 32 bytes or less therefore has its header and end pulses in the
@@ -116,7 +118,37 @@ Field            Content
 ``SHORT``        the frame ended before byte 14, or inside a VLAN or HSR tag it has
 ===============  =============================================================
 
-5. Reset and errors
+5. Redundancy control trailer
+=============================
+
+The trailer is read from the last six bytes of every frame, whatever its
+tags: sequence number, LAN identifier in the upper four bits and LSDU size
+in the lower twelve, and the suffix. With ``L`` the frame length without FCS
+and ``H`` equal to 18 when bytes 12 and 13 hold 0x8100 and 14 otherwise, the
+trailer is valid when its suffix is 0x88FB and its size equals ``L - H``.
+This is the size that tshark's PRP dissector marks correct, for padded and
+unpadded frames, VLAN-tagged or not. Padding before the trailer is counted
+like any other byte, and a trailer followed by padding is not at the end, so
+the frame has none. A frame shorter than ``H + 6`` bytes cannot hold a
+trailer after its header, and its record is all zero. The LAN identifier is
+reported and never checked here. tshark shows no trailer with a LAN
+identifier other than 0xA or 0xB.
+
+The record is registered at the last beat, in the same cycle as the other
+end outputs, so it adds no latency to the end pulse. Its fields are listed
+below.
+
+==========  ===============================================================
+Field       Content
+==========  ===============================================================
+``VALID``   suffix 0x88FB and size ``L - H``
+``SUFFIX``  suffix 0x88FB, size not checked
+``LAN``     upper four bits of bytes ``L - 4``
+``SEQ``     bytes ``L - 6`` and ``L - 5``, most significant byte first
+``SIZE``    lower twelve bits of bytes ``L - 4`` and ``L - 3``
+==========  ===============================================================
+
+6. Reset and errors
 ===================
 
 Reset clears the frame state and the pulse outputs. Beats that arrive without
@@ -126,14 +158,18 @@ restarts the parser, and the open frame gets no end pulse. The stream
 adapters never produce that case, and the checker flags it. The length
 saturates at 16,383 bytes.
 
-6. Verification
+7. Verification
 ===============
 
 The suite ``parser`` builds frames with scapy, decodes them with tshark and
 compares every field tshark reports with the parser's output, and checks the
 cycle of each pulse. The expected source CRC is Python's own CRC-16
 (``binascii.crc_hqx`` from 0xFFFF) of the identity bytes, which the tests
-set to distinct and random values. The cases are listed below.
+set to distinct and random values. The trailer record of every frame in every
+test is compared with the rule of section 5 computed in Python, and in
+``test_trailers`` also with tshark's decode of the same frame (run with
+``eth.padding:Never``, so that zeros before a trailer are not taken for
+padding). The cases are listed below.
 
 ==============================  ===============================================================
 Test                            Content
@@ -143,4 +179,13 @@ Test                            Content
 ``test_short_frames``           lengths 1 to 60 cut inside every tag, with error statuses
 ``test_random_backpressure``    120 random frames with input gaps and a stalling ready
 ``test_reset_mid_frame``        reset inside a frame and a frame in the first cycle after it
+``test_trailers``               474 frames: trailers ending in every lane, VLAN and not, LAN
+                                A, B and others, wrong suffix, size off by 1 to 64 or by the
+                                other tag form, short frames padded to 54 bytes before the
+                                trailer, a trailer followed by padding, frames too short to
+                                hold one, with input gaps and a stalling ready
 ==============================  ===============================================================
+
+An untagged frame of 20 bytes holds a trailer directly behind its
+EtherType. tshark shows none there (it finds an empty 802.3 payload), so that
+case is checked against the rule only.

@@ -13,6 +13,8 @@ module tm_parser_chk (
     input wire hdr_valid,
     input wire ptp_valid,
     input wire end_valid,
+    input wire [`TM_LEN_W-1:0] end_len,
+    input wire [`TM_RCT_W-1:0] end_rct,
     input wire in_frame_reg,
     input wire hdr_done_reg
 );
@@ -50,6 +52,23 @@ module tm_parser_chk (
   else $error("tm_parser_chk: PTP pulse outside a frame or repeated");
 
   // ---------------------------------------------------------------------------
+  // Trailer record
+  // ---------------------------------------------------------------------------
+  wire [`TM_LEN_W-1:0] rct_size = {2'b00, end_rct[`TM_RCT_SIZE]};
+
+  a_rct_valid_suffix :
+  assert property (@(posedge clk) disable iff (rst) end_valid && end_rct[`TM_RCT_VALID] |-> end_rct[`TM_RCT_SUFFIX])
+  else $error("tm_parser_chk: valid trailer without its suffix");
+
+  a_rct_valid_size :
+  assert property (@(posedge clk) disable iff (rst) end_valid && end_rct[`TM_RCT_VALID] |-> rct_size >= 14'd6 && (rct_size + 14'd14 == end_len || rct_size + 14'd18 == end_len))
+  else $error("tm_parser_chk: valid trailer whose size does not fit the length");
+
+  a_rct_room :
+  assert property (@(posedge clk) disable iff (rst) end_valid && end_len < 14'd20 |-> end_rct == {`TM_RCT_W{1'b0}})
+  else $error("tm_parser_chk: trailer record of a frame too short to hold one");
+
+  // ---------------------------------------------------------------------------
   // Stream framing
   // ---------------------------------------------------------------------------
   a_no_nested_sof :
@@ -68,6 +87,8 @@ bind tm_parser tm_parser_chk u_chk (
     .hdr_valid   (hdr_valid),
     .ptp_valid   (ptp_valid),
     .end_valid   (end_valid),
+    .end_len     (end_len),
+    .end_rct     (end_rct),
     .in_frame_reg(in_frame_reg),
     .hdr_done_reg(hdr_done_reg)
 );

@@ -28,7 +28,8 @@ module tm_parser (
     // frame end
     output reg                  end_valid,
     output reg [`TM_STAT_W-1:0] end_status,
-    output reg [ `TM_LEN_W-1:0] end_len
+    output reg [ `TM_LEN_W-1:0] end_len,
+    output reg [ `TM_RCT_W-1:0] end_rct
 );
 
   // ---------------------------------------------------------------------------
@@ -313,6 +314,49 @@ module tm_parser (
   end
 
   // ---------------------------------------------------------------------------
+  // Redundancy control trailer
+  // ---------------------------------------------------------------------------
+  // The last six bytes can span the current beat and the two before it. Of
+  // the older beat only its last byte can belong to the trailer.
+  reg  [`TM_DATA_W-1:0] back1_reg;
+  reg  [           7:0] back2_reg;
+  wire [          71:0] tail_window = {data_masked, back1_reg, back2_reg};
+
+  reg  [          47:0] trailer;
+  always @(*) begin
+    case (s_keep)
+      4'b0001: trailer = tail_window[8*0+:48];
+      4'b0011: trailer = tail_window[8*1+:48];
+      4'b0111: trailer = tail_window[8*2+:48];
+      default: trailer = tail_window[8*3+:48];
+    endcase
+  end
+
+  wire [15:0] rct_seq = {trailer[7:0], trailer[15:8]};
+  wire [3:0] rct_lan = trailer[23:20];
+  wire [11:0] rct_size = {trailer[19:16], trailer[31:24]};
+  wire [15:0] rct_suffix = {trailer[39:32], trailer[47:40]};
+
+  // the size counts from the byte after the EtherType or the VLAN tag
+  wire [`TM_LEN_W-1:0] rct_header = vlan ? 14'd18 : 14'd14;
+  wire [`TM_LEN_W-1:0] rct_min = vlan ? 14'd24 : 14'd20;
+  wire [`TM_LEN_W-1:0] rct_total = {2'b00, rct_size} + rct_header;
+  wire rct_room = length_next >= rct_min;
+  wire rct_suffix_ok = rct_suffix == `TM_ETYPE_PRP_SUP;
+
+  reg [`TM_RCT_W-1:0] rct_fields;
+  always @(*) begin
+    rct_fields = {`TM_RCT_W{1'b0}};
+    if (rct_room) begin
+      rct_fields[`TM_RCT_VALID]  = rct_suffix_ok && rct_total == length_next;
+      rct_fields[`TM_RCT_SUFFIX] = rct_suffix_ok;
+      rct_fields[`TM_RCT_LAN]    = rct_lan;
+      rct_fields[`TM_RCT_SEQ]    = rct_seq;
+      rct_fields[`TM_RCT_SIZE]   = rct_size;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -362,9 +406,14 @@ module tm_parser (
     end
     if (hdr_now) src_crc_reg <= SRC_CRC_INIT;
     else if (src_beat) src_crc_reg <= src_crc_next;
+    if (active) begin
+      back1_reg <= data_masked;
+      back2_reg <= back1_reg[31:24];
+    end
     if (active && s_eof) begin
       end_status <= s_status;
       end_len    <= length_next;
+      end_rct    <= rct_fields;
     end
   end
 

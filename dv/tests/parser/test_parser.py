@@ -11,6 +11,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import hsr_frames as hf
+import prp_frames as pf
+import tm_defs
 
 HDR_FIELDS = {
     "DA": (0, 48),
@@ -72,6 +74,12 @@ def unpack_hdr(value):
     return {name: (value >> lo) & ((1 << width) - 1) for name, (lo, width) in HDR_FIELDS.items()}
 
 
+def unpack_rct(value):
+    """Trailer record in the order of prp_frames.record."""
+    fields = tm_defs.unpack("TM_RCT", value, ["VALID", "SUFFIX", "LAN", "SEQ", "SIZE"])
+    return (fields["VALID"], fields["SUFFIX"], fields["LAN"], fields["SEQ"], fields["SIZE"])
+
+
 def expected_from_tshark(frame, row):
     """Expected header fields from tshark's decode; None where tshark has no value."""
     protocols = row["frame.protocols"].split(":")
@@ -123,6 +131,7 @@ class ParserBench:
         self.hdrs = []
         self.ptps = []
         self.ends = []
+        self.rcts = []
         self.events = []
 
     async def start(self):
@@ -162,6 +171,7 @@ class ParserBench:
                 self.events.append(("ptp", self.cycle))
             if int(d.end_valid.value):
                 self.ends.append((self.cycle, int(d.end_status.value), int(d.end_len.value)))
+                self.rcts.append(unpack_rct(int(d.end_rct.value)))
                 self.events.append(("end", self.cycle))
 
     async def send(self, frame, status=0, rng=None, gaps=0.0, ready=1.0, beats_log=None):
@@ -218,6 +228,7 @@ def check_frames(bench, frames, statuses, beat_cycles, log):
         assert end_cycle == beats[-1]
         assert end_status == statuses[n]
         assert end_len == len(frame), "frame %d length %d, sent %d" % (n, end_len, len(frame))
+        assert bench.rcts[n] == pf.record(frame), "frame %d trailer %s, expected %s" % (n, bench.rcts[n], pf.record(frame))
         if got["PTP"]:
             pcycle, pseq, pcrc = bench.ptps[ptp_index]
             ptp_index += 1
@@ -400,3 +411,71 @@ async def test_reset_mid_frame(dut):
     for _ in range(4):
         await RisingEdge(d.clk)
     check_frames(bench, [second], [0], beats, dut._log)
+
+
+def trailer_frames(rng):
+    """Trailers for every end lane, VLAN and not, right and wrong, padded and too short."""
+    frames = []
+    for vlan in (None, (3, 92)):
+        head = 18 if vlan else 14
+        lengths = list(range(head + 7, head + 19)) + list(range(58, 71)) + [1514, 1515, 1516, 1517, 1518 + (4 if vlan else 0)]
+        for length in lengths:
+            body = pf.llc_frame(length - 6, vlan) if length < 76 else pf.ip_frame(length - 6, vlan)
+            seq = rng.randrange(65536)
+            frames.append(pf.with_trailer(body, seq, pf.LAN_A))
+            frames.append(pf.with_trailer(body, seq, pf.LAN_B))
+            frames.append(pf.with_trailer(body, seq, rng.choice([0, 1, 5, 0xC, 0xF])))
+            frames.append(pf.with_trailer(body, seq, pf.LAN_A, suffix=rng.choice([0x88FA, 0x89FB, 0x892F, 0x0000])))
+            frames.append(pf.with_trailer(body, seq, pf.LAN_B, size_delta=rng.choice([-1, 1, 2, -16, 64])))
+            # the size of the other tag form: 4 off
+            frames.append(pf.with_trailer(body, seq, pf.LAN_A, size_delta=-4 if vlan else 4))
+        # padded short frames, and a trailer followed by padding
+        for length in range(head + 1, 54):
+            frames.append(pf.append_trailer(pf.llc_frame(length, vlan), rng.randrange(65536), rng.choice([pf.LAN_A, pf.LAN_B])))
+        for length in (42, 46, 53):
+            frames.append(pf.append_trailer(pf.ip_frame(length, vlan), rng.randrange(65536), pf.LAN_B))
+            late = pf.with_trailer(pf.ip_frame(length, vlan), 7, pf.LAN_A)
+            frames.append(late + bytes(60 - len(late)))
+    return frames
+
+
+def too_short_frames():
+    """Frames without six bytes after their header, ending in the suffix anyway."""
+    frames = []
+    for length in range(2, 24):
+        plain = pf.llc_frame(max(length, 14))[:length]
+        frames.append(plain[:-2] + bytes.fromhex("88fb"))
+        if length >= 18:
+            tagged = pf.llc_frame(length, (1, 2))
+            frames.append(tagged[:-4] + bytes([0xA0, length - 18]) + bytes.fromhex("88fb"))
+    return frames
+
+
+@cocotb.test()
+async def test_trailers(dut):
+    """Trailer records against the rule and tshark, every end lane, with gaps and a stalling ready."""
+    bench = ParserBench(dut)
+    await bench.start()
+    await bench.reset()
+    rng = random.Random(31)
+    frames = trailer_frames(rng) + too_short_frames()
+    beats = []
+    for n, frame in enumerate(frames):
+        if n % 2:
+            beats.append(await bench.send(frame))
+        else:
+            beats.append(await bench.send(frame, 0, rng, gaps=0.3, ready=0.7))
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    assert len(bench.ends) == len(frames)
+    valid = 0
+    for n, frame in enumerate(frames):
+        assert bench.ends[n][0] == beats[n][-1], "frame %d: end pulse not on its last beat" % n
+        assert bench.rcts[n] == pf.record(frame), "frame %d (%d bytes): trailer %s, expected %s" % (n, len(frame), bench.rcts[n], pf.record(frame))
+        valid += bench.rcts[n][0]
+    # tshark shows no trailer behind an empty 802.3 payload, so the 20-byte untagged frames stay out
+    shown = [n for n, frame in enumerate(frames) if not (len(frame) == 20 and pf.header_bytes(frame) == 14)]
+    decoded = pf.check_with_tshark([frames[n] for n in shown], [bench.rcts[n] for n in shown], os.environ.get("TM_BUILD_DIR"))
+    ends = {len(frame) % 4 for frame in frames if pf.record(frame)[0]}
+    assert ends == {0, 1, 2, 3}, "valid trailers ended in lanes %s only" % sorted(ends)
+    dut._log.info("%d frames, %d valid trailers, %d decoded by tshark", len(frames), valid, decoded)
