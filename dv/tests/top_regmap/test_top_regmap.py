@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_regmap.py : release-2 register map at the top level
+# test_top_regmap.py : register map at the top level
 # =============================================================================
 import os
 import re
@@ -19,9 +19,10 @@ PEER = bytes.fromhex("02BB00000071")
 PATTERNS = (0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5, 0x00000000)
 FOLLOW_UP = 8
 
-# holes of the release-2 blocks that must read 0 and ignore writes
-UNDEFINED = ([0x0238, 0x023C, 0x024C, 0x025C, 0x02C0, 0x02FC, 0x0308, 0x030C, 0x0328, 0x0408, 0x04FC,
-              0x0580, 0x1628, 0x1658, 0x16FC, 0x1730, 0x173C, 0x1770, 0x17FC]
+# holes of the release-2 and release-3 blocks that must read 0 and ignore writes
+UNDEFINED = ([0x0034, 0x0038, 0x003C, 0x0238, 0x023C, 0x024C, 0x025C, 0x02C0, 0x02FC, 0x0308, 0x030C, 0x0328,
+              0x0408, 0x04FC, 0x0580, 0x07FC, 0x080C, 0x081C, 0x0854, 0x0858, 0x085C, 0x0894, 0x08FC, 0x0938,
+              0x09FC, 0x1628, 0x1658, 0x16FC, 0x1730, 0x173C, 0x1770, 0x17FC, 0x1870, 0x187C, 0x18B0, 0x18FC]
              + [0x0274 + 0x20 * i + 4 * k for i in range(3) for k in range(3)]
              + [0x0520 + 0x40 * p + 4 * k for p in range(2) for k in range(8)])
 
@@ -52,7 +53,7 @@ async def pulse(dut, channel, state):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_version_and_id(dut):
-    """ID and VERSION read the release-2 values and ignore writes."""
+    """ID and VERSION read the release-3 values and ignore writes."""
     env, _ = await start(dut, 101)
     assert await env.read(rm.ID) == 0x544D4852
     version = await env.read(rm.VERSION)
@@ -78,10 +79,10 @@ async def test_reset_values(dut):
 
 @cocotb.test()
 async def test_writable_masks(dut):
-    """Every read-write register keeps exactly its field bits, byte strobes honoured."""
+    """Every read-write register keeps exactly its field bits, byte strobes honoured (CTRL apart)."""
     env, model = await start(dut, 103)
     wrong = []
-    for offset in sorted(pr.RW):
+    for offset in sorted(set(pr.RW) - {rm.CTRL}):
         for pattern in PATTERNS:
             await env.write(offset, pattern)
             model.write(offset, pattern)
@@ -240,6 +241,138 @@ async def test_irq_orphan_bit(dut):
 
 
 # -----------------------------------------------------------------------------
+# Release 3: CTRL mode rule, MISS_LIMIT and the servo's clock-write rule
+# -----------------------------------------------------------------------------
+async def expect_registers(env, model, offsets, label):
+    wrong = []
+    for offset in offsets:
+        got = await env.read(offset)
+        want = model.read(offset)
+        if got != want:
+            wrong.append("%04X reads %08X, model %08X" % (offset, got, want))
+    assert not wrong, "%s: %s" % (label, "; ".join(wrong))
+
+
+async def wait_mode_sweep(env, model, label):
+    """STATUS bit 0 must rise again within the initialization bound after a mode change."""
+    issued = env.now()
+    while not await env.read(rm.STATUS) & rm.STATUS_INIT_DONE:
+        assert env.now() - issued <= 4096 + 64, "%s: STATUS bit 0 still low %d cycles after the write" % (
+            label, env.now() - issued)
+    model.set_init_done(1)
+
+
+@cocotb.test()
+async def test_ctrl_mode_rule(dut):
+    """A mode change is taken only with every enable clear and a defined mode; others are ignored and flagged."""
+    env, model = await start(dut, 108)
+    await env.write(pr.IRQ_ENABLE, pr.IRQ_IGNORED)
+    model.write(pr.IRQ_ENABLE, pr.IRQ_IGNORED)
+    await env.write(rm.IRQ_STATUS, 0x7FFF)
+    model.write(rm.IRQ_STATUS, 0x7FFF)
+    watched = (rm.CTRL, rm.STATUS, rm.IRQ_STATUS)
+
+    # enables clear: mode and enables in one write, the sweep runs
+    steps = [(0x2F, 0xF, "mode 2 from reset with enables"), (0x2F, 0xF, "same value again"),
+             (0x3F, 0xF, "mode 3 while enabled"), (0x2A, 0xF, "same mode, fewer enables"),
+             (0x4A, 0x1, "mode 4 by byte 0 while enabled"), (0x20, 0xF, "every enable cleared"),
+             (0x50, 0xF, "reserved mode 5"), (0x60, 0xF, "reserved mode 6"), (0x7F, 0xF, "reserved mode 7"),
+             (0x11, 0x1, "mode 1 by byte 0"), (0x14, 0x2, "byte 1 only"), (0x00, 0xF, "mode 0 while enabled")]
+    for value, strb, label in steps:
+        sweeps = model.mode_changes
+        await env.write(rm.CTRL, value, strb=strb)
+        model.write(rm.CTRL, value, strb=strb)
+        await expect_registers(env, model, watched, label)
+        await RisingEdge(dut.clk)
+        assert int(dut.irq.value) == int(model.irq()), "%s: irq pin %d, model %d" % (label, int(dut.irq.value),
+                                                                                      int(model.irq()))
+        if model.mode_changes != sweeps:
+            await wait_mode_sweep(env, model, label)
+            await expect_registers(env, model, watched, label + ", sweep done")
+        await env.write(rm.IRQ_STATUS, 0x7FFF)
+        model.write(rm.IRQ_STATUS, 0x7FFF)
+
+
+@cocotb.test()
+async def test_miss_limit_reads_at_least_two(dut):
+    """MISS_LIMIT values below 2 are taken and read back as 2."""
+    env, model = await start(dut, 109)
+    for value in (0, 1, 2, 3, 0x80, 0xFF, 0x100, 0xFFFFFF01):
+        await env.write(pr.MISS_LIMIT, value)
+        model.write(pr.MISS_LIMIT, value)
+        got = await env.read(pr.MISS_LIMIT)
+        assert got == model.read(pr.MISS_LIMIT), "MISS_LIMIT written %08X reads %08X, model %08X" % (
+            value, got, model.read(pr.MISS_LIMIT))
+    await env.write(pr.MISS_LIMIT, 0x00, strb=0b0010)
+    model.write(pr.MISS_LIMIT, 0x00, strb=0b0010)
+    assert await env.read(pr.MISS_LIMIT) == model.read(pr.MISS_LIMIT)
+
+
+async def latched_seconds(env):
+    await env.write(rm.PHC_CMD, 0x4)
+    await env.cycles(8)
+    return (await env.read(0x0220) & 0xFFFF) << 32 | await env.read(0x0224)
+
+
+@cocotb.test()
+async def test_clock_writes_while_servo_runs(dut):
+    """With SERVO_CTRL bit 0 set, CLOCK_STATE follows the servo and host clock writes are ignored with bit 13."""
+    env, model = await start(dut, 110)
+    await env.write(pr.IRQ_ENABLE, pr.IRQ_IGNORED)
+    model.write(pr.IRQ_ENABLE, pr.IRQ_IGNORED)
+    await env.write(rm.IRQ_STATUS, 0x7FFF)
+    model.write(rm.IRQ_STATUS, 0x7FFF)
+    clock = (pr.CLOCK_STATE, pr.PHC_ADDEND_NS, pr.PHC_ADDEND_FRAC, pr.SERVO_STATE, pr.SERVO_ADDEND_HI,
+             pr.SERVO_ADDEND_LO, rm.IRQ_STATUS)
+
+    # servo off: the host owns the clock
+    for offset, value in ((pr.CLOCK_STATE, 2), (pr.PHC_ADDEND_NS, 3), (pr.PHC_ADDEND_FRAC, 0x33333334)):
+        await env.write(offset, value)
+        model.write(offset, value)
+    await expect_registers(env, model, clock, "servo disabled")
+
+    # servo on, no source: FREE_RUN, CLOCK_STATE 0
+    await env.write(pr.SERVO_CTRL, 1)
+    model.write(pr.SERVO_CTRL, 1)
+    await env.cycles(16)
+    await expect_registers(env, model, clock, "servo enabled")
+    for offset, value in ((pr.CLOCK_STATE, 1), (pr.CLOCK_STATE, 3), (pr.PHC_ADDEND_NS, 4),
+                          (pr.PHC_ADDEND_FRAC, 0x12345678)):
+        await env.write(offset, value)
+        model.write(offset, value)
+        await expect_registers(env, model, clock, "write %04X = %X with the servo enabled" % (offset, value))
+        await RisingEdge(dut.clk)
+        assert int(dut.irq.value) == int(model.irq()), "irq pin after an ignored write to %04X" % offset
+        await env.write(rm.IRQ_STATUS, pr.IRQ_IGNORED)
+        model.write(rm.IRQ_STATUS, pr.IRQ_IGNORED)
+        await expect_registers(env, model, (rm.IRQ_STATUS,), "bit 13 cleared")
+
+    # set and step ignored, latch still served
+    await env.write(0x0204, 0)
+    await env.write(0x0208, 1000)
+    await env.write(0x020C, 0)
+    for command in (0x1, 0x2):
+        await env.write(rm.PHC_CMD, command)
+        model.write(rm.PHC_CMD, command)
+        await expect_registers(env, model, (rm.IRQ_STATUS,), "PHC_CMD %X with the servo enabled" % command)
+        await env.write(rm.IRQ_STATUS, pr.IRQ_IGNORED)
+        model.write(rm.IRQ_STATUS, pr.IRQ_IGNORED)
+    seconds = await latched_seconds(env)
+    assert seconds < 1000, "a set or step took effect while the servo ran: PHC at %d s" % seconds
+    await expect_registers(env, model, (rm.IRQ_STATUS,), "latch with the servo enabled")
+
+    # servo off again: a set takes effect
+    await env.write(pr.SERVO_CTRL, 0)
+    model.write(pr.SERVO_CTRL, 0)
+    await env.write(rm.PHC_CMD, 0x1)
+    model.write(rm.PHC_CMD, 0x1)
+    await env.cycles(8)
+    seconds = await latched_seconds(env)
+    assert seconds == 1000, "PHC at %d s after a set with the servo disabled" % seconds
+    await expect_registers(env, model, (pr.PHC_ADDEND_NS, pr.PHC_ADDEND_FRAC, rm.IRQ_STATUS), "servo disabled again")
+
+
+# -----------------------------------------------------------------------------
 # C header
 # -----------------------------------------------------------------------------
 def header_macros(path):
@@ -255,7 +388,7 @@ def header_macros(path):
 
 @cocotb.test()
 async def test_c_header(dut):
-    """The software header names every register of the map at its offset, and the release-2 values."""
+    """The software header names every register of the map at its offset, the version and the interrupt mask."""
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
     include = os.path.join(root, "sw", "include")
     build = build_dir()
