@@ -124,8 +124,13 @@ class Entry:
     def state(self):
         return (self.top, self.rx[0], self.rx[1], self.local)
 
-    def record(self, seq, ports, now, local=False):
+    def record(self, seq, ports, now, local=False, restart=False):
         kind, value = classify(self.top, seq)
+        if restart and kind == "stale":
+            # skew-time rule: the window restarts at the number with only its own bits
+            self.rx = [0, 0]
+            self.top = seq
+            kind, value = "window", 0
         if kind == "ahead":
             shift = value
             for port in range(2):
@@ -235,7 +240,7 @@ class DupTable:
         self.stash_peak = max(self.stash_peak, STASH - self.stash.count(None))
         return evicted
 
-    def record(self, src, seq, ports, now, local=False):
+    def record(self, src, seq, ports, now, local=False, restart=False):
         """COMMIT or MARK. Returns the evicted source, or None."""
         entry = self.find(src)
         evicted = None
@@ -245,8 +250,12 @@ class DupTable:
         else:
             entry = entry.clone()
             self.replace(entry)
-        entry.record(seq, ports, now, local)
+        entry.record(seq, ports, now, local, restart)
         return evicted
+
+    def idle_units(self, entry, now):
+        """Coarse units since the entry's last refresh."""
+        return self.coarse(now) - self.coarse(entry.last_seen)
 
     def scrub(self, now, aging):
         """Invalidate every entry more than aging coarse units old."""
@@ -302,15 +311,16 @@ class SuppressionList:
 # Requester register and verdict
 # -----------------------------------------------------------------------------
 class Register:
-    __slots__ = ("port", "src", "seq", "gen", "state", "serial")
+    __slots__ = ("port", "src", "seq", "gen", "state", "serial", "restart")
 
-    def __init__(self, port, src, seq, gen, serial):
+    def __init__(self, port, src, seq, gen, serial, restart=False):
         self.port = port
         self.src = src
         self.seq = seq
         self.gen = gen
         self.state = PENDING
         self.serial = serial
+        self.restart = restart
 
 
 class Verdict:
@@ -334,17 +344,22 @@ class Verdict:
         return text
 
 
-def table_outcome(entry, port, seq):
-    """(code, forward) from the table alone, before registers and suppression."""
+def table_outcome(entry, port, seq, idle_units=None, skew_time=0):
+    """(code, forward, restart) from the table alone, before registers and suppression.
+
+    A stale frame is never forwarded. With skew_time set, a number outside the window
+    restarts it (NEW) once the entry is idle for more than skew_time + 1 coarse units."""
     if entry is None:
-        return NEW, True
+        return NEW, True, False
     code, back = entry.classify(seq)
     forward = True
     if back is not None and port < 2 and entry.rx[port] >> back & 1:
         forward = False
-    if code == STALE and entry.local:
+    if code == STALE:
+        if skew_time and idle_units is not None and idle_units > skew_time + 1:
+            return NEW, True, True
         forward = False
-    return code, forward
+    return code, forward, False
 
 
 # -----------------------------------------------------------------------------
@@ -358,15 +373,19 @@ class DupModel:
     settlement of a fate.
     """
 
-    def __init__(self, aging=0, suppress_age=4, epoch=0):
+    def __init__(self, aging=0, suppress_age=4, epoch=0, skew_time=0):
         self.aging = aging
         self.suppress_age = suppress_age
+        self.skew_time = skew_time
         self.table = DupTable(epoch)
         self.suppression = SuppressionList()
         self.registers = [None] * REQUESTERS
         self.next_gen = [0] * REQUESTERS
         self.commits = []
         self.serial = 0
+        self.deferred = {}
+        self.settlements = []
+        self.restarts = []
 
     def _matching(self, port, src, seq):
         """Registers of other requesters holding (src, seq), newest first."""
@@ -382,12 +401,21 @@ class DupModel:
                 found.append(register)
         return found
 
-    def lookup(self, port, src, seq, now):
-        self.serial += 1
+    def _outcome(self, port, src, seq, now):
         entry = self.table.find(src)
-        code, forward = table_outcome(entry, port, seq)
+        idle = self.table.idle_units(entry, now) if entry is not None else None
+        return table_outcome(entry, port, seq, idle, self.skew_time)
+
+    def lookup(self, port, src, seq, now):
+        if port == PORT_IL:
+            return self._interlink_lookup(src, seq, now)
+        self.serial += 1
+        code, forward, restart = self._outcome(port, src, seq, now)
         if self.suppression.status(port, src, seq, now, self.suppress_age) == "yes":
             forward = False
+        if (src, seq) in self.deferred:
+            # the number is taken by the pending ring copy or by the deferred interlink frame
+            code, forward, restart = DUP, False, False
         wait = None
         own_good = any(r.port == port and (r.src, r.seq) == (src, seq) for r in self.commits)
         if code == NEW and own_good:
@@ -402,8 +430,37 @@ class DupModel:
                 wait = min(matches, key=lambda r: r.port)
         gen = self.next_gen[port]
         self.next_gen[port] = (gen + 1) % GEN_MOD
-        self.registers[port] = Register(port, src, seq, gen, self.serial)
+        self.registers[port] = Register(port, src, seq, gen, self.serial, restart and code == NEW)
         return Verdict(code, forward, gen, wait)
+
+    def _interlink_lookup(self, src, seq, now):
+        """Interlink LOOKUP: its frame is final, so NEW records both paths at once (as MARK)."""
+        self.serial += 1
+        code, _, restart = self._outcome(PORT_IL, src, seq, now)
+        gen = self.next_gen[PORT_IL]
+        self.next_gen[PORT_IL] = (gen + 1) % GEN_MOD
+        register = Register(PORT_IL, src, seq, gen, self.serial)
+        register.state = GOOD
+        wait = None
+        if code == NEW and (src, seq) in self.deferred:
+            code = DUP
+        if code == NEW:
+            good = any(r.port != PORT_IL and (r.src, r.seq) == (src, seq) for r in self.commits)
+            pending = [r for r in self.registers[:PORT_IL]
+                       if r is not None and r.state == PENDING and (r.src, r.seq) == (src, seq)]
+            if good:
+                code = DUP
+            elif pending:
+                code = DEFER
+                wait = register
+                self.deferred[(src, seq)] = {"gen": gen, "waiting": {r.port for r in pending},
+                                             "restart": restart}
+        if code == NEW:
+            if restart:
+                self.restarts.append(PORT_IL)
+            self.table.record(src, seq, [PORT_A, PORT_B], now, local=True, restart=restart)
+        self.registers[PORT_IL] = register
+        return Verdict(code, code == NEW, gen, wait)
 
     def fate(self, port, ok, now):
         register = self.registers[port]
@@ -414,13 +471,33 @@ class DupModel:
         else:
             register.state = FAILED
             self.suppression.write(port, register.src, register.seq, now)
+        self._settle_interlink(register, ok, now)
         return (port, register.gen, bool(ok))
+
+    def _settle_interlink(self, register, ok, now):
+        """A deferred interlink frame: dropped at the first good fate, sent when every copy failed."""
+        key = (register.src, register.seq)
+        deferred = self.deferred.get(key)
+        if deferred is None or register.port not in deferred["waiting"]:
+            return
+        if ok:
+            del self.deferred[key]
+            self.settlements.append((PORT_IL, deferred["gen"], True))
+            return
+        deferred["waiting"].discard(register.port)
+        if not deferred["waiting"]:
+            del self.deferred[key]
+            self.settlements.append((PORT_IL, deferred["gen"], False))
+            self.table.record(register.src, register.seq, [PORT_A, PORT_B], now, local=True,
+                              restart=deferred["restart"])
 
     def issue_commit(self, now):
         if not self.commits:
             return None
         register = self.commits.pop(0)
-        return self.table.record(register.src, register.seq, [register.port], now)
+        if register.restart:
+            self.restarts.append(register.port)
+        return self.table.record(register.src, register.seq, [register.port], now, restart=register.restart)
 
     def drain_commits(self, now):
         evicted = []
@@ -461,6 +538,7 @@ class LookupRecord:
         self.deferred_on = None
         self.defer_gen_check = None
         self.tag = None
+        self.restart = False
 
     def __repr__(self):
         return "%s src=%012x seq=%d" % ("ABI"[self.port], self.src, self.seq)
@@ -497,7 +575,8 @@ class TimedDupModel:
     """
 
     def __init__(self, aging=0, suppress_age=4, epoch=0, commit_latency=8,
-                 fate_slack=4, keep_low=None, gone_high=None):
+                 fate_slack=4, keep_low=None, gone_high=None, skew_time=0):
+        self.skew_time = skew_time
         self.aging = aging
         self.suppress_age = suppress_age
         self.commit_latency = commit_latency
@@ -543,6 +622,7 @@ class TimedDupModel:
     def _apply(self, table, contents, register, fate_cycle, ports=None, local=False):
         src = register.src
         seq = register.seq
+        restart = bool(getattr(register, "restart", False))
         ports = [register.port] if ports is None else ports
         timed = contents.get(src)
         status = self.age_status(timed.last_seen, fate_cycle) if timed else "absent"
@@ -552,7 +632,7 @@ class TimedDupModel:
             timed = None
         evicted = None
         if timed is None:
-            evicted = table.record(src, seq, ports, fate_cycle, local)
+            evicted = table.record(src, seq, ports, fate_cycle, local, restart)
             if evicted is not None:
                 contents.pop(evicted, None)
             timed = TimedEntry(src, fate_cycle)
@@ -561,11 +641,11 @@ class TimedDupModel:
             timed.states = [fresh]
             contents[src] = timed
             return evicted
-        table.record(src, seq, ports, fate_cycle, local)
+        table.record(src, seq, ports, fate_cycle, local, restart)
         states = []
         for state in timed.states:
             updated = state.clone()
-            updated.record(seq, ports, fate_cycle, local)
+            updated.record(seq, ports, fate_cycle, local, restart)
             states.append(updated)
         if status == "either":
             fresh = Entry(src, seq, fate_cycle)
@@ -646,7 +726,12 @@ class TimedDupModel:
                     entries.append(None)
             good_here = [r for r in self.good if id(r) not in committed]
             for entry in entries:
-                code, forward = table_outcome(entry, record.port, record.seq)
+                idle = None
+                if entry is not None:
+                    idle = self.table.coarse(now) - self.table.coarse(entry.last_seen)
+                code, forward, restart = table_outcome(entry, record.port, record.seq, idle, self.skew_time)
+                if restart:
+                    record.restart = True
                 table_options.add((code, forward, self._register_effect(record, code, good_here)))
 
         suppressed = self.suppression.status(record.port, record.src, record.seq, now,

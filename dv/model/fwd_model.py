@@ -122,6 +122,8 @@ def ring_decision(port, hdr, ptp_seq, kind, verdict, cfg, ended=None, ptp_src=0)
         events["SUPPRESSED"] = int(counted and not forward)
     elif kind == "lookup":
         code, forward, wait_port, wait_gen = verdict
+        # a stale frame is neither delivered nor forwarded (interface 3.14)
+        forward = forward and code != VD_STALE
         to_node = cfg.to_node(hdr["DA"])
         may_forward = not (to_node and not multicast(hdr["DA"])) and cfg.enabled(other)
         may_deliver = (multicast(hdr["DA"]) or to_node) and not hdr["SUP"] and cfg.enabled(PORT_IL)
@@ -195,3 +197,109 @@ def host_decision(side, status, length, cfg):
         LEN=length,
     )
     return desc
+
+
+# -----------------------------------------------------------------------------
+# Operating modes
+# -----------------------------------------------------------------------------
+# These rules take plain values so that a harness with several node models
+# (a RedBox pair, a QuadBox pair) can apply them to each node alike.
+MODE_DANH = 0
+MODE_DANP = 1
+MODE_REDBOX_SAN = 2
+MODE_REDBOX_PRP = 3
+MODE_QUADBOX = 4
+MODE_NAMES = ("DANH", "DANP", "HSR-SAN RedBox", "HSR-PRP RedBox", "QuadBox")
+HSR_MODES = (MODE_DANH, MODE_REDBOX_SAN, MODE_REDBOX_PRP, MODE_QUADBOX)
+REDBOX_MODES = (MODE_REDBOX_SAN, MODE_REDBOX_PRP, MODE_QUADBOX)
+
+LAN_A = 0xA
+LAN_B = 0xB
+CTRL_ENABLES = 0xF
+
+
+def lan_of_port(port):
+    return LAN_A if port == PORT_A else LAN_B
+
+
+def ctrl_write_accepted(old, new):
+    """Whether a CTRL write is taken (interface 3.12): same mode, or every enable clear before it."""
+    old_mode = (old >> 4) & 7
+    new_mode = (new >> 4) & 7
+    if new_mode >= len(MODE_NAMES):
+        return False
+    return new_mode == old_mode or not old & CTRL_ENABLES
+
+
+def ring_delivery(mode, is_multicast, to_node, netid_match=False):
+    """Where a new ring frame is delivered: 'interlink', 'host' or None (HSR modes)."""
+    if mode == MODE_DANH:
+        return "interlink" if is_multicast or to_node else None
+    if is_multicast:
+        return None if netid_match else "interlink"
+    if to_node:
+        return "host"
+    return None if netid_match else "interlink"
+
+
+def ring_forwarded(is_multicast, to_node, verdict_forward, stale, other_enabled):
+    """Ring-to-ring forwarding in every HSR mode: a stale frame never goes on."""
+    if stale or not other_enabled:
+        return False
+    if to_node and not is_multicast:
+        return False
+    return verdict_forward
+
+
+def lan_delivery(is_multicast, to_node):
+    """DANP: a LAN frame goes up when it is a multicast or addressed to the node."""
+    return is_multicast or to_node
+
+
+def interlink_rule(mode, tagged, trailer_valid, is_ptp=False):
+    """What the block does with a good interlink frame.
+
+    'hsr'      HSR tag inserted with the node's number, both ring ports, MARK
+    'prp'      trailer appended with the node's number and each LAN's identifier, MARK
+    'plain'    both LANs unchanged, no number (PTP in DANP)
+    'trailer'  interlink LOOKUP by the trailer, then a tag with the trailer's number
+    'tagged'   interlink LOOKUP by the HSR tag, then sent unchanged
+    'untagged' dropped and counted (QuadBox)
+    """
+    if mode == MODE_DANP:
+        return "plain" if is_ptp else "prp"
+    if mode == MODE_REDBOX_PRP and trailer_valid:
+        return "trailer"
+    if mode == MODE_QUADBOX:
+        return "tagged" if tagged else "untagged"
+    return "hsr"
+
+
+def host_redundant_rule(mode, is_ptp=False):
+    """Redundant host sends and supervision frames: the DANH path in HSR modes, DANP in DANP."""
+    if mode == MODE_DANP:
+        return "plain" if is_ptp else "prp"
+    return "hsr"
+
+
+def interlink_verdict(entry_state):
+    """Interlink LOOKUP outcome (interface 3.14) from the entry state of its source and number.
+
+    entry_state is 'absent', 'ahead', 'restart', 'window_clear', 'window_failed', 'window_seen',
+    'pending' or 'stale'. Returns (action, counter) with action 'send', 'drop' or 'hold'."""
+    if entry_state in ("absent", "ahead", "restart", "window_clear", "window_failed"):
+        return "send", "UNIQUE"
+    if entry_state == "window_seen":
+        return "drop", "DUPLICATE"
+    if entry_state == "pending":
+        return "hold", None
+    return "drop", "STALE"
+
+
+def prp_path_field(netid, lan_b):
+    """Path field of a tag that an HSR-PRP RedBox puts on a trailer frame: {NetId, LanId}."""
+    return ((netid & 7) << 1) | (1 if lan_b else 0)
+
+
+def netid_of_path(path):
+    return (path >> 1) & 7

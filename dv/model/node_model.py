@@ -5,6 +5,7 @@ import struct
 import zlib
 from dataclasses import dataclass, field
 
+import fwd_model as fm
 import switch_model as sm
 
 # -----------------------------------------------------------------------------
@@ -50,8 +51,11 @@ CNT_OWN = 10
 CNT_BAD_PREAMBLE = 11
 CNT_SUPPRESSED = 12
 CNT_LENGTH_ERROR = 13
+CNT_NO_TRAILER = 14
+CNT_WINDOW_RESTART = 15
 COUNTER_NAMES = ("TX", "RX", "UNIQUE", "DUPLICATE", "WRONG_LAN", "FCS_ERROR", "RUNT",
-                 "OVERSIZE", "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED", "LENGTH_ERROR")
+                 "OVERSIZE", "STALE", "UNTAGGED", "OWN", "BAD_PREAMBLE", "SUPPRESSED", "LENGTH_ERROR",
+                 "NO_TRAILER", "WINDOW_RESTART")
 NCOUNT = len(COUNTER_NAMES)
 
 IRQ_INIT_DONE = 0
@@ -59,6 +63,25 @@ IRQ_TS_NOT_EMPTY = 1
 IRQ_TS_OVERFLOW = 2
 IRQ_EVICT = 3
 IRQ_TAIL_DROP = 4
+IRQ_IGNORED_WRITE = 13
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_SWEEP = 1 << 1
+STATUS_IGNORED = 1 << 2
+
+# operating modes (CTRL bits 6:4)
+MODE_DANH = fm.MODE_DANH
+MODE_DANP = fm.MODE_DANP
+MODE_REDBOX_SAN = fm.MODE_REDBOX_SAN
+MODE_REDBOX_PRP = fm.MODE_REDBOX_PRP
+MODE_QUADBOX = fm.MODE_QUADBOX
+
+# PRP redundancy control trailer
+TRAILER_BYTES = 6
+TRAILER_SUFFIX = 0x88FB
+TRAILER_PAD_TO = 54
+LAN_A = fm.LAN_A
+LAN_B = fm.LAN_B
 
 # Ring admission falls after the header is in (byte 32) and before the first
 # data may leave an idle egress (section 3.5), counted from the Start.
@@ -86,8 +109,8 @@ class Register:
 def _register_map():
     regs = [
         Register("ID",              0x0000, "RO",  0x544D4852, 0xFFFFFFFF),
-        Register("VERSION",         0x0004, "RO",  0x00020000, 0xFFFFFFFF),
-        Register("STATUS",          0x0008, "RO",  0x00000000, 0x00000001),
+        Register("VERSION",         0x0004, "RO",  0x00030000, 0xFFFFFFFF),
+        Register("STATUS",          0x0008, "RO",  0x00000000, 0x00000007),
         Register("CTRL",            0x000C, "RW",  0x00000000, 0x0000007F),
         Register("OWN_MAC_LO",      0x0010, "RW",  0x00000000, 0xFFFFFFFF),
         Register("OWN_MAC_HI",      0x0014, "RW",  0x00000000, 0x0000FFFF),
@@ -96,6 +119,8 @@ def _register_map():
         Register("SUPPRESS_AGE",    0x0020, "RW",  0x00000400, 0x0000FFFF),
         Register("SPECIAL_CLASS",   0x0024, "RW",  0x00000077, 0x00000077),
         Register("BUF_FREE",        0x0028, "RO",  0x00000000, 0x0FFF0FFF),
+        Register("PRP_CFG",         0x002C, "RW",  0x00000000, 0x00000073),
+        Register("SKEW_TIME",       0x0030, "RW",  0x00000008, 0x0000FFFF),
     ]
     for n in range(4):
         regs.append(Register("HOST_ADDR_LO%d" % n, 0x0040 + 8 * n, "RW", 0, 0xFFFFFFFF))
@@ -130,8 +155,8 @@ def _register_map():
         Register("PHC_LATCH_FRAC",   0x022C, "RO",  0, 0x0000FFFF),
         Register("PHC_ADDEND_NS",    0x0230, "RW",  3, 0x000000FF),
         Register("PHC_ADDEND_FRAC",  0x0234, "RW",  0x33333333, 0xFFFFFFFF),
-        Register("IRQ_STATUS",       0x0300, "W1C", 0, 0x000003FF),
-        Register("IRQ_ENABLE",       0x0304, "RW",  0, 0x000003FF),
+        Register("IRQ_STATUS",       0x0300, "W1C", 0, 0x00007FFF),
+        Register("IRQ_ENABLE",       0x0304, "RW",  0, 0x00007FFF),
         Register("TS_COUNT",         0x0310, "RO",  0, 0x0000001F),
         Register("TS_INFO",          0x0314, "RO",  0, 0x800003FF),
         Register("TS_SEC_HI",        0x0318, "RO",  0, 0x0000FFFF),
@@ -270,16 +295,67 @@ def insert_hsr(data, path, seq):
 
 
 def wildcard_seq(data):
-    """Tagged frame with its path and sequence number cleared, for matching before numbering."""
+    """Tagged frame with its path and sequence number cleared, for matching before numbering.
+
+    A frame with a valid PRP trailer has the trailer's number cleared instead."""
     h = parse(data)
-    if h is None or not h.hsr:
+    if h is None:
         return bytes(data)
     out = bytearray(data)
+    if not h.hsr:
+        if trailer_of(data) is not None:
+            out[-6] = 0
+            out[-5] = 0
+        return bytes(out)
     offset = h.hsr_offset
     out[offset + 2] &= 0x0F
     out[offset + 4] = 0
     out[offset + 5] = 0
     return bytes(out)
+
+
+@dataclass
+class Trailer:
+    seq: int
+    lan: int
+    size: int
+
+
+def trailer_size(data):
+    """LSDU size a trailer must carry: length without FCS less 14, or 18 with a VLAN tag."""
+    vlan = len(data) >= 14 and struct.unpack(">H", data[12:14])[0] == ETYPE_VLAN
+    return len(data) - (18 if vlan else 14)
+
+
+def trailer_of(data):
+    """The valid redundancy control trailer at the end of a frame without FCS, or None."""
+    if len(data) < 14 + TRAILER_BYTES:
+        return None
+    seq, word, suffix = struct.unpack(">HHH", data[-6:])
+    if suffix != TRAILER_SUFFIX or (word & 0xFFF) != trailer_size(data) & 0xFFF:
+        return None
+    return Trailer(seq=seq, lan=word >> 12, size=word & 0xFFF)
+
+
+def append_trailer(data, seq, lan):
+    """Trailer after the last byte, the frame first padded with zeros to 54 bytes."""
+    body = bytes(data) + bytes(max(0, TRAILER_PAD_TO - len(data)))
+    size = trailer_size(body + bytes(TRAILER_BYTES))
+    return body + struct.pack(">HHH", seq & 0xFFFF, ((lan & 0xF) << 12) | (size & 0xFFF), TRAILER_SUFFIX)
+
+
+def strip_trailer(data):
+    """The frame without its last six bytes, padding before the trailer kept."""
+    return bytes(data[:-TRAILER_BYTES])
+
+
+def frame_seq(data):
+    """Sequence number of an HSR tag, else of a valid trailer, else None."""
+    h = parse(data)
+    if h is not None and h.hsr:
+        return h.seq
+    trailer = trailer_of(data)
+    return trailer.seq if trailer is not None else None
 
 
 # -----------------------------------------------------------------------------
@@ -369,10 +445,15 @@ class DupEntry:
     node_sent: bool = False
     refreshed: int = 0
     undecided: bool = False
+    interlink: set = field(default_factory=set)
 
 
 class AgingMargin(Exception):
     """A lookup fell where the entry may or may not have aged out."""
+
+
+class SkewMargin(Exception):
+    """A number outside the window fell where the skew-time rule may or may not restart it."""
 
 
 class AdmissionMargin(Exception):
@@ -384,6 +465,7 @@ class DuplicateTable:
     def __init__(self):
         self.entries = {}
         self.now = 0
+        self.skew_units = 0
 
     def age(self, now, units):
         """Remove entries idle past AGING + 2 units; an entry between the two bounds is left undecided."""
@@ -405,6 +487,7 @@ class DuplicateTable:
         return entry
 
     def classify(self, source, seq):
+        """'new', 'duplicate', 'stale' or 'restart' (new by the skew-time rule)."""
         entry = self._entry(source)
         if entry is None:
             return "new"
@@ -414,7 +497,19 @@ class DuplicateTable:
         behind = seq_ahead(entry.top, seq)
         if behind < WINDOW:
             return "duplicate" if entry.seen.get(seq) else "new"
-        return "stale"
+        return self._outside(entry, source)
+
+    def _outside(self, entry, source):
+        """Skew-time rule: stale while young, a restart once idle past SKEW_TIME + 2 units."""
+        if not self.skew_units:
+            return "stale"
+        idle = self.now - entry.refreshed
+        if idle < (self.skew_units + 1) * AGING_UNIT:
+            return "stale"
+        if idle >= (self.skew_units + 2) * AGING_UNIT:
+            return "restart"
+        raise SkewMargin("source %s looked up %d cycles after its last refresh, inside the skew-time margin"
+                         % (source.hex(), idle))
 
     def seen_on(self, source, seq, port):
         entry = self._entry(source)
@@ -424,6 +519,11 @@ class DuplicateTable:
             return False
         return port in entry.seen.get(seq, ())
 
+    def seen_by_interlink(self, source, seq):
+        entry = self._entry(source)
+        return (entry is not None and seq_ahead(entry.top, seq) < WINDOW
+                and seq in entry.interlink)
+
     def node_sent(self, source):
         entry = self._entry(source)
         return entry is not None and entry.node_sent
@@ -431,24 +531,36 @@ class DuplicateTable:
     def _slide(self, entry, seq):
         entry.top = seq
         entry.seen = {s: p for s, p in entry.seen.items() if seq_ahead(seq, s) < WINDOW}
+        entry.interlink = {s for s in entry.interlink if seq_ahead(seq, s) < WINDOW}
 
-    def record(self, source, seq, ports):
+    def record(self, source, seq, ports, restart=False):
+        """A number entering the table; a stale number changes nothing and refreshes nothing."""
         entry = self._entry(source)
         if entry is None:
             entry = DupEntry(top=seq)
             self.entries[source] = entry
-        entry.refreshed = self.now
         ahead = seq_ahead(seq, entry.top)
-        if 1 <= ahead <= 32767:
+        if restart and not 1 <= ahead <= 32767 and seq_ahead(entry.top, seq) >= WINDOW:
+            entry.top = seq
+            entry.seen = {}
+            entry.interlink = set()
+        elif 1 <= ahead <= 32767:
             self._slide(entry, seq)
         elif seq_ahead(entry.top, seq) >= WINDOW:
             return entry
+        entry.refreshed = self.now
         entry.seen.setdefault(seq, set()).update(ports)
         return entry
 
     def mark(self, source, seq):
         entry = self.record(source, seq, (PORT_A, PORT_B))
         entry.node_sent = True
+
+    def record_interlink(self, source, seq, restart=False):
+        """An interlink frame sent into the ring: both paths recorded, as MARK."""
+        entry = self.record(source, seq, (PORT_A, PORT_B), restart)
+        entry.node_sent = True
+        entry.interlink.add(seq)
 
 
 # -----------------------------------------------------------------------------
@@ -473,15 +585,35 @@ class NodeModel:
         self.book = sm.QueueBook()
         self.table = DuplicateTable()
         self.seq_counter = 0
-        self.pending = {}
-        self.failed_copies = {}
+        self._clear_tables()
         self.init_done = False
 
+    def _clear_tables(self):
+        self.table = DuplicateTable()
+        self.pending = {}
+        self.failed_copies = {}
+        self.il_held = {}
+
     def finish_init(self):
+        """STATUS bit 0 rises: after reset, or at the end of the sweep that a mode change starts."""
         self.init_done = True
-        self.regs[REG["STATUS"]] |= 1
+        self.regs[REG["STATUS"]] = (self.regs[REG["STATUS"]] | STATUS_INIT_DONE) & ~STATUS_SWEEP
         self.regs[REG["BUF_FREE"]] = sm.NCELL << 16 | sm.NCELL
         self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_INIT_DONE
+
+    def _write_ctrl(self, value):
+        """CTRL write rule: a mode change only while every port is disabled; a change sweeps the tables."""
+        old = self.regs[REG["CTRL"]]
+        if not fm.ctrl_write_accepted(old, value):
+            self.regs[REG["STATUS"]] |= STATUS_IGNORED
+            self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_IGNORED_WRITE
+            return
+        self.regs[REG["CTRL"]] = value
+        self.regs[REG["STATUS"]] &= ~STATUS_IGNORED
+        if (value ^ old) >> 4 & 7:
+            self.regs[REG["STATUS"]] = (self.regs[REG["STATUS"]] & ~STATUS_INIT_DONE) | STATUS_SWEEP
+            self.init_done = False
+            self._clear_tables()
 
     def write(self, offset, value, strb=0xF):
         reg = REG_BY_OFFSET.get(offset)
@@ -497,7 +629,11 @@ class NodeModel:
         if reg.access == "WO":
             return
         old = self.regs[offset]
-        self.regs[offset] = ((old & ~byte_mask) | (value & byte_mask)) & reg.mask
+        new = ((old & ~byte_mask) | (value & byte_mask)) & reg.mask
+        if offset == REG["CTRL"]:
+            self._write_ctrl(new)
+            return
+        self.regs[offset] = new
 
     def read(self, offset):
         if 0x1000 <= offset < 0x1200:
@@ -544,6 +680,26 @@ class NodeModel:
         return bool(self.regs[REG["CTRL"]] >> port & 1)
 
     @property
+    def mode(self):
+        return self.regs[REG["CTRL"]] >> 4 & 7
+
+    @property
+    def trailer_keep(self):
+        return bool(self.regs[REG["PRP_CFG"]] & 1)
+
+    @property
+    def redbox_lan(self):
+        return LAN_B if self.regs[REG["PRP_CFG"]] >> 1 & 1 else LAN_A
+
+    @property
+    def netid(self):
+        return self.regs[REG["PRP_CFG"]] >> 4 & 7
+
+    @property
+    def skew_units(self):
+        return self.regs[REG["SKEW_TIME"]] & 0xFFFF
+
+    @property
     def max_len(self):
         return self.regs[REG["MAX_LEN"]] & 0x3FFF
 
@@ -580,6 +736,9 @@ class NodeModel:
 
         if not self.init_done or not self.enabled(port):
             return None
+        # a PRP LAN frame is judged when it has ended
+        if self.mode == MODE_DANP:
+            return {"lan": True}
         self._count(port, CNT_RX)
         if not arrival.preamble_ok:
             self.counters[port][CNT_RX].add(-1, 0)
@@ -628,24 +787,38 @@ class NodeModel:
         overlong = stated is not None and len(payload) > stated
         cut = bytes(payload[:sm.cut_length(len(payload), charge[0])]) if overlong else None
 
-        # forwarding
-        suppressed = self.table.seen_on(source, seq, port)
+        # verdict, with the skew-time restart and a number held by an interlink frame
+        key = (source, seq)
+        verdict = self.table.classify(source, seq)
+        restart = verdict == "restart"
+        if restart:
+            verdict = "new"
+            self._count(port, CNT_WINDOW_RESTART, 0 if failed else 1, 1)
+        held_by_interlink = key in self.il_held
+        if held_by_interlink:
+            verdict = "duplicate"
+
+        # forwarding: never a stale frame (section 3.14)
+        suppressed = self.table.seen_on(source, seq, port) or held_by_interlink
         failed_at = self.failed_copies.get((source, seq, port))
         suppress_cycles = (self.regs[REG["SUPPRESS_AGE"]] & 0xFFFF) * 1024
         if failed_at is not None and arrival.start - failed_at <= suppress_cycles:
             suppressed = True
-        verdict = self.table.classify(source, seq)
-        if verdict == "stale" and self.table.node_sent(source):
-            suppressed = True
-        forward = not suppressed and self.enabled(other)
-        if not h.multicast and self.addressed_here(h):
-            forward = False
+        addressed = self.addressed_here(h)
+        forward = fm.ring_forwarded(h.multicast, addressed, not suppressed, verdict == "stale",
+                                    self.enabled(other))
         if suppressed:
             self._count(port, CNT_SUPPRESSED)
+        elif verdict == "stale":
+            self._count(port, CNT_SUPPRESSED, 0, 1)
 
-        # delivery verdict
-        deliverable = (h.multicast or self.addressed_here(h)) and not h.sup and self.enabled(PORT_IL)
-        key = (source, seq)
+        # delivery by mode: the interlink, or the host for a unicast to a RedBox
+        netid_match = self.mode == MODE_REDBOX_PRP and fm.netid_of_path(h.path) == self.netid
+        target = fm.ring_delivery(self.mode, h.multicast, addressed, netid_match)
+        deliver_port = {"interlink": PORT_IL, "host": PORT_HOST}.get(target)
+        if deliver_port == PORT_HOST and (h.ptp or h.sup):
+            deliver_port = None
+        deliverable = deliver_port is not None and not h.sup and self.enabled(deliver_port)
         first = self.pending.get(key)
         if first is not None and first["port"] != port and first["state"] == "new":
             state = "held"
@@ -665,14 +838,16 @@ class NodeModel:
 
         intact = not failed
 
-        # interlink copy, admitted at the decision like the others
+        # delivered copy, admitted at the decision like the others
         il_outcome = None
         if il_copy:
-            il_outcome = self._admit(PORT_IL, klass, charge, window, port, (PORT_IL, port, ident), arrival.end)
+            il_outcome = self._admit(deliver_port, klass, charge, window, port, (deliver_port, port, ident),
+                                     arrival.end)
             if il_outcome == "either":
-                raise AdmissionMargin("interlink copy of %s at cycles %d..%d may or may not be tail-dropped: %s"
+                raise AdmissionMargin("delivered copy of %s at cycles %d..%d may or may not be tail-dropped: %s"
                                       % (ident, window[0], window[1],
-                                         self.book.describe(PORT_IL, klass, window, port, self.queue_regs())))
+                                         self.book.describe(deliver_port, klass, window, port,
+                                                            self.queue_regs())))
             if il_outcome == "drop":
                 failed = True
 
@@ -704,11 +879,135 @@ class NodeModel:
 
         record = {"port": port, "state": state, "failed": failed, "deliverable": deliverable and il_outcome != "drop",
                   "payload": payload, "klass": klass, "ident": ident, "holders": [],
-                  "oversize": oversize, "length_error": length_error, "cut": cut}
+                  "oversize": oversize, "length_error": length_error, "cut": cut,
+                  "deliver_port": deliver_port, "mode": self.mode, "start": arrival.start,
+                  "restart": restart, "il_holders": []}
         if state == "held":
             first["holders"].append(record)
         self.pending[key] = record
         return record
+
+    def _delivered_form(self, record, data):
+        """The frame as delivered: tag stripped, a trailer appended, or the tag kept."""
+        mode = record["mode"]
+        if mode == MODE_QUADBOX and record["deliver_port"] == PORT_IL:
+            return bytes(data)
+        untagged = strip_hsr(data)
+        if mode == MODE_REDBOX_PRP and record["deliver_port"] == PORT_IL:
+            h = parse(record["payload"])
+            return append_trailer(untagged, h.seq, self.redbox_lan)
+        return untagged
+
+    # PRP LAN ingress (DANP) -------------------------------------------------------
+    def _lan_frame(self, arrival):
+        """A frame that ended on LAN port A or B in DANP, judged at its end."""
+        port = arrival.port
+        data = arrival.data
+        length = len(data)
+        good = fcs_ok(data) and not arrival.xgmii_error
+        payload = bytes(data[:-4]) if length >= 4 else bytes(data)
+        oversize = length > self.max_len
+        failed = not good or oversize
+
+        self._count(port, CNT_RX)
+        if not arrival.preamble_ok:
+            self.counters[port][CNT_RX].add(-1, 0)
+            self._count(port, CNT_BAD_PREAMBLE)
+            return
+        h = parse(payload)
+        if length < MIN_RING_FRAME or h is None or length < 32:
+            if good:
+                self._count(port, CNT_RUNT)
+            else:
+                self._count(port, CNT_RUNT, 0, 1)
+                self._count(port, CNT_FCS_ERROR, 0, 1)
+            return
+        if not good:
+            self._count(port, CNT_FCS_ERROR)
+        elif oversize:
+            self._count(port, CNT_FCS_ERROR, 0, 1)
+        if oversize:
+            self._count(port, CNT_OVERSIZE)
+        klass = self.frame_class(port, h)
+        ident = arrival.ident if arrival.ident is not None else ("lan", port, arrival.end)
+        host = dict(ingress=port, klass=klass, sfd_cycle=arrival.start + 1, sfd_lane=3, ident=ident)
+        window = (arrival.end, arrival.end + STREAM_ADMIT)
+        cells = sm.cells_of(len(payload))
+        charge = (cells, cells)
+        trailer = trailer_of(payload)
+        maybe = 0 if failed else 1
+
+        # peer-delay and PTP frames go to the host only, every copy, and never count a trailer
+        if h.pdelay or h.ptp:
+            if not failed and self.enabled(PORT_HOST):
+                outcome = self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident),
+                                      arrival.end)
+                if outcome != "drop":
+                    self._expect(egress=PORT_HOST, data=payload, kind=KIND_PDELAY if h.pdelay else KIND_PTP,
+                                 required=outcome == "admit", **host)
+            return
+
+        if trailer is None:
+            self._count(port, CNT_NO_TRAILER, maybe, 1)
+        elif trailer.lan != fm.lan_of_port(port):
+            self._count(port, CNT_WRONG_LAN, maybe, 1)
+
+        # supervision frames: every copy to the host, never to the interlink
+        if h.sup:
+            if trailer is not None:
+                verdict = self.table.classify(h.sa, trailer.seq)
+                index = CNT_DUPLICATE if verdict == "duplicate" else CNT_STALE if verdict == "stale" else CNT_UNIQUE
+                self._count(port, index, 0, 1)
+                if verdict == "restart":
+                    self._count(port, CNT_WINDOW_RESTART, 0, 1)
+                if not failed and verdict != "stale":
+                    self.table.record(h.sa, trailer.seq, (port,), verdict == "restart")
+            if not failed and self.enabled(PORT_HOST):
+                outcome = self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident),
+                                      arrival.end)
+                if outcome != "drop":
+                    # whether a host copy keeps its trailer is not settled, so both forms are taken
+                    other_form = [(strip_trailer(payload), False)] if trailer is not None else []
+                    self._expect(egress=PORT_HOST, data=payload, kind=KIND_SUP, required=outcome == "admit",
+                                 alternatives=other_form, **host)
+            return
+
+        deliverable = fm.lan_delivery(h.multicast, self.addressed_here(h)) and self.enabled(PORT_IL)
+        if trailer is None:
+            # no duplicate discard, delivered as it is
+            if deliverable and not failed:
+                outcome = self._admit(PORT_IL, klass, charge, window, port, (PORT_IL, port, ident), arrival.end)
+                if outcome != "drop":
+                    self._expect(egress=PORT_IL, data=payload, ingress=port, klass=klass, ident=ident,
+                                 required=outcome == "admit")
+            return
+
+        verdict = self.table.classify(h.sa, trailer.seq)
+        restart = verdict == "restart"
+        if failed:
+            for index in (CNT_UNIQUE, CNT_DUPLICATE, CNT_STALE, CNT_WINDOW_RESTART):
+                self._count(port, index, 0, 1)
+            return
+        if restart:
+            self._count(port, CNT_WINDOW_RESTART)
+        if verdict == "duplicate":
+            self._count(port, CNT_DUPLICATE)
+            self.table.record(h.sa, trailer.seq, (port,))
+            return
+        if verdict == "stale":
+            self._count(port, CNT_STALE)
+            return
+        self._count(port, CNT_UNIQUE)
+        if deliverable:
+            outcome = self._admit(PORT_IL, klass, charge, window, port, (PORT_IL, port, ident), arrival.end)
+            if outcome == "either":
+                raise AdmissionMargin("LAN frame %s at cycle %d may or may not be tail-dropped" % (ident, arrival.end))
+            if outcome == "drop":
+                return
+            out = payload if self.trailer_keep else strip_trailer(payload)
+            self._expect(egress=PORT_IL, data=out, ingress=port, klass=klass, ident=ident,
+                         key=("deliver", h.sa, trailer.seq))
+        self.table.record(h.sa, trailer.seq, (port,), restart)
 
     # queues ---------------------------------------------------------------------
     def queue_regs(self):
@@ -761,6 +1060,9 @@ class NodeModel:
     def _ring_end(self, arrival, record):
         if record is None:
             return
+        if record.get("lan"):
+            self._lan_frame(arrival)
+            return
         h = parse(record["payload"])
         key = (h.sa, h.seq)
         port = record["port"]
@@ -770,7 +1072,7 @@ class NodeModel:
             return
         self._settle(record, record["state"])
         if not record["failed"]:
-            self.table.record(h.sa, h.seq, (port,))
+            self.table.record(h.sa, h.seq, (port,), record["restart"])
         else:
             self.failed_copies[(h.sa, h.seq, port)] = arrival.end
         for holder in record["holders"]:
@@ -780,6 +1082,14 @@ class NodeModel:
                 self.table.record(h.sa, h.seq, (holder["port"],))
             holder["settled"] = True
 
+        # interlink frames held on this copy: dropped if it succeeded, sent if it failed
+        for held in record["il_holders"]:
+            self.il_held.pop(key, None)
+            if record["failed"]:
+                self._inject(held)
+            else:
+                self._count(PORT_IL, CNT_DUPLICATE)
+
     def _settle(self, record, outcome):
         port = record["port"]
         failed = record["failed"]
@@ -787,19 +1097,23 @@ class NodeModel:
         self._count(port, index, 0 if failed else 1, 1)
         if outcome != "new" or not record["deliverable"]:
             return
-        untagged = strip_hsr(record["payload"])
+        egress = record["deliver_port"]
+        extra = {}
+        if egress == PORT_HOST:
+            extra = dict(kind=KIND_OTHER, sfd_cycle=record["start"] + 1, sfd_lane=3)
         if record["length_error"]:
-            item = self._expect(egress=PORT_IL, data=strip_hsr(record["cut"]), bad=True, required=False,
-                                ingress=port, klass=record["klass"], ident=record["ident"],
-                                prefix_ok=record["state"] == "held")
+            item = self._expect(egress=egress, data=self._delivered_form(record, record["cut"]), bad=True,
+                                required=False, ingress=port, klass=record["klass"], ident=record["ident"],
+                                prefix_ok=record["state"] == "held", **extra)
             item.length_error = True
         elif not failed:
             h = parse(record["payload"])
-            self._expect(egress=PORT_IL, data=untagged, ingress=port, klass=record["klass"],
-                         ident=record["ident"], key=("deliver", h.sa, h.seq))
-        elif record["state"] != "held":
-            self._expect(egress=PORT_IL, data=untagged, required=False, bad=True, ingress=port,
-                         klass=record["klass"], ident=record["ident"], prefix_ok=record["oversize"])
+            self._expect(egress=egress, data=self._delivered_form(record, record["payload"]), ingress=port,
+                         klass=record["klass"], ident=record["ident"], key=("deliver", h.sa, h.seq), **extra)
+        elif record["state"] != "held" and egress == PORT_IL:
+            self._expect(egress=egress, data=self._delivered_form(record, record["payload"]), required=False,
+                         bad=True, ingress=port, klass=record["klass"], ident=record["ident"],
+                         prefix_ok=record["oversize"])
 
     def _holder_end(self, record):
         record["ended"] = True
@@ -849,25 +1163,100 @@ class NodeModel:
                                       ident=arrival.ident))
             return
         klass = arrival.klass if port == PORT_HOST else self.frame_class(port, h)
+        if port == PORT_HOST:
+            rule = fm.host_redundant_rule(self.mode, h.ptp)
+        else:
+            trailer = trailer_of(data) if self.mode == MODE_REDBOX_PRP else None
+            if self.mode == MODE_REDBOX_PRP:
+                if trailer is not None and trailer.lan != self.redbox_lan:
+                    self._count(port, CNT_WRONG_LAN)
+                elif trailer is None and not (h.ptp or h.pdelay):
+                    self._count(port, CNT_NO_TRAILER)
+            rule = fm.interlink_rule(self.mode, h.hsr, trailer is not None, h.ptp)
+            if rule == "untagged":
+                self._count(port, CNT_UNTAGGED)
+                return
+            if rule in ("trailer", "tagged"):
+                seq = trailer.seq if rule == "trailer" else h.seq
+                held = {"data": data, "seq": seq, "source": h.sa, "rule": rule, "klass": klass,
+                        "ident": arrival.ident, "book": book, "trailer": trailer}
+                self._interlink_lookup(held)
+                return
+        if rule == "plain":
+            # PTP in DANP: both LANs without a trailer or a number
+            for egress in (PORT_A, PORT_B):
+                if self.enabled(egress):
+                    book(self._expect(egress=egress, data=pad60(data), ingress=port, klass=klass,
+                                      ident=arrival.ident))
+            return
         index = len(self.local_frames)
         local = {"index": index, "data": data, "source": h.sa, "seq": None, "commit": None,
-                 "ident": arrival.ident, "port": port, "klass": klass, "expects": []}
+                 "ident": arrival.ident, "port": port, "klass": klass, "expects": [], "form": rule}
         self.local_frames.append(local)
         for egress in (PORT_A, PORT_B):
             if self.enabled(egress):
-                item = self._expect(egress=egress, data=wildcard_seq(pad60(insert_hsr(data, 0, 0))),
+                item = self._expect(egress=egress, data=wildcard_seq(self._local_form(local, egress, 0)),
                                     ingress=port, klass=klass, ident=arrival.ident, local=index)
                 local["expects"].append(book(item))
         return local
+
+    @staticmethod
+    def _local_form(local, egress, seq):
+        if local["form"] == "prp":
+            return append_trailer(local["data"], seq, fm.lan_of_port(egress))
+        return pad60(insert_hsr(local["data"], egress, seq))
 
     def _commit(self, local):
         seq = self.seq_counter
         self.seq_counter = (self.seq_counter + 1) % SEQ_MOD
         local["seq"] = seq
         for item in local["expects"]:
-            item.data = pad60(insert_hsr(local["data"], item.egress, seq))
+            item.data = self._local_form(local, item.egress, seq)
             item.key = ("local", local["index"])
         self.table.mark(local["source"], seq)
+
+    def _interlink_lookup(self, held):
+        """Interlink LOOKUP of a trailer frame (HSR-PRP RedBox) or a tagged frame (QuadBox)."""
+        key = (held["source"], held["seq"])
+        first = self.pending.get(key)
+        if first is not None and first["state"] == "new" and not first.get("lan"):
+            # a ring copy is still arriving: settled when its fate is final
+            first["il_holders"].append(held)
+            self.il_held[key] = True
+            return
+        verdict = self.table.classify(held["source"], held["seq"])
+        if verdict == "duplicate" or (first is not None and first["state"] == "held"):
+            self._count(PORT_IL, CNT_DUPLICATE)
+            return
+        if verdict == "stale":
+            self._count(PORT_IL, CNT_STALE)
+            return
+        held["restart"] = verdict == "restart"
+        if held["restart"]:
+            self._count(PORT_IL, CNT_WINDOW_RESTART)
+        self._inject(held)
+
+    def _inject(self, held):
+        """An interlink frame judged new goes to both ring ports and takes both paths of its number."""
+        # whether an interlink frame judged new counts in UNIQUE is not settled
+        self._count(PORT_IL, CNT_UNIQUE, 0, 1)
+        data = held["data"]
+        alternatives = []
+        if held["rule"] == "trailer":
+            body = strip_trailer(data)
+            lan_b = self.redbox_lan == LAN_B
+            out = pad60(insert_hsr(body, fm.prp_path_field(self.netid, lan_b), held["seq"]))
+            # LanId of the path field: the RedBox's LAN, or that of a trailer from the other LAN
+            if held["trailer"].lan in (LAN_A, LAN_B) and (held["trailer"].lan == LAN_B) != lan_b:
+                other = fm.prp_path_field(self.netid, held["trailer"].lan == LAN_B)
+                alternatives = [(pad60(insert_hsr(body, other, held["seq"])), False)]
+        else:
+            out = pad60(data)
+        for egress in (PORT_A, PORT_B):
+            if self.enabled(egress):
+                held["book"](self._expect(egress=egress, data=out, ingress=PORT_IL, klass=held["klass"],
+                                          ident=held["ident"], alternatives=list(alternatives)))
+        self.table.record_interlink(held["source"], held["seq"], held.get("restart", False))
 
     # event loop ----------------------------------------------------------------
     def run(self, ring=(), streams=(), commits=(), writes=(), resets=(), inits=(), departures=None):
@@ -907,7 +1296,8 @@ class NodeModel:
                 group.append(events[position])
                 position += 1
             self.table.age(time, self.regs[REG["AGING"]] & 0xFFFF)
-            if rank == 1:
+            self.table.skew_units = self.skew_units
+            if rank == 1 or (rank == 0 and self.mode == MODE_DANP):
                 group = self._order_headers(group)
             for _, _, item, what in group:
                 if what == "reset":
@@ -927,7 +1317,7 @@ class NodeModel:
                     records[id(item)] = self._ring_header(item)
                 elif what == "end":
                     record = records.get(id(item))
-                    if record is not None and record["state"] == "held":
+                    if record is not None and record.get("state") == "held":
                         self._holder_end(record)
                     self._ring_end(item, record)
                 elif what == "stream":
@@ -944,19 +1334,24 @@ class NodeModel:
 
     @staticmethod
     def _order_headers(group):
-        """Headers ending in one cycle: for one source the older number first, then A."""
+        """Judgements falling in one cycle: for one source the older number first, then A.
+
+        Headers carry the HSR tag's number, the ends of PRP LAN frames the trailer's."""
         def key(event):
             arrival = event[2]
-            h = parse(arrival.data[:-4]) if len(arrival.data) >= 18 else None
-            return h, arrival.port
+            if len(arrival.data) < 18:
+                return None
+            h = parse(arrival.data[:-4])
+            seq = frame_seq(arrival.data[:-4])
+            return None if h is None or seq is None else (h.sa, seq)
 
         ordered = sorted(group, key=lambda e: e[2].port)
         for i in range(len(ordered)):
             for j in range(i + 1, len(ordered)):
-                hi, _ = key(ordered[i])
-                hj, _ = key(ordered[j])
-                if hi is None or hj is None or not hi.hsr or not hj.hsr or hi.sa != hj.sa:
+                ki = key(ordered[i])
+                kj = key(ordered[j])
+                if ki is None or kj is None or ki[0] != kj[0]:
                     continue
-                if hi.seq != hj.seq and 1 <= seq_ahead(hi.seq, hj.seq) <= 32767:
+                if ki[1] != kj[1] and 1 <= seq_ahead(ki[1], kj[1]) <= 32767:
                     ordered[i], ordered[j] = ordered[j], ordered[i]
         return ordered

@@ -198,7 +198,7 @@ def test_node_registers_for_charge():
     assert model.read(REG["BUF_FREE"]) == 2048 << 16 | 2048
     model.reset()
     assert model.read(REG["BUF_FREE"]) == 0
-    assert nm.COUNTER_NAMES[nm.CNT_LENGTH_ERROR] == "LENGTH_ERROR" and nm.NCOUNT == 14
+    assert nm.COUNTER_NAMES[nm.CNT_LENGTH_ERROR] == "LENGTH_ERROR" and nm.NCOUNT == 16
 
 
 # -----------------------------------------------------------------------------

@@ -71,7 +71,7 @@ def test_lookup_classes():
     model.fate(dm.PORT_A, False, 6)
     assert model.lookup(dm.PORT_A, src, 1001, 7).key() == (dm.NEW, True, None, None)
     model.fate(dm.PORT_A, False, 8)
-    assert model.lookup(dm.PORT_A, src, 1000 - 64, 9).key() == (dm.STALE, True, None, None)
+    assert model.lookup(dm.PORT_A, src, 1000 - 64, 9).key() == (dm.STALE, False, None, None)
     model.fate(dm.PORT_A, False, 10)
     assert model.lookup(dm.PORT_A, 0x123, 5, 11).key() == (dm.NEW, True, None, None)
 

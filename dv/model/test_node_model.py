@@ -74,7 +74,7 @@ def on(expected, egress, required=True):
 def test_register_reset_values():
     node = NodeModel()
     assert node.read(REG["ID"]) == 0x544D4852
-    assert node.read(REG["VERSION"]) == 0x00020000
+    assert node.read(REG["VERSION"]) == 0x00030000
     assert node.read(REG["MAX_LEN"]) == 1528
     assert node.read(REG["AGING"]) == 1908
     assert node.read(REG["SUPPRESS_AGE"]) == 0x400
@@ -90,8 +90,8 @@ def test_register_masks_and_write_strobes():
     node = NodeModel()
     node.write(REG["OWN_MAC_HI"], 0xFFFFFFFF)
     assert node.read(REG["OWN_MAC_HI"]) == 0xFFFF
-    node.write(REG["CTRL"], 0xFFFFFFFF)
-    assert node.read(REG["CTRL"]) == 0x7F
+    node.write(REG["CTRL"], 0xFFFFFF4F)
+    assert node.read(REG["CTRL"]) == 0x4F
     node.write(REG["OWN_MAC_LO"], 0x11223344, strb=0b0101)
     assert node.read(REG["OWN_MAC_LO"]) == 0x00220044
     node.write(REG["ID"], 0)
