@@ -1,0 +1,490 @@
+// =============================================================================
+// tm_servo_pi.v : step decision, PI update and round report
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_servo_pi (
+    input wire clk,
+    input wire rst,
+
+    input wire        cfg_enable,
+    input wire [21:0] cfg_kp,
+    input wire [21:0] cfg_ki,
+    input wire [29:0] cfg_step_threshold,
+    input wire [29:0] cfg_lock_threshold,
+    input wire [29:0] cfg_unlock_threshold,
+    input wire [39:0] cfg_nominal,
+    input wire        integral_clear,
+
+    // vote result and the round's own samples
+    input  wire        s_valid,
+    output wire        s_ready,
+    input  wire        s_has_offset,
+    input  wire [63:0] s_relative,
+    input  wire [32:0] s_whole_ref,
+    input  wire [ 2:0] s_part,
+    input  wire [ 2:0] s_flagged,
+    input  wire        s_no_majority,
+    input  wire        s_not_voted,
+    input  wire [32:0] s_whole_a,
+    input  wire [49:0] s_phase_a,
+    input  wire [32:0] s_whole_b,
+    input  wire [49:0] s_phase_b,
+    input  wire [49:0] s_phase_pps,
+
+    // step through the PHC, and the flush of every stored sample
+    output wire        step_valid,
+    output wire [31:0] step_sec,
+    output wire [31:0] step_ns,
+    output wire        flush,
+
+    // round outcome for the state machine
+    output wire        ev_offset,
+    output wire        offset_lock,
+    output wire        offset_unlock,
+    output wire        ev_step,
+    output wire [39:0] pi_addend,
+    output wire [39:0] integral,
+
+    // report, all fields change together
+    output wire        publish,
+    output wire [10:0] report_status,
+    output wire [63:0] report_offset_a,
+    output wire [63:0] report_offset_b,
+    output wire [63:0] report_offset_pps,
+    output wire [63:0] report_offset_used
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam [63:0] SECOND = 64'd65_536_000_000_000;
+  localparam [35:0] SECOND_NS = 36'd1_000_000_000;
+  localparam signed [32:0] WHOLE_FAR = 33'sd140_739;
+  localparam [63:0] SAT_HIGH = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam [63:0] SAT_LOW = 64'h8000_0000_0000_0000;
+  localparam [39:0] INTEGRAL_HIGH = 40'h7F_FFFF_FFFF;
+  localparam [39:0] INTEGRAL_LOW = 40'h80_0000_0000;
+  localparam [39:0] ADDEND_HIGH = 40'hFF_FFFF_FFFF;
+  localparam MUL_A_W = 48;
+  localparam MUL_B_W = 20;
+  localparam PROD_W = MUL_A_W + MUL_B_W;
+
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_NEAR = 5'd1;
+  localparam [4:0] ST_ABS = 5'd2;
+  localparam [4:0] ST_LIMITS = 5'd3;
+  localparam [4:0] ST_STEP_START = 5'd4;
+  localparam [4:0] ST_STEP_NORM = 5'd5;
+  localparam [4:0] ST_STEP_OUT = 5'd6;
+  localparam [4:0] ST_MUL_I = 5'd7;
+  localparam [4:0] ST_SHIFT_I = 5'd8;
+  localparam [4:0] ST_SUB_I = 5'd9;
+  localparam [4:0] ST_SAT_I = 5'd10;
+  localparam [4:0] ST_MUL_P = 5'd11;
+  localparam [4:0] ST_SHIFT_P = 5'd12;
+  localparam [4:0] ST_ADD_N = 5'd13;
+  localparam [4:0] ST_SUB_P = 5'd14;
+  localparam [4:0] ST_COMMIT = 5'd15;
+  localparam [4:0] ST_SHOW = 5'd16;
+  localparam [4:0] ST_SHOW_MUL = 5'd17;
+  localparam [4:0] ST_SHOW_ADD = 5'd18;
+  localparam [4:0] ST_SHOW_SAT = 5'd19;
+  localparam [4:0] ST_PUBLISH = 5'd20;
+
+  // report slots
+  localparam [1:0] SHOW_A = 2'd0;
+  localparam [1:0] SHOW_B = 2'd1;
+  localparam [1:0] SHOW_USED = 2'd2;
+  localparam [1:0] SHOW_DONE = 2'd3;
+
+  // ===========================================================================
+  // Round taken
+  // ===========================================================================
+  reg  [ 4:0] state_reg;
+  reg         has_offset_reg;
+  reg  [63:0] relative_reg;
+  reg  [32:0] whole_ref_reg;
+  reg  [ 2:0] part_reg;
+  reg  [ 2:0] flagged_reg;
+  reg         no_majority_reg;
+  reg         not_voted_reg;
+  reg  [32:0] whole_a_reg;
+  reg  [49:0] phase_a_reg;
+  reg  [32:0] whole_b_reg;
+  reg  [49:0] phase_b_reg;
+  reg  [49:0] phase_pps_reg;
+  reg         stepped_reg;
+
+  wire        take = (state_reg == ST_IDLE) && s_valid && cfg_enable;
+
+  assign s_ready = take;
+
+  always @(posedge clk) begin
+    if (take) begin
+      has_offset_reg  <= s_has_offset;
+      relative_reg    <= s_relative;
+      whole_ref_reg   <= s_whole_ref;
+      part_reg        <= s_part;
+      flagged_reg     <= s_flagged;
+      no_majority_reg <= s_no_majority;
+      not_voted_reg   <= s_not_voted;
+      whole_a_reg     <= s_whole_a;
+      phase_a_reg     <= s_phase_a;
+      whole_b_reg     <= s_whole_b;
+      phase_b_reg     <= s_phase_b;
+      phase_pps_reg   <= s_phase_pps;
+    end
+  end
+
+  // ===========================================================================
+  // Offset and thresholds
+  // ===========================================================================
+  reg  [63:0] offset_reg;
+  reg  [63:0] magnitude_reg;
+  reg         near_reg;
+  reg         lock_reg;
+  reg         unlock_reg;
+  reg         beyond_reg;
+
+  wire        ref_zero = (whole_ref_reg == 33'd0);
+  wire        ref_plus = (whole_ref_reg == 33'd1);
+  wire        ref_minus = (whole_ref_reg == {33{1'b1}});
+  wire [63:0] near_offset = relative_reg + (ref_plus ? SECOND : (ref_minus ? -SECOND : 64'd0));
+
+  always @(posedge clk) begin
+    case (state_reg)
+      ST_NEAR: begin
+        offset_reg <= near_offset;
+        near_reg   <= ref_zero || ref_plus || ref_minus;
+      end
+      ST_ABS: magnitude_reg <= offset_reg[63] ? -offset_reg : offset_reg;
+      ST_LIMITS: begin
+        beyond_reg <= magnitude_reg > {18'd0, cfg_step_threshold, 16'd0};
+        lock_reg   <= magnitude_reg <= {18'd0, cfg_lock_threshold, 16'd0};
+        unlock_reg <= magnitude_reg > {18'd0, cfg_unlock_threshold, 16'd0};
+      end
+      default: ;
+    endcase
+  end
+
+  wire step_due = !near_reg || beyond_reg;
+
+  // ===========================================================================
+  // Multiplier, shared by the gains and the report
+  // ===========================================================================
+  reg                mul_start;
+  reg  [MUL_A_W-1:0] mul_a;
+  reg  [MUL_B_W-1:0] mul_b;
+  wire               mul_done;
+  wire [ PROD_W-1:0] mul_product;
+  reg                mul_wait_reg;
+
+  tm_servo_mul #(
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
+  ) u_mul (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (mul_start),
+      .cancel      (!cfg_enable),
+      .multiplicand(mul_a),
+      .multiplier  (mul_b),
+      .done        (mul_done),
+      .product     (mul_product)
+  );
+
+  // ===========================================================================
+  // Step
+  // ===========================================================================
+  reg  [35:0] step_ns_reg;
+  reg  [33:0] step_sec_reg;
+  reg  [ 1:0] step_iter_reg;
+  reg         step_valid_reg;
+  reg  [31:0] step_sec_out_reg;
+  reg  [31:0] step_ns_out_reg;
+  reg  [41:0] hold_sum_reg;
+
+  wire [35:0] relative_ns = relative_reg[51:16];
+  wire        step_ns_low = step_ns_reg[35];
+  wire [35:0] step_ns_less = step_ns_reg - SECOND_NS;
+  wire        step_ns_high = !step_ns_less[35];
+  wire        step_ns_done = (!step_ns_low && !step_ns_high) || (step_iter_reg == 2'd3);
+
+  // ===========================================================================
+  // Integral and addend
+  // ===========================================================================
+  reg  [39:0] integral_reg;
+  reg  [39:0] integral_new_reg;
+  reg  [39:0] addend_reg;
+  reg  [PROD_W-1:0] term_reg;
+  reg  [PROD_W:0] wide_reg;
+  reg  [PROD_W+1:0] addend_sum_reg;
+
+  wire [ 5:0] ki_shift = cfg_ki[21:16];
+  wire [ 5:0] kp_shift = cfg_kp[21:16];
+  wire [PROD_W-1:0] shifted_i = $signed(mul_product) >>> ki_shift;
+  wire [PROD_W-1:0] shifted_p = $signed(mul_product) >>> kp_shift;
+
+  function [39:0] sat40;
+    input [PROD_W:0] value;
+    begin
+      if (!value[PROD_W] && (value[PROD_W-1:39] != {(PROD_W - 39) {1'b0}})) sat40 = INTEGRAL_HIGH;
+      else if (value[PROD_W] && (value[PROD_W-1:39] != {(PROD_W - 39) {1'b1}})) sat40 = INTEGRAL_LOW;
+      else sat40 = value[39:0];
+    end
+  endfunction
+
+  function [39:0] clamp40;
+    input [PROD_W+1:0] value;
+    begin
+      if (value[PROD_W+1]) clamp40 = 40'd0;
+      else if (value[PROD_W:40] != {(PROD_W - 39) {1'b0}}) clamp40 = ADDEND_HIGH;
+      else clamp40 = value[39:0];
+    end
+  endfunction
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+  reg  [ 1:0] show_reg;
+  reg  [ 1:0] show_next;
+  reg  [32:0] show_whole;
+  reg  [63:0] show_fine;
+  reg  [PROD_W-1:0] show_sum_reg;
+  reg         show_far_reg;
+  reg         show_far_low_reg;
+  reg  [63:0] offset_a_reg;
+  reg  [63:0] offset_b_reg;
+  reg  [63:0] offset_used_reg;
+
+  always @(*) begin
+    case (show_reg)
+      SHOW_A: begin
+        show_whole = whole_a_reg;
+        show_fine  = {{14{phase_a_reg[49]}}, phase_a_reg};
+      end
+      SHOW_B: begin
+        show_whole = whole_b_reg;
+        show_fine  = {{14{phase_b_reg[49]}}, phase_b_reg};
+      end
+      default: begin
+        show_whole = whole_ref_reg;
+        show_fine  = relative_reg;
+      end
+    endcase
+  end
+
+  // first slot at or after the given one that this round reports
+  function [1:0] next_show;
+    input [1:0] from;
+    input [1:0] part;
+    input used;
+    begin
+      if (from == SHOW_A && part[0]) next_show = SHOW_A;
+      else if (from <= SHOW_B && part[1]) next_show = SHOW_B;
+      else if (from <= SHOW_USED && used) next_show = SHOW_USED;
+      else next_show = SHOW_DONE;
+    end
+  endfunction
+
+  wire        show_above = $signed(show_whole) > WHOLE_FAR;
+  wire        show_below = $signed(show_whole) < -WHOLE_FAR;
+  wire [PROD_W-1:0] show_total = show_sum_reg;
+  reg  [63:0] show_value;
+
+  always @(*) begin
+    if (show_far_reg) show_value = show_far_low_reg ? SAT_LOW : SAT_HIGH;
+    else if (!show_total[PROD_W-1] && (show_total[PROD_W-2:63] != {(PROD_W - 64) {1'b0}}))
+      show_value = SAT_HIGH;
+    else if (show_total[PROD_W-1] && (show_total[PROD_W-2:63] != {(PROD_W - 64) {1'b1}}))
+      show_value = SAT_LOW;
+    else show_value = show_total[63:0];
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  reg  offset_event_reg;
+  reg  step_event_reg;
+  reg  flush_reg;
+  reg  publish_reg;
+
+  always @(*) begin
+    mul_start = 1'b0;
+    mul_a     = {MUL_A_W{1'b0}};
+    mul_b     = {MUL_B_W{1'b0}};
+    show_next = next_show(show_reg, part_reg[1:0], has_offset_reg);
+    case (state_reg)
+      ST_MUL_I: begin
+        mul_start = !mul_wait_reg;
+        mul_a     = offset_reg[MUL_A_W-1:0];
+        mul_b     = {{(MUL_B_W - 16) {cfg_ki[15]}}, cfg_ki[15:0]};
+      end
+      ST_MUL_P: begin
+        mul_start = !mul_wait_reg;
+        mul_a     = offset_reg[MUL_A_W-1:0];
+        mul_b     = {{(MUL_B_W - 16) {cfg_kp[15]}}, cfg_kp[15:0]};
+      end
+      ST_SHOW_MUL: begin
+        mul_start = !mul_wait_reg;
+        mul_a     = SECOND[MUL_A_W-1:0];
+        mul_b     = show_whole[MUL_B_W-1:0];
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg        <= ST_IDLE;
+      mul_wait_reg     <= 1'b0;
+      step_valid_reg   <= 1'b0;
+      offset_event_reg <= 1'b0;
+      step_event_reg   <= 1'b0;
+      flush_reg        <= 1'b0;
+      publish_reg      <= 1'b0;
+      integral_reg     <= 40'd0;
+      addend_reg       <= 40'd0;
+      stepped_reg      <= 1'b0;
+      show_reg         <= SHOW_A;
+    end else begin
+      step_valid_reg   <= 1'b0;
+      offset_event_reg <= 1'b0;
+      step_event_reg   <= 1'b0;
+      flush_reg        <= 1'b0;
+      publish_reg      <= 1'b0;
+      if (mul_start) mul_wait_reg <= 1'b1;
+      if (mul_done) mul_wait_reg <= 1'b0;
+
+      if (integral_clear) integral_reg <= 40'd0;
+
+      if (!cfg_enable) begin
+        state_reg    <= ST_IDLE;
+        mul_wait_reg <= 1'b0;
+      end else begin
+        case (state_reg)
+          ST_IDLE:
+          if (take) begin
+            stepped_reg <= 1'b0;
+            show_reg    <= SHOW_A;
+            state_reg   <= s_has_offset ? ST_NEAR : ST_SHOW;
+          end
+          ST_NEAR: state_reg <= ST_ABS;
+          ST_ABS: state_reg <= ST_LIMITS;
+          ST_LIMITS: state_reg <= ST_STEP_START;
+          ST_STEP_START: state_reg <= step_due ? ST_STEP_NORM : ST_MUL_I;
+          ST_STEP_NORM: if (step_ns_done) state_reg <= ST_STEP_OUT;
+          ST_STEP_OUT: begin
+            step_valid_reg   <= 1'b1;
+            step_sec_out_reg <= step_sec_reg[31:0];
+            step_ns_out_reg  <= step_ns_reg[31:0];
+            step_event_reg   <= 1'b1;
+            flush_reg        <= 1'b1;
+            stepped_reg      <= 1'b1;
+            addend_reg       <= clamp40({{(PROD_W - 40) {hold_sum_reg[41]}}, hold_sum_reg});
+            state_reg        <= ST_SHOW;
+          end
+          ST_MUL_I: if (mul_done) state_reg <= ST_SHIFT_I;
+          ST_SHIFT_I: state_reg <= ST_SUB_I;
+          ST_SUB_I: state_reg <= ST_SAT_I;
+          ST_SAT_I: state_reg <= ST_MUL_P;
+          ST_MUL_P: if (mul_done) state_reg <= ST_SHIFT_P;
+          ST_SHIFT_P: state_reg <= ST_ADD_N;
+          ST_ADD_N: state_reg <= ST_SUB_P;
+          ST_SUB_P: state_reg <= ST_COMMIT;
+          ST_COMMIT: begin
+            integral_reg     <= integral_new_reg;
+            addend_reg       <= clamp40(addend_sum_reg);
+            offset_event_reg <= 1'b1;
+            state_reg        <= ST_SHOW;
+          end
+          ST_SHOW: begin
+            show_reg  <= show_next;
+            state_reg <= (show_next == SHOW_DONE) ? ST_PUBLISH : ST_SHOW_MUL;
+          end
+          ST_SHOW_MUL: if (mul_done) state_reg <= ST_SHOW_ADD;
+          ST_SHOW_ADD: state_reg <= ST_SHOW_SAT;
+          ST_SHOW_SAT: begin
+            show_reg  <= show_reg + 2'd1;
+            state_reg <= ST_SHOW;
+          end
+          ST_PUBLISH: begin
+            publish_reg <= 1'b1;
+            state_reg   <= ST_IDLE;
+          end
+          default: state_reg <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // datapath registers
+  always @(posedge clk) begin
+    case (state_reg)
+      ST_STEP_START: begin
+        step_ns_reg   <= 36'd0 - relative_ns;
+        step_sec_reg  <= 34'd0 - {whole_ref_reg[32], whole_ref_reg};
+        step_iter_reg <= 2'd0;
+        hold_sum_reg  <= {2'b00, cfg_nominal} + {{2{integral_reg[39]}}, integral_reg};
+      end
+      ST_STEP_NORM:
+      if (!step_ns_done) begin
+        step_iter_reg <= step_iter_reg + 2'd1;
+        if (step_ns_low) begin
+          step_ns_reg  <= step_ns_reg + SECOND_NS;
+          step_sec_reg <= step_sec_reg - 34'd1;
+        end else begin
+          step_ns_reg  <= step_ns_less;
+          step_sec_reg <= step_sec_reg + 34'd1;
+        end
+      end
+      ST_SHIFT_I: term_reg <= shifted_i;
+      ST_SUB_I:
+      wide_reg <= {{(PROD_W - 39) {integral_reg[39]}}, integral_reg} - {term_reg[PROD_W-1], term_reg};
+      ST_SAT_I: integral_new_reg <= sat40(wide_reg);
+      ST_SHIFT_P: term_reg <= shifted_p;
+      ST_ADD_N:
+      addend_sum_reg <= {{(PROD_W - 38) {1'b0}}, cfg_nominal} +
+                        {{(PROD_W - 38) {integral_new_reg[39]}}, integral_new_reg};
+      ST_SUB_P: addend_sum_reg <= addend_sum_reg - {{2{term_reg[PROD_W-1]}}, term_reg};
+      ST_SHOW: begin
+        show_far_reg     <= 1'b0;
+        show_far_low_reg <= 1'b0;
+      end
+      ST_SHOW_MUL: begin
+        show_far_reg     <= show_above || show_below;
+        show_far_low_reg <= show_below;
+      end
+      ST_SHOW_ADD: show_sum_reg <= mul_product + {{(PROD_W - 64) {show_fine[63]}}, show_fine};
+      ST_SHOW_SAT:
+      case (show_reg)
+        SHOW_A: offset_a_reg <= show_value;
+        SHOW_B: offset_b_reg <= show_value;
+        default: offset_used_reg <= show_value;
+      endcase
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign step_valid         = step_valid_reg;
+  assign step_sec           = step_sec_out_reg;
+  assign step_ns            = step_ns_out_reg;
+  assign flush              = flush_reg;
+  assign ev_offset          = offset_event_reg;
+  assign offset_lock        = lock_reg;
+  assign offset_unlock      = unlock_reg;
+  assign ev_step            = step_event_reg;
+  assign pi_addend          = addend_reg;
+  assign integral           = integral_reg;
+  assign publish            = publish_reg;
+  assign report_status      = {stepped_reg, not_voted_reg, no_majority_reg, 1'b0, flagged_reg, 1'b0, part_reg};
+  assign report_offset_a    = offset_a_reg;
+  assign report_offset_b    = offset_b_reg;
+  assign report_offset_pps  = {{14{phase_pps_reg[49]}}, phase_pps_reg};
+  assign report_offset_used = offset_used_reg;
+
+endmodule

@@ -1,0 +1,189 @@
+// =============================================================================
+// tm_servo_round.v : round collection and PPS sample age
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_servo_round (
+    input wire clk,
+    input wire rst,
+
+    input wire        cfg_enable,
+    input wire        cfg_enable_a,
+    input wire        cfg_enable_b,
+    input wire        cfg_enable_pps,
+    input wire [31:0] cfg_round_wait,
+    input wire [31:0] cfg_pps_age,
+    input wire        flush,
+
+    // samples
+    input  wire        s_ring_valid,
+    output wire        s_ring_ready,
+    input  wire        s_ring_port,
+    input  wire [15:0] s_ring_seq,
+    input  wire [32:0] s_ring_whole,
+    input  wire [49:0] s_ring_phase,
+    input  wire        s_pps_valid,
+    input  wire [49:0] s_pps_phase,
+
+    // closed round, taken while the vote is idle
+    input  wire        vote_ready,
+    output wire        m_close,
+    output wire [ 2:0] m_part,
+    output wire [32:0] m_whole_a,
+    output wire [49:0] m_phase_a,
+    output wire [32:0] m_whole_b,
+    output wire [49:0] m_phase_b,
+    output wire [49:0] m_phase_pps
+);
+
+  // ===========================================================================
+  // PPS sample and its age
+  // ===========================================================================
+  reg        pps_valid_reg;
+  reg [31:0] pps_age_reg;
+  reg [49:0] pps_phase_reg;
+
+  wire       pps_fresh = cfg_enable_pps && pps_valid_reg && (pps_age_reg <= cfg_pps_age);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pps_valid_reg <= 1'b0;
+      pps_age_reg   <= 32'd0;
+    end else if (flush || !cfg_enable) begin
+      pps_valid_reg <= 1'b0;
+      pps_age_reg   <= 32'd0;
+    end else if (s_pps_valid) begin
+      pps_valid_reg <= 1'b1;
+      pps_age_reg   <= 32'd0;
+    end else if (pps_age_reg != 32'hFFFF_FFFF) begin
+      pps_age_reg <= pps_age_reg + 32'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_pps_valid) pps_phase_reg <= s_pps_phase;
+  end
+
+  // ===========================================================================
+  // Open round
+  // ===========================================================================
+  reg        open_reg;
+  reg [15:0] open_seq_reg;
+  reg [31:0] wait_reg;
+  reg        have_a_reg;
+  reg        have_b_reg;
+  reg [32:0] whole_a_reg;
+  reg [49:0] phase_a_reg;
+  reg [32:0] whole_b_reg;
+  reg [49:0] phase_b_reg;
+  reg        pps_due_reg;
+
+  reg        close_reg;
+
+  // the vote sees a close one cycle later, so the cycle after a close is idle
+  wire       ready = vote_ready && !close_reg && cfg_enable && !flush;
+  wire       ring_off = !cfg_enable_a && !cfg_enable_b;
+  wire       timeout = open_reg && (wait_reg >= cfg_round_wait);
+
+  // A sample is taken only while the vote can take a round, so a sample that
+  // closes the open round never waits inside this block.
+  wire       take = s_ring_valid && ready;
+  wire       same_round = open_reg && (s_ring_seq == open_seq_reg);
+  wire       other_here = s_ring_port ? have_a_reg : have_b_reg;
+  wire       completes = take && same_round && other_here;
+  wire       displaces = take && open_reg && !same_round;
+  wire       opens = take && (!open_reg || displaces);
+
+  wire       close_ring = ready && (completes || displaces || timeout);
+  wire       close_pps = ready && ring_off && pps_due_reg && !open_reg;
+  wire       close = close_ring || close_pps;
+
+  // closing contents: the open round, with the completing sample added
+  wire       add_a = completes && !s_ring_port;
+  wire       add_b = completes && s_ring_port;
+  wire       part_a = close_pps ? 1'b0 : (have_a_reg || add_a);
+  wire       part_b = close_pps ? 1'b0 : (have_b_reg || add_b);
+  wire       part_pps = close_pps || pps_fresh;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg    <= 1'b0;
+      wait_reg    <= 32'd0;
+      have_a_reg  <= 1'b0;
+      have_b_reg  <= 1'b0;
+      pps_due_reg <= 1'b0;
+    end else if (flush || !cfg_enable) begin
+      open_reg    <= 1'b0;
+      have_a_reg  <= 1'b0;
+      have_b_reg  <= 1'b0;
+      pps_due_reg <= 1'b0;
+    end else begin
+      if (s_pps_valid && ring_off) pps_due_reg <= 1'b1;
+      else if (close_pps) pps_due_reg <= 1'b0;
+
+      if (wait_reg != 32'hFFFF_FFFF) wait_reg <= wait_reg + 32'd1;
+
+      if (opens) begin
+        open_reg   <= 1'b1;
+        wait_reg   <= 32'd1;
+        have_a_reg <= !s_ring_port;
+        have_b_reg <= s_ring_port;
+      end else if (close_ring) begin
+        open_reg   <= 1'b0;
+        have_a_reg <= 1'b0;
+        have_b_reg <= 1'b0;
+      end else if (take) begin
+        have_a_reg <= have_a_reg || !s_ring_port;
+        have_b_reg <= have_b_reg || s_ring_port;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (opens) open_seq_reg <= s_ring_seq;
+    if (take && !s_ring_port) begin
+      whole_a_reg <= s_ring_whole;
+      phase_a_reg <= s_ring_phase;
+    end
+    if (take && s_ring_port) begin
+      whole_b_reg <= s_ring_whole;
+      phase_b_reg <= s_ring_phase;
+    end
+  end
+
+  // ===========================================================================
+  // Closed round
+  // ===========================================================================
+  reg [ 2:0] part_reg;
+  reg [32:0] out_whole_a_reg;
+  reg [49:0] out_phase_a_reg;
+  reg [32:0] out_whole_b_reg;
+  reg [49:0] out_phase_b_reg;
+  reg [49:0] out_phase_pps_reg;
+
+  always @(posedge clk) begin
+    if (rst) close_reg <= 1'b0;
+    else close_reg <= close;
+  end
+
+  always @(posedge clk) begin
+    if (close) begin
+      part_reg          <= {part_pps, part_b, part_a};
+      out_whole_a_reg   <= add_a ? s_ring_whole : whole_a_reg;
+      out_phase_a_reg   <= add_a ? s_ring_phase : phase_a_reg;
+      out_whole_b_reg   <= add_b ? s_ring_whole : whole_b_reg;
+      out_phase_b_reg   <= add_b ? s_ring_phase : phase_b_reg;
+      out_phase_pps_reg <= pps_phase_reg;
+    end
+  end
+
+  assign s_ring_ready = take;
+  assign m_close      = close_reg;
+  assign m_part       = part_reg;
+  assign m_whole_a    = out_whole_a_reg;
+  assign m_phase_a    = out_phase_a_reg;
+  assign m_whole_b    = out_whole_b_reg;
+  assign m_phase_b    = out_phase_b_reg;
+  assign m_phase_pps  = out_phase_pps_reg;
+
+endmodule

@@ -1,0 +1,312 @@
+// =============================================================================
+// tm_servo_vote.v : relative values and 2F+1 vote of a round
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_servo_vote (
+    input wire clk,
+    input wire rst,
+
+    input wire        cfg_enable,
+    input wire [29:0] cfg_vote_threshold,
+    input wire        flush,
+
+    // closed round
+    input  wire        s_close,
+    input  wire [ 2:0] s_part,
+    input  wire [32:0] s_whole_a,
+    input  wire [49:0] s_phase_a,
+    input  wire [32:0] s_whole_b,
+    input  wire [49:0] s_phase_b,
+    input  wire [49:0] s_phase_pps,
+    output wire        s_ready,
+
+    // result, held until the servo has taken it
+    output wire        m_valid,
+    input  wire        m_ready,
+    output wire        m_has_offset,
+    output wire [63:0] m_relative,
+    output wire [32:0] m_whole_ref,
+    output wire [ 2:0] m_part,
+    output wire [ 2:0] m_flagged,
+    output wire        m_no_majority,
+    output wire        m_not_voted,
+    output wire [32:0] m_whole_a,
+    output wire [49:0] m_phase_a,
+    output wire [32:0] m_whole_b,
+    output wire [49:0] m_phase_b,
+    output wire [49:0] m_phase_pps,
+
+    output wire [2:0] ev_reject,
+    output wire       ev_no_majority
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam [63:0] SECOND = 64'd65_536_000_000_000;
+  localparam [63:0] FAR_AHEAD = 64'h4000_0000_0000_0000;
+  localparam [63:0] FAR_BEHIND = 64'hC000_0000_0000_0000;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_WHOLE = 3'd1;
+  localparam [2:0] ST_RELATIVE = 3'd2;
+  localparam [2:0] ST_DIFF = 3'd3;
+  localparam [2:0] ST_AGREE = 3'd4;
+  localparam [2:0] ST_DECIDE = 3'd5;
+  localparam [2:0] ST_OUT = 3'd6;
+
+  // outcomes, also the cover points of the checker
+  localparam [2:0] OUT_ONE = 3'd0;
+  localparam [2:0] OUT_TWO_AGREE = 3'd1;
+  localparam [2:0] OUT_TWO_SPLIT = 3'd2;
+  localparam [2:0] OUT_THREE_MEDIAN = 3'd3;
+  localparam [2:0] OUT_THREE_REJECT = 3'd4;
+  localparam [2:0] OUT_THREE_SPLIT = 3'd5;
+
+  localparam A = 0;
+  localparam B = 1;
+  localparam P = 2;
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  reg [2:0] state_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= ST_IDLE;
+    end else if (!cfg_enable || flush) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: if (s_close) state_reg <= ST_WHOLE;
+        ST_WHOLE: state_reg <= ST_RELATIVE;
+        ST_RELATIVE: state_reg <= ST_DIFF;
+        ST_DIFF: state_reg <= ST_AGREE;
+        ST_AGREE: state_reg <= ST_DECIDE;
+        ST_DECIDE: state_reg <= ST_OUT;
+        ST_OUT: if (m_ready) state_reg <= ST_IDLE;
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign s_ready = (state_reg == ST_IDLE) && !flush;
+
+  // ===========================================================================
+  // Relative values
+  // ===========================================================================
+  reg  [ 2:0] part_reg;
+  reg  [32:0] whole_a_reg;
+  reg  [32:0] whole_b_reg;
+  reg  [49:0] phase_a_reg;
+  reg  [49:0] phase_b_reg;
+  reg  [49:0] phase_pps_reg;
+  reg  [33:0] whole_diff_reg;
+  reg  [63:0] phase_b_up_reg;
+  reg  [63:0] phase_b_down_reg;
+  reg  [63:0] rel_reg         [0:2];
+  reg  [32:0] whole_ref_reg;
+
+  wire [63:0] phase_a_wide = {{14{phase_a_reg[49]}}, phase_a_reg};
+  wire [63:0] phase_b_wide = {{14{phase_b_reg[49]}}, phase_b_reg};
+  wire [63:0] phase_pps_wide = {{14{phase_pps_reg[49]}}, phase_pps_reg};
+
+  // B is relative to A only when both take part, A being the reference
+  wire        both_ring = part_reg[A] && part_reg[B];
+  wire        diff_zero = (whole_diff_reg == 34'd0);
+  wire        diff_plus = (whole_diff_reg == 34'd1);
+  wire        diff_minus = (whole_diff_reg == {34{1'b1}});
+  reg  [63:0] rel_b;
+
+  always @(*) begin
+    if (!both_ring || diff_zero) rel_b = phase_b_wide;
+    else if (diff_plus) rel_b = phase_b_up_reg;
+    else if (diff_minus) rel_b = phase_b_down_reg;
+    else if (whole_diff_reg[33]) rel_b = FAR_BEHIND;
+    else rel_b = FAR_AHEAD;
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE && s_close) begin
+      part_reg      <= s_part;
+      whole_a_reg   <= s_whole_a;
+      whole_b_reg   <= s_whole_b;
+      phase_a_reg   <= s_phase_a;
+      phase_b_reg   <= s_phase_b;
+      phase_pps_reg <= s_phase_pps;
+    end
+    if (state_reg == ST_WHOLE) begin
+      whole_diff_reg   <= {whole_b_reg[32], whole_b_reg} - {whole_a_reg[32], whole_a_reg};
+      phase_b_up_reg   <= phase_b_wide + SECOND;
+      phase_b_down_reg <= phase_b_wide - SECOND;
+      whole_ref_reg    <= part_reg[A] ? whole_a_reg : (part_reg[B] ? whole_b_reg : 33'd0);
+    end
+    if (state_reg == ST_RELATIVE) begin
+      rel_reg[A] <= phase_a_wide;
+      rel_reg[B] <= rel_b;
+      rel_reg[P] <= phase_pps_wide;
+    end
+  end
+
+  // ===========================================================================
+  // Pair differences, sums and agreement
+  // ===========================================================================
+  // pairs: 0 A-B, 1 A-PPS, 2 B-PPS
+  reg  [64:0] diff_reg        [0:2];
+  reg  [63:0] mean_reg        [0:2];
+
+  // floor of the mean without a wider sum
+  function [63:0] mean_of;
+    input [63:0] first;
+    input [63:0] second;
+    begin
+      mean_of = {first[63], first[63:1]} + {second[63], second[63:1]} + {63'd0, first[0] & second[0]};
+    end
+  endfunction
+  reg  [ 2:0] agree_reg;
+  reg  [ 2:0] below_reg;
+
+  wire [64:0] rel_a_wide = {rel_reg[A][63], rel_reg[A]};
+  wire [64:0] rel_b_wide = {rel_reg[B][63], rel_reg[B]};
+  wire [64:0] rel_p_wide = {rel_reg[P][63], rel_reg[P]};
+  wire [64:0] threshold = {19'd0, cfg_vote_threshold, 16'd0};
+
+  integer k;
+
+  always @(posedge clk) begin
+    if (state_reg == ST_DIFF) begin
+      diff_reg[0] <= rel_a_wide - rel_b_wide;
+      diff_reg[1] <= rel_a_wide - rel_p_wide;
+      diff_reg[2] <= rel_b_wide - rel_p_wide;
+      mean_reg[0] <= mean_of(rel_reg[A], rel_reg[B]);
+      mean_reg[1] <= mean_of(rel_reg[A], rel_reg[P]);
+      mean_reg[2] <= mean_of(rel_reg[B], rel_reg[P]);
+    end
+    if (state_reg == ST_AGREE) begin
+      for (k = 0; k < 3; k = k + 1) begin
+        agree_reg[k] <= diff_reg[k][64] ? ($signed(diff_reg[k]) >= -$signed(threshold)) :
+                                          (diff_reg[k] <= threshold);
+        below_reg[k] <= diff_reg[k][64];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+  reg  [ 2:0] outcome;
+  reg  [ 2:0] flagged;
+  reg  [63:0] relative;
+
+  wire [ 2:0] part = part_reg;
+  wire [ 2:0] pair_live = {part[B] && part[P], part[A] && part[P], part[A] && part[B]};
+  wire [ 2:0] pair_agree = agree_reg & pair_live;
+  wire [ 1:0] sources = {1'b0, part[A]} + {1'b0, part[B]} + {1'b0, part[P]};
+  wire [ 1:0] agreeing = {1'b0, pair_agree[0]} + {1'b0, pair_agree[1]} + {1'b0, pair_agree[2]};
+
+  // the two members of a live pair, as pair indices
+  wire [ 1:0] live_pair = pair_live[0] ? 2'd0 : (pair_live[1] ? 2'd1 : 2'd2);
+  wire [ 1:0] agree_pair = pair_agree[0] ? 2'd0 : (pair_agree[1] ? 2'd1 : 2'd2);
+  wire [ 1:0] lone = part[A] ? 2'd0 : (part[B] ? 2'd1 : 2'd2);
+
+  // median from the signs of the differences: a < b, a < p, b < p
+  wire        a_below_b = below_reg[0];
+  wire        a_below_p = below_reg[1];
+  wire        b_below_p = below_reg[2];
+  wire [ 1:0] median = (a_below_b != a_below_p) ? 2'd0 : ((a_below_b == b_below_p) ? 2'd1 : 2'd2);
+
+  function [2:0] third_of;
+    input [1:0] pair;
+    begin
+      case (pair)
+        2'd0: third_of = 3'b100;
+        2'd1: third_of = 3'b010;
+        default: third_of = 3'b001;
+      endcase
+    end
+  endfunction
+
+  always @(*) begin
+    outcome  = OUT_ONE;
+    flagged  = 3'b000;
+    relative = rel_reg[lone];
+    case (sources)
+      2'd2: begin
+        if (pair_agree[live_pair]) begin
+          outcome  = OUT_TWO_AGREE;
+          relative = mean_reg[live_pair];
+        end else begin
+          outcome = OUT_TWO_SPLIT;
+          flagged = part;
+        end
+      end
+      2'd3: begin
+        if (agreeing == 2'd0) begin
+          outcome = OUT_THREE_SPLIT;
+          flagged = part;
+        end else if (agreeing == 2'd1) begin
+          outcome  = OUT_THREE_REJECT;
+          flagged  = third_of(agree_pair);
+          relative = mean_reg[agree_pair];
+        end else begin
+          outcome  = OUT_THREE_MEDIAN;
+          relative = rel_reg[median];
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+  reg        has_offset_reg;
+  reg [63:0] relative_reg;
+  reg [ 2:0] flagged_reg;
+  reg        no_majority_reg;
+  reg        not_voted_reg;
+  reg [ 2:0] reject_reg;
+  reg        split_reg;
+
+  wire       decide = (state_reg == ST_DECIDE) && cfg_enable && !flush;
+  wire       split = (outcome == OUT_TWO_SPLIT) || (outcome == OUT_THREE_SPLIT);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reject_reg <= 3'b000;
+      split_reg  <= 1'b0;
+    end else begin
+      reject_reg <= (decide && (outcome == OUT_THREE_REJECT)) ? flagged : 3'b000;
+      split_reg  <= decide && split;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      has_offset_reg  <= !split && (sources != 2'd0);
+      relative_reg    <= relative;
+      flagged_reg     <= flagged;
+      no_majority_reg <= split;
+      not_voted_reg   <= (sources == 2'd1);
+    end
+  end
+
+  assign m_valid        = (state_reg == ST_OUT);
+  assign m_has_offset   = has_offset_reg;
+  assign m_relative     = relative_reg;
+  assign m_whole_ref    = whole_ref_reg;
+  assign m_part         = part_reg;
+  assign m_flagged      = flagged_reg;
+  assign m_no_majority  = no_majority_reg;
+  assign m_not_voted    = not_voted_reg;
+  assign m_whole_a      = whole_a_reg;
+  assign m_phase_a      = phase_a_reg;
+  assign m_whole_b      = whole_b_reg;
+  assign m_phase_b      = phase_b_reg;
+  assign m_phase_pps    = phase_pps_reg;
+  assign ev_reject      = reject_reg;
+  assign ev_no_majority = split_reg;
+
+endmodule
