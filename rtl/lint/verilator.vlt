@@ -55,3 +55,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay_rx.v" -match "*'s_ts'*"
 // Peer-delay arithmetic: the upper sums of the carry-select adder hold their
 // carry in a low bit that is dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdelay/tm_pdelay_math.v" -match "*'sum_high*'*"
+
+// Servo: a PPS capture votes on phase within the second, so its seconds are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/servo/tm_servo.v" -match "*'pps_cap_time'*"
