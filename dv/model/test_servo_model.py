@@ -1,0 +1,470 @@
+# =============================================================================
+# test_servo_model.py : hand-checked cases of the servo model
+# =============================================================================
+import servo_model as sv
+from servo_model import (HOLDOVER, LOCKED, LOCKING, FREE_RUN, SECOND, SOURCE_A, SOURCE_B, SOURCE_PPS, UNIT,
+                         UNSYNCHRONIZED, PtpFrame, Sample)
+
+NS = UNIT
+GM = 0x0011_22FF_FE33_4455
+NOMINAL = (3 << 32) | 0x33333333
+
+
+def ring(source, offset, cycle=0, sequence=0):
+    whole, phase = sv.phase_of(*sv.split_offset(offset))
+    return Sample(source, offset, whole, phase, cycle, sequence)
+
+
+def pps(phase, cycle=0):
+    return Sample(SOURCE_PPS, phase, 0, phase, cycle)
+
+
+# -----------------------------------------------------------------------------
+# Samples
+# -----------------------------------------------------------------------------
+def test_sample_signs():
+    # t2 100 s + 500 ns, T 100 s + 200 ns, cS 10 ns, cF 40 ns: 250 ns ahead
+    t2 = sv.timestamp_units(100, 500)
+    origin = sv.timestamp_units(100, 200)
+    sample = sv.ring_sample(SOURCE_A, t2, origin, 10 * NS, 40 * NS, 0, 0)
+    assert sample.offset == 250 * NS
+    assert (sample.whole, sample.phase) == (0, 250 * NS)
+
+
+def test_link_delay_and_asymmetry_units():
+    # PD_DELAY 0x100 is 1 ns in 2^-8 ns, ASYM 0x0002_0000 is 2 ns in 16.16
+    t2 = sv.timestamp_units(5, 100)
+    sample = sv.ring_sample(SOURCE_B, t2, sv.timestamp_units(5, 0), 0, 0, 0x100, 0x20000)
+    assert sample.offset == 97 * NS
+    # negative asymmetry adds
+    sample = sv.ring_sample(SOURCE_B, t2, sv.timestamp_units(5, 0), 0, 0, 0, 0xFFFE0000)
+    assert sample.offset == 102 * NS
+
+
+def test_negative_offset_floors_to_the_second_below():
+    sample = sv.ring_sample(SOURCE_A, sv.timestamp_units(7, 0), sv.timestamp_units(7, 250), 0, 0, 0, 0)
+    assert sv.split_offset(sample.offset) == (-1, SECOND - 250 * NS)
+    assert (sample.whole, sample.phase) == (0, -250 * NS)
+
+
+def test_phase_picks_the_nearest_second():
+    assert sv.phase_of(0, 700_000_000 * NS) == (1, -300_000_000 * NS)
+    assert sv.phase_of(3, 500_000_000 * NS - 1) == (3, 500_000_000 * NS - 1)
+    assert sv.phase_of(3, 500_000_000 * NS) == (4, -500_000_000 * NS)
+
+
+def test_correction_range():
+    t2 = sv.timestamp_units(10, 0)
+    assert sv.ring_sample(SOURCE_A, t2, t2, SECOND - 1, 0, 0, 0) is not None
+    assert sv.ring_sample(SOURCE_A, t2, t2, SECOND, 0, 0, 0) is None
+    assert sv.ring_sample(SOURCE_A, t2, t2, 0, -SECOND, 0, 0) is None
+    assert sv.ring_sample(SOURCE_A, t2, t2, -SECOND // 2, -SECOND // 2 + 1, 0, 0) is not None
+
+
+def test_seconds_range():
+    origin = sv.timestamp_units(10, 0)
+    assert sv.ring_sample(SOURCE_A, origin + (2**31 - 1) * SECOND, origin, 0, 0, 0, 0) is not None
+    assert sv.ring_sample(SOURCE_A, origin + 2**31 * SECOND, origin, 0, 0, 0, 0) is None
+    # -(2^31 - 1) s is the last whole second below; one unit more floors to -2^31
+    assert sv.ring_sample(SOURCE_A, origin, origin + (2**31 - 1) * SECOND, 0, 0, 0, 0) is not None
+    assert sv.ring_sample(SOURCE_A, origin, origin + (2**31 - 1) * SECOND + 1, 0, 0, 0, 0) is None
+
+
+def test_pps_phase_and_delay():
+    assert sv.pps_sample(499_999_999, 0xFFFF, 0).phase == 500_000_000 * NS - 1
+    assert sv.pps_sample(500_000_000, 0, 0).phase == -500_000_000 * NS
+    assert sv.pps_sample(999_999_990, 0x8000, 0).phase == -10 * NS + 0x8000
+    # PPS_DELAY is signed: -100 ns raises the phase
+    assert sv.pps_sample(20, 0, 0xFFFFFF9C).phase == 120 * NS
+    assert sv.pps_sample(20, 0, 30).phase == -10 * NS
+
+
+# -----------------------------------------------------------------------------
+# Fixed point
+# -----------------------------------------------------------------------------
+def test_gain_rounds_toward_minus_infinity():
+    assert sv.gain_product(3 | 2 << 16, 5) == 3
+    assert sv.gain_product((-3 & 0xFFFF) | 2 << 16, 5) == -4
+    assert sv.gain_product(0xFFFF, 7) == -7
+    assert sv.gain_product(1 | 1 << 16, -1) == -1
+    assert sv.gain_product(0x7FFF | 63 << 16, 1 << 70) == 0x7FFF << 7
+
+
+def test_integral_saturates_and_addend_clamps():
+    assert sv.sat40(2**39) == 2**39 - 1
+    assert sv.sat40(-2**39 - 5) == -2**39
+    assert sv.clamp_addend(-1) == 0
+    assert sv.clamp_addend(2**40) == 2**40 - 1
+
+
+def test_integral_saturation_in_a_round():
+    model = configured(ki=0x7FFF, kp=0, step_ns=0x3FFFFFFF)
+    model.servo.integral = sv.INTEGRAL_MIN + 5
+    result = model.servo.close_round(100, {SOURCE_A: ring(SOURCE_A, 1000 * NS, sequence=1)})
+    assert result.integral == sv.INTEGRAL_MIN
+    # N + I is below zero, so the addend clamps at 0
+    assert result.addend == 0
+
+
+def test_offset_register_saturates():
+    assert ring(SOURCE_A, 200_000 * SECOND).register == 0x7FFF_FFFF_FFFF_FFFF
+    assert ring(SOURCE_A, -200_000 * SECOND).register == 0x8000_0000_0000_0000
+    assert ring(SOURCE_A, -1).register == 0xFFFF_FFFF_FFFF_FFFF
+
+
+# -----------------------------------------------------------------------------
+# Vote
+# -----------------------------------------------------------------------------
+THRESHOLD = 1000 * NS
+
+
+def test_three_agree_take_the_median():
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, 100 * NS), SOURCE_B: ring(SOURCE_B, 300 * NS),
+                      SOURCE_PPS: pps(200 * NS)}, THRESHOLD)
+    assert result.value == 200 * NS and result.flagged == () and result.rejected is None
+    assert result.status == 0b111
+
+
+def test_chain_of_two_pairs_takes_the_median():
+    # A-PPS 900 ns, PPS-B 900 ns, A-B 1,800 ns: two pairs agree, nobody is far from both
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, 0), SOURCE_B: ring(SOURCE_B, 1800 * NS),
+                      SOURCE_PPS: pps(900 * NS)}, THRESHOLD)
+    assert result.value == 900 * NS and result.rejected is None
+
+
+def test_one_pair_rejects_the_third_and_floors_the_mean():
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, 5_000 * NS), SOURCE_B: ring(SOURCE_B, -1),
+                      SOURCE_PPS: pps(-2)}, THRESHOLD)
+    assert result.rejected == SOURCE_A and result.flagged == (SOURCE_A,)
+    assert result.value == -2
+    assert result.status == 0b111 | 1 << 4
+    # the reference second stays A's although A is rejected
+    assert result.reference == 0
+
+
+def test_no_pair_agrees():
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, 0), SOURCE_B: ring(SOURCE_B, 3000 * NS),
+                      SOURCE_PPS: pps(-3000 * NS)}, THRESHOLD)
+    assert result.no_majority and result.offset is None
+    assert result.status == 0b111 | 0b111 << 4 | 1 << 8
+
+
+def test_threshold_is_inclusive():
+    result = sv.vote({SOURCE_B: ring(SOURCE_B, 0), SOURCE_PPS: pps(THRESHOLD)}, THRESHOLD)
+    assert result.value == THRESHOLD // 2
+    result = sv.vote({SOURCE_B: ring(SOURCE_B, 0), SOURCE_PPS: pps(THRESHOLD + 1)}, THRESHOLD)
+    assert result.no_majority and result.flagged == (SOURCE_B, SOURCE_PPS)
+
+
+def test_single_source_is_not_voted():
+    result = sv.vote({SOURCE_B: ring(SOURCE_B, 7 * SECOND + 3)}, THRESHOLD)
+    assert result.not_voted and result.reference == 7 and result.value == 3
+    assert result.offset == 7 * SECOND + 3
+    assert result.status == 0b010 | 1 << 9
+
+
+def test_ring_b_relative_to_ring_a():
+    # A 4.9999999 s, B 5.0000001 s: the reference is A's 5, both phases near it
+    a = ring(SOURCE_A, 5 * SECOND - 100 * NS)
+    b = ring(SOURCE_B, 5 * SECOND + 100 * NS)
+    reference, relative = sv.relative_values({SOURCE_A: a, SOURCE_B: b})
+    assert reference == 5 and relative == {SOURCE_A: -100 * NS, SOURCE_B: 100 * NS}
+    # one second apart is kept exactly, two seconds is taken as far away
+    b = ring(SOURCE_B, 6 * SECOND + 100 * NS)
+    assert sv.relative_values({SOURCE_A: a, SOURCE_B: b})[1][SOURCE_B] == SECOND + 100 * NS
+    b = ring(SOURCE_B, 7 * SECOND)
+    assert sv.relative_values({SOURCE_A: a, SOURCE_B: b})[1][SOURCE_B] == 1 << 62
+    b = ring(SOURCE_B, 2 * SECOND)
+    assert sv.relative_values({SOURCE_A: a, SOURCE_B: b})[1][SOURCE_B] == -(1 << 62)
+
+
+def test_pps_votes_on_phase_only():
+    # cold start with the grandmaster 1.7e9 s away, ring A and the PPS (design review T3)
+    a = ring(SOURCE_A, -1_700_000_000 * SECOND + 300 * NS)
+    result = sv.vote({SOURCE_A: a, SOURCE_PPS: pps(310 * NS)}, THRESHOLD)
+    assert result.flagged == () and result.value == 305 * NS
+    assert result.offset == -1_700_000_000 * SECOND + 305 * NS
+    assert sv.step_amount(result.reference, result.value) == (1_699_999_999, 999_999_695)
+
+
+def test_step_amount_normalizes():
+    assert sv.step_amount(0, -163840) == (0, 3)
+    assert sv.step_amount(0, 163840) == (-1, 999_999_998)
+    assert sv.step_amount(-3, 0) == (3, 0)
+    assert sv.step_amount(2, -5 * NS) == (-2, 5)
+
+
+# -----------------------------------------------------------------------------
+# Servo and state
+# -----------------------------------------------------------------------------
+def configured(kp=8, ki=2, step_ns=1000, lock_ns=10, unlock_ns=100, lock_count=3, miss_limit=3,
+               period=1000, holdover=4, sources=0b0111, vote_ns=1000):
+    model = sv.ServoModel()
+    for offset, value in ((sv.KP, kp), (sv.KI, ki), (sv.STEP_THRESHOLD, step_ns), (sv.LOCK_THRESHOLD, lock_ns),
+                          (sv.UNLOCK_THRESHOLD, unlock_ns), (sv.LOCK_COUNT, lock_count),
+                          (sv.MISS_LIMIT, miss_limit), (sv.ROUND_PERIOD, period), (sv.HOLDOVER_LIMIT, holdover),
+                          (sv.VOTE_THRESHOLD, vote_ns), (sv.GM_ID_HI, GM >> 32), (sv.GM_ID_LO, GM & 0xFFFFFFFF),
+                          (sv.ROUND_WAIT, 100), (sv.PPS_AGE, 500)):
+        model.write(0, offset, value)
+    model.write(0, sv.SERVO_CTRL, sources << 1 | 1)
+    return model
+
+
+def offset_round(model, cycle, offset):
+    return model.servo.close_round(cycle, {SOURCE_A: ring(SOURCE_A, offset)})
+
+
+def test_pi_update():
+    model = configured(kp=8 | 1 << 16, ki=-3 & 0xFFFF)
+    result = offset_round(model, 10, 5 * NS + 1)
+    # I = 0 - floor(-3 x 327,681) = 983,043; addend = N + I - floor(8 x 327,681 / 2)
+    assert result.integral == 983_043
+    assert result.addend == NOMINAL + 983_043 - 1_310_724
+    assert result.state == LOCKING and not result.stepped
+
+
+def test_first_offset_locks_after_lock_count_more():
+    model = configured(lock_count=3)
+    states = [offset_round(model, 10 * n, 2 * NS).state for n in range(1, 6)]
+    assert states == [LOCKING, LOCKING, LOCKING, LOCKED, LOCKED]
+
+
+def test_lock_count_zero_acts_as_one():
+    model = configured(lock_count=0)
+    assert [offset_round(model, 10 * n, 0).state for n in (1, 2)] == [LOCKING, LOCKED]
+
+
+def test_lock_counter_needs_consecutive_offsets():
+    model = configured(lock_count=2)
+    offsets = [0, 5 * NS, 50 * NS, 5 * NS, 5 * NS]
+    assert [offset_round(model, 10 * (n + 1), o).state for n, o in enumerate(offsets)] == [
+        LOCKING, LOCKING, LOCKING, LOCKING, LOCKED]
+
+
+def test_unlock_above_threshold_only():
+    model = configured(lock_count=1)
+    for n in range(2):
+        offset_round(model, 10 + n, 0)
+    assert model.state() == LOCKED
+    assert offset_round(model, 20, 100 * NS).state == LOCKED
+    assert offset_round(model, 30, 100 * NS + 1).state == LOCKING
+
+
+def test_step_enters_locking_and_keeps_the_integral():
+    model = configured(lock_count=1, ki=0x100)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 4 * NS)
+    integral = model.servo.integral
+    assert model.state() == LOCKED and integral == -4 * NS * 0x100
+    result = offset_round(model, 30, 1000 * NS + 1)
+    assert result.stepped and result.state == LOCKING and result.integral == integral
+    assert result.addend == NOMINAL + integral
+    assert result.status & sv.STATUS_STEPPED
+    assert result.step == (-1, 999_999_000)
+    assert model.counters()[sv.STEPS] == 1
+
+
+def test_step_at_exact_threshold_does_not_step():
+    model = configured()
+    assert not offset_round(model, 10, 1000 * NS).stepped
+
+
+def test_far_reference_second_always_steps():
+    model = configured(step_ns=0x3FFFFFFF)
+    assert offset_round(model, 10, 2 * SECOND).stepped
+    assert not offset_round(model, 20, SECOND).stepped
+
+
+def test_holdover_after_missed_rounds_and_its_addend():
+    model = configured(lock_count=1, kp=0x40, ki=0x10, miss_limit=3, period=1000, holdover=4)
+    offset_round(model, 10, 0)
+    result = offset_round(model, 20, 3 * NS)
+    assert result.state == LOCKED
+    integral = result.integral
+    assert result.addend != NOMINAL + integral
+    model.finish(20 + 2999)
+    assert model.state() == LOCKED and model.counters()[sv.MISSED_ROUNDS] == 2
+    model.finish(20 + 3000)
+    assert model.state() == HOLDOVER
+    assert model.servo.addend_in_use() == NOMINAL + integral
+    # HOLDOVER_LIMIT 4 x 256 cycles
+    model.finish(3020 + 1023)
+    assert model.state() == HOLDOVER
+    model.finish(3020 + 1024)
+    assert model.state() == UNSYNCHRONIZED
+    assert model.servo.addend_in_use() == NOMINAL + integral
+    assert [c.after for c in model.changes] == [LOCKING, LOCKED, HOLDOVER, UNSYNCHRONIZED]
+
+
+def test_unsynchronized_relocks_through_a_step():
+    model = configured(lock_count=1, miss_limit=2, period=100, holdover=1)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    model.finish(500)
+    assert model.state() == UNSYNCHRONIZED
+    result = offset_round(model, 600, 5 * SECOND)
+    assert result.stepped and result.state == LOCKING and result.step == (-5, 0)
+
+
+def test_holdover_back_to_locked_or_locking():
+    for offset, state in ((10 * NS, LOCKED), (10 * NS + 1, LOCKING)):
+        model = configured(lock_count=1, miss_limit=2, period=100, holdover=100)
+        offset_round(model, 10, 0)
+        offset_round(model, 20, 0)
+        model.finish(230)
+        assert model.state() == HOLDOVER
+        assert offset_round(model, 240, offset).state == state
+
+
+def test_miss_limit_floor_of_two():
+    for limit in (0, 1, 2):
+        model = configured(lock_count=1, miss_limit=limit, period=100)
+        offset_round(model, 10, 0)
+        offset_round(model, 20, 0)
+        model.finish(20 + 199)
+        assert model.state() == LOCKED
+        model.finish(20 + 200)
+        assert model.state() == HOLDOVER
+
+
+def test_locking_falls_back_to_free_run():
+    model = configured(lock_count=5, miss_limit=2, period=100, ki=0x100)
+    offset_round(model, 10, 3 * NS)
+    assert model.servo.integral != 0
+    model.finish(210)
+    assert model.state() == FREE_RUN
+    assert model.servo.integral == 0 and model.servo.addend_in_use() == NOMINAL
+
+
+def test_no_majority_round_leaves_the_timer_running():
+    model = configured(lock_count=1, miss_limit=2, period=100)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    samples = {SOURCE_A: ring(SOURCE_A, 0), SOURCE_B: ring(SOURCE_B, 5000 * NS)}
+    for cycle in (60, 110, 160, 210):
+        result = model.servo.close_round(cycle, samples)
+        assert result.vote.no_majority
+    assert model.state() == LOCKED
+    model.finish(220)
+    assert model.state() == HOLDOVER
+    assert model.counters()[sv.NO_MAJORITY] == 4
+
+
+def test_disable_goes_to_free_run():
+    model = configured(lock_count=1)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    model.write(30, sv.SERVO_CTRL, 0)
+    assert model.state() == FREE_RUN and model.changes[-1].cause == "disabled"
+    assert model.servo.addend_in_use() == NOMINAL
+
+
+# -----------------------------------------------------------------------------
+# Receivers and rounds
+# -----------------------------------------------------------------------------
+def sync(sequence, t2, correction=0, two_step=True, origin=0, identity=GM, domain=0):
+    return PtpFrame(sv.SYNC, two_step, sequence, domain, identity, correction, origin, t2)
+
+
+def follow_up(sequence, origin, correction=0, identity=GM):
+    return PtpFrame(sv.FOLLOW_UP, False, sequence, 0, identity, correction, origin)
+
+
+BASE = sv.timestamp_units(1000, 0)
+
+
+def test_follow_up_matching_and_counters():
+    model = configured(sources=0b001)
+    model.frame(10, SOURCE_A, sync(1, BASE + 50 * NS, correction=3 * NS))
+    assert model.frame(20, SOURCE_A, follow_up(2, BASE)) is None
+    sample = model.frame(30, SOURCE_A, follow_up(1, BASE, correction=7 * NS))
+    assert sample.offset == 40 * NS
+    model.frame(40, SOURCE_A, sync(2, BASE))
+    model.frame(50, SOURCE_A, sync(3, BASE))
+    model.frame(60, SOURCE_A, sync(4, BASE + 9 * NS, two_step=False, origin=BASE))
+    counters = model.counters()
+    assert counters[sv.FU_UNMATCHED[0]] == 1
+    assert counters[sv.FU_MISSING[0]] == 2
+    assert counters[sv.SAMPLES[0]] == 2
+
+
+def test_receiver_ignores_other_masters_and_domains():
+    model = configured(sources=0b001)
+    model.frame(10, SOURCE_A, sync(1, BASE, two_step=False, identity=GM + 1))
+    model.frame(20, SOURCE_A, sync(1, BASE, two_step=False, domain=4))
+    assert model.counters()[sv.SAMPLES[0]] == 0
+
+
+def test_round_closes_on_the_second_ring_sample():
+    model = configured(sources=0b011)
+    model.frame(10, SOURCE_A, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
+    assert model.rounds == []
+    model.frame(60, SOURCE_B, sync(7, BASE + 40 * NS, two_step=False, origin=BASE))
+    assert len(model.rounds) == 1 and model.rounds[0].cycle == 60
+    assert model.rounds[0].vote.value == 30 * NS
+
+
+def test_round_closes_at_its_wait():
+    model = configured(sources=0b011)
+    model.frame(10, SOURCE_A, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
+    model.finish(110)
+    assert model.rounds == []
+    model.finish(111)
+    assert len(model.rounds) == 1 and model.rounds[0].cycle == 110
+    assert model.rounds[0].vote.not_voted
+
+
+def test_new_sequence_closes_the_open_round():
+    model = configured(sources=0b011)
+    model.frame(10, SOURCE_A, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
+    model.frame(50, SOURCE_B, sync(8, BASE + 20 * NS, two_step=False, origin=BASE))
+    assert len(model.rounds) == 1 and model.rounds[0].samples.keys() == {SOURCE_A}
+    model.frame(60, SOURCE_A, sync(8, BASE + 20 * NS, two_step=False, origin=BASE))
+    assert len(model.rounds) == 2 and model.rounds[1].samples.keys() == {SOURCE_A, SOURCE_B}
+
+
+def test_pps_takes_part_within_its_age():
+    model = configured(sources=0b111)
+    model.pps_capture(100, 30, 0)
+    model.frame(550, SOURCE_A, sync(1, BASE + 30 * NS, two_step=False, origin=BASE))
+    model.frame(600, SOURCE_B, sync(1, BASE + 30 * NS, two_step=False, origin=BASE))
+    assert model.rounds[0].samples.keys() == {SOURCE_A, SOURCE_B, SOURCE_PPS}
+    model.frame(700, SOURCE_A, sync(2, BASE + 30 * NS, two_step=False, origin=BASE))
+    model.frame(701, SOURCE_B, sync(2, BASE + 30 * NS, two_step=False, origin=BASE))
+    assert model.rounds[1].samples.keys() == {SOURCE_A, SOURCE_B}
+
+
+def test_pps_only_rounds_close_at_once():
+    model = configured(sources=0b100)
+    model.pps_capture(100, 999_999_990, 0)
+    assert len(model.rounds) == 1 and model.rounds[0].vote.offset == -10 * NS
+
+
+def test_step_drops_the_pps_sample_and_the_new_round():
+    model = configured(sources=0b111)
+    model.pps_capture(100, 20, 0)
+    model.frame(200, SOURCE_A, sync(1, BASE + 3 * SECOND + 20 * NS, two_step=False, origin=BASE))
+    model.frame(210, SOURCE_B, sync(2, BASE + 3 * SECOND + 20 * NS, two_step=False, origin=BASE))
+    assert model.rounds[0].stepped and model.rounds[0].samples.keys() == {SOURCE_A, SOURCE_PPS}
+    assert model.open_round is None and model.pps is None
+    model.frame(300, SOURCE_A, sync(3, BASE + 20 * NS, two_step=False, origin=BASE))
+    model.frame(310, SOURCE_B, sync(3, BASE + 20 * NS, two_step=False, origin=BASE))
+    assert model.rounds[1].samples.keys() == {SOURCE_A, SOURCE_B}
+
+
+# -----------------------------------------------------------------------------
+# Closed loop
+# -----------------------------------------------------------------------------
+def test_loop_pulls_in_a_rate_error():
+    """A clock 50 ppm slow against the grandmaster, sampled every 3,000 cycles of 3.2 ns:
+    a positive offset must lower the addend, and the integral must settle at the rate error."""
+    interval = 3000
+    model = configured(kp=11, ki=13 | 2 << 16, lock_ns=1, unlock_ns=50, step_ns=100_000, period=10 * interval)
+    rate_error = 50 * NOMINAL // 1_000_000
+    phase = 300 * NS
+    for number in range(1, 41):
+        result = offset_round(model, number * interval, phase)
+        phase += (result.addend - NOMINAL - rate_error) * interval >> 16
+    assert model.state() == LOCKED
+    assert abs(phase) < NS
+    assert abs(result.integral - rate_error) < rate_error // 100
