@@ -404,10 +404,11 @@ class SupModel:
             self.visit(set_index, now)
 
     # -- frames sent ---------------------------------------------------------
-    def next_frame(self, announced=None):
+    def next_frame(self, announced=None, dest=None):
         """The next own (announced None) or proxy frame, numbered from the one counter."""
-        frame = supervision_frame(self.own_mac, self.ctrl >> CTRL_DEST_SHIFT & 0xFF, self.sup_seq, self.mode,
-                                  announced)
+        if dest is None:
+            dest = self.ctrl >> CTRL_DEST_SHIFT & 0xFF
+        frame = supervision_frame(self.own_mac, dest, self.sup_seq, self.mode, announced)
         self.sup_seq = (self.sup_seq + 1) % SEQ_MOD
         self._count(SUP_TX)
         self.sent.append(frame)

@@ -1,0 +1,602 @@
+# =============================================================================
+# test_top_supervision.py : supervision frames and node table at the top level
+# =============================================================================
+import random
+
+import cocotb
+from scapy.all import Ether, Raw
+
+import node_model as nm
+import regs_model as rm
+import sup_model as su
+from sup_bench import SupBench
+
+A = nm.PORT_A
+B = nm.PORT_B
+PORT_NAME = "AB"
+SAN_DEST = "02:ee:00:00:00:01"
+TEST_ETYPE = 0x88B5
+
+# path latency of a supervision frame from its due cycle to its Start on the ring, not given by the
+# specification: a frame later than this, or frames spaced off the interval by more than the jitter,
+# count as late
+FIRST_FRAME_SLACK = 400
+INTERVAL_JITTER = 64
+
+
+def san_frame(source, ident):
+    payload = ident.to_bytes(4, "big") + bytes(42)
+    return bytes(Ether(dst=SAN_DEST, src=":".join("%02x" % b for b in su.mac_bytes(source)), type=TEST_ETYPE)
+                 / Raw(payload))
+
+
+def mac_text(mac):
+    return ":".join("%02x" % b for b in su.mac_bytes(mac))
+
+
+def check_decoded(row, port, mode, hsr_seq, sup_seq, announced, own):
+    """tshark's reading of one supervision frame against the fields the model sent."""
+    errors = []
+    if row["_ws.malformed"]:
+        errors.append("tshark marks it malformed")
+    tlv = su.TLV_PRP if mode == su.MODE_DANP else su.TLV_HSR
+    want_tlvs = "%d,%d" % (tlv, su.TLV_END) if announced is None else "%d,%d,%d" % (tlv, su.TLV_REDBOX, su.TLV_END)
+    checks = [("hsr_prp_supervision.version", "1"), ("hsr_prp_supervision.path", "0"),
+              ("hsr_prp_supervision.supervision_seqno", str(sup_seq)),
+              ("hsr_prp_supervision.tlv.type", want_tlvs),
+              ("hsr_prp_supervision.source_mac_address", mac_text(own if announced is None else announced)),
+              ("eth.src", mac_text(own))]
+    if announced is not None:
+        checks.append(("hsr_prp_supervision.red_box_mac_address", mac_text(own)))
+    if mode == su.MODE_DANP:
+        checks += [("prp.trailer.prp_sequence_nr", str(hsr_seq)), ("prp.trailer.prp_lan", str(su.LAN_ID[port])),
+                   ("prp.trailer.prp_size", "46"), ("hsr.sequence_nr", "")]
+    else:
+        checks += [("hsr.path", str(port)), ("hsr.sequence_nr", str(hsr_seq))]
+    for name, want in checks:
+        if row[name] != want:
+            errors.append("%s is '%s', expected '%s'" % (name, row[name], want))
+    return errors
+
+
+async def read_irq(bench):
+    return await bench.env.read(rm.IRQ_STATUS)
+
+
+# -----------------------------------------------------------------------------
+# Frames sent
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_frames_every_mode(dut):
+    """Own supervision frames in all five modes: one number on both ring ports, interval, TLV 23 or 20, tshark."""
+    interval = 2048
+    frames_per_mode = 3
+    bench = SupBench(dut, 201, interval=interval, loop=False)
+    await bench.start()
+    env = bench.env
+    own = nm.mac_int(env.own_mac)
+    errors = []
+    captured = []
+    node_seq = 0
+    for mode in su.MODES:
+        if mode != bench.mode:
+            await bench.change_mode(mode)
+        dest = 0x20 + mode
+        before = {port: len(bench.ring.sent_supervision(port)) for port in (A, B)}
+        enabled = bench.now()
+        await bench.set_ctrl(su.CTRL_TRANSMIT | dest << su.CTRL_DEST_SHIFT)
+        await env.cycles(frames_per_mode * interval + interval // 2)
+        await bench.set_ctrl(0)
+        await env.cycles(interval)
+        seen = {port: bench.ring.sent_supervision(port)[before[port]:] for port in (A, B)}
+        for port in (A, B):
+            if len(seen[port]) != frames_per_mode:
+                errors.append("mode %d: %d own frames on ring %s, expected %d" % (
+                    mode, len(seen[port]), PORT_NAME[port], frames_per_mode))
+        for number in range(min(len(seen[A]), len(seen[B]), frames_per_mode)):
+            sup_seq = bench.model.sup_seq
+            frame = bench.model.next_frame(dest=dest)
+            for port in (A, B):
+                observed = seen[port][number]
+                expected = su.ring_copy(frame, mode, port, node_seq)
+                if observed.data != expected:
+                    errors.append("mode %d frame %d on ring %s is %s, model %s" % (
+                        mode, number, PORT_NAME[port], observed.data.hex(), expected.hex()))
+                captured.append((observed.data, port, mode, node_seq, sup_seq, None))
+            node_seq += 1
+
+        # first frame one interval after the enable, then one every interval
+        starts = [frame.start for frame in seen[A]]
+        if starts:
+            first = starts[0] - enabled
+            if not interval <= first <= interval + FIRST_FRAME_SLACK:
+                errors.append("mode %d: first frame starts %d cycles after the enable, interval %d" % (
+                    mode, first, interval))
+            for earlier, later in zip(starts, starts[1:]):
+                if abs(later - earlier - interval) > INTERVAL_JITTER:
+                    errors.append("mode %d: frames %d cycles apart, interval %d" % (mode, later - earlier, interval))
+
+    rows = bench.decode([item[0] for item in captured], "sup_every_mode")
+    for row, (_, port, mode, node_seq, sup_seq, announced) in zip(rows, captured):
+        for text in check_decoded(row, port, mode, node_seq, sup_seq, announced, own):
+            errors.append("mode %d ring %s SupSequenceNumber %d: %s" % (mode, PORT_NAME[port], sup_seq, text))
+    got, wrong = await bench.check_counters(names=("SUP_TX",))
+    errors += wrong
+    next_seq = await env.read(su.SUP_SEQ)
+    if next_seq != bench.model.sup_seq:
+        errors.append("SUP_SEQ reads %d, model %d" % (next_seq, bench.model.sup_seq))
+    env.log.info("%d supervision frames decoded by tshark in five modes", len(rows))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+async def learn_sans(bench, sans, rounds=2):
+    """Interlink frames from each SAN, far apart, so every learn is served."""
+    env = bench.env
+    for round_number in range(rounds):
+        for number, san in enumerate(sans):
+            env.il.send(san_frame(san, round_number * 100 + number))
+            await env.wait_sources()
+            await env.cycles(64)
+    await env.cycles(200)
+    env.il.collect()
+    bench.learns = [(frame.start, su.mac_int(frame.data[6:12])) for frame in env.il.accepted
+                    if frame.start is not None and frame.start > bench.after]
+
+
+@cocotb.test()
+async def test_proxy_frames_both_redbox_modes(dut):
+    """Proxy frames for SANs learned from the interlink, walked across the interval, in both RedBox modes."""
+    interval = 16384
+    bench = SupBench(dut, 202, mode=su.MODE_REDBOX_SAN, interval=interval, forget=0x7FFF, brk=0x7FFF, loop=False)
+    await bench.start()
+    env = bench.env
+    own = nm.mac_int(env.own_mac)
+    sans = [su.mac_in_set(0, 1), su.mac_in_set(0, 2), su.mac_in_set(5, 3), su.mac_in_set(17, 4),
+            su.mac_in_set(40, 5), su.mac_in_set(63, 6)]
+    errors = []
+    captured = []
+    for mode in (su.MODE_REDBOX_SAN, su.MODE_REDBOX_PRP):
+        if mode != bench.mode:
+            await bench.change_mode(mode)
+        await bench.set_ctrl(su.CTRL_TABLE)
+        await learn_sans(bench, sans)
+        bench.advance(bench.now())
+        proxies = bench.model.table.proxies()
+        if len(proxies) != len(sans):
+            errors.append("mode %d: model learned %d of %d SANs" % (mode, len(proxies), len(sans)))
+        neighbours = [index + 1 for index in proxies if index + 1 not in proxies and index + 1 < su.ENTRIES]
+        read = await bench.read_table(proxies + neighbours)
+        errors += ["mode %d: %s" % (mode, text) for text in bench.compare_table(read)]
+        count = await env.read(su.NODE_COUNT)
+        if count != bench.model.table.count():
+            errors.append("mode %d: NODE_COUNT %d, model %d" % (mode, count, bench.model.table.count()))
+
+        before = {port: len(bench.ring.sent_supervision(port)) for port in (A, B)}
+        enabled = bench.now()
+        await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE | su.CTRL_PROXY)
+        await env.cycles(2 * interval + interval // 2)
+        await bench.set_ctrl(su.CTRL_TABLE)
+        await env.cycles(600)
+        stop = bench.now() - 600
+        due = su.schedule(enabled, interval, stop, lambda cycle, proxies=set(proxies): proxies)
+        seen = {port: bench.ring.sent_supervision(port)[before[port]:] for port in (A, B)}
+        for port in (A, B):
+            if len(seen[port]) != len(due):
+                errors.append("mode %d: %d frames on ring %s, model %d" % (mode, len(seen[port]), PORT_NAME[port],
+                                                                         len(due)))
+        for number, (cycle, index) in enumerate(due[:min(len(seen[A]), len(seen[B]))]):
+            announced = None if index is None else bench.model.table.entries[index].mac
+            sup_seq = bench.model.sup_seq
+            frame = bench.model.next_frame(announced)
+            for port in (A, B):
+                observed = seen[port][number]
+                tag = observed.data[16:18] if mode != su.MODE_DANP else observed.data[-6:-4]
+                node_seq = int.from_bytes(tag, "big")
+                expected = su.ring_copy(frame, mode, port, node_seq)
+                if observed.data != expected:
+                    errors.append("mode %d frame %d (entry %s) on ring %s is %s, model %s" % (
+                        mode, number, index, PORT_NAME[port], observed.data.hex(), expected.hex()))
+                if observed.start < cycle:
+                    errors.append("mode %d frame %d (entry %s) starts at %d, due at %d" % (
+                        mode, number, index, observed.start, cycle))
+                captured.append((observed.data, port, mode, node_seq, sup_seq, announced))
+            if seen[A][number].data[16:18] != seen[B][number].data[16:18]:
+                errors.append("mode %d frame %d: sequence numbers differ on A and B" % (mode, number))
+
+    rows = bench.decode([item[0] for item in captured], "sup_proxy")
+    for row, (_, port, mode, node_seq, sup_seq, announced) in zip(rows, captured):
+        for text in check_decoded(row, port, mode, node_seq, sup_seq, announced, own):
+            errors.append("mode %d ring %s SupSequenceNumber %d: %s" % (mode, PORT_NAME[port], sup_seq, text))
+    _, wrong = await bench.check_counters(names=("SUP_TX", "LEARN_DROP", "NODE_FULL"))
+    errors += wrong
+    env.log.info("%d own and proxy frames decoded by tshark", len(rows))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Node table
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_table_full(dut):
+    """256 nodes learned from supervision frames read back through NODE_INDEX, then a full set counted."""
+    bench = SupBench(dut, 203, unit=4096, sweep=64, forget=0x7FFF, brk=0x7FFF, loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    rng = random.Random(203)
+    macs = [su.mac_in_set(target, 0x1000 * way + target) for target in range(su.SETS) for way in range(su.WAYS)]
+    rng.shuffle(macs)
+    nodes = bench.ring.add_nodes(macs)
+    for start in range(0, len(nodes), 32):
+        bench.ring.supervise(nodes[start:start + 32], ports=(A,))
+        await env.wait_sources()
+    await bench.settle()
+    bench.advance(bench.now())
+
+    errors = []
+    count = await env.read(su.NODE_COUNT)
+    if count != su.ENTRIES:
+        errors.append("NODE_COUNT %d after 256 nodes, model %d" % (count, bench.model.table.count()))
+    errors += bench.compare_table(await bench.read_table())
+    status = await read_irq(bench)
+    if status & su.IRQ_NODE_FULL:
+        errors.append("IRQ bit 14 set before any set was full")
+
+    extra = bench.ring.add_nodes([su.mac_in_set(rng.randrange(su.SETS), 0x7777)])
+    bench.ring.supervise(extra, ports=(A,))
+    await bench.settle()
+    bench.advance(bench.now())
+    got, wrong = await bench.check_counters(names=("SUP_RX", "NODE_FULL", "SUP_MALFORMED", "RING_BREAK"))
+    errors += wrong
+    count = await env.read(su.NODE_COUNT)
+    if count != su.ENTRIES:
+        errors.append("NODE_COUNT %d after a full set, model 256" % count)
+    status = await read_irq(bench)
+    if not status & su.IRQ_NODE_FULL:
+        errors.append("IRQ_STATUS %04X without bit 14 after a full set" % status)
+    if not int(dut.irq.value):
+        errors.append("irq low with bit 14 enabled and set")
+    await env.write(rm.IRQ_STATUS, su.IRQ_NODE_FULL)
+    if await read_irq(bench) & su.IRQ_NODE_FULL:
+        errors.append("IRQ bit 14 not cleared by writing 1")
+    full_set = su.set_of(extra[0].mac)
+    errors += bench.compare_table(await bench.read_table(range(full_set * su.WAYS, full_set * su.WAYS + su.WAYS)))
+    env.log.info("256 entries read back, NODE_FULL %d", got[su.NODE_FULL])
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+WATCHED = list(range(44, 48)) + list(range(120, 124))
+
+
+@cocotb.test()
+async def test_aging_and_return(dut):
+    """A node that goes silent is forgotten after SUP_FORGET, not before; a node that returns is new again."""
+    unit = 512
+    bench = SupBench(dut, 204, unit=unit, sweep=8, forget=16, brk=6, loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    macs = [su.mac_in_set(11, serial) for serial in range(3)] + [su.mac_in_set(30, 9)]
+    nodes = bench.ring.add_nodes(macs)
+    silent = nodes[:2]
+    errors = []
+
+    async def supervise(group, periods):
+        await supervise_for(bench, periods, group)
+
+    await supervise(nodes, 4)
+    await bench.settle(64)
+    bench.advance(bench.now())
+    errors += bench.compare_table(await bench.read_table(WATCHED))
+
+    # the silent nodes are kept up to the forget time and gone once a sweep has seen it pass
+    await supervise(nodes[2:], bench.forget - 3)
+    bench.advance(bench.now())
+    kept = [bench.model.table.find(node.mac) is not None for node in silent]
+    if not all(kept):
+        errors.append("model forgot a silent node early, stimulus off")
+    errors += ["before the forget time: " + text for text in bench.compare_table(await bench.read_table(WATCHED))]
+    await supervise(nodes[2:], 6)
+    bench.advance(bench.now())
+    errors += ["after the forget time: " + text for text in bench.compare_table(await bench.read_table(WATCHED))]
+    count = await env.read(su.NODE_COUNT)
+    if count != bench.model.table.count():
+        errors.append("NODE_COUNT %d, model %d" % (count, bench.model.table.count()))
+
+    # the second silent node returns and takes the lowest free way
+    await supervise([silent[1]] + nodes[2:], 2)
+    await bench.settle(64)
+    bench.advance(bench.now())
+    errors += ["after the return: " + text for text in bench.compare_table(await bench.read_table(WATCHED))]
+    _, wrong = await bench.check_counters(names=("SUP_RX", "RING_BREAK", "NODE_FULL"))
+    errors += wrong
+    await bench.check_time()
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_malformed_frames(dut):
+    """Malformed supervision frames are counted and unused; a frame with a bad FCS is neither counted nor used."""
+    bench = SupBench(dut, 205, loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    good, version, tlv, plain = bench.ring.add_nodes([su.mac_in_set(3, 1), su.mac_in_set(4, 2),
+                                                      su.mac_in_set(5, 3), su.mac_in_set(6, 4)])
+    bench.ring.supervise([good])
+    bench.ring.supervise([version], version=2)
+    bench.ring.supervise([tlv], tlv=su.TLV_REDBOX)
+
+    # TLV length, destination group, no HSR tag, VLAN and HSR tags
+    short = bytearray(good.copy(A))
+    short[19] = 4
+    bench.ring.send(A, bytes(short))
+    other_group = bytearray(good.copy(B))
+    other_group[4] = 0x02
+    bench.ring.send(B, bytes(other_group))
+    bench.ring.send(A, su.pad(su.supervision_frame(plain.mac, 0x99, 0, su.MODE_DANH)))
+    tagged = good.copy(B)
+    bench.ring.send(B, tagged[:12] + bytes.fromhex("81000005") + tagged[12:])
+
+    # a frame that ends with a bad FCS
+    lost = bench.ring.add_nodes([su.mac_in_set(7, 5)])[0]
+    bench.ring.send(A, lost.copy(A), corrupt=lambda wire: wire[:-1] + bytes([wire[-1] ^ 0xFF]))
+    await bench.settle()
+    bench.advance(bench.now())
+
+    errors = []
+    _, wrong = await bench.check_counters(names=("SUP_RX", "SUP_MALFORMED"))
+    errors += wrong
+    errors += bench.compare_table(await bench.read_table(range(12, 32)))
+    if bench.model.counters[su.SUP_MALFORMED] != 6 or bench.model.table.count() != 2:
+        errors.append("stimulus: model counts %d malformed and holds %d entries, meant 6 and 2" % (
+            bench.model.counters[su.SUP_MALFORMED], bench.model.table.count()))
+    assert not errors, "%d errors: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Ring break
+# -----------------------------------------------------------------------------
+async def supervise_for(bench, periods, nodes=None):
+    """One supervision frame from every node each unit, placed a quarter into the unit."""
+    for _ in range(periods):
+        await bench.mid_unit()
+        if nodes or nodes is None and bench.ring.nodes:
+            bench.ring.supervise(nodes)
+        await bench.env.cycles(bench.unit // 2)
+
+
+async def ring_break(dut, seed, node_count, segment):
+    unit = 512
+    bench = SupBench(dut, seed, unit=unit, sweep=8, forget=200, brk=6, interval=2 * unit, loop=True)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+    nodes = bench.ring.add_nodes([su.mac_in_set(8 + 2 * n, n) for n in range(node_count)])
+    watched = sorted(su.set_of(node.mac) * su.WAYS for node in nodes)
+    errors = []
+
+    async def check(label):
+        await bench.settle(64)
+        bench.advance(bench.now())
+        found = bench.compare_table(await bench.read_table(watched))
+        status = await env.read(su.SUP_STATUS)
+        if status != bench.model.status():
+            found.append("SUP_STATUS %d, model %d" % (status, bench.model.status()))
+        _, wrong = await bench.check_counters(names=("SUP_RX", "RING_BREAK", "SUP_MALFORMED"))
+        irq = await read_irq(bench) & su.IRQ_RING_BREAK
+        if irq != bench.model.irq & su.IRQ_RING_BREAK:
+            found.append("IRQ_STATUS bit 10 is %d, model %d" % (bool(irq), bool(bench.model.irq & su.IRQ_RING_BREAK)))
+        errors.extend("%s: %s" % (label, text) for text in found + wrong)
+
+    await supervise_for(bench, bench.brk + 4)
+    await check("whole ring")
+
+    # one direction cut: the copies toward B of nodes up to the segment and the own frames sent out of A
+    if bench.irq_rises:
+        errors.append("irq rose at %s before any cut" % bench.irq_rises)
+    cut = bench.now()
+    rises = len(bench.irq_rises)
+    bench.ring.cut(B, segment)
+    await supervise_for(bench, bench.brk + 4)
+    affected = {("own", A)} | {("sup", node.mac) for node in nodes if node.position <= segment}
+    last_b = max((record.end for port, record in bench.ring.inputs
+                  if port == B and record.sent and record.ident in affected), default=cut)
+    await check("direction toward B cut after node %d" % segment)
+    raised = bench.irq_rises[rises:]
+    latest = cut + (bench.brk + 2) * unit + su.SETS * bench.sweep + 200
+    earliest = last_b + (bench.brk - 1) * unit
+    if not raised:
+        errors.append("irq did not rise after the cut")
+    elif not earliest <= raised[0] <= latest:
+        errors.append("irq rose %d cycles after the cut, expected %d to %d" % (
+            raised[0] - cut, earliest - cut, latest - cut))
+    flagged = [n.position for n in nodes
+               if (lambda i: i is not None and bench.model.table.entries[i].one_path)(bench.model.table.find(n.mac))]
+    if flagged != [n.position for n in nodes if n.position <= segment] or not bench.model.own_flag:
+        errors.append("stimulus: model flags nodes %s and own %s" % (flagged, bench.model.own_flag))
+
+    # repaired: every flag clears at the next visit, nothing more counted
+    bench.ring.repair()
+    await supervise_for(bench, 4)
+    await check("repaired")
+    return bench, errors
+
+
+@cocotb.test()
+async def test_ring_break_flags_affected_nodes(dut):
+    """One direction of the ring cut: IRQ bit 10 within the break time, the nodes behind the cut flagged."""
+    bench, errors = await ring_break(dut, 206, node_count=6, segment=3)
+    bench.env.log.info("RING_BREAK model %d", bench.model.counters[su.RING_BREAK])
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_ring_break_own_frames_only(dut):
+    """With no other node on the ring, the own frames alone show the break and its repair."""
+    bench, errors = await ring_break(dut, 207, node_count=0, segment=0)
+    assert bench.model.counters[su.RING_BREAK] == 1, "stimulus: model counts %d breaks" % (
+        bench.model.counters[su.RING_BREAK])
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Load
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_line_rate_updates(dut):
+    """Minimum supervision frames at line rate on both ports with interlink learning at full rate."""
+    bench = SupBench(dut, 208, mode=su.MODE_REDBOX_SAN, unit=4096, sweep=16, forget=0x7FFF, brk=0x7FFF,
+                     loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    ring_macs = [su.mac_in_set(target, 0x100 * way + target) for target in range(32) for way in range(3)]
+    sans = [su.mac_in_set(target, 0x9000 + 0x100 * way + target) for target in range(32, 64) for way in range(2)]
+    nodes = bench.ring.add_nodes(ring_macs)
+    rounds = 4
+    for round_number in range(rounds):
+        bench.ring.supervise(nodes)
+    frames = 0
+    while not env.rings[A].idle() or not env.rings[B].idle():
+        for _ in range(16):
+            env.il.send(san_frame(sans[frames % len(sans)], frames))
+            frames += 1
+        await env.cycles(200)
+        while env.il.source.count() > 8:
+            await env.cycles(16)
+    await bench.settle(400)
+    env.il.collect()
+    offers = [(frame.start, su.mac_int(frame.data[6:12])) for frame in env.il.accepted if frame.start is not None]
+    bench.advance(bench.now())
+
+    errors = []
+    read = await bench.read_table()
+    ring_entries = {index: fields for index, fields in read.items() if index < 32 * su.WAYS}
+    errors += bench.compare_table(ring_entries)
+    counters, wrong = await bench.check_counters(names=("SUP_RX", "SUP_MALFORMED", "NODE_FULL"))
+    errors += wrong
+
+    # learns: every stored proxy was offered, and every source missing is covered by LEARN_DROP
+    learned = {}
+    for index, (info, mac_lo, _) in read.items():
+        if index >= 32 * su.WAYS and info & su.INFO_VALID:
+            learned[(info & 0xFFFF) << 32 | mac_lo] = index
+            if not info & su.INFO_PROXY:
+                errors.append("entry %d learned from the interlink is not a proxy" % index)
+            if index // su.WAYS != su.set_of((info & 0xFFFF) << 32 | mac_lo):
+                errors.append("entry %d holds a MAC of set %d" % (index, su.set_of((info & 0xFFFF) << 32 | mac_lo)))
+    offered = {mac for _, mac in offers}
+    stray = set(learned) - offered
+    missing = offered - set(learned)
+    drops = counters[su.LEARN_DROP]
+    if stray:
+        errors.append("%d proxies never offered, first %012X" % (len(stray), min(stray)))
+    if len(missing) > drops:
+        errors.append("%d offered sources missing with LEARN_DROP %d" % (len(missing), drops))
+    if drops > len(offers):
+        errors.append("LEARN_DROP %d above the %d learns offered" % (drops, len(offers)))
+    count = await env.read(su.NODE_COUNT)
+    valid = sum(1 for fields in read.values() if fields[0] & su.INFO_VALID)
+    if count != valid:
+        errors.append("NODE_COUNT %d, %d valid entries read" % (count, valid))
+    env.log.info("%d supervision frames, %d interlink frames offered, %d learns dropped, %d proxies",
+                 bench.model.counters[su.SUP_RX], len(offers), drops, len(learned))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Reset and mode change
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_reset_mid_sweep(dut):
+    """Reset in mid-sweep with supervision running, an access in the first cycle after it, then a clean table."""
+    bench = SupBench(dut, 209, unit=256, sweep=4, forget=100, brk=40, interval=1024, loop=True)
+    await bench.start()
+    env = bench.env
+    rng = random.Random(209)
+    nodes = bench.ring.add_nodes([su.mac_in_set(20 + n, n) for n in range(4)])
+    errors = []
+    for attempt in range(3):
+        await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+        for _ in range(4):
+            bench.ring.supervise(nodes)
+            await env.cycles(256)
+        await env.cycles(rng.randrange(1, 64 * bench.sweep))
+        await env.assert_reset(8)
+        result = await env.first_cycle_access(su.SUP_FORGET, 0x1234 + attempt, su.SUP_FORGET)
+        if result["aw"] != 1 or result["ar"] != 1:
+            errors.append("reset %d: access taken in cycles %s and %s after reset, expected the first" % (
+                attempt, result["aw"], result["ar"]))
+        if result["rdata"] != 0x1234 + attempt:
+            errors.append("reset %d: first-cycle read of SUP_FORGET %s, expected the value written" % (
+                attempt, result["rdata"]))
+        await env.wait_init(env.released)
+        reset_done = bench.now()
+
+        # everything of the unit back to reset
+        expected = {su.SUP_CTRL: 0, su.NODE_COUNT: 0, su.SUP_STATUS: 0, su.SUP_SEQ: 0, su.SUP_UNIT: 0x00098968,
+                    su.SUP_FORGET: 0x1234 + attempt, su.NODE_INFO: 0}
+        for offset, want in expected.items():
+            got = await env.read(offset)
+            if got != want:
+                errors.append("reset %d: %04X reads %08X, expected %08X" % (attempt, offset, got, want))
+        counters = await bench.sup_counters()
+        if any(counters):
+            errors.append("reset %d: supervision counters %s after reset" % (attempt, counters))
+        entries = await bench.read_table(range(80, 96))
+        valid = [index for index, fields in entries.items() if fields[0] & su.INFO_VALID]
+        if valid:
+            errors.append("reset %d: entries %s valid after reset" % (attempt, valid))
+        sent_before = sum(len(bench.ring.sent_supervision(port)) for port in (A, B))
+        await env.cycles(3 * bench.interval)
+        if sum(len(bench.ring.sent_supervision(port)) for port in (A, B)) != sent_before:
+            errors.append("reset %d: supervision frames sent before SUP_CTRL was written" % attempt)
+
+        # the unit works again from a fresh start
+        bench.after = reset_done
+        await bench.configure()
+        await bench.set_ctrl(su.CTRL_TABLE)
+        bench.ring.supervise(nodes)
+        await bench.settle()
+        bench.advance(bench.now())
+        errors += ["reset %d, table again: %s" % (attempt, text)
+                   for text in bench.compare_table(await bench.read_table(range(80, 96)))]
+        _, wrong = await bench.check_counters(names=("SUP_RX", "SUP_TX"))
+        errors += ["reset %d: %s" % (attempt, text) for text in wrong]
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_mode_change_clears_table(dut):
+    """A mode change frees every entry and clears the own-frame records; learning follows the new mode."""
+    bench = SupBench(dut, 210, mode=su.MODE_REDBOX_SAN, unit=256, sweep=4, forget=100, brk=8, interval=1024,
+                     loop=True)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+    nodes = bench.ring.add_nodes([su.mac_in_set(50, 1), su.mac_in_set(51, 2)])
+    await learn_sans(bench, [su.mac_in_set(52, 3)], rounds=1)
+    bench.ring.supervise(nodes)
+    await bench.settle()
+    bench.advance(bench.now())
+    errors = bench.compare_table(await bench.read_table(range(200, 212)))
+    if bench.model.table.count() != 3:
+        errors.append("stimulus: model holds %d entries, meant 3" % bench.model.table.count())
+
+    # QuadBox learns nothing from the interlink
+    await bench.change_mode(su.MODE_QUADBOX)
+    count = await env.read(su.NODE_COUNT)
+    status = await env.read(su.SUP_STATUS)
+    if count or status:
+        errors.append("after the mode change NODE_COUNT %d and SUP_STATUS %d" % (count, status))
+    await bench.set_ctrl(su.CTRL_TABLE)
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+    await learn_sans(bench, [su.mac_in_set(52, 3)], rounds=1)
+    bench.ring.supervise(nodes)
+    await bench.settle()
+    bench.advance(bench.now())
+    errors += ["QuadBox: " + text for text in bench.compare_table(await bench.read_table(range(200, 212)))]
+    _, wrong = await bench.check_counters(names=("LEARN_DROP", "NODE_FULL", "RING_BREAK"))
+    errors += wrong
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
