@@ -1,0 +1,402 @@
+# =============================================================================
+# test_servo.py : servo unit tests against the reference of section 3.16
+# =============================================================================
+import cocotb
+from cocotb.triggers import FallingEdge, Timer
+
+from servo_bench import A, B, GM_ID, K, ServoBench
+from servo_ref import ADDRESS, HALF
+
+NS16 = 1 << 16
+KP = (0xF000 | (3 << 16))  # -4096 >> 3
+KI = (0xFF00 | (6 << 16))  # -256 >> 6
+ROUND_PERIOD = 8000
+SETTLE = 900
+
+
+async def ring_round(bench, seq, offsets, pps=None, two_step=True, vlan=False, hsr=False,
+                     settle=SETTLE, drop_follow=()):
+    """One round: an optional PPS capture, then the ring samples in port order."""
+    if pps is not None:
+        await bench.pps(pps)
+    for port, offset in sorted(offsets.items()):
+        await bench.sample(port, seq, offset, two_step=two_step, vlan=vlan, hsr=hsr,
+                           drop_follow=port in drop_follow)
+    await bench.wait(settle)
+
+
+async def lock(bench, first_seq, rounds=5, pps=False):
+    """Small offsets until the model says LOCKED."""
+    seq = first_seq
+    for _ in range(rounds):
+        offset = bench.rng.randrange(-40 * NS16, 40 * NS16)
+        await ring_round(bench, seq, {A: offset, B: offset + 3 * NS16}, pps=offset if pps else None)
+        seq += 1
+    return seq
+
+
+# -----------------------------------------------------------------------------
+# Receivers
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def receiver_tags_and_steps(dut):
+    """Sync and Follow_Up with and without VLAN and HSR tags, one-step and two-step, on both ports."""
+    bench = ServoBench(dut, seed=3)
+    await bench.start()
+    await bench.configure(ctrl=0x3, KP=KP, KI=KI, LOCK_COUNT=100)
+    bench.set_link(A, 0x1234, -0x5678)
+    seq = 10
+    for vlan in (False, True):
+        for hsr in (False, True):
+            for two_step in (True, False):
+                offset = bench.rng.randrange(-500 * NS16, 500 * NS16)
+                await ring_round(bench, seq, {A: offset}, two_step=two_step, vlan=vlan, hsr=hsr)
+                await bench.check("A vlan %d hsr %d two-step %d" % (vlan, hsr, two_step))
+                seq += 1
+    await bench.write("SERVO_CTRL", 0x5)
+    bench.set_link(B, -0x40, 0x777)
+    for vlan, hsr in ((True, True), (False, True)):
+        await ring_round(bench, seq, {B: 77 * NS16 + 5}, vlan=vlan, hsr=hsr)
+        seq += 1
+    await bench.check("port B")
+
+
+@cocotb.test()
+async def receiver_rejects(dut):
+    """Frames that are not the grandmaster's, end bad or are short are ignored; Follow_Up counters."""
+    bench = ServoBench(dut, seed=4)
+    await bench.start()
+    await bench.configure(ctrl=0x3)
+    t2 = (1000, 5000, 7)
+    origin = (1000, 0)
+    # not taken: bad end, domain, identity, version, length, a cut message, other types
+    await bench.frame(A, 0, 1, 0, origin, t2, status=1)
+    await bench.frame(A, 0, 2, 0, origin, t2, domain=5)
+    await bench.frame(A, 0, 3, 0, origin, t2, gm=GM_ID ^ 1)
+    await bench.frame(A, 0, 4, 0, origin, t2, gm=GM_ID ^ (1 << 63), vlan=True)
+    await bench.frame(A, 0, 5, 0, origin, t2, version=1)
+    await bench.frame(A, 0, 6, 0, origin, t2, length=43)
+    await bench.frame(A, 0, 7, 0, origin, t2, vlan=True, hsr=True, cut=1)
+    await bench.frame(A, 0xB, 8, 0, origin, t2)
+    await bench.frame(A, 0, 9, 0, origin, t2, two_step=True, status=4)
+    await bench.frame(A, 8, 9, 0, origin, t2)
+    # the bad Sync left nothing pending, so that Follow_Up is unmatched
+    await bench.wait(SETTLE)
+    await bench.check("ignored frames")
+    # two-step Sync replaced by another: one missing; a Follow_Up of the older one: unmatched
+    await bench.frame(A, 0, 20, 0, (0, 0), t2, two_step=True)
+    await bench.frame(A, 0, 21, 0, (0, 0), t2, two_step=True, hsr=True)
+    await bench.frame(A, 8, 20, 0, origin, (0, 0, 0))
+    await bench.frame(A, 8, 21, 0, origin, (0, 0, 0), hsr=True)
+    # a one-step Sync replacing a pending two-step one counts it missing too
+    await bench.frame(A, 0, 22, 0, (0, 0), t2, two_step=True)
+    await bench.frame(A, 0, 23, 0, origin, t2)
+    await bench.frame(A, 8, 22, 0, origin, (0, 0, 0))
+    await bench.wait(SETTLE)
+    await bench.check("follow-up counters")
+    # a source that is not enabled gives nothing
+    await bench.frame(B, 0, 30, 0, origin, t2)
+    await bench.wait(SETTLE)
+    await bench.check("source B disabled")
+
+
+@cocotb.test()
+async def sample_range(dut):
+    """Correction sums at plus or minus one second and offsets beyond 2^31 seconds are not used."""
+    bench = ServoBench(dut, seed=5)
+    await bench.start()
+    await bench.configure(ctrl=0x3, STEP_THRESHOLD=0x3FFFFFFF)
+    origin = (5_000_000_000, 999_999_999)
+    t2 = (5_000_000_001, 1, 0)
+    await bench.frame(A, 0, 1, K, origin, t2)
+    await bench.frame(A, 0, 2, -K, origin, t2)
+    await bench.frame(A, 0, 3, K - 1, origin, t2)
+    await bench.wait(SETTLE)
+    await bench.frame(A, 0, 4, 0, (0, 0), (1 << 31, 0, 0))
+    await bench.frame(A, 0, 5, 0, ((1 << 31) + 10, 0), (0, 0, 0))
+    await bench.frame(A, 0, 6, 0, (0, 3), ((1 << 31) - 1, 999_999_999, 0xFFFF))
+    await bench.wait(SETTLE)
+    await bench.check("range")
+
+
+# -----------------------------------------------------------------------------
+# Vote
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def vote_outcomes(dut):
+    """Every vote outcome with three, two and one sources, and the PPS on its own."""
+    bench = ServoBench(dut, seed=6)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=100, VOTE_THRESHOLD=1000)
+    far = 5000 * NS16
+    cases = [
+        ({A: 100 * NS16, B: 300 * NS16}, 200 * NS16),  # median
+        ({A: 100 * NS16, B: 100 * NS16 + 3}, 100 * NS16 + 1000 * NS16 + 1),  # median, edges
+        ({A: far, B: 100 * NS16}, 50 * NS16),  # reject A
+        ({A: 100 * NS16, B: -far}, 50 * NS16),  # reject B
+        ({A: 100 * NS16, B: 130 * NS16}, far),  # reject PPS
+        ({A: 0, B: 2 * far}, -2 * far),  # no majority of three
+        ({A: -HALF + 5 * NS16, B: HALF - 5 * NS16}, HALF - 3),  # phases across the half second
+    ]
+    seq = 100
+    for offsets, pps in cases:
+        await ring_round(bench, seq, offsets, pps=pps)
+        await bench.check("three sources, round %d" % seq)
+        seq += 1
+    # two sources: the PPS sample aged out, then the PPS with one ring port
+    await bench.write("PPS_AGE", 10)
+    for offsets in ({A: 10 * NS16, B: 900 * NS16 + 1}, {A: 10 * NS16, B: 2000 * NS16}):
+        await ring_round(bench, seq, offsets, pps=0)
+        await bench.check("A and B, round %d" % seq)
+        seq += 1
+    await bench.write("PPS_AGE", 4000)
+    for offsets, pps in (({A: 10 * NS16}, 20 * NS16), ({B: 10 * NS16}, far)):
+        await ring_round(bench, seq, offsets, pps=pps)
+        await bench.check("one ring port and PPS, round %d" % seq)
+        seq += 1
+    # one source
+    await ring_round(bench, seq, {B: -7 * NS16})
+    await bench.check("B alone")
+    seq += 1
+    # B two seconds from A: taken as 2^62 away
+    await ring_round(bench, seq, {A: 20 * NS16, B: 2 * K + 20 * NS16}, pps=25 * NS16)
+    await bench.check("B two seconds away")
+    seq += 1
+    # PPS alone closes a round of its own
+    await bench.write("SERVO_CTRL", 0x9)
+    for phase in (123 * NS16 + 9, -77 * NS16):
+        await bench.pps(phase)
+        await bench.wait(SETTLE)
+        await bench.check("PPS alone")
+    assert {"one", "two_agree", "two_split", "three_median", "three_reject",
+            "three_split"} <= bench.seen_outcomes, bench.seen_outcomes
+
+
+@cocotb.test()
+async def cold_start_whole_seconds(dut):
+    """Grandmaster seconds ahead with one or two ring ports and the PPS: no rejection, a step, then lock."""
+    bench = ServoBench(dut, seed=7)
+    await bench.start()
+    await bench.configure(ctrl=0xB, KP=KP, KI=KI, LOCK_COUNT=2)
+    await ring_round(bench, 1, {A: -1_700_000_000 * K + 300 * NS16}, pps=320 * NS16)
+    await bench.check("A and PPS, seconds behind")
+    assert bench.model.rounds[-1]["stepped"] and not bench.model.rounds[-1]["flagged"]
+    await ring_round(bench, 2, {A: 40 * NS16}, pps=45 * NS16)
+    await ring_round(bench, 3, {A: 30 * NS16}, pps=35 * NS16)
+    await bench.check("relocked")
+    await bench.write("SERVO_CTRL", 0xF)
+    await ring_round(bench, 4, {A: 7 * K + 250 * NS16, B: 7 * K + 260 * NS16}, pps=255 * NS16)
+    await bench.check("three sources, seconds ahead")
+    assert bench.model.rounds[-1]["stepped"] and not bench.model.rounds[-1]["flagged"]
+
+
+# -----------------------------------------------------------------------------
+# Step and PI
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def step_and_pi(dut):
+    """Steps both ways with nanosecond borrow and carry, PI arithmetic, integral and addend limits."""
+    bench = ServoBench(dut, seed=8)
+    await bench.start()
+    await bench.configure(ctrl=0x7, KP=KP, KI=KI, LOCK_COUNT=100, STEP_THRESHOLD=2000)
+    seq = 1
+    for offsets in ({A: 3 * K + 400_000_000 * NS16}, {A: -2 * K - 999_999_999 * NS16 - 5},
+                    {A: 2_500 * NS16, B: 2_600 * NS16}, {A: -HALF + 1}, {A: 1999 * NS16 + 0xFFFF}):
+        await ring_round(bench, seq, offsets)
+        await bench.check("step round %d" % seq)
+        seq += 1
+    for _ in range(6):
+        offset = bench.rng.randrange(-1999 * NS16, 1999 * NS16)
+        await ring_round(bench, seq, {A: offset, B: offset + 7})
+        await bench.check("PI round %d" % seq)
+        seq += 1
+    # integral saturates both ways, the addend clamps at 0 and 2^40 - 1
+    await bench.write("KI", 0x7FFF)
+    await bench.write("KP", 0x8000)
+    for offset in (1999 * NS16, 1999 * NS16, -1999 * NS16, -1999 * NS16, -1999 * NS16):
+        await ring_round(bench, seq, {A: offset})
+        await bench.check("limits round %d" % seq)
+        seq += 1
+    # shift of 63 leaves only the sign
+    await bench.write("KI", (63 << 16) | 0x0001)
+    await bench.write("KP", (40 << 16) | 0x7FFF)
+    await ring_round(bench, seq, {A: -5 * NS16})
+    await bench.check("large shifts")
+
+
+# -----------------------------------------------------------------------------
+# Clock state
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def state_transitions(dut):
+    """Every transition of the clock state table, each with its interrupt event."""
+    bench = ServoBench(dut, seed=9)
+    await bench.start()
+    await bench.configure(ctrl=0x7, KP=KP, KI=KI, LOCK_COUNT=3, MISS_LIMIT=2, ROUND_PERIOD=ROUND_PERIOD,
+                          HOLDOVER_LIMIT=40)
+    seq = await lock(bench, 1, rounds=4)
+    await bench.check("FREE_RUN to LOCKING to LOCKED")
+    await ring_round(bench, seq, {A: 5000 * NS16, B: 5000 * NS16})  # beyond unlock
+    seq += 1
+    seq = await lock(bench, seq, rounds=3)
+    await bench.check("LOCKED to LOCKING and back")
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("LOCKED to HOLDOVER")
+    await ring_round(bench, seq, {A: 20 * NS16, B: 22 * NS16})
+    seq += 1
+    await bench.check("HOLDOVER to LOCKED")
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await ring_round(bench, seq, {A: 300 * NS16, B: 300 * NS16})  # beyond lock, within unlock
+    seq += 1
+    await bench.check("HOLDOVER to LOCKING")
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("LOCKING to FREE_RUN")
+    seq = await lock(bench, seq, rounds=4)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.wait(40 * 256)
+    await bench.check("HOLDOVER to UNSYNCHRONIZED")
+    await ring_round(bench, seq, {A: 30 * NS16, B: 30 * NS16})
+    seq += 1
+    await bench.check("UNSYNCHRONIZED to LOCKING")
+    seq = await lock(bench, seq, rounds=3)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2 + 40 * 256)
+    await ring_round(bench, seq, {A: 5 * K, B: 5 * K})
+    seq += 1
+    await bench.check("UNSYNCHRONIZED to LOCKING with a step")
+    await ring_round(bench, seq, {A: 3 * K, B: 3 * K})
+    seq += 1
+    await bench.check("LOCKING to LOCKING with a step")
+    seq = await lock(bench, seq, rounds=3)
+    await ring_round(bench, seq, {A: -K, B: -K})
+    seq += 1
+    await bench.check("LOCKED to LOCKING with a step")
+    seq = await lock(bench, seq, rounds=3)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await ring_round(bench, seq, {A: 2 * K, B: 2 * K})
+    seq += 1
+    await bench.check("HOLDOVER to LOCKING with a step")
+    seq = await lock(bench, seq, rounds=3)
+    await bench.write("SERVO_CTRL", 0)
+    await bench.wait(20)
+    await bench.check("any to FREE_RUN")
+    # LOCK_COUNT 0 acts as 1
+    await bench.write("LOCK_COUNT", 0)
+    await bench.write("SERVO_CTRL", 0x7)
+    await ring_round(bench, seq, {A: 2 * NS16, B: 2 * NS16})
+    await ring_round(bench, seq + 1, {A: 2 * NS16, B: 2 * NS16})
+    await bench.check("LOCK_COUNT 0")
+    assert bench.state_changes == len(bench.model.transitions), "%d state-change events, %d changes" % (
+        bench.state_changes, len(bench.model.transitions))
+    changes = {change for change in bench.model.transitions}
+    for change in (("FREE_RUN", "LOCKING"), ("LOCKING", "LOCKED"), ("LOCKED", "LOCKING"),
+                   ("LOCKED", "HOLDOVER"), ("LOCKING", "FREE_RUN"), ("HOLDOVER", "LOCKED"),
+                   ("HOLDOVER", "LOCKING"), ("HOLDOVER", "UNSYNC"), ("UNSYNC", "LOCKING"),
+                   ("LOCKED", "FREE_RUN")):
+        assert change in changes, "transition %s not made" % (change,)
+
+
+@cocotb.test()
+async def miss_limit_floor(dut):
+    """MISS_LIMIT below 2 reads and acts as 2: one missed round never leaves LOCKED."""
+    bench = ServoBench(dut, seed=10)
+    await bench.start()
+    await bench.configure(ctrl=0x7, LOCK_COUNT=2, ROUND_PERIOD=ROUND_PERIOD)
+    for value in (0, 1):
+        await bench.write("MISS_LIMIT", value)
+        got = await bench.read(ADDRESS["MISS_LIMIT"])
+        assert got == 2, "MISS_LIMIT written %d reads %d" % (value, got)
+    seq = await lock(bench, 1, rounds=3)
+    await bench.check("locked")
+    # a Follow_Up lost on both ports: the round has no sample, one missed round
+    await ring_round(bench, seq, {A: 0, B: 0}, drop_follow=(A, B), settle=ROUND_PERIOD + ROUND_PERIOD // 2)
+    seq += 1
+    await bench.check("one missed round")
+    assert bench.model.state == 3 - 1, "model left LOCKED"
+    await ring_round(bench, seq, {A: 4 * NS16, B: 4 * NS16})
+    seq += 1
+    await bench.wait(ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("one missed round again")
+    await bench.wait(ROUND_PERIOD)
+    await bench.check("second missed round: holdover")
+
+
+@cocotb.test()
+async def follow_up_loss_locked(dut):
+    """Lost Follow_Ups while locked: single, every other on one port, once on both; never leaves LOCKED."""
+    bench = ServoBench(dut, seed=11)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=2, ROUND_PERIOD=3 * SETTLE)
+    seq = await lock(bench, 1, rounds=3, pps=True)
+    await bench.check("locked")
+    for index in range(8):
+        offset = bench.rng.randrange(-30 * NS16, 30 * NS16)
+        drop = (A,) if index in (0, 2, 4, 6) else ()
+        if index == 5:
+            drop = (A, B)
+        await ring_round(bench, seq, {A: offset, B: offset + 2 * NS16}, pps=offset, drop_follow=drop)
+        seq += 1
+        await bench.check("round %d with %s lost" % (index, drop))
+        assert bench.model.state == 2 and int(dut.clock_state.value) == 1, "left LOCKED"
+    assert bench.transitions == bench.model.transitions
+
+
+@cocotb.test()
+async def disable_mid_run(dut):
+    """Servo disabled while locked, while a round is processed and while a step is due."""
+    bench = ServoBench(dut, seed=12)
+    await bench.start()
+    await bench.configure(ctrl=0x7, KP=KP, KI=KI, LOCK_COUNT=2)
+    seq = await lock(bench, 1, rounds=3)
+    await bench.check("locked")
+    # Disable while the round that asks for a step is voted. Both samples have
+    # been used by then, and the round and its step are dropped.
+    await bench.sample(A, seq, 3 * K, to_model=False)
+    await bench.sample(B, seq, 3 * K, to_model=False)
+    await bench.wait(10)
+    await bench.write("SERVO_CTRL", 0x6)
+    bench.model.counters["SAMPLES_A"] += 1
+    bench.model.counters["SAMPLES_B"] += 1
+    await bench.wait(SETTLE)
+    await bench.check("disabled with a step due")
+    assert int(dut.srv_active.value) == 0
+    await bench.write("SERVO_CTRL", 0x7)
+    seq = await lock(bench, seq + 1, rounds=3)
+    await bench.check("enabled again")
+
+
+@cocotb.test()
+async def reset_mid_round_and_holdover(dut):
+    """Reset between a Sync and its Follow_Up, and in holdover; a register access in the first cycle after."""
+    bench = ServoBench(dut, seed=13)
+    await bench.start()
+    await bench.configure(ctrl=0x7, LOCK_COUNT=2, ROUND_PERIOD=ROUND_PERIOD)
+    seq = await lock(bench, 1, rounds=3)
+    await bench.frame(A, 0, seq, 0, (0, 0), (100, 0, 0), two_step=True)
+    await bench.reset(3)
+    # first cycle after reset: read, then write and read back
+    dut.reg_rd_valid.value = 1
+    dut.reg_rd_addr.value = ADDRESS["MISS_LIMIT"]
+    await Timer(100, unit="ps")
+    assert int(dut.reg_rd_hit.value) == 1 and int(dut.reg_rd_data.value) == 3, "MISS_LIMIT after reset"
+    await FallingEdge(dut.clk)
+    dut.reg_rd_valid.value = 0
+    await bench.check("after reset mid-round")
+    await bench.configure(ctrl=0x7, LOCK_COUNT=2, ROUND_PERIOD=ROUND_PERIOD)
+    # the Follow_Up of the Sync before reset is unmatched
+    await bench.frame(A, 8, seq, 0, (100, 0), (0, 0, 0))
+    seq = await lock(bench, seq + 1, rounds=3)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("holdover")
+    await bench.reset(2)
+    dut.reg_wr_valid.value = 1
+    dut.reg_wr_addr.value = ADDRESS["SERVO_CTRL"]
+    dut.reg_wr_data.value = 0x7
+    dut.reg_wr_strb.value = 0xF
+    cycle = bench.cycle
+    await FallingEdge(dut.clk)
+    dut.reg_wr_valid.value = 0
+    bench.model.write("SERVO_CTRL", 0x7, cycle)
+    got = await bench.read(ADDRESS["SERVO_CTRL"], wait=False)
+    assert got == 0x7, "SERVO_CTRL written in the first cycle after reset reads 0x%X" % got
+    await bench.check("after reset in holdover")
+    assert int(dut.clock_state.value) == 0
