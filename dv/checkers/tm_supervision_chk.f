@@ -1,0 +1,1 @@
+tm_supervision_chk.sv

@@ -1,0 +1,314 @@
+// =============================================================================
+// tm_supervision_chk.sv : node table, sweep, stream and multiplexer rules
+// =============================================================================
+`include "tm_defs.vh"
+
+// -----------------------------------------------------------------------------
+// Node table: one way per MAC, one operation at a time, sweep period
+// -----------------------------------------------------------------------------
+module tm_sup_table_chk #(
+    parameter SLACK = 32
+) (
+    input wire         clk,
+    input wire         rst,
+    input wire         init_reg,
+    input wire         row_write,
+    input wire [331:0] row_next,
+    input wire         ram_en,
+    input wire         phase_read,
+    input wire         phase_judge,
+    input wire         grant,
+    input wire         grant_sweep,
+    input wire [  5:0] sweep_set_reg,
+    input wire [ 23:0] cfg_sweep,
+    input wire         take_a,
+    input wire         take_b,
+    input wire         upd_a_reg,
+    input wire         upd_b_reg,
+    input wire         grant_a,
+    input wire         grant_b
+);
+
+  localparam ENTRY_W = 83;
+  localparam VALID_BIT = 80;
+
+  reg armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= armed || rst;
+
+  // ---------------------------------------------------------------------------
+  // A MAC is held in at most one way of its set
+  // ---------------------------------------------------------------------------
+  function automatic bit row_unique(input logic [331:0] row);
+    row_unique = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        if (row[i*ENTRY_W+VALID_BIT] && row[j*ENTRY_W+VALID_BIT] &&
+            row[i*ENTRY_W+:48] == row[j*ENTRY_W+:48])
+          row_unique = 1'b0;
+      end
+    end
+  endfunction
+
+  ap_mac_one_way :
+  assert property (@(posedge clk) disable iff (rst || !armed) row_write |-> row_unique(row_next))
+  else $error("tm_supervision: a MAC written into two ways of its set");
+
+  // ---------------------------------------------------------------------------
+  // One read-modify-write at a time
+  // ---------------------------------------------------------------------------
+  ap_no_access_while_judging :
+  assert property (@(posedge clk) disable iff (rst || !armed) phase_judge |-> !ram_en)
+  else $error("tm_supervision: row RAM accessed between a read and its write");
+
+  ap_grant_apart :
+  assert property (@(posedge clk) disable iff (rst || !armed) grant |=> !grant ##1 !grant)
+  else $error("tm_supervision: two operations granted within three cycles");
+
+  ap_read_after_grant :
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg) grant |=> phase_read)
+  else $error("tm_supervision: a granted operation did not read its row");
+
+  // A waiting supervision update is never replaced before it is served, which
+  // holds while frames arrive no faster than line rate.
+  ap_update_a_kept :
+  assert property (@(posedge clk) disable iff (rst || !armed) take_a |-> !upd_a_reg || grant_a)
+  else $error("tm_supervision: supervision update of A replaced while waiting");
+
+  ap_update_b_kept :
+  assert property (@(posedge clk) disable iff (rst || !armed) take_b |-> !upd_b_reg || grant_b)
+  else $error("tm_supervision: supervision update of B replaced while waiting");
+
+  // ---------------------------------------------------------------------------
+  // Sweep visits every set in order, each within its period
+  // ---------------------------------------------------------------------------
+  reg [5:0] expect_set;
+  reg [31:0] since [0:63];
+  reg [23:0] widest;
+  wire [31:0] period = 32'd64 * ({8'd0, (widest == 24'd0) ? 24'd1 : widest} + SLACK) + 32'd128;
+  bit late;
+
+  always @(posedge clk) begin
+    if (rst || init_reg) begin
+      expect_set <= 6'd0;
+      widest     <= cfg_sweep;
+      for (int s = 0; s < 64; s++) since[s] <= 32'd0;
+    end else begin
+      if (cfg_sweep > widest) widest <= cfg_sweep;
+      for (int s = 0; s < 64; s++) since[s] <= since[s] + 32'd1;
+      if (grant_sweep) begin
+        since[sweep_set_reg] <= 32'd0;
+        expect_set <= expect_set + 6'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    late = 1'b0;
+    for (int s = 0; s < 64; s++) if (since[s] > period) late = 1'b1;
+  end
+
+  ap_sweep_in_order :
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg)
+      grant_sweep |-> sweep_set_reg == expect_set)
+  else $error("tm_supervision: sweep visited set %0d, expected %0d", sweep_set_reg, expect_set);
+
+  ap_every_set_in_period :
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg) !late)
+  else $error("tm_supervision: a set was not visited within 64 sweep periods");
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Supervision stream: AXI4-Stream rules and the fixed sideband
+// -----------------------------------------------------------------------------
+module tm_sup_stream_chk (
+    input wire                  clk,
+    input wire                  rst,
+    input wire [`TM_DATA_W-1:0] m_sup_tdata,
+    input wire [`TM_KEEP_W-1:0] m_sup_tkeep,
+    input wire                  m_sup_tlast,
+    input wire [ `TM_HTX_W-1:0] m_sup_tuser,
+    input wire                  m_sup_tvalid,
+    input wire                  m_sup_tready
+);
+
+  reg armed;
+  reg in_frame;
+  initial begin
+    armed = 1'b0;
+    in_frame = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    armed <= armed || rst;
+    if (rst) in_frame <= 1'b0;
+    else if (m_sup_tvalid && m_sup_tready) in_frame <= !m_sup_tlast;
+  end
+
+  ap_valid_known :
+  assert property (@(posedge clk) disable iff (rst || !armed) !$isunknown(m_sup_tvalid))
+  else $error("tm_supervision: m_sup_tvalid unknown");
+
+  ap_beat_held :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      m_sup_tvalid && !m_sup_tready |=> m_sup_tvalid && $stable(m_sup_tdata) &&
+      $stable(m_sup_tkeep) && $stable(m_sup_tlast) && $stable(m_sup_tuser))
+  else $error("tm_supervision: supervision beat changed or withdrawn before it was taken");
+
+  ap_sof_first_only :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      m_sup_tvalid |-> m_sup_tuser[`TM_TUSER_SOF] == !in_frame)
+  else $error("tm_supervision: start-of-frame bit not on exactly the first beat");
+
+  ap_no_gap_in_frame :
+  assert property (@(posedge clk) disable iff (rst || !armed) in_frame |-> m_sup_tvalid)
+  else $error("tm_supervision: gap inside a supervision frame");
+
+  ap_sideband :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      m_sup_tvalid |-> m_sup_tuser[`TM_HTX_REDUNDANT] && !m_sup_tuser[`TM_TUSER_BAD] &&
+      m_sup_tuser[`TM_HTX_MASK] == 4'd0 && !m_sup_tuser[`TM_HTX_TS_REQ] &&
+      m_sup_tuser[`TM_HTX_TAG] == 8'd0 && m_sup_tkeep == 4'hF)
+  else $error("tm_supervision: supervision sideband or keep not as specified");
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Host multiplexer: no switch inside a frame, turns at frame boundaries
+// -----------------------------------------------------------------------------
+module tm_host_mux_chk (
+    input wire                  clk,
+    input wire                  rst,
+    input wire [`TM_DATA_W-1:0] s_host_tdata,
+    input wire                  s_host_tlast,
+    input wire                  s_host_tvalid,
+    input wire                  s_host_tready,
+    input wire [`TM_DATA_W-1:0] s_sup_tdata,
+    input wire                  s_sup_tlast,
+    input wire                  s_sup_tvalid,
+    input wire                  s_sup_tready,
+    input wire [`TM_DATA_W-1:0] m_tdata,
+    input wire                  m_tlast,
+    input wire                  m_tvalid,
+    input wire                  m_tready,
+    input wire                  select_sup
+);
+
+  reg armed;
+  reg open;
+  reg owner_sup;
+  reg host_passed;
+  reg sup_passed;
+  initial begin
+    armed = 1'b0;
+    open = 1'b0;
+    owner_sup = 1'b0;
+    host_passed = 1'b0;
+    sup_passed = 1'b0;
+  end
+
+  wire take_host = s_host_tvalid && s_host_tready;
+  wire take_sup = s_sup_tvalid && s_sup_tready;
+
+  // the owner is fixed by the first beat offered at a boundary
+  always @(posedge clk) begin
+    armed <= armed || rst;
+    if (rst) begin
+      open <= 1'b0;
+      host_passed <= 1'b0;
+      sup_passed <= 1'b0;
+    end else begin
+      if (m_tvalid && m_tready && m_tlast) open <= 1'b0;
+      else if (m_tvalid) open <= 1'b1;
+      if (!open && m_tvalid) owner_sup <= select_sup;
+
+      // frames that passed a waiting frame of the other source
+      if (take_host && s_host_tlast) host_passed <= s_sup_tvalid;
+      if (take_sup && s_sup_tlast) sup_passed <= s_host_tvalid;
+      if (take_sup) host_passed <= 1'b0;
+      if (take_host) sup_passed <= 1'b0;
+    end
+  end
+
+  ap_ready_one_source :
+  assert property (@(posedge clk) disable iff (rst || !armed) !(s_host_tready && s_sup_tready))
+  else $error("tm_host_mux: both sources ready at once");
+
+  ap_no_switch_in_frame :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      open |-> (owner_sup ? (m_tvalid == s_sup_tvalid && m_tdata == s_sup_tdata &&
+      m_tlast == s_sup_tlast && !s_host_tready) : (m_tvalid == s_host_tvalid &&
+      m_tdata == s_host_tdata && m_tlast == s_host_tlast && !s_sup_tready)))
+  else $error("tm_host_mux: switched source inside a frame");
+
+  ap_ready_follows :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      (s_host_tready || s_sup_tready) |-> m_tready)
+  else $error("tm_host_mux: a source taken while the ingress is not ready");
+
+  // a supervision frame waiting at a boundary waits for at most one host frame
+  ap_sup_waits_one :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      host_passed && !open && s_sup_tvalid |-> !s_host_tready)
+  else $error("tm_host_mux: a supervision frame waited for two host frames");
+
+  ap_host_waits_one :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      sup_passed && !open && s_host_tvalid |-> !s_sup_tready)
+  else $error("tm_host_mux: a host frame waited for two supervision frames");
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Binds
+// -----------------------------------------------------------------------------
+bind tm_supervision tm_sup_table_chk u_table_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .init_reg         (u_table.init_reg),
+    .row_write        (u_table.row_write),
+    .row_next         (u_table.row_next),
+    .ram_en           (u_table.u_rows.en),
+    .phase_read       (u_table.phase_read),
+    .phase_judge      (u_table.phase_judge),
+    .grant            (u_table.grant),
+    .grant_sweep      (u_table.grant_sweep),
+    .sweep_set_reg    (u_table.sweep_set_reg),
+    .cfg_sweep        (u_regs.sweep_reg),
+    .take_a           (u_table.take_a),
+    .take_b           (u_table.take_b),
+    .upd_a_reg        (u_table.upd_a_reg),
+    .upd_b_reg        (u_table.upd_b_reg),
+    .grant_a          (u_table.grant_a),
+    .grant_b          (u_table.grant_b)
+);
+
+bind tm_supervision tm_sup_stream_chk u_stream_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .m_sup_tdata (m_sup_tdata),
+    .m_sup_tkeep (m_sup_tkeep),
+    .m_sup_tlast (m_sup_tlast),
+    .m_sup_tuser (m_sup_tuser),
+    .m_sup_tvalid(m_sup_tvalid),
+    .m_sup_tready(m_sup_tready)
+);
+
+bind tm_host_mux tm_host_mux_chk u_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .s_host_tdata (s_host_tdata),
+    .s_host_tlast (s_host_tlast),
+    .s_host_tvalid(s_host_tvalid),
+    .s_host_tready(s_host_tready),
+    .s_sup_tdata  (s_sup_tdata),
+    .s_sup_tlast  (s_sup_tlast),
+    .s_sup_tvalid (s_sup_tvalid),
+    .s_sup_tready (s_sup_tready),
+    .m_tdata      (m_tdata),
+    .m_tlast      (m_tlast),
+    .m_tvalid     (m_tvalid),
+    .m_tready     (m_tready),
+    .select_sup   (select_sup)
+);

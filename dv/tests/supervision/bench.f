@@ -1,0 +1,1 @@
+tm_sup_bench.v
