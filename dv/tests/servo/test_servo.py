@@ -59,6 +59,11 @@ async def receiver_tags_and_steps(dut):
         await ring_round(bench, seq, {B: 77 * NS16 + 5}, vlan=vlan, hsr=hsr)
         seq += 1
     await bench.check("port B")
+    # phase at and just below the half second
+    for offset in (HALF, HALF - 1, -HALF, -HALF - 1):
+        await ring_round(bench, seq, {B: offset})
+        seq += 1
+        await bench.check("half second %d" % offset)
 
 
 @cocotb.test()
@@ -137,6 +142,9 @@ async def vote_outcomes(dut):
         ({A: 100 * NS16, B: 130 * NS16}, far),  # reject PPS
         ({A: 0, B: 2 * far}, -2 * far),  # no majority of three
         ({A: -HALF + 5 * NS16, B: HALF - 5 * NS16}, HALF - 3),  # phases across the half second
+        ({A: -101 * NS16 - 1, B: -131 * NS16 + 3}, 7 * far + 1),  # reject PPS, odd pair
+        ({A: 11 * NS16 + 7, B: -far}, 13 * NS16 + 5),  # reject B, odd pair
+        ({A: HALF, B: HALF}, -HALF + 10 * NS16),  # the half second is the next second's phase
     ]
     seq = 100
     for offsets, pps in cases:
@@ -145,7 +153,8 @@ async def vote_outcomes(dut):
         seq += 1
     # two sources: the PPS sample aged out, then the PPS with one ring port
     await bench.write("PPS_AGE", 10)
-    for offsets in ({A: 10 * NS16, B: 900 * NS16 + 1}, {A: 10 * NS16, B: 2000 * NS16}):
+    for offsets in ({A: 10 * NS16, B: 900 * NS16 + 1}, {A: -10 * NS16 + 1, B: 90 * NS16 + 1},
+                    {A: 10 * NS16, B: 2000 * NS16}):
         await ring_round(bench, seq, offsets, pps=0)
         await bench.check("A and B, round %d" % seq)
         seq += 1
