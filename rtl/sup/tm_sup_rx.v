@@ -142,15 +142,22 @@ module tm_sup_rx (
   // ===========================================================================
   // Verdict, the cycle after the last beat
   // ===========================================================================
+  // The EtherType makes a supervision frame, so a wrong destination is one of
+  // the faults that count it malformed.
   reg ended_reg;
+  reg ended_da_reg;
 
   always @(posedge clk) begin
     if (rst) ended_reg <= 1'b0;
-    else ended_reg <= live & s_eof & da_now & (found_reg | found_half | found_full) &
+    else ended_reg <= live & s_eof & (found_reg | found_half | found_full) &
                       (s_status == {`TM_STAT_W{1'b0}});
   end
 
-  wire well_formed = version_ok_reg & tlv_ok_reg & whole_reg;
+  always @(posedge clk) begin
+    if (live && s_eof) ended_da_reg <= da_now;
+  end
+
+  wire well_formed = ended_da_reg & version_ok_reg & tlv_ok_reg & whole_reg;
 
   assign rx_take      = ended_reg & well_formed;
   assign rx_own       = (mac_reg == cfg_own_mac);

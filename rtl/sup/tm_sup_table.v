@@ -136,8 +136,8 @@ module tm_sup_table (
 
   wire       ring_busy;
   wire       redbox = (cfg_mode == `TM_MODE_REDBOX_SAN) | (cfg_mode == `TM_MODE_REDBOX_PRP);
-  wire       learn_offer = learn_valid & redbox & cfg_table_enable & !learn_mac[40] &
-                           (learn_mac != cfg_own_mac) & !init_reg;
+  wire       learn_offer = learn_valid & redbox & !learn_mac[40] & (learn_mac != cfg_own_mac) &
+                           !init_reg;
   wire       take_a = rx_a_take & !rx_a_own & cfg_table_enable & !flush;
   wire       take_b = rx_b_take & !rx_b_own & cfg_table_enable & !flush;
 
@@ -390,7 +390,6 @@ module tm_sup_table (
   // ===========================================================================
   reg  [15:0] own_a_reg;
   reg  [15:0] own_b_reg;
-  reg  [15:0] set_time_reg;
   reg         tx_enable_reg;
   reg         own_flag_reg;
   reg         own_rise_reg;
@@ -402,25 +401,24 @@ module tm_sup_table (
   wire        own_judge = phase_judge & sweep & cfg_tx_enable;
   wire        tx_rise = cfg_tx_enable & !tx_enable_reg;
 
+  // a record not seen since the transmit bit rose counts as seen when it rose
   always @(posedge clk) begin
     if (rst) begin
       own_a_reg     <= 16'd0;
       own_b_reg     <= 16'd0;
-      set_time_reg  <= 16'd0;
       tx_enable_reg <= 1'b0;
       own_flag_reg  <= 1'b0;
       own_rise_reg  <= 1'b0;
     end else begin
       tx_enable_reg <= cfg_tx_enable;
       own_rise_reg  <= 1'b0;
-      if (tx_rise) begin
-        set_time_reg <= now;
-        own_a_reg    <= now;
-        own_b_reg    <= now;
-      end else if (sweep_start) begin
-        own_a_reg    <= set_time_reg;
-        own_b_reg    <= set_time_reg;
+      if (sweep_start) begin
+        own_a_reg    <= 16'd0;
+        own_b_reg    <= 16'd0;
         own_flag_reg <= 1'b0;
+      end else if (tx_rise) begin
+        own_a_reg <= now;
+        own_b_reg <= now;
       end else begin
         if (rx_a_take && rx_a_own) own_a_reg <= now;
         if (rx_b_take && rx_b_own) own_b_reg <= now;

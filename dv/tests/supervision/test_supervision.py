@@ -311,10 +311,15 @@ async def test_node_learning(dut):
     # own frames count but do not enter the table
     await take_frames(bench, {0: [rx_sup_frame(OWN_MAC)], 1: [rx_sup_frame(OWN_MAC)]})
     taken += 2
-    # other destinations and EtherTypes are not supervision frames
+    # the EtherType makes a supervision frame: another destination is malformed
     other = bytearray(rx_sup_frame(stranger))
     other[4] = 0x02
+    bad.append(bytes(other))
     await take_frames(bench, {0: [bytes(other)]})
+    # another EtherType is no supervision frame at all
+    other = bytearray(rx_sup_frame(stranger, hsr=False))
+    other[12:14] = b"\x88\xfc"
+    await take_frames(bench, {1: [bytes(other)]})
 
     await bench.compare_table(model)
     assert bench.counts["sup_rx"] == taken, "SUP_RX %d, expected %d" % (bench.counts["sup_rx"], taken)
@@ -365,7 +370,7 @@ async def test_learn_rules(dut):
     await bench.write(SUP_CTRL, CTRL_TABLE)
     model = ref.NodeTable()
     rng = random.Random(51)
-    a, b, c = macs(rng, 3)
+    a, b, c, d = macs(rng, 4)
     # learns spaced out, so that none finds the table busy
     for mac in (a, b):
         await bench.mid_unit(high=40)
@@ -391,6 +396,16 @@ async def test_learn_rules(dut):
     # DANH: learns are not taken
     dut.cfg_mode.value = ref.MODE_DANH
     await bench.learn(c)
+    await bench.cycles(20)
+    await bench.compare_table(model)
+
+    # learning does not depend on the table enable, which gates supervision updates
+    dut.cfg_mode.value = ref.MODE_REDBOX_SAN
+    await bench.write(SUP_CTRL, 0)
+    await bench.mid_unit(high=40)
+    await bench.learn(d)
+    model.learn(d, bench.now())
+    await take_frames(bench, {0: [rx_sup_frame(c)]})
     await bench.cycles(20)
     await bench.compare_table(model)
     assert bench.counts["learn_drop"] == 0
@@ -607,7 +622,7 @@ async def test_own_frame_records(dut):
     assert await bench.read_value(SUP_STATUS) == 1
     assert bench.counts["ring_break"] == 2
 
-    # a mode change clears the records to the enable time: both old, no flag
+    # a mode change clears both records: both old, no flag
     await FallingEdge(dut.clk)
     dut.sweep_start.value = 1
     await FallingEdge(dut.clk)
