@@ -1,0 +1,1 @@
+tm_servo_chk.sv

@@ -1,0 +1,180 @@
+// =============================================================================
+// tm_servo_chk.sv : servo clock state, step and vote invariants
+// =============================================================================
+`include "tm_defs.vh"
+
+module tm_servo_chk (
+    input wire                         clk,
+    input wire                         rst,
+    input wire                         cfg_enable,
+    input wire [                  7:0] cfg_miss_limit,
+    input wire [`TM_SERVO_STATE_W-1:0] state,
+    input wire [                  1:0] clock_state,
+    input wire                         srv_active,
+    input wire                         srv_step_valid,
+    input wire                         ev_missed,
+    input wire [                  7:0] missed_count,
+    input wire                         ev_offset,
+    input wire                         offset_unlock,
+    input wire                         ev_step,
+    input wire                         ev_state_change,
+    input wire                         vote_decide,
+    input wire [                  2:0] vote_outcome,
+    input wire                         ring_valid,
+    input wire                         ring_ready,
+    input wire [                 49:0] ring_phase
+);
+
+  localparam [2:0] OUT_ONE = 3'd0;
+  localparam [2:0] OUT_TWO_AGREE = 3'd1;
+  localparam [2:0] OUT_TWO_SPLIT = 3'd2;
+  localparam [2:0] OUT_THREE_MEDIAN = 3'd3;
+  localparam [2:0] OUT_THREE_REJECT = 3'd4;
+  localparam [2:0] OUT_THREE_SPLIT = 3'd5;
+
+  // checks start after the first reset, because the state is random before it
+  reg reset_seen;
+  reg armed;
+  initial begin
+    reset_seen = 1'b0;
+    armed = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+    armed <= reset_seen && !rst;
+  end
+
+  wire locked = (state == `TM_SERVO_LOCKED);
+  wire holdover = (state == `TM_SERVO_HOLDOVER);
+
+  // ---------------------------------------------------------------------------
+  // PPS gate
+  // ---------------------------------------------------------------------------
+  ap_gate_locked_only_locked :
+  assert property (@(posedge clk) disable iff (!armed)
+      (clock_state == `TM_CLOCK_LOCKED) |-> locked)
+  else $error("tm_servo: PPS gate code LOCKED in state %0d", state);
+
+  ap_gate_holdover_only_holdover :
+  assert property (@(posedge clk) disable iff (!armed)
+      (clock_state == `TM_CLOCK_HOLDOVER) |-> holdover)
+  else $error("tm_servo: PPS gate code HOLDOVER in state %0d", state);
+
+  ap_gate_follows_state :
+  assert property (@(posedge clk) disable iff (!armed)
+      (locked || holdover) |-> (clock_state != `TM_CLOCK_UNSYNC))
+  else $error("tm_servo: PPS gate closed in state %0d", state);
+
+  // ---------------------------------------------------------------------------
+  // Leaving LOCKED
+  // ---------------------------------------------------------------------------
+  ap_miss_limit_floor :
+  assert property (@(posedge clk) disable iff (!armed) cfg_miss_limit >= 8'd2)
+  else $error("tm_servo: MISS_LIMIT %0d below 2", cfg_miss_limit);
+
+  // a single missed round, the first since the last offset, keeps LOCKED
+  ap_one_miss_keeps_lock :
+  assert property (@(posedge clk) disable iff (!armed)
+      locked && cfg_enable && ev_missed && (missed_count == 8'd0) && !ev_step |=> locked)
+  else $error("tm_servo: one missed round left LOCKED");
+
+  // LOCKED ends only by an unlock offset, a step, missed rounds or a disable
+  ap_leave_locked_cause :
+  assert property (@(posedge clk) disable iff (!armed)
+      locked ##1 !locked |-> $past(
+      !cfg_enable || ev_step || (ev_offset && offset_unlock) || ev_missed
+  ))
+  else $error("tm_servo: LOCKED left without a cause, now state %0d", state);
+
+  ap_holdover_from_misses :
+  assert property (@(posedge clk) disable iff (!armed)
+      locked ##1 holdover |-> $past(ev_missed && (missed_count >= 8'd1)))
+  else $error("tm_servo: LOCKED to HOLDOVER before two missed rounds");
+
+  // ---------------------------------------------------------------------------
+  // Step and state events
+  // ---------------------------------------------------------------------------
+  ap_step_single_cycle :
+  assert property (@(posedge clk) disable iff (!armed) srv_step_valid |=> !srv_step_valid)
+  else $error("tm_servo: srv_step_valid held for two cycles");
+
+  ap_step_only_active :
+  assert property (@(posedge clk) disable iff (!armed) srv_step_valid |-> srv_active)
+  else $error("tm_servo: step while the servo is not active");
+
+  ap_state_change_event :
+  assert property (@(posedge clk) disable iff (!armed) (state != $past(state)) |=> ev_state_change)
+  else $error("tm_servo: state change without its interrupt event");
+
+  ap_free_run_when_disabled :
+  assert property (@(posedge clk) disable iff (!armed) !cfg_enable |=> (state == `TM_SERVO_FREE_RUN))
+  else $error("tm_servo: state %0d with the servo disabled", state);
+
+  // ---------------------------------------------------------------------------
+  // Ring sample handshake
+  // ---------------------------------------------------------------------------
+  ap_ring_sample_held :
+  assert property (@(posedge clk) disable iff (!armed || !cfg_enable)
+      ring_valid && !ring_ready |=> ring_valid && $stable(ring_phase))
+  else $error("tm_servo: ring sample dropped or changed before it was taken");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_vote_one :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_ONE);
+  c_vote_two_agree :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_TWO_AGREE);
+  c_vote_two_split :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_TWO_SPLIT);
+  c_vote_three_median :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_THREE_MEDIAN);
+  c_vote_three_reject :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_THREE_REJECT);
+  c_vote_three_split :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_THREE_SPLIT);
+
+  `define TM_SERVO_MOVE(name, from, to) \
+  name : cover property (@(posedge clk) disable iff (rst) (state == (from)) ##1 (state == (to)));
+
+  `TM_SERVO_MOVE(c_free_run_to_locking, `TM_SERVO_FREE_RUN, `TM_SERVO_LOCKING)
+  `TM_SERVO_MOVE(c_locking_to_locked, `TM_SERVO_LOCKING, `TM_SERVO_LOCKED)
+  `TM_SERVO_MOVE(c_locked_to_locking, `TM_SERVO_LOCKED, `TM_SERVO_LOCKING)
+  `TM_SERVO_MOVE(c_locked_to_holdover, `TM_SERVO_LOCKED, `TM_SERVO_HOLDOVER)
+  `TM_SERVO_MOVE(c_locking_to_free_run, `TM_SERVO_LOCKING, `TM_SERVO_FREE_RUN)
+  `TM_SERVO_MOVE(c_holdover_to_locked, `TM_SERVO_HOLDOVER, `TM_SERVO_LOCKED)
+  `TM_SERVO_MOVE(c_holdover_to_locking, `TM_SERVO_HOLDOVER, `TM_SERVO_LOCKING)
+  `TM_SERVO_MOVE(c_holdover_to_unsync, `TM_SERVO_HOLDOVER, `TM_SERVO_UNSYNC)
+  `TM_SERVO_MOVE(c_unsync_to_locking, `TM_SERVO_UNSYNC, `TM_SERVO_LOCKING)
+  `TM_SERVO_MOVE(c_locked_to_free_run, `TM_SERVO_LOCKED, `TM_SERVO_FREE_RUN)
+  `TM_SERVO_MOVE(c_holdover_to_free_run, `TM_SERVO_HOLDOVER, `TM_SERVO_FREE_RUN)
+  `TM_SERVO_MOVE(c_unsync_to_free_run, `TM_SERVO_UNSYNC, `TM_SERVO_FREE_RUN)
+
+  `undef TM_SERVO_MOVE
+
+  c_locking_step_restart :
+  cover property (@(posedge clk) disable iff (rst) (state == `TM_SERVO_LOCKING) && ev_step);
+
+endmodule
+
+bind tm_servo tm_servo_chk u_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .cfg_enable     (cfg_enable),
+    .cfg_miss_limit (cfg_miss_limit),
+    .state          (state),
+    .clock_state    (clock_state),
+    .srv_active     (srv_active),
+    .srv_step_valid (srv_step_valid),
+    .ev_missed      (ev_missed),
+    .missed_count   (u_state.missed_reg),
+    .ev_offset      (ev_offset),
+    .offset_unlock  (offset_unlock),
+    .ev_step        (ev_step),
+    .ev_state_change(ev_state_change),
+    .vote_decide    (u_vote.decide),
+    .vote_outcome   (u_vote.outcome),
+    .ring_valid     (ring_valid),
+    .ring_ready     (ring_ready),
+    .ring_phase     (ring_phase)
+);
