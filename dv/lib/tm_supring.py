@@ -34,12 +34,14 @@ class TestNode:
         self.seq = HSR_SEQ_START
         self.sup_seq = 0
 
-    def copy(self, port, version=su.SUP_VERSION, tlv=None):
-        """The supervision frame this node sends toward ring port A or B."""
+    def copy(self, port, version=su.SUP_VERSION, tlv=None, length=None):
+        """The supervision frame this node sends toward ring port A or B, with fields to spoil."""
         frame = bytearray(su.supervision_frame(self.mac, 0, self.sup_seq, self.mode))
         frame[14:16] = struct.pack("!H", version)
         if tlv is not None:
             frame[18] = tlv
+        if length is not None:
+            frame[19] = length
         return su.ring_copy(bytes(frame), self.mode, port, self.seq)
 
     def advance(self):

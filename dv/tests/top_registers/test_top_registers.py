@@ -1,9 +1,13 @@
 # =============================================================================
 # test_top_registers.py : timestamp FIFO, PHC commands, queue limits and aging
 # =============================================================================
+import struct
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
+from scapy.all import Ether, Raw
 
+import hsr_frames as hf
 import node_model as nm
 import tm_topframes as tf
 from tm_env import TopEnv
@@ -401,3 +405,54 @@ async def test_tail_drop_counted_by_class(dut):
     assert await env.read("IRQ_STATUS") >> nm.IRQ_TAIL_DROP & 1 == int(dropped > 0)
     env.log.info("class %d at B: %d forwarded, %d tail-dropped", klass, len(forwarded), dropped)
 
+
+
+# -----------------------------------------------------------------------------
+# Trailer counters of release 3
+# -----------------------------------------------------------------------------
+def prp_frame(source, ident, lan, suffix=0x88FB, size_error=0, ether_type=tf.TEST_ETYPE, length=70):
+    """A frame of length bytes without FCS ending in a redundancy control trailer."""
+    body = bytes(Ether(dst=GROUP, src=tf.mac(source), type=ether_type) / Raw(tf.filler(ident, length - 20)))
+    body += bytes(max(0, 54 - len(body)))
+    size = len(body) + 6 - 14 + size_error
+    return body + struct.pack("!HHH", ident & 0xFFFF, lan << 12 | (size & 0xFFF), suffix)
+
+
+@cocotb.test()
+async def test_trailer_counters_danp(dut):
+    """In DANP, NO_TRAILER (k = 14) and WRONG_LAN (k = 4) of each LAN port count by the trailer rules."""
+    env = TopEnv(dut, seed=46)
+    await env.start(configure=False)
+    own = nm.mac_int(env.own_mac)
+    await env.write(0x0010, own & 0xFFFFFFFF)
+    await env.write(0x0014, own >> 32)
+    await env.write(0x000C, 1 << 4 | nm.CTRL_ALL)
+    await env.wait_init(env.now())
+
+    plain = bytes(Ether(dst=GROUP, src=tf.mac(PEER), type=tf.TEST_ETYPE) / Raw(tf.filler(640100, 60)))
+    ptp = bytes(Ether(dst=tf.PTP_GROUP, src=tf.mac(PEER), type=nm.ETYPE_PTP) / Raw(hf.ptp_message(hf.PTP_SYNC)))
+    cases = {nm.PORT_A: [(prp_frame(PEER, 640000 + n, 0xA), "valid") for n in range(3)]
+             + [(plain, "none"), (prp_frame(PEER, 640010, 0xA, suffix=0x88FA), "none"),
+                (prp_frame(PEER, 640011, 0xA, size_error=2), "none"), (prp_frame(PEER, 640012, 0xA, length=64), "valid"),
+                (prp_frame(PEER, 640013, 0xB), "wrong"), (prp_frame(PEER, 640014, 0xB, length=120), "wrong")],
+             nm.PORT_B: [(plain, "none"), (prp_frame(PEER, 640020, 0xB), "valid"), (prp_frame(PEER, 640021, 0xA), "wrong")]}
+    for port, frames in cases.items():
+        for number, (frame, _) in enumerate(frames):
+            env.rings[port].send(frame, ident=("prp", port, number))
+    env.rings[nm.PORT_A].send(ptp, ident=("ptp", 0))
+    await env.wait_sources()
+    await env.cycles(600)
+
+    problems = []
+    for port, frames in cases.items():
+        for index, kind in ((14, "none"), (4, "wrong")):
+            want = sum(1 for _, verdict in frames if verdict == kind)
+            got = await env.read_counter(port, index)
+            if got != want:
+                problems.append("%s of LAN %s reads %d, expected %d" % (
+                    "NO_TRAILER" if index == 14 else "WRONG_LAN", "AB"[port], got, want))
+        received = await env.read_counter(port, 1)
+        sent = len(frames) + (1 if port == nm.PORT_A else 0)
+        if received != sent:
+            problems.append("RX of LAN %s reads %d, %d frames sent" % ("AB"[port], received, sent))
+    assert not problems, "; ".join(problems)

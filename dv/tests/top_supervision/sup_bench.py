@@ -42,6 +42,8 @@ class SupBench:
         self.after = -1
         self.learns = []
         self.irq_rises = []
+        self.errors = []
+        self.late_reads = 0
 
     @property
     def log(self):
@@ -112,10 +114,12 @@ class SupBench:
         while True:
             value = await env.read(su.SUP_TIME)
             if value != first:
+                self.anchor = self.now() - value * self.unit
                 break
-            assert self.now() - issued <= 2 * self.unit + 16, \
-                "SUP_TIME still %d %d cycles after SUP_UNIT = %d was written" % (first, self.now() - issued, self.unit)
-        self.anchor = self.now() - value * self.unit
+            if self.now() - issued > 2 * self.unit + 16:
+                self.errors.append("SUP_TIME still %d %d cycles after SUP_UNIT = %d was written" % (
+                    first, self.now() - issued, self.unit))
+                break
         self.model_time = self.units(self.now())
 
     async def check_time(self):
@@ -199,8 +203,12 @@ class SupBench:
             info = await env.read(su.NODE_INFO)
             if info & su.INFO_LATCHED:
                 break
-            assert self.now() - written <= su.READ_LIMIT + 8, \
-                "NODE_INFO bit 31 still low %d cycles after NODE_INDEX = %d" % (self.now() - written, index)
+            if self.now() - written > su.READ_LIMIT + 8:
+                self.late_reads += 1
+                if self.late_reads == 1:
+                    self.errors.append("NODE_INFO bit 31 still low %d cycles after NODE_INDEX = %d" % (
+                        self.now() - written, index))
+                break
         return info, await env.read(su.NODE_MAC_LO), await env.read(su.NODE_SEEN)
 
     async def read_table(self, indices=range(su.ENTRIES)):

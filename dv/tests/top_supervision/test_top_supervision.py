@@ -36,7 +36,7 @@ def mac_text(mac):
 
 def check_decoded(row, port, mode, hsr_seq, sup_seq, announced, own):
     """tshark's reading of one supervision frame against the fields the model sent."""
-    errors = []
+    errors = bench.errors
     if row["_ws.malformed"]:
         errors.append("tshark marks it malformed")
     tlv = su.TLV_PRP if mode == su.MODE_DANP else su.TLV_HSR
@@ -75,7 +75,7 @@ async def test_frames_every_mode(dut):
     await bench.start()
     env = bench.env
     own = nm.mac_int(env.own_mac)
-    errors = []
+    errors = bench.errors
     captured = []
     node_seq = 0
     for mode in su.MODES:
@@ -135,7 +135,7 @@ async def learn_sans(bench, sans, rounds=2):
     for round_number in range(rounds):
         for number, san in enumerate(sans):
             env.il.send(san_frame(san, round_number * 100 + number))
-            await env.wait_sources()
+            await env.wait_sources(limit=20000)
             await env.cycles(64)
     await env.cycles(200)
     env.il.collect()
@@ -153,7 +153,7 @@ async def test_proxy_frames_both_redbox_modes(dut):
     own = nm.mac_int(env.own_mac)
     sans = [su.mac_in_set(0, 1), su.mac_in_set(0, 2), su.mac_in_set(5, 3), su.mac_in_set(17, 4),
             su.mac_in_set(40, 5), su.mac_in_set(63, 6)]
-    errors = []
+    errors = bench.errors
     captured = []
     for mode in (su.MODE_REDBOX_SAN, su.MODE_REDBOX_PRP):
         if mode != bench.mode:
@@ -233,7 +233,7 @@ async def test_table_full(dut):
     await bench.settle()
     bench.advance(bench.now())
 
-    errors = []
+    errors = bench.errors
     count = await env.read(su.NODE_COUNT)
     if count != su.ENTRIES:
         errors.append("NODE_COUNT %d after 256 nodes, model %d" % (count, bench.model.table.count()))
@@ -279,7 +279,7 @@ async def test_aging_and_return(dut):
     macs = [su.mac_in_set(11, serial) for serial in range(3)] + [su.mac_in_set(30, 9)]
     nodes = bench.ring.add_nodes(macs)
     silent = nodes[:2]
-    errors = []
+    errors = bench.errors
 
     async def supervise(group, periods):
         await supervise_for(bench, periods, group)
@@ -328,9 +328,7 @@ async def test_malformed_frames(dut):
     bench.ring.supervise([tlv], tlv=su.TLV_REDBOX)
 
     # TLV length, destination group, no HSR tag, VLAN and HSR tags
-    short = bytearray(good.copy(A))
-    short[19] = 4
-    bench.ring.send(A, bytes(short))
+    bench.ring.send(A, good.copy(A, length=4))
     other_group = bytearray(good.copy(B))
     other_group[4] = 0x02
     bench.ring.send(B, bytes(other_group))
@@ -344,7 +342,7 @@ async def test_malformed_frames(dut):
     await bench.settle()
     bench.advance(bench.now())
 
-    errors = []
+    errors = bench.errors
     _, wrong = await bench.check_counters(names=("SUP_RX", "SUP_MALFORMED"))
     errors += wrong
     errors += bench.compare_table(await bench.read_table(range(12, 32)))
@@ -374,7 +372,7 @@ async def ring_break(dut, seed, node_count, segment):
     await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
     nodes = bench.ring.add_nodes([su.mac_in_set(8 + 2 * n, n) for n in range(node_count)])
     watched = sorted(su.set_of(node.mac) * su.WAYS for node in nodes)
-    errors = []
+    errors = bench.errors
 
     async def check(label):
         await bench.settle(64)
@@ -435,9 +433,9 @@ async def test_ring_break_flags_affected_nodes(dut):
 async def test_ring_break_own_frames_only(dut):
     """With no other node on the ring, the own frames alone show the break and its repair."""
     bench, errors = await ring_break(dut, 207, node_count=0, segment=0)
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
     assert bench.model.counters[su.RING_BREAK] == 1, "stimulus: model counts %d breaks" % (
         bench.model.counters[su.RING_BREAK])
-    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
 # -----------------------------------------------------------------------------
@@ -470,7 +468,7 @@ async def test_line_rate_updates(dut):
     offers = [(frame.start, su.mac_int(frame.data[6:12])) for frame in env.il.accepted if frame.start is not None]
     bench.advance(bench.now())
 
-    errors = []
+    errors = bench.errors
     read = await bench.read_table()
     ring_entries = {index: fields for index, fields in read.items() if index < 32 * su.WAYS}
     errors += bench.compare_table(ring_entries)
@@ -516,7 +514,7 @@ async def test_reset_mid_sweep(dut):
     env = bench.env
     rng = random.Random(209)
     nodes = bench.ring.add_nodes([su.mac_in_set(20 + n, n) for n in range(4)])
-    errors = []
+    errors = bench.errors
     for attempt in range(3):
         await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
         for _ in range(4):
@@ -580,7 +578,7 @@ async def test_mode_change_clears_table(dut):
     bench.ring.supervise(nodes)
     await bench.settle()
     bench.advance(bench.now())
-    errors = bench.compare_table(await bench.read_table(range(200, 212)))
+    errors = bench.errors + bench.compare_table(await bench.read_table(range(200, 212)))
     if bench.model.table.count() != 3:
         errors.append("stimulus: model holds %d entries, meant 3" % bench.model.table.count())
 
