@@ -664,6 +664,9 @@ class ServoModel:
         self.samples = [0, 0, 0]
         self.range_count = 0
         self.resets = []
+        # substitute(epoch, number, samples) may return the samples a block used in that round
+        self.substitute = None
+        self.own_samples = {}
 
     # public -----------------------------------------------------------------
     @property
@@ -690,6 +693,8 @@ class ServoModel:
     def write(self, cycle, offset, value, strb=0xF):
         self._until(cycle)
         was = self.registers.enabled
+        if was and offset in (PHC_ADDEND_NS, PHC_ADDEND_FRAC):
+            return
         self.registers.write(offset, value, strb)
         if not was and self.registers.enabled:
             self._drop_all()
@@ -783,7 +788,14 @@ class ServoModel:
         return self._close(cycle, samples)
 
     def _close(self, cycle, samples):
+        key = (len(self.resets), self.servo.closed + 1)
+        self.own_samples[key] = dict(samples)
+        if self.substitute is not None:
+            used = self.substitute(*key, samples)
+            if used is not None:
+                samples = used
         result = self.servo.close_round(cycle, samples)
+        result.epoch = key[0]
         if result.stepped:
             self.last_step = cycle
             for receiver in self.receivers:

@@ -1,0 +1,380 @@
+# =============================================================================
+# test_top_servo.py : servo scenarios at the top against the servo model
+# =============================================================================
+import cocotb
+
+import node_model as nm
+import servo_model as sv
+from servo_bench import INTERVAL, NOMINAL, SOURCES_ALL, ServoBench
+from servo_model import SECOND, UNIT
+from tm_grandmaster import clock_at_second
+from tm_ring import CLOCK_STEPS
+
+SECONDS = 1000
+COLD_SECONDS = 1_700_000_000
+FAR = 10**7
+RATE_LOCK = 50_000
+RATE = 30_000
+
+# scenarios after a quick lock: the lock threshold is wider than in the lock tests
+QUICK = {sv.LOCK_THRESHOLD: 20}
+LOCKED_BY = 32_000
+
+
+async def quick_lock(bench):
+    await bench.enable()
+    await bench.wait_state(sv.LOCKED, LOCKED_BY - bench.now())
+
+
+def assert_stays(bench, state, since, until=None):
+    until = until if until is not None else bench.now()
+    wrong = [(c, sv.STATE_NAMES[s]) for c, e, s in bench.states if since <= c <= until and s != state]
+    assert not wrong, "SERVO_STATE left %s: %s" % (sv.STATE_NAMES[state], wrong[:4])
+
+
+async def after_pulse(bench):
+    """Just after the next pps_in pulse, where a grandmaster jump cannot meet a PPS_DELAY write."""
+    count = len(bench.pps.pulses)
+    while len(bench.pps.pulses) == count:
+        await bench.cycles(16)
+    await bench.cycles(20)
+
+
+def lock_record(bench, label):
+    figures = bench.lock_figures()
+    probe = bench.probes[-1][1] / UNIT if bench.probes and bench.probes[-1][1] is not None else float("nan")
+    if figures is None:
+        bench.record("%s: never locked" % label)
+        return
+    rounds, cycles, steady = figures
+    bench.record("%s: LOCKED after %d rounds, %d cycles (%.1f us); largest used offset in LOCKED %s; "
+                 "PTP time minus grandmaster at the end %.3f ns"
+                 % (label, rounds, cycles, cycles * 0.0032, "%.3f ns" % steady if steady is not None else "none",
+                    probe))
+
+
+# -----------------------------------------------------------------------------
+# Lock
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_lock_cold_start_three_sources(dut):
+    """Grandmaster 1.7e9 s ahead of a clock fresh from reset and 50 ppm fast, three sources:
+    one step, no rejection, LOCKED in the model's round."""
+    bench = ServoBench(dut, "lock_cold_three")
+    await bench.start(clock_at_second(COLD_SECONDS, FAR, RATE_LOCK))
+    await bench.enable()
+    await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
+    await bench.wait_rounds(8)
+    await bench.probe()
+    model = await bench.check()
+    lock_record(bench, "cold start, A, B and PPS, 50 ppm")
+    counters = model.counters()
+    assert counters[sv.STEPS] == 1, "%d steps" % counters[sv.STEPS]
+    assert all(counters[k] == 0 for k in sv.REJECT), "a source was rejected"
+    assert not any(s.status & 0x70 for s in bench.snapshots), "a source was flagged"
+
+
+@cocotb.test()
+async def test_lock_cold_start_pps_and_one_ring(dut):
+    """Design review T3: ring B down, ring A and the PPS, grandmaster 1.7e9 s ahead."""
+    bench = ServoBench(dut, "lock_cold_pps_a")
+    await bench.start(clock_at_second(COLD_SECONDS, FAR, RATE_LOCK))
+    bench.gm.enabled[nm.PORT_B] = False
+    await bench.enable()
+    await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
+    await bench.wait_rounds(6)
+    await bench.probe()
+    model = await bench.check()
+    lock_record(bench, "cold start, A and PPS, 50 ppm")
+    assert model.counters()[sv.STEPS] == 1
+    assert not any(s.status & 0x70 for s in bench.snapshots), "a source was flagged"
+    assert any(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) for s in bench.snapshots), "the PPS never took part"
+
+
+@cocotb.test()
+async def test_lock_from_rate_error_one_step(dut):
+    """One-step Syncs, 300 ns and 50 ppm off: the PI pulls in without a step."""
+    bench = ServoBench(dut, "lock_rate_one_step")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), two_step=False, phc_offset=300 * UNIT)
+    await bench.enable()
+    await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
+    await bench.wait_rounds(10)
+    await bench.probe()
+    model = await bench.check()
+    lock_record(bench, "300 ns and 50 ppm, one-step, A, B and PPS")
+    assert model.counters()[sv.STEPS] == 0
+    last = bench.snapshots[-1]
+    rate = RATE_LOCK * NOMINAL // 10**9
+    bench.record("lock_rate_one_step_integral: integral %d against the rate error %d (%.2f %%)"
+                 % (last.integral, rate, 100.0 * (last.integral - rate) / rate))
+    for sent in bench.gm.sent:
+        if getattr(sent, "planned", None) is not None and sent.record.start != sent.planned:
+            raise AssertionError("a one-step Sync left at %d, planned %d" % (sent.record.start, sent.planned))
+
+
+# -----------------------------------------------------------------------------
+# Ring break
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_ring_break(dut):
+    """Ring B's Syncs stop: the clock stays LOCKED on A and the PPS, and pps_out keeps pulsing."""
+    crossing = 52_000
+    bench = ServoBench(dut, "ring_break")
+    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(crossing)
+    await quick_lock(bench)
+    await bench.until(LOCKED_BY)
+    locked = bench.now()
+    bench.gm.enabled[nm.PORT_B] = False
+    await bench.until(crossing + 12_000)
+    assert_stays(bench, sv.LOCKED, locked)
+    await bench.check()
+    assert all(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) or s.taking == (sv.SOURCE_A,)
+               for s in bench.snapshots if s.cycle > locked + 2 * INTERVAL)
+
+
+# -----------------------------------------------------------------------------
+# Grandmaster loss
+# -----------------------------------------------------------------------------
+async def holdover_drift(bench, entered, limit_cycles):
+    """Probes PTP time against the grandmaster across the holdover and checks the drift
+    against the model's held addend and the grandmaster's rate."""
+    await bench.until(entered + 400)
+    first_cycle, first = await bench.probe()
+    await bench.until(entered + limit_cycles - 600)
+    last_cycle, last = await bench.probe()
+    model = bench.run_model(bench.now())
+    held = model.servo.addend_in_use()
+    gm = bench.gm
+    span = last_cycle - first_cycle
+    predicted = (span * held >> 16) - (gm.time_at_cycle(last_cycle) - gm.time_at_cycle(first_cycle))
+    measured = last - first
+    tolerance = UNIT // 8
+    ppb = predicted / UNIT / (span * 3.2) * 1e9
+    bench.record("holdover: %d cycles, drift %.4f ns, model %.4f ns from the held addend %010X "
+                 "(%.1f ppb against the grandmaster)" % (span, measured / UNIT, predicted / UNIT, held, ppb))
+    assert abs(measured - predicted) <= tolerance, (
+        "holdover drift %.4f ns, the model's bound %.4f ns" % (measured / UNIT, predicted / UNIT))
+
+
+@cocotb.test()
+async def test_grandmaster_loss(dut):
+    """All Syncs stop: HOLDOVER after MISS_LIMIT rounds with pps_out still pulsing, drift within the
+    model's bound, UNSYNCHRONIZED at the limit, and a relock through a step when the grandmaster
+    returns 0.9 s away (design review T5), with pps_out back."""
+    crossing = 52_000
+    second_crossing = 92_000
+    bench = ServoBench(dut, "grandmaster_loss")
+    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(crossing)
+    await quick_lock(bench)
+    await bench.until(LOCKED_BY)
+    bench.gm.stop()
+    entered = await bench.wait_state(sv.HOLDOVER, 20_000)
+    limit = bench.config[sv.HOLDOVER_LIMIT] * 256
+    await holdover_drift(bench, entered, limit)
+    await bench.wait_state(sv.UNSYNCHRONIZED, 2_000)
+    clock_state = await bench.env.read(0x0240)
+    assert clock_state & 3 == 3, "CLOCK_STATE reads %d in UNSYNCHRONIZED" % clock_state
+    await after_pulse(bench)
+    gm = bench.gm
+    jump = (SECONDS + 1) * SECOND - gm.time_at_cycle(second_crossing)
+    gm.clock.offset += jump
+    bench.expect_crossing(second_crossing)
+    gm.resume()
+    await bench.wait_state(sv.LOCKED, 30_000)
+    await bench.until(second_crossing + 3_000)
+    model = await bench.check()
+    assert model.counters()[sv.STEPS] == 1
+
+
+@cocotb.test()
+async def test_holdover_limit_stops_pps(dut):
+    """A second reached in UNSYNCHRONIZED makes no pulse; the grandmaster's return relocks."""
+    bench = ServoBench(dut, "holdover_limit")
+    stop = LOCKED_BY
+    crossing = stop + 3 * 4500 + 40 * 256 + 5_000
+    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(crossing)
+    await quick_lock(bench)
+    await bench.until(stop)
+    bench.gm.stop()
+    await bench.wait_state(sv.UNSYNCHRONIZED, 30_000)
+    await bench.until(crossing + 2_000)
+    bench.gm.resume()
+    await bench.wait_state(sv.LOCKED, 30_000)
+    await bench.check()
+
+
+# -----------------------------------------------------------------------------
+# Follow_Up loss
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_follow_up_loss(dut):
+    """One Follow_Up lost on A, every other one on B, one on both in the same round and one with
+    the wrong sequenceId: SERVO_STATE never leaves LOCKED and pps_out never misses its pulse."""
+    crossing = 60_000
+    bench = ServoBench(dut, "follow_up_loss")
+    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(crossing)
+    await quick_lock(bench)
+    await bench.until(LOCKED_BY)
+    locked = bench.now()
+    base = bench.gm.sequence + 2
+    lost_a = {base}
+    lost_b = {base + 2, base + 4, base + 6, base + 8}
+    lost_both = {base + 10}
+    wrong_a = {base + 12}
+
+    def drop(port, sequence):
+        if sequence in lost_both:
+            return True
+        return sequence in (lost_a if port == nm.PORT_A else lost_b)
+
+    bench.gm.drop_follow_up = drop
+    bench.gm.wrong_follow_up = lambda port, sequence: port == nm.PORT_A and sequence in wrong_a
+    await bench.until(locked + 17 * INTERVAL)
+    assert_stays(bench, sv.LOCKED, locked)
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.FU_MISSING[0]] >= 3 and counters[sv.FU_MISSING[1]] >= 5
+    assert counters[sv.FU_UNMATCHED[0]] >= 1
+    assert counters[sv.MISSED_ROUNDS] >= 1, "the round without samples was not counted as missed"
+
+
+# -----------------------------------------------------------------------------
+# Bad sources
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_bad_sources(dut):
+    """Ring A's correction 5 us off, then the PPS 1 ms off: each rejected and flagged while the clock
+    follows the others. Then the PPS disabled with A still off: no majority, no offset used."""
+    bench = ServoBench(dut, "bad_sources")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    await bench.until(LOCKED_BY)
+    locked = bench.now()
+    await bench.env.write(0x0300, 0xFFFFFFFF)
+    bench.gm.correction_error[nm.PORT_A] = 5000 * UNIT
+    await bench.cycles(5 * INTERVAL)
+    bench.gm.correction_error[nm.PORT_A] = 0
+    irq = await bench.env.read(0x0300)
+    assert irq & sv.IRQ_REJECT, "IRQ_STATUS bit 11 not set by a rejection (%08X)" % irq
+    await bench.cycles(INTERVAL)
+    bench.pps.error_ns = 1_000_000
+    await bench.cycles(7 * INTERVAL)
+    bench.pps.error_ns = 0
+    await bench.cycles(3 * INTERVAL)
+    assert_stays(bench, sv.LOCKED, locked)
+    # between a round with the PPS and the next, so the change meets no round that could take it
+    await after_pulse(bench)
+    await bench.cycles(1_700)
+    await bench.env.write(sv.SERVO_CTRL, 0b011 << 1 | 1)
+    bench.gm.correction_error[nm.PORT_A] = 5000 * UNIT
+    await bench.cycles(6 * INTERVAL)
+    bench.gm.correction_error[nm.PORT_A] = 0
+    await bench.cycles(4 * INTERVAL)
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.REJECT[sv.SOURCE_A]] >= 3, "A rejected %d times" % counters[sv.REJECT[0]]
+    assert counters[sv.REJECT[sv.SOURCE_PPS]] >= 2
+    assert counters[sv.NO_MAJORITY] >= 3
+    flagged_a = [s for s in bench.snapshots if s.status >> 4 & 1 and not s.status & sv.STATUS_NO_MAJORITY]
+    assert flagged_a, "ring A never flagged alone"
+
+
+# -----------------------------------------------------------------------------
+# Grandmaster step, disable and host writes
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_grandmaster_step(dut):
+    """The grandmaster's time jumps 3 s: one step, relock."""
+    bench = ServoBench(dut, "grandmaster_step")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    await bench.until(LOCKED_BY)
+    await after_pulse(bench)
+    bench.gm.step_time(seconds=3)
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    model = await bench.check()
+    assert model.counters()[sv.STEPS] == 1
+    stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
+    assert len(stepped) == 1 and stepped[0].offsets[3] < -2 * SECOND
+
+
+@cocotb.test()
+async def test_disable_and_host_writes(dut):
+    """Host clock writes while the servo runs are ignored and flagged; disabled, the servo is in
+    FREE_RUN and the host's writes count again."""
+    bench = ServoBench(dut, "disable")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    env = bench.env
+    await env.write(0x0300, 0xFFFFFFFF)
+    await env.write(sv.PHC_ADDEND_FRAC, 0x12345678)
+    await env.write(0x0240, 0)
+    irq = await env.read(0x0300)
+    assert irq & sv.IRQ_IGNORED, "IRQ_STATUS bit 13 not set by a clock write while the servo runs"
+    clock_state = await env.read(0x0240)
+    assert clock_state & 3 == 1, "CLOCK_STATE reads %d while LOCKED" % clock_state
+    frac = await env.read(sv.PHC_ADDEND_FRAC)
+    assert frac == 0x33333333, "PHC_ADDEND_FRAC reads %08X after an ignored write" % frac
+    await bench.cycles(2 * INTERVAL)
+    await bench.disable()
+    await bench.wait_state(sv.FREE_RUN, 2 * INTERVAL)
+    await env.write(0x0300, 0xFFFFFFFF)
+    await env.write(sv.PHC_ADDEND_FRAC, 0x33330000)
+    await env.write(0x0240, 2)
+    await bench.cycles(16)
+    irq = await env.read(0x0300)
+    assert not irq & sv.IRQ_IGNORED, "IRQ_STATUS bit 13 set by a write with the servo disabled"
+    assert (await env.read(0x0240)) & 3 == 2, "CLOCK_STATE write not taken with the servo disabled"
+    addend = ((await env.read(sv.SERVO_ADDEND_HI)) & 0xFF) << 32 | await env.read(sv.SERVO_ADDEND_LO)
+    assert addend == 3 << 32 | 0x33330000, "SERVO_ADDEND %010X after the host's write" % addend
+    await bench.check(counters=False)
+
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+async def reset_and_check(bench, label):
+    result = await bench.reset_with_access(sv.GM_ID_LO, 0x5A5A5A5A, sv.SERVO_STATE)
+    assert result["bresp"] == 0 and result["rresp"] == 0, "%s: access after reset answered %s" % (label, result)
+    assert result["rdata"] == 0, "%s: SERVO_STATE reads %d in the first cycle after reset" % (label, result["rdata"])
+    env = bench.env
+    assert await env.read(sv.GM_ID_LO) == 0x5A5A5A5A, "%s: write in the first cycle after reset lost" % label
+    assert await env.read(sv.ROUND_COUNT) == 0
+    assert await env.read(sv.SERVO_CTRL) == 0
+    addend = ((await env.read(sv.SERVO_ADDEND_HI)) & 0xFF) << 32 | await env.read(sv.SERVO_ADDEND_LO)
+    assert addend == NOMINAL, "%s: SERVO_ADDEND %010X after reset" % (label, addend)
+    await env.configure()
+    await bench.configure()
+    await bench.set_phc(bench.gm.time_at_cycle(bench.now()) + 20 * UNIT)
+    bench.resume()
+
+
+@cocotb.test()
+async def test_reset_mid_round_and_in_holdover(dut):
+    """Reset between ring A's and ring B's sample of one round, and again in HOLDOVER, each with an
+    access in the first cycle after it; the servo starts over in FREE_RUN and locks again."""
+    bench = ServoBench(dut, "reset")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    gm = bench.gm
+    tick = gm.next_tick()
+    await bench.until(tick + gm.paths[nm.PORT_A] + 100 + 60)
+    await reset_and_check(bench, "mid-round")
+    await quick_lock_again(bench)
+    gm.stop()
+    await bench.wait_state(sv.HOLDOVER, 20_000)
+    await bench.cycles(2_000)
+    await reset_and_check(bench, "holdover")
+    gm.resume()
+    await quick_lock_again(bench)
+    await bench.check()
+
+
+async def quick_lock_again(bench):
+    await bench.enable()
+    await bench.wait_state(sv.LOCKED, 16 * INTERVAL)
