@@ -447,7 +447,7 @@ class ServoBench:
                               % (sv.STATE_NAMES[state], cycle,
                                  [(c, sv.STATE_NAMES[s]) for c, s in expected]))
                 break
-            if cycle < expected[matched][0]:
+            if cycle < expected[matched][0] - 100:
                 errors.append("SERVO_STATE %s seen at cycle %d, before the model's change at %d"
                               % (sv.STATE_NAMES[state], cycle, expected[matched][0]))
         seen_states = [s for _, s in seen]

@@ -18,6 +18,9 @@ RATE = 30_000
 
 # scenarios after a quick lock: the lock threshold is wider than in the lock tests
 QUICK = {sv.LOCK_THRESHOLD: 20}
+SOURCE_BITS_PPS = 0b100
+# PTP time against the grandmaster's once locked: the lock threshold and a cycle of 3.2 ns
+ACCURACY = 2 * UNIT + 3 * UNIT + UNIT // 5
 LOCKED_BY = 32_000
 
 
@@ -38,6 +41,12 @@ async def after_pulse(bench):
     while len(bench.pps.pulses) == count:
         await bench.cycles(16)
     await bench.cycles(20)
+
+
+def assert_accuracy(bench):
+    offset = bench.probes[-1][1] if bench.probes else None
+    assert offset is not None and abs(offset) <= ACCURACY, (
+        "PTP time is %s ns from the grandmaster's once locked" % (offset / UNIT if offset is not None else None))
 
 
 def lock_record(bench, label):
@@ -68,6 +77,7 @@ async def test_lock_cold_start_three_sources(dut):
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "cold start, A, B and PPS, 50 ppm")
+    assert_accuracy(bench)
     counters = model.counters()
     assert counters[sv.STEPS] == 1, "%d steps" % counters[sv.STEPS]
     assert all(counters[k] == 0 for k in sv.REJECT), "a source was rejected"
@@ -86,6 +96,7 @@ async def test_lock_cold_start_pps_and_one_ring(dut):
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "cold start, A and PPS, 50 ppm")
+    assert_accuracy(bench)
     assert model.counters()[sv.STEPS] == 1
     assert not any(s.status & 0x70 for s in bench.snapshots), "a source was flagged"
     assert any(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) for s in bench.snapshots), "the PPS never took part"
@@ -102,6 +113,7 @@ async def test_lock_from_rate_error_one_step(dut):
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "300 ns and 50 ppm, one-step, A, B and PPS")
+    assert_accuracy(bench)
     assert model.counters()[sv.STEPS] == 0
     last = bench.snapshots[-1]
     rate = RATE_LOCK * NOMINAL // 10**9
@@ -378,3 +390,25 @@ async def test_reset_mid_round_and_in_holdover(dut):
 async def quick_lock_again(bench):
     await bench.enable()
     await bench.wait_state(sv.LOCKED, 16 * INTERVAL)
+
+
+# -----------------------------------------------------------------------------
+# PPS alone
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pps_only(dut):
+    """Only the PPS enabled, PTP time 5 s and 300 ns ahead: each capture closes a round, the
+    phase is pulled in and the 5 s stay."""
+    bench = ServoBench(dut, "pps_only")
+    config = dict(QUICK)
+    config[sv.ROUND_PERIOD] = 9000
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=5 * SECOND + 300 * UNIT, config=config)
+    await bench.enable(sources=SOURCE_BITS_PPS)
+    await bench.wait_state(sv.LOCKED, 16 * 2 * INTERVAL)
+    await bench.wait_rounds(2, limit=6 * INTERVAL)
+    _, offset = await bench.probe()
+    model = await bench.check()
+    assert model.counters()[sv.STEPS] == 0
+    assert all(s.taking == (sv.SOURCE_PPS,) for s in bench.snapshots)
+    assert offset is not None and abs(offset - 5 * SECOND) <= 25 * UNIT, (
+        "PTP time is %.3f ns from the grandmaster's plus 5 s" % ((offset - 5 * SECOND) / UNIT))
