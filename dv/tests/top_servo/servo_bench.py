@@ -232,6 +232,8 @@ class ServoBench:
 
     def resume(self):
         self.paused = False
+        if self.pps is not None:
+            self.pps.running = True
 
     async def _drain_captures(self):
         """Pops the pps_in capture FIFO; each entry is paired with its pulse in order."""
@@ -304,6 +306,10 @@ class ServoBench:
     async def reset_with_access(self, write_offset, write_value, read_offset):
         """rst for 8 cycles, then a write and a read presented in the first cycle after it."""
         await self.pause()
+        # no PPS_DELAY write may be in flight when the access is driven at the pins
+        if self.pps is not None:
+            self.pps.running = False
+            await self.cycles(64)
         await self.env.assert_reset()
         result = await self.env.first_cycle_access(write_offset, write_value, read_offset)
         self.epoch += 1
