@@ -35,6 +35,9 @@ switch/tm_egress_tc.v
 switch/tm_egress.v
 switch/tm_tc_table.v
 switch/tm_switch.v
+edit/tm_frame_edit_cut.v
+edit/tm_frame_edit_tag.v
+edit/tm_frame_edit_rct.v
 edit/tm_frame_edit.v
 edit/tm_tc_edit.v
 pdelay/tm_pdelay_rx.v

@@ -75,14 +75,16 @@ def ip_frame(length, vlan=None, dst="01:0c:cd:01:00:01", src="02:00:5e:10:00:02"
 
 def llc_frame(length, vlan=None, dst="01:0c:cd:01:00:01", src="02:00:5e:10:00:02", fill=0x5A):
     """IEEE 802.3 frame of exactly length bytes whose length field covers the
-    whole payload, so tshark delimits it at any size from 14 bytes on."""
+    whole payload, so tshark delimits it. A frame without payload states one
+    byte, because tshark decodes no trailer behind an empty payload."""
     head = 14 if vlan is None else 18
     size = max(0, length - head)
     payload = bytes((fill + n) & 0xFF for n in range(size))
+    stated = max(1, size)
     if vlan is None:
-        frame = bytes(Ether(dst=dst, src=src, type=size) / Raw(payload))
+        frame = bytes(Ether(dst=dst, src=src, type=stated) / Raw(payload))
     else:
-        frame = bytes(Ether(dst=dst, src=src) / Dot1Q(prio=vlan[0], vlan=vlan[1], type=size) / Raw(payload))
+        frame = bytes(Ether(dst=dst, src=src) / Dot1Q(prio=vlan[0], vlan=vlan[1], type=stated) / Raw(payload))
     return frame[:length]
 
 

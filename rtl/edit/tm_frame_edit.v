@@ -1,13 +1,20 @@
 // =============================================================================
-// tm_frame_edit.v : HSR tag insertion and removal on egress
+// tm_frame_edit.v : HSR tag and PRP trailer edits on egress
 // =============================================================================
 `include "tm_defs.vh"
 
 module tm_frame_edit #(
-    parameter RING = 1
+    parameter RING = 1,
+    parameter HOST = 0
 ) (
     input wire clk,
     input wire rst,
+
+    // operating mode, static while traffic flows
+    input wire [`TM_MODE_W-1:0] cfg_mode,
+    input wire                  cfg_prp_keep,
+    input wire [           2:0] cfg_netid,
+    input wire                  cfg_redbox_lan,
 
     // from the egress scheduler
     input  wire                  s_valid,
@@ -22,246 +29,175 @@ module tm_frame_edit #(
     input  wire [ `TM_RAW_W-1:0] s_raw,
 
     // to the MAC or stream adapter
-    output reg                   m_valid,
+    output wire                  m_valid,
     input  wire                  m_ready,
-    output reg  [`TM_DATA_W-1:0] m_data,
-    output reg  [`TM_KEEP_W-1:0] m_keep,
-    output reg                   m_sof,
-    output reg                   m_eof,
-    output reg  [`TM_STAT_W-1:0] m_status,
-    output reg  [`TM_DESC_W-1:0] m_desc,
-    output reg  [`TM_TIME_W-1:0] m_ts,
-    output reg  [ `TM_RAW_W-1:0] m_raw
+    output wire [`TM_DATA_W-1:0] m_data,
+    output wire [`TM_KEEP_W-1:0] m_keep,
+    output wire                  m_sof,
+    output wire                  m_eof,
+    output wire [`TM_STAT_W-1:0] m_status,
+    output wire [`TM_DESC_W-1:0] m_desc,
+    output wire [`TM_TIME_W-1:0] m_ts,
+    output wire [ `TM_RAW_W-1:0] m_raw
 );
 
   // ---------------------------------------------------------------------------
-  // Constants
+  // Edit rules
   // ---------------------------------------------------------------------------
-  localparam INDEX_W = 3;
-  localparam [INDEX_W-1:0] INDEX_MAX = 3'd7;
-  localparam [INDEX_W-1:0] TAG_BEAT = 3'd3;  // bytes 12 to 15
-  localparam [INDEX_W-1:0] TAG_BEAT_VLAN = 3'd4;  // bytes 16 to 19
+  // The rules are a function of the descriptor and the static mode, so each
+  // stage applies them to the descriptor of the frame it is starting. A ring
+  // egress writes its own port number into PATH.
+  localparam EDIT_W = 4;
+  localparam EDIT_STRIP = 0;  // remove the trailer
+  localparam EDIT_INSERT = 1;  // insert an HSR tag
+  localparam EDIT_REMOVE = 2;  // remove the HSR tag
+  localparam EDIT_APPEND = 3;  // append a trailer
 
-  // tagged frames shorter than this are padded, and the LSDU size counts the padding
-  localparam [`TM_LEN_W-1:0] PAD_LEN = 14'd54;
-  localparam [11:0] LSDU_MIN = 12'd46;
-  localparam [11:0] LSDU_MIN_VLAN = 12'd42;
+  wire redbox_prp = cfg_mode == `TM_MODE_REDBOX_PRP;
+  wire danp = cfg_mode == `TM_MODE_DANP;
+  wire quadbox = cfg_mode == `TM_MODE_QUADBOX;
+  wire interlink = !RING && !HOST;
 
-  // EtherTypes as they sit in lanes 0 and 1
-  localparam [15:0] VLAN_TYPE = `TM_ETYPE_VLAN;
-  localparam [15:0] HSR_TYPE = `TM_ETYPE_HSR;
-  localparam [15:0] VLAN_LANES = {VLAN_TYPE[7:0], VLAN_TYPE[15:8]};
-  localparam [15:0] HSR_LANES = {HSR_TYPE[7:0], HSR_TYPE[15:8]};
-
-  // ---------------------------------------------------------------------------
-  // Input hold stage
-  // ---------------------------------------------------------------------------
-  reg hold_valid_reg;
-  reg [`TM_DATA_W-1:0] hold_data_reg;
-  reg [`TM_KEEP_W-1:0] hold_keep_reg;
-  reg hold_sof_reg;
-  reg hold_eof_reg;
-  reg [`TM_STAT_W-1:0] hold_status_reg;
-  reg [`TM_DESC_W-1:0] hold_desc_reg;
-  reg [`TM_TIME_W-1:0] hold_ts_reg;
-  reg [`TM_RAW_W-1:0] hold_raw_reg;
-
-  // ---------------------------------------------------------------------------
-  // Frame state
-  // ---------------------------------------------------------------------------
-  reg [INDEX_W-1:0] index_reg;
-  reg edit_reg;
-  reg shift_reg;
-  reg vlan_reg;
-  reg [15:0] carry_reg;
-  reg tail_reg;
-  reg [1:0] tail_bytes_reg;
-  reg [`TM_STAT_W-1:0] tail_status_reg;
-  reg [11:0] lsdu_reg;
-  reg [11:0] lsdu_vlan_reg;
-  reg [3:0] path_reg;
-  reg [15:0] seq_reg;
-
-  wire advance = !m_valid || m_ready;
-  wire [INDEX_W-1:0] index = hold_sof_reg ? {INDEX_W{1'b0}} : index_reg;
-
-  wire edit_new = RING ? hold_desc_reg[`TM_DESC_TAG_NEW] : hold_desc_reg[`TM_DESC_HSR_IN];
-  wire edit = hold_sof_reg ? edit_new : edit_reg;
-  wire vlan_here = hold_data_reg[15:0] == VLAN_LANES;
-
-  // insertion point (ring) and tag position (interlink and host)
-  wire                 insert_now = RING && edit && !shift_reg &&
-                         ((index == TAG_BEAT && !vlan_here) || (index == TAG_BEAT_VLAN && vlan_reg));
-  wire [INDEX_W-1:0] strip_beat = vlan_reg ? TAG_BEAT_VLAN : TAG_BEAT;
-  wire drop_now = !RING && edit && !shift_reg && index == strip_beat;
-  wire carry_now = !RING && edit && !shift_reg && index == strip_beat + 3'd1;
-
-  // bytes on the last beat
-  reg [2:0] hold_bytes;
-  always @(*) begin
-    case (hold_keep_reg)
-      4'b0001: hold_bytes = 3'd1;
-      4'b0011: hold_bytes = 3'd2;
-      4'b0111: hold_bytes = 3'd3;
-      default: hold_bytes = 3'd4;
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output selection
-  // ---------------------------------------------------------------------------
-  reg                   load;
-  reg                   consume;
-  reg  [`TM_DATA_W-1:0] out_data;
-  reg  [`TM_KEEP_W-1:0] out_keep;
-  reg                   out_eof;
-  reg  [`TM_STAT_W-1:0] out_status;
-  reg                   tail_next;
-  reg  [           1:0] tail_bytes_next;
-
-  wire [          11:0] lsdu_now = vlan_reg ? lsdu_vlan_reg : lsdu_reg;
-
-  // LSDU size from the length without tag, for both tag positions
-  wire [ `TM_LEN_W-1:0] frame_len = hold_desc_reg[`TM_DESC_LEN];
-  wire                  padded = frame_len >= PAD_LEN;
-  wire [          11:0] lsdu_long = frame_len[11:0] - 12'd8;
-  wire [          11:0] lsdu_long_vlan = frame_len[11:0] - 12'd12;
-
-  always @(*) begin
-    load            = 1'b0;
-    consume         = 1'b0;
-    out_data        = hold_data_reg;
-    out_keep        = hold_keep_reg;
-    out_eof         = hold_eof_reg;
-    out_status      = hold_eof_reg ? hold_status_reg : {`TM_STAT_W{1'b0}};
-    tail_next       = 1'b0;
-    tail_bytes_next = tail_bytes_reg;
-
-    if (tail_reg) begin
-      // leftover bytes of a shifted frame
-      load       = advance;
-      out_data   = {16'd0, carry_reg};
-      out_keep   = tail_bytes_reg == 2'd1 ? 4'b0001 : 4'b0011;
-      out_eof    = 1'b1;
-      out_status = tail_status_reg;
-    end else if (hold_valid_reg && advance) begin
-      if (insert_now) begin
-        load       = 1'b1;
-        out_data   = {lsdu_now[7:0], path_reg, lsdu_now[11:8], HSR_LANES};
-        out_keep   = 4'b1111;
-        out_eof    = 1'b0;
-        out_status = {`TM_STAT_W{1'b0}};
-      end else if (drop_now && !hold_eof_reg) begin
-        consume = 1'b1;
-      end else if (carry_now && !(hold_eof_reg && hold_bytes <= 3'd2)) begin
-        consume  = 1'b1;
-        load     = hold_eof_reg;
-        out_data = {16'd0, hold_data_reg[31:16]};
-        out_keep = hold_bytes == 3'd3 ? 4'b0001 : 4'b0011;
-      end else if ((drop_now || carry_now) && hold_eof_reg) begin
-        // the frame ends inside its tag, so it is closed as truncated
-        consume    = 1'b1;
-        load       = 1'b1;
-        out_status = hold_status_reg | (1'b1 << `TM_STAT_TRUNC);
-      end else if (shift_reg) begin
-        consume  = 1'b1;
-        load     = 1'b1;
-        out_data = {hold_data_reg[15:0], carry_reg};
-        if (hold_eof_reg && hold_bytes > 3'd2) begin
-          out_keep        = 4'b1111;
-          out_eof         = 1'b0;
-          out_status      = {`TM_STAT_W{1'b0}};
-          tail_next       = 1'b1;
-          tail_bytes_next = hold_bytes[1:0] - 2'd2;
-        end else begin
-          out_keep = hold_eof_reg ? (hold_bytes == 3'd1 ? 4'b0111 : 4'b1111) : 4'b1111;
-        end
-      end else begin
-        consume = 1'b1;
-        load    = 1'b1;
-      end
+  function [EDIT_W-1:0] edits_of;
+    input tag_new;
+    input hsr_in;
+    input rct;
+    begin
+      edits_of                = {EDIT_W{1'b0}};
+      edits_of[EDIT_STRIP]    = (RING && tag_new && redbox_prp && rct) ||
+                                (interlink && danp && rct && !cfg_prp_keep);
+      edits_of[EDIT_INSERT]   = RING && tag_new && !danp;
+      edits_of[EDIT_REMOVE]   = !RING && hsr_in && (HOST || !quadbox);
+      edits_of[EDIT_APPEND]   = (RING && tag_new && danp) || (interlink && redbox_prp && hsr_in);
     end
-  end
-
-  assign s_ready = !hold_valid_reg || consume;
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Registers
+  // Trailer removal
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (rst) begin
-      hold_valid_reg <= 1'b0;
-      m_valid        <= 1'b0;
-      index_reg      <= {INDEX_W{1'b0}};
-      edit_reg       <= 1'b0;
-      shift_reg      <= 1'b0;
-      vlan_reg       <= 1'b0;
-      tail_reg       <= 1'b0;
-      tail_bytes_reg <= 2'd0;
-    end else begin
-      if (s_ready) hold_valid_reg <= s_valid;
+  wire [EDIT_W-1:0] cut_edits = edits_of(s_desc[`TM_DESC_TAG_NEW], s_desc[`TM_DESC_HSR_IN], s_desc[`TM_DESC_RCT]);
 
-      if (load) m_valid <= 1'b1;
-      else if (m_ready) m_valid <= 1'b0;
+  wire cut_valid;
+  wire cut_ready;
+  wire [`TM_DATA_W-1:0] cut_data;
+  wire [`TM_KEEP_W-1:0] cut_keep;
+  wire cut_sof;
+  wire cut_eof;
+  wire [`TM_STAT_W-1:0] cut_status;
+  wire [`TM_DESC_W-1:0] cut_desc;
+  wire [`TM_TIME_W-1:0] cut_ts;
+  wire [`TM_RAW_W-1:0] cut_raw;
 
-      if (tail_reg && load) tail_reg <= 1'b0;
-
-      if (consume) begin
-        index_reg <= (index == INDEX_MAX) ? INDEX_MAX : index + 3'd1;
-        if (hold_sof_reg) begin
-          edit_reg <= edit_new;
-          vlan_reg <= !RING && hold_desc_reg[`TM_DESC_VLAN_IN];
-        end
-        if (RING && index == TAG_BEAT && vlan_here) vlan_reg <= 1'b1;
-        if (carry_now) shift_reg <= 1'b1;
-        if (hold_eof_reg) begin
-          shift_reg      <= 1'b0;
-          tail_reg       <= tail_next;
-          tail_bytes_reg <= tail_bytes_next;
-        end
-      end
-
-      if (insert_now && load) shift_reg <= 1'b1;
-    end
-  end
+  tm_frame_edit_cut u_cut (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (s_valid),
+      .s_ready (s_ready),
+      .s_data  (s_data),
+      .s_keep  (s_keep),
+      .s_sof   (s_sof),
+      .s_eof   (s_eof),
+      .s_status(s_status),
+      .s_desc  (s_desc),
+      .s_ts    (s_ts),
+      .s_raw   (s_raw),
+      .s_strip (cut_edits[EDIT_STRIP]),
+      .m_valid (cut_valid),
+      .m_ready (cut_ready),
+      .m_data  (cut_data),
+      .m_keep  (cut_keep),
+      .m_sof   (cut_sof),
+      .m_eof   (cut_eof),
+      .m_status(cut_status),
+      .m_desc  (cut_desc),
+      .m_ts    (cut_ts),
+      .m_raw   (cut_raw)
+  );
 
   // ---------------------------------------------------------------------------
-  // Data path
+  // Tag insertion and removal
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (s_ready && s_valid) begin
-      hold_data_reg   <= s_data;
-      hold_keep_reg   <= s_keep;
-      hold_sof_reg    <= s_sof;
-      hold_eof_reg    <= s_eof;
-      hold_status_reg <= s_status;
-      hold_desc_reg   <= s_desc;
-      hold_ts_reg     <= s_ts;
-      hold_raw_reg    <= s_raw;
-    end
+  // A trailer frame of HSR-PRP RedBox mode gets the path {NetId, LanId}, and
+  // its LSDU size counts the frame without the trailer.
+  wire [EDIT_W-1:0] tag_edits = edits_of(cut_desc[`TM_DESC_TAG_NEW], cut_desc[`TM_DESC_HSR_IN], cut_desc[`TM_DESC_RCT]);
+  wire tag_redbox = redbox_prp && cut_desc[`TM_DESC_RCT];
+  wire [3:0] tag_path = tag_redbox ? {cfg_netid, cfg_redbox_lan} : cut_desc[`TM_DESC_PATH];
+  wire [`TM_LEN_W-1:0] tag_len = cut_desc[`TM_DESC_LEN] - (tag_edits[EDIT_STRIP] ? 14'd6 : 14'd0);
 
-    if (consume && hold_sof_reg) begin
-      lsdu_reg      <= padded ? lsdu_long : LSDU_MIN;
-      lsdu_vlan_reg <= padded ? lsdu_long_vlan : LSDU_MIN_VLAN;
-      path_reg      <= hold_desc_reg[`TM_DESC_PATH];
-      seq_reg       <= hold_desc_reg[`TM_DESC_SEQ];
-    end
+  wire tag_valid;
+  wire tag_ready;
+  wire [`TM_DATA_W-1:0] tag_data;
+  wire [`TM_KEEP_W-1:0] tag_keep;
+  wire tag_sof;
+  wire tag_eof;
+  wire [`TM_STAT_W-1:0] tag_status;
+  wire [`TM_DESC_W-1:0] tag_desc;
+  wire [`TM_TIME_W-1:0] tag_ts;
+  wire [`TM_RAW_W-1:0] tag_raw;
 
-    if (insert_now && load) carry_reg <= {seq_reg[7:0], seq_reg[15:8]};
-    else if (consume) carry_reg <= hold_data_reg[31:16];
+  tm_frame_edit_tag u_tag (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (cut_valid),
+      .s_ready (cut_ready),
+      .s_data  (cut_data),
+      .s_keep  (cut_keep),
+      .s_sof   (cut_sof),
+      .s_eof   (cut_eof),
+      .s_status(cut_status),
+      .s_desc  (cut_desc),
+      .s_ts    (cut_ts),
+      .s_raw   (cut_raw),
+      .s_insert(tag_edits[EDIT_INSERT]),
+      .s_remove(tag_edits[EDIT_REMOVE]),
+      .s_path  (tag_path),
+      .s_len   (tag_len),
+      .m_valid (tag_valid),
+      .m_ready (tag_ready),
+      .m_data  (tag_data),
+      .m_keep  (tag_keep),
+      .m_sof   (tag_sof),
+      .m_eof   (tag_eof),
+      .m_status(tag_status),
+      .m_desc  (tag_desc),
+      .m_ts    (tag_ts),
+      .m_raw   (tag_raw)
+  );
 
-    if (consume && hold_eof_reg) tail_status_reg <= hold_status_reg;
+  // ---------------------------------------------------------------------------
+  // Trailer append
+  // ---------------------------------------------------------------------------
+  // LAN A or B by the ring port in DANP, by the RedBox's LAN on the interlink
+  wire [EDIT_W-1:0] rct_edits = edits_of(tag_desc[`TM_DESC_TAG_NEW], tag_desc[`TM_DESC_HSR_IN], tag_desc[`TM_DESC_RCT]);
+  wire rct_lan_b = RING ? tag_desc[`TM_DESC_PATH] == {2'b00, `TM_PORT_B} : cfg_redbox_lan;
+  wire [3:0] rct_lan = rct_lan_b ? `TM_RCT_LAN_B : `TM_RCT_LAN_A;
 
-    if (load) begin
-      m_data   <= out_data;
-      m_keep   <= out_keep;
-      m_sof    <= !tail_reg && hold_sof_reg;
-      m_eof    <= out_eof;
-      m_status <= out_status;
-      m_desc   <= hold_desc_reg;
-      m_ts     <= hold_ts_reg;
-      m_raw    <= hold_raw_reg;
-    end
-  end
+  tm_frame_edit_rct u_rct (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (tag_valid),
+      .s_ready (tag_ready),
+      .s_data  (tag_data),
+      .s_keep  (tag_keep),
+      .s_sof   (tag_sof),
+      .s_eof   (tag_eof),
+      .s_status(tag_status),
+      .s_desc  (tag_desc),
+      .s_ts    (tag_ts),
+      .s_raw   (tag_raw),
+      .s_append(rct_edits[EDIT_APPEND]),
+      .s_lan   (rct_lan),
+      .s_seq   (tag_desc[`TM_DESC_SEQ]),
+      .m_valid (m_valid),
+      .m_ready (m_ready),
+      .m_data  (m_data),
+      .m_keep  (m_keep),
+      .m_sof   (m_sof),
+      .m_eof   (m_eof),
+      .m_status(m_status),
+      .m_desc  (m_desc),
+      .m_ts    (m_ts),
+      .m_raw   (m_raw)
+  );
 
 endmodule

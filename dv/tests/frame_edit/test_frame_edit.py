@@ -1,5 +1,5 @@
 # =============================================================================
-# test_frame_edit.py : HSR tag insertion and removal against scapy and tshark
+# test_frame_edit.py : tag and trailer edits of every mode against scapy and tshark
 # =============================================================================
 
 import os
@@ -10,16 +10,180 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import hsr_frames as hf
+import prp_frames as pf
 import tm_defs
 
 GOOSE = "01:0c:cd:01:00:01"
 NODE = "02:00:5e:10:00:01"
 PEER = "02:00:5e:10:00:02"
 
+DANH = tm_defs.DEFS["TM_MODE_DANH"]
+DANP = tm_defs.DEFS["TM_MODE_DANP"]
+REDBOX_SAN = tm_defs.DEFS["TM_MODE_REDBOX_SAN"]
+REDBOX_PRP = tm_defs.DEFS["TM_MODE_REDBOX_PRP"]
+QUADBOX = tm_defs.DEFS["TM_MODE_QUADBOX"]
+MODES = [DANH, DANP, REDBOX_SAN, REDBOX_PRP, QUADBOX]
+MODE_NAMES = {DANH: "DANH", DANP: "DANP", REDBOX_SAN: "HSR-SAN RedBox", REDBOX_PRP: "HSR-PRP RedBox", QUADBOX: "QuadBox"}
+TRUNC = 1 << tm_defs.DEFS["TM_STAT_TRUNC"]
 
+
+# -----------------------------------------------------------------------------
+# Reference rules
+# -----------------------------------------------------------------------------
+def insert_tag(frame, path, seq):
+    """HSR tag after the addresses or the VLAN tag, LSDU size of the frame as
+    the ring MAC pads it, by byte slicing of the scapy frame."""
+    cut = pf.header_bytes(frame) - 2
+    tagged_len = len(frame) + 6
+    size = hf.lsdu_size(tagged_len, cut == 16)
+    inner = int.from_bytes(frame[cut : cut + 2], "big")
+    return frame[:cut] + hf.hsr_tag(path, size, seq, inner) + frame[cut + 2 :]
+
+
+class Config:
+    def __init__(self, mode, keep=0, netid=0, lan_b=0):
+        self.mode = mode
+        self.keep = keep
+        self.netid = netid
+        self.lan_b = lan_b
+
+    def apply(self, dut):
+        dut.cfg_mode.value = self.mode
+        dut.cfg_prp_keep.value = self.keep
+        dut.cfg_netid.value = self.netid
+        dut.cfg_redbox_lan.value = self.lan_b
+
+
+class Item:
+    """One input frame with its descriptor fields and the frame the rules give."""
+
+    def __init__(self, frame, tag_new=0, hsr_in=0, rct=0, path=0, seq=0, status=0):
+        self.frame = frame
+        self.tag_new = tag_new
+        self.hsr_in = hsr_in
+        self.rct = rct
+        self.path = path
+        self.seq = seq
+        self.status = status
+        self.vlan = len(frame) >= 14 and frame[12:14] == b"\x81\x00"
+        self.stamp = (0, 0)
+        self.want = None
+        self.tag = None  # (path, seq) of an expected HSR tag
+        self.trailer = None  # (seq, lan) of an expected trailer
+
+    def desc(self):
+        return tm_defs.pack(
+            "TM_DESC",
+            TAG_NEW=self.tag_new,
+            HSR_IN=self.hsr_in,
+            VLAN_IN=int(self.vlan),
+            RCT=self.rct,
+            PATH=self.path,
+            SEQ=self.seq,
+            LEN=len(self.frame),
+            DEST=15,
+        )
+
+
+def expect_ring(item, cfg):
+    """Ring egress: the descriptor's PATH is the port (0 for A, 1 for B)."""
+    item.want = item.frame
+    if not item.tag_new:
+        return
+    if cfg.mode == DANP:
+        lan = pf.LAN_B if item.path == 1 else pf.LAN_A
+        item.want = pf.append_trailer(item.frame, item.seq, lan)
+        item.trailer = (item.seq, lan)
+    elif cfg.mode == REDBOX_PRP and item.rct:
+        path = (cfg.netid << 1) | cfg.lan_b
+        item.want = insert_tag(pf.strip_trailer(item.frame), path, item.seq)
+        item.tag = (path, item.seq)
+    else:
+        item.want = insert_tag(item.frame, item.path, item.seq)
+        item.tag = (item.path, item.seq)
+
+
+def expect_interlink(item, cfg):
+    frame = item.frame
+    if cfg.mode == DANP and item.rct and not cfg.keep:
+        frame = pf.strip_trailer(frame)
+    if item.hsr_in and cfg.mode != QUADBOX:
+        frame = hf.strip_tag(frame, item.vlan)
+    if cfg.mode == REDBOX_PRP and item.hsr_in:
+        lan = pf.LAN_B if cfg.lan_b else pf.LAN_A
+        frame = pf.append_trailer(frame, item.seq, lan)
+        item.trailer = (item.seq, lan)
+    item.want = frame
+
+
+def expect_host(item, cfg):
+    item.want = hf.strip_tag(item.frame, item.vlan) if item.hsr_in else item.frame
+
+
+EXPECT = {"ring": expect_ring, "il": expect_interlink, "host": expect_host}
+
+
+# -----------------------------------------------------------------------------
+# Frames
+# -----------------------------------------------------------------------------
+def plain_frame(rng, length, vlan):
+    """Frame of length bytes which tshark delimits, so a trailer behind it shows:
+    802.3 up to 200 bytes, IPv4 beyond, whose length field could not state it."""
+    tag = (rng.randrange(8), rng.randrange(1, 4095)) if vlan else None
+    dst = rng.choice([GOOSE, NODE])
+    if length > 200:
+        return pf.ip_frame(length, tag, dst=dst, src=PEER, fill=rng.randrange(256))
+    return pf.llc_frame(length, tag, dst=dst, src=PEER, fill=rng.randrange(256))
+
+
+def prp_frame(rng, length, vlan, lan=None):
+    """A LAN frame with a valid trailer, length bytes before the trailer and padding."""
+    lan = lan if lan is not None else rng.choice([pf.LAN_A, pf.LAN_B])
+    return pf.append_trailer(plain_frame(rng, length, vlan), rng.randrange(65536), lan)
+
+
+def hsr_frame(rng, length, vlan, seq):
+    return insert_tag(plain_frame(rng, length, vlan), rng.randrange(16), seq)
+
+
+def random_stamp(rng):
+    return (rng.getrandbits(tm_defs.DEFS["TM_TIME_W"]), rng.getrandbits(tm_defs.DEFS["TM_RAW_W"]))
+
+
+def ring_items(rng, lengths, port=None):
+    """Interlink or host frames bound for a ring port, some with a valid trailer."""
+    items = []
+    for length in lengths:
+        vlan = rng.random() < 0.5 and length >= 18
+        seq = rng.randrange(65536)
+        path = port if port is not None else rng.randrange(2)
+        if rng.random() < 0.4:
+            items.append(Item(prp_frame(rng, length, vlan), tag_new=1, rct=1, path=path, seq=seq))
+        else:
+            items.append(Item(plain_frame(rng, length, vlan), tag_new=int(rng.random() < 0.85), path=path, seq=seq))
+    return items
+
+
+def interlink_items(rng, lengths):
+    """Ring or LAN frames bound for the interlink or the host."""
+    items = []
+    for length in lengths:
+        vlan = rng.random() < 0.5 and length >= 18
+        seq = rng.randrange(65536)
+        kind = rng.randrange(3)
+        if kind == 0:
+            items.append(Item(hsr_frame(rng, length, vlan, seq), hsr_in=1, seq=seq, path=rng.randrange(16)))
+        elif kind == 1:
+            items.append(Item(prp_frame(rng, length, vlan), rct=1, seq=seq))
+        else:
+            items.append(Item(plain_frame(rng, length, vlan), seq=seq))
+    return items
+
+
+# -----------------------------------------------------------------------------
+# Stream driver and monitor
+# -----------------------------------------------------------------------------
 class Source:
-    """Drives one editor input; beats are offered with an optional gap rate."""
-
     def __init__(self, dut, prefix, rng, gaps=0.0):
         self.dut = dut
         self.p = prefix
@@ -35,9 +199,6 @@ class Source:
         for name in ("valid", "data", "keep", "sof", "eof", "status", "desc", "ts", "raw"):
             self.sig("s_" + name).value = 0
 
-    def put(self, frame, desc, status=0, stamp=(0, 0)):
-        self.queue.append((frame, desc, status, stamp))
-
     async def run(self):
         clk = self.dut.clk
         while True:
@@ -45,8 +206,10 @@ class Source:
                 self.idle()
                 await RisingEdge(clk)
                 continue
-            frame, desc, status, stamp = self.queue.pop(0)
+            item = self.queue.pop(0)
+            frame = item.frame
             words = [frame[i : i + 4] for i in range(0, len(frame), 4)]
+            desc = item.desc()
             index = 0
             while index < len(words):
                 if self.rng.random() < self.gaps:
@@ -60,10 +223,10 @@ class Source:
                 self.sig("s_keep").value = (1 << len(word)) - 1
                 self.sig("s_sof").value = int(index == 0)
                 self.sig("s_eof").value = int(last)
-                self.sig("s_status").value = status if last else 0
+                self.sig("s_status").value = item.status if last else 0
                 self.sig("s_desc").value = desc if index == 0 else 0
-                self.sig("s_ts").value = stamp[0] if index == 0 else 0
-                self.sig("s_raw").value = stamp[1] if index == 0 else 0
+                self.sig("s_ts").value = item.stamp[0] if index == 0 else 0
+                self.sig("s_raw").value = item.stamp[1] if index == 0 else 0
                 await ReadOnly()
                 taken = int(self.sig("s_ready").value) and not int(self.dut.rst.value)
                 await RisingEdge(clk)
@@ -73,7 +236,7 @@ class Source:
 
 
 class Sink:
-    """Collects editor output with a random ready and notes gaps inside frames."""
+    """Collects output frames with a random ready and counts gaps inside frames."""
 
     def __init__(self, dut, prefix, rng, ready=1.0):
         self.dut = dut
@@ -81,7 +244,6 @@ class Sink:
         self.rng = rng
         self.ready = ready
         self.frames = []
-        self.stamps = []
         self.current = None
         self.gaps = 0
 
@@ -90,7 +252,6 @@ class Sink:
 
     async def run(self):
         clk = self.dut.clk
-        self.sig("m_ready").value = 0
         while True:
             self.sig("m_ready").value = int(self.rng.random() < self.ready)
             await ReadOnly()
@@ -105,242 +266,272 @@ class Sink:
             if valid and ready:
                 data = int(self.sig("m_data").value).to_bytes(4, "little")
                 keep = int(self.sig("m_keep").value)
-                count = bin(keep).count("1")
                 if int(self.sig("m_sof").value):
                     assert self.current is None, "start of frame inside a frame"
-                    self.current = [b"", int(self.sig("m_desc").value)]
-                    self.stamps.append((int(self.sig("m_ts").value), int(self.sig("m_raw").value)))
+                    stamp = (int(self.sig("m_ts").value), int(self.sig("m_raw").value))
+                    self.current = [b"", int(self.sig("m_desc").value), stamp]
                 assert self.current is not None, "beat outside a frame"
-                self.current[0] += data[:count]
+                self.current[0] += data[: bin(keep).count("1")]
                 if int(self.sig("m_eof").value):
-                    self.frames.append((self.current[0], self.current[1], int(self.sig("m_status").value)))
+                    self.frames.append(tuple(self.current) + (int(self.sig("m_status").value),))
                     self.current = None
             await RisingEdge(clk)
 
 
-async def setup(dut):
+async def setup(dut, cfg):
     cocotb.start_soon(Clock(dut.clk, 3.2, unit="ns").start())
+    cfg.apply(dut)
     dut.rst.value = 1
-    for name in ("ring", "strip"):
-        getattr(dut, name + "_m_ready").value = 0
-        getattr(dut, name + "_s_valid").value = 0
+    for prefix in ("ring", "il", "host"):
+        getattr(dut, prefix + "_m_ready").value = 0
+        getattr(dut, prefix + "_s_valid").value = 0
     for _ in range(4):
         await RisingEdge(dut.clk)
     dut.rst.value = 0
 
 
-def ring_desc(frame, tag_new, path, seq):
-    vlan = hf.Ether(frame).type == hf.ETYPE_VLAN
-    return tm_defs.pack("TM_DESC", TAG_NEW=int(tag_new), VLAN_IN=int(vlan), PATH=path, SEQ=seq, LEN=len(frame), DEST=3)
-
-
-def random_stamp(rng):
-    """Ingress PHC and raw timestamps of one frame."""
-    return (rng.getrandbits(tm_defs.DEFS["TM_TIME_W"]), rng.getrandbits(tm_defs.DEFS["TM_RAW_W"]))
-
-
-def random_frame(rng, length, vlan, hsr=None):
-    """A frame of exactly length bytes (before any tag), VLAN tagged or not."""
-    header = 18 if vlan else 14
-    payload = bytes(rng.randrange(256) for _ in range(max(0, length - header)))
-    vl = (rng.randrange(8), rng.randrange(1, 4095)) if vlan else None
-    frame = hf.build_frame(GOOSE, PEER, payload, rng.choice([0x0800, 0x88B8, 0x88F7]), vl, hsr, pad=False)
-    return frame
-
-
-def tshark_check(frames, log):
-    """Decode tagged outputs, padded as the MAC pads them, and check the tag."""
-    padded = [f + bytes(max(0, hf.MIN_FRAME - len(f))) for f, _, _ in frames]
-    rows = hf.tshark_fields(padded, ["frame.protocols", "hsr.path", "hsr.lsdu_size", "hsr.sequence_nr"], os.environ.get("TM_BUILD_DIR"))
-    for (frame, path, seq), data, row in zip(frames, padded, rows):
-        assert "hsr" in row["frame.protocols"].split(":"), "tshark finds no HSR tag"
-        vlan = "vlan" in row["frame.protocols"].split(":")
-        assert int(row["hsr.path"]) == path
-        assert int(row["hsr.sequence_nr"]) == seq
-        assert int(row["hsr.lsdu_size"]) == len(data) - (18 if vlan else 14), "LSDU size tshark would flag"
-    log.info("%d tagged frames decoded by tshark", len(frames))
-
-
-async def ring_traffic(dut, rng, count, gaps, ready, lengths=None, tag_rate=0.7):
-    src = Source(dut, "ring", rng, gaps)
-    sink = Sink(dut, "ring", rng, ready)
-    cocotb.start_soon(src.run())
-    cocotb.start_soon(sink.run())
-    expected = []
-    tagged = []
-    stamps = []
-    for n in range(count):
-        length = lengths[n] if lengths else rng.randrange(14, 140)
-        vlan = rng.random() < 0.5 and length >= 18
-        frame = random_frame(rng, length, vlan)
-        tag_new = rng.random() < tag_rate
-        path = rng.randrange(16)
-        seq = rng.randrange(65536)
-        status = rng.choice([0] * 5 + [1, 8])
-        desc = ring_desc(frame, tag_new, path, seq)
-        stamp = random_stamp(rng)
-        src.put(frame, desc, status, stamp)
-        stamps.append(stamp)
-        want = hf.insert_tag(frame, path, seq) if tag_new else frame
-        expected.append((want, desc, status))
-        if tag_new:
-            tagged.append((want, path, seq))
-    timeout = 0
-    while len(sink.frames) < count and timeout < 200 * count:
+async def run_items(dut, prefix, items, cfg, rng, gaps=0.0, ready=1.0):
+    """Send items through one instance and compare every output with the rules."""
+    for item in items:
+        item.stamp = random_stamp(rng)
+        EXPECT[prefix](item, cfg)
+    source = Source(dut, prefix, rng, gaps)
+    sink = Sink(dut, prefix, rng, ready)
+    source.queue = list(items)
+    tasks = [cocotb.start_soon(source.run()), cocotb.start_soon(sink.run())]
+    limit = 40 * sum(len(item.frame) // 4 + 20 for item in items)
+    cycles = 0
+    while len(sink.frames) < len(items) and cycles < limit:
         await RisingEdge(dut.clk)
-        timeout += 1
-    assert len(sink.frames) == count, "%d of %d frames out" % (len(sink.frames), count)
-    for n, (got, want) in enumerate(zip(sink.frames, expected)):
-        assert got[0] == want[0], "frame %d: got %s want %s" % (n, got[0].hex(), want[0].hex())
-        assert got[1] == want[1], "frame %d descriptor" % n
-        assert got[2] == want[2], "frame %d status" % n
-    assert sink.stamps == stamps, "timestamps do not follow their frames"
-    return sink, tagged
-
-
-@cocotb.test()
-async def test_insert_every_length(dut):
-    """Lengths 14 to 80 and long ones, every length mod 4, VLAN and not, full rate."""
-    await setup(dut)
-    rng = random.Random(21)
-    lengths = list(range(14, 81)) + [1514, 1515, 1516, 1517, 1518]
-    sink, tagged = await ring_traffic(dut, rng, len(lengths), gaps=0.0, ready=1.0, lengths=lengths, tag_rate=1.0)
-    assert sink.gaps == 0, "output gaps inside frames at full rate"
-    tshark_check(tagged, dut._log)
-
-
-@cocotb.test()
-async def test_insert_backpressure(dut):
-    """Random ready on the output and random gaps on the input."""
-    await setup(dut)
-    rng = random.Random(22)
-    _, tagged = await ring_traffic(dut, rng, 150, gaps=0.3, ready=0.6)
-    tshark_check(tagged, dut._log)
-
-
-@cocotb.test()
-async def test_insert_no_underrun(dut):
-    """Input never starved and a random output ready: valid never drops inside a frame."""
-    await setup(dut)
-    rng = random.Random(23)
-    sink, tagged = await ring_traffic(dut, rng, 120, gaps=0.0, ready=0.7)
-    assert sink.gaps == 0, "%d output gaps inside frames" % sink.gaps
-    dut._log.info("%d frames, no output gap", len(tagged))
-
-
-@cocotb.test()
-async def test_strip(dut):
-    """Interlink instance removes the tag of HSR frames, passes others, with backpressure."""
-    await setup(dut)
-    rng = random.Random(24)
-    src = Source(dut, "strip", rng, 0.25)
-    sink = Sink(dut, "strip", rng, 0.6)
-    cocotb.start_soon(src.run())
-    cocotb.start_soon(sink.run())
-    expected = []
-    stamps = []
-    count = 200
-    for n in range(count):
-        vlan = rng.random() < 0.5
-        hsr = rng.random() < 0.8
-        length = rng.choice([rng.randrange(14, 90), rng.randrange(90, 400)])
-        frame = random_frame(rng, length, vlan, (rng.randrange(16), rng.randrange(65536)) if hsr else None)
-        status = rng.choice([0] * 5 + [1, 24])
-        desc = tm_defs.pack("TM_DESC", HSR_IN=int(hsr), VLAN_IN=int(vlan), LEN=len(frame), DEST=4, INGRESS=rng.randrange(2))
-        stamp = random_stamp(rng)
-        src.put(frame, desc, status, stamp)
-        stamps.append(stamp)
-        expected.append((hf.strip_tag(frame, vlan) if hsr else frame, desc, status))
-    timeout = 0
-    while len(sink.frames) < count and timeout < 300 * count:
+        cycles += 1
+    for _ in range(4):
         await RisingEdge(dut.clk)
-        timeout += 1
-    assert len(sink.frames) == count
-    for n, (got, want) in enumerate(zip(sink.frames, expected)):
-        assert got == want, "frame %d: got %s want %s" % (n, got[0].hex(), want[0].hex())
-    assert sink.stamps == stamps, "timestamps do not follow their frames"
-    # tshark sees no HSR tag left in any output
-    rows = hf.tshark_fields([f + bytes(max(0, 60 - len(f))) for f, _, _ in sink.frames], ["frame.protocols"], os.environ.get("TM_BUILD_DIR"))
-    assert not any("hsr" in r["frame.protocols"].split(":") for r in rows)
-    dut._log.info("%d frames through the stripping instance", count)
+    for task in tasks:
+        task.cancel()
+    source.idle()
+    getattr(dut, prefix + "_m_ready").value = 0
+    assert len(sink.frames) == len(items), "%s: %d of %d frames out" % (prefix, len(sink.frames), len(items))
+    for n, (item, (data, desc, stamp, status)) in enumerate(zip(items, sink.frames)):
+        assert data == item.want, "%s frame %d (%d bytes in): got %s want %s" % (prefix, n, len(item.frame), data.hex(), item.want.hex())
+        assert desc == item.desc(), "%s frame %d: descriptor changed" % (prefix, n)
+        assert stamp == item.stamp, "%s frame %d: timestamps of another frame" % (prefix, n)
+        assert status == item.status, "%s frame %d: status %d, sent %d" % (prefix, n, status, item.status)
+    return sink
+
+
+# -----------------------------------------------------------------------------
+# tshark decoding of every tag and trailer
+# -----------------------------------------------------------------------------
+def mac_padded(frame):
+    return frame + bytes(max(0, hf.MIN_FRAME - len(frame)))
+
+
+def tshark_check(items, ring, log):
+    """Tags and trailers of the outputs as tshark decodes them, after the ring
+    MAC's padding where the output goes to a ring port."""
+    build = os.environ.get("TM_BUILD_DIR")
+    tagged = [item for item in items if item.tag]
+    if tagged:
+        frames = [mac_padded(item.want) for item in tagged]
+        rows = hf.tshark_fields(frames, ["frame.protocols", "hsr.path", "hsr.lsdu_size", "hsr.sequence_nr"], build)
+        for item, frame, row in zip(tagged, frames, rows):
+            assert "hsr" in row["frame.protocols"].split(":"), "tshark finds no HSR tag"
+            assert (int(row["hsr.path"]), int(row["hsr.sequence_nr"])) == item.tag
+            assert int(row["hsr.lsdu_size"]) == len(frame) - pf.header_bytes(frame), "LSDU size tshark would flag"
+    trailed = [item for item in items if item.trailer]
+    if trailed:
+        frames = [mac_padded(item.want) if ring else item.want for item in trailed]
+        for item, frame, seen in zip(trailed, frames, pf.tshark_trailers(frames, build)):
+            assert len(frame) >= hf.MIN_FRAME, "trailer frame of %d bytes would be padded behind its trailer" % len(frame)
+            assert seen is not None, "tshark finds no trailer in %s" % frame.hex()
+            assert (seen["seq"], seen["lan"]) == item.trailer and seen["size_ok"], "tshark trailer %s" % seen
+    log.info("%d tags and %d trailers decoded by tshark", len(tagged), len(trailed))
+    return len(tagged), len(trailed)
+
+
+LENGTHS = list(range(14, 81)) + [127, 128, 129, 130, 1514, 1515, 1516, 1517, 1518]
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_ring_every_mode(dut):
+    """Ring A and B in every mode, lengths 14 to 1,518, full rate with no output gap."""
+    cfg = Config(DANH, netid=5, lan_b=1)
+    await setup(dut, cfg)
+    rng = random.Random(41)
+    totals = [0, 0]
+    for mode in MODES:
+        cfg.mode = mode
+        cfg.apply(dut)
+        for port in (0, 1):
+            items = ring_items(rng, LENGTHS, port)
+            sink = await run_items(dut, "ring", items, cfg, rng)
+            assert sink.gaps == 0, "%s port %d: %d output gaps inside frames" % (MODE_NAMES[mode], port, sink.gaps)
+            found = tshark_check(items, True, dut._log)
+            totals = [totals[0] + found[0], totals[1] + found[1]]
+    dut._log.info("ring: %d tags and %d trailers over five modes", *totals)
+
+
+@cocotb.test()
+async def test_interlink_every_mode(dut):
+    """Interlink in every mode, trailer kept and stripped, RedBox LAN A and B."""
+    cfg = Config(DANH, netid=3)
+    await setup(dut, cfg)
+    rng = random.Random(42)
+    for mode in MODES:
+        for keep, lan_b in ((0, 0), (1, 1)):
+            cfg.mode, cfg.keep, cfg.lan_b = mode, keep, lan_b
+            cfg.apply(dut)
+            items = interlink_items(rng, LENGTHS)
+            await run_items(dut, "il", items, cfg, rng)
+            tshark_check(items, False, dut._log)
+
+
+@cocotb.test()
+async def test_host_every_mode(dut):
+    """The host instance removes the HSR tag in every mode and touches no trailer."""
+    cfg = Config(DANH)
+    await setup(dut, cfg)
+    rng = random.Random(43)
+    for mode in MODES:
+        cfg.mode, cfg.keep = mode, 0
+        cfg.apply(dut)
+        items = interlink_items(rng, rng.sample(LENGTHS, 40))
+        await run_items(dut, "host", items, cfg, rng)
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Input gaps and a random output ready on all three instances in every mode."""
+    cfg = Config(DANH, netid=6, lan_b=0)
+    await setup(dut, cfg)
+    rng = random.Random(44)
+    for mode in MODES:
+        cfg.mode = mode
+        cfg.apply(dut)
+        lengths = [rng.choice([rng.randrange(14, 90), rng.randrange(90, 1519)]) for _ in range(60)]
+        ring = ring_items(rng, lengths)
+        interlink = interlink_items(rng, lengths)
+        host = interlink_items(rng, lengths)
+        await cocotb.start_soon(run_items(dut, "il", interlink, cfg, rng, gaps=0.3, ready=0.6))
+        await cocotb.start_soon(run_items(dut, "host", host, cfg, rng, gaps=0.3, ready=0.6))
+        await run_items(dut, "ring", ring, cfg, rng, gaps=0.3, ready=0.6)
+        tshark_check(ring, True, dut._log)
+        tshark_check(interlink, False, dut._log)
+
+
+@cocotb.test()
+async def test_ring_no_underrun(dut):
+    """Input never starved, random output ready: no gap inside a frame in any mode."""
+    cfg = Config(REDBOX_PRP, netid=2, lan_b=1)
+    await setup(dut, cfg)
+    rng = random.Random(45)
+    for mode in MODES:
+        cfg.mode = mode
+        cfg.apply(dut)
+        items = ring_items(rng, [rng.randrange(14, 200) for _ in range(80)])
+        sink = await run_items(dut, "ring", items, cfg, rng, ready=0.7)
+        assert sink.gaps == 0, "%s: %d output gaps inside frames" % (MODE_NAMES[mode], sink.gaps)
+
+
+@cocotb.test()
+async def test_short_trailer_frames(dut):
+    """Short frames: trailers appended after padding to 54 bytes, stripped from
+    frames of 20 bytes on, and the truncated result of a frame too short to strip."""
+    cfg = Config(DANP)
+    await setup(dut, cfg)
+    rng = random.Random(46)
+    # appended on ring A and B, every length below the padding limit
+    items = [Item(plain_frame(rng, n, n >= 18 and n % 2), tag_new=1, path=n % 2, seq=n) for n in range(14, 61)]
+    await run_items(dut, "ring", items, cfg, rng, ready=0.8)
+    tshark_check(items, True, dut._log)
+    # stripped on the interlink, trailers right behind the header up to padded frames
+    items = []
+    for n in range(20, 70):
+        vlan = n >= 24 and n % 3 == 0
+        body = plain_frame(rng, n - 6, vlan)
+        items.append(Item(pf.with_trailer(body, n, pf.LAN_A), rct=1, seq=n))
+    await run_items(dut, "il", items, cfg, rng, gaps=0.2, ready=0.8)
+    # frames of one to eight bytes with RCT set keep at least one byte, marked truncated
+    items = [Item(bytes(range(1, n + 1)), rct=1, status=0) for n in range(1, 9)]
+    for item in items:
+        item.want_len = max(1, len(item.frame) - 6)
+    for item in items:
+        EXPECT["il"](item, cfg)
+    source = Source(dut, "il", rng)
+    sink = Sink(dut, "il", rng)
+    source.queue = list(items)
+    tasks = [cocotb.start_soon(source.run()), cocotb.start_soon(sink.run())]
+    for _ in range(60):
+        await RisingEdge(dut.clk)
+    for task in tasks:
+        task.cancel()
+    source.idle()
+    assert len(sink.frames) == len(items)
+    for item, (data, _, _, status) in zip(items, sink.frames):
+        if len(item.frame) > 6:
+            assert (data, status) == (item.want, 0), "%d bytes: got %s" % (len(item.frame), data.hex())
+        else:
+            assert (data, status) == (item.frame[:1], TRUNC), "%d bytes: got %s status %d" % (len(item.frame), data.hex(), status)
 
 
 @cocotb.test()
 async def test_reset_mid_frame(dut):
-    """Reset inside a tagged frame on both instances, then a frame in the first cycle after it."""
-    await setup(dut)
-    rng = random.Random(25)
-    for prefix in ("ring", "strip"):
+    """Reset inside a stripped, an appended and a tagged frame, then a frame in the first cycle after it."""
+    cfg = Config(REDBOX_PRP, netid=1, lan_b=1)
+    await setup(dut, cfg)
+    rng = random.Random(47)
+    for prefix in ("ring", "il", "host"):
         getattr(dut, prefix + "_m_ready").value = 1
-    long_frame = random_frame(rng, 300, True)
-    tagged_long = hf.build_frame(GOOSE, PEER, bytes(280), 0x0800, (1, 5), (0, 77))
-    first = [(long_frame, ring_desc(long_frame, True, 1, 5)), (tagged_long, tm_defs.pack("TM_DESC", HSR_IN=1, VLAN_IN=1, LEN=len(tagged_long)))]
-    words = [[f[i : i + 4] for i in range(0, len(f), 4)] for f, _ in first]
+    first = {
+        "ring": Item(prp_frame(rng, 300, True), tag_new=1, rct=1, path=1, seq=5),
+        "il": Item(hsr_frame(rng, 280, True, 77), hsr_in=1, seq=77),
+        "host": Item(hsr_frame(rng, 280, False, 78), hsr_in=1, seq=78),
+    }
+    words = {p: [i.frame[k : k + 4] for k in range(0, len(i.frame), 4)] for p, i in first.items()}
     for index in range(40):
-        for (prefix, (frame, desc), word_list) in zip(("ring", "strip"), first, words):
-            word = word_list[index]
+        for prefix, item in first.items():
+            word = words[prefix][index]
             getattr(dut, prefix + "_s_valid").value = 1
             getattr(dut, prefix + "_s_data").value = int.from_bytes(word, "little")
             getattr(dut, prefix + "_s_keep").value = 15
             getattr(dut, prefix + "_s_sof").value = int(index == 0)
             getattr(dut, prefix + "_s_eof").value = 0
-            getattr(dut, prefix + "_s_desc").value = desc if index == 0 else 0
+            getattr(dut, prefix + "_s_desc").value = item.desc() if index == 0 else 0
         dut.rst.value = int(index >= 30)
         await RisingEdge(dut.clk)
     dut.rst.value = 0
     # the next frames start in the first cycle after reset
-    ring_frame = random_frame(rng, 61, False)
-    strip_frame = hf.build_frame(NODE, PEER, bytes(range(50)), 0x0800, None, (1, 78), pad=False)
-    ring_src = Source(dut, "ring", rng)
-    strip_src = Source(dut, "strip", rng)
-    ring_src.put(ring_frame, ring_desc(ring_frame, True, 0, 9))
-    strip_src.put(strip_frame, tm_defs.pack("TM_DESC", HSR_IN=1, LEN=len(strip_frame)))
-    ring_sink = Sink(dut, "ring", rng)
-    strip_sink = Sink(dut, "strip", rng)
-    cocotb.start_soon(ring_src.run())
-    cocotb.start_soon(strip_src.run())
-    cocotb.start_soon(ring_sink.run())
-    cocotb.start_soon(strip_sink.run())
-    for _ in range(60):
-        await RisingEdge(dut.clk)
-    assert [f for f, _, _ in ring_sink.frames] == [hf.insert_tag(ring_frame, 0, 9)]
-    assert [f for f, _, _ in strip_sink.frames] == [hf.strip_tag(strip_frame, False)]
+    nxt = {
+        "ring": [Item(prp_frame(rng, 61, False), tag_new=1, rct=1, path=0, seq=9)],
+        "il": [Item(hsr_frame(rng, 50, False, 78), hsr_in=1, seq=78)],
+        "host": [Item(hsr_frame(rng, 50, True, 79), hsr_in=1, seq=79)],
+    }
+    runs = [cocotb.start_soon(run_items(dut, prefix, nxt[prefix], cfg, rng)) for prefix in ("il", "host")]
+    await run_items(dut, "ring", nxt["ring"], cfg, rng)
+    for run in runs:
+        await run
+    tshark_check(nxt["ring"], True, dut._log)
+    tshark_check(nxt["il"], False, dut._log)
 
 
 @cocotb.test()
 async def test_timestamps_follow_frames(dut):
-    """Short frames back to back on both instances with a slow output: each keeps its own timestamps."""
-    await setup(dut)
-    rng = random.Random(26)
-    sources = {prefix: Source(dut, prefix, rng) for prefix in ("ring", "strip")}
-    sinks = {prefix: Sink(dut, prefix, rng, 0.4) for prefix in ("ring", "strip")}
-    for prefix in ("ring", "strip"):
-        cocotb.start_soon(sources[prefix].run())
-        cocotb.start_soon(sinks[prefix].run())
-    expected = {"ring": [], "strip": []}
-    count = 120
-    for n in range(count):
-        # ring: 14 to 24 bytes, tagged, so the tail beat meets the next frame in the hold stage
-        frame = random_frame(rng, rng.randrange(14, 25), False)
-        desc = ring_desc(frame, True, n % 2, n)
-        stamp = random_stamp(rng)
-        sources["ring"].put(frame, desc, 0, stamp)
-        expected["ring"].append((hf.insert_tag(frame, n % 2, n), stamp))
-        # interlink: tagged frames of 20 to 30 bytes lose their tag
+    """Short frames back to back with a slow output, every stage busy: each keeps its own timestamps."""
+    cfg = Config(REDBOX_PRP, netid=4, lan_b=0)
+    await setup(dut, cfg)
+    rng = random.Random(48)
+    ring = []
+    interlink = []
+    for n in range(100):
+        if n % 2:
+            ring.append(Item(prp_frame(rng, rng.randrange(14, 40), False), tag_new=1, rct=1, path=n % 2, seq=n))
+        else:
+            ring.append(Item(plain_frame(rng, rng.randrange(14, 25), False), tag_new=1, path=n % 2, seq=n))
         vlan = rng.random() < 0.5
-        frame = random_frame(rng, rng.randrange(24 if vlan else 20, 31), vlan, (rng.randrange(16), n))
-        desc = tm_defs.pack("TM_DESC", HSR_IN=1, VLAN_IN=int(vlan), LEN=len(frame), DEST=4)
-        stamp = random_stamp(rng)
-        sources["strip"].put(frame, desc, 0, stamp)
-        expected["strip"].append((hf.strip_tag(frame, vlan), stamp))
-    timeout = 0
-    while min(len(sinks[p].frames) for p in sinks) < count and timeout < 100 * count:
-        await RisingEdge(dut.clk)
-        timeout += 1
-    for prefix in ("ring", "strip"):
-        sink = sinks[prefix]
-        assert len(sink.frames) == count, "%s: %d of %d frames out" % (prefix, len(sink.frames), count)
-        for n, ((data, _, _), stamp, (want, want_stamp)) in enumerate(zip(sink.frames, sink.stamps, expected[prefix])):
-            assert data == want, "%s frame %d: got %s want %s" % (prefix, n, data.hex(), want.hex())
-            assert stamp == want_stamp, "%s frame %d: timestamp of another frame" % (prefix, n)
-    dut._log.info("%d short frames per instance, timestamps in order", count)
+        interlink.append(Item(hsr_frame(rng, rng.randrange(18 if vlan else 14, 31), vlan, n), hsr_in=1, seq=n))
+    run = cocotb.start_soon(run_items(dut, "il", interlink, cfg, rng, ready=0.4))
+    await run_items(dut, "ring", ring, cfg, rng, ready=0.4)
+    await run
