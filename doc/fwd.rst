@@ -10,20 +10,39 @@ Forwarding decision unit
 =========
 
 ``tm_fwd`` makes one decision for every frame that enters the node and hands
-it to the switch as a descriptor. In DANH mode, the only mode of release 1,
-it contains the units listed below.
+it to the switch as a descriptor. It serves the five operating modes of
+``cfg_mode`` (DANH, DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox) with the
+units listed below. The mode is read live, because it changes only while
+every port is disabled.
 
 ==================  =========  ==============================================================
 Module              Instances  Function
 ==================  =========  ==============================================================
-``tm_fwd_ring``     2          ring ports A and B: classification, lookup, decision, fate
-``tm_fwd_il``       1          interlink frames, decided at their last beat
+``tm_fwd_ring``     2          ring or LAN ports A and B: classification, lookup, decision, fate
+``tm_fwd_il``       1          interlink frames: decision at the end, interlink LOOKUP
 ``tm_fwd_host``     1          host frames, decided at their last beat
 ``tm_fwd_seq``      1          node sequence counter and MARK queue
 ``tm_fwd_settle``   1          settlement broadcast to the switch, kept behind held decisions
 ==================  =========  ==============================================================
 
-The interlink requester of the duplicate table stays idle in DANH mode.
+The ports added for the operating modes are listed below. The others are
+those of release 1.
+
+===================  =====  ==================================================================
+Port                 Dir    Function
+===================  =====  ==================================================================
+``cfg_netid``        in     NetId of HSR-PRP RedBox mode (``PRP_CFG`` bits 6:4)
+``cfg_redbox_lan``   in     LAN of the RedBox, 0 A, 1 B (``PRP_CFG`` bit 1)
+``end_rct``          in     trailer record of each parser (``TM_RCT_*``), with ``end_valid``
+``host_beat``        in     a host beat taken by the switch
+``host_beat_sof``    in     that beat is the first of its frame
+``host_data``        in     data of that beat
+``ev_no_trailer``    out    ``NO_TRAILER`` event per ingress port
+===================  =====  ==================================================================
+
+The descriptor bit ``RCT`` says that the frame ends with a valid trailer that
+the editor is to strip. ``TAG_NEW`` asks the ring editor for the mode's
+redundancy information: an HSR tag in the HSR modes, a trailer in DANP.
 
 2. Ring ports
 =============
@@ -57,14 +76,17 @@ A ring frame is classified by the first rule below that matches.
 Rule   Condition                                             Kind          Event
 =====  ====================================================  ============  =======================
 1      ``SHORT``, or the frame ended before byte 32          drop          none
-2      ``PDELAY``                                            peer delay    none
-3      no HSR tag                                            untagged      ``UNTAGGED``
-4      ``SA`` equal to ``OWN_MAC``                           own           ``OWN``
-5      otherwise                                             lookup        from the verdict
+2      ``PDELAY``, or PTP in DANP                            host          none
+3      no HSR tag, DANP                                      LAN           at the end (2.7)
+4      no HSR tag, HSR modes                                 untagged      ``UNTAGGED``
+5      ``SA`` equal to ``OWN_MAC``                           own           ``OWN``
+6      otherwise                                             lookup        from the verdict
 =====  ====================================================  ============  =======================
 
 A peer-delay frame is link-local whether or not it carries an HSR tag, so it
-is never looked up and never forwarded.
+is never looked up and never forwarded. A host frame goes to the host only,
+with every copy. An HSR-tagged frame on a LAN port in DANP follows rules 5
+and 6 without forwarding.
 
 2.3 Lookup and verdict
 ----------------------
@@ -89,11 +111,21 @@ host address.
 ==============  ====================================================================
 Destination     Set for a lookup frame when
 ==============  ====================================================================
-other ring      ``vd_forward`` is 1 and the frame is not a unicast to the node
-interlink       the verdict is new or deferred, the frame is multicast or addressed
-                to the node, and it is not a supervision frame
-host            the frame is PTP or supervision (every copy, whatever the verdict)
+other ring      ``vd_forward`` is 1, the frame is not a unicast to the node and
+                the mode is not DANP
+interlink       the verdict is new or deferred, the address rule below holds, the
+                frame is not a supervision frame and, in HSR-PRP RedBox mode, bits
+                3:1 of its path field differ from ``cfg_netid``
+host            the frame is PTP or supervision (every copy, whatever the verdict),
+                or, in the RedBox and QuadBox modes, a unicast to the node with a
+                new verdict
 ==============  ====================================================================
+
+The address rule is "a multicast or addressed to the node" in DANH and DANP,
+and "a multicast or not addressed to the node" in the RedBox and QuadBox
+modes. ``vd_forward`` is 0 for a stale frame, so a stale frame is neither
+delivered nor forwarded in any mode. A unicast to the node that is deferred
+gets no host copy, because the switch holds only interlink copies.
 
 A peer-delay frame goes to the host only, and the other kinds have no
 destination. An interlink copy of a deferred verdict is held: ``HOLD`` is set
@@ -155,7 +187,26 @@ is delivered. The cell writer registers the report after the frame's
 admission result, so the fate of every looked-up frame follows its admission
 result, not only that of a frame with an interlink destination.
 
-2.6 Counter events
+2.7 DANP LAN frames
+--------------------
+
+A LAN frame without an HSR tag in DANP is decided at its end, with the trailer
+record the parser gives with ``end_valid``. A frame that ends with a non-zero
+status has no destination and takes no lookup. A good frame with a valid
+trailer is looked up by its source and the trailer's sequence number, and is
+then decided by the table of section 2.4 with ``RCT`` set and ``SEQ`` the
+trailer's number, without forwarding. A good frame without a valid trailer
+goes to the interlink under the address rule with no lookup, and a
+supervision frame goes to the host in both cases. ``LEN`` is the frame's own
+length. Because the decision follows the end, the switch must hold the whole
+frame before it (``cfg_store_ring`` of the Switch datasheet).
+
+Decisions of one ring port leave at least 4 cycles apart, because the switch
+registers only two decisions of a port ahead of its admission. Frames queued
+behind a late verdict would otherwise leave in consecutive cycles. At line
+rate in DANH no decision waits for this.
+
+2.8 Counter events
 ------------------
 
 Events are one-cycle pulses per ingress port, listed below.
@@ -173,8 +224,14 @@ Event              Pulsed
                    length error (section 2.5), whatever its end status
 ``UNTAGGED``       at the decision of an untagged frame
 ``OWN``            at the decision of an own frame
-``WRONG_LAN``      never in DANH mode
+``WRONG_LAN``      in the cycle after the good end of a DANP LAN frame whose
+                   valid trailer has the other LAN's identifier (0xA on A,
+                   0xB on B)
+``NO_TRAILER``     in the cycle after the good end of a DANP LAN frame
+                   without a valid trailer
 =================  ==========================================================
+
+``SUPPRESSED`` is not counted in DANP, where nothing is forwarded.
 
 Up to four deferred verdicts per port wait for their settlements. A
 settlement event is sent in a cycle without a decision event of the same
@@ -183,18 +240,21 @@ port, so no event is lost. A lookup is not requested while four are waiting.
 3. Interlink and host frames
 ============================
 
-Interlink and host frames are decided in the cycle after their last beat,
-with the configuration of that cycle. A frame with a non-zero status, and an
-interlink frame with ``SHORT``, has no destination. The other fields are
-listed below.
+3.1 Plain decisions
+-------------------
+
+Interlink and host frames are decided at their end, with the configuration
+of the cycle after their last beat. A frame with a non-zero status, and an
+interlink frame with ``SHORT``, has no destination. The fields of a frame
+that takes no lookup are listed below.
 
 =================  ====================================  ====================================
 Field              Interlink frame                       Host frame
 =================  ====================================  ====================================
-destinations       rings A and B                         A and B when redundant, else the
-                                                         enabled ports of ``port_mask``
-``TAG_NEW``,       1                                     1 when redundant
-``SEQ_NEW``
+destinations       rings A and B, none for an untagged   A and B when redundant, else the
+                   frame in QuadBox mode                 enabled ports of ``port_mask``
+``TAG_NEW``,       1, except 0 for PTP in DANP           1 when redundant, except 0 for PTP
+``SEQ_NEW``                                              in DANP
 ``CLASS``          as for ring frames, ``PCP_MAP`` of    sideband class
                    the interlink
 ``META``           1 for PTP                             0
@@ -205,7 +265,52 @@ destinations       rings A and B                         A and B when redundant,
 =================  ====================================  ====================================
 
 A host frame has no parsed header, so its ``VLAN_IN`` is 0 and the ring
-editor finds a VLAN tag by itself.
+editor finds a VLAN tag by itself. ``tm_fwd_host`` reads the EtherType from
+the host beats as the switch takes them (beat 3, or beat 4 behind a VLAN
+tag) to find a PTP frame. Redundant host frames, and the supervision frames
+that enter as redundant host frames of the supervision class, thus take the
+DANH path in every HSR mode and the DANP path in DANP.
+
+3.2 Interlink LOOKUP
+--------------------
+
+In HSR-PRP RedBox mode a good interlink frame with a valid trailer, and in
+QuadBox mode a good frame with an HSR tag, is looked up on requester 2 of the
+duplicate table by its source and the trailer's or the tag's sequence number.
+The outcome is given below.
+
+==========  ====================================================================
+Verdict     Decision
+==========  ====================================================================
+NEW         rings A and B, counted in ``UNIQUE`` of the interlink
+DUP         no destination, counted in ``DUPLICATE``
+STALE       no destination, counted in ``STALE``
+DEFER       held in ``tm_fwd_il`` until the settlement named by the verdict, then
+            no destination and ``DUPLICATE`` if it is good, rings A and B and
+            ``UNIQUE`` if it failed
+==========  ====================================================================
+
+A trailer frame of HSR-PRP RedBox mode has ``TAG_NEW`` set, ``SEQ_NEW``
+clear, ``SEQ`` the trailer's number, ``RCT`` set and ``PATH`` equal to
+``{cfg_netid, cfg_redbox_lan}``, which the ring egress keeps. A QuadBox frame
+has ``TAG_NEW`` and ``SEQ_NEW`` clear and keeps its tag. The interlink events
+below are counted at the frame's end.
+
+=================  ==========================================================
+Event              Counted for a frame of the interlink
+=================  ==========================================================
+``WRONG_LAN``      good, HSR-PRP RedBox, valid trailer of the other LAN
+``NO_TRAILER``     good, HSR-PRP RedBox, no valid trailer, not PTP or peer delay
+``UNTAGGED``       QuadBox, no HSR tag, not ``SHORT``
+=================  ==========================================================
+
+The interlink unit keeps up to four ended frames in a queue and works on the
+oldest, one lookup at a time. A frame that takes no lookup and finds the
+queue empty is decided in the cycle after its end, as in DANH. The switch
+grants at most four interlink frames that are not yet decided, so the queue
+never overflows. Interlink decisions leave at least 8 cycles apart, because
+the switch serves the stream ports after the rings and holds two decisions
+of a port.
 
 4. Sequence numbers and MARK
 ============================
@@ -240,7 +345,15 @@ charge reports owed          8       the cell writer holds 4 frames, and admissi
                                      holds 2 decisions per port
 MARK queue                   4       one take per tagged frame
 settlement queue             8       a deferred decision waits a few cycles at most
+interlink frame queue        4       the switch grants at most four undecided
+                                     interlink frames
 ===========================  ======  ================================================
+
+A DANP LAN frame holds its slot from its header to its fate, which comes
+about 13 cycles after its end with an idle table and up to about 28 with the
+table's longest wait. The four slots absorb the slow cases, but a LAN that
+receives 64-byte frames at line rate while every lookup takes the longest
+wait would fill them, which the checker would report.
 
 7. Verification
 ===============
@@ -294,7 +407,31 @@ Test                                    Content
                                         without the two values: ``LEN`` and fate from the value at
                                         each frame's first beat
 ``test_reset_mid_traffic``              reset in mid-traffic, headers in the first cycle after it
+``test_danp_lan_frames``                DANP trailer frames on both LANs with skew, wrong LAN
+                                        identifiers, corrupt, missing and trailerless copies
+``test_danp_local_frames``              DANP PTP, peer-delay and supervision frames with and without
+                                        a trailer
+``test_danp_interlink_and_host``        DANP interlink and host frames, PTP among them, every mask
+``test_redbox_san_ring``                HSR-SAN RedBox ring traffic, every address kind
+``test_redbox_prp_ring``                HSR-PRP RedBox ring traffic with path fields of the own and
+                                        other NetIds
+``test_quadbox_ring``                   QuadBox ring traffic
+``test_redbox_prp_interlink``           trailer frames (both LAN identifiers), trailerless and PTP
+                                        frames against ring copies at every offset: NEW, DUP, STALE
+                                        and DEFER with the ring copy good and bad all occur
+``test_quadbox_interlink``              the same for tagged and untagged QuadBox frames
+``test_host_and_supervision_every_mode``  redundant, raw and supervision-class host frames in every
+                                        mode, PTP and VLAN among them
+``test_stale_every_mode``               numbers behind the window in every HSR mode
 ======================================  ===============================================================
+
+The mode rules come from ``mode_rules.py`` in the suite, which applies the
+interface specification, sections 3.12 to 3.14, and uses the DANH model for
+the DANH decisions. The duplicate-table stand-in also plays the interlink
+requester of the Duplicate-table datasheet, section 6.5: a verdict 4 cycles
+after the request, ``lk_ready[2]`` low while a lookup or deferral is open,
+and a settlement of a deferred frame by the first good fate of the ring
+copies it waits for, or by the last failed one.
 
 The model and the RTL were written by the same designer, so a rule read the
 same wrong way in both would not be found here. The top-level tests and the

@@ -24,7 +24,7 @@ module tm_fwd_chk (
   // ---------------------------------------------------------------------------
   genvar p;
   generate
-    for (p = 0; p < 2; p = p + 1) begin : g_port
+    for (p = 0; p < `TM_NREQ; p = p + 1) begin : g_port
       a_lk_hold :
       assert property (@(posedge clk) disable iff (rst) lk_valid[p] && !lk_ready[p] |=> lk_valid[p] && $stable(
           lk_src[48*p+:48]
@@ -35,9 +35,9 @@ module tm_fwd_chk (
     end
   endgenerate
 
-  a_il_idle :
-  assert property (@(posedge clk) disable iff (rst) !lk_valid[`TM_PORT_IL] && !fate_valid[`TM_PORT_IL])
-  else $error("tm_fwd_chk: interlink requester active in DANH");
+  a_il_no_fate :
+  assert property (@(posedge clk) disable iff (rst) !fate_valid[`TM_PORT_IL])
+  else $error("tm_fwd_chk: fate on the interlink requester, whose LOOKUP is final at issue");
 
   // ---------------------------------------------------------------------------
   // MARK queue and sequence counter
@@ -81,7 +81,8 @@ module tm_fwd_ring_chk (
     input wire [2:0] wait_count_reg,
     input wire       charge_valid,
     input wire [3:0] chg_head_reg,
-    input wire [3:0] chg_tail_reg
+    input wire [3:0] chg_tail_reg,
+    input wire       dec_valid
 );
 
   a_slot_room :
@@ -111,6 +112,40 @@ module tm_fwd_ring_chk (
   a_charge_room :
   assert property (@(posedge clk) disable iff (rst) (chg_tail_reg - chg_head_reg) <= 4'd8)
   else $error("tm_fwd_chk: charge report tracking overflow");
+
+  a_decision_gap :
+  assert property (@(posedge clk) disable iff (rst) dec_valid |=> !dec_valid [* 3])
+  else $error("tm_fwd_chk: ring decisions less than 4 cycles apart");
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Interlink decisions
+// -----------------------------------------------------------------------------
+module tm_fwd_il_chk (
+    input wire       clk,
+    input wire       rst,
+    input wire       end_valid,
+    input wire       direct,
+    input wire [2:0] head_ptr_reg,
+    input wire [2:0] tail_ptr_reg,
+    input wire [2:0] state_reg,
+    input wire       vd_valid,
+    input wire       lk_valid,
+    input wire       dec_valid
+);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst) end_valid && !direct |-> (tail_ptr_reg - head_ptr_reg) < 3'd4)
+  else $error("tm_fwd_chk: interlink frame queue overflow");
+
+  a_verdict_expected :
+  assert property (@(posedge clk) disable iff (rst) vd_valid |-> state_reg == 3'd2 && !lk_valid)
+  else $error("tm_fwd_chk: interlink verdict without an outstanding lookup");
+
+  a_decision_gap :
+  assert property (@(posedge clk) disable iff (rst) dec_valid |=> !dec_valid [* 7])
+  else $error("tm_fwd_chk: interlink decisions less than 8 cycles apart");
 
 endmodule
 
@@ -174,7 +209,21 @@ bind tm_fwd_ring tm_fwd_ring_chk u_chk (
     .wait_count_reg (wait_count_reg),
     .charge_valid   (charge_valid),
     .chg_head_reg   (chg_head_reg),
-    .chg_tail_reg   (chg_tail_reg)
+    .chg_tail_reg   (chg_tail_reg),
+    .dec_valid      (dec_valid)
+);
+
+bind tm_fwd_il tm_fwd_il_chk u_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .end_valid   (end_valid),
+    .direct      (direct),
+    .head_ptr_reg(head_ptr_reg),
+    .tail_ptr_reg(tail_ptr_reg),
+    .state_reg   (state_reg),
+    .vd_valid    (vd_valid),
+    .lk_valid    (lk_valid),
+    .dec_valid   (dec_valid)
 );
 
 bind tm_fwd_seq tm_fwd_seq_chk u_chk (

@@ -9,6 +9,8 @@ module tm_fwd (
 
     // configuration
     input wire [ `TM_MODE_W-1:0] cfg_mode,
+    input wire [            2:0] cfg_netid,
+    input wire                   cfg_redbox_lan,
     input wire [  `TM_NPORT-1:0] cfg_port_enable,
     input wire [           47:0] cfg_own_mac,
     input wire [       4*49-1:0] cfg_host_addr,
@@ -28,8 +30,13 @@ module tm_fwd (
     input wire [             2:0] end_valid,
     input wire [3*`TM_STAT_W-1:0] end_status,
     input wire [ 3*`TM_LEN_W-1:0] end_len,
+    input wire [ 3*`TM_RCT_W-1:0] end_rct,
 
-    // host ingress: sideband at the first beat, end at the last
+    // host ingress: beats as the switch takes them, sideband after the first
+    // beat, end after the last
+    input wire                  host_beat,
+    input wire                  host_beat_sof,
+    input wire [`TM_DATA_W-1:0] host_data,
     input wire                  host_start,
     input wire [ `TM_HTX_W-1:0] host_side,
     input wire                  host_end_valid,
@@ -87,7 +94,8 @@ module tm_fwd (
     output wire [`TM_NPORT-1:0] ev_own,
     output wire [`TM_NPORT-1:0] ev_wrong_lan,
     output wire [`TM_NPORT-1:0] ev_suppressed,
-    output wire [`TM_NPORT-1:0] ev_length_error
+    output wire [`TM_NPORT-1:0] ev_length_error,
+    output wire [`TM_NPORT-1:0] ev_no_trailer
 );
 
   // ---------------------------------------------------------------------------
@@ -103,6 +111,8 @@ module tm_fwd (
   wire [1:0] ring_own;
   wire [1:0] ring_suppressed;
   wire [1:0] ring_length_error;
+  wire [1:0] ring_wrong_lan;
+  wire [1:0] ring_no_trailer;
 
   genvar p;
   generate
@@ -112,6 +122,8 @@ module tm_fwd (
       ) u_ring (
           .clk            (clk),
           .rst            (rst),
+          .cfg_mode       (cfg_mode),
+          .cfg_netid      (cfg_netid),
           .cfg_port_enable(cfg_port_enable),
           .cfg_own_mac    (cfg_own_mac),
           .cfg_host_addr  (cfg_host_addr),
@@ -127,6 +139,7 @@ module tm_fwd (
           .end_valid      (end_valid[p]),
           .end_status     (end_status[`TM_STAT_W*p+:`TM_STAT_W]),
           .end_len        (end_len[`TM_LEN_W*p+:`TM_LEN_W]),
+          .end_rct        (end_rct[`TM_RCT_W*p+:`TM_RCT_W]),
           .lk_valid       (lk_valid[p]),
           .lk_ready       (lk_ready[p]),
           .lk_src         (lk_src[48*p+:48]),
@@ -156,7 +169,9 @@ module tm_fwd (
           .ev_untagged    (ring_untagged[p]),
           .ev_own         (ring_own[p]),
           .ev_suppressed  (ring_suppressed[p]),
-          .ev_length_error(ring_length_error[p])
+          .ev_length_error(ring_length_error[p]),
+          .ev_wrong_lan   (ring_wrong_lan[p]),
+          .ev_no_trailer  (ring_no_trailer[p])
       );
     end
   endgenerate
@@ -166,10 +181,19 @@ module tm_fwd (
   // ---------------------------------------------------------------------------
   wire il_dec_valid;
   wire [`TM_DESC_W-1:0] il_dec_desc;
+  wire il_unique;
+  wire il_duplicate;
+  wire il_stale;
+  wire il_untagged;
+  wire il_wrong_lan;
+  wire il_no_trailer;
 
   tm_fwd_il u_il (
       .clk            (clk),
       .rst            (rst),
+      .cfg_mode       (cfg_mode),
+      .cfg_netid      (cfg_netid),
+      .cfg_redbox_lan (cfg_redbox_lan),
       .cfg_port_enable(cfg_port_enable),
       .cfg_pcp_map    (cfg_pcp_map[27*`TM_PORT_IL+:27]),
       .cfg_ptp_class  (cfg_ptp_class),
@@ -182,8 +206,27 @@ module tm_fwd (
       .end_valid      (end_valid[`TM_PORT_IL]),
       .end_status     (end_status[`TM_STAT_W*`TM_PORT_IL+:`TM_STAT_W]),
       .end_len        (end_len[`TM_LEN_W*`TM_PORT_IL+:`TM_LEN_W]),
+      .end_rct        (end_rct[`TM_RCT_W*`TM_PORT_IL+:`TM_RCT_W]),
+      .lk_valid       (lk_valid[`TM_PORT_IL]),
+      .lk_ready       (lk_ready[`TM_PORT_IL]),
+      .lk_src         (lk_src[48*`TM_PORT_IL+:48]),
+      .lk_seq         (lk_seq[16*`TM_PORT_IL+:16]),
+      .vd_valid       (vd_valid[`TM_PORT_IL]),
+      .vd_code        (vd_code[`TM_VD_W*`TM_PORT_IL+:`TM_VD_W]),
+      .vd_wait_port   (vd_wait_port[`TM_PORT_W*`TM_PORT_IL+:`TM_PORT_W]),
+      .vd_wait_gen    (vd_wait_gen[`TM_GEN_W*`TM_PORT_IL+:`TM_GEN_W]),
+      .dt_settle_valid(dt_settle_valid),
+      .dt_settle_port (dt_settle_port),
+      .dt_settle_gen  (dt_settle_gen),
+      .dt_settle_ok   (dt_settle_ok),
       .dec_valid      (il_dec_valid),
-      .dec_desc       (il_dec_desc)
+      .dec_desc       (il_dec_desc),
+      .ev_unique      (il_unique),
+      .ev_duplicate   (il_duplicate),
+      .ev_stale       (il_stale),
+      .ev_untagged    (il_untagged),
+      .ev_wrong_lan   (il_wrong_lan),
+      .ev_no_trailer  (il_no_trailer)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,7 +238,11 @@ module tm_fwd (
   tm_fwd_host u_host (
       .clk            (clk),
       .rst            (rst),
+      .cfg_mode       (cfg_mode),
       .cfg_port_enable(cfg_port_enable),
+      .host_beat      (host_beat),
+      .host_beat_sof  (host_beat_sof),
+      .host_data      (host_data),
       .host_start     (host_start),
       .host_side      (host_side),
       .host_end_valid (host_end_valid),
@@ -241,36 +288,28 @@ module tm_fwd (
   );
 
   // ---------------------------------------------------------------------------
-  // Interlink requester and events
+  // Events
   // ---------------------------------------------------------------------------
-  // DANH never looks up interlink frames, so requester 2 stays idle.
-  assign lk_valid[`TM_PORT_IL]      = 1'b0;
-  assign lk_src[48*`TM_PORT_IL+:48] = 48'd0;
-  assign lk_seq[16*`TM_PORT_IL+:16] = 16'd0;
-  assign fate_valid[`TM_PORT_IL]    = 1'b0;
-  assign fate_ok[`TM_PORT_IL]       = 1'b0;
+  // The interlink LOOKUP is final at its issue, so it never gives a fate.
+  assign fate_valid[`TM_PORT_IL] = 1'b0;
+  assign fate_ok[`TM_PORT_IL]    = 1'b0;
 
-  assign ev_unique                  = {2'b00, ring_unique};
-  assign ev_duplicate               = {2'b00, ring_duplicate};
-  assign ev_stale                   = {2'b00, ring_stale};
-  assign ev_untagged                = {2'b00, ring_untagged};
-  assign ev_own                     = {2'b00, ring_own};
-  assign ev_suppressed              = {2'b00, ring_suppressed};
-  assign ev_length_error            = {2'b00, ring_length_error};
-  assign ev_wrong_lan               = {`TM_NPORT{1'b0}};
+  assign ev_unique               = {1'b0, il_unique, ring_unique};
+  assign ev_duplicate            = {1'b0, il_duplicate, ring_duplicate};
+  assign ev_stale                = {1'b0, il_stale, ring_stale};
+  assign ev_untagged             = {1'b0, il_untagged, ring_untagged};
+  assign ev_own                  = {2'b00, ring_own};
+  assign ev_suppressed           = {2'b00, ring_suppressed};
+  assign ev_length_error         = {2'b00, ring_length_error};
+  assign ev_wrong_lan            = {1'b0, il_wrong_lan, ring_wrong_lan};
+  assign ev_no_trailer           = {1'b0, il_no_trailer, ring_no_trailer};
 
-  // release 1 runs DANH whatever the mode field says
+  // the interlink never forwards on a verdict, nor is its verdict generation kept
   wire unused_inputs = &{
     1'b0,
-    cfg_mode,
     cfg_pcp_map[27*`TM_PORT_HOST+:27],
-    lk_ready[`TM_PORT_IL],
-    vd_valid[`TM_PORT_IL],
-    vd_code[`TM_VD_W*`TM_PORT_IL+:`TM_VD_W],
     vd_forward[`TM_PORT_IL],
     vd_gen[`TM_GEN_W*`TM_PORT_IL+:`TM_GEN_W],
-    vd_wait_port[`TM_PORT_W*`TM_PORT_IL+:`TM_PORT_W],
-    vd_wait_gen[`TM_GEN_W*`TM_PORT_IL+:`TM_GEN_W],
     adm_valid[`TM_NPORT-1:2],
     adm_drop[`TM_NPORT*`TM_NPORT-1:2*`TM_NPORT]
   };

@@ -1,5 +1,5 @@
 // =============================================================================
-// tm_fwd_ring.v : DANH decisions for one ring ingress port
+// tm_fwd_ring.v : decisions for one ring or LAN ingress port
 // =============================================================================
 `include "tm_defs.vh"
 
@@ -10,6 +10,8 @@ module tm_fwd_ring #(
     input wire rst,
 
     // configuration
+    input wire [ `TM_MODE_W-1:0] cfg_mode,
+    input wire [            2:0] cfg_netid,
     input wire [  `TM_NPORT-1:0] cfg_port_enable,
     input wire [           47:0] cfg_own_mac,
     input wire [       4*49-1:0] cfg_host_addr,
@@ -29,6 +31,7 @@ module tm_fwd_ring #(
     input wire                  end_valid,
     input wire [`TM_STAT_W-1:0] end_status,
     input wire [ `TM_LEN_W-1:0] end_len,
+    input wire [ `TM_RCT_W-1:0] end_rct,
 
     // duplicate table
     output reg                   lk_valid,
@@ -66,7 +69,9 @@ module tm_fwd_ring #(
     output reg ev_untagged,
     output reg ev_own,
     output reg ev_suppressed,
-    output reg ev_length_error
+    output reg ev_length_error,
+    output reg ev_wrong_lan,
+    output reg ev_no_trailer
 );
 
   // ---------------------------------------------------------------------------
@@ -88,8 +93,11 @@ module tm_fwd_ring #(
   localparam [KIND_W-1:0] KIND_DROP = 3'd0;  // ended before byte 32 or cut inside a tag
   localparam [KIND_W-1:0] KIND_UNTAGGED = 3'd1;
   localparam [KIND_W-1:0] KIND_OWN = 3'd2;
-  localparam [KIND_W-1:0] KIND_PDELAY = 3'd3;
-  localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;
+  localparam [KIND_W-1:0] KIND_HOST = 3'd3;  // peer delay, and PTP in DANP
+  localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;  // HSR tag, looked up at the header
+  localparam [KIND_W-1:0] KIND_PRP = 3'd5;  // DANP, decided at the frame end
+
+  localparam [3:0] OWN_LAN = (PORT == `TM_PORT_A) ? `TM_RCT_LAN_A : `TM_RCT_LAN_B;
 
   localparam [`TM_LEN_W-1:0] HEAD_LEN = 14'd32;
   localparam [`TM_LEN_W-1:0] MIN_LEN = 14'd60;
@@ -115,11 +123,18 @@ module tm_fwd_ring #(
   wire from_node = source_addr == cfg_own_mac;
   wire short_frame = hdr[`TM_HDR_SHORT] || (end_valid && end_len < HEAD_LEN);
 
+  // operating mode
+  wire mode_danp = cfg_mode == `TM_MODE_DANP;
+  wire mode_danh = cfg_mode == `TM_MODE_DANH;
+  wire mode_prp_box = cfg_mode == `TM_MODE_REDBOX_PRP;
+
+  // In DANP, PTP frames stay on their LAN and go to the host only.
   reg [KIND_W-1:0] kind;
   always @(*) begin
     if (short_frame) kind = KIND_DROP;
-    else if (hdr[`TM_HDR_PDELAY]) kind = KIND_PDELAY;
-    else if (!hdr[`TM_HDR_HSR]) kind = KIND_UNTAGGED;
+    else if (hdr[`TM_HDR_PDELAY]) kind = KIND_HOST;
+    else if (mode_danp && hdr[`TM_HDR_PTP]) kind = KIND_HOST;
+    else if (!hdr[`TM_HDR_HSR]) kind = mode_danp ? KIND_PRP : KIND_UNTAGGED;
     else if (from_node) kind = KIND_OWN;
     else kind = KIND_LOOKUP;
   end
@@ -157,9 +172,18 @@ module tm_fwd_ring #(
   // longest frame the MAC lets through, without FCS
   wire [`TM_LEN_W-1:0] frame_limit = (frame_max_len < 14'd4) ? {`TM_LEN_W{1'b0}} : frame_max_len - 14'd4;
 
-  wire forward_ok = !(to_node && !multicast) && cfg_port_enable[OTHER];
-  wire deliver_ok = (multicast || to_node) && !hdr[`TM_HDR_SUP] && cfg_port_enable[`TM_DEST_IL];
-  wire host_copy = (hdr[`TM_HDR_PTP] || hdr[`TM_HDR_SUP] || kind == KIND_PDELAY) && cfg_port_enable[`TM_DEST_HOST];
+  // DANH and DANP deliver what is addressed to the node, the RedBox and
+  // QuadBox modes what is not. HSR-PRP RedBox also keeps frames of its own
+  // PRP network off the interlink.
+  wire unicast_to_node = to_node && !multicast;
+  wire address_ok = (mode_danh || mode_danp) ? (multicast || to_node) : !unicast_to_node;
+  wire [3:0] path = hdr[`TM_HDR_PATH];
+  wire own_network = mode_prp_box && path[3:1] == cfg_netid;
+  wire unused_lan = path[0];
+  wire forward_ok = !mode_danp && !unicast_to_node && cfg_port_enable[OTHER];
+  wire deliver_ok = address_ok && !hdr[`TM_HDR_SUP] && !own_network && cfg_port_enable[`TM_DEST_IL];
+  wire host_copy = (hdr[`TM_HDR_PTP] || hdr[`TM_HDR_SUP] || kind == KIND_HOST) && cfg_port_enable[`TM_DEST_HOST];
+  wire host_new = !mode_danh && !mode_danp && unicast_to_node && cfg_port_enable[`TM_DEST_HOST];
 
   // ---------------------------------------------------------------------------
   // Frame slots
@@ -170,6 +194,10 @@ module tm_fwd_ring #(
   reg [SLOTS-1:0] slot_forward;
   reg [SLOTS-1:0] slot_deliver;
   reg [SLOTS-1:0] slot_host;
+  reg [SLOTS-1:0] slot_host_new;
+  reg [SLOTS-1:0] slot_ring;
+  reg [SLOTS-1:0] slot_rct;
+  reg [15:0] slot_rct_seq[0:SLOTS-1];
   reg [SLOTS-1:0] slot_ptp_wait;
   reg [15:0] slot_ptp_seq[0:SLOTS-1];
   reg [15:0] slot_ptp_src[0:SLOTS-1];
@@ -245,8 +273,11 @@ module tm_fwd_ring #(
   // Lookup issue
   // ---------------------------------------------------------------------------
   // The new header is looked up in its own cycle when nothing is queued ahead of it.
+  // A DANP frame with a valid trailer is looked up once it has ended good.
   wire act_on_decide = act_busy_reg && act_slot_reg == decide_slot;
-  wire queued_lookup = decide_any && slot_kind[decide_slot] == KIND_LOOKUP && !act_on_decide;
+  wire prp_lookup = slot_end[decide_slot] && slot_end_ok[decide_slot] && slot_rct[decide_slot];
+  wire decide_lookup = slot_kind[decide_slot] == KIND_LOOKUP || (slot_kind[decide_slot] == KIND_PRP && prp_lookup);
+  wire queued_lookup = decide_any && decide_lookup && !act_on_decide;
   wire direct_lookup = !decide_any && hdr_valid && kind == KIND_LOOKUP;
   wire wait_room = wait_count_reg < WAIT_DEPTH;
   wire issue = act_free && wait_room && (queued_lookup || direct_lookup);
@@ -258,7 +289,13 @@ module tm_fwd_ring #(
   wire [KIND_W-1:0] decide_kind = slot_kind[decide_slot];
   wire ptp_ready = !slot_ptp_wait[decide_slot];
   wire verdict_ready = act_busy_reg && act_verdict_reg && !act_decided_reg && act_slot_reg == decide_slot;
-  wire decide_now = decide_any && ptp_ready && (decide_kind != KIND_LOOKUP || verdict_ready);
+  // The switch registers two decisions of a port ahead of its admission, which
+  // takes one every few cycles. Frames queued behind a late verdict, which
+  // DANP makes common, therefore leave at least 4 cycles apart.
+  reg [1:0] gap_reg;
+  wire gap_ok = gap_reg == 2'd0;
+  wire end_ready = decide_kind != KIND_PRP || slot_end[decide_slot];
+  wire decide_now = decide_any && ptp_ready && end_ready && (!decide_lookup || verdict_ready) && gap_ok;
 
   wire code_new = act_code_reg == `TM_VD_NEW;
   wire code_dup = act_code_reg == `TM_VD_DUP;
@@ -276,16 +313,18 @@ module tm_fwd_ring #(
   always @(*) begin
     dest = {`TM_NPORT{1'b0}};
     hold = 1'b0;
-    case (decide_kind)
-      KIND_PDELAY: dest[`TM_DEST_HOST] = slot_host[decide_slot];
-      KIND_LOOKUP: begin
-        dest[OTHER]         = act_forward_reg && slot_forward[decide_slot] && !ended_bad;
-        dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot] && !ended_bad;
-        dest[`TM_DEST_HOST] = slot_host[decide_slot] && !ended_bad;
-        hold                = code_defer && slot_deliver[decide_slot] && !ended_bad;
-      end
-      default:     dest = {`TM_NPORT{1'b0}};
-    endcase
+    if (decide_lookup) begin
+      dest[OTHER]         = act_forward_reg && slot_forward[decide_slot] && !ended_bad;
+      dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot] && !ended_bad;
+      dest[`TM_DEST_HOST] = (slot_host[decide_slot] || (slot_host_new[decide_slot] && code_new)) && !ended_bad;
+      hold                = code_defer && slot_deliver[decide_slot] && !ended_bad;
+    end else if (decide_kind == KIND_PRP) begin
+      // no valid trailer: delivered as it is, without duplicate discard
+      dest[`TM_DEST_IL]   = slot_deliver[decide_slot] && !ended_bad;
+      dest[`TM_DEST_HOST] = slot_host[decide_slot] && !ended_bad;
+    end else if (decide_kind == KIND_HOST) begin
+      dest[`TM_DEST_HOST] = slot_host[decide_slot];
+    end
   end
 
   reg [`TM_DESC_W-1:0] desc;
@@ -294,6 +333,8 @@ module tm_fwd_ring #(
     desc[`TM_DESC_DEST] = dest;
     desc[`TM_DESC_META] = dest[`TM_DEST_HOST] || slot_desc[decide_slot][`TM_DESC_PTP];
     desc[`TM_DESC_HOLD] = hold;
+    desc[`TM_DESC_RCT] = decide_kind == KIND_PRP && prp_lookup;
+    if (desc[`TM_DESC_RCT]) desc[`TM_DESC_SEQ] = slot_rct_seq[decide_slot];
     desc[`TM_DESC_HOLD_PORT] = hold ? act_wait_port_reg : {`TM_PORT_W{1'b0}};
     desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
     desc[`TM_DESC_PTP_SEQ]   = slot_desc[decide_slot][`TM_DESC_PTP] ? slot_ptp_seq[decide_slot] : 16'd0;
@@ -302,7 +343,7 @@ module tm_fwd_ring #(
         slot_end[decide_slot] ? slot_len[decide_slot] : slot_limit[decide_slot];
   end
 
-  wire lookup_decided = decide_now && decide_kind == KIND_LOOKUP;
+  wire lookup_decided = decide_now && decide_lookup;
   wire lookup_counted = lookup_decided && !ended_runt;
   wire count_unique = lookup_counted && code_new;
   wire count_duplicate = lookup_counted && code_dup;
@@ -348,6 +389,14 @@ module tm_fwd_ring #(
   wire count_long = end_long && slot_kind[newest_slot] == KIND_LOOKUP;
 
   // ---------------------------------------------------------------------------
+  // Trailer events
+  // ---------------------------------------------------------------------------
+  // Only a DANP frame that ends good is judged by its trailer. A frame that
+  // ends with its header is short and never of that kind.
+  wire prp_end_good = end_valid && !hdr_valid && slot_kind[newest_slot] == KIND_PRP &&
+      end_status == {`TM_STAT_W{1'b0}};
+
+  // ---------------------------------------------------------------------------
   // Control registers
   // ---------------------------------------------------------------------------
   integer k;
@@ -369,6 +418,7 @@ module tm_fwd_ring #(
       lk_valid        <= 1'b0;
       fate_valid      <= 1'b0;
       dec_valid       <= 1'b0;
+      gap_reg         <= 2'd0;
       wait_valid_reg  <= {WAIT_DEPTH{1'b0}};
       wait_count_reg  <= {WAIT_W{1'b0}};
       wait_head_reg   <= {(WAIT_W - 1) {1'b0}};
@@ -384,6 +434,8 @@ module tm_fwd_ring #(
       ev_own          <= 1'b0;
       ev_suppressed   <= 1'b0;
       ev_length_error <= 1'b0;
+      ev_wrong_lan    <= 1'b0;
+      ev_no_trailer   <= 1'b0;
     end else begin
       // header into a slot
       if (hdr_valid && !slots_full) begin
@@ -419,9 +471,11 @@ module tm_fwd_ring #(
 
       // decision
       dec_valid  <= decide_now;
+      if (decide_now) gap_reg <= 2'd3;
+      else if (!gap_ok) gap_reg <= gap_reg - 2'd1;
       if (decide_now) begin
         decide_ptr_reg <= decide_ptr_reg + 3'd1;
-        if (decide_kind == KIND_LOOKUP) begin
+        if (decide_lookup) begin
           act_decided_reg <= 1'b1;
           act_il_reg      <= dest[`TM_DEST_IL];
         end else begin
@@ -465,10 +519,12 @@ module tm_fwd_ring #(
       ev_unique      <= count_unique || (wait_pop && wait_counted_reg[wait_head] && !wait_ok_reg[wait_head]);
       ev_duplicate   <= count_duplicate || (wait_pop && wait_counted_reg[wait_head] && wait_ok_reg[wait_head]);
       ev_stale <= lookup_counted && code_stale;
-      ev_suppressed <= lookup_counted && !act_forward_reg;
+      ev_suppressed <= lookup_counted && !act_forward_reg && slot_ring[decide_slot];
       ev_untagged <= decide_now && decide_kind == KIND_UNTAGGED;
       ev_own <= decide_now && decide_kind == KIND_OWN;
       ev_length_error <= count_long;
+      ev_wrong_lan <= prp_end_good && end_rct[`TM_RCT_VALID] && end_rct[`TM_RCT_LAN] != OWN_LAN;
+      ev_no_trailer <= prp_end_good && !end_rct[`TM_RCT_VALID];
     end
   end
 
@@ -483,6 +539,8 @@ module tm_fwd_ring #(
       slot_forward[write_slot] <= forward_ok;
       slot_deliver[write_slot] <= deliver_ok;
       slot_host[write_slot]    <= host_copy;
+      slot_host_new[write_slot] <= host_new;
+      slot_ring[write_slot]    <= !mode_danp;
       slot_stated[write_slot]  <= stated_ok ? stated_len : {`TM_LEN_W{1'b0}};
       slot_limit[write_slot]   <= frame_limit;
     end
@@ -491,6 +549,8 @@ module tm_fwd_ring #(
       slot_ptp_src[end_slot] <= ptp_src_crc;
     end
     if (end_valid) begin
+      slot_rct[end_slot]      <= end_rct[`TM_RCT_VALID];
+      slot_rct_seq[end_slot]  <= end_rct[`TM_RCT_SEQ];
       slot_end_ok[end_slot]   <= end_status == {`TM_STAT_W{1'b0}};
       slot_end_runt[end_slot] <= end_status[`TM_STAT_RUNT];
       slot_end_long[end_slot] <= end_long;
@@ -500,7 +560,8 @@ module tm_fwd_ring #(
     if (issue) begin
       act_slot_reg <= issue_slot;
       lk_src       <= queued_lookup ? slot_src[decide_slot] : source_addr;
-      lk_seq       <= queued_lookup ? slot_desc[decide_slot][`TM_DESC_SEQ] : hdr[`TM_HDR_SEQ];
+      lk_seq       <= !queued_lookup ? hdr[`TM_HDR_SEQ] :
+          (slot_kind[decide_slot] == KIND_PRP) ? slot_rct_seq[decide_slot] : slot_desc[decide_slot][`TM_DESC_SEQ];
     end
 
     if (vd_valid) begin
@@ -541,6 +602,6 @@ module tm_fwd_ring #(
     1'b0,
     adm_drop[`TM_DEST_HOST],
     adm_drop[`TM_DEST_B:`TM_DEST_A],
-    vd_gen, hdr[`TM_HDR_VID], hdr[`TM_HDR_ETYPE]};
+    vd_gen, hdr[`TM_HDR_VID], hdr[`TM_HDR_ETYPE], end_rct[`TM_RCT_SUFFIX], end_rct[`TM_RCT_SIZE]};
 
 endmodule

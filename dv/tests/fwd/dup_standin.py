@@ -2,7 +2,8 @@
 # dup_standin.py : transaction-level duplicate table for the tm_fwd testbench
 # =============================================================================
 """Verdicts, commits, marks and settlements of the duplicate table, computed
-from its behaviour contract. Operations take effect in issue order."""
+from its behaviour contract (the duplicate-table datasheet, sections 4 and 6).
+Operations take effect in issue order."""
 
 import fwd_model as fm
 
@@ -35,6 +36,8 @@ class DupStandIn:
         self.settle_queue = []
         self.settled = {}  # (port, gen) -> ok, once broadcast
         self.log = []
+        # open interlink deferral: key, generation and the ring ports still pending
+        self.il_defer = None
 
     # -------------------------------------------------------------------------
     # sequence arithmetic
@@ -53,6 +56,8 @@ class DupStandIn:
     # operations
     # -------------------------------------------------------------------------
     def lookup(self, port, src, seq):
+        if port == 2:
+            return self.il_lookup(src, seq)
         entry = self.table.get(src)
         forward = True
         if entry is None:
@@ -68,8 +73,7 @@ class DupStandIn:
                     forward = False
             else:
                 code = fm.VD_STALE
-                if entry.local:
-                    forward = False
+                forward = False
         wait = (0, 0)
         if code == fm.VD_NEW:
             for other in range(3):
@@ -83,6 +87,9 @@ class DupStandIn:
                     code = fm.VD_DUP
         if (port, src, seq) in self.suppress:
             forward = False
+        # a number held by an open interlink deferral is taken either way
+        if self.il_defer is not None and self.il_defer["key"] == (src, seq):
+            code, forward, wait = fm.VD_DUP, False, (0, 0)
         gen = self.gen[port]
         self.gen[port] = (gen + 1) % GEN_MOD
         self.settled.pop((port, gen), None)
@@ -116,7 +123,38 @@ class DupStandIn:
         self.log.append(("mark", src, seq))
         self.commit(None, src, seq, both=True)
 
-    def fate(self, port, ok):
+    def il_lookup(self, src, seq):
+        """Interlink LOOKUP: final at issue, NEW records the number on both paths."""
+        entry = self.table.get(src)
+        code = fm.VD_NEW
+        if entry is not None:
+            where, back = self.position(entry, seq)
+            if where == "window":
+                code = fm.VD_DUP if ((entry.rx[0] | entry.rx[1]) >> back) & 1 else fm.VD_NEW
+            elif where == "stale":
+                code = fm.VD_STALE
+        gen = self.gen[2]
+        self.gen[2] = (gen + 1) % GEN_MOD
+        wait = (0, 0)
+        if code == fm.VD_NEW:
+            pending = [p for p in (0, 1) if self.inflight[p] is not None and self.inflight[p].state == "pending"
+                       and (self.inflight[p].src, self.inflight[p].seq) == (src, seq)]
+            good = [p for p in (0, 1) if self.inflight[p] is not None and self.inflight[p].state == "good"
+                    and (self.inflight[p].src, self.inflight[p].seq) == (src, seq)]
+            if good:
+                code = fm.VD_DUP
+            elif pending:
+                code = fm.VD_DEFER
+                wait = (2, gen)
+                self.il_defer = {"key": (src, seq), "gen": gen, "ports": set(pending)}
+            else:
+                self.commit(None, src, seq, both=True)
+        verdict = {"code": code, "forward": int(code == fm.VD_NEW), "gen": gen, "wait_port": wait[0],
+                   "wait_gen": wait[1]}
+        self.log.append(("lookup", 2, src, seq, dict(verdict)))
+        return verdict
+
+    def fate(self, port, ok, cycle=0):
         reg = self.inflight[port]
         assert reg is not None and reg.state == "pending", "fate for port %d without a pending lookup" % port
         self.log.append(("fate", port, reg.src, reg.seq, ok))
@@ -129,11 +167,21 @@ class DupStandIn:
             self.suppress.append((port, reg.src, reg.seq))
             if len(self.suppress) > SUPPRESS_ENTRIES:
                 self.suppress.pop(0)
-        self.settle_queue.append((port, reg.gen, int(ok)))
+        self.settle_queue.append((port, reg.gen, int(ok), cycle))
+        # an interlink frame deferred on this copy is settled by the first good
+        # fate, or sent once every copy it waited for has failed
+        defer = self.il_defer
+        if defer is not None and port in defer["ports"] and defer["key"] == (reg.src, reg.seq):
+            defer["ports"].discard(port)
+            if ok or not defer["ports"]:
+                if not ok:
+                    self.commit(None, reg.src, reg.seq, both=True)
+                self.settle_queue.append((2, defer["gen"], int(ok), cycle + 2))
+                self.il_defer = None
 
     def resolve(self, verdict):
-        """A deferred verdict whose settlement has already gone out is returned resolved."""
-        if verdict["code"] != fm.VD_DEFER:
+        """A deferred ring verdict whose settlement has already gone out is returned resolved."""
+        if verdict["code"] != fm.VD_DEFER or verdict["wait_port"] == 2:
             return verdict
         key = (verdict["wait_port"], verdict["wait_gen"])
         if key in self.settled:

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 import fwd_model as fm
+import mode_rules as mr
 import tm_defs
 from dup_standin import DupStandIn
 
@@ -16,6 +17,10 @@ HDR_ZERO = dict.fromkeys(tm_defs.HDR_FIELDS, 0)
 NPORT = 4
 MAX_LEN = 1528
 SEQ_BEATS = {(0, 0): 11, (1, 0): 12, (0, 1): 12, (1, 1): 13}
+DESC_FIELDS = tm_defs.DESC_FIELDS + ["RCT"]
+RING_GAP = 4
+IL_GAP = 8
+IL_VERDICT = 4
 
 
 def make_hdr(**fields):
@@ -41,6 +46,23 @@ def length_error(frame):
 def cells(length):
     """Buffer cells of a frame of this many bytes: a 20-byte prefix, then 64-byte cells."""
     return 1 if length <= 44 else 1 + (length - 44 + 63) // 64
+
+
+def rct_word(frame):
+    """Trailer record of the parser: valid frames only, suffix and size matching."""
+    if frame.rct is None:
+        return 0
+    return tm_defs.pack("TM_RCT", VALID=1, SUFFIX=1, LAN=frame.rct["lan"], SEQ=frame.rct["seq"], SIZE=0)
+
+
+def host_bytes(frame):
+    """Bytes of a host frame: addresses, an optional VLAN tag and the EtherType the bench gave it."""
+    etype = fm.ETYPE_PTP if frame.host_ptp else 0x88B8
+    head = bytes(6) + bytes(6)
+    if frame.host_vlan:
+        head += b"\x81\x00\x00\x5c"
+    head += etype.to_bytes(2, "big")
+    return (head + bytes(max(0, frame.length - len(head))))[:frame.length]
 
 
 class Frame:
@@ -69,6 +91,12 @@ class Frame:
         self.cut = False
         self.verdict_at = None
         self.unbuffered = False
+        self.rct = None  # {"seq", "lan"} of a valid trailer
+        self.host_ptp = False
+        self.host_vlan = False
+        self.il_code = None
+        self.il_settle = None
+        self.il_ready = None
 
 
 class FwdBench:
@@ -84,6 +112,7 @@ class FwdBench:
         self.cut_rate = cut_rate
         self.max_len = MAX_LEN
         self.cfg = fm.Config()
+        self.mode = mr.Mode()
         self.cycle = 0
         self.reset_all()
 
@@ -111,8 +140,10 @@ class FwdBench:
         self.marks = []
         self.settles_in = []
         self.settles_out = []
-        self.events = [dict.fromkeys(fm.EVENTS, 0) for _ in range(NPORT)]
-        self.expected_events = [dict.fromkeys(fm.EVENTS, 0) for _ in range(NPORT)]
+        self.events = [dict.fromkeys(mr.EVENTS, 0) for _ in range(NPORT)]
+        self.expected_events = [dict.fromkeys(mr.EVENTS, 0) for _ in range(NPORT)]
+        self.il_busy = False
+        self.host_beats = {}
         self.pending_defer = []
         self.fates = [[] for _ in range(2)]
         self.lk_prev = [0, 0]
@@ -148,7 +179,7 @@ class FwdBench:
     def drive_idle(self):
         d = self.dut
         for name in ("hdr_valid", "hdr", "ptp_valid", "ptp_seq_id", "ptp_src_crc", "end_valid", "end_status", "end_len",
-                     "host_start", "host_side", "host_end_valid", "host_end_status", "host_end_len",
+                     "end_rct", "host_beat", "host_beat_sof", "host_data", "host_start", "host_side", "host_end_valid", "host_end_status", "host_end_len",
                      "adm_valid", "adm_drop", "seq_take", "seq_take_src", "lk_ready", "vd_valid", "vd_code",
                      "vd_forward", "vd_gen", "vd_wait_port", "vd_wait_gen", "dt_settle_valid", "dt_settle_port",
                      "dt_settle_gen", "dt_settle_ok", "mk_ready", "charge_valid", "charge_cut"):
@@ -159,7 +190,9 @@ class FwdBench:
     def drive_cfg(self):
         d = self.dut
         c = self.cfg
-        d.cfg_mode.value = 0
+        d.cfg_mode.value = self.mode.mode
+        d.cfg_netid.value = self.mode.netid
+        d.cfg_redbox_lan.value = self.mode.redbox_lan
         d.cfg_port_enable.value = c.port_enable
         d.cfg_own_mac.value = c.own_mac
         host = 0
@@ -178,6 +211,10 @@ class FwdBench:
 
     def set_cfg(self, cfg):
         self.cfg = cfg
+        self.drive_cfg()
+
+    def set_mode(self, mode):
+        self.mode = mode
         self.drive_cfg()
 
     def schedule_cfg(self, cycle, cfg):
@@ -244,6 +281,10 @@ class FwdBench:
         beats = (frame.length + 3) // 4
         frame.hdr_cycle = first
         frame.end_cycle = first + beats - 1
+        # the beats reach the decision unit a cycle ahead of the start and end
+        data = host_bytes(frame)
+        for n in range(beats):
+            self.host_beats[first - 1 + n] = (n == 0, int.from_bytes(data[4 * n:4 * n + 4].ljust(4, b"\0"), "little"))
         self.pulse(first, fm.PORT_HOST, "start", frame)
         self.pulse(frame.end_cycle, fm.PORT_HOST, "end", frame)
         self.next_free[fm.PORT_HOST] = frame.end_cycle + 2
@@ -293,7 +334,7 @@ class FwdBench:
         d = self.dut
         rng = self.rng
         hdr_valid = ptp_valid = end_valid = 0
-        hdr = ptp_seq = ptp_src = end_status = end_len = 0
+        hdr = ptp_seq = ptp_src = end_status = end_len = end_rct = 0
         host_start = host_end = 0
         if self.cycle in self.cfg_due:
             self.set_cfg(self.cfg_due.pop(self.cycle))
@@ -325,7 +366,7 @@ class FwdBench:
                 if port < 2:
                     frame.cfg = self.cfg.copy()
                     at_header = frame.length if frame.end_cycle == frame.hdr_cycle else None
-                    frame.kind = fm.ring_kind(frame.hdr, at_header, frame.cfg)
+                    frame.kind = mr.ring_kind(self.mode, frame.hdr, at_header, frame.cfg)
                 self.hdr_order[port].append(frame)
             elif kind == "ptp":
                 ptp_valid |= 1 << port
@@ -335,8 +376,12 @@ class FwdBench:
                 end_valid |= 1 << port
                 end_status |= frame.status << (5 * port)
                 end_len |= frame.length << (14 * port)
+                end_rct |= rct_word(frame) << (tm_defs.DEFS["TM_RCT_W"] * port)
                 if port == fm.PORT_IL:
                     frame.cfg = self.cfg.copy()
+                else:
+                    for name, value in mr.lan_end_events(self.mode, port, frame).items():
+                        self.expected_events[port][name] += value
         d.hdr_valid.value = hdr_valid
         d.hdr.value = hdr
         d.ptp_valid.value = ptp_valid
@@ -345,8 +390,13 @@ class FwdBench:
         d.end_valid.value = end_valid
         d.end_status.value = end_status
         d.end_len.value = end_len
+        d.end_rct.value = end_rct
         d.host_start.value = host_start
         d.host_end_valid.value = host_end
+        beat = self.host_beats.pop(self.cycle, None)
+        d.host_beat.value = int(beat is not None)
+        d.host_beat_sof.value = int(beat is not None and beat[0])
+        d.host_data.value = beat[1] if beat is not None else 0
 
         # table: settlements first, so a deferred verdict can be resolved against them
         settle = 0
@@ -355,6 +405,12 @@ class FwdBench:
             port, gen, ok, _ = queue.pop(0)
             self.table.settled[(port, gen)] = ok
             self.settles_in.append((self.cycle, port, gen, ok))
+            if port == 2:
+                self.il_busy = False
+                for frame in self.frames[fm.PORT_IL]:
+                    if frame.il_code == fm.VD_DEFER and frame.il_settle is None and frame.il_gen == gen:
+                        frame.il_settle = ok
+                        frame.il_ready = self.cycle
             d.dt_settle_port.value = port
             d.dt_settle_gen.value = gen
             d.dt_settle_ok.value = ok
@@ -375,13 +431,17 @@ class FwdBench:
             verdict = self.table.resolve(verdict)
             frame.verdict = verdict
             frame.verdict_cycle = self.cycle
+            if port == 2:
+                frame.il_ready = self.cycle if verdict["code"] != fm.VD_DEFER else None
+                if verdict["code"] != fm.VD_DEFER:
+                    self.il_busy = False
             vd_valid |= 1 << port
             vd_code |= verdict["code"] << (2 * port)
             vd_forward |= verdict["forward"] << port
             vd_gen |= verdict["gen"] << (4 * port)
             vd_wait_port |= verdict["wait_port"] << (2 * port)
             vd_wait_gen |= verdict["wait_gen"] << (4 * port)
-            if verdict["code"] == fm.VD_DEFER:
+            if verdict["code"] == fm.VD_DEFER and port < 2:
                 self.pending_defer.append((verdict["wait_port"], verdict["wait_gen"], port, frame))
         self.verdicts_due.pop(self.cycle, None)
         d.vd_valid.value = vd_valid
@@ -390,7 +450,10 @@ class FwdBench:
         d.vd_gen.value = vd_gen
         d.vd_wait_port.value = vd_wait_port
         d.vd_wait_gen.value = vd_wait_gen
-        d.lk_ready.value = sum(1 << p for p in range(2) if rng.random() < self.ready_rate)
+        ready = sum(1 << p for p in range(2) if rng.random() < self.ready_rate)
+        if not self.il_busy and rng.random() < self.ready_rate:
+            ready |= 4
+        d.lk_ready.value = ready
 
         # switch: admission results and sequence takes
         adm_valid = adm_drop = 0
@@ -432,9 +495,7 @@ class FwdBench:
                 self.fates[port].append((self.cycle, ok))
                 if frame is not None:
                     frame.fate = ok
-                self.table.fate(port, bool(ok))
-                queue = self.table.settle_queue
-                queue[-1] = queue[-1] + (self.cycle,)
+                self.table.fate(port, bool(ok), self.cycle)
         if int(d.fate_valid.value) >> 2 & 1:
             self.check(False, "fate on the interlink requester")
 
@@ -452,7 +513,8 @@ class FwdBench:
                 src = (int(d.lk_src.value) >> (48 * port)) & ((1 << 48) - 1)
                 seq = (int(d.lk_seq.value) >> (16 * port)) & 0xFFFF
                 taken.append((port, src, seq))
-        self.check(not (lk_valid >> 2) & 1, "lookup on the interlink requester")
+        if (lk_valid >> 2) & 1 and (lk_ready >> 2) & 1:
+            self.il_lookup(int(d.lk_src.value) >> 96, int(d.lk_seq.value) >> 32)
         if len(taken) == 2 and taken[0][1] == taken[1][1]:
             ahead = (taken[1][2] - taken[0][2]) & 0xFFFF
             if 1 <= ahead <= 32767:
@@ -461,12 +523,13 @@ class FwdBench:
                 taken.reverse()
         for port, src, seq in taken:
             index = len(self.lookup_order[port])
-            candidates = [f for f in self.hdr_order[port] if f.kind == "lookup"]
+            candidates = [f for f in self.hdr_order[port] if mr.looked_up(f)]
             frame = candidates[index] if index < len(candidates) else None
             self.check(frame is not None, "port %d lookup without a frame" % port)
             if frame is None:
                 continue
-            self.check((src, seq) == (frame.hdr["SA"], frame.hdr["SEQ"]), "port %d lookup key" % port)
+            want = frame.rct["seq"] if frame.kind == "prp" else frame.hdr["SEQ"]
+            self.check((src, seq) == (frame.hdr["SA"], want), "port %d lookup key" % port)
             self.lookup_order[port].append(frame)
             verdict = self.table.lookup(port, src, seq)
             due = self.cycle + rng.randint(*self.verdict_delay)
@@ -483,8 +546,12 @@ class FwdBench:
         for port in range(NPORT):
             if not (dec_valid >> port) & 1:
                 continue
-            desc = tm_defs.unpack("TM_DESC", (dec_desc >> (width * port)) & ((1 << width) - 1), tm_defs.DESC_FIELDS)
+            desc = tm_defs.unpack("TM_DESC", (dec_desc >> (width * port)) & ((1 << width) - 1), DESC_FIELDS)
             index = len(self.decisions[port])
+            if self.decisions[port]:
+                gap = RING_GAP if port < 2 else IL_GAP if port == fm.PORT_IL else 1
+                self.check(self.cycle - self.decisions[port][-1][0] >= gap, "port %d decisions %d cycles apart" % (
+                    port, self.cycle - self.decisions[port][-1][0]))
             self.decisions[port].append((self.cycle, desc))
             order = self.hdr_order[port] if port < fm.PORT_HOST else self.frames[port]
             if index >= len(order):
@@ -519,7 +586,7 @@ class FwdBench:
         # settlements and events
         if int(d.settle_valid.value):
             self.settles_out.append((self.cycle, int(d.settle_port.value), int(d.settle_gen.value), int(d.settle_ok.value)))
-        for name in fm.EVENTS:
+        for name in mr.EVENTS:
             value = int(getattr(d, "ev_" + name.lower()).value)
             for port in range(NPORT):
                 self.events[port][name] += (value >> port) & 1
@@ -549,7 +616,7 @@ class FwdBench:
     def check_decision(self, port, frame, desc):
         if port < 2:
             kind = frame.kind
-            if kind == "lookup" and frame.verdict is None:
+            if mr.looked_up(frame) and frame.verdict is None:
                 self.check(False, "port %d decision before its verdict" % port)
                 return
             verdict = None
@@ -557,26 +624,55 @@ class FwdBench:
                 verdict = tuple(frame.verdict[k] for k in ("code", "forward", "wait_port", "wait_gen"))
             # LEN and the end status count once the end was seen before the decision
             ended = frame.end_cycle <= self.cycle - 2
-            want, events = fm.ring_decision(port, frame.hdr, frame.ptp_seq, kind, verdict, frame.cfg,
-                                            ended=frame.status if ended else None, ptp_src=frame.ptp_src)
+            want, events = mr.ring_decision(self.mode, port, frame, verdict, frame.cfg,
+                                            ended=frame.status if ended else None)
             for name, value in events.items():
                 self.expected_events[port][name] += value
             stated = stated_length(frame.hdr, frame.max_len)
             want["LEN"] = stated if stated else frame.length if ended else max(frame.max_len - 4, 0)
+            previous = self.decisions[port][-2][0] if len(self.decisions[port]) > 1 else -100
             if kind == "lookup":
                 ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
-                latest = max(frame.verdict_cycle, ptp_ready) + 2
+                latest = max(frame.verdict_cycle + 2, ptp_ready + 2, previous + RING_GAP)
                 self.check(self.cycle <= latest, "port %d decision %d cycles after the verdict" % (port, self.cycle - frame.verdict_cycle))
+            if kind == "prp":
+                self.check(ended, "port %d DANP frame decided before its end" % port)
         elif port == fm.PORT_IL:
-            want = fm.il_decision(frame.hdr, frame.ptp_seq, frame.status, frame.length, frame.cfg, ptp_src=frame.ptp_src)
-            self.check(self.cycle == frame.end_cycle + 1, "interlink decision not one cycle after the end")
+            want, events = mr.il_decision(self.mode, frame, frame.cfg, frame.il_code, frame.il_settle)
+            for name, value in events.items():
+                self.expected_events[port][name] += value
+            self.check(self.cycle >= frame.end_cycle + 1, "interlink decision before the end")
+            if mr.il_plan(self.mode, frame) != "plain":
+                self.check(frame.il_ready is not None and self.cycle > frame.il_ready,
+                           "interlink decision before its verdict or settlement")
+            elif self.mode.mode == mr.DANH:
+                previous = self.decisions[port][-2][0] if len(self.decisions[port]) > 1 else -100
+                self.check(self.cycle == max(frame.end_cycle + 1, previous + IL_GAP),
+                           "interlink decision %d cycles after the end" % (self.cycle - frame.end_cycle))
         else:
-            want = fm.host_decision(frame.side, frame.status, frame.length, frame.cfg)
+            want = mr.host_decision(self.mode, frame, frame.cfg)
             self.check(self.cycle == frame.end_cycle + 1, "host decision not one cycle after the end")
         want.setdefault("DEST", 0)
-        for name in tm_defs.DESC_FIELDS:
+        for name in DESC_FIELDS:
             self.check(desc[name] == want.get(name, 0), "port %d frame %s field %s: %#x, model %#x" % (
                 port, frame.hdr.get("SEQ"), name, desc[name], want.get(name, 0)))
+
+    def il_lookup(self, src, seq):
+        """Play the interlink requester: key of the next frame that needs a verdict, verdict 4 cycles on."""
+        frames = [f for f in self.frames[fm.PORT_IL] if mr.il_plan(self.mode, f) != "plain"]
+        index = sum(1 for f in frames if f.il_code is not None)
+        frame = frames[index] if index < len(frames) else None
+        self.check(frame is not None and frame.end_cycle < self.cycle, "interlink lookup without an ended frame")
+        if frame is None:
+            return
+        want = frame.rct["seq"] if mr.il_plan(self.mode, frame) == "trailer" else frame.hdr["SEQ"]
+        self.check((src, seq) == (frame.hdr["SA"], want), "interlink lookup key %x/%d, frame %x/%d" % (
+            src, seq, frame.hdr["SA"], want))
+        verdict = self.table.lookup(2, src, seq)
+        frame.il_code = verdict["code"]
+        frame.il_gen = verdict["gen"]
+        self.il_busy = True
+        self.verdicts_due.setdefault(self.cycle + IL_VERDICT, {})[2] = (verdict, frame)
 
     def final_checks(self):
         # every frame decided, every lookup fated
@@ -621,7 +717,10 @@ class FwdBench:
                 if not desc or not desc["DEST"] & (1 << fm.PORT_IL) or frame.status or frame.cut or \
                         length_error(frame) or frame.adm_drop & (1 << fm.PORT_IL):
                     continue
-                key = (frame.hdr["SA"], frame.hdr["SEQ"])
+                # a DANP frame without a trailer is delivered as it is, without duplicate discard
+                if not mr.looked_up(frame):
+                    continue
+                key = (frame.hdr["SA"], frame.rct["seq"] if frame.kind == "prp" else frame.hdr["SEQ"])
                 if desc["HOLD"]:
                     key_hold = (desc["HOLD_PORT"], desc["HOLD_GEN"])
                     outcome = [ok for c, p, g, ok in self.settles_out if (p, g) == key_hold and c > frame.verdict_cycle]

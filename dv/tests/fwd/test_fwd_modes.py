@@ -1,0 +1,316 @@
+# =============================================================================
+# test_fwd_modes.py : DANP, RedBox and QuadBox decisions against the mode rules
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import fwd_model as fm
+import mode_rules as mr
+from fwd_bench import Frame, FwdBench, make_hdr
+from test_fwd import GOOSE, HOST_ADDR, NODE, OTHER, PTP_MC, SOURCES, SUP_MC, STAT_FCS, STAT_RUNT, ring_hdr
+
+NETID = 5
+ANY_LENGTH = (60, 64, 100, 300, 1000, 1514)
+
+
+def node_cfg():
+    cfg = fm.Config(NODE)
+    cfg.host_addr = [(True, HOST_ADDR), (False, 0), (False, 0), (False, 0)]
+    return cfg
+
+
+async def start(dut, seed, mode, **kw):
+    bench = FwdBench(dut, seed=seed, **kw)
+    bench.set_cfg(node_cfg())
+    bench.set_mode(mode)
+    await bench.start()
+    return bench
+
+
+def pick_da(rng):
+    return rng.choice([GOOSE, GOOSE, NODE, HOST_ADDR, OTHER, OTHER])
+
+
+def lan_frame(port, src, seq, da, length, status=0, lan=None, trailer=True, ptp=None, sup=False, pdelay=False):
+    """A DANP LAN frame: no HSR tag, a trailer with the port's LAN unless told otherwise."""
+    hdr = ring_hdr(src, 0, fm.MAC_PDELAY if pdelay else da, ptp=ptp, sup=sup, hsr=False)
+    frame = Frame(port, hdr, length, status, 0)
+    if trailer:
+        frame.rct = {"seq": seq, "lan": mr.LAN_ID[port] if lan is None else lan}
+    return frame
+
+
+def il_frame(src, seq=0, da=GOOSE, length=100, status=0, hsr=False, path=0, rct=None, ptp=None, sup=False):
+    hdr = ring_hdr(src, seq, da, ptp=ptp, sup=sup, hsr=hsr)
+    hdr["PATH"] = path if hsr else 0
+    frame = Frame(fm.PORT_IL, hdr, length, status, 0)
+    frame.rct = rct
+    return frame
+
+
+def host_side(redundant, mask=0, klass=7, tag=0):
+    return {"mask": mask, "class": klass, "redundant": int(redundant), "ts_request": 0, "tag": tag}
+
+
+def host_frame(length=80, ptp=False, vlan=False):
+    frame = Frame(fm.PORT_HOST, make_hdr(), length, 0)
+    frame.host_ptp = ptp
+    frame.host_vlan = vlan
+    return frame
+
+
+def hsr_pairs(bench, count, path_choice=(0,), corrupt=0.08, missing=0.05, skew=(0, 12)):
+    """HSR frames on both ring ports, each number once per port, some corrupt or missing."""
+    rng = bench.rng
+    seqs = {s: rng.randrange(65536) for s in SOURCES}
+    for _ in range(count):
+        src = rng.choice(SOURCES)
+        seqs[src] = (seqs[src] + 1) & 0xFFFF
+        da = pick_da(rng)
+        sup = rng.random() < 0.05
+        hdr = ring_hdr(src, seqs[src], SUP_MC if sup else da, sup=sup)
+        hdr["PATH"] = rng.choice(path_choice)
+        length = rng.choice(ANY_LENGTH)
+        for port in (0, 1):
+            if rng.random() < missing:
+                continue
+            status = STAT_FCS if rng.random() < corrupt else 0
+            frame = Frame(port, dict(hdr), length, status, 0)
+            bench.send_ring(frame, gap=rng.randint(*skew) + 5)
+    return seqs
+
+
+# -----------------------------------------------------------------------------
+# DANP
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_danp_lan_frames(dut):
+    """DANP LAN frames with a trailer on both LANs, some with the wrong LAN
+    identifier, some corrupt or missing, and frames without a trailer: each
+    number reaches the interlink at most once, stripped of its trailer, and
+    nothing is forwarded to the other LAN."""
+    bench = await start(dut, 301, mr.Mode(mr.DANP))
+    rng = bench.rng
+    seqs = {s: rng.randrange(65536) for s in SOURCES}
+    for _ in range(120):
+        src = rng.choice(SOURCES)
+        seqs[src] = (seqs[src] + 1) & 0xFFFF
+        da = pick_da(rng)
+        length = rng.choice(ANY_LENGTH)
+        trailer = rng.random() < 0.85
+        swapped = rng.random() < 0.1
+        for port in (0, 1):
+            if rng.random() < 0.05:
+                continue
+            status = rng.choice([STAT_FCS, STAT_RUNT]) if rng.random() < 0.08 else 0
+            lan = mr.LAN_ID[1 - port] if swapped else None
+            bench.send_ring(lan_frame(port, src, seqs[src], da, length, status, lan=lan, trailer=trailer),
+                            gap=rng.randint(0, 30) + 5)
+    await bench.drain(limit=6000)
+    count = bench.deliveries()
+    for key, value in count.items():
+        bench.check(value <= 1, "%s delivered %d times" % (key, value))
+    for port in (0, 1):
+        for frame in bench.frames[port]:
+            desc = frame.decision
+            bench.check(not desc["DEST"] & 3, "DANP frame sent to a LAN port")
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_danp_local_frames(dut):
+    """DANP PTP, peer-delay and supervision frames: PTP and peer delay to the
+    host only with every copy and no NO_TRAILER count, supervision to the host
+    only, looked up when it has a trailer."""
+    bench = await start(dut, 302, mr.Mode(mr.DANP))
+    rng = bench.rng
+    for n in range(40):
+        port = n % 2
+        pick = rng.random()
+        src = rng.choice(SOURCES)
+        if pick < 0.4:
+            frame = lan_frame(port, src, n, PTP_MC, 90, trailer=rng.random() < 0.3,
+                              ptp=(rng.choice([0, 8]), 0, rng.random() < 0.5))
+            frame.ptp_seq = rng.randrange(65536)
+        elif pick < 0.6:
+            frame = lan_frame(port, src, n, fm.MAC_PDELAY, 68, trailer=False, ptp=(2, 0, False), pdelay=True)
+        else:
+            frame = lan_frame(port, src, n // 2, SUP_MC, 70, trailer=rng.random() < 0.7, sup=True)
+        bench.send_ring(frame, gap=rng.randint(5, 20))
+    await bench.drain()
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_danp_interlink_and_host(dut):
+    """DANP interlink frames and redundant host frames get a trailer and the
+    node's number on both LANs, except PTP frames, and raw host frames go by
+    their mask."""
+    bench = await start(dut, 303, mr.Mode(mr.DANP))
+    rng = bench.rng
+    for n in range(30):
+        ptp = (0, 0, False) if rng.random() < 0.3 else None
+        bench.send_il(il_frame(rng.choice(SOURCES), da=PTP_MC if ptp else GOOSE, length=rng.choice(ANY_LENGTH),
+                               ptp=ptp, status=STAT_FCS if rng.random() < 0.05 else 0), stretch=1.3)
+        redundant = rng.random() < 0.7
+        bench.send_host(host_frame(rng.choice([60, 90, 300]), ptp=rng.random() < 0.4, vlan=rng.random() < 0.3),
+                        host_side(redundant, mask=rng.randrange(1, 8), klass=rng.randrange(8)))
+    await bench.drain()
+    bench.finish(dut._log)
+
+
+# -----------------------------------------------------------------------------
+# RedBox and QuadBox ring ports
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_redbox_san_ring(dut):
+    """HSR-SAN RedBox ring frames: multicast and unicast not for the node go
+    to the interlink once, a unicast for the node goes to the host when new and
+    is not forwarded."""
+    bench = await start(dut, 311, mr.Mode(mr.REDBOX_SAN))
+    hsr_pairs(bench, 120)
+    await bench.drain(limit=6000)
+    count = bench.deliveries()
+    for key, value in count.items():
+        bench.check(value <= 1, "%s delivered %d times" % (key, value))
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_redbox_prp_ring(dut):
+    """HSR-PRP RedBox ring frames whose path field carries the RedBox's own
+    NetId are not delivered; the others are, with the tag's number in SEQ."""
+    bench = await start(dut, 312, mr.Mode(mr.REDBOX_PRP, netid=NETID, redbox_lan=1))
+    hsr_pairs(bench, 100, path_choice=(0, 1, NETID << 1, (NETID << 1) | 1, 6))
+    await bench.drain(limit=6000)
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_quadbox_ring(dut):
+    """QuadBox ring frames are delivered once with their tag."""
+    bench = await start(dut, 313, mr.Mode(mr.QUADBOX))
+    hsr_pairs(bench, 100)
+    await bench.drain(limit=6000)
+    bench.finish(dut._log)
+
+
+# -----------------------------------------------------------------------------
+# Interlink LOOKUP
+# -----------------------------------------------------------------------------
+async def interlink_against_ring(dut, seed, mode, make_il):
+    """Numbers sent both on the ring and from the interlink, at every offset of
+    the interlink frame's end against the ring copy, so that each verdict of the
+    interlink LOOKUP occurs: new, duplicate, deferred (the ring copy ending
+    good or bad) and stale."""
+    bench = await start(dut, seed, mode)
+    rng = bench.rng
+    src = SOURCES[0]
+    base = rng.randrange(65536)
+    for n in range(60):
+        seq = (base + n) & 0xFFFF
+        ring_first = rng.random() < 0.6
+        ring_len = rng.choice([64, 300, 1000])
+        while bench.cycle < max(bench.next_free[p] for p in (0, 1, fm.PORT_IL)):
+            await RisingEdge(dut.clk)
+        cycle = bench.cycle + 10
+        if ring_first:
+            hdr = ring_hdr(src, seq, GOOSE)
+            ring = Frame(rng.randrange(2), hdr, ring_len, STAT_FCS if rng.random() < 0.3 else 0, 0)
+            bench.send_ring(ring, start=max(cycle, bench.next_free[ring.port]))
+            il_start = ring.hdr_cycle + rng.randint(-20, ring_len // 4 + 10)
+        else:
+            il_start = cycle
+        il_start = max(il_start, bench.next_free[fm.PORT_IL], bench.cycle + 2)
+        bench.send_il(make_il(src, seq, rng), start=il_start)
+        if rng.random() < 0.15:
+            # a stale number well behind the window
+            bench.send_il(make_il(src, (seq - 200) & 0xFFFF, rng))
+        if not ring_first and rng.random() < 0.5:
+            # the interlink frame's copy coming back on the ring later
+            bench.send_ring(Frame(rng.randrange(2), ring_hdr(src, seq, GOOSE), 64, 0, 0))
+        for _ in range(rng.randint(0, 60)):
+            await RisingEdge(dut.clk)
+    await bench.drain(limit=8000)
+    codes = {}
+    for frame in bench.frames[fm.PORT_IL]:
+        codes[frame.il_code] = codes.get(frame.il_code, 0) + 1
+    dut._log.info("interlink verdicts: %s", codes)
+    bench.check(all(codes.get(c, 0) for c in (fm.VD_NEW, fm.VD_DUP, fm.VD_DEFER, fm.VD_STALE)),
+                "not every interlink verdict occurred: %s" % codes)
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_redbox_prp_interlink(dut):
+    """HSR-PRP RedBox interlink frames with a trailer take the interlink
+    LOOKUP by the trailer's number, right or wrong LAN identifier; frames
+    without one take the node's number and count NO_TRAILER."""
+
+    def make_il(src, seq, rng):
+        pick = rng.random()
+        # frames without a trailer take the node's numbers, so they come from
+        # another source than the numbers under test
+        if pick < 0.1:
+            return il_frame(SOURCES[1], length=rng.choice([60, 200]))
+        if pick < 0.15:
+            return il_frame(SOURCES[1], da=PTP_MC, ptp=(0, 0, False), length=90)
+        lan = 0xB if rng.random() < 0.8 else 0xA
+        return il_frame(src, length=rng.choice([60, 200, 700]), rct={"seq": seq, "lan": lan})
+
+    await interlink_against_ring(dut, 321, mr.Mode(mr.REDBOX_PRP, netid=NETID, redbox_lan=1), make_il)
+
+
+@cocotb.test()
+async def test_quadbox_interlink(dut):
+    """QuadBox interlink frames with an HSR tag take the interlink LOOKUP by
+    the tag's number and leave unchanged; untagged ones are dropped and counted."""
+
+    def make_il(src, seq, rng):
+        if rng.random() < 0.1:
+            return il_frame(src, length=100)
+        return il_frame(src, seq=seq, hsr=True, path=rng.randrange(2), length=rng.choice([60, 200, 700]))
+
+    await interlink_against_ring(dut, 322, mr.Mode(mr.QUADBOX), make_il)
+
+
+# -----------------------------------------------------------------------------
+# Every mode
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_host_and_supervision_every_mode(dut):
+    """Redundant host frames and supervision frames (redundant host frames of
+    the supervision class) take the DANH path in every HSR mode, QuadBox
+    included, and the DANP path in DANP; raw frames go by their mask."""
+    bench = await start(dut, 331, mr.Mode(mr.DANH))
+    rng = bench.rng
+    for mode in (mr.DANH, mr.REDBOX_SAN, mr.REDBOX_PRP, mr.QUADBOX, mr.DANP):
+        bench.set_mode(mr.Mode(mode, netid=NETID))
+        for _ in range(12):
+            redundant = rng.random() < 0.8
+            klass = bench.cfg.sup_class if rng.random() < 0.4 else rng.randrange(8)
+            bench.send_host(host_frame(rng.choice([60, 90, 200]), ptp=rng.random() < 0.3, vlan=rng.random() < 0.3),
+                            host_side(redundant, mask=rng.randrange(1, 8), klass=klass))
+        await bench.drain()
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_stale_every_mode(dut):
+    """A number far behind its source's window is neither delivered nor
+    forwarded in every HSR mode, and counts STALE."""
+    bench = await start(dut, 332, mr.Mode(mr.DANH))
+    rng = bench.rng
+    for mode in (mr.DANH, mr.REDBOX_SAN, mr.REDBOX_PRP, mr.QUADBOX):
+        bench.set_mode(mr.Mode(mode, netid=NETID))
+        src = rng.choice(SOURCES)
+        top = rng.randrange(65536)
+        for seq in [top, (top + 1) & 0xFFFF, (top - 100) & 0xFFFF, (top - 64) & 0xFFFF, (top + 2) & 0xFFFF]:
+            bench.send_ring(Frame(rng.randrange(2), ring_hdr(src, seq, GOOSE), 80, 0, 0))
+            await bench.drain()
+    stale = [f for p in (0, 1) for f in bench.frames[p] if f.verdict and f.verdict["code"] == fm.VD_STALE]
+    bench.check(len(stale) >= 8, "only %d stale frames" % len(stale))
+    for frame in stale:
+        bench.check(frame.decision["DEST"] & 7 == 0, "stale frame delivered or forwarded")
+    bench.finish(dut._log)
