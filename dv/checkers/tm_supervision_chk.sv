@@ -26,7 +26,11 @@ module tm_sup_table_chk #(
     input wire         upd_a_reg,
     input wire         upd_b_reg,
     input wire         grant_a,
-    input wire         grant_b
+    input wire         grant_b,
+    input wire         learn_offer,
+    input wire         grant_learn,
+    input wire         grant_host,
+    input wire         grant_walk
 );
 
   localparam ENTRY_W = 83;
@@ -78,6 +82,20 @@ module tm_sup_table_chk #(
   ap_update_b_kept :
   assert property (@(posedge clk) disable iff (rst || !armed) take_b |-> !upd_b_reg || grant_b)
   else $error("tm_supervision: supervision update of B replaced while waiting");
+
+  // fixed priority: A, B, learn, then the maintenance requesters
+  ap_priority_learn :
+  assert property (@(posedge clk) disable iff (rst || !armed) grant_learn |-> !upd_a_reg && !upd_b_reg)
+  else $error("tm_supervision: learn served over a waiting supervision update");
+
+  ap_priority_b :
+  assert property (@(posedge clk) disable iff (rst || !armed) grant_b |-> !upd_a_reg)
+  else $error("tm_supervision: update of B served over a waiting update of A");
+
+  ap_priority_maintenance :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      grant_host || grant_walk || grant_sweep |-> !upd_a_reg && !upd_b_reg && !learn_offer)
+  else $error("tm_supervision: maintenance served over an update or a learn");
 
   // ---------------------------------------------------------------------------
   // Sweep visits every set in order, each within its period
@@ -200,12 +218,14 @@ module tm_host_mux_chk (
   reg owner_sup;
   reg host_passed;
   reg sup_passed;
+  reg last_sup;
   initial begin
     armed = 1'b0;
     open = 1'b0;
     owner_sup = 1'b0;
     host_passed = 1'b0;
     sup_passed = 1'b0;
+    last_sup = 1'b1;
   end
 
   wire take_host = s_host_tvalid && s_host_tready;
@@ -216,9 +236,11 @@ module tm_host_mux_chk (
     armed <= armed || rst;
     if (rst) begin
       open <= 1'b0;
+      last_sup <= 1'b1;
       host_passed <= 1'b0;
       sup_passed <= 1'b0;
     end else begin
+      if (m_tvalid && m_tready && m_tlast) last_sup <= take_sup;
       if (m_tvalid && m_tready && m_tlast) open <= 1'b0;
       else if (m_tvalid) open <= 1'b1;
       if (!open && m_tvalid) owner_sup <= select_sup;
@@ -246,6 +268,12 @@ module tm_host_mux_chk (
   assert property (@(posedge clk) disable iff (rst || !armed)
       (s_host_tready || s_sup_tready) |-> m_tready)
   else $error("tm_host_mux: a source taken while the ingress is not ready");
+
+  // both waiting at a boundary: the source that did not send the last frame
+  ap_turns :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      !open && s_host_tvalid && s_sup_tvalid |-> select_sup != last_sup)
+  else $error("tm_host_mux: the same source went twice while both were waiting");
 
   // a supervision frame waiting at a boundary waits for at most one host frame
   ap_sup_waits_one :
@@ -281,7 +309,11 @@ bind tm_supervision tm_sup_table_chk u_table_chk (
     .upd_a_reg        (u_table.upd_a_reg),
     .upd_b_reg        (u_table.upd_b_reg),
     .grant_a          (u_table.grant_a),
-    .grant_b          (u_table.grant_b)
+    .grant_b          (u_table.grant_b),
+    .learn_offer      (u_table.learn_offer),
+    .grant_learn      (u_table.grant_learn),
+    .grant_host       (u_table.grant_host),
+    .grant_walk       (u_table.grant_walk)
 );
 
 bind tm_supervision tm_sup_stream_chk u_stream_chk (

@@ -350,7 +350,8 @@ module tm_sup_table (
   reg                walk_proxy_reg;
   reg  [       47:0] walk_mac_reg;
 
-  // While the table is being swept free every entry reads as free at once.
+  // While the table is being swept free every entry reads as free at once. A
+  // read cut off by a mode change is asked again, and so answered that way.
   always @(posedge clk) begin
     if (rst) begin
       host_pending_reg <= 1'b0;
@@ -366,6 +367,8 @@ module tm_sup_table (
         host_pending_reg <= 1'b0;
         node_latched_reg <= 1'b1;
         node_reg         <= {ENTRY_W{1'b0}};
+      end else if (sweep_start && op_valid_reg && (op_kind_reg == OP_HOST)) begin
+        host_pending_reg <= 1'b1;
       end else begin
         if (grant_host) host_pending_reg <= 1'b0;
         if (host_done && !flush) begin

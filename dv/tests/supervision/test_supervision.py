@@ -3,6 +3,7 @@
 # =============================================================================
 import os
 import random
+import struct
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
@@ -18,6 +19,13 @@ BUILD_DIR = os.environ.get("TM_BUILD_DIR")
 CTRL_TX = 1
 CTRL_TABLE = 2
 CTRL_PROXY = 4
+
+
+def prp_copy(frame, lan, seq):
+    """Padded to 54 bytes, then the redundancy control trailer, as the transmit path sends it."""
+    body = frame + bytes(max(0, 54 - len(frame)))
+    size = len(body) + 6 - 14
+    return body + struct.pack(">HHH", seq, (lan << 12) | size, ref.ETYPE_SUP)
 
 
 def sideband(user):
@@ -70,14 +78,10 @@ async def take_frames(bench, port_frames, settle=12, **kwargs):
 # -----------------------------------------------------------------------------
 # Registers and reset
 # -----------------------------------------------------------------------------
-@cocotb.test()
-async def test_registers_first_cycle(dut):
-    """Reset values, a read and a NODE_INDEX write in the first cycle after reset, write masks."""
-    bench = Bench(dut, seed=1)
-    await bench.start(reset=False)
-    await bench.reset()
-
-    # first cycle after reset: a read and a write in the same cycle
+async def first_cycle_access(bench):
+    """A read and a NODE_INDEX write in the first cycle after reset; the window
+    answers within 64 cycles with a free entry, because every entry is being freed."""
+    dut = bench.dut
     dut.reg_rd_valid.value = 1
     dut.reg_rd_addr.value = SUP_INTERVAL
     dut.reg_wr_valid.value = 1
@@ -91,14 +95,21 @@ async def test_registers_first_cycle(dut):
     await FallingEdge(dut.clk)
     dut.reg_wr_valid.value = 0
     dut.reg_rd_valid.value = 0
-
-    # the window answers within 64 cycles, with every entry free
-    for waited in range(65):
+    for _ in range(65):
         info = await bench.read_value(NODE_INFO)
         if info >> 31:
             break
     assert info >> 31, "NODE_INFO not latched within 64 cycles"
     assert info == 1 << 31, "entry read during the sweep is not free: %08x" % info
+
+
+@cocotb.test()
+async def test_registers_first_cycle(dut):
+    """Reset values, a read and a NODE_INDEX write in the first cycle after reset, write masks."""
+    bench = Bench(dut, seed=1)
+    await bench.start(reset=False)
+    await bench.reset()
+    await first_cycle_access(bench)
 
     for addr, value in RESET_VALUES.items():
         got = await bench.read_value(addr)
@@ -136,7 +147,9 @@ async def test_reset_mid_sweep(dut):
     await bench.start()
     await bench.cycles(20)
     assert int(dut.init_done.value) == 0
-    await bench.restart(unit=2000)
+    await bench.reset(cycles=2)
+    await first_cycle_access(bench)
+    await bench.write(SUP_UNIT, 2000)
     assert int(dut.init_done.value) == 0
     await bench.init_done()
     assert 60 <= bench.cycle <= 4096, "sweep took %d cycles" % bench.cycle
@@ -187,10 +200,17 @@ def check_sent(bench, frames, expected, mode):
         wire.append(plain)
         if mode != ref.MODE_DANP:
             wire.append(hf.insert_tag(plain, 0, 0x1234))
+        else:
+            wire.append(prp_copy(frame["data"], 0xA, 0x1234))
     rows = decode(wire, BUILD_DIR)
-    step = 1 if mode == ref.MODE_DANP else 2
+    step = 2
     for n, (seq, announced, redbox) in enumerate(expected):
-        for row in rows[n * step:(n + 1) * step]:
+        plain, copy = rows[n * step:(n + 1) * step]
+        if mode == ref.MODE_DANP:
+            assert copy["frame.protocols"].endswith(":prp"), copy
+        else:
+            assert int(copy["hsr.sequence_nr"]) == 0x1234, copy
+        for row in (plain, copy):
             assert "hsr_prp_supervision" in row["frame.protocols"], row
             assert row["hsr_prp_supervision.version"] == "1" and row["hsr_prp_supervision.path"] == "0"
             assert int(row["hsr_prp_supervision.supervision_seqno"]) == seq
@@ -598,6 +618,41 @@ async def test_one_path_and_ring_break(dut):
 
 
 @cocotb.test()
+async def test_break_in_every_visit(dut):
+    """Sixteen full sets lose B together with a visit every cycle: every flag counted once."""
+    bench = Bench(dut, seed=95)
+    unit = 4096
+    await bench.start(unit=unit)
+    await bench.init_done()
+    brk = 2
+    await bench.write(SUP_FORGET, 60)
+    await bench.write(SUP_BREAK, brk)
+    await bench.write(SUP_SWEEP, 1)
+    await bench.write(SUP_CTRL, CTRL_TABLE)
+    rng = random.Random(96)
+    nodes = [unicast_in_set(target, rng) for target in range(20, 36) for _ in range(4)]
+
+    async def beat(ports):
+        await bench.mid_unit(low=16, high=unit - 200)
+        start = bench.now()
+        await bench.send_frames({port: [rx_sup_frame(m) for m in nodes] for port in ports})
+        while bench.now() == start:
+            await FallingEdge(dut.clk)
+
+    for _ in range(2):
+        await beat((0, 1))
+    assert await bench.read_value(NODE_COUNT) == 64
+    for _ in range(brk + 3):
+        await beat((0,))
+    assert bench.counts["ring_break"] == 64, bench.counts
+    assert bench.irq_ring_break == 64
+    for target in (20, 27, 35):
+        for way in range(4):
+            assert (await bench.node(target * 4 + way))["one_path"]
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
 async def test_own_frame_records(dut):
     """Own frames seen on A and B: no entry, own one-path flag, break counted, cleared by a mode change."""
     bench = Bench(dut, seed=100)
@@ -655,6 +710,7 @@ async def test_time_and_window(dut):
     for index in range(0, 256, 7):
         entry = await bench.node(index)
         worst = max(worst, entry["waited"])
+    cocotb.log.info("read window: longest wait %d cycles with a sweep visit every cycle", worst)
     assert worst <= 64
     assert not bench.errors, bench.errors
 
