@@ -1,3 +1,4 @@
+servo/tm_servo_add.v
 servo/tm_servo_rx.v
 servo/tm_servo_sample.v
 servo/tm_servo_round.v

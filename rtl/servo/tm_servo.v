@@ -56,6 +56,13 @@ module tm_servo (
 
   localparam PORTS = 2;
 
+  // the nominal addend enters wide sums, so it is registered at the boundary
+  reg [39:0] nominal_reg;
+
+  always @(posedge clk) begin
+    nominal_reg <= cfg_nominal_addend;
+  end
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -122,7 +129,7 @@ module tm_servo (
       .cfg_pps_delay       (cfg_pps_delay),
       .cfg_pps_age         (cfg_pps_age),
       .state               (state_now),
-      .addend_in_use       (active ? addend : cfg_nominal_addend),
+      .addend_in_use       (active ? addend : nominal_reg),
       .publish             (publish),
       .report_status       (report_status),
       .report_offset_a     (report_offset_a),
@@ -271,7 +278,7 @@ module tm_servo (
   wire        result_valid;
   wire        result_ready;
   wire        result_has_offset;
-  wire [63:0] result_relative;
+  wire [49:0] result_relative;
   wire [32:0] result_whole_ref;
   wire [ 2:0] result_part;
   wire [ 2:0] result_flagged;
@@ -339,7 +346,7 @@ module tm_servo (
       .cfg_step_threshold  (cfg_step_threshold),
       .cfg_lock_threshold  (cfg_lock_threshold),
       .cfg_unlock_threshold(cfg_unlock_threshold),
-      .cfg_nominal         (cfg_nominal_addend),
+      .cfg_nominal         (nominal_reg),
       .integral_clear      (integral_clear),
       .s_valid             (result_valid),
       .s_ready             (result_ready),
@@ -384,7 +391,7 @@ module tm_servo (
       .cfg_miss_limit    (cfg_miss_limit),
       .cfg_round_period  (cfg_round_period),
       .cfg_holdover_limit(cfg_holdover_limit),
-      .cfg_nominal       (cfg_nominal_addend),
+      .cfg_nominal       (nominal_reg),
       .ev_offset         (ev_offset),
       .offset_lock       (offset_lock),
       .offset_unlock     (offset_unlock),

@@ -4,8 +4,9 @@
 `include "tm_defs.vh"
 
 module tm_servo_mul #(
-    parameter A_W = 48,
-    parameter B_W = 20
+    parameter A_W    = 20,
+    parameter B_W    = 47,
+    parameter STEP_W = 6
 ) (
     input  wire                 clk,
     input  wire                 rst,
@@ -20,7 +21,6 @@ module tm_servo_mul #(
   // One multiplier bit a cycle, lowest first. The partial sum keeps A_W + 1
   // bits and shifts its low bit into the multiplier register as that drains.
   // The top multiplier bit has negative weight and is subtracted.
-  localparam STEP_W = 5;
   localparam [STEP_W-1:0] LAST_STEP = B_W - 1;
 
   reg              busy_reg;

@@ -181,7 +181,18 @@ module tm_servo_state (
   reg  [39:0] hold_addend_reg;
   reg         active_reg;
 
-  wire [41:0] hold_sum = {2'b00, cfg_nominal} + {{2{integral[39]}}, integral};
+  wire [41:0] hold_sum;
+
+  tm_servo_add #(
+      .WIDTH(42)
+  ) u_hold_sum (
+      .clk     (clk),
+      .a       ({2'b00, cfg_nominal}),
+      .b       ({{2{integral[39]}}, integral}),
+      .invert  (1'b0),
+      .carry_in(1'b0),
+      .sum     (hold_sum)
+  );
 
   always @(posedge clk) begin
     if (rst) begin

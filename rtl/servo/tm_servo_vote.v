@@ -25,7 +25,7 @@ module tm_servo_vote (
     output wire        m_valid,
     input  wire        m_ready,
     output wire        m_has_offset,
-    output wire [63:0] m_relative,
+    output wire [49:0] m_relative,
     output wire [32:0] m_whole_ref,
     output wire [ 2:0] m_part,
     output wire [ 2:0] m_flagged,
@@ -44,17 +44,24 @@ module tm_servo_vote (
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam [63:0] SECOND = 64'd65_536_000_000_000;
-  localparam [63:0] FAR_AHEAD = 64'h4000_0000_0000_0000;
-  localparam [63:0] FAR_BEHIND = 64'hC000_0000_0000_0000;
+  // Relative values are 50 bits. A ring port more than a second from the
+  // reference is placed at plus or minus 2^48 instead of 2^62: that is still
+  // farther than the largest vote threshold from every other value, so every
+  // comparison and outcome is the same.
+  localparam REL_W = 50;
+  localparam DIFF_W = REL_W + 1;
+  localparam [33:0] SECOND_NS = 34'd1_000_000_000;
+  localparam [REL_W-1:0] FAR_AHEAD = {2'b01, {(REL_W - 2) {1'b0}}};
+  localparam [REL_W-1:0] FAR_BEHIND = {2'b11, {(REL_W - 2) {1'b0}}};
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WHOLE = 3'd1;
   localparam [2:0] ST_RELATIVE = 3'd2;
   localparam [2:0] ST_DIFF = 3'd3;
   localparam [2:0] ST_AGREE = 3'd4;
-  localparam [2:0] ST_DECIDE = 3'd5;
-  localparam [2:0] ST_OUT = 3'd6;
+  localparam [2:0] ST_LATCH = 3'd5;
+  localparam [2:0] ST_DECIDE = 3'd6;
+  localparam [2:0] ST_OUT = 3'd7;
 
   // outcomes, also the cover points of the checker
   localparam [2:0] OUT_ONE = 3'd0;
@@ -71,20 +78,29 @@ module tm_servo_vote (
   // ===========================================================================
   // Sequence
   // ===========================================================================
+  // The difference and agreement states each last two cycles for their
+  // split adders.
   reg [2:0] state_reg;
+  reg       settle_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
+      state_reg  <= ST_IDLE;
+      settle_reg <= 1'b0;
     end else if (!cfg_enable || flush) begin
-      state_reg <= ST_IDLE;
+      state_reg  <= ST_IDLE;
+      settle_reg <= 1'b0;
     end else begin
+      settle_reg <= 1'b0;
       case (state_reg)
         ST_IDLE: if (s_close) state_reg <= ST_WHOLE;
         ST_WHOLE: state_reg <= ST_RELATIVE;
         ST_RELATIVE: state_reg <= ST_DIFF;
-        ST_DIFF: state_reg <= ST_AGREE;
-        ST_AGREE: state_reg <= ST_DECIDE;
+        ST_DIFF, ST_AGREE: begin
+          settle_reg <= !settle_reg;
+          if (settle_reg) state_reg <= state_reg + 3'd1;
+        end
+        ST_LATCH: state_reg <= ST_DECIDE;
         ST_DECIDE: state_reg <= ST_OUT;
         ST_OUT: if (m_ready) state_reg <= ST_IDLE;
         default: state_reg <= ST_IDLE;
@@ -97,33 +113,32 @@ module tm_servo_vote (
   // ===========================================================================
   // Relative values
   // ===========================================================================
-  reg  [ 2:0] part_reg;
-  reg  [32:0] whole_a_reg;
-  reg  [32:0] whole_b_reg;
-  reg  [49:0] phase_a_reg;
-  reg  [49:0] phase_b_reg;
-  reg  [49:0] phase_pps_reg;
-  reg  [33:0] whole_diff_reg;
-  reg  [63:0] phase_b_up_reg;
-  reg  [63:0] phase_b_down_reg;
-  reg  [63:0] rel_reg         [0:2];
-  reg  [32:0] whole_ref_reg;
+  reg  [      2:0] part_reg;
+  reg  [     32:0] whole_a_reg;
+  reg  [     32:0] whole_b_reg;
+  reg  [     49:0] phase_a_reg;
+  reg  [     49:0] phase_b_reg;
+  reg  [     49:0] phase_pps_reg;
+  reg  [     33:0] whole_diff_reg;
+  reg  [     33:0] phase_b_up_reg;
+  reg  [     33:0] phase_b_down_reg;
+  reg  [REL_W-1:0] rel_a_reg;
+  reg  [REL_W-1:0] rel_b_reg;
+  reg  [REL_W-1:0] rel_p_reg;
+  reg  [     32:0] whole_ref_reg;
 
-  wire [63:0] phase_a_wide = {{14{phase_a_reg[49]}}, phase_a_reg};
-  wire [63:0] phase_b_wide = {{14{phase_b_reg[49]}}, phase_b_reg};
-  wire [63:0] phase_pps_wide = {{14{phase_pps_reg[49]}}, phase_pps_reg};
-
-  // B is relative to A only when both take part, A being the reference
+  // B is relative to A only when both take part, A being the reference; a
+  // whole second is added on the nanosecond part, whose low bits it leaves
   wire        both_ring = part_reg[A] && part_reg[B];
   wire        diff_zero = (whole_diff_reg == 34'd0);
   wire        diff_plus = (whole_diff_reg == 34'd1);
   wire        diff_minus = (whole_diff_reg == {34{1'b1}});
-  reg  [63:0] rel_b;
+  reg  [REL_W-1:0] rel_b;
 
   always @(*) begin
-    if (!both_ring || diff_zero) rel_b = phase_b_wide;
-    else if (diff_plus) rel_b = phase_b_up_reg;
-    else if (diff_minus) rel_b = phase_b_down_reg;
+    if (!both_ring || diff_zero) rel_b = phase_b_reg;
+    else if (diff_plus) rel_b = {phase_b_up_reg, phase_b_reg[15:0]};
+    else if (diff_minus) rel_b = {phase_b_down_reg, phase_b_reg[15:0]};
     else if (whole_diff_reg[33]) rel_b = FAR_BEHIND;
     else rel_b = FAR_AHEAD;
   end
@@ -139,56 +154,102 @@ module tm_servo_vote (
     end
     if (state_reg == ST_WHOLE) begin
       whole_diff_reg   <= {whole_b_reg[32], whole_b_reg} - {whole_a_reg[32], whole_a_reg};
-      phase_b_up_reg   <= phase_b_wide + SECOND;
-      phase_b_down_reg <= phase_b_wide - SECOND;
+      phase_b_up_reg   <= phase_b_reg[49:16] + SECOND_NS;
+      phase_b_down_reg <= phase_b_reg[49:16] - SECOND_NS;
       whole_ref_reg    <= part_reg[A] ? whole_a_reg : (part_reg[B] ? whole_b_reg : 33'd0);
     end
     if (state_reg == ST_RELATIVE) begin
-      rel_reg[A] <= phase_a_wide;
-      rel_reg[B] <= rel_b;
-      rel_reg[P] <= phase_pps_wide;
+      rel_a_reg <= phase_a_reg;
+      rel_b_reg <= rel_b;
+      rel_p_reg <= phase_pps_reg;
     end
   end
 
   // ===========================================================================
-  // Pair differences, sums and agreement
+  // Pair differences, means and agreement
   // ===========================================================================
   // pairs: 0 A-B, 1 A-PPS, 2 B-PPS
-  reg  [64:0] diff_reg        [0:2];
-  reg  [63:0] mean_reg        [0:2];
+  wire [DIFF_W-1:0] rel_wide[0:2];
+  wire [DIFF_W-1:0] other_wide[0:2];
+  wire [DIFF_W-1:0] diff[0:2];
+  wire [ REL_W-1:0] mean[0:2];
+  wire [DIFF_W-1:0] above[0:2];
+  wire [DIFF_W-1:0] below[0:2];
+  wire [DIFF_W-1:0] threshold = {{(DIFF_W - 46) {1'b0}}, cfg_vote_threshold, 16'd0};
 
-  // floor of the mean without a wider sum
-  function [63:0] mean_of;
-    input [63:0] first;
-    input [63:0] second;
-    begin
-      mean_of = {first[63], first[63:1]} + {second[63], second[63:1]} + {63'd0, first[0] & second[0]};
+  assign rel_wide[0]   = {rel_a_reg[REL_W-1], rel_a_reg};
+  assign rel_wide[1]   = {rel_a_reg[REL_W-1], rel_a_reg};
+  assign rel_wide[2]   = {rel_b_reg[REL_W-1], rel_b_reg};
+  assign other_wide[0] = {rel_b_reg[REL_W-1], rel_b_reg};
+  assign other_wide[1] = {rel_p_reg[REL_W-1], rel_p_reg};
+  assign other_wide[2] = {rel_p_reg[REL_W-1], rel_p_reg};
+
+  genvar k;
+  generate
+    for (k = 0; k < 3; k = k + 1) begin : g_pair
+      wire [DIFF_W-1:0] first = rel_wide[k];
+      wire [DIFF_W-1:0] second = other_wide[k];
+
+      tm_servo_add #(
+          .WIDTH(DIFF_W)
+      ) u_diff (
+          .clk     (clk),
+          .a       (first),
+          .b       (second),
+          .invert  (1'b1),
+      .carry_in(1'b1),
+          .sum     (diff[k])
+      );
+
+      // floor of the mean, with the carry of the two dropped low bits
+      tm_servo_add #(
+          .WIDTH(REL_W)
+      ) u_mean (
+          .clk     (clk),
+          .a       (first[DIFF_W-1:1]),
+          .b       (second[DIFF_W-1:1]),
+          .invert  (1'b0),
+          .carry_in(first[0] & second[0]),
+          .sum     (mean[k])
+      );
+
+      // agreement is threshold - diff >= 0 and threshold + diff >= 0
+      tm_servo_add #(
+          .WIDTH(DIFF_W)
+      ) u_above (
+          .clk     (clk),
+          .a       (threshold),
+          .b       (diff[k]),
+          .invert  (1'b1),
+      .carry_in(1'b1),
+          .sum     (above[k])
+      );
+
+      tm_servo_add #(
+          .WIDTH(DIFF_W)
+      ) u_below (
+          .clk     (clk),
+          .a       (threshold),
+          .b       (diff[k]),
+          .invert  (1'b0),
+      .carry_in(1'b0),
+          .sum     (below[k])
+      );
     end
-  endfunction
-  reg  [ 2:0] agree_reg;
-  reg  [ 2:0] below_reg;
+  endgenerate
 
-  wire [64:0] rel_a_wide = {rel_reg[A][63], rel_reg[A]};
-  wire [64:0] rel_b_wide = {rel_reg[B][63], rel_reg[B]};
-  wire [64:0] rel_p_wide = {rel_reg[P][63], rel_reg[P]};
-  wire [64:0] threshold = {19'd0, cfg_vote_threshold, 16'd0};
+  reg  [      2:0] agree_reg;
+  reg  [      2:0] negative_reg;
+  reg  [REL_W-1:0] mean_reg   [0:2];
 
-  integer k;
+  integer j;
 
   always @(posedge clk) begin
-    if (state_reg == ST_DIFF) begin
-      diff_reg[0] <= rel_a_wide - rel_b_wide;
-      diff_reg[1] <= rel_a_wide - rel_p_wide;
-      diff_reg[2] <= rel_b_wide - rel_p_wide;
-      mean_reg[0] <= mean_of(rel_reg[A], rel_reg[B]);
-      mean_reg[1] <= mean_of(rel_reg[A], rel_reg[P]);
-      mean_reg[2] <= mean_of(rel_reg[B], rel_reg[P]);
-    end
-    if (state_reg == ST_AGREE) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        agree_reg[k] <= diff_reg[k][64] ? ($signed(diff_reg[k]) >= -$signed(threshold)) :
-                                          (diff_reg[k] <= threshold);
-        below_reg[k] <= diff_reg[k][64];
+    if (state_reg == ST_LATCH) begin
+      for (j = 0; j < 3; j = j + 1) begin
+        agree_reg[j]    <= !above[j][DIFF_W-1] && !below[j][DIFF_W-1];
+        negative_reg[j] <= diff[j][DIFF_W-1];
+        mean_reg[j]     <= mean[j];
       end
     end
   end
@@ -196,26 +257,47 @@ module tm_servo_vote (
   // ===========================================================================
   // Decision
   // ===========================================================================
-  reg  [ 2:0] outcome;
-  reg  [ 2:0] flagged;
-  reg  [63:0] relative;
+  reg  [      2:0] outcome;
+  reg  [      2:0] flagged;
+  reg  [REL_W-1:0] relative;
 
-  wire [ 2:0] part = part_reg;
-  wire [ 2:0] pair_live = {part[B] && part[P], part[A] && part[P], part[A] && part[B]};
-  wire [ 2:0] pair_agree = agree_reg & pair_live;
-  wire [ 1:0] sources = {1'b0, part[A]} + {1'b0, part[B]} + {1'b0, part[P]};
-  wire [ 1:0] agreeing = {1'b0, pair_agree[0]} + {1'b0, pair_agree[1]} + {1'b0, pair_agree[2]};
-
-  // the two members of a live pair, as pair indices
-  wire [ 1:0] live_pair = pair_live[0] ? 2'd0 : (pair_live[1] ? 2'd1 : 2'd2);
-  wire [ 1:0] agree_pair = pair_agree[0] ? 2'd0 : (pair_agree[1] ? 2'd1 : 2'd2);
-  wire [ 1:0] lone = part[A] ? 2'd0 : (part[B] ? 2'd1 : 2'd2);
+  wire [      2:0] part = part_reg;
+  wire [      2:0] pair_live = {part[B] && part[P], part[A] && part[P], part[A] && part[B]};
+  wire [      2:0] pair_agree = agree_reg & pair_live;
+  wire [      1:0] sources = {1'b0, part[A]} + {1'b0, part[B]} + {1'b0, part[P]};
+  wire [      1:0] agreeing = {1'b0, pair_agree[0]} + {1'b0, pair_agree[1]} + {1'b0, pair_agree[2]};
 
   // median from the signs of the differences: a < b, a < p, b < p
-  wire        a_below_b = below_reg[0];
-  wire        a_below_p = below_reg[1];
-  wire        b_below_p = below_reg[2];
-  wire [ 1:0] median = (a_below_b != a_below_p) ? 2'd0 : ((a_below_b == b_below_p) ? 2'd1 : 2'd2);
+  wire             a_below_b = negative_reg[0];
+  wire             a_below_p = negative_reg[1];
+  wire             b_below_p = negative_reg[2];
+
+  function [REL_W-1:0] pick3;
+    input [1:0] index;
+    input [REL_W-1:0] first;
+    input [REL_W-1:0] second;
+    input [REL_W-1:0] third;
+    begin
+      case (index)
+        2'd0: pick3 = first;
+        2'd1: pick3 = second;
+        default: pick3 = third;
+      endcase
+    end
+  endfunction
+
+  // the only live or the only agreeing pair, and the lone source
+  wire [1:0] live_pair = pair_live[0] ? 2'd0 : (pair_live[1] ? 2'd1 : 2'd2);
+  wire [1:0] agree_pair = pair_agree[0] ? 2'd0 : (pair_agree[1] ? 2'd1 : 2'd2);
+  wire [1:0] lone = part[A] ? 2'd0 : (part[B] ? 2'd1 : 2'd2);
+  wire [1:0] median = (a_below_b != a_below_p) ? 2'd0 : ((a_below_b == b_below_p) ? 2'd1 : 2'd2);
+  wire       live_agree = (live_pair == 2'd0) ? pair_agree[0] :
+                          ((live_pair == 2'd1) ? pair_agree[1] : pair_agree[2]);
+
+  wire [REL_W-1:0] lone_value = pick3(lone, rel_a_reg, rel_b_reg, rel_p_reg);
+  wire [REL_W-1:0] median_value = pick3(median, rel_a_reg, rel_b_reg, rel_p_reg);
+  wire [REL_W-1:0] live_mean = pick3(live_pair, mean_reg[0], mean_reg[1], mean_reg[2]);
+  wire [REL_W-1:0] agree_mean = pick3(agree_pair, mean_reg[0], mean_reg[1], mean_reg[2]);
 
   function [2:0] third_of;
     input [1:0] pair;
@@ -231,12 +313,12 @@ module tm_servo_vote (
   always @(*) begin
     outcome  = OUT_ONE;
     flagged  = 3'b000;
-    relative = rel_reg[lone];
+    relative = lone_value;
     case (sources)
       2'd2: begin
-        if (pair_agree[live_pair]) begin
+        if (live_agree) begin
           outcome  = OUT_TWO_AGREE;
-          relative = mean_reg[live_pair];
+          relative = live_mean;
         end else begin
           outcome = OUT_TWO_SPLIT;
           flagged = part;
@@ -249,10 +331,10 @@ module tm_servo_vote (
         end else if (agreeing == 2'd1) begin
           outcome  = OUT_THREE_REJECT;
           flagged  = third_of(agree_pair);
-          relative = mean_reg[agree_pair];
+          relative = agree_mean;
         end else begin
           outcome  = OUT_THREE_MEDIAN;
-          relative = rel_reg[median];
+          relative = median_value;
         end
       end
       default: ;
@@ -263,7 +345,7 @@ module tm_servo_vote (
   // Result
   // ===========================================================================
   reg        has_offset_reg;
-  reg [63:0] relative_reg;
+  reg [49:0] relative_reg;
   reg [ 2:0] flagged_reg;
   reg        no_majority_reg;
   reg        not_voted_reg;

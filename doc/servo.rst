@@ -1,0 +1,241 @@
+.. =============================================================================
+.. servo.rst : servo and time-source monitor datasheet
+.. =============================================================================
+
+#################################
+Servo and time-source monitor
+#################################
+
+1. Design
+=========
+
+``tm_servo`` disciplines PTP time to one grandmaster seen through ring port
+A, through ring port B and through an external PPS, as interface
+specification section 3.16 defines it. It snoops both receive streams after
+the receive MAC, takes the ``pps_in`` captures of ``tm_phc``, votes the
+samples of each round, runs the PI servo and the clock state machine, and
+drives the addend and step ports of ``tm_phc``. Its registers occupy 0800 to
+08FF of the map.
+
+The unit is split by function as listed below.
+
+===================  =======================================================================
+Module               Function
+===================  =======================================================================
+``tm_servo_rx``      Sync and Follow_Up receiver of one ring port, pending two-step Sync
+``tm_servo_sample``  correction sum, range checks, whole seconds and phase, PPS phase
+``tm_servo_round``   round collection, round wait, PPS sample age
+``tm_servo_vote``    relative values, pair agreement and the 2F+1 vote
+``tm_servo_pi``      step decision and amount, PI update, round report
+``tm_servo_mul``     serial signed shift-add multiplier
+``tm_servo_add``     two-stage split adder for operands wider than 40 bits
+``tm_servo_state``   clock state, round timer, holdover timer, addend to the PHC
+``tm_servo_regs``    configuration and report registers
+===================  =======================================================================
+
+Samples flow in one direction with a valid and ready handshake between the
+stages. Each receiver holds one finished sample record, the sample
+arithmetic works on one record at a time (A and B take turns), the round
+collector hands a closed round to the vote, and the vote hands its result to
+the servo. A stage that is busy holds the one before it, so no sample is
+reordered. The receiver replaces a held record that has not been taken when
+a newer one finishes, which happens only if rounds close less than about 250
+cycles apart.
+
+All arithmetic is in 2^-16 ns. No carry chain is longer than about 40 bits in
+one cycle: wider sums go through ``tm_servo_add``, which adds the low half in
+one cycle and the high half in the next, and every step against a whole or
+half second works on the nanosecond part alone, because those constants have
+zero fraction bits. Products come from one serial multiplier that adds the
+20-bit operand (a gain mantissa or whole seconds) once for each of the 47 bits
+of the other operand (an offset or one second), so a product takes 48 cycles.
+
+2. Ports
+========
+
+The ports of ``tm_servo`` are listed below. Every output to the PHC and every
+event output is a register.
+
+==========================  =====  =====  ===============================================================
+Port                        Dir    Width  Function
+==========================  =====  =====  ===============================================================
+``clk``, ``rst``            in     1      clock, synchronous active-high reset
+``reg_wr_valid``            in     1      register write strobe, one cycle
+``reg_wr_addr``             in     16     byte address, low two bits ignored
+``reg_wr_data``             in     32     write data
+``reg_wr_strb``             in     4      byte enables
+``reg_rd_valid``            in     1      read offer
+``reg_rd_addr``             in     16     read address
+``reg_rd_hit``              out    1      address within 0800 to 08FF, same cycle
+``reg_rd_data``             out    32     read data, same cycle, 0 for an undefined address
+``rx_valid``                in     2      receive beat of ring A (bit 0) and ring B (bit 1)
+``rx_data``                 in     64     32 bits per port, byte 0 of a frame in bits 7:0
+``rx_keep``                 in     8      4 bits per port
+``rx_sof``, ``rx_eof``      in     2      first and last beat of a frame
+``rx_status``               in     10     5 bits per port, end status on the last beat
+``rx_ts``                   in     192    SFD time in PTP time per port, valid on the first beat
+``pd_delay``                in     64     ``PD_DELAY`` of each ring port, signed, 2^-8 ns
+``asym``                    in     64     ``ASYM`` of each ring port, signed, 2^-16 ns
+``cfg_nominal_addend``      in     40     ``PHC_ADDEND_NS`` and ``PHC_ADDEND_FRAC``
+``pps_cap_valid``           in     1      a ``pps_in`` edge captured
+``pps_cap_time``            in     96     its PTP time, only nanoseconds and fraction are read
+``srv_active``              out    1      ``SERVO_CTRL`` bit 0, one cycle later
+``srv_addend``              out    40     addend while active
+``srv_step_valid``          out    1      one-cycle step request
+``srv_step_sec``            out    32     signed seconds of the step
+``srv_step_ns``             out    32     nanoseconds of the step, below 10^9
+``clock_state``             out    2      PPS gate code: LOCKED 1, HOLDOVER 2, UNSYNCHRONIZED 3, else 0
+``state``                   out    3      ``SERVO_STATE``
+``ev_count``                out    14     one-cycle pulse of servo counter k at bit k (section 4.15)
+``ev_reject``               out    1      a source rejected or a round without majority
+``ev_state_change``         out    1      the state changed in the cycle before
+==========================  =====  =====  ===============================================================
+
+3. Receivers
+============
+
+Each receiver walks the header by beat. The EtherType in bytes 12 and 13 is
+0x88F7, or 0x8100 followed by 0x88F7 or 0x892F, or 0x892F, and the HSR tag
+is followed by 0x88F7. Without an HSR tag the PTP message starts in lane 2,
+so its words are realigned from the upper half of one beat and the lower
+half of the next, and every field is taken at a fixed word of the message.
+versionPTP, the messageLength of at least 44, domainNumber and both halves
+of clockIdentity are checked as their words pass. The frame is used in the
+cycle after its last beat if it ended with a zero status and its eleventh
+message word, the nanoseconds of the timestamp, arrived whole.
+
+A two-step Sync is held as the pending Sync with its t2, correctionField and
+sequenceId. A matching Follow_Up, or a one-step Sync at once, writes a
+sample record. A receiver takes frames only while the servo and its own
+source are enabled, and a disable clears its pending Sync and held record.
+After a step it also skips every frame that was in progress or starts within
+seven cycles, because such a frame's SFD time may be from before the step.
+
+4. Samples
+==========
+
+The sample arithmetic forms C = cS + cF + ``PD_DELAY`` x 2^8 + ``ASYM`` and
+t2 - T - C as whole seconds (t2 seconds minus T seconds) and a remainder
+(the nanosecond difference with t2's fraction, minus C). The remainder is
+brought into 0 to 10^9 x 2^16 by adding or subtracting one second per cycle,
+at most six times, with the seconds following. Out-of-range samples pulse
+``ev_count`` bit 13 and go no further. The phase and the whole second W of
+section 3.16.1 are then passed to the round collector. A ring sample reaches
+the round collector about 14 cycles after the end of its frame.
+
+A PPS capture becomes a phase in three cycles. The captured nanoseconds
+select whether one second is subtracted, and ``PPS_DELAY`` is subtracted on
+the nanosecond part. ``tm_phc`` passes every ``pps_in`` edge, including an
+edge that its capture FIFO loses for lack of room, so the PPS source does
+not depend on the host reading ``EVT_FRAC``.
+
+5. Rounds and vote
+==================
+
+The round collector opens a round with the first ring sample and closes it
+when the other port gives a sample of the same sequenceId, when a sample of
+another sequenceId arrives (which then opens the next round), or
+``ROUND_WAIT`` cycles after it opened. With only one ring source enabled the
+round therefore closes by its wait. The PPS sample takes part when it is no
+older than ``PPS_AGE`` cycles at the close. The collector takes a ring sample
+only while the vote is idle, so a sample that closes a round never waits
+inside the collector.
+
+The vote forms the relative values, the three pair differences, their floor
+means, and agreement as threshold minus difference and threshold plus
+difference both non-negative. A ring port more than one second from the
+reference is placed at plus or minus 2^48 rather than 2^62. Both are farther
+than any ``VOTE_THRESHOLD`` from every other value, so every outcome is the
+one of section 3.16.2. The median of three is chosen from the signs of the
+pair differences. A vote takes 9 cycles.
+
+6. Servo and clock state
+========================
+
+The servo takes the vote's result, forms O_used, its magnitude and the three
+threshold comparisons, and either steps or runs the PI update. A step takes
+about 20 cycles from the round's close to ``srv_step_valid``. A PI round
+takes two products and about 125 cycles from the round's close until the
+new addend is on ``srv_addend``, inside the 200 cycles of section 3.16.3.
+Gain terms beyond plus or minus 2^42 are clamped before they meet the
+integral and the nominal addend, which gives the same saturated result
+because those sums saturate at 2^39 and 2^40. After the addend, the report
+multiplies the whole seconds of A, B and the offset used by one second, adds
+their phases and saturates them to 64 bits, and all report registers
+(``SERVO_STATUS``, ``OFFSET``, ``INTEGRAL``, ``ROUND_COUNT``) change in one
+cycle, about 285 cycles after the round's close (180 after a step).
+
+The state machine follows section 3.16.4. The round timer restarts in the
+cycle the servo reports a used offset or a step, and ``MISS_LIMIT`` is stored
+at its floor of 2, so it also reads back as 2. The holdover timer counts
+cycles in HOLDOVER in units of 256. The addend to the PHC is the nominal
+addend in FREE_RUN, the last PI or step addend in LOCKING and LOCKED, and N
++ I clamped to 40 bits in HOLDOVER and UNSYNCHRONIZED, each registered once
+more before ``srv_addend``. When ``SERVO_CTRL`` bit 0 is cleared the state is
+FREE_RUN in the next cycle, every stage drops its work, a step not yet sent
+is dropped and the integral is cleared.
+
+The outcomes that section 3.16 leaves to the design are listed below.
+
+===================================================  ======================================================
+Case                                                 Outcome
+===================================================  ======================================================
+a missed round and a used offset in the same cycle   the offset wins, the missed round is not counted
+round closed by samples while the servo is busy      held until the servo takes the previous result
+disable while a round is voted or a step is due      the round and its step are dropped, no report
+reset                                                every state and register to its reset value
+===================================================  ======================================================
+
+7. Verification
+===============
+
+The ``servo`` suite drives the receive streams with Sync and Follow_Up
+frames built byte by byte, the PPS captures and the register bus, and
+compares the unit with a reference of section 3.16 written in the bench
+(``dv/tests/servo/servo_ref.py``): every register of the report, the state
+and the PPS gate code, the addend, the step requests, the state transitions
+and every counter event. The reference works on whole integers with Python's
+floor division and floor shifts, and the bench keeps every timed rule far
+from its boundary so that the unit's pipeline delay never decides an
+outcome. The 11 tests are listed below, and all of them pass.
+
+==================================  ==================================================================
+Test                                Cases
+==================================  ==================================================================
+``receiver_tags_and_steps``         one-step and two-step, with and without VLAN and HSR tags, on
+                                    both ports, link delay and asymmetry, phases at and next to half
+                                    a second
+``receiver_rejects``                bad end status, domain, identity, versionPTP, messageLength, a
+                                    cut message, other message types, missing and unmatched
+                                    Follow_Ups, a disabled source
+``sample_range``                    correction sums at plus and minus one second, whole seconds
+                                    beyond 2^31
+``vote_outcomes``                   median, rejection of each source, no majority of three and of
+                                    two, two agreeing, one source, the PPS alone, a ring port two
+                                    seconds away, odd pairs for the floor of the mean
+``cold_start_whole_seconds``        a grandmaster 1.7 x 10^9 s behind with one ring port and the
+                                    PPS, and seconds ahead with all three: no rejection, a step
+``step_and_pi``                     steps with nanosecond borrow and carry, PI rounds, integral
+                                    saturation both ways, addend clamp, shifts of 40 and 63
+``state_transitions``               every row of the state table, with its interrupt event, and
+                                    ``LOCK_COUNT`` 0
+``miss_limit_floor``                ``MISS_LIMIT`` 0 and 1 read as 2, a Follow_Up lost on both
+                                    ports costs one missed round and keeps LOCKED, the second leaves
+``follow_up_loss_locked``           a Follow_Up lost once, every other round on A, and once on both,
+                                    with the PPS: LOCKED throughout
+``disable_mid_run``                 disable while a stepping round is voted: no step, FREE_RUN
+``reset_mid_round_and_holdover``    reset between a Sync and its Follow_Up and in HOLDOVER, a
+                                    register read and a write in the first cycle after reset
+==================================  ==================================================================
+
+The bound checker ``tm_servo_chk`` asserts that the PPS gate code is LOCKED
+or HOLDOVER only in those states, that a first missed round in LOCKED keeps
+LOCKED, that LOCKED goes to HOLDOVER only on a second missed round, that
+LOCKED is left only by an unlocking offset, a step, missed rounds or a
+disable, that ``srv_step_valid`` is a one-cycle pulse while active, that
+every state change is followed by ``ev_state_change``, and that a ring sample
+is held until taken. It covers every vote outcome and every state transition.
+Four faults put into the RTL by hand (the carry of the floor mean, the
+two-step flag bit, the gain shift, the half-second boundary) were each
+caught by the suite, and a fault that lagged the gate code by a cycle was
+caught by the checker.
