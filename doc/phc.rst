@@ -31,6 +31,14 @@ registers so that ``pps_out``, itself a register, rises in exactly the cycle
 in which ``time_bus`` first shows the new second. A 28-bit down counter
 holds the pulse for ``cfg_pps_width`` cycles.
 
+While ``srv_active`` is high the servo owns the clock: its addend replaces
+``cfg_addend``, its steps are taken, and host sets and steps are ignored.
+While it is low the servo's inputs are ignored. The addend source is chosen
+into a register ahead of the counter, so the fraction adder sees one flop at
+its input as before and the counter path gains no multiplexer. Host and
+servo steps share the existing step staging, each gated by ``srv_active``,
+so the two can never be merged into one request.
+
 The capture inputs ``cap_in`` (``event_in[0]``, ``event_in[1]`` and
 ``pps_in``) pass through one ``tm_sync_2ff`` of three bits in the
 submodule ``tm_phc_capture``. A rising edge is detected on the synchronized
@@ -66,6 +74,13 @@ Port                 Dir    Width  Function
 ``cap_count``        out    9      entries of input i at bits 3i+2:3i, 0 to 4
 ``cap_head``         out    288    head entry of input i at bits 96i+95:96i, as ``time_bus``
 ``ev_cap_overflow``  out    3      one-cycle pulse, an edge of input i was lost to a full FIFO
+``srv_active``       in     1      the servo owns the addend and the steps
+``srv_addend``       in     40     servo addend, as ``cfg_addend``
+``srv_step_valid``   in     1      servo step request, taken while ``srv_active`` is high
+``srv_step_sec``     in     32     signed seconds of the servo step
+``srv_step_ns``      in     32     nanoseconds of the servo step, 0 to 999,999,999
+``pps_cap_valid``    out    1      one-cycle pulse, an edge of ``pps_in`` was detected
+``pps_cap_time``     out    96     its captured time, as ``time_bus``
 ===================  =====  =====  ==============================================================
 
 The head entry of an empty FIFO is not defined, and the register block reads
@@ -77,10 +92,15 @@ it as zero.
 Let V(c) be the counter value of cycle c, with a 32-bit fraction. In the
 first cycle r after reset V(r) = 0, and from there
 
-* V(c+1) = {``set_sec``, ``set_ns``, 0} when ``set_valid`` is high in cycle c,
-* V(c+1) = V(c) + ``cfg_addend`` + (``step_sec``, ``step_ns``) when
-  ``step_valid`` is high in cycle c,
-* V(c+1) = V(c) + ``cfg_addend`` otherwise,
+* V(c+1) = {``set_sec``, ``set_ns``, 0} when ``set_valid`` is high and
+  ``srv_active`` low in cycle c,
+* V(c+1) = V(c) + N(c) + (``step_sec``, ``step_ns``) when ``step_valid`` is
+  high and ``srv_active`` low in cycle c, or with the ``srv_step_*`` values
+  when ``srv_step_valid`` and ``srv_active`` are high,
+* V(c+1) = V(c) + N(c) otherwise,
+
+where N(c) is ``srv_addend`` of cycle c-1 if ``srv_active`` was high then,
+and ``cfg_addend`` of cycle c-1 otherwise,
 
 where the addition carries the fraction into the nanoseconds, and the
 nanoseconds into the seconds each time they reach 10^9 (at most twice in a
@@ -90,8 +110,8 @@ first three cycles after it.
 
 A set presented in cycle t is therefore on ``time_bus`` exactly in cycle t+4,
 and the following cycle shows it advanced by one addend. A step presented in
-cycle t appears between cycles t+3 and t+4, and so does the ``cfg_addend``
-value of cycle t.
+cycle t appears between cycles t+3 and t+4, and so does the addend
+presented in cycle t-1.
 
 The raw time R follows the same rule without set and step, its nanoseconds
 wrapping modulo 2^48, and ``raw_bus`` in cycle c is R(c-3).
@@ -100,7 +120,7 @@ wrapping modulo 2^48, and ``raw_bus`` in cycle c is R(c-3).
 =============
 
 Cycle c is a tick when the seconds of V(c-3) differ from those of V(c-4)
-and neither ``set_valid`` nor ``step_valid`` was high in cycle c-4, so the
+and neither a set nor a step was taken in cycle c-4, so the
 tick is the first cycle whose ``time_bus`` shows a second reached by
 counting. The wrap of the 48-bit seconds counts as a new second. The pulse
 rules at the unit's ports are the following.
@@ -134,6 +154,11 @@ both served, also when the FIFO is full, and the new entry goes behind the
 head. A detected edge that finds the FIFO full without a pop is lost, and
 ``ev_cap_overflow`` of its input is high in the following cycle. After
 reset, an input that was high is not captured until it has been seen low.
+
+Every detected edge of ``pps_in`` also pulses ``pps_cap_valid`` in cycle k+1
+with ``pps_cap_time`` the time of cycle k, the value its FIFO entry takes.
+The pulse comes also for an edge that the full FIFO loses, so the servo's
+PPS source does not depend on the host emptying the FIFO.
 The earliest edge that can be captured has its low sample at the first clock
 edge that samples ``rst`` low.
 
@@ -146,8 +171,9 @@ entries and ``ev_cap_overflow`` with the Python model of sections 3 to 5
 (``dv/model/phc_model.py``) in every cycle. The capture inputs are driven
 from coroutines at random picosecond phases that never coincide with a
 clock edge, and the expected entry is the model's time of the cycle opened
-by the first clock edge after the input rose. The 13 tests are listed
-below, and all of them pass.
+by the first clock edge after the input rose. The bench applies each addend to
+the model one cycle after it drives it, and holds the servo inputs low. The
+13 tests are listed below, and all of them pass.
 
 =================================  ==============================================================
 Test                               Cases
@@ -185,16 +211,21 @@ one entry a cycle, and that an overflow pulse follows two cycles of a full
 FIFO without a pop.
 
 Synthesis of the unit alone at the ASAP7 slow corner
-(``make synth-tm_phc``) meets the 3.2 ns clock with 7,347 cells. The
+(``make synth-tm_phc``) meets the 3.2 ns clock with 7,641 cells. The
 results are listed below. They are estimates before placement, not sign-off
 results.
 
 ===========================  =======  =================================================
 Measure                      Slack    Worst path
 ===========================  =======  =================================================
-netlist                      67 ps    ``cfg_addend`` through the fraction add
-register to register         466 ps   the seconds add into ``sec_reg``
-layout estimate              219 ps   ``cfg_addend`` through the fraction add
+netlist                      34 ps    ``srv_active`` through the step gate into the
+                                      nanosecond staging
+register to register         478 ps   the seconds add into ``sec_reg``
+layout estimate              113 ps   ``srv_active`` through the step gate into the
+                                      nanosecond staging
 ===========================  =======  =================================================
 
-The PPS width counter has 351 ps of slack from ``cfg_pps_width``.
+The worst paths start at ports, which the port constraints give 40 % of the
+period. In the top ``srv_active`` and ``cfg_addend`` come from registers.
+The addend register removed the earlier worst path, from ``cfg_addend``
+through the fraction add.

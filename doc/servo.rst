@@ -239,3 +239,20 @@ Four faults put into the RTL by hand (the carry of the floor mean, the
 two-step flag bit, the gain shift, the half-second boundary) were each
 caught by the suite, and a fault that lagged the gate code by a cycle was
 caught by the checker.
+
+Synthesis of the unit alone at the ASAP7 slow corner
+(``make synth-tm_servo``) meets the 3.2 ns clock with 24,817 cells, 7,510 of
+them registers. The results are listed below. They are estimates before
+placement, not sign-off results.
+
+===========================  =======  ====================================================
+Measure                      Slack    Worst path
+===========================  =======  ====================================================
+netlist                      72 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+register to register         490 ps
+layout estimate              2 ps     ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+===========================  =======  ====================================================
+
+The read path is combinational from port to port, as the unit register bus
+requires, and takes the 40 % input and 40 % output budgets of the port
+constraints. In the top both ends are registers of ``tm_host_regs``.

@@ -24,6 +24,10 @@ class PhcBench:
         self.fifos = [CaptureFifo() for _ in range(INPUTS)]
         self.addend = NOMINAL
         self.addend_applied = NOMINAL
+        self.srv_active = 0
+        self.srv_addend = 0
+        self.pps_prev = (0, 0)
+        self.pps_seen = 0
         self.clock_state = 0
         self.pps_enable = 0
         self.pps_width = 0
@@ -74,7 +78,9 @@ class PhcBench:
         self.dut.rst.value = 1
         self.dut.cap_pop.value = 0
         self.dut.cfg_addend.value = self.addend
-        self.addend_applied = self.addend
+        self.dut.srv_active.value = self.srv_active
+        self.dut.srv_addend.value = self.srv_addend
+        self.addend_applied = self.srv_addend if self.srv_active else self.addend
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             assert int(self.dut.time_bus.value) == 0, "time_bus not zero in reset"
@@ -82,6 +88,7 @@ class PhcBench:
             assert int(self.dut.pps_out.value) == 0, "pps_out high in reset"
             assert int(self.dut.cap_count.value) == 0, "capture FIFO not empty in reset"
         self.dut.rst.value = 0
+        self.pps_prev = (0, 0)
         self.model.reset()
         self.pps.reset()
         self.fifos = [CaptureFifo() for _ in range(INPUTS)]
@@ -124,6 +131,15 @@ class PhcBench:
             if edge == sampled and (self.armed_from is None or edge > self.armed_from):
                 captures[index] = self.shown[edge]
         self.edges = [edge for edge in self.edges if edge[0] > sampled]
+        # the servo sees every detected pps_in edge one cycle before its FIFO does
+        want = captures[2]
+        got_valid, got_time = self.pps_prev
+        assert got_valid == int(want is not None), "cycle %d pps_cap_valid %d, model %s" % (
+            self.cycles, got_valid, want)
+        if want is not None:
+            assert got_time == want, "cycle %d pps_cap_time %s, model %s" % (
+                self.cycles, fmt_time(got_time), fmt_time(want))
+            self.pps_seen += 1
         lost = 0
         for index in range(INPUTS):
             if self.fifos[index].step(self.pops >> index & 1, captures[index]):
@@ -149,8 +165,10 @@ class PhcBench:
                 assert head == want[0], "cycle %d input %d head %s, model %s" % (
                     self.cycles, index, fmt_time(head), fmt_time(want[0]))
 
-    async def cycle(self, set_req=None, step_req=None, pops=None):
-        """One clock cycle: inputs set and outputs checked at its falling edge."""
+    async def cycle(self, set_req=None, step_req=None, pops=None, srv_step=None):
+        """One clock cycle: inputs set and outputs checked at its falling edge.
+        While srv_active is set the servo's addend and step count and the
+        host's set and step are ignored, and the other way round."""
         dut = self.dut
         dut.cfg_addend.value = self.addend
         dut.set_valid.value = int(set_req is not None)
@@ -160,12 +178,20 @@ class PhcBench:
         if step_req is not None:
             dut.step_sec.value = step_req[0] & 0xFFFFFFFF
             dut.step_ns.value = step_req[1]
+        dut.srv_active.value = self.srv_active
+        dut.srv_addend.value = self.srv_addend
+        dut.srv_step_valid.value = int(srv_step is not None)
+        if srv_step is not None:
+            dut.srv_step_sec.value = srv_step[0] & 0xFFFFFFFF
+            dut.srv_step_ns.value = srv_step[1]
+        if self.srv_active:
+            set_req, step_req = None, srv_step
         dut.cfg_clock_state.value = self.clock_state
         dut.cfg_pps_enable.value = self.pps_enable
         dut.cfg_pps_width.value = self.pps_width
         # the PHC registers its addend select, so a new addend counts from the next cycle
         want_time, want_raw = self.model.cycle(self.addend_applied, set_req, step_req)
-        self.addend_applied = self.addend
+        self.addend_applied = self.srv_addend if self.srv_active else self.addend
         got_time = int(dut.time_bus.value)
         got_raw = int(dut.raw_bus.value)
         assert got_time == want_time, "cycle %d time_bus %s, model %s" % (
@@ -183,6 +209,7 @@ class PhcBench:
         self.shown[edge_now] = want_time
         self.shown.pop(edge_now - 8 * PERIOD_PS, None)
         self.check_capture(self.capture_step(edge_now))
+        self.pps_prev = (int(dut.pps_cap_valid.value), int(dut.pps_cap_time.value))
         self.pops = 0
         if pops is not None:
             self.pops = pops
@@ -568,3 +595,48 @@ async def capture_same_cycle_and_reset(dut):
         await run_until(bench, task, 0)
     await bench.run(8)
     assert [len(fifo.entries) for fifo in bench.fifos] == [1, 1, 1]
+
+
+@cocotb.test()
+async def servo_ports(dut):
+    """Servo addend and steps while active, host set and step ignored then, servo ignored while inactive,
+    and every pps_in edge passed to the servo, also those the full FIFO loses."""
+    bench = PhcBench(dut)
+    await bench.start()
+    rng = random.Random(83)
+    await bench.cycle(set_req=(50, NS_PER_SEC - 3000))
+    await bench.run(4)
+    # servo inputs are inert while inactive
+    bench.srv_addend = (1 << 40) - 1
+    await bench.cycle(srv_step=(7, 5))
+    await bench.run(6)
+    # the servo owns the clock: its addend, its steps; host requests ignored
+    bench.srv_active = 1
+    for _ in range(120):
+        bench.srv_addend = NOMINAL + rng.randint(-(1 << 30), 1 << 30)
+        choice = rng.random()
+        if choice < 0.1:
+            await bench.cycle(srv_step=(rng.choice([0, 1, -1, -5]), rng.randint(0, NS_PER_SEC - 1)))
+        elif choice < 0.15:
+            await bench.cycle(set_req=(rng.randint(0, 1 << 20), 0))
+        elif choice < 0.2:
+            await bench.cycle(step_req=(3, 0))
+        elif choice < 0.25:
+            await bench.cycle(step_req=(2, 10), srv_step=(-1, 999_999_999))
+        else:
+            await bench.cycle()
+    # a servo step across a second with the PPS gate open makes no edge
+    bench.clock_state, bench.pps_enable, bench.pps_width = 1, 1, 5
+    await bench.cycle(srv_step=(0, NS_PER_SEC - 40))
+    await bench.run(40)
+    # back to the host in mid-run
+    bench.srv_active = 0
+    await bench.cycle(step_req=(1, 1))
+    await bench.run(10)
+    # pps_in edges with the FIFO left full: the servo sees each of them
+    bench.pop_rate = 0.0
+    for _ in range(7):
+        task = cocotb.start_soon(bench.pulse_pin(2, random_phase(rng), 3 * PERIOD_PS))
+        await run_until(bench, task, 6)
+    assert bench.pps_seen == 7, "servo saw %d of 7 pps_in edges" % bench.pps_seen
+    assert len(bench.fifos[2].entries) == 4
