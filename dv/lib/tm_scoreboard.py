@@ -177,12 +177,12 @@ class Scoreboard:
         for egress in (nm.PORT_A, nm.PORT_B):
             for m in self.matches[egress]:
                 if m.expected.local >= 0 and first.get(m.expected.local, (None,))[0] == egress:
-                    h = nm.parse(m.observed.data)
-                    if h is None or not h.hsr:
-                        self.error("local frame on %s at cycle %s carries no HSR tag"
+                    seq = nm.frame_seq(m.observed.data)
+                    if seq is None:
+                        self.error("local frame on %s at cycle %s carries no HSR tag or PRP trailer"
                                    % (nm.PORT_NAMES[egress], m.observed.start))
                     else:
-                        numbers[m.expected.local] = h.seq
+                        numbers[m.expected.local] = seq
         for epoch, frames in sorted(epochs.items()):
             frames.sort()
             opening = numbers.get(frames[0][1])

@@ -790,10 +790,10 @@ class NodeModel:
         # verdict, with the skew-time restart and a number held by an interlink frame
         key = (source, seq)
         verdict = self.table.classify(source, seq)
+        # a restart is counted when the frame is settled as new, so a held copy does not count it
         restart = verdict == "restart"
         if restart:
             verdict = "new"
-            self._count(port, CNT_WINDOW_RESTART, 0 if failed else 1, 1)
         held_by_interlink = key in self.il_held
         if held_by_interlink:
             verdict = "duplicate"
@@ -1079,7 +1079,7 @@ class NodeModel:
             outcome = "duplicate" if not record["failed"] else "new"
             self._settle(holder, outcome)
             if not holder["failed"] and holder.get("ended"):
-                self.table.record(h.sa, h.seq, (holder["port"],))
+                self.table.record(h.sa, h.seq, (holder["port"],), holder["restart"] and record["failed"])
             holder["settled"] = True
 
         # interlink frames held on this copy: dropped if it succeeded, sent if it failed
@@ -1095,6 +1095,8 @@ class NodeModel:
         failed = record["failed"]
         index = {"new": CNT_UNIQUE, "duplicate": CNT_DUPLICATE, "stale": CNT_STALE}[outcome]
         self._count(port, index, 0 if failed else 1, 1)
+        if outcome == "new" and record["restart"]:
+            self._count(port, CNT_WINDOW_RESTART, 0 if failed else 1, 1)
         if outcome != "new" or not record["deliverable"]:
             return
         egress = record["deliver_port"]

@@ -491,3 +491,16 @@ def test_dup_model_interlink_lookup():
     model.fate(dm.PORT_B, False, 40)
     assert model.settlements == [(dm.PORT_IL, deferred.gen, False)]
     assert model.table.find(src).rx == [0b11, 0b11]
+
+
+def test_restart_counted_once_for_a_pair():
+    node = node_in(nm.MODE_DANH, skew=1)
+    later = 3 * UNIT + 500
+    arrivals = [ring(PORT_A, wire(hsr(GROUP, PEER, 0)), 0),
+                ring(PORT_A, wire(hsr(GROUP, PEER, 40000)), later),
+                ring(PORT_B, wire(hsr(GROUP, PEER, 40000, path=1)), later)]
+    expected = node.run(ring=arrivals)
+    assert len(on(expected, PORT_IL)) == 2
+    assert node.counters[PORT_A][nm.CNT_WINDOW_RESTART].low == 1
+    assert node.counters[PORT_B][nm.CNT_WINDOW_RESTART].high == 0
+    assert node.counters[PORT_B][nm.CNT_DUPLICATE].low == 1

@@ -1,0 +1,243 @@
+# =============================================================================
+# tm_prp.py : PRP trailer frames, mode changes and trailer decode
+# =============================================================================
+import subprocess
+
+from scapy.all import IP, UDP, Dot1Q, Ether, Raw
+
+import node_model as nm
+import tm_topframes as tf
+from tm_env import TopEnv
+from tm_traffic import FILL_SOURCE, GROUP, source_mac
+
+# Frames carry IPv4, whose length field lets tshark tell the trailer from the payload.
+IP_HEADER = 14 + 20 + 8
+UDP_PORTS = (40000, 40001)
+
+# With zero padding taken as padding, tshark hides the trailer of a frame shorter than 66 bytes.
+TSHARK_PRP = ["-o", "eth.padding:Never"]
+PRP_FIELDS = ("prp.trailer.prp_sequence_nr", "prp.trailer.prp_lan", "prp.trailer.prp_size")
+
+_fill_numbers = [0]
+
+
+# -----------------------------------------------------------------------------
+# Frames
+# -----------------------------------------------------------------------------
+def ip_frame(dst, src, length, ident, vlan=None):
+    """IPv4 and UDP frame of length bytes without FCS; vlan is a TCI."""
+    header = IP_HEADER + (4 if vlan is not None else 0)
+    payload = tf.filler(ident, max(0, length - header))
+    ether = Ether(dst=tf.mac(dst), src=tf.mac(src))
+    if vlan is not None:
+        ether = ether / Dot1Q(prio=vlan >> 13, vlan=vlan & 0xFFF)
+    pkt = ether / IP(src="10.0.0.1", dst="239.1.1.1", ttl=1) / UDP(sport=UDP_PORTS[0], dport=UDP_PORTS[1]) / Raw(payload)
+    return bytes(pkt)
+
+
+def prp_frame(dst, src, seq, lan, size, ident, vlan=None):
+    """PRP frame of size bytes on the wire with FCS, returned without FCS."""
+    return nm.append_trailer(ip_frame(dst, src, size - 4 - nm.TRAILER_BYTES, ident, vlan), seq, lan)
+
+
+def hsr_ip_frame(dst, src, seq, path, size, ident):
+    """HSR frame of size bytes on the wire with FCS carrying IPv4, returned without FCS."""
+    return nm.insert_hsr(ip_frame(dst, src, size - 4 - 6, ident), path, seq)
+
+
+def with_trailer_word(frame, seq=None, lan=None, size=None, suffix=None):
+    """The same frame with fields of its last six bytes replaced."""
+    old_seq, word, old_suffix = (int.from_bytes(frame[i:i + 2], "big") for i in (-6, -4, -2))
+    seq = old_seq if seq is None else seq
+    lan = word >> 12 if lan is None else lan
+    size = word & 0xFFF if size is None else size
+    suffix = old_suffix if suffix is None else suffix
+    tail = bytes([seq >> 8 & 0xFF, seq & 0xFF, (lan & 0xF) << 4 | size >> 8 & 0xF, size & 0xFF,
+                  suffix >> 8, suffix & 0xFF])
+    return bytes(frame[:-6]) + tail
+
+
+# -----------------------------------------------------------------------------
+# Both LAN copies of several sources with a chosen skew
+# -----------------------------------------------------------------------------
+class LanPairPlan:
+    """Copies on LAN A and LAN B of each frame of several sources; the late LAN trails by a skew.
+
+    corrupt holds (source, index) pairs whose early copy has a bad FCS. swap gives every
+    copy the other LAN's identifier."""
+
+    def __init__(self, sources, count, size, skews, early=nm.PORT_A, first_seq=0, dst=GROUP,
+                 corrupt=(), ident_base=0, vlan=None, swap=False):
+        self.early = early
+        self.late = nm.PORT_B if early == nm.PORT_A else nm.PORT_A
+        self.sources = [source_mac(i) for i in range(sources)] if isinstance(sources, int) else list(sources)
+        self.count = count
+        self.size = size
+        self.skews = skews if isinstance(skews, (list, tuple)) else [skews] * len(self.sources)
+        self.first_seq = first_seq
+        self.dst = dst
+        self.corrupt = set(corrupt)
+        self.ident_base = ident_base
+        self.vlan = vlan
+        self.swap = swap
+        self.early_list = []
+        self.late_list = []
+        self._build()
+
+    def _size(self, position):
+        return self.size(position) if callable(self.size) else self.size
+
+    def _lan(self, port):
+        lan = nm.LAN_A if port == nm.PORT_A else nm.LAN_B
+        if self.swap:
+            lan = nm.LAN_B if lan == nm.LAN_A else nm.LAN_A
+        return lan
+
+    def _frame(self, s, j, port):
+        seq = (self.first_seq + j) % nm.SEQ_MOD
+        ident = self.ident_base + s * 100000 + j
+        size = self._size(j * len(self.sources) + s)
+        return prp_frame(self.dst, self.sources[s], seq, self._lan(port), size, ident, self.vlan), ident
+
+    def _build(self):
+        n = len(self.sources)
+        late_keys = {}
+        for s in range(n):
+            for j in range(self.count):
+                frame, ident = self._frame(s, j, self.early)
+                self.early_list.append((frame, ident, (s, j) in self.corrupt, (s, j)))
+                frame, ident = self._frame(s, j, self.late)
+                late_keys[(j + self.skews[s]) * n + s] = (frame, ident, False, (s, j))
+        self.early_list.sort(key=lambda item: item[3][1] * n + item[3][0])
+        for position in range(max(late_keys) + 1):
+            if position in late_keys:
+                self.late_list.append(late_keys[position])
+            else:
+                # single-copy filler keeps both inputs in step
+                fill = _fill_numbers[0]
+                _fill_numbers[0] = (fill + 1) % nm.SEQ_MOD
+                frame = prp_frame(self.dst, FILL_SOURCE, fill, self._lan(self.late), self._size(position),
+                                  700000 + fill)
+                self.late_list.append((frame, 700000 + fill, False, None))
+
+    def send(self, env):
+        records = {nm.PORT_A: [], nm.PORT_B: []}
+        for port, items in ((self.early, self.early_list), (self.late, self.late_list)):
+            for frame, ident, bad, key in items:
+                corrupt = tf.corrupt_payload if bad else None
+                records[port].append((env.rings[port].send(frame, ident=ident, corrupt=corrupt), key))
+        self.records = records
+        return records
+
+    def numbers(self):
+        """Every (source, number) the plan sends on both LANs."""
+        return {(bytes(self.sources[s]), (self.first_seq + j) % nm.SEQ_MOD)
+                for s in range(len(self.sources)) for j in range(self.count)}
+
+    def measured_skew(self):
+        """Largest number of frames of one source by which a late copy trailed its early copy."""
+        starts = {}
+        for record, key in self.records[self.early]:
+            if record.sent:
+                starts.setdefault(key[0], []).append((key[1], record.start))
+        worst = 0
+        for record, key in self.records[self.late]:
+            if key is None or not record.sent:
+                continue
+            s, j = key
+            ahead = [jj for jj, start in starts.get(s, []) if start <= record.start]
+            if ahead:
+                worst = max(worst, max(ahead) - j)
+        return worst
+
+
+# -----------------------------------------------------------------------------
+# Testbench with mode changes
+# -----------------------------------------------------------------------------
+class ModeEnv(TopEnv):
+    """Top testbench that changes the operating mode; each sweep is taken as an initialization."""
+
+    def __init__(self, dut, seed=1):
+        super().__init__(dut, seed)
+        self.sweeps = []
+
+    async def release_reset(self):
+        self.mode = nm.MODE_DANH
+        return await super().release_reset()
+
+    async def set_mode(self, mode, ctrl=nm.CTRL_ALL, prp_cfg=None, skew_time=None):
+        """Disable every port, write the mode, wait for its sweep, then enable the ports."""
+        old = getattr(self, "mode", nm.MODE_DANH)
+        await self.write("CTRL", old << 4)
+        if prp_cfg is not None:
+            await self.write("PRP_CFG", prp_cfg)
+        if skew_time is not None:
+            await self.write("SKEW_TIME", skew_time)
+        await self.write("CTRL", mode << 4)
+        written = self.now()
+        done = written
+        if mode != old:
+            done = await self.wait_sweep(written)
+        self.mode = mode
+        await self.write("CTRL", mode << 4 | ctrl)
+        return written, done
+
+    async def wait_sweep(self, written):
+        status = await self.read("STATUS")
+        while not status & nm.STATUS_INIT_DONE:
+            if self.now() - written > nm.INIT_CYCLES_MAX + 64:
+                raise AssertionError("STATUS bit 0 still low %d cycles after the mode write"
+                                     % (self.now() - written))
+            await self.cycles(16)
+            status = await self.read("STATUS")
+        done = self.now()
+        if done - written > nm.INIT_CYCLES_MAX + 40:
+            raise AssertionError("the mode sweep took %d cycles" % (done - written))
+        self.inits.append(done)
+        self.sweeps.append((written, done))
+        return done
+
+    def stream_arrivals(self):
+        resets = self.resets
+        after_reset = [i for i in self.inits if not any(low < i <= high for low, high in self.sweeps)]
+        windows = list(zip(resets, after_reset)) + list(self.sweeps)
+        return self.il.arrivals(windows) + self.host.arrivals(windows)
+
+
+# -----------------------------------------------------------------------------
+# tshark decode of trailers
+# -----------------------------------------------------------------------------
+def decode_trailers(board, paths):
+    """Every egress frame that the model gives a trailer is decoded by tshark with its sequence
+    number, LAN identifier and size, and every frame without one is read as such. Returns the
+    counts of trailers and of frames without."""
+    checked = {"trailer": 0, "none": 0}
+    for egress, path in paths.items():
+        matches = board.matched(egress)
+        if not matches:
+            continue
+        args = ["tshark", "-n", "-r", path] + TSHARK_PRP + ["-T", "fields", "-E", "separator=|"]
+        for name in PRP_FIELDS:
+            args += ["-e", name]
+        result = subprocess.run(args, capture_output=True, text=True, timeout=120)
+        if result.returncode != 0:
+            board.error("tshark failed on %s: %s" % (path, result.stderr.strip()[:200]))
+            continue
+        rows = [line.split("|") for line in result.stdout.splitlines()]
+        if len(rows) != len(matches):
+            board.error("tshark decoded %d frames of %d in %s" % (len(rows), len(matches), path))
+            continue
+        for row, m in zip(rows, matches):
+            where = "%s frame at cycle %s" % (nm.PORT_NAMES[egress], m.observed.start)
+            trailer = nm.trailer_of(m.expected.data)
+            values = [int(v, 0) if v else None for v in row]
+            if trailer is None:
+                checked["none"] += 1
+                if any(v is not None for v in values):
+                    board.error("tshark finds a trailer %s in %s, which the model sends without" % (values, where))
+                continue
+            checked["trailer"] += 1
+            if values != [trailer.seq, trailer.lan, trailer.size]:
+                board.error("tshark decodes the trailer of %s as %s; model sequence %d, LAN %X, size %d"
+                            % (where, values, trailer.seq, trailer.lan, trailer.size))
+    return checked

@@ -1,0 +1,310 @@
+# =============================================================================
+# test_top_modes.py : mode register, RedBox modes and window rules at the top
+# =============================================================================
+import os
+
+import cocotb
+from cocotb.triggers import Event
+
+import node_model as nm
+import tm_prp as tp
+import tm_topframes as tf
+from tm_env import build_dir
+from tm_fabric import host_sideband
+from tm_prp import LanPairPlan, ModeEnv
+from tm_traffic import GROUP, PairPlan, source_mac
+
+LATENCY_LIMIT = 48
+SIZES = (64, 65, 128, 512, 1024, 1522)
+SAN_A = bytes.fromhex("02DA000000A1")
+SAN_B = bytes.fromhex("02DA000000A2")
+RING_NODE = bytes.fromhex("02B7000000C1")
+OTHER_NODE = bytes.fromhex("02CC000000C3")
+FABRIC = bytes.fromhex("02EE000000E1")
+CTRL = nm.REG["CTRL"]
+STATUS = nm.REG["STATUS"]
+IRQ_STATUS = nm.REG["IRQ_STATUS"]
+
+
+def report(env, name, lines):
+    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines:
+        env.log.info(line)
+
+
+async def check(env, name):
+    board = await env.check(name)
+    paths = board.write_pcaps(os.path.join(build_dir(), "pcap"), name)
+    decoded = tp.decode_trailers(board, paths)
+    if board.errors:
+        raise AssertionError("%d trailer decode errors, first: %s" % (len(board.errors), board.errors[0]))
+    return board, decoded
+
+
+def replay(env):
+    """Register state that the model gives for the writes and sweeps so far."""
+    model = nm.NodeModel()
+    model.run(writes=env.writes, inits=env.inits[1:])
+    return model
+
+
+# -----------------------------------------------------------------------------
+# Mode register
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_mode_write_rule(dut):
+    """A mode write while a port is enabled is ignored and flagged; a write with every port off sweeps."""
+    env = ModeEnv(dut, seed=101)
+    await env.start()
+    await env.write("IRQ_ENABLE", 1 << nm.IRQ_IGNORED_WRITE)
+    await env.write("IRQ_STATUS", 0xFFFFFFFF)
+    problems = []
+
+    async def expect(where):
+        model = replay(env)
+        for name, mask in (("CTRL", 0x7F), ("STATUS", nm.STATUS_IGNORED | nm.STATUS_INIT_DONE),
+                           ("IRQ_STATUS", 1 << nm.IRQ_IGNORED_WRITE)):
+            value = await env.read(name) & mask
+            wanted = model.read(nm.REG[name]) & mask
+            if value != wanted:
+                problems.append("%s: %s reads 0x%x, model 0x%x" % (where, name, value, wanted))
+        irq = int(dut.irq.value)
+        wanted_irq = int(bool(model.read(IRQ_STATUS) & model.read(nm.REG["IRQ_ENABLE"])))
+        if irq != wanted_irq:
+            problems.append("%s: irq is %d, model %d" % (where, irq, wanted_irq))
+
+    await env.write("CTRL", 1 << 4 | nm.CTRL_ALL)
+    await expect("DANP written with every port on")
+    await env.write("CTRL", nm.CTRL_RING_A)
+    await expect("same mode, ring A only")
+    await env.write("CTRL", 2 << 4 | nm.CTRL_RING_A)
+    await expect("HSR-SAN RedBox written with ring A on")
+    await env.write("IRQ_STATUS", 1 << nm.IRQ_IGNORED_WRITE)
+    await env.write("CTRL", 0)
+    await expect("every port off")
+    await env.write("CTRL", 5 << 4)
+    await expect("reserved mode 5")
+    await env.write("CTRL", 7 << 4, strb=0x1)
+    await expect("reserved mode 7 by one byte")
+
+    # an accepted change: bit 0 falls, bit 1 shows the sweep, bit 0 and IRQ bit 0 rise again
+    await env.write("IRQ_STATUS", 1 << nm.IRQ_INIT_DONE)
+    await env.write("CTRL", 4 << 4)
+    written = env.now()
+    first = await env.read("STATUS")
+    if first & nm.STATUS_INIT_DONE or not first & nm.STATUS_SWEEP:
+        problems.append("STATUS reads 0x%x just after a mode change, expected bit 1 without bit 0" % first)
+    await env.wait_sweep(written)
+    status = await env.read("STATUS")
+    if status & 7 != nm.STATUS_INIT_DONE:
+        problems.append("STATUS reads 0x%x after the sweep" % status)
+    if not await env.read("IRQ_STATUS") >> nm.IRQ_INIT_DONE & 1:
+        problems.append("IRQ_STATUS bit 0 not set when the sweep ended")
+    await env.write("CTRL", 4 << 4 | nm.CTRL_ALL)
+    await expect("QuadBox enabled")
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def test_mode_change_with_traffic(dut):
+    """DANH, DANP, DANH with the same sources and numbers each time: no entry crosses a mode change."""
+    env = ModeEnv(dut, seed=102)
+    await env.start()
+    source = source_mac(180)
+    for phase in range(3):
+        if phase == 1:
+            await env.set_mode(nm.MODE_DANP)
+            plan = LanPairPlan([source], 20, 150, [4], first_seq=300, ident_base=4000000 + 1000 * phase)
+        else:
+            if phase == 2:
+                await env.set_mode(nm.MODE_DANH)
+            plan = PairPlan([source], 20, 150, [4], first_seq=300, ident_base=4000000 + 1000 * phase)
+        plan.send(env)
+        for n in range(8):
+            env.il.send(tf.plain_frame(GROUP, FABRIC, 60 + 40 * n, 4100000 + 100 * phase + n))
+        env.host.send(tf.plain_frame(GROUP, env.own_mac, 90, 4200000 + phase),
+                      sideband=host_sideband(redundant=True, klass=2))
+        await env.wait_sources()
+        await env.cycles(2000)
+    board, decoded = await check(env, "mode_change")
+    ring_frames = [m for m in board.matched(nm.PORT_IL) if m.expected.ingress in (nm.PORT_A, nm.PORT_B)]
+    assert len(ring_frames) >= 60, "%d ring frames delivered, 20 numbers in each of 3 phases" % len(ring_frames)
+    assert decoded["trailer"] >= 18
+
+
+# -----------------------------------------------------------------------------
+# HSR-SAN RedBox with a testbench ring
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_san_redbox_ring(dut):
+    """Delivery rules of a RedBox, SAN frames numbered by the node, and a ring that brings them back."""
+    env = ModeEnv(dut, seed=103)
+    await env.start()
+    await env.set_mode(nm.MODE_REDBOX_SAN, skew_time=0)
+
+    # ring nodes: multicast, unicast to a SAN, unicast to the node
+    for n, dst in enumerate((GROUP, SAN_A, env.own_mac, OTHER_NODE)):
+        for port in (nm.PORT_A, nm.PORT_B):
+            env.rings[port].send(tf.hsr_frame(dst, RING_NODE, 200 + n, port, 128 + 64 * n, 4300000 + n),
+                                 ident=("ring", n, port))
+    await env.wait_sources()
+
+    # SANs at line rate, more than 64 frames each, before any copy comes back
+    for n in range(80):
+        env.il.send(tf.plain_frame(GROUP if n % 3 else RING_NODE, SAN_A if n % 2 else SAN_B, 64 + (n % 7) * 50,
+                                   4400000 + n))
+    await env.wait_sources(limit=400000)
+    await env.cycles(3000)
+
+    # the ring carries every injected frame once around and back in at the other port
+    env.collect()
+    back = []
+    for egress, ingress in ((nm.PORT_A, nm.PORT_B), (nm.PORT_B, nm.PORT_A)):
+        for frame in env.rings[egress].received:
+            h = nm.parse(frame.data)
+            if h is not None and h.hsr and h.sa in (SAN_A, SAN_B) and not frame.bad:
+                back.append((ingress, frame.data))
+    assert len(back) == 160, "%d injected frames seen on the rings, 160 sent" % len(back)
+    for ingress, data in back:
+        env.rings[ingress].send(data, ident=("back", ingress, nm.parse(data).seq))
+    await env.wait_sources(limit=400000)
+    board, _ = await check(env, "san_redbox")
+
+    host = [m for m in board.matched(nm.PORT_HOST) if m.expected.kind == nm.KIND_OTHER]
+    assert len(host) == 1 and nm.parse(host[0].observed.data).da == env.own_mac
+    returned = [m for m in board.matched(nm.PORT_IL) if m.expected.ident and m.expected.ident[0] == "back"]
+    assert not returned, "%d injected frames came back to the interlink" % len(returned)
+    stale = sum(env.model.counter_range(p, nm.CNT_STALE).low for p in (nm.PORT_A, nm.PORT_B))
+    env.log.info("returning copies judged stale: %d", stale)
+
+
+# -----------------------------------------------------------------------------
+# Stale and skew-time rules in DANH
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_stale_and_skew_time(dut):
+    """A number behind the window is neither delivered nor forwarded; after the skew time it restarts."""
+    skew_time = 1
+    env = ModeEnv(dut, seed=104)
+    await env.start()
+    await env.write("SKEW_TIME", skew_time)
+    source = source_mac(190)
+    for n in range(100):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 64, 4500000 + n))
+    await env.wait_sources()
+    for n in (10, 20, 99):
+        env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, source, n, 1, 64, 4500000 + n), ident=("late", n))
+    env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, 40099, 0, 64, 4500200), ident=("far", 0))
+    await env.wait_sources()
+    await env.cycles((skew_time + 2) * nm.AGING_UNIT + 2000)
+    env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, 40100, 0, 64, 4500201), ident=("far", 1))
+    env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, source, 40100, 1, 64, 4500201), ident=("far", 2))
+    await env.wait_sources()
+    board, _ = await check(env, "stale_skew")
+    model = env.model
+    assert model.counter_range(nm.PORT_B, nm.CNT_STALE).low == 2
+    assert model.counter_range(nm.PORT_A, nm.CNT_STALE).low == 1
+    assert model.counter_range(nm.PORT_A, nm.CNT_WINDOW_RESTART).low == 1
+    stale_out = [m for egress in (nm.PORT_A, nm.PORT_IL) for m in board.matched(egress)
+                 if m.expected.ident in (("late", 10), ("late", 20), ("far", 0))]
+    assert not stale_out
+
+
+# -----------------------------------------------------------------------------
+# Reset in DANP
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_reset_mid_traffic_danp(dut):
+    """Reset with DANP traffic on every port, a register access in its first cycle, DANP again after."""
+    env = ModeEnv(dut, seed=105)
+    await env.start()
+    await env.set_mode(nm.MODE_DANP)
+    env.il.backpressure(0.3)
+    before = LanPairPlan(2, 30, 300, [2, 5], first_seq=40, ident_base=4600000)
+    before.send(env)
+    for n in range(30):
+        env.il.send(tf.plain_frame(GROUP, FABRIC, 200 + 13 * n, 4610000 + n))
+    for n in range(8):
+        env.host.send(tf.plain_frame(GROUP, env.own_mac, 150, 4620000 + n),
+                      sideband=host_sideband(redundant=True, klass=3))
+    await env.cycles(1200)
+
+    quiet = Event()
+    errors = []
+    await env.assert_reset(8)
+    guard = cocotb.start_soon(env.guard_quiet(quiet, errors))
+    irq = cocotb.start_soon(env.watch_irq())
+    access = await env.first_cycle_access(nm.REG["IRQ_ENABLE"], 1 << nm.IRQ_INIT_DONE, CTRL)
+    env.log.info("first-cycle access: %s", access)
+    assert access["aw"] == 1 and access["w"] == 1, "write not accepted in the first cycle after reset"
+    assert access["ar"] == 1 and access["rdata"] == 0, "CTRL read 0x%s in the first cycle after reset" % (
+        access["rdata"])
+    await env.cycles(150)
+    for ring in env.rings.values():
+        ring.source.clear()
+    while not all(r.idle() for r in env.rings.values()):
+        await env.cycles(4)
+    done = await irq
+    quiet.set()
+    await guard
+    env.inits.append(done)
+    env.mode = nm.MODE_DANH
+    assert not errors, errors[0]
+    assert done - env.released <= nm.INIT_CYCLES_MAX
+    await env.configure(ctrl=0)
+    await env.set_mode(nm.MODE_DANP)
+
+    after = LanPairPlan(2, 20, 128, [1, 7], first_seq=40, ident_base=4630000)
+    after.send(env)
+    for n in range(10):
+        env.il.send(tf.plain_frame(GROUP, FABRIC, 100 + 50 * n, 4640000 + n))
+    await env.wait_sources()
+    board, decoded = await check(env, "reset_danp")
+    assert decoded["trailer"] >= 20
+
+
+# -----------------------------------------------------------------------------
+# Cut-through latency in HSR-SAN RedBox mode
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_redbox_cut_through_latency(dut):
+    """Start on a ring input to Start on the other ring and to the first m_il beat, idle egress."""
+    env = ModeEnv(dut, seed=106)
+    await env.start()
+    await env.set_mode(nm.MODE_REDBOX_SAN)
+    rows = []
+    seq = 0
+    for size in SIZES:
+        for ingress in (nm.PORT_A, nm.PORT_B):
+            other = nm.PORT_B if ingress == nm.PORT_A else nm.PORT_A
+            env.collect()
+            ring_seen = len(env.rings[other].received)
+            il_seen = len(env.il.received)
+            # a unicast to a SAN: forwarded and delivered by a RedBox
+            record = env.rings[ingress].send(tf.hsr_frame(SAN_A, source_mac(60 + ingress), seq, ingress, size,
+                                                          4700000 + seq), ident=("latency", seq))
+            seq += 1
+            await env.wait_sources()
+            await env.cycles(120)
+            env.collect()
+            ring_out = env.rings[other].received[ring_seen:]
+            il_out = env.il.received[il_seen:]
+            rows.append((size, ingress, ring_out[0].start - record.start if ring_out else None,
+                         il_out[0].start - record.start if il_out else None))
+    lines = ["Cut-through latency in HSR-SAN RedBox mode, cycles of 3.2 ns, Start in to first data out",
+             "  bytes  from  ring  interlink"]
+    worst = 0
+    missing = []
+    for size, ingress, ring, il in rows:
+        lines.append("  %5d  %4s  %4s  %9s" % (size, nm.PORT_NAMES[ingress], ring, il))
+        for value in (ring, il):
+            if value is None:
+                missing.append(size)
+            else:
+                worst = max(worst, value)
+    lines.append("  worst %d cycles, limit %d" % (worst, LATENCY_LIMIT))
+    report(env, "redbox_latency", lines)
+    await check(env, "redbox_latency")
+    assert not missing, "no output for sizes %s" % sorted(set(missing))
+    assert worst <= LATENCY_LIMIT, "cut-through latency %d cycles exceeds %d" % (worst, LATENCY_LIMIT)
