@@ -173,7 +173,7 @@ from coroutines at random picosecond phases that never coincide with a
 clock edge, and the expected entry is the model's time of the cycle opened
 by the first clock edge after the input rose. The bench applies each addend to
 the model one cycle after it drives it, and holds the servo inputs low. The
-13 tests are listed below, and all of them pass.
+14 tests are listed below, and all of them pass.
 
 =================================  ==============================================================
 Test                               Cases
@@ -197,6 +197,10 @@ Test                               Cases
                                    around a capture on two inputs at once
 ``capture_same_cycle_and_reset``   all inputs in one cycle, reset with entries queued and an
                                    input held high through it
+``servo_ports``                    servo inputs ignored while inactive, servo addends and steps
+                                   while active with host sets and steps ignored, a servo step
+                                   onto a second makes no PPS edge, every ``pps_in`` edge passed
+                                   to the servo while its FIFO is full
 =================================  ==============================================================
 
 Every pulse of the PPS tests is also checked to rise with a bus time less

@@ -55,7 +55,7 @@ module tm_phc (
   // fraction adder still sees a flop at its input and the counter path gains
   // no mux. A host addend write therefore applies one cycle later than the
   // register's own update.
-  reg  [39:0] addend_reg;
+  reg [39:0] addend_reg;
 
   always @(posedge clk) begin
     addend_reg <= srv_active ? srv_addend : cfg_addend;

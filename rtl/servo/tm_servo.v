@@ -27,7 +27,7 @@ module tm_servo (
     input wire [2*`TM_TIME_W-1:0] rx_ts,
 
     // link delay and asymmetry of each ring port
-    input wire [         2*32-1:0] pd_delay,
+    input wire [       2*32-1:0] pd_delay,
     input wire [2*`TM_LAT_W-1:0] asym,
 
     // nominal addend {ns[7:0], frac[31:0]}
@@ -66,37 +66,37 @@ module tm_servo (
   // ===========================================================================
   // Registers
   // ===========================================================================
-  wire        cfg_enable;
-  wire        cfg_enable_a;
-  wire        cfg_enable_b;
-  wire        cfg_enable_pps;
-  wire [63:0] cfg_gm_id;
-  wire [ 7:0] cfg_domain;
-  wire [21:0] cfg_kp;
-  wire [21:0] cfg_ki;
-  wire [29:0] cfg_step_threshold;
-  wire [29:0] cfg_lock_threshold;
-  wire [29:0] cfg_unlock_threshold;
-  wire [29:0] cfg_vote_threshold;
-  wire [ 7:0] cfg_lock_count;
-  wire [ 7:0] cfg_miss_limit;
-  wire [31:0] cfg_round_wait;
-  wire [31:0] cfg_round_period;
-  wire [31:0] cfg_holdover_limit;
-  wire [31:0] cfg_pps_delay;
-  wire [31:0] cfg_pps_age;
+  wire                         cfg_enable;
+  wire                         cfg_enable_a;
+  wire                         cfg_enable_b;
+  wire                         cfg_enable_pps;
+  wire [                 63:0] cfg_gm_id;
+  wire [                  7:0] cfg_domain;
+  wire [                 21:0] cfg_kp;
+  wire [                 21:0] cfg_ki;
+  wire [                 29:0] cfg_step_threshold;
+  wire [                 29:0] cfg_lock_threshold;
+  wire [                 29:0] cfg_unlock_threshold;
+  wire [                 29:0] cfg_vote_threshold;
+  wire [                  7:0] cfg_lock_count;
+  wire [                  7:0] cfg_miss_limit;
+  wire [                 31:0] cfg_round_wait;
+  wire [                 31:0] cfg_round_period;
+  wire [                 31:0] cfg_holdover_limit;
+  wire [                 31:0] cfg_pps_delay;
+  wire [                 31:0] cfg_pps_age;
 
-  wire        publish;
-  wire [10:0] report_status;
-  wire [63:0] report_offset_a;
-  wire [63:0] report_offset_b;
-  wire [63:0] report_offset_pps;
-  wire [63:0] report_offset_used;
-  wire [39:0] integral;
+  wire                         publish;
+  wire [                 10:0] report_status;
+  wire [                 63:0] report_offset_a;
+  wire [                 63:0] report_offset_b;
+  wire [                 63:0] report_offset_pps;
+  wire [                 63:0] report_offset_used;
+  wire [                 39:0] integral;
 
   wire [`TM_SERVO_STATE_W-1:0] state_now;
-  wire        active;
-  wire [39:0] addend;
+  wire                         active;
+  wire [                 39:0] addend;
 
   tm_servo_regs u_regs (
       .clk                 (clk),
@@ -142,18 +142,18 @@ module tm_servo (
   // ===========================================================================
   // Receivers
   // ===========================================================================
-  wire                     flush;
-  wire [        PORTS-1:0] source_enable = {cfg_enable && cfg_enable_b, cfg_enable && cfg_enable_a};
-  wire [        PORTS-1:0] rec_valid;
-  wire [        PORTS-1:0] rec_ready;
+  wire flush;
+  wire [PORTS-1:0] source_enable = {cfg_enable && cfg_enable_b, cfg_enable && cfg_enable_a};
+  wire [PORTS-1:0] rec_valid;
+  wire [PORTS-1:0] rec_ready;
   wire [PORTS*`TM_TIME_W-1:0] rec_t2;
-  wire [     PORTS*48-1:0] rec_origin_sec;
-  wire [     PORTS*32-1:0] rec_origin_ns;
-  wire [     PORTS*64-1:0] rec_corr_sync;
-  wire [     PORTS*64-1:0] rec_corr_follow;
-  wire [     PORTS*16-1:0] rec_seq;
-  wire [        PORTS-1:0] ev_fu_missing;
-  wire [        PORTS-1:0] ev_fu_unmatched;
+  wire [PORTS*48-1:0] rec_origin_sec;
+  wire [PORTS*32-1:0] rec_origin_ns;
+  wire [PORTS*64-1:0] rec_corr_sync;
+  wire [PORTS*64-1:0] rec_corr_follow;
+  wire [PORTS*16-1:0] rec_seq;
+  wire [PORTS-1:0] ev_fu_missing;
+  wire [PORTS-1:0] ev_fu_unmatched;
 
   genvar p;
   generate

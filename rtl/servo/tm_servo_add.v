@@ -24,11 +24,11 @@ module tm_servo_add #(
   wire [WIDTH-1:0] b_in = invert ? ~b : b;
   wire [  LOW_W:0] low_sum = {1'b0, a[LOW_W-1:0]} + {1'b0, b_in[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry_in};
 
-  reg  [LOW_W-1:0] low_reg;
-  reg              carry_reg;
-  reg  [HIGH_W-1:0] a_high_reg;
-  reg  [HIGH_W-1:0] b_high_reg;
-  reg  [WIDTH-1:0] sum_reg;
+  reg [LOW_W-1:0] low_reg;
+  reg carry_reg;
+  reg [HIGH_W-1:0] a_high_reg;
+  reg [HIGH_W-1:0] b_high_reg;
+  reg [WIDTH-1:0] sum_reg;
 
   always @(posedge clk) begin
     low_reg    <= low_sum[LOW_W-1:0];

@@ -8,13 +8,13 @@ module tm_servo_mul #(
     parameter B_W    = 47,
     parameter STEP_W = 6
 ) (
-    input  wire                 clk,
-    input  wire                 rst,
-    input  wire                 start,
-    input  wire                 cancel,
-    input  wire [      A_W-1:0] multiplicand,
-    input  wire [      B_W-1:0] multiplier,
-    output wire                 done,
+    input  wire               clk,
+    input  wire               rst,
+    input  wire               start,
+    input  wire               cancel,
+    input  wire [    A_W-1:0] multiplicand,
+    input  wire [    B_W-1:0] multiplier,
+    output wire               done,
     output wire [A_W+B_W-1:0] product
 );
 
@@ -23,17 +23,17 @@ module tm_servo_mul #(
   // The top multiplier bit has negative weight and is subtracted.
   localparam [STEP_W-1:0] LAST_STEP = B_W - 1;
 
-  reg              busy_reg;
-  reg              done_reg;
-  reg [STEP_W-1:0] step_reg;
-  reg [     A_W:0] high_reg;
-  reg [ B_W-1:0] bits_reg;
-  reg [ A_W-1:0] operand_reg;
+  reg               busy_reg;
+  reg               done_reg;
+  reg  [STEP_W-1:0] step_reg;
+  reg  [     A_W:0] high_reg;
+  reg  [   B_W-1:0] bits_reg;
+  reg  [   A_W-1:0] operand_reg;
 
-  wire             use_bit = bits_reg[0];
-  wire             negate = use_bit && (step_reg == LAST_STEP);
-  wire [A_W:0] addend = use_bit ? {operand_reg[A_W-1], operand_reg} : {(A_W + 1) {1'b0}};
-  wire [A_W:0] sum = negate ? high_reg - addend : high_reg + addend;
+  wire              use_bit = bits_reg[0];
+  wire              negate = use_bit && (step_reg == LAST_STEP);
+  wire [     A_W:0] addend = use_bit ? {operand_reg[A_W-1], operand_reg} : {(A_W + 1) {1'b0}};
+  wire [     A_W:0] sum = negate ? high_reg - addend : high_reg + addend;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -156,19 +156,19 @@ module tm_servo_pi (
   // ===========================================================================
   // Offset and thresholds
   // ===========================================================================
-  reg  [OFFSET_W-1:0] offset_reg;
-  reg  [OFFSET_W-1:0] magnitude_reg;
-  reg                 near_reg;
-  reg                 lock_reg;
-  reg                 unlock_reg;
-  reg                 beyond_reg;
+  reg [OFFSET_W-1:0] offset_reg;
+  reg [OFFSET_W-1:0] magnitude_reg;
+  reg near_reg;
+  reg lock_reg;
+  reg unlock_reg;
+  reg beyond_reg;
   wire [OFFSET_W-1:0] negated;
 
-  wire                ref_zero = (whole_ref_reg == 33'd0);
-  wire                ref_plus = (whole_ref_reg == 33'd1);
-  wire                ref_minus = (whole_ref_reg == {33{1'b1}});
-  wire [        34:0] relative_ns = {relative_reg[49], relative_reg[49:16]};
-  wire [        34:0] near_ns = relative_ns + (ref_plus ? SECOND_NS : (ref_minus ? -SECOND_NS : 35'd0));
+  wire ref_zero = (whole_ref_reg == 33'd0);
+  wire ref_plus = (whole_ref_reg == 33'd1);
+  wire ref_minus = (whole_ref_reg == {33{1'b1}});
+  wire [34:0] relative_ns = {relative_reg[49], relative_reg[49:16]};
+  wire [34:0] near_ns = relative_ns + (ref_plus ? SECOND_NS : (ref_minus ? -SECOND_NS : 35'd0));
 
   tm_servo_add #(
       .WIDTH(OFFSET_W)
@@ -197,7 +197,7 @@ module tm_servo_pi (
         offset_reg <= {near_ns, relative_reg[15:0]};
         near_reg   <= ref_zero || ref_plus || ref_minus;
       end
-      ST_ABS: magnitude_reg <= offset_reg[OFFSET_W-1] ? negated : offset_reg;
+      ST_ABS:  magnitude_reg <= offset_reg[OFFSET_W-1] ? negated : offset_reg;
       ST_LIMITS: begin
         beyond_reg <= above_ns(magnitude_reg, cfg_step_threshold);
         lock_reg   <= !above_ns(magnitude_reg, cfg_lock_threshold);
@@ -207,7 +207,7 @@ module tm_servo_pi (
     endcase
   end
 
-  wire step_due = !near_reg || beyond_reg;
+  wire               step_due = !near_reg || beyond_reg;
 
   // ===========================================================================
   // Multiplier, shared by the gains and the report
@@ -237,33 +237,35 @@ module tm_servo_pi (
   // ===========================================================================
   // Step
   // ===========================================================================
-  reg  [35:0] step_ns_reg;
-  reg  [33:0] step_sec_reg;
-  reg  [ 1:0] step_iter_reg;
-  reg         step_valid_reg;
-  reg  [31:0] step_sec_out_reg;
-  reg  [31:0] step_ns_out_reg;
+  reg [35:0] step_ns_reg;
+  reg [33:0] step_sec_reg;
+  reg [1:0] step_iter_reg;
+  reg step_valid_reg;
+  reg [31:0] step_sec_out_reg;
+  reg [31:0] step_ns_out_reg;
 
-  wire        step_ns_low = step_ns_reg[35];
+  wire step_ns_low = step_ns_reg[35];
   wire [35:0] step_ns_less = step_ns_reg - STEP_SECOND_NS;
-  wire        step_ns_high = !step_ns_less[35];
-  wire        step_ns_done = (!step_ns_low && !step_ns_high) || (step_iter_reg == 2'd3);
+  wire step_ns_high = !step_ns_less[35];
+  wire step_ns_done = (!step_ns_low && !step_ns_high) || (step_iter_reg == 2'd3);
 
   // ===========================================================================
   // Integral and addend
   // ===========================================================================
-  reg  [        39:0] integral_reg;
-  reg  [        39:0] integral_new_reg;
-  reg  [        39:0] addend_reg;
-  reg  [  PROD_W-1:0] shifted_reg;
-  reg  [  TERM_W-1:0] term_reg;
-  wire [   SUM_W-1:0] integral_diff;
-  wire [   SUM_W-1:0] base_sum;
-  wire [   SUM_W-1:0] addend_sum;
+  reg [39:0] integral_reg;
+  reg [39:0] integral_new_reg;
+  reg [39:0] addend_reg;
+  reg [PROD_W-1:0] shifted_reg;
+  reg [TERM_W-1:0] term_reg;
+  wire [SUM_W-1:0] integral_diff;
+  wire [SUM_W-1:0] base_sum;
+  wire [SUM_W-1:0] addend_sum;
 
-  wire [ 5:0] ki_shift = cfg_ki[21:16];
-  wire [ 5:0] kp_shift = cfg_kp[21:16];
-  wire [PROD_W-1:0] shifted = $signed(mul_product) >>> ((state_reg == ST_SHIFT_I) ? ki_shift : kp_shift);
+  wire [5:0] ki_shift = cfg_ki[21:16];
+  wire [5:0] kp_shift = cfg_kp[21:16];
+  wire [PROD_W-1:0] shifted = $signed(
+      mul_product
+  ) >>> ((state_reg == ST_SHIFT_I) ? ki_shift : kp_shift);
   wire [TERM_W-1:0] term_high = {1'b0, {(TERM_W - 1) {1'b1}}};
   wire [TERM_W-1:0] term_low = {1'b1, {(TERM_W - 1) {1'b0}}};
   wire        shifted_fits = (shifted_reg[PROD_W-1:TERM_W-1] == {(PROD_W - TERM_W + 1) {1'b0}}) ||
@@ -330,16 +332,16 @@ module tm_servo_pi (
   // ===========================================================================
   // Report
   // ===========================================================================
-  reg  [        1:0] show_reg;
-  reg  [        1:0] show_next;
-  reg  [       32:0] show_whole;
-  reg  [       49:0] show_fine;
-  reg                show_far_reg;
-  reg                show_far_low_reg;
-  reg  [       63:0] offset_a_reg;
-  reg  [       63:0] offset_b_reg;
-  reg  [       63:0] offset_used_reg;
-  wire [ PROD_W-1:0] show_total;
+  reg  [       1:0] show_reg;
+  reg  [       1:0] show_next;
+  reg  [      32:0] show_whole;
+  reg  [      49:0] show_fine;
+  reg               show_far_reg;
+  reg               show_far_low_reg;
+  reg  [      63:0] offset_a_reg;
+  reg  [      63:0] offset_b_reg;
+  reg  [      63:0] offset_used_reg;
+  wire [PROD_W-1:0] show_total;
 
   always @(*) begin
     case (show_reg)
@@ -471,13 +473,13 @@ module tm_servo_pi (
             show_reg    <= SHOW_A;
             state_reg   <= s_has_offset ? ST_NEAR : ST_SHOW;
           end
-          ST_NEAR: state_reg <= ST_NEGATE;
-          ST_NEGATE: state_reg <= ST_ABS;
-          ST_ABS: state_reg <= ST_LIMITS;
-          ST_LIMITS: state_reg <= ST_DECIDE;
-          ST_DECIDE: state_reg <= step_due ? ST_STEP_START : ST_MUL_I;
+          ST_NEAR:       state_reg <= ST_NEGATE;
+          ST_NEGATE:     state_reg <= ST_ABS;
+          ST_ABS:        state_reg <= ST_LIMITS;
+          ST_LIMITS:     state_reg <= ST_DECIDE;
+          ST_DECIDE:     state_reg <= step_due ? ST_STEP_START : ST_MUL_I;
           ST_STEP_START: state_reg <= ST_STEP_NORM;
-          ST_STEP_NORM: if (step_ns_done) state_reg <= ST_STEP_OUT;
+          ST_STEP_NORM:  if (step_ns_done) state_reg <= ST_STEP_OUT;
           ST_STEP_OUT: begin
             step_valid_reg   <= 1'b1;
             step_sec_out_reg <= step_sec_reg[31:0];
@@ -488,15 +490,15 @@ module tm_servo_pi (
             addend_reg       <= clamp40(base_sum);
             state_reg        <= ST_SHOW;
           end
-          ST_MUL_I: if (mul_done) state_reg <= ST_SHIFT_I;
-          ST_SHIFT_I: state_reg <= ST_CLAMP_I;
-          ST_CLAMP_I: state_reg <= ST_SUB_I;
-          ST_SUB_I: state_reg <= ST_SAT_I;
-          ST_SAT_I: state_reg <= ST_MUL_P;
-          ST_MUL_P: if (mul_done) state_reg <= ST_SHIFT_P;
-          ST_SHIFT_P: state_reg <= ST_CLAMP_P;
-          ST_CLAMP_P: state_reg <= ST_SUB_P;
-          ST_SUB_P: state_reg <= ST_COMMIT;
+          ST_MUL_I:      if (mul_done) state_reg <= ST_SHIFT_I;
+          ST_SHIFT_I:    state_reg <= ST_CLAMP_I;
+          ST_CLAMP_I:    state_reg <= ST_SUB_I;
+          ST_SUB_I:      state_reg <= ST_SAT_I;
+          ST_SAT_I:      state_reg <= ST_MUL_P;
+          ST_MUL_P:      if (mul_done) state_reg <= ST_SHIFT_P;
+          ST_SHIFT_P:    state_reg <= ST_CLAMP_P;
+          ST_CLAMP_P:    state_reg <= ST_SUB_P;
+          ST_SUB_P:      state_reg <= ST_COMMIT;
           ST_COMMIT: begin
             integral_reg     <= integral_new_reg;
             addend_reg       <= clamp40(addend_sum);
@@ -507,8 +509,8 @@ module tm_servo_pi (
             show_reg  <= show_next;
             state_reg <= (show_next == SHOW_DONE) ? ST_PUBLISH : ST_SHOW_MUL;
           end
-          ST_SHOW_MUL: if (mul_done) state_reg <= ST_SHOW_ADD;
-          ST_SHOW_ADD: state_reg <= ST_SHOW_SAT;
+          ST_SHOW_MUL:   if (mul_done) state_reg <= ST_SHOW_ADD;
+          ST_SHOW_ADD:   state_reg <= ST_SHOW_SAT;
           ST_SHOW_SAT: begin
             show_reg  <= show_reg + 2'd1;
             state_reg <= ST_SHOW;
@@ -517,7 +519,7 @@ module tm_servo_pi (
             publish_reg <= 1'b1;
             state_reg   <= ST_IDLE;
           end
-          default: state_reg <= ST_IDLE;
+          default:       state_reg <= ST_IDLE;
         endcase
       end
     end
@@ -555,8 +557,8 @@ module tm_servo_pi (
       end
       ST_SHOW_SAT:
       case (show_reg)
-        SHOW_A: offset_a_reg <= show_value;
-        SHOW_B: offset_b_reg <= show_value;
+        SHOW_A:  offset_a_reg <= show_value;
+        SHOW_B:  offset_b_reg <= show_value;
         default: offset_used_reg <= show_value;
       endcase
       default: ;
@@ -566,21 +568,23 @@ module tm_servo_pi (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign step_valid         = step_valid_reg;
-  assign step_sec           = step_sec_out_reg;
-  assign step_ns            = step_ns_out_reg;
-  assign flush              = flush_reg;
-  assign ev_offset          = offset_event_reg;
-  assign offset_lock        = lock_reg;
-  assign offset_unlock      = unlock_reg;
-  assign ev_step            = step_event_reg;
-  assign pi_addend          = addend_reg;
-  assign integral           = integral_reg;
-  assign publish            = publish_reg;
-  assign report_status      = {stepped_reg, not_voted_reg, no_majority_reg, 1'b0, flagged_reg, 1'b0, part_reg};
-  assign report_offset_a    = offset_a_reg;
-  assign report_offset_b    = offset_b_reg;
-  assign report_offset_pps  = {{14{phase_pps_reg[49]}}, phase_pps_reg};
+  assign step_valid = step_valid_reg;
+  assign step_sec = step_sec_out_reg;
+  assign step_ns = step_ns_out_reg;
+  assign flush = flush_reg;
+  assign ev_offset = offset_event_reg;
+  assign offset_lock = lock_reg;
+  assign offset_unlock = unlock_reg;
+  assign ev_step = step_event_reg;
+  assign pi_addend = addend_reg;
+  assign integral = integral_reg;
+  assign publish = publish_reg;
+  assign report_status = {
+    stepped_reg, not_voted_reg, no_majority_reg, 1'b0, flagged_reg, 1'b0, part_reg
+  };
+  assign report_offset_a = offset_a_reg;
+  assign report_offset_b = offset_b_reg;
+  assign report_offset_pps = {{14{phase_pps_reg[49]}}, phase_pps_reg};
   assign report_offset_used = offset_used_reg;
 
 endmodule

@@ -199,7 +199,7 @@ module tm_servo_regs (
   // Round report
   // ===========================================================================
   reg [10:0] status_reg;
-  reg [63:0] offset_reg [0:3];
+  reg [63:0] offset_reg[0:3];
   reg [39:0] integral_reg;
   reg [31:0] round_count_reg;
 

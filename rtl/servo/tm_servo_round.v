@@ -39,11 +39,11 @@ module tm_servo_round (
   // ===========================================================================
   // PPS sample and its age
   // ===========================================================================
-  reg        pps_valid_reg;
-  reg [31:0] pps_age_reg;
-  reg [49:0] pps_phase_reg;
+  reg         pps_valid_reg;
+  reg  [31:0] pps_age_reg;
+  reg  [49:0] pps_phase_reg;
 
-  wire       pps_fresh = cfg_enable_pps && pps_valid_reg && (pps_age_reg <= cfg_pps_age);
+  wire        pps_fresh = cfg_enable_pps && pps_valid_reg && (pps_age_reg <= cfg_pps_age);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -67,43 +67,43 @@ module tm_servo_round (
   // ===========================================================================
   // Open round
   // ===========================================================================
-  reg        open_reg;
-  reg [15:0] open_seq_reg;
-  reg [31:0] wait_reg;
-  reg        have_a_reg;
-  reg        have_b_reg;
-  reg [32:0] whole_a_reg;
-  reg [49:0] phase_a_reg;
-  reg [32:0] whole_b_reg;
-  reg [49:0] phase_b_reg;
-  reg        pps_due_reg;
+  reg         open_reg;
+  reg  [15:0] open_seq_reg;
+  reg  [31:0] wait_reg;
+  reg         have_a_reg;
+  reg         have_b_reg;
+  reg  [32:0] whole_a_reg;
+  reg  [49:0] phase_a_reg;
+  reg  [32:0] whole_b_reg;
+  reg  [49:0] phase_b_reg;
+  reg         pps_due_reg;
 
-  reg        close_reg;
+  reg         close_reg;
 
   // the vote sees a close one cycle later, so the cycle after a close is idle
-  wire       ready = vote_ready && !close_reg && cfg_enable && !flush;
-  wire       ring_off = !cfg_enable_a && !cfg_enable_b;
-  wire       timeout = open_reg && (wait_reg >= cfg_round_wait);
+  wire        ready = vote_ready && !close_reg && cfg_enable && !flush;
+  wire        ring_off = !cfg_enable_a && !cfg_enable_b;
+  wire        timeout = open_reg && (wait_reg >= cfg_round_wait);
 
   // A sample is taken only while the vote can take a round, so a sample that
   // closes the open round never waits inside this block.
-  wire       take = s_ring_valid && ready;
-  wire       same_round = open_reg && (s_ring_seq == open_seq_reg);
-  wire       other_here = s_ring_port ? have_a_reg : have_b_reg;
-  wire       completes = take && same_round && other_here;
-  wire       displaces = take && open_reg && !same_round;
-  wire       opens = take && (!open_reg || displaces);
+  wire        take = s_ring_valid && ready;
+  wire        same_round = open_reg && (s_ring_seq == open_seq_reg);
+  wire        other_here = s_ring_port ? have_a_reg : have_b_reg;
+  wire        completes = take && same_round && other_here;
+  wire        displaces = take && open_reg && !same_round;
+  wire        opens = take && (!open_reg || displaces);
 
-  wire       close_ring = ready && (completes || displaces || timeout);
-  wire       close_pps = ready && ring_off && pps_due_reg && !open_reg;
-  wire       close = close_ring || close_pps;
+  wire        close_ring = ready && (completes || displaces || timeout);
+  wire        close_pps = ready && ring_off && pps_due_reg && !open_reg;
+  wire        close = close_ring || close_pps;
 
   // closing contents: the open round, with the completing sample added
-  wire       add_a = completes && !s_ring_port;
-  wire       add_b = completes && s_ring_port;
-  wire       part_a = close_pps ? 1'b0 : (have_a_reg || add_a);
-  wire       part_b = close_pps ? 1'b0 : (have_b_reg || add_b);
-  wire       part_pps = close_pps || pps_fresh;
+  wire        add_a = completes && !s_ring_port;
+  wire        add_b = completes && s_ring_port;
+  wire        part_a = close_pps ? 1'b0 : (have_a_reg || add_a);
+  wire        part_b = close_pps ? 1'b0 : (have_b_reg || add_b);
+  wire        part_pps = close_pps || pps_fresh;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -125,13 +125,13 @@ module tm_servo_rx (
   // realigned from the upper half of the beat before and the lower half of
   // this one.
   wire [31:0] word_data = split_reg ? {s_data[15:0], prev_hi_reg} : s_data;
-  wire        word_whole = split_reg ? (s_keep[1:0] == 2'b11) : (s_keep == 4'b1111);
+  wire word_whole = split_reg ? (s_keep[1:0] == 2'b11) : (s_keep == 4'b1111);
   wire        word_valid = s_valid && !s_sof && (hdr_reg == HDR_PTP) && word_whole &&
                            (word_reg != WORD_PAST);
-  wire [ 7:0] byte0 = word_data[7:0];
-  wire [ 7:0] byte1 = word_data[15:8];
-  wire [ 7:0] byte2 = word_data[23:16];
-  wire [ 7:0] byte3 = word_data[31:24];
+  wire [7:0] byte0 = word_data[7:0];
+  wire [7:0] byte1 = word_data[15:8];
+  wire [7:0] byte2 = word_data[23:16];
+  wire [7:0] byte3 = word_data[31:24];
   wire [31:0] word_value = {byte0, byte1, byte2, byte3};
 
   always @(posedge clk) begin
@@ -169,17 +169,17 @@ module tm_servo_rx (
   // ===========================================================================
   // Field capture and checks
   // ===========================================================================
-  reg  [ 3:0] type_reg;
-  reg         two_step_reg;
-  reg  [63:0] corr_reg;
-  reg  [15:0] seq_reg;
-  reg  [47:0] origin_sec_reg;
-  reg  [31:0] origin_ns_reg;
-  reg  [`TM_TIME_W-1:0] t2_reg;
-  reg         good_reg;
-  reg         whole_reg;
+  reg [           3:0] type_reg;
+  reg                  two_step_reg;
+  reg [          63:0] corr_reg;
+  reg [          15:0] seq_reg;
+  reg [          47:0] origin_sec_reg;
+  reg [          31:0] origin_ns_reg;
+  reg [`TM_TIME_W-1:0] t2_reg;
+  reg                  good_reg;
+  reg                  whole_reg;
 
-  reg         good_now;
+  reg                  good_now;
 
   always @(*) begin
     good_now = s_sof ? 1'b1 : good_reg;
@@ -242,28 +242,28 @@ module tm_servo_rx (
   // ===========================================================================
   // Pending two-step Sync and the sample record
   // ===========================================================================
-  reg                  pend_valid_reg;
-  reg [          15:0] pend_seq_reg;
-  reg [          63:0] pend_corr_reg;
-  reg [`TM_TIME_W-1:0] pend_t2_reg;
+  reg                   pend_valid_reg;
+  reg  [          15:0] pend_seq_reg;
+  reg  [          63:0] pend_corr_reg;
+  reg  [`TM_TIME_W-1:0] pend_t2_reg;
 
-  reg                  out_valid_reg;
-  reg [`TM_TIME_W-1:0] out_t2_reg;
-  reg [          47:0] out_origin_sec_reg;
-  reg [          31:0] out_origin_ns_reg;
-  reg [          63:0] out_corr_sync_reg;
-  reg [          63:0] out_corr_follow_reg;
-  reg [          15:0] out_seq_reg;
-  reg                  missing_reg;
-  reg                  unmatched_reg;
+  reg                   out_valid_reg;
+  reg  [`TM_TIME_W-1:0] out_t2_reg;
+  reg  [          47:0] out_origin_sec_reg;
+  reg  [          31:0] out_origin_ns_reg;
+  reg  [          63:0] out_corr_sync_reg;
+  reg  [          63:0] out_corr_follow_reg;
+  reg  [          15:0] out_seq_reg;
+  reg                   missing_reg;
+  reg                   unmatched_reg;
 
-  wire is_sync = (type_reg == `TM_PTP_SYNC);
-  wire is_follow = (type_reg == `TM_PTP_FOLLOW_UP);
-  wire matched = pend_valid_reg && (pend_seq_reg == seq_reg);
-  wire sync_two = taken_reg && is_sync && two_step_reg;
-  wire sync_one = taken_reg && is_sync && !two_step_reg;
-  wire follow_match = taken_reg && is_follow && matched;
-  wire make_sample = sync_one || follow_match;
+  wire                  is_sync = (type_reg == `TM_PTP_SYNC);
+  wire                  is_follow = (type_reg == `TM_PTP_FOLLOW_UP);
+  wire                  matched = pend_valid_reg && (pend_seq_reg == seq_reg);
+  wire                  sync_two = taken_reg && is_sync && two_step_reg;
+  wire                  sync_one = taken_reg && is_sync && !two_step_reg;
+  wire                  follow_match = taken_reg && is_follow && matched;
+  wire                  make_sample = sync_one || follow_match;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -16,19 +16,19 @@ module tm_servo_sample (
     input  wire [             1:0] s_valid,
     output wire [             1:0] s_ready,
     input  wire [2*`TM_TIME_W-1:0] s_t2,
-    input  wire [       2*48-1:0] s_origin_sec,
-    input  wire [       2*32-1:0] s_origin_ns,
-    input  wire [       2*64-1:0] s_corr_sync,
-    input  wire [       2*64-1:0] s_corr_follow,
-    input  wire [       2*16-1:0] s_seq,
+    input  wire [        2*48-1:0] s_origin_sec,
+    input  wire [        2*32-1:0] s_origin_ns,
+    input  wire [        2*64-1:0] s_corr_sync,
+    input  wire [        2*64-1:0] s_corr_follow,
+    input  wire [        2*16-1:0] s_seq,
 
     // link delay (2^-8 ns) and asymmetry (2^-16 ns) of each ring port
     input wire [2*32-1:0] pd_delay,
     input wire [2*32-1:0] asym,
 
     // pps_in captures, nanoseconds and fraction
-    input wire                  pps_cap_valid,
-    input wire [          47:0] pps_cap_fine,
+    input wire        pps_cap_valid,
+    input wire [47:0] pps_cap_fine,
 
     // ring sample: whole seconds W and phase, O = W x 10^9 x 2^16 + phase
     output wire        m_ring_valid,
@@ -84,36 +84,36 @@ module tm_servo_sample (
   // ===========================================================================
   // Ring sample datapath
   // ===========================================================================
-  reg        port_reg;
-  reg [15:0] seq_reg;
-  reg [47:0] t2_sec_reg;
-  reg [31:0] t2_ns_reg;
-  reg [15:0] t2_frac_reg;
-  reg [47:0] origin_sec_reg;
-  reg [31:0] origin_ns_reg;
-  reg [63:0] corr_sync_reg;
-  reg [63:0] corr_follow_reg;
-  reg [31:0] delay_reg;
-  reg [31:0] asym_reg;
+  reg                   port_reg;
+  reg  [          15:0] seq_reg;
+  reg  [          47:0] t2_sec_reg;
+  reg  [          31:0] t2_ns_reg;
+  reg  [          15:0] t2_frac_reg;
+  reg  [          47:0] origin_sec_reg;
+  reg  [          31:0] origin_ns_reg;
+  reg  [          63:0] corr_sync_reg;
+  reg  [          63:0] corr_follow_reg;
+  reg  [          31:0] delay_reg;
+  reg  [          31:0] asym_reg;
 
-  reg [40:0] link_reg;
-  reg [32:0] ns_diff_reg;
-  reg [ 3:0] carry_reg;
-  reg [34:0] rem_ns_reg;
-  reg [15:0] rem_frac_reg;
-  reg [32:0] whole_reg;
-  reg [49:0] phase_reg;
-  reg        range_reg;
+  reg  [          40:0] link_reg;
+  reg  [          32:0] ns_diff_reg;
+  reg  [           3:0] carry_reg;
+  reg  [          34:0] rem_ns_reg;
+  reg  [          15:0] rem_frac_reg;
+  reg  [          32:0] whole_reg;
+  reg  [          49:0] phase_reg;
+  reg                   range_reg;
 
   wire [`TM_TIME_W-1:0] t2_pick = s_t2[`TM_TIME_W*port+:`TM_TIME_W];
 
   // C = cS + cF + D + A and the first remainder t2 - T - C below whole seconds,
   // each wide add in two cycles
-  wire [64:0] corr_sum;
-  wire [65:0] corr_total;
-  wire [50:0] rem_first;
-  wire [49:0] sec_diff;
-  wire [49:0] sec_total;
+  wire [          64:0] corr_sum;
+  wire [          65:0] corr_total;
+  wire [          50:0] rem_first;
+  wire [          49:0] sec_diff;
+  wire [          49:0] sec_total;
 
   tm_servo_add #(
       .WIDTH(65)
@@ -173,21 +173,28 @@ module tm_servo_sample (
 
   wire [40:0] link = {{1{delay_reg[31]}}, delay_reg, 8'd0} + {{9{asym_reg[31]}}, asym_reg};
   wire [32:0] ns_diff = {1'b0, t2_ns_reg} - {1'b0, origin_ns_reg};
-  wire        corr_out = ($signed(corr_total) >= $signed(SECOND)) ||
-                         ($signed(corr_total) <= -$signed(SECOND));
+  wire corr_out = ($signed(
+      corr_total
+  ) >= $signed(
+      SECOND
+  )) || ($signed(
+      corr_total
+  ) <= -$signed(
+      SECOND
+  ));
 
   // one normalization step a cycle, at most six for any field values
   wire [34:0] rem_less = rem_ns_reg - SECOND_NS;
   wire [34:0] rem_more = rem_ns_reg + SECOND_NS;
-  wire        rem_low = rem_ns_reg[34];
-  wire        rem_high = !rem_less[34];
+  wire rem_low = rem_ns_reg[34];
+  wire rem_high = !rem_less[34];
 
   // phase is the signed distance to the nearest whole second
-  wire        late_half = (rem_ns_reg >= HALF_SECOND_NS);
-  wire        sec_out = (sec_total[49:31] != {19{1'b0}}) && (sec_total[49:31] != {19{1'b1}});
+  wire late_half = (rem_ns_reg >= HALF_SECOND_NS);
+  wire sec_out = (sec_total[49:31] != {19{1'b0}}) && (sec_total[49:31] != {19{1'b1}});
 
   // each wide add takes the two cycles of its state
-  wire        settled = settle_reg;
+  wire settled = settle_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -214,13 +221,13 @@ module tm_servo_sample (
               range_reg <= corr_out;
             end
           end
-          ST_REM: state_reg <= ST_NORM;
+          ST_REM:  state_reg <= ST_NORM;
           ST_NORM: if (!rem_low && !rem_high) state_reg <= ST_SECONDS;
           ST_PHASE: begin
             state_reg <= sec_out ? ST_IDLE : ST_OUT;
             range_reg <= sec_out;
           end
-          ST_OUT: if (m_ring_ready) state_reg <= ST_IDLE;
+          ST_OUT:  if (m_ring_ready) state_reg <= ST_IDLE;
           default: state_reg <= ST_IDLE;
         endcase
       end
@@ -283,16 +290,16 @@ module tm_servo_sample (
   // ===========================================================================
   // PPS phase
   // ===========================================================================
-  reg        pps_stage1_reg;
-  reg        pps_stage2_reg;
-  reg        pps_out_reg;
-  reg        pps_late_reg;
-  reg [31:0] pps_ns_reg;
-  reg [15:0] pps_frac_reg;
-  reg [33:0] pps_wrapped_reg;
-  reg [33:0] pps_phase_ns_reg;
+  reg         pps_stage1_reg;
+  reg         pps_stage2_reg;
+  reg         pps_out_reg;
+  reg         pps_late_reg;
+  reg  [31:0] pps_ns_reg;
+  reg  [15:0] pps_frac_reg;
+  reg  [33:0] pps_wrapped_reg;
+  reg  [33:0] pps_phase_ns_reg;
 
-  wire       pps_take = pps_cap_valid && cfg_enable && cfg_pps_enable && !flush;
+  wire        pps_take = pps_cap_valid && cfg_enable && cfg_pps_enable && !flush;
 
   always @(posedge clk) begin
     if (rst) begin

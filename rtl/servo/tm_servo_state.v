@@ -36,17 +36,17 @@ module tm_servo_state (
   // ===========================================================================
   // Round timer and missed rounds
   // ===========================================================================
-  reg  [`TM_SERVO_STATE_W-1:0] state_reg;
-  reg  [                 31:0] timer_reg;
-  reg  [                  7:0] missed_reg;
-  reg                          enable_reg;
+  reg [`TM_SERVO_STATE_W-1:0] state_reg;
+  reg [31:0] timer_reg;
+  reg [7:0] missed_reg;
+  reg enable_reg;
 
-  wire                         used = ev_offset || ev_step;
-  wire [                 31:0] period_last = (cfg_round_period == 32'd0) ? 32'd0 : cfg_round_period - 32'd1;
-  wire                         missed = cfg_enable && enable_reg && !used && (timer_reg >= period_last);
-  wire [                  7:0] missed_next = (missed_reg == 8'hFF) ? missed_reg : missed_reg + 8'd1;
-  wire [                  7:0] miss_limit = (cfg_miss_limit < MISS_FLOOR) ? MISS_FLOOR : cfg_miss_limit;
-  wire                         miss_out = missed && (missed_next >= miss_limit);
+  wire used = ev_offset || ev_step;
+  wire [31:0] period_last = (cfg_round_period == 32'd0) ? 32'd0 : cfg_round_period - 32'd1;
+  wire missed = cfg_enable && enable_reg && !used && (timer_reg >= period_last);
+  wire [7:0] missed_next = (missed_reg == 8'hFF) ? missed_reg : missed_reg + 8'd1;
+  wire [7:0] miss_limit = (cfg_miss_limit < MISS_FLOOR) ? MISS_FLOOR : cfg_miss_limit;
+  wire miss_out = missed && (missed_next >= miss_limit);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -70,10 +70,10 @@ module tm_servo_state (
   // ===========================================================================
   // Holdover timer, in units of 256 cycles
   // ===========================================================================
-  reg  [ 7:0] hold_cycles_reg;
-  reg  [31:0] hold_units_reg;
+  reg [7:0] hold_cycles_reg;
+  reg [31:0] hold_units_reg;
 
-  wire        hold_out = (state_reg == `TM_SERVO_HOLDOVER) && (hold_units_reg >= cfg_holdover_limit);
+  wire hold_out = (state_reg == `TM_SERVO_HOLDOVER) && (hold_units_reg >= cfg_holdover_limit);
 
   always @(posedge clk) begin
     if (rst || (state_reg != `TM_SERVO_HOLDOVER)) begin

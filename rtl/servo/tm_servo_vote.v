@@ -129,10 +129,10 @@ module tm_servo_vote (
 
   // B is relative to A only when both take part, A being the reference; a
   // whole second is added on the nanosecond part, whose low bits it leaves
-  wire        both_ring = part_reg[A] && part_reg[B];
-  wire        diff_zero = (whole_diff_reg == 34'd0);
-  wire        diff_plus = (whole_diff_reg == 34'd1);
-  wire        diff_minus = (whole_diff_reg == {34{1'b1}});
+  wire             both_ring = part_reg[A] && part_reg[B];
+  wire             diff_zero = (whole_diff_reg == 34'd0);
+  wire             diff_plus = (whole_diff_reg == 34'd1);
+  wire             diff_minus = (whole_diff_reg == {34{1'b1}});
   reg  [REL_W-1:0] rel_b;
 
   always @(*) begin
@@ -172,7 +172,7 @@ module tm_servo_vote (
   wire [DIFF_W-1:0] rel_wide[0:2];
   wire [DIFF_W-1:0] other_wide[0:2];
   wire [DIFF_W-1:0] diff[0:2];
-  wire [ REL_W-1:0] mean[0:2];
+  wire [REL_W-1:0] mean[0:2];
   wire [DIFF_W-1:0] above[0:2];
   wire [DIFF_W-1:0] below[0:2];
   wire [DIFF_W-1:0] threshold = {{(DIFF_W - 46) {1'b0}}, cfg_vote_threshold, 16'd0};
@@ -197,7 +197,7 @@ module tm_servo_vote (
           .a       (first),
           .b       (second),
           .invert  (1'b1),
-      .carry_in(1'b1),
+          .carry_in(1'b1),
           .sum     (diff[k])
       );
 
@@ -221,7 +221,7 @@ module tm_servo_vote (
           .a       (threshold),
           .b       (diff[k]),
           .invert  (1'b1),
-      .carry_in(1'b1),
+          .carry_in(1'b1),
           .sum     (above[k])
       );
 
@@ -232,17 +232,17 @@ module tm_servo_vote (
           .a       (threshold),
           .b       (diff[k]),
           .invert  (1'b0),
-      .carry_in(1'b0),
+          .carry_in(1'b0),
           .sum     (below[k])
       );
     end
   endgenerate
 
-  reg  [      2:0] agree_reg;
-  reg  [      2:0] negative_reg;
-  reg  [REL_W-1:0] mean_reg   [0:2];
+  reg     [      2:0] agree_reg;
+  reg     [      2:0] negative_reg;
+  reg     [REL_W-1:0] mean_reg     [0:2];
 
-  integer j;
+  integer             j;
 
   always @(posedge clk) begin
     if (state_reg == ST_LATCH) begin
@@ -344,16 +344,16 @@ module tm_servo_vote (
   // ===========================================================================
   // Result
   // ===========================================================================
-  reg        has_offset_reg;
-  reg [49:0] relative_reg;
-  reg [ 2:0] flagged_reg;
-  reg        no_majority_reg;
-  reg        not_voted_reg;
-  reg [ 2:0] reject_reg;
-  reg        split_reg;
+  reg         has_offset_reg;
+  reg  [49:0] relative_reg;
+  reg  [ 2:0] flagged_reg;
+  reg         no_majority_reg;
+  reg         not_voted_reg;
+  reg  [ 2:0] reject_reg;
+  reg         split_reg;
 
-  wire       decide = (state_reg == ST_DECIDE) && cfg_enable && !flush;
-  wire       split = (outcome == OUT_TWO_SPLIT) || (outcome == OUT_THREE_SPLIT);
+  wire        decide = (state_reg == ST_DECIDE) && cfg_enable && !flush;
+  wire        split = (outcome == OUT_TWO_SPLIT) || (outcome == OUT_THREE_SPLIT);
 
   always @(posedge clk) begin
     if (rst) begin
