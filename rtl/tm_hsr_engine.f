@@ -55,5 +55,21 @@ host/tm_host_ts_fifo.v
 host/tm_host_cfg_regs.v
 host/tm_host_ptp_regs.v
 host/tm_host_regs.v
+servo/tm_servo_rx.v
+servo/tm_servo_sample.v
+servo/tm_servo_round.v
+servo/tm_servo_vote.v
+servo/tm_servo_mul.v
+servo/tm_servo_pi.v
+servo/tm_servo_state.v
+servo/tm_servo_regs.v
+servo/tm_servo.v
+sup/tm_sup_pulse.v
+sup/tm_sup_regs.v
+sup/tm_sup_rx.v
+sup/tm_sup_table.v
+sup/tm_sup_tx.v
+sup/tm_supervision.v
+sup/tm_host_mux.v
 top/tm_ring_port.v
 top/tm_hsr_engine.v

@@ -34,7 +34,16 @@ module tm_host_cfg_regs (
     output wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     output wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
     output wire [            2*`TM_LAT_W-1:0] cfg_phy_rx_lat,
-    output wire [            2*`TM_LAT_W-1:0] cfg_phy_tx_lat
+    output wire [            2*`TM_LAT_W-1:0] cfg_phy_tx_lat,
+
+    // modes and trailer
+    output wire        cfg_prp_keep,
+    output wire        cfg_redbox_lan,
+    output wire [ 2:0] cfg_netid,
+    output wire [15:0] cfg_skew_time,
+    output wire        mode_sweep,
+    output wire        ctrl_ignored,
+    output wire        ctrl_refused
 );
 
   // ===========================================================================
@@ -47,6 +56,8 @@ module tm_host_cfg_regs (
   localparam [15:0] ADDR_AGING = 16'h001C;
   localparam [15:0] ADDR_SUPPRESS_AGE = 16'h0020;
   localparam [15:0] ADDR_SPECIAL_CLASS = 16'h0024;
+  localparam [15:0] ADDR_PRP_CFG = 16'h002C;
+  localparam [15:0] ADDR_SKEW_TIME = 16'h0030;
   localparam [15:0] ADDR_PHY_RX_LAT_A = 16'h0180;
   localparam [15:0] ADDR_PHY_TX_LAT_A = 16'h0184;
   localparam [15:0] ADDR_PHY_RX_LAT_B = 16'h0190;
@@ -72,6 +83,7 @@ module tm_host_cfg_regs (
   localparam [15:0] QUANTUM_RESET = 16'h05F8;
   localparam [11:0] LIMIT_RESET = 12'd2047;
   localparam [11:0] TOP_RESERVE_RESET = 12'd52;
+  localparam [15:0] SKEW_TIME_RESET = 16'd8;
 
   localparam NQUEUE = `TM_NPORT * `TM_NCLASS;
 
@@ -105,6 +117,9 @@ module tm_host_cfg_regs (
   reg     [11:0] limit_reg                                             [0:NQUEUE-1];
   reg     [31:0] rx_lat_reg                                            [       0:1];
   reg     [31:0] tx_lat_reg                                            [       0:1];
+  reg     [ 6:0] prp_cfg_reg;
+  reg     [15:0] skew_time_reg;
+  reg            ctrl_refused_reg;
 
   wire           hit_host = wr_valid & (wa[15:5] == REGION_HOST_ADDR);
   wire           hit_pcp = wr_valid & (wa[15:4] == REGION_PCP_MAP);
@@ -112,7 +127,34 @@ module tm_host_cfg_regs (
   wire           hit_quantum = wr_valid & (wa[15:7] == REGION_QUANTUM);
   wire           hit_queue = wr_valid & (wa[15:7] == REGION_QUEUE);
 
+  // CTRL write rule
+  // The mode changes only while every port is disabled and never to a
+  // reserved code. A refused write is dropped whole, because a mode change
+  // that went through with its enables would run the new mode on tables
+  // filled in the old one.
+  wire           ctrl_write = wr_hit(wr_valid, wa, ADDR_CTRL);
+  wire    [ 6:0] ctrl_new = `TM_WRITE(ctrl_reg, 6, 0);
+  wire           mode_change = (ctrl_new[6:4] != ctrl_reg[6:4]);
+  wire           mode_reserved = (ctrl_new[6:4] > `TM_MODE_QUADBOX);
+  wire           ctrl_accept = ~mode_reserved & (~mode_change | (ctrl_reg[3:0] == 4'd0));
+
+  assign mode_sweep   = ctrl_write & ctrl_accept & mode_change;
+  assign ctrl_ignored = ctrl_write & ~ctrl_accept;
+
   integer        n;
+  always @(posedge clk) begin
+    if (rst) begin
+      ctrl_refused_reg <= 1'b0;
+      prp_cfg_reg      <= 7'd0;
+      skew_time_reg    <= SKEW_TIME_RESET;
+    end else begin
+      if (ctrl_write) ctrl_refused_reg <= ~ctrl_accept;
+      if (wr_hit(wr_valid, wa, ADDR_PRP_CFG))
+        prp_cfg_reg <= `TM_WRITE(prp_cfg_reg, 6, 0) & 7'b111_0011;
+      if (wr_hit(wr_valid, wa, ADDR_SKEW_TIME)) skew_time_reg <= `TM_WRITE(skew_time_reg, 15, 0);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       ctrl_reg         <= 7'd0;
@@ -124,7 +166,7 @@ module tm_host_cfg_regs (
       ptp_class_reg    <= PTP_CLASS_RESET;
       sup_class_reg    <= SUP_CLASS_RESET;
     end else begin
-      if (wr_hit(wr_valid, wa, ADDR_CTRL)) ctrl_reg <= `TM_WRITE(ctrl_reg, 6, 0);
+      if (ctrl_write && ctrl_accept) ctrl_reg <= ctrl_new;
       if (wr_hit(wr_valid, wa, ADDR_OWN_MAC_LO)) own_mac_lo_reg <= `TM_WRITE(own_mac_lo_reg, 31, 0);
       if (wr_hit(wr_valid, wa, ADDR_OWN_MAC_HI)) own_mac_hi_reg <= `TM_WRITE(own_mac_hi_reg, 15, 0);
       if (wr_hit(wr_valid, wa, ADDR_MAX_LEN)) max_len_reg <= `TM_WRITE(max_len_reg, 13, 0);
@@ -203,6 +245,8 @@ module tm_host_cfg_regs (
       ADDR_AGING:         rd_data = {16'd0, aging_reg};
       ADDR_SUPPRESS_AGE:  rd_data = {16'd0, suppress_age_reg};
       ADDR_SPECIAL_CLASS: rd_data = {25'd0, sup_class_reg, 1'b0, ptp_class_reg};
+      ADDR_PRP_CFG:       rd_data = {25'd0, prp_cfg_reg[6:4], 2'd0, prp_cfg_reg[1:0]};
+      ADDR_SKEW_TIME:     rd_data = {16'd0, skew_time_reg};
       ADDR_PHY_RX_LAT_A:  rd_data = rx_lat_reg[0];
       ADDR_PHY_TX_LAT_A:  rd_data = tx_lat_reg[0];
       ADDR_PHY_RX_LAT_B:  rd_data = rx_lat_reg[1];
@@ -247,6 +291,11 @@ module tm_host_cfg_regs (
   assign cfg_sup_class    = sup_class_reg;
   assign cfg_phy_rx_lat   = {rx_lat_reg[1], rx_lat_reg[0]};
   assign cfg_phy_tx_lat   = {tx_lat_reg[1], tx_lat_reg[0]};
+  assign cfg_prp_keep     = prp_cfg_reg[0];
+  assign cfg_redbox_lan   = prp_cfg_reg[1];
+  assign cfg_netid        = prp_cfg_reg[6:4];
+  assign cfg_skew_time    = skew_time_reg;
+  assign ctrl_refused     = ctrl_refused_reg;
 
   `undef TM_WRITE
 

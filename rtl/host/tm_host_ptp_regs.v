@@ -62,7 +62,12 @@ module tm_host_ptp_regs (
     input  wire [       2*32-1:0] pd_nrr,
     input  wire [            1:0] pd_delay_valid,
     input  wire [            1:0] pd_nrr_valid,
-    input  wire [            1:0] pd_pending
+    input  wire [            1:0] pd_pending,
+
+    // servo: while active it owns the addend, steps and the clock state
+    input  wire       servo_active,
+    input  wire [1:0] servo_clock_state,
+    output wire       ev_clock_write_ignored
 );
 
   // ===========================================================================
@@ -147,6 +152,15 @@ module tm_host_ptp_regs (
 
   wire                  cmd_write = wr_hit(wr_valid, wr_addr, ADDR_PHC_CMD) & wr_strb[0];
 
+  // host clock writes while the servo runs
+  wire                  addend_write = wr_hit(wr_valid, wr_addr, ADDR_PHC_ADDEND_NS) |
+                                       wr_hit(wr_valid, wr_addr, ADDR_PHC_ADDEND_FRAC);
+  wire                  state_write = wr_hit(wr_valid, wr_addr, ADDR_CLOCK_STATE);
+  wire                  clock_write = addend_write | state_write | (cmd_write & (wd[0] | wd[1]));
+  wire                  host_owns = ~servo_active;
+
+  assign ev_clock_write_ignored = clock_write & servo_active;
+
   always @(posedge clk) begin
     if (rst) begin
       phc_sec_hi_reg  <= 16'd0;
@@ -163,12 +177,12 @@ module tm_host_ptp_regs (
       if (wr_hit(wr_valid, wr_addr, ADDR_PHC_SEC_LO))
         phc_sec_lo_reg <= `TM_WRITE(phc_sec_lo_reg, 31, 0);
       if (wr_hit(wr_valid, wr_addr, ADDR_PHC_NS)) phc_ns_reg <= `TM_WRITE(phc_ns_reg, 31, 0);
-      if (wr_hit(wr_valid, wr_addr, ADDR_PHC_ADDEND_NS))
+      if (wr_hit(wr_valid, wr_addr, ADDR_PHC_ADDEND_NS) && host_owns)
         addend_ns_reg <= `TM_WRITE(addend_ns_reg, 7, 0);
-      if (wr_hit(wr_valid, wr_addr, ADDR_PHC_ADDEND_FRAC))
+      if (wr_hit(wr_valid, wr_addr, ADDR_PHC_ADDEND_FRAC) && host_owns)
         addend_frac_reg <= `TM_WRITE(addend_frac_reg, 31, 0);
-      phc_set_reg  <= cmd_write & wd[0];
-      phc_step_reg <= cmd_write & wd[1];
+      phc_set_reg  <= cmd_write & wd[0] & host_owns;
+      phc_step_reg <= cmd_write & wd[1] & host_owns;
       if (cmd_write && wd[2]) latch_time_reg <= time_bus;
     end
   end
@@ -177,6 +191,7 @@ module tm_host_ptp_regs (
   // Clock state, PPS, identity and transparent clock
   // ===========================================================================
   reg [ 1:0] clock_state_reg;
+  wire [1:0] clock_state = servo_active ? servo_clock_state : clock_state_reg;
   reg        pps_enable_reg;
   reg [27:0] pps_width_reg;
   reg [31:0] clock_id_hi_reg;
@@ -200,8 +215,7 @@ module tm_host_ptp_regs (
       tc_enable_reg        <= 1'b0;
       tc_age_reg           <= TC_AGE_RESET;
     end else begin
-      if (wr_hit(wr_valid, wr_addr, ADDR_CLOCK_STATE))
-        clock_state_reg <= `TM_WRITE(clock_state_reg, 1, 0);
+      if (state_write && host_owns) clock_state_reg <= `TM_WRITE(clock_state_reg, 1, 0);
       if (wr_hit(wr_valid, wr_addr, ADDR_PPS_CTRL))
         pps_enable_reg <= `TM_WRITE(pps_enable_reg, 0, 0);
       if (wr_hit(wr_valid, wr_addr, ADDR_PPS_WIDTH))
@@ -358,7 +372,7 @@ module tm_host_ptp_regs (
       ADDR_PHC_LATCH_FRAC: rd_data = {16'd0, latch_time_reg[`TM_TIME_FRAC]};
       ADDR_PHC_ADDEND_NS: rd_data = {24'd0, addend_ns_reg};
       ADDR_PHC_ADDEND_FRAC: rd_data = addend_frac_reg;
-      ADDR_CLOCK_STATE: rd_data = {30'd0, clock_state_reg};
+      ADDR_CLOCK_STATE: rd_data = {30'd0, clock_state};
       ADDR_PPS_CTRL: rd_data = {31'd0, pps_enable_reg};
       ADDR_PPS_WIDTH: rd_data = {4'd0, pps_width_reg};
       ADDR_CLOCK_ID_HI: rd_data = clock_id_hi_reg;
@@ -393,7 +407,7 @@ module tm_host_ptp_regs (
   assign phc_step_sec         = phc_sec_lo_reg;
   assign phc_step_ns          = phc_ns_reg;
 
-  assign cfg_clock_state      = clock_state_reg;
+  assign cfg_clock_state      = clock_state;
   assign cfg_pps_enable       = pps_enable_reg;
   assign cfg_pps_width        = pps_width_reg;
   assign cfg_clock_id         = {clock_id_hi_reg, clock_id_lo_reg};

@@ -108,7 +108,41 @@ module tm_host_regs (
     input wire [1:0] ev_orphan,
     input wire [1:0] ev_replace,
     // ring port p at 6p: {answered, restart, busy, bound, double, lost}
-    input wire [2*6-1:0] ev_pd
+    input wire [2*6-1:0] ev_pd,
+
+    // modes and trailer
+    output wire        cfg_prp_keep,
+    output wire        cfg_redbox_lan,
+    output wire [ 2:0] cfg_netid,
+    output wire [15:0] cfg_skew_time,
+    output wire        mode_sweep,
+
+    // servo ownership of the clock
+    input wire       servo_active,
+    input wire [1:0] servo_clock_state,
+
+    // unit register bus: writes broadcast, reads answered by the unit in the
+    // cycle of reg_rd_valid
+    output wire        reg_wr_valid,
+    output wire [15:0] reg_wr_addr,
+    output wire [31:0] reg_wr_data,
+    output wire [ 3:0] reg_wr_strb,
+    output wire        reg_rd_valid,
+    output wire [15:0] reg_rd_addr,
+    input  wire        servo_rd_hit,
+    input  wire [31:0] servo_rd_data,
+    input  wire        sup_rd_hit,
+    input  wire [31:0] sup_rd_data,
+
+    // release-3 counter events: port p {window restart, no trailer} at 2p,
+    // servo counter k, supervision counter k
+    input wire [`TM_NPORT*2-1:0] ev_port_r3,
+    input wire [           13:0] ev_servo,
+    input wire [            5:0] ev_sup,
+    input wire                   ev_ring_break,
+    input wire                   ev_servo_reject,
+    input wire                   ev_servo_state,
+    input wire                   ev_node_full
 );
 
   // ===========================================================================
@@ -137,9 +171,9 @@ module tm_host_regs (
   // Identity, interrupt bits and counter layout
   // ===========================================================================
   localparam [31:0] ID_VALUE = 32'h544D_4852;
-  localparam [31:0] VERSION_VALUE = 32'h0002_0000;
+  localparam [31:0] VERSION_VALUE = 32'h0003_0000;
 
-  localparam IRQ_W = 10;
+  localparam IRQ_W = 15;
   localparam IRQ_INIT = 0;
   localparam IRQ_TS_READY = 1;
   localparam IRQ_TS_OVERFLOW = 2;
@@ -150,6 +184,11 @@ module tm_host_regs (
   localparam IRQ_PD_FAULT_A = 7;
   localparam IRQ_PD_FAULT_B = 8;
   localparam IRQ_ORPHAN = 9;
+  localparam IRQ_RING_BREAK = 10;
+  localparam IRQ_REJECT = 11;
+  localparam IRQ_SERVO_STATE = 12;
+  localparam IRQ_IGNORED = 13;
+  localparam IRQ_NODE_FULL = 14;
 
   localparam NQUEUE = `TM_NPORT * `TM_NCLASS;
   localparam NPORT_CNT = 14;
@@ -162,6 +201,17 @@ module tm_host_regs (
   localparam [CNT_INDEX_W-1:0] PD_BASE = CAP_BASE + 3;
 
   localparam [1:0] RESP_OKAY = 2'b00;
+
+  // release-3 counters in a second bank: port counters 14 and 15, then the
+  // servo and supervision counters
+  localparam NPORT_R3_CNT = 2;
+  localparam NSERVO_CNT = 14;
+  localparam NSUP_CNT = 6;
+  localparam NCOUNT_R3 = `TM_NPORT * NPORT_R3_CNT + NSERVO_CNT + NSUP_CNT;
+  localparam CNT_R3_INDEX_W = 5;
+  localparam [CNT_R3_INDEX_W-1:0] SERVO_BASE = `TM_NPORT * NPORT_R3_CNT;
+  localparam [CNT_R3_INDEX_W-1:0] SUP_BASE = SERVO_BASE + NSERVO_CNT;
+  localparam [7:0] REGION_R3_CNT = 8'h18;  // 1800 to 18FF, [15:8]
 
   // ===========================================================================
   // Write channel
@@ -244,6 +294,8 @@ module tm_host_regs (
   // ===========================================================================
   // Interrupts
   // ===========================================================================
+  wire             ev_ctrl_ignored;
+  wire             ev_clock_write_ignored;
   reg  [IRQ_W-1:0] irq_status_reg;
   reg  [IRQ_W-1:0] irq_enable_reg;
   reg              init_seen_reg;
@@ -261,6 +313,11 @@ module tm_host_regs (
   assign irq_event[IRQ_PD_FAULT_A]   = |ev_pd[4:0];
   assign irq_event[IRQ_PD_FAULT_B]   = |ev_pd[10:6];
   assign irq_event[IRQ_ORPHAN]       = |ev_orphan;
+  assign irq_event[IRQ_RING_BREAK]   = ev_ring_break;
+  assign irq_event[IRQ_REJECT]       = ev_servo_reject;
+  assign irq_event[IRQ_SERVO_STATE]  = ev_servo_state;
+  assign irq_event[IRQ_IGNORED]      = ev_ctrl_ignored | ev_clock_write_ignored;
+  assign irq_event[IRQ_NODE_FULL]    = ev_node_full;
 
   wire [IRQ_W-1:0] irq_clear = wr_hit(
       write_fire, wa, ADDR_IRQ_STATUS
@@ -280,6 +337,20 @@ module tm_host_regs (
   end
 
   assign irq = |(irq_status_reg & irq_enable_reg);
+
+  // ===========================================================================
+  // Mode sweep status
+  // ===========================================================================
+  // init_done is held low by the top for a few cycles after a mode change,
+  // so the flag set by the write clears only once the new sweep has ended
+  reg sweep_reg;
+  wire ctrl_refused;
+
+  always @(posedge clk) begin
+    if (rst) sweep_reg <= 1'b0;
+    else if (mode_sweep) sweep_reg <= 1'b1;
+    else if (init_done) sweep_reg <= 1'b0;
+  end
 
   // ===========================================================================
   // Free cells and their low-water mark
@@ -421,6 +492,41 @@ module tm_host_regs (
       .rd_high(cnt_high)
   );
 
+  // release-3 counters
+  function [2:0] cnt_r3_decode;
+    input [15:3] address;
+    begin
+      cnt_r3_decode[0] = (address[15:9] == REGION_CNT) & (address[6:3] >= NPORT_CNT);
+      cnt_r3_decode[1] = (address[15:8] == REGION_R3_CNT) & ~address[7] & (address[6:3] < NSERVO_CNT);
+      cnt_r3_decode[2] = (address[15:8] == REGION_R3_CNT) & address[7] & (address[6:3] < NSUP_CNT);
+    end
+  endfunction
+
+  wire [2:0] cnt_r3_region = cnt_r3_decode(ra[15:3]);
+  reg [CNT_R3_INDEX_W-1:0] cnt_r3_index;
+  always @(*) begin
+    if (cnt_r3_region[0]) cnt_r3_index = {2'd0, ra[8:7], ra[3]};
+    else if (cnt_r3_region[1]) cnt_r3_index = SERVO_BASE + {1'b0, ra[6:3]};
+    else cnt_r3_index = SUP_BASE + {1'b0, ra[6:3]};
+  end
+
+  wire [31:0] cnt_r3_low;
+  wire [15:0] cnt_r3_high;
+
+  tm_host_counters #(
+      .COUNT  (NCOUNT_R3),
+      .INDEX_W(CNT_R3_INDEX_W)
+  ) u_counters_r3 (
+      .clk     (clk),
+      .rst     (rst),
+      .ev      ({ev_sup, ev_servo, ev_port_r3}),
+      .rd_valid(rd_issue & (|cnt_r3_region)),
+      .rd_index(cnt_r3_index),
+      .rd_latch(~ra[2]),
+      .rd_low  (cnt_r3_low),
+      .rd_high (cnt_r3_high)
+  );
+
   // ===========================================================================
   // Forwarding, class and queue configuration
   // ===========================================================================
@@ -452,7 +558,14 @@ module tm_host_regs (
       .cfg_reserve     (cfg_reserve),
       .cfg_limit       (cfg_limit),
       .cfg_phy_rx_lat  (cfg_phy_rx_lat),
-      .cfg_phy_tx_lat  (cfg_phy_tx_lat)
+      .cfg_phy_tx_lat  (cfg_phy_tx_lat),
+      .cfg_prp_keep    (cfg_prp_keep),
+      .cfg_redbox_lan  (cfg_redbox_lan),
+      .cfg_netid       (cfg_netid),
+      .cfg_skew_time   (cfg_skew_time),
+      .mode_sweep      (mode_sweep),
+      .ctrl_ignored    (ev_ctrl_ignored),
+      .ctrl_refused    (ctrl_refused)
   );
 
   // ===========================================================================
@@ -506,13 +619,27 @@ module tm_host_regs (
       .pd_nrr              (pd_nrr),
       .pd_delay_valid      (pd_delay_valid),
       .pd_nrr_valid        (pd_nrr_valid),
-      .pd_pending          (pd_pending)
+      .pd_pending          (pd_pending),
+      .servo_active        (servo_active),
+      .servo_clock_state   (servo_clock_state),
+      .ev_clock_write_ignored(ev_clock_write_ignored)
   );
+
+  // ===========================================================================
+  // Unit register bus
+  // ===========================================================================
+  assign reg_wr_valid = write_fire;
+  assign reg_wr_addr  = wa;
+  assign reg_wr_data  = wd;
+  assign reg_wr_strb  = w_strb_reg;
+  assign reg_rd_valid = rd_s2_reg;
+  assign reg_rd_addr  = rq;
 
   // ===========================================================================
   // Read data
   // ===========================================================================
   wire        cnt_read = |cnt_decode(rd_addr_s2_reg[15:3]);
+  wire        cnt_r3_read = |cnt_r3_decode(rd_addr_s2_reg[15:3]);
   reg  [31:0] read_value;
 
   always @(*) begin
@@ -520,10 +647,10 @@ module tm_host_regs (
     case (rq)
       ADDR_ID:         read_value = ID_VALUE;
       ADDR_VERSION:    read_value = VERSION_VALUE;
-      ADDR_STATUS:     read_value = {31'd0, init_done};
+      ADDR_STATUS:     read_value = {29'd0, ctrl_refused, sweep_reg, init_done};
       ADDR_BUF_FREE:   read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
-      ADDR_IRQ_STATUS: read_value = {22'd0, irq_status_reg};
-      ADDR_IRQ_ENABLE: read_value = {22'd0, irq_enable_reg};
+      ADDR_IRQ_STATUS: read_value = {17'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE: read_value = {17'd0, irq_enable_reg};
       ADDR_TS_COUNT:   read_value = {27'd0, ts_count};
       ADDR_TS_INFO:    read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
       ADDR_TS_SEC_HI:  read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
@@ -533,7 +660,10 @@ module tm_host_regs (
       default: begin
         if (cfg_hit) read_value = cfg_value;
         else if (cnt_read) read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
+        else if (cnt_r3_read) read_value = rq[2] ? {16'd0, cnt_r3_high} : cnt_r3_low;
         else if (ptp_hit) read_value = ptp_value;
+        else if (servo_rd_hit) read_value = servo_rd_data;
+        else if (sup_rd_hit) read_value = sup_rd_data;
       end
     endcase
   end

@@ -116,8 +116,25 @@ module tm_hsr_engine (
   wire [                   2*32-1:0] cfg_pd_min_delay;
   wire [                    2*8-1:0] cfg_pd_loss_limit;
   wire [                        1:0] pd_restart;
+  wire                               cfg_prp_keep;
+  wire                               cfg_redbox_lan;
+  wire [                        2:0] cfg_netid;
+  wire [                       15:0] cfg_skew_time;
+  wire                               mode_sweep;
+  wire                               sup_init_done;
 
-  assign init_done = dup_init_done & switch_init_done;
+  // A mode change sweeps the tables again. The guard holds the ports for the
+  // cycles until every unit has dropped its own done flag.
+  localparam SWEEP_GUARD = 3;
+  reg  [1:0] sweep_guard_reg;
+
+  always @(posedge clk) begin
+    if (rst) sweep_guard_reg <= 2'd0;
+    else if (mode_sweep) sweep_guard_reg <= SWEEP_GUARD[1:0];
+    else if (sweep_guard_reg != 2'd0) sweep_guard_reg <= sweep_guard_reg - 2'd1;
+  end
+
+  assign init_done = dup_init_done & switch_init_done & sup_init_done & (sweep_guard_reg == 2'd0);
 
   // ring ports stay idle until the tables are swept
   wire                    ring_a_enable = cfg_port_enable[`TM_DEST_A] & init_done;
@@ -143,6 +160,14 @@ module tm_hsr_engine (
   wire [3*`TM_TIME_W-1:0] cap_head;
   wire [             2:0] ev_cap_overflow;
 
+  wire                    pps_cap_valid;
+  wire [  `TM_TIME_W-1:0] pps_cap_time;
+  wire                    servo_active;
+  wire [            39:0] srv_addend;
+  wire                    srv_step_valid;
+  wire [            31:0] srv_step_sec;
+  wire [            31:0] srv_step_ns;
+
   tm_phc u_phc (
       .clk            (clk),
       .rst            (rst),
@@ -163,7 +188,14 @@ module tm_hsr_engine (
       .cap_pop        (cap_pop),
       .cap_count      (cap_count),
       .cap_head       (cap_head),
-      .ev_cap_overflow(ev_cap_overflow)
+      .ev_cap_overflow(ev_cap_overflow),
+      .srv_active     (servo_active),
+      .srv_addend     (srv_addend),
+      .srv_step_valid (srv_step_valid),
+      .srv_step_sec   (srv_step_sec),
+      .srv_step_ns    (srv_step_ns),
+      .pps_cap_valid  (pps_cap_valid),
+      .pps_cap_time   (pps_cap_time)
   );
 
   // ===========================================================================
@@ -266,18 +298,55 @@ module tm_hsr_engine (
   wire                   host_ev_oversize;
   wire                   host_ev_preamble;
 
+  // supervision frames share the host ingress at frame boundaries
+  wire [`TM_DATA_W-1:0] host_mux_tdata;
+  wire [`TM_KEEP_W-1:0] host_mux_tkeep;
+  wire                  host_mux_tlast;
+  wire [ `TM_HTX_W-1:0] host_mux_tuser;
+  wire                  host_mux_tvalid;
+  wire                  host_mux_tready;
+  wire [`TM_DATA_W-1:0] sup_tdata;
+  wire [`TM_KEEP_W-1:0] sup_tkeep;
+  wire                  sup_tlast;
+  wire [ `TM_HTX_W-1:0] sup_tuser;
+  wire                  sup_tvalid;
+  wire                  sup_tready;
+
+  tm_host_mux u_host_mux (
+      .clk          (clk),
+      .rst          (rst),
+      .s_host_tdata (s_host_tdata),
+      .s_host_tkeep (s_host_tkeep),
+      .s_host_tlast (s_host_tlast),
+      .s_host_tuser (s_host_tuser),
+      .s_host_tvalid(s_host_tvalid),
+      .s_host_tready(s_host_tready),
+      .s_sup_tdata  (sup_tdata),
+      .s_sup_tkeep  (sup_tkeep),
+      .s_sup_tlast  (sup_tlast),
+      .s_sup_tuser  (sup_tuser),
+      .s_sup_tvalid (sup_tvalid),
+      .s_sup_tready (sup_tready),
+      .m_tdata      (host_mux_tdata),
+      .m_tkeep      (host_mux_tkeep),
+      .m_tlast      (host_mux_tlast),
+      .m_tuser      (host_mux_tuser),
+      .m_tvalid     (host_mux_tvalid),
+      .m_tready     (host_mux_tready)
+  );
+
   tm_axis_rx u_host_rx (
       .clk            (clk),
       .rst            (rst),
       .cfg_enable     (cfg_port_enable[`TM_DEST_HOST]),
       .init_done      (init_done),
       .cfg_max_len    (cfg_max_len),
-      .s_axis_tdata   (s_host_tdata),
-      .s_axis_tkeep   (s_host_tkeep),
-      .s_axis_tlast   (s_host_tlast),
-      .s_axis_tuser   (s_host_tuser),
-      .s_axis_tvalid  (s_host_tvalid),
-      .s_axis_tready  (s_host_tready),
+      .s_axis_tdata   (host_mux_tdata),
+      .s_axis_tkeep   (host_mux_tkeep),
+      .s_axis_tlast   (host_mux_tlast),
+      .s_axis_tuser   (host_mux_tuser),
+      .s_axis_tvalid  (host_mux_tvalid),
+      .s_axis_tready  (host_mux_tready),
       .m_valid        (host_in_valid),
       .m_ready        (host_in_ready),
       .m_data         (host_in_data),
@@ -312,6 +381,7 @@ module tm_hsr_engine (
   wire [             2:0] end_valid;
   wire [3*`TM_STAT_W-1:0] end_status;
   wire [ 3*`TM_LEN_W-1:0] end_len;
+  wire [ 3*`TM_RCT_W-1:0] end_rct;
 
   tm_parser u_parser_a (
       .clk        (clk),
@@ -330,7 +400,8 @@ module tm_hsr_engine (
       .ptp_src_crc(ptp_src_crc[0+:16]),
       .end_valid  (end_valid[0]),
       .end_status (end_status[0+:`TM_STAT_W]),
-      .end_len    (end_len[0+:`TM_LEN_W])
+      .end_len    (end_len[0+:`TM_LEN_W]),
+      .end_rct    (end_rct[0+:`TM_RCT_W])
   );
 
   tm_parser u_parser_b (
@@ -350,7 +421,8 @@ module tm_hsr_engine (
       .ptp_src_crc(ptp_src_crc[16+:16]),
       .end_valid  (end_valid[1]),
       .end_status (end_status[`TM_STAT_W+:`TM_STAT_W]),
-      .end_len    (end_len[`TM_LEN_W+:`TM_LEN_W])
+      .end_len    (end_len[`TM_LEN_W+:`TM_LEN_W]),
+      .end_rct    (end_rct[`TM_RCT_W+:`TM_RCT_W])
   );
 
   tm_parser u_parser_il (
@@ -370,7 +442,8 @@ module tm_hsr_engine (
       .ptp_src_crc(ptp_src_crc[32+:16]),
       .end_valid  (end_valid[2]),
       .end_status (end_status[2*`TM_STAT_W+:`TM_STAT_W]),
-      .end_len    (end_len[2*`TM_LEN_W+:`TM_LEN_W])
+      .end_len    (end_len[2*`TM_LEN_W+:`TM_LEN_W]),
+      .end_rct    (end_rct[2*`TM_RCT_W+:`TM_RCT_W])
   );
 
   // ===========================================================================
@@ -643,10 +716,15 @@ module tm_hsr_engine (
   generate
     for (p = 0; p < `TM_NPORT; p = p + 1) begin : g_edit
       tm_frame_edit #(
-          .RING(p < 2)
+          .RING(p < 2),
+          .HOST(p == `TM_DEST_HOST)
       ) u_edit (
-          .clk     (clk),
-          .rst     (rst),
+          .clk           (clk),
+          .rst           (rst),
+          .cfg_mode      (cfg_mode),
+          .cfg_prp_keep  (cfg_prp_keep),
+          .cfg_netid     (cfg_netid),
+          .cfg_redbox_lan(cfg_redbox_lan),
           .s_valid (eg_valid[p]),
           .s_ready (eg_ready[p]),
           .s_data  (eg_data[p*`TM_DATA_W+:`TM_DATA_W]),
@@ -843,6 +921,39 @@ module tm_hsr_engine (
   // ===========================================================================
   // Registers and counters
   // ===========================================================================
+  wire                    reg_wr_valid;
+  wire [            15:0] reg_wr_addr;
+  wire [            31:0] reg_wr_data;
+  wire [             3:0] reg_wr_strb;
+  wire                    reg_rd_valid;
+  wire [            15:0] reg_rd_addr;
+  wire                    servo_rd_hit;
+  wire [            31:0] servo_rd_data;
+  wire                    sup_rd_hit;
+  wire [            31:0] sup_rd_data;
+  wire [             1:0] servo_clock_state;
+  wire [            13:0] ev_servo;
+  wire [             5:0] ev_sup;
+  wire                    ev_ring_break;
+  wire                    ev_servo_reject;
+  wire                    ev_servo_state;
+  wire                    ev_node_full;
+  wire [ `TM_NPORT*2-1:0] ev_port_r3;
+  wire [   `TM_NPORT-1:0] ev_no_trailer;
+  wire [             2:0] ev_window_restart;
+
+  // port p: {window restart, no trailer} at 2p
+  genvar q;
+  generate
+    for (q = 0; q < `TM_NPORT; q = q + 1) begin : g_ev_r3
+      if (q < 3) begin : g_table
+        assign ev_port_r3[2*q+:2] = {ev_window_restart[q], ev_no_trailer[q]};
+      end else begin : g_host
+        assign ev_port_r3[2*q+:2] = {1'b0, ev_no_trailer[q]};
+      end
+    end
+  endgenerate
+
   // events of port p, counter k, at bit 14p + k
   wire [13:0] events_a = {
     ev_length_error[0],
@@ -992,7 +1103,120 @@ module tm_hsr_engine (
       .ev_evict            (ev_evict),
       .ev_orphan           (ev_orphan),
       .ev_replace          (ev_replace),
-      .ev_pd               (ev_pd)
+      .ev_pd               (ev_pd),
+      .cfg_prp_keep        (cfg_prp_keep),
+      .cfg_redbox_lan      (cfg_redbox_lan),
+      .cfg_netid           (cfg_netid),
+      .cfg_skew_time       (cfg_skew_time),
+      .mode_sweep          (mode_sweep),
+      .servo_active        (servo_active),
+      .servo_clock_state   (servo_clock_state),
+      .reg_wr_valid        (reg_wr_valid),
+      .reg_wr_addr         (reg_wr_addr),
+      .reg_wr_data         (reg_wr_data),
+      .reg_wr_strb         (reg_wr_strb),
+      .reg_rd_valid        (reg_rd_valid),
+      .reg_rd_addr         (reg_rd_addr),
+      .servo_rd_hit        (servo_rd_hit),
+      .servo_rd_data       (servo_rd_data),
+      .sup_rd_hit          (sup_rd_hit),
+      .sup_rd_data         (sup_rd_data),
+      .ev_port_r3          (ev_port_r3),
+      .ev_servo            (ev_servo),
+      .ev_sup              (ev_sup),
+      .ev_ring_break       (ev_ring_break),
+      .ev_servo_reject     (ev_servo_reject),
+      .ev_servo_state      (ev_servo_state),
+      .ev_node_full        (ev_node_full)
   );
+
+  // ===========================================================================
+  // Supervision and node table
+  // ===========================================================================
+  wire                  redbox_mode = (cfg_mode == `TM_MODE_REDBOX_SAN) |
+                                      (cfg_mode == `TM_MODE_REDBOX_PRP);
+
+  tm_supervision u_supervision (
+      .clk          (clk),
+      .rst          (rst),
+      .reg_wr_valid (reg_wr_valid),
+      .reg_wr_addr  (reg_wr_addr),
+      .reg_wr_data  (reg_wr_data),
+      .reg_wr_strb  (reg_wr_strb),
+      .reg_rd_valid (reg_rd_valid),
+      .reg_rd_addr  (reg_rd_addr),
+      .reg_rd_hit   (sup_rd_hit),
+      .reg_rd_data  (sup_rd_data),
+      .cfg_mode     (cfg_mode),
+      .cfg_own_mac  (cfg_own_mac),
+      .cfg_sup_class(cfg_sup_class),
+      .sweep_start  (mode_sweep),
+      .init_done    (sup_init_done),
+      .rx_valid     (rx_valid),
+      .rx_data      (rx_data),
+      .rx_keep      (rx_keep),
+      .rx_sof       (rx_sof),
+      .rx_eof       (rx_eof),
+      .rx_status    (rx_status),
+      .learn_valid  (hdr_valid[2] & redbox_mode),
+      .learn_mac    (hdr[2*`TM_HDR_W+48+:48]),
+      .m_sup_tdata  (sup_tdata),
+      .m_sup_tkeep  (sup_tkeep),
+      .m_sup_tlast  (sup_tlast),
+      .m_sup_tuser  (sup_tuser),
+      .m_sup_tvalid (sup_tvalid),
+      .m_sup_tready (sup_tready),
+      .ev_count     (ev_sup),
+      .ev_ring_break(ev_ring_break),
+      .ev_node_full (ev_node_full)
+  );
+
+  // ===========================================================================
+  // Servo and time-source monitor
+  // ===========================================================================
+  wire [`TM_SERVO_STATE_W-1:0] servo_state_unused;
+
+  tm_servo u_servo (
+      .clk               (clk),
+      .rst               (rst),
+      .reg_wr_valid      (reg_wr_valid),
+      .reg_wr_addr       (reg_wr_addr),
+      .reg_wr_data       (reg_wr_data),
+      .reg_wr_strb       (reg_wr_strb),
+      .reg_rd_valid      (reg_rd_valid),
+      .reg_rd_addr       (reg_rd_addr),
+      .reg_rd_hit        (servo_rd_hit),
+      .reg_rd_data       (servo_rd_data),
+      .rx_valid          (rx_valid),
+      .rx_data           (rx_data),
+      .rx_keep           (rx_keep),
+      .rx_sof            (rx_sof),
+      .rx_eof            (rx_eof),
+      .rx_status         (rx_status),
+      .rx_ts             (rx_ts),
+      .pd_delay          (pd_delay),
+      .asym              (cfg_asym),
+      .cfg_nominal_addend(cfg_phc_addend),
+      .pps_cap_valid     (pps_cap_valid),
+      .pps_cap_time      (pps_cap_time),
+      .srv_active        (servo_active),
+      .srv_addend        (srv_addend),
+      .srv_step_valid    (srv_step_valid),
+      .srv_step_sec      (srv_step_sec),
+      .srv_step_ns       (srv_step_ns),
+      .clock_state       (servo_clock_state),
+      .state             (servo_state_unused),
+      .ev_count          (ev_servo),
+      .ev_reject         (ev_servo_reject),
+      .ev_state_change   (ev_servo_state)
+  );
+
+  // ===========================================================================
+  // Units not yet connected
+  // ===========================================================================
+  assign ev_no_trailer     = {`TM_NPORT{1'b0}};
+  assign ev_window_restart = 3'd0;
+  wire [15:0] skew_time_unused = cfg_skew_time;
+  wire [3*`TM_RCT_W-1:0] end_rct_unused = end_rct;
 
 endmodule
