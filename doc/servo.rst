@@ -108,8 +108,6 @@ A two-step Sync is held as the pending Sync with its t2, correctionField and
 sequenceId. A matching Follow_Up, or a one-step Sync at once, writes a
 sample record. A receiver takes frames only while the servo and its own
 source are enabled, and a disable clears its pending Sync and held record.
-After a step it also skips every frame that was in progress or starts within
-seven cycles, because such a frame's SFD time may be from before the step.
 
 4. Samples
 ==========
@@ -165,6 +163,13 @@ their phases and saturates them to 64 bits, and all report registers
 (``SERVO_STATUS``, ``OFFSET``, ``INTEGRAL``, ``ROUND_COUNT``) change in one
 cycle, about 285 cycles after the round's close (180 after a step).
 
+A step flushes every stage, and ``tm_servo`` then holds them clear for a
+quiet time of 63 more cycles. A frame whose SFD passed the pins before the
+PHC applied the step can reach the receiver several cycles later with a
+stamp from before the step, and so can a PPS capture, and either would
+otherwise make a second step the other way. Frames in progress during the
+quiet time, and captures made in it, are dropped without a count.
+
 The state machine follows section 3.16.4. The round timer restarts in the
 cycle the servo reports a used offset or a step, and ``MISS_LIMIT`` is stored
 at its floor of 2, so it also reads back as 2. The holdover timer counts
@@ -183,6 +188,9 @@ Case                                                 Outcome
 a missed round and a used offset in the same cycle   the offset wins, the missed round is not counted
 round closed by samples while the servo is busy      held until the servo takes the previous result
 disable while a round is voted or a step is due      the round and its step are dropped, no report
+sample between a stepping round's close and the      counted in ``SAMPLES``, then dropped with the open
+step (about 20 cycles)                               round
+frame or PPS capture in the 64 cycles after a step   dropped, not counted
 reset                                                every state and register to its reset value
 ===================================================  ======================================================
 
@@ -197,7 +205,7 @@ and the PPS gate code, the addend, the step requests, the state transitions
 and every counter event. The reference works on whole integers with Python's
 floor division and floor shifts, and the bench keeps every timed rule far
 from its boundary so that the unit's pipeline delay never decides an
-outcome. The 11 tests are listed below, and all of them pass.
+outcome. The 12 tests are listed below, and all of them pass.
 
 ==================================  ==================================================================
 Test                                Cases
@@ -213,6 +221,8 @@ Test                                Cases
 ``vote_outcomes``                   median, rejection of each source, no majority of three and of
                                     two, two agreeing, one source, the PPS alone, a ring port two
                                     seconds away, odd pairs for the floor of the mean
+``step_quiet_time``                 a one-step Sync and a PPS capture ending inside the quiet
+                                    time after a step are dropped, the next round is taken
 ``cold_start_whole_seconds``        a grandmaster 1.7 x 10^9 s behind with one ring port and the
                                     PPS, and seconds ahead with all three: no rejection, a step
 ``step_and_pi``                     steps with nanosecond borrow and carry, PI rounds, integral

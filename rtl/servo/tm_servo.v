@@ -142,7 +142,22 @@ module tm_servo (
   // ===========================================================================
   // Receivers
   // ===========================================================================
-  wire flush;
+  // After a step every stage is held clear for a quiet time. A frame whose
+  // SFD passed the pins before the PHC applied the step can reach the
+  // receiver some cycles later with a stamp from before it, and so can a
+  // PPS capture, and either would make a second step.
+  localparam [5:0] STEP_QUIET = 6'd63;
+
+  wire step_flush;
+  reg [5:0] quiet_reg;
+
+  always @(posedge clk) begin
+    if (rst) quiet_reg <= 6'd0;
+    else if (step_flush) quiet_reg <= STEP_QUIET;
+    else if (quiet_reg != 6'd0) quiet_reg <= quiet_reg - 6'd1;
+  end
+
+  wire flush = step_flush || (quiet_reg != 6'd0);
   wire [PORTS-1:0] source_enable = {cfg_enable && cfg_enable_b, cfg_enable && cfg_enable_a};
   wire [PORTS-1:0] rec_valid;
   wire [PORTS-1:0] rec_ready;
@@ -365,7 +380,7 @@ module tm_servo (
       .step_valid          (step_valid),
       .step_sec            (step_sec),
       .step_ns             (step_ns),
-      .flush               (flush),
+      .flush               (step_flush),
       .ev_offset           (ev_offset),
       .offset_lock         (offset_lock),
       .offset_unlock       (offset_unlock),

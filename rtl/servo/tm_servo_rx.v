@@ -7,7 +7,7 @@ module tm_servo_rx (
     input wire clk,
     input wire rst,
 
-    // servo and this source enabled, grandmaster identity, step flush
+    // servo and this source enabled, grandmaster identity, step quiet time
     input wire        cfg_enable,
     input wire [63:0] cfg_gm_id,
     input wire [ 7:0] cfg_domain,
@@ -61,9 +61,6 @@ module tm_servo_rx (
   localparam [15:0] MIN_MESSAGE = 16'd44;
   localparam [3:0] PTP_VERSION = 4'd2;
 
-  // frames that start within this many cycles of a step carry a stamp that
-  // may predate it, so they are skipped
-  localparam [2:0] FLUSH_HOLD = 3'd7;
 
   // ===========================================================================
   // Beat position and header walk
@@ -74,7 +71,6 @@ module tm_servo_rx (
   reg         split_reg;
   reg  [15:0] prev_hi_reg;
   reg         in_frame_reg;
-  reg  [ 2:0] flush_left_reg;
   reg         skip_reg;
 
   wire [ 7:0] lane0 = s_data[7:0];
@@ -86,7 +82,6 @@ module tm_servo_rx (
 
   wire [ 2:0] beat = s_sof ? 3'd0 : beat_reg;
   wire [ 2:0] hdr = s_sof ? HDR_ETYPE : hdr_reg;
-  wire        flushing = flush || (flush_left_reg != 3'd0);
 
   reg  [ 2:0] hdr_next;
   reg         split_next;
@@ -136,17 +131,13 @@ module tm_servo_rx (
 
   always @(posedge clk) begin
     if (rst) begin
-      beat_reg       <= 3'd0;
-      hdr_reg        <= HDR_SKIP;
-      word_reg       <= 4'd0;
-      split_reg      <= 1'b0;
-      in_frame_reg   <= 1'b0;
-      flush_left_reg <= 3'd0;
-      skip_reg       <= 1'b0;
+      beat_reg     <= 3'd0;
+      hdr_reg      <= HDR_SKIP;
+      word_reg     <= 4'd0;
+      split_reg    <= 1'b0;
+      in_frame_reg <= 1'b0;
+      skip_reg     <= 1'b0;
     end else begin
-      if (flush) flush_left_reg <= FLUSH_HOLD;
-      else if (flush_left_reg != 3'd0) flush_left_reg <= flush_left_reg - 3'd1;
-
       if (s_valid) begin
         beat_reg     <= (beat == 3'd7) ? beat : beat + 3'd1;
         hdr_reg      <= hdr_next;
@@ -154,9 +145,9 @@ module tm_servo_rx (
         in_frame_reg <= !s_eof;
         if (s_sof) word_reg <= 4'd0;
         else if (word_valid) word_reg <= word_reg + 4'd1;
-        if (s_sof) skip_reg <= flushing || !cfg_enable;
-        else if (flushing) skip_reg <= 1'b1;
-      end else if (flushing && in_frame_reg) begin
+        if (s_sof) skip_reg <= flush || !cfg_enable;
+        else if (flush) skip_reg <= 1'b1;
+      end else if (flush && in_frame_reg) begin
         skip_reg <= 1'b1;
       end
     end
@@ -232,7 +223,7 @@ module tm_servo_rx (
   reg taken_reg;
 
   wire frame_good = s_valid && s_eof && (s_status == {`TM_STAT_W{1'b0}}) && good_now && whole_now &&
-                    (hdr == HDR_PTP) && !skip_reg && !s_sof && cfg_enable && !flushing;
+                    (hdr == HDR_PTP) && !skip_reg && !s_sof && cfg_enable && !flush;
 
   always @(posedge clk) begin
     if (rst) taken_reg <= 1'b0;
@@ -272,14 +263,14 @@ module tm_servo_rx (
       missing_reg    <= 1'b0;
       unmatched_reg  <= 1'b0;
     end else begin
-      missing_reg   <= (sync_two || sync_one) && pend_valid_reg && !flushing;
-      unmatched_reg <= taken_reg && is_follow && !matched && !flushing;
+      missing_reg   <= (sync_two || sync_one) && pend_valid_reg && !flush;
+      unmatched_reg <= taken_reg && is_follow && !matched && !flush;
 
-      if (flushing || !cfg_enable) pend_valid_reg <= 1'b0;
+      if (flush || !cfg_enable) pend_valid_reg <= 1'b0;
       else if (sync_two) pend_valid_reg <= 1'b1;
       else if (sync_one || follow_match) pend_valid_reg <= 1'b0;
 
-      if (flushing || !cfg_enable) out_valid_reg <= 1'b0;
+      if (flush || !cfg_enable) out_valid_reg <= 1'b0;
       else if (make_sample) out_valid_reg <= 1'b1;
       else if (m_ready) out_valid_reg <= 1'b0;
     end

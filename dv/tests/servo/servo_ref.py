@@ -21,6 +21,15 @@ GATE_CODE = {LOCKED: 1, HOLDOVER: 2, UNSYNC: 3}
 
 A, B, P = 0, 1, 2
 
+# The unit keeps every stage clear for a quiet time after a step, so that no
+# sample stamped before the PHC applied the step is used. It lies from about
+# 35 to about 100 cycles after the end of the frame that closed the stepping
+# round, and a sample that ends before it is counted and then dropped with
+# the open round. The reference drops whatever ends within STEP_QUIET cycles
+# of that frame, and the bench sends nothing that ends within 50 cycles of it
+# or between 90 and 150 cycles after it.
+STEP_QUIET = 100
+
 COUNTERS = ("SAMPLES_A", "SAMPLES_B", "SAMPLES_PPS", "FU_MISSING_A", "FU_MISSING_B",
             "FU_UNMATCHED_A", "FU_UNMATCHED_B", "STEPS", "REJECT_A", "REJECT_B", "REJECT_PPS",
             "NO_MAJORITY", "MISSED_ROUNDS", "SAMPLE_RANGE")
@@ -101,6 +110,7 @@ class ServoRef:
         self.lock_count = 0
         self.hold_start = None
         self.rounds = []
+        self.quiet_until = None
 
     def write(self, name, value, cycle):
         self.advance(cycle)
@@ -132,6 +142,9 @@ class ServoRef:
     def source_enabled(self, source):
         return self.enabled and bool(self.reg["SERVO_CTRL"] >> (source + 1) & 1)
 
+    def quiet(self, cycle):
+        return self.quiet_until is not None and cycle <= self.quiet_until
+
     def flush(self):
         self.pending = [None, None]
         self.round = None
@@ -158,7 +171,7 @@ class ServoRef:
     def frame(self, port, fields, cycle):
         """A frame that ended on port in cycle; fields as the bench built it."""
         self.advance(cycle)
-        if not self.source_enabled(port):
+        if not self.source_enabled(port) or self.quiet(cycle):
             return
         if not fields["good"] or not fields["ptp"] or fields["version"] != 2:
             return
@@ -207,7 +220,7 @@ class ServoRef:
 
     def pps(self, time_value, cycle):
         self.advance(cycle)
-        if not self.source_enabled(P):
+        if not self.source_enabled(P) or self.quiet(cycle):
             return
         ns = (time_value >> 16) & 0xFFFFFFFF
         frac = time_value & 0xFFFF
@@ -335,6 +348,7 @@ class ServoRef:
             self.pi_addend = clamp40(self.nominal + self.integral)
             self.counters["STEPS"] += 1
             self.flush()
+            self.quiet_until = cycle + STEP_QUIET
             self.lock_count = 0
             self.set_state(LOCKING)
             return True

@@ -233,6 +233,25 @@ async def step_and_pi(dut):
     await bench.check("large shifts")
 
 
+@cocotb.test()
+async def step_quiet_time(dut):
+    """Frames and PPS captures right behind a stepping round carry stamps from before the step: dropped."""
+    bench = ServoBench(dut, seed=14)
+    await bench.start()
+    await bench.configure(ctrl=0xF, LOCK_COUNT=2)
+    await bench.sample(A, 1, 4 * K + 10 * NS16)
+    await bench.sample(B, 1, 4 * K + 12 * NS16)
+    # a one-step Sync on A and a PPS capture ending inside the quiet time
+    await bench.wait(32)
+    await bench.sample(A, 2, 10 * NS16, two_step=False)
+    await bench.pps(10 * NS16)
+    await bench.wait(SETTLE)
+    await bench.check("frames behind a step")
+    assert bench.model.counters["SAMPLES_A"] == 1 and bench.model.counters["STEPS"] == 1
+    await ring_round(bench, 3, {A: 10 * NS16, B: 10 * NS16}, pps=10 * NS16)
+    await bench.check("round after the quiet time")
+
+
 # -----------------------------------------------------------------------------
 # Clock state
 # -----------------------------------------------------------------------------
