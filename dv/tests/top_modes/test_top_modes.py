@@ -150,10 +150,10 @@ async def test_san_redbox_ring(dut):
                                  ident=("ring", n, port))
     await env.wait_sources()
 
-    # SANs at line rate, more than 64 frames each, before any copy comes back
-    for n in range(80):
-        env.il.send(tf.plain_frame(GROUP if n % 3 else RING_NODE, SAN_A if n % 2 else SAN_B, 64 + (n % 7) * 50,
-                                   4400000 + n))
+    # SANs at line rate, one of them more than 64 numbers ahead before any copy comes back
+    for n in range(100):
+        env.il.send(tf.plain_frame(GROUP if n % 3 else RING_NODE, SAN_B if n % 5 == 0 else SAN_A,
+                                   64 + (n % 7) * 50, 4400000 + n))
     await env.wait_sources(limit=400000)
     await env.cycles(3000)
 
@@ -165,7 +165,7 @@ async def test_san_redbox_ring(dut):
             h = nm.parse(frame.data)
             if h is not None and h.hsr and h.sa in (SAN_A, SAN_B) and not frame.bad:
                 back.append((ingress, frame.data))
-    assert len(back) == 160, "%d injected frames seen on the rings, 160 sent" % len(back)
+    assert len(back) == 200, "%d injected frames seen on the rings, 200 sent" % len(back)
     for ingress, data in back:
         env.rings[ingress].send(data, ident=("back", ingress, nm.parse(data).seq))
     await env.wait_sources(limit=400000)
@@ -177,6 +177,10 @@ async def test_san_redbox_ring(dut):
     assert not returned, "%d injected frames came back to the interlink" % len(returned)
     stale = sum(env.model.counter_range(p, nm.CNT_STALE).low for p in (nm.PORT_A, nm.PORT_B))
     env.log.info("returning copies judged stale: %d", stale)
+    assert stale >= 2 * 30, "stimulus: only %d returning copies are behind the window" % stale
+    forwarded = [m for egress in (nm.PORT_A, nm.PORT_B) for m in board.matched(egress)
+                 if m.expected.ident and m.expected.ident[0] == "back"]
+    assert not forwarded, "%d returning copies went round the ring again" % len(forwarded)
 
 
 # -----------------------------------------------------------------------------
@@ -308,3 +312,92 @@ async def test_redbox_cut_through_latency(dut):
     await check(env, "redbox_latency")
     assert not missing, "no output for sizes %s" % sorted(set(missing))
     assert worst <= LATENCY_LIMIT, "cut-through latency %d cycles exceeds %d" % (worst, LATENCY_LIMIT)
+
+
+# -----------------------------------------------------------------------------
+# HSR-PRP RedBox and QuadBox on one engine
+# -----------------------------------------------------------------------------
+NETID = 3
+
+
+async def loop_back(env, sources):
+    """Send every frame that left a ring port with one of the sources back in at the other port."""
+    await env.cycles(3000)
+    env.collect()
+    count = 0
+    for egress, ingress in ((nm.PORT_A, nm.PORT_B), (nm.PORT_B, nm.PORT_A)):
+        for frame in env.rings[egress].received:
+            h = nm.parse(frame.data)
+            if h is not None and h.hsr and h.sa in sources and not frame.bad:
+                env.rings[ingress].send(frame.data, ident=("back", ingress, count))
+                count += 1
+    await env.wait_sources()
+    return count
+
+
+@cocotb.test()
+async def test_prp_redbox(dut):
+    """NetId filter, trailer to the interlink, trailer frames from the interlink with their path field."""
+    env = ModeEnv(dut, seed=107)
+    await env.start()
+    await env.set_mode(nm.MODE_REDBOX_PRP, prp_cfg=NETID << 4 | 1 << 1)
+
+    # ring: a DANH node, a frame from another RedBox and one carrying this RedBox's own NetId
+    for n, path in enumerate((None, 2 << 1, NETID << 1)):
+        for port in (nm.PORT_A, nm.PORT_B):
+            field = port if path is None else path | port
+            env.rings[port].send(tp.hsr_ip_frame(GROUP, RING_NODE, 600 + n, field, 200, 4800000 + n),
+                                 ident=("ring", n, port))
+        await env.wait_sources()
+
+    # interlink: LAN B trailers, the same frame again, a LAN A trailer and a frame without trailer
+    for n in range(6):
+        frame = tp.prp_frame(GROUP, SAN_B, 900 + n, nm.LAN_B, 64 + 200 * n, 4810000 + n)
+        env.il.send(frame)
+        if n == 2:
+            env.il.send(frame)
+    env.il.send(tp.prp_frame(GROUP, SAN_B, 950, nm.LAN_A, 100, 4810100))
+    env.il.send(tf.plain_frame(GROUP, SAN_A, 120, 4810200))
+    await env.wait_sources()
+
+    # a ring copy still arriving when the same trailer frame ends on the interlink
+    env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, SAN_B, 960, NETID << 1, 1522, 4820000), ident=("pending", 0))
+    await env.cycles(150)
+    env.il.send(tp.prp_frame(GROUP, SAN_B, 960, nm.LAN_B, 100, 4820001))
+    await env.wait_sources()
+    returned = await loop_back(env, (SAN_A, SAN_B))
+    board, decoded = await check(env, "prp_redbox")
+    assert returned >= 14, "%d injected frames came back" % returned
+    assert decoded["trailer"] >= 2, "trailers on the interlink: %d" % decoded["trailer"]
+    model = env.model
+    assert model.counter_range(nm.PORT_IL, nm.CNT_WRONG_LAN).low == 1
+    assert model.counter_range(nm.PORT_IL, nm.CNT_NO_TRAILER).low == 1
+    assert model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low >= 1
+
+
+@cocotb.test()
+async def test_quadbox(dut):
+    """Tag kept both ways, interlink LOOKUP of tagged frames, untagged interlink frames dropped."""
+    env = ModeEnv(dut, seed=108)
+    await env.start()
+    await env.set_mode(nm.MODE_QUADBOX)
+    plan = PairPlan([RING_NODE], 20, 128, [5], first_seq=100, ident_base=4900000)
+    plan.send(env)
+    await env.wait_sources()
+
+    # the other ring's half sends tagged frames, one twice, and an untagged one
+    for n in range(6):
+        frame = tf.hsr_frame(GROUP, SAN_A, 3000 + n, 1, 80 + 100 * n, 4910000 + n)
+        env.il.send(frame)
+        if n == 4:
+            env.il.send(frame)
+    env.il.send(tf.plain_frame(GROUP, SAN_A, 90, 4910100))
+    env.host.send(tf.plain_frame(GROUP, env.own_mac, 90, 4910200), sideband=host_sideband(redundant=True))
+    await env.wait_sources()
+    returned = await loop_back(env, (SAN_A, env.own_mac))
+    board, _ = await check(env, "quadbox")
+    assert returned >= 12
+    tagged = [m for m in board.matched(nm.PORT_IL) if nm.parse(m.observed.data).hsr]
+    assert len(tagged) == 20, "%d ring frames reached the interlink with their tag" % len(tagged)
+    assert env.model.counter_range(nm.PORT_IL, nm.CNT_UNTAGGED).low == 1
+    assert env.model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low == 1
