@@ -504,3 +504,13 @@ def test_restart_counted_once_for_a_pair():
     assert node.counters[PORT_A][nm.CNT_WINDOW_RESTART].low == 1
     assert node.counters[PORT_B][nm.CNT_WINDOW_RESTART].high == 0
     assert node.counters[PORT_B][nm.CNT_DUPLICATE].low == 1
+
+
+def test_redbox_unicast_to_node_held_copy_delivered_when_first_fails():
+    node = node_in(nm.MODE_REDBOX_SAN)
+    a = hsr(OWN, PEER, 210, 0, length=1518)
+    b = hsr(OWN, PEER, 210, 1, length=1518)
+    expected = node.run(ring=[ring(PORT_A, bad(a), 0), ring(PORT_B, wire(b), 60)])
+    host = on(expected, PORT_HOST)
+    assert len(host) == 1 and host[0].ingress == PORT_B and host[0].data == nm.strip_hsr(b)
+    assert not on(expected, PORT_IL) and not on(expected, PORT_A)

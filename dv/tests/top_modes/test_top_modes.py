@@ -150,6 +150,13 @@ async def test_san_redbox_ring(dut):
                                  ident=("ring", n, port))
     await env.wait_sources()
 
+    # a unicast to the node whose first copy fails while the second is held behind it
+    for port in (nm.PORT_A, nm.PORT_B):
+        frame = tf.hsr_frame(env.own_mac, RING_NODE, 210, port, 1522, 4300010)
+        env.rings[port].send(frame, ident=("held", port), corrupt=tf.corrupt_payload if port == nm.PORT_A else None)
+        await env.cycles(60)
+    await env.wait_sources()
+
     # SANs at line rate, one of them more than 64 numbers ahead before any copy comes back
     for n in range(100):
         env.il.send(tf.plain_frame(GROUP if n % 3 else RING_NODE, SAN_B if n % 5 == 0 else SAN_A,
@@ -172,7 +179,7 @@ async def test_san_redbox_ring(dut):
     board, _ = await check(env, "san_redbox")
 
     host = [m for m in board.matched(nm.PORT_HOST) if m.expected.kind == nm.KIND_OTHER]
-    assert len(host) == 1 and nm.parse(host[0].observed.data).da == env.own_mac
+    assert len(host) == 2 and all(nm.parse(m.observed.data).da == env.own_mac for m in host)
     returned = [m for m in board.matched(nm.PORT_IL) if m.expected.ident and m.expected.ident[0] == "back"]
     assert not returned, "%d injected frames came back to the interlink" % len(returned)
     stale = sum(env.model.counter_range(p, nm.CNT_STALE).low for p in (nm.PORT_A, nm.PORT_B))
