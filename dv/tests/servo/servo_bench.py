@@ -85,6 +85,8 @@ class ServoBench:
         self.last_state = 0
         self.rx = [dict(valid=0, data=0, keep=0, sof=0, eof=0, status=0, ts=0) for _ in range(2)]
         self.in_reset = True
+        self.link_delay = [0, 0]
+        self.link_asym = [0, 0]
         self.origin_sec = 1_700_000_000
         self.seen_outcomes = set()
 
@@ -125,29 +127,21 @@ class ServoBench:
             await FallingEdge(self.dut.clk)
         self.dut.rst.value = 0
         self.model.reset(self.cycle)
-        self.model.pd_delay = [signed(v, 32) for v in self.pd_delay_values()]
-        self.model.asym = [signed(v, 32) for v in self.asym_values()]
+        self.model.pd_delay = [signed(v, 32) for v in self.link_delay]
+        self.model.asym = [signed(v, 32) for v in self.link_asym]
         self.counts = [0] * 14
         self.steps = []
         self.transitions = []
         self.last_state = 0
         self.in_reset = False
 
-    def pd_delay_values(self):
-        value = int(self.dut.pd_delay.value)
-        return [value & 0xFFFFFFFF, value >> 32]
-
-    def asym_values(self):
-        value = int(self.dut.asym.value)
-        return [value & 0xFFFFFFFF, value >> 32]
-
     def set_link(self, port, delay, asym):
-        delays = self.pd_delay_values()
-        asyms = self.asym_values()
-        delays[port] = delay & 0xFFFFFFFF
-        asyms[port] = asym & 0xFFFFFFFF
-        self.dut.pd_delay.value = delays[0] | delays[1] << 32
-        self.dut.asym.value = asyms[0] | asyms[1] << 32
+        """PD_DELAY and ASYM of one port, kept here because a value written to
+        the simulator reads back only after the next edge."""
+        self.link_delay[port] = delay & 0xFFFFFFFF
+        self.link_asym[port] = asym & 0xFFFFFFFF
+        self.dut.pd_delay.value = self.link_delay[0] | self.link_delay[1] << 32
+        self.dut.asym.value = self.link_asym[0] | self.link_asym[1] << 32
         self.model.pd_delay[port] = signed(delay, 32)
         self.model.asym[port] = signed(asym, 32)
 

@@ -428,3 +428,78 @@ async def reset_mid_round_and_holdover(dut):
     assert got == 0x7, "SERVO_CTRL written in the first cycle after reset reads 0x%X" % got
     await bench.check("after reset in holdover")
     assert int(dut.clock_state.value) == 0
+
+
+# -----------------------------------------------------------------------------
+# Random rounds
+# -----------------------------------------------------------------------------
+async def clear_of_timers(bench, span=700, guard=200):
+    """Wait until no timed rule of the reference falls in the next span cycles,
+    so that the unit's pipeline delay cannot reorder a round and a timeout."""
+    model = bench.model
+    while True:
+        model.advance(bench.cycle)
+        now = bench.cycle
+        due = []
+        if model.enabled:
+            period = max(model.reg["ROUND_PERIOD"], 1)
+            due.append(model.restart + period)
+            if model.state == 3:
+                due.append(model.hold_start + (model.reg["HOLDOVER_LIMIT"] << 8))
+        if model.pps_sample is not None:
+            due.append(model.pps_sample[1] + model.reg["PPS_AGE"])
+        near = [when for when in due if now - guard <= when <= now + span + guard]
+        if not near:
+            return
+        await bench.wait(max(near) + guard - now + 1)
+
+
+@cocotb.test()
+async def random_rounds(dut):
+    """Random rounds: sources, tags, one-step and two-step, lost Follow_Ups, outliers, steps and
+    missed rounds, checked against the reference after every round."""
+    bench = ServoBench(dut, seed=21)
+    rng = bench.rng
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=(4 << 16) | 0xFF00, KI=(9 << 16) | 0xFFC0, LOCK_COUNT=3,
+                          ROUND_PERIOD=5000, PPS_AGE=1500, HOLDOVER_LIMIT=30, VOTE_THRESHOLD=400)
+    bench.set_link(A, 0x3200, 0x180)
+    bench.set_link(B, 0x2F00, -0x200)
+    drift = 0
+    seq = 1
+    for index in range(150):
+        await clear_of_timers(bench)
+        roll = rng.random()
+        if roll < 0.04:
+            ctrl = rng.choice([0xF, 0xB, 0xD, 0x7, 0x9, 0x3])
+            await bench.write("SERVO_CTRL", ctrl)
+            await clear_of_timers(bench)
+        elif roll < 0.08:
+            await bench.wait(rng.choice([1, 2, 3]) * 5000 + 2500)
+            continue
+        drift += rng.randrange(-30, 31) * NS16
+        offsets = {A: drift + rng.randrange(-NS16, NS16), B: drift + rng.randrange(-NS16, NS16)}
+        pps = drift + rng.randrange(-NS16, NS16)
+        kind = rng.random()
+        if kind < 0.08:
+            offsets[rng.choice([A, B])] += rng.choice([-1, 1]) * rng.randrange(2000, 9000) * NS16
+        elif kind < 0.12:
+            pps += rng.choice([-1, 1]) * rng.randrange(2000, 9000) * NS16
+        elif kind < 0.15:
+            jump = rng.choice([rng.randrange(-3, 4) * K, 0]) + rng.randrange(-HALF, HALF)
+            offsets = {port: value + jump for port, value in offsets.items()}
+            pps += jump
+            drift = 0
+        elif kind < 0.20:
+            del offsets[rng.choice([A, B])]
+        drop = tuple(port for port in (A, B) if rng.random() < 0.12)
+        pps_value = None if rng.random() < 0.2 else ((pps + HALF) % K) - HALF
+        two_step = rng.random() < 0.8
+        await ring_round(bench, seq, offsets, pps=pps_value, two_step=two_step, vlan=rng.random() < 0.5,
+                         hsr=rng.random() < 0.5, settle=SETTLE + rng.randrange(0, 400), drop_follow=drop)
+        seq = (seq + 1) & 0xFFFF
+        await bench.check("random round %d" % index)
+    dut._log.info("random rounds: counters %s, outcomes %s, transitions %d", bench.model.counters,
+                  sorted(bench.seen_outcomes), len(bench.model.transitions))
+    assert len(bench.model.steps) >= 2 and bench.model.counters["MISSED_ROUNDS"] >= 2
+    assert {"LOCKED", "HOLDOVER"} <= {to for _, to in bench.model.transitions}
