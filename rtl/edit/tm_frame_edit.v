@@ -58,24 +58,42 @@ module tm_frame_edit #(
   wire quadbox = cfg_mode == `TM_MODE_QUADBOX;
   wire interlink = !RING && !HOST;
 
+  // edits of this instance in this mode, each enabled by one descriptor bit
+  localparam RULE_W = 6;
+  localparam RULE_STRIP_NEW = 0;
+  localparam RULE_STRIP_RCT = 1;
+  localparam RULE_INSERT_NEW = 2;
+  localparam RULE_APPEND_NEW = 3;
+  localparam RULE_APPEND_HSR = 4;
+  localparam RULE_REMOVE_HSR = 5;
+
+  wire [RULE_W-1:0] rules;
+  assign rules[RULE_STRIP_NEW]  = RING && redbox_prp;
+  assign rules[RULE_STRIP_RCT]  = interlink && danp && !cfg_prp_keep;
+  assign rules[RULE_INSERT_NEW] = RING && !danp;
+  assign rules[RULE_APPEND_NEW] = RING && danp;
+  assign rules[RULE_APPEND_HSR] = interlink && redbox_prp;
+  assign rules[RULE_REMOVE_HSR] = !RING && (HOST || !quadbox);
+
   function [EDIT_W-1:0] edits_of;
+    input [RULE_W-1:0] rule;
     input tag_new;
     input hsr_in;
     input rct;
     begin
-      edits_of                = {EDIT_W{1'b0}};
-      edits_of[EDIT_STRIP]    = (RING && tag_new && redbox_prp && rct) ||
-                                (interlink && danp && rct && !cfg_prp_keep);
-      edits_of[EDIT_INSERT]   = RING && tag_new && !danp;
-      edits_of[EDIT_REMOVE]   = !RING && hsr_in && (HOST || !quadbox);
-      edits_of[EDIT_APPEND]   = (RING && tag_new && danp) || (interlink && redbox_prp && hsr_in);
+      edits_of[EDIT_STRIP] = rct && ((rule[RULE_STRIP_NEW] && tag_new) || rule[RULE_STRIP_RCT]);
+      edits_of[EDIT_INSERT] = rule[RULE_INSERT_NEW] && tag_new;
+      edits_of[EDIT_REMOVE] = rule[RULE_REMOVE_HSR] && hsr_in;
+      edits_of[EDIT_APPEND] = (rule[RULE_APPEND_NEW] && tag_new) || (rule[RULE_APPEND_HSR] && hsr_in);
     end
   endfunction
 
   // ---------------------------------------------------------------------------
   // Trailer removal
   // ---------------------------------------------------------------------------
-  wire [EDIT_W-1:0] cut_edits = edits_of(s_desc[`TM_DESC_TAG_NEW], s_desc[`TM_DESC_HSR_IN], s_desc[`TM_DESC_RCT]);
+  wire [EDIT_W-1:0] cut_edits = edits_of(
+      rules, s_desc[`TM_DESC_TAG_NEW], s_desc[`TM_DESC_HSR_IN], s_desc[`TM_DESC_RCT]
+  );
 
   wire cut_valid;
   wire cut_ready;
@@ -119,7 +137,9 @@ module tm_frame_edit #(
   // ---------------------------------------------------------------------------
   // A trailer frame of HSR-PRP RedBox mode gets the path {NetId, LanId}, and
   // its LSDU size counts the frame without the trailer.
-  wire [EDIT_W-1:0] tag_edits = edits_of(cut_desc[`TM_DESC_TAG_NEW], cut_desc[`TM_DESC_HSR_IN], cut_desc[`TM_DESC_RCT]);
+  wire [EDIT_W-1:0] tag_edits = edits_of(
+      rules, cut_desc[`TM_DESC_TAG_NEW], cut_desc[`TM_DESC_HSR_IN], cut_desc[`TM_DESC_RCT]
+  );
   wire tag_redbox = redbox_prp && cut_desc[`TM_DESC_RCT];
   wire [3:0] tag_path = tag_redbox ? {cfg_netid, cfg_redbox_lan} : cut_desc[`TM_DESC_PATH];
   wire [`TM_LEN_W-1:0] tag_len = cut_desc[`TM_DESC_LEN] - (tag_edits[EDIT_STRIP] ? 14'd6 : 14'd0);
@@ -168,7 +188,9 @@ module tm_frame_edit #(
   // Trailer append
   // ---------------------------------------------------------------------------
   // LAN A or B by the ring port in DANP, by the RedBox's LAN on the interlink
-  wire [EDIT_W-1:0] rct_edits = edits_of(tag_desc[`TM_DESC_TAG_NEW], tag_desc[`TM_DESC_HSR_IN], tag_desc[`TM_DESC_RCT]);
+  wire [EDIT_W-1:0] rct_edits = edits_of(
+      rules, tag_desc[`TM_DESC_TAG_NEW], tag_desc[`TM_DESC_HSR_IN], tag_desc[`TM_DESC_RCT]
+  );
   wire rct_lan_b = RING ? tag_desc[`TM_DESC_PATH] == {2'b00, `TM_PORT_B} : cfg_redbox_lan;
   wire [3:0] rct_lan = rct_lan_b ? `TM_RCT_LAN_B : `TM_RCT_LAN_A;
 

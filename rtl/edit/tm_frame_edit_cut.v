@@ -38,30 +38,30 @@ module tm_frame_edit_cut (
   // ---------------------------------------------------------------------------
   // A stripped frame keeps its two newest beats back, which always cover the
   // six trailer bytes. Every other frame passes through without a register.
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_PASS = 3'd0;  // between frames, or a frame kept whole
-  localparam [STATE_W-1:0] ST_ONE = 3'd1;  // first beat held
-  localparam [STATE_W-1:0] ST_TWO = 3'd2;  // two beats held, the older one goes out next
-  localparam [STATE_W-1:0] ST_LAST = 3'd3;  // the held beat is the frame's last
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] ST_PASS = 2'd0;  // between frames, or a frame kept whole
+  localparam [STATE_W-1:0] ST_ONE = 2'd1;  // first beat held
+  localparam [STATE_W-1:0] ST_TWO = 2'd2;  // two beats held, the older one goes out next
+  localparam [STATE_W-1:0] ST_LAST = 2'd3;  // the held beat is the frame's last
 
   localparam [`TM_STAT_W-1:0] STAT_TRUNC = 1 << `TM_STAT_TRUNC;
 
-  reg [        STATE_W-1:0] state_reg;
-  reg [     `TM_DATA_W-1:0] older_reg;
-  reg                       older_sof_reg;
-  reg [     `TM_DATA_W-1:0] newer_reg;
-  reg [     `TM_KEEP_W-1:0] last_keep_reg;
-  reg [     `TM_STAT_W-1:0] last_status_reg;
-  reg [     `TM_DESC_W-1:0] desc_reg;
-  reg [     `TM_TIME_W-1:0] ts_reg;
-  reg [      `TM_RAW_W-1:0] raw_reg;
+  reg  [   STATE_W-1:0] state_reg;
+  reg  [`TM_DATA_W-1:0] older_reg;
+  reg                   older_sof_reg;
+  reg  [`TM_DATA_W-1:0] newer_reg;
+  reg  [`TM_KEEP_W-1:0] last_keep_reg;
+  reg  [`TM_STAT_W-1:0] last_status_reg;
+  reg  [`TM_DESC_W-1:0] desc_reg;
+  reg  [`TM_TIME_W-1:0] ts_reg;
+  reg  [ `TM_RAW_W-1:0] raw_reg;
 
-  wire                      start_strip = s_valid && s_sof && s_strip;
+  wire                  start_strip = s_valid && s_sof && s_strip;
 
   // ---------------------------------------------------------------------------
   // Bytes left on the last output beat
   // ---------------------------------------------------------------------------
-  reg  [               2:0] in_bytes;
+  reg  [           2:0] in_bytes;
   always @(*) begin
     case (s_keep)
       4'b0001: in_bytes = 3'd1;
@@ -86,7 +86,7 @@ module tm_frame_edit_cut (
   // ---------------------------------------------------------------------------
   // Output selection
   // ---------------------------------------------------------------------------
-  reg                  take;
+  reg               take;
   reg [STATE_W-1:0] state_next;
 
   always @(*) begin

@@ -99,12 +99,12 @@ module tm_frame_edit_rct (
   // ---------------------------------------------------------------------------
   // Trailer position of a frame ending on this beat
   // ---------------------------------------------------------------------------
-  wire                 vlan_now = (count == TYPE_BYTE && s_keep[1]) ? s_data[15:0] == VLAN_LANES : vlan_reg;
+  wire vlan_now = (count == TYPE_BYTE && s_keep[1]) ? s_data[15:0] == VLAN_LANES : vlan_reg;
   wire [`TM_LEN_W-1:0] total = count + {{(`TM_LEN_W - 3) {1'b0}}, in_bytes};
   wire [`TM_LEN_W-1:0] start = total < PAD_TO ? PAD_TO : total;
   wire [`TM_LEN_W-1:0] stop = start + RCT_BYTES;
-  wire [          11:0] lsdu = stop[11:0] - (vlan_now ? HEAD_VLAN : HEAD_PLAIN);
-  wire                 close = append && s_eof;
+  wire [11:0] lsdu = stop[11:0] - (vlan_now ? HEAD_VLAN : HEAD_PLAIN);
+  wire close = append && s_eof;
 
   // ---------------------------------------------------------------------------
   // Output selection
@@ -129,10 +129,11 @@ module tm_frame_edit_rct (
       m_eof    = stop_reg <= count_reg + 14'd4;
       m_status = m_eof ? status_reg : {`TM_STAT_W{1'b0}};
       for (lane = 0; lane < 4; lane = lane + 1) begin
-        place                = count_reg + lane[`TM_LEN_W-1:0];
-        offset               = place[2:0] - start_reg[2:0];
-        m_data[8*lane+:8]    = place >= start_reg ? trailer_byte(offset, seq_reg, lan_reg, size_reg) : 8'd0;
-        m_keep[lane]         = place < stop_reg;
+        place = count_reg + lane[`TM_LEN_W-1:0];
+        offset = place[2:0] - start_reg[2:0];
+        m_data[8*lane+:8] = place >= start_reg ? trailer_byte(offset, seq_reg, lan_reg, size_reg) :
+            8'd0;
+        m_keep[lane] = place < stop_reg;
       end
     end else if (close) begin
       // The last beat takes the first padding or trailer bytes in its free

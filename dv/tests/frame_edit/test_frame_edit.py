@@ -479,7 +479,7 @@ async def test_short_trailer_frames(dut):
 
 @cocotb.test()
 async def test_reset_mid_frame(dut):
-    """Reset inside a stripped, an appended and a tagged frame, then a frame in the first cycle after it."""
+    """Reset inside frames being stripped and tagged, and during trailer beats, then a frame in the first cycle after it."""
     cfg = Config(REDBOX_PRP, netid=1, lan_b=1)
     await setup(dut, cfg)
     rng = random.Random(47)
@@ -515,6 +515,32 @@ async def test_reset_mid_frame(dut):
         await run
     tshark_check(nxt["ring"], True, dut._log)
     tshark_check(nxt["il"], False, dut._log)
+
+    # reset while the interlink instance sends padding and trailer beats
+    short = Item(hsr_frame(rng, 16, False, 80), hsr_in=1, seq=80)
+    words = [short.frame[k : k + 4] for k in range(0, len(short.frame), 4)]
+    dut.il_m_ready.value = 1
+    for index, word in enumerate(words):
+        dut.il_s_valid.value = 1
+        dut.il_s_data.value = int.from_bytes(word.ljust(4, b"\0"), "little")
+        dut.il_s_keep.value = (1 << len(word)) - 1
+        dut.il_s_sof.value = int(index == 0)
+        dut.il_s_eof.value = int(index == len(words) - 1)
+        dut.il_s_desc.value = short.desc() if index == 0 else 0
+        await RisingEdge(dut.clk)
+    dut.il_s_valid.value = 0
+    waited = 0
+    while not int(dut.u_il.u_rct.tail_reg.value) and waited < 20:
+        await RisingEdge(dut.clk)
+        waited += 1
+    assert int(dut.u_il.u_rct.tail_reg.value), "no trailer beats to cut"
+    await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    after = [Item(hsr_frame(rng, 40, True, 81), hsr_in=1, seq=81)]
+    await run_items(dut, "il", after, cfg, rng)
+    tshark_check(after, False, dut._log)
 
 
 @cocotb.test()
