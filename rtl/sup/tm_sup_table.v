@@ -143,7 +143,7 @@ module tm_sup_table (
 
   // One read-modify-write at a time: a grant is made while no operation is in
   // its read or judge phase, so the next read always follows the last write.
-  wire       can_grant = !init_reg & (!op_valid_reg | (op_phase_reg == PHASE_WRITE));
+  wire       can_grant = !flush & (!op_valid_reg | (op_phase_reg == PHASE_WRITE));
   wire       sweep_in_flight = op_valid_reg & (op_kind_reg == OP_SWEEP);
   wire       walk_in_flight = op_valid_reg & (op_kind_reg == OP_WALK);
   wire       sweep_ready = sweep_pending_reg & !ring_busy & !sweep_in_flight;

@@ -6,7 +6,7 @@ import random
 import struct
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import hsr_frames as hf
 import sup_ref as ref
@@ -179,6 +179,23 @@ async def test_reset_mid_sweep(dut):
     model.clear()
     await bench.compare_table(model)
     assert await bench.read_value(SUP_STATUS) == 0
+
+    # a mode change right behind a NODE_INDEX write still answers the window
+    for delay in range(4):
+        for mac in macs(rng, 2):
+            await take_frames(bench, {0: [rx_sup_frame(mac)]})
+        await bench.write(NODE_INDEX, ref.set_of(mac) * 4)
+        await bench.cycles(delay)
+        dut.sweep_start.value = 1
+        await FallingEdge(dut.clk)
+        dut.sweep_start.value = 0
+        for _ in range(65):
+            info = await bench.read_value(NODE_INFO)
+            if info >> 31:
+                break
+        assert info >> 31, "window not answered after a mode change, delay %d" % delay
+        await bench.init_done()
+        assert (await bench.read_value(NODE_COUNT)) == 0
     assert not bench.errors, bench.errors
 
 
@@ -733,12 +750,12 @@ async def test_host_mux_turns(dut):
         length = rng.randrange(14, 120)
         host.append(bytes([0x02, 0, 0, 0, 0, n]) + bytes(rng.getrandbits(8) for _ in range(length - 6)))
 
-    async def host_source():
-        for frame in host:
-            await bench.send_host(frame, user=0x200 | (3 << 6), valid_prob=0.8)
-
-    done = cocotb.start_soon(host_source())
-    await done
+    # sparse supervision frames first, then one always waiting
+    for frame in host[:15]:
+        await bench.send_host(frame, user=0x200 | (3 << 6), valid_prob=0.8)
+    await bench.write(SUP_INTERVAL, 8)
+    for frame in host[15:]:
+        await bench.send_host(frame, user=0x200 | (3 << 6), valid_prob=0.8)
     await bench.write(SUP_CTRL, 0)
     await bench.cycles(100)
     out = bench.frames
@@ -748,7 +765,40 @@ async def test_host_mux_turns(dut):
         if f["data"][12:14] != b"\x88\xfb":
             assert sideband(f["user"])["class"] == 3
     sup = [f for f in out if f["data"][12:14] == b"\x88\xfb"]
-    assert len(sup) >= 5, "only %d supervision frames passed" % len(sup)
+    assert len(sup) >= 20, "only %d supervision frames passed" % len(sup)
     seqs = [int.from_bytes(f["data"][16:18], "big") for f in sup]
     assert seqs == list(range(len(sup)))
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def test_host_mux_turn_after_supervision(dut):
+    """A host frame that arrives with the next supervision frame, one cycle after the
+    last one ended, goes first, because the supervision frame had the last turn."""
+    bench = Bench(dut, seed=130, ready_prob=1.0)
+    await bench.start()
+    await bench.init_done()
+    # an own frame due every cycle, so the next one is offered right after the gap
+    await bench.write(SUP_INTERVAL, 1)
+    await bench.write(SUP_CTRL, CTRL_TX)
+    for trial in range(4):
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.m_tvalid.value) and int(dut.m_tready.value) and int(dut.m_tlast.value):
+                break
+        # SUP_SEQ has stepped past the frame that just ended
+        await FallingEdge(dut.clk)
+        dut.reg_rd_valid.value = 1
+        dut.reg_rd_addr.value = SUP_SEQ
+        await ReadOnly()
+        ended = int(dut.reg_rd_data.value) - 1
+        frame = bytes([0x02, 0, 0, 0, 0, trial]) + bytes(range(40))
+        await bench.send_host(frame, user=0x200)
+        dut.reg_rd_valid.value = 0
+        await bench.cycles(4)
+        seqs = [int.from_bytes(f["data"][16:18], "big") if f["data"][12:14] == b"\x88\xfb" else None
+                for f in bench.frames]
+        place = seqs.index(ended)
+        assert bench.frames[place + 1]["data"] == frame, "supervision frame went twice while both waited"
+    await bench.write(SUP_CTRL, 0)
     assert not bench.errors, bench.errors
