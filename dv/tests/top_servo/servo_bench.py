@@ -91,6 +91,8 @@ class ServoBench:
         self.dut = dut
         self.name = name
         self.env = TopEnv(dut, seed=seed)
+        # every test of a run shares one simulation time, so scenarios count cycles from here
+        self.base = self.env.now()
         self.log = dut._log
         self.gm = None
         self.pps = None
@@ -111,9 +113,14 @@ class ServoBench:
         self.monitor_task = None
         self.model = None
         self.enabled_at = None
+        self.recorded = False
 
     def now(self):
         return self.env.now()
+
+    def at(self, cycle):
+        """The cycle `cycle` cycles after the test began."""
+        return self.base + cycle
 
     async def cycles(self, count):
         await self.env.cycles(count)
@@ -527,7 +534,8 @@ class ServoBench:
         lines = []
         if os.path.exists(path):
             with open(path) as handle:
-                lines = [line for line in handle if line.split(" ", 1)[0] != self.name]
+                lines = [line for line in handle if self.recorded or line.split(" ", 1)[0] != self.name]
+        self.recorded = True
         lines.append("%s %s\n" % (self.name, text))
         with open(path, "w") as handle:
             handle.writelines(lines)

@@ -26,7 +26,7 @@ LOCKED_BY = 32_000
 
 async def quick_lock(bench):
     await bench.enable()
-    await bench.wait_state(sv.LOCKED, LOCKED_BY - bench.now())
+    await bench.wait_state(sv.LOCKED, bench.at(LOCKED_BY) - bench.now())
 
 
 def assert_stays(bench, state, since, until=None):
@@ -132,13 +132,13 @@ async def test_ring_break(dut):
     """Ring B's Syncs stop: the clock stays LOCKED on A and the PPS, and pps_out keeps pulsing."""
     crossing = 52_000
     bench = ServoBench(dut, "ring_break")
-    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
-    bench.expect_crossing(crossing)
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(bench.at(crossing))
     await quick_lock(bench)
-    await bench.until(LOCKED_BY)
+    await bench.until(bench.at(LOCKED_BY))
     locked = bench.now()
     bench.gm.enabled[nm.PORT_B] = False
-    await bench.until(crossing + 12_000)
+    await bench.until(bench.at(crossing + 12_000))
     assert_stays(bench, sv.LOCKED, locked)
     await bench.check()
     assert all(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) or s.taking == (sv.SOURCE_A,)
@@ -177,10 +177,10 @@ async def test_grandmaster_loss(dut):
     crossing = 52_000
     second_crossing = 92_000
     bench = ServoBench(dut, "grandmaster_loss")
-    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
-    bench.expect_crossing(crossing)
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(bench.at(crossing))
     await quick_lock(bench)
-    await bench.until(LOCKED_BY)
+    await bench.until(bench.at(LOCKED_BY))
     bench.gm.stop()
     entered = await bench.wait_state(sv.HOLDOVER, 20_000)
     limit = bench.config[sv.HOLDOVER_LIMIT] * 256
@@ -190,12 +190,12 @@ async def test_grandmaster_loss(dut):
     assert clock_state & 3 == 3, "CLOCK_STATE reads %d in UNSYNCHRONIZED" % clock_state
     await after_pulse(bench)
     gm = bench.gm
-    jump = (SECONDS + 1) * SECOND - gm.time_at_cycle(second_crossing)
+    jump = (SECONDS + 1) * SECOND - gm.time_at_cycle(bench.at(second_crossing))
     gm.clock.offset += jump
-    bench.expect_crossing(second_crossing)
+    bench.expect_crossing(bench.at(second_crossing))
     gm.resume()
     await bench.wait_state(sv.LOCKED, 30_000)
-    await bench.until(second_crossing + 3_000)
+    await bench.until(bench.at(second_crossing + 3_000))
     model = await bench.check()
     assert model.counters()[sv.STEPS] == 1
 
@@ -204,7 +204,7 @@ async def test_grandmaster_loss(dut):
 async def test_holdover_limit_stops_pps(dut):
     """A second reached in UNSYNCHRONIZED makes no pulse; the grandmaster's return relocks."""
     bench = ServoBench(dut, "holdover_limit")
-    stop = LOCKED_BY
+    stop = bench.at(LOCKED_BY)
     crossing = stop + 3 * 4500 + 40 * 256 + 5_000
     await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
     bench.expect_crossing(crossing)
@@ -227,10 +227,10 @@ async def test_follow_up_loss(dut):
     the wrong sequenceId: SERVO_STATE never leaves LOCKED and pps_out never misses its pulse."""
     crossing = 60_000
     bench = ServoBench(dut, "follow_up_loss")
-    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
-    bench.expect_crossing(crossing)
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(bench.at(crossing))
     await quick_lock(bench)
-    await bench.until(LOCKED_BY)
+    await bench.until(bench.at(LOCKED_BY))
     locked = bench.now()
     base = bench.gm.sequence + 2
     lost_a = {base}
@@ -264,7 +264,7 @@ async def test_bad_sources(dut):
     bench = ServoBench(dut, "bad_sources")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
-    await bench.until(LOCKED_BY)
+    await bench.until(bench.at(LOCKED_BY))
     locked = bench.now()
     await bench.env.write(0x0300, 0xFFFFFFFF)
     bench.gm.correction_error[nm.PORT_A] = 5000 * UNIT
@@ -304,7 +304,7 @@ async def test_grandmaster_step(dut):
     bench = ServoBench(dut, "grandmaster_step")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
-    await bench.until(LOCKED_BY)
+    await bench.until(bench.at(LOCKED_BY))
     await after_pulse(bench)
     bench.gm.step_time(seconds=3)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
