@@ -99,8 +99,8 @@ async def test_line_rate_with_skew(dut, case):
     plan.send(env)
     rng = random.Random(len(case))
     for n in range(il_count):
-        length = rng.randint(14, 1514) if isinstance(size, tuple) else max(14, min(1514, size - 10))
-        env.il.send(tf.plain_frame(GROUP, FABRIC, length, 2000000 + n))
+        length = rng.randint(42, 1514) if isinstance(size, tuple) else max(42, min(1514, size - 10))
+        env.il.send(tp.ip_frame(GROUP, FABRIC, length, 2000000 + n))
     await env.wait_sources(limit=3_000_000)
     assert plan.measured_skew() == max(skews), "stimulus skew %d" % plan.measured_skew()
     board, decoded = await check(env, "danp_%s" % case)
@@ -199,8 +199,8 @@ async def test_trailer_forms(dut):
         await env.cycles(200)
 
     # short interlink frames are padded before their trailer
-    for n, length in enumerate((14, 20, 53, 54, 55, 60)):
-        env.il.send(tf.plain_frame(GROUP, FABRIC, length, 3300100 + n))
+    for n, length in enumerate((42, 47, 53, 54, 55, 60)):
+        env.il.send(tp.ip_frame(GROUP, FABRIC, length, 3300100 + n))
     await env.wait_sources()
     board, decoded = await check(env, "danp_trailer_forms")
     assert env.model.counter_range(nm.PORT_A, nm.CNT_NO_TRAILER).low == 5

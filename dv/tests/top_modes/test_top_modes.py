@@ -122,8 +122,8 @@ async def test_mode_change_with_traffic(dut):
             plan = PairPlan([source], 20, 150, [4], first_seq=300, ident_base=4000000 + 1000 * phase)
         plan.send(env)
         for n in range(8):
-            env.il.send(tf.plain_frame(GROUP, FABRIC, 60 + 40 * n, 4100000 + 100 * phase + n))
-        env.host.send(tf.plain_frame(GROUP, env.own_mac, 90, 4200000 + phase),
+            env.il.send(tp.ip_frame(GROUP, FABRIC, 60 + 40 * n, 4100000 + 100 * phase + n))
+        env.host.send(tp.ip_frame(GROUP, env.own_mac, 90, 4200000 + phase),
                       sideband=host_sideband(redundant=True, klass=2))
         await env.wait_sources()
         await env.cycles(2000)
@@ -235,9 +235,9 @@ async def test_reset_mid_traffic_danp(dut):
     before = LanPairPlan(2, 30, 300, [2, 5], first_seq=40, ident_base=4600000)
     before.send(env)
     for n in range(30):
-        env.il.send(tf.plain_frame(GROUP, FABRIC, 200 + 13 * n, 4610000 + n))
+        env.il.send(tp.ip_frame(GROUP, FABRIC, 200 + 13 * n, 4610000 + n))
     for n in range(8):
-        env.host.send(tf.plain_frame(GROUP, env.own_mac, 150, 4620000 + n),
+        env.host.send(tp.ip_frame(GROUP, env.own_mac, 150, 4620000 + n),
                       sideband=host_sideband(redundant=True, klass=3))
     await env.cycles(1200)
 
@@ -269,7 +269,7 @@ async def test_reset_mid_traffic_danp(dut):
     after = LanPairPlan(2, 20, 128, [1, 7], first_seq=40, ident_base=4630000)
     after.send(env)
     for n in range(10):
-        env.il.send(tf.plain_frame(GROUP, FABRIC, 100 + 50 * n, 4640000 + n))
+        env.il.send(tp.ip_frame(GROUP, FABRIC, 100 + 50 * n, 4640000 + n))
     await env.wait_sources()
     board, decoded = await check(env, "reset_danp")
     assert decoded["trailer"] >= 20
