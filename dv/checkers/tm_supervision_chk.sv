@@ -30,7 +30,12 @@ module tm_sup_table_chk #(
     input wire         learn_offer,
     input wire         grant_learn,
     input wire         grant_host,
-    input wire         grant_walk
+    input wire         grant_walk,
+    input wire         can_grant,
+    input wire         host_pending_reg,
+    input wire         walk_ready,
+    input wire         sweep_ready,
+    input wire [  2:0] ring_pending_reg
 );
 
   localparam ENTRY_W = 83;
@@ -96,6 +101,16 @@ module tm_sup_table_chk #(
   assert property (@(posedge clk) disable iff (rst || !armed)
       grant_host || grant_walk || grant_sweep |-> !upd_a_reg && !upd_b_reg && !learn_offer)
   else $error("tm_supervision: maintenance served over an update or a learn");
+
+  ap_work_conserving :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      can_grant && (upd_a_reg || upd_b_reg || learn_offer || host_pending_reg || walk_ready ||
+      sweep_ready) |-> grant)
+  else $error("tm_supervision: table idle while a request waits");
+
+  ap_ring_pending_bound :
+  assert property (@(posedge clk) disable iff (rst || !armed) ring_pending_reg <= 3'd5)
+  else $error("tm_supervision: more than five ring-break pulses waiting");
 
   // ---------------------------------------------------------------------------
   // Sweep visits every set in order, each within its period
@@ -313,7 +328,12 @@ bind tm_supervision tm_sup_table_chk u_table_chk (
     .learn_offer      (u_table.learn_offer),
     .grant_learn      (u_table.grant_learn),
     .grant_host       (u_table.grant_host),
-    .grant_walk       (u_table.grant_walk)
+    .grant_walk       (u_table.grant_walk),
+    .can_grant        (u_table.can_grant),
+    .host_pending_reg (u_table.host_pending_reg),
+    .walk_ready       (u_table.walk_ready),
+    .sweep_ready      (u_table.sweep_ready),
+    .ring_pending_reg (u_table.ring_pending_reg)
 );
 
 bind tm_supervision tm_sup_stream_chk u_stream_chk (

@@ -134,7 +134,6 @@ module tm_sup_table (
   reg [SET_W-1:0] op_set_reg;
   reg [ 1:0] op_way_reg;
 
-  wire       ring_busy;
   wire       redbox = (cfg_mode == `TM_MODE_REDBOX_SAN) | (cfg_mode == `TM_MODE_REDBOX_PRP);
   wire       learn_offer = learn_valid & redbox & !learn_mac[40] & (learn_mac != cfg_own_mac) &
                            !init_reg;
@@ -146,7 +145,7 @@ module tm_sup_table (
   wire       can_grant = !flush & (!op_valid_reg | (op_phase_reg == PHASE_WRITE));
   wire       sweep_in_flight = op_valid_reg & (op_kind_reg == OP_SWEEP);
   wire       walk_in_flight = op_valid_reg & (op_kind_reg == OP_WALK);
-  wire       sweep_ready = sweep_pending_reg & !ring_busy & !sweep_in_flight;
+  wire       sweep_ready = sweep_pending_reg & !sweep_in_flight;
 
   wire       grant_a = can_grant & upd_a_reg;
   wire       grant_b = can_grant & !upd_a_reg & upd_b_reg;
@@ -467,8 +466,9 @@ module tm_sup_table (
     end
   end
 
-  // Up to five flags rise in one visit, the own record's included. They leave
-  // one pulse a cycle, and the next visit waits until all have left.
+  // Up to five flags rise in one visit, the own record's included, and leave
+  // one pulse a cycle. Two sweep writes are at least four cycles apart and the
+  // own flag rises once until it clears, so no more than five ever wait.
   reg  [2:0] ring_pending_reg;
   reg        ring_pulse_reg;
 
@@ -485,7 +485,6 @@ module tm_sup_table (
     end
   end
 
-  assign ring_busy       = (ring_pending_reg != 3'd0);
   assign ev_ring_break   = ring_pulse_reg;
   assign init_done       = !init_reg;
   assign node_count      = count_reg;
