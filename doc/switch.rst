@@ -215,7 +215,10 @@ end.
 3.1 Ring frames
 ---------------
 
-Every decision is first registered in a two-entry FIFO of its port. The choice
+Every decision is first registered in a two-entry FIFO of its port. The
+decision unit sends the decisions of a ring port at least 4 cycles apart and
+those of a stream port at least 8 cycles apart, so the FIFO never overflows
+while the rings are served first. The choice
 of the next decision (the pick) is registered a cycle ahead, and admission
 then takes two stages.
 
@@ -285,6 +288,13 @@ cells, so the first cells never wait. A frame that starts with the reserve
 used up keeps its record but stores nothing, and its buffered copies are
 dropped at admission.
 
+In DANP a LAN frame is decided only after its end, because its duplicate
+verdict needs the trailer. While ``cfg_store_ring`` is set, each ring reserve
+therefore holds a maximum frame (``MAX_LEN`` - 4 bytes) more, and the shared
+pool is two maximum frames smaller, so a frame of any length is stored whole
+before its decision and the frame behind it still finds its first cells. The
+input is set in DANP only and changes only while every port is disabled.
+
 3.2 Interlink and host frames
 -----------------------------
 
@@ -305,6 +315,11 @@ cell (one pop in its own slot every 8 cycles) and for its staging register
 (written in its own slot), and at a frame start for a record. The 8-word head
 FIFO absorbs most of these, and the bound checker asserts that an open stream
 frame with data offered is never stalled for more than 32 cycles.
+
+Each stream keeps the amounts it was granted until its decisions return
+them, four at most, and no grant is made while four are held. An interlink
+decision can wait for a duplicate verdict or a settlement long after the
+frame's end, and the frames behind it are then held off at their first beat.
 
 An interlink frame's precharge of ``k`` maximum frames, ``k`` being the
 number of those egresses, is granted when the shared pool holds it and none
@@ -500,7 +515,8 @@ after it (``test_bypass_back_to_back_min_gap``).
 
 ``m_eg_desc``, ``m_eg_ts`` and ``m_eg_raw`` are valid with the first beat.
 The descriptor is the decision's, with ``PATH`` set to the egress (0 for A,
-1 for B) on the ring egresses, ``SEQ`` filled for ``SEQ_NEW`` frames and
+1 for B) on the ring egresses unless ``RCT`` is set (a trailer frame of
+HSR-PRP RedBox mode, whose path field the decision gives), ``SEQ`` filled for ``SEQ_NEW`` frames and
 ``TC_OP``, ``TC_IDX`` and ``LOCAL`` set at the commit (section 4.5). The
 frame store keeps only the decision's ``TM_DESC_DEC_W`` bits. The
 first ring egress to commit to a ``SEQ_NEW`` frame takes the number with
@@ -740,7 +756,24 @@ Test                                             Covers
                                                  ring frames behind them still leave
 ``test_bypass_back_to_back_min_gap``             ring frames of one ingress at the minimum gap
                                                  all leave at the bypass latency
+``test_lan_decision_after_end``                  DANP: frames of 60 to 1,518 bytes at the
+                                                 minimum gap on A and B, decided 2 to 40
+                                                 cycles after their end, held copies among
+                                                 them, all delivered whole
+``test_lan_late_decision_with_bad_ends``         DANP: late decisions with bad ends and
+                                                 dropped frames, every cell returned
+``test_lan_min_frames_line_rate``                DANP: 60-byte frames at the minimum gap on
+                                                 both rings, decided 20 to 45 cycles after
+                                                 their end, none lost
+``test_interlink_decisions_held``                interlink decisions up to 600 cycles after
+                                                 the end, some with no destination, ring
+                                                 traffic beside them
 ===============================================  ============================================
+
+The first two fail without ``cfg_store_ring``, because a frame longer than
+the reserve is cut before its decision. The third found the two-entry
+decision FIFO overrun by decisions that queued behind a held one and left in
+consecutive cycles, which the spacing above removes.
 
 8. Timing
 =========

@@ -9,6 +9,8 @@ module tm_admit (
 
     input  wire [              `TM_NPORT-1:0] cfg_port_enable,
     input  wire [              `TM_LEN_W-1:0] cfg_max_len,
+    input  wire                               cfg_store_ring,
+    output reg  [                        6:0] ring_reserve,
     input  wire [            `TM_NPORT*4-1:0] cfg_strict,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
@@ -94,8 +96,9 @@ module tm_admit (
 
   // cells outside the shared pool: the free-list sentinel, the writers'
   // spares and the two ring reserves
-  localparam POOL_TOTAL = `TM_NCELL - 1 - 8 - 12;
-  localparam [PW-1:0] POOL_LIMIT = POOL_TOTAL;
+  localparam RESERVE = 6;
+  localparam POOL_TOTAL = `TM_NCELL - 1 - 8 - 2 * RESERVE;
+  localparam [PW-1:0] POOL_FULL = POOL_TOTAL;
 
   function [6:0] cells_of;
     input [13:0] len;
@@ -116,7 +119,10 @@ module tm_admit (
   // starts at a configuration port. A change of a reservation or a limit
   // holds the pick for a cycle and the grants for three, until the headrooms
   // and the pool use are formed from the new values.
+  // When ring frames are decided only at their end (DANP), each ring reserve
+  // grows by a maximum frame, so a frame is stored whole before its decision.
   reg [6:0] max_cells_reg;
+  reg [PW-1:0] pool_limit_reg;
   reg [NQ*12-1:0] reserve_reg;
   reg [NQ*12-1:0] limit_reg;
   reg [2:0] port_enable_reg;
@@ -130,6 +136,8 @@ module tm_admit (
     max_cells_reg   <= cells_of(cfg_max_len - 14'd4);
     max_x2_reg      <= {1'b0, max_cells_reg, 1'b0};
     max_x3_reg      <= {1'b0, max_cells_reg, 1'b0} + {2'b00, max_cells_reg};
+    ring_reserve    <= RESERVE[6:0] + (cfg_store_ring ? max_cells_reg : 7'd0);
+    pool_limit_reg  <= POOL_FULL - (cfg_store_ring ? {{(PW - 9) {1'b0}}, max_x2_reg} : {PW{1'b0}});
     reserve_reg     <= cfg_reserve;
     limit_reg       <= cfg_limit;
     port_enable_reg <= cfg_port_enable[2:0];
@@ -291,7 +299,7 @@ module tm_admit (
 
   wire [PW-1:0] pool_used = committed_reg + {{(PW - SW) {1'b0}}, need1_reg} +
                             {{(PW - SW) {1'b0}}, need2_reg} + {{(PW - 13) {1'b0}}, precharge_reg};
-  wire [PW-1:0] pool_left = POOL_LIMIT - pool_used;
+  wire [PW-1:0] pool_left = pool_limit_reg - pool_used;
   reg [PW-1:0] free_reg;
   reg [SW-1:0] free_small_reg;
 
@@ -440,7 +448,7 @@ module tm_admit (
   // The next stage 2 tests against the pool less every candidate need of
   // this one, which never depends on this one's pool test.
   wire [PW-1:0] left_next = pool_left - (s2 ? {{(PW - SW) {1'b0}}, need_cand} : {PW{1'b0}});
-  wire left_none = (pool_used >= POOL_LIMIT) || (s2 && {{(PW - SW) {1'b0}}, need_cand} > pool_left);
+  wire left_none = (pool_used >= pool_limit_reg) || (s2 && {{(PW - SW) {1'b0}}, need_cand} > pool_left);
 
   // ---------------------------------------------------------------------------
   // Hold table and releases
@@ -640,7 +648,7 @@ module tm_admit (
       committed_reg  <= part_reg[0] + part_reg[1] + part_reg[2] + part_reg[3];
       need1_reg      <= s2 ? need_taken : {SW{1'b0}};
       need2_reg      <= need1_reg;
-      free_reg       <= (pool_used >= POOL_LIMIT) ? {PW{1'b0}} : pool_left;
+      free_reg       <= (pool_used >= pool_limit_reg) ? {PW{1'b0}} : pool_left;
       free_small_reg <= left_none ? {SW{1'b0}} :
                         (left_next >= {{(PW - SW) {1'b0}}, {SW{1'b1}}}) ? {SW{1'b1}} : left_next[SW-1:0];
       precharge_reg  <= precharge_reg + (pc_go_reg ? {4'd0, pc_amount_reg} : 13'd0) -

@@ -138,8 +138,18 @@ module tm_admit_stream (
   end
   wire host_open = (host_ok == 3'b111);
 
-  wire il_go = pc_req_reg[0] && il_open && ({{(PW - 9) {1'b0}}, il_amount} <= free);
-  wire host_go = pc_req_reg[1] && host_open && ({{(PW - 9) {1'b0}}, host_amount} <= free);
+  // granted amounts of each stream, in grant order
+  reg [12:0] pc_fifo_amount[0:7];
+  reg [2:0] pc_wp[0:1];
+  reg [2:0] pc_rp[0:1];
+
+  // A stream holds at most four granted amounts. Interlink decisions can wait
+  // for a lookup or a settlement, so frames may queue up behind them.
+  wire [1:0] pc_room;
+  assign pc_room[0] = (pc_wp[0] - pc_rp[0]) != 3'd4;
+  assign pc_room[1] = (pc_wp[1] - pc_rp[1]) != 3'd4;
+  wire il_go = pc_req_reg[0] && pc_room[0] && il_open && ({{(PW - 9) {1'b0}}, il_amount} <= free);
+  wire host_go = pc_req_reg[1] && pc_room[1] && host_open && ({{(PW - 9) {1'b0}}, host_amount} <= free);
   wire pc_quiet = !busy && !pc_go_last && !pc_go_last2;
   assign pc_go = pc_quiet && (il_go || host_go);
   wire pc_host = !il_go;
@@ -152,9 +162,6 @@ module tm_admit_stream (
   // ---------------------------------------------------------------------------
   // Granted amounts
   // ---------------------------------------------------------------------------
-  reg [12:0] pc_fifo_amount[0:7];
-  reg [2:0] pc_wp[0:1];
-  reg [2:0] pc_rp[0:1];
   assign pc_head_amount = {
     pc_fifo_amount[{1'b1, pc_rp[1][1:0]}], pc_fifo_amount[{1'b0, pc_rp[0][1:0]}]
   };

@@ -14,6 +14,9 @@ module tm_cell_writer #(
 
     input wire [2:0] slot,
 
+    // cells an undecided ring frame may take
+    input wire [6:0] reserve,
+
     // head FIFO
     input  wire                  f_valid,
     input  wire [`TM_DATA_W-1:0] f_data,
@@ -77,7 +80,6 @@ module tm_cell_writer #(
 );
 
   localparam CW = `TM_CELL_W;
-  localparam RESERVE = 6;
   localparam NREC = 4;
   localparam TRUNC = 1 << `TM_STAT_TRUNC;
   localparam NLEN = 4;
@@ -172,9 +174,9 @@ module tm_cell_writer #(
   // of its first beat. A limit here from the live MAX_LEN would cut a frame
   // that the adapter passed after a write inside it.
   wire [6:0] cur_limit = (RING && cur_decided_now) ? cur_charge : 7'd127;
-  wire reserve_ok = !RING || cur_decided_now || (undecided_reg < RESERVE);
+  wire reserve_ok = !RING || cur_decided_now || (undecided_reg < reserve);
   wire may_grow = (ncells_reg < cur_limit) && reserve_ok;
-  wire start_ok = !RING || (undecided_reg < RESERVE);
+  wire start_ok = !RING || (undecided_reg < reserve);
 
   wire [2:0] keep_bytes = {2'b00, f_keep[0]} + f_keep[1] + f_keep[2] + f_keep[3];
 

@@ -486,7 +486,8 @@ module tm_egress #(
   always @(*) begin
     out_desc = sp_d;
     if (sp_seq) out_desc[`TM_DESC_SEQ] = sq_have_reg ? seq_reg : sq_num;
-    if (RING) out_desc[`TM_DESC_PATH] = EG;
+    // a trailer frame of HSR-PRP RedBox mode keeps its path field {NetId, LanId}
+    if (RING && !sp_d[`TM_DESC_RCT]) out_desc[`TM_DESC_PATH] = EG;
     if (RING) out_desc[`TM_DESC_W-1:`TM_DESC_DEC_W] = sp_tc;
   end
   reg [`TM_DESC_W-1:0] byp_out_desc;

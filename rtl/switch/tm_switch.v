@@ -12,6 +12,7 @@ module tm_switch (
     output wire [               `TM_CELL_W:0] free_cells,
     input  wire [              `TM_NPORT-1:0] cfg_port_enable,
     input  wire [              `TM_LEN_W-1:0] cfg_max_len,
+    input  wire                               cfg_store_ring,
     input  wire [            `TM_NPORT*4-1:0] cfg_strict,
     input  wire [`TM_NPORT*`TM_NCLASS*16-1:0] cfg_quantum,
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
@@ -178,6 +179,7 @@ module tm_switch (
   wire [   2*`TM_STAT_W-1:0] b_status;
   wire [                1:0] b_pop;
   wire [                1:0] pc_req;
+  wire [                6:0] ring_reserve;
   wire [                1:0] pc_gnt;
 
   assign s_start_grant = pc_gnt;
@@ -305,6 +307,7 @@ module tm_switch (
           .clk        (clk),
           .rst        (rst),
           .slot       (slot),
+          .reserve    (ring_reserve),
           .f_valid    (f_valid),
           .f_data     (f_data),
           .f_keep     (f_keep),
@@ -381,6 +384,8 @@ module tm_switch (
       .rst            (rst),
       .cfg_port_enable(cfg_port_enable),
       .cfg_max_len    (cfg_max_len),
+      .cfg_store_ring (cfg_store_ring),
+      .ring_reserve   (ring_reserve),
       .cfg_strict     (cfg_strict),
       .cfg_reserve    (cfg_reserve),
       .cfg_limit      (cfg_limit),

@@ -72,6 +72,10 @@ class Harness:
         self.stream_valid_prob = [1.0, 1.0, 0.8, 0.8]
         self.ready_prob = [1.0, 1.0, 0.8, 0.8]
         self.dec_delay = 25
+        self.stream_dec_delay = 2
+        self.dec_gap = [0] * NPORT
+        self.dec_last = [-100] * NPORT
+        self.store_ring = 0
         self.start_wait = [False] * NPORT
         self.in_reset = False
         self.reset_state()
@@ -126,6 +130,7 @@ class Harness:
         dut = self.dut
         dut.cfg_port_enable.value = 0xF
         dut.cfg_max_len.value = self.max_len
+        dut.cfg_store_ring.value = self.store_ring
         dut.cfg_strict.value = sum(self.strict[e] << (4 * e) for e in range(4))
         dut.cfg_quantum.value = sum(self.quanta[c] << (16 * (e * 8 + c)) for e in range(4) for c in range(8))
         dut.cfg_reserve.value = sum(self.reserve[e][c] << (12 * (e * 8 + c)) for e in range(4) for c in range(8))
@@ -305,7 +310,8 @@ class Harness:
                 self.sending[p] = None
                 self.idle_left[p] = self.ring_gap[p] if p < 2 else 0
                 if p >= 2:
-                    self.schedule_decision(frame, self.cycle + 2)
+                    delay = getattr(frame, "stream_dec_delay", None)
+                    self.schedule_decision(frame, self.cycle + (self.stream_dec_delay if delay is None else delay))
             else:
                 self.sending[p] = (frame, beat)
         for p in range(2):
@@ -495,8 +501,11 @@ class Harness:
         dec_valid = 0
         dec_desc = 0
         for p in range(NPORT):
-            if self.decisions[p] and self.decisions[p][0][0] <= self.cycle:
+            # the decision unit spaces the decisions of a port by dec_gap cycles
+            if self.decisions[p] and self.decisions[p][0][0] <= self.cycle and \
+                    self.cycle >= self.dec_last[p] + self.dec_gap[p]:
                 _, frame = self.decisions[p].popleft()
+                self.dec_last[p] = self.cycle
                 dec_valid |= 1 << p
                 dec_desc |= frame.desc << (DESC_W * p)
                 self.dec_cycle[frame.index] = self.cycle + 1
