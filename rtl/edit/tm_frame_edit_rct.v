@@ -64,7 +64,9 @@ module tm_frame_edit_rct (
   reg  [          11:0] size_reg;
   reg  [`TM_STAT_W-1:0] status_reg;
 
-  wire [ `TM_LEN_W-1:0] count = s_sof ? {`TM_LEN_W{1'b0}} : count_reg;
+  // The byte count returns to zero at every frame's end, so the first beat
+  // needs no select on s_sof on the way to the trailer position.
+  wire [ `TM_LEN_W-1:0] count = count_reg;
   wire                  append = s_sof ? s_append : append_reg;
   wire [           3:0] lan = s_sof ? s_lan : lan_reg;
   wire [          15:0] seq = s_sof ? s_seq : seq_reg;
@@ -168,14 +170,14 @@ module tm_frame_edit_rct (
       tail_reg   <= 1'b0;
     end else begin
       if (tail_reg && m_ready) begin
-        count_reg <= count_reg + 14'd4;
+        count_reg <= m_eof ? {`TM_LEN_W{1'b0}} : count_reg + 14'd4;
         if (m_eof) tail_reg <= 1'b0;
       end
 
       if (take) begin
-        count_reg  <= count + 14'd4;
+        count_reg  <= (s_eof && !close) ? {`TM_LEN_W{1'b0}} : count + 14'd4;
         append_reg <= append;
-        vlan_reg   <= vlan_now && !s_sof;
+        vlan_reg   <= vlan_now && !s_eof;
         if (close) tail_reg <= 1'b1;
       end
     end
