@@ -349,11 +349,14 @@ interlink frame queue        4       the switch grants at most four undecided
                                      interlink frames
 ===========================  ======  ================================================
 
-A DANP LAN frame holds its slot from its header to its fate, which comes
-about 13 cycles after its end with an idle table and up to about 28 with the
-table's longest wait. The four slots absorb the slow cases, but a LAN that
-receives 64-byte frames at line rate while every lookup takes the longest
-wait would fill them, which the checker would report.
+A DANP LAN frame holds its slot from its header to its fate, and its lookup
+waits for its end and for the fate of the frame before it. A port thus takes
+one lookup frame in about 12 cycles plus the table's wait for the request,
+against a 21-cycle period of 64-byte frames. ``test_danp_line_rate`` passes
+with verdicts 4 to 12 cycles after the request. With every verdict 12 to 17
+cycles after it, the slots fill within 150 frames and the checker reports a
+header with no free slot, so DANP at the full 64-byte frame rate relies on
+the table answering faster than its worst case on average.
 
 7. Verification
 ===============
@@ -423,6 +426,7 @@ Test                                    Content
 ``test_host_and_supervision_every_mode``  redundant, raw and supervision-class host frames in every
                                         mode, PTP and VLAN among them
 ``test_stale_every_mode``               numbers behind the window in every HSR mode
+``test_danp_line_rate``                 64-byte trailer frames at the minimum gap on both LANs
 ======================================  ===============================================================
 
 The mode rules come from ``mode_rules.py`` in the suite, which applies the

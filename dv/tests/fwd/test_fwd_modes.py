@@ -314,3 +314,63 @@ async def test_stale_every_mode(dut):
     for frame in stale:
         bench.check(frame.decision["DEST"] & 7 == 0, "stale frame delivered or forwarded")
     bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_danp_line_rate(dut):
+    """DANP: 64-byte trailer frames back to back on both LANs at the minimum
+    gap, with the table's verdicts 4 to 12 cycles after the request. The four
+    frame slots must hold, because every lookup waits for the frame's end."""
+    bench = await start(dut, 304, mr.Mode(mr.DANP), verdict_delay=(4, 12), ready_rate=0.9)
+    rng = bench.rng
+    seqs = {s: rng.randrange(65536) for s in SOURCES}
+    for _ in range(150):
+        src = rng.choice(SOURCES)
+        seqs[src] = (seqs[src] + 1) & 0xFFFF
+        for port in (0, 1):
+            bench.send_ring(lan_frame(port, src, seqs[src], GOOSE, 60), gap=5)
+    await bench.drain(limit=6000)
+    count = bench.deliveries()
+    for key, value in count.items():
+        bench.check(value == 1, "%s delivered %d times" % (key, value))
+    bench.check(len(count) == 150, "%d numbers delivered of 150" % len(count))
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_reset_mid_modes(dut):
+    """QuadBox and DANP: reset while ring lookups, interlink lookups and
+    deferrals are open, then a tagged interlink frame and a LAN frame in the
+    first cycle after it."""
+    bench = await start(dut, 341, mr.Mode(mr.QUADBOX))
+    rng = bench.rng
+    for mode in (mr.Mode(mr.QUADBOX), mr.Mode(mr.DANP)):
+        bench.set_mode(mode)
+        src = SOURCES[2]
+        base = rng.randrange(65536)
+        for n in range(12):
+            seq = (base + n) & 0xFFFF
+            if mode.mode == mr.QUADBOX:
+                bench.send_ring(Frame(n % 2, ring_hdr(src, seq, GOOSE), 600, 0, 0))
+                bench.send_il(il_frame(src, seq=seq, hsr=True, length=64), start=bench.next_free[n % 2] - 40)
+            else:
+                for port in (0, 1):
+                    bench.send_ring(lan_frame(port, src, seq, GOOSE, rng.choice([64, 600])))
+        for _ in range(rng.randint(200, 400)):
+            await RisingEdge(dut.clk)
+
+        def first_cycle():
+            if mode.mode == mr.QUADBOX:
+                bench.send_il(il_frame(SOURCES[3], seq=7, hsr=True, length=14), start=bench.cycle)
+            else:
+                bench.send_ring(lan_frame(0, SOURCES[3], 7, GOOSE, 32), start=bench.cycle - 7)
+
+        await bench.reset(after=first_cycle)
+        for n in range(6):
+            seq = (base + 100 + n) & 0xFFFF
+            bench.send_ring(lan_frame(n % 2, src, seq, GOOSE, 100) if mode.mode == mr.DANP else
+                            Frame(n % 2, ring_hdr(src, seq, GOOSE), 100, 0, 0))
+        await bench.drain()
+        first = bench.frames[fm.PORT_IL if mode.mode == mr.QUADBOX else 0][0]
+        bench.check(first.decision is not None, "first frame after reset not decided")
+    bench.finish(dut._log)
