@@ -43,7 +43,7 @@ a newer one finishes, which happens only if rounds close less than about 250
 cycles apart.
 
 All arithmetic is in 2^-16 ns. No carry chain is longer than about 40 bits in
-one cycle: wider sums go through ``tm_servo_add``, which adds the low half in
+one cycle. Wider sums go through ``tm_servo_add``, which adds the low half in
 one cycle and the high half in the next, and every step against a whole or
 half second works on the nanosecond part alone, because those constants have
 zero fraction bits. Products come from one serial multiplier that adds the
@@ -54,7 +54,8 @@ of the other operand (an offset or one second), so a product takes 48 cycles.
 ========
 
 The ports of ``tm_servo`` are listed below. Every output to the PHC and every
-event output is a register.
+event output is driven from registers. ``srv_step_valid`` is a register gated
+by ``SERVO_CTRL`` bit 0, so a disable in the cycle of a step drops it.
 
 ==========================  =====  =====  ===============================================================
 Port                        Dir    Width  Function
@@ -205,28 +206,30 @@ and the PPS gate code, the addend, the step requests, the state transitions
 and every counter event. The reference works on whole integers with Python's
 floor division and floor shifts, and the bench keeps every timed rule far
 from its boundary so that the unit's pipeline delay never decides an
-outcome. The 12 tests are listed below, and all of them pass.
+outcome. The 14 tests are listed below, and all of them pass.
 
 ==================================  ==================================================================
 Test                                Cases
 ==================================  ==================================================================
 ``receiver_tags_and_steps``         one-step and two-step, with and without VLAN and HSR tags, on
                                     both ports, link delay and asymmetry, phases at and next to half
-                                    a second
+                                    a second, corrections of most of a second both ways, one
+                                    sequenceId twice on a port
 ``receiver_rejects``                bad end status, domain, identity, versionPTP, messageLength, a
                                     cut message, other message types, missing and unmatched
                                     Follow_Ups, a disabled source
 ``sample_range``                    correction sums at plus and minus one second, whole seconds
                                     beyond 2^31
 ``vote_outcomes``                   median, rejection of each source, no majority of three and of
-                                    two, two agreeing, one source, the PPS alone, a ring port two
-                                    seconds away, odd pairs for the floor of the mean
+                                    two, two agreeing, one source, the PPS alone, a ring port one and
+                                    two seconds away, odd pairs for the floor of the mean
 ``step_quiet_time``                 a one-step Sync and a PPS capture ending inside the quiet
                                     time after a step are dropped, the next round is taken
 ``cold_start_whole_seconds``        a grandmaster 1.7 x 10^9 s behind with one ring port and the
                                     PPS, and seconds ahead with all three: no rejection, a step
 ``step_and_pi``                     steps with nanosecond borrow and carry, PI rounds, integral
-                                    saturation both ways, addend clamp, shifts of 40 and 63
+                                    saturation both ways, addend clamp, shifts of 40 and 63, a vote
+                                    threshold beyond a second
 ``state_transitions``               every row of the state table, with its interrupt event, and
                                     ``LOCK_COUNT`` 0
 ``miss_limit_floor``                ``MISS_LIMIT`` 0 and 1 read as 2, a Follow_Up lost on both
@@ -236,6 +239,11 @@ Test                                Cases
 ``disable_mid_run``                 disable while a stepping round is voted: no step, FREE_RUN
 ``reset_mid_round_and_holdover``    reset between a Sync and its Follow_Up and in HOLDOVER, a
                                     register read and a write in the first cycle after reset
+``random_rounds``                   150 rounds with random sources, tags, forms, lost Follow_Ups,
+                                    outliers, steps, missed rounds, source enables and gaps inside
+                                    frames, checked after every round
+``register_access``                 reset values, read-back with byte lanes, ``MISS_LIMIT`` floor,
+                                    undefined and read-only addresses, no answer outside the region
 ==================================  ==================================================================
 
 The bound checker ``tm_servo_chk`` asserts that the PPS gate code is LOCKED

@@ -85,6 +85,8 @@ class ServoBench:
         self.last_state = 0
         self.rx = [dict(valid=0, data=0, keep=0, sof=0, eof=0, status=0, ts=0) for _ in range(2)]
         self.in_reset = True
+        self.bubble_rate = 0.0
+        self.bubble_rng = random.Random(seed + 1000)
         self.link_delay = [0, 0]
         self.link_asym = [0, 0]
         self.origin_sec = 1_700_000_000
@@ -193,6 +195,10 @@ class ServoBench:
         beats = [frame[i:i + 4] for i in range(0, len(frame), 4)]
         for index, chunk in enumerate(beats):
             await FallingEdge(self.dut.clk)
+            while index and self.bubble_rng.random() < self.bubble_rate:
+                self.rx[port].update(valid=0, sof=0, eof=0)
+                self.apply_rx()
+                await FallingEdge(self.dut.clk)
             beat = self.rx[port]
             beat["valid"] = 1
             beat["sof"] = int(index == 0)

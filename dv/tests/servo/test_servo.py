@@ -15,13 +15,13 @@ SETTLE = 900
 
 
 async def ring_round(bench, seq, offsets, pps=None, two_step=True, vlan=False, hsr=False,
-                     settle=SETTLE, drop_follow=()):
+                     settle=SETTLE, drop_follow=(), corr=None):
     """One round: an optional PPS capture, then the ring samples in port order."""
     if pps is not None:
         await bench.pps(pps)
     for port, offset in sorted(offsets.items()):
         await bench.sample(port, seq, offset, two_step=two_step, vlan=vlan, hsr=hsr,
-                           drop_follow=port in drop_follow)
+                           drop_follow=port in drop_follow, corr=corr)
     await bench.wait(settle)
 
 
@@ -59,6 +59,18 @@ async def receiver_tags_and_steps(dut):
         await ring_round(bench, seq, {B: 77 * NS16 + 5}, vlan=vlan, hsr=hsr)
         seq += 1
     await bench.check("port B")
+    # corrections of most of a second both ways: the remainder is brought back from either side
+    for corr in ((-900_000_000 * NS16, 50_000_000 * NS16), (450_000_000 * NS16, 499_999_999 * NS16 + 7),
+                 (-(K - 1), 0)):
+        await ring_round(bench, seq, {B: 9 * NS16}, corr=corr)
+        seq += 1
+    await bench.check("large corrections")
+    # the same sequenceId twice on one port: the later sample replaces the earlier
+    await bench.sample(B, seq, 30 * NS16, two_step=False)
+    await bench.sample(B, seq, 60 * NS16, two_step=False)
+    await bench.wait(SETTLE)
+    seq += 1
+    await bench.check("same sequenceId twice")
     # phase at and just below the half second
     for offset in (HALF, HALF - 1, -HALF, -HALF - 1):
         await ring_round(bench, seq, {B: offset})
@@ -145,6 +157,8 @@ async def vote_outcomes(dut):
         ({A: -101 * NS16 - 1, B: -131 * NS16 + 3}, 7 * far + 1),  # reject PPS, odd pair
         ({A: 11 * NS16 + 7, B: -far}, 13 * NS16 + 5),  # reject B, odd pair
         ({A: HALF, B: HALF}, -HALF + 10 * NS16),  # the half second is the next second's phase
+        ({A: HALF - 10 * NS16, B: HALF + 10 * NS16}, None),  # B's whole second one above A's
+        ({A: -HALF + 10 * NS16, B: -HALF - 10 * NS16}, None),  # and one below
     ]
     seq = 100
     for offsets, pps in cases:
@@ -226,6 +240,13 @@ async def step_and_pi(dut):
         await ring_round(bench, seq, {A: offset})
         await bench.check("limits round %d" % seq)
         seq += 1
+    # a vote threshold beyond a second lets A and B a second apart agree, and
+    # the step's nanoseconds then start at or beyond a whole second
+    await bench.write("VOTE_THRESHOLD", 0x3FFFFFFF)
+    await ring_round(bench, seq, {A: -HALF + 1, B: -HALF - K + 5 * NS16})
+    await bench.check("step of more than a second of nanoseconds")
+    seq += 1
+    await bench.write("VOTE_THRESHOLD", 1000)
     # shift of 63 leaves only the sign
     await bench.write("KI", (63 << 16) | 0x0001)
     await bench.write("KP", (40 << 16) | 0x7FFF)
@@ -465,6 +486,7 @@ async def random_rounds(dut):
                           ROUND_PERIOD=5000, PPS_AGE=1500, HOLDOVER_LIMIT=30, VOTE_THRESHOLD=400)
     bench.set_link(A, 0x3200, 0x180)
     bench.set_link(B, 0x2F00, -0x200)
+    bench.bubble_rate = 0.05
     drift = 0
     seq = 1
     for index in range(150):
@@ -503,3 +525,62 @@ async def random_rounds(dut):
                   sorted(bench.seen_outcomes), len(bench.model.transitions))
     assert len(bench.model.steps) >= 2 and bench.model.counters["MISSED_ROUNDS"] >= 2
     assert {"LOCKED", "HOLDOVER"} <= {to for _, to in bench.model.transitions}
+
+
+@cocotb.test()
+async def register_access(dut):
+    """Reset values, read-back of every configuration register with byte strobes, MISS_LIMIT floor,
+    undefined addresses of the region read 0, read-only registers ignore writes."""
+    bench = ServoBench(dut, seed=15)
+    await bench.start()
+    resets = {"SERVO_CTRL": 0, "SERVO_STATE": 0, "SERVO_STATUS": 0, "GM_ID_HI": 0, "GM_ID_LO": 0,
+              "SERVO_DOMAIN": 0, "KP": 0, "KI": 0, "STEP_THRESHOLD": 0x000F4240, "LOCK_THRESHOLD": 0x64,
+              "UNLOCK_THRESHOLD": 0x3E8, "VOTE_THRESHOLD": 0x3E8, "LOCK_COUNT": 4, "MISS_LIMIT": 3,
+              "ROUND_WAIT": 0x0004C4B4, "ROUND_PERIOD": 0x1BF08EB0, "HOLDOVER_LIMIT": 0x045D964B,
+              "PPS_DELAY": 0, "PPS_AGE": 0x12A05F20, "SERVO_ADDEND_HI": 3, "SERVO_ADDEND_LO": 0x33333333,
+              "INTEGRAL_HI": 0, "INTEGRAL_LO": 0, "ROUND_COUNT": 0}
+    for name, value in resets.items():
+        got = await bench.read(ADDRESS[name])
+        assert got == value, "%s reset 0x%08X, expected 0x%08X" % (name, got, value)
+    widths = {"GM_ID_HI": 32, "GM_ID_LO": 32, "SERVO_DOMAIN": 8, "KP": 22, "KI": 22, "STEP_THRESHOLD": 30,
+              "LOCK_THRESHOLD": 30, "UNLOCK_THRESHOLD": 30, "VOTE_THRESHOLD": 30, "LOCK_COUNT": 8,
+              "ROUND_WAIT": 32, "ROUND_PERIOD": 32, "HOLDOVER_LIMIT": 32, "PPS_DELAY": 32, "PPS_AGE": 32}
+    rng = bench.rng
+    for name, width in widths.items():
+        value = rng.getrandbits(32)
+        await bench.write(name, value)
+        got = await bench.read(ADDRESS[name])
+        assert got == value & ((1 << width) - 1), "%s reads 0x%08X after 0x%08X" % (name, got, value)
+        # one byte lane only
+        dut.reg_wr_valid.value = 1
+        dut.reg_wr_addr.value = ADDRESS[name]
+        dut.reg_wr_data.value = 0xA5A5A5A5
+        dut.reg_wr_strb.value = 0x2
+        await FallingEdge(dut.clk)
+        dut.reg_wr_valid.value = 0
+        want = ((value & ~0xFF00) | 0xA500) & ((1 << width) - 1)
+        got = await bench.read(ADDRESS[name])
+        assert got == want, "%s reads 0x%08X after a lane-1 write, expected 0x%08X" % (name, got, want)
+    for value, want in ((0, 2), (1, 2), (2, 2), (0x1FF, 0xFF)):
+        await bench.write("MISS_LIMIT", value)
+        got = await bench.read(ADDRESS["MISS_LIMIT"])
+        assert got == want, "MISS_LIMIT %d reads %d" % (value, got)
+    for address in (0x80C, 0x854, 0x8FC, 0x898):
+        got = await bench.read(address)
+        assert got == 0, "undefined 0x%04X reads 0x%08X" % (address, got)
+    for name in ("SERVO_STATE", "SERVO_STATUS", "INTEGRAL_LO", "ROUND_COUNT", "SERVO_ADDEND_LO"):
+        before = await bench.read(ADDRESS[name])
+        dut.reg_wr_valid.value = 1
+        dut.reg_wr_addr.value = ADDRESS[name]
+        dut.reg_wr_data.value = 0xFFFFFFFF
+        dut.reg_wr_strb.value = 0xF
+        await FallingEdge(dut.clk)
+        dut.reg_wr_valid.value = 0
+        got = await bench.read(ADDRESS[name])
+        assert got == before, "read-only %s changed to 0x%08X" % (name, got)
+    dut.reg_rd_valid.value = 1
+    dut.reg_rd_addr.value = 0x0900
+    await Timer(100, unit="ps")
+    assert int(dut.reg_rd_hit.value) == 0, "an address outside 0800 to 08FF is answered"
+    await FallingEdge(dut.clk)
+    dut.reg_rd_valid.value = 0
