@@ -506,11 +506,12 @@ class StateChange:
 class Servo:
     """PI servo, clock state, round timer and holdover timer of sections 3.16.3 and 3.16.4."""
 
-    def __init__(self, registers, rounds=None, changes=None):
+    def __init__(self, registers, rounds=None, changes=None, missed=None):
         self.registers = registers
         self.counters = [0] * len(COUNTER_NAMES)
         self.rounds = rounds if rounds is not None else []
         self.changes = changes if changes is not None else []
+        self.missed_cycles = missed if missed is not None else []
         self.closed = 0
         self.offsets = {}
         self.reset_state(0)
@@ -578,6 +579,7 @@ class Servo:
                 continue
             self.missed += 1
             self.counters[MISSED_ROUNDS] += 1
+            self.missed_cycles.append(due)
             self.timer_start = due
             if self.missed >= self.registers.miss_limit:
                 if self.state == LOCKED:
@@ -656,7 +658,8 @@ class ServoModel:
         self.registers = Registers()
         self.all_rounds = []
         self.all_changes = []
-        self.servo = Servo(self.registers, self.all_rounds, self.all_changes)
+        self.all_missed = []
+        self.servo = Servo(self.registers, self.all_rounds, self.all_changes, self.all_missed)
         self.receivers = [Receiver(SOURCE_A), Receiver(SOURCE_B)]
         self.open_round = None
         self.pps = None
@@ -709,7 +712,7 @@ class ServoModel:
             self.servo.changes.append(StateChange(cycle, self.servo.state, FREE_RUN, "reset"))
         self.resets.append(cycle)
         self.registers.reset()
-        self.servo = Servo(self.registers, self.all_rounds, self.all_changes)
+        self.servo = Servo(self.registers, self.all_rounds, self.all_changes, self.all_missed)
         self.receivers = [Receiver(SOURCE_A), Receiver(SOURCE_B)]
         self.open_round = None
         self.pps = None

@@ -37,7 +37,7 @@ CONFIG = {
     sv.LOCK_COUNT:       4,
     sv.MISS_LIMIT:       3,
     sv.ROUND_WAIT:       800,
-    sv.ROUND_PERIOD:     4500,
+    sv.ROUND_PERIOD:     4650,
     sv.HOLDOVER_LIMIT:   40,
     sv.PPS_AGE:          3000,
 }
@@ -104,6 +104,7 @@ class ServoBench:
         self.captures = []
         self.probes = []
         self.crossings = []
+        self.missed = []
         self.errors = []
         self.epoch = 0
         self.next_pulse = 0
@@ -202,7 +203,9 @@ class ServoBench:
     async def _poll(self):
         count = await self.env.read(sv.ROUND_COUNT)
         state = await self.env.read(sv.SERVO_STATE) & 7
+        missed = await self.env.read(sv.counter_offset(sv.MISSED_ROUNDS))
         self.states.append((self.now(), self.epoch, state))
+        self.missed.append((self.now(), self.epoch, missed))
         await self._drain_captures()
         if count == self.last_count:
             return
@@ -320,6 +323,8 @@ class ServoBench:
         await self.env.assert_reset()
         result = await self.env.first_cycle_access(write_offset, write_value, read_offset)
         self.epoch += 1
+        if read_offset == sv.SERVO_STATE and result["rdata"] is not None:
+            self.states.append((self.env.released + result["r"], self.epoch, result["rdata"] & 7))
         self.last_count = 0
         if self.pps is not None:
             self.next_pulse = sum(1 for p in self.pps.pulses if p["cycle"] <= self.env.released)
@@ -472,6 +477,24 @@ class ServoBench:
                                  [sv.STATE_NAMES[s] for s in seen_states]))
         return errors
 
+    def compare_missed(self, model):
+        """Each missed round of the model against the MISSED_ROUNDS readings of the polls."""
+        errors = []
+        for number, cycle in enumerate(model.all_missed):
+            epoch = sum(1 for r in model.resets if r <= cycle)
+            count = sum(1 for c in model.all_missed[:number + 1] if sum(1 for r in model.resets if r <= c) == epoch)
+            readings = [(c, v) for c, e, v in self.missed if e == epoch and c >= cycle + STATE_SLACK]
+            if readings and readings[0][1] < count:
+                errors.append("the model counts missed round %d at cycle %d, MISSED_ROUNDS reads %d at cycle %d"
+                              % (count, cycle, readings[0][1], readings[0][0]))
+                break
+            early = [(c, v) for c, e, v in self.missed if e == epoch and c < cycle - 100 and v >= count]
+            if early:
+                errors.append("MISSED_ROUNDS reads %d at cycle %d, the model counts that missed round at cycle %d"
+                              % (early[0][1], early[0][0], cycle))
+                break
+        return errors
+
     async def compare_counters(self, model):
         errors = []
         wanted = model.counters()
@@ -517,6 +540,7 @@ class ServoBench:
         errors = list(self.errors)
         errors += self.compare_rounds(model)
         errors += self.compare_states(model)
+        errors += self.compare_missed(model)
         errors += self.compare_pps(model)
         if counters:
             errors += await self.compare_counters(model)
@@ -524,6 +548,8 @@ class ServoBench:
             self.log.error(text)
         self.log.info("%d rounds read, model %d; states %s", len(self.snapshots), len(model.rounds),
                       [(c.cycle, sv.STATE_NAMES[c.after]) for c in model.changes])
+        rises = [(c, v) for n, (c, e, v) in enumerate(self.missed) if n == 0 or v != self.missed[n - 1][2]]
+        self.log.info("missed rounds: model at %s; MISSED_ROUNDS first read as %s", model.all_missed, rises)
         if errors:
             raise AssertionError("%d servo errors, first: %s" % (len(errors), errors[0]))
         return model

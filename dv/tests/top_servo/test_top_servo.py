@@ -205,7 +205,7 @@ async def test_holdover_limit_stops_pps(dut):
     """A second reached in UNSYNCHRONIZED makes no pulse; the grandmaster's return relocks."""
     bench = ServoBench(dut, "holdover_limit")
     stop = bench.at(LOCKED_BY)
-    crossing = stop + 3 * 4500 + 40 * 256 + 5_000
+    crossing = stop + 3 * 4650 + 40 * 256 + 5_000
     await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
     bench.expect_crossing(crossing)
     await quick_lock(bench)
