@@ -71,23 +71,14 @@ module tm_frame_edit_cut (
     endcase
   end
 
-  function [`TM_KEEP_W-1:0] keep_of;
-    input [2:0] count;
-    begin
-      case (count)
-        3'd1:    keep_of = 4'b0001;
-        3'd2:    keep_of = 4'b0011;
-        3'd3:    keep_of = 4'b0111;
-        default: keep_of = 4'b1111;
-      endcase
-    end
-  endfunction
+  // what is left of the held beat when the last beat holds three or four bytes
+  wire [`TM_KEEP_W-1:0] rest_keep = in_bytes == 3'd4 ? 4'b0011 : 4'b0001;
 
   // ---------------------------------------------------------------------------
   // Output selection
   // ---------------------------------------------------------------------------
-  reg               take;
-  reg [STATE_W-1:0] state_next;
+  reg                   take;
+  reg  [   STATE_W-1:0] state_next;
 
   always @(*) begin
     m_valid    = 1'b0;
@@ -110,7 +101,7 @@ module tm_frame_edit_cut (
         take    = s_valid && s_ready;
         if (s_valid && s_eof) begin
           m_valid  = 1'b1;
-          m_keep   = in_bytes > 3'd2 ? keep_of(in_bytes - 3'd2) : 4'b0001;
+          m_keep   = rest_keep;
           m_eof    = 1'b1;
           m_status = in_bytes > 3'd2 ? s_status : s_status | STAT_TRUNC;
           if (take) state_next = ST_PASS;
@@ -203,7 +194,7 @@ module tm_frame_edit_cut (
 
     // the newer beat's share of a last beat of three or four bytes
     if (state_reg == ST_TWO && take && s_eof) begin
-      last_keep_reg   <= keep_of(in_bytes - 3'd2);
+      last_keep_reg   <= rest_keep;
       last_status_reg <= s_status;
     end
   end
