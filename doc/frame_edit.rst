@@ -250,6 +250,8 @@ Test                                   Content
                                        trailer beats, then a frame in the first cycle after it
 ``test_timestamps_follow_frames``      short frames back to back with a slow output, every stage
                                        busy, each leaving with its own timestamps
+``test_end_inside_tag``                HSR frames ending inside their tag, VLAN and not, on the
+                                       interlink and host instances: truncated bit, addresses kept
 =====================================  ==========================================================
 
 The bound checker asserts the output handshake, the byte mask, the framing,

@@ -561,3 +561,35 @@ async def test_timestamps_follow_frames(dut):
     run = cocotb.start_soon(run_items(dut, "il", interlink, cfg, rng, ready=0.4))
     await run_items(dut, "ring", ring, cfg, rng, ready=0.4)
     await run
+
+
+@cocotb.test()
+async def test_end_inside_tag(dut):
+    """HSR frames that end inside their tag leave the interlink and host instances truncated."""
+    cfg = Config(REDBOX_SAN)
+    await setup(dut, cfg)
+    rng = random.Random(49)
+    for prefix in ("il", "host"):
+        items = []
+        for vlan in (False, True):
+            start = 16 if vlan else 12
+            for length in range(start + 1, start + 6):
+                frame = hsr_frame(rng, 30, vlan, length)[:length]
+                items.append(Item(frame, hsr_in=1, seq=length))
+        for item in items:
+            item.stamp = random_stamp(rng)
+        source = Source(dut, prefix, rng)
+        sink = Sink(dut, prefix, rng, 0.7)
+        source.queue = list(items)
+        tasks = [cocotb.start_soon(source.run()), cocotb.start_soon(sink.run())]
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+        for task in tasks:
+            task.cancel()
+        source.idle()
+        assert len(sink.frames) == len(items), "%s: %d of %d frames out" % (prefix, len(sink.frames), len(items))
+        for item, (data, desc, stamp, status) in zip(items, sink.frames):
+            cut = 16 if item.vlan else 12
+            assert status & TRUNC, "%s: %d bytes ending in the tag not marked truncated" % (prefix, len(item.frame))
+            assert data[:cut] == item.frame[:cut] and len(data) <= len(item.frame), "%s: %s" % (prefix, data.hex())
+            assert (desc, stamp) == (item.desc(), item.stamp)
