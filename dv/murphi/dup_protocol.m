@@ -11,28 +11,40 @@ const
   WIN      : 2;       -- window bits, also the skew bound in frames
   AHEAD    : 3;       -- ring source runs at most this far past its oldest open number
   NCOMMIT  : 2;
-  NSETTLE  : 2;
+  NSETTLE  : 3;
   NSUPP    : 1;
   NHELD    : 1;       -- deferred frames a port holds
   OWN_GOOD : true;    -- a LOOKUP also checks its own port's committing frame
   YNEW     : 6;       -- number of the node's newest frame of its own source
   YGAP     : 2;
 
+  -- choices the model checks; each false variant fails (section 10.1 of the
+  -- datasheet)
+  IL_ALL   : true;    -- a deferred interlink frame waits for every pending ring copy
+  IL_CMP   : true;    -- a ring LOOKUP compares the deferred interlink frame
+  NO_STALE : true;    -- a frame judged stale queues no COMMIT and is never waited on
+
 type
   seq_t    : 0..NSEQ-1;
   port_t   : 0..1;    -- 0 ring A, 1 ring B
+  sport_t  : 0..2;    -- settlement port, 2 the interlink
   src_t    : 0..1;    -- 0 ring source, 1 source the node sends in (MARK)
   gen_t    : 0..1;
   bit_t    : 0..WIN-1;
   off_t    : 0..AHEAD;
   vd_t     : enum { V_NEW, V_DUP, V_STALE, V_DEFER };
   fst_t    : enum { F_IDLE, F_ISSUED, F_ANSWERED };
+  -- time since the last refresh against the skew time: young, in the
+  -- unit where either verdict is allowed, or old
+  age_t    : enum { A_YOUNG, A_EDGE, A_OLD };
+  ist_t    : enum { I_IDLE, I_WAIT, I_REC };
 
   entry_t : record
     valid : boolean;
     top   : seq_t;
     rx    : array [port_t] of array [bit_t] of boolean;
-    lcl   : boolean;
+    age   : age_t;
+    far   : boolean;   -- top is far from every number held, after a sparse source's jump
   end;
 
   pend_t : record
@@ -40,6 +52,7 @@ type
     src   : src_t;
     seq   : seq_t;
     gen   : gen_t;
+    stale : boolean;   -- judged stale, so nothing waits on it
   end;
 
   commit_t : record
@@ -50,7 +63,7 @@ type
   end;
 
   settle_t : record
-    port : port_t;
+    port : sport_t;
     gen  : gen_t;
     ok   : boolean;
   end;
@@ -69,6 +82,15 @@ type
     vd    : vd_t;
     wport : port_t;
     wgen  : gen_t;
+    fz    : boolean;   -- judged stale in the unit where restart was also allowed
+  end;
+
+  -- the table's register of a deferred interlink frame
+  il_t : record
+    st    : ist_t;
+    seq   : seq_t;
+    wait  : array [port_t] of boolean;
+    taken : boolean;
   end;
 
   held_t : record
@@ -84,7 +106,7 @@ type
   num_t : record
     deliv    : 0..1;
     okany    : boolean;
-    open     : 0..3;
+    open     : 0..4;
   end;
 
   -- the one ring copy that goes round the ring and comes back
@@ -117,9 +139,18 @@ var
   num      : array [seq_t] of num_t;
   circ     : circ_t;
 
+  -- interlink: table register, frame held by the forwarding unit, numbers used
+  il       : il_t;
+  ilf      : boolean;
+  ilf_seq  : seq_t;
+  il_used  : array [seq_t] of boolean;
+  il_done  : boolean;   -- one interlink copy per run keeps the model small
+
   -- one run follows either a ring source or a source the node sends in,
   -- because the two share nothing in the table and their product is large
   ring     : boolean;
+  il_on    : boolean;   -- ring run with the interlink requester
+  skew_on  : boolean;   -- ring run with the skew time and a sparse source
 
   -- local source: next number and copies still to come back
   yret     : array [seq_t] of array [port_t] of boolean;
@@ -134,12 +165,12 @@ end;
 
 function ahead(e : entry_t; s : seq_t) : boolean;
 begin
-  return diff(s, e.top) >= 1 & diff(s, e.top) < HALF;
+  return !e.far & diff(s, e.top) >= 1 & diff(s, e.top) < HALF;
 end;
 
 function inwin(e : entry_t; s : seq_t) : boolean;
 begin
-  return diff(e.top, s) < WIN;
+  return !e.far & diff(e.top, s) < WIN;
 end;
 
 function other(p : port_t) : port_t;
@@ -150,6 +181,17 @@ end;
 function youngest_off() : off_t;
 begin
   if nxt[0] > nxt[1] then return nxt[0]; else return nxt[1]; endif;
+end;
+
+-- one past the newest number seen on any path, the interlink included
+function newest() : 0..NSEQ;
+var n : 0..NSEQ;
+begin
+  n := youngest_off();
+  for t : seq_t do
+    if il_used[t] & t + 1 > n then n := t + 1; endif;
+  endfor;
+  return n;
 end;
 
 -- a copy coming back must not look ahead of the newest number sent
@@ -177,16 +219,22 @@ begin
   return n;
 end;
 
--- COMMIT and MARK on the table
+function behind(e : entry_t; s : seq_t) : boolean;
+begin
+  return e.valid & !ahead(e, s) & !inwin(e, s);
+end;
+
+-- COMMIT, MARK and the interlink's write on the table. A number behind the
+-- window restarts it when the entry is old, and changes nothing otherwise.
 procedure apply(src : src_t; s : seq_t; mark : boolean; p : port_t);
 var d : seq_t;
 var e : entry_t;
 begin
   e := tbl[src];
-  if !e.valid then
+  if !e.valid | (behind(e, s) & e.age = A_OLD) then
     e.valid := true;
     e.top := s;
-    e.lcl := false;
+    e.far := false;
     for q : port_t do for i : bit_t do e.rx[q][i] := false; endfor; endfor;
   endif;
 
@@ -207,8 +255,8 @@ begin
     else
       e.rx[p][diff(e.top, s)] := true;
     endif;
+    e.age := A_YOUNG;
   endif;
-  if mark then e.lcl := true; endif;
   tbl[src] := e;
 end;
 
@@ -255,7 +303,7 @@ end;
 procedure deliver(src : src_t; s : seq_t);
 begin
   if src = 1 then error "frame sent in by the node delivered back"; endif;
-  if num[s].deliv = 1 then error "ring frame delivered twice"; endif;
+  if num[s].deliv = 1 then error "ring number delivered or injected twice"; endif;
   num[s].deliv := 1;
 end;
 
@@ -277,6 +325,7 @@ var q : port_t;
 begin
   e := tbl[src];
   win := false;
+  fr[p].fz := false;
   if !e.valid then
     vd := V_NEW;
   elsif ahead(e, s) then
@@ -284,8 +333,11 @@ begin
   elsif inwin(e, s) then
     win := true;
     if e.rx[0][diff(e.top, s)] | e.rx[1][diff(e.top, s)] then vd := V_DUP; else vd := V_NEW; endif;
+  elsif e.age = A_OLD then
+    vd := V_NEW;
   else
     vd := V_STALE;
+    fr[p].fz := e.age = A_EDGE;
   endif;
 
   fwd := true;
@@ -295,14 +347,14 @@ begin
   for i : 0..NSUPP-1 do
     if supp[i].valid & supp[i].port = p & supp[i].src = src & supp[i].seq = s then fwd := false; endif;
   endfor;
-  if vd = V_STALE & e.lcl then fwd := false; endif;
+  if vd = V_STALE then fwd := false; endif;
 
   -- in-flight registers of the other port, then committing frames
   q := other(p);
   fr[p].wport := q;
   fr[p].wgen := 0;
   if vd = V_NEW then
-    if pend[q].valid & pend[q].src = src & pend[q].seq = s then
+    if pend[q].valid & (!pend[q].stale | !NO_STALE) & pend[q].src = src & pend[q].seq = s then
       vd := V_DEFER;
       fr[p].wgen := pend[q].gen;
     endif;
@@ -316,6 +368,13 @@ begin
     for i : 0..NCOMMIT-1 do
       if i < cq_n & cq[i].port = p & cq[i].src = src & cq[i].seq = s then fwd := false; endif;
     endfor;
+  endif;
+
+  -- a deferred or unrecorded interlink frame has taken the number, or a ring
+  -- copy pending at its LOOKUP will
+  if IL_CMP & vd != V_STALE & il.st != I_IDLE & src = 0 & il.seq = s then
+    vd := V_DUP;
+    fwd := false;
   endif;
 
   -- forwarding checks
@@ -339,34 +398,43 @@ begin
   pend[p].src := src;
   pend[p].seq := s;
   pend[p].gen := gen[p];
+  pend[p].stale := vd = V_STALE;
   issued();
 end;
 
 -- -----------------------------------------------------------------------------
 -- Start
 -- -----------------------------------------------------------------------------
-ruleset r : boolean do
+-- runs: 0 the node's own source, 1 ring source with a copy that comes round
+-- again, 2 ring source with the interlink, 3 ring source with the skew time
+ruleset r : 0..3 do
 startstate
 begin
-  ring := r;
+  ring := r != 0;
+  il_on := r = 2;
+  skew_on := r = 3;
   for s : src_t do
     tbl[s].valid := false;
     tbl[s].top := 0;
-    tbl[s].lcl := false;
+    tbl[s].age := A_YOUNG;
+    tbl[s].far := false;
     for q : port_t do for i : bit_t do tbl[s].rx[q][i] := false; endfor; endfor;
   endfor;
   for p : port_t do
     pend[p].valid := false; pend[p].src := 0; pend[p].seq := 0; pend[p].gen := 0;
+    pend[p].stale := false;
     gen[p] := 0;
     fr[p].st := F_IDLE; fr[p].src := 0; fr[p].seq := 0; fr[p].vd := V_NEW;
-    fr[p].wport := 0; fr[p].wgen := 0;
+    fr[p].wport := 0; fr[p].wgen := 0; fr[p].fz := false;
     for k : 0..NHELD-1 do
       held[p].valid := false; held[p].src := 0; held[p].seq := 0;
       held[p].ok := false; held[p].wport := 0; held[p].wgen := 0;
     endfor;
     nxt[p] := 0;
   endfor;
-  for i : 0..NCOMMIT-1 do cq[i].port := 0; cq[i].src := 0; cq[i].seq := 0; cq[i].fresh := false; endfor;
+  for i : 0..NCOMMIT-1 do
+    cq[i].port := 0; cq[i].src := 0; cq[i].seq := 0; cq[i].fresh := false;
+  endfor;
   cq_n := 0;
   for i : 0..NSETTLE-1 do sq[i].port := 0; sq[i].gen := 0; sq[i].ok := false; endfor;
   sq_n := 0;
@@ -375,8 +443,12 @@ begin
   for s : seq_t do
     num[s].deliv := 0; num[s].okany := false; num[s].open := 0;
     for q : port_t do yret[s][q] := false; endfor;
+    il_used[s] := false;
   endfor;
   circ.st := C_NONE; circ.port := 0; circ.seq := 0; circ.lost := false;
+  il.st := I_IDLE; il.seq := 0; il.taken := false;
+  for q : port_t do il.wait[q] := false; endfor;
+  ilf := false; ilf_seq := 0; il_done := false;
 end;
 endruleset;
 
@@ -387,7 +459,7 @@ endruleset;
 ruleset p : port_t; arm : boolean do
   rule "ring copy looked up"
     fr[p].st = F_IDLE & !commit_waiting() & ring & nxt[p] < AHEAD & nxt[p] < nxt[other(p)] + WIN &
-    (!arm | circ.st = C_NONE)
+    (!arm | (circ.st = C_NONE & !skew_on & !il_on))
   ==>
   var s : seq_t;
   begin
@@ -409,7 +481,7 @@ ruleset p : port_t do
   -- the armed copy comes back on the same port, as late as the skew allows
   rule "ring copy seen again"
     fr[p].st = F_IDLE & !commit_waiting() & ring & circ.st = C_ARMED & circ.port = p &
-    circ.seq + WIN >= youngest_off()
+    circ.seq + WIN >= newest()
   ==>
   begin
     num[circ.seq].open := num[circ.seq].open + 1;
@@ -433,6 +505,12 @@ begin
     if s < NSEQ - 1 then num[s] := num[s + 1]; endif;
   endfor;
   num[NSEQ - 1].deliv := 0; num[NSEQ - 1].okany := false; num[NSEQ - 1].open := 0;
+  for s : seq_t do
+    if s < NSEQ - 1 then il_used[s] := il_used[s + 1]; endif;
+  endfor;
+  il_used[NSEQ - 1] := false;
+  if il.st != I_IDLE then il.seq := diff(il.seq, 1); endif;
+  if ilf then ilf_seq := diff(ilf_seq, 1); endif;
   if tbl[0].valid then tbl[0].top := diff(tbl[0].top, 1); endif;
   for p : port_t do
     if pend[p].valid & pend[p].src = 0 then pend[p].seq := diff(pend[p].seq, 1); endif;
@@ -530,7 +608,8 @@ ruleset i : 0..NCOMMIT-1 do
     for k : 0..NCOMMIT-2 do
       if k >= i then cq[k] := cq[k + 1]; endif;
     endfor;
-    cq[NCOMMIT - 1].port := 0; cq[NCOMMIT - 1].src := 0; cq[NCOMMIT - 1].seq := 0; cq[NCOMMIT - 1].fresh := false;
+    cq[NCOMMIT - 1].port := 0; cq[NCOMMIT - 1].src := 0; cq[NCOMMIT - 1].seq := 0;
+    cq[NCOMMIT - 1].fresh := false;
     cq_n := cq_n - 1;
     issued();
   end;
@@ -548,6 +627,13 @@ begin
 
   -- a DEFER not yet returned is answered resolved instead, and one that
   -- was returned before its frame's fate takes the outcome directly
+  -- the interlink frame held by the forwarding unit
+  if st.port = 2 & ilf then
+    if !st.ok then deliver(0, ilf_seq); endif;
+    close(0, ilf_seq);
+    ilf := false; ilf_seq := 0;
+  endif;
+
   for p : port_t do
     if fr[p].st != F_IDLE & fr[p].vd = V_DEFER & fr[p].wport = st.port & fr[p].wgen = st.gen then
       if st.ok then fr[p].vd := V_DUP; else fr[p].vd := V_NEW; endif;
@@ -580,12 +666,14 @@ ruleset p : port_t; ok : boolean do
     if !pend[p].valid then error "fate with no frame in flight"; endif;
 
     pend[p].valid := false;
-    pend[p].src := 0; pend[p].seq := 0; pend[p].gen := 0;
-    if ok then
+    pend[p].src := 0; pend[p].seq := 0; pend[p].gen := 0; pend[p].stale := false;
+    if ok & (fr[p].vd != V_STALE | !NO_STALE) then
       if cq_n = NCOMMIT then error "commit queue overflow"; endif;
       cq[cq_n].port := p; cq[cq_n].src := src; cq[cq_n].seq := s; cq[cq_n].fresh := true;
       cq_n := cq_n + 1;
-      if src = 0 then num[s].okany := true; endif;
+    endif;
+    if ok & src = 0 & !fr[p].fz then num[s].okany := true; endif;
+    if ok then
     else
       if supp[supp_ptr].valid & supp[supp_ptr].src = 0 then
         if circ.st = C_ARMED & circ.port = supp[supp_ptr].port & circ.seq = supp[supp_ptr].seq then
@@ -598,6 +686,22 @@ ruleset p : port_t; ok : boolean do
       supp[supp_ptr].seq := s;
       supp_ptr := (supp_ptr + 1) % NSUPP;
     endif;
+    -- the deferred interlink frame waits for this frame
+    if il.st = I_WAIT & il.wait[p] then
+      il.wait[p] := false;
+      if ok then il.taken := true; endif;
+      if il.taken | (!il.wait[0] & !il.wait[1]) then
+        if sq_n = NSETTLE then error "settlement queue overflow"; endif;
+        sq[sq_n].port := 2; sq[sq_n].gen := 0; sq[sq_n].ok := il.taken;
+        sq_n := sq_n + 1;
+        if il.taken then
+          il.st := I_IDLE; il.seq := 0; il.taken := false;
+        else
+          il.st := I_REC;
+        endif;
+      endif;
+    endif;
+
     -- a settlement that no frame waits for changes nothing, so it is
     -- broadcast at once
     if waited(p, gen[p]) then
@@ -627,9 +731,109 @@ ruleset p : port_t; ok : boolean do
     endif;
 
     fr[p].st := F_IDLE; fr[p].src := 0; fr[p].seq := 0; fr[p].vd := V_NEW;
-    fr[p].wport := 0; fr[p].wgen := 0;
+    fr[p].wport := 0; fr[p].wgen := 0; fr[p].fz := false;
   end;
 endruleset;
+
+-- -----------------------------------------------------------------------------
+-- Interlink: copies of ring numbers in order, ended good, looked up in the
+-- MARK place
+-- -----------------------------------------------------------------------------
+ruleset s : seq_t do
+  rule "interlink copy looked up"
+    il_on & !il_done & !commit_waiting() & s < AHEAD &
+    s <= youngest_off() & s + WIN >= newest() & s < nxt[0] + WIN & s < nxt[1] + WIN &
+    forall t : seq_t do t <= s | !il_used[t] endforall
+  ==>
+  var e : entry_t;
+  var vd : vd_t;
+  var w : array [port_t] of boolean;
+  begin
+    il_used[s] := true;
+    il_done := true;
+    e := tbl[0];
+    if !e.valid | ahead(e, s) then
+      vd := V_NEW;
+    elsif inwin(e, s) then
+      if e.rx[0][diff(e.top, s)] | e.rx[1][diff(e.top, s)] then vd := V_DUP; else vd := V_NEW; endif;
+    elsif e.age = A_OLD then
+      vd := V_NEW;
+    else
+      vd := V_STALE;
+    endif;
+    -- a copy judged stale in the unit where either verdict is allowed counts as lost
+    if !(vd = V_STALE & e.age = A_EDGE) then num[s].okany := true; endif;
+
+    for q : port_t do w[q] := false; endfor;
+    if vd = V_NEW then
+      for i : 0..NCOMMIT-1 do
+        if i < cq_n & cq[i].src = 0 & cq[i].seq = s then vd := V_DUP; endif;
+      endfor;
+    endif;
+    if vd = V_NEW then
+      for q : port_t do
+        if pend[q].valid & (!pend[q].stale | !NO_STALE) & pend[q].src = 0 & pend[q].seq = s then
+          w[q] := true;
+          vd := V_DEFER;
+        endif;
+      endfor;
+      if !IL_ALL & w[0] then w[1] := false; endif;
+    endif;
+
+    if vd = V_NEW then
+      apply(0, s, true, 0);
+      deliver(0, s);
+    elsif vd = V_DEFER then
+      il.st := I_WAIT; il.seq := s; il.taken := false;
+      for q : port_t do il.wait[q] := w[q]; endfor;
+      ilf := true; ilf_seq := s;
+      num[s].open := num[s].open + 1;
+    endif;
+    issued();
+  end;
+endruleset;
+
+rule "interlink frame recorded"
+  il.st = I_REC & !commit_waiting()
+==>
+begin
+  apply(0, il.seq, true, 0);
+  il.st := I_IDLE; il.seq := 0; il.taken := false;
+  issued();
+end;
+
+-- -----------------------------------------------------------------------------
+-- Time against the skew time, and a sparse source
+-- -----------------------------------------------------------------------------
+-- The entry leaves A_YOUNG only when every copy of the numbers sent so far
+-- has arrived and been committed, because the skew time is above the A/B
+-- skew and far above a frame. A_EDGE is the unit in which the table may
+-- judge either way.
+rule "skew time passes"
+  skew_on & tbl[0].valid & tbl[0].age != A_OLD &
+  (tbl[0].age = A_EDGE |
+   (nxt[0] = nxt[1] & circ.st != C_ARMED & cq_n = 0 & !pend[0].valid & !pend[1].valid &
+    il.st = I_IDLE))
+==>
+begin
+  if tbl[0].age = A_YOUNG then
+    tbl[0].age := A_EDGE;
+    for s : seq_t do
+      if s < youngest_off() then il_used[s] := true; endif;
+    endfor;
+  else
+    tbl[0].age := A_OLD;
+  endif;
+end;
+
+-- a source seen rarely comes back with a number far behind the window
+rule "sparse source jumps"
+  skew_on & tbl[0].valid & tbl[0].age != A_YOUNG & !tbl[0].far & newest() = 0 &
+  circ.st != C_ARMED & cq_n = 0 & il.st = I_IDLE & !ilf
+==>
+begin
+  tbl[0].far := true;
+end;
 
 -- -----------------------------------------------------------------------------
 -- Properties
@@ -642,7 +846,7 @@ begin
 end;
 
 assume "ring numbers stay within half the space of the table"
-  (!tbl[0].valid | near(tbl[0].top)) &
+  (!tbl[0].valid | near(tbl[0].top) | tbl[0].far) & (il.st = I_IDLE | near(il.seq)) &
   forall i : 0..NCOMMIT-1 do i >= cq_n | cq[i].src != 0 | near(cq[i].seq) endforall;
 
 -- every frame that waits on another has that frame's settlement still to
@@ -660,4 +864,5 @@ invariant "every deferred frame has its settlement to come"
   forall p : port_t do
     (fr[p].st = F_IDLE | fr[p].vd != V_DEFER | coming(fr[p].wport, fr[p].wgen)) &
     forall k : 0..NHELD-1 do !held[p].valid | coming(held[p].wport, held[p].wgen) endforall
-  endforall;
+  endforall &
+  (!ilf | il.st = I_WAIT | exists i : 0..NSETTLE-1 do i < sq_n & sq[i].port = 2 endexists);
