@@ -64,6 +64,7 @@ module tm_servo_pi (
   localparam [34:0] SECOND_NS = 35'd1_000_000_000;
   localparam [46:0] SECOND = 47'd65_536_000_000_000;
   localparam [35:0] STEP_SECOND_NS = 36'd1_000_000_000;
+  // beyond this many whole seconds a reported offset saturates whatever its phase
   localparam signed [32:0] WHOLE_FAR = 33'sd140_739;
   localparam [63:0] SAT_HIGH = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam [63:0] SAT_LOW = 64'h8000_0000_0000_0000;

@@ -243,7 +243,7 @@ async def step_and_pi(dut):
     # a vote threshold beyond a second lets A and B a second apart agree, and
     # the step's nanoseconds then start at or beyond a whole second
     await bench.write("VOTE_THRESHOLD", 0x3FFFFFFF)
-    await ring_round(bench, seq, {A: -HALF + 1, B: -HALF - K + 5 * NS16})
+    await ring_round(bench, seq, {A: -HALF + 1, B: -HALF - K - 5 * NS16})
     await bench.check("step of more than a second of nanoseconds")
     seq += 1
     await bench.write("VOTE_THRESHOLD", 1000)
@@ -262,9 +262,11 @@ async def step_quiet_time(dut):
     await bench.configure(ctrl=0xF, LOCK_COUNT=2)
     await bench.sample(A, 1, 4 * K + 10 * NS16)
     await bench.sample(B, 1, 4 * K + 12 * NS16)
-    # a one-step Sync on A and a PPS capture ending inside the quiet time
+    # a one-step Sync on A, with gaps, and a PPS capture ending inside the quiet time
     await bench.wait(32)
+    bench.bubble_rate = 0.3
     await bench.sample(A, 2, 10 * NS16, two_step=False)
+    bench.bubble_rate = 0.0
     await bench.pps(10 * NS16)
     await bench.wait(SETTLE)
     await bench.check("frames behind a step")
@@ -334,13 +336,28 @@ async def state_transitions(dut):
     await ring_round(bench, seq, {A: 2 * NS16, B: 2 * NS16})
     await ring_round(bench, seq + 1, {A: 2 * NS16, B: 2 * NS16})
     await bench.check("LOCK_COUNT 0")
+    # disabled in HOLDOVER and in UNSYNCHRONIZED
+    await bench.write("LOCK_COUNT", 3)
+    seq = await lock(bench, seq + 2, rounds=4)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("HOLDOVER before disable")
+    await bench.write("SERVO_CTRL", 0)
+    await bench.wait(20)
+    await bench.check("HOLDOVER to FREE_RUN")
+    await bench.write("SERVO_CTRL", 0x7)
+    seq = await lock(bench, seq, rounds=4)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2 + 40 * 256)
+    await bench.check("UNSYNCHRONIZED before disable")
+    await bench.write("SERVO_CTRL", 0)
+    await bench.wait(20)
+    await bench.check("UNSYNCHRONIZED to FREE_RUN")
     assert bench.state_changes == len(bench.model.transitions), "%d state-change events, %d changes" % (
         bench.state_changes, len(bench.model.transitions))
     changes = {change for change in bench.model.transitions}
     for change in (("FREE_RUN", "LOCKING"), ("LOCKING", "LOCKED"), ("LOCKED", "LOCKING"),
                    ("LOCKED", "HOLDOVER"), ("LOCKING", "FREE_RUN"), ("HOLDOVER", "LOCKED"),
                    ("HOLDOVER", "LOCKING"), ("HOLDOVER", "UNSYNC"), ("UNSYNC", "LOCKING"),
-                   ("LOCKED", "FREE_RUN")):
+                   ("LOCKED", "FREE_RUN"), ("HOLDOVER", "FREE_RUN"), ("UNSYNC", "FREE_RUN")):
         assert change in changes, "transition %s not made" % (change,)
 
 
