@@ -70,6 +70,7 @@ class Item:
         self.want = None
         self.tag = None  # (path, seq) of an expected HSR tag
         self.trailer = None  # (seq, lan) of an expected trailer
+        self.redbox = None  # (NetId, LanId) tshark must read from the path field
 
     def desc(self):
         return tm_defs.pack(
@@ -98,6 +99,7 @@ def expect_ring(item, cfg):
         path = (cfg.netid << 1) | cfg.lan_b
         item.want = insert_tag(pf.strip_trailer(item.frame), path, item.seq)
         item.tag = (path, item.seq)
+        item.redbox = (cfg.netid, cfg.lan_b)
     else:
         item.want = insert_tag(item.frame, item.path, item.seq)
         item.tag = (item.path, item.seq)
@@ -333,10 +335,13 @@ def tshark_check(items, ring, log):
     tagged = [item for item in items if item.tag]
     if tagged:
         frames = [mac_padded(item.want) for item in tagged]
-        rows = hf.tshark_fields(frames, ["frame.protocols", "hsr.path", "hsr.lsdu_size", "hsr.sequence_nr"], build)
+        fields = ["frame.protocols", "hsr.path", "hsr.netid", "hsr.laneid", "hsr.lsdu_size", "hsr.sequence_nr"]
+        rows = hf.tshark_fields(frames, fields, build)
         for item, frame, row in zip(tagged, frames, rows):
             assert "hsr" in row["frame.protocols"].split(":"), "tshark finds no HSR tag"
             assert (int(row["hsr.path"]), int(row["hsr.sequence_nr"])) == item.tag
+            if item.redbox:
+                assert (int(row["hsr.netid"]), int(row["hsr.laneid"])) == item.redbox, "NetId and LanId %s" % row
             assert int(row["hsr.lsdu_size"]) == len(frame) - pf.header_bytes(frame), "LSDU size tshark would flag"
     trailed = [item for item in items if item.trailer]
     if trailed:
