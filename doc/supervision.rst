@@ -394,8 +394,8 @@ Test                                        Checks                              
                                             frames counted and kept out; another EtherType ignored;
                                             table disabled
 ``test_set_full``                           fifth node of a set from an update and from a learn,      pass
-                                            ``NODE_FULL`` and its interrupt pulse twice, a known node
-                                            of a full set still updated
+                                            ``NODE_FULL`` and its interrupt pulse twice, a known
+                                            node of a full set still updated
 ``test_learn_rules``                        learn of new, proxy and ring MACs; proxy turned ring by   pass
                                             a supervision frame; multicast, own and DANH learns
                                             ignored; learns with the table enable clear
@@ -406,7 +406,8 @@ Test                                        Checks                              
                                             every 15 cycles: every update kept, learns stored plus
                                             dropped equal offered (8 of 32 dropped)
 ``test_aging_and_forget``                   ring and proxy entries present up to the forget time,     pass
-                                            freed within two sweep rounds after it, a later node kept
+                                            freed within two sweep rounds after it, a later node
+                                            kept
 ``test_one_path_and_ring_break``            four nodes of one set losing B raise four flags in one    pass
                                             visit, four ``RING_BREAK`` and interrupt pulses; flags
                                             cleared without a count; a later break counted again
@@ -484,10 +485,11 @@ initialization sweep stopped at row 31            12 tests
 -------------
 
 A synthesis run of ``tm_supervision`` against the ASAP7 slow-corner cells,
-with the RAM on its macros, met the 3.2 ns clock with 162 ps of slack (59 ps
-in the layout estimate), 6,537 cells, 1,112 registers and two
-``fakeram7_64x256``. The worst path is the register read from
+with the RAM on its macros, met the 3.2 ns clock with 186 ps of slack (94 ps
+in the layout estimate), 6,608 cells, 1,112 registers and two
+``fakeram7_64x256``. The worst path is the same-cycle register read from
 ``reg_rd_addr`` to ``reg_rd_data`` under the port delays of the
-constraints. Paths from register to register have 1,246 ps of slack. The run
-was made before the last two changes to the arbiter's grant condition. It is
-an estimate before placement, not a sign-off result. No layout was run.
+constraints, which is why the read word is chosen by address bits 5:2 alone
+beside the region compare. Paths from register to register have 1,240 ps of
+slack. It is an estimate before placement, not a sign-off result. No layout
+was run.

@@ -14,8 +14,8 @@ module tm_sup_regs (
     input  wire [ 3:0] reg_wr_strb,
     input  wire        reg_rd_valid,
     input  wire [15:0] reg_rd_addr,
-    output reg         reg_rd_hit,
-    output reg  [31:0] reg_rd_data,
+    output wire        reg_rd_hit,
+    output wire [31:0] reg_rd_data,
 
     // configuration
     output wire        cfg_tx_enable,
@@ -64,6 +64,8 @@ module tm_sup_regs (
   localparam [15:0] ADDR_SUP_STATUS = 16'h092C;
   localparam [15:0] ADDR_SUP_TIME = 16'h0930;
   localparam [15:0] ADDR_SUP_SEQ = 16'h0934;
+  localparam [9:0] REGION_SUP = 10'h024;  // 0900 to 093F, [15:6]
+  localparam [3:0] LAST_WORD = 4'd13;
 
   localparam [31:0] INTERVAL_RESET = 32'h2540_BE40;
   localparam [23:0] UNIT_RESET = 24'h09_8968;
@@ -152,30 +154,35 @@ module tm_sup_regs (
   // ===========================================================================
   // Read data
   // ===========================================================================
+  // The word is chosen by address bits 5:2 alone, in parallel with the region
+  // compare, to keep the same-cycle read short.
+  reg  [31:0] word;
+  wire        in_region = (reg_rd_addr[15:6] == REGION_SUP) & (reg_rd_addr[5:2] <= LAST_WORD) &
+                          (reg_rd_addr[1:0] == 2'b00);
+
   always @(*) begin
-    reg_rd_hit  = 1'b1;
-    reg_rd_data = 32'd0;
-    case (reg_rd_addr)
-      ADDR_SUP_CTRL:     reg_rd_data = {16'd0, dest_reg, 5'd0, ctrl_bits_reg};
-      ADDR_SUP_INTERVAL: reg_rd_data = interval_reg;
-      ADDR_SUP_UNIT:     reg_rd_data = {8'd0, unit_reg};
-      ADDR_SUP_FORGET:   reg_rd_data = {17'd0, forget_reg};
-      ADDR_SUP_BREAK:    reg_rd_data = {17'd0, break_reg};
-      ADDR_SUP_SWEEP:    reg_rd_data = {8'd0, sweep_reg};
-      ADDR_NODE_INDEX:   reg_rd_data = {24'd0, index_reg};
-      ADDR_NODE_INFO:
-      reg_rd_data = {node_latched, 12'd0, node_one_path, node_proxy, node_valid, node_mac[47:32]};
-      ADDR_NODE_MAC_LO:  reg_rd_data = node_mac[31:0];
-      ADDR_NODE_SEEN:    reg_rd_data = {node_seen_b, node_seen_a};
-      ADDR_NODE_COUNT:   reg_rd_data = {23'd0, node_count};
-      ADDR_SUP_STATUS:   reg_rd_data = {31'd0, own_one_path};
-      ADDR_SUP_TIME:     reg_rd_data = {16'd0, time_reg};
-      ADDR_SUP_SEQ:      reg_rd_data = {16'd0, seq};
-      default:           reg_rd_hit = 1'b0;
+    case (reg_rd_addr[5:2])
+      ADDR_SUP_CTRL[5:2]:     word = {16'd0, dest_reg, 5'd0, ctrl_bits_reg};
+      ADDR_SUP_INTERVAL[5:2]: word = interval_reg;
+      ADDR_SUP_UNIT[5:2]:     word = {8'd0, unit_reg};
+      ADDR_SUP_FORGET[5:2]:   word = {17'd0, forget_reg};
+      ADDR_SUP_BREAK[5:2]:    word = {17'd0, break_reg};
+      ADDR_SUP_SWEEP[5:2]:    word = {8'd0, sweep_reg};
+      ADDR_NODE_INDEX[5:2]:   word = {24'd0, index_reg};
+      ADDR_NODE_INFO[5:2]:
+      word = {node_latched, 12'd0, node_one_path, node_proxy, node_valid, node_mac[47:32]};
+      ADDR_NODE_MAC_LO[5:2]:  word = node_mac[31:0];
+      ADDR_NODE_SEEN[5:2]:    word = {node_seen_b, node_seen_a};
+      ADDR_NODE_COUNT[5:2]:   word = {23'd0, node_count};
+      ADDR_SUP_STATUS[5:2]:   word = {31'd0, own_one_path};
+      ADDR_SUP_TIME[5:2]:     word = {16'd0, time_reg};
+      ADDR_SUP_SEQ[5:2]:      word = {16'd0, seq};
+      default:                word = 32'd0;
     endcase
-    if (!reg_rd_valid) reg_rd_hit = 1'b0;
   end
 
+  assign reg_rd_hit       = reg_rd_valid & in_region;
+  assign reg_rd_data      = in_region ? word : 32'd0;
   assign cfg_tx_enable    = ctrl_bits_reg[0];
   assign cfg_table_enable = ctrl_bits_reg[1];
   assign cfg_proxy_enable = ctrl_bits_reg[2];
