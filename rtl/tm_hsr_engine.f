@@ -55,6 +55,7 @@ host/tm_host_ts_fifo.v
 host/tm_host_cfg_regs.v
 host/tm_host_ptp_regs.v
 host/tm_host_regs.v
+servo/tm_servo_add.v
 servo/tm_servo_rx.v
 servo/tm_servo_sample.v
 servo/tm_servo_round.v

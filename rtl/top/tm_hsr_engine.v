@@ -489,6 +489,8 @@ module tm_hsr_engine (
   wire [           `TM_NPORT-1:0] ev_wrong_lan;
   wire [           `TM_NPORT-1:0] ev_suppressed;
   wire [           `TM_NPORT-1:0] ev_length_error;
+  wire [           `TM_NPORT-1:0] ev_no_trailer;
+  wire [                     2:0] ev_window_restart;
   wire [                     1:0] charge_valid;
   wire [                     1:0] charge_cut;
 
@@ -496,6 +498,8 @@ module tm_hsr_engine (
       .clk            (clk),
       .rst            (rst),
       .cfg_mode       (cfg_mode),
+      .cfg_netid      (cfg_netid),
+      .cfg_redbox_lan (cfg_redbox_lan),
       .cfg_port_enable(cfg_port_enable),
       .cfg_own_mac    (cfg_own_mac),
       .cfg_host_addr  (cfg_host_addr),
@@ -511,6 +515,10 @@ module tm_hsr_engine (
       .end_valid      (end_valid),
       .end_status     (end_status),
       .end_len        (end_len),
+      .end_rct        (end_rct),
+      .host_beat      (host_in_valid & host_in_ready),
+      .host_beat_sof  (host_in_sof),
+      .host_data      (host_in_data),
       .host_start     (host_start),
       .host_side      (host_side),
       .host_end_valid (host_end_valid),
@@ -556,7 +564,8 @@ module tm_hsr_engine (
       .ev_own         (ev_own),
       .ev_wrong_lan   (ev_wrong_lan),
       .ev_suppressed  (ev_suppressed),
-      .ev_length_error(ev_length_error)
+      .ev_length_error(ev_length_error),
+      .ev_no_trailer  (ev_no_trailer)
   );
 
   // the interlink requester is used by the PRP and RedBox modes only
@@ -636,6 +645,7 @@ module tm_hsr_engine (
       .free_cells     (free_cells),
       .cfg_port_enable(cfg_port_enable),
       .cfg_max_len    (cfg_max_len),
+      .cfg_store_ring (cfg_mode == `TM_MODE_DANP),
       .cfg_strict     (cfg_strict),
       .cfg_quantum    (cfg_quantum),
       .cfg_reserve    (cfg_reserve),
@@ -939,8 +949,6 @@ module tm_hsr_engine (
   wire                    ev_servo_state;
   wire                    ev_node_full;
   wire [ `TM_NPORT*2-1:0] ev_port_r3;
-  wire [   `TM_NPORT-1:0] ev_no_trailer;
-  wire [             2:0] ev_window_restart;
 
   // port p: {window restart, no trailer} at 2p
   genvar q;
@@ -1214,9 +1222,8 @@ module tm_hsr_engine (
   // ===========================================================================
   // Units not yet connected
   // ===========================================================================
-  assign ev_no_trailer     = {`TM_NPORT{1'b0}};
   assign ev_window_restart = 3'd0;
   wire [15:0] skew_time_unused = cfg_skew_time;
-  wire [3*`TM_RCT_W-1:0] end_rct_unused = end_rct;
+
 
 endmodule
