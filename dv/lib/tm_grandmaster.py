@@ -57,8 +57,11 @@ class Grandmaster:
         self.running = False
         self.enabled = [True, True]
         self.correction_error = [0, 0]
+        self.vlan = [None, None]
         self.drop_follow_up = lambda port, sequence: False
         self.wrong_follow_up = lambda port, sequence: False
+        self.follow_up_delay = lambda port, sequence: FOLLOW_UP_GAP
+        self.correction_fault = lambda port, sequence: 0
         self.sent = []
         self.ticks = []
         self.task = None
@@ -120,14 +123,21 @@ class Grandmaster:
         return self.hsr_sequence
 
     def _frame(self, port, message, hsr_sequence):
-        return tm_ptp.ptp_frame(message, GM_MAC, hsr=(port, hsr_sequence))
+        return tm_ptp.ptp_frame(message, GM_MAC, vlan=self.vlan[port], hsr=(port, hsr_sequence))
+
+    def inject(self, port, message):
+        """Sends one more message on a ring input now, outside the grandmaster's schedule."""
+        record = self.env.rings[port].send(self._frame(port, message, self._hsr()),
+                                           ident=("extra", port, message.message_type, message.sequence_id))
+        self.sent.append(SentSync(port, message.message_type, message.sequence_id, 0, message.correction, record))
+        return record
 
     async def _send(self, port, cycle, sequence, origin, fraction, sync_hsr, follow_hsr):
         ring = self.env.rings[port]
         while self.env.now() < cycle - 1:
             await RisingEdge(self.env.dut.clk)
         timestamp = divmod(origin >> 16, NS_PER_SEC)
-        error = self.correction_error[port]
+        error = self.correction_error[port] + self.correction_fault(port, sequence)
         if self.two_step:
             message = tm_ptp.sync(sequence, two_step=True, correction=fraction, timestamp=(0, 0),
                                   clock_identity=self.identity, domain=self.domain)
@@ -144,7 +154,7 @@ class Grandmaster:
             if self.wrong_follow_up(port, sequence):
                 follow_sequence = (sequence + 0x100) & 0xFFFF
             correction = arrival - origin - fraction + error
-            target = self.env.now() + FOLLOW_UP_GAP
+            target = self.env.now() + self.follow_up_delay(port, sequence)
             while self.env.now() < target:
                 await RisingEdge(self.env.dut.clk)
             message = tm_ptp.follow_up(follow_sequence, correction=correction, timestamp=timestamp,

@@ -548,6 +548,10 @@ class ServoBench:
             self.log.error(text)
         self.log.info("%d rounds read, model %d; states %s", len(self.snapshots), len(model.rounds),
                       [(c.cycle, sv.STATE_NAMES[c.after]) for c in model.changes])
+        closes = {(r.epoch, r.number): r.cycle for r in model.rounds}
+        lags = [s.cycle - SETTLE - closes[(s.epoch, s.count)] for s in self.snapshots if (s.epoch, s.count) in closes]
+        if lags:
+            self.log.info("rounds read %d to %d cycles after the model's close", min(lags) + SETTLE, max(lags) + SETTLE)
         rises = [(c, v) for n, (c, e, v) in enumerate(self.missed) if n == 0 or v != self.missed[n - 1][2]]
         self.log.info("missed rounds: model at %s; MISSED_ROUNDS first read as %s", model.all_missed, rises)
         if errors:

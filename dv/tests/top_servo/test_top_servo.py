@@ -5,9 +5,10 @@ import cocotb
 
 import node_model as nm
 import servo_model as sv
+import tm_ptp
 from servo_bench import INTERVAL, NOMINAL, SOURCES_ALL, ServoBench
 from servo_model import SECOND, UNIT
-from tm_grandmaster import clock_at_second
+from tm_grandmaster import GM_IDENTITY, clock_at_second
 from tm_ring import CLOCK_STEPS
 
 SECONDS = 1000
@@ -322,6 +323,7 @@ async def test_disable_and_host_writes(dut):
     bench = ServoBench(dut, "disable")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
+    await bench.wait_rounds(1)
     env = bench.env
     await env.write(0x0300, 0xFFFFFFFF)
     await env.write(sv.PHC_ADDEND_FRAC, 0x12345678)
@@ -332,9 +334,14 @@ async def test_disable_and_host_writes(dut):
     assert clock_state & 3 == 1, "CLOCK_STATE reads %d while LOCKED" % clock_state
     frac = await env.read(sv.PHC_ADDEND_FRAC)
     assert frac == 0x33333333, "PHC_ADDEND_FRAC reads %08X after an ignored write" % frac
-    await bench.cycles(2 * INTERVAL)
+    # clear of the next round, whose registers follow its close by a few hundred cycles
+    await bench.wait_rounds(1)
+    rounds = await env.read(sv.ROUND_COUNT)
     await bench.disable()
     await bench.wait_state(sv.FREE_RUN, 2 * INTERVAL)
+    after = await env.read(sv.ROUND_COUNT)
+    bench.log.info("ROUND_COUNT %d before the disable, %d after it", rounds, after)
+    assert after >= rounds, "ROUND_COUNT fell from %d to %d when the servo was disabled" % (rounds, after)
     await env.write(0x0300, 0xFFFFFFFF)
     await env.write(sv.PHC_ADDEND_FRAC, 0x33330000)
     await env.write(0x0240, 2)
@@ -412,3 +419,61 @@ async def test_pps_only(dut):
     assert all(s.taking == (sv.SOURCE_PPS,) for s in bench.snapshots)
     assert offset is not None and abs(offset - 5 * SECOND) <= 25 * UNIT, (
         "PTP time is %.3f ns from the grandmaster's plus 5 s" % ((offset - 5 * SECOND) / UNIT))
+
+
+# -----------------------------------------------------------------------------
+# Receiver rules
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_receiver_rules(dut):
+    """Ring B nearer than A and VLAN tagged; another grandmaster and another domain ignored; a
+    correction beyond one second out of range; a Follow_Up later than the next Sync; MISS_LIMIT
+    below 2 read back as 2. The clock stays LOCKED."""
+    bench = ServoBench(dut, "receiver_rules")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), paths=(420, 150), phc_offset=20 * UNIT, config=QUICK)
+    gm = bench.gm
+    gm.vlan[nm.PORT_B] = 4 << 13 | 1588
+    await quick_lock(bench)
+    await bench.until(bench.at(LOCKED_BY))
+    locked = bench.now()
+    env = bench.env
+    for value in (1, 0):
+        await env.write(sv.MISS_LIMIT, value)
+        assert await env.read(sv.MISS_LIMIT) == 2, "MISS_LIMIT written %d does not read 2" % value
+    await env.write(sv.MISS_LIMIT, 3)
+    base = gm.sequence + 2
+    gm.correction_fault = lambda port, sequence: 2 * SECOND if port == nm.PORT_A and sequence == base else 0
+    gm.follow_up_delay = lambda port, sequence: 3500 if port == nm.PORT_B and sequence == base + 3 else 100
+    await bench.cycles(INTERVAL // 2)
+    now_time = gm.time_at_cycle(bench.now())
+    stamp = divmod(now_time >> 16, sv.NS_PER_SEC)
+    foreign = tm_ptp.sync(0x4242, two_step=False, timestamp=stamp, clock_identity=GM_IDENTITY + 1)
+    gm.inject(nm.PORT_A, foreign)
+    other_domain = tm_ptp.sync(0x4243, two_step=False, timestamp=stamp, clock_identity=GM_IDENTITY, domain=5)
+    gm.inject(nm.PORT_B, other_domain)
+    await bench.cycles(10 * INTERVAL)
+    assert_stays(bench, sv.LOCKED, locked)
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.SAMPLE_RANGE] == 1, "SAMPLE_RANGE %d" % counters[sv.SAMPLE_RANGE]
+    assert counters[sv.FU_UNMATCHED[1]] == 1 and counters[sv.FU_MISSING[1]] == 1
+
+
+@cocotb.test()
+async def test_disable_just_after_a_close(dut):
+    """SERVO_CTRL bit 0 cleared 100 cycles after ring B's Follow_Up ends, which closes a round:
+    the round closed before the disable and counts in ROUND_COUNT."""
+    bench = ServoBench(dut, "disable_after_close")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    gm = bench.gm
+    tick = gm.next_tick()
+    await bench.until(tick + 10)
+    follow_ups = [e for e in gm.sent if e.port == nm.PORT_B and e.message_type == tm_ptp.FOLLOW_UP]
+    while not follow_ups or not follow_ups[-1].record.sent or follow_ups[-1].record.start < tick:
+        await bench.cycles(4)
+        follow_ups = [e for e in gm.sent if e.port == nm.PORT_B and e.message_type == tm_ptp.FOLLOW_UP]
+    await bench.until(follow_ups[-1].record.end + 100)
+    await bench.disable()
+    await bench.wait_state(sv.FREE_RUN, INTERVAL)
+    await bench.check(counters=False)
