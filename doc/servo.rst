@@ -132,11 +132,13 @@ not depend on the host reading ``EVT_FRAC``.
 ==================
 
 The round collector opens a round with the first ring sample and closes it
-when the other port gives a sample of the same sequenceId, when a sample of
-another sequenceId arrives (which then opens the next round), or
-``ROUND_WAIT`` cycles after it opened. With only one ring source enabled the
-round therefore closes by its wait. The PPS sample takes part when it is no
-older than ``PPS_AGE`` cycles at the close. The collector takes a ring sample
+once every enabled ring port has given its sample of that sequenceId, when a
+sample of another sequenceId arrives (which then opens the next round), or
+``ROUND_WAIT`` cycles after it opened. With only one ring source enabled a
+round therefore closes in the cycle after it opens. A second sample of the
+same sequenceId from one port is ignored, and the round keeps the first. The
+PPS sample takes part when it is no older than ``PPS_AGE`` cycles at the
+close. The collector takes a ring sample
 only while the vote is idle, so a sample that closes a round never waits
 inside the collector.
 
@@ -214,7 +216,7 @@ Test                                Cases
 ``receiver_tags_and_steps``         one-step and two-step, with and without VLAN and HSR tags, on
                                     both ports, link delay and asymmetry, phases at and next to half
                                     a second, corrections of most of a second both ways, one
-                                    sequenceId twice on a port
+                                    sequenceId twice on a port (the first is kept)
 ``receiver_rejects``                bad end status, domain, identity, versionPTP, messageLength, a
                                     cut message, other message types, missing and unmatched
                                     Follow_Ups, a disabled source

@@ -94,7 +94,10 @@ module tm_servo_round (
   wire        displaces = take && open_reg && !same_round;
   wire        opens = take && (!open_reg || displaces);
 
-  wire        close_ring = ready && (completes || displaces || timeout);
+  // a round whose other ring port is not enabled closes in the cycle after it opens
+  wire        full = open_reg && (have_a_reg || !cfg_enable_a) && (have_b_reg || !cfg_enable_b);
+
+  wire        close_ring = ready && (completes || displaces || timeout || full);
   wire        close_pps = ready && ring_off && pps_due_reg && !open_reg;
   wire        close = close_ring || close_pps;
 
@@ -139,13 +142,17 @@ module tm_servo_round (
     end
   end
 
+  // a port's first sample of the round is kept, a repeat of it is ignored
+  wire keep_a = take && !s_ring_port && (opens || !have_a_reg);
+  wire keep_b = take && s_ring_port && (opens || !have_b_reg);
+
   always @(posedge clk) begin
     if (opens) open_seq_reg <= s_ring_seq;
-    if (take && !s_ring_port) begin
+    if (keep_a) begin
       whole_a_reg <= s_ring_whole;
       phase_a_reg <= s_ring_phase;
     end
-    if (take && s_ring_port) begin
+    if (keep_b) begin
       whole_b_reg <= s_ring_whole;
       phase_b_reg <= s_ring_phase;
     end

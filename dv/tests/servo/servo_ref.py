@@ -235,18 +235,16 @@ class ServoRef:
 
     # -- rounds ---------------------------------------------------------------
     def ring_sample(self, port, seq, whole, phase, offset, cycle):
+        """A round closes once every enabled ring port has given its sample of
+        the sequenceId; a port's first sample of the round is the one kept."""
         entry = (whole, phase, offset)
-        if self.round is not None and self.round["seq"] == seq:
-            members = self.round["members"]
-            if port not in members and members:
-                members[port] = entry
-                self.close(cycle)
-            else:
-                members[port] = entry
-            return
-        if self.round is not None:
+        if self.round is not None and self.round["seq"] != seq:
             self.close(cycle)
-        self.round = {"seq": seq, "opened": cycle, "members": {port: entry}}
+        if self.round is None:
+            self.round = {"seq": seq, "opened": cycle, "members": {}}
+        self.round["members"].setdefault(port, entry)
+        if all(p in self.round["members"] for p in (A, B) if self.source_enabled(p)):
+            self.close(cycle)
 
     def pps_part(self, cycle):
         if self.pps_sample is None or not self.source_enabled(P):

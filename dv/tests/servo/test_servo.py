@@ -65,9 +65,11 @@ async def receiver_tags_and_steps(dut):
         await ring_round(bench, seq, {B: 9 * NS16}, corr=corr)
         seq += 1
     await bench.check("large corrections")
-    # the same sequenceId twice on one port: the later sample replaces the earlier
+    # the same sequenceId twice on one port: the round keeps the first
+    await bench.write("SERVO_CTRL", 0x7)
     await bench.sample(B, seq, 30 * NS16, two_step=False)
-    await bench.sample(B, seq, 60 * NS16, two_step=False)
+    await bench.sample(B, seq, 260 * NS16, two_step=False)
+    await bench.sample(A, seq, 40 * NS16, two_step=False)
     await bench.wait(SETTLE)
     seq += 1
     await bench.check("same sequenceId twice")
