@@ -802,3 +802,47 @@ async def test_host_mux_turn_after_supervision(dut):
         assert bench.frames[place + 1]["data"] == frame, "supervision frame went twice while both waited"
     await bench.write(SUP_CTRL, 0)
     assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def test_short_settings(dut):
+    """Zero time unit and sweep period, an interval below 256 cycles, a long received frame."""
+    bench = Bench(dut, seed=140)
+    await bench.start(mode=ref.MODE_REDBOX_SAN, unit=1000)
+    await bench.init_done()
+    await timed_table(bench, sweep=0)
+    await bench.write(SUP_CTRL, CTRL_TABLE)
+
+    # a long frame is taken like a short one
+    rng = random.Random(141)
+    long_mac = macs(rng, 1)[0]
+    frame = rx_sup_frame(long_mac) + bytes(rng.getrandbits(8) for _ in range(90))
+    await take_frames(bench, {1: [frame]})
+    entry = await bench.node(ref.set_of(long_mac) * 4)
+    assert entry["valid"] and entry["mac"] == long_mac
+
+    # a proxy in set 0 is announced right after each own frame
+    proxy = unicast_in_set(0, rng)
+    await bench.learn(proxy)
+    await bench.cycles(10)
+    await bench.write(SUP_INTERVAL, 200)
+    await bench.write(SUP_CTRL, CTRL_TABLE | CTRL_TX | CTRL_PROXY | 0x5A00)
+    await bench.cycles(900)
+    await bench.write(SUP_CTRL, CTRL_TABLE | 0x5A00)
+    await bench.cycles(100)
+    sent = bench.sup_frames()
+    expected = []
+    while len(expected) < len(sent):
+        expected.append((len(expected), OWN_MAC, None))
+        expected.append((len(expected), proxy, OWN_MAC))
+    assert len(sent) >= 6, "%d frames sent" % len(sent)
+    check_sent(bench, sent, expected[:len(sent)], bench.mode)
+
+    # a zero unit counts every cycle
+    await bench.write(SUP_UNIT, 0)
+    await bench.cycles(3)
+    first = await bench.read_value(SUP_TIME)
+    await bench.cycles(40)
+    second = await bench.read_value(SUP_TIME)
+    assert (second - first) & 0xFFFF == 41, "SUP_TIME moved %d in 41 cycles" % (second - first)
+    assert not bench.errors, bench.errors
