@@ -124,12 +124,16 @@ host            the frame is PTP or supervision (every copy, whatever the verdic
 The address rule is "a multicast or addressed to the node" in DANH and DANP,
 and "a multicast or not addressed to the node" in the RedBox and QuadBox
 modes. ``vd_forward`` is 0 for a stale frame, so a stale frame is neither
-delivered nor forwarded in any mode. A unicast to the node that is deferred
-gets no host copy, because the switch holds only interlink copies.
+delivered nor forwarded in any mode.
+
+A deferred frame holds its delivery copy: ``HOLD`` is set with ``HOLD_PORT``
+and ``HOLD_GEN`` from the verdict. The delivery copy is the interlink copy,
+or, for a unicast to a RedBox or QuadBox, the host copy. The switch holds the
+host copy only of a frame that has no interlink copy, so a PTP or supervision
+host copy beside a held interlink copy still goes out with every copy.
 
 A peer-delay frame goes to the host only, and the other kinds have no
-destination. An interlink copy of a deferred verdict is held: ``HOLD`` is set
-with ``HOLD_PORT`` and ``HOLD_GEN`` from the verdict. ``META`` is set when
+destination. ``META`` is set when
 the host is a destination or the frame is PTP. ``CLASS`` is
 ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise ``PCP_MAP`` of
 the port.
@@ -165,10 +169,10 @@ decision keeps its destinations and is stomped on the way out.
 --------
 
 The fate of a looked-up frame is given once its decision is out, its end has
-arrived, its charge report has arrived and, if the interlink was a
-destination, its admission result is in. ``fate_ok`` is 1 when the end
+arrived, its charge report has arrived and, if it has a delivery copy
+(section 2.4), its admission result is in. ``fate_ok`` is 1 when the end
 status is zero, the frame is not a length error, its buffered copies were not
-cut and the interlink copy, if any, was not tail-dropped. Admission results
+cut and its delivery copy, if any, was not tail-dropped. Admission results
 are matched to decisions in order.
 
 A frame with a stated length whose ``end_len`` exceeds that length is a

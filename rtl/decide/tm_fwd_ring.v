@@ -183,7 +183,8 @@ module tm_fwd_ring #(
   wire forward_ok = !mode_danp && !unicast_to_node && cfg_port_enable[OTHER];
   wire deliver_ok = address_ok && !hdr[`TM_HDR_SUP] && !own_network && cfg_port_enable[`TM_DEST_IL];
   wire host_copy = (hdr[`TM_HDR_PTP] || hdr[`TM_HDR_SUP] || kind == KIND_HOST) && cfg_port_enable[`TM_DEST_HOST];
-  wire host_new = !mode_danh && !mode_danp && unicast_to_node && cfg_port_enable[`TM_DEST_HOST];
+  wire host_new = !mode_danh && !mode_danp && unicast_to_node && !hdr[`TM_HDR_PTP] && !hdr[`TM_HDR_SUP] &&
+      cfg_port_enable[`TM_DEST_HOST];
 
   // ---------------------------------------------------------------------------
   // Frame slots
@@ -237,7 +238,8 @@ module tm_fwd_ring #(
   reg act_wait_reg;
   reg [WAIT_W-2:0] act_wait_slot_reg;
   reg act_decided_reg;
-  reg act_il_reg;
+  reg act_il_reg;  // the frame has a delivery copy, whose admission its fate waits for
+  reg act_host_reg;  // that copy goes to the host (a unicast to a RedBox or QuadBox)
   reg act_adm_reg;
   reg act_adm_ok_reg;
   reg act_charge_reg;
@@ -316,8 +318,11 @@ module tm_fwd_ring #(
     if (decide_lookup) begin
       dest[OTHER]         = act_forward_reg && slot_forward[decide_slot] && !ended_bad;
       dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot] && !ended_bad;
-      dest[`TM_DEST_HOST] = (slot_host[decide_slot] || (slot_host_new[decide_slot] && code_new)) && !ended_bad;
-      hold                = code_defer && slot_deliver[decide_slot] && !ended_bad;
+      // A deferred unicast to a RedBox or QuadBox holds its host copy, which
+      // the switch then treats as it treats a held interlink copy.
+      dest[`TM_DEST_HOST] = (slot_host[decide_slot] || (slot_host_new[decide_slot] && (code_new || code_defer))) &&
+          !ended_bad;
+      hold = code_defer && (slot_deliver[decide_slot] || slot_host_new[decide_slot]) && !ended_bad;
     end else if (decide_kind == KIND_PRP) begin
       // no valid trailer: delivered as it is, without duplicate discard
       dest[`TM_DEST_IL]   = slot_deliver[decide_slot] && !ended_bad;
@@ -366,7 +371,8 @@ module tm_fwd_ring #(
   // Admission tracking
   // ---------------------------------------------------------------------------
   wire adm_push = decide_now && dest != {`TM_NPORT{1'b0}};
-  wire adm_mark = lookup_decided && dest[`TM_DEST_IL];
+  wire deliver_host = dest[`TM_DEST_HOST] && slot_host_new[decide_slot];
+  wire adm_mark = lookup_decided && (dest[`TM_DEST_IL] || deliver_host);
   wire adm_for_act = adm_valid && adm_mark_reg[adm_head_reg[ADM_W-2:0]];
 
   // ---------------------------------------------------------------------------
@@ -477,7 +483,8 @@ module tm_fwd_ring #(
         decide_ptr_reg <= decide_ptr_reg + 3'd1;
         if (decide_lookup) begin
           act_decided_reg <= 1'b1;
-          act_il_reg      <= dest[`TM_DEST_IL];
+          act_il_reg      <= dest[`TM_DEST_IL] || deliver_host;
+          act_host_reg    <= deliver_host;
         end else begin
           slot_done[decide_slot] <= 1'b1;
         end
@@ -577,7 +584,7 @@ module tm_fwd_ring #(
     if (decide_now) dec_desc <= desc;
 
     if (adm_push) adm_mark_reg[adm_tail_reg[ADM_W-2:0]] <= adm_mark;
-    if (adm_for_act) act_adm_ok_reg <= !adm_drop[`TM_DEST_IL];
+    if (adm_for_act) act_adm_ok_reg <= !adm_drop[act_host_reg ? `TM_DEST_HOST : `TM_DEST_IL];
 
     if (decide_now) chg_mark_reg[chg_tail_reg[CHG_W-2:0]] <= lookup_decided;
     if (chg_for_act) act_cut_reg <= charge_cut;
@@ -597,10 +604,9 @@ module tm_fwd_ring #(
       wait_counted_reg[act_wait_slot_reg] <= 1'b0;
   end
 
-  // only the interlink copy decides the fate
+  // only the delivery copy decides the fate
   wire unused_inputs = &{
     1'b0,
-    adm_drop[`TM_DEST_HOST],
     adm_drop[`TM_DEST_B:`TM_DEST_A],
     vd_gen, hdr[`TM_HDR_VID], hdr[`TM_HDR_ETYPE], end_rct[`TM_RCT_SUFFIX], end_rct[`TM_RCT_SIZE]};
 

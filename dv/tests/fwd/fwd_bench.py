@@ -367,6 +367,7 @@ class FwdBench:
                     frame.cfg = self.cfg.copy()
                     at_header = frame.length if frame.end_cycle == frame.hdr_cycle else None
                     frame.kind = mr.ring_kind(self.mode, frame.hdr, at_header, frame.cfg)
+                    frame.mode = self.mode
                 self.hdr_order[port].append(frame)
             elif kind == "ptp":
                 ptp_valid |= 1 << port
@@ -684,7 +685,7 @@ class FwdBench:
                 port, len(self.fates[port]), len(self.lookup_order[port])))
             for frame in self.lookup_order[port]:
                 if frame.fate is not None and frame.decision is not None:
-                    want = fm.ring_fate(frame.status, frame.decision, frame.adm_drop) and not frame.cut and \
+                    want = mr.ring_fate(frame.mode, frame) and not frame.cut and \
                         not length_error(frame)
                     self.check(frame.fate == int(want), "port %d seq %d fate %d, model %d" % (port, frame.hdr["SEQ"], frame.fate, want))
         # settlements pass through in order, each after the decisions held on it
@@ -714,8 +715,10 @@ class FwdBench:
         for port in range(2):
             for frame in self.frames[port]:
                 desc = frame.decision
-                if not desc or not desc["DEST"] & (1 << fm.PORT_IL) or frame.status or frame.cut or \
-                        length_error(frame) or frame.adm_drop & (1 << fm.PORT_IL):
+                if not desc:
+                    continue
+                port = mr.delivery_port(frame.mode, frame, desc)
+                if port is None or frame.status or frame.cut or length_error(frame) or frame.adm_drop & (1 << port):
                     continue
                 # a DANP frame without a trailer is delivered as it is, without duplicate discard
                 if not mr.looked_up(frame):

@@ -74,7 +74,8 @@ def ring_decision(mode, port, frame, verdict, cfg, ended):
     deliver = address_ok and not hdr["SUP"] and not own_net and cfg.enabled(fm.PORT_IL)
     may_forward = m != DANP and not unicast_to_node and cfg.enabled(other)
     host_copy = (hdr["PTP"] or hdr["SUP"] or kind == "pdelay") and cfg.enabled(fm.PORT_HOST)
-    host_new = m in (REDBOX_SAN, REDBOX_PRP, QUADBOX) and unicast_to_node and cfg.enabled(fm.PORT_HOST)
+    host_new = m in (REDBOX_SAN, REDBOX_PRP, QUADBOX) and unicast_to_node and not hdr["PTP"] and not hdr["SUP"] \
+        and cfg.enabled(fm.PORT_HOST)
     dest = 0
     rct = 0
     bad = bool(ended)
@@ -102,16 +103,36 @@ def ring_decision(mode, port, frame, verdict, cfg, ended):
                 dest |= 1 << other
             if code in (fm.VD_NEW, fm.VD_DEFER) and deliver:
                 dest |= 1 << fm.PORT_IL
-                if code == fm.VD_DEFER:
-                    desc.update(HOLD=1, HOLD_PORT=wait_port, HOLD_GEN=wait_gen)
-            if host_copy or (host_new and code == fm.VD_NEW):
+            if host_copy or (host_new and code in (fm.VD_NEW, fm.VD_DEFER)):
                 dest |= 1 << fm.PORT_HOST
+            # the held copy: the interlink copy, or the host copy of a unicast to the node
+            if code == fm.VD_DEFER and (deliver or host_new):
+                desc.update(HOLD=1, HOLD_PORT=wait_port, HOLD_GEN=wait_gen)
     desc["DEST"] = dest
     desc["RCT"] = rct
     desc["META"] = int(bool(dest & (1 << fm.PORT_HOST)) or bool(hdr["PTP"]))
     desc["PTP_SEQ"] = frame.ptp_seq if hdr["PTP"] else 0
     desc["PTP_SRC"] = frame.ptp_src if hdr["PTP"] else 0
     return desc, events
+
+
+def delivery_port(mode, frame, desc):
+    """The copy that delivers a looked-up frame once: the interlink copy, or
+    in the RedBox and QuadBox modes the host copy of a unicast to the node."""
+    if desc["DEST"] & (1 << fm.PORT_IL):
+        return fm.PORT_IL
+    hdr = frame.hdr
+    unicast_to_node = frame.cfg.to_node(hdr["DA"]) and not fm.multicast(hdr["DA"])
+    if mode.mode in (REDBOX_SAN, REDBOX_PRP, QUADBOX) and unicast_to_node and not hdr["PTP"] and not hdr["SUP"] \
+            and desc["DEST"] & (1 << fm.PORT_HOST):
+        return fm.PORT_HOST
+    return None
+
+
+def ring_fate(mode, frame):
+    """fate_ok: intact, and its delivery copy admitted where it had one."""
+    port = delivery_port(mode, frame, frame.decision)
+    return frame.status == 0 and not (port is not None and (frame.adm_drop >> port) & 1)
 
 
 def lan_end_events(mode, port, frame):

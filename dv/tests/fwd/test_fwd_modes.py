@@ -168,12 +168,16 @@ async def test_redbox_san_ring(dut):
     """HSR-SAN RedBox ring frames: multicast and unicast not for the node go
     to the interlink once, a unicast for the node goes to the host when new and
     is not forwarded."""
-    bench = await start(dut, 311, mr.Mode(mr.REDBOX_SAN))
+    bench = await start(dut, 311, mr.Mode(mr.REDBOX_SAN), drop_rate=0.05)
     hsr_pairs(bench, 120)
     await bench.drain(limit=6000)
     count = bench.deliveries()
     for key, value in count.items():
         bench.check(value <= 1, "%s delivered %d times" % (key, value))
+    held = [f for p in (0, 1) for f in bench.frames[p]
+            if f.decision and f.decision["HOLD"] and f.decision["DEST"] & 0b1100 == 0b1000]
+    dut._log.info("%d unicasts to the node held for the host", len(held))
+    bench.check(len(held) >= 3, "only %d held host copies" % len(held))
     bench.finish(dut._log)
 
 
