@@ -245,8 +245,9 @@ async def step_and_pi(dut):
     # a vote threshold beyond a second lets A and B a second apart agree, and
     # the step's nanoseconds then start at or beyond a whole second
     await bench.write("VOTE_THRESHOLD", 0x3FFFFFFF)
-    await ring_round(bench, seq, {A: -HALF + 1, B: -HALF - K - 5 * NS16})
+    await ring_round(bench, seq, {A: -HALF, B: -HALF - K})
     await bench.check("step of more than a second of nanoseconds")
+    assert bench.model.rounds[-1]["outcome"] == "two_agree" and bench.model.steps[-1] == (1, 0)
     seq += 1
     await bench.write("VOTE_THRESHOLD", 1000)
     # shift of 63 leaves only the sign
