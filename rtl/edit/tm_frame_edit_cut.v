@@ -96,7 +96,7 @@ module tm_frame_edit_cut (
 
     case (state_reg)
       ST_ONE: begin
-        // a frame of two beats at most: T = 4 + in_bytes, T - 6 bytes stay
+        // a two-beat frame keeps all but six of its 4 + in_bytes bytes
         s_ready = !(s_valid && s_eof) || m_ready;
         take    = s_valid && s_ready;
         if (s_valid && s_eof) begin
