@@ -17,6 +17,7 @@ module tm_dup_arb (
     output wire [`TM_NREQ-1:0] lk_ready,
     input  wire                mk_valid,
     output wire                mk_ready,
+    input  wire                record_req,
     input  wire                commit_req,
     input  wire                scrub_req,
 
@@ -25,43 +26,52 @@ module tm_dup_arb (
     output wire                grant_commit,
     output wire                grant_scrub,
     output wire                grant_mark,
+    output wire                grant_record,
     output wire [`TM_NREQ-1:0] grant_lookup
 );
 
-  localparam NRR = `TM_NREQ + 1;
+  // round-robin places: ring A, ring B, and the interlink side (interlink
+  // LOOKUP, its record write and MARK)
+  localparam [1:0] PLACE_A = 2'd0;
+  localparam [1:0] PLACE_B = 2'd1;
+  localparam [1:0] PLACE_SIDE = 2'd2;
 
   // ---------------------------------------------------------------------------
   // Older number first on one source, A first on the same number
   // ---------------------------------------------------------------------------
-  wire [   47:0] src_a = ring_src[0+:48];
-  wire [   47:0] src_b = ring_src[48+:48];
-  wire [   15:0] a_minus_b = ring_seq[0+:16] - ring_seq[16+:16];
-  wire [   15:0] b_minus_a = ring_seq[16+:16] - ring_seq[0+:16];
-  wire           both = lk_valid[`TM_PORT_A] && lk_valid[`TM_PORT_B] && src_a == src_b;
-  wire           hold_a = both && a_minus_b != 16'd0 && !a_minus_b[15];
-  wire           hold_b = both && (b_minus_a == 16'd0 || !b_minus_a[15]);
+  wire [15:0] a_minus_b = ring_seq[0+:16] - ring_seq[16+:16];
+  wire [15:0] b_minus_a = ring_seq[16+:16] - ring_seq[0+:16];
+  wire        both = lk_valid[`TM_PORT_A] && lk_valid[`TM_PORT_B] && ring_src[0+:48] == ring_src[48+:48];
+  wire        hold_a = both && a_minus_b != 16'd0 && !a_minus_b[15];
+  wire        hold_b = both && (b_minus_a == 16'd0 || !b_minus_a[15]);
 
   // ---------------------------------------------------------------------------
-  // Round robin over the lookups and MARK
+  // Interlink side: a record write first, then LOOKUP and MARK in turn
   // ---------------------------------------------------------------------------
-  wire [NRR-1:0] ask;
-  assign ask[`TM_NREQ-1:0] = lk_valid & ~{{(`TM_NREQ - 2) {1'b0}}, hold_b, hold_a};
-  assign ask[`TM_NREQ] = mk_valid;
+  reg         mark_turn_reg;
+  wire        il_ask = lk_valid[`TM_PORT_IL];
+  wire        side_record = record_req;
+  wire        side_mark = !record_req && mk_valid && (!il_ask || mark_turn_reg);
+  wire        side_il = !record_req && il_ask && (!mk_valid || !mark_turn_reg);
 
-  // four requesters, so the pointer wraps on its own two bits
-  reg [1:0] rr_reg;
-  reg [NRR-1:0] pick;
-  reg [1:0] idx;
-  integer k;
+  // ---------------------------------------------------------------------------
+  // Round robin over the three places
+  // ---------------------------------------------------------------------------
+  wire [ 2:0] ask = {record_req || il_ask || mk_valid, lk_valid[`TM_PORT_B] && !hold_b,
+                     lk_valid[`TM_PORT_A] && !hold_a};
+
+  reg  [ 1:0] rr_reg;
+  reg  [ 1:0] pick;
+  reg  [ 2:0] sum;
+  reg  [ 1:0] idx;
+  integer     k;
 
   always @(*) begin
-    pick = {NRR{1'b0}};
-    for (k = NRR - 1; k >= 0; k = k - 1) begin
-      idx = rr_reg + k[1:0];
-      if (ask[idx]) begin
-        pick      = {NRR{1'b0}};
-        pick[idx] = 1'b1;
-      end
+    pick = PLACE_A;
+    for (k = 2; k >= 0; k = k - 1) begin
+      sum = {1'b0, rr_reg} + k[2:0];
+      idx = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
+      if (ask[idx]) pick = idx;
     end
   end
 
@@ -70,25 +80,36 @@ module tm_dup_arb (
   // ---------------------------------------------------------------------------
   wire open = slot && !commit_req;
   wire rr_win = open && |ask;
+  wire win_a = rr_win && pick == PLACE_A;
+  wire win_b = rr_win && pick == PLACE_B;
+  wire win_side = rr_win && pick == PLACE_SIDE;
 
   assign grant_commit = slot && commit_req;
-  assign grant_lookup = rr_win ? pick[`TM_NREQ-1:0] : {`TM_NREQ{1'b0}};
-  assign grant_mark   = rr_win && pick[`TM_NREQ];
+  assign grant_lookup = {win_side && side_il, win_b, win_a};
+  assign grant_mark   = win_side && side_mark;
+  assign grant_record = win_side && side_record;
   assign grant_scrub  = open && !(|ask) && scrub_req;
   assign issue        = grant_commit || rr_win || grant_scrub;
   assign lk_ready     = grant_lookup;
   assign mk_ready     = grant_mark;
 
   // A ring port held back for the other port's older number is next after
-  // that grant. Moving on past it would let MARK pass it twice, and its
-  // verdict would miss the 14-cycle bound.
+  // that grant. Moving on past it would let the interlink side pass it twice,
+  // and its verdict would miss the 14-cycle bound.
   always @(posedge clk) begin
-    if (rst) rr_reg <= 2'd0;
+    if (rst) rr_reg <= PLACE_A;
     else if (rr_win) begin
-      if (pick[`TM_PORT_B] && hold_a) rr_reg <= `TM_PORT_A;
-      else if (pick[`TM_PORT_A] && hold_b) rr_reg <= `TM_PORT_B;
-      else for (k = 0; k < NRR; k = k + 1) if (pick[k]) rr_reg <= k[1:0] + 2'd1;
+      if (win_b && hold_a) rr_reg <= PLACE_A;
+      else if (win_a && hold_b) rr_reg <= PLACE_B;
+      else if (win_side) rr_reg <= PLACE_A;
+      else rr_reg <= pick + 2'd1;
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) mark_turn_reg <= 1'b0;
+    else if (grant_mark) mark_turn_reg <= 1'b0;
+    else if (grant_lookup[`TM_PORT_IL]) mark_turn_reg <= 1'b1;
   end
 
 endmodule

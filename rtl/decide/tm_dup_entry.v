@@ -6,9 +6,11 @@
 module tm_dup_entry #(
     parameter WIN    = 64,
     parameter SEEN_W = 17,
-    parameter ENT_W  = 66 + 2 * WIN + SEEN_W
+    parameter ENT_W  = 65 + 2 * WIN + SEEN_W
 ) (
-    input  wire [     ENT_W-1:0] ent,
+    input  wire [          15:0] top,
+    input  wire [       WIN-1:0] rx_a,
+    input  wire [       WIN-1:0] rx_b,
     input  wire                  found,
     input  wire                  ahead,
     input  wire                  inwin,
@@ -21,7 +23,6 @@ module tm_dup_entry #(
     input  wire [    SEEN_W-1:0] now,
     output wire                  bit_a,
     output wire                  bit_b,
-    output wire                  local_flag,
     output wire [     ENT_W-1:0] new_ent
 );
 
@@ -33,17 +34,11 @@ module tm_dup_entry #(
   localparam E_TOP = 49;
   localparam E_RXA = 65;
   localparam E_RXB = 65 + WIN;
-  localparam E_LOCAL = 65 + 2 * WIN;
-  localparam E_SEEN = 66 + 2 * WIN;
+  localparam E_SEEN = 65 + 2 * WIN;
   localparam BACK_W = $clog2(WIN);
 
-  wire [   15:0] top = ent[E_TOP+:16];
-  wire [WIN-1:0] rx_a = ent[E_RXA+:WIN];
-  wire [WIN-1:0] rx_b = ent[E_RXB+:WIN];
-
   assign bit_a      = rx_a[back];
-  assign bit_b      = rx_b[back];
-  assign local_flag = ent[E_LOCAL];
+  assign bit_b = rx_b[back];
 
   // ---------------------------------------------------------------------------
   // Window slide
@@ -55,24 +50,20 @@ module tm_dup_entry #(
   reg  [   15:0] base_top;
   reg  [WIN-1:0] base_a;
   reg  [WIN-1:0] base_b;
-  reg            base_local;
 
   always @(*) begin
     if (!found) begin
       base_top   = seq;
       base_a     = {WIN{1'b0}};
       base_b     = {WIN{1'b0}};
-      base_local = 1'b0;
     end else if (ahead) begin
       base_top   = seq;
       base_a     = slid_a;
       base_b     = slid_b;
-      base_local = ent[E_LOCAL];
     end else begin
       base_top   = top;
       base_a     = rx_a;
       base_b     = rx_b;
-      base_local = ent[E_LOCAL];
     end
   end
 
@@ -90,7 +81,6 @@ module tm_dup_entry #(
   assign new_ent[E_TOP+:16]      = base_top;
   assign new_ent[E_RXA+:WIN]     = base_a | (set_a ? one_hot : {WIN{1'b0}});
   assign new_ent[E_RXB+:WIN]     = base_b | (set_b ? one_hot : {WIN{1'b0}});
-  assign new_ent[E_LOCAL]        = base_local | mark;
   assign new_ent[E_SEEN+:SEEN_W] = now;
 
 endmodule

@@ -6,10 +6,11 @@ module tm_dup_stash #(
     parameter SLOTS  = 16,
     parameter WIN    = 64,
     parameter SEEN_W = 17,
-    parameter ENT_W  = 66 + 2 * WIN + SEEN_W
+    parameter ENT_W  = 65 + 2 * WIN + SEEN_W
 ) (
     input wire clk,
     input wire rst,
+    input wire clear,
 
     // compare
     input  wire [     47:0] key,
@@ -32,7 +33,7 @@ module tm_dup_stash #(
 
   localparam SLOT_W = $clog2(SLOTS);
   localparam E_SRC = 1;
-  localparam E_SEEN = 66 + 2 * WIN;
+  localparam E_SEEN = 65 + 2 * WIN;
 
   reg [ENT_W-1:0] ent_reg   [0:SLOTS-1];
   reg [SLOTS-1:0] valid_reg;
@@ -41,7 +42,7 @@ module tm_dup_stash #(
   // Storage
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (rst) valid_reg <= {SLOTS{1'b0}};
+    if (rst || clear) valid_reg <= {SLOTS{1'b0}};
     else if (wr_en) valid_reg[wr_slot] <= wr_ent[0];
   end
 

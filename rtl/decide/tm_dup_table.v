@@ -14,10 +14,12 @@ module tm_dup_table #(
 
     // status and configuration
     output wire        init_done,
+    input  wire        sweep_start,
     input  wire [15:0] cfg_aging,
     input  wire [15:0] cfg_suppress_age,
+    input  wire [15:0] cfg_skew_time,
 
-    // LOOKUP requests: 0 ring A, 1 ring B, 2 interlink (release 3, tied off)
+    // LOOKUP requests: 0 ring A, 1 ring B, 2 interlink
     input  wire [   `TM_NREQ-1:0] lk_valid,
     output wire [   `TM_NREQ-1:0] lk_ready,
     input  wire [`TM_NREQ*48-1:0] lk_src,
@@ -48,7 +50,8 @@ module tm_dup_table #(
     input  wire [15:0] mk_seq,
 
     // events
-    output wire ev_evict
+    output wire                ev_evict,
+    output wire [`TM_NREQ-1:0] ev_window_restart
 );
 
   // ---------------------------------------------------------------------------
@@ -59,7 +62,7 @@ module tm_dup_table #(
   localparam GEN_W = `TM_GEN_W;
   localparam SEEN_W = 17;
   localparam BACK_W = $clog2(WIN);
-  localparam ENT_W = 66 + 2 * WIN + SEEN_W;
+  localparam ENT_W = 65 + 2 * WIN + SEEN_W;
   localparam SLOT_W = $clog2(STASH);
   localparam ROW_W = WAYS * ENT_W;
   localparam IDX_W = $clog2(SETS);
@@ -69,7 +72,9 @@ module tm_dup_table #(
   localparam E_VALID = 0;
   localparam E_SRC = 1;
   localparam E_TOP = 49;
-  localparam E_SEEN = 66 + 2 * WIN;
+  localparam E_RXA = 65;
+  localparam E_RXB = 65 + WIN;
+  localparam E_SEEN = 65 + 2 * WIN;
 
   localparam [1:0] K_LOOKUP = 2'd0;
   localparam [1:0] K_COMMIT = 2'd1;
@@ -80,8 +85,9 @@ module tm_dup_table #(
   integer p;
   genvar g;
 
-  wire [      3:0] fate_seen = {{(4 - NREQ) {1'b0}}, fate_valid};
-  wire [      3:0] fate_good = {{(4 - NREQ) {1'b0}}, fate_ok};
+  // the interlink's frame is final when it asks, so only ring fates are seen
+  wire [      1:0] ring_fate = fate_valid[1:0];
+  wire [      1:0] ring_good = fate_valid[1:0] & fate_ok[1:0];
 
   // ---------------------------------------------------------------------------
   // Init sweep and issue phase
@@ -90,6 +96,8 @@ module tm_dup_table #(
   reg              init_reg;
   reg              phase_reg;
 
+  // A sweep after a mode change lets the operations already issued finish.
+  // Their row writes lose against the sweep's, and their COMMITs are dropped.
   always @(posedge clk) begin
     if (rst) begin
       sweep_reg <= {IDX_W{1'b0}};
@@ -97,7 +105,10 @@ module tm_dup_table #(
       phase_reg <= 1'b0;
     end else begin
       phase_reg <= !phase_reg;
-      if (!init_reg) begin
+      if (sweep_start) begin
+        sweep_reg <= {IDX_W{1'b0}};
+        init_reg  <= 1'b0;
+      end else if (!init_reg) begin
         sweep_reg <= sweep_reg + 1'b1;
         if (&sweep_reg) init_reg <= 1'b1;
       end
@@ -145,25 +156,30 @@ module tm_dup_table #(
   wire            issue;
   wire            grant_commit;
   wire            grant_mark;
+  wire            grant_record;
   wire [NREQ-1:0] grant_lookup;
   wire            commit_req;
+  wire            record_req;
+  wire            il_busy;
 
   tm_dup_arb u_arb (
       .clk         (clk),
       .rst         (rst),
       .slot        (slot),
-      .lk_valid    (lk_valid),
+      .lk_valid    (lk_valid & ~{il_busy, 2'b00}),
       .ring_src    (lk_src[95:0]),
       .ring_seq    (lk_seq[31:0]),
       .lk_ready    (lk_ready),
       .mk_valid    (mk_valid),
       .mk_ready    (mk_ready),
+      .record_req  (record_req),
       .commit_req  (commit_req),
       .scrub_req   (walk_reg),
       .issue       (issue),
       .grant_commit(grant_commit),
       .grant_scrub (grant_scrub),
       .grant_mark  (grant_mark),
+      .grant_record(grant_record),
       .grant_lookup(grant_lookup)
   );
 
@@ -173,6 +189,9 @@ module tm_dup_table #(
   wire [    PORT_W-1:0] commit_port;
   wire [          47:0] commit_src;
   wire [          15:0] commit_seq;
+  wire                  commit_void;
+  wire [          47:0] held_src;
+  wire [          15:0] held_seq;
   wire [NREQ*GEN_W-1:0] gen;
 
   reg  [    PORT_W-1:0] lk_port;
@@ -200,9 +219,14 @@ module tm_dup_table #(
       op_seq  = commit_seq;
     end else if (grant_mark) begin
       op_kind = K_MARK;
-      op_port = {PORT_W{1'b0}};
+      op_port = `TM_PORT_HOST;
       op_src  = mk_src;
       op_seq  = mk_seq;
+    end else if (grant_record) begin
+      op_kind = K_MARK;
+      op_port = `TM_PORT_IL;
+      op_src  = held_src;
+      op_seq  = held_seq;
     end else if (grant_scrub) begin
       op_kind = K_SCRUB;
       op_port = {PORT_W{1'b0}};
@@ -235,19 +259,32 @@ module tm_dup_table #(
   // ---------------------------------------------------------------------------
   // Requester registers, settlements and suppression
   // ---------------------------------------------------------------------------
-  reg [PORT_W-1:0] s1_port_reg;
-  reg [47:0] s1_src_reg;
-  reg [15:0] s1_seq_reg;
-  wire cmp_wait;
+  reg  [PORT_W-1:0] s1_port_reg;
+  reg  [      47:0] s1_src_reg;
+  reg  [      15:0] s1_seq_reg;
+  wire [       1:0] cmp_wmask;
   wire [PORT_W-1:0] cmp_wport;
-  wire [GEN_W-1:0] cmp_wgen;
-  wire cmp_good;
-  wire cmp_supp;
+  wire [ GEN_W-1:0] cmp_wgen;
+  wire              cmp_good;
+  wire              cmp_supp;
+  wire              held_valid;
+
+  // from stage 3
+  wire              stale_mark;
+  wire [PORT_W-1:0] stale_port;
+  wire [ GEN_W-1:0] stale_gen;
+  wire              il_defer;
+  wire [      47:0] il_src;
+  wire [      15:0] il_seq;
+  wire [ GEN_W-1:0] il_gen;
+  wire [       1:0] il_mask;
+  wire              il_taken;
 
   tm_dup_track u_track (
       .clk             (clk),
       .rst             (rst),
       .cfg_suppress_age(cfg_suppress_age),
+      .flush           (sweep_start),
       .lk_issue        (|grant_lookup),
       .lk_port         (lk_port),
       .lk_src          (lk_src_sel),
@@ -255,15 +292,30 @@ module tm_dup_table #(
       .gen             (gen),
       .fate_valid      (fate_valid),
       .fate_ok         (fate_ok),
+      .stale_mark      (stale_mark),
+      .stale_port      (stale_port),
+      .stale_gen       (stale_gen),
       .commit_req      (commit_req),
       .commit_port     (commit_port),
       .commit_src      (commit_src),
       .commit_seq      (commit_seq),
+      .commit_void     (commit_void),
       .commit_issue    (grant_commit),
+      .il_defer        (il_defer),
+      .il_src          (il_src),
+      .il_seq          (il_seq),
+      .il_gen          (il_gen),
+      .il_mask         (il_mask),
+      .il_taken        (il_taken),
+      .held_valid      (held_valid),
+      .held_src        (held_src),
+      .held_seq        (held_seq),
+      .record_req      (record_req),
+      .record_issue    (grant_record),
       .cmp_port        (s1_port_reg),
       .cmp_src         (s1_src_reg),
       .cmp_seq         (s1_seq_reg),
-      .cmp_wait        (cmp_wait),
+      .cmp_wmask       (cmp_wmask),
       .cmp_wport       (cmp_wport),
       .cmp_wgen        (cmp_wgen),
       .cmp_good        (cmp_good),
@@ -336,6 +388,7 @@ module tm_dup_table #(
   ) u_stash (
       .clk      (clk),
       .rst      (rst),
+      .clear    (sweep),
       .key      (s1_src_reg),
       .hit      (st_hit),
       .rd_slot  (st_rd_slot),
@@ -356,6 +409,7 @@ module tm_dup_table #(
   reg [HASH_W-1:0] s1_idx0_reg;
   reg [HASH_W-1:0] s1_idx1_reg;
   reg [GEN_W-1:0] s1_gen_reg;
+  reg             s1_void_reg;
 
   always @(posedge clk) begin
     if (rst) s1_valid_reg <= 1'b0;
@@ -371,6 +425,7 @@ module tm_dup_table #(
       s1_idx0_reg <= op_idx0;
       s1_idx1_reg <= op_idx1;
       s1_gen_reg  <= op_gen;
+      s1_void_reg <= grant_commit && commit_void;
     end
   end
 
@@ -389,13 +444,14 @@ module tm_dup_table #(
   endgenerate
 
   // the operation in stage 3 writes after this one read its rows
+  wire              s3_writes;
   reg               s3_valid_reg;
   reg  [       1:0] s3_kind_reg;
   reg  [      47:0] s3_src_reg;
-  wire              s3_writes = s3_valid_reg && (s3_kind_reg == K_COMMIT || s3_kind_reg == K_MARK);
   wire              s1_same = s1_keyed && s3_writes && s3_src_reg == s1_src_reg;
 
-  wire              s1_wait = s1_lookup && cmp_wait;
+  // ring copies in flight that this LOOKUP waits for, less the fates seen
+  wire [       1:0] s1_wmask = s1_lookup ? cmp_wmask : 2'b00;
 
   // ===========================================================================
   // Stage 2: bypass of the previous write, entry select, window arithmetic
@@ -414,13 +470,13 @@ module tm_dup_table #(
   reg  [  WAYS-1:0] s2_hit1_reg;
   reg  [ STASH-1:0] s2_st_hit_reg;
   reg               s2_same_reg;
-  reg               s2_wait_reg;
+  reg  [       1:0] s2_wmask_reg;
+  reg               s2_taken_reg;
   reg  [PORT_W-1:0] s2_wport_reg;
   reg  [ GEN_W-1:0] s2_wgen_reg;
   reg               s2_good_reg;
   reg               s2_supp_reg;
-  reg               s2_res_reg;
-  reg               s2_res_ok_reg;
+  reg               s2_void_reg;
 
   always @(posedge clk) begin
     if (rst) s2_valid_reg <= 1'b0;
@@ -442,13 +498,13 @@ module tm_dup_table #(
       s2_hit1_reg   <= s1_hit1;
       s2_st_hit_reg <= s1_keyed ? st_hit : {STASH{1'b0}};
       s2_same_reg   <= s1_same;
-      s2_wait_reg   <= s1_wait;
+      s2_wmask_reg  <= s1_wmask & ~ring_fate;
+      s2_taken_reg  <= |(s1_wmask & ring_good);
       s2_wport_reg  <= cmp_wport;
       s2_wgen_reg   <= cmp_wgen;
       s2_good_reg   <= s1_lookup && cmp_good;
       s2_supp_reg   <= s1_lookup && cmp_supp;
-      s2_res_reg    <= s1_wait && fate_seen[cmp_wport];
-      s2_res_ok_reg <= fate_good[cmp_wport];
+      s2_void_reg   <= s1_void_reg;
     end
   end
 
@@ -542,6 +598,22 @@ module tm_dup_table #(
   wire        ahead = found && gap != 16'd0 && !gap[15];
   wire        inwin = found && !ahead && (back >> BACK_W) == 16'd0;
 
+  // An entry not refreshed for more than the skew time restarts its window
+  // on a number behind it instead of calling it stale.
+  reg  [SEEN_W-1:0] skew_limit_reg;
+  reg               skew_on_reg;
+
+  always @(posedge clk) begin
+    skew_limit_reg <= {1'b0, cfg_skew_time} + 1'b1;
+    skew_on_reg    <= cfg_skew_time != 16'd0;
+  end
+
+  wire [SEEN_W-1:0] age = now_reg - ent[E_SEEN+:SEEN_W];
+  wire              aged = skew_on_reg && age > skew_limit_reg;
+
+  // a deferred interlink frame holds the number
+  wire              held_hit = held_valid && held_src == s2_src_reg && held_seq == s2_seq_reg;
+
   // free ways of the two candidate sets
   reg  [ 2:0] free0;
   reg  [ 2:0] free1;
@@ -591,8 +663,8 @@ module tm_dup_table #(
     end
   end
 
-  wire              s2_res = s2_res_reg || (s2_wait_reg && fate_seen[s2_wport_reg]);
-  wire              s2_res_ok = s2_res_reg ? s2_res_ok_reg : fate_good[s2_wport_reg];
+  wire [       1:0] s2_wmask = s2_wmask_reg & ~ring_fate;
+  wire              s2_taken = s2_taken_reg || |(s2_wmask_reg & ring_good);
 
   // ===========================================================================
   // Stage 3: verdict, entry update and row write-back
@@ -614,13 +686,15 @@ module tm_dup_table #(
   reg  [SLOT_W-1:0] s3_slot_reg;
   reg               s3_evict_reg;
   reg  [SLOT_W-1:0] s3_old_reg;
-  reg               s3_wait_reg;
+  reg  [       1:0] s3_wmask_reg;
+  reg               s3_taken_reg;
   reg  [PORT_W-1:0] s3_wport_reg;
   reg  [ GEN_W-1:0] s3_wgen_reg;
   reg               s3_good_reg;
   reg               s3_supp_reg;
-  reg               s3_res_reg;
-  reg               s3_res_ok_reg;
+  reg               s3_held_reg;
+  reg               s3_aged_reg;
+  reg               s3_void_reg;
 
   always @(posedge clk) begin
     if (rst) s3_valid_reg <= 1'b0;
@@ -640,7 +714,7 @@ module tm_dup_table #(
       s3_row1_reg   <= row1;
       s3_found_reg  <= found;
       s3_ent_reg    <= ent;
-      s3_gap_reg   <= gap;
+      s3_gap_reg    <= gap;
       s3_back_reg   <= back[BACK_W-1:0];
       s3_ahead_reg  <= ahead;
       s3_inwin_reg  <= inwin;
@@ -650,20 +724,28 @@ module tm_dup_table #(
       s3_slot_reg   <= put_slot;
       s3_evict_reg  <= put_evict;
       s3_old_reg    <= st_old_slot;
-      s3_wait_reg   <= s2_wait_reg;
+      s3_wmask_reg  <= s2_wmask;
+      s3_taken_reg  <= s2_taken;
       s3_wport_reg  <= s2_wport_reg;
       s3_wgen_reg   <= s2_wgen_reg;
       s3_good_reg   <= s2_good_reg;
       s3_supp_reg   <= s2_supp_reg;
-      s3_res_reg    <= s2_res;
-      s3_res_ok_reg <= s2_res_ok;
+      s3_held_reg   <= s2_kind_reg == K_LOOKUP && s2_port_reg != `TM_PORT_IL && held_hit;
+      s3_aged_reg   <= aged;
+      s3_void_reg   <= s2_void_reg;
     end
   end
+
+  // classification: a number neither ahead nor in the window restarts the
+  // window of an aged entry and is stale otherwise
+  wire behind = s3_found_reg && !s3_ahead_reg && !s3_inwin_reg;
+  wire restart = behind && s3_aged_reg;
+  wire stale = behind && !s3_aged_reg;
+  wire s3_il = s3_port_reg == `TM_PORT_IL;
 
   // entry arithmetic
   wire             bit_a;
   wire             bit_b;
-  wire             ent_local;
   wire [ENT_W-1:0] new_ent;
 
   tm_dup_entry #(
@@ -671,8 +753,10 @@ module tm_dup_table #(
       .SEEN_W(SEEN_W),
       .ENT_W (ENT_W)
   ) u_entry (
-      .ent       (s3_ent_reg),
-      .found     (s3_found_reg),
+      .top       (s3_ent_reg[E_TOP+:16]),
+      .rx_a      (s3_ent_reg[E_RXA+:WIN]),
+      .rx_b      (s3_ent_reg[E_RXB+:WIN]),
+      .found     (s3_found_reg && !restart),
       .ahead     (s3_ahead_reg),
       .inwin     (s3_inwin_reg),
       .gap       (s3_gap_reg),
@@ -680,33 +764,54 @@ module tm_dup_table #(
       .key       (s3_src_reg),
       .seq       (s3_seq_reg),
       .port      (s3_port_reg),
-      .mark      (s3_kind_reg == K_MARK),
+      .mark      (s3_kind_reg == K_MARK || (s3_kind_reg == K_LOOKUP && s3_il)),
       .now       (now_reg),
       .bit_a     (bit_a),
       .bit_b     (bit_b),
-      .local_flag(ent_local),
       .new_ent   (new_ent)
   );
 
   // verdict
   wire s3_lookup = s3_valid_reg && s3_kind_reg == K_LOOKUP;
-  wire stale = s3_found_reg && !s3_ahead_reg && !s3_inwin_reg;
   wire seen_any = s3_inwin_reg && (bit_a || bit_b);
   wire seen_own = s3_inwin_reg &&
       ((s3_port_reg == `TM_PORT_A && bit_a) || (s3_port_reg == `TM_PORT_B && bit_b));
-  wire res = s3_res_reg || (s3_wait_reg && fate_seen[s3_wport_reg]);
-  wire res_ok = s3_res_reg ? s3_res_ok_reg : fate_good[s3_wport_reg];
+
+  // A ring copy's wait ends with a fate up to this cycle. The interlink's
+  // decision takes the fates up to stage 2 only, so that a fate input never
+  // reaches the row write, and a later fate settles it through the register.
+  wire [1:0] ring_left = s3_wmask_reg & ~ring_fate;
+  wire ring_taken = s3_taken_reg || |(s3_wmask_reg & ring_good);
+  wire il_new = !stale && !seen_any && !s3_good_reg && !s3_taken_reg && s3_wmask_reg == 2'b00;
 
   reg [`TM_VD_W-1:0] code;
   always @(*) begin
     if (stale) code = `TM_VD_STALE;
-    else if (seen_any || s3_good_reg) code = `TM_VD_DUP;
-    else if (s3_wait_reg && !res) code = `TM_VD_DEFER;
-    else if (s3_wait_reg && res_ok) code = `TM_VD_DUP;
-    else code = `TM_VD_NEW;
+    else if (s3_il) begin
+      if (seen_any || s3_good_reg || s3_taken_reg) code = `TM_VD_DUP;
+      else if (s3_wmask_reg != 2'b00) code = `TM_VD_DEFER;
+      else code = `TM_VD_NEW;
+    end else begin
+      if (seen_any || s3_good_reg || s3_held_reg || ring_taken) code = `TM_VD_DUP;
+      else if (ring_left != 2'b00) code = `TM_VD_DEFER;
+      else code = `TM_VD_NEW;
+    end
   end
 
-  wire forward = !seen_own && !s3_supp_reg && !(stale && ent_local);
+  wire forward = s3_il ? il_new : !seen_own && !s3_supp_reg && !stale && !s3_held_reg;
+
+  // stale ring frames are never waited on or committed
+  assign stale_mark = s3_lookup && !s3_il && stale;
+  assign stale_port = s3_port_reg;
+  assign stale_gen  = s3_gen_reg;
+
+  // a deferred interlink frame goes to its register
+  assign il_defer   = s3_lookup && s3_il && code == `TM_VD_DEFER;
+  assign il_src     = s3_src_reg;
+  assign il_seq     = s3_seq_reg;
+  assign il_gen     = s3_gen_reg;
+  assign il_mask    = s3_wmask_reg;
+  assign il_taken   = s3_taken_reg;
 
   // expired ways and stash slot of a SCRUB
   wire [WAYS-1:0] old0;
@@ -724,6 +829,11 @@ module tm_dup_table #(
   endgenerate
 
   // write-back
+  // Nothing is written for a stale number, not even the last-seen time. An
+  // interlink LOOKUP writes when it is NEW, as MARK does.
+  assign s3_writes = s3_valid_reg && !stale &&
+      ((s3_kind_reg == K_COMMIT && !s3_void_reg) || s3_kind_reg == K_MARK ||
+       (s3_kind_reg == K_LOOKUP && s3_il && il_new));
   wire s3_update = s3_writes;
   wire s3_scrub = s3_valid_reg && s3_kind_reg == K_SCRUB;
 
@@ -783,6 +893,11 @@ module tm_dup_table #(
     end
   end
 
+  // one interlink LOOKUP at a time, until its deferral is settled and recorded
+  wire s1_il_lookup = s1_valid_reg && s1_kind_reg == K_LOOKUP && s1_port_reg == `TM_PORT_IL;
+  wire s2_il_lookup = s2_valid_reg && s2_kind_reg == K_LOOKUP && s2_port_reg == `TM_PORT_IL;
+  assign il_busy = s1_il_lookup || s2_il_lookup || s3_lookup && s3_il || held_valid;
+
   // ---------------------------------------------------------------------------
   // Verdict and event outputs
   // ---------------------------------------------------------------------------
@@ -793,24 +908,30 @@ module tm_dup_table #(
   reg [  PORT_W-1:0] vd_wport_reg;
   reg [   GEN_W-1:0] vd_wgen_reg;
   reg                ev_evict_reg;
+  reg [    NREQ-1:0] ev_restart_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      vd_valid_reg <= {NREQ{1'b0}};
-      ev_evict_reg <= 1'b0;
+      vd_valid_reg   <= {NREQ{1'b0}};
+      ev_evict_reg   <= 1'b0;
+      ev_restart_reg <= {NREQ{1'b0}};
     end else begin
-      for (p = 0; p < NREQ; p = p + 1) vd_valid_reg[p] <= s3_lookup && s3_port_reg == p[PORT_W-1:0];
+      for (p = 0; p < NREQ; p = p + 1) begin
+        vd_valid_reg[p]   <= s3_lookup && s3_port_reg == p[PORT_W-1:0];
+        ev_restart_reg[p] <= s3_update && restart && s3_port_reg == p[PORT_W-1:0];
+      end
       ev_evict_reg <= s3_update && s3_evict_reg;
     end
   end
 
+  // an interlink DEFER waits for the interlink's own settlement
   always @(posedge clk) begin
     if (s3_lookup) begin
       vd_code_reg    <= code;
       vd_forward_reg <= forward;
       vd_gen_reg     <= s3_gen_reg;
-      vd_wport_reg   <= s3_wport_reg;
-      vd_wgen_reg    <= s3_wgen_reg;
+      vd_wport_reg   <= s3_il ? `TM_PORT_IL : s3_wport_reg;
+      vd_wgen_reg    <= s3_il ? s3_gen_reg : s3_wgen_reg;
     end
   end
 
@@ -820,6 +941,7 @@ module tm_dup_table #(
   assign vd_gen       = {NREQ{vd_gen_reg}};
   assign vd_wait_port = {NREQ{vd_wport_reg}};
   assign vd_wait_gen  = {NREQ{vd_wgen_reg}};
-  assign ev_evict     = ev_evict_reg;
+  assign ev_evict          = ev_evict_reg;
+  assign ev_window_restart = ev_restart_reg;
 
 endmodule

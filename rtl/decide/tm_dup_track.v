@@ -9,6 +9,9 @@ module tm_dup_track (
 
     input wire [15:0] cfg_suppress_age,
 
+    // table sweep restarted: nothing looked up so far is committed
+    input wire flush,
+
     // LOOKUP issue
     input  wire                          lk_issue,
     input  wire [        `TM_PORT_W-1:0] lk_port,
@@ -20,18 +23,37 @@ module tm_dup_track (
     input wire [`TM_NREQ-1:0] fate_valid,
     input wire [`TM_NREQ-1:0] fate_ok,
 
+    // a ring LOOKUP judged stale in stage 3
+    input wire                  stale_mark,
+    input wire [`TM_PORT_W-1:0] stale_port,
+    input wire [ `TM_GEN_W-1:0] stale_gen,
+
     // COMMIT queue head
     output wire                  commit_req,
     output wire [`TM_PORT_W-1:0] commit_port,
     output wire [          47:0] commit_src,
     output wire [          15:0] commit_seq,
+    output wire                  commit_void,
     input  wire                  commit_issue,
+
+    // deferred interlink frame: load from stage 3, record write
+    input  wire                  il_defer,
+    input  wire [          47:0] il_src,
+    input  wire [          15:0] il_seq,
+    input  wire [ `TM_GEN_W-1:0] il_gen,
+    input  wire [           1:0] il_mask,
+    input  wire                  il_taken,
+    output wire                  held_valid,
+    output wire [          47:0] held_src,
+    output wire [          15:0] held_seq,
+    output wire                  record_req,
+    input  wire                  record_issue,
 
     // compare of a LOOKUP against the other requesters
     input  wire [`TM_PORT_W-1:0] cmp_port,
     input  wire [          47:0] cmp_src,
     input  wire [          15:0] cmp_seq,
-    output wire                  cmp_wait,
+    output wire [           1:0] cmp_wmask,
     output reg  [`TM_PORT_W-1:0] cmp_wport,
     output reg  [ `TM_GEN_W-1:0] cmp_wgen,
     output wire                  cmp_good,
@@ -56,44 +78,73 @@ module tm_dup_track (
   // ---------------------------------------------------------------------------
   // In-flight and committing registers
   // ---------------------------------------------------------------------------
+  // The interlink never holds an in-flight register, because its frame is
+  // final when it asks. A frame judged stale (or looked up before a sweep)
+  // stays in flight for its settlement, but is never waited on or committed.
   reg     [ NREQ-1:0] pend_valid_reg;
+  reg     [ NREQ-1:0] pend_stale_reg;
   reg     [     47:0] pend_src_reg                       [0:NREQ-1];
   reg     [     15:0] pend_seq_reg                       [0:NREQ-1];
   reg     [GEN_W-1:0] pend_gen_reg                       [0:NREQ-1];
   reg     [GEN_W-1:0] gen_reg                            [0:NREQ-1];
   reg     [ NREQ-1:0] good_valid_reg;
+  reg     [ NREQ-1:0] good_void_reg;
   reg     [     47:0] good_src_reg                       [0:NREQ-1];
   reg     [     15:0] good_seq_reg                       [0:NREQ-1];
+  reg     [GEN_W-1:0] good_gen_reg                       [0:NREQ-1];
 
   wire    [ NREQ-1:0] fate = fate_valid & pend_valid_reg;
+  wire    [ NREQ-1:0] pend_stale;
+  wire    [ NREQ-1:0] good_void;
+  wire    [ NREQ-1:0] keep = fate & fate_ok & ~pend_stale;
+
+  genvar g;
+  generate
+    for (g = 0; g < NREQ; g = g + 1) begin : g_stale
+      assign pend_stale[g] = pend_stale_reg[g] ||
+          (stale_mark && stale_port == g && pend_gen_reg[g] == stale_gen);
+      assign good_void[g] = good_void_reg[g] ||
+          (stale_mark && stale_port == g && good_gen_reg[g] == stale_gen);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
       pend_valid_reg <= {NREQ{1'b0}};
+      pend_stale_reg <= {NREQ{1'b0}};
       good_valid_reg <= {NREQ{1'b0}};
+      good_void_reg  <= {NREQ{1'b0}};
       for (p = 0; p < NREQ; p = p + 1) gen_reg[p] <= {GEN_W{1'b0}};
     end else begin
+      pend_stale_reg <= pend_stale | {NREQ{flush}};
+      good_void_reg  <= good_void;
       for (p = 0; p < NREQ; p = p + 1) begin
         if (fate[p]) begin
           pend_valid_reg[p] <= 1'b0;
-          if (fate_ok[p]) good_valid_reg[p] <= 1'b1;
+          if (keep[p]) begin
+            good_valid_reg[p] <= 1'b1;
+            good_void_reg[p]  <= 1'b0;
+          end
         end
         if (lk_issue && lk_port == p[1:0]) begin
-          pend_valid_reg[p] <= 1'b1;
+          pend_valid_reg[p] <= p[1:0] != `TM_PORT_IL;
+          pend_stale_reg[p] <= 1'b0;
           gen_reg[p]        <= gen_reg[p] + 1'b1;
         end
       end
       for (p = 0; p < NREQ; p = p + 1) begin
         if (commit_issue && commit_port == p[1:0]) good_valid_reg[p] <= 1'b0;
       end
+      if (flush) good_valid_reg <= {NREQ{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     for (p = 0; p < NREQ; p = p + 1) begin
-      if (fate[p] && fate_ok[p]) begin
+      if (keep[p]) begin
         good_src_reg[p] <= pend_src_reg[p];
         good_seq_reg[p] <= pend_seq_reg[p];
+        good_gen_reg[p] <= pend_gen_reg[p];
       end
       if (lk_issue && lk_port == p[1:0]) begin
         pend_src_reg[p] <= lk_src;
@@ -103,7 +154,6 @@ module tm_dup_track (
     end
   end
 
-  genvar g;
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_gen
       assign gen[g*GEN_W+:GEN_W] = gen_reg[g];
@@ -126,7 +176,7 @@ module tm_dup_track (
       count_next = count_reg - 3'd1;
     end
     for (p = 0; p < NREQ; p = p + 1) begin
-      if (fate[p] && fate_ok[p]) begin
+      if (keep[p]) begin
         queue_next[2*count_next[1:0]+:2] = p[1:0];
         count_next = count_next + 3'd1;
       end
@@ -134,7 +184,7 @@ module tm_dup_track (
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || flush) begin
       queue_reg <= {2 * QUEUE{1'b0}};
       count_reg <= 3'd0;
     end else begin
@@ -159,8 +209,67 @@ module tm_dup_track (
     end
   end
 
-  assign commit_src = head_src;
-  assign commit_seq = head_seq;
+  assign commit_src  = head_src;
+  assign commit_seq  = head_seq;
+  assign commit_void = good_void[commit_port];
+
+  // ---------------------------------------------------------------------------
+  // Deferred interlink frame
+  // ---------------------------------------------------------------------------
+  // The frame waits for every ring copy that was in flight at its compare. The
+  // first good one takes the number and the frame is dropped. When all have
+  // failed, it is sent and recorded on both paths through the interlink
+  // side's place.
+  reg         held_valid_reg;
+  reg         held_rec_reg;
+  reg         held_norec_reg;
+  reg  [ 1:0] held_mask_reg;
+  reg         held_taken_reg;
+  reg  [47:0] held_src_reg;
+  reg  [15:0] held_seq_reg;
+  reg  [GEN_W-1:0] held_gen_reg;
+
+  wire [ 1:0] ring_fate = fate[1:0];
+  wire [ 1:0] ring_good = fate[1:0] & fate_ok[1:0];
+  wire        held_wait = held_valid_reg && !held_rec_reg;
+  wire        held_done = held_wait && (held_taken_reg || held_mask_reg == 2'b00);
+  wire        held_drop = held_done && held_taken_reg;
+  wire        held_send = held_done && !held_taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_valid_reg <= 1'b0;
+      held_rec_reg   <= 1'b0;
+    end else if (il_defer) begin
+      held_valid_reg <= 1'b1;
+      held_rec_reg   <= 1'b0;
+    end else if (held_drop || (held_send && held_norec_reg) || (held_rec_reg && record_issue)) begin
+      held_valid_reg <= 1'b0;
+      held_rec_reg   <= 1'b0;
+    end else if (held_send) begin
+      held_rec_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (il_defer) begin
+      held_mask_reg  <= il_mask & ~ring_fate;
+      held_taken_reg <= il_taken || |(il_mask & ring_good);
+      held_norec_reg <= flush;
+      held_src_reg   <= il_src;
+      held_seq_reg   <= il_seq;
+      held_gen_reg   <= il_gen;
+    end else begin
+      held_mask_reg  <= held_mask_reg & ~ring_fate;
+      held_taken_reg <= held_taken_reg || |(held_mask_reg & ring_good);
+      if (flush) held_norec_reg <= 1'b1;
+    end
+  end
+
+  assign held_valid = held_valid_reg;
+  assign held_src   = held_src_reg;
+  assign held_seq   = held_seq_reg;
+  assign record_req = held_rec_reg;
 
   // ---------------------------------------------------------------------------
   // Settlements
@@ -185,7 +294,7 @@ module tm_dup_track (
       due_reg      <= {NREQ{1'b0}};
       settle_valid <= 1'b0;
     end else begin
-      due_reg      <= (due_reg & ~send) | fate;
+      due_reg      <= (due_reg & ~send) | fate | {held_done, {(NREQ - 1) {1'b0}}};
       settle_valid <= |send;
     end
   end
@@ -195,6 +304,10 @@ module tm_dup_track (
       if (fate[p]) begin
         due_gen_reg[p] <= pend_gen_reg[p];
         due_ok_reg[p]  <= fate_ok[p];
+      end
+      if (p[1:0] == `TM_PORT_IL && held_done) begin
+        due_gen_reg[p] <= held_gen_reg;
+        due_ok_reg[p]  <= held_taken_reg;
       end
       if (send[p]) begin
         settle_port <= p[`TM_PORT_W-1:0];
@@ -258,7 +371,7 @@ module tm_dup_track (
     end else begin
       cycle_reg <= cycle_reg + 1'b1;
       for (i = 0; i < SUPP; i = i + 1) begin
-        if (cycle_reg - supp_time_reg[i] >= lifetime_reg) supp_valid_reg[i] <= 1'b0;
+        if (flush || cycle_reg - supp_time_reg[i] >= lifetime_reg) supp_valid_reg[i] <= 1'b0;
       end
       slot = supp_ptr_reg;
       for (p = 0; p < NREQ; p = p + 1) begin
@@ -297,9 +410,9 @@ module tm_dup_track (
   generate
     for (g = 0; g < NREQ; g = g + 1) begin : g_cmp
       wire other = cmp_port != g;
-      assign pend_match[g] = other && pend_valid_reg[g] &&
+      assign pend_match[g] = other && pend_valid_reg[g] && !pend_stale[g] &&
           pend_src_reg[g] == cmp_src && pend_seq_reg[g] == cmp_seq;
-      assign good_match[g] = other && good_valid_reg[g] &&
+      assign good_match[g] = other && good_valid_reg[g] && !good_void[g] &&
           good_src_reg[g] == cmp_src && good_seq_reg[g] == cmp_seq;
     end
     // A fate that failed in the cycle before stage 1 is still staged, and the
@@ -312,8 +425,8 @@ module tm_dup_track (
     // A repeat on the port of a good frame whose COMMIT has not issued yet is a
     // duplicate on that port, so it is neither delivered nor forwarded again.
     for (g = 0; g < NREQ; g = g + 1) begin : g_own
-      assign own_good_match[g] = cmp_port == g && good_valid_reg[g] && good_src_reg[g] == cmp_src &&
-          good_seq_reg[g] == cmp_seq;
+      assign own_good_match[g] = cmp_port == g && good_valid_reg[g] && !good_void[g] &&
+          good_src_reg[g] == cmp_src && good_seq_reg[g] == cmp_seq;
     end
     for (g = 0; g < SUPP; g = g + 1) begin : g_supp
       assign supp_match[g] = supp_valid_reg[g] && supp_port_reg[g] == cmp_port &&
@@ -321,7 +434,7 @@ module tm_dup_track (
     end
   endgenerate
 
-  assign cmp_wait = |pend_match;
+  assign cmp_wmask = pend_match[1:0];
   assign cmp_good = |good_match || |own_good_match;
   assign cmp_supp = |supp_match || |staged_match || |own_good_match;
 
