@@ -19,7 +19,16 @@ module tm_cover_dup_table (
     input wire                   s3_stash,
     input wire                   s3_supp,
     input wire                   s3_update,
-    input wire                   ent_local,
+    input wire                   s3_stale,
+    input wire [   `TM_NREQ-1:0] vd_valid,
+    input wire [   `TM_VD_W-1:0] vd_code,
+    input wire                   il_defer,
+    input wire                   settle_valid,
+    input wire [ `TM_PORT_W-1:0] settle_port,
+    input wire                   settle_ok,
+    input wire [   `TM_NREQ-1:0] ev_window_restart,
+    input wire                   sweep_start,
+    input wire [   `TM_NREQ-1:0] lk_busy,
     input wire                   old_stash,
     input wire [            3:0] old0,
     input wire [            3:0] old1,
@@ -59,8 +68,40 @@ module tm_cover_dup_table (
   c_suppress_hit :
   cover property (@(posedge clk) disable iff (rst) lookup && s3_supp);
 
-  c_local_stale_drop :
-  cover property (@(posedge clk) disable iff (rst) lookup && behind && !s3_inwin && ent_local);
+  c_stale_drop :
+  cover property (@(posedge clk) disable iff (rst) lookup && s3_stale);
+
+  // interlink verdicts and the two outcomes of its deferral
+  c_il_new :
+  cover property (@(posedge clk) disable iff (rst) vd_valid[`TM_PORT_IL] && vd_code == `TM_VD_NEW);
+
+  c_il_dup :
+  cover property (@(posedge clk) disable iff (rst) vd_valid[`TM_PORT_IL] && vd_code == `TM_VD_DUP);
+
+  c_il_stale :
+  cover property (@(posedge clk) disable iff (rst) vd_valid[`TM_PORT_IL] && vd_code == `TM_VD_STALE);
+
+  c_il_defer :
+  cover property (@(posedge clk) disable iff (rst) il_defer);
+
+  c_il_settle_drop :
+  cover property (@(posedge clk) disable iff (rst)
+      settle_valid && settle_port == `TM_PORT_IL && settle_ok);
+
+  c_il_settle_send :
+  cover property (@(posedge clk) disable iff (rst)
+      settle_valid && settle_port == `TM_PORT_IL && !settle_ok);
+
+  // window restarts by a ring COMMIT and by the interlink
+  c_restart_ring :
+  cover property (@(posedge clk) disable iff (rst) |ev_window_restart[1:0]);
+
+  c_restart_il :
+  cover property (@(posedge clk) disable iff (rst) ev_window_restart[`TM_PORT_IL]);
+
+  // sweep restarted while a ring LOOKUP is waiting
+  c_sweep_mid_traffic :
+  cover property (@(posedge clk) disable iff (rst) sweep_start && |lk_busy);
 
   c_aging :
   cover property (@(posedge clk) disable iff (rst)
@@ -84,7 +125,16 @@ bind tm_dup_table tm_cover_dup_table u_cover (
     .s3_stash (s3_stash_reg),
     .s3_supp  (s3_supp_reg),
     .s3_update(s3_update),
-    .ent_local(ent_local),
+    .s3_stale (stale),
+    .vd_valid (vd_valid),
+    .vd_code  (vd_code_reg),
+    .il_defer (il_defer),
+    .settle_valid(settle_valid),
+    .settle_port(settle_port),
+    .settle_ok(settle_ok),
+    .ev_window_restart(ev_window_restart),
+    .sweep_start(sweep_start),
+    .lk_busy  (lk_valid),
     .old_stash(old_st),
     .old0     (old0),
     .old1     (old1),

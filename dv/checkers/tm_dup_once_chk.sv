@@ -22,10 +22,20 @@ module tm_dup_once_chk (
     input wire [          `TM_GEN_W-1:0] settle_gen,
     input wire                            settle_ok,
     input wire                            ev_evict,
+    input wire                            sweep_start,
+
+    // interlink LOOKUP: an injection is a NEW verdict, or a DEFER whose
+    // settlement says no ring copy took the number
+    input wire                            il_take,
+    input wire [                    47:0] il_src,
+    input wire [                    15:0] il_seq,
+    input wire                            il_vd_valid,
+    input wire [         `TM_GEN_W-1:0] il_vd_gen,
 
     input wire       table_write,
     input wire       s3_valid,
-    input wire [1:0] s3_kind
+    input wire [1:0] s3_kind,
+    input wire       s3_il_new
 );
 
   localparam RECENT = 16;
@@ -36,8 +46,8 @@ module tm_dup_once_chk (
   // ---------------------------------------------------------------------------
   a_lookup_read_only :
   assert property (@(posedge clk) disable iff (rst)
-      init_done && table_write |-> s3_valid && s3_kind != K_LOOKUP)
-  else $error("tm_dup_once_chk: table written by a LOOKUP");
+      init_done && table_write |-> s3_valid && (s3_kind != K_LOOKUP || s3_il_new))
+  else $error("tm_dup_once_chk: table written by a ring LOOKUP or a LOOKUP that was not new");
 
   // ---------------------------------------------------------------------------
   // Ring A and B frames: verdict and fate in either order
@@ -48,6 +58,7 @@ module tm_dup_once_chk (
   reg [`TM_VD_W-1:0]   code_reg   [0:1];
   reg [           1:0] fated_reg;
   reg [           1:0] good_reg;
+  reg [           1:0] before_sweep_reg;
 
   // a deferred frame, from its verdict until both its own fate and the
   // settlement it names are known; four per port
@@ -71,15 +82,22 @@ module tm_dup_once_chk (
   reg [      47:0] d_src   [0:RECENT-1];
   reg [      15:0] d_seq   [0:RECENT-1];
   reg [      16:0] d_age   [0:RECENT-1];
-  reg [       1:0] d_how   [0:RECENT-1];
+  reg [       2:0] d_how   [0:RECENT-1];
   reg [       3:0] d_wp_reg;
 
   reg              twice_reg;
   reg [      47:0] twice_src_reg;
   reg [      15:0] twice_seq_reg;
-  reg [       1:0] twice_first_reg;
-  reg [       1:0] twice_then_reg;
+  reg [       2:0] twice_first_reg;
+  reg [       2:0] twice_then_reg;
   reg [      16:0] twice_ago_reg;
+
+  // the interlink frame in flight and its deferral
+  reg              il_open_reg;
+  reg              il_wait_reg;
+  reg [      47:0] il_src_reg;
+  reg [      15:0] il_seq_reg;
+  reg [`TM_GEN_W-1:0] il_gen_reg;
 
   integer p;
   integer k;
@@ -92,8 +110,9 @@ module tm_dup_once_chk (
   reg [        47:0] dsrc;
   reg [        15:0] dseq;
 
-  // how: port in bit 0, bit 1 set for a deferred copy after its settlement
-  task automatic record(input [47:0] src, input [15:0] seq, input [1:0] how);
+  // how: port in bit 0, bit 1 set for a deferred copy after its settlement,
+  // bit 2 for an interlink injection
+  task automatic record(input [47:0] src, input [15:0] seq, input [2:0] how);
     begin
       for (k = 0; k < RECENT; k = k + 1) begin
         if (used_reg[k] && d_src[k] == src && d_seq[k] == seq) begin
@@ -123,12 +142,43 @@ module tm_dup_once_chk (
       w_valid     = {NDEF{1'b0}};
       used_reg    = {RECENT{1'b0}};
       d_wp_reg    = 4'd0;
+      il_open_reg = 1'b0;
+      il_wait_reg = 1'b0;
+      before_sweep_reg = 2'b00;
     end else begin
       for (k = 0; k < RECENT; k = k + 1) begin
         if (d_age[k][16]) used_reg[k] = 1'b0;
         else d_age[k] = d_age[k] + 1'b1;
       end
       if (ev_evict) used_reg = {RECENT{1'b0}};
+
+      // a sweep starts a new mode: what was looked up before it is not followed
+      if (sweep_start) begin
+        used_reg         = {RECENT{1'b0}};
+        w_valid          = {NDEF{1'b0}};
+        before_sweep_reg = 2'b11;
+        il_open_reg      = 1'b0;
+        il_wait_reg      = 1'b0;
+      end
+
+      // interlink: how 2'b10 stands for an injection
+      if (il_wait_reg && settle_valid && settle_port == `TM_PORT_IL && settle_gen == il_gen_reg) begin
+        il_wait_reg = 1'b0;
+        if (!settle_ok) record(il_src_reg, il_seq_reg, 3'b100);
+      end
+      if (il_vd_valid && il_open_reg) begin
+        il_open_reg = 1'b0;
+        if (vd_code == `TM_VD_NEW) record(il_src_reg, il_seq_reg, 3'b100);
+        if (vd_code == `TM_VD_DEFER) begin
+          il_wait_reg = 1'b1;
+          il_gen_reg  = il_vd_gen;
+        end
+      end
+      if (il_take) begin
+        il_open_reg = 1'b1;
+        il_src_reg  = il_src;
+        il_seq_reg  = il_seq;
+      end
 
       // settlements of the frames that deferred copies name
       for (j = 0; j < NDEF; j = j + 1) begin
@@ -145,11 +195,11 @@ module tm_dup_once_chk (
         fated = fate_valid[p] || fated_reg[p];
         good  = (fate_valid[p] && !fated_reg[p]) ? fate_ok[p] : good_reg[p];
         now   = (vd_valid[p] && !code_ok_reg[p]) || (fate_valid[p] && !fated_reg[p]);
-        if (known && fated && now && good && code == `TM_VD_NEW)
-          record(src_reg[p], seq_reg[p], {1'b0, p[0]});
+        if (known && fated && now && good && code == `TM_VD_NEW && !before_sweep_reg[p])
+          record(src_reg[p], seq_reg[p], {2'b00, p[0]});
 
         // a DEFER opens a record that follows the frame's own fate
-        if (vd_valid[p] && !code_ok_reg[p] && vd_code == `TM_VD_DEFER) begin
+        if (vd_valid[p] && !code_ok_reg[p] && vd_code == `TM_VD_DEFER && !before_sweep_reg[p]) begin
           placed = 1'b0;
           for (j = p * NDEF / 2; j < (p + 1) * NDEF / 2; j = j + 1) begin
             if (!w_valid[j] && !placed) begin
@@ -190,6 +240,7 @@ module tm_dup_once_chk (
           seq_reg[p]     = lk_seq[p*16+:16];
           code_ok_reg[p] = 1'b0;
           fated_reg[p]   = 1'b0;
+          before_sweep_reg[p] = 1'b0;
           for (j = p * NDEF / 2; j < (p + 1) * NDEF / 2; j = j + 1) w_current[j] = 1'b0;
         end
       end
@@ -199,7 +250,7 @@ module tm_dup_once_chk (
         if (w_valid[j] && w_fated[j] && !w_good[j]) w_valid[j] = 1'b0;
         else if (w_valid[j] && w_fated[j] && w_settled[j]) begin
           w_valid[j] = 1'b0;
-          if (w_failed[j]) record(w_src[j], w_seq[j], {1'b1, j >= NDEF / 2});
+          if (w_failed[j]) record(w_src[j], w_seq[j], {2'b01, j >= NDEF / 2});
         end
       end
     end
@@ -209,9 +260,8 @@ module tm_dup_once_chk (
   assert property (@(posedge clk) disable iff (rst) !twice_reg)
   else
     $error(
-        "tm_dup_once_chk: source %h number %0d delivered twice (port %0d%s, then port %0d%s %0d cycles later)",
-        twice_src_reg, twice_seq_reg, twice_first_reg[0], twice_first_reg[1] ? " deferred" : "",
-        twice_then_reg[0], twice_then_reg[1] ? " deferred" : "", twice_ago_reg);
+        "tm_dup_once_chk: source %h number %0d delivered or injected twice (how %0d, then how %0d %0d cycles later)",
+        twice_src_reg, twice_seq_reg, twice_first_reg, twice_then_reg, twice_ago_reg);
 
   a_defer_room :
   assert property (@(posedge clk) disable iff (rst) !full_reg)
@@ -237,7 +287,14 @@ bind tm_dup_table tm_dup_once_chk u_once_chk (
     .settle_gen  (settle_gen),
     .settle_ok   (settle_ok),
     .ev_evict    (ev_evict),
+    .sweep_start (sweep_start),
+    .il_take     (lk_valid[`TM_PORT_IL] && lk_ready[`TM_PORT_IL]),
+    .il_src      (lk_src[2*48+:48]),
+    .il_seq      (lk_seq[2*16+:16]),
+    .il_vd_valid (vd_valid[`TM_PORT_IL]),
+    .il_vd_gen   (vd_gen[2*`TM_GEN_W+:`TM_GEN_W]),
     .table_write (wr_bank0 || wr_bank1 || st_wr),
     .s3_valid    (s3_valid_reg),
-    .s3_kind     (s3_kind_reg)
+    .s3_kind     (s3_kind_reg),
+    .s3_il_new   (s3_il && il_new)
 );

@@ -13,6 +13,8 @@ module tm_dup_table_chk (
     input wire                           mk_ready,
     input wire [           `TM_NREQ-1:0] vd_valid,
     input wire [  `TM_NREQ*`TM_VD_W-1:0] vd_code,
+    input wire [           `TM_NREQ-1:0] vd_forward,
+    input wire                           sweep_start,
     input wire [`TM_NREQ*`TM_PORT_W-1:0] vd_wait_port,
     input wire [ `TM_NREQ*`TM_GEN_W-1:0] vd_wait_gen,
     input wire                           settle_valid,
@@ -39,8 +41,16 @@ module tm_dup_table_chk (
   assert property (@(posedge clk) disable iff (rst) mk_ready |-> mk_valid && init_done)
   else $error("tm_dup_table_chk: MARK ready without a request or before init_done");
 
+  // after reset only: a later sweep lets the operations already issued finish
+  reg swept_reg;
+  always @(posedge clk) begin
+    if (rst) swept_reg <= 1'b0;
+    else if (sweep_start) swept_reg <= 1'b1;
+  end
+
   a_quiet :
-  assert property (@(posedge clk) disable iff (rst) !init_done |-> !vd_valid && !settle_valid)
+  assert property (@(posedge clk) disable iff (rst) !init_done && !swept_reg && !sweep_start |->
+      !vd_valid && !settle_valid)
   else $error("tm_dup_table_chk: output activity before init_done");
 
   a_spacing :
@@ -76,6 +86,14 @@ module tm_dup_table_chk (
       assert property (@(posedge clk) disable iff (rst) lk_valid[p] && lk_ready[p] |-> !open_reg[p] || vd_valid[p])
       else $error("tm_dup_table_chk: LOOKUP taken while the previous one has no verdict");
 
+      a_stale_not_forwarded :
+      assert property (@(posedge clk) disable iff (rst)
+          vd_valid[p] && vd_code[p*`TM_VD_W+:`TM_VD_W] == `TM_VD_STALE |-> !vd_forward[p])
+      else $error("tm_dup_table_chk: stale frame forwarded");
+    end
+
+    // ring requesters only: the interlink waits while its deferral is open
+    for (p = 0; p < 2; p = p + 1) begin : g_ring
       a_verdict_bound :
       assert property (@(posedge clk) disable iff (rst) $rose(
           lk_valid[p] && init_done
@@ -133,6 +151,8 @@ bind tm_dup_table tm_dup_table_chk u_chk (
     .mk_ready    (mk_ready),
     .vd_valid    (vd_valid),
     .vd_code     (vd_code),
+    .vd_forward  (vd_forward),
+    .sweep_start (sweep_start),
     .vd_wait_port(vd_wait_port),
     .vd_wait_gen (vd_wait_gen),
     .settle_valid(settle_valid),

@@ -141,9 +141,11 @@ class Entry:
             back = value
         else:
             back = None
-        if back is not None:
-            for port in ports:
-                self.rx[port] |= 1 << back
+        if back is None:
+            # a stale number does not enter the table, so it refreshes nothing
+            return
+        for port in ports:
+            self.rx[port] |= 1 << back
         if local:
             self.local = True
         self.last_seen = max(self.last_seen, now)
@@ -311,9 +313,9 @@ class SuppressionList:
 # Requester register and verdict
 # -----------------------------------------------------------------------------
 class Register:
-    __slots__ = ("port", "src", "seq", "gen", "state", "serial", "restart")
+    __slots__ = ("port", "src", "seq", "gen", "state", "serial", "restart", "stale")
 
-    def __init__(self, port, src, seq, gen, serial, restart=False):
+    def __init__(self, port, src, seq, gen, serial, restart=False, stale=False):
         self.port = port
         self.src = src
         self.seq = seq
@@ -321,6 +323,7 @@ class Register:
         self.state = PENDING
         self.serial = serial
         self.restart = restart
+        self.stale = stale
 
 
 class Verdict:
@@ -394,7 +397,8 @@ class DupModel:
             if other == port:
                 continue
             register = self.registers[other]
-            if register and register.state == PENDING and (register.src, register.seq) == (src, seq):
+            if (register and register.state == PENDING and not register.stale
+                    and (register.src, register.seq) == (src, seq)):
                 found.append(register)
         for register in self.commits:
             if register.port != port and (register.src, register.seq) == (src, seq):
@@ -430,7 +434,8 @@ class DupModel:
                 wait = min(matches, key=lambda r: r.port)
         gen = self.next_gen[port]
         self.next_gen[port] = (gen + 1) % GEN_MOD
-        self.registers[port] = Register(port, src, seq, gen, self.serial, restart and code == NEW)
+        self.registers[port] = Register(port, src, seq, gen, self.serial, restart and code == NEW,
+                                        stale=code == STALE)
         return Verdict(code, forward, gen, wait)
 
     def _interlink_lookup(self, src, seq, now):
@@ -447,7 +452,8 @@ class DupModel:
         if code == NEW:
             good = any(r.port != PORT_IL and (r.src, r.seq) == (src, seq) for r in self.commits)
             pending = [r for r in self.registers[:PORT_IL]
-                       if r is not None and r.state == PENDING and (r.src, r.seq) == (src, seq)]
+                       if r is not None and r.state == PENDING and not r.stale
+                       and (r.src, r.seq) == (src, seq)]
             if good:
                 code = DUP
             elif pending:
@@ -467,7 +473,9 @@ class DupModel:
         assert register is not None and register.state == PENDING, "fate without a pending lookup"
         if ok:
             register.state = GOOD
-            self.commits.append(register)
+            # a frame judged stale is neither committed nor waited on
+            if not register.stale:
+                self.commits.append(register)
         else:
             register.state = FAILED
             self.suppression.write(port, register.src, register.seq, now)

@@ -56,7 +56,7 @@ def test_stale_commit_changes_no_bit():
     entry = dm.Entry(1, 200, 0)
     entry.record(200, [dm.PORT_A], 0)
     entry.record(100, [dm.PORT_B], 50)
-    assert entry.rx == [1, 0] and entry.top == 200 and entry.last_seen == 50
+    assert entry.rx == [1, 0] and entry.top == 200 and entry.last_seen == 0
 
 
 def test_lookup_classes():

@@ -144,6 +144,8 @@ async def start(dut):
     Clock(dut.clk, PERIOD_PS, unit="ps").start()
     dut.cfg_aging.value = 0
     dut.cfg_suppress_age.value = 4
+    dut.cfg_skew_time.value = 0
+    dut.sweep_start.value = 0
     dut.lk_valid.value = 0
     dut.lk_src.value = 0
     dut.lk_seq.value = 0

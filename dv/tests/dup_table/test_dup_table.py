@@ -93,6 +93,8 @@ class Pins:
 async def run_bench(dut, bench, max_cycles=400000):
     dut.cfg_aging.value = bench.aging
     dut.cfg_suppress_age.value = bench.suppress_age
+    dut.cfg_skew_time.value = 0
+    dut.sweep_start.value = 0
     pins = Pins(dut)
     await FallingEdge(dut.clk)
     origin = int(get_sim_time("ps")) // PERIOD_PS
