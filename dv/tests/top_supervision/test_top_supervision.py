@@ -21,6 +21,10 @@ TEST_ETYPE = 0x88B5
 # specification: a frame later than this, or frames spaced off the interval by more than the jitter,
 # count as late
 FIRST_FRAME_SLACK = 400
+
+# a sweep visit that holds the table drops a learn, so tests that learn keep the sweep rare; a whole
+# sweep then still fits in 16,384 units of 256 cycles
+LONG_SWEEP = 0x8000
 INTERVAL_JITTER = 64
 
 
@@ -36,7 +40,7 @@ def mac_text(mac):
 
 def check_decoded(row, port, mode, hsr_seq, sup_seq, announced, own):
     """tshark's reading of one supervision frame against the fields the model sent."""
-    errors = bench.errors
+    errors = []
     if row["_ws.malformed"]:
         errors.append("tshark marks it malformed")
     tlv = su.TLV_PRP if mode == su.MODE_DANP else su.TLV_HSR
@@ -130,12 +134,23 @@ async def test_frames_every_mode(dut):
 
 
 async def learn_sans(bench, sans, rounds=2):
-    """Interlink frames from each SAN, far apart, so every learn is served."""
+    """Interlink frames from each SAN, far apart, so every learn is served.
+
+    A learn is dropped when a sweep visit holds the table, so tests that learn set SUP_SWEEP long.
+    """
     env = bench.env
     for round_number in range(rounds):
         for number, san in enumerate(sans):
             env.il.send(san_frame(san, round_number * 100 + number))
-            await env.wait_sources(limit=20000)
+            try:
+                await env.wait_sources(limit=8000)
+            except AssertionError as error:
+                bench.errors.append("mode %d: %s" % (bench.mode, error))
+                await env.cycles(200)
+                env.il.collect()
+                bench.learns = [(frame.start, su.mac_int(frame.data[6:12])) for frame in env.il.accepted
+                                if frame.start is not None and frame.start > bench.after]
+                return
             await env.cycles(64)
     await env.cycles(200)
     env.il.collect()
@@ -147,7 +162,8 @@ async def learn_sans(bench, sans, rounds=2):
 async def test_proxy_frames_both_redbox_modes(dut):
     """Proxy frames for SANs learned from the interlink, walked across the interval, in both RedBox modes."""
     interval = 16384
-    bench = SupBench(dut, 202, mode=su.MODE_REDBOX_SAN, interval=interval, forget=0x7FFF, brk=0x7FFF, loop=False)
+    bench = SupBench(dut, 202, mode=su.MODE_REDBOX_SAN, interval=interval, sweep=LONG_SWEEP, forget=0x7FFF,
+                     brk=0x7FFF, loop=False)
     await bench.start()
     env = bench.env
     own = nm.mac_int(env.own_mac)
@@ -568,17 +584,19 @@ async def test_reset_mid_sweep(dut):
 @cocotb.test()
 async def test_mode_change_clears_table(dut):
     """A mode change frees every entry and clears the own-frame records; learning follows the new mode."""
-    bench = SupBench(dut, 210, mode=su.MODE_REDBOX_SAN, unit=256, sweep=4, forget=100, brk=8, interval=1024,
-                     loop=True)
+    bench = SupBench(dut, 210, mode=su.MODE_REDBOX_SAN, unit=256, sweep=LONG_SWEEP, forget=100, brk=8,
+                     interval=1024, loop=True)
     await bench.start()
     env = bench.env
     await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
     nodes = bench.ring.add_nodes([su.mac_in_set(50, 1), su.mac_in_set(51, 2)])
     await learn_sans(bench, [su.mac_in_set(52, 3)], rounds=1)
+    await bench.mid_unit()
     bench.ring.supervise(nodes)
     await bench.settle()
     bench.advance(bench.now())
-    errors = bench.errors + bench.compare_table(await bench.read_table(range(200, 212)))
+    errors = bench.errors
+    errors += bench.compare_table(await bench.read_table(range(200, 212)))
     if bench.model.table.count() != 3:
         errors.append("stimulus: model holds %d entries, meant 3" % bench.model.table.count())
 
@@ -591,6 +609,7 @@ async def test_mode_change_clears_table(dut):
     await bench.set_ctrl(su.CTRL_TABLE)
     await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
     await learn_sans(bench, [su.mac_in_set(52, 3)], rounds=1)
+    await bench.mid_unit()
     bench.ring.supervise(nodes)
     await bench.settle()
     bench.advance(bench.now())
