@@ -5,6 +5,7 @@ import cocotb
 
 import node_model as nm
 import servo_model as sv
+import sup_model as su
 import tm_ptp
 from servo_bench import INTERVAL, NOMINAL, SOURCES_ALL, ServoBench
 from servo_model import SECOND, UNIT
@@ -110,7 +111,7 @@ async def test_lock_from_rate_error_one_step(dut):
     await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), two_step=False, phc_offset=300 * UNIT)
     await bench.enable()
     await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
-    await bench.wait_rounds(10)
+    await bench.wait_rounds(6)
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "300 ns and 50 ppm, one-step, A, B and PPS")
@@ -128,6 +129,32 @@ async def test_lock_from_rate_error_one_step(dut):
 # -----------------------------------------------------------------------------
 # Ring break
 # -----------------------------------------------------------------------------
+IRQ_RING_BREAK = 1 << 10
+SUPERVISOR_MAC = 0x02DD00000007
+SUPERVISION_PERIOD = 2000
+
+# node table on, time unit 1,024 cycles, break after 8 units, a set visited every 16 cycles
+SUPERVISION = ((0x0908, 1024), (0x090C, 1000), (0x0910, 8), (0x0914, 16), (0x0900, 0x2))
+
+
+class Supervisor:
+    """A ring node that sends its supervision frame toward both ring ports every period."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ports = (nm.PORT_A, nm.PORT_B)
+        self.sequence = 0
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            frame = su.supervision_frame(SUPERVISOR_MAC, 0, self.sequence, su.MODE_DANH)
+            for port in self.ports:
+                self.env.rings[port].send(su.ring_copy(frame, su.MODE_DANH, port, 0x200 + self.sequence))
+            self.sequence += 1
+            await self.env.cycles(SUPERVISION_PERIOD)
 @cocotb.test()
 async def test_ring_break(dut):
     """Ring B's Syncs stop: the clock stays LOCKED on A and the PPS, and pps_out keeps pulsing."""
@@ -135,15 +162,26 @@ async def test_ring_break(dut):
     bench = ServoBench(dut, "ring_break")
     await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
     bench.expect_crossing(bench.at(crossing))
+    env = bench.env
+    for offset, value in SUPERVISION:
+        await env.write(offset, value)
+    supervisor = Supervisor(env)
+    supervisor.start()
     await quick_lock(bench)
     await bench.until(bench.at(LOCKED_BY))
     locked = bench.now()
+    await env.write(0x0300, 0xFFFFFFFF)
+    before = await env.read(0x0300)
     bench.gm.enabled[nm.PORT_B] = False
+    supervisor.ports = (nm.PORT_A,)
     await bench.until(bench.at(crossing + 12_000))
     assert_stays(bench, sv.LOCKED, locked)
     await bench.check()
     assert all(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) or s.taking == (sv.SOURCE_A,)
                for s in bench.snapshots if s.cycle > locked + 2 * INTERVAL)
+    after = await env.read(0x0300)
+    assert not before & IRQ_RING_BREAK, "IRQ_STATUS bit 10 set while both directions supervise"
+    assert after & IRQ_RING_BREAK, "IRQ_STATUS bit 10 not set after ring B's supervision stopped (%08X)" % after
 
 
 # -----------------------------------------------------------------------------
@@ -278,6 +316,13 @@ async def test_bad_sources(dut):
     await bench.cycles(7 * INTERVAL)
     bench.pps.error_ns = 0
     await bench.cycles(3 * INTERVAL)
+    # A 80 ns late and B 80 ns early: each agrees with the PPS but not with the other
+    bench.gm.correction_error[nm.PORT_A] = -80 * UNIT
+    bench.gm.correction_error[nm.PORT_B] = 80 * UNIT
+    await bench.cycles(5 * INTERVAL)
+    bench.gm.correction_error[nm.PORT_A] = 0
+    bench.gm.correction_error[nm.PORT_B] = 0
+    await bench.cycles(3 * INTERVAL)
     assert_stays(bench, sv.LOCKED, locked)
     # between a round with the PPS and the next, so the change meets no round that could take it
     await after_pulse(bench)
@@ -301,7 +346,7 @@ async def test_bad_sources(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_grandmaster_step(dut):
-    """The grandmaster's time jumps 3 s: one step, relock."""
+    """The grandmaster's time jumps 3 s ahead, then 1.6 s back: one step and a relock each."""
     bench = ServoBench(dut, "grandmaster_step")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
@@ -310,10 +355,15 @@ async def test_grandmaster_step(dut):
     bench.gm.step_time(seconds=3)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
     await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    # back by 1.6 s: the nearest whole second of the offset is 2, its phase -0.4 s
+    await after_pulse(bench)
+    bench.gm.step_time(seconds=-2, nanoseconds=400_000_000)
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
     model = await bench.check()
-    assert model.counters()[sv.STEPS] == 1
+    assert model.counters()[sv.STEPS] == 2
     stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
-    assert len(stepped) == 1 and stepped[0].offsets[3] < -2 * SECOND
+    assert len(stepped) == 2 and stepped[0].offsets[3] < -2 * SECOND and stepped[1].offsets[3] > SECOND
 
 
 @cocotb.test()
