@@ -10,6 +10,7 @@ import node_model as nm
 import regs_model as rm
 import sup_model as su
 from sup_bench import SupBench
+from tm_fabric import host_sideband
 
 A = nm.PORT_A
 B = nm.PORT_B
@@ -616,4 +617,62 @@ async def test_mode_change_clears_table(dut):
     errors += ["QuadBox: " + text for text in bench.compare_table(await bench.read_table(range(200, 212)))]
     _, wrong = await bench.check_counters(names=("LEARN_DROP", "NODE_FULL", "RING_BREAK"))
     errors += wrong
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Host and supervision frames
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_host_and_supervision_take_turns(dut):
+    """With the host sending without pause, each supervision frame passes at most one host frame begun after it fell due."""
+    interval = 1024
+    bench = SupBench(dut, 211, interval=interval, loop=False)
+    await bench.start()
+    env = bench.env
+    own = nm.mac_int(env.own_mac)
+    side = host_sideband(klass=7, redundant=True)
+    count = 240
+    for ident in range(count):
+        payload = (0x7A000000 + ident).to_bytes(4, "big") + bytes(42)
+        env.host.send(bytes(Ether(dst=SAN_DEST, src=mac_text(own), type=TEST_ETYPE) / Raw(payload)), sideband=side)
+    await env.cycles(200)
+    enabled = bench.now()
+    await bench.set_ctrl(su.CTRL_TRANSMIT)
+    await env.wait_sources(limit=60000)
+    stopped = bench.now()
+    await bench.set_ctrl(0)
+    await bench.settle(600)
+    env.host.collect()
+
+    # host frames by their identifier: the cycle the host port took their first beat
+    taken = {}
+    for frame in env.host.accepted:
+        if frame.start is not None and len(frame.data) >= 18:
+            taken[int.from_bytes(frame.data[14:18], "big")] = frame.start
+    order = []
+    for frame in bench.ring.egress[A]:
+        if frame.data[6:12] != su.mac_bytes(own):
+            continue
+        if su.parse_supervision(frame.data) is not None:
+            order.append(("sup", int.from_bytes(frame.data[22:24], "big")))
+        elif len(frame.data) >= 24:
+            order.append(("host", int.from_bytes(frame.data[20:24], "big")))
+
+    errors = bench.errors
+    sups = [position for position, (kind, _) in enumerate(order) if kind == "sup"]
+    if len(sups) < (stopped - enabled) // interval - 1:
+        errors.append("%d supervision frames among %d host frames, %d were due" % (
+            len(sups), len(order) - len(sups), (stopped - enabled) // interval))
+    for number, position in enumerate(sups):
+        due = enabled + (number + 1) * interval
+        passed = [value for kind, value in order[:position] if kind == "host"
+                  and taken.get(value, 0) > due + INTERVAL_JITTER]
+        if len(passed) > 1:
+            errors.append("supervision frame %d, due at %d, followed %d host frames taken after that" % (
+                number, due, len(passed)))
+    hosts = [value for kind, value in order if kind == "host"]
+    if sorted(hosts) != [0x7A000000 + n for n in range(count)]:
+        errors.append("%d of %d host frames left ring A" % (len(set(hosts)), count))
+    env.log.info("%d supervision frames between %d host frames", len(sups), len(hosts))
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
