@@ -676,3 +676,54 @@ async def test_host_and_supervision_take_turns(dut):
         errors.append("%d of %d host frames left ring A" % (len(set(hosts)), count))
     env.log.info("%d supervision frames between %d host frames", len(sups), len(hosts))
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_learn_rules(dut):
+    """Learning: new proxies, refresh of a proxy, ring nodes left alone, multicast and own sources ignored, aging."""
+    unit = 256
+    bench = SupBench(dut, 212, mode=su.MODE_REDBOX_SAN, unit=unit, sweep=LONG_SWEEP, forget=30, brk=0x7FFF,
+                     loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    ring_node, = bench.ring.add_nodes([su.mac_in_set(33, 1)])
+    first, second = su.mac_in_set(33, 2), su.mac_in_set(34, 3)
+    group = 0x030000000000 | su.mac_in_set(35, 4)
+    own = nm.mac_int(env.own_mac)
+    watched = list(range(33 * su.WAYS, 36 * su.WAYS)) + list(range(su.set_of(own) * su.WAYS, su.set_of(own) * su.WAYS + 4))
+
+    await bench.mid_unit()
+    bench.ring.supervise([ring_node])
+    await bench.settle(64)
+    await learn_sans(bench, [first, second, group, own, ring_node.mac], rounds=1)
+    await env.cycles(4 * unit)
+    await learn_sans(bench, [first], rounds=1)
+    await bench.mid_unit()
+    bench.ring.send(B, su.ring_copy(su.supervision_frame(second, 0, 0, su.MODE_DANH), su.MODE_DANH, B, 9))
+    await bench.settle(64)
+    bench.advance(bench.now())
+    errors = bench.errors
+    errors += ["learned: " + text for text in bench.compare_table(await bench.read_table(watched))]
+    kinds = [(bench.model.table.find(mac) is not None, bench.model.table.find(mac) is not None
+              and bench.model.table.entries[bench.model.table.find(mac)].proxy)
+             for mac in (ring_node.mac, first, second, group, own)]
+    if kinds != [(True, False), (True, True), (True, False), (False, False), (False, False)]:
+        errors.append("stimulus: model entries %s" % kinds)
+
+    # a fast sweep forgets the proxy; the ring nodes are kept by supervision
+    await env.write(su.SUP_SWEEP, 4)
+    for _ in range(bench.forget + 6):
+        await bench.mid_unit()
+        bench.ring.supervise([ring_node])
+        bench.ring.send(A, su.ring_copy(su.supervision_frame(second, 0, 0, su.MODE_DANH), su.MODE_DANH, A, 10))
+        bench.ring.send(B, su.ring_copy(su.supervision_frame(second, 0, 0, su.MODE_DANH), su.MODE_DANH, B, 10))
+        await env.cycles(unit // 2)
+    await bench.settle(64)
+    bench.advance(bench.now())
+    errors += ["aged: " + text for text in bench.compare_table(await bench.read_table(watched))]
+    if bench.model.table.find(first) is not None:
+        errors.append("stimulus: the model kept the proxy")
+    _, wrong = await bench.check_counters(names=("SUP_RX", "LEARN_DROP", "NODE_FULL", "RING_BREAK"))
+    errors += wrong
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
