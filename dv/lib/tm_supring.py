@@ -110,12 +110,6 @@ class SupRing:
                     self.send(port, node.copy(port, **fields), ident=("sup", node.mac))
             node.advance()
 
-    async def run_nodes(self, period, until, nodes=None):
-        """Supervision of the nodes every period cycles, up to cycle until."""
-        while self.env.now() + period <= until:
-            self.supervise(nodes)
-            await ClockCycles(self.env.dut.clk, period)
-
     # -- the node's own frames -----------------------------------------------
     async def _forward(self):
         rings = self.env.rings

@@ -12,7 +12,6 @@ from tm_env import TopEnv, build_dir
 from tm_supring import SupRing, decode
 
 SEEN_TOLERANCE = 1
-NODE_GROUP = su.DEST_PREFIX + b"\x00"
 
 
 class SupBench:

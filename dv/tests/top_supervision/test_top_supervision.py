@@ -727,3 +727,39 @@ async def test_learn_rules(dut):
     _, wrong = await bench.check_counters(names=("SUP_RX", "LEARN_DROP", "NODE_FULL", "RING_BREAK"))
     errors += wrong
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_danp_lan_down(dut):
+    """In DANP the two paths are the two LANs: PRP supervision frames fill the table and a LAN down flags every node."""
+    unit = 512
+    bench = SupBench(dut, 213, mode=su.MODE_DANP, unit=unit, sweep=8, forget=200, brk=6, interval=2 * unit,
+                     loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+    nodes = bench.ring.add_nodes([su.mac_in_set(12 + n, n) for n in range(3)])
+    watched = sorted(su.set_of(node.mac) * su.WAYS for node in nodes)
+    errors = bench.errors
+
+    async def check(label):
+        await bench.settle(64)
+        bench.advance(bench.now())
+        found = bench.compare_table(await bench.read_table(watched))
+        status = await env.read(su.SUP_STATUS)
+        if status != bench.model.status():
+            found.append("SUP_STATUS %d, model %d" % (status, bench.model.status()))
+        _, wrong = await bench.check_counters(names=("SUP_RX", "RING_BREAK", "SUP_MALFORMED"))
+        errors.extend("%s: %s" % (label, text) for text in found + wrong)
+
+    await supervise_for(bench, bench.brk + 4)
+    await check("both LANs")
+    bench.ring.cut(B, len(nodes))
+    await supervise_for(bench, bench.brk + 4)
+    await check("LAN B down")
+    if bench.model.counters[su.RING_BREAK] != len(nodes):
+        errors.append("stimulus: model counts %d breaks" % bench.model.counters[su.RING_BREAK])
+    bench.ring.repair()
+    await supervise_for(bench, 4)
+    await check("LAN B back")
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
