@@ -344,6 +344,12 @@ async def test_malformed_frames(dut):
     bench.ring.supervise([version], version=2)
     bench.ring.supervise([tlv], tlv=su.TLV_REDBOX)
 
+    # SupVersion 0, a SupPath other than 0 and TLV type 20 in an HSR mode are all taken
+    version0, path1, prp_tlv = bench.ring.add_nodes([su.mac_in_set(8, 6), su.mac_in_set(9, 7), su.mac_in_set(10, 8)])
+    bench.ring.supervise([version0], version=0)
+    bench.ring.supervise([path1], version=0x1001)
+    bench.ring.supervise([prp_tlv], tlv=su.TLV_PRP)
+
     # TLV length, destination group, no HSR tag, VLAN and HSR tags
     bench.ring.send(A, good.copy(A, length=4))
     other_group = bytearray(good.copy(B))
@@ -362,9 +368,9 @@ async def test_malformed_frames(dut):
     errors = bench.errors
     _, wrong = await bench.check_counters(names=("SUP_RX", "SUP_MALFORMED"))
     errors += wrong
-    errors += bench.compare_table(await bench.read_table(range(12, 32)))
-    if bench.model.counters[su.SUP_MALFORMED] != 6 or bench.model.table.count() != 2:
-        errors.append("stimulus: model counts %d malformed and holds %d entries, meant 6 and 2" % (
+    errors += bench.compare_table(await bench.read_table(range(12, 44)))
+    if bench.model.counters[su.SUP_MALFORMED] != 6 or bench.model.table.count() != 5:
+        errors.append("stimulus: model counts %d malformed and holds %d entries, meant 6 and 5" % (
             bench.model.counters[su.SUP_MALFORMED], bench.model.table.count()))
     assert not errors, "%d errors: %s" % (len(errors), "; ".join(errors[:6]))
 
@@ -579,6 +585,22 @@ async def test_reset_mid_sweep(dut):
                    for text in bench.compare_table(await bench.read_table(range(80, 96)))]
         _, wrong = await bench.check_counters(names=("SUP_RX", "SUP_TX"))
         errors += ["reset %d: %s" % (attempt, text) for text in wrong]
+
+        # the first frame after the reset starts both counters from 0
+        before = {port: len(bench.ring.sent_supervision(port)) for port in (A, B)}
+        bench.ring.loop = False
+        await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+        await env.cycles(bench.interval + bench.interval // 2)
+        await bench.set_ctrl(su.CTRL_TABLE)
+        await bench.settle()
+        frame = bench.model.next_frame()
+        for port in (A, B):
+            seen = bench.ring.sent_supervision(port)[before[port]:]
+            expected = su.ring_copy(frame, su.MODE_DANH, port, 0)
+            if [f.data for f in seen] != [expected]:
+                errors.append("reset %d: ring %s sent %s after the reset, model %s" % (
+                    attempt, PORT_NAME[port], [f.data.hex() for f in seen], expected.hex()))
+        bench.ring.loop = True
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
