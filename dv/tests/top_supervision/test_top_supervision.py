@@ -713,7 +713,7 @@ async def test_learn_rules(dut):
     first, second = su.mac_in_set(33, 2), su.mac_in_set(34, 3)
     group = 0x030000000000 | su.mac_in_set(35, 4)
     own = nm.mac_int(env.own_mac)
-    watched = list(range(33 * su.WAYS, 36 * su.WAYS)) + list(range(su.set_of(own) * su.WAYS, su.set_of(own) * su.WAYS + 4))
+    watched = list(range(33 * su.WAYS, 37 * su.WAYS)) + list(range(su.set_of(own) * su.WAYS, su.set_of(own) * su.WAYS + 4))
 
     await bench.mid_unit()
     bench.ring.supervise([ring_node])
@@ -721,6 +721,15 @@ async def test_learn_rules(dut):
     await learn_sans(bench, [first, second, group, own, ring_node.mac], rounds=1)
     await env.cycles(4 * unit)
     await learn_sans(bench, [first], rounds=1)
+
+    # a frame that ends bad is offered when its header is parsed; a full set refuses a learn
+    late = su.mac_in_set(34, 5)
+    env.il.send(san_frame(late, 77), bad=True)
+    fillers = bench.ring.add_nodes([su.mac_in_set(36, 10 + way) for way in range(su.WAYS)])
+    await bench.mid_unit()
+    bench.ring.supervise(fillers, ports=(A,))
+    await bench.settle(64)
+    await learn_sans(bench, [su.mac_in_set(36, 20)], rounds=1)
     await bench.mid_unit()
     bench.ring.send(B, su.ring_copy(su.supervision_frame(second, 0, 0, su.MODE_DANH), su.MODE_DANH, B, 9))
     await bench.settle(64)
@@ -748,6 +757,10 @@ async def test_learn_rules(dut):
         errors.append("stimulus: the model kept the proxy")
     _, wrong = await bench.check_counters(names=("SUP_RX", "LEARN_DROP", "NODE_FULL", "RING_BREAK"))
     errors += wrong
+    if bench.model.counters[su.NODE_FULL] != 1:
+        errors.append("stimulus: model counts NODE_FULL %d" % bench.model.counters[su.NODE_FULL])
+    if not await read_irq(bench) & su.IRQ_NODE_FULL:
+        errors.append("IRQ bit 14 not set by a learn into a full set")
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
