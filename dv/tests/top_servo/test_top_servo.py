@@ -7,7 +7,7 @@ import node_model as nm
 import servo_model as sv
 import sup_model as su
 import tm_ptp
-from servo_bench import INTERVAL, NOMINAL, SOURCES_ALL, ServoBench
+from servo_bench import INTERVAL, NOMINAL, PHC_CMD, PHC_NS, PHC_SEC_LO, SOURCES_ALL, ServoBench
 from servo_model import SECOND, UNIT
 from tm_grandmaster import GM_IDENTITY, clock_at_second
 from tm_ring import CLOCK_STEPS
@@ -17,6 +17,7 @@ COLD_SECONDS = 1_700_000_000
 FAR = 10**7
 RATE_LOCK = 50_000
 RATE = 30_000
+SETTLE_READ = 300
 
 # scenarios after a quick lock: the lock threshold is wider than in the lock tests
 QUICK = {sv.LOCK_THRESHOLD: 20}
@@ -222,6 +223,8 @@ async def test_grandmaster_loss(dut):
     await bench.until(bench.at(LOCKED_BY))
     bench.gm.stop()
     entered = await bench.wait_state(sv.HOLDOVER, 20_000)
+    clock_state = await bench.env.read(0x0240)
+    assert clock_state & 3 == 2, "CLOCK_STATE reads %d in HOLDOVER" % clock_state
     limit = bench.config[sv.HOLDOVER_LIMIT] * 256
     await holdover_drift(bench, entered, limit)
     await bench.wait_state(sv.UNSYNCHRONIZED, 2_000)
@@ -334,6 +337,8 @@ async def test_bad_sources(dut):
     await bench.cycles(4 * INTERVAL)
     model = await bench.check()
     counters = model.counters()
+    assert any(c.before == sv.HOLDOVER and c.after == sv.LOCKED for c in model.changes), (
+        "the rounds without majority did not end in HOLDOVER and a return to LOCKED")
     assert counters[sv.REJECT[sv.SOURCE_A]] >= 3, "A rejected %d times" % counters[sv.REJECT[0]]
     assert counters[sv.REJECT[sv.SOURCE_PPS]] >= 2
     assert counters[sv.NO_MAJORITY] >= 3
@@ -346,7 +351,8 @@ async def test_bad_sources(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_grandmaster_step(dut):
-    """The grandmaster's time jumps 3 s ahead, then 1.6 s back: one step and a relock each."""
+    """The grandmaster's time jumps 3 s ahead, then 1.6 s back: one step and a relock each. Then
+    300 ns: LOCKING without a step, and LOCKED again."""
     bench = ServoBench(dut, "grandmaster_step")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
@@ -360,7 +366,13 @@ async def test_grandmaster_step(dut):
     bench.gm.step_time(seconds=-2, nanoseconds=400_000_000)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
     await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    # 300 ns: beyond UNLOCK_THRESHOLD, below STEP_THRESHOLD
+    await after_pulse(bench)
+    bench.gm.step_time(nanoseconds=300)
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
     model = await bench.check()
+    assert any(c.cause == "unlock" for c in model.changes), "no LOCKED to LOCKING on an offset"
     assert model.counters()[sv.STEPS] == 2
     stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
     assert len(stepped) == 2 and stepped[0].offsets[3] < -2 * SECOND and stepped[1].offsets[3] > SECOND
@@ -384,6 +396,14 @@ async def test_disable_and_host_writes(dut):
     assert clock_state & 3 == 1, "CLOCK_STATE reads %d while LOCKED" % clock_state
     frac = await env.read(sv.PHC_ADDEND_FRAC)
     assert frac == 0x33333333, "PHC_ADDEND_FRAC reads %08X after an ignored write" % frac
+    _, before = await bench.probe()
+    await env.write(PHC_SEC_LO, 5)
+    await env.write(PHC_NS, 0)
+    await env.write(PHC_CMD, 2)
+    await bench.cycles(16)
+    _, after = await bench.probe()
+    assert abs(after - before) < 10 * UNIT, "a host step moved PTP time by %.3f ns while the servo runs" % (
+        (after - before) / UNIT)
     # clear of the next round, whose registers follow its close by a few hundred cycles
     await bench.wait_rounds(1)
     rounds = await env.read(sv.ROUND_COUNT)
@@ -527,3 +547,85 @@ async def test_disable_just_after_a_close(dut):
     await bench.disable()
     await bench.wait_state(sv.FREE_RUN, INTERVAL)
     await bench.check(counters=False)
+
+
+@cocotb.test()
+async def test_disable_while_step_due(dut):
+    """SERVO_CTRL bit 0 cleared 20 cycles after the Follow_Up that closes a stepping round:
+    the step is dropped and the state is FREE_RUN (specification, section 6)."""
+    bench = ServoBench(dut, "disable_step_due")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    await after_pulse(bench)
+    gm = bench.gm
+    gm.step_time(seconds=3)
+    tick = gm.next_tick()
+    await bench.until(tick + 10)
+    follow_ups = [e for e in gm.sent if e.port == nm.PORT_B and e.message_type == tm_ptp.FOLLOW_UP]
+    while not follow_ups or not follow_ups[-1].record.sent or follow_ups[-1].record.start < tick:
+        await bench.cycles(4)
+        follow_ups = [e for e in gm.sent if e.port == nm.PORT_B and e.message_type == tm_ptp.FOLLOW_UP]
+    # the block steps PTP time 30 to 50 cycles after that Follow_Up ends (measured), so the write
+    # lands between the round's close and the step
+    await bench.until(follow_ups[-1].record.end + 20)
+    await bench.disable()
+    await bench.wait_state(sv.FREE_RUN, INTERVAL)
+    await bench.cycles(400)
+    _, offset = await bench.probe()
+    assert offset is not None and abs(offset + 3 * SECOND) < 100 * UNIT, (
+        "PTP time is %.3f ns from the grandmaster's after a disable that should drop the step" % (offset / UNIT))
+    steps = await bench.env.read(sv.counter_offset(sv.STEPS))
+    bench.log.info("STEPS reads %d after the dropped step", steps)
+
+
+# -----------------------------------------------------------------------------
+# LOCKING without its grandmaster
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_locking_falls_back_to_free_run(dut):
+    """Syncs stop while LOCKING: FREE_RUN after MISS_LIMIT rounds with the nominal addend and the
+    integral cleared; the next offset starts LOCKING again."""
+    bench = ServoBench(dut, "locking_fallback")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), phc_offset=300 * UNIT)
+    await bench.enable()
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_rounds(2)
+    bench.gm.stop()
+    await bench.wait_state(sv.FREE_RUN, 20_000)
+    await bench.cycles(SETTLE_READ)
+    env = bench.env
+    addend = ((await env.read(sv.SERVO_ADDEND_HI)) & 0xFF) << 32 | await env.read(sv.SERVO_ADDEND_LO)
+    assert addend == NOMINAL, "SERVO_ADDEND %010X in FREE_RUN with the servo enabled" % addend
+    bench.gm.resume()
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_rounds(3)
+    model = await bench.check()
+    assert [c.after for c in model.changes] == [sv.LOCKING, sv.FREE_RUN, sv.LOCKING]
+
+
+# -----------------------------------------------------------------------------
+# PPS age across rounds and a step
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pps_age_and_step(dut):
+    """PPS_AGE of 7,000 cycles lets one PPS sample reach two ring rounds; a step drops it, so the
+    round after a step has no PPS although its sample is young enough."""
+    bench = ServoBench(dut, "pps_age_step")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT,
+                      config={**QUICK, sv.PPS_AGE: 7000})
+    await quick_lock(bench)
+    await bench.wait_rounds(2)
+    # between a pulse and the next Sync: the round that steps takes the pulse, the one after
+    # would take it again by its age alone
+    await after_pulse(bench)
+    bench.gm.step_time(seconds=2)
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    await bench.check()
+    reused = [s for s in bench.snapshots if len(s.taking) == 3]
+    assert len(reused) > len(bench.snapshots) * 2 // 3, "a PPS sample never reached a second round"
+    stepped = [n for n, s in enumerate(bench.snapshots) if s.status & sv.STATUS_STEPPED]
+    assert stepped and stepped[0] + 1 < len(bench.snapshots)
+    after = bench.snapshots[stepped[0] + 1]
+    assert sv.SOURCE_PPS in bench.snapshots[stepped[0]].taking and after.taking == (sv.SOURCE_A, sv.SOURCE_B), (
+        "rounds around the step took %s and %s" % (bench.snapshots[stepped[0]].taking, after.taking))
