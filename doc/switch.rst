@@ -367,22 +367,29 @@ never dropped, and the precharge is returned. As nothing can be dropped,
 ``adm_valid`` answers an interlink or host decision in the cycle after it
 arrives, ahead of its admission.
 
-3.3 Held interlink copies
--------------------------
+3.3 Held copies
+---------------
+
+A held copy is the interlink copy of a decision with ``HOLD``, or its host
+copy when it has no interlink copy (a unicast to a RedBox or QuadBox, whose
+only delivery goes to the host). The interlink and host egresses treat their
+held copies alike. The hold state RAM is kept in two copies that take every
+write, one read by each of the two egresses.
 
 A decision with ``HOLD`` takes an entry of an 8-entry hold table in the cycle
 it arrives. The settlement of (``HOLD_PORT``, ``HOLD_GEN``) is matched there.
-Every interlink copy writes its hold state (waiting, drop) to the hold RAM,
-one row per head cell, in the cycle after its stage 2, so the outcome stays
-with the frame however long it waits in the interlink queue. A copy whose
+Every interlink copy and every held copy writes its hold state (waiting,
+drop) to the hold RAM, one row per head cell, in the cycle after its stage 2,
+so the outcome stays with the frame however long it waits in its queue. A copy whose
 settlement has not come by stage 2 is linked to its entry and written as
 waiting. When the settlement comes, the entry writes the outcome in the next
 cycle in which admission does not write, and is then freed. If the table is
-full, the interlink copy is dropped as a tail drop.
+full, the held copy is dropped as a tail drop.
 
-The interlink egress reads the hold state of its two prefetch registers in
-turn, one cycle after it gives the address, and keeps it with each register.
-A held copy starts only when its kept state says settled and intact.
+The interlink and host egresses read the hold state of their two prefetch
+registers in turn, one cycle after they give the address, and keep it with
+each register. A held copy starts only when its kept state says settled and
+intact.
 
 3.4 Hazards
 -----------
@@ -445,7 +452,7 @@ ring egress, stream frame      complete
 interlink, ring frame          first cell written
 interlink, held copy           complete and settled
 interlink, host frame          complete
-host egress                    complete
+host egress                    complete, and settled for a held copy
 =============================  ================================================
 
 A frame that is complete with a non-zero status when it would start is
@@ -765,6 +772,9 @@ Test                                             Covers
 ``test_lan_min_frames_line_rate``                DANP: 60-byte frames at the minimum gap on
                                                  both rings, decided 20 to 45 cycles after
                                                  their end, none lost
+``test_host_copies_held``                        held host copies (unicasts to a RedBox)
+                                                 settled early and late, beside held
+                                                 interlink copies and unheld host copies
 ``test_interlink_decisions_held``                interlink decisions up to 600 cycles after
                                                  the end, some with no destination, ring
                                                  traffic beside them

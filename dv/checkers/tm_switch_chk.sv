@@ -45,7 +45,12 @@ module tm_switch_chk (
     input wire                   il_go_discard,
     input wire                   il_sp_hold,
     input wire [`TM_CELL_W-1:0]  il_sp_head,
-    input wire [`TM_STAT_W-1:0]  il_sp_status
+    input wire [`TM_STAT_W-1:0]  il_sp_status,
+    input wire                   host_go_pf,
+    input wire                   host_go_discard,
+    input wire                   host_sp_hold,
+    input wire [`TM_CELL_W-1:0]  host_sp_head,
+    input wire [`TM_STAT_W-1:0]  host_sp_status
 );
 
   // ---------------------------------------------------------------------------
@@ -193,6 +198,18 @@ module tm_switch_chk (
                    il_go_discard && il_sp_hold && il_sp_status == 0 |-> hold_shadow[il_sp_head] == 2'b01)
   else $error("tm_switch_chk: held copy %0d discarded with hold state %b", il_sp_head, hold_shadow[il_sp_head]);
 
+  // the same for a held host copy (a frame with no interlink copy)
+  a_host_hold_start_settled :
+  assert property (@(posedge clk) disable iff (rst) host_go_pf && host_sp_hold |-> hold_shadow[host_sp_head] == 2'b00)
+  else $error("tm_switch_chk: held host copy %0d started with hold state %b", host_sp_head,
+              hold_shadow[host_sp_head]);
+
+  a_host_hold_discard_settled :
+  assert property (@(posedge clk) disable iff (rst)
+                   host_go_discard && host_sp_hold && host_sp_status == 0 |-> hold_shadow[host_sp_head] == 2'b01)
+  else $error("tm_switch_chk: held host copy %0d discarded with hold state %b", host_sp_head,
+              hold_shadow[host_sp_head]);
+
   // ---------------------------------------------------------------------------
   // Cells conserved whenever nothing is in flight
   // ---------------------------------------------------------------------------
@@ -243,6 +260,11 @@ bind tm_switch tm_switch_chk u_chk (
     .il_sp_hold   (g_eg[2].u_egress.sp_hold),
     .il_sp_head   (g_eg[2].u_egress.pf_head[g_eg[2].u_egress.sel_pf]),
     .il_sp_status (g_eg[2].u_egress.sp_end[g_eg[2].u_egress.E_STAT+:`TM_STAT_W]),
+    .host_go_pf     (g_eg[3].u_egress.go_pf),
+    .host_go_discard(g_eg[3].u_egress.go_discard),
+    .host_sp_hold   (g_eg[3].u_egress.sp_hold),
+    .host_sp_head   (g_eg[3].u_egress.pf_head[g_eg[3].u_egress.sel_pf]),
+    .host_sp_status (g_eg[3].u_egress.sp_end[g_eg[3].u_egress.E_STAT+:`TM_STAT_W]),
     .quiet     (!(|fr_valid) && !(|rel_valid) && !(|enq_valid) && !(|dec_valid) && !u_admit.u_release.r1_valid &&
                 (u_buffer.fq_count == 0) &&
                 g_eg[0].q_empty && g_eg[1].q_empty && g_eg[2].q_empty && g_eg[3].q_empty &&

@@ -78,10 +78,14 @@ module tm_admit (
     output wire [           6:0] fr_ncells,
     input  wire                  fr_ready,
 
-    // hold state of an interlink prefetch head, one cycle after its address
+    // hold state of a prefetch head of the interlink and host egresses, one
+    // cycle after its address
     input  wire [`TM_CELL_W-1:0] hold_head,
     output wire                  hold_wait,
-    output wire                  hold_drop
+    output wire                  hold_drop,
+    input  wire [`TM_CELL_W-1:0] hold_head_host,
+    output wire                  hold_wait_host,
+    output wire                  hold_drop_host
 );
 
   localparam CW = `TM_CELL_W;
@@ -173,7 +177,7 @@ module tm_admit (
     for (j = 0; j < 2; j = j + 1) begin
       ring_desc = dec_desc[j*DW+:DW];
       ring_dest = ring_desc[`TM_DESC_DEST];
-      hold_want[j] = dec_valid[j] && ring_desc[`TM_DESC_HOLD] && ring_dest[`TM_DEST_IL];
+      hold_want[j] = dec_valid[j] && ring_desc[`TM_DESC_HOLD] && (ring_dest[`TM_DEST_IL] || ring_dest[`TM_DEST_HOST]);
       hold_port[j*`TM_PORT_W+:`TM_PORT_W] = ring_desc[`TM_DESC_HOLD_PORT];
       hold_gen[j*`TM_GEN_W+:`TM_GEN_W] = ring_desc[`TM_DESC_HOLD_GEN];
     end
@@ -319,6 +323,10 @@ module tm_admit (
   wire [1:0] p = pp;
   wire ring = !p[1];
   wire [3:0] dest = d[`TM_DESC_DEST] & ~(4'b0001 << p);
+
+  // A HOLD holds the interlink copy, or the host copy of a frame that has no
+  // interlink copy (a unicast to a RedBox or QuadBox).
+  wire [1:0] held_egress = dest[`TM_DEST_IL] ? `TM_PORT_IL : `TM_PORT_HOST;
   wire [2:0] cls = d[`TM_DESC_CLASS];
   wire [CW-1:0] head = und_head[p*CW+:CW];
   wire [6:0] own_cells = und_ncells[p*7+:7];
@@ -382,7 +390,7 @@ module tm_admit (
       else if (room_res <= ahead) need[e] = charge;
       else need[e] = total[6:0] - room_res[6:0];
       cand[e] = dest[e] && !(bypass && e[1:0] == other_port);
-      forced[e] = ring && (und_empty[p] || (e == `TM_DEST_IL && d[`TM_DESC_HOLD] && !dq_camok[dslot]));
+      forced[e] = ring && (und_empty[p] || (e[1:0] == held_egress && d[`TM_DESC_HOLD] && !dq_camok[dslot]));
     end
 
     // sums of pairs of needs; larger sets are completed in stage 2
@@ -443,6 +451,7 @@ module tm_admit (
     end
   end
   wire [SW-1:0] need_taken = sum[acc];
+  wire s2_held = acc[`TM_DEST_IL] || (acc[`TM_DEST_HOST] && !s2_dest[`TM_DEST_IL]);
   wire [SW-1:0] need_cand = sum[s2_cand];
 
   // The next stage 2 tests against the pool less every candidate need of
@@ -473,10 +482,14 @@ module tm_admit (
       .s2_hold_port(s2_d[`TM_DESC_HOLD_PORT]),
       .s2_hold_gen (s2_d[`TM_DESC_HOLD_GEN]),
       .s2_il       (acc[`TM_DEST_IL]),
+      .s2_held     (s2_held),
       .s2_head     (s2_head),
       .hold_head   (hold_head),
       .hold_wait   (hold_wait),
-      .hold_drop   (hold_drop)
+      .hold_drop   (hold_drop),
+      .hold_head_host(hold_head_host),
+      .hold_wait_host(hold_wait_host),
+      .hold_drop_host(hold_drop_host)
   );
 
   tm_admit_release u_release (

@@ -28,12 +28,17 @@ module tm_admit_hold (
     input wire [`TM_PORT_W-1:0] s2_hold_port,
     input wire [ `TM_GEN_W-1:0] s2_hold_gen,
     input wire                  s2_il,
+    input wire                  s2_held,
     input wire [`TM_CELL_W-1:0] s2_head,
 
-    // hold state of an interlink prefetch head, one cycle after its address
+    // hold state of a prefetch head of the interlink and host egresses, one
+    // cycle after its address
     input  wire [`TM_CELL_W-1:0] hold_head,
     output wire                  hold_wait,
-    output wire                  hold_drop
+    output wire                  hold_drop,
+    input  wire [`TM_CELL_W-1:0] hold_head_host,
+    output wire                  hold_wait_host,
+    output wire                  hold_drop_host
 );
 
   localparam CW = `TM_CELL_W;
@@ -103,9 +108,12 @@ module tm_admit_hold (
   // ---------------------------------------------------------------------------
   // Hold state RAM
   // ---------------------------------------------------------------------------
-  // Written at admission for every interlink copy ({wait, drop}) and again
-  // when a linked entry settles. The admission write goes first, and a
-  // settled entry waits in the table until the port is free.
+  // Written at admission for every interlink copy and every held copy
+  // ({wait, drop}) and again when a linked entry settles. The admission write
+  // goes first, and a settled entry waits in the table until the port is
+  // free. The held copy is the interlink copy, or the host copy of a frame
+  // with no interlink copy. Each of the two egresses reads its own RAM, and
+  // both take every write.
   reg hold_wr_valid_reg;
   reg [CW-1:0] hold_wr_head_reg;
   reg hold_wr_wait_reg;
@@ -133,6 +141,24 @@ module tm_admit_hold (
 
   assign hold_wait = hold_rdata[1];
   assign hold_drop = hold_rdata[0];
+
+  wire [1:0] hold_rdata_host;
+
+  tm_ram_1r1w #(
+      .DEPTH(`TM_NCELL),
+      .WIDTH(2)
+  ) u_hold_host (
+      .clk    (clk),
+      .wr_en  (hold_we),
+      .wr_addr(hold_waddr),
+      .wr_data(hold_wdata),
+      .rd_en  (1'b1),
+      .rd_addr(hold_head_host),
+      .rd_data(hold_rdata_host)
+  );
+
+  assign hold_wait_host = hold_rdata_host[1];
+  assign hold_drop_host = hold_rdata_host[0];
 
   // ---------------------------------------------------------------------------
   // Table updates
@@ -182,16 +208,16 @@ module tm_admit_hold (
       if (s2_valid && s2_camok) begin
         if (s2_settled || s2_settles_now) begin
           cam_valid[s2_cam] <= 1'b0;
-          if (s2_il) begin
+          if (s2_held) begin
             hold_wr_valid_reg <= 1'b1;
             hold_wr_wait_reg  <= 1'b0;
             hold_wr_drop_reg  <= s2_settled ? cam_ok[s2_cam] : settle_ok;
           end
         end else begin
           cam_linked[s2_cam] <= 1'b1;
-          cam_orphan[s2_cam] <= !s2_il;
+          cam_orphan[s2_cam] <= !s2_held;
           cam_head[s2_cam]   <= s2_head;
-          if (s2_il) begin
+          if (s2_held) begin
             hold_wr_valid_reg <= 1'b1;
             hold_wr_wait_reg  <= 1'b1;
             hold_wr_drop_reg  <= 1'b0;

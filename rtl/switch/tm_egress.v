@@ -119,6 +119,7 @@ module tm_egress #(
   localparam NC = `TM_NCLASS;
   localparam RING = (EG < 2);
   localparam IL = (EG == 2);
+  localparam HOST = (EG == 3);
 
   localparam SRC_IDLE = 3'd0;
   localparam SRC_BUF = 3'd1;
@@ -355,7 +356,10 @@ module tm_egress #(
   wire                  sp_end_ok = pf_end_now_ok[sel_pf];
   wire [     END_W-1:0] sp_end = pf_end_now[sel_pf];
   wire                  sp_stream = sp_d[1];
-  wire                  sp_hold = IL && sp_d[`TM_DESC_HOLD];
+  // A held copy is the interlink copy, or the host copy of a frame with none.
+  wire [ `TM_NPORT-1:0] sp_dest = sp_d[`TM_DESC_DEST];
+  wire                  sp_hold = sp_d[`TM_DESC_HOLD] && (IL || (HOST && !sp_dest[`TM_DEST_IL]));
+  wire                  sp_dest_unused = &{1'b0, sp_dest[`TM_DEST_HOST], sp_dest[`TM_DEST_B:`TM_DEST_A]};
   wire                  sp_seq = RING && sp_d[`TM_DESC_SEQ_NEW];
   wire                  sp_live2 = pf_found[sel_pf] && (pf_written[sel_pf] >= 7'd2);
 
@@ -385,7 +389,7 @@ module tm_egress #(
   always @(*) begin
     if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
     else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
-    else sp_start_ok = sp_end_ok;
+    else sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_end_ok;
   end
 
   wire sp_bad = sp_end[E_STAT+:`TM_STAT_W] != 0;

@@ -378,6 +378,9 @@ module tm_switch (
   wire [          CW-1:0] hold_head;
   wire                    hold_wait;
   wire                    hold_drop;
+  wire [          CW-1:0] hold_head_host;
+  wire                    hold_wait_host;
+  wire                    hold_drop_host;
 
   tm_admit u_admit (
       .clk            (clk),
@@ -441,7 +444,10 @@ module tm_switch (
       .fr_ready       (fr_ready[`TM_NPORT]),
       .hold_head      (hold_head),
       .hold_wait      (hold_wait),
-      .hold_drop      (hold_drop)
+      .hold_drop      (hold_drop),
+      .hold_head_host (hold_head_host),
+      .hold_wait_host (hold_wait_host),
+      .hold_drop_host (hold_drop_host)
   );
 
   // ---------------------------------------------------------------------------
@@ -582,8 +588,8 @@ module tm_switch (
           .er_data     (er_data),
           .rec_bus     (rec_bus),
           .hold_head   (hold_head_x),
-          .hold_wait   (hold_wait),
-          .hold_drop   (hold_drop),
+          .hold_wait   ((e == `TM_PORT_HOST) ? hold_wait_host : hold_wait),
+          .hold_drop   ((e == `TM_PORT_HOST) ? hold_drop_host : hold_drop),
           .sq_req      (sq_req_x),
           .sq_head     (sq_head_x),
           .sq_src      (sq_src_x),
@@ -649,6 +655,9 @@ module tm_switch (
       end
       if (e == `TM_PORT_IL) begin : g_il
         assign hold_head = hold_head_x;
+      end
+      if (e == `TM_PORT_HOST) begin : g_host
+        assign hold_head_host = hold_head_x;
       end
     end
   endgenerate

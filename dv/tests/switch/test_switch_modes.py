@@ -91,3 +91,30 @@ async def test_lan_min_frames_line_rate(dut):
         h.queue(i % 2, make_frame(rng, 60), dest=1 << sm.PORT_IL, dec_delay=beats(60) + rng.randint(20, 45))
     await h.run(40000)
     h.check("line rate, late decisions")
+
+
+@cocotb.test()
+async def test_host_copies_held(dut):
+    """A unicast to a RedBox: ring frames whose only buffered copy goes to the
+    host and is held, settled before, during and long after they reach the
+    head of the host queue, beside held interlink copies and PTP frames whose
+    host copy is not held."""
+    h = Harness(dut, seed=45)
+    h.ready_prob = [1.0, 1.0, 0.5, 0.3]
+    await h.start()
+    rng = h.rng
+    for i in range(40):
+        p = i % 2
+        pick = rng.random()
+        length = rng.choice((60, 300, 1000, 1518))
+        if pick < 0.5:
+            dest = 1 << sm.PORT_HOST
+        elif pick < 0.75:
+            dest = (1 << sm.PORT_IL) | (1 << sm.PORT_HOST)
+        else:
+            dest = (1 << sm.PORT_IL) | (1 << (1 - p))
+        h.queue(p, make_frame(rng, length), dest=dest, meta=int(dest >> 3 & 1), hold=rng.random() < 0.7,
+                settle_ok=rng.randrange(2), settle_delay=rng.choice((0, 5, 40, 400)),
+                status=rng.choice((0, 0, 0, 1)))
+    await h.run(60000)
+    h.check("held host copies")
