@@ -123,7 +123,9 @@ class SwitchModel:
                 continue
             if getattr(frame, "orphaned", 0) >> egress & 1:
                 continue
-            if egress == PORT_IL and f["HOLD"]:
+            # the held copy: the interlink copy, or the host copy of a frame with none
+            held = egress == PORT_IL or (egress == PORT_HOST and not dest >> PORT_IL & 1)
+            if held and f["HOLD"]:
                 if frame.settle_ok:
                     continue
                 if frame.status:
