@@ -2,9 +2,9 @@
 .. frame_edit.rst : HSR tag and PRP trailer editor datasheet
 .. =============================================================================
 
-#############################
+##############################
 HSR tag and PRP trailer editor
-#############################
+##############################
 
 1. Design
 =========

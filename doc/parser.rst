@@ -2,9 +2,9 @@
 .. parser.rst : frame parser datasheet
 .. =============================================================================
 
-###########
+############
 Frame parser
-###########
+############
 
 1. Design
 =========
