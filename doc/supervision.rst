@@ -473,9 +473,9 @@ the suite, and before the work-conserving rule the priority fault did.
 Fault                                             Caught by
 ================================================  ==================================================
 hits never seen, every update allocates           ``ap_mac_one_way``, 7 tests
-grant also in the judge phase                     ``ap_grant_apart``, 5 tests
+grant also in the judge phase                     ``ap_grant_apart``, 6 tests
 SupVersion 2 accepted                             ``test_node_learning``
-TLV 30 sent as 31                                 ``test_proxy_frames``
+TLV 30 sent as 31                                 ``test_proxy_frames``, ``test_short_settings``
 own-record rise not counted                       ``test_own_frame_records``
 multiplexer always hands the turn to the host     ``ap_turns``
 a way freed when either age exceeds the forget    ``test_aging_and_forget``
