@@ -845,4 +845,18 @@ async def test_short_settings(dut):
     await bench.cycles(40)
     second = await bench.read_value(SUP_TIME)
     assert (second - first) & 0xFFFF == 41, "SUP_TIME moved %d in 41 cycles" % (second - first)
+
+    # an interval of 0 or 1: own frames back to back, numbers in order
+    await bench.write(SUP_CTRL, CTRL_TABLE)
+    await bench.cycles(20)
+    bench.frames = []
+    await bench.write(SUP_INTERVAL, 0)
+    await bench.write(SUP_CTRL, CTRL_TABLE | CTRL_TX | 0x5A00)
+    await bench.cycles(100)
+    await bench.write(SUP_CTRL, CTRL_TABLE | 0x5A00)
+    await bench.cycles(40)
+    seqs = [int.from_bytes(f["data"][16:18], "big") for f in bench.sup_frames()]
+    assert len(seqs) >= 8 and seqs == list(range(seqs[0], seqs[0] + len(seqs))), seqs
+    assert all(f["data"][18] == ref.TLV_HSR and f["data"][20:26] == OWN_MAC.to_bytes(6, "big")
+               for f in bench.sup_frames())
     assert not bench.errors, bench.errors
