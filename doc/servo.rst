@@ -180,8 +180,11 @@ cycles in HOLDOVER in units of 256. The addend to the PHC is the nominal
 addend in FREE_RUN, the last PI or step addend in LOCKING and LOCKED, and N
 + I clamped to 40 bits in HOLDOVER and UNSYNCHRONIZED, each registered once
 more before ``srv_addend``. When ``SERVO_CTRL`` bit 0 is cleared the state is
-FREE_RUN in the next cycle, every stage drops its work, a step not yet sent
-is dropped and the integral is cleared.
+FREE_RUN in the next cycle, the receivers, the sample arithmetic and the
+round collector drop their work, and the integral is cleared. A round that
+closed before the disable is still voted and reported in full, with the
+integral of its own PI update, but its step, integral and addend are not
+applied and its step is not counted in ``STEPS``.
 
 The outcomes that section 3.16 leaves to the design are listed below.
 
@@ -190,7 +193,8 @@ Case                                                 Outcome
 ===================================================  ======================================================
 a missed round and a used offset in the same cycle   the offset wins, the missed round is not counted
 round closed by samples while the servo is busy      held until the servo takes the previous result
-disable while a round is voted or a step is due      the round and its step are dropped, no report
+disable after a round's close, before its step      the round is reported (status bit 10 set), the step
+                                                     is dropped and not counted
 sample between a stepping round's close and the      counted in ``SAMPLES``, then dropped with the open
 step (about 20 cycles)                               round
 frame or PPS capture in the 64 cycles after a step   dropped, not counted
@@ -238,7 +242,8 @@ Test                                Cases
                                     ports costs one missed round and keeps LOCKED, the second leaves
 ``follow_up_loss_locked``           a Follow_Up lost once, every other round on A, and once on both,
                                     with the PPS: LOCKED throughout
-``disable_mid_run``                 disable while a stepping round is voted: no step, FREE_RUN
+``disable_mid_run``                 disable between a stepping round's close and its step, and 100
+                                    cycles after a PI round's close: reported, no step, FREE_RUN
 ``reset_mid_round_and_holdover``    reset between a Sync and its Follow_Up and in HOLDOVER, a
                                     register read and a write in the first cycle after reset
 ``random_rounds``                   150 rounds with random sources, tags, forms, lost Follow_Ups,

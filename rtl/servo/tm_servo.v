@@ -93,6 +93,7 @@ module tm_servo (
   wire [                 63:0] report_offset_pps;
   wire [                 63:0] report_offset_used;
   wire [                 39:0] integral;
+  wire [                 39:0] report_integral;
 
   wire [`TM_SERVO_STATE_W-1:0] state_now;
   wire                         active;
@@ -136,7 +137,7 @@ module tm_servo (
       .report_offset_b     (report_offset_b),
       .report_offset_pps   (report_offset_pps),
       .report_offset_used  (report_offset_used),
-      .report_integral     (integral)
+      .report_integral     (report_integral)
   );
 
   // ===========================================================================
@@ -148,8 +149,8 @@ module tm_servo (
   // PPS capture, and either would make a second step.
   localparam [5:0] STEP_QUIET = 6'd63;
 
-  wire step_flush;
-  reg [5:0] quiet_reg;
+  wire       step_flush;
+  reg  [5:0] quiet_reg;
 
   always @(posedge clk) begin
     if (rst) quiet_reg <= 6'd0;
@@ -310,7 +311,6 @@ module tm_servo (
   tm_servo_vote u_vote (
       .clk               (clk),
       .rst               (rst),
-      .cfg_enable        (cfg_enable),
       .cfg_vote_threshold(cfg_vote_threshold),
       .flush             (flush),
       .s_close           (round_close),
@@ -392,7 +392,8 @@ module tm_servo (
       .report_offset_a     (report_offset_a),
       .report_offset_b     (report_offset_b),
       .report_offset_pps   (report_offset_pps),
-      .report_offset_used  (report_offset_used)
+      .report_offset_used  (report_offset_used),
+      .report_integral     (report_integral)
   );
 
   wire ev_missed;

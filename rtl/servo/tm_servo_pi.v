@@ -52,7 +52,8 @@ module tm_servo_pi (
     output wire [63:0] report_offset_a,
     output wire [63:0] report_offset_b,
     output wire [63:0] report_offset_pps,
-    output wire [63:0] report_offset_used
+    output wire [63:0] report_offset_used,
+    output wire [39:0] report_integral
 );
 
   // ===========================================================================
@@ -228,7 +229,7 @@ module tm_servo_pi (
       .clk         (clk),
       .rst         (rst),
       .start       (mul_start),
-      .cancel      (!cfg_enable),
+      .cancel      (1'b0),
       .multiplicand(mul_a),
       .multiplier  (mul_b),
       .done        (mul_done),
@@ -254,6 +255,8 @@ module tm_servo_pi (
   // Integral and addend
   // ===========================================================================
   reg [39:0] integral_reg;
+  reg [39:0] integral_base_reg;
+  reg [39:0] integral_report_reg;
   reg [39:0] integral_new_reg;
   reg [39:0] addend_reg;
   reg [PROD_W-1:0] shifted_reg;
@@ -277,13 +280,13 @@ module tm_servo_pi (
   // a step keeps I and takes the addend N + I; an offset takes N + I_new - term
   wire        stepping = (state_reg == ST_STEP_START) || (state_reg == ST_STEP_NORM) ||
                          (state_reg == ST_STEP_OUT);
-  wire [39:0] base_integral = stepping ? integral_reg : integral_new_reg;
+  wire [39:0] base_integral = stepping ? integral_base_reg : integral_new_reg;
 
   tm_servo_add #(
       .WIDTH(SUM_W)
   ) u_integral (
       .clk     (clk),
-      .a       ({{(SUM_W - 40) {integral_reg[39]}}, integral_reg}),
+      .a       ({{(SUM_W - 40) {integral_base_reg[39]}}, integral_base_reg}),
       .b       ({{(SUM_W - TERM_W) {term_reg[TERM_W-1]}}, term_reg}),
       .invert  (1'b1),
       .carry_in(1'b1),
@@ -429,7 +432,10 @@ module tm_servo_pi (
       end
       default: ;
     endcase
-  end
+  end  // A round that closed is always reported. If the servo is disabled while
+  // the round is worked on, its step, integral and addend are dropped.
+  reg dropped_reg;
+  wire live = cfg_enable && !dropped_reg;
 
   // states that wait two cycles for a split adder
   wire two_cycle = (state_reg == ST_NEGATE) || (state_reg == ST_STEP_START) ||
@@ -449,6 +455,7 @@ module tm_servo_pi (
       integral_reg     <= 40'd0;
       addend_reg       <= 40'd0;
       stepped_reg      <= 1'b0;
+      dropped_reg      <= 1'b0;
       show_reg         <= SHOW_A;
     end else begin
       step_valid_reg   <= 1'b0;
@@ -461,16 +468,14 @@ module tm_servo_pi (
       if (mul_done) mul_wait_reg <= 1'b0;
 
       if (integral_clear) integral_reg <= 40'd0;
+      if (!cfg_enable && (state_reg != ST_IDLE)) dropped_reg <= 1'b1;
 
-      if (!cfg_enable) begin
-        state_reg    <= ST_IDLE;
-        settle_reg   <= 1'b0;
-        mul_wait_reg <= 1'b0;
-      end else if (advance) begin
+      if (advance) begin
         case (state_reg)
           ST_IDLE:
           if (take) begin
             stepped_reg <= 1'b0;
+            dropped_reg <= 1'b0;
             show_reg    <= SHOW_A;
             state_reg   <= s_has_offset ? ST_NEAR : ST_SHOW;
           end
@@ -482,14 +487,14 @@ module tm_servo_pi (
           ST_STEP_START: state_reg <= ST_STEP_NORM;
           ST_STEP_NORM:  if (step_ns_done) state_reg <= ST_STEP_OUT;
           ST_STEP_OUT: begin
-            step_valid_reg   <= 1'b1;
+            step_valid_reg   <= live;
             step_sec_out_reg <= step_sec_reg[31:0];
             step_ns_out_reg  <= step_ns_reg[31:0];
-            step_event_reg   <= 1'b1;
-            flush_reg        <= 1'b1;
+            step_event_reg   <= live;
+            flush_reg        <= live;
             stepped_reg      <= 1'b1;
-            addend_reg       <= clamp40(base_sum);
-            state_reg        <= ST_SHOW;
+            if (live) addend_reg <= clamp40(base_sum);
+            state_reg <= ST_SHOW;
           end
           ST_MUL_I:      if (mul_done) state_reg <= ST_SHIFT_I;
           ST_SHIFT_I:    state_reg <= ST_CLAMP_I;
@@ -501,9 +506,11 @@ module tm_servo_pi (
           ST_CLAMP_P:    state_reg <= ST_SUB_P;
           ST_SUB_P:      state_reg <= ST_COMMIT;
           ST_COMMIT: begin
-            integral_reg     <= integral_new_reg;
-            addend_reg       <= clamp40(addend_sum);
-            offset_event_reg <= 1'b1;
+            if (live) begin
+              integral_reg <= integral_new_reg;
+              addend_reg   <= clamp40(addend_sum);
+            end
+            offset_event_reg <= live;
             state_reg        <= ST_SHOW;
           end
           ST_SHOW: begin
@@ -524,10 +531,13 @@ module tm_servo_pi (
         endcase
       end
     end
-  end
-
-  // datapath registers
+  end  // datapath registers
   always @(posedge clk) begin
+    if (take) begin
+      integral_base_reg   <= integral_reg;
+      integral_report_reg <= integral_reg;
+    end
+    if (state_reg == ST_COMMIT) integral_report_reg <= integral_new_reg;
     case (state_reg)
       ST_STEP_START: begin
         step_ns_reg   <= 36'd0 - {{2{relative_reg[49]}}, relative_reg[49:16]};
@@ -569,23 +579,26 @@ module tm_servo_pi (
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign step_valid = step_valid_reg;
-  assign step_sec = step_sec_out_reg;
-  assign step_ns = step_ns_out_reg;
-  assign flush = flush_reg;
-  assign ev_offset = offset_event_reg;
-  assign offset_lock = lock_reg;
-  assign offset_unlock = unlock_reg;
-  assign ev_step = step_event_reg;
-  assign pi_addend = addend_reg;
-  assign integral = integral_reg;
-  assign publish = publish_reg;
-  assign report_status = {
+  wire [10:0] status_word = {
     stepped_reg, not_voted_reg, no_majority_reg, 1'b0, flagged_reg, 1'b0, part_reg
   };
-  assign report_offset_a = offset_a_reg;
-  assign report_offset_b = offset_b_reg;
-  assign report_offset_pps = {{14{phase_pps_reg[49]}}, phase_pps_reg};
+
+  assign step_valid         = step_valid_reg;
+  assign step_sec           = step_sec_out_reg;
+  assign step_ns            = step_ns_out_reg;
+  assign flush              = flush_reg;
+  assign ev_offset          = offset_event_reg;
+  assign offset_lock        = lock_reg;
+  assign offset_unlock      = unlock_reg;
+  assign ev_step            = step_event_reg;
+  assign pi_addend          = addend_reg;
+  assign integral           = integral_reg;
+  assign report_integral    = integral_report_reg;
+  assign publish            = publish_reg;
+  assign report_status      = status_word;
+  assign report_offset_a    = offset_a_reg;
+  assign report_offset_b    = offset_b_reg;
+  assign report_offset_pps  = {{14{phase_pps_reg[49]}}, phase_pps_reg};
   assign report_offset_used = offset_used_reg;
 
 endmodule

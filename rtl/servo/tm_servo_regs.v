@@ -199,7 +199,7 @@ module tm_servo_regs (
   // Round report
   // ===========================================================================
   reg [10:0] status_reg;
-  reg [63:0] offset_reg[0:3];
+  reg [63:0] offset_reg      [0:3];
   reg [39:0] integral_reg;
   reg [31:0] round_count_reg;
 
@@ -235,31 +235,31 @@ module tm_servo_regs (
       rd_data = rd_addr[2] ? offset_read[31:0] : offset_read[63:32];
     end else begin
       case (rd_addr)
-        ADDR_SERVO_CTRL: rd_data = {28'd0, ctrl_reg};
-        ADDR_SERVO_STATE: rd_data = {{(32 - `TM_SERVO_STATE_W) {1'b0}}, state};
-        ADDR_SERVO_STATUS: rd_data = {21'd0, status_reg};
-        ADDR_GM_ID_HI: rd_data = gm_hi_reg;
-        ADDR_GM_ID_LO: rd_data = gm_lo_reg;
-        ADDR_SERVO_DOMAIN: rd_data = {24'd0, domain_reg};
-        ADDR_KP: rd_data = {10'd0, kp_reg};
-        ADDR_KI: rd_data = {10'd0, ki_reg};
-        ADDR_STEP_THRESHOLD: rd_data = {2'd0, step_threshold_reg};
-        ADDR_LOCK_THRESHOLD: rd_data = {2'd0, lock_threshold_reg};
+        ADDR_SERVO_CTRL:       rd_data = {28'd0, ctrl_reg};
+        ADDR_SERVO_STATE:      rd_data = {{(32 - `TM_SERVO_STATE_W) {1'b0}}, state};
+        ADDR_SERVO_STATUS:     rd_data = {21'd0, status_reg};
+        ADDR_GM_ID_HI:         rd_data = gm_hi_reg;
+        ADDR_GM_ID_LO:         rd_data = gm_lo_reg;
+        ADDR_SERVO_DOMAIN:     rd_data = {24'd0, domain_reg};
+        ADDR_KP:               rd_data = {10'd0, kp_reg};
+        ADDR_KI:               rd_data = {10'd0, ki_reg};
+        ADDR_STEP_THRESHOLD:   rd_data = {2'd0, step_threshold_reg};
+        ADDR_LOCK_THRESHOLD:   rd_data = {2'd0, lock_threshold_reg};
         ADDR_UNLOCK_THRESHOLD: rd_data = {2'd0, unlock_threshold_reg};
-        ADDR_VOTE_THRESHOLD: rd_data = {2'd0, vote_threshold_reg};
-        ADDR_LOCK_COUNT: rd_data = {24'd0, lock_count_reg};
-        ADDR_MISS_LIMIT: rd_data = {24'd0, miss_limit_reg};
-        ADDR_ROUND_WAIT: rd_data = round_wait_reg;
-        ADDR_ROUND_PERIOD: rd_data = round_period_reg;
-        ADDR_HOLDOVER_LIMIT: rd_data = holdover_limit_reg;
-        ADDR_PPS_DELAY: rd_data = pps_delay_reg;
-        ADDR_PPS_AGE: rd_data = pps_age_reg;
-        ADDR_SERVO_ADDEND_HI: rd_data = {24'd0, addend_in_use[39:32]};
-        ADDR_SERVO_ADDEND_LO: rd_data = addend_in_use[31:0];
-        ADDR_INTEGRAL_HI: rd_data = {{24{integral_reg[39]}}, integral_reg[39:32]};
-        ADDR_INTEGRAL_LO: rd_data = integral_reg[31:0];
-        ADDR_ROUND_COUNT: rd_data = round_count_reg;
-        default: rd_data = 32'd0;
+        ADDR_VOTE_THRESHOLD:   rd_data = {2'd0, vote_threshold_reg};
+        ADDR_LOCK_COUNT:       rd_data = {24'd0, lock_count_reg};
+        ADDR_MISS_LIMIT:       rd_data = {24'd0, miss_limit_reg};
+        ADDR_ROUND_WAIT:       rd_data = round_wait_reg;
+        ADDR_ROUND_PERIOD:     rd_data = round_period_reg;
+        ADDR_HOLDOVER_LIMIT:   rd_data = holdover_limit_reg;
+        ADDR_PPS_DELAY:        rd_data = pps_delay_reg;
+        ADDR_PPS_AGE:          rd_data = pps_age_reg;
+        ADDR_SERVO_ADDEND_HI:  rd_data = {24'd0, addend_in_use[39:32]};
+        ADDR_SERVO_ADDEND_LO:  rd_data = addend_in_use[31:0];
+        ADDR_INTEGRAL_HI:      rd_data = {{24{integral_reg[39]}}, integral_reg[39:32]};
+        ADDR_INTEGRAL_LO:      rd_data = integral_reg[31:0];
+        ADDR_ROUND_COUNT:      rd_data = round_count_reg;
+        default:               rd_data = 32'd0;
       endcase
     end
   end

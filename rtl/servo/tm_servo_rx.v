@@ -204,15 +204,15 @@ module tm_servo_rx (
     if (s_valid && s_sof) t2_reg <= s_ts;
     if (word_valid) begin
       case (word_reg)
-        WORD_HEAD: type_reg <= byte0[3:0];
-        WORD_DOMAIN: two_step_reg <= byte2[1];
+        WORD_HEAD:    type_reg <= byte0[3:0];
+        WORD_DOMAIN:  two_step_reg <= byte2[1];
         WORD_CORR_HI: corr_reg[63:32] <= word_value;
         WORD_CORR_LO: corr_reg[31:0] <= word_value;
-        WORD_SEQ: seq_reg <= word_value[15:0];
-        WORD_SEC_HI: origin_sec_reg[47:32] <= word_value[15:0];
-        WORD_SEC_LO: origin_sec_reg[31:0] <= word_value;
-        WORD_NS: origin_ns_reg <= word_value;
-        default: ;
+        WORD_SEQ:     seq_reg <= word_value[15:0];
+        WORD_SEC_HI:  origin_sec_reg[47:32] <= word_value[15:0];
+        WORD_SEC_LO:  origin_sec_reg[31:0] <= word_value;
+        WORD_NS:      origin_ns_reg <= word_value;
+        default:      ;
       endcase
     end
   end

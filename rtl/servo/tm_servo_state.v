@@ -148,10 +148,10 @@ module tm_servo_state (
     input [`TM_SERVO_STATE_W-1:0] code;
     begin
       case (code)
-        `TM_SERVO_LOCKED: gate_code = `TM_CLOCK_LOCKED;
+        `TM_SERVO_LOCKED:   gate_code = `TM_CLOCK_LOCKED;
         `TM_SERVO_HOLDOVER: gate_code = `TM_CLOCK_HOLDOVER;
-        `TM_SERVO_UNSYNC: gate_code = `TM_CLOCK_EXPIRED;
-        default: gate_code = `TM_CLOCK_UNSYNC;
+        `TM_SERVO_UNSYNC:   gate_code = `TM_CLOCK_EXPIRED;
+        default:            gate_code = `TM_CLOCK_UNSYNC;
       endcase
     end
   endfunction
@@ -205,9 +205,9 @@ module tm_servo_state (
       else if (hold_sum[40]) hold_addend_reg <= 40'hFF_FFFF_FFFF;
       else hold_addend_reg <= hold_sum[39:0];
       case (state_reg)
-        `TM_SERVO_LOCKING, `TM_SERVO_LOCKED: addend_reg <= pi_addend;
+        `TM_SERVO_LOCKING, `TM_SERVO_LOCKED:  addend_reg <= pi_addend;
         `TM_SERVO_HOLDOVER, `TM_SERVO_UNSYNC: addend_reg <= hold_addend_reg;
-        default: addend_reg <= cfg_nominal;
+        default:                              addend_reg <= cfg_nominal;
       endcase
     end
   end

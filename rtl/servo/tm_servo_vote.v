@@ -7,7 +7,6 @@ module tm_servo_vote (
     input wire clk,
     input wire rst,
 
-    input wire        cfg_enable,
     input wire [29:0] cfg_vote_threshold,
     input wire        flush,
 
@@ -87,23 +86,23 @@ module tm_servo_vote (
     if (rst) begin
       state_reg  <= ST_IDLE;
       settle_reg <= 1'b0;
-    end else if (!cfg_enable || flush) begin
+    end else if (flush) begin
       state_reg  <= ST_IDLE;
       settle_reg <= 1'b0;
     end else begin
       settle_reg <= 1'b0;
       case (state_reg)
-        ST_IDLE: if (s_close) state_reg <= ST_WHOLE;
-        ST_WHOLE: state_reg <= ST_RELATIVE;
+        ST_IDLE:     if (s_close) state_reg <= ST_WHOLE;
+        ST_WHOLE:    state_reg <= ST_RELATIVE;
         ST_RELATIVE: state_reg <= ST_DIFF;
         ST_DIFF, ST_AGREE: begin
           settle_reg <= !settle_reg;
           if (settle_reg) state_reg <= state_reg + 3'd1;
         end
-        ST_LATCH: state_reg <= ST_DECIDE;
-        ST_DECIDE: state_reg <= ST_OUT;
-        ST_OUT: if (m_ready) state_reg <= ST_IDLE;
-        default: state_reg <= ST_IDLE;
+        ST_LATCH:    state_reg <= ST_DECIDE;
+        ST_DECIDE:   state_reg <= ST_OUT;
+        ST_OUT:      if (m_ready) state_reg <= ST_IDLE;
+        default:     state_reg <= ST_IDLE;
       endcase
     end
   end
@@ -169,12 +168,12 @@ module tm_servo_vote (
   // Pair differences, means and agreement
   // ===========================================================================
   // pairs: 0 A-B, 1 A-PPS, 2 B-PPS
-  wire [DIFF_W-1:0] rel_wide[0:2];
-  wire [DIFF_W-1:0] other_wide[0:2];
-  wire [DIFF_W-1:0] diff[0:2];
-  wire [REL_W-1:0] mean[0:2];
-  wire [DIFF_W-1:0] above[0:2];
-  wire [DIFF_W-1:0] below[0:2];
+  wire [DIFF_W-1:0] rel_wide                                                        [0:2];
+  wire [DIFF_W-1:0] other_wide                                                      [0:2];
+  wire [DIFF_W-1:0] diff                                                            [0:2];
+  wire [ REL_W-1:0] mean                                                            [0:2];
+  wire [DIFF_W-1:0] above                                                           [0:2];
+  wire [DIFF_W-1:0] below                                                           [0:2];
   wire [DIFF_W-1:0] threshold = {{(DIFF_W - 46) {1'b0}}, cfg_vote_threshold, 16'd0};
 
   assign rel_wide[0]   = {rel_a_reg[REL_W-1], rel_a_reg};
@@ -279,8 +278,8 @@ module tm_servo_vote (
     input [REL_W-1:0] third;
     begin
       case (index)
-        2'd0: pick3 = first;
-        2'd1: pick3 = second;
+        2'd0:    pick3 = first;
+        2'd1:    pick3 = second;
         default: pick3 = third;
       endcase
     end
@@ -303,8 +302,8 @@ module tm_servo_vote (
     input [1:0] pair;
     begin
       case (pair)
-        2'd0: third_of = 3'b100;
-        2'd1: third_of = 3'b010;
+        2'd0:    third_of = 3'b100;
+        2'd1:    third_of = 3'b010;
         default: third_of = 3'b001;
       endcase
     end
@@ -352,7 +351,7 @@ module tm_servo_vote (
   reg  [ 2:0] reject_reg;
   reg         split_reg;
 
-  wire        decide = (state_reg == ST_DECIDE) && cfg_enable && !flush;
+  wire        decide = (state_reg == ST_DECIDE) && !flush;
   wire        split = (outcome == OUT_TWO_SPLIT) || (outcome == OUT_THREE_SPLIT);
 
   always @(posedge clk) begin

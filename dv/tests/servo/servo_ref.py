@@ -142,6 +142,17 @@ class ServoRef:
     def source_enabled(self, source):
         return self.enabled and bool(self.reg["SERVO_CTRL"] >> (source + 1) & 1)
 
+    def drop_due_step(self):
+        """SERVO_CTRL bit 0 cleared while the last round's step is due: the
+        round stays reported, the step is neither made nor counted."""
+        state, changes, addend = self.step_undo
+        self.steps.pop()
+        self.counters["STEPS"] -= 1
+        self.state = state
+        del self.transitions[changes:]
+        self.pi_addend = addend
+        self.quiet_until = None
+
     def quiet(self, cycle):
         return self.quiet_until is not None and cycle <= self.quiet_until
 
@@ -342,6 +353,7 @@ class ServoRef:
             while ns_total >= NS:
                 ns_total -= NS
                 sec += 1
+            self.step_undo = (self.state, len(self.transitions), self.pi_addend)
             self.steps.append((sec & 0xFFFFFFFF, ns_total))
             self.pi_addend = clamp40(self.nominal + self.integral)
             self.counters["STEPS"] += 1

@@ -411,26 +411,33 @@ async def follow_up_loss_locked(dut):
 
 @cocotb.test()
 async def disable_mid_run(dut):
-    """Servo disabled while locked, while a round is processed and while a step is due."""
+    """Servo disabled while a step is due and while a PI round is worked on; enabled again."""
     bench = ServoBench(dut, seed=12)
     await bench.start()
     await bench.configure(ctrl=0x7, KP=KP, KI=KI, LOCK_COUNT=2)
     seq = await lock(bench, 1, rounds=3)
     await bench.check("locked")
-    # Disable while the round that asks for a step is voted. Both samples have
-    # been used by then, and the round and its step are dropped.
-    await bench.sample(A, seq, 3 * K, to_model=False)
-    await bench.sample(B, seq, 3 * K, to_model=False)
-    await bench.wait(10)
+    # Disable after the round that asks for a step has closed and before its
+    # step is sent: the round is reported, the step is dropped.
+    await bench.sample(A, seq, 3 * K)
+    await bench.sample(B, seq, 3 * K)
+    await bench.wait(20)
+    bench.model.drop_due_step()
     await bench.write("SERVO_CTRL", 0x6)
-    bench.model.counters["SAMPLES_A"] += 1
-    bench.model.counters["SAMPLES_B"] += 1
     await bench.wait(SETTLE)
     await bench.check("disabled with a step due")
     assert int(dut.srv_active.value) == 0
     await bench.write("SERVO_CTRL", 0x7)
     seq = await lock(bench, seq + 1, rounds=3)
     await bench.check("enabled again")
+    # disable 100 cycles after a PI round closed: reported with its integral
+    await bench.sample(A, seq, 30 * NS16)
+    await bench.sample(B, seq, 36 * NS16)
+    await bench.wait(97)
+    await bench.write("SERVO_CTRL", 0x6)
+    await bench.wait(SETTLE)
+    await bench.check("disabled during a PI round")
+    assert bench.model.integral_report != 0 and bench.model.integral == 0
 
 
 @cocotb.test()
