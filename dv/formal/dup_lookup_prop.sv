@@ -30,8 +30,10 @@ module dup_lookup_prop (
       .clk             (clk),
       .rst             (rst),
       .init_done       (),
+      .sweep_start     (1'b0),
       .cfg_aging       (cfg_aging),
       .cfg_suppress_age(cfg_suppress_age),
+      .cfg_skew_time   (16'd0),
       .lk_valid        (lk_valid),
       .lk_ready        (),
       .lk_src          (lk_src),
@@ -52,7 +54,8 @@ module dup_lookup_prop (
       .mk_ready        (),
       .mk_src          (mk_src),
       .mk_seq          (mk_seq),
-      .ev_evict        ()
+      .ev_evict        (),
+      .ev_window_restart()
   );
 
   reg started_reg = 1'b0;
@@ -60,11 +63,12 @@ module dup_lookup_prop (
   always @(*) if (!started_reg) assume (rst);
 
   // every row or stash write after the init sweep belongs to the operation in
-  // stage 3, and that operation is not a LOOKUP
+  // stage 3, and that operation is not a ring LOOKUP, nor an interlink LOOKUP
+  // that is not new
   wire table_write = dut.wr_bank0 || dut.wr_bank1 || dut.st_wr;
   always @(posedge clk) begin
     if (!rst && started_reg && dut.init_reg && table_write)
-      assert (dut.s3_valid_reg && dut.s3_kind_reg != K_LOOKUP);
+      assert (dut.s3_valid_reg && (dut.s3_kind_reg != K_LOOKUP || (dut.s3_il && dut.il_new)));
   end
 
 endmodule

@@ -61,8 +61,10 @@ module dup_table_prop #(
       .clk             (clk),
       .rst             (rst),
       .init_done       (init_done),
+      .sweep_start     (1'b0),
       .cfg_aging       (16'd0),
       .cfg_suppress_age(cfg_suppress_age),
+      .cfg_skew_time   (16'd0),
       .lk_valid        ({1'b0, lk_valid}),
       .lk_ready        (lk_ready),
       .lk_src          ({48'd0, src_b, src_a}),
@@ -83,7 +85,8 @@ module dup_table_prop #(
       .mk_ready        (mk_ready),
       .mk_src          (48'd0),
       .mk_seq          (16'd0),
-      .ev_evict        (ev_evict)
+      .ev_evict        (ev_evict),
+      .ev_window_restart()
   );
 
   // ---------------------------------------------------------------------------
