@@ -266,16 +266,16 @@ caught by the suite, and a fault that lagged the gate code by a cycle was
 caught by the checker.
 
 Synthesis of the unit alone at the ASAP7 slow corner
-(``make synth-tm_servo``) meets the 3.2 ns clock with 24,817 cells, 7,510 of
-them registers. The results are listed below. They are estimates before
-placement, not sign-off results.
+(``make synth-tm_servo``) meets the 3.2 ns clock with 25,124 cells. The
+results are listed below. They are estimates before placement, not sign-off
+results.
 
 ===========================  =======  ====================================================
 Measure                      Slack    Worst path
 ===========================  =======  ====================================================
-netlist                      72 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
-register to register         490 ps
-layout estimate              2 ps     ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+netlist                      86 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+register to register         456 ps   report slot select into the low half of its split adder
+layout estimate              14 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
 ===========================  =======  ====================================================
 
 The read path is combinational from port to port, as the unit register bus
