@@ -798,3 +798,37 @@ async def test_danp_lan_down(dut):
     await supervise_for(bench, 4)
     await check("LAN B back")
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_proxy_frame_returns_around_ring(dut):
+    """A proxy frame that comes back around the ring announces the SAN's MAC, which turns its entry into a ring node."""
+    interval = 16384
+    bench = SupBench(dut, 214, mode=su.MODE_REDBOX_SAN, interval=interval, sweep=LONG_SWEEP, forget=0x7FFF,
+                     brk=0x7FFF, loop=True)
+    await bench.start()
+    env = bench.env
+    own = nm.mac_int(env.own_mac)
+    san = su.mac_in_set(1, 9)
+    await bench.set_ctrl(su.CTRL_TABLE)
+    await learn_sans(bench, [san], rounds=1)
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE | su.CTRL_PROXY)
+    await env.cycles(2 * interval + interval // 2)
+    await bench.set_ctrl(su.CTRL_TABLE)
+    await bench.settle(600)
+    bench.advance(bench.now())
+
+    errors = bench.errors
+    proxies = {port: [f for f in bench.ring.sent_supervision(port) if len(f.data) > 40
+                      and f.data[32:34] == bytes([su.TLV_REDBOX, 6])] for port in (A, B)}
+    owns = {port: len(bench.ring.sent_supervision(port)) - len(proxies[port]) for port in (A, B)}
+    for port in (A, B):
+        if len(proxies[port]) != 1 or owns[port] != 2:
+            errors.append("ring %s sent %d own and %d proxy frames; the returned proxy frame should stop them at 2 and 1" % (
+                PORT_NAME[port], owns[port], len(proxies[port])))
+    errors += bench.compare_table(await bench.read_table(range(4, 8)))
+    index = bench.model.table.find(san)
+    if index is None or bench.model.table.entries[index].proxy:
+        errors.append("stimulus: the model keeps the SAN as a proxy")
+    env.log.info("proxy frames of %012X on A and B: %d, %d; own %012X", san, len(proxies[A]), len(proxies[B]), own)
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
