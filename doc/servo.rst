@@ -193,7 +193,7 @@ Case                                                 Outcome
 ===================================================  ======================================================
 a missed round and a used offset in the same cycle   the offset wins, the missed round is not counted
 round closed by samples while the servo is busy      held until the servo takes the previous result
-disable after a round's close and before its step   the round is reported (status bit 10 set), the step
+disable after a round's close and before its step    the round is reported (status bit 10 set), the step
                                                      is dropped and not counted
 sample between a stepping round's close and the      counted in ``SAMPLES``, then dropped with the open
 step (about 20 cycles)                               round
