@@ -336,22 +336,30 @@ async def stale_copy_never_waited_on(dut):
     """Murphi: a sparse source's copy judged stale in the unit where either
     verdict is allowed was committed and answered later compares, so the other
     copy, judged after the skew time, was a duplicate and the number was lost."""
-    h = Harness(dut, skew_time=1)
-    await h.start()
-    await h.lookup("ring A first", A, SRC + 8, 500)
-    await h.fate(A, True)
-    jump = (500 + 40000) % dm.SEQ_MOD
-    # age 2 units before the boundary (stale), 3 after it (restart); units count
-    # from the COMMIT's coarse time, which is 0
-    boundary = 3 * UNIT
-    await h.skip_to(boundary - 40)
-    await h.lookup("ring A judged stale", A, SRC + 8, jump)
-    await h.fate(A, True, drain=False)
-    await h.skip_to(boundary + 40)
-    await h.lookup("ring B after the skew time", B, SRC + 8, jump)
-    await h.fate(B, True)
-    h.check_restarts("stale copy")
-    h.finish()
+    # B's request meets A's good fate, in either issue phase, so that it is
+    # compared while A's COMMIT would still be queued
+    for offset in (0, 1, 2, 3):
+        h = Harness(dut, skew_time=1)
+        await h.start()
+        src = SRC + 8 + (offset << 8)
+        await h.lookup("ring A first", A, src, 500)
+        await h.fate(A, True)
+        jump = (500 + 40000) % dm.SEQ_MOD
+        # age 2 units before the boundary (stale), 3 after it (restart); units
+        # count from the COMMIT's coarse time, which is 0
+        boundary = 3 * UNIT
+        await h.skip_to(boundary - 40)
+        await h.lookup("ring A judged stale", A, src, jump)
+        await h.skip_to(boundary + 40 + offset)
+        h.fates[A] = True
+        h.model.fate(A, True, h.cycle)
+        await h.ask(B, src, jump)
+        expected = h.model.lookup(B, src, jump, h.cycle)
+        await h.verdict("ring B after the skew time, offset %d" % offset, B, expected)
+        await h.fate(B, True)
+        h.model.drain_commits(h.cycle)
+        h.check_restarts("stale copy, offset %d" % offset)
+        h.finish()
 
 
 # -----------------------------------------------------------------------------
