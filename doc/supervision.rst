@@ -426,16 +426,16 @@ Test                                        Checks                              
                                             one cycle after the last one ended, goes first
 ``test_short_settings``                     zero ``SUP_UNIT`` and ``SUP_SWEEP``, a ``SUP_INTERVAL``   pass
                                             of 200 with a proxy in set 0 announced after every own
-                                            frame, a 150-byte received frame taken
+                                            frame, own frames back to back at an interval of 0, a
+                                            150-byte received frame taken
 ==========================================  ========================================================  ======
 
 The test of the window across a mode change found a grant made in the cycle
 of ``sweep_start``, which the pulse cancelled after the read request had been
 cleared, so ``NODE_INFO`` bit 31 never rose. No grant is made in that cycle
 now. The same suite passes on Verilator, where it reached 86 of 87 lines and
-185 of 186 branches of the unit's RTL. The line missed is the unreachable
-default of the payload word case of ``tm_sup_rx``, and the branch missed is
-the limit of a ``SUP_INTERVAL`` of 0.
+all 186 branches of the unit's RTL. The line missed is the unreachable
+default of the payload word case of ``tm_sup_rx``.
 
 8.2 Checkers and cover points
 -----------------------------
