@@ -13,6 +13,9 @@ from tm_supring import SupRing, decode
 
 SEEN_TOLERANCE = 1
 
+# cycles a frame's end may take to reach a counter
+COUNT_LATENCY = 32
+
 
 class SupBench:
     """Top-level environment, testbench ring and supervision model, with the register views of section 3.15.
@@ -238,11 +241,18 @@ class SupBench:
         return errors
 
     async def check_counters(self, names=su.COUNTER_NAMES):
-        got = await self.sup_counters()
+        """Counters against the model; a frame that ends while a counter is read may or may not be in it."""
+        got = []
         errors = []
         for index, name in enumerate(su.COUNTER_NAMES):
-            if name in names and got[index] != self.model.counters[index]:
-                errors.append("%s reads %d, model %d" % (name, got[index], self.model.counters[index]))
+            self.advance(self.now() - COUNT_LATENCY)
+            before = self.model.counters[index]
+            got.append(await self.read_counter(su.counter_offset(index)))
+            self.advance(self.now())
+            after = self.model.counters[index]
+            if name in names and not before <= got[-1] <= after:
+                errors.append("%s reads %d, model %s" % (name, got[-1], before if before == after else
+                                                         "%d to %d" % (before, after)))
         return got, errors
 
     # -- traffic -------------------------------------------------------------

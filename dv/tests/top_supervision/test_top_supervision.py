@@ -832,3 +832,46 @@ async def test_proxy_frame_returns_around_ring(dut):
         errors.append("stimulus: the model keeps the SAN as a proxy")
     env.log.info("proxy frames of %012X on A and B: %d, %d; own %012X", san, len(proxies[A]), len(proxies[B]), own)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_random_epochs(dut):
+    """Random joins, departures and cuts of either direction, held for epochs long enough to settle, against the model."""
+    unit = 512
+    epoch_units = 20
+    epochs = 7
+    bench = SupBench(dut, 215, unit=unit, sweep=8, forget=12, brk=5, interval=2 * unit, loop=True)
+    await bench.start()
+    env = bench.env
+    rng = random.Random(215)
+    sets = rng.sample(range(su.SETS), 16)
+    nodes = bench.ring.add_nodes([su.mac_in_set(target, 0x500 + target) for target in sets])
+    watched = sorted(target * su.WAYS + way for target in sets for way in range(2))
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+    errors = bench.errors
+    active = list(nodes)
+    for epoch in range(epochs):
+        # one change of each kind at the start of the epoch, then steady
+        active = [node for node in nodes if rng.random() < 0.7]
+        bench.ring.repair()
+        cut = rng.choice([None, A, B])
+        if cut is not None:
+            bench.ring.cut(cut, rng.randrange(len(nodes) + 1))
+        await supervise_for(bench, epoch_units, active)
+        await bench.settle(64)
+        bench.advance(bench.now())
+        label = "epoch %d (cut %s, %d nodes active)" % (epoch, "none" if cut is None else sorted(bench.ring.cuts),
+                                                        len(active))
+        found = bench.compare_table(await bench.read_table(watched))
+        status = await env.read(su.SUP_STATUS)
+        if status != bench.model.status():
+            found.append("SUP_STATUS %d, model %d" % (status, bench.model.status()))
+        _, wrong = await bench.check_counters(names=("SUP_RX", "RING_BREAK", "NODE_FULL", "SUP_MALFORMED"))
+        irq = await read_irq(bench) & su.IRQ_RING_BREAK
+        if irq != bench.model.irq & su.IRQ_RING_BREAK:
+            found.append("IRQ_STATUS bit 10 is %d, model %d" % (bool(irq), bool(bench.model.irq & su.IRQ_RING_BREAK)))
+        await env.write(rm.IRQ_STATUS, su.IRQ_RING_BREAK)
+        bench.model.irq &= ~su.IRQ_RING_BREAK
+        errors.extend("%s: %s" % (label, text) for text in found + wrong)
+        env.log.info("%s: %d entries, %d breaks", label, bench.model.table.count(), bench.model.counters[su.RING_BREAK])
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
