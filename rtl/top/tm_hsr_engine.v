@@ -568,16 +568,15 @@ module tm_hsr_engine (
       .ev_no_trailer  (ev_no_trailer)
   );
 
-  // the interlink requester is used by the PRP and RedBox modes only
-  wire fwd_lk_il_unused = fwd_lk_valid[2];
-
   tm_dup_table u_dup_table (
       .clk             (clk),
       .rst             (rst),
       .init_done       (dup_init_done),
       .cfg_aging       (cfg_aging),
       .cfg_suppress_age(cfg_suppress_age),
-      .lk_valid        ({1'b0, fwd_lk_valid[1:0]}),
+      .cfg_skew_time   (cfg_skew_time),
+      .sweep_start     (mode_sweep),
+      .lk_valid        (fwd_lk_valid),
       .lk_ready        (lk_ready),
       .lk_src          (lk_src),
       .lk_seq          (lk_seq),
@@ -597,7 +596,8 @@ module tm_hsr_engine (
       .mk_ready        (mk_ready),
       .mk_src          (mk_src),
       .mk_seq          (mk_seq),
-      .ev_evict        (ev_evict)
+      .ev_evict        (ev_evict),
+      .ev_window_restart(ev_window_restart)
   );
 
   // ===========================================================================
@@ -1218,12 +1218,5 @@ module tm_hsr_engine (
       .ev_reject         (ev_servo_reject),
       .ev_state_change   (ev_servo_state)
   );
-
-  // ===========================================================================
-  // Units not yet connected
-  // ===========================================================================
-  assign ev_window_restart = 3'd0;
-  wire [15:0] skew_time_unused = cfg_skew_time;
-
 
 endmodule
