@@ -706,7 +706,9 @@ In the RedBox and QuadBox modes it is delivered to the host (kind 0) and not
 to the interlink. PTP, peer-delay and supervision frames go to the host as
 section 3.2 gives in every mode, and supervision frames never go to the
 interlink. In DANP, PTP frames are delivered to the host only, never to the
-interlink, and never carry a trailer.
+interlink, and never carry a trailer. In HSR-PRP RedBox mode a PTP frame
+delivered to the interlink has its HSR tag stripped and gets no trailer,
+because each PRP LAN is a PTP path of its own.
 
 Redundant host frames and the supervision frames of section 3.15 take the
 DANH interlink-to-ring path (tag inserted, node's sequence number, MARK) in

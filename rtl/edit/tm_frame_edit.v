@@ -80,11 +80,13 @@ module tm_frame_edit #(
     input tag_new;
     input hsr_in;
     input rct;
+    input ptp;
     begin
       edits_of[EDIT_STRIP] = rct && ((rule[RULE_STRIP_NEW] && tag_new) || rule[RULE_STRIP_RCT]);
       edits_of[EDIT_INSERT] = rule[RULE_INSERT_NEW] && tag_new;
       edits_of[EDIT_REMOVE] = rule[RULE_REMOVE_HSR] && hsr_in;
-      edits_of[EDIT_APPEND] = (rule[RULE_APPEND_NEW] && tag_new) || (rule[RULE_APPEND_HSR] && hsr_in);
+      edits_of[EDIT_APPEND] = (rule[RULE_APPEND_NEW] && tag_new) ||
+          (rule[RULE_APPEND_HSR] && hsr_in && !ptp);
     end
   endfunction
 
@@ -92,7 +94,11 @@ module tm_frame_edit #(
   // Trailer removal
   // ---------------------------------------------------------------------------
   wire [EDIT_W-1:0] cut_edits = edits_of(
-      rules, s_desc[`TM_DESC_TAG_NEW], s_desc[`TM_DESC_HSR_IN], s_desc[`TM_DESC_RCT]
+      rules,
+      s_desc[`TM_DESC_TAG_NEW],
+      s_desc[`TM_DESC_HSR_IN],
+      s_desc[`TM_DESC_RCT],
+      s_desc[`TM_DESC_PTP]
   );
 
   wire cut_valid;
@@ -138,7 +144,11 @@ module tm_frame_edit #(
   // A trailer frame of HSR-PRP RedBox mode gets the path {NetId, LanId}, and
   // its LSDU size counts the frame without the trailer.
   wire [EDIT_W-1:0] tag_edits = edits_of(
-      rules, cut_desc[`TM_DESC_TAG_NEW], cut_desc[`TM_DESC_HSR_IN], cut_desc[`TM_DESC_RCT]
+      rules,
+      cut_desc[`TM_DESC_TAG_NEW],
+      cut_desc[`TM_DESC_HSR_IN],
+      cut_desc[`TM_DESC_RCT],
+      cut_desc[`TM_DESC_PTP]
   );
   wire tag_redbox = redbox_prp && cut_desc[`TM_DESC_RCT];
   wire [3:0] tag_path = tag_redbox ? {cfg_netid, cfg_redbox_lan} : cut_desc[`TM_DESC_PATH];
@@ -189,7 +199,11 @@ module tm_frame_edit #(
   // ---------------------------------------------------------------------------
   // LAN A or B by the ring port in DANP, by the RedBox's LAN on the interlink
   wire [EDIT_W-1:0] rct_edits = edits_of(
-      rules, tag_desc[`TM_DESC_TAG_NEW], tag_desc[`TM_DESC_HSR_IN], tag_desc[`TM_DESC_RCT]
+      rules,
+      tag_desc[`TM_DESC_TAG_NEW],
+      tag_desc[`TM_DESC_HSR_IN],
+      tag_desc[`TM_DESC_RCT],
+      tag_desc[`TM_DESC_PTP]
   );
   wire rct_lan_b = RING ? tag_desc[`TM_DESC_PATH] == {2'b00, `TM_PORT_B} : cfg_redbox_lan;
   wire [3:0] rct_lan = rct_lan_b ? `TM_RCT_LAN_B : `TM_RCT_LAN_A;

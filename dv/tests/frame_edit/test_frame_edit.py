@@ -57,8 +57,9 @@ class Config:
 class Item:
     """One input frame with its descriptor fields and the frame the rules give."""
 
-    def __init__(self, frame, tag_new=0, hsr_in=0, rct=0, path=0, seq=0, status=0):
+    def __init__(self, frame, tag_new=0, hsr_in=0, rct=0, path=0, seq=0, status=0, ptp=0):
         self.frame = frame
+        self.ptp = ptp
         self.tag_new = tag_new
         self.hsr_in = hsr_in
         self.rct = rct
@@ -79,6 +80,7 @@ class Item:
             HSR_IN=self.hsr_in,
             VLAN_IN=int(self.vlan),
             RCT=self.rct,
+            PTP=self.ptp,
             PATH=self.path,
             SEQ=self.seq,
             LEN=len(self.frame),
@@ -111,7 +113,7 @@ def expect_interlink(item, cfg):
         frame = pf.strip_trailer(frame)
     if item.hsr_in and cfg.mode != QUADBOX:
         frame = hf.strip_tag(frame, item.vlan)
-    if cfg.mode == REDBOX_PRP and item.hsr_in:
+    if cfg.mode == REDBOX_PRP and item.hsr_in and not item.ptp:
         lan = pf.LAN_B if cfg.lan_b else pf.LAN_A
         frame = pf.append_trailer(frame, item.seq, lan)
         item.trailer = (item.seq, lan)
@@ -174,7 +176,8 @@ def interlink_items(rng, lengths):
         seq = rng.randrange(65536)
         kind = rng.randrange(3)
         if kind == 0:
-            items.append(Item(hsr_frame(rng, length, vlan, seq), hsr_in=1, seq=seq, path=rng.randrange(16)))
+            ptp = int(rng.random() < 0.2)
+            items.append(Item(hsr_frame(rng, length, vlan, seq), hsr_in=1, seq=seq, path=rng.randrange(16), ptp=ptp))
         elif kind == 1:
             items.append(Item(prp_frame(rng, length, vlan), rct=1, seq=seq))
         else:
