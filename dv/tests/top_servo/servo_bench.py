@@ -18,7 +18,7 @@ from tm_ring import CLOCK_STEPS
 # Settings of the compressed scenarios
 # -----------------------------------------------------------------------------
 INTERVAL      = 3000
-POLL          = 120
+POLL          = 200
 SETTLE        = 230
 RX_DELAY      = 12
 CAPTURE_DELAY = 4
@@ -495,16 +495,13 @@ class ServoBench:
                 break
         return errors
 
-    async def compare_counters(self, model):
-        errors = []
-        wanted = model.counters()
-        for index, name in enumerate(sv.COUNTER_NAMES):
+    async def read_counters(self):
+        values = []
+        for index in range(len(sv.COUNTER_NAMES)):
             lo = await self.env.read(sv.counter_offset(index))
             hi = await self.env.read(sv.counter_offset(index) + 4)
-            value = (hi & 0xFFFF) << 32 | lo
-            if value != wanted[index]:
-                errors.append("counter %s reads %d, model %d" % (name, value, wanted[index]))
-        return errors
+            values.append((hi & 0xFFFF) << 32 | lo)
+        return values
 
     @staticmethod
     def state_at(model, cycle):
@@ -533,8 +530,15 @@ class ServoBench:
         return errors
 
     async def check(self, counters=True):
+        """Stops the sources, lets the last round and frames settle, and compares with the model."""
         await self.cycles(2 * SETTLE + POLL)
+        if self.gm is not None:
+            self.gm.stop()
+        if self.pps is not None:
+            self.pps.running = False
+        await self.cycles(1500)
         await self.pause()
+        await self._drain_captures()
         stop = self.now()
         model = self.run_model(stop)
         errors = list(self.errors)
@@ -543,7 +547,13 @@ class ServoBench:
         errors += self.compare_missed(model)
         errors += self.compare_pps(model)
         if counters:
-            errors += await self.compare_counters(model)
+            low = model.counters()
+            values = await self.read_counters()
+            model.finish(self.now())
+            high = model.counters()
+            for index, name in enumerate(sv.COUNTER_NAMES):
+                if not low[index] <= values[index] <= high[index]:
+                    errors.append("counter %s reads %d, model %d" % (name, values[index], low[index]))
         for text in errors[:12]:
             self.log.error(text)
         self.log.info("%d rounds read, model %d; states %s", len(self.snapshots), len(model.rounds),

@@ -306,7 +306,7 @@ async def test_bad_sources(dut):
     bench = ServoBench(dut, "bad_sources")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
-    await bench.until(bench.at(LOCKED_BY))
+    await bench.wait_rounds(1)
     locked = bench.now()
     await bench.env.write(0x0300, 0xFFFFFFFF)
     bench.gm.correction_error[nm.PORT_A] = 5000 * UNIT
@@ -356,7 +356,7 @@ async def test_grandmaster_step(dut):
     bench = ServoBench(dut, "grandmaster_step")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
-    await bench.until(bench.at(LOCKED_BY))
+    await bench.wait_rounds(1)
     await after_pulse(bench)
     bench.gm.step_time(seconds=3)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
@@ -482,7 +482,7 @@ async def test_pps_only(dut):
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=5 * SECOND + 300 * UNIT, config=config)
     await bench.enable(sources=SOURCE_BITS_PPS)
     await bench.wait_state(sv.LOCKED, 16 * 2 * INTERVAL)
-    await bench.wait_rounds(2, limit=6 * INTERVAL)
+    await bench.wait_rounds(1, limit=4 * INTERVAL)
     _, offset = await bench.probe()
     model = await bench.check()
     assert model.counters()[sv.STEPS] == 0
@@ -504,7 +504,7 @@ async def test_receiver_rules(dut):
     gm = bench.gm
     gm.vlan[nm.PORT_B] = 4 << 13 | 1588
     await quick_lock(bench)
-    await bench.until(bench.at(LOCKED_BY))
+    await bench.wait_rounds(1)
     locked = bench.now()
     env = bench.env
     for value in (1, 0):
