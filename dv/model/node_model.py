@@ -893,8 +893,9 @@ class NodeModel:
         if mode == MODE_QUADBOX and record["deliver_port"] == PORT_IL:
             return bytes(data)
         untagged = strip_hsr(data)
-        if mode == MODE_REDBOX_PRP and record["deliver_port"] == PORT_IL:
-            h = parse(record["payload"])
+        h = parse(record["payload"])
+        # each PRP LAN is a PTP path of its own, so a PTP frame gets no trailer
+        if mode == MODE_REDBOX_PRP and record["deliver_port"] == PORT_IL and not h.ptp:
             return append_trailer(untagged, h.seq, self.redbox_lan)
         return untagged
 

@@ -514,3 +514,12 @@ def test_redbox_unicast_to_node_held_copy_delivered_when_first_fails():
     host = on(expected, PORT_HOST)
     assert len(host) == 1 and host[0].ingress == PORT_B and host[0].data == nm.strip_hsr(b)
     assert not on(expected, PORT_IL) and not on(expected, PORT_A)
+
+
+def test_prp_redbox_ptp_to_interlink_without_trailer():
+    node = node_in(nm.MODE_REDBOX_PRP, prp_cfg=PRP_CFG_B)
+    body = struct.pack(">H", nm.ETYPE_PTP) + bytes(54)
+    frame = nm.insert_hsr(PTP_GROUP + PEER + body, 0, 12)
+    expected = node.run(ring=[ring(PORT_A, wire(frame), 0)])
+    assert [e.data for e in on(expected, PORT_IL)] == [nm.strip_hsr(frame)]
+    assert len(on(expected, PORT_HOST)) == 1
