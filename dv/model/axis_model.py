@@ -121,9 +121,13 @@ class IngressModel:
         self._discard = False
 
 
-def host_kind(ingress, hsr_in, ptp, sup):
-    """Frame kind on m_host_tuser (interface specification, sections 2.4 and 3.2)."""
-    if ingress in (0, 1) and not hsr_in:
+def host_kind(ingress, hsr_in, ptp, sup, ptp_type=2):
+    """Frame kind on m_host_tuser (interface specification, sections 2.4, 3.2
+    and 3.12). An untagged ring frame is a peer-delay frame unless it is a PTP
+    frame other than a peer-delay message or a supervision frame, which DANP
+    LANs carry untagged."""
+    own_kind = (ptp and ptp_type not in (0x2, 0x3, 0xA)) or sup
+    if ingress in (0, 1) and not hsr_in and not own_kind:
         return KIND_PDELAY
     if ptp:
         return KIND_PTP

@@ -52,9 +52,15 @@ module tm_axis_tx #(
       wire from_ring = (ingress == `TM_PORT_A) | (ingress == `TM_PORT_B);
       reg [3:0] kind;
 
-      // an untagged ring frame reaches the host only as a peer-delay frame
+      // An untagged ring frame reaches the host as a peer-delay frame, except
+      // on the LANs of DANP, whose PTP (other than peer-delay messages) and
+      // supervision frames carry no tag either.
+      wire [3:0] ptp_type = s_desc[`TM_DESC_PTP_TYPE];
+      wire pdelay_type = ptp_type == `TM_PTP_PDELAY_REQ || ptp_type == `TM_PTP_PDELAY_RESP ||
+          ptp_type == `TM_PTP_PDELAY_FU;
+      wire own_kind = (s_desc[`TM_DESC_PTP] && !pdelay_type) || s_desc[`TM_DESC_SUP];
       always @(*) begin
-        if (from_ring && !s_desc[`TM_DESC_HSR_IN]) kind = `TM_KIND_PDELAY;
+        if (from_ring && !s_desc[`TM_DESC_HSR_IN] && !own_kind) kind = `TM_KIND_PDELAY;
         else if (s_desc[`TM_DESC_PTP]) kind = `TM_KIND_PTP;
         else if (s_desc[`TM_DESC_SUP]) kind = `TM_KIND_SUP;
         else kind = `TM_KIND_OTHER;

@@ -19,6 +19,7 @@ MAX_LEN = 1528
 DESC_INGRESS = 0
 DESC_HSR_IN = 9
 DESC_PTP = 29
+DESC_PTP_TYPE = 49
 DESC_SUP = 30
 
 
@@ -397,7 +398,7 @@ def random_egress_frame(rng):
     status = rng.choice([0, 0, 0, 0, 1 << 0, 1 << 3, 1 << 2])
     ts = rng.getrandbits(96)
     frame = StreamFrame(data, status, {"desc": desc, "ts": ts})
-    frame.kind = host_kind(ingress, hsr_in, ptp, sup)
+    frame.kind = host_kind(ingress, hsr_in, ptp, sup, (desc >> DESC_PTP_TYPE) & 0xF)
     frame.ingress = ingress
     return frame
 
