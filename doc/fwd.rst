@@ -121,6 +121,10 @@ host            the frame is PTP or supervision (every copy, whatever the verdic
                 new verdict
 ==============  ====================================================================
 
+A delivered frame keeps ``HSR_IN`` and the tag's number in ``SEQ`` in every
+HSR mode. The interlink editor strips the tag by ``HSR_IN`` except in
+QuadBox mode, and appends the trailer with ``SEQ`` in HSR-PRP RedBox mode.
+
 The address rule is "a multicast or addressed to the node" in DANH and DANP,
 and "a multicast or not addressed to the node" in the RedBox and QuadBox
 modes. ``vd_forward`` is 0 for a stale frame, so a stale frame is neither
