@@ -79,7 +79,7 @@ Port                 Dir    Width  Function
 ``srv_step_valid``   in     1      servo step request, taken while ``srv_active`` is high
 ``srv_step_sec``     in     32     signed seconds of the servo step
 ``srv_step_ns``      in     32     nanoseconds of the servo step, 0 to 999,999,999
-``pps_cap_valid``    out    1      one-cycle pulse, an edge of ``pps_in`` was detected
+``pps_cap_valid``    out    1      one-cycle pulse, a ``pps_in`` capture enters its FIFO
 ``pps_cap_time``     out    96     its captured time, as ``time_bus``
 ===================  =====  =====  ==============================================================
 
@@ -155,10 +155,10 @@ head. A detected edge that finds the FIFO full without a pop is lost, and
 ``ev_cap_overflow`` of its input is high in the following cycle. After
 reset, an input that was high is not captured until it has been seen low.
 
-Every detected edge of ``pps_in`` also pulses ``pps_cap_valid`` in cycle k+1
-with ``pps_cap_time`` the time of cycle k, the value its FIFO entry takes.
-The pulse comes also for an edge that the full FIFO loses, so the servo's
-PPS source does not depend on the host emptying the FIFO.
+Each ``pps_in`` capture that enters its FIFO also pulses ``pps_cap_valid``
+in cycle k+1, with ``pps_cap_time`` the time of cycle k that the entry takes.
+An edge lost to a full FIFO makes no pulse, so the servo's PPS source depends
+on the host keeping that FIFO from filling.
 The earliest edge that can be captured has its low sample at the first clock
 edge that samples ``rst`` low.
 
@@ -199,8 +199,8 @@ Test                               Cases
                                    input held high through it
 ``servo_ports``                    servo inputs ignored while inactive, servo addends and steps
                                    while active with host sets and steps ignored, a servo step
-                                   onto a second makes no PPS edge, every ``pps_in`` edge passed
-                                   to the servo while its FIFO is full
+                                   onto a second makes no PPS edge, ``pps_in`` captures passed to
+                                   the servo as they enter the FIFO, none while it is full
 =================================  ==============================================================
 
 Every pulse of the PPS tests is also checked to rise with a bus time less

@@ -19,7 +19,7 @@ module tm_phc_capture (
     output wire [3*`TM_TIME_W-1:0] cap_head,
     output wire [             2:0] ev_cap_overflow,
 
-    // every pps_in edge with its time, whether or not its FIFO has room
+    // the pps_in capture entering its FIFO, with its time
     output wire                  pps_cap_valid,
     output wire [`TM_TIME_W-1:0] pps_cap_time
 );
@@ -115,9 +115,8 @@ module tm_phc_capture (
     end
   endgenerate
 
-  // The servo takes every pps_in edge, so a host that never empties the
-  // capture FIFO cannot starve the PPS source.
-  assign pps_cap_valid = rise[2];
+  // the pps_in capture as it enters its FIFO
+  assign pps_cap_valid = g_input[2].push;
   assign pps_cap_time  = time_d1_reg;
 
 endmodule

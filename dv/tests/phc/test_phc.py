@@ -131,15 +131,6 @@ class PhcBench:
             if edge == sampled and (self.armed_from is None or edge > self.armed_from):
                 captures[index] = self.shown[edge]
         self.edges = [edge for edge in self.edges if edge[0] > sampled]
-        # the servo sees every detected pps_in edge one cycle before its FIFO does
-        want = captures[2]
-        got_valid, got_time = self.pps_prev
-        assert got_valid == int(want is not None), "cycle %d pps_cap_valid %d, model %s" % (
-            self.cycles, got_valid, want)
-        if want is not None:
-            assert got_time == want, "cycle %d pps_cap_time %s, model %s" % (
-                self.cycles, fmt_time(got_time), fmt_time(want))
-            self.pps_seen += 1
         lost = 0
         for index in range(INPUTS):
             if self.fifos[index].step(self.pops >> index & 1, captures[index]):
@@ -147,6 +138,15 @@ class PhcBench:
             elif captures[index] is not None:
                 self.captured += 1
         self.lost += bin(lost).count("1")
+        # the servo sees each pps_in capture that enters its FIFO, one cycle before the count shows it
+        want = captures[2] if not lost >> 2 & 1 else None
+        got_valid, got_time = self.pps_prev
+        assert got_valid == int(want is not None), "cycle %d pps_cap_valid %d, model %s" % (
+            self.cycles, got_valid, want)
+        if want is not None:
+            assert got_time == want, "cycle %d pps_cap_time %s, model %s" % (
+                self.cycles, fmt_time(got_time), fmt_time(want))
+            self.pps_seen += 1
         return lost
 
     def check_capture(self, lost):
@@ -600,7 +600,7 @@ async def capture_same_cycle_and_reset(dut):
 @cocotb.test()
 async def servo_ports(dut):
     """Servo addend and steps while active, host set and step ignored then, servo ignored while inactive,
-    and every pps_in edge passed to the servo, also those the full FIFO loses."""
+    and each pps_in capture passed to the servo as it enters its FIFO."""
     bench = PhcBench(dut)
     await bench.start()
     rng = random.Random(83)
@@ -633,10 +633,14 @@ async def servo_ports(dut):
     bench.srv_active = 0
     await bench.cycle(step_req=(1, 1))
     await bench.run(10)
-    # pps_in edges with the FIFO left full: the servo sees each of them
+    # pps_in edges with the FIFO left to fill: the servo sees the four that enter it, then one
+    # more after a pop
     bench.pop_rate = 0.0
-    for _ in range(7):
+    for _ in range(6):
         task = cocotb.start_soon(bench.pulse_pin(2, random_phase(rng), 3 * PERIOD_PS))
         await run_until(bench, task, 6)
-    assert bench.pps_seen == 7, "servo saw %d of 7 pps_in edges" % bench.pps_seen
-    assert len(bench.fifos[2].entries) == 4
+    assert bench.pps_seen == 4 and bench.lost >= 2, "servo saw %d pps_in captures" % bench.pps_seen
+    await bench.cycle(pops=4)
+    task = cocotb.start_soon(bench.pulse_pin(2, random_phase(rng), 3 * PERIOD_PS))
+    await run_until(bench, task, 6)
+    assert bench.pps_seen == 5 and len(bench.fifos[2].entries) == 4
