@@ -78,7 +78,7 @@ Port                        Dir    Width  Function
 ``pd_delay``                in     64     ``PD_DELAY`` of each ring port, signed, 2^-8 ns
 ``asym``                    in     64     ``ASYM`` of each ring port, signed, 2^-16 ns
 ``cfg_nominal_addend``      in     40     ``PHC_ADDEND_NS`` and ``PHC_ADDEND_FRAC``
-``pps_cap_valid``           in     1      a ``pps_in`` edge captured
+``pps_cap_valid``           in     1      a ``pps_in`` capture entering its FIFO
 ``pps_cap_time``            in     96     its PTP time, only nanoseconds and fraction are read
 ``srv_active``              out    1      ``SERVO_CTRL`` bit 0, one cycle later
 ``srv_addend``              out    40     addend while active
@@ -124,9 +124,10 @@ the round collector about 14 cycles after the end of its frame.
 
 A PPS capture becomes a phase in three cycles. The captured nanoseconds
 select whether one second is subtracted, and ``PPS_DELAY`` is subtracted on
-the nanosecond part. ``tm_phc`` passes every ``pps_in`` edge, including an
-edge that its capture FIFO loses for lack of room, so the PPS source does
-not depend on the host reading ``EVT_FRAC``.
+the nanosecond part. ``tm_phc`` passes each ``pps_in`` capture as it enters
+the capture FIFO. An edge lost to a full FIFO is no capture and gives no PPS
+sample, so the host must keep reading ``EVT_FRAC`` of ``pps_in`` while the
+PPS source is enabled.
 
 5. Rounds and vote
 ==================
