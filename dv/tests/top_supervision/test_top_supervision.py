@@ -875,3 +875,52 @@ async def test_random_epochs(dut):
         errors.extend("%s: %s" % (label, text) for text in found + wrong)
         env.log.info("%s: %d entries, %d breaks", label, bench.model.table.count(), bench.model.counters[su.RING_BREAK])
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_reset_while_frame_multiplexed(dut):
+    """Reset while an own frame passes the host ingress: afterwards host and supervision frames leave whole."""
+    interval = 1024
+    bench = SupBench(dut, 216, interval=interval, loop=False)
+    await bench.start()
+    env = bench.env
+    own = nm.mac_int(env.own_mac)
+    side = host_sideband(klass=7, redundant=True)
+    errors = bench.errors
+    for attempt, offset in enumerate((2, 6, 12)):
+        enabled = bench.now()
+        await bench.set_ctrl(su.CTRL_TRANSMIT)
+        while bench.now() < enabled + interval + offset:
+            await env.cycles(1)
+        await env.assert_reset(4)
+        result = await env.first_cycle_access(su.SUP_INTERVAL, interval, su.SUP_SEQ)
+        if result["aw"] != 1 or result["ar"] != 1 or result["rdata"] != 0:
+            errors.append("reset %d: first-cycle access %s, expected both taken at once and SUP_SEQ 0" % (
+                attempt, result))
+        await env.wait_init(env.released)
+        bench.after = bench.now()
+        await bench.configure()
+
+        # one host frame and one own frame, both whole on both ring ports
+        before = {port: len(bench.ring.egress[port]) for port in (A, B)}
+        payload = (0x7B000000 + attempt).to_bytes(4, "big") + bytes(42)
+        env.host.send(bytes(Ether(dst=SAN_DEST, src=mac_text(own), type=TEST_ETYPE) / Raw(payload)), sideband=side)
+        await bench.set_ctrl(su.CTRL_TRANSMIT)
+        await env.cycles(interval + interval // 2)
+        await bench.set_ctrl(0)
+        await bench.settle(400)
+        frame = bench.model.next_frame()
+        for port in (A, B):
+            sent = bench.ring.egress[port][before[port]:]
+            hosts = [f for f in sent if f.data[20:24] == payload[:4]]
+            sups = [f for f in sent if su.parse_supervision(f.data) is not None]
+            if len(hosts) != 1 or hosts[0].bad:
+                errors.append("reset %d: ring %s sent %d copies of the host frame after the reset" % (
+                    attempt, PORT_NAME[port], len(hosts)))
+            seq = int.from_bytes(sups[0].data[16:18], "big") if sups else None
+            if len(sups) != 1 or sups[0].data != su.ring_copy(frame, su.MODE_DANH, port, seq):
+                errors.append("reset %d: ring %s sent %s after the reset, model one frame %s" % (
+                    attempt, PORT_NAME[port], [f.data.hex() for f in sups], frame.hex()))
+            if any(f.bad for f in sent):
+                errors.append("reset %d: ring %s sent a bad frame after the reset" % (attempt, PORT_NAME[port]))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
