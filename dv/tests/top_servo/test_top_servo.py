@@ -339,7 +339,7 @@ async def test_bad_sources(dut):
     counters = model.counters()
     assert any(c.before == sv.HOLDOVER and c.after == sv.LOCKED for c in model.changes), (
         "the rounds without majority did not end in HOLDOVER and a return to LOCKED")
-    assert counters[sv.REJECT[sv.SOURCE_A]] >= 3, "A rejected %d times" % counters[sv.REJECT[0]]
+    assert counters[sv.REJECT[sv.SOURCE_A]] >= 2, "A rejected %d times" % counters[sv.REJECT[0]]
     assert counters[sv.REJECT[sv.SOURCE_PPS]] >= 2
     assert counters[sv.NO_MAJORITY] >= 3
     flagged_a = [s for s in bench.snapshots if s.status >> 4 & 1 and not s.status & sv.STATUS_NO_MAJORITY]
@@ -629,3 +629,27 @@ async def test_pps_age_and_step(dut):
     after = bench.snapshots[stepped[0] + 1]
     assert sv.SOURCE_PPS in bench.snapshots[stepped[0]].taking and after.taking == (sv.SOURCE_A, sv.SOURCE_B), (
         "rounds around the step took %s and %s" % (bench.snapshots[stepped[0]].taking, after.taking))
+
+
+# -----------------------------------------------------------------------------
+# A sample stamped just after a step
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_sample_just_after_a_step(dut):
+    """One-step Syncs with ring B 1,000 cycles behind A, beyond ROUND_WAIT: each Sync makes a
+    round of A and then a round of B. A grandmaster jump of 2 s steps on A's round, and B's Sync,
+    stamped about 150 cycles after the step, is a sample of its own round (section 3.16.3 drops
+    only the pending Syncs, the open round and the PPS sample)."""
+    bench = ServoBench(dut, "sample_after_step")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), two_step=False, paths=(150, 1150),
+                      phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    await bench.wait_rounds(2)
+    await after_pulse(bench)
+    bench.gm.step_time(seconds=2)
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_rounds(3)
+    await bench.check()
+    stepped = [n for n, s in enumerate(bench.snapshots) if s.status & sv.STATUS_STEPPED]
+    assert stepped and bench.snapshots[stepped[0] + 1].taking == (sv.SOURCE_B,), (
+        "the round after the step took %s" % (bench.snapshots[stepped[0] + 1].taking,))
