@@ -404,7 +404,8 @@ async def test_quadbox(dut):
     returned = await loop_back(env, (SAN_A, env.own_mac))
     board, _ = await check(env, "quadbox")
     assert returned >= 12
-    tagged = [m for m in board.matched(nm.PORT_IL) if nm.parse(m.observed.data).hsr]
+    tagged = [m for m in board.matched(nm.PORT_IL)
+              if nm.parse(m.observed.data).hsr and nm.parse(m.observed.data).sa == RING_NODE]
     assert len(tagged) == 20, "%d ring frames reached the interlink with their tag" % len(tagged)
     assert env.model.counter_range(nm.PORT_IL, nm.CNT_UNTAGGED).low == 1
     assert env.model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low == 1
