@@ -102,9 +102,12 @@ class SupRing:
         self.inputs.append((port, record))
         return record
 
-    def supervise(self, nodes=None, ports=(nm.PORT_A, nm.PORT_B), **fields):
-        """One supervision frame from each node, on every port its copy reaches."""
+    def supervise(self, nodes=None, ports=(nm.PORT_A, nm.PORT_B), repeat=False, **fields):
+        """One supervision frame from each node, on every port its copy reaches; repeat sends the last one again."""
         for node in nodes if nodes is not None else self.nodes:
+            if repeat:
+                node.seq = (node.seq - 1) % su.SEQ_MOD
+                node.sup_seq = (node.sup_seq - 1) % su.SEQ_MOD
             for port in ports:
                 if self.reaches(node, port):
                     self.send(port, node.copy(port, **fields), ident=("sup", node.mac))

@@ -475,15 +475,23 @@ async def test_line_rate_updates(dut):
     ring_macs = [su.mac_in_set(target, 0x100 * way + target) for target in range(32) for way in range(3)]
     sans = [su.mac_in_set(target, 0x9000 + 0x100 * way + target) for target in range(32, 64) for way in range(2)]
     nodes = bench.ring.add_nodes(ring_macs)
-    rounds = 4
-    for round_number in range(rounds):
-        bench.ring.supervise(nodes)
+
+    # each frame goes round four times: the copies after the first are suppressed, not forwarded, so the
+    # ring egresses leave room for the interlink while the snoops still take every copy
+    for round_number in range(2):
+        for repeat in range(4):
+            bench.ring.supervise(nodes, repeat=repeat > 0)
     frames = 0
+    reads = 0
     while not env.rings[A].idle() or not env.rings[B].idle():
         for _ in range(16):
             env.il.send(san_frame(sans[frames % len(sans)], frames))
             frames += 1
-        await env.cycles(200)
+
+        # host reads keep their 64-cycle bound under the full load
+        await bench.read_entry((reads * 37) % su.ENTRIES)
+        reads += 1
+        await env.cycles(100)
         while env.il.source.count() > 8:
             await env.cycles(16)
     await bench.settle(400)
@@ -521,8 +529,8 @@ async def test_line_rate_updates(dut):
     valid = sum(1 for fields in read.values() if fields[0] & su.INFO_VALID)
     if count != valid:
         errors.append("NODE_COUNT %d, %d valid entries read" % (count, valid))
-    env.log.info("%d supervision frames, %d interlink frames offered, %d learns dropped, %d proxies",
-                 bench.model.counters[su.SUP_RX], len(offers), drops, len(learned))
+    env.log.info("%d supervision frames, %d interlink frames offered, %d learns dropped, %d proxies, %d reads in the load",
+                 bench.model.counters[su.SUP_RX], len(offers), drops, len(learned), reads)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
