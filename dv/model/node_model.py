@@ -587,6 +587,7 @@ class NodeModel:
         self.seq_counter = 0
         self._clear_tables()
         self.init_done = False
+        self.interlink_holds = 0
 
     def _clear_tables(self):
         self.table = DuplicateTable()
@@ -1226,6 +1227,7 @@ class NodeModel:
             # a ring copy is still arriving: settled when its fate is final
             first["il_holders"].append(held)
             self.il_held[key] = True
+            self.interlink_holds += 1
             return
         verdict = self.table.classify(held["source"], held["seq"])
         if verdict == "duplicate" or (first is not None and first["state"] == "held"):

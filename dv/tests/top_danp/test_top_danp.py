@@ -201,10 +201,13 @@ async def test_trailer_forms(dut):
     # short interlink frames are padded before their trailer
     for n, length in enumerate((42, 47, 53, 54, 55, 60)):
         env.il.send(tp.ip_frame(GROUP, FABRIC, length, 3300100 + n))
+    # with a VLAN tag the trailer's size leaves out 18 bytes
+    for n, length in enumerate((46, 57, 400)):
+        env.il.send(tp.ip_frame(GROUP, FABRIC, length, 3300200 + n, vlan=6 << 13 | 1588))
     await env.wait_sources()
     board, decoded = await check(env, "danp_trailer_forms")
     assert env.model.counter_range(nm.PORT_A, nm.CNT_NO_TRAILER).low == 5
-    assert decoded["trailer"] >= 12 and decoded["none"] >= 5
+    assert decoded["trailer"] >= 18 and decoded["none"] >= 5
 
 
 # -----------------------------------------------------------------------------

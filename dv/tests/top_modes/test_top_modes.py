@@ -365,6 +365,12 @@ async def test_prp_redbox(dut):
             env.il.send(frame)
     env.il.send(tp.prp_frame(GROUP, SAN_B, 950, nm.LAN_A, 100, 4810100))
     env.il.send(tf.plain_frame(GROUP, SAN_A, 120, 4810200))
+    env.il.send(tp.prp_frame(GROUP, SAN_B, 951, nm.LAN_B, 300, 4810300, vlan=5 << 13 | 92))
+    await env.wait_sources()
+
+    # a VLAN-tagged ring frame gets a trailer whose size counts the VLAN tag
+    vlan_frame = nm.insert_hsr(tp.ip_frame(GROUP, RING_NODE, 250, 4810400, vlan=4 << 13 | 92), 0, 700)
+    env.rings[nm.PORT_A].send(vlan_frame, ident=("vlan", 0))
     await env.wait_sources()
 
     # a ring copy still arriving when the same trailer frame ends on the interlink
@@ -375,8 +381,9 @@ async def test_prp_redbox(dut):
     returned = await loop_back(env, (SAN_A, SAN_B))
     board, decoded = await check(env, "prp_redbox")
     assert returned >= 14, "%d injected frames came back" % returned
-    assert decoded["trailer"] >= 2, "trailers on the interlink: %d" % decoded["trailer"]
+    assert decoded["trailer"] >= 3, "trailers on the interlink: %d" % decoded["trailer"]
     model = env.model
+    assert model.interlink_holds == 1, "stimulus: the interlink frame was not held behind the ring copy"
     assert model.counter_range(nm.PORT_IL, nm.CNT_WRONG_LAN).low == 1
     assert model.counter_range(nm.PORT_IL, nm.CNT_NO_TRAILER).low == 1
     assert model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low >= 1
@@ -401,6 +408,13 @@ async def test_quadbox(dut):
     env.il.send(tf.plain_frame(GROUP, SAN_A, 90, 4910100))
     env.host.send(tf.plain_frame(GROUP, env.own_mac, 90, 4910200), sideband=host_sideband(redundant=True))
     await env.wait_sources()
+
+    # a ring copy still arriving when the same tagged frame ends on the interlink, which it fails
+    pending = tf.hsr_frame(GROUP, SAN_B, 3100, 0, 1522, 4920000)
+    env.rings[nm.PORT_A].send(pending, ident=("pending", 0), corrupt=tf.corrupt_payload)
+    await env.cycles(150)
+    env.il.send(tf.hsr_frame(GROUP, SAN_B, 3100, 1, 100, 4920001))
+    await env.wait_sources()
     returned = await loop_back(env, (SAN_A, env.own_mac))
     board, _ = await check(env, "quadbox")
     assert returned >= 12
@@ -409,3 +423,29 @@ async def test_quadbox(dut):
     assert len(tagged) == 20, "%d ring frames reached the interlink with their tag" % len(tagged)
     assert env.model.counter_range(nm.PORT_IL, nm.CNT_UNTAGGED).low == 1
     assert env.model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low == 1
+    assert env.model.interlink_holds == 1, "stimulus: the interlink frame was not held behind the ring copy"
+    sent = [m for egress in (nm.PORT_A, nm.PORT_B) for m in board.matched(egress)
+            if nm.parse(m.observed.data).sa == SAN_B and not m.observed.bad]
+    assert len(sent) == 2, "the held interlink frame left %d ring ports after its ring copy failed" % len(sent)
+
+
+@cocotb.test()
+async def test_prp_redbox_sparse_interlink_source(dut):
+    """A trailer source on the PRP LAN seen every 40,000 numbers: each restarts its window and is sent."""
+    skew_time = 1
+    env = ModeEnv(dut, seed=109)
+    await env.start()
+    await env.set_mode(nm.MODE_REDBOX_PRP, prp_cfg=NETID << 4, skew_time=skew_time)
+    numbers = (2000, 42000)
+    for i, seq in enumerate(numbers):
+        env.il.send(tp.prp_frame(GROUP, SAN_A, seq, nm.LAN_A, 120, 4930000 + i))
+        await env.wait_sources()
+        if i + 1 < len(numbers):
+            await env.cycles((skew_time + 2) * nm.AGING_UNIT + 2000)
+    # the same number again inside the skew time is a duplicate
+    env.il.send(tp.prp_frame(GROUP, SAN_A, numbers[-1], nm.LAN_A, 120, 4930001))
+    await env.wait_sources()
+    board, _ = await check(env, "prp_redbox_sparse")
+    sent = [m for m in board.matched(nm.PORT_A) if m.expected.ingress == nm.PORT_IL]
+    assert len(sent) == 2, "%d trailer frames reached ring A" % len(sent)
+    assert env.model.counter_range(nm.PORT_IL, nm.CNT_WINDOW_RESTART).low == 1
