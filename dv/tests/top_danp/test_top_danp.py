@@ -232,3 +232,54 @@ async def test_ptp_to_host_only(dut):
     assert not [m for m in board.matched(nm.PORT_IL) if nm.parse(m.observed.data).ptp]
     for port in (nm.PORT_A, nm.PORT_B):
         assert env.model.counter_range(port, nm.CNT_NO_TRAILER).high == 0
+
+
+# -----------------------------------------------------------------------------
+# Random mix
+# -----------------------------------------------------------------------------
+def random_lan_round(env, rng, number):
+    """One round of LAN pairs with random size, skew, corruption, VLAN, address and LAN swap,
+    single frames with and without trailer, and interlink and host frames."""
+    sources = rng.randint(1, 3)
+    count = rng.randint(5, 25)
+    size = rng.choice((64, 65, 66, 67, 100, 333, 1000, 1522))
+    skews = [rng.randint(0, 64) for _ in range(sources)]
+    corrupt = {(rng.randrange(sources), rng.randrange(count)) for _ in range(rng.randint(0, 2))}
+    vlan = None if rng.random() < 0.6 else rng.randrange(8) << 13 | rng.randint(1, 4094)
+    dst = rng.choice((GROUP, GROUP, OTHER_NODE, env.own_mac))
+    plan = LanPairPlan([source_mac(200 + 4 * number + s) for s in range(sources)], count, size, skews,
+                       early=rng.choice((nm.PORT_A, nm.PORT_B)), first_seq=rng.randrange(nm.SEQ_MOD),
+                       corrupt=corrupt, ident_base=5000000 + 10000 * number, vlan=vlan, dst=dst,
+                       swap=rng.random() < 0.2)
+    plan.send(env)
+    for n in range(rng.randint(0, 4)):
+        port = rng.choice((nm.PORT_A, nm.PORT_B))
+        frame = tp.ip_frame(GROUP, source_mac(240 + number), rng.randint(60, 600), 5500000 + 100 * number + n)
+        env.rings[port].send(frame, ident=("single", number, n))
+    for n in range(rng.randint(0, 12)):
+        length = rng.randint(42, 1514)
+        env.il.send(tp.ip_frame(rng.choice((GROUP, OTHER_NODE)), FABRIC, length, 5600000 + 100 * number + n,
+                                vlan=None if rng.random() < 0.7 else 2 << 13 | 7),
+                    bad=rng.random() < 0.1)
+    for n in range(rng.randint(0, 4)):
+        frame = tp.ip_frame(GROUP, env.own_mac, rng.randint(42, 800), 5700000 + 100 * number + n)
+        if rng.random() < 0.5:
+            env.host.send(frame, sideband=host_sideband(redundant=True, klass=rng.randrange(8)))
+        else:
+            env.host.send(frame, sideband=host_sideband(port_mask=rng.randint(1, 7), klass=rng.randrange(8)))
+    return plan
+
+
+@cocotb.parametrize(seed=[1, 2])
+@cocotb.test()
+async def test_random_mix(dut, seed):
+    """Random rounds of DANP traffic on every port against the model."""
+    env = await danp(dut, seed=95 + seed, prp_cfg=seed - 1)
+    rng = random.Random(7000 + seed)
+    plans = []
+    for number in range(4):
+        plans.append(random_lan_round(env, rng, 10 * seed + number))
+        await env.wait_sources(limit=500000)
+    board, decoded = await check(env, "danp_mix_%d" % seed)
+    env.log.info("rounds: %s", [(len(p.sources), p.count, p.size, p.skews) for p in plans])
+    assert decoded["trailer"] > 0

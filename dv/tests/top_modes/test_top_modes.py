@@ -2,6 +2,7 @@
 # test_top_modes.py : mode register, RedBox modes and window rules at the top
 # =============================================================================
 import os
+import random
 
 import cocotb
 from cocotb.triggers import Event
@@ -12,7 +13,7 @@ import tm_topframes as tf
 from tm_env import build_dir
 from tm_fabric import host_sideband
 from tm_prp import LanPairPlan, ModeEnv
-from tm_traffic import GROUP, PairPlan, source_mac
+from tm_traffic import GROUP, PairPlan, random_round, source_mac
 
 LATENCY_LIMIT = 48
 SIZES = (64, 65, 128, 512, 1024, 1522)
@@ -449,3 +450,22 @@ async def test_prp_redbox_sparse_interlink_source(dut):
     sent = [m for m in board.matched(nm.PORT_A) if m.expected.ingress == nm.PORT_IL]
     assert len(sent) == 2, "%d trailer frames reached ring A" % len(sent)
     assert env.model.counter_range(nm.PORT_IL, nm.CNT_WINDOW_RESTART).low == 1
+
+
+@cocotb.parametrize(mode=[nm.MODE_REDBOX_SAN, nm.MODE_REDBOX_PRP, nm.MODE_QUADBOX])
+@cocotb.test()
+async def test_random_mix_in_mode(dut, mode):
+    """Random rounds of ring pairs with skew, errors and wrong LSDU sizes, interlink and host frames."""
+    env = ModeEnv(dut, seed=110 + mode)
+    await env.start()
+    await env.set_mode(mode, prp_cfg=NETID << 4 | 1 << 1)
+    rng = random.Random(8000 + mode)
+    for number in range(3):
+        random_round(env, rng, number, 20000000 + 1000000 * number)
+        await env.wait_sources(limit=400000)
+        await env.cycles(rng.randint(0, 400))
+    # the ring frames carry no IPv4, so their trailers are compared byte for byte but not by tshark
+    board = await env.check("mix_mode_%d" % mode)
+    env.log.info("mode %d: %d ring frames, delivered %d, forwarded %d and %d, %d to the host", mode,
+                 sum(len(r.sent) for r in env.rings.values()), len(board.matched(nm.PORT_IL)),
+                 len(board.matched(nm.PORT_A)), len(board.matched(nm.PORT_B)), len(board.matched(nm.PORT_HOST)))
