@@ -106,6 +106,20 @@ async def test_lock_cold_start_pps_and_one_ring(dut):
 
 
 @cocotb.test()
+async def test_lock_with_ring_b_disabled(dut):
+    """Source B disabled while ring B still brings Syncs: B gives no samples and counts none,
+    and each round of A closes at its ROUND_WAIT."""
+    bench = ServoBench(dut, "lock_b_disabled")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), phc_offset=300 * UNIT, config=QUICK)
+    await bench.enable(sources=0b101)
+    await bench.wait_state(sv.LOCKED, 30 * INTERVAL)
+    await bench.wait_rounds(2)
+    model = await bench.check()
+    assert model.counters()[sv.SAMPLES[sv.SOURCE_B]] == 0
+    assert all(sv.SOURCE_B not in s.taking for s in bench.snapshots)
+
+
+@cocotb.test()
 async def test_lock_from_rate_error_one_step(dut):
     """One-step Syncs, 300 ns and 50 ppm off: the PI pulls in without a step."""
     bench = ServoBench(dut, "lock_rate_one_step")
