@@ -435,6 +435,10 @@ Test                                    Content
                                         mode, PTP and VLAN among them
 ``test_stale_every_mode``               numbers behind the window in every HSR mode
 ``test_danp_line_rate``                 64-byte trailer frames at the minimum gap on both LANs
+``test_reset_mid_modes``                reset with ring and interlink lookups and deferrals open in
+                                        QuadBox and DANP, frames in the first cycle after it
+``test_random_every_mode``              every mode with all four ingresses at once, numbers shared
+                                        between rings and interlink, slow lookups and tail drops
 ======================================  ===============================================================
 
 The mode rules come from ``mode_rules.py`` in the suite, which applies the

@@ -378,3 +378,53 @@ async def test_reset_mid_modes(dut):
         first = bench.frames[fm.PORT_IL if mode.mode == mr.QUADBOX else 0][0]
         bench.check(first.decision is not None, "first frame after reset not decided")
     bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_random_every_mode(dut):
+    """Every mode with all four ingresses at once: ring or LAN pairs with
+    corrupt and missing copies, interlink frames of every form for the mode,
+    their numbers shared with the rings, and host frames, under slow lookups
+    and tail drops."""
+    bench = await start(dut, 351, mr.Mode(mr.DANH), verdict_delay=(3, 14), ready_rate=0.7, drop_rate=0.05)
+    rng = bench.rng
+    for mode in (mr.DANH, mr.REDBOX_SAN, mr.REDBOX_PRP, mr.QUADBOX, mr.DANP):
+        bench.set_mode(mr.Mode(mode, netid=NETID, redbox_lan=rng.randrange(2)))
+        seqs = {s: rng.randrange(65536) for s in SOURCES}
+        for _ in range(60):
+            src = rng.choice(SOURCES[:4])
+            seqs[src] = (seqs[src] + 1) & 0xFFFF
+            seq = seqs[src]
+            da = pick_da(rng)
+            length = rng.choice(ANY_LENGTH)
+            for port in (0, 1):
+                if rng.random() < 0.05:
+                    continue
+                status = STAT_FCS if rng.random() < 0.08 else 0
+                if mode == mr.DANP:
+                    frame = lan_frame(port, src, seq, da, length, status, trailer=rng.random() < 0.9)
+                else:
+                    hdr = ring_hdr(src, seq, da)
+                    hdr["PATH"] = rng.choice([port, NETID << 1 | port])
+                    frame = Frame(port, hdr, length, status, 0)
+                bench.send_ring(frame, gap=rng.randint(5, 25))
+            if rng.random() < 0.4:
+                # the same number from the interlink, in the form the mode looks up
+                il_seq = seq if rng.random() < 0.7 else (seq + 1000) & 0xFFFF
+                form = rng.random()
+                if mode == mr.QUADBOX and form < 0.85:
+                    frame = il_frame(src, seq=il_seq, hsr=True, path=rng.randrange(2), length=rng.choice([60, 300]))
+                elif mode == mr.REDBOX_PRP and form < 0.85:
+                    frame = il_frame(src, length=rng.choice([60, 300]),
+                                     rct={"seq": il_seq, "lan": rng.choice([0xA, 0xB])})
+                else:
+                    frame = il_frame(SOURCES[5], length=rng.choice([60, 300]))
+                bench.send_il(frame, stretch=rng.choice([1.0, 1.5]))
+            if rng.random() < 0.2:
+                bench.send_host(host_frame(rng.choice([60, 120]), ptp=rng.random() < 0.3),
+                                host_side(rng.random() < 0.7, mask=rng.randrange(1, 8), klass=rng.randrange(8)))
+        await bench.drain(limit=12000)
+        count = bench.deliveries()
+        for key, value in count.items():
+            bench.check(value <= 1, "mode %d: %s delivered %d times" % (mode, key, value))
+    bench.finish(dut._log)
