@@ -836,8 +836,9 @@ a VLAN tag or not, with EtherType 0x88FB and SupVersion 0 or 1. Its first TLV
 must have type 20 or 23 and length 6, and the frame must hold it whole.
 Otherwise it counts in ``SUP_MALFORMED`` and is not used. Supervision frames
 are forwarded and delivered to the host whatever this unit does with them. A
-frame whose first TLV carries ``OWN_MAC`` is the node's own frame coming back
-and updates the own-frame record of its port. Every other frame updates the
+frame whose first TLV carries ``OWN_MAC``, or whose second TLV has type 30,
+length 6 and ``OWN_MAC`` (a proxy frame of this node), is the node's own
+frame coming back and updates the own-frame record of its port. Every other frame updates the
 node table entry of the MAC in its first TLV, for its port, while ``SUP_CTRL``
 bit 1 is set. Each good supervision frame taken counts in ``SUP_RX``.
 
@@ -875,8 +876,9 @@ The sweep visits one set every ``SUP_SWEEP`` cycles, in set order, so every
 set is visited within 64 x ``SUP_SWEEP`` cycles. Ages are now minus a
 last-seen time, modulo 2^16. A ring node whose ages on both paths exceed
 ``SUP_FORGET``, or a proxy entry whose age exceeds it, is freed. A ring node
-whose age on one path is at most ``SUP_BREAK`` while its age on the other
-exceeds ``SUP_BREAK`` gets its one-path flag. When the flag rises it counts in
+whose age on one path is at most ``SUP_BREAK`` - 2 while its age on the other
+exceeds ``SUP_BREAK`` gets its one-path flag. The margin of two units keeps a
+node that leaves the ring, whose two ages grow together, from being flagged. When the flag rises it counts in
 ``RING_BREAK`` and sets ``IRQ_STATUS`` bit 10. A ring node whose ages are both
 at most ``SUP_BREAK`` has its flag cleared. ``SUP_FORGET`` and ``SUP_BREAK``
 must be below 32,768 units, and the sweep must visit every set at least once
@@ -886,8 +888,8 @@ The own-frame records hold the time the node's own frame was last seen on A
 and on B. At every sweep visit, while ``SUP_CTRL`` bit 0 is set, they are
 judged like an entry: the own one-path flag (``SUP_STATUS`` bit 0) rises,
 counts in ``RING_BREAK`` and sets ``IRQ_STATUS`` bit 10 when one record's age
-is at most ``SUP_BREAK`` and the other's exceeds it, and clears when both are
-at most ``SUP_BREAK``. A record never seen since reset or since the bit was
+is at most ``SUP_BREAK`` - 2 and the other's exceeds ``SUP_BREAK``, and clears
+when both are at most ``SUP_BREAK``. A record never seen since reset or since the bit was
 set counts as seen when the bit was set. A break anywhere in the ring is
 therefore seen even with no other node on it. In DANP the two paths are the
 two LANs.

@@ -28,15 +28,18 @@ module tm_sup_rx (
   localparam [3:0] BEAT_LAST = 4'd15;
 
   // payload words after the supervision EtherType
-  localparam [1:0] WORD_VERSION = 2'd0;
-  localparam [1:0] WORD_TLV = 2'd1;
-  localparam [1:0] WORD_MAC = 2'd2;
-  localparam [1:0] WORD_DONE = 2'd3;
+  localparam [2:0] WORD_VERSION = 3'd0;
+  localparam [2:0] WORD_TLV = 3'd1;
+  localparam [2:0] WORD_MAC = 3'd2;
+  localparam [2:0] WORD_REDBOX_TLV = 3'd3;
+  localparam [2:0] WORD_REDBOX_MAC = 3'd4;
+  localparam [2:0] WORD_DONE = 3'd5;
 
   localparam [31:0] DA_HIGH = 32'h004E_1501;  // 01-15-4E-00, byte 0 in lane 0
   localparam [7:0] DA_BYTE_4 = 8'h01;
   localparam [7:0] TLV_HSR = 8'd23;
   localparam [7:0] TLV_PRP = 8'd20;
+  localparam [7:0] TLV_REDBOX = 8'd30;
   localparam [7:0] TLV_LENGTH = 8'd6;
 
   // ===========================================================================
@@ -50,7 +53,7 @@ module tm_sup_rx (
   reg         hsr16_reg;
   reg         found_reg;
   reg         half_reg;
-  reg  [ 1:0] word_reg;
+  reg  [ 2:0] word_reg;
   reg  [15:0] prev_high_reg;
 
   wire [ 3:0] beat = s_sof ? 4'd0 : beat_reg;
@@ -80,6 +83,8 @@ module tm_sup_rx (
   reg         tlv_ok_reg;
   reg         whole_reg;
   reg  [47:0] mac_reg;
+  reg         redbox_ok_reg;
+  reg  [47:0] redbox_mac_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -112,7 +117,7 @@ module tm_sup_rx (
         found_reg <= 1'b1;
         half_reg  <= found_half;
       end
-      if (in_payload) word_reg <= word_reg + 2'd1;
+      if (in_payload) word_reg <= word_reg + 3'd1;
     end
   end
 
@@ -132,6 +137,15 @@ module tm_sup_rx (
           WORD_MAC: begin
             mac_reg[31:0] <= {word[7:0], word[15:8], word[23:16], word[31:24]};
             whole_reg     <= word_whole;
+            redbox_ok_reg <= 1'b0;
+          end
+          WORD_REDBOX_TLV: begin
+            redbox_ok_reg         <= (word[7:0] == TLV_REDBOX) & (word[15:8] == TLV_LENGTH);
+            redbox_mac_reg[47:32] <= {word[23:16], word[31:24]};
+          end
+          WORD_REDBOX_MAC: begin
+            redbox_mac_reg[31:0] <= {word[7:0], word[15:8], word[23:16], word[31:24]};
+            if (!word_whole) redbox_ok_reg <= 1'b0;
           end
           default: ;
         endcase
@@ -160,7 +174,9 @@ module tm_sup_rx (
   wire well_formed = ended_da_reg & version_ok_reg & tlv_ok_reg & whole_reg;
 
   assign rx_take      = ended_reg & well_formed;
-  assign rx_own       = (mac_reg == cfg_own_mac);
+  // the node's own proxy frames come back with its MAC in the RedBox TLV
+  assign rx_own       = (mac_reg == cfg_own_mac) |
+                        (redbox_ok_reg & (redbox_mac_reg == cfg_own_mac));
   assign rx_malformed = ended_reg & !well_formed;
   assign rx_mac       = mac_reg;
 

@@ -266,8 +266,10 @@ module tm_sup_table (
       wire [15:0] age_b = now - entry[SEEN_B_LO+:16];
       wire recent_a = (age_a <= {1'b0, cfg_break});
       wire recent_b = (age_b <= {1'b0, cfg_break});
+      wire fresh_a = ({1'b0, age_a} + 17'd2 <= {2'b00, cfg_break});
+      wire fresh_b = ({1'b0, age_b} + 17'd2 <= {2'b00, cfg_break});
       wire ring = entry[VALID_BIT] & !entry[PROXY_BIT];
-      wire one_path = ring & (recent_a ^ recent_b);
+      wire one_path = ring & ((fresh_a & !recent_b) | (fresh_b & !recent_a));
       wire both_paths = ring & recent_a & recent_b;
 
       assign match[w] = entry[VALID_BIT] & (entry[MAC_LO+:48] == op_mac_reg);
@@ -400,6 +402,9 @@ module tm_sup_table (
   wire [15:0] own_age_b = now - own_b_reg;
   wire        own_recent_a = (own_age_a <= {1'b0, cfg_break});
   wire        own_recent_b = (own_age_b <= {1'b0, cfg_break});
+  wire        own_fresh_a = ({1'b0, own_age_a} + 17'd2 <= {2'b00, cfg_break});
+  wire        own_fresh_b = ({1'b0, own_age_b} + 17'd2 <= {2'b00, cfg_break});
+  wire        own_split = (own_fresh_a & !own_recent_b) | (own_fresh_b & !own_recent_a);
   wire        own_judge = phase_judge & sweep & cfg_tx_enable;
   wire        tx_rise = cfg_tx_enable & !tx_enable_reg;
 
@@ -425,9 +430,9 @@ module tm_sup_table (
         if (rx_a_take && rx_a_own) own_a_reg <= now;
         if (rx_b_take && rx_b_own) own_b_reg <= now;
         if (own_judge && !flush) begin
-          if (own_recent_a ^ own_recent_b) own_flag_reg <= 1'b1;
+          if (own_split) own_flag_reg <= 1'b1;
           else if (own_recent_a && own_recent_b) own_flag_reg <= 1'b0;
-          own_rise_reg <= (own_recent_a ^ own_recent_b) & !own_flag_reg;
+          own_rise_reg <= own_split & !own_flag_reg;
         end
       end
     end
