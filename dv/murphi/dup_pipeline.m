@@ -7,7 +7,8 @@
 -- -----------------------------------------------------------------------------
 -- Both banks have one set of one way, so every source shares a set in each
 -- bank, and the stash has one slot. Ring lookups use source 0 and MARK uses
--- sources 1 and 2, so three sources fill the table.
+-- sources 1 and 2, so three sources fill the table. The interlink looks up
+-- source 0 in the place it shares with MARK.
 const
   NSEQ     : 4;
   HALF     : 2;
@@ -22,7 +23,8 @@ type
   seq_t    : 0..NSEQ-1;
   key_t    : 0..NKEY-1;
   port_t   : 0..1;
-  req_t    : 0..2;    -- round robin over ring A, ring B, MARK
+  rport_t  : 0..2;    -- requester: ring A, ring B, interlink
+  req_t    : 0..2;    -- round robin over ring A, ring B, the interlink side
   gen_t    : 0..1;
   bit_t    : 0..WIN-1;
   loc_t    : 0..NLOC-1;
@@ -36,7 +38,6 @@ type
     key   : key_t;
     top   : seq_t;
     rx    : array [port_t] of array [bit_t] of boolean;
-    lcl   : boolean;
     seen  : boolean;  -- coarse last-seen time, one bit
   end;
 
@@ -45,14 +46,14 @@ type
   verdict_t : record
     vd    : vd_t;
     fwd   : boolean;
-    wport : port_t;
+    wport : rport_t;
     wgen  : gen_t;
   end;
 
   op_t : record
     valid  : boolean;
     kind   : kind_t;
-    port   : port_t;
+    port   : rport_t;
     key    : key_t;
     seq    : seq_t;
     now    : boolean;      -- coarse time latched at issue
@@ -66,6 +67,9 @@ type
     good   : boolean;      -- a committing frame matches
     owngood: boolean;
     supp   : boolean;
+    wmask  : array [port_t] of boolean;  -- interlink: ring copies it waits for
+    taken  : boolean;      -- interlink: one of them was good
+    heldhit: boolean;      -- ring: the deferred interlink frame holds the number
     -- stage 2 results
     found  : boolean;
     loc    : loc_t;
@@ -74,6 +78,8 @@ type
     -- expected outcome from the atomic reference
     expv   : verdict_t;
     xres   : res_t;        -- outcome of the frame the reference waits for
+    xmask  : array [port_t] of boolean;  -- interlink: ring copies the reference waits for
+    xtaken : boolean;
     expe   : entry_t;
   end;
 
@@ -108,6 +114,17 @@ type
     ok    : boolean;
   end;
 
+  -- deferred interlink frame, in the pipeline and in the reference
+  held_t : record
+    valid : boolean;
+    rec   : boolean;   -- settled to be sent, record write not issued yet
+    key   : key_t;
+    seq   : seq_t;
+    mask  : array [port_t] of boolean;
+    taken : boolean;
+    gen   : gen_t;
+  end;
+
   env_port_t : record
     st    : env_t;
     key   : key_t;
@@ -128,7 +145,7 @@ var
   last     : last_t;
   vout     : verdict_t;
   vout_v   : boolean;
-  vout_p   : port_t;
+  vout_p   : rport_t;
 
   phase    : boolean;          -- issue only in phase false
   rr       : req_t;
@@ -145,7 +162,15 @@ var
   mk_key   : key_t;
   mk_seq   : seq_t;
   scrub_v  : boolean;
-  mix      : 0..2;             -- requesters that take part in this run
+  mix      : 0..3;             -- requesters that take part in this run
+
+  il       : env_port_t;       -- interlink requester
+  il_gen   : gen_t;
+  held     : held_t;
+  rheld    : held_t;           -- the reference's deferred interlink frame
+  settle_il: settle_t;
+  il_wait  : boolean;          -- the interlink frame waits for its settlement
+  il_wgen  : gen_t;
 
 -- -----------------------------------------------------------------------------
 -- Entry arithmetic, shared by the pipeline and the reference
@@ -157,12 +182,12 @@ end;
 
 procedure clear_entry(var e : entry_t);
 begin
-  e.valid := false; e.key := 0; e.top := 0; e.lcl := false; e.seen := false;
+  e.valid := false; e.key := 0; e.top := 0; e.seen := false;
   for q : port_t do for i : bit_t do e.rx[q][i] := false; endfor; endfor;
 end;
 
 function update(e0 : entry_t; found : boolean; key : key_t; s : seq_t; mark : boolean;
-                p : port_t; t : boolean) : entry_t;
+                p : rport_t; t : boolean) : entry_t;
 var e : entry_t;
 var d : seq_t;
 begin
@@ -183,17 +208,16 @@ begin
   if diff(e.top, s) < WIN then
     if mark then
       e.rx[0][diff(e.top, s)] := true; e.rx[1][diff(e.top, s)] := true;
-    else
+    elsif p < 2 then
       e.rx[p][diff(e.top, s)] := true;
     endif;
   endif;
-  if mark then e.lcl := true; endif;
   e.seen := t;
   return e;
 end;
 
 -- verdict from the table alone, and the forward flag
-function classify(e : entry_t; found : boolean; s : seq_t; p : port_t;
+function classify(e : entry_t; found : boolean; s : seq_t; p : rport_t;
                   supp_hit : boolean; owngood : boolean) : verdict_t;
 var v : verdict_t;
 var d : seq_t;
@@ -208,10 +232,12 @@ begin
     v.vd := V_NEW;
   elsif b < WIN then
     if e.rx[0][b] | e.rx[1][b] then v.vd := V_DUP; else v.vd := V_NEW; endif;
-    if e.rx[p][b] then v.fwd := false; endif;
+    if p < 2 then
+      if e.rx[p][b] then v.fwd := false; endif;
+    endif;
   else
     v.vd := V_STALE;
-    if e.lcl then v.fwd := false; endif;
+    v.fwd := false;
   endif;
   if supp_hit | owngood then v.fwd := false; endif;
   return v;
@@ -236,8 +262,18 @@ end;
 -- -----------------------------------------------------------------------------
 -- Reference: one operation at its issue, on the reference table
 -- -----------------------------------------------------------------------------
+procedure ref_write(k : key_t; s : seq_t; mark : boolean; p : rport_t; t : boolean);
+var l : 0..NLOC;
+var e : entry_t;
+begin
+  l := find(ref, k);
+  if l < NLOC then e := ref[l]; else clear_entry(e); endif;
+  e := update(e, l < NLOC, k, s, mark, p, t);
+  if l < NLOC then ref[l] := e; else ref[alloc(ref)] := e; endif;
+end;
+
 procedure reference(var o : op_t; waits : boolean; wgen : gen_t; good : boolean;
-                    owngood : boolean; supp_hit : boolean);
+                    owngood : boolean; supp_hit : boolean; wmask : array [port_t] of boolean);
 var l : 0..NLOC;
 var e : entry_t;
 begin
@@ -245,7 +281,25 @@ begin
   clear_entry(o.expe);
   if l < NLOC then e := ref[l]; else clear_entry(e); endif;
 
-  if o.kind = K_LOOKUP then
+  if o.kind = K_LOOKUP & o.port = 2 then
+    -- interlink: final at issue, written as MARK when new, else deferred
+    o.expv := classify(e, l < NLOC, o.seq, o.port, false, false);
+    for q : port_t do o.xmask[q] := false; endfor;
+    o.xtaken := false;
+    if o.expv.vd = V_NEW then
+      if good then
+        o.expv.vd := V_DUP;
+      elsif wmask[0] | wmask[1] then
+        o.expv.vd := V_DEFER; o.expv.wport := 2; o.expv.wgen := o.wgen;
+        for q : port_t do o.xmask[q] := wmask[q]; endfor;
+        rheld.valid := true; rheld.rec := false; rheld.key := o.key; rheld.seq := o.seq;
+        rheld.taken := false; rheld.gen := o.wgen;
+        for q : port_t do rheld.mask[q] := wmask[q]; endfor;
+      else
+        ref_write(o.key, o.seq, true, 2, o.now);
+      endif;
+    endif;
+  elsif o.kind = K_LOOKUP then
     o.expv := classify(e, l < NLOC, o.seq, o.port, supp_hit, owngood);
     if o.expv.vd = V_NEW then
       if good then
@@ -253,6 +307,10 @@ begin
       elsif waits then
         o.expv.vd := V_DEFER; o.expv.wport := 1 - o.port; o.expv.wgen := wgen;
       endif;
+    endif;
+    -- the number is held by a deferred interlink frame
+    if o.expv.vd != V_STALE & rheld.valid & rheld.key = o.key & rheld.seq = o.seq then
+      o.expv.vd := V_DUP; o.expv.fwd := false;
     endif;
   elsif o.kind = K_SCRUB then
     for i : loc_t do
@@ -271,8 +329,31 @@ end;
 -- a reference DEFER takes the outcome of a fate that comes before its verdict
 procedure ref_fate(var o : op_t; fate_v : array [port_t] of boolean; fate_ok : array [port_t] of boolean);
 begin
-  if o.valid & o.kind = K_LOOKUP & o.expv.vd = V_DEFER & o.xres = R_NONE & fate_v[o.expv.wport] then
+  if o.valid & o.kind = K_LOOKUP & o.port < 2 & o.expv.vd = V_DEFER & o.xres = R_NONE &
+     fate_v[o.expv.wport] then
     if fate_ok[o.expv.wport] then o.xres := R_OK; else o.xres := R_FAIL; endif;
+  endif;
+end;
+
+-- an interlink LOOKUP in stage 3 writes when it is new
+function il_writes(o : op_t) : boolean;
+var v : verdict_t;
+begin
+  if !o.valid | o.kind != K_LOOKUP | o.port != 2 then return false; endif;
+  v := classify(o.ent, o.found, o.seq, o.port, false, false);
+  return v.vd = V_NEW & !o.good & !o.taken & !o.wmask[0] & !o.wmask[1];
+end;
+
+-- an interlink LOOKUP decides on the fates up to its stage 2
+procedure ref_fate_il(var o : op_t; fate_v : array [port_t] of boolean; fate_ok : array [port_t] of boolean);
+begin
+  if o.valid & o.kind = K_LOOKUP & o.port = 2 & o.expv.vd = V_DEFER then
+    for q : port_t do
+      if o.xmask[q] & fate_v[q] then
+        o.xmask[q] := false;
+        if fate_ok[q] then o.xtaken := true; endif;
+      endif;
+    endfor;
   endif;
 end;
 
@@ -285,6 +366,8 @@ begin
   for l : loc_t do o.hit[l] := false; clear_entry(o.rows[l]); endfor;
   o.same := false; o.waits := false; o.wport := 0; o.wgen := 0; o.res := R_NONE;
   o.good := false; o.owngood := false; o.supp := false;
+  for q : port_t do o.wmask[q] := false; o.xmask[q] := false; endfor;
+  o.taken := false; o.heldhit := false; o.xtaken := false;
   o.found := false; o.loc := 0; clear_entry(o.ent);
   o.expv.vd := V_NEW; o.expv.fwd := false; o.expv.wport := 0; o.expv.wgen := 0; o.xres := R_NONE;
   clear_entry(o.expe);
@@ -296,10 +379,23 @@ begin
   for l : loc_t do x.wrote[l] := false; x.kill[l] := false; clear_entry(x.row[l]); endfor;
 end;
 
-ruleset m : 0..2 do
+procedure clear_held(var h : held_t);
+begin
+  h.valid := false; h.rec := false; h.key := 0; h.seq := 0; h.taken := false; h.gen := 0;
+  for q : port_t do h.mask[q] := false; endfor;
+end;
+
+-- mix 0, the ring ports alone, is the part of mix 3 without an interlink
+-- request, so the run starts at mix 1
+ruleset m : 1..3 do
 startstate
 begin
   mix := m;
+  il.st := E_IDLE; il.key := 0; il.seq := 0; il.lost := 0;
+  il_gen := 0;
+  clear_held(held); clear_held(rheld);
+  settle_il.valid := false; settle_il.gen := 0; settle_il.ok := false;
+  il_wait := false; il_wgen := 0;
   for l : loc_t do clear_entry(tbl[l]); clear_entry(ref[l]); clear_entry(rdata[l]); endfor;
   clear_op(s1); clear_op(s2); clear_op(s3); clear_last(last);
   vout.vd := V_NEW; vout.fwd := false; vout.wport := 0; vout.wgen := 0;
@@ -326,19 +422,22 @@ endruleset;
 --          asks for number 0 only, which still gives both orders of age.
 -- im     : 0 nothing, 1..2 MARK request for source im, 4 SCRUB becomes due,
 --          5 SCRUB becomes due and the coarse time advances
--- Each run takes one of three mixes, to keep it small: the ring ports alone;
--- the ring ports with MARK of two more sources, which fills the stash; and
--- the ring ports with MARK of one source and SCRUB. With MARK every fate is
--- good and ring B never gives a fate and a request in one cycle, and with
--- SCRUB ring B is silent.
+-- Each run takes one of three mixes, to keep it small: the ring ports with
+-- MARK of two more sources, which fills the stash (mix 1); the ring ports with
+-- MARK of one source and SCRUB (mix 2); and the ring ports with the interlink
+-- and both fates, all on number 0 (mix 3), where im = 1 is an interlink
+-- request.
+-- With MARK every fate is good and ring B never gives a fate and a request in
+-- one cycle, and with SCRUB ring B is silent.
 ruleset ia : 0..6; ib : 0..6; im : 0..5 do
 rule "clock"
+  (mix != 3 | ((im = 0 | (im = 1 & il.st = E_IDLE)) & ia != 4 & ia != 6)) &
   (ia = 0 | ((ia >= 3 & ia <= 4) & env[0].st = E_IDLE) | (!(ia >= 3 & ia <= 4) & env[0].st = E_ANS)) &
   (ib = 0 | ((ib >= 3 & ib <= 4) & env[1].st = E_IDLE) | (!(ib >= 3 & ib <= 4) & env[1].st = E_ANS)) &
   ib != 4 & ib != 6 &
-  (mix = 0 | (ia != 2 & ib != 2 & ib != 5)) &
+  (mix = 0 | mix = 3 | (ia != 2 & ib != 2 & ib != 5)) &
   (mix != 2 | ib = 0) &
-  (im = 0 | (mix = 1 & im <= 2 & !mk_v) | (mix = 2 & im = 1 & !mk_v) | (mix = 2 & im >= 4 & !scrub_v))
+  (im = 0 | mix = 3 | (mix = 1 & im <= 2 & !mk_v) | (mix = 2 & im = 1 & !mk_v) | (mix = 2 & im >= 4 & !scrub_v))
 ==>
 var fate_v   : array [port_t] of boolean;
 var fate_ok  : array [port_t] of boolean;
@@ -349,10 +448,14 @@ var e        : entry_t;
 var v        : verdict_t;
 var nvout    : verdict_t;
 var nvout_v  : boolean;
-var nvout_p  : port_t;
+var nvout_p  : rport_t;
 var l        : loc_t;
 var q        : port_t;
-var grant    : 0..4;    -- 0 A, 1 B, 2 MARK, 3 COMMIT, 4 SCRUB
+var grant    : 0..6;    -- 0 A, 1 B, 2 MARK, 3 COMMIT, 4 SCRUB, 5 interlink, 6 record
+var nheld    : held_t;
+var hdone    : boolean;
+var ilbusy   : boolean;
+var rwmask   : array [port_t] of boolean;
 var cport    : port_t;
 var issue    : boolean;
 var younger  : array [port_t] of boolean;
@@ -383,6 +486,18 @@ begin
       settle[p].valid := false;
     endif;
   endfor;
+  if !done & settle_il.valid then
+    if vout_v & vout_p = 2 & vout.vd = V_DEFER & vout.wgen = settle_il.gen then
+      error "interlink settlement in the cycle of its DEFER";
+    endif;
+    for x : 0..2 do
+      if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
+      if o.valid & o.kind = K_LOOKUP & o.port = 2 then error "interlink settlement before its verdict"; endif;
+    endfor;
+    if !il_wait | il_wgen != settle_il.gen then error "interlink settlement that no frame waits for"; endif;
+    il_wait := false;
+    settle_il.valid := false;
+  endif;
 
   -- -------------------------------------------------------------------------
   -- stage 3: compute, write back, verdict
@@ -391,13 +506,60 @@ begin
   nvout_v := false; nvout_p := 0;
   nvout.vd := V_NEW; nvout.fwd := false; nvout.wport := 0; nvout.wgen := 0;
   ref_fate(s3, fate_v, fate_ok);
+  nheld := held;
   if s3.valid then
     o := s3;
     nlast.valid := true;
     nlast.key := o.key;
-    if o.kind = K_LOOKUP then
-      v := classify(o.ent, o.found, o.seq, o.port, o.supp, o.owngood);
+    if o.kind = K_LOOKUP & o.port = 2 then
+      -- interlink: decided on the fates up to stage 2, written as MARK when new
+      v := classify(o.ent, o.found, o.seq, o.port, false, false);
       if v.vd = V_NEW then
+        if o.good | o.taken then
+          v.vd := V_DUP;
+        elsif o.wmask[0] | o.wmask[1] then
+          v.vd := V_DEFER; v.wport := 2; v.wgen := o.wgen;
+          nheld.valid := true; nheld.rec := false; nheld.key := o.key; nheld.seq := o.seq;
+          nheld.gen := o.wgen; nheld.taken := o.taken;
+          for r : port_t do
+            nheld.mask[r] := o.wmask[r] & !fate_v[r];
+            if o.wmask[r] & fate_v[r] & fate_ok[r] then nheld.taken := true; endif;
+          endfor;
+        endif;
+      endif;
+      v.fwd := v.vd = V_NEW;
+      nvout := v; nvout_v := true; nvout_p := 2;
+      if o.expv.vd = V_DEFER & o.xtaken then o.expv.vd := V_DUP;
+      elsif o.expv.vd = V_DEFER & !o.xmask[0] & !o.xmask[1] then o.expv.vd := V_NEW;
+      endif;
+      o.expv.fwd := o.expv.vd = V_NEW;
+      if v.vd != o.expv.vd then error "interlink verdict differs from the atomic reference"; endif;
+      if v.vd = V_NEW then
+        e := update(o.ent, o.found, o.key, o.seq, true, 2, o.now);
+        if o.found then
+          l := o.loc;
+        elsif !o.rows[0].valid then
+          l := 0;
+        elsif !o.rows[1].valid then
+          l := 1;
+        else
+          l := LOC_ST;
+          if tbl[LOC_ST].valid then nlast.kill[LOC_ST] := true; endif;
+        endif;
+        nlast.same := true;
+        nlast.loc := l;
+        nlast.ent := e;
+        if l != LOC_ST then
+          nlast.wrote[l] := true;
+          nlast.row[l] := e;
+        endif;
+        tbl[l] := e;
+      endif;
+    elsif o.kind = K_LOOKUP then
+      v := classify(o.ent, o.found, o.seq, o.port, o.supp, o.owngood);
+      if v.vd != V_STALE & o.heldhit then
+        v.vd := V_DUP; v.fwd := false;
+      elsif v.vd = V_NEW then
         if o.good then
           v.vd := V_DUP;
         elsif o.waits then
@@ -477,9 +639,21 @@ begin
         endif;
       endfor;
     endif;
-    if o.kind = K_LOOKUP & o.waits & o.res = R_NONE & fate_v[o.wport] then
+    if o.kind = K_LOOKUP & o.port < 2 & o.waits & o.res = R_NONE & fate_v[o.wport] then
       if fate_ok[o.wport] then o.res := R_OK; else o.res := R_FAIL; endif;
     endif;
+    if o.kind = K_LOOKUP & o.port = 2 then
+      for r : port_t do
+        if o.wmask[r] & fate_v[r] then
+          o.wmask[r] := false;
+          if fate_ok[r] then o.taken := true; endif;
+        endif;
+      endfor;
+    endif;
+    if o.kind = K_LOOKUP & o.port < 2 then
+      o.heldhit := held.valid & held.key = o.key & held.seq = o.seq;
+    endif;
+    ref_fate_il(o, fate_v, fate_ok);
     n3 := o;
   endif;
 
@@ -488,14 +662,30 @@ begin
   -- -------------------------------------------------------------------------
   n2 := s1;
   ref_fate(n2, fate_v, fate_ok);
+  ref_fate_il(n2, fate_v, fate_ok);
   if s1.valid then
     o := n2;
     for i : loc_t do
       if i = LOC_ST then e := tbl[LOC_ST]; else e := rdata[i]; o.rows[i] := rdata[i]; endif;
       o.hit[i] := e.valid & e.key = o.key;
     endfor;
-    o.same := s3.valid & (s3.kind = K_COMMIT | s3.kind = K_MARK) & s3.key = o.key;
-    if o.kind = K_LOOKUP then
+    o.same := (s3.valid & (s3.kind = K_COMMIT | s3.kind = K_MARK) | il_writes(s3)) & s3.key = o.key;
+    if o.kind = K_LOOKUP & o.port = 2 then
+      -- the interlink waits for every ring copy in flight, less this cycle's fates
+      for r : port_t do
+        o.wmask[r] := false;
+        if pend[r].valid & pend[r].key = o.key & pend[r].seq = o.seq then
+          if fate_v[r] then
+            if fate_ok[r] then o.taken := true; endif;
+          else
+            o.wmask[r] := true;
+          endif;
+        endif;
+        for i : 0..NGOOD-1 do
+          if good[r][i].valid & good[r][i].key = o.key & good[r][i].seq = o.seq then o.good := true; endif;
+        endfor;
+      endfor;
+    elsif o.kind = K_LOOKUP then
       q := 1 - o.port;
       if pend[q].valid & pend[q].key = o.key & pend[q].seq = o.seq then
         o.waits := true; o.wport := q; o.wgen := pend[q].gen;
@@ -530,6 +720,12 @@ begin
     else younger[0] := true;
     endif;
   endif;
+  -- one interlink LOOKUP at a time, until its deferral is settled and recorded
+  ilbusy := held.valid;
+  for x : 0..2 do
+    if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
+    if o.valid & o.kind = K_LOOKUP & o.port = 2 then ilbusy := true; endif;
+  endfor;
   if !phase then
     if good[0][0].valid & (rr != 1 | !good[1][0].valid) then
       issue := true; grant := 3; cport := 0;
@@ -539,10 +735,16 @@ begin
       for i := 2 to 0 by -1 do
         if ((rr + i) % 3 = 0 & env[0].st = E_REQ & !younger[0]) |
            ((rr + i) % 3 = 1 & env[1].st = E_REQ & !younger[1]) |
-           ((rr + i) % 3 = 2 & mk_v) then
+           ((rr + i) % 3 = 2 & (mk_v | held.rec | (il.st = E_REQ & !ilbusy))) then
           issue := true; grant := (rr + i) % 3;
         endif;
       endfor;
+      -- the interlink side: the record write first, then the LOOKUP, then MARK
+      if issue & grant = 2 then
+        if held.rec then grant := 6;
+        elsif il.st = E_REQ & !ilbusy then grant := 5;
+        endif;
+      endif;
       if !issue & scrub_v then issue := true; grant := 4; endif;
     endif;
   endif;
@@ -555,6 +757,14 @@ begin
       -- a ring port held back for the older number of the other port is
       -- served next, or MARK could pass it twice
       if younger[1 - grant] then rr := 1 - grant; else rr := (grant + 1) % 3; endif;
+    elsif grant = 5 then
+      il_gen := (il_gen + 1) % 2;
+      n1.kind := K_LOOKUP; n1.port := 2; n1.key := il.key; n1.seq := il.seq; n1.wgen := il_gen;
+      rr := 0;
+    elsif grant = 6 then
+      n1.kind := K_MARK; n1.port := 2; n1.key := held.key; n1.seq := held.seq;
+      rr := 0;
+      nheld.valid := false; nheld.rec := false;
     elsif grant = 2 then
       n1.kind := K_MARK; n1.key := mk_key; n1.seq := mk_seq;
       rr := 0;
@@ -597,10 +807,59 @@ begin
     endif;
   endfor;
 
+  -- deferred interlink frame: settled from its register, then this cycle's fates
+  if held.valid & !held.rec then
+    hdone := held.taken | (!held.mask[0] & !held.mask[1]);
+    if hdone then
+      if settle_il.valid then error "interlink settlement overwritten"; endif;
+      settle_il.valid := true; settle_il.gen := held.gen; settle_il.ok := held.taken;
+      if held.taken then clear_held(nheld); else nheld.rec := true; endif;
+    else
+      for r : port_t do
+        if nheld.mask[r] & fate_v[r] then
+          nheld.mask[r] := false;
+          if fate_ok[r] then nheld.taken := true; endif;
+        endif;
+      endfor;
+    endif;
+  endif;
+
+  -- The reference's deferred interlink frame ends with the fates of this
+  -- cycle. Settled to be sent while its LOOKUP is in stage 1 or 2, it is
+  -- written now, as the LOOKUP will be NEW. Settled later, it is written by the
+  -- record write, and until then it holds the number.
+  if rheld.valid & !rheld.rec then
+    for r : port_t do
+      if rheld.mask[r] & fate_v[r] then
+        rheld.mask[r] := false;
+        if fate_ok[r] then rheld.taken := true; endif;
+      endif;
+    endfor;
+    if rheld.taken then
+      clear_held(rheld);
+    elsif !rheld.mask[0] & !rheld.mask[1] then
+      if (s1.valid & s1.kind = K_LOOKUP & s1.port = 2) | (s2.valid & s2.kind = K_LOOKUP & s2.port = 2) then
+        ref_write(rheld.key, rheld.seq, true, 2, now);
+        clear_held(rheld);
+      else
+        rheld.rec := true;
+      endif;
+    endif;
+  endif;
+  if issue & grant = 6 then clear_held(rheld); endif;
+
   -- reference of the issued operation, on the registers after this cycle's fates
   if issue then
     rwaits := false; rwgen := 0; rgood := false; rowngood := false; rsupp := false;
-    if n1.kind = K_LOOKUP then
+    for r : port_t do rwmask[r] := false; endfor;
+    if n1.kind = K_LOOKUP & n1.port = 2 then
+      for r : port_t do
+        if pend[r].valid & pend[r].key = n1.key & pend[r].seq = n1.seq then rwmask[r] := true; endif;
+        for i : 0..NGOOD-1 do
+          if good[r][i].valid & good[r][i].key = n1.key & good[r][i].seq = n1.seq then rgood := true; endif;
+        endfor;
+      endfor;
+    elsif n1.kind = K_LOOKUP then
       q := 1 - n1.port;
       if pend[q].valid & pend[q].key = n1.key & pend[q].seq = n1.seq then
         rwaits := true; rwgen := pend[q].gen;
@@ -615,7 +874,7 @@ begin
       endfor;
       rsupp := supp.valid & supp_p = n1.port & supp.key = n1.key & supp.seq = n1.seq;
     endif;
-    reference(n1, rwaits, rwgen, rgood, rowngood, rsupp);
+    reference(n1, rwaits, rwgen, rgood, rowngood, rsupp, rwmask);
   endif;
 
   if issue & grant = 3 then
@@ -643,9 +902,15 @@ begin
     if nvout_v & nvout_p = p then env[p].st := E_ANS; env[p].lost := 0; endif;
     if fate_v[p] then env[p].st := E_IDLE; env[p].key := 0; env[p].seq := 0; endif;
   endfor;
+  if issue & grant = 5 then il.st := E_WAIT; il.key := 0; il.seq := 0; endif;
+  if nvout_v & nvout_p = 2 then
+    il.st := E_IDLE;
+    if nvout.vd = V_DEFER then il_wait := true; il_wgen := nvout.wgen; endif;
+  endif;
+  if mix = 3 & im = 1 then il.st := E_REQ; il.key := 0; il.seq := 0; endif;
   if ia >= 3 then env[0].st := E_REQ; env[0].key := 0; env[0].seq := (ia - 3) % 2; env[0].lost := 0; endif;
   if ib >= 3 then env[1].st := E_REQ; env[1].key := 0; env[1].seq := (ib - 3) % 2; env[1].lost := 0; endif;
-  if im >= 1 & im <= 3 then mk_v := true; mk_key := im; mk_seq := 0; endif;
+  if mix != 3 & im >= 1 & im <= 3 then mk_v := true; mk_key := im; mk_seq := 0; endif;
   if im >= 4 then scrub_v := true; endif;
   if im = 5 then now := !now; endif;
 
@@ -653,6 +918,7 @@ begin
   s2 := n2;
   s1 := n1;
   last := nlast;
+  held := nheld;
   vout_v := nvout_v;
   vout := nvout;
   vout_p := nvout_p;
@@ -669,7 +935,7 @@ invariant "one valid copy of each source"
   endforall endforall;
 
 invariant "table equals the reference when the pipeline is empty"
-  s1.valid | s2.valid | s3.valid | tbl = ref;
+  s1.valid | s2.valid | s3.valid | held.valid | tbl = ref;
 
 invariant "issues are two cycles apart"
   !(s1.valid & s2.valid);
