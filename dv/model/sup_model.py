@@ -171,10 +171,11 @@ class Received:
     malformed: bool
     mac: int = 0
     tlv: int = 0
+    redbox: int = None
 
 
 def parse_supervision(data):
-    """None for a frame that is not a supervision frame, else its verdict and announced MAC."""
+    """None for a frame that is not a supervision frame, else its verdict, announced MAC and RedBox MAC."""
     data = bytes(data)
     offset = 12
     if len(data) < offset + 2:
@@ -199,7 +200,12 @@ def parse_supervision(data):
         return Received(True)
     if data[tlv] not in (TLV_PRP, TLV_HSR) or data[tlv + 1] != TLV_MAC_LENGTH:
         return Received(True)
-    return Received(False, mac_int(data[tlv + 2:tlv + 8]), data[tlv])
+    second = tlv + 2 + TLV_MAC_LENGTH
+    redbox = None
+    if (len(data) >= second + 2 + TLV_MAC_LENGTH and data[second] == TLV_REDBOX
+            and data[second + 1] == TLV_MAC_LENGTH):
+        redbox = mac_int(data[second + 2:second + 8])
+    return Received(False, mac_int(data[tlv + 2:tlv + 8]), data[tlv], redbox)
 
 
 # -----------------------------------------------------------------------------
@@ -321,7 +327,7 @@ class SupModel:
             self._count(SUP_MALFORMED)
             return verdict
         self._count(SUP_RX)
-        if verdict.mac == self.own_mac:
+        if self.own_mac in (verdict.mac, verdict.redbox):
             self.own_seen[port] = now
         elif self.ctrl & CTRL_TABLE:
             self._supervision(port, verdict.mac, now)
@@ -388,7 +394,9 @@ class SupModel:
             self.own_flag = self._judge(self.own_flag, ages)
 
     def _judge(self, flag, ages):
-        one = (ages[0] <= self.brk) != (ages[1] <= self.brk)
+        # a departing node's ages grow together one unit apart, hence the margin
+        margin = self.brk - 2
+        one = (ages[0] <= margin and ages[1] > self.brk) or (ages[1] <= margin and ages[0] > self.brk)
         if one:
             if not flag:
                 self._count(RING_BREAK)

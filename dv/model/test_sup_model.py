@@ -159,6 +159,27 @@ def test_receive_counts_and_own_records():
     assert model.table.count() == 1
 
 
+def test_returned_proxy_frame_is_own():
+    model = table_model()
+    model.learn(NODE, 2)
+    proxy = su.ring_copy(su.supervision_frame(OWN, 0, 4, su.MODE_REDBOX_SAN, NODE), su.MODE_REDBOX_SAN, 1, 9)
+    verdict = model.receive(0, proxy, 5)
+    assert verdict.mac == NODE and verdict.redbox == OWN
+    assert model.own_seen == [5, 0] and model.counters[su.SUP_RX] == 1
+    assert model.table.entries[model.table.find(NODE)].proxy
+    assert model.table.entries[model.table.find(NODE)].seen == [2, 2]
+
+    # another RedBox's proxy frame, or a type 30 TLV of another length, is a node's frame
+    other = su.supervision_frame(0x02BB00000002, 0, 4, su.MODE_REDBOX_SAN, NODE)
+    model.receive(1, su.ring_copy(other, su.MODE_REDBOX_SAN, 1, 10), 6)
+    entry = model.table.entries[model.table.find(NODE)]
+    assert not entry.proxy and entry.seen == [2, 6] and model.own_seen == [5, 0]
+    short = bytearray(su.supervision_frame(OWN, 0, 4, su.MODE_REDBOX_SAN, 0x02CC00000007))
+    short[27] = 4
+    model.receive(0, su.ring_copy(bytes(short), su.MODE_REDBOX_SAN, 0, 11), 7)
+    assert model.table.find(0x02CC00000007) is not None and model.own_seen == [5, 0]
+
+
 def test_table_disabled_ignores_nodes():
     model = SupModel(OWN)
     model.receive(0, node_frame(NODE), 3)
@@ -268,6 +289,39 @@ def test_break_flag_rises_once_and_clears():
     assert not model.table.entries[index].one_path
     model.sweep(20)
     assert not model.table.entries[index].one_path and model.counters[su.RING_BREAK] == 1
+
+
+def test_break_flag_needs_margin():
+    model = table_model()
+    model.set_times(forget=100, brk=5)
+    model.receive(0, node_frame(NODE), 0)
+    model.receive(1, node_frame(NODE), 1)
+    for now in range(2, 30):
+        model.sweep(now)
+    index = model.table.find(NODE)
+    assert not model.table.entries[index].one_path and model.counters[su.RING_BREAK] == 0
+    model.receive(0, node_frame(NODE), 30)
+    model.receive(1, node_frame(NODE), 32)
+    for now in range(32, 37):
+        model.sweep(now)
+    assert not model.table.entries[index].one_path
+    model.receive(1, node_frame(NODE), 37)
+    model.sweep(37)
+    assert model.table.entries[index].one_path and model.counters[su.RING_BREAK] == 1
+    for now in range(39, 200):
+        model.sweep(now)
+    assert model.table.count() == 0 and model.counters[su.RING_BREAK] == 1 and model.irq == su.IRQ_RING_BREAK
+
+
+def test_own_departure_not_flagged():
+    model = SupModel(OWN)
+    model.set_times(forget=100, brk=5)
+    model.set_ctrl(su.CTRL_TRANSMIT, 0)
+    model.receive(0, node_frame(OWN), 10)
+    model.receive(1, node_frame(OWN), 11)
+    for now in range(11, 40):
+        model.sweep(now)
+    assert model.status() == 0 and model.counters[su.RING_BREAK] == 0
 
 
 def test_both_paths_stale_keeps_flag():
