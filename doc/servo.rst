@@ -213,7 +213,7 @@ and the PPS gate code, the addend, the step requests, the state transitions
 and every counter event. The reference works on whole integers with Python's
 floor division and floor shifts, and the bench keeps every timed rule far
 from its boundary so that the unit's pipeline delay never decides an
-outcome. The 14 tests are listed below, and all of them pass.
+outcome. The 15 tests are listed below, and all of them pass.
 
 ==================================  ==================================================================
 Test                                Cases
@@ -239,6 +239,8 @@ Test                                Cases
                                     threshold beyond a second
 ``state_transitions``               every row of the state table, with its interrupt event, and
                                     ``LOCK_COUNT`` 0
+``holdover_addend_clamps``          N + I in HOLDOVER clamped at 0 and at 2^40 - 1, with the
+                                    integral saturated each way
 ``miss_limit_floor``                ``MISS_LIMIT`` 0 and 1 read as 2, a Follow_Up lost on both
                                     ports costs one missed round and keeps LOCKED, the second leaves
 ``follow_up_loss_locked``           a Follow_Up lost once, every other round on A, and once on both,

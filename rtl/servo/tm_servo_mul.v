@@ -11,7 +11,6 @@ module tm_servo_mul #(
     input  wire               clk,
     input  wire               rst,
     input  wire               start,
-    input  wire               cancel,
     input  wire [    A_W-1:0] multiplicand,
     input  wire [    B_W-1:0] multiplier,
     output wire               done,
@@ -42,9 +41,7 @@ module tm_servo_mul #(
       step_reg <= {STEP_W{1'b0}};
     end else begin
       done_reg <= 1'b0;
-      if (cancel) begin
-        busy_reg <= 1'b0;
-      end else if (start && !busy_reg) begin
+      if (start && !busy_reg) begin
         busy_reg <= 1'b1;
         step_reg <= {STEP_W{1'b0}};
       end else if (busy_reg) begin

@@ -229,7 +229,6 @@ module tm_servo_pi (
       .clk         (clk),
       .rst         (rst),
       .start       (mul_start),
-      .cancel      (1'b0),
       .multiplicand(mul_a),
       .multiplier  (mul_b),
       .done        (mul_done),

@@ -9,6 +9,7 @@ module tm_servo_state (
 
     input wire        cfg_enable,
     input wire [ 7:0] cfg_lock_count,
+    // MISS_LIMIT as the registers store it, never below 2
     input wire [ 7:0] cfg_miss_limit,
     input wire [31:0] cfg_round_period,
     input wire [31:0] cfg_holdover_limit,
@@ -31,7 +32,6 @@ module tm_servo_state (
     output wire                         ev_state_change
 );
 
-  localparam [7:0] MISS_FLOOR = 8'd2;
 
   // ===========================================================================
   // Round timer and missed rounds
@@ -45,8 +45,7 @@ module tm_servo_state (
   wire [31:0] period_last = (cfg_round_period == 32'd0) ? 32'd0 : cfg_round_period - 32'd1;
   wire missed = cfg_enable && enable_reg && !used && (timer_reg >= period_last);
   wire [7:0] missed_next = (missed_reg == 8'hFF) ? missed_reg : missed_reg + 8'd1;
-  wire [7:0] miss_limit = (cfg_miss_limit < MISS_FLOOR) ? MISS_FLOOR : cfg_miss_limit;
-  wire miss_out = missed && (missed_next >= miss_limit);
+  wire miss_out = missed && (missed_next >= cfg_miss_limit);
 
   always @(posedge clk) begin
     if (rst) begin

@@ -365,6 +365,33 @@ async def state_transitions(dut):
 
 
 @cocotb.test()
+async def holdover_addend_clamps(dut):
+    """N + I in holdover clamped at 0 with the integral saturated low, and at 2^40 - 1 with a large
+    nominal addend and the integral saturated high."""
+    bench = ServoBench(dut, seed=16)
+    await bench.start()
+    await bench.configure(ctrl=0x7, KP=0, KI=0x7FFF, LOCK_COUNT=1, MISS_LIMIT=2, ROUND_PERIOD=ROUND_PERIOD)
+    seq = 1
+    for _ in range(4):
+        await ring_round(bench, seq, {A: 90 * NS16, B: 90 * NS16})
+        seq += 1
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("holdover, integral saturated low")
+    assert bench.model.state == 3 and bench.model.addend() == 0
+    await bench.write("SERVO_CTRL", 0)
+    nominal = 0xF0_0000_0000
+    dut.cfg_nominal_addend.value = nominal
+    bench.model.nominal = nominal
+    await bench.write("SERVO_CTRL", 0x7)
+    for _ in range(4):
+        await ring_round(bench, seq, {A: -90 * NS16, B: -90 * NS16})
+        seq += 1
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("holdover, integral saturated high")
+    assert bench.model.state == 3 and bench.model.addend() == (1 << 40) - 1
+
+
+@cocotb.test()
 async def miss_limit_floor(dut):
     """MISS_LIMIT below 2 reads and acts as 2: one missed round never leaves LOCKED."""
     bench = ServoBench(dut, seed=10)
