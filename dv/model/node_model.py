@@ -1138,6 +1138,15 @@ class NodeModel:
         self._count(port, CNT_RX)
         if arrival.bad:
             self._count(port, CNT_FCS_ERROR)
+            # whether a bad interlink frame also counts as untagged or by its trailer is not settled
+            h = parse(data) if port == PORT_IL and len(data) >= MIN_STREAM_FRAME else None
+            if h is not None and self.mode == MODE_QUADBOX and not h.hsr:
+                self._count(port, CNT_UNTAGGED, 0, 1)
+            if h is not None and self.mode == MODE_REDBOX_PRP and not (h.ptp or h.pdelay):
+                trailer = trailer_of(data)
+                index = CNT_NO_TRAILER if trailer is None else CNT_WRONG_LAN
+                if trailer is None or trailer.lan != self.redbox_lan:
+                    self._count(port, index, 0, 1)
             return
         if len(data) < MIN_STREAM_FRAME:
             self._count(port, CNT_RUNT)
