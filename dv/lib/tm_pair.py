@@ -128,7 +128,8 @@ class PairEnv:
 
     # drain ------------------------------------------------------------------------
     def busy(self):
-        if any(not env.sources_idle() or env.il.sink.active or env.host.sink.active for env in self.engines):
+        # an open sink frame is not waited for: a reset can cut a frame short and leave it open for good
+        if any(not env.sources_idle() for env in self.engines):
             return True
         return any(link.pending for ring in self.rings for link in ring.links) or any(
             f.pending() for f in self.fabrics)
@@ -137,7 +138,7 @@ class PairEnv:
         return (sum(env.egress_count() for env in self.engines)
                 + sum(link.carried for ring in self.rings for link in ring.links))
 
-    async def drain(self, quiet=800, limit=400000):
+    async def drain(self, quiet=800, limit=80000):
         started = self.now()
         last = self.moved()
         still = 0
@@ -311,10 +312,9 @@ class Crossover:
             frames = self.here.il.collect()
             while self.index < len(frames):
                 frame = frames[self.index]
-                if not frame.closed:
-                    break
                 self.index += 1
-                if frame.bad or not frame.sof or not self.up:
+                # a piece cut by a reset is followed by the next frame's start and is dropped
+                if not frame.closed or frame.bad or not frame.sof or not self.up:
                     self.dropped.append(frame)
                     continue
                 self.forwarded.append(frame.data)
@@ -347,3 +347,78 @@ class DanpStation:
             out.append((h.sa if h else None, trailer.seq if trailer else None,
                         trailer.lan if trailer else None, frame.data))
         return out
+
+
+# -----------------------------------------------------------------------------
+# Own supervision frames on the ring, against the frame rule and tshark
+# -----------------------------------------------------------------------------
+SUP_FIELDS = ("hsr.path", "hsr.sequence_nr", "hsr_prp_supervision.path", "hsr_prp_supervision.version",
+              "hsr_prp_supervision.supervision_seqno", "hsr_prp_supervision.tlv.type",
+              "hsr_prp_supervision.tlv.length", "hsr_prp_supervision.source_mac_address", "_ws.malformed")
+
+
+def check_supervision(env, dest_byte, folder):
+    """Every own supervision frame an engine sent on its ring ports: bytes as built from the frame rule,
+    one HSR number for both ports, and the fields as tshark decodes them. Returns (errors, frames)."""
+    import hsr_frames as hf
+    import sup_model as su
+
+    errors = []
+    sent = {nm.PORT_A: [], nm.PORT_B: []}
+    for port in sent:
+        for frame in env.rings[port].received:
+            h = nm.parse(frame.data)
+            if h is not None and h.sup and h.sa == env.own_mac and not frame.bad:
+                sent[port].append(frame.data)
+    if len(sent[nm.PORT_A]) != len(sent[nm.PORT_B]):
+        errors.append("%s: %d own supervision frames on A, %d on B" % (env.side, len(sent[nm.PORT_A]),
+                                                                       len(sent[nm.PORT_B])))
+    frames = []
+    for port, items in sent.items():
+        for k, data in enumerate(items):
+            h = nm.parse(data)
+            wanted = su.ring_copy(su.supervision_frame(su.mac_int(env.own_mac), dest_byte, k, su.MODE_DANH),
+                                  su.MODE_DANH, port, h.seq)
+            if data != wanted:
+                errors.append("%s: supervision frame %d on %s is %s, the rule gives %s"
+                              % (env.side, k, nm.PORT_NAMES[port], data.hex(), wanted.hex()))
+            frames.append((port, k, h.seq, data))
+    for k in range(min(len(sent[nm.PORT_A]), len(sent[nm.PORT_B]))):
+        if nm.parse(sent[nm.PORT_A][k]).seq != nm.parse(sent[nm.PORT_B][k]).seq:
+            errors.append("%s: supervision frame %d carries different numbers on A and B" % (env.side, k))
+    if not frames:
+        return errors + ["%s: no own supervision frame on the ring" % env.side], 0
+    rows = hf.tshark_fields([f[3] for f in frames], SUP_FIELDS, folder)
+    for (port, k, seq, _), row in zip(frames, rows):
+        values = {name: row.get(name, "") for name in SUP_FIELDS}
+        seen = (hf.tshark_int(values["hsr.path"]), hf.tshark_int(values["hsr.sequence_nr"]),
+                hf.tshark_int(values["hsr_prp_supervision.supervision_seqno"]),
+                hf.tshark_int(values["hsr_prp_supervision.tlv.type"]),
+                hf.tshark_int(values["hsr_prp_supervision.tlv.length"]),
+                values["hsr_prp_supervision.source_mac_address"].replace(":", "").lower())
+        wanted = (port, seq, k, su.TLV_HSR, su.TLV_MAC_LENGTH, env.own_mac.hex())
+        if seen != wanted or values["_ws.malformed"]:
+            errors.append("%s: tshark decodes supervision frame %d on %s as %s, expected %s"
+                          % (env.side, k, nm.PORT_NAMES[port], seen, wanted))
+    return errors, len(frames)
+
+
+# -----------------------------------------------------------------------------
+# Latency of marked frames through one engine
+# -----------------------------------------------------------------------------
+def ring_latencies(env, ingress, egress, idents):
+    """Start in on a ring input to Start out on a ring output, for frames carrying the identifiers given."""
+    import tm_topframes as tf
+
+    starts = {}
+    for record in env.rings[ingress].sent:
+        if record.sent:
+            ident = tf.ident_of(record.wire)
+            if ident in idents:
+                starts.setdefault(ident, record.start)
+    out = {}
+    for frame in env.rings[egress].received:
+        ident = tf.ident_of(frame.data)
+        if ident in starts and ident not in out:
+            out[ident] = frame.start - starts[ident]
+    return starts, out

@@ -8,9 +8,11 @@ import cocotb
 from cocotb.triggers import Event
 
 import node_model as nm
+import sup_model as su
 import tm_prp as tp
+import tm_topframes as tf
 from tm_env import build_dir
-from tm_pair import Crossover, PairEnv, RingNode, TestRing
+from tm_pair import Crossover, PairEnv, RingNode, TestRing, check_supervision, ring_latencies
 from tm_traffic import GROUP
 
 RING1_MACS = [bytes.fromhex("02C1000000%02X" % n) for n in (1, 2)]
@@ -314,4 +316,81 @@ async def test_reset_each_half(dut):
         node.sent = node.sent[marks[node.name]:]
     errors += bench.check_crossing()
     engine_errors, _ = await bench.check_engines("qb_reset")
+    finish(dut._log, errors + engine_errors)
+
+
+# -----------------------------------------------------------------------------
+# Supervision frames of both halves (T6)
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_supervision_both_halves(dut):
+    """Each half sends its own supervision frames on its ring with traffic crossing; tshark decodes them.
+
+    The node model does not send supervision frames, so the engines are checked end to end here."""
+    bench = Bench(dut, 306)
+    await bench.start()
+    for env in bench.pair.engines:
+        await env.write(su.SUP_INTERVAL, 4000)
+        await env.write(su.SUP_CTRL, 1)
+    for _ in range(25):
+        for node in bench.ring1_nodes + bench.ring2_nodes:
+            bench.node_frame(node)
+    await bench.pair.cycles(20000)
+    for env in bench.pair.engines:
+        await env.write(su.SUP_CTRL, 0)
+    await bench.pair.drain()
+    errors = bench.check_crossing()
+    total = 0
+    for env in bench.pair.engines:
+        found, count = check_supervision(env, 0, build_dir())
+        errors += found
+        total += count
+    dut._log.info("%d own supervision frames checked against the rule and tshark", total)
+    if total < 8:
+        errors.append("only %d own supervision frames seen" % total)
+    finish(dut._log, errors)
+
+
+# -----------------------------------------------------------------------------
+# Top class behind saturating lower-class traffic
+# -----------------------------------------------------------------------------
+TOP_LIMIT = 48 + 386
+
+
+@cocotb.test()
+async def test_top_class_behind_saturation(dut):
+    """Maximum class-0 frames from ring A and from the other ring fill ring egress B; class 7 within 434."""
+    bench = Bench(dut, 307)
+    await bench.start(delays=(40, 40))
+    env = bench.pair.left
+    node = bench.ring1_nodes[0]
+    top = set()
+    for n in range(60):
+        for other in bench.ring2_nodes:
+            bench.node_frame(other, size=1522, directions=(0,))
+        bench.ident += 1
+        ident = bench.ident
+        node.send(lambda seq, path: tf.hsr_frame(GROUP, node.mac, seq, path, 1522, ident), directions=(0,))
+        if n % 4 == 3:
+            bench.ident += 1
+            ident = bench.ident
+            top.add(ident)
+            node.send(lambda seq, path: tf.hsr_frame(GROUP, node.mac, seq, path, 64, ident, vlan=7 << 13 | 5),
+                      directions=(0,))
+    await bench.pair.drain()
+    starts, out = ring_latencies(env, nm.PORT_A, nm.PORT_B, top)
+    errors = []
+    if len(out) != len(top):
+        errors.append("%d of %d class-7 frames left ring port B" % (len(out), len(top)))
+    worst = max(out.values()) if out else 0
+    waited = sum(1 for value in out.values() if value > LATENCY_LIMIT)
+    lines = ["Class 7 behind saturating class 0 in QuadBox mode, ring A to ring B",
+             "  frames %d, waited behind a lower frame %d, worst %d cycles, limit %d"
+             % (len(out), waited, worst, TOP_LIMIT)]
+    report(dut._log, "quadbox_pair_top_class", lines)
+    if worst > TOP_LIMIT:
+        errors.append("a class-7 frame took %d cycles, limit %d" % (worst, TOP_LIMIT))
+    if not waited:
+        errors.append("stimulus: no class-7 frame found ring egress B busy")
+    engine_errors, _ = await bench.check_engines("qb_top_class")
     finish(dut._log, errors + engine_errors)

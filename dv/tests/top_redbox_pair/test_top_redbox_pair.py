@@ -8,9 +8,11 @@ import cocotb
 from cocotb.triggers import Event
 
 import node_model as nm
+import sup_model as su
 import tm_prp as tp
+import tm_topframes as tf
 from tm_env import build_dir
-from tm_pair import DanpStation, PairEnv, RingNode, TestRing
+from tm_pair import DanpStation, PairEnv, RingNode, TestRing, check_supervision, ring_latencies
 from tm_traffic import GROUP
 
 NETID = 3
@@ -410,4 +412,81 @@ async def test_reset_each_redbox(dut):
                     errors.append("after the resets LAN %X got %s number %d %d times"
                                   % (lan, node.mac.hex(), seq, seen.get((node.mac, seq), 0)))
     engine_errors, _ = await bench.check_engines("reset")
+    finish(dut._log, errors + engine_errors)
+
+
+# -----------------------------------------------------------------------------
+# Supervision frames of both RedBoxes (T6)
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_supervision_both_redboxes(dut):
+    """Each RedBox sends its own supervision frames on the ring with traffic; none reaches the LANs.
+
+    The node model does not send supervision frames, so the engines are checked end to end here."""
+    bench = Bench(dut, 208)
+    await bench.start()
+    for env in bench.pair.engines:
+        await env.write(su.SUP_INTERVAL, 4000)
+        await env.write(su.SUP_CTRL, 1)
+    bench.danp_frames(40, offset=10)
+    for _ in range(15):
+        for node in bench.nodes:
+            bench.node_frame(node)
+    await bench.pair.cycles(20000)
+    for env in bench.pair.engines:
+        await env.write(su.SUP_CTRL, 0)
+    await bench.pair.drain()
+    errors = bench.check_ring(bench.danp_keys) + bench.check_lans()
+    total = 0
+    for env in bench.pair.engines:
+        found, count = check_supervision(env, 0, build_dir())
+        errors += found
+        total += count
+    dut._log.info("%d own supervision frames checked against the rule and tshark", total)
+    if total < 8:
+        errors.append("only %d own supervision frames seen" % total)
+    finish(dut._log, errors)
+
+
+# -----------------------------------------------------------------------------
+# Top class behind saturating lower-class traffic
+# -----------------------------------------------------------------------------
+TOP_LIMIT = 48 + 386
+
+
+@cocotb.test()
+async def test_top_class_behind_saturation(dut):
+    """Maximum class-0 frames from ring A and from LAN A fill ring egress B; class-7 frames pass within 434."""
+    bench = Bench(dut, 209)
+    await bench.start(delays=(40, 40))
+    env = bench.pair.left
+    node = bench.nodes[2]
+    top = set()
+    bench.danp_frames(60, lans=(nm.LAN_A,), sizes=(1522,))
+    for n in range(60):
+        bench.ident += 1
+        ident = bench.ident
+        node.send(lambda seq, path: tf.hsr_frame(GROUP, node.mac, seq, path, 1522, ident), directions=(0,))
+        if n % 4 == 3:
+            bench.ident += 1
+            ident = bench.ident
+            top.add(ident)
+            node.send(lambda seq, path: tf.hsr_frame(GROUP, node.mac, seq, path, 64, ident, vlan=7 << 13 | 5),
+                      directions=(0,))
+    await bench.pair.drain()
+    starts, out = ring_latencies(env, nm.PORT_A, nm.PORT_B, top)
+    errors = []
+    if len(out) != len(top):
+        errors.append("%d of %d class-7 frames left ring port B" % (len(out), len(top)))
+    worst = max(out.values()) if out else 0
+    waited = sum(1 for value in out.values() if value > LATENCY_LIMIT)
+    lines = ["Class 7 behind saturating class 0 in HSR-PRP RedBox mode, ring A to ring B",
+             "  frames %d, waited behind a lower frame %d, worst %d cycles, limit %d"
+             % (len(out), waited, worst, TOP_LIMIT)]
+    report(dut._log, "redbox_pair_top_class", lines)
+    if worst > TOP_LIMIT:
+        errors.append("a class-7 frame took %d cycles, limit %d" % (worst, TOP_LIMIT))
+    if not waited:
+        errors.append("stimulus: no class-7 frame found ring egress B busy")
+    engine_errors, _ = await bench.check_engines("top_class")
     finish(dut._log, errors + engine_errors)
