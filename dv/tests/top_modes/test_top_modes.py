@@ -469,3 +469,47 @@ async def test_random_mix_in_mode(dut, mode):
     env.log.info("mode %d: %d ring frames, delivered %d, forwarded %d and %d, %d to the host", mode,
                  sum(len(r.sent) for r in env.rings.values()), len(board.matched(nm.PORT_IL)),
                  len(board.matched(nm.PORT_A)), len(board.matched(nm.PORT_B)), len(board.matched(nm.PORT_HOST)))
+
+
+@cocotb.test()
+async def test_sweep_holds_ports(dut):
+    """A write that changes the mode and enables every port: nothing is taken or sent until the sweep ends."""
+    env = ModeEnv(dut, seed=113)
+    await env.start()
+    await env.write("CTRL", 0)
+    await env.write("IRQ_ENABLE", 1 << nm.IRQ_INIT_DONE)
+    await env.write("IRQ_STATUS", 0xFFFFFFFF)
+    await env.cycles(500)
+
+    # traffic on every input across the mode write
+    early = LanPairPlan([source_mac(230)], 30, 64, [2], first_seq=10, ident_base=5800000)
+    early.send(env)
+    for n in range(6):
+        env.il.send(tp.ip_frame(GROUP, FABRIC, 100 + 20 * n, 5810000 + n))
+    await env.cycles(100)
+    quiet = Event()
+    errors = []
+    irq = cocotb.start_soon(env.watch_irq())
+    await env.write("CTRL", nm.MODE_DANP << 4 | nm.CTRL_ALL)
+    written = env.now()
+    guard = cocotb.start_soon(env.guard_quiet(quiet, errors))
+    await env.cycles(150)
+    for ring in env.rings.values():
+        ring.source.clear()
+    while not all(r.idle() for r in env.rings.values()):
+        await env.cycles(4)
+    done = await irq
+    quiet.set()
+    await guard
+    env.inits.append(done)
+    env.sweeps.append((written, done))
+    env.mode = nm.MODE_DANP
+    assert not errors, errors[0]
+    assert done - written <= nm.INIT_CYCLES_MAX, "the sweep took %d cycles" % (done - written)
+
+    late = LanPairPlan([source_mac(231)], 20, 128, [3], first_seq=10, ident_base=5820000)
+    late.send(env)
+    await env.wait_sources()
+    board, decoded = await check(env, "sweep_holds_ports")
+    delivered = [m for m in board.matched(nm.PORT_IL) if m.expected.ingress in (nm.PORT_A, nm.PORT_B)]
+    assert len(delivered) >= 20 and decoded["trailer"] >= 12
