@@ -955,9 +955,9 @@ the previous PPS sample. It measures phase only.
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Samples are voted in rounds. The first ring sample opens a round with its
-sequenceId. The round closes when the other enabled ring port gives a sample
-of the same sequenceId, or ``ROUND_WAIT`` cycles after it opened, whichever
-comes first. A ring sample with another sequenceId while a round is open
+sequenceId. The round closes as soon as every enabled ring port has given a
+sample of that sequenceId, so a round with one ring source enabled closes at
+its sample, or ``ROUND_WAIT`` cycles after it opened, whichever comes first. A ring sample with another sequenceId while a round is open
 closes the open round first and then opens a new one. A ring source that is
 not enabled gives no samples. While neither ring source is enabled, each PPS
 sample closes a round of its own at once. The PPS takes part in a ring round
