@@ -513,3 +513,23 @@ async def test_sweep_holds_ports(dut):
     board, decoded = await check(env, "sweep_holds_ports")
     delivered = [m for m in board.matched(nm.PORT_IL) if m.expected.ingress in (nm.PORT_A, nm.PORT_B)]
     assert len(delivered) >= 20 and decoded["trailer"] >= 12
+
+
+@cocotb.test()
+async def test_quadbox_interlink_verdicts(dut):
+    """Interlink frames of a number behind the window, inside it and ahead of it, in QuadBox mode."""
+    env = ModeEnv(dut, seed=114)
+    await env.start()
+    await env.set_mode(nm.MODE_QUADBOX, skew_time=0)
+    for n in range(80):
+        env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, RING_NODE, n, 0, 64, 5900000 + n))
+    await env.wait_sources()
+    for seq in (5, 79, 80):
+        env.il.send(tf.hsr_frame(GROUP, RING_NODE, seq, 1, 100, 5910000 + seq))
+        await env.wait_sources()
+    board, _ = await check(env, "quadbox_verdicts")
+    model = env.model
+    assert model.counter_range(nm.PORT_IL, nm.CNT_STALE).low == 1
+    assert model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low == 1
+    sent = [m for m in board.matched(nm.PORT_B) if m.expected.ingress == nm.PORT_IL]
+    assert len(sent) == 1 and nm.parse(sent[0].observed.data).seq == 80
