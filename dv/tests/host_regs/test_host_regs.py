@@ -10,15 +10,21 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
+import ptp_regs_model as pr
 import regs_model as rm
+import sup_model as su
 
 CLOCK_NS = 3.2
 LENGTH_ERROR = 13
 PORT_COUNTERS = 14
+R3_PORT_COUNTERS = 2
 BUF_FREE = 0x0028
+PRP_CFG = 0x002C
+SKEW_TIME = 0x0030
 N_PORT_EVENTS = rm.PORTS * PORT_COUNTERS
 N_DROP_EVENTS = rm.PORTS * rm.CLASSES
 N_PD_EVENTS = rm.RING_PORTS * rm.PD_COUNTERS
+N_R3_PORT_EVENTS = rm.PORTS * R3_PORT_COUNTERS
 
 
 # -----------------------------------------------------------------------------
@@ -28,6 +34,10 @@ def counter_offsets():
     result = rm.counter_offsets()
     for port in range(rm.PORTS):
         result["LENGTH_ERROR_%d" % port] = rm.port_counter_offset(port, LENGTH_ERROR)
+    for index, name in enumerate(pr.SERVO_COUNTER_NAMES):
+        result[name] = pr.servo_counter_offset(index)
+    for index, name in enumerate(su.COUNTER_NAMES):
+        result[name] = su.counter_offset(index)
     return result
 
 
@@ -69,6 +79,19 @@ def idle_inputs(dut):
     dut.pd_delay_valid.value = 0
     dut.pd_nrr_valid.value = 0
     dut.pd_pending.value = 0
+    dut.servo_active.value = 0
+    dut.servo_clock_state.value = 0
+    dut.servo_rd_hit.value = 0
+    dut.servo_rd_data.value = 0
+    dut.sup_rd_hit.value = 0
+    dut.sup_rd_data.value = 0
+    dut.ev_port_r3.value = 0
+    dut.ev_servo.value = 0
+    dut.ev_sup.value = 0
+    dut.ev_ring_break.value = 0
+    dut.ev_servo_reject.value = 0
+    dut.ev_servo_state.value = 0
+    dut.ev_node_full.value = 0
 
 
 def axil_idle(dut):
@@ -160,6 +183,12 @@ class EventDriver:
             replace = self._bits(rm.RING_PORTS)
             pd_bits = self._bits(N_PD_EVENTS)
             overflow = self._bits(rm.CAPTURE_INPUTS)
+            r3_bits = self._bits(N_R3_PORT_EVENTS)
+            servo_bits = self._bits(pr.SERVO_COUNTERS)
+            sup_bits = self._bits(len(su.COUNTER_NAMES))
+            dut.ev_port_r3.value = r3_bits
+            dut.ev_servo.value = servo_bits
+            dut.ev_sup.value = sup_bits
             dut.ev_port.value = port_bits
             dut.ev_tail_drop.value = drop_bits
             dut.ev_evict.value = evict
@@ -190,7 +219,20 @@ class EventDriver:
             for index in range(rm.CAPTURE_INPUTS):
                 if overflow >> index & 1:
                     self.model.capture_overflow(index)
+            for port in range(rm.PORTS):
+                for index in range(R3_PORT_COUNTERS):
+                    if r3_bits >> (R3_PORT_COUNTERS * port + index) & 1:
+                        self.model.count(rm.port_counter_offset(port, PORT_COUNTERS + index))
+            for index in range(pr.SERVO_COUNTERS):
+                if servo_bits >> index & 1:
+                    self.model.count(pr.servo_counter_offset(index))
+            for index in range(len(su.COUNTER_NAMES)):
+                if sup_bits >> index & 1:
+                    self.model.count(su.counter_offset(index))
             cycle += 1
+        dut.ev_port_r3.value = 0
+        dut.ev_servo.value = 0
+        dut.ev_sup.value = 0
         dut.ev_port.value = 0
         dut.ev_tail_drop.value = 0
         dut.ev_evict.value = 0
@@ -566,6 +608,16 @@ async def test_config_outputs(dut):
     assert rx == model.regs[0x0180] | (model.regs[0x0190] << 32)
     assert tx == model.regs[0x0184] | (model.regs[0x0194] << 32)
     check_ptp_outputs(dut, model)
+    check_mode_outputs(dut, model)
+
+
+def check_mode_outputs(dut, model):
+    """PRP_CFG and SKEW_TIME fields, section 4.2."""
+    prp_cfg = model.regs[PRP_CFG]
+    assert int(dut.cfg_prp_keep.value) == prp_cfg & 1, "cfg_prp_keep, PRP_CFG %02X" % prp_cfg
+    assert int(dut.cfg_redbox_lan.value) == prp_cfg >> 1 & 1, "cfg_redbox_lan, PRP_CFG %02X" % prp_cfg
+    assert int(dut.cfg_netid.value) == prp_cfg >> 4 & 0x7, "cfg_netid, PRP_CFG %02X" % prp_cfg
+    assert int(dut.cfg_skew_time.value) == model.regs[SKEW_TIME], "cfg_skew_time"
 
 
 def check_ptp_outputs(dut, model):
@@ -815,7 +867,7 @@ async def test_c_header(dut):
                ("TM_SPECIAL_CLASS_PTP_MASK | TM_SPECIAL_CLASS_SUP_MASK", rm.RW[0x0024][0]),
                ("TM_IRQ_MASK", rm.IRQ_MASK), ("TM_BUF_FREE_NOW_MASK", 0x00000FFF), ("TM_BUF_FREE_LOW_MASK", 0x0FFF0000),
                ("TM_BUF_FREE_LOW_SHIFT", 16), ("TM_CNT_LENGTH_ERROR", LENGTH_ERROR),
-               ("TM_CNT_PER_PORT", PORT_COUNTERS), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", rm.VERSION_VALUE)]
+               ("TM_CNT_PER_PORT", len(rm.PORT_COUNTER_NAMES)), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", rm.VERSION_VALUE)]
     source = os.path.join(build, "header_check.c")
     binary = os.path.join(build, "header_check")
     with open(source, "w") as handle:
