@@ -269,18 +269,21 @@ caught by the suite, and a fault that lagged the gate code by a cycle was
 caught by the checker.
 
 Synthesis of the unit alone at the ASAP7 slow corner
-(``make synth-tm_servo``) meets the 3.2 ns clock with 25,124 cells. The
+(``make synth-tm_servo``) meets the 3.2 ns clock with 25,179 cells. The
 results are listed below. They are estimates before placement, not sign-off
 results.
 
 ===========================  =======  ====================================================
 Measure                      Slack    Worst path
 ===========================  =======  ====================================================
-netlist                      86 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
-register to register         456 ps   report slot select into the low half of its split adder
-layout estimate              14 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+netlist                      104 ps   ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+register to register         435 ps   report slot select into the low half of its split adder
+layout estimate              16 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
 ===========================  =======  ====================================================
 
 The read path is combinational from port to port, as the unit register bus
 requires, and takes the 40 % input and 40 % output budgets of the port
-constraints. In the top both ends are registers of ``tm_host_regs``.
+constraints. In the top both ends are registers of ``tm_host_regs``. The
+read word is chosen by address bits 7:2 while the region compare runs beside
+it, and an address whose two low bits are not zero is not answered, because
+the host clears them.

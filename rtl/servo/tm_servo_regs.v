@@ -226,42 +226,51 @@ module tm_servo_regs (
   // ===========================================================================
   // Read
   // ===========================================================================
+  // The word is chosen by address bits 7:2 alone while the region compare
+  // runs beside it, which keeps the same-cycle read path short.
   wire [63:0] offset_read = offset_reg[rd_addr[4:3]];
+  // the host clears the byte offset, as for every register of the map
+  wire        region = (rd_addr[15:8] == `TM_REGION_SERVO) && (rd_addr[1:0] == 2'b00);
+  reg  [31:0] word;
 
   always @(*) begin
-    rd_hit  = rd_valid && (rd_addr[15:8] == `TM_REGION_SERVO);
-    rd_data = 32'd0;
-    if (rd_addr[15:5] == ADDR_OFFSET_HI[15:5]) begin
-      rd_data = rd_addr[2] ? offset_read[31:0] : offset_read[63:32];
+    word = 32'd0;
+    if (rd_addr[7:5] == ADDR_OFFSET_HI[7:5]) begin
+      word = rd_addr[2] ? offset_read[31:0] : offset_read[63:32];
     end else begin
-      case (rd_addr)
-        ADDR_SERVO_CTRL:       rd_data = {28'd0, ctrl_reg};
-        ADDR_SERVO_STATE:      rd_data = {{(32 - `TM_SERVO_STATE_W) {1'b0}}, state};
-        ADDR_SERVO_STATUS:     rd_data = {21'd0, status_reg};
-        ADDR_GM_ID_HI:         rd_data = gm_hi_reg;
-        ADDR_GM_ID_LO:         rd_data = gm_lo_reg;
-        ADDR_SERVO_DOMAIN:     rd_data = {24'd0, domain_reg};
-        ADDR_KP:               rd_data = {10'd0, kp_reg};
-        ADDR_KI:               rd_data = {10'd0, ki_reg};
-        ADDR_STEP_THRESHOLD:   rd_data = {2'd0, step_threshold_reg};
-        ADDR_LOCK_THRESHOLD:   rd_data = {2'd0, lock_threshold_reg};
-        ADDR_UNLOCK_THRESHOLD: rd_data = {2'd0, unlock_threshold_reg};
-        ADDR_VOTE_THRESHOLD:   rd_data = {2'd0, vote_threshold_reg};
-        ADDR_LOCK_COUNT:       rd_data = {24'd0, lock_count_reg};
-        ADDR_MISS_LIMIT:       rd_data = {24'd0, miss_limit_reg};
-        ADDR_ROUND_WAIT:       rd_data = round_wait_reg;
-        ADDR_ROUND_PERIOD:     rd_data = round_period_reg;
-        ADDR_HOLDOVER_LIMIT:   rd_data = holdover_limit_reg;
-        ADDR_PPS_DELAY:        rd_data = pps_delay_reg;
-        ADDR_PPS_AGE:          rd_data = pps_age_reg;
-        ADDR_SERVO_ADDEND_HI:  rd_data = {24'd0, addend_in_use[39:32]};
-        ADDR_SERVO_ADDEND_LO:  rd_data = addend_in_use[31:0];
-        ADDR_INTEGRAL_HI:      rd_data = {{24{integral_reg[39]}}, integral_reg[39:32]};
-        ADDR_INTEGRAL_LO:      rd_data = integral_reg[31:0];
-        ADDR_ROUND_COUNT:      rd_data = round_count_reg;
-        default:               rd_data = 32'd0;
+      case (rd_addr[7:2])
+        ADDR_SERVO_CTRL[7:2]:       word = {28'd0, ctrl_reg};
+        ADDR_SERVO_STATE[7:2]:      word = {{(32 - `TM_SERVO_STATE_W) {1'b0}}, state};
+        ADDR_SERVO_STATUS[7:2]:     word = {21'd0, status_reg};
+        ADDR_GM_ID_HI[7:2]:         word = gm_hi_reg;
+        ADDR_GM_ID_LO[7:2]:         word = gm_lo_reg;
+        ADDR_SERVO_DOMAIN[7:2]:     word = {24'd0, domain_reg};
+        ADDR_KP[7:2]:               word = {10'd0, kp_reg};
+        ADDR_KI[7:2]:               word = {10'd0, ki_reg};
+        ADDR_STEP_THRESHOLD[7:2]:   word = {2'd0, step_threshold_reg};
+        ADDR_LOCK_THRESHOLD[7:2]:   word = {2'd0, lock_threshold_reg};
+        ADDR_UNLOCK_THRESHOLD[7:2]: word = {2'd0, unlock_threshold_reg};
+        ADDR_VOTE_THRESHOLD[7:2]:   word = {2'd0, vote_threshold_reg};
+        ADDR_LOCK_COUNT[7:2]:       word = {24'd0, lock_count_reg};
+        ADDR_MISS_LIMIT[7:2]:       word = {24'd0, miss_limit_reg};
+        ADDR_ROUND_WAIT[7:2]:       word = round_wait_reg;
+        ADDR_ROUND_PERIOD[7:2]:     word = round_period_reg;
+        ADDR_HOLDOVER_LIMIT[7:2]:   word = holdover_limit_reg;
+        ADDR_PPS_DELAY[7:2]:        word = pps_delay_reg;
+        ADDR_PPS_AGE[7:2]:          word = pps_age_reg;
+        ADDR_SERVO_ADDEND_HI[7:2]:  word = {24'd0, addend_in_use[39:32]};
+        ADDR_SERVO_ADDEND_LO[7:2]:  word = addend_in_use[31:0];
+        ADDR_INTEGRAL_HI[7:2]:      word = {{24{integral_reg[39]}}, integral_reg[39:32]};
+        ADDR_INTEGRAL_LO[7:2]:      word = integral_reg[31:0];
+        ADDR_ROUND_COUNT[7:2]:      word = round_count_reg;
+        default:                    word = 32'd0;
       endcase
     end
+  end
+
+  always @(*) begin
+    rd_hit  = rd_valid && region;
+    rd_data = region ? word : 32'd0;
   end
 
   `undef TM_WRITE
