@@ -8,6 +8,7 @@ module tm_servo_chk (
     input wire                         rst,
     input wire                         cfg_enable,
     input wire [                  7:0] cfg_miss_limit,
+    input wire [                 31:0] cfg_round_period,
     input wire [`TM_SERVO_STATE_W-1:0] state,
     input wire [                  1:0] clock_state,
     input wire                         srv_active,
@@ -91,6 +92,35 @@ module tm_servo_chk (
       locked ##1 holdover |-> $past(ev_missed && (missed_count >= 8'd1)))
   else $error("tm_servo: LOCKED to HOLDOVER before two missed rounds");
 
+  // The run counts missed rounds since the last offset, step or disable, and
+  // the quiet count the cycles since then, while the round period stays put.
+  reg [ 1:0] miss_run;
+  reg [33:0] quiet;
+  reg        period_moved;
+  reg [31:0] period_seen;
+  wire quiet_restart = !cfg_enable || ev_offset || ev_step;
+
+  always @(posedge clk) begin
+    period_seen <= cfg_round_period;
+    if (rst || quiet_restart) begin
+      miss_run     <= 2'd0;
+      quiet        <= 34'd0;
+      period_moved <= 1'b0;
+    end else begin
+      if (ev_missed && miss_run != 2'd3) miss_run <= miss_run + 2'd1;
+      if (quiet != {34{1'b1}}) quiet <= quiet + 34'd1;
+      if (cfg_round_period != period_seen) period_moved <= 1'b1;
+    end
+  end
+
+  ap_holdover_two_rounds :
+  assert property (@(posedge clk) disable iff (!armed)
+      locked ##1 holdover |-> $past(
+      ev_missed && (miss_run != 2'd0) &&
+      (period_moved || ({1'b0, quiet} + 35'd1 >= {2'b00, cfg_round_period, 1'b0}))
+  ))
+  else $error("tm_servo: LOCKED to HOLDOVER before two whole missed rounds");
+
   // ---------------------------------------------------------------------------
   // Step and state events
   // ---------------------------------------------------------------------------
@@ -162,6 +192,7 @@ bind tm_servo tm_servo_chk u_chk (
     .rst            (rst),
     .cfg_enable     (cfg_enable),
     .cfg_miss_limit (cfg_miss_limit),
+    .cfg_round_period(cfg_round_period),
     .state          (state),
     .clock_state    (clock_state),
     .srv_active     (srv_active),

@@ -7,19 +7,24 @@
 // Node table: one way per MAC, one operation at a time, sweep period
 // -----------------------------------------------------------------------------
 module tm_sup_table_chk #(
-    parameter SLACK = 32
+    parameter SLACK         = 32,
+    parameter PROVED_PERIOD = 24,
+    parameter LATENCY       = 19
 ) (
     input wire         clk,
     input wire         rst,
     input wire         init_reg,
     input wire         row_write,
     input wire [331:0] row_next,
+    input wire [  5:0] op_set_reg,
     input wire         ram_en,
     input wire         phase_read,
     input wire         phase_judge,
     input wire         grant,
     input wire         grant_sweep,
     input wire [  5:0] sweep_set_reg,
+    input wire         sweep_tick,
+    input wire         sweep_pending_reg,
     input wire [ 23:0] cfg_sweep,
     input wire         take_a,
     input wire         take_b,
@@ -58,6 +63,21 @@ module tm_sup_table_chk #(
       end
     end
   endfunction
+
+  function automatic bit row_own_set(input logic [331:0] row, input logic [5:0] set);
+    row_own_set = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      logic [47:0] mac = row[i*ENTRY_W+:48];
+      logic [5:0] hash = mac[5:0] ^ mac[11:6] ^ mac[17:12] ^ mac[23:18] ^
+          mac[29:24] ^ mac[35:30] ^ mac[41:36] ^ mac[47:42];
+      if (row[i*ENTRY_W+VALID_BIT] && hash != set) row_own_set = 1'b0;
+    end
+  endfunction
+
+  ap_mac_own_set :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      row_write |-> row_own_set(row_next, op_set_reg))
+  else $error("tm_supervision: a MAC written into a set other than its own");
 
   ap_mac_one_way :
   assert property (@(posedge clk) disable iff (rst || !armed) row_write |-> row_unique(row_next))
@@ -145,6 +165,41 @@ module tm_sup_table_chk #(
   assert property (@(posedge clk) disable iff (rst || !armed || init_reg)
       grant_sweep |-> sweep_set_reg == expect_set)
   else $error("tm_supervision: sweep visited set %0d, expected %0d", sweep_set_reg, expect_set);
+
+  // Every tick has its own visit within LATENCY cycles at the period of the
+  // proof and above, as long as host and walker reads come 21 cycles apart.
+  reg [15:0] sweep_wait;
+  reg [ 7:0] since_host;
+  reg [ 7:0] since_walk;
+  reg        reads_apart;
+
+  always @(posedge clk) begin
+    if (rst || init_reg || grant_sweep) sweep_wait <= 16'd0;
+    else if (sweep_pending_reg) sweep_wait <= sweep_wait + 16'd1;
+    if (rst) begin
+      since_host  <= 8'hFF;
+      since_walk  <= 8'hFF;
+      reads_apart <= 1'b1;
+    end else begin
+      since_host <= grant_host ? 8'd1 : (since_host == 8'hFF) ? 8'hFF : since_host + 8'd1;
+      since_walk <= grant_walk ? 8'd1 : (since_walk == 8'hFF) ? 8'hFF : since_walk + 8'd1;
+      if ((grant_host && since_host < 8'd21) || (grant_walk && since_walk < 8'd21))
+        reads_apart <= 1'b0;
+      if (grant_sweep) reads_apart <= 1'b1;
+    end
+  end
+
+  ap_sweep_tick_served :
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg ||
+      cfg_sweep < PROVED_PERIOD || !reads_apart)
+      sweep_tick |-> !sweep_pending_reg || grant_sweep)
+  else $error("tm_supervision: a sweep tick came while the last one still waited");
+
+  ap_sweep_wait :
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg ||
+      cfg_sweep < PROVED_PERIOD || !reads_apart)
+      sweep_wait < LATENCY)
+  else $error("tm_supervision: a sweep visit waited %0d cycles", sweep_wait);
 
   ap_every_set_in_period :
   assert property (@(posedge clk) disable iff (rst || !armed || init_reg) !late)
@@ -312,12 +367,15 @@ bind tm_supervision tm_sup_table_chk u_table_chk (
     .init_reg         (u_table.init_reg),
     .row_write        (u_table.row_write),
     .row_next         (u_table.row_next),
+    .op_set_reg       (u_table.op_set_reg),
     .ram_en           (u_table.u_rows.en),
     .phase_read       (u_table.phase_read),
     .phase_judge      (u_table.phase_judge),
     .grant            (u_table.grant),
     .grant_sweep      (u_table.grant_sweep),
     .sweep_set_reg    (u_table.sweep_set_reg),
+    .sweep_tick       (u_table.sweep_tick),
+    .sweep_pending_reg(u_table.sweep_pending_reg),
     .cfg_sweep        (u_regs.sweep_reg),
     .take_a           (u_table.take_a),
     .take_b           (u_table.take_b),
