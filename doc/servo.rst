@@ -263,6 +263,11 @@ LOCKED is left only by an unlocking offset, a step, missed rounds or a
 disable, that ``srv_step_valid`` is a one-cycle pulse while active, that
 every state change is followed by ``ev_state_change``, and that a ring sample
 is held until taken. It covers every vote outcome and every state transition.
+Run on Verilator, the suite covers 98 % of the unit's lines and 426 of its
+438 branches. The branches not taken are the default arms of the sequencers,
+the saturation of the 32-bit PPS age and round wait counters, and a
+``ROUND_PERIOD`` of 0.
+
 Four faults put into the RTL by hand (the carry of the floor mean, the
 two-step flag bit, the gain shift, the half-second boundary) were each
 caught by the suite, and a fault that lagged the gate code by a cycle was
