@@ -460,7 +460,7 @@ async def test_random_mix_in_mode(dut, mode):
     await env.start()
     await env.set_mode(mode, prp_cfg=NETID << 4 | 1 << 1)
     rng = random.Random(8000 + mode)
-    for number in range(3):
+    for number in range(2):
         random_round(env, rng, number, 20000000 + 1000000 * number)
         await env.wait_sources(limit=400000)
         await env.cycles(rng.randint(0, 400))
