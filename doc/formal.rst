@@ -37,7 +37,10 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 176 s in all.
+with three tasks in parallel, which took 176 s in all. The times of
+``node_table``, ``sup_sweep``, ``pps_gate`` and ``servo_miss`` come from a
+later run of all 23 tasks, which took 452 s with two more bounded checks
+running beside it.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -103,6 +106,18 @@ Task                       Unit and size                          Property      
                                                                   count within 4, no pop of an empty
                                                                   FIFO, head the oldest time, a loss
                                                                   exactly when full
+``node_table``             ``tm_sup_table`` as shipped, 64 sets   a MAC is held in at most one way of   smtbmc bitwuzla  full, 3        pass    7 s
+                           of 4 ways                              a set, and only in its own set
+``sup_sweep``              ``tm_sup_table``, row RAM cut, sweep   every tick gets its own visit within  abc bmc3         bounded, 150   pass    88 s
+                           period 24 cycles                       18 cycles, before the next tick,
+                                                                  sets visited in order
+``pps_gate``               ``tm_servo_state`` and ``tm_phc`` as   gate code LOCKED or HOLDOVER only in  smtbmc yices     full, 3        pass    2 s
+                           shipped                                those states, no PPS start behind a
+                                                                  closed gate
+``servo_miss``             ``tm_servo_state`` as shipped          LOCKED left for HOLDOVER only on the  smtbmc yices     full, 4        pass    4 s
+                                                                  second missed round in a row,
+                                                                  2 x ``ROUND_PERIOD`` - 1 cycles or
+                                                                  more after the last offset
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 
 The harnesses of ``axis_tx``, ``queue``, ``egress``, ``dup_table`` and
@@ -317,7 +332,8 @@ moves. A held output beat is reached at cycle 7.
 2.9 PPS output
 --------------
 
-``tm_phc`` is built as shipped with the capture inputs tied low. After reset
+``tm_phc`` is built as shipped with the capture inputs and the servo ports
+tied low. After reset
 every input is free, with set and step nanoseconds below 10^9, so the solver
 chooses set and step values that bring a second boundary within the depth.
 The reference marks cycle c as a second reached by counting when the seconds
@@ -345,7 +361,78 @@ the memory words and the synchronizer and edge registers. A bounded check of
 32 cycles reaches an edge and a pop at a full FIFO at cycle 21 and a loss
 at cycle 22.
 
-2.11 Faults planted in copies
+2.11 Node table
+---------------
+
+``tm_sup_table`` is built at full size, 64 sets of 4 ways, with every input
+free after the first cycle: supervision updates of A and B with any MAC,
+learns in any mode, host and walker reads, sweep ticks, mode sweeps, reset,
+the time and the registers. One set is watched, free but fixed, and read from
+the RAM array by hierarchical reference once the initialization has cleared
+it. No two valid ways of the set hold one MAC, and every valid way holds a
+MAC whose hash is the set. The induction is strengthened by the operation in
+flight: a keyed operation's set is its MAC's hash, from its judge phase the
+RAM output equals the stored row of its set, and in its write phase the hit
+and free ways are those of that row. A grant in the judge phase abandons the
+operation in flight, which loses an update but keeps the ways distinct, so a
+copy with that fault still passes.
+
+2.12 Node-table sweep
+---------------------
+
+The sweep proof drives ``tm_sup_table`` with a tick every 24 cycles, which
+stands for ``SUP_SWEEP``, and cuts the row RAM, whose data only the judged
+results use, so its output is free. There is no mode sweep. The other
+requesters are limited to the rates of the supervision datasheet (section
+5.3): a supervision frame ends at most once in 21 cycles on each port, a
+learn is offered at most once in 15 cycles, and a host read comes at most
+once in 21 cycles. The walker raises its request at least 21 cycles after
+its last grant, which holds for ``SUP_INTERVAL`` of 5,376 cycles or more, and
+holds it through the three cycles of its read.
+
+The reference counts the ticks after the initialization that have no visit
+yet. That count stays within 1, a visit is made only for a tick, the oldest
+tick waits at most 18 cycles, and the visits take the sets in order from 0.
+A bound of 17 cycles fails at cycle 92. Every tick therefore has its own
+visit before the next, and set s is visited once in every 64 ticks, so two
+visits of a set are at most 64 x 24 + 18 cycles apart, and the first comes
+within (s + 1) x 24 + 18 cycles of the initialization's end. Only the period
+of 24 was run. The wait of a tick does not depend on the period while no
+two ticks share a wait, which suggests the same for any ``SUP_SWEEP`` of 19
+cycles or more, but that is not proved. The depth of 150
+cycles covers the 65 cycles of the initialization and 85 cycles of traffic,
+about 3.5 periods. A full proof with ``abc pdr`` was left undecided after 10
+minutes, and k-induction to 24 steps failed on unreachable request states.
+
+2.13 PPS gate
+-------------
+
+``tm_servo_state`` and ``tm_phc`` are connected as the register block
+connects them: the PHC takes the servo's gate code while ``srv_active`` is
+set and a free host ``CLOCK_STATE`` otherwise. Every other input is free,
+with nanoseconds below 10^9. The gate code is LOCKED only in the state LOCKED
+and HOLDOVER only in HOLDOVER. ``pps_out`` rises only when the gate of the
+cycle before was open (``PPS_CTRL`` bit 0 and code 1 or 2), and, when the
+servo was active in that cycle, its state was LOCKED or HOLDOVER. A copy of
+the harness that asserts no pulse ever starts under an active servo fails at
+cycle 7, so that case is reached.
+
+2.14 Missed rounds
+------------------
+
+``tm_servo_state`` is built alone with the round outcomes (offsets, lock and
+unlock flags, steps) and the registers free. The round period stays fixed
+after reset, and ``MISS_LIMIT`` is 2 or more, as the registers store it. The
+reference counts the missed-round pulses and the cycles since the last
+offset, step or disable. LOCKED is left for HOLDOVER only in a cycle with a
+missed round, after an earlier missed round with no offset, step or disable
+between them, and at least 2 x ``ROUND_PERIOD`` - 1 cycles after the last
+of those. LOCKED is left for any other state only on an offset, a step or a
+disable. The induction is strengthened by the servo's missed count staying
+within the reference count, and its round timer within the quiet cycles and
+one period below them once a round was missed.
+
+2.15 Faults planted in copies
 -----------------------------
 
 Each new proof was run on copies of its unit with one planted fault, kept
@@ -374,7 +461,24 @@ Task                Fault in the copy                                           
 ``phc_capture``     an empty FIFO is popped                                                 3
 ``phc_capture``     the time of the cycle after is stored                                   6
 ``phc_capture``     an edge is lost that a pop of its cycle made room for                   22
+``node_table``      a learn of a known MAC takes a free way                                 ind.
+``node_table``      a new entry is written into every free way                              ind.
+``node_table``      a learn takes the set of the sweep index                                ind.
+``sup_sweep``       a sweep visit waits for an idle table                                   94  
+``sup_sweep``       a host grant clears a waiting sweep tick                                94  
+``pps_gate``        the gate code follows the state one cycle late                          5
+``pps_gate``        the PHC gate also opens on code 3 (EXPIRED)                             7
+``servo_miss``      LOCKED is left one missed round early                                   4
+``servo_miss``      an offset does not clear the missed count                               4
 ==================  ======================================================================  =====
+
+The ``node_table`` faults were run as the prove task, and each fails the
+induction step ("ind."), the first two on the uniqueness assertion and the
+third on the set of the keyed operation. A trace from reset would need the
+65 cycles of the initialization first, and a bounded check of 76 cycles was
+not done after 10 minutes. The second ``servo_miss`` fault fails the
+strengthening invariant at cycle 4, and the property itself at cycle 5 with
+the invariants taken out.
 
 3. Faults found
 ===============
@@ -428,6 +532,27 @@ egress in a proof.
 The data of frames
 that ``tm_tc_edit`` does not edit is not proved.
 
+The sweep proof is bounded to 150 cycles and assumes the request rates of
+section 2.12. Host reads have priority over the sweep and nothing limits
+their rate in the table. With a host read allowed every 2 cycles, which the
+register block can take, a harness run with that gap found a second tick
+arriving while the first still waited at cycle 98, so a host that writes
+``NODE_INDEX`` back to back holds off the sweep. By the same reasoning, not
+run, so does the walker with a ``SUP_INTERVAL`` below about 768 cycles, where
+a walk asks for a read at every grant and is cut short by the next own
+frame.
+
+The supervision datasheet (section 5.3) keeps the sweep period for any
+``SUP_SWEEP`` of 12 cycles or more. A run of the harness with a period of 12
+found a tick arriving while the one before still waited at cycle 86, behind
+a learn, a walker read, a host read and updates of B and A granted in turn,
+each within the rates above.
+
+The node-table proof checks one set at a time, which covers every set
+because the set is free, and says nothing about lost updates. The PPS gate
+proof takes the register block's multiplexer as written in the harness, not
+``tm_host_ptp_regs`` itself.
+
 5. Sizes
 ========
 
@@ -477,6 +602,12 @@ Checker                    Suite                        Properties
 ``tm_phc_chk``             ``phc``                      ``ap_pps_edge_gated``, ``ap_pps_every_second``,
                                                         ``ap_pps_width``, ``ap_count_ref``, ``ap_head_oldest``,
                                                         ``ap_overflow_ref``
+``tm_sup_table_chk``       ``supervision``              ``ap_mac_one_way`` and ``ap_mac_own_set`` on every row
+                                                        written, ``ap_sweep_tick_served``, ``ap_sweep_wait``
+                                                        and ``ap_sweep_in_order``
+``tm_servo_chk``           ``servo``                    ``ap_gate_locked_only_locked``,
+                                                        ``ap_gate_holdover_only_holdover``,
+                                                        ``ap_holdover_two_rounds``
 =========================  ===========================  =====================================================
 
 ``tm_cell_owner_chk`` keeps the owner of every cell at full size: a cell
@@ -505,3 +636,13 @@ commits a local frame only while every class queue is empty fired
 fired ``a_local_bypass_window``. A copy that ranks local frames below every
 strict class passed the suite, so that case is found by the ``egress_local``
 proof alone.
+
+``tm_sup_table_chk`` checks the node-table properties on every row written,
+and the sweep properties while ``SUP_SWEEP`` is 24 or more and no two host or
+walker grants have come within 21 cycles since the last visit, the rates of
+the proof. ``ap_holdover_two_rounds`` in ``tm_servo_chk`` keeps the count of
+missed rounds and quiet cycles of the ``servo_miss`` reference, and skips the
+period test when ``ROUND_PERIOD`` changed since the last offset. The PHC half
+of the gate property is ``ap_pps_edge_gated`` of ``tm_phc_chk``. None of these
+assertions fired in the ``supervision`` suite (17 tests) and the ``servo``
+suite (15 tests). They were not run against planted faults in simulation.
