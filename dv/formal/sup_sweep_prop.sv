@@ -5,7 +5,7 @@
 
 module sup_sweep_prop #(
     parameter PERIOD    = 24,
-    parameter LATENCY   = 20,
+    parameter LATENCY   = 19,
     parameter GAP_RING  = 21,
     parameter GAP_LEARN = 15,
     parameter GAP_HOST  = 21,
