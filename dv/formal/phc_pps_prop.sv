@@ -44,7 +44,14 @@ module phc_pps_prop (
       .cap_pop        (3'd0),
       .cap_count      (),
       .cap_head       (),
-      .ev_cap_overflow()
+      .ev_cap_overflow(),
+      .srv_active     (1'b0),
+      .srv_addend     (40'd0),
+      .srv_step_valid (1'b0),
+      .srv_step_sec   (32'd0),
+      .srv_step_ns    (32'd0),
+      .pps_cap_valid  (),
+      .pps_cap_time   ()
   );
 
   // ---------------------------------------------------------------------------
