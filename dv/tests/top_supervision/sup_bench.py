@@ -184,6 +184,9 @@ class SupBench:
         self._sweep_to(self.units(until))
 
     def _sweep_to(self, time):
+        # a counter read looks back COUNT_LATENCY cycles, which may be behind the last sweep
+        if (time - self.model_time) % su.TIME_MOD >= su.TIME_MOD // 2:
+            return
         while self.model_time != time:
             self.model_time = (self.model_time + 1) % su.TIME_MOD
             self.model.sweep(self.model_time)

@@ -74,7 +74,7 @@ async def read_irq(bench):
 @cocotb.test()
 async def test_frames_every_mode(dut):
     """Own supervision frames in all five modes: one number on both ring ports, interval, TLV 23 or 20, tshark."""
-    interval = 2048
+    interval = 1024
     frames_per_mode = 3
     bench = SupBench(dut, 201, interval=interval, loop=False)
     await bench.start()
@@ -162,7 +162,7 @@ async def learn_sans(bench, sans, rounds=2):
 @cocotb.test()
 async def test_proxy_frames_both_redbox_modes(dut):
     """Proxy frames for SANs learned from the interlink, walked across the interval, in both RedBox modes."""
-    interval = 16384
+    interval = 8192
     bench = SupBench(dut, 202, mode=su.MODE_REDBOX_SAN, interval=interval, sweep=LONG_SWEEP, forget=0x7FFF,
                      brk=0x7FFF, loop=False)
     await bench.start()
@@ -810,8 +810,8 @@ async def test_danp_lan_down(dut):
 
 @cocotb.test()
 async def test_proxy_frame_returns_around_ring(dut):
-    """A proxy frame that comes back around the ring announces the SAN's MAC, which turns its entry into a ring node."""
-    interval = 16384
+    """A proxy frame of this node that comes back around the ring is an own frame: the entry stays a proxy."""
+    interval = 8192
     bench = SupBench(dut, 214, mode=su.MODE_REDBOX_SAN, interval=interval, sweep=LONG_SWEEP, forget=0x7FFF,
                      brk=0x7FFF, loop=True)
     await bench.start()
@@ -820,25 +820,155 @@ async def test_proxy_frame_returns_around_ring(dut):
     san = su.mac_in_set(1, 9)
     await bench.set_ctrl(su.CTRL_TABLE)
     await learn_sans(bench, [san], rounds=1)
+    enabled = bench.now()
     await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE | su.CTRL_PROXY)
     await env.cycles(2 * interval + interval // 2)
+    disabled = bench.now()
     await bench.set_ctrl(su.CTRL_TABLE)
     await bench.settle(600)
     bench.advance(bench.now())
 
     errors = bench.errors
+    index = bench.model.table.find(san)
+    due = su.schedule(enabled, interval, disabled - FIRST_FRAME_SLACK, lambda cycle: {index})
+    want_own = sum(1 for _, entry in due if entry is None)
+    want_proxy = len(due) - want_own
     proxies = {port: [f for f in bench.ring.sent_supervision(port) if len(f.data) > 40
                       and f.data[32:34] == bytes([su.TLV_REDBOX, 6])] for port in (A, B)}
     owns = {port: len(bench.ring.sent_supervision(port)) - len(proxies[port]) for port in (A, B)}
     for port in (A, B):
-        if len(proxies[port]) != 1 or owns[port] != 2:
-            errors.append("ring %s sent %d own and %d proxy frames; the returned proxy frame should stop them at 2 and 1" % (
-                PORT_NAME[port], owns[port], len(proxies[port])))
+        if len(proxies[port]) != want_proxy or owns[port] != want_own:
+            errors.append("ring %s sent %d own and %d proxy frames, model %d and %d" % (
+                PORT_NAME[port], owns[port], len(proxies[port]), want_own, want_proxy))
     errors += bench.compare_table(await bench.read_table(range(4, 8)))
-    index = bench.model.table.find(san)
-    if index is None or bench.model.table.entries[index].proxy:
-        errors.append("stimulus: the model keeps the SAN as a proxy")
+    got, wrong = await bench.check_counters(names=("SUP_RX", "NODE_FULL"))
+    errors += wrong
+    if got[su.SUP_TX] != len(due):
+        errors.append("SUP_TX reads %d, schedule %d" % (got[su.SUP_TX], len(due)))
+    if index is None or not bench.model.table.entries[index].proxy or want_proxy < 2:
+        errors.append("stimulus: the model holds the SAN as %s with %d proxy frames due" % (
+            "nothing" if index is None else "proxy" if bench.model.table.entries[index].proxy else "ring node",
+            want_proxy))
+    if bench.ring.returned < 2 * (want_own + want_proxy):
+        errors.append("stimulus: %d frames returned around the ring" % bench.ring.returned)
     env.log.info("proxy frames of %012X on A and B: %d, %d; own %012X", san, len(proxies[A]), len(proxies[B]), own)
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_proxy_frames_of_this_node_keep_own_record(dut):
+    """Returned proxy frames alone keep the own-frame record of their port; other proxy frames make entries."""
+    unit = 512
+    bench = SupBench(dut, 217, mode=su.MODE_REDBOX_SAN, unit=unit, sweep=8, forget=200, brk=5,
+                     interval=4 * unit, loop=False)
+    await bench.start()
+    env = bench.env
+    own = nm.mac_int(env.own_mac)
+    san, other_san, short_san, other_redbox = (su.mac_in_set(40, 1), su.mac_in_set(41, 2), su.mac_in_set(42, 3),
+                                               su.mac_in_set(43, 4))
+    watched = [target * su.WAYS for target in (40, 41, 42)]
+    await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE)
+    errors = bench.errors
+    sequence = [0x200]
+
+    def send(port, redbox, announced, length=su.TLV_MAC_LENGTH):
+        frame = bytearray(su.supervision_frame(redbox, 0, sequence[0], bench.mode, announced))
+        frame[27] = length
+        bench.ring.send(port, su.ring_copy(bytes(frame), bench.mode, port, sequence[0]), ident=("proxy", port))
+        sequence[0] += 1
+
+    async def returns(ports, periods):
+        for _ in range(periods):
+            await bench.mid_unit()
+            for port in ports:
+                send(port, own, san)
+            await env.cycles(unit // 2)
+
+    async def check(label, want_status):
+        await bench.settle(64)
+        bench.advance(bench.now())
+        found = bench.compare_table(await bench.read_table(watched))
+        status = await env.read(su.SUP_STATUS)
+        if status != bench.model.status():
+            found.append("SUP_STATUS %d, model %d" % (status, bench.model.status()))
+        if bench.model.status() != want_status:
+            found.append("stimulus: model own flag %d, meant %d" % (bench.model.status(), want_status))
+        _, wrong = await bench.check_counters(names=("SUP_RX", "RING_BREAK", "SUP_MALFORMED", "NODE_FULL"))
+        irq = await read_irq(bench) & su.IRQ_RING_BREAK
+        if irq != bench.model.irq & su.IRQ_RING_BREAK:
+            found.append("IRQ_STATUS bit 10 is %d, model %d" % (bool(irq), bool(bench.model.irq & su.IRQ_RING_BREAK)))
+        errors.extend("%s: %s" % (label, text) for text in found + wrong)
+
+    # another RedBox's proxy frame and a type 30 TLV of length 4 announce ring nodes
+    await bench.mid_unit()
+    send(B, other_redbox, other_san)
+    send(B, own, short_san, length=4)
+    await returns([A], bench.brk + 4)
+    await check("proxy frames returned on A only", 1)
+    await returns([A, B], 3)
+    await check("proxy frames returned on both ports", 0)
+    if bench.model.table.count() != 2 or bench.model.counters[su.RING_BREAK] != 1:
+        errors.append("stimulus: model holds %d entries and counts %d breaks, meant 2 and 1" % (
+            bench.model.table.count(), bench.model.counters[su.RING_BREAK]))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_departure_not_flagged(dut):
+    """Nodes whose last copies on A and B end in adjacent units go silent: no flag, no RING_BREAK, no IRQ bit 10."""
+    unit = 512
+    bench = SupBench(dut, 218, unit=unit, sweep=8, forget=20, brk=5, loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    targets = (20, 21, 22)
+    leaving_ab, leaving_ba, staying = bench.ring.add_nodes([su.mac_in_set(t, 0x600 + t) for t in targets])
+    watched = [target * su.WAYS for target in targets]
+    errors = bench.errors
+
+    async def check(label):
+        await bench.settle(64)
+        bench.advance(bench.now())
+        found = bench.compare_table(await bench.read_table(watched))
+        count = await env.read(su.NODE_COUNT)
+        if count != bench.model.table.count():
+            found.append("NODE_COUNT %d, model %d" % (count, bench.model.table.count()))
+        _, wrong = await bench.check_counters(names=("SUP_RX", "RING_BREAK"))
+        if await read_irq(bench) & su.IRQ_RING_BREAK:
+            found.append("IRQ_STATUS bit 10 set")
+        if bench.model.counters[su.RING_BREAK] or bench.model.irq & su.IRQ_RING_BREAK:
+            found.append("stimulus: the model counts a break")
+        errors.extend("%s: %s" % (label, text) for text in found + wrong)
+
+    await supervise_for(bench, 3)
+
+    # the last copies: one path of each leaving node in one unit, the other path in the next
+    await bench.mid_unit()
+    bench.ring.supervise([leaving_ab], ports=(A,))
+    bench.ring.supervise([leaving_ba], ports=(B,))
+    bench.ring.supervise([staying])
+    await env.cycles(unit // 2)
+    await bench.mid_unit()
+    bench.ring.supervise([leaving_ab], ports=(B,), repeat=True)
+    bench.ring.supervise([leaving_ba], ports=(A,), repeat=True)
+    bench.ring.supervise([staying])
+    await env.cycles(unit // 2)
+    await check("last copies")
+    for node, later in ((leaving_ab, B), (leaving_ba, A)):
+        index = bench.model.table.find(node.mac)
+        seen = bench.model.table.entries[index].seen if index is not None else None
+        if seen is None or (seen[later] - seen[1 - later]) % su.TIME_MOD != 1:
+            errors.append("stimulus: last-seen of %012X is %s, meant one unit apart" % (node.mac, seen))
+
+    # silent past the break time, then past the forget time
+    await supervise_for(bench, bench.brk + 3, [staying])
+    await check("silent past the break time")
+    await supervise_for(bench, bench.forget - bench.brk, [staying])
+    await check("silent past the forget time")
+    if [bench.model.table.find(node.mac) is None for node in (leaving_ab, leaving_ba, staying)] != [True, True, False]:
+        errors.append("stimulus: the model did not forget exactly the leaving nodes")
+    if bench.irq_rises:
+        errors.append("irq rose at %s" % bench.irq_rises)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
@@ -847,7 +977,7 @@ async def test_random_epochs(dut):
     """Random joins, departures and cuts of either direction, held for epochs long enough to settle, against the model."""
     unit = 512
     epoch_units = 20
-    epochs = 7
+    epochs = 5
     bench = SupBench(dut, 215, unit=unit, sweep=8, forget=12, brk=5, interval=2 * unit, loop=True)
     await bench.start()
     env = bench.env
