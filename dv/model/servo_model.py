@@ -776,8 +776,8 @@ class ServoModel:
             self.open_round = {"opened": cycle, "sequence": sample.sequence, "samples": {sample.source: sample}}
         else:
             self.open_round["samples"].setdefault(sample.source, sample)
-        others = [s for s in RING_SOURCES if s != sample.source and registers.source_enabled(s)]
-        if others and all(s in self.open_round["samples"] for s in others):
+        enabled = [s for s in RING_SOURCES if registers.source_enabled(s)]
+        if all(s in self.open_round["samples"] for s in enabled):
             self._close_open(cycle)
 
     def _close_open(self, cycle):

@@ -414,6 +414,40 @@ def test_round_closes_at_its_wait():
     assert model.rounds[0].vote.not_voted
 
 
+def test_one_enabled_ring_source_closes_at_its_sample():
+    for source, sources in ((SOURCE_A, 0b101), (SOURCE_B, 0b110)):
+        model = configured(sources=sources)
+        model.pps_capture(5, 25, 0)
+        model.frame(10, source, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
+        assert len(model.rounds) == 1 and model.rounds[0].cycle == 10
+        assert model.rounds[0].samples.keys() == {source, SOURCE_PPS}
+        assert model.rounds[0].vote.value == 22 * NS + NS // 2
+        assert model.open_round is None
+
+
+def test_disabled_ring_source_neither_opens_nor_closes_a_round():
+    model = configured(sources=0b101)
+    assert model.frame(10, SOURCE_B, sync(7, BASE + 20 * NS, two_step=False, origin=BASE)) is None
+    assert model.rounds == [] and model.open_round is None
+    model.frame(40, SOURCE_A, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
+    model.frame(310, SOURCE_B, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
+    model.finish(1000)
+    assert [r.cycle for r in model.rounds] == [40]
+    assert model.rounds[0].samples.keys() == {SOURCE_A}
+    assert model.counters()[sv.SAMPLES[SOURCE_B]] == 0
+
+
+def test_one_ring_source_two_step_rounds_close_at_each_follow_up():
+    model = configured(sources=0b001, lock_count=1)
+    for number in range(1, 4):
+        cycle = 1000 * number
+        model.frame(cycle, SOURCE_A, sync(number, BASE + 10 * NS))
+        assert len(model.rounds) == number - 1
+        model.frame(cycle + 100, SOURCE_A, follow_up(number, BASE))
+        assert len(model.rounds) == number and model.rounds[-1].cycle == cycle + 100
+    assert [c.after for c in model.changes] == [LOCKING, LOCKED]
+
+
 def test_new_sequence_closes_the_open_round():
     model = configured(sources=0b011)
     model.frame(10, SOURCE_A, sync(7, BASE + 20 * NS, two_step=False, origin=BASE))
@@ -438,6 +472,18 @@ def test_pps_only_rounds_close_at_once():
     model = configured(sources=0b100)
     model.pps_capture(100, 999_999_990, 0)
     assert len(model.rounds) == 1 and model.rounds[0].vote.offset == -10 * NS
+
+
+def test_pps_closes_no_round_while_a_silent_ring_source_is_enabled():
+    model = configured(sources=0b101, lock_count=1, miss_limit=2, period=1000)
+    model.frame(10, SOURCE_A, sync(1, BASE + 5 * NS, two_step=False, origin=BASE))
+    model.frame(20, SOURCE_A, sync(2, BASE + 5 * NS, two_step=False, origin=BASE))
+    assert model.state() == LOCKED
+    for cycle in range(500, 3000, 500):
+        model.pps_capture(cycle, 5, 0)
+    model.finish(3000)
+    assert len(model.rounds) == 2 and model.state() == HOLDOVER
+    assert model.counters()[sv.SAMPLES[SOURCE_PPS]] == 5
 
 
 def test_step_drops_the_pps_sample_and_the_new_round():
