@@ -10,7 +10,6 @@ from cocotb.triggers import Event
 import node_model as nm
 import sup_model as su
 import tm_prp as tp
-import tm_topframes as tf
 from tm_env import build_dir
 from tm_pair import DanpStation, PairEnv, RingNode, TestRing, check_supervision, ring_latencies
 from tm_traffic import GROUP
@@ -466,12 +465,14 @@ async def test_top_class_behind_saturation(dut):
     for n in range(60):
         bench.ident += 1
         ident = bench.ident
-        node.send(lambda seq, path: tf.hsr_frame(GROUP, node.mac, seq, path, 1522, ident), directions=(0,))
+        node.send(lambda seq, path: tp.hsr_ip_frame(GROUP, node.mac, seq, path, 1522, ident), directions=(0,))
         if n % 4 == 3:
             bench.ident += 1
             ident = bench.ident
             top.add(ident)
-            node.send(lambda seq, path: tf.hsr_frame(GROUP, node.mac, seq, path, 64, ident, vlan=7 << 13 | 5),
+            # IPv4 behind the VLAN tag, so that tshark finds the trailer of the delivered copy
+            node.send(lambda seq, path: nm.insert_hsr(tp.ip_frame(GROUP, node.mac, 64 - 4 - 6, ident,
+                                                                  vlan=7 << 13 | 5), path, seq),
                       directions=(0,))
     await bench.pair.drain()
     starts, out = ring_latencies(env, nm.PORT_A, nm.PORT_B, top)
