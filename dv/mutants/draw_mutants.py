@@ -51,8 +51,13 @@ def random_source(seed_name, path):
 
 
 def section_span(lines, title):
-    """First and last line of the ruled section headed by title."""
-    heading = [i for i, text in enumerate(lines) if text.strip() == "// " + title]
+    """First and last line of the ruled section whose heading begins with title,
+    or of the line range first-last."""
+    if re.fullmatch(r"\d+-\d+", title):
+        first, last = title.split("-")
+        return int(first), int(last)
+    heading = [i for i, text in enumerate(lines) if i > 0 and lines[i - 1].strip().startswith("// ----")
+               and re.match(re.escape("// " + title) + r"(\W|$)", text.strip())]
     if len(heading) != 1:
         sys.exit("section %r found %d times" % (title, len(heading)))
     first = heading[0] + 2
@@ -156,7 +161,8 @@ def main():
     parser.add_argument("--seed", help="readable name of the random source")
     parser.add_argument("--unit", action="append", default=[],
                         help="unit:suite:control:data:file[,file...] for a unit not yet drawn; "
-                        "file@title keeps the lines of the ruled section of that title")
+                        "file@title keeps the lines of the ruled section whose heading begins "
+                        "with title, file@first-last those of a line range")
     parser.add_argument("--add", action="append", default=[],
                         help="unit:suite:control:data:file[,file...] adds rows to a unit already drawn")
     parser.add_argument("--lines", action="store_true",
