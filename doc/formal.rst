@@ -71,13 +71,15 @@ Task                       Unit and size                          Property      
                                                                   are the cell that entered first
 ``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    49 s
                            ``tm_queue``, 4 cells                  within 24 cycles
-``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
-                           2 stash slots, window 8                sweep belongs to a COMMIT, MARK or
-                                                                  SCRUB in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery of a source and  abc bmc3         bounded, 22    pass    31 s
-                           sharing their set in both banks        number, exactly one once a good copy
-                                                                  was judged inside the window and all
-                                                                  is settled
+``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    23 s
+                           2 stash slots, window 8, interlink     sweep belongs to a COMMIT, MARK,
+                           requester free                         SCRUB or interlink LOOKUP judged NEW
+                                                                  in stage 3
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery or injection of  abc bmc3         bounded, 19    pass    810 s
+                           sharing their set in both banks, both  a source and number, exactly one once
+                           rings and the interlink                a good copy was judged inside the
+                                                                  window and all is settled, no STALE
+                                                                  verdict forwarded
 ``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    103 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
