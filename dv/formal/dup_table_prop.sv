@@ -20,7 +20,12 @@ module dup_table_prop #(
     input wire [ 1:0] lk_pick,
     input wire [31:0] lk_seq,
     input wire [ 1:0] fate_valid,
-    input wire [ 1:0] fate_ok
+    input wire [ 1:0] fate_ok,
+
+    // interlink requester: frames final when they ask
+    input wire        il_valid,
+    input wire        il_pick,
+    input wire [15:0] il_seq
 );
 
   localparam NREQ = `TM_NREQ;
@@ -35,6 +40,7 @@ module dup_table_prop #(
 
   wire [          47:0] src_a = lk_pick[0] ? source1 : source0;
   wire [          47:0] src_b = lk_pick[1] ? source1 : source0;
+  wire [          47:0] src_il = il_pick ? source1 : source0;
   wire [          47:0] watch_src = watch_source ? source1 : source0;
 
   wire                  init_done;
@@ -65,10 +71,10 @@ module dup_table_prop #(
       .cfg_aging       (16'd0),
       .cfg_suppress_age(cfg_suppress_age),
       .cfg_skew_time   (16'd0),
-      .lk_valid        ({1'b0, lk_valid}),
+      .lk_valid        ({il_valid, lk_valid}),
       .lk_ready        (lk_ready),
-      .lk_src          ({48'd0, src_b, src_a}),
-      .lk_seq          ({16'd0, lk_seq}),
+      .lk_src          ({src_il, src_b, src_a}),
+      .lk_seq          ({il_seq, lk_seq}),
       .vd_valid        (vd_valid),
       .vd_code         (vd_code),
       .vd_forward      (vd_forward),
@@ -119,6 +125,15 @@ module dup_table_prop #(
   reg [ 1:0] r_good_reg;
   reg [ 1:0] r_wport_reg   [0:1];
   reg [ 3:0] r_wgen_reg    [0:1];
+
+  // the interlink frame: watched or not, and its deferral until settled
+  reg        il_hold_reg;
+  reg        il_pick_reg;
+  reg [15:0] il_seq_reg;
+  reg        il_open_reg;
+  reg        il_watch_reg;
+  reg        il_wait_reg;
+  reg [ 3:0] il_wgen_reg;
 
   reg [ 1:0] delivered_reg;
   reg        need_reg;
@@ -172,8 +187,17 @@ module dup_table_prop #(
     end
   end
 
+  // an injection: NEW, or a DEFER settled with settle_ok low
+  wire il_take = il_valid && lk_ready[`TM_PORT_IL];
+  wire il_verdict = il_open_reg && vd_valid[`TM_PORT_IL];
+  wire [1:0] il_code = vd_code[2*`TM_VD_W+:`TM_VD_W];
+  wire il_inject_now = il_watch_reg && il_verdict && il_code == `TM_VD_NEW;
+  wire il_settle = il_wait_reg && settle_valid && settle_port == `TM_PORT_IL && settle_gen == il_wgen_reg;
+  wire il_inject_late = il_watch_reg && il_settle && !settle_ok;
+
   wire [2:0] events = {1'b0, deliver_now[0]} + {1'b0, deliver_now[1]} +
-                      {1'b0, d_deliver[0]} + {1'b0, d_deliver[1]};
+                      {1'b0, d_deliver[0]} + {1'b0, d_deliver[1]} +
+                      {2'b00, il_inject_now} + {2'b00, il_inject_late};
 
   always @(posedge clk) begin
     started_reg      <= 1'b1;
@@ -182,7 +206,12 @@ module dup_table_prop #(
     lk_hold_reg      <= lk_valid & ~lk_ready[1:0];
     lk_pick_reg      <= lk_pick;
     lk_seq_reg       <= lk_seq;
+    il_hold_reg      <= il_valid && !lk_ready[`TM_PORT_IL];
+    il_pick_reg      <= il_pick;
+    il_seq_reg       <= il_seq;
     if (rst) begin
+      il_open_reg    <= 1'b0;
+      il_wait_reg    <= 1'b0;
       looked_reg     <= 2'b00;
       f_open_reg     <= 2'b00;
       f_code_ok_reg  <= 2'b00;
@@ -232,10 +261,24 @@ module dup_table_prop #(
                               lk_seq[p*16+:16] == watch_seq;
         end
       end
+      if (il_settle) il_wait_reg <= 1'b0;
+      if (il_verdict) begin
+        il_open_reg <= 1'b0;
+        if (il_code == `TM_VD_DEFER) begin
+          il_wait_reg <= 1'b1;
+          il_wgen_reg <= vd_gen[2*GEN_W+:GEN_W];
+        end
+      end
+      if (il_take) begin
+        il_open_reg  <= 1'b1;
+        il_watch_reg <= src_il == watch_src && il_seq == watch_seq;
+      end
+      if (il_watch_reg && il_verdict && il_code != `TM_VD_STALE) need_reg <= 1'b1;
       if (events != 3'd0)
         delivered_reg <= (delivered_reg + events[1:0] > 2'd2) ? 2'd3 : delivered_reg + events[1:0];
       if (need_now != 2'b00) need_reg <= 1'b1;
       quiet_reg <= (lk_valid != 2'b00 || looked_reg != 2'b00 || r_valid_reg != 2'b00 ||
+                    il_valid || il_open_reg || il_wait_reg ||
                     (f_open_reg & ~f_code_ok_reg & ~vd_valid[1:0]) != 2'b00) ? 6'd0 :
                    (quiet_reg == 6'd63) ? 6'd63 : quiet_reg + 1'b1;
     end
@@ -246,6 +289,7 @@ module dup_table_prop #(
   // ---------------------------------------------------------------------------
   wire [15:0] off_a = lk_seq[15:0] - watch_seq + 16'd1024;
   wire [15:0] off_b = lk_seq[31:16] - watch_seq + 16'd1024;
+  wire [15:0] off_il = il_seq - watch_seq + 16'd1024;
 
   always @(*) begin
     if (!started_reg) assume (rst);
@@ -270,6 +314,12 @@ module dup_table_prop #(
     // far inside half the number space
     if (lk_valid[0] && src_a == watch_src) assume (off_a < 16'd2048);
     if (lk_valid[1] && src_b == watch_src) assume (off_b < 16'd2048);
+
+    // the interlink holds its request, and asks again only after the verdict
+    if (started_reg && il_hold_reg) assume (il_valid && il_pick == il_pick_reg && il_seq == il_seq_reg);
+    if (il_valid) assume (!il_open_reg && !il_wait_reg);
+    if (rst) assume (!il_valid);
+    if (il_valid && src_il == watch_src) assume (off_il < 16'd2048);
   end
 
   // ---------------------------------------------------------------------------
@@ -277,8 +327,11 @@ module dup_table_prop #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst && started_reg) begin
-      // at most one delivery of the watched source and number
+      // at most one delivery or injection of the watched source and number
       assert (delivered_reg <= 2'd1);
+      // a stale frame is never forwarded
+      for (p = 0; p < NREQ; p = p + 1)
+        assert (!(vd_valid[p] && vd_code[p*2+:2] == `TM_VD_STALE && vd_forward[p]));
       // the harness follows one deferred watched frame per port
       for (p = 0; p < 2; p = p + 1) assert (!(defer_open[p] && r_valid_reg[p] && !d_close[p]));
       // exactly one once a good copy was judged inside the window and all
