@@ -76,10 +76,10 @@ Task                       Unit and size                          Property      
                            requester free                         SCRUB or interlink LOOKUP judged NEW
                                                                   in stage 3
 ``dup_table``              as ``dup_lookup``, two sources         at most one delivery or injection of  abc bmc3         bounded, 19    pass    810 s
-                           sharing their set in both banks, both  a source and number, exactly one once
-                           rings and the interlink                a good copy was judged inside the
-                                                                  window and all is settled, no STALE
-                                                                  verdict forwarded
+                           sharing their set in both banks, both  a source and number, exactly one
+                           rings and the interlink                once a good copy was judged inside
+                                                                  the window and all is settled, no
+                                                                  STALE verdict forwarded
 ``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    103 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
