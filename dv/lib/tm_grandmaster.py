@@ -11,6 +11,7 @@ part of the correction."""
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 import node_model as nm
 import tm_ptp
@@ -21,6 +22,16 @@ from tm_ring import CLOCK_STEPS
 GM_MAC = bytes.fromhex("02CC00000042")
 GM_IDENTITY = 0x00CC_00FF_FE00_0042
 FOLLOW_UP_GAP = 100
+
+
+async def until(env, cycle):
+    """Returns at the rising edge that starts `cycle`, or at once when it has begun."""
+    remaining = cycle * CLOCK_STEPS - get_sim_time("step")
+    if remaining > CLOCK_STEPS:
+        # one timer to half a cycle before the edge, so no coroutine wakes on every edge
+        await Timer(remaining - CLOCK_STEPS // 2, unit="step")
+    while env.now() < cycle:
+        await RisingEdge(env.dut.clk)
 
 
 def clock_at_second(second, cycle, rate_ppb):
@@ -95,8 +106,7 @@ class Grandmaster:
     async def _run(self, first_cycle):
         tick = first_cycle
         while True:
-            while self.env.now() < tick:
-                await RisingEdge(self.env.dut.clk)
+            await until(self.env, tick)
             if self.running:
                 self.ticks.append(tick)
                 self._message(tick)
@@ -134,8 +144,7 @@ class Grandmaster:
 
     async def _send(self, port, cycle, sequence, origin, fraction, sync_hsr, follow_hsr):
         ring = self.env.rings[port]
-        while self.env.now() < cycle - 1:
-            await RisingEdge(self.env.dut.clk)
+        await until(self.env, cycle - 1)
         timestamp = divmod(origin >> 16, NS_PER_SEC)
         error = self.correction_error[port] + self.correction_fault(port, sequence)
         if self.two_step:
@@ -154,9 +163,7 @@ class Grandmaster:
             if self.wrong_follow_up(port, sequence):
                 follow_sequence = (sequence + 0x100) & 0xFFFF
             correction = arrival - origin - fraction + error
-            target = self.env.now() + self.follow_up_delay(port, sequence)
-            while self.env.now() < target:
-                await RisingEdge(self.env.dut.clk)
+            await until(self.env, self.env.now() + self.follow_up_delay(port, sequence))
             message = tm_ptp.follow_up(follow_sequence, correction=correction, timestamp=timestamp,
                                        clock_identity=self.identity, domain=self.domain)
             record = ring.send(self._frame(port, message, follow_hsr), ident=("gm", port, "fu", sequence))
@@ -224,14 +231,12 @@ class PpsSource:
         while True:
             pulse = tick - self.lead
             write = pulse - self.every * gm.interval + self.write_after
-            while self.env.now() < write:
-                await RisingEdge(self.env.dut.clk)
+            await until(self.env, write)
             if self.running:
                 delay = self.delay_for(pulse + 1)
                 value = (delay - self.error_ns) & 0xFFFFFFFF
                 await self.env.write(0x084C, value)
-                while self.env.now() < pulse:
-                    await RisingEdge(self.env.dut.clk)
+                await until(self.env, pulse)
                 # drive mid-cycle: the edge that starts cycle pulse + 1 samples it first
                 await Timer(CLOCK_STEPS // 2, unit="step")
                 self.env.dut.pps_in.value = 1

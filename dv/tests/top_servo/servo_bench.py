@@ -11,7 +11,7 @@ import servo_model as sv
 import tm_ptp
 from servo_model import SECOND, UNIT
 from tm_env import TopEnv, build_dir
-from tm_grandmaster import Grandmaster, PpsSource
+from tm_grandmaster import Grandmaster, PpsSource, until
 from tm_ring import CLOCK_STEPS
 
 # -----------------------------------------------------------------------------
@@ -124,14 +124,14 @@ class ServoBench:
         return self.base + cycle
 
     async def cycles(self, count):
-        await self.env.cycles(count)
+        await until(self.env, self.now() + count)
 
     async def until(self, cycle):
-        while self.now() < cycle:
-            await RisingEdge(self.dut.clk)
+        await until(self.env, cycle)
 
     # start -----------------------------------------------------------------------
-    async def start(self, clock, two_step=True, paths=(150, 420), pps=True, config=None, phc_offset=None):
+    async def start(self, clock, two_step=True, paths=(150, 420), pps=True, config=None, phc_offset=None,
+                    pps_every=2):
         """clock is the grandmaster's PeerClock; phc_offset sets PTP time that far (units) from
         the grandmaster's before the servo starts, or None leaves the clock as reset made it."""
         await self.env.start()
@@ -144,7 +144,7 @@ class ServoBench:
         self.gm = Grandmaster(self.env, clock, INTERVAL, paths=paths, two_step=two_step)
         self.gm.start(self.now() + 200)
         if pps:
-            self.pps = PpsSource(self.env, self.gm)
+            self.pps = PpsSource(self.env, self.gm, every=pps_every)
             self.pps.start()
         self.monitor_task = cocotb.start_soon(self._monitor())
 

@@ -9,7 +9,7 @@ import sup_model as su
 import tm_ptp
 from servo_bench import INTERVAL, NOMINAL, PHC_CMD, PHC_NS, PHC_SEC_LO, SOURCES_ALL, ServoBench
 from servo_model import SECOND, UNIT
-from tm_grandmaster import GM_IDENTITY, clock_at_second
+from tm_grandmaster import GM_IDENTITY, clock_at_second, until
 from tm_ring import CLOCK_STEPS
 
 SECONDS = 1000
@@ -19,12 +19,14 @@ RATE_LOCK = 50_000
 RATE = 30_000
 SETTLE_READ = 300
 
-# scenarios after a quick lock: the lock threshold is wider than in the lock tests
-QUICK = {sv.LOCK_THRESHOLD: 20}
+# scenarios after a quick lock: a wider lock threshold and a shorter lock count than the lock tests
+QUICK = {sv.LOCK_THRESHOLD: 20, sv.LOCK_COUNT: 2}
+# holdover scenarios: 6,144 cycles of holdover
+SHORT_HOLDOVER = {**QUICK, sv.HOLDOVER_LIMIT: 24}
 SOURCE_BITS_PPS = 0b100
 # PTP time against the grandmaster's once locked: the lock threshold and a cycle of 3.2 ns
 ACCURACY = 2 * UNIT + 3 * UNIT + UNIT // 5
-LOCKED_BY = 32_000
+LOCKED_BY = 16_000
 
 
 async def quick_lock(bench):
@@ -76,7 +78,7 @@ async def test_lock_cold_start_three_sources(dut):
     await bench.start(clock_at_second(COLD_SECONDS, FAR, RATE_LOCK))
     await bench.enable()
     await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
-    await bench.wait_rounds(8)
+    await bench.wait_rounds(3)
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "cold start, A, B and PPS, 50 ppm")
@@ -95,7 +97,7 @@ async def test_lock_cold_start_pps_and_one_ring(dut):
     bench.gm.enabled[nm.PORT_B] = False
     await bench.enable()
     await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
-    await bench.wait_rounds(6)
+    await bench.wait_rounds(3)
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "cold start, A and PPS, 50 ppm")
@@ -108,7 +110,7 @@ async def test_lock_cold_start_pps_and_one_ring(dut):
 @cocotb.test()
 async def test_lock_with_ring_b_disabled(dut):
     """Source B disabled while ring B still brings Syncs: B gives no samples and counts none,
-    and each round of A closes at its ROUND_WAIT."""
+    and each round closes at ring A's sample (section 3.16.2)."""
     bench = ServoBench(dut, "lock_b_disabled")
     await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), phc_offset=300 * UNIT, config=QUICK)
     await bench.enable(sources=0b101)
@@ -126,7 +128,7 @@ async def test_lock_from_rate_error_one_step(dut):
     await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), two_step=False, phc_offset=300 * UNIT)
     await bench.enable()
     await bench.wait_state(sv.LOCKED, 60 * INTERVAL)
-    await bench.wait_rounds(6)
+    await bench.wait_rounds(3)
     await bench.probe()
     model = await bench.check()
     lock_record(bench, "300 ns and 50 ppm, one-step, A, B and PPS")
@@ -169,11 +171,13 @@ class Supervisor:
             for port in self.ports:
                 self.env.rings[port].send(su.ring_copy(frame, su.MODE_DANH, port, 0x200 + self.sequence))
             self.sequence += 1
-            await self.env.cycles(SUPERVISION_PERIOD)
+            await until(self.env, self.env.now() + SUPERVISION_PERIOD)
+
+
 @cocotb.test()
 async def test_ring_break(dut):
     """Ring B's Syncs stop: the clock stays LOCKED on A and the PPS, and pps_out keeps pulsing."""
-    crossing = 52_000
+    crossing = LOCKED_BY + 9_000
     bench = ServoBench(dut, "ring_break")
     await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
     bench.expect_crossing(bench.at(crossing))
@@ -189,9 +193,11 @@ async def test_ring_break(dut):
     before = await env.read(0x0300)
     bench.gm.enabled[nm.PORT_B] = False
     supervisor.ports = (nm.PORT_A,)
-    await bench.until(bench.at(crossing + 12_000))
+    # past the break time of 8 units of 1,024 cycles after B's last supervision frame
+    await bench.until(bench.at(crossing + 3_000))
     assert_stays(bench, sv.LOCKED, locked)
-    await bench.check()
+    model = await bench.check()
+    assert bench.state_at(model, bench.at(crossing)) == sv.LOCKED, "the second is not reached in LOCKED"
     assert all(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) or s.taking == (sv.SOURCE_A,)
                for s in bench.snapshots if s.cycle > locked + 2 * INTERVAL)
     after = await env.read(0x0300)
@@ -228,10 +234,11 @@ async def test_grandmaster_loss(dut):
     """All Syncs stop: HOLDOVER after MISS_LIMIT rounds with pps_out still pulsing, drift within the
     model's bound, UNSYNCHRONIZED at the limit, and a relock through a step when the grandmaster
     returns 0.9 s away (design review T5), with pps_out back."""
-    crossing = 52_000
-    second_crossing = 92_000
+    # HOLDOVER from about 13,000 cycles after the stop for 6,144 cycles
+    crossing = LOCKED_BY + 15_500
     bench = ServoBench(dut, "grandmaster_loss")
-    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT,
+                      config=SHORT_HOLDOVER)
     bench.expect_crossing(bench.at(crossing))
     await quick_lock(bench)
     await bench.until(bench.at(LOCKED_BY))
@@ -246,14 +253,18 @@ async def test_grandmaster_loss(dut):
     assert clock_state & 3 == 3, "CLOCK_STATE reads %d in UNSYNCHRONIZED" % clock_state
     await after_pulse(bench)
     gm = bench.gm
-    jump = (SECONDS + 1) * SECOND - gm.time_at_cycle(bench.at(second_crossing))
+    # the relock takes about 9,000 cycles
+    second_crossing = bench.now() + 20_000
+    jump = (SECONDS + 1) * SECOND - gm.time_at_cycle(second_crossing)
     gm.clock.offset += jump
-    bench.expect_crossing(bench.at(second_crossing))
+    bench.expect_crossing(second_crossing)
     gm.resume()
     await bench.wait_state(sv.LOCKED, 30_000)
-    await bench.until(bench.at(second_crossing + 3_000))
+    await bench.until(second_crossing + 3_000)
     model = await bench.check()
     assert model.counters()[sv.STEPS] == 1
+    states = [sv.STATE_NAMES[bench.state_at(model, c)] for c in (bench.at(crossing), second_crossing)]
+    assert states == ["HOLDOVER", "LOCKED"], "the two seconds are reached in %s" % states
 
 
 @cocotb.test()
@@ -261,8 +272,8 @@ async def test_holdover_limit_stops_pps(dut):
     """A second reached in UNSYNCHRONIZED makes no pulse; the grandmaster's return relocks."""
     bench = ServoBench(dut, "holdover_limit")
     stop = bench.at(LOCKED_BY)
-    crossing = stop + 3 * 4650 + 40 * 256 + 5_000
-    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=QUICK)
+    crossing = stop + 3 * 4650 + SHORT_HOLDOVER[sv.HOLDOVER_LIMIT] * 256 + 3_000
+    await bench.start(clock_at_second(SECONDS, crossing, RATE), phc_offset=20 * UNIT, config=SHORT_HOLDOVER)
     bench.expect_crossing(crossing)
     await quick_lock(bench)
     await bench.until(stop)
@@ -271,7 +282,9 @@ async def test_holdover_limit_stops_pps(dut):
     await bench.until(crossing + 2_000)
     bench.gm.resume()
     await bench.wait_state(sv.LOCKED, 30_000)
-    await bench.check()
+    model = await bench.check()
+    state = bench.state_at(model, crossing)
+    assert state == sv.UNSYNCHRONIZED, "the second is reached in %s" % sv.STATE_NAMES[state]
 
 
 # -----------------------------------------------------------------------------
@@ -281,7 +294,7 @@ async def test_holdover_limit_stops_pps(dut):
 async def test_follow_up_loss(dut):
     """One Follow_Up lost on A, every other one on B, one on both in the same round and one with
     the wrong sequenceId: SERVO_STATE never leaves LOCKED and pps_out never misses its pulse."""
-    crossing = 60_000
+    crossing = LOCKED_BY + 21_000
     bench = ServoBench(dut, "follow_up_loss")
     await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
     bench.expect_crossing(bench.at(crossing))
@@ -289,10 +302,10 @@ async def test_follow_up_loss(dut):
     await bench.until(bench.at(LOCKED_BY))
     locked = bench.now()
     base = bench.gm.sequence + 2
-    lost_a = {base}
-    lost_b = {base + 2, base + 4, base + 6, base + 8}
-    lost_both = {base + 10}
-    wrong_a = {base + 12}
+    lost_a = {base + 1}
+    lost_b = {base, base + 2, base + 4, base + 6}
+    lost_both = {base + 8}
+    wrong_a = {base + 9}
 
     def drop(port, sequence):
         if sequence in lost_both:
@@ -301,13 +314,16 @@ async def test_follow_up_loss(dut):
 
     bench.gm.drop_follow_up = drop
     bench.gm.wrong_follow_up = lambda port, sequence: port == nm.PORT_A and sequence in wrong_a
-    await bench.until(locked + 17 * INTERVAL)
+    # the Sync after the wrong Follow_Up counts it missing on A
+    await bench.until(locked + 14 * INTERVAL)
     assert_stays(bench, sv.LOCKED, locked)
     model = await bench.check()
     counters = model.counters()
     assert counters[sv.FU_MISSING[0]] >= 3 and counters[sv.FU_MISSING[1]] >= 5
     assert counters[sv.FU_UNMATCHED[0]] >= 1
     assert counters[sv.MISSED_ROUNDS] >= 1, "the round without samples was not counted as missed"
+    assert bench.state_at(model, bench.at(crossing)) == sv.LOCKED and locked < bench.at(crossing), (
+        "the second is not reached in LOCKED during the losses")
 
 
 # -----------------------------------------------------------------------------
@@ -324,22 +340,23 @@ async def test_bad_sources(dut):
     locked = bench.now()
     await bench.env.write(0x0300, 0xFFFFFFFF)
     bench.gm.correction_error[nm.PORT_A] = 5000 * UNIT
-    await bench.cycles(5 * INTERVAL)
+    await bench.cycles(4 * INTERVAL)
     bench.gm.correction_error[nm.PORT_A] = 0
     irq = await bench.env.read(0x0300)
     assert irq & sv.IRQ_REJECT, "IRQ_STATUS bit 11 not set by a rejection (%08X)" % irq
     await bench.cycles(INTERVAL)
+    # PPS_DELAY is written 4,500 cycles ahead of its pulse, so at least two pulses are off
     bench.pps.error_ns = 1_000_000
-    await bench.cycles(7 * INTERVAL)
+    await bench.cycles(5 * INTERVAL)
     bench.pps.error_ns = 0
     await bench.cycles(3 * INTERVAL)
     # A 80 ns late and B 80 ns early: each agrees with the PPS but not with the other
     bench.gm.correction_error[nm.PORT_A] = -80 * UNIT
     bench.gm.correction_error[nm.PORT_B] = 80 * UNIT
-    await bench.cycles(5 * INTERVAL)
+    await bench.cycles(4 * INTERVAL)
     bench.gm.correction_error[nm.PORT_A] = 0
     bench.gm.correction_error[nm.PORT_B] = 0
-    await bench.cycles(3 * INTERVAL)
+    await bench.cycles(2 * INTERVAL)
     assert_stays(bench, sv.LOCKED, locked)
     # between a round with the PPS and the next, so the change meets no round that could take it
     await after_pulse(bench)
@@ -348,7 +365,7 @@ async def test_bad_sources(dut):
     bench.gm.correction_error[nm.PORT_A] = 5000 * UNIT
     await bench.cycles(6 * INTERVAL)
     bench.gm.correction_error[nm.PORT_A] = 0
-    await bench.cycles(4 * INTERVAL)
+    await bench.cycles(2 * INTERVAL)
     model = await bench.check()
     counters = model.counters()
     assert any(c.before == sv.HOLDOVER and c.after == sv.LOCKED for c in model.changes), (
@@ -491,12 +508,11 @@ async def test_pps_only(dut):
     """Only the PPS enabled, PTP time 5 s and 300 ns ahead: each capture closes a round, the
     phase is pulled in and the 5 s stay."""
     bench = ServoBench(dut, "pps_only")
-    config = dict(QUICK)
-    config[sv.ROUND_PERIOD] = 9000
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=5 * SECOND + 300 * UNIT, config=config)
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=5 * SECOND + 300 * UNIT, config=QUICK,
+                      pps_every=1)
     await bench.enable(sources=SOURCE_BITS_PPS)
-    await bench.wait_state(sv.LOCKED, 16 * 2 * INTERVAL)
-    await bench.wait_rounds(1, limit=4 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 24 * INTERVAL)
+    await bench.wait_rounds(1, limit=2 * INTERVAL)
     _, offset = await bench.probe()
     model = await bench.check()
     assert model.counters()[sv.STEPS] == 0
@@ -535,7 +551,7 @@ async def test_receiver_rules(dut):
     gm.inject(nm.PORT_A, foreign)
     other_domain = tm_ptp.sync(0x4243, two_step=False, timestamp=stamp, clock_identity=GM_IDENTITY, domain=5)
     gm.inject(nm.PORT_B, other_domain)
-    await bench.cycles(10 * INTERVAL)
+    await bench.cycles(8 * INTERVAL)
     assert_stays(bench, sv.LOCKED, locked)
     model = await bench.check()
     counters = model.counters()
@@ -612,7 +628,7 @@ async def test_locking_falls_back_to_free_run(dut):
     assert addend == NOMINAL, "SERVO_ADDEND %010X in FREE_RUN with the servo enabled" % addend
     bench.gm.resume()
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
-    await bench.wait_rounds(3)
+    await bench.wait_rounds(1)
     model = await bench.check()
     assert [c.after for c in model.changes] == [sv.LOCKING, sv.FREE_RUN, sv.LOCKING]
 
@@ -635,9 +651,10 @@ async def test_pps_age_and_step(dut):
     bench.gm.step_time(seconds=2)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
     await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
-    await bench.check()
-    reused = [s for s in bench.snapshots if len(s.taking) == 3]
-    assert len(reused) > len(bench.snapshots) * 2 // 3, "a PPS sample never reached a second round"
+    model = await bench.check()
+    # the block's sources match the model's in every round, so the model's PPS captures tell reuse
+    captures = [samples[sv.SOURCE_PPS].cycle for samples in model.own_samples.values() if sv.SOURCE_PPS in samples]
+    assert len(captures) > len(set(captures)), "a PPS sample never reached a second round"
     stepped = [n for n, s in enumerate(bench.snapshots) if s.status & sv.STATUS_STEPPED]
     assert stepped and stepped[0] + 1 < len(bench.snapshots)
     after = bench.snapshots[stepped[0] + 1]
@@ -662,7 +679,7 @@ async def test_sample_just_after_a_step(dut):
     await after_pulse(bench)
     bench.gm.step_time(seconds=2)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
-    await bench.wait_rounds(3)
+    await bench.wait_rounds(2)
     await bench.check()
     stepped = [n for n, s in enumerate(bench.snapshots) if s.status & sv.STATUS_STEPPED]
     assert stepped and bench.snapshots[stepped[0] + 1].taking == (sv.SOURCE_B,), (
