@@ -24,6 +24,14 @@ behind the previous. The bus stage realigns the fields. The counter runs
 three cycles ahead of the bus, and the bus timing below includes this, so
 that ``time_bus`` is the PHC time of the cycle in which it is seen.
 
+The second stage adds a step's seconds to a copy of the seconds one cycle
+before the step reaches it, so the seconds loop itself only adds the
+nanosecond wraps (0 to 2, or up to 4 in the step's cycle). That keeps the
+48-bit add of the step out of the loop, which was the thinnest path of the
+engine. The copy holds only while steps reach the unit at least two cycles
+apart. The register block spaces host commands at least two cycles apart and
+the servo steps once a round, and the bound checker asserts the spacing.
+
 The nanosecond stage knows three cycles in advance that the bus will show a
 new second. A tick is raised there when the nanoseconds wrap and the request
 that formed the value was neither a set nor a step, and it is delayed by two

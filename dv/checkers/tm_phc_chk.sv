@@ -40,6 +40,14 @@ module tm_phc_chk (
   end
   wire settled = armed && (settled_reg == 3'd7);
 
+  // The seconds stage adds a step to a copy taken one cycle ahead, which
+  // holds only while steps come at least two cycles apart. The register
+  // block's write path spaces host commands so, and the host cannot step
+  // while the servo owns the clock.
+  ap_steps_apart :
+  assert property (@(posedge clk) disable iff (rst || !armed) step_valid |=> !step_valid)
+  else $error("tm_phc: steps in consecutive cycles");
+
   ap_ns_below_one_second :
   assert property (@(posedge clk) disable iff (!armed) time_bus[`TM_TIME_NS] < 32'd1_000_000_000)
   else $error("tm_phc: time_bus nanoseconds %0d not below 10^9", time_bus[`TM_TIME_NS]);

@@ -76,8 +76,8 @@ module tm_phc (
   reg  [32:0] ns_add_m2_reg;
   reg  [ 7:0] raw_add_reg;
   reg  [47:0] sec_step_d1_reg;
-  reg  [47:0] sec_step_d2_reg;
   reg         step_d1_reg;
+  reg         step_d2_reg;
   reg         set_d1_reg;
   reg         set_d2_reg;
   reg  [31:0] set_ns_d1_reg;
@@ -94,8 +94,8 @@ module tm_phc (
       ns_add_m2_reg   <= 33'd0 - NS_PER_TWO_SEC;
       raw_add_reg     <= 8'd0;
       sec_step_d1_reg <= 48'd0;
-      sec_step_d2_reg <= 48'd0;
       step_d1_reg     <= 1'b0;
+      step_d2_reg     <= 1'b0;
       set_d1_reg      <= 1'b0;
       set_d2_reg      <= 1'b0;
       set_ns_d1_reg   <= 32'd0;
@@ -107,8 +107,8 @@ module tm_phc (
       ns_add_m2_reg <= ns_add_next - NS_PER_TWO_SEC;
       raw_add_reg <= addend_ns;
       sec_step_d1_reg <= step_take ? {{16{step_sec_sel[31]}}, step_sec_sel} : 48'd0;
-      sec_step_d2_reg <= sec_step_d1_reg;
       step_d1_reg <= step_take;
+      step_d2_reg <= step_d1_reg;
       set_d1_reg <= host_set;
       set_d2_reg <= set_d1_reg;
       set_ns_d1_reg <= set_ns;
@@ -186,29 +186,38 @@ module tm_phc (
   // ---------------------------------------------------------------------------
   reg [47:0] sec_reg;
 
-  // The seconds add is split at bit 24 with the upper half formed for every
-  // carry the lower half can give (0 to 2), so no carry ripples through all
-  // 48 bits in one cycle.
-  wire [25:0] sec_lo_sum = {2'd0, sec_reg[23:0]} + {2'd0, sec_step_d2_reg[23:0]} + {24'd0, wraps_reg};
-  wire [23:0] sec_hi_sum0 = sec_reg[47:24] + sec_step_d2_reg[47:24];
-  wire [23:0] sec_hi_sum1 = sec_reg[47:24] + sec_step_d2_reg[47:24] + 24'd1;
-  wire [23:0] sec_hi_sum2 = sec_reg[47:24] + sec_step_d2_reg[47:24] + 24'd2;
+  // A step's seconds are added to a copy of the seconds one cycle ahead, so
+  // the loop itself only adds the second wraps (0 to 2 a cycle, up to 4 in a
+  // step cycle). The full 48-bit add of the step has a cycle of its own and
+  // the loop keeps the short carry of an increment, which is the block's
+  // thinnest path. A set in the cycle before the step takes the copy's place.
+  reg  [47:0] sec_base_reg;
+  reg  [ 1:0] wraps_prev_reg;
 
-  reg [23:0] sec_hi_next;
+  wire [47:0] sec_base_from = set_d2_reg ? set_sec_d2_reg : sec_reg;
+  wire [24:0] base_lo_sum = {1'b0, sec_base_from[23:0]} + {1'b0, sec_step_d1_reg[23:0]};
+  wire [23:0] base_hi_sum0 = sec_base_from[47:24] + sec_step_d1_reg[47:24];
+  wire [23:0] base_hi_sum1 = sec_base_from[47:24] + sec_step_d1_reg[47:24] + 24'd1;
+  wire [47:0] base_next = {base_lo_sum[24] ? base_hi_sum1 : base_hi_sum0, base_lo_sum[23:0]};
 
-  always @(*) begin
-    case (sec_lo_sum[25:24])
-      2'd0:    sec_hi_next = sec_hi_sum0;
-      2'd1:    sec_hi_next = sec_hi_sum1;
-      default: sec_hi_next = sec_hi_sum2;
-    endcase
+  always @(posedge clk) begin
+    if (rst) begin
+      sec_base_reg   <= 48'd0;
+      wraps_prev_reg <= 2'd0;
+    end else begin
+      sec_base_reg   <= base_next;
+      wraps_prev_reg <= set_d2_reg ? 2'd0 : wraps_reg;
+    end
   end
+
+  wire [47:0] sec_from = step_d2_reg ? sec_base_reg : sec_reg;
+  wire [ 2:0] sec_inc = {1'b0, wraps_reg} + (step_d2_reg ? {1'b0, wraps_prev_reg} : 3'd0);
 
   always @(posedge clk) begin
     if (rst) begin
       sec_reg <= 48'd0;
     end else begin
-      sec_reg <= set_d2_reg ? set_sec_d2_reg : {sec_hi_next, sec_lo_sum[23:0]};
+      sec_reg <= set_d2_reg ? set_sec_d2_reg : sec_from + {45'd0, sec_inc};
     end
   end
 
