@@ -866,8 +866,8 @@ learn, MAC new                         new proxy entry, both last-seen times set
 Learning happens in the two RedBox modes only. The source of every interlink
 frame, unless it is a multicast address or ``OWN_MAC``, is offered as a learn
 when its header has been parsed. The table serves one read-modify-write at a
-time, in the priority order supervision of A, supervision of B, learn, and the
-sweep with host reads. Each port keeps one supervision update waiting, which
+time, in the priority order supervision of A, supervision of B, learn, the
+sweep, and host reads with the proxy walker. Each port keeps one supervision update waiting, which
 is enough because a supervision frame lasts at least 21 cycles. A learn that
 cannot be served in the cycle it is offered is dropped and counts in
 ``LEARN_DROP``, because the next frame of that source refreshes the entry.

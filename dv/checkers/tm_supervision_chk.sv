@@ -280,6 +280,7 @@ module tm_host_mux_chk (
     input wire                  m_tlast,
     input wire                  m_tvalid,
     input wire                  m_tready,
+    input wire                  granted,
     input wire                  select_sup
 );
 
@@ -342,7 +343,7 @@ module tm_host_mux_chk (
   // both waiting at a boundary: the source that did not send the last frame
   ap_turns :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      !open && s_host_tvalid && s_sup_tvalid |-> select_sup != last_sup)
+      !granted && s_host_tvalid && s_sup_tvalid |-> select_sup != last_sup)
   else $error("tm_host_mux: the same source went twice while both were waiting");
 
   // a supervision frame waiting at a boundary waits for at most one host frame
@@ -420,5 +421,6 @@ bind tm_host_mux tm_host_mux_chk u_chk (
     .m_tlast      (m_tlast),
     .m_tvalid     (m_tvalid),
     .m_tready     (m_tready),
-    .select_sup   (select_sup)
+    .granted      (grant_reg),
+    .select_sup   (grant_reg ? owner_sup_reg : pick_sup)
 );

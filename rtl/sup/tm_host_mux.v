@@ -35,41 +35,46 @@ module tm_host_mux (
   // ===========================================================================
   // Frame-boundary choice
   // ===========================================================================
-  // The choice is held from the first beat offered, taken or not, to the last
-  // beat taken, so an offered beat is never withdrawn for the other source.
-  reg  open_reg;
+  // The owner of the next frame is chosen into a register while no frame is
+  // granted, so the beat path and the ready outputs depend on the inputs
+  // through one select level only. The host valid comes from a port with 40 %
+  // of the period spent outside, and the ingress adapter's ready logic behind
+  // it leaves no room for the choice. A frame therefore starts one cycle after
+  // its first beat is offered. The grant holds to the last beat taken, so an
+  // offered beat is never withdrawn for the other source.
+  reg  grant_reg;
   reg  owner_sup_reg;
   reg  last_sup_reg;
 
   wire pick_sup = s_sup_tvalid & (!s_host_tvalid | !last_sup_reg);
-  wire select_sup = open_reg ? owner_sup_reg : pick_sup;
   wire take = m_tvalid & m_tready;
 
   always @(posedge clk) begin
     if (rst) begin
-      open_reg      <= 1'b0;
+      grant_reg     <= 1'b0;
       owner_sup_reg <= 1'b0;
       last_sup_reg  <= 1'b1;
-    end else begin
-      if (take && m_tlast) begin
-        open_reg     <= 1'b0;
-        last_sup_reg <= select_sup;
-      end else if (m_tvalid) begin
-        open_reg <= 1'b1;
-      end
-      if (!open_reg) owner_sup_reg <= pick_sup;
+    end else if (!grant_reg) begin
+      grant_reg     <= s_sup_tvalid | s_host_tvalid;
+      owner_sup_reg <= pick_sup;
+    end else if (take && m_tlast) begin
+      grant_reg    <= 1'b0;
+      last_sup_reg <= owner_sup_reg;
     end
   end
 
   // ===========================================================================
   // Beat path
   // ===========================================================================
-  assign m_tdata       = select_sup ? s_sup_tdata : s_host_tdata;
-  assign m_tkeep       = select_sup ? s_sup_tkeep : s_host_tkeep;
-  assign m_tlast       = select_sup ? s_sup_tlast : s_host_tlast;
-  assign m_tuser       = select_sup ? s_sup_tuser : s_host_tuser;
-  assign m_tvalid      = select_sup ? s_sup_tvalid : s_host_tvalid;
-  assign s_host_tready = m_tready & !select_sup;
-  assign s_sup_tready  = m_tready & select_sup;
+  wire host_on = grant_reg & !owner_sup_reg;
+  wire sup_on = grant_reg & owner_sup_reg;
+
+  assign m_tdata       = owner_sup_reg ? s_sup_tdata : s_host_tdata;
+  assign m_tkeep       = owner_sup_reg ? s_sup_tkeep : s_host_tkeep;
+  assign m_tlast       = owner_sup_reg ? s_sup_tlast : s_host_tlast;
+  assign m_tuser       = owner_sup_reg ? s_sup_tuser : s_host_tuser;
+  assign m_tvalid      = (host_on & s_host_tvalid) | (sup_on & s_sup_tvalid);
+  assign s_host_tready = m_tready & host_on;
+  assign s_sup_tready  = m_tready & sup_on;
 
 endmodule

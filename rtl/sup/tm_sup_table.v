@@ -151,10 +151,12 @@ module tm_sup_table (
   wire       grant_b = can_grant & !upd_a_reg & upd_b_reg;
   wire       grant_learn = can_grant & !upd_a_reg & !upd_b_reg & learn_offer;
   wire       grant_maint = can_grant & !upd_a_reg & !upd_b_reg & !learn_offer;
-  wire       grant_host = grant_maint & host_pending_reg;
+  // a sweep tick ranks above host reads and the walker, so neither can
+  // hold a set visit past the next tick however fast the host reads
   wire       walk_ready = walk_req & !walk_in_flight;
-  wire       grant_walk = grant_maint & !host_pending_reg & walk_ready;
-  wire       grant_sweep = grant_maint & !host_pending_reg & !walk_ready & sweep_ready;
+  wire       grant_sweep = grant_maint & sweep_ready;
+  wire       grant_host = grant_maint & !sweep_ready & host_pending_reg;
+  wire       grant_walk = grant_maint & !sweep_ready & !host_pending_reg & walk_ready;
   wire       grant = grant_a | grant_b | grant_learn | grant_host | grant_walk | grant_sweep;
 
   reg  [ 2:0] grant_kind;
