@@ -29,15 +29,18 @@ Unit                  Instances  Function
 ``tm_mac_rx``         2          XGMII decode in any lane, FCS check and strip, SFD timestamp
 ``tm_mac_tx``         2          lane-0 Start, 12-byte gap, FCS regenerate or stomp, timestamp
 ``tm_phc``            1          PTP time, free-running time, PPS output, event capture
-``tm_parser``         3          header fields within 32 bytes, PTP sequenceId by byte 56
+``tm_parser``         3          header fields within 32 bytes, PTP sequenceId by byte 56, PRP
+                                 trailer at the frame's end
 ``tm_dup_table``      1          duplicate verdicts for 1,024 sources, COMMIT and MARK
 ``tm_fwd``            1          per-frame decision, sequence counter, counter events
 ``tm_switch``         1          128 KiB cell buffer, queues, admission, four egresses
-``tm_frame_edit``     4          HSR tag insert on ring egress, strip on stream egress
+``tm_frame_edit``     4          HSR tag insert and strip, PRP trailer append and strip
 ``tm_tc_edit``        2          correctionField edits on ring egress, fixed 5-cycle delay
 ``tm_pdelay``         2          peer-delay responder and initiator, link delay and rate ratio
 ``tm_axis_rx``        2          interlink and host ingress adapters
 ``tm_axis_tx``        2          interlink and host egress adapters
+``tm_servo``          1          Sync and Follow_Up receivers, 2F+1 vote, PI servo, clock state
+``tm_supervision``    1          supervision frames, 256-entry node table, ring-break detection
 ``tm_host_regs``      1          AXI4-Lite registers, counters, interrupts, timestamp FIFO
 ====================  =========  ==========================================================
 
@@ -129,3 +132,39 @@ The egress keeps a ring frame on the cut-through bypass behind a bypassed
 frame of the same ingress when nothing else is queued, so back-to-back ring
 frames of one ingress, PTP frames among them, leave at the bypass latency
 and the latency of a frame does not depend on the PTP traffic around it.
+
+7. Operating modes
+==================
+
+The mode register selects DANH, DANP, HSR-SAN RedBox, HSR-PRP RedBox or
+QuadBox while every port is disabled, and an accepted change sweeps the
+duplicate table, the node table and the residence tables as a reset does.
+The modes share one decision pipeline. ``tm_fwd`` applies the rules of the
+mode to each ingress frame, and the frame editors carry them out at each
+egress, driven by the descriptor's tag, trailer and sequence fields and the
+static mode. A DANP LAN frame is decided at its end because its duplicate
+verdict needs the trailer, and the switch then keeps a whole frame in each
+ring reserve. Trailer frames of HSR-PRP RedBox mode and tagged frames of
+QuadBox mode from the interlink are looked up in the duplicate table in the
+requester place they share with MARK, and are held in ``tm_fwd`` while a ring
+copy of the same number is still arriving. Stale frames are neither delivered
+nor forwarded in any mode, and a source quiet for longer than the skew time
+restarts its window.
+
+8. Supervision and servo
+========================
+
+``tm_supervision`` builds its frames from registers and sends them through
+the host ingress, whose frame-boundary multiplexer takes turns between host
+and supervision frames, so the existing redundant-send path gives them their
+sequence number, tag or trailer and MARK. It snoops both receive streams,
+keeps the node table in one single-port RAM of 64 rows of 4 ways, and serves
+one read-modify-write at a time by fixed priority.
+
+``tm_servo`` snoops both receive streams for the named grandmaster, forms
+offsets in whole seconds and a remainder so that a cold start seconds away
+still steps exactly, votes them with the ``pps_in`` phase in rounds, and runs
+the PI servo on a serial multiplier. It owns the PHC's addend and step
+through registered ports while it is enabled, and its clock state gates the
+PPS output.
+
