@@ -20,6 +20,7 @@ module tm_cover_supervision (
     input wire       own_rise,
     input wire       sweep_write,
     input wire [3:0] forget_reg,
+    input wire [3:0] rise_reg,
     input wire       sweep_start,
     input wire       init_reg,
     input wire       kind_proxy,
@@ -62,6 +63,9 @@ module tm_cover_supervision (
   c_sup_ring_break :
   cover property (@(posedge clk) disable iff (rst) ev_ring_break);
 
+  c_sup_entry_break :
+  cover property (@(posedge clk) disable iff (rst) sweep_write && !sweep_start && rise_reg != 4'd0);
+
   c_sup_own_break :
   cover property (@(posedge clk) disable iff (rst) own_rise);
 
@@ -97,6 +101,7 @@ bind tm_supervision tm_cover_supervision u_cover (
     .own_rise     (u_table.own_rise_reg),
     .sweep_write  (u_table.sweep_write),
     .forget_reg   (u_table.forget_reg),
+    .rise_reg     (u_table.rise_reg),
     .sweep_start  (sweep_start),
     .init_reg     (u_table.init_reg),
     .kind_proxy   (u_tx.kind_proxy_reg),

@@ -10,3 +10,6 @@ tm_cover_egress_tc.sv
 tm_cover_tc_edit.sv
 tm_cover_pdelay.sv
 tm_cover_phc.sv
+tm_cover_modes.sv
+tm_cover_supervision.sv
+tm_cover_servo.sv

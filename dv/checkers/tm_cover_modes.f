@@ -1,0 +1,1 @@
+tm_cover_modes.sv
