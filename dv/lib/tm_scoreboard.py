@@ -83,6 +83,10 @@ class Scoreboard:
             x = item["x"]
             if x.deadline is not None and observed.start is not None and observed.start > x.deadline:
                 continue
+            # a copy the model expects after a reset cannot be a frame that started before it
+            opened = self._opening_reset(x)
+            if opened is not None and observed.start is not None and observed.start <= opened:
+                continue
             forms = [(x.data, x.bad, x.prefix_ok)] + [(data, bad, False) for data, bad in x.alternatives]
             if any(self._fits(observed, data, bad, prefix_ok) for data, bad, prefix_ok in forms):
                 out.append(item)
@@ -93,6 +97,13 @@ class Scoreboard:
         else:
             out.sort(key=lambda item: (not item["x"].required, item["x"].order))
         return out
+
+    def _opening_reset(self, x):
+        """Cycle of the last reset before the model expected x, or None."""
+        closing = len(self.resets)
+        if x.deadline is not None:
+            closing = sum(1 for cycle in self.resets if cycle <= x.deadline) - 1
+        return self.resets[closing - 1] if closing > 0 else None
 
     def cut_by_reset(self, o):
         """Cycle of the reset that cut an incomplete frame, or None."""
