@@ -111,11 +111,41 @@ fault points count the unit's event pulses of the ``PD_*`` counters. A gated
 second is a second reached by counting while the PPS gate is closed, and a
 gated pulse completes its width with the gate closed.
 
+A mode point counts a decision of the forwarding unit for a frame of ring
+port A or B (a LAN port in DANP), or for an interlink frame, while ``CTRL``
+selects the mode. The trailer points look at a frame that ends good where a
+trailer is expected, on the LAN ports in DANP and on the interlink in HSR-PRP
+RedBox mode. They count a valid trailer with the port's own LAN identifier, a
+wrong suffix, and the right suffix with a wrong size. A wrong LAN identifier
+is counted by the unit's ``WRONG_LAN`` event.
+
+The interlink points of the duplicate table count the verdict of an
+interlink LOOKUP, its deferral and its settlement, which drops the frame when
+the ring copy it waited for ended good and sends it when that copy failed. A
+window restart by the skew-time rule is counted apart for ring and interlink
+frames, and a sweep start while a ring LOOKUP waits counts as a sweep in
+traffic.
+
+The supervision points count a grant to each requester of the node table's
+arbiter, both supervision updates waiting while a learn is offered, and a
+learn that was dropped. An entry break is a sweep visit that raises the
+one-path flag of an entry, and an own break the rise of the own flag. A
+forget is a sweep visit that frees an entry, and a sweep restart a sweep that
+starts again while the table is still being cleared. A proxy frame is
+counted at its last beat.
+
+The vote points count the outcome of each round the vote decides. The
+transition points follow the clock state table of the interface
+specification, section 3.16.4, with the servo enabled, and the two missed
+round transitions count only when a missed round causes them. A step in
+LOCKING keeps the state and restarts the lock counter. A disable point counts
+the servo disabled in one of the four states other than FREE_RUN.
+
 The table lists the cover points.
 
-===================================  ===========================================================  ==================  ===================================================
+===================================  ===========================================================  ==================  ========================================================
 Cover point                          Event                                                        Observed in         Test
-===================================  ===========================================================  ==================  ===================================================
+===================================  ===========================================================  ==================  ========================================================
 ``c_both_copies_same_cycle``         LOOKUP of both copies of one frame in the same cycle         ``tm_dup_table``    ``dup_table.same_cycle_copies``
 ``c_window_wrap``                    lookup in a window across the wrap of the number             ``tm_dup_table``    ``dup_table.sequence_wrap``
 ``c_skew_64``                        late copy at the oldest number of the window                 ``tm_dup_table``    ``dup_table.skew_63_64_early_corrupt``
@@ -130,7 +160,6 @@ Cover point                          Event                                      
 ``c_stash_use``                      entry written to the stash                                   ``tm_dup_table``    ``dup_table.churn_hot_sets``
 ``c_stash_evict``                    stash entry evicted                                          ``tm_dup_table``    ``dup_table.churn_hot_sets``
 ``c_suppress_hit``                   lookup matches the suppression list                          ``tm_dup_table``    ``dup_table.suppression_list``
-``c_local_stale_drop``               stale frame of a local source, not forwarded                 ``tm_dup_table``    ``dup_table.mark_returns_late``
 ``c_ring_reserve_used_up``           ring frame starts with the ingress reserve used up           ``tm_cell_writer``  ``switch.test_ring_reserve_used_up``
 ``c_tail_drop_class0``               tail drop in class 0 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
 ``c_tail_drop_class1``               tail drop in class 1 of a ring egress                        ``tm_switch``       ``top_cover.test_tail_drop_every_class``
@@ -196,7 +225,66 @@ Cover point                          Event                                      
 ``c_pps_completes_gated``            pulse completes its width after the gate closed              ``tm_phc``          ``phc.pps_widths_and_gate``
 ``c_capture_overflow``               capture edge lost to a full FIFO                             ``tm_phc``          ``phc.capture_full_and_overflow``
 ``c_capture_both_events``            ``event_in[0]`` and ``event_in[1]`` captured in one cycle    ``tm_phc``          ``phc.capture_same_cycle_and_reset``
-===================================  ===========================================================  ==================  ===================================================
+``c_stale_drop``                     LOOKUP of a number behind the window                         ``tm_dup_table``    ``top_modes.test_stale_and_skew_time``
+``c_il_new``                         interlink LOOKUP answered new                                ``tm_dup_table``    ``top_modes.test_quadbox_interlink_verdicts``
+``c_il_dup``                         interlink LOOKUP answered duplicate                          ``tm_dup_table``    ``top_modes.test_quadbox_interlink_verdicts``
+``c_il_stale``                       interlink LOOKUP answered stale                              ``tm_dup_table``    ``top_modes.test_quadbox_interlink_verdicts``
+``c_il_defer``                       interlink LOOKUP held behind a ring copy                     ``tm_dup_table``    ``top_modes.test_prp_redbox``
+``c_il_settle_drop``                 held interlink frame dropped, its ring copy ended good       ``tm_dup_table``    ``top_modes.test_prp_redbox``
+``c_il_settle_send``                 held interlink frame sent, its ring copy failed              ``tm_dup_table``    ``dup_table.interlink_deferred_then_sent``
+``c_restart_ring``                   window restarted by a ring frame after the skew time         ``tm_dup_table``    ``top_modes.test_stale_and_skew_time``
+``c_restart_il``                     window restarted by an interlink frame after the skew time   ``tm_dup_table``    ``dup_table.sparse_source_every_40000``
+``c_sweep_mid_traffic``              sweep starts while a ring LOOKUP waits                       ``tm_dup_table``    ``dup_table.sweep_start_in_traffic``
+``c_mode_danh_ring``                 ring frame decided in DANH                                   ``tm_fwd``          ``top_smoke.test_ring_to_ring_and_interlink``
+``c_mode_danh_interlink``            interlink frame decided in DANH                              ``tm_fwd``          ``top_smoke.test_interlink_to_rings``
+``c_mode_danp_lan``                  LAN frame decided in DANP                                    ``tm_fwd``          ``top_danp.test_trailer_forms``
+``c_mode_danp_interlink``            interlink frame decided in DANP                              ``tm_fwd``          ``top_danp.test_trailer_forms``
+``c_mode_redbox_san_ring``           ring frame decided in HSR-SAN RedBox mode                    ``tm_fwd``          ``top_modes.test_san_redbox_ring``
+``c_mode_redbox_san_interlink``      interlink frame decided in HSR-SAN RedBox mode               ``tm_fwd``          ``top_modes.test_san_redbox_ring``
+``c_mode_redbox_prp_ring``           ring frame decided in HSR-PRP RedBox mode                    ``tm_fwd``          ``top_modes.test_prp_redbox``
+``c_mode_redbox_prp_interlink``      interlink frame decided in HSR-PRP RedBox mode               ``tm_fwd``          ``top_modes.test_prp_redbox``
+``c_mode_quadbox_ring``              ring frame decided in QuadBox mode                           ``tm_fwd``          ``top_modes.test_quadbox_interlink_verdicts``
+``c_mode_quadbox_interlink``         interlink frame decided in QuadBox mode                      ``tm_fwd``          ``top_modes.test_quadbox_interlink_verdicts``
+``c_trailer_valid``                  valid trailer with the port's own LAN identifier             ``tm_fwd``          ``top_danp.test_trailer_forms``
+``c_trailer_wrong_lan``              valid trailer counted in ``WRONG_LAN``                       ``tm_fwd``          ``top_danp.test_swapped_lan_identifiers``
+``c_trailer_wrong_suffix``           trailer expected, suffix not 0x88FB                          ``tm_fwd``          ``top_danp.test_trailer_forms``
+``c_trailer_wrong_size``             trailer expected, suffix right, size wrong                   ``tm_fwd``          ``top_danp.test_trailer_forms``
+``c_sup_grant_a``                    node table serves a supervision update of A                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
+``c_sup_grant_b``                    node table serves a supervision update of B                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
+``c_sup_grant_learn``                node table serves a learn                                    ``tm_supervision``  ``top_supervision.test_line_rate_updates``
+``c_sup_grant_host``                 node table serves a host read                                ``tm_supervision``  ``top_supervision.test_line_rate_updates``
+``c_sup_grant_walk``                 node table serves the proxy walker                           ``tm_supervision``  ``top_supervision.test_proxy_frames_both_redbox_modes``
+``c_sup_grant_sweep``                node table serves a sweep visit                              ``tm_supervision``  ``top_supervision.test_aging_and_return``
+``c_sup_collision``                  updates of A and B waiting while a learn is offered          ``tm_supervision``  ``supervision.test_learn_collision``
+``c_sup_learn_drop``                 learn dropped and counted in ``LEARN_DROP``                  ``tm_supervision``  ``supervision.test_learn_collision``
+``c_sup_table_full``                 new node of a full set counted in ``NODE_FULL``              ``tm_supervision``  ``top_supervision.test_table_full``
+``c_sup_ring_break``                 ``RING_BREAK`` counted                                       ``tm_supervision``  ``top_supervision.test_ring_break_flags_affected_nodes``
+``c_sup_entry_break``                one-path flag of an entry rises at a sweep visit             ``tm_supervision``  ``top_supervision.test_ring_break_flags_affected_nodes``
+``c_sup_own_break``                  own one-path flag rises                                      ``tm_supervision``  ``top_supervision.test_ring_break_own_frames_only``
+``c_sup_forget``                     sweep visit frees an entry                                   ``tm_supervision``  ``top_supervision.test_aging_and_return``
+``c_sup_sweep_restart``              sweep starts again while the table is cleared                ``tm_supervision``  ``supervision.test_reset_mid_sweep``
+``c_sup_proxy_frame``                proxy supervision frame sent                                 ``tm_supervision``  ``top_supervision.test_proxy_frames_both_redbox_modes``
+``c_servo_vote_one``                 round voted with one source                                  ``tm_servo``        ``top_servo.test_pps_only``
+``c_servo_vote_two_agree``           round voted with two sources that agree                      ``tm_servo``        ``top_servo.test_lock_cold_start_pps_and_one_ring``
+``c_servo_vote_two_split``           round of two sources without majority                        ``tm_servo``        ``servo.vote_outcomes``
+``c_servo_vote_three_median``        round of three sources, median used                          ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
+``c_servo_vote_three_reject``        round of three sources, one rejected                         ``tm_servo``        ``servo.vote_outcomes``
+``c_servo_vote_three_split``         round of three sources without majority                      ``tm_servo``        ``servo.vote_outcomes``
+``c_servo_free_run_to_locking``      FREE_RUN to LOCKING                                          ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
+``c_servo_locking_to_locked``        LOCKING to LOCKED                                            ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
+``c_servo_locked_to_locking``        LOCKED to LOCKING                                            ``tm_servo``        ``servo.state_transitions``
+``c_servo_locking_step``             step in LOCKING, state kept                                  ``tm_servo``        ``servo.state_transitions``
+``c_servo_locked_to_holdover``       LOCKED to HOLDOVER after missed rounds                       ``tm_servo``        ``top_servo.test_grandmaster_loss``
+``c_servo_locking_to_free_run``      LOCKING to FREE_RUN after missed rounds                      ``tm_servo``        ``top_servo.test_locking_falls_back_to_free_run``
+``c_servo_holdover_to_locked``       HOLDOVER to LOCKED                                           ``tm_servo``        ``servo.state_transitions``
+``c_servo_holdover_to_locking``      HOLDOVER to LOCKING                                          ``tm_servo``        ``servo.state_transitions``
+``c_servo_holdover_to_unsync``       HOLDOVER to UNSYNCHRONIZED                                   ``tm_servo``        ``top_servo.test_holdover_limit_stops_pps``
+``c_servo_unsync_to_locking``        UNSYNCHRONIZED to LOCKING                                    ``tm_servo``        ``servo.state_transitions``
+``c_servo_disable_locking``          servo disabled in LOCKING                                    ``tm_servo``        ``servo.disable_while_locking``
+``c_servo_disable_locked``           servo disabled in LOCKED                                     ``tm_servo``        ``servo.state_transitions``
+``c_servo_disable_holdover``         servo disabled in HOLDOVER                                   ``tm_servo``        ``servo.state_transitions``
+``c_servo_disable_unsync``           servo disabled in UNSYNCHRONIZED                             ``tm_servo``        ``servo.state_transitions``
+===================================  ===========================================================  ==================  ========================================================
 
 4. Results
 ==========
