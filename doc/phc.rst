@@ -28,9 +28,11 @@ The second stage adds a step's seconds to a copy of the seconds one cycle
 before the step reaches it, so the seconds loop itself only adds the
 nanosecond wraps (0 to 2, or up to 4 in the step's cycle). That keeps the
 48-bit add of the step out of the loop, which was the thinnest path of the
-engine. The copy holds only while steps reach the unit at least two cycles
-apart. The register block spaces host commands at least two cycles apart and
-the servo steps once a round, and the bound checker asserts the spacing.
+engine. The copy holds only while a step reaches the unit at least two
+cycles after a set or another step. The register block spaces host commands
+at least two cycles apart, the host cannot set or step while the servo owns
+the clock, and the servo steps once a round. The bound checker asserts the
+spacing.
 
 The nanosecond stage knows three cycles in advance that the bus will show a
 new second. A tick is raised there when the nanoseconds wrap and the request

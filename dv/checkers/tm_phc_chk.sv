@@ -41,12 +41,13 @@ module tm_phc_chk (
   wire settled = armed && (settled_reg == 3'd7);
 
   // The seconds stage adds a step to a copy taken one cycle ahead, which
-  // holds only while steps come at least two cycles apart. The register
-  // block's write path spaces host commands so, and the host cannot step
-  // while the servo owns the clock.
+  // holds only while a step follows a set or a step by at least two cycles.
+  // The register block's write path spaces host commands so, and the host
+  // cannot set or step while the servo owns the clock.
   ap_steps_apart :
-  assert property (@(posedge clk) disable iff (rst || !armed) step_valid |=> !step_valid)
-  else $error("tm_phc: steps in consecutive cycles");
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      (step_valid || set_valid) |=> !step_valid)
+  else $error("tm_phc: a step in the cycle after a set or a step");
 
   ap_ns_below_one_second :
   assert property (@(posedge clk) disable iff (!armed) time_bus[`TM_TIME_NS] < 32'd1_000_000_000)

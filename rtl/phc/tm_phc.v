@@ -190,14 +190,15 @@ module tm_phc (
   // the loop itself only adds the second wraps (0 to 2 a cycle, up to 4 in a
   // step cycle). The full 48-bit add of the step has a cycle of its own and
   // the loop keeps the short carry of an increment, which is the block's
-  // thinnest path. A set in the cycle before the step takes the copy's place.
+  // thinnest path. The copy is right only when neither a set nor another step
+  // reaches the stage in the cycle before the step, so requests must come at
+  // least two cycles apart, which the checker asserts.
   reg  [47:0] sec_base_reg;
   reg  [ 1:0] wraps_prev_reg;
 
-  wire [47:0] sec_base_from = set_d2_reg ? set_sec_d2_reg : sec_reg;
-  wire [24:0] base_lo_sum = {1'b0, sec_base_from[23:0]} + {1'b0, sec_step_d1_reg[23:0]};
-  wire [23:0] base_hi_sum0 = sec_base_from[47:24] + sec_step_d1_reg[47:24];
-  wire [23:0] base_hi_sum1 = sec_base_from[47:24] + sec_step_d1_reg[47:24] + 24'd1;
+  wire [24:0] base_lo_sum = {1'b0, sec_reg[23:0]} + {1'b0, sec_step_d1_reg[23:0]};
+  wire [23:0] base_hi_sum0 = sec_reg[47:24] + sec_step_d1_reg[47:24];
+  wire [23:0] base_hi_sum1 = sec_reg[47:24] + sec_step_d1_reg[47:24] + 24'd1;
   wire [47:0] base_next = {base_lo_sum[24] ? base_hi_sum1 : base_hi_sum0, base_lo_sum[23:0]};
 
   always @(posedge clk) begin
@@ -206,7 +207,7 @@ module tm_phc (
       wraps_prev_reg <= 2'd0;
     end else begin
       sec_base_reg   <= base_next;
-      wraps_prev_reg <= set_d2_reg ? 2'd0 : wraps_reg;
+      wraps_prev_reg <= wraps_reg;
     end
   end
 

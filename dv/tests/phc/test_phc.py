@@ -170,12 +170,13 @@ class PhcBench:
         """One clock cycle: inputs set and outputs checked at its falling edge.
         While srv_active is set the servo's addend and step count and the
         host's set and step are ignored, and the other way round."""
-        # the unit takes steps at least two cycles apart, as the register
-        # block and the servo send them, so a step right behind another waits
+        # the unit takes a step at least two cycles after a set or a step, as
+        # the register block and the servo send them, so a step right behind
+        # one waits a cycle
         step_now = srv_step if self.srv_active else (None if set_req is not None else step_req)
         if step_now is not None and self.step_last:
             await self.cycle()
-        self.step_last = step_now is not None
+        self.step_last = step_now is not None or (not self.srv_active and set_req is not None)
         dut = self.dut
         dut.cfg_addend.value = self.addend
         dut.set_valid.value = int(set_req is not None)
