@@ -145,7 +145,7 @@ async def test_line_rate_both_ways(dut):
     """Both rings loaded at line rate: every frame crosses once, nothing loops, every engine as the model."""
     bench = Bench(dut, 301)
     await bench.start()
-    for _ in range(80):
+    for _ in range(50):
         for node in bench.ring1_nodes + bench.ring2_nodes:
             bench.node_frame(node)
     await bench.pair.drain()

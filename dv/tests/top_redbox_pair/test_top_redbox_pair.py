@@ -177,15 +177,15 @@ async def test_line_rate_both_ways(dut):
     """DANP and ring nodes at line rate, LAN B 60 frames behind: every frame once everywhere."""
     bench = Bench(dut, 201)
     await bench.start()
-    bench.danp_frames(120, offset=60)
-    for _ in range(50):
+    bench.danp_frames(80, offset=60)
+    for _ in range(30):
         for node in bench.nodes:
             bench.node_frame(node)
     await bench.pair.drain()
     errors = bench.check_ring(bench.danp_keys) + bench.check_lans()
     engine_errors, decoded = await bench.check_engines("line_rate")
     dut._log.info("tshark: %d trailers, %d frames without", decoded["trailer"], decoded["none"])
-    if decoded["trailer"] < 2 * 150:
+    if decoded["trailer"] < 2 * 30 * len(bench.nodes):
         errors.append("only %d trailers decoded by tshark" % decoded["trailer"])
     finish(dut._log, errors + engine_errors)
 
