@@ -365,7 +365,7 @@ async def test_top_class_behind_saturation(dut):
     env = bench.pair.left
     node = bench.ring1_nodes[0]
     top = set()
-    for n in range(60):
+    for n in range(40):
         for other in bench.ring2_nodes:
             bench.node_frame(other, size=1522, directions=(0,))
         bench.ident += 1

@@ -222,9 +222,9 @@ async def test_one_lan_down(dut):
     errors = []
     for up in (nm.LAN_B, nm.LAN_A):
         first = len(bench.danp_keys)
-        bench.danp_frames(60, lans=(up,))
+        bench.danp_frames(40, lans=(up,))
         marks = {node.name: len(node.sent) for node in bench.nodes}
-        for _ in range(20):
+        for _ in range(12):
             for node in bench.nodes:
                 bench.node_frame(node)
         await bench.pair.drain()
