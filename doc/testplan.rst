@@ -248,15 +248,15 @@ Cover point                          Event                                      
 ``c_trailer_valid``                  valid trailer with the port's own LAN identifier             ``tm_fwd``          ``top_danp.test_trailer_forms``
 ``c_trailer_wrong_lan``              valid trailer counted in ``WRONG_LAN``                       ``tm_fwd``          ``top_danp.test_swapped_lan_identifiers``
 ``c_trailer_wrong_suffix``           trailer expected, suffix not 0x88FB                          ``tm_fwd``          ``top_danp.test_trailer_forms``
-``c_trailer_wrong_size``             trailer expected, suffix right, size wrong                   ``tm_fwd``          ``top_danp.test_trailer_forms``
+``c_trailer_wrong_size``             trailer expected, suffix right, size wrong                   ``tm_fwd``          ``top_danp.test_trailer_size_off_by_one``
 ``c_sup_grant_a``                    node table serves a supervision update of A                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_grant_b``                    node table serves a supervision update of B                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_grant_learn``                node table serves a learn                                    ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_grant_host``                 node table serves a host read                                ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_grant_walk``                 node table serves the proxy walker                           ``tm_supervision``  ``top_supervision.test_proxy_frames_both_redbox_modes``
 ``c_sup_grant_sweep``                node table serves a sweep visit                              ``tm_supervision``  ``top_supervision.test_aging_and_return``
-``c_sup_collision``                  updates of A and B waiting while a learn is offered          ``tm_supervision``  ``supervision.test_learn_collision``
-``c_sup_learn_drop``                 learn dropped and counted in ``LEARN_DROP``                  ``tm_supervision``  ``supervision.test_learn_collision``
+``c_sup_collision``                  updates of A and B waiting while a learn is offered          ``tm_supervision``  ``top_supervision.test_line_rate_updates``
+``c_sup_learn_drop``                 learn dropped and counted in ``LEARN_DROP``                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_table_full``                 new node of a full set counted in ``NODE_FULL``              ``tm_supervision``  ``top_supervision.test_table_full``
 ``c_sup_ring_break``                 ``RING_BREAK`` counted                                       ``tm_supervision``  ``top_supervision.test_ring_break_flags_affected_nodes``
 ``c_sup_entry_break``                one-path flag of an entry rises at a sweep visit             ``tm_supervision``  ``top_supervision.test_ring_break_flags_affected_nodes``
@@ -268,7 +268,7 @@ Cover point                          Event                                      
 ``c_servo_vote_two_agree``           round voted with two sources that agree                      ``tm_servo``        ``top_servo.test_lock_cold_start_pps_and_one_ring``
 ``c_servo_vote_two_split``           round of two sources without majority                        ``tm_servo``        ``servo.vote_outcomes``
 ``c_servo_vote_three_median``        round of three sources, median used                          ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
-``c_servo_vote_three_reject``        round of three sources, one rejected                         ``tm_servo``        ``servo.vote_outcomes``
+``c_servo_vote_three_reject``        round of three sources, one rejected                         ``tm_servo``        ``top_servo.test_grandmaster_loss``
 ``c_servo_vote_three_split``         round of three sources without majority                      ``tm_servo``        ``servo.vote_outcomes``
 ``c_servo_free_run_to_locking``      FREE_RUN to LOCKING                                          ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
 ``c_servo_locking_to_locked``        LOCKING to LOCKED                                            ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
@@ -279,7 +279,7 @@ Cover point                          Event                                      
 ``c_servo_holdover_to_locked``       HOLDOVER to LOCKED                                           ``tm_servo``        ``servo.state_transitions``
 ``c_servo_holdover_to_locking``      HOLDOVER to LOCKING                                          ``tm_servo``        ``servo.state_transitions``
 ``c_servo_holdover_to_unsync``       HOLDOVER to UNSYNCHRONIZED                                   ``tm_servo``        ``top_servo.test_holdover_limit_stops_pps``
-``c_servo_unsync_to_locking``        UNSYNCHRONIZED to LOCKING                                    ``tm_servo``        ``servo.state_transitions``
+``c_servo_unsync_to_locking``        UNSYNCHRONIZED to LOCKING                                    ``tm_servo``        ``top_servo.test_grandmaster_loss``
 ``c_servo_disable_locking``          servo disabled in LOCKING                                    ``tm_servo``        ``servo.disable_while_locking``
 ``c_servo_disable_locked``           servo disabled in LOCKED                                     ``tm_servo``        ``servo.state_transitions``
 ``c_servo_disable_holdover``         servo disabled in HOLDOVER                                   ``tm_servo``        ``servo.state_transitions``
