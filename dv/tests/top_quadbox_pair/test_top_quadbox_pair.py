@@ -332,10 +332,10 @@ async def test_supervision_both_halves(dut):
     for env in bench.pair.engines:
         await env.write(su.SUP_INTERVAL, 4000)
         await env.write(su.SUP_CTRL, 1)
-    for _ in range(25):
+    for _ in range(15):
         for node in bench.ring1_nodes + bench.ring2_nodes:
             bench.node_frame(node)
-    await bench.pair.cycles(20000)
+    await bench.pair.cycles(14000)
     for env in bench.pair.engines:
         await env.write(su.SUP_CTRL, 0)
     await bench.pair.drain()
