@@ -466,3 +466,110 @@ free-running fraction, the ratio an exchange uses, what counts as a replaced
 entry, the edges of PPS and capture around a set, the one-step edit and
 ``TC_CTRL``, the filter restart at reset). Each is now settled in the
 interface specification, sections 3.9 to 3.11, 4.9 and 6.
+
+7. Review of the release-3 plan
+===============================
+
+The plan of the third release (operating modes with the PRP trailer,
+supervision and the node table, the servo and the time-source monitor) was
+read against the requirements and the release-2 block by a reviewer with no
+part in it. The five findings and the lesser sixth below changed the plan
+before the design began. The table gives the test that covers each; the
+README's known-issues list carries every test that does not pass on the
+release RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - An HSR-SAN RedBox with a SAN at line rate in a 16-node ring: the
+       copy that returns to the RedBox about 135 of the SAN's frames later
+       is stale there and at every node, and stale frames were forwarded,
+       so it circulated for good. The same holds for QuadBox and HSR-PRP
+       RedBox injections.
+     - high
+     - A stale frame is neither delivered nor forwarded in any mode, and is
+       counted.
+     - ``top_redbox_pair.test_long_transit_injection``,
+       ``top_quadbox_pair.test_long_transit_injection``,
+       ``top_modes.test_san_redbox_ring``, ``top_modes.test_prp_redbox``,
+       ``top_modes.test_quadbox``, ``top_modes.test_stale_and_skew_time``,
+       ``fwd.test_stale_every_mode``, ``dup_table`` stale cases, the
+       duplicate-table Murphi models
+   * - T2
+     - A PRP source with one counter sends 1 Mfps to others and a GOOSE
+       every 40 ms to this node, which sees jumps of 40,000 numbers. They
+       read as behind the window, so every other GOOSE was lost. A
+       RedBox's shared counter does the same to its SANs.
+     - high
+     - A number outside the window and not up to 32,767 ahead is new, and
+       restarts the window, when the entry has not been refreshed for more
+       than ``SKEW_TIME``; otherwise it is stale.
+     - ``top_danp.test_sparse_source_and_late_copy``,
+       ``top_redbox_pair.test_shared_counter_sparse_source``,
+       ``top_modes.test_stale_and_skew_time``, ``dup_table`` skew-time
+       cases, the duplicate-table Murphi models
+   * - T3
+     - Cold start with the grandmaster 1.7 x 10^9 s ahead, one ring
+       direction down and the PPS enabled: the PPS offset lies within
+       0.5 s, so the two sources never agreed and the clock stayed in
+       FREE_RUN. With three sources every cold start rejected the PPS.
+     - high
+     - The PPS votes on sub-second phase only. Ring offsets enter the vote
+       relative to the whole second of a ring source, and the whole seconds
+       of the offset used always come from a ring source.
+     - ``top_servo.test_lock_cold_start_pps_and_one_ring``,
+       ``top_servo.test_lock_cold_start_three_sources``
+   * - T4
+     - A remote DANP with swapped cables: each copy carried the wrong LAN
+       identifier, both skipped duplicate discard and every frame reached
+       the interlink twice. In HSR-PRP RedBox mode both RedBoxes renumbered
+       them.
+     - medium
+     - Wrong-LAN frames are counted and still discarded by source and
+       sequence number. A RedBox keeps the trailer's sequence number
+       whatever its LAN identifier. Only a bad suffix or size means no
+       trailer.
+     - ``top_danp.test_swapped_lan_identifiers``, ``top_modes.test_prp_redbox``,
+       ``fwd.test_redbox_prp_interlink``; ``top_redbox_pair.test_swapped_lan_identifiers``
+       fails on the order in which its model judges a ring copy and an interlink
+       copy a few cycles apart (README known issues), while each frame is
+       delivered once
+   * - T5
+     - The grandmaster returned after the holdover limit: no transition
+       left UNSYNCHRONIZED, so the PPS stayed off until firmware toggled the
+       servo.
+     - medium
+     - UNSYNCHRONIZED goes to LOCKING on an offset, stepping first if it is
+       beyond the step threshold.
+     - ``top_servo.test_holdover_limit_stops_pps``, ``top_servo.test_grandmaster_loss``
+   * - T6
+     - In QuadBox mode untagged interlink frames are dropped, and
+       supervision and host frames were to follow the interlink rule, so a
+       QuadBox sent neither.
+     - medium
+     - Redundant host frames and supervision frames take the DANH path in
+       every HSR mode and the DANP path in DANP.
+     - ``top_supervision.test_frames_every_mode``,
+       ``top_quadbox_pair.test_supervision_both_halves``,
+       ``fwd.test_host_and_supervision_every_mode``
+
+Writing the release-3 specification settled the points below, which the
+plan left open. Each is stated in the interface specification.
+
+* ``CLOCK_STATE`` stays host-written while the servo is disabled, so the
+  release-2 use of the PPS gate by host firmware still works, and follows
+  the servo while it is enabled.
+* The skew time counts in the duplicate table's aging unit of 2^16 cycles,
+  and 0 disables the restart.
+* A sample is held as whole seconds and a remainder, so a ring offset of
+  up to 2^31 seconds steps the clock exactly while the vote and the PI
+  servo work on 64-bit values.
+* A PTP frame delivered to the interlink in HSR-PRP RedBox mode gets no
+  trailer, because each PRP LAN is a PTP path of its own.

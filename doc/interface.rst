@@ -650,7 +650,8 @@ Code    Mode                Ports A and B               Interlink
 1       DANP                PRP LAN A and LAN B         the node's upper layers
 2       HSR-SAN RedBox      HSR ring                    a LAN of singly attached nodes (SANs)
 3       HSR-PRP RedBox      HSR ring                    one PRP LAN (``PRP_CFG`` bit 1) of the
-                                                        network ``PRP_CFG`` bits 6:4 (NetId)
+                                                        network ``PRP_CFG`` bits 6:4 (NetId, 1
+                                                        to 7)
 4       QuadBox             HSR ring                    the interlink of the QuadBox half on the
                                                         other ring
 ======  ==================  ==========================  ==========================================
@@ -949,7 +950,9 @@ The PPS source takes each ``pps_in`` capture (section 3.11) when it is
 captured. With the captured time's nanoseconds n and fraction r, its sample is
 phi_P = n x 2^16 + r when n < 5 x 10^8, otherwise n x 2^16 + r - 10^9 x 2^16,
 minus ``PPS_DELAY`` x 2^16. It counts in ``SAMPLES`` of the PPS and replaces
-the previous PPS sample. It measures phase only.
+the previous PPS sample. It measures phase only. An edge lost to a full
+capture FIFO gives no sample, so the host must keep that FIFO drained while
+the PPS source is enabled.
 
 3.16.2 Rounds and vote
 ~~~~~~~~~~~~~~~~~~~~~~
