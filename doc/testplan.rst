@@ -37,7 +37,7 @@ in several builds belongs to the smallest of them, and the files of
 ``rtl/tm_common.f`` and ``rtl/include`` to ``tm_common``. The top unit keeps
 only the files that no other build lists. Files under ``dv/`` are never
 counted. A file of instances and continuous assignments only (``tm_common.v``,
-``tm_fwd.v``, ``tm_pdelay.v``, ``tm_ring_port.v``, ``tm_hsr_engine.v``) has no
+``tm_fwd.v``, ``tm_pdelay.v``, ``tm_supervision.v``, ``tm_ring_port.v``) has no
 line or branch point, and any other RTL file without coverage data fails the
 target.
 
@@ -289,40 +289,53 @@ Cover point                          Event                                      
 4. Results
 ==========
 
-The figures below were measured by ``make coverage`` within ``.ci/run`` on
-a clean clone of the release, on 30 suites, all of which passed under
-Verilator (one test failed as a listed known issue). The whole CI run took
-1,109 s on the 8-core machine. Every unit is above the 90 % threshold in lines
-and branches, and all 80 cover points of section 3 were hit in the run of
-their suites. ``make coverage-tests`` confirmed the points of the
-transparent clock, the residence table, PPS and capture with each test run
-alone, the peer-delay points before the last rework of its arithmetic, and
-the earlier points on an earlier commit.
+The figures below come from one run of ``make coverage`` with four suites at
+a time (``JOBS=4``) on the 8-core machine, on the release-3 working tree. The
+run had not finished after 41 minutes, when 30 of the 38 suites were done. Of
+the rest, ``top_servo``, ``top_supervision``, ``top_targets``, ``top_tc`` and
+``top_thesis`` were run alone on the same Verilator models (as
+``make cov-<suite>`` does) and merged with the 30. The suites
+``top_quadbox_pair``, ``top_redbox_pair`` and ``top_review`` were still
+running and are not counted. Every suite counted passed under Verilator,
+except ``top_forwarding.test_numbers_rise_past_top_class``, a listed known
+issue.
+
+Every unit is above the 90 % threshold in lines and branches. Of the 138
+cover points of section 3, 137 were hit in the run of their suites. The
+point ``c_sweep_mid_traffic`` was not hit, because
+``dup_table.sweep_start_in_traffic`` requests its waiting LOOKUP in the cycle
+after the sweep starts, so the target still fails on it. Each top-level test
+named in section 3 for a release-3 point, and each unit test of the servo,
+supervision and duplicate-table suites named there except
+``dup_table.sparse_source_every_40000`` and
+``dup_table.sweep_start_in_traffic``, was also run alone on Verilator and hit
+its points.
 
 The table lists the figures per unit.
 
-=================  ==========  ==========  ======  ===========  ===========  ======
-Unit               Lines       Hit         %       Branches     Hit          %
-=================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``     88          88          100.0   50           50           100.0
-``tm_axis_tx``     22          22          100.0   12           11           91.7
-``tm_common``      33          33          100.0   16           16           100.0
-``tm_dup_table``   410         410         100.0   168          166          98.8
-``tm_frame_edit``  113         109         96.5    60           59           98.3
-``tm_fwd``         296         296         100.0   162          161          99.4
-``tm_host_regs``   381         381         100.0   166          166          100.0
-``tm_mac_rx``      176         176         100.0   74           71           95.9
-``tm_mac_tx``      179         178         99.4    50           49           98.0
-``tm_parser``      141         141         100.0   80           79           98.8
-``tm_pdelay``      478         477         99.8    270          270          100.0
-``tm_phc``         124         123         99.2    42           42           100.0
-``tm_switch``      1,309       1,304       99.6    622          614          98.7
-``tm_tc_edit``     143         143         100.0   54           54           100.0
-total              3,893       3,881       99.7    1,826        1,808        99.0
-=================  ==========  ==========  ======  ===========  ===========  ======
+==================  ==========  ==========  ======  ===========  ===========  ======
+Unit                Lines       Hit         %       Branches     Hit          %
+==================  ==========  ==========  ======  ===========  ===========  ======
+``tm_axis_rx``      88          88          100.0   50           50           100.0
+``tm_axis_tx``      22          22          100.0   12           11           91.7
+``tm_common``       33          33          100.0   16           16           100.0
+``tm_dup_table``    467         467         100.0   182          180          98.9
+``tm_frame_edit``   297         297         100.0   130          128          98.5
+``tm_fwd``          389         389         100.0   236          235          99.6
+``tm_host_regs``    409         409         100.0   180          180          100.0
+``tm_hsr_engine``   4           4           100.0   2            2            100.0
+``tm_mac_rx``       176         176         100.0   74           71           95.9
+``tm_mac_tx``       179         178         99.4    50           49           98.0
+``tm_parser``       161         161         100.0   88           87           98.9
+``tm_pdelay``       478         477         99.8    270          270          100.0
+``tm_phc``          135         135         100.0   68           68           100.0
+``tm_servo``        801         798         99.6    316          312          98.7
+``tm_supervision``  367         366         99.7    180          179          99.4
+``tm_switch``       1,312       1,307       99.6    626          618          98.7
+``tm_tc_edit``      143         143         100.0   54           54           100.0
+total               5,461       5,450       99.8    2,534        2,510        99.1
+==================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.
-They are arms that no testbench drives, for example a frame of the stripping
-editor that ends inside its HSR tag, a scrub that removes an entry followed
-at once by an operation on the same row of the duplicate table, a transmit
-underrun in the preamble, or the default arm of a peer-delay state register.
+They are arms that no testbench drives, for example the saturation of the
+servo's PPS age counter and of its missed-round count.
