@@ -323,7 +323,9 @@ against the sweep's. The COMMIT queue, the committing registers and the
 suppression list are cleared. The frames still in flight keep their
 in-flight registers, so their fates are settled, but they are never
 committed, and a deferred interlink frame is settled but not recorded. No
-LOOKUP or MARK is accepted until ``init_done``.
+operation is taken in the cycle of the pulse itself, and no LOOKUP or MARK
+is accepted until ``init_done``, so a request presented with the pulse is
+judged against the swept table.
 
 7. Aging
 ========

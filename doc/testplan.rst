@@ -234,7 +234,7 @@ Cover point                          Event                                      
 ``c_il_settle_send``                 held interlink frame sent, its ring copy failed              ``tm_dup_table``    ``dup_table.interlink_deferred_then_sent``
 ``c_restart_ring``                   window restarted by a ring frame after the skew time         ``tm_dup_table``    ``top_modes.test_stale_and_skew_time``
 ``c_restart_il``                     window restarted by an interlink frame after the skew time   ``tm_dup_table``    ``dup_table.sparse_source_every_40000``
-``c_sweep_mid_traffic``              sweep starts while a ring LOOKUP waits                       ``tm_dup_table``    ``dup_table.sweep_start_in_traffic``
+``c_sweep_mid_traffic``              sweep starts while a ring LOOKUP waits                       ``tm_dup_table``    ``dup_table.sweep_start_with_request_waiting``
 ``c_mode_danh_ring``                 ring frame decided in DANH                                   ``tm_fwd``          ``top_smoke.test_ring_to_ring_and_interlink``
 ``c_mode_danh_interlink``            interlink frame decided in DANH                              ``tm_fwd``          ``top_smoke.test_interlink_to_rings``
 ``c_mode_danp_lan``                  LAN frame decided in DANP                                    ``tm_fwd``          ``top_danp.test_trailer_forms``

@@ -92,11 +92,12 @@ module tm_dup_table_chk (
       else $error("tm_dup_table_chk: stale frame forwarded");
     end
 
-    // ring requesters only: the interlink waits while its deferral is open
+    // ring requesters only: the interlink waits while its deferral is open,
+    // and a request in the cycle a sweep starts waits for the sweep's end
     for (p = 0; p < 2; p = p + 1) begin : g_ring
       a_verdict_bound :
       assert property (@(posedge clk) disable iff (rst) $rose(
-          lk_valid[p] && init_done
+          lk_valid[p] && init_done && !sweep_start
       ) |-> ##[1:14] vd_valid[p])
       else $error("tm_dup_table_chk: verdict later than 14 cycles after the request");
     end

@@ -119,7 +119,9 @@ module tm_dup_table #(
 
   // Rows are read only in the issue phase and written three cycles later, so
   // the single RAM port never sees a read and a write in one cycle.
-  wire              slot = init_reg && phase_reg;
+  // no operation is taken in the cycle a sweep starts, so none can write a
+  // row behind the sweep or commit into the swept table
+  wire              slot = init_reg && phase_reg && !sweep_start;
 
   // ---------------------------------------------------------------------------
   // Coarse time and SCRUB walk
