@@ -44,7 +44,7 @@ lint-%:
 JOBS        ?= $(shell nproc)
 
 test: test-models
-	python3 dv/lib/run_suites.py --runner "$(COCOTB_RUN)" --build $(BUILD) --seed $(SEED) --jobs $(JOBS) $(SUITES)
+	python3 dv/lib/run_suites.py --runner "$(COCOTB_RUN)" --build $(BUILD) --seed $(SEED) --jobs $(JOBS) $(COV_SUITES)
 
 test-models:
 	python3 -m pytest -q dv/model
@@ -74,7 +74,8 @@ COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/veril
 COV_LIMIT   := 90
 
 # the long suites go first, and the two top-level models are built side by side
-COV_FIRST   := $(foreach suite,top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
+COV_FIRST   := $(foreach suite,top_redbox_pair top_quadbox_pair top_danp top_modes top_servo top_supervision \
+               top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
 COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
 
 coverage:
