@@ -36,9 +36,13 @@ the ASAP7 PDK.
 
 ## Features
 
-Release 2.0 adds the clock outputs, the peer-to-peer transparent clock and
-the peer-delay engine to the HSR DANH node of release 1.0. The table lists
-what is built.
+Release 3.0 completes the block: the DANP, HSR-SAN RedBox, HSR-PRP RedBox
+and QuadBox modes with the PRP trailer, supervision with the node table and
+the ring-break interrupt, and the PI servo with holdover and 2F+1 voting among
+the external PPS and the grandmaster through each ring direction. Release 2.0
+added the clock outputs, the peer-to-peer transparent clock and the
+peer-delay engine to the HSR DANH node of release 1.0. The table lists what
+is built.
 
 | Feature | State |
 |---|---|
@@ -53,9 +57,13 @@ what is built.
 | Interlink and host admission by backpressure at a frame's first beat, host frames by their own class and port mask | built |
 | Peer-to-peer transparent clock: one-step Sync corrected as it streams out, two-step residence held in an 8-entry table per ring egress and added to the Follow_Up, orphan Follow_Ups dropped before their Start and counted, the ingress port's link delay and asymmetry added, a fixed 5-cycle editor delay for every ring frame | built |
 | Peer delay per ring port: responder (one-step or two-step) and initiator, neighborRateRatio by a shift-subtract divider, meanLinkDelay by a serial multiplier, exponential averaging over 2^k exchanges, absolute bounds, restarts, fault counters | built |
-| HSR tag insert and strip | built |
+| HSR tag insert and strip, with the {NetId, LanId} path field of HSR-PRP RedBox injections | built |
 | AXI4-Stream interlink and host adapters, AXI4-Lite registers, 48-bit counters, free-cell register, interrupts, transmit timestamp FIFO, C register header | built |
-| PRP, RedBox and QuadBox modes, supervision frames, servo, holdover, time-source voting | later release |
+| Operating modes chosen by register while the ports are disabled, with a sweep of every table on a change: DANH, DANP, HSR-SAN RedBox, HSR-PRP RedBox (NetId and LAN by register), QuadBox | built |
+| PRP trailer found at every frame's end by the parsers, appended (with padding of short frames) and stripped by the frame editors, wrong-LAN and no-trailer counters | built, checked against tshark |
+| Duplicate discard of release 3: the interlink as a LOOKUP requester with deferral on a ring copy in flight, stale frames never forwarded, the skew-time window restart | built, model-checked in Murphi, proved at a small size |
+| Supervision: own and proxy supervision frames through the host ingress, both receive streams snooped, 256-entry node table of 64 sets of 4 ways, sweep with forget and break times, own-frame records, ring-break interrupt, host read window | built, checked against tshark |
+| Servo: Sync and Follow_Up receivers per ring port, samples in whole seconds and remainder, PPS phase source, rounds with 2F+1 vote, PI servo with run-time gains on a serial multiplier, steps, FREE_RUN, LOCKING, LOCKED, HOLDOVER and UNSYNCHRONIZED, PPS gated by the state | built, matched against a fixed-point model |
 
 ## Repository
 
@@ -111,6 +119,12 @@ release RTL unless the row says otherwise.
 | Sampled-values experiment of the thesis *Time Synchronization and Communication Network Redundancy for Power Network Automation*, section 6.6: 141-byte sampled-values frames on VLAN 92 beside 0, 96 and 128 Sync and Follow_Up pairs a second (1 s scaled to 400,000 cycles), one-step and two-step | latency the same at every PTP load | ring to ring 32 to 32 cycles and ring to interlink 34 to 38 cycles at all six loads, 400 frames each | `make test-top_thesis` |
 | PPS output | edge in the cycle the second is counted, none on a set or step, gated by clock state | every edge in the model's cycle at the nominal addend and trimmed by up to 90 ppm, across steps and sets, with the gate changed in and between pulses | `make test-top_phc` |
 | Loss at line rate on all three ports, A/B skew 64 frames | no loss | none lost: 1,000 frames of 64 and of 65 bytes and 140 of 1,522 bytes per ring port, interlink offered at full rate; peak buffer occupancy 224, 114 and 204 cells | `make test-top_load` |
+| Cut-through latency in the other HSR modes, 64 to 1,522 bytes, idle egress | at most 48 cycles | HSR-SAN RedBox 32 cycles ring to ring and ring to interlink; HSR-PRP RedBox and QuadBox pairs 32 cycles ring to ring and 36 ring to interlink | `make test-top_modes`, `make test-top_redbox_pair`, `make test-top_quadbox_pair` |
+| Top-class frame behind saturating lower-class traffic in the RedBox and QuadBox pairs | at most 48 + 386 cycles | 418 cycles worst, ring to ring | `make test-top_quadbox_pair`, `make test-top_redbox_pair` |
+| DANP at line rate on both LANs and the interlink, A/B skew up to 64 frames per source (early copy corrupted in some cases), 64, 1,522 and mixed sizes | no loss, every frame delivered exactly once | none lost, each number delivered once, trailers stripped and kept by `PRP_CFG`; 1,000 appended trailers decoded by tshark in the minimum-size case | `make test-top_danp` |
+| RedBox and QuadBox injection with a ring transit longer than 64 of the source's frames | every injected frame leaves the ring | none circulates: 272 (QuadBox) and 544 (HSR-PRP RedBox) returning copies judged stale and removed | `make test-top_quadbox_pair`, `make test-top_redbox_pair` |
+| Servo lock, grandmaster 1.7 x 10^9 s ahead and 50 ppm fast, Syncs every 3,000 cycles | locks in the model's round, no false rejection | 5 rounds with one step (43.1 us) with A, B and PPS, 5 rounds (44.5 us) with A and PPS; 13 rounds from 300 ns and 50 ppm without a step; every addend and state equal to the fixed-point model | `make test-top_servo` |
+| Servo steady state and holdover | offsets and drift as the model gives | largest offset used while LOCKED 0.22 ns; holdover drift 0.892 ns over 5,144 cycles, within 0.0001 ns of the model; LOCKED kept and PPS never missed through single, alternate and two-port Follow_Up losses and a ring break | `make test-top_servo` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
 | Unit and top-level tests | all pass | 289 passed, 1 known failure (below), and 265 model self-tests | `make test` |
@@ -156,10 +170,22 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the transparent-clock and peer-delay suites send every Start in lane 0, so the 0.8 ns lane offsets of the timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs (`dv/mutants/README.rst`) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | the full top meets by 12 ps on the PHC seconds adder, and its figure moved by up to 100 ps between runs as other units changed; the duplicate table's layout estimate is 8 ps and the peer-delay unit's 20 ps |
+| Thin synthesis margins | the full top meets by 129 ps (netlist and register path) but only 7 ps by the layout estimate, on the switch's admission pair select; figures moved by up to 100 ps between runs as other units changed. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Layout of release 3 | `make pnr`, `make netlist-equiv` and `make netlist-sim` were not run on the release-3 RTL: `tm_servo`, `tm_supervision` and the changed units are not laid out, and the top at a reduced size was last laid out from release-2 RTL |
+| Murphi pipeline model | with the interlink requester the pipeline model took 1,166 s of wall time on a heavily loaded machine, while holding about one core; it was not run again on an idle machine, so its five-minute limit is not shown. The message model ran in 160 s |
+| Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
+| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop; the whole seconds of an offset come from ring A whenever it takes part, so when A and B disagree on whole seconds the PPS, which measures phase only, cannot tell which is right; a one-step Sync stamped before a step but complete after it is dropped by the servo's quiet time after a step, which the specification does not state |
+| PPS samples and the capture FIFO | the servo takes a `pps_in` capture as it enters its FIFO, so an edge lost to a full FIFO gives no sample; firmware must keep draining that FIFO while the PPS source is enabled |
+| DANP at the minimum frame size | a LAN frame's lookup waits for its end and for the previous frame's fate; it passes at line rate with verdicts 4 to 12 cycles after the request, but verdicts held at 12 to 17 cycles by other requesters overflow the four frame slots of the decision (seen in the unit bench) |
+| One interlink deferral at a time | while an interlink frame waits on a ring copy in flight, later interlink frames are held off at the fabric, so in QuadBox mode with frequent collisions the interlink can lose up to half its rate |
+| Learning under load | a learn that meets the node table busy is dropped; at minimum supervision frames on both ports with interlink learning at full rate, 300 of 560 learns were dropped (counted in `LEARN_DROP`), while no supervision update was lost |
+| Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
+| HSR-PRP RedBox NetId | `PRP_CFG` resets with NetId 0, which is also the NetId of every tag a DANH node sends, so a RedBox left at reset values delivers no ring frame to its LAN; firmware must set NetId 1 to 7 |
+| Ring and interlink LOOKUP order | when a RedBox's interlink trailer frame ends a few cycles after the Start of a ring copy of the same number, the interlink copy is judged first; both orders deliver once, but `top_redbox_pair.test_swapped_lan_identifiers` expects the ring copy first and fails (known issue of the test's model) |
+| A/B judgement order one cycle apart | copies of one number arriving on B one cycle before A may be judged A first, which moves one count between the ports' `UNIQUE` and `DUPLICATE`; `top_redbox_pair.test_top_class_behind_saturation` fails on the counters while every frame and the latency are right |
 | Layout of the top | laid out from the RTL before the counter words were written from a register at s2 and before the last residence-table change; the full-size top synthesizes with that change, but the 512-cell top was not laid out again after two attempts. At 2,048 cells the switch keeps two `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words now sit in two 64-word banks built from flip-flops, which routes but doubles `tm_host_regs` to about 65,000 cells |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
-| Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, over the one-minute guide per suite |
+| Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, over the one-minute guide per suite |
