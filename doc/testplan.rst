@@ -289,27 +289,16 @@ Cover point                          Event                                      
 4. Results
 ==========
 
-The figures below come from one run of ``make coverage`` with four suites at
-a time (``JOBS=4``) on the 8-core machine, on the release-3 working tree. The
-run had not finished after 41 minutes, when 30 of the 38 suites were done. Of
-the rest, ``top_servo``, ``top_supervision``, ``top_targets``, ``top_tc`` and
-``top_thesis`` were run alone on the same Verilator models (as
-``make cov-<suite>`` does) and merged with the 30. The suites
-``top_quadbox_pair``, ``top_redbox_pair`` and ``top_review`` were still
-running and are not counted. Every suite counted passed under Verilator,
-except ``top_forwarding.test_numbers_rise_past_top_class``, a listed known
-issue.
-
-Every unit is above the 90 % threshold in lines and branches. Of the 138
-cover points of section 3, 137 were hit in the run of their suites. The
-point ``c_sweep_mid_traffic`` was not hit, because
-``dup_table.sweep_start_in_traffic`` requests its waiting LOOKUP in the cycle
-after the sweep starts, so the target still fails on it. Each top-level test
-named in section 3 for a release-3 point, and each unit test of the servo,
-supervision and duplicate-table suites named there except
-``dup_table.sparse_source_every_40000`` and
-``dup_table.sweep_start_in_traffic``, was also run alone on Verilator and hit
-its points.
+The figures below come from the ``make coverage`` run of ``.ci/run`` on a
+clean clone of the release-3 RTL on the 8-core machine, 38 suites with eight
+at a time. Every suite passed under Verilator except the three listed known
+issues. Every unit is above the 90 % threshold in lines and branches, and
+all 138 cover points of section 3 were hit in the runs of their suites.
+Each top-level test named in section 3 for a release-3 point, and each unit
+test of the servo and supervision suites named there, was also run alone on
+Verilator and hit its points; the duplicate-table tests
+``sparse_source_every_40000``, ``sweep_start_in_traffic`` and
+``sweep_start_with_request_waiting`` were not run alone.
 
 The table lists the figures per unit.
 
@@ -328,12 +317,12 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_mac_tx``       179         178         99.4    50           49           98.0
 ``tm_parser``       161         161         100.0   88           87           98.9
 ``tm_pdelay``       478         477         99.8    270          270          100.0
-``tm_phc``          135         135         100.0   68           68           100.0
+``tm_phc``          129         129         100.0   48           48           100.0
 ``tm_servo``        801         798         99.6    316          312          98.7
 ``tm_supervision``  367         366         99.7    180          179          99.4
-``tm_switch``       1,312       1,307       99.6    626          618          98.7
+``tm_switch``       1312        1307        99.6    626          618          98.7
 ``tm_tc_edit``      143         143         100.0   54           54           100.0
-total               5,461       5,450       99.8    2,534        2,510        99.1
+total               5455        5444        99.8    2514         2490         99.0
 ==================  ==========  ==========  ======  ===========  ===========  ======
 
 The lines and branches not hit are listed in ``build/coverage/summary.txt``.

@@ -127,18 +127,18 @@ release RTL unless the row says otherwise.
 | Servo steady state and holdover | offsets and drift as the model gives | largest offset used while LOCKED 0.22 ns; holdover drift 0.892 ns over 5,144 cycles, within 0.0001 ns of the model; LOCKED kept and PPS never missed through single, alternate and two-port Follow_Up losses and a ring break | `make test-top_servo` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
-| Unit and top-level tests | all pass | 289 passed, 1 known failure (below), and 265 model self-tests | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total; lowest unit 96.5 % of lines (`tm_frame_edit`) and 91.7 % of branches (`tm_axis_tx`) | `make coverage` |
-| Cover points of the test plan | every point hit | 80 of 80 hit | `make coverage` |
-| Formal proofs | every proof passes, none undecided | 19 of 19 pass, 13 full proofs and 6 bounded (depths in `doc/formal.rst`), 166 s | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 44 rows (23 in control logic, 21 in data), of which 15 drawn in this release over the release-2 RTL and the admission logic (M45 replaces M30, whose line is gone): 36 killed, 7 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
-| Murphi models of the duplicate table | no error, each under 5 minutes | no error: protocol 8,732,717 states in 40 s, pipeline 3,862,545 states in 122 s (8 threads); measured in release 1.0 and not run again, since the duplicate table did not change | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the top | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; thinnest are the top (12 ps netlist and register path, on the PHC seconds adder) and the duplicate table (8 ps layout estimate) | `make synth` |
-| Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and the nine units that changed since release 1.0 laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from the RTL before its last two changes (below) | `make pnr-large-tm_hsr_engine` |
+| Unit and top-level tests | all pass | 444 passed in 38 suites, 3 known failures (below), and 384 model and bench self-tests | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.7 %, `tm_supervision` 99.7 % and 99.4 % | `make coverage` |
+| Cover points of the test plan | every point hit | 138 of 138 hit | `make coverage` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in `doc/formal.rst`), 228 s; new in this release: a MAC in at most one way of the node table, a sweep visit for every tick, the PPS gate only in LOCKED and HOLDOVER, LOCKED kept through one missed round, and the duplicate-table proofs with the interlink requester | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 58 rows (30 in control logic, 28 in data), of which 14 drawn in this release over the servo, supervision, the duplicate table's interlink and skew rules, the trailer and the mode rules: 49 killed, 8 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
+| Murphi models of the duplicate table with the interlink requester | no error, each under 5 minutes | no error: message model 16,050,000 states in 160 s (8 threads); pipeline model 4,203,480 states in 1,166 s of wall time on a heavily loaded machine, on about one core (not shown under 5 minutes, below) | `make model` |
+| Slack at 312.5 MHz, slow corner, the top and the release-3 units | at least 0 ps by all three measures of `syn/README.rst` | the top meets: 129 ps netlist and register path, 7 ps layout estimate; `tm_servo` 104 / 435 / 16 ps, `tm_supervision` 186 / 1,240 / 94 ps; the release-2 units not changed since were not synthesized again | `make synth-tm_hsr_engine`, `make synth-<unit>` |
+| Layout of the units, WC and BC corners (release 2 RTL) | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and the nine units that changed since release 1.0 laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer (release 2 RTL) | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from the RTL before its last two changes (below) | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
-| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known, `pps_out` among them | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 18.5 minutes (1,109 s) | `.ci/run` |
+| Synthesized full-size top on the simulator (release 2 RTL) | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known, `pps_out` among them | `make netlist-sim` |
+| CI time on the 8-core developer machine | about 30 minutes | 45.9 minutes (2,755 s), over the target (below) | `.ci/run` |
 
 `syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
 the layout results, `doc/top.rst` the latency of each step and
@@ -188,4 +188,5 @@ source overtake it there, so that copy then protects nothing.
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
+| CI time | `.ci/run` took 45.9 minutes against the target of about 30, because every suite runs twice (simulator and coverage) and the release-3 top suites are long; the switch suite alone took 9.5 minutes in the test run |
 | Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, over the one-minute guide per suite |
