@@ -97,6 +97,28 @@ module tm_sup_table (
     end
   endfunction
 
+  // path judgement shared by the entries and the own-frame records: a path
+  // is heard within the break time, and a one-path split needs the heard
+  // path two units inside it, so a node whose two ages grow together as it
+  // leaves is never split
+  function heard;
+    input [15:0] age;
+    input [14:0] limit;
+    begin
+      heard = (age <= {1'b0, limit});
+    end
+  endfunction
+
+  function split_paths;
+    input [15:0] age_a;
+    input [15:0] age_b;
+    input [14:0] limit;
+    begin
+      split_paths = (({1'b0, age_a} + 17'd2 <= {2'b00, limit}) & !heard(age_b, limit)) |
+                    (({1'b0, age_b} + 17'd2 <= {2'b00, limit}) & !heard(age_a, limit));
+    end
+  endfunction
+
   // ===========================================================================
   // Initialization sweep
   // ===========================================================================
@@ -266,13 +288,9 @@ module tm_sup_table (
       wire [ENTRY_W-1:0] entry = row[w*ENTRY_W+:ENTRY_W];
       wire [15:0] age_a = now - entry[SEEN_A_LO+:16];
       wire [15:0] age_b = now - entry[SEEN_B_LO+:16];
-      wire recent_a = (age_a <= {1'b0, cfg_break});
-      wire recent_b = (age_b <= {1'b0, cfg_break});
-      wire fresh_a = ({1'b0, age_a} + 17'd2 <= {2'b00, cfg_break});
-      wire fresh_b = ({1'b0, age_b} + 17'd2 <= {2'b00, cfg_break});
       wire ring = entry[VALID_BIT] & !entry[PROXY_BIT];
-      wire one_path = ring & ((fresh_a & !recent_b) | (fresh_b & !recent_a));
-      wire both_paths = ring & recent_a & recent_b;
+      wire one_path = ring & split_paths(age_a, age_b, cfg_break);
+      wire both_paths = ring & heard(age_a, cfg_break) & heard(age_b, cfg_break);
 
       assign match[w] = entry[VALID_BIT] & (entry[MAC_LO+:48] == op_mac_reg);
       assign free[w] = !entry[VALID_BIT];
@@ -402,11 +420,8 @@ module tm_sup_table (
 
   wire [15:0] own_age_a = now - own_a_reg;
   wire [15:0] own_age_b = now - own_b_reg;
-  wire        own_recent_a = (own_age_a <= {1'b0, cfg_break});
-  wire        own_recent_b = (own_age_b <= {1'b0, cfg_break});
-  wire        own_fresh_a = ({1'b0, own_age_a} + 17'd2 <= {2'b00, cfg_break});
-  wire        own_fresh_b = ({1'b0, own_age_b} + 17'd2 <= {2'b00, cfg_break});
-  wire        own_split = (own_fresh_a & !own_recent_b) | (own_fresh_b & !own_recent_a);
+  wire        own_split = split_paths(own_age_a, own_age_b, cfg_break);
+  wire        own_both = heard(own_age_a, cfg_break) & heard(own_age_b, cfg_break);
   wire        own_judge = phase_judge & sweep & cfg_tx_enable;
   wire        tx_rise = cfg_tx_enable & !tx_enable_reg;
 
@@ -433,7 +448,7 @@ module tm_sup_table (
         if (rx_b_take && rx_b_own) own_b_reg <= now;
         if (own_judge && !flush) begin
           if (own_split) own_flag_reg <= 1'b1;
-          else if (own_recent_a && own_recent_b) own_flag_reg <= 1'b0;
+          else if (own_both) own_flag_reg <= 1'b0;
           own_rise_reg <= own_split & !own_flag_reg;
         end
       end
