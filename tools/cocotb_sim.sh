@@ -14,7 +14,7 @@ TOP=""; FILELISTS=""; MODULES=""; DEFINES=""; PLUSARGS=""
 root=$(pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-rm -f "$build/results.xml" "$build/sim.log"
+rm -f "$build/results.xml" "$build/sim.log" "$build/exit_code"
 
 args=()
 for f in $FILELISTS; do args+=(-F "$root/$f"); done
@@ -40,6 +40,7 @@ poppy sim "${args[@]}" -I "$root/rtl/include" --top "$TOP" --timescale 1ns/1ps \
     --two-state=random:"$seed" --two-state-module "$TOP" "${limit[@]}" \
     -vpi "$vpi" > "$build/sim.log" 2>&1
 rc=$?
+echo "$rc" > "$build/exit_code"
 cd "$root"
 python3 dv/lib/check_results.py --suite "$(basename "$suite")" --results "$build/results.xml" \
     --log "$build/sim.log" --exit-code "$rc" --known dv/known_issues.txt

@@ -12,6 +12,7 @@ variant=${3:-full}
 platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
 threads=${NUM_CORES:-3}
 wall=${EQUIV_WALL_S:-3600}
+reset_cycles=${EQUIV_RESET_CYCLES:-}
 
 syn=$pnr/syn
 netlist=$pnr/flow/results/asap7/$unit/$variant/6_final.v
@@ -70,6 +71,17 @@ cp -r "$syn/stages" "$work/st"
 golden_x=free
 grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/ref/findings.txt" && golden_x=dont_care
 
+# With EQUIV_RESET_CYCLES set, rst is held that many ticks before the compare,
+# so the claim covers only the states after a reset.
+reset_keys=""
+if [ -n "$reset_cycles" ]; then
+    case $reset_cycles in
+        *[!0-9]*|0) fail "EQUIV_RESET_CYCLES must be a positive count" ;;
+    esac
+    reset_keys="reset: {rst: 1}
+reset_cycles: $reset_cycles"
+fi
+
 quoted() {
     local list="" f
     for f in "$@"; do list="$list${list:+, }'$f'"; done
@@ -93,6 +105,7 @@ budget_wall_s: $wall
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+[ -z "$reset_keys" ] || echo "$reset_keys" >> "$work/job.yaml"
 
 # -----------------------------------------------------------------------------
 # Proof
@@ -108,6 +121,7 @@ esac
 {
     echo "unit $unit"
     echo "golden_x $golden_x"
+    echo "reset_cycles ${reset_cycles:-none}"
     echo "exit $status"
     echo "result $result"
 } > "$summary"
