@@ -25,7 +25,7 @@ Module               Function
 ``tm_servo_rx``      Sync and Follow_Up receiver of one ring port, pending two-step Sync
 ``tm_servo_sample``  correction sum, range checks, whole seconds and phase, PPS phase
 ``tm_servo_round``   round collection, round wait, PPS sample age
-``tm_servo_vote``    relative values, pair agreement and the 2F+1 vote
+``tm_servo_vote``    relative values, pair agreement, whole-second tie-break, 2F+1 vote
 ``tm_servo_pi``      step decision and amount, PI update, round report
 ``tm_servo_mul``     serial signed shift-add multiplier
 ``tm_servo_add``     two-stage split adder for operands wider than 40 bits
@@ -151,6 +151,47 @@ than any ``VOTE_THRESHOLD`` from every other value, so every outcome is the
 one of section 3.16.2. The median of three is chosen from the signs of the
 pair differences. A vote takes 9 cycles.
 
+Before its decision the vote waits until the servo has reported the round
+before, and it then takes the clock state from the PPS gate code, which
+``tm_servo_state`` drives from a register. The state it reads therefore holds
+the outcome of every earlier round, as section 3.16.2 requires. Only a round
+that closes within about 285 cycles of the one before waits.
+
+When A and B both take part, their whole seconds differ and their pair does
+not agree, the table is not applied to the three sources. In LOCKED or
+HOLDOVER with exactly one of W_A and W_B equal to 0, the other ring source is
+taken out and counted as rejected, the reference whole second becomes 0, and
+the relative values and pair stages run once more with the kept ring source
+at its own phase. That pass adds 7 cycles, after which the kept source and
+the PPS are voted as two sources, or the kept source alone is not voted. In
+every other case the round has no majority.
+
+A round in which only one ring source takes part is judged with the same
+reading of the state. In LOCKED or HOLDOVER, with both ring sources enabled
+in ``SERVO_CTRL``, a lone ring source whose W is not 0 is taken out and
+counted as rejected, and the reference whole second becomes 0. The PPS, if
+it takes part, is then the one source and is not voted. Otherwise no source
+is left and the round uses no offset, so the round timer counts it as missed.
+No second pass is needed, because the PPS value does not depend on the
+reference.
+
+The outcomes of the vote are listed below, with the code that the checker
+and the cover points read.
+
+====  ===================  ==========================================================
+Code  Outcome              Sources
+====  ===================  ==========================================================
+0     one                  one source, the kept ring source alone after a tie-break,
+                           or the PPS alone or no source after a lone ring source is
+                           taken out
+1     two agree            two sources, or the kept ring source and the PPS, agree
+2     two split            the same two without majority
+3     three median         two or three pairs agree
+4     three reject         exactly one pair agrees
+5     three split          no pair agrees
+6     whole split          A and B apart in whole seconds with no tie-break
+====  ===================  ==========================================================
+
 6. Servo and clock state
 ========================
 
@@ -183,9 +224,15 @@ addend in FREE_RUN, the last PI or step addend in LOCKING and LOCKED, and N
 more before ``srv_addend``. When ``SERVO_CTRL`` bit 0 is cleared the state is
 FREE_RUN in the next cycle, the receivers, the sample arithmetic and the
 round collector drop their work, and the integral is cleared. A round that
-closed before the disable is still voted and reported in full, with the
-integral of its own PI update, but its step, integral and addend are not
-applied and its step is not counted in ``STEPS``.
+closed before the disable is still voted and reported in full, but its step,
+integral and addend are not applied and its step is not counted in
+``STEPS``. The servo takes the vote's result while it is disabled too, so no
+result waits in the vote for the next enable, and the vote marks a round that
+it held in any cycle with the servo disabled. Nothing of a marked round is
+applied, even when the servo is enabled again before it takes the round. The
+report shows the integral of the round's own PI update, made from the
+integral as it stood when the servo took the round, which is 0 once the
+disable has cleared it.
 
 The outcomes that section 3.16 leaves to the design are listed below.
 
@@ -193,9 +240,12 @@ The outcomes that section 3.16 leaves to the design are listed below.
 Case                                                 Outcome
 ===================================================  ======================================================
 a missed round and a used offset in the same cycle   the offset wins, the missed round is not counted
-round closed by samples while the servo is busy      held until the servo takes the previous result
+round closed by samples while the servo is busy      voted once the servo has reported the previous
+                                                     round, then held until the servo takes it
 disable after a round's close and before its step    the round is reported (status bit 10 set), the step
                                                      is dropped and not counted
+disable after a round's close and before the servo   the round is voted and reported, none of it is
+takes it, enabled again at any time                  applied before or after the enable
 sample between a stepping round's close and the      counted in ``SAMPLES``, then dropped with the open
 step (about 20 cycles)                               round
 frame or PPS capture in the 64 cycles after a step   dropped, not counted
@@ -213,7 +263,7 @@ and the PPS gate code, the addend, the step requests, the state transitions
 and every counter event. The reference works on whole integers with Python's
 floor division and floor shifts, and the bench keeps every timed rule far
 from its boundary so that the unit's pipeline delay never decides an
-outcome. The 15 tests are listed below, and all of them pass.
+outcome. The 22 tests are listed below, and all of them pass.
 
 ==================================  ==================================================================
 Test                                Cases
@@ -234,6 +284,24 @@ Test                                Cases
                                     time after a step are dropped, the next round is taken
 ``cold_start_whole_seconds``        a grandmaster 1.7 x 10^9 s behind with one ring port and the
                                     PPS, and seconds ahead with all three: no rejection, a step
+``whole_second_locked``             LOCKED with A a second ahead, voted while the servo still works
+                                    on the round that locked, A a second and five seconds ahead, B
+                                    a second behind and ahead, the kept ring against a PPS 4 us
+                                    away, and without the PPS: the other ring rejected, no step
+``whole_second_holdover``           HOLDOVER with A a second ahead, then B a second behind without
+                                    the PPS: the kept ring relocks, no step
+``whole_second_no_majority``        A and B a second apart in FREE_RUN and LOCKING, and in LOCKED
+                                    with neither W 0, the PPS agreeing with one of them: no majority;
+                                    a grandmaster step of 3 s on both rings steps once; W 0 and 1
+                                    meeting across the half second agree
+``lone_ring_locked``                B a second behind and left out by the tie-break, then A's
+                                    Follow_Up lost in four rounds with the PPS and in one without:
+                                    B rejected, no step, LOCKED kept; A alone a second ahead
+                                    rejected, A alone at W 0 used, and the lone ring's seconds
+                                    stepping with only A enabled and in LOCKING
+``lone_ring_holdover``              A's Follow_Up lost in every round, B a second behind, no PPS:
+                                    B rejected in LOCKED and HOLDOVER, the rounds counted as
+                                    missed, and B's seconds stepping once UNSYNCHRONIZED
 ``step_and_pi``                     steps with nanosecond borrow and carry, PI rounds, integral
                                     saturation both ways, addend clamp, shifts of 40 and 63, a vote
                                     threshold beyond a second
@@ -247,6 +315,9 @@ Test                                Cases
                                     with the PPS: LOCKED throughout
 ``disable_mid_run``                 disable between a stepping round's close and its step, and 100
                                     cycles after a PI round's close: reported, no step, FREE_RUN
+``disable_before_take``             disable in each cycle from a stepping round's close to the
+                                    servo taking it, enabled again after the round or in the next
+                                    cycle: reported, no step, FREE_RUN until the next round
 ``reset_mid_round_and_holdover``    reset between a Sync and its Follow_Up and in HOLDOVER, a
                                     register read and a write in the first cycle after reset
 ``random_rounds``                   150 rounds with random sources, tags, forms, lost Follow_Ups,
@@ -254,6 +325,7 @@ Test                                Cases
                                     frames, checked after every round
 ``register_access``                 reset values, read-back with byte lanes, ``MISS_LIMIT`` floor,
                                     undefined and read-only addresses, no answer outside the region
+``disable_while_locking``           disable in LOCKING before the lock count, enabled again
 ==================================  ==================================================================
 
 The bound checker ``tm_servo_chk`` asserts that the PPS gate code is LOCKED
@@ -262,28 +334,56 @@ LOCKED, that LOCKED goes to HOLDOVER only on a second missed round, that
 LOCKED is left only by an unlocking offset, a step, missed rounds or a
 disable, that ``srv_step_valid`` is a one-cycle pulse while active, that
 every state change is followed by ``ev_state_change``, and that a ring sample
-is held until taken. It covers every vote outcome and every state transition.
-Run on Verilator, the suite covers 98 % of the unit's lines and 426 of its
-438 branches. The branches not taken are the default arms of the sequencers,
-the saturation of the 32-bit PPS age and round wait counters, and a
-``ROUND_PERIOD`` of 0.
+is held until taken. For rounds with A and B apart in whole seconds it
+asserts that the vote decides only while the servo is idle, that a tie-break
+is made only when the state in the cycle before was LOCKED or HOLDOVER and
+exactly one of W_A and W_B is 0, that it takes out the other ring source with
+a reference of 0 and flags and counts it, and that a round without a
+tie-break uses no offset and flags every source. For a round with one ring
+source it asserts that the source is rejected and counted, with a reference
+of 0 and the PPS alone carrying the offset, exactly when the state in the
+cycle before was LOCKED or HOLDOVER, both ring sources were enabled and its W
+is not 0, and that its seconds are the reference otherwise. It asserts that a
+round held by the vote in a cycle with the servo disabled, or taken while it
+is disabled, applies no offset and no step. It covers every vote outcome and
+every state transition. ``tm_cover_servo`` has a point for each outcome of
+the whole-second rule: A kept, B kept, a tie-break in HOLDOVER, the kept ring
+and the PPS agreeing and split, the kept ring alone, no majority outside
+LOCKED and HOLDOVER and with neither W 0, and W differing with A and B in
+agreement. Two more points count a lone ring source rejected
+with the PPS and without it, and two a round held by the vote while the servo
+is disabled and while it is enabled again before taking the round.
+Run on Verilator (``make cov-servo``), the suite covers 823 of the unit's
+826 lines and 325 of its 332 branches, and hits every cover point of the
+whole-second rule, of the lone ring source and of a disable while the vote
+holds a round. The lines and branches not taken are the default arms of
+the vote, sample and servo sequencers, the negative clamp of a gain term, the
+saturation of the 32-bit PPS age and round wait counters and of the missed
+round count, and a ``ROUND_PERIOD`` of 0.
 
 Four faults put into the RTL by hand (the carry of the floor mean, the
 two-step flag bit, the gain shift, the half-second boundary) were each
 caught by the suite, and a fault that lagged the gate code by a cycle was
-caught by the checker.
+caught by the checker. A vote that decided without waiting for the servo was
+caught by ``whole_second_locked``, and a tie-break that kept the wrong ring
+source by the same test and by the checker. A vote that used a lone ring
+source whatever its seconds was caught by both lone-ring tests and by the
+checker. A servo that took the vote's result only while enabled was caught by
+``disable_before_take``, and one that ignored the vote's mark by the same
+test and by the checker.
 
 Synthesis of the unit alone at the ASAP7 slow corner
-(``make synth-tm_servo``) meets the 3.2 ns clock with 25,179 cells. The
-results are listed below. They are estimates before placement, not sign-off
-results.
+(``make synth-tm_servo``) meets the 3.2 ns clock with 25,317 cells and 7,620
+registers. The results are listed below. They are estimates before
+placement, not sign-off results. No path of the vote, its tie-break or its
+lone ring check is among the 30 worst register paths.
 
 ===========================  =======  ====================================================
 Measure                      Slack    Worst path
 ===========================  =======  ====================================================
-netlist                      104 ps   ``reg_rd_addr`` through the read mux to ``reg_rd_data``
-register to register         435 ps   report slot select into the low half of its split adder
-layout estimate              16 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+netlist                      76 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+register to register         316 ps   report slot select into the low half of its split adder
+layout estimate              0.2 ps   ``reg_rd_addr`` through the read mux to ``reg_rd_data``
 ===========================  =======  ====================================================
 
 The read path is combinational from port to port, as the unit register bus
@@ -292,3 +392,11 @@ constraints. In the top both ends are registers of ``tm_host_regs``. The
 read word is chosen by address bits 7:2 while the region compare runs beside
 it, and an address whose two low bits are not zero is not answered, because
 the host clears them.
+
+The read mux and the report slot select are the same logic as before the
+lone ring rule and the disable mark, which add three registers elsewhere.
+Before those changes the same three paths had 102 ps, 500 ps and 1 ps, and
+with the lone ring rule alone 113 ps, 467 ps and 6 ps. The layout estimate of
+the read path has stayed within a few picoseconds of 0 in every run while its
+netlist slack moved by tens of picoseconds, so it shows where synthesis
+stopped sizing that path rather than a margin of its logic.

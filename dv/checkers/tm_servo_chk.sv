@@ -7,6 +7,8 @@ module tm_servo_chk (
     input wire                         clk,
     input wire                         rst,
     input wire                         cfg_enable,
+    input wire                         cfg_enable_a,
+    input wire                         cfg_enable_b,
     input wire [                  7:0] cfg_miss_limit,
     input wire [                 31:0] cfg_round_period,
     input wire [`TM_SERVO_STATE_W-1:0] state,
@@ -21,6 +23,22 @@ module tm_servo_chk (
     input wire                         ev_state_change,
     input wire                         vote_decide,
     input wire [                  2:0] vote_outcome,
+    input wire                         vote_judging,
+    input wire                         vote_retry,
+    input wire                         vote_tie,
+    input wire [                  2:0] vote_ring_out,
+    input wire [                 32:0] vote_whole_a,
+    input wire [                 32:0] vote_whole_b,
+    input wire                         vote_has_offset,
+    input wire                         vote_no_majority,
+    input wire [                  2:0] vote_part,
+    input wire [                  2:0] vote_flagged,
+    input wire [                 32:0] vote_whole_ref,
+    input wire [                  2:0] vote_rejects,
+    input wire                         servo_idle,
+    input wire                         round_close,
+    input wire                         vote_idle,
+    input wire                         servo_take,
     input wire                         ring_valid,
     input wire                         ring_ready,
     input wire [                 49:0] ring_phase
@@ -32,6 +50,7 @@ module tm_servo_chk (
   localparam [2:0] OUT_THREE_MEDIAN = 3'd3;
   localparam [2:0] OUT_THREE_REJECT = 3'd4;
   localparam [2:0] OUT_THREE_SPLIT = 3'd5;
+  localparam [2:0] OUT_WHOLE_SPLIT = 3'd6;
 
   // checks start after the first reset, because the state is random before it
   reg reset_seen;
@@ -141,6 +160,88 @@ module tm_servo_chk (
   else $error("tm_servo: state %0d with the servo disabled", state);
 
   // ---------------------------------------------------------------------------
+  // Whole seconds of A and B
+  // ---------------------------------------------------------------------------
+  // the clock state read by the vote must hold the outcome of the round before
+  ap_vote_after_servo :
+  assert property (@(posedge clk) disable iff (!armed) vote_judging |-> servo_idle)
+  else $error("tm_servo: round voted while the servo still works on the one before");
+
+  ap_tie_break_state :
+  assert property (@(posedge clk) disable iff (!armed) vote_retry |-> $past(locked || holdover))
+  else $error("tm_servo: whole seconds settled by the local clock in state %0d", $past(state));
+
+  ap_tie_break_keeps_zero :
+  assert property (@(posedge clk) disable iff (!armed)
+      vote_retry |-> ((vote_whole_a == 33'd0) != (vote_whole_b == 33'd0)))
+  else $error("tm_servo: tie-break with W_A %0d and W_B %0d", vote_whole_a, vote_whole_b);
+
+  ap_tie_break_rejects_other :
+  assert property (@(posedge clk) disable iff (!armed)
+      vote_retry |=> vote_tie && (vote_whole_ref == 33'd0) &&
+      (vote_ring_out == ((vote_whole_a == 33'd0) ? 3'b010 : 3'b001)))
+  else $error("tm_servo: tie-break kept the wrong ring source");
+
+  ap_tie_break_counted :
+  assert property (@(posedge clk) disable iff (!armed)
+      vote_decide && vote_tie |=> ((vote_rejects & vote_ring_out) == vote_ring_out) &&
+      ((vote_flagged & vote_ring_out) == vote_ring_out))
+  else $error("tm_servo: ring source left out by the tie-break not flagged and counted");
+
+  ap_whole_split_no_offset :
+  assert property (@(posedge clk) disable iff (!armed)
+      vote_decide && (vote_outcome == OUT_WHOLE_SPLIT) |=>
+      !vote_has_offset && vote_no_majority && (vote_flagged == vote_part))
+  else $error("tm_servo: whole-second split used an offset");
+
+  // ---------------------------------------------------------------------------
+  // Lone ring source
+  // ---------------------------------------------------------------------------
+  // The vote reads the state and the enables in the cycle before its decision.
+  wire        lone_a = vote_part[0] && !vote_part[1];
+  wire        lone_b = vote_part[1] && !vote_part[0];
+  wire [ 2:0] lone_mask = {1'b0, lone_b, lone_a};
+  wire [32:0] lone_whole = lone_a ? vote_whole_a : vote_whole_b;
+  wire        lone_guard = (locked || holdover) && cfg_enable_a && cfg_enable_b;
+
+  ap_lone_ring_rejected :
+  assert property (@(posedge clk) disable iff (!armed)
+      vote_decide && (lone_a || lone_b) && (lone_whole != 33'd0) && $past(lone_guard) |=>
+      ((vote_rejects & lone_mask) == lone_mask) && ((vote_flagged & lone_mask) == lone_mask) &&
+      (vote_whole_ref == 33'd0) && (vote_has_offset == vote_part[2]) && !vote_no_majority)
+  else $error("tm_servo: lone ring source off the local second used in LOCKED or HOLDOVER");
+
+  ap_lone_ring_kept :
+  assert property (@(posedge clk) disable iff (!armed)
+      vote_decide && (lone_a || lone_b) && !((lone_whole != 33'd0) && $past(lone_guard)) |=>
+      ((vote_rejects & lone_mask) == 3'b000) && (vote_whole_ref == lone_whole))
+  else $error("tm_servo: lone ring source rejected although its seconds stand");
+
+  // ---------------------------------------------------------------------------
+  // Disable between a round's close and the servo taking it
+  // ---------------------------------------------------------------------------
+  // A round that the vote held in any cycle with the servo disabled, or that the
+  // servo took while disabled, applies no offset and no step, even once the
+  // servo is enabled again.
+  reg held_disabled;
+  reg taken_disabled;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_disabled  <= 1'b0;
+      taken_disabled <= 1'b0;
+    end else begin
+      if (vote_idle) held_disabled <= round_close && !cfg_enable;
+      else if (!cfg_enable) held_disabled <= 1'b1;
+      if (servo_take) taken_disabled <= held_disabled || !cfg_enable;
+    end
+  end
+
+  ap_disabled_round_dropped :
+  assert property (@(posedge clk) disable iff (!armed) taken_disabled |-> !ev_offset && !ev_step)
+  else $error("tm_servo: a round held across a disable was applied");
+
+  // ---------------------------------------------------------------------------
   // Ring sample handshake
   // ---------------------------------------------------------------------------
   ap_ring_sample_held :
@@ -163,6 +264,10 @@ module tm_servo_chk (
   cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_THREE_REJECT);
   c_vote_three_split :
   cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_THREE_SPLIT);
+  c_vote_whole_split :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_outcome == OUT_WHOLE_SPLIT);
+  c_vote_whole_tie :
+  cover property (@(posedge clk) disable iff (rst) vote_decide && vote_tie);
 
   `define TM_SERVO_MOVE(name, from, to) \
   name : cover property (@(posedge clk) disable iff (rst) (state == (from)) ##1 (state == (to)));
@@ -191,6 +296,8 @@ bind tm_servo tm_servo_chk u_chk (
     .clk            (clk),
     .rst            (rst),
     .cfg_enable     (cfg_enable),
+    .cfg_enable_a   (cfg_enable_a),
+    .cfg_enable_b   (cfg_enable_b),
     .cfg_miss_limit (cfg_miss_limit),
     .cfg_round_period(cfg_round_period),
     .state          (state),
@@ -205,6 +312,22 @@ bind tm_servo tm_servo_chk u_chk (
     .ev_state_change(ev_state_change),
     .vote_decide    (u_vote.decide),
     .vote_outcome   (u_vote.outcome),
+    .vote_judging   (u_vote.state_reg == 3'd6),
+    .vote_retry     (u_vote.retry),
+    .vote_tie       (u_vote.tie_reg),
+    .vote_ring_out  (u_vote.ring_out_reg),
+    .vote_whole_a   (u_vote.whole_a_reg),
+    .vote_whole_b   (u_vote.whole_b_reg),
+    .vote_has_offset(u_vote.m_has_offset),
+    .vote_no_majority(u_vote.m_no_majority),
+    .vote_part      (u_vote.m_part),
+    .vote_flagged   (u_vote.m_flagged),
+    .vote_whole_ref (u_vote.m_whole_ref),
+    .vote_rejects   (u_vote.ev_reject),
+    .servo_idle     (u_pi.state_reg == 5'd0),
+    .round_close    (round_close),
+    .vote_idle      (u_vote.state_reg == 3'd0),
+    .servo_take     (result_valid && result_ready),
     .ring_valid     (ring_valid),
     .ring_ready     (ring_ready),
     .ring_phase     (ring_phase)

@@ -68,6 +68,7 @@ class Grandmaster:
         self.running = False
         self.enabled = [True, True]
         self.correction_error = [0, 0]
+        self.origin_error = [0, 0]
         self.vlan = [None, None]
         self.drop_follow_up = lambda port, sequence: False
         self.wrong_follow_up = lambda port, sequence: False
@@ -145,7 +146,8 @@ class Grandmaster:
     async def _send(self, port, cycle, sequence, origin, fraction, sync_hsr, follow_hsr):
         ring = self.env.rings[port]
         await until(self.env, cycle - 1)
-        timestamp = divmod(origin >> 16, NS_PER_SEC)
+        # origin_error is in whole seconds and moves only the timestamp this port carries
+        timestamp = divmod((origin >> 16) + self.origin_error[port] * NS_PER_SEC, NS_PER_SEC)
         error = self.correction_error[port] + self.correction_fault(port, sequence)
         if self.two_step:
             message = tm_ptp.sync(sequence, two_step=True, correction=fraction, timestamp=(0, 0),

@@ -22,6 +22,9 @@ ADDEND_MAX     = (1 << 40) - 1
 OFFSET_MAX     = (1 << 63) - 1
 OFFSET_MIN     = -(1 << 63)
 MISS_LIMIT_MIN = 2
+# The specification bounds only the addend write, 200 cycles after a close, so a disable
+# within that time may come before the servo used the round.
+USE_LIMIT      = 200
 
 SOURCE_A       = 0
 SOURCE_B       = 1
@@ -243,6 +246,7 @@ class Vote:
     rejected: int = None
     no_majority: bool = False
     not_voted: bool = False
+    no_source: bool = False
     value: int = None
 
     @property
@@ -266,14 +270,14 @@ class Vote:
         return word
 
 
-def relative_values(samples):
-    """W_ref and the relative value r of each source taking part."""
-    if SOURCE_A in samples:
-        reference_source = SOURCE_A
-    elif SOURCE_B in samples:
-        reference_source = SOURCE_B
-    else:
-        reference_source = None
+def relative_values(samples, reference_source=None):
+    """W_ref and the relative value r of each source taking part. The reference is ring A
+    if it takes part, else ring B, unless reference_source names the ring to use."""
+    if reference_source is None:
+        if SOURCE_A in samples:
+            reference_source = SOURCE_A
+        elif SOURCE_B in samples:
+            reference_source = SOURCE_B
     reference = samples[reference_source].whole if reference_source is not None else 0
     relative = {}
     for source, sample in samples.items():
@@ -288,10 +292,20 @@ def relative_values(samples):
     return reference, relative
 
 
-def vote(samples, threshold):
+def disagree_on_seconds(samples, threshold):
+    """Both rings take part, their W differ and B's relative value against A is beyond the threshold."""
+    if SOURCE_A not in samples or SOURCE_B not in samples:
+        return False
+    if samples[SOURCE_A].whole == samples[SOURCE_B].whole:
+        return False
+    _, relative = relative_values({SOURCE_A: samples[SOURCE_A], SOURCE_B: samples[SOURCE_B]})
+    return abs(relative[SOURCE_B] - relative[SOURCE_A]) > threshold
+
+
+def vote_table(samples, threshold, reference_source=None):
     """2F+1 vote with F = 1 among the samples taking part; threshold in units."""
     taking = tuple(sorted(samples))
-    reference, relative = relative_values(samples)
+    reference, relative = relative_values(samples, reference_source)
     result = Vote(taking, reference, relative)
 
     def agree(first, second):
@@ -319,6 +333,48 @@ def vote(samples, threshold):
             result.value = (relative[first] + relative[second]) >> 1
         else:
             result.value = sorted(relative.values())[1]
+    return result
+
+
+def lone_ring_vote(samples, threshold):
+    """The lone ring source is rejected and the others, if any, go by the table. With none left
+    the round uses no offset and is left to the round timer."""
+    taking = tuple(sorted(samples))
+    rejected = next(s for s in RING_SOURCES if s in samples)
+    remaining = {s: v for s, v in samples.items() if s != rejected}
+    if remaining:
+        result = vote_table(remaining, threshold)
+    else:
+        result = Vote((), 0, {}, no_source=True)
+    result.relative[rejected] = samples[rejected].phase
+    result.taking = taking
+    result.rejected = rejected
+    result.flagged = (rejected,)
+    return result
+
+
+def vote(samples, threshold, state=FREE_RUN, both_rings=False):
+    """The vote of one round in clock state `state`, with the whole-second rules of the rings.
+    both_rings tells that both ring sources are enabled."""
+    rings = [s for s in RING_SOURCES if s in samples]
+    if both_rings and state in PPS_STATES and len(rings) == 1 and samples[rings[0]].whole != 0:
+        return lone_ring_vote(samples, threshold)
+    if not disagree_on_seconds(samples, threshold):
+        return vote_table(samples, threshold)
+    taking = tuple(sorted(samples))
+    near_zero = [s for s in RING_SOURCES if samples[s].whole == 0]
+    if state not in PPS_STATES or len(near_zero) != 1:
+        reference, relative = relative_values(samples)
+        return Vote(taking, reference, relative, flagged=taking, no_majority=True)
+
+    # the ring within half a second of the local clock is the reference
+    chosen = near_zero[0]
+    rejected = SOURCE_B if chosen == SOURCE_A else SOURCE_A
+    result = vote_table({s: v for s, v in samples.items() if s != rejected}, threshold, chosen)
+    result.relative = relative_values(samples, chosen)[1]
+    result.taking = taking
+    result.rejected = rejected
+    result.flagged = taking if result.no_majority else (rejected,)
     return result
 
 
@@ -489,10 +545,22 @@ class RoundResult:
     state_before: int = FREE_RUN
     state: int = FREE_RUN
     offsets: dict = field(default_factory=dict)
+    epoch: int = 0
+    changes: list = field(default_factory=list)
+    settled: bool = True
+    cleared_integral: int = 0
 
     @property
     def status(self):
         return self.vote.status | (STATUS_STEPPED if self.stepped else 0)
+
+    @property
+    def integrals(self):
+        """INTEGRAL values the round may report. An unsettled round may have been taken after
+        the disable cleared the integral."""
+        if self.settled:
+            return (self.integral,)
+        return (self.integral, self.cleared_integral)
 
 
 @dataclass
@@ -501,6 +569,7 @@ class StateChange:
     before: int
     after: int
     cause: str
+    optional: bool = False
 
 
 class Servo:
@@ -514,6 +583,8 @@ class Servo:
         self.missed_cycles = missed if missed is not None else []
         self.closed = 0
         self.offsets = {}
+        self.optional_steps = 0
+        self.enabled_at = 0
         self.reset_state(0)
         self.enabled = False
 
@@ -546,6 +617,19 @@ class Servo:
     def enable(self, cycle):
         self.reset_state(cycle)
         self.enabled = True
+        self.enabled_at = cycle
+
+    def unsettle(self, cycle, epoch):
+        """Rounds closed up to USE_LIMIT cycles before a disable at cycle may not have been used:
+        their steps and state changes become optional."""
+        for result in reversed(self.rounds):
+            if result.epoch != epoch or result.cycle < max(cycle - USE_LIMIT, self.enabled_at):
+                break
+            result.settled = False
+            for change in result.changes:
+                change.optional = True
+            if result.stepped:
+                self.optional_steps += 1
 
     def disable(self, cycle):
         if self.state != FREE_RUN:
@@ -577,25 +661,30 @@ class Servo:
             if self.state == HOLDOVER and due == self.holdover_start + self.registers.holdover_cycles:
                 self._move(due, UNSYNCHRONIZED, "holdover limit")
                 continue
-            self.missed += 1
-            self.counters[MISSED_ROUNDS] += 1
-            self.missed_cycles.append(due)
-            self.timer_start = due
-            if self.missed >= self.registers.miss_limit:
-                if self.state == LOCKED:
-                    self._move(due, HOLDOVER, "missed rounds")
-                elif self.state == LOCKING:
-                    self._move(due, FREE_RUN, "missed rounds")
+            self._miss(due)
+
+    def _miss(self, cycle):
+        self.missed += 1
+        self.counters[MISSED_ROUNDS] += 1
+        self.missed_cycles.append(cycle)
+        self.timer_start = cycle
+        if self.missed >= self.registers.miss_limit:
+            if self.state == LOCKED:
+                self._move(cycle, HOLDOVER, "missed rounds")
+            elif self.state == LOCKING:
+                self._move(cycle, FREE_RUN, "missed rounds")
 
     # rounds -----------------------------------------------------------------
-    def close_round(self, cycle, samples):
+    def close_round(self, cycle, samples, epoch=0):
         """Votes and applies one round; returns its RoundResult."""
         registers = self.registers
         self.advance(cycle)
         before = self.state
-        result_vote = vote(samples, ns_threshold(registers[VOTE_THRESHOLD]))
+        first_change = len(self.changes)
+        both_rings = all(registers.source_enabled(s) for s in RING_SOURCES)
+        result_vote = vote(samples, ns_threshold(registers[VOTE_THRESHOLD]), before, both_rings)
         self.closed += 1
-        result = RoundResult(self.closed, cycle, dict(samples), result_vote, state_before=before)
+        result = RoundResult(self.closed, cycle, dict(samples), result_vote, state_before=before, epoch=epoch)
         for source, sample in samples.items():
             self.offsets[source] = sample.offset
         if result_vote.rejected is not None:
@@ -615,6 +704,7 @@ class Servo:
                 self.addend = clamp_addend(registers.nominal + self.integral)
                 self._move(cycle, LOCKING, "step")
             else:
+                result.cleared_integral = sat40(-gain_product(registers[KI], used))
                 self.integral = sat40(self.integral - gain_product(registers[KI], used))
                 self.addend = clamp_addend(registers.nominal + self.integral - gain_product(registers[KP], used))
                 self._offset_state(cycle, used)
@@ -622,6 +712,7 @@ class Servo:
         result.addend = self.addend
         result.state = self.state
         result.offsets = dict(self.offsets)
+        result.changes = self.changes[first_change:]
         self.rounds.append(result)
         return result
 
@@ -680,8 +771,11 @@ class ServoModel:
     def changes(self):
         return self.all_changes
 
-    def counters(self):
+    def counters(self, least=False):
+        """The servo counters; least leaves out the steps a disable may have dropped."""
         values = list(self.servo.counters)
+        if least:
+            values[STEPS] -= self.servo.optional_steps
         for source in RING_SOURCES:
             values[FU_MISSING[source]] = self.receivers[source].missing
             values[FU_UNMATCHED[source]] = self.receivers[source].unmatched
@@ -704,6 +798,7 @@ class ServoModel:
             self.servo.enable(cycle)
         elif was and not self.registers.enabled:
             self._drop_all()
+            self.servo.unsettle(cycle, len(self.resets))
             self.servo.disable(cycle)
 
     def reset(self, cycle):
@@ -797,8 +892,7 @@ class ServoModel:
             used = self.substitute(*key, samples)
             if used is not None:
                 samples = used
-        result = self.servo.close_round(cycle, samples)
-        result.epoch = key[0]
+        result = self.servo.close_round(cycle, samples, key[0])
         if result.stepped:
             self.last_step = cycle
             for receiver in self.receivers:

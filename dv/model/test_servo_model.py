@@ -187,6 +187,156 @@ def test_pps_votes_on_phase_only():
     assert sv.step_amount(result.reference, result.value) == (1_699_999_999, 999_999_695)
 
 
+# -----------------------------------------------------------------------------
+# Rings that disagree on whole seconds
+# -----------------------------------------------------------------------------
+def test_locked_takes_the_ring_within_half_a_second():
+    # A 1 s + 10 ns, B 30 ns, PPS 20 ns: B and the PPS agree, their mean is 25 ns
+    samples = {SOURCE_A: ring(SOURCE_A, SECOND + 10 * NS), SOURCE_B: ring(SOURCE_B, 30 * NS),
+               SOURCE_PPS: pps(20 * NS)}
+    for state in (LOCKED, HOLDOVER):
+        result = sv.vote(samples, THRESHOLD, state)
+        assert result.rejected == SOURCE_A and result.flagged == (SOURCE_A,)
+        assert result.reference == 0 and result.value == 25 * NS and result.offset == 25 * NS
+        assert result.status == 0x017
+
+
+def test_ring_b_a_second_behind_is_rejected():
+    # B -1 s + 30 ns has W = -1, A 10 ns is the reference, mean with the PPS 15 ns
+    samples = {SOURCE_A: ring(SOURCE_A, 10 * NS), SOURCE_B: ring(SOURCE_B, -SECOND + 30 * NS),
+               SOURCE_PPS: pps(20 * NS)}
+    result = sv.vote(samples, THRESHOLD, LOCKED)
+    assert result.rejected == SOURCE_B and result.flagged == (SOURCE_B,)
+    assert result.offset == 15 * NS and result.status == 0x027
+
+
+def test_chosen_ring_alone_is_not_voted():
+    samples = {SOURCE_A: ring(SOURCE_A, SECOND + 10 * NS), SOURCE_B: ring(SOURCE_B, -30 * NS)}
+    result = sv.vote(samples, THRESHOLD, LOCKED)
+    assert result.rejected == SOURCE_A and result.not_voted
+    assert result.offset == -30 * NS
+    assert result.status == 0b011 | 1 << 4 | 1 << 9
+
+
+def test_chosen_ring_and_pps_without_majority():
+    # B and the PPS 4,970 ns apart: A is still rejected, and the round has no majority
+    samples = {SOURCE_A: ring(SOURCE_A, SECOND), SOURCE_B: ring(SOURCE_B, 30 * NS),
+               SOURCE_PPS: pps(5000 * NS)}
+    result = sv.vote(samples, THRESHOLD, LOCKED)
+    assert result.rejected == SOURCE_A and result.no_majority and result.offset is None
+    assert result.status == 0x177
+
+
+def test_other_states_have_no_majority():
+    samples = {SOURCE_A: ring(SOURCE_A, SECOND + 10 * NS), SOURCE_B: ring(SOURCE_B, 30 * NS),
+               SOURCE_PPS: pps(20 * NS)}
+    for state in (FREE_RUN, LOCKING, UNSYNCHRONIZED):
+        result = sv.vote(samples, THRESHOLD, state)
+        assert result.no_majority and result.rejected is None and result.offset is None
+        assert result.status == 0x177
+
+
+def test_neither_ring_near_zero_has_no_majority():
+    # W 2 and 1 in LOCKED: the local clock is far from both
+    samples = {SOURCE_A: ring(SOURCE_A, 2 * SECOND + 10 * NS), SOURCE_B: ring(SOURCE_B, SECOND + 10 * NS),
+               SOURCE_PPS: pps(10 * NS)}
+    result = sv.vote(samples, THRESHOLD, LOCKED)
+    assert result.no_majority and result.rejected is None and result.status == 0x177
+
+
+def test_far_ring_is_rejected_when_the_other_is_near_zero():
+    # A 5 s away is beyond the one-second relative range, B at W = 0 is used
+    samples = {SOURCE_A: ring(SOURCE_A, 5 * SECOND), SOURCE_B: ring(SOURCE_B, 40 * NS),
+               SOURCE_PPS: pps(50 * NS)}
+    result = sv.vote(samples, THRESHOLD, HOLDOVER)
+    assert result.rejected == SOURCE_A and result.offset == 45 * NS
+
+
+def test_rings_agreeing_across_half_a_second_vote_as_before():
+    # A 0.5 s - 10 ns has W = 0, B 0.5 s + 10 ns has W = 1, yet their relative values are 20 ns apart
+    half = 500_000_000 * NS
+    samples = {SOURCE_A: ring(SOURCE_A, half - 10 * NS), SOURCE_B: ring(SOURCE_B, half + 10 * NS)}
+    assert (samples[SOURCE_A].whole, samples[SOURCE_B].whole) == (0, 1)
+    for state in (LOCKING, LOCKED):
+        result = sv.vote(samples, THRESHOLD, state)
+        assert result.flagged == () and not result.no_majority
+        assert result.reference == 0 and result.offset == half
+
+
+def test_whole_second_disagreement_threshold_is_inclusive():
+    # A 0.5 s - 500 ns and B 0.5 s + 500 ns are 1,000 ns apart and agree
+    half = 500_000_000 * NS
+    a = ring(SOURCE_A, half - 500 * NS)
+    result = sv.vote({SOURCE_A: a, SOURCE_B: ring(SOURCE_B, half + 500 * NS)}, THRESHOLD, LOCKED)
+    assert result.flagged == () and result.offset == half
+    # one unit more disagrees: A is at W = 0, so B is rejected and A alone is used
+    result = sv.vote({SOURCE_A: a, SOURCE_B: ring(SOURCE_B, half + 500 * NS + 1)}, THRESHOLD, LOCKED)
+    assert result.rejected == SOURCE_B and result.not_voted
+    assert result.offset == half - 500 * NS and result.status == 0x223
+
+
+def test_alike_step_on_both_rings_still_steps():
+    samples = {SOURCE_A: ring(SOURCE_A, SECOND + 10 * NS), SOURCE_B: ring(SOURCE_B, SECOND + 30 * NS),
+               SOURCE_PPS: pps(20 * NS)}
+    result = sv.vote(samples, THRESHOLD, LOCKED)
+    assert result.flagged == () and result.reference == 1 and result.offset == SECOND + 20 * NS
+
+
+def test_one_ring_keeps_its_seconds_in_locked():
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, SECOND + 10 * NS), SOURCE_PPS: pps(20 * NS)}, THRESHOLD, LOCKED)
+    assert result.flagged == () and result.offset == SECOND + 15 * NS
+
+
+# -----------------------------------------------------------------------------
+# One ring source taking part
+# -----------------------------------------------------------------------------
+def test_lone_ring_off_in_locked_leaves_the_pps_alone():
+    # B -1 s + 20 ns is rejected, the PPS alone is not voted and keeps the seconds
+    samples = {SOURCE_B: ring(SOURCE_B, -SECOND + 20 * NS), SOURCE_PPS: pps(30 * NS)}
+    for state in (LOCKED, HOLDOVER):
+        result = sv.vote(samples, THRESHOLD, state, both_rings=True)
+        assert result.rejected == SOURCE_B and result.flagged == (SOURCE_B,) and result.not_voted
+        assert result.reference == 0 and result.offset == 30 * NS and not result.no_source
+        assert result.status == 0x226
+
+
+def test_lone_ring_off_in_locked_without_pps_leaves_no_source():
+    for source, offset, status in ((SOURCE_A, SECOND + 10 * NS, 0x011), (SOURCE_B, -SECOND + 20 * NS, 0x022)):
+        for state in (LOCKED, HOLDOVER):
+            result = sv.vote({source: ring(source, offset)}, THRESHOLD, state, both_rings=True)
+            assert result.rejected == source and result.no_source and result.offset is None
+            assert not result.no_majority and not result.not_voted and result.status == status
+
+
+def test_lone_ring_far_off_is_rejected_alike():
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, 5 * SECOND), SOURCE_PPS: pps(-7 * NS)}, THRESHOLD, LOCKED,
+                     both_rings=True)
+    assert result.rejected == SOURCE_A and result.offset == -7 * NS
+
+
+def test_lone_ring_at_zero_seconds_is_used_as_before():
+    # A 40 ns and the PPS 30 ns agree; B alone at -0.4 s has W = 0 and stands
+    result = sv.vote({SOURCE_A: ring(SOURCE_A, 40 * NS), SOURCE_PPS: pps(30 * NS)}, THRESHOLD, LOCKED,
+                     both_rings=True)
+    assert result.flagged == () and result.offset == 35 * NS and result.status == 0x005
+    result = sv.vote({SOURCE_B: ring(SOURCE_B, -400_000_000 * NS)}, THRESHOLD, HOLDOVER, both_rings=True)
+    assert result.flagged == () and result.not_voted and result.offset == -400_000_000 * NS
+    assert result.status == 0x202
+
+
+def test_one_ring_enabled_keeps_its_seconds():
+    for state in (LOCKED, HOLDOVER):
+        result = sv.vote({SOURCE_B: ring(SOURCE_B, -SECOND + 20 * NS)}, THRESHOLD, state, both_rings=False)
+        assert result.flagged == () and result.reference == -1 and result.offset == -SECOND + 20 * NS
+
+
+def test_lone_ring_keeps_its_seconds_outside_locked_and_holdover():
+    samples = {SOURCE_B: ring(SOURCE_B, -SECOND + 20 * NS), SOURCE_PPS: pps(30 * NS)}
+    for state in (FREE_RUN, LOCKING, UNSYNCHRONIZED):
+        result = sv.vote(samples, THRESHOLD, state, both_rings=True)
+        assert result.flagged == () and result.reference == -1 and result.offset == -SECOND + 25 * NS
+
+
 def test_step_amount_normalizes():
     assert sv.step_amount(0, -163840) == (0, 3)
     assert sv.step_amount(0, 163840) == (-1, 999_999_998)
@@ -350,6 +500,186 @@ def test_no_majority_round_leaves_the_timer_running():
     assert model.counters()[sv.NO_MAJORITY] == 4
 
 
+def rings_a_second_apart(cycle):
+    return {SOURCE_A: ring(SOURCE_A, SECOND + 4 * NS, cycle), SOURCE_B: ring(SOURCE_B, 2 * NS, cycle),
+            SOURCE_PPS: pps(4 * NS, cycle)}
+
+
+def test_locked_round_with_a_ring_a_second_off_keeps_locked():
+    model = configured(lock_count=1, kp=0x40, ki=0x10)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    result = model.servo.close_round(30, rings_a_second_apart(30))
+    # B 2 ns and the PPS 4 ns: 3 ns enters the PI
+    assert not result.stepped and result.state == LOCKED and result.offsets[3] == 3 * NS
+    assert result.integral == -0x10 * 3 * NS and result.addend == NOMINAL - 0x50 * 3 * NS
+    counters = model.counters()
+    assert counters[sv.REJECT[SOURCE_A]] == 1 and counters[sv.NO_MAJORITY] == 0 and counters[sv.STEPS] == 0
+
+
+def test_holdover_round_with_a_ring_a_second_off_relocks():
+    model = configured(lock_count=1, miss_limit=2, period=100, holdover=100)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    model.finish(230)
+    assert model.state() == HOLDOVER
+    result = model.servo.close_round(240, rings_a_second_apart(240))
+    assert result.vote.rejected == SOURCE_A and not result.stepped and result.state == LOCKED
+
+
+def test_locking_round_with_rings_a_second_apart_has_no_majority():
+    model = configured(lock_count=5, ki=0x10)
+    offset_round(model, 10, 3 * NS)
+    integral = model.servo.integral
+    result = model.servo.close_round(20, rings_a_second_apart(20))
+    assert result.vote.no_majority and not result.stepped and result.state == LOCKING
+    # the used offset register keeps the 3 ns of the round before
+    assert result.integral == integral and result.offsets[3] == 3 * NS
+    counters = model.counters()
+    assert counters[sv.NO_MAJORITY] == 1 and [counters[k] for k in sv.REJECT] == [0, 0, 0]
+
+
+def locked_model(**settings):
+    model = configured(lock_count=1, **settings)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    assert model.state() == LOCKED
+    return model
+
+
+def test_locked_lone_ring_off_with_pps_disciplines_phase_only():
+    model = locked_model(kp=0x40, ki=0x10)
+    result = model.servo.close_round(30, {SOURCE_B: ring(SOURCE_B, -SECOND + 20 * NS), SOURCE_PPS: pps(4 * NS)})
+    assert not result.stepped and result.state == LOCKED and result.offsets[3] == 4 * NS
+    assert result.integral == -0x10 * 4 * NS and result.addend == NOMINAL - 0x50 * 4 * NS
+    assert result.status == 0x226
+    counters = model.counters()
+    assert counters[sv.REJECT[SOURCE_B]] == 1 and counters[sv.STEPS] == 0 and counters[sv.MISSED_ROUNDS] == 0
+
+
+def test_locked_lone_ring_off_without_pps_is_left_to_the_timer():
+    model = locked_model(kp=0x40, ki=0x10, miss_limit=2, period=1000)
+    integral, addend = model.servo.integral, model.servo.addend
+    result = model.servo.close_round(520, {SOURCE_B: ring(SOURCE_B, -SECOND + 20 * NS)})
+    assert not result.stepped and result.state == LOCKED and result.status == 0x022
+    # the used offset register keeps the 0 of the round before
+    assert (result.integral, result.addend) == (integral, addend) and result.offsets[3] == 0
+    assert model.counters()[sv.MISSED_ROUNDS] == 0 and model.servo.missed_cycles == []
+    # the timer keeps running from the offset used at 20
+    model.finish(1019)
+    assert model.counters()[sv.MISSED_ROUNDS] == 0
+    model.finish(1020)
+    assert model.state() == LOCKED and model.servo.missed_cycles == [1020]
+    model.finish(2019)
+    assert model.state() == LOCKED
+    model.finish(2020)
+    assert model.state() == HOLDOVER and model.changes[-1].cycle == 2020
+    assert model.servo.missed_cycles == [1020, 2020]
+    counters = model.counters()
+    assert counters[sv.REJECT[SOURCE_B]] == 1 and counters[sv.NO_MAJORITY] == 0 and counters[sv.STEPS] == 0
+
+
+def test_lone_ring_rounds_alone_reach_holdover_by_the_timer():
+    model = locked_model(miss_limit=2, period=1000)
+    for cycle in (300, 600, 900, 1200, 1500, 1800):
+        result = model.servo.close_round(cycle, {SOURCE_A: ring(SOURCE_A, SECOND)})
+        assert result.vote.rejected == SOURCE_A and result.vote.no_source
+    # timer from the offset used at 20, whatever the rounds between
+    assert model.servo.missed_cycles == [1020] and model.state() == LOCKED
+    model.finish(2020)
+    assert model.state() == HOLDOVER
+    assert model.changes[-1].cycle == 2020 and model.changes[-1].cause == "missed rounds"
+    assert model.counters()[sv.REJECT[SOURCE_A]] == 6
+
+
+def test_lone_rounds_neither_clear_nor_restart_the_timer():
+    model = locked_model(miss_limit=2, period=1000)
+    model.finish(1020)
+    assert model.servo.missed_cycles == [1020]
+    model.servo.close_round(1500, {SOURCE_B: ring(SOURCE_B, -SECOND)})
+    assert model.servo.missed == 1
+    offset_round(model, 1800, 2 * NS)
+    assert model.servo.missed == 0
+    model.servo.close_round(2500, {SOURCE_B: ring(SOURCE_B, -SECOND)})
+    model.finish(2799)
+    assert model.servo.missed_cycles == [1020]
+    model.finish(2800)
+    assert model.servo.missed_cycles == [1020, 2800] and model.state() == LOCKED
+    model.finish(3800)
+    assert model.state() == HOLDOVER and model.counters()[sv.MISSED_ROUNDS] == 3
+
+
+def test_holdover_lone_ring_off_with_pps_relocks_on_phase():
+    model = configured(lock_count=1, miss_limit=2, period=100, holdover=100)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    model.finish(230)
+    assert model.state() == HOLDOVER
+    result = model.servo.close_round(240, {SOURCE_A: ring(SOURCE_A, SECOND + 4 * NS), SOURCE_PPS: pps(4 * NS)})
+    assert result.vote.rejected == SOURCE_A and not result.stepped and result.state == LOCKED
+    assert result.offsets[3] == 4 * NS and result.status == 0x215
+
+
+def test_holdover_lone_ring_off_without_pps_then_steps_once_unsynchronized():
+    # a grandmaster step of 1 s seen on ring A alone
+    model = configured(lock_count=1, miss_limit=2, period=100, holdover=1)
+    offset_round(model, 10, 0)
+    offset_round(model, 20, 0)
+    model.finish(230)
+    assert model.state() == HOLDOVER and model.counters()[sv.MISSED_ROUNDS] == 2
+    result = model.servo.close_round(240, {SOURCE_A: ring(SOURCE_A, -SECOND + 3 * NS)})
+    assert result.vote.no_source and result.state == HOLDOVER and not result.stepped
+    assert model.counters()[sv.MISSED_ROUNDS] == 2
+    # HOLDOVER_LIMIT 1 is 256 cycles from 220, the timer still running from 220
+    model.finish(475)
+    assert model.state() == HOLDOVER and model.servo.missed_cycles == [120, 220, 320, 420]
+    model.finish(476)
+    assert model.state() == UNSYNCHRONIZED
+    result = model.servo.close_round(480, {SOURCE_A: ring(SOURCE_A, -SECOND + 3 * NS)})
+    assert result.stepped and result.state == LOCKING and result.step == (0, 999_999_997)
+    assert result.status == 0x601 and model.counters()[sv.REJECT[SOURCE_A]] == 1
+
+
+def test_locking_lone_ring_keeps_its_seconds():
+    model = configured(lock_count=5)
+    offset_round(model, 10, 3 * NS)
+    result = model.servo.close_round(20, {SOURCE_B: ring(SOURCE_B, -SECOND + 20 * NS)})
+    assert result.stepped and result.step == (0, 999_999_980) and result.state == LOCKING
+    assert all(model.counters()[k] == 0 for k in sv.REJECT)
+
+
+def test_one_ring_enabled_keeps_its_seconds_in_locked():
+    for sources, source in ((0b101, SOURCE_A), (0b110, SOURCE_B)):
+        model = configured(lock_count=1, sources=sources)
+        offset_round(model, 10, 0)
+        offset_round(model, 20, 0)
+        result = model.servo.close_round(30, {source: ring(source, SECOND + 10 * NS)})
+        assert result.stepped and result.step == (-2, 999_999_990) and result.vote.flagged == ()
+
+
+def test_lone_ring_at_zero_seconds_steps_as_before():
+    model = locked_model()
+    result = model.servo.close_round(30, {SOURCE_B: ring(SOURCE_B, -400_000_000 * NS)})
+    assert result.stepped and result.step == (0, 400_000_000) and result.vote.flagged == ()
+
+
+def test_lone_ring_round_closed_by_its_wait_leaves_the_timer():
+    model = configured(sources=0b011, lock_count=1, miss_limit=2, period=1000)
+    for number, cycle in ((1, 10), (2, 310)):
+        model.frame(cycle, SOURCE_A, sync(number, BASE + 5 * NS, two_step=False, origin=BASE))
+        model.frame(cycle + 20, SOURCE_B, sync(number, BASE + 5 * NS, two_step=False, origin=BASE))
+    assert model.state() == LOCKED
+    model.frame(610, SOURCE_B, sync(3, BASE + SECOND + 5 * NS, two_step=False, origin=BASE))
+    model.finish(800)
+    assert model.rounds[-1].cycle == 710 and model.rounds[-1].status == 0x022
+    assert model.servo.missed_cycles == [] and model.state() == LOCKED
+    # the offset used at 330 started the timer
+    model.finish(1329)
+    assert model.servo.missed_cycles == []
+    model.finish(1330)
+    assert model.servo.missed_cycles == [1330] and model.state() == LOCKED
+
+
 def test_disable_goes_to_free_run():
     model = configured(lock_count=1)
     offset_round(model, 10, 0)
@@ -357,6 +687,44 @@ def test_disable_goes_to_free_run():
     model.write(30, sv.SERVO_CTRL, 0)
     assert model.state() == FREE_RUN and model.changes[-1].cause == "disabled"
     assert model.servo.addend_in_use() == NOMINAL
+
+
+def test_disable_within_the_use_limit_may_drop_a_step():
+    for gap, settled in ((0, False), (sv.USE_LIMIT, False), (sv.USE_LIMIT + 1, True)):
+        model = locked_model(ki=0x100)
+        offset_round(model, 25, 4 * NS)
+        integral = model.servo.integral
+        assert integral == -4 * NS * 0x100
+        result = offset_round(model, 30, 1000 * NS + 1)
+        assert result.stepped and result.state == LOCKING
+        model.write(30 + gap, sv.SERVO_CTRL, 0b0111 << 1)
+        assert result.settled == settled and model.state() == FREE_RUN
+        assert result.changes[0].after == LOCKING and result.changes[0].optional == (not settled)
+        assert model.counters()[sv.STEPS] == 1
+        assert model.counters(least=True)[sv.STEPS] == (1 if settled else 0)
+        assert result.integrals == ((integral,) if settled else (integral, 0))
+
+
+def test_disable_within_the_use_limit_may_drop_an_offset():
+    model = locked_model(kp=0x40, ki=0x10, unlock_ns=10)
+    offset_round(model, 25, 4 * NS)
+    result = offset_round(model, 30, 20 * NS)
+    assert result.state == LOCKING and result.integrals == (-0x10 * 24 * NS,)
+    model.write(130, sv.SERVO_CTRL, 0b0111 << 1)
+    # taken after the disable, the round starts from a cleared integral
+    assert result.integrals == (-0x10 * 24 * NS, -0x10 * 20 * NS)
+    assert [c.optional for c in model.changes[-2:]] == [True, False]
+    assert model.changes[-1].after == FREE_RUN
+
+
+def test_enable_again_before_the_use_applies_nothing_of_the_round():
+    model = locked_model(ki=0x100)
+    result = offset_round(model, 30, 4 * NS)
+    model.write(40, sv.SERVO_CTRL, 0b0111 << 1)
+    model.write(50, sv.SERVO_CTRL, 0b0111 << 1 | 1)
+    assert not result.settled and model.state() == FREE_RUN
+    assert model.servo.integral == 0 and model.servo.addend_in_use() == NOMINAL
+    assert offset_round(model, 60, 0).state == LOCKING
 
 
 # -----------------------------------------------------------------------------
@@ -497,6 +865,31 @@ def test_step_drops_the_pps_sample_and_the_new_round():
     model.frame(310, SOURCE_B, sync(3, BASE + 20 * NS, two_step=False, origin=BASE))
     assert model.rounds[1].samples.keys() == {SOURCE_A, SOURCE_B}
 
+
+def test_sync_after_a_step_is_the_new_pending_sync():
+    # A's round closes at its wait and steps 2 ms; B's Sync 60 cycles later carries the new time
+    model = configured(sources=0b011)
+    model.frame(10, SOURCE_A, sync(4, BASE - 2_000_000 * NS, two_step=False, origin=BASE))
+    model.finish(111)
+    assert model.rounds[0].stepped
+    model.frame(170, SOURCE_B, sync(4, BASE + 3 * NS))
+    model.frame(270, SOURCE_B, follow_up(4, BASE))
+    model.finish(400)
+    assert len(model.rounds) == 2 and model.rounds[1].samples.keys() == {SOURCE_B}
+    assert model.rounds[1].vote.offset == 3 * NS
+    counters = model.counters()
+    assert counters[sv.FU_UNMATCHED[SOURCE_B]] == 0 and counters[sv.SAMPLES[SOURCE_B]] == 1
+
+
+def test_burst_of_sequences_makes_a_round_each():
+    model = configured(sources=0b011)
+    for index in range(6):
+        model.frame(10 + 30 * index, SOURCE_A, sync(0x4000 + index, BASE + 4 * NS, two_step=False, origin=BASE))
+    assert [r.cycle for r in model.rounds] == [40, 70, 100, 130, 160]
+    model.finish(400)
+    assert len(model.rounds) == 6 and model.rounds[-1].cycle == 260
+    assert all(r.samples.keys() == {SOURCE_A} and r.vote.offset == 4 * NS for r in model.rounds)
+    assert model.counters()[sv.SAMPLES[SOURCE_A]] == 6
 
 # -----------------------------------------------------------------------------
 # Closed loop

@@ -305,14 +305,21 @@ module tm_servo (
   wire [32:0] result_whole_b;
   wire [49:0] result_phase_b;
   wire [49:0] result_phase_pps;
+  wire        result_stale;
   wire [ 2:0] ev_reject_source;
   wire        ev_no_majority;
+  wire        servo_idle;
 
   tm_servo_vote u_vote (
       .clk               (clk),
       .rst               (rst),
       .cfg_vote_threshold(cfg_vote_threshold),
+      .cfg_enable        (cfg_enable),
+      .cfg_enable_a      (cfg_enable_a),
+      .cfg_enable_b      (cfg_enable_b),
       .flush             (flush),
+      .clock_state       (clock_state),
+      .servo_idle        (servo_idle),
       .s_close           (round_close),
       .s_part            (round_part),
       .s_whole_a         (round_whole_a),
@@ -335,6 +342,7 @@ module tm_servo (
       .m_whole_b         (result_whole_b),
       .m_phase_b         (result_phase_b),
       .m_phase_pps       (result_phase_pps),
+      .m_stale           (result_stale),
       .ev_reject         (ev_reject_source),
       .ev_no_majority    (ev_no_majority)
   );
@@ -377,6 +385,7 @@ module tm_servo (
       .s_whole_b           (result_whole_b),
       .s_phase_b           (result_phase_b),
       .s_phase_pps         (result_phase_pps),
+      .s_stale             (result_stale),
       .step_valid          (step_valid),
       .step_sec            (step_sec),
       .step_ns             (step_ns),
@@ -395,6 +404,17 @@ module tm_servo (
       .report_offset_used  (report_offset_used),
       .report_integral     (report_integral)
   );
+
+  // the servo is busy from taking a round to its report
+  reg servo_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) servo_busy_reg <= 1'b0;
+    else if (result_valid && result_ready) servo_busy_reg <= 1'b1;
+    else if (publish) servo_busy_reg <= 1'b0;
+  end
+
+  assign servo_idle = !servo_busy_reg;
 
   wire ev_missed;
   wire state_change;

@@ -31,6 +31,7 @@ module tm_servo_pi (
     input  wire [32:0] s_whole_b,
     input  wire [49:0] s_phase_b,
     input  wire [49:0] s_phase_pps,
+    input  wire        s_stale,
 
     // step through the PHC, and the flush of every stored sample
     output wire        step_valid,
@@ -134,7 +135,9 @@ module tm_servo_pi (
   reg  [49:0] phase_pps_reg;
   reg         stepped_reg;
 
-  wire        take = (state_reg == ST_IDLE) && s_valid && cfg_enable;
+  // A round is taken while the servo is disabled too, and then dropped, so
+  // that none waits in the vote until the servo is enabled again.
+  wire        take = (state_reg == ST_IDLE) && s_valid;
 
   assign s_ready = take;
 
@@ -474,7 +477,7 @@ module tm_servo_pi (
           ST_IDLE:
           if (take) begin
             stepped_reg <= 1'b0;
-            dropped_reg <= 1'b0;
+            dropped_reg <= s_stale || !cfg_enable;
             show_reg    <= SHOW_A;
             state_reg   <= s_has_offset ? ST_NEAR : ST_SHOW;
           end

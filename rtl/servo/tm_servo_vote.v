@@ -8,7 +8,14 @@ module tm_servo_vote (
     input wire rst,
 
     input wire [29:0] cfg_vote_threshold,
+    input wire        cfg_enable,
+    input wire        cfg_enable_a,
+    input wire        cfg_enable_b,
     input wire        flush,
+
+    // PPS gate code of the clock state, and the servo done with the last round
+    input wire [1:0] clock_state,
+    input wire       servo_idle,
 
     // closed round
     input  wire        s_close,
@@ -35,6 +42,7 @@ module tm_servo_vote (
     output wire [32:0] m_whole_b,
     output wire [49:0] m_phase_b,
     output wire [49:0] m_phase_pps,
+    output wire        m_stale,
 
     output wire [2:0] ev_reject,
     output wire       ev_no_majority
@@ -69,6 +77,7 @@ module tm_servo_vote (
   localparam [2:0] OUT_THREE_MEDIAN = 3'd3;
   localparam [2:0] OUT_THREE_REJECT = 3'd4;
   localparam [2:0] OUT_THREE_SPLIT = 3'd5;
+  localparam [2:0] OUT_WHOLE_SPLIT = 3'd6;
 
   localparam A = 0;
   localparam B = 1;
@@ -78,9 +87,13 @@ module tm_servo_vote (
   // Sequence
   // ===========================================================================
   // The difference and agreement states each last two cycles for their
-  // split adders.
+  // split adders. The decision waits for the servo to finish the round before,
+  // so that the clock state it reads already holds that round's outcome. A
+  // whole-second split settled by the local clock runs the pairs once more,
+  // with the kept ring source as the reference.
   reg [2:0] state_reg;
   reg       settle_reg;
+  wire      retry;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -99,8 +112,8 @@ module tm_servo_vote (
           settle_reg <= !settle_reg;
           if (settle_reg) state_reg <= state_reg + 3'd1;
         end
-        ST_LATCH:    state_reg <= ST_DECIDE;
-        ST_DECIDE:   state_reg <= ST_OUT;
+        ST_LATCH:    if (servo_idle) state_reg <= ST_DECIDE;
+        ST_DECIDE:   state_reg <= retry ? ST_RELATIVE : ST_OUT;
         ST_OUT:      if (m_ready) state_reg <= ST_IDLE;
         default:     state_reg <= ST_IDLE;
       endcase
@@ -108,6 +121,17 @@ module tm_servo_vote (
   end
 
   assign s_ready = (state_reg == ST_IDLE) && !flush;
+
+  // A round held here while the servo is disabled, even for one cycle, is
+  // marked stale. The servo still reports it but applies nothing of it, so
+  // a round closed before a disable never acts after the servo is enabled.
+  reg stale_reg;
+
+  always @(posedge clk) begin
+    if (rst || flush) stale_reg <= 1'b0;
+    else if (state_reg == ST_IDLE) stale_reg <= s_close && !cfg_enable;
+    else if (!cfg_enable) stale_reg <= 1'b1;
+  end
 
   // ===========================================================================
   // Relative values
@@ -125,9 +149,16 @@ module tm_servo_vote (
   reg  [REL_W-1:0] rel_b_reg;
   reg  [REL_W-1:0] rel_p_reg;
   reg  [     32:0] whole_ref_reg;
+  reg              whole_differ_reg;
+  reg              zero_a_reg;
+  reg              zero_b_reg;
+  reg              tie_reg;
+  reg  [      2:0] ring_out_reg;
+  reg  [      2:0] lone_out_reg;
 
   // B is relative to A only when both take part, A being the reference; a
-  // whole second is added on the nanosecond part, whose low bits it leaves
+  // whole second is added on the nanosecond part, whose low bits it leaves.
+  // After a tie-break B is either the reference or out of the vote.
   wire             both_ring = part_reg[A] && part_reg[B];
   wire             diff_zero = (whole_diff_reg == 34'd0);
   wire             diff_plus = (whole_diff_reg == 34'd1);
@@ -135,7 +166,7 @@ module tm_servo_vote (
   reg  [REL_W-1:0] rel_b;
 
   always @(*) begin
-    if (!both_ring || diff_zero) rel_b = phase_b_reg;
+    if (!both_ring || diff_zero || tie_reg) rel_b = phase_b_reg;
     else if (diff_plus) rel_b = {phase_b_up_reg, phase_b_reg[15:0]};
     else if (diff_minus) rel_b = {phase_b_down_reg, phase_b_reg[15:0]};
     else if (whole_diff_reg[33]) rel_b = FAR_BEHIND;
@@ -156,12 +187,16 @@ module tm_servo_vote (
       phase_b_up_reg   <= phase_b_reg[49:16] + SECOND_NS;
       phase_b_down_reg <= phase_b_reg[49:16] - SECOND_NS;
       whole_ref_reg    <= part_reg[A] ? whole_a_reg : (part_reg[B] ? whole_b_reg : 33'd0);
+      zero_a_reg       <= (whole_a_reg == 33'd0);
+      zero_b_reg       <= (whole_b_reg == 33'd0);
     end
     if (state_reg == ST_RELATIVE) begin
-      rel_a_reg <= phase_a_reg;
-      rel_b_reg <= rel_b;
-      rel_p_reg <= phase_pps_reg;
+      rel_a_reg        <= phase_a_reg;
+      rel_b_reg        <= rel_b;
+      rel_p_reg        <= phase_pps_reg;
+      whole_differ_reg <= !diff_zero;
     end
+    if (retry || ((state_reg == ST_DECIDE) && (lone_out_reg != 3'b000))) whole_ref_reg <= 33'd0;
   end
 
   // ===========================================================================
@@ -240,8 +275,18 @@ module tm_servo_vote (
   reg     [      2:0] agree_reg;
   reg     [      2:0] negative_reg;
   reg     [REL_W-1:0] mean_reg     [0:2];
+  reg                 local_reg;
 
   integer             j;
+
+  // A ring source alone in its round and off the local second is taken out in
+  // LOCKED and HOLDOVER while both ring sources are enabled. Otherwise one lost
+  // Follow_Up on the good direction would let a faulty one step the clock.
+  wire                local_now = (clock_state == `TM_CLOCK_LOCKED) ||
+                                  (clock_state == `TM_CLOCK_HOLDOVER);
+  wire                lone_check = local_now && cfg_enable_a && cfg_enable_b;
+  wire                lone_a = part_reg[A] && !part_reg[B] && !zero_a_reg;
+  wire                lone_b = part_reg[B] && !part_reg[A] && !zero_b_reg;
 
   always @(posedge clk) begin
     if (state_reg == ST_LATCH) begin
@@ -250,6 +295,8 @@ module tm_servo_vote (
         negative_reg[j] <= diff[j][DIFF_W-1];
         mean_reg[j]     <= mean[j];
       end
+      local_reg    <= local_now;
+      lone_out_reg <= {1'b0, lone_check && lone_b, lone_check && lone_a};
     end
   end
 
@@ -260,7 +307,12 @@ module tm_servo_vote (
   reg  [      2:0] flagged;
   reg  [REL_W-1:0] relative;
 
-  wire [      2:0] part = part_reg;
+  // A and B a whole second or more apart that do not agree; only the local
+  // clock settles it, taking the ring source within half a second of it
+  wire             whole_split = both_ring && whole_differ_reg && !agree_reg[0] && !tie_reg;
+  wire             tie_break = whole_split && local_reg && (zero_a_reg != zero_b_reg);
+  wire [      2:0] left_out = ring_out_reg | lone_out_reg;
+  wire [      2:0] part = part_reg & ~left_out;
   wire [      2:0] pair_live = {part[B] && part[P], part[A] && part[P], part[A] && part[B]};
   wire [      2:0] pair_agree = agree_reg & pair_live;
   wire [      1:0] sources = {1'b0, part[A]} + {1'b0, part[B]} + {1'b0, part[P]};
@@ -313,31 +365,36 @@ module tm_servo_vote (
     outcome  = OUT_ONE;
     flagged  = 3'b000;
     relative = lone_value;
-    case (sources)
-      2'd2: begin
-        if (live_agree) begin
-          outcome  = OUT_TWO_AGREE;
-          relative = live_mean;
-        end else begin
-          outcome = OUT_TWO_SPLIT;
-          flagged = part;
+    if (whole_split) begin
+      outcome = OUT_WHOLE_SPLIT;
+      flagged = part_reg;
+    end else begin
+      case (sources)
+        2'd2: begin
+          if (live_agree) begin
+            outcome  = OUT_TWO_AGREE;
+            relative = live_mean;
+          end else begin
+            outcome = OUT_TWO_SPLIT;
+            flagged = part_reg;
+          end
         end
-      end
-      2'd3: begin
-        if (agreeing == 2'd0) begin
-          outcome = OUT_THREE_SPLIT;
-          flagged = part;
-        end else if (agreeing == 2'd1) begin
-          outcome  = OUT_THREE_REJECT;
-          flagged  = third_of(agree_pair);
-          relative = agree_mean;
-        end else begin
-          outcome  = OUT_THREE_MEDIAN;
-          relative = median_value;
+        2'd3: begin
+          if (agreeing == 2'd0) begin
+            outcome = OUT_THREE_SPLIT;
+            flagged = part_reg;
+          end else if (agreeing == 2'd1) begin
+            outcome  = OUT_THREE_REJECT;
+            flagged  = third_of(agree_pair);
+            relative = agree_mean;
+          end else begin
+            outcome  = OUT_THREE_MEDIAN;
+            relative = median_value;
+          end
         end
-      end
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
   end
 
   // ===========================================================================
@@ -351,16 +408,32 @@ module tm_servo_vote (
   reg  [ 2:0] reject_reg;
   reg         split_reg;
 
-  wire        decide = (state_reg == ST_DECIDE) && !flush;
-  wire        split = (outcome == OUT_TWO_SPLIT) || (outcome == OUT_THREE_SPLIT);
+  wire        judge = (state_reg == ST_DECIDE) && !flush;
+  wire        decide = judge && !tie_break;
+  wire        split = (outcome == OUT_TWO_SPLIT) || (outcome == OUT_THREE_SPLIT) ||
+                      (outcome == OUT_WHOLE_SPLIT);
+  wire [ 2:0] rejected = ((outcome == OUT_THREE_REJECT) ? flagged : 3'b000) | left_out;
+
+  assign retry = judge && tie_break;
 
   always @(posedge clk) begin
     if (rst) begin
       reject_reg <= 3'b000;
       split_reg  <= 1'b0;
     end else begin
-      reject_reg <= (decide && (outcome == OUT_THREE_REJECT)) ? flagged : 3'b000;
+      reject_reg <= decide ? rejected : 3'b000;
       split_reg  <= decide && split;
+    end
+  end
+
+  // tie-break: the ring source whose W is not 0 leaves the vote
+  always @(posedge clk) begin
+    if (rst || flush || (state_reg == ST_IDLE)) begin
+      tie_reg     <= 1'b0;
+      ring_out_reg <= 3'b000;
+    end else if (retry) begin
+      tie_reg     <= 1'b1;
+      ring_out_reg <= zero_a_reg ? 3'b010 : 3'b001;
     end
   end
 
@@ -368,7 +441,7 @@ module tm_servo_vote (
     if (decide) begin
       has_offset_reg  <= !split && (sources != 2'd0);
       relative_reg    <= relative;
-      flagged_reg     <= flagged;
+      flagged_reg     <= flagged | left_out;
       no_majority_reg <= split;
       not_voted_reg   <= (sources == 2'd1);
     end
@@ -387,6 +460,7 @@ module tm_servo_vote (
   assign m_whole_b      = whole_b_reg;
   assign m_phase_b      = phase_b_reg;
   assign m_phase_pps    = phase_pps_reg;
+  assign m_stale        = stale_reg;
   assign ev_reject      = reject_reg;
   assign ev_no_majority = split_reg;
 

@@ -276,6 +276,7 @@ class ServoRef:
         self.vote(values, pps_phase, cycle)
 
     def vote(self, ring, pps_phase, cycle):
+        state = self.state
         part = sorted(ring) + ([P] if pps_phase is not None else [])
         whole_ref = ring[A][0] if A in ring else (ring[B][0] if B in ring else 0)
         rel = {}
@@ -293,18 +294,50 @@ class ServoRef:
             return abs(rel[x] - rel[y]) <= limit
 
         flagged = []
+        rejected = []
         no_majority = False
         used = None
+        voters = list(part)
+        whole_split = False
+        prefix = ""
+        # A and B apart in whole seconds and not agreeing: only the local clock settles it
+        if A in ring and B in ring and ring[A][0] != ring[B][0] and not agree(A, B):
+            zero = [port for port in (A, B) if ring[port][0] == 0]
+            if state in (LOCKED, HOLDOVER) and len(zero) == 1:
+                keep = zero[0]
+                rejected = [B if keep == A else A]
+                self.counters["REJECT_" + "AB"[rejected[0]]] += 1
+                whole_ref = 0
+                rel[keep] = ring[keep][1]
+                voters = [keep] + ([P] if pps_phase is not None else [])
+                prefix = "tie_" + "ab"[keep] + "_"
+            else:
+                whole_split = True
+        # a lone ring source off the local second is rejected in LOCKED and HOLDOVER
+        # while both ring sources are enabled; the PPS alone, if any, carries the round
+        elif len(ring) == 1 and state in (LOCKED, HOLDOVER) and self.source_enabled(A) and \
+                self.source_enabled(B):
+            lone = next(iter(ring))
+            if ring[lone][0] != 0:
+                rejected = [lone]
+                self.counters["REJECT_" + "AB"[lone]] += 1
+                whole_ref = 0
+                voters = [P] if pps_phase is not None else []
+                prefix = "lone_"
         outcome = "one"
-        if len(part) == 1:
-            used = rel[part[0]]
-        elif len(part) == 2:
-            if agree(*part):
-                used = (rel[part[0]] + rel[part[1]]) // 2
+        if whole_split:
+            no_majority, flagged, outcome = True, list(part), "whole_split"
+        elif not voters:
+            outcome = "none"
+        elif len(voters) == 1:
+            used = rel[voters[0]]
+        elif len(voters) == 2:
+            if agree(*voters):
+                used = (rel[voters[0]] + rel[voters[1]]) // 2
                 outcome = "two_agree"
             else:
                 no_majority, flagged, outcome = True, list(part), "two_split"
-        elif len(part) == 3:
+        elif len(voters) == 3:
             pairs = [(x, y) for x, y in ((A, B), (A, P), (B, P)) if agree(x, y)]
             if not pairs:
                 no_majority, flagged, outcome = True, list(part), "three_split"
@@ -318,6 +351,8 @@ class ServoRef:
             else:
                 used = sorted(rel.values())[1]
                 outcome = "three_median"
+        outcome = prefix + outcome
+        flagged = sorted(set(flagged) | set(rejected))
         if no_majority:
             self.counters["NO_MAJORITY"] += 1
         stepped = False
@@ -327,7 +362,7 @@ class ServoRef:
             stepped = self.servo(whole_ref, used, offset_used, cycle)
         # report
         status = sum(1 << s for s in part) | sum(1 << (4 + s) for s in flagged)
-        status |= (no_majority << 8) | ((len(part) == 1) << 9) | (stepped << 10)
+        status |= (no_majority << 8) | ((len(voters) == 1) << 9) | (stepped << 10)
         self.status = status
         for port, (_, _, offset) in ring.items():
             self.offsets[port] = sat(offset, 64)
@@ -338,7 +373,7 @@ class ServoRef:
         self.integral_report = self.integral
         self.round_count += 1
         self.rounds.append({"part": part, "outcome": outcome, "stepped": stepped, "flagged": flagged,
-                            "used": offset_used})
+                            "rejected": rejected, "used": offset_used, "state": state})
 
     # -- servo and state --------------------------------------------------------
     def servo(self, whole_ref, used, offset, cycle):

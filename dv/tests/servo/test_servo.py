@@ -215,6 +215,195 @@ async def cold_start_whole_seconds(dut):
     assert bench.model.rounds[-1]["stepped"] and not bench.model.rounds[-1]["flagged"]
 
 
+async def whole_round(bench, seq, offsets, pps, outcome, note, settle=SETTLE):
+    """A round of A and B apart in whole seconds, checked against the reference, with no step."""
+    steps = len(bench.model.steps)
+    await ring_round(bench, seq, offsets, pps=pps, settle=settle)
+    await bench.check(note)
+    record = bench.model.rounds[-1]
+    assert record["outcome"] == outcome, "stimulus: %s gave %s" % (note, record["outcome"])
+    assert len(bench.model.steps) == steps and not record["stepped"], "%s stepped" % note
+    return record
+
+
+@cocotb.test()
+async def whole_second_locked(dut):
+    """LOCKED with A a second ahead or B a second behind: the ring within half a second of the local
+    clock is kept, the other rejected, the PPS only votes on the kept one's phase; no step."""
+    bench = ServoBench(dut, seed=31)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=3, VOTE_THRESHOLD=1000)
+    seq = await lock(bench, 1, rounds=3, pps=True)
+    # the round that reaches LOCKED is still in the servo when the next one is voted
+    await ring_round(bench, seq, {A: 12 * NS16, B: 14 * NS16}, pps=13 * NS16, settle=40)
+    seq += 1
+    record = await whole_round(bench, seq, {A: K + 20 * NS16, B: 20 * NS16}, 22 * NS16, "tie_b_two_agree",
+                               "A one second ahead, just after locking")
+    assert record["state"] == 2 and record["rejected"] == [A]
+    seq += 1
+    for offsets, pps, outcome in (
+            ({A: K - 30 * NS16, B: -30 * NS16}, -31 * NS16, "tie_b_two_agree"),
+            ({A: 15 * NS16, B: -K + 15 * NS16}, 16 * NS16, "tie_a_two_agree"),
+            ({A: 7 * NS16, B: K + 7 * NS16}, 6 * NS16, "tie_a_two_agree"),
+            ({A: 5 * K + 10 * NS16, B: 11 * NS16}, 10 * NS16, "tie_b_two_agree"),
+            ({A: 15 * NS16, B: -K + 15 * NS16}, 4000 * NS16, "tie_a_two_split")):
+        await whole_round(bench, seq, offsets, pps, outcome, "locked, round %d" % seq)
+        seq += 1
+    await bench.write("PPS_AGE", 10)
+    await whole_round(bench, seq, {A: K + 20 * NS16, B: 20 * NS16}, None, "tie_b_one", "locked, no PPS")
+    assert bench.model.state == 2 and bench.model.counters["STEPS"] == 0
+    assert bench.model.counters["REJECT_A"] == 4 and bench.model.counters["REJECT_B"] == 3
+
+
+@cocotb.test()
+async def whole_second_holdover(dut):
+    """HOLDOVER with A a second ahead: B and the PPS carry the round and the clock locks again."""
+    bench = ServoBench(dut, seed=32)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=2, MISS_LIMIT=2, ROUND_PERIOD=ROUND_PERIOD)
+    seq = await lock(bench, 1, rounds=3, pps=True)
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await bench.check("holdover")
+    assert bench.model.state == 3, "stimulus: not in HOLDOVER"
+    record = await whole_round(bench, seq, {A: K + 25 * NS16, B: 25 * NS16}, 24 * NS16, "tie_b_two_agree",
+                               "HOLDOVER, A one second ahead")
+    assert record["state"] == 3 and bench.model.state == 2
+    seq += 1
+    await bench.wait(2 * ROUND_PERIOD + ROUND_PERIOD // 2)
+    await whole_round(bench, seq, {A: -40 * NS16, B: -K - 40 * NS16}, None, "tie_a_one",
+                      "HOLDOVER, B one second behind, no PPS")
+
+
+@cocotb.test()
+async def whole_second_no_majority(dut):
+    """A and B apart in whole seconds outside LOCKED and HOLDOVER, or with neither W 0: no majority,
+    whatever the PPS says; the same seconds on both rings still step once."""
+    bench = ServoBench(dut, seed=33)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=3, VOTE_THRESHOLD=1000)
+    seq = 1
+    await whole_round(bench, seq, {A: K + 10 * NS16, B: 10 * NS16}, 10 * NS16, "whole_split",
+                      "FREE_RUN, A one second ahead")
+    seq += 1
+    seq = await lock(bench, seq, rounds=1, pps=True)
+    assert bench.model.state == 1, "stimulus: not in LOCKING"
+    for offsets, pps in (({A: K + 10 * NS16, B: 10 * NS16}, 10 * NS16),
+                         ({A: 10 * NS16, B: -K + 10 * NS16}, None)):
+        await whole_round(bench, seq, offsets, pps, "whole_split", "LOCKING, round %d" % seq)
+        seq += 1
+    seq = await lock(bench, seq, rounds=3, pps=True)
+    assert bench.model.state == 2, "stimulus: not LOCKED"
+    for offsets, pps in (({A: K + 10 * NS16, B: 2 * K + 10 * NS16}, 10 * NS16),
+                         ({A: 3 * K, B: -2 * K}, 0),
+                         ({A: -K + 5 * NS16, B: K + 5 * NS16}, None)):
+        await whole_round(bench, seq, offsets, pps, "whole_split", "LOCKED, neither W 0, round %d" % seq)
+        seq += 1
+    assert bench.model.counters["NO_MAJORITY"] == 6 and bench.model.state == 2
+    assert bench.model.counters["REJECT_A"] == 0 and bench.model.counters["REJECT_B"] == 0
+    # a grandmaster step seen alike on both rings steps once
+    await ring_round(bench, seq, {A: 3 * K + 40 * NS16, B: 3 * K + 42 * NS16}, pps=41 * NS16)
+    await bench.check("grandmaster step on both rings")
+    assert bench.model.rounds[-1]["stepped"] and bench.model.counters["STEPS"] == 1
+    assert bench.steps == bench.model.steps and len(bench.steps) == 1
+    seq += 1
+    await ring_round(bench, seq, {A: 20 * NS16, B: 22 * NS16}, pps=21 * NS16)
+    await bench.check("after the step")
+    assert len(bench.steps) == 1
+    seq += 1
+    # offsets that meet across a half second agree although W differs, and step by half a second
+    await ring_round(bench, seq, {A: HALF - 5 * NS16, B: HALF + 5 * NS16}, pps=HALF - 1)
+    await bench.check("W 0 and 1 across the half second")
+    assert bench.model.rounds[-1]["outcome"] == "three_median" and len(bench.steps) == 2
+
+
+async def lone_round(bench, seq, offsets, pps, outcome, note, drop=()):
+    """A round of one ring source after the other's Follow_Up was lost, checked against the reference."""
+    steps = len(bench.model.steps)
+    await clear_of_timers(bench, span=SETTLE + 500)
+    await ring_round(bench, seq, offsets, pps=pps, drop_follow=drop)
+    await bench.check(note)
+    record = bench.model.rounds[-1]
+    assert outcome is None or record["outcome"] == outcome, "stimulus: %s gave %s" % (note, record["outcome"])
+    return record, len(bench.model.steps) - steps
+
+
+@cocotb.test()
+async def lone_ring_locked(dut):
+    """B's direction a second off: the tie-break keeps A, then A's Follow_Up is lost and B alone is
+    rejected in LOCKED with and without the PPS, so the clock neither steps nor unlocks; a lone ring
+    at W 0, with only one ring enabled and in LOCKING keeps its seconds."""
+    bench = ServoBench(dut, seed=34)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=3, VOTE_THRESHOLD=1000)
+    seq = await lock(bench, 1, rounds=4, pps=True)
+    assert bench.model.state == 2, "stimulus: not LOCKED"
+    await whole_round(bench, seq, {A: 20 * NS16, B: -K + 20 * NS16}, 21 * NS16, "tie_a_two_agree",
+                      "B a second behind, A kept")
+    seq += 1
+    # A's Follow_Up lost, several rounds in a row: the PPS carries the phase, B is rejected
+    for index in range(4):
+        record, steps = await lone_round(bench, seq, {A: 22 * NS16, B: -K + 22 * NS16}, 21 * NS16,
+                                         "lone_one", "B alone with the PPS, round %d" % index, drop=(A,))
+        assert record["rejected"] == [B] and record["state"] == 2 and not steps
+        assert bench.model.state == 2 and int(dut.clock_state.value) == 1, "left LOCKED"
+        seq += 1
+    assert bench.model.counters["REJECT_B"] == 5
+    # without the PPS no source is left and the round uses no offset
+    await bench.write("PPS_AGE", 10)
+    record, steps = await lone_round(bench, seq, {A: 18 * NS16, B: -K + 18 * NS16}, None, "lone_none",
+                                     "B alone without the PPS", drop=(A,))
+    assert record["rejected"] == [B] and record["used"] is None and not steps
+    seq += 1
+    await whole_round(bench, seq, {A: 19 * NS16, B: -K + 19 * NS16}, None, "tie_a_one",
+                      "both rings again, A kept")
+    seq += 1
+    record, steps = await lone_round(bench, seq, {A: K + 15 * NS16, B: 15 * NS16}, None, "lone_none",
+                                     "A alone a second ahead", drop=(B,))
+    assert record["rejected"] == [A] and not steps
+    seq += 1
+    await lone_round(bench, seq, {A: 16 * NS16, B: 16 * NS16}, None, "one", "A alone at W 0", drop=(B,))
+    seq += 1
+    assert bench.model.state == 2 and not bench.model.steps
+    # one ring source enabled: its seconds stand
+    await bench.write("SERVO_CTRL", 0xB)
+    record, steps = await lone_round(bench, seq, {A: K + 15 * NS16}, None, "one", "only A enabled")
+    assert record["stepped"] and steps == 1 and bench.model.state == 1
+    seq += 1
+    # LOCKING with both enabled: the lone ring's seconds stand
+    await bench.write("SERVO_CTRL", 0xF)
+    record, steps = await lone_round(bench, seq, {A: 17 * NS16, B: -K + 17 * NS16}, None, "one",
+                                     "B alone in LOCKING", drop=(A,))
+    assert record["state"] == 1 and record["stepped"] and steps == 1
+
+
+@cocotb.test()
+async def lone_ring_holdover(dut):
+    """A lost on every round and B a second behind, no PPS: the rounds count as missed, LOCKED goes to
+    HOLDOVER and then UNSYNCHRONIZED with B rejected throughout, and only then does B step the clock."""
+    bench = ServoBench(dut, seed=35)
+    await bench.start()
+    await bench.configure(ctrl=0x7, KP=KP, KI=KI, LOCK_COUNT=3, MISS_LIMIT=2, ROUND_PERIOD=3000,
+                          HOLDOVER_LIMIT=20)
+    seq = await lock(bench, 1, rounds=4)
+    assert bench.model.state == 2, "stimulus: not LOCKED"
+    seen = set()
+    for index in range(40):
+        record, steps = await lone_round(bench, seq, {A: 0, B: -K + 30 * NS16}, None, None,
+                                         "B alone, round %d" % index, drop=(A,))
+        seq += 1
+        seen.add(record["state"])
+        if record["state"] in (2, 3):
+            assert record["outcome"] == "lone_none" and record["rejected"] == [B] and not steps
+        else:
+            assert record["state"] == 4 and record["outcome"] == "one" and steps == 1
+            assert bench.model.state == 1
+            break
+    else:
+        raise AssertionError("stimulus: the clock never reached UNSYNCHRONIZED")
+    assert {2, 3, 4} <= seen, seen
+    assert ("LOCKED", "HOLDOVER") in bench.transitions and ("HOLDOVER", "UNSYNC") in bench.transitions
+
+
 # -----------------------------------------------------------------------------
 # Step and PI
 # -----------------------------------------------------------------------------
@@ -465,6 +654,75 @@ async def disable_mid_run(dut):
     await bench.wait(SETTLE)
     await bench.check("disabled during a PI round")
     assert bench.model.integral_report != 0 and bench.model.integral == 0
+
+
+async def write_now(bench, name, value):
+    """A register write offered in the current cycle rather than the next one."""
+    dut = bench.dut
+    dut.reg_wr_valid.value = 1
+    dut.reg_wr_addr.value = ADDRESS[name]
+    dut.reg_wr_data.value = value
+    dut.reg_wr_strb.value = 0xF
+    cycle = bench.cycle
+    await FallingEdge(dut.clk)
+    dut.reg_wr_valid.value = 0
+    bench.model.write(name, value, cycle)
+
+
+@cocotb.test()
+async def disable_before_take(dut):
+    """Servo disabled in each cycle from a stepping round's close until the servo has taken it, and
+    enabled again after the round is done or in the next cycle: the round is reported, and neither its
+    step nor any state change happens, before or after the enable. KI is 0, so the reported integral
+    does not depend on whether the servo took the round before or after the disable cleared it."""
+    bench = ServoBench(dut, seed=17)
+    await bench.start()
+    await bench.configure(ctrl=0x7, KP=KP, KI=0, LOCK_COUNT=2)
+    vote = dut.u_vote
+    pi = dut.u_pi
+    seq = 1
+    # vote state in the first cycle with the servo disabled (-1: the cycle it takes the
+    # round), and in the first cycle enabled again, while the servo had not taken the round
+    seen = {False: set(), True: set()}
+
+    def vote_state():
+        if int(pi.state_reg.value) != 0:
+            return None
+        state = int(vote.state_reg.value)
+        return -1 if state == 0 and int(dut.round_close.value) else state
+
+    for quick in (False, True):
+        for delay in range(12):
+            seq = await lock(bench, seq, rounds=3)
+            assert bench.model.state == 2, "stimulus: not LOCKED"
+            await bench.sample(A, seq, 3 * K)
+            steps_task = cocotb.start_soon(bench.sample(B, seq, 3 * K))
+            seq += 1
+            for _ in range(200):
+                await FallingEdge(dut.clk)
+                if int(dut.u_round.close.value):
+                    break
+            else:
+                raise AssertionError("stimulus: the round did not close")
+            await steps_task
+            await bench.wait(delay)
+            bench.model.drop_due_step()
+            await write_now(bench, "SERVO_CTRL", 0x6)
+            seen[False].add(vote_state())
+            if quick:
+                await write_now(bench, "SERVO_CTRL", 0x7)
+                seen[True].add(vote_state())
+            await bench.wait(SETTLE)
+            await bench.check("disabled %d cycles after the close%s" % (delay, ", enabled again at once"
+                                                                       if quick else ""))
+            assert bench.model.rounds[-1]["stepped"], "stimulus: the round did not ask for a step"
+            if not quick:
+                await bench.write("SERVO_CTRL", 0x7)
+                await bench.wait(SETTLE)
+                await bench.check("enabled again, delay %d" % delay)
+            assert not bench.steps and bench.model.state == 0 and int(dut.state.value) == 0
+    assert {-1, 1, 2, 3, 4, 5, 6, 7} <= seen[False], "disabled in vote states %s" % sorted(seen[False], key=str)
+    assert {1, 2, 3, 4, 5, 6, 7} <= seen[True], "enabled again in vote states %s" % sorted(seen[True], key=str)
 
 
 @cocotb.test()

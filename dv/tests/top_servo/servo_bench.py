@@ -427,8 +427,9 @@ class ServoBench:
                 errors.append("%s: SERVO_STATUS %03X, model %03X" % (where, snapshot.status & 0x7F7, result.status))
             if 3 in result.offsets and sv.sat64(result.offsets[3]) != snapshot.offsets[3]:
                 errors.append("%s: OFFSET used %d, model %d" % (where, snapshot.offsets[3], result.offsets[3]))
-            if snapshot.integral != result.integral:
-                errors.append("%s: INTEGRAL %d, model %d" % (where, snapshot.integral, result.integral))
+            if snapshot.integral not in result.integrals:
+                errors.append("%s: INTEGRAL %d, model %s" % (where, snapshot.integral,
+                                                              " or ".join(str(v) for v in result.integrals)))
             later = [c for c in model.changes if result.cycle < c.cycle <= snapshot.cycle]
             if later:
                 continue
@@ -469,7 +470,10 @@ class ServoBench:
                 errors.append("SERVO_STATE %s seen at cycle %d, before the model's change at %d"
                               % (sv.STATE_NAMES[state], cycle, expected[matched][0]))
         seen_states = [s for _, s in seen]
-        for cycle, state in expected[1:]:
+        for change in model.changes:
+            cycle, state = change.cycle, change.after
+            if change.optional:
+                continue
             if cycle < self.now() - STATE_SLACK and not any(
                     s == state and cycle <= c <= cycle + STATE_SLACK for c, s in seen):
                 errors.append("the model enters %s at cycle %d, the block does not within %d cycles (seen %s)"
@@ -547,7 +551,7 @@ class ServoBench:
         errors += self.compare_missed(model)
         errors += self.compare_pps(model)
         if counters:
-            low = model.counters()
+            low = model.counters(least=True)
             values = await self.read_counters()
             model.finish(self.now())
             high = model.counters()

@@ -378,6 +378,249 @@ async def test_bad_sources(dut):
 
 
 # -----------------------------------------------------------------------------
+# Rings a second apart
+# -----------------------------------------------------------------------------
+IRQ_STATUS = 0x0300
+STATUS_FLAGS = 0x070
+
+
+async def between_rounds(bench):
+    """1,000 cycles after the next Sync tick, once both rings have read their origin for it
+    and its round has closed, so that a change of the origin error meets no round halfway."""
+    await bench.until(bench.gm.next_tick() + 1_000)
+
+
+def flagged_rounds(bench, flags, since, until):
+    return [s for s in bench.snapshots if since <= s.cycle <= until and (s.status & STATUS_FLAGS) == flags]
+
+
+@cocotb.test()
+async def test_ring_a_second_off_while_locked(dut):
+    """LOCKED with A, B and the PPS. Ring A's origin one second behind puts its path a second ahead:
+    A is rejected and counted while B and the PPS keep the clock, with no step and a pulse at the
+    second reached meanwhile. Then ring B's origin a second ahead, with the same outcome for B."""
+    crossing = LOCKED_BY + 9_000
+    bench = ServoBench(dut, "ring_second_off_locked")
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK)
+    bench.expect_crossing(bench.at(crossing))
+    env = bench.env
+    gm = bench.gm
+    await quick_lock(bench)
+    await bench.until(bench.at(LOCKED_BY))
+    await between_rounds(bench)
+    locked = bench.now()
+    await env.write(IRQ_STATUS, 0xFFFFFFFF)
+
+    # ring A a second ahead
+    gm.origin_error[nm.PORT_A] = -1
+    await bench.cycles(4 * INTERVAL)
+    gm.origin_error[nm.PORT_A] = 0
+    irq = await env.read(IRQ_STATUS)
+    assert irq & sv.IRQ_REJECT, "IRQ_STATUS bit 11 not set while ring A was a second off (%08X)" % irq
+    await between_rounds(bench)
+    switched = bench.now()
+
+    # ring B a second behind
+    gm.origin_error[nm.PORT_B] = 1
+    await bench.cycles(4 * INTERVAL)
+    gm.origin_error[nm.PORT_B] = 0
+    await bench.cycles(INTERVAL)
+    model = await bench.check()
+    assert_stays(bench, sv.LOCKED, locked)
+    assert bench.state_at(model, bench.at(crossing)) == sv.LOCKED and locked < bench.at(crossing) < switched, (
+        "the second is not reached in LOCKED while ring A is off")
+    counters = model.counters()
+    assert counters[sv.STEPS] == 0, "%d steps" % counters[sv.STEPS]
+    assert not any(s.status & sv.STATUS_STEPPED for s in bench.snapshots), "the block stepped"
+    assert counters[sv.REJECT[sv.SOURCE_A]] >= 3 and counters[sv.REJECT[sv.SOURCE_B]] >= 3, (
+        "REJECT A %d, B %d" % (counters[sv.REJECT[0]], counters[sv.REJECT[1]]))
+    assert counters[sv.NO_MAJORITY] == 0
+    for flags, since, until_cycle in ((0x010, locked, switched), (0x020, switched, bench.now())):
+        rounds = flagged_rounds(bench, flags, since, until_cycle)
+        assert any(sv.SOURCE_PPS in s.taking for s in rounds) and any(
+            s.status & sv.STATUS_NOT_VOTED for s in rounds), (
+            "no round with the PPS and none of one ring alone among %s" % ["%03X" % s.status for s in rounds])
+
+
+@cocotb.test()
+async def test_rings_a_second_apart_while_locking(dut):
+    """LOCKING from 300 ns and 50 ppm; ring A's path a second ahead for three rounds: each round
+    has no majority and flags every source, no offset is used and the clock neither steps nor leaves
+    LOCKING."""
+    bench = ServoBench(dut, "rings_apart_locking")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE_LOCK), phc_offset=300 * UNIT)
+    gm = bench.gm
+    await bench.enable()
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_rounds(1)
+    await between_rounds(bench)
+    since = bench.now()
+    gm.origin_error[nm.PORT_A] = -1
+    await bench.cycles(3 * INTERVAL)
+    gm.origin_error[nm.PORT_A] = 0
+    faulty = bench.now()
+    await bench.wait_rounds(2)
+    model = await bench.check()
+    assert_stays(bench, sv.LOCKING, since)
+    counters = model.counters()
+    assert counters[sv.NO_MAJORITY] == 3, "NO_MAJORITY %d" % counters[sv.NO_MAJORITY]
+    assert counters[sv.STEPS] == 0 and all(counters[k] == 0 for k in sv.REJECT)
+    closes = {(r.epoch, r.number): r.cycle for r in model.rounds}
+    rounds = [s for s in bench.snapshots if since < closes.get((s.epoch, s.count), 0) <= faulty]
+    split = [s for s in rounds
+             if s.status & sv.STATUS_NO_MAJORITY and (s.status & STATUS_FLAGS) == (s.status & 7) << 4]
+    assert len(rounds) == 3 and split == rounds, (
+        "rounds with ring A off: %s" % ["%03X" % s.status for s in rounds])
+
+
+@cocotb.test()
+async def test_holdover_second_off_on_return(dut):
+    """HOLDOVER after the grandmaster stops; it returns with ring A's path a second ahead. The local
+    clock breaks the tie: ring B is used, A rejected, and the clock goes back to LOCKED without a
+    step, pulsing at a second reached after the return."""
+    crossing = LOCKED_BY + 19_000
+    bench = ServoBench(dut, "holdover_second_off")
+    # MISS_LIMIT 2 to reach HOLDOVER a round period sooner
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT,
+                      config={**QUICK, sv.MISS_LIMIT: 2})
+    bench.expect_crossing(bench.at(crossing))
+    gm = bench.gm
+    await quick_lock(bench)
+    await bench.until(bench.at(LOCKED_BY))
+    gm.stop()
+    entered = await bench.wait_state(sv.HOLDOVER, 14_000)
+    gm.origin_error[nm.PORT_A] = -1
+    gm.resume()
+    await bench.until(bench.at(crossing + 2_000))
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.STEPS] == 0, "%d steps" % counters[sv.STEPS]
+    assert any(c.before == sv.HOLDOVER and c.after == sv.LOCKED for c in model.changes)
+    assert not any(c.after == sv.LOCKING and c.cycle > entered - 1_000 for c in model.changes)
+    assert counters[sv.REJECT[sv.SOURCE_A]] >= 3 and counters[sv.NO_MAJORITY] == 0
+    assert bench.state_at(model, bench.at(crossing)) == sv.LOCKED and entered < bench.at(crossing), (
+        "the second is not reached in LOCKED after the return")
+
+
+@cocotb.test()
+async def test_one_second_step_alike_on_both_rings(dut):
+    """The grandmaster's time jumps one second ahead, seen alike on both rings: their whole
+    seconds agree, so the round steps once and the clock locks again."""
+    bench = ServoBench(dut, "second_step_alike")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
+    await quick_lock(bench)
+    await after_pulse(bench)
+    bench.gm.step_time(seconds=1)
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    model = await bench.check()
+    assert model.counters()[sv.STEPS] == 1
+    assert not any(s.status & STATUS_FLAGS for s in bench.snapshots), "a source was flagged"
+    stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
+    assert len(stepped) == 1 and abs(stepped[0].offsets[3] + SECOND) < 1_000 * UNIT, (
+        "stepped rounds %s" % [s.offsets[3] for s in stepped])
+
+
+# -----------------------------------------------------------------------------
+# One ring alone
+# -----------------------------------------------------------------------------
+SOURCE_BITS_RINGS = 0b011
+STATUS_B_REJECTED_PPS_USED = 0x226
+STATUS_B_REJECTED_ALONE = 0x022
+
+
+async def ring_b_off_and_follow_up_loss(dut, name, pps):
+    """Ring B's path a second behind in LOCKED, then A's Follow_Up lost once, every other round for
+    three rounds and once on both rings. Returns the bench, its model and the cycle B went off."""
+    crossing = LOCKED_BY + 18_000
+    bench = ServoBench(dut, name)
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=20 * UNIT, config=QUICK,
+                      pps=pps)
+    bench.expect_crossing(bench.at(crossing))
+    gm = bench.gm
+    await bench.enable(sources=SOURCES_ALL if pps else SOURCE_BITS_RINGS)
+    await bench.wait_state(sv.LOCKED, bench.at(LOCKED_BY) - bench.now())
+    await bench.until(bench.at(LOCKED_BY))
+    await between_rounds(bench)
+    locked = bench.now()
+    await bench.env.write(IRQ_STATUS, 0xFFFFFFFF)
+
+    # losses of both PPS parities, so a lone B round meets the PPS and one does not
+    first = gm.sequence + 1
+    lost_a = {first + 1, first + 4, first + 6, first + 8}
+    lost_both = {first + 10}
+    gm.origin_error[nm.PORT_B] = 1
+    gm.drop_follow_up = lambda port, sequence: sequence in lost_both or (port == nm.PORT_A and sequence in lost_a)
+    await bench.until(locked + 12 * INTERVAL)
+
+    model = await bench.check()
+    assert_stays(bench, sv.LOCKED, locked)
+    assert bench.state_at(model, bench.at(crossing)) == sv.LOCKED and locked < bench.at(crossing), (
+        "the second is not reached in LOCKED during the losses")
+    counters = model.counters()
+    assert counters[sv.STEPS] == 0, "%d steps" % counters[sv.STEPS]
+    assert not any(s.status & sv.STATUS_STEPPED for s in bench.snapshots), "the block stepped"
+    assert counters[sv.REJECT[sv.SOURCE_B]] >= 10 and counters[sv.REJECT[sv.SOURCE_A]] == 0, (
+        "REJECT A %d, B %d" % (counters[sv.REJECT[0]], counters[sv.REJECT[1]]))
+    assert counters[sv.NO_MAJORITY] == 0
+    irq = await bench.env.read(IRQ_STATUS)
+    assert irq & sv.IRQ_REJECT, "IRQ_STATUS bit 11 not set while ring B was a second off (%08X)" % irq
+    return bench, model, locked
+
+
+@cocotb.test()
+async def test_follow_up_loss_with_ring_b_off(dut):
+    """LOCKED with A, B and the PPS, ring B's path a second behind, and A's Follow_Up lost once,
+    every other round and once on both rings: each round of B alone rejects B and goes on with the
+    PPS, or uses no offset without it. The clock never leaves LOCKED nor steps, and pps_out pulses."""
+    bench, model, locked = await ring_b_off_and_follow_up_loss(dut, "fu_loss_ring_b_off", pps=True)
+    statuses = {s.status & 0x7F7 for s in bench.snapshots if s.cycle > locked}
+    assert {STATUS_B_REJECTED_PPS_USED, STATUS_B_REJECTED_ALONE} <= statuses, (
+        "rounds of B alone with and without the PPS not both seen: %s" % sorted("%03X" % v for v in statuses))
+
+
+@cocotb.test()
+async def test_follow_up_loss_with_ring_b_off_without_pps(dut):
+    """The same with the PPS source disabled: every round of B alone rejects B and uses no offset,
+    so the round timer counts a missed round for each loss, and the rounds of A between them keep
+    the clock LOCKED."""
+    bench, model, locked = await ring_b_off_and_follow_up_loss(dut, "fu_loss_ring_b_off_no_pps", pps=False)
+    alone = [s for s in bench.snapshots if s.cycle > locked and s.status & 0x7F7 == STATUS_B_REJECTED_ALONE]
+    assert len(alone) == 4, "%d rounds of B alone rejected, 4 expected" % len(alone)
+    assert model.counters()[sv.MISSED_ROUNDS] >= 5
+
+
+@cocotb.test()
+async def test_grandmaster_step_on_one_ring(dut):
+    """Ring B enabled but silent and no PPS; the grandmaster's time jumps a second ahead. A alone is
+    rejected in LOCKED and its rounds use no offset, so the round timer counts missed rounds and the
+    clock goes to HOLDOVER and at the holdover limit of 2,048 cycles to UNSYNCHRONIZED, where A's
+    next round steps once and the clock locks again."""
+    bench = ServoBench(dut, "gm_step_one_ring")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, pps=False,
+                      config={**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 8})
+    gm = bench.gm
+    await bench.enable(sources=SOURCE_BITS_RINGS)
+    await bench.wait_state(sv.LOCKED, bench.at(LOCKED_BY) - bench.now())
+    gm.enabled[nm.PORT_B] = False
+    await bench.wait_rounds(1)
+    await between_rounds(bench)
+    jumped = bench.now()
+    gm.step_time(seconds=1)
+    # two round periods, the holdover limit, the stepping round and two rounds to lock
+    await bench.until(jumped + 7 * INTERVAL)
+    model = await bench.check()
+    path = [sv.STATE_NAMES[c.after] for c in model.changes if c.cycle > jumped]
+    assert path == ["HOLDOVER", "UNSYNCHRONIZED", "LOCKING", "LOCKED"], "states after the jump %s" % path
+    counters = model.counters()
+    assert counters[sv.STEPS] == 1 and counters[sv.REJECT[sv.SOURCE_A]] >= 2 and counters[sv.NO_MAJORITY] == 0
+    stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
+    assert len(stepped) == 1 and stepped[0].taking == (sv.SOURCE_A,) and abs(
+        stepped[0].offsets[3] + SECOND) < 1_000 * UNIT, "stepped rounds %s" % [
+        ("%03X" % s.status, s.offsets[3]) for s in stepped]
+
+
+# -----------------------------------------------------------------------------
 # Grandmaster step, disable and host writes
 # -----------------------------------------------------------------------------
 @cocotb.test()
@@ -582,7 +825,8 @@ async def test_disable_just_after_a_close(dut):
 @cocotb.test()
 async def test_disable_while_step_due(dut):
     """SERVO_CTRL bit 0 cleared 20 cycles after the Follow_Up that closes a stepping round:
-    the step is dropped and the state is FREE_RUN (specification, section 6)."""
+    the step is dropped and not counted, and the state goes to FREE_RUN without LOCKING
+    (specification, section 6)."""
     bench = ServoBench(dut, "disable_step_due")
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=QUICK)
     await quick_lock(bench)
@@ -606,6 +850,9 @@ async def test_disable_while_step_due(dut):
         "PTP time is %.3f ns from the grandmaster's after a disable that should drop the step" % (offset / UNIT))
     steps = await bench.env.read(sv.counter_offset(sv.STEPS))
     bench.log.info("STEPS reads %d after the dropped step", steps)
+    model = await bench.check()
+    assert steps == model.counters(least=True)[sv.STEPS], (
+        "STEPS reads %d, the model without the dropped step %d" % (steps, model.counters(least=True)[sv.STEPS]))
 
 
 # -----------------------------------------------------------------------------
@@ -668,7 +915,7 @@ async def test_pps_age_and_step(dut):
 @cocotb.test()
 async def test_sample_just_after_a_step(dut):
     """One-step Syncs with ring B 1,000 cycles behind A, beyond ROUND_WAIT: each Sync makes a
-    round of A and then a round of B. A grandmaster jump of 2 s steps on A's round, and B's Sync,
+    round of A and then a round of B. A grandmaster jump of 2 ms steps on A's round, and B's Sync,
     stamped about 150 cycles after the step, is a sample of its own round (section 3.16.3 drops
     only the pending Syncs, the open round and the PPS sample)."""
     bench = ServoBench(dut, "sample_after_step")
@@ -677,7 +924,12 @@ async def test_sample_just_after_a_step(dut):
     await quick_lock(bench)
     await bench.wait_rounds(2)
     await after_pulse(bench)
-    bench.gm.step_time(seconds=2)
+    # The jump stays below half a second, because a ring alone a whole second off is rejected in
+    # LOCKED while both ring sources are enabled. It comes after B's Sync of this tick, so A's next
+    # round, which has no PPS, steps. The pulse after it carries a PPS_DELAY written before the
+    # jump, so its rounds have no majority.
+    await bench.until(bench.gm.next_tick() + 1_300)
+    bench.gm.step_time(nanoseconds=2_000_000)
     await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
     await bench.wait_rounds(2)
     await bench.check()

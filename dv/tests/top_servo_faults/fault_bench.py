@@ -1,0 +1,205 @@
+# =============================================================================
+# fault_bench.py : servo fault testbench with interrupt and counter checks
+# =============================================================================
+import os
+import sys
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+# the scenario bench of the top_servo suite is shared, not copied
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top_servo"))
+
+import servo_model as sv  # noqa: E402
+from servo_bench import INTERVAL, POLL, SETTLE, STATE_SLACK, ServoBench  # noqa: E402
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+IRQ_STATUS   = 0x0300
+CLOCK_STATE  = 0x0240
+PPS_WIDTH    = 0x0248
+IRQ_SERVO    = sv.IRQ_REJECT | sv.IRQ_STATE
+ROUND_CAUSES = ("offset", "step", "lock count", "unlock")
+
+# counters read after every round, against the model's running count
+ROUND_COUNTERS = (sv.REJECT[0], sv.REJECT[1], sv.REJECT[2], sv.NO_MAJORITY, sv.STEPS)
+
+
+class PerSequence:
+    """Stands in for a grandmaster's per-port list (origin_error, correction_error): each
+    message reads rule(port, sequence) for the sequenceId it carries."""
+
+    def __init__(self, grandmaster, rule):
+        self.grandmaster = grandmaster
+        self.rule = rule
+
+    def __getitem__(self, port):
+        return self.rule(port, self.grandmaster.sequence)
+
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+class FaultBench(ServoBench):
+    """The top_servo bench, with IRQ_STATUS bits 11 and 12 and the vote counters read after
+    every round, and the width of every pps_out pulse."""
+
+    def __init__(self, dut, name, seed=1):
+        super().__init__(dut, name, seed)
+        self.irq_reads = []
+        self.pps_falls = []
+        # cycles within which rounds may close too close together for the polls to read each
+        self.burst_window = None
+
+    async def start(self, *args, **kwargs):
+        await super().start(*args, **kwargs)
+        cocotb.start_soon(self._watch_falls())
+
+    async def _watch_falls(self):
+        while True:
+            await FallingEdge(self.dut.pps_out)
+            self.pps_falls.append(self.now())
+
+    async def _poll(self):
+        before = len(self.snapshots)
+        errors = len(self.errors)
+        await super()._poll()
+        if self.burst_window is not None and self.burst_window[0] <= self.now() <= self.burst_window[1]:
+            del self.errors[errors:]
+        if len(self.snapshots) == before:
+            return
+
+        # clear only the bits read as set, so an event between the read and the write stays
+        irq = await self.env.read(IRQ_STATUS)
+        if irq & IRQ_SERVO:
+            await self.env.write(IRQ_STATUS, irq & IRQ_SERVO)
+        counters = []
+        for index in ROUND_COUNTERS:
+            counters.append(await self.env.read(sv.counter_offset(index)))
+        snapshot = self.snapshots[-1]
+        self.irq_reads.append({"cycle": self.now(), "epoch": snapshot.epoch, "count": snapshot.count,
+                               "irq": irq, "counters": counters})
+
+    # checks ----------------------------------------------------------------------
+    async def check(self, counters=True):
+        try:
+            return await super().check(counters)
+        finally:
+            if self.model is not None:
+                self.log_rounds(self.model, 0)
+
+    def compare_rounds(self, model):
+        errors = super().compare_rounds(model)
+        if self.burst_window is None:
+            return errors
+        low, high = self.burst_window
+        unread = ["the model closes round %d (epoch %d) at cycle %d" % (r.number, r.epoch, r.cycle)
+                  for r in model.rounds if low <= r.cycle <= high]
+        # the addend of a later round of the burst may be in use before that round is reported
+        early = ["round %d (epoch %d, read at cycle %d): SERVO_ADDEND" % (s.count, s.epoch, s.cycle)
+                 for s in self.snapshots if low <= s.cycle <= high + POLL + SETTLE]
+        return [e for e in errors if not any(e.startswith(text) for text in unread + early)]
+
+    def compare_pps(self, model):
+        # the base check calls this last with the model, so the checks of this bench join its list
+        errors = super().compare_pps(model)
+        errors += self.compare_irq(model)
+        errors += self.compare_round_counters(model)
+        return errors
+
+    def compare_irq(self, model):
+        """Bit 11 after each round exactly as the model's vote gives; bit 12 wherever the model
+        changes state, timer changes only where they fall clear of the read windows' ends."""
+        errors = []
+        round_changes = {id(c) for r in model.rounds for c in r.changes}
+        previous = None
+        for read in self.irq_reads:
+            epoch, count = read["epoch"], read["count"]
+            first = previous["count"] + 1 if previous and previous["epoch"] == epoch else 1
+            start = previous["cycle"] if previous and previous["epoch"] == epoch else self._epoch_start(epoch)
+            rounds = [r for r in model.rounds if r.epoch == epoch and first <= r.number <= count]
+            where = "IRQ_STATUS read at cycle %d after round %d (epoch %d)" % (read["cycle"], count, epoch)
+            reject = any(r.vote.rejected is not None or r.vote.no_majority for r in rounds)
+            if bool(read["irq"] & sv.IRQ_REJECT) != reject:
+                errors.append("%s: bit 11 %d, model %d (rounds %s)" % (
+                    where, bool(read["irq"] & sv.IRQ_REJECT), reject, [r.number for r in rounds]))
+            certain = any(r.changes for r in rounds)
+            possible = certain
+            for change in model.changes:
+                if id(change) in round_changes or change.optional or change.cause == "reset":
+                    continue
+                if start + STATE_SLACK < change.cycle < read["cycle"] - STATE_SLACK:
+                    certain = True
+                if start - STATE_SLACK < change.cycle < read["cycle"] + STATE_SLACK:
+                    possible = True
+            state_bit = bool(read["irq"] & sv.IRQ_STATE)
+            if certain and not state_bit:
+                errors.append("%s: bit 12 clear, the model changes state in the window" % where)
+            if state_bit and not possible:
+                errors.append("%s: bit 12 set, the model makes no state change near the window" % where)
+            previous = read
+        self.log.info("IRQ_STATUS read after %d rounds: bit 11 set after %d, bit 12 after %d",
+                      len(self.irq_reads), sum(1 for r in self.irq_reads if r["irq"] & sv.IRQ_REJECT),
+                      sum(1 for r in self.irq_reads if r["irq"] & sv.IRQ_STATE))
+        return errors
+
+    def _epoch_start(self, epoch):
+        return self.env.resets[epoch] if epoch < len(self.env.resets) else 0
+
+    def compare_round_counters(self, model):
+        """REJECT, NO_MAJORITY and STEPS after each round against the model's rounds up to it."""
+        errors = []
+        for read in self.irq_reads:
+            rounds = [r for r in model.rounds if r.epoch == read["epoch"] and r.number <= read["count"]]
+            expected = [sum(1 for r in rounds if r.vote.rejected == s) for s in range(3)]
+            expected.append(sum(1 for r in rounds if r.vote.no_majority))
+            expected.append(sum(1 for r in rounds if r.stepped))
+            for index, value, want in zip(ROUND_COUNTERS, read["counters"], expected):
+                if value != want:
+                    errors.append("after round %d (epoch %d): %s %d, model %d" % (
+                        read["count"], read["epoch"], sv.COUNTER_NAMES[index], value, want))
+        return errors
+
+    def log_rounds(self, model, since):
+        for result in model.rounds:
+            if result.cycle <= since:
+                continue
+            offset = result.vote.offset
+            self.log.info("round %d (epoch %d) at %d: %s, status %03X, used %s, %s", result.number, result.epoch,
+                          result.cycle, "+".join(sv.SOURCE_NAMES[s] for s in sorted(result.samples)), result.status,
+                          "%.1f ns" % (offset / sv.UNIT) if offset is not None else "none",
+                          sv.STATE_NAMES[result.state])
+
+    def pulses(self):
+        """Each pps_out pulse as (rise, fall), fall None while high."""
+        result = []
+        for rise in self.pps_edges:
+            fall = next((f for f in self.pps_falls if f > rise), None)
+            result.append((rise, fall))
+        return result
+
+    # waiting ---------------------------------------------------------------------
+    async def between_rounds(self):
+        """1,000 cycles after the next Sync tick, once both rings have read their origin for it and
+        its round has closed."""
+        await self.until(self.gm.next_tick() + 1_000)
+
+    async def quick_lock(self, locked_by, sources=None):
+        await self.enable(sources)
+        await self.wait_state(sv.LOCKED, self.at(locked_by) - self.now())
+
+    def assert_stays(self, state, since, until=None):
+        until = until if until is not None else self.now()
+        wrong = [(c, sv.STATE_NAMES[s]) for c, e, s in self.states if since <= c <= until and s != state]
+        assert not wrong, "SERVO_STATE left %s: %s" % (sv.STATE_NAMES[state], wrong[:4])
+
+    def rounds_after(self, model, cycle):
+        return [r for r in model.rounds if r.cycle > cycle]
+
+    def snapshot_of(self, result):
+        return next((s for s in self.snapshots if (s.epoch, s.count) == (result.epoch, result.number)), None)
+
+
+__all__ = ["FaultBench", "PerSequence", "INTERVAL", "POLL", "SETTLE", "STATE_SLACK", "IRQ_STATUS", "CLOCK_STATE",
+           "PPS_WIDTH"]

@@ -1,0 +1,762 @@
+# =============================================================================
+# test_top_servo_faults.py : adversarial servo sources at the top
+# =============================================================================
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import node_model as nm
+import servo_model as sv
+import tm_ptp
+from fault_bench import CLOCK_STATE, INTERVAL, IRQ_STATUS, PPS_WIDTH, FaultBench, PerSequence
+from servo_bench import RX_DELAY
+from servo_model import SECOND, UNIT
+from tm_ptp import FOLLOW_UP
+from tm_grandmaster import clock_at_second
+from tm_ptp_peer import sfd_ps
+
+SECONDS = 1000
+FAR = 10**7
+RATE = 30_000
+LOCKED_BY = 16_000
+NOMINAL = (3 << 32) | 0x33333333
+ROUND_PERIOD = 4650
+
+QUICK = {sv.LOCK_THRESHOLD: 20, sv.LOCK_COUNT: 2}
+SOURCES_ALL = 0b111
+SOURCE_A = 0b001
+SOURCE_B = 0b010
+SOURCE_PPS = 0b100
+
+# SERVO_STATUS words: sources taking part, flagged, no majority, not voted, stepped
+STATUS_MASK = 0x7F7
+THREE_REJECT_A = 0x017
+RING_A_OUT_B_ALONE = 0x213
+TWO_SPLIT_A_B = 0x133
+
+
+def ns(value):
+    return value * UNIT
+
+
+def path_after(model, cycle):
+    return [sv.STATE_NAMES[c.after] for c in model.changes if c.cycle > cycle and not c.optional]
+
+
+def pps_rounds(model, since):
+    return [r for r in model.rounds if r.cycle > since and sv.SOURCE_PPS in r.samples]
+
+
+async def after_pulse(bench):
+    """Just after the next pps_in pulse, where a grandmaster jump meets no PPS_DELAY write."""
+    count = len(bench.pps.pulses)
+    while len(bench.pps.pulses) == count:
+        await bench.cycles(16)
+    await bench.cycles(20)
+
+
+def sequence_of(model, result):
+    samples = model.own_samples.get((result.epoch, result.number), {})
+    ring = next((samples[s] for s in sv.RING_SOURCES if s in samples), None)
+    return ring.sequence if ring is not None else None
+
+
+# -----------------------------------------------------------------------------
+# A source that drifts
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_ring_a_drifts_slowly(dut):
+    """LOCKED with A, B and the PPS. Ring A's correction drifts 40 ns further each round for six
+    rounds, is held for one and then corrected. While within VOTE_THRESHOLD it is voted (median
+    or mean); beyond it, it is rejected beside B and the PPS and splits the rounds it shares
+    with B alone. B and the PPS are never rejected and the clock never steps."""
+    bench = FaultBench(dut, "ring_a_drift")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.between_rounds()
+    since = bench.now()
+    first = gm.sequence + 1
+
+    def drift(port, sequence):
+        step = sequence - first + 1
+        if port != nm.PORT_A or not 1 <= step <= 7:
+            return 0
+        return ns(40) * min(step, 6)
+
+    gm.correction_fault = drift
+    await bench.until(since + 9 * INTERVAL)
+    model = await bench.check()
+    counters = model.counters()
+    bench.log.info("states after the drift began: %s", path_after(model, since))
+    assert counters[sv.STEPS] == 0, "%d steps" % counters[sv.STEPS]
+    assert counters[sv.REJECT[sv.SOURCE_B]] == 0 and counters[sv.REJECT[sv.SOURCE_PPS]] == 0, (
+        "a correct source was rejected: REJECT B %d, PPS %d" % (counters[sv.REJECT[1]], counters[sv.REJECT[2]]))
+    rejected = [r for r in model.rounds if r.cycle > since and r.vote.rejected == sv.SOURCE_A]
+    split = [r for r in model.rounds if r.cycle > since and r.vote.no_majority]
+    assert rejected and split, "ring A drifted without a rejection (%d) or a split round (%d)" % (
+        len(rejected), len(split))
+    voted = [r for r in model.rounds if since < r.cycle and r.vote.rejected is None and not r.vote.no_majority
+             and 1 <= (sequence_of(model, r) or 0) - first + 1 <= 2]
+    assert len(voted) == 2, "ring A within the threshold was not voted in the first three rounds"
+
+
+# -----------------------------------------------------------------------------
+# Two faulty sources
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_two_sources_split(dut):
+    """LOCKED, then ring A 3 us late and the PPS 1 ms off: no two sources agree, so every round
+    has no majority and flags every source, no offset is used and the round timer takes the
+    clock to HOLDOVER, where pps_out keeps pulsing. Ring A corrected with the PPS still off: the
+    PPS is rejected beside A and B, and the clock leaves HOLDOVER on their offset."""
+    bench = FaultBench(dut, "two_split")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20),
+                      config={**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 80})
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    # just after a pulse, so the PPS_DELAY written next carries the error
+    await after_pulse(bench)
+    since = bench.now()
+    gm.correction_error[nm.PORT_A] = ns(3000)
+    bench.pps.error_ns = 1_000_000
+    entered = await bench.wait_state(sv.HOLDOVER, 22_000)
+    clock_state = await bench.env.read(CLOCK_STATE)
+    assert clock_state & 3 == 2, "CLOCK_STATE reads %d in HOLDOVER" % clock_state
+    await bench.wait_rounds(1)
+    await bench.between_rounds()
+    repaired = bench.now()
+    gm.correction_error[nm.PORT_A] = 0
+    await bench.until(repaired + 5 * INTERVAL)
+    bench.pps.error_ns = 0
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.STEPS] == 0
+    split = [r for r in model.rounds if since + INTERVAL < r.cycle <= repaired]
+    assert split and all(r.vote.no_majority and r.vote.flagged == r.vote.taking for r in split), (
+        "rounds with two faulty sources: %s" % ["%03X" % r.status for r in split])
+    assert any(len(r.samples) == 3 for r in split) and any(len(r.samples) == 2 for r in split)
+    path = path_after(model, since)
+    assert path[:1] == ["HOLDOVER"] and path[1] in ("LOCKED", "LOCKING"), "states %s" % path
+    after = [r for r in pps_rounds(model, repaired) if r.vote.rejected == sv.SOURCE_PPS]
+    assert after, "the PPS 1 ms off was never rejected beside A and B"
+    assert entered < repaired
+
+
+@cocotb.test()
+async def test_two_sources_collude(dut):
+    """Ring A and the PPS both 2 us ahead of a correct ring B. With F = 1 the pair outvotes B:
+    B is rejected and flagged, the clock steps 2 us onto the faulty pair and locks there, and
+    the rounds of A and B alone have no majority."""
+    bench = FaultBench(dut, "two_collude")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await after_pulse(bench)
+    since = bench.now()
+    gm.correction_error[nm.PORT_A] = ns(-2000)
+    bench.pps.error_ns = 2000
+    await bench.until(since + 8 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 6 * INTERVAL)
+    await bench.wait_rounds(1)
+    _, offset = await bench.probe()
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.STEPS] == 1, "%d steps" % counters[sv.STEPS]
+    stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
+    assert len(stepped) == 1 and stepped[0].status & STATUS_MASK == 0x427, (
+        "stepping round status %s" % ["%03X" % s.status for s in stepped])
+    assert counters[sv.REJECT[sv.SOURCE_B]] >= 2 and counters[sv.NO_MAJORITY] >= 1
+    # the pair reads PTP time 2 us ahead, so the step puts it 2 us behind the grandmaster's
+    assert offset is not None and abs(offset + ns(2000)) < ns(30), (
+        "PTP time %.1f ns from the grandmaster's, 2,000 ns behind expected" % (offset / UNIT))
+
+
+# -----------------------------------------------------------------------------
+# A source that flaps
+# -----------------------------------------------------------------------------
+FLAPS = "S.PSP.SP"
+
+
+@cocotb.test()
+async def test_ring_a_flaps_every_round(dut):
+    """LOCKED; ring A turns from right to a second ahead (S) or 2 us off in phase (P) and back
+    from one round to the next. In LOCKED, S rounds keep B by the local clock and reject A, with
+    or without the PPS; P rounds reject A beside B and the PPS and have no majority with B alone.
+    The clock stays LOCKED and never steps."""
+    bench = FaultBench(dut, "ring_a_flaps")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.between_rounds()
+    since = bench.now()
+    first = gm.sequence + 1
+
+    def kind(port, sequence):
+        index = sequence - first
+        if port != nm.PORT_A or not 0 <= index < len(FLAPS):
+            return "."
+        return FLAPS[index]
+
+    gm.origin_error = PerSequence(gm, lambda port, sequence: -1 if kind(port, sequence) == "S" else 0)
+    gm.correction_fault = lambda port, sequence: ns(2000) if kind(port, sequence) == "P" else 0
+    await bench.until(since + (len(FLAPS) + 2) * INTERVAL)
+    model = await bench.check()
+    bench.assert_stays(sv.LOCKED, since)
+    counters = model.counters()
+    assert counters[sv.STEPS] == 0
+
+    # the outcome of each faulty round
+    seen = set()
+    for result in model.rounds:
+        sequence = sequence_of(model, result)
+        if sequence is None or not 0 <= sequence - first < len(FLAPS) or FLAPS[sequence - first] == ".":
+            continue
+        fault = FLAPS[sequence - first]
+        pps = sv.SOURCE_PPS in result.samples
+        if fault == "S":
+            expected = THREE_REJECT_A if pps else RING_A_OUT_B_ALONE
+        else:
+            expected = THREE_REJECT_A if pps else TWO_SPLIT_A_B
+        snapshot = bench.snapshot_of(result)
+        assert snapshot is not None, "round %d of sequenceId %d not read" % (result.number, sequence)
+        assert snapshot.status & STATUS_MASK == expected, (
+            "round of sequenceId %d (%s, PPS %s): SERVO_STATUS %03X, section 3.16.2 gives %03X"
+            % (sequence, fault, pps, snapshot.status & STATUS_MASK, expected))
+        seen.add((fault, pps))
+    assert len(seen) == 4, "fault and PPS cases met: %s" % sorted(seen)
+
+
+# -----------------------------------------------------------------------------
+# Follow_Up loss with the other ring broken
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_follow_up_loss_with_ring_b_silent(dut):
+    """Ring B stops (a break) while A, B and the PPS stay enabled. One Follow_Up lost on A costs
+    one missed round and keeps LOCKED. Six lost in a row leave no ring sample, and PPS captures
+    close no round while a ring source is enabled, so the clock goes to HOLDOVER after MISS_LIMIT
+    missed rounds and pulses at a second reached in HOLDOVER. A returns a second ahead, and the
+    first PPS sample after it is 60 ns from PTP time, as a holdover drift beyond LOCK_THRESHOLD
+    would make it. In HOLDOVER the lone ring A is rejected and the PPS alone moves the clock to
+    LOCKING, where the lone-ring rule no longer holds, so A's next round steps the clock by its
+    wrong second."""
+    crossing = LOCKED_BY + 24_000
+    bench = FaultBench(dut, "fu_loss_b_silent")
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=ns(20), config=QUICK)
+    bench.expect_crossing(bench.at(crossing))
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.between_rounds()
+    broken = bench.now()
+    gm.enabled[nm.PORT_B] = False
+    single = gm.sequence + 2
+
+    # the last good round leaves three round periods and a slack before the crossing
+    tick = gm.next_tick()
+    ticks = []
+    while tick <= bench.at(crossing) - 3 * ROUND_PERIOD - 1_700:
+        ticks.append(tick)
+        tick += INTERVAL
+    last_good = gm.sequence + len(ticks)
+    lost = set(range(last_good + 1, last_good + 7))
+    assert single < last_good, "no room for the single loss"
+    gm.drop_follow_up = lambda port, sequence: sequence == single or sequence in lost
+    gm.origin_error = PerSequence(gm, lambda port, sequence: -1 if port == nm.PORT_A and sequence > last_good + 6
+                                  else 0)
+
+    # the PPS error puts the first PPS sample after the return 60 ns from PTP time, whatever the drift
+    returned = ticks[-1] + 7 * INTERVAL
+    await bench.until(returned - 6_000)
+    _, drift = await bench.probe()
+    assert drift is not None, "no probe of the holdover drift"
+    bench.pps.error_ns = 60 - round(drift / UNIT)
+    while not any(p["cycle"] > returned - 1_000 for p in bench.pps.pulses):
+        await bench.cycles(16)
+    await bench.cycles(20)
+    bench.pps.error_ns = 0
+    await bench.until(ticks[-1] + 12 * INTERVAL)
+    model = await bench.check()
+    counters = model.counters()
+    path = path_after(model, broken)
+    assert path == ["HOLDOVER", "LOCKING", "LOCKED"], "states after the break %s" % path
+    holdover = next(c.cycle for c in model.changes if c.cycle > broken and c.after == sv.HOLDOVER)
+    assert holdover > ticks[-1], "HOLDOVER before the long loss (single loss at sequenceId %d)" % single
+    assert bench.state_at(model, bench.at(crossing)) == sv.HOLDOVER, "the second is not reached in HOLDOVER"
+    assert counters[sv.SAMPLES[sv.SOURCE_B]] > 0
+    captured = [c for c in bench.captures if ticks[-1] + 1_000 < c["cycle"] < ticks[-1] + 6 * INTERVAL]
+    assert captured, "no PPS capture during the loss"
+
+    # A rejected and the PPS alone used in HOLDOVER, then A's second stands in LOCKING
+    unlocked = next(r for r in model.rounds if r.state_before == sv.HOLDOVER and r.vote.offset is not None)
+    snapshot = bench.snapshot_of(unlocked)
+    assert snapshot is not None and snapshot.status & STATUS_MASK == 0x215, (
+        "the round that left HOLDOVER: %s" % ("%03X" % snapshot.status if snapshot else None))
+    stepped = [r for r in model.rounds if r.stepped]
+    assert counters[sv.STEPS] == 1 and len(stepped) == 1 and stepped[0].state_before == sv.LOCKING
+    assert stepped[0].vote.reference == 1 and sv.SOURCE_A in stepped[0].samples
+
+
+@cocotb.test()
+async def test_lone_ring_b_off_in_phase(dut):
+    """Ring B 5 us off in phase (its whole seconds right) while A loses Follow_Ups. Beside the PPS
+    the two split; alone, B keeps its seconds by the lone-ring rule and is not voted, so it steps
+    the clock 5 us while LOCKED. A and the PPS then reject B and step back."""
+    bench = FaultBench(dut, "lone_b_phase")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.between_rounds()
+    since = bench.now()
+    gm.correction_error[nm.PORT_B] = ns(5000)
+    # PPS pulses come before the rounds of odd sequenceIds while the grandmaster runs
+    odd = gm.sequence + 1 if gm.sequence % 2 == 0 else gm.sequence + 2
+    lost = {odd + 2, odd + 5}
+    gm.drop_follow_up = lambda port, sequence: port == nm.PORT_A and sequence in lost
+    await bench.until(since + 9 * INTERVAL)
+    gm.correction_error[nm.PORT_B] = 0
+    await bench.until(since + 10 * INTERVAL)
+    model = await bench.check()
+    statuses = {}
+    for result in model.rounds:
+        sequence = sequence_of(model, result)
+        if sequence in lost:
+            statuses[sequence] = (sv.SOURCE_PPS in result.samples, bench.snapshot_of(result))
+    assert set(statuses) == lost, "rounds of B alone: %s" % sorted(statuses)
+    with_pps, snapshot = statuses[odd + 2]
+    assert with_pps and snapshot.status & STATUS_MASK == 0x166, (
+        "B beside the PPS: %03X, two split 166 expected" % snapshot.status)
+    with_pps, snapshot = statuses[odd + 5]
+    assert not with_pps and snapshot.status & STATUS_MASK == 0x602, (
+        "B alone: %03X, not voted and stepped 602 expected" % snapshot.status)
+    assert model.counters()[sv.STEPS] >= 1
+
+
+# -----------------------------------------------------------------------------
+# Grandmaster loss and return
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_grandmaster_returns_with_other_times(dut):
+    """The grandmaster stops; in HOLDOVER it returns 1.03 s ahead, so A and B step the clock (the
+    PPS, whose delay was written before the jump, is rejected) and it goes through LOCKING to
+    LOCKED. It stops again; the PPS keeps coming in UNSYNCHRONIZED and closes no round, a second
+    reached there makes no pulse, and the return 250 ns away relocks without a step."""
+    config = {**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 16}
+    bench = FaultBench(dut, "gm_return")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=config)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.until(bench.at(6_000))
+    gm.stop()
+    stopped = bench.now()
+    await bench.wait_state(sv.HOLDOVER, 14_000)
+
+    # the jump puts a second of grandmaster time where the second stop will be UNSYNCHRONIZED
+    await after_pulse(bench)
+    crossing = bench.now() + 28_000
+    jump = (SECONDS + 1) * SECOND - gm.time_at_cycle(crossing)
+    gm.clock.offset += jump
+    bench.expect_crossing(crossing)
+    gm.resume()
+    await bench.wait_state(sv.LOCKING, 3 * INTERVAL)
+    await bench.wait_state(sv.LOCKED, 10 * INTERVAL)
+    gm.stop()
+    await bench.wait_state(sv.UNSYNCHRONIZED, 20_000)
+    unsynchronized = bench.now()
+    assert unsynchronized < crossing - 2_000, "UNSYNCHRONIZED at %d, after the second at %d" % (
+        unsynchronized, crossing)
+    await bench.until(crossing + 1_000)
+    await after_pulse(bench)
+    gm.step_time(nanoseconds=250)
+    gm.resume()
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    model = await bench.check()
+    path = path_after(model, stopped)
+    assert path == ["HOLDOVER", "LOCKING", "LOCKED", "HOLDOVER", "UNSYNCHRONIZED", "LOCKING", "LOCKED"], (
+        "states %s" % path)
+    assert model.counters()[sv.STEPS] == 1
+    stepped = [s for s in bench.snapshots if s.status & sv.STATUS_STEPPED]
+    assert len(stepped) == 1 and abs(stepped[0].offsets[3] + jump) < ns(1000), (
+        "stepped by %s, the jump %d" % ([s.offsets[3] for s in stepped], jump))
+    pulses = [c for c in bench.captures if unsynchronized < c["cycle"] < crossing]
+    assert pulses, "no pps_in capture while UNSYNCHRONIZED"
+    assert bench.state_at(model, crossing) == sv.UNSYNCHRONIZED
+
+
+# -----------------------------------------------------------------------------
+# PPS gate at the holdover limit
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pps_pulse_completes_across_holdover_limit(dut):
+    """A 3,000-cycle pps_out pulse starts in HOLDOVER about 1,500 cycles before the holdover limit.
+    The gate closes in UNSYNCHRONIZED while the pulse is high, and the pulse completes its width
+    (section 3.11)."""
+    crossing = LOCKED_BY + 16_000
+    width = 3_000
+    config = {**QUICK, sv.MISS_LIMIT: 2}
+    bench = FaultBench(dut, "pps_gate_limit")
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=ns(20), config=config)
+    bench.expect_crossing(bench.at(crossing))
+    gm = bench.gm
+    env = bench.env
+    await env.write(PPS_WIDTH, width)
+    await bench.quick_lock(LOCKED_BY)
+    await bench.wait_rounds(1)
+
+    # a round closes at ring B's Follow_Up, a fixed delay after its tick
+    tick = gm.ticks[-2]
+    follow_up = next(e for e in gm.sent if e.port == nm.PORT_B and e.message_type == FOLLOW_UP
+                     and e.record.sent and tick <= e.record.start < tick + INTERVAL)
+    delay = follow_up.record.end + RX_DELAY - tick
+    tick = gm.next_tick() + INTERVAL
+    holdover = tick + delay + 2 * ROUND_PERIOD
+    while bench.at(crossing) + width // 2 - holdover > 9_000:
+        tick += INTERVAL
+        holdover += INTERVAL
+    limit = (bench.at(crossing) + width // 2 - holdover + 255) // 256
+    assert 8 <= limit <= 40, "holdover limit %d out of the planned range" % limit
+    await env.write(sv.HOLDOVER_LIMIT, limit)
+    await bench.until(tick + 1_000)
+    gm.stop()
+
+    # CLOCK_STATE while the pulse is high
+    await bench.until(bench.at(crossing) - 50)
+    samples = []
+    while bench.now() < bench.at(crossing) + width + 50:
+        state = await env.read(CLOCK_STATE) & 3
+        samples.append((bench.now(), state, int(dut.pps_out.value)))
+        await bench.cycles(100)
+    model = await bench.check()
+    unsync = next((c.cycle for c in model.changes if c.after == sv.UNSYNCHRONIZED), None)
+    assert unsync is not None and bench.at(crossing) + 300 < unsync < bench.at(crossing) + width - 300, (
+        "the model's holdover limit at %s, the pulse from %d" % (unsync, bench.at(crossing)))
+    assert any(state == 3 and high for _, state, high in samples), (
+        "CLOCK_STATE never read 3 while pps_out was high: %s" % samples[::5])
+    near = [(rise, fall) for rise, fall in bench.pulses() if abs(rise - bench.at(crossing)) <= 40]
+    assert len(near) == 1 and near[0][1] is not None and near[0][1] - near[0][0] == width, (
+        "pulse at the second %s, %d cycles wide expected" % (near, width))
+
+
+# -----------------------------------------------------------------------------
+# Register writes while locked
+# -----------------------------------------------------------------------------
+async def round_closed(bench, after=60):
+    """`after` cycles past the close of the next round, taken as the end of ring B's Follow_Up."""
+    gm = bench.gm
+    tick = gm.next_tick()
+    await bench.until(tick + 10)
+    while True:
+        follow_ups = [e for e in gm.sent if e.port == nm.PORT_B and e.record.sent and e.record.start >= tick
+                      and e.message_type == FOLLOW_UP]
+        if follow_ups:
+            break
+        await bench.cycles(8)
+    await bench.until(follow_ups[-1].record.end + after)
+
+
+@cocotb.test()
+async def test_servo_writes_mid_lock(dut):
+    """Gains, thresholds and source enables written while LOCKED, each between two rounds and one
+    gain while the servo works on a round (it takes effect at the next round, section 4.15): a new
+    KP and KI, KI 0 with the PI update in flight, UNLOCK_THRESHOLD 0 and LOCK_COUNT 1,
+    VOTE_THRESHOLD 0, STEP_THRESHOLD 0, then source A off, B and the PPS off, the PPS on again
+    after a capture made while it was off, and off and on between a capture and its round. A PPS
+    sample takes part if the source is enabled at the round and it is young enough (section
+    3.16.2), and a capture made while the source is off gives no sample."""
+    bench = FaultBench(dut, "writes_mid_lock")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    env = bench.env
+    await bench.quick_lock(LOCKED_BY)
+    since = bench.now()
+
+    async def write_between(offset, value, rounds=1):
+        await bench.between_rounds()
+        await env.write(offset, value)
+        await bench.cycles((rounds - 1) * INTERVAL)
+
+    await write_between(sv.KP, 24)
+    await env.write(sv.KI, 12)
+    await round_closed(bench, after=60)
+    await env.write(sv.KI, 0)
+    await bench.cycles(INTERVAL)
+    await write_between(sv.UNLOCK_THRESHOLD, 0)
+    await write_between(sv.UNLOCK_THRESHOLD, 50)
+    await env.write(sv.LOCK_COUNT, 1)
+    await env.write(sv.KI, 8)
+    await write_between(sv.VOTE_THRESHOLD, 0)
+    await write_between(sv.VOTE_THRESHOLD, 100)
+    await write_between(sv.STEP_THRESHOLD, 0)
+    await write_between(sv.STEP_THRESHOLD, 1000)
+    await write_between(sv.SERVO_CTRL, (SOURCE_B | SOURCE_PPS) << 1 | 1, rounds=2)
+    await write_between(sv.SERVO_CTRL, SOURCE_A << 1 | 1)
+
+    # a capture made while the PPS source is off is not taken, even if it is on at the round
+    await after_pulse(bench)
+    await env.write(sv.SERVO_CTRL, SOURCES_ALL << 1 | 1)
+    unused = bench.now()
+
+    # a capture taken and the source switched off and on before its round: it takes part
+    await after_pulse(bench)
+    await env.write(sv.SERVO_CTRL, (SOURCE_A | SOURCE_B) << 1 | 1)
+    await env.write(sv.SERVO_CTRL, SOURCES_ALL << 1 | 1)
+    kept = bench.now()
+    await bench.cycles(INTERVAL)
+    model = await bench.check()
+    causes = [c.cause for c in model.changes if c.cycle > since]
+    bench.log.info("state changes after the writes began: %s",
+                   [(c.cycle, sv.STATE_NAMES[c.after], c.cause) for c in model.changes if c.cycle > since])
+    assert "unlock" in causes, "UNLOCK_THRESHOLD 0 did not unlock"
+    assert model.counters()[sv.STEPS] >= 1, "STEP_THRESHOLD 0 did not step"
+    rounds = [r for r in model.rounds if r.cycle > since]
+    assert any(r.samples.keys() == {sv.SOURCE_B, sv.SOURCE_PPS} for r in rounds)
+    assert any(r.samples.keys() == {sv.SOURCE_A} for r in rounds)
+    after_unused = next(r for r in model.rounds if r.cycle > unused)
+    after_kept = next(r for r in model.rounds if r.cycle > kept)
+    assert sv.SOURCE_PPS not in after_unused.samples, "a capture made with the PPS source off took part"
+    assert sv.SOURCE_PPS in after_kept.samples, "the PPS sample did not outlive its source's off and on"
+
+
+# -----------------------------------------------------------------------------
+# Reset in HOLDOVER
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_reset_in_holdover_during_a_pulse(dut):
+    """HOLDOVER with a 4,000-cycle pps_out pulse high: reset ends the pulse (section 5) and the
+    servo starts over in FREE_RUN with every report at its reset value. Enabled again without a
+    host set of PTP time, the first round steps the 1,000 s from the reset time and the clock
+    locks."""
+    crossing = 28_000
+    width = 4_000
+    bench = FaultBench(dut, "reset_holdover_pulse")
+    await bench.start(clock_at_second(SECONDS, bench.at(crossing), RATE), phc_offset=ns(20), config=QUICK)
+    bench.expect_crossing(bench.at(crossing))
+    gm = bench.gm
+    env = bench.env
+    await env.write(PPS_WIDTH, width)
+    await bench.quick_lock(LOCKED_BY)
+    await bench.until(bench.at(10_000))
+    gm.stop()
+    await bench.wait_state(sv.HOLDOVER, bench.at(crossing) - 1_000 - bench.now())
+    await bench.until(bench.at(crossing) + 1_500)
+    assert int(dut.pps_out.value) == 1, "pps_out low 1,500 cycles into a 4,000-cycle pulse in HOLDOVER"
+    result = await bench.reset_with_access(sv.GM_ID_LO, 0x5A5A5A5A, sv.SERVO_STATE)
+    reset_at = env.resets[-1]
+    assert result["rdata"] == 0, "SERVO_STATE reads %d in the first cycle after reset" % result["rdata"]
+    values = {name: await env.read(offset) for name, offset in (
+        ("CLOCK_STATE", CLOCK_STATE), ("IRQ_STATUS", IRQ_STATUS), ("ROUND_COUNT", sv.ROUND_COUNT),
+        ("SERVO_STATUS", sv.SERVO_STATUS), ("INTEGRAL_LO", sv.INTEGRAL_LO),
+        ("SERVO_ADDEND_LO", sv.SERVO_ADDEND_LO), ("SERVO_ADDEND_HI", sv.SERVO_ADDEND_HI))}
+    expected = {"CLOCK_STATE": 0, "IRQ_STATUS": values["IRQ_STATUS"] & ~0x3800, "ROUND_COUNT": 0,
+                "SERVO_STATUS": 0, "INTEGRAL_LO": 0, "SERVO_ADDEND_LO": NOMINAL & 0xFFFFFFFF,
+                "SERVO_ADDEND_HI": NOMINAL >> 32}
+    assert values == expected, "after reset %s, expected %s" % (values, expected)
+
+    # configured again without setting PTP time, which restarted at 0 s
+    await env.configure()
+    await bench.configure()
+    bench.resume()
+    gm.resume()
+    await bench.enable()
+    await bench.wait_state(sv.LOCKED, 12 * INTERVAL)
+    await bench.wait_rounds(1)
+    _, offset = await bench.probe()
+    model = await bench.check()
+    path = path_after(model, reset_at)
+    assert path[:3] == ["FREE_RUN", "LOCKING", "LOCKED"] or path[:2] == ["LOCKING", "LOCKED"], "states %s" % path
+    stepped = [s for s in bench.snapshots if s.epoch == 1 and s.status & sv.STATUS_STEPPED]
+    assert len(stepped) == 1 and stepped[0].offsets[3] < -(SECONDS - 1) * SECOND, (
+        "stepping rounds after reset %s" % [s.offsets[3] for s in stepped])
+    pulse = [(rise, fall) for rise, fall in bench.pulses() if abs(rise - bench.at(crossing)) <= 40]
+    assert len(pulse) == 1 and pulse[0][1] is not None and reset_at <= pulse[0][1] <= reset_at + 8, (
+        "the pulse at the second %s did not end with the reset at %d" % (pulse, reset_at))
+    assert offset is not None and abs(offset) < ns(6), "PTP time %s from the grandmaster's" % offset
+
+
+# -----------------------------------------------------------------------------
+# A lone ring's whole seconds
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_lone_ring_seconds_stand(dut):
+    """Only source A and the PPS enabled (ring B still brings Syncs): a grandmaster jump of one
+    second steps the clock, because a lone ring's seconds stand with one ring source enabled. In
+    the LOCKING that follows, with both ring sources enabled and B silent, a second jump seen on A
+    alone steps again, because the lone-ring rejection holds only in LOCKED and HOLDOVER."""
+    bench = FaultBench(dut, "lone_ring_seconds")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY, sources=SOURCE_A | SOURCE_PPS)
+    await after_pulse(bench)
+    since = bench.now()
+    gm.step_time(seconds=1)
+    await bench.wait_state(sv.LOCKING, 2 * INTERVAL)
+    await bench.between_rounds()
+    second = bench.now()
+    gm.enabled[nm.PORT_B] = False
+    bench.sources = SOURCES_ALL
+    await bench.env.write(sv.SERVO_CTRL, SOURCES_ALL << 1 | 1)
+    gm.step_time(seconds=1)
+    await bench.cycles(INTERVAL)
+    await bench.wait_state(sv.LOCKED, 8 * INTERVAL)
+    await bench.wait_rounds(1)
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.STEPS] == 2 and all(counters[k] == 0 for k in sv.REJECT), (
+        "STEPS %d, REJECT %s" % (counters[sv.STEPS], [counters[k] for k in sv.REJECT]))
+    stepped = [r for r in model.rounds if r.stepped and r.cycle > since]
+    assert [r.state_before for r in stepped] == [sv.LOCKED, sv.LOCKING], (
+        "steps from %s" % [sv.STATE_NAMES[r.state_before] for r in stepped])
+    assert stepped[1].cycle > second and sv.SOURCE_B not in stepped[1].samples
+    for result in stepped:
+        snapshot = bench.snapshot_of(result)
+        assert snapshot is not None and abs(snapshot.offsets[3] + SECOND) < ns(1000), (
+            "stepped by %s" % (snapshot.offsets[3] if snapshot else None))
+
+
+# -----------------------------------------------------------------------------
+# Both rings off in whole seconds
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_both_rings_wrong_seconds(dut):
+    """LOCKED; ring A a second ahead and ring B a second behind, the PPS right. Neither W is 0,
+    and the PPS settles phase only, so every round has no majority: HOLDOVER, then UNSYNCHRONIZED
+    at the limit. With B corrected and A still off, the rings still disagree outside LOCKED and
+    HOLDOVER, so the rounds stay without majority. With A corrected too, the clock relocks
+    without a step."""
+    config = {**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 8}
+    bench = FaultBench(dut, "both_rings_seconds")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=config)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.between_rounds()
+    since = bench.now()
+    gm.origin_error[nm.PORT_A] = -1
+    gm.origin_error[nm.PORT_B] = 1
+    await bench.wait_state(sv.UNSYNCHRONIZED, 20_000)
+    await bench.between_rounds()
+    half = bench.now()
+    gm.origin_error[nm.PORT_B] = 0
+    await bench.until(half + 2 * INTERVAL)
+    await bench.between_rounds()
+    repaired = bench.now()
+    gm.origin_error[nm.PORT_A] = 0
+    await bench.wait_state(sv.LOCKED, 8 * INTERVAL)
+    model = await bench.check()
+    counters = model.counters()
+    assert counters[sv.STEPS] == 0 and all(counters[k] == 0 for k in sv.REJECT)
+    path = path_after(model, since)
+    assert path == ["HOLDOVER", "UNSYNCHRONIZED", "LOCKING", "LOCKED"], "states %s" % path
+    faulty = [r for r in model.rounds if since + INTERVAL < r.cycle < repaired]
+    assert faulty and all(r.vote.no_majority for r in faulty), (
+        "rounds with the rings off: %s" % ["%03X" % r.status for r in faulty])
+    lone_a = [r for r in faulty if r.cycle > half + INTERVAL]
+    assert lone_a and all(r.state_before == sv.UNSYNCHRONIZED for r in lone_a)
+
+
+# -----------------------------------------------------------------------------
+# A Sync just after a step
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_sync_just_after_a_step(dut):
+    """Ring B 1,150 cycles behind A, beyond ROUND_WAIT, so each Sync makes a round of A closed by
+    its wait and then a round of B. A grandmaster jump of 2 ms steps on A's round, and ring B's
+    two-step Sync of that tick is moved to have its SFD 60 cycles after that round's close, once
+    the PHC has taken the step. The step drops only the pending Syncs, the open round and the PPS
+    sample (section 3.16.3), so B's Sync is pending, its Follow_Up makes a sample and B's round
+    is voted."""
+    bench = FaultBench(dut, "sync_after_step")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), paths=(150, 1150), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.wait_rounds(1)
+
+    # A's round closes ROUND_WAIT after the sample of its Follow_Up
+    tick = gm.ticks[-2]
+    follow_up = next(e for e in gm.sent if e.port == nm.PORT_A and e.message_type == FOLLOW_UP
+                     and e.record.sent and tick <= e.record.start < tick + INTERVAL)
+    close = follow_up.record.end + RX_DELAY + bench.config[sv.ROUND_WAIT] - tick
+
+    # a tick without a PPS pulse before it, so no PPS sample meets the jump
+    target = gm.next_tick() + INTERVAL
+    sequence = gm.sequence + 2
+    if sequence % 2:
+        target += INTERVAL
+        sequence += 1
+    await bench.until(target - 1_000)
+    gm.step_time(nanoseconds=2_000_000)
+    gm.paths[nm.PORT_B] = close + 60
+    await bench.until(target + 10)
+    gm.paths[nm.PORT_B] = 1150
+    await bench.wait_state(sv.LOCKING, 2 * INTERVAL)
+    await bench.cycles(2 * INTERVAL)
+    sync = next(e for e in gm.sent if e.port == nm.PORT_B and e.message_type == 0 and e.sequence == sequence)
+    try:
+        model = await bench.check()
+    finally:
+        # the case holds only if B's Sync was stamped with the stepped time
+        stamp = getattr(sync, "t2", None)
+        bench.log.info("ring B's Sync %d: Start at %d, the round of A closed at %s, t2 minus the grandmaster's "
+                       "time %s ns", sequence, sync.record.start,
+                       [r.cycle for r in bench.model.rounds if r.stepped] if bench.model else None,
+                       (stamp - sync.truth) / UNIT if stamp is not None else None)
+        assert stamp is not None and abs(stamp - sync.truth) < ns(100), (
+            "ring B's Sync of sequenceId %d was not stamped after the step" % sequence)
+    stepped = [r for r in model.rounds if r.stepped]
+    assert len(stepped) == 1 and sequence_of(model, stepped[0]) == sequence, "steps %s" % [
+        sequence_of(model, r) for r in stepped]
+    after = next((r for r in model.rounds if r.cycle > stepped[0].cycle), None)
+    assert after is not None and set(after.samples) == {sv.SOURCE_B} and sequence_of(model, after) == sequence, (
+        "the round after the step %s" % (sorted(after.samples) if after else None))
+
+
+# -----------------------------------------------------------------------------
+# A babbling source
+# -----------------------------------------------------------------------------
+BURST = 6
+BURST_GAP = 30
+
+
+async def send_one_step(bench, sequence):
+    """A one-step Sync of the grandmaster on ring A outside its schedule, its origin and
+    correction made for the cycle its Start reaches the pins."""
+    gm = bench.gm
+    await FallingEdge(bench.dut.clk)
+    planned = bench.now() + 1
+    arrival = gm.clock.at(sfd_ps(planned))
+    origin = arrival >> 16 << 16
+    message = tm_ptp.sync(sequence, two_step=False, correction=arrival - origin,
+                          timestamp=divmod(origin >> 16, sv.NS_PER_SEC), clock_identity=gm.identity,
+                          domain=gm.domain)
+    record = gm.inject(nm.PORT_A, message)
+    sent = gm.sent[-1]
+    sent.truth = arrival
+    sent.planned = planned
+    return record
+
+
+@cocotb.test()
+async def test_babbling_ring_a(dut):
+    """LOCKED; ring A brings six extra one-step Syncs of the grandmaster, right in time, 30
+    cycles apart, each with a new sequenceId. Each is a sample (section 3.16.1), each new
+    sequenceId closes the open round (section 3.16.2), and the last round closes at its wait:
+    six rounds of A alone, each voted and used, and LOCKED kept."""
+    bench = FaultBench(dut, "babbling_a")
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    gm = bench.gm
+    await bench.quick_lock(LOCKED_BY)
+    await bench.wait_rounds(1)
+    # once the last round has been read
+    await bench.until(gm.next_tick() + 1_600)
+    since = bench.now()
+    # the burst's rounds close closer together than the polls, so only the last of them is read
+    bench.burst_window = (since, since + 2 * INTERVAL)
+    first = (gm.sequence + 0x4000) & 0xFFFF
+    records = []
+    for index in range(BURST):
+        records.append(await send_one_step(bench, (first + index) & 0xFFFF))
+        await bench.cycles(BURST_GAP - 1)
+    await bench.cycles(3 * INTERVAL)
+    model = await bench.check()
+    starts = [r.start for r in records]
+    bench.log.info("burst Starts at %s", starts)
+    burst = [r for r in model.rounds if (sequence_of(model, r) or 0) - first in range(BURST)]
+    assert len(burst) == BURST and all(set(r.samples) <= {sv.SOURCE_A, sv.SOURCE_PPS} for r in burst), (
+        "rounds of the burst %s" % [sorted(r.samples) for r in burst])
+    bench.assert_stays(sv.LOCKED, since)
