@@ -47,7 +47,10 @@ While it is low the servo's inputs are ignored. The addend source is chosen
 into a register ahead of the counter, so the fraction adder sees one flop at
 its input as before and the counter path gains no multiplexer. Host and
 servo steps share the existing step staging, each gated by ``srv_active``,
-so the two can never be merged into one request.
+so the two can never be merged into one request. The nanosecond increment of
+each owner, also less one and two seconds, is formed separately and
+``srv_active`` selects the finished sum, because the input has a large
+fan-out and the unit alone gives it the full port delay.
 
 The capture inputs ``cap_in`` (``event_in[0]``, ``event_in[1]`` and
 ``pps_in``) pass through one ``tm_sync_2ff`` of three bits in the
@@ -225,21 +228,21 @@ one entry a cycle, and that an overflow pulse follows two cycles of a full
 FIFO without a pop.
 
 Synthesis of the unit alone at the ASAP7 slow corner
-(``make synth-tm_phc``) meets the 3.2 ns clock with 7,641 cells. The
-results are listed below. They are estimates before placement, not sign-off
-results.
+(``make synth-tm_phc``) meets the 3.2 ns clock with 7,751 cells at commit
+``222238a``. The results are listed below. They are estimates before
+placement, not sign-off results.
 
 ===========================  =======  =================================================
 Measure                      Slack    Worst path
 ===========================  =======  =================================================
-netlist                      34 ps    ``srv_active`` through the step gate into the
-                                      nanosecond staging
-register to register         478 ps   the seconds add into ``sec_reg``
-layout estimate              113 ps   ``srv_active`` through the step gate into the
-                                      nanosecond staging
+netlist                      110 ps   ``cfg_pps_width`` through the width test of a
+                                      pulse start into ``pps_left_reg``
+register to register         620 ps   ``ns_reg`` through the nanosecond adders
+layout estimate              192 ps   ``srv_active`` through the step operand select
+                                      into the nanosecond staging
 ===========================  =======  =================================================
 
-The worst paths start at ports, which the port constraints give 40 % of the
-period. In the top ``srv_active`` and ``cfg_addend`` come from registers.
+The worst netlist and estimate paths start at ports, which the port
+constraints give 40 % of the period. In the top ``srv_active`` and ``cfg_addend`` come from registers.
 The addend register removed the earlier worst path, from ``cfg_addend``
 through the fraction add.

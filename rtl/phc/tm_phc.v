@@ -67,9 +67,34 @@ module tm_phc (
   wire        servo_step = srv_step_valid && srv_active;
   wire        step_take = (host_step || servo_step) && !host_set;
   wire [31:0] step_sec_sel = ({32{host_step}} & step_sec) | ({32{servo_step}} & srv_step_sec);
-  wire [31:0] step_ns_sel = ({32{host_step}} & step_ns) | ({32{servo_step}} & srv_step_ns);
   wire [ 7:0] addend_ns = addend_reg[39:32];
   wire [31:0] addend_frac = addend_reg[31:0];
+
+  // The host and servo increments are formed separately, each also less one
+  // and two seconds, and srv_active picks one at the end. The addend less the
+  // seconds comes from the register alone, so a step operand passes a single
+  // adder. Synthesis can merge the two owners' adders again behind an operand
+  // select, which the path can afford once the seconds are taken out early.
+  wire [31:0] host_step_ns = (step_valid && !set_valid) ? step_ns : 32'd0;
+  wire [31:0] servo_step_ns = srv_step_valid ? srv_step_ns : 32'd0;
+
+  // addend less one and two seconds
+  wire [32:0] addend_base = {25'd0, addend_ns};
+  wire [32:0] addend_m1 = addend_base - NS_PER_SEC;
+  wire [32:0] addend_m2 = addend_base - NS_PER_TWO_SEC;
+
+  // increments of each owner
+  wire [31:0] host_add = {24'd0, addend_ns} + host_step_ns;
+  wire [31:0] servo_add = {24'd0, addend_ns} + servo_step_ns;
+  wire [32:0] host_add_m1 = addend_m1 + {1'b0, host_step_ns};
+  wire [32:0] host_add_m2 = addend_m2 + {1'b0, host_step_ns};
+  wire [32:0] servo_add_m1 = addend_m1 + {1'b0, servo_step_ns};
+  wire [32:0] servo_add_m2 = addend_m2 + {1'b0, servo_step_ns};
+
+  // owner select
+  wire [31:0] ns_add_next = srv_active ? servo_add : host_add;
+  wire [32:0] ns_add_m1_next = srv_active ? servo_add_m1 : host_add_m1;
+  wire [32:0] ns_add_m2_next = srv_active ? servo_add_m2 : host_add_m2;
 
   reg  [31:0] ns_add_reg;
   reg  [32:0] ns_add_m1_reg;
@@ -83,9 +108,6 @@ module tm_phc (
   reg  [31:0] set_ns_d1_reg;
   reg  [47:0] set_sec_d1_reg;
   reg  [47:0] set_sec_d2_reg;
-
-  wire [32:0] ns_add_next = {25'd0, addend_ns} + (step_take ? {1'b0, step_ns_sel} : 33'd0);
-  wire [31:0] ns_add_low = ns_add_next[31:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -102,9 +124,9 @@ module tm_phc (
       set_sec_d1_reg  <= 48'd0;
       set_sec_d2_reg  <= 48'd0;
     end else begin
-      ns_add_reg <= ns_add_low;
-      ns_add_m1_reg <= ns_add_next - NS_PER_SEC;
-      ns_add_m2_reg <= ns_add_next - NS_PER_TWO_SEC;
+      ns_add_reg <= ns_add_next;
+      ns_add_m1_reg <= ns_add_m1_next;
+      ns_add_m2_reg <= ns_add_m2_next;
       raw_add_reg <= addend_ns;
       sec_step_d1_reg <= step_take ? {{16{step_sec_sel[31]}}, step_sec_sel} : 48'd0;
       step_d1_reg <= step_take;
