@@ -16,7 +16,9 @@ only reads the table. A ring frame's number enters the table when ``tm_fwd``
 reports its fate as good, through a COMMIT that the unit queues itself. MARK
 records the frames that the node sends into the ring, and SCRUB removes
 entries by age. An interlink frame is final when it is looked up, so its
-LOOKUP records the number on both paths itself when it is new.
+LOOKUP records the number on both paths itself when it is new. In DANP the
+LAN ports' frames are looked up at their end and are final too, so such a
+LOOKUP records its own path when it is new.
 
 All operations pass one pipeline. An operation is issued at most every second
 cycle, reads its two candidate rows in the issue cycle and writes one or both
@@ -53,6 +55,8 @@ Port                   Dir     Function
 ``cfg_skew_time``      in      skew time in coarse units, 0 disables it
 ``lk_valid/ready``     in/out  LOOKUP handshake per requester
 ``lk_src, lk_seq``     in      source MAC and sequence number per requester
+``lk_final``           in      the LOOKUP is final at issue and no fate follows
+                               (bit 2 always 1)
 ``vd_valid``           out     one-cycle verdict pulse per requester
 ``vd_code``            out     NEW, DUP, STALE or DEFER (``TM_VD_*``)
 ``vd_forward``         out     the frame may be forwarded on the ring
@@ -130,8 +134,10 @@ LOOKUP      Returns NEW when the source is absent or s is ahead, DUP when s is
             becomes DUP when a frame with the same source and number is good
             but not yet committed, or DEFER when another requester's such
             frame is still pending. A good frame of the same port also sets
-            forward to 0. A ring LOOKUP does not write the table. An
-            interlink LOOKUP that is NEW writes as MARK does (section 6.5).
+            forward to 0. A LOOKUP that is not final does not write the
+            table. A final LOOKUP that is NEW writes: the interlink's as
+            MARK does (section 6.5), a LAN port's as its COMMIT would
+            (section 6.2).
 COMMIT      Finds or allocates the entry (``top = s``, bits clear), slides the
             window when s is ahead (cleared when by 64 or more), sets the
             requester's bit at the number and refreshes ``seen``. A stale
@@ -187,8 +193,8 @@ issue    t      arbitration, hashes, RAM read of both candidate rows
                 registers, test whether the operation in stage 3 writes the
                 same source
 2        t + 2  previous row write applied to the rows read, entry select,
-                window arithmetic, entry age, compare with the deferred
-                interlink frame, free ways and the allocation target
+                window arithmetic, entry age, compare with the held
+                interlink frames, free ways and the allocation target
 3        t + 3  verdict, restart or stale, entry update, row write-back or
                 stash write
 out      t + 4  ``vd_valid`` and ``ev_evict``
@@ -207,15 +213,38 @@ Stash data are read in stage 2, after the previous write.
 6.1 Arbitration
 ---------------
 
-In each issue phase a queued COMMIT goes first, in the order of the fates that
+In each issue phase a ring LOOKUP that has waited 6 cycles goes first. If
+the same-source rule below holds it back, the other ring port goes in its
+place, and if both ring ports have waited that long, the round-robin order
+decides. Otherwise a queued COMMIT goes first, in the order of the fates that
 queued it. Otherwise three places are served round robin: ring A, ring B and
-the interlink side. The interlink side issues the record write of a settled
-interlink frame first, then the interlink LOOKUP and MARK in turn, so the
-requester schedule is that of release 1 with MARK alone in that place. SCRUB
-takes a phase that none of them wants. When ring A and ring B both request
-the same source, the one with the newer number is held back until the other
-is taken, and the pointer then moves to the port that was held back, so that
-the interlink side cannot pass it twice.
+the interlink side. The interlink side issues the record writes of settled
+interlink frames first, in settlement order, then the interlink LOOKUP and
+MARK in turn. The pointer stays on the interlink side after a record write,
+and after a MARK while an interlink LOOKUP waits. SCRUB takes a phase that
+none of them wants. When ring A and ring B both request the same source, the
+one with the newer number is held back until the other is taken, and the
+pointer then moves to the port that was held back, so that the interlink side
+cannot pass it twice.
+
+The 6-cycle rule keeps the verdict bound when fates follow their verdicts
+closely. Without it, ring A could lose its own COMMIT, ring B's LOOKUP, two
+COMMITs of ring B, a MARK and ring B's held-back older number, and its
+verdict came 17 cycles after its request.
+
+Two requesters' copies of one number are judged in arrival order (the cycle
+``lk_valid`` rises) unless the later one arrives within the earlier one's
+longest wait for issue, which the interface specification, section 6.1,
+states as a window. A ring request waits at most one cycle for the issue
+phase and three phases for COMMITs and the other places, and once it has
+waited 6 cycles it goes first, or right after the port that holds it back, so
+it is issued within 9 cycles (5 in DANP, with no COMMITs and the next request
+after the verdict). An interlink request can wait behind ``TM_IL_DEFER``
+record writes and a MARK in its own place, each of which COMMITs and ring
+LOOKUPs of 6 cycles can pass, and at the fastest fates the ring contract
+allows (a fate one cycle after its verdict, the next request with it) an
+exhaustive search of the arbiter's states (``dv/formal/dup_arb_wait.py``)
+gives 85 cycles.
 
 6.2 In-flight registers
 -----------------------
@@ -234,13 +263,29 @@ port. A fate of that frame that arrives in stages 1 to 3 resolves the
 verdict instead (DUP if good, NEW if failed). The interlink has no pending
 register, and its good register is never used.
 
+A final LOOKUP (``lk_final`` set) loads no in-flight register, and no fate
+follows it. The interlink's LOOKUPs are always final, and in DANP the
+forwarding unit issues every LAN-port LOOKUP at the frame's end with its FCS
+result known, with ``lk_final`` set. A NEW verdict of a final ring LOOKUP
+records the requester's path in stage 3 as a COMMIT would, with the same
+window restart and ``ev_window_restart`` pulse, and like the interlink's it
+takes the fates up to stage 2 only. Final ring LOOKUPs are used only in DANP,
+where no ring LOOKUP is pending, so one is never DEFER. A port with final
+LOOKUPs presents its next LOOKUP in the cycle after the verdict at the
+earliest, not in the cycle after the grant. A port therefore has at most one
+LOOKUP in the pipeline, and with verdicts within 9 cycles (section 8) it
+keeps up with the 21 cycles of a 64-byte frame.
+
 6.3 Settlements
 ---------------
 
 Each fate is broadcast once on ``settle_*``, at the earliest two cycles after
-the fate, one per cycle and the lowest port first. A DEFER is decided in stage
-3 only when the fate has not yet arrived, so it leaves at least one cycle
-before the settlement of the frame it names.
+the fate, one per cycle and the lowest port first. The settlements of
+interlink deferrals (section 6.5) follow those of the ring ports that are due
+in the same cycle, the lowest slot first, in whatever order their deciding
+fates arrive. A DEFER is decided in stage 3 only when the fate has not yet
+arrived, so it leaves at least one cycle before the settlement of the frame
+it names.
 
 6.4 Suppression list
 --------------------
@@ -263,9 +308,11 @@ ignored. The interlink LOOKUP takes the interlink side's place of section
 6.1.
 
 ``lk_ready[2]`` is asserted in the issue cycle t of the grant, as for the
-rings. It stays low while an earlier interlink LOOKUP is in stages 1 to 3,
-and while its deferral is open until the settlement, and for a frame settled
-to be sent, until its record write has issued. The verdict comes with
+rings. It stays low only while ``TM_IL_DEFER`` (4) interlink frames are held,
+counting the interlink LOOKUPs in stages 1 to 3, which may still defer, so
+that every deferral finds a slot. A deferred frame does not stop the LOOKUP
+of later interlink frames. As a ring port does, the interlink presents its
+next LOOKUP after the verdict of the previous one. The verdict comes with
 ``vd_valid[2]`` in cycle t + 4. Its fields mean the following for the
 interlink.
 
@@ -285,26 +332,42 @@ takes the set of ring copies of its source and number that are pending in
 their in-flight registers and not judged stale. A good fate of one of them in
 stage 1 or 2 makes the verdict DUP, and the failed ones leave the set. If the
 set is empty at stage 3, the verdict follows the table and NEW writes the
-entry. Otherwise it is DEFER, and a register keeps the set, which later fates
-reduce in the same way. The first good fate settles the frame with
-``settle_ok`` = 1 (drop it and count a duplicate). When every copy of the set
-has failed, the frame is settled with ``settle_ok`` = 0 (send it to both ring
-ports), and the table records the number on both paths through the interlink
-side's place, ahead of the next interlink LOOKUP and MARK. The settlement uses
-the ordinary bus (``settle_port`` = 2, ``settle_gen`` = the deferred LOOKUP's
-generation), three cycles after the deciding fate at the earliest, and after
-the ring settlements that are due in the same cycle. Every deferred
-interlink frame is settled exactly once, and never before its DEFER. The
-interlink's decision takes the fates up to stage 2 only, so that a fate input
-never reaches the RAM write enable. A fate in stage 3 reaches the register
-and gives a DEFER followed at once by its settlement.
+entry. Otherwise it is DEFER, and the frame takes one of ``TM_IL_DEFER``
+slots, which keeps the set and which later fates reduce in the same way. The
+first good fate settles the frame with ``settle_ok`` = 1 (drop it and count a
+duplicate). When every copy of the set has failed, the frame is settled with
+``settle_ok`` = 0 (send it to both ring ports). The settlement uses the
+ordinary bus (``settle_port`` = 2, ``settle_gen`` = the deferred LOOKUP's
+generation), three to five cycles after the deciding fate. The slots settle
+independently, in the order of their deciding fates, and every deferred frame
+is settled exactly once, and never before its DEFER. The interlink's decision
+takes the fates up to stage 2 only, so that a fate input never reaches the
+RAM write enable. A fate in stage 3 reaches the slot and gives a DEFER
+followed at once by its settlement.
 
-While an interlink frame is deferred, or settled to be sent and not yet
-recorded, a ring LOOKUP of the same source and number gets DUP with
-``vd_forward`` = 0, because the number is then taken either by a ring copy
-that was pending or by the interlink frame. The compare is made in stage 2,
-where a deferral decided by the operation just ahead is already in the
-register.
+A frame settled to be sent keeps its slot until the table has recorded its
+number on both paths. These record writes are issued through the interlink
+side's place in settlement order, ahead of later interlink LOOKUPs and MARKs.
+A slot is freed when its frame is dropped or recorded.
+
+While a slot holds an interlink frame, deferred or settled to be sent and not
+yet recorded, a LOOKUP of the same source and number gets DUP with
+``vd_forward`` = 0. For a ring LOOKUP the number is then taken either by a
+ring copy that was pending or by the interlink frame, and a second interlink
+frame of the number is a duplicate of the first. The compare is made in stage
+2 against every slot, where a deferral decided by the operation just ahead is
+already in its slot.
+
+The interlink generation (``vd_gen[2]``) wraps after 16 LOOKUPs, and a
+deferral can stay open for longer than 16 interlink frames behind a long ring
+frame. Each interlink LOOKUP therefore takes the next generation that no
+unsettled slot and no interlink LOOKUP in stages 1 to 3 holds. At most three
+are held at an issue, so one of the next four generations is always free.
+
+Each ring port holds at most one pending frame, so at most two slots wait for
+fates at once. The other slots serve frames settled in the few cycles before,
+whose record writes are still owed, and the limit of ``TM_IL_DEFER`` is a
+safeguard that the interlink does not reach in normal operation.
 
 The interlink waits for every ring copy in flight, not for one of them. With
 ring B's copy pending and ring A's copy deferred on it, an interlink frame
@@ -322,10 +385,13 @@ already issued finish and return their verdicts, but their row writes lose
 against the sweep's. The COMMIT queue, the committing registers and the
 suppression list are cleared. The frames still in flight keep their
 in-flight registers, so their fates are settled, but they are never
-committed, and a deferred interlink frame is settled but not recorded. No
-operation is taken in the cycle of the pulse itself, and no LOOKUP or MARK
-is accepted until ``init_done``, so a request presented with the pulse is
-judged against the swept table.
+committed. Every open interlink deferral, including one that an interlink
+LOOKUP issued before the pulse makes after it, is settled exactly once but
+not recorded, and no longer answers compares. The record writes owed at the
+pulse are dropped. No operation is taken in the cycle of the pulse itself,
+and no LOOKUP or MARK is accepted until ``init_done``, so a request presented
+with the pulse is judged against the swept table. A reset drops the
+deferrals with everything else, and no settlement follows it.
 
 7. Aging
 ========
@@ -352,61 +418,142 @@ enabled again.
 8. Timing
 =========
 
-The figures are listed below.
+The figures are listed below. The request bounds count from the request's
+arrival as the interface specification, section 6.1, defines it.
 
 =============================================  ===============================
 Figure                                         Value
 =============================================  ===============================
 issue spacing                                  2 cycles minimum
 acceptance (``lk_ready``) to ``vd_valid``      4 cycles
-ring request to ``vd_valid``, worst case       13 cycles
-interlink request to ``vd_valid``, worst case  15 cycles, no deferral open
+ring request to ``vd_valid``, worst case       13 cycles (DANP: 9 cycles)
+interlink request to ``vd_valid``, worst case  89 cycles
 fate to ring settlement                        2 to 4 cycles
 deciding fate to interlink settlement          3 to 5 cycles
 fate to COMMIT issue                           1 to 6 cycles
-interlink settlement to its record write       at most 9 cycles
+interlink settlement to its record write       at most 85 cycles
 reset release or ``sweep_start`` to            256 cycles
 ``init_done``
 =============================================  ===============================
 
-A ring request may wait one cycle for the issue phase and then lose at most
-four issue phases: two queued COMMITs, the other ring and the interlink side.
-The interlink LOOKUP shares that place with MARK and the record write, and
-the interlink never queues a COMMIT, so the bound is that of release 1, 13
-cycles, within the 14 of the contract. The ring verdict therefore keeps its
-place in the ring latency budget of 48 cycles (the top's latency tests
-measure 32 and 34 cycles). An interlink request loses at most five phases:
-two COMMITs, both rings and a MARK that has the turn. Its bound only matters
-for throughput, because every interlink-to-ring path is store and forward.
+A ring request is issued within 9 cycles (section 6.1), so its verdict comes
+within 13 cycles in DANH and the HSR modes, within the 14 of the contract, and
+the ring verdict keeps its place in the ring latency budget of 48 cycles (the
+top's latency tests measure 32 and 34 cycles). In DANP the LAN ports queue no
+COMMIT and ask again only after their verdicts, so a request is issued within
+5 cycles and its verdict comes within 9. An interlink request is issued
+within 85 cycles, so its verdict comes within 89. That bound only matters for
+throughput, because every interlink-to-ring path is store and forward. The
+search lets ``TM_IL_DEFER`` record writes be owed at once, more than the two
+waiting slots of section 6.5 can leave, and both rings return fates one cycle
+after their verdicts for many frames in a row, so traffic stays far below it.
+A record write waits for the interlink side's place at most as long as an
+interlink LOOKUP. The fate-to-COMMIT bound was found by the same search.
 
 9. Verification
 ===============
 
 The unit testbench in ``dv/tests/dup_table`` drives the pins as ``tm_fwd``
 does and checks every verdict against the model in ``dv/model/dup_model.py``.
+The bench model and the RTL have one writer, so a rule read the same wrong
+way in both would not be found there. The Murphi models and the top-level
+tests are the independent checks.
+
 The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the handshakes,
-one ring verdict per accepted LOOKUP within 14 cycles, issue spacing, a DEFER
+one ring verdict per accepted LOOKUP within 14 cycles, the windows of section
+6.1 (a ring request issued within 9 cycles of its arrival, a final ring
+request within 5, an interlink request within 85), issue spacing, a DEFER
 before the settlement it names, that a STALE verdict never forwards, and a
 single valid copy of each source among the ways and the stash that an
-operation reads. ``tm_dup_once_chk`` asserts that only an interlink LOOKUP
-that is NEW writes the table, and that each source and number is delivered or
-injected at most once. A delivery is a ring NEW verdict with a good fate or a
-ring DEFER whose named frame failed, and an injection is an interlink NEW
-verdict or an interlink DEFER settled with ``settle_ok`` = 0. The checker
-starts afresh at ``sweep_start``. ``tm_cover_dup_table`` covers each
-interlink verdict, both settlements of an interlink deferral, a window
-restart by a ring COMMIT and by the interlink, a stale drop and a sweep
-started while a LOOKUP waits.
+operation reads. For final LOOKUPs it asserts that no fate follows, that a
+ring one is never DEFER, and that the next request comes after the verdict.
+``tm_dup_once_chk`` asserts that only a final LOOKUP that is NEW writes the
+table besides COMMIT, MARK and SCRUB, and that each source and number is
+delivered or injected at most once. A delivery is a ring NEW verdict with a
+good fate, a final ring NEW verdict, or a ring DEFER whose named frame
+failed, and an injection is an interlink NEW verdict or an interlink DEFER
+settled with ``settle_ok`` = 0. It also asserts that at most ``TM_IL_DEFER``
+interlink deferrals are open, that no two share a generation, and that every
+interlink settlement names an open deferral. The checker starts afresh at
+``sweep_start``, and follows the deferrals open at the pulse to their
+settlements. ``tm_cover_dup_table`` covers each interlink verdict, both
+settlements of an interlink deferral, two deferrals open at once, a
+settlement while an older deferral is still open, a final ring LOOKUP and
+its write, a window restart by a ring COMMIT and by the interlink, a stale
+drop and a sweep started while a LOOKUP waits.
+
+The tests of the changes in sections 6.1, 6.2 and 6.5 are listed below. Each
+step of the deferral and DANP cases waits until the verdict is out, and the
+expected verdicts and interlink settlements come from the atomic model.
+
+======================================  ========================================
+Test                                    Content
+======================================  ========================================
+``deferrals_settled_in_every_order``    two interlink frames wait on ring A's
+                                        and ring B's copies, a third is judged
+                                        and a repeat of a held number is DUP
+                                        meanwhile, and the ring fates, each good
+                                        or failed, come A first, B first or
+                                        together
+``same_number_twice_from_interlink``    a second interlink frame of a held
+                                        number 0 to 8 cycles after the deciding
+                                        fate, good or failed, is DUP
+``ring_copies_against_held_frames``     ring B copies of a deferred number and
+                                        of one settled to be sent, 0 to 6 cycles
+                                        after the fate, are DUP with forward 0
+``generation_skips_open_deferral``      20 interlink frames judged while a
+                                        deferral is open skip its generation
+``sweep_with_deferrals_open``           a sweep with two deferrals open settles
+                                        each once and records nothing
+``sweep_with_record_owed``              a sweep 0 to 6 cycles after the fate
+                                        that settles a deferral to be sent
+``reset_with_deferrals_open``           a reset with two deferrals open is
+                                        followed by no settlement
+``final_lookups_both_rings``            DANP copies from both rings in one cycle
+                                        across the number wrap and a stale one
+``final_lookups_around_sweep``          a DANP LOOKUP in the pipeline and one
+                                        waiting at a sweep
+``danp_final_line_rate``                both LANs at the 64-byte frame rate with
+                                        final LOOKUPs, losses, a skew of up to
+                                        24 frames and none, MARKs, the window
+                                        sliding and wrapping (bench, 2 seeds)
+``danp_final_with_scrub``               the same for two SCRUB walks with aging
+                                        on (bench)
+``verdict_bound_fast_fates``            (``dup_smoke``) ring A waits while ring
+                                        B gives fates one cycle after its
+                                        verdicts and asks for an older number of
+                                        A's source, and every verdict comes
+                                        within 14 cycles over 40 timings
+======================================  ========================================
+
+Faults planted in copies of the RTL showed that these cases can fail. An
+interlink LOOKUP that ignores the held frames failed
+``same_number_twice_from_interlink``, an interlink generation counted without
+the skip failed ``generation_skips_open_deferral``, and a final ring NEW
+verdict that does not write failed ``final_lookups_both_rings``, where
+``tm_dup_once_chk`` reported the double deliveries. The arbiter without the
+6-cycle rule gave verdicts after 16 cycles in 8 of the 40 timings of
+``verdict_bound_fast_fates``. The bench self-check adds a stand-in fault in
+which a final LOOKUP records nothing, and the DANP scenario reports it.
+
+The ``dup_table`` suite alone, run on Verilator (``make cov-dup_table``),
+covers all 537 lines of the unit and 223 of its 226 branches (98.7 %). One of
+the branches missed compares an interlink LOOKUP in stages 1 to 3 with the
+next generation, which the interlink never reaches while it asks only after
+each verdict. The other two apply a SCRUB's removals in each bank to the
+rows that the next operation read.
 
 The parameters ``SETS``, ``WAYS``, ``STASH`` and ``WIN`` (256, 4, 16 and 64
 as shipped) build a small table for the formal proofs, which are listed in the
-Formal proofs datasheet. The ``dup_table`` proof drives the interlink
-requester beside both rings. It asserts at most one delivery or injection of
-the watched source and number and that a STALE verdict never forwards, the
-same properties that ``tm_dup_once_chk`` and ``tm_dup_table_chk`` assert in
-simulation. With the interlink it is bounded at 19 cycles, down from 22,
-because each step took about twice as long as the one before, and step 19
-alone took about 5 minutes on a loaded machine.
+Formal proofs datasheet. The ``dup_table`` proof drives either the interlink
+requester beside both rings, with several of its deferrals open, or both
+rings in DANP with final LOOKUPs, chosen by an input held for the run. It
+asserts at most one delivery or injection of the watched source and number
+and that a STALE verdict never forwards, the same properties that
+``tm_dup_once_chk`` and ``tm_dup_table_chk`` assert in simulation. It is
+bounded at 19 cycles. A planted assertion that no deferral is loaded while a
+slot is held failed at step 16, and one that no DANP frame is delivered
+failed at step 9, so both behaviours are reached within the bound.
 
 The Murphi model ``dv/murphi/dup_protocol.m`` checks the contract at message
 level: the frames of one ring source and of one source the node sends in,
@@ -414,8 +561,11 @@ corruption, skew, the commit queue, settlements and suppression. The model
 ``dv/murphi/dup_pipeline.m`` checks this pipeline cycle by cycle against an
 atomic reference: the issue phase, the three stages, the previous-write
 bypass, allocation into either bank and the stash, SCRUB, and fates that
-arrive in every stage. ``make model`` runs both. The directed cases of
-section 10 are in ``dv/tests/dup_smoke``.
+arrive in every stage. ``make model`` runs both, and section 10 gives their
+results with the changes of sections 6.1, 6.2 and 6.5. The directed cases
+that the models gave are listed in section 10.3 with the test that places
+each. The release-1 cases are in ``dv/tests/dup_smoke``, the others in
+``dv/tests/dup_table``, and two DANP cases are not placed.
 
 10. Model results
 =================
@@ -426,49 +576,72 @@ section 10 are in ``dv/tests/dup_smoke``.
 The message model takes 3-bit numbers, a window of 2 numbers and a skew
 bound of 2 frames, ports A and B, and a ring source that runs at most 3
 numbers ahead of its oldest open one. Every copy may be lost or end with
-either fate, one copy of the run comes round the ring a second time on the
-port it arrived on, and frames arrive short, so that a fate, a COMMIT and a
-settlement can each come before or after any other operation. A second run
-follows a source that the node sends in, with the node's numbers skipping one,
-so that copies come back both inside and behind the window. A LOOKUP, a
-MARK, a COMMIT, a returned verdict, a fate and a settlement are separate
-steps in any order, except that a LOOKUP or MARK can pass a queued COMMIT
-only in the cycle that the COMMIT was queued.
+either fate, one copy of the run comes round the ring a second time on
+ring A, where it arrived, and frames arrive short, so that a fate, a COMMIT
+and a settlement can each come before or after any other operation. The
+model treats both ports alike, so the returning copy is taken on A only. A
+second run follows a source that the node sends in, with the node's numbers
+skipping one, so that copies come back both inside and behind the window. A
+LOOKUP, a MARK, a COMMIT, a returned verdict, a fate and a settlement are
+separate steps in any order, except that a LOOKUP or MARK can pass a queued
+COMMIT only in the cycle that the COMMIT was queued.
 
-Two more runs follow the ring source. In the interlink run one copy of a ring
-number also arrives from the interlink, intact, in number order and within
-the same skew bound as the ring copies, so that one key can be in flight on
-A, B and the interlink at once while A and B are corrupted in any order. The
-interlink LOOKUP, the table's deferred-frame register, its record write in
-the MARK place and the interlink settlement are separate steps, and an
-injection counts as a delivery of the number. In the skew run the entry's
-age is young, at the edge (the unit in which either verdict is allowed) or
-old. It leaves young only when every copy sent so far has arrived and been
-committed, because the skew time is above the A/B skew and far above a
-frame, and it may become old at any step after that. A source seen rarely
-then comes back far behind the window. A copy judged stale at the edge counts
-as lost, and every other intact copy must be delivered once.
+In the interlink run two interlink copies of ring numbers arrive, intact, in
+number order and within the same skew bound as the ring copies, and both may
+carry the same number. The table has two deferral registers, and the
+forwarding unit holds two interlink frames and releases them in frame order,
+so a settled frame waits behind an earlier one that is still deferred. Each
+interlink LOOKUP, settlement and record write is a separate step, and record
+writes may issue in any order and at any step. Two interlink frames of
+different numbers can therefore be deferred at once, each on its own ring
+copies while A and B are corrupted in any order, and be settled in either
+order. A sweep restart may come at any step of this run. It clears the
+table, the COMMIT queue and the suppression list, and the copies not yet
+looked up are lost, because the ports are disabled for a mode change. The
+frames in flight keep their fates and settlements but are never committed,
+and a deferred interlink frame is settled but never recorded. An injection
+counts as a delivery of the number.
+
+In the skew run the entry's age is young, at the edge (the unit in which
+either verdict is allowed) or old. It leaves young only when every copy sent
+so far has arrived and been committed, because the skew time is above the
+A/B skew and far above a frame, and it may become old at any step after
+that. A source seen rarely then comes back far behind the window. A copy
+judged stale at the edge counts as lost, and every other intact copy must be
+delivered once. The DANP run follows one LAN source with the same skew time.
+A bad copy takes no LOOKUP and counts as lost, and the LOOKUP of a good copy
+is final, recording its port's path when it is NEW.
 
 The properties below are checked in every state.
 
 =====================================  ========================================
 Property                               Form
 =====================================  ========================================
-at most once per source and number     error when a number is delivered twice
+at most once per source and number     error when a number is delivered or
+                                       injected twice
 exactly once when a copy is intact     error when a number with a good copy
                                        is closed undelivered
 frames sent in are never delivered     error on delivery of the node's source
 no second forward in one direction     error when the returning copy is
                                        forwarded while its first pass is in
                                        the table or the suppression list
-every DEFER is settled                 invariant: the awaited frame is in
-                                       flight or its settlement is queued
+every DEFER is settled                 invariant: the awaited ring frame is in
+                                       flight or its settlement is queued, and
+                                       every deferred interlink frame has its
+                                       register waiting or its settlement
+                                       queued
+each interlink deferral settled once   error when an interlink settlement
+                                       matches no waiting frame, or two
+no deadlock                            the checker's deadlock search: every
+                                       state has a step that changes it
 =====================================  ========================================
 
-The four runs have 16.1 million states together and took 160 s on 8
-threads. They pass with the choices below, each a constant of the model. With
-any of them set the other way the model fails, and each counterexample is a
-directed case of section 10.3.
+The five runs have 8,319,456 states together, fired 34,426,425 rules and
+took 123 s on 8 threads, with the load average of the shared machine between
+21 and 26. ``make model-dup_protocol`` took 169 s with the translation and
+compilation. Each run passes with the choices below, each a constant of the
+model. With any of them set the other way the model fails, and each
+counterexample is a directed case of section 10.3.
 
 ==============  ===============================================================
 Constant        Counterexample when false
@@ -481,6 +654,10 @@ Constant        Counterexample when false
                 it, A fails and the frame is injected, and ring B's copy,
                 looked up before the record write, is NEW and delivered
                 (6 steps)
+``IL_HELD``     ring A's copy is pending, the first interlink copy is deferred
+                on it, A fails and the frame is settled to be sent, and the
+                second interlink copy of the number, looked up before the
+                record write, is NEW. Both are injected (5 steps)
 ``NO_STALE``    a sparse source's copy on A is judged stale at the edge and
                 its fate is good. Its COMMIT is queued, the entry ages, and
                 B's copy, which would restart the window, matches the
@@ -492,7 +669,21 @@ Constant        Counterexample when false
 ==============  ===============================================================
 
 The last case was found in release 1, when the comparison was limited to the
-other requesters, as the first contract stated it. 
+other requesters, as the first contract stated it. A DANP LOOKUP that
+returns NEW without recording the port's path fails at once (2 steps), with
+the other LAN's copy delivered as well.
+
+The interlink run answers the questions that several open deferrals raise.
+A second interlink LOOKUP of a number whose first interlink frame is
+deferred, or settled to be sent and not yet recorded, must be DUP with
+forward 0, because the number is taken either by the ring copy the first
+frame waits for or by the first frame itself. The ``IL_HELD`` counterexample
+confirms it. The record writes need no fixed order among themselves or
+against other LOOKUPs and MARKs, because each deferral register answers the
+compare of every later LOOKUP until its record write is issued, and the
+write is seen through the table after that. The model lets them issue in any
+order and at any step and passes.
+
 Four limits were taken as assumptions, not as faults. The table's top and
 every queued COMMIT stay within half the number space of the newest ring
 number, which 16-bit numbers break only after 32,768 frames lost in a row,
@@ -500,35 +691,166 @@ and so does a settled interlink frame until its record write. A copy that the
 node sent in comes back before its source has moved half the number space
 on. Each requester's COMMIT issues and its settlement is broadcast before its
 next fate, which the pipeline model shows for ring A and B. The forwarding
-unit can hold one deferred frame per port at a time, the interlink included.
-The interlink run has one interlink copy, the skew run has no copy that comes
-round the ring, and only the ring source ages, to keep the runs small.
+unit can hold one deferred ring frame per port at a time.
+
+The runs are cut to stay within five minutes on the shared machine. The
+interlink and skew runs let the ring source run only 2 numbers past its
+oldest open one, which is the fewest that gives two open numbers, each with
+its own copies on A, B and the interlink. A number behind the window then
+arises only from the sparse source's jump, and ring copies behind the window
+within the skew time are left to the returning-copy run, which keeps 3. The
+model has two deferral registers and two interlink frames per run, not the
+4 of ``TM_IL_DEFER``. A deferral waits only on ring copies in flight, and
+each ring port has one in-flight register, so at most two interlink frames
+wait at once, on different numbers. A third or fourth register can only
+hold a frame settled to be sent until its record write, which goes ahead of
+the next interlink LOOKUP. The interlink run has no copy that comes round
+the ring, and only the ring source ages.
 
 10.2 Pipeline model
 -------------------
 
 The pipeline model has one set of one way in each bank and one stash slot,
 ring LOOKUPs of source 0 with numbers 0 and 1 in a 2-bit space, MARK of
-sources 1 and 2, SCRUB with a one-bit coarse time, the issue phase, round
-robin with the older-number rule, one committing frame per port and a
-settlement flag per port. Every cycle each ring port may raise a request, give
-a fate or both. The model keeps an atomic reference that executes each
-operation at its issue on the registers as they stand after that cycle's
-fates, and it checks every verdict and forward flag, every entry a COMMIT or
-MARK writes, the table whenever the pipeline is empty, a single copy of each
-source, issue spacing, no overflow of the committing frames or settlement
-flags, no settlement before the DEFER that names it, and the verdict bound.
+sources 1 and 2, SCRUB with a one-bit coarse time, the issue phase, one
+committing frame per port and a settlement flag per port. Every cycle each
+ring port may raise a request, give a fate or both. The model keeps an atomic
+reference that executes each operation at its issue on the registers as they
+stand after that cycle's fates, and it checks every verdict and forward flag,
+every entry a COMMIT or MARK writes, the table whenever the pipeline is empty
+and no deferral register is in use, a single copy of each source, issue
+spacing, no overflow of the committing frames, settlement flags or deferral
+registers, and no settlement before the DEFER that names it.
 
-The run is split into mixes to stay small: the ring ports with MARK of two
-sources (which fills the stash), ring A with MARK and SCRUB, and the ring
-ports with the interlink of section 6.5 and both fates. Release 1 also ran
-the ring ports alone, which is now the part of the interlink mix without an
-interlink request. In release 1 the three mixes had 3.9 million states and
-took 103 s on 8 threads, and six planted faults were each found within 11 s:
-no same-source bypass, no removal of hits that the previous operation
+The arbiter follows section 6.1. A ring LOOKUP that has waited 6 cycles goes
+ahead of COMMITs and the side place. When both ring ports have waited that
+long, the port held back by the older-number rule goes first, and otherwise
+the pointer decides. COMMITs issue in fate order, ring A first for fates in
+one cycle, and the round robin over ring A, ring B and the side place serves
+the rest. Each ring request counts the cycles from its arrival to its issue,
+and an invariant holds that count within 9 cycles, or 5 for a LAN port in
+DANP.
+
+The interlink requester has four deferral registers. A register is freed
+when its settlement to drop goes out, or at its record write when the frame
+is sent. The side place issues the record writes first, in settlement order
+with the pointer left on the side place, and then the interlink LOOKUP and
+MARK in turn. The gate holds an interlink LOOKUP while the registers in use
+and the interlink LOOKUPs in stages 1 to 3 number four. A new generation is
+the next of four values that no open register and no interlink LOOKUP in the
+pipeline holds, and the model checks that at most three are held at every
+interlink issue. The mask of ring copies is taken in stage 1 and reduced by
+fates up to stage 2, a NEW verdict writes in stage 3 with the same-source
+bypass, and each register has a settlement register, broadcast after the
+ring settlements, the lowest register first. Ring and interlink LOOKUPs
+compare every register in stage 2. The atomic reference defers an interlink
+LOOKUP at its issue and writes the number when the last awaited copy fails,
+and any LOOKUP that finds a deferred frame there is a duplicate. The
+forwarding side holds four deferred interlink frames and asks for the next
+frame only while one of them is free. The model checks that every interlink
+settlement comes after its own verdict and matches exactly one waiting
+frame.
+
+A DANP LAN port issues LOOKUPs with ``lk_final`` set. Such a LOOKUP loads no
+in-flight register and gives no fate. When it is NEW it writes the port's
+path in stage 3, with the same stage 1 and stage 2 bypass as a COMMIT, and
+the reference writes it at issue. Both LAN ports ask for numbers 0 and 1 of
+source 0 in any cycle, so copies meet in one cycle and in consecutive issue
+slots while the window slides. A LAN port asks again only after its verdict,
+because its next frame ends at least 21 cycles later.
+
+The run is split into mixes to stay small, as listed below.
+
+=====  ==================================================================
+Mix    Requesters
+=====  ==================================================================
+1      ring A with MARK of sources 1 and 2, which fills the stash
+2      ring A with MARK of source 1 and SCRUB
+3      ring A, ring B and the interlink, all on number 0, with every fate
+4      the DANP LAN ports on numbers 0 and 1
+5      ring A on number 1 with good fates, ring B on number 0 with every
+       fate, and the interlink on either
+=====  ==================================================================
+
+Mix 3 holds two interlink frames of one number, the second looked up while
+the first is deferred or waits for its record write. Mix 5 holds two
+deferrals of different numbers at once, each on its own ring copy, settled in
+either order, and the ring ports waiting behind COMMITs, record writes and
+interlink LOOKUPs.
+
+``make model-dup_pipeline`` translates, compiles and runs the five mixes
+together. The counts are listed below. The whole run took 97 s on 8 threads
+and the target 143 s with the translation and compilation, at a load average
+of 21 to 26 on the shared machine. Each mix was also run alone, one after
+another, at a load average of about 24.
+
+=====  ==========  ==========  =======
+Mix    States      Rules       Time
+=====  ==========  ==========  =======
+1      96,414      262,266     8 s
+2      407,332     1,422,388   42 s
+3      360,559     1,074,399   24 s
+4      1,404       2,908       0.1 s
+5      424,804     1,378,503   32 s
+all    1,290,513   4,140,464   97 s
+=====  ==========  ==========  =======
+
+The model with the 6-cycle rule and four registers ran past the 300 s limit,
+with mix 5 alone past 1.25 million states, so it was cut in two ways. Fields
+that no later step reads are cleared or removed, which loses nothing: the
+generation and mask of a register once it is settled, the outcome held in
+the settlement registers, the row contents that stage 3 does not read except
+for SCRUB, and the last write when no operation enters stage 2. In mix 5 ring A's fates are now always good, which takes mix 5 from
+1,008,838 states to 424,804.
+
+The model leaves out the cases below, which are left to the message model
+and simulation.
+
+* Ring B in the MARK mixes, and a fate and a request from one port in one
+  cycle in mix 5 (mix 3 has both on number 0).
+* A failed fate of ring A in mix 5, so a deferral on ring A's copy there is
+  always dropped. Two record writes are never owed at once in mixes 3 and 5
+  (checked with a copy that asserts it), so the order of the record-write
+  queue is not exercised. ``deferrals_settled_in_every_order`` sends two
+  deferrals in every order in simulation.
+* MARK beside the interlink, so the turn between the interlink LOOKUP and
+  MARK is not exercised.
+* Numbers behind the window. Numbers 0 and 1 in a window of 2 never fall
+  behind it, so the skew-time rule and stale ring frames are left out, and
+  the stale rule enters only as a STALE verdict that never forwards.
+* Eviction with ring traffic, because a fourth source makes the run too
+  large, and the sweep restart.
+
+Faults planted in copies of the cut model gave the results below.
+
+=============================================  ===============================
+Fault                                          Result
+=============================================  ===============================
+ring LOOKUP first after 7 cycles of waiting,   found in mix 5, 101,135 states,
+not 6                                          28 cycles
+interlink LOOKUP not compared with the         found in mix 3, 21,834 states,
+deferral registers                             16 cycles
+pointer not moved to the held ring port        not found, mix 5 passes
+                                               (425,822 states)
+=============================================  ===============================
+
+The 7-cycle rule was found after 796,049 states before the cut. With ring B's
+fates good instead of ring A's, mix 5 has 431,004 states and that fault is
+not found, so that cut was not taken. The pointer fault is not found with
+mix 5's full stimulus either (993,394 states), so since the 6-cycle rule the
+model no longer checks the pointer after a grant to the older number, and
+``verdict_bound_older_first_with_marks`` is its only check. Before the
+6-cycle rule the model found that fault in mix 5 (42,373 states, 20 cycles),
+and it found no same-source bypass of a DANP NEW write in mix 4 (77 states,
+9 cycles), which was not planted again. On the two-register model, with the
+interlink LOOKUP ahead of the record write in the side place, mix 5 still
+passed (1.28 million states), so the order of record writes against later
+LOOKUPs is free for correctness, as the message model shows.
+
+In release 1 six planted faults were each found within 11 s: no
+same-source bypass, no removal of hits that the previous operation
 invalidated, no previous-row bypass, no resolution of a DEFER by a fate in
 stage 3, no committing-frame comparison, and the round-robin fault below.
-
 The model found one fault of the round robin. With ring A waiting on a
 younger number of the source that ring B asks for, a grant to B for the older
 number moved the pointer past A to MARK, so a stream of MARKs could pass A
@@ -536,41 +858,20 @@ twice. A then waited for its own COMMIT, a MARK, B's COMMIT, B's LOOKUP and a
 second MARK, and its verdict came 15 cycles after its request. The model
 passes when the pointer moves to A after such a grant.
 
-A fourth mix adds the interlink requester to both ring ports, with the
-interlink side's place, the one-LOOKUP-at-a-time gate, the mask of ring
-copies taken in stage 1 and reduced by fates up to stage 2, the NEW write in
-stage 3 with its same-source bypass, the deferred-frame register, the record
-write and the interlink settlement. The atomic reference defers an interlink
-LOOKUP at its issue and writes the number when the last awaited copy fails,
-and a ring LOOKUP that finds the deferred frame there is a duplicate. The
-model also checks that an interlink settlement comes after its verdict, and
-that one is broadcast for every deferral. The interlink asks for number 0
-only, and the mix has no MARK, so the turn between the interlink LOOKUP and
-MARK is not modelled. The stale rule enters as a STALE verdict that never
-forwards. Numbers 0 and 1 in a window of 2 never fall behind the window, so
-the skew-time rule and stale ring frames are left to the message model and
-simulation, and so is eviction, because a fourth source makes the run too
-large.
-
-The interlink mix puts ring A, ring B and the interlink on number 0 of
-source 0, with every fate of A and B. Alone it has 612,853 states and took
-145 s on 8 threads shared with other jobs (load about 18). The three mixes
-together have 4.2 million states and pass. That run took 1,166 s, but the
-machine's load average was 18 to 29 at the time and the run got 1,155 s of
-processor time in all, so it held about one core. On 8 free cores it would
-take about 2.5 minutes, which was not measured. Two faults planted in the
-interlink mix were found at once: ring LOOKUPs that ignore the deferred
-interlink frame (161 states), and an interlink that waits for ring A's copy
-alone when both are in flight (572 states).
-
 Building the interlink mix brought out two points of the reference that the
 RTL fixes by its timing and that the datasheet states in section 6.5. A
 deferral settled by a fate in the interlink LOOKUP's stage 3 is a DEFER
 followed by a settlement, not a NEW, and the number is written by the record
 write after any COMMIT issued in between, so the reference writes it then
 and not at the fate. The table may differ from the reference while a
-deferred interlink frame is registered, and the record write is checked
-against the reference entry like a MARK.
+deferral register is in use, and the record write is checked against the
+reference entry like a MARK.
+
+Building the DANP mix brought out one more point. With a LAN port allowed to
+ask again before its verdict, a port asking for older numbers of a source in
+every issue phase held back the other port's younger number past the
+verdict bound. The forwarding unit must keep one LOOKUP per LAN port
+outstanding, as the model does.
 
 10.3 Directed cases
 -------------------
@@ -662,3 +963,70 @@ still queues a COMMIT failed ``stale_copy_never_waited_on`` and
 ``sweep_start_in_traffic``. A first version of the stale case, with B's
 LOOKUP 80 cycles after A's fate, passed against that fault, so B's request
 now meets A's fate.
+
+The cases below come from the models of the interlink deferrals and the DANP
+lookups, each with the ``dup_table`` test that places it. Their expected
+results come from the atomic rules of sections 4 and 6, as the models state
+them. In each, S is a source and n a number in its window.
+
+=============================================  ================================
+Test                                           Stimulus and expected result
+=============================================  ================================
+``same_number_twice_from_interlink``           ``IL_HELD``: ring A's LOOKUP of
+                                               (S, n) is NEW with no fate yet,
+                                               an interlink LOOKUP of (S, n)
+                                               is DEFER, and a second one of
+                                               (S, n) is raised while it is
+                                               deferred and 0 to 8 cycles
+                                               after A's fate, good or failed.
+                                               The second LOOKUP gets DUP with
+                                               forward 0, the first is settled
+                                               once, and the number is
+                                               injected or delivered once
+``deferrals_settled_in_every_order``           ring A's LOOKUP of (S, n) and
+                                               ring B's of (S, n + 1) are
+                                               pending, interlink LOOKUPs of n
+                                               and n + 1 are both DEFER, and
+                                               the fates come A first, B first
+                                               or together, each good or
+                                               failed. Each settlement carries
+                                               its own LOOKUP's ``vd_gen``
+``ring_copies_against_held_frames``            as above, with ring B copies of
+                                               a deferred number and of one
+                                               settled to be sent before its
+                                               record write, which get DUP
+                                               with forward 0
+``sweep_with_deferrals_open``                  as above with ``sweep_start``
+                                               between the DEFERs and the
+                                               fates. Both frames are settled
+                                               once, nothing of them is
+                                               recorded, and both numbers are
+                                               new after ``init_done``
+``final_lookups_both_rings``                   DANP: LAN A and LAN B ask for
+                                               (S, n) with ``lk_final`` in the
+                                               same cycle, from a new source.
+                                               A is NEW, B is DUP, and the
+                                               window slides and wraps
+not placed                                     DANP, a new source: LAN A asks
+                                               for (S, n + 1) and LAN B for
+                                               (S, n) in the next issue slot,
+                                               then A for n and B for n + 1.
+                                               The first two are NEW with one
+                                               entry of S, the last two are DUP
+not placed                                     DANP: LAN B asks for (S, n + 1)
+                                               while LAN A's frames of S with
+                                               numbers up to n end back to
+                                               back. Every verdict comes within
+                                               14 cycles of its request
+=============================================  ================================
+
+The first case is the message model's ``IL_HELD`` counterexample and the
+pipeline model's planted fault of mix 3, where ring B's copy was pending and
+the second interlink LOOKUP came 6 cycles after the first. The next three
+are runs that the message model reaches and passes, kept because they
+exercise the registers' own settlements and the sweep. The fifth is the
+planted fault of mix 4, whose second LOOKUP allocated a second entry of S.
+The last two cases have no directed test. The sixth covers the window
+sliding between consecutive slots, and the last is the trace of a model
+fault in which a LAN port asked again before its verdict. It shows the
+hazard if the forwarding unit presents a LAN port's next LOOKUP early.

@@ -32,7 +32,12 @@ module tm_cover_dup_table (
     input wire                   old_stash,
     input wire [            3:0] old0,
     input wire [            3:0] old1,
-    input wire                   ev_evict
+    input wire                   ev_evict,
+    input wire [`TM_IL_DEFER-1:0] il_open,
+    input wire                   s3_final,
+    input wire [   `TM_PORT_W-1:0] s3_port,
+    input wire [`TM_IL_DEFER-1:0] il_send,
+    input wire [`TM_IL_DEFER-1:0] il_load
 );
 
   localparam [1:0] K_LOOKUP = 2'd0;
@@ -92,6 +97,53 @@ module tm_cover_dup_table (
   cover property (@(posedge clk) disable iff (rst)
       settle_valid && settle_port == `TM_PORT_IL && !settle_ok);
 
+  // several interlink deferrals open at once, and one settled while an older
+  // one is still open
+  integer i;
+  integer j;
+  reg [2:0] open_count;
+  reg       older_open;
+
+  // order_reg[j][i]: deferral j was loaded before deferral i
+  reg [`TM_IL_DEFER-1:0] order_reg[0:`TM_IL_DEFER-1];
+
+  always @(*) begin
+    open_count = 3'd0;
+    older_open = 1'b0;
+    for (i = 0; i < `TM_IL_DEFER; i = i + 1) open_count = open_count + {2'b00, il_open[i]};
+    for (i = 0; i < `TM_IL_DEFER; i = i + 1) begin
+      for (j = 0; j < `TM_IL_DEFER; j = j + 1) begin
+        if (il_send[i] && il_open[j] && i != j && order_reg[j][i])
+          older_open = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < `TM_IL_DEFER; i = i + 1) begin
+      if (il_load[i]) begin
+        for (j = 0; j < `TM_IL_DEFER; j = j + 1) begin
+          order_reg[j][i] <= il_open[j] && j != i;
+          order_reg[i][j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  c_il_two_deferrals :
+  cover property (@(posedge clk) disable iff (rst) open_count >= 3'd2);
+
+  c_il_settle_out_of_order :
+  cover property (@(posedge clk) disable iff (rst) older_open);
+
+  // a final ring LOOKUP, and one that records its number
+  c_final_lookup :
+  cover property (@(posedge clk) disable iff (rst) lookup && s3_final && s3_port != `TM_PORT_IL);
+
+  c_final_new_write :
+  cover property (@(posedge clk) disable iff (rst)
+      lookup && s3_final && s3_port != `TM_PORT_IL && s3_update);
+
   // window restarts by a ring COMMIT and by the interlink
   c_restart_ring :
   cover property (@(posedge clk) disable iff (rst) |ev_window_restart[1:0]);
@@ -138,5 +190,10 @@ bind tm_dup_table tm_cover_dup_table u_cover (
     .old_stash(old_st),
     .old0     (old0),
     .old1     (old1),
-    .ev_evict (ev_evict)
+    .ev_evict (ev_evict),
+    .il_open  (u_track.slot_wait_reg | u_track.slot_due_reg),
+    .s3_final (s3_final_reg),
+    .s3_port  (s3_port_reg),
+    .il_send  (u_track.slot_send),
+    .il_load  ({`TM_IL_DEFER{il_defer}} & (1 << u_track.load_slot))
 );

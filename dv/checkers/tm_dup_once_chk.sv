@@ -11,6 +11,7 @@ module tm_dup_once_chk (
     input wire [                2*48-1:0] lk_src,
     input wire [                2*16-1:0] lk_seq,
     input wire [                     1:0] lk_take,
+    input wire [                     1:0] lk_final,
     input wire [                     1:0] vd_valid,
     input wire [           `TM_VD_W-1:0] vd_code,
     input wire [         `TM_PORT_W-1:0] vd_wait_port,
@@ -25,7 +26,7 @@ module tm_dup_once_chk (
     input wire                            sweep_start,
 
     // interlink LOOKUP: an injection is a NEW verdict, or a DEFER whose
-    // settlement says no ring copy took the number
+    // settlement says no ring copy took the number; several DEFERs may wait
     input wire                            il_take,
     input wire [                    47:0] il_src,
     input wire [                    15:0] il_seq,
@@ -35,7 +36,7 @@ module tm_dup_once_chk (
     input wire       table_write,
     input wire       s3_valid,
     input wire [1:0] s3_kind,
-    input wire       s3_il_new
+    input wire       s3_final_new
 );
 
   localparam RECENT = 16;
@@ -46,7 +47,7 @@ module tm_dup_once_chk (
   // ---------------------------------------------------------------------------
   a_lookup_read_only :
   assert property (@(posedge clk) disable iff (rst)
-      init_done && table_write |-> s3_valid && (s3_kind != K_LOOKUP || s3_il_new))
+      init_done && table_write |-> s3_valid && (s3_kind != K_LOOKUP || s3_final_new))
   else $error("tm_dup_once_chk: table written by a ring LOOKUP or a LOOKUP that was not new");
 
   // ---------------------------------------------------------------------------
@@ -59,6 +60,7 @@ module tm_dup_once_chk (
   reg [           1:0] fated_reg;
   reg [           1:0] good_reg;
   reg [           1:0] before_sweep_reg;
+  reg [           1:0] final_reg;
 
   // a deferred frame, from its verdict until both its own fate and the
   // settlement it names are known; four per port
@@ -92,12 +94,21 @@ module tm_dup_once_chk (
   reg [       2:0] twice_then_reg;
   reg [      16:0] twice_ago_reg;
 
-  // the interlink frame in flight and its deferral
+  // the interlink frame in flight and its deferrals until their settlements;
+  // a deferral from before a sweep is followed only to its settlement
+  localparam NIL = `TM_IL_DEFER;
   reg              il_open_reg;
-  reg              il_wait_reg;
   reg [      47:0] il_src_reg;
   reg [      15:0] il_seq_reg;
-  reg [`TM_GEN_W-1:0] il_gen_reg;
+  reg [   NIL-1:0] v_valid;
+  reg [   NIL-1:0] v_old;
+  reg [      47:0] v_src      [0:NIL-1];
+  reg [      15:0] v_seq      [0:NIL-1];
+  reg [`TM_GEN_W-1:0] v_gen   [0:NIL-1];
+  reg              v_matched;
+  reg              il_full_reg;
+  reg              il_twin_reg;
+  reg              il_stray_reg;
 
   integer p;
   integer k;
@@ -134,8 +145,11 @@ module tm_dup_once_chk (
   endtask
 
   always @(posedge clk) begin
-    twice_reg <= 1'b0;
-    full_reg  <= 1'b0;
+    twice_reg    <= 1'b0;
+    full_reg     <= 1'b0;
+    il_full_reg  <= 1'b0;
+    il_twin_reg  <= 1'b0;
+    il_stray_reg <= 1'b0;
     if (rst) begin
       code_ok_reg = 2'b00;
       fated_reg   = 2'b00;
@@ -143,8 +157,9 @@ module tm_dup_once_chk (
       used_reg    = {RECENT{1'b0}};
       d_wp_reg    = 4'd0;
       il_open_reg = 1'b0;
-      il_wait_reg = 1'b0;
+      v_valid     = {NIL{1'b0}};
       before_sweep_reg = 2'b00;
+      final_reg   = 2'b00;
     end else begin
       for (k = 0; k < RECENT; k = k + 1) begin
         if (d_age[k][16]) used_reg[k] = 1'b0;
@@ -158,20 +173,41 @@ module tm_dup_once_chk (
         w_valid          = {NDEF{1'b0}};
         before_sweep_reg = 2'b11;
         il_open_reg      = 1'b0;
-        il_wait_reg      = 1'b0;
+        v_old            = v_old | v_valid;
       end
 
-      // interlink: how 2'b10 stands for an injection
-      if (il_wait_reg && settle_valid && settle_port == `TM_PORT_IL && settle_gen == il_gen_reg) begin
-        il_wait_reg = 1'b0;
-        if (!settle_ok) record(il_src_reg, il_seq_reg, 3'b100);
+      // interlink: how 3'b100 stands for an injection; each deferral is
+      // settled once
+      if (settle_valid && settle_port == `TM_PORT_IL) begin
+        v_matched = 1'b0;
+        for (j = 0; j < NIL; j = j + 1) begin
+          if (v_valid[j] && v_gen[j] == settle_gen && !v_matched) begin
+            v_matched  = 1'b1;
+            v_valid[j] = 1'b0;
+            if (!settle_ok && !v_old[j]) record(v_src[j], v_seq[j], 3'b100);
+          end
+        end
+        if (!v_matched) il_stray_reg <= 1'b1;
       end
       if (il_vd_valid && il_open_reg) begin
         il_open_reg = 1'b0;
         if (vd_code == `TM_VD_NEW) record(il_src_reg, il_seq_reg, 3'b100);
         if (vd_code == `TM_VD_DEFER) begin
-          il_wait_reg = 1'b1;
-          il_gen_reg  = il_vd_gen;
+          placed = 1'b0;
+          for (j = 0; j < NIL; j = j + 1) begin
+            if (v_valid[j] && v_gen[j] == il_vd_gen) il_twin_reg <= 1'b1;
+          end
+          for (j = 0; j < NIL; j = j + 1) begin
+            if (!v_valid[j] && !placed) begin
+              placed     = 1'b1;
+              v_valid[j] = 1'b1;
+              v_old[j]   = 1'b0;
+              v_src[j]   = il_src_reg;
+              v_seq[j]   = il_seq_reg;
+              v_gen[j]   = il_vd_gen;
+            end
+          end
+          if (!placed) il_full_reg <= 1'b1;
         end
       end
       if (il_take) begin
@@ -195,7 +231,11 @@ module tm_dup_once_chk (
         fated = fate_valid[p] || fated_reg[p];
         good  = (fate_valid[p] && !fated_reg[p]) ? fate_ok[p] : good_reg[p];
         now   = (vd_valid[p] && !code_ok_reg[p]) || (fate_valid[p] && !fated_reg[p]);
-        if (known && fated && now && good && code == `TM_VD_NEW && !before_sweep_reg[p])
+        if (known && fated && now && good && code == `TM_VD_NEW && !before_sweep_reg[p] && !final_reg[p])
+          record(src_reg[p], seq_reg[p], {2'b00, p[0]});
+
+        // a final LOOKUP is delivered by its NEW verdict alone
+        if (vd_valid[p] && !code_ok_reg[p] && final_reg[p] && vd_code == `TM_VD_NEW && !before_sweep_reg[p])
           record(src_reg[p], seq_reg[p], {2'b00, p[0]});
 
         // a DEFER opens a record that follows the frame's own fate
@@ -240,6 +280,7 @@ module tm_dup_once_chk (
           seq_reg[p]     = lk_seq[p*16+:16];
           code_ok_reg[p] = 1'b0;
           fated_reg[p]   = 1'b0;
+          final_reg[p]   = lk_final[p];
           before_sweep_reg[p] = 1'b0;
           for (j = p * NDEF / 2; j < (p + 1) * NDEF / 2; j = j + 1) w_current[j] = 1'b0;
         end
@@ -267,6 +308,18 @@ module tm_dup_once_chk (
   assert property (@(posedge clk) disable iff (rst) !full_reg)
   else $error("tm_dup_once_chk: more than four deferred frames open on one port");
 
+  a_il_defer_limit :
+  assert property (@(posedge clk) disable iff (rst) !il_full_reg)
+  else $error("tm_dup_once_chk: more than TM_IL_DEFER interlink deferrals open");
+
+  a_il_gen_unique :
+  assert property (@(posedge clk) disable iff (rst) !il_twin_reg)
+  else $error("tm_dup_once_chk: two open interlink deferrals share a generation");
+
+  a_il_settled_once :
+  assert property (@(posedge clk) disable iff (rst) !il_stray_reg)
+  else $error("tm_dup_once_chk: interlink settlement that names no open deferral");
+
 endmodule
 
 bind tm_dup_table tm_dup_once_chk u_once_chk (
@@ -276,6 +329,7 @@ bind tm_dup_table tm_dup_once_chk u_once_chk (
     .lk_src      (lk_src[95:0]),
     .lk_seq      (lk_seq[31:0]),
     .lk_take     (lk_valid[1:0] & lk_ready[1:0]),
+    .lk_final    (lk_final[1:0]),
     .vd_valid    (vd_valid[1:0]),
     .vd_code     (vd_code[`TM_VD_W-1:0]),
     .vd_wait_port(vd_wait_port[`TM_PORT_W-1:0]),
@@ -296,5 +350,5 @@ bind tm_dup_table tm_dup_once_chk u_once_chk (
     .table_write (wr_bank0 || wr_bank1 || st_wr),
     .s3_valid    (s3_valid_reg),
     .s3_kind     (s3_kind_reg),
-    .s3_il_new   (s3_il && il_new)
+    .s3_final_new(s3_final_reg && final_new)
 );

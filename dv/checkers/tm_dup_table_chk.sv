@@ -9,6 +9,9 @@ module tm_dup_table_chk (
     input wire                           init_done,
     input wire [           `TM_NREQ-1:0] lk_valid,
     input wire [           `TM_NREQ-1:0] lk_ready,
+    input wire [           `TM_NREQ-1:0] lk_final,
+    input wire [           `TM_NREQ-1:0] fate_valid,
+    input wire [        `TM_IL_DEFER-1:0] il_open,
     input wire                           mk_valid,
     input wire                           mk_ready,
     input wire [           `TM_NREQ-1:0] vd_valid,
@@ -28,11 +31,19 @@ module tm_dup_table_chk (
     input wire [                    1:0] s2_kind,
     input wire [                    3:0] hit0,
     input wire [                    3:0] hit1,
-    input wire [                   15:0] hit_st
+    input wire [                   15:0] hit_st,
+    input wire [           `TM_NREQ-1:0] good_held,
+    input wire [           `TM_NREQ-1:0] good_keep
 );
 
   localparam NREQ = `TM_NREQ;
   localparam NGEN = 1 << `TM_GEN_W;
+
+  // longest wait from a request's arrival to its issue: the windows of the
+  // order of judgement
+  localparam RING_WINDOW = 9;
+  localparam FINAL_WINDOW = 5;
+  localparam IL_WINDOW = 85;
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -65,10 +76,16 @@ module tm_dup_table_chk (
   // One verdict per accepted LOOKUP
   // ---------------------------------------------------------------------------
   reg [NREQ-1:0] open_reg;
+  reg [NREQ-1:0] final_reg;
 
   always @(posedge clk) begin
-    if (rst) open_reg <= {NREQ{1'b0}};
-    else open_reg <= (open_reg & ~vd_valid) | (lk_valid & lk_ready);
+    if (rst) begin
+      open_reg  <= {NREQ{1'b0}};
+      final_reg <= {NREQ{1'b0}};
+    end else begin
+      open_reg <= (open_reg & ~vd_valid) | (lk_valid & lk_ready);
+      final_reg <= (final_reg & ~(lk_valid & lk_ready)) | (lk_valid & lk_ready & lk_final);
+    end
   end
 
   genvar p;
@@ -86,22 +103,72 @@ module tm_dup_table_chk (
       assert property (@(posedge clk) disable iff (rst) lk_valid[p] && lk_ready[p] |-> !open_reg[p] || vd_valid[p])
       else $error("tm_dup_table_chk: LOOKUP taken while the previous one has no verdict");
 
+      // a port with final LOOKUPs asks again from the cycle after the verdict
+      a_final_after_verdict :
+      assert property (@(posedge clk) disable iff (rst) lk_valid[p] && lk_final[p] |-> !open_reg[p])
+      else $error("tm_dup_table_chk: final LOOKUP requested before the previous verdict was out");
+
       a_stale_not_forwarded :
       assert property (@(posedge clk) disable iff (rst)
           vd_valid[p] && vd_code[p*`TM_VD_W+:`TM_VD_W] == `TM_VD_STALE |-> !vd_forward[p])
       else $error("tm_dup_table_chk: stale frame forwarded");
     end
 
-    // ring requesters only: the interlink waits while its deferral is open,
-    // and a request in the cycle a sweep starts waits for the sweep's end
+    // ring requesters only: the interlink waits while its deferrals are at
+    // the limit, and a request in the cycle a sweep starts waits for the
+    // sweep's end
     for (p = 0; p < 2; p = p + 1) begin : g_ring
       a_verdict_bound :
       assert property (@(posedge clk) disable iff (rst) $rose(
           lk_valid[p] && init_done && !sweep_start
       ) |-> ##[1:14] vd_valid[p])
       else $error("tm_dup_table_chk: verdict later than 14 cycles after the request");
+
+      // final ring LOOKUPs are DANP's, where no ring LOOKUP is pending
+      a_final_no_fate :
+      assert property (@(posedge clk) disable iff (rst) fate_valid[p] |-> !final_reg[p])
+      else $error("tm_dup_table_chk: fate given for a final LOOKUP");
+
+      a_final_not_defer :
+      assert property (@(posedge clk) disable iff (rst)
+          vd_valid[p] && final_reg[p] |-> vd_code[p*`TM_VD_W+:`TM_VD_W] != `TM_VD_DEFER)
+      else $error("tm_dup_table_chk: final ring LOOKUP deferred");
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Issue within the window from arrival
+  // ---------------------------------------------------------------------------
+  // A request arrives when lk_valid rises, or when the initialization or a
+  // sweep ends, and an interlink request when fewer than TM_IL_DEFER of its
+  // deferrals are open.
+  reg [6:0] waited_reg[0:NREQ-1];
+  wire [NREQ-1:0] counted;
+
+  wire il_full = &il_open;
+
+  assign counted = lk_valid & ~lk_ready & {NREQ{init_done && !sweep_start}} & ~{il_full, 2'b00};
+
+  integer r;
+  always @(posedge clk) begin
+    for (r = 0; r < NREQ; r = r + 1) begin
+      if (rst || !counted[r]) waited_reg[r] <= 7'd0;
+      else if (waited_reg[r] != 7'd127) waited_reg[r] <= waited_reg[r] + 1'b1;
+    end
+  end
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_window
+      a_ring_window :
+      assert property (@(posedge clk) disable iff (rst)
+          counted[p] |-> waited_reg[p] < (lk_final[p] ? FINAL_WINDOW : RING_WINDOW))
+      else $error("tm_dup_table_chk: ring LOOKUP not issued within its window");
+    end
+  endgenerate
+
+  a_il_window :
+  assert property (@(posedge clk) disable iff (rst) counted[`TM_PORT_IL] |-> waited_reg[`TM_PORT_IL] < IL_WINDOW)
+  else $error("tm_dup_table_chk: interlink LOOKUP not issued within its window");
 
   // ---------------------------------------------------------------------------
   // Settlement strictly after every DEFER naming it
@@ -132,6 +199,21 @@ module tm_dup_table_chk (
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Committing register free before the port's next good fate
+  // ---------------------------------------------------------------------------
+  // A port holds one committing frame, so its COMMIT must issue before the
+  // cycle of the port's next good fate. A COMMIT issued in that very cycle
+  // would clear the new frame's register. The fate timing of the interface
+  // specification (at least 9 cycles after the verdict) keeps them apart.
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_good
+      a_commit_first :
+      assert property (@(posedge clk) disable iff (rst) good_keep[p] |-> !good_held[p])
+      else $error("tm_dup_table_chk: a good fate while the port's previous COMMIT is still queued");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // One valid copy of a source in its ways and the stash
   // ---------------------------------------------------------------------------
   a_one_copy :
@@ -148,6 +230,9 @@ bind tm_dup_table tm_dup_table_chk u_chk (
     .init_done   (init_done),
     .lk_valid    (lk_valid),
     .lk_ready    (lk_ready),
+    .lk_final    (lk_final),
+    .fate_valid  (fate_valid),
+    .il_open     (u_track.slot_wait_reg | u_track.slot_due_reg),
     .mk_valid    (mk_valid),
     .mk_ready    (mk_ready),
     .vd_valid    (vd_valid),
@@ -167,5 +252,7 @@ bind tm_dup_table tm_dup_table_chk u_chk (
     .s2_kind     (s2_kind_reg),
     .hit0        (hit0),
     .hit1        (hit1),
-    .hit_st      (hit_st)
+    .hit_st      (hit_st),
+    .good_held   (u_track.good_valid_reg),
+    .good_keep   (u_track.keep)
 );

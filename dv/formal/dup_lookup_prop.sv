@@ -1,5 +1,5 @@
 // =============================================================================
-// dup_lookup_prop.sv : a LOOKUP never writes the duplicate table
+// dup_lookup_prop.sv : only a final LOOKUP judged new writes the table
 // =============================================================================
 `include "tm_defs.vh"
 
@@ -12,6 +12,7 @@ module dup_lookup_prop (
     input wire [   `TM_NREQ-1:0] lk_valid,
     input wire [`TM_NREQ*48-1:0] lk_src,
     input wire [`TM_NREQ*16-1:0] lk_seq,
+    input wire [   `TM_NREQ-1:0] lk_final,
     input wire [   `TM_NREQ-1:0] fate_valid,
     input wire [   `TM_NREQ-1:0] fate_ok,
     input wire                   mk_valid,
@@ -38,6 +39,7 @@ module dup_lookup_prop (
       .lk_ready        (),
       .lk_src          (lk_src),
       .lk_seq          (lk_seq),
+      .lk_final        (lk_final),
       .vd_valid        (),
       .vd_code         (),
       .vd_forward      (),
@@ -63,12 +65,11 @@ module dup_lookup_prop (
   always @(*) if (!started_reg) assume (rst);
 
   // every row or stash write after the init sweep belongs to the operation in
-  // stage 3, and that operation is not a ring LOOKUP, nor an interlink LOOKUP
-  // that is not new
+  // stage 3, and that operation is not a LOOKUP unless it is final and new
   wire table_write = dut.wr_bank0 || dut.wr_bank1 || dut.st_wr;
   always @(posedge clk) begin
     if (!rst && started_reg && dut.init_reg && table_write)
-      assert (dut.s3_valid_reg && (dut.s3_kind_reg != K_LOOKUP || (dut.s3_il && dut.il_new)));
+      assert (dut.s3_valid_reg && (dut.s3_kind_reg != K_LOOKUP || (dut.s3_final_reg && dut.final_new)));
   end
 
 endmodule

@@ -25,7 +25,10 @@ module dup_table_prop #(
     // interlink requester: frames final when they ask
     input wire        il_valid,
     input wire        il_pick,
-    input wire [15:0] il_seq
+    input wire [15:0] il_seq,
+
+    // DANP for the whole run: ring LOOKUPs final, no fates, no interlink
+    input wire        danp
 );
 
   localparam NREQ = `TM_NREQ;
@@ -75,6 +78,7 @@ module dup_table_prop #(
       .lk_ready        (lk_ready),
       .lk_src          ({src_il, src_b, src_a}),
       .lk_seq          ({il_seq, lk_seq}),
+      .lk_final        ({1'b1, danp, danp}),
       .vd_valid        (vd_valid),
       .vd_code         (vd_code),
       .vd_forward      (vd_forward),
@@ -132,8 +136,11 @@ module dup_table_prop #(
   reg [15:0] il_seq_reg;
   reg        il_open_reg;
   reg        il_watch_reg;
-  reg        il_wait_reg;
-  reg [ 3:0] il_wgen_reg;
+  reg        danp_reg;
+
+  // watched interlink deferrals until their settlements
+  reg [ 1:0] il_wait_reg;
+  reg [ 3:0] il_wgen_reg   [0:1];
 
   reg [ 1:0] delivered_reg;
   reg        need_reg;
@@ -169,10 +176,11 @@ module dup_table_prop #(
       fate_known[p] = fate[p] || f_fated_reg[p];
       fate_good[p]  = fate[p] ? fate_ok[p] : f_fate_ok_reg[p];
       // the event fires in the cycle where the last of verdict and fate arrives
-      deliver_now[p] = f_watch_reg[p] && f_open_reg[p] && code_known[p] && fate_known[p] &&
-          (vd_valid[p] || fate[p]) && fate_good[p] && code_now[p] == `TM_VD_NEW;
-      need_now[p] = f_watch_reg[p] && f_open_reg[p] && code_known[p] && fate_known[p] &&
-          (vd_valid[p] || fate[p]) && fate_good[p] && code_now[p] != `TM_VD_STALE;
+      // a final LOOKUP has no fate, and its frame is good
+      deliver_now[p] = f_watch_reg[p] && f_open_reg[p] && code_known[p] && (fate_known[p] || danp_reg) &&
+          (vd_valid[p] || fate[p]) && (fate_good[p] || danp_reg) && code_now[p] == `TM_VD_NEW;
+      need_now[p] = f_watch_reg[p] && f_open_reg[p] && code_known[p] && (fate_known[p] || danp_reg) &&
+          (vd_valid[p] || fate[p]) && (fate_good[p] || danp_reg) && code_now[p] != `TM_VD_STALE;
       defer_open[p] = f_watch_reg[p] && f_open_reg[p] && vd_valid[p] &&
           vd_code[p*2+:2] == `TM_VD_DEFER;
       settle_hit[p] = r_valid_reg[p] && !r_settled_reg[p] && settle_valid &&
@@ -192,12 +200,16 @@ module dup_table_prop #(
   wire il_verdict = il_open_reg && vd_valid[`TM_PORT_IL];
   wire [1:0] il_code = vd_code[2*`TM_VD_W+:`TM_VD_W];
   wire il_inject_now = il_watch_reg && il_verdict && il_code == `TM_VD_NEW;
-  wire il_settle = il_wait_reg && settle_valid && settle_port == `TM_PORT_IL && settle_gen == il_wgen_reg;
-  wire il_inject_late = il_watch_reg && il_settle && !settle_ok;
+  wire [1:0] il_settle;
+  assign il_settle[0] = il_wait_reg[0] && settle_valid && settle_port == `TM_PORT_IL && settle_gen == il_wgen_reg[0];
+  assign il_settle[1] = il_wait_reg[1] && settle_valid && settle_port == `TM_PORT_IL && settle_gen == il_wgen_reg[1];
+  wire [1:0] il_inject_late = il_settle & {2{!settle_ok}};
+  wire il_defer_watched = il_watch_reg && il_verdict && il_code == `TM_VD_DEFER;
+  wire il_slot = il_wait_reg[0];
 
   wire [2:0] events = {1'b0, deliver_now[0]} + {1'b0, deliver_now[1]} +
                       {1'b0, d_deliver[0]} + {1'b0, d_deliver[1]} +
-                      {2'b00, il_inject_now} + {2'b00, il_inject_late};
+                      {2'b00, il_inject_now} + {2'b00, il_inject_late[0]} + {2'b00, il_inject_late[1]};
 
   always @(posedge clk) begin
     started_reg      <= 1'b1;
@@ -209,9 +221,10 @@ module dup_table_prop #(
     il_hold_reg      <= il_valid && !lk_ready[`TM_PORT_IL];
     il_pick_reg      <= il_pick;
     il_seq_reg       <= il_seq;
+    danp_reg         <= danp;
     if (rst) begin
       il_open_reg    <= 1'b0;
-      il_wait_reg    <= 1'b0;
+      il_wait_reg    <= 2'b00;
       looked_reg     <= 2'b00;
       f_open_reg     <= 2'b00;
       f_code_ok_reg  <= 2'b00;
@@ -225,7 +238,8 @@ module dup_table_prop #(
     end else begin
       for (p = 0; p < 2; p = p + 1) begin
         if (since_fate_reg[p] != 5'd31) since_fate_reg[p] <= since_fate_reg[p] + 1'b1;
-        if (fate[p]) begin
+        // a final LOOKUP's frame is over at its verdict
+        if (fate[p] || (danp_reg && vd_valid[p])) begin
           since_fate_reg[p] <= 5'd0;
           looked_reg[p]     <= 1'b0;
           f_fated_reg[p]    <= 1'b1;
@@ -261,13 +275,12 @@ module dup_table_prop #(
                               lk_seq[p*16+:16] == watch_seq;
         end
       end
-      if (il_settle) il_wait_reg <= 1'b0;
-      if (il_verdict) begin
-        il_open_reg <= 1'b0;
-        if (il_code == `TM_VD_DEFER) begin
-          il_wait_reg <= 1'b1;
-          il_wgen_reg <= vd_gen[2*GEN_W+:GEN_W];
-        end
+      if (il_settle[0]) il_wait_reg[0] <= 1'b0;
+      if (il_settle[1]) il_wait_reg[1] <= 1'b0;
+      if (il_verdict) il_open_reg <= 1'b0;
+      if (il_defer_watched) begin
+        il_wait_reg[il_slot] <= 1'b1;
+        il_wgen_reg[il_slot] <= vd_gen[2*GEN_W+:GEN_W];
       end
       if (il_take) begin
         il_open_reg  <= 1'b1;
@@ -278,7 +291,7 @@ module dup_table_prop #(
         delivered_reg <= (delivered_reg + events[1:0] > 2'd2) ? 2'd3 : delivered_reg + events[1:0];
       if (need_now != 2'b00) need_reg <= 1'b1;
       quiet_reg <= (lk_valid != 2'b00 || looked_reg != 2'b00 || r_valid_reg != 2'b00 ||
-                    il_valid || il_open_reg || il_wait_reg ||
+                    il_valid || il_open_reg || il_wait_reg != 2'b00 ||
                     (f_open_reg & ~f_code_ok_reg & ~vd_valid[1:0]) != 2'b00) ? 6'd0 :
                    (quiet_reg == 6'd63) ? 6'd63 : quiet_reg + 1'b1;
     end
@@ -306,7 +319,7 @@ module dup_table_prop #(
       // one frame at a time: a fate only for a frame looked up, the next
       // request some cycles after it, fates no closer than a short frame
       if (fate[p]) assume (looked_reg[p] && since_fate_reg[p] >= FATE_GAP);
-      if (lk_valid[p]) assume (!looked_reg[p] && since_fate_reg[p] >= LOOK_GAP);
+      if (lk_valid[p]) assume (!looked_reg[p] && (danp || since_fate_reg[p] >= LOOK_GAP));
       if (rst) assume (!lk_valid[p] && !fate[p]);
     end
 
@@ -315,10 +328,15 @@ module dup_table_prop #(
     if (lk_valid[0] && src_a == watch_src) assume (off_a < 16'd2048);
     if (lk_valid[1] && src_b == watch_src) assume (off_b < 16'd2048);
 
-    // the interlink holds its request, and asks again only after the verdict
+    // the interlink holds its request, and asks again only after the verdict,
+    // while earlier frames may still wait for their settlements
     if (started_reg && il_hold_reg) assume (il_valid && il_pick == il_pick_reg && il_seq == il_seq_reg);
-    if (il_valid) assume (!il_open_reg && !il_wait_reg);
+    if (il_valid) assume (!il_open_reg);
     if (rst) assume (!il_valid);
+
+    // DANP holds for the run: no fates and no interlink
+    if (started_reg) assume (danp == danp_reg);
+    if (danp) assume (fate_valid == 2'b00 && !il_valid);
     if (il_valid && src_il == watch_src) assume (off_il < 16'd2048);
   end
 
@@ -332,8 +350,10 @@ module dup_table_prop #(
       // a stale frame is never forwarded
       for (p = 0; p < NREQ; p = p + 1)
         assert (!(vd_valid[p] && vd_code[p*2+:2] == `TM_VD_STALE && vd_forward[p]));
-      // the harness follows one deferred watched frame per port
+      // the harness follows one deferred watched frame per ring port and two
+      // of the interlink
       for (p = 0; p < 2; p = p + 1) assert (!(defer_open[p] && r_valid_reg[p] && !d_close[p]));
+      assert (!(il_defer_watched && il_wait_reg == 2'b11));
       // exactly one once a good copy was judged inside the window and all
       // frames, commits and settlements are over
       if (quiet_reg >= QUIET && need_reg) assert (delivered_reg == 2'd1);

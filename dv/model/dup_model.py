@@ -4,8 +4,9 @@
 """Transaction-level model of tm_dup_table.
 
 DupTable is the table itself, with every operation atomic. DupModel adds the
-requester registers, the suppression list, the commit queue and the
-settlements, and runs operations in the order the caller gives them.
+requester registers, the suppression list, the commit queue, the interlink
+deferrals and the settlements, and runs operations in the order the caller
+gives them.
 TimedDupModel wraps DupModel for a testbench that sees only the pins: it
 keeps the set of outcomes that the hidden timing (commit issue, SCRUB, the
 fate of the other copy) allows and checks each observed verdict against it.
@@ -35,6 +36,7 @@ PURGE_INTERVAL = 4096
 
 GEN_BITS = 4
 GEN_MOD = 1 << GEN_BITS
+IL_DEFER = 4
 
 PORT_A = 0
 PORT_B = 1
@@ -373,7 +375,10 @@ class DupModel:
 
     lookup() and fate() follow the behaviour contract. A fate that is ok puts
     a COMMIT in the queue, which issue_commit() runs. settle() returns the
-    settlement of a fate.
+    settlement of a fate. A final LOOKUP (DANP's) gets no fate, and a NEW one
+    records its port's path at once. The interlink's generation skips those
+    of its deferrals still open, which the table settles 3 to 5 cycles after
+    the deciding fate, so a caller keeps interlink LOOKUPs clear of that gap.
     """
 
     def __init__(self, aging=0, suppress_age=4, epoch=0, skew_time=0):
@@ -389,6 +394,26 @@ class DupModel:
         self.deferred = {}
         self.settlements = []
         self.restarts = []
+
+    def _held(self, src, seq):
+        """An interlink frame waiting for ring copies of the number, or sent and not yet recorded."""
+        deferred = self.deferred.get((src, seq))
+        return deferred is not None and not deferred["norec"]
+
+    def sweep(self):
+        """Sweep restart: the table, the COMMITs and the suppression list are gone.
+
+        Frames in flight still get their settlements, but nothing looked up
+        before is waited on or recorded.
+        """
+        self.table = DupTable(self.table.epoch)
+        self.suppression = SuppressionList()
+        self.commits = []
+        for register in self.registers:
+            if register is not None:
+                register.stale = True
+        for deferred in self.deferred.values():
+            deferred["norec"] = True
 
     def _matching(self, port, src, seq):
         """Registers of other requesters holding (src, seq), newest first."""
@@ -410,14 +435,25 @@ class DupModel:
         idle = self.table.idle_units(entry, now) if entry is not None else None
         return table_outcome(entry, port, seq, idle, self.skew_time)
 
-    def lookup(self, port, src, seq, now):
+    def _next_il_gen(self, gen):
+        """The generation after gen that no open deferral holds."""
+        held = {deferred["gen"] for deferred in self.deferred.values()}
+        for step in range(1, IL_DEFER + 1):
+            candidate = (gen + step) % GEN_MOD
+            if candidate not in held:
+                return candidate
+        raise AssertionError("no free interlink generation")
+
+    def lookup(self, port, src, seq, now, final=False):
         if port == PORT_IL:
             return self._interlink_lookup(src, seq, now)
+        if final:
+            return self._final_lookup(port, src, seq, now)
         self.serial += 1
         code, forward, restart = self._outcome(port, src, seq, now)
         if self.suppression.status(port, src, seq, now, self.suppress_age) == "yes":
             forward = False
-        if (src, seq) in self.deferred:
+        if self._held(src, seq):
             # the number is taken by the pending ring copy or by the deferred interlink frame
             code, forward, restart = DUP, False, False
         wait = None
@@ -438,16 +474,44 @@ class DupModel:
                                         stale=code == STALE)
         return Verdict(code, forward, gen, wait)
 
+    def _final_lookup(self, port, src, seq, now):
+        """Ring LOOKUP final at issue: NEW records the port's path at once, as its COMMIT would."""
+        self.serial += 1
+        code, forward, restart = self._outcome(port, src, seq, now)
+        if self.suppression.status(port, src, seq, now, self.suppress_age) == "yes":
+            forward = False
+        if self._held(src, seq):
+            code, forward, restart = DUP, False, False
+        wait = None
+        own_good = any(r.port == port and (r.src, r.seq) == (src, seq) for r in self.commits)
+        if code == NEW and own_good:
+            code, forward = DUP, False
+        if code == NEW:
+            matches = self._matching(port, src, seq)
+            if any(r.state == GOOD for r in matches):
+                code = DUP
+            elif matches:
+                code = DEFER
+                wait = min(matches, key=lambda r: r.port)
+        gen = self.next_gen[port]
+        self.next_gen[port] = (gen + 1) % GEN_MOD
+        self.registers[port] = None
+        if code == NEW:
+            if restart:
+                self.restarts.append(port)
+            self.table.record(src, seq, [port], now, restart=restart)
+        return Verdict(code, forward, gen, wait)
+
     def _interlink_lookup(self, src, seq, now):
         """Interlink LOOKUP: its frame is final, so NEW records both paths at once (as MARK)."""
         self.serial += 1
         code, _, restart = self._outcome(PORT_IL, src, seq, now)
         gen = self.next_gen[PORT_IL]
-        self.next_gen[PORT_IL] = (gen + 1) % GEN_MOD
+        self.next_gen[PORT_IL] = self._next_il_gen(gen)
         register = Register(PORT_IL, src, seq, gen, self.serial)
         register.state = GOOD
         wait = None
-        if code == NEW and (src, seq) in self.deferred:
+        if code == NEW and self._held(src, seq):
             code = DUP
         if code == NEW:
             good = any(r.port != PORT_IL and (r.src, r.seq) == (src, seq) for r in self.commits)
@@ -460,7 +524,7 @@ class DupModel:
                 code = DEFER
                 wait = register
                 self.deferred[(src, seq)] = {"gen": gen, "waiting": {r.port for r in pending},
-                                             "restart": restart}
+                                             "restart": restart, "norec": False}
         if code == NEW:
             if restart:
                 self.restarts.append(PORT_IL)
@@ -496,6 +560,10 @@ class DupModel:
         if not deferred["waiting"]:
             del self.deferred[key]
             self.settlements.append((PORT_IL, deferred["gen"], False))
+            if deferred["norec"]:
+                return
+            if deferred["restart"]:
+                self.restarts.append(PORT_IL)
             self.table.record(register.src, register.seq, [PORT_A, PORT_B], now, local=True,
                               restart=deferred["restart"])
 
@@ -754,7 +822,54 @@ class TimedDupModel:
             for value in forwards:
                 options.add((code, value, effect))
         record.options = options
-        self.registers[record.port] = record
+        if getattr(record, "final", False):
+            # a final LOOKUP holds no register and records its own path when new
+            self.registers[record.port] = None
+            self._apply_final(record, now)
+        else:
+            self.registers[record.port] = record
+
+    def _apply_final(self, record, now):
+        """Record a final LOOKUP's number on its port in every entry state where it is new."""
+        src = record.src
+        timed = self.contents.get(src)
+        status = self.age_status(timed.last_seen, now) if timed else "absent"
+        states = []
+        if timed is not None and status != "absent":
+            states.extend(timed.states)
+        if status != "present":
+            states.append(None)
+        updated = []
+        wrote = False
+        for state in states:
+            idle = None
+            if state is not None:
+                idle = self.table.coarse(now) - self.table.coarse(state.last_seen)
+            code, _, restart = table_outcome(state, record.port, record.seq, idle, self.skew_time)
+            if code != NEW:
+                if state is not None:
+                    updated.append(state)
+                continue
+            wrote = True
+            fresh = state.clone() if state is not None else Entry(src, record.seq, now)
+            fresh.record(record.seq, [record.port], now, restart=restart)
+            updated.append(fresh)
+        if not wrote:
+            return
+        if timed is not None and status == "absent":
+            self.table.remove(src)
+            del self.contents[src]
+            timed = None
+        evicted = self.table.record(src, record.seq, [record.port], now)
+        if evicted is not None:
+            self.evictions += 1
+            self.contents.pop(evicted, None)
+        unique = {}
+        for state in updated:
+            unique.setdefault(state.state(), state)
+        replacement = TimedEntry(src, now if timed is None else max(timed.last_seen, now))
+        replacement.states = list(unique.values())
+        self.contents[src] = replacement
 
     def _register_effect(self, record, code, good_here):
         """None, 'dup' or the record a DEFER would wait on."""

@@ -145,6 +145,66 @@ def test_mark_local_stale_not_forwarded():
 
 
 # -----------------------------------------------------------------------------
+# Interlink deferrals and final lookups
+# -----------------------------------------------------------------------------
+def test_interlink_deferrals_settle_in_fate_order():
+    model = dm.DupModel()
+    src = 0x0000AABB0001
+    model.lookup(dm.PORT_A, src, 10, 0)
+    model.lookup(dm.PORT_B, src, 11, 1)
+    first = model.lookup(dm.PORT_IL, src, 10, 2)
+    second = model.lookup(dm.PORT_IL, src, 11, 3)
+    assert first.code == dm.DEFER and second.code == dm.DEFER
+    assert model.lookup(dm.PORT_IL, src, 10, 4).key() == (dm.DUP, False, None, None)
+    assert model.lookup(dm.PORT_IL, src, 12, 5).code == dm.NEW
+    model.fate(dm.PORT_B, False, 6)
+    model.fate(dm.PORT_A, True, 7)
+    assert model.settlements == [(dm.PORT_IL, second.gen, False), (dm.PORT_IL, first.gen, True)]
+    # the frame sent is recorded on both paths, the dropped one by its ring copy
+    assert model.lookup(dm.PORT_B, src, 11, 8).key() == (dm.DUP, False, None, None)
+    model.drain_commits(9)
+    assert model.lookup(dm.PORT_IL, src, 10, 10).code == dm.DUP
+
+
+def test_interlink_generation_skips_open_deferral():
+    model = dm.DupModel()
+    src = 0x0000AABB0002
+    model.lookup(dm.PORT_A, src, 30, 0)
+    held = model.lookup(dm.PORT_IL, src, 30, 1)
+    assert held.code == dm.DEFER
+    gens = [model.lookup(dm.PORT_IL, src + 1, 100 + i, 2 + i).gen for i in range(20)]
+    assert held.gen not in gens
+    assert all((b - a) % dm.GEN_MOD in (1, 2) for a, b in zip(gens, gens[1:]))
+    model.fate(dm.PORT_A, False, 30)
+    assert model.settlements == [(dm.PORT_IL, held.gen, False)]
+
+
+def test_final_lookup_records_at_once():
+    model = dm.DupModel()
+    src = 0x0000AABB0003
+    assert model.lookup(dm.PORT_A, src, 5, 0, final=True).code == dm.NEW
+    assert model.registers[dm.PORT_A] is None
+    assert model.lookup(dm.PORT_B, src, 5, 1, final=True).code == dm.DUP
+    assert model.lookup(dm.PORT_A, src, 5, 2, final=True).key() == (dm.DUP, False, None, None)
+    assert model.lookup(dm.PORT_B, src, 5 - 64, 3, final=True).key() == (dm.STALE, False, None, None)
+    with pytest.raises(AssertionError):
+        model.fate(dm.PORT_A, True, 4)
+
+
+def test_sweep_settles_deferrals_without_record():
+    model = dm.DupModel()
+    src = 0x0000AABB0004
+    model.lookup(dm.PORT_A, src, 50, 0)
+    held = model.lookup(dm.PORT_IL, src, 50, 1)
+    model.sweep()
+    assert model.lookup(dm.PORT_B, src, 50, 2).code == dm.NEW
+    model.fate(dm.PORT_A, False, 3)
+    assert model.settlements == [(dm.PORT_IL, held.gen, False)]
+    model.fate(dm.PORT_B, False, 4)
+    assert model.lookup(dm.PORT_IL, src, 50, 5).code == dm.NEW
+
+
+# -----------------------------------------------------------------------------
 # Allocation, stash and eviction
 # -----------------------------------------------------------------------------
 def sources_with_sets(set0, set1, count, seed=1):

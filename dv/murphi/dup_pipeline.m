@@ -17,7 +17,11 @@ const
   NLOC     : 3;       -- 0 bank 0, 1 bank 1, 2 stash
   LOC_ST   : 2;
   NGOOD    : 1;       -- committing frames per port
-  MAXLOST  : 4;       -- wait of 1 + 2 x 4 cycles and 4 of pipeline, within 14
+  URGENT   : 6;       -- ring wait that goes ahead of COMMITs and places
+  ISSUE_MAX: 9;       -- ring request to issue, 5 in DANP
+  DANP_MAX : 5;
+  NDEF     : 4;       -- deferral registers of interlink frames
+  NILGEN   : 4;
 
 type
   seq_t    : 0..NSEQ-1;
@@ -26,6 +30,8 @@ type
   rport_t  : 0..2;    -- requester: ring A, ring B, interlink
   req_t    : 0..2;    -- round robin over ring A, ring B, the interlink side
   gen_t    : 0..1;
+  igen_t   : 0..NILGEN-1;
+  def_t    : 0..NDEF-1;
   bit_t    : 0..WIN-1;
   loc_t    : 0..NLOC-1;
   kind_t   : enum { K_LOOKUP, K_COMMIT, K_MARK, K_SCRUB };
@@ -47,7 +53,7 @@ type
     vd    : vd_t;
     fwd   : boolean;
     wport : rport_t;
-    wgen  : gen_t;
+    wgen  : igen_t;
   end;
 
   op_t : record
@@ -56,20 +62,21 @@ type
     port   : rport_t;
     key    : key_t;
     seq    : seq_t;
+    fin    : boolean;      -- final at issue: the interlink, or a LAN port in DANP
     now    : boolean;      -- coarse time latched at issue
     -- stage 1 results
     hit    : array [loc_t] of boolean;
     same   : boolean;      -- previous operation updated this source
     waits  : boolean;      -- other port's frame pending
     wport  : port_t;
-    wgen   : gen_t;
+    wgen   : igen_t;
     res    : res_t;        -- outcome of that frame if its fate came
     good   : boolean;      -- a committing frame matches
     owngood: boolean;
     supp   : boolean;
     wmask  : array [port_t] of boolean;  -- interlink: ring copies it waits for
     taken  : boolean;      -- interlink: one of them was good
-    heldhit: boolean;      -- ring: the deferred interlink frame holds the number
+    heldhit: boolean;      -- a deferred interlink frame holds the number
     -- stage 2 results
     found  : boolean;
     loc    : loc_t;
@@ -110,8 +117,7 @@ type
 
   settle_t : record
     valid : boolean;
-    gen   : gen_t;
-    ok    : boolean;
+    gen   : igen_t;
   end;
 
   -- deferred interlink frame, in the pipeline and in the reference
@@ -122,14 +128,15 @@ type
     seq   : seq_t;
     mask  : array [port_t] of boolean;
     taken : boolean;
-    gen   : gen_t;
+    gen   : igen_t;
+    due   : boolean;   -- settled, settlement not yet broadcast
   end;
 
   env_port_t : record
     st    : env_t;
     key   : key_t;
     seq   : seq_t;
-    lost  : 0..MAXLOST;  -- issue slots that passed this request by
+    wait  : 0..ISSUE_MAX+1; -- cycles since the request arrived
   end;
 
 -- -----------------------------------------------------------------------------
@@ -162,15 +169,17 @@ var
   mk_key   : key_t;
   mk_seq   : seq_t;
   scrub_v  : boolean;
-  mix      : 0..3;             -- requesters that take part in this run
+  mix      : 1..5;             -- requesters that take part in this run
 
   il       : env_port_t;       -- interlink requester
-  il_gen   : gen_t;
-  held     : held_t;
-  rheld    : held_t;           -- the reference's deferred interlink frame
-  settle_il: settle_t;
-  il_wait  : boolean;          -- the interlink frame waits for its settlement
-  il_wgen  : gen_t;
+  held     : array [def_t] of held_t;
+  rheld    : array [def_t] of held_t;    -- the reference's deferred interlink frames
+  settle_il: array [def_t] of settle_t;
+  il_wait  : array [def_t] of settle_t;  -- interlink frames waiting for their settlement
+  recq     : array [def_t] of def_t;     -- record writes owed, in settlement order
+  reclen   : 0..NDEF;
+  mark_turn: boolean;          -- MARK goes before the next interlink LOOKUP
+  cfirst_b : boolean;          -- ring B's COMMIT was queued before ring A's
 
 -- -----------------------------------------------------------------------------
 -- Entry arithmetic, shared by the pipeline and the reference
@@ -272,10 +281,19 @@ begin
   if l < NLOC then ref[l] := e; else ref[alloc(ref)] := e; endif;
 end;
 
+function ref_holds(k : key_t; s : seq_t) : boolean;
+begin
+  for j : def_t do
+    if rheld[j].valid & rheld[j].key = k & rheld[j].seq = s then return true; endif;
+  endfor;
+  return false;
+end;
+
 procedure reference(var o : op_t; waits : boolean; wgen : gen_t; good : boolean;
                     owngood : boolean; supp_hit : boolean; wmask : array [port_t] of boolean);
 var l : 0..NLOC;
 var e : entry_t;
+var j : 0..NDEF;
 begin
   l := find(ref, o.key);
   clear_entry(o.expe);
@@ -287,18 +305,27 @@ begin
     for q : port_t do o.xmask[q] := false; endfor;
     o.xtaken := false;
     if o.expv.vd = V_NEW then
-      if good then
+      if good | ref_holds(o.key, o.seq) then
         o.expv.vd := V_DUP;
       elsif wmask[0] | wmask[1] then
         o.expv.vd := V_DEFER; o.expv.wport := 2; o.expv.wgen := o.wgen;
         for q : port_t do o.xmask[q] := wmask[q]; endfor;
-        rheld.valid := true; rheld.rec := false; rheld.key := o.key; rheld.seq := o.seq;
-        rheld.taken := false; rheld.gen := o.wgen;
-        for q : port_t do rheld.mask[q] := wmask[q]; endfor;
+        j := NDEF;
+        for i : def_t do
+          if !rheld[i].valid & j = NDEF then j := i; endif;
+        endfor;
+        if j = NDEF then error "reference holds too many deferred interlink frames"; endif;
+        rheld[j].valid := true; rheld[j].rec := false; rheld[j].key := o.key; rheld[j].seq := o.seq;
+        rheld[j].taken := false; rheld[j].gen := o.wgen;
+        for q : port_t do rheld[j].mask[q] := wmask[q]; endfor;
       else
         ref_write(o.key, o.seq, true, 2, o.now);
       endif;
     endif;
+  elsif o.kind = K_LOOKUP & o.fin then
+    -- LAN port in DANP: final at issue, the port's path written when new
+    o.expv := classify(e, l < NLOC, o.seq, o.port, supp_hit, owngood);
+    if o.expv.vd = V_NEW then ref_write(o.key, o.seq, false, o.port, o.now); endif;
   elsif o.kind = K_LOOKUP then
     o.expv := classify(e, l < NLOC, o.seq, o.port, supp_hit, owngood);
     if o.expv.vd = V_NEW then
@@ -309,7 +336,7 @@ begin
       endif;
     endif;
     -- the number is held by a deferred interlink frame
-    if o.expv.vd != V_STALE & rheld.valid & rheld.key = o.key & rheld.seq = o.seq then
+    if o.expv.vd != V_STALE & ref_holds(o.key, o.seq) then
       o.expv.vd := V_DUP; o.expv.fwd := false;
     endif;
   elsif o.kind = K_SCRUB then
@@ -335,13 +362,17 @@ begin
   endif;
 end;
 
--- an interlink LOOKUP in stage 3 writes when it is new
-function il_writes(o : op_t) : boolean;
+-- a LOOKUP final at issue writes in stage 3 when it is new
+function lk_writes(o : op_t) : boolean;
 var v : verdict_t;
 begin
-  if !o.valid | o.kind != K_LOOKUP | o.port != 2 then return false; endif;
+  if !o.valid | o.kind != K_LOOKUP | !o.fin then return false; endif;
+  if o.port < 2 then
+    v := classify(o.ent, o.found, o.seq, o.port, o.supp, o.owngood);
+    return v.vd = V_NEW;
+  endif;
   v := classify(o.ent, o.found, o.seq, o.port, false, false);
-  return v.vd = V_NEW & !o.good & !o.taken & !o.wmask[0] & !o.wmask[1];
+  return v.vd = V_NEW & !o.good & !o.taken & !o.heldhit & !o.wmask[0] & !o.wmask[1];
 end;
 
 -- an interlink LOOKUP decides on the fates up to its stage 2
@@ -362,7 +393,7 @@ end;
 -- -----------------------------------------------------------------------------
 procedure clear_op(var o : op_t);
 begin
-  o.valid := false; o.kind := K_LOOKUP; o.port := 0; o.key := 0; o.seq := 0; o.now := false;
+  o.valid := false; o.kind := K_LOOKUP; o.port := 0; o.key := 0; o.seq := 0; o.fin := false; o.now := false;
   for l : loc_t do o.hit[l] := false; clear_entry(o.rows[l]); endfor;
   o.same := false; o.waits := false; o.wport := 0; o.wgen := 0; o.res := R_NONE;
   o.good := false; o.owngood := false; o.supp := false;
@@ -381,21 +412,54 @@ end;
 
 procedure clear_held(var h : held_t);
 begin
-  h.valid := false; h.rec := false; h.key := 0; h.seq := 0; h.taken := false; h.gen := 0;
+  h.valid := false; h.rec := false; h.key := 0; h.seq := 0; h.taken := false; h.gen := 0; h.due := false;
   for q : port_t do h.mask[q] := false; endfor;
+end;
+
+-- The interlink generation is a 4-bit counter that takes the next of 4
+-- values that no unsettled register and no interlink LOOKUP in stages 1 to 3
+-- holds. That search succeeds when at most 3 are held at an issue, which is
+-- checked here. Only equality between generations matters, so the model
+-- gives the lowest free value, which keeps states apart less.
+function il_nextgen() : igen_t;
+var used  : boolean;
+var count : 0..NILGEN;
+var pick  : 0..NILGEN;
+var o     : op_t;
+begin
+  count := 0;
+  pick := NILGEN;
+  for g : igen_t do
+    used := false;
+    for k : def_t do
+      if held[k].valid & !held[k].rec & held[k].gen = g then used := true; endif;
+      if settle_il[k].valid & settle_il[k].gen = g then used := true; endif;
+      if il_wait[k].valid & il_wait[k].gen = g then used := true; endif;
+    endfor;
+    for x : 0..2 do
+      if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
+      if o.valid & o.kind = K_LOOKUP & o.port = 2 & o.wgen = g then used := true; endif;
+    endfor;
+    if used then count := count + 1; elsif pick = NILGEN then pick := g; endif;
+  endfor;
+  if count >= NDEF then error "interlink generations held at an issue leave none of the next four free"; endif;
+  return pick;
 end;
 
 -- mix 0, the ring ports alone, is the part of mix 3 without an interlink
 -- request, so the run starts at mix 1
-ruleset m : 1..3 do
+ruleset m : 1..5 do
 startstate
 begin
   mix := m;
-  il.st := E_IDLE; il.key := 0; il.seq := 0; il.lost := 0;
-  il_gen := 0;
-  clear_held(held); clear_held(rheld);
-  settle_il.valid := false; settle_il.gen := 0; settle_il.ok := false;
-  il_wait := false; il_wgen := 0;
+  il.st := E_IDLE; il.key := 0; il.seq := 0; il.wait := 0;
+  reclen := 0; mark_turn := false; cfirst_b := false;
+  for k : def_t do
+    recq[k] := 0;
+    clear_held(held[k]); clear_held(rheld[k]);
+    settle_il[k].valid := false; settle_il[k].gen := 0;
+    il_wait[k].valid := false; il_wait[k].gen := 0;
+  endfor;
   for l : loc_t do clear_entry(tbl[l]); clear_entry(ref[l]); clear_entry(rdata[l]); endfor;
   clear_op(s1); clear_op(s2); clear_op(s3); clear_last(last);
   vout.vd := V_NEW; vout.fwd := false; vout.wport := 0; vout.wgen := 0;
@@ -405,8 +469,8 @@ begin
     pend[p].valid := false; pend[p].key := 0; pend[p].seq := 0; pend[p].gen := 0;
     gen[p] := 0;
     for i : 0..NGOOD-1 do good[p][i].valid := false; good[p][i].key := 0; good[p][i].seq := 0; endfor;
-    settle[p].valid := false; settle[p].gen := 0; settle[p].ok := false;
-    env[p].st := E_IDLE; env[p].key := 0; env[p].seq := 0; env[p].lost := 0;
+    settle[p].valid := false; settle[p].gen := 0;
+    env[p].st := E_IDLE; env[p].key := 0; env[p].seq := 0; env[p].wait := 0;
   endfor;
   supp.valid := false; supp.key := 0; supp.seq := 0; supp_p := 0;
   mk_v := false; mk_key := 1; mk_seq := 0;
@@ -422,22 +486,30 @@ endruleset;
 --          asks for number 0 only, which still gives both orders of age.
 -- im     : 0 nothing, 1..2 MARK request for source im, 4 SCRUB becomes due,
 --          5 SCRUB becomes due and the coarse time advances
--- Each run takes one of three mixes, to keep it small: the ring ports with
--- MARK of two more sources, which fills the stash (mix 1); the ring ports with
--- MARK of one source and SCRUB (mix 2); and the ring ports with the interlink
--- and both fates, all on number 0 (mix 3), where im = 1 is an interlink
--- request.
--- With MARK every fate is good and ring B never gives a fate and a request in
--- one cycle, and with SCRUB ring B is silent.
+-- Each run takes one of five mixes, to keep it small: ring A with MARK of two
+-- more sources, which fills the stash (mix 1); ring A with MARK of one source
+-- and SCRUB (mix 2); the ring ports with the interlink and both fates, all on
+-- number 0 (mix 3); ring A on number 1 and ring B on number 0 with the
+-- interlink on either, where im = 1..2 asks for number im - 1 (mix 5); and
+-- the LAN ports of DANP, whose LOOKUPs are final at issue, on numbers 0 and 1
+-- (mix 4). A LAN port asks again only after its verdict, because its next
+-- frame ends at least 21 cycles later. With MARK every fate is good. In mix 5
+-- no port gives a fate and a request in one cycle, and ring A's fates are
+-- good, to keep the run within five minutes.
 ruleset ia : 0..6; ib : 0..6; im : 0..5 do
 rule "clock"
-  (mix != 3 | ((im = 0 | (im = 1 & il.st = E_IDLE)) & ia != 4 & ia != 6)) &
-  (ia = 0 | ((ia >= 3 & ia <= 4) & env[0].st = E_IDLE) | (!(ia >= 3 & ia <= 4) & env[0].st = E_ANS)) &
-  (ib = 0 | ((ib >= 3 & ib <= 4) & env[1].st = E_IDLE) | (!(ib >= 3 & ib <= 4) & env[1].st = E_ANS)) &
-  ib != 4 & ib != 6 &
-  (mix = 0 | mix = 3 | (ia != 2 & ib != 2 & ib != 5)) &
-  (mix != 2 | ib = 0) &
-  (im = 0 | mix = 3 | (mix = 1 & im <= 2 & !mk_v) | (mix = 2 & im = 1 & !mk_v) | (mix = 2 & im >= 4 & !scrub_v))
+  (mix != 3 | ((im = 0 | (im = 1 & il.st = E_IDLE & exists k : def_t do !il_wait[k].valid endexists)) &
+               ia != 4 & ia != 6)) &
+  (mix != 5 | ((im = 0 | (im <= 2 & il.st = E_IDLE & exists k : def_t do !il_wait[k].valid endexists)) &
+               ia != 2 & ia != 3 & ia != 5 & ia != 6 & ib != 5)) &
+  (mix = 4 | ia = 0 | ((ia >= 3 & ia <= 4) & env[0].st = E_IDLE) | (!(ia >= 3 & ia <= 4) & env[0].st = E_ANS)) &
+  (mix = 4 | ib = 0 | ((ib >= 3 & ib <= 4) & env[1].st = E_IDLE) | (!(ib >= 3 & ib <= 4) & env[1].st = E_ANS)) &
+  (mix != 4 | ((ia = 0 | ((ia = 3 | ia = 4) & env[0].st = E_IDLE)) &
+               (ib = 0 | ((ib = 3 | ib = 4) & env[1].st = E_IDLE)) & im = 0)) &
+  (mix = 4 | (ib != 4 & ib != 6)) &
+  (mix = 3 | mix = 5 | (ia != 2 & ib != 2 & ib != 5)) &
+  (mix > 2 | ib = 0) &
+  (im = 0 | mix = 3 | mix = 5 | (mix = 1 & im <= 2 & !mk_v) | (mix = 2 & im = 1 & !mk_v) | (mix = 2 & im >= 4 & !scrub_v))
 ==>
 var fate_v   : array [port_t] of boolean;
 var fate_ok  : array [port_t] of boolean;
@@ -452,9 +524,16 @@ var nvout_p  : rport_t;
 var l        : loc_t;
 var q        : port_t;
 var grant    : 0..6;    -- 0 A, 1 B, 2 MARK, 3 COMMIT, 4 SCRUB, 5 interlink, 6 record
-var nheld    : held_t;
+var nheld    : array [def_t] of held_t;
+var kd       : 0..NDEF;
+var hold     : boolean;
 var hdone    : boolean;
-var ilbusy   : boolean;
+var ilask    : boolean;
+var nbusy    : 0..NDEF+3;
+var urgent   : array [port_t] of boolean;
+var first    : port_t;
+var bk       : 0..NDEF;
+var keepa, keepb : boolean;
 var rwmask   : array [port_t] of boolean;
 var cport    : port_t;
 var issue    : boolean;
@@ -470,6 +549,8 @@ begin
   -- -------------------------------------------------------------------------
   -- settlement broadcast of this cycle, after every DEFER naming it
   -- -------------------------------------------------------------------------
+  keepa := good[0][0].valid;
+  keepb := good[1][0].valid;
   done := false;
   for p : port_t do
     if !done & settle[p].valid then
@@ -486,18 +567,33 @@ begin
       settle[p].valid := false;
     endif;
   endfor;
-  if !done & settle_il.valid then
-    if vout_v & vout_p = 2 & vout.vd = V_DEFER & vout.wgen = settle_il.gen then
-      error "interlink settlement in the cycle of its DEFER";
+  -- interlink settlements after the ring's, the lowest register first
+  bk := NDEF;
+  for k : def_t do
+    if !done & settle_il[k].valid then
+      done := true;
+      if vout_v & vout_p = 2 & vout.vd = V_DEFER & vout.wgen = settle_il[k].gen then
+        error "interlink settlement in the cycle of its DEFER";
+      endif;
+      for x : 0..2 do
+        if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
+        if o.valid & o.kind = K_LOOKUP & o.port = 2 & o.wgen = settle_il[k].gen then
+          error "interlink settlement before its verdict";
+        endif;
+      endfor;
+      hold := false;
+      for j : def_t do
+        if il_wait[j].valid & il_wait[j].gen = settle_il[k].gen then
+          if hold then error "one settlement for two interlink frames"; endif;
+          hold := true;
+          il_wait[j].valid := false; il_wait[j].gen := 0;
+        endif;
+      endfor;
+      if !hold then error "interlink settlement that no frame waits for"; endif;
+      bk := k;
+      settle_il[k].valid := false; settle_il[k].gen := 0;
     endif;
-    for x : 0..2 do
-      if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
-      if o.valid & o.kind = K_LOOKUP & o.port = 2 then error "interlink settlement before its verdict"; endif;
-    endfor;
-    if !il_wait | il_wgen != settle_il.gen then error "interlink settlement that no frame waits for"; endif;
-    il_wait := false;
-    settle_il.valid := false;
-  endif;
+  endfor;
 
   -- -------------------------------------------------------------------------
   -- stage 3: compute, write back, verdict
@@ -507,35 +603,65 @@ begin
   nvout.vd := V_NEW; nvout.fwd := false; nvout.wport := 0; nvout.wgen := 0;
   ref_fate(s3, fate_v, fate_ok);
   nheld := held;
+
+  -- A register settled to be sent joins the record writes when its
+  -- settlement goes out. One settled to be dropped still answers compares
+  -- until then, as the table's does.
+  if bk < NDEF then
+    if !held[bk].due then error "interlink settlement of a register not settled"; endif;
+    if held[bk].taken then
+      clear_held(nheld[bk]);
+      kd := NDEF;
+      for j : def_t do
+        if rheld[j].valid & rheld[j].due & rheld[j].gen = held[bk].gen then kd := j; endif;
+      endfor;
+      if kd = NDEF then error "reference holds no dropped frame for this settlement"; endif;
+      clear_held(rheld[kd]);
+    else
+      nheld[bk].due := false; nheld[bk].rec := true; nheld[bk].gen := 0;
+    endif;
+  endif;
   if s3.valid then
     o := s3;
     nlast.valid := true;
     nlast.key := o.key;
-    if o.kind = K_LOOKUP & o.port = 2 then
-      -- interlink: decided on the fates up to stage 2, written as MARK when new
-      v := classify(o.ent, o.found, o.seq, o.port, false, false);
-      if v.vd = V_NEW then
-        if o.good | o.taken then
-          v.vd := V_DUP;
-        elsif o.wmask[0] | o.wmask[1] then
-          v.vd := V_DEFER; v.wport := 2; v.wgen := o.wgen;
-          nheld.valid := true; nheld.rec := false; nheld.key := o.key; nheld.seq := o.seq;
-          nheld.gen := o.wgen; nheld.taken := o.taken;
-          for r : port_t do
-            nheld.mask[r] := o.wmask[r] & !fate_v[r];
-            if o.wmask[r] & fate_v[r] & fate_ok[r] then nheld.taken := true; endif;
-          endfor;
+    if o.kind = K_LOOKUP & o.fin then
+      if o.port = 2 then
+        -- interlink: decided on the fates up to stage 2, written as MARK when new
+        v := classify(o.ent, o.found, o.seq, o.port, false, false);
+        if v.vd = V_NEW then
+          if o.good | o.taken | o.heldhit then
+            v.vd := V_DUP;
+          elsif o.wmask[0] | o.wmask[1] then
+            v.vd := V_DEFER; v.wport := 2; v.wgen := o.wgen;
+            kd := NDEF;
+            for k : def_t do
+              if !held[k].valid & kd = NDEF then kd := k; endif;
+            endfor;
+            if kd = NDEF then error "no free register for a deferred interlink frame"; endif;
+            nheld[kd].valid := true; nheld[kd].rec := false; nheld[kd].key := o.key;
+            nheld[kd].seq := o.seq; nheld[kd].gen := o.wgen; nheld[kd].taken := o.taken;
+            for r : port_t do
+              nheld[kd].mask[r] := o.wmask[r] & !fate_v[r];
+              if o.wmask[r] & fate_v[r] & fate_ok[r] then nheld[kd].taken := true; endif;
+            endfor;
+          endif;
         endif;
+        v.fwd := v.vd = V_NEW;
+        if o.expv.vd = V_DEFER & o.xtaken then o.expv.vd := V_DUP;
+        elsif o.expv.vd = V_DEFER & !o.xmask[0] & !o.xmask[1] then o.expv.vd := V_NEW;
+        endif;
+        o.expv.fwd := o.expv.vd = V_NEW;
+        if v.vd != o.expv.vd then error "interlink verdict differs from the atomic reference"; endif;
+      else
+        -- LAN port in DANP: no compare with frames in flight, none are
+        v := classify(o.ent, o.found, o.seq, o.port, o.supp, o.owngood);
+        if v.vd != o.expv.vd then error "verdict differs from the atomic reference"; endif;
+        if v.fwd != o.expv.fwd then error "forward flag differs from the atomic reference"; endif;
       endif;
-      v.fwd := v.vd = V_NEW;
-      nvout := v; nvout_v := true; nvout_p := 2;
-      if o.expv.vd = V_DEFER & o.xtaken then o.expv.vd := V_DUP;
-      elsif o.expv.vd = V_DEFER & !o.xmask[0] & !o.xmask[1] then o.expv.vd := V_NEW;
-      endif;
-      o.expv.fwd := o.expv.vd = V_NEW;
-      if v.vd != o.expv.vd then error "interlink verdict differs from the atomic reference"; endif;
+      nvout := v; nvout_v := true; nvout_p := o.port;
       if v.vd = V_NEW then
-        e := update(o.ent, o.found, o.key, o.seq, true, 2, o.now);
+        e := update(o.ent, o.found, o.key, o.seq, o.port = 2, o.port, o.now);
         if o.found then
           l := o.loc;
         elsif !o.rows[0].valid then
@@ -650,10 +776,25 @@ begin
         endif;
       endfor;
     endif;
-    if o.kind = K_LOOKUP & o.port < 2 then
-      o.heldhit := held.valid & held.key = o.key & held.seq = o.seq;
+    if o.kind = K_LOOKUP then
+      o.heldhit := false;
+      for k : def_t do
+        if held[k].valid & held[k].key = o.key & held[k].seq = o.seq then o.heldhit := true; endif;
+      endfor;
     endif;
     ref_fate_il(o, fate_v, fate_ok);
+
+    -- Stage 3 reads only the valid bits of the rows, except SCRUB, so the
+    -- rest is cleared to keep states apart.
+    for i : loc_t do
+      o.hit[i] := false;
+      if o.kind != K_SCRUB then
+        hold := o.rows[i].valid;
+        clear_entry(o.rows[i]);
+        o.rows[i].valid := hold;
+      endif;
+    endfor;
+    o.same := false;
     n3 := o;
   endif;
 
@@ -669,7 +810,7 @@ begin
       if i = LOC_ST then e := tbl[LOC_ST]; else e := rdata[i]; o.rows[i] := rdata[i]; endif;
       o.hit[i] := e.valid & e.key = o.key;
     endfor;
-    o.same := (s3.valid & (s3.kind = K_COMMIT | s3.kind = K_MARK) | il_writes(s3)) & s3.key = o.key;
+    o.same := (s3.valid & (s3.kind = K_COMMIT | s3.kind = K_MARK) | lk_writes(s3)) & s3.key = o.key;
     if o.kind = K_LOOKUP & o.port = 2 then
       -- the interlink waits for every ring copy in flight, less this cycle's fates
       for r : port_t do
@@ -720,14 +861,29 @@ begin
     else younger[0] := true;
     endif;
   endif;
-  -- one interlink LOOKUP at a time, until its deferral is settled and recorded
-  ilbusy := held.valid;
+  -- interlink gate: registers in use and interlink LOOKUPs that may still
+  -- defer
+  nbusy := 0;
+  for k : def_t do
+    if held[k].valid then nbusy := nbusy + 1; endif;
+  endfor;
   for x : 0..2 do
     if x = 0 then o := s1; elsif x = 1 then o := s2; else o := s3; endif;
-    if o.valid & o.kind = K_LOOKUP & o.port = 2 then ilbusy := true; endif;
+    if o.valid & o.kind = K_LOOKUP & o.port = 2 then nbusy := nbusy + 1; endif;
   endfor;
+  ilask := il.st = E_REQ & nbusy < NDEF;
+  for p : port_t do
+    urgent[p] := env[p].st = E_REQ & env[p].wait >= URGENT;
+  endfor;
+
   if !phase then
-    if good[0][0].valid & (rr != 1 | !good[1][0].valid) then
+    if urgent[0] | urgent[1] then
+      -- ring LOOKUP of 6 cycles first, the other ring port when it is held
+      -- back, the pointer order when both waited that long
+      if urgent[1] & (!urgent[0] | rr = 1) then first := 1; else first := 0; endif;
+      issue := true;
+      if younger[first] then grant := 1 - first; else grant := first; endif;
+    elsif good[0][0].valid & (!good[1][0].valid | !cfirst_b) then
       issue := true; grant := 3; cport := 0;
     elsif good[1][0].valid then
       issue := true; grant := 3; cport := 1;
@@ -735,14 +891,14 @@ begin
       for i := 2 to 0 by -1 do
         if ((rr + i) % 3 = 0 & env[0].st = E_REQ & !younger[0]) |
            ((rr + i) % 3 = 1 & env[1].st = E_REQ & !younger[1]) |
-           ((rr + i) % 3 = 2 & (mk_v | held.rec | (il.st = E_REQ & !ilbusy))) then
+           ((rr + i) % 3 = 2 & (mk_v | reclen > 0 | ilask)) then
           issue := true; grant := (rr + i) % 3;
         endif;
       endfor;
-      -- the interlink side: the record write first, then the LOOKUP, then MARK
+      -- the interlink side: record writes first, then the LOOKUP and MARK in turn
       if issue & grant = 2 then
-        if held.rec then grant := 6;
-        elsif il.st = E_REQ & !ilbusy then grant := 5;
+        if reclen > 0 then grant := 6;
+        elsif ilask & (!mk_v | !mark_turn) then grant := 5;
         endif;
       endif;
       if !issue & scrub_v then issue := true; grant := 4; endif;
@@ -754,20 +910,34 @@ begin
     n1.now := now;
     if grant <= 1 then
       n1.kind := K_LOOKUP; n1.port := grant; n1.key := env[grant].key; n1.seq := env[grant].seq;
+      n1.fin := mix = 4;
       -- a ring port held back for the older number of the other port is
       -- served next, or MARK could pass it twice
       if younger[1 - grant] then rr := 1 - grant; else rr := (grant + 1) % 3; endif;
     elsif grant = 5 then
-      il_gen := (il_gen + 1) % 2;
-      n1.kind := K_LOOKUP; n1.port := 2; n1.key := il.key; n1.seq := il.seq; n1.wgen := il_gen;
+      n1.kind := K_LOOKUP; n1.port := 2; n1.key := il.key; n1.seq := il.seq; n1.fin := true;
+      n1.wgen := il_nextgen();
       rr := 0;
+      mark_turn := true;
     elsif grant = 6 then
-      n1.kind := K_MARK; n1.port := 2; n1.key := held.key; n1.seq := held.seq;
-      rr := 0;
-      nheld.valid := false; nheld.rec := false;
+      -- record writes in settlement order, the pointer kept on the side
+      kd := recq[0];
+      if !held[kd].rec then error "record write of a register not settled to be sent"; endif;
+      n1.kind := K_MARK; n1.port := 2; n1.key := held[kd].key; n1.seq := held[kd].seq;
+      clear_held(nheld[kd]);
+      for x : def_t do
+        if x < NDEF - 1 then recq[x] := recq[x + 1]; else recq[x] := 0; endif;
+      endfor;
+      reclen := reclen - 1;
+      for k : def_t do
+        if rheld[k].valid & rheld[k].rec & rheld[k].key = n1.key & rheld[k].seq = n1.seq then
+          clear_held(rheld[k]);
+        endif;
+      endfor;
     elsif grant = 2 then
       n1.kind := K_MARK; n1.key := mk_key; n1.seq := mk_seq;
-      rr := 0;
+      if ilask then rr := 2; else rr := 0; endif;
+      mark_turn := false;
       mk_v := false; mk_key := 1; mk_seq := 0;
     elsif grant = 3 then
       n1.kind := K_COMMIT; n1.port := cport; n1.key := good[cport][0].key; n1.seq := good[cport][0].seq;
@@ -792,7 +962,7 @@ begin
     if fate_v[p] then
       if !pend[p].valid then error "fate with no frame in flight"; endif;
       if settle[p].valid then error "settlement of a port overwritten"; endif;
-      settle[p].valid := true; settle[p].gen := pend[p].gen; settle[p].ok := fate_ok[p];
+      settle[p].valid := true; settle[p].gen := pend[p].gen;
       if fate_ok[p] then
         k := NGOOD;
         for i := NGOOD - 1 to 0 by -1 do
@@ -807,46 +977,59 @@ begin
     endif;
   endfor;
 
-  -- deferred interlink frame: settled from its register, then this cycle's fates
-  if held.valid & !held.rec then
-    hdone := held.taken | (!held.mask[0] & !held.mask[1]);
-    if hdone then
-      if settle_il.valid then error "interlink settlement overwritten"; endif;
-      settle_il.valid := true; settle_il.gen := held.gen; settle_il.ok := held.taken;
-      if held.taken then clear_held(nheld); else nheld.rec := true; endif;
-    else
-      for r : port_t do
-        if nheld.mask[r] & fate_v[r] then
-          nheld.mask[r] := false;
-          if fate_ok[r] then nheld.taken := true; endif;
-        endif;
-      endfor;
+  -- deferred interlink frames: settled from their registers, then this
+  -- cycle's fates
+  for k : def_t do
+    if held[k].valid & !held[k].rec & !held[k].due then
+      hdone := held[k].taken | (!held[k].mask[0] & !held[k].mask[1]);
+      if hdone then
+        if settle_il[k].valid then error "interlink settlement overwritten"; endif;
+        settle_il[k].valid := true; settle_il[k].gen := held[k].gen;
+        nheld[k].due := true;
+        for r : port_t do nheld[k].mask[r] := false; endfor;
+      else
+        for r : port_t do
+          if nheld[k].mask[r] & fate_v[r] then
+            nheld[k].mask[r] := false;
+            if fate_ok[r] then nheld[k].taken := true; endif;
+          endif;
+        endfor;
+      endif;
     endif;
-  endif;
+  endfor;
 
   -- The reference's deferred interlink frame ends with the fates of this
-  -- cycle. Settled to be sent while its LOOKUP is in stage 1 or 2, it is
-  -- written now, as the LOOKUP will be NEW. Settled later, it is written by the
-  -- record write, and until then it holds the number.
-  if rheld.valid & !rheld.rec then
-    for r : port_t do
-      if rheld.mask[r] & fate_v[r] then
-        rheld.mask[r] := false;
-        if fate_ok[r] then rheld.taken := true; endif;
-      endif;
-    endfor;
-    if rheld.taken then
-      clear_held(rheld);
-    elsif !rheld.mask[0] & !rheld.mask[1] then
-      if (s1.valid & s1.kind = K_LOOKUP & s1.port = 2) | (s2.valid & s2.kind = K_LOOKUP & s2.port = 2) then
-        ref_write(rheld.key, rheld.seq, true, 2, now);
-        clear_held(rheld);
-      else
-        rheld.rec := true;
+  -- cycle. Settled while its LOOKUP is in stage 1 or 2, it is dropped, or
+  -- written now, as the LOOKUP will be NEW. Settled later, it holds the
+  -- number until its settlement goes out when dropped, and until the record
+  -- write when sent.
+  for k : def_t do
+    if rheld[k].valid & !rheld[k].rec & !rheld[k].due then
+      for r : port_t do
+        if rheld[k].mask[r] & fate_v[r] then
+          rheld[k].mask[r] := false;
+          if fate_ok[r] then rheld[k].taken := true; endif;
+        endif;
+      endfor;
+      if rheld[k].taken then
+        if (s1.valid & s1.kind = K_LOOKUP & s1.port = 2 & s1.wgen = rheld[k].gen) |
+           (s2.valid & s2.kind = K_LOOKUP & s2.port = 2 & s2.wgen = rheld[k].gen) then
+          clear_held(rheld[k]);
+        else
+          rheld[k].due := true;
+          for r : port_t do rheld[k].mask[r] := false; endfor;
+        endif;
+      elsif !rheld[k].mask[0] & !rheld[k].mask[1] then
+        if (s1.valid & s1.kind = K_LOOKUP & s1.port = 2 & s1.wgen = rheld[k].gen) |
+           (s2.valid & s2.kind = K_LOOKUP & s2.port = 2 & s2.wgen = rheld[k].gen) then
+          ref_write(rheld[k].key, rheld[k].seq, true, 2, now);
+          clear_held(rheld[k]);
+        else
+          rheld[k].rec := true; rheld[k].gen := 0;
+        endif;
       endif;
     endif;
-  endif;
-  if issue & grant = 6 then clear_held(rheld); endif;
+  endfor;
 
   -- reference of the issued operation, on the registers after this cycle's fates
   if issue then
@@ -877,6 +1060,8 @@ begin
     reference(n1, rwaits, rwgen, rgood, rowngood, rsupp, rwmask);
   endif;
 
+  keepa := keepa & !(issue & grant = 3 & cport = 0);
+  keepb := keepb & !(issue & grant = 3 & cport = 1);
   if issue & grant = 3 then
     -- the COMMIT is issued, so every later operation sees it in the table
     for i : 0..NGOOD-1 do
@@ -884,40 +1069,63 @@ begin
     endfor;
     good[cport][NGOOD - 1].valid := false; good[cport][NGOOD - 1].key := 0; good[cport][NGOOD - 1].seq := 0;
   endif;
-  if issue & grant <= 1 then
+  if issue & grant <= 1 & !n1.fin then
     gen[grant] := (gen[grant] + 1) % 2;
     pend[grant].valid := true; pend[grant].key := n1.key; pend[grant].seq := n1.seq;
     pend[grant].gen := gen[grant];
   endif;
 
+  -- COMMITs in fate order, ring A first on fates in one cycle
+  if good[0][0].valid & good[1][0].valid then
+    if !(keepa & keepb) then cfirst_b := keepb; endif;
+  else
+    cfirst_b := false;
+  endif;
+
   -- -------------------------------------------------------------------------
   -- requesters
   -- -------------------------------------------------------------------------
+  -- The wait counts cycles from the request's arrival to its issue. The
+  -- verdict follows the issue by exactly 4 cycles, so it is not counted on.
   for p : port_t do
-    if env[p].st = E_REQ & !phase & !(issue & grant = p) then
-      if env[p].lost = MAXLOST then error "request waits past the verdict bound"; endif;
-      env[p].lost := env[p].lost + 1;
+    if env[p].st = E_REQ then
+      if env[p].wait <= ISSUE_MAX then env[p].wait := env[p].wait + 1; endif;
     endif;
-    if issue & grant = p then env[p].st := E_WAIT; env[p].key := 0; env[p].seq := 0; env[p].lost := 0; endif;
-    if nvout_v & nvout_p = p then env[p].st := E_ANS; env[p].lost := 0; endif;
+    if issue & grant = p then env[p].st := E_WAIT; env[p].key := 0; env[p].seq := 0; env[p].wait := 0; endif;
+    -- a fate comes in the cycle after the verdict at the earliest
+    if vout_v & vout_p = p & mix != 4 then env[p].st := E_ANS; endif;
+    if nvout_v & nvout_p = p & mix = 4 then env[p].st := E_IDLE; endif;
     if fate_v[p] then env[p].st := E_IDLE; env[p].key := 0; env[p].seq := 0; endif;
   endfor;
   if issue & grant = 5 then il.st := E_WAIT; il.key := 0; il.seq := 0; endif;
   if nvout_v & nvout_p = 2 then
     il.st := E_IDLE;
-    if nvout.vd = V_DEFER then il_wait := true; il_wgen := nvout.wgen; endif;
+    if nvout.vd = V_DEFER then
+      kd := NDEF;
+      for k : def_t do
+        if !il_wait[k].valid & kd = NDEF then kd := k; endif;
+      endfor;
+      if kd = NDEF then error "forwarding unit holds too many deferred interlink frames"; endif;
+      il_wait[kd].valid := true; il_wait[kd].gen := nvout.wgen;
+    endif;
   endif;
-  if mix = 3 & im = 1 then il.st := E_REQ; il.key := 0; il.seq := 0; endif;
-  if ia >= 3 then env[0].st := E_REQ; env[0].key := 0; env[0].seq := (ia - 3) % 2; env[0].lost := 0; endif;
-  if ib >= 3 then env[1].st := E_REQ; env[1].key := 0; env[1].seq := (ib - 3) % 2; env[1].lost := 0; endif;
-  if mix != 3 & im >= 1 & im <= 3 then mk_v := true; mk_key := im; mk_seq := 0; endif;
+  if (mix = 3 | mix = 5) & im >= 1 then il.st := E_REQ; il.key := 0; il.seq := im - 1; endif;
+  if ia >= 3 then env[0].st := E_REQ; env[0].key := 0; env[0].seq := (ia - 3) % 2; env[0].wait := 0; endif;
+  if ib >= 3 then env[1].st := E_REQ; env[1].key := 0; env[1].seq := (ib - 3) % 2; env[1].wait := 0; endif;
+  if mix <= 2 & im >= 1 & im <= 3 then mk_v := true; mk_key := im; mk_seq := 0; endif;
   if im >= 4 then scrub_v := true; endif;
   if im = 5 then now := !now; endif;
 
+  -- record write queued by this cycle's settlement, requested from the next
+  if bk < NDEF then
+    if !held[bk].taken then recq[reclen] := bk; reclen := reclen + 1; endif;
+  endif;
+
+  -- the last write matters only to an operation entering stage 2
+  if n2.valid then last := nlast; else clear_last(last); endif;
   s3 := n3;
   s2 := n2;
   s1 := n1;
-  last := nlast;
   held := nheld;
   vout_v := nvout_v;
   vout := nvout;
@@ -935,7 +1143,12 @@ invariant "one valid copy of each source"
   endforall endforall;
 
 invariant "table equals the reference when the pipeline is empty"
-  s1.valid | s2.valid | s3.valid | held.valid | tbl = ref;
+  s1.valid | s2.valid | s3.valid | exists k : def_t do held[k].valid endexists | tbl = ref;
 
 invariant "issues are two cycles apart"
   !(s1.valid & s2.valid);
+
+invariant "ring request issued within 9 cycles, 5 in DANP"
+  forall p : port_t do
+    env[p].st != E_REQ | env[p].wait <= (mix = 4 ? DANP_MAX : ISSUE_MAX)
+  endforall;

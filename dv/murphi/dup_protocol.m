@@ -10,19 +10,24 @@ const
   HALF     : 4;       -- ahead when 1 <= s - top < HALF
   WIN      : 2;       -- window bits, also the skew bound in frames
   AHEAD    : 3;       -- ring source runs at most this far past its oldest open number
+  IL_AHEAD : 2;       -- the same in the interlink and skew runs
   NCOMMIT  : 2;
-  NSETTLE  : 3;
+  NSETTLE  : 4;
   NSUPP    : 1;
   NHELD    : 1;       -- deferred frames a port holds
   OWN_GOOD : true;    -- a LOOKUP also checks its own port's committing frame
   YNEW     : 6;       -- number of the node's newest frame of its own source
   YGAP     : 2;
+  NDEF     : 2;       -- deferred interlink frames open at once
+  NILGEN   : 4;       -- generations of interlink LOOKUPs
+  ILMAX    : 2;       -- interlink copies per run
 
   -- choices the model checks; each false variant fails (section 10.1 of the
   -- datasheet)
   IL_ALL   : true;    -- a deferred interlink frame waits for every pending ring copy
   IL_CMP   : true;    -- a ring LOOKUP compares the deferred interlink frame
   NO_STALE : true;    -- a frame judged stale queues no COMMIT and is never waited on
+  IL_HELD  : true;    -- an interlink LOOKUP compares the deferred interlink frames
 
 type
   seq_t    : 0..NSEQ-1;
@@ -30,6 +35,8 @@ type
   sport_t  : 0..2;    -- settlement port, 2 the interlink
   src_t    : 0..1;    -- 0 ring source, 1 source the node sends in (MARK)
   gen_t    : 0..1;
+  igen_t   : 0..NILGEN-1;
+  def_t    : 0..NDEF-1;
   bit_t    : 0..WIN-1;
   off_t    : 0..AHEAD;
   vd_t     : enum { V_NEW, V_DUP, V_STALE, V_DEFER };
@@ -38,6 +45,7 @@ type
   -- unit where either verdict is allowed, or old
   age_t    : enum { A_YOUNG, A_EDGE, A_OLD };
   ist_t    : enum { I_IDLE, I_WAIT, I_REC };
+  qst_t    : enum { Q_WAIT, Q_SEND, Q_DROP };
 
   entry_t : record
     valid : boolean;
@@ -53,6 +61,7 @@ type
     seq   : seq_t;
     gen   : gen_t;
     stale : boolean;   -- judged stale, so nothing waits on it
+    swept : boolean;   -- looked up before a sweep restart, never committed
   end;
 
   commit_t : record
@@ -64,7 +73,7 @@ type
 
   settle_t : record
     port : sport_t;
-    gen  : gen_t;
+    gen  : igen_t;
     ok   : boolean;
   end;
 
@@ -91,6 +100,15 @@ type
     seq   : seq_t;
     wait  : array [port_t] of boolean;
     taken : boolean;
+    gen   : igen_t;
+    norec : boolean;   -- settled after a sweep restart, so never recorded
+  end;
+
+  -- interlink frame in the forwarding unit, waiting to leave in frame order
+  ilq_t : record
+    st  : qst_t;
+    seq : seq_t;
+    gen : igen_t;
   end;
 
   held_t : record
@@ -139,18 +157,21 @@ var
   num      : array [seq_t] of num_t;
   circ     : circ_t;
 
-  -- interlink: table register, frame held by the forwarding unit, numbers used
-  il       : il_t;
-  ilf      : boolean;
-  ilf_seq  : seq_t;
+  -- interlink: table registers, frames held by the forwarding unit, numbers used
+  il       : array [def_t] of il_t;
+  ilq      : array [def_t] of ilq_t;
+  ilq_n    : 0..NDEF;
   il_used  : array [seq_t] of boolean;
-  il_done  : boolean;   -- one interlink copy per run keeps the model small
+  il_left  : 0..ILMAX;
+  swept    : boolean;   -- one sweep restart per interlink run
+  il_floor : off_t;     -- interlink copies below it were lost in the sweep
 
   -- one run follows either a ring source or a source the node sends in,
   -- because the two share nothing in the table and their product is large
   ring     : boolean;
   il_on    : boolean;   -- ring run with the interlink requester
   skew_on  : boolean;   -- ring run with the skew time and a sparse source
+  danp     : boolean;   -- LAN lookups final at issue
 
   -- local source: next number and copies still to come back
   yret     : array [seq_t] of array [port_t] of boolean;
@@ -176,6 +197,11 @@ end;
 function other(p : port_t) : port_t;
 begin
   return 1 - p;
+end;
+
+function reach() : off_t;
+begin
+  if il_on | skew_on then return IL_AHEAD; else return AHEAD; endif;
 end;
 
 function youngest_off() : off_t;
@@ -217,6 +243,37 @@ begin
     if yret[s][0] | yret[s][1] then n := n + 1; endif;
   endfor;
   return n;
+end;
+
+-- a deferred or unrecorded interlink frame holds the number
+function il_holds(s : seq_t) : boolean;
+begin
+  for k : def_t do
+    if il[k].st != I_IDLE & il[k].seq = s then return true; endif;
+  endfor;
+  return false;
+end;
+
+function il_idle() : boolean;
+begin
+  for k : def_t do
+    if il[k].st != I_IDLE then return false; endif;
+  endfor;
+  return ilq_n = 0;
+end;
+
+function il_free() : 0..NDEF;
+begin
+  for k : def_t do
+    if il[k].st = I_IDLE then return k; endif;
+  endfor;
+  return NDEF;
+end;
+
+procedure clear_il(k : def_t);
+begin
+  il[k].st := I_IDLE; il[k].seq := 0; il[k].taken := false; il[k].gen := 0; il[k].norec := false;
+  for q : port_t do il[k].wait[q] := false; endfor;
 end;
 
 function behind(e : entry_t; s : seq_t) : boolean;
@@ -315,6 +372,41 @@ begin
   endif;
 end;
 
+-- The table's 4-bit generation never names two open interlink frames, so
+-- the model takes the lowest value not in use, which keeps one situation one
+-- state.
+function il_newgen() : igen_t;
+var used : boolean;
+begin
+  for g : igen_t do
+    used := false;
+    for k : def_t do
+      if il[k].st != I_IDLE & il[k].gen = g then used := true; endif;
+      if k < ilq_n & ilq[k].st = Q_WAIT & ilq[k].gen = g then used := true; endif;
+    endfor;
+    for i : 0..NSETTLE-1 do
+      if i < sq_n & sq[i].port = 2 & sq[i].gen = g then used := true; endif;
+    endfor;
+    if !used then return g; endif;
+  endfor;
+  error "no free interlink generation";
+  return 0;
+end;
+
+-- decided interlink frames leave from the head of the queue, in frame order
+procedure il_drain();
+begin
+  while ilq_n > 0 & ilq[0].st != Q_WAIT do
+    if ilq[0].st = Q_SEND then deliver(0, ilq[0].seq); endif;
+    close(0, ilq[0].seq);
+    for i : def_t do
+      if i < NDEF - 1 then ilq[i] := ilq[i + 1]; endif;
+    endfor;
+    ilq[NDEF - 1].st := Q_WAIT; ilq[NDEF - 1].seq := 0; ilq[NDEF - 1].gen := 0;
+    ilq_n := ilq_n - 1;
+  endwhile;
+end;
+
 -- LOOKUP: verdict, forward flag and in-flight register
 procedure lookup(p : port_t; src : src_t; s : seq_t; arm : boolean);
 var e : entry_t;
@@ -372,7 +464,7 @@ begin
 
   -- a deferred or unrecorded interlink frame has taken the number, or a ring
   -- copy pending at its LOOKUP will
-  if IL_CMP & vd != V_STALE & il.st != I_IDLE & src = 0 & il.seq = s then
+  if IL_CMP & vd != V_STALE & src = 0 & il_holds(s) then
     vd := V_DUP;
     fwd := false;
   endif;
@@ -399,6 +491,33 @@ begin
   pend[p].seq := s;
   pend[p].gen := gen[p];
   pend[p].stale := vd = V_STALE;
+  pend[p].swept := false;
+  issued();
+end;
+
+-- DANP: a LAN frame is looked up at its end, good, and the LOOKUP is final
+procedure lookup_final(p : port_t; s : seq_t);
+var e : entry_t;
+var vd : vd_t;
+var edge : boolean;
+begin
+  e := tbl[0];
+  edge := false;
+  if !e.valid | ahead(e, s) then
+    vd := V_NEW;
+  elsif inwin(e, s) then
+    if e.rx[0][diff(e.top, s)] | e.rx[1][diff(e.top, s)] then vd := V_DUP; else vd := V_NEW; endif;
+  elsif e.age = A_OLD then
+    vd := V_NEW;
+  else
+    vd := V_STALE;
+    edge := e.age = A_EDGE;
+  endif;
+  if !edge then num[s].okany := true; endif;
+  if vd = V_NEW then
+    apply(0, s, false, p);
+    deliver(0, s);
+  endif;
   issued();
 end;
 
@@ -406,13 +525,15 @@ end;
 -- Start
 -- -----------------------------------------------------------------------------
 -- runs: 0 the node's own source, 1 ring source with a copy that comes round
--- again, 2 ring source with the interlink, 3 ring source with the skew time
-ruleset r : 0..3 do
+-- again, 2 ring source with the interlink and a sweep restart, 3 ring source
+-- with the skew time, 4 DANP LAN source with the skew time
+ruleset r : 0..4 do
 startstate
 begin
   ring := r != 0;
   il_on := r = 2;
-  skew_on := r = 3;
+  skew_on := r >= 3;
+  danp := r = 4;
   for s : src_t do
     tbl[s].valid := false;
     tbl[s].top := 0;
@@ -422,7 +543,7 @@ begin
   endfor;
   for p : port_t do
     pend[p].valid := false; pend[p].src := 0; pend[p].seq := 0; pend[p].gen := 0;
-    pend[p].stale := false;
+    pend[p].stale := false; pend[p].swept := false;
     gen[p] := 0;
     fr[p].st := F_IDLE; fr[p].src := 0; fr[p].seq := 0; fr[p].vd := V_NEW;
     fr[p].wport := 0; fr[p].wgen := 0; fr[p].fz := false;
@@ -446,20 +567,26 @@ begin
     il_used[s] := false;
   endfor;
   circ.st := C_NONE; circ.port := 0; circ.seq := 0; circ.lost := false;
-  il.st := I_IDLE; il.seq := 0; il.taken := false;
-  for q : port_t do il.wait[q] := false; endfor;
-  ilf := false; ilf_seq := 0; il_done := false;
+  for k : def_t do
+    clear_il(k);
+    ilq[k].st := Q_WAIT; ilq[k].seq := 0; ilq[k].gen := 0;
+  endfor;
+  ilq_n := 0;
+  if r = 2 then il_left := ILMAX; else il_left := 0; endif;
+  swept := false;
+  il_floor := 0;
 end;
 endruleset;
 
 -- -----------------------------------------------------------------------------
 -- Ring source: copies arrive in order on each port, skew at most WIN frames
 -- -----------------------------------------------------------------------------
--- arm picks the copy that will also come round the ring a second time
+-- arm picks the copy that will also come round the ring a second time. The
+-- message model treats both ports alike, so that copy is taken on ring A.
 ruleset p : port_t; arm : boolean do
   rule "ring copy looked up"
-    fr[p].st = F_IDLE & !commit_waiting() & ring & nxt[p] < AHEAD & nxt[p] < nxt[other(p)] + WIN &
-    (!arm | (circ.st = C_NONE & !skew_on & !il_on))
+    fr[p].st = F_IDLE & !commit_waiting() & ring & !danp & nxt[p] < reach() & nxt[p] < nxt[other(p)] + WIN &
+    (!arm | (p = 0 & circ.st = C_NONE & !skew_on & !il_on))
   ==>
   var s : seq_t;
   begin
@@ -470,9 +597,22 @@ ruleset p : port_t; arm : boolean do
   end;
 endruleset;
 
+-- a bad LAN frame takes no LOOKUP, so it is a lost copy
+ruleset p : port_t do
+  rule "LAN copy looked up"
+    danp & nxt[p] < AHEAD & nxt[p] < nxt[other(p)] + WIN
+  ==>
+  var s : seq_t;
+  begin
+    s := nxt[p];
+    nxt[p] := nxt[p] + 1;
+    lookup_final(p, s);
+  end;
+endruleset;
+
 ruleset p : port_t do
   rule "ring copy lost"
-    ring & nxt[p] < AHEAD & nxt[p] < nxt[other(p)] + WIN
+    ring & nxt[p] < reach() & nxt[p] < nxt[other(p)] + WIN
   ==>
   begin
     nxt[p] := nxt[p] + 1;
@@ -509,8 +649,10 @@ begin
     if s < NSEQ - 1 then il_used[s] := il_used[s + 1]; endif;
   endfor;
   il_used[NSEQ - 1] := false;
-  if il.st != I_IDLE then il.seq := diff(il.seq, 1); endif;
-  if ilf then ilf_seq := diff(ilf_seq, 1); endif;
+  for k : def_t do
+    if il[k].st != I_IDLE then il[k].seq := diff(il[k].seq, 1); endif;
+    if k < ilq_n then ilq[k].seq := diff(ilq[k].seq, 1); endif;
+  endfor;
   if tbl[0].valid then tbl[0].top := diff(tbl[0].top, 1); endif;
   for p : port_t do
     if pend[p].valid & pend[p].src = 0 then pend[p].seq := diff(pend[p].seq, 1); endif;
@@ -534,6 +676,7 @@ begin
   endif;
   nxt[0] := nxt[0] - 1;
   nxt[1] := nxt[1] - 1;
+  if il_floor > 0 then il_floor := il_floor - 1; endif;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -619,6 +762,7 @@ rule "settlement broadcast"
   sq_n > 0
 ==>
 var st : settle_t;
+var found : boolean;
 begin
   st := sq[0];
   for k : 0..NSETTLE-2 do sq[k] := sq[k + 1]; endfor;
@@ -628,10 +772,17 @@ begin
   -- a DEFER not yet returned is answered resolved instead, and one that
   -- was returned before its frame's fate takes the outcome directly
   -- the interlink frame held by the forwarding unit
-  if st.port = 2 & ilf then
-    if !st.ok then deliver(0, ilf_seq); endif;
-    close(0, ilf_seq);
-    ilf := false; ilf_seq := 0;
+  if st.port = 2 then
+    found := false;
+    for i : def_t do
+      if i < ilq_n & ilq[i].st = Q_WAIT & ilq[i].gen = st.gen then
+        if found then error "one settlement for two interlink frames"; endif;
+        found := true;
+        if st.ok then ilq[i].st := Q_DROP; else ilq[i].st := Q_SEND; endif;
+      endif;
+    endfor;
+    if !found then error "interlink settlement that no frame waits for"; endif;
+    il_drain();
   endif;
 
   for p : port_t do
@@ -660,14 +811,16 @@ ruleset p : port_t; ok : boolean do
   var k : 0..NHELD;
   var s : seq_t;
   var src : src_t;
+  var sw : boolean;
   begin
     src := fr[p].src;
     s := fr[p].seq;
     if !pend[p].valid then error "fate with no frame in flight"; endif;
+    sw := pend[p].swept;
 
     pend[p].valid := false;
-    pend[p].src := 0; pend[p].seq := 0; pend[p].gen := 0; pend[p].stale := false;
-    if ok & (fr[p].vd != V_STALE | !NO_STALE) then
+    pend[p].src := 0; pend[p].seq := 0; pend[p].gen := 0; pend[p].stale := false; pend[p].swept := false;
+    if ok & (fr[p].vd != V_STALE | !NO_STALE) & !sw then
       if cq_n = NCOMMIT then error "commit queue overflow"; endif;
       cq[cq_n].port := p; cq[cq_n].src := src; cq[cq_n].seq := s; cq[cq_n].fresh := true;
       cq_n := cq_n + 1;
@@ -687,20 +840,18 @@ ruleset p : port_t; ok : boolean do
       supp_ptr := (supp_ptr + 1) % NSUPP;
     endif;
     -- the deferred interlink frame waits for this frame
-    if il.st = I_WAIT & il.wait[p] then
-      il.wait[p] := false;
-      if ok then il.taken := true; endif;
-      if il.taken | (!il.wait[0] & !il.wait[1]) then
-        if sq_n = NSETTLE then error "settlement queue overflow"; endif;
-        sq[sq_n].port := 2; sq[sq_n].gen := 0; sq[sq_n].ok := il.taken;
-        sq_n := sq_n + 1;
-        if il.taken then
-          il.st := I_IDLE; il.seq := 0; il.taken := false;
-        else
-          il.st := I_REC;
+    for j : def_t do
+      if il[j].st = I_WAIT & il[j].wait[p] then
+        il[j].wait[p] := false;
+        if ok then il[j].taken := true; endif;
+        if il[j].taken | (!il[j].wait[0] & !il[j].wait[1]) then
+          if sq_n = NSETTLE then error "settlement queue overflow"; endif;
+          sq[sq_n].port := 2; sq[sq_n].gen := il[j].gen; sq[sq_n].ok := il[j].taken;
+          sq_n := sq_n + 1;
+          if il[j].taken | il[j].norec then clear_il(j); else il[j].st := I_REC; endif;
         endif;
       endif;
-    endif;
+    endfor;
 
     -- a settlement that no frame waits for changes nothing, so it is
     -- broadcast at once
@@ -737,20 +888,25 @@ endruleset;
 
 -- -----------------------------------------------------------------------------
 -- Interlink: copies of ring numbers in order, ended good, looked up in the
--- MARK place
+-- MARK place, several deferred at once
 -- -----------------------------------------------------------------------------
+-- A number may come twice from the interlink, and later numbers may be looked
+-- up while earlier ones are deferred. Copies older than the sweep are lost.
 ruleset s : seq_t do
   rule "interlink copy looked up"
-    il_on & !il_done & !commit_waiting() & s < AHEAD &
+    il_left > 0 & !commit_waiting() & ilq_n < NDEF & s < IL_AHEAD &
+    s >= il_floor &
     s <= youngest_off() & s + WIN >= newest() & s < nxt[0] + WIN & s < nxt[1] + WIN &
     forall t : seq_t do t <= s | !il_used[t] endforall
   ==>
   var e : entry_t;
   var vd : vd_t;
   var w : array [port_t] of boolean;
+  var k : 0..NDEF;
+  var g : igen_t;
   begin
     il_used[s] := true;
-    il_done := true;
+    il_left := il_left - 1;
     e := tbl[0];
     if !e.valid | ahead(e, s) then
       vd := V_NEW;
@@ -770,6 +926,7 @@ ruleset s : seq_t do
         if i < cq_n & cq[i].src = 0 & cq[i].seq = s then vd := V_DUP; endif;
       endfor;
     endif;
+    if vd = V_NEW & IL_HELD & il_holds(s) then vd := V_DUP; endif;
     if vd = V_NEW then
       for q : port_t do
         if pend[q].valid & (!pend[q].stale | !NO_STALE) & pend[q].src = 0 & pend[q].seq = s then
@@ -780,26 +937,72 @@ ruleset s : seq_t do
       if !IL_ALL & w[0] then w[1] := false; endif;
     endif;
 
+    num[s].open := num[s].open + 1;
+    ilq[ilq_n].seq := s;
+    ilq[ilq_n].gen := 0;
     if vd = V_NEW then
       apply(0, s, true, 0);
-      deliver(0, s);
+      ilq[ilq_n].st := Q_SEND;
     elsif vd = V_DEFER then
-      il.st := I_WAIT; il.seq := s; il.taken := false;
-      for q : port_t do il.wait[q] := w[q]; endfor;
-      ilf := true; ilf_seq := s;
-      num[s].open := num[s].open + 1;
+      k := il_free();
+      if k = NDEF then error "no free register for a deferred interlink frame"; endif;
+      g := il_newgen();
+      il[k].st := I_WAIT; il[k].seq := s; il[k].taken := false; il[k].gen := g;
+      il[k].norec := false;
+      for q : port_t do il[k].wait[q] := w[q]; endfor;
+      ilq[ilq_n].st := Q_WAIT;
+      ilq[ilq_n].gen := g;
+    else
+      ilq[ilq_n].st := Q_DROP;
     endif;
+    ilq_n := ilq_n + 1;
+    il_drain();
     issued();
   end;
 endruleset;
 
-rule "interlink frame recorded"
-  il.st = I_REC & !commit_waiting()
+-- record writes of frames settled to be sent, in any order
+ruleset k : def_t do
+  rule "interlink frame recorded"
+    il[k].st = I_REC & !commit_waiting()
+  ==>
+  begin
+    apply(0, il[k].seq, true, 0);
+    clear_il(k);
+    issued();
+  end;
+endruleset;
+
+-- A mode change: the ports are disabled, so copies not yet looked up are
+-- lost. The table, COMMIT queue and suppression list are cleared. Frames in
+-- flight still get their fates and settlements but are never committed, and
+-- a deferred interlink frame is settled but never recorded.
+rule "sweep restart"
+  il_on & !swept
 ==>
+var y : off_t;
 begin
-  apply(0, il.seq, true, 0);
-  il.st := I_IDLE; il.seq := 0; il.taken := false;
-  issued();
+  swept := true;
+  y := newest();
+  nxt[0] := y;
+  nxt[1] := y;
+  il_floor := y;
+  tbl[0].valid := false; tbl[0].top := 0; tbl[0].age := A_YOUNG; tbl[0].far := false;
+  for q : port_t do for i : bit_t do tbl[0].rx[q][i] := false; endfor; endfor;
+  for i : 0..NCOMMIT-1 do
+    cq[i].port := 0; cq[i].src := 0; cq[i].seq := 0; cq[i].fresh := false;
+  endfor;
+  cq_n := 0;
+  for i : 0..NSUPP-1 do supp[i].valid := false; supp[i].port := 0; supp[i].src := 0; supp[i].seq := 0; endfor;
+  supp_ptr := 0;
+  for p : port_t do
+    if pend[p].valid then pend[p].swept := true; endif;
+  endfor;
+  for k : def_t do
+    if il[k].st = I_REC then clear_il(k);
+    elsif il[k].st = I_WAIT then il[k].norec := true;
+    endif;
+  endfor;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -813,7 +1016,7 @@ rule "skew time passes"
   skew_on & tbl[0].valid & tbl[0].age != A_OLD &
   (tbl[0].age = A_EDGE |
    (nxt[0] = nxt[1] & circ.st != C_ARMED & cq_n = 0 & !pend[0].valid & !pend[1].valid &
-    il.st = I_IDLE))
+    il_idle()))
 ==>
 begin
   if tbl[0].age = A_YOUNG then
@@ -829,7 +1032,7 @@ end;
 -- a source seen rarely comes back with a number far behind the window
 rule "sparse source jumps"
   skew_on & tbl[0].valid & tbl[0].age != A_YOUNG & !tbl[0].far & newest() = 0 &
-  circ.st != C_ARMED & cq_n = 0 & il.st = I_IDLE & !ilf
+  circ.st != C_ARMED & cq_n = 0 & il_idle()
 ==>
 begin
   tbl[0].far := true;
@@ -846,7 +1049,8 @@ begin
 end;
 
 assume "ring numbers stay within half the space of the table"
-  (!tbl[0].valid | near(tbl[0].top) | tbl[0].far) & (il.st = I_IDLE | near(il.seq)) &
+  (!tbl[0].valid | near(tbl[0].top) | tbl[0].far) &
+  forall k : def_t do il[k].st = I_IDLE | near(il[k].seq) endforall &
   forall i : 0..NCOMMIT-1 do i >= cq_n | cq[i].src != 0 | near(cq[i].seq) endforall;
 
 -- every frame that waits on another has that frame's settlement still to
@@ -865,4 +1069,8 @@ invariant "every deferred frame has its settlement to come"
     (fr[p].st = F_IDLE | fr[p].vd != V_DEFER | coming(fr[p].wport, fr[p].wgen)) &
     forall k : 0..NHELD-1 do !held[p].valid | coming(held[p].wport, held[p].wgen) endforall
   endforall &
-  (!ilf | il.st = I_WAIT | exists i : 0..NSETTLE-1 do i < sq_n & sq[i].port = 2 endexists);
+  forall i : def_t do
+    i >= ilq_n | ilq[i].st != Q_WAIT |
+    exists k : def_t do il[k].st = I_WAIT & il[k].gen = ilq[i].gen endexists |
+    exists j : 0..NSETTLE-1 do j < sq_n & sq[j].port = 2 & sq[j].gen = ilq[i].gen endexists
+  endforall;

@@ -31,10 +31,13 @@ module tm_dup_arb (
 );
 
   // round-robin places: ring A, ring B, and the interlink side (interlink
-  // LOOKUP, its record write and MARK)
+  // LOOKUP, its record writes and MARK)
   localparam [1:0] PLACE_A = 2'd0;
   localparam [1:0] PLACE_B = 2'd1;
   localparam [1:0] PLACE_SIDE = 2'd2;
+
+  // a ring LOOKUP waiting this many cycles goes ahead of COMMITs and places
+  localparam [2:0] URGENT_WAIT = 3'd6;
 
   // ---------------------------------------------------------------------------
   // Older number first on one source, A first on the same number
@@ -46,7 +49,7 @@ module tm_dup_arb (
   wire        hold_b = both && (b_minus_a == 16'd0 || !b_minus_a[15]);
 
   // ---------------------------------------------------------------------------
-  // Interlink side: a record write first, then LOOKUP and MARK in turn
+  // Interlink side: record writes first, then LOOKUP and MARK in turn
   // ---------------------------------------------------------------------------
   reg         mark_turn_reg;
   wire        il_ask = lk_valid[`TM_PORT_IL];
@@ -55,12 +58,28 @@ module tm_dup_arb (
   wire        side_il = !record_req && il_ask && (!mk_valid || !mark_turn_reg);
 
   // ---------------------------------------------------------------------------
+  // Ring waits
+  // ---------------------------------------------------------------------------
+  // A request is held until it is taken, so a count of 6 means it is still
+  // waiting. The urgent port takes the pointer and the interlink side sits
+  // out, so a port held back for the other's older number passes its turn to
+  // that port. Both are registers, which keeps them off the grant path.
+  reg  [ 2:0] wait_a_reg;
+  reg  [ 2:0] wait_b_reg;
+  wire        urgent_a = wait_a_reg == URGENT_WAIT;
+  wire        urgent_b = wait_b_reg == URGENT_WAIT;
+  wire        urgent = urgent_a || urgent_b;
+
+  // ---------------------------------------------------------------------------
   // Round robin over the three places
   // ---------------------------------------------------------------------------
   wire [ 2:0] ask = {record_req || il_ask || mk_valid, lk_valid[`TM_PORT_B] && !hold_b,
                      lk_valid[`TM_PORT_A] && !hold_a};
+  wire [ 2:0] ask_now = {ask[PLACE_SIDE] && !urgent, ask[1:0]};
 
+  // both urgent: the pointer order, which puts B first only from B
   reg  [ 1:0] rr_reg;
+  wire [ 1:0] rr_now = !urgent ? rr_reg : (urgent_b && (!urgent_a || rr_reg == PLACE_B)) ? PLACE_B : PLACE_A;
   reg  [ 1:0] pick;
   reg  [ 2:0] sum;
   reg  [ 1:0] idx;
@@ -69,38 +88,41 @@ module tm_dup_arb (
   always @(*) begin
     pick = PLACE_A;
     for (k = 2; k >= 0; k = k - 1) begin
-      sum = {1'b0, rr_reg} + k[2:0];
+      sum = {1'b0, rr_now} + k[2:0];
       idx = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
-      if (ask[idx]) pick = idx;
+      if (ask_now[idx]) pick = idx;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
-  wire open = slot && !commit_req;
-  wire rr_win = open && |ask;
-  wire win_a = rr_win && pick == PLACE_A;
-  wire win_b = rr_win && pick == PLACE_B;
-  wire win_side = rr_win && pick == PLACE_SIDE;
+  wire       open = slot && (urgent || !commit_req);
+  wire       rr_win = open && |ask_now;
+  wire       win_a = rr_win && pick == PLACE_A;
+  wire       win_b = rr_win && pick == PLACE_B;
+  wire       win_side = rr_win && pick == PLACE_SIDE;
 
-  assign grant_commit = slot && commit_req;
+  assign grant_commit = slot && commit_req && !urgent;
   assign grant_lookup = {win_side && side_il, win_b, win_a};
   assign grant_mark   = win_side && side_mark;
   assign grant_record = win_side && side_record;
-  assign grant_scrub  = open && !(|ask) && scrub_req;
+  assign grant_scrub  = open && !(|ask_now) && scrub_req;
   assign issue        = grant_commit || rr_win || grant_scrub;
   assign lk_ready     = grant_lookup;
   assign mk_ready     = grant_mark;
 
   // A ring port held back for the other port's older number is next after
   // that grant. Moving on past it would let the interlink side pass it twice,
-  // and its verdict would miss the 14-cycle bound.
+  // and its verdict would miss the 14-cycle bound. The interlink side keeps
+  // the pointer through its record writes, and through a MARK that an
+  // interlink LOOKUP waits behind.
   always @(posedge clk) begin
     if (rst) rr_reg <= PLACE_A;
     else if (rr_win) begin
       if (win_b && hold_a) rr_reg <= PLACE_A;
       else if (win_a && hold_b) rr_reg <= PLACE_B;
+      else if (win_side && (side_record || (side_mark && il_ask))) rr_reg <= PLACE_SIDE;
       else if (win_side) rr_reg <= PLACE_A;
       else rr_reg <= pick + 2'd1;
     end
@@ -110,6 +132,16 @@ module tm_dup_arb (
     if (rst) mark_turn_reg <= 1'b0;
     else if (grant_mark) mark_turn_reg <= 1'b0;
     else if (grant_lookup[`TM_PORT_IL]) mark_turn_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst || !lk_valid[`TM_PORT_A] || win_a) wait_a_reg <= 3'd0;
+    else if (wait_a_reg != URGENT_WAIT) wait_a_reg <= wait_a_reg + 3'd1;
+  end
+
+  always @(posedge clk) begin
+    if (rst || !lk_valid[`TM_PORT_B] || win_b) wait_b_reg <= 3'd0;
+    else if (wait_b_reg != URGENT_WAIT) wait_b_reg <= wait_b_reg + 3'd1;
   end
 
 endmodule

@@ -24,6 +24,7 @@ module tm_dup_table #(
     output wire [   `TM_NREQ-1:0] lk_ready,
     input  wire [`TM_NREQ*48-1:0] lk_src,
     input  wire [`TM_NREQ*16-1:0] lk_seq,
+    input  wire [   `TM_NREQ-1:0] lk_final,
 
     // verdicts, one per accepted LOOKUP, in request order per requester
     output wire [           `TM_NREQ-1:0] vd_valid,
@@ -192,8 +193,8 @@ module tm_dup_table #(
   wire [          47:0] commit_src;
   wire [          15:0] commit_seq;
   wire                  commit_void;
-  wire [          47:0] held_src;
-  wire [          15:0] held_seq;
+  wire [          47:0] record_src;
+  wire [          15:0] record_seq;
   wire [NREQ*GEN_W-1:0] gen;
 
   reg  [    PORT_W-1:0] lk_port;
@@ -207,6 +208,8 @@ module tm_dup_table #(
   wire [4*16-1:0] lk_seq_pad = {{(4 - NREQ) * 16{1'b0}}, lk_seq};
   wire [47:0] lk_src_sel = lk_src_pad[48*lk_port+:48];
   wire [15:0] lk_seq_sel = lk_seq_pad[16*lk_port+:16];
+  wire [   3:0] lk_final_pad = {{(4 - NREQ) {1'b0}}, lk_final};
+  wire        lk_final_sel = lk_final_pad[lk_port] || lk_port == `TM_PORT_IL;
 
   reg [1:0] op_kind;
   reg [PORT_W-1:0] op_port;
@@ -227,8 +230,8 @@ module tm_dup_table #(
     end else if (grant_record) begin
       op_kind = K_MARK;
       op_port = `TM_PORT_IL;
-      op_src  = held_src;
-      op_seq  = held_seq;
+      op_src  = record_src;
+      op_seq  = record_seq;
     end else if (grant_scrub) begin
       op_kind = K_SCRUB;
       op_port = {PORT_W{1'b0}};
@@ -269,7 +272,9 @@ module tm_dup_table #(
   wire [ GEN_W-1:0] cmp_wgen;
   wire              cmp_good;
   wire              cmp_supp;
-  wire              held_valid;
+  wire              held_hit;
+  reg  [      47:0] s2_src_reg;
+  reg  [      15:0] s2_seq_reg;
 
   // from stage 3
   wire              stale_mark;
@@ -289,9 +294,11 @@ module tm_dup_table #(
       .flush           (sweep_start),
       .lk_issue        (|grant_lookup),
       .lk_port         (lk_port),
+      .lk_final        (lk_final_sel),
       .lk_src          (lk_src_sel),
       .lk_seq          (lk_seq_sel),
       .gen             (gen),
+      .il_busy         (il_busy),
       .fate_valid      (fate_valid),
       .fate_ok         (fate_ok),
       .stale_mark      (stale_mark),
@@ -309,11 +316,13 @@ module tm_dup_table #(
       .il_gen          (il_gen),
       .il_mask         (il_mask),
       .il_taken        (il_taken),
-      .held_valid      (held_valid),
-      .held_src        (held_src),
-      .held_seq        (held_seq),
       .record_req      (record_req),
+      .record_src      (record_src),
+      .record_seq      (record_seq),
       .record_issue    (grant_record),
+      .held_src        (s2_src_reg),
+      .held_seq        (s2_seq_reg),
+      .held_hit        (held_hit),
       .cmp_port        (s1_port_reg),
       .cmp_src         (s1_src_reg),
       .cmp_seq         (s1_seq_reg),
@@ -412,6 +421,7 @@ module tm_dup_table #(
   reg [HASH_W-1:0] s1_idx1_reg;
   reg [GEN_W-1:0] s1_gen_reg;
   reg             s1_void_reg;
+  reg             s1_final_reg;
 
   always @(posedge clk) begin
     if (rst) s1_valid_reg <= 1'b0;
@@ -428,6 +438,7 @@ module tm_dup_table #(
       s1_idx1_reg <= op_idx1;
       s1_gen_reg  <= op_gen;
       s1_void_reg <= grant_commit && commit_void;
+      s1_final_reg <= |grant_lookup && lk_final_sel;
     end
   end
 
@@ -461,8 +472,6 @@ module tm_dup_table #(
   reg               s2_valid_reg;
   reg  [       1:0] s2_kind_reg;
   reg  [PORT_W-1:0] s2_port_reg;
-  reg  [      47:0] s2_src_reg;
-  reg  [      15:0] s2_seq_reg;
   reg  [HASH_W-1:0] s2_idx0_reg;
   reg  [HASH_W-1:0] s2_idx1_reg;
   reg  [ GEN_W-1:0] s2_gen_reg;
@@ -479,6 +488,7 @@ module tm_dup_table #(
   reg               s2_good_reg;
   reg               s2_supp_reg;
   reg               s2_void_reg;
+  reg               s2_final_reg;
 
   always @(posedge clk) begin
     if (rst) s2_valid_reg <= 1'b0;
@@ -507,6 +517,7 @@ module tm_dup_table #(
       s2_good_reg   <= s1_lookup && cmp_good;
       s2_supp_reg   <= s1_lookup && cmp_supp;
       s2_void_reg   <= s1_void_reg;
+      s2_final_reg  <= s1_final_reg;
     end
   end
 
@@ -613,9 +624,6 @@ module tm_dup_table #(
   wire [SEEN_W-1:0] age = now_reg - ent[E_SEEN+:SEEN_W];
   wire              aged = skew_on_reg && age > skew_limit_reg;
 
-  // a deferred interlink frame holds the number
-  wire              held_hit = held_valid && held_src == s2_src_reg && held_seq == s2_seq_reg;
-
   // free ways of the two candidate sets
   reg  [ 2:0] free0;
   reg  [ 2:0] free1;
@@ -697,6 +705,7 @@ module tm_dup_table #(
   reg               s3_held_reg;
   reg               s3_aged_reg;
   reg               s3_void_reg;
+  reg               s3_final_reg;
 
   always @(posedge clk) begin
     if (rst) s3_valid_reg <= 1'b0;
@@ -732,9 +741,10 @@ module tm_dup_table #(
       s3_wgen_reg   <= s2_wgen_reg;
       s3_good_reg   <= s2_good_reg;
       s3_supp_reg   <= s2_supp_reg;
-      s3_held_reg   <= s2_kind_reg == K_LOOKUP && s2_port_reg != `TM_PORT_IL && held_hit;
+      s3_held_reg   <= s2_kind_reg == K_LOOKUP && held_hit;
       s3_aged_reg   <= aged;
       s3_void_reg   <= s2_void_reg;
+      s3_final_reg  <= s2_final_reg;
     end
   end
 
@@ -779,18 +789,19 @@ module tm_dup_table #(
   wire seen_own = s3_inwin_reg &&
       ((s3_port_reg == `TM_PORT_A && bit_a) || (s3_port_reg == `TM_PORT_B && bit_b));
 
-  // A ring copy's wait ends with a fate up to this cycle. The interlink's
+  // A ring copy's wait ends with a fate up to this cycle. A final LOOKUP's
   // decision takes the fates up to stage 2 only, so that a fate input never
   // reaches the row write, and a later fate settles it through the register.
   wire [1:0] ring_left = s3_wmask_reg & ~ring_fate;
   wire ring_taken = s3_taken_reg || |(s3_wmask_reg & ring_good);
-  wire il_new = !stale && !seen_any && !s3_good_reg && !s3_taken_reg && s3_wmask_reg == 2'b00;
+  wire taken_early = seen_any || s3_good_reg || s3_held_reg || s3_taken_reg;
+  wire final_new = !stale && !taken_early && s3_wmask_reg == 2'b00;
 
   reg [`TM_VD_W-1:0] code;
   always @(*) begin
     if (stale) code = `TM_VD_STALE;
-    else if (s3_il) begin
-      if (seen_any || s3_good_reg || s3_taken_reg) code = `TM_VD_DUP;
+    else if (s3_final_reg) begin
+      if (taken_early) code = `TM_VD_DUP;
       else if (s3_wmask_reg != 2'b00) code = `TM_VD_DEFER;
       else code = `TM_VD_NEW;
     end else begin
@@ -800,10 +811,10 @@ module tm_dup_table #(
     end
   end
 
-  wire forward = s3_il ? il_new : !seen_own && !s3_supp_reg && !stale && !s3_held_reg;
+  wire forward = s3_il ? final_new : !seen_own && !s3_supp_reg && !stale && !s3_held_reg;
 
   // stale ring frames are never waited on or committed
-  assign stale_mark = s3_lookup && !s3_il && stale;
+  assign stale_mark = s3_lookup && !s3_final_reg && stale;
   assign stale_port = s3_port_reg;
   assign stale_gen  = s3_gen_reg;
 
@@ -831,11 +842,12 @@ module tm_dup_table #(
   endgenerate
 
   // write-back
-  // Nothing is written for a stale number, not even the last-seen time. An
-  // interlink LOOKUP writes when it is NEW, as MARK does.
+  // Nothing is written for a stale number, not even the last-seen time. A
+  // final LOOKUP writes when it is NEW: the interlink's as MARK does, a ring
+  // port's as its COMMIT would.
   assign s3_writes = s3_valid_reg && !stale &&
       ((s3_kind_reg == K_COMMIT && !s3_void_reg) || s3_kind_reg == K_MARK ||
-       (s3_kind_reg == K_LOOKUP && s3_il && il_new));
+       (s3_kind_reg == K_LOOKUP && s3_final_reg && final_new));
   wire s3_update = s3_writes;
   wire s3_scrub = s3_valid_reg && s3_kind_reg == K_SCRUB;
 
@@ -894,11 +906,6 @@ module tm_dup_table #(
       last_idx1_reg  <= s3_idx1_reg[IDX_W-1:0];
     end
   end
-
-  // one interlink LOOKUP at a time, until its deferral is settled and recorded
-  wire s1_il_lookup = s1_valid_reg && s1_kind_reg == K_LOOKUP && s1_port_reg == `TM_PORT_IL;
-  wire s2_il_lookup = s2_valid_reg && s2_kind_reg == K_LOOKUP && s2_port_reg == `TM_PORT_IL;
-  assign il_busy = s1_il_lookup || s2_il_lookup || s3_lookup && s3_il || held_valid;
 
   // ---------------------------------------------------------------------------
   // Verdict and event outputs

@@ -15,9 +15,11 @@ module tm_dup_track (
     // LOOKUP issue
     input  wire                          lk_issue,
     input  wire [        `TM_PORT_W-1:0] lk_port,
+    input  wire                          lk_final,
     input  wire [                  47:0] lk_src,
     input  wire [                  15:0] lk_seq,
     output wire [`TM_NREQ*`TM_GEN_W-1:0] gen,
+    output wire                          il_busy,
 
     // fates
     input wire [`TM_NREQ-1:0] fate_valid,
@@ -36,18 +38,22 @@ module tm_dup_track (
     output wire                  commit_void,
     input  wire                  commit_issue,
 
-    // deferred interlink frame: load from stage 3, record write
+    // deferred interlink frames: load from stage 3, record writes
     input  wire                  il_defer,
     input  wire [          47:0] il_src,
     input  wire [          15:0] il_seq,
     input  wire [ `TM_GEN_W-1:0] il_gen,
     input  wire [           1:0] il_mask,
     input  wire                  il_taken,
-    output wire                  held_valid,
-    output wire [          47:0] held_src,
-    output wire [          15:0] held_seq,
     output wire                  record_req,
+    output wire [          47:0] record_src,
+    output wire [          15:0] record_seq,
     input  wire                  record_issue,
+
+    // compare of a LOOKUP in stage 2 against the interlink frames held
+    input  wire [          47:0] held_src,
+    input  wire [          15:0] held_seq,
+    output wire                  held_hit,
 
     // compare of a LOOKUP against the other requesters
     input  wire [`TM_PORT_W-1:0] cmp_port,
@@ -71,6 +77,8 @@ module tm_dup_track (
   localparam QUEUE = 4;
   localparam SUPP = 8;
   localparam TIME_W = 27;
+  localparam DEFER = `TM_IL_DEFER;
+  localparam SLOT_W = $clog2(DEFER);
 
   integer             p;
   integer             i;
@@ -78,9 +86,10 @@ module tm_dup_track (
   // ---------------------------------------------------------------------------
   // In-flight and committing registers
   // ---------------------------------------------------------------------------
-  // The interlink never holds an in-flight register, because its frame is
-  // final when it asks. A frame judged stale (or looked up before a sweep)
-  // stays in flight for its settlement, but is never waited on or committed.
+  // A LOOKUP that is final when it asks (the interlink's, and DANP's) never
+  // holds an in-flight register. A frame judged stale (or looked up before a
+  // sweep) stays in flight for its settlement, but is never waited on or
+  // committed.
   reg     [ NREQ-1:0] pend_valid_reg;
   reg     [ NREQ-1:0] pend_stale_reg;
   reg     [     47:0] pend_src_reg                       [0:NREQ-1];
@@ -93,6 +102,7 @@ module tm_dup_track (
   reg     [     15:0] good_seq_reg                       [0:NREQ-1];
   reg     [GEN_W-1:0] good_gen_reg                       [0:NREQ-1];
 
+  reg     [GEN_W-1:0] il_gen_next;
   wire    [ NREQ-1:0] fate = fate_valid & pend_valid_reg;
   wire    [ NREQ-1:0] pend_stale;
   wire    [ NREQ-1:0] good_void;
@@ -127,9 +137,9 @@ module tm_dup_track (
           end
         end
         if (lk_issue && lk_port == p[1:0]) begin
-          pend_valid_reg[p] <= p[1:0] != `TM_PORT_IL;
+          pend_valid_reg[p] <= !lk_final;
           pend_stale_reg[p] <= 1'b0;
-          gen_reg[p]        <= gen_reg[p] + 1'b1;
+          gen_reg[p]        <= (p[1:0] == `TM_PORT_IL) ? il_gen_next : gen_reg[p] + 1'b1;
         end
       end
       for (p = 0; p < NREQ; p = p + 1) begin
@@ -214,106 +224,239 @@ module tm_dup_track (
   assign commit_void = good_void[commit_port];
 
   // ---------------------------------------------------------------------------
-  // Deferred interlink frame
+  // Interlink LOOKUPs in stages 1 to 3
   // ---------------------------------------------------------------------------
-  // The frame waits for every ring copy that was in flight at its compare. The
-  // first good one takes the number and the frame is dropped. When all have
-  // failed, it is sent and recorded on both paths through the interlink
-  // side's place.
-  reg         held_valid_reg;
-  reg         held_rec_reg;
-  reg         held_norec_reg;
-  reg  [ 1:0] held_mask_reg;
-  reg         held_taken_reg;
-  reg  [47:0] held_src_reg;
-  reg  [15:0] held_seq_reg;
-  reg  [GEN_W-1:0] held_gen_reg;
+  // A LOOKUP issued before a sweep may still defer after it, so it carries the
+  // sweep to its deferral.
+  reg [2:0] fly_reg;
+  reg [2:0] fly_swept_reg;
+  reg [GEN_W-1:0] fly_gen_reg[0:2];
 
-  wire [ 1:0] ring_fate = fate[1:0];
-  wire [ 1:0] ring_good = fate[1:0] & fate_ok[1:0];
-  wire        held_wait = held_valid_reg && !held_rec_reg;
-  wire        held_done = held_wait && (held_taken_reg || held_mask_reg == 2'b00);
-  wire        held_drop = held_done && held_taken_reg;
-  wire        held_send = held_done && !held_taken_reg;
+  always @(posedge clk) begin
+    if (rst) fly_reg <= 3'b000;
+    else fly_reg <= {fly_reg[1:0], lk_issue && lk_port == `TM_PORT_IL};
+  end
+
+  always @(posedge clk) begin
+    fly_swept_reg  <= {fly_swept_reg[1:0], 1'b0} | {3{flush}};
+    fly_gen_reg[0] <= gen_reg[`TM_PORT_IL];
+    fly_gen_reg[1] <= fly_gen_reg[0];
+    fly_gen_reg[2] <= fly_gen_reg[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deferred interlink frames
+  // ---------------------------------------------------------------------------
+  // Each frame waits for every ring copy that was in flight at its compare.
+  // The first good one takes the number and the frame is dropped. When all
+  // have failed, it is sent, and once its settlement is out it is recorded on
+  // both paths through the interlink side's place. A slot holds the frame from
+  // its DEFER until it is dropped or recorded.
+  reg  [DEFER-1:0] slot_valid_reg;
+  reg  [DEFER-1:0] slot_wait_reg;
+  reg  [DEFER-1:0] slot_due_reg;
+  reg  [DEFER-1:0] slot_norec_reg;
+  reg  [DEFER-1:0] slot_taken_reg;
+  reg  [      1:0] slot_mask_reg [0:DEFER-1];
+  reg  [     47:0] slot_src_reg  [0:DEFER-1];
+  reg  [     15:0] slot_seq_reg  [0:DEFER-1];
+  reg  [GEN_W-1:0] slot_gen_reg  [0:DEFER-1];
+
+  wire [      1:0] ring_fate = fate[1:0];
+  wire [      1:0] ring_good = fate[1:0] & fate_ok[1:0];
+  reg  [DEFER-1:0] done;
+  reg  [DEFER-1:0] free;
+  reg  [SLOT_W-1:0] load_slot;
+
+  always @(*) begin
+    load_slot = {SLOT_W{1'b0}};
+    for (i = DEFER - 1; i >= 0; i = i - 1) begin
+      done[i] = slot_wait_reg[i] && (slot_taken_reg[i] || slot_mask_reg[i] == 2'b00);
+      free[i] = !slot_valid_reg[i];
+      if (free[i]) load_slot = i[SLOT_W-1:0];
+    end
+  end
+
+  // settlement broadcast picks: ring ports first, then the lowest due slot
+  reg  [NREQ-2:0] ring_send;
+  reg  [DEFER-1:0] slot_send;
+  reg  [NREQ-2:0] due_reg;
+
+  always @(*) begin
+    ring_send = {(NREQ - 1) {1'b0}};
+    slot_send = {DEFER{1'b0}};
+    for (p = NREQ - 2; p >= 0; p = p - 1) begin
+      if (due_reg[p]) begin
+        ring_send    = {(NREQ - 1) {1'b0}};
+        ring_send[p] = 1'b1;
+      end
+    end
+    for (i = DEFER - 1; i >= 0; i = i - 1) begin
+      if (slot_due_reg[i] && ring_send == {(NREQ - 1) {1'b0}}) begin
+        slot_send    = {DEFER{1'b0}};
+        slot_send[i] = 1'b1;
+      end
+    end
+  end
+
+  // record writes in settlement order
+  reg  [SLOT_W-1:0] rec_fifo_reg[0:DEFER-1];
+  reg  [SLOT_W:0] rec_head_reg;
+  reg  [SLOT_W:0] rec_tail_reg;
+  wire [SLOT_W-1:0] rec_slot = rec_fifo_reg[rec_head_reg[SLOT_W-1:0]];
+  reg  [SLOT_W-1:0] sent_slot;
+  reg               sent_record;
+
+  always @(*) begin
+    sent_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < DEFER; i = i + 1) if (slot_send[i]) sent_slot = i[SLOT_W-1:0];
+    sent_record = |slot_send && !slot_taken_reg[sent_slot] && !slot_norec_reg[sent_slot];
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      held_valid_reg <= 1'b0;
-      held_rec_reg   <= 1'b0;
-    end else if (il_defer) begin
-      held_valid_reg <= 1'b1;
-      held_rec_reg   <= 1'b0;
-    end else if (held_drop || (held_send && held_norec_reg) || (held_rec_reg && record_issue)) begin
-      held_valid_reg <= 1'b0;
-      held_rec_reg   <= 1'b0;
-    end else if (held_send) begin
-      held_rec_reg <= 1'b1;
+      slot_valid_reg <= {DEFER{1'b0}};
+      slot_wait_reg  <= {DEFER{1'b0}};
+      slot_due_reg   <= {DEFER{1'b0}};
+      rec_head_reg   <= {(SLOT_W + 1) {1'b0}};
+      rec_tail_reg   <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      for (i = 0; i < DEFER; i = i + 1) begin
+        if (done[i]) begin
+          slot_wait_reg[i] <= 1'b0;
+          slot_due_reg[i]  <= 1'b1;
+        end
+        if (slot_send[i]) begin
+          slot_due_reg[i] <= 1'b0;
+          if (!sent_record) slot_valid_reg[i] <= 1'b0;
+        end
+      end
+      if (record_issue) begin
+        slot_valid_reg[rec_slot] <= 1'b0;
+        rec_head_reg             <= rec_head_reg + 1'b1;
+      end
+      if (sent_record) rec_tail_reg <= rec_tail_reg + 1'b1;
+      // a sweep drops the record writes owed, and the table they were for
+      if (flush) begin
+        for (i = 0; i < DEFER; i = i + 1) begin
+          if (slot_valid_reg[i] && !slot_wait_reg[i] && !slot_due_reg[i]) slot_valid_reg[i] <= 1'b0;
+        end
+        if (sent_record) slot_valid_reg[sent_slot] <= 1'b0;
+        rec_head_reg <= {(SLOT_W + 1) {1'b0}};
+        rec_tail_reg <= {(SLOT_W + 1) {1'b0}};
+      end
+      if (il_defer) begin
+        slot_valid_reg[load_slot] <= 1'b1;
+        slot_wait_reg[load_slot]  <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
+    for (i = 0; i < DEFER; i = i + 1) begin
+      slot_mask_reg[i]  <= slot_mask_reg[i] & ~ring_fate;
+      slot_taken_reg[i] <= slot_taken_reg[i] || |(slot_mask_reg[i] & ring_good);
+      if (flush) slot_norec_reg[i] <= 1'b1;
+    end
     if (il_defer) begin
-      held_mask_reg  <= il_mask & ~ring_fate;
-      held_taken_reg <= il_taken || |(il_mask & ring_good);
-      held_norec_reg <= flush;
-      held_src_reg   <= il_src;
-      held_seq_reg   <= il_seq;
-      held_gen_reg   <= il_gen;
-    end else begin
-      held_mask_reg  <= held_mask_reg & ~ring_fate;
-      held_taken_reg <= held_taken_reg || |(held_mask_reg & ring_good);
-      if (flush) held_norec_reg <= 1'b1;
+      slot_mask_reg[load_slot]  <= il_mask & ~ring_fate;
+      slot_taken_reg[load_slot] <= il_taken || |(il_mask & ring_good);
+      slot_norec_reg[load_slot] <= flush || fly_swept_reg[2];
+      slot_src_reg[load_slot]   <= il_src;
+      slot_seq_reg[load_slot]   <= il_seq;
+      slot_gen_reg[load_slot]   <= il_gen;
+    end
+    if (sent_record) rec_fifo_reg[rec_tail_reg[SLOT_W-1:0]] <= sent_slot;
+  end
+
+  assign record_req = rec_head_reg != rec_tail_reg;
+  assign record_src = slot_src_reg[rec_slot];
+  assign record_seq = slot_seq_reg[rec_slot];
+
+  // A ring or interlink LOOKUP of a number that a held frame has taken or may
+  // still take is a duplicate. Frames from before a sweep belong to the old
+  // table.
+  reg [DEFER-1:0] held_match;
+
+  always @(*) begin
+    for (i = 0; i < DEFER; i = i + 1) begin
+      held_match[i] = slot_valid_reg[i] && !slot_norec_reg[i] && slot_src_reg[i] == held_src &&
+          slot_seq_reg[i] == held_seq;
     end
   end
 
-  assign held_valid = held_valid_reg;
-  assign held_src   = held_src_reg;
-  assign held_seq   = held_seq_reg;
-  assign record_req = held_rec_reg;
+  assign held_hit = |held_match;
+
+  // ---------------------------------------------------------------------------
+  // Interlink limit and generations
+  // ---------------------------------------------------------------------------
+  // At most DEFER frames are held at once, counting the LOOKUPs that may still
+  // defer. A frame's generation names it in its settlement, so a new LOOKUP
+  // skips the generations of the frames not yet settled and of the LOOKUPs in
+  // flight. Four candidates always hold a free one, because at an issue at
+  // most DEFER - 1 of those are taken.
+  reg [2:0] held_count;
+  reg [GEN_W-1:0] candidate;
+  reg             found;
+  reg             taken;
+  integer         c;
+
+  always @(*) begin
+    held_count = {1'b0, fly_reg[0]} + {1'b0, fly_reg[1]} + {1'b0, fly_reg[2]};
+    for (i = 0; i < DEFER; i = i + 1) held_count = held_count + {2'b00, slot_valid_reg[i]};
+  end
+
+  assign il_busy = held_count >= DEFER;
+
+  always @(*) begin
+    il_gen_next = gen_reg[`TM_PORT_IL] + 1'b1;
+    found = 1'b0;
+    for (c = 1; c <= DEFER; c = c + 1) begin
+      candidate = gen_reg[`TM_PORT_IL] + c[GEN_W-1:0];
+      taken = 1'b0;
+      for (i = 0; i < DEFER; i = i + 1) begin
+        if ((slot_wait_reg[i] || slot_due_reg[i]) && slot_gen_reg[i] == candidate) taken = 1'b1;
+      end
+      for (i = 0; i < 3; i = i + 1) if (fly_reg[i] && fly_gen_reg[i] == candidate) taken = 1'b1;
+      if (!found && !taken) begin
+        found = 1'b1;
+        il_gen_next = candidate;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Settlements
   // ---------------------------------------------------------------------------
-  reg [ NREQ-1:0] due_reg;
-  reg [GEN_W-1:0] due_gen_reg[0:NREQ-1];
-  reg [ NREQ-1:0] due_ok_reg;
-  reg [ NREQ-1:0] send;
-
-  always @(*) begin
-    send = {NREQ{1'b0}};
-    for (p = NREQ - 1; p >= 0; p = p - 1) begin
-      if (due_reg[p]) begin
-        send    = {NREQ{1'b0}};
-        send[p] = 1'b1;
-      end
-    end
-  end
+  reg [GEN_W-1:0] due_gen_reg[0:NREQ-2];
+  reg [ NREQ-2:0] due_ok_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      due_reg      <= {NREQ{1'b0}};
+      due_reg      <= {(NREQ - 1) {1'b0}};
       settle_valid <= 1'b0;
     end else begin
-      due_reg      <= (due_reg & ~send) | fate | {held_done, {(NREQ - 1) {1'b0}}};
-      settle_valid <= |send;
+      due_reg      <= (due_reg & ~ring_send) | fate[NREQ-2:0];
+      settle_valid <= |ring_send || |slot_send;
     end
   end
 
   always @(posedge clk) begin
-    for (p = 0; p < NREQ; p = p + 1) begin
+    for (p = 0; p < NREQ - 1; p = p + 1) begin
       if (fate[p]) begin
         due_gen_reg[p] <= pend_gen_reg[p];
         due_ok_reg[p]  <= fate_ok[p];
       end
-      if (p[1:0] == `TM_PORT_IL && held_done) begin
-        due_gen_reg[p] <= held_gen_reg;
-        due_ok_reg[p]  <= held_taken_reg;
-      end
-      if (send[p]) begin
+      if (ring_send[p]) begin
         settle_port <= p[`TM_PORT_W-1:0];
         settle_gen  <= due_gen_reg[p];
         settle_ok   <= due_ok_reg[p];
       end
+    end
+    if (|slot_send) begin
+      settle_port <= `TM_PORT_IL;
+      settle_gen  <= slot_gen_reg[sent_slot];
+      settle_ok   <= slot_taken_reg[sent_slot];
     end
   end
 

@@ -95,6 +95,7 @@ class Driver:
         dut.lk_valid.value = lk_valid
         dut.lk_src.value = lk_src
         dut.lk_seq.value = lk_seq
+        dut.lk_final.value = 1 << 2
         dut.fate_valid.value = fate_valid
         dut.fate_ok.value = fate_ok
         dut.mk_valid.value = int(self.mark_active is not None)
@@ -149,6 +150,7 @@ async def start(dut):
     dut.lk_valid.value = 0
     dut.lk_src.value = 0
     dut.lk_seq.value = 0
+    dut.lk_final.value = 1 << 2
     dut.fate_valid.value = 0
     dut.fate_ok.value = 0
     dut.mk_valid.value = 0
@@ -297,3 +299,56 @@ async def own_port_repeat_after_failed_fate(dut):
                                     " wanted NEW and 0"
                                     % (port, delay, gap, repeat["code"], repeat["forward"]))
     assert not failures, "%d of %d timings wrong, first: %s" % (len(failures), trial, failures[0])
+
+
+# -----------------------------------------------------------------------------
+# Verdict bound with fates right after their verdicts
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def verdict_bound_fast_fates(dut):
+    """Ring A waits while ring B is served, gives a fate one cycle after its
+    verdict and comes back with an older number of A's source, and MARKs
+    keep the interlink side busy.
+
+    Without a limit on A's wait it lost its own COMMIT, B's LOOKUP, two
+    COMMITs of B, a MARK and B's older number, and its verdict came after 17
+    cycles. Every verdict must come within 14 cycles, over the relative
+    timings swept here.
+    """
+    driver = await start(dut)
+    failures = []
+    trial = 0
+    for b_offset in range(0, 5):
+        for shift in range(0, 2):
+            for mark_lead in range(0, 4):
+                trial += 1
+                src = 0x02C100000000 + trial
+                other = 0x02C200000000 + trial
+
+                # previous frames of both ports, fates held back
+                driver.lookup(PORT_B, 0x02C300000000 + trial, 1, at=driver.cycle)
+                await driver.run()
+                driver.lookup(PORT_A, 0x02C400000000 + trial, 1, at=driver.cycle)
+                await driver.run()
+                base = driver.cycle + 2 + shift
+
+                for k in range(6):
+                    driver.mark(0x02C500000000 + trial * 64 + k, k, at=base + mark_lead)
+                driver.fate(PORT_A, True, at=base)
+                driver.lookup(PORT_A, src, 101, at=base)
+                driver.fate(PORT_B, True, at=base + b_offset)
+                driver.lookup(PORT_B, other, 5, at=base + b_offset)
+                driver.fate(PORT_B, True, at=base + b_offset)
+                driver.lookup(PORT_B, src, 100, at=base + b_offset)
+                start_index = len(driver.results)
+                await driver.run()
+                for record in driver.results[start_index:]:
+                    if record["latency"] > VERDICT_LIMIT:
+                        failures.append("b_offset %d shift %d mark_lead %d: port %d verdict after %d cycles"
+                                        % (b_offset, shift, mark_lead, record["port"], record["latency"]))
+                driver.fate(PORT_A, True, at=driver.cycle)
+                driver.fate(PORT_B, True, at=driver.cycle)
+                await driver.run()
+                for _ in range(8):
+                    await driver.step()
+    assert not failures, "%d of %d timings late, first: %s" % (len(failures), trial, failures[0])

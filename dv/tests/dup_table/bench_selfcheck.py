@@ -150,11 +150,16 @@ class FakeDupTable:
         out["lk_ready"][pick] = 1
         src = inputs["lk_src"][pick]
         seq = inputs["lk_seq"][pick]
-        verdict = self.model.lookup(pick, src, seq, now)
+        final = pick < dm.PORT_IL and bool(inputs["lk_final"][pick])
+        kept = self.model.table.clone() if final and self.fault == "final_no_record" else None
+        verdict = self.model.lookup(pick, src, seq, now, final=final)
+        if kept is not None:
+            self.model.table = kept
         self.settled.discard((pick, verdict.gen))
         if self.fault == "lookup_writes":
             self.model.table.record(src, seq, [pick], now)
-        self.history.append(self.model.registers[pick])
+        if self.model.registers[pick] is not None:
+            self.history.append(self.model.registers[pick])
         latency = 16 if self.fault == "late_verdict" else PIPELINE
         self.verdicts.append((now + latency, pick, verdict))
 
@@ -203,6 +208,7 @@ SCENARIOS = {
     "reset": lambda: sc.reset_in_traffic(1),
     "aging": lambda: sc.aging(1),
     "aging_churn": lambda: sc.aging_churn(1),
+    "danp": lambda: sc.danp_line_rate(1, frames=300),
 }
 
 
@@ -225,6 +231,7 @@ FAULTS = {
     "back_to_back": "random",
     "lookup_writes": "fate_race_64",
     "evict_silent": "churn",
+    "final_no_record": "danp",
 }
 
 

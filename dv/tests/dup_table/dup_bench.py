@@ -27,7 +27,7 @@ class Frame:
     """One ring frame as tm_fwd sees it: a LOOKUP and a fate."""
 
     def __init__(self, port, src, seq, ok=True, at=0, after_init=None, fate_at=None,
-                 fate_delay=1, tag=None, bogus=False):
+                 fate_delay=1, tag=None, bogus=False, final=False):
         self.port = port
         self.src = src
         self.seq = seq % dm.SEQ_MOD
@@ -38,6 +38,7 @@ class Frame:
         self.fate_delay = fate_delay
         self.tag = tag
         self.bogus = bogus
+        self.final = final
         self.record = None
 
 
@@ -162,6 +163,7 @@ class DupBench:
             "lk_valid": [0] * dm.REQUESTERS,
             "lk_src": [0] * dm.REQUESTERS,
             "lk_seq": [0] * dm.REQUESTERS,
+            "lk_final": [0, 0, 1],
             "fate_valid": [0] * dm.REQUESTERS,
             "fate_ok": [0] * dm.REQUESTERS,
             "mk_valid": 0,
@@ -216,6 +218,7 @@ class DupBench:
                 values["lk_valid"][port] = 1
                 values["lk_src"][port] = requester.frame.src
                 values["lk_seq"][port] = requester.frame.seq
+                values["lk_final"][port] = int(port == dm.PORT_IL or requester.frame.final)
 
         if self.mark_current is None and self.marks and cycle >= self.marks[0].at:
             self.mark_current = self.marks.popleft()
@@ -303,6 +306,14 @@ class DupBench:
             self._check_gen(record)
             self._check_verdict(record, cycle)
             frame = requester.frame
+            if frame.final:
+                # no fate follows, and the next request comes in the next cycle at the earliest
+                record.ok = True
+                record.fate_cycle = cycle
+                requester.state = "idle"
+                requester.frame = None
+                requester.last_fate = cycle + 1
+                continue
             requester.state = "fate"
             fate = cycle + max(1, frame.fate_delay)
             if frame.fate_at is not None:
@@ -383,6 +394,7 @@ class DupBench:
             record = dm.LookupRecord(port, frame.src, frame.seq, requester.rise, cycle)
             record.frame = frame
             record.tag = frame.tag
+            record.final = frame.final
             frame.record = record
             requester.record = record
             requester.state = "verdict"

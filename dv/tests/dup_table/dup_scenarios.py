@@ -372,3 +372,46 @@ def aging_churn(seed):
                corrupt=0.02, long_share=0.0)
     bench.expect_no_eviction = True
     return bench
+
+
+# -----------------------------------------------------------------------------
+# DANP: LAN lookups final at issue
+# -----------------------------------------------------------------------------
+def danp_line_rate(seed, frames=600, aging=0):
+    """Both LANs at the 64-byte frame rate with final LOOKUPs.
+
+    Each LAN carries every frame of a few sources, some lost on one LAN, with
+    a skew of up to 24 frames between the LANs and none for a run of frames,
+    so that both copies of a number are requested in the same cycle. The
+    numbers start close to the wrap, and node frames are marked on the way.
+    """
+    rng = random.Random(seed)
+    bench = DupBench("danp_line_rate_%d" % seed, aging=aging, suppress_age=1)
+    sources = random_sources(rng, 6)
+    cursors = {src: 0xFFFF - rng.randrange(80) for src in sources}
+    plan = []
+    for _ in range(frames):
+        src = rng.choice(sources)
+        plan.append((src, cursors[src] % dm.SEQ_MOD))
+        cursors[src] += 1
+    lag = 0
+    for index, (src, seq) in enumerate(plan):
+        at = START + index * MIN_FRAME
+        if frames // 3 <= index < frames // 2:
+            lag = 0
+        elif index % 40 == 0:
+            lag = rng.randrange(25)
+        lost = rng.random()
+        if lost >= 0.04:
+            bench.lookup(A, src, seq, at=at, final=True)
+        if lost < 0.02 or lost >= 0.06:
+            bench.lookup(B, src, seq, at=at + lag * MIN_FRAME, final=True)
+    node = random_sources(rng, 1)[0]
+    for index in range(40):
+        bench.mark(node, 7000 + index, at=START + index * 15 * MIN_FRAME)
+    return bench
+
+
+def danp_with_scrub(seed):
+    """The line-rate mix long enough for two SCRUB walks, with aging on."""
+    return danp_line_rate(seed, frames=2 * dm.COARSE_CYCLES // MIN_FRAME + 400, aging=2)

@@ -68,14 +68,17 @@ class Harness:
     def write(self):
         dut = self.dut
         valid = src = seq = 0
+        final = 1 << dm.PORT_IL
         for port, req in enumerate(self.request):
             if req is not None:
                 valid |= 1 << port
                 src |= req[0] << (48 * port)
                 seq |= req[1] << (16 * port)
+                final |= int(len(req) > 2 and req[2]) << port
         dut.lk_valid.value = valid
         dut.lk_src.value = src
         dut.lk_seq.value = seq
+        dut.lk_final.value = final
         fate_valid = fate_ok = 0
         for port, ok in self.fates.items():
             fate_valid |= 1 << port
@@ -135,9 +138,9 @@ class Harness:
             await Timer(count * PERIOD_PS, unit="ps")
             self.cycle += count
 
-    async def ask(self, port, src, seq):
+    async def ask(self, port, src, seq, final=False):
         """Request a LOOKUP and wait for its acceptance."""
-        self.request[port] = (src, seq)
+        self.request[port] = (src, seq, final)
         self.accepted[port] = None
         for _ in range(200):
             await self.tick()
@@ -145,10 +148,10 @@ class Harness:
                 return self.accepted[port]
         raise AssertionError("LOOKUP on %d not accepted" % port)
 
-    async def lookup(self, name, port, src, seq):
+    async def lookup(self, name, port, src, seq, final=False):
         """LOOKUP at the pins and in the model; the verdicts must match."""
-        await self.ask(port, src, seq)
-        expected = self.model.lookup(port, src, seq, self.cycle)
+        await self.ask(port, src, seq, final)
+        expected = self.model.lookup(port, src, seq, self.cycle, final=final)
         return await self.verdict(name, port, expected)
 
     async def verdict(self, name, port, expected):

@@ -16,7 +16,8 @@ FAST_FORWARD = 200
 QUIET_TAIL = 80
 SOAK = os.environ.get("TM_DUP_SOAK") is not None
 
-SIGNALS_IN = ("rst", "lk_valid", "lk_src", "lk_seq", "fate_valid", "fate_ok", "mk_valid", "mk_src", "mk_seq")
+SIGNALS_IN = ("rst", "lk_valid", "lk_src", "lk_seq", "lk_final", "fate_valid", "fate_ok", "mk_valid", "mk_src",
+              "mk_seq")
 
 
 # -----------------------------------------------------------------------------
@@ -49,6 +50,7 @@ class Pins:
             "lk_valid": pack(values["lk_valid"], 1),
             "lk_src": pack(values["lk_src"], 48),
             "lk_seq": pack(values["lk_seq"], 16),
+            "lk_final": pack(values["lk_final"], 1),
             "fate_valid": pack(values["fate_valid"], 1),
             "fate_ok": pack(values["fate_ok"], 1),
             "mk_valid": values["mk_valid"],
@@ -222,3 +224,13 @@ async def aging_with_live_traffic(dut):
 @cocotb.test()
 async def churn_by_aging(dut):
     await run_all(dut, [sc.aging_churn(1)])
+
+
+@cocotb.test()
+async def danp_final_line_rate(dut):
+    await run_all(dut, [sc.danp_line_rate(seed) for seed in (1, 2)])
+
+
+@cocotb.test()
+async def danp_final_with_scrub(dut):
+    await run_all(dut, [sc.danp_with_scrub(1)])
