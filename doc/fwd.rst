@@ -19,7 +19,7 @@ every port is disabled.
 Module              Instances  Function
 ==================  =========  ==============================================================
 ``tm_fwd_ring``     2          ring or LAN ports A and B: classification, lookup, decision, fate
-``tm_fwd_il``       1          interlink frames: decision at the end, interlink LOOKUP
+``tm_fwd_il``       1          interlink frames: decision at the end, interlink LOOKUPs
 ``tm_fwd_host``     1          host frames, decided at their last beat
 ``tm_fwd_seq``      1          node sequence counter and MARK queue
 ``tm_fwd_settle``   1          settlement broadcast to the switch, kept behind held decisions
@@ -34,6 +34,7 @@ Port                 Dir    Function
 ``cfg_netid``        in     NetId of HSR-PRP RedBox mode (``PRP_CFG`` bits 6:4)
 ``cfg_redbox_lan``   in     LAN of the RedBox, 0 A, 1 B (``PRP_CFG`` bit 1)
 ``end_rct``          in     trailer record of each parser (``TM_RCT_*``), with ``end_valid``
+``lk_final``         out    1 when the LOOKUP is final at issue, held with ``lk_valid``
 ``host_beat``        in     a host beat taken by the switch
 ``host_beat_sof``    in     that beat is the first of its frame
 ``host_data``        in     data of that beat
@@ -55,8 +56,9 @@ is written at ``hdr_valid`` with the classification of section 2.2 and every
 descriptor field the header gives. The PTP sequenceId, the CRC of the
 sourcePortIdentity (``PTP_SRC``) and the frame end are written into the
 newest slot, because the parser reports them before the
-next header. Slots are decided in order and freed in order, a frame with a
-lookup only after its fate.
+next header. Slots are decided in order and freed in order. A frame with a
+header lookup is freed only after its fate, and every other frame, a DANP
+frame with its LOOKUP included, at its decision.
 
 Every configuration field a ring frame uses is sampled once, in the cycle of
 its header, so a register write while traffic flows affects a frame wholly
@@ -91,12 +93,13 @@ and 6 without forwarding.
 2.3 Lookup and verdict
 ----------------------
 
-Only one frame of a port holds a lookup at a time, from the request until its
-fate. The request for the next lookup frame rises in the cycle of the
-previous fate at the earliest, as the duplicate table requires. When no frame
-is queued ahead, ``lk_valid`` rises in the cycle after ``hdr_valid``. The
-request carries ``SA`` and the HSR sequence number and is held until
-``lk_ready``.
+In the HSR modes only one frame of a port holds a lookup at a time, from the
+request until its fate. The request for the next lookup frame rises in the
+cycle of the previous fate at the earliest, as the duplicate table requires.
+When no frame is queued ahead, ``lk_valid`` rises in the cycle after
+``hdr_valid``. The request carries ``SA`` and the HSR sequence number, has
+``lk_final`` clear, and is held until ``lk_ready``. DANP frames are looked up
+at their end instead (section 2.7).
 
 2.4 Decision
 ------------
@@ -209,6 +212,27 @@ supervision frame goes to the host in both cases. ``LEN`` is the frame's own
 length. Because the decision follows the end, the switch must hold the whole
 frame before it (``cfg_store_ring`` of the Switch datasheet).
 
+An HSR-tagged frame on a LAN port (rules 5 and 6) is handled in the same way,
+by its tag's number and without ``RCT``. It takes no lookup and gets no
+destination when it ends bad or longer than its tag states, and only the
+length error is then counted.
+
+Every DANP lookup is final at issue. The request is raised in the cycle
+after ``end_valid`` with ``lk_final`` set, because the frame's FCS result is
+known then. No fate is sent for it, and the next frame's lookup does not wait
+for one. The requests of a port leave in frame order, and the request
+register is loaded again in the cycle its request is taken, so a request that
+the table holds back delays the next one only until it is taken. Verdicts
+return in request order and are kept in the frame's slot until its decision,
+two cycles after the verdict. A frame slot is thus held from the header to
+the decision only.
+
+A final lookup records a new number at issue. A frame judged new whose
+delivery copy is then tail-dropped at admission is therefore lost, because
+the other LAN's copy of the number is judged a duplicate. It is counted by
+the switch as the tail drop it is. A cut of the frame's buffered copies has
+the same effect, which ``cfg_store_ring`` prevents for a single frame.
+
 Decisions of one ring port leave at least 4 cycles apart, because the switch
 registers only two decisions of a port ahead of its admission. Frames queued
 behind a late verdict would otherwise leave in consecutive cycles. At line
@@ -223,9 +247,10 @@ Events are one-cycle pulses per ingress port, listed below.
 Event              Pulsed
 =================  ==========================================================
 ``UNIQUE``         at the decision of a new verdict, or at the settlement a
-                   deferred verdict waits for when that settlement failed
+                   deferred ring verdict waits for when that settlement
+                   failed
 ``DUPLICATE``      at the decision of a duplicate verdict, or at the
-                   settlement of a deferred verdict when it succeeded
+                   settlement of a deferred ring verdict when it succeeded
 ``STALE``          at the decision of a stale verdict
 ``SUPPRESSED``     at the decision of a lookup frame with ``vd_forward`` 0
 ``LENGTH_ERROR``   in the cycle after the end of a lookup frame that is a
@@ -312,13 +337,33 @@ Event              Counted for a frame of the interlink
 ``UNTAGGED``       QuadBox, no HSR tag, not ``SHORT``
 =================  ==========================================================
 
-The interlink unit keeps up to four ended frames in a queue and works on the
-oldest, one lookup at a time. A frame that takes no lookup and finds the
-queue empty is decided in the cycle after its end, as in DANH. The switch
-grants at most four interlink frames that are not yet decided, so the queue
-never overflows. Interlink decisions leave at least 8 cycles apart, because
-the switch serves the stream ports after the rings and holds two decisions
-of a port.
+The interlink unit keeps up to four ended frames in a queue. A frame that
+takes no lookup and finds the queue empty is decided in the cycle after its
+end, as in DANH. The switch grants at most four interlink frames that are not
+yet decided, so the queue never overflows.
+
+The frames of the queue are looked up in frame order, each as soon as the
+one before it has been taken, whatever the verdicts of earlier frames. A
+request rises two cycles after the frame's end when no earlier request is
+held, and ``lk_final`` is always set. Verdicts return in request order. Each
+queue entry keeps its own outcome, and a deferred entry keeps the settlement
+key of its verdict, so up to four frames wait for settlements at once and
+each is completed by its own settlement, in whatever order they come. A
+settlement in the cycle of its DEFER is taken as well.
+
+Decisions leave in frame order from the oldest entry, once its outcome is
+known, at least 8 cycles apart, because the switch serves the stream ports
+after the rings and holds two decisions of a port. The verdict events of a
+looked-up frame (``UNIQUE``, ``DUPLICATE``, ``STALE``) are pulsed with its
+decision, so a verdict and a settlement of two frames in one cycle are both
+counted. A frame settled good counts ``DUPLICATE`` and one settled failed
+``UNIQUE``.
+
+A mode change does not clear the queue. Deferred frames keep their entries
+through the duplicate table's sweep, which still settles them, and queued
+frames are looked up once the table takes requests again. Each is decided
+once, with the fields it had at its end. A reset empties the queue, and no
+decision of a frame from before it follows.
 
 4. Sequence numbers and MARK
 ============================
@@ -339,15 +384,52 @@ held copy's decision before its outcome. The queue holds eight settlements.
 6. Limits
 =========
 
+6.1 Verdict bound
+-----------------
+
+The slot count follows from the duplicate table's bound on the time from a
+request to its verdict, which includes the wait for ``lk_ready``. The bounds
+of the Duplicate-table datasheet, section 8, are listed below.
+
+============================================  ===========================================
+Requests                                      Request to verdict, at most
+============================================  ===========================================
+ring header LOOKUP, HSR modes                 14 cycles
+LAN LOOKUP, DANP                              14 cycles
+interlink LOOKUP, HSR-PRP RedBox and QuadBox  15 cycles with no deferral open
+============================================  ===========================================
+
+In the HSR modes a frame holds its slot from its header to its fate. A
+64-byte frame whose Start is in cycle 0 asks in cycle 15 and, with a verdict
+in B cycles, is decided in cycle 17 + B and has its fate 7 or 8 cycles later.
+It holds its slot up to 12 + B cycles (26 for B = 14) against a frame period
+of 21 cycles, so two slots hold any single late verdict. The lookups of a port
+are serial, and each verdict longer than 11 cycles delays the port's next
+request by the excess. A run of verdicts at the 14-cycle bound therefore adds
+3 cycles per frame, so a third slot is in use after about 6 such frames and
+all four after about 20. Verdicts take 4 or 5 cycles on an idle table.
+
+In DANP a frame holds its slot from its header to its decision. A 64-byte
+frame asks in cycle 22, one cycle after the parser reports its end, is
+decided 2 cycles after its verdict and frees its slot a cycle later. It holds
+the slot 11 + B cycles, 25 for B = 14. Requests do not wait for each other's
+verdicts, so nothing adds up over frames. For B = 14 at most one earlier frame
+of a port holds a slot at a header, and four slots hold for any B up to 73
+cycles.
+
+6.2 Sizes
+---------
+
 The sizes that verification relies on are listed below. The checker asserts
 each of them.
 
 ===========================  ======  ================================================
 Resource                     Size    Reason it suffices
 ===========================  ======  ================================================
-frame slots per ring port    4       a 64-byte frame holds a slot about 22 cycles
-                                     against a 21-cycle frame period
+frame slots per ring port    4       section 6.1
 deferred verdicts per port   4       lookups wait while four are open
+interlink deferrals          4       the interlink queue holds four frames, and the
+                                     table takes no interlink LOOKUP while four wait
 admission results owed       8       results come within 4 cycles of a decision
 charge reports owed          8       the cell writer holds 4 frames, and admission
                                      holds 2 decisions per port
@@ -356,15 +438,6 @@ settlement queue             8       a deferred decision waits a few cycles at m
 interlink frame queue        4       the switch grants at most four undecided
                                      interlink frames
 ===========================  ======  ================================================
-
-A DANP LAN frame holds its slot from its header to its fate, and its lookup
-waits for its end and for the fate of the frame before it. A port thus takes
-one lookup frame in about 12 cycles plus the table's wait for the request,
-against a 21-cycle period of 64-byte frames. ``test_danp_line_rate`` passes
-with verdicts 4 to 12 cycles after the request. With every verdict 12 to 17
-cycles after it, the slots fill within 150 frames and the checker reports a
-header with no free slot, so DANP at the full 64-byte frame rate relies on
-the table answering faster than its worst case on average.
 
 7. Verification
 ===============
@@ -387,68 +460,111 @@ settlements, and checks that no number is delivered twice and, where the
 test allows it, that every number intact on a path is delivered once. The
 cases are listed below.
 
-======================================  ===============================================================
-Test                                    Content
-======================================  ===============================================================
-``test_ring_traffic``                   random traffic on both rings with corrupt and missing copies,
-                                        untagged, own, peer-delay and short frames
-``test_ptp_copies``                     PTP copies on both rings: host gets both, interlink one
-``test_interlink_mark``                 interlink frames with foreign sources, then their copies
-                                        returning on both rings are neither delivered nor forwarded
-``test_first_copy_corrupted``           A's copy bad, B's before, at and after A's end, 60 and 1,518
-                                        bytes, and both copies bad
-``test_runt_after_lookup``              runts of 32 to 59 bytes alone, waiting on a long copy of the
-                                        other port, and followed by an intact copy
-``test_same_cycle``                     both headers in one cycle, equal and adjacent numbers, with
-                                        the sequence number wrapping
-``test_host_frames``                    raw and redundant host frames, every mask, enables changed
-``test_config_changes``                 forwarding registers rewritten while traffic flows
-``test_backpressure``                   slow lookups, late verdicts, tail drops, slow MARK queue, cuts
-                                        that are not at the charge
-``test_len_from_lsdu``                  ``LEN`` from LSDU sizes exact, one byte and one cell short,
-                                        long, 0, 5, 6, at and above ``MAX_LEN`` - 4, with and without
-                                        VLAN tag and ``MAX_LEN`` of 1,528 and 700, and the fate and
-                                        ``LENGTH_ERROR`` of each frame longer than stated
-``test_length_error_timing``            frames one cell and 3 bytes longer than stated, shorter,
-                                        exact, LSDU size 0 and above ``MAX_LEN`` - 4, decided from 30
-                                        cycles before their end to 30 after, with and without
-                                        buffered copies: ``LEN``, fate and ``LENGTH_ERROR``
-``test_max_len_writes_inside_frames``   ``MAX_LEN`` moved between 1,528 and 700 at random cycles under
-                                        back-to-back ring frames with stated lengths below, between and
-                                        without the two values: ``LEN`` and fate from the value at
-                                        each frame's first beat
-``test_reset_mid_traffic``              reset in mid-traffic, headers in the first cycle after it
-``test_danp_lan_frames``                DANP trailer frames on both LANs with skew, wrong LAN
-                                        identifiers, corrupt, missing and trailerless copies
-``test_danp_local_frames``              DANP PTP, peer-delay and supervision frames with and without
-                                        a trailer
-``test_danp_interlink_and_host``        DANP interlink and host frames, PTP among them, every mask
-``test_redbox_san_ring``                HSR-SAN RedBox ring traffic, every address kind
-``test_redbox_prp_ring``                HSR-PRP RedBox ring traffic with path fields of the own and
-                                        other NetIds
-``test_quadbox_ring``                   QuadBox ring traffic
-``test_redbox_prp_interlink``           trailer frames (both LAN identifiers), trailerless and PTP
-                                        frames against ring copies at every offset: NEW, DUP, STALE
-                                        and DEFER with the ring copy good and bad all occur
-``test_quadbox_interlink``              the same for tagged and untagged QuadBox frames
-``test_host_and_supervision_every_mode``  redundant, raw and supervision-class host frames in every
-                                        mode, PTP and VLAN among them
-``test_stale_every_mode``               numbers behind the window in every HSR mode
-``test_danp_line_rate``                 64-byte trailer frames at the minimum gap on both LANs
-``test_reset_mid_modes``                reset with ring and interlink lookups and deferrals open in
-                                        QuadBox and DANP, frames in the first cycle after it
-``test_random_every_mode``              every mode with all four ingresses at once, numbers shared
-                                        between rings and interlink, slow lookups and tail drops
-======================================  ===============================================================
+============================================  ===============================================================
+Test                                          Content
+============================================  ===============================================================
+``test_ring_traffic``                         random traffic on both rings with corrupt and missing copies,
+                                              untagged, own, peer-delay and short frames
+``test_ptp_copies``                           PTP copies on both rings: host gets both, interlink one
+``test_interlink_mark``                       interlink frames with foreign sources, then their copies
+                                              returning on both rings are neither delivered nor forwarded
+``test_first_copy_corrupted``                 A's copy bad, B's before, at and after A's end, 60 and 1,518
+                                              bytes, and both copies bad
+``test_runt_after_lookup``                    runts of 32 to 59 bytes alone, waiting on a long copy of the
+                                              other port, and followed by an intact copy
+``test_same_cycle``                           both headers in one cycle, equal and adjacent numbers, with
+                                              the sequence number wrapping
+``test_host_frames``                          raw and redundant host frames, every mask, enables changed
+``test_config_changes``                       forwarding registers rewritten while traffic flows
+``test_backpressure``                         slow lookups, late verdicts, tail drops, slow MARK queue, cuts
+                                              that are not at the charge
+``test_len_from_lsdu``                        ``LEN`` from LSDU sizes exact, one byte and one cell short,
+                                              long, 0, 5, 6, at and above ``MAX_LEN`` - 4, with and without
+                                              VLAN tag and ``MAX_LEN`` of 1,528 and 700, and the fate and
+                                              ``LENGTH_ERROR`` of each frame longer than stated
+``test_length_error_timing``                  frames one cell and 3 bytes longer than stated, shorter,
+                                              exact, LSDU size 0 and above ``MAX_LEN`` - 4, decided from 30
+                                              cycles before their end to 30 after, with and without
+                                              buffered copies: ``LEN``, fate and ``LENGTH_ERROR``
+``test_max_len_writes_inside_frames``         ``MAX_LEN`` moved between 1,528 and 700 at random cycles under
+                                              back-to-back ring frames with stated lengths below, between and
+                                              without the two values: ``LEN`` and fate from the value at
+                                              each frame's first beat
+``test_reset_mid_traffic``                    reset in mid-traffic, headers in the first cycle after it
+``test_danp_lan_frames``                      DANP trailer frames on both LANs with skew, wrong LAN
+                                              identifiers, corrupt, missing and trailerless copies
+``test_danp_local_frames``                    DANP PTP, peer-delay and supervision frames with and without
+                                              a trailer
+``test_danp_interlink_and_host``              DANP interlink and host frames, PTP among them, every mask
+``test_redbox_san_ring``                      HSR-SAN RedBox ring traffic, every address kind
+``test_redbox_prp_ring``                      HSR-PRP RedBox ring traffic with path fields of the own and
+                                              other NetIds
+``test_quadbox_ring``                         QuadBox ring traffic
+``test_redbox_prp_interlink``                 trailer frames (both LAN identifiers), trailerless and PTP
+                                              frames against ring copies at every offset: NEW, DUP, STALE
+                                              and DEFER with the ring copy good and bad all occur
+``test_quadbox_interlink``                    the same for tagged and untagged QuadBox frames
+``test_host_and_supervision_every_mode``      redundant, raw and supervision-class host frames in every
+                                              mode, PTP and VLAN among them
+``test_stale_every_mode``                     numbers behind the window in every HSR mode
+``test_danp_line_rate``                       64-byte trailer frames at the minimum gap on both LANs
+``test_danp_line_rate_slow_table``            the same with every verdict 12 to 17 cycles after the request
+``test_danp_lookups_behind_held_requests``    64-byte LAN frames at line rate while the table takes no
+                                              LOOKUP for 4 to 10 cycles now and then
+``test_danp_tail_drop_final``                 LAN frames judged new whose interlink copy is tail-dropped:
+                                              the number is not delivered by the other LAN's copy
+``test_interlink_deferrals_every_order``      two, three and four interlink frames deferred at once and
+                                              settled in every order, then a stream with half of them
+                                              deferred and settled 0 to 80 cycles after the DEFER
+``test_interlink_deferrals_on_ring_copies``   interlink frames of two numbers whose ring copies are
+                                              pending on A and B, the copies good or bad, ending in
+                                              either order
+``test_deferrals_across_sweep_and_reset``     four interlink deferrals open across a mode change and the
+                                              table's sweep, then four open at a reset
+``test_reset_mid_modes``                      reset with ring and interlink lookups and deferrals open in
+                                              QuadBox and DANP, frames in the first cycle after it
+``test_random_every_mode``                    every mode with all four ingresses at once, numbers shared
+                                              between rings and interlink, slow lookups and tail drops
+============================================  ===============================================================
 
 The mode rules come from ``mode_rules.py`` in the suite, which applies the
 interface specification, sections 3.12 to 3.14, and uses the DANH model for
-the DANH decisions. The duplicate-table stand-in also plays the interlink
-requester of the Duplicate-table datasheet, section 6.5: a verdict 4 cycles
-after the request, ``lk_ready[2]`` low while a lookup or deferral is open,
-and a settlement of a deferred frame by the first good fate of the ring
-copies it waits for, or by the last failed one.
+the DANH decisions. The duplicate-table stand-in also plays the contract of
+the lookups that are final at issue. A DANP LOOKUP records a new number at
+once, holds no pending register and is given no fate. An interlink LOOKUP is
+answered 4 to 9 cycles after it is taken (4 in the older tests), and up to
+four interlink frames are deferred at once, ``lk_ready[2]`` being low only
+while four are open. Each deferred frame is settled by the first good fate of
+the ring copies it waits for, or by the last failed one, in whatever order
+these come. The directed interlink tests also let the stand-in defer frames
+without a ring copy and settle them in an order the test chooses. Ring
+verdicts come in request order, 3 to 17 cycles after the request as each
+test sets.
+
+The testbench checks the cycle in which each LOOKUP reaches the table
+against the rule of the interface specification, section 3.5, as the model
+states it: a header LOOKUP in the cycle after the header, not before the
+previous fate and not before the cycle after the previous decision, a DANP
+LOOKUP in the cycle after the end report, and an interlink LOOKUP two cycles
+after it, each not before the cycle after the port's previous request was
+taken. The check is skipped for a header LOOKUP of a port with three or more
+deferred verdicts open, where the fourth may hold it back. The figures of
+section 3.5 at the pins were measured once in a top-level simulation of
+HSR frames on ring A in DANH, trailer frames in DANP and tagged interlink
+frames in QuadBox, with the Start in each lane and frames of 66 to 69 bytes.
+The relation of end report and fate to the pins (section 3.5) was measured
+there too, on about 90 frames with both rings loaded, and is not checked by
+a test.
+
+The suite passed in full on the simulator (``make test-fwd``, 33 tests) and
+on Verilator (``make cov-fwd``, 33 tests), where it covers 437 of 437 lines
+and 255 of 256 branches of ``tm_fwd`` and hits every cover point of
+``tm_fwd_il`` and ``tm_fwd_ring`` in the test plan. ``make lint-tm_fwd`` and
+``make elab-tm_fwd`` pass.
 
 The model and the RTL were written by the same designer, so a rule read the
 same wrong way in both would not be found here. The top-level tests and the
-duplicate table's own testbench are the independent checks.
+duplicate table's own testbench are the independent checks. The lookups final
+at issue and the several interlink deferrals were tested here against the
+stand-in only. The top-level tests of DANP need the duplicate table to record
+a final ring LOOKUP and were not run against a table that does.

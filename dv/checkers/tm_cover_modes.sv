@@ -102,3 +102,70 @@ bind tm_fwd tm_cover_modes u_cover_modes (
     .end_rct       (end_rct),
     .ev_wrong_lan  (ev_wrong_lan)
 );
+
+// -----------------------------------------------------------------------------
+// Interlink deferrals
+// -----------------------------------------------------------------------------
+module tm_cover_fwd_il (
+    input wire       clk,
+    input wire       rst,
+    input wire [1:0] head,
+    input wire [3:0] entry_defer_reg,
+    input wire [3:0] settle_hit
+);
+
+  // a settlement that passes an older open deferral
+  reg     older_open;
+  reg     passed;
+  reg     [1:0] index;
+  integer n;
+  always @(*) begin
+    older_open = 1'b0;
+    passed     = 1'b0;
+    for (n = 0; n < 4; n = n + 1) begin
+      index = head + n[1:0];
+      if (settle_hit[index] && older_open) passed = 1'b1;
+      if (entry_defer_reg[index] && !settle_hit[index]) older_open = 1'b1;
+    end
+  end
+
+  c_il_defer_two :
+  cover property (@(posedge clk) disable iff (rst) $countones(entry_defer_reg) >= 2);
+
+  c_il_defer_four :
+  cover property (@(posedge clk) disable iff (rst) entry_defer_reg == 4'b1111);
+
+  c_il_settle_out_of_order :
+  cover property (@(posedge clk) disable iff (rst) passed);
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// DANP lookups at the frame end
+// -----------------------------------------------------------------------------
+module tm_cover_fwd_ring (
+    input wire clk,
+    input wire rst,
+    input wire final_issue,
+    input wire final_end_now
+);
+
+  c_danp_lookup_at_end :
+  cover property (@(posedge clk) disable iff (rst) final_issue && final_end_now);
+
+endmodule
+
+bind tm_fwd_il tm_cover_fwd_il u_cover_fwd_il (
+    .clk            (clk),
+    .rst            (rst),
+    .head           (head),
+    .entry_defer_reg(entry_defer_reg),
+    .settle_hit     (settle_hit)
+);
+
+bind tm_fwd_ring tm_cover_fwd_ring u_cover_fwd_ring (
+    .clk          (clk),
+    .rst          (rst),
+    .final_issue  (final_issue),
+    .final_end_now(final_end_now)
+);

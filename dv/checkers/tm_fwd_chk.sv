@@ -10,6 +10,7 @@ module tm_fwd_chk (
     input wire [   `TM_NREQ-1:0] lk_ready,
     input wire [`TM_NREQ*48-1:0] lk_src,
     input wire [`TM_NREQ*16-1:0] lk_seq,
+    input wire [   `TM_NREQ-1:0] lk_final,
     input wire                   mk_valid,
     input wire                   mk_ready,
     input wire [           47:0] mk_src,
@@ -30,10 +31,16 @@ module tm_fwd_chk (
           lk_src[48*p+:48]
       ) && $stable(
           lk_seq[16*p+:16]
+      ) && $stable(
+          lk_final[p]
       ))
       else $error("tm_fwd_chk: lookup request dropped or changed before it was taken");
     end
   endgenerate
+
+  a_il_final :
+  assert property (@(posedge clk) disable iff (rst) lk_valid[`TM_PORT_IL] |-> lk_final[`TM_PORT_IL])
+  else $error("tm_fwd_chk: interlink LOOKUP not marked final");
 
   a_il_no_fate :
   assert property (@(posedge clk) disable iff (rst) !fate_valid[`TM_PORT_IL])
@@ -74,9 +81,15 @@ module tm_fwd_ring_chk (
     input wire [3:0] adm_head_reg,
     input wire [3:0] adm_tail_reg,
     input wire       vd_valid,
+    input wire       vd_final,
+    input wire [1:0] vd_code,
+    input wire [2:0] asked_head_reg,
+    input wire [2:0] asked_tail_reg,
+    input wire [2:0] write_ptr_reg,
+    input wire [2:0] retire_ptr_reg,
+    input wire [2:0] final_ptr_reg,
+    input wire       fate_valid,
     input wire       act_busy_reg,
-    input wire       act_verdict_reg,
-    input wire       lk_valid,
     input wire       wait_push,
     input wire [2:0] wait_count_reg,
     input wire       charge_valid,
@@ -98,8 +111,26 @@ module tm_fwd_ring_chk (
   else $error("tm_fwd_chk: admission tracking overflow");
 
   a_verdict_expected :
-  assert property (@(posedge clk) disable iff (rst) vd_valid |-> act_busy_reg && !act_verdict_reg && !lk_valid)
+  assert property (@(posedge clk) disable iff (rst) vd_valid |-> asked_head_reg != asked_tail_reg)
   else $error("tm_fwd_chk: verdict without an outstanding lookup");
+
+  a_asked_room :
+  assert property (@(posedge clk) disable iff (rst) (asked_tail_reg - asked_head_reg) <= 3'd4)
+  else $error("tm_fwd_chk: more lookups outstanding than frame slots");
+
+  a_final_not_deferred :
+  assert property (@(posedge clk) disable iff (rst) vd_valid && vd_final |-> vd_code != `TM_VD_DEFER)
+  else $error("tm_fwd_chk: LOOKUP final at issue answered DEFER");
+
+  a_final_in_slots :
+  assert property (@(posedge clk) disable iff (rst) (final_ptr_reg - retire_ptr_reg) <= (write_ptr_reg - retire_ptr_reg))
+  else $error("tm_fwd_chk: end lookup pointer outside the frames held");
+
+  a_fate_of_header_lookup :
+  assert property (@(posedge clk) disable iff (rst) fate_valid |-> $past(
+      act_busy_reg
+  ))
+  else $error("tm_fwd_chk: fate without a header lookup that owes one");
 
   a_wait_room :
   assert property (@(posedge clk) disable iff (rst) wait_push |-> wait_count_reg < 3'd4)
@@ -123,25 +154,64 @@ endmodule
 // Interlink decisions
 // -----------------------------------------------------------------------------
 module tm_fwd_il_chk (
-    input wire       clk,
-    input wire       rst,
-    input wire       end_valid,
-    input wire       direct,
-    input wire [2:0] head_ptr_reg,
-    input wire [2:0] tail_ptr_reg,
-    input wire [2:0] state_reg,
-    input wire       vd_valid,
-    input wire       lk_valid,
-    input wire       dec_valid
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   end_valid,
+    input wire                   direct,
+    input wire [            2:0] head_ptr_reg,
+    input wire [            2:0] ask_ptr_reg,
+    input wire [            2:0] tail_ptr_reg,
+    input wire [            2:0] asked_head_reg,
+    input wire [            2:0] asked_tail_reg,
+    input wire                   vd_valid,
+    input wire                   pop,
+    input wire                   dec_valid,
+    input wire [            1:0] head,
+    input wire [            3:0] queue_lookup,
+    input wire [            3:0] entry_defer_reg,
+    input wire [            3:0] settle_hit,
+    input wire                   settle_early,
+    input wire                   dt_settle_valid,
+    input wire [`TM_PORT_W-1:0]  dt_settle_port
 );
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (rst) end_valid && !direct |-> (tail_ptr_reg - head_ptr_reg) < 3'd4)
   else $error("tm_fwd_chk: interlink frame queue overflow");
 
+  a_ask_in_queue :
+  assert property (@(posedge clk) disable iff (rst) (ask_ptr_reg - head_ptr_reg) <= (tail_ptr_reg - head_ptr_reg))
+  else $error("tm_fwd_chk: interlink lookup pointer outside the queue");
+
   a_verdict_expected :
-  assert property (@(posedge clk) disable iff (rst) vd_valid |-> state_reg == 3'd2 && !lk_valid)
+  assert property (@(posedge clk) disable iff (rst) vd_valid |-> asked_head_reg != asked_tail_reg)
   else $error("tm_fwd_chk: interlink verdict without an outstanding lookup");
+
+  a_defer_limit :
+  assert property (@(posedge clk) disable iff (rst) $countones(entry_defer_reg) <= `TM_IL_DEFER)
+  else $error("tm_fwd_chk: more interlink deferrals open than the table allows");
+
+  // A settlement of the interlink matches exactly one open deferral, so each
+  // deferral is settled once, and a deferred frame is never decided before it.
+  a_settle_once :
+  assert property (@(posedge clk) disable iff (rst) dt_settle_valid && dt_settle_port == `TM_PORT_IL |->
+      $onehot(settle_hit) || (settle_hit == 4'd0 && settle_early))
+  else $error("tm_fwd_chk: interlink settlement for no open deferral, or for several");
+
+  a_decided_after_settlement :
+  assert property (@(posedge clk) disable iff (rst) pop |-> !(queue_lookup[head] && entry_defer_reg[head]))
+  else $error("tm_fwd_chk: deferred interlink frame decided before its settlement");
+
+  // one decision for every frame that ended, none twice
+  reg [3:0] owed_reg;
+  always @(posedge clk) begin
+    if (rst) owed_reg <= 4'd0;
+    else owed_reg <= owed_reg + {3'd0, end_valid} - {3'd0, dec_valid};
+  end
+
+  a_decision_owed :
+  assert property (@(posedge clk) disable iff (rst) dec_valid |-> owed_reg != 4'd0 || end_valid)
+  else $error("tm_fwd_chk: interlink decision without an undecided frame");
 
   a_decision_gap :
   assert property (@(posedge clk) disable iff (rst) dec_valid |=> !dec_valid [* 7])
@@ -184,6 +254,7 @@ bind tm_fwd tm_fwd_chk u_chk (
     .lk_ready  (lk_ready),
     .lk_src    (lk_src),
     .lk_seq    (lk_seq),
+    .lk_final  (lk_final),
     .mk_valid  (mk_valid),
     .mk_ready  (mk_ready),
     .mk_src    (mk_src),
@@ -202,9 +273,15 @@ bind tm_fwd_ring tm_fwd_ring_chk u_chk (
     .adm_head_reg   (adm_head_reg),
     .adm_tail_reg   (adm_tail_reg),
     .vd_valid       (vd_valid),
+    .vd_final       (vd_final),
+    .vd_code        (vd_code),
+    .asked_head_reg (asked_head_reg),
+    .asked_tail_reg (asked_tail_reg),
+    .write_ptr_reg  (write_ptr_reg),
+    .retire_ptr_reg (retire_ptr_reg),
+    .final_ptr_reg  (final_ptr_reg),
+    .fate_valid     (fate_valid),
     .act_busy_reg   (act_busy_reg),
-    .act_verdict_reg(act_verdict_reg),
-    .lk_valid       (lk_valid),
     .wait_push      (wait_push),
     .wait_count_reg (wait_count_reg),
     .charge_valid   (charge_valid),
@@ -214,16 +291,25 @@ bind tm_fwd_ring tm_fwd_ring_chk u_chk (
 );
 
 bind tm_fwd_il tm_fwd_il_chk u_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .end_valid   (end_valid),
-    .direct      (direct),
-    .head_ptr_reg(head_ptr_reg),
-    .tail_ptr_reg(tail_ptr_reg),
-    .state_reg   (state_reg),
-    .vd_valid    (vd_valid),
-    .lk_valid    (lk_valid),
-    .dec_valid   (dec_valid)
+    .clk            (clk),
+    .rst            (rst),
+    .end_valid      (end_valid),
+    .direct         (direct),
+    .head_ptr_reg   (head_ptr_reg),
+    .ask_ptr_reg    (ask_ptr_reg),
+    .tail_ptr_reg   (tail_ptr_reg),
+    .asked_head_reg (asked_head_reg),
+    .asked_tail_reg (asked_tail_reg),
+    .vd_valid       (vd_valid),
+    .pop            (pop),
+    .dec_valid      (dec_valid),
+    .head           (head),
+    .queue_lookup   (queue_lookup),
+    .entry_defer_reg(entry_defer_reg),
+    .settle_hit     (settle_hit),
+    .settle_early   (settle_early),
+    .dt_settle_valid(dt_settle_valid),
+    .dt_settle_port (dt_settle_port)
 );
 
 bind tm_fwd_seq tm_fwd_seq_chk u_chk (

@@ -153,6 +153,48 @@ def deferred_events(settle_ok):
     return events
 
 
+# -----------------------------------------------------------------------------
+# Request arrival and interlink decision timing
+# -----------------------------------------------------------------------------
+# Cycles are those of the decision unit's own pins: hdr is the cycle of a
+# header report, end that of an end report, fate the cycle of a fate pulse,
+# decision that of a decision, take the cycle in which the table took the
+# port's previous request. None stands for an event that has not happened.
+def latest(*cycles):
+    return max(c for c in cycles if c is not None)
+
+
+def header_request_cycle(hdr, fate=None, decision=None):
+    """HSR modes: the cycle after the header, not before the fate of the port's
+    previous looked-up frame, and after the decision of its previous frame."""
+    return latest(hdr + 1, fate, None if decision is None else decision + 1)
+
+
+def lan_request_cycle(end, verdict=None, with_header=False):
+    """DANP: the cycle after the end, and two cycles after the verdict of the port's
+    previous request. A frame that ends with its header, always a runt from the MAC,
+    asks a cycle later."""
+    return latest(end + (2 if with_header else 1), None if verdict is None else verdict + 2)
+
+
+def il_request_cycle(end, take=None):
+    """Interlink: two cycles after the end, once the previous interlink request was taken."""
+    return latest(end + 2, None if take is None else take + 1)
+
+
+def il_decision_cycle(end, ready=None, previous=None, gap=8):
+    """Latest cycle of an interlink decision. Frames leave in order, gap cycles
+    apart, and a frame is decided two cycles after its end, or after the verdict
+    or settlement (ready) that completes its outcome."""
+    return latest(end + 2, None if ready is None else ready + 2, None if previous is None else previous + gap)
+
+
+def danp_final_lookup(good, tagged, trailer_valid, length_error=False):
+    """A DANP LAN frame takes a LOOKUP final at issue when it has ended good,
+    within the length its HSR tag states, with a valid trailer or an HSR tag."""
+    return good and not length_error and (tagged or trailer_valid)
+
+
 def ring_fate(status, desc, adm_drop):
     """fate_ok: intact, and its interlink copy admitted where it had one."""
     il_copy = bool(desc["DEST"] & (1 << PORT_IL))

@@ -69,6 +69,7 @@ module tm_fwd (
     input  wire [           `TM_NREQ-1:0] lk_ready,
     output wire [        `TM_NREQ*48-1:0] lk_src,
     output wire [        `TM_NREQ*16-1:0] lk_seq,
+    output wire [           `TM_NREQ-1:0] lk_final,
     input  wire [           `TM_NREQ-1:0] vd_valid,
     input  wire [  `TM_NREQ*`TM_VD_W-1:0] vd_code,
     input  wire [           `TM_NREQ-1:0] vd_forward,
@@ -144,6 +145,7 @@ module tm_fwd (
           .lk_ready       (lk_ready[p]),
           .lk_src         (lk_src[48*p+:48]),
           .lk_seq         (lk_seq[16*p+:16]),
+          .lk_final       (lk_final[p]),
           .vd_valid       (vd_valid[p]),
           .vd_code        (vd_code[`TM_VD_W*p+:`TM_VD_W]),
           .vd_forward     (vd_forward[p]),
@@ -291,6 +293,7 @@ module tm_fwd (
   // Events
   // ---------------------------------------------------------------------------
   // The interlink LOOKUP is final at its issue, so it never gives a fate.
+  assign lk_final[`TM_PORT_IL]   = 1'b1;
   assign fate_valid[`TM_PORT_IL] = 1'b0;
   assign fate_ok[`TM_PORT_IL]    = 1'b0;
 

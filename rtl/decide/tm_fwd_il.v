@@ -30,8 +30,8 @@ module tm_fwd_il (
     // interlink requester of the duplicate table
     output reg                   lk_valid,
     input  wire                  lk_ready,
-    output wire [          47:0] lk_src,
-    output wire [          15:0] lk_seq,
+    output reg  [          47:0] lk_src,
+    output reg  [          15:0] lk_seq,
     input  wire                  vd_valid,
     input  wire [  `TM_VD_W-1:0] vd_code,
     input  wire [`TM_PORT_W-1:0] vd_wait_port,
@@ -58,24 +58,16 @@ module tm_fwd_il (
   // Constants
   // ---------------------------------------------------------------------------
   // The switch grants at most four interlink frames that are not yet decided,
-  // so four queue entries never overflow.
-  localparam DEPTH = 4;
+  // so four queue entries never overflow, and at most four can be deferred.
+  localparam DEPTH = `TM_IL_DEFER;
   localparam PTR_W = 3;
+  localparam IDX_W = 2;
   localparam KEY_W = 64;
 
   // The switch registers two decisions of a port ahead of its admission, and
   // serves a stream port after the rings, so decisions leave 8 cycles apart.
   localparam GAP_W = 3;
   localparam [GAP_W-1:0] GAP_WAIT = 3'd7;
-
-  // head state
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] HEAD_IDLE = 3'd0;
-  localparam [STATE_W-1:0] HEAD_ASK = 3'd1;
-  localparam [STATE_W-1:0] HEAD_VERDICT = 3'd2;
-  localparam [STATE_W-1:0] HEAD_SETTLE = 3'd3;
-  localparam [STATE_W-1:0] HEAD_SEND = 3'd4;
-  localparam [STATE_W-1:0] HEAD_DROP = 3'd5;
 
   // ---------------------------------------------------------------------------
   // Header of the open frame
@@ -178,53 +170,74 @@ module tm_fwd_il (
   // ---------------------------------------------------------------------------
   // Frame queue
   // ---------------------------------------------------------------------------
-  reg  [`TM_DESC_W-1:0] queue_desc        [0:DEPTH-1];
-  reg  [     KEY_W-1:0] queue_key         [0:DEPTH-1];
-  reg  [     DEPTH-1:0] queue_lookup;
-  reg  [     PTR_W-1:0] head_ptr_reg;
-  reg  [     PTR_W-1:0] tail_ptr_reg;
+  reg [`TM_DESC_W-1:0] queue_desc[0:DEPTH-1];
+  reg [KEY_W-1:0] queue_key[0:DEPTH-1];
+  reg [DEPTH-1:0] queue_lookup;
+  reg [PTR_W-1:0] head_ptr_reg;
+  reg [PTR_W-1:0] ask_ptr_reg;
+  reg [PTR_W-1:0] tail_ptr_reg;
 
-  wire [     PTR_W-2:0] head = head_ptr_reg[PTR_W-2:0];
-  wire [     PTR_W-2:0] tail = tail_ptr_reg[PTR_W-2:0];
-  wire                  queued = head_ptr_reg != tail_ptr_reg;
-
-  assign lk_src = queue_key[head][KEY_W-1:16];
-  assign lk_seq = queue_key[head][15:0];
+  wire [IDX_W-1:0] head = head_ptr_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] ask = ask_ptr_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] tail = tail_ptr_reg[IDX_W-1:0];
+  wire queued = head_ptr_reg != tail_ptr_reg;
+  wire ask_any = ask_ptr_reg != tail_ptr_reg;
 
   // ---------------------------------------------------------------------------
-  // Head frame: lookup, verdict and settlement
+  // Lookup requests in frame order
   // ---------------------------------------------------------------------------
-  reg  [   STATE_W-1:0] state_reg;
-  reg  [     GAP_W-1:0] gap_reg;
-  reg  [`TM_PORT_W-1:0] wait_port_reg;
-  reg  [ `TM_GEN_W-1:0] wait_gen_reg;
+  // The request register is loaded again in the cycle its request is taken,
+  // so a later frame asks while earlier ones wait for verdicts or settlements.
+  wire ask_skip = ask_any && !queue_lookup[ask];
+  wire issue = ask_any && queue_lookup[ask] && (!lk_valid || lk_ready);
 
-  wire                  verdict_in = state_reg == HEAD_VERDICT && vd_valid;
-  wire                  verdict_new = vd_code == `TM_VD_NEW;
-  wire                  verdict_defer = vd_code == `TM_VD_DEFER;
+  // entries whose verdicts are due, in request order
+  reg [IDX_W-1:0] asked_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] asked_head_reg;
+  reg [PTR_W-1:0] asked_tail_reg;
+  wire [IDX_W-1:0] verdict_entry = asked_reg[asked_head_reg[IDX_W-1:0]];
 
-  // The settlement of a DEFER is matched from the registered wait key, and
-  // also in the verdict's own cycle, which the table does not promise to avoid.
-  wire                  settle_late = state_reg == HEAD_SETTLE && dt_settle_port == wait_port_reg &&
-      dt_settle_gen == wait_gen_reg;
-  wire                  settle_early = verdict_in && verdict_defer && dt_settle_port == vd_wait_port &&
+  // ---------------------------------------------------------------------------
+  // Verdicts and settlements
+  // ---------------------------------------------------------------------------
+  reg [DEPTH-1:0] entry_done_reg;  // the outcome is known
+  reg [DEPTH-1:0] entry_defer_reg;  // waiting for its settlement
+  reg [DEPTH-1:0] entry_send_reg;
+  reg [DEPTH-1:0] entry_stale_reg;
+  reg [`TM_PORT_W-1:0] entry_wait_port_reg[0:DEPTH-1];
+  reg [`TM_GEN_W-1:0] entry_wait_gen_reg[0:DEPTH-1];
+
+  wire verdict_defer = vd_code == `TM_VD_DEFER;
+
+  // The table may settle a DEFER in the verdict's own cycle, so the verdict's
+  // wait key is compared as well as the registered ones.
+  wire settle_early = dt_settle_valid && vd_valid && verdict_defer && dt_settle_port == vd_wait_port &&
       dt_settle_gen == vd_wait_gen;
-  wire                  settled = dt_settle_valid && (settle_late || settle_early);
 
+  reg [DEPTH-1:0] settle_hit;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      settle_hit[k] = dt_settle_valid && entry_defer_reg[k] && dt_settle_port == entry_wait_port_reg[k] &&
+          dt_settle_gen == entry_wait_gen_reg[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decisions in frame order
+  // ---------------------------------------------------------------------------
   // A frame without lookup behind an empty queue is decided at its end, as in
   // DANH, and never enters the queue.
-  wire                  gap_ok = gap_reg == {GAP_W{1'b0}};
-  wire                  direct = end_valid && !queued && !lookup && gap_ok;
-  wire                  plain = queued && state_reg == HEAD_IDLE && !queue_lookup[head];
-  wire                  resolved = state_reg == HEAD_SEND || state_reg == HEAD_DROP;
-  wire                  pop = gap_ok && (plain || resolved);
-  wire                  decide_now = direct || pop;
-  wire                  send = plain || state_reg == HEAD_SEND;
+  reg [GAP_W-1:0] gap_reg;
+  wire gap_ok = gap_reg == {GAP_W{1'b0}};
+  wire direct = end_valid && !queued && !lookup && gap_ok;
+  wire head_ready = !queue_lookup[head] || entry_done_reg[head];
+  wire pop = queued && head_ready && gap_ok;
+  wire decide_now = direct || pop;
+  wire head_counted = pop && queue_lookup[head];
+  wire send = !queue_lookup[head] || entry_send_reg[head];
 
-  // outcome of the head's lookup: sent when new, or when the frame it waited for failed
-  wire                  outcome = (verdict_in && !verdict_defer) ? verdict_new : !dt_settle_ok;
-
-  reg  [`TM_DESC_W-1:0] head_desc;
+  reg [`TM_DESC_W-1:0] head_desc;
   always @(*) begin
     head_desc = queue_desc[head];
     if (!send) head_desc[`TM_DESC_DEST] = {`TM_NPORT{1'b0}};
@@ -235,49 +248,61 @@ module tm_fwd_il (
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      head_ptr_reg  <= {PTR_W{1'b0}};
-      tail_ptr_reg  <= {PTR_W{1'b0}};
-      state_reg     <= HEAD_IDLE;
-      gap_reg       <= {GAP_W{1'b0}};
-      lk_valid      <= 1'b0;
-      dec_valid     <= 1'b0;
-      ev_unique     <= 1'b0;
-      ev_duplicate  <= 1'b0;
-      ev_stale      <= 1'b0;
-      ev_untagged   <= 1'b0;
-      ev_wrong_lan  <= 1'b0;
-      ev_no_trailer <= 1'b0;
+      head_ptr_reg    <= {PTR_W{1'b0}};
+      ask_ptr_reg     <= {PTR_W{1'b0}};
+      tail_ptr_reg    <= {PTR_W{1'b0}};
+      asked_head_reg  <= {PTR_W{1'b0}};
+      asked_tail_reg  <= {PTR_W{1'b0}};
+      entry_done_reg  <= {DEPTH{1'b0}};
+      entry_defer_reg <= {DEPTH{1'b0}};
+      gap_reg         <= {GAP_W{1'b0}};
+      lk_valid        <= 1'b0;
+      dec_valid       <= 1'b0;
+      ev_unique       <= 1'b0;
+      ev_duplicate    <= 1'b0;
+      ev_stale        <= 1'b0;
+      ev_untagged     <= 1'b0;
+      ev_wrong_lan    <= 1'b0;
+      ev_no_trailer   <= 1'b0;
     end else begin
+      // queue
       if (end_valid && !direct) tail_ptr_reg <= tail_ptr_reg + 3'd1;
-      if (pop) head_ptr_reg <= head_ptr_reg + 3'd1;
+      if (pop) begin
+        head_ptr_reg         <= head_ptr_reg + 3'd1;
+        entry_done_reg[head] <= 1'b0;
+      end
 
-      case (state_reg)
-        HEAD_IDLE:
-        if (queued && queue_lookup[head]) begin
-          state_reg <= HEAD_ASK;
-          lk_valid  <= 1'b1;
+      // requests
+      if (issue || ask_skip) ask_ptr_reg <= ask_ptr_reg + 3'd1;
+      if (issue) begin
+        lk_valid       <= 1'b1;
+        asked_tail_reg <= asked_tail_reg + 3'd1;
+      end else if (lk_ready) begin
+        lk_valid <= 1'b0;
+      end
+
+      // verdicts
+      if (vd_valid) begin
+        asked_head_reg <= asked_head_reg + 3'd1;
+        entry_done_reg[verdict_entry] <= !verdict_defer || settle_early;
+        entry_defer_reg[verdict_entry] <= verdict_defer && !settle_early;
+      end
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        if (settle_hit[k]) begin
+          entry_done_reg[k]  <= 1'b1;
+          entry_defer_reg[k] <= 1'b0;
         end
-        HEAD_ASK:
-        if (lk_ready) begin
-          state_reg <= HEAD_VERDICT;
-          lk_valid  <= 1'b0;
-        end
-        HEAD_VERDICT:
-        if (vd_valid) begin
-          if (verdict_defer && !settled) state_reg <= HEAD_SETTLE;
-          else state_reg <= outcome ? HEAD_SEND : HEAD_DROP;
-        end
-        HEAD_SETTLE: if (settled) state_reg <= outcome ? HEAD_SEND : HEAD_DROP;
-        default: if (pop) state_reg <= HEAD_IDLE;
-      endcase
+      end
 
       if (decide_now) gap_reg <= GAP_WAIT;
       else if (!gap_ok) gap_reg <= gap_reg - 1'b1;
 
+      // A looked-up frame is counted at its decision, one event per decision,
+      // so a verdict and a settlement of two frames in one cycle lose nothing.
       dec_valid     <= decide_now;
-      ev_unique     <= (verdict_in && verdict_new) || (settled && !dt_settle_ok);
-      ev_duplicate  <= (verdict_in && vd_code == `TM_VD_DUP) || (settled && dt_settle_ok);
-      ev_stale      <= verdict_in && vd_code == `TM_VD_STALE;
+      ev_unique     <= head_counted && entry_send_reg[head];
+      ev_duplicate  <= head_counted && !entry_send_reg[head] && !entry_stale_reg[head];
+      ev_stale      <= head_counted && entry_stale_reg[head];
       ev_untagged   <= end_valid && untagged;
       ev_wrong_lan  <= end_valid && wrong_lan;
       ev_no_trailer <= end_valid && no_trailer;
@@ -309,11 +334,26 @@ module tm_fwd_il (
       queue_key[tail]    <= {src_now, desc[`TM_DESC_SEQ]};
       queue_lookup[tail] <= lookup;
     end
-    if (vd_valid) begin
-      wait_port_reg <= vd_wait_port;
-      wait_gen_reg  <= vd_wait_gen;
+
+    if (issue) begin
+      lk_src                               <= queue_key[ask][KEY_W-1:16];
+      lk_seq                               <= queue_key[ask][15:0];
+      asked_reg[asked_tail_reg[IDX_W-1:0]] <= ask;
     end
-    if (decide_now) dec_desc <= direct ? desc : head_desc;
+
+    // outcome: sent when new, or when the frame it waited for failed
+    if (vd_valid) begin
+      entry_send_reg[verdict_entry]      <= vd_code == `TM_VD_NEW || (settle_early && !dt_settle_ok);
+      entry_stale_reg[verdict_entry]     <= vd_code == `TM_VD_STALE;
+      entry_wait_port_reg[verdict_entry] <= vd_wait_port;
+      entry_wait_gen_reg[verdict_entry]  <= vd_wait_gen;
+    end
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (settle_hit[k]) entry_send_reg[k] <= !dt_settle_ok;
+    end
+
+    // a direct decision finds the queue empty, so the registered queue state selects
+    if (decide_now) dec_desc <= queued ? head_desc : desc;
   end
 
   // addresses, VLAN id, EtherType and the trailer's size play no part here

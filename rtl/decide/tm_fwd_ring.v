@@ -38,6 +38,7 @@ module tm_fwd_ring #(
     input  wire                  lk_ready,
     output reg  [          47:0] lk_src,
     output reg  [          15:0] lk_seq,
+    output reg                   lk_final,
     input  wire                  vd_valid,
     input  wire [  `TM_VD_W-1:0] vd_code,
     input  wire                  vd_forward,
@@ -94,7 +95,7 @@ module tm_fwd_ring #(
   localparam [KIND_W-1:0] KIND_UNTAGGED = 3'd1;
   localparam [KIND_W-1:0] KIND_OWN = 3'd2;
   localparam [KIND_W-1:0] KIND_HOST = 3'd3;  // peer delay, and PTP in DANP
-  localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;  // HSR tag, looked up at the header
+  localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;  // HSR tag, looked up at the header except in DANP
   localparam [KIND_W-1:0] KIND_PRP = 3'd5;  // DANP, decided at the frame end
 
   localparam [3:0] OWN_LAN = (PORT == `TM_PORT_A) ? `TM_RCT_LAN_A : `TM_RCT_LAN_B;
@@ -197,7 +198,6 @@ module tm_fwd_ring #(
   reg [SLOTS-1:0] slot_host;
   reg [SLOTS-1:0] slot_host_new;
   reg [SLOTS-1:0] slot_ring;
-  reg [SLOTS-1:0] slot_rct;
   reg [15:0] slot_rct_seq[0:SLOTS-1];
   reg [SLOTS-1:0] slot_ptp_wait;
   reg [15:0] slot_ptp_seq[0:SLOTS-1];
@@ -211,6 +211,13 @@ module tm_fwd_ring #(
   reg [`TM_LEN_W-1:0] slot_limit[0:SLOTS-1];
   reg [SLOTS-1:0] slot_done;
 
+  // DANP frames that may take a LOOKUP are looked up at their end, final at issue
+  reg [SLOTS-1:0] slot_at_end;
+  reg [SLOTS-1:0] slot_ask;
+  reg [SLOTS-1:0] slot_vd;
+  reg [`TM_VD_W-1:0] slot_code[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_vd_forward;
+
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] decide_ptr_reg;
   reg [PTR_W-1:0] retire_ptr_reg;
@@ -223,6 +230,7 @@ module tm_fwd_ring #(
   wire decide_any = decide_ptr_reg != write_ptr_reg;
   wire retire_any = retire_ptr_reg != decide_ptr_reg;
   wire [PTR_W-2:0] end_slot = hdr_valid ? write_slot : newest_slot;
+  wire at_end = mode_danp && (kind == KIND_PRP || kind == KIND_LOOKUP);
 
   // ---------------------------------------------------------------------------
   // Active lookup
@@ -272,37 +280,94 @@ module tm_fwd_ring #(
   wire act_free = !act_busy_reg || fate_now;
 
   // ---------------------------------------------------------------------------
-  // Lookup issue
+  // Length error
+  // ---------------------------------------------------------------------------
+  // A frame that ends longer than its stated length has failed, whatever the
+  // time of its decision. A frame that ends with its header is under 33 bytes,
+  // so it is never longer than the 60 bytes a tag states at least. Only frames
+  // that take a verdict are counted.
+  wire [`TM_LEN_W-1:0] end_stated = slot_stated[newest_slot];
+  wire end_long = end_valid && !hdr_valid && end_stated != {`TM_LEN_W{1'b0}} && end_len > end_stated;
+  wire count_long = end_long && slot_kind[newest_slot] == KIND_LOOKUP;
+
+  // ---------------------------------------------------------------------------
+  // Header lookups of the HSR modes
   // ---------------------------------------------------------------------------
   // The new header is looked up in its own cycle when nothing is queued ahead of it.
-  // A DANP frame with a valid trailer is looked up once it has ended good.
+  wire req_free = !lk_valid || lk_ready;
+  wire decide_at_end = slot_at_end[decide_slot];
   wire act_on_decide = act_busy_reg && act_slot_reg == decide_slot;
-  wire prp_lookup = slot_end[decide_slot] && slot_end_ok[decide_slot] && slot_rct[decide_slot];
-  wire decide_lookup = slot_kind[decide_slot] == KIND_LOOKUP || (slot_kind[decide_slot] == KIND_PRP && prp_lookup);
-  wire queued_lookup = decide_any && decide_lookup && !act_on_decide;
-  wire direct_lookup = !decide_any && hdr_valid && kind == KIND_LOOKUP;
+  wire queued_lookup = decide_any && !decide_at_end && slot_kind[decide_slot] == KIND_LOOKUP && !act_on_decide;
+  wire direct_lookup = !decide_any && hdr_valid && kind == KIND_LOOKUP && !mode_danp;
   wire wait_room = wait_count_reg < WAIT_DEPTH;
-  wire issue = act_free && wait_room && (queued_lookup || direct_lookup);
+  // A DANP request still held back blocks a header lookup only across a mode change.
+  wire issue = act_free && wait_room && !lk_valid && (queued_lookup || direct_lookup);
   wire [PTR_W-2:0] issue_slot = queued_lookup ? decide_slot : write_slot;
+
+  // requests whose verdicts are due, in order, with their slot and kind
+  reg [PTR_W-1:0] asked_reg[0:SLOTS-1];
+  reg [PTR_W-1:0] asked_head_reg;
+  reg [PTR_W-1:0] asked_tail_reg;
+  wire [PTR_W-1:0] asked_head = asked_reg[asked_head_reg[PTR_W-2:0]];
+  wire vd_final = asked_head[PTR_W-1];
+  wire [PTR_W-2:0] vd_slot = asked_head[PTR_W-2:0];
+  wire vd_act = vd_valid && !vd_final;
+
+  // ---------------------------------------------------------------------------
+  // Lookups at the end in DANP
+  // ---------------------------------------------------------------------------
+  // A DANP frame asks at its end, in frame order, once it has ended good with
+  // a valid trailer or an HSR tag. Its outcome is final then, so it owes no
+  // fate and the next frame does not wait for one.
+  reg [PTR_W-1:0] final_ptr_reg;
+  wire [PTR_W-2:0] final_slot = final_ptr_reg[PTR_W-2:0];
+  wire final_any = final_ptr_reg != write_ptr_reg;
+
+  // A frame that ends with its header is not yet in its slot. It is a runt on
+  // a ring port, and asks from its slot a cycle later if it asks at all.
+  wire end_at_end = hdr_valid ? at_end : slot_at_end[end_slot];
+  wire end_tagged = hdr_valid ? kind == KIND_LOOKUP : slot_kind[end_slot] == KIND_LOOKUP;
+  wire end_ask = end_valid && end_at_end && end_status == {`TM_STAT_W{1'b0}} && !end_long &&
+      (end_tagged || end_rct[`TM_RCT_VALID]);
+
+  wire final_end_now = end_valid && end_slot == final_slot;
+  wire final_ended = slot_end[final_slot] || final_end_now;
+  wire final_wants = final_end_now ? end_ask : slot_ask[final_slot];
+  // The table takes the next final LOOKUP of a port only after the verdict
+  // of the one before, so a port asking for older numbers cannot hold the
+  // other port's newer number past the verdict bound.
+  wire asked_none = asked_head_reg == asked_tail_reg;
+  wire final_go = final_any && slot_at_end[final_slot] && final_ended && final_wants && req_free &&
+      asked_none;
+  wire final_skip = final_any && (!slot_at_end[final_slot] || (final_ended && !final_wants));
+  wire final_issue = final_go && !issue;
+
+  wire [15:0] final_rct_seq = final_end_now ? end_rct[`TM_RCT_SEQ] : slot_rct_seq[final_slot];
+  wire [15:0] final_seq = (slot_kind[final_slot] == KIND_LOOKUP) ? slot_desc[final_slot][`TM_DESC_SEQ] :
+      final_rct_seq;
 
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
   wire [KIND_W-1:0] decide_kind = slot_kind[decide_slot];
+  wire decide_lookup = decide_at_end ? slot_ask[decide_slot] : decide_kind == KIND_LOOKUP;
   wire ptp_ready = !slot_ptp_wait[decide_slot];
-  wire verdict_ready = act_busy_reg && act_verdict_reg && !act_decided_reg && act_slot_reg == decide_slot;
+  wire verdict_ready = decide_at_end ? slot_vd[decide_slot] :
+      act_busy_reg && act_verdict_reg && !act_decided_reg && act_slot_reg == decide_slot;
   // The switch registers two decisions of a port ahead of its admission, which
   // takes one every few cycles. Frames queued behind a late verdict, which
   // DANP makes common, therefore leave at least 4 cycles apart.
   reg [1:0] gap_reg;
   wire gap_ok = gap_reg == 2'd0;
-  wire end_ready = decide_kind != KIND_PRP || slot_end[decide_slot];
+  wire end_ready = !decide_at_end || slot_end[decide_slot];
   wire decide_now = decide_any && ptp_ready && end_ready && (!decide_lookup || verdict_ready) && gap_ok;
 
-  wire code_new = act_code_reg == `TM_VD_NEW;
-  wire code_dup = act_code_reg == `TM_VD_DUP;
-  wire code_stale = act_code_reg == `TM_VD_STALE;
-  wire code_defer = act_code_reg == `TM_VD_DEFER;
+  wire [`TM_VD_W-1:0] code = decide_at_end ? slot_code[decide_slot] : act_code_reg;
+  wire code_forward = decide_at_end ? slot_vd_forward[decide_slot] : act_forward_reg;
+  wire code_new = code == `TM_VD_NEW;
+  wire code_dup = code == `TM_VD_DUP;
+  wire code_stale = code == `TM_VD_STALE;
+  wire code_defer = code == `TM_VD_DEFER;
 
   // A frame that ended bad before its decision has not started on any egress,
   // so it is dropped like a stored frame. A runt is also kept out of the verdict
@@ -316,15 +381,16 @@ module tm_fwd_ring #(
     dest = {`TM_NPORT{1'b0}};
     hold = 1'b0;
     if (decide_lookup) begin
-      dest[OTHER]         = act_forward_reg && slot_forward[decide_slot] && !ended_bad;
+      dest[OTHER]         = code_forward && slot_forward[decide_slot] && !ended_bad;
       dest[`TM_DEST_IL]   = (code_new || code_defer) && slot_deliver[decide_slot] && !ended_bad;
       // A deferred unicast to a RedBox or QuadBox holds its host copy, which
       // the switch then treats as it treats a held interlink copy.
       dest[`TM_DEST_HOST] = (slot_host[decide_slot] || (slot_host_new[decide_slot] && (code_new || code_defer))) &&
           !ended_bad;
-      hold = code_defer && (slot_deliver[decide_slot] || slot_host_new[decide_slot]) && !ended_bad;
+      hold = !decide_at_end && code_defer && (slot_deliver[decide_slot] || slot_host_new[decide_slot]) &&
+          !ended_bad;
     end else if (decide_kind == KIND_PRP) begin
-      // no valid trailer: delivered as it is, without duplicate discard
+      // no valid trailer, or ended bad: delivered as it is, without duplicate discard
       dest[`TM_DEST_IL]   = slot_deliver[decide_slot] && !ended_bad;
       dest[`TM_DEST_HOST] = slot_host[decide_slot] && !ended_bad;
     end else if (decide_kind == KIND_HOST) begin
@@ -338,7 +404,7 @@ module tm_fwd_ring #(
     desc[`TM_DESC_DEST] = dest;
     desc[`TM_DESC_META] = dest[`TM_DEST_HOST] || slot_desc[decide_slot][`TM_DESC_PTP];
     desc[`TM_DESC_HOLD] = hold;
-    desc[`TM_DESC_RCT] = decide_kind == KIND_PRP && prp_lookup;
+    desc[`TM_DESC_RCT] = decide_kind == KIND_PRP && decide_lookup;
     if (desc[`TM_DESC_RCT]) desc[`TM_DESC_SEQ] = slot_rct_seq[decide_slot];
     desc[`TM_DESC_HOLD_PORT] = hold ? act_wait_port_reg : {`TM_PORT_W{1'b0}};
     desc[`TM_DESC_HOLD_GEN] = hold ? act_wait_gen_reg : {`TM_GEN_W{1'b0}};
@@ -349,6 +415,7 @@ module tm_fwd_ring #(
   end
 
   wire lookup_decided = decide_now && decide_lookup;
+  wire header_decided = lookup_decided && !decide_at_end;
   wire lookup_counted = lookup_decided && !ended_runt;
   wire count_unique = lookup_counted && code_new;
   wire count_duplicate = lookup_counted && code_dup;
@@ -358,21 +425,21 @@ module tm_fwd_ring #(
   // ---------------------------------------------------------------------------
   wire [WAIT_W-2:0] wait_head = wait_head_reg;
   wire wait_pop = wait_valid_reg[wait_head] && wait_resolved_reg[wait_head] && !count_unique && !count_duplicate;
-  wire wait_push = vd_valid && vd_code == `TM_VD_DEFER;
+  wire wait_push = vd_act && vd_code == `TM_VD_DEFER;
 
   // runt end of the active frame, known now or already
   wire act_end_now = end_valid && act_busy_reg && end_slot == act_slot_reg;
   wire act_runt = (slot_end[act_slot_reg] && slot_end_runt[act_slot_reg]) ||
       (act_end_now && end_status[`TM_STAT_RUNT]);
 
-  assign hold_settle = act_busy_reg && act_verdict_reg && !act_decided_reg && code_defer;
+  assign hold_settle = act_busy_reg && act_verdict_reg && !act_decided_reg && act_code_reg == `TM_VD_DEFER;
 
   // ---------------------------------------------------------------------------
   // Admission tracking
   // ---------------------------------------------------------------------------
   wire adm_push = decide_now && dest != {`TM_NPORT{1'b0}};
   wire deliver_host = dest[`TM_DEST_HOST] && slot_host_new[decide_slot];
-  wire adm_mark = lookup_decided && (dest[`TM_DEST_IL] || deliver_host);
+  wire adm_mark = header_decided && (dest[`TM_DEST_IL] || deliver_host);
   wire adm_for_act = adm_valid && adm_mark_reg[adm_head_reg[ADM_W-2:0]];
 
   // ---------------------------------------------------------------------------
@@ -382,17 +449,6 @@ module tm_fwd_ring #(
   // buffered copies were cut. A cut frame has failed, like a bad FCS.
   wire [CHG_W-2:0] chg_head = chg_head_reg[CHG_W-2:0];
   wire chg_for_act = charge_valid && chg_mark_reg[chg_head];
-
-  // ---------------------------------------------------------------------------
-  // Length error
-  // ---------------------------------------------------------------------------
-  // A frame that ends longer than its stated length has failed, whatever the
-  // time of its decision. A frame that ends with its header is under 33 bytes,
-  // so it is never longer than the 60 bytes a tag states at least. Only frames
-  // that take a verdict are counted.
-  wire [`TM_LEN_W-1:0] end_stated = slot_stated[newest_slot];
-  wire end_long = end_valid && !hdr_valid && end_stated != {`TM_LEN_W{1'b0}} && end_len > end_stated;
-  wire count_long = end_long && slot_kind[newest_slot] == KIND_LOOKUP;
 
   // ---------------------------------------------------------------------------
   // Trailer events
@@ -421,6 +477,10 @@ module tm_fwd_ring #(
       act_adm_reg     <= 1'b0;
       act_charge_reg  <= 1'b0;
       act_wait_reg    <= 1'b0;
+      final_ptr_reg   <= {PTR_W{1'b0}};
+      asked_head_reg  <= {PTR_W{1'b0}};
+      asked_tail_reg  <= {PTR_W{1'b0}};
+      slot_vd         <= {SLOTS{1'b0}};
       lk_valid        <= 1'b0;
       fate_valid      <= 1'b0;
       dec_valid       <= 1'b0;
@@ -449,6 +509,7 @@ module tm_fwd_ring #(
         slot_done[write_slot]     <= 1'b0;
         slot_ptp_wait[write_slot] <= hdr[`TM_HDR_PTP] && !ptp_valid;
         slot_end[write_slot]      <= 1'b0;
+        slot_vd[write_slot]       <= 1'b0;
       end
 
       // PTP sequenceId and frame end of the newest frame
@@ -456,8 +517,17 @@ module tm_fwd_ring #(
       if (end_valid) slot_end[end_slot] <= 1'b1;
 
       // lookup request
+      if (issue || final_issue) begin
+        lk_valid       <= 1'b1;
+        asked_tail_reg <= asked_tail_reg + 3'd1;
+      end else if (lk_ready) begin
+        lk_valid <= 1'b0;
+      end
+      if (final_issue || final_skip) final_ptr_reg <= final_ptr_reg + 3'd1;
+      if (vd_valid) asked_head_reg <= asked_head_reg + 3'd1;
+      if (vd_valid && vd_final) slot_vd[vd_slot] <= 1'b1;
+
       if (issue) begin
-        lk_valid        <= 1'b1;
         act_busy_reg    <= 1'b1;
         act_verdict_reg <= 1'b0;
         act_decided_reg <= 1'b0;
@@ -468,9 +538,7 @@ module tm_fwd_ring #(
       end else if (fate_now) begin
         act_busy_reg <= 1'b0;
       end
-      if (lk_valid && lk_ready) lk_valid <= 1'b0;
-
-      if (vd_valid) act_verdict_reg <= 1'b1;
+      if (vd_act) act_verdict_reg <= 1'b1;
 
       // fate of the active frame
       fate_valid <= fate_now;
@@ -481,7 +549,7 @@ module tm_fwd_ring #(
       else if (!gap_ok) gap_reg <= gap_reg - 2'd1;
       if (decide_now) begin
         decide_ptr_reg <= decide_ptr_reg + 3'd1;
-        if (decide_lookup) begin
+        if (header_decided) begin
           act_decided_reg <= 1'b1;
           act_il_reg      <= dest[`TM_DEST_IL] || deliver_host;
           act_host_reg    <= deliver_host;
@@ -526,7 +594,7 @@ module tm_fwd_ring #(
       ev_unique      <= count_unique || (wait_pop && wait_counted_reg[wait_head] && !wait_ok_reg[wait_head]);
       ev_duplicate   <= count_duplicate || (wait_pop && wait_counted_reg[wait_head] && wait_ok_reg[wait_head]);
       ev_stale <= lookup_counted && code_stale;
-      ev_suppressed <= lookup_counted && !act_forward_reg && slot_ring[decide_slot];
+      ev_suppressed <= lookup_counted && !code_forward && slot_ring[decide_slot];
       ev_untagged <= decide_now && decide_kind == KIND_UNTAGGED;
       ev_own <= decide_now && decide_kind == KIND_OWN;
       ev_length_error <= count_long;
@@ -548,6 +616,8 @@ module tm_fwd_ring #(
       slot_host[write_slot]    <= host_copy;
       slot_host_new[write_slot] <= host_new;
       slot_ring[write_slot]    <= !mode_danp;
+      slot_at_end[write_slot]  <= at_end;
+      slot_ask[write_slot]     <= 1'b0;
       slot_stated[write_slot]  <= stated_ok ? stated_len : {`TM_LEN_W{1'b0}};
       slot_limit[write_slot]   <= frame_limit;
     end
@@ -556,22 +626,33 @@ module tm_fwd_ring #(
       slot_ptp_src[end_slot] <= ptp_src_crc;
     end
     if (end_valid) begin
-      slot_rct[end_slot]      <= end_rct[`TM_RCT_VALID];
       slot_rct_seq[end_slot]  <= end_rct[`TM_RCT_SEQ];
       slot_end_ok[end_slot]   <= end_status == {`TM_STAT_W{1'b0}};
       slot_end_runt[end_slot] <= end_status[`TM_STAT_RUNT];
       slot_end_long[end_slot] <= end_long;
       slot_len[end_slot]      <= end_len;
+      slot_ask[end_slot]      <= end_ask;
     end
 
     if (issue) begin
       act_slot_reg <= issue_slot;
       lk_src       <= queued_lookup ? slot_src[decide_slot] : source_addr;
-      lk_seq       <= !queued_lookup ? hdr[`TM_HDR_SEQ] :
-          (slot_kind[decide_slot] == KIND_PRP) ? slot_rct_seq[decide_slot] : slot_desc[decide_slot][`TM_DESC_SEQ];
+      lk_seq       <= queued_lookup ? slot_desc[decide_slot][`TM_DESC_SEQ] : hdr[`TM_HDR_SEQ];
+      lk_final     <= 1'b0;
+    end else if (final_go) begin
+      lk_src   <= slot_src[final_slot];
+      lk_seq   <= final_seq;
+      lk_final <= 1'b1;
+    end
+    if (issue) asked_reg[asked_tail_reg[PTR_W-2:0]] <= {1'b0, issue_slot};
+    else if (final_issue) asked_reg[asked_tail_reg[PTR_W-2:0]] <= {1'b1, final_slot};
+
+    if (vd_valid && vd_final) begin
+      slot_code[vd_slot]       <= vd_code;
+      slot_vd_forward[vd_slot] <= vd_forward;
     end
 
-    if (vd_valid) begin
+    if (vd_act) begin
       act_code_reg      <= vd_code;
       act_forward_reg   <= vd_forward;
       act_wait_port_reg <= vd_wait_port;
@@ -586,7 +667,7 @@ module tm_fwd_ring #(
     if (adm_push) adm_mark_reg[adm_tail_reg[ADM_W-2:0]] <= adm_mark;
     if (adm_for_act) act_adm_ok_reg <= !adm_drop[act_host_reg ? `TM_DEST_HOST : `TM_DEST_IL];
 
-    if (decide_now) chg_mark_reg[chg_tail_reg[CHG_W-2:0]] <= lookup_decided;
+    if (decide_now) chg_mark_reg[chg_tail_reg[CHG_W-2:0]] <= header_decided;
     if (chg_for_act) act_cut_reg <= charge_cut;
 
     for (k = 0; k < WAIT_DEPTH; k = k + 1) begin

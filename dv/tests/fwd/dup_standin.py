@@ -3,13 +3,19 @@
 # =============================================================================
 """Verdicts, commits, marks and settlements of the duplicate table, computed
 from its behaviour contract (the duplicate-table datasheet, sections 4 and 6).
-Operations take effect in issue order."""
+Operations take effect in issue order. A final ring LOOKUP (DANP) records a
+new number at once and holds no pending register. Up to four interlink
+deferrals are open at once, and each is settled by the fates of the ring
+copies it waits for, in whatever order they come."""
+
+import random
 
 import fwd_model as fm
 
 WINDOW = 64
 GEN_MOD = 16
 SUPPRESS_ENTRIES = 8
+IL_DEFER = 4
 
 
 class Entry:
@@ -28,7 +34,8 @@ class InFlight:
 
 
 class DupStandIn:
-    def __init__(self):
+    def __init__(self, seed=0):
+        self.rng = random.Random(seed)
         self.table = {}
         self.inflight = [None, None, None]
         self.gen = [0, 0, 0]
@@ -36,8 +43,30 @@ class DupStandIn:
         self.settle_queue = []
         self.settled = {}  # (port, gen) -> ok, once broadcast
         self.log = []
-        # open interlink deferral: key, generation and the ring ports still pending
-        self.il_defer = None
+        # open interlink deferrals: key, generation and the ring ports still pending
+        self.il_defers = []
+        # a directed test may defer this share of interlink LOOKUPs without ring
+        # copies and settle them itself (forced_settle)
+        self.force_defer = 0.0
+        self.swept = False
+
+    def il_open(self):
+        return len(self.il_defers)
+
+    def held_by_interlink(self, src, seq):
+        return any(d["key"] == (src, seq) for d in self.il_defers)
+
+    def sweep(self):
+        """Mode-change sweep: entries and suppression cleared, frames in flight keep their
+        registers, so they are still settled but never recorded."""
+        self.table = {}
+        self.suppress = []
+        self.swept = True
+        for reg in self.inflight:
+            if reg is not None:
+                reg.swept = True
+        for defer in self.il_defers:
+            defer["swept"] = True
 
     # -------------------------------------------------------------------------
     # sequence arithmetic
@@ -55,9 +84,11 @@ class DupStandIn:
     # -------------------------------------------------------------------------
     # operations
     # -------------------------------------------------------------------------
-    def lookup(self, port, src, seq):
+    def lookup(self, port, src, seq, final=False):
         if port == 2:
             return self.il_lookup(src, seq)
+        if final:
+            return self.final_lookup(port, src, seq)
         entry = self.table.get(src)
         forward = True
         if entry is None:
@@ -88,7 +119,7 @@ class DupStandIn:
         if (port, src, seq) in self.suppress:
             forward = False
         # a number held by an open interlink deferral is taken either way
-        if self.il_defer is not None and self.il_defer["key"] == (src, seq):
+        if self.held_by_interlink(src, seq):
             code, forward, wait = fm.VD_DUP, False, (0, 0)
         gen = self.gen[port]
         self.gen[port] = (gen + 1) % GEN_MOD
@@ -96,6 +127,34 @@ class DupStandIn:
         self.inflight[port] = InFlight(src, seq, gen)
         verdict = {"code": code, "forward": int(forward), "gen": gen, "wait_port": wait[0], "wait_gen": wait[1]}
         self.log.append(("lookup", port, src, seq, dict(verdict)))
+        return verdict
+
+    def final_lookup(self, port, src, seq):
+        """A LOOKUP final at issue: judged as a ring LOOKUP, a new number recorded on the port's path."""
+        entry = self.table.get(src)
+        code = fm.VD_NEW
+        forward = True
+        if entry is not None:
+            where, back = self.position(entry, seq)
+            if where == "window":
+                code = fm.VD_DUP if ((entry.rx[0] | entry.rx[1]) >> back) & 1 else fm.VD_NEW
+                if (entry.rx[port] >> back) & 1:
+                    forward = False
+            elif where == "stale":
+                code, forward = fm.VD_STALE, False
+        if code == fm.VD_NEW:
+            for other in range(2):
+                reg = self.inflight[other]
+                if other != port and reg is not None and reg.state == "good" and (reg.src, reg.seq) == (src, seq):
+                    code = fm.VD_DUP
+        if self.held_by_interlink(src, seq):
+            code, forward = fm.VD_DUP, False
+        if code == fm.VD_NEW:
+            self.commit(port, src, seq)
+        gen = self.gen[port]
+        self.gen[port] = (gen + 1) % GEN_MOD
+        verdict = {"code": code, "forward": int(forward), "gen": gen, "wait_port": 0, "wait_gen": 0}
+        self.log.append(("final", port, src, seq, dict(verdict)))
         return verdict
 
     def commit(self, port, src, seq, both=False):
@@ -136,7 +195,13 @@ class DupStandIn:
         gen = self.gen[2]
         self.gen[2] = (gen + 1) % GEN_MOD
         wait = (0, 0)
-        if code == fm.VD_NEW:
+        if code == fm.VD_NEW and self.held_by_interlink(src, seq):
+            code = fm.VD_DUP
+        if code == fm.VD_NEW and len(self.il_defers) < IL_DEFER and self.rng.random() < self.force_defer:
+            code = fm.VD_DEFER
+            wait = (2, gen)
+            self.il_defers.append({"key": (src, seq), "gen": gen, "ports": set(), "forced": True})
+        elif code == fm.VD_NEW:
             pending = [p for p in (0, 1) if self.inflight[p] is not None and self.inflight[p].state == "pending"
                        and (self.inflight[p].src, self.inflight[p].seq) == (src, seq)]
             good = [p for p in (0, 1) if self.inflight[p] is not None and self.inflight[p].state == "good"
@@ -146,7 +211,7 @@ class DupStandIn:
             elif pending:
                 code = fm.VD_DEFER
                 wait = (2, gen)
-                self.il_defer = {"key": (src, seq), "gen": gen, "ports": set(pending)}
+                self.il_defers.append({"key": (src, seq), "gen": gen, "ports": set(pending)})
             else:
                 self.commit(None, src, seq, both=True)
         verdict = {"code": code, "forward": int(code == fm.VD_NEW), "gen": gen, "wait_port": wait[0],
@@ -160,7 +225,8 @@ class DupStandIn:
         self.log.append(("fate", port, reg.src, reg.seq, ok))
         if ok:
             # the commit becomes visible to every later-issued operation at once
-            self.commit(port, reg.src, reg.seq)
+            if not getattr(reg, "swept", False):
+                self.commit(port, reg.src, reg.seq)
             reg.state = "good"
         else:
             reg.state = "failed"
@@ -170,14 +236,24 @@ class DupStandIn:
         self.settle_queue.append((port, reg.gen, int(ok), cycle))
         # an interlink frame deferred on this copy is settled by the first good
         # fate, or sent once every copy it waited for has failed
-        defer = self.il_defer
-        if defer is not None and port in defer["ports"] and defer["key"] == (reg.src, reg.seq):
+        for defer in list(self.il_defers):
+            if port not in defer["ports"] or defer["key"] != (reg.src, reg.seq):
+                continue
             defer["ports"].discard(port)
             if ok or not defer["ports"]:
-                if not ok:
-                    self.commit(None, reg.src, reg.seq, both=True)
-                self.settle_queue.append((2, defer["gen"], int(ok), cycle + 2))
-                self.il_defer = None
+                self.settle_il(defer, ok, cycle + 2)
+
+    def settle_il(self, defer, ok, due):
+        """Settlement of an interlink deferral; a failed one records the number on both paths."""
+        if not ok and not defer.get("swept"):
+            self.commit(None, defer["key"][0], defer["key"][1], both=True)
+        self.il_defers.remove(defer)
+        self.settle_queue.append((2, defer["gen"], int(ok), due))
+
+    def forced_settle(self, gen, ok, cycle):
+        """Settle a forced deferral by its generation (directed tests)."""
+        defer = next(d for d in self.il_defers if d["gen"] == gen and d.get("forced"))
+        self.settle_il(defer, ok, cycle)
 
     def resolve(self, verdict):
         """A deferred ring verdict whose settlement has already gone out is returned resolved."""

@@ -11,6 +11,7 @@ from cocotb.triggers import Event, ReadOnly, RisingEdge
 import fwd_model as fm
 import mode_rules as mr
 import tm_defs
+import dup_standin
 from dup_standin import DupStandIn
 
 HDR_ZERO = dict.fromkeys(tm_defs.HDR_FIELDS, 0)
@@ -20,7 +21,7 @@ SEQ_BEATS = {(0, 0): 11, (1, 0): 12, (0, 1): 12, (1, 1): 13}
 DESC_FIELDS = tm_defs.DESC_FIELDS + ["RCT"]
 RING_GAP = 4
 IL_GAP = 8
-IL_VERDICT = 4
+SWEEP_CYCLES = 256
 
 
 def make_hdr(**fields):
@@ -29,18 +30,8 @@ def make_hdr(**fields):
     return hdr
 
 
-def stated_length(hdr, max_len):
-    """Length an HSR tag states: LSDU size plus the header before the tag's path field."""
-    if not hdr["HSR"] or hdr["SIZE"] < 6:
-        return 0
-    length = max(60, hdr["SIZE"] + (18 if hdr["VLAN"] else 14))
-    return length if length <= max_len - 4 else 0
-
-
-def length_error(frame):
-    """A ring frame that ends longer than its stated length, whenever it is decided."""
-    stated = stated_length(frame.hdr, frame.max_len)
-    return bool(stated) and frame.length > stated
+stated_length = mr.stated_length
+length_error = mr.length_error
 
 
 def cells(length):
@@ -95,14 +86,20 @@ class Frame:
         self.host_ptp = False
         self.host_vlan = False
         self.il_code = None
+        self.il_gen = None
         self.il_settle = None
         self.il_ready = None
+        self.mode = None
+        self.final = None
+        self.req_cycle = None
 
 
 class FwdBench:
     def __init__(self, dut, seed, verdict_delay=(3, 10), ready_rate=0.8, drop_rate=0.0, mark_ready=0.8,
-                 cut_rate=0.0):
+                 cut_rate=0.0, il_verdict_delay=(4, 4)):
         self.dut = dut
+        self.seed = seed
+        self.il_verdict_delay = il_verdict_delay
         self.rng = random.Random(seed)
         self.source_rng = random.Random(seed + 1)
         self.verdict_delay = verdict_delay
@@ -123,7 +120,7 @@ class FwdBench:
         self.cfg_due = {}
         self.max_len_due = {}
         self.frame_max_len = [self.max_len, self.max_len]
-        self.table = DupStandIn()
+        self.table = DupStandIn(self.seed * 7 + self.cycle)
         self.pulses = {}
         self.frames = [[] for _ in range(NPORT)]
         self.hdr_order = [[] for _ in range(NPORT)]
@@ -142,11 +139,17 @@ class FwdBench:
         self.settles_out = []
         self.events = [dict.fromkeys(mr.EVENTS, 0) for _ in range(NPORT)]
         self.expected_events = [dict.fromkeys(mr.EVENTS, 0) for _ in range(NPORT)]
-        self.il_busy = False
         self.host_beats = {}
         self.pending_defer = []
         self.fates = [[] for _ in range(2)]
+        self.fate_order = [[] for _ in range(2)]
         self.lk_prev = [0, 0]
+        self.req_since = [None] * 3
+        self.last_take = [None] * 3
+        self.last_verdict = [None] * 3
+        self.verdict_last = [0] * 3
+        self.sweep_until = 0
+        self.requests_checked = 0
         self.errors = []
         self.next_free = [self.cycle + 2] * NPORT
 
@@ -220,6 +223,23 @@ class FwdBench:
     def schedule_cfg(self, cycle, cfg):
         """Registers change at the start of a given cycle, in step with the pulses."""
         self.cfg_due[cycle] = cfg
+
+    def sweep(self):
+        """Mode change: the table sweeps and takes no LOOKUP until its sweep has ended."""
+        self.table.sweep()
+        self.sweep_until = self.cycle + SWEEP_CYCLES
+
+    def hold_ready(self, cycles):
+        """The table takes no LOOKUP for a while, as its pipeline may require."""
+        self.sweep_until = max(self.sweep_until, self.cycle + cycles)
+
+    def verdict_due(self, port, delay):
+        """Verdicts of one requester come in request order."""
+        due = max(self.cycle + delay, self.verdict_last[port] + 1)
+        while port in self.verdicts_due.get(due, {}):
+            due += 1
+        self.verdict_last[port] = due
+        return due
 
     def schedule_max_len(self, cycle, value):
         """MAX_LEN changes at the start of a given cycle, in step with the pulses."""
@@ -317,6 +337,10 @@ class FwdBench:
             if self.reset_left:
                 d.rst.value = 1
                 self.reset_left -= 1
+                # the table, the parsers and the switch are reset with the unit
+                for name in ("hdr_valid", "ptp_valid", "end_valid", "host_beat", "host_start", "host_end_valid",
+                             "adm_valid", "seq_take", "vd_valid", "dt_settle_valid", "charge_valid", "lk_ready"):
+                    getattr(d, name).value = 0
                 self.release = self.reset_left == 0
                 continue
             if self.release:
@@ -380,6 +404,7 @@ class FwdBench:
                 end_rct |= rct_word(frame) << (tm_defs.DEFS["TM_RCT_W"] * port)
                 if port == fm.PORT_IL:
                     frame.cfg = self.cfg.copy()
+                    frame.mode = self.mode
                 else:
                     for name, value in mr.lan_end_events(self.mode, port, frame).items():
                         self.expected_events[port][name] += value
@@ -407,11 +432,12 @@ class FwdBench:
             self.table.settled[(port, gen)] = ok
             self.settles_in.append((self.cycle, port, gen, ok))
             if port == 2:
-                self.il_busy = False
-                for frame in self.frames[fm.PORT_IL]:
-                    if frame.il_code == fm.VD_DEFER and frame.il_settle is None and frame.il_gen == gen:
-                        frame.il_settle = ok
-                        frame.il_ready = self.cycle
+                waiting = [f for f in self.frames[fm.PORT_IL]
+                           if f.il_code == fm.VD_DEFER and f.il_settle is None and f.il_gen == gen]
+                self.check(len(waiting) == 1, "interlink settlement of generation %d for %d frames" % (gen, len(waiting)))
+                for frame in waiting:
+                    frame.il_settle = ok
+                    frame.il_ready = self.cycle
             d.dt_settle_port.value = port
             d.dt_settle_gen.value = gen
             d.dt_settle_ok.value = ok
@@ -432,10 +458,9 @@ class FwdBench:
             verdict = self.table.resolve(verdict)
             frame.verdict = verdict
             frame.verdict_cycle = self.cycle
-            if port == 2:
-                frame.il_ready = self.cycle if verdict["code"] != fm.VD_DEFER else None
-                if verdict["code"] != fm.VD_DEFER:
-                    self.il_busy = False
+            self.last_verdict[port] = self.cycle
+            if port == 2 and verdict["code"] != fm.VD_DEFER:
+                frame.il_ready = self.cycle
             vd_valid |= 1 << port
             vd_code |= verdict["code"] << (2 * port)
             vd_forward |= verdict["forward"] << port
@@ -452,8 +477,10 @@ class FwdBench:
         d.vd_wait_port.value = vd_wait_port
         d.vd_wait_gen.value = vd_wait_gen
         ready = sum(1 << p for p in range(2) if rng.random() < self.ready_rate)
-        if not self.il_busy and rng.random() < self.ready_rate:
+        if self.table.il_open() < dup_standin.IL_DEFER and rng.random() < self.ready_rate:
             ready |= 4
+        if self.cycle < self.sweep_until:
+            ready = 0
         d.lk_ready.value = ready
 
         # switch: admission results and sequence takes
@@ -491,7 +518,7 @@ class FwdBench:
         for port in range(2):
             if (fate_valid >> port) & 1:
                 ok = (fate_ok >> port) & 1
-                frame = self.lookup_order[port][len(self.fates[port])] if len(self.fates[port]) < len(self.lookup_order[port]) else None
+                frame = self.fate_order[port][len(self.fates[port])] if len(self.fates[port]) < len(self.fate_order[port]) else None
                 self.check(frame is not None and frame.decision is not None, "port %d fate before its decision" % port)
                 self.fates[port].append((self.cycle, ok))
                 if frame is not None:
@@ -503,26 +530,35 @@ class FwdBench:
         # lookups, the older number first when both are taken in one cycle
         lk_valid = int(d.lk_valid.value)
         lk_ready = int(d.lk_ready.value)
+        lk_final = int(d.lk_final.value)
+        self.check(lk_final >> 2 & 1, "interlink LOOKUP not marked final")
         taken = []
-        for port in range(2):
+        for port in range(3):
             valid = (lk_valid >> port) & 1
-            if valid and not self.lk_prev[port]:
+            if valid and self.req_since[port] is None:
+                self.req_since[port] = self.cycle
+            if port < 2 and valid and not self.lk_prev[port] and not (lk_final >> port) & 1:
                 reg = self.table.inflight[port]
                 self.check(reg is None or reg.state != "pending", "port %d lookup before the previous fate" % port)
-            self.lk_prev[port] = valid if not (valid and (lk_ready >> port) & 1) else 0
+            if port < 2:
+                self.lk_prev[port] = valid if not (valid and (lk_ready >> port) & 1) else 0
             if valid and (lk_ready >> port) & 1:
+                arrival = self.req_since[port]
+                self.req_since[port] = None
+                if port == 2:
+                    self.il_lookup(int(d.lk_src.value) >> 96, int(d.lk_seq.value) >> 32, arrival)
+                    self.last_take[2] = self.cycle
+                    continue
                 src = (int(d.lk_src.value) >> (48 * port)) & ((1 << 48) - 1)
                 seq = (int(d.lk_seq.value) >> (16 * port)) & 0xFFFF
-                taken.append((port, src, seq))
-        if (lk_valid >> 2) & 1 and (lk_ready >> 2) & 1:
-            self.il_lookup(int(d.lk_src.value) >> 96, int(d.lk_seq.value) >> 32)
+                taken.append((port, src, seq, (lk_final >> port) & 1, arrival))
         if len(taken) == 2 and taken[0][1] == taken[1][1]:
             ahead = (taken[1][2] - taken[0][2]) & 0xFFFF
             if 1 <= ahead <= 32767:
                 pass
             elif ahead != 0:
                 taken.reverse()
-        for port, src, seq in taken:
+        for port, src, seq, final, arrival in taken:
             index = len(self.lookup_order[port])
             candidates = [f for f in self.hdr_order[port] if mr.looked_up(f)]
             frame = candidates[index] if index < len(candidates) else None
@@ -531,13 +567,20 @@ class FwdBench:
                 continue
             want = frame.rct["seq"] if frame.kind == "prp" else frame.hdr["SEQ"]
             self.check((src, seq) == (frame.hdr["SA"], want), "port %d lookup key" % port)
+            at_end = mr.final_at_end(frame.mode, frame)
+            self.check(final == int(at_end), "port %d lookup final bit %d" % (port, final))
+            frame.final = bool(final)
+            frame.req_cycle = arrival
+            self.check_arrival(port, frame, arrival)
+            self.last_take[port] = self.cycle
             self.lookup_order[port].append(frame)
-            verdict = self.table.lookup(port, src, seq)
-            due = self.cycle + rng.randint(*self.verdict_delay)
+            if not final:
+                self.fate_order[port].append(frame)
+            verdict = self.table.lookup(port, src, seq, final=bool(final))
+            delay = rng.randint(*self.verdict_delay)
             if frame.verdict_at is not None:
-                due = max(self.cycle + 1, frame.verdict_at)
-            while port in self.verdicts_due.get(due, {}):
-                due += 1
+                delay = max(1, frame.verdict_at - self.cycle)
+            due = self.verdict_due(port, delay)
             self.verdicts_due.setdefault(due, {})[port] = (verdict, frame)
 
         # decisions
@@ -636,19 +679,26 @@ class FwdBench:
                 ptp_ready = frame.ptp_cycle if frame.hdr["PTP"] else 0
                 latest = max(frame.verdict_cycle + 2, ptp_ready + 2, previous + RING_GAP)
                 self.check(self.cycle <= latest, "port %d decision %d cycles after the verdict" % (port, self.cycle - frame.verdict_cycle))
-            if kind == "prp":
+            if mr.final_at_end(frame.mode, frame):
                 self.check(ended, "port %d DANP frame decided before its end" % port)
+                if frame.final:
+                    latest = max(frame.verdict_cycle + 2, previous + RING_GAP)
+                    self.check(self.cycle <= latest, "port %d DANP decision %d cycles after the verdict" % (
+                        port, self.cycle - frame.verdict_cycle))
         elif port == fm.PORT_IL:
-            want, events = mr.il_decision(self.mode, frame, frame.cfg, frame.il_code, frame.il_settle)
+            want, events = mr.il_decision(frame.mode, frame, frame.cfg, frame.il_code, frame.il_settle)
             for name, value in events.items():
                 self.expected_events[port][name] += value
             self.check(self.cycle >= frame.end_cycle + 1, "interlink decision before the end")
-            if mr.il_plan(self.mode, frame) != "plain":
+            previous = self.decisions[port][-2][0] if len(self.decisions[port]) > 1 else None
+            if mr.il_plan(frame.mode, frame) != "plain":
                 self.check(frame.il_ready is not None and self.cycle > frame.il_ready,
                            "interlink decision before its verdict or settlement")
-            elif self.mode.mode == mr.DANH:
-                previous = self.decisions[port][-2][0] if len(self.decisions[port]) > 1 else -100
-                self.check(self.cycle == max(frame.end_cycle + 1, previous + IL_GAP),
+            latest = fm.il_decision_cycle(frame.end_cycle, frame.il_ready, previous, IL_GAP)
+            if latest is not None:
+                self.check(self.cycle <= latest, "interlink decision at %d, due by %d" % (self.cycle, latest))
+            if frame.mode.mode == mr.DANH:
+                self.check(self.cycle == max(frame.end_cycle + 1, -100 if previous is None else previous + IL_GAP),
                            "interlink decision %d cycles after the end" % (self.cycle - frame.end_cycle))
         else:
             want = mr.host_decision(self.mode, frame, frame.cfg)
@@ -658,22 +708,42 @@ class FwdBench:
             self.check(desc[name] == want.get(name, 0), "port %d frame %s field %s: %#x, model %#x" % (
                 port, frame.hdr.get("SEQ"), name, desc[name], want.get(name, 0)))
 
-    def il_lookup(self, src, seq):
-        """Play the interlink requester: key of the next frame that needs a verdict, verdict 4 cycles on."""
-        frames = [f for f in self.frames[fm.PORT_IL] if mr.il_plan(self.mode, f) != "plain"]
+    def il_lookup(self, src, seq, arrival):
+        """Play the interlink requester: key of the next frame that needs a verdict."""
+        frames = [f for f in self.frames[fm.PORT_IL] if f.mode is not None and mr.il_plan(f.mode, f) != "plain"]
         index = sum(1 for f in frames if f.il_code is not None)
         frame = frames[index] if index < len(frames) else None
         self.check(frame is not None and frame.end_cycle < self.cycle, "interlink lookup without an ended frame")
         if frame is None:
             return
-        want = frame.rct["seq"] if mr.il_plan(self.mode, frame) == "trailer" else frame.hdr["SEQ"]
+        frame.req_cycle = arrival
+        self.check_arrival(fm.PORT_IL, frame, arrival)
+        want = frame.rct["seq"] if mr.il_plan(frame.mode, frame) == "trailer" else frame.hdr["SEQ"]
         self.check((src, seq) == (frame.hdr["SA"], want), "interlink lookup key %x/%d, frame %x/%d" % (
             src, seq, frame.hdr["SA"], want))
         verdict = self.table.lookup(2, src, seq)
         frame.il_code = verdict["code"]
         frame.il_gen = verdict["gen"]
-        self.il_busy = True
-        self.verdicts_due.setdefault(self.cycle + IL_VERDICT, {})[2] = (verdict, frame)
+        due = self.verdict_due(2, self.rng.randint(*self.il_verdict_delay))
+        self.verdicts_due.setdefault(due, {})[2] = (verdict, frame)
+
+    def check_arrival(self, port, frame, arrival):
+        """The cycle a LOOKUP reaches the table, by the rule of the interface specification, section 3.5."""
+        previous_take = self.last_take[port]
+        if port == fm.PORT_IL:
+            want = fm.il_request_cycle(frame.end_cycle, previous_take)
+        elif frame.final:
+            want = fm.lan_request_cycle(frame.end_cycle, self.last_verdict[port], frame.end_cycle == frame.hdr_cycle)
+        else:
+            fate = self.fates[port][-1][0] if self.fates[port] else None
+            decision = self.decisions[port][-1][0] if self.decisions[port] else None
+            want = fm.header_request_cycle(frame.hdr_cycle, fate, decision)
+            # four open deferred verdicts of the port also hold the request back
+            if sum(1 for entry in self.pending_defer if entry[2] == port) >= 3:
+                self.check(arrival >= want, "port %d request at %d before %d" % (port, arrival, want))
+                return
+        self.requests_checked += 1
+        self.check(arrival == want, "port %d request at %d, expected %d" % (port, arrival, want))
 
     def final_checks(self):
         # every frame decided, every lookup fated
@@ -681,9 +751,9 @@ class FwdBench:
             self.check(len(self.decisions[port]) == len(self.frames[port]),
                        "port %d: %d decisions for %d frames" % (port, len(self.decisions[port]), len(self.frames[port])))
         for port in range(2):
-            self.check(len(self.fates[port]) == len(self.lookup_order[port]), "port %d: fates %d, lookups %d" % (
-                port, len(self.fates[port]), len(self.lookup_order[port])))
-            for frame in self.lookup_order[port]:
+            self.check(len(self.fates[port]) == len(self.fate_order[port]), "port %d: fates %d, lookups %d" % (
+                port, len(self.fates[port]), len(self.fate_order[port])))
+            for frame in self.fate_order[port]:
                 if frame.fate is not None and frame.decision is not None:
                     want = mr.ring_fate(frame.mode, frame) and not frame.cut and \
                         not length_error(frame)
@@ -738,7 +808,7 @@ class FwdBench:
             log.error(line)
         assert not self.errors, "%d check failures, first: %s" % (len(self.errors), self.errors[0])
         decisions = sum(len(x) for x in self.decisions)
-        log.info("%d decisions, %d lookups, %d settlements, %d marks checked against the model, %d length errors",
-                 decisions, sum(len(x) for x in self.lookup_order), len(self.settles_out), len(self.marks),
-                 sum(self.length_errors))
+        log.info("%d decisions, %d lookups, %d settlements, %d marks checked against the model, %d length errors, "
+                 "%d request arrivals", decisions, sum(len(x) for x in self.lookup_order), len(self.settles_out),
+                 len(self.marks), sum(self.length_errors), self.requests_checked)
         return decisions

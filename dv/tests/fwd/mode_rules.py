@@ -42,11 +42,32 @@ def ring_kind(mode, hdr, length_at_header, cfg):
     return "lookup"
 
 
+def stated_length(hdr, max_len):
+    """Length an HSR tag states: LSDU size plus the header before the tag's path field."""
+    if not hdr["HSR"] or hdr["SIZE"] < 6:
+        return 0
+    length = max(60, hdr["SIZE"] + (18 if hdr["VLAN"] else 14))
+    return length if length <= max_len - 4 else 0
+
+
+def length_error(frame):
+    """A ring frame that ends longer than its stated length, whenever it is decided."""
+    stated = stated_length(frame.hdr, frame.max_len)
+    return bool(stated) and frame.length > stated
+
+
+def final_at_end(mode, frame):
+    """DANP frames that may take a LOOKUP do so at their end, final at issue."""
+    return mode is not None and mode.mode == DANP and frame.kind in ("prp", "lookup")
+
+
 def looked_up(frame):
-    """A ring frame takes a LOOKUP: an HSR frame, or a DANP frame that ends good with a trailer."""
-    if frame.kind == "lookup":
-        return True
-    return frame.kind == "prp" and frame.status == 0 and frame.rct is not None
+    """A ring frame takes a LOOKUP: an HSR frame at its header, or in DANP a
+    frame that ends good with a trailer or an HSR tag."""
+    if final_at_end(frame.mode, frame):
+        return fm.danp_final_lookup(frame.status == 0, frame.kind == "lookup", frame.rct is not None,
+                                    length_error(frame))
+    return frame.kind == "lookup"
 
 
 def ring_decision(mode, port, frame, verdict, cfg, ended):
@@ -88,6 +109,9 @@ def ring_decision(mode, port, frame, verdict, cfg, ended):
     elif kind == "prp" and not looked_up(frame):
         if not bad:
             dest = ((1 << fm.PORT_IL) if deliver else 0) | ((1 << fm.PORT_HOST) if host_copy else 0)
+    elif kind == "lookup" and not looked_up(frame):
+        # a DANP tagged frame that ended bad or too long takes no LOOKUP and goes nowhere
+        pass
     elif kind in ("lookup", "prp"):
         code, forward, wait_port, wait_gen = verdict
         counted = not (ended and ended & fm.STAT_RUNT)

@@ -2,6 +2,8 @@
 # test_fwd_modes.py : DANP, RedBox and QuadBox decisions against the mode rules
 # =============================================================================
 
+import itertools
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -324,20 +326,262 @@ async def test_stale_every_mode(dut):
 async def test_danp_line_rate(dut):
     """DANP: 64-byte trailer frames back to back on both LANs at the minimum
     gap, with the table's verdicts 4 to 12 cycles after the request. The four
-    frame slots must hold, because every lookup waits for the frame's end."""
+    frame slots must hold."""
     bench = await start(dut, 304, mr.Mode(mr.DANP), verdict_delay=(4, 12), ready_rate=0.9)
+    await danp_line_rate(bench, dut, 150)
+
+
+async def danp_line_rate(bench, dut, count):
     rng = bench.rng
     seqs = {s: rng.randrange(65536) for s in SOURCES}
-    for _ in range(150):
+    for _ in range(count):
         src = rng.choice(SOURCES)
         seqs[src] = (seqs[src] + 1) & 0xFFFF
         for port in (0, 1):
             bench.send_ring(lan_frame(port, src, seqs[src], GOOSE, 60), gap=5)
     await bench.drain(limit=6000)
-    count = bench.deliveries()
-    for key, value in count.items():
+    delivered = bench.deliveries()
+    for key, value in delivered.items():
         bench.check(value == 1, "%s delivered %d times" % (key, value))
-    bench.check(len(count) == 150, "%d numbers delivered of 150" % len(count))
+    bench.check(len(delivered) == count, "%d numbers delivered of %d" % (len(delivered), count))
+    return bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_danp_line_rate_slow_table(dut):
+    """DANP: the line-rate traffic of test_danp_line_rate with every verdict 12
+    to 17 cycles after the request. Every LOOKUP is final at the frame's end,
+    so no frame waits for a fate and a slot is free at every header."""
+    bench = await start(dut, 305, mr.Mode(mr.DANP), verdict_delay=(12, 17), ready_rate=1.0)
+    await danp_line_rate(bench, dut, 300)
+    delays = [f.verdict_cycle - f.req_cycle for p in (0, 1) for f in bench.lookup_order[p]]
+    dut._log.info("verdicts %d to %d cycles after the request", min(delays), max(delays))
+    assert min(delays) >= 12 and max(delays) <= 17, "verdict delays %d to %d" % (min(delays), max(delays))
+    assert all(f.final for p in (0, 1) for f in bench.lookup_order[p]), "DANP lookup not final"
+
+
+@cocotb.test()
+async def test_danp_lookups_behind_held_requests(dut):
+    """DANP: 64-byte LAN frames at line rate while the table now and then
+    takes no LOOKUP for 4 to 10 cycles, within its verdict bound. Each request
+    arrives in the cycle after its frame's end report and is held until taken,
+    and the slots hold."""
+    bench = await start(dut, 307, mr.Mode(mr.DANP), verdict_delay=(4, 8), ready_rate=1.0)
+    rng = bench.rng
+    seqs = {s: rng.randrange(65536) for s in SOURCES}
+    for n in range(200):
+        src = rng.choice(SOURCES)
+        seqs[src] = (seqs[src] + 1) & 0xFFFF
+        for port in (0, 1):
+            bench.send_ring(lan_frame(port, src, seqs[src], GOOSE, 60), gap=5)
+    while bench.cycle < max(bench.next_free):
+        if rng.random() < 0.05:
+            bench.hold_ready(rng.randint(4, 10))
+        await RisingEdge(dut.clk)
+    await bench.drain(limit=6000)
+    delivered = bench.deliveries()
+    bench.check(len(delivered) == 200 and all(v == 1 for v in delivered.values()), "numbers not delivered once")
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_danp_tail_drop_final(dut):
+    """DANP: a LAN frame judged new by its final LOOKUP whose interlink copy is
+    tail-dropped at admission is not replaced by the other LAN's copy, which
+    is a duplicate. The number is lost, as the tail drop it is."""
+    bench = await start(dut, 306, mr.Mode(mr.DANP), drop_rate=0.4, ready_rate=1.0)
+    rng = bench.rng
+    seqs = {s: rng.randrange(65536) for s in SOURCES}
+    for _ in range(80):
+        src = rng.choice(SOURCES)
+        seqs[src] = (seqs[src] + 1) & 0xFFFF
+        for port in (0, 1):
+            bench.send_ring(lan_frame(port, src, seqs[src], GOOSE, rng.choice([60, 200])),
+                            gap=rng.randint(5, 30))
+    await bench.drain(limit=6000)
+    delivered = bench.deliveries()
+    lost = 0
+    for port in (0, 1):
+        for frame in bench.frames[port]:
+            dropped = frame.decision and frame.decision["DEST"] & frame.adm_drop & (1 << fm.PORT_IL)
+            if frame.verdict and frame.verdict["code"] == fm.VD_NEW and dropped:
+                key = (frame.hdr["SA"], frame.rct["seq"])
+                bench.check(delivered.get(key, 0) == 0, "%s delivered after its new copy was dropped" % (key,))
+                lost += 1
+    dut._log.info("%d numbers lost to a tail drop of the copy judged new", lost)
+    bench.check(lost >= 5, "only %d tail drops of a new copy" % lost)
+    bench.finish(dut._log)
+
+
+# -----------------------------------------------------------------------------
+# Several interlink deferrals
+# -----------------------------------------------------------------------------
+async def wait_for(bench, dut, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return
+        await RisingEdge(dut.clk)
+    bench.check(False, "%s not reached in %d cycles" % (what, limit))
+
+
+def il_undecided(bench):
+    return sum(1 for f in bench.frames[fm.PORT_IL] if f.decision is None)
+
+
+async def open_deferrals(bench, dut, src, first, count):
+    """count tagged interlink frames at the minimum spacing, every one deferred."""
+    group = [bench.send_il(il_frame(src, seq=(first + n) & 0xFFFF, hsr=True, length=60)) for n in range(count)]
+    await wait_for(bench, dut, lambda: all(f.verdict is not None for f in group), 400, "deferrals")
+    for frame in group:
+        bench.check(frame.il_code == fm.VD_DEFER, "interlink frame not deferred")
+    return group
+
+
+@cocotb.test()
+async def test_interlink_deferrals_every_order(dut):
+    """QuadBox: tagged interlink frames at the minimum spacing, each deferred
+    by the table, two, three and four open at once and settled in every order,
+    good or failed. Then a stream with about half of the frames deferred and
+    each settled 0 to 80 cycles after its DEFER. Decisions leave in frame
+    order, 8 cycles apart, once per frame, with the outcome of the frame's
+    own settlement."""
+    bench = await start(dut, 361, mr.Mode(mr.QUADBOX), il_verdict_delay=(4, 9))
+    rng = bench.rng
+    bench.table.force_defer = 1.0
+    src = SOURCES[4]
+    seq = rng.randrange(65536)
+    orders = 0
+    for count in (2, 3, 4):
+        for order in itertools.permutations(range(count)):
+            group = await open_deferrals(bench, dut, src, seq, count)
+            seq = (seq + count) & 0xFFFF
+            for index in order:
+                for _ in range(rng.randint(0, 3)):
+                    await RisingEdge(dut.clk)
+                bench.table.forced_settle(group[index].il_gen, rng.random() < 0.5, bench.cycle)
+            await wait_for(bench, dut, lambda: il_undecided(bench) == 0, 400, "decisions")
+            orders += 1
+
+    # a stream: no more than four frames undecided, as the switch grants them
+    bench.table.force_defer = 0.5
+    due = {}
+    for _ in range(120):
+        while il_undecided(bench) >= 4:
+            await settle_due(bench, due)
+        bench.send_il(il_frame(src, seq=seq, hsr=True, length=rng.choice([60, 60, 200])))
+        seq = (seq + 1) & 0xFFFF
+        await settle_due(bench, due)
+    for _ in range(3000):
+        if not bench.table.il_defers and il_undecided(bench) == 0:
+            break
+        await settle_due(bench, due)
+    await bench.drain()
+    dut._log.info("%d settlement orders, %d interlink frames", orders, len(bench.frames[fm.PORT_IL]))
+    bench.finish(dut._log)
+
+
+async def settle_due(bench, due):
+    """One cycle of the stream: each forced deferral settles 0 to 80 cycles after its DEFER."""
+    for frame in bench.frames[fm.PORT_IL]:
+        if frame.il_code == fm.VD_DEFER and frame.verdict is not None and frame.il_settle is None \
+                and id(frame) not in due:
+            due[id(frame)] = (frame.verdict_cycle + bench.rng.randint(0, 80), frame)
+    for key, (cycle, frame) in list(due.items()):
+        if cycle <= bench.cycle and any(d["gen"] == frame.il_gen for d in bench.table.il_defers):
+            bench.table.forced_settle(frame.il_gen, bench.rng.random() < 0.5, bench.cycle)
+            del due[key]
+    await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def test_interlink_deferrals_on_ring_copies(dut):
+    """QuadBox: long ring frames of two numbers pending on A and B, and
+    interlink frames of both numbers at the minimum spacing behind them, so
+    two deferrals are open at once. The ring copies end good or bad and in
+    either order, so the settlements come in frame order or reversed."""
+    bench = await start(dut, 362, mr.Mode(mr.QUADBOX), ready_rate=1.0)
+    rng = bench.rng
+    src = SOURCES[5]
+    seq = rng.randrange(65536)
+    for _ in range(40):
+        while bench.cycle < max(bench.next_free):
+            await RisingEdge(dut.clk)
+        start_cycle = bench.cycle + 4
+        pair = []
+        for port in (0, 1):
+            frame = Frame(port, ring_hdr(src, (seq + port) & 0xFFFF, GOOSE), rng.choice([400, 700, 1000]),
+                          STAT_FCS if rng.random() < 0.3 else 0, 0)
+            bench.send_ring(frame, start=start_cycle + rng.randint(0, 4))
+            pair.append(frame)
+        for n in range(2):
+            bench.send_il(il_frame(src, seq=(seq + n) & 0xFFFF, hsr=True, length=60), start=None if n else
+                          start_cycle + 12)
+        seq = (seq + 2) & 0xFFFF
+        await bench.drain(limit=3000)
+    deferred = [f for f in bench.frames[fm.PORT_IL] if f.il_code == fm.VD_DEFER]
+    reversed_pairs = sum(1 for a, b in zip(deferred[::2], deferred[1::2]) if b.il_ready < a.il_ready)
+    dut._log.info("%d deferred interlink frames, %d pairs settled in reverse order", len(deferred), reversed_pairs)
+    bench.check(len(deferred) >= 60, "only %d deferrals" % len(deferred))
+    bench.check(reversed_pairs >= 5, "only %d pairs settled in reverse order" % reversed_pairs)
+    bench.finish(dut._log)
+
+
+@cocotb.test()
+async def test_deferrals_across_sweep_and_reset(dut):
+    """QuadBox with four interlink deferrals open: the ports are disabled and
+    the mode changed to HSR-PRP RedBox, the table sweeps while they are open,
+    two are settled during the sweep and two after it, and trailer frames
+    follow. Then four are open again in QuadBox and a reset comes. Every frame
+    is decided exactly once, and nothing from before the reset afterwards."""
+    bench = await start(dut, 363, mr.Mode(mr.QUADBOX), il_verdict_delay=(4, 9))
+    rng = bench.rng
+    src = SOURCES[4]
+    seq = rng.randrange(65536)
+    bench.table.force_defer = 1.0
+    group = await open_deferrals(bench, dut, src, seq, 4)
+    seq = (seq + 4) & 0xFFFF
+
+    # mode change with the deferrals open
+    cfg = node_cfg()
+    cfg.port_enable = 0
+    bench.set_cfg(cfg)
+    bench.set_mode(mr.Mode(mr.REDBOX_PRP, netid=NETID, redbox_lan=1))
+    bench.sweep()
+    order = [2, 0, 3, 1]
+    for index in order[:2]:
+        for _ in range(rng.randint(20, 80)):
+            await RisingEdge(dut.clk)
+        bench.table.forced_settle(group[index].il_gen, rng.random() < 0.5, bench.cycle)
+    while bench.cycle < bench.sweep_until:
+        await RisingEdge(dut.clk)
+    bench.set_cfg(node_cfg())
+    bench.table.force_defer = 0.5
+    for index in order[2:]:
+        bench.table.forced_settle(group[index].il_gen, rng.random() < 0.5, bench.cycle)
+        await RisingEdge(dut.clk)
+    for n in range(12):
+        bench.send_il(il_frame(src, length=rng.choice([60, 200]), rct={"seq": (seq + n) & 0xFFFF, "lan": 0xB}))
+    seq = (seq + 12) & 0xFFFF
+    due = {}
+    for _ in range(3000):
+        if not bench.table.il_defers and il_undecided(bench) == 0:
+            break
+        await settle_due(bench, due)
+    await bench.drain()
+    for frame in group:
+        bench.check(frame.decision is not None, "deferred frame not decided across the sweep")
+
+    # reset with four deferrals open
+    bench.set_mode(mr.Mode(mr.QUADBOX))
+    bench.table.force_defer = 1.0
+    await open_deferrals(bench, dut, src, seq, 4)
+    seq = (seq + 4) & 0xFFFF
+    await bench.reset()
+    bench.table.force_defer = 0.0
+    for n in range(6):
+        bench.send_il(il_frame(src, seq=(seq + n) & 0xFFFF, hsr=True, length=60))
+        bench.send_ring(Frame(n % 2, ring_hdr(SOURCES[3], (seq + n) & 0xFFFF, GOOSE), 100, 0, 0))
+    await bench.drain()
     bench.finish(dut._log)
 
 
