@@ -57,6 +57,7 @@ Port                     Dir    Width  Function
 ``cfg_mode``             in     3      ``CTRL`` mode field
 ``cfg_own_mac``          in     48     ``OWN_MAC``
 ``cfg_sup_class``        in     3      ``SPECIAL_CLASS`` bits 6:4
+``cfg_il_enable``        in     1      ``CTRL`` bit 2, interlink enable
 ``sweep_start``          in     1      one-cycle pulse on a mode change
 ``init_done``            out    1      low during the initialization sweep
 ``rx_valid``             in     2      receive beat of A (bit 0) and B (bit 1), after the MAC
@@ -79,12 +80,16 @@ Port                     Dir    Width  Function
 
 The ports of ``tm_host_mux`` are listed below. Every output is a
 multiplexer of the inputs chosen by two registers, so the multiplexer adds no
-cycle to the host path.
+cycle to the host path. The host port's enable acts here and not in the host
+ingress adapter, which the top keeps enabled, so the node sends its
+supervision frames while its host port is disabled. A host frame already
+chosen when the port is disabled ends whole.
 
 =======================  =====  =====  ===============================================================
 Port                     Dir    Width  Function
 =======================  =====  =====  ===============================================================
 ``clk``, ``rst``         in     1      clock, synchronous active-high reset
+``cfg_host_enable``      in     1      ``CTRL`` bit 3: while clear, a host frame is not chosen at a boundary
 ``s_host_t*``            in     ...    host frames: ``tdata`` 32, ``tkeep`` 4, ``tlast``, ``tuser`` 19,
                                        ``tvalid``, with ``s_host_tready`` out
 ``s_sup_t*``             in     ...    supervision frames, the same set, with ``s_sup_tready`` out
@@ -199,17 +204,27 @@ Priority   Requester                          Request held
 =========  =================================  ================================================
 1          supervision update of A            one waiting register of port A
 2          supervision update of B            one waiting register of port B
-3          learn                              the offer's cycle only
+3          learn                              one waiting register, an offer of its MAC merged
 4          host read (``NODE_INDEX`` write)   until served
 5          walker read                        until served
 6          sweep visit                        until served, never while a visit is in flight
 =========  =================================  ================================================
 
 A learn is offered in the RedBox modes only, for a source that is neither a
-multicast address nor ``OWN_MAC``, whatever ``SUP_CTRL`` bit 1 says. An offer
-that the arbiter cannot grant in its cycle, because an operation is in its
-read or judge phase or an update of A or B wins, is dropped and counts in
-``LEARN_DROP``.
+multicast address nor ``OWN_MAC``, whatever ``SUP_CTRL`` bit 1 says. Every
+offer is placed in the learn register and granted from there, so the MAC
+reaches the set hash from a register. An offer is taken when the register is
+empty, when the register is granted in the same cycle, or when it holds the
+same MAC, in which case the two merge into one operation. An offer of another
+MAC while the register waits is dropped and counts in ``LEARN_DROP``.
+
+While ``cfg_il_enable`` is low the register is held empty and offers are
+ignored without a count, so a learn still waiting when the host disables the
+interlink is dropped. The disable drops nothing else. ``sweep_start`` empties
+the register together with the other requests (section 5.7). A SAN whose
+offer waited in HSR-SAN RedBox mode therefore never reaches the table as a
+proxy after a change to HSR-PRP RedBox mode. A learn granted in the cycle the
+interlink is disabled still completes.
 
 Every operation takes the four phases below, and the next grant is made in
 the write phase of the operation before it.
@@ -237,29 +252,49 @@ other port.
 5.3 Throughput
 --------------
 
-A good frame on a ring port is at least 64 bytes with its FCS and takes 21
-cycles at line rate, and a 60-byte interlink frame takes 15 cycles. The
-worst case of minimum supervision frames on both ports with a learn from
-every interlink frame brings 2/21 + 1/15 = 0.162 operations a cycle,
-against the one operation in 3 cycles (0.333) that the table serves, so it
-is busy 49 % of the time. An update of A waits at most 2 cycles for the
-operation in its write phase, and an update of B at most 5, far less than
-the 21 cycles before the same port can bring another, so one waiting
-register a port loses nothing. Between two grants to A at least 21 cycles
-pass, the same holds for B, and learns come at least 15 cycles apart, so in
-any 4 grant slots (12 cycles) the maintenance requesters get at least one.
-A sweep visit therefore follows its tick within about 12 cycles, and the
-sweep period of ``SUP_SWEEP`` is kept for any setting of 12 cycles or
-more. The arbiter never idles while a request waits.
+Every operation holds the table for 3 cycles, from its grant to the grant
+made in its write phase, so the table serves one read-modify-write in 3
+cycles. A good frame on a ring port is at least 64 bytes with its FCS and
+takes 21 cycles at line rate, and a 60-byte interlink frame takes 15 cycles
+on the stream. The worst mix is minimum supervision frames on both ports, a
+learn of a new MAC from every interlink frame, a sweep visit asked for every
+cycle and host and walker reads waiting throughout. The keyed requesters then
+bring 2/21 + 1/15 = 0.162 operations a cycle against the 0.333 that the table
+serves, so the maintenance requesters get at least half of the table.
 
-A learn offered while an operation is in its read or judge phase is
-dropped. With minimum supervision frames at line rate on both ports and a
-learn every 15 cycles, ``test_line_rate_with_learning`` measured 8 of 32
-learns dropped and every supervision update kept. Each dropped learn is
-counted and the next frame of that source offers it again. At the intended
-rates (one supervision frame a node every ``SUP_INTERVAL``) learns are dropped
-only when they meet a supervision update or a maintenance read in its
-3-cycle window.
+The bounds on waiting are listed below. A request becomes visible in the
+cycle after it arrives, and the worst case starts with an operation granted
+in its arrival cycle.
+
+============  ============================================  ==============================
+Request       Worst case ahead of it                        Longest wait, arrival to grant
+============  ============================================  ==============================
+update of A   one operation in flight                       3 cycles
+update of B   one operation in flight, one update of A      6 cycles
+learn         one operation in flight, updates of A and B   9 cycles
+sweep visit   one maintenance operation in flight, four     15 cycles
+              keyed operations
+============  ============================================  ==============================
+
+A learn waits at most 9 cycles because neither port can bring a second update
+within 21 cycles of its first, and maintenance ranks below the learn. The
+next learn offer comes at least 15 cycles after the one before, so the learn
+register is always empty or granted when it arrives, and one register is
+enough. It needs no depth beyond one unless interlink frames shorter than
+60 bytes come back to back, whose offers can then meet a learn still waiting
+and be dropped and counted. Learn grants are therefore at least 15 - 9 + 1 =
+7 cycles apart, and grants to A and to B at least 19 and 16 cycles apart, so
+no five grants in a row (15 cycles) can all be keyed. A sweep visit follows
+its tick within 15 cycles, and the sweep period of ``SUP_SWEEP`` is kept for
+any setting of 15 cycles or more. The arbiter never idles while a request
+waits.
+
+``test_learn_worst_case`` runs the worst mix for 3,000 cycles: 143 minimum
+frames on each port, 200 learns of new MACs every 15 cycles, a sweep visit
+asked for every cycle and 77 host reads. Every MAC was stored with its kind,
+``LEARN_DROP`` stayed 0, and the longest wait of the read window was 27
+cycles. Before the learn register, the same run lost 105 of the 200 learns,
+and ``test_line_rate_with_learning`` lost 8 of 32.
 
 5.4 Update rules
 ----------------
@@ -302,28 +337,31 @@ exceeds five.
 ---------------
 
 A write of ``NODE_INDEX`` clears ``NODE_INFO`` bit 31 in the next cycle and
-asks for a host read of set index[7:2]. The judge phase of that read
-latches way index[1:0] into ``NODE_INFO``, ``NODE_MAC_LO`` and
-``NODE_SEEN`` and sets bit 31, unless ``NODE_INDEX`` was written again
-meanwhile, in which case another read follows. By the bound of section 5.3 a read is
-latched within about 15 cycles of the write, inside the 64 cycles that the
-specification allows, and the longest wait measured with a sweep visit asked
-for every cycle was 5 cycles. During the initialization sweep every entry is being
-freed, so a read asked for then is answered at once with a free entry (all
-fields 0), and a read cut off by ``sweep_start`` is answered the same way.
+asks for a host read of set index[7:2]. The judge phase of that read latches
+way index[1:0] into ``NODE_INFO``, ``NODE_MAC_LO`` and ``NODE_SEEN`` and sets
+bit 31, unless ``NODE_INDEX`` was written again meanwhile, in which case
+another read follows. A host read can wait behind a sweep visit and the keyed
+operations of two windows of section 5.3, so it is latched within about 35
+cycles of the write, inside the 64 cycles that the specification allows. The
+longest wait measured with a sweep visit asked for every cycle was 5 cycles,
+and 27 cycles with learns at the interlink rate as well. During the
+initialization sweep every entry is being freed, so a read asked for then is
+answered at once with a free entry (all fields 0), and a read cut off by
+``sweep_start`` is answered the same way.
 
 5.7 Initialization
 ------------------
 
 Reset and ``sweep_start`` write the 64 rows to zero, one a cycle, with
-``init_done`` low, and clear ``NODE_COUNT``, the waiting updates, the pending
-sweep visit and the operation in flight. ``init_done`` rises 64 cycles after
-the reset or the pulse. ``sweep_start`` inside a sweep restarts it at row 0.
-While ``init_done`` is low, learns and supervision updates are ignored and
-not counted, because the top holds the ports then. No grant is made in the
-cycle of ``sweep_start`` either, so a request is never taken by an operation
-that the pulse cancels. The registers answer from
-the first cycle after reset, and ``SUP_TIME`` counts from 0 in that cycle.
+``init_done`` low, and clear ``NODE_COUNT``, the waiting updates and learn,
+the pending sweep visit and the operation in flight. ``init_done`` rises 64
+cycles after the reset or the pulse. ``sweep_start`` inside a sweep restarts
+it at row 0. While ``init_done`` is low, and in the cycle of ``sweep_start``,
+learns and supervision updates are ignored and not counted, because the top
+holds the ports then. No grant is made in the cycle of ``sweep_start`` either,
+so a request is never taken by an operation that the pulse cancels. The
+registers answer from the first cycle after reset, and ``SUP_TIME`` counts
+from 0 in that cycle.
 
 6. Host multiplexer
 ===================
@@ -401,10 +439,21 @@ Test                                        Checks                              
                                             ignored; learns with the table enable clear
 ``test_learn_collision``                    frames ending together on A and B with a learn at each    pass
                                             offset from 4 cycles before to 11 after: every update
-                                            kept, every learn stored or counted dropped, drops seen
+                                            and every learn stored, none dropped
 ``test_line_rate_with_learning``            16 minimum frames on each port at line rate, a learn      pass
-                                            every 15 cycles: every update kept, learns stored plus
-                                            dropped equal offered (8 of 32 dropped)
+                                            every 15 cycles: every update and learn stored, none
+                                            dropped
+``test_learn_worst_case``                   143 minimum frames on each port, 200 learns of new MACs   pass
+                                            every 15 cycles, a sweep visit every cycle, host reads:
+                                            table equal to the reference, ``LEARN_DROP`` 0
+``test_learn_merge``                        a learn waiting behind A and B, the same MAC offered      pass
+                                            again (one grant) and another MAC (dropped, counted,
+                                            learned when offered again)
+``test_learn_cleared``                      HSR-SAN RedBox with a learn waiting behind A and B: the   pass
+                                            interlink disabled (learn cleared, both updates stored,
+                                            an offer while disabled ignored, no count, the SAN
+                                            learned when offered again), then a change to HSR-PRP
+                                            RedBox (learn cleared, table empty after the sweep)
 ``test_aging_and_forget``                   ring and proxy entries present up to the forget time,     pass
                                             freed within two sweep rounds after it, a later node
                                             kept
@@ -433,9 +482,10 @@ Test                                        Checks                              
 The test of the window across a mode change found a grant made in the cycle
 of ``sweep_start``, which the pulse cancelled after the read request had been
 cleared, so ``NODE_INFO`` bit 31 never rose. No grant is made in that cycle
-now. The same suite passes on Verilator, where it reached 86 of 87 lines and
-all 186 branches of the unit's RTL. The line missed is the unreachable
-default of the payload word case of ``tm_sup_rx``.
+now. The same suite passes on Verilator (``make cov-supervision``), where it
+reached 377 of 378 lines and 183 of 184 branches of the unit's RTL. The line
+and branch missed are the unreachable default of the payload word case of
+``tm_sup_rx``.
 
 8.2 Checkers and cover points
 -----------------------------
@@ -449,6 +499,13 @@ below.
 * The priority is A, B, learn, then maintenance, and the arbiter never idles
   while a request waits.
 * A waiting update of A or B is never replaced before it is served.
+* A waiting learn is never lost or changed before its grant, an offer is
+  taken whenever the register is empty, granted or holds its MAC, a drop is
+  counted only for an offer of another MAC while one waits, and a learn
+  waits at most 8 cycles in the register while updates of A and B come at
+  most at line rate.
+* ``sweep_start`` and a disabled interlink leave the learn register empty in
+  the next cycle, with no ``LEARN_DROP`` counted.
 * No more than five ring-break pulses ever wait.
 * The sweep visits sets in order and every set within 64 sweep periods plus
   32 cycles a visit.
@@ -460,11 +517,12 @@ below.
 
 The cover module ``dv/checkers/tm_cover_supervision.sv`` has a point for each
 of the six requesters served, the collision of A, B and a learn, a learn
-dropped, a full set, a ring break, an own-record break, a way forgotten, a
-sweep restarted inside a sweep and a proxy frame sent. All fourteen were hit
-in the Verilator run.
+waiting, a learn merged, a learn dropped, a waiting learn cleared by a
+disabled interlink and by ``sweep_start``, a full set, a ring break, an
+entry break, an own-record break, a way forgotten, a sweep restarted inside
+a sweep and a proxy frame sent. All nineteen were hit in the Verilator run.
 
-Eleven one-line faults were put into copies of the RTL and the suite was run
+Thirteen one-line faults were put into copies of the RTL and the suite was run
 against each. Every one was caught, as listed below. Before the turn rule
 and the directed multiplexer test were added, the multiplexer fault passed
 the suite, and before the work-conserving rule the priority fault did.
@@ -483,17 +541,32 @@ a way freed when either age exceeds the forget    ``test_aging_and_forget``
 update of B held back by a learn                  ``ap_work_conserving``
 VLAN-tagged supervision frames not found          ``test_node_learning``
 initialization sweep stopped at row 31            12 tests
+learn offers of the waiting MAC not merged        ``ap_learn_drop_cause``, ``test_learn_merge``
+a waiting learn replaced by every new offer       ``ap_learn_held``, ``test_learn_merge``
 ================================================  ==================================================
+
+A table that kept the learn register and took offers while the interlink was
+disabled was caught by ``ap_learn_cleared`` and ``test_learn_cleared``.
 
 8.3 Synthesis
 -------------
 
-A synthesis run of ``tm_supervision`` against the ASAP7 slow-corner cells,
-with the RAM on its macros, met the 3.2 ns clock with 186 ps of slack (94 ps
-in the layout estimate), 6,608 cells, 1,112 registers and two
-``fakeram7_64x256``. The worst path is the same-cycle register read from
-``reg_rd_addr`` to ``reg_rd_data`` under the port delays of the
+A synthesis run of ``tm_supervision`` against the ASAP7 slow-corner cells
+(``make synth-tm_supervision``), with the RAM on its macros, met the 3.2 ns
+clock with 7,538 cells, 1,261 registers and two ``fakeram7_64x256``. The
+results are listed below. They are estimates before placement, not sign-off
+results, and no layout was run.
+
+===========================  =======  ==============================================================
+Measure                      Slack    Worst path
+===========================  =======  ==============================================================
+netlist                      111 ps   ``rst``, unbuffered with a fan-out of 158, through the grant
+                                      into ``op_mac_reg``
+register to register         1267 ps  beat number of the frame builder to ``m_sup_tdata``
+layout estimate              37 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+===========================  =======  ==============================================================
+
+The read path is the same-cycle register read under the port delays of the
 constraints, which is why the read word is chosen by address bits 5:2 alone
-beside the region compare. Paths from register to register have 1,240 ps of
-slack. It is an estimate before placement, not a sign-off result. No layout
-was run.
+beside the region compare. In the layout estimate, where the reset is
+buffered, the path from ``rst`` into ``op_mac_reg`` has 190 ps.

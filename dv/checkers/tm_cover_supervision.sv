@@ -12,6 +12,8 @@ module tm_cover_supervision (
     input wire       grant_walk,
     input wire       grant_sweep,
     input wire       learn_offer,
+    input wire       learn_reg,
+    input wire       learn_merge,
     input wire       upd_a_reg,
     input wire       upd_b_reg,
     input wire       ev_learn_drop,
@@ -22,6 +24,7 @@ module tm_cover_supervision (
     input wire [3:0] forget_reg,
     input wire [3:0] rise_reg,
     input wire       sweep_start,
+    input wire       il_enable,
     input wire       init_reg,
     input wire       kind_proxy,
     input wire       frame_end
@@ -53,6 +56,18 @@ module tm_cover_supervision (
 
   c_sup_learn_drop :
   cover property (@(posedge clk) disable iff (rst) ev_learn_drop);
+
+  c_sup_learn_wait :
+  cover property (@(posedge clk) disable iff (rst) learn_reg && !grant_learn);
+
+  c_sup_learn_merge :
+  cover property (@(posedge clk) disable iff (rst) learn_offer && learn_merge && !grant_learn);
+
+  c_sup_learn_clear_disable :
+  cover property (@(posedge clk) disable iff (rst) learn_reg && !grant_learn && !il_enable);
+
+  c_sup_learn_clear_sweep :
+  cover property (@(posedge clk) disable iff (rst) learn_reg && !grant_learn && sweep_start);
 
   // ---------------------------------------------------------------------------
   // Table events
@@ -93,6 +108,8 @@ bind tm_supervision tm_cover_supervision u_cover (
     .grant_walk   (u_table.grant_walk),
     .grant_sweep  (u_table.grant_sweep),
     .learn_offer  (u_table.learn_offer),
+    .learn_reg    (u_table.learn_reg),
+    .learn_merge  (u_table.learn_merge),
     .upd_a_reg    (u_table.upd_a_reg),
     .upd_b_reg    (u_table.upd_b_reg),
     .ev_learn_drop(u_table.ev_learn_drop),
@@ -103,6 +120,7 @@ bind tm_supervision tm_cover_supervision u_cover (
     .forget_reg   (u_table.forget_reg),
     .rise_reg     (u_table.rise_reg),
     .sweep_start  (sweep_start),
+    .il_enable    (cfg_il_enable),
     .init_reg     (u_table.init_reg),
     .kind_proxy   (u_tx.kind_proxy_reg),
     .frame_end    (u_tx.frame_end)

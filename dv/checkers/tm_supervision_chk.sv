@@ -9,7 +9,8 @@
 module tm_sup_table_chk #(
     parameter SLACK         = 32,
     parameter PROVED_PERIOD = 24,
-    parameter LATENCY       = 19
+    parameter LATENCY       = 19,
+    parameter LEARN_WAIT    = 8
 ) (
     input wire         clk,
     input wire         rst,
@@ -33,6 +34,13 @@ module tm_sup_table_chk #(
     input wire         grant_a,
     input wire         grant_b,
     input wire         learn_offer,
+    input wire         learn_reg,
+    input wire [ 47:0] learn_mac_reg,
+    input wire [ 47:0] learn_mac,
+    input wire         ev_learn_drop,
+    input wire         flush,
+    input wire         sweep_start,
+    input wire         il_enable,
     input wire         grant_learn,
     input wire         grant_host,
     input wire         grant_walk,
@@ -119,14 +127,66 @@ module tm_sup_table_chk #(
 
   ap_priority_maintenance :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      grant_host || grant_walk || grant_sweep |-> !upd_a_reg && !upd_b_reg && !learn_offer)
+      grant_host || grant_walk || grant_sweep |-> !upd_a_reg && !upd_b_reg && !learn_reg)
   else $error("tm_supervision: maintenance served over an update or a learn");
 
   ap_work_conserving :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      can_grant && (upd_a_reg || upd_b_reg || learn_offer || host_pending_reg || walk_ready ||
+      can_grant && (upd_a_reg || upd_b_reg || learn_reg || host_pending_reg || walk_ready ||
       sweep_ready) |-> grant)
   else $error("tm_supervision: table idle while a request waits");
+
+  // ---------------------------------------------------------------------------
+  // Learn offers wait in one register
+  // ---------------------------------------------------------------------------
+  ap_learn_held :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      learn_reg && !grant_learn && !flush && il_enable |=> learn_reg && $stable(learn_mac_reg))
+  else $error("tm_supervision: waiting learn lost or changed before it was granted");
+
+  // a mode change and a disabled interlink empty the register without a count
+  ap_learn_cleared :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      sweep_start || !il_enable |=> !learn_reg && !ev_learn_drop)
+  else $error("tm_supervision: learn kept or dropped across a mode change or interlink disable");
+
+  ap_learn_taken :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      learn_offer && (!learn_reg || grant_learn || learn_mac == learn_mac_reg) |=>
+      learn_reg && (learn_mac_reg == $past(learn_mac)))
+  else $error("tm_supervision: learn offer not held although the register was free or merged");
+
+  // a drop is counted only for an offer of another MAC while one waits
+  ap_learn_drop_cause :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      ev_learn_drop |-> $past(learn_offer && learn_reg && !grant_learn && learn_mac != learn_mac_reg))
+  else $error("tm_supervision: learn dropped while it could have been held");
+
+  // With updates of A and B at most at line rate, a held learn is granted
+  // within LEARN_WAIT cycles, before the next 60-byte interlink frame.
+  reg [7:0] learn_wait;
+  reg [7:0] since_take_a;
+  reg [7:0] since_take_b;
+  reg       takes_apart;
+
+  always @(posedge clk) begin
+    if (rst || !learn_reg || grant_learn) learn_wait <= 8'd0;
+    else if (learn_wait != 8'hFF) learn_wait <= learn_wait + 8'd1;
+    if (rst) begin
+      since_take_a <= 8'hFF;
+      since_take_b <= 8'hFF;
+      takes_apart  <= 1'b1;
+    end else begin
+      since_take_a <= take_a ? 8'd1 : (since_take_a == 8'hFF) ? 8'hFF : since_take_a + 8'd1;
+      since_take_b <= take_b ? 8'd1 : (since_take_b == 8'hFF) ? 8'hFF : since_take_b + 8'd1;
+      if ((take_a && since_take_a < 8'd21) || (take_b && since_take_b < 8'd21)) takes_apart <= 1'b0;
+    end
+  end
+
+  ap_learn_wait :
+  assert property (@(posedge clk) disable iff (rst || !armed || !takes_apart)
+      learn_wait <= LEARN_WAIT)
+  else $error("tm_supervision: a learn waited %0d cycles", learn_wait);
 
   ap_ring_pending_bound :
   assert property (@(posedge clk) disable iff (rst || !armed) ring_pending_reg <= 3'd5)
@@ -272,6 +332,7 @@ module tm_host_mux_chk (
     input wire                  s_host_tlast,
     input wire                  s_host_tvalid,
     input wire                  s_host_tready,
+    input wire                  host_enable,
     input wire [`TM_DATA_W-1:0] s_sup_tdata,
     input wire                  s_sup_tlast,
     input wire                  s_sup_tvalid,
@@ -290,6 +351,7 @@ module tm_host_mux_chk (
   reg host_passed;
   reg sup_passed;
   reg last_sup;
+  reg idle_disabled;
   initial begin
     armed = 1'b0;
     open = 1'b0;
@@ -297,14 +359,17 @@ module tm_host_mux_chk (
     host_passed = 1'b0;
     sup_passed = 1'b0;
     last_sup = 1'b1;
+    idle_disabled = 1'b0;
   end
 
   wire take_host = s_host_tvalid && s_host_tready;
+  wire host_offer = s_host_tvalid && host_enable;
   wire take_sup = s_sup_tvalid && s_sup_tready;
 
   // the owner is fixed by the first beat offered at a boundary
   always @(posedge clk) begin
     armed <= armed || rst;
+    idle_disabled <= !rst && !granted && !host_enable && !s_sup_tvalid;
     if (rst) begin
       open <= 1'b0;
       last_sup <= 1'b1;
@@ -318,7 +383,7 @@ module tm_host_mux_chk (
 
       // frames that passed a waiting frame of the other source
       if (take_host && s_host_tlast) host_passed <= s_sup_tvalid;
-      if (take_sup && s_sup_tlast) sup_passed <= s_host_tvalid;
+      if (take_sup && s_sup_tlast) sup_passed <= host_offer;
       if (take_sup) host_passed <= 1'b0;
       if (take_host) sup_passed <= 1'b0;
     end
@@ -343,7 +408,7 @@ module tm_host_mux_chk (
   // both waiting at a boundary: the source that did not send the last frame
   ap_turns :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      !granted && s_host_tvalid && s_sup_tvalid |-> select_sup != last_sup)
+      !granted && host_offer && s_sup_tvalid |-> select_sup != last_sup)
   else $error("tm_host_mux: the same source went twice while both were waiting");
 
   // a supervision frame waiting at a boundary waits for at most one host frame
@@ -354,8 +419,18 @@ module tm_host_mux_chk (
 
   ap_host_waits_one :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      sup_passed && !open && s_host_tvalid |-> !s_sup_tready)
+      sup_passed && !open && host_offer |-> !s_sup_tready)
   else $error("tm_host_mux: a host frame waited for two supervision frames");
+
+  // a disabled host port is never chosen at a boundary
+  ap_host_disabled :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      !granted && !host_enable && s_sup_tvalid |-> select_sup)
+  else $error("tm_host_mux: a disabled host port was chosen");
+
+  ap_host_disabled_alone :
+  assert property (@(posedge clk) disable iff (rst || !armed) idle_disabled |-> !granted)
+  else $error("tm_host_mux: a disabled host port was granted");
 
 endmodule
 
@@ -385,6 +460,13 @@ bind tm_supervision tm_sup_table_chk u_table_chk (
     .grant_a          (u_table.grant_a),
     .grant_b          (u_table.grant_b),
     .learn_offer      (u_table.learn_offer),
+    .learn_reg        (u_table.learn_reg),
+    .learn_mac_reg    (u_table.learn_mac_reg),
+    .learn_mac        (u_table.learn_mac),
+    .ev_learn_drop    (u_table.learn_drop_reg),
+    .flush            (u_table.flush),
+    .sweep_start      (sweep_start),
+    .il_enable        (cfg_il_enable),
     .grant_learn      (u_table.grant_learn),
     .grant_host       (u_table.grant_host),
     .grant_walk       (u_table.grant_walk),
@@ -413,6 +495,7 @@ bind tm_host_mux tm_host_mux_chk u_chk (
     .s_host_tlast (s_host_tlast),
     .s_host_tvalid(s_host_tvalid),
     .s_host_tready(s_host_tready),
+    .host_enable  (cfg_host_enable),
     .s_sup_tdata  (s_sup_tdata),
     .s_sup_tlast  (s_sup_tlast),
     .s_sup_tvalid (s_sup_tvalid),

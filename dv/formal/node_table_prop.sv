@@ -10,6 +10,7 @@ module node_table_prop (
 
     input wire [`TM_MODE_W-1:0] cfg_mode,
     input wire [          47:0] cfg_own_mac,
+    input wire                  cfg_il_enable,
     input wire                  cfg_tx_enable,
     input wire                  cfg_table_enable,
     input wire [          14:0] cfg_forget,
@@ -44,6 +45,7 @@ module node_table_prop (
       .sweep_start     (sweep_start),
       .cfg_mode        (cfg_mode),
       .cfg_own_mac     (cfg_own_mac),
+      .cfg_il_enable   (cfg_il_enable),
       .cfg_tx_enable   (cfg_tx_enable),
       .cfg_table_enable(cfg_table_enable),
       .cfg_forget      (cfg_forget),

@@ -53,6 +53,7 @@ module sup_sweep_prop #(
       .sweep_start     (1'b0),
       .cfg_mode        (cfg_mode),
       .cfg_own_mac     (cfg_own_mac),
+      .cfg_il_enable   (1'b1),
       .cfg_tx_enable   (cfg_tx_enable),
       .cfg_table_enable(cfg_table_enable),
       .cfg_forget      (cfg_forget),

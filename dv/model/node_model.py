@@ -91,6 +91,11 @@ ADMIT_LATEST = 48
 # a stream frame is admitted within this many cycles of its last beat
 STREAM_ADMIT = 64
 
+# DANP LAN LOOKUP: arrival after the Start, 8 + floor((L - 5) / 4) cycles for L bytes with FCS,
+# and the longest wait from arrival to issue (sections 3.5 and 6.1)
+DANP_LOOKUP = 8
+DANP_WINDOW = 5
+
 # a copy discarded without being sent leaves its queue within this many cycles of its end
 DISCARD_CYCLES = 200
 
@@ -119,7 +124,7 @@ def _register_map():
         Register("SUPPRESS_AGE",    0x0020, "RW",  0x00000400, 0x0000FFFF),
         Register("SPECIAL_CLASS",   0x0024, "RW",  0x00000077, 0x00000077),
         Register("BUF_FREE",        0x0028, "RO",  0x00000000, 0x0FFF0FFF),
-        Register("PRP_CFG",         0x002C, "RW",  0x00000000, 0x00000073),
+        Register("PRP_CFG",         0x002C, "RW",  0x00000010, 0x00000073),
         Register("SKEW_TIME",       0x0030, "RW",  0x00000008, 0x0000FFFF),
     ]
     for n in range(4):
@@ -374,6 +379,47 @@ class RingArrival:
     bypass: object = None
 
 
+def danp_lookup_arrival(arrival):
+    """Cycle at which a DANP LAN frame's LOOKUP reaches the duplicate table."""
+    return arrival.start + DANP_LOOKUP + (len(arrival.data) - 5) // 4
+
+
+def danp_key(arrival):
+    return arrival.port, arrival.end
+
+
+def danp_pairs(arrivals):
+    """Good LAN frames of one source with two numbers, one on A and one on B, whose LOOKUPs arrive
+    fewer than DANP_WINDOW cycles apart, as (newer, older, free). The older number is judged first
+    when its LOOKUP arrives no later. When the newer one arrives first, free is set and either may be
+    judged first. A port's previous LOOKUP never holds the next one here, because frames of 64 bytes
+    or more end at least 16 cycles apart."""
+    requests = []
+    for arrival in arrivals:
+        if arrival.port not in (PORT_A, PORT_B) or len(arrival.data) < 18:
+            continue
+        if not arrival.preamble_ok or arrival.xgmii_error or not fcs_ok(arrival.data):
+            continue
+        payload = bytes(arrival.data[:-4])
+        h = parse(payload)
+        seq = frame_seq(payload)
+        if h is not None and seq is not None:
+            requests.append((danp_lookup_arrival(arrival), h.sa, seq, arrival))
+    requests.sort(key=lambda r: r[0])
+    pairs = []
+    for index, (cycle, source, seq, arrival) in enumerate(requests):
+        for later, other_source, other_seq, other in requests[index + 1:]:
+            if later - cycle >= DANP_WINDOW:
+                break
+            if other_source != source or other.port == arrival.port or other_seq == seq:
+                continue
+            if 1 <= seq_ahead(seq, other_seq) <= 32767:
+                pairs.append((arrival, other, later > cycle))
+            else:
+                pairs.append((other, arrival, False))
+    return pairs
+
+
 @dataclass
 class StreamArrival:
     """One frame accepted on s_il or s_host."""
@@ -567,6 +613,9 @@ class DuplicateTable:
 # Node model
 # -----------------------------------------------------------------------------
 class NodeModel:
+    # None judges DANP LAN frames in the order of their ends; a dict, by danp_key of the older
+    # frame, orders them by LOOKUP arrival with its choice where the order is free (default older)
+    danp_choice = None
 
     def __init__(self):
         self.expected = []
@@ -590,6 +639,8 @@ class NodeModel:
         self.interlink_holds = 0
 
     def _clear_tables(self):
+        # frames judged before a sweep keep the old epoch and never enter the swept table
+        self.epoch = getattr(self, "epoch", 0) + 1
         self.table = DuplicateTable()
         self.pending = {}
         self.failed_copies = {}
@@ -821,7 +872,8 @@ class NodeModel:
             deliver_port = None
         deliverable = deliver_port is not None and not h.sup and self.enabled(deliver_port)
         first = self.pending.get(key)
-        if first is not None and first["port"] != port and first["state"] == "new":
+        # a number held by an interlink frame makes the copy a duplicate, whatever the other copy's fate
+        if first is not None and first["port"] != port and first["state"] == "new" and not held_by_interlink:
             state = "held"
         else:
             state = verdict
@@ -882,7 +934,7 @@ class NodeModel:
                   "payload": payload, "klass": klass, "ident": ident, "holders": [],
                   "oversize": oversize, "length_error": length_error, "cut": cut,
                   "deliver_port": deliver_port, "mode": self.mode, "start": arrival.start,
-                  "restart": restart, "il_holders": []}
+                  "restart": restart, "il_holders": [], "epoch": self.epoch}
         if state == "held":
             first["holders"].append(record)
         self.pending[key] = record
@@ -939,18 +991,21 @@ class NodeModel:
         trailer = trailer_of(payload)
         maybe = 0 if failed else 1
 
-        # peer-delay and PTP frames go to the host only, every copy, and never count a trailer
+        # peer-delay and PTP frames go to the host only, every copy, and never count a trailer;
+        # a PTP host copy loses its HSR tag as on a ring port
         if h.pdelay or h.ptp:
             if not failed and self.enabled(PORT_HOST):
                 outcome = self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident),
                                       arrival.end)
                 if outcome != "drop":
-                    self._expect(egress=PORT_HOST, data=payload, kind=KIND_PDELAY if h.pdelay else KIND_PTP,
+                    data = strip_hsr(payload) if h.ptp else payload
+                    self._expect(egress=PORT_HOST, data=data, kind=KIND_PDELAY if h.pdelay else KIND_PTP,
                                  required=outcome == "admit", **host)
             return
 
         if trailer is None:
-            self._count(port, CNT_NO_TRAILER, maybe, 1)
+            # whether a tagged frame, judged by its tag, counts as one without trailer is not settled
+            self._count(port, CNT_NO_TRAILER, 0 if h.hsr else maybe, 1)
         elif trailer.lan != fm.lan_of_port(port):
             self._count(port, CNT_WRONG_LAN, maybe, 1)
 
@@ -975,7 +1030,9 @@ class NodeModel:
             return
 
         deliverable = fm.lan_delivery(h.multicast, self.addressed_here(h)) and self.enabled(PORT_IL)
-        if trailer is None:
+        # the number is the trailer's, or the HSR tag's for a tagged frame without a valid trailer
+        seq = trailer.seq if trailer is not None else h.seq if h.hsr else None
+        if seq is None:
             # no duplicate discard, delivered as it is
             if deliverable and not failed:
                 outcome = self._admit(PORT_IL, klass, charge, window, port, (PORT_IL, port, ident), arrival.end)
@@ -984,7 +1041,7 @@ class NodeModel:
                                  required=outcome == "admit")
             return
 
-        verdict = self.table.classify(h.sa, trailer.seq)
+        verdict = self.table.classify(h.sa, seq)
         restart = verdict == "restart"
         if failed:
             for index in (CNT_UNIQUE, CNT_DUPLICATE, CNT_STALE, CNT_WINDOW_RESTART):
@@ -994,7 +1051,7 @@ class NodeModel:
             self._count(port, CNT_WINDOW_RESTART)
         if verdict == "duplicate":
             self._count(port, CNT_DUPLICATE)
-            self.table.record(h.sa, trailer.seq, (port,))
+            self.table.record(h.sa, seq, (port,))
             return
         if verdict == "stale":
             self._count(port, CNT_STALE)
@@ -1006,10 +1063,12 @@ class NodeModel:
                 raise AdmissionMargin("LAN frame %s at cycle %d may or may not be tail-dropped" % (ident, arrival.end))
             if outcome == "drop":
                 return
-            out = payload if self.trailer_keep else strip_trailer(payload)
+            out = payload if self.trailer_keep or trailer is None else strip_trailer(payload)
+            # a tagged frame without trailer: "as it is" (section 3.12) or untagged as in DANH, not settled
+            other_form = [(strip_hsr(payload), False)] if trailer is None else []
             self._expect(egress=PORT_IL, data=out, ingress=port, klass=klass, ident=ident,
-                         key=("deliver", h.sa, trailer.seq))
-        self.table.record(h.sa, trailer.seq, (port,), restart)
+                         key=("deliver", h.sa, seq), alternatives=other_form)
+        self.table.record(h.sa, seq, (port,), restart)
 
     # queues ---------------------------------------------------------------------
     def queue_regs(self):
@@ -1073,14 +1132,16 @@ class NodeModel:
         if record["state"] == "held":
             return
         self._settle(record, record["state"])
-        if not record["failed"]:
+        # a frame judged in an earlier mode commits nothing to the table of the new one
+        current = record["epoch"] == self.epoch
+        if not record["failed"] and current:
             self.table.record(h.sa, h.seq, (port,), record["restart"])
-        else:
+        elif current:
             self.failed_copies[(h.sa, h.seq, port)] = arrival.end
         for holder in record["holders"]:
             outcome = "duplicate" if not record["failed"] else "new"
             self._settle(holder, outcome)
-            if not holder["failed"] and holder.get("ended"):
+            if not holder["failed"] and holder.get("ended") and current:
                 self.table.record(h.sa, h.seq, (holder["port"],), holder["restart"] and record["failed"])
             holder["settled"] = True
 
@@ -1121,7 +1182,7 @@ class NodeModel:
 
     def _holder_end(self, record):
         record["ended"] = True
-        if record.get("settled") and not record["failed"]:
+        if record.get("settled") and not record["failed"] and record["epoch"] == self.epoch:
             h = parse(record["payload"])
             self.table.record(h.sa, h.seq, (record["port"],))
 
@@ -1230,8 +1291,16 @@ class NodeModel:
 
     def _interlink_lookup(self, held):
         """Interlink LOOKUP of a trailer frame (HSR-PRP RedBox) or a tagged frame (QuadBox)."""
+        # frames of one ingress and class leave in the order they arrived (section 3.6), so a frame
+        # sent once its ring copy has failed keeps the place of its own end
+        self.order += 1
+        held["place"] = self.order
         key = (held["source"], held["seq"])
         first = self.pending.get(key)
+        if key in self.il_held:
+            # an earlier interlink frame of the number still waits for a ring copy's fate
+            self._count(PORT_IL, CNT_DUPLICATE)
+            return
         if first is not None and first["state"] == "new" and not first.get("lan"):
             # a ring copy is still arriving: settled when its fate is final
             first["il_holders"].append(held)
@@ -1268,8 +1337,10 @@ class NodeModel:
             out = pad60(data)
         for egress in (PORT_A, PORT_B):
             if self.enabled(egress):
-                held["book"](self._expect(egress=egress, data=out, ingress=PORT_IL, klass=held["klass"],
-                                          ident=held["ident"], alternatives=list(alternatives)))
+                item = self._expect(egress=egress, data=out, ingress=PORT_IL, klass=held["klass"],
+                                    ident=held["ident"], alternatives=list(alternatives))
+                item.order = held.get("place", item.order)
+                held["book"](item)
         self.table.record_interlink(held["source"], held["seq"], held.get("restart", False))
 
     # event loop ----------------------------------------------------------------
@@ -1299,7 +1370,7 @@ class NodeModel:
             events.append((cycle, -2, None, "init"))
         for cycle, offset, value, strb in writes:
             events.append((cycle, -1, (offset, value, strb), "write"))
-        events.sort(key=lambda e: (e[0], e[1]))
+        events = self._schedule(events)
 
         records = {}
         position = 0
@@ -1345,6 +1416,30 @@ class NodeModel:
                 for item in local["expects"]:
                     item.key = ("local", local["index"])
         return self.expected
+
+    def _schedule(self, events):
+        """Events in processing order, by cycle and then by kind."""
+        events = sorted(events, key=lambda e: (e[0], e[1]))
+        if self.danp_choice is not None:
+            events = self._danp_order(events)
+        return events
+
+    def _danp_order(self, events):
+        """The ends of a DANP pair of numbers from A and B put in their order of judgement, the later
+        of the two moved just behind the earlier. Only for a run in DANP."""
+        position = {id(e[2]): n for n, e in enumerate(events) if e[3] == "end"}
+        moved = list(events)
+        for newer, older, free in danp_pairs([e[2] for e in events if e[3] == "end"]):
+            older_first = self.danp_choice.get(danp_key(older), True) if free else True
+            first, second = (older, newer) if older_first else (newer, older)
+            early = moved[position[id(first)]][:2]
+            late = moved[position[id(second)]][:2]
+            # ends in one cycle are judged older first
+            if early < late or (early == late and older_first):
+                continue
+            _, _, item, what = moved[position[id(second)]]
+            moved[position[id(second)]] = (early[0], early[1] + 0.1, item, what)
+        return sorted(moved, key=lambda e: (e[0], e[1]))
 
     @staticmethod
     def _order_headers(group):

@@ -357,7 +357,11 @@ class SupModel:
         return self.mode in REDBOX_MODES and not is_multicast(mac) and mac != self.own_mac
 
     def learn(self, mac, now, served=True):
-        """A source address of an interlink frame; served False when the table was busy."""
+        """A source address of an interlink frame.
+
+        A learn that meets the table busy waits for it, merged with a waiting offer of the same MAC, and is
+        served later. served False is an offer the unit dropped, counted in LEARN_DROP.
+        """
         mac = mac_int(mac)
         if not self.learn_offered(mac):
             return None

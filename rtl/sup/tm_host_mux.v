@@ -7,6 +7,8 @@ module tm_host_mux (
     input wire clk,
     input wire rst,
 
+    input wire cfg_host_enable,
+
     // host frames
     input  wire [`TM_DATA_W-1:0] s_host_tdata,
     input  wire [`TM_KEEP_W-1:0] s_host_tkeep,
@@ -46,7 +48,10 @@ module tm_host_mux (
   reg  owner_sup_reg;
   reg  last_sup_reg;
 
-  wire pick_sup = s_sup_tvalid & (!s_host_tvalid | !last_sup_reg);
+  // A disabled host port only keeps its frame from being chosen, so a frame
+  // already granted ends and supervision frames still pass.
+  wire host_offer = s_host_tvalid & cfg_host_enable;
+  wire pick_sup = s_sup_tvalid & (!host_offer | !last_sup_reg);
   wire take = m_tvalid & m_tready;
 
   always @(posedge clk) begin
@@ -55,7 +60,7 @@ module tm_host_mux (
       owner_sup_reg <= 1'b0;
       last_sup_reg  <= 1'b1;
     end else if (!grant_reg) begin
-      grant_reg     <= s_sup_tvalid | s_host_tvalid;
+      grant_reg     <= s_sup_tvalid | host_offer;
       owner_sup_reg <= pick_sup;
     end else if (take && m_tlast) begin
       grant_reg    <= 1'b0;

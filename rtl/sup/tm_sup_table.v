@@ -11,6 +11,7 @@ module tm_sup_table (
     // configuration and time base
     input wire [`TM_MODE_W-1:0] cfg_mode,
     input wire [          47:0] cfg_own_mac,
+    input wire                  cfg_il_enable,
     input wire                  cfg_tx_enable,
     input wire                  cfg_table_enable,
     input wire [          14:0] cfg_forget,
@@ -144,6 +145,8 @@ module tm_sup_table (
   reg [47:0] upd_a_mac_reg;
   reg        upd_b_reg;
   reg [47:0] upd_b_mac_reg;
+  reg        learn_reg;
+  reg [47:0] learn_mac_reg;
   reg        host_pending_reg;
   reg [ 7:0] host_index_reg;
   reg        sweep_pending_reg;
@@ -158,7 +161,7 @@ module tm_sup_table (
 
   wire       redbox = (cfg_mode == `TM_MODE_REDBOX_SAN) | (cfg_mode == `TM_MODE_REDBOX_PRP);
   wire       learn_offer = learn_valid & redbox & !learn_mac[40] & (learn_mac != cfg_own_mac) &
-                           !init_reg;
+                           cfg_il_enable & !flush;
   wire       take_a = rx_a_take & !rx_a_own & cfg_table_enable & !flush;
   wire       take_b = rx_b_take & !rx_b_own & cfg_table_enable & !flush;
 
@@ -171,8 +174,8 @@ module tm_sup_table (
 
   wire       grant_a = can_grant & upd_a_reg;
   wire       grant_b = can_grant & !upd_a_reg & upd_b_reg;
-  wire       grant_learn = can_grant & !upd_a_reg & !upd_b_reg & learn_offer;
-  wire       grant_maint = can_grant & !upd_a_reg & !upd_b_reg & !learn_offer;
+  wire       grant_learn = can_grant & !upd_a_reg & !upd_b_reg & learn_reg;
+  wire       grant_maint = can_grant & !upd_a_reg & !upd_b_reg & !learn_reg;
   // a sweep tick ranks above host reads and the walker, so neither can
   // hold a set visit past the next tick however fast the host reads
   wire       walk_ready = walk_req & !walk_in_flight;
@@ -187,7 +190,7 @@ module tm_sup_table (
 
   always @(*) begin
     grant_kind  = OP_SWEEP;
-    grant_mac   = learn_mac;
+    grant_mac   = learn_mac_reg;
     grant_index = {sweep_set_reg, 2'd0};
     if (grant_a) begin
       grant_kind = OP_UPD_A;
@@ -208,10 +211,20 @@ module tm_sup_table (
 
   wire grant_keyed = grant_a | grant_b | grant_learn;
 
+  // A learn offer waits in one register until granted, and an offer of the
+  // MAC already waiting merges with it. The register is free again before the
+  // next offer of a 60-byte interlink frame, so only faster offers are dropped.
+  // A disabled interlink and a mode change empty it, so no learn offered in
+  // the old mode reaches the table after the sweep.
+  wire learn_merge = learn_reg & (learn_mac == learn_mac_reg);
+  wire learn_hold = learn_offer & (!learn_reg | grant_learn | learn_merge);
+  wire learn_drop = learn_offer & !learn_hold;
+
   always @(posedge clk) begin
     if (flush) begin
       upd_a_reg         <= 1'b0;
       upd_b_reg         <= 1'b0;
+      learn_reg         <= 1'b0;
       sweep_pending_reg <= 1'b0;
       sweep_set_reg     <= {SET_W{1'b0}};
       op_valid_reg      <= 1'b0;
@@ -222,6 +235,9 @@ module tm_sup_table (
       else if (grant_a) upd_a_reg <= 1'b0;
       if (take_b) upd_b_reg <= 1'b1;
       else if (grant_b) upd_b_reg <= 1'b0;
+      if (!cfg_il_enable) learn_reg <= 1'b0;
+      else if (learn_hold) learn_reg <= 1'b1;
+      else if (grant_learn) learn_reg <= 1'b0;
       if (sweep_tick) sweep_pending_reg <= 1'b1;
       else if (grant_sweep) sweep_pending_reg <= 1'b0;
       if (grant_sweep) sweep_set_reg <= sweep_set_reg + 1'b1;
@@ -240,6 +256,7 @@ module tm_sup_table (
   always @(posedge clk) begin
     if (take_a) upd_a_mac_reg <= rx_a_mac;
     if (take_b) upd_b_mac_reg <= rx_b_mac;
+    if (learn_hold) learn_mac_reg <= learn_mac;
     if (grant) begin
       op_mac_reg <= grant_mac;
       op_set_reg <= grant_keyed ? set_of(grant_mac) : grant_index[7:2];
@@ -484,7 +501,7 @@ module tm_sup_table (
       learn_drop_reg <= 1'b0;
     end else begin
       full_reg       <= full & !sweep_start;
-      learn_drop_reg <= learn_offer & !grant_learn;
+      learn_drop_reg <= learn_drop;
     end
   end
 

@@ -21,6 +21,7 @@ module tm_supervision (
     input wire [ `TM_MODE_W-1:0] cfg_mode,
     input wire [           47:0] cfg_own_mac,
     input wire [`TM_CLASS_W-1:0] cfg_sup_class,
+    input wire                   cfg_il_enable,
 
     // table sweep
     input  wire sweep_start,
@@ -157,6 +158,7 @@ module tm_supervision (
       .sweep_start     (sweep_start),
       .cfg_mode        (cfg_mode),
       .cfg_own_mac     (cfg_own_mac),
+      .cfg_il_enable   (cfg_il_enable),
       .cfg_tx_enable   (cfg_tx_enable),
       .cfg_table_enable(cfg_table_enable),
       .cfg_forget      (cfg_forget),

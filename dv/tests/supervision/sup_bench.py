@@ -148,6 +148,8 @@ class Bench:
         dut.cfg_mode.value = mode
         dut.cfg_own_mac.value = OWN_MAC
         dut.cfg_sup_class.value = SUP_CLASS
+        dut.cfg_il_enable.value = 1
+        dut.cfg_host_enable.value = 1
         dut.sweep_start.value = 0
         dut.rx_valid.value = 0
         dut.rx_data.value = 0

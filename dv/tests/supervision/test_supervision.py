@@ -451,7 +451,7 @@ async def test_learn_rules(dut):
 
 @cocotb.test()
 async def test_learn_collision(dut):
-    """Updates of A and B with a learn: A and B always served, a learn stored or counted dropped."""
+    """Updates of A and B with a learn at each offset around them: every update and every learn kept."""
     bench = Bench(dut, seed=60)
     await bench.start(mode=ref.MODE_REDBOX_SAN, unit=1000)
     await bench.init_done()
@@ -475,16 +475,15 @@ async def test_learn_collision(dut):
     entries = await bench.table()
     stored = {e["mac"] for e in entries.values()}
     assert set(sup_macs) <= stored, "supervision updates lost: %s" % (set(sup_macs) - stored)
-    kept = len([m for m in learned if m in stored])
-    assert kept + bench.counts["learn_drop"] == len(learned), (kept, bench.counts["learn_drop"])
-    assert bench.counts["learn_drop"] >= 1, "no learn dropped under collision"
+    assert set(learned) <= stored, "learns lost: %s" % (set(learned) - stored)
+    assert bench.counts["learn_drop"] == 0, "%d learns dropped" % bench.counts["learn_drop"]
     assert bench.counts["node_full"] == 0
     assert not bench.errors, bench.errors
 
 
 @cocotb.test()
 async def test_line_rate_with_learning(dut):
-    """Minimum frames at line rate on A and B with a learn every 15 cycles."""
+    """Minimum frames at line rate on A and B with a learn every 15 cycles: nothing dropped."""
     bench = Bench(dut, seed=70)
     await bench.start(mode=ref.MODE_REDBOX_SAN, unit=100000)
     await bench.init_done()
@@ -514,12 +513,212 @@ async def test_line_rate_with_learning(dut):
     entries = await bench.table()
     stored = {e["mac"] for e in entries.values()}
     assert set(node_macs) <= stored, "supervision updates lost at line rate"
-    kept = len([m for m in learn_macs if m in stored])
-    drops = bench.counts["learn_drop"]
-    assert kept + drops == len(learn_macs)
+    assert set(learn_macs) <= stored, "learns lost at line rate"
+    assert bench.counts["learn_drop"] == 0
     assert bench.counts["sup_rx"] == 32
-    cocotb.log.info("line rate: 32 frames and %d learns in %d cycles, %d learns dropped",
-                    len(learn_macs), span, drops)
+    cocotb.log.info("line rate: 32 frames and %d learns in %d cycles", len(learn_macs), span)
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def test_learn_worst_case(dut):
+    """Minimum supervision frames at line rate on A and B, a new MAC learned every 15 cycles, a sweep
+    visit asked for every cycle and host reads throughout: every MAC learned, LEARN_DROP zero."""
+    bench = Bench(dut, seed=72)
+    await bench.start(mode=ref.MODE_REDBOX_PRP, unit=100000)
+    await bench.init_done()
+    await timed_table(bench, sweep=1)
+    await bench.write(SUP_CTRL, CTRL_TABLE)
+    rng = random.Random(73)
+    # at most four MACs a set, so that no set fills
+    pool = []
+    while len(pool) < 232:
+        mac = unicast_in_set(len(pool) % 64, rng)
+        if mac not in pool:
+            pool.append(mac)
+    rng.shuffle(pool)
+    node_macs, learn_macs = pool[:32], pool[32:]
+    rounds = 143
+    frames_a = [rx_sup_frame(node_macs[n % 16], seq=n) for n in range(rounds)]
+    frames_b = [rx_sup_frame(node_macs[16 + n % 16], seq=n) for n in range(rounds)]
+    waits = []
+    done = []
+
+    async def learner():
+        for mac in learn_macs:
+            await bench.learn(mac)
+            await bench.cycles(13)
+        done.append(True)
+
+    async def reader():
+        while not done:
+            entry = await bench.node(rng.randrange(256))
+            waits.append(entry["waited"])
+            await bench.cycles(rng.randrange(5, 40))
+        done.append(True)
+
+    await bench.mid_unit(high=20000)
+    now = bench.now()
+    cocotb.start_soon(learner())
+    cocotb.start_soon(reader())
+    await bench.send_frames({0: frames_a, 1: frames_b}, gap=LINE_GAP)
+    while len(done) < 2:
+        await bench.cycles(10)
+    await bench.cycles(20)
+    assert bench.now() == now, "run crossed a time unit"
+
+    model = ref.NodeTable()
+    for n in range(rounds):
+        model.supervision(0, node_macs[n % 16], now)
+        model.supervision(1, node_macs[16 + n % 16], now)
+    for mac in learn_macs:
+        model.learn(mac, now)
+    entries = await bench.table()
+    stored = {e["mac"]: e["proxy"] for e in entries.values()}
+    expect = {row.mac: row.proxy for line in model.sets for row in line if row is not None}
+    assert stored == expect, "table differs: missing %s, extra %s" % (
+        sorted(set(expect) - set(stored)), sorted(set(stored) - set(expect)))
+    assert bench.counts["learn_drop"] == 0, "%d learns dropped" % bench.counts["learn_drop"]
+    assert bench.counts["node_full"] == 0 and bench.counts["sup_rx"] == 2 * rounds
+    assert await bench.read_value(NODE_COUNT) == 232
+    cocotb.log.info("worst case: %d learns, %d host reads, longest window wait %d", len(learn_macs),
+                    len(waits), max(waits))
+    assert waits and not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def test_learn_merge(dut):
+    """A learn waiting behind updates of A and B: an offer of the same MAC merges with it, an offer of
+    another MAC while it waits is dropped and counted, and is learned when offered again."""
+    bench = Bench(dut, seed=74)
+    await bench.start(mode=ref.MODE_REDBOX_SAN, unit=100000)
+    await bench.init_done()
+    await timed_table(bench)
+    await bench.write(SUP_CTRL, CTRL_TABLE)
+    rng = random.Random(75)
+    ma, mb, first, other = macs(rng, 4)
+    table = dut.u_sup.u_table
+    grants = []
+
+    async def count_grants():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(table.grant_learn.value):
+                grants.append(bench.cycle)
+
+    cocotb.start_soon(count_grants())
+    await bench.mid_unit()
+    now = bench.now()
+    cocotb.start_soon(bench.send_frames({0: [rx_sup_frame(ma)], 1: [rx_sup_frame(mb)]}))
+    # offer while B waits behind A, so that the learn waits behind both
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+        if int(table.upd_b_reg.value):
+            break
+    else:
+        raise AssertionError("stimulus: update of B never waited")
+    for mac in (first, first, other):
+        dut.learn_valid.value = 1
+        dut.learn_mac.value = mac
+        await FallingEdge(dut.clk)
+    dut.learn_valid.value = 0
+    await bench.cycles(40)
+    assert len(grants) == 1, "learn granted %d times for one MAC offered twice" % len(grants)
+    assert bench.counts["learn_drop"] == 1, "%d learns dropped" % bench.counts["learn_drop"]
+    await bench.learn(other)
+    await bench.cycles(20)
+    assert bench.now() == now, "stimulus crossed a time unit"
+    model = ref.NodeTable()
+    model.supervision(0, ma, now)
+    model.supervision(1, mb, now)
+    model.learn(first, now)
+    model.learn(other, now)
+    await bench.compare_table(model, sets=sorted({ref.set_of(m) for m in (ma, mb, first, other)}))
+    assert bench.counts["learn_drop"] == 1 and len(grants) == 2
+    assert not bench.errors, bench.errors
+
+
+async def learn_behind_updates(bench, ma, mb, learn_mac):
+    """Frames end together on A and B and a learn is offered while B waits behind A, so the learn
+    waits in its register; returns at the falling edge where it waits and is not granted."""
+    dut = bench.dut
+    table = dut.u_sup.u_table
+    cocotb.start_soon(bench.send_frames({0: [rx_sup_frame(ma)], 1: [rx_sup_frame(mb)]}))
+    for _ in range(100):
+        await FallingEdge(dut.clk)
+        if int(table.upd_b_reg.value):
+            break
+    else:
+        raise AssertionError("stimulus: update of B never waited")
+    dut.learn_valid.value = 1
+    dut.learn_mac.value = learn_mac
+    await FallingEdge(dut.clk)
+    dut.learn_valid.value = 0
+    assert int(table.learn_reg.value) == 1 and int(table.grant_learn.value) == 0, \
+        "stimulus: the learn is not waiting"
+
+
+@cocotb.test()
+async def test_learn_cleared(dut):
+    """HSR-SAN RedBox with a SAN's learn waiting behind A and B: disabling the interlink empties the
+    register and keeps both updates, an offer while it is disabled is ignored; a mode change to
+    HSR-PRP RedBox empties it too, and no proxy of the old mode appears after the sweep."""
+    bench = Bench(dut, seed=76)
+    await bench.start(mode=ref.MODE_REDBOX_SAN, unit=100000)
+    await bench.init_done()
+    await timed_table(bench)
+    await bench.write(SUP_CTRL, CTRL_TABLE)
+    rng = random.Random(77)
+    ma, mb, san, other, ma2, mb2 = macs(rng, 6)
+    table = dut.u_sup.u_table
+    grants = []
+
+    async def count_grants():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(table.grant_learn.value):
+                grants.append(bench.cycle)
+
+    cocotb.start_soon(count_grants())
+
+    # interlink disabled while the learn waits, and an offer while it is disabled
+    await bench.mid_unit()
+    now = bench.now()
+    await learn_behind_updates(bench, ma, mb, san)
+    dut.cfg_il_enable.value = 0
+    await bench.cycles(3)
+    await bench.learn(other)
+    await bench.cycles(30)
+    assert not grants, "learn granted at cycles %s with the interlink disabled" % grants
+    assert bench.counts["learn_drop"] == 0, "%d learns dropped" % bench.counts["learn_drop"]
+    dut.cfg_il_enable.value = 1
+    await bench.cycles(20)
+    model = ref.NodeTable()
+    model.supervision(0, ma, now)
+    model.supervision(1, mb, now)
+    sets = sorted({ref.set_of(m) for m in (ma, mb, san, other, ma2, mb2)})
+    await bench.compare_table(model, sets=sets)
+    # enabled again, the next offer of the SAN is learned
+    await bench.learn(san)
+    await bench.cycles(20)
+    assert bench.now() == now, "stimulus crossed a time unit"
+    model.learn(san, now)
+    await bench.compare_table(model, sets=sets)
+    assert len(grants) == 1
+
+    # mode change to HSR-PRP RedBox while a learn of another SAN waits
+    await bench.mid_unit()
+    await learn_behind_updates(bench, ma2, mb2, other)
+    dut.cfg_mode.value = ref.MODE_REDBOX_PRP
+    dut.sweep_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.sweep_start.value = 0
+    await bench.init_done()
+    await bench.cycles(40)
+    assert len(grants) == 1, "learn granted at cycles %s across the mode change" % grants[1:]
+    model.clear()
+    await bench.compare_table(model, sets=sets)
+    assert bench.counts["learn_drop"] == 0
     assert not bench.errors, bench.errors
 
 
@@ -800,6 +999,61 @@ async def test_host_mux_turn_after_supervision(dut):
                 for f in bench.frames]
         place = seqs.index(ended)
         assert bench.frames[place + 1]["data"] == frame, "supervision frame went twice while both waited"
+    await bench.write(SUP_CTRL, 0)
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
+async def test_host_mux_host_disabled(dut):
+    """A disabled host port holds its frame back at the boundary while supervision frames
+    pass; a host frame already started when the port is disabled ends whole."""
+    bench = Bench(dut, seed=150, ready_prob=1.0)
+    await bench.start()
+    await bench.init_done()
+    await bench.write(SUP_INTERVAL, 64)
+    await bench.write(SUP_CTRL, CTRL_TX)
+
+    # disabled before the frame is offered: no host beat taken, supervision goes on
+    dut.cfg_host_enable.value = 0
+    held = bytes([0x02, 0, 0, 0, 0, 1]) + bytes(range(50))
+    sender = cocotb.start_soon(bench.send_host(held, user=0x200))
+    taken = 0
+    for _ in range(700):
+        await RisingEdge(dut.clk)
+        taken += int(dut.s_host_tvalid.value) & int(dut.s_host_tready.value)
+    assert taken == 0, "a disabled host port took %d beats" % taken
+    sup_while_off = len(bench.sup_frames())
+    assert sup_while_off >= 9, "only %d supervision frames while the host port was off" % sup_while_off
+    assert all(f["data"] != held for f in bench.frames)
+
+    # enabled again: the held frame passes
+    await FallingEdge(dut.clk)
+    dut.cfg_host_enable.value = 1
+    await sender
+    await bench.cycles(40)
+    assert [f["data"] for f in bench.frames if f["data"][12:14] != b"\x88\xfb"] == [held]
+
+    # disabled inside a frame: that frame ends whole, the next one waits
+    long_frame = bytes([0x02, 0, 0, 0, 0, 2]) + bytes(200)
+    next_frame = bytes([0x02, 0, 0, 0, 0, 3]) + bytes(30)
+    sender = cocotb.start_soon(bench.send_host(long_frame, user=0x200))
+    while not (int(dut.s_host_tvalid.value) and int(dut.s_host_tready.value)):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.cfg_host_enable.value = 0
+    await sender
+    sender = cocotb.start_soon(bench.send_host(next_frame, user=0x200))
+    await bench.cycles(300)
+    host_out = [f["data"] for f in bench.frames if f["data"][12:14] != b"\x88\xfb"]
+    assert host_out == [held, long_frame], "frames out: %d" % len(host_out)
+    await FallingEdge(dut.clk)
+    dut.cfg_host_enable.value = 1
+    await sender
+    await bench.cycles(40)
+    host_out = [f["data"] for f in bench.frames if f["data"][12:14] != b"\x88\xfb"]
+    assert host_out == [held, long_frame, next_frame]
+    seqs = [int.from_bytes(f["data"][16:18], "big") for f in bench.sup_frames()]
+    assert seqs == list(range(len(seqs)))
     await bench.write(SUP_CTRL, 0)
     assert not bench.errors, bench.errors
 

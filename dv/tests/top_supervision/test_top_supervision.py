@@ -4,12 +4,14 @@
 import random
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 from scapy.all import Ether, Raw
 
 import node_model as nm
 import regs_model as rm
 import sup_model as su
 from sup_bench import SupBench
+from sup_model import SupModel
 from tm_fabric import host_sideband
 
 A = nm.PORT_A
@@ -23,8 +25,8 @@ TEST_ETYPE = 0x88B5
 # count as late
 FIRST_FRAME_SLACK = 400
 
-# a sweep visit that holds the table drops a learn, so tests that learn keep the sweep rare; a whole
-# sweep then still fits in 16,384 units of 256 cycles
+# tests that learn keep the sweep rare, so that learns meet no sweep visit; a whole sweep still fits in
+# 16,384 units of 256 cycles
 LONG_SWEEP = 0x8000
 INTERVAL_JITTER = 64
 
@@ -135,10 +137,7 @@ async def test_frames_every_mode(dut):
 
 
 async def learn_sans(bench, sans, rounds=2):
-    """Interlink frames from each SAN, far apart, so every learn is served.
-
-    A learn is dropped when a sweep visit holds the table, so tests that learn set SUP_SWEEP long.
-    """
+    """Interlink frames from each SAN, far apart, so every learn is served at once."""
     env = bench.env
     for round_number in range(rounds):
         for number, san in enumerate(sans):
@@ -531,6 +530,99 @@ async def test_line_rate_updates(dut):
         errors.append("NODE_COUNT %d, %d valid entries read" % (count, valid))
     env.log.info("%d supervision frames, %d interlink frames offered, %d learns dropped, %d proxies, %d reads in the load",
                  bench.model.counters[su.SUP_RX], len(offers), drops, len(learned), reads)
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+def plan_sans(bench, ring_nodes, rng):
+    """Random SAN addresses, each taken only where a model of the table after the ring nodes has a free way,
+    until the table is full; no set is ever offered a MAC it has no room for."""
+    plan = SupModel(nm.mac_int(bench.env.own_mac), bench.mode)
+    plan.set_ctrl(su.CTRL_TABLE, 0)
+    for node in ring_nodes:
+        plan.receive(A, node.copy(A), 0)
+    sans = []
+    while plan.table.count() < su.ENTRIES:
+        mac = 0x020000000000 | rng.getrandbits(40)
+        if plan.table.find(mac) is None and plan.table.free_way(mac) is not None:
+            plan.learn(mac, 0)
+            sans.append(mac)
+    assert not plan.counters[su.NODE_FULL]
+    return sans
+
+
+@cocotb.test()
+async def test_learning_at_full_load(dut):
+    """Minimum supervision frames on both ports and a learn from every minimum interlink frame: no learn dropped."""
+    bench = SupBench(dut, 219, mode=su.MODE_REDBOX_SAN, unit=4096, sweep=16, forget=0x7FFF, brk=0x7FFF,
+                     loop=False)
+    await bench.start()
+    env = bench.env
+    await bench.set_ctrl(su.CTRL_TABLE)
+    rng = random.Random(219)
+
+    # With the host port off its queue of supervision copies cannot fill the buffer and hold off the
+    # interlink, which then runs at its full frame rate.
+    await env.write(rm.CTRL, bench.mode << rm.CTRL_MODE_SHIFT | (rm.CTRL_ENABLES & ~nm.CTRL_HOST))
+
+    # one ring node in way 0 of every set before the load, then 192 SANs in the ways left
+    nodes = bench.ring.add_nodes([su.mac_in_set(target, 0x700 + target) for target in range(su.SETS)])
+    bench.ring.supervise(nodes)
+    await bench.settle(100)
+    sans = plan_sans(bench, nodes, rng)
+    repeated = rng.sample(sans, 96)
+
+    # Four copies of each frame: the repeats are suppressed, not forwarded, so the ring egresses leave room
+    # for the interlink, and every copy updates the table. Rounds are added until the interlink is done.
+    def supervise_round():
+        for repeat in range(4):
+            bench.ring.supervise(nodes, repeat=repeat > 0)
+
+    supervise_round()
+    await env.cycles(200)
+    for number, mac in enumerate(sans + [mac for mac in repeated for _ in range(2)]):
+        env.il.send(san_frame(mac, 0x5000 + number))
+    reads = 0
+    while not env.il.idle():
+        if env.rings[A].source.count() < len(nodes):
+            supervise_round()
+        await bench.read_entry((reads * 37) % su.ENTRIES)
+        reads += 1
+        await env.cycles(50)
+    il_done = bench.now()
+    ring_busy = not env.rings[A].idle() and not env.rings[B].idle()
+    await bench.settle(400)
+    env.il.collect()
+    bench.learns = [(frame.start, su.mac_int(frame.data[6:12])) for frame in env.il.accepted
+                    if frame.start is not None and frame.start > bench.after]
+    bench.advance(bench.now())
+
+    errors = bench.errors
+    if not ring_busy:
+        errors.append("stimulus: supervision frames ended before the interlink frames, at cycle %d" % il_done)
+    if len(bench.learns) != len(sans) + 2 * len(repeated):
+        errors.append("stimulus: %d interlink frames taken, %d sent" % (len(bench.learns), len(sans) + 2 * len(repeated)))
+    if bench.model.table.count() != su.ENTRIES or len(bench.model.table.proxies()) != len(sans):
+        errors.append("stimulus: the model holds %d entries, %d proxies" % (
+            bench.model.table.count(), len(bench.model.table.proxies())))
+    read = await bench.read_table()
+    proxies = {(info & 0xFFFF) << 32 | mac_lo for info, mac_lo, _ in read.values()
+               if info & su.INFO_VALID and info & su.INFO_PROXY}
+    missing = [mac for mac in sans if mac not in proxies]
+    if missing:
+        errors.append("%d of %d SANs not in the table, first %012X" % (len(missing), len(sans), missing[0]))
+    errors += bench.compare_table(read)
+    counters, wrong = await bench.check_counters()
+    errors += wrong
+    if counters[su.LEARN_DROP]:
+        errors.append("LEARN_DROP reads %d after %d learns" % (counters[su.LEARN_DROP], len(bench.learns)))
+    count = await env.read(su.NODE_COUNT)
+    if count != bench.model.table.count():
+        errors.append("NODE_COUNT %d, model %d" % (count, bench.model.table.count()))
+    starts = sorted(cycle for cycle, _ in bench.learns)
+    gaps = sorted(later - earlier for earlier, later in zip(starts, starts[1:]))
+    env.log.info("%d supervision frames, %d learns (gaps %d to %d cycles, median %d), LEARN_DROP %d, %d reads",
+                 bench.model.counters[su.SUP_RX], len(starts), gaps[0], gaps[-1], gaps[len(gaps) // 2],
+                 counters[su.LEARN_DROP], reads)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
@@ -1061,4 +1153,254 @@ async def test_reset_while_frame_multiplexed(dut):
                     attempt, PORT_NAME[port], [f.data.hex() for f in sups], frame.hex()))
             if any(f.bad for f in sent):
                 errors.append("reset %d: ring %s sent a bad frame after the reset" % (attempt, PORT_NAME[port]))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Learn offers at a mode change and an interlink disable
+# -----------------------------------------------------------------------------
+# cycles from the last interlink beat of a new SAN to the address of the CTRL write that disables, the
+# most negative still with the frame's first beat before the write
+MODE_OFFSETS = (24, 12, 6, 2, 0, -2, -4, -6, -8, -10)
+INTERLINK_OFFSETS = (40, 8, 2, -2, -6, -10)
+LOAD_LEAD = 200
+PROXY_INTERVAL = 512
+
+# An offer made this long before the interlink is disabled has been granted: the specification serves it
+# within 9 cycles, and the rest allows for parsing the header, for which it gives no time.
+OFFER_SETTLED = 32
+
+
+class PortWatch:
+    """Cycles of every AXI4-Lite write address and of every first and last interlink beat taken."""
+
+    def __init__(self, env):
+        self.env = env
+        self.writes = []
+        self.first_beats = []
+        self.last_beats = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.env.now()
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self.writes.append((cycle, int(dut.s_axil_awaddr.value)))
+            if int(dut.s_il_tvalid.value) and int(dut.s_il_tready.value):
+                if int(dut.s_il_tuser.value) & 1:
+                    self.first_beats.append(cycle)
+                if int(dut.s_il_tlast.value):
+                    self.last_beats.append(cycle)
+
+    def write_after(self, offset, cycle):
+        return min(c for c, address in self.writes if address == offset and c >= cycle)
+
+
+class OfferBench:
+    """Supervision bench in a RedBox mode with load nodes on both ports and self-timed SAN frames."""
+
+    def __init__(self, dut, seed):
+        self.bench = SupBench(dut, seed, mode=su.MODE_REDBOX_SAN, unit=4096, sweep=LONG_SWEEP, forget=0x7FFF,
+                              brk=0x7FFF, interval=PROXY_INTERVAL, loop=False)
+        self.watch = None
+        self.nodes = []
+        self.trim = 0
+        self.timing = None
+
+    async def start(self):
+        bench = self.bench
+        await bench.start()
+        self.watch = PortWatch(bench.env)
+        self.nodes = bench.ring.add_nodes([su.mac_in_set(target, 0x400 + target) for target in range(8, 32)])
+        await bench.set_ctrl(su.CTRL_TABLE)
+
+    async def san_at_write(self, mac, ident, offset, ctrl):
+        """A supervision frame from every load node on both ports, and a frame of a new SAN on the interlink
+        whose last beat falls offset cycles before the address of a CTRL write of ctrl. Returns the write's
+        cycle."""
+        bench = self.bench
+        env = bench.env
+        bench.ring.supervise(self.nodes)
+        base = bench.now() + LOAD_LEAD
+        frame = san_frame(mac, ident)
+        beats = (len(frame) + 3) // 4
+        while bench.now() < base - beats + self.trim:
+            await env.cycles(1)
+        env.il.send(frame)
+        while bench.now() < base + offset:
+            await env.cycles(1)
+        called = bench.now()
+        await env.write(rm.CTRL, ctrl)
+        written = self.watch.write_after(rm.CTRL, called)
+        self.timing = (base - 2 * beats, offset + beats - 1, written)
+        return written
+
+    def measured(self):
+        """Cycles from the SAN frame's first and last beat to the write, the last None while it is held.
+
+        The first beat corrects the timing of the next frame."""
+        after, lead, written = self.timing
+        firsts = [cycle for cycle in self.watch.first_beats if cycle > after]
+        lasts = [cycle for cycle in self.watch.last_beats if cycle > after]
+        if not firsts:
+            return None, None
+        self.trim += written - firsts[0] - lead
+        return written - firsts[0], written - lasts[0] if lasts else None
+
+    def taken(self, mac):
+        env = self.bench.env
+        env.il.collect()
+        return [(frame.start, su.mac_int(frame.data[6:12])) for frame in env.il.accepted
+                if frame.start is not None and frame.data[6:12] == su.mac_bytes(mac)]
+
+    async def read_set(self, mac):
+        base = su.set_of(mac) * su.WAYS
+        return await self.bench.read_table(range(base, base + su.WAYS))
+
+
+def holds(read, mac):
+    return any(info & su.INFO_VALID and (info & 0xFFFF) << 32 | low == mac for info, low, _ in read.values())
+
+
+def proxy_frames(bench, after):
+    """MACs announced by proxy frames that started on ring A after a cycle, and the number of own frames."""
+    own = nm.mac_int(bench.env.own_mac)
+    proxies, owns = [], 0
+    for frame in bench.ring.sent_supervision(A):
+        if frame.start is None or frame.start <= after:
+            continue
+        verdict = su.parse_supervision(frame.data)
+        if verdict.redbox is not None or verdict.mac != own:
+            proxies.append(verdict.mac)
+        else:
+            owns += 1
+    return proxies, owns
+
+
+@cocotb.test()
+async def test_offer_across_mode_change(dut):
+    """A frame of a new SAN ends around the CTRL write that disables the ports before a change between the two
+    RedBox modes, under supervision load: after the sweep the table is empty and no proxy frame announces it."""
+    offer = OfferBench(dut, 220)
+    await offer.start()
+    bench = offer.bench
+    env = bench.env
+    errors = bench.errors
+    modes = (su.MODE_REDBOX_PRP, su.MODE_REDBOX_SAN)
+    lines = []
+    offsets = []
+    for number, offset in enumerate(MODE_OFFSETS):
+        old, new = bench.mode, modes[number % 2]
+        mac = su.mac_in_set(40 + number, 0x600 + number)
+        written = await offer.san_at_write(mac, 0x7000 + number, offset, old << rm.CTRL_MODE_SHIFT)
+        await env.write(rm.CTRL, new << rm.CTRL_MODE_SHIFT | rm.CTRL_ENABLES)
+        changed = offer.watch.write_after(rm.CTRL, written + 1)
+        for ring in env.rings.values():
+            ring.source.clear()
+        label = "mode %d to %d, SAN frame %d" % (old, new, number)
+
+        # The model takes the learns and frames up to the mode write, then frees every entry. The ring
+        # inputs are idle before the ports are let go, and the interlink has nothing more to send.
+        taken = offer.taken(mac)
+        bench.learns = [item for item in taken if item[0] <= changed]
+        if len(bench.learns) != len(taken):
+            errors.append("%s: stimulus: the SAN frame was taken after the mode write" % label)
+        bench.advance(changed)
+        bench.model.change_mode(new)
+        bench.mode = new
+        bench.ring.mode = new
+        while not all(ring.idle() for ring in env.rings.values()):
+            await env.cycles(4)
+        bench.after = bench.now()
+        bench.fed = 0
+        bench.learns = []
+        await bench.wait_init(label)
+        await env.cycles(100)
+        first, last = offer.measured()
+        label = "mode %d to %d, SAN beats %s to %s cycles before the disable, mode %d cycles after it" % (
+            old, new, first, last, changed - written)
+        offsets.append((first, last))
+
+        # NODE_COUNT through a whole walk of the new mode, then the SAN's set read back
+        enabled = bench.now()
+        await bench.set_ctrl(su.CTRL_TRANSMIT | su.CTRL_TABLE | su.CTRL_PROXY)
+        counts = set()
+        while bench.now() < enabled + 2 * PROXY_INTERVAL + 64:
+            counts.add(await env.read(su.NODE_COUNT))
+            await env.cycles(64)
+        await bench.set_ctrl(su.CTRL_TABLE)
+        await bench.settle(300)
+        bench.advance(bench.now())
+        read = await offer.read_set(mac)
+        wanted = bench.model.table.count()
+        if counts != {wanted}:
+            errors.append("%s: NODE_COUNT read %s, model %d" % (label, sorted(counts), wanted))
+        errors += ["%s: %s" % (label, text) for text in bench.compare_table(read)]
+        proxies, owns = proxy_frames(bench, changed)
+        announced = {bench.model.table.entries[index].mac for index in bench.model.table.proxies()}
+        if set(proxies) != announced:
+            errors.append("%s: proxy frames for %s in the new mode, model %s" % (
+                label, ["%012X" % value for value in proxies], ["%012X" % value for value in announced]))
+        if not owns:
+            errors.append("%s: stimulus: no own frame sent in the new mode" % label)
+        lines.append("%s: NODE_COUNT %s, SAN %s, %d proxy frames" % (
+            label, sorted(counts), "held" if holds(read, mac) else "free", len(proxies)))
+
+    _, wrong = await bench.check_counters(names=("LEARN_DROP", "NODE_FULL"))
+    errors += wrong
+    for line in lines:
+        env.log.info(line)
+    # from frames that ended well before the disable to frames held across the sweep
+    lasts = [last for _, last in offsets]
+    if None in lasts or min(lasts) > -100 or max(lasts) < 10:
+        errors.append("stimulus: first and last beats at %s cycles before the disabling write" % offsets)
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+@cocotb.test()
+async def test_offer_at_interlink_disable(dut):
+    """A frame of a new SAN ends around the CTRL write that disables the interlink alone, under supervision
+    load: a learn offered well before is kept, one still waiting may be cleared, and the table follows."""
+    offer = OfferBench(dut, 221)
+    await offer.start()
+    bench = offer.bench
+    env = bench.env
+    errors = bench.errors
+    decided = []
+    lines = []
+    for number, offset in enumerate(INTERLINK_OFFSETS):
+        mac = su.mac_in_set(40 + number, 0x500 + number)
+        ctrl = bench.mode << rm.CTRL_MODE_SHIFT | (rm.CTRL_ENABLES & ~nm.CTRL_IL)
+        written = await offer.san_at_write(mac, 0x6000 + number, offset, ctrl)
+        await env.cycles(100)
+        _, measured = offer.measured()
+        await env.write(rm.CTRL, bench.mode << rm.CTRL_MODE_SHIFT | rm.CTRL_ENABLES)
+        enabled = offer.watch.write_after(rm.CTRL, written + 1)
+        await bench.settle(200)
+        read = await offer.read_set(mac)
+        learned = holds(read, mac)
+
+        # An offer still waiting when the interlink is disabled is cleared and one granted before is kept.
+        # Which of the two met an offer made just before the disable the specification leaves to timing.
+        taken = offer.taken(mac)
+        settled = measured is not None and measured >= OFFER_SETTLED
+        after_enable = bool(taken) and taken[0][0] > enabled
+        if learned or settled or after_enable:
+            decided += taken
+        bench.learns = sorted(decided)
+        bench.advance(bench.now())
+        label = "interlink disabled %s cycles after the last beat" % measured
+        errors += ["%s: %s" % (label, text) for text in bench.compare_table(read)]
+        lines.append("%s: SAN %s" % (label, "learned" if learned else "not learned"))
+
+    count = await env.read(su.NODE_COUNT)
+    if count != bench.model.table.count():
+        errors.append("NODE_COUNT %d, model %d" % (count, bench.model.table.count()))
+    _, wrong = await bench.check_counters(names=("SUP_RX", "LEARN_DROP", "NODE_FULL"))
+    errors += wrong
+    for line in lines:
+        env.log.info(line)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
