@@ -252,7 +252,27 @@ Test                                   Content
                                        busy, each leaving with its own timestamps
 ``test_end_inside_tag``                HSR frames ending inside their tag, VLAN and not, on the
                                        interlink and host instances: truncated bit, addresses kept
+``test_stream_frame_rate``             interlink and host instances fed back to back in every mode,
+                                       frame periods of the table below
 =====================================  ==========================================================
+
+The periods below were measured by ``test_stream_frame_rate`` with the input
+never starved and the output always ready, for ring frames of 64, 65, 127
+and 1,522 bytes as the buffer holds them (HSR-tagged, or with a trailer in
+DANP). The test requires every period to be at most ``n`` + 2 cycles for a
+frame of ``n`` output beats and below the ring slot of interface section 2.2.
+
+================================  ==========  ==============================  ===========================
+Mode                              Instance    Edit                            Period (cycles)
+================================  ==========  ==============================  ===========================
+DANH, HSR-SAN RedBox              interlink   tag removed                     ``n`` + 2 (16 for 64 bytes)
+HSR-PRP RedBox                    interlink   tag removed, trailer appended   ``n`` + 2 (17 for 64 bytes)
+QuadBox                           interlink   none                            ``n``
+DANP, ``PRP_CFG`` bit 0 clear     interlink   trailer removed                 ``n`` + 2 (16 for 64 bytes)
+DANP, ``PRP_CFG`` bit 0 set       interlink   none                            ``n``
+every mode but DANP               host        tag removed                     ``n`` + 2 (16 for 64 bytes)
+DANP                              host        none                            ``n``
+================================  ==========  ==============================  ===========================
 
 The bound checker asserts the output handshake, the byte mask, the framing,
 a bound on the frames inside the editor, trailer beats that always follow

@@ -460,6 +460,15 @@ discarded and never sent. A held copy whose settlement says the first copy
 was intact is discarded. A frame that started before it was complete and
 ended bad leaves with its status on the last beat.
 
+A ring egress discards only at a commit point, because a Follow_Up's lookup
+must see the marks of the frame ahead of it. The interlink and host egresses
+discard a prefetched frame in any cycle, also while the current frame
+streams. At ring line rate both copies of a number often arrive together,
+and the second is then a held copy queued directly behind the first. Were it
+discarded at the commit, the frame behind it would be prefetched only after
+that, and a 64-byte frame would take 24 cycles at the interlink against 21
+on the ring.
+
 The two-cell start rule keeps a ring egress from underrunning. Cells of a
 frame that is still arriving are written exactly 16 cycles apart, and an
 egress that has cell 1 when it starts has 11 beats of cell 0 to output while
@@ -598,8 +607,9 @@ key and a lookup hits at most one entry. Otherwise the lowest free entry is
 taken, and with none free the oldest untaken entry is replaced and
 ``ev_replace`` pulses one cycle later. The allocation order is kept in an
 8 x 8 matrix of older-than bits. An entry is in use from its allocation
-until the editor's read once taken, or until ``cfg_tc_enable`` low frees
-every entry, or until it ages out. An untaken entry counts ticks of 2^16
+until the editor's read once taken, or until ``cfg_tc_enable`` low or a
+mode change's ``tc_flush`` pulse frees every entry, or until it ages out.
+The pulse is registered in the switch before it reaches the tables. An untaken entry counts ticks of 2^16
 cycles from its allocation and is freed at the tick after its count reaches
 ``cfg_tc_age``, so more than ``cfg_tc_age`` and at most ``cfg_tc_age`` + 1
 units after it was made. A taken entry does not age, because its Follow_Up
@@ -635,6 +645,7 @@ Port                Direction  Function
 ==================  =========  ===================================================
 ``cfg_tc_enable``   in         transparent clock enable, low frees every entry
 ``cfg_tc_age``      in         entry age in units of 2^16 cycles, 0 never
+``tc_flush``        in         mode change: frees every entry, one cycle later
 ``s_loc_tag``       in         tag of a local frame (8 bits per ring), with
                                ``s_loc_sof``
 ``s_loc_ts_req``    in         timestamp request of a local frame, with ``s_loc_sof``
@@ -651,6 +662,37 @@ Port                Direction  Function
 ``s_host_reach``    in         egresses a host frame may leave by, with
                                ``s_host_class`` (section 3.2)
 ==================  =========  ===================================================
+
+4.6 Stream egress rate
+----------------------
+
+The interlink and host egresses send frames queued back to back at the rates
+below, measured by ``test_stream_egress_queued_rate`` with the consumer
+always ready, once with the frames alone and once with a discarded held
+copy behind each. A frame of ``n`` beats leaves every ``n`` + 1 cycles or
+faster on average, which is well inside the ring pacing of interface
+section 2.2 for the same frame. A single period is longer when the next
+frame's prefetch misses its read slot, and periods of up to 20 cycles for a
+64-byte frame were seen in other runs, still below its ring slot.
+
+================  =====  ==================  ==================  ===========
+Frame on the      Beats  Period, frames      Period, held copy   Ring slot
+ring (bytes)             alone (cycles)      behind each         (cycles)
+================  =====  ==================  ==================  ===========
+64                15     15 to 17            15 to 17            21
+65                16     16                  16                  22
+127               31     31                  31                  37
+1,522             380    380                 380                 386
+================  =====  ==================  ==================  ===========
+
+With both copies of every number arriving at line rate, the second held and
+discarded, a ring frame reaches either stream egress 33 to 45 cycles after
+its first beat (390 to 396 for 1,522-byte frames at the host egress, which
+starts only complete frames), and the latency does not grow from frame to
+frame (``test_stream_egress_line_rate_duplicates``). The editors behind the
+stream egresses take at most ``n`` + 2 cycles for a frame of ``n`` output
+beats in every mode (HSR tag and PRP trailer editor datasheet, section 10).
+The switch and the editors together are not measured in a unit testbench.
 
 5. Latency
 ==========
@@ -778,6 +820,11 @@ Test                                             Covers
 ``test_interlink_decisions_held``                interlink decisions up to 600 cycles after
                                                  the end, some with no destination, ring
                                                  traffic beside them
+``test_stream_egress_queued_rate``               section 4.6 periods at the interlink and host
+                                                 egresses, frames alone and with a discarded
+                                                 held copy behind each
+``test_stream_egress_line_rate_duplicates``      both copies of every number at ring line rate,
+                                                 latency to the stream egresses bounded
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than
@@ -791,30 +838,38 @@ consecutive cycles, which the spacing above removes.
 The unit is synthesized alone at the slow corner with the constraints of the
 top (3,200 ps clock, 40 % of the period outside every port). The three
 slacks are those defined in the synthesis set-up (Synthesis, section 2). The
-table below compares the single-stage admission of commit ``d6673c5`` with
-the current RTL, both measured with ``make synth-tm_switch``.
+table below compares the single-stage admission of commit ``d6673c5``, the
+RTL of commit ``0048f83`` before the stream egresses discarded early, and the
+current RTL, all measured with ``make synth-tm_switch``.
 
-==================  ===========  ==========
-Slack (ps)          ``d6673c5``  Current
-==================  ===========  ==========
-netlist             -183         +82
-register-path       -183         +393
-layout estimate     +38          +54
-==================  ===========  ==========
+==================  ===========  ===========  ==========
+Slack (ps)          ``d6673c5``  ``0048f83``  Current
+==================  ===========  ===========  ==========
+netlist             -183         +191         +37
+register-path       -183         +191         +181
+layout estimate     +38          +13          +37
+==================  ===========  ===========  ==========
 
-The worst path now runs from the ``m_eg_ready`` input of ring egress B to
-that egress's release queue, and the worst register-to-register path from
-the admission's queued class to the interlink queue's counts. Note that the results move by about
-100 ps with small changes away from the worst path, so small differences
-between revisions are not significant. The repairs that brought the unit to the clock
-are the two admission stages with the pool test for every combination of
-copies at once (section 3.1), the headroom registers that make stage 1 a
-select and a compare, the stage-2 charge selected into values formed with and
-without it, the registered precharge requests and grants (section 3.2), the
-per-cell state in register files (section 2.4), the current frame's end taken
-from its register in the egress, whose end information for the next frame is
-loaded whenever it could commit, and the deficit charge formed from its own
-prefetch register. The first cell of the prefetched frame is loaded into
-the current cell register whenever the egress could commit to it, and the
-prefetch select follows the strict classes alone, which keeps a local
-frame's start off that 512-bit load.
+The worst path now runs from the ``m_eg_ready`` input of ring egress A to
+that egress's release queue, the worst register-to-register path from the
+hold table's valid bits to the host copy of the hold state RAM, and the worst
+path of the layout estimate from the admission's queued class to the first
+beat's descriptor of ring egress A. Note that the results move by about
+200 ps with small changes away from the worst path, so small differences
+between revisions are not significant. The early discard alone, which leaves
+the ring egresses unchanged, gave a netlist slack of -4 ps on the
+timestamp load of ring egress A, with +189 ps and +31 ps for the other two.
+
+The repairs that brought the unit to the clock are the two admission stages
+with the pool test for every combination of copies at once (section 3.1),
+the headroom registers that make stage 1 a select and a compare, the stage-2
+charge selected into values formed with and without it, the registered
+precharge requests and grants (section 3.2), the per-cell state in register
+files (section 2.4), the current frame's end taken from its register in the
+egress, whose end information for the next frame is loaded whenever it could
+commit, the deficit charge formed from its own prefetch register, and the
+timestamps of the prefetched frame loaded at every commit point. The first
+cell of the prefetched frame is loaded into the current cell register
+whenever the egress could commit to it, and the prefetch select follows the
+strict classes alone, which keeps a local frame's start off that 512-bit
+load.

@@ -184,8 +184,11 @@ and edit. The first beat offered in the first cycle after reset is taken.
 ===============
 
 The suite ``tc_edit`` drives the editor followed by a real ``tm_mac_tx``, so
-that every report comes from the MAC. The testbench drives the free-running
-time of every cycle, decodes the frames on the XGMII pins and computes each
+that every report comes from the MAC. Frames enter through the shared stream
+driver of ``dv/lib/tm_stream.py``, which drives data, descriptor and ingress
+stamp with random values wherever they carry no meaning, so the editor is
+seen to take the descriptor and stamp from the first beat only. The
+testbench drives the free-running time of every cycle, decodes the frames on the XGMII pins and computes each
 expected correction in Python from the free-running time of the cycle in
 which the SFD is on the pins, the lane-3 offset, the PHY latency and the
 ingress stamp it drove, with the saturation rule written from section 4.2.

@@ -156,7 +156,8 @@ The budget of the architecture, section 5, is repeated below for the frame
 path through the top level, with an idle egress. The measured column gives
 the cycle in which each step was seen on the internal signals for one 64-byte
 HSR frame from ring A, counted from the cycle of its Start on
-``xgmii_a_rxd``. The receive MAC takes two cycles more than its budget, one
+``xgmii_a_rxd``, in release 1.0 before the transparent-clock editor was
+added. The receive MAC takes two cycles more than its budget, one
 of them for the register at its XGMII inputs (Ring MACs, section 2.2). The
 duplicate table returned its verdict 5 cycles after the request, well inside
 its 14-cycle bound, which is where most of the margin comes from.
@@ -180,15 +181,18 @@ listed below against the limit of the interface specification, section 3.5.
 ===========================================  ==========  =========
 Path, idle egress, 64 to 1,522 bytes         Measured    Limit
 ===========================================  ==========  =========
-ring to ring, Start in to Start out          27 cycles   48 cycles
+ring to ring, Start in to Start out          32 cycles   48 cycles
 ring to interlink, Start in to first beat    34 cycles   48 cycles
 ===========================================  ==========  =========
 
 The latency depends on the cycle of the Start against the duplicate table's
-two-cycle issue phase and the switch's 8-cycle slot schedule. A 64-byte
-frame from ring A, sent once at each of 16 successive start phases on the
-simulator, took 27 or 28 cycles to ring B and 32 to 39 cycles to the
-interlink.
+two-cycle issue phase and the switch's 8-cycle slot schedule. In release
+1.0, before the editor delay, a 64-byte frame from ring A sent once at each
+of 16 successive start phases on the simulator took 27 or 28 cycles to ring
+B and 32 to 39 cycles to the interlink.
+``test_ring_to_interlink_latency_colliding_decisions`` of ``top_review``
+sends ring A frames to the interlink at every phase of the slot schedule,
+with decisions of ring B and the interlink landing beside theirs.
 
 A ring frame that arrives while the frame ahead of it from the same ring
 port is still leaving on the bypass stays on the bypass (Switch datasheet,
@@ -235,8 +239,8 @@ cycles after it is queued (load, at most 7 cycles to the egress read slot, 2
 to load the cell), which is far inside the 386 cycles of the blocking frame.
 Without the hold at the commit, a frame queued in those 10 cycles could
 still be passed by a lower frame, and the worst case would be 440 cycles. The
-same steps with the measured decision time of 22 cycles give 415 cycles
-without the editor, against the 413 cycles measured by ``top_targets``.
+same steps with the decision time of 22 cycles measured in release 1.0 give
+420 cycles, against the 418 cycles measured by ``top_targets``.
 
 6. Constraints
 ==============

@@ -88,6 +88,7 @@ module egress_prop #(
       .cfg_quantum(cfg_quantum),
       .cfg_max_len(cfg_max_len),
       .cfg_tc_enable(1'b0),
+      .tc_flush     (1'b0),
       .cfg_tc_age (16'd0),
       .slot       (slot_reg),
       .q_nonempty (q_nonempty),

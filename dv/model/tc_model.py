@@ -3,9 +3,12 @@
 # =============================================================================
 from dataclasses import dataclass, field
 
+import fwd_model as fm
+
 PORT_A = 0
 PORT_B = 1
 
+CTRL = 0x000C
 TC_CTRL = 0x0400
 TC_AGE = 0x0404
 TC_AGE_RESET = 5000
@@ -73,6 +76,24 @@ class RegisterHistory:
     def __init__(self, writes, resets=()):
         self.writes = sorted((cycle, offset, value) for cycle, offset, value, *_ in writes)
         self.resets = sorted(resets)
+        self.sweeps = self._mode_sweeps()
+
+    def _mode_sweeps(self):
+        """Cycles of the accepted CTRL writes that change the mode. Each sweeps the residence
+        tables as a reset does, but leaves the counters."""
+        events = [(r, 0, None) for r in self.resets] + [(c, 1, v) for c, o, v in self.writes if o == CTRL]
+        ctrl = 0
+        out = []
+        for cycle, _, value in sorted(events, key=lambda e: (e[0], e[1])):
+            if value is None:
+                ctrl = 0
+                continue
+            if not fm.ctrl_write_accepted(ctrl, value):
+                continue
+            if (ctrl ^ value) >> 4 & 7:
+                out.append(cycle)
+            ctrl = value
+        return out
 
     def _last_reset(self, cycle):
         last = None
@@ -97,6 +118,9 @@ class RegisterHistory:
         out += [r for r in self.resets if low < r <= high]
         return sorted(out)
 
+    def sweeps_between(self, low, high):
+        return [s for s in self.sweeps if low < s <= high]
+
     def enabled_at(self, window):
         low, high = window
         first = self.value(TC_CTRL, low) & 1
@@ -105,7 +129,7 @@ class RegisterHistory:
         return bool(first)
 
     def clears(self, low, high):
-        """Cycles in low..high where the enable bit falls or a reset frees every entry."""
+        """Cycles in low..high where the enable bit falls, or a reset or a mode change frees every entry."""
         out = []
         previous = self.value(TC_CTRL, low) & 1
         for c in self.changes(TC_CTRL, low, high):
@@ -113,7 +137,7 @@ class RegisterHistory:
             if c in self.resets or (previous and not now):
                 out.append(c)
             previous = now
-        return out
+        return sorted(out + self.sweeps_between(low, high))
 
 
 # -----------------------------------------------------------------------------

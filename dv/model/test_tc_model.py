@@ -144,3 +144,20 @@ def test_delta_from_pins():
     assert abs(delta - expected) < 2
     lane = tc.residence_delta(history, PORT_A, (100, 1), (150, 3), pd_delay=5 << 8) - delta
     assert abs(lane - 1.6 * 65536) < 2
+
+
+def test_mode_change_frees_every_entry():
+    """A CTRL write that changes the mode with every port off sweeps the tables, counters kept."""
+    writes = [ENABLE, (150, tc.CTRL, 0x0F), (300, tc.CTRL, 0x00), (310, tc.CTRL, 0x20), (900, tc.CTRL, 0x2F)]
+    other = (0, 6, KEY[2])
+    result = run([follow(other, 120), sync(KEY, 200), follow(KEY, 1000)], writes=writes)
+    assert [o.action for o in result.outcomes] == ["drop", "keep", "drop"]
+    assert result.orphans[PORT_B] == 2
+
+
+def test_ignored_or_same_mode_write_keeps_entries():
+    """A mode write while a port is on is ignored, and a write of the same mode sweeps nothing."""
+    writes = [ENABLE, (150, tc.CTRL, 0x0F), (300, tc.CTRL, 0x2F), (400, tc.CTRL, 0x03), (410, tc.CTRL, 0x0F)]
+    result = run([sync(KEY, 200), follow(KEY, 1000)], writes=writes)
+    assert [o.action for o in result.outcomes] == ["keep", "edit"]
+    assert RegisterHistory(writes).sweeps == []

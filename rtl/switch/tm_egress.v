@@ -17,6 +17,7 @@ module tm_egress #(
     input wire [    `TM_LEN_W-1:0] cfg_max_len,
     input wire                     cfg_tc_enable,
     input wire [             15:0] cfg_tc_age,
+    input wire                     tc_flush,
     input wire [              2:0] slot,
 
     // class queues
@@ -413,7 +414,12 @@ module tm_egress #(
   wire room = (rq_count < 3'd2) && !q_busy;
   wire byp_due = byp_go || chain_reg;
   wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_due;
-  wire go_discard = commit_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
+  // A stream egress discards a bad frame or a settled duplicate at the head
+  // while the current frame streams. Waiting for the commit would cost a
+  // second prefetch per delivered frame, and a held copy follows nearly every
+  // frame of a line-rate ring pair.
+  wire discard_point = !RING || commit_point;
+  wire go_discard = discard_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
   wire go_start = commit_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
                   sp_ready && sq_ok;
   wire go_pf = go_start && !sp_orphan;
@@ -511,6 +517,7 @@ module tm_egress #(
       .rst        (rst),
       .cfg_enable (cfg_tc_enable),
       .cfg_age    (cfg_tc_age),
+      .flush      (tc_flush),
       .pf_desc    ({pf_desc[1][`TM_DESC_DEC_W-1:0], pf_desc[0][`TM_DESC_DEC_W-1:0]}),
       .pf_load    ({dr_load1, dr_load0}),
       .load_desc  (dr_data[`TM_DESC_DEC_W-1:0]),
@@ -819,6 +826,11 @@ module tm_egress #(
 
       if (frame_end || loc_gone) src_reg <= SRC_IDLE;
 
+      // The timestamps of the prefetched frame are loaded at every commit
+      // point, which keeps the commit decision off the 160-bit load enable.
+      // A bypass or local commit overwrites them below.
+      if (commit_point) next_meta_reg <= sp_cell[159:0];
+
       // commits
       if (go_byp) begin
         src_reg       <= byp_orphan ? SRC_DROP_BYP : (take_byp && b_eof) ? SRC_IDLE : SRC_BYP;
@@ -846,7 +858,6 @@ module tm_egress #(
         src_reg        <= SRC_BUF;
         first_reg      <= 1'b1;
         next_desc_reg  <= out_desc;
-        next_meta_reg  <= sp_cell[159:0];
         cur_head_reg   <= pf_head[sel_pf];
         cur_cls_reg    <= pf_cls[sel_pf];
         cur_charge_reg <= sp_desc[FD_W-1-:7];

@@ -11,6 +11,7 @@ module tm_egress_tc #(
 
     input wire        cfg_enable,
     input wire [15:0] cfg_age,
+    input wire        flush,
 
     // prefetch registers, and a descriptor loading into one
     input  wire [2*`TM_DESC_DEC_W-1:0] pf_desc,
@@ -143,10 +144,11 @@ module tm_egress_tc #(
 
   generate
     if (RING) begin : g_table
+      // a mode change frees every entry as the enable's low cycle does
       tm_tc_table u_tc_table (
           .clk        (clk),
           .rst        (rst),
-          .cfg_enable (cfg_enable),
+          .cfg_enable (cfg_enable & ~flush),
           .cfg_age    (cfg_age),
           .pre_key    (pre_key),
           .pre_load   (pf_load),
@@ -173,7 +175,7 @@ module tm_egress_tc #(
           .ev_replace (ev_replace)
       );
     end else begin : g_none
-      wire tc_unused = &{1'b0, cfg_age, fill_valid, fill_idx, fill_delta, rd_valid, rd_idx, pre_key, pf_load,
+      wire tc_unused = &{1'b0, cfg_age, flush, fill_valid, fill_idx, fill_delta, rd_valid, rd_idx, pre_key, pf_load,
                          load_desc, alloc_valid, alloc_key, mark_valid, mark_idx, mark_good, look_valid};
       assign alloc_idx  = {`TM_TC_IDX_W{1'b0}};
       assign byp_hit    = 1'b0;

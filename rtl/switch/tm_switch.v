@@ -19,6 +19,7 @@ module tm_switch (
     input  wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_limit,
     input  wire                               cfg_tc_enable,
     input  wire [                       15:0] cfg_tc_age,
+    input  wire                               tc_flush,
 
     // ingress streams: A and B never stall, interlink and host by ready and
     // by start grants to a source that holds its first beat
@@ -98,6 +99,18 @@ module tm_switch (
   localparam END_W = CW + 12 + `TM_STAT_W + 7;
   localparam REC_W = 2 + CW + 7 + END_W;
   localparam FD_W = `TM_DESC_DEC_W + 7;
+
+  // ---------------------------------------------------------------------------
+  // Residence-table flush of a mode change
+  // ---------------------------------------------------------------------------
+  // Registered here, because the sweep pulse comes from the register port's
+  // write decode and each ring egress fans it out to every table entry.
+  reg tc_flush_reg;
+
+  always @(posedge clk) begin
+    if (rst) tc_flush_reg <= 1'b0;
+    else tc_flush_reg <= tc_flush;
+  end
 
   // ---------------------------------------------------------------------------
   // Buffer
@@ -564,6 +577,7 @@ module tm_switch (
           .cfg_quantum (cfg_quantum[e*`TM_NCLASS*16+:`TM_NCLASS*16]),
           .cfg_max_len (cfg_max_len),
           .cfg_tc_enable(RING ? cfg_tc_enable : 1'b0),
+          .tc_flush    (RING ? tc_flush_reg : 1'b0),
           .slot        (slot),
           .q_nonempty  (q_nonempty),
           .q_head_valid(q_head_valid),

@@ -313,32 +313,35 @@ module tm_hsr_engine (
   wire                  sup_tready;
 
   tm_host_mux u_host_mux (
-      .clk          (clk),
-      .rst          (rst),
-      .s_host_tdata (s_host_tdata),
-      .s_host_tkeep (s_host_tkeep),
-      .s_host_tlast (s_host_tlast),
-      .s_host_tuser (s_host_tuser),
-      .s_host_tvalid(s_host_tvalid),
-      .s_host_tready(s_host_tready),
-      .s_sup_tdata  (sup_tdata),
-      .s_sup_tkeep  (sup_tkeep),
-      .s_sup_tlast  (sup_tlast),
-      .s_sup_tuser  (sup_tuser),
-      .s_sup_tvalid (sup_tvalid),
-      .s_sup_tready (sup_tready),
-      .m_tdata      (host_mux_tdata),
-      .m_tkeep      (host_mux_tkeep),
-      .m_tlast      (host_mux_tlast),
-      .m_tuser      (host_mux_tuser),
-      .m_tvalid     (host_mux_tvalid),
-      .m_tready     (host_mux_tready)
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_host_enable(cfg_port_enable[`TM_DEST_HOST]),
+      .s_host_tdata   (s_host_tdata),
+      .s_host_tkeep   (s_host_tkeep),
+      .s_host_tlast   (s_host_tlast),
+      .s_host_tuser   (s_host_tuser),
+      .s_host_tvalid  (s_host_tvalid),
+      .s_host_tready  (s_host_tready),
+      .s_sup_tdata    (sup_tdata),
+      .s_sup_tkeep    (sup_tkeep),
+      .s_sup_tlast    (sup_tlast),
+      .s_sup_tuser    (sup_tuser),
+      .s_sup_tvalid   (sup_tvalid),
+      .s_sup_tready   (sup_tready),
+      .m_tdata        (host_mux_tdata),
+      .m_tkeep        (host_mux_tkeep),
+      .m_tlast        (host_mux_tlast),
+      .m_tuser        (host_mux_tuser),
+      .m_tvalid       (host_mux_tvalid),
+      .m_tready       (host_mux_tready)
   );
 
+  // The host port's enable acts in the multiplexer, so that a node with its
+  // host port disabled still sends its own supervision frames.
   tm_axis_rx u_host_rx (
       .clk            (clk),
       .rst            (rst),
-      .cfg_enable     (cfg_port_enable[`TM_DEST_HOST]),
+      .cfg_enable     (1'b1),
       .init_done      (init_done),
       .cfg_max_len    (cfg_max_len),
       .s_axis_tdata   (host_mux_tdata),
@@ -464,6 +467,7 @@ module tm_hsr_engine (
   wire [            `TM_NREQ-1:0] lk_ready;
   wire [         `TM_NREQ*48-1:0] lk_src;
   wire [         `TM_NREQ*16-1:0] lk_seq;
+  wire [            `TM_NREQ-1:0] lk_final;
   wire [            `TM_NREQ-1:0] vd_valid;
   wire [   `TM_NREQ*`TM_VD_W-1:0] vd_code;
   wire [            `TM_NREQ-1:0] vd_forward;
@@ -541,6 +545,7 @@ module tm_hsr_engine (
       .lk_ready       (lk_ready),
       .lk_src         (lk_src),
       .lk_seq         (lk_seq),
+      .lk_final       (lk_final),
       .vd_valid       (vd_valid),
       .vd_code        (vd_code),
       .vd_forward     (vd_forward),
@@ -580,6 +585,7 @@ module tm_hsr_engine (
       .lk_ready        (lk_ready),
       .lk_src          (lk_src),
       .lk_seq          (lk_seq),
+      .lk_final        (lk_final),
       .vd_valid        (vd_valid),
       .vd_code         (vd_code),
       .vd_forward      (vd_forward),
@@ -686,6 +692,7 @@ module tm_hsr_engine (
       .s_loc_ts_req   (loc_ts_req),
       .s_loc_edit     (loc_edit),
       .cfg_tc_enable  (cfg_tc_enable),
+      .tc_flush       (mode_sweep),
       .cfg_tc_age     (cfg_tc_age),
       .tc_fill_valid  (tc_fill_valid),
       .tc_fill_idx    (tc_fill_idx),
@@ -1158,6 +1165,7 @@ module tm_hsr_engine (
       .cfg_mode     (cfg_mode),
       .cfg_own_mac  (cfg_own_mac),
       .cfg_sup_class(cfg_sup_class),
+      .cfg_il_enable(cfg_port_enable[`TM_DEST_IL]),
       .sweep_start  (mode_sweep),
       .init_done    (sup_init_done),
       .rx_valid     (rx_valid),

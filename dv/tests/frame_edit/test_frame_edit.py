@@ -601,3 +601,86 @@ async def test_end_inside_tag(dut):
             assert status & TRUNC, "%s: %d bytes ending in the tag not marked truncated" % (prefix, len(item.frame))
             assert data[:cut] == item.frame[:cut] and len(data) <= len(item.frame), "%s: %s" % (prefix, data.hex())
             assert (desc, stamp) == (item.desc(), item.stamp)
+
+
+# -----------------------------------------------------------------------------
+# Frame rate of the stream instances
+# -----------------------------------------------------------------------------
+WIRE_SIZES = (64, 65, 127, 1522)
+
+
+def ring_slot(wire):
+    """Cycles of a ring port frame of `wire` bytes with FCS: preamble, lane-0
+    Start and the 12-byte minimum gap (interface specification, section 2.2)."""
+    return (wire + 8 + 12 + 3) // 4
+
+
+def stream_items(rng, cfg, prefix, wire):
+    """Ring or LAN frames as the buffer holds them (FCS stripped) for one mode:
+    HSR frames everywhere but on the LANs of DANP, which carry a trailer."""
+    stored = wire - 4
+    items = []
+    for _ in range(12 if wire < 1000 else 4):
+        seq = rng.randrange(65536)
+        if cfg.mode == DANP:
+            items.append(Item(prp_frame(rng, stored - 6, False), rct=1, seq=seq))
+        else:
+            items.append(Item(hsr_frame(rng, stored - 6, False, seq), hsr_in=1, seq=seq, path=rng.randrange(2)))
+    for item in items:
+        item.stamp = random_stamp(rng)
+        EXPECT[prefix](item, cfg)
+    return items
+
+
+async def frame_starts(dut, prefix, count, limit):
+    """Cycle of every output first beat with the output always ready."""
+    starts = []
+    cycle = 0
+    while len(starts) < count and cycle < limit:
+        await ReadOnly()
+        if int(getattr(dut, prefix + "_m_valid").value) and int(getattr(dut, prefix + "_m_sof").value):
+            starts.append(cycle)
+        await RisingEdge(dut.clk)
+        cycle += 1
+    return starts
+
+
+@cocotb.test()
+async def test_stream_frame_rate(dut):
+    """Interlink and host instances fed back to back in every mode with the
+    output always ready: every frame of n output beats leaves within n + 2
+    cycles of the one before, and well inside the ring pacing of its size."""
+    cfg = Config(DANH, netid=4)
+    await setup(dut, cfg)
+    rng = random.Random(48)
+    cases = [(mode, 0) for mode in MODES] + [(DANP, 1)]
+    rows = []
+    for mode, keep in cases:
+        cfg.mode, cfg.keep = mode, keep
+        cfg.apply(dut)
+        for prefix in ("il", "host"):
+            if prefix == "host" and keep:
+                continue
+            for wire in WIRE_SIZES:
+                items = stream_items(rng, cfg, prefix, wire)
+                source = Source(dut, prefix, rng)
+                sink = Sink(dut, prefix, rng)
+                source.queue = list(items)
+                tasks = [cocotb.start_soon(source.run()), cocotb.start_soon(sink.run())]
+                starts = await frame_starts(dut, prefix, len(items), 40 * len(items) * wire // 4 + 400)
+                for _ in range(wire // 4 + 40):
+                    await RisingEdge(dut.clk)
+                for task in tasks:
+                    task.cancel()
+                source.idle()
+                getattr(dut, prefix + "_m_ready").value = 0
+                assert [f[0] for f in sink.frames] == [item.want for item in items], \
+                    "%s %s %d bytes: frames differ from the rules" % (MODE_NAMES[mode], prefix, wire)
+                beats = (len(items[0].want) + 3) // 4
+                periods = [b - a for a, b in zip(starts, starts[1:])]
+                rows.append("%-15s keep %d %-4s %4d bytes: %3d beats out, period %d to %d cycles, ring %d"
+                            % (MODE_NAMES[mode], keep, prefix, wire, beats, min(periods), max(periods),
+                               ring_slot(wire)))
+                dut._log.info(rows[-1])
+                assert max(periods) <= beats + 2, rows[-1]
+                assert max(periods) < ring_slot(wire), rows[-1]

@@ -6,10 +6,11 @@ import zlib
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import hsr_frames as hf
 import tm_defs
+from tm_stream import StreamDriver, StreamFrame
 from xgmii_util import IDLE, LANE_OFFSET, START, TERM
 
 DELAY = 5                 # editor delay D in cycles
@@ -114,11 +115,10 @@ class TcBench:
         self.cycle = 0
         self.lanes = []
         self.queue = []
+        self.inflight = []
         self.sent = []
-        self.current = None
-        self.beats = None
-        self.beat_pos = 0
-        self.wait = 0
+        # data, descriptor and ingress stamp are noise wherever they carry no meaning
+        self.driver = StreamDriver(dut, "s", seed=seed, noise=("data", "desc", "raw"))
         self.table = {}          # entry index -> delta as the DUT filled it
         self.preset = {}         # entry index -> delta put in by the test
         self.fills = []          # (cycle, idx, delta)
@@ -135,54 +135,24 @@ class TcBench:
         dut.cfg_tx_latency.value = self.latency
         dut.in_link_delay.value = self.link & 0xFFFFFFFF
         dut.in_asym.value = self.asym & 0xFFFFFFFF
-        self.idle_source()
+        dut.s_keep.value = 0
+        dut.s_status.value = 0
+        self.driver.idle()
         dut.tbl_rd_delta.value = 0
         dut.rst.value = 1
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst.value = 0
 
-    def idle_source(self):
-        dut = self.dut
-        dut.s_valid.value = 0
-        dut.s_data.value = self.rng.getrandbits(32)
-        dut.s_keep.value = 0
-        dut.s_sof.value = 0
-        dut.s_eof.value = 0
-        dut.s_status.value = 0
-        dut.s_desc.value = self.rng.getrandbits(tm_defs.DEFS["TM_DESC_W"])
-        dut.s_raw.value = self.rng.getrandbits(64)
-
-    def present(self):
-        dut = self.dut
-        if self.beats is None:
-            if not self.queue:
-                self.idle_source()
-                return False
-            frame = self.queue[0]
-            if self.wait < frame.gap_before:
-                self.wait += 1
-                self.idle_source()
-                return False
-            self.queue.pop(0)
-            self.wait = 0
-            self.current = frame
-            self.beats = [frame.data[i:i + 4] for i in range(0, len(frame.data), 4)]
-            self.beat_pos = 0
-        frame = self.current
-        chunk = self.beats[self.beat_pos]
-        first = self.beat_pos == 0
-        last = self.beat_pos == len(self.beats) - 1
-        dut.s_valid.value = 1
-        dut.s_data.value = int.from_bytes(chunk.ljust(4, b"\0"), "little")
-        dut.s_keep.value = (1 << len(chunk)) - 1
-        dut.s_sof.value = int(first)
-        dut.s_eof.value = int(last)
-        dut.s_status.value = frame.status if last else 0
-        # descriptor and ingress stamp count only with the first beat
-        dut.s_desc.value = frame.desc() if first else self.rng.getrandbits(tm_defs.DEFS["TM_DESC_W"])
-        dut.s_raw.value = frame.raw if first else self.rng.getrandbits(64)
-        return True
+    async def feed(self):
+        """Queued frames in order, each after its idle cycles."""
+        while self.queue:
+            frame = self.queue.pop(0)
+            for _ in range(frame.gap_before):
+                self.driver.idle()
+                await RisingEdge(self.dut.clk)
+            self.inflight.append(frame)
+            await self.driver.send(StreamFrame(frame.data, frame.status, {"desc": frame.desc(), "raw": frame.raw}))
 
     def drive_table(self):
         # the table answers in the cycle after the read, and shows noise otherwise
@@ -214,6 +184,11 @@ class TcBench:
             idx = int(dut.tbl_rd_idx.value)
             self.reads.append((self.cycle, idx))
             self.read_due = idx
+        if int(dut.s_valid.value) and int(dut.s_ready.value):
+            if int(dut.s_sof.value):
+                self.inflight[0].taken = self.cycle
+            if int(dut.s_eof.value):
+                self.sent.append(self.inflight.pop(0))
         if int(dut.m_valid.value) and int(dut.m_sof.value):
             if not self.sof_shown:
                 self.out_sofs.append(self.cycle)
@@ -223,24 +198,18 @@ class TcBench:
 
     async def run(self, cycles=40000):
         dut = self.dut
+        feeder = cocotb.start_soon(self.feed())
         for _ in range(cycles):
-            offered = self.present()
             self.drive_table()
             dut.raw_bus.value = raw_of(self.cycle)
             dut.time_bus.value = time_of(self.cycle)
             await Timer(1, "ps")
             self.sample()
-            if offered and int(dut.s_ready.value):
-                if self.beat_pos == 0:
-                    self.current.taken = self.cycle
-                self.beat_pos += 1
-                if self.beat_pos == len(self.beats):
-                    self.sent.append(self.current)
-                    self.beats = None
             await FallingEdge(dut.clk)
             self.cycle += 1
-            if not self.queue and self.beats is None and self.quiet(40):
+            if feeder.done() and self.quiet(40):
                 break
+        assert feeder.done(), "frames still queued after %d cycles" % cycles
 
     def quiet(self, cycles):
         tail = self.lanes[-4 * cycles:]
