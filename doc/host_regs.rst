@@ -171,6 +171,9 @@ Output                    Width  Contents
 ``cfg_suppress_age``      16     ``SUPPRESS_AGE``
 ``cfg_ptp_class``         3      ``SPECIAL_CLASS`` bits 2:0
 ``cfg_sup_class``         3      ``SPECIAL_CLASS`` bits 6:4
+``cfg_prp_keep``          1      ``PRP_CFG`` bit 0
+``cfg_redbox_lan``        1      ``PRP_CFG`` bit 1
+``cfg_netid``             3      ``PRP_CFG`` bits 6:4, 1 after reset
 ``cfg_host_addr``         196    entry n at bits 49n+48:49n, {valid, address}
 ``cfg_pcp_map``           108    port p at bits 27p+26:27p, ``PCP_MAP`` bits 26:0
 ``cfg_strict``            16     egress e at bits 4e+3:4e

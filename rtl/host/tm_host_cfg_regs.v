@@ -84,6 +84,8 @@ module tm_host_cfg_regs (
   localparam [11:0] LIMIT_RESET = 12'd2047;
   localparam [11:0] TOP_RESERVE_RESET = 12'd52;
   localparam [15:0] SKEW_TIME_RESET = 16'd8;
+  // NetId 1, because every tag a DANH node sends carries NetId 0
+  localparam [6:0] PRP_CFG_RESET = 7'h10;
 
   localparam NQUEUE = `TM_NPORT * `TM_NCLASS;
 
@@ -145,7 +147,7 @@ module tm_host_cfg_regs (
   always @(posedge clk) begin
     if (rst) begin
       ctrl_refused_reg <= 1'b0;
-      prp_cfg_reg      <= 7'd0;
+      prp_cfg_reg      <= PRP_CFG_RESET;
       skew_time_reg    <= SKEW_TIME_RESET;
     end else begin
       if (ctrl_write) ctrl_refused_reg <= ~ctrl_accept;

@@ -107,6 +107,7 @@
 `define TM_VD_DEFER         2'd3
 `define TM_GEN_W            4
 `define TM_NREQ             3
+`define TM_IL_DEFER         4
 
 // -----------------------------------------------------------------------------
 // Frame descriptor (decision to egress)

@@ -80,7 +80,7 @@
 #define TM_PRP_CFG_LAN_MASK         0x00000002u
 #define TM_PRP_CFG_NETID_SHIFT      4
 #define TM_PRP_CFG_NETID_MASK       0x00000070u
-#define TM_PRP_CFG_RESET            0x00000000u
+#define TM_PRP_CFG_RESET            0x00000010u
 
 /* skew time in units of 2^16 cycles */
 #define TM_SKEW_TIME_MASK           0x0000FFFFu

@@ -842,7 +842,8 @@ async def test_c_header(dut):
                                 ("QUANTUM", rm.RW[0x0080]), ("PPS_WIDTH", rm.RW[0x0248]),
                                 ("TC_AGE", rm.RW[0x0404]), ("PD_INTERVAL", rm.RW[0x0504]),
                                 ("PD_MAX_DELAY", rm.RW[0x0508]), ("PD_MIN_DELAY", rm.RW[0x050C]),
-                                ("PD_LOSS_LIMIT", rm.RW[0x0510])):
+                                ("PD_LOSS_LIMIT", rm.RW[0x0510]), ("PRP_CFG", rm.RW[0x002C]),
+                                ("SKEW_TIME", rm.RW[0x0030])):
         checks.append(("TM_%s_RESET" % name, reset))
     checks += [("TM_CLOCK_STATE_MASK", rm.RW[0x0240][0]), ("TM_PPS_CTRL_ENABLE", rm.RW[0x0244][0]),
                ("TM_PPS_WIDTH_MASK", rm.RW[0x0248][0]), ("TM_TC_CTRL_ENABLE", rm.RW[0x0400][0]),
@@ -865,6 +866,7 @@ async def test_c_header(dut):
                 "TM_CTRL_HOST_EN_MASK | TM_CTRL_MODE_MASK", rm.RW[0x000C][0]),
                ("TM_PCP_MAP_CLASS_MASK(7) | TM_PCP_MAP_DEFAULT_MASK", 0x07E00000),
                ("TM_SPECIAL_CLASS_PTP_MASK | TM_SPECIAL_CLASS_SUP_MASK", rm.RW[0x0024][0]),
+               ("TM_PRP_CFG_KEEP_MASK | TM_PRP_CFG_LAN_MASK | TM_PRP_CFG_NETID_MASK", rm.RW[0x002C][0]),
                ("TM_IRQ_MASK", rm.IRQ_MASK), ("TM_BUF_FREE_NOW_MASK", 0x00000FFF), ("TM_BUF_FREE_LOW_MASK", 0x0FFF0000),
                ("TM_BUF_FREE_LOW_SHIFT", 16), ("TM_CNT_LENGTH_ERROR", LENGTH_ERROR),
                ("TM_CNT_PER_PORT", len(rm.PORT_COUNTER_NAMES)), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", rm.VERSION_VALUE)]

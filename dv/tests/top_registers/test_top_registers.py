@@ -1,6 +1,7 @@
 # =============================================================================
 # test_top_registers.py : timestamp FIFO, PHC commands, queue limits and aging
 # =============================================================================
+import os
 import struct
 
 import cocotb
@@ -9,9 +10,11 @@ from scapy.all import Ether, Raw
 
 import hsr_frames as hf
 import node_model as nm
+import tm_prp as tp
 import tm_topframes as tf
-from tm_env import TopEnv
+from tm_env import TopEnv, build_dir
 from tm_fabric import host_sideband
+from tm_prp import ModeEnv
 from tm_scoreboard import ADDEND_32, LANE_UNITS, timestamp_units
 
 PEER = bytes.fromhex("02BB00000051")
@@ -456,3 +459,56 @@ async def test_trailer_counters_danp(dut):
         if received != sent:
             problems.append("RX of LAN %s reads %d, %d frames sent" % ("AB"[port], received, sent))
     assert not problems, "; ".join(problems)
+
+
+# -----------------------------------------------------------------------------
+# PRP_CFG at reset
+# -----------------------------------------------------------------------------
+DANH_NODE = bytes.fromhex("02BB00000081")
+SAN = bytes.fromhex("02DD00000082")
+
+
+@cocotb.test()
+async def test_prp_redbox_at_reset_netid(dut):
+    """An HSR-PRP RedBox left at the PRP_CFG reset value delivers a DANH node's ring frames to its LAN."""
+    env = ModeEnv(dut, seed=47)
+    await env.start()
+    problems = []
+    reset_value = nm.NodeModel().read(nm.REG["PRP_CFG"])
+    got = await env.read("PRP_CFG")
+    if got != reset_value:
+        problems.append("PRP_CFG reads %02X after reset, model %02X" % (got, reset_value))
+    await env.set_mode(nm.MODE_REDBOX_PRP)
+
+    # a DANH node tags its copies with path 0 on ring A and 1 on ring B; the B copies come later
+    count = 12
+    for port in (nm.PORT_A, nm.PORT_B):
+        for seq in range(count):
+            dst = GROUP if seq % 3 else OTHER_NODE
+            frame = tp.hsr_ip_frame(dst, DANH_NODE, 700 + seq, port, 100 + 40 * seq, 650000 + seq)
+            env.rings[port].send(frame, ident=("danh", seq, port))
+        await env.wait_sources()
+
+    # trailer frames of the RedBox's LAN go into the ring with the path field of the reset NetId
+    for seq in range(4):
+        env.il.send(tp.prp_frame(GROUP, SAN, 900 + seq, nm.LAN_A, 80 + 100 * seq, 651000 + seq))
+    await env.wait_sources()
+
+    try:
+        await env.check("prp_redbox_at_reset")
+    except AssertionError as error:
+        problems.append(str(error))
+    board = env.scoreboard
+    if board is None:
+        raise AssertionError("; ".join(problems))
+    checked = len(board.errors)
+    paths = board.write_pcaps(os.path.join(build_dir(), "pcap"), "prp_redbox_at_reset")
+    decoded = tp.decode_trailers(board, paths)
+    problems += board.errors[checked:]
+    delivered = [m for m in board.matched(nm.PORT_IL) if m.expected.ingress in (nm.PORT_A, nm.PORT_B)]
+    if len(delivered) != count:
+        problems.append("%d of %d DANH frames reached the interlink" % (len(delivered), count))
+    if env.model.netid == 0:
+        problems.append("stimulus: the model's NetId at reset is 0, the NetId of the DANH tags")
+    env.log.info("%d DANH frames delivered, %d trailers decoded by tshark", len(delivered), decoded["trailer"])
+    assert not problems, "%d problems, first: %s" % (len(problems), "; ".join(problems[:4]))

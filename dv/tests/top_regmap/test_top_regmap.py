@@ -388,11 +388,13 @@ def header_macros(path):
 
 @cocotb.test()
 async def test_c_header(dut):
-    """The software header names every register of the map at its offset, the version and the interrupt mask."""
+    """The software header names every register of the map at its offset, the version, the interrupt mask and
+    the reset value of PRP_CFG."""
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
     include = os.path.join(root, "sw", "include")
     build = build_dir()
-    checks = pr.header_names() + [("TM_VERSION_VALUE", pr.VERSION_VALUE), ("TM_IRQ_MASK", pr.IRQ_BITS)]
+    checks = pr.header_names() + [("TM_VERSION_VALUE", pr.VERSION_VALUE), ("TM_IRQ_MASK", pr.IRQ_BITS),
+                                  ("TM_PRP_CFG_RESET", pr.RW[rm.PRP_CFG][1])]
     macros = header_macros(os.path.join(include, "tm_hsr_regs.h"))
 
     # an indexed register needs a macro with arguments, a single one a plain macro
