@@ -26,6 +26,8 @@ def build_dir():
 class TopEnv:
     """Clock, reset, the four frame ports, registers and the end-of-test checks."""
 
+    model_class = nm.NodeModel
+
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.log = dut._log
@@ -276,7 +278,7 @@ class TopEnv:
 
     def _commits(self, observed):
         """Cycle at which a ring egress first carried each locally sourced frame."""
-        probe = nm.NodeModel()
+        probe = self.model_class()
         expected = probe.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
                              writes=self.writes, resets=self.resets, inits=self.inits)
         wildcards = {}
@@ -297,7 +299,7 @@ class TopEnv:
 
     def _departures(self, observed, commits):
         """First and last cycle of every copy at its egress, matched against a model that admits all."""
-        probe = nm.NodeModel()
+        probe = self.model_class()
         expected = probe.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(), commits=commits,
                              writes=self.writes, resets=self.resets, inits=self.inits)
         quiet = logging.getLogger("tm.departures")
@@ -317,7 +319,7 @@ class TopEnv:
         observed = self.observed()
         commits = self._commits(observed)
         departures = self._departures(observed, commits)
-        self.model = nm.NodeModel()
+        self.model = self.model_class()
         expected = self.model.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
                                   commits=commits, writes=self.writes, resets=self.resets,
                                   inits=self.inits, departures=departures)

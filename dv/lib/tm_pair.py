@@ -2,16 +2,19 @@
 # tm_pair.py : two engines joined by testbench rings and the fabric
 # =============================================================================
 import logging
+import os
 from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 import node_model as nm
+from tm_env import build_dir
 from tm_fabric import StreamPort
 from tm_prp import ModeEnv
 from tm_ring import CLOCK_STEPS, EgressFrame, RingNeighbour, cycle_of
+from tm_scoreboard import Scoreboard
 from cocotb.utils import get_sim_time
 
 ENGINE_PORTS = (
@@ -34,6 +37,386 @@ LOOP_LIMIT = 3
 
 def now():
     return cycle_of(get_sim_time())
+
+
+def report(log, name, lines):
+    """Write a result table to the suite's build folder and the log."""
+    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines:
+        log.info(line)
+
+
+def finish(log, errors, limit=12):
+    for line in errors[:limit]:
+        log.error(line)
+    assert not errors, "%d errors, first: %s" % (len(errors), errors[0])
+
+
+# -----------------------------------------------------------------------------
+# Order of judgement
+# -----------------------------------------------------------------------------
+# arrival at the duplicate table, counted from the pins (interface, section 3.5)
+RING_LOOKUP_DELAY   = 15    # ring header LOOKUP after the Start on XGMII
+IL_LOOKUP_DELAY     = 5     # interlink LOOKUP after its tlast beat is taken
+END_REPORT_DELAY    = 7     # parser's end report after the Start, plus floor((L - 5) / 4)
+FATE_AFTER_END      = (4, 11)
+FATE_AFTER_DECISION = (7, 8)
+DECISION_DELAY      = 2     # decision after the verdict
+
+# duplicate table datasheet: verdict after the grant (section 5), and the
+# spread of settlements due together, two after the fate and one a cycle (section 6.3)
+VERDICT_DELAY       = 4
+SETTLE_SPREAD       = 7
+
+# deferred verdicts a ring port, or interlink frames, may hold open at once
+OPEN_DEFERRALS      = 4
+
+# windows by the earlier request (interface, section 6.1), each also its longest wait for issue
+RING_WINDOW         = 9
+IL_WINDOW           = 85
+
+# orders enumerated for one number before the plan gives up
+ORDER_LIMIT         = 24
+
+
+def ring_judged_first():
+    """Fewest cycles from a ring copy's Start to the last beat of an interlink frame of the same
+    number for which the ring copy is judged first, with neither request delayed."""
+    return RING_LOOKUP_DELAY + RING_WINDOW - IL_LOOKUP_DELAY
+
+
+def frame_key(data):
+    """(source, number) of a frame without FCS, from its HSR tag or else its valid trailer."""
+    h = nm.parse(data)
+    if h is None:
+        return None
+    if h.hsr:
+        return (h.sa, h.seq)
+    trailer = nm.trailer_of(data)
+    return (h.sa, trailer.seq) if trailer is not None else None
+
+
+class Request:
+    """A ring or interlink LOOKUP with the earliest and latest cycle it may reach the duplicate table."""
+
+    def __init__(self, item, what, requester, key, pin, low):
+        self.item = item
+        self.what = what
+        self.requester = requester
+        self.key = key
+        self.pin = pin
+        self.epoch = 0
+        self.floor = low
+        self.held = low
+        self.low = low
+        self.high = low
+        self.fate = None
+
+    def window(self):
+        return IL_WINDOW if self.requester == nm.PORT_IL else RING_WINDOW
+
+    def describe(self):
+        if self.low == self.high:
+            return "%s at %d" % (nm.PORT_NAMES[self.requester], self.low)
+        return "%s at %d..%d" % (nm.PORT_NAMES[self.requester], self.low, self.high)
+
+
+def settled_before(first, second):
+    """Whether first is judged before second wherever each arrives in its range. A reset between
+    them empties the table, so they are then taken in time order."""
+    if first.requester == second.requester or first.epoch != second.epoch:
+        return first.pin < second.pin
+    if second.low - first.high >= first.window():
+        return True
+    return first.requester == nm.PORT_A and second.requester == nm.PORT_B and second.low >= first.high
+
+
+def header_request(arrival):
+    if len(arrival.data) < 32:
+        return None
+    h = nm.parse(arrival.data[:-4])
+    if h is None or not h.hsr or h.pdelay:
+        return None
+    return Request(arrival, "header", arrival.port, (h.sa, h.seq), arrival.start + (1 if h.vlan else 0),
+                   arrival.start + RING_LOOKUP_DELAY)
+
+
+def ring_fate(request):
+    """Earliest and latest fate of a looked-up ring frame."""
+    reported = request.item.start + END_REPORT_DELAY + (len(request.item.data) - 5) // 4
+    decided = (request.low + VERDICT_DELAY + DECISION_DELAY,
+               request.high + RING_WINDOW + VERDICT_DELAY + DECISION_DELAY)
+    return (max(reported + FATE_AFTER_END[0], decided[0] + FATE_AFTER_DECISION[0]),
+            max(reported + FATE_AFTER_END[1], decided[1] + FATE_AFTER_DECISION[1]))
+
+
+def may_defer(request, other):
+    """Latest settlement of a deferral of request on the other requester's copy, or None when the
+    copy is settled after it or has its fate before request's verdict in every case."""
+    if request.epoch != other.epoch or settled_before(request, other):
+        return None
+    if other.fate[1] <= request.low + VERDICT_DELAY:
+        return None
+    return other.fate[1] + SETTLE_SPREAD
+
+
+def held_until(settlements, raised):
+    """Latest arrival of a request raised while the deferrals given may be open."""
+    waiting = sorted(cycle for cycle in settlements if cycle > raised)
+    if len(waiting) < OPEN_DEFERRALS:
+        return raised
+    return waiting[len(waiting) - OPEN_DEFERRALS]
+
+
+def epoch_of(cycle, resets):
+    return sum(1 for reset in resets if reset <= cycle)
+
+
+def ring_requests(arrivals, resets=()):
+    """Header LOOKUPs of both ring ports. Each waits for the fate of its port's previous one, which
+    comes in a range, and while four deferred verdicts of its port are open."""
+    ports = {nm.PORT_A: [], nm.PORT_B: []}
+    for arrival in sorted(arrivals, key=lambda a: a.start):
+        request = header_request(arrival)
+        if request is not None and request.requester in ports:
+            request.epoch = epoch_of(request.pin, resets)
+            ports[request.requester].append(request)
+    by_key = {}
+    for items in ports.values():
+        for request in items:
+            by_key.setdefault(request.key, []).append(request)
+
+    # the deferrals depend on the other port's fates, so the ranges are widened until they hold
+    for _ in range(8):
+        for items in ports.values():
+            previous = None
+            for request in items:
+                request.low = request.high = request.floor
+                if previous is not None and previous.epoch == request.epoch:
+                    request.low = max(request.low, previous.fate[0])
+                    request.high = max(request.high, previous.fate[1])
+                request.high = max(request.high, request.held)
+                request.fate = ring_fate(request)
+                previous = request
+        changed = False
+        for items in ports.values():
+            settlements = []
+            epoch = None
+            for request in items:
+                if request.epoch != epoch:
+                    settlements = []
+                    epoch = request.epoch
+                held = held_until(settlements, request.floor)
+                if held > request.held:
+                    request.held = held
+                    changed = True
+                for other in by_key[request.key]:
+                    if other.requester != request.requester:
+                        settled = may_defer(request, other)
+                        if settled is not None:
+                            settlements.append(settled)
+        if not changed:
+            break
+    return ports[nm.PORT_A] + ports[nm.PORT_B]
+
+
+def stream_requests(arrivals, ring, resets=()):
+    """Interlink LOOKUPs. Each is raised 5 cycles after the last beat plus the stalls inside the
+    frame, and waits for the previous one to be taken and while four interlink frames are held."""
+    by_key = {}
+    for request in ring:
+        by_key.setdefault(request.key, []).append(request)
+    out = []
+    previous = None
+    settlements = []
+    for arrival in sorted((a for a in arrivals if a.port == nm.PORT_IL), key=lambda a: a.end):
+        if arrival.bad or arrival.cut:
+            continue
+        key = frame_key(arrival.data)
+        if key is None:
+            continue
+        # The pair's interlink sources never pause inside a frame, so every cycle without a beat
+        # between the first and the last is a stall of the switch.
+        first = getattr(arrival, "first", None)
+        beats = (len(arrival.data) + 3) // 4
+        if first is not None:
+            stalls = (max(0, arrival.end - first + 1 - beats),) * 2
+        else:
+            stalls = (0, arrival.end - (previous.item.end if previous is not None else arrival.end))
+        raised = arrival.end + IL_LOOKUP_DELAY
+        request = Request(arrival, "stream", nm.PORT_IL, key, arrival.end, raised + stalls[0])
+        request.epoch = epoch_of(arrival.end, resets)
+        if previous is not None and previous.epoch != request.epoch:
+            previous = None
+            settlements = []
+        request.high = held_until(settlements, raised + stalls[1])
+        if previous is not None:
+            request.low = max(request.low, previous.low + 1)
+            request.high = max(request.high, previous.high + IL_WINDOW + 1)
+        latest = [may_defer(request, other) for other in by_key.get(key, [])]
+        latest = [cycle for cycle in latest if cycle is not None]
+        if latest:
+            settlements.append(max(latest))
+        out.append(request)
+        previous = request
+    return out
+
+
+class OrderPlan:
+    """Requests of one engine grouped by number, with every order of judgement their ranges allow.
+
+    Order 0 of each number is the default: by earliest arrival, ring A first in a tie."""
+
+    def __init__(self, requests):
+        groups = {}
+        for request in requests:
+            groups.setdefault(request.key, []).append(request)
+        self.groups = {}
+        self.orders = {}
+        for key, items in groups.items():
+            if len(items) < 2:
+                continue
+            items.sort(key=lambda r: (r.low, r.requester, r.pin))
+            self.groups[key] = items
+            self.orders[key] = self._orders(key, items)
+        self.open = [key for key, orders in self.orders.items() if len(orders) > 1]
+        self.most = max([len(self.orders[key]) for key in self.open] + [1])
+
+    @classmethod
+    def from_arrivals(cls, ring, streams, resets=()):
+        requests = ring_requests(ring, resets)
+        return cls(requests + stream_requests(streams, requests, resets))
+
+    @classmethod
+    def from_events(cls, events):
+        ring = [item for _, _, item, what in events if what == "header"]
+        streams = [item for _, _, item, what in events if what == "stream"]
+        resets = [time for time, _, _, what in events if what == "reset"]
+        return cls.from_arrivals(ring, streams, resets)
+
+    def _orders(self, key, items):
+        count = len(items)
+        before = [[settled_before(items[a], items[b]) for b in range(count)] for a in range(count)]
+        orders = []
+
+        def extend(order, left):
+            if not left:
+                orders.append(tuple(order))
+                if len(orders) > ORDER_LIMIT:
+                    raise AssertionError("source %s number %d has more than %d orders of judgement (%s)"
+                                         % (key[0].hex(), key[1], ORDER_LIMIT, self.describe(key)))
+                return
+            for index in left:
+                if not any(before[other][index] for other in left if other != index):
+                    extend(order + [index], [other for other in left if other != index])
+
+        extend([], list(range(count)))
+        return orders
+
+    def first_judged(self, key):
+        """Requesters that some order of judgement takes first for a number, or None for a lone request."""
+        if key not in self.orders:
+            return None
+        return {self.groups[key][order[0]].requester for order in self.orders[key]}
+
+    def describe(self, key):
+        return ", ".join(request.describe() for request in self.groups[key])
+
+
+class PairModel(nm.NodeModel):
+    """Node model of one engine of the pair, judging the requests of each number in the order chosen
+    for it, and keeping the counter events of each number apart."""
+
+    def __init__(self, choice=None):
+        self.choice = choice or {}
+        self.contributions = {}
+        self.judging = None
+        super().__init__()
+
+    def _schedule(self, events):
+        events = super()._schedule(events)
+        plan = OrderPlan.from_events(events)
+        position = {(id(e[2]), e[3]): n for n, e in enumerate(events)}
+        moved = list(events)
+        for key, items in plan.groups.items():
+            order = plan.orders[key][self.choice.get(key, 0)]
+            last = None
+            for index in order:
+                request = items[index]
+                n = position[(id(request.item), request.what)]
+                time, rank, item, what = moved[n]
+                # a request judged after another is taken just behind it
+                if last is not None and (time, rank) <= last:
+                    time, rank = last[0], last[1] + 0.1
+                    moved[n] = (time, rank, item, what)
+                    # A header judged after its frame has ended takes the end along, because the
+                    # model settles a copy at its end.
+                    end = position.get((id(item), "end"))
+                    if what == "header" and end is not None and moved[end][:2] <= (time, rank):
+                        moved[end] = (time, rank + 0.05, item, "end")
+                last = (time, rank)
+        return sorted(moved, key=lambda e: (e[0], e[1]))
+
+    # Frames of one ingress and class leave in the order they arrived (interface, section 3.6), so
+    # an interlink frame sent once its ring copy has failed keeps the place of its own end.
+    def _interlink_lookup(self, held):
+        self.order += 1
+        held["place"] = self.order
+        return super()._interlink_lookup(held)
+
+    def _inject(self, held):
+        count = len(self.expected)
+        super()._inject(held)
+        for item in self.expected[count:]:
+            item.order = held["place"]
+
+    # counter events by number ---------------------------------------------------
+    def _ring_header(self, arrival):
+        self.judging = frame_key(arrival.data[:-4]) if len(arrival.data) >= 18 else None
+        try:
+            return super()._ring_header(arrival)
+        finally:
+            self.judging = None
+
+    def _ring_end(self, arrival, record):
+        self.judging = frame_key(arrival.data[:-4]) if len(arrival.data) >= 18 else None
+        try:
+            return super()._ring_end(arrival, record)
+        finally:
+            self.judging = None
+
+    def _stream_frame(self, arrival):
+        self.judging = frame_key(arrival.data) if arrival.port == nm.PORT_IL else None
+        try:
+            return super()._stream_frame(arrival)
+        finally:
+            self.judging = None
+
+    def _count(self, port, index, low=1, high=None):
+        super()._count(port, index, low, high)
+        if self.judging is not None:
+            cell = self.contributions.setdefault(self.judging, {}).setdefault((port, index), [0, 0])
+            cell[0] += low
+            cell[1] += low if high is None else high
+
+
+def crossings(matches):
+    """Good deliveries of ring copies plus the injection of the interlink copy, among matched frames."""
+    delivered = sum(1 for m in matches if m.observed.egress in (nm.PORT_IL, nm.PORT_HOST) and not m.observed.bad
+                    and m.expected.ingress in (nm.PORT_A, nm.PORT_B) and m.expected.kind == nm.KIND_OTHER)
+    injected = any(m.observed.egress in (nm.PORT_A, nm.PORT_B) and m.expected.ingress == nm.PORT_IL
+                   for m in matches)
+    return delivered + int(injected)
+
+
+def by_key(frames, data_of):
+    out = {}
+    for frame in frames:
+        key = frame_key(data_of(frame))
+        if key is not None:
+            out.setdefault(key, []).append(frame)
+    return out
 
 
 # -----------------------------------------------------------------------------
@@ -62,6 +445,8 @@ class EngineView:
 class EngineEnv(ModeEnv):
     """Testbench of one engine; the pair owns the clock and the link partners."""
 
+    model_class = PairModel
+
     def __init__(self, dut, side, seed):
         super().__init__(EngineView(dut, side), seed)
         self.side = side
@@ -76,6 +461,191 @@ class EngineEnv(ModeEnv):
         self.host = StreamPort(dut, "host", nm.PORT_HOST, clock, self.seed + 1)
         from cocotbext.axi import AxiLiteBus, AxiLiteMaster
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clock)
+
+    async def reset_alone(self, mode, prp_cfg=None):
+        """Reset for 8 cycles with a register access in the first cycle after, then the mode again."""
+        errors = []
+        quiet = Event()
+        guard_errors = []
+        await self.assert_reset(8)
+        guard = cocotb.start_soon(self.guard_quiet(quiet, guard_errors))
+        access = await self.first_cycle_access(nm.REG["IRQ_ENABLE"], 1 << nm.IRQ_INIT_DONE, nm.REG["CTRL"])
+        if access["aw"] != 1 or access["w"] != 1 or access["ar"] != 1:
+            errors.append("%s: access not taken in the first cycle after reset: %s" % (self.side, access))
+        if access["rdata"] != 0:
+            errors.append("%s: CTRL read 0x%x in the first cycle after reset" % (self.side, access["rdata"] or 0))
+        done = await self.watch_irq()
+        quiet.set()
+        await guard
+        self.inits.append(done)
+        errors += ["%s: %s" % (self.side, e) for e in guard_errors[:4]]
+        self.mode = nm.MODE_DANH
+        await self.configure(ctrl=0)
+        await self.set_mode(mode, prp_cfg=prp_cfg)
+        return errors
+
+    # model with the order of judgement -----------------------------------------------
+    def stream_arrivals(self):
+        """Stream frames with the cycle of each interlink frame's first beat, and an identifier by
+        position, so that an interlink frame judged after later ones keeps its queue bookings."""
+        arrivals = super().stream_arrivals()
+        firsts = {}
+        for frame in self.il.accepted:
+            if frame.sof and frame.start is not None and frame.end is not None:
+                firsts[(frame.end, frame.data)] = frame.start
+        number = 0
+        for arrival in arrivals:
+            if arrival.port != nm.PORT_IL:
+                continue
+            arrival.first = firsts.get((arrival.end, arrival.data))
+            if arrival.ident is None:
+                arrival.ident = ("stream", nm.PORT_IL, number)
+            number += 1
+        return arrivals
+
+    def run_model(self):
+        """Runs the model once per order of judgement. Each number with requests within the window
+        takes the first order whose frames are those the engine sent, and the model runs again with
+        those orders."""
+        observed = self.observed()
+        ring = self.ring_arrivals()
+        streams = self.stream_arrivals()
+        plan = OrderPlan.from_arrivals(ring, streams, self.resets)
+        commits = self._commits(observed)
+        departures = self._departures(observed, commits)
+        inputs = dict(ring=ring, streams=streams, commits=commits, writes=self.writes, resets=self.resets,
+                      inits=self.inits, departures=departures)
+        runs = []
+        for index in range(plan.most if plan.open else 0):
+            model = PairModel({key: index for key in plan.open if index < len(plan.orders[key])})
+            # Other orders move many requests at once, and a run whose admissions then fall on a
+            # margin gives no order of its own, so it is left out.
+            try:
+                expected = model.run(**inputs)
+            except nm.AdmissionMargin as margin:
+                if not index:
+                    raise
+                self.log.info("%s: orders %d of the numbers within the window left out: %s"
+                              % (self.side, index, margin))
+                runs.append(None)
+                continue
+            runs.append((model, by_key([x for x in expected if x.local < 0], lambda x: x.data)))
+        seen = {}
+        for egress, frames in observed.items():
+            for key, items in by_key(frames, lambda o: o.data).items():
+                seen.setdefault(key, {})[egress] = items
+        choice = {}
+        fits = {}
+        for key in plan.open:
+            fits[key] = [i for i in range(len(plan.orders[key]))
+                         if runs[i] is not None and self._fits(runs[i][1].get(key, []), seen.get(key, {}))]
+            choice[key] = fits[key][0] if fits[key] else 0
+            if not fits[key]:
+                self.log.error("%s: no order of judgement of %s number %d (%s) gives the frames sent"
+                               % (self.side, key[0].hex(), key[1], plan.describe(key)))
+        self.model = PairModel(choice)
+        expected = self.model.run(**inputs)
+
+        # counters of the other orders that also give the frames sent
+        self.order_plan = plan
+        self.counter_choices = []
+        for key in plan.open:
+            chosen = self.model.contributions.get(key, {})
+            options = []
+            for index in fits[key]:
+                if index == choice[key]:
+                    continue
+                other = runs[index][0].contributions.get(key, {})
+                delta = {}
+                for cell in set(chosen) | set(other):
+                    low = other.get(cell, [0, 0])[0] - chosen.get(cell, [0, 0])[0]
+                    high = other.get(cell, [0, 0])[1] - chosen.get(cell, [0, 0])[1]
+                    if low or high:
+                        delta[cell] = (low, high)
+                if delta:
+                    options.append(delta)
+            if options:
+                self.counter_choices.append(options)
+        if plan.open:
+            turned = sum(1 for key in plan.open if choice[key])
+            self.log.info("%s: %d numbers with requests within the window, %d judged other than earlier arrival "
+                          "first, %d whose orders send alike frames" % (self.side, len(plan.open), turned,
+                                                                        len(self.counter_choices)))
+        return expected, observed
+
+    def _fits(self, items, observed):
+        quiet = logging.getLogger("tm.order")
+        quiet.setLevel(logging.CRITICAL + 1)
+        board = Scoreboard(quiet)
+        board.match(items, observed, resets=self.resets[1:])
+        return not board.errors
+
+    async def check(self, name, **kwargs):
+        board = await super().check(name, **kwargs)
+        matches = by_key([m for egress in range(4) for m in board.matched(egress)], lambda m: m.observed.data)
+
+        # a reset empties the table, so a number may cross again after it
+        errors = []
+        for key in self.order_plan.open:
+            epochs = {}
+            for m in matches.get(key, []):
+                cycle = m.observed.start if m.observed.start is not None else m.observed.end or 0
+                epochs.setdefault(epoch_of(cycle, self.resets), []).append(m)
+            for items in epochs.values():
+                count = crossings(items)
+                if count > 1:
+                    errors.append("%s number %d, requests within the window, was delivered or injected %d times"
+                                  % (key[0].hex(), key[1], count))
+        if errors:
+            raise AssertionError("%d order errors, first: %s" % (len(errors), errors[0]))
+        return board
+
+    async def check_counters(self, board, observed, tail_drop=()):
+        """Counters against the model; a number whose orders of judgement send the same frames may
+        count as in any of them, and the totals must then agree with one choice per number."""
+        if not self.counter_choices:
+            return await super().check_counters(board, observed, tail_drop)
+        cells = sorted({cell for options in self.counter_choices for delta in options for cell in delta})
+        saved = {}
+        for port, index in cells:
+            wanted = self.model.counters[port][index]
+            saved[(port, index)] = wanted
+            low = sum(min([0] + [d.get((port, index), (0, 0))[0] for d in options])
+                      for options in self.counter_choices)
+            high = sum(max([0] + [d.get((port, index), (0, 0))[1] for d in options])
+                       for options in self.counter_choices)
+            self.model.counters[port][index] = nm.CounterRange(wanted.low + low, wanted.high + high)
+        try:
+            await super().check_counters(board, observed, tail_drop)
+        finally:
+            for (port, index), wanted in saved.items():
+                self.model.counters[port][index] = wanted
+        values = {}
+        for port, index in cells:
+            values[(port, index)] = await self.read_counter(port, index)
+
+        agree = counters_agree(cells, saved, values, self.counter_choices)
+        if agree is None:
+            board.error("too many counter totals to check the orders of judgement")
+        elif not agree:
+            board.error("counters %s read %s, which no order of judgement of the %d numbers within the window "
+                        "gives" % (", ".join("%s %s" % (nm.PORT_NAMES[p], nm.COUNTER_NAMES[i]) for p, i in cells),
+                                   [values[cell] for cell in cells], len(self.counter_choices)))
+
+
+def counters_agree(cells, ranges, values, choices, limit=200000):
+    """Whether one order per number brings every counter into its range. choices holds, for each
+    number, the counter changes of its other orders; None when the totals are too many to try."""
+    zero = tuple((0, 0) for _ in cells)
+    reachable = {zero}
+    for options in choices:
+        steps = [zero] + [tuple(d.get(cell, (0, 0)) for cell in cells) for d in options]
+        reachable = {tuple((a[0] + b[0], a[1] + b[1]) for a, b in zip(total, step))
+                     for total in reachable for step in steps}
+        if len(reachable) > limit:
+            return None
+    return any(all(ranges[cell].low + shift[0] <= values[cell] <= ranges[cell].high + shift[1]
+                   for cell, shift in zip(cells, total)) for total in reachable)
 
 
 class PairEnv:
@@ -195,6 +765,30 @@ class RingNode:
         return tuple(self.copies[(source, seq, d)] for d in (0, 1))
 
 
+class TwinHalf(RingNode):
+    """The other QuadBox's half on a testbench ring: sends interlink frames into the ring unchanged,
+    at the times the test chooses, and removes every copy of those numbers that comes back."""
+
+    def __init__(self, mac, name):
+        super().__init__(mac, name)
+        self.injected = set()
+        self.removed = Counter()
+
+    def receive(self, data, direction):
+        h = nm.parse(data)
+        if h is not None and h.hsr and (h.sa, h.seq) in self.injected:
+            self.removed[(h.sa, h.seq, direction)] += 1
+            return False
+        return super().receive(data, direction)
+
+    def inject(self, data, direction, corrupt=False):
+        h = nm.parse(data)
+        self.injected.add((h.sa, h.seq))
+        for link, index in self.links:
+            if link.direction == direction:
+                link.inject(data, index, corrupt)
+
+
 class RingLink:
     """One direction of a ring segment: the ring port of one engine to the ring input of the next."""
 
@@ -233,9 +827,15 @@ class RingLink:
         self.count += 1
         self.downstream.send(None, ident=(self.name, self.count), wire=wire)
 
-    def inject(self, data, index):
-        if self._pass(data, index):
-            self._send(bytes(data) + nm.fcs_bytes(bytes(data)))
+    def inject(self, data, index, corrupt=False):
+        """Send a frame on from the node at index. A corrupted frame gets one FCS bit flipped and is
+        taken as damaged on the last segment, so the nodes on the way do not see it."""
+        fcs = bytearray(nm.fcs_bytes(bytes(data)))
+        if corrupt:
+            fcs[0] ^= 1
+            self._send(bytes(data) + bytes(fcs))
+        elif self._pass(data, index):
+            self._send(bytes(data) + bytes(fcs))
 
     async def run(self, clock):
         sink = self.upstream.sink
@@ -319,6 +919,39 @@ class Crossover:
                     continue
                 self.forwarded.append(frame.data)
                 self.there.il.send(frame.data)
+
+
+class HeldCrossover:
+    """Interlink to interlink, each good frame held until the test releases it."""
+
+    def __init__(self, here, there):
+        self.here = here
+        self.there = there
+        self.index = 0
+        self.waiting = []
+        self.forwarded = []
+        self.dropped = []
+        self.up = True
+
+    def pending(self):
+        return not self.there.il.idle()
+
+    def collect(self):
+        frames = self.here.il.collect()
+        while self.index < len(frames):
+            frame = frames[self.index]
+            self.index += 1
+            if not frame.closed or frame.bad or not frame.sof:
+                self.dropped.append(frame)
+            else:
+                self.waiting.append(frame.data)
+        return len(self.waiting)
+
+    def release(self):
+        data = self.waiting.pop(0)
+        self.forwarded.append(data)
+        self.there.il.send(data)
+        return data
 
 
 # -----------------------------------------------------------------------------

@@ -78,21 +78,30 @@ class StreamMonitor:
 
 class StreamDriver:
     """Drives frames onto an internal stream with random gaps inside frames.
-    Each frame's extra dict gives signals held on its first beat."""
+    Each frame's extra dict gives signals held on its first beat. The signals
+    named in noise get random values wherever they carry no meaning (between
+    frames, and for sideband signals after the first beat) instead of 0."""
 
-    def __init__(self, dut, prefix, gap_prob=0.0, seed=1):
+    def __init__(self, dut, prefix, gap_prob=0.0, seed=1, noise=()):
         self.dut = dut
         self.prefix = prefix
         self.gap_prob = gap_prob
         self.rng = random.Random(seed)
+        self.noise = tuple(noise)
+        self.noise_rng = random.Random(seed + 1)
 
     def sig(self, name):
         return getattr(self.dut, "%s_%s" % (self.prefix, name))
+
+    def random_value(self, name):
+        return self.noise_rng.getrandbits(len(self.sig(name)))
 
     def idle(self):
         self.sig("valid").value = 0
         self.sig("sof").value = 0
         self.sig("eof").value = 0
+        for name in self.noise:
+            self.sig(name).value = self.random_value(name)
 
     async def send(self, frame):
         data = frame.data
@@ -109,7 +118,10 @@ class StreamDriver:
             self.sig("eof").value = int(last)
             self.sig("status").value = frame.status if last else 0
             for name, value in frame.extra.items():
-                self.sig(name).value = value if index == 0 else 0
+                if index == 0:
+                    self.sig(name).value = value
+                else:
+                    self.sig(name).value = self.random_value(name) if name in self.noise else 0
             while True:
                 await ReadOnly()
                 accepted = int(self.sig("ready").value) and not int(self.dut.rst.value)

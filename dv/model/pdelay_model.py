@@ -7,6 +7,8 @@ the testbench; only their differences are used."""
 import struct
 from dataclasses import dataclass, field
 
+import fwd_model as fm
+
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
@@ -56,6 +58,7 @@ CLOCK_ID_LO    = 0x0254
 PTP_CFG        = 0x0258
 IRQ_STATUS     = 0x0300
 PHC_CMD        = 0x0200
+CTRL           = 0x000C
 
 RESET_VALUES = {
     PD_CTRL:       0x00000000,
@@ -333,6 +336,7 @@ class PortModel:
         self.expected_frames = []
         self.periods = []
         self.faults = []
+        self.unsent = []
         self.now = 0
         self.reset()
 
@@ -344,6 +348,8 @@ class PortModel:
             self.regs[offset] = 0
         self.counters = [0] * 6
         self.irq = False
+        self.ctrl_register = 0
+        self.due_count = 0
         self.sequence = 0
         self.exchange = None
         self.outstanding = None
@@ -408,10 +414,32 @@ class PortModel:
     # replay ---------------------------------------------------------------------------
     def run(self, events):
         for event in sorted(events, key=Event.order):
+            self.requests_unsent(event.cycle)
             self.now = event.cycle
             self.abandon_stale(event.cycle)
             getattr(self, "on_" + event.kind)(event)
         return self
+
+    @property
+    def port_enabled(self):
+        return bool(self.ctrl_register >> self.port & 1)
+
+    def requests_unsent(self, cycle):
+        """Requests that fall due before cycle while the ring port is disabled (CTRL) are not sent,
+        but each ends the open exchange and takes its sequenceId (interface section 3.10)."""
+        if not self.periods or self.periods[-1][1] is not None:
+            return
+        begin, _, interval = self.periods[-1]
+        while interval and begin + (self.due_count + 1) * interval < cycle:
+            self.due_count += 1
+            if self.port_enabled:
+                continue
+            self.now = begin + self.due_count * interval
+            self.unsent.append(self.now)
+            self.judge()
+            self.exchange = Exchange(self.sequence & 0xFFFF, None)
+            self.exchanges.append(self.exchange)
+            self.sequence += 1
 
     def abandon_stale(self, cycle):
         answer = self.outstanding
@@ -442,6 +470,10 @@ class PortModel:
 
     def on_write(self, event):
         offset = event.offset
+        if offset == CTRL:
+            if fm.ctrl_write_accepted(self.ctrl_register, event.value):
+                self.ctrl_register = event.value
+            return
         if offset == IRQ_STATUS and event.value >> IRQ_FAULT_BIT[self.port] & 1:
             self.irq = False
             return
@@ -462,6 +494,7 @@ class PortModel:
             if self.ctrl & CTRL_INITIATOR and not before & CTRL_INITIATOR:
                 self.restart()
                 self.periods.append([event.cycle, None, self.reg(PD_INTERVAL)])
+                self.due_count = 0
             if not self.ctrl & CTRL_INITIATOR:
                 self.exchange = None
                 self.close_period(event.cycle)
@@ -481,6 +514,7 @@ class PortModel:
             stop = now if end is None else end
             inside = [s for s in starts if begin - early < s <= stop + late]
             due = [begin + n * interval for n in range(1, (stop - begin) // interval + 1)]
+            due = [cycle for cycle in due if cycle not in self.unsent]
             for n, cycle in enumerate(due):
                 if n < len(inside):
                     if not -early <= inside[n] - cycle <= late:

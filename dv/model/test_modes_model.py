@@ -66,10 +66,11 @@ def ptp_lan(src, sequence_id):
     return PTP_GROUP + src + struct.pack(">H", nm.ETYPE_PTP) + bytes(body)
 
 
-def node_in(mode, prp_cfg=0, skew=None):
+def node_in(mode, prp_cfg=None, skew=None):
     node = NodeModel()
     node.set_own_mac(OWN)
-    node.write(REG["PRP_CFG"], prp_cfg)
+    if prp_cfg is not None:
+        node.write(REG["PRP_CFG"], prp_cfg)
     if skew is not None:
         node.write(REG["SKEW_TIME"], skew)
     node.write(REG["CTRL"], mode << 4)
@@ -232,6 +233,16 @@ def test_danp_ptp_to_host_only_without_trailer_count():
     assert node.counters[PORT_A][nm.CNT_NO_TRAILER].high == 0
 
 
+def test_danp_tagged_ptp_reaches_the_host_untagged():
+    """An HSR-tagged PTP frame on a LAN port goes to the host with its tag removed, as on a ring port."""
+    node = node_in(nm.MODE_DANP)
+    copies = [nm.insert_hsr(ptp_lan(PEER, 0x56), path, 900) for path in (0, 1)]
+    expected = node.run(ring=[ring(PORT_A, wire(copies[0]), 0), ring(PORT_B, wire(copies[1]), 5)])
+    host = on(expected, PORT_HOST)
+    assert [e.data for e in host] == [ptp_lan(PEER, 0x56)] * 2
+    assert not on(expected, PORT_IL) and not on(expected, PORT_A) and not on(expected, PORT_B)
+
+
 def test_danp_corrupted_copy_and_skew_of_64():
     node = node_in(nm.MODE_DANP)
     arrivals = []
@@ -245,6 +256,60 @@ def test_danp_corrupted_copy_and_skew_of_64():
     assert len(delivered) == count
     assert [e.ingress for e in delivered].count(PORT_B) == 1
     assert node.counters[PORT_B][nm.CNT_STALE].high == 0
+
+
+def terminated(port, frame, start):
+    data = wire(frame)
+    return RingArrival(port=port, data=data, start=start, end=start + (8 + len(data)) // 4)
+
+
+def late_copy_of_zero(newer_length, length, after, older_first=None):
+    """A's copy of 0 bad and A's 64 of newer_length bytes, then B's copy of 0 of length bytes whose
+    Terminate comes after cycles after that of A's 64; older_first None keeps the order of ends.
+    Returns the ports delivered from and the model."""
+    node = node_in(nm.MODE_DANP)
+    newer = terminated(PORT_A, prp(GROUP, PEER, 64, nm.LAN_A, newer_length - 4), 200)
+    start = newer.end + after - (8 + length) // 4
+    late = terminated(PORT_B, prp(GROUP, PEER, 0, nm.LAN_B, length - 4), start)
+    if older_first is not None:
+        node.danp_choice = {nm.danp_key(late): older_first}
+    early = RingArrival(port=PORT_A, data=bad(prp(GROUP, PEER, 0, nm.LAN_A)), start=0, end=27)
+    expected = node.run(ring=[early, newer, late])
+    return sorted(e.ingress for e in on(expected, PORT_IL)), node
+
+
+def outcome_of(ports, node):
+    counts = (node.counters[PORT_B][nm.CNT_UNIQUE].low, node.counters[PORT_B][nm.CNT_STALE].low)
+    if ports == [PORT_A, PORT_B] and counts == (1, 0):
+        return "delivered"
+    if ports == [PORT_A] and counts == (0, 1):
+        return "stale"
+    return (ports, counts)
+
+
+def test_danp_lookup_arrivals_lag_terminate_by_lane():
+    assert nm.danp_lookup_arrival(terminated(PORT_A, prp(GROUP, PEER, 1, nm.LAN_A, 60), 0)) == 22
+    long_frame = terminated(PORT_B, prp(GROUP, PEER, 1, nm.LAN_B, 1518), 0)
+    assert long_frame.end == 382 and nm.danp_lookup_arrival(long_frame) == 387
+
+
+@pytest.mark.parametrize("after, older_first, stale", [(-1, False, False), (0, False, True), (3, False, True),
+                                                       (4, True, True)])
+def test_danp_late_copy_of_a_number_64_behind(after, older_first, stale):
+    # B's 102 bytes reach the table 5 cycles after the Terminate, A's 64 bytes 4 cycles after it
+    assert outcome_of(*late_copy_of_zero(64, 102, after, older_first=True)) == ("stale" if after >= 4 else
+                                                                                 "delivered")
+    assert outcome_of(*late_copy_of_zero(64, 102, after, older_first=older_first)) == (
+        "stale" if stale else "delivered")
+
+
+def test_danp_lookup_order_overrides_the_order_of_ends():
+    # B's 104 bytes reach the table 4 cycles after the Terminate, A's 102 bytes 5 cycles after it,
+    # so one cycle late on the line the two meet at the table and the older number goes first
+    assert outcome_of(*late_copy_of_zero(102, 104, 1)) == "stale"
+    for older_first in (True, False):
+        assert outcome_of(*late_copy_of_zero(102, 104, 1, older_first=older_first)) == "delivered"
+    assert outcome_of(*late_copy_of_zero(102, 104, 2, older_first=False)) == "stale"
 
 
 def test_danp_interlink_gets_trailers_with_node_numbers():
@@ -386,6 +451,18 @@ def test_prp_redbox_interlink_wrong_lan_and_no_trailer():
     assert on_a[1].data == nm.insert_hsr(none, 0, 0)
 
 
+def test_prp_redbox_at_reset_delivers_danh_frames():
+    node = node_in(nm.MODE_REDBOX_PRP)
+    assert node.read(REG["PRP_CFG"]) == 0x10 and node.netid == 1
+    frame = hsr(GROUP, PEER, 12)
+    copies = [ring(port, wire(nm.insert_hsr(nm.strip_hsr(frame), port, 12)), 100 * port) for port in (PORT_A, PORT_B)]
+    trailer_frame = prp(GROUP, SAN, 600, nm.LAN_A)
+    expected = node.run(ring=copies, streams=[stream(trailer_frame, 400)])
+    assert [e.data for e in on(expected, PORT_IL)] == [nm.append_trailer(nm.strip_hsr(frame), 12, nm.LAN_A)]
+    injected = nm.pad60(nm.insert_hsr(nm.strip_trailer(trailer_frame), fm.prp_path_field(1, False), 600))
+    assert [e.data for e in on(expected, PORT_A) if e.ingress == PORT_IL] == [injected]
+
+
 def test_prp_redbox_ring_copy_pending_holds_interlink_frame():
     node = node_in(nm.MODE_REDBOX_PRP, prp_cfg=PRP_CFG_B)
     ring_frame = hsr(GROUP, SAN, 40, path=fm.prp_path_field(2, False), length=1500)
@@ -523,3 +600,64 @@ def test_prp_redbox_ptp_to_interlink_without_trailer():
     expected = node.run(ring=[ring(PORT_A, wire(frame), 0)])
     assert [e.data for e in on(expected, PORT_IL)] == [nm.strip_hsr(frame)]
     assert len(on(expected, PORT_HOST)) == 1
+
+
+@pytest.mark.parametrize("ring_ok", [True, False])
+def test_quadbox_second_interlink_frame_while_one_is_held(ring_ok):
+    node = node_in(nm.MODE_QUADBOX)
+    ring_frame = hsr(GROUP, SAN, 40, path=0, length=1500)
+    arrival = ring(PORT_A, wire(ring_frame) if ring_ok else bad(ring_frame), 0)
+    il_frame = hsr(GROUP, SAN, 40, path=1)
+    expected = node.run(ring=[arrival], streams=[stream(il_frame, 100), stream(il_frame, 200)])
+    injected = [e for e in expected if e.ingress == PORT_IL]
+    assert len(injected) == (0 if ring_ok else 2)
+    assert node.counters[PORT_IL][nm.CNT_DUPLICATE].low == (2 if ring_ok else 1)
+
+
+def test_quadbox_ring_copy_of_a_number_held_by_the_interlink_is_a_duplicate():
+    node = node_in(nm.MODE_QUADBOX)
+    first = hsr(GROUP, SAN, 41, path=0, length=1500)
+    second = hsr(GROUP, SAN, 41, path=1, length=1500)
+    expected = node.run(ring=[ring(PORT_A, bad(first), 0), ring(PORT_B, wire(second), 250)],
+                        streams=[stream(hsr(GROUP, SAN, 41, path=1), 100)])
+    assert not on(expected, PORT_IL) and not [e for e in expected if e.ingress == PORT_B]
+    assert len([e for e in expected if e.ingress == PORT_IL]) == 2
+    assert node.counters[PORT_B][nm.CNT_DUPLICATE].low == 1
+    assert node.counters[PORT_B][nm.CNT_UNIQUE].high == 0
+
+
+def test_frame_judged_before_a_mode_change_commits_nothing_after_it():
+    node = node_in(nm.MODE_REDBOX_SAN)
+    long_a = ring(PORT_A, wire(hsr(GROUP, PEER, 500, 0, length=1500)), 0)
+    ctrl = REG["CTRL"]
+    writes = [(150, ctrl, nm.MODE_REDBOX_SAN << 4, 0xF), (160, ctrl, nm.MODE_QUADBOX << 4, 0xF),
+              (2000, ctrl, nm.MODE_QUADBOX << 4 | nm.CTRL_ALL, 0xF)]
+    copy_b = ring(PORT_B, wire(hsr(GROUP, PEER, 500, 1)), 3000)
+    expected = node.run(ring=[long_a, copy_b], writes=writes, inits=[1900])
+    assert len(on(expected, PORT_IL)) == 2 and len(on(expected, PORT_B)) == 1 and len(on(expected, PORT_A)) == 1
+    assert node.counters[PORT_B][nm.CNT_UNIQUE].low == 1
+
+
+def test_danp_tagged_lan_frame_judged_by_its_tag():
+    node = node_in(nm.MODE_DANP)
+    a = hsr(GROUP, PEER, 90, 0)
+    b = hsr(GROUP, PEER, 90, 1)
+    c = prp(GROUP, PEER, 91, nm.LAN_A)
+    d = hsr(GROUP, PEER, 91, 1)
+    expected = node.run(ring=[ring(PORT_A, wire(a), 0), ring(PORT_B, wire(b), 10),
+                              ring(PORT_A, wire(c), 100), ring(PORT_B, wire(d), 110)])
+    assert [e.data for e in on(expected, PORT_IL)] == [a, nm.strip_trailer(c)]
+    assert node.counters[PORT_B][nm.CNT_DUPLICATE].low == 2
+    assert [e.alternatives for e in on(expected, PORT_IL)] == [[(nm.strip_hsr(a), False)], []]
+    assert node.counters[PORT_A][nm.CNT_NO_TRAILER].high == 1 and node.counters[PORT_B][nm.CNT_NO_TRAILER].high == 2
+    assert node.counters[PORT_B][nm.CNT_NO_TRAILER].low == 0
+
+
+def test_held_interlink_frame_keeps_its_place_among_later_ones():
+    node = node_in(nm.MODE_QUADBOX)
+    held = hsr(GROUP, SAN, 50, path=1)
+    later = [hsr(GROUP, SAN, 51 + n, path=1) for n in range(2)]
+    expected = node.run(ring=[ring(PORT_A, bad(hsr(GROUP, SAN, 50, path=0, length=1500)), 0)],
+                        streams=[stream(held, 100), stream(later[0], 150), stream(later[1], 200)])
+    sent = sorted(on(expected, PORT_A), key=lambda e: e.order)
+    assert [e.data for e in sent] == [held] + later

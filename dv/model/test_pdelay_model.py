@@ -313,3 +313,46 @@ def test_round_trip_above_two_to_the_62_is_out_of_bound():
     events.append(Event(150, "rx", data=peer_answer(model, 0, 0)[0], stamp=(1 << 62) + 1))
     model.run(events)
     assert model.counters[pm.BOUND] == 1
+
+
+
+def setup_enabled_port(interval=1000):
+    """Ring A enabled in CTRL, then its initiator every `interval` cycles from cycle 3."""
+    model = pm.PortModel(0, OWN_MAC)
+    events = [Event(0, "write", offset=pm.CTRL, value=0x0F),
+              Event(1, "write", offset=pm.CLOCK_ID_HI, value=CLOCK >> 32),
+              Event(1, "write", offset=pm.CLOCK_ID_LO, value=CLOCK & 0xFFFFFFFF),
+              Event(2, "write", offset=pm.register(pm.PD_INTERVAL, 0), value=interval),
+              Event(3, "write", offset=pm.register(pm.PD_CTRL, 0), value=pm.CTRL_INITIATOR)]
+    return model, events
+
+
+def test_requests_due_while_the_port_is_disabled_are_lost():
+    """Requests that fall due with the ring port off in CTRL are not sent, but each ends the open
+    exchange and takes a sequenceId."""
+    model, events = setup_enabled_port()
+    events.append(Event(1003, "tx", data=our_request(model, 0), stamp=0))
+    events.append(Event(1050, "rx", data=peer_answer(model, 0, 800 * UNIT)[0], stamp=1000 * UNIT))
+    # off from before the second request to after the third, the mode changed on the way
+    events.append(Event(1500, "write", offset=pm.CTRL, value=0x00))
+    events.append(Event(1510, "write", offset=pm.CTRL, value=0x20))
+    events.append(Event(3500, "write", offset=pm.CTRL, value=0x2F))
+    events.append(Event(4003, "tx", data=our_request(model, 3), stamp=0))
+    model.run(events)
+    assert not model.errors, model.errors
+    assert model.unsent == [2003, 3003]
+    # the first exchange enters at the second request, the next two are lost
+    assert model.delay_valid and model.counters[pm.LOST] == 2
+    assert model.schedule_errors([1003, 4003], 4100) == []
+
+
+def test_loss_limit_reached_while_the_port_is_disabled():
+    model, events = setup_enabled_port()
+    events.append(Event(500, "write", offset=pm.CTRL, value=0x00))
+    events.append(Event(4500, "write", offset=pm.CTRL, value=0x0F))
+    events.append(Event(5003, "tx", data=our_request(model, 4), stamp=0))
+    model.run(events)
+    assert not model.errors, model.errors
+    assert model.unsent == [1003, 2003, 3003, 4003]
+    # lost at 2003, 3003 and 4003, the limit of 3 restarts, and lost again at 5003
+    assert model.counters[pm.LOST] == 4 and model.counters[pm.RESTART] == 2

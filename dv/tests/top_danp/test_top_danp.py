@@ -119,6 +119,118 @@ async def test_line_rate_with_skew(dut, case):
 
 
 # -----------------------------------------------------------------------------
+# Line rate through an aging walk with the host reading
+# -----------------------------------------------------------------------------
+AGING_SHORT = 1
+MINIMUM_LAN = 64
+MINIMUM_IL = MINIMUM_LAN - 4 - nm.TRAILER_BYTES
+MINIMUM_CYCLES = 21
+
+
+class HostReader:
+    """Register reads over AXI4-Lite back to back: configuration as written, counters never falling."""
+
+    FIXED = ("STATUS", "CTRL", "AGING", "PRP_CFG", "SKEW_TIME", "MAX_LEN")
+    COUNTERS = [(port, index) for port in (nm.PORT_A, nm.PORT_B, nm.PORT_IL)
+                for index in (nm.CNT_RX, nm.CNT_UNIQUE, nm.CNT_DUPLICATE)]
+
+    def __init__(self, env):
+        self.env = env
+        model = nm.NodeModel()
+        model.run(writes=env.writes, inits=env.inits[1:])
+        self.fixed = {name: model.read(nm.REG[name]) for name in self.FIXED}
+        self.reads = 0
+        self.errors = []
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env = self.env
+        last = {}
+        while self.running:
+            for name, want in self.fixed.items():
+                got = await env.read(name)
+                if got != want:
+                    self.errors.append("%s reads %08X at cycle %d, model %08X" % (name, got, env.now(), want))
+            for port, index in self.COUNTERS:
+                value = await env.read_counter(port, index)
+                if value < last.get((port, index), 0):
+                    self.errors.append("counter %s %s fell from %d to %d at cycle %d" % (
+                        nm.PORT_NAMES[port], nm.COUNTER_NAMES[index], last[(port, index)], value, env.now()))
+                last[(port, index)] = value
+            await env.read_buf_free()
+            self.reads += len(self.fixed) + 2 * len(self.COUNTERS) + 1
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+async def aging_walk_run(dut, name, seed, plan, il_count, il_base):
+    """DANP with AGING at one unit, the plan's LAN traffic and minimum interlink frames placed across the
+    first coarse advance, where the duplicate table starts a SCRUB walk, while the host reads registers."""
+    env = await danp(dut, seed)
+    await env.write("AGING", AGING_SHORT)
+
+    # coarse time counts from the end of reset; the late LAN's skew filler ends shortly before the walk
+    walk = env.resets[-1] + nm.AGING_UNIT
+    begin = walk - max(plan.skews) * len(plan.sources) * MINIMUM_CYCLES - 2000
+    while env.now() < begin:
+        await env.cycles(min(4096, begin - env.now()))
+    reader = HostReader(env)
+    started = env.now()
+    plan.send(env)
+    for n in range(il_count):
+        env.il.send(tp.ip_frame(GROUP, FABRIC, MINIMUM_IL, il_base + n))
+    await env.wait_sources(limit=200000)
+    await reader.stop()
+    ended = env.now()
+
+    assert plan.measured_skew() == max(plan.skews), "stimulus skew %d" % plan.measured_skew()
+    assert started < walk and ended > walk + 4096, \
+        "stimulus: traffic from cycle %d to %d misses the walk at %d" % (started, ended, walk)
+    board, decoded = await check(env, name)
+    assert_once(board, plan.numbers())
+    kept = [m for m in board.matched(nm.PORT_IL)
+            if m.expected.ingress in (nm.PORT_A, nm.PORT_B) and nm.trailer_of(m.observed.data) is not None]
+    assert not kept, "%d frames reached the interlink with their trailer" % len(kept)
+    for egress in (nm.PORT_A, nm.PORT_B):
+        sent = len([m for m in board.matched(egress) if m.expected.ingress == nm.PORT_IL])
+        assert sent == il_count, "%d of %d interlink frames left LAN %s" % (sent, il_count, nm.PORT_NAMES[egress])
+    assert decoded["trailer"] >= 2 * il_count
+    assert not reader.errors, "%d host read errors, first: %s" % (len(reader.errors), reader.errors[0])
+    ends = {record.ident: record.end for ring in env.rings.values() for record in ring.sent if record.sent}
+    delays = [m.observed.start - ends[m.expected.ident] for m in board.matched(nm.PORT_IL)
+              if m.expected.ingress in (nm.PORT_A, nm.PORT_B) and m.expected.ident in ends]
+    env.log.info("traffic from cycle %d to %d, walk at %d, %d host reads, %d LAN frames, %d interlink frames, "
+                 "LAN end to interlink at most %d cycles", started, ended, walk, reader.reads,
+                 sum(len(r.sent) for r in env.rings.values()), il_count, max(delays, default=0))
+    return env, board
+
+
+@cocotb.test()
+async def test_line_rate_through_aging_walk(dut):
+    """Minimum frames on both LANs with skew up to 64 and the interlink at full rate across a SCRUB walk."""
+    plan = LanPairPlan([source_mac(180 + s) for s in range(4)], 120, MINIMUM_LAN, [0, 21, 45, 64],
+                       first_seq=65450, ident_base=6000000)
+    await aging_walk_run(dut, "danp_aging_walk", 97, plan, 700, 7000000)
+
+
+@cocotb.test()
+async def test_line_rate_through_aging_walk_long(dut):
+    """The same with skew 64 on every source, early copies corrupted and a longer run."""
+    count = 320
+    corrupt = {(s, j) for s in range(3) for j in range(3 + s, count, 29)}
+    plan = LanPairPlan([source_mac(190 + s) for s in range(3)], count, MINIMUM_LAN, [64, 64, 64],
+                       early=nm.PORT_B, first_seq=65000, corrupt=corrupt, ident_base=6500000)
+    _, board = await aging_walk_run(dut, "danp_aging_walk_long", 98, plan, 1100, 7100000)
+    late = [m for m in board.matched(nm.PORT_IL) if m.expected.ingress == nm.PORT_A
+            and m.expected.key and m.expected.key[0] == "deliver"]
+    assert len(late) >= len(corrupt), "stimulus: %d late copies delivered for %d corrupted early copies" % (
+        len(late), len(corrupt))
+
+
+# -----------------------------------------------------------------------------
 # Sparse source and a true late copy (design review T2)
 # -----------------------------------------------------------------------------
 @cocotb.test()
@@ -146,6 +258,129 @@ async def test_sparse_source_and_late_copy(dut):
     assert_once(board, {(SPARSE, seq) for seq in numbers} | {(LATE, n) for n in range(100)})
     assert env.model.counter_range(nm.PORT_A, nm.CNT_WINDOW_RESTART).low == 2, "stimulus: no restarts"
     assert env.model.counter_range(nm.PORT_B, nm.CNT_STALE).low == 2, "stimulus: no stale copies"
+
+
+# -----------------------------------------------------------------------------
+# Skew counted at frame ends
+# -----------------------------------------------------------------------------
+SKEW_FIRST = 4000
+SKEW_LONG = 1522
+SKEW_FRAMES = 64
+SKEW_TAIL = 4
+SKEW_IDLE = 400
+
+# B's copy of s ends this many cycles after A's copy of s + 64, the first trial far inside the bound
+END_OFFSETS = (-64, -1, 0, 1, 2, 3, 4, 5, 8, 12, 13, 14, 18, 22)
+
+
+async def lan_sequence(env, port, source, parts, ident_base):
+    """One LAN's copies of the parts, lists of (number, size), with SKEW_IDLE idle cycles between them.
+
+    The copy of the first number on LAN A has a bad FCS."""
+    lan = nm.LAN_A if port == nm.PORT_A else nm.LAN_B
+    ring = env.rings[port]
+    records = []
+    for index, part in enumerate(parts):
+        if index:
+            await env.cycles(SKEW_IDLE)
+        for seq, size in part:
+            frame = tp.prp_frame(GROUP, source, seq, lan, size, ident_base + seq - SKEW_FIRST)
+            corrupt = tf.corrupt_payload if port == nm.PORT_A and seq == SKEW_FIRST else None
+            records.append(ring.send(frame, ident=("skew", source, seq, port), corrupt=corrupt))
+        # polled every cycle, so that both LANs wait alike and B stays a pure delay of A
+        while not ring.idle():
+            await env.cycles(1)
+    return records
+
+
+def delivered_good(env, ident):
+    """Whether a good frame with the identifier left on the interlink."""
+    return any(not frame.bad and tf.ident_of(frame.data) == ident for frame in env.observed()[nm.PORT_IL])
+
+
+def judged_as_seen(env):
+    """A node model judging LAN frames in the order of their LOOKUPs, each pair of numbers a window
+    apart whose order is free judged older first exactly when the interlink shows the older copy.
+    Both LANs carry one identifier for a number, so this holds only where the other copy is bad."""
+    shown = {tf.ident_of(frame.data) for frame in env.observed()[nm.PORT_IL] if not frame.bad}
+    choice = {}
+    for newer, older, free in nm.danp_pairs(env.ring_arrivals()):
+        gap = nm.seq_ahead(nm.frame_seq(newer.data[:-4]), nm.frame_seq(older.data[:-4]))
+        if free and gap >= nm.WINDOW:
+            choice[nm.danp_key(older)] = tf.ident_of(older.data) in shown
+    return type("JudgedAsSeen", (nm.NodeModel,), {"danp_choice": choice})
+
+
+def judgement_rule(late, early):
+    """The outcome for the late copy of s against the early copy of s + 64, from their LOOKUP
+    arrivals (sections 3.5, 6 and 6.1), and the cycles between them."""
+    apart = nm.danp_lookup_arrival(late) - nm.danp_lookup_arrival(early)
+    if apart <= 0:
+        return "delivered", apart
+    return ("either" if apart < nm.DANP_WINDOW else "stale"), apart
+
+
+@cocotb.test()
+async def test_skew_counted_at_frame_ends(dut):
+    """s as a 1,522-byte frame corrupted on LAN A, then s + 1 to s + 64 as minimum frames, LAN B a pure delay
+    swept across the end of A's copy of s + 64: B's copy of s is delivered while its LOOKUP arrives no later
+    than that of A's s + 64, stale from the DANP window after it, and either between."""
+    env = await danp(dut, seed=99)
+    head = [(SKEW_FIRST, SKEW_LONG)] + [(SKEW_FIRST + n, MINIMUM_LAN) for n in range(1, SKEW_FRAMES + 1)]
+    tail = [(SKEW_FIRST + SKEW_FRAMES + n, MINIMUM_LAN) for n in range(1, SKEW_TAIL + 1)]
+    trials = []
+    boundary = SKEW_FRAMES * MINIMUM_CYCLES
+    starts_apart = None
+    for trial, offset in enumerate(END_OFFSETS + (None,)):
+        source = source_mac(120 + trial)
+        ident_base = 8000000 + 1000 * trial
+        # the last trial starts B's copy of s with A's copy of s + 64, inside the bound counted at Starts
+        delay = starts_apart if offset is None else boundary + offset
+        lan_a = cocotb.start_soon(lan_sequence(env, nm.PORT_A, source, (head, tail), ident_base))
+        await env.cycles(delay)
+        lan_b = cocotb.start_soon(lan_sequence(env, nm.PORT_B, source, (head, tail), ident_base))
+        records_a = await lan_a
+        records_b = await lan_b
+        await env.cycles(100)
+        first_a, last_a, first_b = records_a[0], records_a[SKEW_FRAMES], records_b[0]
+        if trial == 0:
+            # frames are timed from the first trial, whose LAN A has no delay in it
+            boundary = last_a.end - first_a.end
+            starts_apart = last_a.start - first_a.start
+        rule, apart = judgement_rule(first_b.arrival(), last_a.arrival())
+        trials.append({"source": source, "ident": ident_base, "delay": first_b.start - first_a.start,
+                       "ends": first_b.end - last_a.end, "starts": first_b.start - last_a.start,
+                       "lookups": apart, "rule": rule,
+                       "pure": [b.start - a.start for a, b in zip(records_a, records_b)]})
+
+    # the table of outcomes is written before any scoreboard error is raised
+    await env.drain()
+    env.model_class = judged_as_seen(env)
+    failure = None
+    try:
+        await check(env, "danp_skew_at_ends")
+    except AssertionError as error:
+        failure = error
+    predicted = {x.key[1:] for x in env.model.expected if x.key and x.key[0] == "deliver"}
+    lines = ["B's copy of s against A's copy of s + 64, cycles of B after A",
+             "  delay   ends  starts  lookups  rule       model      observed"]
+    errors = []
+    for item in trials:
+        model = "delivered" if (item["source"], SKEW_FIRST) in predicted else "stale"
+        seen = "delivered" if delivered_good(env, item["ident"]) else "not"
+        lines.append("  %5d  %5d  %6d  %7d  %-9s  %-9s  %s" % (item["delay"], item["ends"], item["starts"],
+                                                              item["lookups"], item["rule"], model, seen))
+        if item["rule"] != "either" and model != item["rule"]:
+            errors.append("the model judges s %s with the LOOKUPs %d cycles apart, where the order is fixed"
+                          % (model, item["lookups"]))
+        if len(set(item["pure"])) != 1:
+            errors.append("stimulus: LAN B is no pure delay, Starts %s cycles apart" % sorted(set(item["pure"])))
+    for line in lines + errors:
+        env.log.info(line)
+    if failure is not None:
+        raise failure
+    assert not errors, "; ".join(errors)
+    assert_once(env.scoreboard, {(item["source"], seq) for item in trials for seq, _ in head[1:] + tail})
 
 
 # -----------------------------------------------------------------------------

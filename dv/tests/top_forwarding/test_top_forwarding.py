@@ -4,6 +4,7 @@
 import cocotb
 
 import node_model as nm
+import tm_seqfault as sf
 import tm_topframes as tf
 from tm_env import TopEnv
 from tm_fabric import host_sideband
@@ -110,6 +111,25 @@ async def test_early_copy_corrupted(dut):
         await wait_sent(env)
         check_skew(plan, skew)
     await env.check("early_copy_corrupted")
+
+
+@cocotb.parametrize(bit=[14, 6])
+@cocotb.test()
+async def test_flipped_sequence_bit(dut, bit):
+    """Ring A's copy of 1001 arrives with one bit of its number flipped and a bad FCS, B's copy intact
+    before, with and after it: every number reaches the interlink once and none is stale."""
+    env = TopEnv(dut, seed=19 + bit)
+    await env.start()
+    cases = []
+    for number, (lead, skew, delay) in enumerate(sf.OFFSETS):
+        case = sf.FlipCase(number + 10 * bit, bit, lead, skew, delay, ident_base=1000000 * (number + 1))
+        await case.send(env)
+        cases.append(case)
+    errors = [text for case in cases for text in case.stimulus_errors()]
+    assert not errors, "; ".join(errors)
+    board = await env.check("flipped_sequence_bit_%d" % bit)
+    errors = sf.check_cases(env, board, cases)
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:4]))
 
 
 # -----------------------------------------------------------------------------

@@ -9,6 +9,7 @@ from cocotb.triggers import Event
 
 import node_model as nm
 import tm_prp as tp
+import tm_seqfault as sf
 import tm_topframes as tf
 from tm_env import build_dir
 from tm_fabric import host_sideband
@@ -533,3 +534,26 @@ async def test_quadbox_interlink_verdicts(dut):
     assert model.counter_range(nm.PORT_IL, nm.CNT_DUPLICATE).low == 1
     sent = [m for m in board.matched(nm.PORT_B) if m.expected.ingress == nm.PORT_IL]
     assert len(sent) == 1 and nm.parse(sent[0].observed.data).seq == 80
+
+
+@cocotb.parametrize(bit=[14, 6])
+@cocotb.test()
+async def test_quadbox_flipped_sequence_bit(dut, bit):
+    """QuadBox: ring A's copy of 1001 with one bit of its number flipped and a bad FCS, B's copy intact
+    before, with and after it: every number reaches the interlink once with its tag, none stale."""
+    env = ModeEnv(dut, seed=115 + bit)
+    await env.start()
+    await env.set_mode(nm.MODE_QUADBOX)
+    cases = []
+    for number, (lead, skew, delay) in enumerate(sf.OFFSETS):
+        case = sf.FlipCase(number + 10 * bit, bit, lead, skew, delay, ident_base=1000000 * (number + 1))
+        await case.send(env)
+        cases.append(case)
+    errors = [text for case in cases for text in case.stimulus_errors()]
+    assert not errors, "; ".join(errors)
+    board, _ = await check(env, "quadbox_flipped_sequence_bit_%d" % bit)
+    errors = sf.check_cases(env, board, cases)
+    untagged = [m for m in board.matched(nm.PORT_IL) if not nm.parse(m.observed.data).hsr]
+    if untagged:
+        errors.append("%d ring frames reached the interlink without their tag" % len(untagged))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:4]))

@@ -5,13 +5,12 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import Event
 
 import node_model as nm
 import sup_model as su
 import tm_prp as tp
 from tm_env import build_dir
-from tm_pair import DanpStation, PairEnv, RingNode, TestRing, check_supervision, ring_latencies
+from tm_pair import DanpStation, PairEnv, RingNode, TestRing, check_supervision, finish, report, ring_latencies
 from tm_traffic import GROUP
 
 NETID = 3
@@ -20,13 +19,6 @@ LANB_ONLY = bytes.fromhex("02DD000000B2")
 NODE_MACS = [bytes.fromhex("02C1000000%02X" % n) for n in (1, 2, 3)]
 SIZES = (64, 65, 128, 256, 512, 1024, 1522)
 LATENCY_LIMIT = 48
-
-
-def report(log, name, lines):
-    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        log.info(line)
 
 
 # -----------------------------------------------------------------------------
@@ -161,12 +153,6 @@ class Bench:
             if extra:
                 errors.append("LAN %X got %d numbers no node sent" % (lan, len(extra)))
         return errors
-
-
-def finish(log, errors, limit=12):
-    for line in errors[:limit]:
-        log.error(line)
-    assert not errors, "%d errors, first: %s" % (len(errors), errors[0])
 
 
 # -----------------------------------------------------------------------------
@@ -365,23 +351,7 @@ async def test_reset_each_redbox(dut):
             for node in bench.nodes:
                 bench.node_frame(node)
         await bench.pair.cycles(1500)
-        quiet = Event()
-        guard_errors = []
-        await env.assert_reset(8)
-        guard = cocotb.start_soon(env.guard_quiet(quiet, guard_errors))
-        access = await env.first_cycle_access(nm.REG["IRQ_ENABLE"], 1 << nm.IRQ_INIT_DONE, nm.REG["CTRL"])
-        if access["aw"] != 1 or access["w"] != 1 or access["ar"] != 1:
-            errors.append("%s: access not taken in the first cycle after reset: %s" % (env.side, access))
-        if access["rdata"] != 0:
-            errors.append("%s: CTRL read 0x%x in the first cycle after reset" % (env.side, access["rdata"] or 0))
-        done = await env.watch_irq()
-        quiet.set()
-        await guard
-        env.inits.append(done)
-        errors += ["%s: %s" % (env.side, e) for e in guard_errors[:4]]
-        env.mode = nm.MODE_DANH
-        await env.configure(ctrl=0)
-        await env.set_mode(nm.MODE_REDBOX_PRP, prp_cfg=prp_cfg)
+        errors += await env.reset_alone(nm.MODE_REDBOX_PRP, prp_cfg)
         await bench.pair.drain()
 
     # a clean round after both resets, checked end to end
