@@ -18,12 +18,18 @@ SLANG       ?= slang
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 
-.PHONY: all ci lint test test-models elab coverage formal model mutants mutants-equiv clean list
+.PHONY: all ci ci-steps lint test test-models test-suites elab coverage formal model mutants ci-mutants \
+        mutants-equiv clean list
 all: lint test elab
 
-# the continuous-integration set
-ci: lint test elab coverage formal mutants
-	python3 dv/lib/ci_total.py $(BUILD)/summary.txt
+# The continuous-integration set. Its steps run side by side and share JOBS
+# job slots through make's jobserver, which every runner below takes part in.
+# The mutants wait for the unmutated suites.
+ci:
+	$(MAKE) -j$(JOBS) --output-sync=target ci-steps
+	python3 dv/lib/ci_total.py $(BUILD)/summary.txt $(SUITES)
+
+ci-steps: lint test elab coverage formal ci-mutants
 
 list:
 	@echo "builds: $(BUILDS)"
@@ -43,8 +49,18 @@ lint-%:
 # -----------------------------------------------------------------------------
 JOBS        ?= $(shell nproc)
 
-test: test-models
-	python3 dv/lib/run_suites.py --runner "$(COCOTB_RUN)" --build $(BUILD) --seed $(SEED) --jobs $(JOBS) $(COV_SUITES)
+# A suite whose tests took longer than SHARD_SECONDS in all, by the times
+# recorded for each simulator, runs as several shards of whole tests. The
+# coverage run takes the simulator's time of a suite that it has no time for.
+TEST_TIMES    := dv/lib/times_test.txt
+COV_TIMES     := dv/lib/times_coverage.txt
+SHARD_SECONDS ?= 300
+
+test: test-models test-suites
+
+test-suites:
+	python3 dv/lib/run_suites.py --runner "$(COCOTB_RUN)" --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
+	    --times $(TEST_TIMES) --shard-seconds $(SHARD_SECONDS) $(COV_SUITES)
 
 test-models:
 	python3 -m pytest -q dv/model
@@ -73,15 +89,16 @@ soak:
 COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/verilator_sim.sh
 COV_LIMIT   := 90
 
-# the long suites go first, and the two top-level models are built side by side
+# without recorded times the long suites go first in this order
 COV_FIRST   := $(foreach suite,top_redbox_pair top_quadbox_pair top_danp top_modes top_servo top_supervision \
                top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
 COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
 
 coverage:
 	rm -rf $(BUILD)/coverage/run
-	python3 dv/lib/run_suites.py --runner "$(COV_RUN)" --build $(BUILD)/coverage/run --seed $(SEED) \
-	    --jobs $(JOBS) $(COV_SUITES); run=$$?; \
+	python3 dv/lib/run_suites.py --runner "$(COV_RUN)" --models --build $(BUILD)/coverage/run --seed $(SEED) \
+	    --jobs $(JOBS) --times $(COV_TIMES) --times $(TEST_TIMES) --shard-seconds $(SHARD_SECONDS) \
+	    $(COV_SUITES); run=$$?; \
 	python3 dv/lib/coverage_report.py --runs $(BUILD)/coverage/run/test --out $(BUILD)/coverage \
 	    --exclusions dv/coverage_exclusions.txt --testplan doc/testplan.rst --threshold $(COV_LIMIT) \
 	    $(SUITES) && exit $$run
@@ -89,6 +106,12 @@ coverage:
 cov-%:
 	@mkdir -p $(BUILD)
 	$(COV_RUN) dv/tests/$* $(BUILD)/coverage/run/test/$* $(SEED)
+
+# outside CI: the test times of the last test and coverage runs, for the shards
+.PHONY: suite-times
+suite-times:
+	python3 dv/lib/run_suites.py --record-times $(TEST_TIMES) --build $(BUILD) $(SUITES)
+	python3 dv/lib/run_suites.py --record-times $(COV_TIMES) --build $(BUILD)/coverage/run $(SUITES)
 
 # outside CI: each test of the test plan alone must hit its cover points
 .PHONY: coverage-tests
@@ -110,10 +133,11 @@ elab-%:
 # -----------------------------------------------------------------------------
 FORMAL_JOBS    ?= 3
 FORMAL_TIMEOUT ?= 300
+FORMAL_FIRST   := dup_table,buffer_one_writer,buffer_writers,egress_local,sup_sweep,egress
 
 formal:
 	python3 dv/formal/run_formal.py --folder dv/formal --build $(BUILD)/formal \
-	    --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+	    --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --first $(FORMAL_FIRST)
 
 # -----------------------------------------------------------------------------
 # synth (outside CI): every unit, then the top once its file list exists
@@ -129,7 +153,7 @@ synth-%:
 # layout and netlist checks (outside CI), one layout at a time
 # -----------------------------------------------------------------------------
 PNR_UNITS   := tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit tm_tc_edit \
-               tm_pdelay tm_fwd tm_host_regs
+               tm_pdelay tm_fwd tm_host_regs tm_servo tm_supervision
 PNR_TABLE   := python3 syn/pnr/read_reports.py --table $(BUILD)/pnr
 
 .PHONY: pnr netlist-equiv netlist-sim netlist-sim-smoke netlist-sim-reset
@@ -210,9 +234,14 @@ model-%:
 # MUTANTS_FLAGS=--record writes the killing test into rows whose test is '*'
 MUTANTS_FLAGS ?=
 
+MUTANTS_RUN    = python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+                 --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS) $(MUTANTS_FLAGS)
+
 mutants:
-	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	    --runner "$(COCOTB_RUN)" --summary $(BUILD)/summary.txt --jobs $(JOBS) $(MUTANTS_FLAGS)
+	$(MUTANTS_RUN)
+
+ci-mutants: test
+	$(MUTANTS_RUN)
 
 # equivalence proofs of surviving mutants (outside CI); needs the mutated copies of make mutants
 EQY         ?= eqy

@@ -12,6 +12,9 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "lib"))
+from job_slots import JobSlots  # noqa: E402
+
 
 # -----------------------------------------------------------------------------
 # Proof list
@@ -122,6 +125,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=300, help="seconds per proof")
     parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--first", type=lambda text: text.split(","), default=[],
+                        help="proofs started ahead of the others, comma separated")
     parser.add_argument("only", nargs="*", help="proof names to run, all when empty")
     args = parser.parse_args()
 
@@ -133,12 +138,25 @@ def main():
         print("formal: no proof found")
         sys.exit(1)
     known = known_failures(args.known)
+    rank = {name: index for index, name in enumerate(args.first)}
+
+    # each proof holds a slot, and under make -j a jobserver token
+    slots = JobSlots(args.jobs)
+
+    def run_in_slot(name, path, task):
+        token = slots.acquire()
+        try:
+            return run_one(name, path, task, args.build, args.timeout)
+        finally:
+            slots.release(token)
 
     rows = []
     begin = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, n, p, t, args.build, args.timeout) for n, p, t in todo]
-        for future in futures:
+        # started longest first, reported in file order
+        started = sorted(todo, key=lambda p: rank.get(p[0], len(rank)))
+        futures = dict(zip(started, [pool.submit(run_in_slot, n, p, t) for n, p, t in started]))
+        for future in (futures[p] for p in todo):
             name, status, kind, engine, seconds, detail, text = future.result()
             with open(os.path.join(args.build, name + ".log"), "w") as handle:
                 handle.write(text)

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check_results.py : judge one simulation run from its results and log
+# check_results.py : judge a suite run from its results and logs
 # =============================================================================
 """Exit 0 only when the run executed tests and every failure is a listed known issue."""
 
@@ -26,15 +26,22 @@ def load_known(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", required=True)
-    parser.add_argument("--results")
-    parser.add_argument("--log", required=True)
-    parser.add_argument("--exit-code", type=int, required=True)
+    # a suite run in shards gives one results file, log and exit code a shard
+    parser.add_argument("--results", nargs="+", default=[])
+    parser.add_argument("--log", nargs="+", required=True)
+    parser.add_argument("--exit-code", nargs="+", type=int, required=True)
     parser.add_argument("--known")
     parser.add_argument("--plain", action="store_true", help="no cocotb results file")
     args = parser.parse_args()
+    if len(args.log) != len(args.exit_code) or (args.results and len(args.results) != len(args.log)):
+        parser.error("one log and exit code for each results file")
 
     known = load_known(args.known)
-    log_text = open(args.log, errors="replace").read() if os.path.exists(args.log) else ""
+    logs = [open(p, errors="replace").read() if os.path.exists(p) else "" for p in args.log]
+    log_text = "\n".join(logs)
+    exit_code = next((c for c in args.exit_code if c != 0), 0)
+    results = [p for p in args.results if os.path.exists(p)]
+    shards = len(args.log)
     problems = []
     passed = failed = known_failed = skipped = 0
 
@@ -42,9 +49,9 @@ def main():
     assertion_lines = [l for l in log_text.splitlines() if l.startswith(("ERROR:", "FATAL:", "Error:", "Fatal:"))]
 
     if args.plain:
-        if args.exit_code != 0 or assertion_lines:
+        if exit_code != 0 or assertion_lines:
             failed = 1
-            problems.append("testbench exit code %d" % args.exit_code)
+            problems.append("testbench exit code %d" % exit_code)
         elif "TEST PASSED" not in log_text:
             failed = 1
             problems.append("no TEST PASSED line")
@@ -52,22 +59,37 @@ def main():
             passed = 1
     else:
         listed = [name for name in known if name.startswith(args.suite + ".")]
-        if (not args.results or not os.path.exists(args.results)) and listed:
+        if not results and listed:
             # the whole suite is a listed known issue: it failed to build or run
             known_failed = len(listed)
             print("KNOWN  %s: no results file (simulator exit code %d); %d tests listed as known issues"
-                  % (args.suite, args.exit_code, len(listed)))
-            for line in log_text.splitlines()[-5:]:
+                  % (args.suite, exit_code, len(listed)))
+            for line in logs[0].splitlines()[-5:]:
                 print("       " + line)
-        elif not args.results or not os.path.exists(args.results):
-            problems.append("no results file (simulator exit code %d)" % args.exit_code)
+        elif not results:
+            failed += 1
+            problems.append("no results file (simulator exit code %d)" % exit_code)
         else:
-            root = ET.parse(args.results).getroot()
-            cases = root.findall(".//testcase")
-            if not cases:
-                problems.append("no test ran")
+            cases = []
+            for index, path in enumerate(args.results):
+                shard = " in shard %d of %d" % (index + 1, shards) if shards > 1 else ""
+                if not os.path.exists(path):
+                    failed += 1
+                    problems.append("no results file%s (simulator exit code %d)" % (shard, args.exit_code[index]))
+                    continue
+                found = ET.parse(path).getroot().findall(".//testcase")
+                if not found:
+                    failed += 1
+                    problems.append("no test ran%s" % shard)
+                cases.extend(found)
+            seen = set()
             for case in cases:
                 name = "%s.%s" % (args.suite, case.get("name"))
+                if name in seen:
+                    failed += 1
+                    problems.append("%s ran in two shards" % name)
+                    continue
+                seen.add(name)
                 bad = case.find("failure") is not None or case.find("error") is not None
                 if case.find("skipped") is not None:
                     skipped += 1
@@ -83,15 +105,15 @@ def main():
                     passed += 1
                     if name in known:
                         print("NOTE   %s is listed as a known issue but passed" % name)
-        if assertion_lines and known_failed and not os.path.exists(args.results or ""):
+        if assertion_lines and known_failed and not results:
             pass
         elif assertion_lines:
             failed += 1
             problems.append("assertion or error messages in the log:")
             problems.extend("  " + l for l in assertion_lines[:10])
-        elif args.exit_code != 0 and not problems and failed == 0 and known_failed == 0:
+        elif exit_code != 0 and not problems and failed == 0 and known_failed == 0:
             failed += 1
-            problems.append("simulator exit code %d" % args.exit_code)
+            problems.append("simulator exit code %d" % exit_code)
 
     for line in problems:
         print("       " + line)

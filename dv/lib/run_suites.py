@@ -1,48 +1,367 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_suites.py : run cocotb suites in parallel and total them
+# run_suites.py : run cocotb suites in parallel shards and total them
 # =============================================================================
 import argparse
+import glob
+import math
 import os
+import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
+import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 
+from job_slots import JobSlots
 
-def run_one(runner, suite, build, seed):
-    out_dir = os.path.join(build, "test", suite)
-    os.makedirs(out_dir, exist_ok=True)
-    start = time.time()
-    proc = subprocess.run(shlex.split(runner) + [os.path.join("dv", "tests", suite), out_dir, str(seed)],
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    return suite, proc.returncode, proc.stdout, time.time() - start
+HERE = os.path.dirname(os.path.abspath(__file__))
+
+# files of a run that are merged or judged, not copied
+RUN_FILES = ("results.xml", "sim.log", "coverage.dat", "exit_code", "summary.txt")
+
+# a suite's tests as cocotb itself finds them, one "skip fullname" line each
+DISCOVER = """
+import sys
+import cocotb
+cocotb.RANDOM_SEED = 0
+from cocotb.regression import RegressionManager
+manager = RegressionManager()
+manager.discover_tests(*sys.argv[1:])
+for test in manager._test_queue:
+    print(int(bool(test.skip)), test.fullname)
+"""
 
 
+class Job:
+    def __init__(self, name, command, out_dir, estimate, env=None, after=()):
+        self.name = name
+        self.command = command
+        self.out_dir = out_dir
+        self.estimate = estimate
+        self.env = env or {}
+        self.after = list(after)
+        self.finished = False
+        self.code = None
+        self.text = ""
+        self.seconds = 0.0
+
+    def run(self):
+        os.makedirs(self.out_dir, exist_ok=True)
+        start = time.time()
+        env = dict(os.environ)
+        env.update(self.env)
+        proc = subprocess.run(self.command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, env=env)
+        self.code = proc.returncode
+        self.text = proc.stdout
+        self.seconds = time.time() - start
+
+
+# -----------------------------------------------------------------------------
+# Suites and their tests
+# -----------------------------------------------------------------------------
+def suite_modules(suite):
+    text = subprocess.run(["bash", "-c", 'MODULES=""; . "$1/suite.cfg"; echo "$MODULES"', "-",
+                           os.path.join("dv", "tests", suite)], stdout=subprocess.PIPE, text=True).stdout
+    return text.replace(",", " ").split()
+
+
+def discover(suite):
+    """Test names of a suite, or None when they cannot be listed or one is skipped."""
+    modules = suite_modules(suite)
+    if not modules:
+        return None
+    paths = [os.path.join("dv", "tests", suite), os.path.join("dv", "lib"), os.path.join("dv", "model")]
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
+    proc = subprocess.run([sys.executable, "-c", DISCOVER] + modules, stdout=subprocess.PIPE,
+                          stderr=subprocess.DEVNULL, text=True, env=env)
+    if proc.returncode != 0:
+        return None
+    tests = []
+    for line in proc.stdout.splitlines():
+        skip, _, name = line.partition(" ")
+        if skip != "0":
+            # a test filter runs skipped tests, so such a suite stays whole
+            return None
+        tests.append(name)
+    return tests or None
+
+
+def read_times(paths):
+    """Test times of each suite, from the first file that holds the suite."""
+    times = {}
+    for path in paths or []:
+        found = {}
+        if os.path.exists(path):
+            with open(path) as handle:
+                for line in handle:
+                    suite, _, rest = line.strip().partition(" ")
+                    test, _, seconds = rest.rpartition(" ")
+                    if test and not line.startswith("#"):
+                        found.setdefault(suite, {})[test] = float(seconds)
+        for suite, tests in found.items():
+            times.setdefault(suite, tests)
+    return times
+
+
+def record_times(path, build, suites):
+    lines = []
+    for suite in suites:
+        results = os.path.join(build, "test", suite, "results.xml")
+        if not os.path.exists(results):
+            print("%s: no results, not recorded" % suite)
+            continue
+        for case in ET.parse(results).getroot().iter("testcase"):
+            lines.append("%s %s.%s %.1f" % (suite, case.get("classname"), case.get("name"),
+                                            float(case.get("time", "0"))))
+    if not lines:
+        print("no results to record in %s" % build)
+        return 1
+    with open(path, "w") as handle:
+        handle.write("# Generated by make suite-times (dv/lib/run_suites.py --record-times)"
+                     " from the results in a build folder.\n")
+        handle.write("# Suite, test and wall seconds; they set the shards and the starting order.\n")
+        handle.write("\n".join(lines) + "\n")
+    return 0
+
+
+def split(tests, times, count):
+    """Tests dealt into shards, longest first, each to the lightest shard."""
+    known = [times[t] for t in tests if t in times]
+    guess = sorted(known)[len(known) // 2] if known else 1.0
+    weight = {t: times.get(t, guess) for t in tests}
+    shards = [[] for _ in range(count)]
+    loads = [0.0] * count
+    for test in sorted(tests, key=lambda t: -weight[t]):
+        lightest = loads.index(min(loads))
+        shards[lightest].append(test)
+        loads[lightest] += weight[test]
+    return [(shard, load) for shard, load in zip(shards, loads) if shard]
+
+
+def shard_filters(shards):
+    """One test filter a shard. The last shard takes every test that no other
+    shard names, so a test missed by discovery still runs exactly once."""
+    names = [[re.escape(t) for t in shard] for shard, _ in shards]
+    filters = ["^(?:%s)$" % "|".join(n) for n in names[:-1]]
+    others = [n for group in names[:-1] for n in group]
+    filters.append("^(?!(?:%s)$)" % "|".join(others))
+    return filters
+
+
+# -----------------------------------------------------------------------------
+# Results of a suite run in shards
+# -----------------------------------------------------------------------------
+def merge_shards(suite, suite_dir, shard_dirs, known, summary):
+    results = [os.path.join(d, "results.xml") for d in shard_dirs]
+    logs = [os.path.join(d, "sim.log") for d in shard_dirs]
+    codes = []
+    for d in shard_dirs:
+        try:
+            with open(os.path.join(d, "exit_code")) as handle:
+                codes.append(int(handle.read().strip()))
+        except (OSError, ValueError):
+            codes.append(-1)
+
+    merged = ET.Element("testsuites", name="cocotb tests")
+    for path in results:
+        if os.path.exists(path):
+            try:
+                merged.extend(ET.parse(path).getroot().iter("testsuite"))
+            except ET.ParseError:
+                pass
+    ET.ElementTree(merged).write(os.path.join(suite_dir, "results.xml"), encoding="utf-8", xml_declaration=True)
+    with open(os.path.join(suite_dir, "sim.log"), "w") as out:
+        for index, path in enumerate(logs):
+            out.write("==== shard %d of %d\n" % (index + 1, len(logs)))
+            if os.path.exists(path):
+                with open(path, errors="replace") as handle:
+                    shutil.copyfileobj(handle, out)
+
+    # files the tests write beside their results, joined where several shards wrote one
+    for d in shard_dirs:
+        for folder, _, names in os.walk(d):
+            for name in names:
+                source = os.path.join(folder, name)
+                relative = os.path.relpath(source, d)
+                if relative in RUN_FILES:
+                    continue
+                target = os.path.join(suite_dir, relative)
+                os.makedirs(os.path.dirname(target), exist_ok=True)
+                with open(source, "rb") as inp, open(target, "ab") as out:
+                    shutil.copyfileobj(inp, out)
+
+    # coverage counts add up, and a shard without data leaves the suite without
+    dats = [os.path.join(d, "coverage.dat") for d in shard_dirs]
+    if any(os.path.exists(p) for p in dats) and all(os.path.exists(p) and os.path.getsize(p) for p in dats):
+        subprocess.run(["verilator_coverage", "--write", os.path.join(suite_dir, "coverage.dat")] + dats,
+                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+
+    command = [sys.executable, os.path.join(HERE, "check_results.py"), "--suite", suite,
+               "--results"] + results + ["--log"] + logs + ["--exit-code"] + [str(c) for c in codes]
+    if known:
+        command += ["--known", known]
+    env = dict(os.environ)
+    env["TM_SUMMARY"] = summary
+    proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, env=env)
+    return proc.returncode, proc.stdout
+
+
+# -----------------------------------------------------------------------------
+# Scheduling
+# -----------------------------------------------------------------------------
+def run_jobs(jobs, slots, on_done):
+    """Highest estimate first among the jobs whose predecessors have finished."""
+    pending = sorted(jobs, key=lambda j: -j.estimate)
+    cond = threading.Condition()
+    threads = []
+
+    def ready():
+        return [j for j in pending if all(d.finished for d in j.after)]
+
+    def work(job, token):
+        try:
+            job.run()
+        except OSError as error:
+            job.code, job.text = 1, "could not start: %s" % error
+        finally:
+            slots.release(token)
+            with cond:
+                job.finished = True
+                cond.notify_all()
+        on_done(job)
+
+    while pending:
+        with cond:
+            while not ready():
+                cond.wait()
+        token = slots.acquire()
+        with cond:
+            job = ready()[0]
+            pending.remove(job)
+        thread = threading.Thread(target=work, args=(job, token))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--runner", required=True)
+    parser.add_argument("--runner")
     parser.add_argument("--build", required=True)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--times", action="append",
+                        help="test times that set the shards and the order; a later file fills in suites")
+    parser.add_argument("--shard-seconds", type=float, default=0, help="target length of a shard, 0 for none")
+    parser.add_argument("--models", action="store_true",
+                        help="the runner builds shared models: RUNNER --key SUITE names one, --build builds it")
+    parser.add_argument("--record-times", metavar="FILE", help="write the test times of this build's results")
     parser.add_argument("suites", nargs="*")
     args = parser.parse_args()
+
+    if args.record_times:
+        sys.exit(record_times(args.record_times, args.build, args.suites))
+    if not args.runner:
+        parser.error("a runner is needed to run suites")
 
     summary = os.path.abspath(os.path.join(args.build, "summary.txt"))
     os.makedirs(args.build, exist_ok=True)
     if os.path.exists(summary):
         os.remove(summary)
     os.environ["TM_SUMMARY"] = summary
+    runner = shlex.split(args.runner)
+    times = read_times(args.times)
+    # a filter given by the caller applies to whole suites
+    can_shard = args.shard_seconds > 0 and not os.environ.get("COCOTB_TEST_FILTER")
 
-    status = 0
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, args.runner, s, args.build, args.seed) for s in args.suites]
-        for future in futures:
-            suite, code, text, seconds = future.result()
-            print("---- %s (%.0f s)" % (suite, seconds))
-            print(text.rstrip())
-            status |= code != 0
+    # shared models, each built once ahead of the suites that use it
+    builds = {}
+    model_of = {}
+    if args.models:
+        for suite in args.suites:
+            suite_dir = os.path.join("dv", "tests", suite)
+            key = subprocess.run(runner + ["--key", suite_dir], stdout=subprocess.PIPE, text=True).stdout.strip()
+            if key and key not in builds:
+                builds[key] = Job("model %s" % key, runner + ["--build", suite_dir],
+                                  os.path.join(args.build, "models"), 0.0)
+            model_of[suite] = builds.get(key)
+
+    # suites and shards; untimed suites keep the given order behind the timed ones
+    estimates = {}
+    counts = {}
+    for order, suite in enumerate(args.suites):
+        estimates[suite] = sum(times.get(suite, {}).values()) or 1e-3 * (len(args.suites) - order)
+        counts[suite] = math.ceil(estimates[suite] / args.shard_seconds) if can_shard else 1
+    with ThreadPoolExecutor(max_workers=8) as pool:
+        found = dict(zip(args.suites, pool.map(lambda s: discover(s) if counts[s] > 1 else None, args.suites)))
+    jobs = []
+    shards_of = {}
+    for suite in args.suites:
+        suite_dir = os.path.join(args.build, "test", suite)
+        for stale in glob.glob(os.path.join(suite_dir, "shard*")):
+            shutil.rmtree(stale, ignore_errors=True)
+        suite_times = times.get(suite, {})
+        estimate, count, tests = estimates[suite], counts[suite], found[suite]
+        after = [model_of[suite]] if model_of.get(suite) else []
+        command = runner + [os.path.join("dv", "tests", suite)]
+        if not tests or len(tests) < 2:
+            jobs.append(Job(suite, command + [suite_dir, str(args.seed)], suite_dir, estimate, after=after))
+            shards_of[suite] = [jobs[-1]]
+            continue
+        shards = split(tests, suite_times, min(count, len(tests)))
+        # a merged folder holds this run only
+        shutil.rmtree(suite_dir, ignore_errors=True)
+        shards_of[suite] = []
+        for index, ((_, load), test_filter) in enumerate(zip(shards, shard_filters(shards))):
+            out_dir = os.path.join(suite_dir, "shard%d" % (index + 1))
+            env = {"COCOTB_TEST_FILTER": test_filter, "TM_SUMMARY": os.path.join(out_dir, "summary.txt")}
+            name = "%s shard %d of %d" % (suite, index + 1, len(shards))
+            jobs.append(Job(name, command + [out_dir, str(args.seed)], out_dir, load, env, after))
+            shards_of[suite].append(jobs[-1])
+    for job in builds.values():
+        # a model goes first, ahead of all the work that waits for it
+        job.estimate = 1e9 + sum(j.estimate for j in jobs if job in j.after)
+
+    status = [0]
+    lock = threading.Lock()
+    suite_of = {id(job): suite for suite, group in shards_of.items() for job in group}
+    merged = set()
+
+    def on_done(job):
+        lines = ["---- %s (%.0f s)" % (job.name, job.seconds), job.text.rstrip()]
+        failed = job.code != 0
+        suite = suite_of.get(id(job))
+        group = shards_of.get(suite, [])
+        with lock:
+            last = len(group) > 1 and all(j.finished for j in group) and suite not in merged
+            merged.update([suite] if last else [])
+        if last:
+            try:
+                code, text = merge_shards(suite, os.path.join(args.build, "test", suite),
+                                          [j.out_dir for j in group], args.known, summary)
+            except (OSError, ET.ParseError) as error:
+                code, text = 1, "%s: shards not merged: %s" % (suite, error)
+            lines += ["---- %s, %d shards" % (suite, len(group)), text.rstrip()]
+            failed = failed or code != 0
+        with lock:
+            # a failed model build is reported by each suite that needed it
+            if suite is not None:
+                status[0] |= failed
+            print("\n".join(line for line in lines if line), flush=True)
+
+    slots = JobSlots(args.jobs)
+    begin = time.time()
+    run_jobs(list(builds.values()) + jobs, slots, on_done)
 
     rows = []
     if os.path.exists(summary):
@@ -51,13 +370,14 @@ def main():
     passed = sum(int(r[1]) for r in rows)
     failed = sum(int(r[2]) for r in rows)
     known = sum(int(r[3]) for r in rows)
-    missing = len(args.suites) - len(rows)
+    missing = len(set(args.suites) - set(r[0] for r in rows))
     if missing > 0:
         print("%d suite(s) produced no result" % missing)
         failed += missing
+    print("%d jobs in %.0f s" % (len(jobs) + len(builds), time.time() - begin))
     print("known issues failing as listed: %d" % known)
     print("%d passed, %d failed" % (passed, failed))
-    sys.exit(1 if (status or failed or passed == 0) else 0)
+    sys.exit(1 if (status[0] or failed or passed == 0) else 0)
 
 
 if __name__ == "__main__":

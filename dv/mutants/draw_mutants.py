@@ -40,6 +40,9 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case)\b|\?|_next\s*=\s*[A-Z_]+\s*;|(valid|ready|state|sof|eof|start|done|busy|hold|grant|req)\w*(_reg|_next)?\s*(<=|=)")
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|inout\b|wire\b|reg\b|localparam\b|parameter\b|integer\b|genvar\b|end\b|begin\b|else\s*$|default\s*:|\)|\()")
 
+# a net declared with its assignment, drawn only under --nets
+NET = re.compile(r"^\s*wire\b[^=;]*?\w\s*=(?!=)")
+
 
 def random_source(seed_name, path):
     # a deterministic byte stream derived from the seed's name
@@ -69,7 +72,13 @@ def section_span(lines, title):
     return first + 1, last
 
 
-def candidate_lines(files):
+def split_net(code, nets):
+    """Declaration part kept as it is and the part an operator may change."""
+    match = NET.match(code) if nets else None
+    return (code[:match.end()], code[match.end():]) if match else ("", code)
+
+
+def candidate_lines(files, nets=False):
     rows = []
     for spec in files:
         path, _, title = spec.partition("@")
@@ -85,9 +94,10 @@ def candidate_lines(files):
             if number < first or number > last:
                 continue
             code = text.split("//")[0]
-            if not code.strip() or SKIP.match(code):
+            head, body = split_net(code, nets)
+            if not code.strip() or (SKIP.match(code) and not head):
                 continue
-            if not any(regex.search(code) for _, regex, _ in OPERATORS):
+            if not any(regex.search(body) for _, regex, _ in OPERATORS):
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             rows.append((path, number, kind, code, seen[key]))
@@ -116,15 +126,16 @@ def locate(rows):
     return found
 
 
-def mutate(code):
+def mutate(code, nets=False):
+    head, body = split_net(code, nets)
     for name, regex, replacement in OPERATORS:
-        match = regex.search(code)
+        match = regex.search(body)
         if match:
-            return name, code[:match.start()] + replacement + code[match.end():]
+            return name, head + body[:match.start()] + replacement + body[match.end():]
     return None, None
 
 
-def draw(lines, source, counts, held):
+def draw(lines, source, counts, held, nets=False):
     listing = "\n".join("%s\t%d\t%s" % (p, n, k) for p, n, k, _, _ in lines) + "\n"
     shuffled = subprocess.run(["shuf", "--random-source=" + source], input=listing,
                               stdout=subprocess.PIPE, text=True, check=True).stdout.splitlines()
@@ -140,7 +151,7 @@ def draw(lines, source, counts, held):
         code, occurrence = by_key[(path, int(number))]
         if (path, squash(code), occurrence) in held:
             continue
-        operator, new = mutate(code)
+        operator, new = mutate(code, nets)
         if operator is None:
             continue
         want[kind] -= 1
@@ -165,6 +176,8 @@ def main():
                         "with title, file@first-last those of a line range")
     parser.add_argument("--add", action="append", default=[],
                         help="unit:suite:control:data:file[,file...] adds rows to a unit already drawn")
+    parser.add_argument("--nets", action="store_true",
+                        help="also draw nets declared with their assignment (wire x = ...)")
     parser.add_argument("--lines", action="store_true",
                         help="rewrite the line column to where each row's old text now stands")
     parser.add_argument("--drop-gone", action="store_true",
@@ -215,8 +228,9 @@ def main():
         if more and unit not in done_units:
             print("%s: not drawn yet, use --unit" % unit, file=sys.stderr)
             continue
-        lines = candidate_lines(files.split(","))
-        picked, short = draw(lines, source.name, {"control": int(n_control), "data": int(n_data)}, held)
+        lines = candidate_lines(files.split(","), args.nets)
+        picked, short = draw(lines, source.name, {"control": int(n_control), "data": int(n_data)}, held,
+                             args.nets)
         for kind, path, number, old, new, occurrence in picked:
             added.append(["M%02d" % next_id, unit, kind, path, number, old, new, suite, "*", str(occurrence)])
             held.add((path, squash(old), occurrence))

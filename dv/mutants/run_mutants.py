@@ -19,6 +19,9 @@ from concurrent.futures import ThreadPoolExecutor
 
 from proof_stamp import read_stamps, stamp_matches
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "lib"))
+from job_slots import JobSlots  # noqa: E402
+
 WALL_LIMIT = 600
 
 # the cycle watchdog allows twice the unmutated simulated time plus this margin
@@ -76,6 +79,18 @@ def sim_times(results):
             props = {p.get("name"): p.get("value") for p in case.findall(".//property")}
             try:
                 times[case.get("name")] = float(props.get("sim_time_duration", "0"))
+            except ValueError:
+                times[case.get("name")] = 0.0
+    return times
+
+
+def wall_times(results):
+    """Wall seconds of each test of an unmutated run."""
+    times = {}
+    if os.path.exists(results):
+        for case in ET.parse(results).getroot().findall(".//testcase"):
+            try:
+                times[case.get("name")] = float(case.get("time", "0"))
             except ValueError:
                 times[case.get("name")] = 0.0
     return times
@@ -193,8 +208,28 @@ def main():
     bad = 0
     unmutated = os.path.dirname(os.path.abspath(args.summary))
     recorded = {}
+    # rows start longest first by the unmutated run and are reported in table order;
+    # under make -j each holds a jobserver token
+    slots = JobSlots(args.jobs)
+    walls = {}
+
+    def expected(row):
+        if row["suite"] not in walls:
+            walls[row["suite"]] = wall_times(os.path.join(unmutated, "test", row["suite"], "results.xml"))
+        times = walls[row["suite"]]
+        return sum(times.values()) if row["test"] in ("*", "") else times.get(row["test"], 0.0)
+
+    def run_in_slot(row):
+        token = slots.acquire()
+        try:
+            return run_row(root, build, args.runner, unmutated, row)
+        finally:
+            slots.release(token)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, text in pool.map(lambda r: run_row(root, build, args.runner, unmutated, r), runnable):
+        started = sorted(runnable, key=lambda r: -expected(r))
+        futures = dict(zip((r["id"] for r in started), [pool.submit(run_in_slot, r) for r in started]))
+        for row, verdict, text in (futures[r["id"]].result() for r in runnable):
             note = ""
             proof = os.path.join("dv", "mutants", "equiv", row["id"] + ".eqy")
             if verdict == "survived" and os.path.exists(proof) and stamp_matches(stamps, row["id"], row["file"]):
