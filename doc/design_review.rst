@@ -426,7 +426,7 @@ list.
      - A response not sent whole within 2^20 cycles of its request is
        abandoned and counted in ``PD_BUSY``. Clearing the responder enable
        abandons it without a count.
-     - ``pdelay.test_responder_report_wait`` (unit bench only, because
+     - ``pdelay.test_responder_abandon`` (unit bench only, because
        2^20 cycles of the whole block would take several minutes)
    * - S5
      - With the editor delay the plan's budget figures gave 436 cycles for
@@ -537,10 +537,8 @@ release RTL.
        whatever its LAN identifier. Only a bad suffix or size means no
        trailer.
      - ``top_danp.test_swapped_lan_identifiers``, ``top_modes.test_prp_redbox``,
-       ``fwd.test_redbox_prp_interlink``; ``top_redbox_pair.test_swapped_lan_identifiers``
-       fails on the order in which its model judges a ring copy and an interlink
-       copy a few cycles apart (README known issues), while each frame is
-       delivered once
+       ``fwd.test_redbox_prp_interlink``,
+       ``top_redbox_pair.test_swapped_lan_identifiers``
    * - T5
      - The grandmaster returned after the holdover limit: no transition
        left UNSYNCHRONIZED, so the PPS stayed off until firmware toggled the
@@ -573,3 +571,298 @@ plan left open. Each is stated in the interface specification.
   servo work on 64-bit values.
 * A PTP frame delivered to the interlink in HSR-PRP RedBox mode gets no
   trailer, because each PRP LAN is a PTP path of its own.
+
+8. Amendments after the release-3 RTL
+=====================================
+
+A reading of the release-3 RTL and its known issues found five places where
+the block did less than the requirements ask, and one reset value that left
+a RedBox unusable. The plan was amended for each. The failing case, the fix
+and the test of each are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - U1
+     - Ring A's path exactly one second ahead, ring B and the PPS right, the
+       clock LOCKED. Ring A's whole seconds were the reference, so B was
+       rejected, the PPS agreed with A in phase and the clock stepped one
+       second to follow the bad source.
+     - high
+     - When A and B take part and disagree on whole seconds, the PPS never
+       settles it. In LOCKED and HOLDOVER the ring source within half a
+       second of the local clock is used and the other rejected. In every
+       other state the round has no majority. A step seen alike on both
+       rings still steps.
+     - ``top_servo.test_ring_a_second_off_while_locked``,
+       ``test_rings_a_second_apart_while_locking``,
+       ``test_holdover_second_off_on_return``,
+       ``test_one_second_step_alike_on_both_rings``; ``servo`` whole-second
+       cases and cover points
+   * - U2
+     - QuadBox pair with crossing traffic, every interlink frame meeting the
+       other QuadBox's ring copy of its number in flight. One deferred
+       interlink frame stopped the LOOKUP of every later one until the ring
+       copy ended, and the interlink took 97.9 % of the offered 64-byte rate.
+     - high
+     - Up to four interlink frames wait on settlements at once, settled in any
+       order, with decisions in frame order. The table keeps a deferral
+       register for each and records frames settled to be sent in
+       settlement order.
+     - ``top_quadbox_pair.test_interlink_held_out_of_order`` and its run
+       with the long copy bad; ``test_interlink_deferrals_at_line_rate``
+       fails at 92.8 % of the offered 64-byte rate while the forwarded copies
+       fill both ring egresses (README known issues);
+       ``fwd.test_interlink_deferrals_every_order``,
+       ``dup_table.deferrals_settled_in_every_order``, the duplicate-table
+       Murphi models (Duplicate-table datasheet, section 10)
+   * - U3
+     - DANP at the 64-byte frame rate with verdicts 12 to 17 cycles after the
+       request. A LAN frame's LOOKUP waited for its own end and for the
+       previous frame's fate, the four frame slots filled, and a header that
+       met full slots was lost.
+     - high
+     - A LAN frame's LOOKUP is issued at its end with its FCS result and is
+       final at issue (``lk_final``). A slot is held from header to decision
+       only, and the next LOOKUP of the port follows the verdict.
+     - ``fwd.test_danp_line_rate_slow_table``,
+       ``fwd.test_danp_lookups_behind_held_requests``,
+       ``top_danp.test_line_rate_through_aging_walk`` and its long run,
+       ``dup_table.danp_final_line_rate``
+   * - U4
+     - Minimum-size supervision frames on both ports with interlink learning
+       at full rate: a learn offer that met the node table busy was dropped,
+       300 of 560 in the measured case.
+     - medium
+     - A learn offer waits in a register until granted, and an offer of the
+       same MAC merges with it.
+     - ``top_supervision.test_learning_at_full_load``,
+       ``supervision.test_learn_worst_case``, ``test_learn_merge``
+   * - U5
+     - Two copies of one number arriving on two requesters a few cycles
+       apart. The specification fixed no order, so the RedBox pair model
+       judged them in one order and the block in the other.
+     - medium
+     - The interface specification states when each request reaches the
+       table (section 3.5) and the window within which two requesters'
+       copies may be judged in either order (section 6.1, 9 cycles after a
+       ring request, 5 in DANP, 85 after an interlink request). A checker
+       asserts the window.
+     - ``top_redbox_pair.test_swapped_lan_identifiers``,
+       ``test_top_class_behind_saturation``, the duplicate-table checker
+   * - U6
+     - An HSR-PRP RedBox left at reset values: ``PRP_CFG`` reset with NetId
+       0, the NetId of every DANH tag, so no ring frame reached its LAN.
+     - low
+     - ``PRP_CFG`` resets with NetId 1.
+     - ``top_registers.test_prp_redbox_at_reset_netid``,
+       ``top_regmap.test_reset_values``, ``test_c_header``
+
+The work on these amendments found the faults below, which were fixed with
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - U7
+     - Ring A loses its issue phase to its own COMMIT, ring B's LOOKUP, two
+       COMMITs of ring B, a MARK and B's held-back older number, with fates
+       one cycle after their verdicts. The verdict came 17 cycles after the
+       request against the table's bound of 14.
+     - high
+     - A ring LOOKUP that has waited 6 cycles is issued first. The ring
+       verdict bound is 13 cycles, 9 in DANP.
+     - ``dup_smoke.verdict_bound_fast_fates``, the checker's window
+       assertion
+   * - U8
+     - Both copies of every number at ring line rate into the interlink. The
+       held copy was discarded only at the next commit, so the frame after
+       it was prefetched late and ``m_il`` sent one 64-byte frame every 24
+       cycles against 21 arriving. The backlog grew until tail drop.
+     - high
+     - The interlink and host egresses discard a settled duplicate or a bad
+       frame while the current frame streams.
+     - ``top_load.test_ring_rate_to_interlink`` (DANH, QuadBox and HSR-PRP
+       RedBox, 64 to 1,522 bytes), ``switch.test_stream_egress_line_rate_duplicates``,
+       ``frame_edit.test_stream_frame_rate``
+   * - U9
+     - ``SERVO_CTRL`` bit 0 cleared in the cycles after a round closed and
+       before the servo took its result. The result waited in the vote and
+       was used at the next enable, where it could step the clock.
+     - medium
+     - The servo takes and drops results while disabled, and the vote marks
+       a round it held across a disable.
+     - ``servo`` disable cases, collision table of the interface
+       specification, section 6
+   * - U10
+     - An interlink LOOKUP issued before a sweep restart that deferred after
+       it was recorded into the swept table.
+     - medium
+     - A deferral open at a sweep is settled and never recorded.
+     - ``dup_table`` sweep cases 0 to 6 cycles after the deciding fate
+
+9. Review of the amendments
+===========================
+
+The amended plan was read against the requirements by a reviewer with no
+part in it, given only the requirements and the plan. The findings are
+listed below with the outcome of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - W1
+     - Ring B one second off, the clock LOCKED, A's Follow_Up lost. The round
+       closed with B alone, whose seconds stood, so the clock stepped a
+       second and then fell to FREE_RUN on rounds without majority. One lost
+       Follow_Up cost the lock.
+     - high
+     - While both ring sources are enabled, a lone ring source whose whole
+       seconds are not 0 is rejected in LOCKED and HOLDOVER. The PPS alone
+       carries the round, or it counts as missed at the round timer. A true
+       step seen through one direction is followed only after
+       UNSYNCHRONIZED (README known issues).
+     - ``top_servo.test_follow_up_loss_with_ring_b_off``, its run without
+       the PPS, ``test_grandmaster_step_on_one_ring``
+   * - W2
+     - A copy with a corrupted HSR sequence number and a bad FCS moves the
+       window at its header LOOKUP, and the intact copy of the other ring
+       is judged stale.
+     - none
+     - Not a fault of the block: a ring LOOKUP writes nothing, and only the
+       COMMIT of a good fate records a number (Duplicate-table datasheet,
+       section 4).
+     - ``top_forwarding.test_flipped_sequence_bit``,
+       ``top_modes.test_quadbox_flipped_sequence_bit``
+   * - W3
+     - Two interlink deferrals on different ports, the first on a long ring
+       frame. A deferral not at the head of the queue could lose its
+       outcome when the ring port's register is reused.
+     - none
+     - Not a fault of the block: the table settles each deferral by its own
+       generation on the settlement bus, and the forwarding unit latches it
+       into its queue entry whatever the entry's place.
+     - ``dup_table.deferrals_settled_in_every_order``,
+       ``fwd.test_interlink_deferrals_every_order``, the Murphi models
+   * - W4
+     - DANP with the interlink egress congested. A copy judged new at its
+       final LOOKUP is tail-dropped, and the other LAN's copy is already a
+       duplicate, so the number is lost.
+     - medium
+     - Accepted and stated in interface section 3.14. The loss needs a
+       tail drop at the interlink egress, which line rate with the fabric
+       taking frames never causes. Counted as the tail drop.
+     - ``fwd.test_danp_tail_drop_final``
+   * - W5
+     - DANP with a 1,522-byte frame followed by 64-byte frames. Skew counted
+       at frame starts stays within 64 frames while the late copy of ``s``
+       ends after the early copy of ``s`` + 64 and is stale.
+     - medium
+     - The DANP skew bound is counted at the lookups' arrivals (interface
+       section 3.14).
+     - ``top_danp.test_skew_counted_at_frame_ends``
+   * - W6
+     - A learn offer waiting at a mode change is granted after the sweep, so
+       the SAN is announced as a proxy in the new mode.
+     - low
+     - The sweep start and a disabled interlink clear the learn register.
+     - ``top_supervision.test_offer_across_mode_change``,
+       ``test_offer_at_interlink_disable``, ``supervision.test_learn_cleared``
+
+10. Faults found by the release-3 top-level suites
+==================================================
+
+Five suites were written from the interface specification and the top's
+ports alone, without reading the RTL, and run against the models:
+``top_servo_faults``, ``top_mode_faults``, ``top_node_table``,
+``top_ptp_modes`` and ``top_mode_load``. Synthesis of every unit at the
+final RTL found one more fault. Each fault and weakness is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - V1
+     - DANH with ``SUP_CTRL`` bit 0 set and ``CTRL`` bit 3 clear. The
+       supervision frames share the host ingress, whose adapter held its
+       ready low while the host port was disabled, so no own frame was sent
+       and the node's own one-path check went blind. A frame left stuck
+       there was sent after the port was enabled again.
+     - high
+     - The host enable acts in the host multiplexer at frame boundaries,
+       and the host ingress adapter stays enabled.
+     - ``top_node_table.test_own_frames_with_host_port_disabled``,
+       ``supervision.test_host_mux_host_disabled``, checker assertions
+       ``ap_host_disabled`` and ``ap_host_disabled_alone``
+   * - V2
+     - A two-step Sync forwarded in HSR-SAN RedBox mode, the mode changed to
+       QuadBox, then its Follow_Up. The residence entries outlived the
+       mode change, so the Follow_Up left corrected by the old Sync's
+       residence instead of being dropped as an orphan.
+     - medium
+     - The mode change's sweep pulse, registered in the switch, frees every
+       entry of both ring egresses' residence tables.
+     - ``top_ptp_modes.test_mode_change_sweeps_residence_tables``
+   * - V3
+     - ``tm_phc`` synthesized alone missed 312.5 MHz by 9 ps, from
+       ``srv_active`` through the step operand select and the 33-bit adder.
+     - low
+     - The addend less one and two seconds is formed from the register
+       alone and each owner's sums are chosen at the end. Proved equal to
+       the earlier RTL.
+     - ``make synth-tm_phc``, ``top_phc``, ``phc``
+   * - V4
+     - Ring B's two-step Sync with its SFD 60 cycles after the close of a
+       round in which ring A stepped the clock. It is stamped after the
+       step but ends inside the servo's quiet time, so it is dropped and
+       that round of B is missed.
+     - low
+     - Open. One round is missed and the lock is kept (README known
+       issues).
+     - ``top_servo_faults.test_sync_just_after_a_step`` (fails)
+   * - V5
+     - Six one-step Syncs of the grandmaster on ring A, 30 cycles apart,
+       each with a new sequenceId. The receiver replaces a held record when
+       rounds close less than about 250 cycles apart, so one sample is lost.
+     - low
+     - Open. No PTP profile sends Syncs this close (README known issues).
+     - ``top_servo_faults.test_babbling_ring_a`` (fails)
+   * - V6
+     - One ring direction broken, the other a second off, the PPS right.
+       Leaving HOLDOVER through LOCKING, the lone-ring rule no longer
+       applies, so the wrong second steps the clock.
+     - medium
+     - Open. The rule of interface section 3.16 is kept as the amendment
+       set it (README known issues).
+     - ``top_servo_faults`` README
+   * - V7
+     - A Sync delivered to the interlink in a RedBox or QuadBox mode. It is
+       never edited, so with design review S7 a Sync crossing a RedBox or a
+       QuadBox pair carries no residence of either node.
+     - medium
+     - Open. The interlink carries no egress timestamp in this release
+       (README known issues).
+     - README known issues, row of the Syncs to the interlink

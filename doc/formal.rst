@@ -36,11 +36,12 @@ Every property is also written as concurrent SVA in a bound checker of
 
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
-to the depth given, in cycles. The times were measured by ``make formal``
-with three tasks in parallel, which took 176 s in all. The times of
-``node_table``, ``sup_sweep``, ``pps_gate`` and ``servo_miss`` come from a
-later run of all 23 tasks, which took 452 s with two more bounded checks
-running beside it.
+to the depth given, in cycles. The results and times come from the formal
+step of ``make ci JOBS=4`` on the RTL of commit ``2c125cf``, where the 23
+tasks ran three at a time beside the suites and the coverage run, on a
+machine shared with two layout runs (load average 6 to 9 on 8 cores). The
+step took 625 s, and every task passed. An earlier run of the same step
+under a load of 12 to 18 took 820 s with the same results.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -51,9 +52,9 @@ Task                       Unit and size                          Property      
 ``axis_tx_il``             ``tm_axis_tx``, interlink              ``tvalid`` held until ``tready``      smtbmc yices     full, 20       pass    1 s
                                                                   with a stable beat, no ``tvalid``
                                                                   in reset, no ``s_ready`` after it
-``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
+``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    3 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    12 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    25 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -62,35 +63,35 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    6 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    11 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
-``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass     9 s
+``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    20 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    49 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    59 s
                            ``tm_queue``, 4 cells                  within 24 cycles
-``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    23 s
+``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    3 s
                            2 stash slots, window 8, interlink     sweep belongs to a COMMIT, MARK,
-                           requester free                         SCRUB or interlink LOOKUP judged NEW
-                                                                  in stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery or injection of  abc bmc3         bounded, 19    pass    810 s
+                           requester and ``lk_final`` free        SCRUB or final LOOKUP judged NEW in
+                                                                  stage 3
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery or injection of  abc bmc3         bounded, 19    pass    100 s
                            sharing their set in both banks, both  a source and number, exactly one
-                           rings and the interlink                once a good copy was judged inside
-                                                                  the window and all is settled, no
-                                                                  STALE verdict forwarded
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    103 s
+                           rings and the interlink with several   once a good copy was judged inside
+                           deferrals, or both rings in DANP with  the window and all is settled, no
+                           final LOOKUPs                          STALE verdict forwarded
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    170 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    140 s
-``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    21 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    232 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    33 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
                                                                   entries share a key, a taken entry
                                                                   stays taken until its read
-``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    92 s
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    187 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
                                                                   frames, and only class 7 and one
                                                                   bypassed frame granted in its first
@@ -99,24 +100,24 @@ Task                       Unit and size                          Property      
                                                                   entry with its framing, keep and
                                                                   status, input held only while the
                                                                   MAC holds a first beat
-``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    12 s
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    31 s
                                                                   pulse: an edge at every second
                                                                   reached by counting with the gate
                                                                   open and at no other, ``PPS_WIDTH``
                                                                   cycles high
-``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    5 s
+``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    11 s
                                                                   count within 4, no pop of an empty
                                                                   FIFO, head the oldest time, a loss
                                                                   exactly when full
-``node_table``             ``tm_sup_table`` as shipped, 64 sets   a MAC is held in at most one way of   smtbmc bitwuzla  full, 3        pass    7 s
+``node_table``             ``tm_sup_table`` as shipped, 64 sets   a MAC is held in at most one way of   smtbmc bitwuzla  full, 3        pass    4 s
                            of 4 ways                              a set, and only in its own set
-``sup_sweep``              ``tm_sup_table``, row RAM cut, sweep   every tick gets its own visit within  abc bmc3         bounded, 150   pass    88 s
+``sup_sweep``              ``tm_sup_table``, row RAM cut, sweep   every tick gets its own visit within  abc bmc3         bounded, 150   pass    15 s
                            period 24 cycles                       18 cycles, before the next tick,
                                                                   sets visited in order
 ``pps_gate``               ``tm_servo_state`` and ``tm_phc`` as   gate code LOCKED or HOLDOVER only in  smtbmc yices     full, 3        pass    2 s
                            shipped                                those states, no PPS start behind a
                                                                   closed gate
-``servo_miss``             ``tm_servo_state`` as shipped          LOCKED left for HOLDOVER only on the  smtbmc yices     full, 4        pass    4 s
+``servo_miss``             ``tm_servo_state`` as shipped          LOCKED left for HOLDOVER only on the  smtbmc yices     full, 4        pass    2 s
                                                                   second missed round in a row,
                                                                   2 x ``ROUND_PERIOD`` - 1 cycles or
                                                                   more after the last offset
@@ -590,7 +591,10 @@ Checker                    Suite                        Properties
                                                         takes beats (ring egresses)
 ``tm_dup_once_chk``        ``dup_table``,               ``a_lookup_read_only``, ``a_deliver_once`` over the
                            ``dup_smoke``                deliveries of the last 2^16 cycles (cleared on an
-                                                        eviction), ``a_defer_room``
+                                                        eviction), ``a_defer_room``, ``a_il_defer_limit``,
+                                                        ``a_il_gen_unique``, ``a_il_settled_once``
+``tm_dup_table_chk``       ``dup_table``,               ``a_stale_not_forwarded``: no STALE verdict of ring A,
+                           ``dup_smoke``                ring B or the interlink with its forward flag set
 ``tm_cell_owner_chk``      ``switch``                   ``a_take_free``, ``a_free_once``,
                                                         ``a_chain_to_tail``, ``a_cells_add_up``
 ``tm_tc_table_chk``        ``switch``                   ``a_one_entry_taken``, ``a_own_key_taken``,
@@ -646,8 +650,10 @@ the proof. ``ap_holdover_two_rounds`` in ``tm_servo_chk`` keeps the count of
 missed rounds and quiet cycles of the ``servo_miss`` reference, and skips the
 period test when ``ROUND_PERIOD`` changed since the last offset. The PHC half
 of the gate property is ``ap_pps_edge_gated`` of ``tm_phc_chk``. None of these
-assertions fired in the ``supervision`` suite (17 tests) and the ``servo``
-suite (15 tests). A copy of ``tm_sup_table`` whose learns take the set of the
+assertions fired in the ``supervision`` suite (21 tests) and the ``servo``
+suite (22 tests) of the CI run of section 2, and neither did the delivery and
+stale-verdict assertions in the ``dup_table`` (40 tests) and ``dup_smoke`` (4
+tests) suites of that run. A copy of ``tm_sup_table`` whose learns take the set of the
 sweep index fired ``ap_mac_own_set`` in 8 of the 18 tests of the
 ``supervision`` suite. The other assertions were not run against planted
 faults in simulation.

@@ -138,6 +138,11 @@ cut-through turns out bad after its first beat left (section 3.4). The fabric
 must discard such a frame, and must discard an open frame when it sees a new
 start-of-frame bit.
 
+With ``tready`` held high, frames queued for ``m_il`` or ``m_host`` leave back
+to back faster than the ring ports pace the same frames (section 2.2), in
+every mode and for frames of 64 to 1,522 bytes on the ring. A stream port
+that is never held off therefore keeps the ring line rate.
+
 2.4 Host sideband
 -----------------
 
@@ -313,6 +318,39 @@ time of a 1,522-byte frame with its preamble and gap. Both limits
 include the transparent-clock delay D of section 3.9, which every frame sent
 on a ring port takes whatever its kind, so the latency of a frame never
 depends on PTP traffic.
+
+Each LOOKUP reaches the duplicate table (``lk_valid`` rises) at the cycle
+listed below, counted from its frame at the ingress pins. The windows of
+section 6.1 are counted from these arrivals. Where a row gives several cycles,
+the request arrives at the latest of them, and it is held until the table
+takes it.
+
+================  ==========================================================================
+Request           Arrival at the table
+================  ==========================================================================
+ring frame in     15 cycles after its Start on XGMII, the cycle of the fate of the port's
+the HSR modes,    previous looked-up frame, and the cycle after the decision of the port's
+at the header     previous frame
+DANP LAN frame,   1 cycle after the parser reports its end, and 2 cycles after the verdict of
+at the end        the port's previous LOOKUP
+interlink frame,  5 cycles after its ``tlast`` beat is taken, and the cycle after the
+at the end        previous interlink LOOKUP was taken
+================  ==========================================================================
+
+The parser reports a ring frame's end 3 cycles after its Terminate when the
+Terminate is in the Start's lane or a lower one, and 4 cycles after it when
+the Terminate is in a higher lane. For a frame of L bytes with FCS this is
+``7 + floor((L - 5) / 4)`` cycles after its Start, whatever the lanes, so a
+DANP LAN frame's LOOKUP arrives 4 or 5 cycles after its Terminate.
+
+The fate of a ring frame comes 4 to 11 cycles after its end is reported and
+7 or 8 cycles after its decision, whichever is later, and the decision comes
+2 cycles after the verdict at the earliest. The next Start is at least 3
+cycles after a Terminate, so a header LOOKUP waits for the previous fate only
+behind a late verdict. A header LOOKUP also waits while four deferred
+verdicts of its port are open. The interlink figure holds while the switch
+takes the interlink stream without a pause, and each cycle that it stalls the
+stream inside a frame delays the request by one cycle.
 
 3.6 Classes and scheduling
 --------------------------
@@ -755,7 +793,21 @@ padding included, unchanged.
 
 Section 3.4 holds, with the changes below, in every mode. In DANP the LAN
 ports take the place of the ring ports and the sequence number is the
-trailer's. The lookup of a DANP frame happens at the frame's end.
+trailer's, or the HSR tag's for a tagged frame on a LAN port. A DANP frame is
+looked up at its end, once it has ended good, and its outcome is final then.
+A new number is recorded at once, without waiting for the frame's admission,
+and a frame that ended bad takes no lookup. A copy judged new whose delivery
+copy is then tail-dropped at admission is therefore not replaced by the other
+LAN's copy, which is judged a duplicate. The number is lost, and it is
+counted as the tail drop it is.
+
+Because the lookup follows the frame's end, the skew bound of section 3.4 is
+counted at the lookups' arrivals at the duplicate table in DANP (section 3.5,
+4 or 5 cycles after the Terminate): the late copy of number ``s`` must arrive
+no later than the early copy of ``s`` + 64, and in the same cycle the older
+number is judged first (section 6). Arriving later by less than the DANP
+window of section 6.1, the order of the two is free, so the late copy may be
+judged stale. Arriving later still, it is stale.
 
 A frame whose number is behind the window is stale. It is neither delivered
 nor forwarded, in every mode, and counts in ``STALE`` of its port. The one
@@ -774,7 +826,10 @@ time.
 In HSR-PRP RedBox mode (trailer frames) and in QuadBox mode (tagged frames),
 a frame from the interlink is looked up by its source and sequence number
 when it has ended good, before it is admitted. Its outcome is final at that
-time. The verdicts are given below.
+time. A frame held until a ring copy's fate does not stop the lookup of later
+interlink frames, and up to four (``TM_IL_DEFER``) can be held at once. Their
+outcomes become known in the order of the ring copies' fates. The verdicts
+are given below.
 
 ===========================================  ====================================  ==========================
 Entry state for the source and number        Interlink frame                       Entry afterwards
@@ -787,13 +842,18 @@ in the window, a copy recorded               dropped, ``DUPLICATE`` of the      
 in the window, a ring copy still being       held until that copy's fate is        as above once settled
 received                                     final, then dropped if it succeeded
                                              and sent if it failed
+held by an earlier interlink frame that      dropped, ``DUPLICATE`` of the         unchanged
+waits for a ring copy's fate or is being     interlink counted
+sent
 stale                                        dropped, ``STALE`` of the interlink   unchanged
                                              counted
 ===========================================  ====================================  ==========================
 
 A ring frame whose number has both paths recorded by an interlink frame is a
 duplicate, so it is neither delivered to the interlink nor, once its port's
-path is recorded, forwarded again. No frame therefore circulates between two
+path is recorded, forwarded again. So is a ring frame whose number an
+interlink frame holds, while it waits for a ring copy's fate or is being sent
+and not yet recorded, and it is not forwarded. No frame therefore circulates between two
 rings or between the ring and a PRP LAN.
 
 3.15 Supervision and node table
@@ -801,7 +861,7 @@ rings or between the ring and a PRP LAN.
 
 While ``SUP_CTRL`` bit 0 is set, the block sends its own supervision frame
 every ``SUP_INTERVAL`` cycles, the first one ``SUP_INTERVAL`` cycles after
-the bit is set. In the two RedBox modes with ``SUP_CTRL`` bit 2 set, it also
+the bit is set, whether or not the host port is enabled. In the two RedBox modes with ``SUP_CTRL`` bit 2 set, it also
 sends one proxy frame for each proxy entry of the node table. A walker
 starts at entry 0 with each own frame and visits one entry every
 ``SUP_INTERVAL`` / 256 cycles (rounded down), so the proxy frames are spread
@@ -868,10 +928,19 @@ Learning happens in the two RedBox modes only. The source of every interlink
 frame, unless it is a multicast address or ``OWN_MAC``, is offered as a learn
 when its header has been parsed. The table serves one read-modify-write at a
 time, in the priority order supervision of A, supervision of B, learn, the
-sweep, and host reads with the proxy walker. Each port keeps one supervision update waiting, which
-is enough because a supervision frame lasts at least 21 cycles. A learn that
-cannot be served in the cycle it is offered is dropped and counts in
-``LEARN_DROP``, because the next frame of that source refreshes the entry.
+sweep, and host reads with the proxy walker. Each port keeps one supervision
+update waiting, which is enough because a supervision frame lasts at least 21
+cycles. A learn offer waits in one register until the table serves it, and an
+offer of the MAC already waiting merges with it. The register is served within
+9 cycles of the offer while supervision frames arrive at most at line rate,
+which is sooner than the next interlink frame of 60 bytes or more (15 cycles)
+can offer again. No learn is therefore dropped at line rate. An offer of
+another MAC that finds the register still waiting is dropped and counts in
+``LEARN_DROP``, because the next frame of that source offers it again. A
+mode change and a disabled interlink (``CTRL`` bit 2 clear) empty the
+register without a count, and no offer is taken while the interlink is
+disabled, so no learn offered in the old mode reaches the table after the
+sweep.
 
 The sweep visits one set every ``SUP_SWEEP`` cycles, in set order, so every
 set is visited within 64 x ``SUP_SWEEP`` cycles. Ages are now minus a
@@ -967,12 +1036,14 @@ sample closes a round of its own at once. The PPS takes part in a ring round
 if it is enabled, its sample was captured no more than ``PPS_AGE`` cycles
 before the round closes, and no step came after the capture.
 
-The reference whole second W_ref is W of ring A if A takes part, else W of
-ring B, else 0. Each source taking part gets a relative value: r = phi for
-the PPS and for the reference source, and r = (W - W_ref) x 10^9 x 2^16 + phi
-for the other ring source, taken as 2^62 with the sign of W - W_ref when W and
-W_ref differ by more than 1. Two sources agree when their relative values
-differ by at most ``VOTE_THRESHOLD`` x 2^16. The vote is 2F+1 with F = 1.
+Each source taking part gets a relative value against a reference whole
+second W_ref, which is W of ring A if A takes part, else W of ring B, else 0.
+The relative value is r = phi for the PPS and for the reference source, and r
+= (W - W_ref) x 10^9 x 2^16 + phi for the other ring source, taken as 2^62 with
+the sign of W - W_ref when W and W_ref differ by more than 1. Two sources agree
+when their relative values differ by at most ``VOTE_THRESHOLD`` x 2^16. The
+vote is 2F+1 with F = 1, by the rule for the number of sources taking part
+given below.
 
 ===============  ==============================================================  ==========================
 Sources          Rule                                                            Relative value used, m
@@ -989,6 +1060,52 @@ source taking part, counts in ``NO_MAJORITY`` and sets ``IRQ_STATUS`` bit 11.
 It uses no offset. A round that uses an offset uses O_used = W_ref x 10^9 x
 2^16 + m. The whole seconds of an offset therefore always come from a ring
 source, and with only the PPS taking part the servo keeps the seconds it has.
+
+Ring A and ring B disagree on whole seconds when both take part, W_A differs
+from W_B, and A and B do not agree by the relative values above (W_ref from
+ring A). The PPS measures phase only, so it never settles such a round, and the
+table above is not applied to all three sources. The round is decided instead
+by the clock state at the time it is voted, which includes the outcome of every
+earlier round.
+
+- In LOCKED and HOLDOVER, when exactly one of W_A and W_B is 0 (its offset is
+  within half a second of the local clock), that ring source becomes the
+  reference and W_ref is 0. The other ring source is rejected as above. The
+  reference source and the PPS, if it takes part, are then voted by the table
+  for their number, so two sources agree or have no majority and one source is
+  not voted. A round left without majority counts in ``NO_MAJORITY`` as well
+  and flags every source taking part, the rejected one included.
+- In any other state, or when neither W_A nor W_B is 0, the round has no
+  majority.
+
+When A and B agree, the vote follows the table with W_ref from ring A. This
+includes rounds in which W_A and W_B differ but the offsets meet across a half
+second, and a grandmaster step seen alike on both rings, which still steps.
+
+Rounds in which both ring sources take part follow the rules above. A round
+in which exactly one ring source takes part is decided by the rule below,
+which depends on the source enables and on the clock state at the time the
+round is voted.
+
+- While both ring sources are enabled (``SERVO_CTRL`` bits 1 and 2) and the
+  clock is LOCKED or HOLDOVER, a lone ring source whose W is not 0 is not
+  used. It is rejected as above, so it is flagged in ``SERVO_STATUS``, counts
+  in ``REJECT`` of that source and sets ``IRQ_STATUS`` bit 11. The round goes
+  on with the remaining sources by the table. If the PPS takes part it is the
+  one source, not voted, so W_ref is 0, its phase is disciplined and the servo
+  keeps its seconds. Otherwise no source is left, the round uses no offset,
+  and like a round without majority it is counted as missed when the round
+  timer runs out.
+- With only one ring source enabled, or in any state other than LOCKED and
+  HOLDOVER, or when its W is 0, the lone ring source's whole seconds stand.
+
+During a break of one ring direction, a true grandmaster step seen through
+the other direction alone is therefore not followed while the clock stays
+LOCKED or HOLDOVER. Without the PPS those rounds count as missed, so the clock
+goes to HOLDOVER and, after ``HOLDOVER_LIMIT``, to UNSYNCHRONIZED, where the
+next offset steps. With the PPS the clock stays LOCKED on the phase of the PPS
+with the old seconds, while ``REJECT`` of the ring source counts and
+``IRQ_STATUS`` bit 11 tells the firmware.
 
 3.16.3 Servo
 ~~~~~~~~~~~~
@@ -1107,7 +1224,7 @@ Offset      Name                Type  Reset        Fields
 0024        ``SPECIAL_CLASS``   RW    00000077     2:0 PTP class, 6:4 supervision class
 0028        ``BUF_FREE``        RO    see 4.5      11:0 free cells now, 27:16 fewest free cells since the
                                                    last read of this register
-002C        ``PRP_CFG``         RW    0            0 trailer keep (DANP delivery), 1 RedBox LAN (0 A,
+002C        ``PRP_CFG``         RW    00000010     0 trailer keep (DANP delivery), 1 RedBox LAN (0 A,
                                                    1 B), 6:4 NetId of HSR-PRP RedBox mode
 0030        ``SKEW_TIME``       RW    00000008     15:0 skew time in units of 2^16 cycles (section 3.14)
 0040+8n     ``HOST_ADDR_LO``    RW    0            registered address n (0 to 3), bits 31:0
@@ -1478,7 +1595,7 @@ k    Name              Counts
 2    ``SUP_MALFORMED`` supervision frames ignored as malformed
 3    ``NODE_FULL``     new nodes not stored because their set was full
 4    ``RING_BREAK``    one-path flags raised, entries and own frames
-5    ``LEARN_DROP``    learns dropped while the table was busy
+5    ``LEARN_DROP``    learns dropped while another learn waited
 ===  ================  =========================================================
 
 4.17 Modes and trailer
@@ -1486,8 +1603,11 @@ k    Name              Counts
 
 ``CTRL`` bits 6:4, ``PRP_CFG`` and ``SKEW_TIME`` configure sections 3.12 to
 3.14. ``PRP_CFG`` and ``SKEW_TIME`` follow the rule of section 4.3 for
-registers written while traffic flows. ``STATUS`` bit 1 is set while the sweep
-after a mode change runs, and bit 2 while the last ``CTRL`` write was ignored.
+registers written while traffic flows. ``PRP_CFG`` resets with NetId 1,
+because every tag a DANH node sends carries NetId 0 and an HSR-PRP RedBox
+with NetId 0 would deliver no ring frame to its LAN. ``STATUS`` bit 1 is set
+while the sweep after a mode change runs, and bit 2 while the last ``CTRL``
+write was ignored.
 
 5. Reset and initialization
 ===========================
@@ -1526,9 +1646,12 @@ Where requests can meet on one resource the outcome is listed below.
 ==================================================  ==============================================================
 Case                                                Outcome
 ==================================================  ==============================================================
-both copies of a frame end their headers in the     the copy with the older sequence number is judged first. For
-same cycle                                          the same number, A is judged first, so B's copy is held and
-                                                    discarded if A's copy is intact
+copies of one source and number from two            judged in order of arrival at the duplicate table (the cycle
+requesters                                          ``lk_valid`` rises) when they arrive the window of section 6.1
+                                                    or more cycles apart, and in either order when nearer. Either
+                                                    way exactly one copy is delivered or injected if one is intact
+ring A and ring B lookups of one source waiting     the older number is judged first, and A first for the same
+together                                            number, so B's copy is held and discarded if A's is intact
 counter events from several ports in one cycle      all counted
 counter read while it increments                    returns the value before or after the increment. The latched
                                                     high half matches the low half read
@@ -1538,7 +1661,7 @@ PHC set or step during a timestamp                  the timestamp is taken with 
 PHC set or step while a frame is inside the node    its residence uses the free-running time, so the
                                                     step does not affect it
 ``IRQ_STATUS`` event and clearing write together    the bit stays set
-reset while the fabric keeps sending                 ``s_il_tready`` stays low until initialization is done, then
+reset while the fabric keeps sending                ``s_il_tready`` stays low until initialization is done, then
                                                     beats are discarded up to the next start-of-frame bit
 timestamp FIFO full                                 the new entry is dropped and bit 2 of ``IRQ_STATUS`` set
 Follow_Up lookup in the cycle its Sync is marked    the lookup sees the mark
@@ -1557,15 +1680,44 @@ Pdelay_Req due while the arithmetic runs            sent when the arithmetic end
 capture and ``EVT_FRAC`` read in one cycle          both served, the pop first, so a full FIFO takes the capture
 capture input edge while its FIFO is full           the edge is lost, ``EVT_OVF`` counted, ``IRQ_STATUS`` bit 6 set
 set or step in the cycle a second is reached        no PPS edge that second
-``CTRL`` write changing the mode while a port is   ignored as a whole, ``STATUS`` bit 2 and ``IRQ_STATUS`` bit 13 set
-enabled
-interlink and ring LOOKUP of one source and         order free: exactly one of the two copies is delivered or
-number in one cycle                                 injected if both are intact
+``CTRL`` write changing the mode while a port       ignored as a whole, ``STATUS`` bit 2 and ``IRQ_STATUS`` bit 13
+is enabled                                          set
 supervision frame and host frame both waiting       they take turns at frame boundaries
-supervision updates of A and B and a learn in one   A, then B are served; the learn is dropped and ``LEARN_DROP``
-cycle                                               counted
-``NODE_INDEX`` write during a sweep visit            the read is served after the visit, within 64 cycles
+supervision updates of A and B and a learn in one   A, then B, then the learn are served. The learn waits in its
+cycle                                               register and is not dropped
+learn offer of the MAC of the learn waiting         merged with it, one update of the entry
+learn offer of another MAC while a learn waits      dropped, ``LEARN_DROP`` counted
+learn waiting at a mode change or when the          cleared without a count. The interlink disable drops nothing
+interlink is disabled                               else
+``NODE_INDEX`` write during a sweep visit           the read is served after the visit, within 64 cycles
 PPS capture in the cycle a round closes             order free: the capture may or may not take part
 host clock write while the servo is enabled         ignored, ``IRQ_STATUS`` bit 13 set
 ``SERVO_CTRL`` bit 0 cleared while a step is due    the step is dropped, the state is FREE_RUN
+``SERVO_CTRL`` bit 0 cleared after a round closed   the round is reported, and its offset, step and state
+and before the servo used it, then set again        change are not applied, before or after bit 0 is set again
 ==================================================  ==============================================================
+
+6.1 Order of judgement at the duplicate table
+---------------------------------------------
+
+A request arrives at the duplicate table in the cycle its ``lk_valid`` rises,
+or in the cycle the table's initialization or a sweep ends (``init_done``) if
+it was raised before or was waiting when the sweep started. An interlink
+request raised while four interlink frames (``TM_IL_DEFER``) wait for their
+settlements arrives in the cycle the first of them is settled.
+
+Two copies of one source and number from different requesters are judged in
+the order of their arrival when the later one arrives the window below or more
+cycles after the earlier one. Nearer together either may be judged first. A
+copy on ring A is always judged before a copy of the same number on ring B
+that arrives in the same cycle or later. The windows are listed below.
+
+==================================  ===================  ===================
+Earlier request                     HSR modes            DANP
+==================================  ===================  ===================
+ring A or ring B                    9 cycles             5 cycles
+interlink                           85 cycles            no interlink LOOKUP
+==================================  ===================  ===================
+
+Each window is the longest wait from arrival to issue, which the duplicate
+table's datasheet derives in its section 6.1.

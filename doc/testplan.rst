@@ -18,9 +18,30 @@ state as under ``make test`` (``-x-initial unique`` at build and
 ``dv/lib/check_results.py`` with the list of known issues. A suite that fails,
 crashes, writes no coverage data or runs no test fails the target.
 
-``dv/lib/verilator_sim.sh`` builds one Verilator model per top, file lists and
-defines, and every suite with the same three shares it. Its results go to
-``build/coverage/run/test/<suite>``. ``dv/lib/coverage_report.py`` then merges
+Both targets run the suites through ``dv/lib/run_suites.py`` on ``JOBS``
+workers. A suite whose tests took more than ``SHARD_SECONDS`` (300 s) in all,
+by the times recorded in ``dv/lib/times_test.txt`` for the simulator and in
+``dv/lib/times_coverage.txt`` for Verilator, is split into shards of whole
+tests, each chosen by ``COCOTB_TEST_FILTER``. Where Verilator has no time
+for a suite, that of the simulator is taken. The tests are dealt longest first to the
+lightest shard, and the last shard runs every test that no other shard names,
+so a test added since the times were recorded still runs once. The longest
+jobs start first. The shards of a suite are merged into one results file,
+log and coverage file and judged together by ``dv/lib/check_results.py``, so
+every suite keeps one line in the summary. A shard that writes no results or
+runs no test fails its suite, and so does a test that ran twice. Under
+``make coverage`` each Verilator model, one per top, file lists and defines,
+is built once at ``-O1`` ahead of the suites that share it. ``make ci`` runs
+its steps side by side under ``make -j``, and each runner takes a slot of
+make's jobserver for every worker past its first, so together they run at
+most ``JOBS`` jobs. The mutants start when ``make test`` has finished, and
+the closing count fails a suite that has no line or two in the summary.
+``make suite-times`` records the times of the last runs. The present times
+were recorded on a machine shared with other runs, so only their ratios to
+each other and to ``SHARD_SECONDS`` matter.
+
+The results of a suite go to ``build/coverage/run/test/<suite>``, with its
+shards in folders below it. ``dv/lib/coverage_report.py`` then merges
 the suites and writes ``build/coverage/summary.txt`` with the figures of every
 unit, the cover points, every line and branch not hit and every exclusion.
 ``build/coverage/merged.dat`` serves ``verilator_coverage --annotate``.
@@ -124,22 +145,58 @@ interlink LOOKUP, its deferral and its settlement, which drops the frame when
 the ring copy it waited for ended good and sends it when that copy failed. A
 window restart by the skew-time rule is counted apart for ring and interlink
 frames, and a sweep start while a ring LOOKUP waits counts as a sweep in
-traffic.
+traffic. Two points count several interlink frames deferred at once and a
+settlement that passes an older open deferral, and two more a final LOOKUP
+of a ring port in DANP and one that records its number. The forwarding unit
+has a point of its own with the name ``c_il_settle_out_of_order``, for the
+same event in its deferral queue, so the name has a row for each unit.
 
 The supervision points count a grant to each requester of the node table's
-arbiter, both supervision updates waiting while a learn is offered, and a
-learn that was dropped. An entry break is a sweep visit that raises the
-one-path flag of an entry, and an own break the rise of the own flag. A
-forget is a sweep visit that frees an entry, and a sweep restart a sweep that
-starts again while the table is still being cleared. A proxy frame is
-counted at its last beat.
+arbiter, both supervision updates waiting while a learn is offered, a learn
+waiting in its register for the grant, an offer merged with the waiting learn
+of its MAC, an offer of another MAC dropped while a learn waits, and a waiting
+learn cleared by a disabled interlink and by a mode change. An entry
+break is a sweep visit that raises the one-path flag of an entry, and an own
+break the rise of the own flag. A forget is a sweep visit that frees an
+entry, and a sweep restart a sweep that starts again while the table is still
+being cleared. A proxy frame is counted at its last beat.
 
 The vote points count the outcome of each round the vote decides. The
-transition points follow the clock state table of the interface
+whole-second points count rounds in which A and B take part with different
+whole seconds: a tie-break that keeps A or keeps B, one made in HOLDOVER, the
+kept ring source agreeing with the PPS, split from it or alone, no majority
+outside LOCKED and HOLDOVER or with neither W 0, and A and B in agreement.
+The lone-ring points count a round in which one ring source takes part and
+is rejected in LOCKED or HOLDOVER, once with the PPS left to carry the round
+and once with no source left. The top-level tests below place whole-second
+rounds against the model, and a jump of one second seen alike on both rings,
+which still steps.
+
+* ``top_servo.test_ring_a_second_off_while_locked`` (LOCKED)
+* ``top_servo.test_rings_a_second_apart_while_locking`` (LOCKING)
+* ``top_servo.test_holdover_second_off_on_return`` (HOLDOVER)
+* ``top_servo.test_one_second_step_alike_on_both_rings`` (the jump)
+
+A round in which one ring source takes part alone with whole seconds other
+than 0, while both ring sources are enabled and the clock is LOCKED or
+HOLDOVER, has no cover point either. The ring is rejected, and the PPS goes
+on alone or the round uses no offset, so the round timer counts it as missed
+when it runs out. The top-level tests below place it.
+
+* ``top_servo.test_follow_up_loss_with_ring_b_off`` (ring B a second off,
+  A's Follow_Up lost, with the PPS)
+* ``top_servo.test_follow_up_loss_with_ring_b_off_without_pps`` (the same
+  without the PPS)
+* ``top_servo.test_grandmaster_step_on_one_ring`` (a jump of one second seen
+  on A alone, through HOLDOVER and UNSYNCHRONIZED to a step)
+
+The transition points follow the clock state table of the interface
 specification, section 3.16.4, with the servo enabled, and the two missed
 round transitions count only when a missed round causes them. A step in
 LOCKING keeps the state and restarts the lock counter. A disable point counts
-the servo disabled in one of the four states other than FREE_RUN.
+the servo disabled in one of the four states other than FREE_RUN. Two more
+points count the servo disabled while the vote holds a closed round, and
+enabled again before the servo has taken that round.
 
 The table lists the cover points.
 
@@ -235,6 +292,10 @@ Cover point                          Event                                      
 ``c_restart_ring``                   window restarted by a ring frame after the skew time         ``tm_dup_table``    ``top_modes.test_stale_and_skew_time``
 ``c_restart_il``                     window restarted by an interlink frame after the skew time   ``tm_dup_table``    ``dup_table.sparse_source_every_40000``
 ``c_sweep_mid_traffic``              sweep starts while a ring LOOKUP waits                       ``tm_dup_table``    ``dup_table.sweep_start_with_request_waiting``
+``c_il_two_deferrals``               two or more interlink frames deferred at once                ``tm_dup_table``    ``dup_table.deferrals_settled_in_every_order``
+``c_il_settle_out_of_order``         interlink frame settled while an older deferral is open      ``tm_dup_table``    ``dup_table.deferrals_settled_in_every_order``
+``c_final_lookup``                   final LOOKUP of a ring port judged in stage 3                ``tm_dup_table``    ``dup_table.final_lookups_both_rings``
+``c_final_new_write``                final LOOKUP of a ring port judged NEW and recorded          ``tm_dup_table``    ``dup_table.final_lookups_both_rings``
 ``c_mode_danh_ring``                 ring frame decided in DANH                                   ``tm_fwd``          ``top_smoke.test_ring_to_ring_and_interlink``
 ``c_mode_danh_interlink``            interlink frame decided in DANH                              ``tm_fwd``          ``top_smoke.test_interlink_to_rings``
 ``c_mode_danp_lan``                  LAN frame decided in DANP                                    ``tm_fwd``          ``top_danp.test_trailer_forms``
@@ -249,6 +310,10 @@ Cover point                          Event                                      
 ``c_trailer_wrong_lan``              valid trailer counted in ``WRONG_LAN``                       ``tm_fwd``          ``top_danp.test_swapped_lan_identifiers``
 ``c_trailer_wrong_suffix``           trailer expected, suffix not 0x88FB                          ``tm_fwd``          ``top_danp.test_trailer_forms``
 ``c_trailer_wrong_size``             trailer expected, suffix right, size wrong                   ``tm_fwd``          ``top_danp.test_trailer_size_off_by_one``
+``c_il_defer_two``                   two or more interlink deferrals open at once                 ``tm_fwd_il``       ``fwd.test_interlink_deferrals_on_ring_copies``
+``c_il_defer_four``                  four interlink deferrals open at once                        ``tm_fwd_il``       ``fwd.test_interlink_deferrals_every_order``
+``c_il_settle_out_of_order``         interlink settlement that passes an older open deferral      ``tm_fwd_il``       ``fwd.test_interlink_deferrals_every_order``
+``c_danp_lookup_at_end``             DANP LOOKUP issued in the cycle of its end report            ``tm_fwd_ring``     ``fwd.test_danp_line_rate_slow_table``
 ``c_sup_grant_a``                    node table serves a supervision update of A                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_grant_b``                    node table serves a supervision update of B                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
 ``c_sup_grant_learn``                node table serves a learn                                    ``tm_supervision``  ``top_supervision.test_line_rate_updates``
@@ -256,7 +321,11 @@ Cover point                          Event                                      
 ``c_sup_grant_walk``                 node table serves the proxy walker                           ``tm_supervision``  ``top_supervision.test_proxy_frames_both_redbox_modes``
 ``c_sup_grant_sweep``                node table serves a sweep visit                              ``tm_supervision``  ``top_supervision.test_aging_and_return``
 ``c_sup_collision``                  updates of A and B waiting while a learn is offered          ``tm_supervision``  ``top_supervision.test_line_rate_updates``
-``c_sup_learn_drop``                 learn dropped and counted in ``LEARN_DROP``                  ``tm_supervision``  ``top_supervision.test_line_rate_updates``
+``c_sup_learn_drop``                 learn of another MAC dropped while one waits                 ``tm_supervision``  ``supervision.test_learn_merge``
+``c_sup_learn_wait``                 learn offer waiting for its grant                            ``tm_supervision``  ``supervision.test_learn_worst_case``
+``c_sup_learn_merge``                learn offer merged with the waiting one of its MAC           ``tm_supervision``  ``supervision.test_learn_merge``
+``c_sup_learn_clear_disable``        waiting learn cleared by a disabled interlink                ``tm_supervision``  ``supervision.test_learn_cleared``
+``c_sup_learn_clear_sweep``          waiting learn cleared by a mode change                       ``tm_supervision``  ``supervision.test_learn_cleared``
 ``c_sup_table_full``                 new node of a full set counted in ``NODE_FULL``              ``tm_supervision``  ``top_supervision.test_table_full``
 ``c_sup_ring_break``                 ``RING_BREAK`` counted                                       ``tm_supervision``  ``top_supervision.test_ring_break_flags_affected_nodes``
 ``c_sup_entry_break``                one-path flag of an entry rises at a sweep visit             ``tm_supervision``  ``top_supervision.test_ring_break_flags_affected_nodes``
@@ -270,6 +339,17 @@ Cover point                          Event                                      
 ``c_servo_vote_three_median``        round of three sources, median used                          ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
 ``c_servo_vote_three_reject``        round of three sources, one rejected                         ``tm_servo``        ``top_servo.test_grandmaster_loss``
 ``c_servo_vote_three_split``         round of three sources without majority                      ``tm_servo``        ``servo.vote_outcomes``
+``c_servo_whole_keep_a``             A and B apart in whole seconds, A kept by the local clock    ``tm_servo``        ``servo.whole_second_locked``
+``c_servo_whole_keep_b``             A and B apart in whole seconds, B kept by the local clock    ``tm_servo``        ``servo.whole_second_locked``
+``c_servo_whole_holdover``           whole seconds settled by the local clock in HOLDOVER         ``tm_servo``        ``servo.whole_second_holdover``
+``c_servo_whole_pps_agree``          kept ring source and the PPS agree                           ``tm_servo``        ``servo.whole_second_locked``
+``c_servo_whole_pps_split``          kept ring source and the PPS without majority                ``tm_servo``        ``servo.whole_second_locked``
+``c_servo_whole_alone``              kept ring source alone, not voted                            ``tm_servo``        ``servo.whole_second_locked``
+``c_servo_whole_split_state``        seconds apart outside LOCKED and HOLDOVER, no majority       ``tm_servo``        ``servo.whole_second_no_majority``
+``c_servo_whole_split_no_zero``      whole seconds apart with neither W 0, no majority            ``tm_servo``        ``servo.whole_second_no_majority``
+``c_servo_whole_agree``              W of A and B differ, A and B agree                           ``tm_servo``        ``servo.whole_second_no_majority``
+``c_servo_lone_pps``                 lone ring source rejected, the PPS alone used                ``tm_servo``        ``servo.lone_ring_locked``
+``c_servo_lone_alone``               lone ring source rejected, no source left                    ``tm_servo``        ``servo.lone_ring_holdover``
 ``c_servo_free_run_to_locking``      FREE_RUN to LOCKING                                          ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
 ``c_servo_locking_to_locked``        LOCKING to LOCKED                                            ``tm_servo``        ``top_servo.test_lock_cold_start_three_sources``
 ``c_servo_locked_to_locking``        LOCKED to LOCKING                                            ``tm_servo``        ``servo.state_transitions``
@@ -284,21 +364,277 @@ Cover point                          Event                                      
 ``c_servo_disable_locked``           servo disabled in LOCKED                                     ``tm_servo``        ``servo.state_transitions``
 ``c_servo_disable_holdover``         servo disabled in HOLDOVER                                   ``tm_servo``        ``servo.state_transitions``
 ``c_servo_disable_unsync``           servo disabled in UNSYNCHRONIZED                             ``tm_servo``        ``servo.state_transitions``
+``c_servo_disable_in_vote``          servo disabled while the vote holds a round                  ``tm_servo``        ``servo.disable_before_take``
+``c_servo_enable_stale``             servo enabled again while the vote holds that round          ``tm_servo``        ``servo.disable_before_take``
 ===================================  ===========================================================  ==================  ========================================================
+
+Some top-level tests check a rule against the model without a cover point
+of their own. They are listed below with their stimulus and check.
+
+===================================================  ==============================================================
+Test                                                 Stimulus and check
+===================================================  ==============================================================
+``top_danp.test_line_rate_through_aging_walk``       DANP with 64-byte trailer frames on both LANs from 4 sources
+                                                     of 120 frames with skews of 0 to 64 frames, 700 interlink
+                                                     frames offered at full rate and host register reads without
+                                                     pause, across the first SCRUB walk with ``AGING`` = 1. Each
+                                                     number is delivered once, and trailers and counters are as the
+                                                     model gives
+``top_danp.test_line_rate_through_aging_walk_long``  the same with 3 sources of 320 frames at skew 64, every 29th
+                                                     early copy corrupted, and 1,100 interlink frames
+``top_danp.test_skew_counted_at_frame_ends``         DANP, each trial from a source of its own. Number s is a
+                                                     1,522-byte frame with a bad FCS on LAN A, followed by s + 1 to
+                                                     s + 64 as 64-byte frames at the minimum gap, an idle time and
+                                                     four more. LAN B carries the same frames delayed so that its
+                                                     copy of s ends from 65 cycles before to 22 cycles after A's
+                                                     copy of s + 64, and once so that it starts with it. The model
+                                                     orders the two LOOKUPs by their arrival at the table, 4 or 5
+                                                     cycles after each Terminate. B's copy of s is delivered once
+                                                     while its LOOKUP arrives no later than that of s + 64, and is
+                                                     stale from 5 cycles after it. Between the two either outcome
+                                                     is taken, and the counters must follow it. Every other number
+                                                     is delivered once
+``top_forwarding.test_flipped_sequence_bit``         DANH, a source of its own in each case sends 937 to 1000 on
+                                                     both rings, then 1001 as a 128-byte frame whose ring A copy
+                                                     has bit 14 (or bit 6) of its sequence number flipped and a bad
+                                                     FCS, then 8 to 72 more minimum frames at line rate. Ring B's
+                                                     intact copy of 1001 comes 64, 8 or 1 frames or 5 cycles
+                                                     before, in the same cycle, or 5 cycles, 1, 8 or 64 frames
+                                                     after. Every number reaches the interlink once, no good frame
+                                                     is stale, and the corrupted copy leaves only stomped or with
+                                                     the bad-frame bit and counts as an FCS error
+``top_modes.test_quadbox_flipped_sequence_bit``      the same in QuadBox mode, where the delivered frames keep
+                                                     their tags
+``top_supervision.test_learning_at_full_load``       HSR-SAN RedBox with 64-byte supervision frames back to back on
+                                                     both ring ports from 64 ring nodes and 60-byte interlink
+                                                     frames at full rate, from 192 new SANs chosen where the
+                                                     model's table has room and then 96 of them twice each, with
+                                                     host reads of the table window. The whole table reads as the
+                                                     model gives and ``LEARN_DROP`` stays 0
+``top_supervision.test_offer_across_mode_change``    HSR-SAN and HSR-PRP RedBox in turn, with 64-byte supervision
+                                                     frames from 24 ring nodes on both ports. A 60-byte interlink
+                                                     frame of a new SAN starts 4 to 34 cycles before the write that
+                                                     disables every port, so that it ends before the write, after
+                                                     it, or only after the sweep, and the mode write follows at
+                                                     once. After the sweep ``NODE_COUNT`` reads 0 through a whole
+                                                     proxy walk, the SAN's set reads free and no proxy frame is
+                                                     sent, as the model gives
+``top_supervision.test_offer_at_interlink_disable``  HSR-SAN RedBox with the same load and a write that disables
+                                                     the interlink alone, the SAN frame ending from 36 cycles
+                                                     before to 10 cycles after it. A SAN whose frame ended 32
+                                                     cycles or more before the write is learned, a nearer one may
+                                                     be cleared, and the table, ``NODE_COUNT`` and ``LEARN_DROP``
+                                                     follow the model for the outcome read
+``top_registers.test_prp_redbox_at_reset_netid``     HSR-PRP RedBox with ``PRP_CFG`` at its reset value. The reset
+                                                     value is read as the model gives, 12 frames of a DANH node
+                                                     reach the interlink with a LAN A trailer, and trailer frames
+                                                     from the interlink enter the ring with NetId 1 in the path
+                                                     field
+``top_load.test_ring_rate_to_interlink``             DANH, QuadBox and HSR-PRP RedBox (``PRP_CFG`` NetId 3, LAN B),
+                                                     each with 600 numbers of 64, 65 and 127 bytes and 60 numbers
+                                                     of 1,522 bytes from one source on ring A and, 5 cycles later,
+                                                     on ring B, both at ring line rate (a Start every 21, 22, 37
+                                                     and 386 cycles), with ``m_il_tready`` high and ``BUF_FREE``
+                                                     read every 500 cycles. Each number is delivered once as the
+                                                     model gives. Over the second half of the run the first beats
+                                                     on ``m_il`` must span the ring period times their count within
+                                                     4 cycles, the latency of the last number must be within 4
+                                                     cycles of the first, and the peak buffer use of the last
+                                                     quarter must not exceed that of the second quarter by more
+                                                     than two frames. The figures go to ``rate_<mode>_<size>.txt``
+                                                     in the suite's build folder
+``top_mode_load.test_line_rate_with_skew``           HSR-SAN RedBox with 64-byte frames from 4 sources of 70 at
+                                                     skews of 0 to 64 frames, 1,522-byte frames to a SAN from one
+                                                     source of 68 at skew 64, and sizes of 64 to 1,522 bytes from
+                                                     2 sources at skews 64 and 37, each size repeating with the
+                                                     skew so that both ring inputs stay back to back at line rate
+                                                     (asserted); HSR-PRP RedBox (NetId 3, LAN B) and QuadBox with
+                                                     the 64-byte load. The interlink is offered SAN, LAN B trailer
+                                                     or tagged frames at full rate throughout, and every injected
+                                                     copy is then sent back in at the other ring port. Each number
+                                                     reaches ``m_il`` once, every ring frame is forwarded once to
+                                                     the other port, every interlink frame leaves A and B once, no
+                                                     returning copy leaves the node, the model tail-drops nothing,
+                                                     and frames and counters are as the model gives. The figures
+                                                     go to ``load_<case>.txt`` in the suite's build folder
+``top_mode_load.test_danp_delivery_delay``           DANP, idle egress: trailer frames of 64 to 1,522 bytes from
+                                                     either LAN at each of 8 start phases, the other LAN's copy 40
+                                                     cycles behind. Each number reaches ``m_il`` once without its
+                                                     trailer, and its first beat comes after the LOOKUP arrival of
+                                                     the earlier copy by section 3.5 of the interface
+                                                     specification. The cycles from the frame's last beat on XGMII
+                                                     to that first beat are reported in ``danp_delay.txt``, as this
+                                                     store-and-forward path has no latency target
+===================================================  ==============================================================
+
+The ``top_node_table`` suite takes the node table and the ring-break interrupt
+to their limits against the supervision model. Its tests are listed below.
+
+==========================================================  ==============================================================
+Test                                                        Stimulus and check
+==========================================================  ==============================================================
+``top_node_table.test_break_interrupt_once_until_healed``   DANH with four ring nodes, own frames looped and data frames
+                                                            on both ports and the interlink. A cut toward B raises the
+                                                            flags with bit 10 masked (``irq`` low), enabling the bit
+                                                            raises ``irq``, one write of 1 clears it and it stays clear
+                                                            while the break lasts. The cut moved toward A, and later the
+                                                            ring healed and cut again, each raise it once more. Table,
+                                                            ``SUP_STATUS``, counters and ``IRQ_STATUS`` follow the model,
+                                                            and ``irq`` rises exactly three times
+``top_node_table.test_margin_and_forget_edges``             HSR-SAN RedBox with ``SUP_UNIT`` 1,024 and two sweep rounds a
+                                                            unit. One path of each node ends 0 to 4 units before the
+                                                            other, both orders. Entries are read in the last unit of
+                                                            ``SUP_FORGET`` and the next, for ring nodes and a proxy, and a
+                                                            fifth node of a full set is refused twice a unit until aging
+                                                            frees a way, which it then takes
+``top_node_table.test_full_table_and_mode_change``          HSR-SAN RedBox, 128 ring nodes and 128 proxies fill the table
+                                                            exactly and read back whole. New nodes and learns are refused
+                                                            and counted (a learn also with ``SUP_CTRL`` bit 1 clear), bit
+                                                            14 is raised, cleared and raised again, and known entries of
+                                                            full sets are still refreshed or turned ring node. A mode
+                                                            change while full, with frames sent while the ports are held,
+                                                            frees every entry, keeps the counters and lets the refused
+                                                            node in. A supervision frame from the interlink is learned as
+                                                            its source
+``top_node_table.test_learn_overflow_at_full_rate``         HSR-SAN RedBox, 64 ring nodes sending minimum frames on both
+                                                            ports, a sweep visit every 16 cycles and host reads. 330 new
+                                                            48-bit sources, with repeats and ring-node, multicast and own
+                                                            sources among them, come in 60-byte interlink frames 21 cycles
+                                                            apart, past the table's capacity. The whole table,
+                                                            ``NODE_FULL`` and ``LEARN_DROP`` 0 follow the model
+``top_node_table.test_short_frames_learn_accounting``       The same load with 160 new SANs in 16-byte interlink frames 10
+                                                            cycles apart, no set ever full, then groups of four frames of
+                                                            one SAN. Every offer is stored or counted in ``LEARN_DROP``, a
+                                                            group never counts, and with no drop the whole table follows
+                                                            the model
+``top_node_table.test_reads_while_sweep_runs``              DANH with 128 ring nodes, ``SUP_SWEEP`` 0 and minimum frames
+                                                            on both ports. 150 reads, a third with ``NODE_INDEX`` written
+                                                            twice before bit 31 rose and a third with index bits above 7
+                                                            set, then reads asked for 0 to 30 cycles into three mode
+                                                            changes. Each latches within 64 cycles the fields that the
+                                                            model gives for the last index written
+``top_node_table.test_walk_behind_output``                  HSR-SAN RedBox with 256 proxies and ``SUP_INTERVAL`` 2,048, so
+                                                            each walk falls behind the ring rate. Both rings carry the
+                                                            model's frames, numbered once each, every walk starts at entry
+                                                            0 with its own frame and goes on without a gap, and ``SUP_TX``
+                                                            and ``SUP_SEQ`` follow
+``top_node_table.test_spoiled_copies_leave_a_path_stale``   DANH with ``MAX_LEN`` 128. Each node's copies on B are spoiled
+                                                            one way (bad FCS, TLV length 7, type 30 first, destination
+                                                            01-15-4E-00-02, runt, oversize). Each is flagged as if B were
+                                                            cut, the malformed copies count in ``SUP_MALFORMED``, the bad
+                                                            ones only in ring B's port counters, and good copies clear
+                                                            every flag
+``top_node_table.test_control_bits_during_break``           DANH with the own frames lost on B. The own flag is kept while
+                                                            ``SUP_CTRL`` bit 0 is clear, cleared from the records set at
+                                                            its rise and counted again. With bit 1 clear the entries age
+                                                            together without a flag and are freed while their frames
+                                                            arrive, then learned again
+``top_node_table.test_own_frames_with_host_port_disabled``  DANH, own frames every 1,024 cycles with ``CTRL`` bit 3 set,
+                                                            then clear. Both rings must carry the model's frames either
+                                                            way
+``top_node_table.test_own_record_margin``                   DANH, the own frames stop coming back on one port 2 or 3 units
+                                                            before the other, each order. Only the gap of 3 raises the own
+                                                            flag and counts, and a healed ring clears it
+``top_node_table.test_break_time_below_margin``             DANH with a node heard on A alone and the own frames lost on
+                                                            B. Both flags rise under ``SUP_BREAK`` 6 and are kept when it
+                                                            drops to 1, and under 1 and 0, where no age can be at most
+                                                            ``SUP_BREAK`` - 2, a healed and again broken ring raises
+                                                            nothing
+``top_node_table.test_counter_events_together``             DANH, 40 rounds of frames from 8 new nodes of a full set
+                                                            ending together on A and B in every mix of good and malformed,
+                                                            with own frames every 256 cycles. ``SUP_RX``,
+                                                            ``SUP_MALFORMED``, ``NODE_FULL`` and ``SUP_TX`` count every
+                                                            event as the model does
+==========================================================  ==============================================================
+
+The suite ``top_mode_faults`` runs faults of the release-3 modes against the
+model, each with a stimulus that the other suites do not use. Its tests are
+listed below.
+
+=====================================================  ==============================================================
+Test                                                   Stimulus and check
+=====================================================  ==============================================================
+``test_danp_trailer_edges``                            DANP, one frame or pair a case: LAN identifiers 0, 5 and F,
+                                                       trailer sizes off by the VLAN tag, the 1,528-byte frame with
+                                                       its trailer and one byte more, payload bytes that form a
+                                                       trailer, a zero pad ending in the suffix, a pad after the
+                                                       trailer, a runt with a trailer, numbers across the wrap, and
+                                                       the longest interlink frame. Each case is delivered as the
+                                                       trailer rules give and the counters follow the model
+``test_interlink_lookup_edges``                        HSR-PRP RedBox and QuadBox, ``SKEW_TIME`` 0: interlink numbers
+                                                       at ``top`` - 63 and - 64, 32,767 and 32,768 ahead, across the
+                                                       wrap, of a failed ring copy, after a bad-frame copy, repeated
+                                                       and VLAN tagged. The frames sent are those of the verdict
+                                                       table, and injected copies looped back are removed
+``test_second_interlink_frame_while_held``             QuadBox: a second interlink frame of a number held on a
+                                                       1,522-byte ring A copy, then ring B's copy. Only the first can
+                                                       be sent, only if the ring copy fails, and ring B's copy is
+                                                       neither delivered nor forwarded
+``test_silent_side_returns_with_old_numbers``          DANP and HSR-PRP RedBox: B silent while A sends 150 numbers
+                                                       with five corrupted, then B's backlog. Copies behind the
+                                                       window are stale, the corrupted numbers inside it are
+                                                       delivered from B and the one at ``top`` - 64 is lost
+``test_prp_redbox_netid_zero_and_lan_identifiers``     NetId 0 drops every DANH tag, trailers of LAN A, 0x5 and a
+                                                       VLAN size off by 4 from the interlink, ``PRP_CFG`` moved to
+                                                       NetId 2 and LAN A between frames, the longest interlink
+                                                       frames, and PTP of another and of the own network
+``test_interlink_held_off_under_ring_traffic``         HSR-SAN RedBox and QuadBox: ``m_il_tready`` low while ring A
+                                                       fills a 12-cell interlink queue, then sends in step with
+                                                       another source on ring B, two drops in a cycle, and the other
+                                                       copies follow on the other ports. Each number whose delivered
+                                                       copy was tail-dropped comes from its later copy, every number
+                                                       once, every drop counted
+``test_mode_writes_ignored_under_traffic``             DANP at line rate on both LANs and the interlink: ``CTRL``
+                                                       writes of every other mode, a reserved one and another mode
+                                                       with every enable clear are ignored and flagged, and the
+                                                       traffic goes on as in DANP
+``test_mode_change_with_frames_in_flight``             a 1,522-byte frame leaving ring B and the interlink by
+                                                       cut-through when the ports are disabled and the mode set to
+                                                       QuadBox: both copies leave whole, nothing starts in the sweep,
+                                                       and its number is new in QuadBox
+``test_danp_tagged_lan_frames``                        HSR-tagged frames on both LANs judged by the tag's number, and
+                                                       a number with a trailer on A and a tag on B: each number
+                                                       delivered once
+``test_held_interlink_frame_ring_copy_fails``          HSR-PRP RedBox and QuadBox: a held interlink frame whose ring
+                                                       copy fails with a good FCS (delivered copy tail-dropped,
+                                                       length error, oversize) is sent to both rings once
+``test_danp_own_frames_looped_back``                   DANP interlink and redundant host frames looped back into both
+                                                       LANs are duplicates, and the longest interlink frame returns
+                                                       oversize
+``test_interlink_and_ring_copy_race``                  QuadBox: a ring copy's LOOKUP swept from 68 cycles before to
+                                                       122 after the interlink frame's. Outside the windows of
+                                                       section 6.1 of the interface specification the order is fixed,
+                                                       and the number always goes exactly one way
+``test_redbox_unicasts_known_and_unknown``             HSR-SAN RedBox with the node table on: unicasts to a ring
+                                                       node, a learned SAN and an unknown address go the same ways,
+                                                       and ``NODE_COUNT`` reads 2
+``test_frames_behind_held_interlink_frame``            HSR-PRP RedBox and QuadBox: three interlink frames behind a
+                                                       held one leave each ring port after it when its ring copy
+                                                       fails, and still go when it succeeds
+``test_trailer_edits_under_backpressure``              DANP and HSR-PRP RedBox: every length modulo 4, plain and VLAN
+                                                       tagged, with ``m_il_tready`` low half of the cycles and
+                                                       ``s_il`` gaps. Trailers are stripped and appended byte for
+                                                       byte as the model gives
+=====================================================  ==============================================================
+
+``m_host`` has no sustained-rate test. It receives both copies of every PTP
+and supervision frame, which at ring line rate come at twice the ring's frame
+rate, more than its four bytes a cycle can carry for any frame above 40 bytes,
+and the interface specification sets no rate for it.
 
 4. Results
 ==========
 
-The figures below come from the ``make coverage`` run of ``.ci/run`` on a
-clean clone of the release-3 RTL on the 8-core machine, 38 suites with eight
-at a time. Every suite passed under Verilator except the three listed known
-issues. Every unit is above the 90 % threshold in lines and branches, and
-all 138 cover points of section 3 were hit in the runs of their suites.
-Each top-level test named in section 3 for a release-3 point, and each unit
-test of the servo and supervision suites named there, was also run alone on
-Verilator and hit its points; the duplicate-table tests
-``sparse_source_every_40000``, ``sweep_start_in_traffic`` and
-``sweep_start_with_request_waiting`` were not run alone.
+The figures below come from the coverage step of ``make ci JOBS=4`` on the
+RTL of commit ``2c125cf``, 38 suites with four jobs at a time shared with the
+other steps, on a machine shared with two layout runs. The step took 4,243 s
+for 74 jobs (21 Verilator models and 53 suites and shards). Every suite
+passed under Verilator (509 tests) except the two listed known issues, which
+failed as listed, and ``top_mix.test_random_soak``, which is skipped without
+``TM_SOAK``. Every unit and every RTL file is above the 90 % threshold in
+lines and branches. The only exclusions are the seven RAM models of section
+2.3. All 163 cover points of section 3 were hit in the runs of their suites,
+and every test named for them passed.
 
 The table lists the figures per unit.
 
@@ -308,9 +644,9 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_axis_rx``      88          88          100.0   50           50           100.0
 ``tm_axis_tx``      22          22          100.0   12           11           91.7
 ``tm_common``       33          33          100.0   16           16           100.0
-``tm_dup_table``    467         467         100.0   182          180          98.9
+``tm_dup_table``    537         537         100.0   226          223          98.7
 ``tm_frame_edit``   297         297         100.0   130          128          98.5
-``tm_fwd``          389         389         100.0   236          235          99.6
+``tm_fwd``          437         437         100.0   256          255          99.6
 ``tm_host_regs``    409         409         100.0   180          180          100.0
 ``tm_hsr_engine``   4           4           100.0   2            2            100.0
 ``tm_mac_rx``       176         176         100.0   74           71           95.9
@@ -318,13 +654,25 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_parser``       161         161         100.0   88           87           98.9
 ``tm_pdelay``       478         477         99.8    270          270          100.0
 ``tm_phc``          129         129         100.0   48           48           100.0
-``tm_servo``        801         798         99.6    316          312          98.7
-``tm_supervision``  367         366         99.7    180          179          99.4
-``tm_switch``       1312        1307        99.6    626          618          98.7
+``tm_servo``        826         823         99.6    332          327          98.5
+``tm_supervision``  378         377         99.7    184          183          99.5
+``tm_switch``       1312        1307        99.6    628          620          98.7
 ``tm_tc_edit``      143         143         100.0   54           54           100.0
-total               5455        5444        99.8    2514         2490         99.0
+total               5609        5598        99.8    2600         2574         99.0
 ==================  ==========  ==========  ======  ===========  ===========  ======
 
-The lines and branches not hit are listed in ``build/coverage/summary.txt``.
-They are arms that no testbench drives, for example the saturation of the
-servo's PPS age counter and of its missed-round count.
+The lowest figures by file are the branches of ``tm_axis_tx.v`` (11 of 12,
+91.7 %), ``tm_admit_hold.v`` (28 of 30, 93.3 %), ``tm_servo_round.v`` (32 of
+34, 94.1 %) and ``tm_mac_rx.v`` (71 of 74, 95.9 %). Every other file of the
+release-3 units is at 96.4 % or more in branches and 97.2 % or more in lines
+(``tm_buffer.v``). The 37 lines and branches not hit are listed in
+``build/coverage/summary.txt``. They are arms that no testbench drives, for
+example the saturation of the servo's PPS age, wait and missed-round counters
+and the default arms of its state machines.
+
+Each of the 42 tests that section 3 names for a release-3 point, from the
+point ``c_stale_drop`` on, was also run alone on Verilator with the models of
+that run, by ``dv/lib/cover_by_test.py`` on those rows of the table. Each passed
+and hit every point the table gives it (84 rows, 1 to 4,340 hits each). The
+tests named for the points of earlier releases were not run alone on this
+RTL.

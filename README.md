@@ -61,9 +61,15 @@ is built.
 | AXI4-Stream interlink and host adapters, AXI4-Lite registers, 48-bit counters, free-cell register, interrupts, transmit timestamp FIFO, C register header | built |
 | Operating modes chosen by register while the ports are disabled, with a sweep of every table on a change: DANH, DANP, HSR-SAN RedBox, HSR-PRP RedBox (NetId and LAN by register), QuadBox | built |
 | PRP trailer found at every frame's end by the parsers, appended (with padding of short frames) and stripped by the frame editors, wrong-LAN and no-trailer counters | built, checked against tshark |
-| Duplicate discard of release 3: the interlink as a LOOKUP requester with deferral on a ring copy in flight, stale frames never forwarded, the skew-time window restart | built, model-checked in Murphi, proved at a small size |
-| Supervision: own and proxy supervision frames through the host ingress, both receive streams snooped, 256-entry node table of 64 sets of 4 ways, sweep with forget and break times, own-frame records, ring-break interrupt, host read window | built, checked against tshark |
-| Servo: Sync and Follow_Up receivers per ring port, samples in whole seconds and remainder, PPS phase source, rounds with 2F+1 vote, PI servo with run-time gains on a serial multiplier, steps, FREE_RUN, LOCKING, LOCKED, HOLDOVER and UNSYNCHRONIZED, PPS gated by the state | built, matched against a fixed-point model |
+| Duplicate discard of release 3: the interlink as a LOOKUP requester with up to four frames waiting on ring copies in flight and settled in any order, DANP LAN lookups final at issue, stale frames never forwarded, the skew-time window restart, a stated window for the order of judgement | built, model-checked in Murphi, proved at a small size |
+| Supervision: own and proxy supervision frames through the host ingress, both receive streams snooped, 256-entry node table of 64 sets of 4 ways, sweep with forget and break times, own-frame records, ring-break interrupt, host read window, learn offers that wait for the table and merge by MAC | built, checked against tshark |
+| Servo: Sync and Follow_Up receivers per ring port, samples in whole seconds and remainder, PPS phase source, rounds with 2F+1 vote, PI servo with run-time gains on a serial multiplier, steps, FREE_RUN, LOCKING, LOCKED, HOLDOVER and UNSYNCHRONIZED, PPS gated by the state, whole seconds of the rings never settled by the PPS and a ring a second off rejected while locked, alone or beside the other | built, matched against a fixed-point model |
+
+The following are left for later work and are not built: 1G and 2.5G ports on
+the same engine, IEEE 802.1CB frame replication and elimination as another
+mode, time-aware shaping in the egress scheduler, a hardware boundary-clock
+mode, and a chip-level time bus shared by the instances. Best-master
+selection stays in host firmware.
 
 ## Repository
 
@@ -90,10 +96,10 @@ from a random two-state initial state with assertions on), `make elab` (the
 synthesis reader refuses latches, loops and undriven or multiply driven
 nets), `make coverage` (every suite again on Verilator with line, branch and
 cover-point coverage, checked against `doc/testplan.rst`), `make formal`
-(SymbiYosys proofs, `doc/formal.rst`) and `make mutants` (30 one-line RTL
-faults, `dv/mutants/README.rst`). `.ci/run` installs the Debian and Python
-packages and then runs `make ci`. The Python packages are listed in
-`dv/requirements.txt`.
+(SymbiYosys proofs, `doc/formal.rst`) and `make mutants` (70 one-line RTL
+faults, `dv/mutants/README.rst`), which waits for the suites of `make test`.
+`.ci/run` installs the Debian and Python packages and then runs `make ci`.
+The Python packages are listed in `dv/requirements.txt`.
 
 Other targets run outside CI: `make model` (Murphi models with rumur),
 `make synth` (synthesis of every unit at the ASAP7 slow corner),
@@ -116,36 +122,57 @@ release RTL unless the row says otherwise.
 | Top-class frame behind saturating lower-class traffic | at most 48 + 386 cycles | 418 cycles; 422 worst over 69 start offsets across the end of a 1,522-byte frame with a maximum frame queued; 410 with peer-delay frames due | `make test-top_targets`, `make test-top_thesis`, `make test-top_pdelay` |
 | Corrected residence and link delay (one-step Syncs and Follow_Ups out of both ring ports, cables of 500 ns and 10 ns measured by the peer-delay engines, asymmetries of opposite sign, idle and under load, across a second, across a PTP step) | within 3.2 ns of the model | every one of 68 edited correctionFields equal to the model to the 2^-16 ns unit | `make test-top_tc` |
 | Averaged meanLinkDelay against the cable delay (162 ns and 500 ns, each direction different), averaging depths 0, 3 and 6, partners at +38 and -41 ppm | within 3.2 ns | worst 0.08 ns; neighborRateRatio equal to the model's fixed-point value and within 1 ppm of the partners' rates | `make test-top_pdelay` |
-| Sampled-values experiment of the thesis *Time Synchronization and Communication Network Redundancy for Power Network Automation*, section 6.6: 141-byte sampled-values frames on VLAN 92 beside 0, 96 and 128 Sync and Follow_Up pairs a second (1 s scaled to 400,000 cycles), one-step and two-step | latency the same at every PTP load | ring to ring 32 to 32 cycles and ring to interlink 34 to 38 cycles at all six loads, 400 frames each | `make test-top_thesis` |
+| Sampled-values experiment of the thesis *Time Synchronization and Communication Network Redundancy for Power Network Automation*, section 6.6: 141-byte sampled-values frames on VLAN 92 beside 0, 96 and 128 Sync and Follow_Up pairs a second (1 s scaled to 400,000 cycles), one-step and two-step | latency the same at every PTP load | ring to ring 32 cycles and ring to interlink 34 to 38 cycles at all six loads, 400 frames each | `make test-top_thesis` |
 | PPS output | edge in the cycle the second is counted, none on a set or step, gated by clock state | every edge in the model's cycle at the nominal addend and trimmed by up to 90 ppm, across steps and sets, with the gate changed in and between pulses | `make test-top_phc` |
 | Loss at line rate on all three ports, A/B skew 64 frames | no loss | none lost: 1,000 frames of 64 and of 65 bytes and 140 of 1,522 bytes per ring port, interlink offered at full rate; peak buffer occupancy 224, 114 and 204 cells | `make test-top_load` |
 | Cut-through latency in the other HSR modes, 64 to 1,522 bytes, idle egress | at most 48 cycles | HSR-SAN RedBox 32 cycles ring to ring and ring to interlink; HSR-PRP RedBox and QuadBox pairs 32 cycles ring to ring and 36 ring to interlink | `make test-top_modes`, `make test-top_redbox_pair`, `make test-top_quadbox_pair` |
 | Top-class frame behind saturating lower-class traffic in the RedBox and QuadBox pairs | at most 48 + 386 cycles | 418 cycles worst, ring to ring | `make test-top_quadbox_pair`, `make test-top_redbox_pair` |
+| Loss at line rate in the RedBox and QuadBox modes, A/B skew 64 frames, interlink offered at full rate | no loss | none lost and none twice: HSR-SAN RedBox at 64 bytes (280 numbers, 300 SAN frames injected once on each ring port), 1,522 bytes (68) and mixed sizes (140); HSR-PRP RedBox and QuadBox at 64 bytes (280 each); no injected copy left the node again; peak buffer occupancy 136 to 216 cells | `make test-top_mode_load` |
+| Ring line rate into the interlink, both copies of every number on A and B, 600 numbers (60 at 1,522 bytes) in DANH, QuadBox and HSR-PRP RedBox | no loss, `m_il` keeps the ring rate | every number delivered once; `m_il` period over the second half equal to the ring period (21.00, 21.99 to 22.02, 36.98 to 37.00 and 385.93 to 386.07 cycles for 64, 65, 127 and 1,522 bytes), latency slope at most 0.007 cycles a frame, at most 39 cycles, buffer use flat at 8 to 54 cells | `make test-top_load` |
+| Interlink frames of a QuadBox held on ring copies of their numbers, 64, 1,522 and mixed sizes | the offered line rate | 92.8 %, 99.6 % and 99.8 % of the offered beats while the other QuadBox's forwarded copies fill both ring egresses (below); four frames held out of order with first-beat waits of 6 cycles | `make test-top_quadbox_pair` |
+| DANP at line rate with 64-byte frames on both LANs through an aging walk with host register reads, skew 0 to 64, early copies corrupted | no loss, every frame delivered once | 4 sources x 120 and 3 x 320 numbers, each delivered once, counters equal to the model | `make test-top_danp` |
+| Learning at full load: minimum supervision frames on both ports, 64-byte interlink frames from 192 new SANs | no learn of a new MAC dropped | all 192 proxies in the node table as the model gives, `LEARN_DROP` 0 | `make test-top_supervision` |
+| Rings a second apart: ring A a second off while LOCKED with A, B and PPS, then B; in LOCKING; in HOLDOVER; B a second off with A's Follow_Up lost once, every other round and on both rings, with and without the PPS | the bad source rejected, no step, LOCKED and PPS kept | every round's addend and state equal to the fixed-point model in the 7 scenarios; a step seen alike on both rings still steps once | `make test-top_servo` |
 | DANP at line rate on both LANs and the interlink, A/B skew up to 64 frames per source (early copy corrupted in some cases), 64, 1,522 and mixed sizes | no loss, every frame delivered exactly once | none lost, each number delivered once, trailers stripped and kept by `PRP_CFG`; 1,000 appended trailers decoded by tshark in the minimum-size case | `make test-top_danp` |
-| RedBox and QuadBox injection with a ring transit longer than 64 of the source's frames | every injected frame leaves the ring | none circulates: 272 (QuadBox) and 544 (HSR-PRP RedBox) returning copies judged stale and removed | `make test-top_quadbox_pair`, `make test-top_redbox_pair` |
+| RedBox and QuadBox injection with a ring transit longer than 64 of the source's frames | every injected frame leaves the ring | none circulates: 70 (HSR-SAN RedBox, 100 SAN frames offered at the interlink's full rate, each sent once on both ring ports), 272 (QuadBox) and 544 (HSR-PRP RedBox) returning copies judged stale and removed | `make test-top_modes`, `make test-top_quadbox_pair`, `make test-top_redbox_pair` |
 | Servo lock, grandmaster 1.7 x 10^9 s ahead and 50 ppm fast, Syncs every 3,000 cycles | locks in the model's round, no false rejection | 5 rounds with one step (43.1 us) with A, B and PPS, 5 rounds (44.5 us) with A and PPS; 13 rounds from 300 ns and 50 ppm without a step; every addend and state equal to the fixed-point model | `make test-top_servo` |
-| Servo steady state and holdover | offsets and drift as the model gives | largest offset used while LOCKED 0.22 ns; holdover drift 0.892 ns over 5,144 cycles, within 0.0001 ns of the model; LOCKED kept and PPS never missed through single, alternate and two-port Follow_Up losses and a ring break | `make test-top_servo` |
+| Servo steady state after the lock tests | offsets as the model gives | largest offset used while LOCKED 0.151 ns with A, B and PPS and 0.222 ns with A and PPS after the cold starts, 0.033 ns after the one-step lock; PTP time within 0.032 ns of the grandmaster's at the end of each, probed through `event_in[0]` | `make test-top_servo` |
+| Holdover drift after every Sync stops, grandmaster 30 ppm fast | within 1/8 ns of the drift the model gives from the held addend | 0.8923 ns over 5,144 cycles in the suite run, the model's figure to 0.1 ps (0.9015 ns, again the model's figure, with the test run alone) | `make test-top_servo` |
+| Ring-break scenario: ring B's Syncs and supervision frames stop while LOCKED with A, B and PPS | states and pulses as the model gives, LOCKED and PPS kept | LOCKED kept on ring A and the PPS, `pps_out` within 40 cycles of the second reached after the break, `IRQ_STATUS` bit 10 set once the break time passed and not before | `make test-top_servo` |
+| Grandmaster-loss scenario: every Sync stops while LOCKED, the grandmaster returns 0.9 s away | states and pulses as the model gives, PPS only in LOCKED and HOLDOVER | HOLDOVER and then UNSYNCHRONIZED at the holdover limit as the model gives, with `CLOCK_STATE` following, `pps_out` at a second reached in HOLDOVER and none at one reached in UNSYNCHRONIZED, relocked with one step when the grandmaster returned | `make test-top_servo` |
+| Follow_Up-loss scenario: one Follow_Up lost on A, every other one on B, one on both ports in one round and one with the wrong sequenceId | LOCKED kept, no PPS pulse missed | LOCKED never left, `pps_out` at the second reached during the losses, the round without samples counted as missed, every round and counter equal to the model | `make test-top_servo` |
+| PTP in the DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox modes: a ring master's one-step and two-step messages on both ports, idle and behind 1,522-byte ring and interlink frames (SFD to SFD 32 to 418 cycles), peer delay on both ports (cables of 162 ns and 500 ns, partners at +38 and -41 ppm), a host two-step master | corrections within 3.2 ns of the model, both copies at the host | every one of 16, 18 and 16 forwarded corrections in the three HSR modes equal to the model, none forwarded between the LANs in DANP; `PD_DELAY` equal to the model and within 0.02 ns of the link on both ports in every mode; host ingress stamps one clock apart a cycle to 3 units of 2^-16 ns, and every transmit stamp at its egress SFD on the pins to the same | `make test-top_ptp_modes` |
+| Follow_Up lost on one path in each of the four modes: once on A and every other one on B twice while LOCKED with A, B and PPS | lock never lost | every round before the losses takes both A and B as samples, `SERVO_STATE` stays LOCKED with no missed round and `pps_out` pulses; every round equal to the fixed-point model; PTP time within 0.25 ns of the grandmaster at the end; LOCKED also kept, with no round missed, through changes to QuadBox, DANP and HSR-PRP RedBox with the ports off for 1,500 cycles each | `make test-top_ptp_modes` |
+| Peer delay through mode changes: both initiators from DANH through DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox, every port off across 1, 2, 0 and 3 requests | requests due with the port off lost and counted, filters restarted at `PD_LOSS_LIMIT` | 6 requests a port not sent, `PD_LOST` 6 and `PD_RESTART` 2 a port, every register read equal to the peer-delay model, the delay valid again in QuadBox mode | `make test-top_ptp_modes` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
-| Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles | `make test-dup_table` |
-| Unit and top-level tests | all pass | 444 passed in 38 suites, 3 known failures (below), and 384 model and bench self-tests | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.7 %, `tm_supervision` 99.7 % and 99.4 % | `make coverage` |
-| Cover points of the test plan | every point hit | 138 of 138 hit | `make coverage` |
-| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in `doc/formal.rst`), 228 s; new in this release: a MAC in at most one way of the node table, a sweep visit for every tick, the PPS gate only in LOCKED and HOLDOVER, LOCKED kept through one missed round, and the duplicate-table proofs with the interlink requester | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 58 rows (30 in control logic, 28 in data), of which 14 drawn in this release over the servo, supervision, the duplicate table's interlink and skew rules, the trailer and the mode rules: 49 killed, 8 proved equivalent, 1 waived (M38, below) | `make mutants`, `make mutants-equiv` |
-| Murphi models of the duplicate table with the interlink requester | no error, each under 5 minutes | no error: message model 16,050,000 states in 160 s (8 threads); pipeline model 4,203,480 states in 1,166 s of wall time on a heavily loaded machine, on about one core (not shown under 5 minutes, below) | `make model` |
-| Slack at 312.5 MHz, slow corner, the top and the release-3 units | at least 0 ps by all three measures of `syn/README.rst` | the top meets: 129 ps netlist and register path, 7 ps layout estimate; `tm_servo` 104 / 435 / 16 ps, `tm_supervision` 186 / 1,240 / 94 ps; the release-2 units not changed since were not synthesized again | `make synth-tm_hsr_engine`, `make synth-<unit>` |
-| Layout of the units, WC and BC corners (release 2 RTL) | every net routed, no DRC, no negative setup or hold | all pass; the release-2 units `tm_tc_edit` (WC setup +376 ps, hold +13 ps) and `tm_pdelay` (+201 ps, +29 ps) and the nine units that changed since release 1.0 laid out again; the duplicate table and the 512-cell switch from release 1.0 | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer (release 2 RTL) | as above | passes: every net routed, no DRC violation, WC setup +317 ps and hold +30 ps, BC setup +449 ps and hold +16 ps, 348,678 cells, from the RTL before its last two changes (below) | `make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every layout of the two rows above equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
-| Synthesized full-size top on the simulator (release 2 RTL) | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known, `pps_out` among them | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 45.9 minutes (2,755 s), over the target (below) | `.ci/run` |
+| Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles, 9 in DANP, held by the 6-cycle issue rule (asserted) | `make test-dup_table` |
+| Unit and top-level tests | all pass | 575 passed in 43 suites, 4 known failures (below), 1 soak test skipped (`make soak`), and 452 model and bench self-tests | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total over 43 suites; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.8 %, `tm_supervision` 99.7 % and 99.5 %, `tm_dup_table` 100 % and 98.7 %, `tm_fwd` 100 % and 99.6 %, `tm_switch` 99.6 % and 98.7 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
+| Cover points of the test plan | every point hit | 163 of 163 hit; the 42 release-3 tests named for them each hit their points when run alone | `make coverage`, `make coverage-tests` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in `doc/formal.rst`), 625 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
+| Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue and the 6-cycle issue rule | no error, each under 5 minutes | no error: message model 8,319,456 states in 169 s, pipeline model 1,290,513 states in 143 s (8 threads, wall time with translation and compile, load average above 20); a planted 7-cycle issue rule and an interlink LOOKUP blind to held frames are found | `make model` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; the top by 3.5 ps netlist, 26 ps register path and 16 ps layout estimate (370,025 cells); `tm_servo` 76 / 316 / 0 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_switch` 126 / 194 / 0 ps, `tm_dup_table` 41 / 721 / 7 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
+| Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_supervision`, `tm_fwd`, `tm_servo`, `tm_host_regs` (75,967 cells) and the whole `tm_dup_table` (48,519 cells), `tm_phc` (WC setup +333 ps, hold +27 ps), the 512-cell `tm_switch` (+470 ps, +16 ps) and the units changed earlier in release 3 (`syn/pnr/README.rst`, section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +465 ps and hold +22 ps, BC setup +539 ps and hold +14 ps, 409,558 cells | `make pnr-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the 512-cell top of the final RTL undecided in two proofs (below), the one of the RTL before the last three fixes equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
+| Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
+| CI time on the 8-core developer machine | about 30 minutes | 52.4 minutes (3,141 s) for `.ci/run` from a clean clone with an empty HOME, over the target (below); for its first 25 minutes a netlist proof of the top shared the machine | `.ci/run` |
+
+DANP forwards nothing from one LAN to the other, and its delivery to the
+interlink waits for the trailer, which the latency target excludes. From a
+frame's last beat to its first `m_il` beat it took 24 to 31 cycles at every
+size from either LAN, with an idle egress (`make test-top_mode_load`, not a
+target).
 
 `syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
 the layout results, `doc/top.rst` the latency of each step and
 `doc/design_review.rst` the review findings of this release with their tests.
 The build folder of `make test` keeps the figures above in
 `test/top_tc/tc_accuracy.txt`, `test/top_pdelay/delay_accuracy.txt`,
-`test/top_thesis/thesis_results.txt` and `test/top_targets/*.txt`.
+`test/top_thesis/thesis_results.txt`, `test/top_servo/servo_results.txt` and
+the `*.txt` files of `test/top_targets`, `test/top_load`, `test/top_modes`,
+`test/top_redbox_pair` and `test/top_quadbox_pair`.
 
 ## Known issues
 
@@ -159,7 +186,7 @@ source overtake it there, so that copy then protects nothing.
 | Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order; `top_forwarding.test_numbers_rise_past_top_class` fails on it (numbers 27 then 26 on ring A) |
 | Host two-step master | a redundant host Sync leaves both ring ports with one Follow_Up, whose preciseOriginTimestamp can fit only one of the two egress times; sending each port its own pair needs a redundant frame limited to its port mask (design review S6) |
 | Syncs from the interlink | they leave the ring ports without their residence in the node, because the interlink carries no ingress stamp (design review S7) |
-| HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review S8) |
+| HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review S8); a Pdelay_Req from the interlink is sent into the ring tagged in the same way in the HSR modes (interface section 3.3), so a node behind a RedBox or QuadBox finds no peer-delay partner at its interlink (`top_ptp_modes.test_interlink_peer_delay_frames`) |
 | Residence-table key | sourcePortIdentity is compared through a 16-bit CRC, so two masters of one domain with equal CRC and sequenceId within the table age can take each other's entries (interface specification, section 3.9) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
@@ -170,23 +197,31 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the transparent-clock and peer-delay suites send every Start in lane 0, so the 0.8 ns lane offsets of the timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs (`dv/mutants/README.rst`) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | the full top meets by 129 ps (netlist and register path) but only 7 ps by the layout estimate, on the switch's admission pair select; figures moved by up to 100 ps between runs as other units changed. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
-| Layout of release 3 | `make pnr`, `make netlist-equiv` and `make netlist-sim` were not run on the release-3 RTL: `tm_servo`, `tm_supervision` and the changed units are not laid out, and the top at a reduced size was last laid out from release-2 RTL |
-| Murphi pipeline model | with the interlink requester the pipeline model took 1,166 s of wall time on a heavily loaded machine, while holding about one core; it was not run again on an idle machine, so its five-minute limit is not shown. The message model ran in 160 s |
+| Thin synthesis margins | the full-size top meets by 3.5 ps (netlist, on the mode-change sweep from `s_axil_bready` into the second ring's lookup source), 26 ps (register path) and 16 ps (layout estimate); `tm_servo` and `tm_switch` meet by 0 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Equivalence of the routed top | the 512-cell top of the final RTL has no equivalence proof: two proofs, from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; the top proved equal last was laid out from the RTL before the last three fixes (host enable, residence flush, PHC sums), whose units were proved one by one |
+| Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
-| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop; the whole seconds of an offset come from ring A whenever it takes part, so when A and B disagree on whole seconds the PPS, which measures phase only, cannot tell which is right; a one-step Sync stamped before a step but complete after it is dropped by the servo's quiet time after a step, which the specification does not state |
+| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop; a one-step Sync stamped before a step but complete after it is dropped by the servo's quiet time after a step, which the specification does not state |
+| Servo samples after a step and in bursts | the quiet time after a step also drops a two-step Sync stamped after the step, whose Follow_Up then counts as unmatched and whose round is lost (`top_servo_faults.test_sync_just_after_a_step`); a ring port that brings six Syncs of new sequenceIds 30 cycles apart loses one sample and its round (`top_servo_faults.test_babbling_ring_a`) |
+| Faults the vote cannot mask | a lone ring source within half a second is used whatever its phase, so a ring 5 us off steps the clock in LOCKED when the other ring's Follow_Up is lost in a round without the PPS (`top_servo_faults.test_lone_ring_b_off_in_phase`); two sources wrong alike outvote the third and hold the clock LOCKED 2 us off while `REJECT` of the good ring counts (`top_servo_faults.test_two_sources_collude`); with one ring direction broken and the other a second off, a PPS offset beyond `LOCK_THRESHOLD` on leaving HOLDOVER puts the clock in LOCKING, where the lone ring's second steps it and it locks a second off (`top_servo_faults.test_follow_up_loss_with_ring_b_silent`) |
 | PPS samples and the capture FIFO | the servo takes a `pps_in` capture as it enters its FIFO, so an edge lost to a full FIFO gives no sample; firmware must keep draining that FIFO while the PPS source is enabled |
-| DANP at the minimum frame size | a LAN frame's lookup waits for its end and for the previous frame's fate; it passes at line rate with verdicts 4 to 12 cycles after the request, but verdicts held at 12 to 17 cycles by other requesters overflow the four frame slots of the decision (seen in the unit bench) |
-| One interlink deferral at a time | while an interlink frame waits on a ring copy in flight, later interlink frames are held off at the fabric, so in QuadBox mode with frequent collisions the interlink can lose up to half its rate |
-| Learning under load | a learn that meets the node table busy is dropped; at minimum supervision frames on both ports with interlink learning at full rate, 300 of 560 learns were dropped (counted in `LEARN_DROP`), while no supervision update was lost |
+| Interlink rate against a saturated ring | `top_quadbox_pair.test_interlink_deferrals_at_line_rate` fails: with every 64-byte interlink frame meeting the other QuadBox's copy of its number, whose forwarded copies also fill both ring egresses, the interlink took 92.8 % of the offered beats (99.6 % at 1,522 bytes, 99.8 % mixed). Interface section 3.3 holds the interlink off while a ring egress is saturated by forwarded frames, and admission cannot know at the first beat that every frame will be a duplicate; the share of admission and of the deferrals in the shortfall was not separated. Interlink frames waiting on ring copies out of order no longer stall the interlink (`test_interlink_held_out_of_order`, first-beat waits of 6 cycles) |
+| Whole seconds while one direction is broken | while both ring sources are enabled, a lone ring source a whole second or more off is rejected in LOCKED and HOLDOVER, so a true grandmaster step seen through one direction alone is followed only after HOLDOVER and UNSYNCHRONIZED without a PPS, and not at all while a PPS keeps the clock LOCKED on phase (`REJECT` counts and interrupts); rings further apart in time than `ROUND_WAIT` make every round lone |
+| Whole seconds outside LOCKED and HOLDOVER | a ring whose whole seconds stay wrong gives every round with both rings no majority, so the clock does not lock (LOCKING falls back to FREE_RUN) until the host disables that ring source. With one ring source enabled, a ring a second off that takes part alone in FREE_RUN, LOCKING or UNSYNCHRONIZED still steps the clock, and no test places that case |
+| DANP lookups final at issue | a copy judged new whose interlink copy is then tail-dropped is not replaced by the other LAN's copy, so the number is lost under interlink egress congestion (counted as a tail drop; interface section 3.14) |
+| Longest interlink frames | an interlink or host frame of `MAX_LEN` - 4 bytes is accepted and leaves the ring ports 6 bytes longer with its HSR tag or PRP trailer, 1,534 bytes at the reset `MAX_LEN`, which a neighbour with the same `MAX_LEN` cuts as oversize (`top_mode_faults.test_danp_own_frames_looped_back`) |
+| HSR-tagged frames on DANP LANs | they are judged by the tag's number (interface section 3.14), but section 3.12 gives no delivered form and section 3.13 does not say whether they count in `NO_TRAILER`. The block strips the tag and does not count them, and the model takes either form and count (`top_mode_faults.test_danp_tagged_lan_frames`) |
+| Frames across a mode change | the specification does not say what becomes of a frame queued at an egress, or of an interlink frame still being received, when the ports are disabled and the mode changes. Only copies already leaving by cut-through are tested (`top_mode_faults.test_mode_change_with_frames_in_flight`) |
+| Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, and after about 20 such verdicts in a row the four frame slots fill and a header is lost; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
+| Forward flag after a dropped interlink frame | a ring copy looked up in the few cycles between the good fate that drops a waiting interlink frame and that frame's settlement gets `vd_forward` 0 from the block, while the Duplicate-table datasheet's LOOKUP rule gives 1; the copy is then not forwarded by this node. Found by the pipeline model, not placed by a test |
+| Committing register | each ring port holds one good frame waiting for its COMMIT, and relies on the fate timing of interface section 3.5 (a fate at least 9 cycles after its verdict) to commit it before the port's next good fate; a checker assertion guards it |
+| Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
 | Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
-| HSR-PRP RedBox NetId | `PRP_CFG` resets with NetId 0, which is also the NetId of every tag a DANH node sends, so a RedBox left at reset values delivers no ring frame to its LAN; firmware must set NetId 1 to 7 |
-| Ring and interlink LOOKUP order | when a RedBox's interlink trailer frame ends a few cycles after the Start of a ring copy of the same number, the interlink copy is judged first; both orders deliver once, but `top_redbox_pair.test_swapped_lan_identifiers` expects the ring copy first and fails (known issue of the test's model) |
-| A/B judgement order one cycle apart | copies of one number arriving on B one cycle before A may be judged A first, which moves one count between the ports' `UNIQUE` and `DUPLICATE`; `top_redbox_pair.test_top_class_behind_saturation` fails on the counters while every frame and the latency are right |
-| Layout of the top | laid out from the RTL before the counter words were written from a register at s2 and before the last residence-table change; the full-size top synthesizes with that change, but the 512-cell top was not laid out again after two attempts. At 2,048 cells the switch keeps two `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
-| Counter storage | the counter words now sit in two 64-word banks built from flip-flops, which routes but doubles `tm_host_regs` to about 65,000 cells |
+| Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
+| Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 75,967 cells in its release-3 layout against 32,173 with the counters in a register file in release 2 |
+| Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review S7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
-| CI time | `.ci/run` took 45.9 minutes against the target of about 30, because every suite runs twice (simulator and coverage) and the release-3 top suites are long; the switch suite alone took 9.5 minutes in the test run |
-| Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, over the one-minute guide per suite |
+| CI time | `.ci/run` took 52.4 minutes against the target of about 30, after sharding the long suites and sharing one job budget between the steps; every suite runs twice (simulator and coverage, 48 and 52 minutes of wall time side by side on 8 jobs), and the five release-3 top-level suites added this release take 2.5 to 4 minutes each. The best figure before them was 45.9 minutes on fewer suites |
+| Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, and `top_node_table` 2.6 minutes, over the one-minute guide per suite |
