@@ -2,9 +2,9 @@
 .. interface.rst : ports, registers and visible behaviour of tm_hsr_engine
 .. =============================================================================
 
-#####################################
+######################################
 Tourmaline-HSR interface specification
-#####################################
+######################################
 
 1. Overview
 ===========
@@ -251,13 +251,13 @@ ports (each if enabled). The tag is inserted after the source address, or
 after the VLAN tag if the frame has one. The path identifier is that of the
 egress port, the LSDU size is computed from the frame, and both copies carry
 the same sequence number. The number is taken from the node's 16-bit sequence
-counter, which is 0 after reset, when the first ring egress commits to
-sending the frame, so numbers
-leave that ring port in increasing order even when classes overtake one
-another. The other ring port sends the frame with the same number in its own
-queue order. At that time the pair (source address, number) is recorded in
-the duplicate table with both paths marked, so copies that return around the
-ring are neither delivered nor forwarded again, however late they come.
+counter (0 after reset) when the first ring egress commits to sending the
+frame. Numbers therefore leave that ring port in increasing order even when
+classes overtake one another. The other ring port sends the frame with the
+same number in its own queue order. When the number is taken, the pair (source
+address, number) is recorded in the duplicate table with both paths marked, so
+copies that return around the ring are neither delivered nor forwarded again,
+however late they come.
 
 A redundant host frame is handled like an interlink frame. A raw host frame
 is sent unchanged to the ports of its ``port_mask``.
@@ -268,12 +268,12 @@ every queue the frame may enter can take a frame of ``MAX_LEN`` bytes, and
 every egress the frame may leave by holds no more than two frames of
 ``MAX_LEN`` bytes queued in all its classes. The cells are taken from the
 shared pool only, and a queue whose limit is below one frame of ``MAX_LEN``
-bytes is left out of the test (section 3.8). Host frames are held off by
-their own class (section 3.8). Ring traffic is
-admitted against the whole shared pool, so a ring egress that is saturated by
-forwarded frames holds the interlink off instead of losing ring frames, and
-the interlink gets the rest of the ring's capacity. Interlink and host frames
-are stored completely before they are sent.
+bytes is left out of the test. Host frames are held off by their own class.
+Section 3.8 gives both rules. Ring traffic is admitted against the whole
+shared pool, so a ring egress that is saturated by forwarded frames holds the
+interlink off instead of losing ring frames, and the interlink gets the rest
+of the ring's capacity. Interlink and host frames are stored completely before
+they are sent.
 
 3.4 Duplicate discard
 ---------------------
@@ -311,19 +311,19 @@ whose FCS turns out bad leaves with its FCS inverted.
 -----------
 
 With an idle egress, the first data of an HSR frame leaves no more than 48
-cycles after its Start is on the ring input: the Start on the other ring
-port, or the first beat (``tvalid``) on ``m_il``. A top-class frame behind
-saturating lower-class traffic waits at most 48 + 386 cycles, 386 being the
-time of a 1,522-byte frame with its preamble and gap. Both limits
-include the transparent-clock delay D of section 3.9, which every frame sent
-on a ring port takes whatever its kind, so the latency of a frame never
-depends on PTP traffic.
+cycles after its Start is on the ring input. The first data is the Start on
+the other ring port, or the first beat (``tvalid``) on ``m_il``. A top-class
+frame behind saturating lower-class traffic waits at most 48 + 386 cycles,
+where 386 cycles is the time of a 1,522-byte frame with its preamble and gap.
+Both limits include the transparent-clock delay D of section 3.9. Every frame
+sent on a ring port takes that delay whatever its kind, so the latency of a
+frame never depends on PTP traffic.
 
-Each LOOKUP reaches the duplicate table (``lk_valid`` rises) at the cycle
+Each LOOKUP reaches the duplicate table (``lk_valid`` rises) in the cycle
 listed below, counted from its frame at the ingress pins. The windows of
 section 6.1 are counted from these arrivals. Where a row gives several cycles,
-the request arrives at the latest of them, and it is held until the table
-takes it.
+the request arrives at the latest of them and is held until the table takes
+it.
 
 ================  ==========================================================================
 Request           Arrival at the table
@@ -343,14 +343,14 @@ the Terminate is in a higher lane. For a frame of L bytes with FCS this is
 ``7 + floor((L - 5) / 4)`` cycles after its Start, whatever the lanes, so a
 DANP LAN frame's LOOKUP arrives 4 or 5 cycles after its Terminate.
 
-The fate of a ring frame comes 4 to 11 cycles after its end is reported and
-7 or 8 cycles after its decision, whichever is later, and the decision comes
-2 cycles after the verdict at the earliest. The next Start is at least 3
-cycles after a Terminate, so a header LOOKUP waits for the previous fate only
-behind a late verdict. A header LOOKUP also waits while four deferred
-verdicts of its port are open. The interlink figure holds while the switch
-takes the interlink stream without a pause, and each cycle that it stalls the
-stream inside a frame delays the request by one cycle.
+The fate of a ring frame comes 4 to 11 cycles after its end is reported or 7
+or 8 cycles after its decision, whichever is later. The decision comes at the
+earliest 2 cycles after the verdict. The next Start is at least 3 cycles after
+a Terminate, so a header LOOKUP waits for the previous fate only behind a late
+verdict. A header LOOKUP also waits while four deferred verdicts of its port
+are open. The interlink figure holds while the switch takes the interlink
+stream without a pause. Each cycle that the switch stalls the stream inside a
+frame delays the request by one cycle.
 
 3.6 Classes and scheduling
 --------------------------
@@ -801,26 +801,27 @@ copy is then tail-dropped at admission is therefore not replaced by the other
 LAN's copy, which is judged a duplicate. The number is lost, and it is
 counted as the tail drop it is.
 
-Because the lookup follows the frame's end, the skew bound of section 3.4 is
-counted at the lookups' arrivals at the duplicate table in DANP (section 3.5,
-4 or 5 cycles after the Terminate): the late copy of number ``s`` must arrive
-no later than the early copy of ``s`` + 64, and in the same cycle the older
-number is judged first (section 6). Arriving later by less than the DANP
-window of section 6.1, the order of the two is free, so the late copy may be
-judged stale. Arriving later still, it is stale.
+In DANP the lookup follows the frame's end, so the skew bound of section 3.4
+is counted at the lookups' arrivals at the duplicate table (section 3.5). The
+late copy of number ``s`` must arrive no later than the early copy of
+``s`` + 64. When both arrive in the same cycle, the older number is judged
+first (section 6). When the late copy arrives after the early copy of
+``s`` + 64 by less than the DANP window of section 6.1, the order of the two
+is free, so the late copy may be judged stale. When it arrives later still, it
+is stale.
 
 A frame whose number is behind the window is stale. It is neither delivered
-nor forwarded, in every mode, and counts in ``STALE`` of its port. The one
-exception is the skew-time rule: a number that is neither in the window nor
-up to 32,767 ahead of ``top`` is new, and restarts the window at that number
-(``top`` becomes the number, and only its bit is recorded), when the source's
-entry has not been refreshed for more than ``SKEW_TIME`` units of 2^16
-cycles. Such a frame counts in ``WINDOW_RESTART`` of its port and is handled
-as new. An entry counts as not refreshed for more than ``SKEW_TIME`` units
-between ``SKEW_TIME`` + 1 and ``SKEW_TIME`` + 2 units after the last frame of
-the source that entered the table. ``SKEW_TIME`` = 0 disables the rule. The
-register must stay below the time the source's counter takes to move 32,768
-numbers (about 2.2 ms at the full frame rate) and above the A/B skew in
+nor forwarded, in every mode, and counts in ``STALE`` of its port. The
+skew-time rule is the one exception. A number that is neither in the window
+nor up to 32,767 ahead of ``top`` is new when the source's entry has not been
+refreshed for more than ``SKEW_TIME`` units of 2^16 cycles. It then restarts
+the window at that number (``top`` becomes the number, and only its bit is
+recorded). Such a frame counts in ``WINDOW_RESTART`` of its port and is
+handled as new. An entry counts as not refreshed for more than ``SKEW_TIME``
+units between ``SKEW_TIME`` + 1 and ``SKEW_TIME`` + 2 units after the last
+frame of the source that entered the table. ``SKEW_TIME`` = 0 disables the
+rule. The register must stay below the time the source's counter takes to move
+32,768 numbers (about 2.2 ms at the full frame rate) and above the A/B skew in
 time.
 
 In HSR-PRP RedBox mode (trailer frames) and in QuadBox mode (tagged frames),
@@ -853,8 +854,8 @@ A ring frame whose number has both paths recorded by an interlink frame is a
 duplicate, so it is neither delivered to the interlink nor, once its port's
 path is recorded, forwarded again. So is a ring frame whose number an
 interlink frame holds, while it waits for a ring copy's fate or is being sent
-and not yet recorded, and it is not forwarded. No frame therefore circulates between two
-rings or between the ring and a PRP LAN.
+and not yet recorded, and it is not forwarded. No frame therefore circulates
+between two rings or between the ring and a PRP LAN.
 
 3.15 Supervision and node table
 -------------------------------
@@ -988,13 +989,13 @@ end good, with or without VLAN and HSR tags, with versionPTP 2, the
 domainNumber ``SERVO_DOMAIN`` and a sourcePortIdentity whose clockIdentity is
 ``GM_ID``, holding at least 44 bytes of PTP message. It ignores every other
 frame. A Sync (messageType 0) with twoStepFlag set becomes the port's pending
-Sync: its sequenceId, its correctionField cS and its ingress timestamp t2
-(section 4.7). A pending Sync that is replaced by a new Sync counts in
-``FU_MISSING`` of the port. A Follow_Up (messageType 8) whose sequenceId is
-that of the pending Sync makes a sample and clears the pending Sync. Any other
-Follow_Up counts in ``FU_UNMATCHED`` of the port and is ignored. A Sync with
-twoStepFlag clear makes a sample at once (with cF = 0), and replaces a pending
-Sync as above.
+Sync, which holds its sequenceId, its correctionField cS and its ingress
+timestamp t2 (section 4.7). A pending Sync that is replaced by a new Sync
+counts in ``FU_MISSING`` of the port. A Follow_Up (messageType 8) whose
+sequenceId is that of the pending Sync makes a sample and clears the pending
+Sync. Any other Follow_Up counts in ``FU_UNMATCHED`` of the port and is
+ignored. A Sync with twoStepFlag clear makes a sample at once (with cF = 0),
+and replaces a pending Sync as above.
 
 A sample is the offset of PTP time from the grandmaster,
 
@@ -1011,15 +1012,15 @@ s x 10^9 x 2^16 + f. A sample with s at or beyond plus or minus 2^31 is not used
 and counts in ``SAMPLE_RANGE``. Each used sample counts in ``SAMPLES`` of its
 source.
 
-The phase of a sample is its signed distance to the nearest whole second:
-phi = f and W = s when f < 5 x 10^8 x 2^16, otherwise phi = f - 10^9 x 2^16
-and W = s + 1, so that O = W x 10^9 x 2^16 + phi.
+The phase phi of a sample is its signed distance to the nearest whole second
+W. When f < 5 x 10^8 x 2^16, phi = f and W = s. Otherwise phi = f - 10^9 x
+2^16 and W = s + 1. In both cases O = W x 10^9 x 2^16 + phi.
 
 The PPS source takes each ``pps_in`` capture (section 3.11) when it is
 captured. With the captured time's nanoseconds n and fraction r, its sample is
 phi_P = n x 2^16 + r when n < 5 x 10^8, otherwise n x 2^16 + r - 10^9 x 2^16,
 minus ``PPS_DELAY`` x 2^16. It counts in ``SAMPLES`` of the PPS and replaces
-the previous PPS sample. It measures phase only. An edge lost to a full
+the previous PPS sample. The PPS measures phase only. An edge lost to a full
 capture FIFO gives no sample, so the host must keep that FIFO drained while
 the PPS source is enabled.
 
@@ -1028,13 +1029,14 @@ the PPS source is enabled.
 
 Samples are voted in rounds. The first ring sample opens a round with its
 sequenceId. The round closes as soon as every enabled ring port has given a
-sample of that sequenceId, so a round with one ring source enabled closes at
-its sample, or ``ROUND_WAIT`` cycles after it opened, whichever comes first. A ring sample with another sequenceId while a round is open
-closes the open round first and then opens a new one. A ring source that is
-not enabled gives no samples. While neither ring source is enabled, each PPS
-sample closes a round of its own at once. The PPS takes part in a ring round
-if it is enabled, its sample was captured no more than ``PPS_AGE`` cycles
-before the round closes, and no step came after the capture.
+sample of that sequenceId, or ``ROUND_WAIT`` cycles after it opened, whichever
+comes first. A round with one ring source enabled therefore closes at its
+sample. A ring sample with another sequenceId while a round is open closes the
+open round first and then opens a new one. A ring source that is not enabled
+gives no samples. While neither ring source is enabled, each PPS sample closes
+a round of its own at once. The PPS takes part in a ring round if it is
+enabled, its sample was captured no more than ``PPS_AGE`` cycles before the
+round closes, and no step came after the capture.
 
 Each source taking part gets a relative value against a reference whole
 second W_ref, which is W of ring A if A takes part, else W of ring B, else 0.
@@ -1061,6 +1063,10 @@ It uses no offset. A round that uses an offset uses O_used = W_ref x 10^9 x
 2^16 + m. The whole seconds of an offset therefore always come from a ring
 source, and with only the PPS taking part the servo keeps the seconds it has.
 
+When A and B agree, the vote follows the table with W_ref from ring A. This
+includes rounds in which W_A and W_B differ but the offsets meet across a half
+second, and a grandmaster step seen alike on both rings, which still steps.
+
 Ring A and ring B disagree on whole seconds when both take part, W_A differs
 from W_B, and A and B do not agree by the relative values above (W_ref from
 ring A). The PPS measures phase only, so it never settles such a round, and the
@@ -1073,29 +1079,22 @@ earlier round.
   reference and W_ref is 0. The other ring source is rejected as above. The
   reference source and the PPS, if it takes part, are then voted by the table
   for their number, so two sources agree or have no majority and one source is
-  not voted. A round left without majority counts in ``NO_MAJORITY`` as well
-  and flags every source taking part, the rejected one included.
+  not voted. A round left without majority is handled as above, and the
+  rejected source is among the sources it flags.
 - In any other state, or when neither W_A nor W_B is 0, the round has no
   majority.
 
-When A and B agree, the vote follows the table with W_ref from ring A. This
-includes rounds in which W_A and W_B differ but the offsets meet across a half
-second, and a grandmaster step seen alike on both rings, which still steps.
-
-Rounds in which both ring sources take part follow the rules above. A round
-in which exactly one ring source takes part is decided by the rule below,
-which depends on the source enables and on the clock state at the time the
-round is voted.
+A round in which exactly one ring source takes part is decided by the rule
+below, which depends on the source enables and on the clock state at the time
+the round is voted.
 
 - While both ring sources are enabled (``SERVO_CTRL`` bits 1 and 2) and the
   clock is LOCKED or HOLDOVER, a lone ring source whose W is not 0 is not
-  used. It is rejected as above, so it is flagged in ``SERVO_STATUS``, counts
-  in ``REJECT`` of that source and sets ``IRQ_STATUS`` bit 11. The round goes
-  on with the remaining sources by the table. If the PPS takes part it is the
-  one source, not voted, so W_ref is 0, its phase is disciplined and the servo
-  keeps its seconds. Otherwise no source is left, the round uses no offset,
-  and like a round without majority it is counted as missed when the round
-  timer runs out.
+  used. It is rejected as above. The round goes on with the remaining sources
+  by the table. If the PPS takes part it is the one source, not voted, so
+  W_ref is 0, its phase is disciplined and the servo keeps its seconds.
+  Otherwise no source is left, the round uses no offset, and like a round
+  without majority it is counted as missed when the round timer runs out.
 - With only one ring source enabled, or in any state other than LOCKED and
   HOLDOVER, or when its W is 0, the lone ring source's whole seconds stand.
 
@@ -1117,12 +1116,13 @@ signed 16-bit mantissa M and a shift S (``KP``, ``KI``), and X * K stands for
 floor(M x X / 2^S).
 
 A round with an offset steps when W_ref is not -1, 0 or 1, or when the
-magnitude of O_used exceeds ``STEP_THRESHOLD`` x 2^16. A step moves PTP time by
--O_used cut to whole nanoseconds: with n = floor(m / 2^16), the step is by -W_ref
-seconds and -n nanoseconds, normalized to seconds and 0 to 10^9 - 1
-nanoseconds, applied through the same port as a host step (section 4.7). It
-keeps I and sets the addend to N + I, drops both pending Syncs, the open
-round and the PPS sample, counts in ``STEPS`` and enters LOCKING.
+magnitude of O_used exceeds ``STEP_THRESHOLD`` x 2^16. A step moves PTP time
+by -O_used cut to whole nanoseconds. With n = floor(m / 2^16), the step is by
+-W_ref seconds and -n nanoseconds, normalized to seconds and 0 to 10^9 - 1
+nanoseconds, and is applied through the same port as a host step (section
+4.7). A step keeps I and sets the addend to N + I. It drops both pending
+Syncs, the open round and the PPS sample, counts in ``STEPS`` and enters
+LOCKING.
 
 Otherwise the offset o = O_used enters the PI servo:
 
@@ -1207,145 +1207,145 @@ first, so the read returns the written value.
 The register map is given below. Offsets are in hexadecimal, and the reset
 value applies to the whole register.
 
-==========  ==================  ====  ===========  ==================================================
-Offset      Name                Type  Reset        Fields
-==========  ==================  ====  ===========  ==================================================
-0000        ``ID``              RO    544D4852     "TMHR"
-0004        ``VERSION``         RO    00030000     release 3.0
-0008        ``STATUS``          RO    0            0 initialization done, 1 mode sweep running,
-                                                   2 last ``CTRL`` write ignored
-000C        ``CTRL``            RW    0            0 ring A enable, 1 ring B enable, 2 interlink enable,
-                                                   3 host enable, 6:4 mode (section 3.12)
-0010        ``OWN_MAC_LO``      RW    0            own MAC address bits 31:0
-0014        ``OWN_MAC_HI``      RW    0            15:0 own MAC address bits 47:32
-0018        ``MAX_LEN``         RW    000005F8     13:0 maximum frame length in bytes with FCS (1,528)
-001C        ``AGING``           RW    00000774     15:0 entry forget time in units of 2^16 cycles
-0020        ``SUPPRESS_AGE``    RW    00000400     15:0 suppression time in units of 1,024 cycles
-0024        ``SPECIAL_CLASS``   RW    00000077     2:0 PTP class, 6:4 supervision class
-0028        ``BUF_FREE``        RO    see 4.5      11:0 free cells now, 27:16 fewest free cells since the
-                                                   last read of this register
-002C        ``PRP_CFG``         RW    00000010     0 trailer keep (DANP delivery), 1 RedBox LAN (0 A,
-                                                   1 B), 6:4 NetId of HSR-PRP RedBox mode
-0030        ``SKEW_TIME``       RW    00000008     15:0 skew time in units of 2^16 cycles (section 3.14)
-0040+8n     ``HOST_ADDR_LO``    RW    0            registered address n (0 to 3), bits 31:0
-0044+8n     ``HOST_ADDR_HI``    RW    0            15:0 bits 47:32, 31 valid
-0060+4p     ``PCP_MAP``         RW    00FAC688     ingress port p: 3c+2:3c class of PCP c, 26:24 default
-0070+4e     ``STRICT``          RW    1            egress e: 3:0 number of strict classes (0 to 8)
-0080+20e+4c ``QUANTUM``         RW    000005F8     egress e, class c: 15:0 DRR quantum in bytes
-0100+20e+4c ``QUEUE``           RW    see 4.5      egress e, class c: 11:0 reservation, 27:16 limit (cells)
-0180        ``PHY_RX_LAT_A``    RW    0            ring A receive PHY latency, ns in 16.16
-0184        ``PHY_TX_LAT_A``    RW    0            ring A transmit PHY latency, ns in 16.16
-0188        ``ASYM_A``          RW    0            ring A asymmetry, signed ns in 16.16 (section 3.9)
-0190        ``PHY_RX_LAT_B``    RW    0            ring B, as for A
-0194        ``PHY_TX_LAT_B``    RW    0
-0198        ``ASYM_B``          RW    0
-0200        ``PHC_CMD``         WO    0            0 set, 1 step, 2 latch (write 1)
-0204        ``PHC_SEC_HI``      RW    0            15:0 seconds 47:32 for set
-0208        ``PHC_SEC_LO``      RW    0            seconds 31:0 for set, signed seconds for step
-020C        ``PHC_NS``          RW    0            nanoseconds for set and step (below 10^9)
-0220        ``PHC_LATCH_SEC_HI`` RO   0            15:0 latched seconds 47:32
-0224        ``PHC_LATCH_SEC_LO`` RO   0            latched seconds 31:0
-0228        ``PHC_LATCH_NS``    RO    0            latched nanoseconds
-022C        ``PHC_LATCH_FRAC``  RO    0            15:0 latched 2^-16 ns
-0230        ``PHC_ADDEND_NS``   RW    3            7:0 nanoseconds added each cycle
-0234        ``PHC_ADDEND_FRAC`` RW    33333333     fraction added each cycle, 2^-32 ns
-0240        ``CLOCK_STATE``     RW    0            1:0 clock state (section 4.11)
-0244        ``PPS_CTRL``        RW    0            0 PPS output enable
-0248        ``PPS_WIDTH``       RW    01DCD650     27:0 PPS pulse width in cycles (100 ms)
-0250        ``CLOCK_ID_HI``     RW    0            clockIdentity bits 63:32
-0254        ``CLOCK_ID_LO``     RW    0            clockIdentity bits 31:0
-0258        ``PTP_CFG``         RW    0            7:0 domainNumber, 11:8 majorSdoId, 23:16
-                                                   logMessageInterval (signed) of Pdelay_Req
-0260+20i    ``EVT_INFO``        RO    0            input i: 2:0 entries (0 to 4), 31 head entry valid
-0264+20i    ``EVT_SEC_HI``      RO    0            input i head entry: 15:0 seconds 47:32
-0268+20i    ``EVT_SEC_LO``      RO    0            input i head entry: seconds 31:0
-026C+20i    ``EVT_NS``          RO    0            input i head entry: nanoseconds
-0270+20i    ``EVT_FRAC``        RO    0            input i head entry: 15:0 2^-16 ns; a read pops it
-0300        ``IRQ_STATUS``      W1C   0            see 4.9
-0304        ``IRQ_ENABLE``      RW    0            same bits as ``IRQ_STATUS``
-0310        ``TS_COUNT``        RO    0            4:0 entries in the transmit timestamp FIFO
-0314        ``TS_INFO``         RO    0            7:0 tag, 9:8 egress port, 31 valid (head entry)
-0318        ``TS_SEC_HI``       RO    0            15:0 head entry seconds 47:32
-031C        ``TS_SEC_LO``       RO    0            head entry seconds 31:0
-0320        ``TS_NS``           RO    0            head entry nanoseconds
-0324        ``TS_FRAC``         RO    0            15:0 head entry 2^-16 ns; a read pops the entry
-0400        ``TC_CTRL``         RW    0            0 transparent clock enable
-0404        ``TC_AGE``          RW    00001388     15:0 residence entry age in units of 2^16 cycles
-0800        ``SERVO_CTRL``      RW    0            0 servo enable, 1 source A, 2 source B, 3 source PPS
-0804        ``SERVO_STATE``     RO    0            2:0 state: 0 FREE_RUN, 1 LOCKING, 2 LOCKED,
-                                                   3 HOLDOVER, 4 UNSYNCHRONIZED
-0808        ``SERVO_STATUS``    RO    0            last round: 2:0 sources taking part (0 A, 1 B,
-                                                   2 PPS), 6:4 sources flagged, 8 no majority,
-                                                   9 not voted (one source), 10 stepped
-0810        ``GM_ID_HI``        RW    0            grandmaster clockIdentity bits 63:32
-0814        ``GM_ID_LO``        RW    0            grandmaster clockIdentity bits 31:0
-0818        ``SERVO_DOMAIN``    RW    0            7:0 domainNumber of the grandmaster
-0820        ``KP``              RW    0            15:0 mantissa (signed), 21:16 shift
-0824        ``KI``              RW    0            15:0 mantissa (signed), 21:16 shift
-0828        ``STEP_THRESHOLD``  RW    000F4240     29:0 ns (1 ms)
-082C        ``LOCK_THRESHOLD``  RW    00000064     29:0 ns (100 ns)
-0830        ``UNLOCK_THRESHOLD`` RW   000003E8     29:0 ns (1 us)
-0834        ``VOTE_THRESHOLD``  RW    000003E8     29:0 ns (1 us)
-0838        ``LOCK_COUNT``      RW    00000004     7:0 offsets within the lock threshold in a row
-083C        ``MISS_LIMIT``      RW    00000003     7:0 missed rounds before holdover (at least 2)
-0840        ``ROUND_WAIT``      RW    0004C4B4     round wait in cycles (1 ms)
-0844        ``ROUND_PERIOD``    RW    1BF08EB0     missed-round period in cycles (1.5 s)
-0848        ``HOLDOVER_LIMIT``  RW    045D964B     holdover limit in units of 256 cycles (60 s)
-084C        ``PPS_DELAY``       RW    0            signed ns subtracted from the PPS phase
-0850        ``PPS_AGE``         RW    12A05F20     oldest PPS sample a round takes, cycles (1 s)
-0860+8s     ``OFFSET_HI``       RO    0            source s (0 A, 1 B, 2 PPS, 3 used) in the last
-0864+8s     ``OFFSET_LO``       RO    0            round: signed 64-bit offset, saturated
-0880        ``SERVO_ADDEND_HI`` RO    3            7:0 addend in use, ns
-0884        ``SERVO_ADDEND_LO`` RO    33333333     addend in use, 2^-32 ns
-0888        ``INTEGRAL_HI``     RO    0            integral I bits 39:32, sign-extended
-088C        ``INTEGRAL_LO``     RO    0            integral I bits 31:0
-0890        ``ROUND_COUNT``     RO    0            rounds closed since reset
-0900        ``SUP_CTRL``        RW    0            0 transmit enable, 1 node table enable, 2 proxy
-                                                   frames enable, 15:8 destination byte XX
-0904        ``SUP_INTERVAL``    RW    2540BE40     supervision interval in cycles (2 s)
-0908        ``SUP_UNIT``        RW    00098968     23:0 cycles per time unit (2 ms)
-090C        ``SUP_FORGET``      RW    00007530     14:0 forget time in units (60 s)
-0910        ``SUP_BREAK``       RW    00000BB8     14:0 break time in units (6 s)
-0914        ``SUP_SWEEP``       RW    00010000     23:0 cycles between two set visits
-0918        ``NODE_INDEX``      RW    0            7:0 entry to read (set x 4 + way)
-091C        ``NODE_INFO``       RO    0            15:0 MAC bits 47:32, 16 valid, 17 proxy, 18 one
-                                                   path, 31 fields latched
-0920        ``NODE_MAC_LO``     RO    0            MAC bits 31:0
-0924        ``NODE_SEEN``       RO    0            15:0 last-seen A, 31:16 last-seen B, in units
-0928        ``NODE_COUNT``      RO    0            8:0 valid entries
-092C        ``SUP_STATUS``      RO    0            0 own one-path flag
-0930        ``SUP_TIME``        RO    0            15:0 time in units
-0934        ``SUP_SEQ``         RO    0            15:0 next SupSequenceNumber
-0500+40p    ``PD_CTRL``         RW    0            ring port p: 0 responder enable, 1 initiator enable,
-                                                   2 responder one-step, 11:8 averaging depth k
-0504+40p    ``PD_INTERVAL``     RW    12A05F20     request interval in cycles (1 s)
-0508+40p    ``PD_MAX_DELAY``    RW    00EA6000     largest delay sample, signed, 2^-8 ns (60 us)
-050C+40p    ``PD_MIN_DELAY``    RW    FFFFF000     smallest delay sample, signed, 2^-8 ns (-16 ns)
-0510+40p    ``PD_LOSS_LIMIT``   RW    00000003     7:0 failed exchanges in a row before a restart,
-                                                   0 never
-0514+40p    ``PD_STATUS``       RO    0            0 delay valid, 1 ratio valid, 2 response
-                                                   outstanding
-0518+40p    ``PD_DELAY``        RO    0            averaged meanLinkDelay, signed, 2^-8 ns
-051C+40p    ``PD_NRR``          RO    0            averaged neighborRateRatio - 1, signed, 2^-32
-1000+80p+8k ``CNT_LO``          RO    0            port p counter k, bits 31:0 (section 4.8)
-1004+80p+8k ``CNT_HI``          RO    0            15:0 bits 47:32, latched by the ``CNT_LO`` read
-1400+40e+8c ``DROP_LO``         RO    0            tail drops at egress e, class c, bits 31:0
-1404+40e+8c ``DROP_HI``         RO    0            15:0 bits 47:32
-1600        ``EVICT_LO``        RO    0            duplicate-table evictions
-1604        ``EVICT_HI``        RO    0
-1608+10e    ``ORPHAN_LO``       RO    0            ring egress e: orphan Follow_Up messages dropped
-160C+10e    ``ORPHAN_HI``       RO    0
-1610+10e    ``REPLACE_LO``      RO    0            ring egress e: residence entries replaced while in use
-1614+10e    ``REPLACE_HI``      RO    0
-1640+8i     ``EVT_OVF_LO``      RO    0            capture input i: edges lost to a full FIFO
-1644+8i     ``EVT_OVF_HI``      RO    0
-1700+40p+8k ``PD_CNT_LO``       RO    0            ring port p, peer-delay counter k (section 4.14)
-1704+40p+8k ``PD_CNT_HI``       RO    0
-1800+8k     ``SERVO_CNT_LO``    RO    0            servo counter k (section 4.15)
-1804+8k     ``SERVO_CNT_HI``    RO    0
-1880+8k     ``SUP_CNT_LO``      RO    0            supervision counter k (section 4.16)
-1884+8k     ``SUP_CNT_HI``      RO    0
-==========  ==================  ====  ===========  ==================================================
+===========  ====================  ====  ===========  ==================================================
+Offset       Name                  Type  Reset        Fields
+===========  ====================  ====  ===========  ==================================================
+0000         ``ID``                RO    544D4852     "TMHR"
+0004         ``VERSION``           RO    00030000     release 3.0
+0008         ``STATUS``            RO    0            0 initialization done, 1 mode sweep running,
+                                                      2 last ``CTRL`` write ignored
+000C         ``CTRL``              RW    0            0 ring A enable, 1 ring B enable, 2 interlink enable,
+                                                      3 host enable, 6:4 mode (section 3.12)
+0010         ``OWN_MAC_LO``        RW    0            own MAC address bits 31:0
+0014         ``OWN_MAC_HI``        RW    0            15:0 own MAC address bits 47:32
+0018         ``MAX_LEN``           RW    000005F8     13:0 maximum frame length in bytes with FCS (1,528)
+001C         ``AGING``             RW    00000774     15:0 entry forget time in units of 2^16 cycles
+0020         ``SUPPRESS_AGE``      RW    00000400     15:0 suppression time in units of 1,024 cycles
+0024         ``SPECIAL_CLASS``     RW    00000077     2:0 PTP class, 6:4 supervision class
+0028         ``BUF_FREE``          RO    see 4.5      11:0 free cells now, 27:16 fewest free cells since the
+                                                      last read of this register
+002C         ``PRP_CFG``           RW    00000010     0 trailer keep (DANP delivery), 1 RedBox LAN (0 A,
+                                                      1 B), 6:4 NetId of HSR-PRP RedBox mode
+0030         ``SKEW_TIME``         RW    00000008     15:0 skew time in units of 2^16 cycles (section 3.14)
+0040+8n      ``HOST_ADDR_LO``      RW    0            registered address n (0 to 3), bits 31:0
+0044+8n      ``HOST_ADDR_HI``      RW    0            15:0 bits 47:32, 31 valid
+0060+4p      ``PCP_MAP``           RW    00FAC688     ingress port p: 3c+2:3c class of PCP c, 26:24 default
+0070+4e      ``STRICT``            RW    1            egress e: 3:0 number of strict classes (0 to 8)
+0080+20e+4c  ``QUANTUM``           RW    000005F8     egress e, class c: 15:0 DRR quantum in bytes
+0100+20e+4c  ``QUEUE``             RW    see 4.5      egress e, class c: 11:0 reservation, 27:16 limit (cells)
+0180         ``PHY_RX_LAT_A``      RW    0            ring A receive PHY latency, ns in 16.16
+0184         ``PHY_TX_LAT_A``      RW    0            ring A transmit PHY latency, ns in 16.16
+0188         ``ASYM_A``            RW    0            ring A asymmetry, signed ns in 16.16 (section 3.9)
+0190         ``PHY_RX_LAT_B``      RW    0            ring B, as for A
+0194         ``PHY_TX_LAT_B``      RW    0
+0198         ``ASYM_B``            RW    0
+0200         ``PHC_CMD``           WO    0            0 set, 1 step, 2 latch (write 1)
+0204         ``PHC_SEC_HI``        RW    0            15:0 seconds 47:32 for set
+0208         ``PHC_SEC_LO``        RW    0            seconds 31:0 for set, signed seconds for step
+020C         ``PHC_NS``            RW    0            nanoseconds for set and step (below 10^9)
+0220         ``PHC_LATCH_SEC_HI``  RO    0            15:0 latched seconds 47:32
+0224         ``PHC_LATCH_SEC_LO``  RO    0            latched seconds 31:0
+0228         ``PHC_LATCH_NS``      RO    0            latched nanoseconds
+022C         ``PHC_LATCH_FRAC``    RO    0            15:0 latched 2^-16 ns
+0230         ``PHC_ADDEND_NS``     RW    3            7:0 nanoseconds added each cycle
+0234         ``PHC_ADDEND_FRAC``   RW    33333333     fraction added each cycle, 2^-32 ns
+0240         ``CLOCK_STATE``       RW    0            1:0 clock state (section 4.11)
+0244         ``PPS_CTRL``          RW    0            0 PPS output enable
+0248         ``PPS_WIDTH``         RW    01DCD650     27:0 PPS pulse width in cycles (100 ms)
+0250         ``CLOCK_ID_HI``       RW    0            clockIdentity bits 63:32
+0254         ``CLOCK_ID_LO``       RW    0            clockIdentity bits 31:0
+0258         ``PTP_CFG``           RW    0            7:0 domainNumber, 11:8 majorSdoId, 23:16
+                                                      logMessageInterval (signed) of Pdelay_Req
+0260+20i     ``EVT_INFO``          RO    0            input i: 2:0 entries (0 to 4), 31 head entry valid
+0264+20i     ``EVT_SEC_HI``        RO    0            input i head entry: 15:0 seconds 47:32
+0268+20i     ``EVT_SEC_LO``        RO    0            input i head entry: seconds 31:0
+026C+20i     ``EVT_NS``            RO    0            input i head entry: nanoseconds
+0270+20i     ``EVT_FRAC``          RO    0            input i head entry: 15:0 2^-16 ns; a read pops it
+0300         ``IRQ_STATUS``        W1C   0            see 4.9
+0304         ``IRQ_ENABLE``        RW    0            same bits as ``IRQ_STATUS``
+0310         ``TS_COUNT``          RO    0            4:0 entries in the transmit timestamp FIFO
+0314         ``TS_INFO``           RO    0            7:0 tag, 9:8 egress port, 31 valid (head entry)
+0318         ``TS_SEC_HI``         RO    0            15:0 head entry seconds 47:32
+031C         ``TS_SEC_LO``         RO    0            head entry seconds 31:0
+0320         ``TS_NS``             RO    0            head entry nanoseconds
+0324         ``TS_FRAC``           RO    0            15:0 head entry 2^-16 ns; a read pops the entry
+0400         ``TC_CTRL``           RW    0            0 transparent clock enable
+0404         ``TC_AGE``            RW    00001388     15:0 residence entry age in units of 2^16 cycles
+0800         ``SERVO_CTRL``        RW    0            0 servo enable, 1 source A, 2 source B, 3 source PPS
+0804         ``SERVO_STATE``       RO    0            2:0 state: 0 FREE_RUN, 1 LOCKING, 2 LOCKED,
+                                                      3 HOLDOVER, 4 UNSYNCHRONIZED
+0808         ``SERVO_STATUS``      RO    0            last round: 2:0 sources taking part (0 A, 1 B,
+                                                      2 PPS), 6:4 sources flagged, 8 no majority,
+                                                      9 not voted (one source), 10 stepped
+0810         ``GM_ID_HI``          RW    0            grandmaster clockIdentity bits 63:32
+0814         ``GM_ID_LO``          RW    0            grandmaster clockIdentity bits 31:0
+0818         ``SERVO_DOMAIN``      RW    0            7:0 domainNumber of the grandmaster
+0820         ``KP``                RW    0            15:0 mantissa (signed), 21:16 shift
+0824         ``KI``                RW    0            15:0 mantissa (signed), 21:16 shift
+0828         ``STEP_THRESHOLD``    RW    000F4240     29:0 ns (1 ms)
+082C         ``LOCK_THRESHOLD``    RW    00000064     29:0 ns (100 ns)
+0830         ``UNLOCK_THRESHOLD``  RW    000003E8     29:0 ns (1 us)
+0834         ``VOTE_THRESHOLD``    RW    000003E8     29:0 ns (1 us)
+0838         ``LOCK_COUNT``        RW    00000004     7:0 offsets within the lock threshold in a row
+083C         ``MISS_LIMIT``        RW    00000003     7:0 missed rounds before holdover (at least 2)
+0840         ``ROUND_WAIT``        RW    0004C4B4     round wait in cycles (1 ms)
+0844         ``ROUND_PERIOD``      RW    1BF08EB0     missed-round period in cycles (1.5 s)
+0848         ``HOLDOVER_LIMIT``    RW    045D964B     holdover limit in units of 256 cycles (60 s)
+084C         ``PPS_DELAY``         RW    0            signed ns subtracted from the PPS phase
+0850         ``PPS_AGE``           RW    12A05F20     oldest PPS sample a round takes, cycles (1 s)
+0860+8s      ``OFFSET_HI``         RO    0            source s (0 A, 1 B, 2 PPS, 3 used) in the last
+0864+8s      ``OFFSET_LO``         RO    0            round: signed 64-bit offset, saturated
+0880         ``SERVO_ADDEND_HI``   RO    3            7:0 addend in use, ns
+0884         ``SERVO_ADDEND_LO``   RO    33333333     addend in use, 2^-32 ns
+0888         ``INTEGRAL_HI``       RO    0            integral I bits 39:32, sign-extended
+088C         ``INTEGRAL_LO``       RO    0            integral I bits 31:0
+0890         ``ROUND_COUNT``       RO    0            rounds closed since reset
+0900         ``SUP_CTRL``          RW    0            0 transmit enable, 1 node table enable, 2 proxy
+                                                      frames enable, 15:8 destination byte XX
+0904         ``SUP_INTERVAL``      RW    2540BE40     supervision interval in cycles (2 s)
+0908         ``SUP_UNIT``          RW    00098968     23:0 cycles per time unit (2 ms)
+090C         ``SUP_FORGET``        RW    00007530     14:0 forget time in units (60 s)
+0910         ``SUP_BREAK``         RW    00000BB8     14:0 break time in units (6 s)
+0914         ``SUP_SWEEP``         RW    00010000     23:0 cycles between two set visits
+0918         ``NODE_INDEX``        RW    0            7:0 entry to read (set x 4 + way)
+091C         ``NODE_INFO``         RO    0            15:0 MAC bits 47:32, 16 valid, 17 proxy, 18 one
+                                                      path, 31 fields latched
+0920         ``NODE_MAC_LO``       RO    0            MAC bits 31:0
+0924         ``NODE_SEEN``         RO    0            15:0 last-seen A, 31:16 last-seen B, in units
+0928         ``NODE_COUNT``        RO    0            8:0 valid entries
+092C         ``SUP_STATUS``        RO    0            0 own one-path flag
+0930         ``SUP_TIME``          RO    0            15:0 time in units
+0934         ``SUP_SEQ``           RO    0            15:0 next SupSequenceNumber
+0500+40p     ``PD_CTRL``           RW    0            ring port p: 0 responder enable, 1 initiator enable,
+                                                      2 responder one-step, 11:8 averaging depth k
+0504+40p     ``PD_INTERVAL``       RW    12A05F20     request interval in cycles (1 s)
+0508+40p     ``PD_MAX_DELAY``      RW    00EA6000     largest delay sample, signed, 2^-8 ns (60 us)
+050C+40p     ``PD_MIN_DELAY``      RW    FFFFF000     smallest delay sample, signed, 2^-8 ns (-16 ns)
+0510+40p     ``PD_LOSS_LIMIT``     RW    00000003     7:0 failed exchanges in a row before a restart,
+                                                      0 never
+0514+40p     ``PD_STATUS``         RO    0            0 delay valid, 1 ratio valid, 2 response
+                                                      outstanding
+0518+40p     ``PD_DELAY``          RO    0            averaged meanLinkDelay, signed, 2^-8 ns
+051C+40p     ``PD_NRR``            RO    0            averaged neighborRateRatio - 1, signed, 2^-32
+1000+80p+8k  ``CNT_LO``            RO    0            port p counter k, bits 31:0 (section 4.8)
+1004+80p+8k  ``CNT_HI``            RO    0            15:0 bits 47:32, latched by the ``CNT_LO`` read
+1400+40e+8c  ``DROP_LO``           RO    0            tail drops at egress e, class c, bits 31:0
+1404+40e+8c  ``DROP_HI``           RO    0            15:0 bits 47:32
+1600         ``EVICT_LO``          RO    0            duplicate-table evictions
+1604         ``EVICT_HI``          RO    0
+1608+10e     ``ORPHAN_LO``         RO    0            ring egress e: orphan Follow_Up messages dropped
+160C+10e     ``ORPHAN_HI``         RO    0
+1610+10e     ``REPLACE_LO``        RO    0            ring egress e: residence entries replaced while in use
+1614+10e     ``REPLACE_HI``        RO    0
+1640+8i      ``EVT_OVF_LO``        RO    0            capture input i: edges lost to a full FIFO
+1644+8i      ``EVT_OVF_HI``        RO    0
+1700+40p+8k  ``PD_CNT_LO``         RO    0            ring port p, peer-delay counter k (section 4.14)
+1704+40p+8k  ``PD_CNT_HI``         RO    0
+1800+8k      ``SERVO_CNT_LO``      RO    0            servo counter k (section 4.15)
+1804+8k      ``SERVO_CNT_HI``      RO    0
+1880+8k      ``SUP_CNT_LO``        RO    0            supervision counter k (section 4.16)
+1884+8k      ``SUP_CNT_HI``        RO    0
+===========  ====================  ====  ===========  ==================================================
 
 Ports and egresses are numbered 0 ring A, 1 ring B, 2 interlink, 3 host.
 Capture inputs are numbered 0 ``event_in[0]``, 1 ``event_in[1]``, 2
@@ -1430,29 +1430,29 @@ latches bits 47:32 of the same counter into the value that the next read of
 Every event is counted, even when several ports count into one counter in the
 same cycle. The counters of each port p are listed below.
 
-===  ================  =========================================================
-k    Name              Counts, for port p
-===  ================  =========================================================
-0    ``TX``            frames sent on p (stomped frames included)
-1    ``RX``            frames received on p (every frame that ended, any status)
-2    ``UNIQUE``        HSR frames received on p and judged new
-3    ``DUPLICATE``     HSR frames received on p and judged duplicates
-4    ``WRONG_LAN``     PRP trailers with the wrong LAN identifier (section 3.13)
-5    ``FCS_ERROR``     frames received on p with a bad FCS (ring), or the bad-frame bit (streams)
-6    ``RUNT``          frames received on p shorter than 64 bytes (ring) or 14 bytes (streams)
-7    ``OVERSIZE``      frames received on p longer than ``MAX_LEN``
-8    ``STALE``         frames received on p behind the window, neither delivered nor forwarded
-9    ``UNTAGGED``      frames without an HSR tag dropped at ring port p
-10   ``OWN``           own frames removed at ring port p
-11   ``BAD_PREAMBLE``  ring frames with a bad preamble or SFD, or stream frames cut by a new start
-12   ``SUPPRESSED``    HSR frames received on p not forwarded because a copy was seen before
-13   ``LENGTH_ERROR``  HSR frames received on p that outgrew the length of their LSDU size
-                       (section 3.7)
-14   ``NO_TRAILER``    frames received on p without a valid trailer where one is expected
-                       (section 3.13)
-15   ``WINDOW_RESTART`` frames received on p that restarted their source's window (section
-                       3.14)
-===  ================  =========================================================
+===  ==================  =========================================================
+k    Name                Counts, for port p
+===  ==================  =========================================================
+0    ``TX``              frames sent on p (stomped frames included)
+1    ``RX``              frames received on p (every frame that ended, any status)
+2    ``UNIQUE``          HSR frames received on p and judged new
+3    ``DUPLICATE``       HSR frames received on p and judged duplicates
+4    ``WRONG_LAN``       PRP trailers with the wrong LAN identifier (section 3.13)
+5    ``FCS_ERROR``       frames received on p with a bad FCS (ring), or the bad-frame bit (streams)
+6    ``RUNT``            frames received on p shorter than 64 bytes (ring) or 14 bytes (streams)
+7    ``OVERSIZE``        frames received on p longer than ``MAX_LEN``
+8    ``STALE``           frames received on p behind the window, neither delivered nor forwarded
+9    ``UNTAGGED``        frames without an HSR tag dropped at ring port p
+10   ``OWN``             own frames removed at ring port p
+11   ``BAD_PREAMBLE``    ring frames with a bad preamble or SFD, or stream frames cut by a new start
+12   ``SUPPRESSED``      HSR frames received on p not forwarded because a copy was seen before
+13   ``LENGTH_ERROR``    HSR frames received on p that outgrew the length of their LSDU size
+                         (section 3.7)
+14   ``NO_TRAILER``      frames received on p without a valid trailer where one is expected
+                         (section 3.13)
+15   ``WINDOW_RESTART``  frames received on p that restarted their source's window (section
+                         3.14)
+===  ==================  =========================================================
 
 A held copy (section 3.4) is counted as unique or duplicate when it is
 settled.
@@ -1562,24 +1562,24 @@ round closes, so a read between rounds sees one round. A ring offset beyond
 the 64-bit range reads as 0x7FFF_FFFF_FFFF_FFFF or 0x8000_0000_0000_0000. The
 servo counters at 1800 + 8k are listed below.
 
-===  ================  =========================================================
-k    Name              Counts
-===  ================  =========================================================
-0    ``SAMPLES_A``     samples of ring A used
-1    ``SAMPLES_B``     samples of ring B used
-2    ``SAMPLES_PPS``   PPS samples
-3    ``FU_MISSING_A``  pending two-step Syncs of ring A replaced without Follow_Up
-4    ``FU_MISSING_B``  the same for ring B
-5    ``FU_UNMATCHED_A`` Follow_Ups of ring A without their Sync
-6    ``FU_UNMATCHED_B`` the same for ring B
-7    ``STEPS``         steps of PTP time made by the servo
-8    ``REJECT_A``      rounds that rejected ring A
-9    ``REJECT_B``      rounds that rejected ring B
-10   ``REJECT_PPS``    rounds that rejected the PPS
-11   ``NO_MAJORITY``   rounds without majority
-12   ``MISSED_ROUNDS`` rounds counted as missed
-13   ``SAMPLE_RANGE``  ring samples out of range
-===  ================  =========================================================
+===  ==================  =========================================================
+k    Name                Counts
+===  ==================  =========================================================
+0    ``SAMPLES_A``       samples of ring A used
+1    ``SAMPLES_B``       samples of ring B used
+2    ``SAMPLES_PPS``     PPS samples
+3    ``FU_MISSING_A``    pending two-step Syncs of ring A replaced without Follow_Up
+4    ``FU_MISSING_B``    the same for ring B
+5    ``FU_UNMATCHED_A``  Follow_Ups of ring A without their Sync
+6    ``FU_UNMATCHED_B``  the same for ring B
+7    ``STEPS``           steps of PTP time made by the servo
+8    ``REJECT_A``        rounds that rejected ring A
+9    ``REJECT_B``        rounds that rejected ring B
+10   ``REJECT_PPS``      rounds that rejected the PPS
+11   ``NO_MAJORITY``     rounds without majority
+12   ``MISSED_ROUNDS``   rounds counted as missed
+13   ``SAMPLE_RANGE``    ring samples out of range
+===  ==================  =========================================================
 
 4.16 Supervision
 ----------------
@@ -1587,16 +1587,16 @@ k    Name              Counts
 ``SUP_CTRL`` and the times configure section 3.15. The supervision counters
 at 1880 + 8k are listed below.
 
-===  ================  =========================================================
-k    Name              Counts
-===  ================  =========================================================
-0    ``SUP_TX``        supervision frames sent, own and proxy
-1    ``SUP_RX``        good supervision frames taken on A and B
-2    ``SUP_MALFORMED`` supervision frames ignored as malformed
-3    ``NODE_FULL``     new nodes not stored because their set was full
-4    ``RING_BREAK``    one-path flags raised, entries and own frames
-5    ``LEARN_DROP``    learns dropped while another learn waited
-===  ================  =========================================================
+===  =================  =========================================================
+k    Name               Counts
+===  =================  =========================================================
+0    ``SUP_TX``         supervision frames sent, own and proxy
+1    ``SUP_RX``         good supervision frames taken on A and B
+2    ``SUP_MALFORMED``  supervision frames ignored as malformed
+3    ``NODE_FULL``      new nodes not stored because their set was full
+4    ``RING_BREAK``     one-path flags raised, entries and own frames
+5    ``LEARN_DROP``     learns dropped while another learn waited
+===  =================  =========================================================
 
 4.17 Modes and trailer
 ----------------------
@@ -1646,10 +1646,8 @@ Where requests can meet on one resource the outcome is listed below.
 ==================================================  ==============================================================
 Case                                                Outcome
 ==================================================  ==============================================================
-copies of one source and number from two            judged in order of arrival at the duplicate table (the cycle
-requesters                                          ``lk_valid`` rises) when they arrive the window of section 6.1
-                                                    or more cycles apart, and in either order when nearer. Either
-                                                    way exactly one copy is delivered or injected if one is intact
+copies of one source and number from two            judged in the order of section 6.1. Either way exactly one
+requesters                                          copy is delivered or injected if one is intact
 ring A and ring B lookups of one source waiting     the older number is judged first, and A first for the same
 together                                            number, so B's copy is held and discarded if A's is intact
 counter events from several ports in one cycle      all counted
@@ -1707,10 +1705,11 @@ request raised while four interlink frames (``TM_IL_DEFER``) wait for their
 settlements arrives in the cycle the first of them is settled.
 
 Two copies of one source and number from different requesters are judged in
-the order of their arrival when the later one arrives the window below or more
-cycles after the earlier one. Nearer together either may be judged first. A
-copy on ring A is always judged before a copy of the same number on ring B
-that arrives in the same cycle or later. The windows are listed below.
+the order of their arrival when the later one arrives at least the window
+below after the earlier one. When they arrive nearer together, either may be
+judged first. A copy on ring A is always judged before a copy of the same
+number on ring B that arrives in the same cycle or later. The windows are
+listed below.
 
 ==================================  ===================  ===================
 Earlier request                     HSR modes            DANP
@@ -1719,5 +1718,5 @@ ring A or ring B                    9 cycles             5 cycles
 interlink                           85 cycles            no interlink LOOKUP
 ==================================  ===================  ===================
 
-Each window is the longest wait from arrival to issue, which the duplicate
-table's datasheet derives in its section 6.1.
+Each window is the longest wait from arrival to issue, which the
+Duplicate-table datasheet derives in its section 6.1.
