@@ -9,9 +9,9 @@ Servo and time-source monitor
 1. Design
 =========
 
-``tm_servo`` disciplines PTP time to one grandmaster seen through ring port
-A, through ring port B and through an external PPS, as interface
-specification section 3.16 defines it. It snoops both receive streams after
+``tm_servo`` disciplines PTP time to one grandmaster seen through ring port A,
+through ring port B and through an external PPS, as the interface
+specification, section 3.16, defines it. It snoops both receive streams after
 the receive MAC, takes the ``pps_in`` captures of ``tm_phc``, votes the
 samples of each round, runs the PI servo and the clock state machine, and
 drives the addend and step ports of ``tm_phc``. Its registers occupy 0800 to
@@ -34,21 +34,20 @@ Module               Function
 ===================  =======================================================================
 
 Samples flow in one direction with a valid and ready handshake between the
-stages. Each receiver holds one finished sample record, the sample
-arithmetic works on one record at a time (A and B take turns), the round
-collector hands a closed round to the vote, and the vote hands its result to
-the servo. A stage that is busy holds the one before it, so no sample is
-reordered. The receiver replaces a held record that has not been taken when
-a newer one finishes, which happens only if rounds close less than about 250
-cycles apart.
+stages. Each receiver holds one finished sample record. The sample arithmetic
+works on one record at a time, with A and B taking turns. The round collector
+hands a closed round to the vote, and the vote hands its result to the servo.
+A stage that is busy holds the one before it, so no sample is reordered. The
+receiver replaces a held record that has not been taken when a newer one
+finishes, which happens only if rounds close less than about 250 cycles apart.
 
 All arithmetic is in 2^-16 ns. No carry chain is longer than about 40 bits in
 one cycle. Wider sums go through ``tm_servo_add``, which adds the low half in
-one cycle and the high half in the next, and every step against a whole or
-half second works on the nanosecond part alone, because those constants have
-zero fraction bits. Products come from one serial multiplier that adds the
-20-bit operand (a gain mantissa or whole seconds) once for each of the 47 bits
-of the other operand (an offset or one second), so a product takes 48 cycles.
+one cycle and the high half in the next. Every step against a whole or half
+second works on the nanosecond part alone, because those constants have zero
+fraction bits. Products come from one serial multiplier that adds the 20-bit
+operand (a gain mantissa or whole seconds) once for each of the 47 bits of the
+other operand (an offset or one second), so a product takes 48 cycles.
 
 2. Ports
 ========
@@ -87,7 +86,7 @@ Port                        Dir    Width  Function
 ``srv_step_ns``             out    32     nanoseconds of the step, below 10^9
 ``clock_state``             out    2      PPS gate code: LOCKED 1, HOLDOVER 2, UNSYNCHRONIZED 3, else 0
 ``state``                   out    3      ``SERVO_STATE``
-``ev_count``                out    14     one-cycle pulse of servo counter k at bit k (section 4.15)
+``ev_count``                out    14     one-cycle pulse of servo counter k at bit k (interface specification, section 4.15)
 ``ev_reject``               out    1      a source rejected or a round without majority
 ``ev_state_change``         out    1      the state changed in the cycle before
 ==========================  =====  =====  ===============================================================
@@ -114,13 +113,13 @@ source are enabled, and a disable clears its pending Sync and held record.
 ==========
 
 The sample arithmetic forms C = cS + cF + ``PD_DELAY`` x 2^8 + ``ASYM`` and
-t2 - T - C as whole seconds (t2 seconds minus T seconds) and a remainder
-(the nanosecond difference with t2's fraction, minus C). The remainder is
-brought into 0 to 10^9 x 2^16 by adding or subtracting one second per cycle,
-at most six times, with the seconds following. Out-of-range samples pulse
-``ev_count`` bit 13 and go no further. The phase and the whole second W of
-section 3.16.1 are then passed to the round collector. A ring sample reaches
-the round collector about 14 cycles after the end of its frame.
+t2 - T - C as whole seconds (t2 seconds minus T seconds) and a remainder (the
+nanosecond difference with t2's fraction, minus C). The remainder is brought
+into 0 to 10^9 x 2^16 by adding or subtracting one second per cycle, at most
+six times, with the seconds following. Out-of-range samples pulse ``ev_count``
+bit 13 and go no further. The phase and the whole second W of the interface
+specification, section 3.16.1, are then passed to the round collector. A ring
+sample reaches the round collector about 14 cycles after the end of its frame.
 
 A PPS capture becomes a phase in three cycles. The captured nanoseconds
 select whether one second is subtracted, and ``PPS_DELAY`` is subtracted on
@@ -139,32 +138,33 @@ sample of another sequenceId arrives (which then opens the next round), or
 round therefore closes in the cycle after it opens. A second sample of the
 same sequenceId from one port is ignored, and the round keeps the first. The
 PPS sample takes part when it is no older than ``PPS_AGE`` cycles at the
-close. The collector takes a ring sample
-only while the vote is idle, so a sample that closes a round never waits
-inside the collector.
+close. The collector takes a ring sample only while the vote is idle, so a
+sample that closes a round never waits inside the collector.
 
-The vote forms the relative values, the three pair differences, their floor
-means, and agreement as threshold minus difference and threshold plus
-difference both non-negative. A ring port more than one second from the
-reference is placed at plus or minus 2^48 rather than 2^62. Both are farther
-than any ``VOTE_THRESHOLD`` from every other value, so every outcome is the
-one of section 3.16.2. The median of three is chosen from the signs of the
-pair differences. A vote takes 9 cycles.
+The vote forms the relative values, the three pair differences and their floor
+means. Two sources agree when the threshold minus their difference and the
+threshold plus their difference are both non-negative. A ring port more than
+one second from the reference is placed at plus or minus 2^48 rather than
+2^62. Both are farther than any ``VOTE_THRESHOLD`` from every other value, so
+every outcome is the one of the interface specification, section 3.16.2. The
+median of three is chosen from the signs of the pair differences. A vote takes
+9 cycles.
 
 Before its decision the vote waits until the servo has reported the round
 before, and it then takes the clock state from the PPS gate code, which
 ``tm_servo_state`` drives from a register. The state it reads therefore holds
-the outcome of every earlier round, as section 3.16.2 requires. Only a round
-that closes within about 285 cycles of the one before waits.
+the outcome of every earlier round, as the specification requires in section
+3.16.2. Only a round that closes within about 285 cycles of the one before
+waits.
 
 When A and B both take part, their whole seconds differ and their pair does
-not agree, the table is not applied to the three sources. In LOCKED or
-HOLDOVER with exactly one of W_A and W_B equal to 0, the other ring source is
-taken out and counted as rejected, the reference whole second becomes 0, and
-the relative values and pair stages run once more with the kept ring source
-at its own phase. That pass adds 7 cycles, after which the kept source and
-the PPS are voted as two sources, or the kept source alone is not voted. In
-every other case the round has no majority.
+not agree, the table of the specification is not applied to the three sources.
+In LOCKED or HOLDOVER with exactly one of W_A and W_B equal to 0, the other
+ring source is taken out and counted as rejected, the reference whole second
+becomes 0, and the relative values and pair stages run once more with the kept
+ring source at its own phase. That pass adds 7 cycles, after which the kept
+source and the PPS are voted as two sources, or the kept source alone is not
+voted. In every other case the round has no majority.
 
 A round in which only one ring source takes part is judged with the same
 reading of the state. In LOCKED or HOLDOVER, with both ring sources enabled
@@ -197,16 +197,16 @@ Code  Outcome              Sources
 
 The servo takes the vote's result, forms O_used, its magnitude and the three
 threshold comparisons, and either steps or runs the PI update. A step takes
-about 20 cycles from the round's close to ``srv_step_valid``. A PI round
-takes two products and about 125 cycles from the round's close until the
-new addend is on ``srv_addend``, inside the 200 cycles of section 3.16.3.
-Gain terms beyond plus or minus 2^42 are clamped before they meet the
-integral and the nominal addend, which gives the same saturated result
-because those sums saturate at 2^39 and 2^40. After the addend, the report
-multiplies the whole seconds of A, B and the offset used by one second, adds
-their phases and saturates them to 64 bits, and all report registers
-(``SERVO_STATUS``, ``OFFSET``, ``INTEGRAL``, ``ROUND_COUNT``) change in one
-cycle, about 285 cycles after the round's close (180 after a step).
+about 20 cycles from the round's close to ``srv_step_valid``. A PI round takes
+two products and about 125 cycles from the round's close until the new addend
+is on ``srv_addend``, inside the 200 cycles that the specification allows.
+Gain terms beyond plus or minus 2^42 are clamped before they meet the integral
+and the nominal addend. The result is the same because those sums saturate at
+2^39 and 2^40. After the addend, the report multiplies the whole seconds of A,
+B and the offset used by one second, adds their phases and saturates them to
+64 bits. All report registers (``SERVO_STATUS``, ``OFFSET``, ``INTEGRAL``,
+``ROUND_COUNT``) change in one cycle, about 285 cycles after the round's close
+(180 after a step).
 
 A step flushes every stage, and ``tm_servo`` then holds them clear for a
 quiet time of 63 more cycles. A frame whose SFD passed the pins before the
@@ -215,26 +215,27 @@ stamp from before the step, and so can a PPS capture, and either would
 otherwise make a second step the other way. Frames in progress during the
 quiet time, and captures made in it, are dropped without a count.
 
-The state machine follows section 3.16.4. The round timer restarts in the
-cycle the servo reports a used offset or a step, and ``MISS_LIMIT`` is stored
-at its floor of 2, so it also reads back as 2. The holdover timer counts
-cycles in HOLDOVER in units of 256. The addend to the PHC is the nominal
-addend in FREE_RUN, the last PI or step addend in LOCKING and LOCKED, and N
-+ I clamped to 40 bits in HOLDOVER and UNSYNCHRONIZED, each registered once
-more before ``srv_addend``. When ``SERVO_CTRL`` bit 0 is cleared the state is
-FREE_RUN in the next cycle, the receivers, the sample arithmetic and the
-round collector drop their work, and the integral is cleared. A round that
-closed before the disable is still voted and reported in full, but its step,
-integral and addend are not applied and its step is not counted in
-``STEPS``. The servo takes the vote's result while it is disabled too, so no
-result waits in the vote for the next enable, and the vote marks a round that
-it held in any cycle with the servo disabled. Nothing of a marked round is
-applied, even when the servo is enabled again before it takes the round. The
-report shows the integral of the round's own PI update, made from the
-integral as it stood when the servo took the round, which is 0 once the
-disable has cleared it.
+The state machine follows the interface specification, section 3.16.4. The
+round timer restarts in the cycle the servo reports a used offset or a step. A
+``MISS_LIMIT`` below 2 is stored as 2, so it also reads back as 2. The
+holdover timer counts cycles in HOLDOVER in units of 256. The addend to the
+PHC is the nominal addend in FREE_RUN, the last PI or step addend in LOCKING
+and LOCKED, and N + I clamped to 40 bits in HOLDOVER and UNSYNCHRONIZED. Each
+is registered once more before ``srv_addend``.
 
-The outcomes that section 3.16 leaves to the design are listed below.
+When ``SERVO_CTRL`` bit 0 is cleared, the state is FREE_RUN in the next cycle,
+the receivers, the sample arithmetic and the round collector drop their work,
+and the integral is cleared. A round that closed before the disable is still
+voted and reported in full, but its step, integral and addend are not applied
+and its step is not counted in ``STEPS``. The servo takes the vote's result
+while it is disabled too, so no result waits in the vote for the next enable,
+and the vote marks a round that it held in any cycle with the servo disabled.
+Nothing of a marked round is applied, even when the servo is enabled again
+before it takes the round. The report shows the integral of the round's own PI
+update, made from the integral as it stood when the servo took the round,
+which is 0 once the disable has cleared it.
+
+The outcomes that the specification leaves to the design are listed below.
 
 ===================================================  ======================================================
 Case                                                 Outcome
@@ -255,15 +256,15 @@ reset                                                every state and register to
 7. Verification
 ===============
 
-The ``servo`` suite drives the receive streams with Sync and Follow_Up
-frames built byte by byte, the PPS captures and the register bus, and
-compares the unit with a reference of section 3.16 written in the bench
-(``dv/tests/servo/servo_ref.py``): every register of the report, the state
-and the PPS gate code, the addend, the step requests, the state transitions
-and every counter event. The reference works on whole integers with Python's
-floor division and floor shifts, and the bench keeps every timed rule far
-from its boundary so that the unit's pipeline delay never decides an
-outcome. The 22 tests are listed below, and all of them pass.
+The ``servo`` suite drives the receive streams with Sync and Follow_Up frames
+built byte by byte, the PPS captures and the register bus, and compares the
+unit with a reference of the interface specification, section 3.16, written in
+the bench (``dv/tests/servo/servo_ref.py``). The comparison covers every
+register of the report, the state and the PPS gate code, the addend, the step
+requests, the state transitions and every counter event. The reference works
+on whole integers with Python's floor division and floor shifts, and the bench
+keeps every timed rule far from its boundary so that the unit's pipeline delay
+never decides an outcome. The 22 tests are listed below, and all of them pass.
 
 ==================================  ==================================================================
 Test                                Cases
@@ -328,31 +329,37 @@ Test                                Cases
 ``disable_while_locking``           disable in LOCKING before the lock count, enabled again
 ==================================  ==================================================================
 
-The bound checker ``tm_servo_chk`` asserts that the PPS gate code is LOCKED
-or HOLDOVER only in those states, that a first missed round in LOCKED keeps
-LOCKED, that LOCKED goes to HOLDOVER only on a second missed round, that
-LOCKED is left only by an unlocking offset, a step, missed rounds or a
-disable, that ``srv_step_valid`` is a one-cycle pulse while active, that
-every state change is followed by ``ev_state_change``, and that a ring sample
-is held until taken. For rounds with A and B apart in whole seconds it
-asserts that the vote decides only while the servo is idle, that a tie-break
-is made only when the state in the cycle before was LOCKED or HOLDOVER and
-exactly one of W_A and W_B is 0, that it takes out the other ring source with
-a reference of 0 and flags and counts it, and that a round without a
-tie-break uses no offset and flags every source. For a round with one ring
-source it asserts that the source is rejected and counted, with a reference
-of 0 and the PPS alone carrying the offset, exactly when the state in the
-cycle before was LOCKED or HOLDOVER, both ring sources were enabled and its W
-is not 0, and that its seconds are the reference otherwise. It asserts that a
-round held by the vote in a cycle with the servo disabled, or taken while it
-is disabled, applies no offset and no step. It covers every vote outcome and
-every state transition. ``tm_cover_servo`` has a point for each outcome of
-the whole-second rule: A kept, B kept, a tie-break in HOLDOVER, the kept ring
-and the PPS agreeing and split, the kept ring alone, no majority outside
-LOCKED and HOLDOVER and with neither W 0, and W differing with A and B in
-agreement. Two more points count a lone ring source rejected
-with the PPS and without it, and two a round held by the vote while the servo
-is disabled and while it is enabled again before taking the round.
+The bound checker ``tm_servo_chk`` asserts the rules below.
+
+* The PPS gate code is LOCKED or HOLDOVER only in those states.
+* A first missed round in LOCKED keeps LOCKED, and LOCKED goes to HOLDOVER
+  only on a second missed round.
+* LOCKED is left only by an unlocking offset, a step, missed rounds or a
+  disable.
+* ``srv_step_valid`` is a one-cycle pulse while active.
+* Every state change is followed by ``ev_state_change``.
+* A ring sample is held until taken.
+* With A and B apart in whole seconds, the vote decides only while the servo
+  is idle. A tie-break is made only when the state in the cycle before was
+  LOCKED or HOLDOVER and exactly one of W_A and W_B is 0. It takes out the
+  other ring source with a reference of 0 and flags and counts it. A round
+  without a tie-break uses no offset and flags every source.
+* With one ring source, the source is rejected and counted, with a reference
+  of 0 and the PPS alone carrying the offset, exactly when the state in the
+  cycle before was LOCKED or HOLDOVER, both ring sources were enabled and its
+  W is not 0. Otherwise its seconds are the reference.
+* A round held by the vote in a cycle with the servo disabled, or taken while
+  the servo is disabled, applies no offset and no step.
+
+The checker also covers every vote outcome and every state transition.
+``tm_cover_servo`` has a point for each outcome of the whole-second rule (A
+kept, B kept, a tie-break in HOLDOVER, the kept ring and the PPS agreeing and
+split, the kept ring alone, no majority outside LOCKED and HOLDOVER and with
+neither W 0, and W differing with A and B in agreement). Two more points count
+a lone ring source rejected with the PPS and without it, and two a round held
+by the vote while the servo is disabled and while it is enabled again before
+taking the round.
+
 Run on Verilator (``make cov-servo``), the suite covers 823 of the unit's
 826 lines and 325 of its 332 branches, and hits every cover point of the
 whole-second rule, of the lone ring source and of a disable while the vote
