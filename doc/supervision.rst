@@ -9,15 +9,14 @@ Supervision and node table
 1. Design
 =========
 
-``tm_supervision`` sends the node's supervision frames, snoops the
-supervision frames received on ring ports A and B, and keeps the 256-entry
-node table of interface specification section 3.15. Its frames leave as an
-AXI4-Stream master in the ``s_host`` format and reach the switch through
-``tm_host_mux``, a frame-boundary multiplexer in front of the host ingress
-adapter, as redundant host sends of the supervision class. The unit decodes
-its own registers (0900 to 0934) on the unit register bus of
-``tm_host_regs``, which counts the unit's event pulses in its 48-bit
-counters and owns ``IRQ_STATUS``.
+``tm_supervision`` sends the node's supervision frames, snoops the supervision
+frames received on ring ports A and B, and keeps the 256-entry node table of
+the interface specification, section 3.15. Its frames leave as redundant host
+sends of the supervision class, on an AXI4-Stream master in the ``s_host``
+format. They reach the switch through ``tm_host_mux``, a frame-boundary
+multiplexer in front of the host ingress adapter. The unit decodes its own
+registers (0900 to 0934) on the unit register bus of ``tm_host_regs``, which
+counts the unit's event pulses in its 48-bit counters and owns ``IRQ_STATUS``.
 
 The unit is split as listed below.
 
@@ -70,7 +69,7 @@ Port                     Dir    Width  Function
 ``m_sup_tdata``          out    32     frame data, byte 0 in bits 7:0
 ``m_sup_tkeep``          out    4      always 0xF (frames of 28 and 36 bytes)
 ``m_sup_tlast``          out    1      last beat
-``m_sup_tuser``          out    19     host sideband (interface section 2.4)
+``m_sup_tuser``          out    19     host sideband (interface specification, section 2.4)
 ``m_sup_tvalid``         out    1      beat offered, held until taken
 ``m_sup_tready``         in     1      beat taken
 ``ev_count``             out    6      one pulse per count of supervision counter k at bit k
@@ -157,13 +156,13 @@ beats after the EtherType: SupVersion, the first TLV's type, length and MAC
 bytes 0 and 1, and MAC bytes 2 to 5. The third word must be whole, which
 the keep of a last beat decides.
 
-In the cycle after the last beat, a supervision frame that ended with a
-zero status is judged. It is taken when its destination is
-01-15-4E-00-01-xx, SupVersion is 0 or 1, the TLV is of type 20 or 23 with
-length 6 and the TLV is whole. Any other counts in ``SUP_MALFORMED``. A frame that ends
-with a nonzero status is ignored and counted by neither. A taken frame whose
-MAC is ``OWN_MAC`` updates the own-frame record of its port, and any other
-taken frame is passed to the node table while ``SUP_CTRL`` bit 1 is set.
+In the cycle after the last beat, a supervision frame that ended with a zero
+status is judged. It is taken when its destination is 01-15-4E-00-01-xx,
+SupVersion is 0 or 1, the TLV is of type 20 or 23 with length 6 and the TLV is
+whole. Any other supervision frame counts in ``SUP_MALFORMED``. A frame that
+ends with a nonzero status is ignored and counted by neither. A taken frame
+whose MAC is ``OWN_MAC`` updates the own-frame record of its port, and any
+other taken frame is passed to the node table while ``SUP_CTRL`` bit 1 is set.
 ``SUP_RX`` counts every taken frame, own frames included.
 
 5. Node table
@@ -238,7 +237,7 @@ g + 2    judge: the four ways are compared with the MAC (hit and free ways), or
          their ages are judged (sweep), or the chosen way is latched (host read,
          walker)
 g + 3    write: the new row is written, from the row still on the RAM output and
-         the judged results; host and walker reads do not write. Next grant
+         the judged results. Host and walker reads do not write. Next grant
 =======  ======================================================================
 
 An operation therefore holds the table for 3 cycles. The next operation
@@ -252,15 +251,14 @@ other port.
 5.3 Throughput
 --------------
 
-Every operation holds the table for 3 cycles, from its grant to the grant
-made in its write phase, so the table serves one read-modify-write in 3
-cycles. A good frame on a ring port is at least 64 bytes with its FCS and
-takes 21 cycles at line rate, and a 60-byte interlink frame takes 15 cycles
-on the stream. The worst mix is minimum supervision frames on both ports, a
-learn of a new MAC from every interlink frame, a sweep visit asked for every
-cycle and host and walker reads waiting throughout. The keyed requesters then
-bring 2/21 + 1/15 = 0.162 operations a cycle against the 0.333 that the table
-serves, so the maintenance requesters get at least half of the table.
+The table serves one read-modify-write in 3 cycles (section 5.2). A good frame
+on a ring port is at least 64 bytes with its FCS and takes 21 cycles at line
+rate, and a 60-byte interlink frame takes 15 cycles on the stream. The worst
+mix is minimum supervision frames on both ports, a learn of a new MAC from
+every interlink frame, a sweep visit asked for every cycle and host and walker
+reads waiting throughout. The keyed requesters then bring 2/21 + 1/15 = 0.162
+operations a cycle against the 0.333 that the table serves, so the maintenance
+requesters get at least half of the table.
 
 The bounds on waiting are listed below. A request becomes visible in the
 cycle after it arrives, and the worst case starts with an operation granted
@@ -299,11 +297,11 @@ and ``test_line_rate_with_learning`` lost 8 of 32.
 5.4 Update rules
 ----------------
 
-The write phase applies the rules of interface section 3.15 to the ways.
-A supervision update that hits sets the port's last-seen time to
-``SUP_TIME`` and clears the proxy bit. A learn that hits a proxy entry sets
-both times, and one that hits a ring node writes the row unchanged. A miss
-allocates the lowest free way with both times set, as a ring node for an
+The write phase applies the rules of the interface specification, section
+3.15, to the ways. A supervision update that hits sets the port's last-seen
+time to ``SUP_TIME`` and clears the proxy bit. A learn that hits a proxy entry
+sets both times, and one that hits a ring node writes the row unchanged. A
+miss allocates the lowest free way with both times set, as a ring node for an
 update and a proxy for a learn, and increments ``NODE_COUNT``. A miss in a
 full set writes nothing back changed and pulses ``NODE_FULL`` and
 ``ev_node_full``.
@@ -311,14 +309,14 @@ full set writes nothing back changed and pulses ``NODE_FULL`` and
 5.5 Sweep
 ---------
 
-The sweep timer in ``tm_sup_regs`` ticks every ``SUP_SWEEP`` cycles (0
-counts as 1), and each tick asks for one visit of the next set in set order.
-A tick that comes while the visit before is still waiting merges with it.
-The judge phase computes both ages of each way, modulo 2^16, and the write
-phase frees a way whose ages both exceed ``SUP_FORGET`` (a proxy entry has
-both times equal) and updates the one-path flag of each ring node: set when
-exactly one age is at most ``SUP_BREAK``, cleared when both are, kept
-otherwise. ``NODE_COUNT`` falls by the number of ways freed.
+The sweep timer in ``tm_sup_regs`` ticks every ``SUP_SWEEP`` cycles (0 counts
+as 1), and each tick asks for one visit of the next set in set order. A tick
+that comes while the visit before is still waiting merges with it. The judge
+phase computes both ages of each way, modulo 2^16, and the write phase frees a
+way whose ages both exceed ``SUP_FORGET`` (a proxy entry has both times equal)
+and updates the one-path flag of each ring node. The flag is set when exactly
+one age is at most ``SUP_BREAK``, cleared when both are, and kept otherwise.
+``NODE_COUNT`` falls by the number of ways freed.
 
 The own-frame records are judged in the same judge phase while ``SUP_CTRL``
 bit 0 is set, by the same rule, into ``SUP_STATUS`` bit 0. A rising edge of
@@ -379,10 +377,10 @@ steered back, with no register on the beat path.
 7. Counter events
 =================
 
-``ev_count`` bit k pulses once for each count of supervision counter k of
-interface section 4.16. A and B can end a frame in the same cycle, so the
-``SUP_RX`` and ``SUP_MALFORMED`` events of both ports are spread over
-successive cycles by ``tm_sup_pulse``. ``SUP_TX``, ``NODE_FULL`` and
+``ev_count`` bit k pulses once for each count of supervision counter k of the
+interface specification, section 4.16. A and B can end a frame in the same
+cycle, so the ``SUP_RX`` and ``SUP_MALFORMED`` events of both ports are spread
+over successive cycles by ``tm_sup_pulse``. ``SUP_TX``, ``NODE_FULL`` and
 ``LEARN_DROP`` come at most once a cycle and pulse one cycle after their
 event.
 
@@ -397,16 +395,16 @@ The ``supervision`` suite runs ``tm_sup_bench``, which places
 both receive streams beat by beat at line rate (21 cycles a 64-byte frame),
 learn offers, the register bus and a host source with random gaps, takes the
 multiplexer's output with random ready, and counts every event pulse. Its
-reference ``dv/tests/supervision/sup_ref.py`` is written from interface
-section 3.15 (set hash, update rules, sweep judgement, frame layout), and the
-time reference is the cycle count divided by ``SUP_UNIT``. Events are placed
-well inside a time unit so that the reference and the table agree on the
-time written. Table contents are compared way by way through the read
-window. Sent frames are compared byte for byte with the reference and decoded
-by tshark's HSR/PRP supervision dissector, plain and with an HSR tag inserted
-or, in DANP, a PRP trailer appended (fields checked: destination, source,
-path, version, sequence number, the TLV types in order, the announced and
-RedBox MACs, the tag's sequence number or the trailer, no expert message).
+reference ``dv/tests/supervision/sup_ref.py`` is written from the interface
+specification, section 3.15 (set hash, update rules, sweep judgement, frame
+layout), and the time reference is the cycle count divided by ``SUP_UNIT``.
+Events are placed well inside a time unit so that the reference and the table
+agree on the time written. Table contents are compared way by way through the
+read window. Sent frames are compared byte for byte with the reference and
+decoded by tshark's HSR/PRP supervision dissector, plain and with an HSR tag
+inserted or, in DANP, a PRP trailer appended (fields checked: destination,
+source, path, version, sequence number, the TLV types in order, the announced
+and RedBox MACs, the tag's sequence number or the trailer, no expert message).
 The tests and their results in the simulator are listed below.
 
 ==========================================  ========================================================  ======
@@ -427,16 +425,16 @@ Test                                        Checks                              
                                             proxy entry in entry order every interval, a proxy
                                             turned ring node not announced, tshark, backpressure
 ``test_node_learning``                      80 frames on A and B with every tag layout, both TLV      pass
-                                            types, both versions; ended bad ignored; six malformed
-                                            kinds counted, another destination among them; own
-                                            frames counted and kept out; another EtherType ignored;
-                                            table disabled
+                                            types and both versions. Frames ended bad ignored, six
+                                            malformed kinds counted (another destination among
+                                            them), own frames counted and kept out, another
+                                            EtherType ignored, table disabled
 ``test_set_full``                           fifth node of a set from an update and from a learn,      pass
                                             ``NODE_FULL`` and its interrupt pulse twice, a known
                                             node of a full set still updated
-``test_learn_rules``                        learn of new, proxy and ring MACs; proxy turned ring by   pass
-                                            a supervision frame; multicast, own and DANH learns
-                                            ignored; learns with the table enable clear
+``test_learn_rules``                        learn of new, proxy and ring MACs, a proxy turned ring    pass
+                                            by a supervision frame, multicast, own and DANH learns
+                                            ignored, learns with the table enable clear
 ``test_learn_collision``                    frames ending together on A and B with a learn at each    pass
                                             offset from 4 cycles before to 11 after: every update
                                             and every learn stored, none dropped
@@ -458,8 +456,9 @@ Test                                        Checks                              
                                             freed within two sweep rounds after it, a later node
                                             kept
 ``test_one_path_and_ring_break``            four nodes of one set losing B raise four flags in one    pass
-                                            visit, four ``RING_BREAK`` and interrupt pulses; flags
-                                            cleared without a count; a later break counted again
+                                            visit, with four ``RING_BREAK`` and interrupt pulses.
+                                            Flags cleared without a count, a later break counted
+                                            again
 ``test_break_in_every_visit``               64 nodes in 16 full sets lose B together with a visit     pass
                                             asked for every cycle: 64 counts and interrupt pulses
 ``test_own_frame_records``                  never-seen records at the enable, break on each side,     pass
