@@ -43,7 +43,8 @@ Port                 Dir    Function
 
 The descriptor bit ``RCT`` says that the frame ends with a valid trailer that
 the editor is to strip. ``TAG_NEW`` asks the ring editor for the mode's
-redundancy information: an HSR tag in the HSR modes, a trailer in DANP.
+redundancy information, which is an HSR tag in the HSR modes and a trailer in
+DANP.
 
 2. Ring ports
 =============
@@ -54,11 +55,11 @@ redundancy information: an HSR tag in the HSR modes, a trailer in DANP.
 Each ring unit keeps the frames it has seen a header of in four slots. A slot
 is written at ``hdr_valid`` with the classification of section 2.2 and every
 descriptor field the header gives. The PTP sequenceId, the CRC of the
-sourcePortIdentity (``PTP_SRC``) and the frame end are written into the
-newest slot, because the parser reports them before the
-next header. Slots are decided in order and freed in order. A frame with a
-header lookup is freed only after its fate, and every other frame, a DANP
-frame with its LOOKUP included, at its decision.
+sourcePortIdentity (``PTP_SRC``) and the frame end are written into the newest
+slot, because the parser reports them before the next header. Slots are
+decided in order and freed in order. A frame with a header lookup is freed
+only after its fate, and every other frame, a DANP frame with its LOOKUP
+included, at its decision.
 
 Every configuration field a ring frame uses is sampled once, in the cycle of
 its header, so a register write while traffic flows affects a frame wholly
@@ -79,7 +80,7 @@ Rule   Condition                                             Kind          Event
 =====  ====================================================  ============  =======================
 1      ``SHORT``, or the frame ended before byte 32          drop          none
 2      ``PDELAY``, or PTP in DANP                            host          none
-3      no HSR tag, DANP                                      LAN           at the end (2.7)
+3      no HSR tag, DANP                                      LAN           at the end (2.6)
 4      no HSR tag, HSR modes                                 untagged      ``UNTAGGED``
 5      ``SA`` equal to ``OWN_MAC``                           own           ``OWN``
 6      otherwise                                             lookup        from the verdict
@@ -99,7 +100,7 @@ cycle of the previous fate at the earliest, as the duplicate table requires.
 When no frame is queued ahead, ``lk_valid`` rises in the cycle after
 ``hdr_valid``. The request carries ``SA`` and the HSR sequence number, has
 ``lk_final`` clear, and is held until ``lk_ready``. DANP frames are looked up
-at their end instead (section 2.7).
+at their end instead (section 2.6).
 
 2.4 Decision
 ------------
@@ -133,17 +134,17 @@ and "a multicast or not addressed to the node" in the RedBox and QuadBox
 modes. ``vd_forward`` is 0 for a stale frame, so a stale frame is neither
 delivered nor forwarded in any mode.
 
-A deferred frame holds its delivery copy: ``HOLD`` is set with ``HOLD_PORT``
-and ``HOLD_GEN`` from the verdict. The delivery copy is the interlink copy,
-or, for a unicast to a RedBox or QuadBox, the host copy. The switch holds the
-host copy only of a frame that has no interlink copy, so a PTP or supervision
-host copy beside a held interlink copy still goes out with every copy.
+A deferred frame holds its delivery copy through ``HOLD``, which is set with
+``HOLD_PORT`` and ``HOLD_GEN`` from the verdict. The delivery copy is the
+interlink copy, or, for a unicast to a RedBox or QuadBox, the host copy. The
+switch holds the host copy only of a frame that has no interlink copy, so a
+PTP or supervision host copy beside a held interlink copy still goes out with
+every copy.
 
 A peer-delay frame goes to the host only, and the other kinds have no
-destination. ``META`` is set when
-the host is a destination or the frame is PTP. ``CLASS`` is
-``SPECIAL_CLASS`` for PTP and supervision frames, otherwise ``PCP_MAP`` of
-the port.
+destination. ``META`` is set when the host is a destination or the frame is
+PTP. ``CLASS`` is ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise
+``PCP_MAP`` of the port.
 
 ``LEN`` is the length that the HSR tag states, whether or not the frame has
 ended by its decision, so the switch charges a frame the same cells whenever
@@ -166,11 +167,11 @@ that length above ``MAX_LEN`` - 4                          none
 =========================================================  ====================
 
 A lookup frame whose end with a non-zero status arrived before the cycle of
-its decision has not started on any egress, so it gets no destination. If
-that status has the runt bit, the frame also raises none of the verdict
-events of section 2.6, at its decision or at a settlement it waits for,
-because it is counted as a runt only. A frame that ends bad after its
-decision keeps its destinations and is stomped on the way out.
+its decision has not started on any egress, so it gets no destination. If that
+status has the runt bit, the frame also raises none of the verdict events of
+section 2.7, at its decision or at a settlement it waits for, because it is
+counted as a runt only. A frame that ends bad after its decision keeps its
+destinations and is stomped on the way out.
 
 2.5 Fate
 --------
@@ -198,8 +199,8 @@ is delivered. The cell writer registers the report after the frame's
 admission result, so the fate of every looked-up frame follows its admission
 result, not only that of a frame with an interlink destination.
 
-2.7 DANP LAN frames
---------------------
+2.6 DANP LAN frames
+-------------------
 
 A LAN frame without an HSR tag in DANP is decided at its end, with the trailer
 record the parser gives with ``end_valid``. A frame that ends with a non-zero
@@ -238,7 +239,7 @@ registers only two decisions of a port ahead of its admission. Frames queued
 behind a late verdict would otherwise leave in consecutive cycles. At line
 rate in DANH no decision waits for this.
 
-2.8 Counter events
+2.7 Counter events
 ------------------
 
 Events are one-cycle pulses per ingress port, listed below.
@@ -446,19 +447,18 @@ The suite ``fwd`` drives the ports of ``tm_fwd`` directly. The testbench plays
 the three parsers, a duplicate table that computes its verdicts, commits,
 marks, suppression and settlements from the table's behaviour contract, and
 the switch (admission results with optional tail drops, charge reports,
-sequence takes). The charge reports follow the switch's rule: the buffered
-copies of a frame longer than its stated length are reported cut. The
-testbench can add cuts for other reasons at a given rate, and can mark a
-frame as having no buffered copy, so that nothing is reported cut for it.
-Each decision, fate, MARK, settlement and counter event is compared with the
+sequence takes). The charge reports follow the switch's rule, by which the
+buffered copies of a frame longer than its stated length are reported cut. The
+testbench can add cuts for other reasons at a given rate, and can mark a frame
+as having no buffered copy, so that nothing is reported cut for it. Each
+decision, fate, MARK, settlement and counter event is compared with the
 transaction-level model ``dv/model/fwd_model.py``. The stated length, the
-``LEN`` of each ring decision and the length errors, which that model does
-not cover, are computed by the testbench from the rule of the interface
-specification, section 3.7. The testbench also counts
-interlink deliveries per source and number from the decisions, fates and
-settlements, and checks that no number is delivered twice and, where the
-test allows it, that every number intact on a path is delivered once. The
-cases are listed below.
+``LEN`` of each ring decision and the length errors, which that model does not
+cover, are computed by the testbench from the rule of the interface
+specification, section 3.7. The testbench also counts interlink deliveries per
+source and number from the decisions, fates and settlements, and checks that
+no number is delivered twice and, where the test allows it, that every number
+intact on a path is delivered once. The cases are listed below.
 
 ============================================  ===============================================================
 Test                                          Content
@@ -541,20 +541,21 @@ without a ring copy and settle them in an order the test chooses. Ring
 verdicts come in request order, 3 to 17 cycles after the request as each
 test sets.
 
-The testbench checks the cycle in which each LOOKUP reaches the table
-against the rule of the interface specification, section 3.5, as the model
-states it: a header LOOKUP in the cycle after the header, not before the
-previous fate and not before the cycle after the previous decision, a DANP
-LOOKUP in the cycle after the end report, and an interlink LOOKUP two cycles
-after it, each not before the cycle after the port's previous request was
-taken. The check is skipped for a header LOOKUP of a port with three or more
-deferred verdicts open, where the fourth may hold it back. The figures of
-section 3.5 at the pins were measured once in a top-level simulation of
-HSR frames on ring A in DANH, trailer frames in DANP and tagged interlink
-frames in QuadBox, with the Start in each lane and frames of 66 to 69 bytes.
-The relation of end report and fate to the pins (section 3.5) was measured
-there too, on about 90 frames with both rings loaded, and is not checked by
-a test.
+The testbench checks the cycle in which each LOOKUP reaches the table against
+the rule of the interface specification, section 3.5, as the model states it.
+A header LOOKUP comes in the cycle after the header, not before the previous
+fate and not before the cycle after the previous decision. A DANP LOOKUP comes
+in the cycle after the end report, and an interlink LOOKUP two cycles after
+it. None comes before the cycle after the port's previous request was taken.
+The check is skipped for a header LOOKUP of a port with three or more deferred
+verdicts open, where the fourth may hold it back.
+
+The figures of the interface specification, section 3.5, at the pins were
+measured once in a top-level simulation of HSR frames on ring A in DANH,
+trailer frames in DANP and tagged interlink frames in QuadBox, with the Start
+in each lane and frames of 66 to 69 bytes. The relation of end report and fate
+to the pins, given in the same section, was measured there too, on about 90
+frames with both rings loaded, and is not checked by a test.
 
 The suite passed in full on the simulator (``make test-fwd``, 33 tests) and
 on Verilator (``make cov-fwd``, 33 tests), where it covers 437 of 437 lines
@@ -562,9 +563,10 @@ and 255 of 256 branches of ``tm_fwd`` and hits every cover point of
 ``tm_fwd_il`` and ``tm_fwd_ring`` in the test plan. ``make lint-tm_fwd`` and
 ``make elab-tm_fwd`` pass.
 
-The model and the RTL were written by the same designer, so a rule read the
-same wrong way in both would not be found here. The top-level tests and the
-duplicate table's own testbench are the independent checks. The lookups final
-at issue and the several interlink deferrals were tested here against the
-stand-in only. The top-level tests of DANP need the duplicate table to record
-a final ring LOOKUP and were not run against a table that does.
+The model and the RTL come from one reading of the specification, so a rule
+read the same wrong way in both would not be found here. The top-level tests
+and the duplicate table's own testbench are the independent checks. The
+lookups final at issue and the several interlink deferrals were tested here
+against the stand-in only. The top-level tests of DANP need the duplicate
+table to record a final ring LOOKUP and were not run against a table that
+does.
