@@ -2,9 +2,9 @@
 .. dup_table.rst : duplicate-discard table and its lookup pipeline
 .. =============================================================================
 
-#############################
-tm_dup_table design datasheet
-#############################
+###############
+Duplicate table
+###############
 
 1. Design
 =========
@@ -130,14 +130,13 @@ Operation   Effect
 ==========  ===================================================================
 LOOKUP      Returns NEW when the source is absent or s is ahead, DUP when s is
             in the window with ``rx_a`` or ``rx_b`` set, NEW when both are
-            clear, STALE when s is behind the window. A NEW result then
-            becomes DUP when a frame with the same source and number is good
-            but not yet committed, or DEFER when another requester's such
-            frame is still pending. A good frame of the same port also sets
-            forward to 0. A LOOKUP that is not final does not write the
-            table. A final LOOKUP that is NEW writes: the interlink's as
-            MARK does (section 6.5), a LAN port's as its COMMIT would
-            (section 6.2).
+            clear, STALE when s is behind the window. A NEW result then becomes
+            DUP when a frame with the same source and number is good but not
+            yet committed, or DEFER when another requester's such frame is
+            still pending. A good frame of the same port also sets forward to
+            0. A LOOKUP that is not final does not write the table. A final
+            LOOKUP that is NEW writes the table, the interlink's as MARK does
+            (section 6.5) and a LAN port's as its COMMIT would (section 6.2).
 COMMIT      Finds or allocates the entry (``top = s``, bits clear), slides the
             window when s is ahead (cleared when by 64 or more), sets the
             requester's bit at the number and refreshes ``seen``. A stale
@@ -158,17 +157,16 @@ just after it as a restart, was discarded (section 10.1).
 bit is set, when the suppression list holds the requester, source and number,
 or when the result is STALE. A stale frame is never forwarded, in any mode.
 
-A number that is neither ahead nor in the window is stale only while the
-entry is young. When the entry's last refresh is more than
-``cfg_skew_time`` + 1 coarse units old (``now - seen > cfg_skew_time + 1``)
-and ``cfg_skew_time`` is not 0, the number restarts the window instead: the
-LOOKUP returns NEW, and the write that records it sets ``top`` to the number
-with only its own bits set and pulses ``ev_window_restart`` for its
-requester (bit 0 ring A, bit 1 ring B, bit 2 interlink). A MARK restarts a
-window in the same way without a pulse. The coarse unit is 2^16 cycles, and
-``seen`` counts coarse units from the end of reset, so the rule takes effect
-between ``cfg_skew_time`` + 1 and ``cfg_skew_time`` + 2 units after the
-last recorded frame.
+A number that is neither ahead nor in the window is stale only while the entry
+is young. When the entry's last refresh is more than ``cfg_skew_time`` + 1
+coarse units old (``now - seen > cfg_skew_time + 1``) and ``cfg_skew_time`` is
+not 0, the number restarts the window instead. The LOOKUP returns NEW, and the
+write that records it sets ``top`` to the number with only its own bits set
+and pulses ``ev_window_restart`` for its requester (bit 0 ring A, bit 1 ring
+B, bit 2 interlink). A MARK restarts a window in the same way without a pulse.
+The coarse unit is 2^16 cycles, and ``seen`` counts coarse units from the end
+of reset, so the rule takes effect between ``cfg_skew_time`` + 1 and
+``cfg_skew_time`` + 2 units after the last recorded frame.
 
 The restart is decided again by each write, on the entry as it is then. A
 COMMIT therefore restarts a window only if its own LOOKUP was not stale,
@@ -234,17 +232,17 @@ verdict came 17 cycles after its request.
 
 Two requesters' copies of one number are judged in arrival order (the cycle
 ``lk_valid`` rises) unless the later one arrives within the earlier one's
-longest wait for issue, which the interface specification, section 6.1,
-states as a window. A ring request waits at most one cycle for the issue
-phase and three phases for COMMITs and the other places, and once it has
-waited 6 cycles it goes first, or right after the port that holds it back, so
-it is issued within 9 cycles (5 in DANP, with no COMMITs and the next request
-after the verdict). An interlink request can wait behind ``TM_IL_DEFER``
-record writes and a MARK in its own place, each of which COMMITs and ring
-LOOKUPs of 6 cycles can pass, and at the fastest fates the ring contract
-allows (a fate one cycle after its verdict, the next request with it) an
-exhaustive search of the arbiter's states (``dv/formal/dup_arb_wait.py``)
-gives 85 cycles.
+longest wait for issue, which the interface specification, section 6.1, states
+as a window. A ring request waits at most one cycle for the issue phase and
+three phases for COMMITs and the other places. Once it has waited 6 cycles it
+goes first, or right after the port that holds it back, so it is issued within
+9 cycles. In DANP, with no COMMITs and the next request after the verdict, it
+is issued within 5 cycles. An interlink request can wait behind
+``TM_IL_DEFER`` record writes and a MARK in its own place, and COMMITs and
+ring LOOKUPs of 6 cycles can pass each of them. At the fastest fates the ring
+contract allows (a fate one cycle after its verdict, the next request with
+it), an exhaustive search of the arbiter's states
+(``dv/formal/dup_arb_wait.py``) gives 85 cycles.
 
 6.2 In-flight registers
 -----------------------
@@ -397,10 +395,11 @@ deferrals with everything else, and no settlement follows it.
 ========
 
 The coarse time advances every 2^16 cycles and the last-seen field is 17 bits
-wide. It runs on through a sweep restart. When ``cfg_aging`` (N) is not 0, a SCRUB walk of the 256 sets starts at
-each advance. An entry is removed when its age in coarse units is greater
-than N. For an entry refreshed in cycle T (the COMMIT or MARK write, at most
-10 cycles after its fate in release 1), the bounds are:
+wide. The coarse time runs on through a sweep restart. When ``cfg_aging`` (N)
+is not 0, a SCRUB walk of the 256 sets starts at each advance. An entry is
+removed when its age in coarse units is greater than N. For an entry refreshed
+in cycle T (the COMMIT or MARK write, at most 10 cycles after its fate in
+release 1), the bounds are:
 
 * it is never removed by aging before cycle ``T + N x 2^16``,
 * it is gone by cycle ``T + (N + 1) x 2^16 + W``, where W is the length of
@@ -437,18 +436,18 @@ reset release or ``sweep_start`` to            256 cycles
 =============================================  ===============================
 
 A ring request is issued within 9 cycles (section 6.1), so its verdict comes
-within 13 cycles in DANH and the HSR modes, within the 14 of the contract, and
-the ring verdict keeps its place in the ring latency budget of 48 cycles (the
-top's latency tests measure 32 and 34 cycles). In DANP the LAN ports queue no
-COMMIT and ask again only after their verdicts, so a request is issued within
-5 cycles and its verdict comes within 9. An interlink request is issued
-within 85 cycles, so its verdict comes within 89. That bound only matters for
-throughput, because every interlink-to-ring path is store and forward. The
-search lets ``TM_IL_DEFER`` record writes be owed at once, more than the two
-waiting slots of section 6.5 can leave, and both rings return fates one cycle
-after their verdicts for many frames in a row, so traffic stays far below it.
-A record write waits for the interlink side's place at most as long as an
-interlink LOOKUP. The fate-to-COMMIT bound was found by the same search.
+within 13 cycles in DANH and the HSR modes, within the 14 of the contract. The
+ring verdict therefore keeps its place in the ring latency budget of 48 cycles
+(the top's latency tests measure 32 and 34 cycles). In DANP a request is
+issued within 5 cycles and its verdict comes within 9. An interlink request is
+issued within 85 cycles, so its verdict comes within 89. That bound only
+matters for throughput, because every interlink-to-ring path is store and
+forward. The search lets ``TM_IL_DEFER`` record writes be owed at once, more
+than the two waiting slots of section 6.5 can leave, and both rings return
+fates one cycle after their verdicts for many frames in a row, so traffic
+stays far below it. A record write waits for the interlink side's place at
+most as long as an interlink LOOKUP. The fate-to-COMMIT bound was found by the
+same search.
 
 9. Verification
 ===============
@@ -459,28 +458,35 @@ The bench model and the RTL have one writer, so a rule read the same wrong
 way in both would not be found there. The Murphi models and the top-level
 tests are the independent checks.
 
-The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the handshakes,
-one ring verdict per accepted LOOKUP within 14 cycles, the windows of section
-6.1 (a ring request issued within 9 cycles of its arrival, a final ring
-request within 5, an interlink request within 85), issue spacing, a DEFER
-before the settlement it names, that a STALE verdict never forwards, and a
-single valid copy of each source among the ways and the stash that an
-operation reads. For final LOOKUPs it asserts that no fate follows, that a
-ring one is never DEFER, and that the next request comes after the verdict.
+The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the rules below.
+
+* The handshakes hold, and every accepted ring LOOKUP gets one verdict within
+  14 cycles.
+* The windows of section 6.1 hold. A ring request is issued within 9 cycles of
+  its arrival, a final ring request within 5 and an interlink request within
+  85.
+* Issues keep their spacing.
+* A DEFER comes before the settlement it names.
+* A STALE verdict never forwards.
+* The ways and the stash that an operation reads hold a single valid copy of
+  each source.
+* No fate follows a final LOOKUP, a final ring LOOKUP is never DEFER, and the
+  next request comes after the verdict.
+
 ``tm_dup_once_chk`` asserts that only a final LOOKUP that is NEW writes the
 table besides COMMIT, MARK and SCRUB, and that each source and number is
 delivered or injected at most once. A delivery is a ring NEW verdict with a
-good fate, a final ring NEW verdict, or a ring DEFER whose named frame
-failed, and an injection is an interlink NEW verdict or an interlink DEFER
-settled with ``settle_ok`` = 0. It also asserts that at most ``TM_IL_DEFER``
+good fate, a final ring NEW verdict, or a ring DEFER whose named frame failed.
+An injection is an interlink NEW verdict or an interlink DEFER settled with
+``settle_ok`` = 0. The checker also asserts that at most ``TM_IL_DEFER``
 interlink deferrals are open, that no two share a generation, and that every
-interlink settlement names an open deferral. The checker starts afresh at
-``sweep_start``, and follows the deferrals open at the pulse to their
+interlink settlement names an open deferral. It starts afresh at
+``sweep_start`` and follows the deferrals open at the pulse to their
 settlements. ``tm_cover_dup_table`` covers each interlink verdict, both
-settlements of an interlink deferral, two deferrals open at once, a
-settlement while an older deferral is still open, a final ring LOOKUP and
-its write, a window restart by a ring COMMIT and by the interlink, a stale
-drop and a sweep started while a LOOKUP waits.
+settlements of an interlink deferral, two deferrals open at once, a settlement
+while an older deferral is still open, a final ring LOOKUP and its write, a
+window restart by a ring COMMIT and by the interlink, a stale drop and a sweep
+started while a LOOKUP waits.
 
 The tests of the changes in sections 6.1, 6.2 and 6.5 are listed below. Each
 step of the deferral and DANP cases waits until the verdict is out, and the
@@ -556,16 +562,16 @@ slot is held failed at step 16, and one that no DANP frame is delivered
 failed at step 9, so both behaviours are reached within the bound.
 
 The Murphi model ``dv/murphi/dup_protocol.m`` checks the contract at message
-level: the frames of one ring source and of one source the node sends in,
-corruption, skew, the commit queue, settlements and suppression. The model
+level. It holds the frames of one ring source and of one source the node sends
+in, corruption, skew, the commit queue, settlements and suppression. The model
 ``dv/murphi/dup_pipeline.m`` checks this pipeline cycle by cycle against an
-atomic reference: the issue phase, the three stages, the previous-write
-bypass, allocation into either bank and the stash, SCRUB, and fates that
-arrive in every stage. ``make model`` runs both, and section 10 gives their
-results with the changes of sections 6.1, 6.2 and 6.5. The directed cases
-that the models gave are listed in section 10.3 with the test that places
-each. The release-1 cases are in ``dv/tests/dup_smoke``, the others in
-``dv/tests/dup_table``, and two DANP cases are not placed.
+atomic reference. It holds the issue phase, the three stages, the
+previous-write bypass, allocation into either bank and the stash, SCRUB, and
+fates that arrive in every stage. ``make model`` runs both, and section 10
+gives their results with the changes of sections 6.1, 6.2 and 6.5. The
+directed cases that the models gave are listed in section 10.3 with the test
+that places each. The release-1 cases are in ``dv/tests/dup_smoke``, the
+others in ``dv/tests/dup_table``, and two DANP cases are not placed.
 
 10. Model results
 =================
@@ -797,11 +803,12 @@ all    1,290,513   4,140,464   97 s
 
 The model with the 6-cycle rule and four registers ran past the 300 s limit,
 with mix 5 alone past 1.25 million states, so it was cut in two ways. Fields
-that no later step reads are cleared or removed, which loses nothing: the
-generation and mask of a register once it is settled, the outcome held in
-the settlement registers, the row contents that stage 3 does not read except
-for SCRUB, and the last write when no operation enters stage 2. In mix 5 ring A's fates are now always good, which takes mix 5 from
-1,008,838 states to 424,804.
+that no later step reads are cleared or removed, which loses nothing. These
+are the generation and mask of a register once it is settled, the outcome held
+in the settlement registers, the row contents that stage 3 does not read
+except for SCRUB, and the last write when no operation enters stage 2. In mix
+5 ring A's fates are now always good, which takes mix 5 from 1,008,838 states
+to 424,804.
 
 The model leaves out the cases below, which are left to the message model
 and simulation.
@@ -888,7 +895,7 @@ Case                                   Expected result
 ``verdict_bound_older_first_with``     ring A asks for number 101 and ring B
 ``_marks``                             for 100 of one source, both give a good
                                        fate for their previous frames and MARKs
-                                       never stop; every verdict comes within
+                                       never stop. Every verdict comes within
                                        14 cycles, over 48 relative timings
 ``own_port_repeat_after_failed_fate``  as the first case with a failed fate:
                                        the repeat gets NEW with forward 0
