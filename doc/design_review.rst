@@ -33,9 +33,9 @@ The findings of the first review are listed below.
      - Fix
      - Test or run
    * - 1
-     - Back-to-back 64-byte frames through a busy egress: commit at the last
-       beat, wait for a read slot and read, 24 cycles a frame against 21
-       arriving, so the queue grows until tail drop.
+     - Back-to-back 64-byte frames through a busy egress. The commit at the
+       last beat, the wait for a read slot and the read take 24 cycles a
+       frame against 21 arriving, so the queue grows until tail drop.
      - high
      - Two prefetch registers per egress hold the first cell of the best
        strict head and of the DRR candidate.
@@ -53,8 +53,8 @@ The findings of the first review are listed below.
      - high
      - The parser captures messageType, domain and sequenceId by byte 56.
        The egress looks the Follow_Up up at commit, before its Start.
-     - ``parser.test_tag_combinations`` (passes: sequenceId checked against
-       tshark). The editor belongs to release 2
+     - ``parser.test_tag_combinations`` (passes, with the sequenceId checked
+       against tshark). The editor belongs to release 2
    * - 4
      - A Sync and its copy were both exempt from the verdict and reached the
        interlink twice.
@@ -189,7 +189,7 @@ says whether the case held for the plan and what was done.
      - high
      - A free-running time counter with the same addend, never set or
        stepped, stamps residence and peer-delay times.
-     - ``phc.steps`` (passes: the free-running time is checked every cycle
+     - ``phc.steps`` (passes, with the free-running time checked every cycle
        across steps). Residence and peer delay belong to release 2
 
 4. Review of the admission redesign
@@ -294,7 +294,8 @@ specification). Each finding is covered by a test of the top-level suite
        not 4. A pick every other cycle still serves 10.5.
      - low
      - None needed.
-     - ``top_review.test_short_stream_frames_back_to_back`` (passes, no loss and no hang; a full decision FIFO is not visible at the ports)
+     - ``top_review.test_short_stream_frames_back_to_back`` (passes with no
+       loss and no hang). A full decision FIFO is not visible at the ports
 
 5. Review of the release-2 plan
 ===============================
@@ -351,8 +352,8 @@ test that does not.
      - The editor's fixed delay adds to a top-class worst case that the
        plan's figures put at 433 of 434 cycles.
      - medium
-     - The delay is stated (D = 5 cycles, interface section 3.9) and the
-       worst case recomputed in the top-level datasheet. The scheduler
+     - The delay is stated (D = 5 cycles, interface specification, section
+       3.9) and the worst case recomputed in the top-level datasheet. The scheduler
        already commits only to the top-class prefetch while that class holds
        a frame, so no further hold was needed.
      - ``top_thesis.test_top_class_sweep``, ``top_pdelay.test_top_class_with_pdelay_due``
@@ -474,7 +475,7 @@ The plan of the third release (operating modes with the PRP trailer,
 supervision and the node table, the servo and the time-source monitor) was
 read against the requirements and the release-2 block by a reviewer with no
 part in it. The five findings and the lesser sixth below changed the plan
-before the design began. The table gives the test that covers each; the
+before the design began. The table gives the test that covers each. The
 README's known-issues list carries every test that does not pass on the
 release RTL.
 
@@ -488,7 +489,7 @@ release RTL.
      - Fix
      - Test or run
    * - T1
-     - An HSR-SAN RedBox with a SAN at line rate in a 16-node ring: the
+     - An HSR-SAN RedBox with a SAN at line rate in a 16-node ring. The
        copy that returns to the RedBox about 135 of the SAN's frames later
        is stale there and at every node, and stale frames were forwarded,
        so it circulated for good. The same holds for QuadBox and HSR-PRP
@@ -510,14 +511,14 @@ release RTL.
      - high
      - A number outside the window and not up to 32,767 ahead is new, and
        restarts the window, when the entry has not been refreshed for more
-       than ``SKEW_TIME``; otherwise it is stale.
+       than ``SKEW_TIME``. Otherwise it is stale.
      - ``top_danp.test_sparse_source_and_late_copy``,
        ``top_redbox_pair.test_shared_counter_sparse_source``,
        ``top_modes.test_stale_and_skew_time``, ``dup_table`` skew-time
        cases, the duplicate-table Murphi models
    * - T3
      - Cold start with the grandmaster 1.7 x 10^9 s ahead, one ring
-       direction down and the PPS enabled: the PPS offset lies within
+       direction down and the PPS enabled. The PPS offset lies within
        0.5 s, so the two sources never agreed and the clock stayed in
        FREE_RUN. With three sources every cold start rejected the PPS.
      - high
@@ -527,7 +528,7 @@ release RTL.
      - ``top_servo.test_lock_cold_start_pps_and_one_ring``,
        ``top_servo.test_lock_cold_start_three_sources``
    * - T4
-     - A remote DANP with swapped cables: each copy carried the wrong LAN
+     - A remote DANP with swapped cables. Each copy carried the wrong LAN
        identifier, both skipped duplicate discard and every frame reached
        the interlink twice. In HSR-PRP RedBox mode both RedBoxes renumbered
        them.
@@ -540,7 +541,7 @@ release RTL.
        ``fwd.test_redbox_prp_interlink``,
        ``top_redbox_pair.test_swapped_lan_identifiers``
    * - T5
-     - The grandmaster returned after the holdover limit: no transition
+     - The grandmaster returned after the holdover limit. No transition
        left UNSYNCHRONIZED, so the PPS stayed off until firmware toggled the
        servo.
      - medium
@@ -603,8 +604,8 @@ and the test of each are listed below.
      - ``top_servo.test_ring_a_second_off_while_locked``,
        ``test_rings_a_second_apart_while_locking``,
        ``test_holdover_second_off_on_return``,
-       ``test_one_second_step_alike_on_both_rings``; ``servo`` whole-second
-       cases and cover points
+       ``test_one_second_step_alike_on_both_rings``, and the ``servo``
+       whole-second cases and cover points
    * - U2
      - QuadBox pair with crossing traffic, every interlink frame meeting the
        other QuadBox's ring copy of its number in flight. One deferred
@@ -616,12 +617,12 @@ and the test of each are listed below.
        register for each and records frames settled to be sent in
        settlement order.
      - ``top_quadbox_pair.test_interlink_held_out_of_order`` and its run
-       with the long copy bad; ``test_interlink_deferrals_at_line_rate``
-       fails at 92.8 % of the offered 64-byte rate while the forwarded copies
-       fill both ring egresses (README known issues);
-       ``fwd.test_interlink_deferrals_every_order``,
+       with the long copy bad, ``fwd.test_interlink_deferrals_every_order``,
        ``dup_table.deferrals_settled_in_every_order``, the duplicate-table
-       Murphi models (Duplicate-table datasheet, section 10)
+       Murphi models (Duplicate-table datasheet, section 10).
+       ``top_quadbox_pair.test_interlink_deferrals_at_line_rate`` fails at
+       92.8 % of the offered 64-byte rate while the forwarded copies fill
+       both ring egresses (README known issues)
    * - U3
      - DANP at the 64-byte frame rate with verdicts 12 to 17 cycles after the
        request. A LAN frame's LOOKUP waited for its own end and for the
@@ -637,8 +638,8 @@ and the test of each are listed below.
        ``dup_table.danp_final_line_rate``
    * - U4
      - Minimum-size supervision frames on both ports with interlink learning
-       at full rate: a learn offer that met the node table busy was dropped,
-       300 of 560 in the measured case.
+       at full rate. A learn offer that met the node table busy was
+       dropped, 300 of 560 in the measured case.
      - medium
      - A learn offer waits in a register until granted, and an offer of the
        same MAC merges with it.
@@ -657,7 +658,7 @@ and the test of each are listed below.
      - ``top_redbox_pair.test_swapped_lan_identifiers``,
        ``test_top_class_behind_saturation``, the duplicate-table checker
    * - U6
-     - An HSR-PRP RedBox left at reset values: ``PRP_CFG`` reset with NetId
+     - An HSR-PRP RedBox left at reset values. ``PRP_CFG`` reset with NetId
        0, the NetId of every DANH tag, so no ring frame reached its LAN.
      - low
      - ``PRP_CFG`` resets with NetId 1.
@@ -747,7 +748,7 @@ listed below with the outcome of each.
        window at its header LOOKUP, and the intact copy of the other ring
        is judged stale.
      - none
-     - Not a fault of the block: a ring LOOKUP writes nothing, and only the
+     - Not a fault of the block. A ring LOOKUP writes nothing, and only the
        COMMIT of a good fate records a number (Duplicate-table datasheet,
        section 4).
      - ``top_forwarding.test_flipped_sequence_bit``,
@@ -757,7 +758,7 @@ listed below with the outcome of each.
        frame. A deferral not at the head of the queue could lose its
        outcome when the ring port's register is reused.
      - none
-     - Not a fault of the block: the table settles each deferral by its own
+     - Not a fault of the block. The table settles each deferral by its own
        generation on the settlement bus, and the forwarding unit latches it
        into its queue entry whatever the entry's place.
      - ``dup_table.deferrals_settled_in_every_order``,
@@ -767,7 +768,8 @@ listed below with the outcome of each.
        final LOOKUP is tail-dropped, and the other LAN's copy is already a
        duplicate, so the number is lost.
      - medium
-     - Accepted and stated in interface section 3.14. The loss needs a
+     - Accepted and stated in the interface specification, section 3.14.
+       The loss needs a
        tail drop at the interlink egress, which line rate with the fabric
        taking frames never causes. Counted as the tail drop.
      - ``fwd.test_danp_tail_drop_final``
@@ -777,7 +779,7 @@ listed below with the outcome of each.
        ends after the early copy of ``s`` + 64 and is stale.
      - medium
      - The DANP skew bound is counted at the lookups' arrivals (interface
-       section 3.14).
+       specification, section 3.14).
      - ``top_danp.test_skew_counted_at_frame_ends``
    * - W6
      - A learn offer waiting at a mode change is granted after the sweep, so
@@ -855,8 +857,8 @@ final RTL found one more fault. Each fault and weakness is listed below.
        Leaving HOLDOVER through LOCKING, the lone-ring rule no longer
        applies, so the wrong second steps the clock.
      - medium
-     - Open. The rule of interface section 3.16 is kept as the amendment
-       set it (README known issues).
+     - Open. The rule of the interface specification, section 3.16, is
+       kept as the amendment set it (README known issues).
      - ``top_servo_faults`` README
    * - V7
      - A Sync delivered to the interlink in a RedBox or QuadBox mode. It is
