@@ -2,9 +2,9 @@
 .. architecture.rst : microarchitecture of tm_hsr_engine
 .. =============================================================================
 
-##########################
+###########################
 Tourmaline-HSR architecture
-##########################
+###########################
 
 1. Design
 =========

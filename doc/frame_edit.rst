@@ -257,10 +257,11 @@ Test                                   Content
 =====================================  ==========================================================
 
 The periods below were measured by ``test_stream_frame_rate`` with the input
-never starved and the output always ready, for ring frames of 64, 65, 127
-and 1,522 bytes as the buffer holds them (HSR-tagged, or with a trailer in
-DANP). The test requires every period to be at most ``n`` + 2 cycles for a
-frame of ``n`` output beats and below the ring slot of interface section 2.2.
+never starved and the output always ready, for ring frames of 64, 65, 127 and
+1,522 bytes as the buffer holds them (HSR-tagged, or with a trailer in DANP).
+The test requires every period to be at most ``n`` + 2 cycles for a frame of
+``n`` output beats and below the ring slot of the interface specification,
+section 2.2.
 
 ================================  ==========  ==============================  ===========================
 Mode                              Instance    Edit                            Period (cycles)

@@ -228,7 +228,8 @@ Input                  Width  Contents
 ``pd_delay_valid``     2      ``PD_STATUS`` bit 0 of ring port p at bit p
 ``pd_nrr_valid``       2      ``PD_STATUS`` bit 1
 ``pd_pending``         2      ``PD_STATUS`` bit 2
-``ev_pd``              12     ring port p at bits 6p+5:6p, counter k of section 4.14 at bit k
+``ev_pd``              12     ring port p at bits 6p+5:6p, counter k of the interface
+                              specification, section 4.14, at bit k
 ``ev_orphan``          2      ring egress e at bit e
 ``ev_replace``         2      ring egress e at bit e
 =====================  =====  ==============================================================

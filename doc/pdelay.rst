@@ -11,10 +11,10 @@ Peer delay
 
 ``tm_pdelay`` is the peer-delay responder and initiator of one ring port. It
 snoops the port's receive stream behind ``tm_mac_rx``, sends its own frames
-through the local-frame input of the port's egress and measures
-meanLinkDelay and neighborRateRatio as interface specification section 3.10
-defines them. One instance is placed per ring port, with ``PORT_NUMBER`` 1 on
-ring A and 2 on ring B.
+through the local-frame input of the port's egress and measures meanLinkDelay
+and neighborRateRatio as the interface specification, section 3.10, defines
+them. One instance is placed per ring port, with ``PORT_NUMBER`` 1 on ring A
+and 2 on ring B.
 
 The unit is split by function as listed below.
 
@@ -147,8 +147,8 @@ Port                     Dir    Width  Function
 ``ev_answered``          out    1      ``PD_ANSWERED`` count pulse
 =======================  =====  =====  ===============================================================
 
-Each event output pulses for one cycle per count, so the counters of
-interface section 4.14 take them directly.
+Each event output pulses for one cycle per count, so the counters of the
+interface specification, section 4.14, take them directly.
 
 3. Frames
 =========
@@ -265,8 +265,8 @@ second, which this wait guarantees.
 5. Registers served
 ===================
 
-The unit holds the state behind the peer-delay registers of interface
-section 4.14. ``tm_host_regs`` reads them as listed below.
+The unit holds the state behind the peer-delay registers of the interface
+specification, section 4.14. ``tm_host_regs`` reads them as listed below.
 
 =================  ==============================================================
 Register           Source
@@ -282,20 +282,20 @@ Register           Source
 ===============
 
 The ``pdelay`` suite drives frames built byte by byte into the snoop port,
-with random gaps between beats and chosen stamps, takes the local frames as
-an egress would (ready at random before a frame, then every cycle) and
-answers the timestamp requests as the MAC does. Every sent frame is written
-to a pcap and decoded by tshark, and the fields are checked as the dissector
-reads them. One-step responses are decoded after the bench adds the egress
-time as the egress editor does. The initiator results are compared with the
-integer reference ``dv/tests/pdelay/pdelay_ref.py``, written from interface
-section 3.10, twice per exchange: after the request that enters the samples
-of the exchange before it, and after the exchange's own arithmetic has
-ended, before anything of it has entered. The comparison covers
+with random gaps between beats and chosen stamps, takes the local frames as an
+egress would (ready at random before a frame, then every cycle) and answers
+the timestamp requests as the MAC does. Every sent frame is written to a pcap
+and decoded by tshark, and the fields are checked as the dissector reads them.
+One-step responses are decoded after the bench adds the egress time as the
+egress editor does. The initiator results are compared with the integer
+reference ``dv/tests/pdelay/pdelay_ref.py``, written from the interface
+specification, section 3.10, twice per exchange: after the request that enters
+the samples of the exchange before it, and after the exchange's own arithmetic
+has ended, before anything of it has entered. The comparison covers
 ``PD_DELAY``, ``PD_NRR``, both valid bits and the lost, double, bound and
-restart counts. The long waits of the abandonment test run with the
-per-cycle monitor asleep and the event pulses counted by their edges. The
-tests and their results in the simulator are listed below.
+restart counts. The long waits of the abandonment test run with the per-cycle
+monitor asleep and the event pulses counted by their edges. The tests and
+their results in the simulator are listed below.
 
 ========================================  ==========================================================  ======
 Test                                      Checks                                                      Result
@@ -323,7 +323,8 @@ Test                                      Checks                                
                                           200 s step of the neighbour, 128 s turnaround field
 ``test_initiator_restarts``               restart pulse after an exchange completed and during its    pass
                                           arithmetic, loss limit, disable after a complete exchange,
-                                          restart pulse while disabled, enable and pulse in one cycle
+                                          restart pulse while disabled, enable and pulse in one
+                                          cycle
 ``test_reset_mid_exchange``               reset with a response and an exchange open                  pass
 ``test_initiator_delay_bounds_exact``     one-step delays at, and one unit of 2^-16 ns past, both     pass
                                           bounds, which are not whole nanoseconds

@@ -667,10 +667,10 @@ Port                Direction  Function
 ----------------------
 
 The interlink and host egresses send frames queued back to back at the rates
-below, measured by ``test_stream_egress_queued_rate`` with the consumer
-always ready, once with the frames alone and once with a discarded held
-copy behind each. A frame of ``n`` beats leaves every ``n`` + 1 cycles or
-faster on average, which is well inside the ring pacing of interface
+below, measured by ``test_stream_egress_queued_rate`` with the consumer always
+ready, once with the frames alone and once with a discarded held copy behind
+each. A frame of ``n`` beats leaves every ``n`` + 1 cycles or faster on
+average, which is well inside the ring pacing of the interface specification,
 section 2.2 for the same frame. A single period is longer when the next
 frame's prefetch misses its read slot, and periods of up to 20 cycles for a
 64-byte frame were seen in other runs, still below its ring slot.
