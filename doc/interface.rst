@@ -13,13 +13,13 @@ Tourmaline-HSR interface specification
 XGMII), an interlink to the switch fabric (an AXI4-Stream pair), a host stream
 pair with a timestamp sideband, and an AXI4-Lite register slave. Everything
 runs on one clock, ``clk`` (312.5 MHz, 3.2 ns), with one synchronous
-active-high reset, ``rst``. This document specifies what is seen at the ports
-and registers, fully enough to build a reference model from it. Release 1 is
+active-high reset, ``rst``. What is seen at the ports and registers is
+specified here fully enough to build a reference model from it. Release 1 is
 an HSR DANH node. Release 2 adds the PPS output and event capture, the
 peer-to-peer transparent clock and the peer-delay engine. Release 3 adds the
 DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox modes with the PRP trailer,
-supervision with the node table, and the servo with its time-source
-monitor (sections 3.12 to 3.16).
+supervision with the node table, and the servo with its time-source monitor
+(sections 3.12 to 3.16).
 
 2. Ports
 ========
@@ -705,9 +705,10 @@ and every port is held as during initialization until ``STATUS`` bit 0 rises
 again, no later than 4,096 cycles after the write. No entry learned in one
 mode is seen in another.
 
-The rules of each path are given below. "Delivered once" means through the
-duplicate verdict of sections 3.4 and 3.14. A frame is addressed to the node
-when its destination is ``OWN_MAC`` or a registered host address.
+The rules of the path from the ring (LAN) ports to the interlink are given
+below. "Delivered once" means through the duplicate verdict of sections 3.4
+and 3.14. A frame is addressed to the node when its destination is ``OWN_MAC``
+or a registered host address.
 
 ==========================  =============================================================================
 Mode                        Ring (LAN) to interlink
@@ -723,6 +724,8 @@ HSR-PRP RedBox              as HSR-SAN RedBox, and a trailer is appended carryin
                             own NetId (bits 3:1) is not delivered
 QuadBox                     delivered once with its HSR tag, if a multicast or not addressed to the node
 ==========================  =============================================================================
+
+Frames from the interlink take the rules below.
 
 ==========================  =============================================================================
 Mode                        Interlink to ring (LAN)
