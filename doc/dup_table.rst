@@ -308,11 +308,11 @@ ignored. The interlink LOOKUP takes the interlink side's place of section
 ``lk_ready[2]`` is asserted in the issue cycle t of the grant, as for the
 rings. It stays low only while ``TM_IL_DEFER`` (4) interlink frames are held,
 counting the interlink LOOKUPs in stages 1 to 3, which may still defer, so
-that every deferral finds a slot. A deferred frame does not stop the LOOKUP
-of later interlink frames. As a ring port does, the interlink presents its
-next LOOKUP after the verdict of the previous one. The verdict comes with
-``vd_valid[2]`` in cycle t + 4. Its fields mean the following for the
-interlink.
+that every deferral finds a slot. A deferred frame does not stop the LOOKUP of
+later interlink frames. As a ring port does, the interlink presents its next
+LOOKUP after the verdict of the previous one. The verdict comes with
+``vd_valid[2]`` in cycle t + 4. The meaning of its fields for the interlink is
+listed below.
 
 ============  ================================================================
 ``vd_code``   Interlink frame
