@@ -199,14 +199,14 @@ The servo takes the vote's result, forms O_used, its magnitude and the three
 threshold comparisons, and either steps or runs the PI update. A step takes
 about 20 cycles from the round's close to ``srv_step_valid``. A PI round takes
 two products and about 125 cycles from the round's close until the new addend
-is on ``srv_addend``, inside the 200 cycles that the specification allows.
-Gain terms beyond plus or minus 2^42 are clamped before they meet the integral
-and the nominal addend. The result is the same because those sums saturate at
-2^39 and 2^40. After the addend, the report multiplies the whole seconds of A,
-B and the offset used by one second, adds their phases and saturates them to
-64 bits. All report registers (``SERVO_STATUS``, ``OFFSET``, ``INTEGRAL``,
-``ROUND_COUNT``) change in one cycle, about 285 cycles after the round's close
-(180 after a step).
+is on ``srv_addend``, inside the 200 cycles of the interface specification,
+section 3.16.3. Gain terms beyond plus or minus 2^42 are clamped before they
+meet the integral and the nominal addend. The result is the same because those
+sums saturate at 2^39 and 2^40. After the addend, the report multiplies the
+whole seconds of A, B and the offset used by one second, adds their phases and
+saturates them to 64 bits. All report registers (``SERVO_STATUS``, ``OFFSET``,
+``INTEGRAL``, ``ROUND_COUNT``) change in one cycle, about 285 cycles after the
+round's close (180 after a step).
 
 A step flushes every stage, and ``tm_servo`` then holds them clear for a
 quiet time of 63 more cycles. A frame whose SFD passed the pins before the
@@ -235,7 +235,8 @@ before it takes the round. The report shows the integral of the round's own PI
 update, made from the integral as it stood when the servo took the round,
 which is 0 once the disable has cleared it.
 
-The outcomes that the specification leaves to the design are listed below.
+The outcomes that the interface specification, section 3.16, leaves to the
+design are listed below.
 
 ===================================================  ======================================================
 Case                                                 Outcome
