@@ -9,14 +9,13 @@ Design review results
 1. Method
 =========
 
-The plan was reviewed before any design work by reviewers who had no part in
-it and were given only the requirements and the plan. They worked concrete
-cases through it step by step and recomputed its budgets, and reported only
-faults they could show with a failing case. A second reading of the plan
-added the cases of section 3. Each fault is listed with its severity, the
-fix, and the test or run that covers it. A test that is named but not yet
-passing is marked as such, and the known-issues list of the README carries
-it.
+The plan was reviewed before any design work, independently of its writing and
+against the requirements and the plan alone. The review worked concrete cases
+through the plan step by step, recomputed its budgets, and reported only
+faults that a failing case could show. A second reading of the plan added the
+cases of section 3. Each fault is listed with its severity, the fix, and the
+test or run that covers it. A test that is named but not yet passing is marked
+as such, and the known-issues list of the README carries it.
 
 2. First review
 ===============
@@ -301,11 +300,10 @@ specification). Each finding is covered by a test of the top-level suite
 ===============================
 
 The plan of the second release (clock outputs, transparent clock and peer
-delay) was read against the requirements and the built block by a reviewer
-with no part in it. Each of the five findings below changed the plan before
-the design began. The status column of the test names whether the test
-passes on the release RTL, and the README's known-issues list carries every
-test that does not.
+delay) was read independently against the requirements and the built block.
+Each of the five findings below changed the plan before the design began. The
+status column of the test names whether the test passes on the release RTL,
+and the README's known-issues list carries every test that does not.
 
 .. list-table::
    :header-rows: 1
@@ -367,11 +365,11 @@ test that does not.
      - ``top_pdelay.test_delay_and_ratio`` (one-step and two-step partners),
        ``top_pdelay.test_step_during_turnaround``, ``pdelay.test_initiator_one_step``
 
-The two low-severity collisions that the plan review left to the designers
-are settled in the interface specification, section 6. A residence-table
-take never meets an allocation in one cycle, because an egress commits to
-one frame a cycle. A Follow_Up committed after ``TC_CTRL`` was set, whose
-Sync was committed before, is an orphan (``top_tc.test_tc_ctrl_between_sync_and_follow_up``).
+The two low-severity collisions that the plan review left open are settled in
+the interface specification, section 6. A residence-table take never meets an
+allocation in one cycle, because an egress commits to one frame a cycle. A
+Follow_Up committed after ``TC_CTRL`` was set, whose Sync was committed
+before, is an orphan (``top_tc.test_tc_ctrl_between_sync_and_follow_up``).
 
 6. Review of the release-2 specification
 ========================================
@@ -473,11 +471,10 @@ interface specification, sections 3.9 to 3.11, 4.9 and 6.
 
 The plan of the third release (operating modes with the PRP trailer,
 supervision and the node table, the servo and the time-source monitor) was
-read against the requirements and the release-2 block by a reviewer with no
-part in it. The five findings and the lesser sixth below changed the plan
-before the design began. The table gives the test that covers each. The
-README's known-issues list carries every test that does not pass on the
-release RTL.
+read independently against the requirements and the release-2 block. The five
+findings and the lesser sixth below changed the plan before the design began.
+The table gives the test that covers each. The README's known-issues list
+carries every test that does not pass on the release RTL.
 
 .. list-table::
    :header-rows: 1
@@ -717,9 +714,9 @@ them.
 9. Review of the amendments
 ===========================
 
-The amended plan was read against the requirements by a reviewer with no
-part in it, given only the requirements and the plan. The findings are
-listed below with the outcome of each.
+The amended plan was read independently against the requirements, with only
+the requirements and the plan at hand. The findings are listed below with the
+outcome of each.
 
 .. list-table::
    :header-rows: 1
