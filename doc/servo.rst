@@ -153,8 +153,8 @@ median of three is chosen from the signs of the pair differences. A vote takes
 Before its decision the vote waits until the servo has reported the round
 before, and it then takes the clock state from the PPS gate code, which
 ``tm_servo_state`` drives from a register. The state it reads therefore holds
-the outcome of every earlier round, as the specification requires in section
-3.16.2. Only a round that closes within about 285 cycles of the one before
+the outcome of every earlier round, as section 3.16.2 of the specification
+requires. Only a round that closes within about 285 cycles of the one before
 waits.
 
 When A and B both take part, their whole seconds differ and their pair does
