@@ -503,6 +503,11 @@ Test                                    Content
                                         after the fate, are DUP with forward 0
 ``generation_skips_open_deferral``      20 interlink frames judged while a
                                         deferral is open skip its generation
+``ring_copy_forwarded_after_dropping``  ring B copies raised 4 cycles before
+``_fate``                               to 10 cycles after the good fate that
+                                        drops a deferred interlink frame, in
+                                        both phases, are DUP, forwarded when
+                                        issued in or after the fate's cycle
 ``sweep_with_deferrals_open``           a sweep with two deferrals open settles
                                         each once and records nothing
 ``sweep_with_record_owed``              a sweep 0 to 6 cycles after the fate

@@ -166,6 +166,28 @@ def test_interlink_deferrals_settle_in_fate_order():
     assert model.lookup(dm.PORT_IL, src, 10, 10).code == dm.DUP
 
 
+def test_dropping_fate_frees_the_number_at_once():
+    src = 0x0000AABB0005
+    for fate_first in (False, True):
+        model = dm.DupModel()
+        model.lookup(dm.PORT_A, src, 90, 0)
+        held = model.lookup(dm.PORT_IL, src, 90, 1)
+        assert held.code == dm.DEFER
+        if fate_first:
+            # the number is A's from its good fate on, so the copy from B is
+            # forwarded before the settlement goes out and before the COMMIT
+            model.fate(dm.PORT_A, True, 5)
+            assert model.lookup(dm.PORT_B, src, 90, 5).key() == (dm.DUP, True, None, None)
+        else:
+            # while the interlink frame waits, the copy from B is held with it
+            assert model.lookup(dm.PORT_B, src, 90, 5).key() == (dm.DUP, False, None, None)
+            model.fate(dm.PORT_A, True, 5)
+        assert model.settlements == [(dm.PORT_IL, held.gen, True)]
+        assert model.lookup(dm.PORT_A, src, 90, 7).key() == (dm.DUP, False, None, None)
+        model.drain_commits(8)
+        assert model.lookup(dm.PORT_IL, src, 90, 9).key() == (dm.DUP, False, None, None)
+
+
 def test_interlink_generation_skips_open_deferral():
     model = dm.DupModel()
     src = 0x0000AABB0002

@@ -315,3 +315,79 @@ async def final_lookups_around_sweep(dut):
     await h.lookup("number looked up at the sweep", A, src, 6, final=True)
     await h.idle(DRAIN)
     h.finish()
+
+
+# -----------------------------------------------------------------------------
+# Forward flag after a dropped interlink frame
+# -----------------------------------------------------------------------------
+RAISE_OFFSETS = range(-4, 11)
+
+
+async def ring_b_around_good_fate(h, src, seq, offset, phase):
+    """Ring A's good fate in one cycle and ring B's request for the same number
+    raised offset cycles later. The model runs the fate and the LOOKUP in the
+    order of the fate cycle and the issue cycle, the fate first in one cycle.
+    Returns the fate and issue cycles."""
+    fate_cycle = h.cycle + max(0, -offset)
+    raise_cycle = fate_cycle + offset
+    h.accepted[B] = None
+    while h.accepted[B] is None or h.cycle <= fate_cycle:
+        if h.cycle == raise_cycle:
+            h.request[B] = (src, seq)
+        if h.cycle == fate_cycle:
+            h.fates[A] = True
+        await h.tick()
+        if h.cycle > raise_cycle + 40:
+            raise AssertionError("ring B LOOKUP not accepted")
+    issue = h.accepted[B]
+    if issue < fate_cycle:
+        expected = h.model.lookup(B, src, seq, issue)
+        h.model.fate(A, True, fate_cycle)
+    else:
+        h.model.fate(A, True, fate_cycle)
+        expected = h.model.lookup(B, src, seq, issue)
+    await h.verdict("phase %d, ring B raised %+d cycles from A's good fate" % (phase, offset), B, expected)
+    return fate_cycle, issue
+
+
+@cocotb.test()
+async def ring_copy_forwarded_after_dropping_fate(dut):
+    """Ring A's copy is pending and an interlink frame of its number waits on
+    it. A's good fate drops the interlink frame, and ring B's copy of the
+    number is raised from 4 cycles before that fate to 10 after it, with the
+    fate in either phase of the issue cycle. B's copy is a duplicate of A's
+    good copy from the other port, so it is forwarded once the fate has
+    reached the table, however early in the few cycles before the interlink
+    settlement it issues."""
+    inside = []
+    failures = []
+    for phase in (0, 1):
+        for offset in RAISE_OFFSETS:
+            h = Harness(dut)
+            await h.start()
+            src = SRC + 0x80000 + (phase << 8) + (offset & 0xFF)
+            seq = 90
+            await h.lookup("ring A pending", A, src, seq)
+            await h.lookup("interlink deferred on A", IL, src, seq)
+            await h.idle(2 + phase)
+            fate_cycle, issue = await ring_b_around_good_fate(h, src, seq, offset, phase)
+            await h.fate(B, True, drain=False)
+            await h.idle(DRAIN)
+            h.model.drain_commits(h.cycle)
+            await h.lookup("ring A repeat", A, src, seq)
+            await h.fate(A, True)
+            await h.lookup("interlink after the drop", IL, src, seq)
+            await h.idle(DRAIN)
+            name = "phase %d, offset %+d" % (phase, offset)
+            h.check_settlements(name)
+            settled = [cycle for port, _, _, cycle in h.settlements if port == IL]
+            if settled and fate_cycle <= issue < settled[0]:
+                inside.append((phase, offset, issue - fate_cycle, settled[0] - fate_cycle))
+            dut._log.info("%s: fate %d, B issued %+d, interlink settled %s", name, fate_cycle,
+                          issue - fate_cycle, [cycle - fate_cycle for cycle in settled])
+            for line in h.errors:
+                dut._log.error(line)
+            failures.extend(h.errors)
+    if not inside:
+        failures.append("no ring B LOOKUP issued between A's fate and the interlink settlement")
+    assert not failures, "%d errors, first: %s" % (len(failures), failures[0])
