@@ -4,16 +4,13 @@
 import os
 import sys
 
-import cocotb
-
 import node_model as nm
 import tm_prp as tprp
 import tm_ptp as tp
 from tm_env import build_dir
 from tm_fabric import host_sideband
-from tm_grandmaster import GM_MAC, Grandmaster, PpsSource
+from tm_grandmaster import GM_MAC, Grandmaster
 from tm_prp import ModeEnv
-from tm_ring import CLOCK_STEPS
 from tm_tc_env import TcEnv
 from tm_traffic import GROUP, source_mac
 
@@ -180,21 +177,13 @@ class ModeServoBench(ServoBench):
         self.env = PtpModeEnv(dut, seed=seed)
         self.base = self.env.now()
 
-    async def start(self, clock, config=None, phc_offset=None, pps_every=2):
+    async def start_env(self):
         await self.env.start_in(self.mode)
         await self.env.enable_tc()
-        cocotb.start_soon(self._watch_pps())
-        if config:
-            self.config.update(config)
-        await self.configure()
-        if phc_offset is not None:
-            await self.set_phc(clock.at(self.now() * CLOCK_STEPS) + phc_offset)
-        self.gm = ModeGrandmaster(self.env, clock, INTERVAL, paths=(150, 420), two_step=True,
-                                  tagged_frames=tagged(self.mode))
-        self.gm.start(self.now() + 200)
-        self.pps = PpsSource(self.env, self.gm, every=pps_every)
-        self.pps.start()
-        self.monitor_task = cocotb.start_soon(self._monitor())
+
+    def grandmaster(self, clock, paths, two_step):
+        return ModeGrandmaster(self.env, clock, INTERVAL, paths=paths, two_step=two_step,
+                               tagged_frames=tagged(self.mode))
 
 
 def interlink_bulk(env, mode, number, size=1518):

@@ -134,19 +134,25 @@ class ServoBench:
                     pps_every=2):
         """clock is the grandmaster's PeerClock; phc_offset sets PTP time that far (units) from
         the grandmaster's before the servo starts, or None leaves the clock as reset made it."""
-        await self.env.start()
+        await self.start_env()
         cocotb.start_soon(self._watch_pps())
         if config:
             self.config.update(config)
         await self.configure()
         if phc_offset is not None:
             await self.set_phc(clock.at(self.now() * CLOCK_STEPS) + phc_offset)
-        self.gm = Grandmaster(self.env, clock, INTERVAL, paths=paths, two_step=two_step)
+        self.gm = self.grandmaster(clock, paths, two_step)
         self.gm.start(self.now() + 200)
         if pps:
             self.pps = PpsSource(self.env, self.gm, every=pps_every)
             self.pps.start()
         self.monitor_task = cocotb.start_soon(self._monitor())
+
+    async def start_env(self):
+        await self.env.start()
+
+    def grandmaster(self, clock, paths, two_step):
+        return Grandmaster(self.env, clock, INTERVAL, paths=paths, two_step=two_step)
 
     async def configure(self):
         await self.env.write(sv.GM_ID_HI, self.gm_identity() >> 32)

@@ -12,6 +12,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import servo_model as sv  # noqa: E402
 from servo_bench import INTERVAL, POLL, SETTLE, STATE_SLACK, ServoBench  # noqa: E402
+from servo_model import UNIT  # noqa: E402
+from tm_grandmaster import clock_at_second  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -24,6 +26,13 @@ ROUND_CAUSES = ("offset", "step", "lock count", "unlock")
 
 # counters read after every round, against the model's running count
 ROUND_COUNTERS = (sv.REJECT[0], sv.REJECT[1], sv.REJECT[2], sv.NO_MAJORITY, sv.STEPS)
+
+# grandmaster clock and quick lock
+SECONDS   = 1000
+FAR       = 10**7
+RATE      = 30_000
+LOCKED_BY = 16_000
+QUICK     = {sv.LOCK_THRESHOLD: 20, sv.LOCK_COUNT: 2}
 
 
 class PerSequence:
@@ -201,5 +210,13 @@ class FaultBench(ServoBench):
         return next((s for s in self.snapshots if (s.epoch, s.count) == (result.epoch, result.number)), None)
 
 
-__all__ = ["FaultBench", "PerSequence", "INTERVAL", "POLL", "SETTLE", "STATE_SLACK", "IRQ_STATUS", "CLOCK_STATE",
-           "PPS_WIDTH"]
+async def locked_bench(dut, name, config=QUICK, sources=None, **options):
+    """A FaultBench whose grandmaster is far from a second, PTP time 20 ns off, run until LOCKED."""
+    bench = FaultBench(dut, name)
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=config, **options)
+    await bench.quick_lock(LOCKED_BY, sources=sources)
+    return bench
+
+
+__all__ = ["FaultBench", "PerSequence", "locked_bench", "INTERVAL", "POLL", "SETTLE", "STATE_SLACK", "IRQ_STATUS",
+           "CLOCK_STATE", "PPS_WIDTH", "SECONDS", "FAR", "RATE", "LOCKED_BY", "QUICK"]

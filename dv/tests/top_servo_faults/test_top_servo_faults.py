@@ -7,21 +7,17 @@ from cocotb.triggers import FallingEdge
 import node_model as nm
 import servo_model as sv
 import tm_ptp
-from fault_bench import CLOCK_STATE, INTERVAL, IRQ_STATUS, PPS_WIDTH, FaultBench, PerSequence
+from fault_bench import (CLOCK_STATE, INTERVAL, IRQ_STATUS, LOCKED_BY, PPS_WIDTH, QUICK, RATE, SECONDS, FaultBench,
+                         PerSequence, locked_bench)
 from servo_bench import RX_DELAY
 from servo_model import SECOND, UNIT
 from tm_ptp import FOLLOW_UP
 from tm_grandmaster import clock_at_second
 from tm_ptp_peer import sfd_ps
 
-SECONDS = 1000
-FAR = 10**7
-RATE = 30_000
-LOCKED_BY = 16_000
 NOMINAL = (3 << 32) | 0x33333333
 ROUND_PERIOD = 4650
 
-QUICK = {sv.LOCK_THRESHOLD: 20, sv.LOCK_COUNT: 2}
 SOURCES_ALL = 0b111
 SOURCE_A = 0b001
 SOURCE_B = 0b010
@@ -69,10 +65,8 @@ async def test_ring_a_drifts_slowly(dut):
     rounds, is held for one and then corrected. While within VOTE_THRESHOLD it is voted (median
     or mean); beyond it, it is rejected beside B and the PPS and splits the rounds it shares
     with B alone. B and the PPS are never rejected and the clock never steps."""
-    bench = FaultBench(dut, "ring_a_drift")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "ring_a_drift")
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.between_rounds()
     since = bench.now()
     first = gm.sequence + 1
@@ -109,11 +103,8 @@ async def test_two_sources_split(dut):
     has no majority and flags every source, no offset is used and the round timer takes the
     clock to HOLDOVER, where pps_out keeps pulsing. Ring A corrected with the PPS still off: the
     PPS is rejected beside A and B, and the clock leaves HOLDOVER on their offset."""
-    bench = FaultBench(dut, "two_split")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20),
-                      config={**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 80})
+    bench = await locked_bench(dut, "two_split", config={**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 80})
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     # just after a pulse, so the PPS_DELAY written next carries the error
     await after_pulse(bench)
     since = bench.now()
@@ -147,10 +138,8 @@ async def test_two_sources_collude(dut):
     """Ring A and the PPS both 2 us ahead of a correct ring B. With F = 1 the pair outvotes B:
     B is rejected and flagged, the clock steps 2 us onto the faulty pair and locks there, and
     the rounds of A and B alone have no majority."""
-    bench = FaultBench(dut, "two_collude")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "two_collude")
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await after_pulse(bench)
     since = bench.now()
     gm.correction_error[nm.PORT_A] = ns(-2000)
@@ -183,10 +172,8 @@ async def test_ring_a_flaps_every_round(dut):
     from one round to the next. In LOCKED, S rounds keep B by the local clock and reject A, with
     or without the PPS; P rounds reject A beside B and the PPS and have no majority with B alone.
     The clock stays LOCKED and never steps."""
-    bench = FaultBench(dut, "ring_a_flaps")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "ring_a_flaps")
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.between_rounds()
     since = bench.now()
     first = gm.sequence + 1
@@ -300,10 +287,8 @@ async def test_lone_ring_b_off_in_phase(dut):
     """Ring B 5 us off in phase (its whole seconds right) while A loses Follow_Ups. Beside the PPS
     the two split; alone, B keeps its seconds by the lone-ring rule and is not voted, so it steps
     the clock 5 us while LOCKED. A and the PPS then reject B and step back."""
-    bench = FaultBench(dut, "lone_b_phase")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "lone_b_phase")
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.between_rounds()
     since = bench.now()
     gm.correction_error[nm.PORT_B] = ns(5000)
@@ -340,10 +325,8 @@ async def test_grandmaster_returns_with_other_times(dut):
     LOCKED. It stops again; the PPS keeps coming in UNSYNCHRONIZED and closes no round, a second
     reached there makes no pulse, and the return 250 ns away relocks without a step."""
     config = {**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 16}
-    bench = FaultBench(dut, "gm_return")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=config)
+    bench = await locked_bench(dut, "gm_return", config=config)
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.until(bench.at(6_000))
     gm.stop()
     stopped = bench.now()
@@ -461,10 +444,8 @@ async def test_servo_writes_mid_lock(dut):
     after a capture made while it was off, and off and on between a capture and its round. A PPS
     sample takes part if the source is enabled at the round and it is young enough (section
     3.16.2), and a capture made while the source is off gives no sample."""
-    bench = FaultBench(dut, "writes_mid_lock")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "writes_mid_lock")
     env = bench.env
-    await bench.quick_lock(LOCKED_BY)
     since = bench.now()
 
     async def write_between(offset, value, rounds=1):
@@ -579,10 +560,8 @@ async def test_lone_ring_seconds_stand(dut):
     second steps the clock, because a lone ring's seconds stand with one ring source enabled. In
     the LOCKING that follows, with both ring sources enabled and B silent, a second jump seen on A
     alone steps again, because the lone-ring rejection holds only in LOCKED and HOLDOVER."""
-    bench = FaultBench(dut, "lone_ring_seconds")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "lone_ring_seconds", sources=SOURCE_A | SOURCE_PPS)
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY, sources=SOURCE_A | SOURCE_PPS)
     await after_pulse(bench)
     since = bench.now()
     gm.step_time(seconds=1)
@@ -621,10 +600,8 @@ async def test_both_rings_wrong_seconds(dut):
     HOLDOVER, so the rounds stay without majority. With A corrected too, the clock relocks
     without a step."""
     config = {**QUICK, sv.MISS_LIMIT: 2, sv.HOLDOVER_LIMIT: 8}
-    bench = FaultBench(dut, "both_rings_seconds")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=config)
+    bench = await locked_bench(dut, "both_rings_seconds", config=config)
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.between_rounds()
     since = bench.now()
     gm.origin_error[nm.PORT_A] = -1
@@ -661,10 +638,8 @@ async def test_sync_just_after_a_step(dut):
     the PHC has taken the step. The step drops only the pending Syncs, the open round and the PPS
     sample (section 3.16.3), so B's Sync is pending, its Follow_Up makes a sample and B's round
     is voted."""
-    bench = FaultBench(dut, "sync_after_step")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), paths=(150, 1150), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "sync_after_step", paths=(150, 1150))
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.wait_rounds(1)
 
     # A's round closes ROUND_WAIT after the sample of its Follow_Up
@@ -737,10 +712,8 @@ async def test_babbling_ring_a(dut):
     cycles apart, each with a new sequenceId. Each is a sample (section 3.16.1), each new
     sequenceId closes the open round (section 3.16.2), and the last round closes at its wait:
     six rounds of A alone, each voted and used, and LOCKED kept."""
-    bench = FaultBench(dut, "babbling_a")
-    await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=ns(20), config=QUICK)
+    bench = await locked_bench(dut, "babbling_a")
     gm = bench.gm
-    await bench.quick_lock(LOCKED_BY)
     await bench.wait_rounds(1)
     # once the last round has been read
     await bench.until(gm.next_tick() + 1_600)
