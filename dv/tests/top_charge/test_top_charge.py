@@ -309,18 +309,25 @@ async def test_interlink_held_at_first_beat(dut):
     for n in range(24):
         env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, source, n, 0, 1522, 653000 + n), ident=("ring", n))
     sizes = (1514, 1514, 1514, 1514, 600, 1514, 200, 1514)
+    offered = env.now()
     for n, size in enumerate(sizes):
         env.il.send(tf.plain_frame(GROUP, FABRIC, size, 654000 + n))
     await env.wait_sources()
     await env.check("interlink_held_at_first_beat")
 
-    # with no gaps offered, a frame taken at its first beat streams in at one beat a cycle
+    # with no gaps offered, a frame taken at its first beat streams in at one beat a cycle, and at least
+    # one frame must have waited at its first beat for a frame time or more
     stalls = []
+    waits = []
+    previous = offered
     for frame in env.il.accepted:
         beats = (len(frame.data) + 3) // 4
         taken = frame.end - frame.start + 1
-        env.log.info("interlink frame of %d bytes taken over %d cycles from cycle %d", len(frame.data), taken,
-                     frame.start)
+        waits.append(frame.start - previous)
+        previous = frame.end
+        env.log.info("interlink frame of %d bytes taken over %d cycles from cycle %d, %d cycles after the one "
+                     "before", len(frame.data), taken, frame.start, waits[-1])
         if taken > beats + 4:
             stalls.append((len(frame.data), frame.start, taken))
     assert not stalls, "interlink frames stalled inside the frame (bytes, first beat, cycles): %s" % stalls
+    assert max(waits) > FRAME_TIME, "stimulus: no interlink frame was held at its first beat, waits %s" % waits

@@ -200,7 +200,7 @@ async def test_stream_ingress_errors(dut):
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
-async def reset_under_traffic(env, name, hold_cycles):
+async def reset_under_traffic(env, name, hold_cycles, cut_interlink=False):
     dut = env.dut
     env.il.backpressure(0.3)
 
@@ -218,6 +218,7 @@ async def reset_under_traffic(env, name, hold_cycles):
     quiet = Event()
     errors = []
     await env.assert_reset(8)
+    reset_at = env.resets[-1]
     guard = cocotb.start_soon(env.guard_quiet(quiet, errors))
     irq = cocotb.start_soon(env.watch_irq())
     access = await env.first_cycle_access(nm.REG["IRQ_ENABLE"], 1 << nm.IRQ_INIT_DONE, nm.REG["ID"])
@@ -251,6 +252,11 @@ async def reset_under_traffic(env, name, hold_cycles):
         env.il.send(tf.plain_frame(GROUP, bytes.fromhex("02EE000000B2"), 100 + 50 * n, 754000 + n))
     env.host.send(tf.plain_frame(GROUP, env.own_mac, 150, 755000), sideband=host_sideband(redundant=True))
     await wait_sent(env)
+    if cut_interlink:
+        env.il.collect()
+        cut = [f for f in env.il.accepted
+               if f.start is not None and f.start < reset_at and (f.end is None or f.end >= reset_at)]
+        assert cut, "stimulus: no interlink frame was in flight at the reset in cycle %d" % reset_at
     board = await env.check(name)
     assert len([m for m in board.matched(nm.PORT_IL)
                 if m.expected.deadline is None and not m.observed.bad]) >= 40
@@ -270,7 +276,7 @@ async def test_reset_cuts_interlink_frame(dut):
     """A reset lands inside a long interlink frame, whose rest must never be taken as a frame."""
     env = TopEnv(dut, seed=26)
     await env.start()
-    await reset_under_traffic(env, "reset_cuts_interlink_frame", 333)
+    await reset_under_traffic(env, "reset_cuts_interlink_frame", 333, cut_interlink=True)
 
 
 # -----------------------------------------------------------------------------

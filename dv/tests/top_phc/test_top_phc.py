@@ -512,7 +512,8 @@ async def test_capture_random_phases(dut):
     """Edges on all three inputs at random picoseconds, read back in interleaved orders."""
     bench = PhcBench(dut, seed=81)
     await bench.start()
-    await bench.set_clock(0x0000_0042_0000_0001, NS - 5000)
+    # six rounds take about 3.5 us, so the second is crossed in the third or fourth
+    await bench.set_clock(0x0000_0042_0000_0001, NS - 1500)
     await bench.wait_cycles(20)
 
     captured = []
@@ -547,6 +548,7 @@ async def test_capture_random_phases(dut):
     # the clock crossed its second during the rounds
     seconds = {time >> 48 for _, _, time in captured}
     bench.log.info("captured seconds %s", sorted(seconds))
+    assert len(seconds) > 1, "stimulus: every capture fell in second %s" % sorted(seconds)
 
 
 @cocotb.test()

@@ -539,7 +539,7 @@ async def test_servo_through_mode_changes(dut):
     problems = await lock_problems(bench, name, locked, model)
     counters = model.counters()
     after = [s for s in bench.snapshots if s.cycle > changes[0][2]]
-    if any(s.taking[:2] != (sv.SOURCE_A, sv.SOURCE_B) for s in after):
+    if not after or any(s.taking[:2] != (sv.SOURCE_A, sv.SOURCE_B) for s in after):
         problems.append("rounds after the first change took part as %s" % [s.taking for s in after])
     offsets = [o for _, o in bench.probes if o is not None]
     if len(offsets) != 1 or abs(offsets[-1]) > ACCURACY:

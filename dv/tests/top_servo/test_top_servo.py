@@ -198,8 +198,9 @@ async def test_ring_break(dut):
     assert_stays(bench, sv.LOCKED, locked)
     model = await bench.check()
     assert bench.state_at(model, bench.at(crossing)) == sv.LOCKED, "the second is not reached in LOCKED"
-    assert all(s.taking == (sv.SOURCE_A, sv.SOURCE_PPS) or s.taking == (sv.SOURCE_A,)
-               for s in bench.snapshots if s.cycle > locked + 2 * INTERVAL)
+    broken = [s.taking for s in bench.snapshots if s.cycle > locked + 2 * INTERVAL]
+    assert broken and all(taking in ((sv.SOURCE_A, sv.SOURCE_PPS), (sv.SOURCE_A,)) for taking in broken), (
+        "rounds after the break took part as %s" % broken)
     after = await env.read(0x0300)
     assert not before & IRQ_RING_BREAK, "IRQ_STATUS bit 10 set while both directions supervise"
     assert after & IRQ_RING_BREAK, "IRQ_STATUS bit 10 not set after ring B's supervision stopped (%08X)" % after

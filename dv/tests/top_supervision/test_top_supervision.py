@@ -505,7 +505,8 @@ async def test_line_rate_updates(dut):
     counters, wrong = await bench.check_counters(names=("SUP_RX", "SUP_MALFORMED", "NODE_FULL"))
     errors += wrong
 
-    # learns: every stored proxy was offered, and every source missing is covered by LEARN_DROP
+    # learns: every stored proxy was offered, and every offered source stored, because a learn offered by a
+    # frame of 60 bytes or more is served before the next one comes (interface specification, section 3.15)
     learned = {}
     for index, (info, mac_lo, _) in read.items():
         if index >= 32 * su.WAYS and info & su.INFO_VALID:
@@ -520,10 +521,9 @@ async def test_line_rate_updates(dut):
     drops = counters[su.LEARN_DROP]
     if stray:
         errors.append("%d proxies never offered, first %012X" % (len(stray), min(stray)))
-    if len(missing) > drops:
-        errors.append("%d offered sources missing with LEARN_DROP %d" % (len(missing), drops))
-    if drops > len(offers):
-        errors.append("LEARN_DROP %d above the %d learns offered" % (drops, len(offers)))
+    if missing or drops:
+        errors.append("%d offered sources not stored and LEARN_DROP %d, where no learn is dropped at line rate"
+                      % (len(missing), drops))
     count = await env.read(su.NODE_COUNT)
     valid = sum(1 for fields in read.values() if fields[0] & su.INFO_VALID)
     if count != valid:

@@ -19,6 +19,8 @@ B = nm.PORT_B
 VLAN_PTP = 4 << 13 | 1588
 NS = 1 << 16
 BIG = 1522
+PHY_RX_NS = {A: 11.5, B: 9.0}
+PHY_TX_NS = {A: 4.0, B: 6.25}
 
 
 def fixed(ns):
@@ -109,13 +111,12 @@ async def start(dut, seed, age=None, enable=True, latencies=True):
 
 
 async def set_latencies(env, asym_a=37.5, asym_b=-21.25):
-    await env.write(tc.PHY_RX_LAT[A], fixed(11.5))
-    await env.write(tc.PHY_TX_LAT[A], fixed(4.0))
-    await env.write(tc.PHY_RX_LAT[B], fixed(9.0))
-    await env.write(tc.PHY_TX_LAT[B], fixed(6.25))
+    for port in (A, B):
+        await env.write(tc.PHY_RX_LAT[port], fixed(PHY_RX_NS[port]))
+        await env.write(tc.PHY_TX_LAT[port], fixed(PHY_TX_NS[port]))
     await env.write(tc.ASYM[A], fixed(asym_a))
     await env.write(tc.ASYM[B], fixed(asym_b))
-    env.rx_latency = [fixed(11.5), fixed(9.0)]
+    env.rx_latency = [fixed(PHY_RX_NS[A]), fixed(PHY_RX_NS[B])]
 
 
 def edits(env):
@@ -455,11 +456,14 @@ PD_CTRL = (0x0500, 0x0540)
 PD_INTERVAL = (0x0504, 0x0544)
 PD_STATUS = (0x0514, 0x0554)
 CABLE_NS = {A: (500.0, 500.0), B: (10.0, 10.0)}
+DELAY_TOLERANCE_NS = 3.2
 
 
 @cocotb.test()
 async def test_cables_of_different_length(dut):
-    """Cables of 100 m on A and 2 m on B measured by the peer-delay engine enter the corrections."""
+    """Cables of 100 m on A and 2 m on B measured by the peer-delay engine enter the corrections. The
+    transparent-clock model takes PD_DELAY as read, so each PD_DELAY must first match its cable less the
+    block's PHY latencies."""
     env = await start(dut, 414)
     env.own_pdelay = True
     peers = {}
@@ -509,9 +513,11 @@ async def test_cables_of_different_length(dut):
         problems.append("PD_STATUS delay valid never rose: %s, peer-delay frames sent %s" % (valid, requests))
     if after != delay:
         problems.append("PD_DELAY moved while the initiators were off: %s then %s" % (delay, after))
-    if abs(delay[A] - delay[B]) < 400 * scale:
-        problems.append("PD_DELAY of A and B differ by %.1f ns, the cables by %.1f ns"
-                        % ((delay[A] - delay[B]) / scale, peers[A].mean_cable_ns() - peers[B].mean_cable_ns()))
+    for port in (A, B):
+        wanted = peers[port].mean_cable_ns() - (PHY_RX_NS[port] + PHY_TX_NS[port]) / 2
+        if abs(delay[port] / scale - wanted) > DELAY_TOLERANCE_NS:
+            problems.append("PD_DELAY of %s %.3f ns, the link %.3f ns" % (nm.PORT_NAMES[port], delay[port] / scale,
+                                                                          wanted))
     try:
         await env.check_tc("tc_cables")
     except AssertionError as error:
