@@ -388,35 +388,34 @@ held copy's decision before its outcome. The queue holds eight settlements.
 6.1 Verdict bound
 -----------------
 
-The slot count follows from the duplicate table's bound on the time from a
-request to its verdict, which includes the wait for ``lk_ready``. The bounds
-of the Duplicate-table datasheet, section 8, are listed below.
-
-============================================  ===========================================
-Requests                                      Request to verdict, at most
-============================================  ===========================================
-ring header LOOKUP, HSR modes                 14 cycles
-LAN LOOKUP, DANP                              14 cycles
-interlink LOOKUP, HSR-PRP RedBox and QuadBox  15 cycles with no deferral open
-============================================  ===========================================
+The slot count follows from the duplicate table's bound B on the time from
+a request to its verdict, which the Duplicate-table datasheet, section 8,
+gives for the ring requests in the HSR modes and in DANP. That bound counts
+from the request's arrival, the cycle in which ``lk_valid`` rises (interface
+specification, section 6.1). The request register of each ring unit drives
+the table's ``lk_valid`` directly, so the bound also counts from the
+forwarding unit's request and includes the wait for ``lk_ready``. The
+interlink queue does not depend on B, because the switch grants at
+most four undecided interlink frames (section 3.2).
 
 In the HSR modes a frame holds its slot from its header to its fate. A
 64-byte frame whose Start is in cycle 0 asks in cycle 15 and, with a verdict
 in B cycles, is decided in cycle 17 + B and has its fate 7 or 8 cycles later.
-It holds its slot up to 12 + B cycles (26 for B = 14) against a frame period
-of 21 cycles, so two slots hold any single late verdict. The lookups of a port
-are serial, and each verdict longer than 11 cycles delays the port's next
-request by the excess. A run of verdicts at the 14-cycle bound therefore adds
-3 cycles per frame, so a third slot is in use after about 6 such frames and
-all four after about 20. Verdicts take 4 or 5 cycles on an idle table.
+It holds its slot up to 12 + B cycles (25 at the ring bound) against a frame
+period of 21 cycles, so two slots hold any single late verdict. The lookups
+of a port are serial, and each verdict longer than 11 cycles delays the
+port's next request by the excess. A run of verdicts at the ring bound
+therefore adds 2 cycles per frame, so a third slot is in use from about the
+12th such frame, all four from about the 24th, and a header finds no free
+slot at about the 35th. Verdicts take 4 or 5 cycles on an idle table.
 
 In DANP a frame holds its slot from its header to its decision. A 64-byte
 frame asks in cycle 22, one cycle after the parser reports its end, is
 decided 2 cycles after its verdict and frees its slot a cycle later. It holds
-the slot 11 + B cycles, 25 for B = 14. Requests do not wait for each other's
-verdicts, so nothing adds up over frames. For B = 14 at most one earlier frame
-of a port holds a slot at a header, and four slots hold for any B up to 73
-cycles.
+the slot 11 + B cycles, 20 at the DANP bound, so its slot is free again
+before the next frame's header. Requests do not wait for each other's
+verdicts, so nothing adds up over frames, and four slots hold for any B up to
+73 cycles.
 
 6.2 Sizes
 ---------
