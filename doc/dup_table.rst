@@ -346,7 +346,11 @@ followed at once by its settlement.
 A frame settled to be sent keeps its slot until the table has recorded its
 number on both paths. These record writes are issued through the interlink
 side's place in settlement order, ahead of later interlink LOOKUPs and MARKs.
-A slot is freed when its frame is dropped or recorded.
+A slot is freed when its frame is dropped, in the cycle of its settlement, or
+when its record write is issued. An interlink request held back by
+``lk_ready[2]`` arrives, as the interface specification, section 6.1, defines
+it, once fewer than four slots wait for their settlements, so the record
+writes still owed then lie within the interlink window of section 6.1.
 
 While a slot holds an interlink frame, deferred or settled to be sent and not
 yet recorded, a LOOKUP of the same source and number gets DUP with

@@ -1705,7 +1705,11 @@ A request arrives at the duplicate table in the cycle its ``lk_valid`` rises,
 or in the cycle the table's initialization or a sweep ends (``init_done``) if
 it was raised before or was waiting when the sweep started. An interlink
 request raised while four interlink frames (``TM_IL_DEFER``) wait for their
-settlements arrives in the cycle the first of them is settled.
+settlements arrives in the cycle the first of them is settled. The table
+takes an interlink request only while it holds fewer than four interlink
+frames, and it holds a frame settled to be sent until it has recorded the
+frame's number. A request may therefore still wait for those record writes
+after its arrival, and the interlink window below includes that wait.
 
 Two copies of one source and number from different requesters are judged in
 the order of their arrival when the later one arrives at least the window
