@@ -547,25 +547,16 @@ a waiting learn replaced by every new offer       ``ap_learn_held``, ``test_lear
 A table that kept the learn register and took offers while the interlink was
 disabled was caught by ``ap_learn_cleared`` and ``test_learn_cleared``.
 
-8.3 Synthesis
--------------
+8.3 Synthesis and layout
+------------------------
 
-A synthesis run of ``tm_supervision`` against the ASAP7 slow-corner cells
-(``make synth-tm_supervision``), with the RAM on its macros, met the 3.2 ns
-clock with 7,538 cells, 1,261 registers and two ``fakeram7_64x256``. The
-results are listed below. They are estimates before placement, not sign-off
-results, and no layout was run.
+The unit is synthesized with its node table on two ``fakeram7_64x256``
+macros (``make synth-tm_supervision``) and meets the 3.2 ns clock by all
+three measures. Its cells, registers and slacks are listed in Synthesis,
+section 3. Its layout (``make pnr-tm_supervision``) routed every net, met
+setup and hold at both corners and was proved equal to its RTL, with the
+figures of Layout, section 4.1.
 
-===========================  =======  ==============================================================
-Measure                      Slack    Worst path
-===========================  =======  ==============================================================
-netlist                      111 ps   ``rst``, unbuffered with a fan-out of 158, through the grant
-                                      into ``op_mac_reg``
-register to register         1267 ps  beat number of the frame builder to ``m_sup_tdata``
-layout estimate              37 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
-===========================  =======  ==============================================================
-
-The read path is the same-cycle register read under the port delays of the
-constraints, which is why the read word is chosen by address bits 5:2 alone
-beside the region compare. In the layout estimate, where the reset is
-buffered, the path from ``rst`` into ``op_mac_reg`` has 190 ps.
+The register read is answered in the cycle of its address under the port
+delays of the constraints. The read word is therefore chosen by address bits
+5:2 alone, beside the region compare.
