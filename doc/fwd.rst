@@ -566,6 +566,7 @@ The model and the RTL come from one reading of the specification, so a rule
 read the same wrong way in both would not be found here. The top-level tests
 and the duplicate table's own testbench are the independent checks. The
 lookups final at issue and the several interlink deferrals were tested here
-against the stand-in only. The top-level tests of DANP need the duplicate
-table to record a final ring LOOKUP and were not run against a table that
-does.
+against the stand-in only. The duplicate table records a final ring LOOKUP
+that is NEW (Duplicate-table datasheet, section 6.2), and the top-level suite
+of DANP, which runs this unit against that table, passed in full
+(``make test-top_danp``, 14 tests).
