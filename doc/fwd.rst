@@ -505,6 +505,8 @@ Test                                          Content
 ``test_quadbox_interlink``                    the same for tagged and untagged QuadBox frames
 ``test_host_and_supervision_every_mode``      redundant, raw and supervision-class host frames in every
                                               mode, PTP and VLAN among them
+``test_interlink_supervision``                supervision frames from the interlink in DANH, with and without
+                                              a VLAN tag, take ``CLASS`` ``SPECIAL_CLASS``
 ``test_stale_every_mode``                     numbers behind the window in every HSR mode
 ``test_danp_line_rate``                       64-byte trailer frames at the minimum gap on both LANs
 ``test_danp_line_rate_slow_table``            the same with every verdict 12 to 17 cycles after the request

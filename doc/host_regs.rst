@@ -252,38 +252,54 @@ specification. The testbench adds counter 13 of each port and ``BUF_FREE``
 to the model, and checks ``BUF_FREE`` against the rule of section 4 with
 the free-cell input driven by the test. A small model of the PHC capture
 FIFOs stands in for ``tm_phc``, with the count and head registered and a pop
-applied at the clock edge that samples it. The 21 tests are listed below,
+applied at the clock edge that samples it. The 28 tests are listed below,
 and all of them pass.
 
-=================================  ============================================================
-Test                               Cases
-=================================  ============================================================
-``test_first_cycle_after_reset``   an access in the first cycle after reset
-``test_reset_values``              every defined register and 60 undefined addresses
-``test_random_access``             400 random writes with random strobes, release-2 registers
-                                   included
-``test_write_and_read_together``   a write and a read of one register in the same cycle
-``test_counters``                  all 108 counters under dense events
-``test_counters_while_counting``   reads while every counter counts in every cycle
-``test_counter_high_half``         the per-counter high-half latch
-``test_interrupts``                bits 0, 3 and 4, the ``irq`` level and its enables
-``test_timestamp_fifo``            paired pushes, the request filter, overflow
-``test_phc_access``                set, step and latch commands, the addend
-``test_config_outputs``            the packing of every configuration output
-``test_reset_mid_traffic``         reset during writes, reads and events
-``test_event_wins_over_clear``     an event in the exact cycle of the clearing write
-``test_length_error_counter``      counter 13 of each port alone
-``test_buf_free``                  before and after initialization, dips, a one-cycle dip
-``test_c_header``                  the C header compiled and compared with the model
-``test_timestamp_bits_cleared``    bits 1 and 2 cleared with and without entries
-``test_capture_reads``             capture fields of three inputs read in random interleavings,
-                                   repeated head reads, ``EVT_FRAC`` of an empty FIFO
-``test_peer_delay_status``         ``PD_STATUS``, ``PD_DELAY`` and ``PD_NRR`` of both ports
-``test_peer_delay_restart``        ``pd_restart`` pulses for 80 random writes with strobes
-``test_interrupt_bits_5_to_9``     the capture level bit, each fault source of bits 6 to 9,
-                                   answered and replaced events without a bit, an event in
-                                   the cycle of the clearing write
-=================================  ============================================================
+=========================================  ==============================================================
+Test                                       Cases
+=========================================  ==============================================================
+``test_first_cycle_after_reset``           an access in the first cycle after reset
+``test_reset_values``                      every defined register and 60 undefined addresses
+``test_random_access``                     400 random writes with random strobes, release-2 registers
+                                           included
+``test_write_and_read_together``           a write and a read of one register in the same cycle
+``test_counters``                          all 108 counters under dense events
+``test_counters_while_counting``           reads while every counter counts in every cycle
+``test_counter_high_half``                 the per-counter high-half latch
+``test_interrupts``                        bits 0, 3 and 4, the ``irq`` level and its enables
+``test_timestamp_fifo``                    paired pushes, the request filter, overflow
+``test_phc_access``                        set, step and latch commands, the addend
+``test_config_outputs``                    the packing of every configuration output
+``test_reset_mid_traffic``                 reset during writes, reads and events
+``test_event_wins_over_clear``             an event in the exact cycle of the clearing write
+``test_length_error_counter``              counter 13 of each port alone
+``test_buf_free``                          before and after initialization, dips, a one-cycle dip
+``test_c_header``                          the C header compiled and compared with the model
+``test_timestamp_bits_cleared``            bits 1 and 2 cleared with and without entries
+``test_capture_reads``                     capture fields of three inputs read in random interleavings,
+                                           repeated head reads, ``EVT_FRAC`` of an empty FIFO
+``test_capture_empty_reads_zero``          every capture field of an empty FIFO reads 0 while its head
+                                           still holds an old entry
+``test_peer_delay_status``                 ``PD_STATUS``, ``PD_DELAY`` and ``PD_NRR`` of both ports
+``test_peer_delay_restart``                ``pd_restart`` pulses for 80 random writes with strobes
+``test_interrupt_bits_5_to_9``             the capture level bit, each fault source of bits 6 to 9,
+                                           answered and replaced events without a bit, an event in
+                                           the cycle of the clearing write
+``test_ctrl_rule_and_mode_sweep``          random ``CTRL`` writes: the acceptance rule, ``STATUS`` bits 0
+                                           to 2, ``IRQ_STATUS`` bits 0 and 13, one ``mode_sweep`` pulse
+                                           per change
+``test_prp_cfg_and_skew_time``             ``PRP_CFG`` and ``SKEW_TIME``: reset values, writes with
+                                           strobes and their outputs
+``test_clock_writes_while_servo_active``   clock writes ignored with ``IRQ_STATUS`` bit 13 while
+                                           ``servo_active`` is set, the latch served, ``CLOCK_STATE``
+                                           following the servo
+``test_release3_counters``                 port counters 14 and 15, the servo and supervision counters:
+                                           every event in one cycle, then random events
+``test_interrupt_bits_10_to_14``           ring break, servo reject, servo state, node full and the
+                                           ignored ``CTRL`` write, each setting its bit
+``test_unit_register_reads_and_writes``    reads in the servo and supervision regions return the
+                                           unit's word on a hit and 0 otherwise, writes are broadcast
+=========================================  ==============================================================
 
 Counts above 2^32 are not reached in simulation, so the high halves are only
 seen as zero. Two faults put into the RTL by hand (a pop on every capture

@@ -319,6 +319,9 @@ Test                                      Checks                                
                                           interval, request fields, loss limit
 ``test_initiator_lost_double_foreign``    lost, double response, double follow-up, foreign port,      pass
                                           foreign clock, foreign sequenceId
+``test_initiator_lost_after_sample``      a lost response after two completed exchanges, six times,   pass
+                                          with the link delay moved between exchanges: the next
+                                          request enters nothing, six losses counted, delay valid
 ``test_initiator_bounds``                 delay above and below its bounds, ratio out of bound,       pass
                                           200 s step of the neighbour, 128 s turnaround field
 ``test_initiator_restarts``               restart pulse after an exchange completed and during its    pass

@@ -424,6 +424,12 @@ Test                                        Checks                              
 ``test_proxy_frames``                       both RedBox modes: own frame, then one proxy frame per    pass
                                             proxy entry in entry order every interval, a proxy
                                             turned ring node not announced, tshark, backpressure
+``test_proxy_walk_pace``                    HSR-SAN RedBox with five proxies early, in the middle     pass
+                                            and at the end of the table, over two walks: the proxy
+                                            frame of entry i leaves i walker steps of
+                                            floor(``SUP_INTERVAL`` / 256) cycles after the own
+                                            frame, within 48 cycles, and the own frames are one
+                                            interval apart
 ``test_node_learning``                      80 frames on A and B with every tag layout, both TLV      pass
                                             types and both versions. Frames ended bad ignored, six
                                             malformed kinds counted (another destination among
@@ -472,6 +478,10 @@ Test                                        Checks                              
                                             order
 ``test_host_mux_turn_after_supervision``    a host frame offered with the next supervision frame,     pass
                                             one cycle after the last one ended, goes first
+``test_host_mux_host_disabled``             host port disabled before a frame is offered (no beat     pass
+                                            taken, supervision frames sent), enabled again (the
+                                            frame passes), disabled inside a frame (that frame ends
+                                            whole, the next one waits until the port is enabled)
 ``test_short_settings``                     zero ``SUP_UNIT`` and ``SUP_SWEEP``, a ``SUP_INTERVAL``   pass
                                             of 200 with a proxy in set 0 announced after every own
                                             frame, own frames back to back at an interval of 0, a
@@ -513,6 +523,10 @@ below.
 * The multiplexer makes only one source ready, never changes source inside a
   frame, hands the turn to the other source when both wait at a boundary,
   and lets neither source wait for two frames of the other.
+* The multiplexer never chooses a disabled host port at a frame boundary
+  while a supervision frame waits (``ap_host_disabled``), and grants nothing
+  while the host port is disabled and no supervision frame waits
+  (``ap_host_disabled_alone``).
 
 The cover module ``dv/checkers/tm_cover_supervision.sv`` has a point for each
 of the six requesters served, the collision of A, B and a learn, a learn

@@ -825,6 +825,23 @@ Test                                             Covers
                                                  held copy behind each
 ``test_stream_egress_line_rate_duplicates``      both copies of every number at ring line rate,
                                                  latency to the stream egresses bounded
+``test_charge_cut_and_bypass``                   ring A frames with exact, short, long and no
+                                                 stated length decided inside the frame: a
+                                                 length error ends its buffered copies bad,
+                                                 sends no host copy and leaves its bypassed
+                                                 ring copy whole, every cell returned
+``test_charge_admission``                        a 12-cell interlink class limit against
+                                                 600-byte frames charged 10, 11 and 16 cells
+                                                 and as a maximum frame
+``test_charge_timing``                           300-byte frames longer, shorter, exact and
+                                                 without a stated length, decided from 20
+                                                 cycles before their last beat to 40 after:
+                                                 charge, copies and charge report
+``test_drr_deficit_carried``                     quanta of 1,500 and 500 bytes with
+                                                 1,000-byte frames: deficits carried, bytes
+                                                 split 3:1
+``test_stream_runts``                            interlink and host runts of 1 to 13 bytes
+                                                 between good frames discarded
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than
