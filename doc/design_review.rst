@@ -197,8 +197,8 @@ says whether the case held for the plan and what was done.
 The two-stage admission of the switch, the per-frame state in RAM, the charge
 from the LSDU size and the host admission by class were reviewed in the same
 way while they were built, against the requirements, the architecture and
-the specification alone. The findings are listed below. Findings 2, 4, 6 and
-10 changed the specification (sections 3.3, 3.7 and 3.8 of the interface
+the specification alone. The findings are listed below. Findings A2, A4, A6
+and A10 changed the specification (sections 3.3, 3.7 and 3.8 of the interface
 specification). Each finding is covered by a test of the top-level suite
 ``top_review``, written from the specification without the RTL.
 
@@ -378,8 +378,8 @@ The interface specification of the second release was reviewed in the same
 way before its RTL was written, against the requirements and the plan alone.
 The review worked concrete cases through the rules, recomputed the latency
 budget with the editor delay, and checked the arithmetic of the peer-delay
-engine at its edges. Findings 1 to 4 changed the specification. Findings 6
-to 8 were not fixed in this release and stand in the README's known-issues
+engine at its edges. Findings P1 to P4 changed the specification. Findings
+P6 to P8 were not fixed in this release and stand in the README's known-issues
 list.
 
 .. list-table::
@@ -391,7 +391,7 @@ list.
      - Severity
      - Fix
      - Test or run
-   * - S1
+   * - P1
      - A residence entry aged in units of 1,024 cycles lived at most
        215 ms. A two-step master that sends its Follow_Up several
        milliseconds after its Sync lost every Follow_Up at every node with
@@ -400,7 +400,7 @@ list.
      - ``TC_AGE`` counts units of 2^16 cycles, with a reset value of
        5,000 units (1.05 s), which covers the one-second Sync interval.
      - ``top_tc.test_unfollowed_sync_ages_out``, ``switch.test_tc_aging``
-   * - S2
+   * - P2
      - After a latency write the exchange still in progress, measured with
        the old latency, loaded the restarted filter directly. With k = 8 its
        error of 50 ns took about 700 exchanges to fall below 3.2 ns.
@@ -408,7 +408,7 @@ list.
      - A restart discards the exchange in progress and every sample not yet
        entered, and the first sample comes from a request sent after it.
      - ``top_pdelay.test_latency_write_restarts``, ``pdelay.test_initiator_restarts``
-   * - S3
+   * - P3
      - The link delay in 16.16 ns could not exceed 32.8 us and the default
        maximum of 1,000 ns rejected every sample of a 300 m link, while the
        editor still added a delay of 0.
@@ -417,7 +417,7 @@ list.
        default maximum of 60 us. The specification states that the editor
        adds ``PD_DELAY`` whether it is valid or not.
      - ``top_pdelay.test_bounds_reject_samples``, ``top_pdelay.test_delay_and_ratio``
-   * - S4
+   * - P4
      - A response whose frames the egress never took (responder disabled
        in between, a disabled port, saturating strict traffic) kept the
        responder busy for good.
@@ -427,7 +427,7 @@ list.
        abandons it without a count.
      - ``pdelay.test_responder_abandon`` (unit bench only, because
        2^20 cycles of the whole block would take several minutes)
-   * - S5
+   * - P5
      - With the editor delay the plan's budget figures gave 436 cycles for
        a top-class frame, and the commit hold that the plan proposed would
        insert idle cycles into a rate-matched egress.
@@ -436,7 +436,7 @@ list.
        top-level datasheet, and 386 cycles are stated to be a 1,522-byte
        frame.
      - ``top_thesis.test_top_class_sweep``, ``top_pdelay.test_top_class_with_pdelay_due``
-   * - S6
+   * - P6
      - A host two-step master sends one redundant Sync and one Follow_Up for
        both ring ports, whose egress times differ by the queueing at each
        port, so one direction gets a wrong preciseOriginTimestamp.
@@ -445,14 +445,14 @@ list.
        sent only to the ring ports of its port mask would let the master
        send one pair per port.
      - none
-   * - S7
+   * - P7
      - Syncs from the interlink leave the ring ports without their
        residence in the node.
      - medium
      - Not fixed in this release (known issue). It needs an ingress stamp
        on the interlink and edits of interlink frames at the ring egress.
      - none
-   * - S8
+   * - P8
      - An HSR-tagged frame to the peer-delay address is forwarded around
        the ring and ignored by the peer-delay engine.
      - low
@@ -859,7 +859,7 @@ final RTL found one more fault. Each fault and weakness is listed below.
      - ``top_servo_faults`` README
    * - V7
      - A Sync delivered to the interlink in a RedBox or QuadBox mode. It is
-       never edited, so with design review S7 a Sync crossing a RedBox or a
+       never edited, so with design review P7 a Sync crossing a RedBox or a
        QuadBox pair carries no residence of either node.
      - medium
      - Open. The interlink carries no egress timestamp in this release

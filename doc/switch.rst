@@ -770,10 +770,10 @@ Test                                             Covers
 ``test_random_all_ports``                        four ingresses, holds, bad frames, all classes
 ``test_init_then_first_cycle_frames``            ``init_done`` time, frames in the first cycle
 ``test_latency_figures``                         section 5 figures
-``test_finding1_line_rate_busy_egress``          design review finding 1
-``test_finding6_top_class_behind_lower``         design review finding 6
-``test_finding11_interlink_full_rate``           design review finding 11
-``test_finding12_ptp_prefix_cut_through``        design review finding 12
+``test_finding1_line_rate_busy_egress``          design review, section 2, finding 1
+``test_finding6_top_class_behind_lower``         design review, section 2, finding 6
+``test_finding11_interlink_full_rate``           design review, section 2, finding 11
+``test_finding12_ptp_prefix_cut_through``        design review, section 2, finding 12
 ``test_strict_and_drr_shares``                   strict class and 3:1 deficit round robin
 ``test_tail_drop_and_top_reservation``           tail drop and the class 7 reservation
 ``test_holds_settled_early_and_late``            settlement before and long after the head

@@ -184,9 +184,9 @@ source overtake it there, so that copy then protects nothing.
 | Item | Reason |
 |---|---|
 | Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order; `top_forwarding.test_numbers_rise_past_top_class` fails on it (numbers 27 then 26 on ring A) |
-| Host two-step master | a redundant host Sync leaves both ring ports with one Follow_Up, whose preciseOriginTimestamp can fit only one of the two egress times; sending each port its own pair needs a redundant frame limited to its port mask (design review S6) |
-| Syncs from the interlink | they leave the ring ports without their residence in the node, because the interlink carries no ingress stamp (design review S7) |
-| HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review S8); a Pdelay_Req from the interlink is sent into the ring tagged in the same way in the HSR modes (interface section 3.3), so a node behind a RedBox or QuadBox finds no peer-delay partner at its interlink (`top_ptp_modes.test_interlink_peer_delay_frames`) |
+| Host two-step master | a redundant host Sync leaves both ring ports with one Follow_Up, whose preciseOriginTimestamp can fit only one of the two egress times; sending each port its own pair needs a redundant frame limited to its port mask (design review P6) |
+| Syncs from the interlink | they leave the ring ports without their residence in the node, because the interlink carries no ingress stamp (design review P7) |
+| HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review P8); a Pdelay_Req from the interlink is sent into the ring tagged in the same way in the HSR modes (interface section 3.3), so a node behind a RedBox or QuadBox finds no peer-delay partner at its interlink (`top_ptp_modes.test_interlink_peer_delay_frames`) |
 | Residence-table key | sourcePortIdentity is compared through a 16-bit CRC, so two masters of one domain with equal CRC and sequenceId within the table age can take each other's entries (interface specification, section 3.9) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
@@ -219,7 +219,7 @@ source overtake it there, so that copy then protects nothing.
 | Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 75,967 cells in its release-3 layout against 32,173 with the counters in a register file in release 2 |
-| Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review S7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
+| Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
