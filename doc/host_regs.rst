@@ -310,15 +310,7 @@ only two cycles after a read was issued, and that a ``pd_restart`` pulse
 lasts one cycle and follows a write.
 
 Synthesis of the block alone at the slow corner (``make synth-tm_host_regs``)
-meets the 3.2 ns clock by all three measures, with 108 counters, at 56,837
-cells, of which the two counter banks take about half. The results are
-listed below.
-
-===========================  =======  =================================================
-Measure                      Slack    Worst path
-===========================  =======  =================================================
-netlist                      146 ps   ``rst`` through its fan-out to ``s_axil_arready``
-register to register         240 ps   the counter fold, ``init_now_reg`` to
-                                      ``wr_word_reg``
-layout estimate              34 ps    ``rst`` through its fan-out to ``s_axil_wready``
-===========================  =======  =================================================
+meets the 3.2 ns clock by all three measures, with 108 counters, of which the
+two counter banks take about half of the cells. Its cells and slacks are
+listed in Synthesis, section 3. Its layout routed every net, met setup and
+hold at both corners and was proved equal to its RTL (Layout, section 4.1).

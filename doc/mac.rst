@@ -295,8 +295,7 @@ the first beat is taken and a 21-cycle period for back-to-back 64-byte
 frames.
 
 Synthesis at the ASAP7 slow corner, with 40 % of the period given to the
-logic outside every port, met the 3.2 ns clock for both MACs alone and in
-the top. The figures are listed in the synthesis results (Synthesis,
-section 3). They are estimates before placement, not sign-off results. The
-table predates the 3-cycle report. With it, the transmit MAC alone met the
-clock with 289 ps of slack in a unit synthesis.
+logic outside every port, meets the 3.2 ns clock for both MACs alone and in
+the top. The figures are listed in Synthesis, section 3. Both MACs were laid
+out and proved equal to their RTL (Layout, section 4.2), and those layouts
+stand as final (Layout, section 4.1).

@@ -346,7 +346,8 @@ only when idle, and the start, busy, done and cancel protocol of the
 divider and the multiplier. A comparison at the upper delay bound through
 floor(d / 2^8) alone was seen to fail ``test_initiator_delay_bounds_exact``.
 
-A synthesis run of ``tm_pdelay`` against the ASAP7 slow-corner cells met the
-3.2 ns clock with 90 ps of slack (15 ps in the layout estimate), 13,878
-cells and 3,648 registers. It is an estimate before placement, not a
-sign-off result.
+Synthesis of ``tm_pdelay`` at the ASAP7 slow corner meets the 3.2 ns clock
+by all three measures. Its cells, registers and slacks are listed in
+Synthesis, section 3, and its worst paths in section 4 of that document. Its
+layout routed every net, met setup and hold at both corners and was proved
+equal to its RTL (Layout, section 4.1).

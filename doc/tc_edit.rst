@@ -222,10 +222,11 @@ Test                                Content
 ==================================  ===========================================================
 
 Synthesis of the editor alone at the ASAP7 slow corner, with the constraints
-of the other units, met the 3.2 ns clock with 119 ps of slack, on the input
-path from ``in_link_delay``. Register-to-register paths had 886 ps. These are
-estimates before placement. The unit has 1,595 registers, of which the five
-copies of the descriptor that ``m_desc`` needs take 595.
+of the other units, meets the 3.2 ns clock by all three measures. Its cells,
+registers and slacks are listed in Synthesis, section 3. Its layout routed
+every net, met setup and hold at both corners and was proved equal to its
+RTL (Layout, section 4.1). In an earlier run the five copies of the
+descriptor that ``m_desc`` needs took 595 of the unit's 1,595 registers.
 
 The bound checker ``tm_tc_edit_chk`` asserts that a stalled output holds,
 that the input is held only by the MAC, that the MAC never stalls the output
