@@ -770,10 +770,10 @@ Test                                             Covers
 ``test_random_all_ports``                        four ingresses, holds, bad frames, all classes
 ``test_init_then_first_cycle_frames``            ``init_done`` time, frames in the first cycle
 ``test_latency_figures``                         section 5 figures
-``test_finding1_line_rate_busy_egress``          design review finding 1
-``test_finding6_top_class_behind_lower``         design review finding 6
-``test_finding11_interlink_full_rate``           design review finding 11
-``test_finding12_ptp_prefix_cut_through``        design review finding 12
+``test_finding1_line_rate_busy_egress``          design review, section 2, finding 1
+``test_finding6_top_class_behind_lower``         design review, section 2, finding 6
+``test_finding11_interlink_full_rate``           design review, section 2, finding 11
+``test_finding12_ptp_prefix_cut_through``        design review, section 2, finding 12
 ``test_strict_and_drr_shares``                   strict class and 3:1 deficit round robin
 ``test_tail_drop_and_top_reservation``           tail drop and the class 7 reservation
 ``test_holds_settled_early_and_late``            settlement before and long after the head
@@ -825,6 +825,23 @@ Test                                             Covers
                                                  held copy behind each
 ``test_stream_egress_line_rate_duplicates``      both copies of every number at ring line rate,
                                                  latency to the stream egresses bounded
+``test_charge_cut_and_bypass``                   ring A frames with exact, short, long and no
+                                                 stated length decided inside the frame: a
+                                                 length error ends its buffered copies bad,
+                                                 sends no host copy and leaves its bypassed
+                                                 ring copy whole, every cell returned
+``test_charge_admission``                        a 12-cell interlink class limit against
+                                                 600-byte frames charged 10, 11 and 16 cells
+                                                 and as a maximum frame
+``test_charge_timing``                           300-byte frames longer, shorter, exact and
+                                                 without a stated length, decided from 20
+                                                 cycles before their last beat to 40 after:
+                                                 charge, copies and charge report
+``test_drr_deficit_carried``                     quanta of 1,500 and 500 bytes with
+                                                 1,000-byte frames: deficits carried, bytes
+                                                 split 3:1
+``test_stream_runts``                            interlink and host runts of 1 to 13 bytes
+                                                 between good frames discarded
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than
