@@ -496,55 +496,55 @@ The tests of the changes in sections 6.1, 6.2 and 6.5 are listed below. Each
 step of the deferral and DANP cases waits until the verdict is out, and the
 expected verdicts and interlink settlements come from the atomic model.
 
-==========================================  ========================================
-Test                                        Content
-==========================================  ========================================
-``deferrals_settled_in_every_order``        two interlink frames wait on ring A's
-                                            and ring B's copies, a third is judged
-                                            and a repeat of a held number is DUP
-                                            meanwhile, and the ring fates, each good
-                                            or failed, come A first, B first or
-                                            together
-``same_number_twice_from_interlink``        a second interlink frame of a held
-                                            number 0 to 8 cycles after the deciding
-                                            fate, good or failed, is DUP
-``ring_copies_against_held_frames``         ring B copies of a deferred number and
-                                            of one settled to be sent, 0 to 6 cycles
-                                            after the fate, are DUP with forward 0
-``generation_skips_open_deferral``          20 interlink frames judged while a
-                                            deferral is open skip its generation
-``ring_copy_forwarded_after_dropping_fate``  ring B copies raised 4 cycles before
-                                            to 10 cycles after the good fate that
-                                            drops a deferred interlink frame, in
-                                            both phases, are DUP, forwarded when
-                                            issued in or after the fate's cycle
-``sweep_with_deferrals_open``               a sweep with two deferrals open settles
-                                            each once and records nothing
-``sweep_with_record_owed``                  a sweep 0 to 6 cycles after the fate
-                                            that settles a deferral to be sent
-``deferral_after_sweep_while_old_waits``    a deferral from before a sweep still
-                                            waits on its ring copy, good or failed,
-                                            when a new interlink frame defers on
-                                            another copy: each is settled by its own
-                                            copy
-``reset_with_deferrals_open``               a reset with two deferrals open is
-                                            followed by no settlement
-``final_lookups_both_rings``                DANP copies from both rings in one cycle
-                                            across the number wrap and a stale one
-``final_lookups_around_sweep``              a DANP LOOKUP in the pipeline and one
-                                            waiting at a sweep
-``danp_final_line_rate``                    both LANs at the 64-byte frame rate with
-                                            final LOOKUPs, losses, a skew of up to
-                                            24 frames and none, MARKs, the window
-                                            sliding and wrapping (bench, 2 seeds)
-``danp_final_with_scrub``                   the same for two SCRUB walks with aging
-                                            on (bench)
-``verdict_bound_fast_fates``                (``dup_smoke``) ring A waits while ring
-                                            B gives fates one cycle after its
-                                            verdicts and asks for an older number of
-                                            A's source, and every verdict comes
-                                            within 14 cycles over 40 timings
-==========================================  ========================================
+============================================  ========================================
+Test                                          Content
+============================================  ========================================
+``deferrals_settled_in_every_order``          two interlink frames wait on ring A's
+                                              and ring B's copies, a third is judged
+                                              and a repeat of a held number is DUP
+                                              meanwhile, and the ring fates, each good
+                                              or failed, come A first, B first or
+                                              together
+``same_number_twice_from_interlink``          a second interlink frame of a held
+                                              number 0 to 8 cycles after the deciding
+                                              fate, good or failed, is DUP
+``ring_copies_against_held_frames``           ring B copies of a deferred number and
+                                              of one settled to be sent, 0 to 6 cycles
+                                              after the fate, are DUP with forward 0
+``generation_skips_open_deferral``            20 interlink frames judged while a
+                                              deferral is open skip its generation
+``ring_copy_forwarded_after_dropping_fate``   ring B copies raised 4 cycles before
+                                              to 10 cycles after the good fate that
+                                              drops a deferred interlink frame, in
+                                              both phases, are DUP, forwarded when
+                                              issued in or after the fate's cycle
+``sweep_with_deferrals_open``                 a sweep with two deferrals open settles
+                                              each once and records nothing
+``sweep_with_record_owed``                    a sweep 0 to 6 cycles after the fate
+                                              that settles a deferral to be sent
+``deferral_after_sweep_while_old_waits``      a deferral from before a sweep still
+                                              waits on its ring copy, good or failed,
+                                              when a new interlink frame defers on
+                                              another copy: each is settled by its own
+                                              copy
+``reset_with_deferrals_open``                 a reset with two deferrals open is
+                                              followed by no settlement
+``final_lookups_both_rings``                  DANP copies from both rings in one cycle
+                                              across the number wrap and a stale one
+``final_lookups_around_sweep``                a DANP LOOKUP in the pipeline and one
+                                              waiting at a sweep
+``danp_final_line_rate``                      both LANs at the 64-byte frame rate with
+                                              final LOOKUPs, losses, a skew of up to
+                                              24 frames and none, MARKs, the window
+                                              sliding and wrapping (bench, 2 seeds)
+``danp_final_with_scrub``                     the same for two SCRUB walks with aging
+                                              on (bench)
+``verdict_bound_fast_fates``                  (``dup_smoke``) ring A waits while ring
+                                              B gives fates one cycle after its
+                                              verdicts and asks for an older number of
+                                              A's source, and every verdict comes
+                                              within 14 cycles over 40 timings
+============================================  ========================================
 
 Faults planted in copies of the RTL showed that these cases can fail. An
 interlink LOOKUP that ignores the held frames failed
