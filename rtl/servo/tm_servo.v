@@ -143,22 +143,27 @@ module tm_servo (
   // ===========================================================================
   // Receivers
   // ===========================================================================
-  // After a step every stage is held clear for a quiet time. A frame whose
-  // SFD passed the pins before the PHC applied the step can reach the
-  // receiver some cycles later with a stamp from before it, and so can a
-  // PPS capture, and either would make a second step.
-  localparam [5:0] STEP_QUIET = 6'd63;
+  // A step flushes every stage once. PTP time shows the step 4 cycles after
+  // the request, and a ring port's first beat reaches the servo 4 or 5 cycles
+  // after its SFD was stamped (5 for a Start in lane 0), so a Sync whose first
+  // beat comes up to 8 cycles after the request may carry the old time and is
+  // dropped. A pps_in capture leaves the PHC the cycle after its stamp, so one
+  // up to 4 cycles after the request is dropped.
+  localparam [3:0] STAMP_WINDOW = 4'd8;
+  localparam [3:0] PPS_WINDOW_END = 4'd5;
 
   wire       step_flush;
-  reg  [5:0] quiet_reg;
+  reg  [3:0] window_reg;
 
   always @(posedge clk) begin
-    if (rst) quiet_reg <= 6'd0;
-    else if (step_flush) quiet_reg <= STEP_QUIET;
-    else if (quiet_reg != 6'd0) quiet_reg <= quiet_reg - 6'd1;
+    if (rst) window_reg <= 4'd0;
+    else if (step_flush) window_reg <= STAMP_WINDOW;
+    else if (window_reg != 4'd0) window_reg <= window_reg - 4'd1;
   end
 
-  wire flush = step_flush || (quiet_reg != 6'd0);
+  wire flush = step_flush;
+  wire stamp_old = step_flush || (window_reg != 4'd0);
+  wire pps_old = step_flush || (window_reg >= PPS_WINDOW_END);
   wire [PORTS-1:0] source_enable = {cfg_enable && cfg_enable_b, cfg_enable && cfg_enable_a};
   wire [PORTS-1:0] rec_valid;
   wire [PORTS-1:0] rec_ready;
@@ -181,6 +186,7 @@ module tm_servo (
           .cfg_gm_id      (cfg_gm_id),
           .cfg_domain     (cfg_domain),
           .flush          (flush),
+          .stamp_old      (stamp_old),
           .s_valid        (rx_valid[p]),
           .s_data         (rx_data[`TM_DATA_W*p+:`TM_DATA_W]),
           .s_keep         (rx_keep[`TM_KEEP_W*p+:`TM_KEEP_W]),
@@ -225,6 +231,7 @@ module tm_servo (
       .cfg_pps_enable(cfg_enable_pps),
       .cfg_pps_delay (cfg_pps_delay),
       .flush         (flush),
+      .pps_old       (pps_old),
       .s_valid       (rec_valid),
       .s_ready       (rec_ready),
       .s_t2          (rec_t2),
@@ -256,6 +263,7 @@ module tm_servo (
   // ===========================================================================
   wire        vote_ready;
   wire        round_close;
+  wire        round_stale;
   wire [ 2:0] round_part;
   wire [32:0] round_whole_a;
   wire [49:0] round_phase_a;
@@ -283,6 +291,7 @@ module tm_servo (
       .s_pps_phase   (pps_phase),
       .vote_ready    (vote_ready),
       .m_close       (round_close),
+      .m_stale       (round_stale),
       .m_part        (round_part),
       .m_whole_a     (round_whole_a),
       .m_phase_a     (round_phase_a),
@@ -321,6 +330,7 @@ module tm_servo (
       .clock_state       (clock_state),
       .servo_idle        (servo_idle),
       .s_close           (round_close),
+      .s_stale           (round_stale),
       .s_part            (round_part),
       .s_whole_a         (round_whole_a),
       .s_phase_a         (round_phase_a),

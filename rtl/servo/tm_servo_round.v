@@ -25,9 +25,10 @@ module tm_servo_round (
     input  wire        s_pps_valid,
     input  wire [49:0] s_pps_phase,
 
-    // closed round, taken while the vote is idle
+    // closed rounds in close order, each handed over while the vote is idle
     input  wire        vote_ready,
     output wire        m_close,
+    output wire        m_stale,
     output wire [ 2:0] m_part,
     output wire [32:0] m_whole_a,
     output wire [49:0] m_phase_a,
@@ -78,15 +79,14 @@ module tm_servo_round (
   reg  [49:0] phase_b_reg;
   reg         pps_due_reg;
 
-  reg         close_reg;
+  wire        room;
 
-  // the vote sees a close one cycle later, so the cycle after a close is idle
-  wire        ready = vote_ready && !close_reg && cfg_enable && !flush;
+  wire        ready = room && cfg_enable && !flush;
   wire        ring_off = !cfg_enable_a && !cfg_enable_b;
   wire        timeout = open_reg && (wait_reg >= cfg_round_wait);
 
-  // A sample is taken only while the vote can take a round, so a sample that
-  // closes the open round never waits inside this block.
+  // A sample is taken only while the queue has room for a round, so a sample
+  // that closes the open round never waits inside this block.
   wire        take = s_ring_valid && ready;
   wire        same_round = open_reg && (s_ring_seq == open_seq_reg);
   wire        other_here = s_ring_port ? have_a_reg : have_b_reg;
@@ -159,38 +159,75 @@ module tm_servo_round (
   end
 
   // ===========================================================================
-  // Closed round
+  // Closed rounds
   // ===========================================================================
-  reg [ 2:0] part_reg;
-  reg [32:0] out_whole_a_reg;
-  reg [49:0] out_phase_a_reg;
-  reg [32:0] out_whole_b_reg;
-  reg [49:0] out_phase_b_reg;
-  reg [49:0] out_phase_pps_reg;
+  // Rounds can close faster than the servo takes them, so they queue here in
+  // close order. The queue shifts toward entry 0, which the vote reads. A
+  // round held across a disable is marked stale, and a step empties the queue
+  // because its rounds were sampled before the step.
+  localparam DEPTH = 4;
+  localparam ROUND_W = 3 + 33 + 50 + 33 + 50 + 50;
+
+  reg  [ROUND_W-1:0] queue_reg[0:DEPTH-1];
+  reg  [  DEPTH-1:0] queue_valid_reg;
+  reg  [  DEPTH-1:0] queue_stale_reg;
+
+  wire [ROUND_W-1:0] closing = {
+    part_pps,
+    part_b,
+    part_a,
+    add_a ? s_ring_whole : whole_a_reg,
+    add_a ? s_ring_phase : phase_a_reg,
+    add_b ? s_ring_whole : whole_b_reg,
+    add_b ? s_ring_phase : phase_b_reg,
+    pps_phase_reg
+  };
+
+  wire pop = queue_valid_reg[0] && vote_ready;
+
+  assign room = !queue_valid_reg[DEPTH-1];
+
+  // each entry's neighbours, entry 0 seeing a valid one below it
+  wire [DEPTH-1:0] valid_above = {1'b0, queue_valid_reg[DEPTH-1:1]};
+  wire [DEPTH-1:0] valid_below = {queue_valid_reg[DEPTH-2:0], 1'b1};
+  wire [DEPTH-1:0] stale_above = {1'b0, queue_stale_reg[DEPTH-1:1]};
+
+  // after a pop the entries move down one and a close goes above the last
+  wire [DEPTH-1:0] shift_in = pop ? valid_above : {DEPTH{1'b0}};
+  wire [DEPTH-1:0] close_here = pop ? (queue_valid_reg & ~valid_above) : (~queue_valid_reg & valid_below);
+  wire [DEPTH-1:0] keep = pop ? {DEPTH{1'b0}} : queue_valid_reg;
 
   always @(posedge clk) begin
-    if (rst) close_reg <= 1'b0;
-    else close_reg <= close;
-  end
-
-  always @(posedge clk) begin
-    if (close) begin
-      part_reg          <= {part_pps, part_b, part_a};
-      out_whole_a_reg   <= add_a ? s_ring_whole : whole_a_reg;
-      out_phase_a_reg   <= add_a ? s_ring_phase : phase_a_reg;
-      out_whole_b_reg   <= add_b ? s_ring_whole : whole_b_reg;
-      out_phase_b_reg   <= add_b ? s_ring_phase : phase_b_reg;
-      out_phase_pps_reg <= pps_phase_reg;
+    if (rst || flush) begin
+      queue_valid_reg <= {DEPTH{1'b0}};
+      queue_stale_reg <= {DEPTH{1'b0}};
+    end else begin
+      queue_valid_reg <= shift_in | keep | (close_here & {DEPTH{close}});
+      queue_stale_reg <= ((shift_in & stale_above) | (keep & queue_stale_reg)) | {DEPTH{!cfg_enable}};
     end
   end
 
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      wire [ROUND_W-1:0] above;
+
+      if (e == DEPTH - 1) begin : g_last
+        assign above = closing;
+      end else begin : g_inner
+        assign above = queue_reg[e+1];
+      end
+
+      always @(posedge clk) begin
+        if (shift_in[e]) queue_reg[e] <= above;
+        else if (close_here[e]) queue_reg[e] <= closing;
+      end
+    end
+  endgenerate
+
   assign s_ring_ready = take;
-  assign m_close      = close_reg;
-  assign m_part       = part_reg;
-  assign m_whole_a    = out_whole_a_reg;
-  assign m_phase_a    = out_phase_a_reg;
-  assign m_whole_b    = out_whole_b_reg;
-  assign m_phase_b    = out_phase_b_reg;
-  assign m_phase_pps  = out_phase_pps_reg;
+  assign m_close      = pop;
+  assign m_stale      = queue_stale_reg[0];
+  assign {m_part, m_whole_a, m_phase_a, m_whole_b, m_phase_b, m_phase_pps} = queue_reg[0];
 
 endmodule

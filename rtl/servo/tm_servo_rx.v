@@ -7,11 +7,13 @@ module tm_servo_rx (
     input wire clk,
     input wire rst,
 
-    // servo and this source enabled, grandmaster identity, step quiet time
+    // servo and this source enabled, grandmaster identity, step flush and
+    // the cycles in which a first beat may carry a stamp from before the step
     input wire        cfg_enable,
     input wire [63:0] cfg_gm_id,
     input wire [ 7:0] cfg_domain,
     input wire        flush,
+    input wire        stamp_old,
 
     // receive stream after the MAC
     input wire                  s_valid,
@@ -70,7 +72,6 @@ module tm_servo_rx (
   reg  [ 3:0] word_reg;
   reg         split_reg;
   reg  [15:0] prev_hi_reg;
-  reg         in_frame_reg;
   reg         skip_reg;
 
   wire [ 7:0] lane0 = s_data[7:0];
@@ -135,22 +136,27 @@ module tm_servo_rx (
       hdr_reg      <= HDR_SKIP;
       word_reg     <= 4'd0;
       split_reg    <= 1'b0;
-      in_frame_reg <= 1'b0;
       skip_reg     <= 1'b0;
     end else begin
       if (s_valid) begin
         beat_reg     <= (beat == 3'd7) ? beat : beat + 3'd1;
         hdr_reg      <= hdr_next;
         split_reg    <= split_next;
-        in_frame_reg <= !s_eof;
         if (s_sof) word_reg <= 4'd0;
         else if (word_valid) word_reg <= word_reg + 4'd1;
-        if (s_sof) skip_reg <= flush || !cfg_enable;
-        else if (flush) skip_reg <= 1'b1;
-      end else if (flush && in_frame_reg) begin
-        skip_reg <= 1'b1;
+        if (s_sof) skip_reg <= !cfg_enable;
       end
     end
+  end
+
+  // stamp from before the step
+  reg old_reg;
+
+  wire old_now = (s_valid && s_sof) ? stamp_old : (old_reg || stamp_old);
+
+  always @(posedge clk) begin
+    if (rst) old_reg <= 1'b0;
+    else old_reg <= old_now;
   end
 
   always @(posedge clk) begin
@@ -222,8 +228,13 @@ module tm_servo_rx (
   // ===========================================================================
   reg taken_reg;
 
+  // A Sync whose SFD passed the pins before PTP time showed the step is
+  // dropped without a count. A Follow_Up is still taken, so one that meets
+  // no pending Sync after the flush counts as unmatched.
+  wire stale_sync = old_now && (type_reg == `TM_PTP_SYNC);
+
   wire frame_good = s_valid && s_eof && (s_status == {`TM_STAT_W{1'b0}}) && good_now && whole_now &&
-                    (hdr == HDR_PTP) && !skip_reg && !s_sof && cfg_enable && !flush;
+                    (hdr == HDR_PTP) && !skip_reg && !s_sof && cfg_enable && !stale_sync;
 
   always @(posedge clk) begin
     if (rst) taken_reg <= 1'b0;

@@ -11,6 +11,7 @@ module tm_servo_sample (
     input wire        cfg_pps_enable,
     input wire [31:0] cfg_pps_delay,
     input wire        flush,
+    input wire        pps_old,
 
     // sample records of ring A (index 0) and ring B (index 1)
     input  wire [             1:0] s_valid,
@@ -299,7 +300,7 @@ module tm_servo_sample (
   reg  [33:0] pps_wrapped_reg;
   reg  [33:0] pps_phase_ns_reg;
 
-  wire        pps_take = pps_cap_valid && cfg_enable && cfg_pps_enable && !flush;
+  wire        pps_take = pps_cap_valid && cfg_enable && cfg_pps_enable && !pps_old;
 
   always @(posedge clk) begin
     if (rst) begin

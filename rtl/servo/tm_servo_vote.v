@@ -19,6 +19,7 @@ module tm_servo_vote (
 
     // closed round
     input  wire        s_close,
+    input  wire        s_stale,
     input  wire [ 2:0] s_part,
     input  wire [32:0] s_whole_a,
     input  wire [49:0] s_phase_a,
@@ -122,14 +123,15 @@ module tm_servo_vote (
 
   assign s_ready = (state_reg == ST_IDLE) && !flush;
 
-  // A round held here while the servo is disabled, even for one cycle, is
-  // marked stale. The servo still reports it but applies nothing of it, so
-  // a round closed before a disable never acts after the servo is enabled.
+  // A round held here or in the round queue while the servo is disabled, even
+  // for one cycle, is marked stale. The servo still reports it but applies
+  // nothing of it, so a round closed before a disable never acts after the
+  // servo is enabled.
   reg stale_reg;
 
   always @(posedge clk) begin
     if (rst || flush) stale_reg <= 1'b0;
-    else if (state_reg == ST_IDLE) stale_reg <= s_close && !cfg_enable;
+    else if (state_reg == ST_IDLE) stale_reg <= s_close && (!cfg_enable || s_stale);
     else if (!cfg_enable) stale_reg <= 1'b1;
   end
 

@@ -6,6 +6,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from servo_ref import (ADDRESS, COUNTERS, HALF, K, NS, STATE_NAMES, A, B, P, ServoRef, signed,
                        time_units)
@@ -18,6 +19,7 @@ DATA_W = 32
 KEEP_W = 4
 STAT_W = 5
 TIME_W = 96
+PERIOD_PS = 3200
 
 
 # -----------------------------------------------------------------------------
@@ -91,9 +93,10 @@ class ServoBench:
         self.link_asym = [0, 0]
         self.origin_sec = 1_700_000_000
         self.seen_outcomes = set()
+        self.spans = [None, None]
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 3200, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
         self.idle()
         self.dut.rst.value = 1
         for _ in range(4):
@@ -147,6 +150,12 @@ class ServoBench:
         self.model.pd_delay[port] = signed(delay, 32)
         self.model.asym[port] = signed(asym, 32)
 
+    @staticmethod
+    def clock_cycle():
+        """The clock cycle now, from simulation time: an input driven at a
+        falling edge is sampled at the end of this cycle."""
+        return int(get_sim_time(unit="ps")) // PERIOD_PS
+
     async def monitor(self):
         dut = self.dut
         while True:
@@ -160,6 +169,7 @@ class ServoBench:
                     self.counts[bit] += 1
             if int(dut.srv_step_valid.value):
                 self.steps.append((int(dut.srv_step_sec.value), int(dut.srv_step_ns.value)))
+                self.model.step_request(self.clock_cycle())
             if int(dut.ev_reject.value):
                 self.reject_events += 1
             if int(dut.ev_state_change.value):
@@ -190,11 +200,18 @@ class ServoBench:
         dut.rx_status.value = status
         dut.rx_ts.value = ts
 
-    async def send(self, port, frame, t2, status=0, gap=3):
-        """Drive a frame on one receive stream, its SFD time t2 = (sec, ns, frac)."""
+    async def send(self, port, frame, t2, status=0, gap=3, pause=None):
+        """Drive a frame on one receive stream, its SFD time t2 = (sec, ns, frac).
+        pause, if given, is awaited after the first beat. The first and last
+        beats' clock cycles are kept in self.spans[port]."""
         beats = [frame[i:i + 4] for i in range(0, len(frame), 4)]
+        first = None
         for index, chunk in enumerate(beats):
             await FallingEdge(self.dut.clk)
+            if index == 1 and pause is not None:
+                self.rx[port].update(valid=0, sof=0, eof=0)
+                self.apply_rx()
+                await pause()
             while index and self.bubble_rng.random() < self.bubble_rate:
                 self.rx[port].update(valid=0, sof=0, eof=0)
                 self.apply_rx()
@@ -208,7 +225,10 @@ class ServoBench:
             beat["status"] = status if beat["eof"] else 0
             beat["ts"] = pack_time(t2) if index == 0 else 0
             self.apply_rx()
+            if index == 0:
+                first = self.clock_cycle()
         end = self.cycle
+        self.spans[port] = (first, self.clock_cycle())
         for _ in range(gap):
             await FallingEdge(self.dut.clk)
             self.rx[port].update(valid=0, sof=0, eof=0)
@@ -216,18 +236,20 @@ class ServoBench:
         return end
 
     async def frame(self, port, kind, seq, corr, origin, t2, two_step=False, vlan=False, hsr=False,
-                    status=0, domain=DOMAIN, gm=GM_ID, version=2, length=44, cut=0, to_model=True):
+                    status=0, domain=DOMAIN, gm=GM_ID, version=2, length=44, cut=0, to_model=True,
+                    pause=None):
         """Send one Sync or Follow_Up and give it to the model."""
         message = ptp_message(kind, seq, corr, origin, two_step, domain, gm, version, length)
         if cut:
             message = message[:-cut]
         frame, start = ethernet(message, vlan, hsr, seq)
-        end = await self.send(port, frame, t2, status)
+        end = await self.send(port, frame, t2, status, pause=pause)
+        span = self.spans[port]
         fields = dict(good=status == 0, ptp=True, version=version, length=length,
                       bytes=len(frame) - start, domain=domain, gm=gm, type=kind, two_step=two_step,
                       seq=seq, corr=signed(corr, 64), origin=origin, t2=t2)
         if to_model:
-            self.model.frame(port, fields, end)
+            self.model.frame(port, fields, end, span)
         return end
 
     async def sample(self, port, seq, offset, two_step=True, vlan=False, hsr=False, corr=None,
@@ -256,9 +278,10 @@ class ServoBench:
         self.dut.pps_cap_valid.value = 1
         self.dut.pps_cap_time.value = value
         cycle = self.cycle
+        capture = self.clock_cycle()
         await FallingEdge(self.dut.clk)
         self.dut.pps_cap_valid.value = 0
-        self.model.pps(value, cycle)
+        self.model.pps(value, cycle, capture)
 
     async def write(self, name, value):
         await FallingEdge(self.dut.clk)

@@ -21,14 +21,18 @@ GATE_CODE = {LOCKED: 1, HOLDOVER: 2, UNSYNC: 3}
 
 A, B, P = 0, 1, 2
 
-# The unit keeps every stage clear for a quiet time after a step, so that no
-# sample stamped before the PHC applied the step is used. It lies from about
-# 35 to about 100 cycles after the end of the frame that closed the stepping
-# round, and a sample that ends before it is counted and then dropped with
-# the open round. The reference drops whatever ends within STEP_QUIET cycles
-# of that frame, and the bench sends nothing that ends within 50 cycles of it
-# or between 90 and 150 cycles after it.
-STEP_QUIET = 100
+# A step drops the pending Syncs, the open round and the PPS sample when the
+# reference closes the stepping round. The unit does so at its step request,
+# some 35 cycles after the end of the frame that closed that round, and a
+# sample that ends in between is counted and then dropped; the bench sends
+# nothing that ends within 50 cycles of that frame. A Sync whose first beat
+# comes no later than STAMP_WINDOW cycles after a step request, or that is in
+# progress at it, and a PPS capture no later than PPS_WINDOW cycles after it,
+# carry the time from before the step and are dropped without a count. Those
+# two rules take cycles counted from simulation time, as the bench reports
+# them with each frame and capture.
+STAMP_WINDOW = 8
+PPS_WINDOW = 4
 
 COUNTERS = ("SAMPLES_A", "SAMPLES_B", "SAMPLES_PPS", "FU_MISSING_A", "FU_MISSING_B",
             "FU_UNMATCHED_A", "FU_UNMATCHED_B", "STEPS", "REJECT_A", "REJECT_B", "REJECT_PPS",
@@ -110,7 +114,7 @@ class ServoRef:
         self.lock_count = 0
         self.hold_start = None
         self.rounds = []
-        self.quiet_until = None
+        self.step_requests = []
 
     def write(self, name, value, cycle):
         self.advance(cycle)
@@ -151,10 +155,17 @@ class ServoRef:
         self.state = state
         del self.transitions[changes:]
         self.pi_addend = addend
-        self.quiet_until = None
 
-    def quiet(self, cycle):
-        return self.quiet_until is not None and cycle <= self.quiet_until
+    def step_request(self, cycle):
+        """srv_step_valid seen in cycle (simulation-time count)."""
+        self.step_requests.append(cycle)
+
+    def stamp_before_step(self, first, last):
+        """A frame with its first beat in cycle first and its last in cycle last."""
+        return any(first - STAMP_WINDOW <= step <= last for step in self.step_requests)
+
+    def pps_before_step(self, capture):
+        return any(step <= capture <= step + PPS_WINDOW for step in self.step_requests)
 
     def flush(self):
         self.pending = [None, None]
@@ -179,10 +190,11 @@ class ServoRef:
         return GATE_CODE.get(self.state, 0)
 
     # -- receivers ------------------------------------------------------------
-    def frame(self, port, fields, cycle):
-        """A frame that ended on port in cycle; fields as the bench built it."""
+    def frame(self, port, fields, cycle, span=None):
+        """A frame that ended on port in cycle; fields as the bench built it,
+        span its first and last beat in cycles from simulation time."""
         self.advance(cycle)
-        if not self.source_enabled(port) or self.quiet(cycle):
+        if not self.source_enabled(port):
             return
         if not fields["good"] or not fields["ptp"] or fields["version"] != 2:
             return
@@ -194,6 +206,8 @@ class ServoRef:
             return
         kind = fields["type"]
         name = "AB"[port]
+        if kind == 0 and span is not None and self.stamp_before_step(*span):
+            return
         if kind == 0 and fields["two_step"]:
             if self.pending[port] is not None:
                 self.counters["FU_MISSING_" + name] += 1
@@ -229,9 +243,12 @@ class ServoRef:
         self.counters["SAMPLES_" + "AB"[port]] += 1
         self.ring_sample(port, seq, whole_near, phase, offset, cycle)
 
-    def pps(self, time_value, cycle):
+    def pps(self, time_value, cycle, capture=None):
+        """A capture in cycle; capture is that cycle from simulation time."""
         self.advance(cycle)
-        if not self.source_enabled(P) or self.quiet(cycle):
+        if not self.source_enabled(P):
+            return
+        if capture is not None and self.pps_before_step(capture):
             return
         ns = (time_value >> 16) & 0xFFFFFFFF
         frac = time_value & 0xFFFF
@@ -393,7 +410,6 @@ class ServoRef:
             self.pi_addend = clamp40(self.nominal + self.integral)
             self.counters["STEPS"] += 1
             self.flush()
-            self.quiet_until = cycle + STEP_QUIET
             self.lock_count = 0
             self.set_state(LOCKING)
             return True

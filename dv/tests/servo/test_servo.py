@@ -446,25 +446,114 @@ async def step_and_pi(dut):
     await bench.check("large shifts")
 
 
+async def step_seen(bench):
+    """Waits for the step request and returns its clock cycle."""
+    while not int(bench.dut.srv_step_valid.value):
+        await FallingEdge(bench.dut.clk)
+    return bench.clock_cycle()
+
+
+async def until_cycle(bench, cycle):
+    """Returns at the falling edge of cycle, so that what is sent next starts in the cycle after."""
+    while bench.clock_cycle() < cycle:
+        await FallingEdge(bench.dut.clk)
+
+
+async def one_step_at(bench, port, seq, offset, first):
+    """A one-step Sync whose first beat is in cycle first."""
+    await until_cycle(bench, first - 1)
+    await bench.sample(port, seq, offset, two_step=False)
+
+
+async def pps_at(bench, phase, capture):
+    await until_cycle(bench, capture - 1)
+    await bench.pps(phase)
+
+
+async def stepping_round(bench, seq):
+    await bench.sample(A, seq, 4 * K + 10 * NS16)
+    await bench.sample(B, seq, 4 * K + 12 * NS16)
+
+
 @cocotb.test()
-async def step_quiet_time(dut):
-    """Frames and PPS captures right behind a stepping round carry stamps from before the step: dropped."""
+async def step_stamp_window(dut):
+    """Syncs with a first beat up to 8 cycles after the step request, or in progress at it, and
+    PPS captures up to 4 cycles after it carry the time from before the step: dropped without a
+    count. One cycle later they are used, and a Follow_Up after the step meets no pending Sync."""
     bench = ServoBench(dut, seed=14)
     await bench.start()
-    await bench.configure(ctrl=0xF, LOCK_COUNT=2)
-    await bench.sample(A, 1, 4 * K + 10 * NS16)
-    await bench.sample(B, 1, 4 * K + 12 * NS16)
-    # a one-step Sync on A, with gaps, and a PPS capture ending inside the quiet time
-    await bench.wait(32)
-    bench.bubble_rate = 0.3
-    await bench.sample(A, 2, 10 * NS16, two_step=False)
-    bench.bubble_rate = 0.0
-    await bench.pps(10 * NS16)
+    await bench.configure(ctrl=0xF, LOCK_COUNT=8)
+    seq = 1
+
+    # a Sync on A in progress at the step, one on B at 8 cycles, a capture at 4
+    await stepping_round(bench, seq)
+    seq += 1
+    origin = (bench.origin_sec + seq, 1000)
+    t2 = (origin[0], origin[1] + 10, 0)
+    held = cocotb.start_soon(bench.frame(A, 0, seq, 0, origin, t2, pause=lambda: step_seen(bench)))
+    step = await step_seen(bench)
+    late = cocotb.start_soon(one_step_at(bench, B, seq, 10 * NS16, step + 8))
+    await pps_at(bench, 10 * NS16, step + 4)
+    await held
+    await late
     await bench.wait(SETTLE)
-    await bench.check("frames behind a step")
-    assert bench.model.counters["SAMPLES_A"] == 1 and bench.model.counters["STEPS"] == 1
-    await ring_round(bench, 3, {A: 10 * NS16, B: 10 * NS16}, pps=10 * NS16)
-    await bench.check("round after the quiet time")
+    await bench.check("stamps before the first step")
+    counters = bench.model.counters
+    assert (counters["SAMPLES_A"], counters["SAMPLES_B"], counters["SAMPLES_PPS"]) == (1, 1, 0)
+
+    # a Sync on A at 9 cycles and a capture at 5 are used; B's two-step Sync at 8 is dropped
+    seq += 1
+    await stepping_round(bench, seq)
+    seq += 1
+    step = await step_seen(bench)
+    used = cocotb.start_soon(one_step_at(bench, A, seq, 10 * NS16, step + 9))
+    await pps_at(bench, 10 * NS16, step + 5)
+    await until_cycle(bench, step + 7)
+    dropped = cocotb.start_soon(bench.sample(B, seq, 11 * NS16))
+    await used
+    await dropped
+    await bench.sample(B, seq, 11 * NS16)
+    await bench.wait(SETTLE)
+    await bench.check("stamps after the second step")
+    counters = bench.model.counters
+    assert (counters["SAMPLES_A"], counters["SAMPLES_B"], counters["SAMPLES_PPS"]) == (3, 3, 1)
+    assert counters["FU_UNMATCHED_B"] == 1 and counters["STEPS"] == 2
+
+    # B's two-step Sync at 9 cycles is used, A's one-step Sync at 8 is not
+    seq += 1
+    await stepping_round(bench, seq)
+    seq += 1
+    step = await step_seen(bench)
+    dropped = cocotb.start_soon(one_step_at(bench, A, seq, 10 * NS16, step + 8))
+    await until_cycle(bench, step + 8)
+    await bench.sample(B, seq, 12 * NS16)
+    await dropped
+    await bench.sample(A, seq, 9 * NS16, two_step=False)
+    await bench.wait(SETTLE)
+    await bench.check("stamps after the third step")
+    counters = bench.model.counters
+    assert (counters["SAMPLES_A"], counters["SAMPLES_B"]) == (5, 5) and counters["STEPS"] == 3
+
+
+BURST = 9
+
+
+@cocotb.test()
+async def burst_of_rounds(dut):
+    """LOCKED; nine one-step Syncs on A back to back, each with a new sequenceId, close rounds
+    faster than the servo takes them: nine samples and nine rounds, each voted and used in order."""
+    bench = ServoBench(dut, seed=29)
+    await bench.start()
+    await bench.configure(ctrl=0xF, KP=KP, KI=KI, LOCK_COUNT=3)
+    seq = await lock(bench, 1, rounds=4)
+    await bench.check("locked")
+    rounds = bench.model.round_count
+    samples = bench.model.counters["SAMPLES_A"]
+    for index in range(BURST):
+        await bench.sample(A, seq + index, bench.rng.randrange(-40 * NS16, 40 * NS16), two_step=False)
+    await bench.wait(4 * SETTLE)
+    await bench.check("burst")
+    assert bench.model.round_count == rounds + BURST and bench.model.counters["SAMPLES_A"] == samples + BURST
 
 
 # -----------------------------------------------------------------------------
