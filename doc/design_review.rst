@@ -840,16 +840,21 @@ final RTL found one more fault. Each fault and weakness is listed below.
        step but ends inside the servo's quiet time, so it is dropped and
        that round of B is missed.
      - low
-     - Open. One round is missed and the lock is kept (README known
-       issues).
-     - ``top_servo_faults.test_sync_just_after_a_step`` (fails)
+     - Fixed. The quiet time is replaced by a window of 8 cycles after the
+       step request, which drops only a Sync stamped before PTP time took
+       the step (interface section 3.16.3), and of 4 cycles for a PPS
+       capture.
+     - ``top_servo_faults.test_sync_just_after_a_step``,
+       ``servo.step_stamp_window``
    * - V5
      - Six one-step Syncs of the grandmaster on ring A, 30 cycles apart,
        each with a new sequenceId. The receiver replaces a held record when
        rounds close less than about 250 cycles apart, so one sample is lost.
      - low
-     - Open. No PTP profile sends Syncs this close (README known issues).
-     - ``top_servo_faults.test_babbling_ring_a`` (fails)
+     - Fixed for bursts. Closed rounds wait in a queue of four, so up to
+       nine Syncs of new sequenceIds on one port are taken whatever their
+       spacing. A longer burst still loses samples (README known issues).
+     - ``top_servo_faults.test_babbling_ring_a``, ``servo.burst_of_rounds``
    * - V6
      - One ring direction broken, the other a second off, the PPS right.
        Leaving HOLDOVER through LOCKING, the lone-ring rule no longer

@@ -1133,6 +1133,14 @@ where sat40 saturates to -2^39 .. 2^39 - 1 and clamp to 0 .. 2^40 - 1. The
 servo writes the new addend into the PHC within 200 cycles of the round's
 close. ``SERVO_ADDEND`` shows the addend in use.
 
+A Sync stamped after PTP time has taken the step is a good sample like any
+other. A Sync whose SFD was stamped before PTP time took the step carries
+the time from before it and would make a second step, so it is dropped
+without a count, even when it ends after the step. The same holds for a
+Sync with its Start in lanes 1 to 3 stamped in the first cycle of the
+stepped time. A Follow_Up is never dropped this way, so one whose Sync was
+dropped counts in ``FU_UNMATCHED``.
+
 3.16.4 Clock state
 ~~~~~~~~~~~~~~~~~~
 

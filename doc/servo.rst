@@ -36,11 +36,16 @@ Module               Function
 Samples flow in one direction with a valid and ready handshake between the
 stages. Each receiver holds one finished sample record, the sample
 arithmetic works on one record at a time (A and B take turns), the round
-collector hands a closed round to the vote, and the vote hands its result to
-the servo. A stage that is busy holds the one before it, so no sample is
-reordered. The receiver replaces a held record that has not been taken when
-a newer one finishes, which happens only if rounds close less than about 250
-cycles apart.
+collector queues closed rounds for the vote, and the vote hands its result
+to the servo. A stage that is busy holds the one before it, so no sample is
+reordered. The servo needs about 285 cycles for a round, so rounds that close
+faster wait in a queue of four. A burst of up to nine Syncs of new
+sequenceIds on one port, faster than one per 285 cycles, is therefore voted
+in full: one round in the servo, one in the vote, four queued, the open
+round, one sample in the arithmetic and one record in the receiver. A longer
+burst fills every stage, and the receiver then replaces a held record that
+has not been taken when a newer one finishes, so that sample is lost without
+a count.
 
 All arithmetic is in 2^-16 ns. No carry chain is longer than about 40 bits in
 one cycle. Wider sums go through ``tm_servo_add``, which adds the low half in
@@ -139,9 +144,13 @@ sample of another sequenceId arrives (which then opens the next round), or
 round therefore closes in the cycle after it opens. A second sample of the
 same sequenceId from one port is ignored, and the round keeps the first. The
 PPS sample takes part when it is no older than ``PPS_AGE`` cycles at the
-close. The collector takes a ring sample
-only while the vote is idle, so a sample that closes a round never waits
-inside the collector.
+close. The collector takes a ring sample only while its queue of closed
+rounds has room, so a sample that closes a round never waits inside the
+collector. The queue hands its oldest round to the vote whenever the vote
+is idle, and a round that closes with the queue empty reaches the vote in
+the next cycle. A round held in the queue in any cycle with the servo
+disabled is marked as the vote marks it (section 6), and a step empties the
+queue.
 
 The vote forms the relative values, the three pair differences, their floor
 means, and agreement as threshold minus difference and threshold plus
@@ -208,12 +217,22 @@ their phases and saturates them to 64 bits, and all report registers
 (``SERVO_STATUS``, ``OFFSET``, ``INTEGRAL``, ``ROUND_COUNT``) change in one
 cycle, about 285 cycles after the round's close (180 after a step).
 
-A step flushes every stage, and ``tm_servo`` then holds them clear for a
-quiet time of 63 more cycles. A frame whose SFD passed the pins before the
-PHC applied the step can reach the receiver several cycles later with a
-stamp from before the step, and so can a PPS capture, and either would
-otherwise make a second step the other way. Frames in progress during the
-quiet time, and captures made in it, are dropped without a count.
+A step flushes every stage once, in the cycle of ``srv_step_valid``.
+``tm_phc`` shows the step on its time bus 4 cycles later. The receive MAC
+stamps a frame with the time bus of the cycle its SFD is on the pins and
+hands its first beat to the servo 5 cycles later for a Start in lane 0 and
+4 cycles later for the other lanes. A receiver therefore drops a Sync whose
+first beat comes up to 8 cycles after the step request, or that is in
+progress at it, without a count, as interface specification section 3.16.3
+requires. A Sync with its Start in lanes 1 to 3 and its SFD in the first
+cycle of the stepped time falls in the same window and is dropped as well.
+A Follow_Up is taken as usual and counts as unmatched, because the step
+cleared the pending Sync. A ``pps_in`` capture reaches the servo in the
+cycle after the one whose time it holds, so one up to 4 cycles after the
+request is dropped without a count. These windows assume that
+``srv_step_valid``, the time bus, the receive streams and the captures pass
+between the servo, ``tm_phc`` and the MACs without further registers, as
+they do in the top.
 
 The state machine follows section 3.16.4. The round timer restarts in the
 cycle the servo reports a used offset or a step, and ``MISS_LIMIT`` is stored
@@ -240,15 +259,16 @@ The outcomes that section 3.16 leaves to the design are listed below.
 Case                                                 Outcome
 ===================================================  ======================================================
 a missed round and a used offset in the same cycle   the offset wins, the missed round is not counted
-round closed by samples while the servo is busy      voted once the servo has reported the previous
-                                                     round, then held until the servo takes it
+round closed by samples while the servo is busy      queued, voted once the servo has reported the
+                                                     round before, then held until the servo takes it
 disable after a round's close and before its step    the round is reported (status bit 10 set), the step
                                                      is dropped and not counted
 disable after a round's close and before the servo   the round is voted and reported, none of it is
 takes it, enabled again at any time                  applied before or after the enable
 sample between a stepping round's close and the      counted in ``SAMPLES``, then dropped with the open
 step (about 20 cycles)                               round
-frame or PPS capture in the 64 cycles after a step   dropped, not counted
+rounds queued behind a stepping round                dropped with the open round
+PPS capture up to 4 cycles after a step request      dropped, not counted
 reset                                                every state and register to its reset value
 ===================================================  ======================================================
 
@@ -263,7 +283,10 @@ and the PPS gate code, the addend, the step requests, the state transitions
 and every counter event. The reference works on whole integers with Python's
 floor division and floor shifts, and the bench keeps every timed rule far
 from its boundary so that the unit's pipeline delay never decides an
-outcome. The 22 tests are listed below, and all of them pass.
+outcome. The step window is the exception, because it is timed from
+``srv_step_valid`` as the bench sees it on the port, so its test places
+frames and captures on both sides of each boundary. The 23 tests are listed
+below, and all of them pass.
 
 ==================================  ==================================================================
 Test                                Cases
@@ -280,8 +303,12 @@ Test                                Cases
 ``vote_outcomes``                   median, rejection of each source, no majority of three and of
                                     two, two agreeing, one source, the PPS alone, a ring port one and
                                     two seconds away, odd pairs for the floor of the mean
-``step_quiet_time``                 a one-step Sync and a PPS capture ending inside the quiet
-                                    time after a step are dropped, the next round is taken
+``step_stamp_window``               Syncs with a first beat 8 cycles after the step request or in
+                                    progress at it and a PPS capture 4 cycles after it dropped,
+                                    one cycle later used; a Follow_Up whose Sync was dropped
+                                    counted as unmatched
+``burst_of_rounds``                 nine one-step Syncs on A back to back in LOCKED, each with a
+                                    new sequenceId: nine rounds voted and used in order
 ``cold_start_whole_seconds``        a grandmaster 1.7 x 10^9 s behind with one ring port and the
                                     PPS, and seconds ahead with all three: no rejection, a step
 ``whole_second_locked``             LOCKED with A a second ahead, voted while the servo still works
@@ -373,17 +400,18 @@ checker. A servo that took the vote's result only while enabled was caught by
 test and by the checker.
 
 Synthesis of the unit alone at the ASAP7 slow corner
-(``make synth-tm_servo``) meets the 3.2 ns clock with 25,317 cells and 7,620
+(``make synth-tm_servo``) meets the 3.2 ns clock with 27,806 cells and 8,282
 registers. The results are listed below. They are estimates before
-placement, not sign-off results. No path of the vote, its tie-break or its
-lone ring check is among the 30 worst register paths.
+placement, not sign-off results. No path of the vote, its tie-break, its
+lone ring check, the round queue or the receivers' step window is among the
+30 worst register paths.
 
 ===========================  =======  ====================================================
 Measure                      Slack    Worst path
 ===========================  =======  ====================================================
-netlist                      76 ps    ``reg_rd_addr`` through the read mux to ``reg_rd_data``
-register to register         316 ps   report slot select into the low half of its split adder
-layout estimate              0.2 ps   ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+netlist                      115 ps   ``reg_rd_addr`` through the read mux to ``reg_rd_data``
+register to register         436 ps   report slot select into the low half of its split adder
+layout estimate              3.8 ps   ``reg_rd_addr`` through the read mux to ``reg_rd_data``
 ===========================  =======  ====================================================
 
 The read path is combinational from port to port, as the unit register bus
@@ -394,9 +422,11 @@ it, and an address whose two low bits are not zero is not answered, because
 the host clears them.
 
 The read mux and the report slot select are the same logic as before the
-lone ring rule and the disable mark, which add three registers elsewhere.
-Before those changes the same three paths had 102 ps, 500 ps and 1 ps, and
-with the lone ring rule alone 113 ps, 467 ps and 6 ps. The layout estimate of
+lone ring rule and the disable mark, which add three registers elsewhere,
+and the round queue, which adds about 660 registers and no adder. Before the
+lone ring rule the same three paths had 102 ps, 500 ps and 1 ps, with it
+113 ps, 467 ps and 6 ps, and before the round queue 76 ps, 316 ps and
+0.2 ps. The layout estimate of
 the read path has stayed within a few picoseconds of 0 in every run while its
 netlist slack moved by tens of picoseconds, so it shows where synthesis
 stopped sizing that path rather than a margin of its logic.

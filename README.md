@@ -152,7 +152,7 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in `doc/formal.rst`), 625 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue and the 6-cycle issue rule | no error, each under 5 minutes | no error: message model 8,319,456 states in 169 s, pipeline model 1,290,513 states in 143 s (8 threads, wall time with translation and compile, load average above 20); a planted 7-cycle issue rule and an interlink LOOKUP blind to held frames are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; the top by 3.5 ps netlist, 26 ps register path and 16 ps layout estimate (370,025 cells); `tm_servo` 76 / 316 / 0 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_switch` 126 / 194 / 0 ps, `tm_dup_table` 41 / 721 / 7 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; the top by 52 ps netlist, 52 ps register path and 6 ps layout estimate (371,787 cells); `tm_servo` 115 / 436 / 4 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_switch` 126 / 194 / 0 ps, `tm_dup_table` 41 / 721 / 7 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
 | Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_supervision`, `tm_fwd`, `tm_servo`, `tm_host_regs` (75,967 cells) and the whole `tm_dup_table` (48,519 cells), `tm_phc` (WC setup +333 ps, hold +27 ps), the 512-cell `tm_switch` (+470 ps, +16 ps) and the units changed earlier in release 3 (`syn/pnr/README.rst`, section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +465 ps and hold +22 ps, BC setup +539 ps and hold +14 ps, 409,558 cells | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the 512-cell top of the final RTL undecided in two proofs (below), the one of the RTL before the last three fixes equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
@@ -197,12 +197,12 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the transparent-clock and peer-delay suites send every Start in lane 0, so the 0.8 ns lane offsets of the timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs (`dv/mutants/README.rst`) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | the full-size top meets by 3.5 ps (netlist, on the mode-change sweep from `s_axil_bready` into the second ring's lookup source), 26 ps (register path) and 16 ps (layout estimate); `tm_servo` and `tm_switch` meet by 0 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Thin synthesis margins | the full-size top meets by 52 ps (netlist and register path, from the servo's step nanoseconds into its step seconds) and 6 ps (layout estimate, from `rst` to `s_host_tready`); `tm_switch` meets by 0 ps and `tm_servo` by 4 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Equivalence of the routed top | the 512-cell top of the final RTL has no equivalence proof: two proofs, from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; the top proved equal last was laid out from the RTL before the last three fixes (host enable, residence flush, PHC sums), whose units were proved one by one |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
-| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop; a one-step Sync stamped before a step but complete after it is dropped by the servo's quiet time after a step, which the specification does not state |
-| Servo samples after a step and in bursts | the quiet time after a step also drops a two-step Sync stamped after the step, whose Follow_Up then counts as unmatched and whose round is lost (`top_servo_faults.test_sync_just_after_a_step`); a ring port that brings six Syncs of new sequenceIds 30 cycles apart loses one sample and its round (`top_servo_faults.test_babbling_ring_a`) |
+| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop; a Sync stamped before a step is dropped without a count (interface specification, section 3.16.3), which the fixed-point servo model does not yet do, and no top-level test places one |
+| Servo rounds in bursts | rounds that close faster than the servo takes them, about one per 285 cycles, wait in a queue of four, so a burst of up to nine Syncs of new sequenceIds on one port is voted in full; a longer burst fills every stage, and the receiver then replaces its held sample record, which is lost without a count. A queued round's addend reaches the PHC later than the 200 cycles after its close that interface specification section 3.16.3 gives, and the specification sets no minimum spacing of Syncs |
 | Faults the vote cannot mask | a lone ring source within half a second is used whatever its phase, so a ring 5 us off steps the clock in LOCKED when the other ring's Follow_Up is lost in a round without the PPS (`top_servo_faults.test_lone_ring_b_off_in_phase`); two sources wrong alike outvote the third and hold the clock LOCKED 2 us off while `REJECT` of the good ring counts (`top_servo_faults.test_two_sources_collude`); with one ring direction broken and the other a second off, a PPS offset beyond `LOCK_THRESHOLD` on leaving HOLDOVER puts the clock in LOCKING, where the lone ring's second steps it and it locks a second off (`top_servo_faults.test_follow_up_loss_with_ring_b_silent`) |
 | PPS samples and the capture FIFO | the servo takes a `pps_in` capture as it enters its FIFO, so an edge lost to a full FIFO gives no sample; firmware must keep draining that FIFO while the PPS source is enabled |
 | Interlink rate against a saturated ring | `top_quadbox_pair.test_interlink_deferrals_at_line_rate` fails: with every 64-byte interlink frame meeting the other QuadBox's copy of its number, whose forwarded copies also fill both ring egresses, the interlink took 92.8 % of the offered beats (99.6 % at 1,522 bytes, 99.8 % mixed). Interface section 3.3 holds the interlink off while a ring egress is saturated by forwarded frames, and admission cannot know at the first beat that every frame will be a duplicate; the share of admission and of the deferrals in the shortfall was not separated. Interlink frames waiting on ring copies out of order no longer stall the interlink (`test_interlink_held_out_of_order`, first-beat waits of 6 cycles) |
