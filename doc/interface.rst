@@ -1136,6 +1136,12 @@ where sat40 saturates to -2^39 .. 2^39 - 1 and clamp to 0 .. 2^40 - 1. The
 servo writes the new addend into the PHC within 200 cycles of the round's
 close. ``SERVO_ADDEND`` shows the addend in use.
 
+The servo takes one round in about 285 cycles. Rounds that close faster wait
+in a queue of four, and the 200-cycle bound then counts from the cycle the
+vote takes the round. A port can bring at most nine Syncs of new sequenceIds
+faster than one per 285 cycles. A tenth in such a burst replaces a sample
+that has not been taken, and that sample is lost without a count.
+
 A Sync stamped after PTP time has taken the step is a good sample like any
 other. A Sync whose SFD was stamped before PTP time took the step carries
 the time from before it and would make a second step, so it is dropped
