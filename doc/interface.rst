@@ -705,6 +705,17 @@ and every port is held as during initialization until ``STATUS`` bit 0 rises
 again, no later than 4,096 cycles after the write. No entry learned in one
 mode is seen in another.
 
+A frame queued at an egress was decided, numbered and edited for the old
+mode, so a mode change discards it. From the accepted write until ``STATUS``
+bit 0 rises again, every egress (both ring ports, the interlink and the host
+port) takes each frame at the head of its queues off the queue without
+sending it, returns its cells to the pool and counts it in ``TAIL_DROP`` of
+that egress and class. This holds as well for a frame that a port was still
+receiving when it was disabled and that is queued during the sweep. A frame
+already leaving an egress at the write is sent to its end. After ``STATUS``
+bit 0 rises every queue is empty and the free-cell count is back to its
+value after reset.
+
 The rules of the path from the ring (LAN) ports to the interlink are given
 below. "Delivered once" means through the duplicate verdict of sections 3.4
 and 3.14. A frame is addressed to the node when its destination is ``OWN_MAC``
