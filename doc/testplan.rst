@@ -617,6 +617,45 @@ Test                                                   Stimulus and check
                                                        byte as the model gives
 =====================================================  ==============================================================
 
+The suite ``top_release3_gaps`` combines release-3 behaviours that the
+other suites test one at a time. Its tests are listed below, each against the
+servo, node or supervision model.
+
+===================================================  =================================================================
+Test                                                 Stimulus and check
+===================================================  =================================================================
+``test_ring_break_locked_without_pps``               HSR-SAN RedBox, LOCKED on rings A and B without the PPS. The
+                                                     direction into B breaks (grandmaster, four nodes and the own
+                                                     frames) in the tick in which A loses its Follow_Up: one missed
+                                                     round, lone A rounds used, LOCKED kept without a rejection, the
+                                                     own and node flags, ``RING_BREAK`` and bit 10 as the models give,
+                                                     and the repair clears the flags
+``test_servo_locked_under_skewed_line_rate``         QuadBox, LOCKED on A, B and the PPS, then both ring inputs back
+                                                     to back with 64-byte frames of four sources at skews 0 to 64
+                                                     through the wrap, the grandmaster's messages between them. Every
+                                                     round takes A and B, no round is missed, each number reaches
+                                                     ``m_il`` once
+``test_full_table_ring_break``                       HSR-PRP RedBox with 256 ring nodes, four a set, and the direction
+                                                     into B cut: all 256 entries and the own record flagged, 257 rises
+                                                     in ``RING_BREAK``, every flag cleared by the repair
+``test_danp_untagged_grandmaster``                   DANP with the grandmaster's messages untagged, VLAN tagged on LAN
+                                                     B, and Follow_Ups lost on A, on B and on both: LOCKED kept, PTP
+                                                     frames to the host only
+``test_mixed_sizes_skew_and_wrap``                   HSR-PRP RedBox and QuadBox, 64 to 1,522 bytes back to back on
+                                                     both ring inputs at skews 64 and 37 through the wrap, some early
+                                                     copies corrupted, and 120 interlink frames through the wrap at
+                                                     full rate: each number once on ``m_il``, each interlink frame
+                                                     once on each ring, no returning copy sent again
+``test_mode_change_under_traffic_restart``           QuadBox to HSR-PRP RedBox while both ring inputs run and copies
+                                                     wait in the egress queues, with no frame started during the
+                                                     sweep, then QuadBox again with the same numbers, each reaching
+                                                     ``m_il`` once
+``test_queued_interlink_frames_held_through_sweep``  QuadBox with eight ring frames waiting for ``m_il`` while
+                                                     ``m_il_tready`` is low, then a change to HSR-PRP RedBox with
+                                                     ``m_il_tready`` raised: no frame starts on ``m_il`` before
+                                                     ``STATUS`` bit 0 rises, and the frames leave as the model gives
+===================================================  =================================================================
+
 ``m_host`` has no sustained-rate test. It receives both copies of every PTP
 and supervision frame, which at ring line rate come at twice the ring's frame
 rate, more than its four bytes a cycle can carry for any frame above 40 bytes,
