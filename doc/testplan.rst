@@ -650,10 +650,12 @@ Test                                                 Stimulus and check
                                                      wait in the egress queues, with no frame started during the
                                                      sweep, then QuadBox again with the same numbers, each reaching
                                                      ``m_il`` once
-``test_queued_interlink_frames_held_through_sweep``  QuadBox with eight ring frames waiting for ``m_il`` while
-                                                     ``m_il_tready`` is low, then a change to HSR-PRP RedBox with
-                                                     ``m_il_tready`` raised: no frame starts on ``m_il`` before
-                                                     ``STATUS`` bit 0 rises, and the frames leave as the model gives
+``test_queued_interlink_frames_held_through_sweep``  Eight ring frames waiting for ``m_il`` while ``m_il_tready`` is
+                                                     low, then a change from QuadBox to HSR-PRP RedBox, from HSR-SAN
+                                                     RedBox to QuadBox or from DANH to HSR-SAN RedBox with
+                                                     ``m_il_tready`` raised: no frame but one already offered starts
+                                                     on ``m_il`` before ``STATUS`` bit 0 rises, and the frames leave
+                                                     as the model gives
 ===================================================  =================================================================
 
 ``m_host`` has no sustained-rate test. It receives both copies of every PTP

@@ -544,28 +544,42 @@ async def test_mode_change_under_traffic_restart(dut):
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
 
 
+# old mode, new mode, PRP_CFG of the new mode
+QUEUED_CHANGES = {
+    "quad_prp": (nm.MODE_QUADBOX, nm.MODE_REDBOX_PRP, NETID << 4 | 1 << 1),
+    "san_quad": (nm.MODE_REDBOX_SAN, nm.MODE_QUADBOX, None),
+    "danh_san": (nm.MODE_DANH, nm.MODE_REDBOX_SAN, None),
+}
+
+
+@cocotb.parametrize(change=list(QUEUED_CHANGES))
 @cocotb.test()
-async def test_queued_interlink_frames_held_through_sweep(dut):
-    """QuadBox with m_il_tready held low while ring A brings eight tagged multicast frames, which wait
-    for m_il. The mode is set to HSR-PRP RedBox with every port off and m_il_tready raised just after
-    the mode write: no frame may start on m_il before STATUS bit 0 rises again, and what leaves
-    afterwards is as the node model gives."""
-    env = ModeEnv(dut, seed=321)
+async def test_queued_interlink_frames_held_through_sweep(dut, change):
+    """m_il_tready held low while ring A brings eight tagged multicast frames, which wait for m_il.
+    The mode is changed with every port off and m_il_tready raised just after the mode write: apart
+    from a first beat already offered, no frame may start on m_il before STATUS bit 0 rises again,
+    and what leaves afterwards is as the node model gives."""
+    old, new, prp_cfg = QUEUED_CHANGES[change]
+    env = ModeEnv(dut, seed=321 + list(QUEUED_CHANGES).index(change))
     await env.start()
-    await env.set_mode(nm.MODE_QUADBOX)
+    await env.set_mode(old)
     node = bytes.fromhex("02B7000000C3")
     env.il.sink.pause = True
+    base = 53000000 + 1000 * list(QUEUED_CHANGES).index(change)
     for n in range(8):
-        env.rings[A].send(tf.hsr_frame(GROUP, node, 100 + n, 0, 128, 53000000 + n), ident=53000000 + n)
+        env.rings[A].send(tf.hsr_frame(GROUP, node, 100 + n, 0, 128, base + n), ident=base + n)
     await env.wait_sources()
     await env.cycles(200)
     env.collect()
     early = len(env.il.received)
 
     await env.write("CTRL", env.mode << 4)
-    await env.write("PRP_CFG", NETID << 4 | 1 << 1)
-    await env.write("CTRL", nm.MODE_REDBOX_PRP << 4)
+    if prp_cfg is not None:
+        await env.write("PRP_CFG", prp_cfg)
+    await env.write("CTRL", new << 4)
     written = env.now()
+    # a first beat already offered must stay offered until taken (AXI4-Stream), so it may complete
+    offered = int(dut.m_il_tvalid.value)
     env.il.sink.pause = False
     sweeping = written
     while True:
@@ -577,8 +591,8 @@ async def test_queued_interlink_frames_held_through_sweep(dut):
     done = env.now()
     env.inits.append(done)
     env.sweeps.append((written, done))
-    env.mode = nm.MODE_REDBOX_PRP
-    await env.write("CTRL", nm.MODE_REDBOX_PRP << 4 | nm.CTRL_ALL)
+    env.mode = new
+    await env.write("CTRL", new << 4 | nm.CTRL_ALL)
     await env.drain()
 
     errors = []
@@ -586,14 +600,16 @@ async def test_queued_interlink_frames_held_through_sweep(dut):
         errors.append("stimulus: %d frames left m_il while m_il_tready was low" % early)
     starts = [f.start for f in env.il.received if f.start is not None]
     during = [c for c in starts if written < c < sweeping]
-    env.log.info("mode write at %d, sweep seen until %d, STATUS bit 0 seen at %d, m_il starts %s", written,
-                 sweeping, done, starts)
+    if offered and during:
+        during = during[1:]
+    env.log.info("%s: mode write at %d (m_il_tvalid %d), sweep seen until %d, STATUS bit 0 seen at %d, m_il starts "
+                 "%s", change, written, offered, sweeping, done, starts)
     if during:
-        errors.append("%d of %d queued frames start on m_il between the mode write (cycle %d) and a STATUS read "
-                      "still showing the sweep (cycle %d), at %s" % (len(during), len(starts), written, sweeping,
-                                                                     during))
+        errors.append("%d of %d queued frames start on m_il after the mode write (cycle %d) and before a STATUS "
+                      "read still showing the sweep (cycle %d), at %s" % (len(during), len(starts), written,
+                                                                         sweeping, during))
     try:
-        await env.check("held_through_sweep", tshark=False)
+        await env.check("held_through_sweep_%s" % change, tshark=False)
     except AssertionError as error:
         errors.append("node model: %s" % error)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
