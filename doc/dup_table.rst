@@ -348,13 +348,24 @@ number on both paths. These record writes are issued through the interlink
 side's place in settlement order, ahead of later interlink LOOKUPs and MARKs.
 A slot is freed when its frame is dropped or recorded.
 
-While a slot holds an interlink frame, deferred or settled to be sent and not
-yet recorded, a LOOKUP of the same source and number gets DUP with
-``vd_forward`` = 0. For a ring LOOKUP the number is then taken either by a
-ring copy that was pending or by the interlink frame, and a second interlink
-frame of the number is a duplicate of the first. The compare is made in stage
-2 against every slot, where a deferral decided by the operation just ahead is
-already in its slot.
+While a slot holds an interlink frame that waits for fates, or one settled
+to be sent and not yet recorded, a LOOKUP of the same source and number gets
+DUP with ``vd_forward`` = 0. For a ring LOOKUP the number is then taken either
+by a ring copy that was pending or by the interlink frame, and a second
+interlink frame of the number is a duplicate of the first.
+
+A good fate that drops the interlink frame ends the frame's hold on the
+number at once, although the slot is kept until the settlement goes out. A
+LOOKUP issued in the cycle of that fate or later is judged as if no interlink
+frame had come, against the good ring copy, so a copy from the other ring
+port is DUP with the forward flag of section 4. A LOOKUP issued before the
+fate still gets DUP with ``vd_forward`` = 0.
+
+The compare is made in stage 2 against every slot, where a deferral decided
+by the operation just ahead is already in its slot. A slot is skipped there
+when its good fate came in the LOOKUP's issue cycle or earlier. The flag for
+this is the slot's taken flag delayed by one cycle, so the compare stays on
+registers.
 
 The interlink generation (``vd_gen[2]``) wraps after 16 LOOKUPs, and a
 deferral can stay open for longer than 16 interlink frames behind a long ring
@@ -756,7 +767,9 @@ bypass, and each register has a settlement register, broadcast after the
 ring settlements, the lowest register first. Ring and interlink LOOKUPs
 compare every register in stage 2. The atomic reference defers an interlink
 LOOKUP at its issue and writes the number when the last awaited copy fails,
-and any LOOKUP that finds a deferred frame there is a duplicate. The
+and any LOOKUP that finds a deferred frame there is a duplicate. A frame
+that a good fate drops holds the number in neither the reference nor the
+pipeline from that fate on, and stays only for its settlement. The
 forwarding side holds four deferred interlink frames and asks for the next
 frame only while one of them is free. The model checks that every interlink
 settlement comes after its own verdict and matches exactly one waiting
@@ -790,20 +803,20 @@ either order, and the ring ports waiting behind COMMITs, record writes and
 interlink LOOKUPs.
 
 ``make model-dup_pipeline`` translates, compiles and runs the five mixes
-together. The counts are listed below. The whole run took 97 s on 8 threads
-and the target 143 s with the translation and compilation, at a load average
-of 21 to 26 on the shared machine. Each mix was also run alone, one after
-another, at a load average of about 24.
+together. The counts are listed below. The whole run took 79 s on 8 threads
+and the target 112 s with the translation and compilation, at a load average
+of about 12 on the shared machine. Each mix was also run alone, one after
+another, at the same load.
 
 =====  ==========  ==========  =======
 Mix    States      Rules       Time
 =====  ==========  ==========  =======
 1      96,414      262,266     8 s
-2      407,332     1,422,388   42 s
-3      360,559     1,074,399   24 s
-4      1,404       2,908       0.1 s
-5      424,804     1,378,503   32 s
-all    1,290,513   4,140,464   97 s
+2      407,332     1,422,388   21 s
+3      360,451     1,074,159   13 s
+4      1,404       2,908       < 1 s
+5      424,468     1,377,871   12 s
+all    1,290,069   4,139,592   79 s
 =====  ==========  ==========  =======
 
 The model with the 6-cycle rule and four registers ran past the 300 s limit,
@@ -812,8 +825,8 @@ that no later step reads are cleared or removed, which loses nothing. These
 are the generation and mask of a register once it is settled, the outcome held
 in the settlement registers, the row contents that stage 3 does not read
 except for SCRUB, and the last write when no operation enters stage 2. In mix
-5 ring A's fates are now always good, which takes mix 5 from 1,008,838 states
-to 424,804.
+5 ring A's fates are now always good, which took mix 5 from 1,008,838 states
+to less than half.
 
 The model leaves out the cases below, which are left to the message model
 and simulation.

@@ -281,10 +281,11 @@ begin
   if l < NLOC then ref[l] := e; else ref[alloc(ref)] := e; endif;
 end;
 
+-- a frame that a good fate dropped holds nothing while its settlement is owed
 function ref_holds(k : key_t; s : seq_t) : boolean;
 begin
   for j : def_t do
-    if rheld[j].valid & rheld[j].key = k & rheld[j].seq = s then return true; endif;
+    if rheld[j].valid & !rheld[j].due & rheld[j].key = k & rheld[j].seq = s then return true; endif;
   endfor;
   return false;
 end;
@@ -605,8 +606,8 @@ begin
   nheld := held;
 
   -- A register settled to be sent joins the record writes when its
-  -- settlement goes out. One settled to be dropped still answers compares
-  -- until then, as the table's does.
+  -- settlement goes out. One settled to be dropped is kept only for that
+  -- settlement and answers no compare.
   if bk < NDEF then
     if !held[bk].due then error "interlink settlement of a register not settled"; endif;
     if held[bk].taken then
@@ -776,10 +777,14 @@ begin
         endif;
       endfor;
     endif;
+    -- A register both taken and settled was taken by a fate up to this
+    -- LOOKUP's issue cycle, so it no longer holds the number.
     if o.kind = K_LOOKUP then
       o.heldhit := false;
       for k : def_t do
-        if held[k].valid & held[k].key = o.key & held[k].seq = o.seq then o.heldhit := true; endif;
+        if held[k].valid & !(held[k].taken & held[k].due) & held[k].key = o.key & held[k].seq = o.seq then
+          o.heldhit := true;
+        endif;
       endfor;
     endif;
     ref_fate_il(o, fate_v, fate_ok);
@@ -1000,9 +1005,9 @@ begin
 
   -- The reference's deferred interlink frame ends with the fates of this
   -- cycle. Settled while its LOOKUP is in stage 1 or 2, it is dropped, or
-  -- written now, as the LOOKUP will be NEW. Settled later, it holds the
-  -- number until its settlement goes out when dropped, and until the record
-  -- write when sent.
+  -- written now, as the LOOKUP will be NEW. Settled later, a dropped frame
+  -- releases the number at once and waits only for its settlement, and a
+  -- sent frame holds the number until its record write.
   for k : def_t do
     if rheld[k].valid & !rheld[k].rec & !rheld[k].due then
       for r : port_t do

@@ -257,6 +257,7 @@ module tm_dup_track (
   reg  [DEFER-1:0] slot_due_reg;
   reg  [DEFER-1:0] slot_norec_reg;
   reg  [DEFER-1:0] slot_taken_reg;
+  reg  [DEFER-1:0] slot_dropped_reg;
   reg  [      1:0] slot_mask_reg [0:DEFER-1];
   reg  [     47:0] slot_src_reg  [0:DEFER-1];
   reg  [     15:0] slot_seq_reg  [0:DEFER-1];
@@ -354,17 +355,19 @@ module tm_dup_track (
 
   always @(posedge clk) begin
     for (i = 0; i < DEFER; i = i + 1) begin
-      slot_mask_reg[i]  <= slot_mask_reg[i] & ~ring_fate;
-      slot_taken_reg[i] <= slot_taken_reg[i] || |(slot_mask_reg[i] & ring_good);
+      slot_mask_reg[i]    <= slot_mask_reg[i] & ~ring_fate;
+      slot_taken_reg[i]   <= slot_taken_reg[i] || |(slot_mask_reg[i] & ring_good);
+      slot_dropped_reg[i] <= slot_taken_reg[i];
       if (flush) slot_norec_reg[i] <= 1'b1;
     end
     if (il_defer) begin
-      slot_mask_reg[load_slot]  <= il_mask & ~ring_fate;
-      slot_taken_reg[load_slot] <= il_taken || |(il_mask & ring_good);
-      slot_norec_reg[load_slot] <= flush || fly_swept_reg[2];
-      slot_src_reg[load_slot]   <= il_src;
-      slot_seq_reg[load_slot]   <= il_seq;
-      slot_gen_reg[load_slot]   <= il_gen;
+      slot_mask_reg[load_slot]    <= il_mask & ~ring_fate;
+      slot_taken_reg[load_slot]   <= il_taken || |(il_mask & ring_good);
+      slot_dropped_reg[load_slot] <= il_taken;
+      slot_norec_reg[load_slot]   <= flush || fly_swept_reg[2];
+      slot_src_reg[load_slot]     <= il_src;
+      slot_seq_reg[load_slot]     <= il_seq;
+      slot_gen_reg[load_slot]     <= il_gen;
     end
     if (sent_record) rec_fifo_reg[rec_tail_reg[SLOT_W-1:0]] <= sent_slot;
   end
@@ -373,15 +376,19 @@ module tm_dup_track (
   assign record_src = slot_src_reg[rec_slot];
   assign record_seq = slot_seq_reg[rec_slot];
 
-  // A ring or interlink LOOKUP of a number that a held frame has taken or may
-  // still take is a duplicate. Frames from before a sweep belong to the old
-  // table.
+  // A ring or interlink LOOKUP of a number that a held frame may still take,
+  // or is being sent with, is a duplicate. A good fate ends the hold at once,
+  // so the slot is skipped from the LOOKUP issued in the fate's cycle on,
+  // although it stays valid until the settlement. The compare is in stage 2,
+  // where the taken flag already holds the fates of the cycle after the issue,
+  // so it uses that flag one cycle late. Frames from before a sweep belong to
+  // the old table.
   reg [DEFER-1:0] held_match;
 
   always @(*) begin
     for (i = 0; i < DEFER; i = i + 1) begin
-      held_match[i] = slot_valid_reg[i] && !slot_norec_reg[i] && slot_src_reg[i] == held_src &&
-          slot_seq_reg[i] == held_seq;
+      held_match[i] = slot_valid_reg[i] && !slot_norec_reg[i] && !slot_dropped_reg[i] &&
+          slot_src_reg[i] == held_src && slot_seq_reg[i] == held_seq;
     end
   end
 
