@@ -524,7 +524,10 @@ Test                                    Content
 ``_fate``                               to 10 cycles after the good fate that
                                         drops a deferred interlink frame, in
                                         both phases, are DUP, forwarded when
-                                        issued in or after the fate's cycle
+                                        issued in or after the fate's cycle,
+                                        and a copy that has waited 6 cycles
+                                        goes ahead of A's COMMIT 2 cycles after
+                                        the fate and is forwarded
 ``sweep_with_deferrals_open``           a sweep with two deferrals open settles
                                         each once and records nothing
 ``sweep_with_record_owed``              a sweep 0 to 6 cycles after the fate

@@ -350,6 +350,57 @@ async def ring_b_around_good_fate(h, src, seq, offset, phase):
     return fate_cycle, issue
 
 
+async def ring_b_urgent_after_good_fate(h, src, seq):
+    """Ring B's request for the number waits from 4 cycles before A's good
+    fate, passed over by an interlink LOOKUP, the COMMIT of B's previous frame
+    and ring A's older number of the source, until its 6-cycle wait puts it
+    ahead of A's COMMIT 2 cycles after the fate. Returns the fate and issue
+    cycles."""
+    other = src ^ 0x1000000
+    await h.lookup("ring B earlier frame", B, other, 5)
+    start = h.accepted[B]
+    await h.idle(2 - (h.cycle - start) % 2)
+    fate_cycle = h.cycle + 4
+    h.request[B] = (src, seq)
+    h.accepted[B] = None
+    h.request[IL] = (other, 40)
+    h.accepted[IL] = None
+    h.fates[B] = True
+    h.model.fate(B, True, h.cycle)
+    await h.tick()
+    issue_il = h.accepted[IL]
+    if issue_il is None:
+        raise AssertionError("interlink LOOKUP not taken ahead of ring B")
+    il_expected = h.model.lookup(IL, other, 40, issue_il)
+    while h.cycle < fate_cycle:
+        await h.tick()
+    h.fates[A] = True
+    h.request[A] = (src, seq - 1)
+    h.accepted[A] = None
+    await h.tick()
+    while h.accepted[B] is None:
+        await h.tick()
+        if h.cycle > fate_cycle + 20:
+            raise AssertionError("ring B LOOKUP not accepted")
+    issue = h.accepted[B]
+    if h.accepted[A] != fate_cycle:
+        h.errors.append("urgent ring B: ring A's older number issued at %s, fate at %d"
+                        % (h.accepted[A], fate_cycle))
+    h.model.drain_commits(fate_cycle)
+    h.model.fate(A, True, fate_cycle)
+    a_expected = h.model.lookup(A, src, seq - 1, fate_cycle)
+    expected = h.model.lookup(B, src, seq, issue)
+    await h.verdict("urgent ring B, interlink LOOKUP ahead of it", IL, il_expected)
+    await h.verdict("urgent ring B, ring A's older number", A, a_expected)
+    await h.verdict("urgent ring B, issued %+d cycles from A's good fate" % (issue - fate_cycle), B,
+                    expected)
+    if issue != fate_cycle + 2:
+        h.errors.append("ring B issued %+d cycles from A's good fate, not ahead of A's COMMIT"
+                        % (issue - fate_cycle))
+    await h.fate(A, True, drain=False)
+    return fate_cycle, issue
+
+
 @cocotb.test()
 async def ring_copy_forwarded_after_dropping_fate(dut):
     """Ring A's copy is pending and an interlink frame of its number waits on
@@ -388,6 +439,25 @@ async def ring_copy_forwarded_after_dropping_fate(dut):
             for line in h.errors:
                 dut._log.error(line)
             failures.extend(h.errors)
+    h = Harness(dut)
+    await h.start()
+    src = SRC + 0x90000
+    seq = 90
+    await h.lookup("ring A pending", A, src, seq)
+    await h.lookup("interlink deferred on A", IL, src, seq)
+    fate_cycle, issue = await ring_b_urgent_after_good_fate(h, src, seq)
+    await h.fate(B, True, drain=False)
+    await h.idle(DRAIN)
+    h.model.drain_commits(h.cycle)
+    await h.lookup("interlink after the drop", IL, src, seq)
+    await h.idle(DRAIN)
+    h.check_settlements("urgent ring B")
+    settled = [cycle for port, _, _, cycle in h.settlements if port == IL]
+    dut._log.info("urgent ring B: fate %d, B issued %+d, interlink settled %s", fate_cycle,
+                  issue - fate_cycle, [cycle - fate_cycle for cycle in settled])
+    for line in h.errors:
+        dut._log.error(line)
+    failures.extend(h.errors)
     if not inside:
         failures.append("no ring B LOOKUP issued between A's fate and the interlink settlement")
     assert not failures, "%d errors, first: %s" % (len(failures), failures[0])
