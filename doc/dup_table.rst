@@ -562,7 +562,7 @@ verdict that does not write failed ``final_lookups_both_rings``, where
 which a final LOOKUP records nothing, and the DANP scenario reports it.
 
 The ``dup_table`` suite alone, run on Verilator (``make cov-dup_table``),
-covers all 537 lines of the unit and 223 of its 226 branches (98.7 %). One of
+covers all 540 lines of the unit and 223 of its 226 branches (98.7 %). One of
 the branches missed compares an interlink LOOKUP in stages 1 to 3 with the
 next generation, which the interlink never reaches while it asks only after
 each verdict. The other two apply a SCRUB's removals in each bank to the
