@@ -143,6 +143,38 @@ class Grandmaster:
         self.sent.append(SentSync(port, message.message_type, message.sequence_id, 0, message.correction, record))
         return record
 
+    async def send_sync(self, port, sequence, two_step=False, shift=0, follow_up_gap=FOLLOW_UP_GAP):
+        """A Sync outside the schedule with its Start at the next cycle, its time `shift` units
+        behind the grandmaster's at its SFD; a two-step Sync gets its Follow_Up follow_up_gap
+        cycles later. Returns the Sync's SentSync."""
+        await FallingEdge(self.env.dut.clk)
+        planned = self.env.now() + 1
+        arrival = self.clock.at(sfd_ps(planned))
+        told = arrival - shift
+        origin = told >> 16 << 16
+        timestamp = divmod(origin >> 16, NS_PER_SEC)
+        if two_step:
+            message = tm_ptp.sync(sequence, two_step=True, correction=told - origin, timestamp=(0, 0),
+                                  clock_identity=self.identity, domain=self.domain)
+        else:
+            message = tm_ptp.sync(sequence, two_step=False, correction=told - origin, timestamp=timestamp,
+                                  clock_identity=self.identity, domain=self.domain)
+        self.inject(port, message)
+        entry = self.sent[-1]
+        entry.origin = origin
+        entry.truth = arrival
+        entry.planned = planned
+        if two_step:
+            cocotb.start_soon(self._late_follow_up(port, sequence, origin, timestamp, planned + follow_up_gap))
+        return entry
+
+    async def _late_follow_up(self, port, sequence, origin, timestamp, cycle):
+        await until(self.env, cycle)
+        message = tm_ptp.follow_up(sequence, correction=0, timestamp=timestamp, clock_identity=self.identity,
+                                   domain=self.domain)
+        self.inject(port, message)
+        self.sent[-1].origin = origin
+
     async def _send(self, port, cycle, sequence, origin, fraction, sync_hsr, follow_hsr):
         ring = self.env.rings[port]
         await until(self.env, cycle - 1)

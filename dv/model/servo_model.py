@@ -25,6 +25,15 @@ MISS_LIMIT_MIN = 2
 # The specification bounds only the addend write, 200 cycles after a close, so a disable
 # within that time may come before the servo used the round.
 USE_LIMIT      = 200
+# The step takes PTP time about 24 cycles after its round closes (20 to the request, 4 to
+# the time bus). A bench whose sample events lag the block's sets its own figure.
+STEP_DELAY     = 24
+# A sample within this many cycles ahead of the stepped time may be flushed before it counts.
+SAMPLE_SLACK   = 16
+# Rounds are taken about once per BURST_SPACING cycles, and a port holds BURST_PLACES samples
+# of new sequenceIds ahead of the servo.
+BURST_SPACING  = 285
+BURST_PLACES   = 9
 
 SOURCE_A       = 0
 SOURCE_B       = 1
@@ -456,6 +465,9 @@ class PtpFrame:
     t2: int = 0
     version: int = 2
     length: int = 44
+    # cycle of the SFD on the pins and the lane of the Start, where a bench knows them
+    stamped: int = None
+    lane: int = 0
 
 
 def parse_ptp(frame, t2=0):
@@ -743,24 +755,43 @@ class ServoModel:
         reset(cycle)                        rst asserted
         finish(cycle)                       runs the timers up to cycle
     Rounds close in the event that closes them, or at their ROUND_WAIT when the next
-    event comes later."""
+    event comes later. A stepping round is applied at its close and PTP time takes the
+    step step_delay cycles later. Samples and rounds that come in between wait behind
+    it and are dropped when the step is taken."""
 
-    def __init__(self):
+    def __init__(self, step_delay=STEP_DELAY):
         self.registers = Registers()
         self.all_rounds = []
         self.all_changes = []
         self.all_missed = []
         self.servo = Servo(self.registers, self.all_rounds, self.all_changes, self.all_missed)
+        self.step_delay = step_delay
+        # substitute(epoch, number, samples) may return the samples a block used in that round
+        self.substitute = None
+        self.own_samples = {}
+        self.dropped_rounds = []
+        self.stale_syncs = []
+        self.lost = []
+        self.resets = []
+        self._clear_inputs()
+
+    def _clear_inputs(self):
         self.receivers = [Receiver(SOURCE_A), Receiver(SOURCE_B)]
         self.open_round = None
         self.pps = None
         self.last_step = None
         self.samples = [0, 0, 0]
+        self.uncertain = [0, 0, 0]
         self.range_count = 0
-        self.resets = []
-        # substitute(epoch, number, samples) may return the samples a block used in that round
-        self.substitute = None
-        self.own_samples = {}
+        self._clear_step()
+
+    def _clear_step(self):
+        self.step_due = None
+        self.step_taken = None
+        self.queued = []
+        self.window_samples = []
+        self.held = None
+        self.burst = [None, None]
 
     # public -----------------------------------------------------------------
     @property
@@ -772,7 +803,8 @@ class ServoModel:
         return self.all_changes
 
     def counters(self, least=False):
-        """The servo counters; least leaves out the steps a disable may have dropped."""
+        """The servo counters; least leaves out the steps a disable may have dropped and the
+        samples a step may have flushed before they counted."""
         values = list(self.servo.counters)
         if least:
             values[STEPS] -= self.servo.optional_steps
@@ -781,7 +813,7 @@ class ServoModel:
             values[FU_UNMATCHED[source]] = self.receivers[source].unmatched
         values[SAMPLE_RANGE] = self.range_count
         for source in range(3):
-            values[SAMPLES[source]] = self.samples[source]
+            values[SAMPLES[source]] = self.samples[source] - (self.uncertain[source] if least else 0)
         return values
 
     def state(self):
@@ -808,17 +840,16 @@ class ServoModel:
         self.resets.append(cycle)
         self.registers.reset()
         self.servo = Servo(self.registers, self.all_rounds, self.all_changes, self.all_missed)
-        self.receivers = [Receiver(SOURCE_A), Receiver(SOURCE_B)]
-        self.open_round = None
-        self.pps = None
-        self.last_step = None
-        self.samples = [0, 0, 0]
-        self.range_count = 0
+        self._clear_inputs()
 
     def frame(self, cycle, source, frame):
-        self._until(cycle)
+        held = self.held
+        self._until(cycle, keep_held=held is not None and held.source == source)
         registers = self.registers
         if not registers.enabled or not registers.source_enabled(source):
+            return None
+        if frame.message_type == SYNC and self._stamped_before_step(cycle, frame):
+            self.stale_syncs.append((cycle, source, frame.sequence))
             return None
         receiver = self.receivers[source]
         before = receiver.out_of_range
@@ -827,17 +858,26 @@ class ServoModel:
             self.range_count += 1
         if sample is None:
             return None
-        self.samples[source] += 1
-        self._ring_sample(cycle, sample)
+
+        # the ninth sample of a burst waits in the receiver, where a tenth replaces it
+        if self._burst_place(cycle, sample) >= BURST_PLACES:
+            if self.held is not None:
+                self.lost.append(self.held)
+            self.held = sample
+            return sample
+        self._release()
+        self._take_sample(cycle, sample)
         return sample
 
     def pps_capture(self, cycle, nanoseconds, fraction):
-        self._until(cycle)
+        self._until(cycle, keep_held=True)
         registers = self.registers
         if not registers.enabled or not registers.source_enabled(SOURCE_PPS):
             return None
         sample = pps_sample(nanoseconds, fraction, registers[PPS_DELAY], cycle)
         self.samples[SOURCE_PPS] += 1
+        if self.step_due is not None:
+            self.window_samples.append((cycle, SOURCE_PPS))
         self.pps = sample
         if not registers.source_enabled(SOURCE_A) and not registers.source_enabled(SOURCE_B):
             self._close(cycle, {SOURCE_PPS: sample})
@@ -846,27 +886,78 @@ class ServoModel:
     def finish(self, cycle):
         self._until(cycle)
 
+    # samples ----------------------------------------------------------------
+    def _stamped_before_step(self, cycle, frame):
+        """A Sync seen once the step is taken but stamped with the time from before it."""
+        taken = self.step_taken
+        if taken is None or frame.stamped is None or cycle < taken:
+            return False
+        return frame.stamped < taken or (frame.stamped == taken and frame.lane != 0)
+
+    def _burst_place(self, cycle, sample):
+        """The place of a sample in its port's burst of new sequenceIds."""
+        last = self.burst[sample.source]
+        if last is not None and last[2] == sample.sequence:
+            return 0
+        run = last[1] + 1 if last is not None and cycle - last[0] < BURST_SPACING else 1
+        self.burst[sample.source] = (cycle, run, sample.sequence)
+        return run
+
+    def _release(self):
+        held = self.held
+        if held is not None:
+            self.held = None
+            self._take_sample(held.cycle, held)
+
+    def _take_sample(self, cycle, sample):
+        self.samples[sample.source] += 1
+        if self.step_due is not None:
+            self.window_samples.append((cycle, sample.source))
+        self._ring_sample(cycle, sample)
+
     # rounds -----------------------------------------------------------------
     def _drop_all(self):
         for receiver in self.receivers:
             receiver.clear()
         self.open_round = None
         self.pps = None
+        self._clear_step()
 
-    def _until(self, cycle):
-        """Closes a round whose wait ran out before cycle, and runs the timers."""
-        if self.open_round is not None:
-            due = self.open_round["opened"] + self.registers[ROUND_WAIT]
-            if due < cycle:
-                self._close_open(due)
+    def _until(self, cycle, keep_held=False):
+        """Closes rounds whose wait ran out and takes a step that fell due before cycle, then
+        runs the timers."""
+        if self.held is not None and (not keep_held or cycle - self.held.cycle >= BURST_SPACING):
+            self._release()
+        while True:
+            wait = self.open_round["opened"] + self.registers[ROUND_WAIT] if self.open_round else None
+            if wait is not None and wait < cycle and (self.step_due is None or wait < self.step_due):
+                self._close_open(wait)
+            elif self.step_due is not None and self.step_due <= cycle:
+                self._take_step()
+            else:
+                break
         self.servo.advance(cycle)
+
+    def _take_step(self):
+        taken = self.step_due
+        for receiver in self.receivers:
+            receiver.clear()
+        if self.open_round is not None:
+            self.queued.append((taken, dict(self.open_round["samples"])))
+        self.dropped_rounds += self.queued
+        for cycle, source in self.window_samples:
+            if cycle >= taken - SAMPLE_SLACK:
+                self.uncertain[source] += 1
+        self.open_round = None
+        self.pps = None
+        self._clear_step()
+        self.step_taken = taken
+        self.last_step = taken
 
     def _ring_sample(self, cycle, sample):
         registers = self.registers
         if self.open_round is not None and self.open_round["sequence"] != sample.sequence:
-            stepped = self._close_open(cycle)
-            if stepped:
-                return
+            self._close_open(cycle)
         if self.open_round is None:
             self.open_round = {"opened": cycle, "sequence": sample.sequence, "samples": {sample.source: sample}}
         else:
@@ -886,6 +977,10 @@ class ServoModel:
         return self._close(cycle, samples)
 
     def _close(self, cycle, samples):
+        # a round closed behind a stepping round waits for the step, which drops it
+        if self.step_due is not None:
+            self.queued.append((cycle, dict(samples)))
+            return False
         key = (len(self.resets), self.servo.closed + 1)
         self.own_samples[key] = dict(samples)
         if self.substitute is not None:
@@ -894,11 +989,7 @@ class ServoModel:
                 samples = used
         result = self.servo.close_round(cycle, samples, key[0])
         if result.stepped:
-            self.last_step = cycle
-            for receiver in self.receivers:
-                receiver.clear()
-            self.open_round = None
-            self.pps = None
+            self.step_due = cycle + self.step_delay
         return result.stepped
 
 

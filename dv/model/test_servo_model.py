@@ -730,8 +730,9 @@ def test_enable_again_before_the_use_applies_nothing_of_the_round():
 # -----------------------------------------------------------------------------
 # Receivers and rounds
 # -----------------------------------------------------------------------------
-def sync(sequence, t2, correction=0, two_step=True, origin=0, identity=GM, domain=0):
-    return PtpFrame(sv.SYNC, two_step, sequence, domain, identity, correction, origin, t2)
+def sync(sequence, t2, correction=0, two_step=True, origin=0, identity=GM, domain=0, stamped=None, lane=0):
+    return PtpFrame(sv.SYNC, two_step, sequence, domain, identity, correction, origin, t2, stamped=stamped,
+                    lane=lane)
 
 
 def follow_up(sequence, origin, correction=0, identity=GM):
@@ -860,7 +861,10 @@ def test_step_drops_the_pps_sample_and_the_new_round():
     model.frame(200, SOURCE_A, sync(1, BASE + 3 * SECOND + 20 * NS, two_step=False, origin=BASE))
     model.frame(210, SOURCE_B, sync(2, BASE + 3 * SECOND + 20 * NS, two_step=False, origin=BASE))
     assert model.rounds[0].stepped and model.rounds[0].samples.keys() == {SOURCE_A, SOURCE_PPS}
+    assert model.open_round is not None and model.pps is not None
+    model.finish(210 + sv.STEP_DELAY)
     assert model.open_round is None and model.pps is None
+    assert [(c, sorted(s)) for c, s in model.dropped_rounds] == [(210 + sv.STEP_DELAY, [SOURCE_B])]
     model.frame(300, SOURCE_A, sync(3, BASE + 20 * NS, two_step=False, origin=BASE))
     model.frame(310, SOURCE_B, sync(3, BASE + 20 * NS, two_step=False, origin=BASE))
     assert model.rounds[1].samples.keys() == {SOURCE_A, SOURCE_B}
@@ -872,7 +876,7 @@ def test_sync_after_a_step_is_the_new_pending_sync():
     model.frame(10, SOURCE_A, sync(4, BASE - 2_000_000 * NS, two_step=False, origin=BASE))
     model.finish(111)
     assert model.rounds[0].stepped
-    model.frame(170, SOURCE_B, sync(4, BASE + 3 * NS))
+    model.frame(170, SOURCE_B, sync(4, BASE + 3 * NS, stamped=150))
     model.frame(270, SOURCE_B, follow_up(4, BASE))
     model.finish(400)
     assert len(model.rounds) == 2 and model.rounds[1].samples.keys() == {SOURCE_B}
@@ -890,6 +894,150 @@ def test_burst_of_sequences_makes_a_round_each():
     assert len(model.rounds) == 6 and model.rounds[-1].cycle == 260
     assert all(r.samples.keys() == {SOURCE_A} and r.vote.offset == 4 * NS for r in model.rounds)
     assert model.counters()[sv.SAMPLES[SOURCE_A]] == 6
+
+# -----------------------------------------------------------------------------
+# Steps against Syncs and rounds in flight
+# -----------------------------------------------------------------------------
+JUMP = 2_000_000 * NS
+
+
+def stepped_on_a(sources=0b011):
+    """LOCKED, then A's Sync 2 ms off alone, closed by its wait at 110: the step is taken at 134."""
+    model = configured(sources=sources, lock_count=1)
+    for number, cycle in ((1, -400), (2, -200)):
+        model.frame(cycle, SOURCE_A, sync(number, BASE + 5 * NS, two_step=False, origin=BASE))
+        model.frame(cycle + 10, SOURCE_B, sync(number, BASE + 5 * NS, two_step=False, origin=BASE))
+    assert model.state() == LOCKED
+    model.frame(10, SOURCE_A, sync(3, BASE + JUMP, two_step=False, origin=BASE))
+    model.finish(111)
+    assert model.rounds[-1].stepped and model.rounds[-1].cycle == 110
+    return model, 110 + sv.STEP_DELAY
+
+
+def test_syncs_stamped_before_the_step_are_dropped_without_a_count():
+    model, taken = stepped_on_a()
+    before = model.counters()
+    model.frame(taken + 20, SOURCE_A, sync(4, BASE + JUMP, two_step=False, origin=BASE, stamped=taken - 4))
+    model.frame(taken + 20, SOURCE_B, sync(4, BASE + JUMP, stamped=taken - 4))
+    assert model.receivers[SOURCE_B].pending is None
+    model.frame(taken + 120, SOURCE_B, follow_up(4, BASE))
+    model.finish(taken + 2000)
+    after = model.counters()
+    assert [r for r in model.rounds if r.cycle > 110] == []
+    assert after[sv.SAMPLES[SOURCE_A]] == before[sv.SAMPLES[SOURCE_A]]
+    assert after[sv.SAMPLES[SOURCE_B]] == before[sv.SAMPLES[SOURCE_B]]
+    assert after[sv.FU_UNMATCHED[SOURCE_B]] == before[sv.FU_UNMATCHED[SOURCE_B]] + 1
+    assert after[sv.FU_MISSING[SOURCE_B]] == before[sv.FU_MISSING[SOURCE_B]]
+    assert after[sv.STEPS] == 1
+    assert [(c, s) for c, s, _ in model.stale_syncs] == [(taken + 20, SOURCE_A), (taken + 20, SOURCE_B)]
+
+
+def test_start_in_a_later_lane_in_the_first_stepped_cycle_is_dropped():
+    model, taken = stepped_on_a()
+    model.frame(taken + 30, SOURCE_A, sync(4, BASE + 7 * NS, two_step=False, origin=BASE, stamped=taken, lane=1))
+    model.frame(taken + 30, SOURCE_B, sync(4, BASE + 7 * NS, two_step=False, origin=BASE, stamped=taken, lane=3))
+    assert len(model.stale_syncs) == 2
+    model.frame(taken + 400, SOURCE_A, sync(5, BASE + 7 * NS, two_step=False, origin=BASE, stamped=taken, lane=0))
+    model.finish(taken + 2000)
+    assert len(model.stale_syncs) == 2
+    assert [r.samples.keys() for r in model.rounds if r.cycle > 110] == [{SOURCE_A}]
+
+
+def test_sync_stamped_after_the_step_is_a_good_sample():
+    model, taken = stepped_on_a()
+    model.frame(taken + 30, SOURCE_A, sync(4, BASE + 6 * NS, two_step=False, origin=BASE, stamped=taken + 6))
+    model.finish(taken + 2000)
+    later = [r for r in model.rounds if r.cycle > 110]
+    assert len(later) == 1 and later[0].vote.offset == 6 * NS and not later[0].stepped
+    assert model.stale_syncs == [] and model.counters()[sv.STEPS] == 1
+
+
+def test_a_sync_that_ends_before_the_step_waits_with_it():
+    # stamped before the step and ending before it: the step drops it as the open round
+    model, taken = stepped_on_a()
+    before = model.counters()[sv.SAMPLES[SOURCE_A]]
+    model.frame(taken - 20, SOURCE_A, sync(4, BASE + JUMP, two_step=False, origin=BASE, stamped=taken - 44))
+    model.finish(taken + 2000)
+    assert model.counters()[sv.SAMPLES[SOURCE_A]] == before + 1
+    assert model.counters(least=True)[sv.SAMPLES[SOURCE_A]] == before + 1
+    assert [r for r in model.rounds if r.cycle > 110] == [] and model.stale_syncs == []
+    assert [c for c, _ in model.dropped_rounds] == [taken]
+
+
+def test_rounds_closed_behind_a_stepping_round_are_dropped():
+    model, taken = stepped_on_a(sources=0b111)
+    model.pps_capture(112, 30, 0)
+    model.frame(114, SOURCE_A, sync(4, BASE + JUMP, two_step=False, origin=BASE, stamped=90))
+    model.frame(116, SOURCE_B, sync(4, BASE + JUMP, two_step=False, origin=BASE, stamped=92))
+    model.frame(118, SOURCE_A, sync(5, BASE + JUMP, two_step=False, origin=BASE, stamped=94))
+    assert len(model.queued) == 1 and model.open_round is not None
+    closed = model.servo.closed
+    model.finish(taken)
+    assert [sorted(s) for _, s in model.dropped_rounds] == [[SOURCE_A, SOURCE_B, SOURCE_PPS], [SOURCE_A]]
+    assert model.servo.closed == closed and model.queued == [] and model.pps is None
+    counters = model.counters()
+    assert counters[sv.SAMPLES[SOURCE_A]] == 5 and counters[sv.SAMPLES[SOURCE_B]] == 3
+    assert counters[sv.SAMPLES[SOURCE_PPS]] == 1 and counters[sv.STEPS] == 1
+    # only the last sample comes within SAMPLE_SLACK of the step
+    least = model.counters(least=True)
+    assert least[sv.SAMPLES[SOURCE_A]] == 4 and least[sv.SAMPLES[SOURCE_B]] == 3
+    model.frame(400, SOURCE_A, sync(6, BASE + 3 * NS, two_step=False, origin=BASE, stamped=370))
+    model.frame(410, SOURCE_B, sync(6, BASE + 3 * NS, two_step=False, origin=BASE, stamped=380))
+    assert model.rounds[-1].number == closed + 1 and model.rounds[-1].samples.keys() == {SOURCE_A, SOURCE_B}
+
+
+def test_samples_just_ahead_of_the_step_may_go_uncounted():
+    model, taken = stepped_on_a()
+    model.frame(taken - sv.SAMPLE_SLACK - 1, SOURCE_A, sync(4, BASE, two_step=False, origin=BASE, stamped=100))
+    model.frame(taken - sv.SAMPLE_SLACK, SOURCE_B, sync(4, BASE, two_step=False, origin=BASE, stamped=100))
+    model.finish(taken)
+    most, least = model.counters(), model.counters(least=True)
+    assert most[sv.SAMPLES[SOURCE_A]] == least[sv.SAMPLES[SOURCE_A]]
+    assert most[sv.SAMPLES[SOURCE_B]] == least[sv.SAMPLES[SOURCE_B]] + 1
+
+
+def burst(model, count, gap, first=0x4000, start=1000):
+    for index in range(count):
+        model.frame(start + gap * index, SOURCE_A, sync(first + index, BASE + 4 * NS, two_step=False, origin=BASE))
+    model.finish(start + gap * count + 2000)
+
+
+def test_burst_of_nine_keeps_every_sample():
+    model = configured(sources=0b011)
+    burst(model, 9, 30)
+    assert [r.samples[SOURCE_A].sequence for r in model.rounds] == [0x4000 + n for n in range(9)]
+    assert model.lost == [] and model.counters()[sv.SAMPLES[SOURCE_A]] == 9
+
+
+def test_tenth_of_a_burst_replaces_the_ninth():
+    model = configured(sources=0b011)
+    burst(model, 10, 30)
+    assert [s.sequence for s in model.lost] == [0x4008]
+    assert [r.samples[SOURCE_A].sequence for r in model.rounds] == [0x4000 + n for n in (0, 1, 2, 3, 4, 5, 6, 7, 9)]
+    assert model.counters()[sv.SAMPLES[SOURCE_A]] == 9
+    assert model.rounds[-1].cycle == 1000 + 9 * 30 + 100
+
+
+def test_longer_burst_loses_every_sample_past_the_eighth_but_the_last():
+    model = configured(sources=0b011)
+    burst(model, 12, 30)
+    assert [s.sequence for s in model.lost] == [0x4008, 0x4009, 0x400A]
+    assert model.counters()[sv.SAMPLES[SOURCE_A]] == 9
+
+
+def test_syncs_at_the_round_rate_lose_nothing():
+    model = configured(sources=0b011)
+    burst(model, 12, sv.BURST_SPACING)
+    assert model.lost == [] and len(model.rounds) == 12
+
+
+def test_repeated_sequence_is_no_new_place_in_a_burst():
+    model = configured(sources=0b011)
+    for index in range(10):
+        model.frame(1000 + 30 * index, SOURCE_A, sync(0x4000 + min(index, 8), BASE, two_step=False, origin=BASE))
+    model.finish(4000)
+    assert model.lost == [] and len(model.rounds) == 9
+
 
 # -----------------------------------------------------------------------------
 # Closed loop

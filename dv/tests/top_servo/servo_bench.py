@@ -21,6 +21,8 @@ INTERVAL      = 3000
 POLL          = 200
 SETTLE        = 230
 RX_DELAY      = 12
+# the block's rounds see a sample about 14 cycles after the frame's end, 2 after the model's event
+STEP_DELAY    = sv.STEP_DELAY + 14 - RX_DELAY
 CAPTURE_DELAY = 4
 STATE_SLACK   = POLL + SETTLE + 600
 PPS_WINDOW    = 40
@@ -362,6 +364,8 @@ class ServoBench:
                 continue
             seen.add(id(entry))
             entry.t2 = t2
+            # the ring inputs start every frame in lane 0, so the SFD is on the pins a cycle later
+            parsed.stamped = entry.record.start + 1
             events.append((entry.record.end + RX_DELAY, 1, "frame", entry.port, parsed))
         missing = [e for e in self.gm.sent if e.record.sent and id(e) not in seen
                    and not any(low <= e.record.end <= high + 64 for low, high in zip(self.env.resets,
@@ -391,7 +395,7 @@ class ServoBench:
         return used
 
     def run_model(self, stop):
-        model = sv.ServoModel()
+        model = sv.ServoModel(step_delay=STEP_DELAY)
         model.substitute = self._substitute
         for event in self._events():
             cycle, kind = event[0], event[2]
