@@ -9,7 +9,7 @@ import servo_model as sv
 import tm_ptp
 from fault_bench import (CLOCK_STATE, INTERVAL, IRQ_STATUS, LOCKED_BY, PPS_WIDTH, QUICK, RATE, SECONDS, FaultBench,
                          PerSequence, locked_bench)
-from servo_bench import RX_DELAY
+from servo_bench import POLL, RX_DELAY, STEP_DELAY, Snapshot, signed64
 from servo_model import SECOND, UNIT
 from tm_ptp import FOLLOW_UP
 from tm_grandmaster import clock_at_second
@@ -733,3 +733,248 @@ async def test_babbling_ring_a(dut):
     assert len(burst) == BURST and all(set(r.samples) <= {sv.SOURCE_A, sv.SOURCE_PPS} for r in burst), (
         "rounds of the burst %s" % [sorted(r.samples) for r in burst])
     bench.assert_stays(sv.LOCKED, since)
+
+
+# -----------------------------------------------------------------------------
+# Syncs and rounds around a servo step
+# -----------------------------------------------------------------------------
+JUMP = ns(2_000_000)
+
+
+async def sync_at(bench, port, sequence, start, two_step=False, shift=JUMP):
+    """A Sync of the grandmaster on port with its Start on the pins at cycle start."""
+    await bench.until(start - 1)
+    return await bench.gm.send_sync(port, sequence, two_step=two_step, shift=shift)
+
+
+async def both(*coroutines):
+    tasks = [cocotb.start_soon(c) for c in coroutines]
+    return [await t for t in tasks]
+
+
+async def servo_step(bench):
+    """A one-step Sync on ring A alone with a time 2 ms behind the grandmaster's, clear of its
+    ticks, so its round closes at its wait and steps PTP time by 2 ms. Returns the model's close
+    of that round, the model's first cycle of the stepped time, the sequenceId used and the
+    frame's length in cycles."""
+    gm = bench.gm
+    await bench.wait_rounds(1)
+    await bench.until(gm.next_tick() + 800)
+    sequence = (gm.sequence + 0x4000) & 0xFFF0
+    entry = await gm.send_sync(nm.PORT_A, sequence, shift=JUMP)
+    while not entry.record.sent:
+        await bench.cycles(1)
+    close = entry.record.end + RX_DELAY + bench.config[sv.ROUND_WAIT]
+    return close, close + STEP_DELAY, sequence, entry.record.end - entry.record.start
+
+
+def stamp_error(entry):
+    """PTP time at the entry's SFD, as its host copy carries it, less the grandmaster's, in ns."""
+    stamp = getattr(entry, "t2", None)
+    return (stamp - entry.truth) / UNIT if stamp is not None else None
+
+
+def assert_stamped(entry, stepped, what):
+    """The Sync's host copy shows the time from before the step (about 0) or after it (about
+    -2 ms), so the placement against the block's step is as the test means it."""
+    assert entry.record.start == entry.planned, "%s left at %d, planned %d" % (
+        what, entry.record.start, entry.planned)
+    error = stamp_error(entry)
+    want = -JUMP / UNIT if stepped else 0
+    assert error is not None and abs(error - want) < 200, (
+        "%s: PTP time at its SFD %s ns from the grandmaster's, %d ns expected" % (what, error, want))
+
+
+def stepping_round(bench, close):
+    stepped = [r for r in bench.model.rounds if r.stepped and r.cycle >= close]
+    assert stepped and stepped[0].cycle == close, "the model's stepping round %s, placed for %d" % (
+        [r.cycle for r in stepped], close)
+    return stepped[0]
+
+
+@cocotb.test()
+async def test_syncs_stamped_before_a_servo_step(dut):
+    """LOCKED without the PPS; a lone Sync 2 ms off steps PTP time. A one-step Sync on A and a
+    two-step Sync on B, both from the same false time, have their SFD 6 cycles before PTP time
+    takes the step and end after it. Both are dropped without a count, B's Follow_Up counts in
+    FU_UNMATCHED_B, no second step follows, and the clock locks again as the model gives."""
+    bench = await locked_bench(dut, "stamped_before_step", pps=False)
+    close, taken, sequence, _ = await servo_step(bench)
+    since = bench.now()
+    syncs = await both(sync_at(bench, nm.PORT_A, (sequence + 1) & 0xFFFF, taken - 7),
+                       sync_at(bench, nm.PORT_B, (sequence + 1) & 0xFFFF, taken - 7, two_step=True))
+    await bench.until(bench.gm.next_tick() - 100)
+    steps = await bench.env.read(sv.counter_offset(sv.STEPS))
+    await bench.wait_state(sv.LOCKED, 8 * INTERVAL)
+    await bench.wait_rounds(1)
+    model = await bench.check()
+    for entry, name in zip(syncs, ("A's one-step Sync", "B's two-step Sync")):
+        assert_stamped(entry, False, name)
+        assert entry.record.end + RX_DELAY > taken, "%s ended at %d, before the step" % (name, entry.record.end)
+    stepped = stepping_round(bench, close)
+    assert sorted((s, q) for _, s, q in model.stale_syncs) == [(sv.SOURCE_A, sequence + 1),
+                                                              (sv.SOURCE_B, sequence + 1)], (
+        "Syncs the model drops: %s" % model.stale_syncs)
+    assert not [r for r in model.rounds if sequence_of(model, r) == sequence + 1]
+    before = [r for r in model.rounds if r.stepped and r.cycle <= stepped.cycle]
+    assert steps == len(before), "STEPS %d before the next tick, model %d" % (steps, len(before))
+    counters = model.counters()
+    assert counters[sv.FU_UNMATCHED[sv.SOURCE_B]] == 1 and counters[sv.FU_UNMATCHED[sv.SOURCE_A]] == 0
+    assert path_after(model, since)[:1] == ["LOCKING"], "states %s" % path_after(model, since)
+
+
+@cocotb.test()
+async def test_sync_stamped_just_after_a_servo_step(dut):
+    """LOCKED without the PPS; a lone Sync 2 ms off steps PTP time. A one-step Sync on A from the
+    same time has its SFD 6 cycles after PTP time took the step, so it is a good sample: its
+    round of A is voted and used without a second step."""
+    bench = await locked_bench(dut, "stamped_after_step", pps=False)
+    close, taken, sequence, _ = await servo_step(bench)
+    entry = await sync_at(bench, nm.PORT_A, sequence + 1, taken + 5)
+    await bench.wait_state(sv.LOCKED, 8 * INTERVAL)
+    await bench.wait_rounds(1)
+    model = await bench.check()
+    assert_stamped(entry, True, "A's Sync after the step")
+    stepping_round(bench, close)
+    assert model.stale_syncs == []
+    after = [r for r in model.rounds if sequence_of(model, r) == sequence + 1]
+    assert len(after) == 1 and set(after[0].samples) == {sv.SOURCE_A} and not after[0].stepped, (
+        "rounds of the Sync after the step: %s" % [(sorted(r.samples), r.stepped) for r in after])
+    assert abs(after[0].vote.offset) < ns(100), "offset %.1f ns" % (after[0].vote.offset / UNIT)
+    assert bench.snapshot_of(after[0]) is not None, "the round of the Sync after the step was not read"
+
+
+@cocotb.test()
+async def test_rounds_queued_behind_a_servo_step(dut):
+    """LOCKED without the PPS; a lone Sync 2 ms off steps PTP time. One-step Syncs on A and B from
+    the same time end in the cycles after the stepping round's close, so their round closes and
+    waits behind it. The step drops the pending Syncs, the open round and the PPS sample, and a
+    round closed behind it carries the time from before the step as well, so it is dropped with
+    them: both samples count in SAMPLES, the round is neither voted nor counted, and no second
+    step follows."""
+    bench = await locked_bench(dut, "queued_behind_step", pps=False)
+    close, taken, sequence, length = await servo_step(bench)
+    # their samples come 3 and 4 cycles after the close, far ahead of the step
+    starts = (close - RX_DELAY + 3 - length, close - RX_DELAY + 4 - length)
+    syncs = await both(sync_at(bench, nm.PORT_A, sequence + 1, starts[0]),
+                       sync_at(bench, nm.PORT_B, sequence + 1, starts[1]))
+    await bench.until(bench.gm.next_tick() - 100)
+    steps = await bench.env.read(sv.counter_offset(sv.STEPS))
+    count = await bench.env.read(sv.ROUND_COUNT)
+    await bench.wait_state(sv.LOCKED, 8 * INTERVAL)
+    await bench.wait_rounds(1)
+    model = await bench.check()
+    stepped = stepping_round(bench, close)
+    for entry, name in zip(syncs, ("A's Sync", "B's Sync")):
+        assert_stamped(entry, False, name)
+    events = sorted(e.record.end + RX_DELAY for e in syncs)
+    assert close < events[0] and events[1] < taken - sv.SAMPLE_SLACK, (
+        "samples at %s, the close at %d and the step at %d" % (events, close, taken))
+    dropped = [sorted(s) for c, s in model.dropped_rounds if close < c <= taken]
+    assert dropped == [[sv.SOURCE_A, sv.SOURCE_B]], "rounds the model drops: %s" % model.dropped_rounds
+    assert not [r for r in model.rounds if sequence_of(model, r) == sequence + 1]
+    assert steps == sum(1 for r in model.rounds if r.stepped and r.cycle <= stepped.cycle), "STEPS %d" % steps
+    assert count == stepped.number, "ROUND_COUNT %d before the next tick, model %d" % (count, stepped.number)
+
+
+# -----------------------------------------------------------------------------
+# The longest burst the servo votes in full, and one more
+# -----------------------------------------------------------------------------
+async def watch_reports(bench, stop):
+    """With the polls paused, reads each round report as it comes and every SERVO_ADDEND value in
+    the order it appears, until cycle stop."""
+    env = bench.env
+    addends = []
+    await bench.pause()
+    try:
+        while bench.now() < stop:
+            hi = await env.read(sv.SERVO_ADDEND_HI)
+            lo = await env.read(sv.SERVO_ADDEND_LO)
+            addend = (hi & 0xFF) << 32 | lo
+            if not addends or addends[-1] != addend:
+                addends.append(addend)
+            count = await env.read(sv.ROUND_COUNT)
+            if count == bench.last_count:
+                continue
+            status = await env.read(sv.SERVO_STATUS)
+            offsets = []
+            for source in range(4):
+                offsets.append(signed64(await env.read(sv.offset_hi(source)), await env.read(sv.offset_lo(source))))
+            integral = signed64(await env.read(sv.INTEGRAL_HI), await env.read(sv.INTEGRAL_LO))
+            state = await env.read(sv.SERVO_STATE) & 7
+            if await env.read(sv.ROUND_COUNT) != count:
+                continue
+            if count > bench.last_count + 1:
+                bench.errors.append("round reports %d to %d came faster than the watch read them"
+                                    % (bench.last_count + 1, count - 1))
+            bench.snapshots.append(Snapshot(bench.now(), bench.epoch, count, status, offsets, integral, addend,
+                                            state))
+            bench.states.append((bench.now(), bench.epoch, state))
+            bench.last_count = count
+    finally:
+        bench.resume()
+    return addends
+
+
+def distinct(values):
+    result = []
+    for value in values:
+        if not result or result[-1] != value:
+            result.append(value)
+    return result
+
+
+async def run_burst(dut, name, count):
+    """LOCKED without the PPS and clear of the grandmaster's round; `count` one-step Syncs of the
+    grandmaster on ring A, right in time, 30 cycles apart, each with a new sequenceId. Every
+    round report is read as it comes."""
+    bench = await locked_bench(dut, name, pps=False)
+    gm = bench.gm
+    await bench.wait_rounds(1)
+    await bench.until(gm.next_tick() + 1_000)
+    since = bench.now()
+    first = (gm.sequence + 0x4000) & 0xFFFF
+    bench.burst_window = (since, since + 2 * INTERVAL)
+    watch = cocotb.start_soon(watch_reports(bench, since + 2 * INTERVAL - POLL))
+    for index in range(count):
+        await sync_at(bench, nm.PORT_A, (first + index) & 0xFFFF, since + BURST_GAP * index, shift=0)
+    addends = await watch
+    await bench.wait_rounds(2)
+    model = await bench.check()
+    burst = [r for r in model.rounds if 0 <= ((sequence_of(model, r) or 0) - first) & 0xFFFF < count]
+    start_addend = [r for r in model.rounds if r.cycle < since][-1].addend
+    expected = distinct([start_addend] + [r.addend for r in model.rounds if r.cycle >= since])
+    bench.log.info("SERVO_ADDEND seen %s, model %s", ["%010X" % a for a in addends], ["%010X" % a for a in expected])
+    assert addends == expected[:len(addends)] and len(addends) >= len(distinct([start_addend] + [
+        r.addend for r in burst])), "SERVO_ADDEND in the burst %s, model %s" % (
+        ["%010X" % a for a in addends], ["%010X" % a for a in expected])
+    missing = [r.number for r in burst if bench.snapshot_of(r) is None]
+    assert not missing, "rounds %s of the burst were not reported" % missing
+    bench.assert_stays(sv.LOCKED, since)
+    return bench, model, burst, first
+
+
+@cocotb.test()
+async def test_burst_of_nine_one_step_syncs(dut):
+    """Nine one-step Syncs on A 30 cycles apart, the most the specification lets a port bring
+    faster than one per 285 cycles: nine samples and nine rounds of A, each voted and used, its
+    report and addend as the model gives, and LOCKED kept."""
+    bench, model, burst, first = await run_burst(dut, "burst_of_nine", 9)
+    assert model.lost == [] and len(burst) == 9, "model rounds of the burst %d, lost %s" % (
+        len(burst), [s.sequence for s in model.lost])
+    assert all(r.vote.offset is not None and not r.stepped for r in burst)
+    assert [sequence_of(model, r) for r in burst] == [(first + n) & 0xFFFF for n in range(9)]
+
+
+@cocotb.test()
+async def test_burst_of_ten_one_step_syncs(dut):
+    """Ten one-step Syncs on A 30 cycles apart. The tenth replaces a sample not yet taken, which
+    is lost without a count: SAMPLES_A, every round report and addend as the model gives, LOCKED
+    kept and the grandmaster's rounds voted after the burst."""
+    bench, model, burst, first = await run_burst(dut, "burst_of_ten", 10)
+    assert len(model.lost) == 1 and len(burst) == 9, "model rounds of the burst %d, lost %s" % (
+        len(burst), [s.sequence for s in model.lost])
+    later = [r for r in model.rounds if r.cycle > burst[-1].cycle]
+    assert later and all(bench.snapshot_of(r) is not None for r in later[:-1]), (
+        "rounds after the burst %s, read %s" % ([r.number for r in later],
+                                                [bench.snapshot_of(r) is not None for r in later]))
