@@ -1135,8 +1135,11 @@ by -O_used cut to whole nanoseconds. With n = floor(m / 2^16), the step is by
 -W_ref seconds and -n nanoseconds, normalized to seconds and 0 to 10^9 - 1
 nanoseconds, and is applied through the same port as a host step (section
 4.7). A step keeps I and sets the addend to N + I. It drops both pending
-Syncs, the open round and the PPS sample, counts in ``STEPS`` and enters
-LOCKING.
+Syncs, the open round, every closed round still queued for the vote and the
+PPS sample, counts in ``STEPS`` and enters LOCKING. PTP time takes the step
+about 24 cycles after the stepping round closes. Samples that arrive in that
+gap count in ``SAMPLES`` and are then dropped with their rounds, which are
+neither voted nor counted in ``ROUND_COUNT``.
 
 Otherwise the offset o = O_used enters the PI servo:
 
@@ -1150,13 +1153,15 @@ close. ``SERVO_ADDEND`` shows the addend in use.
 The servo takes one round in about 285 cycles. Rounds that close faster wait
 in a queue of four, and the 200-cycle bound then counts from the cycle the
 vote takes the round. A port can bring at most nine Syncs of new sequenceIds
-faster than one per 285 cycles. A tenth in such a burst replaces a sample
-that has not been taken, and that sample is lost without a count.
+faster than one per 285 cycles. A tenth in such a burst replaces the ninth
+sample while the ninth has not been taken, and the ninth is then lost without
+a count.
 
 A Sync stamped after PTP time has taken the step is a good sample like any
-other. A Sync whose SFD was stamped before PTP time took the step carries
-the time from before it and would make a second step, so it is dropped
-without a count, even when it ends after the step. The same holds for a
+other. A Sync whose SFD was stamped before PTP time took the step but that
+ends after it carries the time from before the step and would make a second
+step, so it is dropped without a count. A Sync that ends before the step is
+a sample like any other and is dropped with its round as above. The same holds for a
 Sync with its Start in lanes 1 to 3 stamped in the first cycle of the
 stepped time. A Follow_Up is never dropped this way, so one whose Sync was
 dropped counts in ``FU_UNMATCHED``.
@@ -1327,7 +1332,7 @@ Offset       Name                  Type  Reset        Fields
 0884         ``SERVO_ADDEND_LO``   RO    33333333     addend in use, 2^-32 ns
 0888         ``INTEGRAL_HI``       RO    0            integral I bits 39:32, sign-extended
 088C         ``INTEGRAL_LO``       RO    0            integral I bits 31:0
-0890         ``ROUND_COUNT``       RO    0            rounds closed since reset
+0890         ``ROUND_COUNT``       RO    0            rounds voted since reset
 0900         ``SUP_CTRL``          RW    0            0 transmit enable, 1 node table enable, 2 proxy
                                                       frames enable, 15:8 destination byte XX
 0904         ``SUP_INTERVAL``      RW    2540BE40     supervision interval in cycles (2 s)
