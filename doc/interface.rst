@@ -1002,7 +1002,10 @@ Each ring port has a receiver. It takes PTP frames received on its port that
 end good, with or without VLAN and HSR tags, with versionPTP 2, the
 domainNumber ``SERVO_DOMAIN`` and a sourcePortIdentity whose clockIdentity is
 ``GM_ID``, holding at least 44 bytes of PTP message. It ignores every other
-frame. A Sync (messageType 0) with twoStepFlag set becomes the port's pending
+frame. The receiver reads its port's receive stream in every mode, whatever
+the rules of sections 3.2 and 3.12 do with the frame, so an untagged Sync on
+an HSR ring port, which is dropped there and counted in ``UNTAGGED``, is still
+a sample. A Sync (messageType 0) with twoStepFlag set becomes the port's pending
 Sync, which holds its sequenceId, its correctionField cS and its ingress
 timestamp t2 (section 4.7). A pending Sync that is replaced by a new Sync
 counts in ``FU_MISSING`` of the port. A Follow_Up (messageType 8) whose
