@@ -99,6 +99,11 @@ DANP_WINDOW = 5
 # a copy discarded without being sent leaves its queue within this many cycles of its end
 DISCARD_CYCLES = 200
 
+# A port enable written over AXI4-Lite takes effect between the write's issue and its response,
+# which the testbench records, so a frame starting this many cycles before the response may fall
+# on either side of it.
+ENABLE_MARGIN = 16
+
 # -----------------------------------------------------------------------------
 # Register map
 # -----------------------------------------------------------------------------
@@ -456,6 +461,9 @@ class Expected:
     alternatives: list = field(default_factory=list)
     length_error: bool = False
     book: object = None
+    decided: object = None
+    maybe: bool = False
+    swept: bool = False
 
 
 def book_key(item):
@@ -623,6 +631,12 @@ class NodeModel:
         self.order = 0
         self.departures = None
         self.streams_seen = 0
+        self.now = 0
+        self.maybe = False
+        self.override = 0
+        self.decided_at = None
+        self.edges = []
+        self.offered = ()
         self.reset()
         self.finish_init()
 
@@ -637,6 +651,8 @@ class NodeModel:
         self._clear_tables()
         self.init_done = False
         self.interlink_holds = 0
+        self.sweep = None
+        self.disabled_at = {}
 
     def _clear_tables(self):
         # frames judged before a sweep keep the old epoch and never enter the swept table
@@ -652,6 +668,71 @@ class NodeModel:
         self.regs[REG["STATUS"]] = (self.regs[REG["STATUS"]] | STATUS_INIT_DONE) & ~STATUS_SWEEP
         self.regs[REG["BUF_FREE"]] = sm.NCELL << 16 | sm.NCELL
         self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_INIT_DONE
+        if self.sweep is not None:
+            self._discard_queued(*self.sweep)
+            self.sweep = None
+
+    def _discard_queued(self, written, disabled):
+        """Every copy decided before the sweep ends and not already leaving at the mode write is
+        taken off its queue unsent and counted as a tail drop of its egress and class.
+
+        A ring egress sends nothing once disabled, so its copies must have started by then. A stream
+        egress listed in offered had a first beat waiting at the write, and its earliest later copy
+        counts as leaving. Without observed departures a copy leaves as soon as it is decided.
+
+        The transparent clock, which this model leaves to its own, drops an orphan PTP message at
+        the ring egress, so a ring-to-ring PTP copy never seen may have gone that way. It stays an
+        optional copy and counts as a discard at most once."""
+        done = self.now
+        old = [x for x in self.expected if x.deadline is None and not x.swept
+               and x.decided is not None and x.decided <= done]
+        offered = {egress for cycle, egress in self.offered if cycle == written}
+        departures = self.departures
+        waiting = {}
+        discarded = set()
+        for item in old:
+            item.swept = True
+            limit = written
+            if item.egress in (PORT_A, PORT_B):
+                limit = min(written, disabled.get(item.egress, written))
+            if departures is None:
+                seen = (item.decided, item.decided)
+            else:
+                seen = departures.get(book_key(item))
+            if seen is not None and seen[0] <= limit:
+                continue
+            if seen is None and departures is not None and self._tc_copy(item):
+                item.required = False
+                self.drops[item.egress][item.klass].add(0, 1)
+                continue
+            if departures is not None and seen is not None and item.egress in offered:
+                best = waiting.get(item.egress)
+                if best is None or seen[0] < departures[book_key(best)][0]:
+                    waiting[item.egress] = item
+            discarded.add(id(item))
+        for item in waiting.values():
+            discarded.discard(id(item))
+        kept = []
+        for item in self.expected:
+            if id(item) not in discarded:
+                kept.append(item)
+                continue
+            surely = item.required and not item.maybe
+            self.drops[item.egress][item.klass].add(1 if surely else 0, 1)
+            if surely:
+                self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_TAIL_DROP
+        self.expected = kept
+
+        # every queue is empty when STATUS bit 0 rises
+        for entry in self.book.entries:
+            if entry.depart[1] > done:
+                entry.depart = (min(entry.depart[0], done), done)
+
+    @staticmethod
+    def _tc_copy(item):
+        h = parse(item.data)
+        return (h is not None and h.ptp and item.ingress in (PORT_A, PORT_B)
+                and item.egress in (PORT_A, PORT_B))
 
     def _write_ctrl(self, value):
         """CTRL write rule: a mode change only while every port is disabled; a change sweeps the tables."""
@@ -662,10 +743,17 @@ class NodeModel:
             return
         self.regs[REG["CTRL"]] = value
         self.regs[REG["STATUS"]] &= ~STATUS_IGNORED
+        for port in range(4):
+            if old >> port & 1 and not value >> port & 1:
+                self.disabled_at[port] = self.now
+            elif value >> port & 1:
+                self.disabled_at.pop(port, None)
         if (value ^ old) >> 4 & 7:
             self.regs[REG["STATUS"]] = (self.regs[REG["STATUS"]] & ~STATUS_INIT_DONE) | STATUS_SWEEP
             self.init_done = False
             self._clear_tables()
+            if self.sweep is None:
+                self.sweep = (self.now, dict(self.disabled_at))
 
     def write(self, offset, value, strb=0xF):
         reg = REG_BY_OFFSET.get(offset)
@@ -706,6 +794,9 @@ class NodeModel:
         return self.counters[port][index]
 
     def _count(self, port, index, low=1, high=None):
+        if self.maybe:
+            high = low if high is None else high
+            low = 0
         self.counters[port][index].add(low, high)
 
     @property
@@ -729,7 +820,37 @@ class NodeModel:
         return out
 
     def enabled(self, port):
-        return bool(self.regs[REG["CTRL"]] >> port & 1)
+        return bool((self.regs[REG["CTRL"]] | self.override) >> port & 1)
+
+    def _ctrl_edges(self, writes, resets):
+        """(cycle, port, enabled after, enables raised) of every accepted CTRL write that changes a
+        port's enable."""
+        events = [(cycle, 0, None) for cycle in resets]
+        events += [(cycle, 1, (value, strb)) for cycle, offset, value, strb in writes if offset == REG["CTRL"]]
+        ctrl = self.regs[REG["CTRL"]]
+        edges = []
+        for cycle, _, write in sorted(events, key=lambda e: (e[0], e[1])):
+            if write is None:
+                ctrl = 0
+                continue
+            value, strb = write
+            mask = 0xFF if strb & 1 else 0
+            new = ((ctrl & ~mask) | (value & mask)) & REG_BY_OFFSET[REG["CTRL"]].mask
+            if not fm.ctrl_write_accepted(ctrl, new):
+                continue
+            for port in range(4):
+                if (ctrl ^ new) >> port & 1:
+                    edges.append((cycle, port, bool(new >> port & 1), new & CTRL_ALL & ~ctrl))
+            ctrl = new
+        return edges
+
+    def _boundary(self, port, cycle):
+        """A frame starting at cycle on a port whose enable changes within ENABLE_MARGIN after it may
+        be taken or ignored: (maybe, enables to assume) for it."""
+        for edge, edge_port, now_enabled, raised in self.edges:
+            if edge_port == port and cycle <= edge <= cycle + ENABLE_MARGIN:
+                return True, raised if now_enabled else 0
+        return False, 0
 
     @property
     def mode(self):
@@ -771,7 +892,11 @@ class NodeModel:
     # expectations --------------------------------------------------------------
     def _expect(self, **kwargs):
         self.order += 1
+        if self.maybe:
+            kwargs["required"] = False
         item = Expected(order=self.order, **kwargs)
+        item.decided = self.now if self.decided_at is None else self.decided_at
+        item.maybe = self.maybe
         self.expected.append(item)
         return item
 
@@ -1109,8 +1234,9 @@ class NodeModel:
             if not busy:
                 outcome = "either"
         if outcome == "drop":
-            self.drops[egress][klass].add(1)
-            self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_TAIL_DROP
+            self.drops[egress][klass].add(0 if self.maybe else 1, 1)
+            if not self.maybe:
+                self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_TAIL_DROP
             return outcome
         if outcome == "either":
             self.drops[egress][klass].add(0, 1)
@@ -1154,6 +1280,16 @@ class NodeModel:
                 self._count(PORT_IL, CNT_DUPLICATE)
 
     def _settle(self, record, outcome):
+        # a delivered copy is queued at the frame's decision, although its fate comes at the end
+        outer = self.maybe, self.decided_at
+        self.maybe = outer[0] or bool(record.get("maybe"))
+        self.decided_at = record.get("decided")
+        try:
+            self._settle_record(record, outcome)
+        finally:
+            self.maybe, self.decided_at = outer
+
+    def _settle_record(self, record, outcome):
         port = record["port"]
         failed = record["failed"]
         index = {"new": CNT_UNIQUE, "duplicate": CNT_DUPLICATE, "stale": CNT_STALE}[outcome]
@@ -1344,16 +1480,19 @@ class NodeModel:
         self.table.record_interlink(held["source"], held["seq"], held.get("restart", False))
 
     # event loop ----------------------------------------------------------------
-    def run(self, ring=(), streams=(), commits=(), writes=(), resets=(), inits=(), departures=None):
+    def run(self, ring=(), streams=(), commits=(), writes=(), resets=(), inits=(), departures=None, offered=()):
         """Process every transaction in cycle order and return the expected egress frames.
 
         commits holds (cycle, local index) pairs: the cycle a ring egress first committed
         to each local frame, which the scheduler decides and the model takes as given.
         departures maps the book key of each copy seen at an egress to its (first, last)
         cycle there. With it the model books queue charges and decides tail drops, and
-        without it every ring copy is admitted.
+        without it every ring copy is admitted. offered holds (cycle, egress) for a stream egress
+        whose first beat was waiting on the handshake at the mode write of that cycle.
         """
         self.departures = departures
+        self.offered = tuple(offered)
+        self.edges = self._ctrl_edges(writes, resets)
         events = []
         for arrival in ring:
             h = parse(arrival.data[:-4]) if len(arrival.data) >= 18 else None
@@ -1380,6 +1519,7 @@ class NodeModel:
             while position < len(events) and events[position][:2] == (time, rank):
                 group.append(events[position])
                 position += 1
+            self.now = time
             self.table.age(time, self.regs[REG["AGING"]] & 0xFFFF)
             self.table.skew_units = self.skew_units
             if rank == 1 or (rank == 0 and self.mode == MODE_DANP):
@@ -1399,14 +1539,25 @@ class NodeModel:
                 elif what == "init":
                     self.finish_init()
                 elif what == "header":
-                    records[id(item)] = self._ring_header(item)
+                    self.maybe, self.override = self._boundary(item.port, item.start)
+                    record = self._ring_header(item)
+                    if record is not None:
+                        record["maybe"] = self.maybe
+                        record["decided"] = time
+                    records[id(item)] = record
+                    self.maybe, self.override = False, 0
                 elif what == "end":
                     record = records.get(id(item))
+                    self.maybe = bool(record is not None and record.get("maybe"))
                     if record is not None and record.get("state") == "held":
                         self._holder_end(record)
                     self._ring_end(item, record)
+                    self.maybe = False
                 elif what == "stream":
+                    # a frame taken on a stream port was surely taken, whatever the recorded enable
+                    _, self.override = self._boundary(item.port, item.end)
                     self._stream_frame(item)
+                    self.override = 0
                 elif what == "commit":
                     if (item < len(self.local_frames) and self.local_frames[item]["seq"] is None
                             and not self.local_frames[item].get("lost")):
