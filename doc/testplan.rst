@@ -591,7 +591,8 @@ Test                                                   Stimulus and check
 ``test_mode_change_with_frames_in_flight``             a 1,522-byte frame leaving ring B and the interlink by
                                                        cut-through when the ports are disabled and the mode set to
                                                        QuadBox: both copies leave whole, nothing starts in the sweep,
-                                                       and its number is new in QuadBox
+                                                       no tail drop is counted, ``BUF_FREE`` is back to its reset
+                                                       value and the number is new in QuadBox
 ``test_danp_tagged_lan_frames``                        HSR-tagged frames on both LANs judged by the tag's number, and
                                                        a number with a trailer on A and a tag on B: each number
                                                        delivered once
@@ -647,15 +648,16 @@ Test                                                 Stimulus and check
                                                      full rate: each number once on ``m_il``, each interlink frame
                                                      once on each ring, no returning copy sent again
 ``test_mode_change_under_traffic_restart``           QuadBox to HSR-PRP RedBox while both ring inputs run and copies
-                                                     wait in the egress queues, with no frame started during the
-                                                     sweep, then QuadBox again with the same numbers, each reaching
-                                                     ``m_il`` once
+                                                     wait in the egress queues: the queued copies are discarded and
+                                                     counted as the model's tail drops, no frame starts during the
+                                                     sweep and ``BUF_FREE`` is back to its reset value, then QuadBox
+                                                     again with the same numbers, each reaching ``m_il`` once
 ``test_queued_interlink_frames_held_through_sweep``  Eight ring frames waiting for ``m_il`` while ``m_il_tready`` is
                                                      low, then a change from QuadBox to HSR-PRP RedBox, from HSR-SAN
                                                      RedBox to QuadBox or from DANH to HSR-SAN RedBox with
-                                                     ``m_il_tready`` raised: no frame but one already offered starts
-                                                     on ``m_il`` before ``STATUS`` bit 0 rises, and the frames leave
-                                                     as the model gives
+                                                     ``m_il_tready`` raised: all but a frame already offered are
+                                                     discarded and counted in ``TAIL_DROP`` of the interlink, none
+                                                     starts later, and ``BUF_FREE`` is back to its reset value
 ===================================================  =================================================================
 
 ``m_host`` has no sustained-rate test. It receives both copies of every PTP

@@ -43,6 +43,7 @@ class TopEnv:
         self.rx_latency = [0, 0]
         self.scoreboard = None
         self.model = None
+        self.offered = []
 
     def now(self):
         return cycle_of(get_sim_time())
@@ -322,7 +323,7 @@ class TopEnv:
         self.model = self.model_class()
         expected = self.model.run(ring=self.ring_arrivals(), streams=self.stream_arrivals(),
                                   commits=commits, writes=self.writes, resets=self.resets,
-                                  inits=self.inits, departures=departures)
+                                  inits=self.inits, departures=departures, offered=self.offered)
         return expected, observed
 
     async def check(self, name, counters=True, tshark=True, timestamps=True, tail_drop=()):

@@ -160,6 +160,7 @@ class ModeEnv(TopEnv):
     def __init__(self, dut, seed=1):
         super().__init__(dut, seed)
         self.sweeps = []
+        self.changes = []
 
     async def release_reset(self):
         self.mode = nm.MODE_DANH
@@ -196,6 +197,68 @@ class ModeEnv(TopEnv):
         self.inits.append(done)
         self.sweeps.append((written, done))
         return done
+
+    async def change_mode(self, mode, prp_cfg=None, skew_time=None, ctrl=nm.CTRL_ALL, after_write=None):
+        """Every port off, the new mode, the sweep watched by STATUS reads, the free-cell count read
+        once STATUS bit 0 is up, then the ports on again. Returns (written, sweeping, done), sweeping
+        being the issue cycle of the last read that still showed the sweep."""
+        await self.write("CTRL", self.mode << 4)
+        if prp_cfg is not None:
+            await self.write("PRP_CFG", prp_cfg)
+        if skew_time is not None:
+            await self.write("SKEW_TIME", skew_time)
+        await self.write("CTRL", mode << 4)
+        written = self.now()
+
+        # a stream egress whose first beat waits on tready at the write is already leaving
+        offered = []
+        for port, name in ((nm.PORT_IL, "m_il"), (nm.PORT_HOST, "m_host")):
+            sink = self.il.sink if port == nm.PORT_IL else self.host.sink
+            if int(getattr(self.dut, name + "_tvalid").value) and not sink.active:
+                offered.append(port)
+                self.offered.append((written, port))
+        if after_write is not None:
+            after_write()
+
+        sweeping = written
+        while True:
+            issued = self.now()
+            if await self.read("STATUS") & nm.STATUS_INIT_DONE:
+                break
+            sweeping = issued
+            if self.now() - written > nm.INIT_CYCLES_MAX + 64:
+                raise AssertionError("STATUS bit 0 still low %d cycles after the mode write" % (self.now() - written))
+            await self.cycles(16)
+        done = self.now()
+        buf_free = await self.read("BUF_FREE")
+        self.inits.append(done)
+        self.sweeps.append((written, done))
+        self.mode = mode
+        self.changes.append({"written": written, "sweeping": sweeping, "done": done, "offered": offered,
+                             "buf_free": buf_free})
+        await self.write("CTRL", mode << 4 | ctrl)
+        return written, sweeping, done
+
+    def sweep_faults(self):
+        """Frames starting on an egress while a sweep surely ran, apart from a first beat already
+        offered at the write, and a free-cell count other than after reset once STATUS bit 0 rose."""
+        faults = []
+        observed = self.observed()
+        reset_free = nm.NodeModel().read(nm.REG["BUF_FREE"]) & 0xFFF
+        for change in self.changes:
+            written, sweeping = change["written"], change["sweeping"]
+            for port, frames in observed.items():
+                starts = sorted(f.start for f in frames if f.start is not None and written < f.start <= sweeping)
+                if port in change["offered"]:
+                    starts = starts[1:]
+                if starts:
+                    faults.append("%d frames start on %s after the mode write at cycle %d while STATUS bit 0 still "
+                                  "read low (until cycle %d), at %s" % (len(starts), nm.PORT_NAMES[port], written,
+                                                                       sweeping, starts[:6]))
+            if change["buf_free"] & 0xFFF != reset_free:
+                faults.append("BUF_FREE reads %d free cells when STATUS bit 0 has risen after the mode write at "
+                              "cycle %d, %d after reset" % (change["buf_free"] & 0xFFF, written, reset_free))
+        return faults
 
     def stream_arrivals(self):
         resets = self.resets

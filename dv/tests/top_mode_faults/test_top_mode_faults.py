@@ -592,24 +592,16 @@ async def test_mode_writes_ignored_under_traffic(dut):
 @cocotb.test()
 async def test_mode_change_with_frames_in_flight(dut):
     """HSR-SAN RedBox: a 1,522-byte ring A frame is leaving on ring B and on the interlink by cut-through
-    when every port is disabled and the mode is set to QuadBox. Both copies leave whole, nothing leaves
-    during the sweep, and the number of that frame, judged in the old mode, is new in QuadBox."""
+    when every port is disabled and the mode is set to QuadBox. A frame already leaving at the write is
+    sent to its end, so both copies leave whole, nothing else starts on any egress during the sweep, no
+    tail drop is counted, BUF_FREE reads its value after reset once STATUS bit 0 is up, and the number
+    of that frame, judged in the old mode, is new in QuadBox."""
     env = await start_in(dut, 260, nm.MODE_REDBOX_SAN)
     seq = 500
     record = env.rings[nm.PORT_A].send(tf.hsr_frame(GROUP, RING_NODE, seq, 0, 1522, 9800000), ident=("old", seq))
     await env.cycles(150)
-    written = env.now()
-    await env.write("CTRL", nm.MODE_REDBOX_SAN << 4)
-    await env.write("CTRL", nm.MODE_QUADBOX << 4)
-    mode_write = env.now()
-    env.collect()
-    in_flight = [f for port in (nm.PORT_B, nm.PORT_IL) for f in env.observed()[port]]
-    done = await env.wait_sweep(mode_write)
-    env.mode = nm.MODE_QUADBOX
-    env.collect()
-    during = [(nm.PORT_NAMES[p], f.start) for p in (nm.PORT_A, nm.PORT_B, nm.PORT_IL, nm.PORT_HOST)
-              for f in env.observed()[p] if f.start is not None and mode_write < f.start < done]
-    await env.write("CTRL", nm.MODE_QUADBOX << 4 | nm.CTRL_ALL)
+    before = env.now()
+    written, _, _ = await env.change_mode(nm.MODE_QUADBOX)
 
     # the same number again from ring B, then fresh traffic of QuadBox
     env.rings[nm.PORT_B].send(tf.hsr_frame(GROUP, RING_NODE, seq, 1, 300, 9800001), ident=("new", seq))
@@ -620,11 +612,15 @@ async def test_mode_change_with_frames_in_flight(dut):
     await env.wait_sources()
     board = await check(env, "mode_change_in_flight", trailers=False)
 
-    assert record.start < written < mode_write < record.end, "stimulus: the frame was not in flight"
-    assert not in_flight, "stimulus: a copy had ended before the writes"
-    assert not during, "frames started during the sweep: %s" % during
+    assert record.start < before < written < record.end, "stimulus: the frame was not in flight"
     old = [m for egress in (nm.PORT_B, nm.PORT_IL) for m in board.matched(egress) if m.expected.ident == ("old", seq)]
+    assert all(m.observed.start < before and m.observed.end > written for m in old), \
+        "stimulus: a copy had not started before the writes or had ended before them"
+    faults = env.sweep_faults()
+    assert not faults, "; ".join(faults)
     assert len(old) == 2 and not any(m.observed.bad for m in old)
+    drops = [(e, c) for e in range(4) for c in range(8) if env.model.drops[e][c].high]
+    assert not drops, "the model discards a copy of a frame already leaving: %s" % drops
     again = [m for m in delivered(board, nm.PORT_IL) if m.expected.ident == ("new", seq)]
     assert len(again) == 1, "the number judged before the mode change was seen in QuadBox"
 

@@ -429,39 +429,23 @@ async def test_mixed_sizes_skew_and_wrap(dut, case):
 # -----------------------------------------------------------------------------
 # Mode change under traffic, then the same numbers again
 # -----------------------------------------------------------------------------
-async def change_mode_now(env, mode, prp_cfg=None):
-    """Every port off, the new mode, the sweep and every port on again, as ModeEnv.set_mode does, but
-    also returning the last cycle at which STATUS bit 0 was still seen low."""
-    await env.write("CTRL", env.mode << 4)
-    if prp_cfg is not None:
-        await env.write("PRP_CFG", prp_cfg)
-    await env.write("CTRL", mode << 4)
-    written = env.now()
-    sweeping = written
-    while True:
-        issued = env.now()
-        if await env.read("STATUS") & nm.STATUS_INIT_DONE:
-            break
-        sweeping = issued
-        assert env.now() - written <= nm.INIT_CYCLES_MAX + 64, "the mode sweep did not end"
-        await env.cycles(16)
-    done = env.now()
-    env.inits.append(done)
-    env.sweeps.append((written, done))
-    env.mode = mode
-    await env.write("CTRL", mode << 4 | nm.CTRL_ALL)
-    return written, sweeping, done
-
-
 @cocotb.test()
 async def test_mode_change_under_traffic_restart(dut):
     """QuadBox with both ring inputs back to back (two sources at skew 40, numbers wrapping through
     0) and tagged interlink frames, so that copies wait in the interlink and ring egress queues.
-    While the ring inputs keep sending, every port is disabled and the mode set to HSR-PRP RedBox:
-    no frame may start on any egress until STATUS bit 0 rises again, and the rest of the traffic is
-    handled in the new mode. Back in QuadBox, the same ring numbers and interlink frames are sent
+    While the ring inputs keep sending, every port is disabled and the mode set to HSR-PRP RedBox.
+    Every copy queued at the mode write, and every copy of a frame still arriving at the disable,
+    is discarded unsent and counted in TAIL_DROP of its egress and class, as the node model gives.
+    Only a frame already leaving at the write may be sent, to its end. No frame starts on any egress
+    until STATUS bit 0 rises, BUF_FREE then reads its value after reset, and the rest of the traffic
+    is handled in the new mode. Back in QuadBox, the same ring numbers and interlink frames are sent
     again: no entry of an earlier mode is seen, so each ring number reaches m_il exactly once and
-    every interlink frame leaves both ring ports once, all as the node model gives."""
+    every interlink frame leaves both ring ports once.
+
+    The write takes effect between its issue and its response, so a ring frame starting within
+    ENABLE_MARGIN cycles of the response that disables or enables its port may be taken or ignored.
+    The model accepts both outcomes for it (its counts, tail drops included, as ranges), and every
+    copy that leaves is still checked against the model."""
     env = ModeEnv(dut, seed=320)
     await env.start()
     await env.set_mode(nm.MODE_QUADBOX)
@@ -488,13 +472,13 @@ async def test_mode_change_under_traffic_restart(dut):
     total = len(plan.early_list) + len(plan.late_list)
     while sum(1 for r in env.rings[A].sent + env.rings[B].sent if r.sent) < total // 2:
         await env.cycles(32)
-    written, sweeping, done = await change_mode_now(env, nm.MODE_REDBOX_PRP, prp_cfg=NETID << 4 | 1 << 1)
+    written, sweeping, done = await env.change_mode(nm.MODE_REDBOX_PRP, prp_cfg=NETID << 4 | 1 << 1)
     busy = [nm.PORT_NAMES[p] for p in (A, B) if not env.rings[p].idle()]
     await env.wait_sources(limit=400000)
     await env.drain()
 
     # phase 1: the same numbers in QuadBox again
-    await change_mode_now(env, nm.MODE_QUADBOX)
+    await env.change_mode(nm.MODE_QUADBOX)
     restarted = env.now()
     again = ring_plan(1)
     again.send(env)
@@ -512,13 +496,10 @@ async def test_mode_change_under_traffic_restart(dut):
     errors = []
     if busy != ["A", "B"]:
         errors.append("stimulus: ring inputs busy at the change %s" % busy)
-
-    # held as during initialization: nothing starts on an egress while the sweep runs
-    started = [(nm.PORT_NAMES[port], f.start) for port, frames in env.observed().items() for f in frames
-               if f.start is not None and written < f.start < sweeping]
-    if started:
-        errors.append("%d frames start on an egress between the mode write (cycle %d) and a STATUS read still "
-                      "showing the sweep (cycle %d): %s" % (len(started), written, sweeping, started[:6]))
+    discarded = sum(env.model.drops[e][c].low for e in range(4) for c in range(8))
+    if not discarded:
+        errors.append("stimulus: the model discards no queued copy at the mode change")
+    errors += env.sweep_faults()
 
     # the restart: each number once, each interlink frame once on each ring
     delivered = {}
@@ -538,7 +519,8 @@ async def test_mode_change_under_traffic_restart(dut):
         if sorted(out) != sorted(idents):
             errors.append("restart interlink frames on %s: %d of %d" % (nm.PORT_NAMES[egress], len(set(out)),
                                                                       len(idents)))
-    env.log.info("mode write at %d, sweep seen until %d, STATUS bit 0 seen at %d", written, sweeping, done)
+    env.log.info("mode write at %d, sweep seen until %d, STATUS bit 0 seen at %d, the model discards %d copies",
+                 written, sweeping, done, discarded)
     if model_error is not None:
         errors.append("node model: %s" % model_error)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
@@ -556,9 +538,12 @@ QUEUED_CHANGES = {
 @cocotb.test()
 async def test_queued_interlink_frames_held_through_sweep(dut, change):
     """m_il_tready held low while ring A brings eight tagged multicast frames, which wait for m_il.
-    The mode is changed with every port off and m_il_tready raised just after the mode write: apart
-    from a first beat already offered, no frame may start on m_il before STATUS bit 0 rises again,
-    and what leaves afterwards is as the node model gives."""
+    The mode is changed with every port off and m_il_tready raised just after the mode write. A
+    first beat already offered on m_il at the write belongs to a frame already leaving, which is sent
+    to its end. Every other queued frame is discarded unsent and counted in TAIL_DROP of the
+    interlink and its class, so nothing starts on any egress before STATUS bit 0 rises, nothing of
+    the eight leaves afterwards, and BUF_FREE reads its value after reset once bit 0 is up. The
+    counters and what leaves are as the node model gives."""
     old, new, prp_cfg = QUEUED_CHANGES[change]
     env = ModeEnv(dut, seed=321 + list(QUEUED_CHANGES).index(change))
     await env.start()
@@ -573,43 +558,29 @@ async def test_queued_interlink_frames_held_through_sweep(dut, change):
     env.collect()
     early = len(env.il.received)
 
-    await env.write("CTRL", env.mode << 4)
-    if prp_cfg is not None:
-        await env.write("PRP_CFG", prp_cfg)
-    await env.write("CTRL", new << 4)
-    written = env.now()
-    # a first beat already offered must stay offered until taken (AXI4-Stream), so it may complete
-    offered = int(dut.m_il_tvalid.value)
-    env.il.sink.pause = False
-    sweeping = written
-    while True:
-        issued = env.now()
-        if await env.read("STATUS") & nm.STATUS_INIT_DONE:
-            break
-        sweeping = issued
-        await env.cycles(16)
-    done = env.now()
-    env.inits.append(done)
-    env.sweeps.append((written, done))
-    env.mode = new
-    await env.write("CTRL", new << 4 | nm.CTRL_ALL)
+    def release():
+        env.il.sink.pause = False
+
+    written, sweeping, done = await env.change_mode(new, prp_cfg=prp_cfg, after_write=release)
     await env.drain()
 
     errors = []
     if early:
         errors.append("stimulus: %d frames left m_il while m_il_tready was low" % early)
     starts = [f.start for f in env.il.received if f.start is not None]
-    during = [c for c in starts if written < c < sweeping]
-    if offered and during:
-        during = during[1:]
-    env.log.info("%s: mode write at %d (m_il_tvalid %d), sweep seen until %d, STATUS bit 0 seen at %d, m_il starts "
-                 "%s", change, written, offered, sweeping, done, starts)
-    if during:
-        errors.append("%d of %d queued frames start on m_il after the mode write (cycle %d) and before a STATUS "
-                      "read still showing the sweep (cycle %d), at %s" % (len(during), len(starts), written,
-                                                                         sweeping, during))
+    offered = nm.PORT_IL in env.changes[-1]["offered"]
+    env.log.info("%s: mode write at %d (first beat offered on m_il %d), sweep seen until %d, STATUS bit 0 seen at "
+                 "%d, m_il starts %s", change, written, offered, sweeping, done, starts)
+    errors += env.sweep_faults()
+    if len(starts) > int(offered):
+        errors.append("%d of the 8 queued frames leave m_il after the mode write at cycle %d (first beat offered "
+                      "%d), at %s" % (len(starts), written, offered, starts))
     try:
         await env.check("held_through_sweep_%s" % change, tshark=False)
     except AssertionError as error:
         errors.append("node model: %s" % error)
+    discarded = env.model.drops[nm.PORT_IL]
+    if sum(d.low for d in discarded) != 8 - int(offered):
+        errors.append("the model counts %d discards at m_il, %d frames queued" % (sum(d.low for d in discarded),
+                                                                                8 - int(offered)))
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
