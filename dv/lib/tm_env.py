@@ -5,12 +5,14 @@ import logging
 import os
 import warnings
 
+import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 import node_model as nm
+import phc_model as pm
 from tm_fabric import StreamPort
 from tm_ring import CLOCK_STEPS, RingNeighbour, cycle_of
 from tm_scoreboard import Scoreboard
@@ -43,6 +45,8 @@ class TopEnv:
         self.rx_latency = [0, 0]
         self.scoreboard = None
         self.model = None
+        self.phc = pm.PhcTimeline()
+        self.phc_watched = False
 
     def now(self):
         return cycle_of(get_sim_time())
@@ -60,6 +64,7 @@ class TopEnv:
         await self.cycles(4)
         clock = dut.clk
         self.quiet_models()
+        self.watch_phc()
         self.rings = {nm.PORT_A: RingNeighbour(dut, nm.PORT_A, clock),
                       nm.PORT_B: RingNeighbour(dut, nm.PORT_B, clock)}
         self.il = StreamPort(dut, "il", nm.PORT_IL, clock, self.seed)
@@ -70,6 +75,25 @@ class TopEnv:
         await self.release_reset()
         if configure:
             await self.configure()
+
+    def watch_phc(self):
+        if not self.phc_watched:
+            self.phc_watched = True
+            cocotb.start_soon(self._watch_reset())
+
+    async def _watch_reset(self):
+        # rst is driven just after a clock edge, so the cycle of its fall is the first with rst low
+        while True:
+            await FallingEdge(self.dut.rst)
+            self.phc.reset(self.now())
+
+    async def _response_cycle(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
+                return self.now()
 
     def quiet_models(self):
         # per-frame logging of the bus models costs more than the simulation itself
@@ -191,13 +215,19 @@ class TopEnv:
 
     async def write(self, name, value, strb=0xF):
         offset = self.offset(name)
+        watched = offset in pm.PHC_REGISTERS
+        response = None
         if strb == 0xF:
+            response = cocotb.start_soon(self._response_cycle()) if watched else None
             await self.axil.write(offset, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
         else:
             for lane in range(4):
                 if strb >> lane & 1:
+                    response = cocotb.start_soon(self._response_cycle()) if watched else None
                     await self.axil.write(offset + lane, bytes([value >> (8 * lane) & 0xFF]))
         self.writes.append((self.now(), offset, value & 0xFFFFFFFF, strb))
+        if response is not None:
+            self.phc.write(await response, offset, value, strb)
 
     async def read(self, name):
         data = await self.axil.read(self.offset(name), 4)
@@ -330,7 +360,8 @@ class TopEnv:
 
         tail_drop lists (egress, class) queues set small enough to drop: which ring frames fit is
         the scheduler's, so their forwards become optional and the DROP counter must count the missing.
-        timestamps=False leaves the host timestamps to a test that moves the PHC.
+        Host timestamps are checked against the PHC time of their SFD cycle;
+        timestamps=False leaves them to the test.
         """
         await self.drain()
         expected, observed = self.run_model()
@@ -340,7 +371,7 @@ class TopEnv:
         board = Scoreboard(self.log)
         self.scoreboard = board
         board.match(expected, observed, resets=self.resets[1:])
-        board.check_host(rx_latency=self.rx_latency, spread=timestamps)
+        board.check_host(self.host_stamp if timestamps else None)
         folder = os.path.join(build_dir(), "pcap")
         paths = board.write_pcaps(folder, name)
         if tshark:
@@ -351,6 +382,10 @@ class TopEnv:
         if board.errors:
             raise AssertionError("%d scoreboard errors, first: %s" % (len(board.errors), board.errors[0]))
         return board
+
+    def host_stamp(self, x):
+        """(earliest, latest) ingress timestamp of a host copy in 2^-16 ns, or None."""
+        return self.phc.stamp(x.sfd_cycle, x.sfd_lane, x.ingress)
 
     async def check_counters(self, board, observed, tail_drop=()):
         for port in range(4):

@@ -455,6 +455,7 @@ class EngineEnv(ModeEnv):
         dut = self.dut
         clock = dut.clk
         self.quiet_models()
+        self.watch_phc()
         self.rings = {nm.PORT_A: RingNeighbour(dut, nm.PORT_A, clock),
                       nm.PORT_B: RingNeighbour(dut, nm.PORT_B, clock)}
         self.il = StreamPort(dut, "il", nm.PORT_IL, clock, self.seed)

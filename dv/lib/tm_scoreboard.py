@@ -10,8 +10,6 @@ from scapy.all import Ether, wrpcap
 import node_model as nm
 
 CLOCK_NS = 3.2
-ADDEND_32 = (3 << 32) | 0x33333333
-LANE_UNITS = int(0.8 * 65536)
 
 # last cycle a ring frame cut by a reset may still carry data, after the cycle rst was driven high
 RESET_CUT_CYCLES = 2
@@ -220,7 +218,12 @@ class Scoreboard:
                    and not x.bad and x.deadline is None)
 
     # host sideband ---------------------------------------------------------------
-    def check_host(self, rx_latency=(0, 0), addend32=ADDEND_32, spread=True):
+    def check_host(self, predict=None):
+        """Port, kind and ingress timestamp of every host copy of a ring frame.
+
+        predict gives the (earliest, latest) timestamp of a copy in 2^-16 ns, or None where the
+        PHC time is not modelled. Returns (timestamp less the earliest, expected) of every copy checked.
+        """
         offsets = []
         for m in self.matches[nm.PORT_HOST]:
             o, x = m.observed, m.expected
@@ -234,14 +237,24 @@ class Scoreboard:
                            % (nm.PORT_NAMES[x.ingress], o.kind, x.kind))
             if o.first_user & 2:
                 self.error("host frame carries the bad-frame bit")
-            predicted = (x.sfd_cycle * addend32 >> 16) + x.sfd_lane * LANE_UNITS - rx_latency[x.ingress]
-            offsets.append((timestamp_units(o.timestamp) - predicted, x))
-        if offsets and spread:
-            values = [v for v, _ in offsets]
-            spread = max(values) - min(values)
-            if spread > 3:
-                self.error("host timestamps are not one clock apart per cycle: spread %d units of 2^-16 ns"
-                           % spread)
+            if o.timestamp >> 16 & 0xFFFFFFFF >= 1_000_000_000:
+                self.error("host frame from %s with SFD in cycle %d stamped with %d ns"
+                           % (nm.PORT_NAMES[x.ingress], x.sfd_cycle, o.timestamp >> 16 & 0xFFFFFFFF))
+            if predict is None:
+                continue
+            window = predict(x)
+            if window is None:
+                self.error("host frame from %s with SFD in cycle %d: no PHC time is modelled for that cycle"
+                           % (nm.PORT_NAMES[x.ingress], x.sfd_cycle))
+                continue
+            stamp = timestamp_units(o.timestamp)
+            low, high = window
+            if not low <= stamp <= high:
+                miss = stamp - low if stamp < low else stamp - high
+                self.error("host frame from %s with SFD in cycle %d stamped %d units of 2^-16 ns from the "
+                           "PHC time of that cycle (%d..%d)" % (nm.PORT_NAMES[x.ingress], x.sfd_cycle, miss,
+                                                               low, high))
+            offsets.append((stamp - low, x))
         return offsets
 
     # pcap and tshark -------------------------------------------------------------

@@ -139,3 +139,184 @@ class CaptureFifo:
             return True
         self.entries.append(capture)
         return False
+
+
+# -----------------------------------------------------------------------------
+# PTP time at the block's pins
+# -----------------------------------------------------------------------------
+NOMINAL_ADDEND = (3 << 32) | 0x33333333
+LANE_OFFSET = (0, 52429, 104858, 157286)
+COMMAND_DELAY = 4
+
+# The host's addend write has no cycle rule in the specification, so its first increment may
+# fall anywhere from the response to this many cycles after it.
+ADDEND_WINDOW = 8
+
+# A latency write this close to an SFD may be taken with its old or its new value.
+LATENCY_WINDOW = 4
+
+PHC_CMD = 0x0200
+PHC_SEC_HI = 0x0204
+PHC_SEC_LO = 0x0208
+PHC_NS = 0x020C
+PHC_ADDEND_NS = 0x0230
+PHC_ADDEND_FRAC = 0x0234
+PHY_RX_LAT = (0x0180, 0x0190)
+PHY_TX_LAT = (0x0184, 0x0194)
+SERVO_CTRL = 0x0800
+PHC_REGISTERS = (PHC_CMD, PHC_SEC_HI, PHC_SEC_LO, PHC_NS, PHC_ADDEND_NS, PHC_ADDEND_FRAC, SERVO_CTRL) \
+    + PHY_RX_LAT + PHY_TX_LAT
+
+
+def signed32(value):
+    value &= M32
+    return value - (1 << 32) if value >> 31 else value
+
+
+class Trajectory:
+    """Counter value in 2^-32 ns from anchors (cycle, value, addend); value None is unknown."""
+
+    def __init__(self):
+        self.anchors = []
+
+    def add(self, cycle, value, addend):
+        self.anchors = [a for a in self.anchors if a[0] < cycle]
+        self.anchors.append((cycle, value, addend))
+
+    def at(self, cycle):
+        anchor = None
+        for item in self.anchors:
+            if item[0] > cycle:
+                break
+            anchor = item
+        if anchor is None or anchor[1] is None:
+            return None
+        start, value, addend = anchor
+        return value + (cycle - start) * addend
+
+    def addend_at(self, cycle):
+        anchor = None
+        for item in self.anchors:
+            if item[0] > cycle:
+                break
+            anchor = item
+        return NOMINAL_ADDEND if anchor is None or anchor[2] is None else anchor[2]
+
+
+class PhcTimeline:
+    """PTP time of every cycle, from the block's resets and the host's register writes.
+
+    reset(r) takes the first cycle r with rst low, in which the counter is zero, so the time
+    of cycle c is V(c - 3) of the PHC datasheet. write(t, offset, value) takes the cycle t of
+    the write's response. A set or step is seen from cycle t + 4 (interface specification,
+    section 4.7). A time of 2^-32 ns is returned as an (earliest, latest) pair, which differ
+    only near an addend write.
+    """
+
+    def __init__(self):
+        self.events = []
+        self.cache = {}
+
+    def reset(self, cycle):
+        self.events.append((cycle, 0, "reset", 0, 0))
+
+    def last_reset(self, cycle):
+        """First cycle with rst low of the last reset released by cycle."""
+        return max(event[0] for event in self.events if event[2] == "reset" and event[0] <= cycle)
+
+    def write(self, cycle, offset, value, strb=0xF):
+        if offset in PHC_REGISTERS:
+            mask = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+            self.events.append((cycle, 1, "write", offset, (value & mask, mask)))
+
+    def _replay(self, addend_delay):
+        """Trajectory with every addend write taken addend_delay cycles after its response,
+        and the history of each latency register by response cycle."""
+        key = (addend_delay, len(self.events))
+        if key in self.cache:
+            return self.cache[key]
+        regs = {}
+        latency = {offset: [] for offset in PHY_RX_LAT + PHY_TX_LAT}
+        actions = []
+        servo = False
+        for cycle, _, kind, offset, written in sorted(self.events, key=lambda e: e[:3]):
+            if kind == "reset":
+                regs = {PHC_ADDEND_NS: NOMINAL_ADDEND >> 32, PHC_ADDEND_FRAC: NOMINAL_ADDEND & M32}
+                servo = False
+                actions.append((cycle, 0, "reset", None))
+                for register in latency:
+                    latency[register].append((cycle, 0))
+                continue
+            data, mask = written
+            value = data if offset == PHC_CMD else (regs.get(offset, 0) & ~mask) | data
+            if offset == SERVO_CTRL:
+                regs[offset] = value
+                if value & 1 and not servo:
+                    actions.append((cycle, 1, "unknown", None))
+                servo = bool(value & 1)
+            elif offset in latency:
+                regs[offset] = value
+                latency[offset].append((cycle, value))
+            elif offset == PHC_CMD and not servo:
+                if value & 1:
+                    seconds = (regs.get(PHC_SEC_HI, 0) & 0xFFFF) << 32 | regs.get(PHC_SEC_LO, 0)
+                    total = (seconds * NS_PER_SEC + regs.get(PHC_NS, 0)) << 32
+                    actions.append((cycle + COMMAND_DELAY, 1, "set", total))
+                elif value & 2:
+                    jump = (signed32(regs.get(PHC_SEC_LO, 0)) * NS_PER_SEC + regs.get(PHC_NS, 0)) << 32
+                    actions.append((cycle + COMMAND_DELAY, 1, "step", jump))
+            elif offset != PHC_CMD and not (servo and offset in (PHC_ADDEND_NS, PHC_ADDEND_FRAC)):
+                regs[offset] = value
+                if offset in (PHC_ADDEND_NS, PHC_ADDEND_FRAC):
+                    addend = (regs[PHC_ADDEND_NS] & 0xFF) << 32 | regs[PHC_ADDEND_FRAC]
+                    actions.append((cycle + addend_delay, 1, "addend", addend))
+
+        path = Trajectory()
+        for cycle, _, kind, value in sorted(actions, key=lambda a: (a[0], a[1])):
+            if kind == "reset":
+                path.add(cycle, 0, 0)
+                path.add(cycle + BUS_DELAY, 0, NOMINAL_ADDEND)
+            elif kind == "unknown":
+                path.add(cycle, None, None)
+            elif kind == "set":
+                path.add(cycle, value, path.addend_at(cycle))
+            elif kind == "step":
+                now = path.at(cycle)
+                path.add(cycle, None if now is None else now + value, path.addend_at(cycle))
+            else:
+                path.add(cycle, path.at(cycle), value)
+        self.cache[key] = (path, latency)
+        return path, latency
+
+    def window(self, cycle):
+        """(earliest, latest) PTP time of a cycle in 2^-32 ns, or None where it is not modelled."""
+        values = [self._replay(delay)[0].at(cycle) for delay in (0, ADDEND_WINDOW)]
+        if None in values:
+            return None
+        return min(values), max(values)
+
+    def latencies(self, offset, cycle):
+        """The values a latency register may have had for an SFD in cycle."""
+        _, latency = self._replay(0)
+        history = latency[offset]
+        values = set()
+        current = 0
+        for when, value in history:
+            if when <= cycle - LATENCY_WINDOW:
+                current = value
+            elif when <= cycle + LATENCY_WINDOW:
+                values.add(value)
+        values.add(current)
+        return sorted(values)
+
+    def stamp(self, cycle, lane, port, transmit=False):
+        """(earliest, latest) SFD timestamp of ring port port in 2^-16 ns, or None."""
+        window = self.window(cycle)
+        if window is None:
+            return None
+        offset = (PHY_TX_LAT if transmit else PHY_RX_LAT)[port]
+        values = self.latencies(offset, cycle)
+        sign = 1 if transmit else -1
+        low = (window[0] >> 16) + LANE_OFFSET[lane] + min(sign * v for v in values)
+        high = (window[1] >> 16) + LANE_OFFSET[lane] + max(sign * v for v in values)
+        return low, high

@@ -57,12 +57,11 @@ class PtpModeEnv(ModeEnv, TcEnv):
         await self.set_mode(mode, prp_cfg=PRP_CFG.get(mode))
 
     async def check_ptp(self, name, timestamps=True):
-        """Scoreboard with edits, host timestamps at the bench's addend, trailers by tshark."""
+        """Scoreboard with edits, host timestamps against the PHC time, trailers by tshark."""
         board = await self.check_tc(name, timestamps=False)
         problems = []
         if timestamps:
-            offsets = board.check_host(rx_latency=self.rx_latency, addend32=self.addend, spread=True)
-            self.host_offsets = offsets
+            self.host_offsets = board.check_host(self.host_stamp)
         paths = board.write_pcaps(os.path.join(build_dir(), "pcap"), name)
         tprp.decode_trailers(board, paths)
         problems += board.errors

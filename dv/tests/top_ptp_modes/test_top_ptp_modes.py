@@ -120,12 +120,7 @@ async def transmit_stamps(env):
 
 
 def transmit_stamp_errors(env, entries, count):
-    """Each host Sync leaves both ports with an entry at its egress SFD time on the pins, in the
-    PHC time that the host copies' ingress stamps give for the same cycles."""
-    values = sorted(value for value, _ in getattr(env, "host_offsets", []))
-    if not values:
-        return ["no host copy to relate the PHC to the cycle count"]
-    offset = values[len(values) // 2]
+    """Each host Sync leaves both ports with an entry at the PHC time of its egress SFD on the pins."""
     wanted = {}
     for port in (A, B):
         for frame in env.watch[(port, "tx")].frames:
@@ -133,17 +128,22 @@ def transmit_stamp_errors(env, entries, count):
             if (view.is_ptp and view.message_type == tp.SYNC
                     and view.source_port_identity[:8] == HOST_CLOCK.to_bytes(8, "big")):
                 cycle, lane = frame.sfd
-                predicted = ((cycle * env.addend) >> 16) + lane * tc.LANE_UNITS + fixed(PHY_TX_NS[port])
-                wanted[(view.sequence_id & 0xFF, port)] = predicted + offset
+                wanted[(view.sequence_id & 0xFF, port)] = (cycle, env.phc.stamp(cycle, lane, port, transmit=True))
     errors = []
     if len(wanted) != 2 * count:
         errors.append("host Syncs left the ring ports as %s" % sorted(wanted))
     if sorted((tag, port) for tag, port, _ in entries) != sorted(wanted):
         errors.append("transmit timestamp entries %s, frames %s" % ([e[:2] for e in entries], sorted(wanted)))
     for tag, port, stamp in entries:
-        if (tag, port) in wanted and abs(stamp - wanted[(tag, port)]) > 3:
-            errors.append("transmit timestamp of tag 0x%02X on %s is %d units from its egress SFD time"
-                          % (tag, nm.PORT_NAMES[port], stamp - wanted[(tag, port)]))
+        if (tag, port) not in wanted:
+            continue
+        cycle, window = wanted[(tag, port)]
+        if window is None:
+            errors.append("transmit timestamp of tag 0x%02X on %s: no PHC time is modelled for cycle %d"
+                          % (tag, nm.PORT_NAMES[port], cycle))
+        elif not window[0] <= stamp <= window[1]:
+            errors.append("transmit timestamp of tag 0x%02X on %s is %d units from the PHC time of its egress "
+                          "SFD (%d..%d)" % (tag, nm.PORT_NAMES[port], stamp - window[0], window[0], window[1]))
     return errors
 
 

@@ -10,19 +10,19 @@ from scapy.all import Ether, Raw
 
 import hsr_frames as hf
 import node_model as nm
+import phc_model as pm
 import tm_prp as tp
 import tm_topframes as tf
 from tm_env import TopEnv, build_dir
 from tm_fabric import host_sideband
 from tm_prp import ModeEnv
-from tm_scoreboard import ADDEND_32, LANE_UNITS, timestamp_units
+from tm_scoreboard import timestamp_units
 
 PEER = bytes.fromhex("02BB00000051")
 GROUP = "01:00:5e:00:00:01"
 OTHER_NODE = bytes.fromhex("02CC00000003")
-SFD_LANE_UNITS = 3 * LANE_UNITS
+SFD_LANE_UNITS = pm.LANE_OFFSET[3]
 NS_PER_SECOND = 1_000_000_000
-TOLERANCE = 3
 
 
 def phc_units(seconds, nanoseconds, fraction=0):
@@ -30,7 +30,13 @@ def phc_units(seconds, nanoseconds, fraction=0):
 
 
 def cycle_units(cycles):
-    return cycles * ADDEND_32 >> 16
+    return cycles * pm.NOMINAL_ADDEND >> 16
+
+
+def reset_time(env, cycle):
+    """PTP time of a cycle of a clock never set or trimmed since the last reset."""
+    released = env.phc.last_reset(cycle)
+    return (cycle - released - pm.BUS_DELAY) * pm.NOMINAL_ADDEND >> 16
 
 
 def cells(length):
@@ -135,7 +141,7 @@ async def test_transmit_timestamps(dut):
     await env.write("PHY_TX_LAT_B", tx_latency[1])
     await env.write("IRQ_ENABLE", 1 << nm.IRQ_TS_NOT_EMPTY)
 
-    # ingress reference for the PHC against the cycle count
+    # an ingress stamp beside the egress ones
     env.rings[nm.PORT_A].send(tf.hsr_ptp_frame(PEER, 1, 0, 0x700), ident=("reference", 0))
     await env.wait_sources()
     assert await env.read("TS_COUNT") == 0
@@ -167,8 +173,6 @@ async def test_transmit_timestamps(dut):
 
     reference = [item for item in host_timestamps(board) if item[4] == ("reference", 0)]
     assert len(reference) == 1, "reference PTP frame not at the host"
-    cycle, _, stamp, _, _ = reference[0]
-    offset = stamp - (cycle_units(cycle) + SFD_LANE_UNITS)
 
     count = await env.read("TS_COUNT")
     assert count == 4, "TS_COUNT reads %d, four entries expected" % count
@@ -195,10 +199,9 @@ async def test_transmit_timestamps(dut):
     # one entry for each requested frame and ring port, each at its own egress SFD time
     assert sorted((tag, port) for tag, port, _ in entries) == sorted(wanted), "entries %s" % entries
     for tag, port, stamp in entries:
-        predicted = offset + cycle_units(wanted[(tag, port)]) + SFD_LANE_UNITS + tx_latency[port]
-        assert abs(stamp - predicted) <= TOLERANCE, \
-            "entry of tag 0x%02x on %s is %d units from its egress SFD time" % (tag, nm.PORT_NAMES[port],
-                                                                                 stamp - predicted)
+        predicted = reset_time(env, wanted[(tag, port)]) + SFD_LANE_UNITS + tx_latency[port]
+        assert stamp == predicted, "entry of tag 0x%02x on %s is %d units from its egress SFD time" % (
+            tag, nm.PORT_NAMES[port], stamp - predicted)
 
     # entries in the order the frames left; two ports in one cycle may come in either order
     sfd = [wanted[(tag, port)] for tag, port, _ in entries]
@@ -259,50 +262,35 @@ async def test_phc_set_and_step(dut):
         await send_at(after, step_response, port)
     await env.wait_sources()
 
-    board = await env.check("phc_set_and_step", timestamps=False)
+    board = await env.check("phc_set_and_step")
     stamps = host_timestamps(board)
     assert len(stamps) == number[0], "host got %d PTP copies of %d" % (len(stamps), number[0])
 
+    # The fourth cycle after the response is the first to show the set time, exactly, and the
+    # step is in the time of that cycle (interface specification, section 4.7).
     set_from = set_response + 4
     step_from = step_response + 4
-    before = [item for item in stamps if item[0] < set_from]
-    offsets = [stamp - (cycle_units(cycle) + SFD_LANE_UNITS - env.rx_latency[port])
-               for cycle, port, stamp, _, _ in before]
-    assert max(offsets) - min(offsets) <= TOLERANCE, "free-running timestamps spread %d units" % (
-        max(offsets) - min(offsets))
-    free = offsets[0]
-    assert any(cycle == set_from - 1 for cycle, *_ in before), "no frame in the last cycle before the set"
+    assert any(cycle == set_from - 1 for cycle, *_ in stamps), "no frame in the last cycle before the set"
+    assert any(cycle == set_from for cycle, *_ in stamps), "no frame in the fourth cycle after the set"
 
-    # The specification leaves open whether the fourth cycle reads the set time itself or its
-    # first increment, so either is accepted, and then for every frame alike.
-    def set_time(cycle, first):
-        return phc_units(set_seconds, set_ns) + cycle_units(cycle - set_from + first)
-
-    after_set = [item for item in stamps if item[0] >= set_from]
-    cycle, port, stamp = after_set[0][:3]
-    assert cycle == set_from, "no frame in the fourth cycle after the set"
-    choices = [first for first in (0, 1)
-               if abs(stamp - (set_time(cycle, first) + SFD_LANE_UNITS - env.rx_latency[port])) <= TOLERANCE]
-    assert choices, "first timestamp after the set is %d units from the set time" % (
-        stamp - (set_time(cycle, 0) + SFD_LANE_UNITS - env.rx_latency[port]))
-    first = choices[0]
-    env.log.info("the fourth cycle after the set reads the set time plus %d increments", first)
+    def set_time(cycle):
+        return phc_units(set_seconds, set_ns) + cycle_units(cycle - set_from)
 
     step_units = phc_units(step_seconds, step_ns)
     problems = []
     rolled = False
     for cycle, port, stamp, raw, ident in stamps:
         if cycle < set_from:
-            time = free + cycle_units(cycle)
+            time = reset_time(env, cycle)
         elif cycle < step_from:
-            time = set_time(cycle, first)
+            time = set_time(cycle)
         else:
-            time = set_time(cycle, first) + step_units
+            time = set_time(cycle) + step_units
         predicted = time + SFD_LANE_UNITS - env.rx_latency[port]
         nanoseconds = raw >> 16 & 0xFFFFFFFF
         if nanoseconds >= NS_PER_SECOND:
             problems.append("%s stamped with %d ns" % (ident, nanoseconds))
-        if abs(stamp - predicted) > TOLERANCE:
+        if stamp != predicted:
             problems.append("%s with SFD in cycle %d is %d units off (set from %d, step from %d)"
                             % (ident, cycle, stamp - predicted, set_from, step_from))
         if set_from <= cycle < step_from and raw >> 48 == set_seconds + 1:
