@@ -8,11 +8,14 @@ import subprocess
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+import node_model as nm
+import pdelay_model as pm
 import ptp_regs_model as pr
 import regs_model as rm
 import tm_topframes as tf
 from ptp_regs_model import PtpRegsModel
 from tm_env import TopEnv, build_dir
+from tm_tc_env import TcEnv
 from tm_ring import CLOCK_STEPS
 
 PEER = bytes.fromhex("02BB00000071")
@@ -170,50 +173,73 @@ async def test_irq_capture_bits(dut):
     await expect_status(env, model, "bit 5 cleared once empty")
 
 
+def peer_delay_state(env, model):
+    """Bits 7 and 8 and the peer-delay counters as the peer-delay model gives them for the writes so far."""
+    events = [pm.Event(cycle, "write", offset, value) for cycle, offset, value, _ in env.writes]
+    events += [pm.Event(cycle, "reset") for cycle in env.resets]
+    for port, bit in ((0, pr.IRQ_PD_FAULT_A), (1, pr.IRQ_PD_FAULT_B)):
+        engine = pm.PortModel(port).run(events)
+        if engine.errors:
+            raise AssertionError("peer-delay model: %s" % engine.errors[0])
+        model.irq_status = model.irq_status | bit if engine.irq else model.irq_status & ~bit
+        for index in range(pr.PD_COUNTERS):
+            model.counters[pr.pd_counter_offset(port, index)] = engine.counters[index]
+
+
+async def expect_peer_delay_counters(env, model, label):
+    for port in range(2):
+        for index in range(pr.PD_COUNTERS):
+            offset = pr.pd_counter_offset(port, index)
+            got = await read_counter(env, offset)
+            want = model.counters[offset]
+            assert got == want, "%s: %s of port %d reads %d, model %d" % (label, pr.PD_COUNTER_NAMES[index], port,
+                                                                          got, want)
+
+
 @cocotb.test()
 async def test_irq_peer_delay_restart_bits(dut):
-    """Enabling an initiator from 0 restarts its filters: bit 7 or 8 set, PD_RESTART counted, W1C clears."""
+    """Enabling an initiator from 0 restarts its filters: bit 7 or 8 and PD_RESTART as the peer-delay model gives."""
     env, model = await start(dut, 106)
     await env.write(pr.IRQ_ENABLE, 0x3FF)
     model.write(pr.IRQ_ENABLE, 0x3FF)
     await env.write(rm.IRQ_STATUS, 1)
     model.write(rm.IRQ_STATUS, 1)
+    peer_delay_state(env, model)
+    await expect_status(env, model, "before any initiator write")
 
     # a write that leaves bit 1 set is no restart
-    for port, bit in ((0, pr.IRQ_PD_FAULT_A), (1, pr.IRQ_PD_FAULT_B)):
+    for port in (0, 1):
         for value in (0x2, 0x2, 0x3, 0x0):
             await env.write(0x0500 + 0x40 * port, value)
             await env.cycles(16)
-        model.irq_status |= bit
-        model.count(pr.pd_counter_offset(port, 4))
+        peer_delay_state(env, model)
         await expect_status(env, model, "initiator %d enabled" % port)
-        for index in range(pr.PD_COUNTERS):
-            offset = pr.pd_counter_offset(port, index)
-            got = await read_counter(env, offset)
-            want = model.counters[offset]
-            assert got == want, "%s of port %d reads %d, model %d" % (pr.PD_COUNTER_NAMES[index], port, got, want)
-    await env.write(rm.IRQ_STATUS, pr.IRQ_PD_FAULT_A)
-    model.write(rm.IRQ_STATUS, pr.IRQ_PD_FAULT_A)
-    await expect_status(env, model, "bit 7 cleared")
-    await env.write(rm.IRQ_STATUS, pr.IRQ_PD_FAULT_B)
-    model.write(rm.IRQ_STATUS, pr.IRQ_PD_FAULT_B)
-    await expect_status(env, model, "bit 8 cleared")
+        await expect_peer_delay_counters(env, model, "initiator %d enabled" % port)
+    for bit, label in ((pr.IRQ_PD_FAULT_A, "bit 7 cleared"), (pr.IRQ_PD_FAULT_B, "bit 8 cleared")):
+        await env.write(rm.IRQ_STATUS, bit)
+        model.write(rm.IRQ_STATUS, bit)
+        peer_delay_state(env, model)
+        await expect_status(env, model, label)
 
     # enabled again from 0, a second restart
     await env.write(0x0500, 0x2)
     await env.cycles(16)
     await env.write(0x0500, 0x0)
-    model.irq_status |= pr.IRQ_PD_FAULT_A
-    model.count(pr.pd_counter_offset(0, 4))
+    peer_delay_state(env, model)
     await expect_status(env, model, "initiator 0 enabled again")
-    assert await read_counter(env, pr.pd_counter_offset(0, 4)) == 2, "PD_RESTART of ring A after two enables"
-    assert await read_counter(env, pr.pd_counter_offset(1, 4)) == 1
+    await expect_peer_delay_counters(env, model, "initiator 0 enabled again")
+    restarts = [model.counters[pr.pd_counter_offset(port, pm.RESTART)] for port in (0, 1)]
+    assert restarts == [2, 1], "stimulus: the model counts restarts %s, the test meant two on A and one on B" % (
+        restarts,)
 
 
 @cocotb.test()
 async def test_irq_orphan_bit(dut):
-    """A Follow_Up forwarded ring to ring with no Sync is dropped, counted in ORPHAN of B and sets bit 9."""
-    env, model = await start(dut, 107, configure=True)
+    """A Follow_Up forwarded ring to ring with no Sync: ORPHAN, REPLACE and bit 9 as the transparent-clock model gives."""
+    env = TcEnv(dut, seed=107)
+    await env.start(configure=True)
+    model = PtpRegsModel()
+    model.set_init_done(1)
     await env.write(pr.IRQ_ENABLE, pr.IRQ_ORPHAN)
     model.write(pr.IRQ_ENABLE, pr.IRQ_ORPHAN)
     await env.write(rm.IRQ_STATUS, 1)
@@ -225,16 +251,24 @@ async def test_irq_orphan_bit(dut):
     env.rings[0].send(frame, ident=("follow_up", 0))
     await env.wait_sources()
     await env.cycles(400)
-    model.irq_status |= pr.IRQ_ORPHAN
-    model.count(pr.orphan_offset(1))
+
+    # the scoreboard leaves out what the model drops and reads ORPHAN and REPLACE of both egresses
+    board = await env.check_tc("irq_orphan_bit")
+    result = env.tc_result
+    assert result.orphans == [0, 1], "stimulus: the model makes orphans %s, the test meant one at B" % (
+        result.orphans,)
+    for egress in range(2):
+        model.counters[pr.orphan_offset(egress)] = result.orphans[egress]
+        model.counters[pr.replace_offset(egress)] = result.replaced[egress]
+    if any(result.orphans):
+        model.irq_status |= pr.IRQ_ORPHAN
     await expect_status(env, model, "orphan Follow_Up")
     for egress in range(2):
         for offset in (pr.orphan_offset(egress), pr.replace_offset(egress)):
             got = await read_counter(env, offset)
             assert got == model.counters[offset], "counter %04X reads %d, model %d" % (offset, got,
                                                                                      model.counters[offset])
-    env.collect()
-    assert not env.rings[1].received, "the orphan Follow_Up left ring B"
+    assert not board.matched(nm.PORT_B), "the orphan Follow_Up left ring B"
     await env.write(rm.IRQ_STATUS, pr.IRQ_ORPHAN)
     model.write(rm.IRQ_STATUS, pr.IRQ_ORPHAN)
     await expect_status(env, model, "bit 9 cleared")
