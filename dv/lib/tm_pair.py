@@ -991,9 +991,38 @@ SUP_FIELDS = ("hsr.path", "hsr.sequence_nr", "hsr_prp_supervision.path", "hsr_pr
               "hsr_prp_supervision.tlv.length", "hsr_prp_supervision.source_mac_address", "_ws.malformed")
 
 
+# Own frames committed to different ring ports this close together may have taken their numbers in
+# either order, since only the order on one port is fixed.
+COMMIT_CLOSE = 8
+
+
+def expected_numbers(env, supervision):
+    """Numbers the node's sequence counter gives each own supervision frame, as a range.
+
+    supervision holds the (first ring port, first Start) of each frame. The counter starts at 0 with
+    every reset and numbers the model's local frames and the supervision frames in the order the first
+    ring egress commits to them.
+    """
+    commits = env._commits(env.observed())
+    items = [(cycle, None, ("local", local)) for cycle, local in commits]
+    items += [(start, port, ("sup", k)) for k, (port, start) in enumerate(supervision)]
+    ranges = []
+    for k, (port, start) in enumerate(supervision):
+        epoch = max([r for r in env.resets if r < start], default=None)
+        others = [(cycle, where) for cycle, where, name in items
+                  if name != ("sup", k) and (epoch is None or cycle > epoch)]
+        surely = sum(1 for cycle, where in others
+                     if cycle < start - COMMIT_CLOSE or (cycle < start and where == port))
+        maybe = sum(1 for cycle, where in others
+                    if abs(cycle - start) <= COMMIT_CLOSE and not (cycle < start and where == port))
+        ranges.append((surely, surely + maybe))
+    return ranges
+
+
 def check_supervision(env, dest_byte, folder):
     """Every own supervision frame an engine sent on its ring ports: bytes as built from the frame rule,
-    one HSR number for both ports, and the fields as tshark decodes them. Returns (errors, frames)."""
+    the number the node's sequence counter gives it on both ports, and the fields as tshark decodes them.
+    Returns (errors, frames)."""
     import hsr_frames as hf
     import sup_model as su
 
@@ -1003,22 +1032,35 @@ def check_supervision(env, dest_byte, folder):
         for frame in env.rings[port].received:
             h = nm.parse(frame.data)
             if h is not None and h.sup and h.sa == env.own_mac and not frame.bad:
-                sent[port].append(frame.data)
+                sent[port].append(frame)
     if len(sent[nm.PORT_A]) != len(sent[nm.PORT_B]):
         errors.append("%s: %d own supervision frames on A, %d on B" % (env.side, len(sent[nm.PORT_A]),
                                                                        len(sent[nm.PORT_B])))
+    pairs = min(len(sent[nm.PORT_A]), len(sent[nm.PORT_B]))
+    firsts = []
+    for k in range(pairs):
+        a, b = sent[nm.PORT_A][k], sent[nm.PORT_B][k]
+        firsts.append((nm.PORT_A, a.start) if a.start <= b.start else (nm.PORT_B, b.start))
+    numbers = expected_numbers(env, firsts)
     frames = []
     for port, items in sent.items():
-        for k, data in enumerate(items):
+        for k, frame in enumerate(items):
+            data = frame.data
             h = nm.parse(data)
+            low, high = numbers[k] if k < pairs else (None, None)
+            if low is None or not low <= h.seq <= high:
+                errors.append("%s: supervision frame %d on %s carries number %d, the sequence counter gives %s"
+                              % (env.side, k, nm.PORT_NAMES[port], h.seq,
+                                 "none" if low is None else "%d to %d" % (low, high)))
+            number = low if low is not None and low == high else h.seq
             wanted = su.ring_copy(su.supervision_frame(su.mac_int(env.own_mac), dest_byte, k, su.MODE_DANH),
-                                  su.MODE_DANH, port, h.seq)
+                                  su.MODE_DANH, port, number)
             if data != wanted:
                 errors.append("%s: supervision frame %d on %s is %s, the rule gives %s"
                               % (env.side, k, nm.PORT_NAMES[port], data.hex(), wanted.hex()))
             frames.append((port, k, h.seq, data))
-    for k in range(min(len(sent[nm.PORT_A]), len(sent[nm.PORT_B]))):
-        if nm.parse(sent[nm.PORT_A][k]).seq != nm.parse(sent[nm.PORT_B][k]).seq:
+    for k in range(pairs):
+        if nm.parse(sent[nm.PORT_A][k].data).seq != nm.parse(sent[nm.PORT_B][k].data).seq:
             errors.append("%s: supervision frame %d carries different numbers on A and B" % (env.side, k))
     if not frames:
         return errors + ["%s: no own supervision frame on the ring" % env.side], 0
