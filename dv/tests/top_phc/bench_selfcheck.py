@@ -54,11 +54,19 @@ def gate_events():
 # -----------------------------------------------------------------------------
 # PPS trace check
 # -----------------------------------------------------------------------------
-@pytest.mark.parametrize("first", [0, 1])
-def test_pps_check_accepts_model_trace(first):
+def test_pps_check_accepts_model_trace():
     bench = FakeBench(gate_events(), 2000)
-    bench.levels = dict(bench.model(first).levels)
-    assert bench.check_pps()[1] == first
+    bench.levels = dict(bench.model(bench_module.SET_READING).levels)
+    assert bench.check_pps()[1] == bench_module.SET_READING
+
+
+def test_pps_check_refuses_other_set_reading():
+    bench = FakeBench(gate_events(), 2000)
+    other = bench.model(1 - bench_module.SET_READING)
+    assert other.levels != bench.model(bench_module.SET_READING).levels
+    bench.levels = dict(other.levels)
+    with pytest.raises(AssertionError):
+        bench.check_pps()
 
 
 @pytest.mark.parametrize("fault", ["wide", "missing", "extra", "late"])

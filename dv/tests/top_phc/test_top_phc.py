@@ -13,12 +13,16 @@ import tm_topframes as tf
 from ptp_regs_model import NOMINAL_ADDEND, PpsModel, PtpRegsModel, time_units
 from tm_env import TopEnv
 from tm_ring import CLOCK_STEPS
-from tm_scoreboard import LANE_UNITS, timestamp_units
+from phc_model import LANE_OFFSET
+from tm_scoreboard import timestamp_units
 
 NS = 10**9
 PEER = bytes.fromhex("02BB00000091")
-STAMP_TOLERANCE = 3
-READINGS = (0, 1)
+
+# The fourth cycle after the response to a set is the first to show the new time, and it shows
+# the set value itself (interface specification, section 4.7, PHC datasheet, section 3). Every
+# check of the suite takes the set in this one reading.
+SET_READING = 0
 SETTLE = 8
 CHANNEL_NAMES = ("event_in[0]", "event_in[1]", "pps_in")
 OFFSET = {"VERSION": 0x0004, "PHC_CMD": 0x0200, "PHC_SEC_HI": 0x0204, "PHC_SEC_LO": 0x0208,
@@ -132,24 +136,19 @@ class PhcBench:
         model.run(self.first_cycle, stop, self.events)
         return model
 
-    def check_pps(self, since=None, readings=READINGS):
-        """pps_out against the model over the whole run, under one reading of the set cycle."""
+    def check_pps(self, since=None):
+        """pps_out against the model over the whole run, the set taken in the suite's one reading."""
         stop = self.env.now()
         since = since if since is not None else self.first_cycle
         observed = [c for c in range(since, stop) if self.levels.get(c, 0) and not self.levels.get(c - 1, 0)]
-        results = {}
-        for first in readings:
-            model = self.model(first, stop)
-            wrong = [c for c in range(since + 1, stop - 1) if c in self.levels and model.levels[c] != self.levels[c]]
-            results[first] = (model, wrong)
-            if not wrong:
-                self.log.info("pps_out matches the model in %d cycles, edges %s, set cycle reading %d",
-                              stop - since, observed, first)
-                return model, first
-        model, wrong = results[readings[0]]
-        expected = [c for c in model.rising_edges() if c >= since]
-        raise AssertionError("pps_out differs from the model in %d cycles, first %s; edges seen %s, model %s"
-                             % (len(wrong), wrong[:6], observed[:12], expected[:12]))
+        model = self.model(SET_READING, stop)
+        wrong = [c for c in range(since + 1, stop - 1) if c in self.levels and model.levels[c] != self.levels[c]]
+        if wrong:
+            expected = [c for c in model.rising_edges() if c >= since]
+            raise AssertionError("pps_out differs from the model in %d cycles, first %s; edges seen %s, model %s"
+                                 % (len(wrong), wrong[:6], observed[:12], expected[:12]))
+        self.log.info("pps_out matches the model in %d cycles, edges %s", stop - since, observed)
+        return model, SET_READING
 
     # capture inputs --------------------------------------------------------------
     async def pulse(self, channel, high_ps, low_ps):
@@ -200,35 +199,26 @@ def cycles_to_second(nanoseconds, addend=NOMINAL_ADDEND):
     return ((NS - nanoseconds) << 32) // addend
 
 
-def tolerance_units(addend):
-    return (addend >> 16) + 2
-
-
 def check_captures(bench, captured, label):
-    """Captured times against the model's time of the sampling edge, within one clock period.
+    """Captured times against the model's time of the first clock edge that samples the input high.
 
     captured holds (channel, rise time in steps, 96-bit time read) in the order of the FIFO.
     """
-    tolerance = tolerance_units(NOMINAL_ADDEND)
     jumps = [cycle for cycle, events in bench.events.items() if any(e[0] in ("set", "step") for e in events)]
     for channel, rise, _ in captured:
         near = [cycle for cycle in jumps if 0 <= bench.capture_cycle(rise) - cycle < 4 + 2]
         assert not near, "stimulus: %s edge at %d ps within four cycles of a set or step" % (
             CHANNEL_NAMES[channel], rise)
-    problems = {}
-    for first in READINGS:
-        model = bench.model(first)
-        problems[first] = []
-        for channel, rise, time in captured:
-            expected = time_units(model.time_at(bench.capture_cycle(rise)))
-            error = time_units(time) - expected
-            if abs(error) > tolerance or (time >> 16 & 0xFFFFFFFF) >= NS:
-                problems[first].append("%s edge at %d ps read %d units from the model"
-                                       % (CHANNEL_NAMES[channel], rise, error))
-        if not problems[first]:
-            bench.log.info("%s: %d captures within one period, set cycle reading %d", label, len(captured), first)
-            return
-    raise AssertionError("%s: %s" % (label, "; ".join(problems[0][:4])))
+    model = bench.model(SET_READING)
+    problems = []
+    for channel, rise, time in captured:
+        expected = time_units(model.time_at(bench.capture_cycle(rise)))
+        error = time_units(time) - expected
+        if error or (time >> 16 & 0xFFFFFFFF) >= NS:
+            problems.append("%s edge at %d ps read %d units from the model" % (CHANNEL_NAMES[channel], rise, error))
+    if problems:
+        raise AssertionError("%s: %s" % (label, "; ".join(problems[:4])))
+    bench.log.info("%s: %d captures at the time of their sampling edge", label, len(captured))
 
 
 # -----------------------------------------------------------------------------
@@ -265,21 +255,16 @@ async def test_pps_follows_timestamps(dut):
         frame = tf.hsr_ptp_frame(PEER, 300 + number, 0, 0x400 + number, ident=number)
         bench.env.rings[nm.PORT_A].send(frame, ident=("ptp", number))
     await bench.until(edge + 300)
-    board = await bench.env.check("pps_follows_timestamps", timestamps=False)
+    board = await bench.env.check("pps_follows_timestamps")
 
-    # the reading of the set cycle that every ingress timestamp fits
+    # every ingress timestamp in the same reading of the set cycle as the PPS edges
     stamps = [(m.expected.sfd_cycle, timestamp_units(m.observed.timestamp))
               for m in board.matched(nm.PORT_HOST) if m.expected.kind == nm.KIND_PTP]
     assert len(stamps) == 3, "host got %d PTP copies of 3" % len(stamps)
-    fits = []
-    for first in READINGS:
-        model = bench.model(first)
-        errors = [stamp - (time_units(model.time_at(cycle)) + 3 * LANE_UNITS) for cycle, stamp in stamps]
-        if all(abs(error) <= STAMP_TOLERANCE for error in errors):
-            fits.append(first)
-        bench.log.info("timestamps against set cycle reading %d: %s units", first, errors)
-    assert fits, "no reading of the set cycle fits the ingress timestamps"
-    bench.check_pps(readings=tuple(fits))
+    model = bench.model(SET_READING)
+    errors = [stamp - (time_units(model.time_at(cycle)) + LANE_OFFSET[3]) for cycle, stamp in stamps]
+    assert not any(errors), "ingress timestamps off the set time by %s units" % errors
+    bench.check_pps()
 
 
 @cocotb.test()
