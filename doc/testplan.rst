@@ -504,9 +504,10 @@ Test                                                        Stimulus and check
                                                             ``NODE_FULL`` and ``LEARN_DROP`` 0 follow the model
 ``top_node_table.test_short_frames_learn_accounting``       The same load with 160 new SANs in 16-byte interlink frames 10
                                                             cycles apart, no set ever full, then groups of four frames of
-                                                            one SAN. Every offer is stored or counted in ``LEARN_DROP``, a
-                                                            group never counts, and with no drop the whole table follows
-                                                            the model
+                                                            one SAN. An offer 9 or more cycles after the one before is
+                                                            stored as the model gives, any other is stored or counted in
+                                                            ``LEARN_DROP``, a group never counts, and with no drop the
+                                                            whole table follows the model
 ``top_node_table.test_reads_while_sweep_runs``              DANH with 128 ring nodes, ``SUP_SWEEP`` 0 and minimum frames
                                                             on both ports. 150 reads, a third with ``NODE_INDEX`` written
                                                             twice before bit 31 rose and a third with index bits above 7

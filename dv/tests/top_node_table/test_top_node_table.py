@@ -31,6 +31,10 @@ LONG_SWEEP = 0x8000
 # a 60-byte interlink frame every 21 cycles: 15 beats and the start-grant wait of the top datasheet
 FULL_RATE_GAP = 21
 
+# A learn waits at most 9 cycles from its offer to its grant (supervision datasheet, section 5.3), so
+# an offer of another MAC that many cycles or more after the one before finds the register free.
+LEARN_WAIT_MAX = 9
+
 
 # -----------------------------------------------------------------------------
 # Frames and register views
@@ -550,7 +554,8 @@ async def test_learn_overflow_at_full_rate(dut):
 @cocotb.test()
 async def test_short_frames_learn_accounting(dut):
     """160 new SANs in 16-byte interlink frames back to back, then groups of four frames of one SAN, under
-    minimum supervision frames on both ports: every offer is stored or counted in LEARN_DROP, never both."""
+    minimum supervision frames on both ports: every offer the learn rule cannot drop is stored as the model
+    gives, and every other offer is stored or counted in LEARN_DROP, never both."""
     bench = SupBench(dut, 235, mode=su.MODE_REDBOX_SAN, unit=4096, sweep=16, forget=NO_AGING, brk=NO_AGING,
                      loop=False)
     await bench.start()
@@ -604,6 +609,25 @@ async def test_short_frames_learn_accounting(dut):
     if stored + drops != len(sans):
         errors.append("%d of %d SANs stored with LEARN_DROP %d: the sum must be the offers" % (
             stored, len(sans), drops))
+
+    # An offer that comes while the learn before it may still wait can be dropped, and no other.
+    # The offers are taken at their first beats, which the 16-byte frames keep equally far from the
+    # learn offer itself.
+    offers = sorted((cycle, mac) for cycle, mac in learns if mac in offered)
+    open_offers = {mac for (before, earlier), (cycle, mac) in zip(offers, offers[1:])
+                   if cycle - before < LEARN_WAIT_MAX and mac != earlier}
+    bench.advance(bench.now())
+    model_proxies = {bench.model.table.entries[index].mac for index in bench.model.table.proxies()}
+    lost = sorted((offered - open_offers) & model_proxies - proxies)
+    if lost:
+        errors.append("%d SANs offered %d or more cycles after the offer before them not stored, first %012X"
+                      % (len(lost), LEARN_WAIT_MAX, lost[0]))
+    unmodelled = sorted(proxies & offered - model_proxies)
+    if unmodelled:
+        errors.append("%d SANs stored that the model refuses, first %012X" % (len(unmodelled), unmodelled[0]))
+    if drops > len(open_offers):
+        errors.append("LEARN_DROP %d with %d offers close enough to the one before to be dropped" % (
+            drops, len(open_offers)))
     missing = [mac for mac in groups if mac not in proxies]
     if missing or group_drops:
         errors.append("groups of one SAN: %d of %d not stored, LEARN_DROP rose by %d" % (
@@ -621,8 +645,9 @@ async def test_short_frames_learn_accounting(dut):
         errors.append("NODE_COUNT %d, %d valid entries read" % (count, valid))
     starts = sorted(cycle for cycle, mac in learns if mac in offered)
     gaps = sorted(later - earlier for earlier, later in zip(starts, starts[1:]))
-    env.log.info("%d SANs offered (gaps %d to %d cycles, median %d), %d stored, LEARN_DROP %d, %d groups",
-                 len(sans), gaps[0], gaps[-1], gaps[len(gaps) // 2], stored, drops, len(groups))
+    env.log.info("%d SANs offered (gaps %d to %d cycles, median %d, %d within reach of a waiting learn), "
+                 "%d stored, LEARN_DROP %d, %d groups", len(sans), gaps[0], gaps[-1], gaps[len(gaps) // 2],
+                 len(open_offers), stored, drops, len(groups))
     assert not errors, summary(errors)
 
 
