@@ -41,6 +41,8 @@ class TopEnv:
         self.axil = None
         self.own_mac = OWN_MAC
         self.rx_latency = [0, 0]
+        # ring inputs that can start a frame in any lane (line pacing only)
+        self.lane_starts = False
         self.scoreboard = None
         self.model = None
 
@@ -60,8 +62,7 @@ class TopEnv:
         await self.cycles(4)
         clock = dut.clk
         self.quiet_models()
-        self.rings = {nm.PORT_A: RingNeighbour(dut, nm.PORT_A, clock),
-                      nm.PORT_B: RingNeighbour(dut, nm.PORT_B, clock)}
+        self.rings = {p: RingNeighbour(dut, p, clock, self.lane_starts) for p in (nm.PORT_A, nm.PORT_B)}
         self.il = StreamPort(dut, "il", nm.PORT_IL, clock, self.seed)
         self.host = StreamPort(dut, "host", nm.PORT_HOST, clock, self.seed + 1)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clock)

@@ -20,9 +20,10 @@ SFD_LANE = 3
 PPB = 10**9
 
 
-def sfd_ps(start_cycle):
-    """Pin time of the SFD of a lane-0 frame whose Start is on the pins in start_cycle."""
-    return (start_cycle + 1) * CLOCK_STEPS + SFD_LANE * LANE_PS
+def sfd_ps(start_cycle, lane=0):
+    """Pin time of the SFD of a frame whose Start is on the pins in `lane` of start_cycle."""
+    position = 4 * start_cycle + lane + SFD_LANE
+    return position // 4 * CLOCK_STEPS + position % 4 * LANE_PS + CLOCK_STEPS
 
 
 # -----------------------------------------------------------------------------

@@ -16,6 +16,7 @@ from tm_env import TopEnv, build_dir
 START = 0xFB
 SFD = 0xD5
 PREAMBLE_BYTES = 7
+IDLE_WORD = 0x07070707
 
 
 class PinFrame:
@@ -138,7 +139,8 @@ class TcEnv(TopEnv):
                     c = int(ctrl.value)
                 except ValueError:
                     continue
-                if c == 0xF and watch.state == "idle":
+                # an all-control word may still hold a Start in lane 3
+                if c == 0xF and d == IDLE_WORD and watch.state == "idle":
                     continue
                 watch.take(cycle, d, c)
 

@@ -377,6 +377,14 @@ class RingArrival:
     xgmii_error: bool = False
     ident: object = None
     bypass: object = None
+    # lane of the Start in its cycle
+    lane: int = 0
+
+    @property
+    def sfd(self):
+        """Cycle and lane of the SFD, seven bytes after the Start."""
+        position = 4 * self.start + self.lane + 7
+        return position // 4, position % 4
 
 
 def danp_lookup_arrival(arrival):
@@ -815,7 +823,7 @@ class NodeModel:
                 if not failed and self.enabled(PORT_HOST):
                     self._expect(egress=PORT_HOST, data=payload, ingress=port,
                                  klass=self.frame_class(port, h), kind=KIND_PDELAY,
-                                 sfd_cycle=arrival.start + 1, sfd_lane=3, ident=arrival.ident)
+                                 sfd_cycle=arrival.sfd[0], sfd_lane=arrival.sfd[1], ident=arrival.ident)
             elif failed:
                 self._count(port, CNT_UNTAGGED, 0, 1)
             else:
@@ -927,8 +935,8 @@ class NodeModel:
             outcome = self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident), arrival.end)
             if intact and outcome != "drop":
                 self._expect(egress=PORT_HOST, data=strip_hsr(payload), ingress=port, klass=klass,
-                             kind=KIND_PTP if h.ptp else KIND_SUP, sfd_cycle=arrival.start + 1,
-                             sfd_lane=3, ident=ident, required=outcome == "admit")
+                             kind=KIND_PTP if h.ptp else KIND_SUP, sfd_cycle=arrival.sfd[0],
+                             sfd_lane=arrival.sfd[1], ident=ident, required=outcome == "admit")
 
         record = {"port": port, "state": state, "failed": failed, "deliverable": deliverable and il_outcome != "drop",
                   "payload": payload, "klass": klass, "ident": ident, "holders": [],
@@ -984,7 +992,7 @@ class NodeModel:
             self._count(port, CNT_OVERSIZE)
         klass = self.frame_class(port, h)
         ident = arrival.ident if arrival.ident is not None else ("lan", port, arrival.end)
-        host = dict(ingress=port, klass=klass, sfd_cycle=arrival.start + 1, sfd_lane=3, ident=ident)
+        host = dict(ingress=port, klass=klass, sfd_cycle=arrival.sfd[0], sfd_lane=arrival.sfd[1], ident=ident)
         window = (arrival.end, arrival.end + STREAM_ADMIT)
         cells = sm.cells_of(len(payload))
         charge = (cells, cells)

@@ -332,6 +332,25 @@ def test_ptp_reaches_host_twice_and_interlink_once():
     assert len(on(expected, PORT_IL)) == 1
 
 
+def test_host_copy_sfd_follows_the_start_lane():
+    # seven bytes after the Start: lane 0 gives lane 3 of the next cycle, lanes 1 to 3 the cycle after
+    places = {0: (11, 3), 1: (12, 0), 2: (12, 1), 3: (12, 2)}
+    for lane, place in places.items():
+        node = model()
+        arrival = RingArrival(port=PORT_A, data=ptp_frame(PEER, 40 + lane, 0x77), start=10, end=30, lane=lane)
+        host = on(node.run(ring=[arrival]), PORT_HOST)
+        assert [(e.sfd_cycle, e.sfd_lane) for e in host] == [place]
+
+
+def test_untagged_ptp_on_a_ring_is_dropped_and_counted():
+    node = model()
+    body = struct.pack(">H", nm.ETYPE_PTP) + ptp_body(0, 0x77)
+    data = PTP_GROUP + PEER + body
+    expected = node.run(ring=[ring(PORT_B, data + nm.fcs_bytes(data), 10)])
+    assert expected == []
+    assert node.counters[PORT_B][nm.CNT_UNTAGGED].low == 1
+
+
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
