@@ -50,17 +50,17 @@ class Master:
         return tp.PtpMessage(kind, sequence_id, domain=self.domain, clock_identity=self.clock, port_number=1,
                              **fields)
 
-    def send(self, data, ident, corrupt=None):
-        return self.env.rings[self.port].send(data, ident=ident, corrupt=corrupt)
+    def send(self, data, ident, corrupt=None, lane=0):
+        return self.env.rings[self.port].send(data, ident=ident, corrupt=corrupt, lane=lane)
 
-    def sync(self, two_step, correction=0, vlan=None, trailer=0, corrupt=None, sequence_id=None):
+    def sync(self, two_step, correction=0, vlan=None, trailer=0, corrupt=None, sequence_id=None, lane=0):
         if sequence_id is None:
             self.sequence_id += 1
             sequence_id = self.sequence_id
         message = self.message(tp.SYNC, sequence_id, two_step=two_step, correction=correction,
                                timestamp=(1000 + sequence_id, 250_000_000))
         ident = ("sync", self.port, self.index, sequence_id, self.hsr_seq)
-        return self.send(self.frame(message, vlan, trailer), ident, corrupt)
+        return self.send(self.frame(message, vlan, trailer), ident, corrupt, lane)
 
     def follow_up(self, sequence_id=None, correction=0, vlan=None):
         sequence_id = self.sequence_id if sequence_id is None else sequence_id
@@ -98,8 +98,9 @@ async def settle(env, cycles=200):
     await env.cycles(cycles)
 
 
-async def start(dut, seed, age=None, enable=True, latencies=True):
+async def start(dut, seed, age=None, enable=True, latencies=True, lane_starts=False):
     env = TcEnv(dut, seed=seed)
+    env.lane_starts = lane_starts
     await env.start()
     if latencies:
         await set_latencies(env)
@@ -144,6 +145,34 @@ async def test_correction_both_directions(dut):
             await settle(env, 60)
     await env.check_tc("tc_both_directions")
     assert len(edits(env)) == 8, "expected 8 edits, checked %d" % len(edits(env))
+
+
+@cocotb.test()
+async def test_one_step_sync_start_lanes(dut):
+    """One-step Syncs from A and from B with their Start in lanes 1 to 3, with and without VLAN,
+    egress idle. The model takes each frame's SFD cycle and lane from the pins, so the ingress
+    time carries the lane offsets of the MAC timestamps, and every residence must be within
+    3.2 ns of it."""
+    env = await start(dut, 403, lane_starts=True)
+    masters = {A: Master(env, A, 5), B: Master(env, B, 6)}
+    sent = []
+    for vlan in (None, VLAN_PTP):
+        for lane in (1, 2, 3):
+            for port in (A, B):
+                record = masters[port].sync(False, correction=0x0BAD_0000 + lane, vlan=vlan, lane=lane)
+                sent.append((port, lane, record))
+                await settle(env, 100)
+    await env.check_tc("tc_start_lanes")
+    for port, lane, record in sent:
+        cycle, sfd_lane = record.sfd
+        seen = [f for f in env.watch[(port, "rx")].frames if f.cycle == cycle]
+        assert [f.lane for f in seen] == [sfd_lane] and sfd_lane == lane - 1, (
+            "the Start in lane %d of %s reached the pins with its SFD in lanes %s"
+            % (lane, nm.PORT_NAMES[port], [f.lane for f in seen]))
+    records = edits(env)
+    assert len(records) == len(sent), "expected %d edits, checked %d" % (len(sent), len(records))
+    worst = max(abs(r["out"] - r["want"]) for r in records) / NS
+    env.log.info("start lanes 1 to 3: worst correction error %.3f ns", worst)
 
 
 @cocotb.test()
