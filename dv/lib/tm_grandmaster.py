@@ -70,6 +70,8 @@ class Grandmaster:
         self.correction_error = [0, 0]
         self.origin_error = [0, 0]
         self.vlan = [None, None]
+        # a port set here carries the grandmaster's messages without the HSR tag
+        self.untagged = [False, False]
         self.drop_follow_up = lambda port, sequence: False
         self.wrong_follow_up = lambda port, sequence: False
         self.follow_up_delay = lambda port, sequence: FOLLOW_UP_GAP
@@ -134,22 +136,24 @@ class Grandmaster:
         return self.hsr_sequence
 
     def _frame(self, port, message, hsr_sequence):
-        return tm_ptp.ptp_frame(message, GM_MAC, vlan=self.vlan[port], hsr=(port, hsr_sequence))
+        hsr = None if self.untagged[port] else (port, hsr_sequence)
+        return tm_ptp.ptp_frame(message, GM_MAC, vlan=self.vlan[port], hsr=hsr)
 
-    def inject(self, port, message):
+    def inject(self, port, message, lane=0):
         """Sends one more message on a ring input now, outside the grandmaster's schedule."""
         record = self.env.rings[port].send(self._frame(port, message, self._hsr()),
-                                           ident=("extra", port, message.message_type, message.sequence_id))
+                                           ident=("extra", port, message.message_type, message.sequence_id),
+                                           lane=lane)
         self.sent.append(SentSync(port, message.message_type, message.sequence_id, 0, message.correction, record))
         return record
 
-    async def send_sync(self, port, sequence, two_step=False, shift=0, follow_up_gap=FOLLOW_UP_GAP):
-        """A Sync outside the schedule with its Start at the next cycle, its time `shift` units
-        behind the grandmaster's at its SFD; a two-step Sync gets its Follow_Up follow_up_gap
-        cycles later. Returns the Sync's SentSync."""
+    async def send_sync(self, port, sequence, two_step=False, shift=0, follow_up_gap=FOLLOW_UP_GAP, lane=0):
+        """A Sync outside the schedule with its Start in `lane` of the next cycle, its time `shift`
+        units behind the grandmaster's at its SFD; a two-step Sync gets its Follow_Up
+        follow_up_gap cycles later. Returns the Sync's SentSync."""
         await FallingEdge(self.env.dut.clk)
         planned = self.env.now() + 1
-        arrival = self.clock.at(sfd_ps(planned))
+        arrival = self.clock.at(sfd_ps(planned, lane))
         told = arrival - shift
         origin = told >> 16 << 16
         timestamp = divmod(origin >> 16, NS_PER_SEC)
@@ -159,7 +163,7 @@ class Grandmaster:
         else:
             message = tm_ptp.sync(sequence, two_step=False, correction=told - origin, timestamp=timestamp,
                                   clock_identity=self.identity, domain=self.domain)
-        self.inject(port, message)
+        self.inject(port, message, lane)
         entry = self.sent[-1]
         entry.origin = origin
         entry.truth = arrival

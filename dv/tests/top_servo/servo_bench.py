@@ -115,6 +115,8 @@ class ServoBench:
         self.polling = False
         self.monitor_task = None
         self.model = None
+        # cycles from the model's close of a stepping round to PTP time taking the step
+        self.step_delay = STEP_DELAY
         self.enabled_at = None
         self.recorded = False
 
@@ -364,8 +366,8 @@ class ServoBench:
                 continue
             seen.add(id(entry))
             entry.t2 = t2
-            # the ring inputs start every frame in lane 0, so the SFD is on the pins a cycle later
-            parsed.stamped = entry.record.start + 1
+            parsed.stamped, _ = entry.record.sfd
+            parsed.lane = entry.record.lane
             events.append((entry.record.end + RX_DELAY, 1, "frame", entry.port, parsed))
         missing = [e for e in self.gm.sent if e.record.sent and id(e) not in seen
                    and not any(low <= e.record.end <= high + 64 for low, high in zip(self.env.resets,
@@ -395,7 +397,7 @@ class ServoBench:
         return used
 
     def run_model(self, stop):
-        model = sv.ServoModel(step_delay=STEP_DELAY)
+        model = sv.ServoModel(step_delay=self.step_delay)
         model.substitute = self._substitute
         for event in self._events():
             cycle, kind = event[0], event[2]

@@ -10,8 +10,9 @@ from cocotb.triggers import FallingEdge
 # the scenario bench of the top_servo suite is shared, not copied
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top_servo"))
 
+import node_model as nm  # noqa: E402
 import servo_model as sv  # noqa: E402
-from servo_bench import INTERVAL, POLL, SETTLE, STATE_SLACK, ServoBench  # noqa: E402
+from servo_bench import INTERVAL, POLL, RX_DELAY, SETTLE, STATE_SLACK, ServoBench  # noqa: E402
 from servo_model import UNIT  # noqa: E402
 from tm_grandmaster import clock_at_second  # noqa: E402
 
@@ -60,6 +61,7 @@ class FaultBench(ServoBench):
         self.pps_falls = []
         # cycles within which rounds may close too close together for the polls to read each
         self.burst_window = None
+        self.more_windows = []
 
     async def start(self, *args, **kwargs):
         await super().start(*args, **kwargs)
@@ -74,7 +76,7 @@ class FaultBench(ServoBench):
         before = len(self.snapshots)
         errors = len(self.errors)
         await super()._poll()
-        if self.burst_window is not None and self.burst_window[0] <= self.now() <= self.burst_window[1]:
+        if any(low <= self.now() <= high for low, high in self.windows()):
             del self.errors[errors:]
         if len(self.snapshots) == before:
             return
@@ -100,15 +102,18 @@ class FaultBench(ServoBench):
 
     def compare_rounds(self, model):
         errors = super().compare_rounds(model)
-        if self.burst_window is None:
-            return errors
-        low, high = self.burst_window
-        unread = ["the model closes round %d (epoch %d) at cycle %d" % (r.number, r.epoch, r.cycle)
-                  for r in model.rounds if low <= r.cycle <= high]
-        # the addend of a later round of the burst may be in use before that round is reported
-        early = ["round %d (epoch %d, read at cycle %d): SERVO_ADDEND" % (s.count, s.epoch, s.cycle)
-                 for s in self.snapshots if low <= s.cycle <= high + POLL + SETTLE]
+        unread = []
+        early = []
+        for low, high in self.windows():
+            unread += ["the model closes round %d (epoch %d) at cycle %d" % (r.number, r.epoch, r.cycle)
+                       for r in model.rounds if low <= r.cycle <= high]
+            # the addend of a later round of the burst may be in use before that round is reported
+            early += ["round %d (epoch %d, read at cycle %d): SERVO_ADDEND" % (s.count, s.epoch, s.cycle)
+                      for s in self.snapshots if low <= s.cycle <= high + POLL + SETTLE]
         return [e for e in errors if not any(e.startswith(text) for text in unread + early)]
+
+    def windows(self):
+        return ([self.burst_window] if self.burst_window is not None else []) + self.more_windows
 
     def compare_pps(self, model):
         # the base check calls this last with the model, so the checks of this bench join its list
@@ -170,6 +175,39 @@ class FaultBench(ServoBench):
                         read["count"], read["epoch"], sv.COUNTER_NAMES[index], value, want))
         return errors
 
+    # messages without a host copy ---------------------------------------------------
+    def _frame_events(self):
+        """An untagged message on a ring port reaches the servo but not the host (section 3.2 of
+        the interface specification), so it has no host time stamp. A Sync of that kind takes the
+        stamp of its twin on the other port, which must have started in the same cycle and lane,
+        since both ports stamp the SFD from the same PTP time and no PHY latency is set here."""
+        everything = self.gm.sent
+        untagged = [e for e in everything if e.record.sent and not nm.parse(bytes(e.record.wire[:-4])).hsr]
+        self.gm.sent = [e for e in everything if all(e is not u for u in untagged)]
+        try:
+            events = super()._frame_events()
+        finally:
+            self.gm.sent = everything
+        for entry in untagged:
+            record = entry.record
+            parsed = sv.parse_ptp(bytes(record.wire[:-4]))
+            if parsed is None:
+                continue
+            if parsed.message_type == sv.SYNC:
+                twin = next((e for e in everything if e.port != entry.port and e.message_type == entry.message_type
+                             and e.sequence == entry.sequence and e.record.sent
+                             and (e.record.start, e.record.lane) == (record.start, record.lane)
+                             and getattr(e, "t2", None) is not None), None)
+                if twin is None:
+                    self.errors.append("untagged Sync %d on ring %s has no stamped twin on the other ring"
+                                       % (entry.sequence, nm.PORT_NAMES[entry.port]))
+                    continue
+                parsed.t2 = entry.t2 = twin.t2
+            parsed.stamped, _ = record.sfd
+            parsed.lane = record.lane
+            events.append((record.end + RX_DELAY, 1, "frame", entry.port, parsed))
+        return events
+
     def log_rounds(self, model, since):
         for result in model.rounds:
             if result.cycle <= since:
@@ -210,9 +248,11 @@ class FaultBench(ServoBench):
         return next((s for s in self.snapshots if (s.epoch, s.count) == (result.epoch, result.number)), None)
 
 
-async def locked_bench(dut, name, config=QUICK, sources=None, **options):
-    """A FaultBench whose grandmaster is far from a second, PTP time 20 ns off, run until LOCKED."""
+async def locked_bench(dut, name, config=QUICK, sources=None, lane_starts=False, **options):
+    """A FaultBench whose grandmaster is far from a second, PTP time 20 ns off, run until LOCKED.
+    lane_starts gives ring inputs that can start a frame in any lane."""
     bench = FaultBench(dut, name)
+    bench.env.lane_starts = lane_starts
     await bench.start(clock_at_second(SECONDS, FAR, RATE), phc_offset=20 * UNIT, config=config, **options)
     await bench.quick_lock(LOCKED_BY, sources=sources)
     return bench

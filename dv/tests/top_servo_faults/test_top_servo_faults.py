@@ -12,7 +12,7 @@ from fault_bench import (CLOCK_STATE, INTERVAL, IRQ_STATUS, LOCKED_BY, PPS_WIDTH
 from servo_bench import POLL, RX_DELAY, STEP_DELAY, Snapshot, signed64
 from servo_model import SECOND, UNIT
 from tm_ptp import FOLLOW_UP
-from tm_grandmaster import clock_at_second
+from tm_grandmaster import GM_MAC, clock_at_second
 from tm_ptp_peer import sfd_ps
 
 NOMINAL = (3 << 32) | 0x33333333
@@ -741,10 +741,10 @@ async def test_babbling_ring_a(dut):
 JUMP = ns(2_000_000)
 
 
-async def sync_at(bench, port, sequence, start, two_step=False, shift=JUMP):
-    """A Sync of the grandmaster on port with its Start on the pins at cycle start."""
+async def sync_at(bench, port, sequence, start, two_step=False, shift=JUMP, lane=0):
+    """A Sync of the grandmaster on port with its Start on the pins in `lane` of cycle start."""
     await bench.until(start - 1)
-    return await bench.gm.send_sync(port, sequence, two_step=two_step, shift=shift)
+    return await bench.gm.send_sync(port, sequence, two_step=two_step, shift=shift, lane=lane)
 
 
 async def both(*coroutines):
@@ -978,3 +978,195 @@ async def test_burst_of_ten_one_step_syncs(dut):
     assert later and all(bench.snapshot_of(r) is not None for r in later[:-1]), (
         "rounds after the burst %s, read %s" % ([r.number for r in later],
                                                 [bench.snapshot_of(r) is not None for r in later]))
+
+
+# -----------------------------------------------------------------------------
+# Untagged Syncs on an HSR ring port
+# -----------------------------------------------------------------------------
+def from_grandmaster(frames, since):
+    return [f for f in frames if f.data[6:12] == GM_MAC and f.start is not None and f.start > since]
+
+
+@cocotb.test()
+async def test_untagged_syncs_on_ring_b(dut):
+    """DANH, LOCKED with A, B and the PPS over two ring paths of the same length. The grandmaster's
+    messages on ring B then come without an HSR tag, B's Follow_Up correction 40 ns off. Ring B's
+    receiver reads every frame of its port (section 3.16.1), so B's samples are taken and voted
+    as the model gives. At the ring the frames are dropped (section 3.2): UNTAGGED of B counts
+    each, none is forwarded to A or delivered to the interlink, and the host gets the PTP copies
+    of ring A only, because the untagged rule comes before the host delivery."""
+    bench = await locked_bench(dut, "untagged_ring_b", paths=(150, 150))
+    gm = bench.gm
+    env = bench.env
+    await bench.between_rounds()
+    since = bench.now()
+    before = await env.read_counter(nm.PORT_B, nm.CNT_UNTAGGED)
+    gm.untagged[nm.PORT_B] = True
+    gm.correction_error[nm.PORT_B] = ns(40)
+    await bench.until(since + 6 * INTERVAL)
+    model = await bench.check()
+
+    # the servo took B's untagged messages
+    untagged = [e for e in gm.sent if e.port == nm.PORT_B and e.record.sent and e.record.start > since]
+    tagged_a = [e for e in gm.sent if e.port == nm.PORT_A and e.record.sent and e.record.start > since]
+    syncs = [e for e in untagged if e.message_type == tm_ptp.SYNC]
+    assert len(syncs) >= 5 and all(getattr(e, "t2", None) is not None for e in syncs), (
+        "%d untagged Syncs on B, %d with a time stamp" % (len(syncs), sum(hasattr(e, "t2") for e in syncs)))
+    with_b = [r for r in model.rounds if r.cycle > since and sv.SOURCE_B in r.samples]
+    assert len(with_b) >= len(syncs) - 1, "the model has %d rounds with B after %d untagged Syncs" % (
+        len(with_b), len(syncs))
+    read_b = [s for s in bench.snapshots if s.cycle > since and sv.SOURCE_B in s.taking]
+    assert len(read_b) >= len(with_b) - 1, "%d round reports name B, the model has %d rounds with it" % (
+        len(read_b), len(with_b))
+    bench.assert_stays(sv.LOCKED, since)
+
+    # the ring port dropped them
+    counted = await env.read_counter(nm.PORT_B, nm.CNT_UNTAGGED) - before
+    assert counted == len(untagged), "UNTAGGED of B rose by %d for %d untagged frames" % (counted, len(untagged))
+    board = await env.check("untagged_ring_b", timestamps=False)
+    observed = env.observed()
+    forwarded = from_grandmaster(observed[nm.PORT_A], since)
+    assert not forwarded, "%d grandmaster frames left ring A after B turned untagged" % len(forwarded)
+    delivered = from_grandmaster(observed[nm.PORT_IL], since)
+    assert len(delivered) == len(tagged_a), "%d grandmaster frames on the interlink, ring A sent %d" % (
+        len(delivered), len(tagged_a))
+    host = from_grandmaster(observed[nm.PORT_HOST], since)
+    ports = sorted({f.ingress_port for f in host})
+    assert ports == [nm.PORT_A] and len(host) == len(tagged_a), (
+        "host copies from ports %s: %d, ring A sent %d" % (ports, len(host), len(tagged_a)))
+    assert board.errors == []
+
+
+# -----------------------------------------------------------------------------
+# Start lanes around a servo step
+# -----------------------------------------------------------------------------
+# per step: (lane, SFD cycle less the block's first stepped cycle) on A and on B
+LANE_STEPS = (((0, -1), (0, 0)),
+              ((1, 0), (2, 0)),
+              ((3, 0), (1, 1)))
+# the block's first stepped cycle less the model's lies within these, by the step tests above
+STEP_SPREAD = (-5, 6)
+
+
+def start_for(sfd_cycle, lane):
+    """The Start cycle that puts a Start in `lane` with its SFD in sfd_cycle."""
+    return sfd_cycle - (lane + 7) // 4
+
+
+def stepped_on_host(bench, entry):
+    """Whether the host copy of a Sync carries the time after the step, from its stamp."""
+    bench.env.collect()
+    for frame in bench.env.host.received:
+        if frame.kind != 1 or frame.bad or frame.ingress_port != entry.port:
+            continue
+        stamp = frame.timestamp
+        t2 = sv.timestamp_units(stamp >> 48, stamp >> 16 & 0xFFFFFFFF, stamp & 0xFFFF)
+        parsed = sv.parse_ptp(frame.data, t2)
+        if parsed is None or (parsed.message_type, parsed.sequence, parsed.correction) != (
+                sv.SYNC, entry.sequence, entry.correction):
+            continue
+        error = (t2 - entry.truth) / UNIT
+        if abs(error) < 200:
+            return False
+        if abs(error + JUMP / UNIT) < 200:
+            return True
+        raise AssertionError("Sync %d on %s stamped %.1f ns from the grandmaster's time" % (
+            entry.sequence, nm.PORT_NAMES[entry.port], error))
+    raise AssertionError("no host copy of Sync %d on %s" % (entry.sequence, nm.PORT_NAMES[entry.port]))
+
+
+async def lanes_at_step(bench, pair, number, delay):
+    """A servo step, then one-step Syncs on A and B placed by pair around the step's first cycle,
+    the model's plus delay. Returns the placed Syncs as (entry, lane, offset, close, sequence)."""
+    close, taken, sequence, _ = await servo_step(bench)
+    # both Syncs may be samples whose round closes a few cycles after the stepping round
+    bench.more_windows.append((close, close + STEP_DELAY + 400))
+    sequence = (sequence + 1 + number) & 0xFFFF
+    sends = [sync_at(bench, port, sequence, start_for(taken + delay + offset, lane), lane=lane)
+             for port, (lane, offset) in zip((nm.PORT_A, nm.PORT_B), pair)]
+    entries = await both(*sends)
+    await bench.until(bench.gm.next_tick() + 1_600)
+    return [(entry, lane, offset, close, sequence) for entry, (lane, offset) in zip(entries, pair)]
+
+
+@cocotb.test()
+async def test_sync_start_lanes_around_a_servo_step(dut):
+    """LOCKED without the PPS; again and again a lone Sync 2 ms off steps PTP time, and one-step
+    Syncs on A and B from the same time have their SFD around the first cycle of the stepped
+    time, with their Start in lanes 0 to 3. The specification gives that cycle only as about 24
+    after the stepping round, so lane-0 Syncs first find it from their host stamps, and the
+    model takes the step there. The model decides which Syncs are dropped. By section 3.16.3
+    those stamped before the step and those with the Start in lanes 1 to 3 stamped in the first
+    stepped cycle are dropped without a count, and the others are samples whose rounds are
+    voted."""
+    bench = await locked_bench(dut, "lanes_around_step", pps=False, lane_starts=True)
+    placed = []
+
+    # the block's first stepped cycle, from lane-0 Syncs on either side of it
+    low, high = STEP_SPREAD
+    while low < high:
+        span = high - low
+        probes = (low + span // 3, low + 2 * span // 3)
+        found = await lanes_at_step(bench, tuple((0, p) for p in probes), len(placed), 0)
+        placed += [(entry, lane, offset, close, sequence, 0) for entry, lane, offset, close, sequence in found]
+        for entry, _, offset, _, _ in found:
+            if stepped_on_host(bench, entry):
+                high = min(high, offset)
+            else:
+                low = max(low, offset + 1)
+        assert low <= high, "the host stamps place the step nowhere (%d, %d)" % (low, high)
+    delay = low
+    bench.step_delay += delay
+    bench.log.info("PTP time takes a servo step %d cycles after the model's close", bench.step_delay)
+
+    for pair in LANE_STEPS:
+        found = await lanes_at_step(bench, pair, len(placed), delay)
+        placed += [(entry, lane, offset + delay, close, sequence, 1) for entry, lane, offset, close, sequence
+                   in found]
+    await bench.wait_state(sv.LOCKED, 8 * INTERVAL)
+    await bench.wait_rounds(1)
+    # the placement against the block's step is checked first, so a misplaced Sync is not
+    # reported as a servo error
+    failure = None
+    try:
+        model = await bench.check()
+    except AssertionError as error:
+        failure = error
+        model = bench.model
+
+    def describe(entry, lane, offset, sequence):
+        return "%s's Sync %d, Start in lane %d, SFD %+d cycles from the step" % (
+            nm.PORT_NAMES[entry.port], sequence, lane, offset - delay)
+
+    for entry, lane, offset, close, sequence, _ in placed:
+        bench.log.info("%s: SFD at %s, PTP time there %s ns from the grandmaster's",
+                       describe(entry, lane, offset, sequence), entry.record.sfd, stamp_error(entry))
+    for entry, lane, offset, close, sequence, _ in placed:
+        what = describe(entry, lane, offset, sequence)
+        taken = close + bench.step_delay
+        assert entry.record.sfd[0] == close + STEP_DELAY + offset and entry.record.lane == lane, (
+            "%s placed at %s" % (what, entry.record.sfd))
+        assert_stamped(entry, entry.record.sfd[0] >= taken, what)
+        stepping_round(bench, close)
+    if failure is not None:
+        raise failure
+
+    dropped = {(s, q) for _, s, q in model.stale_syncs}
+    for entry, lane, offset, close, sequence, _ in placed:
+        source = sv.SOURCE_A if entry.port == nm.PORT_A else sv.SOURCE_B
+        what = describe(entry, lane, offset, sequence)
+        first = entry.record.sfd[0] - close - bench.step_delay
+        # section 3.16.3 written out: the lane rule applies in the first stepped cycle only
+        stale = first < 0 or (first == 0 and lane != 0)
+        assert ((source, sequence) in dropped) == stale, "%s: the model %s it" % (
+            what, "drops" if (source, sequence) in dropped else "keeps")
+        rounds = [r for r in model.rounds if sequence_of(model, r) == sequence and source in r.samples]
+        if stale:
+            assert not rounds, "%s is in rounds %s" % (what, [r.number for r in rounds])
+        else:
+            assert len(rounds) == 1 and not rounds[0].stepped, "%s: rounds %s" % (
+                what, [(r.number, r.stepped) for r in rounds])
+            assert bench.snapshot_of(rounds[0]) is not None, "the round of %s was not read" % what
+    lanes = sorted({(lane, entry.record.sfd[0] - close - bench.step_delay)
+                    for entry, lane, _, close, _, final in placed if final})
+    assert lanes == [(0, -1), (0, 0), (1, 0), (1, 1), (2, 0), (3, 0)], "placements %s" % lanes
