@@ -238,8 +238,8 @@ interlink, with its HSR tag removed, when its verdict is new and it is a
 multicast or is addressed to ``OWN_MAC`` or a registered host address.
 Supervision frames are never delivered to the interlink.
 
-PTP and supervision frames are also delivered to the host, every copy from
-either ring port, with the HSR tag removed, the ingress port, the frame kind
+HSR-tagged PTP and supervision frames are also delivered to the host, every
+copy from either ring port, with the HSR tag removed, the ingress port, the frame kind
 and the ingress timestamp. These host copies are exempt from the duplicate
 verdict. The interlink copy of a PTP frame takes the ordinary verdict.
 
@@ -1140,7 +1140,7 @@ nanoseconds, and is applied through the same port as a host step (section
 4.7). A step keeps I and sets the addend to N + I. It drops both pending
 Syncs, the open round, every closed round still queued for the vote and the
 PPS sample, counts in ``STEPS`` and enters LOCKING. PTP time takes the step
-about 24 cycles after the stepping round closes. Samples that arrive in that
+about 30 cycles after the stepping round closes. Samples that arrive in that
 gap count in ``SAMPLES`` and are then dropped with their rounds, which are
 neither voted nor counted in ``ROUND_COUNT``.
 
@@ -1163,11 +1163,11 @@ a count.
 A Sync stamped after PTP time has taken the step is a good sample like any
 other. A Sync whose SFD was stamped before PTP time took the step but that
 ends after it carries the time from before the step and would make a second
-step, so it is dropped without a count. A Sync that ends before the step is
-a sample like any other and is dropped with its round as above. The same holds for a
-Sync with its Start in lanes 1 to 3 stamped in the first cycle of the
-stepped time. A Follow_Up is never dropped this way, so one whose Sync was
-dropped counts in ``FU_UNMATCHED``.
+step, so it is dropped without a count. A Sync with its Start in lanes 1 to
+3 stamped in the first cycle of the stepped time is dropped in the same way.
+A Sync that ends before the step is a sample like any other and is dropped
+with its round as above. A Follow_Up is never dropped this way, so one whose
+Sync was dropped counts in ``FU_UNMATCHED``.
 
 3.16.4 Clock state
 ~~~~~~~~~~~~~~~~~~
