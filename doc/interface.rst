@@ -444,8 +444,11 @@ port's ``PD_DELAY`` (section 4.14) times 2^8 and plus the ingress port's
 whether ``PD_STATUS`` bit 0 is set or not, so software watches that bit and
 interrupt bit 7 or 8 for a link whose delay is not being measured. A Sync forwarded from A leaves B corrected
 with A's link delay and asymmetry, and the other way round. ``PD_DELAY`` and
-``ASYM`` are taken as they stand while the frame leaves, so a change that
-falls within the frame's transmission may apply its old or its new value.
+``ASYM`` are taken as they stand in the seventh cycle before the first byte of
+the Sync's correctionField is on the egress pins. A write to ``ASYM``
+therefore applies to every Sync whose correctionField starts on the pins in
+the seventh cycle after the write's response or later, and an earlier Sync
+takes the old value. A Follow_Up carries the delta formed for its Sync.
 
 The messages are edited as the table below gives. Every other PTP message
 type is forwarded unchanged.
@@ -1236,6 +1239,8 @@ write to a read-only or undefined address is ignored with ``OKAY``. Reserved
 bits read as 0. The slave accepts a transfer in the first cycle after reset
 ends. A write and a read in the same cycle are both served, the write
 first, so the read returns the written value.
+Cycles counted from a write's response are counted from the first cycle in
+which ``bvalid`` is high for that write.
 
 4.2 Map
 -------
@@ -1451,11 +1456,17 @@ seconds (signed) plus ``PHC_NS`` nanoseconds. Writing bit 2 latches the whole
 time into the ``PHC_LATCH`` registers at once. The new time is seen by
 timestamps taken from the fourth cycle after the write's response on. The
 clock advances by ``PHC_ADDEND_NS`` + ``PHC_ADDEND_FRAC`` x 2^-32 ns each
-cycle.
+cycle. A write to either addend register takes effect from the same fourth
+cycle after its response. The time of that cycle is the last one reached
+with the old addend, and every later cycle adds the new one. The two
+registers take effect separately, each with its own write.
 
 A timestamp is the PHC time of the cycle in which the SFD is on the XGMII
 pins, plus 0.8 ns for each lane the SFD sits above lane 0, minus the port's
 receive PHY latency on receive and plus its transmit PHY latency on transmit.
+A write to ``PHY_RX_LAT`` or ``PHY_TX_LAT`` applies to every frame whose
+Start is on the port's XGMII pins in the cycle before the write's response
+or later, and an earlier frame takes the old value.
 
 4.8 Counters
 ------------
