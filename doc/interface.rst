@@ -1523,7 +1523,8 @@ Bit  Event
 1    transmit timestamp FIFO not empty
 2    transmit timestamp FIFO overflow (the new entry is lost)
 3    duplicate-table eviction
-4    tail drop at any egress
+4    a frame counted in ``TAIL_DROP`` at any egress, a discard at a mode change
+     included
 5    a capture FIFO not empty (a level, like bit 1)
 6    capture FIFO overflow (an edge lost)
 7    peer-delay fault on ring A: an exchange lost, double or out of bound, a
