@@ -145,7 +145,10 @@ rules at the unit's ports are the following.
   does not shorten or lengthen it.
 * A tick that starts a pulse while one is high restarts the width from that
   tick.
-* Reset drives ``pps_out`` low at once.
+* Reset drives ``pps_out`` low at once and clears the remaining width, so a
+  pulse cut by reset does not resume. The clock holds at zero through reset
+  and restarts from zero after it, so the first tick after reset is the first
+  second that it reaches by counting from zero.
 
 The gate inputs come straight from the register block's flops, so a new
 ``PPS_CTRL`` or ``CLOCK_STATE`` value first seen in cycle t gates the ticks

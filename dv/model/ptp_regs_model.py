@@ -390,6 +390,8 @@ class PpsModel:
 
     Events are keyed by the cycle in which they take effect: ("set", sec, ns), ("step", sec, ns),
     ("addend", value), ("ctrl", value), ("state", value), ("width", value), ("reset", 1 or 0).
+    The time holds at zero through reset and counts again from the third cycle after the
+    ("reset", 0) event, the first cycle with rst low being the one before that event.
     A set or step keyed to cycle c changes the time of cycle c.  With first = 1 the set cycle
     already shows one increment beyond the set value.
     """
@@ -402,13 +404,14 @@ class PpsModel:
         addend = NOMINAL_ADDEND
         regs = {"ctrl": 0, "state": 0, "width": RW[PPS_WIDTH][1]}
         in_reset = False
+        held_until = start
         remaining = 0
         previous_seconds = None
         times = {}
         levels = {}
         for cycle in range(start, stop):
             jumped = False
-            if cycle != start:
+            if cycle > held_until and not in_reset:
                 phc.cycle(addend)
             for event in events.get(cycle, ()):
                 kind = event[0]
@@ -428,7 +431,10 @@ class PpsModel:
                     addend = event[1]
                 elif kind == "reset":
                     in_reset = bool(event[1])
-                    if in_reset:
+                    if not in_reset:
+                        # the clock restarts at zero, which the bus shows for two more cycles
+                        held_until = cycle + 2
+                    else:
                         phc.reset()
                         addend = NOMINAL_ADDEND
                         regs = {"ctrl": 0, "state": 0, "width": RW[PPS_WIDTH][1]}

@@ -304,3 +304,16 @@ def test_reset_ends_pulse():
     model = PpsModel()
     model.run(0, 40, events)
     assert [c for c in range(40) if model.levels[c]] == [9, 10, 11]
+
+
+def test_time_held_at_zero_through_reset():
+    events = {0: gate_open(0), 5: [("set", 1, NS - 10)], 12: [("reset", 1)], 60: [("reset", 0)]}
+    model = PpsModel()
+    model.run(0, 80, events)
+    one = (NOMINAL_ADDEND >> 32) << 16 | (NOMINAL_ADDEND & 0xFFFFFFFF) >> 16
+    assert model.time_at(11) >> 48 == 2
+    assert [model.time_at(c) for c in range(12, 63)] == [0] * 51
+    assert model.time_at(63) == one
+    assert model.time_at(64) == 2 * one or model.time_at(64) == 2 * one + 1
+    assert model.rising_edges() == [9]
+    assert not any(model.levels[c] for c in range(12, 80))
