@@ -5,12 +5,12 @@ import logging
 import os
 import warnings
 
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 import node_model as nm
+from tm_clock import start_clock
 from tm_fabric import StreamPort
 from tm_ring import CLOCK_STEPS, RingNeighbour, cycle_of
 from tm_scoreboard import Scoreboard
@@ -53,7 +53,7 @@ class TopEnv:
     # start and reset ---------------------------------------------------------------
     async def start(self, configure=True):
         dut = self.dut
-        Clock(dut.clk, CLOCK_STEPS, unit="step").start()
+        start_clock(dut.clk, CLOCK_STEPS, "step")
         dut.rst.value = 1
         dut.pps_in.value = 0
         dut.event_in.value = 0

@@ -6,10 +6,10 @@ import os
 from collections import Counter
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 import node_model as nm
+from tm_clock import start_clock
 from tm_env import build_dir
 from tm_fabric import StreamPort
 from tm_prp import ModeEnv
@@ -668,7 +668,7 @@ class PairEnv:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_STEPS, unit="step").start()
+        start_clock(dut.clk, CLOCK_STEPS, "step")
         for env in self.engines:
             env.dut.rst.value = 1
             env.dut.pps_in.value = 0

@@ -5,13 +5,13 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from axis_model import TUSER_BAD, TUSER_SOF, Beat, IngressModel, host_kind
 from tm_stream import StreamDriver, StreamFrame, StreamMonitor
+from tm_clock import start_clock
 
 CLOCK_NS = 3.2
 MAX_LEN = 1528
@@ -27,7 +27,7 @@ DESC_SUP = 30
 # Bench helpers
 # -----------------------------------------------------------------------------
 async def start(dut, max_len=MAX_LEN, init=True):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    start_clock(dut.clk, CLOCK_NS, "ns")
     dut.init_done.value = 0
     dut.cfg_enable.value = 1
     dut.cfg_max_len.value = max_len

@@ -3,8 +3,9 @@
 # =============================================================================
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from tm_clock import start_clock
 
 # -----------------------------------------------------------------------------
 # Constants
@@ -142,7 +143,7 @@ class Driver:
 
 
 async def start(dut):
-    Clock(dut.clk, PERIOD_PS, unit="ps").start()
+    start_clock(dut.clk, PERIOD_PS, "ps")
     dut.cfg_aging.value = 0
     dut.cfg_suppress_age.value = 4
     dut.cfg_skew_time.value = 0

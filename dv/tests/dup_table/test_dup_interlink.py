@@ -2,10 +2,10 @@
 # test_dup_interlink.py : interlink requester, stale and skew-time rules, sweep
 # =============================================================================
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import dup_model as dm
+from tm_clock import start_clock
 
 PERIOD_PS = 3200
 UNIT = dm.COARSE_CYCLES
@@ -45,7 +45,7 @@ class Harness:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, PERIOD_PS, unit="ps").start()
+        start_clock(dut.clk, PERIOD_PS, "ps")
         dut.cfg_aging.value = 0
         dut.cfg_suppress_age.value = 4
         dut.cfg_skew_time.value = self.skew_time

@@ -4,12 +4,12 @@
 import os
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import Edge, FallingEdge, First, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
 import dup_model as dm
 import dup_scenarios as sc
+from tm_clock import start_clock
 
 PERIOD_PS = 3200
 FAST_FORWARD = 200
@@ -142,7 +142,7 @@ async def run_bench(dut, bench, max_cycles=400000):
 
 
 async def run_all(dut, benches):
-    Clock(dut.clk, PERIOD_PS, unit="ps").start()
+    start_clock(dut.clk, PERIOD_PS, "ps")
     failures = []
     for bench in benches:
         errors = await run_bench(dut, bench)

@@ -6,12 +6,12 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import hsr_frames as hf
 import prp_frames as pf
 import tm_defs
+from tm_clock import start_clock
 
 GOOSE = "01:0c:cd:01:00:01"
 NODE = "02:00:5e:10:00:01"
@@ -284,7 +284,7 @@ class Sink:
 
 
 async def setup(dut, cfg):
-    cocotb.start_soon(Clock(dut.clk, 3.2, unit="ns").start())
+    start_clock(dut.clk, 3.2, "ns")
     cfg.apply(dut)
     dut.rst.value = 1
     for prefix in ("ring", "il", "host"):

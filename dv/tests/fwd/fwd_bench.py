@@ -5,7 +5,6 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 import fwd_model as fm
@@ -13,6 +12,7 @@ import mode_rules as mr
 import tm_defs
 import dup_standin
 from dup_standin import DupStandIn
+from tm_clock import start_clock
 
 HDR_ZERO = dict.fromkeys(tm_defs.HDR_FIELDS, 0)
 NPORT = 4
@@ -161,7 +161,7 @@ class FwdBench:
     # start and reset
     # -------------------------------------------------------------------------
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 3.2, unit="ns").start())
+        start_clock(self.dut.clk, 3.2, "ns")
         self.drive_idle()
         self.drive_cfg()
         self.dut.rst.value = 1

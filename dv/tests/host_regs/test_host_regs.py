@@ -5,7 +5,6 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
@@ -13,6 +12,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 import ptp_regs_model as pr
 import regs_model as rm
 import sup_model as su
+from tm_clock import start_clock
 
 CLOCK_NS = 3.2
 LENGTH_ERROR = 13
@@ -102,7 +102,7 @@ def axil_idle(dut):
 
 
 async def start(dut, cycles=5):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    start_clock(dut.clk, CLOCK_NS, "ns")
     idle_inputs(dut)
     axil_idle(dut)
     dut.rst.value = 1
@@ -248,7 +248,7 @@ class EventDriver:
 @cocotb.test()
 async def test_first_cycle_after_reset(dut):
     """A read and a write offered in the first cycle after reset are taken at once."""
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    start_clock(dut.clk, CLOCK_NS, "ns")
     idle_inputs(dut)
     axil_idle(dut)
     dut.rst.value = 1

@@ -4,7 +4,6 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.eth import XgmiiFrame, XgmiiSource
 from scapy.layers.l2 import Ether
@@ -12,6 +11,7 @@ from scapy.layers.l2 import Ether
 from rx_model import STAT_FCS, STAT_OVERSIZE, STAT_TRUNC, STAT_XGMII, run_model
 from xgmii_util import (ERROR, IDLE, PREAMBLE, START, TERM, StreamBuilder, ctrl, data_bytes, wire_frame,
                         with_fcs)
+from tm_clock import start_clock
 
 UNITS_PER_CYCLE = 209715  # 3.2 ns in 2^-16 ns
 SFD_TO_SOF_LATENCY = 6    # Start cycle to first beat, every lane
@@ -55,7 +55,7 @@ class RxBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        start_clock(dut.clk, 3200, "ps")
         dut.cfg_enable.value = 1
         dut.cfg_max_len.value = self.max_len
         dut.cfg_rx_latency.value = self.latency

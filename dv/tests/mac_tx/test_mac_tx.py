@@ -5,12 +5,12 @@ import random
 import zlib
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from cocotbext.eth import XgmiiSink
 from scapy.layers.l2 import Ether
 
 from xgmii_util import LANE_OFFSET, ERROR, IDLE, START, TERM, raw_add, time_add
+from tm_clock import start_clock
 
 UNITS_PER_CYCLE = 209715
 START_LATENCY = 1     # first sof beat offered to Start on the pins, idle MAC
@@ -61,7 +61,7 @@ class TxBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        start_clock(dut.clk, 3200, "ps")
         dut.cfg_enable.value = 1
         dut.cfg_tx_latency.value = self.latency
         self.idle_source()

@@ -7,12 +7,12 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import hsr_frames as hf
 import prp_frames as pf
 import tm_defs
+from tm_clock import start_clock
 
 HDR_FIELDS = {
     "DA": (0, 48),
@@ -135,7 +135,7 @@ class ParserBench:
         self.events = []
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 3.2, unit="ns").start())
+        start_clock(self.dut.clk, 3.2, "ns")
         self.idle()
         cocotb.start_soon(self.monitor())
 

@@ -8,11 +8,11 @@ import random
 import struct
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.queue import Queue
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import hsr_frames as hf
+from tm_clock import start_clock
 
 CLOCK_ID = 0x0011223344556677
 OWN_MAC = 0x0200000000AA
@@ -165,7 +165,7 @@ class PdelayBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        start_clock(dut.clk, 3200, "ps")
         self.apply_cfg()
         dut.cfg_restart.value = 0
         dut.s_valid.value = 0

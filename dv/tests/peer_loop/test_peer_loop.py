@@ -2,12 +2,12 @@
 # test_peer_loop.py : two link partners against each other
 # =============================================================================
 import cocotb
-from cocotb.clock import Clock
 from cocotb.utils import get_sim_time
 
 import node_model as nm
 from tm_ptp_peer import PdelayPeer, PeerClock
 from tm_ring import CLOCK_STEPS, RingNeighbour, cycle_of
+from tm_clock import start_clock
 
 REGISTER_NS = 3.2
 CABLE = {nm.PORT_A: (120.0, 90.5), nm.PORT_B: (310.25, 402.0)}
@@ -26,7 +26,7 @@ class LoopEnv:
         return cycle_of(get_sim_time())
 
     async def start(self):
-        Clock(self.dut.clk, CLOCK_STEPS, unit="step").start()
+        start_clock(self.dut.clk, CLOCK_STEPS, "step")
         self.rings = {port: RingNeighbour(self.dut, port, self.dut.clk) for port in (nm.PORT_A, nm.PORT_B)}
         await self.cycles(8)
 

@@ -4,11 +4,11 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from phc_model import NS_PER_SEC, CaptureFifo, PhcModel, PpsModel
+from tm_clock import start_clock
 
 NOMINAL = (3 << 32) | 0x33333333
 PERIOD_PS = 3200
@@ -47,7 +47,7 @@ class PhcBench:
         self.armed_from = None
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
+        start_clock(self.dut.clk, PERIOD_PS, "ps")
         self.idle_inputs()
         self.dut.rst.value = 1
         await RisingEdge(self.dut.clk)

@@ -4,8 +4,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
+
+from tm_clock import start_clock
 
 # name, kind, depth, width (the instances of tm_common)
 RAMS = [
@@ -68,7 +69,7 @@ def read_port(dut, name, kind):
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+    start_clock(dut.clk, 3200, "ps")
     for name, kind, _, _ in RAMS:
         if kind == "sp":
             drive(dut, name, {"en": 0, "we": 0, "addr": 0, "wdata": 0})

@@ -4,11 +4,11 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from servo_ref import (ADDRESS, COUNTERS, HALF, K, NS, STATE_NAMES, A, B, P, ServoRef, signed,
                        time_units)
+from tm_clock import start_clock
 
 NOMINAL = (3 << 32) | 0x33333333
 GM_ID = 0x0011_22FF_FE33_4455
@@ -93,7 +93,7 @@ class ServoBench:
         self.seen_outcomes = set()
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 3200, unit="ps").start())
+        start_clock(self.dut.clk, 3200, "ps")
         self.idle()
         self.dut.rst.value = 1
         for _ in range(4):

@@ -11,12 +11,12 @@ import subprocess
 import tempfile
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from scapy.all import Raw, wrpcap
 
 import hsr_frames as hf
 import sup_ref as ref
+from tm_clock import start_clock
 
 OWN_MAC = 0x02AABB0000F1
 SUP_CLASS = 5
@@ -137,7 +137,7 @@ class Bench:
     # -------------------------------------------------------------------------
     async def start(self, mode=ref.MODE_DANH, reset=True, unit=None):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        start_clock(dut.clk, 3200, "ps")
         dut.rst.value = 1
         dut.reg_wr_valid.value = 0
         dut.reg_wr_addr.value = 0

@@ -8,12 +8,12 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 from scapy.layers.l2 import Ether
 
 import switch_model as sm
 from tm_defs import DEFS
+from tm_clock import start_clock
 
 CLK_NS = 3.2
 NPORT = 4
@@ -141,7 +141,7 @@ class Harness:
 
     async def start(self, wait_init=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+        start_clock(dut.clk, CLK_NS, "ns")
         self.apply_config()
         self.drive_idle()
         dut.rst.value = 1

@@ -5,13 +5,13 @@ import random
 import zlib
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import hsr_frames as hf
 import tm_defs
 from tm_stream import StreamDriver, StreamFrame
 from xgmii_util import IDLE, LANE_OFFSET, START, TERM
+from tm_clock import start_clock
 
 DELAY = 5                 # editor delay D in cycles
 UNITS_PER_CYCLE = 209715  # 3.2 ns in 2^-16 ns
@@ -130,7 +130,7 @@ class TcBench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        start_clock(dut.clk, 3200, "ps")
         dut.cfg_enable.value = 1
         dut.cfg_tx_latency.value = self.latency
         dut.in_link_delay.value = self.link & 0xFFFFFFFF

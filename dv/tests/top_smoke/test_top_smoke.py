@@ -5,13 +5,13 @@
 import struct
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
 
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 from cocotbext.eth import XgmiiFrame, XgmiiSink, XgmiiSource
 
 import regs_model as rm
+from tm_clock import start_clock
 
 CLOCK_NS = 3.2
 INIT_LIMIT = 4096
@@ -48,7 +48,7 @@ def hsr_fields(frame):
 class Bench:
     def __init__(self, dut):
         self.dut = dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        start_clock(dut.clk, CLOCK_NS, "ns")
         self.ring_a_in = XgmiiSource(dut.xgmii_a_rxd, dut.xgmii_a_rxc, dut.clk, dut.rst)
         self.ring_b_in = XgmiiSource(dut.xgmii_b_rxd, dut.xgmii_b_rxc, dut.clk, dut.rst)
         for source in (self.ring_a_in, self.ring_b_in):
