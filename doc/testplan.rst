@@ -26,7 +26,8 @@ tests, each chosen by ``COCOTB_TEST_FILTER``. Where Verilator has no time
 for a suite, that of the simulator is taken. The tests are dealt longest first to the
 lightest shard, and the last shard runs every test that no other shard names,
 so a test added since the times were recorded still runs once. The longest
-jobs start first. The shards of a suite are merged into one results file,
+jobs start first, except that a suite with no recorded time runs whole and
+starts ahead of them all. The shards of a suite are merged into one results file,
 log and coverage file and judged together by ``dv/lib/check_results.py``, so
 every suite keeps one line in the summary. A shard that writes no results or
 runs no test fails its suite, and so does a test that ran twice. Under

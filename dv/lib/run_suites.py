@@ -296,12 +296,16 @@ def main():
                                   os.path.join(args.build, "models"), 0.0)
             model_of[suite] = builds.get(key)
 
-    # suites and shards; untimed suites keep the given order behind the timed ones
+    # Suites and shards. A suite without recorded times runs whole, and it starts
+    # ahead of the timed ones in the given order, because a long suite started
+    # last holds up the whole run while a short one started first costs nothing.
     estimates = {}
     counts = {}
-    for order, suite in enumerate(args.suites):
-        estimates[suite] = sum(times.get(suite, {}).values()) or 1e-3 * (len(args.suites) - order)
-        counts[suite] = math.ceil(estimates[suite] / args.shard_seconds) if can_shard else 1
+    timed = [sum(times.get(suite, {}).values()) for suite in args.suites]
+    longest = max(timed + [0.0])
+    for order, (suite, seconds) in enumerate(zip(args.suites, timed)):
+        estimates[suite] = seconds or longest + len(args.suites) - order
+        counts[suite] = math.ceil(seconds / args.shard_seconds) if can_shard and seconds else 1
     with ThreadPoolExecutor(max_workers=8) as pool:
         found = dict(zip(args.suites, pool.map(lambda s: discover(s) if counts[s] > 1 else None, args.suites)))
     jobs = []
