@@ -5,7 +5,7 @@ import os
 import subprocess
 import xml.etree.ElementTree as ET
 
-from scapy.all import Ether, wrpcap
+from scapy.all import PcapWriter, Raw
 
 import node_model as nm
 
@@ -30,6 +30,16 @@ class Match:
     def __init__(self, observed, expected):
         self.observed = observed
         self.expected = expected
+
+
+def write_pcap(path, packets):
+    """Ethernet capture of raw frames, the same file as wrpcap writes for the
+    frames dissected. Dissecting every frame took longer than simulating it."""
+    with PcapWriter(path, linktype=1) as writer:
+        for packet in packets:
+            if not writer.header_present:
+                writer.write_header(packet)
+            writer.write_packet(packet)
 
 
 class Scoreboard:
@@ -251,11 +261,11 @@ class Scoreboard:
         for egress, matches in self.matches.items():
             packets = []
             for m in matches:
-                pkt = Ether(bytes(m.observed.data))
+                pkt = Raw(bytes(m.observed.data))
                 pkt.time = (m.observed.start or 0) * CLOCK_NS * 1e-9
                 packets.append(pkt)
             path = os.path.join(folder, "%s_%s.pcap" % (name, nm.PORT_NAMES[egress].lower()))
-            wrpcap(path, packets, linktype=1)
+            write_pcap(path, packets)
             paths[egress] = path
         return paths
 
