@@ -354,14 +354,11 @@ class QueueBook:
 
     def shared_used(self, queues, window, ingress, surely):
         index = 0 if surely else 1
-        used = 0
-        for egress in range(4):
-            for klass in range(8):
-                held = sum(e.charge[index] for e in self.entries
-                           if e.egress == egress and e.klass == klass
-                           and self.present(e, window, ingress, surely))
-                used += max(0, held - queues[egress][klass][0])
-        return used
+        held = {}
+        for e in self.entries:
+            if e.egress in range(4) and e.klass in range(8) and self.present(e, window, ingress, surely):
+                held[e.egress, e.klass] = held.get((e.egress, e.klass), 0) + e.charge[index]
+        return sum(max(0, value - queues[egress][klass][0]) for (egress, klass), value in held.items())
 
     @staticmethod
     def fits(held, charge, reservation, limit, shared_room):
