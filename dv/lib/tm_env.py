@@ -6,13 +6,13 @@ import os
 import warnings
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 import node_model as nm
 import phc_model as pm
+from tm_clock import start_clock
 from tm_fabric import StreamPort
 from tm_ring import CLOCK_STEPS, RingNeighbour, cycle_of
 from tm_scoreboard import Scoreboard
@@ -60,7 +60,7 @@ class TopEnv:
     # start and reset ---------------------------------------------------------------
     async def start(self, configure=True):
         dut = self.dut
-        Clock(dut.clk, CLOCK_STEPS, unit="step").start()
+        start_clock(dut.clk, CLOCK_STEPS, "step")
         dut.rst.value = 1
         dut.pps_in.value = 0
         dut.event_in.value = 0

@@ -4,12 +4,12 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from servo_ref import (ADDRESS, COUNTERS, HALF, K, NS, STATE_NAMES, A, B, P, ServoRef, signed,
                        time_units)
+from tm_clock import start_clock
 
 NOMINAL = (3 << 32) | 0x33333333
 GM_ID = 0x0011_22FF_FE33_4455
@@ -96,7 +96,7 @@ class ServoBench:
         self.spans = [None, None]
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
+        start_clock(self.dut.clk, PERIOD_PS, "ps")
         self.idle()
         self.dut.rst.value = 1
         for _ in range(4):
