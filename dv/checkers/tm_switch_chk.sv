@@ -43,6 +43,7 @@ module tm_switch_chk (
     input wire [           1:0]  hold_wdata,
     input wire                   il_go_pf,
     input wire                   il_go_discard,
+    input wire                   flush,
     input wire                   il_sp_hold,
     input wire [`TM_CELL_W-1:0]  il_sp_head,
     input wire [`TM_STAT_W-1:0]  il_sp_status,
@@ -54,7 +55,7 @@ module tm_switch_chk (
 );
 
   // ---------------------------------------------------------------------------
-  // Reset and initialization
+  // Reset and initialization of the buffer, not the drain of a mode change
   // ---------------------------------------------------------------------------
   a_no_ready_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> s_in_ready == 0)
@@ -179,7 +180,8 @@ module tm_switch_chk (
 
   // ---------------------------------------------------------------------------
   // Hold state: a held interlink copy starts only when its current state says
-  // settled and intact, and is discarded for its hold only when settled
+  // settled and intact, and is discarded for its hold only when settled. The
+  // flush of a mode change discards it also when intact, but never unsettled.
   // ---------------------------------------------------------------------------
   reg [1:0] hold_shadow[0:`TM_NCELL-1];
   always @(posedge clk) if (hold_we) hold_shadow[hold_waddr] <= hold_wdata;
@@ -195,7 +197,8 @@ module tm_switch_chk (
 
   a_hold_discard_settled :
   assert property (@(posedge clk) disable iff (rst)
-                   il_go_discard && il_sp_hold && il_sp_status == 0 |-> hold_shadow[il_sp_head] == 2'b01)
+                   il_go_discard && il_sp_hold && il_sp_status == 0 |->
+                   hold_shadow[il_sp_head] == 2'b01 || (flush && hold_shadow[il_sp_head] == 2'b00))
   else $error("tm_switch_chk: held copy %0d discarded with hold state %b", il_sp_head, hold_shadow[il_sp_head]);
 
   // the same for a held host copy (a frame with no interlink copy)
@@ -206,7 +209,8 @@ module tm_switch_chk (
 
   a_host_hold_discard_settled :
   assert property (@(posedge clk) disable iff (rst)
-                   host_go_discard && host_sp_hold && host_sp_status == 0 |-> hold_shadow[host_sp_head] == 2'b01)
+                   host_go_discard && host_sp_hold && host_sp_status == 0 |->
+                   hold_shadow[host_sp_head] == 2'b01 || (flush && hold_shadow[host_sp_head] == 2'b00))
   else $error("tm_switch_chk: held host copy %0d discarded with hold state %b", host_sp_head,
               hold_shadow[host_sp_head]);
 
@@ -222,7 +226,7 @@ endmodule
 bind tm_switch tm_switch_chk u_chk (
     .clk       (clk),
     .rst       (rst),
-    .init_done (init_done),
+    .init_done (init_ok),
     .free_cells(free_cells),
     .s_in_valid(s_in_valid),
     .s_in_ready(s_in_ready),
@@ -257,6 +261,7 @@ bind tm_switch tm_switch_chk u_chk (
     .hold_wdata   (u_admit.u_hold.hold_wdata),
     .il_go_pf     (g_eg[2].u_egress.go_pf),
     .il_go_discard(g_eg[2].u_egress.go_discard),
+    .flush        (flush_reg),
     .il_sp_hold   (g_eg[2].u_egress.sp_hold),
     .il_sp_head   (g_eg[2].u_egress.pf_head[g_eg[2].u_egress.sel_pf]),
     .il_sp_status (g_eg[2].u_egress.sp_end[g_eg[2].u_egress.E_STAT+:`TM_STAT_W]),

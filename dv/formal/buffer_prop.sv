@@ -62,7 +62,8 @@ module buffer_prop (
       .fr_head    (fr_head),
       .fr_tail    (fr_tail),
       .fr_ncells  (fr_ncells),
-      .fr_ready   (fr_ready)
+      .fr_ready   (fr_ready),
+      .free_idle  ()
   );
 
   // ---------------------------------------------------------------------------

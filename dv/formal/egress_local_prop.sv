@@ -34,7 +34,8 @@ module egress_local_prop #(
     input wire b_eof_in,
     input wire loc_valid,
     input wire loc_sof,
-    input wire loc_eof
+    input wire loc_eof,
+    input wire flush
 );
 
   localparam CW = `TM_CELL_W;
@@ -101,6 +102,7 @@ module egress_local_prop #(
       .cfg_max_len  (cfg_max_len),
       .cfg_tc_enable(1'b0),
       .tc_flush     (1'b0),
+      .flush        (flush),
       .cfg_tc_age   (16'd0),
       .slot         (slot_reg),
       .q_nonempty   (q_nonempty),
@@ -167,6 +169,7 @@ module egress_local_prop #(
       .tc_rd_delta  (),
       .ev_orphan    (),
       .ev_replace   (),
+      .ev_flush_drop(),
       .m_valid      (m_valid),
       .m_ready      (1'b1),
       .m_data       (),

@@ -27,7 +27,8 @@ module egress_prop #(
     input wire [           2:0] er_tail,
     input wire [          11:0] er_len,
     input wire [`TM_STAT_W-1:0] er_stat,
-    input wire                  rel_ready
+    input wire                  rel_ready,
+    input wire                  flush
 );
 
   localparam CW = `TM_CELL_W;
@@ -89,6 +90,7 @@ module egress_prop #(
       .cfg_max_len(cfg_max_len),
       .cfg_tc_enable(1'b0),
       .tc_flush     (1'b0),
+      .flush        (flush),
       .cfg_tc_age (16'd0),
       .slot       (slot_reg),
       .q_nonempty (q_nonempty),
@@ -155,6 +157,7 @@ module egress_prop #(
       .tc_rd_delta(),
       .ev_orphan  (),
       .ev_replace (),
+      .ev_flush_drop(),
       .m_valid    (m_valid),
       .m_ready    (1'b1),
       .m_data     (),

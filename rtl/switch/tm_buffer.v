@@ -34,7 +34,8 @@ module tm_buffer (
     input  wire [(`TM_NPORT+1)*`TM_CELL_W-1:0] fr_head,
     input  wire [(`TM_NPORT+1)*`TM_CELL_W-1:0] fr_tail,
     input  wire [         (`TM_NPORT+1)*7-1:0] fr_ncells,
-    output wire [                 `TM_NPORT:0] fr_ready
+    output wire [                 `TM_NPORT:0] fr_ready,
+    output wire                                free_idle
 );
 
   localparam CW = `TM_CELL_W;
@@ -162,7 +163,8 @@ module tm_buffer (
     if (fq_full || !init_reg) fq_grant = {NREQ{1'b0}};
   end
 
-  assign fr_ready = fq_grant;
+  assign fr_ready  = fq_grant;
+  assign free_idle = fq_empty;
 
   // ---------------------------------------------------------------------------
   // Free list

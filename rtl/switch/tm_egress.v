@@ -18,6 +18,7 @@ module tm_egress #(
     input wire                     cfg_tc_enable,
     input wire [             15:0] cfg_tc_age,
     input wire                     tc_flush,
+    input wire                     flush,
     input wire [              2:0] slot,
 
     // class queues
@@ -102,6 +103,7 @@ module tm_egress #(
     output wire [`TM_TC_DELTA_W-1:0] tc_rd_delta,
     output wire                      ev_orphan,
     output wire                      ev_replace,
+    output wire [    `TM_NCLASS-1:0] ev_flush_drop,
 
     // egress stream
     output reg                   m_valid,
@@ -391,11 +393,17 @@ module tm_egress #(
     if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
     else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
     else sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_end_ok;
+    if (flush) sp_start_ok = 1'b0;
   end
 
+  // A mode change flushes every queued frame once its end is known. A held
+  // copy still waits for its settlement, because the hold table writes the
+  // verdict to the head cell and that cell must not be reused before then.
   wire sp_bad = sp_end[E_STAT+:`TM_STAT_W] != 0;
-  wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok &&
-                    (sp_bad || (sp_hold && sp_settled && pf_hold_drop[sel_pf]) || sp_orphan);
+  wire sp_dup = sp_hold && sp_settled && pf_hold_drop[sel_pf];
+  wire sp_flush = flush && (!sp_hold || sp_settled);
+  wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok && (sp_bad || sp_dup || sp_orphan || sp_flush);
+  wire sp_flush_drop = flush && !sp_bad && !sp_dup && !sp_orphan;
 
   // sequence number for a new-tag frame
   reg sq_have_reg;
@@ -585,6 +593,12 @@ module tm_egress #(
       .rel_ready  (rel_ready)
   );
 
+  // The class is registered in every cycle and the event decoded behind it,
+  // which keeps the discard off more than one further load.
+  reg       flush_drop_reg;
+  reg [2:0] flush_cls_reg;
+  assign ev_flush_drop = flush_drop_reg ? ({{(NC - 1){1'b0}}, 1'b1} << flush_cls_reg) : {NC{1'b0}};
+
   integer j;
   always @(posedge clk) begin
     if (rst) begin
@@ -611,7 +625,12 @@ module tm_egress #(
       for (j = 0; j < 2; j = j + 1) pf_valid[j] <= 1'b0;
       for (j = 0; j < 2; j = j + 1) pf_hold_ok[j] <= 1'b0;
       for (j = 0; j < NC; j = j + 1) deficit_reg[j] <= 18'sd0;
+      flush_drop_reg <= 1'b0;
     end else begin
+      // tail drops of the mode-change flush
+      flush_drop_reg <= go_discard && sp_flush_drop;
+      flush_cls_reg  <= pf_cls[sel_pf];
+
       // hold state reads
       hold_who_reg      <= !hold_who_reg;
       hold_rd_valid_reg <= pf_valid[hold_who_reg];
@@ -900,8 +919,9 @@ module tm_egress #(
         end else if (gap_cnt_reg != 4'hF) gap_cnt_reg <= gap_cnt_reg + 1'b1;
       end
 
-      // An idle egress whose MAC holds a longer gap takes no bypass either.
-      byp_ready <= RING && !go_pf && !go_loc && !byp_due && q_empty && !pf_valid[0] && !pf_valid[1] &&
+      // An idle egress whose MAC holds a longer gap takes no bypass either, and
+      // no frame is bypassed during a flush, so that it is queued and flushed.
+      byp_ready <= RING && !flush && !go_pf && !go_loc && !byp_due && q_empty && !pf_valid[0] && !pf_valid[1] &&
                    !loc_valid && (src_reg == SRC_BYP ? gap_short_reg : (src_reg == SRC_IDLE && mac_ok));
     end
   end

@@ -20,6 +20,7 @@ module tm_switch (
     input  wire                               cfg_tc_enable,
     input  wire [                       15:0] cfg_tc_age,
     input  wire                               tc_flush,
+    input  wire                               flush,
 
     // ingress streams: A and B never stall, interlink and host by ready and
     // by start grants to a source that holds its first beat
@@ -113,6 +114,18 @@ module tm_switch (
   end
 
   // ---------------------------------------------------------------------------
+  // Queue flush of a mode change
+  // ---------------------------------------------------------------------------
+  // Held from the mode write until the sweep has ended, and registered for the
+  // same reason as the table flush.
+  reg flush_reg;
+
+  always @(posedge clk) begin
+    if (rst) flush_reg <= 1'b0;
+    else flush_reg <= flush;
+  end
+
+  // ---------------------------------------------------------------------------
   // Buffer
   // ---------------------------------------------------------------------------
   wire                        init_ok;
@@ -134,6 +147,7 @@ module tm_switch (
   wire [(`TM_NPORT+1)*CW-1:0] fr_tail;
   wire [ (`TM_NPORT+1)*7-1:0] fr_ncells;
   wire [         `TM_NPORT:0] fr_ready;
+  wire                        free_idle;
 
   tm_buffer u_buffer (
       .clk        (clk),
@@ -157,10 +171,31 @@ module tm_switch (
       .fr_head    (fr_head),
       .fr_tail    (fr_tail),
       .fr_ncells  (fr_ncells),
-      .fr_ready   (fr_ready)
+      .fr_ready   (fr_ready),
+      .free_idle  (free_idle)
   );
 
-  assign init_done = init_ok;
+  // ---------------------------------------------------------------------------
+  // Drain of a mode change
+  // ---------------------------------------------------------------------------
+  // A mode change ends only once every queue is empty and every release has
+  // reached the free list. The hold covers the two release stages in the
+  // admission, which show on none of the flags below.
+  localparam DRAIN_HOLD = 2'd3;
+
+  wire [`TM_NPORT-1:0] eg_empty;
+  wire [`TM_NPORT-1:0] enq_valid;
+  wire [`TM_NPORT-1:0] rel_valid;
+  wire                 drain_busy = !(&eg_empty) || (|enq_valid) || (|rel_valid) || (|fr_valid) || !free_idle;
+  reg  [          1:0] drain_reg;
+
+  always @(posedge clk) begin
+    if (rst) drain_reg <= 2'd0;
+    else if (drain_busy) drain_reg <= DRAIN_HOLD;
+    else if (drain_reg != 2'd0) drain_reg <= drain_reg - 2'd1;
+  end
+
+  assign init_done = init_ok && !(flush_reg && drain_reg != 2'd0);
 
   // ---------------------------------------------------------------------------
   // Ingress: head FIFOs and cell writers
@@ -370,18 +405,18 @@ module tm_switch (
   // ---------------------------------------------------------------------------
   // Admission
   // ---------------------------------------------------------------------------
+  wire [`TM_NPORT*`TM_NCLASS-1:0] adm_tail_drop;
+  wire [`TM_NPORT*`TM_NCLASS-1:0] flush_drop;
   wire [             1:0] byp_ready;
   wire [             1:0] byp_go;
   wire [          DW-1:0] byp_desc;
   wire                    dw_valid;
   wire [          CW-1:0] dw_head;
   wire [        FD_W-1:0] dw_data;
-  wire [   `TM_NPORT-1:0] enq_valid;
   wire [             2:0] enq_class;
   wire [          CW-1:0] enq_head;
   wire                    sq_clr;
   wire [          CW-1:0] sq_clr_head;
-  wire [   `TM_NPORT-1:0] rel_valid;
   wire [`TM_NPORT*CW-1:0] rel_head;
   wire [`TM_NPORT*CW-1:0] rel_tail;
   wire [ `TM_NPORT*7-1:0] rel_ncells;
@@ -409,7 +444,7 @@ module tm_switch (
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),
       .adm_drop       (adm_drop),
-      .ev_tail_drop   (ev_tail_drop),
+      .ev_tail_drop   (adm_tail_drop),
       .settle_valid   (settle_valid),
       .settle_port    (settle_port),
       .settle_gen     (settle_gen),
@@ -524,6 +559,28 @@ module tm_switch (
   );
 
   // ---------------------------------------------------------------------------
+  // Tail drop events
+  // ---------------------------------------------------------------------------
+  // The counters take one event a cycle, so an admission drop and a flush
+  // drop of the same queue in one cycle leave the second one owed.
+  genvar q;
+  generate
+    for (q = 0; q < `TM_NPORT * `TM_NCLASS; q = q + 1) begin : g_drop
+      reg  [1:0] owed_reg;
+      wire [2:0] events = {2'b00, adm_tail_drop[q]} + {2'b00, flush_drop[q]} + {1'b0, owed_reg};
+
+      always @(posedge clk) begin
+        if (rst) owed_reg <= 2'd0;
+        else if (events == 3'd0) owed_reg <= 2'd0;
+        else if (events > 3'd4) owed_reg <= 2'd3;
+        else owed_reg <= events[1:0] - 2'd1;
+      end
+
+      assign ev_tail_drop[q] = (events != 3'd0);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Egresses
   // ---------------------------------------------------------------------------
   genvar e;
@@ -578,6 +635,7 @@ module tm_switch (
           .cfg_max_len (cfg_max_len),
           .cfg_tc_enable(RING ? cfg_tc_enable : 1'b0),
           .tc_flush    (RING ? tc_flush_reg : 1'b0),
+          .flush       (flush_reg),
           .slot        (slot),
           .q_nonempty  (q_nonempty),
           .q_head_valid(q_head_valid),
@@ -644,6 +702,7 @@ module tm_switch (
           .tc_rd_delta (rd_delta_x),
           .ev_orphan   (orphan_x),
           .ev_replace  (replace_x),
+          .ev_flush_drop(flush_drop[e*`TM_NCLASS+:`TM_NCLASS]),
           .m_valid     (m_eg_valid[e]),
           .m_ready     (m_eg_ready[e]),
           .m_data      (m_eg_data[e*`TM_DATA_W+:`TM_DATA_W]),
@@ -655,6 +714,8 @@ module tm_switch (
           .m_ts        (m_eg_ts[e*`TM_TIME_W+:`TM_TIME_W]),
           .m_raw       (m_eg_raw[e*`TM_RAW_W+:`TM_RAW_W])
       );
+
+      assign eg_empty[e] = q_empty;
 
       if (RING) begin : g_ring
         assign tc_rd_delta[e*`TM_TC_DELTA_W+:`TM_TC_DELTA_W] = rd_delta_x;

@@ -693,6 +693,7 @@ module tm_hsr_engine (
       .s_loc_edit     (loc_edit),
       .cfg_tc_enable  (cfg_tc_enable),
       .tc_flush       (mode_sweep),
+      .flush          (mode_sweep | ~init_done),
       .cfg_tc_age     (cfg_tc_age),
       .tc_fill_valid  (tc_fill_valid),
       .tc_fill_idx    (tc_fill_idx),

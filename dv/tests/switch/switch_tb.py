@@ -137,6 +137,7 @@ class Harness:
         dut.cfg_limit.value = sum(self.limit[e][c] << (12 * (e * 8 + c)) for e in range(4) for c in range(8))
         dut.cfg_tc_enable.value = self.tc_enable
         dut.tc_flush.value = 0
+        dut.flush.value = 0
         dut.cfg_tc_age.value = self.tc_age
 
     async def start(self, wait_init=True):
