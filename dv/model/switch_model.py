@@ -123,6 +123,8 @@ class SwitchModel:
                 continue
             if getattr(frame, "orphaned", 0) >> egress & 1:
                 continue
+            if getattr(frame, "flushed", 0) >> egress & 1:
+                continue
             # the held copy: the interlink copy, or the host copy of a frame with none
             held = egress == PORT_IL or (egress == PORT_HOST and not dest >> PORT_IL & 1)
             if held and f["HOLD"]:
@@ -140,6 +142,23 @@ class SwitchModel:
                 continue
             result.append((frame, True))
         return result
+
+    def flush(self, egress, started):
+        """A mode change at `egress` (interface specification, section 3.12).
+        Every copy the egress still owes, apart from those in `started`, which
+        were already leaving, is taken off its queue unsent. Returns the tail
+        drops per class: one for each such copy that would have been sent. A
+        copy that would never leave (ended bad, or a duplicate by its
+        settlement) is discarded without a count."""
+        drops = [0] * 8
+        leaving = set(id(frame) for frame in started)
+        for frame, required in self.expected(egress):
+            if id(frame) in leaving:
+                continue
+            frame.flushed = getattr(frame, "flushed", 0) | (1 << egress)
+            if required:
+                drops[frame.fields["CLASS"]] += 1
+        return drops
 
     @staticmethod
     def out_desc(frame, egress, seq=None):
