@@ -168,7 +168,9 @@ descriptor and end-RAM grants within 4 cycles of the request with the answer
 one cycle later, releases taken within 4 cycles, every frame complete (no open
 writer record) and stored in one cell (1 to 44 bytes), no ``SEQ_NEW``
 descriptors, no bypass, no local frames and a consumer that takes every beat.
-Class 7 is strict and the configuration stays fixed after reset.
+Class 7 is strict and the configuration stays fixed after reset. The flush of
+a mode change (Switch datasheet, section 4.7) is a free input in this proof
+and in that of section 2.7, so a flushed class 7 frame counts as dequeued.
 
 The wait counts the cycles in which class 7 is non-empty and no class 7 frame
 is dequeued. It stays within 24 cycles to depth 40. A bound of 20 fails in a

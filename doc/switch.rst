@@ -646,6 +646,8 @@ Port                Direction  Function
 ``cfg_tc_enable``   in         transparent clock enable, low frees every entry
 ``cfg_tc_age``      in         entry age in units of 2^16 cycles, 0 never
 ``tc_flush``        in         mode change: frees every entry, one cycle later
+``flush``           in         mode change until the sweep ends: discards every
+                               queued frame (section 4.7)
 ``s_loc_tag``       in         tag of a local frame (8 bits per ring), with
                                ``s_loc_sof``
 ``s_loc_ts_req``    in         timestamp request of a local frame, with ``s_loc_sof``
@@ -694,6 +696,49 @@ stream egresses take at most ``n`` + 2 cycles for a frame of ``n`` output
 beats in every mode (HSR tag and PRP trailer editor datasheet, section 10).
 The switch and the editors together are not measured in a unit testbench.
 
+4.7 Mode-change flush
+---------------------
+
+A mode change discards every frame queued at the four egresses, because it
+was decided and numbered for the old mode. The top drives ``flush`` from the
+accepted ``CTRL`` write until its ``init_done`` rises again, and the switch
+registers it before it reaches the egresses. The first clock edge at which no
+egress commits to a queued frame is therefore the second one after ``flush``
+rises. A frame already committed by then, and a bypassed frame already
+started, is sent to its end.
+
+While ``flush`` is high, each egress takes the frame in its prefetch register
+off its queue through the discard path of section 4.2 as soon as its
+descriptor and end information are loaded, and its cells are released as for
+a bad frame. No frame starts, no new sequence number is requested, and a
+ring egress offers no bypass, so a ring frame decided during the flush is
+queued and discarded as well. A frame that is still arriving waits at the
+head until its end is known. A held copy is discarded only once it is
+settled, because the hold table writes the settlement to the head cell's row
+and that cell must not be reused before then.
+
+Every discarded frame that would otherwise have been sent pulses
+``ev_tail_drop`` of its egress and class. A frame that ended bad, a held copy
+whose settlement marks it a duplicate and an orphan Follow_Up are discarded
+for those reasons and not counted. The counters take one event a cycle for
+each egress and class, so a flush drop that meets an admission drop of the
+same queue is passed on in the next free cycle (up to three are kept).
+
+While ``flush`` is high, ``init_done`` is held low until every class queue
+is empty, no frame is being queued, every egress has handed over its
+releases and the buffer's free queue is empty, and for 3 cycles after that,
+which covers the two release stages of the admission. ``init_done`` then
+rises with ``free_cells`` back at its value after reset. The wait is bounded,
+because a held copy is the only frame kept at the head and the duplicate
+table settles every frame in flight during its sweep (Duplicate table
+datasheet, section 6.6). A frame that was already leaving the interlink or
+host egress and whose consumer still holds ``m_eg_ready`` low is the one
+exception, and its cells return when it has left. In
+``test_mode_flush_every_egress`` 51 frames queued at the interlink egress
+kept ``init_done`` low for 363 cycles, so a long queue holds it low beyond
+the 256 cycles of the table sweep. With ``flush`` high and nothing queued,
+``init_done`` stays high.
+
 5. Latency
 ==========
 
@@ -721,7 +766,9 @@ keeps on that path.
 Reset clears every pointer, count and record. ``s_in_ready`` stays low and
 ring input is ignored until ``init_done``, after which a ring ingress starts
 at the next start-of-frame beat and a stream ingress discards beats until one
-carries the start-of-frame bit.
+carries the start-of-frame bit. The drain of a mode change (section 4.7)
+lowers ``init_done`` without this gating, because the top holds the ports
+through their enables.
 
 7. Verification
 ===============
@@ -736,7 +783,8 @@ has drained. The transparent-clock tests take their expected ``TC_OP``,
 the testbench, which also plays the editor: it fills an entry 8 cycles after
 a two-step Sync's first beat and reads it 8 cycles after its Follow_Up's,
 and checks the residence read back. Tail-drop outcomes are taken from ``adm_drop`` and must match
-``ev_tail_drop``. The bound checkers assert no ring underrun, stable beats
+``ev_tail_drop``, together with the flush drops that the model derives from
+the frames each egress had started when the flush took effect. The bound checkers assert no ring underrun, stable beats
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
 overflow on a ring ingress, admission answers within 5 cycles, no admission
 against a record already decided, cell conservation whenever nothing is in
@@ -842,6 +890,12 @@ Test                                             Covers
                                                  split 3:1
 ``test_stream_runts``                            interlink and host runts of 1 to 13 bytes
                                                  between good frames discarded
+``test_mode_flush_every_egress``                 frames queued in several classes at all four
+                                                 egresses and frames still arriving at a
+                                                 flush: all discarded, counted per egress and
+                                                 class, cells returned, frames leaving sent
+                                                 whole, traffic after the flush delivered
+``test_mode_flush_idle``                         a flush with nothing queued counts nothing
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than
@@ -862,16 +916,20 @@ current RTL, all measured with ``make synth-tm_switch``.
 ==================  ===========  ===========  ==========
 Slack (ps)          ``d6673c5``  ``0048f83``  Current
 ==================  ===========  ===========  ==========
-netlist             -183         +191         +37
-register-path       -183         +191         +181
-layout estimate     +38          +13          +37
+netlist             -183         +191         +135
+register-path       -183         +191         +268
+layout estimate     +38          +13          +30
 ==================  ===========  ===========  ==========
 
-The worst path now runs from the ``m_eg_ready`` input of ring egress A to
-that egress's release queue, the worst register-to-register path from the
-hold table's valid bits to the host copy of the hold state RAM, and the worst
-path of the layout estimate from the admission's queued class to the first
-beat's descriptor of ring egress A. Note that the results move by about
+The worst path now runs from the ``cfg_quantum`` input of the interlink
+egress to the end-information flag of its prefetch register, the worst
+register-to-register path from the hold table's valid bits to the host copy
+of the hold state RAM, and the worst path of the layout estimate from the
+admission's queued class to the first beat's descriptor of ring egress A.
+The mode-change flush (section 4.7) registers its tail-drop events behind
+one flip-flop on the discard, because a one-hot event register loaded by the
+discard itself gave a netlist slack of -87 ps on the path from
+``m_eg_ready`` of ring egress A to its release queue. Note that the results move by about
 200 ps with small changes away from the worst path, so small differences
 between revisions are not significant. The early discard alone, which leaves
 the ring egresses unchanged, gave a netlist slack of -4 ps on the

@@ -49,7 +49,8 @@ The table lists the connections that carry a rule of their own.
 ====================================  ==============================================================
 Connection                            Rule
 ====================================  ==============================================================
-``init_done``                         ``tm_dup_table`` done and ``tm_switch`` done
+``init_done``                         ``tm_dup_table`` done and ``tm_switch`` done, the latter also
+                                      waiting for the queue flush of a mode change to empty the queues
 ring receive and transmit enable      ``CTRL`` bit of the port and ``init_done``
 stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``
 parser inputs                         ring parsers tap the MAC streams with ready tied high, the
@@ -75,6 +76,8 @@ switch charge reports to ``tm_fwd``   ``charge_valid`` and ``charge_cut`` of rin
                                       tag may state
 ``BUF_FREE``                          ``free_cells`` of ``tm_switch`` to ``buf_free`` of
                                       ``tm_host_regs``
+switch queue flush                    ``flush`` of ``tm_switch`` high from the mode-change write
+                                      until ``init_done`` rises (Switch datasheet, section 4.7)
 host egress timestamp                 from the switch through the host editor, which passes it
                                       with the first beat of its frame
 ====================================  ==============================================================
