@@ -1400,6 +1400,10 @@ gives.
 boundaries, sends idles and is never chosen as a destination. A disabled
 interlink or host port holds its ``tready`` low and is never chosen as a
 destination. A change takes effect at the next frame boundary of each port.
+A disabled port finishes the frame it is sending. Every frame queued for it
+after that is taken off its queue unsent, its cells are returned to the pool
+and it counts in ``TAIL_DROP`` of that egress and class, as at a mode change
+(section 3.12), so a disabled port holds no buffer cells.
 The mode field is changed only while every port is disabled (section 3.12).
 
 Registers that steer forwarding (``OWN_MAC``, ``HOST_ADDR``, ``PCP_MAP``,
