@@ -201,19 +201,18 @@ source overtake it there, so that copy then protects nothing.
 | Equivalence of the routed top | the 512-cell top of the final RTL has no equivalence proof: two proofs, from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; the top proved equal last was laid out from the RTL before the last three fixes (host enable, residence flush, PHC sums), whose units were proved one by one |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
-| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop; a Sync stamped before a step is dropped without a count (interface specification, section 3.16.3), which the fixed-point servo model does not yet do, and no top-level test places one |
+| Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
 | Servo rounds in bursts | rounds that close faster than the servo takes them, about one per 285 cycles, wait in a queue of four, so a burst of up to nine Syncs of new sequenceIds on one port is voted in full; a longer burst fills every stage, and the receiver then replaces its held sample record, which is lost without a count. A queued round's addend reaches the PHC later than the 200 cycles after its close that interface specification section 3.16.3 gives, and the specification sets no minimum spacing of Syncs |
 | Faults the vote cannot mask | a lone ring source within half a second is used whatever its phase, so a ring 5 us off steps the clock in LOCKED when the other ring's Follow_Up is lost in a round without the PPS (`top_servo_faults.test_lone_ring_b_off_in_phase`); two sources wrong alike outvote the third and hold the clock LOCKED 2 us off while `REJECT` of the good ring counts (`top_servo_faults.test_two_sources_collude`); with one ring direction broken and the other a second off, a PPS offset beyond `LOCK_THRESHOLD` on leaving HOLDOVER puts the clock in LOCKING, where the lone ring's second steps it and it locks a second off (`top_servo_faults.test_follow_up_loss_with_ring_b_silent`) |
 | PPS samples and the capture FIFO | the servo takes a `pps_in` capture as it enters its FIFO, so an edge lost to a full FIFO gives no sample; firmware must keep draining that FIFO while the PPS source is enabled |
-| Interlink rate against a saturated ring | `top_quadbox_pair.test_interlink_deferrals_at_line_rate` fails: with every 64-byte interlink frame meeting the other QuadBox's copy of its number, whose forwarded copies also fill both ring egresses, the interlink took 92.8 % of the offered beats (99.6 % at 1,522 bytes, 99.8 % mixed). Interface section 3.3 holds the interlink off while a ring egress is saturated by forwarded frames, and admission cannot know at the first beat that every frame will be a duplicate; the share of admission and of the deferrals in the shortfall was not separated. Interlink frames waiting on ring copies out of order no longer stall the interlink (`test_interlink_held_out_of_order`, first-beat waits of 6 cycles) |
+| Interlink rate against a saturated ring | `top_quadbox_pair.test_interlink_deferrals_at_line_rate` fails: with every 64-byte interlink frame meeting the other QuadBox's copy of its number, the interlink took 92.8 % of the offered beats (99.6 % at 1,522 bytes, 99.8 % mixed). Probes in that test put every lost cycle on the admission's busy window: the interlink grant may not share a cycle with a ring port's admission pick or its second stage, nor take the cycle after it, and at line rate the 6-cycle gap between interlink frames equals the 6-cycle first-beat handshake, so each such cycle is lost for good (153, 29 and 20 cycles in the three runs). The egress test, the pool and the grant queue never held the interlink, and the deferral queue held at most one frame. A shorter handshake tried on a copy reached 98.6 % at 64 bytes and moved the clash; line rate needs the next frame's admission granted during the current frame, which leaves a `MAX_LEN` reservation standing in the pool and is a change to interface section 3.3 |
 | Whole seconds while one direction is broken | while both ring sources are enabled, a lone ring source a whole second or more off is rejected in LOCKED and HOLDOVER, so a true grandmaster step seen through one direction alone is followed only after HOLDOVER and UNSYNCHRONIZED without a PPS, and not at all while a PPS keeps the clock LOCKED on phase (`REJECT` counts and interrupts); rings further apart in time than `ROUND_WAIT` make every round lone |
 | Whole seconds outside LOCKED and HOLDOVER | a ring whose whole seconds stay wrong gives every round with both rings no majority, so the clock does not lock (LOCKING falls back to FREE_RUN) until the host disables that ring source. With one ring source enabled, a ring a second off that takes part alone in FREE_RUN, LOCKING or UNSYNCHRONIZED still steps the clock, and no test places that case |
 | DANP lookups final at issue | a copy judged new whose interlink copy is then tail-dropped is not replaced by the other LAN's copy, so the number is lost under interlink egress congestion (counted as a tail drop; interface section 3.14) |
 | Longest interlink frames | an interlink or host frame of `MAX_LEN` - 4 bytes is accepted and leaves the ring ports 6 bytes longer with its HSR tag or PRP trailer, 1,534 bytes at the reset `MAX_LEN`, which a neighbour with the same `MAX_LEN` cuts as oversize (`top_mode_faults.test_danp_own_frames_looped_back`) |
 | HSR-tagged frames on DANP LANs | they are judged by the tag's number (interface section 3.14), but section 3.12 gives no delivered form and section 3.13 does not say whether they count in `NO_TRAILER`. The block strips the tag and does not count them, and the model takes either form and count (`top_mode_faults.test_danp_tagged_lan_frames`) |
 | Frames across a mode change | the specification does not say what becomes of a frame queued at an egress, or of an interlink frame still being received, when the ports are disabled and the mode changes. Only copies already leaving by cut-through are tested (`top_mode_faults.test_mode_change_with_frames_in_flight`) |
-| Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, and after about 20 such verdicts in a row the four frame slots fill and a header is lost; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
-| Forward flag after a dropped interlink frame | a ring copy looked up in the few cycles between the good fate that drops a waiting interlink frame and that frame's settlement gets `vd_forward` 0 from the block, while the Duplicate-table datasheet's LOOKUP rule gives 1; the copy is then not forwarded by this node. Found by the pipeline model, not placed by a test |
+| Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, a third slot is in use from about the 12th such verdict in a row, all four from about the 24th, and a header finds no slot at about the 35th; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
 | Committing register | each ring port holds one good frame waiting for its COMMIT, and relies on the fate timing of interface section 3.5 (a fate at least 9 cycles after its verdict) to commit it before the port's next good fate; a checker assertion guards it |
 | Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
 | Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
