@@ -35,6 +35,7 @@ class TopEnv:
         self.log = dut._log
         self.seed = seed
         self.writes = []
+        self.responses = []
         self.resets = []
         self.inits = []
         self.rings = {}
@@ -217,19 +218,22 @@ class TopEnv:
 
     async def write(self, name, value, strb=0xF):
         offset = self.offset(name)
-        watched = offset in pm.PHC_REGISTERS
         response = None
         if strb == 0xF:
-            response = cocotb.start_soon(self._response_cycle()) if watched else None
+            response = cocotb.start_soon(self._response_cycle())
             await self.axil.write(offset, int(value & 0xFFFFFFFF).to_bytes(4, "little"))
         else:
             for lane in range(4):
                 if strb >> lane & 1:
-                    response = cocotb.start_soon(self._response_cycle()) if watched else None
+                    response = cocotb.start_soon(self._response_cycle())
                     await self.axil.write(offset + lane, bytes([value >> (8 * lane) & 0xFF]))
         self.writes.append((self.now(), offset, value & 0xFFFFFFFF, strb))
         if response is not None:
-            self.phc.write(await response, offset, value, strb)
+            cycle = await response
+            self.responses.append((cycle, offset, value & 0xFFFFFFFF, strb))
+            self.phc.write(cycle, offset, value, strb)
+            return cycle
+        return None
 
     async def read(self, name):
         data = await self.axil.read(self.offset(name), 4)

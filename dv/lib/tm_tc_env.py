@@ -213,7 +213,7 @@ class TcEnv(TopEnv):
         return out
 
     def _apply_tc(self, expected, pairs):
-        history = tc.RegisterHistory(self.writes, self.resets)
+        history = tc.RegisterHistory(self.writes, self.resets, self.responses)
         by_source = {}
         for source, out in pairs:
             if source is not None:
@@ -244,8 +244,9 @@ class TcEnv(TopEnv):
                 out = by_source.get((egress, id(source)))
                 if out is not None:
                     commit = (source.cycle, out.cycle)
+                    field = tc.byte_cycle(out.sfd, tp.PtpView(out.data).offset + tc.CORRECTION_OFFSET)
                     delta = tc.residence_delta(history, ingress, source.sfd, out.sfd, self.addend,
-                                               self.pd_delay[ingress])
+                                               self.pd_delay[ingress], field)
                     good = out.good
                 else:
                     commit = (source.cycle, source.cycle + nm.ADMIT_LATEST + 434 + len(source.wire) // 4)

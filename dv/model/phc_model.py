@@ -148,12 +148,11 @@ NOMINAL_ADDEND = (3 << 32) | 0x33333333
 LANE_OFFSET = (0, 52429, 104858, 157286)
 COMMAND_DELAY = 4
 
-# The host's addend write has no cycle rule in the specification, so its first increment may
-# fall anywhere from the response to this many cycles after it.
-ADDEND_WINDOW = 8
-
-# A latency write this close to an SFD may be taken with its old or its new value.
-LATENCY_WINDOW = 4
+# An addend write counts from the fourth cycle after its response, as a set does, and a latency
+# write applies to every frame whose Start is on the pins in the cycle before the response or later.
+ADDEND_DELAY = COMMAND_DELAY
+LATENCY_LEAD = 1
+PREAMBLE_BYTES = 7
 
 PHC_CMD = 0x0200
 PHC_SEC_HI = 0x0204
@@ -209,8 +208,8 @@ class PhcTimeline:
     reset(r) takes the first cycle r with rst low, in which the counter is zero, so the time
     of cycle c is V(c - 3) of the PHC datasheet. write(t, offset, value) takes the cycle t of
     the write's response. A set or step is seen from cycle t + 4 (interface specification,
-    section 4.7). A time of 2^-32 ns is returned as an (earliest, latest) pair, which differ
-    only near an addend write.
+    section 4.7), and so is an addend write, whose cycle is the last one counted with the old
+    addend. A time of 2^-32 ns is returned as an (earliest, latest) pair, which are equal.
     """
 
     def __init__(self):
@@ -229,10 +228,9 @@ class PhcTimeline:
             mask = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
             self.events.append((cycle, 1, "write", offset, (value & mask, mask)))
 
-    def _replay(self, addend_delay):
-        """Trajectory with every addend write taken addend_delay cycles after its response,
-        and the history of each latency register by response cycle."""
-        key = (addend_delay, len(self.events))
+    def _replay(self):
+        """Trajectory of the counter, and the history of each latency register by response cycle."""
+        key = len(self.events)
         if key in self.cache:
             return self.cache[key]
         regs = {}
@@ -269,7 +267,7 @@ class PhcTimeline:
                 regs[offset] = value
                 if offset in (PHC_ADDEND_NS, PHC_ADDEND_FRAC):
                     addend = (regs[PHC_ADDEND_NS] & 0xFF) << 32 | regs[PHC_ADDEND_FRAC]
-                    actions.append((cycle + addend_delay, 1, "addend", addend))
+                    actions.append((cycle + ADDEND_DELAY, 1, "addend", addend))
 
         path = Trajectory()
         for cycle, _, kind, value in sorted(actions, key=lambda a: (a[0], a[1])):
@@ -290,33 +288,27 @@ class PhcTimeline:
 
     def window(self, cycle):
         """(earliest, latest) PTP time of a cycle in 2^-32 ns, or None where it is not modelled."""
-        values = [self._replay(delay)[0].at(cycle) for delay in (0, ADDEND_WINDOW)]
-        if None in values:
+        value = self._replay()[0].at(cycle)
+        if value is None:
             return None
-        return min(values), max(values)
+        return value, value
 
-    def latencies(self, offset, cycle):
-        """The values a latency register may have had for an SFD in cycle."""
-        _, latency = self._replay(0)
-        history = latency[offset]
-        values = set()
+    def latency(self, offset, start):
+        """A latency register as taken by a frame whose Start is on the pins in cycle start."""
+        _, latency = self._replay()
         current = 0
-        for when, value in history:
-            if when <= cycle - LATENCY_WINDOW:
+        for when, value in latency[offset]:
+            if when - LATENCY_LEAD <= start:
                 current = value
-            elif when <= cycle + LATENCY_WINDOW:
-                values.add(value)
-        values.add(current)
-        return sorted(values)
+        return current
 
     def stamp(self, cycle, lane, port, transmit=False):
         """(earliest, latest) SFD timestamp of ring port port in 2^-16 ns, or None."""
         window = self.window(cycle)
         if window is None:
             return None
+        start = (4 * cycle + lane - PREAMBLE_BYTES) // 4
         offset = (PHY_TX_LAT if transmit else PHY_RX_LAT)[port]
-        values = self.latencies(offset, cycle)
-        sign = 1 if transmit else -1
-        low = (window[0] >> 16) + LANE_OFFSET[lane] + min(sign * v for v in values)
-        high = (window[1] >> 16) + LANE_OFFSET[lane] + max(sign * v for v in values)
-        return low, high
+        shift = self.latency(offset, start) if transmit else -self.latency(offset, start)
+        value = (window[0] >> 16) + LANE_OFFSET[lane] + shift
+        return value, value

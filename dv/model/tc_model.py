@@ -35,6 +35,12 @@ CORRECTION_MIN = -(1 << 63)
 SYNC = 0x0
 FOLLOW_UP = 0x8
 
+# a write counts for a use in cycle c when its response is at most this many cycles after c
+LATENCY_LEAD = 1
+ASYM_LEAD = -7
+PREAMBLE_BYTES = 7
+CORRECTION_OFFSET = 8
+
 
 class TcMargin(Exception):
     """A stimulus whose outcome the specification leaves open within its timing window."""
@@ -73,9 +79,12 @@ class RegisterHistory:
 
     RESET = {TC_CTRL: 0, TC_AGE: TC_AGE_RESET}
 
-    def __init__(self, writes, resets=()):
+    def __init__(self, writes, resets=(), responses=None):
         self.writes = sorted((cycle, offset, value) for cycle, offset, value, *_ in writes)
         self.resets = sorted(resets)
+        self.responses = None
+        if responses is not None:
+            self.responses = sorted((cycle, offset, value) for cycle, offset, value, *_ in responses)
         self.sweeps = self._mode_sweeps()
 
     def _mode_sweeps(self):
@@ -107,6 +116,20 @@ class RegisterHistory:
         value = self.RESET.get(offset, 0)
         for when, where, data in self.writes:
             if when > cycle:
+                break
+            if where == offset and (start is None or when >= start):
+                value = data
+        return value
+
+    def taken(self, offset, cycle, lead):
+        """Value used in cycle, a write counting from lead cycles before its response on. Without
+        the response log the write cycles stand in for the responses."""
+        if self.responses is None:
+            return self.value(offset, cycle)
+        start = self._last_reset(cycle)
+        value = self.RESET.get(offset, 0)
+        for when, where, data in self.responses:
+            if when > cycle + lead:
                 break
             if where == offset and (start is None or when >= start):
                 value = data
@@ -323,14 +346,32 @@ class TcModel:
 # -----------------------------------------------------------------------------
 # Delta from the pins
 # -----------------------------------------------------------------------------
-def residence_delta(history, ingress, ingress_sfd, egress_sfd, addend=ADDEND_RESET, pd_delay=0):
+def start_cycle(sfd):
+    cycle, lane = sfd
+    return (4 * cycle + lane - PREAMBLE_BYTES) // 4
+
+
+def byte_cycle(sfd, index):
+    """Cycle in which byte index of the frame after the SFD is on the pins."""
+    cycle, lane = sfd
+    return (4 * cycle + lane + 1 + index) // 4
+
+
+def residence_delta(history, ingress, ingress_sfd, egress_sfd, addend=ADDEND_RESET, pd_delay=0,
+                    correction_cycle=None):
     """Delta of a frame from the (cycle, lane) of its SFD on the ingress and egress pins.
 
-    pd_delay is the ingress port's PD_DELAY register, in 2^-8 ns."""
+    pd_delay is the ingress port's PD_DELAY register, in 2^-8 ns. correction_cycle is the cycle in
+    which the first correctionField byte is on the egress pins, the egress SFD cycle if not given."""
     egress = 1 - ingress
     cycle_in, lane_in = ingress_sfd
     cycle_out, lane_out = egress_sfd
-    time_in = sfd_time(cycle_in, lane_in, addend) - history.value(PHY_RX_LAT[ingress], cycle_in)
-    time_out = sfd_time(cycle_out, lane_out, addend) + history.value(PHY_TX_LAT[egress], cycle_out)
-    link = pd_delay * PD_DELAY_SCALE + signed32(history.value(ASYM[ingress], cycle_out))
+    if correction_cycle is None:
+        correction_cycle = cycle_out
+    rx_latency = history.taken(PHY_RX_LAT[ingress], start_cycle(ingress_sfd), LATENCY_LEAD)
+    tx_latency = history.taken(PHY_TX_LAT[egress], start_cycle(egress_sfd), LATENCY_LEAD)
+    asym = history.taken(ASYM[ingress], correction_cycle, ASYM_LEAD)
+    time_in = sfd_time(cycle_in, lane_in, addend) - rx_latency
+    time_out = sfd_time(cycle_out, lane_out, addend) + tx_latency
+    link = pd_delay * PD_DELAY_SCALE + signed32(asym)
     return time_out - time_in + link

@@ -58,17 +58,38 @@ def test_set_and_step_from_the_response():
         assert low == high and low >> 16 == shown[cycle], cycle
 
 
-def test_addend_inside_its_window():
+def test_addend_from_the_fourth_cycle():
     timeline = pm.PhcTimeline()
     timeline.reset(RESET)
     trimmed = pm.NOMINAL_ADDEND + 12345678
     timeline.write(600, pm.PHC_ADDEND_FRAC, trimmed & pm.M32)
+
     # an addend presented to the unit in cycle c first counts between the bus values of c + 3 and c + 4
-    for delay in range(pm.ADDEND_WINDOW + 1):
-        shown = run_unit({600 + delay - pm.BUS_DELAY: [("addend", trimmed)]})
-        for cycle in range(RESET, STOP):
-            low, high = timeline.window(cycle)
-            assert low >> 16 <= shown[cycle] <= high >> 16, (delay, cycle)
+    shown = run_unit({600 + pm.ADDEND_DELAY - pm.BUS_DELAY: [("addend", trimmed)]})
+    for cycle in range(RESET, STOP):
+        low, high = timeline.window(cycle)
+        assert low == high and low >> 16 == shown[cycle], cycle
+    assert timeline.window(605)[0] - timeline.window(604)[0] == trimmed
+    assert timeline.window(604)[0] - timeline.window(603)[0] == pm.NOMINAL_ADDEND
+
+    # one cycle early or late is told apart
+    for delay in (pm.ADDEND_DELAY - 1, pm.ADDEND_DELAY + 1):
+        other = run_unit({600 + delay - pm.BUS_DELAY: [("addend", trimmed)]})
+        assert any(timeline.window(c)[0] >> 16 != other[c] for c in range(RESET, STOP)), delay
+
+
+def test_addend_registers_apply_separately():
+    timeline = pm.PhcTimeline()
+    timeline.reset(RESET)
+    timeline.write(600, pm.PHC_ADDEND_NS, 4)
+    timeline.write(640, pm.PHC_ADDEND_FRAC, 0x80000000)
+    high_only = 4 << 32 | pm.NOMINAL_ADDEND & pm.M32
+    both = 4 << 32 | 0x80000000
+    shown = run_unit({601: [("addend", high_only)], 641: [("addend", both)]})
+    for cycle in range(RESET, STOP):
+        assert timeline.window(cycle)[0] >> 16 == shown[cycle], cycle
+    assert timeline.window(606)[0] - timeline.window(605)[0] == high_only
+    assert timeline.window(646)[0] - timeline.window(645)[0] == both
 
 
 def test_servo_leaves_time_unmodelled():
@@ -81,12 +102,28 @@ def test_servo_leaves_time_unmodelled():
     assert timeline.window(2010) is not None
 
 
-def test_latency_near_a_write():
+def test_latency_from_the_start_before_the_response():
     timeline = pm.PhcTimeline()
     timeline.reset(RESET)
     timeline.write(800, pm.PHY_RX_LAT[1], 0x58000)
-    assert timeline.latencies(pm.PHY_RX_LAT[1], 790) == [0]
-    assert timeline.latencies(pm.PHY_RX_LAT[1], 802) == [0, 0x58000]
-    assert timeline.latencies(pm.PHY_RX_LAT[1], 810) == [0x58000]
-    low, high = timeline.stamp(810, 3, 1)
-    assert low == high == (timeline.window(810)[0] >> 16) + pm.LANE_OFFSET[3] - 0x58000
+    assert timeline.latency(pm.PHY_RX_LAT[1], 798) == 0
+    assert timeline.latency(pm.PHY_RX_LAT[1], 799) == 0x58000
+    assert timeline.latency(pm.PHY_RX_LAT[1], 800) == 0x58000
+    assert timeline.latency(pm.PHY_RX_LAT[0], 900) == 0
+
+    # Start in lane 0 of cycle s puts the SFD in lane 3 of cycle s + 1
+    for start, latency in ((798, 0), (799, 0x58000), (800, 0x58000)):
+        time = timeline.window(start + 1)[0] >> 16
+        assert timeline.stamp(start + 1, 3, 1) == (time + pm.LANE_OFFSET[3] - latency,) * 2, start
+
+
+def test_transmit_latency_and_reset():
+    timeline = pm.PhcTimeline()
+    timeline.reset(RESET)
+    timeline.write(500, pm.PHY_TX_LAT[0], 0x40000)
+    time = timeline.window(500)[0] >> 16
+    assert timeline.stamp(500, 3, 0, transmit=True)[0] == time + pm.LANE_OFFSET[3] + 0x40000
+    time = timeline.window(499)[0] >> 16
+    assert timeline.stamp(499, 3, 0, transmit=True)[0] == time + pm.LANE_OFFSET[3]
+    timeline.reset(1000)
+    assert timeline.latency(pm.PHY_TX_LAT[0], 1200) == 0

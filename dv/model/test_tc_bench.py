@@ -27,6 +27,7 @@ def bench(writes):
     env.pd_delay = [0, 0]
     env.addend = tc.ADDEND_RESET
     env.writes = writes
+    env.responses = writes
     env.resets = []
     return env
 

@@ -161,3 +161,34 @@ def test_ignored_or_same_mode_write_keeps_entries():
     result = run([sync(KEY, 200), follow(KEY, 1000)], writes=writes)
     assert [o.action for o in result.outcomes] == ["keep", "edit"]
     assert RegisterHistory(writes).sweeps == []
+
+
+def test_asymmetry_from_the_seventh_cycle_after_the_response():
+    writes = [(0, tc.ASYM[PORT_A], 0), (500, tc.ASYM[PORT_A], 1000 << 16)]
+    history = RegisterHistory(writes, responses=writes)
+    base = tc.residence_delta(history, PORT_A, (100, 3), (300, 3), correction_cycle=306)
+    for after, asym in ((6, 0), (7, 1000 << 16), (8, 1000 << 16)):
+        delta = tc.residence_delta(history, PORT_A, (400, 3), (600, 3), correction_cycle=500 + after)
+        assert delta - base == asym, after
+
+
+def test_latency_from_the_start_before_the_response():
+    writes = [(500, tc.PHY_RX_LAT[PORT_A], 10 << 16), (700, tc.PHY_TX_LAT[PORT_B], 20 << 16)]
+    history = RegisterHistory(writes, responses=writes)
+    base = tc.residence_delta(history, PORT_A, (300, 3), (400, 3))
+
+    # Start in lane 0 of cycle s puts the SFD in lane 3 of cycle s + 1
+    for start, latency in ((498, 0), (499, 10 << 16), (500, 10 << 16)):
+        delta = tc.residence_delta(history, PORT_A, (start + 1, 3), (start + 101, 3))
+        assert delta - base == latency, start
+    for start, latency in ((698, 0), (699, 20 << 16), (700, 20 << 16)):
+        delta = tc.residence_delta(history, PORT_A, (start - 99, 3), (start + 1, 3))
+        assert delta - base - (10 << 16) == latency, start
+
+
+def test_frame_positions():
+    assert tc.start_cycle((101, 3)) == 100
+    assert tc.start_cycle((102, 0)) == 100
+    assert tc.byte_cycle((101, 3), 0) == 102
+    assert tc.byte_cycle((101, 3), 4) == 103
+    assert tc.byte_cycle((101, 2), 1) == 102
