@@ -13,7 +13,7 @@ import tm_topframes as tf
 from ptp_regs_model import NOMINAL_ADDEND, PpsModel, PtpRegsModel, time_units
 from tm_env import TopEnv
 from tm_ring import CLOCK_STEPS
-from phc_model import LANE_OFFSET
+from phc_model import ADDEND_DELAY, LANE_OFFSET
 from tm_scoreboard import timestamp_units
 
 NS = 10**9
@@ -52,6 +52,7 @@ class PhcBench:
         self.inputs = 0
         self.first_cycle = None
         self.regs = PtpRegsModel()
+        self.addend = NOMINAL_ADDEND
 
     async def start(self, configure=False):
         await self.env.start(configure=configure)
@@ -80,6 +81,8 @@ class PhcBench:
                 # rst driven in this cycle acts from the next edge
                 self.add_event(cycle + 1, ("reset", int(reset)))
                 in_reset = reset
+                if reset:
+                    self.addend = NOMINAL_ADDEND
 
     def add_event(self, cycle, event):
         self.events.setdefault(cycle, []).append(event)
@@ -100,10 +103,19 @@ class PhcBench:
             response = await self.write(OFFSET[name], value)
             self.add_event(response + 1, (kind, value))
 
+    async def write_addend(self, name, value):
+        """One addend register, whose response cycle plus ADDEND_DELAY is the last counted with the old addend."""
+        if name == "PHC_ADDEND_NS":
+            self.addend = (value & 0xFF) << 32 | self.addend & 0xFFFFFFFF
+        else:
+            self.addend = self.addend & ~0xFFFFFFFF | value & 0xFFFFFFFF
+        response = await self.write(OFFSET[name], value)
+        self.add_event(response + ADDEND_DELAY, ("addend", self.addend))
+        return response
+
     async def set_addend(self, addend):
-        await self.write(OFFSET["PHC_ADDEND_NS"], addend >> 32)
-        response = await self.write(OFFSET["PHC_ADDEND_FRAC"], addend & 0xFFFFFFFF)
-        self.add_event(response + 1, ("addend", addend))
+        await self.write_addend("PHC_ADDEND_NS", addend >> 32)
+        return await self.write_addend("PHC_ADDEND_FRAC", addend & 0xFFFFFFFF)
 
     async def set_clock(self, seconds, nanoseconds):
         await self.write(OFFSET["PHC_SEC_HI"], seconds >> 32)
@@ -292,6 +304,58 @@ async def test_pps_trimmed_addend(dut):
     await bench.set_addend(addend)
     effect = await bench.set_clock(seconds, NS - 400_000)
     await bench.until(effect + cycles_to_second(NS - 400_000, addend) + 200)
+    bench.check_pps()
+
+
+# addend fractions written in turn, and per write the SFD cycles on A and on B less the write's
+# fourth cycle after its response
+ADDEND_TRIMS = (0xB3333333, 0x33333333, 0x73333333, 0xF3333333, 0x13333333)
+ADDEND_PLACES = ((-1, 1), (0, 2), (1, -1), (2, 0), (-1, 0))
+
+
+async def sync_at(bench, port, start, hsr_seq):
+    """A ring Sync with its Start in lane 0 of cycle start."""
+    await bench.until(start - 1)
+    frame = tf.hsr_ptp_frame(PEER, hsr_seq, 0, 0x500 + hsr_seq, ident=hsr_seq)
+    return bench.env.rings[port].send(frame, ident=("ptp", hsr_seq))
+
+
+@cocotb.test()
+async def test_addend_write_against_timestamps(dut):
+    """Ring Syncs on A and B with their SFD from the third to the sixth cycle after an addend
+    write's response: the host stamps count the old addend up to the fourth cycle and the new one
+    after it."""
+    bench = PhcBench(dut, seed=81)
+    await bench.start(configure=True)
+    await bench.set_clock(500, 1000)
+
+    issued = bench.env.now()
+    response = await bench.write_addend("PHC_ADDEND_FRAC", NOMINAL_ADDEND & 0xFFFFFFFF)
+    latency = response - issued
+
+    hsr_seq = 600
+    placed = []
+    for trim, places in zip(ADDEND_TRIMS, ADDEND_PLACES):
+        target = bench.env.now() + 200
+        sends = []
+        for port, offset in zip((nm.PORT_A, nm.PORT_B), places):
+            # Start in lane 0 puts the SFD in lane 3 of the next cycle
+            start = target + ADDEND_DELAY + offset - 1
+            sends.append((port, offset, cocotb.start_soon(sync_at(bench, port, start, hsr_seq))))
+            hsr_seq += 1
+        await bench.until(target - latency)
+        response = await bench.write_addend("PHC_ADDEND_FRAC", trim)
+        assert response == target, "stimulus: response in cycle %d, meant %d" % (response, target)
+        await bench.until(target + 300)
+        for port, offset, task in sends:
+            record = await task
+            placed.append((record.sfd[0] - response - ADDEND_DELAY, offset))
+
+    assert all(seen == meant for seen, meant in placed), "stimulus: SFDs placed %s" % placed
+    board = await bench.env.check("addend_write_against_timestamps")
+    stamps = [m for m in board.matched(nm.PORT_HOST) if m.expected.kind == nm.KIND_PTP]
+    assert len(stamps) == 2 * len(ADDEND_TRIMS), "host got %d PTP copies of %d" % (len(stamps),
+                                                                                  2 * len(ADDEND_TRIMS))
     bench.check_pps()
 
 

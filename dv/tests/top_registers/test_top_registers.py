@@ -208,6 +208,95 @@ async def test_transmit_timestamps(dut):
     assert sfd == sorted(sfd), "entries out of egress order: SFD cycles %s" % sfd
 
 
+async def until(env, cycle):
+    while env.now() < cycle:
+        await RisingEdge(env.dut.clk)
+
+
+async def pop_all(env):
+    entries = []
+    while await env.read("TS_COUNT"):
+        info, _, _, stamp = await pop_timestamp(env)
+        entries.append((info & 0xFF, info >> 8 & 3, stamp))
+    return entries
+
+
+def ring_start(env, port, ident):
+    """Start cycle of a host frame on a ring output."""
+    for frame in env.rings[port].collect():
+        if tf.ident_of(frame.data) == ident:
+            return frame.start
+    raise AssertionError("host frame %d never left %s" % (ident, nm.PORT_NAMES[port]))
+
+
+# transmit latencies written in turn, and the ring A Start cycles meant against each response
+TX_LATENCIES = (0x00640000, 0x00238000, 0x00C80000, 0x00A00000, 0x00500000, 0x00034000)
+TX_PLACES = (-2, -1, 0, 1, -2, -1, 0, 1)
+
+
+@cocotb.test()
+async def test_transmit_latency_write_at_the_start(dut):
+    """PHY_TX_LAT_A written while host frames with ts_request start on ring A 2 and 1 cycles
+    before the write's response, at it and after it: the first takes the old latency in its
+    entry, the others the new. The host-to-ring time moves by a cycle between frames, so a missed
+    Start is tried again with the timing corrected by the miss."""
+    env = TopEnv(dut, seed=47)
+    await env.start()
+    sideband = host_sideband(port_mask=0b001, ts_request=True, tag=0x60)
+    ident = 630000
+
+    # host-to-ring time and write latency
+    offered = env.now()
+    env.host.send(tf.plain_frame(GROUP, env.own_mac, 100, ident), sideband=sideband)
+    await env.wait_sources()
+    await env.cycles(100)
+    lead = ring_start(env, nm.PORT_A, ident) - offered
+    issued = env.now()
+    response = await env.write("PHY_TX_LAT_A", 0x00034000)
+    latency = response - issued
+
+    sent = [(0x60, ident, None)]
+    entries = await pop_all(env)
+    placed = []
+    count = 0
+    for offset in TX_PLACES:
+        shift = 0
+        for _ in range(4):
+            tag = 0x61 + len(sent) - 1
+            ident += 1
+            target = env.now() + 300
+            await until(env, target + offset - lead - shift)
+            env.host.send(tf.plain_frame(GROUP, env.own_mac, 100, ident),
+                          sideband=host_sideband(port_mask=0b001, ts_request=True, tag=tag))
+            await until(env, target - latency)
+            response = await env.write("PHY_TX_LAT_A", TX_LATENCIES[count % len(TX_LATENCIES)])
+            count += 1
+            await env.wait_sources()
+            await env.cycles(100)
+            seen = ring_start(env, nm.PORT_A, ident) - response
+            sent.append((tag, ident, seen))
+            entries += await pop_all(env)
+            placed.append(seen)
+            if seen == offset:
+                break
+            shift += seen - offset
+    env.log.info("Starts on A against the responses: %s", placed)
+    assert set(TX_PLACES) <= set(placed), "stimulus: Start on A %s cycles after the responses" % placed
+
+    board = await env.check("transmit_latency_write")
+    starts = {tf.ident_of(m.observed.data): m.observed.start for m in board.matched(nm.PORT_A)}
+    entries += await pop_all(env)
+    assert len(entries) == len(sent), "%d transmit entries for %d frames" % (len(entries), len(sent))
+    errors = []
+    for (tag, ident, seen), (entry_tag, port, stamp) in zip(sent, entries):
+        # Start in lane 0 puts the SFD in lane 3 of the next cycle
+        predicted = env.phc.stamp(starts[ident] + 1, 3, nm.PORT_A, transmit=True)[0]
+        if (entry_tag, port) != (tag, nm.PORT_A) or stamp != predicted:
+            errors.append("tag 0x%02X with its Start %s cycles after the response: entry tag 0x%02X port %d, "
+                          "%d units from the model" % (tag, seen, entry_tag, port, stamp - predicted))
+    assert not errors, "transmit entries against the model: %s" % "; ".join(errors)
+
+
 # -----------------------------------------------------------------------------
 # PHC set and step
 # -----------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import node_model as nm
 import tc_model as tc
@@ -553,3 +554,104 @@ async def test_cables_of_different_length(dut):
         problems.append(str(error))
     assert not problems, "; ".join(problems)
     assert len(edits(env)) == 8
+
+
+# -----------------------------------------------------------------------------
+# Register writes at their boundary cycles
+# -----------------------------------------------------------------------------
+async def until(env, cycle):
+    while env.now() < cycle:
+        await RisingEdge(env.dut.clk)
+
+
+def places(env, record, sequence_id):
+    """Ingress Start, egress Start and egress correctionField cycles of a forwarded Sync from A."""
+    for out in env.watch[(B, "tx")].frames:
+        view = tp.PtpView(out.data)
+        if len(out.wire) > 4 and view.is_ptp and view.message_type == tp.SYNC and view.sequence_id == sequence_id:
+            field = tc.byte_cycle(out.sfd, view.offset + tc.CORRECTION_OFFSET)
+            return {"ingress": record.start, "egress": out.start, "field": field}
+    raise AssertionError("Sync %d from A never left B" % sequence_id)
+
+
+async def boundary_writes(env, register, values, point, offsets, tries=4):
+    """Writes of the values in turn, each with a one-step Sync from A timed so that the given point
+    of the frame falls offset cycles after the write's response. The forwarding time moves by a
+    cycle from frame to frame, so a miss is tried again with the timing corrected by it. Returns the
+    offsets seen and the number of Syncs sent."""
+    master = Master(env, A, 9)
+    record = master.sync(False)
+    await settle(env, 200)
+    lead = places(env, record, master.sequence_id)[point] - record.start
+
+    # the first value measures the write's latency
+    issued = env.now()
+    response = await env.write(register, values[0])
+    latency = response - issued
+
+    placed = []
+    count = 1
+    for offset in offsets:
+        shift = 0
+        for _ in range(tries):
+            value = values[count % len(values)]
+            count += 1
+            target = env.now() + 400
+            start = target + offset - lead - shift
+
+            async def send(start=start):
+                await until(env, start - 1)
+                return master.sync(False)
+
+            task = cocotb.start_soon(send())
+            await until(env, target - latency)
+            response = await env.write(register, value)
+            record = await task
+            await settle(env, 200)
+            seen = places(env, record, master.sequence_id)[point] - response
+            placed.append(seen)
+            if seen == offset:
+                break
+            shift += seen - offset
+    return placed, count
+
+
+@cocotb.test()
+async def test_asymmetry_write_at_the_correction_field(dut):
+    """ASYM of A written while one-step Syncs from A leave B with their correctionField starting
+    6, 7 and 8 cycles after the write's response: the first takes the old value, the others the new."""
+    env = await start(dut, 431)
+    values = [fixed(37.5), fixed(437.5), fixed(-262.5), fixed(137.5), fixed(-62.5), fixed(337.5)]
+    meant = (6, 7, 8, 6, 7, 8)
+    placed, count = await boundary_writes(env, tc.ASYM[A], values, "field", meant)
+    assert set(meant) <= set(placed), "stimulus: correctionField %s cycles after the responses" % placed
+    await env.check_tc("tc_asym_boundary")
+    assert len(edits(env)) == count, "expected %d edits, checked %d" % (count, len(edits(env)))
+
+
+@cocotb.test()
+async def test_receive_latency_write_at_the_start(dut):
+    """PHY_RX_LAT of A written while one-step Syncs from A have their Start 2 and 1 cycles before
+    the write's response, at it and after it: the first takes the old value in its correction and
+    host stamp, the others the new."""
+    env = await start(dut, 432)
+    values = [fixed(11.5), fixed(111.5), fixed(41.5), fixed(211.5), fixed(161.5), fixed(61.5), fixed(91.5)]
+    meant = (-2, -1, 0, 1, -2, -1, 0, 1)
+    placed, count = await boundary_writes(env, tc.PHY_RX_LAT[A], values, "ingress", meant)
+    assert set(meant) <= set(placed), "stimulus: Start %s cycles after the responses" % placed
+    await env.check_tc("tc_rx_latency_boundary")
+    assert len(edits(env)) == count, "expected %d edits, checked %d" % (count, len(edits(env)))
+
+
+@cocotb.test()
+async def test_transmit_latency_write_at_the_start(dut):
+    """PHY_TX_LAT of B written while one-step Syncs from A start on B 2 and 1 cycles before the
+    write's response, at it and after it: the first takes the old value in its correction, the
+    others the new."""
+    env = await start(dut, 433)
+    values = [fixed(6.25), fixed(106.25), fixed(36.25), fixed(206.25), fixed(156.25), fixed(56.25), fixed(86.25)]
+    meant = (-2, -1, 0, 1, -2, -1, 0, 1)
+    placed, count = await boundary_writes(env, tc.PHY_TX_LAT[B], values, "egress", meant)
+    assert set(meant) <= set(placed), "stimulus: Start on B %s cycles after the responses" % placed
+    await env.check_tc("tc_tx_latency_boundary")
+    assert len(edits(env)) == count, "expected %d edits, checked %d" % (count, len(edits(env)))
