@@ -342,6 +342,7 @@ module tm_servo_pi (
   reg  [       1:0] show_next;
   reg  [      32:0] show_whole;
   reg  [      49:0] show_fine;
+  reg  [      49:0] show_fine_reg;
   reg               show_far_reg;
   reg               show_far_low_reg;
   reg  [      63:0] offset_a_reg;
@@ -366,12 +367,16 @@ module tm_servo_pi (
     endcase
   end
 
+  // The phase is registered before the adder, because the slot select fans
+  // out to every bit of it. It settles during the product's multiply.
+  always @(posedge clk) show_fine_reg <= show_fine;
+
   tm_servo_add #(
       .WIDTH(PROD_W)
   ) u_show (
       .clk     (clk),
       .a       (mul_product),
-      .b       ({{(PROD_W - 50) {show_fine[49]}}, show_fine}),
+      .b       ({{(PROD_W - 50) {show_fine_reg[49]}}, show_fine_reg}),
       .invert  (1'b0),
       .carry_in(1'b0),
       .sum     (show_total)

@@ -180,7 +180,10 @@ class FaultBench(ServoBench):
         """An untagged message on a ring port reaches the servo but not the host (section 3.2 of
         the interface specification), so it has no host time stamp. A Sync of that kind takes the
         stamp of its twin on the other port, which must have started in the same cycle and lane,
-        since both ports stamp the SFD from the same PTP time and no PHY latency is set here."""
+        since both ports stamp the SFD from the same PTP time and no PHY latency is set here. In
+        DANP an untagged frame is the LAN's own form and reaches the host with its stamp."""
+        if getattr(self.env, "mode", nm.MODE_DANH) == nm.MODE_DANP:
+            return super()._frame_events()
         everything = self.gm.sent
         untagged = [e for e in everything if e.record.sent and not nm.parse(bytes(e.record.wire[:-4])).hsr]
         self.gm.sent = [e for e in everything if all(e is not u for u in untagged)]
