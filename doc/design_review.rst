@@ -870,3 +870,61 @@ final RTL found one more fault. Each fault and weakness is listed below.
      - Open. The interlink carries no egress timestamp in this release
        (README known issues).
      - README known issues, row of the Syncs to the interlink
+
+11. Faults found after the release-3 closure
+============================================
+
+A second set of top-level and unit tests was written from the
+specification, an audit replaced expected values taken from the block with
+values from the models, and the Murphi pipeline model was read against the
+Duplicate-table datasheet. The faults they found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - V8
+     - A ring copy looked up in the cycle of the good fate that drops a
+       deferred interlink frame of the same number. The slot of the
+       dropped frame still held the number until its settlement, so the
+       copy was judged DUP with forward 0 and was not forwarded.
+     - medium
+     - Fixed. A per-slot flag, set one cycle after the fate, ends the
+       hold for every LOOKUP issued in the fate's cycle or later. The
+       Murphi pipeline reference had the same rule and was corrected.
+     - ``dup_table.ring_copy_forwarded_after_dropping_fate``,
+       ``make model``
+   * - V9
+     - A mode change with frames queued at an egress. Frames waiting for
+       the interlink left during the sweep, edited for the new mode, and
+       ring copies queued before the disable never left and held their
+       cells.
+     - high
+     - Fixed. From the mode write until ``STATUS`` bit 0 rises every egress
+       discards its queued frames and counts them as tail drops, and
+       ``STATUS`` bit 0 waits until the buffer has drained (interface
+       section 3.12).
+     - ``top_release3_gaps.test_queued_interlink_frames_held_through_sweep``,
+       ``switch.test_mode_flush_every_egress``
+   * - V10
+     - The same mode change at line rate. A ring egress that ends its frame
+       between the disable and the mode write takes the next queued copy
+       off unsent without counting it, and a frame that ends after the mode
+       write leaves its duplicate-table entry behind, so the other ring's
+       copy of that number is judged a duplicate in the new mode.
+     - low
+     - Open (README known issues).
+     - ``top_release3_gaps.test_mode_change_under_traffic_restart``
+   * - V11
+     - The report adder of the servo, synthesized in the full top, missed
+       312.5 MHz by 117 ps. The slot select fanned out through weak cells
+       to every bit of the phase operand ahead of a ripple adder.
+     - low
+     - Fixed. The phase operand is registered, which it may be because
+       the multiply before the add takes more than 30 cycles.
+     - ``make synth-tm_hsr_engine``, ``servo``, ``top_servo``
