@@ -540,7 +540,14 @@ first ring egress to commit to a ``SEQ_NEW`` frame takes the number with
 the same number. The number and a taken flag are kept in the sequence RAM,
 one row per head cell. Admission clears the flag, and a request reads the
 row and, if the flag is clear, writes the new number, so it is answered two
-cycles after it is made. The timestamps come from the prefix. Local frames
+cycles after it is made. An egress asks for the number once the frame is
+ready to start, and from the request until it commits to that frame it keeps
+the frame as its candidate. No other class, local frame or prefetch reload
+takes its place in that time, so a number drawn by an egress goes to the next
+frame it commits, and the numbers it draws leave it in increasing order. The
+hold lasts three cycles when the release queue has room, and a top-class
+frame that arrives during it waits that much longer. The timestamps come from
+the prefix. Local frames
 carry a descriptor with ``PATH``, ``LOCAL`` = 1, ``TS_REQ`` from
 ``s_loc_ts_req``, ``HOST_TAG`` from ``s_loc_tag`` and ``TC_OP`` = ``LOCAL``
 when ``s_loc_edit`` is set, all three taken with ``s_loc_sof``, and zero
@@ -916,15 +923,15 @@ current RTL, all measured with ``make synth-tm_switch``.
 ==================  ===========  ===========  ==========
 Slack (ps)          ``d6673c5``  ``0048f83``  Current
 ==================  ===========  ===========  ==========
-netlist             -183         +191         +135
-register-path       -183         +191         +268
-layout estimate     +38          +13          +30
+netlist             -183         +191         -24
+register-path       -183         +191         +200
+layout estimate     +38          +13          +29
 ==================  ===========  ===========  ==========
 
-The worst path now runs from the ``cfg_quantum`` input of the interlink
-egress to the end-information flag of its prefetch register, the worst
-register-to-register path from the hold table's valid bits to the host copy
-of the hold state RAM, and the worst path of the layout estimate from the
+The worst path now runs from ``m_eg_ready`` of ring egress B through its
+frame end and discard to its release queue, the worst register-to-register
+path from the interlink egress's prefetch head to its class queue's head
+register, and the worst path of the layout estimate from the
 admission's queued class to the first beat's descriptor of ring egress A.
 The mode-change flush (section 4.7) registers its tail-drop events behind
 one flip-flop on the discard, because a one-hot event register loaded by the

@@ -27,6 +27,7 @@ module tm_egress_chk #(
     input wire [           2:0] deq_class,
     input wire                  top_ready,
     input wire                  top_queued,
+    input wire                  seq_lock,
     input wire                  loc_sof,
     input wire                  other_beat,
     input wire                  byp_go,
@@ -100,10 +101,13 @@ module tm_egress_chk #(
   assert property (@(posedge clk) disable iff (rst) !RING || top_wait_reg <= top_bound)
   else $error("tm_egress_chk: top-class frame waited %0d cycles at egress %0d", top_wait_reg, EG);
 
-  // no lower frame is committed or discarded while the top class waits, so a
-  // top-class frame queued before a commit is never passed
+  // No lower frame is committed or discarded while the top class waits, so a
+  // top-class frame queued before a commit is never passed. A frame whose
+  // sequence number was asked for counts as committed at the request, which
+  // a lower class only makes while no top-class frame is queued.
   a_top_class_holds_commit :
-  assert property (@(posedge clk) disable iff (rst) RING && top_queued && deq_valid |-> deq_class == 3'd7)
+  assert property (@(posedge clk) disable iff (rst) RING && top_queued && deq_valid && !seq_lock |->
+                   deq_class == 3'd7)
   else
     $error(
         "tm_egress_chk: class %0d committed past a queued top-class frame at egress %0d",
@@ -194,6 +198,7 @@ bind tm_egress tm_egress_chk #(
     .deq_class     (deq_class),
     .top_ready     (u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
     .top_queued    (strict_busy[7]),
+    .seq_lock      (sq_lock_reg),
     .loc_sof       (loc_sof),
     .other_beat    (take_buf || take_byp || go_first),
     .byp_go        (byp_go),

@@ -340,11 +340,20 @@ module tm_egress #(
   // ---------------------------------------------------------------------------
   wire       top_strict = strict_busy[NC-1];
   wire       loc_due = RING && loc_valid && loc_sof;
+
+  // A drawn sequence number belongs to the frame it was asked for, so the
+  // buffered candidate stays fixed from the request to that frame's commit,
+  // even against the top class. Otherwise a later class could commit first
+  // with a higher number. A local frame takes no number and still goes first.
+  reg        sq_lock_reg;
+  reg        sq_lock_pf_reg;
+
   // 0 none, 1 prefetch 0, 2 local, 3 prefetch 1
   reg  [1:0] sel;
   always @(*) begin
-    if (top_strict) sel = 2'd1;
+    if (top_strict && !sq_lock_reg) sel = 2'd1;
     else if (loc_due) sel = 2'd2;
+    else if (sq_lock_reg) sel = {sq_lock_pf_reg, 1'b1};
     else if (strict_busy != 0) sel = 2'd1;
     else if (drr_busy != 0) sel = 2'd3;
     else sel = 2'd0;
@@ -352,8 +361,8 @@ module tm_egress #(
 
   // Outside the strict choice the register is that of the deficit round
   // robin, which keeps the local frame's start off the prefetch select.
-  wire                  sel_pf = (strict_busy == 0);
-  wire                  sp_valid = pf_valid[sel_pf] && (sel_pf ? 1'b1 : pf_cls[0] == best_strict);
+  wire                  sel_pf = sq_lock_reg ? sq_lock_pf_reg : (strict_busy == 0);
+  wire                  sp_valid = pf_valid[sel_pf] && (sel_pf || sq_lock_reg || pf_cls[0] == best_strict);
   wire [      FD_W-1:0] sp_desc = pf_desc[sel_pf];
   wire [`TM_DESC_W-1:0] sp_d = {{(`TM_DESC_W - `TM_DESC_DEC_W) {1'b0}}, sp_desc[`TM_DESC_DEC_W-1:0]};
   wire                  sp_end_ok = pf_end_now_ok[sel_pf];
@@ -609,6 +618,7 @@ module tm_egress #(
       er_busy_reg   <= 1'b0;
       sq_have_reg   <= 1'b0;
       sq_wait_reg   <= 1'b0;
+      sq_lock_reg   <= 1'b0;
       sq_head_reg   <= {CW{1'b0}};
       drr_cls_reg   <= 3'd0;
       byp_ready     <= 1'b0;
@@ -643,7 +653,8 @@ module tm_egress #(
       end
 
       // prefetch targets
-      if (pf_valid[0] && (strict_busy == 0 || pf_cls[0] != best_strict)) pf_valid[0] <= 1'b0;
+      if (pf_valid[0] && (strict_busy == 0 || pf_cls[0] != best_strict) && !(sq_lock_reg && !sq_lock_pf_reg))
+        pf_valid[0] <= 1'b0;
       else if (!pf_valid[0] && strict_busy != 0 && q_head_valid[best_strict]) begin
         pf_valid[0]   <= 1'b1;
         pf_cls[0]     <= best_strict;
@@ -654,7 +665,7 @@ module tm_egress #(
         pf_hold_ok[0] <= 1'b0;
       end
 
-      if (pf_valid[1] && !drr_busy[pf_cls[1]]) pf_valid[1] <= 1'b0;
+      if (pf_valid[1] && !drr_busy[pf_cls[1]] && !(sq_lock_reg && sq_lock_pf_reg)) pf_valid[1] <= 1'b0;
       else if (!pf_valid[1] && drr_busy != 0) begin
         if (drr_cur_ok) begin
           if (q_head_valid[drr_cls_reg]) begin
@@ -737,6 +748,8 @@ module tm_egress #(
 
       // sequence number
       if (want_seq && !sq_wait_reg) begin
+        sq_lock_reg    <= 1'b1;
+        sq_lock_pf_reg <= sel_pf;
         sq_wait_reg <= 1'b1;
         sq_have_reg <= 1'b0;
         sq_head_reg <= pf_head[sel_pf];
@@ -865,7 +878,10 @@ module tm_egress #(
         pf_valid[sel_pf] <= 1'b0;
         if (sel_pf && go_pf)
           deficit_reg[pf_cls[1]] <= deficit_reg[pf_cls[1]] - $signed({4'd0, drr_len});
-        if (sp_seq) sq_have_reg <= 1'b0;
+        if (sp_seq) begin
+          sq_have_reg <= 1'b0;
+          sq_lock_reg <= 1'b0;
+        end
       end
       if (go_drop) begin
         src_reg        <= SRC_DROP_BUF;
