@@ -703,8 +703,8 @@ stream egresses take at most ``n`` + 2 cycles for a frame of ``n`` output
 beats in every mode (HSR tag and PRP trailer editor datasheet, section 10).
 The switch and the editors together are not measured in a unit testbench.
 
-4.7 Mode-change flush
----------------------
+4.7 Mode-change flush and disabled ports
+----------------------------------------
 
 A mode change discards every frame queued at the four egresses, because it
 was decided and numbered for the old mode. The top drives ``flush`` from the
@@ -745,6 +745,16 @@ exception, and its cells return when it has left. In
 kept ``init_done`` low for 363 cycles, so a long queue holds it low beyond
 the 256 cycles of the table sweep. With ``flush`` high and nothing queued,
 ``init_done`` stays high.
+
+A disabled port empties its own egress in the same way. The switch registers
+each egress's flush level from ``flush`` and the egress's bit of
+``cfg_port_enable``, so an egress whose enable falls commits to no queued
+frame from the second clock edge after it. The egress finishes the frame it
+is sending, and every other frame queued for it is discarded and counted as
+above. It offers no bypass while disabled. ``init_done`` is not held for this
+drain, because only ``flush`` holds it. The MAC of a disabled ring port
+therefore seldom receives a frame to drop, and a disabled stream egress keeps
+only the frame whose consumer has not yet taken its beats.
 
 5. Latency
 ==========
@@ -903,6 +913,11 @@ Test                                             Covers
                                                  class, cells returned, frames leaving sent
                                                  whole, traffic after the flush delivered
 ``test_mode_flush_idle``                         a flush with nothing queued counts nothing
+``test_disabled_ports_discard_queued_frames``    ring A and the interlink disabled with frames
+                                                 queued in several classes: frames leaving
+                                                 sent whole, the rest discarded and counted
+                                                 per egress and class, ``init_done`` high,
+                                                 cells returned, traffic after re-enabling
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than
@@ -923,15 +938,15 @@ current RTL, all measured with ``make synth-tm_switch``.
 ==================  ===========  ===========  ==========
 Slack (ps)          ``d6673c5``  ``0048f83``  Current
 ==================  ===========  ===========  ==========
-netlist             -183         +191         -24
-register-path       -183         +191         +200
-layout estimate     +38          +13          +29
+netlist             -183         +191         +16
+register-path       -183         +191         +250
+layout estimate     +38          +13          +35
 ==================  ===========  ===========  ==========
 
 The worst path now runs from ``m_eg_ready`` of ring egress B through its
 frame end and discard to its release queue, the worst register-to-register
-path from the interlink egress's prefetch head to its class queue's head
-register, and the worst path of the layout estimate from the
+path from the hold table's valid bits to the host copy of the hold state
+RAM, and the worst path of the layout estimate from the
 admission's queued class to the first beat's descriptor of ring egress A.
 The mode-change flush (section 4.7) registers its tail-drop events behind
 one flip-flop on the discard, because a one-hot event register loaded by the

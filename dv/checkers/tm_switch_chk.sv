@@ -43,7 +43,7 @@ module tm_switch_chk (
     input wire [           1:0]  hold_wdata,
     input wire                   il_go_pf,
     input wire                   il_go_discard,
-    input wire                   flush,
+    input wire [  `TM_NPORT-1:0] flush,
     input wire                   il_sp_hold,
     input wire [`TM_CELL_W-1:0]  il_sp_head,
     input wire [`TM_STAT_W-1:0]  il_sp_status,
@@ -181,7 +181,8 @@ module tm_switch_chk (
   // ---------------------------------------------------------------------------
   // Hold state: a held interlink copy starts only when its current state says
   // settled and intact, and is discarded for its hold only when settled. The
-  // flush of a mode change discards it also when intact, but never unsettled.
+  // flush of a mode change or a disabled port discards it also when intact,
+  // but never unsettled.
   // ---------------------------------------------------------------------------
   reg [1:0] hold_shadow[0:`TM_NCELL-1];
   always @(posedge clk) if (hold_we) hold_shadow[hold_waddr] <= hold_wdata;
@@ -198,7 +199,7 @@ module tm_switch_chk (
   a_hold_discard_settled :
   assert property (@(posedge clk) disable iff (rst)
                    il_go_discard && il_sp_hold && il_sp_status == 0 |->
-                   hold_shadow[il_sp_head] == 2'b01 || (flush && hold_shadow[il_sp_head] == 2'b00))
+                   hold_shadow[il_sp_head] == 2'b01 || (flush[`TM_DEST_IL] && hold_shadow[il_sp_head] == 2'b00))
   else $error("tm_switch_chk: held copy %0d discarded with hold state %b", il_sp_head, hold_shadow[il_sp_head]);
 
   // the same for a held host copy (a frame with no interlink copy)
@@ -210,7 +211,7 @@ module tm_switch_chk (
   a_host_hold_discard_settled :
   assert property (@(posedge clk) disable iff (rst)
                    host_go_discard && host_sp_hold && host_sp_status == 0 |->
-                   hold_shadow[host_sp_head] == 2'b01 || (flush && hold_shadow[host_sp_head] == 2'b00))
+                   hold_shadow[host_sp_head] == 2'b01 || (flush[`TM_DEST_HOST] && hold_shadow[host_sp_head] == 2'b00))
   else $error("tm_switch_chk: held host copy %0d discarded with hold state %b", host_sp_head,
               hold_shadow[host_sp_head]);
 
@@ -261,7 +262,7 @@ bind tm_switch tm_switch_chk u_chk (
     .hold_wdata   (u_admit.u_hold.hold_wdata),
     .il_go_pf     (g_eg[2].u_egress.go_pf),
     .il_go_discard(g_eg[2].u_egress.go_discard),
-    .flush        (flush_reg),
+    .flush        (flush_eg_reg),
     .il_sp_hold   (g_eg[2].u_egress.sp_hold),
     .il_sp_head   (g_eg[2].u_egress.pf_head[g_eg[2].u_egress.sel_pf]),
     .il_sp_status (g_eg[2].u_egress.sp_end[g_eg[2].u_egress.E_STAT+:`TM_STAT_W]),

@@ -160,6 +160,13 @@ class SwitchModel:
                 drops[frame.fields["CLASS"]] += 1
         return drops
 
+    def disable(self, egress, started):
+        """A port disabled at `egress` (interface specification, section 4.3).
+        The frame it is sending is finished, and every other copy it owes is
+        discarded and counted as at a mode change. Returns the tail drops per
+        class."""
+        return self.flush(egress, started)
+
     @staticmethod
     def out_desc(frame, egress, seq=None):
         f = dict(frame.fields)

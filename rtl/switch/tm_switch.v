@@ -114,15 +114,22 @@ module tm_switch (
   end
 
   // ---------------------------------------------------------------------------
-  // Queue flush of a mode change
+  // Queue flush of a mode change or a disabled port
   // ---------------------------------------------------------------------------
   // Held from the mode write until the sweep has ended, and registered for the
-  // same reason as the table flush.
-  reg flush_reg;
+  // same reason as the table flush. A disabled port flushes its own egress
+  // only, and only the mode flush holds init_done for the drain.
+  reg                 flush_reg;
+  reg [`TM_NPORT-1:0] flush_eg_reg;
 
   always @(posedge clk) begin
-    if (rst) flush_reg <= 1'b0;
-    else flush_reg <= flush;
+    if (rst) begin
+      flush_reg    <= 1'b0;
+      flush_eg_reg <= {`TM_NPORT{1'b0}};
+    end else begin
+      flush_reg    <= flush;
+      flush_eg_reg <= {`TM_NPORT{flush}} | ~cfg_port_enable;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -635,7 +642,7 @@ module tm_switch (
           .cfg_max_len (cfg_max_len),
           .cfg_tc_enable(RING ? cfg_tc_enable : 1'b0),
           .tc_flush    (RING ? tc_flush_reg : 1'b0),
-          .flush       (flush_reg),
+          .flush       (flush_eg_reg[e]),
           .slot        (slot),
           .q_nonempty  (q_nonempty),
           .q_head_valid(q_head_valid),

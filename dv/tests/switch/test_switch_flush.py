@@ -1,5 +1,5 @@
 # =============================================================================
-# test_switch_flush.py : queue flush of a mode change
+# test_switch_flush.py : queue flush of a mode change or disabled port
 # =============================================================================
 
 import cocotb
@@ -202,3 +202,102 @@ async def test_mode_flush_idle(dut):
     if any(any(row) for row in h.tail_drops):
         h.errors.append("tail drops counted by an idle flush: %s" % h.tail_drops)
     h.check("idle flush")
+
+
+@cocotb.test()
+async def test_disabled_ports_discard_queued_frames(dut):
+    """Frames queued in several classes at all four egresses, with the
+    interlink and host consumers stalled, when ring A and the interlink are
+    disabled: each of the two finishes the frame it is sending, every other
+    frame owed to it is discarded unsent and counted as a tail drop of its
+    egress and class, ring B and the host egress go on sending, init_done
+    stays high, and every cell is back once traffic has drained. The two
+    ports carry traffic again once enabled."""
+    h = Harness(dut, seed=73)
+    h.ready_prob = [1.0, 1.0, 0.0, 0.0]
+    await h.start()
+    monitor = StartMonitor(h)
+    offer_traffic(h, 120)
+    await steps(h, monitor, 1500)
+
+    # No new frame enters, so that the disabled ports are never chosen as
+    # destinations afterwards.
+    disabled = (sm.PORT_A, sm.PORT_IL)
+    withdrawn = []
+    for p in range(NPORT):
+        withdrawn.extend(h.pending[p])
+        h.pending[p].clear()
+        cur = h.sending[p]
+        if p >= 2 and cur is not None and cur[1] == 0:
+            withdrawn.append(cur[0])
+            h.sending[p] = None
+            dut.s_in_valid.value = val(dut.s_in_valid) & ~(1 << p)
+    for frame in withdrawn:
+        h.model.frames.remove(frame)
+    for index, frame in enumerate(h.model.frames):
+        frame.index = index
+    off_at = h.cycle
+    dut.cfg_port_enable.value = 0xF & ~sum(1 << e for e in disabled)
+
+    # the enabled egresses send what they hold, so wait for every egress
+    quiet = 0
+    while quiet < 400:
+        await steps(h, monitor, 1)
+        if h.cycle == off_at + STALL_END:
+            h.ready_prob = [1.0, 1.0, 1.0, 1.0]
+        busy = h.cycle <= off_at + STALL_END or h.busy() or any(monitor.open) or val(dut.m_eg_valid)
+        quiet = 0 if busy else quiet + 1
+        if h.cycle > off_at + 20000:
+            h.errors.append("egresses still busy 20000 cycles after the disable")
+            break
+
+    if monitor.init_edges:
+        h.errors.append("init_done moved while ports were disabled: %s" % monitor.init_edges)
+    if any(monitor.open):
+        h.errors.append("a frame still leaving after the drain: %s" % monitor.open)
+    free = val(dut.free_cells)
+    if free != sm.NCELL:
+        h.errors.append("%d free cells with the disabled ports drained, want %d" % (free, sm.NCELL))
+
+    admission = [[0] * 8 for _ in range(NPORT)]
+    for frame in h.model.frames:
+        for e in range(NPORT):
+            if frame.dropped >> e & 1:
+                admission[e][frame.fields["CLASS"]] += 1
+    for e in disabled:
+        late = [c for c in monitor.starts[e] if c > off_at + FLUSH_LATENCY]
+        if late:
+            h.errors.append("disabled egress %d started %d frames, first at %+d cycles"
+                            % (e, len(late), late[0] - off_at))
+        started = [c for c in monitor.starts[e] if c <= off_at + FLUSH_LATENCY]
+        kept = received_frames(h, e, len(started))
+        if len(kept) != len(started):
+            h.errors.append("egress %d: %d frames started before the disable, %d taken whole"
+                            % (e, len(started), len(kept)))
+        leaving = sum(1 for rx in h.rx[e][:len(started)] if rx["end"] > off_at)
+        drops = h.model.disable(e, kept)
+        classes = [c for c in range(8) if drops[c]]
+        dut._log.info("egress %d: %d sent before the disable, %d leaving at it, discarded per class %s",
+                      e, len(started), leaving, drops)
+        if sum(drops) < 3 or len(classes) < 2:
+            h.errors.append("egress %d: only %d frames in %d classes were queued at the disable"
+                            % (e, sum(drops), len(classes)))
+        if e == sm.PORT_IL and not leaving:
+            h.errors.append("the interlink egress had no frame leaving at the disable")
+        for c in range(8):
+            want = drops[c] + admission[e][c]
+            if h.tail_drops[e][c] != want:
+                h.errors.append("egress %d class %d: %d tail drops counted, want %d (%d discarded)"
+                                % (e, c, h.tail_drops[e][c], want, drops[c]))
+            h.tail_drops[e][c] -= drops[c]
+    for e in (sm.PORT_B, sm.PORT_HOST):
+        if any(h.tail_drops[e][c] != admission[e][c] for c in range(8)):
+            h.errors.append("enabled egress %d counted tail drops %s, want %s"
+                            % (e, h.tail_drops[e], admission[e]))
+
+    # traffic after the ports are enabled again
+    dut.cfg_port_enable.value = 0xF
+    await steps(h, monitor, 4)
+    offer_traffic(h, 24, hold=False)
+    await h.run(20000)
+    h.check("port disable")
