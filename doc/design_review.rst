@@ -928,3 +928,24 @@ Duplicate-table datasheet. The faults they found are listed below.
      - Fixed. The phase operand is registered, which it may be because
        the multiply before the add takes more than 30 cycles.
      - ``make synth-tm_hsr_engine``, ``servo``, ``top_servo``
+   * - V12
+     - A class-3 interlink frame and a class-7 redundant host frame ready
+       together for idle rings. The egress asked for the interlink frame's
+       number before it committed, the host frame became the candidate
+       while the number was drawn, and both ring ports sent the higher
+       number first, so numbers fell at the first ring port.
+     - medium
+     - Fixed. An egress keeps its candidate from the number request to its
+       commit. A top-class frame queued in those few cycles waits for
+       them, inside the latency bound.
+     - ``top_forwarding.test_numbers_rise_past_top_class``,
+       ``top_targets``
+   * - V13
+     - A disabled interlink or host port with frames queued for it. The
+       stream egresses had no enable, so the frames stayed queued and held
+       their cells until the fabric took them, and a disabled ring port
+       drained its frames without counting them.
+     - medium
+     - Fixed. A disabled port finishes its frame and discards the frames
+       queued for it, counted as tail drops (interface section 4.3).
+     - ``switch.test_disabled_ports_discard_queued_frames``
