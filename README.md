@@ -183,7 +183,7 @@ source overtake it there, so that copy then protects nothing.
 
 | Item | Reason |
 |---|---|
-| Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order; `top_forwarding.test_numbers_rise_past_top_class` fails on it (numbers 27 then 26 on ring A) |
+| Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order (interface section 3.3) |
 | Host two-step master | a redundant host Sync leaves both ring ports with one Follow_Up, whose preciseOriginTimestamp can fit only one of the two egress times; sending each port its own pair needs a redundant frame limited to its port mask (design review P6) |
 | Syncs from the interlink | they leave the ring ports without their residence in the node, because the interlink carries no ingress stamp (design review P7) |
 | HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review P8); a Pdelay_Req from the interlink is sent into the ring tagged in the same way in the HSR modes (interface section 3.3), so a node behind a RedBox or QuadBox finds no peer-delay partner at its interlink (`top_ptp_modes.test_interlink_peer_delay_frames`) |
@@ -202,6 +202,8 @@ source overtake it there, so that copy then protects nothing.
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
+| Servo bursts | a port that brings more than nine Syncs of new sequenceIds faster than one per 285 cycles loses the ninth sample without a count, and the addend of a queued round reaches the PHC later than 200 cycles after that round's close (interface section 3.16.3) |
+| Servo step timing | the step window of 8 cycles after the step request and 4 for a PPS capture assume no register between the servo, the PHC and the MACs; a Sync with its Start in lanes 1 to 3 in the first stepped cycle is placed at the top, the other window edges only in the unit bench |
 | Servo rounds in bursts | rounds that close faster than the servo takes them, about one per 285 cycles, wait in a queue of four, so a burst of up to nine Syncs of new sequenceIds on one port is voted in full; a longer burst fills every stage, and the receiver then replaces its held sample record, which is lost without a count. A queued round's addend reaches the PHC later than the 200 cycles after its close that interface specification section 3.16.3 gives, and the specification sets no minimum spacing of Syncs |
 | Faults the vote cannot mask | a lone ring source within half a second is used whatever its phase, so a ring 5 us off steps the clock in LOCKED when the other ring's Follow_Up is lost in a round without the PPS (`top_servo_faults.test_lone_ring_b_off_in_phase`); two sources wrong alike outvote the third and hold the clock LOCKED 2 us off while `REJECT` of the good ring counts (`top_servo_faults.test_two_sources_collude`); with one ring direction broken and the other a second off, a PPS offset beyond `LOCK_THRESHOLD` on leaving HOLDOVER puts the clock in LOCKING, where the lone ring's second steps it and it locks a second off (`top_servo_faults.test_follow_up_loss_with_ring_b_silent`) |
 | PPS samples and the capture FIFO | the servo takes a `pps_in` capture as it enters its FIFO, so an edge lost to a full FIFO gives no sample; firmware must keep draining that FIFO while the PPS source is enabled |
@@ -211,7 +213,7 @@ source overtake it there, so that copy then protects nothing.
 | DANP lookups final at issue | a copy judged new whose interlink copy is then tail-dropped is not replaced by the other LAN's copy, so the number is lost under interlink egress congestion (counted as a tail drop; interface section 3.14) |
 | Longest interlink frames | an interlink or host frame of `MAX_LEN` - 4 bytes is accepted and leaves the ring ports 6 bytes longer with its HSR tag or PRP trailer, 1,534 bytes at the reset `MAX_LEN`, which a neighbour with the same `MAX_LEN` cuts as oversize (`top_mode_faults.test_danp_own_frames_looped_back`) |
 | HSR-tagged frames on DANP LANs | they are judged by the tag's number (interface section 3.14), but section 3.12 gives no delivered form and section 3.13 does not say whether they count in `NO_TRAILER`. The block strips the tag and does not count them, and the model takes either form and count (`top_mode_faults.test_danp_tagged_lan_frames`) |
-| Frames across a mode change | the specification does not say what becomes of a frame queued at an egress, or of an interlink frame still being received, when the ports are disabled and the mode changes. Only copies already leaving by cut-through are tested (`top_mode_faults.test_mode_change_with_frames_in_flight`) |
+| Frames across a mode change at line rate | a ring egress that ends its frame between the port disable and the mode write takes the next queued copy off unsent without counting it, and a ring frame that ends after the mode write leaves its duplicate-table entry behind, so the other ring's copy of that number is judged a duplicate in the new mode and not delivered (design review V10, `top_release3_gaps.test_mode_change_under_traffic_restart`). The specification does not say whether a frame still arriving at a disable is queued; the block receives it to its end and queues it only at egresses still enabled when its destinations are chosen |
 | Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, a third slot is in use from about the 12th such verdict in a row, all four from about the 24th, and a header finds no slot at about the 35th; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
 | Committing register | each ring port holds one good frame waiting for its COMMIT, and relies on the fate timing of interface section 3.5 (a fate at least 9 cycles after its verdict) to commit it before the port's next good fate; a checker assertion guards it |
 | Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
@@ -224,3 +226,4 @@ source overtake it there, so that copy then protects nothing.
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
 | CI time | `.ci/run` took 52.4 minutes against the target of about 30, after sharding the long suites and sharing one job budget between the steps; every suite runs twice (simulator and coverage, 48 and 52 minutes of wall time side by side on 8 jobs), and the five release-3 top-level suites added this release take 2.5 to 4 minutes each. The best figure before them was 45.9 minutes on fewer suites |
 | Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, and `top_node_table` 2.6 minutes, over the one-minute guide per suite |
+| Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
