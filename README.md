@@ -95,9 +95,9 @@ It runs `make lint` (Verilator `-Wall` and slang on each build), `make test`
 from a random two-state initial state with assertions on), `make elab` (the
 synthesis reader refuses latches, loops and undriven or multiply driven
 nets), `make coverage` (every suite again on Verilator with line, branch and
-cover-point coverage, checked against `doc/testplan.rst`), `make formal`
-(SymbiYosys proofs, `doc/formal.rst`) and `make mutants` (70 one-line RTL
-faults, `dv/mutants/README.rst`), which waits for the suites of `make test`.
+cover-point coverage, checked against the [test plan](doc/testplan.rst)), `make formal`
+(SymbiYosys proofs, [Formal proofs](doc/formal.rst)) and `make mutants` (70 one-line RTL
+faults, [Mutant table](dv/mutants/README.rst)), which waits for the suites of `make test`.
 `.ci/run` installs the Debian and Python packages and then runs `make ci`.
 The Python packages are listed in `dv/requirements.txt`.
 
@@ -107,7 +107,7 @@ Other targets run outside CI: `make model` (Murphi models with rumur),
 (long random top-level mix, `SOAK_SEED` and `SOAK_ROUNDS`), `make pnr` and
 `make pnr-large` (layout), `make netlist-equiv` (routed netlists against the
 RTL) and `make netlist-sim` (the synthesized top on the simulator). The tools
-and their versions are listed in `tools/README.rst`.
+and their versions are listed in [Tools](tools/README.rst).
 
 ## Measured results
 
@@ -149,11 +149,11 @@ release RTL unless the row says otherwise.
 | Unit and top-level tests | all pass | 575 passed in 43 suites, 4 known failures (below), 1 soak test skipped (`make soak`), and 452 model and bench self-tests | `make test` |
 | Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total over 43 suites; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.8 %, `tm_supervision` 99.7 % and 99.5 %, `tm_dup_table` 100 % and 98.7 %, `tm_fwd` 100 % and 99.6 %, `tm_switch` 99.6 % and 98.7 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
 | Cover points of the test plan | every point hit | 163 of 163 hit; the 42 release-3 tests named for them each hit their points when run alone | `make coverage`, `make coverage-tests` |
-| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in `doc/formal.rst`), 625 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 625 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue and the 6-cycle issue rule | no error, each under 5 minutes | no error: message model 8,319,456 states in 169 s, pipeline model 1,290,513 states in 143 s (8 threads, wall time with translation and compile, load average above 20); a planted 7-cycle issue rule and an interlink LOOKUP blind to held frames are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of `syn/README.rst` | every unit and the top meet; the top by 52 ps netlist, 52 ps register path and 6 ps layout estimate (371,787 cells); `tm_servo` 115 / 436 / 4 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_switch` 126 / 194 / 0 ps, `tm_dup_table` 41 / 721 / 7 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
-| Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_supervision`, `tm_fwd`, `tm_servo`, `tm_host_regs` (75,967 cells) and the whole `tm_dup_table` (48,519 cells), `tm_phc` (WC setup +333 ps, hold +27 ps), the 512-cell `tm_switch` (+470 ps, +16 ps) and the units changed earlier in release 3 (`syn/pnr/README.rst`, section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | every unit and the top meet; the top by 52 ps netlist, 52 ps register path and 6 ps layout estimate (371,787 cells); `tm_servo` 115 / 436 / 4 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_switch` 126 / 194 / 0 ps, `tm_dup_table` 41 / 721 / 7 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
+| Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_supervision`, `tm_fwd`, `tm_servo`, `tm_host_regs` (75,967 cells) and the whole `tm_dup_table` (48,519 cells), `tm_phc` (WC setup +333 ps, hold +27 ps), the 512-cell `tm_switch` (+470 ps, +16 ps) and the units changed earlier in release 3 ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +465 ps and hold +22 ps, BC setup +539 ps and hold +14 ps, 409,558 cells | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the 512-cell top of the final RTL undecided in two proofs (below), the one of the RTL before the last three fixes equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
 | Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
@@ -165,9 +165,10 @@ frame's last beat to its first `m_il` beat it took 24 to 31 cycles at every
 size from either LAN, with an idle egress (`make test-top_mode_load`, not a
 target).
 
-`syn/README.rst` gives the synthesis results of every unit, `syn/pnr/README.rst`
-the layout results, `doc/top.rst` the latency of each step and
-`doc/design_review.rst` the review findings of this release with their tests.
+[Synthesis](syn/README.rst) gives the synthesis results of every unit,
+[Layout](syn/pnr/README.rst) the layout results, [Top level and stream
+adapters](doc/top.rst) the latency of each step and [Design review
+results](doc/design_review.rst) the review findings with their tests.
 The build folder of `make test` keeps the figures above in
 `test/top_tc/tc_accuracy.txt`, `test/top_pdelay/delay_accuracy.txt`,
 `test/top_thesis/thesis_results.txt`, `test/top_servo/servo_results.txt` and
@@ -195,7 +196,7 @@ source overtake it there, so that copy then protects nothing.
 | Local frames below strict classes | a fault that ranks local frames below every strict class passes the switch suite and is caught only by the formal proof `egress_local` |
 | Peer-delay abandonment | the 2^20-cycle abandonment of a response is tested in the unit bench only, because the whole block would take several minutes to simulate it |
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
-| Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs (`dv/mutants/README.rst`) |
+| Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
 | Thin synthesis margins | the full-size top meets by 52 ps (netlist and register path, from the servo's step nanoseconds into its step seconds) and 6 ps (layout estimate, from `rst` to `s_host_tready`); `tm_switch` meets by 0 ps and `tm_servo` by 4 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Equivalence of the routed top | the 512-cell top of the final RTL has no equivalence proof: two proofs, from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; the top proved equal last was laid out from the RTL before the last three fixes (host enable, residence flush, PHC sums), whose units were proved one by one |
@@ -221,9 +222,9 @@ source overtake it there, so that copy then protects nothing.
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 75,967 cells in its release-3 layout against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
-| Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner (`syn/pnr/README.rst`) |
+| Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
-| Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which `doc/formal.rst` lists; the residence-table proof assumes the egress's commit rules |
+| Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
 | CI time | `.ci/run` took 52.4 minutes against the target of about 30, after sharding the long suites and sharing one job budget between the steps; every suite runs twice (simulator and coverage, 48 and 52 minutes of wall time side by side on 8 jobs), and the five release-3 top-level suites added this release take 2.5 to 4 minutes each. The best figure before them was 45.9 minutes on fewer suites |
 | Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, and `top_node_table` 2.6 minutes, over the one-minute guide per suite |
 | Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
