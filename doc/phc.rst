@@ -232,7 +232,7 @@ FIFO without a pop.
 
 Synthesis of the unit alone at the ASAP7 slow corner
 (``make synth-tm_phc``) meets the 3.2 ns clock with 7,751 cells at commit
-``222238a``. The results are listed below. They are estimates before
+``ed3f9cd``, whose ``tm_phc`` sources are those of the final release-3 RTL. The results are listed below. They are estimates before
 placement, not sign-off results.
 
 ===========================  =======  =================================================
