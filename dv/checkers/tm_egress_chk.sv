@@ -28,6 +28,7 @@ module tm_egress_chk #(
     input wire                  top_ready,
     input wire                  top_queued,
     input wire                  seq_lock,
+    input wire                  seq_have,
     input wire                  loc_sof,
     input wire                  other_beat,
     input wire                  byp_go,
@@ -105,6 +106,12 @@ module tm_egress_chk #(
   // top-class frame queued before a commit is never passed. A frame whose
   // sequence number was asked for counts as committed at the request, which
   // a lower class only makes while no top-class frame is queued.
+  // a drawn number is held only for the locked candidate, never for a frame
+  // discarded while the number was drawn
+  a_seq_number_locked :
+  assert property (@(posedge clk) disable iff (rst) seq_have |-> seq_lock)
+  else $error("tm_egress_chk: sequence number held without a locked candidate at egress %0d", EG);
+
   a_top_class_holds_commit :
   assert property (@(posedge clk) disable iff (rst) RING && top_queued && deq_valid && !seq_lock |->
                    deq_class == 3'd7)
@@ -199,6 +206,7 @@ bind tm_egress tm_egress_chk #(
     .top_ready     (u_class.strict_set[7] && pf_valid[0] && pf_cls[0] == 3'd7 && pf_end_now_ok[0]),
     .top_queued    (strict_busy[7]),
     .seq_lock      (sq_lock_reg),
+    .seq_have      (sq_have_reg),
     .loc_sof       (loc_sof),
     .other_beat    (take_buf || take_byp || go_first),
     .byp_go        (byp_go),

@@ -754,9 +754,11 @@ module tm_egress #(
         sq_have_reg <= 1'b0;
         sq_head_reg <= pf_head[sel_pf];
       end
+      // A grant that finds the lock gone belongs to a frame discarded while
+      // its number was drawn, so the number is left unused.
       if (sq_gnt) begin
         sq_wait_reg <= 1'b0;
-        sq_have_reg <= 1'b1;
+        sq_have_reg <= sq_lock_reg;
         seq_reg     <= sq_num;
       end
 
