@@ -49,8 +49,11 @@ The table lists the connections that carry a rule of their own.
 ====================================  ==============================================================
 Connection                            Rule
 ====================================  ==============================================================
-``init_done``                         ``tm_dup_table`` done and ``tm_switch`` done, the latter also
-                                      waiting for the queue flush of a mode change to empty the queues
+``init_done``                         ``tm_dup_table``, ``tm_supervision`` and ``tm_switch`` done,
+                                      and 3 cycles past the sweep start of a mode change. After a
+                                      mode change ``tm_switch`` holds its done low until its queues
+                                      are empty and the buffer has drained (Switch datasheet,
+                                      section 4.7)
 ring receive and transmit enable      ``CTRL`` bit of the port and ``init_done``
 stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``
 parser inputs                         ring parsers tap the MAC streams with ready tied high, the
@@ -77,7 +80,11 @@ switch charge reports to ``tm_fwd``   ``charge_valid`` and ``charge_cut`` of rin
 ``BUF_FREE``                          ``free_cells`` of ``tm_switch`` to ``buf_free`` of
                                       ``tm_host_regs``
 switch queue flush                    ``flush`` of ``tm_switch`` high from the mode-change write
-                                      until ``init_done`` rises (Switch datasheet, section 4.7)
+                                      until ``init_done`` rises. The switch forms the flush of each
+                                      egress from ``flush`` and the port's bit of
+                                      ``cfg_port_enable``, so a disabled port discards the frames
+                                      queued for it without holding ``init_done`` (Switch
+                                      datasheet, section 4.7)
 host egress timestamp                 from the switch through the host editor, which passes it
                                       with the first beat of its frame
 ====================================  ==============================================================
@@ -257,21 +264,52 @@ as data inputs.
 ===============
 
 The suite ``axis`` runs both adapters in a testbench top against the model
-``dv/model/axis_model.py``. Its 11 tests pass: a frame offered from the first
-cycle after reset, 300 random segments of good, bad, runt, cut and stray
-frames with gaps and backpressure, full-rate traffic, oversize cuts with a
-short ``MAX_LEN``, ``MAX_LEN`` moved between 1,528 and 100 at random cycles
-inside 300 frames of 60 to 200 bytes (the model takes the limit afresh at
-each first beat), a reset inside a frame, port disable, waiting for
-initialization, host and interlink egress with random descriptors and
-backpressure, and a reset inside an egress frame. The checkers
-``tm_axis_rx_chk``, ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and
-``tm_hsr_engine_chk`` hold the handshake, framing and reset assertions.
+``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
+``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
+handshake, framing and reset assertions. The 11 tests are listed below.
 
-The suite ``top_smoke`` sends one HSR frame from ring A to ring B and the
-interlink, and one interlink frame to both rings, and checks the register
-port from the first cycle after reset. Its 3 tests pass with every unit in
-the build. The top-level suites ``top_forwarding``, ``top_errors`` and
-``top_targets`` are written from the interface specification against the
-model ``dv/model/node_model.py``. Their tests that still fail are listed in
-``dv/known_issues.txt`` with the cause of each.
+=========================================  ===========================================================
+Test                                       Content
+=========================================  ===========================================================
+``test_rx_first_cycle_after_reset``        a frame offered from the first cycle after reset is taken
+                                           whole
+``test_rx_random_traffic``                 300 random segments of good, bad, runt, cut and stray
+                                           frames with gaps and backpressure
+``test_rx_full_rate``                      back-to-back frames with no gaps and no backpressure
+``test_rx_oversize``                       a short ``MAX_LEN`` cuts long frames and discards their
+                                           tails
+``test_rx_max_len_writes_inside_frames``   ``MAX_LEN`` moved between 1,528 and 100 at random cycles
+                                           inside 300 frames of 60 to 200 bytes, the model taking the
+                                           limit afresh at each first beat
+``test_rx_reset_mid_frame``                reset inside a frame, whose tail is discarded, and the
+                                           next frame taken
+``test_rx_disable``                        a disabled port holds ``tready`` low between frames, not
+                                           inside one
+``test_rx_wait_for_init``                  ``tready`` stays low until initialization is done
+``test_tx_host_random``                    host egress with its sideband on the first beat, gaps and
+                                           backpressure
+``test_tx_interlink_random``               interlink egress with the start and bad bits, at full
+                                           rate and with backpressure
+``test_tx_reset_mid_frame``                ``tvalid`` falls in reset and the next frame starts with
+                                           the start bit
+=========================================  ===========================================================
+
+The suite ``top_smoke`` builds the top with every unit. Its 3 tests are
+listed below.
+
+=====================================  ===============================================================
+Test                                   Content
+=====================================  ===============================================================
+``test_registers_after_reset``         the register port answers from the first cycle after reset
+                                       and initialization completes
+``test_ring_to_ring_and_interlink``    an HSR multicast frame from ring A goes on to ring B and,
+                                       untagged, to the interlink
+``test_interlink_to_rings``            an interlink frame leaves both ring ports with an HSR tag
+                                       and one sequence number
+=====================================  ===============================================================
+
+The top-level suites ``top_forwarding``, ``top_errors`` and ``top_targets``
+are written from the interface specification against the model
+``dv/model/node_model.py``. Their tests that still fail are listed in
+``dv/known_issues.txt`` with the cause of each. Every top-level test is named
+in the Test plan and coverage figures, section 4.1.
