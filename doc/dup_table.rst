@@ -560,6 +560,61 @@ Test                                          Content
                                               within 14 cycles over 40 timings
 ============================================  ========================================
 
+The other tests of ``dup_table`` run scenarios of the bench against the
+same model, and are listed below. The tests that place the directed cases of
+the models are given in section 10.3.
+
+=====================================  ===============================================
+Test                                   Content
+=====================================  ===============================================
+``many_sources_no_eviction``           1,024 sources with two numbers each on both
+                                       rings, 3 % of copies corrupted and 2 % long,
+                                       and no eviction (3 seeds)
+``churn_hot_sets``                     a hot pair of sets overflows the stash while
+                                       background traffic runs (2 seeds)
+``random_traffic``                     mixed traffic with skew, corruption, long
+                                       frames and MARKs (4 seeds)
+``same_cycle_copies``                  both copies of a number in one cycle with every
+                                       pair of fates, two numbers in one cycle, also
+                                       across the wrap, and a new source beside a
+                                       pending MARK
+``skew_63_64_early_corrupt``           the late copy of s beside the early s + 63 or
+                                       s + 64, many early copies failed, either ring
+                                       early
+``skew_beyond_window``                 the late copy of s one frame after the early
+                                       s + 64, either ring early
+``sequence_wrap``                      140 numbers of one source through the wrap on
+                                       both rings, the late ring 41 to 43 frames
+                                       behind, about 30 % of fates failed (3 seeds)
+``corrupt_sequence_ahead``             a copy whose number was corrupted far ahead and
+                                       whose FCS failed
+``suppression_list``                   a second pass of a corrupted frame on the same
+                                       port, expiry and a full list
+``mark_returns_late``                  200 MARKs of one source, then LOOKUPs on both
+                                       rings inside the window (DUP) and behind it
+                                       (STALE), none forwarded
+``fate_races_lookup``                  the first copy fails and the second is asked
+                                       for before, at and after that fate, for 64- and
+                                       1,522-byte frames
+``reset_in_traffic``                   a reset in mixed traffic, requests raised
+                                       during the sweep and in the first cycle after
+                                       it, and a second reset (2 seeds)
+``aging_with_live_traffic``            idle sources age out between the bounds while
+                                       live sources stay
+``churn_by_aging``                     a full population leaves by aging and a new one
+                                       takes its place
+``stash_eviction_order``               a full stash evicts the slots with the oldest
+                                       last-seen time first, so the refreshed slots
+                                       are kept and six new sources evict slots 8 to
+                                       13 in turn (2 seeds)
+``scrub_walk_keeps_stash``             both rings probe a full stash of young entries
+                                       back to back through a SCRUB walk, and every
+                                       probe is DUP
+``sweep_start_with_request_waiting``   a sweep started in the cycle a LOOKUP is
+                                       presented, after which the request is judged
+                                       against the empty table
+=====================================  ===============================================
+
 Faults planted in copies of the RTL showed that these cases can fail. An
 interlink LOOKUP that ignores the held frames failed
 ``same_number_twice_from_interlink``, an interlink generation counted without

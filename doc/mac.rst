@@ -272,22 +272,47 @@ with the bound checkers of ``dv/checkers``. Expected frames come from a
 reference model of section 2 (receive) and from zlib's CRC-32 and the rules
 of section 3 (transmit). Timestamps are checked exactly against the model.
 
-========  =====  ===================================================================================
-Suite     Tests  Content
-========  =====  ===================================================================================
-mac_rx    8      every Start lane with 64 to 1,522 bytes, runts, every length near
-                 ``cfg_max_len``, /E/ and idles in frames, bad FCS, preamble and SFD faults, Start
-                 inside a frame, random traffic with enable toggling, second rollover and latency
-                 above the nanoseconds, reset in mid-frame and a Start in the first cycle after it,
-                 frames from the cocotbext-eth source, ``cfg_max_len`` moved across a frame's
-                 length from 2 cycles before its Start to after its end and at random
-mac_tx    8      lengths 1 to 69 and up to 1,518, back-to-back pacing, stomp with every status,
-                 Start latency and source gaps, timestamps with a carry into the next second,
-                 report 3 cycles after the first beat for every frame and held to the next
-                 report, underrun at every beat
-                 position, reset in mid-frame and a frame in the first cycle after it, disable,
-                 frames checked by the cocotbext-eth sink
-========  =====  ===================================================================================
+The 8 tests of ``mac_rx`` and the 8 of ``mac_tx`` are listed below. The
+``mac_tx`` tests that check timestamps (``lengths_and_gaps``,
+``timestamp_second_carry`` and ``latency_and_backpressure``) also check that
+each report comes 3 cycles after its frame's first beat is taken.
+
+=========================================  ============================================================
+Test                                       Content
+=========================================  ============================================================
+``mac_rx.lanes_and_sizes``                 every Start lane with 64 to 1,522 bytes (every Terminate
+                                           lane) at the minimum gap
+``mac_rx.runts_and_oversize``              runts, frames too short to reach the stream and every
+                                           length around ``cfg_max_len``
+``mac_rx.errors_mid_frame``                /E/ and other control characters in frames, bad FCS, bad
+                                           preamble and SFD, Start inside a frame
+``mac_rx.random_traffic``                  random lanes, sizes, gaps and faults with the enable
+                                           toggled at random
+``mac_rx.max_len_writes_inside_frames``    ``cfg_max_len`` moved across a frame's length from 2
+                                           cycles before its Start to its end
+``mac_rx.timestamps``                      second rollover during a frame, PHY latency above the
+                                           nanoseconds, every SFD lane
+``mac_rx.reset_mid_frame``                 reset inside a frame, then a Start in the first cycle
+                                           after it
+``mac_rx.cocotbext_source``                back-to-back frames from the cocotbext-eth XGMII source,
+                                           checked against their scapy payloads
+``mac_tx.lengths_and_gaps``                every length modulo 4, padding below 60 bytes,
+                                           back-to-back frames at the minimum pacing, timestamps
+``mac_tx.timestamp_second_carry``          an egress latency that carries every frame's timestamp
+                                           into the next second
+``mac_tx.stomp_and_status``                a non-zero status on the last beat sends the inverted FCS,
+                                           padded frames included
+``mac_tx.latency_and_backpressure``        Start 1 cycle after a frame is offered to an idle MAC,
+                                           source gaps and ready low in the gap
+``mac_tx.underrun_defence``                an underrunning source gets /E/, a stomped FCS and
+                                           ``ev_underrun``, and the next frame is clean
+``mac_tx.reset_and_disable``               reset inside a frame, a frame in the first cycle after it,
+                                           frames dropped while disabled
+``mac_tx.cocotbext_sink``                  frames decoded with a good FCS by the cocotbext-eth XGMII
+                                           sink
+``mac_tx.underrun_every_position``         underrun at the first, a middle, the pad boundary and the
+                                           last beat, each followed by a clean frame
+=========================================  ============================================================
 
 The figures measured by these tests are the receive latency of 6 cycles, the
 transmit Start 1 cycle after an offered frame, ``ts_valid`` 3 cycles after

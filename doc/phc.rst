@@ -189,7 +189,7 @@ from coroutines at random picosecond phases that never coincide with a
 clock edge, and the expected entry is the model's time of the cycle opened
 by the first clock edge after the input rose. The bench applies each addend to
 the model one cycle after it drives it, and holds the servo inputs low. The
-14 tests are listed below, and all of them pass.
+14 tests are listed below.
 
 =================================  ==============================================================
 Test                               Cases

@@ -305,12 +305,13 @@ Test                                Cases
 ``vote_outcomes``                   median, rejection of each source, no majority of three and of
                                     two, two agreeing, one source, the PPS alone, a ring port one and
                                     two seconds away, odd pairs for the floor of the mean
-``step_stamp_window``               Syncs with a first beat 8 cycles after the step request or in
-                                    progress at it and a PPS capture 4 cycles after it dropped,
-                                    one cycle later used; a Follow_Up whose Sync was dropped
-                                    counted as unmatched
+``step_stamp_window``               Syncs with a first beat up to 8 cycles after the step request
+                                    or in progress at it, and PPS captures up to 4 cycles after
+                                    it, dropped without a count and used one cycle later. A
+                                    Follow_Up after the step meets no pending Sync
 ``burst_of_rounds``                 nine one-step Syncs on A back to back in LOCKED, each with a
-                                    new sequenceId: nine rounds voted and used in order
+                                    new sequenceId, close rounds faster than the servo takes
+                                    them: nine samples and nine rounds, voted and used in order
 ``cold_start_whole_seconds``        a grandmaster 1.7 x 10^9 s behind with one ring port and the
                                     PPS, and seconds ahead with all three: no rejection, a step
 ``whole_second_locked``             LOCKED with A a second ahead, voted while the servo still works

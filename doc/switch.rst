@@ -909,10 +909,15 @@ Test                                             Covers
                                                  between good frames discarded
 ``test_mode_flush_every_egress``                 frames queued in several classes at all four
                                                  egresses and frames still arriving at a
-                                                 flush: all discarded, counted per egress and
-                                                 class, cells returned, frames leaving sent
-                                                 whole, traffic after the flush delivered
-``test_mode_flush_idle``                         a flush with nothing queued counts nothing
+                                                 flush, the interlink and host consumers
+                                                 stalled: all discarded, counted per egress
+                                                 and class, frames leaving sent whole,
+                                                 ``init_done`` low until the queues are empty
+                                                 and every cell is back, traffic after the
+                                                 flush delivered
+``test_mode_flush_idle``                         a flush with nothing queued counts nothing,
+                                                 keeps ``init_done`` high and leaves
+                                                 ``free_cells`` as it was
 ``test_disabled_ports_discard_queued_frames``    ring A and the interlink disabled with frames
                                                  queued in several classes: frames leaving
                                                  sent whole, the rest discarded and counted
