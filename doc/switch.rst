@@ -918,6 +918,12 @@ Test                                             Covers
                                                  sent whole, the rest discarded and counted
                                                  per egress and class, ``init_done`` high,
                                                  cells returned, traffic after re-enabling
+``test_seq_grant_after_discard``                 ring A disabled in each cycle from before its
+                                                 request for a new-tag frame's number to after
+                                                 its commit: the frame discarded and counted,
+                                                 one number for both ring copies of every
+                                                 frame, 2,100 new-tag frames behind each
+                                                 discard
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than

@@ -237,6 +237,40 @@ def check_egress(model, egress, received, errors, label):
     return seqs
 
 
+def check_sequence(copies, first, taken, errors, label, all_used=True):
+    """Sequence numbers of the new-tag frames at the two ring egresses
+    (interface specification, section 3.3, and the switch datasheet, section
+    4.4). copies maps a frame index to its ring copies as (egress, start cycle,
+    number). The counter stood at `first` and was taken `taken` times. Both
+    copies of a frame carry one number, each number is drawn once and carried
+    by one frame, and the numbers leave each ring egress in increasing order
+    among the frames that egress committed first. With all_used, every drawn
+    number left on some frame."""
+    owner = {}
+    led = {0: [], 1: []}
+    for index, entries in sorted(copies.items()):
+        numbers = sorted(set(seq for _, _, seq in entries))
+        if len(numbers) != 1:
+            errors.append("%s: frame %d left the rings with sequence numbers %s" % (label, index, numbers))
+        drawn = (numbers[0] - first) & 0xFFFF
+        if drawn >= taken:
+            errors.append("%s: frame %d carries %d, which was never drawn" % (label, index, numbers[0]))
+        for seq in numbers:
+            if seq in owner:
+                errors.append("%s: number %d carried by frames %d and %d" % (label, seq, owner[seq], index))
+            owner.setdefault(seq, index)
+        egress, start, _ = min(entries, key=lambda entry: (entry[1], entry[0]))
+        led[egress].append((start, drawn, index))
+    for egress, rows in led.items():
+        rows.sort()
+        for (_, before, earlier), (_, after, later) in zip(rows, rows[1:]):
+            if after <= before:
+                errors.append("%s: egress %d committed first to frame %d, numbered %d draws after the start, "
+                              "ahead of frame %d with draw %d" % (label, egress, earlier, before, later, after))
+    if all_used and len(owner) != taken:
+        errors.append("%s: %d numbers drawn, %d carried" % (label, taken, len(owner)))
+
+
 def drr_shares(quanta, backlogged):
     """Long-run byte shares of the backlogged DRR classes."""
     total = sum(quanta[c] for c in backlogged)
