@@ -924,6 +924,9 @@ Test                                             Covers
                                                  one number for both ring copies of every
                                                  frame, 2,100 new-tag frames behind each
                                                  discard
+``test_seq_head_cell_reused_at_ring_a``          the same discard, then one-cell frames for
+                                                 ring B only up to the freed head cell, which
+                                                 the next new-tag frame for both rings takes
 ===============================================  ============================================
 
 The first two fail without ``cfg_store_ring``, because a frame longer than

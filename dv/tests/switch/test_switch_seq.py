@@ -153,3 +153,63 @@ async def test_seq_grant_after_discard(dut):
     dut._log.info("%d new-tag frames, %d numbers drawn", len(copies), h.seq_taken)
     h.check("seq after discard")
 
+
+
+# one-cell interlink frames for ring B only, which walk the free list up to
+# the freed head cell without a number request at ring A
+WALK_LEN = 20
+# cells held as spares by the four writers
+SPARES = 8
+
+
+@cocotb.test()
+async def test_seq_head_cell_reused_at_ring_a(dut):
+    """Ring A is disabled between its request for a new-tag frame's number
+    and the grant, so the frame is discarded there. Ring A then sees no
+    new-tag frame until one-cell frames for ring B only have taken the free
+    cells ahead of the freed head cell, and the next new-tag frames for both
+    rings follow. The walk's length is swept around the free count, so one
+    of them takes the freed head cell at ring A. Both ring copies of every
+    frame carry one number, rising at the port that commits first."""
+    h = Harness(dut, seed=92)
+    h.stream_valid_prob = [1.0, 1.0, 1.0, 1.0]
+    h.ready_prob = [1.0, 1.0, 1.0, 1.0]
+    await h.start()
+    first = h.seq_next
+    trace = Trace(h)
+
+    for walk in range(-1, 4):
+        # the take's cycle after the decision, then the disable 2 cycles after it
+        frame, copy_a, copy_b, takes = await trial(h, trace, 0, None)
+        if copy_a is None or len(takes) != 1:
+            h.errors.append("walk %d: ring A did not take the number alone (%s)" % (walk, takes))
+            break
+        offset = takes[0] - frame.dec_at
+        frame, copy_a, copy_b, takes = await trial(h, trace, 2, offset)
+        started = [f for f in h.model.frames if copy_at(h, sm.PORT_A, f) is not None]
+        drops = h.model.disable(sm.PORT_A, started)
+        if copy_a is not None or not takes or drops[0] != 1:
+            h.errors.append("walk %d: the disable missed the draw" % walk)
+        if h.tail_drops[sm.PORT_A][0] != drops[0]:
+            h.errors.append("walk %d: %d tail drops at egress A, want %d"
+                            % (walk, h.tail_drops[sm.PORT_A][0], drops[0]))
+        h.tail_drops[sm.PORT_A][0] -= drops[0]
+
+        free = val(dut.free_cells)
+        ahead = free - SPARES - sm.cells_of(len(frame.data)) + walk
+        for _ in range(ahead):
+            h.queue(sm.PORT_IL, make_frame(h.rng, WALK_LEN), dest=0b0010, seq_new=True)
+        for _ in range(3):
+            h.queue(sm.PORT_IL, make_frame(h.rng, 60), dest=0b0011, seq_new=True)
+        await trace.drain()
+        dut._log.info("walk %+d: %d free cells, %d one-cell frames for ring B", walk, free, ahead)
+
+    copies = {}
+    for e in (sm.PORT_A, sm.PORT_B):
+        sm.check_egress(h.model, e, h.rx[e], h.errors, "egress %d" % e)
+        for rx in h.rx[e]:
+            frame = rx.get("frame")
+            if frame is not None and frame.fields["SEQ_NEW"]:
+                copies.setdefault(frame.index, []).append((e, rx["start"], sm.unpack_desc(rx["desc"])["SEQ"]))
+    sm.check_sequence(copies, first, h.seq_taken, h.errors, "ring egresses")
+    h.check("head cell reused")
