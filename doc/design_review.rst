@@ -949,3 +949,16 @@ Duplicate-table datasheet. The faults they found are listed below.
      - Fixed. A disabled port finishes its frame and discards the frames
        queued for it, counted as tail drops (interface section 4.3).
      - ``switch.test_disabled_ports_discard_queued_frames``
+   * - V14
+     - A new-tag frame at an idle ring egress asks for its sequence number,
+       and the port is disabled before the grant. The late grant was kept
+       with the discarded frame's head cell, so a later new-tag frame that
+       reused that cell left that port with the stale number while the
+       other port drew a fresh one. Found by a reading of the RTL.
+     - high
+     - Fixed. A grant that finds the candidate's lock gone is left unused,
+       and a checker assertion holds a drawn number only for the locked
+       candidate.
+     - ``switch.test_seq_head_cell_reused_at_ring_a`` (fails on the RTL
+       before the fix), ``switch.test_seq_grant_after_discard``, assertion
+       ``a_seq_number_locked``
