@@ -228,3 +228,4 @@ source overtake it there, so that copy then protects nothing.
 | CI time | `.ci/run` took 52.4 minutes against the target of about 30, after sharding the long suites and sharing one job budget between the steps; every suite runs twice (simulator and coverage, 48 and 52 minutes of wall time side by side on 8 jobs), and the five release-3 top-level suites added this release take 2.5 to 4 minutes each. The best figure before them was 45.9 minutes on fewer suites |
 | Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, and `top_node_table` 2.6 minutes, over the one-minute guide per suite |
 | Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
+| Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
