@@ -151,11 +151,11 @@ release RTL unless the row says otherwise.
 | Cover points of the test plan | every point hit | 163 of 163 hit; the 42 release-3 tests named for them each hit their points when run alone | `make coverage`, `make coverage-tests` |
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 625 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
-| Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue and the 6-cycle issue rule | no error, each under 5 minutes | no error: message model 8,319,456 states in 169 s, pipeline model 1,290,513 states in 143 s (8 threads, wall time with translation and compile, load average above 20); a planted 7-cycle issue rule and an interlink LOOKUP blind to held frames are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | every unit and the top meet; the top by 52 ps netlist, 52 ps register path and 6 ps layout estimate (371,787 cells); `tm_servo` 115 / 436 / 4 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_switch` 126 / 194 / 0 ps, `tm_dup_table` 41 / 721 / 7 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
-| Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_supervision`, `tm_fwd`, `tm_servo`, `tm_host_regs` (75,967 cells) and the whole `tm_dup_table` (48,519 cells), `tm_phc` (WC setup +333 ps, hold +27 ps), the 512-cell `tm_switch` (+470 ps, +16 ps) and the units changed earlier in release 3 ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +465 ps and hold +22 ps, BC setup +539 ps and hold +14 ps, 409,558 cells | `make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the 512-cell top of the final RTL undecided in two proofs (below), the one of the RTL before the last three fixes equivalent | `make netlist-equiv`, `make netlist-equiv-large` |
+| Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | every unit and the top meet; the top by 67 ps netlist and register path and 22 ps layout estimate (373,184 cells); `tm_servo` 73 / 662 / 10 ps, `tm_switch` 67 / 253 / 15 ps, `tm_dup_table` 40 / 709 / 15 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
+| Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_servo` (29,918 cells, WC setup +156 ps, BC hold +13 ps), the whole `tm_dup_table` (49,839 cells, +94 ps, +22 ps) and the 512-cell `tm_switch` (183,719 cells, +486 ps, +24 ps) from the final RTL; `tm_supervision`, `tm_fwd`, `tm_host_regs` (75,967 cells) and `tm_phc` from sources that did not change after their layouts ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +290 ps and hold +38 ps, BC setup +432 ps and hold +15.5 ps, 417,949 cells | `make pnr-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | every unit layout of the rows above equivalent, those of the final servo, duplicate table and 512-cell switch among them; the routed top of the final RTL not checked (below) | `make netlist-equiv`, `make netlist-equiv-large` |
 | Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 52.4 minutes (3,141 s) for `.ci/run` from a clean clone with an empty HOME, over the target (below); for its first 25 minutes a netlist proof of the top shared the machine | `.ci/run` |
 
@@ -198,8 +198,8 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | the full-size top meets by 52 ps (netlist and register path, from the servo's step nanoseconds into its step seconds) and 6 ps (layout estimate, from `rst` to `s_host_tready`); `tm_switch` meets by 0 ps and `tm_servo` by 4 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
-| Equivalence of the routed top | the 512-cell top of the final RTL has no equivalence proof: two proofs, from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; the top proved equal last was laid out from the RTL before the last three fixes (host enable, residence flush, PHC sums), whose units were proved one by one |
+| Thin synthesis margins | the full-size top meets by 67 ps (netlist and register path, from the servo's step nanoseconds into its step seconds) and 22 ps (layout estimate, from `rst` to `s_axil_awready`); `tm_servo` meets by 10 ps and `tm_switch` and `tm_dup_table` by 15 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed: the first run of the top after the last servo and switch changes missed by 117 ps in the servo's report adder, which is now fed from a register (design review V11). Any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Equivalence of the routed top | no routed top of the final RTL is proved equal to its RTL. The two proofs of the previous top layout (RTL of commit `0e25e72`), from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; after those two attempts the top of the final RTL was not given to the check. Its changed units (servo, duplicate table, switch) are each proved equal to their RTL, and the top proved equal last is an earlier release-3 layout |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
