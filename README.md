@@ -156,7 +156,7 @@ release RTL unless the row says otherwise.
 | Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_servo` (29,918 cells, WC setup +156 ps, BC hold +13 ps), the whole `tm_dup_table` (49,839 cells, +94 ps, +22 ps) and the 512-cell `tm_switch` (183,719 cells, +486 ps, +24 ps) from the final RTL; `tm_supervision`, `tm_fwd`, `tm_host_regs` (75,967 cells) and `tm_phc` from sources that did not change after their layouts ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +290 ps and hold +38 ps, BC setup +432 ps and hold +15.5 ps, 417,949 cells | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the rows above equivalent, those of the final servo, duplicate table and 512-cell switch among them; the routed top of the final RTL not checked (below) | `make netlist-equiv`, `make netlist-equiv-large` |
-| Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass, every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
+| Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass (39 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 52.4 minutes (3,141 s) for `.ci/run` from a clean clone with an empty HOME, over the target (below); for its first 25 minutes a netlist proof of the top shared the machine | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
