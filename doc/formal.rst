@@ -37,11 +37,10 @@ Every property is also written as concurrent SVA in a bound checker of
 The proofs are listed below. "Full" is a proof for every reachable state by
 k-induction at the depth given. "Bounded" is a bounded model check from reset
 to the depth given, in cycles. The results and times come from the formal
-step of ``make ci JOBS=4`` on the RTL of commit ``2c125cf``, where the 23
-tasks ran three at a time beside the suites and the coverage run, on a
-machine shared with two layout runs (load average 6 to 9 on 8 cores). The
-step took 625 s, and every task passed. An earlier run of the same step
-under a load of 12 to 18 took 820 s with the same results.
+step of ``.ci/run`` on the final release-3 RTL (commit ``68763a7``, whose
+RTL is that of ``0c3fb99``), where the 23 tasks ran three at a time beside
+the suites and the coverage run, on a machine shared with a netlist
+simulation. The step took 421 s, and every task passed.
 
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
@@ -52,9 +51,9 @@ Task                       Unit and size                          Property      
 ``axis_tx_il``             ``tm_axis_tx``, interlink              ``tvalid`` held until ``tready``      smtbmc yices     full, 20       pass    1 s
                                                                   with a stable beat, no ``tvalid``
                                                                   in reset, no ``s_ready`` after it
-``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    3 s
+``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    25 s
+``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    17 s
                                                                   ``arready`` in reset, no response
                                                                   after it, ``bvalid`` and ``rvalid``
                                                                   held with a stable response
@@ -63,35 +62,35 @@ Task                       Unit and size                          Property      
                                                                   the written words, no write over a
                                                                   word still to be read
 ``head_fifo_stream``       ``tm_head_fifo``, 8 words              as ``head_fifo_ring``                 smtbmc yices     full, 4        pass    1 s
-``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    11 s
+``head_fifo_ring_meta``    ``tm_head_fifo``, 32 words, bypass     one timestamp per frame start in the  smtbmc yices     full, 6        pass    8 s
                                                                   FIFO, no timestamp overflow or
                                                                   underflow
 ``head_fifo_stream_meta``  ``tm_head_fifo``, 8 words              as ``head_fifo_ring_meta``            smtbmc yices     full, 6        pass    1 s
-``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    20 s
+``queue``                  ``tm_queue``, 8 classes, 4 cells       class non-empty exactly while a cell  smtbmc bitwuzla  full, 3        pass    14 s
                                                                   of it is queued, head and dequeue
                                                                   are the cell that entered first
-``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    59 s
+``egress``                 ``tm_egress`` ring A and a             a queued class 7 frame is dequeued    smtbmc yices     bounded, 40    pass    68 s
                            ``tm_queue``, 4 cells                  within 24 cycles
-``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    3 s
+``dup_lookup``             ``tm_dup_table``, 2 sets, 1 way,       every row or stash write after the    smtbmc bitwuzla  full, 4        pass    2 s
                            2 stash slots, window 8, interlink     sweep belongs to a COMMIT, MARK,
                            requester and ``lk_final`` free        SCRUB or final LOOKUP judged NEW in
                                                                   stage 3
-``dup_table``              as ``dup_lookup``, two sources         at most one delivery or injection of  abc bmc3         bounded, 19    pass    100 s
+``dup_table``              as ``dup_lookup``, two sources         at most one delivery or injection of  abc bmc3         bounded, 19    pass    79 s
                            sharing their set in both banks, both  a source and number, exactly one
                            rings and the interlink with several   once a good copy was judged inside
                            deferrals, or both rings in DANP with  the window and all is settled, no
                            final LOOKUPs                          STALE verdict forwarded
-``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    170 s
+``buffer_writers``         ``tm_buffer``, 64 cells, all writers   a spare handed to a writer is free,   smtbmc yices     bounded, 76    pass    155 s
                                                                   no two writers get one cell, free,
                                                                   held and returning cells add up to
                                                                   64
-``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    232 s
-``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    33 s
+``buffer_one_writer``      ``tm_buffer``, 64 cells, writer 0      as ``buffer_writers``                 smtbmc yices     bounded, 81    pass    223 s
+``tc_table``               ``tm_tc_table`` as shipped, 8          a lookup takes at most one entry,     smtbmc bitwuzla  full, 3        pass    25 s
                            entries                                the one it names, of its own key and
                                                                   never one marked bad, no two live
                                                                   entries share a key, a taken entry
                                                                   stays taken until its read
-``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    187 s
+``egress_local``           ``tm_egress`` ring A and a             a due local frame waits at most 2     smtbmc yices     bounded, 40    pass    177 s
                            ``tm_queue``, 4 cells                  cycles besides the beats of other
                                                                   frames, and only class 7 and one
                                                                   bypassed frame granted in its first
@@ -100,21 +99,21 @@ Task                       Unit and size                          Property      
                                                                   entry with its framing, keep and
                                                                   status, input held only while the
                                                                   MAC holds a first beat
-``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    31 s
+``phc_pps``                ``tm_phc`` as shipped                  ``pps_out`` follows a reference       smtbmc yices     bounded, 24    pass    29 s
                                                                   pulse: an edge at every second
                                                                   reached by counting with the gate
                                                                   open and at no other, ``PPS_WIDTH``
                                                                   cycles high
-``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    11 s
+``phc_capture``            ``tm_phc_capture`` as shipped          each FIFO follows a reference queue:  smtbmc bitwuzla  full, 6        pass    7 s
                                                                   count within 4, no pop of an empty
                                                                   FIFO, head the oldest time, a loss
                                                                   exactly when full
-``node_table``             ``tm_sup_table`` as shipped, 64 sets   a MAC is held in at most one way of   smtbmc bitwuzla  full, 3        pass    4 s
+``node_table``             ``tm_sup_table`` as shipped, 64 sets   a MAC is held in at most one way of   smtbmc bitwuzla  full, 3        pass    2 s
                            of 4 ways                              a set, and only in its own set
-``sup_sweep``              ``tm_sup_table``, row RAM cut, sweep   every tick gets its own visit within  abc bmc3         bounded, 150   pass    15 s
+``sup_sweep``              ``tm_sup_table``, row RAM cut, sweep   every tick gets its own visit within  abc bmc3         bounded, 150   pass    12 s
                            period 24 cycles                       18 cycles, before the next tick,
                                                                   sets visited in order
-``pps_gate``               ``tm_servo_state`` and ``tm_phc`` as   gate code LOCKED or HOLDOVER only in  smtbmc yices     full, 3        pass    2 s
+``pps_gate``               ``tm_servo_state`` and ``tm_phc`` as   gate code LOCKED or HOLDOVER only in  smtbmc yices     full, 3        pass    1 s
                            shipped                                those states, no PPS start behind a
                                                                   closed gate
 ``servo_miss``             ``tm_servo_state`` as shipped          LOCKED left for HOLDOVER only on the  smtbmc yices     full, 4        pass    2 s
