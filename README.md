@@ -146,10 +146,10 @@ release RTL unless the row says otherwise.
 | Peer delay through mode changes: both initiators from DANH through DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox, every port off across 1, 2, 0 and 3 requests | requests due with the port off lost and counted, filters restarted at `PD_LOSS_LIMIT` | 6 requests a port not sent, `PD_LOST` 6 and `PD_RESTART` 2 a port, every register read equal to the peer-delay model, the delay valid again in QuadBox mode | `make test-top_ptp_modes` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles, 9 in DANP, held by the 6-cycle issue rule (asserted) | `make test-dup_table` |
-| Unit and top-level tests | all pass | 575 passed in 43 suites, 4 known failures (below), 1 soak test skipped (`make soak`), and 452 model and bench self-tests | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total over 43 suites; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.8 %, `tm_supervision` 99.7 % and 99.5 %, `tm_dup_table` 100 % and 98.7 %, `tm_fwd` 100 % and 99.6 %, `tm_switch` 99.6 % and 98.7 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
-| Cover points of the test plan | every point hit | 163 of 163 hit; the 42 release-3 tests named for them each hit their points when run alone | `make coverage`, `make coverage-tests` |
-| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 625 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
+| Unit and top-level tests | all pass | 607 passed in 44 suites, 2 known failures (below), 1 soak test skipped (`make soak`), and 498 model and bench self-tests | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total over 44 suites; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.8 %, `tm_supervision` 99.7 % and 99.5 %, `tm_dup_table` 100 % and 98.7 %, `tm_fwd` 100 % and 99.6 %, `tm_switch` 99.5 % and 98.8 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
+| Cover points of the test plan | every point hit | 163 of 163 hit in the final CI run; the 42 release-3 tests named for them each hit their points when run alone in an earlier run of `make coverage-tests`, on the RTL before the fixes of design review section 11 | `make coverage`, `make coverage-tests` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 421 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | every unit and the top meet; the top by 67 ps netlist and register path and 22 ps layout estimate (373,184 cells); `tm_servo` 73 / 662 / 10 ps, `tm_switch` 67 / 253 / 15 ps, `tm_dup_table` 40 / 709 / 15 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
@@ -157,7 +157,7 @@ release RTL unless the row says otherwise.
 | Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +290 ps and hold +38 ps, BC setup +432 ps and hold +15.5 ps, 417,949 cells | `make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the rows above equivalent, those of the final servo, duplicate table and 512-cell switch among them; the routed top of the final RTL not checked (below) | `make netlist-equiv`, `make netlist-equiv-large` |
 | Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass (39 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 52.4 minutes (3,141 s) for `.ci/run` from a clean clone with an empty HOME, over the target (below); for its first 25 minutes a netlist proof of the top shared the machine | `.ci/run` |
+| CI time on the 8-core developer machine | about 30 minutes | 28.2 minutes (1,692 s) for `.ci/run` from a clean clone with an empty HOME, on commit `68763a7`; for its first 6 minutes a netlist simulation of the top shared the machine | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
 interlink waits for the trailer, which the latency target excludes. From a
@@ -225,7 +225,6 @@ source overtake it there, so that copy then protects nothing.
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
-| CI time | `.ci/run` took 52.4 minutes against the target of about 30, after sharding the long suites and sharing one job budget between the steps; every suite runs twice (simulator and coverage, 48 and 52 minutes of wall time side by side on 8 jobs), and the five release-3 top-level suites added this release take 2.5 to 4 minutes each. The best figure before them was 45.9 minutes on fewer suites |
-| Suite run time | the duplicate-table, `top_load`, `pdelay` and `top_pdelay` suites take 2 to 4 minutes each, and the release-3 top suites (`top_danp`, `top_modes`, `top_servo`, `top_supervision` and the two pair suites) 4 to 10 minutes each on a loaded machine, and `top_node_table` 2.6 minutes, over the one-minute guide per suite |
+| Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, sharded so that no job ran past about 5 minutes, over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
 | Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
 | Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
