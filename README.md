@@ -225,6 +225,6 @@ source overtake it there, so that copy then protects nothing.
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
-| Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, sharded so that no job ran past about 5 minutes, over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
+| Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
 | Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
 | Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
