@@ -1064,16 +1064,15 @@ File                                        Functions   Checks
 5. Results
 ==========
 
-The figures below come from the coverage step of ``make ci JOBS=4`` on the
-RTL of commit ``2c125cf``, 38 suites with four jobs at a time shared with the
-other steps, on a machine shared with two layout runs. The step took 4,243 s
-for 74 jobs (21 Verilator models and 53 suites and shards). Every suite
-passed under Verilator (509 tests) except the two listed known issues, which
-failed as listed, and ``top_mix.test_random_soak``, which is skipped without
-``TM_SOAK``. Every unit and every RTL file is above the 90 % threshold in
-lines and branches. The only exclusions are the seven RAM models of section
-2.3. All 163 cover points of section 3 were hit in the runs of their suites,
-and every test named for them passed.
+The figures below come from the coverage step of ``.ci/run`` on commit
+``68763a7`` (the final release-3 RTL of ``0c3fb99``), 44 suites with the
+job budget shared with the other steps. Every suite passed under Verilator
+except the two listed known issues, which failed as listed, and
+``top_mix.test_random_soak``, which is skipped without ``TM_SOAK``. Every
+unit and the total are above the 90 % threshold in lines and branches,
+which the report checks. The only exclusions are the seven RAM models of section 2.3. All 163 cover
+points of section 3 were hit in the runs of their suites, and every test
+named for them passed.
 
 The table lists the figures per unit.
 
@@ -1083,7 +1082,7 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_axis_rx``      88          88          100.0   50           50           100.0
 ``tm_axis_tx``      22          22          100.0   12           11           91.7
 ``tm_common``       33          33          100.0   16           16           100.0
-``tm_dup_table``    537         537         100.0   226          223          98.7
+``tm_dup_table``    540         540         100.0   226          223          98.7
 ``tm_frame_edit``   297         297         100.0   130          128          98.5
 ``tm_fwd``          437         437         100.0   256          255          99.6
 ``tm_host_regs``    409         409         100.0   180          180          100.0
@@ -1092,26 +1091,23 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_mac_tx``       179         178         99.4    50           49           98.0
 ``tm_parser``       161         161         100.0   88           87           98.9
 ``tm_pdelay``       478         477         99.8    270          270          100.0
-``tm_phc``          129         129         100.0   48           48           100.0
-``tm_servo``        826         823         99.6    332          327          98.5
+``tm_phc``          134         134         100.0   58           58           100.0
+``tm_servo``        829         826         99.6    334          330          98.8
 ``tm_supervision``  378         377         99.7    184          183          99.5
-``tm_switch``       1312        1307        99.6    628          620          98.7
+``tm_switch``       1344        1337        99.5    640          632          98.8
 ``tm_tc_edit``      143         143         100.0   54           54           100.0
-total               5609        5598        99.8    2600         2574         99.0
+total               5652        5639        99.8    2624         2599         99.0
 ==================  ==========  ==========  ======  ===========  ===========  ======
 
-The lowest figures by file are the branches of ``tm_axis_tx.v`` (11 of 12,
-91.7 %), ``tm_admit_hold.v`` (28 of 30, 93.3 %), ``tm_servo_round.v`` (32 of
-34, 94.1 %) and ``tm_mac_rx.v`` (71 of 74, 95.9 %). Every other file of the
-release-3 units is at 96.4 % or more in branches and 97.2 % or more in lines
-(``tm_buffer.v``). The 37 lines and branches not hit are listed in
+The lowest figure of a unit is the branches of ``tm_axis_tx`` (11 of 12,
+91.7 %). The 38 lines and branches not hit are listed in
 ``build/coverage/summary.txt``. They are arms that no testbench drives, for
 example the saturation of the servo's PPS age, wait and missed-round counters
 and the default arms of its state machines.
 
 Each of the 42 tests that section 3 names for a release-3 point, from the
-point ``c_stale_drop`` on, was also run alone on Verilator with the models of
-that run, by ``dv/lib/cover_by_test.py`` on those rows of the table. Each passed
+point ``c_stale_drop`` on, was also run alone on Verilator in an earlier run
+on the release-3 RTL before the fixes of design review section 11, by ``dv/lib/cover_by_test.py`` on those rows of the table. Each passed
 and hit every point the table gives it (84 rows, 1 to 4,340 hits each). The
 tests named for the points of earlier releases were not run alone on this
 RTL.
