@@ -912,13 +912,14 @@ Duplicate-table datasheet. The faults they found are listed below.
      - ``top_release3_gaps.test_queued_interlink_frames_held_through_sweep``,
        ``switch.test_mode_flush_every_egress``
    * - V10
-     - The same mode change at line rate. A ring egress that ends its frame
-       between the disable and the mode write takes the next queued copy
-       off unsent without counting it, and a frame that ends after the mode
+     - The same mode change at line rate. A ring egress that ended its frame
+       between the disable and the mode write took the next queued copy off
+       unsent without counting it, and a frame that ends after the mode
        write leaves its duplicate-table entry behind, so the other ring's
        copy of that number is judged a duplicate in the new mode.
      - low
-     - Open (README known issues).
+     - The first is fixed by the flush of a disabled port (V13). The second
+       is open (README known issues).
      - ``top_release3_gaps.test_mode_change_under_traffic_restart``
    * - V11
      - The report adder of the servo, synthesized in the full top, missed

@@ -214,7 +214,7 @@ source overtake it there, so that copy then protects nothing.
 | DANP lookups final at issue | a copy judged new whose interlink copy is then tail-dropped is not replaced by the other LAN's copy, so the number is lost under interlink egress congestion (counted as a tail drop; interface section 3.14) |
 | Longest interlink frames | an interlink or host frame of `MAX_LEN` - 4 bytes is accepted and leaves the ring ports 6 bytes longer with its HSR tag or PRP trailer, 1,534 bytes at the reset `MAX_LEN`, which a neighbour with the same `MAX_LEN` cuts as oversize (`top_mode_faults.test_danp_own_frames_looped_back`) |
 | HSR-tagged frames on DANP LANs | they are judged by the tag's number (interface section 3.14), but section 3.12 gives no delivered form and section 3.13 does not say whether they count in `NO_TRAILER`. The block strips the tag and does not count them, and the model takes either form and count (`top_mode_faults.test_danp_tagged_lan_frames`) |
-| Frames across a mode change at line rate | a ring egress that ends its frame between the port disable and the mode write takes the next queued copy off unsent without counting it, and a ring frame that ends after the mode write leaves its duplicate-table entry behind, so the other ring's copy of that number is judged a duplicate in the new mode and not delivered (design review V10, `top_release3_gaps.test_mode_change_under_traffic_restart`). The specification does not say whether a frame still arriving at a disable is queued; the block receives it to its end and queues it only at egresses still enabled when its destinations are chosen |
+| Frames across a mode change at line rate | a ring frame that ends after the mode write leaves its duplicate-table entry behind, so the other ring's copy of that number is judged a duplicate in the new mode and not delivered (design review V10, `top_release3_gaps.test_mode_change_under_traffic_restart`, which also shows a node-model error in the order of an optional frame near the re-enable). The specification does not say whether a frame still arriving at a disable is queued; the block receives it to its end and queues it only at egresses still enabled when its destinations are chosen |
 | Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, a third slot is in use from about the 12th such verdict in a row, all four from about the 24th, and a header finds no slot at about the 35th; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
 | Committing register | each ring port holds one good frame waiting for its COMMIT, and relies on the fate timing of interface section 3.5 (a fate at least 9 cycles after its verdict) to commit it before the port's next good fate; a checker assertion guards it |
 | Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
