@@ -102,6 +102,18 @@ def random_skews(count, limit, seed):
     return [rng.randint(0, limit) for _ in range(count)]
 
 
+def periodic_sizes(sources, skews, seed):
+    """Frame size by slot position, repeating every skew frames of a source so that the early and
+    the late input carry the same size in every slot and stay in step."""
+    rng = random.Random(seed)
+    tables = [[rng.choice(MIX_SIZES) for _ in range(skew or 1)] for skew in skews]
+
+    def size(position):
+        s, j = position % sources, position // sources
+        return tables[s][j % len(tables[s])]
+    return size
+
+
 # -----------------------------------------------------------------------------
 # Random mix
 # -----------------------------------------------------------------------------

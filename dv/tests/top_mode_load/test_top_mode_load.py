@@ -13,11 +13,10 @@ import tm_prp as tp
 import tm_topframes as tf
 from tm_env import build_dir
 from tm_prp import ModeEnv
-from tm_traffic import GROUP, PairPlan, source_mac
+from tm_traffic import GROUP, PairPlan, periodic_sizes, source_mac
 
 SAN_MACS = [bytes.fromhex("02DA0000%04X" % (0xA1 + n)) for n in range(4)]
 RING_NODE = bytes.fromhex("02B7000000C1")
-MIX_SIZES = (64, 65, 66, 67, 128, 333, 700, 1000, 1522)
 GAP_BYTES = 12
 
 
@@ -31,18 +30,6 @@ def report(env, name, lines):
 def slot(wire_bytes):
     """Cycles from one Start to the next at line rate: preamble, frame, minimum gap, lane-0 Start."""
     return (wire_bytes + 8 + GAP_BYTES + 3) // 4
-
-
-def periodic_sizes(sources, skews, seed):
-    """Frame size by slot position, repeating every skew frames of a source so that the early and
-    the late input carry the same size in every slot and stay in step."""
-    rng = random.Random(seed)
-    tables = [[rng.choice(MIX_SIZES) for _ in range(skew or 1)] for skew in skews]
-
-    def size(position):
-        s, j = position % sources, position // sources
-        return tables[s][j % len(tables[s])]
-    return size
 
 
 # =============================================================================

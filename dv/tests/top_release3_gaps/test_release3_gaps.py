@@ -18,7 +18,7 @@ from servo_model import UNIT
 from sup_bench import SupBench
 from tm_grandmaster import clock_at_second
 from tm_prp import ModeEnv
-from tm_traffic import GROUP, PairPlan, source_mac
+from tm_traffic import GROUP, PairPlan, periodic_sizes, source_mac
 
 A = nm.PORT_A
 B = nm.PORT_B
@@ -314,7 +314,6 @@ async def test_danp_untagged_grandmaster(dut):
 # -----------------------------------------------------------------------------
 # Mixed sizes at line rate with skew 64 and wrap in HSR-PRP RedBox and QuadBox
 # -----------------------------------------------------------------------------
-MIX_SIZES = (64, 65, 66, 67, 128, 333, 700, 1000, 1522)
 SAN_MACS = [bytes.fromhex("02DA0000%04X" % (0xB1 + n)) for n in range(4)]
 RING_NODE = bytes.fromhex("02B7000000C2")
 NETID = 3
@@ -324,18 +323,6 @@ MIXED_CASES = {
     "prp": (nm.MODE_REDBOX_PRP, NETID << 4 | 1 << 1, B, (64, 37)),
     "quadbox": (nm.MODE_QUADBOX, None, A, (37, 64)),
 }
-
-
-def periodic_sizes(sources, skews, seed):
-    """Size by slot position, repeating every skew frames of a source, so that the early and the
-    late input carry the same size in every slot and stay in step."""
-    rng = random.Random(seed)
-    tables = [[rng.choice(MIX_SIZES) for _ in range(skew or 1)] for skew in skews]
-
-    def size(position):
-        s, j = position % sources, position // sources
-        return tables[s][j % len(tables[s])]
-    return size
 
 
 def interlink_frame(mode, n, length, ident):
