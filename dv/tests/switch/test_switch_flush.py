@@ -85,6 +85,61 @@ def received_frames(h, egress, count):
     return frames
 
 
+def withdraw_pending(h):
+    """Frames not yet offered, and stream frames whose first beat was not taken, leave the stimulus
+    and the model, as at a write that stops the ports taking new frames."""
+    dut = h.dut
+    withdrawn = []
+    for p in range(NPORT):
+        withdrawn.extend(h.pending[p])
+        h.pending[p].clear()
+        cur = h.sending[p]
+        if p >= 2 and cur is not None and cur[1] == 0:
+            withdrawn.append(cur[0])
+            h.sending[p] = None
+            dut.s_in_valid.value = val(dut.s_in_valid) & ~(1 << p)
+    for frame in withdrawn:
+        h.model.frames.remove(frame)
+    for index, frame in enumerate(h.model.frames):
+        frame.index = index
+
+
+def admission_drops(h):
+    """Tail drops at admission per egress and class, from the model."""
+    admission = [[0] * 8 for _ in range(NPORT)]
+    for frame in h.model.frames:
+        for e in range(NPORT):
+            if frame.dropped >> e & 1:
+                admission[e][frame.fields["CLASS"]] += 1
+    return admission
+
+
+def check_discards(h, monitor, e, at, event, discards_of, admission):
+    """Frames of egress e that started by `at` plus the flush latency are taken whole, the model's
+    discards at the event (`discards_of`) fill several classes, and the tail drops counted per
+    class are those discards plus the admission drops. Returns how many were still leaving."""
+    started = [c for c in monitor.starts[e] if c <= at + FLUSH_LATENCY]
+    kept = received_frames(h, e, len(started))
+    if len(kept) != len(started):
+        h.errors.append("egress %d: %d frames started before the %s, %d taken whole"
+                        % (e, len(started), event, len(kept)))
+    leaving = sum(1 for rx in h.rx[e][:len(started)] if rx["end"] > at)
+    drops = discards_of(e, kept)
+    classes = [c for c in range(8) if drops[c]]
+    h.dut._log.info("egress %d: %d sent before the %s, %d leaving at it, discarded per class %s",
+                    e, len(started), event, leaving, drops)
+    if sum(drops) < 3 or len(classes) < 2:
+        h.errors.append("egress %d: only %d frames in %d classes were queued at the %s"
+                        % (e, sum(drops), len(classes), event))
+    for c in range(8):
+        want = drops[c] + admission[c]
+        if h.tail_drops[e][c] != want:
+            h.errors.append("egress %d class %d: %d tail drops counted, want %d (%d discarded)"
+                            % (e, c, h.tail_drops[e][c], want, drops[c]))
+        h.tail_drops[e][c] -= drops[c]
+    return leaving
+
+
 @cocotb.test()
 async def test_mode_flush_every_egress(dut):
     """Frames queued in several classes at all four egresses when a mode
@@ -102,19 +157,7 @@ async def test_mode_flush_every_egress(dut):
     await steps(h, monitor, 1500)
 
     # the write: the ports take no new frame and the flush rises
-    withdrawn = []
-    for p in range(NPORT):
-        withdrawn.extend(h.pending[p])
-        h.pending[p].clear()
-        cur = h.sending[p]
-        if p >= 2 and cur is not None and cur[1] == 0:
-            withdrawn.append(cur[0])
-            h.sending[p] = None
-            dut.s_in_valid.value = val(dut.s_in_valid) & ~(1 << p)
-    for frame in withdrawn:
-        h.model.frames.remove(frame)
-    for index, frame in enumerate(h.model.frames):
-        frame.index = index
+    withdraw_pending(h)
     flush_at = h.cycle
     dut.flush.value = 1
 
@@ -149,32 +192,9 @@ async def test_mode_flush_every_egress(dut):
         h.errors.append("%d free cells when init_done rose, want %d" % (free, sm.NCELL))
 
     # expected discards and counts
-    admission = [[0] * 8 for _ in range(NPORT)]
-    for frame in h.model.frames:
-        for e in range(NPORT):
-            if frame.dropped >> e & 1:
-                admission[e][frame.fields["CLASS"]] += 1
-    leaving = [0] * NPORT
-    for e in range(NPORT):
-        started = [c for c in monitor.starts[e] if c <= flush_at + FLUSH_LATENCY]
-        kept = received_frames(h, e, len(started))
-        if len(kept) != len(started):
-            h.errors.append("egress %d: %d frames started before the flush, %d taken whole"
-                            % (e, len(started), len(kept)))
-        leaving[e] = sum(1 for rx in h.rx[e][:len(started)] if rx["end"] > flush_at)
-        drops = h.model.flush(e, kept)
-        classes = [c for c in range(8) if drops[c]]
-        dut._log.info("egress %d: %d sent before the flush, %d leaving at it, flushed per class %s",
-                      e, len(started), leaving[e], drops)
-        if sum(drops) < 3 or len(classes) < 2:
-            h.errors.append("egress %d: only %d frames in %d classes were queued at the flush"
-                            % (e, sum(drops), len(classes)))
-        for c in range(8):
-            want = drops[c] + admission[e][c]
-            if h.tail_drops[e][c] != want:
-                h.errors.append("egress %d class %d: %d tail drops counted, want %d (%d flushed)"
-                                % (e, c, h.tail_drops[e][c], want, drops[c]))
-            h.tail_drops[e][c] -= drops[c]
+    admission = admission_drops(h)
+    leaving = [check_discards(h, monitor, e, flush_at, "flush", h.model.flush, admission[e])
+               for e in range(NPORT)]
     for e in (sm.PORT_IL, sm.PORT_HOST):
         if not leaving[e]:
             h.errors.append("egress %d had no frame leaving at the flush" % e)
@@ -223,19 +243,7 @@ async def test_disabled_ports_discard_queued_frames(dut):
     # No new frame enters, so that the disabled ports are never chosen as
     # destinations afterwards.
     disabled = (sm.PORT_A, sm.PORT_IL)
-    withdrawn = []
-    for p in range(NPORT):
-        withdrawn.extend(h.pending[p])
-        h.pending[p].clear()
-        cur = h.sending[p]
-        if p >= 2 and cur is not None and cur[1] == 0:
-            withdrawn.append(cur[0])
-            h.sending[p] = None
-            dut.s_in_valid.value = val(dut.s_in_valid) & ~(1 << p)
-    for frame in withdrawn:
-        h.model.frames.remove(frame)
-    for index, frame in enumerate(h.model.frames):
-        frame.index = index
+    withdraw_pending(h)
     off_at = h.cycle
     dut.cfg_port_enable.value = 0xF & ~sum(1 << e for e in disabled)
 
@@ -259,37 +267,15 @@ async def test_disabled_ports_discard_queued_frames(dut):
     if free != sm.NCELL:
         h.errors.append("%d free cells with the disabled ports drained, want %d" % (free, sm.NCELL))
 
-    admission = [[0] * 8 for _ in range(NPORT)]
-    for frame in h.model.frames:
-        for e in range(NPORT):
-            if frame.dropped >> e & 1:
-                admission[e][frame.fields["CLASS"]] += 1
+    admission = admission_drops(h)
     for e in disabled:
         late = [c for c in monitor.starts[e] if c > off_at + FLUSH_LATENCY]
         if late:
             h.errors.append("disabled egress %d started %d frames, first at %+d cycles"
                             % (e, len(late), late[0] - off_at))
-        started = [c for c in monitor.starts[e] if c <= off_at + FLUSH_LATENCY]
-        kept = received_frames(h, e, len(started))
-        if len(kept) != len(started):
-            h.errors.append("egress %d: %d frames started before the disable, %d taken whole"
-                            % (e, len(started), len(kept)))
-        leaving = sum(1 for rx in h.rx[e][:len(started)] if rx["end"] > off_at)
-        drops = h.model.disable(e, kept)
-        classes = [c for c in range(8) if drops[c]]
-        dut._log.info("egress %d: %d sent before the disable, %d leaving at it, discarded per class %s",
-                      e, len(started), leaving, drops)
-        if sum(drops) < 3 or len(classes) < 2:
-            h.errors.append("egress %d: only %d frames in %d classes were queued at the disable"
-                            % (e, sum(drops), len(classes)))
+        leaving = check_discards(h, monitor, e, off_at, "disable", h.model.disable, admission[e])
         if e == sm.PORT_IL and not leaving:
             h.errors.append("the interlink egress had no frame leaving at the disable")
-        for c in range(8):
-            want = drops[c] + admission[e][c]
-            if h.tail_drops[e][c] != want:
-                h.errors.append("egress %d class %d: %d tail drops counted, want %d (%d discarded)"
-                                % (e, c, h.tail_drops[e][c], want, drops[c]))
-            h.tail_drops[e][c] -= drops[c]
     for e in (sm.PORT_B, sm.PORT_HOST):
         if any(h.tail_drops[e][c] != admission[e][c] for c in range(8)):
             h.errors.append("enabled egress %d counted tail drops %s, want %s"

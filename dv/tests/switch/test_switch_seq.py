@@ -56,6 +56,32 @@ def copy_at(h, egress, frame):
     return None
 
 
+def check_discard_at_a(h, label):
+    """The model's discards of class 0 at a disabled ring A against the tail drops counted there.
+    Returns the model's count."""
+    started = [f for f in h.model.frames if copy_at(h, sm.PORT_A, f) is not None]
+    want = h.model.disable(sm.PORT_A, started)[0]
+    got = h.tail_drops[sm.PORT_A][0]
+    if got != want:
+        h.errors.append("%s: %d tail drops at egress A, want %d" % (label, got, want))
+    h.tail_drops[sm.PORT_A][0] -= want
+    return want
+
+
+def check_ring_copies(h, first):
+    """Both ring egresses against the model, and the sequence numbers of every new-tag frame's
+    ring copies. Returns the copies by frame index."""
+    copies = {}
+    for e in (sm.PORT_A, sm.PORT_B):
+        sm.check_egress(h.model, e, h.rx[e], h.errors, "egress %d" % e)
+        for rx in h.rx[e]:
+            frame = rx.get("frame")
+            if frame is not None and frame.fields["SEQ_NEW"]:
+                copies.setdefault(frame.index, []).append((e, rx["start"], sm.unpack_desc(rx["desc"])["SEQ"]))
+    sm.check_sequence(copies, first, h.seq_taken, h.errors, "ring egresses")
+    return copies
+
+
 async def trial(h, trace, shift, offset):
     """Egress B busy with a host frame and a top-class ring frame queued
     behind it, a new-tag frame queued at both ring egresses, ring A disabled
@@ -110,13 +136,7 @@ async def test_seq_grant_after_discard(dut):
     outcome = {}
     for shift in range(-3, 8):
         frame, copy_a, copy_b, takes = await trial(h, trace, shift, offset)
-        started = [f for f in h.model.frames if copy_at(h, sm.PORT_A, f) is not None]
-        drops = h.model.disable(sm.PORT_A, started)
-        want = drops[0]
-        got = h.tail_drops[sm.PORT_A][0]
-        if got != want:
-            h.errors.append("shift %d: %d tail drops at egress A, want %d" % (shift, got, want))
-        h.tail_drops[sm.PORT_A][0] -= want
+        want = check_discard_at_a(h, "shift %d" % shift)
         if copy_a is not None:
             kind = "sent"
         elif takes:
@@ -142,14 +162,7 @@ async def test_seq_grant_after_discard(dut):
     if "sent" not in outcome.values() or "early" not in outcome.values():
         h.errors.append("the sweep %s does not span the request" % outcome)
 
-    copies = {}
-    for e in (sm.PORT_A, sm.PORT_B):
-        sm.check_egress(h.model, e, h.rx[e], h.errors, "egress %d" % e)
-        for rx in h.rx[e]:
-            frame = rx.get("frame")
-            if frame is not None and frame.fields["SEQ_NEW"]:
-                copies.setdefault(frame.index, []).append((e, rx["start"], sm.unpack_desc(rx["desc"])["SEQ"]))
-    sm.check_sequence(copies, first, h.seq_taken, h.errors, "ring egresses")
+    copies = check_ring_copies(h, first)
     dut._log.info("%d new-tag frames, %d numbers drawn", len(copies), h.seq_taken)
     h.check("seq after discard")
 
@@ -186,14 +199,9 @@ async def test_seq_head_cell_reused_at_ring_a(dut):
             break
         offset = takes[0] - frame.dec_at
         frame, copy_a, copy_b, takes = await trial(h, trace, 2, offset)
-        started = [f for f in h.model.frames if copy_at(h, sm.PORT_A, f) is not None]
-        drops = h.model.disable(sm.PORT_A, started)
-        if copy_a is not None or not takes or drops[0] != 1:
+        discarded = check_discard_at_a(h, "walk %d" % walk)
+        if copy_a is not None or not takes or discarded != 1:
             h.errors.append("walk %d: the disable missed the draw" % walk)
-        if h.tail_drops[sm.PORT_A][0] != drops[0]:
-            h.errors.append("walk %d: %d tail drops at egress A, want %d"
-                            % (walk, h.tail_drops[sm.PORT_A][0], drops[0]))
-        h.tail_drops[sm.PORT_A][0] -= drops[0]
 
         free = val(dut.free_cells)
         ahead = free - SPARES - sm.cells_of(len(frame.data)) + walk
@@ -204,12 +212,5 @@ async def test_seq_head_cell_reused_at_ring_a(dut):
         await trace.drain()
         dut._log.info("walk %+d: %d free cells, %d one-cell frames for ring B", walk, free, ahead)
 
-    copies = {}
-    for e in (sm.PORT_A, sm.PORT_B):
-        sm.check_egress(h.model, e, h.rx[e], h.errors, "egress %d" % e)
-        for rx in h.rx[e]:
-            frame = rx.get("frame")
-            if frame is not None and frame.fields["SEQ_NEW"]:
-                copies.setdefault(frame.index, []).append((e, rx["start"], sm.unpack_desc(rx["desc"])["SEQ"]))
-    sm.check_sequence(copies, first, h.seq_taken, h.errors, "ring egresses")
+    check_ring_copies(h, first)
     h.check("head cell reused")
