@@ -169,19 +169,24 @@ class ModeEnv(TopEnv):
     async def set_mode(self, mode, ctrl=nm.CTRL_ALL, prp_cfg=None, skew_time=None):
         """Disable every port, write the mode, wait for its sweep, then enable the ports."""
         old = getattr(self, "mode", nm.MODE_DANH)
-        await self.write("CTRL", old << 4)
-        if prp_cfg is not None:
-            await self.write("PRP_CFG", prp_cfg)
-        if skew_time is not None:
-            await self.write("SKEW_TIME", skew_time)
-        await self.write("CTRL", mode << 4)
-        written = self.now()
+        written = await self.write_mode(mode, prp_cfg, skew_time)
         done = written
         if mode != old:
             done = await self.wait_sweep(written)
         self.mode = mode
         await self.write("CTRL", mode << 4 | ctrl)
         return written, done
+
+    async def write_mode(self, mode, prp_cfg, skew_time):
+        """Every port off in the current mode, PRP_CFG and SKEW_TIME where given, then the mode
+        alone. Returns the cycle after the mode write."""
+        await self.write("CTRL", getattr(self, "mode", nm.MODE_DANH) << 4)
+        if prp_cfg is not None:
+            await self.write("PRP_CFG", prp_cfg)
+        if skew_time is not None:
+            await self.write("SKEW_TIME", skew_time)
+        await self.write("CTRL", mode << 4)
+        return self.now()
 
     async def wait_sweep(self, written):
         status = await self.read("STATUS")
@@ -202,13 +207,7 @@ class ModeEnv(TopEnv):
         """Every port off, the new mode, the sweep watched by STATUS reads, the free-cell count read
         once STATUS bit 0 is up, then the ports on again. Returns (written, sweeping, done), sweeping
         being the issue cycle of the last read that still showed the sweep."""
-        await self.write("CTRL", self.mode << 4)
-        if prp_cfg is not None:
-            await self.write("PRP_CFG", prp_cfg)
-        if skew_time is not None:
-            await self.write("SKEW_TIME", skew_time)
-        await self.write("CTRL", mode << 4)
-        written = self.now()
+        written = await self.write_mode(mode, prp_cfg, skew_time)
 
         # a stream egress whose first beat waits on tready at the write is already leaving
         offered = []
