@@ -1168,9 +1168,19 @@ other. A Sync whose SFD was stamped before PTP time took the step but that
 ends after it carries the time from before the step and would make a second
 step, so it is dropped without a count. A Sync with its Start in lanes 1 to
 3 stamped in the first cycle of the stepped time is dropped in the same way.
-A Sync that ends before the step is a sample like any other and is dropped
-with its round as above. A Follow_Up is never dropped this way, so one whose
-Sync was dropped counts in ``FU_UNMATCHED``.
+A Follow_Up is never dropped this way, so one whose Sync was dropped counts in
+``FU_UNMATCHED``.
+
+A sample counts in ``SAMPLES``, and is then dropped with its round, only if
+it reached the round stage before the step was requested. It reaches that
+stage 16 cycles after the Terminate of its one-step Sync or Follow_Up was on
+the pins, and the request comes 4 cycles before PTP time takes the step. The
+sample comes one cycle later when the Terminate is in a higher lane than the
+Start, one cycle later for each second that must be added to or taken from
+t2 - T - C, seconds fields left out, to bring it into 0 to 1 s, and up to 15
+cycles later while the sample of the other ring port is being formed, or
+later still while four closed rounds wait for the vote. A sample that comes
+later is dropped without a count.
 
 3.16.4 Clock state
 ~~~~~~~~~~~~~~~~~~

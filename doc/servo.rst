@@ -124,7 +124,11 @@ into 0 to 10^9 x 2^16 by adding or subtracting one second per cycle, at most
 six times, with the seconds following. Out-of-range samples pulse ``ev_count``
 bit 13 and go no further. The phase and the whole second W of the interface
 specification, section 3.16.1, are then passed to the round collector. A ring
-sample reaches the round collector about 14 cycles after the end of its frame.
+sample reaches the round collector 14 cycles after the last beat of its frame
+reaches the servo, one cycle more for each normalization step, and counts in
+``SAMPLES`` in the cycle it is handed over. A step request before that cycle
+drops it without a count, as the interface specification, section 3.16.3,
+gives.
 
 A PPS capture becomes a phase in three cycles. The captured nanoseconds
 select whether one second is subtracted, and ``PPS_DELAY`` is subtracted on
