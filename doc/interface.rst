@@ -562,9 +562,12 @@ measurement.
 
 The responder is enabled by ``PD_CTRL`` bit 0 and answers in one-step form
 when bit 2 is set, as the bit stands when the request ends. It answers every
-Pdelay_Req. One response is outstanding per port, from the request's end
-until the last frame of its answer has left. A request that ends while one
-is outstanding is dropped and counted in ``PD_BUSY``. Every request answered
+Pdelay_Req. A request ends for the responder 3 cycles after its Terminate is
+on the pins, or 4 cycles when the Terminate is in a higher lane than the
+Start. One response is outstanding per port, from the cycle after its
+request ends to 12 cycles before the Terminate of its answer's last frame is
+on the pins, both included. A request that ends while one is outstanding is
+dropped and counted in ``PD_BUSY``. Every request answered
 counts in ``PD_ANSWERED`` when the request ends. A response that has not
 left whole within 2^20 cycles (3.4 ms) of its request's end, because the
 egress has not taken its frames or the egress timestamp of its Pdelay_Resp
@@ -623,7 +626,10 @@ differ by more than 127 gives no sample and counts in ``PD_BOUND``.
   count in ``PD_BOUND``.
 
 The samples of an exchange enter the filters when the next request is sent,
-so an exchange that turns out double has entered nothing. Each filter keeps
+so an exchange that turns out double has entered nothing. One that turns out
+double after its arithmetic has started is still judged against the bounds,
+counts each sample outside them in ``PD_BOUND`` and, in two-step form, sets
+t3prev and t4prev. One that is double before it completes does neither. Each filter keeps
 a state with 16 more fraction bits than its samples. The first sample
 after a restart loads the state directly (state = sample x 2^16), and each
 later one moves it by state = state + (sample x 2^16 - state) / 2^k, where k
