@@ -103,7 +103,8 @@ On transmit, Start is always in lane 0 and frames are separated by at least
 No deficit idle count is used, so a frame of ``n`` bytes including FCS
 occupies ``ceil((n + 8) / 4)`` cycles plus the gap and the lane-0 alignment.
 Frames of fewer than 60 bytes before the FCS are padded with zeros. Idles are
-sent while the port is disabled, during reset and during initialization.
+sent while the port is disabled, during reset and during initialization,
+except for the rest of a frame already leaving at a disable or mode write.
 
 Line rate on a ring port is the rate of this minimum-gap, lane-0 pacing. An
 upstream neighbour that uses deficit idle count can send up to 3 % faster
@@ -711,7 +712,9 @@ before the write, and the new mode is not reserved. Any other write to
 write that changes the mode clears ``STATUS`` bit 0 and sweeps the duplicate
 table, the node table and the residence tables as after reset (section 5),
 and every port is held as during initialization until ``STATUS`` bit 0 rises
-again, no later than 4,096 cycles after the write. No entry learned in one
+again, no later than 4,096 cycles after the write, except that a frame
+already leaving an egress is sent to its end, also when its consumer holds
+``tready`` low into the sweep. No entry learned in one
 mode is seen in another.
 
 A frame queued at an egress was decided, numbered and edited for the old
@@ -1681,10 +1684,10 @@ write was ignored.
 ===========================
 
 Reset clears every register to its reset value and every control state and
-pointer in the block. While ``rst`` is high and until initialization is done,
-no port accepts a transfer: ``s_il_tready`` and ``s_host_tready`` are low,
-``m_il_tvalid`` and ``m_host_tvalid`` are low, XGMII transmit sends Idles,
-and ring input is ignored. The AXI4-Lite slave is the exception and accepts
+pointer in the block. While ``rst`` is high and until the initialization
+after it is done, no port accepts a transfer: ``s_il_tready`` and
+``s_host_tready`` are low, ``m_il_tvalid`` and ``m_host_tvalid`` are low,
+XGMII transmit sends Idles, and ring input is ignored. The AXI4-Lite slave is the exception and accepts
 a transfer in the first cycle after ``rst`` falls.
 
 After reset the block sweeps the duplicate table and the node table invalid
