@@ -133,6 +133,11 @@ The block's ingress rules for ``s_il`` and ``s_host`` are:
   which is dropped and counted as an error, and starts a new one.
 * A frame whose ``tlast`` beat has the bad-frame bit is dropped and counted.
 * A frame shorter than 14 bytes is dropped and counted.
+* A frame longer than ``MAX_LEN`` - 4 bytes ends at the beat that passes that
+  length and counts in ``OVERSIZE`` only, whatever the bad-frame bit of a
+  later ``tlast`` beat. The rest of it is discarded. A frame whose ``tlast``
+  beat itself passes the length and carries the bad-frame bit counts in
+  ``FCS_ERROR`` instead.
 
 The block sets the bad-frame bit on ``m_il`` when a frame it is delivering by
 cut-through turns out bad after its first beat left (section 3.4). The fabric

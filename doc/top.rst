@@ -127,9 +127,10 @@ start bit inside an open frame             XGMII error, trunc.  ``BAD_PREAMBLE``
 =========================================  ===================  ===================
 
 ``RX`` counts every frame that ends, whatever its status. Where several cases
-apply, the first row of the table wins, in the order bad-frame bit, oversize,
-runt. An oversize frame ends at the beat that passes ``MAX_LEN`` - 4 bytes,
-and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is registered
+apply to the beat that ends a frame, the first row of the table wins, in the
+order bad-frame bit, oversize, runt. An oversize frame ends at the beat that
+passes ``MAX_LEN`` - 4 bytes, so the bad-frame bit of a later ``tlast`` beat
+is never seen, and the rest of it is discarded up to ``tlast``. ``MAX_LEN`` is registered
 at the adapter input and taken with each frame's first beat, so a frame is
 handled wholly with the value that stood in the cycle before its first beat
 was taken. A write inside a frame applies from the next frame on. The
