@@ -1509,7 +1509,8 @@ same cycle. The counters of each port p are listed below.
 k    Name                Counts, for port p
 ===  ==================  =========================================================
 0    ``TX``              frames sent on p (stomped frames included)
-1    ``RX``              frames received on p (every frame that ended, any status)
+1    ``RX``              frames received on p (every frame that ended, any status), on the
+                         host port also the supervision frames the node sends (section 3.15)
 2    ``UNIQUE``          HSR frames received on p and judged new
 3    ``DUPLICATE``       HSR frames received on p and judged duplicates
 4    ``WRONG_LAN``       PRP trailers with the wrong LAN identifier (section 3.13)
@@ -1521,6 +1522,7 @@ k    Name                Counts, for port p
 10   ``OWN``             own frames removed at ring port p
 11   ``BAD_PREAMBLE``    ring frames with a bad preamble or SFD, or stream frames cut by a new start
 12   ``SUPPRESSED``      HSR frames received on p not forwarded because a copy was seen before
+                         or because they are stale
 13   ``LENGTH_ERROR``    HSR frames received on p that outgrew the length of their LSDU size
                          (section 3.7)
 14   ``NO_TRAILER``      frames received on p without a valid trailer where one is expected
@@ -1683,7 +1685,8 @@ registers written while traffic flows. ``PRP_CFG`` resets with NetId 1,
 because every tag a DANH node sends carries NetId 0 and an HSR-PRP RedBox
 with NetId 0 would deliver no ring frame to its LAN. ``STATUS`` bit 1 is set
 while the sweep after a mode change runs, and bit 2 while the last ``CTRL``
-write was ignored.
+write was ignored. Bit 1 clears in the cycle after bit 0 rises, so a read
+in the cycle bit 0 rises sees both set.
 
 5. Reset and initialization
 ===========================
