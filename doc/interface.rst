@@ -1019,7 +1019,10 @@ Each ring port has a receiver. It takes PTP frames received on its port that
 end good, with or without VLAN and HSR tags, with versionPTP 2, the
 domainNumber ``SERVO_DOMAIN`` and a sourcePortIdentity whose clockIdentity is
 ``GM_ID``, holding at least 44 bytes of PTP message. It ignores every other
-frame. The receiver reads its port's receive stream in every mode, whatever
+frame. A frame is taken only if ``SERVO_CTRL`` bit 0 and its source bit were
+set when its first beat reached the receiver, 5 cycles after its SFD was on
+the pins for a Start in lane 0 and 4 cycles for the other lanes, and are
+still set at its end. The receiver reads its port's receive stream in every mode, whatever
 the rules of sections 3.2 and 3.12 do with the frame, so an untagged Sync on
 an HSR ring port, which is dropped there and counted in ``UNTAGGED``, is still
 a sample. A Sync (messageType 0) with twoStepFlag set becomes the port's pending
