@@ -160,7 +160,35 @@ ingress A or B and no HSR tag (peer-delay frame)      2
 otherwise                                             0
 ====================================================  ====
 
-5. Latency budget
+5. Common cells
+===============
+
+The ``tm_common`` build holds the cells that the units share: the
+single-port RAM wrapper ``tm_ram_sp``, the one-read one-write RAM wrapper
+``tm_ram_1r1w`` and the two-flop synchronizer ``tm_sync_2ff``, each placed at
+the shapes the block uses. With ``TM_ASAP7_MACROS`` defined, a wrapper builds
+its larger arrays from the ASAP7 RAM and register-file macros, and otherwise
+from a register array. Both forms have the port timing given below.
+
+=================  ===========================================================================
+Cell               Port timing
+=================  ===========================================================================
+``tm_ram_sp``      ``rdata`` holds the word at ``addr`` from the cycle after a cycle with ``en``
+                   high until the next such cycle. A cycle with ``en`` and ``we`` high writes
+                   ``wdata`` and returns the old word of ``addr``, so a write is also a read of
+                   the same address, read first.
+``tm_ram_1r1w``    ``rd_data`` holds the word at ``rd_addr`` from the cycle after a cycle with
+                   ``rd_en`` high until the next such cycle. A read of the address written in
+                   the same cycle returns the old word.
+``tm_sync_2ff``    ``q`` shows ``d`` two clock edges after the edge that samples it. Both flops
+                   are cleared at every edge with ``rst`` high, so ``q`` is 0 through reset and
+                   shows ``d`` from the second edge with ``rst`` low.
+=================  ===========================================================================
+
+The ``ram`` suite checks these rules on the build with the macros (Test
+plan and coverage figures, section 4.1).
+
+6. Latency budget
 =================
 
 The budget of the architecture, section 5, is repeated below for the frame
@@ -253,7 +281,7 @@ still be passed by a lower frame, and the worst case would be 440 cycles. The
 same steps with the decision time of 22 cycles measured in release 1.0 give
 420 cycles, against the 418 cycles measured by ``top_targets``.
 
-6. Constraints
+7. Constraints
 ==============
 
 ``syn/constraints.sdc`` defines the 312.5 MHz clock (3,200 ps) and gives
@@ -261,7 +289,7 @@ every input and output 40 % of the period for the neighbour's logic, with a
 minimum delay of zero. ``rst`` and the asynchronous timing inputs are timed
 as data inputs.
 
-7. Verification
+8. Verification
 ===============
 
 The suite ``axis`` runs both adapters in a testbench top against the model
