@@ -111,8 +111,9 @@ message word, the nanoseconds of the timestamp, arrived whole.
 
 A two-step Sync is held as the pending Sync with its t2, correctionField and
 sequenceId. A matching Follow_Up, or a one-step Sync at once, writes a
-sample record. A receiver takes frames only while the servo and its own
-source are enabled, and a disable clears its pending Sync and held record.
+sample record. A receiver takes a frame only if the servo and its own source
+are enabled at the frame's first beat and still are at its end, and a
+disable clears its pending Sync and held record.
 
 4. Samples
 ==========
