@@ -112,7 +112,13 @@ register is loaded with the count, so the next read starts from it. The
 low-water register is held at its maximum, and both fields read 0, until the
 cycle after ``init_done`` rises, which is the first cycle whose registered
 count was sampled with initialization done. A dip of one cycle is kept, and the count read is
-the switch's count of one cycle before the read data is selected.
+the switch's count of one cycle before the read data is selected. The count
+and the low-water register are ``TM_CELL_W`` + 1 bits wide, and each is
+zero-extended to its 12-bit field in every build.
+
+The reset reservation of class 7 in ``QUEUE`` is ``TM_TOP_RESERVE`` of
+``tm_defs.vh``, which follows the cell count (Switch datasheet, section
+2.1.1). Every other reset value is the same in every build.
 
 5. Interrupts
 =============

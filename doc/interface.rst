@@ -263,17 +263,23 @@ A redundant host frame is handled like an interlink frame. A raw host frame
 is sent unchanged to the ports of its ``port_mask``.
 
 Interlink and host frames are never dropped for lack of buffer space. The
-block holds ``s_il_tready`` low at the first beat of an interlink frame until
-every queue the frame may enter can take a frame of ``MAX_LEN`` bytes, and
-every egress the frame may leave by holds no more than two frames of
+block holds ``s_il_tready`` low at the first beat of an interlink frame
+until every queue the frame may enter can take a frame of ``MAX_LEN`` bytes,
+and every egress the frame may leave by holds no more than two frames of
 ``MAX_LEN`` bytes queued in all its classes. The cells are taken from the
 shared pool only, and a queue whose limit is below one frame of ``MAX_LEN``
-bytes is left out of the test. Host frames are held off by their own class.
-Section 3.8 gives both rules. Ring traffic is admitted against the whole
-shared pool, so a ring egress that is saturated by forwarded frames holds the
-interlink off instead of losing ring frames, and the interlink gets the rest
-of the ring's capacity. Interlink and host frames are stored completely before
-they are sent.
+bytes is left out of the test. These cells add up over the egresses. The
+pool must hold one frame of ``MAX_LEN`` bytes for each egress the frame may
+leave by, which is two for an interlink frame with both ring ports enabled
+and up to three for a host frame, because the frame is charged at each queue
+it enters when it is decided (section 3.7). Host frames are held off by
+their own class. Section 3.8 gives both rules. The reset reservations of
+every build leave the pool room for a precharge of three frames of the reset
+``MAX_LEN`` in every mode (section 4.5). Ring traffic is admitted against
+the whole shared pool, so a ring egress that is saturated by forwarded
+frames holds the interlink off instead of losing ring frames, and the
+interlink gets the rest of the ring's capacity. Interlink and host frames
+are stored completely before they are sent.
 
 3.4 Duplicate discard
 ---------------------
@@ -1426,24 +1432,48 @@ disables aging. The reset value, 1,908 units, is 400.1 ms.
 4.5 Queues
 ----------
 
-A queue's reservation is the number of cells (64 bytes each, of 2,048) kept
-for it alone, and its limit the most it may hold. The block keeps 21 of the
-2,048 cells for itself: one that always stays in the free list, two spare
-cells for each of the four ingress writers, and six for each ring ingress to
-store the start of a frame before its decision. The shared pool is the other
-2,027 cells less the sum of the reservations. The reset value of ``QUEUE`` is a reservation of 0 and a
-limit of 2,047 cells for classes 0 to 6, and a reservation of 52 cells (two
-maximum frames) and a limit of 2,047 for class 7. Every frame is stored with
-a 20-byte timestamp prefix, because its first cell is written before the
-decision, so a frame of L bytes without FCS occupies
+A queue's reservation is the number of cells (64 bytes each) kept for it
+alone, and its limit the most it may hold. The buffer has 2,048 cells, or 512
+or 256 cells in the smaller builds (Switch datasheet, section 2.1.1). In
+every build the block keeps 21 cells for itself: one that always stays in the
+free list, two spare cells for each of the four ingress writers, and six for
+each ring ingress to store the start of a frame before its decision. In DANP
+each ring ingress keeps a frame of ``MAX_LEN`` - 4 bytes more, because a LAN
+frame is stored whole before its decision. The shared pool holds the other
+cells less the sum of the reservations.
+
+The reset value of ``QUEUE`` is a reservation of 0 and a limit of 2,047 cells
+for classes 0 to 6. Class 7 has a limit of 2,047 and a reservation that
+follows the build, so that the pool left at reset holds three frames of the
+reset ``MAX_LEN`` (25 cells each) in every mode. The table below gives the
+reset reservation of class 7, the shared pool at the reset values and the
+``BUF_FREE`` value of an empty buffer for each build.
+
+==========  =====================  ===========  ============  ================
+Cells       Class 7 reservation    Pool         Pool in DANP  ``BUF_FREE``,
+                                                              empty buffer
+==========  =====================  ===========  ============  ================
+2,048       52 (``00000034``)      1,819        1,769         08000800
+512         52 (``00000034``)      283          233           02000200
+256         26 (``0000001A``)      131          81            01000100
+==========  =====================  ===========  ============  ================
+
+A stream frame waits for its precharge (section 3.3), so reservations written
+later must leave the pool room for it. A pool smaller than the precharge holds
+off every interlink or host frame that needs it.
+
+Every frame is stored with a 20-byte timestamp prefix, because its first cell
+is written before the decision, so a frame of L bytes without FCS occupies
 1 + ceil((L - 44) / 64) cells (one cell for L up to 44).
 
-``BUF_FREE`` shows the cells that no frame holds, 2,048 when the buffer is
-empty and initialization is done, and the fewest there have been since the
-register was last read. A read returns both and restarts the low-water mark
-from the current count, so the buffer's peak occupancy over an interval is
-2,048 minus the low-water mark read at its end. Before initialization is
-done both fields read 0.
+``BUF_FREE`` shows the cells that no frame holds, which is the cell count of
+the build when the buffer is empty and initialization is done, and the fewest
+there have been since the register was last read. Both fields are 12 bits wide
+in every build and hold the count unsigned, with zeros above it. A read
+returns both and restarts the low-water mark from the current count, so the
+buffer's peak occupancy over an interval is the cell count minus the
+low-water mark read at its end. Before initialization is done both fields
+read 0.
 
 4.6 Class map
 -------------

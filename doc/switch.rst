@@ -67,20 +67,33 @@ The cell count is a build option. ``TM_NCELL`` sets the number of cells and
 ``TM_CELL_W`` the width of a cell address, which must be its base-2 logarithm.
 Both default to the values below and can be defined on the command line. The
 pool, the initial free list, the RAM depths and the bank count follow from
-them, and every macro type and pipeline stage is kept at every size.
+them, and every macro type and pipeline stage is kept at every size. The
+builds are listed below.
 
-===============  ==========  =============  =====
-``TM_NCELL``     Buffer      ``TM_CELL_W``  Banks
-===============  ==========  =============  =====
-2,048 (default)  128 KiB     11             8
-512              32 KiB      9              2
-256              16 KiB      8              1
-===============  ==========  =============  =====
+===============  ==========  =============  =====  ==================  ===========
+``TM_NCELL``     Buffer      ``TM_CELL_W``  Banks  ``TM_TOP_RESERVE``  Reset pool
+===============  ==========  =============  =====  ==================  ===========
+2,048 (default)  128 KiB     11             8      52                  1,819
+512              32 KiB      9              2      52                  283
+256              16 KiB      8              1      26                  131
+===============  ==========  =============  =====  ==================  ===========
+
+``TM_TOP_RESERVE`` is the reset reservation of class 7 at each egress, which
+the register block takes from ``tm_defs.vh``. At 256 cells it is 26 cells,
+half the value of the larger builds. Four reservations of 52 cells would leave
+a pool of 27 cells, below the two maximum frames (50 cells at the reset
+``MAX_LEN``) that an interlink frame for both ring ports is precharged, and
+the interlink would never be admitted. The reset pool in the table is the pool
+outside DANP with every register at its reset value. In every build and mode
+the pool at reset holds three maximum frames, which is the largest precharge
+(section 3.2).
 
 The occupancy, reservation and limit fields stay 12 bits wide, so the cell
-count must stay below 4,096. At 512 cells and below the link RAM holds no
-more than 4,096 bits and is built from flip-flops by its wrapper. The figures
-in this datasheet are those of the default size.
+count must stay below 4,096. ``free_cells`` is ``TM_CELL_W`` + 1 bits wide,
+and the register block widens it to the 12-bit fields of ``BUF_FREE``. At 512
+cells and below the link RAM holds no more than 4,096 bits and is built from
+flip-flops by its wrapper. The other figures in this datasheet are those of
+the default size.
 
 2.2 Slot schedule
 -----------------
