@@ -7,6 +7,8 @@ the interrupt status, the transmit timestamp FIFO and the capture FIFOs."""
 
 from collections import deque
 
+import switch_model as sm
+
 # -----------------------------------------------------------------------------
 # Map
 # -----------------------------------------------------------------------------
@@ -14,7 +16,7 @@ PORTS = 4
 CLASSES = 8
 PORT_COUNTERS = 16
 TS_DEPTH = 16
-NCELL = 2048
+NCELL = sm.NCELL
 RING_PORTS = 2
 CAPTURE_INPUTS = 3
 CAPTURE_DEPTH = 4
@@ -67,7 +69,8 @@ for _p in range(PORTS):
     RW[0x0070 + 4 * _p] = (0x0000000F, 0x00000001)  # STRICT
     for _c in range(CLASSES):
         RW[0x0080 + 0x20 * _p + 4 * _c] = (0x0000FFFF, 0x000005F8)  # QUANTUM
-        RW[0x0100 + 0x20 * _p + 4 * _c] = (0x0FFF0FFF, 0x07FF0034 if _c == 7 else 0x07FF0000)  # QUEUE
+        _reserve, _limit = sm.reset_queues()[_p][_c]
+        RW[0x0100 + 0x20 * _p + 4 * _c] = (0x0FFF0FFF, _limit << 16 | _reserve)  # QUEUE
 
 ID = 0x0000
 VERSION = 0x0004

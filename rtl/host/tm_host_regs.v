@@ -362,6 +362,16 @@ module tm_host_regs (
   wire [FREE_W-1:0] free_low = (free_reg < free_low_reg) ? free_reg : free_low_reg;
   wire              free_read;
 
+  // register fields, 12 bits in every build
+  reg  [      11:0] free_field;
+  reg  [      11:0] free_low_field;
+  always @(*) begin
+    free_field                 = 12'd0;
+    free_low_field             = 12'd0;
+    free_field[FREE_W-1:0]     = free_reg;
+    free_low_field[FREE_W-1:0] = free_low;
+  end
+
   // A read returns the mark including the current count, then restarts it
   // from that count. The count is valid from the cycle after init_done rises,
   // and both read 0 until then.
@@ -648,7 +658,7 @@ module tm_host_regs (
       ADDR_ID:         read_value = ID_VALUE;
       ADDR_VERSION:    read_value = VERSION_VALUE;
       ADDR_STATUS:     read_value = {29'd0, ctrl_refused, sweep_reg, init_done};
-      ADDR_BUF_FREE:   read_value = free_valid_reg ? {4'd0, free_low, 4'd0, free_reg} : 32'd0;
+      ADDR_BUF_FREE:   read_value = free_valid_reg ? {4'd0, free_low_field, 4'd0, free_field} : 32'd0;
       ADDR_IRQ_STATUS: read_value = {17'd0, irq_status_reg};
       ADDR_IRQ_ENABLE: read_value = {17'd0, irq_enable_reg};
       ADDR_TS_COUNT:   read_value = {27'd0, ts_count};

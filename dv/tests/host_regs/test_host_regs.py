@@ -288,14 +288,18 @@ async def test_first_cycle_after_reset(dut):
     await compare_map(axil, model, [0x0010])
 
 
-@cocotb.test()
-async def test_reset_values(dut):
+async def check_reset_values(dut):
     """Every defined register and a sample of undefined ones read their reset values."""
     await start(dut)
     axil = master(dut)
     model = RegsModel()
     await compare_map(axil, model, model.defined_offsets())
     await compare_map(axil, model, undefined_offsets(random.Random(41), model, 60))
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    await check_reset_values(dut)
 
 
 @cocotb.test()
@@ -748,56 +752,74 @@ async def test_length_error_counter(dut):
             assert got == want, "port %d counter %d reads %d, want %d" % (port, index, got, want)
 
 
-@cocotb.test()
-async def test_buf_free(dut):
-    """BUF_FREE: the free cells and their low-water mark since the last read, which a
-    read restarts from the current count; both 0 until initialization is done."""
+async def check_buf_free(dut):
+    """BUF_FREE against the register model in the build under test: the free
+    cells and their low-water mark since the last read, each in its 12-bit
+    field, and both 0 until initialization is done."""
     await start(dut)
     axil = master(dut)
-
-    def word(now, low):
-        return (low << 16) | now
+    model = RegsModel()
+    full = rm.NCELL
+    assert len(dut.buf_free) == full.bit_length(), "buf_free is %d bits, the model's build has %d cells" % (
+        len(dut.buf_free), full)
 
     async def settle(value, cycles=6):
         dut.buf_free.value = value
         await ClockCycles(dut.clk, cycles)
 
-    await settle(1234)
-    assert await read(axil, BUF_FREE) == 0, "BUF_FREE before initialization"
+    def count(value):
+        if value < model.free_cells:
+            model.take_cells(model.free_cells - value)
+        else:
+            model.return_cells(value - model.free_cells)
+
+    async def check(label):
+        got = await read(axil, BUF_FREE)
+        want = model.read(BUF_FREE)
+        assert got == want, "%s: BUF_FREE %08X, model %08X" % (label, got, want)
+
+    await settle(full // 2 + 3)
+    await check("before initialization")
     dut.init_done.value = 1
-    await settle(2048)
-    assert await read(axil, BUF_FREE) == word(2048, 2048)
+    model.set_init_done(1)
+    await settle(full)
+    await check("empty buffer")
 
     # a dip between reads is kept, a dip before the last read is not
-    expected = []
-    lowest = 2048
-    for value in (2000, 1500, 1800):
+    for value in (full - 48, full // 2 + 11, full - 6):
         await settle(value)
-        lowest = min(lowest, value)
-    expected.append((await read(axil, BUF_FREE), word(1800, lowest)))
-    expected.append((await read(axil, BUF_FREE), word(1800, 1800)))
+        count(value)
+    await check("after three counts")
+    await check("read again")
 
     # a dip of one cycle
-    dut.buf_free.value = 100
+    dut.buf_free.value = full // 16
+    count(full // 16)
     await RisingEdge(dut.clk)
-    await settle(1900)
-    expected.append((await read(axil, BUF_FREE), word(1900, 100)))
-    expected.append((await read(axil, BUF_FREE), word(1900, 1900)))
+    await settle(full - 148)
+    count(full - 148)
+    await check("after a one-cycle dip")
+    await check("dip read again")
     await settle(0)
-    expected.append((await read(axil, BUF_FREE), word(0, 0)))
-    await settle(2048)
-    expected.append((await read(axil, BUF_FREE), word(2048, 0)))
-    for n, (got, want) in enumerate(expected):
-        assert got == want, "read %d: BUF_FREE %08X, want %08X" % (n, got, want)
+    count(0)
+    await check("full buffer")
+    await settle(full)
+    count(full)
+    await check("drained")
 
     dut.init_done.value = 0
-    await settle(2048)
+    await settle(full)
     assert await read(axil, BUF_FREE) == 0, "BUF_FREE after initialization fell"
 
 
 @cocotb.test()
-async def test_c_header(dut):
-    """The software header gives the model's offsets, masks and reset values."""
+async def test_buf_free(dut):
+    await check_buf_free(dut)
+
+
+async def check_c_header(dut):
+    """The software header gives the model's offsets, masks and reset values,
+    compiled for the cell count of the build under test."""
     import os
     import subprocess
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
@@ -868,7 +890,7 @@ async def test_c_header(dut):
                ("TM_SPECIAL_CLASS_PTP_MASK | TM_SPECIAL_CLASS_SUP_MASK", rm.RW[0x0024][0]),
                ("TM_PRP_CFG_KEEP_MASK | TM_PRP_CFG_LAN_MASK | TM_PRP_CFG_NETID_MASK", rm.RW[0x002C][0]),
                ("TM_IRQ_MASK", rm.IRQ_MASK), ("TM_BUF_FREE_NOW_MASK", 0x00000FFF), ("TM_BUF_FREE_LOW_MASK", 0x0FFF0000),
-               ("TM_BUF_FREE_LOW_SHIFT", 16), ("TM_CNT_LENGTH_ERROR", LENGTH_ERROR),
+               ("TM_BUF_FREE_LOW_SHIFT", 16), ("TM_BUF_CELLS", rm.NCELL), ("TM_CNT_LENGTH_ERROR", LENGTH_ERROR),
                ("TM_CNT_PER_PORT", len(rm.PORT_COUNTER_NAMES)), ("TM_ID_VALUE", 0x544D4852), ("TM_VERSION_VALUE", rm.VERSION_VALUE)]
     source = os.path.join(build, "header_check.c")
     binary = os.path.join(build, "header_check")
@@ -877,10 +899,16 @@ async def test_c_header(dut):
         for expression, _ in checks:
             handle.write('    printf("%%lu\\n", (unsigned long)(%s));\n' % expression)
         handle.write("    return 0;\n}\n")
-    subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-I", os.path.join(root, "sw", "include"),
-                    "-o", binary, source], check=True)
+    cells = [] if rm.NCELL == 2048 else ["-DTM_BUF_CELLS=%du" % rm.NCELL]
+    subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-I", os.path.join(root, "sw", "include")] + cells +
+                   ["-o", binary, source], check=True)
     values = [int(line) for line in subprocess.run([binary], check=True, capture_output=True,
                                                    text=True).stdout.split()]
     for (expression, want), got in zip(checks, values):
         assert got == want, "%s is %#x, model %#x" % (expression, got, want)
     assert len(values) == len(checks)
+
+
+@cocotb.test()
+async def test_c_header(dut):
+    await check_c_header(dut)
