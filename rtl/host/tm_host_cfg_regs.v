@@ -82,7 +82,7 @@ module tm_host_cfg_regs (
   localparam [3:0] STRICT_RESET = 4'd1;
   localparam [15:0] QUANTUM_RESET = 16'h05F8;
   localparam [11:0] LIMIT_RESET = 12'd2047;
-  localparam [11:0] TOP_RESERVE_RESET = 12'd52;
+  localparam [11:0] TOP_RESERVE_RESET = `TM_TOP_RESERVE;
   localparam [15:0] SKEW_TIME_RESET = 16'd8;
   // NetId 1, because every tag a DANH node sends carries NetId 0
   localparam [6:0] PRP_CFG_RESET = 7'h10;

@@ -191,6 +191,11 @@
 `define TM_NCLASS           8
 `define TM_CLASS_W          3
 
+// Reset reservation of class 7 at each egress. The 256-cell build reserves
+// 26 cells instead of 52, because four reservations of 52 would leave the
+// reset pool below the precharge of an interlink frame for both ring ports.
+`define TM_TOP_RESERVE      ((`TM_NCELL < 512) ? 26 : 52)
+
 // -----------------------------------------------------------------------------
 // Host sideband on the AXI4-Stream ports (first beat)
 // -----------------------------------------------------------------------------

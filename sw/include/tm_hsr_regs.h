@@ -91,7 +91,11 @@
 #define TM_BUF_FREE_NOW_MASK        0x00000FFFu
 #define TM_BUF_FREE_LOW_SHIFT       16
 #define TM_BUF_FREE_LOW_MASK        0x0FFF0000u
+
+/* cells of the build (2048, 512 or 256), which sets the class-7 reset reservation */
+#ifndef TM_BUF_CELLS
 #define TM_BUF_CELLS                2048u
+#endif
 
 /* -----------------------------------------------------------------------------
  * Registered host addresses and class tables
@@ -127,7 +131,8 @@
 #define TM_QUEUE_LIMIT_SHIFT        16
 #define TM_QUEUE_LIMIT_MASK         0x0FFF0000u
 #define TM_QUEUE_RESET              0x07FF0000u
-#define TM_QUEUE_TOP_CLASS_RESET    0x07FF0034u
+#define TM_QUEUE_TOP_RESERVE        (TM_BUF_CELLS < 512u ? 26u : 52u)
+#define TM_QUEUE_TOP_CLASS_RESET    (0x07FF0000u | TM_QUEUE_TOP_RESERVE)
 
 /* -----------------------------------------------------------------------------
  * PHY latency and asymmetry, nanoseconds in 16.16

@@ -81,8 +81,8 @@ class Harness:
         self.reset_state()
         self.quanta = [MAX_LEN] * 8
         self.strict = [1] * 4
-        self.reserve = [[0] * 7 + [52] for _ in range(4)]
-        self.limit = [[2047] * 8 for _ in range(4)]
+        self.reserve = [[reserve for reserve, _ in row] for row in sm.reset_queues()]
+        self.limit = [[limit for _, limit in row] for row in sm.reset_queues()]
         self.max_len = MAX_LEN
         self.tc_enable = 0
         self.tc_age = 0
