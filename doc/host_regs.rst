@@ -279,7 +279,8 @@ Test                                       Cases
 ``test_reset_mid_traffic``                 reset during writes, reads and events
 ``test_event_wins_over_clear``             an event in the exact cycle of the clearing write
 ``test_length_error_counter``              counter 13 of each port alone
-``test_buf_free``                          before and after initialization, dips, a one-cycle dip
+``test_buf_free``                          before and after initialization, dips, a one-cycle dip,
+                                           against the register model
 ``test_c_header``                          the C header compiled and compared with the model
 ``test_timestamp_bits_cleared``            bits 1 and 2 cleared with and without entries
 ``test_capture_reads``                     capture fields of three inputs read in random interleavings,
@@ -306,6 +307,19 @@ Test                                       Cases
 ``test_unit_register_reads_and_writes``    reads in the servo and supervision regions return the
                                            unit's word on a hit and 0 otherwise, writes are broadcast
 =========================================  ==============================================================
+
+The suite ``host_regs_ncell256`` builds the block with ``TM_NCELL`` = 256 and
+``TM_CELL_W`` = 8, and the models take the same cell count. Its three tests
+are listed below, and all of them pass.
+
+==================================  ==============================================================
+Test                                Cases
+==================================  ==============================================================
+``test_reset_values_small_buffer``  every defined register, ``QUEUE`` of class 7 with 26 cells
+                                    among them, and 60 undefined addresses
+``test_buf_free_small_buffer``      the cases of ``test_buf_free`` with a 9-bit free count
+``test_c_header_small_buffer``      the C header compiled with ``TM_BUF_CELLS`` = 256
+==================================  ==============================================================
 
 Counts above 2^32 are not reached in simulation, so the high halves are only
 seen as zero. Two faults put into the RTL by hand (a pop on every capture

@@ -93,7 +93,10 @@ count must stay below 4,096. ``free_cells`` is ``TM_CELL_W`` + 1 bits wide,
 and the register block widens it to the 12-bit fields of ``BUF_FREE``. At 512
 cells and below the link RAM holds no more than 4,096 bits and is built from
 flip-flops by its wrapper. The other figures in this datasheet are those of
-the default size.
+the default size. The suite ``switch_ncell256`` builds the unit at 256 cells
+and checks that interlink, redundant host and raw host frames, up to
+``MAX_LEN`` - 4 bytes and to three egresses, are admitted and sent at the
+reset ``QUEUE`` values, also with ring frames stored whole as in DANP.
 
 2.2 Slot schedule
 -----------------
