@@ -33,6 +33,7 @@ KIND_SUP = 3
 
 MIN_RING_FRAME = 64
 MIN_STREAM_FRAME = 14
+STREAM_BEAT = 4
 INIT_CYCLES_MAX = 4096
 AGING_UNIT = 1 << 16
 
@@ -1336,6 +1337,17 @@ class NodeModel:
         data = bytes(arrival.data)
         if not self.init_done or not self.enabled(port):
             return None
+
+        # A frame ends as oversize at the beat that passes the limit, before any later tlast or
+        # start beat is seen. Only a tlast beat that passes it itself can still carry the bad-frame bit.
+        limit = max(self.max_len - 4, 0)
+        if len(data) > limit:
+            passed_on_last = not arrival.cut and (len(data) - 1) // STREAM_BEAT == limit // STREAM_BEAT
+            if not (passed_on_last and arrival.bad):
+                self._count(port, CNT_RX)
+                self._count(port, CNT_OVERSIZE)
+                return
+
         if arrival.cut:
             self._count(port, CNT_RX, 0, 1)
             self._count(port, CNT_BAD_PREAMBLE)
@@ -1355,9 +1367,6 @@ class NodeModel:
             return
         if len(data) < MIN_STREAM_FRAME:
             self._count(port, CNT_RUNT)
-            return
-        if len(data) > self.max_len - 4:
-            self._count(port, CNT_OVERSIZE)
             return
         h = parse(data)
         number = self.streams_seen

@@ -317,6 +317,54 @@ def test_stream_errors_counted():
     assert counts[nm.CNT_OVERSIZE].low == 1 and counts[nm.CNT_BAD_PREAMBLE].low == 1
 
 
+def stream_frame(length):
+    head = GROUP + PEER + struct.pack(">H", 0x88B5)
+    return head + bytes(i & 0xFF for i in range(length - len(head)))
+
+
+def passing_beat_end(limit):
+    return limit // nm.STREAM_BEAT * nm.STREAM_BEAT + nm.STREAM_BEAT
+
+
+STREAM_LENGTH_CASES = [
+    # length from the limit, bad-frame bit, cut by a start beat, outcome
+    (lambda limit: limit,                           False, False, "good"),
+    (lambda limit: limit,                           True,  False, "fcs"),
+    (lambda limit: limit + 1,                       False, False, "oversize"),
+    (lambda limit: limit + 1,                       True,  False, "fcs"),
+    (lambda limit: passing_beat_end(limit),         False, False, "oversize"),
+    (lambda limit: passing_beat_end(limit),         True,  False, "fcs"),
+    (lambda limit: passing_beat_end(limit) + 1,     False, False, "oversize"),
+    (lambda limit: passing_beat_end(limit) + 1,     True,  False, "oversize"),
+    (lambda limit: limit + 40,                      True,  False, "oversize"),
+    (lambda limit: limit + 40,                      False, True,  "oversize"),
+]
+
+
+@pytest.mark.parametrize("port", [PORT_IL, PORT_HOST])
+@pytest.mark.parametrize("max_len", [1528, 102, 100])
+@pytest.mark.parametrize("case", range(len(STREAM_LENGTH_CASES)))
+def test_stream_oversize_and_bad_frame_bit(port, max_len, case):
+    length_of, bad, cut, outcome = STREAM_LENGTH_CASES[case]
+    node = model()
+    node.write(REG["MAX_LEN"], max_len)
+    length = length_of(max_len - 4)
+    arrival = StreamArrival(port=port, data=stream_frame(length), end=5, bad=bad, cut=cut,
+                            redundant=port != PORT_HOST, raw_mask=0b100)
+    expected = node.run(streams=[arrival], commits=[(50, 0)])
+
+    counts = node.counters[port]
+    wanted = {nm.CNT_RX: 1, nm.CNT_FCS_ERROR: int(outcome == "fcs"), nm.CNT_OVERSIZE: int(outcome == "oversize"),
+              nm.CNT_RUNT: 0, nm.CNT_BAD_PREAMBLE: 0}
+    for index, value in wanted.items():
+        assert (counts[index].low, counts[index].high) == (value, value), nm.COUNTER_NAMES[index]
+    if outcome == "good":
+        assert expected and all(e.required for e in expected)
+        assert {e.egress for e in expected} == ({PORT_IL} if port == PORT_HOST else {PORT_A, PORT_B})
+    else:
+        assert not expected
+
+
 # -----------------------------------------------------------------------------
 # PTP
 # -----------------------------------------------------------------------------
