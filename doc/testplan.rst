@@ -875,8 +875,9 @@ Suite                  Tests  Names
                               ``test_sparse_source_and_late_copy``, ``test_skew_counted_at_frame_ends``,
                               ``test_swapped_lan_identifiers``, ``test_trailer_forms``,
                               ``test_ptp_to_host_only``, ``test_random_mix``
-``top_errors``         7      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
+``top_errors``         8      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                               ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
+                              ``test_stream_oversize_and_bad_frame_bit``,
                               ``test_reset_mid_traffic``, ``test_reset_cuts_interlink_frame``,
                               ``test_register_reset_and_access``
 ``top_forwarding``     10     ``test_ring_to_ring_and_interlink``, ``test_same_cycle_copies``,
@@ -1028,7 +1029,7 @@ Suite                  Tests  Names
                               ``test_receive_latency_write_at_the_start``,
                               ``test_transmit_latency_write_at_the_start``
 ``top_thesis``         2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                  554
+total                  555
 =====================  =====  ==============================================================================
 
 4.2 Model self-tests
@@ -1045,7 +1046,7 @@ File                                        Functions   Checks
 ``dv/model/test_fwd_model.py``              9           request and interlink timing rules
 ``dv/model/test_mode_sweep_model.py``       16          queued frames at a mode change
 ``dv/model/test_modes_model.py``            47          operating-mode rules
-``dv/model/test_node_model.py``             30          node reference model
+``dv/model/test_node_model.py``             31          node reference model
 ``dv/model/test_pdelay_model.py``           29          hand-checked peer-delay arithmetic
 ``dv/model/test_phc_timeline.py``           7           PHC timeline against the cycle model
 ``dv/model/test_ptp_frames.py``             6           PTP frame builder against tshark

@@ -197,6 +197,59 @@ async def test_stream_ingress_errors(dut):
             nm.PORT_NAMES[port], nm.COUNTER_NAMES[index], wanted.low, wanted.high)
 
 
+@cocotb.test()
+async def test_stream_oversize_and_bad_frame_bit(dut):
+    """Frames around MAX_LEN - 4 bytes on s_il and s_host, with and without the bad-frame bit on their
+    tlast beat, at the reset MAX_LEN and at 102 bytes; a good frame follows each."""
+    env = TopEnv(dut, seed=28)
+    await env.start()
+    env.il.gaps(0.2)
+    env.host.gaps(0.2)
+    env.il.backpressure(0.3)
+    src = bytes.fromhex("02EE000000A2")
+    side = host_sideband(port_mask=0b101, klass=2)
+    ident = 760000
+
+    def frame(port, size):
+        nonlocal ident
+        ident += 1
+        return tf.plain_frame(GROUP, src if port == nm.PORT_IL else env.own_mac, size, ident)
+
+    def send(port, size, bad=False, cut_at=None):
+        stream = env.il if port == nm.PORT_IL else env.host
+        extra = {} if port == nm.PORT_IL else {"sideband": side}
+        if cut_at is None:
+            stream.send(frame(port, size), bad=bad, **extra)
+        else:
+            # the frame after the start beat carries no sideband, so a host one goes nowhere
+            stream.send(frame(port, size)[:cut_at] + frame(port, 64), extra_sof=(cut_at,), **extra)
+        stream.send(frame(port, 64), **extra)
+
+    reset_max_len = nm.REG_BY_OFFSET[nm.REG["MAX_LEN"]].reset
+    for max_len in (reset_max_len, 102):
+        if max_len != reset_max_len:
+            await env.write("MAX_LEN", max_len)
+        limit = max_len - 4
+        beat_end = limit // nm.STREAM_BEAT * nm.STREAM_BEAT + nm.STREAM_BEAT
+        for port in (nm.PORT_IL, nm.PORT_HOST):
+            for size in (limit, limit + 1, beat_end, beat_end + 1):
+                send(port, size)
+                send(port, size, bad=True)
+            send(port, limit + 40, bad=True)
+            send(port, beat_end + 40, cut_at=beat_end + 8)
+        await wait_sent(env)
+        await env.cycles(300)
+
+    await env.check("stream_oversize_and_bad_frame_bit")
+
+    # the stimulus must reach both outcomes on both ports
+    for port in (nm.PORT_IL, nm.PORT_HOST):
+        for index in (nm.CNT_OVERSIZE, nm.CNT_FCS_ERROR):
+            wanted = env.model.counter_range(port, index)
+            assert wanted.low == wanted.high > 0, "stimulus: the model counts %s %s as %d..%d" % (
+                nm.PORT_NAMES[port], nm.COUNTER_NAMES[index], wanted.low, wanted.high)
+
+
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
