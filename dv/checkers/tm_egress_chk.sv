@@ -33,7 +33,8 @@ module tm_egress_chk #(
     input wire                  other_beat,
     input wire                  byp_go,
     input wire                  byp_start,
-    input wire                  loc_first_wait
+    input wire                  loc_first_wait,
+    input wire                  gap_short
 );
 
   localparam RING = (EG < 2);
@@ -179,6 +180,31 @@ module tm_egress_chk #(
         "tm_egress_chk: egress %0d waited %0d cycles for a local first beat", EG, first_wait_reg
     );
 
+  // A ring egress refuses a chain only after its MAC has shown a gap of more
+  // than 9 cycles, never for want of a gap seen since reset.
+  reg [3:0] gap_seen_reg;
+  reg       gap_open_reg;
+  reg       long_gap_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      gap_open_reg <= 1'b0;
+      gap_seen_reg <= 4'd0;
+      long_gap_reg <= 1'b0;
+    end else if (m_valid && m_ready && m_eof) begin
+      gap_open_reg <= 1'b1;
+      gap_seen_reg <= 4'd0;
+    end else if (gap_open_reg) begin
+      if (m_ready) begin
+        gap_open_reg <= 1'b0;
+        long_gap_reg <= (gap_seen_reg > 4'd8);
+      end else if (gap_seen_reg != 4'hF) gap_seen_reg <= gap_seen_reg + 1'b1;
+    end
+  end
+
+  a_chain_gap_evidence :
+  assert property (@(posedge clk) disable iff (rst) RING |-> gap_short == !long_gap_reg)
+  else $error("tm_egress_chk: egress %0d chain flag against the MAC gap seen", EG);
+
 endmodule
 
 bind tm_egress tm_egress_chk #(
@@ -211,5 +237,6 @@ bind tm_egress tm_egress_chk #(
     .other_beat    (take_buf || take_byp || go_first),
     .byp_go        (byp_go),
     .byp_start     (go_byp || chain_now),
-    .loc_first_wait(src_reg == SRC_LOC && first_reg)
+    .loc_first_wait(src_reg == SRC_LOC && first_reg),
+    .gap_short     (gap_short_reg)
 );

@@ -51,7 +51,9 @@ module tm_switch_chk (
     input wire                   host_go_discard,
     input wire                   host_sp_hold,
     input wire [`TM_CELL_W-1:0]  host_sp_head,
-    input wire [`TM_STAT_W-1:0]  host_sp_status
+    input wire [`TM_STAT_W-1:0]  host_sp_status,
+    input wire [           1:0]  ring_push,
+    input wire [2*`TM_STAT_W-1:0] ring_status
 );
 
   // ---------------------------------------------------------------------------
@@ -97,6 +99,38 @@ module tm_switch_chk (
       a_stream_stall_bound :
       assert property (@(posedge clk) disable iff (rst) stall_reg <= STALL_MAX)
       else $error("tm_switch_chk: stream ingress %0d stalled inside a frame for more than %0d cycles", q, STALL_MAX);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Ring words are stored, or their frame ends bad
+  // ---------------------------------------------------------------------------
+  generate
+    for (q = 0; q < 2; q = q + 1) begin : g_ring
+      reg  open_reg;
+      reg  lost_reg;
+      wire offered = init_done && s_in_valid[q] && (open_reg || s_in_sof[q]);
+      wire stored = ring_push[q];
+      wire edge_beat = s_in_sof[q] || s_in_eof[q];
+      always @(posedge clk) begin
+        if (rst) begin
+          open_reg <= 1'b0;
+          lost_reg <= 1'b0;
+        end else begin
+          if (offered && (stored || !edge_beat)) open_reg <= !s_in_eof[q];
+          if (offered && !stored) lost_reg <= 1'b1;
+          if (stored && s_in_eof[q]) lost_reg <= 1'b0;
+        end
+      end
+
+      a_ring_edge_stored :
+      assert property (@(posedge clk) disable iff (rst) offered && edge_beat |-> stored)
+      else $error("tm_switch_chk: ring %0d frame start or end lost to a full head FIFO", q);
+
+      a_ring_cut_ends_bad :
+      assert property (@(posedge clk) disable iff (rst)
+          stored && s_in_eof[q] && lost_reg |-> ring_status[q*`TM_STAT_W+`TM_STAT_TRUNC])
+      else $error("tm_switch_chk: ring %0d frame lost a word and ended good", q);
     end
   endgenerate
 
@@ -271,6 +305,8 @@ bind tm_switch tm_switch_chk u_chk (
     .host_sp_hold   (g_eg[3].u_egress.sp_hold),
     .host_sp_head   (g_eg[3].u_egress.pf_head[g_eg[3].u_egress.sel_pf]),
     .host_sp_status (g_eg[3].u_egress.sp_end[g_eg[3].u_egress.E_STAT+:`TM_STAT_W]),
+    .ring_push      ({g_in[1].push, g_in[0].push}),
+    .ring_status    ({g_in[1].status, g_in[0].status}),
     .quiet     (!(|fr_valid) && !(|rel_valid) && !(|enq_valid) && !(|dec_valid) && !u_admit.u_release.r1_valid &&
                 (u_buffer.fq_count == 0) &&
                 g_eg[0].q_empty && g_eg[1].q_empty && g_eg[2].q_empty && g_eg[3].q_empty &&

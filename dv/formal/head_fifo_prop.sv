@@ -28,6 +28,7 @@ module head_fifo_prop #(
   localparam SOF_BIT = `TM_DATA_W + `TM_KEEP_W;
 
   wire                  in_full;
+  wire                  in_last;
   wire                  w_valid;
   wire [`TM_DATA_W-1:0] w_data;
   wire [`TM_KEEP_W-1:0] w_keep;
@@ -59,6 +60,7 @@ module head_fifo_prop #(
       .in_status (in_status),
       .in_meta   (in_meta),
       .in_full   (in_full),
+      .in_last   (in_last),
       .w_valid   (w_valid),
       .w_data    (w_data),
       .w_keep    (w_keep),

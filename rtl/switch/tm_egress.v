@@ -625,7 +625,7 @@ module tm_egress #(
       chain_reg     <= 1'b0;
       gap_open_reg  <= 1'b0;
       gap_cnt_reg   <= 4'd0;
-      gap_short_reg <= 1'b0;
+      gap_short_reg <= 1'b1;
       cur_valid_reg <= 1'b0;
       nxt_ok_reg    <= 1'b0;
       end_known_reg <= 1'b0;

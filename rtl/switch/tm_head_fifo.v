@@ -18,6 +18,7 @@ module tm_head_fifo #(
     input  wire [`TM_STAT_W-1:0] in_status,
     input  wire [         159:0] in_meta,
     output wire                  in_full,
+    output wire                  in_last,
 
     // cell writer side
     output wire                  w_valid,
@@ -51,6 +52,7 @@ module tm_head_fifo #(
   localparam PTR_W = 6;
   localparam IDX_W = BYPASS ? 5 : 3;
   localparam HOLD_MAX = 28;
+  localparam CHAIN_LAG = 20;
   localparam BEAT_W = `TM_DATA_W + `TM_KEEP_W + 2 + `TM_STAT_W + 4;
   localparam META_DEPTH = 4;
 
@@ -86,6 +88,7 @@ module tm_head_fifo #(
   wire              meta_full = (meta_used == META_DEPTH);
 
   assign in_full = (used == DEPTH) || meta_full;
+  assign in_last = (used >= DEPTH - 1);
 
   wire push = in_valid && !in_full;
   wire [2:0] tag_next = tag_reg + 1'b1;
@@ -133,10 +136,15 @@ module tm_head_fifo #(
   assign b_eof = b_beat[`TM_DATA_W+`TM_KEEP_W+1];
   assign b_status = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
   // One beat of margin for the cycle in which the admission registers its go.
-  // While the first frame streams, the admission sees the second hold, whose
-  // depth is counted from the bypass read so the MAC's gap still fits.
+  // The second hold is offered only once the first frame streams and while
+  // the bypass read lags the write by fewer than CHAIN_LAG words. Until the
+  // chained frame's first read the lag grows by the egress gap alone, which
+  // must stay within 9 cycles to keep the last word free for a frame end.
+  reg chain_room_reg;
+  reg bp_flowing_reg;
   assign bp_holding = (bp_state_reg == BP_HOLD) ? (used_b < HOLD_MAX - 1) :
-                      (bp_state_reg == BP_ACTIVE) && pend_reg && !pend_go_reg && (used_b < HOLD_MAX - 1);
+                      (bp_state_reg == BP_ACTIVE) && pend_reg && !pend_go_reg && bp_flowing_reg &&
+                      chain_room_reg;
   assign bp_tag = (bp_state_reg == BP_HOLD) ? bp_tag_reg : pend_tag_reg;
 
   // held frame timestamps, only where a bypass exists
@@ -165,19 +173,21 @@ module tm_head_fifo #(
 
   always @(posedge clk) begin
     if (rst) begin
-      wp_reg        <= {PTR_W{1'b0}};
-      rp_reg        <= {PTR_W{1'b0}};
-      bp_ptr_reg    <= {PTR_W{1'b0}};
-      bp_state_reg  <= BP_IDLE;
-      bp_tag_reg    <= 3'd0;
-      tag_reg       <= 3'd0;
-      pend_reg      <= 1'b0;
-      pend_go_reg   <= 1'b0;
-      pend_ptr_reg  <= {PTR_W{1'b0}};
-      pend_tag_reg  <= 3'd0;
-      last_held_reg <= 1'b0;
-      meta_wp_reg   <= 3'd0;
-      meta_rp_reg   <= 3'd0;
+      wp_reg         <= {PTR_W{1'b0}};
+      rp_reg         <= {PTR_W{1'b0}};
+      bp_ptr_reg     <= {PTR_W{1'b0}};
+      bp_state_reg   <= BP_IDLE;
+      bp_tag_reg     <= 3'd0;
+      tag_reg        <= 3'd0;
+      pend_reg       <= 1'b0;
+      pend_go_reg    <= 1'b0;
+      pend_ptr_reg   <= {PTR_W{1'b0}};
+      pend_tag_reg   <= 3'd0;
+      last_held_reg  <= 1'b0;
+      chain_room_reg <= 1'b0;
+      bp_flowing_reg <= 1'b0;
+      meta_wp_reg    <= 3'd0;
+      meta_rp_reg    <= 3'd0;
     end else begin
       if (push) wp_reg <= wp_reg + 1'b1;
       if (push && in_sof) meta_wp_reg <= meta_wp_reg + 1'b1;
@@ -190,6 +200,11 @@ module tm_head_fifo #(
         last_held_reg <= start_hold || start_pend;
         if (start_hold || start_pend) tag_reg <= tag_next;
       end else if (pend_drop) last_held_reg <= 1'b0;
+
+      // lag of the bypass read
+      chain_room_reg <= (used_b < CHAIN_LAG);
+      if (b_pop && b_valid) bp_flowing_reg <= 1'b1;
+      if (first_end || start_hold) bp_flowing_reg <= 1'b0;
 
       // first hold
       if (b_pop && b_valid) bp_ptr_reg <= bp_ptr_reg + 1'b1;

@@ -248,21 +248,33 @@ module tm_switch (
       // streams also need the precharge of a maximum frame
       reg  open_reg;
       reg  granted_reg;
+      reg  cut_reg;
       wire fifo_full;
+      wire fifo_last;
       wire sof = s_in_sof[p];
       wire eof = s_in_eof[p];
       wire ready = init_ok && !fifo_full && (open_reg || !sof || RING || granted_reg);
       wire beat = s_in_valid[p] && ready;
-      wire push = beat && (open_reg || sof);
+
+      // A ring has no flow control. A word inside a frame that finds only the
+      // last FIFO word free is dropped with the rest of the frame's inner
+      // words, and the frame's last beat takes that word and ends it bad.
+      wire lose = RING && beat && open_reg && !sof && !eof && (fifo_last || cut_reg);
+      wire push = beat && (open_reg || sof) && !lose;
+      wire [`TM_STAT_W-1:0] cut_status = {{(`TM_STAT_W - 1) {1'b0}}, cut_reg} << `TM_STAT_TRUNC;
+      wire [`TM_STAT_W-1:0] status = s_in_status[p*`TM_STAT_W+:`TM_STAT_W] | cut_status;
 
       always @(posedge clk) begin
         if (rst) begin
           open_reg    <= 1'b0;
           granted_reg <= 1'b0;
+          cut_reg     <= 1'b0;
         end else begin
           if (push) open_reg <= !eof;
           if (!RING && pc_gnt[p-2]) granted_reg <= 1'b1;
           if (!RING && push && sof) granted_reg <= 1'b0;
+          if (lose) cut_reg <= 1'b1;
+          if (push && eof) cut_reg <= 1'b0;
         end
       end
 
@@ -314,9 +326,10 @@ module tm_switch (
           .in_keep   (s_in_keep[p*`TM_KEEP_W+:`TM_KEEP_W]),
           .in_sof    (sof),
           .in_eof    (eof),
-          .in_status (s_in_status[p*`TM_STAT_W+:`TM_STAT_W]),
+          .in_status (status),
           .in_meta   (meta),
           .in_full   (fifo_full),
+          .in_last   (fifo_last),
           .w_valid   (f_valid),
           .w_data    (f_data),
           .w_keep    (f_keep),

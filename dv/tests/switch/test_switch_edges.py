@@ -317,3 +317,63 @@ async def test_bypass_back_to_back_min_gap(dut):
             if starts[frame.index] != want:
                 off.append((frame.index, starts[frame.index] - want))
         assert not off, "frames off the bypass: %s" % off[:8]
+
+
+async def run_counting_chains(h, egress, cycles):
+    """Run until the traffic drains and count the frames chained at `egress`."""
+    unit = h.dut.g_eg[egress].u_egress
+    chained = 0
+    quiet = 0
+    for _ in range(cycles):
+        await h.step()
+        chained += int(unit.chain_now.value)
+        quiet = 0 if h.busy() else quiet + 1
+        if quiet >= 400:
+            break
+    return chained
+
+
+@cocotb.test()
+async def test_bypass_burst_faster_than_egress(dut):
+    """Bursts of 64 frames from ring A to B whose gaps are one cycle shorter
+    than egress B's, so the bypass read falls behind the ring by a word a
+    frame. A lone frame ahead of each burst lets egress B show its gap. The
+    chain ends before the head FIFO fills, the rest of the burst goes
+    through the buffer, and every frame leaves B whole and good."""
+    for label, sizes, seed in (("long", (1400, 1517), 61), ("mixed", (60, 1000), 62)):
+        h = Harness(dut, seed=seed)
+        h.ring_gap = [RING_GAP - 1, RING_GAP]
+        h.dec_delay = 12
+        await h.start()
+        frames = [h.queue(sm.PORT_A, make_frame(h.rng, 64), dest=0b0010)]
+        frames += [h.queue(sm.PORT_A, make_frame(h.rng, h.rng.randint(*sizes)), dest=0b0010,
+                           idle_before=100 if n == 0 else 0) for n in range(64)]
+        chained = await run_counting_chains(h, 1, 200000)
+        h.check("%s burst" % label)
+        lag = [r["start"] - r["frame"].sof_cycle for r in h.rx[1]]
+        dut._log.info("%s burst: %d frames chained, latency %d to %d cycles", label, chained, min(lag), max(lag))
+        assert len(h.rx[1]) == len(frames)
+        assert all(r["status"] == 0 for r in h.rx[1]), "a frame of the burst left bad"
+        assert chained > 0, "no frame was chained, so the lag was never tested"
+
+
+@cocotb.test()
+async def test_bypass_trains_from_reset(dut):
+    """The first traffic after reset: both rings start a train at the minimum
+    gap in the same cycle, each bound for the other ring. Every frame of
+    both trains leaves at the latency of the first frame of its ingress."""
+    h = Harness(dut, seed=63)
+    h.dec_delay = 18
+    await h.start()
+    wires = {sm.PORT_A: (525, 502, 586, 576, 411, 585, 500, 450),
+             sm.PORT_B: (577, 559, 420, 511, 579, 531, 480, 520)}
+    trains = {p: [h.queue(p, make_frame(h.rng, wire - 4), dest=1 << (1 - p)) for wire in sizes]
+              for p, sizes in wires.items()}
+    await h.run(20000)
+    h.check("trains from reset")
+    starts = {r["frame"].index: r["start"] for e in range(2) for r in h.rx[e]}
+    for p, frames in trains.items():
+        assert frames[0].sof_cycle == trains[sm.PORT_A][0].sof_cycle, "trains not started together"
+        got = [starts[f.index] - f.sof_cycle for f in frames]
+        dut._log.info("ingress %d: latency %s cycles", p, got)
+        assert all(g == got[0] for g in got), "ingress %d left the bypass: %s" % (p, got)
