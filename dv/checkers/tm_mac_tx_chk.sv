@@ -14,7 +14,9 @@ module tm_mac_tx_chk (
     input wire        s_eof,
     input wire [31:0] xgmii_txd,
     input wire [ 3:0] xgmii_txc,
-    input wire        ev_underrun
+    input wire        ev_underrun,
+    input wire        cfg_enable,
+    input wire        idle_take
 );
 
   // the underrun rule can be lifted by a test of the defensive path
@@ -70,6 +72,21 @@ module tm_mac_tx_chk (
   assert property (@(posedge clk) disable iff (!armed) $past(rst) |-> xgmii_txc == 4'hF && xgmii_txd == 32'h07070707)
   else $error("tm_mac_tx: not idle in reset");
 
+  // A first beat that arrives while enabled, or within 63 cycles of the
+  // enable falling, is sent and never dropped.
+  reg [6:0] since_enable;
+  initial since_enable = 7'h7F;
+  always @(posedge clk) begin
+    if (rst) since_enable <= 7'h7F;
+    else if (cfg_enable) since_enable <= 7'd0;
+    else if (since_enable != 7'h7F) since_enable <= since_enable + 1'b1;
+  end
+
+  ap_start_not_dropped :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      idle_take && s_sof |-> !cfg_enable && since_enable >= 7'd63)
+  else $error("tm_mac_tx: first beat dropped %0d cycles after the enable fell", since_enable);
+
 endmodule
 
 bind tm_mac_tx tm_mac_tx_chk u_chk (
@@ -83,5 +100,7 @@ bind tm_mac_tx tm_mac_tx_chk u_chk (
     .s_eof      (s_eof),
     .xgmii_txd  (xgmii_txd),
     .xgmii_txc  (xgmii_txc),
-    .ev_underrun(ev_underrun)
+    .ev_underrun(ev_underrun),
+    .cfg_enable (cfg_enable),
+    .idle_take  (idle_take)
 );

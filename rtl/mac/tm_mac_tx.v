@@ -51,6 +51,8 @@ module tm_mac_tx (
   localparam [2:0] ST_FLUSH = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
 
+  localparam [5:0] START_HOLD = 6'd63;
+
   localparam [1:0] TAIL_NONE = 2'd0;
   localparam [1:0] TAIL_FCS = 2'd1;
   localparam [1:0] TAIL_TERM = 2'd2;
@@ -85,11 +87,27 @@ module tm_mac_tx (
   reg         ev_underrun_reg;
 
   // ---------------------------------------------------------------------------
+  // Start enable
+  // ---------------------------------------------------------------------------
+  // Frames still start for START_HOLD cycles after cfg_enable falls. The
+  // egress commits to a frame up to that long before its first beat gets
+  // here, and a frame committed before the disable is neither flushed nor
+  // counted, so it must be sent.
+  reg  [ 5:0] start_hold_reg;
+  wire        start_ok = cfg_enable || (start_hold_reg != 6'd0);
+
+  always @(posedge clk) begin
+    if (rst) start_hold_reg <= 6'd0;
+    else if (cfg_enable) start_hold_reg <= START_HOLD;
+    else if (start_hold_reg != 6'd0) start_hold_reg <= start_hold_reg - 6'd1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Input side
   // ---------------------------------------------------------------------------
   wire        out_busy = beat_valid_reg || (tail_reg != TAIL_NONE) || (gap_reg != 2'd0);
-  wire        start_go = (state_reg == ST_IDLE) && !out_busy && s_valid && s_sof && cfg_enable;
-  wire        idle_take = (state_reg == ST_IDLE) && s_valid && (!s_sof || !cfg_enable);
+  wire        start_go = (state_reg == ST_IDLE) && !out_busy && s_valid && s_sof && start_ok;
+  wire        idle_take = (state_reg == ST_IDLE) && s_valid && (!s_sof || !start_ok);
 
   reg         s_ready_int;
   always @(*) begin

@@ -17,6 +17,7 @@ START_LATENCY = 1     # first sof beat offered to Start on the pins, idle MAC
 TS_DELAY = 3          # Start on the pins to ts_valid
 REPORT_DELAY = 3      # first beat taken to ts_valid
 MIN_GAP = 12
+START_HOLD = 63       # cycles after the enable falls in which a frame still starts
 
 
 TIME_BASE = [999_990_000 * 65536]
@@ -344,8 +345,9 @@ async def reset_and_disable(dut):
     await bench.run(200)
     wire = check_frames(bench, [first])
     assert first.offered == 0 and wire[0]["start"] == START_LATENCY
-    # disabled: frames are taken and dropped
+    # disabled past the start hold: frames are taken and dropped
     dut.cfg_enable.value = 0
+    await bench.run(START_HOLD + 8, until_empty=False)
     bench.lanes = []
     bench.ev_frame = 0
     bench.queue = [random_frame(rng, 100), random_frame(rng, 30)]
@@ -353,6 +355,58 @@ async def reset_and_disable(dut):
     assert not bench.queue and bench.beats is None
     assert decode(bench.lanes) == [] and bench.ev_frame == 0
     dut.cfg_enable.value = 1
+
+
+@cocotb.test()
+async def disable_start_hold(dut):
+    """A frame whose first beat arrives within the start hold after the
+    enable falls is sent whole, as is one behind a frame leaving at the
+    fall. One offered after the hold is taken and dropped, and the enable
+    rising again starts frames at once."""
+    bench = TxBench(dut)
+    await bench.start()
+    rng = random.Random(36)
+    cases = ((0, 1), (20, 1), (START_HOLD - 1, 1), (START_HOLD, 0), (START_HOLD + 30, 0))
+    for offset, sent in cases:
+        bench.lanes = []
+        bench.ev_frame = 0
+        dut.cfg_enable.value = 1
+        await bench.run(30, until_empty=False)
+        dut.cfg_enable.value = 0
+        fall = bench.cycle
+        frame = random_frame(rng, 200, gap_before=offset)
+        bench.queue = [frame]
+        await bench.run(offset + 200)
+        assert frame.offered - fall == offset, "frame offered %d cycles after the fall" % (frame.offered - fall)
+        wire = decode(bench.lanes)
+        dut._log.info("offered %d cycles after the enable fell: %d frames sent", offset, len(wire))
+        if sent:
+            check_frames(bench, [frame])
+        else:
+            assert wire == [] and bench.ev_frame == 0, "frame offered %d cycles after the fall was sent" % offset
+
+    # a frame committed behind one that is leaving when the enable falls
+    bench.lanes = []
+    bench.ev_frame = 0
+    dut.cfg_enable.value = 1
+    await bench.run(30, until_empty=False)
+    frames = [random_frame(rng, 600), random_frame(rng, 100)]
+    bench.queue = list(frames)
+    await bench.run(100, until_empty=False)
+    dut.cfg_enable.value = 0
+    await bench.run(400)
+    check_frames(bench, frames)
+
+    # enabled again: the next frame starts without delay
+    bench.lanes = []
+    bench.ev_frame = 0
+    dut.cfg_enable.value = 1
+    frame = random_frame(rng, 64)
+    bench.queue = [frame]
+    start = bench.cycle
+    await bench.run(200)
+    wire = check_frames(bench, [frame])
+    assert wire[0]["start"] - start == START_LATENCY
 
 
 @cocotb.test()
