@@ -109,7 +109,8 @@ Line rate on a ring port is the rate of this minimum-gap, lane-0 pacing. An
 upstream neighbour that uses deficit idle count can send up to 3 % faster
 for lengths that are not a multiple of four. The block absorbs such a burst
 of up to 64 frames per ring port without loss; sustained faster input is
-outside the specification.
+outside the specification. Frames late in such a burst can leave through the
+buffer rather than by cut-through.
 
 2.3 AXI4-Stream
 ---------------
@@ -1400,8 +1401,10 @@ gives.
 boundaries, sends idles and is never chosen as a destination. A disabled
 interlink or host port holds its ``tready`` low and is never chosen as a
 destination. A change takes effect at the next frame boundary of each port.
-A disabled port finishes the frame it is sending. Every frame queued for it
-after that is taken off its queue unsent, its cells are returned to the pool
+A disabled port finishes the frame it is sending, which includes a frame
+already taken off its queue when the change takes effect. On a ring port
+such a frame can start up to 63 cycles after the write. Every frame queued
+for it after that is taken off its queue unsent, its cells are returned to the pool
 and it counts in ``TAIL_DROP`` of that egress and class, as at a mode change
 (section 3.12), so a disabled port holds no buffer cells.
 The mode field is changed only while every port is disabled (section 3.12).

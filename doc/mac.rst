@@ -176,7 +176,7 @@ The ports of ``tm_mac_tx`` are listed below in their order.
 Port                  Dir    Width   Function
 ====================  =====  ======  ========================================================
 ``clk``, ``rst``      in     1       clock, synchronous active-high reset
-``cfg_enable``        in     1       frames whose first beat is offered while low are dropped
+``cfg_enable``        in     1       frames start while high and for 63 cycles after it falls
 ``cfg_tx_latency``    in     32      transmit PHY latency, unsigned ns in 16.16
 ``time_bus``          in     96      PHC time of this cycle
 ``raw_bus``           in     64      free-running time of this cycle
@@ -232,9 +232,14 @@ checker).
 If the source fails to deliver a beat anyway, the MAC sends an /E/ in lane
 0 of the next word, a stomped FCS and the Terminate, pulses ``ev_underrun``,
 and discards the rest of that frame up to its last beat. A beat offered
-without ``s_sof`` while the MAC is idle is taken and discarded. A frame
-offered while ``cfg_enable`` is low is taken and discarded whole, with no
-timestamp. Reset drops the frame being sent and the transmit data return to
+without ``s_sof`` while the MAC is idle is taken and discarded.
+
+A frame starts while ``cfg_enable`` is high and in the 63 cycles after it
+falls. The switch commits to a frame before its first beat reaches the MAC,
+and a frame committed before its port was disabled must be sent, because
+nothing else counts it. A frame whose first beat is offered later than that
+is taken and discarded whole, with no timestamp. A frame already started is
+always sent to its end. Reset drops the frame being sent and the transmit data return to
 idles in the cycle after the reset edge. The gap counts as elapsed after
 reset.
 
@@ -307,7 +312,10 @@ Test                                       Content
 ``mac_tx.underrun_defence``                an underrunning source gets /E/, a stomped FCS and
                                            ``ev_underrun``, and the next frame is clean
 ``mac_tx.reset_and_disable``               reset inside a frame, a frame in the first cycle after it,
-                                           frames dropped while disabled
+                                           frames dropped once the enable has been low for the hold
+``mac_tx.disable_start_hold``              frames offered 0, 20 and 62 cycles after the enable falls
+                                           are sent, 63 and 93 cycles after are dropped, a frame
+                                           behind one leaving at the fall is sent
 ``mac_tx.cocotbext_sink``                  frames decoded with a good FCS by the cocotbext-eth XGMII
                                            sink
 ``mac_tx.underrun_every_position``         underrun at the first, a middle, the pad boundary and the

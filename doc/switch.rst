@@ -509,14 +509,36 @@ the first one is still leaving, and the egress takes it on at the first
 frame's last beat without returning to idle, so the transparent-clock rules
 of section 4.5 apply at that beat. The MAC makes the gap between the two
 frames by holding ``m_ready`` low, and the FIFO absorbs the words that arrive
-meanwhile. Admission may start the second frame only while the FIFO holds
-less than 27 words behind the bypass read, so the gap fits in the FIFO. The
-frame is committed before that gap is seen, so the egress chains only while
-the gap its MAC took after the last frame was 8 cycles or less. For the same
-reason an idle egress whose MAC is in a gap takes a bypass only in the first
-8 cycles of that gap, and only if the gap before it was no longer. Behind a
-MAC that waits longer, the next frame goes through the buffer. No buffered
-or local frame is committed while a chained frame is due.
+meanwhile.
+
+The second frame is offered to admission only once the first frame has
+started to stream, and only while the bypass read lagged the write by fewer
+than 20 words in the cycle before. From then on the first frame is read one
+word a cycle, so the lag grows only during the egress gap, and a gap of up
+to 9 cycles leaves the last FIFO word free. Each chained frame carries the
+lag of the one ahead plus the difference between the MAC's gap and the
+ingress gap. An upstream neighbour with deficit idle count (interface
+specification, section 2.2) can add up to a word a frame, so a long enough
+burst ends its chain, and the next frame goes through the buffer. The chain
+rule depends on the lag held in the FIFO, not on the frame lengths or the
+Start lanes.
+
+The egress also keeps the length of its MAC's last gap. After a gap of more
+than 8 cycles it refuses a chain, and an idle egress whose MAC is in a gap
+takes a bypass only in the first 8 cycles of that gap, until a gap of 8
+cycles or less is seen again. Reset counts as a short gap, so the first
+train after reset stays on the bypass. No buffered or local frame is
+committed while a chained frame is due.
+
+A ring ingress has no flow control, so the last FIFO word is kept for a
+frame's last beat. A word inside a frame that finds only that word free is
+dropped, with every later inner word of the frame, and the last beat is
+stored with ``TM_STAT_TRUNC`` set. The bypassed copy then leaves with a
+stomped FCS, and the buffered copies end bad as a cut frame does (section
+4.2). The frame is counted as any frame that ends bad at its egress. The
+chain rule above keeps this from happening at the rates of section 2.2, and
+the bound checker asserts that the first and last beats of a ring frame are
+always stored and that a frame that lost a word ends with ``TM_STAT_TRUNC``.
 
 Back-to-back frames of one ingress thus leave at the bypass latency whenever
 each frame's decision comes before the start of the frame two places behind
@@ -524,7 +546,11 @@ it reaches the FIFO. A frame decided while the one ahead of it still leaves
 follows it after the MAC's gap. The unit testbench checks both with frames of
 64 to 1,518 bytes at the minimum gap, first with every decision 18 cycles
 after the first beat and then with decisions alternately 24 and 12 cycles
-after it (``test_bypass_back_to_back_min_gap``).
+after it (``test_bypass_back_to_back_min_gap``). Bursts of 64 frames whose
+ingress gap is a cycle shorter than the egress gap end their chains after
+five frames and leave whole (``test_bypass_burst_faster_than_egress``), and
+trains started on both rings in the first cycle after initialization stay
+on the bypass (``test_bypass_trains_from_reset``).
 
 4.4 Egress descriptor
 ---------------------
@@ -752,9 +778,11 @@ each egress's flush level from ``flush`` and the egress's bit of
 frame from the second clock edge after it. The egress finishes the frame it
 is sending, and every other frame queued for it is discarded and counted as
 above. It offers no bypass while disabled. ``init_done`` is not held for this
-drain, because only ``flush`` holds it. The MAC of a disabled ring port
-therefore seldom receives a frame to drop, and a disabled stream egress keeps
-only the frame whose consumer has not yet taken its beats.
+drain, because only ``flush`` holds it. A frame committed before the flush
+took effect is sent. Its first beat can reach the ring MAC after the
+enable fell, so the MAC keeps starting frames for 63 cycles after that (Ring
+MACs datasheet, section 3.3). A disabled stream egress keeps only the frame
+whose consumer has not yet taken its beats.
 
 5. Latency
 ==========
@@ -870,6 +898,11 @@ Test                                             Covers
                                                  ring frames behind them still leave
 ``test_bypass_back_to_back_min_gap``             ring frames of one ingress at the minimum gap
                                                  all leave at the bypass latency
+``test_bypass_burst_faster_than_egress``         64-frame bursts a word a frame faster than
+                                                 the egress, chain ended by the FIFO lag,
+                                                 every frame whole and good
+``test_bypass_trains_from_reset``                trains on both rings from the first cycle
+                                                 after initialization all on the bypass
 ``test_lan_decision_after_end``                  DANP: frames of 60 to 1,518 bytes at the
                                                  minimum gap on A and B, decided 2 to 40
                                                  cycles after their end, held copies among

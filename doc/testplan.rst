@@ -796,9 +796,9 @@ Suite                  Tests  Names
 ``mac_rx``             8      ``lanes_and_sizes``, ``runts_and_oversize``, ``errors_mid_frame``,
                               ``random_traffic``, ``max_len_writes_inside_frames``, ``timestamps``,
                               ``reset_mid_frame``, ``cocotbext_source``
-``mac_tx``             8      ``lengths_and_gaps``, ``timestamp_second_carry``, ``stomp_and_status``,
+``mac_tx``             9      ``lengths_and_gaps``, ``timestamp_second_carry``, ``stomp_and_status``,
                               ``latency_and_backpressure``, ``underrun_defence``, ``reset_and_disable``,
-                              ``cocotbext_sink``, ``underrun_every_position``
+                              ``disable_start_hold``, ``cocotbext_sink``, ``underrun_every_position``
 ``parser``             5      ``test_tag_combinations``, ``test_short_frames``,
                               ``test_random_backpressure``, ``test_reset_mid_frame``, ``test_trailers``
 ``pdelay``             14     ``test_responder_two_step``, ``test_responder_one_step``,
@@ -832,7 +832,7 @@ Suite                  Tests  Names
                               ``test_own_frame_records``, ``test_time_and_window``, ``test_host_mux_turns``,
                               ``test_host_mux_turn_after_supervision``, ``test_host_mux_host_disabled``,
                               ``test_short_settings``, ``test_proxy_walk_pace``
-``switch``             46     ``test_basic_paths``, ``test_random_all_ports``,
+``switch``             48     ``test_basic_paths``, ``test_random_all_ports``,
                               ``test_init_then_first_cycle_frames``, ``test_latency_figures``,
                               ``test_finding1_line_rate_busy_egress``,
                               ``test_finding6_top_class_behind_lower``,
@@ -847,6 +847,7 @@ Suite                  Tests  Names
                               ``test_ring_reserve_used_up``, ``test_host_class_beside_backed_up_class``,
                               ``test_raw_host_frame_beside_backed_up_ring``,
                               ``test_local_first_beat_withdrawn``, ``test_bypass_back_to_back_min_gap``,
+                              ``test_bypass_burst_faster_than_egress``, ``test_bypass_trains_from_reset``,
                               ``test_mode_flush_every_egress``, ``test_mode_flush_idle``,
                               ``test_disabled_ports_discard_queued_frames``,
                               ``test_lan_decision_after_end``, ``test_lan_late_decision_with_bad_ends``,
