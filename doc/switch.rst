@@ -513,9 +513,9 @@ meanwhile.
 
 The second frame is offered to admission only once the first frame has
 started to stream, and only while the bypass read lagged the write by fewer
-than 20 words in the cycle before. From then on the first frame is read one
+than 22 words in the cycle before. From then on the first frame is read one
 word a cycle, so the lag grows only during the egress gap, and a gap of up
-to 9 cycles leaves the last FIFO word free. Each chained frame carries the
+to 8 cycles leaves the last FIFO word free. Each chained frame carries the
 lag of the one ahead plus the difference between the MAC's gap and the
 ingress gap. An upstream neighbour with deficit idle count (interface
 specification, section 2.2) can add up to a word a frame, so a long enough

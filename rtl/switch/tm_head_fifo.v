@@ -52,7 +52,7 @@ module tm_head_fifo #(
   localparam PTR_W = 6;
   localparam IDX_W = BYPASS ? 5 : 3;
   localparam HOLD_MAX = 28;
-  localparam CHAIN_LAG = 20;
+  localparam CHAIN_LAG = 22;
   localparam BEAT_W = `TM_DATA_W + `TM_KEEP_W + 2 + `TM_STAT_W + 4;
   localparam META_DEPTH = 4;
 
@@ -137,9 +137,9 @@ module tm_head_fifo #(
   assign b_status = b_beat[`TM_DATA_W+`TM_KEEP_W+2+:`TM_STAT_W];
   // One beat of margin for the cycle in which the admission registers its go.
   // The second hold is offered only once the first frame streams and while
-  // the bypass read lags the write by fewer than CHAIN_LAG words. Until the
-  // chained frame's first read the lag grows by the egress gap alone, which
-  // must stay within 9 cycles to keep the last word free for a frame end.
+  // the bypass read lagged the write by fewer than CHAIN_LAG words. The lag
+  // then grows only in the egress gap, and a gap of up to 8 cycles keeps the
+  // last word free for a frame end.
   reg chain_room_reg;
   reg bp_flowing_reg;
   assign bp_holding = (bp_state_reg == BP_HOLD) ? (used_b < HOLD_MAX - 1) :

@@ -84,8 +84,11 @@ async def test_host_class_beside_backed_up_class(dut):
     h.limit[0][0] = 160
     await h.start()
 
-    backlog = [h.queue(sm.PORT_B, make_frame(h.rng, 1514), dest=0b0001, cls=0) for _ in range(40)]
-    top = h.queue(sm.PORT_HOST, make_frame(h.rng, 1514), dest=0b0001, cls=7, seq_new=False, idle_before=1500)
+    # a lone frame first, so that egress A has shown its long gap before a chain
+    h.queue(sm.PORT_B, make_frame(h.rng, 64), dest=0b0001, cls=0)
+    backlog = [h.queue(sm.PORT_B, make_frame(h.rng, 1514), dest=0b0001, cls=0, idle_before=1300 if n == 0 else 0)
+               for n in range(40)]
+    top = h.queue(sm.PORT_HOST, make_frame(h.rng, 1514), dest=0b0001, cls=7, seq_new=False, idle_before=2900)
     low = h.queue(sm.PORT_HOST, make_frame(h.rng, 300), dest=0b0001, cls=0, seq_new=False)
 
     # egress A waits 1,200 cycles after each frame, so class 0 backs up
@@ -126,8 +129,11 @@ async def test_raw_host_frame_beside_backed_up_ring(dut):
     h.ring_gap = [6, 1200]
     await h.start()
 
-    backlog = [h.queue(sm.PORT_A, make_frame(h.rng, 1514), dest=0b0010, cls=0) for _ in range(20)]
-    solo = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0001, cls=0, seq_new=False, idle_before=4000)
+    # a lone frame first, so that egress B has shown its long gap before a chain
+    h.queue(sm.PORT_A, make_frame(h.rng, 64), dest=0b0010, cls=0)
+    backlog = [h.queue(sm.PORT_A, make_frame(h.rng, 1514), dest=0b0010, cls=0, idle_before=1300 if n == 0 else 0)
+               for n in range(20)]
+    solo = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0001, cls=0, seq_new=False, idle_before=5400)
     both = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0011, cls=0, seq_new=False)
     assert sm.host_reach(solo) == 0b001 and sm.host_reach(both) == 0b011
 

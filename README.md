@@ -191,7 +191,7 @@ source overtake it there, so that copy then protects nothing.
 | Residence-table key | sourcePortIdentity is compared through a 16-bit CRC, so two masters of one domain with equal CRC and sequenceId within the table age can take each other's entries (interface specification, section 3.9) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
-| Chained bypass and the MAC gap | a ring frame is chained on the bypass only while the head FIFO's lag is below 20 words, which leaves room for an egress gap of 9 cycles; the transmit MAC's gap is shorter, but a consumer whose first gap after reset, or whose gap during a chain, is longer makes the chained frame lose its inner words and leave stomped (bad on the streams) instead of whole |
+| Chained bypass and the MAC gap | a ring frame is chained on the bypass only while the head FIFO's lag is below 22 words, which leaves room for an egress gap of 8 cycles; the transmit MAC's gap is shorter, but a consumer whose first gap after reset, or whose gap during a chain, is longer makes the chained frame lose its inner words and leave stomped (bad on the streams) instead of whole |
 | Early PTP decisions | with a Follow_Up decided 1 cycle after its first beat, which `tm_fwd` never does because it waits for the sequenceId, the switch's admission answered in 6 cycles against the 5 its checker allows (seen in a switch-bench sweep, not in a test) |
 | Local frames below strict classes | a fault that ranks local frames below every strict class passes the switch suite and is caught only by the formal proof `egress_local` |
 | Peer-delay abandonment | the 2^20-cycle abandonment of a response is tested in the unit bench only, because the whole block would take several minutes to simulate it |
