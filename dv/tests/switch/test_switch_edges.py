@@ -84,8 +84,11 @@ async def test_host_class_beside_backed_up_class(dut):
     h.limit[0][0] = 160
     await h.start()
 
-    backlog = [h.queue(sm.PORT_B, make_frame(h.rng, 1514), dest=0b0001, cls=0) for _ in range(40)]
-    top = h.queue(sm.PORT_HOST, make_frame(h.rng, 1514), dest=0b0001, cls=7, seq_new=False, idle_before=1500)
+    # a lone frame first, so that egress A has shown its long gap before a chain
+    h.queue(sm.PORT_B, make_frame(h.rng, 64), dest=0b0001, cls=0)
+    backlog = [h.queue(sm.PORT_B, make_frame(h.rng, 1514), dest=0b0001, cls=0, idle_before=1300 if n == 0 else 0)
+               for n in range(40)]
+    top = h.queue(sm.PORT_HOST, make_frame(h.rng, 1514), dest=0b0001, cls=7, seq_new=False, idle_before=2900)
     low = h.queue(sm.PORT_HOST, make_frame(h.rng, 300), dest=0b0001, cls=0, seq_new=False)
 
     # egress A waits 1,200 cycles after each frame, so class 0 backs up
@@ -126,8 +129,11 @@ async def test_raw_host_frame_beside_backed_up_ring(dut):
     h.ring_gap = [6, 1200]
     await h.start()
 
-    backlog = [h.queue(sm.PORT_A, make_frame(h.rng, 1514), dest=0b0010, cls=0) for _ in range(20)]
-    solo = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0001, cls=0, seq_new=False, idle_before=4000)
+    # a lone frame first, so that egress B has shown its long gap before a chain
+    h.queue(sm.PORT_A, make_frame(h.rng, 64), dest=0b0010, cls=0)
+    backlog = [h.queue(sm.PORT_A, make_frame(h.rng, 1514), dest=0b0010, cls=0, idle_before=1300 if n == 0 else 0)
+               for n in range(20)]
+    solo = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0001, cls=0, seq_new=False, idle_before=5400)
     both = h.queue(sm.PORT_HOST, make_frame(h.rng, 600), dest=0b0011, cls=0, seq_new=False)
     assert sm.host_reach(solo) == 0b001 and sm.host_reach(both) == 0b011
 
@@ -317,3 +323,63 @@ async def test_bypass_back_to_back_min_gap(dut):
             if starts[frame.index] != want:
                 off.append((frame.index, starts[frame.index] - want))
         assert not off, "frames off the bypass: %s" % off[:8]
+
+
+async def run_counting_chains(h, egress, cycles):
+    """Run until the traffic drains and count the frames chained at `egress`."""
+    unit = h.dut.g_eg[egress].u_egress
+    chained = 0
+    quiet = 0
+    for _ in range(cycles):
+        await h.step()
+        chained += int(unit.chain_now.value)
+        quiet = 0 if h.busy() else quiet + 1
+        if quiet >= 400:
+            break
+    return chained
+
+
+@cocotb.test()
+async def test_bypass_burst_faster_than_egress(dut):
+    """Bursts of 64 frames from ring A to B whose gaps are one cycle shorter
+    than egress B's, so the bypass read falls behind the ring by a word a
+    frame. A lone frame ahead of each burst lets egress B show its gap. The
+    chain ends before the head FIFO fills, the rest of the burst goes
+    through the buffer, and every frame leaves B whole and good."""
+    for label, sizes, seed in (("long", (1400, 1517), 61), ("mixed", (60, 1000), 62)):
+        h = Harness(dut, seed=seed)
+        h.ring_gap = [RING_GAP - 1, RING_GAP]
+        h.dec_delay = 12
+        await h.start()
+        frames = [h.queue(sm.PORT_A, make_frame(h.rng, 64), dest=0b0010)]
+        frames += [h.queue(sm.PORT_A, make_frame(h.rng, h.rng.randint(*sizes)), dest=0b0010,
+                           idle_before=100 if n == 0 else 0) for n in range(64)]
+        chained = await run_counting_chains(h, 1, 200000)
+        h.check("%s burst" % label)
+        lag = [r["start"] - r["frame"].sof_cycle for r in h.rx[1]]
+        dut._log.info("%s burst: %d frames chained, latency %d to %d cycles", label, chained, min(lag), max(lag))
+        assert len(h.rx[1]) == len(frames)
+        assert all(r["status"] == 0 for r in h.rx[1]), "a frame of the burst left bad"
+        assert chained > 0, "no frame was chained, so the lag was never tested"
+
+
+@cocotb.test()
+async def test_bypass_trains_from_reset(dut):
+    """The first traffic after reset: both rings start a train at the minimum
+    gap in the same cycle, each bound for the other ring. Every frame of
+    both trains leaves at the latency of the first frame of its ingress."""
+    h = Harness(dut, seed=63)
+    h.dec_delay = 18
+    await h.start()
+    wires = {sm.PORT_A: (525, 502, 586, 576, 411, 585, 500, 450),
+             sm.PORT_B: (577, 559, 420, 511, 579, 531, 480, 520)}
+    trains = {p: [h.queue(p, make_frame(h.rng, wire - 4), dest=1 << (1 - p)) for wire in sizes]
+              for p, sizes in wires.items()}
+    await h.run(20000)
+    h.check("trains from reset")
+    starts = {r["frame"].index: r["start"] for e in range(2) for r in h.rx[e]}
+    for p, frames in trains.items():
+        assert frames[0].sof_cycle == trains[sm.PORT_A][0].sof_cycle, "trains not started together"
+        got = [starts[f.index] - f.sof_cycle for f in frames]
+        dut._log.info("ingress %d: latency %s cycles", p, got)
+        assert all(g == got[0] for g in got), "ingress %d left the bypass: %s" % (p, got)
