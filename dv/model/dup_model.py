@@ -13,6 +13,8 @@ fate of the other copy) allows and checks each observed verdict against it.
 """
 
 import copy
+import os
+import re
 
 # -----------------------------------------------------------------------------
 # Constants
@@ -55,31 +57,73 @@ FAILED = "failed"
 
 
 # -----------------------------------------------------------------------------
-# Hashes and sequence arithmetic
+# Set indexes
 # -----------------------------------------------------------------------------
-def source_bytes(src):
-    return [(src >> (8 * i)) & 0xFF for i in range(6)]
+# The masks are read from the generated table, which specifies the hash.
+HASH_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "include",
+                          "tm_dup_hash.vh")
+INDEX_BITS = 8
+ADDRESS_BITS = 48
 
 
-def rotate_left8(value, amount):
-    amount %= 8
-    return ((value << amount) | (value >> (8 - amount))) & 0xFF
+def load_hash_masks(path=HASH_TABLE):
+    with open(path) as handle:
+        text = re.sub(r"//[^\n]*", "", handle.read())
+    banks = []
+    for bank in range(BANKS):
+        block = re.search(r"HASH%d_MASKS\s*=\s*\{(.*?)\};" % bank, text, re.S)
+        masks = [int(word.replace("_", ""), 16) for word in re.findall(r"48'h([0-9a-fA-F_]+)", block.group(1))]
+        if len(masks) != INDEX_BITS:
+            raise ValueError("%s: HASH%d_MASKS holds %d masks" % (path, bank, len(masks)))
+        banks.append(masks[::-1])
+    return banks
 
 
-def hash0(src):
-    result = 0
-    for byte in source_bytes(src):
-        result ^= byte
-    return result
+HASH_MASKS = load_hash_masks()
 
 
-def hash1(src):
-    result = 0
-    for index, byte in enumerate(source_bytes(src)):
-        result ^= rotate_left8(byte, index)
-    return result
+def set_index(bank, src):
+    index = 0
+    for bit, mask in enumerate(HASH_MASKS[bank]):
+        index |= (bin(src & mask).count("1") & 1) << bit
+    return index
 
 
+def _index_pair(src):
+    return set_index(0, src) | set_index(1, src) << INDEX_BITS
+
+
+def _index_basis():
+    basis = {}
+    for bit in range(ADDRESS_BITS):
+        vector = _index_pair(1 << bit)
+        combination = 1 << bit
+        while vector:
+            top = vector.bit_length() - 1
+            if top not in basis:
+                basis[top] = (vector, combination)
+                break
+            vector ^= basis[top][0]
+            combination ^= basis[top][1]
+    return basis
+
+
+INDEX_BASIS = _index_basis()
+
+
+def source_with_sets(set0, set1, src=0):
+    """src with address bits flipped so that it falls into sets set0 and set1."""
+    target = _index_pair(src) ^ (set0 | set1 << INDEX_BITS)
+    while target:
+        vector, combination = INDEX_BASIS[target.bit_length() - 1]
+        target ^= vector
+        src ^= combination
+    return src
+
+
+# -----------------------------------------------------------------------------
+# Sequence arithmetic
+# -----------------------------------------------------------------------------
 def seq_ahead(seq, top):
     """Distance of seq ahead of top, or 0 when it is not ahead."""
     distance = (seq - top) % SEQ_MOD
@@ -222,14 +266,14 @@ class DupTable:
 
     def allocate(self, src, top, now):
         """New entry for src. Returns the evicted source, or None."""
-        rows = [self.banks[0][hash0(src)], self.banks[1][hash1(src)]]
+        index = [set_index(0, src), set_index(1, src)]
+        rows = [self.banks[0][index[0]], self.banks[1][index[1]]]
         free = [row.count(None) for row in rows]
         entry = Entry(src, top, now)
         evicted = None
         if free[0] or free[1]:
             bank = 0 if free[0] >= free[1] else 1
-            index = hash0(src) if bank == 0 else hash1(src)
-            location = ("bank", bank, index, rows[bank].index(None))
+            location = ("bank", bank, index[bank], rows[bank].index(None))
         elif None in self.stash:
             location = ("stash", self.stash.index(None))
         else:

@@ -1,7 +1,11 @@
 # =============================================================================
 # test_dup_model.py : self-tests of the duplicate-table model
 # =============================================================================
+import collections
+import os
 import random
+import subprocess
+import sys
 
 import pytest
 
@@ -9,19 +13,66 @@ import dup_model as dm
 
 
 # -----------------------------------------------------------------------------
-# Hashes and sequence arithmetic
+# Set indexes
 # -----------------------------------------------------------------------------
-def test_hash_values():
-    # bytes b0..b5 = 01 02 04 08 10 20, src[7:0] = b0
-    src = 0x201008040201
-    assert dm.hash0(src) == 0x3F
-    # 01 ^ rol1(02) ^ rol2(04) ^ rol3(08) ^ rol4(10) ^ rol5(20) = 01 ^ 04 ^ 10 ^ 40 ^ 01 ^ 04
-    assert dm.hash1(src) == 0x50
-    assert dm.hash0(0xFF0000000000) == 0xFF
-    assert dm.hash1(0x800000000000) == 0x10
-    assert dm.hash1(0x000000000080) == 0x80
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..")
+
+# bit offsets of two 5-bit fields
+FIVE_BIT_LAYOUTS = ((0, 16), (8, 16), (16, 8), (24, 8), (24, 16), (30, 5), (30, 8), (30, 16), (42, 8), (42, 20),
+                    (42, 26))
 
 
+def two_fields(base, first, second, width):
+    return [base | x << first | y << second for x in range(1 << width) for y in range(1 << width)]
+
+
+def per_set(bank, sources):
+    counts = collections.Counter(dm.set_index(bank, src) for src in sources)
+    return min(counts.values()) if len(counts) == dm.SETS else 0, max(counts.values())
+
+
+def test_hash_table_passes_generator_checks():
+    result = subprocess.run([sys.executable, os.path.join(ROOT, "rtl", "decide", "dup_hash_gen.py"), "--check"],
+                            capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout + result.stderr
+
+
+def test_two_5_bit_fields_fill_bank0_evenly():
+    layouts = [(0x020000000000, 8, 0)] + [(0, first, second) for first, second in FIVE_BIT_LAYOUTS]
+    for base, first, second in layouts:
+        assert per_set(0, two_fields(base, first, second, 5)) == (4, 4), (first, second)
+
+
+def test_two_4_bit_fields():
+    sources = two_fields(0x020000000000, 8, 0, 4)
+    assert per_set(1, sources) == (1, 1)
+    assert per_set(0, sources)[1] <= 2
+    for first in range(0, 48, 4):
+        for second in range(first + 4, 48, 4):
+            assert per_set(1, two_fields(0, first, second, 4)) == (1, 1), (first, second)
+
+
+def test_field_populations_never_use_the_stash():
+    for sources in (two_fields(0x020000000000, 8, 0, 5), two_fields(0x020000000000, 8, 0, 4),
+                    two_fields(0x123456789ABC & ~(0x1F << 42 | 0x1F << 26), 42, 26, 5)):
+        table = dm.DupTable()
+        for src in random.Random(len(sources)).sample(sources, len(sources)):
+            assert table.record(src, 1, [0], 0) is None
+        assert table.stash_peak == 0
+
+
+def test_source_with_sets():
+    rng = random.Random(4)
+    for _ in range(200):
+        set0 = rng.randrange(dm.SETS)
+        set1 = rng.randrange(dm.SETS)
+        src = dm.source_with_sets(set0, set1, rng.getrandbits(48))
+        assert (dm.set_index(0, src), dm.set_index(1, src)) == (set0, set1)
+
+
+# -----------------------------------------------------------------------------
+# Sequence arithmetic
+# -----------------------------------------------------------------------------
 def test_seq_compare_wraps():
     assert dm.seq_ahead(5, 0xFFFE) == 7
     assert dm.seq_ahead(0xFFFE, 5) == 0
@@ -230,39 +281,14 @@ def test_sweep_settles_deferrals_without_record():
 # Allocation, stash and eviction
 # -----------------------------------------------------------------------------
 def sources_with_sets(set0, set1, count, seed=1):
-    """Sources whose bank 0 set is set0 and bank 1 set is set1.
-
-    The two set indexes of a source always have the same parity, so
-    set0 ^ set1 must have an even number of ones.
-    """
-    assert bin(set0 ^ set1).count("1") % 2 == 0
+    """Sources whose bank 0 set is set0 and bank 1 set is set1."""
     rng = random.Random(seed)
     found = []
     while len(found) < count:
-        upper = [rng.getrandbits(8) for _ in range(4)]
-        rest0 = set0
-        rest1 = set1
-        for index, byte in enumerate(upper, start=2):
-            rest0 ^= byte
-            rest1 ^= dm.rotate_left8(byte, index)
-        # b0 ^ b1 = rest0 and b0 ^ rol1(b1) = rest1
-        for b1 in range(256):
-            if b1 ^ dm.rotate_left8(b1, 1) == rest0 ^ rest1:
-                b0 = rest0 ^ b1
-                src = b0 | b1 << 8
-                for index, byte in enumerate(upper, start=2):
-                    src |= byte << (8 * index)
-                if src not in found:
-                    found.append(src)
-                break
+        src = dm.source_with_sets(set0, set1, rng.getrandbits(48))
+        if src not in found:
+            found.append(src)
     return found
-
-
-def test_hash_parity_pairs():
-    rng = random.Random(5)
-    for _ in range(1000):
-        src = rng.getrandbits(48)
-        assert bin(dm.hash0(src) ^ dm.hash1(src)).count("1") % 2 == 0
 
 
 def test_emptier_set_and_tie_bank0():

@@ -77,21 +77,15 @@ def source_plan(rng, sources, numbers):
 def sources_for_sets(rng, set0, set1, count):
     found = []
     while len(found) < count:
-        upper = [rng.getrandbits(8) for _ in range(4)]
-        rest0 = set0
-        rest1 = set1
-        for index, byte in enumerate(upper, start=2):
-            rest0 ^= byte
-            rest1 ^= dm.rotate_left8(byte, index)
-        for b1 in range(256):
-            if b1 ^ dm.rotate_left8(b1, 1) == rest0 ^ rest1:
-                src = (rest0 ^ b1) | b1 << 8
-                for index, byte in enumerate(upper, start=2):
-                    src |= byte << (8 * index)
-                if src not in found:
-                    found.append(src)
-                break
+        src = dm.source_with_sets(set0, set1, rng.getrandbits(48))
+        if src not in found:
+            found.append(src)
     return found
+
+
+def field_sources(base, first, second, width):
+    """Addresses equal to base outside two fields of width bits."""
+    return [base | x << first | y << second for x in range(1 << width) for y in range(1 << width)]
 
 
 # -----------------------------------------------------------------------------
@@ -103,6 +97,35 @@ def many_sources(seed, count=1024, numbers=2):
     sources = random_sources(rng, count)
     plan = source_plan(rng, sources, numbers)
     end = interleave(rng, bench, plan, 12, START, 24, corrupt=0.03, long_share=0.02)
+    bench.expect_no_eviction = True
+    return bench
+
+
+def fields_a_then_b(name, sources, seed, seq=100, slot=12):
+    """Each source sends one number on ring A, then the same number on ring B."""
+    rng = random.Random(seed)
+    bench = DupBench(name)
+    order = list(sources)
+    rng.shuffle(order)
+    at = START
+    for port in (A, B):
+        for src in order:
+            bench.lookup(port, src, seq, at=at, fate_at=at + MIN_FRAME)
+            at += slot
+    bench.expect_no_eviction = True
+    return bench
+
+
+def fields_line_rate(name, sources, seed, numbers=4000, lag=12):
+    """Consecutive numbers per source in random source order at the 64-byte
+    frame rate on ring A, and the same frames lag frames later on ring B."""
+    rng = random.Random(seed)
+    bench = DupBench(name)
+    plan = source_plan(rng, sources, -(-numbers // len(sources)))[:numbers]
+    for port, offset in ((A, 0), (B, lag)):
+        for index, (src, seq) in enumerate(plan):
+            at = START + (index + offset) * MIN_FRAME
+            bench.lookup(port, src, seq, at=at, fate_at=at + MIN_FRAME)
     bench.expect_no_eviction = True
     return bench
 

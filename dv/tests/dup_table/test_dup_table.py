@@ -160,6 +160,38 @@ async def many_sources_no_eviction(dut):
     await run_all(dut, [sc.many_sources(seed) for seed in seeds])
 
 
+# bit offsets of two 5-bit address fields
+FIELD_LAYOUTS = ((0, 16), (8, 16), (16, 8), (24, 8), (24, 16), (30, 5), (30, 8), (30, 16), (42, 8), (42, 20),
+                 (42, 26))
+LOCAL_BASE = 0x020000000000
+
+
+@cocotb.test()
+async def grid_sources_line_rate(dut):
+    # 02-00-00-00-0x-0y, 4,000 numbers, ring B 12 frames behind
+    sources = sc.field_sources(LOCAL_BASE, 8, 0, 4)
+    await run_all(dut, [sc.fields_line_rate("grid_4x4", sources, 1)])
+
+
+@cocotb.test()
+async def field_layouts_no_eviction(dut):
+    # 02-00-00-00-xx-yy with xx and yy below 32, then the other layouts
+    benches = [sc.fields_a_then_b("fields_8_0", sc.field_sources(LOCAL_BASE, 8, 0, 5), 1)]
+    for first, second in FIELD_LAYOUTS:
+        sources = sc.field_sources(LOCAL_BASE, first, second, 5)
+        benches.append(sc.fields_a_then_b("fields_%d_%d" % (first, second), sources, first + second))
+    await run_all(dut, benches)
+
+
+@cocotb.test()
+async def nibble_fields_no_eviction(dut):
+    benches = []
+    for first, second in ((0, 8), (4, 36), (12, 44), (20, 28)):
+        sources = sc.field_sources(LOCAL_BASE, first, second, 4)
+        benches.append(sc.fields_a_then_b("nibbles_%d_%d" % (first, second), sources, first))
+    await run_all(dut, benches)
+
+
 @cocotb.test()
 async def churn_hot_sets(dut):
     await run_all(dut, [sc.churn(seed) for seed in (1, 2)])
