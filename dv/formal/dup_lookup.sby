@@ -13,6 +13,7 @@ opt -fast
 
 [files]
 rtl/include/tm_defs.vh
+rtl/include/tm_dup_hash.vh
 rtl/common/tm_ram_sp.v
 rtl/decide/tm_dup_arb.v
 rtl/decide/tm_dup_entry.v

@@ -17,6 +17,7 @@ setundef -anyseq
 
 [files]
 rtl/include/tm_defs.vh
+rtl/include/tm_dup_hash.vh
 rtl/common/tm_ram_sp.v
 rtl/decide/tm_dup_arb.v
 rtl/decide/tm_dup_entry.v

@@ -246,15 +246,17 @@ module tm_dup_table #(
   end
 
   // set index hashes
-  wire [7:0] b0 = op_src[7:0];
-  wire [7:0] b1 = op_src[15:8];
-  wire [7:0] b2 = op_src[23:16];
-  wire [7:0] b3 = op_src[31:24];
-  wire [7:0] b4 = op_src[39:32];
-  wire [7:0] b5 = op_src[47:40];
-  wire [7:0] hash0 = b0 ^ b1 ^ b2 ^ b3 ^ b4 ^ b5;
-  wire [7:0] hash1 = b0 ^ {b1[6:0], b1[7]} ^ {b2[5:0], b2[7:6]} ^ {b3[4:0], b3[7:5]} ^
-      {b4[3:0], b4[7:4]} ^ {b5[2:0], b5[7:3]};
+`include "tm_dup_hash.vh"
+
+  wire [HASH_W-1:0] hash0;
+  wire [HASH_W-1:0] hash1;
+
+  generate
+    for (g = 0; g < HASH_W; g = g + 1) begin : g_hash
+      assign hash0[g] = ^(op_src & HASH0_MASKS[48*g+:48]);
+      assign hash1[g] = ^(op_src & HASH1_MASKS[48*g+:48]);
+    end
+  endgenerate
 
   wire [HASH_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
   wire [HASH_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
