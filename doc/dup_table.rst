@@ -99,11 +99,17 @@ seen         209:193   coarse time of the last write that recorded a number
 3.2 Sets and stash
 ------------------
 
-With the source bytes ``b0 = src[7:0]`` to ``b5 = src[47:40]``, bank 0 uses set
-``b0 ^ b1 ^ b2 ^ b3 ^ b4 ^ b5`` and bank 1 uses set
-``b0 ^ rol1(b1) ^ rol2(b2) ^ rol3(b3) ^ rol4(b4) ^ rol5(b5)``. A source may
-live in the 4 ways of its bank 0 set, the 4 ways of its bank 1 set or any of
-the 16 stash slots, and never in two places at once.
+Each bank has its own set index, a linear function of the 48 address bits
+over GF(2). Bit i of the index of bank b is the XOR of the address bits that
+are set in the mask ``HASHb_MASKS[48*i+:48]``, where ``src[47:40]`` is the
+first address byte on the wire, as in ``OWN_MAC``. Each index bit takes 17 to
+22 address bits, which is a tree of five XOR levels. The masks are in
+``rtl/include/tm_dup_hash.vh``, which ``rtl/decide/dup_hash_gen.py`` generates
+and checks (section 3.3). That file specifies the hash for the models and
+testbenches too, and it must not be edited by hand.
+
+A source may live in the 4 ways of its bank 0 set, the 4 ways of its bank 1
+set or any of the 16 stash slots, and never in two places at once.
 
 A COMMIT or MARK that finds no entry allocates one. It takes the candidate
 set with more free ways (bank 0 on a tie) and its lowest free way. When both
@@ -117,6 +123,52 @@ After reset the unit writes every row of both banks to zero, one row per
 cycle, and raises ``init_done`` 256 cycles after the reset ends. The stash
 valid bits are reset. ``lk_ready`` and ``mk_ready`` stay low until
 ``init_done``.
+
+3.3 Capacity
+------------
+
+The sources held are those with an entry in the table, recorded by a COMMIT,
+MARK or final LOOKUP and not yet removed by SCRUB, eviction, a sweep or a
+reset. A new source finds a free way in its bank 0 set when fewer than 4 of
+the sources held share that set index, and likewise in bank 1. No source is
+therefore evicted, and none goes to the stash, while in bank 0 or in bank 1
+no set index is shared by more than 4 of the sources held, a new source
+included.
+
+The masks meet this rule for the address layouts below. Consider a population
+of addresses that are equal outside k free bits and take every value there.
+A bank whose columns at the free bits have rank r over GF(2) puts exactly
+2^(k - r) of them into each of 2^r sets, and any part of the population puts
+no more. The generator proves the ranks in the table below for every position
+of the fields, and ``dup_hash_gen.py --check`` repeats the proof on the
+committed file.
+
+====  ==============================================  ======  ================
+Bank  Free address bits                               Rank    Sources per set
+====  ==============================================  ======  ================
+0     any 8 consecutive bits                          8       1 of 256
+0     two separate fields of 5 consecutive bits       8       4 of 1,024
+0     two separate fields of 4 consecutive bits       7 or 8  at most 2 of 256
+1     any 8 consecutive bits                          8       1 of 256
+1     two 4-bit fields that start at multiples of 4   8       1 of 256
+both  the 16 index bits of both banks together        16
+====  ==============================================  ======  ================
+
+The table therefore holds without eviction any set of up to 1,024 sources
+whose addresses are equal outside two separate fields of at most 5
+consecutive bits each, at any bit positions. Adjacent fields are included, so
+this covers any run of 10 bits. Input of this kind (02-00-00-00-xx-yy with xx
+and yy below 32, for example) fills every bank 0 set with exactly 4 sources.
+Because the two banks together have full rank, the pair of set indexes of a
+random address is uniform over all 65,536 pairs.
+
+For other populations the stash takes the sources whose two sets are full,
+and a source is evicted only when the stash is full too. In 10,000 random
+populations of 1,024 distinct addresses, each address recorded once by the
+allocation rule of section 3.2 (``dup_hash_gen.py --measure 10000 --seed
+2``), 3 populations placed one source in the stash and none evicted. A source
+that is evicted loses its window, so a later copy of one of its numbers is
+judged new.
 
 4. Operations
 =============
@@ -469,8 +521,9 @@ same search.
 
 The unit testbench in ``dv/tests/dup_table`` drives the pins as ``tm_fwd``
 does and checks every verdict against the model in ``dv/model/dup_model.py``.
-The bench model and the RTL have one writer, so a rule read the same wrong
-way in both would not be found there. The Murphi models and the top-level
+The model reads its set indexes from ``tm_dup_hash.vh`` and never holds a
+copy of the hash. The bench model and the RTL have one writer, so a rule read
+the same wrong way in both would not be found there. The Murphi models and the top-level
 tests are the independent checks.
 
 The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the rules below.
@@ -570,6 +623,15 @@ Test                                   Content
 ``many_sources_no_eviction``           1,024 sources with two numbers each on both
                                        rings, 3 % of copies corrupted and 2 % long,
                                        and no eviction (3 seeds)
+``grid_sources_line_rate``             256 sources 02-00-00-00-0x-0y, 4,000 numbers
+                                       in random source order at the 64-byte frame
+                                       rate, ring B 12 frames behind, no eviction
+``field_layouts_no_eviction``          1,024 sources 02-00-00-00-xx-yy (xx and yy
+                                       below 32) and 11 other layouts of two 5-bit
+                                       fields, one number on ring A, then on ring
+                                       B, no eviction
+``nibble_fields_no_eviction``          4 layouts of two 4-bit fields on nibble
+                                       boundaries, as above
 ``churn_hot_sets``                     a hot pair of sets overflows the stash while
                                        background traffic runs (2 seeds)
 ``random_traffic``                     mixed traffic with skew, corruption, long

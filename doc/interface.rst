@@ -300,8 +300,15 @@ suppression time (``SUPPRESS_AGE``), or it is stale (section 3.14).
 With A/B skew of up to 64 frames per source (the late copy of number ``s``
 arrives no later than the early copy of ``s`` + 64), each number from a source
 reaches the interlink at most once, and exactly once if a copy of it is
-intact on either path. The table holds 1,024 sources without eviction. An
-entry that has not been refreshed for ``AGING`` units is removed.
+intact on either path, while the source is not evicted. A source is evicted
+only when both of its candidate sets (4 ways each) and the 16-entry stash are
+full. No source is evicted while, in one of the two banks, no set index is
+shared by more than 4 of the sources in the table. Every set of up to 1,024
+sources whose addresses are equal outside two separate fields of at most 5
+consecutive bits each, at any bit positions, meets this rule. The Duplicate
+table datasheet, section 3, gives the set indexes and the figure measured for
+random addresses. An entry that has not been refreshed for ``AGING`` units is
+removed.
 
 A frame on the interlink delivered by cut-through whose FCS turns out bad
 carries the bad-frame bit on its last beat. A frame forwarded by cut-through
