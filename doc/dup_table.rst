@@ -538,6 +538,8 @@ The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the rules below.
 * A STALE verdict never forwards.
 * The ways and the stash that an operation reads hold a single valid copy of
   each source.
+* Every valid entry of a row written to a bank lies at the set index of its
+  source, computed from ``tm_dup_hash.vh``.
 * No fate follows a final LOOKUP, a final ring LOOKUP is never DEFER, and the
   next request comes after the verdict.
 

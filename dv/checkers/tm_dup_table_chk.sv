@@ -3,7 +3,9 @@
 // =============================================================================
 `include "tm_defs.vh"
 
-module tm_dup_table_chk (
+module tm_dup_table_chk #(
+    parameter ENT_W = 210
+) (
     input wire                           clk,
     input wire                           rst,
     input wire                           init_done,
@@ -33,7 +35,14 @@ module tm_dup_table_chk (
     input wire [                    3:0] hit1,
     input wire [                   15:0] hit_st,
     input wire [           `TM_NREQ-1:0] good_held,
-    input wire [           `TM_NREQ-1:0] good_keep
+    input wire [           `TM_NREQ-1:0] good_keep,
+    input wire                           sweep,
+    input wire                           wr_bank0,
+    input wire                           wr_bank1,
+    input wire [                    7:0] addr0,
+    input wire [                    7:0] addr1,
+    input wire [          4*ENT_W-1:0] wr_row0,
+    input wire [          4*ENT_W-1:0] wr_row1
 );
 
   localparam NREQ = `TM_NREQ;
@@ -222,9 +231,40 @@ module tm_dup_table_chk (
   ))
   else $error("tm_dup_table_chk: a source holds two valid entries");
 
+  // ---------------------------------------------------------------------------
+  // Entries in the sets of their source
+  // ---------------------------------------------------------------------------
+  // The masks come from the generated table that specifies the hash, so a
+  // row written anywhere else than at its sources' set indexes is caught.
+`include "tm_dup_hash.vh"
+
+  function automatic [7:0] set_of(input [8*48-1:0] masks, input [47:0] src);
+    integer i;
+    for (i = 0; i < 8; i = i + 1) set_of[i] = ^(src & masks[48*i+:48]);
+  endfunction
+
+  generate
+    for (p = 0; p < 4; p = p + 1) begin : g_set
+      wire [ENT_W-1:0] entry0 = wr_row0[p*ENT_W+:ENT_W];
+      wire [ENT_W-1:0] entry1 = wr_row1[p*ENT_W+:ENT_W];
+
+      a_bank0_set :
+      assert property (@(posedge clk) disable iff (rst) !sweep && wr_bank0 && entry0[0] |->
+          set_of(HASH0_MASKS, entry0[48:1]) == addr0)
+      else $error("tm_dup_table_chk: bank 0 way %0d written outside its source's set", p);
+
+      a_bank1_set :
+      assert property (@(posedge clk) disable iff (rst) !sweep && wr_bank1 && entry1[0] |->
+          set_of(HASH1_MASKS, entry1[48:1]) == addr1)
+      else $error("tm_dup_table_chk: bank 1 way %0d written outside its source's set", p);
+    end
+  endgenerate
+
 endmodule
 
-bind tm_dup_table tm_dup_table_chk u_chk (
+bind tm_dup_table tm_dup_table_chk #(
+    .ENT_W(ENT_W)
+) u_chk (
     .clk         (clk),
     .rst         (rst),
     .init_done   (init_done),
@@ -254,5 +294,12 @@ bind tm_dup_table tm_dup_table_chk u_chk (
     .hit1        (hit1),
     .hit_st      (hit_st),
     .good_held   (u_track.good_valid_reg),
-    .good_keep   (u_track.keep)
+    .good_keep   (u_track.keep),
+    .sweep       (sweep),
+    .wr_bank0    (wr_bank0),
+    .wr_bank1    (wr_bank1),
+    .addr0       (addr0),
+    .addr1       (addr1),
+    .wr_row0     (wr_row0),
+    .wr_row1     (wr_row1)
 );
