@@ -102,7 +102,7 @@ def nibble_pairs():
             for first in range(NIBBLES) for second in range(first + 1, NIBBLES)]
 
 
-# bank, layouts, the fewest index bits they must reach
+# bank, layouts and the least rank they must reach
 LAYOUTS = (
     (0, "every run of 8 consecutive bits", runs_of_eight, 8),
     (0, "every two separate 5-bit fields", five_bit_pairs, 8),
