@@ -287,7 +287,7 @@ on whole integers with Python's floor division and floor shifts, and the bench
 keeps every timed rule far from its boundary so that the unit's pipeline delay
 never decides an outcome. The step window is the exception, because it is
 timed from ``srv_step_valid`` as the bench sees it on the port, so its test
-places frames and captures on both sides of each boundary. The 23 tests are
+places frames and captures on both sides of each boundary. The 24 tests are
 listed below, and all of them pass.
 
 ==================================  ==================================================================
@@ -348,6 +348,9 @@ Test                                Cases
 ``disable_before_take``             disable in each cycle from a stepping round's close to the
                                     servo taking it, enabled again after the round or in the next
                                     cycle: reported, no step, FREE_RUN until the next round
+``disable_at_step_request``         disable in each cycle from 8 to 31 after a stepping round's
+                                    close, from FREE_RUN and from LOCKED: ``STEPS`` equal to the
+                                    steps made, FREE_RUN, the round counted either way
 ``reset_mid_round_and_holdover``    reset between a Sync and its Follow_Up and in HOLDOVER, a
                                     register read and a write in the first cycle after reset
 ``random_rounds``                   150 rounds with random sources, tags, forms, lost Follow_Ups,

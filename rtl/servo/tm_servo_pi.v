@@ -590,14 +590,16 @@ module tm_servo_pi (
     stepped_reg, not_voted_reg, no_majority_reg, 1'b0, flagged_reg, 1'b0, part_reg
   };
 
-  assign step_valid         = step_valid_reg;
+  // A disable that takes effect in the cycle of the request drops the step,
+  // so the request, its flush and its count are gated alike.
+  assign step_valid         = step_valid_reg && cfg_enable;
   assign step_sec           = step_sec_out_reg;
   assign step_ns            = step_ns_out_reg;
-  assign flush              = flush_reg;
+  assign flush              = flush_reg && cfg_enable;
   assign ev_offset          = offset_event_reg;
   assign offset_lock        = lock_reg;
   assign offset_unlock      = unlock_reg;
-  assign ev_step            = step_event_reg;
+  assign ev_step            = step_event_reg && cfg_enable;
   assign pi_addend          = addend_reg;
   assign integral           = integral_reg;
   assign report_integral    = integral_report_reg;

@@ -5,7 +5,9 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from servo_bench import A, B, GM_ID, K, ServoBench
-from servo_ref import ADDRESS, HALF
+from servo_ref import ADDRESS, COUNTERS, HALF
+
+STEPS = COUNTERS.index("STEPS")
 
 NS16 = 1 << 16
 KP = (0xF000 | (3 << 16))  # -4096 >> 3
@@ -812,6 +814,72 @@ async def disable_before_take(dut):
             assert not bench.steps and bench.model.state == 0 and int(dut.state.value) == 0
     assert {-1, 1, 2, 3, 4, 5, 6, 7} <= seen[False], "disabled in vote states %s" % sorted(seen[False], key=str)
     assert {1, 2, 3, 4, 5, 6, 7} <= seen[True], "enabled again in vote states %s" % sorted(seen[True], key=str)
+
+
+async def disable_after_close(bench, seq, delay, ctrl):
+    """A one-step Sync of A 5 ms off closes a stepping round, and SERVO_CTRL bit 0 is cleared delay
+    cycles after the close. Returns whether the step was made. The model drops the step when no step
+    request was seen before the disable took effect."""
+    dut = bench.dut
+    steps = len(bench.steps)
+    task = cocotb.start_soon(bench.sample(A, seq, 5_000_000 * NS16, two_step=False))
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+        if int(dut.u_round.close.value):
+            break
+    else:
+        raise AssertionError("stimulus: the round did not close")
+    await task
+    await bench.wait(delay)
+    dut.reg_wr_valid.value = 1
+    dut.reg_wr_addr.value = ADDRESS["SERVO_CTRL"]
+    dut.reg_wr_data.value = ctrl & ~1
+    dut.reg_wr_strb.value = 0xF
+    cycle = bench.cycle
+    await FallingEdge(dut.clk)
+    dut.reg_wr_valid.value = 0
+    await bench.wait(4)
+    made = len(bench.steps) > steps
+    assert bench.model.rounds[-1]["stepped"], "stimulus: the round did not ask for a step"
+    if not made:
+        bench.model.drop_due_step()
+    bench.model.write("SERVO_CTRL", ctrl & ~1, cycle)
+    await bench.wait(SETTLE)
+    return made
+
+
+@cocotb.test()
+async def disable_at_step_request(dut):
+    """SERVO_CTRL bit 0 cleared in each cycle around a step request, from FREE_RUN and from LOCKED:
+    STEPS counts only the steps made (srv_step_valid seen), the state is FREE_RUN, and ROUND_COUNT
+    counts the round either way."""
+    bench = ServoBench(dut, seed=19)
+    await bench.start()
+    await bench.configure(ctrl=0x3, KP=KP, KI=KI, LOCK_COUNT=2)
+    seq = 1
+    outcomes = {}
+    for delay in range(8, 32):
+        await bench.write("SERVO_CTRL", 0x3)
+        rounds = bench.model.round_count
+        outcomes[delay] = await disable_after_close(bench, seq, delay, 0x3)
+        seq += 1
+        await bench.check("FREE_RUN, disabled %d cycles after the close" % delay)
+        assert bench.model.round_count == rounds + 1 and bench.model.state == 0
+        assert bench.counts[STEPS] == len(bench.steps), "STEPS %d, steps made %d" % (bench.counts[STEPS], len(bench.steps))
+    made = [d for d in outcomes if outcomes[d]]
+    dropped = [d for d in outcomes if not outcomes[d]]
+    assert made and dropped and max(dropped) < min(made), "stimulus: the sweep missed the request %s" % outcomes
+    edge = max(dropped)
+
+    # the same edge from LOCKED
+    for delay in (edge - 1, edge, edge + 1):
+        await bench.write("SERVO_CTRL", 0x3)
+        seq = await lock(bench, seq, rounds=3)
+        assert bench.model.state == 2, "stimulus: not LOCKED"
+        await disable_after_close(bench, seq, delay, 0x3)
+        seq += 1
+        await bench.check("LOCKED, disabled %d cycles after the close" % delay)
+        assert bench.counts[STEPS] == len(bench.steps)
 
 
 @cocotb.test()
