@@ -79,15 +79,16 @@ A ring frame is classified by the first rule below that matches.
 Rule   Condition                                             Kind          Event
 =====  ====================================================  ============  =======================
 1      ``SHORT``, or the frame ended before byte 32          drop          none
-2      ``PDELAY``, or PTP in DANP                            host          none
+2      ``PDELAY`` without HSR tag, or PTP in DANP            host          none
 3      no HSR tag, DANP                                      LAN           at the end (2.6)
 4      no HSR tag, HSR modes                                 untagged      ``UNTAGGED``
 5      ``SA`` equal to ``OWN_MAC``                           own           ``OWN``
 6      otherwise                                             lookup        from the verdict
 =====  ====================================================  ============  =======================
 
-A peer-delay frame is link-local whether or not it carries an HSR tag, so it
-is never looked up and never forwarded. A host frame goes to the host only,
+An untagged peer-delay frame is link-local, so it is never looked up and
+never forwarded. An HSR-tagged frame to the peer-delay address takes rules 5
+and 6 like any HSR frame. A host frame goes to the host only,
 with every copy. An HSR-tagged frame on a LAN port in DANP follows rules 5
 and 6 without forwarding.
 
@@ -141,7 +142,7 @@ switch holds the host copy only of a frame that has no interlink copy, so a
 PTP or supervision host copy beside a held interlink copy still goes out with
 every copy.
 
-A peer-delay frame goes to the host only, and the other kinds have no
+An untagged peer-delay frame goes to the host only, and the other kinds have no
 destination. ``META`` is set when the host is a destination or the frame is
 PTP. ``CLASS`` is ``SPECIAL_CLASS`` for PTP and supervision frames, otherwise
 ``PCP_MAP`` of the port.
@@ -499,6 +500,10 @@ Test                                          Content
 ``test_redbox_prp_ring``                      HSR-PRP RedBox ring traffic with path fields of the own and
                                               other NetIds
 ``test_quadbox_ring``                         QuadBox ring traffic
+``test_peer_delay_address``                   in each of the five modes, HSR-tagged data and Pdelay_Req
+                                              frames to 01-80-C2-00-00-0E on both ports forwarded in the
+                                              HSR modes, delivered once, PTP ones copied to the host, and
+                                              untagged ones to the host only
 ``test_redbox_prp_interlink``                 trailer frames (both LAN identifiers), trailerless and PTP
                                               frames against ring copies at every offset: NEW, DUP, STALE
                                               and DEFER with the ring copy good and bad all occur

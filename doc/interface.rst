@@ -208,8 +208,9 @@ PTP sequenceId           50 to 51                   54 to 55
 
 A frame is a PTP frame when its encapsulated EtherType (or its EtherType, if
 untagged) is 0x88F7, a supervision frame when it is 0x88FB, and a peer-delay
-frame when its destination is 01-80-C2-00-00-0E. A multicast frame has bit 0
-of its first byte set.
+frame when it has no HSR tag and its destination is 01-80-C2-00-00-0E. An
+HSR-tagged frame to that address is an ordinary HSR frame. A multicast frame
+has bit 0 of its first byte set.
 
 The path identifier sent by the block is 0 on ring port A and 1 on ring port
 B.
@@ -238,8 +239,8 @@ interlink, with its HSR tag removed, when its verdict is new and it is a
 multicast or is addressed to ``OWN_MAC`` or a registered host address.
 Supervision frames are never delivered to the interlink.
 
-HSR-tagged PTP and supervision frames are also delivered to the host, every
-copy from either ring port, with the HSR tag removed, the ingress port, the frame kind
+HSR-tagged PTP and supervision frames, those to 01-80-C2-00-00-0E included,
+are also delivered to the host, every copy from either ring port, with the HSR tag removed, the ingress port, the frame kind
 and the ingress timestamp. These host copies are exempt from the duplicate
 verdict. The interlink copy of a PTP frame takes the ordinary verdict.
 
@@ -523,7 +524,9 @@ take peer-delay frames received on their port with a good FCS and ignore
 every other frame. A received peer-delay frame is one addressed to
 01-80-C2-00-00-0E, with or without a VLAN tag, without an HSR tag, with
 EtherType 0x88F7 and versionPTP 2. Every such frame is also delivered to the
-host as section 3.2 gives, and none is forwarded. A peer-delay message must
+host as section 3.2 gives, and none is forwarded. A tagged frame to that
+address is forwarded and delivered as section 3.2 gives for HSR frames, and
+the engines ignore it. A peer-delay message must
 hold its full 54 bytes to be taken, and bytes after them (TLVs) are ignored.
 domainNumber and majorSdoId are not checked by either side.
 

@@ -94,7 +94,7 @@ module tm_fwd_ring #(
   localparam [KIND_W-1:0] KIND_DROP = 3'd0;  // ended before byte 32 or cut inside a tag
   localparam [KIND_W-1:0] KIND_UNTAGGED = 3'd1;
   localparam [KIND_W-1:0] KIND_OWN = 3'd2;
-  localparam [KIND_W-1:0] KIND_HOST = 3'd3;  // peer delay, and PTP in DANP
+  localparam [KIND_W-1:0] KIND_HOST = 3'd3;  // untagged peer delay, and PTP in DANP
   localparam [KIND_W-1:0] KIND_LOOKUP = 3'd4;  // HSR tag, looked up at the header except in DANP
   localparam [KIND_W-1:0] KIND_PRP = 3'd5;  // DANP, decided at the frame end
 
@@ -129,11 +129,12 @@ module tm_fwd_ring #(
   wire mode_danh = cfg_mode == `TM_MODE_DANH;
   wire mode_prp_box = cfg_mode == `TM_MODE_REDBOX_PRP;
 
-  // In DANP, PTP frames stay on their LAN and go to the host only.
+  // In DANP, PTP frames stay on their LAN and go to the host only. An
+  // HSR-tagged frame to the peer-delay address is an ordinary HSR frame.
   reg [KIND_W-1:0] kind;
   always @(*) begin
     if (short_frame) kind = KIND_DROP;
-    else if (hdr[`TM_HDR_PDELAY]) kind = KIND_HOST;
+    else if (hdr[`TM_HDR_PDELAY] && !hdr[`TM_HDR_HSR]) kind = KIND_HOST;
     else if (mode_danp && hdr[`TM_HDR_PTP]) kind = KIND_HOST;
     else if (!hdr[`TM_HDR_HSR]) kind = mode_danp ? KIND_PRP : KIND_UNTAGGED;
     else if (from_node) kind = KIND_OWN;

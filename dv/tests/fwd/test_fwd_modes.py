@@ -203,6 +203,58 @@ async def test_quadbox_ring(dut):
 
 
 # -----------------------------------------------------------------------------
+# Frames to the peer-delay address
+# -----------------------------------------------------------------------------
+@cocotb.parametrize(mode=[mr.DANH, mr.DANP, mr.REDBOX_SAN, mr.REDBOX_PRP, mr.QUADBOX])
+@cocotb.test()
+async def test_peer_delay_address(dut, mode):
+    """In every mode, HSR-tagged data frames and Pdelay_Req frames to 01-80-C2-00-00-0E on both ring
+    ports are HSR frames like any other: forwarded to the other ring port in the HSR modes, delivered
+    once to the interlink, the PTP ones also copied to the host. Untagged frames to that address go to
+    the host only."""
+    bench = await start(dut, 320 + mode, mr.Mode(mode, netid=NETID))
+    rng = bench.rng
+    numbers = []
+    for n in range(12):
+        src = SOURCES[n % 3]
+        seq = 5 + n
+        ptp = (2, 0, False) if n % 2 else None
+        hdr = ring_hdr(src, seq, fm.MAC_PDELAY, ptp=ptp, size=70 - 14)
+        hdr["ETYPE"] = fm.ETYPE_PTP if ptp else 0x88B5
+        # DANP keeps PTP frames off the interlink
+        if not (ptp and mode == mr.DANP):
+            numbers.append((src, seq))
+        for port in (0, 1):
+            bench.send_ring(Frame(port, dict(hdr, PATH=port), 70, 0, seq), gap=rng.randint(5, 12))
+        plain = ring_hdr(src, 0, fm.MAC_PDELAY, ptp=(2, 0, False) if n % 3 else None, hsr=False)
+        bench.send_ring(Frame(n % 2, plain, 68, 0, n), gap=rng.randint(5, 12))
+    await bench.drain(limit=6000)
+
+    count = bench.deliveries()
+    for key in numbers:
+        bench.check(count.get(key, 0) == 1, "mode %d: %s delivered %d times" % (mode, key, count.get(key, 0)))
+    for port in (0, 1):
+        for frame in bench.frames[port]:
+            hdr = frame.hdr
+            dest = frame.decision["DEST"] if frame.decision else 0
+            host = bool(dest & (1 << fm.PORT_HOST))
+            if not hdr["HSR"]:
+                bench.check(dest == 1 << fm.PORT_HOST, "mode %d: untagged peer-delay frame to %#x" % (mode, dest))
+                continue
+            if mode == mr.DANP:
+                bench.check(not dest & 3, "mode %d: LAN frame forwarded" % mode)
+            bench.check(host == bool(hdr["PTP"]), "mode %d: tagged frame %d host copy %d" % (
+                mode, hdr["SEQ"], host))
+    if mode != mr.DANP:
+        for key in numbers:
+            forwarded = [f for p in (0, 1) for f in bench.frames[p]
+                         if (f.hdr["SA"], f.hdr["SEQ"]) == key and f.hdr["HSR"] and f.decision
+                         and f.decision["DEST"] & (1 << (1 - p))]
+            bench.check(len(forwarded) >= 1, "mode %d: %s never forwarded" % (mode, key))
+    bench.finish(dut._log)
+
+
+# -----------------------------------------------------------------------------
 # Interlink LOOKUP
 # -----------------------------------------------------------------------------
 async def interlink_against_ring(dut, seed, mode, make_il):

@@ -187,7 +187,7 @@ source overtake it there, so that copy then protects nothing.
 | Sequence order at the second ring port | a new-tag frame takes its number when the first ring egress commits to it, so numbers rise at that port, but the other port sends the frame in its own queue order (interface section 3.3) |
 | Host two-step master | a redundant host Sync leaves both ring ports with one Follow_Up, whose preciseOriginTimestamp can fit only one of the two egress times; sending each port its own pair needs a redundant frame limited to its port mask (design review P6) |
 | Syncs from the interlink | they leave the ring ports without their residence in the node, because the interlink carries no ingress stamp (design review P7) |
-| HSR-tagged peer-delay frames | a frame to 01-80-C2-00-00-0E with an HSR tag is forwarded around the ring like any HSR frame and not answered (design review P8); a Pdelay_Req from the interlink is sent into the ring tagged in the same way in the HSR modes (interface section 3.3), so a node behind a RedBox or QuadBox finds no peer-delay partner at its interlink (`top_ptp_modes.test_interlink_peer_delay_frames`) |
+| HSR-tagged peer-delay frames | a Pdelay_Req from the interlink is sent into the ring with an HSR tag in the HSR modes (interface section 3.3), where it is forwarded like any HSR frame and not answered, so a node behind a RedBox or QuadBox finds no peer-delay partner at its interlink (`top_ptp_modes.test_interlink_peer_delay_frames`) |
 | Residence-table key | sourcePortIdentity is compared through a 16-bit CRC, so two masters of one domain with equal CRC and sequenceId within the table age can take each other's entries (interface specification, section 3.9) |
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
