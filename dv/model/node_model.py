@@ -1125,14 +1125,16 @@ class NodeModel:
         maybe = 0 if failed else 1
 
         # peer-delay and PTP frames go to the host only, every copy, and never count a trailer;
-        # a PTP host copy loses its HSR tag as on a ring port
-        if h.pdelay or h.ptp:
+        # a PTP host copy loses its HSR tag as on a ring port, and a tagged frame to the
+        # peer-delay address is an HSR frame
+        pdelay = h.pdelay and not h.hsr
+        if pdelay or h.ptp:
             if not failed and self.enabled(PORT_HOST):
                 outcome = self._admit(PORT_HOST, klass, charge, window, port, (PORT_HOST, port, ident),
                                       arrival.end)
                 if outcome != "drop":
                     data = strip_hsr(payload) if h.ptp else payload
-                    self._expect(egress=PORT_HOST, data=data, kind=KIND_PDELAY if h.pdelay else KIND_PTP,
+                    self._expect(egress=PORT_HOST, data=data, kind=KIND_PDELAY if pdelay else KIND_PTP,
                                  required=outcome == "admit", **host)
             return
 
