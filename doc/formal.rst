@@ -135,8 +135,8 @@ failure shows the same for the head FIFO harness.
 
 The adapters and the register block are proved at full size with every input
 free apart from reset in the first cycle. ``tm_axis_rx`` also assumes that
-``init_done`` is low in the cycle after reset and never falls until the next
-reset, as the buffer drives it. No assumption is made on the AXI masters, so
+``init_done`` is low in the cycle after reset and falls otherwise only in the
+cycle after ``sweep_start``, as the top drives it. No assumption is made on the AXI masters, so
 the slave rules hold for any master.
 
 2.2 Head FIFO and class queues

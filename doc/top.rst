@@ -55,7 +55,8 @@ Connection                            Rule
                                       are empty and the buffer has drained (Switch datasheet,
                                       section 4.7)
 ring receive and transmit enable      ``CTRL`` bit of the port and ``init_done``
-stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``
+stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``,
+                                      and takes the mode-change pulse as ``sweep_start``
 parser inputs                         ring parsers tap the MAC streams with ready tied high, the
                                       interlink parser taps the interlink adapter's output handshake
 host ingress to ``tm_fwd``            sideband at the first beat and end report from the host adapter
@@ -97,7 +98,10 @@ the newest beat of an open frame back by one beat, so that a start-of-frame
 bit inside the frame can still end the open frame on a beat that carries
 data. Its output is a two-entry queue, and ``tready`` is a register that is
 high only while the queue has room, the port is enabled or inside a frame,
-and ``init_done`` is high. ``tready`` is also forced low in every cycle that
+and ``init_done`` is high. ``init_done`` falls in the cycle after a mode
+sweep starts, so the register is cleared by ``sweep_start`` itself and
+``tready`` is low in every cycle without ``init_done``, the cycle of the mode
+write's response included. ``tready`` is also forced low in every cycle that
 ``rst`` is high.
 
 A first beat outside a frame is taken only with a start grant from the
@@ -266,7 +270,7 @@ as data inputs.
 The suite ``axis`` runs both adapters in a testbench top against the model
 ``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
 ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
-handshake, framing and reset assertions. The 11 tests are listed below.
+handshake, framing and reset assertions. The 12 tests are listed below.
 
 =========================================  ===========================================================
 Test                                       Content
@@ -286,6 +290,9 @@ Test                                       Content
 ``test_rx_disable``                        a disabled port holds ``tready`` low between frames, not
                                            inside one
 ``test_rx_wait_for_init``                  ``tready`` stays low until initialization is done
+``test_rx_sweep_inside_frame``             a mode sweep 60 to 75 cycles into a 1,400-byte frame at full
+                                           rate: ``tready`` low from the first cycle without
+                                           ``init_done``, the next frame taken whole
 ``test_tx_host_random``                    host egress with its sideband on the first beat, gaps and
                                            backpressure
 ``test_tx_interlink_random``               interlink egress with the start and bad bits, at full

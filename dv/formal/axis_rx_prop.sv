@@ -9,6 +9,7 @@ module axis_rx_prop (
 
     input wire                  cfg_enable,
     input wire                  init_done,
+    input wire                  sweep_start,
     input wire [ `TM_LEN_W-1:0] cfg_max_len,
     input wire [`TM_DATA_W-1:0] s_axis_tdata,
     input wire [`TM_KEEP_W-1:0] s_axis_tkeep,
@@ -45,6 +46,7 @@ module axis_rx_prop (
       .rst            (rst),
       .cfg_enable     (cfg_enable),
       .init_done      (init_done),
+      .sweep_start    (sweep_start),
       .cfg_max_len    (cfg_max_len),
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tkeep   (s_axis_tkeep),
@@ -80,16 +82,19 @@ module axis_rx_prop (
   always @(posedge clk) started_reg <= 1'b1;
   always @(*) if (!started_reg) assume (rst);
 
-  // the buffer's init_done is cleared by reset and then only rises
+  // init_done is cleared by reset and falls otherwise only in the cycle
+  // after a sweep start, as the top's sweep guard makes it
   reg rst_reg = 1'b1;
   reg init_reg = 1'b0;
+  reg sweep_reg = 1'b0;
   always @(posedge clk) begin
-    rst_reg  <= rst;
-    init_reg <= init_done;
+    rst_reg   <= rst;
+    init_reg  <= init_done;
+    sweep_reg <= sweep_start;
   end
   always @(*) begin
     if (rst_reg) assume (!init_done);
-    else if (init_reg) assume (init_done);
+    else if (init_reg && !sweep_reg) assume (init_done);
   end
 
   // ---------------------------------------------------------------------------

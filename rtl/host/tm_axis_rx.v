@@ -10,6 +10,7 @@ module tm_axis_rx (
     // configuration and status
     input wire                 cfg_enable,
     input wire                 init_done,
+    input wire                 sweep_start,
     input wire [`TM_LEN_W-1:0] cfg_max_len,
 
     // AXI4-Stream slave
@@ -167,7 +168,9 @@ module tm_axis_rx (
 
   wire [COUNT_W-1:0] count_next = count_reg + {{(COUNT_W - 1) {1'b0}}, push} -
                                   {{(COUNT_W - 1) {1'b0}}, pop};
-  wire active_next = init_done & (open_next | discard_next | cfg_enable);
+  // init_done falls in the cycle after a sweep starts, so the start itself
+  // clears the registered ready for that cycle.
+  wire active_next = init_done & ~sweep_start & (open_next | discard_next | cfg_enable);
 
   always @(posedge clk) begin
     if (rst) begin

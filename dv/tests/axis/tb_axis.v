@@ -9,6 +9,7 @@ module tb_axis (
 
     // ingress adapter
     input  wire                  init_done,
+    input  wire                  sweep_start,
     input  wire                  cfg_enable,
     input  wire [ `TM_LEN_W-1:0] cfg_max_len,
     input  wire [`TM_DATA_W-1:0] rx_axis_tdata,
@@ -77,6 +78,7 @@ module tb_axis (
       .rst            (rst),
       .cfg_enable     (cfg_enable),
       .init_done      (init_done),
+      .sweep_start    (sweep_start),
       .cfg_max_len    (cfg_max_len),
       .s_axis_tdata   (rx_axis_tdata),
       .s_axis_tkeep   (rx_axis_tkeep),

@@ -29,6 +29,7 @@ DESC_SUP = 30
 async def start(dut, max_len=MAX_LEN, init=True):
     start_clock(dut.clk, CLOCK_NS, "ns")
     dut.init_done.value = 0
+    dut.sweep_start.value = 0
     dut.cfg_enable.value = 1
     dut.cfg_max_len.value = max_len
     dut.rx_axis_tvalid.value = 0
@@ -379,6 +380,46 @@ async def test_rx_wait_for_init(dut):
     await source.wait()
     await ClockCycles(dut.clk, 20)
     assert len(monitor.frames) == 1 and len(monitor.frames[0].data) == 100
+
+
+@cocotb.test()
+async def test_rx_sweep_inside_frame(dut):
+    """A mode sweep starts 60 to 75 cycles into a 1,400-byte frame offered at full rate. init_done
+    falls in the cycle after the sweep start, as at the top, and tready must be low in every cycle
+    with init_done low, the first one included. The frame after the sweep is taken whole."""
+    await start(dut)
+    rng = random.Random(27)
+    beats = BeatMonitor(dut)
+    monitor = StreamMonitor(dut, "rx")
+    cocotb.start_soon(beats.run())
+    cocotb.start_soon(monitor.run())
+    source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
+    taken_low = []
+    for phase in range(60, 76):
+        frames = len(monitor.frames)
+        await source.send(segment(rng, "good", 1400))
+        while not (int(dut.rx_axis_tvalid.value) and int(dut.rx_axis_tready.value)):
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, phase)
+        dut.sweep_start.value = 1
+        await RisingEdge(dut.clk)
+        dut.sweep_start.value = 0
+        dut.init_done.value = 0
+        await ReadOnly()
+        if int(dut.rx_axis_tready.value):
+            taken_low.append(phase)
+        await ClockCycles(dut.clk, 40)
+        dut.init_done.value = 1
+        await source.wait()
+        after = segment(rng, "good", 100)
+        await source.send(after)
+        await source.wait()
+        await ClockCycles(dut.clk, 20)
+        assert monitor.frames[-1].data == bytes(after.tdata) and monitor.frames[-1].status == 0, \
+            "phase %d: the frame after the sweep was not taken whole" % phase
+        assert len(monitor.frames) > frames
+    assert not taken_low, "tready high in the first cycle without init_done at phases %s" % taken_low
+    assert beats.ready_in_reset == 0, "tready high in %d cycles without init_done" % beats.ready_in_reset
 
 
 # -----------------------------------------------------------------------------
