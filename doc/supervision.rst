@@ -81,14 +81,15 @@ The ports of ``tm_host_mux`` are listed below. Every output is a
 multiplexer of the inputs chosen by two registers, so the multiplexer adds no
 cycle to the host path. The host port's enable acts here and not in the host
 ingress adapter, which the top keeps enabled, so the node sends its
-supervision frames while its host port is disabled. A host frame already
-chosen when the port is disabled ends whole.
+supervision frames while its host port is disabled. A host frame whose first
+beat was taken when the port is disabled ends whole, and one that was chosen
+but not yet started is withdrawn.
 
 =======================  =====  =====  ===============================================================
 Port                     Dir    Width  Function
 =======================  =====  =====  ===============================================================
 ``clk``, ``rst``         in     1      clock, synchronous active-high reset
-``cfg_host_enable``      in     1      ``CTRL`` bit 3: while clear, a host frame is not chosen at a boundary
+``cfg_host_enable``      in     1      ``CTRL`` bit 3: while clear, a host frame is not chosen or started
 ``s_host_t*``            in     ...    host frames: ``tdata`` 32, ``tkeep`` 4, ``tlast``, ``tuser`` 19,
                                        ``tvalid``, with ``s_host_tready`` out
 ``s_sup_t*``             in     ...    supervision frames, the same set, with ``s_sup_tready`` out
@@ -366,8 +367,13 @@ from 0 in that cycle.
 
 The multiplexer keeps a frame open from the first beat it offers, whether
 taken or not, until the last beat is taken, and holds its choice of source
-for that whole time, so an offered beat is never withdrawn and the source
-never changes inside a frame. At a frame boundary it takes the source that
+for that whole time, so the source never changes inside a frame. An offered
+beat is withdrawn in one case only. When the host port is disabled while a
+host frame is chosen and its first beat has not been taken, the choice is
+dropped in the cycle the enable falls, ``s_host_tready`` stays low from then
+on, and the next boundary is decided afresh. The frame is offered again once
+the port is enabled. A ``started`` register records the first beat taken,
+so the enable reaches ``s_host_tready`` through one gate. At a frame boundary it takes the source that
 waits alone, or, when both wait, the one that did not send the last frame.
 A supervision frame therefore waits for at most one host frame and a host
 frame for at most one supervision frame. After reset the host goes first.
@@ -482,6 +488,10 @@ Test                                        Checks                              
                                             taken, supervision frames sent), enabled again (the
                                             frame passes), disabled inside a frame (that frame ends
                                             whole, the next one waits until the port is enabled)
+``test_host_mux_withdrawn``                 a host frame chosen while the ingress holds its first     pass
+                                            beat, the port disabled in three phases: no
+                                            ``s_host_tready`` from the disable on, supervision
+                                            frames pass, the frame taken whole after the enable
 ``test_short_settings``                     zero ``SUP_UNIT`` and ``SUP_SWEEP``, a ``SUP_INTERVAL``   pass
                                             of 200 with a proxy in set 0 announced after every own
                                             frame, own frames back to back at an interval of 0, a
@@ -527,6 +537,9 @@ below.
   while a supervision frame waits (``ap_host_disabled``), and grants nothing
   while the host port is disabled and no supervision frame waits
   (``ap_host_disabled_alone``).
+* A disabled host port takes no first beat (``ap_host_disabled_ready``), and
+  an offered first beat stays offered by its source unless it is a host beat
+  and the host port is disabled (``ap_offer_kept``).
 
 The cover module ``dv/checkers/tm_cover_supervision.sv`` has a point for each
 of the six requesters served, the collision of A, B and a learn, a learn

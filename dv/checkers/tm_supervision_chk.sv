@@ -352,7 +352,9 @@ module tm_host_mux_chk (
   reg sup_passed;
   reg last_sup;
   reg idle_disabled;
+  reg offered;
   initial begin
+    offered = 1'b0;
     armed = 1'b0;
     open = 1'b0;
     owner_sup = 1'b0;
@@ -378,8 +380,9 @@ module tm_host_mux_chk (
     end else begin
       if (m_tvalid && m_tready && m_tlast) last_sup <= take_sup;
       if (m_tvalid && m_tready && m_tlast) open <= 1'b0;
-      else if (m_tvalid) open <= 1'b1;
+      else if (m_tvalid && m_tready) open <= 1'b1;
       if (!open && m_tvalid) owner_sup <= select_sup;
+      offered <= m_tvalid && !m_tready && !open;
 
       // frames that passed a waiting frame of the other source
       if (take_host && s_host_tlast) host_passed <= s_sup_tvalid;
@@ -399,6 +402,18 @@ module tm_host_mux_chk (
       m_tlast == s_sup_tlast && !s_host_tready) : (m_tvalid == s_host_tvalid &&
       m_tdata == s_host_tdata && m_tlast == s_host_tlast && !s_sup_tready)))
   else $error("tm_host_mux: switched source inside a frame");
+
+  // an offered first beat stays offered by its source, except that a
+  // disabled host port withdraws its own
+  ap_offer_kept :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      offered && (owner_sup || host_enable) |-> m_tvalid && (owner_sup ? !s_host_tready : !s_sup_tready))
+  else $error("tm_host_mux: an offered first beat was withdrawn");
+
+  // a disabled host port starts no frame
+  ap_host_disabled_ready :
+  assert property (@(posedge clk) disable iff (rst || !armed) !host_enable && !open |-> !s_host_tready)
+  else $error("tm_host_mux: a disabled host port took a first beat");
 
   ap_ready_follows :
   assert property (@(posedge clk) disable iff (rst || !armed)

@@ -47,31 +47,42 @@ module tm_host_mux (
   reg  grant_reg;
   reg  owner_sup_reg;
   reg  last_sup_reg;
+  reg  started_reg;
 
-  // A disabled host port only keeps its frame from being chosen, so a frame
-  // already granted ends and supervision frames still pass.
+  // A disabled host port keeps its frame from being chosen and withdraws a
+  // grant whose first beat has not been taken. A frame already started ends,
+  // and supervision frames still pass.
   wire host_offer = s_host_tvalid & cfg_host_enable;
   wire pick_sup = s_sup_tvalid & (!host_offer | !last_sup_reg);
   wire take = m_tvalid & m_tready;
+  wire host_hold = started_reg | cfg_host_enable;
+  wire withdraw = grant_reg & !owner_sup_reg & !host_hold;
 
   always @(posedge clk) begin
     if (rst) begin
       grant_reg     <= 1'b0;
       owner_sup_reg <= 1'b0;
       last_sup_reg  <= 1'b1;
+      started_reg   <= 1'b0;
     end else if (!grant_reg) begin
       grant_reg     <= s_sup_tvalid | host_offer;
       owner_sup_reg <= pick_sup;
+      started_reg   <= 1'b0;
     end else if (take && m_tlast) begin
       grant_reg    <= 1'b0;
       last_sup_reg <= owner_sup_reg;
+      started_reg  <= 1'b0;
+    end else if (withdraw) begin
+      grant_reg <= 1'b0;
+    end else if (take) begin
+      started_reg <= 1'b1;
     end
   end
 
   // ===========================================================================
   // Beat path
   // ===========================================================================
-  wire host_on = grant_reg & !owner_sup_reg;
+  wire host_on = grant_reg & !owner_sup_reg & host_hold;
   wire sup_on = grant_reg & owner_sup_reg;
 
   assign m_tdata       = owner_sup_reg ? s_sup_tdata : s_host_tdata;

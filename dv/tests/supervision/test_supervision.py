@@ -1059,6 +1059,50 @@ async def test_host_mux_host_disabled(dut):
 
 
 @cocotb.test()
+async def test_host_mux_withdrawn(dut):
+    """A host frame granted while the ingress holds its first beat is withdrawn when the host port is
+    disabled: s_host_tready stays low from the disable on, supervision frames pass, and the frame is
+    taken whole once the port is enabled again, at the next frame boundary."""
+    bench = Bench(dut, seed=160, ready_prob=1.0)
+    await bench.start()
+    await bench.init_done()
+    await bench.write(SUP_INTERVAL, 64)
+    await bench.write(SUP_CTRL, CTRL_TX)
+    mux = dut.u_mux
+    for trial in range(3):
+        held = bytes([0x02, 0, 0, 0, 0, 0x10 + trial]) + bytes(range(60 + 20 * trial))
+        bench.ready_prob = 0.0
+        sender = cocotb.start_soon(bench.send_host(held, user=0x200))
+        for _ in range(400):
+            await RisingEdge(dut.clk)
+            if int(mux.grant_reg.value) and not int(mux.owner_sup_reg.value) and int(dut.s_host_tvalid.value):
+                break
+        else:
+            raise AssertionError("stimulus: the host frame was never granted")
+        await bench.cycles(trial)
+        await FallingEdge(dut.clk)
+        dut.cfg_host_enable.value = 0
+        before = len(bench.sup_frames())
+        bench.ready_prob = 1.0
+        taken = 0
+        for _ in range(300):
+            await RisingEdge(dut.clk)
+            taken += int(dut.s_host_tready.value)
+        assert taken == 0, "trial %d: s_host_tready high in %d cycles after the disable" % (trial, taken)
+        assert len(bench.sup_frames()) >= before + 3, "trial %d: supervision frames held" % trial
+        assert all(f["data"] != held for f in bench.frames)
+        await FallingEdge(dut.clk)
+        dut.cfg_host_enable.value = 1
+        await sender
+        await bench.cycles(40)
+        assert [f["data"] for f in bench.frames if f["data"][12:14] != b"\x88\xfb"][-1] == held
+    seqs = [int.from_bytes(f["data"][16:18], "big") for f in bench.sup_frames()]
+    assert seqs == list(range(len(seqs)))
+    await bench.write(SUP_CTRL, 0)
+    assert not bench.errors, bench.errors
+
+
+@cocotb.test()
 async def test_short_settings(dut):
     """Zero time unit and sweep period, an interval below 256 cycles, a long received frame."""
     bench = Bench(dut, seed=140)
