@@ -301,8 +301,16 @@ Test                                       Content
                                            the start bit
 =========================================  ===========================================================
 
-The suite ``top_smoke`` builds the top with every unit. Its 3 tests are
-listed below.
+The checker ``tm_hsr_engine_chk`` holds these rules at the pins. ``s_il_tready``
+and ``s_host_tready`` are low in reset and in every cycle without
+``init_done``. Without ``init_done`` a stream output may only go on with a
+frame whose first beat was taken or offered before, a beat offered stays
+offered until it is taken, and a ring transmit sends Idles outside the frame
+it was sending. ``pps_out`` rises only in the cycle after one with the PPS
+gate open (``PPS_CTRL`` bit 0 set and the clock state 1 or 2).
+
+The suite ``top_smoke`` builds the top with every unit and this checker. Its
+8 tests are listed below.
 
 =====================================  ===============================================================
 Test                                   Content
@@ -313,6 +321,23 @@ Test                                   Content
                                        untagged, to the interlink
 ``test_interlink_to_rings``            an interlink frame leaves both ring ports with an HSR tag
                                        and one sequence number
+``test_pps_with_gate_open``            ``PPS_CTRL`` 1 and ``CLOCK_STATE`` 1 from the host, the servo
+                                       disabled, PTP time set 500 ns before a second: one pulse of
+                                       ``PPS_WIDTH`` (40) cycles
+``test_il_beat_held_in_sweep``         ``m_il`` stalled with three ring frames queued and the first
+                                       beat offered, ``CTRL`` 0 and 0x40 written: that frame sent
+                                       whole in the sweep, no other started before ``init_done``
+``test_ring_frame_ends_in_sweep``      a 1,500-byte frame leaving ring B by cut-through across
+                                       ``CTRL`` 0 and 0x40: sent whole with a good FCS, no Start
+                                       before ``init_done``
+``test_il_ready_at_mode_write``        a 1,400-byte interlink frame at full rate with ``CTRL`` 0 and
+                                       a new mode written 60 to 75 cycles into it: no ``tready``
+                                       without ``init_done``
+``test_host_grant_withdrawn``          four 1,000-byte raw host frames to a stalled interlink (class
+                                       2, limit 30 cells), the host port disabled while the third
+                                       waits, then a mode change: no host beat taken after the
+                                       disable, every frame taken sent or counted in ``TAIL_DROP``,
+                                       host ``RX`` equal to the frames taken
 =====================================  ===============================================================
 
 The top-level suites ``top_forwarding``, ``top_errors`` and ``top_targets``

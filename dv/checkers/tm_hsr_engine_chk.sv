@@ -16,39 +16,118 @@ module tm_hsr_engine_chk (
     input wire        s_host_tlast,
     input wire        s_host_sof,
     input wire        m_il_tvalid,
+    input wire        m_il_tready,
+    input wire        m_il_tlast,
     input wire        m_host_tvalid,
+    input wire        m_host_tready,
+    input wire        m_host_tlast,
     input wire [31:0] xgmii_a_txd,
     input wire [ 3:0] xgmii_a_txc,
     input wire [31:0] xgmii_b_txd,
     input wire [ 3:0] xgmii_b_txc,
+    input wire        cfg_pps_enable,
+    input wire [ 1:0] cfg_clock_state,
     input wire        pps_out
 );
 
   localparam [31:0] IDLE_D = 32'h0707_0707;
 
-  // no stream port takes or offers a transfer in reset or before initialization
-  a_stream_quiet :
-  assert property (@(posedge clk)
-      (rst || !init_done) |-> !s_il_tready && !s_host_tready && !m_il_tvalid && !m_host_tvalid);
+  // ---------------------------------------------------------------------------
+  // Stream ports before initialization
+  // ---------------------------------------------------------------------------
+  a_ready_quiet :
+  assert property (@(posedge clk) (rst || !init_done) |-> !s_il_tready && !s_host_tready);
 
-  // ring transmit sends idles until initialization is done
-  a_ring_idle_a :
-  assert property (@(posedge clk) disable iff (rst)
-      !init_done |-> xgmii_a_txc == 4'hF && xgmii_a_txd == IDLE_D);
+  a_out_reset :
+  assert property (@(posedge clk) rst |-> !m_il_tvalid && !m_host_tvalid);
 
-  a_ring_idle_b :
-  assert property (@(posedge clk) disable iff (rst)
-      !init_done |-> xgmii_b_txc == 4'hF && xgmii_b_txd == IDLE_D);
+  // A frame that was leaving at a disable or mode write goes on to its end,
+  // a beat offered then stays offered until taken, and no frame starts
+  // before initialization is done.
+  wire [1:0] out_valid = {m_host_tvalid, m_il_tvalid};
+  wire [1:0] out_ready = {m_host_tready, m_il_tready};
+  wire [1:0] out_last = {m_host_tlast, m_il_tlast};
 
-  a_pps_low :
-  assert property (@(posedge clk) !pps_out);
+  genvar e;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_out
+      reg open_reg;
+      reg held_reg;
+      always @(posedge clk) begin
+        if (rst) begin
+          open_reg <= 1'b0;
+          held_reg <= 1'b0;
+        end else begin
+          if (out_valid[e] && out_ready[e]) open_reg <= !out_last[e];
+          held_reg <= out_valid[e] && !out_ready[e];
+        end
+      end
+      a_out_no_start :
+      assert property (@(posedge clk) disable iff (rst) !init_done && out_valid[e] |-> open_reg || held_reg)
+      else $error("tm_hsr_engine_chk: %s frame started before initialization was done",
+                  e ? "host" : "interlink");
+      a_out_held :
+      assert property (@(posedge clk) disable iff (rst) held_reg |-> out_valid[e])
+      else $error("tm_hsr_engine_chk: %s beat withdrawn before it was taken", e ? "host" : "interlink");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Ring transmit before initialization
+  // ---------------------------------------------------------------------------
+  // Outside a frame the transmit sends Idles until initialization is done. A
+  // frame is open from its Start in lane 0 to the cycle with its Terminate.
+  wire [63:0] tx_d = {xgmii_b_txd, xgmii_a_txd};
+  wire [7:0] tx_c = {xgmii_b_txc, xgmii_a_txc};
+
+  genvar r, lane;
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_ring
+      wire [31:0] txd = tx_d[32*r+:32];
+      wire [ 3:0] txc = tx_c[4*r+:4];
+      wire        start = txc[0] && txd[7:0] == 8'hFB;
+      wire [ 3:0] term_lane;
+      for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
+        assign term_lane[lane] = txc[lane] && txd[8*lane+:8] == 8'hFD;
+      end
+      reg open_reg;
+      always @(posedge clk) begin
+        if (rst) open_reg <= 1'b0;
+        else if (start) open_reg <= term_lane == 4'd0;
+        else if (term_lane != 4'd0) open_reg <= 1'b0;
+      end
+      a_ring_idle :
+      assert property (@(posedge clk) disable iff (rst)
+          !init_done && !open_reg |-> txc == 4'hF && txd == IDLE_D)
+      else $error("tm_hsr_engine_chk: ring %s sent other than Idle outside a frame before initialization",
+                  r ? "B" : "A");
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // PPS gate
+  // ---------------------------------------------------------------------------
+  // A pulse starts only while PPS_CTRL bit 0 is set and the clock state is
+  // locked or in holdover. The PHC registers the output from the gate.
+  wire pps_gate = cfg_pps_enable && (cfg_clock_state == 2'd1 || cfg_clock_state == 2'd2);
+  reg  pps_gate_reg;
+  reg  pps_reg;
+  always @(posedge clk) begin
+    pps_gate_reg <= pps_gate;
+    pps_reg      <= pps_out;
+  end
+
+  a_pps_gated :
+  assert property (@(posedge clk) disable iff (rst) pps_out && !pps_reg |-> pps_gate_reg)
+  else $error("tm_hsr_engine_chk: pps_out rose with the PPS gate closed");
 
   // A frame whose first beat was taken is taken at the stream rate. The
   // buffer stalls an open stream frame for at most 32 cycles (switch
   // checker), and the ingress adapter adds its two-entry queue, its held beat
   // and its registered ready, so tready stays low inside a frame for at most
   // 40 cycles. A frame started by a start bit inside an open frame is taken
-  // without a grant and may wait for it inside, so it is left out.
+  // without a grant and may wait for it inside, so it is left out, and so are
+  // the cycles of a mode sweep, which holds every port.
   localparam IN_STALL_MAX = 40;
 
   wire [1:0] in_valid = {s_host_tvalid, s_il_tvalid};
@@ -63,7 +142,7 @@ module tm_hsr_engine_chk (
       reg       cut_reg;
       reg [6:0] stall_reg;
       wire      take = in_valid[s] && in_ready[s] && (open_reg || in_sof[s]);
-      wire      stalled = open_reg && !cut_reg && in_valid[s] && !in_ready[s];
+      wire      stalled = open_reg && !cut_reg && in_valid[s] && !in_ready[s] && init_done;
       always @(posedge clk) begin
         if (rst) begin
           open_reg  <= 1'b0;
@@ -86,22 +165,28 @@ module tm_hsr_engine_chk (
 endmodule
 
 bind tm_hsr_engine tm_hsr_engine_chk u_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .init_done    (init_done),
-    .s_il_tvalid  (s_il_tvalid),
-    .s_il_tready  (s_il_tready),
-    .s_il_tlast   (s_il_tlast),
-    .s_il_sof     (s_il_tuser[`TM_TUSER_SOF]),
-    .s_host_tvalid(s_host_tvalid),
-    .s_host_tready(s_host_tready),
-    .s_host_tlast (s_host_tlast),
-    .s_host_sof   (s_host_tuser[`TM_TUSER_SOF]),
-    .m_il_tvalid  (m_il_tvalid),
-    .m_host_tvalid(m_host_tvalid),
-    .xgmii_a_txd  (xgmii_a_txd),
-    .xgmii_a_txc  (xgmii_a_txc),
-    .xgmii_b_txd  (xgmii_b_txd),
-    .xgmii_b_txc  (xgmii_b_txc),
-    .pps_out      (pps_out)
+    .clk             (clk),
+    .rst             (rst),
+    .init_done       (init_done),
+    .s_il_tvalid     (s_il_tvalid),
+    .s_il_tready     (s_il_tready),
+    .s_il_tlast      (s_il_tlast),
+    .s_il_sof        (s_il_tuser[`TM_TUSER_SOF]),
+    .s_host_tvalid   (s_host_tvalid),
+    .s_host_tready   (s_host_tready),
+    .s_host_tlast    (s_host_tlast),
+    .s_host_sof      (s_host_tuser[`TM_TUSER_SOF]),
+    .m_il_tvalid     (m_il_tvalid),
+    .m_il_tready     (m_il_tready),
+    .m_il_tlast      (m_il_tlast),
+    .m_host_tvalid   (m_host_tvalid),
+    .m_host_tready   (m_host_tready),
+    .m_host_tlast    (m_host_tlast),
+    .xgmii_a_txd     (xgmii_a_txd),
+    .xgmii_a_txc     (xgmii_a_txc),
+    .xgmii_b_txd     (xgmii_b_txd),
+    .xgmii_b_txc     (xgmii_b_txc),
+    .cfg_pps_enable  (cfg_pps_enable),
+    .cfg_clock_state (cfg_clock_state),
+    .pps_out         (pps_out)
 );
