@@ -563,9 +563,9 @@ in each lane and frames of 66 to 69 bytes. The relation of end report and fate
 to the pins, given in the same section, was measured there too, on about 90
 frames with both rings loaded, and is not checked by a test.
 
-The suite passed in full on the simulator (``make test-fwd``, 33 tests) and
-on Verilator (``make cov-fwd``, 33 tests), where it covers 437 of 437 lines
-and 255 of 256 branches of ``tm_fwd`` and hits every cover point of
+The suite passed in full on the simulator (``make test-fwd``, 38 tests). Its
+33 tests other than ``test_peer_delay_address`` passed on Verilator (``make
+cov-fwd``), where they cover 437 of 437 lines and 255 of 256 branches of ``tm_fwd`` and hits every cover point of
 ``tm_fwd_il`` and ``tm_fwd_ring`` in the test plan. ``make lint-tm_fwd`` and
 ``make elab-tm_fwd`` pass.
 
