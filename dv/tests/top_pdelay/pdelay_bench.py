@@ -199,9 +199,13 @@ class PdelayBench:
                               % ("AB"[port], record.end))
             else:
                 host[bytes(record.wire[:-4])].pop(0)
+        # an HSR-tagged frame to the peer-delay address is an HSR frame and reaches the
+        # interlink untagged, so only copies of the untagged frames sent count here
         env.il.collect()
+        untagged = {bytes(record.wire[:-4]) for ring in env.rings.values() for record in ring.sent
+                    if pm.parse_pdelay(record.wire[:-4]) is not None}
         errors += ["peer-delay frame on the interlink at cycle %d" % frame.start for frame in env.il.received
-                   if bytes(frame.data[:6]) == pm.PDELAY_MAC]
+                   if bytes(frame.data) in untagged]
         return errors[:8]
 
     def port_enabled_after(self, reset, port):

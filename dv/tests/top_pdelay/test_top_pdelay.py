@@ -187,7 +187,8 @@ async def test_bounds_reject_samples(dut):
 
 @cocotb.test()
 async def test_request_acceptance(dut):
-    """Only good, untagged or VLAN-tagged version 2 requests are answered."""
+    """Only good, untagged or VLAN-tagged version 2 requests are answered. The HSR-tagged request
+    is an HSR frame: it is delivered to the interlink with its tag removed and not answered."""
     env, bench = await start(dut, 51)
     await bench.enable(A, initiator=False, one_step=True)
     ring = env.rings[A]
@@ -208,6 +209,9 @@ async def test_request_acceptance(dut):
     await bench.snapshot("end", ports=(A,))
     assert_clean(bench, (A,))
     assert_model_counts(bench, A, PD_ANSWERED=3, PD_BUSY=0)
+    env.il.collect()
+    delivered = [frame for frame in env.il.received if bytes(frame.data) == bytes(request(104))]
+    assert len(delivered) == 1, "the HSR-tagged request reached the interlink %d times" % len(delivered)
 
 
 # -----------------------------------------------------------------------------
