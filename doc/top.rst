@@ -302,8 +302,9 @@ Test                                       Content
 =========================================  ===========================================================
 
 The checker ``tm_hsr_engine_chk`` holds these rules at the pins. ``s_il_tready``
-and ``s_host_tready`` are low in reset and in every cycle without
-``init_done``. Without ``init_done`` a stream output may only go on with a
+and ``s_host_tready`` are low from the first edge of reset and in every cycle
+without ``init_done``, and the stream outputs offer nothing from the first
+edge of reset. Without ``init_done`` a stream output may only go on with a
 frame whose first beat was taken or offered before, a beat offered stays
 offered until it is taken, and a ring transmit sends Idles outside the frame
 it was sending. ``pps_out`` rises only in the cycle after one with the PPS

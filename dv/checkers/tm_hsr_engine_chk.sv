@@ -35,11 +35,14 @@ module tm_hsr_engine_chk (
   // ---------------------------------------------------------------------------
   // Stream ports before initialization
   // ---------------------------------------------------------------------------
+  // The ports follow reset from its first edge, so the first cycle of a
+  // reset is left out.
   a_ready_quiet :
-  assert property (@(posedge clk) (rst || !init_done) |-> !s_il_tready && !s_host_tready);
+  assert property (@(posedge clk)
+      ($past(rst) || (!rst && !init_done)) |-> !s_il_tready && !s_host_tready);
 
   a_out_reset :
-  assert property (@(posedge clk) rst |-> !m_il_tvalid && !m_host_tvalid);
+  assert property (@(posedge clk) $past(rst) |-> !m_il_tvalid && !m_host_tvalid);
 
   // A frame that was leaving at a disable or mode write goes on to its end,
   // a beat offered then stays offered until taken, and no frame starts
