@@ -55,7 +55,8 @@ Connection                            Rule
                                       are empty and the buffer has drained (Switch datasheet,
                                       section 4.7)
 ring receive and transmit enable      ``CTRL`` bit of the port and ``init_done``
-stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``
+stream ingress enable                 ``CTRL`` bit of the port; the adapter also waits for ``init_done``,
+                                      and takes the mode-change pulse as ``sweep_start``
 parser inputs                         ring parsers tap the MAC streams with ready tied high, the
                                       interlink parser taps the interlink adapter's output handshake
 host ingress to ``tm_fwd``            sideband at the first beat and end report from the host adapter
@@ -97,7 +98,10 @@ the newest beat of an open frame back by one beat, so that a start-of-frame
 bit inside the frame can still end the open frame on a beat that carries
 data. Its output is a two-entry queue, and ``tready`` is a register that is
 high only while the queue has room, the port is enabled or inside a frame,
-and ``init_done`` is high. ``tready`` is also forced low in every cycle that
+and ``init_done`` is high. ``init_done`` falls in the cycle after a mode
+sweep starts, so the register is cleared by ``sweep_start`` itself and
+``tready`` is low in every cycle without ``init_done``, the cycle of the mode
+write's response included. ``tready`` is also forced low in every cycle that
 ``rst`` is high.
 
 A first beat outside a frame is taken only with a start grant from the
@@ -295,7 +299,7 @@ as data inputs.
 The suite ``axis`` runs both adapters in a testbench top against the model
 ``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
 ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
-handshake, framing and reset assertions. The 11 tests are listed below.
+handshake, framing and reset assertions. The 12 tests are listed below.
 
 =========================================  ===========================================================
 Test                                       Content
@@ -315,6 +319,9 @@ Test                                       Content
 ``test_rx_disable``                        a disabled port holds ``tready`` low between frames, not
                                            inside one
 ``test_rx_wait_for_init``                  ``tready`` stays low until initialization is done
+``test_rx_sweep_inside_frame``             a mode sweep 60 to 75 cycles into a 1,400-byte frame at full
+                                           rate: ``tready`` low from the first cycle without
+                                           ``init_done``, the next frame taken whole
 ``test_tx_host_random``                    host egress with its sideband on the first beat, gaps and
                                            backpressure
 ``test_tx_interlink_random``               interlink egress with the start and bad bits, at full
@@ -323,8 +330,17 @@ Test                                       Content
                                            the start bit
 =========================================  ===========================================================
 
-The suite ``top_smoke`` builds the top with every unit. Its 3 tests are
-listed below.
+The checker ``tm_hsr_engine_chk`` holds these rules at the pins. ``s_il_tready``
+and ``s_host_tready`` are low from the first edge of reset and in every cycle
+without ``init_done``, and the stream outputs offer nothing from the first
+edge of reset. Without ``init_done`` a stream output may only go on with a
+frame whose first beat was taken or offered before, a beat offered stays
+offered until it is taken, and a ring transmit sends Idles outside the frame
+it was sending. ``pps_out`` rises only in the cycle after one with the PPS
+gate open (``PPS_CTRL`` bit 0 set and the clock state 1 or 2).
+
+The suite ``top_smoke`` builds the top with every unit and this checker. Its
+8 tests are listed below.
 
 =====================================  ===============================================================
 Test                                   Content
@@ -335,6 +351,23 @@ Test                                   Content
                                        untagged, to the interlink
 ``test_interlink_to_rings``            an interlink frame leaves both ring ports with an HSR tag
                                        and one sequence number
+``test_pps_with_gate_open``            ``PPS_CTRL`` 1 and ``CLOCK_STATE`` 1 from the host, the servo
+                                       disabled, PTP time set 500 ns before a second: one pulse of
+                                       ``PPS_WIDTH`` (40) cycles
+``test_il_beat_held_in_sweep``         ``m_il`` stalled with three ring frames queued and the first
+                                       beat offered, ``CTRL`` 0 and 0x40 written: that frame sent
+                                       whole in the sweep, no other started before ``init_done``
+``test_ring_frame_ends_in_sweep``      a 1,500-byte frame leaving ring B by cut-through across
+                                       ``CTRL`` 0 and 0x40: sent whole with a good FCS, no Start
+                                       before ``init_done``
+``test_il_ready_at_mode_write``        a 1,400-byte interlink frame at full rate with ``CTRL`` 0 and
+                                       a new mode written 60 to 75 cycles into it: no ``tready``
+                                       without ``init_done``
+``test_host_grant_withdrawn``          four 1,000-byte raw host frames to a stalled interlink (class
+                                       2, limit 30 cells), the host port disabled while the third
+                                       waits, then a mode change: no host beat taken after the
+                                       disable, every frame taken sent or counted in ``TAIL_DROP``,
+                                       host ``RX`` equal to the frames taken
 =====================================  ===============================================================
 
 The top-level suites ``top_forwarding``, ``top_errors`` and ``top_targets``
