@@ -59,7 +59,7 @@ def ring_kind(hdr, length_at_header, cfg):
     """Classification of a ring frame, in the order of section 3.2."""
     if hdr["SHORT"] or (length_at_header is not None and length_at_header < HEAD_BYTES):
         return "drop"
-    if hdr["PDELAY"]:
+    if hdr["PDELAY"] and not hdr["HSR"]:
         return "pdelay"
     if not hdr["HSR"]:
         return "untagged"

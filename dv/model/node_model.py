@@ -736,6 +736,39 @@ class NodeModel:
             if entry.depart[1] > done:
                 entry.depart = (min(entry.depart[0], done), done)
 
+    def _flush_disabled(self, egress):
+        """A disabled ring port finishes the frame it is sending. Every copy queued for it that has
+        not started by the write is taken off unsent and counted as a tail drop of its class, as
+        at a mode sweep. Without observed departures every copy leaves as soon as it is decided."""
+        departures = self.departures
+        if departures is None:
+            return
+        done = self.now
+        kept = []
+        for item in self.expected:
+            queued = (item.egress == egress and item.deadline is None and not item.swept
+                      and item.decided is not None and item.decided <= done)
+            if queued:
+                # judged here once, so a later mode sweep leaves it alone
+                item.swept = True
+            seen = departures.get(book_key(item)) if queued else None
+            if not queued or (seen is not None and seen[0] <= done):
+                kept.append(item)
+                continue
+            if seen is None and self._tc_copy(item):
+                item.required = False
+                self.drops[egress][item.klass].add(0, 1)
+                kept.append(item)
+                continue
+            surely = item.required and not item.maybe
+            self.drops[egress][item.klass].add(1 if surely else 0, 1)
+            if surely:
+                self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_TAIL_DROP
+        self.expected = kept
+        for entry in self.book.entries:
+            if entry.egress == egress and entry.depart[1] > done:
+                entry.depart = (min(entry.depart[0], done), done)
+
     @staticmethod
     def _tc_copy(item):
         h = parse(item.data)
@@ -754,6 +787,8 @@ class NodeModel:
         for port in range(4):
             if old >> port & 1 and not value >> port & 1:
                 self.disabled_at[port] = self.now
+                if port in (PORT_A, PORT_B) and not (value ^ old) >> 4 & 7:
+                    self._flush_disabled(port)
             elif value >> port & 1:
                 self.disabled_at.pop(port, None)
         if (value ^ old) >> 4 & 7:

@@ -62,3 +62,31 @@ def test_danp_lookup_only_for_good_frames_with_a_key():
 
 def test_danp_tagged_frame_longer_than_stated_takes_no_lookup():
     assert not fm.danp_final_lookup(True, True, False, length_error=True)
+
+
+# -----------------------------------------------------------------------------
+# Peer-delay address
+# -----------------------------------------------------------------------------
+def pdelay_address_header(tagged, ptp):
+    return {"SHORT": 0, "PDELAY": 1, "HSR": int(tagged), "SA": 0x02CC00000001, "DA": fm.MAC_PDELAY,
+            "VLAN": 0, "PCP": 0, "SEQ": 5 if tagged else 0, "PTP": int(ptp), "SUP": 0, "PTP_TYPE": 2 if ptp else 0,
+            "PTP_DOMAIN": 0, "TWO_STEP": 0, "PATH": 0}
+
+
+def test_untagged_peer_delay_frame_goes_to_the_host_only():
+    cfg = fm.Config()
+    hdr = pdelay_address_header(tagged=False, ptp=True)
+    kind = fm.ring_kind(hdr, 68, cfg)
+    desc, events = fm.ring_decision(fm.PORT_A, hdr, 0, kind, None, cfg)
+    assert kind == "pdelay" and desc["DEST"] == 1 << fm.PORT_HOST and not events["UNTAGGED"]
+
+
+def test_tagged_frame_to_the_peer_delay_address_is_an_hsr_frame():
+    cfg = fm.Config()
+    new = (fm.VD_NEW, True, 0, 0)
+    for ptp in (False, True):
+        hdr = pdelay_address_header(tagged=True, ptp=ptp)
+        kind = fm.ring_kind(hdr, 70, cfg)
+        desc, events = fm.ring_decision(fm.PORT_A, hdr, 0, kind, new, cfg)
+        wanted = 1 << fm.PORT_B | 1 << fm.PORT_IL | (1 << fm.PORT_HOST if ptp else 0)
+        assert kind == "lookup" and desc["DEST"] == wanted and events["UNIQUE"] == 1

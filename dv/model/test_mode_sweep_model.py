@@ -200,3 +200,16 @@ def test_without_departures_a_copy_decided_before_the_write_leaves():
     node, expected = change(ring=frames)
     assert idents(expected, PORT_B) == ["f0", "long"] and idents(expected, PORT_IL) == ["f0", "long"]
     assert all(drops(node, e) == (0, 0) for e in range(4))
+
+
+# -----------------------------------------------------------------------------
+# A ring port disabled without a mode change
+# -----------------------------------------------------------------------------
+def test_disabled_ring_port_discards_its_queue():
+    frames = [arrival(PORT_A, 10 + n, 100 * n, "f%d" % n) for n in range(3)]
+    seen = {(PORT_IL, PORT_A, "f%d" % n): (140 + 100 * n, 170 + 100 * n) for n in range(3)}
+    seen[(PORT_B, PORT_A, "f0")] = (150, 180)
+    writes = [(300, CTRL, OLD << 4 | nm.CTRL_ALL & ~(1 << PORT_B), 0xF)]
+    node, expected = change(ring=frames, departures=seen, writes=writes, inits=())
+    assert idents(expected, PORT_B) == ["f0"] and drops(node, PORT_B) == (2, 2)
+    assert idents(expected, PORT_IL) == ["f0", "f1", "f2"] and drops(node, PORT_IL) == (0, 0)

@@ -31,7 +31,7 @@ def ring_kind(mode, hdr, length_at_header, cfg):
     """Classification at the header. 'prp' frames of DANP are decided at their end."""
     if hdr["SHORT"] or (length_at_header is not None and length_at_header < fm.HEAD_BYTES):
         return "drop"
-    if hdr["PDELAY"]:
+    if hdr["PDELAY"] and not hdr["HSR"]:
         return "pdelay"
     if mode.mode == DANP and hdr["PTP"]:
         return "pdelay"
