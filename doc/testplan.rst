@@ -929,6 +929,14 @@ Suite                  Tests  Names
                               ``test_capture_irq_level``, ``test_capture_same_cycle``,
                               ``test_capture_with_frac_reads``, ``test_capture_full_fifo_and_pop``,
                               ``test_overflow_bit_against_clear``, ``test_reset_mid_pulse_with_events``
+``top_port_rules``     8      ``test_pps_pulse_with_gate_open``,
+                              ``test_stalled_interlink_beat_across_mode_write``,
+                              ``test_cut_through_frame_across_mode_write``,
+                              ``test_tagged_frames_to_the_peer_delay_address``,
+                              ``test_disable_across_cut_through_end``,
+                              ``test_host_disable_with_frame_waiting``,
+                              ``test_mode_write_with_host_frame_waiting``,
+                              ``test_mode_write_during_interlink_frame``
 ``top_ptp_modes``      6      ``test_transparent_clock_and_peer_delay``,
                               ``test_mode_change_sweeps_residence_tables``,
                               ``test_peer_delay_through_mode_changes``,
@@ -1028,7 +1036,7 @@ Suite                  Tests  Names
                               ``test_receive_latency_write_at_the_start``,
                               ``test_transmit_latency_write_at_the_start``
 ``top_thesis``         2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                  554
+total                  562
 =====================  =====  ==============================================================================
 
 4.2 Model self-tests
