@@ -99,6 +99,10 @@ DANP_WINDOW = 5
 # a copy discarded without being sent leaves its queue within this many cycles of its end
 DISCARD_CYCLES = 200
 
+# A ring egress finishes a frame it took off its queue before a disable took effect, and that
+# frame can start on the pins up to this many cycles after the write.
+DISABLE_START = 63
+
 # A port enable written over AXI4-Lite takes effect between the write's issue and its response,
 # which the testbench records, so a frame starting this many cycles before the response may fall
 # on either side of it.
@@ -702,7 +706,7 @@ class NodeModel:
             item.swept = True
             limit = written
             if item.egress in (PORT_A, PORT_B):
-                limit = min(written, disabled.get(item.egress, written))
+                limit = min(written, disabled.get(item.egress, written) + DISABLE_START)
             if departures is None:
                 seen = (item.decided, item.decided)
             else:
@@ -752,7 +756,7 @@ class NodeModel:
                 # judged here once, so a later mode sweep leaves it alone
                 item.swept = True
             seen = departures.get(book_key(item)) if queued else None
-            if not queued or (seen is not None and seen[0] <= done):
+            if not queued or (seen is not None and seen[0] <= done + DISABLE_START):
                 kept.append(item)
                 continue
             if seen is None and self._tc_copy(item):

@@ -85,8 +85,8 @@ def test_copy_leaving_at_the_write_is_sent_to_its_end():
 
 def test_disabled_ring_egress_sends_nothing_before_the_write():
     frames = [arrival(PORT_A, 10, 0, "f0")]
-    seen = {(PORT_B, PORT_A, "f0"): (DISABLE + 5, DISABLE + 35), (PORT_IL, PORT_A, "f0"): (DISABLE + 5,
-                                                                                         DISABLE + 35)}
+    late = DISABLE + nm.DISABLE_START + 5
+    seen = {(PORT_B, PORT_A, "f0"): (late, late + 30), (PORT_IL, PORT_A, "f0"): (DISABLE + 5, DISABLE + 35)}
     node, expected = change(ring=frames, departures=seen)
     assert not on(expected, PORT_B) and drops(node, PORT_B) == (1, 1)
     # the interlink is not held by its enable, only by the sweep
