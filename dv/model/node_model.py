@@ -100,6 +100,10 @@ DANP_WINDOW = 5
 # a copy discarded without being sent leaves its queue within this many cycles of its end
 DISCARD_CYCLES = 200
 
+# A ring egress finishes a frame it took off its queue before a disable took effect, and that
+# frame can start on the pins up to this many cycles after the write.
+DISABLE_START = 63
+
 # A port enable written over AXI4-Lite takes effect between the write's issue and its response,
 # which the testbench records, so a frame starting this many cycles before the response may fall
 # on either side of it.
@@ -703,7 +707,7 @@ class NodeModel:
             item.swept = True
             limit = written
             if item.egress in (PORT_A, PORT_B):
-                limit = min(written, disabled.get(item.egress, written))
+                limit = min(written, disabled.get(item.egress, written) + DISABLE_START)
             if departures is None:
                 seen = (item.decided, item.decided)
             else:
@@ -737,6 +741,39 @@ class NodeModel:
             if entry.depart[1] > done:
                 entry.depart = (min(entry.depart[0], done), done)
 
+    def _flush_disabled(self, egress):
+        """A disabled ring port finishes the frame it is sending. Every copy queued for it that has
+        not started by the write is taken off unsent and counted as a tail drop of its class, as
+        at a mode sweep. Without observed departures every copy leaves as soon as it is decided."""
+        departures = self.departures
+        if departures is None:
+            return
+        done = self.now
+        kept = []
+        for item in self.expected:
+            queued = (item.egress == egress and item.deadline is None and not item.swept
+                      and item.decided is not None and item.decided <= done)
+            if queued:
+                # judged here once, so a later mode sweep leaves it alone
+                item.swept = True
+            seen = departures.get(book_key(item)) if queued else None
+            if not queued or (seen is not None and seen[0] <= done + DISABLE_START):
+                kept.append(item)
+                continue
+            if seen is None and self._tc_copy(item):
+                item.required = False
+                self.drops[egress][item.klass].add(0, 1)
+                kept.append(item)
+                continue
+            surely = item.required and not item.maybe
+            self.drops[egress][item.klass].add(1 if surely else 0, 1)
+            if surely:
+                self.regs[REG["IRQ_STATUS"]] |= 1 << IRQ_TAIL_DROP
+        self.expected = kept
+        for entry in self.book.entries:
+            if entry.egress == egress and entry.depart[1] > done:
+                entry.depart = (min(entry.depart[0], done), done)
+
     @staticmethod
     def _tc_copy(item):
         h = parse(item.data)
@@ -755,6 +792,8 @@ class NodeModel:
         for port in range(4):
             if old >> port & 1 and not value >> port & 1:
                 self.disabled_at[port] = self.now
+                if port in (PORT_A, PORT_B) and not (value ^ old) >> 4 & 7:
+                    self._flush_disabled(port)
             elif value >> port & 1:
                 self.disabled_at.pop(port, None)
         if (value ^ old) >> 4 & 7:
