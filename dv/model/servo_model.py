@@ -30,6 +30,9 @@ USE_LIMIT      = 200
 STEP_DELAY     = 24
 # A sample within this many cycles ahead of the stepped time may be flushed before it counts.
 SAMPLE_SLACK   = 16
+# A disable within this many cycles of the stepped time may reach the servo before or after its
+# step request, so that step may be made or dropped.
+STEP_SLACK     = 8
 # Rounds are taken about once per BURST_SPACING cycles, and a port holds BURST_PLACES samples
 # of new sequenceIds ahead of the servo.
 BURST_SPACING  = 285
@@ -561,6 +564,9 @@ class RoundResult:
     changes: list = field(default_factory=list)
     settled: bool = True
     cleared_integral: int = 0
+    # step_made is None where a disable near the step leaves either outcome
+    step_due: int = None
+    step_made: bool = True
 
     @property
     def status(self):
@@ -633,7 +639,8 @@ class Servo:
 
     def unsettle(self, cycle, epoch):
         """Rounds closed up to USE_LIMIT cycles before a disable at cycle may not have been used:
-        their steps and state changes become optional."""
+        their state changes become optional. A step still due at the disable is dropped and not
+        counted."""
         for result in reversed(self.rounds):
             if result.epoch != epoch or result.cycle < max(cycle - USE_LIMIT, self.enabled_at):
                 break
@@ -641,7 +648,24 @@ class Servo:
             for change in result.changes:
                 change.optional = True
             if result.stepped:
-                self.optional_steps += 1
+                self._drop_step(cycle, result)
+
+    def _drop_step(self, cycle, result):
+        due = result.step_due if result.step_due is not None else result.cycle + STEP_DELAY
+        latest = due + STEP_SLACK
+        # behind a round the servo may still be working on, the step comes later than its delay
+        busy = [r for r in self.rounds if r.epoch == result.epoch and result.cycle - BURST_SPACING < r.cycle
+                < result.cycle]
+        if busy:
+            latest = max(latest, result.cycle + USE_LIMIT)
+        if cycle >= latest:
+            return
+        if cycle < due - STEP_SLACK and not busy:
+            result.step_made = False
+            self.counters[STEPS] -= 1
+        else:
+            result.step_made = None
+            self.optional_steps += 1
 
     def disable(self, cycle):
         if self.state != FREE_RUN:
@@ -687,7 +711,7 @@ class Servo:
                 self._move(cycle, FREE_RUN, "missed rounds")
 
     # rounds -----------------------------------------------------------------
-    def close_round(self, cycle, samples, epoch=0):
+    def close_round(self, cycle, samples, epoch=0, step_delay=STEP_DELAY):
         """Votes and applies one round; returns its RoundResult."""
         registers = self.registers
         self.advance(cycle)
@@ -711,6 +735,7 @@ class Servo:
             reference = result_vote.reference
             if reference not in (-1, 0, 1) or abs(used) > ns_threshold(registers[STEP_THRESHOLD]):
                 result.stepped = True
+                result.step_due = cycle + step_delay
                 result.step = step_amount(reference, result_vote.value)
                 self.counters[STEPS] += 1
                 self.addend = clamp_addend(registers.nominal + self.integral)
@@ -987,9 +1012,9 @@ class ServoModel:
             used = self.substitute(*key, samples)
             if used is not None:
                 samples = used
-        result = self.servo.close_round(cycle, samples, key[0])
+        result = self.servo.close_round(cycle, samples, key[0], self.step_delay)
         if result.stepped:
-            self.step_due = cycle + self.step_delay
+            self.step_due = result.step_due
         return result.stepped
 
 

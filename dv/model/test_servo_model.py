@@ -689,8 +689,10 @@ def test_disable_goes_to_free_run():
     assert model.servo.addend_in_use() == NOMINAL
 
 
-def test_disable_within_the_use_limit_may_drop_a_step():
-    for gap, settled in ((0, False), (sv.USE_LIMIT, False), (sv.USE_LIMIT + 1, True)):
+def test_disable_behind_a_busy_servo_may_drop_a_step():
+    # the round before closed 5 cycles earlier, so the step may come up to USE_LIMIT after its close
+    for gap, settled, made in ((0, False, None), (sv.USE_LIMIT - 1, False, None), (sv.USE_LIMIT, False, True),
+                               (sv.USE_LIMIT + 1, True, True)):
         model = locked_model(ki=0x100)
         offset_round(model, 25, 4 * NS)
         integral = model.servo.integral
@@ -698,11 +700,67 @@ def test_disable_within_the_use_limit_may_drop_a_step():
         result = offset_round(model, 30, 1000 * NS + 1)
         assert result.stepped and result.state == LOCKING
         model.write(30 + gap, sv.SERVO_CTRL, 0b0111 << 1)
-        assert result.settled == settled and model.state() == FREE_RUN
+        assert result.settled == settled and result.step_made == made and model.state() == FREE_RUN
         assert result.changes[0].after == LOCKING and result.changes[0].optional == (not settled)
         assert model.counters()[sv.STEPS] == 1
-        assert model.counters(least=True)[sv.STEPS] == (1 if settled else 0)
+        assert model.counters(least=True)[sv.STEPS] == (1 if made else 0)
         assert result.integrals == ((integral,) if settled else (integral, 0))
+
+
+STEP_JUMP = 5_000_000 * NS
+
+
+def stepping_on_a(state, close=1000):
+    """A alone enabled, in `state`, then a one-step Sync 5 ms off at close, whose round steps."""
+    model = configured(sources=0b001, lock_count=1 if state == LOCKED else 3)
+    cycles = {FREE_RUN: (), LOCKING: (10,), LOCKED: (10, 400)}[state]
+    for number, cycle in enumerate(cycles, 1):
+        model.frame(cycle, SOURCE_A, sync(number, BASE + 5 * NS, two_step=False, origin=BASE))
+    assert model.state() == state
+    model.frame(close, SOURCE_A, sync(9, BASE + STEP_JUMP, two_step=False, origin=BASE))
+    result = model.rounds[-1]
+    assert result.stepped and result.cycle == close and result.step_due == close + sv.STEP_DELAY
+    return model, result
+
+
+def test_disable_while_a_step_is_due_drops_it_uncounted():
+    for state in (FREE_RUN, LOCKING, LOCKED):
+        model, result = stepping_on_a(state)
+        rounds = len(model.rounds)
+        model.write(result.step_due - sv.STEP_SLACK - 1, sv.SERVO_CTRL, 0b0001 << 1)
+        model.finish(result.step_due + 500)
+        assert result.step_made is False and model.last_step is None
+        assert model.counters()[sv.STEPS] == 0 and model.counters(least=True)[sv.STEPS] == 0
+        assert model.state() == FREE_RUN and model.changes[-1].cause == "disabled"
+        # the round is still reported, with its step flagged
+        assert len(model.rounds) == rounds and result.status & sv.STATUS_STEPPED
+
+
+def test_disable_near_the_stepped_time_leaves_either_outcome():
+    for gap in (-sv.STEP_SLACK, 0, sv.STEP_SLACK - 1):
+        model, result = stepping_on_a(LOCKED)
+        model.write(result.step_due + gap, sv.SERVO_CTRL, 0b0001 << 1)
+        assert result.step_made is None and model.state() == FREE_RUN
+        assert model.counters()[sv.STEPS] == 1 and model.counters(least=True)[sv.STEPS] == 0
+
+
+def test_disable_after_the_step_keeps_its_count():
+    for gap in (sv.STEP_SLACK, sv.USE_LIMIT, sv.USE_LIMIT + 100):
+        model, result = stepping_on_a(LOCKED)
+        model.write(result.step_due + gap, sv.SERVO_CTRL, 0b0001 << 1)
+        assert result.step_made is True and model.last_step == result.step_due
+        assert model.counters()[sv.STEPS] == 1 and model.counters(least=True)[sv.STEPS] == 1
+        assert [c.after for c in model.changes if c.cycle >= result.cycle] == [LOCKING, FREE_RUN]
+
+
+def test_bench_step_delay_sets_the_due_cycle():
+    model = configured(sources=0b001)
+    model.step_delay = 40
+    model.frame(1000, SOURCE_A, sync(1, BASE + STEP_JUMP, two_step=False, origin=BASE))
+    result = model.rounds[-1]
+    assert result.step_due == 1040
+    model.write(1040 - sv.STEP_SLACK - 1, sv.SERVO_CTRL, 0b0001 << 1)
+    assert result.step_made is False and model.counters()[sv.STEPS] == 0
 
 
 def test_disable_within_the_use_limit_may_drop_an_offset():
