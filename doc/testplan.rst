@@ -987,7 +987,7 @@ Suite                  Tests  Names
                               ``test_disable_just_after_a_close``, ``test_disable_while_step_due``,
                               ``test_locking_falls_back_to_free_run``, ``test_pps_age_and_step``,
                               ``test_sample_just_after_a_step``
-``top_servo_faults``   21     ``test_ring_a_drifts_slowly``, ``test_two_sources_split``,
+``top_servo_faults``   25     ``test_ring_a_drifts_slowly``, ``test_two_sources_split``,
                               ``test_two_sources_collude``, ``test_ring_a_flaps_every_round``,
                               ``test_follow_up_loss_with_ring_b_silent``, ``test_lone_ring_b_off_in_phase``,
                               ``test_grandmaster_returns_with_other_times``,
@@ -1000,7 +1000,11 @@ Suite                  Tests  Names
                               ``test_rounds_queued_behind_a_servo_step``,
                               ``test_burst_of_nine_one_step_syncs``, ``test_burst_of_ten_one_step_syncs``,
                               ``test_untagged_syncs_on_ring_b``,
-                              ``test_sync_start_lanes_around_a_servo_step``
+                              ``test_sync_start_lanes_around_a_servo_step``,
+                              ``test_disable_while_step_due_in_free_run``,
+                              ``test_disable_while_step_due_in_locking``,
+                              ``test_disable_while_step_due_in_locked``,
+                              ``test_disable_after_a_servo_step``
 ``top_smoke``          3      ``test_registers_after_reset``, ``test_ring_to_ring_and_interlink``,
                               ``test_interlink_to_rings``
 ``top_supervision``    21     ``test_frames_every_mode``, ``test_proxy_frames_both_redbox_modes``,

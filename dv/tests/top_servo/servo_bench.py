@@ -486,8 +486,9 @@ class ServoBench:
             cycle, state = change.cycle, change.after
             if change.optional:
                 continue
+            # a state the block already showed counts, because a dropped step may leave it there
             if cycle < self.now() - STATE_SLACK and not any(
-                    s == state and cycle <= c <= cycle + STATE_SLACK for c, s in seen):
+                    s == state and cycle <= c <= cycle + STATE_SLACK for c, _, s in self.states):
                 errors.append("the model enters %s at cycle %d, the block does not within %d cycles (seen %s)"
                               % (sv.STATE_NAMES[state], cycle, STATE_SLACK,
                                  [sv.STATE_NAMES[s] for s in seen_states]))

@@ -138,8 +138,8 @@ class FaultBench(ServoBench):
             if bool(read["irq"] & sv.IRQ_REJECT) != reject:
                 errors.append("%s: bit 11 %d, model %d (rounds %s)" % (
                     where, bool(read["irq"] & sv.IRQ_REJECT), reject, [r.number for r in rounds]))
-            certain = any(r.changes for r in rounds)
-            possible = certain
+            certain = any(not c.optional for r in rounds for c in r.changes)
+            possible = any(r.changes for r in rounds)
             for change in model.changes:
                 if id(change) in round_changes or change.optional or change.cause == "reset":
                     continue
@@ -162,17 +162,21 @@ class FaultBench(ServoBench):
         return self.env.resets[epoch] if epoch < len(self.env.resets) else 0
 
     def compare_round_counters(self, model):
-        """REJECT, NO_MAJORITY and STEPS after each round against the model's rounds up to it."""
+        """REJECT, NO_MAJORITY and STEPS after each round against the model's rounds up to it. A
+        step that a disable may have dropped counts either way."""
         errors = []
         for read in self.irq_reads:
             rounds = [r for r in model.rounds if r.epoch == read["epoch"] and r.number <= read["count"]]
             expected = [sum(1 for r in rounds if r.vote.rejected == s) for s in range(3)]
             expected.append(sum(1 for r in rounds if r.vote.no_majority))
-            expected.append(sum(1 for r in rounds if r.stepped))
+            expected.append(sum(1 for r in rounds if r.stepped and r.step_made))
+            either = sum(1 for r in rounds if r.stepped and r.step_made is None)
             for index, value, want in zip(ROUND_COUNTERS, read["counters"], expected):
-                if value != want:
-                    errors.append("after round %d (epoch %d): %s %d, model %d" % (
-                        read["count"], read["epoch"], sv.COUNTER_NAMES[index], value, want))
+                low, high = want, want + (either if index == sv.STEPS else 0)
+                if not low <= value <= high:
+                    errors.append("after round %d (epoch %d): %s %d, model %s" % (
+                        read["count"], read["epoch"], sv.COUNTER_NAMES[index], value,
+                        want if low == high else "%d or %d" % (low, high)))
         return errors
 
     # messages without a host copy ---------------------------------------------------

@@ -7,9 +7,9 @@ from cocotb.triggers import FallingEdge
 import node_model as nm
 import servo_model as sv
 import tm_ptp
-from fault_bench import (CLOCK_STATE, INTERVAL, IRQ_STATUS, LOCKED_BY, PPS_WIDTH, QUICK, RATE, SECONDS, FaultBench,
-                         PerSequence, locked_bench)
-from servo_bench import POLL, RX_DELAY, STEP_DELAY, Snapshot, signed64
+from fault_bench import (CLOCK_STATE, FAR, INTERVAL, IRQ_STATUS, LOCKED_BY, PPS_WIDTH, QUICK, RATE, SECONDS,
+                         FaultBench, PerSequence, locked_bench)
+from servo_bench import POLL, RX_DELAY, STEP_DELAY, ServoBench, Snapshot, signed64
 from servo_model import SECOND, UNIT
 from tm_ptp import FOLLOW_UP
 from tm_grandmaster import GM_MAC, clock_at_second
@@ -1170,3 +1170,167 @@ async def test_sync_start_lanes_around_a_servo_step(dut):
     lanes = sorted({(lane, entry.record.sfd[0] - close - bench.step_delay)
                     for entry, lane, _, close, _, final in placed if final})
     assert lanes == [(0, -1), (0, 0), (1, 0), (1, 1), (2, 0), (3, 0)], "placements %s" % lanes
+
+
+# -----------------------------------------------------------------------------
+# Disable while a servo step is due
+# -----------------------------------------------------------------------------
+STEP_OFF = ns(5_000_000)
+# Write responses counted from the Terminate of the stepping Sync. The block's step request
+# falls inside the sweep, so the disable meets it in every cycle around it, and the first
+# response is early enough for the model to drop the step for certain.
+RESPONSES = (26,) + tuple(range(34, 45))
+# sequenceIds of the stepping Syncs, far from the grandmaster's own
+STEP_SEQUENCE = 0x4000
+
+
+def ptp_stepped(offset):
+    """Whether a probe (PTP time less the grandmaster's) shows the 5 ms step made."""
+    if offset is not None and abs(offset) < ns(1_000):
+        return False
+    if offset is not None and abs(offset + STEP_OFF) < ns(1_000):
+        return True
+    raise AssertionError("PTP time %s ns from the grandmaster's, neither stepped nor kept"
+                         % (offset / UNIT if offset is not None else None))
+
+
+async def source_a_bench(dut, name, state):
+    config = dict(QUICK)
+    if state == sv.LOCKING:
+        config[sv.LOCK_COUNT] = 100
+    bench = FaultBench(dut, name)
+    await bench.start(clock_at_second(SECONDS, FAR, RATE), two_step=False, pps=False, phc_offset=20 * UNIT,
+                      config=config)
+    await bench.cycles(400)
+    return bench
+
+
+async def enable_into(bench, state):
+    """PTP time set 20 ns from the grandmaster's, source A alone enabled, and the servo brought
+    to `state` between two Syncs of A."""
+    gm = bench.gm
+    await bench.set_phc(gm.time_at_cycle(bench.now()) + 20 * UNIT)
+    if state == sv.FREE_RUN:
+        await bench.until(gm.next_tick() + 600)
+        await bench.enable(SOURCE_A)
+        await bench.cycles(POLL + 20)
+    else:
+        await bench.enable(SOURCE_A)
+        await bench.wait_state(state, 8 * INTERVAL)
+        await bench.wait_rounds(1)
+        await bench.until(gm.next_tick() + 800)
+    assert bench.state() == state, "SERVO_STATE %s before the step" % sv.STATE_NAMES[bench.state()]
+
+
+async def step_and_disable(bench, sequence, response=None):
+    """A one-step Sync on A 5 ms off, clear of the grandmaster's own, so its round steps. SERVO_CTRL
+    is then written 0x2 with its response `response` cycles after the Sync's Terminate, or once
+    the stepping round has been read when response is None. Returns what the block showed."""
+    env = bench.env
+    gm = bench.gm
+    await bench.pause()
+    started = bench.now()
+    latency = await env.write(sv.SERVO_DOMAIN, 0) - started
+    entry = await gm.send_sync(nm.PORT_A, sequence, shift=STEP_OFF)
+    while not entry.record.sent:
+        await bench.cycles(1)
+    end = entry.record.end
+    if response is not None:
+        await bench.until(end + response - latency)
+        placed = await env.write(sv.SERVO_CTRL, SOURCE_A << 1)
+        assert placed == end + response, "write response %d cycles after the Terminate, %d wanted" % (
+            placed - end, response)
+    bench.resume()
+    await bench.wait_rounds(1)
+    if response is None:
+        await bench.disable()
+    await bench.wait_state(sv.FREE_RUN, 2 * INTERVAL)
+    _, offset = await bench.probe()
+    seen = {"sequence": entry.sequence, "response": response, "cycle": bench.now(),
+            "stepped": ptp_stepped(offset), "steps": await env.read(sv.counter_offset(sv.STEPS)),
+            "count": await env.read(sv.ROUND_COUNT), "state": await env.read(sv.SERVO_STATE) & 7}
+    bench.log.info("disable %s: PTP time %.1f ns from the grandmaster's, STEPS %d, ROUND_COUNT %d",
+                   "after the report" if response is None else "%d cycles after the Terminate" % response,
+                   offset / UNIT, seen["steps"], seen["count"])
+    return seen
+
+
+def check_disables(model, cases):
+    """Each case against the model. Where the model leaves the step to the disable's exact cycle,
+    the block's PTP time tells which happened, and STEPS must agree with it."""
+    outcome = {}
+    for case in cases:
+        result = next((r for r in model.rounds if sequence_of(model, r) == case["sequence"]), None)
+        assert result is not None and result.stepped, "the Sync %d made no stepping round in the model" % (
+            case["sequence"])
+        made = case["stepped"] if result.step_made is None else result.step_made
+        assert case["stepped"] == made, "disable at %s: PTP time %s, the model %s the step" % (
+            case["response"], "stepped" if case["stepped"] else "kept", "makes" if made else "drops")
+        outcome[result.number] = made
+        steps = 0
+        for earlier in model.rounds:
+            if earlier.stepped and earlier.number <= result.number:
+                decided = earlier.step_made if earlier.step_made is not None else outcome.get(earlier.number)
+                assert decided is not None, "round %d steps with no outcome to match" % earlier.number
+                steps += decided
+        assert case["steps"] == steps, "disable at %s: STEPS %d, model %d with the step %s" % (
+            case["response"], case["steps"], steps, "made" if made else "dropped")
+        assert case["count"] == result.number, "disable at %s: ROUND_COUNT %d, model %d" % (
+            case["response"], case["count"], result.number)
+        state = ServoBench.state_at(model, case["cycle"])
+        assert case["state"] == state, "disable at %s: SERVO_STATE %s, model %s" % (
+            case["response"], sv.STATE_NAMES[case["state"]], sv.STATE_NAMES[state])
+    return outcome
+
+
+async def disable_while_step_due(dut, name, state):
+    bench = await source_a_bench(dut, name, state)
+    cases = []
+    for number, response in enumerate(RESPONSES):
+        await enable_into(bench, state)
+        cases.append(await step_and_disable(bench, STEP_SEQUENCE + number, response))
+    model = await bench.check()
+    check_disables(model, cases)
+    certain = [r for r in model.rounds if r.stepped and r.step_made is False]
+    assert certain, "the model drops no step for certain in the sweep"
+    dropped = [c["response"] for c in cases if not c["stepped"]]
+    bench.log.info("step dropped with the response at %s, made at %s", dropped,
+                   [c["response"] for c in cases if c["stepped"]])
+    assert dropped, "every disable of the sweep came after the step request"
+    before = [r.state_before for r in model.rounds if r.stepped]
+    assert before == [state] * len(RESPONSES), "stepping rounds from %s" % [sv.STATE_NAMES[s] for s in before]
+
+
+@cocotb.test()
+async def test_disable_while_step_due_in_free_run(dut):
+    """Source A alone, FREE_RUN: a one-step Sync 5 ms off makes a stepping round, and SERVO_CTRL
+    is written 0x2 with its response 26 and 34 to 44 cycles after the Sync's Terminate. A step
+    still due at the disable is dropped and not counted (interface specification, section 6):
+    PTP time kept, FREE_RUN, STEPS without it, the round reported and counted in ROUND_COUNT.
+    A step made before the disable is counted. Every register as the model gives."""
+    await disable_while_step_due(dut, "disable_step_due_free_run", sv.FREE_RUN)
+
+
+@cocotb.test()
+async def test_disable_while_step_due_in_locking(dut):
+    """The same sweep of disables while LOCKING."""
+    await disable_while_step_due(dut, "disable_step_due_locking", sv.LOCKING)
+
+
+@cocotb.test()
+async def test_disable_while_step_due_in_locked(dut):
+    """The same sweep of disables while LOCKED."""
+    await disable_while_step_due(dut, "disable_step_due_locked", sv.LOCKED)
+
+
+@cocotb.test()
+async def test_disable_after_a_servo_step(dut):
+    """LOCKED with source A alone, the same stepping Sync, and the disable written once the
+    stepping round has been read: PTP time stepped by 5 ms and the step counted in STEPS, as
+    the model gives."""
+    bench = await source_a_bench(dut, "disable_after_step", sv.LOCKED)
+    await enable_into(bench, sv.LOCKED)
+    case = await step_and_disable(bench, STEP_SEQUENCE)
+    model = await bench.check()
+    outcome = check_disables(model, [case])
+    assert list(outcome.values()) == [True] and case["stepped"], "the step was not made"
