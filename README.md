@@ -217,7 +217,6 @@ source overtake it there, so that copy then protects nothing.
 | Frames across a mode change at line rate | a ring frame that ends after the mode write leaves its duplicate-table entry behind, so the other ring's copy of that number is judged a duplicate in the new mode and not delivered (design review V10, `top_release3_gaps.test_mode_change_under_traffic_restart`, which also shows a node-model error in the order of an optional frame near the re-enable). The specification does not say whether a frame still arriving at a disable is queued; the block receives it to its end and queues it only at egresses still enabled when its destinations are chosen |
 | Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, a third slot is in use from about the 12th such verdict in a row, all four from about the 24th, and a header finds no slot at about the 35th; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
 | Committing register | each ring port holds one good frame waiting for its COMMIT, and relies on the fate timing of interface section 3.5 (a fate at least 9 cycles after its verdict) to commit it before the port's next good fate; a checker assertion guards it |
-| Servo step counted at a disable | a disable whose write response comes 39 cycles after the Terminate of a one-step Sync that makes a stepping round drops the step but counts it in `STEPS`, in FREE_RUN, LOCKING and LOCKED, against interface specification section 6 (`top_servo_faults.test_disable_while_step_due_in_free_run`, `_in_locking` and `_in_locked`) |
 | Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
 | Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
