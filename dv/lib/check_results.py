@@ -6,8 +6,23 @@
 
 import argparse
 import os
+import subprocess
 import sys
 import xml.etree.ElementTree as ET
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+# a suite's tests as cocotb itself finds them, one "skip fullname name" line each
+DISCOVER = """
+import sys
+import cocotb
+cocotb.RANDOM_SEED = 0
+from cocotb.regression import RegressionManager
+manager = RegressionManager()
+manager.discover_tests(*sys.argv[1:])
+for test in manager._test_queue:
+    print(int(bool(test.skip)), test.fullname, test.name)
+"""
 
 
 def load_known(path):
@@ -23,6 +38,32 @@ def load_known(path):
     return known
 
 
+def suite_tests(suite_dir):
+    """(skipped, full name, name) of every test of a suite, or None when they cannot be listed."""
+    config = os.path.join(suite_dir, "suite.cfg")
+    if not os.path.exists(config):
+        return None
+    text = subprocess.run(["bash", "-c", 'MODULES=""; . "$1"; echo "$MODULES"', "-", config],
+                          stdout=subprocess.PIPE, text=True).stdout
+    modules = text.replace(",", " ").split()
+    if not modules:
+        return None
+    paths = [os.path.abspath(suite_dir), os.path.join(ROOT, "dv", "lib"), os.path.join(ROOT, "dv", "model")]
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
+    proc = subprocess.run([sys.executable, "-c", DISCOVER] + modules, stdout=subprocess.PIPE,
+                          stderr=subprocess.DEVNULL, text=True, env=env)
+    if proc.returncode != 0:
+        return None
+    tests = []
+    for line in proc.stdout.splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            return None
+        tests.append((fields[0] != "0", fields[1], fields[2]))
+    return tests or None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", required=True)
@@ -31,6 +72,7 @@ def main():
     parser.add_argument("--log", nargs="+", required=True)
     parser.add_argument("--exit-code", nargs="+", type=int, required=True)
     parser.add_argument("--known")
+    parser.add_argument("--suite-dir", help="folder of the cocotb suite, to list its tests")
     parser.add_argument("--plain", action="store_true", help="no cocotb results file")
     args = parser.parse_args()
     if len(args.log) != len(args.exit_code) or (args.results and len(args.results) != len(args.log)):
@@ -58,17 +100,23 @@ def main():
         else:
             passed = 1
     else:
-        listed = [name for name in known if name.startswith(args.suite + ".")]
-        if not results and listed:
-            # the whole suite is a listed known issue: it failed to build or run
-            known_failed = len(listed)
-            print("KNOWN  %s: no results file (simulator exit code %d); %d tests listed as known issues"
-                  % (args.suite, exit_code, len(listed)))
+        tests = suite_tests(args.suite_dir) if (args.suite_dir and not results) else None
+        unlisted = ["%s.%s" % (args.suite, name) for _, _, name in tests or []
+                    if "%s.%s" % (args.suite, name) not in known]
+        if not results and tests and not unlisted:
+            # every test of the suite is a listed known issue, and the run left no results
+            known_failed = len(tests)
+            print("KNOWN  %s: no results file (simulator exit code %d); all %d tests listed as known issues"
+                  % (args.suite, exit_code, len(tests)))
             for line in logs[0].splitlines()[-5:]:
                 print("       " + line)
         elif not results:
             failed += 1
             problems.append("no results file (simulator exit code %d)" % exit_code)
+            if args.suite_dir and tests is None:
+                problems.append("tests of %s could not be listed" % args.suite_dir)
+            for name in unlisted:
+                problems.append("not a known issue: %s" % name)
         else:
             cases = []
             for index, path in enumerate(args.results):
@@ -105,9 +153,7 @@ def main():
                     passed += 1
                     if name in known:
                         print("NOTE   %s is listed as a known issue but passed" % name)
-        if assertion_lines and known_failed and not results:
-            pass
-        elif assertion_lines:
+        if assertion_lines:
             failed += 1
             problems.append("assertion or error messages in the log:")
             problems.extend("  " + l for l in assertion_lines[:10])

@@ -16,25 +16,13 @@ import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 
+from check_results import suite_tests
 from job_slots import JobSlots
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 # files of a run that are merged or judged, not copied
 RUN_FILES = ("results.xml", "sim.log", "coverage.dat", "exit_code", "summary.txt")
-
-# a suite's tests as cocotb itself finds them, one "skip fullname" line each
-DISCOVER = """
-import sys
-import cocotb
-cocotb.RANDOM_SEED = 0
-from cocotb.regression import RegressionManager
-manager = RegressionManager()
-manager.discover_tests(*sys.argv[1:])
-for test in manager._test_queue:
-    print(int(bool(test.skip)), test.fullname)
-"""
-
 
 class Job:
     def __init__(self, name, command, out_dir, estimate, env=None, after=()):
@@ -63,32 +51,13 @@ class Job:
 # -----------------------------------------------------------------------------
 # Suites and their tests
 # -----------------------------------------------------------------------------
-def suite_modules(suite):
-    text = subprocess.run(["bash", "-c", 'MODULES=""; . "$1/suite.cfg"; echo "$MODULES"', "-",
-                           os.path.join("dv", "tests", suite)], stdout=subprocess.PIPE, text=True).stdout
-    return text.replace(",", " ").split()
-
-
 def discover(suite):
     """Test names of a suite, or None when they cannot be listed or one is skipped."""
-    modules = suite_modules(suite)
-    if not modules:
+    tests = suite_tests(os.path.join("dv", "tests", suite))
+    # a test filter runs skipped tests, so such a suite stays whole
+    if tests is None or any(skipped for skipped, _, _ in tests):
         return None
-    paths = [os.path.join("dv", "tests", suite), os.path.join("dv", "lib"), os.path.join("dv", "model")]
-    env = dict(os.environ)
-    env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
-    proc = subprocess.run([sys.executable, "-c", DISCOVER] + modules, stdout=subprocess.PIPE,
-                          stderr=subprocess.DEVNULL, text=True, env=env)
-    if proc.returncode != 0:
-        return None
-    tests = []
-    for line in proc.stdout.splitlines():
-        skip, _, name = line.partition(" ")
-        if skip != "0":
-            # a test filter runs skipped tests, so such a suite stays whole
-            return None
-        tests.append(name)
-    return tests or None
+    return [fullname for _, fullname, _ in tests]
 
 
 def read_times(paths):
@@ -202,6 +171,7 @@ def merge_shards(suite, suite_dir, shard_dirs, known, summary):
                        stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
 
     command = [sys.executable, os.path.join(HERE, "check_results.py"), "--suite", suite,
+               "--suite-dir", os.path.join("dv", "tests", suite),
                "--results"] + results + ["--log"] + logs + ["--exit-code"] + [str(c) for c in codes]
     if known:
         command += ["--known", known]

@@ -71,7 +71,7 @@ if [ ! -x "$mdir/Vtop" ]; then
     cp "$mdir.log" "$build/sim.log" 2>/dev/null
     echo "Error: Verilator build of $TOP failed, see $mdir.log" >> "$build/sim.log"
     echo 1 > "$build/exit_code"
-    python3 dv/lib/check_results.py --suite "$(basename "$suite")" --results "$build/results.xml" \
+    python3 dv/lib/check_results.py --suite "$(basename "$suite")" --suite-dir "$suite" --results "$build/results.xml" \
         --log "$build/sim.log" --exit-code 1
     exit 1
 fi
@@ -95,5 +95,5 @@ cd "$root"
 if [ ! -s "$build/coverage.dat" ]; then
     echo "Error: no coverage data written" >> "$build/sim.log"
 fi
-python3 dv/lib/check_results.py --suite "$(basename "$suite")" --results "$build/results.xml" \
+python3 dv/lib/check_results.py --suite "$(basename "$suite")" --suite-dir "$suite" --results "$build/results.xml" \
     --log "$build/sim.log" --exit-code "$rc" --known dv/known_issues.txt
