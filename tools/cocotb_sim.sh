@@ -42,5 +42,5 @@ poppy sim "${args[@]}" -I "$root/rtl/include" --top "$TOP" --timescale 1ns/1ps \
 rc=$?
 echo "$rc" > "$build/exit_code"
 cd "$root"
-python3 dv/lib/check_results.py --suite "$(basename "$suite")" --results "$build/results.xml" \
+python3 dv/lib/check_results.py --suite "$(basename "$suite")" --suite-dir "$suite" --results "$build/results.xml" \
     --log "$build/sim.log" --exit-code "$rc" --known dv/known_issues.txt
