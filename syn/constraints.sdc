@@ -8,18 +8,21 @@
 # 312.5 MHz, the 32-bit XGMII word rate of a 10GBASE-R port. Units are ps.
 set clock_period 3200
 create_clock -name clk -period $clock_period [get_ports clk]
+set_input_transition 30 [get_ports clk]
 
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
 # The PCS, the switch fabric and the host bus are synchronous neighbours on
-# the same clock. Each side of a port gets 40 % of the period for its own
-# logic and wiring, which leaves 20 % for skew and the flop overheads. The
-# minimum delays are 0 because the neighbours launch and capture on the same
-# edge, so hold is checked against an input that changes right after it.
-set input_max  [expr {0.4 * $clock_period}]
+# the same clock. Each side of a port gets 40 % of the period and 20 % is
+# kept for skew and the flop overheads between them. The reserve is charged
+# to the port delays, so the block keeps exactly its 40 % at every port and
+# register-to-register paths keep the whole period. The minimum delays are 0
+# because the neighbours launch and capture on the same edge.
+set block_share 0.4
+set input_max  [expr {(1.0 - $block_share) * $clock_period}]
 set input_min  0
-set output_max [expr {0.4 * $clock_period}]
+set output_max [expr {(1.0 - $block_share) * $clock_period}]
 set output_min 0
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
@@ -30,3 +33,12 @@ set_input_delay  -clock clk -max $input_max  $data_inputs
 set_input_delay  -clock clk -min $input_min  $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Port electrical environment
+# -----------------------------------------------------------------------------
+# Every input is driven by an X2 buffer whose own input slews at 30 ps. An
+# output drives about 100 um of chip-level wire (0.17 fF/um) and one buffer.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+    -input_transition_rise 30 -input_transition_fall 30 $data_inputs
+set_load 18 [all_outputs]

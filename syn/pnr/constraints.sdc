@@ -8,14 +8,19 @@
 # 312.5 MHz in ps, the XGMII word rate of a 10GBASE-R port
 set clock_period 3200
 create_clock -name clk -period $clock_period [get_ports clk]
+set_input_transition 30 [get_ports clk]
 
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
 # Every neighbour runs on the same clock. Each side of a port gets 40 % of the
-# period at the slow corner.
-set input_max  [expr {0.4 * $clock_period}]
-set output_max [expr {0.4 * $clock_period}]
+# period at the slow corner and 20 % is kept for skew and the flop overheads
+# between them. The reserve is charged to the maximum port delays, so the unit
+# keeps exactly its 40 % at every port and register-to-register paths keep
+# the whole period.
+set block_share 0.4
+set input_max  [expr {(1.0 - $block_share) * $clock_period}]
+set output_max [expr {(1.0 - $block_share) * $clock_period}]
 
 # Every neighbour is a register on the chip clock tree, balanced with this
 # unit's own registers, so a port changes no earlier than a register's clock
@@ -43,3 +48,12 @@ set_input_delay  -clock clk -max $input_max  $data_inputs
 set_input_delay  -clock clk -min $port_hold  -reference_pin $tree_reference $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min [expr {-$port_hold}] -reference_pin $tree_reference [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Port electrical environment
+# -----------------------------------------------------------------------------
+# Every input is driven by an X2 buffer whose own input slews at 30 ps. An
+# output drives about 100 um of chip-level wire (0.17 fF/um) and one buffer.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+    -input_transition_rise 30 -input_transition_fall 30 $data_inputs
+set_load 18 [all_outputs]
