@@ -148,7 +148,7 @@ run_unit() {
     [ -s "$out/$top.v" ] || { fail "no netlist written"; return 1; }
 
     # results
-    local cells registers area slack start end estimate register_slack
+    local cells registers area slack start end estimate register_slack violations
     cells=$(summary_field "$out/results.txt" cells)
     registers=$(summary_field "$out/results.txt" registers)
     area=$(summary_field "$out/results.txt" area)
@@ -156,6 +156,7 @@ run_unit() {
     start=$(sed -n 's/^Startpoint \([^,]*\),.*/\1/p' "$out/worst_path.txt" | head -n 1)
     end=$(sed -n 's/^Endpoint \([^,]*\),.*/\1/p' "$out/worst_path.txt" | head -n 1)
     register_slack=$(sed -n 's/^Endpoint .*, slack \([-0-9.]*\), from .*/\1/p' "$out/register_endpoints.txt" | head -n 1)
+    violations=$(grep -c '^Endpoint' "$out/violations.txt" 2>/dev/null)
     estimate=$(sed -n 's/.*FLOW-040.* met with \([0-9.]*\) ps to spare.*/\1/p; s/.*FLOW-040.* missed by \([0-9.]*\) ps.*/-\1/p' "$log" | head -n 1)
 
     local macro_area warnings
@@ -184,6 +185,7 @@ run_unit() {
         echo "slack $slack"
         echo "register_slack $register_slack"
         echo "estimate_slack $estimate"
+        echo "violations ${violations:-0}"
         echo "startpoint $start"
         echo "endpoint $end"
         grep -q 'FLOW-042' "$log" && echo "note clock out of reach (FLOW-042)"

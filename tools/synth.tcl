@@ -55,6 +55,7 @@ report_results              > $out/results.txt
 report_checks -path_count 1 > $out/worst_path.txt
 report_checks -path_count 30 -format end > $out/endpoints.txt
 report_checks -from [all_registers -clock_pins] -path_count 30 -format end > $out/register_endpoints.txt
+report_checks -path_count 2000 -slack_max 0 -format end > $out/violations.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_cell_usage           > $out/cells.txt
 report_memories             > $out/memories.txt
