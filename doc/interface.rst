@@ -1665,11 +1665,14 @@ write was ignored.
 ===========================
 
 Reset clears every register to its reset value and every control state and
-pointer in the block. While ``rst`` is high and until initialization is done,
-no port accepts a transfer: ``s_il_tready`` and ``s_host_tready`` are low,
-``m_il_tvalid`` and ``m_host_tvalid`` are low, XGMII transmit sends Idles,
-and ring input is ignored. The AXI4-Lite slave is the exception and accepts
-a transfer in the first cycle after ``rst`` falls.
+pointer in the block. From the first clock edge at which ``rst`` is high
+until initialization is done, no port accepts a transfer: ``s_il_tready``
+and ``s_host_tready`` are low, ``m_il_tvalid`` and ``m_host_tvalid`` are low,
+XGMII transmit sends Idles, and ring input is ignored. These outputs are
+registers, so in the first cycle of a reset they still hold their values
+from before it. The AXI4-Lite slave is the exception. Its ready outputs are
+high from that edge, while AXI4 holds the master's valid outputs low, and it
+accepts a transfer in the first cycle after ``rst`` falls.
 
 After reset the block sweeps the duplicate table and the node table invalid
 and builds the free list of the buffer. ``STATUS`` bit 0 rises when this is done, no later than

@@ -51,7 +51,7 @@ module tm_axis_rx_chk (
   // Ingress handshake
   // ---------------------------------------------------------------------------
   a_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !s_axis_tready);
+  assert property (@(posedge clk) $past(rst) |-> !s_axis_tready);
 
   a_ready_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_axis_tready);

@@ -30,7 +30,7 @@ module tm_axis_tx_chk (
   // AXI4-Stream master rules
   // ---------------------------------------------------------------------------
   a_valid_in_reset :
-  assert property (@(posedge clk) rst |-> !m_axis_tvalid);
+  assert property (@(posedge clk) $past(rst) |-> !m_axis_tvalid);
 
   a_valid_held :
   assert property (@(posedge clk) disable iff (rst)

@@ -26,10 +26,11 @@ module tm_hsr_engine_chk (
 
   localparam [31:0] IDLE_D = 32'h0707_0707;
 
-  // no stream port takes or offers a transfer in reset or before initialization
+  // no stream port takes or offers a transfer from the first edge of a reset
+  // or before initialization
   a_stream_quiet :
   assert property (@(posedge clk)
-      (rst || !init_done) |-> !s_il_tready && !s_host_tready && !m_il_tvalid && !m_host_tvalid);
+      ($past(rst) || (!rst && !init_done)) |-> !s_il_tready && !s_host_tready && !m_il_tvalid && !m_host_tvalid);
 
   // ring transmit sends idles until initialization is done
   a_ring_idle_a :

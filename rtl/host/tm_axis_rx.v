@@ -234,8 +234,7 @@ module tm_axis_rx (
     end
   end
 
-  // hold off the source in the first cycle of a reset too
-  assign s_axis_tready = ready_reg & ~rst;
+  assign s_axis_tready = ready_reg;
   assign m_valid       = (count_reg != 2'd0);
   assign m_data        = entry0_reg[`TM_DATA_W-1:0];
   assign m_keep        = entry0_reg[`TM_DATA_W+:`TM_KEEP_W];

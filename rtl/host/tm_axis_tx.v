@@ -110,8 +110,7 @@ module tm_axis_tx #(
   end
 
   assign s_ready       = ready_reg;
-  // no beat is offered in the first cycle of a reset either
-  assign m_axis_tvalid = (count_reg != 2'd0) & ~rst;
+  assign m_axis_tvalid = (count_reg != 2'd0);
   assign m_axis_tdata  = entry0_reg[`TM_DATA_W-1:0];
   assign m_axis_tkeep  = entry0_reg[`TM_DATA_W+:`TM_KEEP_W];
   assign m_axis_tlast  = entry0_reg[`TM_DATA_W+`TM_KEEP_W];

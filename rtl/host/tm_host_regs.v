@@ -225,7 +225,7 @@ module tm_host_regs (
 
   wire        aw_take = s_axil_awvalid & s_axil_awready;
   wire        w_take = s_axil_wvalid & s_axil_wready;
-  wire        write_fire = aw_held_reg & w_held_reg & (~bvalid_reg | s_axil_bready);
+  wire        write_fire = aw_held_reg & w_held_reg & ~bvalid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -250,10 +250,11 @@ module tm_host_regs (
     end
   end
 
-  // the slave holds off every channel while in reset, and is ready in the
-  // first cycle after it
-  assign s_axil_awready = ~rst & ~aw_held_reg;
-  assign s_axil_wready  = ~rst & ~w_held_reg;
+  // The readies are registers so that no path runs from rst to an output.
+  // They rise at the first edge of a reset, which AXI4 allows because the
+  // master holds its valids low, and stay high into the first cycle after it.
+  assign s_axil_awready = ~aw_held_reg;
+  assign s_axil_wready  = ~w_held_reg;
   assign s_axil_bvalid  = bvalid_reg;
   assign s_axil_bresp   = RESP_OKAY;
 
@@ -419,7 +420,7 @@ module tm_host_regs (
 
   wire [15:0] rq = {rd_addr_s2_reg, 2'b00};
 
-  assign s_axil_arready = ~rst & ~ar_held_reg;
+  assign s_axil_arready = ~ar_held_reg;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = RESP_OKAY;

@@ -64,12 +64,17 @@ class BeatMonitor:
 
     async def run(self):
         dut = self.dut
+        past_reset = 0
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             ready = int(dut.rx_axis_tready.value)
-            if int(dut.rst.value) or not int(dut.init_done.value):
+            reset = int(dut.rst.value)
+            # tready is a register, so it drops at the first edge of a reset
+            if past_reset or (not reset and not int(dut.init_done.value)):
                 self.ready_in_reset += ready
+            past_reset = reset
+            if reset or not int(dut.init_done.value):
                 continue
             if not (ready and int(dut.rx_axis_tvalid.value)):
                 continue
