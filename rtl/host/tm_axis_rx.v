@@ -110,8 +110,27 @@ module tm_axis_rx (
 
   wire [ `TM_LEN_W-1:0] len_base = start_frame ? {`TM_LEN_W{1'b0}} : in_len_reg;
   wire [ `TM_LEN_W-1:0] len_sum = len_base + {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes};
-  wire [ `TM_LEN_W-1:0] use_limit = start_frame ? limit_reg : frame_limit_reg;
-  wire                  too_long = len_sum > use_limit;
+
+  // The length test is formed from registers for every byte count, so that
+  // the beat only selects a finished compare and no adder follows tvalid.
+  wire [7:0] long_at_start;
+  wire [7:0] long_in_frame;
+
+  genvar count;
+  generate
+    for (count = 0; count < 8; count = count + 1) begin : g_long
+      localparam [`TM_LEN_W-1:0] BYTES = count;
+      wire [`TM_LEN_W-1:0] frame_sum = in_len_reg + BYTES;
+      if (count == 0) begin : g_empty
+        assign long_at_start[count] = 1'b0;
+      end else begin : g_bytes
+        assign long_at_start[count] = BYTES > limit_reg;
+      end
+      assign long_in_frame[count] = frame_sum > frame_limit_reg;
+    end
+  endgenerate
+
+  wire too_long = start_frame ? long_at_start[beat_bytes] : long_in_frame[beat_bytes];
 
   // a beat ends its frame at tlast or where it first passes the limit
   wire                  beat_ends = s_axis_tlast | too_long;

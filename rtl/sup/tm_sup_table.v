@@ -167,7 +167,9 @@ module tm_sup_table (
 
   // One read-modify-write at a time: a grant is made while no operation is in
   // its read or judge phase, so the next read always follows the last write.
-  wire       can_grant = !flush & (!op_valid_reg | (op_phase_reg == PHASE_WRITE));
+  // A grant in a reset cycle loads only op_mac_reg, op_set_reg and op_way_reg,
+  // which nothing reads before op_valid_reg is set, so rst stays off this path.
+  wire       can_grant = !(sweep_start | init_reg) & (!op_valid_reg | (op_phase_reg == PHASE_WRITE));
   wire       sweep_in_flight = op_valid_reg & (op_kind_reg == OP_SWEEP);
   wire       walk_in_flight = op_valid_reg & (op_kind_reg == OP_WALK);
   wire       sweep_ready = sweep_pending_reg & !sweep_in_flight;
