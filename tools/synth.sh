@@ -8,6 +8,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(pwd)
 platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
 threads=${SYNTH_THREADS:-4}
+effort=${SYNTH_EFFORT:-medium}
 sdc=${SYNTH_SDC:-$root/syn/constraints.sdc}
 
 # -----------------------------------------------------------------------------
@@ -136,7 +137,7 @@ run_unit() {
     rm -f "$out/elab.v"
 
     # synthesis
-    SYNTH_TOP=$top SYNTH_OUT=$out SYNTH_SDC=$sdc SYNTH_THREADS=$threads \
+    SYNTH_TOP=$top SYNTH_OUT=$out SYNTH_SDC=$sdc SYNTH_THREADS=$threads SYNTH_EFFORT=$effort \
     SYNTH_LIBS="$libs" SYNTH_MACRO_LIBS="${macro_libs[*]}" \
     SYNTH_LEFS="$tech_lef $sc_lef ${macro_lefs[*]}" SYNTH_DONT_USE="$dont_use" \
     SYNTH_INCLUDES="${includes[*]}" SYNTH_DEFINES="${defines[*]}" SYNTH_SOURCES="${sources[*]}" \
@@ -176,6 +177,7 @@ run_unit() {
     [ -n "$start" ] && [ -n "$end" ] || { fail "worst path not parsed"; return 1; }
 
     {
+        echo "effort $effort"
         echo "cells $cells"
         echo "registers $registers"
         echo "area $area"

@@ -49,7 +49,7 @@ read_sdc $env(SYNTH_SDC)
 # Build and reports
 # -----------------------------------------------------------------------------
 # inner stages guide the equivalence checker
-synthesize -stages $out/stages
+synthesize -effort $env(SYNTH_EFFORT) -stages $out/stages
 
 report_results              > $out/results.txt
 report_checks -path_count 1 > $out/worst_path.txt
