@@ -256,7 +256,8 @@ same steps with the decision time of 22 cycles measured in release 1.0 give
 ==============
 
 ``syn/constraints.sdc`` defines the 312.5 MHz clock (3,200 ps) and gives
-every input and output 40 % of the period for the neighbour's logic, with a
+every input and output 40 % of the period for the neighbour's logic and 20 %
+for skew and flop overheads, a maximum delay of 60 % of the period, with a
 minimum delay of zero. ``rst`` and the asynchronous timing inputs are timed
 as data inputs.
 
