@@ -222,6 +222,7 @@ source overtake it there, so that copy then protects nothing.
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 75,967 cells in its release-3 layout against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
+| Unit port timing alone | every unit is laid out with the port budgets of the top ([Synthesis](syn/README.rst), section 2), under which a path from an input port straight to an output port is 640 ps short before its first gate. Units whose ports pass a handshake or a configuration input on to an output (`m_ready` to `s_ready` in `tm_tc_edit`, `cap_pop` to `pps_cap_valid` in `tm_phc`, `cfg_mode` to `m_data` in `tm_frame_edit`, configuration inputs to the counter events of `tm_pdelay`, and others in the switch, duplicate table, servo, supervision, transmit MAC and register block) therefore miss setup on those paths in their own layouts. In the engine these are not ports, and the top is timed whole |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
