@@ -45,18 +45,21 @@ simulation. The step took 421 s, and every task passed.
 =========================  =====================================  ====================================  ===============  =============  ======  ======
 Task                       Unit and size                          Property                              Engine           Kind, depth    Result  Time
 =========================  =====================================  ====================================  ===============  =============  ======  ======
-``axis_rx``                ``tm_axis_rx`` as shipped              no ``tready`` in reset or before      smtbmc yices     full, 20       pass    1 s
-                                                                  ``init_done``, internal valid held
-                                                                  with a stable beat
+``axis_rx``                ``tm_axis_rx`` as shipped              no ``tready`` from the first edge     smtbmc yices     full, 20       pass    1 s
+                                                                  of a reset or before ``init_done``,
+                                                                  internal valid held with a stable
+                                                                  beat
 ``axis_tx_il``             ``tm_axis_tx``, interlink              ``tvalid`` held until ``tready``      smtbmc yices     full, 20       pass    1 s
                                                                   with a stable beat, no ``tvalid``
-                                                                  in reset, no ``s_ready`` after it
+                                                                  from the first edge of a reset, no
+                                                                  ``s_ready`` after it
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
-``host_regs``              ``tm_host_regs`` as shipped            no ``awready``, ``wready`` or         smtbmc yices     full, 6        pass    17 s
-                                                                  ``arready`` in reset, no response
-                                                                  after it, ``bvalid`` and ``rvalid``
-                                                                  held with a stable response
+``host_regs``              ``tm_host_regs`` as shipped            every channel ready in the first      smtbmc yices     full, 6        pass    17 s
+                                                                  cycle after reset, no response from
+                                                                  the first edge of a reset,
+                                                                  ``bvalid`` and ``rvalid`` held with
+                                                                  a stable response
 ``head_fifo_ring``         ``tm_head_fifo``, 32 words, bypass     words between the pointers within     smtbmc yices     full, 4        pass    1 s
                                                                   the depth, bypass pointer inside
                                                                   the written words, no write over a

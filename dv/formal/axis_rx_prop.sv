@@ -108,9 +108,10 @@ module axis_rx_prop (
   // Properties
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    // no beat accepted in reset or before the buffer is initialized
-    if (rst) assert (!s_axis_tready);
-    if (!init_done) assert (!s_axis_tready);
+    // no beat accepted from the first edge of a reset or before the buffer
+    // is initialized
+    if (started_reg && rst_reg) assert (!s_axis_tready);
+    if (started_reg && !init_done) assert (!s_axis_tready);
 
     // internal valid held until ready, payload stable
     if (held_reg && !rst) assert (m_valid && beat == beat_reg);

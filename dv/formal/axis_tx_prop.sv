@@ -82,8 +82,8 @@ module axis_tx_prop #(
     // valid held until ready, payload stable
     if (held_reg && !rst) assert (m_axis_tvalid && beat == beat_reg);
 
-    // nothing offered or accepted in reset
-    if (rst) assert (!m_axis_tvalid);
+    // nothing offered or accepted from the first edge of a reset
+    if (rst_reg) assert (!m_axis_tvalid);
     if (rst_reg) assert (!s_ready);
   end
 

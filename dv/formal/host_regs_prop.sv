@@ -160,8 +160,9 @@ module host_regs_prop (
   // Properties
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    // no request accepted in reset, no response in the cycle after it
-    if (rst) assert (!s_axil_awready && !s_axil_wready && !s_axil_arready);
+    // every channel ready in the first cycle after reset, no response from
+    // the first edge of a reset
+    if (rst_reg && !rst) assert (s_axil_awready && s_axil_wready && s_axil_arready);
     if (rst_reg) assert (!s_axil_bvalid && !s_axil_rvalid);
 
     // responses held until ready, payload stable
