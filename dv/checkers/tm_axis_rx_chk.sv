@@ -50,8 +50,13 @@ module tm_axis_rx_chk (
   // ---------------------------------------------------------------------------
   // Ingress handshake
   // ---------------------------------------------------------------------------
+  // the ready register follows a reset from its first edge, and the check
+  // waits for one real edge after a random start
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_ready_in_reset :
-  assert property (@(posedge clk) $past(rst) |-> !s_axis_tready);
+  assert property (@(posedge clk) clocked && rst |=> !s_axis_tready);
 
   a_ready_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_axis_tready);

@@ -29,8 +29,13 @@ module tm_axis_tx_chk (
   // ---------------------------------------------------------------------------
   // AXI4-Stream master rules
   // ---------------------------------------------------------------------------
+  // the valid register follows a reset from its first edge, and the check
+  // waits for one real edge after a random start
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_valid_in_reset :
-  assert property (@(posedge clk) $past(rst) |-> !m_axis_tvalid);
+  assert property (@(posedge clk) clocked && rst |=> !m_axis_tvalid);
 
   a_valid_held :
   assert property (@(posedge clk) disable iff (rst)

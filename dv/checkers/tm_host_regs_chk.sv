@@ -55,16 +55,13 @@ module tm_host_regs_chk (
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
-  a_ready_after_reset :
-  assert property (@(posedge clk) $past(rst) && !rst |-> s_axil_awready && s_axil_wready && s_axil_arready);
-
-  a_no_response_in_reset :
-  assert property (@(posedge clk) $past(rst) |-> !s_axil_bvalid && !s_axil_rvalid);
-
   // A simulator that starts from random state may see an edge at time zero
   // before the testbench drives reset, so the check waits for one real edge.
   bit clocked = 1'b0;
   always @(posedge clk) clocked <= 1'b1;
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) clocked && rst |=> rst || (s_axil_awready && s_axil_wready && s_axil_arready));
 
   a_no_response_after_reset :
   assert property (@(posedge clk) clocked && rst |=> !s_axil_bvalid && !s_axil_rvalid);

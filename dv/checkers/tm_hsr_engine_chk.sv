@@ -26,11 +26,15 @@ module tm_hsr_engine_chk (
 
   localparam [31:0] IDLE_D = 32'h0707_0707;
 
-  // no stream port takes or offers a transfer from the first edge of a reset
-  // or before initialization
+  // No stream port takes or offers a transfer from the first edge of a reset
+  // or before initialization. The rst of the cycle before is 0 until the
+  // first edge, which a random start may bring before reset is driven.
+  bit past_rst = 1'b0;
+  always @(posedge clk) past_rst <= rst;
+
   a_stream_quiet :
   assert property (@(posedge clk)
-      ($past(rst) || (!rst && !init_done)) |-> !s_il_tready && !s_host_tready && !m_il_tvalid && !m_host_tvalid);
+      (past_rst || (!rst && !init_done)) |-> !s_il_tready && !s_host_tready && !m_il_tvalid && !m_host_tvalid);
 
   // ring transmit sends idles until initialization is done
   a_ring_idle_a :
