@@ -36,13 +36,17 @@ module tm_hsr_engine_chk (
   // Stream ports before initialization
   // ---------------------------------------------------------------------------
   // The ports follow reset from its first edge, so the first cycle of a
-  // reset is left out.
+  // reset is left out. The rst of the cycle before is 0 until the first
+  // edge, which a random start may bring before reset is driven.
+  bit past_rst = 1'b0;
+  always @(posedge clk) past_rst <= rst;
+
   a_ready_quiet :
   assert property (@(posedge clk)
-      ($past(rst) || (!rst && !init_done)) |-> !s_il_tready && !s_host_tready);
+      (past_rst || (!rst && !init_done)) |-> !s_il_tready && !s_host_tready);
 
   a_out_reset :
-  assert property (@(posedge clk) $past(rst) |-> !m_il_tvalid && !m_host_tvalid);
+  assert property (@(posedge clk) past_rst |-> !m_il_tvalid && !m_host_tvalid);
 
   // A frame that was leaving at a disable or mode write goes on to its end,
   // a beat offered then stays offered until taken, and no frame starts
