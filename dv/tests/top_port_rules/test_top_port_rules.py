@@ -8,6 +8,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import node_model as nm
+import pdelay_model as pm
 import tm_topframes as tf
 from tm_fabric import SOF, host_sideband
 from tm_prp import ModeEnv
@@ -146,7 +147,7 @@ async def test_cut_through_frame_across_mode_write(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_tagged_frames_to_the_peer_delay_address(dut):
-    """DANH, PD_CTRL 1 on both ports. Ring A and then ring B receive an HSR-tagged multicast data frame
+    """DANH, PD_CTRL 1 on both ports. Ring A and then ring B, each with numbers of its own, receive an HSR-tagged multicast data frame
     and an HSR-tagged Pdelay_Req to 01-80-C2-00-00-0E. Each is forwarded to the other ring and
     delivered once to the interlink without its tag, and only the Pdelay_Req also goes to the host
     (kind 1). An untagged Pdelay_Req on each port goes to the host as kind 2 and is never forwarded."""
@@ -155,9 +156,11 @@ async def test_tagged_frames_to_the_peer_delay_address(dut):
         await env.write(PD_CTRL + 0x40 * port, 1)
     frames = []
     for port in (A, B):
-        frames.append((port, tf.hsr_frame(PDELAY, PEER, 5, port, 70, 4040, etype=ETYPE_DATA), "data"))
-        frames.append((port, tf.hsr_ptp_frame(PEER, 6, port, 0x100, message_type=2, dst=PDELAY), "request"))
-        frames.append((port, tf.pdelay_frame(PEER, 0x200 + port), "untagged"))
+        frames.append((port, tf.hsr_frame(PDELAY, PEER, 5 + 10 * port, port, 70, 4040, etype=ETYPE_DATA), "data"))
+        frames.append((port, tf.hsr_ptp_frame(PEER, 6 + 10 * port, port, 0x100, message_type=2, dst=PDELAY), "request"))
+        request = pm.PdelayMessage(message_type=pm.PDELAY_REQ, sequence_id=0x200 + port,
+                                   source=pm.PortIdentity(int.from_bytes(PEER + b"\x00\x00", "big"), 1))
+        frames.append((port, pm.pdelay_frame(PEER, request), "untagged"))
     for port, data, name in frames:
         env.rings[port].send(data, ident=(name, port))
         await env.wait_sources()
