@@ -46,6 +46,8 @@ class TopEnv:
         self.rx_latency = [0, 0]
         # ring inputs that can start a frame in any lane (line pacing only)
         self.lane_starts = False
+        # ring inputs that place each Start a chosen gap after the frame before
+        self.gap_starts = False
         self.scoreboard = None
         self.model = None
         self.offered = []
@@ -69,7 +71,7 @@ class TopEnv:
         clock = dut.clk
         self.quiet_models()
         self.watch_phc()
-        self.rings = {p: RingNeighbour(dut, p, clock, self.lane_starts) for p in (nm.PORT_A, nm.PORT_B)}
+        self.rings = {p: RingNeighbour(dut, p, clock, self.lane_starts, self.gap_starts) for p in (nm.PORT_A, nm.PORT_B)}
         self.il = StreamPort(dut, "il", nm.PORT_IL, clock, self.seed)
         self.host = StreamPort(dut, "host", nm.PORT_HOST, clock, self.seed + 1)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clock)
