@@ -143,11 +143,10 @@ def _register_map():
         for c in range(8):
             regs.append(Register("QUANTUM%d_%d" % (e, c), 0x0080 + 0x20 * e + 4 * c, "RW",
                                  0x000005F8, 0x0000FFFF))
-    for e in range(4):
-        for c in range(8):
-            reset = 0x07FF0034 if c == 7 else 0x07FF0000
+    for e, row in enumerate(sm.reset_queues()):
+        for c, (reserve, limit) in enumerate(row):
             regs.append(Register("QUEUE%d_%d" % (e, c), 0x0100 + 0x20 * e + 4 * c, "RW",
-                                 reset, 0x0FFF0FFF))
+                                 limit << 16 | reserve, 0x0FFF0FFF))
     regs += [
         Register("PHY_RX_LAT_A",     0x0180, "RW",  0, 0xFFFFFFFF),
         Register("PHY_TX_LAT_A",     0x0184, "RW",  0, 0xFFFFFFFF),

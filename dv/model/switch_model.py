@@ -6,14 +6,34 @@ interface specification. The model works on whole frames: it says which
 copies must leave which egress, with which bytes and descriptor fields, and
 which copies may legally be absent."""
 
+import os
 from collections import defaultdict
 
 PORT_A, PORT_B, PORT_IL, PORT_HOST = 0, 1, 2, 3
-NCELL = 2048
+
+# cell count of the build under test (Switch datasheet 2.1.1), set by a suite
+# that builds a smaller buffer
+BUILDS = (2048, 512, 256)
+NCELL = int(os.environ.get("TM_NCELL", "2048"))
+assert NCELL in BUILDS, "TM_NCELL %d is not a listed build" % NCELL
+CELL_W = NCELL.bit_length() - 1
+
 # cells the block keeps for itself (interface 4.5): the free-list sentinel,
 # two spares per ingress writer and six per ring ingress
 KEPT_CELLS = 1 + 4 * 2 + 2 * 6
 POOL_CELLS = NCELL - KEPT_CELLS
+
+
+def top_reserve(ncell=None):
+    """Reset reservation of class 7 at every egress (interface 4.5): two
+    frames of 26 cells, or one in the 256-cell build."""
+    ncell = NCELL if ncell is None else ncell
+    return 26 if ncell < 512 else 52
+
+
+def reset_queues(ncell=None):
+    """Reset (reservation, limit) of every queue, by egress and class."""
+    return [[(0, 2047)] * 7 + [(top_reserve(ncell), 2047)] for _ in range(4)]
 CELL_BYTES = 64
 META_BYTES = 20
 

@@ -486,3 +486,22 @@ def test_corrupted_copy_suppresses_forwarding_within_suppress_age():
     forwarded = on(expected, PORT_B)
     assert [nm.parse(e.data).seq for e in forwarded] == [10]
     assert node.counters[PORT_A][nm.CNT_SUPPRESSED].low == 1
+
+
+# -----------------------------------------------------------------------------
+# Buffer builds
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("ncell, reserve, pool", [(2048, 52, 1819), (512, 52, 283), (256, 26, 131)])
+def test_reset_pool_of_each_build(ncell, reserve, pool):
+    assert nm.sm.top_reserve(ncell) == reserve
+    queues = nm.sm.reset_queues(ncell)
+    assert ncell - nm.sm.KEPT_CELLS - sum(r for row in queues for r, _ in row) == pool
+    assert all(limit == 2047 for row in queues for _, limit in row)
+
+
+def test_reset_queue_registers_follow_the_build():
+    model = NodeModel()
+    for egress, row in enumerate(nm.sm.reset_queues()):
+        for klass, (reserve, limit) in enumerate(row):
+            assert model.read(REG["QUEUE%d_%d" % (egress, klass)]) == limit << 16 | reserve
+    assert model.read(REG["BUF_FREE"]) == nm.sm.NCELL << 16 | nm.sm.NCELL
