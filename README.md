@@ -194,6 +194,7 @@ source overtake it there, so that copy then protects nothing.
 | Chained bypass and the MAC gap | a ring frame is kept on the bypass behind the frame ahead only while the transmit MAC's last gap was 8 cycles or less; the rule relies on the MAC's fixed 12-byte gap, and a MAC whose gap grew past 8 cycles during a chain could overflow the head FIFO |
 | Ring bursts faster than lane-0 pacing | a burst from a deficit idle count neighbour (gaps of 9 to 15 bytes with lane-0 Starts, or 12-byte gaps with Starts in any lane) makes 7 to 13 of 64 frames of 300 to 1,521 bytes leave the other ring port and the interlink 4 bytes short with a good FCS, from about the 31st frame on, and random traffic at 30 % load does the same to single frames; the ring ingress drops a beat whenever the head FIFO is full while frames chain on the bypass (`top_ring_bursts`) |
 | First trains after reset | when both ring inputs start trains in one cycle right after reset, the frames from B after the first take 51 cycles to ring A against the 48 of interface section 3.5, because no chain is kept on the bypass until egress A has shown a MAC gap (`top_ring_bursts.test_first_trains_after_reset`) |
+| 256-cell build | at the reset values the interlink and redundant host frames are never admitted, because four class-7 reservations of 52 cells leave a pool of 27 cells against a precharge of 50, and `BUF_FREE` reads 00200100 when idle (`top_ncell256`) |
 | Early PTP decisions | with a Follow_Up decided 1 cycle after its first beat, which `tm_fwd` never does because it waits for the sequenceId, the switch's admission answered in 6 cycles against the 5 its checker allows (seen in a switch-bench sweep, not in a test) |
 | Local frames below strict classes | a fault that ranks local frames below every strict class passes the switch suite and is caught only by the formal proof `egress_local` |
 | Peer-delay abandonment | the 2^20-cycle abandonment of a response is tested in the unit bench only, because the whole block would take several minutes to simulate it |
