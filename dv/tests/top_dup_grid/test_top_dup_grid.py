@@ -1,0 +1,157 @@
+# =============================================================================
+# test_top_dup_grid.py : duplicate table with sources laid out in fields
+# =============================================================================
+import os
+import random
+from collections import Counter
+
+import cocotb
+
+import node_model as nm
+import tm_topframes as tf
+from tm_env import TopEnv, build_dir
+
+GROUP = bytes.fromhex("01AA00000002")
+BASE_SOURCE = 0x020000000000
+FRAME_BYTES = 64
+# 64-byte frames at lane-0, 12-byte pacing take 21 cycles each
+SLOT_CYCLES = (FRAME_BYTES + 8 + 12) // 4
+SKEW_FRAMES = 12
+
+# bit offsets of the two 5-bit fields, bit 0 being the last bit of the address
+LAYOUTS = [(0, 16), (8, 16), (16, 8), (24, 8), (24, 16), (30, 5), (30, 8), (30, 16), (42, 8), (42, 20),
+           (42, 26)]
+LAYOUT_GROUPS = [LAYOUTS[0:3], LAYOUTS[3:6], LAYOUTS[6:9], LAYOUTS[9:]]
+
+
+def report(env, name, lines):
+    path = os.path.join(build_dir(), "%s.txt" % name)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines:
+        env.log.info(line)
+
+
+def address(value):
+    return value.to_bytes(6, "big")
+
+
+def field_sources(first, second, width=5):
+    return [address(BASE_SOURCE | x << first | y << second) for x in range(1 << width) for y in range(1 << width)]
+
+
+async def read_evictions(env):
+    low = await env.read("EVICT_LO")
+    high = await env.read("EVICT_HI")
+    return (high & 0xFFFF) << 32 | low
+
+
+def twice_delivered(env, idents):
+    """Numbers that reached the interlink more than once, by the identifier each frame carries."""
+    seen = Counter(tf.ident_of(frame.data) for frame in env.observed()[nm.PORT_IL])
+    return sorted(ident for ident in idents if seen[ident] > 1)
+
+
+def queue_ring(env, port, items, path):
+    records = []
+    for source, number, ident in items:
+        frame = tf.hsr_frame(GROUP, source, number, path, FRAME_BYTES, ident)
+        records.append(env.rings[port].send(frame, ident=ident))
+    return records
+
+
+async def start_env(dut, seed):
+    env = TopEnv(dut, seed=seed)
+    env.gap_starts = True
+    await env.start()
+    return env
+
+
+# -----------------------------------------------------------------------------
+# Input A: a 16 x 16 grid at line rate, ring B 12 frames behind
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_grid_sources_at_line_rate(dut):
+    """256 sources 02-00-00-00-0x-0y send 4,000 numbers in random source order at line rate on
+    ring A, and ring B carries the same frames 12 frames behind: no eviction, and every number
+    reaches the interlink once."""
+    env = await start_env(dut, 4500)
+    rng = random.Random(4500)
+    sources = [address(BASE_SOURCE | x << 8 | y) for x in range(16) for y in range(16)]
+    following = [0] * len(sources)
+    items = []
+    for slot in range(4000):
+        index = rng.randrange(len(sources))
+        items.append((sources[index], following[index], 500000 + slot))
+        following[index] += 1
+
+    early = queue_ring(env, nm.PORT_A, items, 0)
+    await env.cycles(SKEW_FRAMES * SLOT_CYCLES)
+    late = queue_ring(env, nm.PORT_B, items, 1)
+    await env.wait_sources()
+    skews = {b.start - a.start for a, b in zip(early, late)}
+    assert skews == {SKEW_FRAMES * SLOT_CYCLES}, "ring B is not 12 frames behind: %s" % sorted(skews)
+    await env.drain()
+
+    evictions = await read_evictions(env)
+    doubled = twice_delivered(env, [ident for _, _, ident in items])
+    report(env, "grid_line_rate", ["256 sources, 4,000 numbers, ring B 12 frames behind: EVICT %d, "
+                                   "%d numbers delivered twice" % (evictions, len(doubled))])
+    assert evictions == 0 and not doubled, "EVICT reads %d and %d numbers reached the interlink twice" \
+        % (evictions, len(doubled))
+    await env.check("grid_line_rate")
+
+
+# -----------------------------------------------------------------------------
+# Input B and the other field layouts: 1,024 sources, number 100 on A, then on B
+# -----------------------------------------------------------------------------
+async def once_each_port(env, name, sources, rng, ident_base):
+    order = list(sources)
+    rng.shuffle(order)
+    items = [(source, 100, ident_base + index) for index, source in enumerate(order)]
+    queue_ring(env, nm.PORT_A, items, 0)
+    await env.wait_sources()
+    queue_ring(env, nm.PORT_B, items, 1)
+    await env.wait_sources()
+    await env.drain()
+    evictions = await read_evictions(env)
+    doubled = twice_delivered(env, [ident for _, _, ident in items])
+    return "%s: EVICT %d, %d numbers delivered twice" % (name, evictions, len(doubled)), \
+        evictions == 0 and not doubled
+
+
+@cocotb.test()
+async def test_field_sources_once_each_port(dut):
+    """1,024 sources 02-00-00-00-xx-yy each send number 100 once on ring A and afterwards once on
+    ring B: no eviction, and every number reaches the interlink once."""
+    env = await start_env(dut, 4600)
+    line, good = await once_each_port(env, "fields at bits 8 and 0", field_sources(8, 0), random.Random(4600),
+                                      600000)
+    report(env, "field_sources", [line])
+    assert good, line
+    await env.check("field_sources")
+
+
+@cocotb.parametrize(group=range(len(LAYOUT_GROUPS)))
+@cocotb.test()
+async def test_field_layouts(dut, group):
+    """1,024 sources made of two 5-bit fields at the listed bit offsets, each sending one number on
+    ring A and then on ring B, with a reset between layouts: no eviction, each number delivered once."""
+    env = await start_env(dut, 4700 + group)
+    rng = random.Random(4700 + group)
+    lines = []
+    faults = []
+    for index, (first, second) in enumerate(LAYOUT_GROUPS[group]):
+        if index:
+            await env.assert_reset()
+            await env.release_reset()
+            await env.configure()
+        name = "fields at bits %d and %d" % (first, second)
+        line, good = await once_each_port(env, name, field_sources(first, second), rng,
+                                          700000 + 10000 * (4 * group + index))
+        lines.append(line)
+        if not good:
+            faults.append(line)
+    report(env, "field_layouts_%d" % group, lines)
+    assert not faults, "; ".join(faults)
+    await env.check("field_layouts_%d" % group)
