@@ -729,6 +729,13 @@ crossover, and checks that each measures its link to the other in every mix
 of one-step and two-step answers and that dropped, doubled and
 misaddressed answers each cost the initiator one measurement.
 
+The ``top_ncell256`` suite builds the top with 256 cells (``TM_NCELL=256``
+and ``TM_CELL_W=8``) and exports ``TM_NCELL``, from which the switch and node
+models take the build's cell count and reset reservations. The ring inputs
+of ``top_ring_bursts`` place each Start a chosen number of bytes after the
+frame before, so they send deficit idle count bursts with every Start in
+lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
+
 =====================  =====  ==============================================================================
 Suite                  Tests  Names
 =====================  =====  ==============================================================================
@@ -875,6 +882,8 @@ Suite                  Tests  Names
                               ``test_sparse_source_and_late_copy``, ``test_skew_counted_at_frame_ends``,
                               ``test_swapped_lan_identifiers``, ``test_trailer_forms``,
                               ``test_ptp_to_host_only``, ``test_random_mix``
+``top_dup_grid``       3      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
+                              ``test_field_layouts``
 ``top_errors``         7      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                               ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
                               ``test_reset_mid_traffic``, ``test_reset_cuts_interlink_frame``,
@@ -906,6 +915,7 @@ Suite                  Tests  Names
                               ``test_prp_redbox_sparse_interlink_source``, ``test_random_mix_in_mode``,
                               ``test_sweep_holds_ports``, ``test_quadbox_interlink_verdicts``,
                               ``test_quadbox_flipped_sequence_bit``
+``top_ncell256``       2      ``test_stream_frames_at_reset_values``, ``test_buf_free``
 ``top_node_table``     13     ``test_break_interrupt_once_until_healed``, ``test_margin_and_forget_edges``,
                               ``test_full_table_and_mode_change``, ``test_learn_overflow_at_full_rate``,
                               ``test_short_frames_learn_accounting``, ``test_reads_while_sweep_runs``,
@@ -970,6 +980,8 @@ Suite                  Tests  Names
                               ``test_max_len_writes_inside_frames``,
                               ``test_short_lsdu_same_outcome_any_decision_time``,
                               ``test_short_stream_frames_back_to_back``
+``top_ring_bursts``    4      ``test_deficit_idle_burst_lane0``, ``test_exact_gap_burst``,
+                              ``test_random_lane_mix``, ``test_first_trains_after_reset``
 ``top_servo``          26     ``test_lock_cold_start_three_sources``,
                               ``test_lock_cold_start_pps_and_one_ring``, ``test_lock_with_ring_b_disabled``,
                               ``test_lock_from_rate_error_one_step``, ``test_ring_break``,
@@ -1028,7 +1040,7 @@ Suite                  Tests  Names
                               ``test_receive_latency_write_at_the_start``,
                               ``test_transmit_latency_write_at_the_start``
 ``top_thesis``         2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                  554
+total                  563
 =====================  =====  ==============================================================================
 
 4.2 Model self-tests
