@@ -108,8 +108,9 @@ async def test_deficit_idle_burst_lane0(dut, sizes):
     gaps = deficit_idle_gaps(lengths)
     records = await run_burst(env, "dic_burst_%d" % sizes[0], lengths, gaps, 410000)
     assert {r.lane for r in records} == {0}, "a Start left lane 0"
-    average = sum(gaps) / len(gaps)
-    assert min(gaps) >= 9 and max(gaps) <= 15 and abs(average - 12) < 0.05, "gaps %.2f" % average
+    # the deficit left at the end of the burst is at most 3 bytes
+    assert min(gaps) >= 9 and max(gaps) <= 15 and 0 <= MIN_GAP * len(gaps) - sum(gaps) < LANES, \
+        "gaps of %d to %d bytes, %d in all" % (min(gaps), max(gaps), sum(gaps))
 
 
 # -----------------------------------------------------------------------------
