@@ -882,8 +882,8 @@ Suite                  Tests  Names
                               ``test_sparse_source_and_late_copy``, ``test_skew_counted_at_frame_ends``,
                               ``test_swapped_lan_identifiers``, ``test_trailer_forms``,
                               ``test_ptp_to_host_only``, ``test_random_mix``
-``top_dup_grid``       3      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
-                              ``test_field_layouts``
+``top_dup_grid``       4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
+                              ``test_field_layouts``, ``test_random_field_layouts``
 ``top_errors``         7      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                               ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
                               ``test_reset_mid_traffic``, ``test_reset_cuts_interlink_frame``,
@@ -1040,7 +1040,7 @@ Suite                  Tests  Names
                               ``test_receive_latency_write_at_the_start``,
                               ``test_transmit_latency_write_at_the_start``
 ``top_thesis``         2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                  563
+total                  564
 =====================  =====  ==============================================================================
 
 4.2 Model self-tests

@@ -17,6 +17,8 @@ FRAME_BYTES = 64
 # 64-byte frames at lane-0, 12-byte pacing take 21 cycles each
 SLOT_CYCLES = (FRAME_BYTES + 8 + 12) // 4
 SKEW_FRAMES = 12
+# the group and local bits of the first address byte stay those of a local unicast source
+FIXED_BITS = {40, 41}
 
 # bit offsets of the two 5-bit fields, bit 0 being the last bit of the address
 LAYOUTS = [(0, 16), (8, 16), (16, 8), (24, 8), (24, 16), (30, 5), (30, 8), (30, 16), (42, 8), (42, 20),
@@ -36,8 +38,26 @@ def address(value):
     return value.to_bytes(6, "big")
 
 
-def field_sources(first, second, width=5):
-    return [address(BASE_SOURCE | x << first | y << second) for x in range(1 << width) for y in range(1 << width)]
+def field_sources(first, second, width=5, second_width=None):
+    """Addresses equal to the base outside two fields, every value of each field."""
+    second_width = width if second_width is None else second_width
+    keep = BASE_SOURCE & ~(((1 << width) - 1) << first | ((1 << second_width) - 1) << second)
+    return [address(keep | x << first | y << second)
+            for x in range(1 << width) for y in range(1 << second_width)]
+
+
+def random_layout(rng):
+    """Two 5-bit fields at the same bit place of two different address bytes, where a byte-wise
+    fold of the address would lay them on each other, clear of the group and local bits."""
+    while True:
+        widths = [5, 5]
+        place = rng.randrange(8)
+        first, second = rng.sample(range(6), 2)
+        offsets = [8 * first + place, 8 * second + place]
+        bits = [set(range(offset, offset + width)) for offset, width in zip(offsets, widths)]
+        if all(max(field) < 48 for field in bits) and not bits[0] & bits[1] \
+                and not FIXED_BITS & (bits[0] | bits[1]):
+            return offsets, widths
 
 
 async def read_evictions(env):
@@ -106,6 +126,7 @@ async def test_grid_sources_at_line_rate(dut):
 # Input B and the other field layouts: 1,024 sources, number 100 on A, then on B
 # -----------------------------------------------------------------------------
 async def once_each_port(env, name, sources, rng, ident_base):
+    """Number 100 of every source on ring A, then on ring B; a report line and whether it held."""
     order = list(sources)
     rng.shuffle(order)
     items = [(source, 100, ident_base + index) for index, source in enumerate(order)]
@@ -155,3 +176,31 @@ async def test_field_layouts(dut, group):
     report(env, "field_layouts_%d" % group, lines)
     assert not faults, "; ".join(faults)
     await env.check("field_layouts_%d" % group)
+
+
+@cocotb.parametrize(seed=(1, 2))
+@cocotb.test()
+async def test_random_field_layouts(dut, seed):
+    """Sources equal outside two separate 5-bit fields, which the table holds without
+    eviction wherever the fields lie (interface specification, section 3.4), placed at random in two
+    bytes at the same bit place. Each sends one number on ring A and then on ring B, three layouts
+    with a reset between them: EVICT 0, each number delivered once."""
+    env = await start_env(dut, 4900 + seed)
+    rng = random.Random(4900 + seed)
+    lines = []
+    faults = []
+    for index in range(3):
+        if index:
+            await env.assert_reset()
+            await env.release_reset()
+            await env.configure()
+        (first, second), (width, second_width) = random_layout(rng)
+        sources = field_sources(first, second, width, second_width)
+        name = "%d bits at bit %d and %d bits at bit %d" % (width, first, second_width, second)
+        line, good = await once_each_port(env, name, sources, rng, 800000 + 10000 * index)
+        lines.append("%s (%d sources)" % (line, len(sources)))
+        if not good:
+            faults.append(line)
+    report(env, "random_field_layouts_%d" % seed, lines)
+    assert not faults, "; ".join(faults)
+    await env.check("random_field_layouts_%d" % seed)
