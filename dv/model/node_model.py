@@ -734,6 +734,7 @@ class NodeModel:
         for entry in self.book.entries:
             if entry.depart[1] > done:
                 entry.depart = (min(entry.depart[0], done), done)
+        self.book.resort()
 
     @staticmethod
     def _tc_copy(item):
@@ -1237,7 +1238,7 @@ class NodeModel:
         if may_bypass and outcome != "admit":
             # a copy that takes the bypass is not charged, and the bypass needs empty queues
             busy = any(e.egress == egress and self.book.present(e, window, ingress, True)
-                       for e in self.book.entries)
+                       for e in self.book.live(window[0]))
             if not busy:
                 outcome = "either"
         if outcome == "drop":

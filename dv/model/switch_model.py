@@ -7,6 +7,7 @@ copies must leave which egress, with which bytes and descriptor fields, and
 which copies may legally be absent."""
 
 import os
+from bisect import bisect_right
 from collections import defaultdict
 
 PORT_A, PORT_B, PORT_IL, PORT_HOST = 0, 1, 2, 3
@@ -412,11 +413,23 @@ class QueueBook:
 
     def __init__(self, total=POOL_CELLS):
         self.total = total
-        self.entries = []
         self.order = 0
+        self.clear()
 
     def clear(self):
         self.entries = []
+        self._departures = []
+        self._by_departure = []
+
+    def resort(self):
+        """Order the entries by latest departure again, after departures were changed in place."""
+        self._by_departure = sorted(self.entries, key=lambda e: e.depart[1])
+        self._departures = [e.depart[1] for e in self._by_departure]
+
+    def live(self, low):
+        """Entries that may still be queued after cycle low. An entry is present in a window only
+        while it has not surely left, so the test runs over these instead of every entry."""
+        return self._by_departure[bisect_right(self._departures, low):]
 
     def present(self, entry, window, ingress, surely):
         low, high = window
@@ -429,13 +442,13 @@ class QueueBook:
 
     def occupancy(self, egress, klass, window, ingress, surely):
         index = 0 if surely else 1
-        return sum(e.charge[index] for e in self.entries
+        return sum(e.charge[index] for e in self.live(window[0])
                    if e.egress == egress and e.klass == klass and self.present(e, window, ingress, surely))
 
     def shared_used(self, queues, window, ingress, surely):
         index = 0 if surely else 1
         held = {}
-        for e in self.entries:
+        for e in self.live(window[0]):
             if e.egress in range(4) and e.klass in range(8) and self.present(e, window, ingress, surely):
                 held[e.egress, e.klass] = held.get((e.egress, e.klass), 0) + e.charge[index]
         return sum(max(0, value - queues[egress][klass][0]) for (egress, klass), value in held.items())
@@ -478,4 +491,7 @@ class QueueBook:
         self.order += 1
         entry = QueueEntry(egress, klass, charge, admit, depart, ingress, self.order)
         self.entries.append(entry)
+        place = bisect_right(self._departures, depart[1])
+        self._departures.insert(place, depart[1])
+        self._by_departure.insert(place, entry)
         return entry
