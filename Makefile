@@ -90,8 +90,8 @@ COV_RUN     := env TM_VERILATOR_MODELS=$(BUILD)/coverage/model bash dv/lib/veril
 COV_LIMIT   := 90
 
 # without recorded times the long suites go first in this order
-COV_FIRST   := $(foreach suite,top_redbox_pair top_quadbox_pair top_danp top_modes top_servo top_supervision \
-               top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
+COV_FIRST   := $(foreach suite,top_redbox_pair top_quadbox_pair top_danp top_dup_grid top_modes top_servo \
+               top_supervision top_errors top_smoke dup_table switch top_forwarding top_cover,$(filter $(suite),$(SUITES)))
 COV_SUITES  := $(COV_FIRST) $(filter-out $(COV_FIRST),$(SUITES))
 
 coverage:

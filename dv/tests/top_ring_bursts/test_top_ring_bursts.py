@@ -34,8 +34,8 @@ async def start_env(dut, seed):
 
 
 def whole_copies(env, records, egress, strip):
-    """Copies of each sent frame seen on one egress, as (ident, sent length, seen length, FCS or bad
-    flag good) for every copy whose length or bytes differ from the frame sent."""
+    """Copies on one egress that differ from the frame sent, as (ident, bytes sent, bytes seen,
+    marked good), and the idents of frames with no copy there."""
     sent = {r.ident: r for r in records}
     faults = []
     seen = set()
