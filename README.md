@@ -229,7 +229,3 @@ source overtake it there, so that copy then protects nothing.
 | Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
 | Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
 | Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
-| Ring bursts faster than lane-0 pacing | a burst from a deficit idle count neighbour (gaps of 9 to 15 bytes with lane-0 Starts, or 12-byte gaps with Starts in any lane) makes 7 to 13 of 64 frames of 300 to 1,521 bytes leave the other ring port and the interlink 4 bytes short with a good FCS, from about the 31st frame on, and random traffic at 30 % load does the same to single frames; the ring ingress drops a beat whenever the head FIFO is full while frames chain on the bypass (`top_ring_bursts`) |
-| First trains after reset | when both ring inputs start trains in one cycle right after reset, the frames from B after the first take 51 cycles to ring A against the 48 of interface section 3.5, because no chain is kept on the bypass until egress A has shown a MAC gap (`top_ring_bursts.test_first_trains_after_reset`) |
-| Sources laid out in fields | 1,024 sources made of two 5-bit address fields, or 256 sources of two 4-bit fields, evict each other in the duplicate table (69 to 1,373 evictions) and 35 to 691 of their numbers reach the interlink twice, against interface section 3.4 (`top_dup_grid`) |
-| 256-cell build | at the reset values the interlink and redundant host frames are never admitted, because four class-7 reservations of 52 cells leave a pool of 27 cells against a precharge of 50, and `BUF_FREE` reads 00200100 when idle (`top_ncell256`) |
