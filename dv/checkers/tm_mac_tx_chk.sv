@@ -16,6 +16,7 @@ module tm_mac_tx_chk (
     input wire [ 3:0] xgmii_txc,
     input wire        ev_underrun,
     input wire        cfg_enable,
+    input wire        sweep_start,
     input wire        idle_take
 );
 
@@ -73,18 +74,19 @@ module tm_mac_tx_chk (
   else $error("tm_mac_tx: not idle in reset");
 
   // A first beat that arrives while enabled, or within 63 cycles of the
-  // enable falling, is sent and never dropped.
+  // enable falling and before a mode change, is sent and never dropped.
   reg [6:0] since_enable;
   initial since_enable = 7'h7F;
   always @(posedge clk) begin
     if (rst) since_enable <= 7'h7F;
+    else if (sweep_start) since_enable <= 7'h7F;
     else if (cfg_enable) since_enable <= 7'd0;
     else if (since_enable != 7'h7F) since_enable <= since_enable + 1'b1;
   end
 
   ap_start_not_dropped :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      idle_take && s_sof |-> !cfg_enable && since_enable >= 7'd63)
+      idle_take && s_sof |-> sweep_start || (!cfg_enable && since_enable >= 7'd63))
   else $error("tm_mac_tx: first beat dropped %0d cycles after the enable fell", since_enable);
 
 endmodule
@@ -102,5 +104,6 @@ bind tm_mac_tx tm_mac_tx_chk u_chk (
     .xgmii_txc  (xgmii_txc),
     .ev_underrun(ev_underrun),
     .cfg_enable (cfg_enable),
+    .sweep_start(sweep_start),
     .idle_take  (idle_take)
 );

@@ -7,6 +7,7 @@ module tm_mac_tx (
     input  wire                     clk,
     input  wire                     rst,
     input  wire                     cfg_enable,
+    input  wire                     sweep_start,
     input  wire [    `TM_LAT_W-1:0] cfg_tx_latency,
     input  wire [   `TM_TIME_W-1:0] time_bus,
     input  wire [    `TM_RAW_W-1:0] raw_bus,
@@ -25,7 +26,8 @@ module tm_mac_tx (
     output wire [    `TM_RAW_W-1:0] ts_raw,
     output wire [`TM_MAC_TAG_W-1:0] ts_tag,
     output wire                     ev_frame,
-    output wire                     ev_underrun
+    output wire                     ev_underrun,
+    output wire                     ev_drop
 );
 
   // ---------------------------------------------------------------------------
@@ -85,19 +87,20 @@ module tm_mac_tx (
   reg         sfd_out_reg;
   reg         ev_frame_reg;
   reg         ev_underrun_reg;
+  reg         ev_drop_reg;
 
   // ---------------------------------------------------------------------------
   // Start enable
   // ---------------------------------------------------------------------------
-  // Frames still start for START_HOLD cycles after cfg_enable falls. The
-  // egress commits to a frame up to that long before its first beat gets
-  // here, and a frame committed before the disable is neither flushed nor
-  // counted, so it must be sent.
+  // Frames still start for START_HOLD cycles after cfg_enable falls, because
+  // the egress commits to a frame up to that long before its first beat gets
+  // here. A mode change ends the hold at once. A frame refused here is taken
+  // and dropped, and ev_drop reports it for the tail-drop count.
   reg  [ 5:0] start_hold_reg;
-  wire        start_ok = cfg_enable || (start_hold_reg != 6'd0);
+  wire        start_ok = (cfg_enable || (start_hold_reg != 6'd0)) && !sweep_start;
 
   always @(posedge clk) begin
-    if (rst) start_hold_reg <= 6'd0;
+    if (rst || sweep_start) start_hold_reg <= 6'd0;
     else if (cfg_enable) start_hold_reg <= START_HOLD;
     else if (start_hold_reg != 6'd0) start_hold_reg <= start_hold_reg - 6'd1;
   end
@@ -294,10 +297,12 @@ module tm_mac_tx (
       sfd_out_reg     <= 1'b0;
       ev_frame_reg    <= 1'b0;
       ev_underrun_reg <= 1'b0;
+      ev_drop_reg     <= 1'b0;
     end else begin
       sfd_out_reg     <= 1'b0;
       ev_frame_reg    <= 1'b0;
       ev_underrun_reg <= underrun;
+      ev_drop_reg     <= idle_take && s_sof;
       txd_reg         <= WORD_IDLE;
       txc_reg         <= 4'hF;
       if (gap_reg != 2'd0) gap_reg <= gap_reg - 2'd1;
@@ -424,5 +429,6 @@ module tm_mac_tx (
   assign ts_tag      = ts_tag_reg;
   assign ev_frame    = ev_frame_reg;
   assign ev_underrun = ev_underrun_reg;
+  assign ev_drop     = ev_drop_reg;
 
 endmodule

@@ -640,7 +640,7 @@ module tm_hsr_engine (
   wire [    2*`TM_TC_DELTA_W-1:0] tc_rd_delta;
   wire [                     1:0] ev_orphan;
   wire [                     1:0] ev_replace;
-  wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
+  wire [`TM_NPORT*`TM_NCLASS-1:0] switch_tail_drop;
   wire [                     1:0] ring_in_ready_unused = in_ready[1:0];
 
   assign il_in_ready   = in_ready[`TM_DEST_IL];
@@ -715,7 +715,7 @@ module tm_hsr_engine (
       .m_eg_desc      (eg_desc),
       .m_eg_ts        (eg_ts),
       .m_eg_raw       (eg_raw),
-      .ev_tail_drop   (ev_tail_drop)
+      .ev_tail_drop   (switch_tail_drop)
   );
 
   // ===========================================================================
@@ -797,6 +797,34 @@ module tm_hsr_engine (
   assign xgmii_a_txc = xgmii_txc_ring[0+:4];
   assign xgmii_b_txc = xgmii_txc_ring[4+:4];
 
+  // ---------------------------------------------------------------------------
+  // Tail drops of the switch and of the ring MACs
+  // ---------------------------------------------------------------------------
+  // A counter takes one event a cycle, so a MAC drop that meets a switch drop
+  // of the same queue is owed to a later cycle.
+  wire [      2*`TM_NCLASS-1:0] mac_tx_ev_drop;
+  wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
+
+  generate
+    for (p = 0; p < `TM_NPORT * `TM_NCLASS; p = p + 1) begin : g_tail_drop
+      if (p < 2 * `TM_NCLASS) begin : g_ring
+        reg  [1:0] owed_reg;
+        wire [2:0] events = {2'b00, switch_tail_drop[p]} + {2'b00, mac_tx_ev_drop[p]} + {1'b0, owed_reg};
+
+        always @(posedge clk) begin
+          if (rst) owed_reg <= 2'd0;
+          else if (events == 3'd0) owed_reg <= 2'd0;
+          else if (events > 3'd3) owed_reg <= 2'd3;
+          else owed_reg <= events[1:0] - 2'd1;
+        end
+
+        assign ev_tail_drop[p] = (events != 3'd0);
+      end else begin : g_stream
+        assign ev_tail_drop[p] = switch_tail_drop[p];
+      end
+    end
+  endgenerate
+
   // each editor adds the link delay and asymmetry of the port its frames came in by
   generate
     for (p = 0; p < 2; p = p + 1) begin : g_ring
@@ -809,6 +837,7 @@ module tm_hsr_engine (
           .clk                 (clk),
           .rst                 (rst),
           .cfg_enable          (ring_enable[p]),
+          .sweep_start         (mode_sweep),
           .cfg_max_len         (cfg_max_len),
           .cfg_rx_latency      (cfg_phy_rx_lat[p*`TM_LAT_W+:`TM_LAT_W]),
           .cfg_tx_latency      (cfg_phy_tx_lat[p*`TM_LAT_W+:`TM_LAT_W]),
@@ -881,6 +910,7 @@ module tm_hsr_engine (
           .ev_rx_oversize      (mac_rx_ev_oversize[p]),
           .ev_rx_preamble      (mac_rx_ev_preamble[p]),
           .ev_tx_frame         (mac_tx_ev_frame[p]),
+          .ev_tx_drop          (mac_tx_ev_drop[p*`TM_NCLASS+:`TM_NCLASS]),
           .ev_pd               (ev_pd[p*6+:6])
       );
     end

@@ -11,6 +11,7 @@ module tm_ring_port #(
 
     // port configuration
     input wire                  cfg_enable,
+    input wire                  sweep_start,
     input wire [ `TM_LEN_W-1:0] cfg_max_len,
     input wire [ `TM_LAT_W-1:0] cfg_rx_latency,
     input wire [ `TM_LAT_W-1:0] cfg_tx_latency,
@@ -102,8 +103,9 @@ module tm_ring_port #(
     output wire       ev_rx_runt,
     output wire       ev_rx_oversize,
     output wire       ev_rx_preamble,
-    output wire       ev_tx_frame,
-    output wire [5:0] ev_pd
+    output wire                  ev_tx_frame,
+    output wire [`TM_NCLASS-1:0] ev_tx_drop,
+    output wire [           5:0] ev_pd
 );
 
   // ===========================================================================
@@ -190,11 +192,13 @@ module tm_ring_port #(
   // Transmit MAC
   // ===========================================================================
   wire ev_underrun_unused;
+  wire mac_drop;
 
   tm_mac_tx u_mac_tx (
       .clk(clk),
       .rst(rst),
       .cfg_enable(cfg_enable),
+      .sweep_start(sweep_start),
       .cfg_tx_latency(cfg_tx_latency),
       .time_bus(time_bus),
       .raw_bus(raw_bus),
@@ -213,8 +217,23 @@ module tm_ring_port #(
       .ts_raw(mac_ts_raw),
       .ts_tag(mac_ts_tag),
       .ev_frame(ev_tx_frame),
-      .ev_underrun(ev_underrun_unused)
+      .ev_underrun(ev_underrun_unused),
+      .ev_drop(mac_drop)
   );
+
+  // frames the MAC drops count as tail drops of their class, local frames apart
+  reg [`TM_CLASS_W-1:0] drop_class_reg;
+  reg                   drop_local_reg;
+
+  always @(posedge clk) begin
+    if (tx_valid && tx_ready && tx_sof) begin
+      drop_class_reg <= tx_desc[`TM_DESC_CLASS];
+      drop_local_reg <= tx_desc[`TM_DESC_LOCAL];
+    end
+  end
+
+  assign ev_tx_drop = (mac_drop && !drop_local_reg) ? ({{(`TM_NCLASS - 1) {1'b0}}, 1'b1} << drop_class_reg) :
+                                                      {`TM_NCLASS{1'b0}};
 
   // reports of local frames go to the peer-delay engine, the rest to the host
   wire report_local = mac_ts_valid & mac_ts_tag[`TM_MAC_TAG_LOCAL];

@@ -5,7 +5,7 @@ import random
 import zlib
 
 import cocotb
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.eth import XgmiiSink
 from scapy.layers.l2 import Ether
 
@@ -64,6 +64,7 @@ class TxBench:
         dut = self.dut
         start_clock(dut.clk, 3200, "ps")
         dut.cfg_enable.value = 1
+        dut.sweep_start.value = 0
         dut.cfg_tx_latency.value = self.latency
         self.idle_source()
         dut.rst.value = 1
@@ -407,6 +408,51 @@ async def disable_start_hold(dut):
     await bench.run(200)
     wire = check_frames(bench, [frame])
     assert wire[0]["start"] - start == START_LATENCY
+
+
+@cocotb.test()
+async def sweep_ends_start_hold(dut):
+    """A mode change ends the start hold: a frame whose first beat arrives
+    after the sweep pulse, inside what would have been the hold, is taken and
+    dropped and reported once on ev_drop. One that started before the pulse
+    is sent whole."""
+    bench = TxBench(dut)
+    await bench.start()
+    rng = random.Random(37)
+    drops = []
+
+    async def count_drops():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.ev_drop.value):
+                drops.append(bench.cycle)
+
+    cocotb.start_soon(count_drops())
+    for offset, sent in ((4, 1), (12, 0), (40, 0)):
+        bench.lanes = []
+        bench.ev_frame = 0
+        drops.clear()
+        dut.cfg_enable.value = 1
+        await bench.run(30, until_empty=False)
+        dut.cfg_enable.value = 0
+        frame = random_frame(rng, 200, gap_before=offset)
+        bench.queue = [frame]
+        await bench.run(8, until_empty=False)
+        dut.sweep_start.value = 1
+        await bench.run(1, until_empty=False)
+        dut.sweep_start.value = 0
+        await bench.run(offset + 200)
+        wire = decode(bench.lanes)
+        dut._log.info("offered %d cycles after the enable fell, sweep at 8: %d sent, %d dropped",
+                      offset, len(wire), len(drops))
+        if sent:
+            check_frames(bench, [frame])
+            assert not drops, "a sent frame was reported dropped"
+        else:
+            assert wire == [] and bench.ev_frame == 0, "frame offered after the sweep pulse was sent"
+            assert len(drops) == 1, "%d drop reports for one frame" % len(drops)
+    dut.cfg_enable.value = 1
 
 
 @cocotb.test()
