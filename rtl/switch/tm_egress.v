@@ -115,7 +115,8 @@ module tm_egress #(
     output reg  [`TM_STAT_W-1:0] m_status,
     output reg  [`TM_DESC_W-1:0] m_desc,
     output reg  [`TM_TIME_W-1:0] m_ts,
-    output reg  [ `TM_RAW_W-1:0] m_raw
+    output reg  [ `TM_RAW_W-1:0] m_raw,
+    output wire                  idle
 );
 
   localparam CW = `TM_CELL_W;
@@ -945,6 +946,7 @@ module tm_egress #(
   end
 
   assign deq_valid = go_pf || go_discard || go_drop;
+  assign idle      = (src_reg == SRC_IDLE) && !m_valid;
   assign deq_class = pf_cls[sel_pf];
 
 

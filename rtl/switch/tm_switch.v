@@ -185,15 +185,18 @@ module tm_switch (
   // ---------------------------------------------------------------------------
   // Drain of a mode change
   // ---------------------------------------------------------------------------
-  // A mode change ends only once every queue is empty and every release has
-  // reached the free list. The hold covers the two release stages in the
-  // admission, which show on none of the flags below.
+  // A mode change ends only once every queue is empty, every frame leaving an
+  // egress has ended and every release has reached the free list. The hold
+  // covers the two release stages in the admission, which show on none of the
+  // flags below.
   localparam DRAIN_HOLD = 2'd3;
 
   wire [`TM_NPORT-1:0] eg_empty;
+  wire [`TM_NPORT-1:0] eg_idle;
   wire [`TM_NPORT-1:0] enq_valid;
   wire [`TM_NPORT-1:0] rel_valid;
-  wire                 drain_busy = !(&eg_empty) || (|enq_valid) || (|rel_valid) || (|fr_valid) || !free_idle;
+  wire                 drain_busy = !(&eg_empty) || !(&eg_idle) || (|enq_valid) || (|rel_valid) || (|fr_valid) ||
+                                    !free_idle;
   reg  [          1:0] drain_reg;
 
   always @(posedge clk) begin
@@ -732,7 +735,8 @@ module tm_switch (
           .m_status    (m_eg_status[e*`TM_STAT_W+:`TM_STAT_W]),
           .m_desc      (m_eg_desc[e*DW+:DW]),
           .m_ts        (m_eg_ts[e*`TM_TIME_W+:`TM_TIME_W]),
-          .m_raw       (m_eg_raw[e*`TM_RAW_W+:`TM_RAW_W])
+          .m_raw       (m_eg_raw[e*`TM_RAW_W+:`TM_RAW_W]),
+          .idle        (eg_idle[e])
       );
 
       assign eg_empty[e] = q_empty;
