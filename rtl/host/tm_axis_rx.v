@@ -143,6 +143,15 @@ module tm_axis_rx (
   wire discard_next = (take_beat & ~s_axis_tlast & too_long) |
                       (discard_reg & ~(beat & (s_axis_tlast | beat_sof)));
 
+  // A frame still open at a mode change was taken for the old mode. Its
+  // newest beat ends it as a cut frame, and the rest is discarded once
+  // tready rises again.
+  wire sweep_cut = sweep_start & open_next;
+  localparam LOW_W = `TM_DATA_W + `TM_KEEP_W + 1;
+  wire [`TM_HTX_W-1:0] cut_side = take_beat ? s_axis_tuser : held_reg[ENTRY_W-1-:`TM_HTX_W];
+  wire [    LOW_W-1:0] cut_low = take_beat ? beat_entry[LOW_W-1:0] : held_reg[LOW_W-1:0];
+  wire [  ENTRY_W-1:0] held_cut = {cut_side, STAT_CUT, 1'b1, cut_low};
+
   // ===========================================================================
   // Start grants
   // ===========================================================================
@@ -190,17 +199,19 @@ module tm_axis_rx (
       token_reg   <= token_next;
       owe_reg     <= owe_next;
       start_wait  <= init_done & cfg_enable & first_waits & ~open_next & ~discard_next & ~token_next;
-      open_reg    <= open_next;
-      discard_reg <= discard_next;
+      open_reg    <= open_next & ~sweep_cut;
+      discard_reg <= discard_next | sweep_cut;
       limit_reg   <= (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
 
       if (take_beat) begin
         in_len_reg     <= len_sum;
         held_valid_reg <= 1'b1;
-        held_done_reg  <= beat_ends;
+        held_done_reg  <= beat_ends | sweep_cut;
       end else if (push) begin
         held_valid_reg <= 1'b0;
         held_done_reg  <= 1'b0;
+      end else if (sweep_cut) begin
+        held_done_reg <= 1'b1;
       end
 
       if (start_frame) frame_limit_reg <= limit_reg;
@@ -208,7 +219,7 @@ module tm_axis_rx (
   end
 
   always @(posedge clk) begin
-    if (take_beat) held_reg <= beat_entry;
+    if (take_beat || sweep_cut) held_reg <= sweep_cut ? held_cut : beat_entry;
     if (first_waits) start_class_reg <= s_axis_tuser[`TM_HTX_CLASS];
     if (first_waits) start_reach_reg <= beat_reach;
   end
