@@ -736,7 +736,7 @@ table, the node table and the residence tables as after reset (section 5),
 and every port is held as during initialization until ``STATUS`` bit 0 rises
 again, no later than 4,096 cycles after the write, except that a frame
 already leaving an egress is sent to its end, also when its consumer holds
-``tready`` low into the sweep. No entry learned in one
+``tready`` low into the sweep, and the sweep then lasts until that end. No entry learned in one
 mode is seen in another.
 
 A frame queued at an egress was decided, numbered and edited for the old
@@ -745,10 +745,17 @@ bit 0 rises again, every egress (both ring ports, the interlink and the host
 port) takes each frame at the head of its queues off the queue without
 sending it, returns its cells to the pool and counts it in ``TAIL_DROP`` of
 that egress and class. This holds as well for a frame that a port was still
-receiving when it was disabled and that is queued during the sweep. A frame
-already leaving an egress at the write is sent to its end. After ``STATUS``
-bit 0 rises every queue is empty and the free-cell count is back to its
-value after reset.
+receiving when it was disabled and that is queued during the sweep, and for a
+frame that a ring egress took off its queue but had not started on the pins
+when the write was accepted. A frame already leaving an egress at the write is
+sent to its end, and ``STATUS`` bit 0 rises only after that end. After
+``STATUS`` bit 0 rises every queue is empty and the free-cell count is back to
+its value after reset.
+
+A stream frame on ``s_il`` or ``s_host`` whose first beat was taken before an
+accepted mode write is discarded and never sent. Once ``tready`` rises again
+its remaining beats are taken and dropped up to its ``tlast``, and it counts
+in ``RX`` and ``BAD_PREAMBLE`` of its port, as a frame cut by a new start.
 
 The rules of the path from the ring (LAN) ports to the interlink are given
 below. "Delivered once" means through the duplicate verdict of sections 3.4
@@ -1446,7 +1453,9 @@ interlink or host port holds its ``tready`` low and is never chosen as a
 destination. A change takes effect at the next frame boundary of each port.
 A disabled port finishes the frame it is sending, which includes a frame
 already taken off its queue when the change takes effect. On a ring port
-such a frame can start up to 63 cycles after the write. Every frame queued
+such a frame can start up to 63 cycles after the write, or until a mode write
+is accepted, whichever is first. A frame it has not started by then is
+dropped and counted as below. Every frame queued
 for it after that is taken off its queue unsent, its cells are returned to the pool
 and it counts in ``TAIL_DROP`` of that egress and class, as at a mode change
 (section 3.12), so a disabled port holds no buffer cells.
@@ -1567,6 +1576,7 @@ k    Name                Counts, for port p
 9    ``UNTAGGED``        frames without an HSR tag dropped at ring port p
 10   ``OWN``             own frames removed at ring port p
 11   ``BAD_PREAMBLE``    ring frames with a bad preamble or SFD, or stream frames cut by a new start
+                         or by a mode write (section 3.12)
 12   ``SUPPRESSED``      HSR frames received on p not forwarded because a copy was seen before
                          or because they are stale
 13   ``LENGTH_ERROR``    HSR frames received on p that outgrew the length of their LSDU size
