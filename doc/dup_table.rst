@@ -237,7 +237,8 @@ every second cycle (the issue phase), and row writes fall in the other phase.
 =======  =====  ===============================================================
 Stage    Cycle  Work
 =======  =====  ===============================================================
-issue    t      arbitration, hashes, RAM read of both candidate rows
+issue    t      hashes, arbitration, index select, RAM read of both
+                candidate rows
 1        t + 1  compare of the 8 ways and 16 stash slots with the source,
                 compare with the in-flight, committing and suppression
                 registers, test whether the operation in stage 3 writes the
@@ -256,6 +257,13 @@ with that operation's written way and clears the hits on entries it removed
 (SCRUB or eviction). When that operation wrote the same source, stage 2 takes
 its entry and location directly, which covers a source allocated just before.
 Stash data are read in stage 2, after the previous write.
+
+In the issue cycle the set indexes of every LOOKUP requester's source, and
+of the source that a COMMIT, record write or MARK would write, are formed in
+parallel with arbitration. The grant then selects one pair of indexes for the
+RAM address. The XOR trees are kept off the path from the ring ports'
+``lk_seq`` through the older-number compare and the grant, which is the
+longest path to the RAM address.
 
 6. Requesters
 =============

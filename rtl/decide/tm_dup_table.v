@@ -85,6 +85,7 @@ module tm_dup_table #(
   integer w;
   integer p;
   genvar g;
+  genvar r;
 
   // the interlink's frame is final when it asks, so only ring fates are seen
   wire [      1:0] ring_fate = fate_valid[1:0];
@@ -245,21 +246,42 @@ module tm_dup_table #(
     end
   end
 
-  // set index hashes
+  // ---------------------------------------------------------------------------
+  // Set index hashes
+  // ---------------------------------------------------------------------------
 `include "tm_dup_hash.vh"
 
-  wire [HASH_W-1:0] hash0;
-  wire [HASH_W-1:0] hash1;
+  // Every LOOKUP source and the source of a table write are hashed before the
+  // grant, which then only selects an index, because the ring sequence compare
+  // in the arbiter leaves no time for the XOR trees behind the grant.
+  // A waiting COMMIT keeps the interlink side out, and a record write goes
+  // ahead of a MARK, so the two requests pick the source as the grant does.
+  wire [           47:0] write_src = commit_req ? commit_src : record_req ? record_src : mk_src;
+  wire [     HASH_W-1:0] write_hash0;
+  wire [     HASH_W-1:0] write_hash1;
+  wire [NREQ*HASH_W-1:0] lk_hash0;
+  wire [NREQ*HASH_W-1:0] lk_hash1;
 
   generate
     for (g = 0; g < HASH_W; g = g + 1) begin : g_hash
-      assign hash0[g] = ^(op_src & HASH0_MASKS[48*g+:48]);
-      assign hash1[g] = ^(op_src & HASH1_MASKS[48*g+:48]);
+      assign write_hash0[g] = ^(write_src & HASH0_MASKS[48*g+:48]);
+      assign write_hash1[g] = ^(write_src & HASH1_MASKS[48*g+:48]);
+      for (r = 0; r < NREQ; r = r + 1) begin : g_req
+        assign lk_hash0[HASH_W*r+g] = ^(lk_src[48*r+:48] & HASH0_MASKS[48*g+:48]);
+        assign lk_hash1[HASH_W*r+g] = ^(lk_src[48*r+:48] & HASH1_MASKS[48*g+:48]);
+      end
     end
   endgenerate
 
-  wire [HASH_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : hash0;
-  wire [HASH_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : hash1;
+  // index select
+  wire [  4*HASH_W-1:0] lk_hash0_pad = {{(4 - NREQ) * HASH_W{1'b0}}, lk_hash0};
+  wire [  4*HASH_W-1:0] lk_hash1_pad = {{(4 - NREQ) * HASH_W{1'b0}}, lk_hash1};
+  wire                  write_op = grant_commit || grant_mark || grant_record;
+  wire [    HASH_W-1:0] op_idx0 = grant_scrub ? walk_idx_reg : write_op ? write_hash0 :
+      lk_hash0_pad[HASH_W*lk_port+:HASH_W];
+  wire [    HASH_W-1:0] op_idx1 = grant_scrub ? walk_idx_reg : write_op ? write_hash1 :
+      lk_hash1_pad[HASH_W*lk_port+:HASH_W];
+
   wire [4*GEN_W-1:0] gen_pad = {{(4 - NREQ) * GEN_W{1'b0}}, gen};
   wire [GEN_W-1:0] op_gen = gen_pad[GEN_W*lk_port+:GEN_W];
 
