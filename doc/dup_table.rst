@@ -548,6 +548,8 @@ The bound checker ``dv/checkers/tm_dup_table_chk.sv`` asserts the rules below.
   each source.
 * Every valid entry of a row written to a bank lies at the set index of its
   source, computed from ``tm_dup_hash.vh``.
+* Every issue other than SCRUB reads both banks at the set indexes of the
+  issued source, which covers the index select of section 5.
 * No fate follows a final LOOKUP, a final ring LOOKUP is never DEFER, and the
   next request comes after the verdict.
 

@@ -27,6 +27,8 @@ module tm_dup_table_chk #(
     input wire [          `TM_GEN_W-1:0] settle_gen,
     input wire                           issue,
     input wire [           `TM_NREQ-1:0] grant_lookup,
+    input wire                           grant_scrub,
+    input wire [                   47:0] op_src,
     input wire [         `TM_PORT_W-1:0] lk_port,
     input wire [          `TM_GEN_W-1:0] op_gen,
     input wire                           s2_valid,
@@ -260,6 +262,12 @@ module tm_dup_table_chk #(
     end
   endgenerate
 
+  // rows read at the issued source's sets
+  a_read_set :
+  assert property (@(posedge clk) disable iff (rst) issue && !grant_scrub |->
+      addr0 == set_of(HASH0_MASKS, op_src) && addr1 == set_of(HASH1_MASKS, op_src))
+  else $error("tm_dup_table_chk: rows read outside the issued source's sets");
+
 endmodule
 
 bind tm_dup_table tm_dup_table_chk #(
@@ -286,6 +294,8 @@ bind tm_dup_table tm_dup_table_chk #(
     .settle_gen  (settle_gen),
     .issue       (issue),
     .grant_lookup(grant_lookup),
+    .grant_scrub (grant_scrub),
+    .op_src      (op_src),
     .lk_port     (lk_port),
     .op_gen      (op_gen),
     .s2_valid    (s2_valid_reg),
