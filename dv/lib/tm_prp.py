@@ -260,10 +260,35 @@ class ModeEnv(TopEnv):
         return faults
 
     def stream_arrivals(self):
-        resets = self.resets
         after_reset = [i for i in self.inits if not any(low < i <= high for low, high in self.sweeps)]
-        windows = list(zip(resets, after_reset)) + list(self.sweeps)
-        return self.il.arrivals(windows) + self.host.arrivals(windows)
+        resets = list(zip(self.resets, after_reset))
+        changes = nm.mode_writes(self.writes, self.resets)
+        windows = resets + list(self.sweeps) + [(cycle, cycle) for cycle in changes]
+        arrivals = self.il.arrivals(windows) + self.host.arrivals(windows)
+        for stream in (self.il, self.host):
+            arrivals += self.cut_at_writes(stream, changes, resets)
+        return arrivals
+
+    @staticmethod
+    def cut_at_writes(stream, changes, resets):
+        """Frames whose first beat was taken before a mode write and whose tlast after it.
+
+        A frame whose rest carries a start-of-frame beat before its tlast is split by the monitor,
+        and whether that beat opens a new frame in the dropped rest is not settled. Its pieces are
+        left to the rules of arrivals(), the first one counted as cut by a new start."""
+        out = []
+        for frame in stream.accepted:
+            if not frame.sof or frame.start is None or frame.end is None:
+                continue
+            if any(frame.end >= low and frame.start <= high for low, high in resets):
+                continue
+            written = [w for w in changes if frame.start < w <= frame.end]
+            if not written:
+                continue
+            head = min(len(frame.data), nm.STREAM_BEAT * (written[0] - frame.start + 1))
+            out.append(nm.StreamArrival(port=stream.port, data=frame.data, end=frame.end, cut=True,
+                                        written=written[0], head=head))
+        return out
 
 
 # -----------------------------------------------------------------------------

@@ -437,6 +437,27 @@ def danp_pairs(arrivals):
     return pairs
 
 
+def mode_writes(writes, resets=()):
+    """Cycles of the accepted CTRL writes that change the mode; a reset returns CTRL to 0."""
+    events = [(cycle, 0, None) for cycle in resets]
+    events += [(cycle, 1, (value, strb)) for cycle, offset, value, strb in writes if offset == REG["CTRL"]]
+    ctrl = 0
+    cycles = []
+    for cycle, _, write in sorted(events, key=lambda e: (e[0], e[1])):
+        if write is None:
+            ctrl = 0
+            continue
+        value, strb = write
+        mask = 0xFF if strb & 1 else 0
+        new = ((ctrl & ~mask) | (value & mask)) & REG_BY_OFFSET[REG["CTRL"]].mask
+        if not fm.ctrl_write_accepted(ctrl, new):
+            continue
+        if (ctrl ^ new) >> 4 & 7:
+            cycles.append(cycle)
+        ctrl = new
+    return cycles
+
+
 @dataclass
 class StreamArrival:
     """One frame accepted on s_il or s_host."""
@@ -451,6 +472,10 @@ class StreamArrival:
     ts_request: bool = False
     tag: int = 0
     ident: object = None
+    # A frame open at a mode write ends there. written is the cycle of that write and head the
+    # most bytes that the port can have taken before it.
+    written: object = None
+    head: int = 0
 
 
 @dataclass
@@ -1373,9 +1398,26 @@ class NodeModel:
             self.table.record(h.sa, h.seq, (record["port"],))
 
     # stream ingress ------------------------------------------------------------
+    def _cut_at_write(self, arrival):
+        """A stream frame open at a mode write is cut there, its rest dropped after the sweep."""
+        port = arrival.port
+        limit = max(self.max_len - 4, 0)
+        self._count(port, CNT_RX)
+        if len(arrival.data) <= limit or arrival.head <= limit:
+            self._count(port, CNT_BAD_PREAMBLE)
+            return
+
+        # The beats before the write may already have passed the limit, which ends the frame as
+        # oversize there. The testbench knows only a bound on them, so either count may stand.
+        self._count(port, CNT_OVERSIZE, 0, 1)
+        self._count(port, CNT_BAD_PREAMBLE, 0, 1)
+
     def _stream_frame(self, arrival):
         port = arrival.port
         data = bytes(arrival.data)
+        if arrival.written is not None:
+            self._cut_at_write(arrival)
+            return None
         if not self.init_done or not self.enabled(port):
             return None
 
@@ -1558,7 +1600,8 @@ class NodeModel:
             events.append((header, 1, arrival, "header"))
             events.append((arrival.end, 0, arrival, "end"))
         for arrival in streams:
-            events.append((arrival.end, 2, arrival, "stream"))
+            cycle = arrival.end if arrival.written is None else arrival.written
+            events.append((cycle, 2, arrival, "stream"))
         for cycle, index in commits:
             events.append((cycle, 3, index, "commit"))
         for cycle in resets:

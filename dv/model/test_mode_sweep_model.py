@@ -4,7 +4,7 @@
 import node_model as nm
 import switch_model as sm
 from node_model import PORT_A, PORT_B, PORT_IL, PORT_HOST, REG, RingArrival, StreamArrival
-from test_modes_model import GROUP, PEER, SAN, hsr, node_in, on, wire
+from test_modes_model import GROUP, PEER, SAN, hsr, node_in, on, plain, wire
 
 CTRL = REG["CTRL"]
 OLD = nm.MODE_QUADBOX
@@ -173,6 +173,68 @@ def test_frame_starting_at_the_enable_may_be_taken_in_the_new_mode():
     assert (rx.low, rx.high) == (1, 2)
     # HSR-SAN RedBox strips the tag of a delivered frame
     assert not nm.parse(on(expected, PORT_IL)[0].data).hsr
+
+
+# -----------------------------------------------------------------------------
+# Stream frames open at the write
+# -----------------------------------------------------------------------------
+def counts(node, port, index):
+    value = node.counters[port][index]
+    return value.low, value.high
+
+
+def cut(port, data, head, **fields):
+    return StreamArrival(port=port, data=data, end=DONE + 400, cut=True, written=WRITE, head=head, **fields)
+
+
+def test_interlink_frame_open_at_the_write_is_counted_and_never_sent():
+    before = StreamArrival(port=PORT_IL, data=hsr(GROUP, SAN, 70, 1), end=WRITE - 200, ident="before")
+    open_frame = cut(PORT_IL, hsr(GROUP, SAN, 71, 1, length=1400), 240, ident="open")
+    after = StreamArrival(port=PORT_IL, data=plain(GROUP, SAN, 200), end=ENABLE + 300, ident="after")
+    node, expected = change(streams=[before, open_frame, after], departures={})
+    assert not [x for x in expected if x.ident in ("before", "open")]
+    assert {x.egress for x in expected if x.ingress == PORT_IL} == {PORT_A, PORT_B}
+    assert counts(node, PORT_IL, nm.CNT_RX) == (3, 3)
+    assert counts(node, PORT_IL, nm.CNT_BAD_PREAMBLE) == (1, 1)
+    klass = node.frame_class(PORT_IL, nm.parse(before.data))
+    assert drops(node, PORT_A, klass) == (1, 1) and drops(node, PORT_B, klass) == (1, 1)
+
+
+def test_host_frame_open_at_the_write_is_counted_and_never_sent():
+    frames = [cut(PORT_HOST, plain(GROUP, SAN, 300), 120, redundant=False, raw_mask=0b111, klass=2),
+              cut(PORT_HOST, plain(GROUP, SAN, 300), 120, klass=3)]
+    node, expected = change(streams=frames, departures={})
+    assert not expected
+    assert counts(node, PORT_HOST, nm.CNT_RX) == (2, 2)
+    assert counts(node, PORT_HOST, nm.CNT_BAD_PREAMBLE) == (2, 2)
+    assert all(drops(node, egress, klass) == (0, 0) for egress in range(4) for klass in range(8))
+
+
+def test_bad_frame_bit_in_the_dropped_rest_is_not_counted():
+    node, _ = change(streams=[cut(PORT_IL, hsr(GROUP, SAN, 70, 1, length=600), 80, bad=True)])
+    assert counts(node, PORT_IL, nm.CNT_BAD_PREAMBLE) == (1, 1)
+    assert counts(node, PORT_IL, nm.CNT_FCS_ERROR) == (0, 0)
+
+
+def test_open_frame_past_the_limit_may_have_ended_as_oversize():
+    writes = [(0, REG["MAX_LEN"], 204, 0xF)] + WRITES
+    frame = hsr(GROUP, SAN, 70, 1, length=400)
+    node, _ = change(streams=[cut(PORT_IL, frame, 200)], writes=writes)
+    assert counts(node, PORT_IL, nm.CNT_BAD_PREAMBLE) == (1, 1)
+    assert counts(node, PORT_IL, nm.CNT_OVERSIZE) == (0, 0)
+    node, _ = change(streams=[cut(PORT_IL, frame, 204)], writes=writes)
+    assert counts(node, PORT_IL, nm.CNT_BAD_PREAMBLE) == (0, 1)
+    assert counts(node, PORT_IL, nm.CNT_OVERSIZE) == (0, 1)
+    assert counts(node, PORT_IL, nm.CNT_RX) == (1, 1)
+
+
+def test_mode_writes_are_the_accepted_mode_changes():
+    writes = [(10, CTRL, OLD << 4 | nm.CTRL_ALL, 0xF)] + WRITES
+    writes += [(3000, CTRL, NEW << 4, 0xF), (3100, CTRL, NEW << 4 | nm.CTRL_ALL, 0xF),
+               (3200, CTRL, OLD << 4 | nm.CTRL_ALL, 0xF), (3300, CTRL, OLD << 4, 0x2),
+               (3400, CTRL, NEW << 4, 0xF), (3500, CTRL, OLD << 4, 0xF), (3600, CTRL, nm.MODE_DANH << 4, 0xF)]
+    assert nm.mode_writes(writes) == [10, WRITE, 3500, 3600]
+    assert nm.mode_writes(writes, resets=[3150]) == [10, WRITE, 3200, 3600]
 
 
 # -----------------------------------------------------------------------------
