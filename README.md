@@ -212,7 +212,6 @@ source overtake it there, so that copy then protects nothing.
 | Whole seconds while one direction is broken | while both ring sources are enabled, a lone ring source a whole second or more off is rejected in LOCKED and HOLDOVER, so a true grandmaster step seen through one direction alone is followed only after HOLDOVER and UNSYNCHRONIZED without a PPS, and not at all while a PPS keeps the clock LOCKED on phase (`REJECT` counts and interrupts); rings further apart in time than `ROUND_WAIT` make every round lone |
 | Whole seconds outside LOCKED and HOLDOVER | a ring whose whole seconds stay wrong gives every round with both rings no majority, so the clock does not lock (LOCKING falls back to FREE_RUN) until the host disables that ring source. With one ring source enabled, a ring a second off that takes part alone in FREE_RUN, LOCKING or UNSYNCHRONIZED still steps the clock, and no test places that case |
 | DANP lookups final at issue | a copy judged new whose interlink copy is then tail-dropped is not replaced by the other LAN's copy, so the number is lost under interlink egress congestion (counted as a tail drop; interface section 3.14) |
-| Stream frames across a mode write in the node model | `top_port_rules.test_mode_write_during_interlink_frame` fails on counters only: the block counts a stream frame cut by a mode write in `RX` and `BAD_PREAMBLE` (interface section 3.12), while the testbench leaves such frames out of the node model |
 | Longest interlink frames | an interlink or host frame of `MAX_LEN` - 4 bytes is accepted and leaves the ring ports 6 bytes longer with its HSR tag or PRP trailer, 1,534 bytes at the reset `MAX_LEN`, which a neighbour with the same `MAX_LEN` cuts as oversize (`top_mode_faults.test_danp_own_frames_looped_back`) |
 | HSR-tagged frames on DANP LANs | they are judged by the tag's number (interface section 3.14), but section 3.12 gives no delivered form and section 3.13 does not say whether they count in `NO_TRAILER`. The block strips the tag and does not count them, and the model takes either form and count (`top_mode_faults.test_danp_tagged_lan_frames`) |
 | Frames across a mode change at line rate | a ring frame that ends after the mode write leaves its duplicate-table entry behind, so the other ring's copy of that number is judged a duplicate in the new mode and not delivered (design review V10, `top_release3_gaps.test_mode_change_under_traffic_restart`, which also shows a node-model error in the order of an optional frame near the re-enable). The specification does not say whether a frame still arriving at a disable is queued; the block receives it to its end and queues it only at egresses still enabled when its destinations are chosen |
