@@ -54,9 +54,11 @@ register updated (AW and W in the same cycle)   1
 ``rvalid`` after the AR handshake               4
 ==============================================  ======================
 
-One write and one read can be outstanding. ``awready``, ``wready`` and
-``arready`` are low while ``rst`` is high and high in the first cycle after
-it. Responses are always ``OKAY``. The two low address bits are ignored, so
+Beside the write and the read in flight, one more of each kind can wait in
+its holding registers, so two reads or two writes can be open at the pins.
+``awready``, ``wready`` and ``arready`` are high from the first clock edge of
+a reset (the master's valid outputs are low then) and take a transfer in the
+first cycle after it. Responses are always ``OKAY``. The two low address bits are ignored, so
 an access to a byte address inside a register reaches that register with the
 strobes given.
 
