@@ -88,11 +88,13 @@ module tm_host_regs_chk (
   a_r_after_ar :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> reads_reg != 0);
 
-  a_one_write_outstanding :
-  assert property (@(posedge clk) disable iff (rst) writes_reg <= 2'd1 && data_reg <= 2'd1);
+  // A request waits in its holding register while the one ahead of it is in
+  // flight or has its response waiting, so two of each can be open at the pins.
+  a_two_writes_outstanding :
+  assert property (@(posedge clk) disable iff (rst) writes_reg <= 2'd2 && data_reg <= 2'd2);
 
-  a_one_read_outstanding :
-  assert property (@(posedge clk) disable iff (rst) reads_reg <= 2'd1);
+  a_two_reads_outstanding :
+  assert property (@(posedge clk) disable iff (rst) reads_reg <= 2'd2);
 
   // ---------------------------------------------------------------------------
   // Interrupt and FIFO
