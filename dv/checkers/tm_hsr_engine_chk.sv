@@ -25,6 +25,7 @@ module tm_hsr_engine_chk (
     input wire [ 3:0] xgmii_a_txc,
     input wire [31:0] xgmii_b_txd,
     input wire [ 3:0] xgmii_b_txc,
+    input wire [`TM_NPORT-1:0] cfg_port_enable,
     input wire        cfg_pps_enable,
     input wire [ 1:0] cfg_clock_state,
     input wire        pps_out
@@ -76,12 +77,18 @@ module tm_hsr_engine_chk (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Ring transmit before initialization
+  // Ring transmit while disabled or before initialization
   // ---------------------------------------------------------------------------
-  // Outside a frame the transmit sends Idles until initialization is done. A
-  // frame is open from its Start in lane 0 to the cycle with its Terminate.
+  // A frame is open from its Start in lane 0 to the cycle with its Terminate.
+  // Outside a frame a quiet port sends Idles. A frame already taken off its
+  // queue at a disable goes out whole and may start up to 63 cycles after the
+  // write, so one Start is allowed in that window. The window is closed after
+  // reset.
+  localparam QUIET_START_MAX = 63;
+
   wire [63:0] tx_d = {xgmii_b_txd, xgmii_a_txd};
   wire [7:0] tx_c = {xgmii_b_txc, xgmii_a_txc};
+  wire [1:0] ring_on = {cfg_port_enable[`TM_DEST_B], cfg_port_enable[`TM_DEST_A]} & {2{init_done}};
 
   genvar r, lane;
   generate
@@ -93,16 +100,29 @@ module tm_hsr_engine_chk (
       for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
         assign term_lane[lane] = txc[lane] && txd[8*lane+:8] == 8'hFD;
       end
-      reg open_reg;
+
+      reg       open_reg;
+      reg [6:0] quiet_reg;
+      reg       late_start_reg;
+      wire      grace = quiet_reg <= QUIET_START_MAX && !late_start_reg;
       always @(posedge clk) begin
-        if (rst) open_reg <= 1'b0;
-        else if (start) open_reg <= term_lane == 4'd0;
-        else if (term_lane != 4'd0) open_reg <= 1'b0;
+        if (rst) begin
+          open_reg       <= 1'b0;
+          quiet_reg      <= QUIET_START_MAX + 1;
+          late_start_reg <= 1'b0;
+        end else begin
+          if (start) open_reg <= term_lane == 4'd0;
+          else if (term_lane != 4'd0) open_reg <= 1'b0;
+          if (ring_on[r]) quiet_reg <= 7'd0;
+          else if (quiet_reg <= QUIET_START_MAX) quiet_reg <= quiet_reg + 1'b1;
+          late_start_reg <= !ring_on[r] && (late_start_reg || start);
+        end
       end
+
       a_ring_idle :
       assert property (@(posedge clk) disable iff (rst)
-          !init_done && !open_reg |-> txc == 4'hF && txd == IDLE_D)
-      else $error("tm_hsr_engine_chk: ring %s sent other than Idle outside a frame before initialization",
+          !ring_on[r] && !open_reg |-> (txc == 4'hF && txd == IDLE_D) || (start && grace))
+      else $error("tm_hsr_engine_chk: ring %s sent other than Idle outside a frame while disabled or initializing",
                   r ? "B" : "A");
     end
   endgenerate
@@ -189,6 +209,7 @@ bind tm_hsr_engine tm_hsr_engine_chk u_chk (
     .xgmii_a_txc     (xgmii_a_txc),
     .xgmii_b_txd     (xgmii_b_txd),
     .xgmii_b_txc     (xgmii_b_txc),
+    .cfg_port_enable (cfg_port_enable),
     .cfg_pps_enable  (cfg_pps_enable),
     .cfg_clock_state (cfg_clock_state),
     .pps_out         (pps_out)
