@@ -24,6 +24,7 @@ module tm_switch_chk (
     // admission stages and per-cell state
     input wire                   adm_s2,
     input wire [          17:0]  pool_use,
+    input wire [`TM_NPORT*`TM_NCLASS*12-1:0] reserve,
     input wire [           1:0]  adm_s2_port,
     input wire                   pc_go,
     input wire                   rc_adm_we,
@@ -179,10 +180,23 @@ module tm_switch_chk (
 
   // The cells committed to the queues (occupancy or reservation, whichever is
   // larger) and the precharges of undecided stream frames never exceed the
-  // shared pool, whatever the lag of the registered pool use.
+  // shared pool, whatever the lag of the registered pool use. The host may
+  // write reservations that add up to more than the buffer. The pool is then
+  // empty, and no queue holds more than its reservation.
+  localparam POOL_CELLS = `TM_NCELL - 21;
+
+  reg     [17:0] reserve_sum;
+  integer        queue;
+  always @(*) begin
+    reserve_sum = 18'd0;
+    for (queue = 0; queue < `TM_NPORT * `TM_NCLASS; queue = queue + 1)
+      reserve_sum = reserve_sum + reserve[queue*12+:12];
+  end
+  wire [17:0] pool_bound = reserve_sum > POOL_CELLS ? reserve_sum : POOL_CELLS;
+
   a_pool_not_overdrawn :
-  assert property (@(posedge clk) disable iff (rst) init_done |-> pool_use <= `TM_NCELL - 21)
-  else $error("tm_switch_chk: %0d cells committed against a pool of %0d", pool_use, `TM_NCELL - 21);
+  assert property (@(posedge clk) disable iff (rst) init_done |-> pool_use <= pool_bound)
+  else $error("tm_switch_chk: %0d cells committed against a pool of %0d", pool_use, pool_bound);
 
   a_adm_precharge_alone :
   assert property (@(posedge clk) disable iff (rst) pc_go |-> !adm_pick && !adm_s2)
@@ -277,6 +291,7 @@ bind tm_switch tm_switch_chk u_chk (
     .adm_s2       (u_admit.s2),
     .pool_use     (u_admit.part_sum[0] + u_admit.part_sum[1] + u_admit.part_sum[2] + u_admit.part_sum[3] +
                    {5'd0, u_admit.precharge_reg}),
+    .reserve      (u_admit.reserve_reg),
     .adm_s2_port  (u_admit.s2_port),
     .pc_go        (u_admit.u_stream.pc_go),
     .rc_adm_we    (u_admit.u_release.rc_wr_valid_reg),
