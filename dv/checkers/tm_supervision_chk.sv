@@ -249,16 +249,24 @@ module tm_sup_table_chk #(
     end
   end
 
+  // The timer takes a new SUP_SWEEP in the cycle after the write and ticks
+  // from it one cycle later, so a shorter period is in force for two more
+  // cycles, and ticks then merge as the datasheet allows.
+  reg  [1:0] short_reg;
+  wire       short_period = cfg_sweep < PROVED_PERIOD || short_reg != 2'd0;
+  always @(posedge clk) begin
+    if (rst) short_reg <= 2'd0;
+    else short_reg <= {short_reg[0], cfg_sweep < PROVED_PERIOD};
+  end
+
   ap_sweep_tick_served :
-  assert property (@(posedge clk) disable iff (rst || !armed || init_reg ||
-      cfg_sweep < PROVED_PERIOD || !reads_apart)
-      sweep_tick |-> !sweep_pending_reg || grant_sweep)
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg || !reads_apart)
+      !short_period && sweep_tick |-> !sweep_pending_reg || grant_sweep)
   else $error("tm_supervision: a sweep tick came while the last one still waited");
 
   ap_sweep_wait :
-  assert property (@(posedge clk) disable iff (rst || !armed || init_reg ||
-      cfg_sweep < PROVED_PERIOD || !reads_apart)
-      sweep_wait < LATENCY)
+  assert property (@(posedge clk) disable iff (rst || !armed || init_reg || !reads_apart)
+      !short_period |-> sweep_wait < LATENCY)
   else $error("tm_supervision: a sweep visit waited %0d cycles", sweep_wait);
 
   ap_every_set_in_period :
@@ -374,6 +382,7 @@ module tm_host_mux_chk (
     idle_disabled <= !rst && !granted && !host_enable && !s_sup_tvalid;
     if (rst) begin
       open <= 1'b0;
+      offered <= 1'b0;
       last_sup <= 1'b1;
       host_passed <= 1'b0;
       sup_passed <= 1'b0;
