@@ -127,10 +127,36 @@ module tm_dup_table_chk #(
     // the limit, and a request in the cycle a sweep starts waits for the
     // sweep's end
     for (p = 0; p < 2; p = p + 1) begin : g_ring
+      // A sweep that starts before the request is taken holds it until
+      // init_done, and the request is then judged against the swept table.
+      reg       want_reg;
+      reg       asked_reg;
+      reg       timed_reg;
+      reg [3:0] wait_reg;
+      wire      want = lk_valid[p] && init_done && !sweep_start;
+      wire      rise = want && !want_reg;
+      always @(posedge clk) begin
+        if (rst) begin
+          want_reg  <= 1'b0;
+          asked_reg <= 1'b0;
+          timed_reg <= 1'b0;
+          wait_reg  <= 4'd0;
+        end else begin
+          want_reg <= want;
+          if (rise) begin
+            asked_reg <= !lk_ready[p];
+            timed_reg <= 1'b1;
+            wait_reg  <= 4'd1;
+          end else begin
+            if (lk_ready[p]) asked_reg <= 1'b0;
+            if (vd_valid[p] || (sweep_start && asked_reg)) timed_reg <= 1'b0;
+            if (wait_reg != 4'hF) wait_reg <= wait_reg + 4'd1;
+          end
+        end
+      end
+
       a_verdict_bound :
-      assert property (@(posedge clk) disable iff (rst) $rose(
-          lk_valid[p] && init_done && !sweep_start
-      ) |-> ##[1:14] vd_valid[p])
+      assert property (@(posedge clk) disable iff (rst) timed_reg |-> wait_reg <= 4'd14)
       else $error("tm_dup_table_chk: verdict later than 14 cycles after the request");
 
       // final ring LOOKUPs are DANP's, where no ring LOOKUP is pending
