@@ -12,8 +12,10 @@ Test plan and coverage figures
 The cocotb suites run on the simulator in ``make test``. The simulator counts
 no line or branch coverage, so ``make coverage`` runs the same suites again on
 Verilator, built with line and branch coverage, the bound assertions and the
-cover properties of ``dv/checkers``. Each suite starts from a random two-state
-state as under ``make test`` (``-x-initial unique`` at build and
+cover properties of ``dv/checkers``. A unit suite builds the checkers of its
+unit, and every top-level suite builds ``tm_top_chk.f``, which holds the
+checkers of the top and of every unit in it. Each suite starts from a random
+two-state state as under ``make test`` (``-x-initial unique`` at build and
 ``+verilator+rand+reset+2`` with the run's seed), and is judged by
 ``dv/lib/check_results.py`` with the list of known issues. A suite that fails,
 crashes, writes no coverage data or runs no test fails the target.

@@ -335,12 +335,16 @@ and ``s_host_tready`` are low from the first edge of reset and in every cycle
 without ``init_done``, and the stream outputs offer nothing from the first
 edge of reset. Without ``init_done`` a stream output may only go on with a
 frame whose first beat was taken or offered before, a beat offered stays
-offered until it is taken, and a ring transmit sends Idles outside the frame
-it was sending. ``pps_out`` rises only in the cycle after one with the PPS
-gate open (``PPS_CTRL`` bit 0 set and the clock state 1 or 2).
+offered until it is taken. A ring transmit sends Idles outside a frame while
+its port is disabled or ``init_done`` is low, except that one frame taken off
+its queue before a disable may start within 63 cycles of it. ``pps_out``
+rises only in the cycle after one with the PPS gate open (``PPS_CTRL`` bit 0
+set and the clock state 1 or 2).
 
-The suite ``top_smoke`` builds the top with every unit and this checker. Its
-8 tests are listed below.
+Every top-level suite builds the checker list ``dv/checkers/tm_top_chk.f``,
+which holds this checker and the checker of every unit instantiated in the
+top, so the unit assertions also hold at the top level. The 8 tests of
+``top_smoke`` are listed below.
 
 =====================================  ===============================================================
 Test                                   Content
