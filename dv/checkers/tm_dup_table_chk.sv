@@ -123,12 +123,12 @@ module tm_dup_table_chk #(
       else $error("tm_dup_table_chk: stale frame forwarded");
     end
 
-    // ring requesters only: the interlink waits while its deferrals are at
-    // the limit, and a request in the cycle a sweep starts waits for the
-    // sweep's end
+    // ring requesters only, as the interlink waits while its deferrals are
+    // at the limit
     for (p = 0; p < 2; p = p + 1) begin : g_ring
-      // A sweep that starts before the request is taken holds it until
-      // init_done, and the request is then judged against the swept table.
+      // A sweep that starts before a request is taken, or in the cycle it is
+      // raised, holds it until init_done, and it is then judged against the
+      // swept table.
       reg       want_reg;
       reg       asked_reg;
       reg       timed_reg;
