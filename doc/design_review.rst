@@ -963,3 +963,175 @@ Duplicate-table datasheet. The faults they found are listed below.
      - ``switch.test_seq_head_cell_reused_at_ring_a`` (fails on the RTL
        before the fix), ``switch.test_seq_grant_after_discard``, assertion
        ``a_seq_number_locked``
+
+12. Faults found by verification at the ports
+=============================================
+
+The block was verified again at its ports against the interface
+specification and the datasheets. The faults below were found there, in the
+integration of their fixes, or by building every bound checker into the
+top-level suites. Each test named was run on the RTL before its fix and
+failed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - W1
+     - 64 ring frames of 300 to 1,521 bytes at deficit idle count pacing,
+       or at 12-byte gaps with the Start in any lane. The bypass chain
+       drained at the transmit MAC's slower lane-0 pacing, the head FIFO
+       filled, and one inner word a frame was dropped while the frame left
+       ring B and the interlink as good.
+     - high
+     - Fixed. A frame joins a chain only while the bypass read lags the
+       write by fewer than 22 words. A word that finds only the last FIFO
+       word free is dropped with the rest of the frame's inner words, and
+       the frame ends bad.
+     - ``top_ring_bursts.test_deficit_idle_burst_lane0``,
+       ``test_exact_gap_burst``, ``test_random_lane_mix``,
+       ``switch.test_bypass_burst_faster_than_egress``
+   * - W2
+     - 256 sources 02-00-00-00-0x-0y at line rate, or 1,024 sources made of
+       two 5-bit address fields. The byte-wise XOR folds put them into a
+       few sets, so up to 1,373 sources were evicted and their later copies
+       delivered twice.
+     - high
+     - Fixed. Each bank's set index is a linear hash of the address from a
+       generated table with proved rank on runs and fields of bits, the
+       two banks independent (interface section 3.4).
+     - ``top_dup_grid`` (4 tests), ``dup_table.grid_sources_line_rate``,
+       ``field_layouts_no_eviction``, ``nibble_fields_no_eviction``
+   * - W3
+     - The 256-cell build at reset values. Four class-7 reservations of 52
+       cells left a pool of 27 cells, which can never hold the precharge of
+       two maximum frames, so interlink and redundant host frames were never
+       admitted.
+     - high
+     - Fixed. The class-7 reset reservation follows the build (26 cells at
+       256). The precharge is stated to add up over the egresses a frame may
+       leave by (interface sections 3.3 and 4.5).
+     - ``top_ncell256.test_stream_frames_at_reset_values``,
+       ``switch_ncell256`` (3 tests)
+   * - W4
+     - Top-level checker assertions stricter than the specification: no
+       PPS pulse ever, no stream output and no ring transmit before
+       initialization even for a frame already leaving at a mode write.
+     - medium
+     - Fixed in the checker. A pulse is allowed while the gate is open, a
+       frame already leaving completes, and nothing new starts.
+     - ``top_smoke.test_pps_with_gate_open``,
+       ``test_il_beat_held_in_sweep``, ``test_ring_frame_ends_in_sweep``,
+       ``top_port_rules.test_pps_pulse_with_gate_open``
+   * - W5
+     - HSR-tagged frames to 01-80-C2-00-00-0E on either ring. The ring
+       forwarding took every frame to that address to the host before it
+       looked at the tag.
+     - medium
+     - Fixed. Only an untagged frame to that address goes to the host as a
+       peer-delay frame (interface sections 3.1 and 3.10).
+     - ``top_port_rules.test_tagged_frames_to_the_peer_delay_address``,
+       ``fwd.test_peer_delay_address``
+   * - W6
+     - Trains started on both rings in one cycle right after reset. The
+       last-gap flag of the egress reset to long, so the first chain was
+       refused and frames from B took up to 51 cycles.
+     - medium
+     - Fixed. No gap seen since reset counts as a short one.
+     - ``top_ring_bursts.test_first_trains_after_reset``,
+       ``switch.test_bypass_trains_from_reset``
+   * - W7
+     - Ring B disabled across the end of a cut-through frame with host
+       frames queued behind it. The egress committed to a frame before the
+       registered flush took effect, and the transmit MAC swallowed it
+       without a count.
+     - high
+     - Fixed. A frame taken off its queue before the disable still starts,
+       up to 63 cycles later (interface section 4.3). A frame the MAC drops
+       counts as a tail drop.
+     - ``top_port_rules.test_disable_across_cut_through_end``,
+       ``mac_tx.disable_start_hold``
+   * - W8
+     - A host frame waiting at its first beat when the host port is
+       disabled or the mode written. The grant was held, so the frame was
+       taken while disabled or inside the sweep.
+     - high
+     - Fixed. A grant whose first beat was not taken is withdrawn at the
+       disable. The switch's late admission grant is then kept for the next
+       host frame (known issue).
+     - ``top_port_rules.test_host_disable_with_frame_waiting``,
+       ``test_mode_write_with_host_frame_waiting``,
+       ``supervision.test_host_mux_withdrawn``,
+       ``top_smoke.test_host_grant_withdrawn``
+   * - W9
+     - An interlink frame streaming in at a mode write. ``tready`` came
+       from the previous cycle's initialization flag and took one beat in
+       the write's response cycle.
+     - medium
+     - Fixed. The registered ready is cleared by the mode-change pulse.
+     - ``top_port_rules.test_mode_write_during_interlink_frame``,
+       ``axis.test_rx_sweep_inside_frame``,
+       ``top_smoke.test_il_ready_at_mode_write``
+   * - W10
+     - ``BUF_FREE`` in the 256-cell and 512-cell builds. Its two fields were
+       joined without widening them to 12 bits.
+     - low
+     - Fixed.
+     - ``top_ncell256.test_buf_free``,
+       ``host_regs_ncell256.test_buf_free_small_buffer``
+   * - W11
+     - A stepping round with ``SERVO_CTRL`` cleared just before the step.
+       The step was dropped but counted in ``STEPS``.
+     - low
+     - Fixed. The step request, its flush and its count are gated alike.
+     - ``top_servo_faults.test_disable_while_step_due_in_free_run``,
+       ``_in_locking``, ``_in_locked``, ``servo.disable_at_step_request``
+   * - W12
+     - A suite that left no results file while one of its tests was a
+       known issue was reported as known, its assertion lines dropped.
+     - medium
+     - Fixed. Such a suite fails unless every test is listed, and
+       assertion lines always fail it.
+     - ``dv/lib/test_check_results.py`` (model self-tests)
+   * - W13
+     - The port constraints gave each neighbour 40 % of the period but left
+       the block 60 %, with no driving cell or load, and paths ran from
+       ``rst`` and handshake inputs straight to outputs.
+     - medium
+     - Fixed. The top's ports keep 40 % with a driving cell, slew and
+       load, and the port-to-port paths are registered (Synthesis).
+     - ``make synth-tm_hsr_engine``, ``make pnr-large-tm_hsr_engine``
+   * - W14
+     - With the fixes of W7 and W9 merged, a frame committed to ring B just
+       before ``CTRL`` 0 started after the following mode write, the sweep
+       ended while a frame was still leaving on ``m_il`` (``BUF_FREE`` 16
+       cells short when ``STATUS`` bit 0 rose), and a stream frame open at
+       the write completed in the new mode with a number of the old.
+     - high
+     - Fixed. The transmit hold ends at the mode-change pulse, the sweep
+       waits until every egress is idle, and a stream frame open at the
+       write ends cut, counted in ``RX`` and ``BAD_PREAMBLE`` (interface
+       section 3.12).
+     - ``top_smoke.test_il_beat_held_in_sweep``,
+       ``mac_tx.sweep_ends_start_hold``,
+       ``top_port_rules.test_mode_write_with_host_frame_waiting``,
+       ``test_mode_write_during_interlink_frame``
+   * - W15
+     - Only three top-level suites built the bound checkers. With all of
+       them built into every top-level suite, nine assertions fired, each
+       a checker rule narrower than the documents.
+     - medium
+     - Fixed in the checkers. No assertion showed a fault of the block.
+     - every ``top_*`` suite with ``dv/checkers/tm_top_chk.f``
+   * - W16
+     - The full-size top after W2 missed 312.5 MHz by 5 ps from ring B's
+       sequence register through the arbiter's compare and the new hash to
+       the RAM address.
+     - low
+     - Fixed. Each requester's source is hashed before the grant.
+     - ``make synth-tm_hsr_engine``
