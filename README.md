@@ -192,6 +192,10 @@ source overtake it there, so that copy then protects nothing.
 | Runts on ring ports | a runt of 32 to 59 bytes is looked up before its length is known, so its failed fate puts it in the suppression list, and an intact copy of the same number on the same port within `SUPPRESS_AGE` is not forwarded |
 | Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
 | Chained bypass and the MAC gap | a ring frame is chained on the bypass only while the head FIFO's lag is below 22 words, which leaves room for an egress gap of 8 cycles; the transmit MAC's gap is shorter, but a consumer whose first gap after reset, or whose gap during a chain, is longer makes the chained frame lose its inner words and leave stomped (bad on the streams) instead of whole |
+| Frames cut at the head FIFO | a ring frame that loses inner words at the head FIFO (only when an egress gap over 8 cycles meets a bypass chain) leaves stomped and ends bad on the streams, but its number was already committed good in the duplicate table, because the fate comes from the receive MAC. The other ring's copy of that number is then discarded, and the interlink gets only the bad copy. Failing the fate needs a signal from the switch ingress into the forwarding unit's settlement |
+| Host grant after a withdrawal | when the host port is disabled with a frame waiting at its first beat, the grant is withdrawn, but an admission grant that the switch gives after that is kept by the host ingress, with its precharge of one `MAX_LEN` frame per egress, until the next host frame uses it. The pool is that much smaller until then. `BUF_FREE` and the queues are not affected |
+| Mode sweep behind a stalled consumer | a mode sweep lasts until every frame already leaving an egress has ended (interface section 3.12), so a consumer that holds `tready` low keeps `STATUS` bit 0 low past the 4,096 cycles of an ordinary sweep |
+| Start beat in the rest of a cut stream frame | a stream frame open at a mode write is cut and its rest dropped up to its `tlast` (interface section 3.12), but section 2.3 lets a start bit inside an open frame start a new one; which rule wins for a start bit in the dropped rest is not stated, and no test sends that case |
 | Early PTP decisions | with a Follow_Up decided 1 cycle after its first beat, which `tm_fwd` never does because it waits for the sequenceId, the switch's admission answered in 6 cycles against the 5 its checker allows (seen in a switch-bench sweep, not in a test) |
 | Local frames below strict classes | a fault that ranks local frames below every strict class passes the switch suite and is caught only by the formal proof `egress_local` |
 | Peer-delay abandonment | the 2^20-cycle abandonment of a response is tested in the unit bench only, because the whole block would take several minutes to simulate it |
@@ -227,5 +231,5 @@ source overtake it there, so that copy then protects nothing.
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
 | Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
-| Test weaknesses | the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
+| Test weaknesses | the servo step dropped at a disable is caught through the rule that `STEPS` counts exactly when PTP time moved, because the model leaves the outcome open within 8 cycles of the step; the first-train latency test compares each frame with a later frame of the same train, since no absolute bypass latency is specified; `LaneSource` of the ring testbench can send an 11-byte gap when a Terminate falls in lane 1, which `top_tc` and `top_servo_faults` use for their lane-start tests; no test checks that every bound checker stays attached in the top; the disable race of a ring port with host frames queued behind a cut-through frame is run at the top in the 2,048-cell build only; the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
 | Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
