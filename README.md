@@ -144,6 +144,10 @@ release RTL unless the row says otherwise.
 | PTP in the DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox modes: a ring master's one-step and two-step messages on both ports, idle and behind 1,522-byte ring and interlink frames (SFD to SFD 32 to 418 cycles), peer delay on both ports (cables of 162 ns and 500 ns, partners at +38 and -41 ppm), a host two-step master | corrections within 3.2 ns of the model, both copies at the host | every one of 16, 18 and 16 forwarded corrections in the three HSR modes equal to the model, none forwarded between the LANs in DANP; `PD_DELAY` equal to the model and within 0.02 ns of the link on both ports in every mode; host ingress stamps one clock apart a cycle to 3 units of 2^-16 ns, and every transmit stamp at its egress SFD on the pins to the same | `make test-top_ptp_modes` |
 | Follow_Up lost on one path in each of the four modes: once on A and every other one on B twice while LOCKED with A, B and PPS | lock never lost | every round before the losses takes both A and B as samples, `SERVO_STATE` stays LOCKED with no missed round and `pps_out` pulses; every round equal to the fixed-point model; PTP time within 0.25 ns of the grandmaster at the end; LOCKED also kept, with no round missed, through changes to QuadBox, DANP and HSR-PRP RedBox with the ports off for 1,500 cycles each | `make test-top_ptp_modes` |
 | Peer delay through mode changes: both initiators from DANH through DANP, HSR-SAN RedBox, HSR-PRP RedBox and QuadBox, every port off across 1, 2, 0 and 3 requests | requests due with the port off lost and counted, filters restarted at `PD_LOSS_LIMIT` | 6 requests a port not sent, `PD_LOST` 6 and `PD_RESTART` 2 a port, every register read equal to the peer-delay model, the delay valid again in QuadBox mode | `make test-top_ptp_modes` |
+| Ring bursts faster than the block's own pacing: 64 frames on ring A at deficit idle count (gaps of 9 to 15 bytes, mean 12, Starts in lane 0) of 1,404 to 1,521 and of 300 to 1,000 bytes, 64 frames at 12-byte gaps with the Start in whichever lane follows on 9 named seeds, and a random mix at about 30 % load with Starts in random lanes | every frame sent whole (interface section 2.2) | every copy on ring B and the interlink equal to the model byte for byte, none short, in all 11 bursts and the mix | `make test-top_ring_bursts` |
+| First trains after reset: both rings start back-to-back trains in one cycle | at most 48 cycles | 34 cycles at most, every frame on the bypass | `make test-top_ring_bursts` |
+| Duplicate table with addresses laid out in fields: 256 sources of two 4-bit fields at line rate with ring B 12 frames behind, 1,024 sources of two 5-bit fields in 11 listed layouts and 2 random ones | no eviction, each number delivered once | `EVICT` 0 and no number delivered twice in every case | `make test-top_dup_grid` |
+| 256-cell build at reset values, only `OWN_MAC` and `CTRL` written | interlink, redundant host and raw host frames admitted | all three taken and sent on the ports the model gives, `BUF_FREE` as the specification gives | `make test-top_ncell256` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles, 9 in DANP, held by the 6-cycle issue rule (asserted) | `make test-dup_table` |
 | Unit and top-level tests | all pass | 607 passed in 44 suites, 2 known failures (below), 1 soak test skipped (`make soak`), and 498 model and bench self-tests | `make test` |
@@ -178,7 +182,9 @@ the `*.txt` files of `test/top_targets`, `test/top_load`, `test/top_modes`,
 ## Known issues
 
 No item in this list corrupts a frame or hangs the block, so none is held
-to stop the release. The sequence-order item can make the copy sent by the
+to stop the release. The item on frames cut at the head FIFO can lose a
+number only when an egress gap of more than 8 cycles meets a bypass chain,
+which the transmit MAC's fixed gap does not give. The sequence-order item can make the copy sent by the
 second ring port stale at a receiver when more than 64 frames of the same
 source overtake it there, so that copy then protects nothing.
 
