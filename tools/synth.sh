@@ -137,7 +137,9 @@ run_unit() {
     rm -f "$out/elab.v"
 
     # synthesis
-    SYNTH_TOP=$top SYNTH_OUT=$out SYNTH_SDC=$sdc SYNTH_THREADS=$threads SYNTH_EFFORT=$effort \
+    # DESIGN_NAME is the layout flow's variable, and the constraints choose
+    # their port budgets by it.
+    DESIGN_NAME=$top SYNTH_TOP=$top SYNTH_OUT=$out SYNTH_SDC=$sdc SYNTH_THREADS=$threads SYNTH_EFFORT=$effort \
     SYNTH_LIBS="$libs" SYNTH_MACRO_LIBS="${macro_libs[*]}" \
     SYNTH_LEFS="$tech_lef $sc_lef ${macro_lefs[*]}" SYNTH_DONT_USE="$dont_use" \
     SYNTH_INCLUDES="${includes[*]}" SYNTH_DEFINES="${defines[*]}" SYNTH_SOURCES="${sources[*]}" \
