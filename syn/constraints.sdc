@@ -1,5 +1,5 @@
 # =============================================================================
-# constraints.sdc : clock and port timing of tm_hsr_engine
+# constraints.sdc : clock and port timing of the top and its units
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -13,16 +13,29 @@ set_input_transition 30 [get_ports clk]
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
-# The PCS, the switch fabric and the host bus are synchronous neighbours on
-# the same clock. Each side of a port gets 40 % of the period and 20 % is
-# kept for skew and the flop overheads between them. The reserve is charged
-# to the port delays, so the block keeps exactly its 40 % at every port and
-# register-to-register paths keep the whole period. The minimum delays are 0
-# because the neighbours launch and capture on the same edge.
-set block_share 0.4
-set input_max  [expr {(1.0 - $block_share) * $clock_period}]
+# The ports of tm_hsr_engine are the chip's ports. The PCS, the switch fabric
+# and the host bus are synchronous neighbours on the same clock, and each
+# side of such a port gets 40 % of the period, with 20 % kept for skew and
+# the flop overheads between them. The reserve is charged to the port delays,
+# so the top keeps exactly its 40 % at every port and register-to-register
+# paths keep the whole period. The minimum delays are 0 because the
+# neighbours launch and capture on the same edge.
+#
+# A unit synthesized alone faces sibling units, and its port paths are timed
+# flat in the top, where the chip-level rule above is enforced. Its ports are
+# held to 40 % per side instead, so a path straight through the unit (a
+# ready handed back as a ready) keeps 20 % of the period rather than none.
+if {![info exists ::env(DESIGN_NAME)]} {
+    error "constraints.sdc: DESIGN_NAME is not set"
+}
+if {$::env(DESIGN_NAME) eq "tm_hsr_engine"} {
+    set port_delay_share 0.6
+} else {
+    set port_delay_share 0.4
+}
+set input_max  [expr {$port_delay_share * $clock_period}]
 set input_min  0
-set output_max [expr {(1.0 - $block_share) * $clock_period}]
+set output_max [expr {$port_delay_share * $clock_period}]
 set output_min 0
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]

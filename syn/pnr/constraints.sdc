@@ -13,14 +13,26 @@ set_input_transition 30 [get_ports clk]
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
-# Every neighbour runs on the same clock. Each side of a port gets 40 % of the
-# period at the slow corner and 20 % is kept for skew and the flop overheads
-# between them. The reserve is charged to the maximum port delays, so the unit
-# keeps exactly its 40 % at every port and register-to-register paths keep
-# the whole period.
-set block_share 0.4
-set input_max  [expr {(1.0 - $block_share) * $clock_period}]
-set output_max [expr {(1.0 - $block_share) * $clock_period}]
+# The ports of tm_hsr_engine are the chip's ports, and every neighbour runs
+# on the same clock. Each side of such a port gets 40 % of the period at the
+# slow corner and 20 % is kept for skew and the flop overheads between them.
+# The reserve is charged to the maximum port delays, so the top keeps exactly
+# its 40 % at every port and register-to-register paths keep the whole period.
+#
+# A unit laid out alone faces sibling units, and its port paths are timed
+# flat in the full-size top's synthesis and in the 512-cell top layout, where
+# the chip-level rule above is enforced. Its ports are held to 40 % per side
+# instead, so a path straight through the unit keeps 20 % of the period.
+if {![info exists ::env(DESIGN_NAME)]} {
+    error "constraints.sdc: DESIGN_NAME is not set"
+}
+if {$::env(DESIGN_NAME) eq "tm_hsr_engine"} {
+    set port_delay_share 0.6
+} else {
+    set port_delay_share 0.4
+}
+set input_max  [expr {$port_delay_share * $clock_period}]
+set output_max [expr {$port_delay_share * $clock_period}]
 
 # Every neighbour is a register on the chip clock tree, balanced with this
 # unit's own registers, so a port changes no earlier than a register's clock
