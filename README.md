@@ -152,10 +152,10 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 421 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top at the final RTL | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | every unit and the top meet; the top by 67 ps netlist and register path and 22 ps layout estimate (373,184 cells); `tm_servo` 73 / 662 / 10 ps, `tm_switch` 67 / 253 / 15 ps, `tm_dup_table` 40 / 709 / 15 ps, `tm_supervision` 168 / 1,267 / 76 ps, `tm_phc` 110 / 620 / 192 ps | `make synth-tm_hsr_engine`, `make synth-<unit>` |
-| Layout of the units changed by release 3, WC and BC corners, final RTL | every net routed, no DRC, no negative setup or hold | all pass: `tm_servo` (29,918 cells, WC setup +156 ps, BC hold +13 ps), the whole `tm_dup_table` (49,839 cells, +94 ps, +22 ps) and the 512-cell `tm_switch` (183,719 cells, +486 ps, +24 ps) from the final RTL; `tm_supervision`, `tm_fwd`, `tm_host_regs` (75,967 cells) and `tm_phc` from sources that did not change after their layouts ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer, final RTL | as above | passes: every net routed, no DRC violation, WC setup +290 ps and hold +38 ps, BC setup +432 ps and hold +15.5 ps, 417,949 cells | `make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the rows above equivalent, those of the final servo, duplicate table and 512-cell switch among them; the routed top of the final RTL not checked (below) | `make netlist-equiv`, `make netlist-equiv-large` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | missed at commit `c40a81b` (RTL of `9e74fa6`): the top by 5.0 ps at high effort (netlist and register path, from `lk_seq` of the second ring port to a duplicate-table bank address; estimate +17 ps, 369,582 cells) and by 155.0 ps at medium effort; alone, `tm_host_regs` by 61.7 ps and `tm_switch` by 88.1 ps, every other unit met; `tm_servo` 30.1 / 727.2 / 1 ps, `tm_dup_table` 10.1 / 692.0 / 55 ps, `tm_pdelay` 47.1 / 183.5 / 0 ps | `SYNTH_EFFORT=high make synth-tm_hsr_engine`, `make synth` |
+| Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | at commit `c40a81b` all pass: `tm_parser`, `tm_mac_rx`, `tm_axis_tx`, `tm_phc`, `tm_frame_edit`, `tm_tc_edit`, `tm_pdelay` (15,353 cells, WC setup +203 ps, BC hold +23 ps), `tm_fwd`, `tm_servo` (29,508 cells, +139 ps, +14 ps) and the whole `tm_dup_table` (49,665 cells, +158 ps, +13 ps) ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table` |
+| Layout of the top at a 512-cell buffer | as above | passes at commit `c40a81b`: every net routed, no DRC violation, WC setup +452 ps and hold +32 ps, BC setup +827 ps and hold +14.4 ps, 408,117 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | every unit layout of the rows above equivalent at commit `c40a81b`; the routed 512-cell top equivalent from the states after `rst` held for 8 cycles (`EQUIV_RESET_CYCLES=8`, 4 min 37 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
 | Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass (39 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 28.2 minutes (1,692 s) for `.ci/run` from a clean clone with an empty HOME, on commit `68763a7`; for its first 6 minutes a netlist simulation of the top shared the machine | `.ci/run` |
 
@@ -198,8 +198,8 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Thin synthesis margins | the full-size top meets by 67 ps (netlist and register path, from the servo's step nanoseconds into its step seconds) and 22 ps (layout estimate, from `rst` to `s_axil_awready`); `tm_servo` meets by 10 ps and `tm_switch` and `tm_dup_table` by 15 ps on the estimate. Unchanged logic moved by up to 100 ps between runs as other units changed: the first run of the top after the last servo and switch changes missed by 117 ps in the servo's report adder, which is now fed from a register (design review V11). Any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
-| Equivalence of the routed top | no routed top of the final RTL is proved equal to its RTL. The two proofs of the previous top layout (RTL of commit `0e25e72`), from every power-up state and with the reset held for 8 cycles, ended undecided after 50 and 58 minutes with about 11,000 registers unpaired; after those two attempts the top of the final RTL was not given to the check. Its changed units (servo, duplicate table, switch) are each proved equal to their RTL, and the top proved equal last is an earlier release-3 layout |
+| Synthesis of the full-size top | misses setup at commit `c40a81b` (RTL of `9e74fa6`) by 5.0 ps at high effort, its best figure, on one path from `lk_seq` of the second ring port through the sequence subtractions of the duplicate-table arbiter, the grant and the set-index hash to the address of a bank macro (estimate +17 ps); at medium effort it misses by 155.0 ps in the switch admission and 63.0 ps on the same path ([Synthesis](syn/README.rst), section 4.1). The 512-cell top met in its synthesis (+67.9 ps) and layout. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Equivalence of the routed top | the routed 512-cell top is proved equal to its RTL only from the states after `rst` is held for 8 cycles; no proof from every power-up state has been run on it, and the last such proof, of the top of commit `0e25e72`, ended undecided after 50 minutes with about 11,000 registers unpaired |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
@@ -222,7 +222,7 @@ source overtake it there, so that copy then protects nothing.
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 75,967 cells in its release-3 layout against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
-| Unit port timing alone | every unit is laid out with the port budgets of the top ([Synthesis](syn/README.rst), section 2), under which a path from an input port straight to an output port is 640 ps short before its first gate. Units whose ports pass a handshake or a configuration input on to an output (`m_ready` to `s_ready` in `tm_tc_edit`, `cap_pop` to `pps_cap_valid` in `tm_phc`, `cfg_mode` to `m_data` in `tm_frame_edit`, configuration inputs to the counter events of `tm_pdelay`, and others in the switch, duplicate table, servo, supervision, transmit MAC and register block) therefore miss setup on those paths in their own layouts. In the engine these are not ports, and the top is timed whole |
+| Unit port budgets | a unit synthesized or laid out alone has port delays of 40 % of the period on each side (1,280 ps), not the 60 % of the chip-level ports, so it keeps 60 % of the period on a port path and 20 % (640 ps) on a path straight through it, such as `m_ready` to `s_ready` in `tm_tc_edit`. The chip-level rule applies to the ports of `tm_hsr_engine`, and the unit port paths are timed flat in the synthesis of the full-size top and in the layout of the 512-cell top ([Layout](syn/pnr/README.rst), section 2) |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
