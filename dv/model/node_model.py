@@ -148,11 +148,10 @@ def _register_map():
         for c in range(8):
             regs.append(Register("QUANTUM%d_%d" % (e, c), 0x0080 + 0x20 * e + 4 * c, "RW",
                                  0x000005F8, 0x0000FFFF))
-    for e in range(4):
-        for c in range(8):
-            reset = 0x07FF0034 if c == 7 else 0x07FF0000
+    for e, row in enumerate(sm.reset_queues()):
+        for c, (reserve, limit) in enumerate(row):
             regs.append(Register("QUEUE%d_%d" % (e, c), 0x0100 + 0x20 * e + 4 * c, "RW",
-                                 reset, 0x0FFF0FFF))
+                                 limit << 16 | reserve, 0x0FFF0FFF))
     regs += [
         Register("PHY_RX_LAT_A",     0x0180, "RW",  0, 0xFFFFFFFF),
         Register("PHY_TX_LAT_A",     0x0184, "RW",  0, 0xFFFFFFFF),
@@ -740,6 +739,7 @@ class NodeModel:
         for entry in self.book.entries:
             if entry.depart[1] > done:
                 entry.depart = (min(entry.depart[0], done), done)
+        self.book.resort()
 
     def _flush_disabled(self, egress):
         """A disabled ring port finishes the frame it is sending. Every copy queued for it that has
@@ -1280,7 +1280,7 @@ class NodeModel:
         if may_bypass and outcome != "admit":
             # a copy that takes the bypass is not charged, and the bypass needs empty queues
             busy = any(e.egress == egress and self.book.present(e, window, ingress, True)
-                       for e in self.book.entries)
+                       for e in self.book.live(window[0]))
             if not busy:
                 outcome = "either"
         if outcome == "drop":
