@@ -152,10 +152,10 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 421 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | missed at commit `c40a81b` (RTL of `9e74fa6`): the top by 5.0 ps at high effort (netlist and register path, from `lk_seq` of the second ring port to a duplicate-table bank address; estimate +17 ps, 369,582 cells) and by 155.0 ps at medium effort; alone, `tm_host_regs` by 61.7 ps and `tm_switch` by 88.1 ps, every other unit met; `tm_servo` 30.1 / 727.2 / 1 ps, `tm_dup_table` 10.1 / 692.0 / 55 ps, `tm_pdelay` 47.1 / 183.5 / 0 ps | `SYNTH_EFFORT=high make synth-tm_hsr_engine`, `make synth` |
-| Layout of the units, WC and BC corners | every net routed, no DRC, no negative setup or hold | at commit `c40a81b` all pass: `tm_parser`, `tm_mac_rx`, `tm_axis_tx`, `tm_phc`, `tm_frame_edit`, `tm_tc_edit`, `tm_pdelay` (15,353 cells, WC setup +203 ps, BC hold +23 ps), `tm_fwd`, `tm_servo` (29,508 cells, +139 ps, +14 ps) and the whole `tm_dup_table` (49,665 cells, +158 ps, +13 ps) ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table` |
-| Layout of the top at a 512-cell buffer | as above | passes at commit `c40a81b`: every net routed, no DRC violation, WC setup +452 ps and hold +32 ps, BC setup +827 ps and hold +14.4 ps, 408,117 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the rows above equivalent at commit `c40a81b`; the routed 512-cell top equivalent from the states after `rst` held for 8 cycles (`EQUIV_RESET_CYCLES=8`, 4 min 37 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top meets at commit `33f416f` (RTL of `a60d136`): 75.1 ps netlist and register path and 19 ps estimate at medium effort (375,161 cells), 53.8 ps and 2 ps at high; 12 units meet alone; `tm_dup_table` (-17.5 ps), `tm_host_regs` (-61.7 ps) and `tm_switch` (-24.9 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine` |
+| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the whole `tm_dup_table` (49,146 cells, WC setup +117 ps, BC hold +17 ps), the 512-cell `tm_switch` (188,781 cells, +411 ps, +15 ps), `tm_mac_tx` and `tm_axis_rx` at commit `33f416f`; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps) and `tm_host_regs` (76,362 cells, +364 ps, +16 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer | as above | passes at commit `33f416f`: every net routed, no DRC violation, WC setup +430 ps and hold +45 ps, BC setup +787 ps and hold +17.1 ps, 407,941 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `33f416f` equivalent from the states after `rst` held for 8 cycles (`EQUIV_RESET_CYCLES=8`, 3 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
 | Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass (39 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 28.2 minutes (1,692 s) for `.ci/run` from a clean clone with an empty HOME, on commit `68763a7`; for its first 6 minutes a netlist simulation of the top shared the machine | `.ci/run` |
 
@@ -198,7 +198,7 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Synthesis of the full-size top | misses setup at commit `c40a81b` (RTL of `9e74fa6`) by 5.0 ps at high effort, its best figure, on one path from `lk_seq` of the second ring port through the sequence subtractions of the duplicate-table arbiter, the grant and the set-index hash to the address of a bank macro (estimate +17 ps); at medium effort it misses by 155.0 ps in the switch admission and 63.0 ps on the same path ([Synthesis](syn/README.rst), section 4.1). The 512-cell top met in its synthesis (+67.9 ps) and layout. Unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Synthesis of units alone | at commit `33f416f`, with the unit port budgets, three units miss on paths from their ports, each at its better of medium and high effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` to `lk_ready`, input to output), `tm_host_regs` by 61.7 ps (`cap_count` to `rdata_reg`) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egresses). Their layouts meet, and the full-size top meets with these paths timed flat ([Synthesis](syn/README.rst), section 4.1). The top meets by 75.1 ps at medium effort and by 2 ps on the layout estimate at high effort, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Equivalence of the routed top | the routed 512-cell top is proved equal to its RTL only from the states after `rst` is held for 8 cycles; no proof from every power-up state has been run on it, and the last such proof, of the top of commit `0e25e72`, ended undecided after 50 minutes with about 11,000 registers unpaired |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
