@@ -221,7 +221,7 @@ source overtake it there, so that copy then protects nothing.
 | Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
 | Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
-| Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 75,967 cells in its release-3 layout against 32,173 with the counters in a register file in release 2 |
+| Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 76,362 cells in its layout at commit `c40a81b` against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
 | Unit port budgets | a unit synthesized or laid out alone has port delays of 40 % of the period on each side (1,280 ps), not the 60 % of the chip-level ports, so it keeps 60 % of the period on a port path and 20 % (640 ps) on a path straight through it, such as `m_ready` to `s_ready` in `tm_tc_edit`. The chip-level rule applies to the ports of `tm_hsr_engine`, and the unit port paths are timed flat in the synthesis of the full-size top and in the layout of the 512-cell top ([Layout](syn/pnr/README.rst), section 2) |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
