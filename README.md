@@ -155,8 +155,8 @@ release RTL unless the row says otherwise.
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top meets at commit `33f416f` (RTL of `a60d136`): 75.1 ps netlist and register path and 19 ps estimate at medium effort (375,161 cells), 53.8 ps and 2 ps at high; 12 units meet alone; `tm_dup_table` (-17.5 ps), `tm_host_regs` (-61.7 ps) and `tm_switch` (-24.9 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine` |
 | Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the whole `tm_dup_table` (49,146 cells, WC setup +117 ps, BC hold +17 ps), the 512-cell `tm_switch` (188,781 cells, +411 ps, +15 ps), `tm_mac_tx` and `tm_axis_rx` at commit `33f416f`; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps) and `tm_host_regs` (76,362 cells, +364 ps, +16 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes at commit `33f416f`: every net routed, no DRC violation, WC setup +430 ps and hold +45 ps, BC setup +787 ps and hold +17.1 ps, 407,941 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `33f416f` equivalent from the states after `rst` held for 8 cycles (`EQUIV_RESET_CYCLES=8`, 3 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
-| Synthesized full-size top on the simulator, final RTL | passes `top_smoke`, control outputs known after reset from X | 3 of 3 tests pass (39 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
+| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `33f416f` equivalent from every power-up state (3 min 23 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 3 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
+| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `33f416f`: 3 of 3 tests pass (19 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 28.2 minutes (1,692 s) for `.ci/run` from a clean clone with an empty HOME, on commit `68763a7`; for its first 6 minutes a netlist simulation of the top shared the machine | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
@@ -199,7 +199,6 @@ source overtake it there, so that copy then protects nothing.
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
 | Synthesis of units alone | at commit `33f416f`, with the unit port budgets, three units miss on paths from their ports, each at its better of medium and high effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` to `lk_ready`, input to output), `tm_host_regs` by 61.7 ps (`cap_count` to `rdata_reg`) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egresses). Their layouts meet, and the full-size top meets with these paths timed flat ([Synthesis](syn/README.rst), section 4.1). The top meets by 75.1 ps at medium effort and by 2 ps on the layout estimate at high effort, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
-| Equivalence of the routed top | the routed 512-cell top is proved equal to its RTL only from the states after `rst` is held for 8 cycles; no proof from every power-up state has been run on it, and the last such proof, of the top of commit `0e25e72`, ended undecided after 50 minutes with about 11,000 registers unpaired |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
