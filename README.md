@@ -198,7 +198,7 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Synthesis of units alone | at commit `33f416f`, with the unit port budgets, three units miss on paths from their ports, each at its better of medium and high effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` to `lk_ready`, input to output), `tm_host_regs` by 61.7 ps (`cap_count` to `rdata_reg`) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egresses). Their layouts meet, and the full-size top meets with these paths timed flat ([Synthesis](syn/README.rst), section 4.1). The top meets by 75.1 ps at medium effort and by 2 ps on the layout estimate at high effort, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Synthesis of units alone | at commit `33f416f`, with the unit port budgets, three units miss on paths from their ports, each at its best of medium, high and `max` effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` to `lk_ready`, input to output), `tm_host_regs` by 61.7 ps (`cap_count` to `rdata_reg`) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egresses). Their layouts meet, and the full-size top meets with these paths timed flat ([Synthesis](syn/README.rst), section 4.1). The top meets by 75.1 ps at medium effort and by 2 ps on the layout estimate at high effort, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
