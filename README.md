@@ -153,7 +153,7 @@ release RTL unless the row says otherwise.
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top meets at commit `33f416f` (RTL of `a60d136`): 75.1 ps netlist and register path and 19 ps estimate at medium effort (375,161 cells), 53.8 ps and 2 ps at high; 12 units meet alone; `tm_dup_table` (-17.5 ps), `tm_host_regs` (-61.7 ps) and `tm_switch` (-24.9 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine` |
-| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the whole `tm_dup_table` (49,146 cells, WC setup +117 ps, BC hold +17 ps), the 512-cell `tm_switch` (188,781 cells, +411 ps, +15 ps), `tm_host_regs` (76,362 cells, +364 ps, +16 ps), `tm_supervision`, `tm_mac_tx` and `tm_axis_rx` at commit `33f416f`; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the whole `tm_dup_table` (49,146 cells, WC setup +117 ps, BC hold +17 ps), the 512-cell `tm_switch` (188,781 cells, +411 ps, +15 ps), `tm_mac_tx` and `tm_axis_rx` at commit `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes at commit `33f416f`: every net routed, no DRC violation, WC setup +430 ps and hold +45 ps, BC setup +787 ps and hold +17.1 ps, 407,941 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `33f416f` equivalent from every power-up state (3 min 23 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 3 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `33f416f`: 3 of 3 tests pass (19 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
@@ -220,7 +220,7 @@ source overtake it there, so that copy then protects nothing.
 | Servo disable in the cycles after a round | a round taken after a disable reports `INTEGRAL` from the cleared integral, and a whole-second round voted in that window is reported as no majority, where the model uses the earlier state; the unit bench runs that case with KI at 0 |
 | Supervision details | the proxy walker is cut short by the next own frame when `SUP_INTERVAL` is below about 1,000 cycles; a `SUP_UNIT` write does not restart the unit counter; a supervision frame started before a mode change leaves with the old TLV type |
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
-| Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 76,362 cells in its layout at commit `33f416f` against 32,173 with the counters in a register file in release 2 |
+| Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 76,362 cells in its latest layout against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
 | Unit port budgets | a unit synthesized or laid out alone has port delays of 40 % of the period on each side (1,280 ps), not the 60 % of the chip-level ports, so it keeps 60 % of the period on a port path and 20 % (640 ps) on a path straight through it, such as `m_ready` to `s_ready` in `tm_tc_edit`. The chip-level rule applies to the ports of `tm_hsr_engine`, and the unit port paths are timed flat in the synthesis of the full-size top and in the layout of the 512-cell top ([Layout](syn/pnr/README.rst), section 2) |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
