@@ -231,7 +231,7 @@ source overtake it there, so that copy then protects nothing.
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 76,362 cells in its latest layout against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
-| Units synthesized alone | under the unit port budgets three units miss 312.5 MHz in synthesis alone, at best effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`), `tm_host_regs` by 61.7 ps (`cap_count` into the read data register) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egress's next descriptor). Their layouts meet at both corners, and the same paths meet inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 3) |
+| Units synthesized alone | under the unit port budgets three units miss 312.5 MHz in synthesis alone, at best effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`), `tm_host_regs` by 61.7 ps (`cap_count` into the read data register) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egress's next descriptor). Their layouts meet at both corners, and the same paths meet inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 4) |
 | Unit port budgets | a unit synthesized or laid out alone has port delays of 40 % of the period on each side (1,280 ps), not the 60 % of the chip-level ports, so it keeps 60 % of the period on a port path and 20 % (640 ps) on a path straight through it, such as `m_ready` to `s_ready` in `tm_tc_edit`. The chip-level rule applies to the ports of `tm_hsr_engine`, and the unit port paths are timed flat in the synthesis of the full-size top and in the layout of the 512-cell top ([Layout](syn/pnr/README.rst), section 2) |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
