@@ -25,6 +25,14 @@ def build_dir():
     return os.environ.get("TM_BUILD_DIR", os.getcwd())
 
 
+def report(log, name, lines):
+    """Write a result table to the suite's build folder and the log."""
+    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines:
+        log.info(line)
+
+
 class TopEnv:
     """Clock, reset, the four frame ports, registers and the end-of-test checks."""
 

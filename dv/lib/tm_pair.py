@@ -2,7 +2,6 @@
 # tm_pair.py : two engines joined by testbench rings and the fabric
 # =============================================================================
 import logging
-import os
 from collections import Counter
 
 import cocotb
@@ -10,7 +9,6 @@ from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 import node_model as nm
 from tm_clock import start_clock
-from tm_env import build_dir
 from tm_fabric import StreamPort
 from tm_prp import ModeEnv
 from tm_ring import CLOCK_STEPS, EgressFrame, RingNeighbour, cycle_of
@@ -37,14 +35,6 @@ LOOP_LIMIT = 3
 
 def now():
     return cycle_of(get_sim_time())
-
-
-def report(log, name, lines):
-    """Write a result table to the suite's build folder and the log."""
-    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        log.info(line)
 
 
 def finish(log, errors, limit=12):

@@ -1,7 +1,6 @@
 # =============================================================================
 # test_top_dup_grid.py : duplicate table with sources laid out in fields
 # =============================================================================
-import os
 import random
 from collections import Counter
 
@@ -9,7 +8,7 @@ import cocotb
 
 import node_model as nm
 import tm_topframes as tf
-from tm_env import TopEnv, build_dir
+from tm_env import TopEnv, report
 
 GROUP = bytes.fromhex("01AA00000002")
 BASE_SOURCE = 0x020000000000
@@ -24,14 +23,6 @@ FIXED_BITS = {40, 41}
 LAYOUTS = [(0, 16), (8, 16), (16, 8), (24, 8), (24, 16), (30, 5), (30, 8), (30, 16), (42, 8), (42, 20),
            (42, 26)]
 LAYOUT_GROUPS = [LAYOUTS[0:3], LAYOUTS[3:6], LAYOUTS[6:9], LAYOUTS[9:]]
-
-
-def report(env, name, lines):
-    path = os.path.join(build_dir(), "%s.txt" % name)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 def address(value):
@@ -115,7 +106,7 @@ async def test_grid_sources_at_line_rate(dut):
 
     evictions = await read_evictions(env)
     doubled = twice_delivered(env, [ident for _, _, ident in items])
-    report(env, "grid_line_rate", ["256 sources, 4,000 numbers, ring B 12 frames behind: EVICT %d, "
+    report(env.log, "grid_line_rate", ["256 sources, 4,000 numbers, ring B 12 frames behind: EVICT %d, "
                                    "%d numbers delivered twice" % (evictions, len(doubled))])
     assert evictions == 0 and not doubled, "EVICT reads %d and %d numbers reached the interlink twice" \
         % (evictions, len(doubled))
@@ -148,7 +139,7 @@ async def test_field_sources_once_each_port(dut):
     env = await start_env(dut, 4600)
     line, good = await once_each_port(env, "fields at bits 8 and 0", field_sources(8, 0), random.Random(4600),
                                       600000)
-    report(env, "field_sources", [line])
+    report(env.log, "field_sources", [line])
     assert good, line
     await env.check("field_sources")
 
@@ -173,7 +164,7 @@ async def test_field_layouts(dut, group):
         lines.append(line)
         if not good:
             faults.append(line)
-    report(env, "field_layouts_%d" % group, lines)
+    report(env.log, "field_layouts_%d" % group, lines)
     assert not faults, "; ".join(faults)
     await env.check("field_layouts_%d" % group)
 
@@ -201,6 +192,6 @@ async def test_random_field_layouts(dut, seed):
         lines.append("%s (%d sources)" % (line, len(sources)))
         if not good:
             faults.append(line)
-    report(env, "random_field_layouts_%d" % seed, lines)
+    report(env.log, "random_field_layouts_%d" % seed, lines)
     assert not faults, "; ".join(faults)
     await env.check("random_field_layouts_%d" % seed)

@@ -1,7 +1,6 @@
 # =============================================================================
 # test_top_load.py : sustained line rate on every port without loss
 # =============================================================================
-import os
 import time
 
 import cocotb
@@ -10,7 +9,7 @@ from cocotb.triggers import Event
 import node_model as nm
 import switch_model as sm
 import tm_topframes as tf
-from tm_env import TopEnv, build_dir
+from tm_env import TopEnv, report
 from tm_prp import ModeEnv
 from tm_traffic import PairPlan, source_mac
 
@@ -29,13 +28,6 @@ CASES = {
     "odd": (65, 4, 250, (64, 3, 33, 0), 1500, GROUP),
     "maximum": (1522, 2, 70, (8, 64), 150, OTHER_NODE),
 }
-
-
-def report(env, name, lines):
-    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 @cocotb.parametrize(case=list(CASES))
@@ -94,7 +86,7 @@ async def test_sustained_line_rate(dut, case):
              "  peak buffer occupancy %d cells of %d (BUF_FREE low-water mark %d, %d free after the drain)"
              % (peak, sm.NCELL, fewest, now),
              "  wall time %.0f s" % (time.time() - began)]
-    report(env, "load_%s" % case, lines)
+    report(env.log, "load_%s" % case, lines)
     assert per_port >= (1000 if size < 100 else 100), "stimulus: %d frames a ring port" % per_port
     assert not lost, "numbers never delivered: %s" % lost[:5]
     assert not doubled, "numbers delivered twice: %s" % doubled[:5]
@@ -247,7 +239,7 @@ async def test_ring_rate_to_interlink(dut, mode, size):
              "  peak cells in use by quarter %s, margin %d; %d free after the drain"
              % (", ".join(str(p) for p in peaks), margin, now),
              "  %d BUF_FREE reads, wall time %.0f s" % (len(samples), time.time() - began)]
-    report(env, name, lines)
+    report(env.log, name, lines)
 
     assert board is not None, model_error
     assert not lost, "%d numbers never delivered, first %s" % (len(lost), lost[:5])

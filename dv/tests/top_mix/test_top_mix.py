@@ -7,20 +7,13 @@ import random
 import cocotb
 
 import node_model as nm
-from tm_env import TopEnv, build_dir
+from tm_env import TopEnv, report
 from tm_traffic import random_round
 
 
 async def wait_sent(env):
     # a round of maximum frames with skew 64 keeps a ring input busy for up to 150,000 cycles
     await env.wait_sources(limit=400000)
-
-
-def report(env, name, lines):
-    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 MIX_SEEDS = {"alder": 11, "birch": 23, "cedar": 37}
@@ -46,7 +39,7 @@ async def random_mix(env, seed, rounds, name):
                 errors[nm.CNT_LENGTH_ERROR], len(env.il.sent), len(env.host.sent),
                 len(board.matched(nm.PORT_IL)), len(board.matched(nm.PORT_A)), len(board.matched(nm.PORT_B)),
                 len(board.matched(nm.PORT_HOST)))]
-    report(env, name, lines)
+    report(env.log, name, lines)
 
 
 @cocotb.parametrize(name=list(MIX_SEEDS))

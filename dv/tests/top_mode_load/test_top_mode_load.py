@@ -11,20 +11,13 @@ import node_model as nm
 import switch_model as sm
 import tm_prp as tp
 import tm_topframes as tf
-from tm_env import build_dir
+from tm_env import build_dir, report
 from tm_prp import ModeEnv
 from tm_traffic import GROUP, PairPlan, periodic_sizes, source_mac
 
 SAN_MACS = [bytes.fromhex("02DA0000%04X" % (0xA1 + n)) for n in range(4)]
 RING_NODE = bytes.fromhex("02B7000000C1")
 GAP_BYTES = 12
-
-
-def report(env, name, lines):
-    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 def slot(wire_bytes):
@@ -191,7 +184,7 @@ async def test_line_rate_with_skew(dut, case):
              "  peak buffer occupancy during the load %d cells of %d, %d free after the drain"
              % (sm.NCELL - fewest, sm.NCELL, now),
              "  wall time %.0f s" % (time.time() - began)]
-    report(env, "load_%s" % case, lines)
+    report(env.log, "load_%s" % case, lines)
 
     assert measured == max(skews), "stimulus skew %d, meant %d" % (measured, max(skews))
     assert paced, "ring inputs not at line rate: %s" % [g for g in gaps if g[0] != g[1]][:3]
@@ -289,5 +282,5 @@ async def test_danp_delivery_delay(dut):
     if every:
         lines.append("  DANP delivery delay over all sizes: %d to %d cycles (%.1f to %.1f ns)"
                      % (min(every), max(every), min(every) * 3.2, max(every) * 3.2))
-    report(env, "danp_delay", lines)
+    report(env.log, "danp_delay", lines)
     assert not errors, "; ".join(errors[:4])

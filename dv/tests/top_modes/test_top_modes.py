@@ -11,7 +11,7 @@ import node_model as nm
 import tm_prp as tp
 import tm_seqfault as sf
 import tm_topframes as tf
-from tm_env import build_dir
+from tm_env import build_dir, report
 from tm_fabric import host_sideband
 from tm_prp import LanPairPlan, ModeEnv
 from tm_traffic import GROUP, PairPlan, random_round, source_mac
@@ -26,13 +26,6 @@ FABRIC = bytes.fromhex("02EE000000E1")
 CTRL = nm.REG["CTRL"]
 STATUS = nm.REG["STATUS"]
 IRQ_STATUS = nm.REG["IRQ_STATUS"]
-
-
-def report(env, name, lines):
-    with open(os.path.join(build_dir(), "%s.txt" % name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 async def check(env, name):
@@ -317,7 +310,7 @@ async def test_redbox_cut_through_latency(dut):
             else:
                 worst = max(worst, value)
     lines.append("  worst %d cycles, limit %d" % (worst, LATENCY_LIMIT))
-    report(env, "redbox_latency", lines)
+    report(env.log, "redbox_latency", lines)
     await check(env, "redbox_latency")
     assert not missing, "no output for sizes %s" % sorted(set(missing))
     assert worst <= LATENCY_LIMIT, "cut-through latency %d cycles exceeds %d" % (worst, LATENCY_LIMIT)

@@ -1,14 +1,13 @@
 # =============================================================================
 # test_top_ncell256.py : 256-cell build at its reset values
 # =============================================================================
-import os
 
 import cocotb
 
 import node_model as nm
 import switch_model as sm
 import tm_topframes as tf
-from tm_env import TopEnv, build_dir
+from tm_env import TopEnv, report
 from tm_fabric import host_sideband
 from tm_review import release_interlink, stall_interlink
 
@@ -17,14 +16,6 @@ GROUP = "01:00:5e:00:00:09"
 OTHER_NODE = bytes.fromhex("02CC00000009")
 FABRIC_SOURCE = bytes.fromhex("02EE00000009")
 STREAM_WAIT = 5000
-
-
-def report(env, name, lines):
-    path = os.path.join(build_dir(), "%s.txt" % name)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 def split_free(value):
@@ -53,7 +44,7 @@ async def test_stream_frames_at_reset_values(dut):
         raise AssertionError("%s; %s" % (error, ", ".join("%s %d" % item for item in ready.items())))
     board = await env.check("ncell256_streams")
     sent = {egress: len(board.matched(egress)) for egress in (nm.PORT_A, nm.PORT_B)}
-    report(env, "ncell256_streams", ["256 cells at reset values: %d frames out of ring A, %d out of ring B"
+    report(env.log, "ncell256_streams", ["256 cells at reset values: %d frames out of ring A, %d out of ring B"
                                      % (sent[nm.PORT_A], sent[nm.PORT_B])])
 
 
@@ -79,7 +70,7 @@ async def test_buf_free(dut):
     wanted_held = free << 16 | free
 
     release_interlink(env)
-    report(env, "ncell256_buf_free", ["BUF_FREE idle %08X (model %08X), six frames held %08X then %08X "
+    report(env.log, "ncell256_buf_free", ["BUF_FREE idle %08X (model %08X), six frames held %08X then %08X "
                                       "(model %08X)" % (idle, wanted, first, held, wanted_held)])
     now, fewest = split_free(first)
     assert now == free and fewest <= now, "BUF_FREE reads %08X with six frames held, %d cells free" % (first, free)

@@ -12,9 +12,9 @@ import sup_model as su
 import tm_pair as tm
 import tm_prp as tp
 import tm_topframes as tf
-from tm_env import build_dir
+from tm_env import build_dir, report
 from tm_pair import (Crossover, HeldCrossover, PairEnv, RingNode, TestRing, TwinHalf, check_supervision, finish,
-                     report, ring_latencies)
+                     ring_latencies)
 from tm_traffic import GROUP
 
 RING1_MACS = [bytes.fromhex("02C1000000%02X" % n) for n in (1, 2)]

@@ -9,8 +9,8 @@ import cocotb
 import node_model as nm
 import sup_model as su
 import tm_prp as tp
-from tm_env import build_dir
-from tm_pair import DanpStation, PairEnv, RingNode, TestRing, check_supervision, finish, report, ring_latencies
+from tm_env import build_dir, report
+from tm_pair import DanpStation, PairEnv, RingNode, TestRing, check_supervision, finish, ring_latencies
 from tm_traffic import GROUP
 
 NETID = 3

@@ -1,14 +1,13 @@
 # =============================================================================
 # test_top_ring_bursts.py : ring bursts faster than lane-0 pacing, first trains
 # =============================================================================
-import os
 import random
 
 import cocotb
 
 import node_model as nm
 import tm_topframes as tf
-from tm_env import TopEnv, build_dir
+from tm_env import TopEnv, report
 from tm_ring import LANES, LINE_GAP, deficit_idle_gaps, input_gaps
 
 BURST_GROUP = bytes.fromhex("01AA00000001")
@@ -16,14 +15,6 @@ BURST_SOURCE = bytes.fromhex("02BB00000001")
 MIX_GROUP = "01:00:5e:00:00:07"
 LATENCY_LIMIT = 48
 MIN_GAP = LINE_GAP + 1
-
-
-def report(env, name, lines):
-    path = os.path.join(build_dir(), "%s.txt" % name)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 async def start_env(dut, seed):
@@ -88,7 +79,7 @@ async def run_burst(env, name, sizes, gaps, ident_base):
                                                       - len(missing), len(sizes)))
         if faults or missing:
             failures.append(describe_faults(nm.PORT_NAMES[egress], faults, missing))
-    report(env, name, lines)
+    report(env.log, name, lines)
     assert not failures, "; ".join(failures)
     await env.check(name)
     return records
@@ -193,7 +184,7 @@ async def test_random_lane_mix(dut):
             if faults or missing:
                 failures.append(describe_faults("%s to %s" % (nm.PORT_NAMES[port], nm.PORT_NAMES[egress]),
                                                 faults, missing))
-    report(env, "random_lane_mix", lines)
+    report(env.log, "random_lane_mix", lines)
     assert not failures, "; ".join(failures)
     await env.check("random_lane_mix")
 
@@ -274,5 +265,5 @@ async def test_first_trains_after_reset(dut):
             elif value > bypass:
                 faults.append("%s frame %d took %d cycles, at most %d when sent again" % (name, index, value,
                                                                                         bypass - ISSUE_PHASE))
-    report(env, "first_trains", lines)
+    report(env.log, "first_trains", lines)
     assert not faults, "; ".join(faults)

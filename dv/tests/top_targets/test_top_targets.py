@@ -1,13 +1,12 @@
 # =============================================================================
 # test_top_targets.py : cut-through latency and line-rate loss targets
 # =============================================================================
-import os
 
 import cocotb
 
 import node_model as nm
 import tm_topframes as tf
-from tm_env import TopEnv, build_dir
+from tm_env import TopEnv, report
 from tm_traffic import GROUP, PairPlan, source_mac
 
 LATENCY_LIMIT = 48
@@ -16,14 +15,6 @@ SIZES = (64, 65, 128, 256, 512, 1024, 1518, 1522)
 
 async def wait_sent(env):
     await env.wait_sources()
-
-
-def report(env, name, lines):
-    path = os.path.join(build_dir(), "%s.txt" % name)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    for line in lines:
-        env.log.info(line)
 
 
 # -----------------------------------------------------------------------------
@@ -71,7 +62,7 @@ async def test_cut_through_latency(dut):
                 worst = max(worst, v)
     lines.append("  worst %d cycles (%.1f ns), limit %d cycles (%.1f ns)"
                  % (worst, worst * 3.2, LATENCY_LIMIT, LATENCY_LIMIT * 3.2))
-    report(env, "latency", lines)
+    report(env.log, "latency", lines)
     await env.check("cut_through_latency")
     assert not missing, "no output for sizes %s" % sorted(set(missing))
     assert worst <= LATENCY_LIMIT, "cut-through latency %d cycles exceeds %d" % (worst, LATENCY_LIMIT)
@@ -104,7 +95,7 @@ async def test_top_class_behind_saturation(dut):
         out = [m.observed for m in board.matched(nm.PORT_B) if m.expected.ident == record.ident]
         assert out, "class 7 frame %s not forwarded" % (record.ident,)
         waits.append(out[0].start - record.start)
-    report(env, "top_class_wait", ["Class 7 behind saturating class 0 on ring B: waits %s cycles, limit %d"
+    report(env.log, "top_class_wait", ["Class 7 behind saturating class 0 on ring B: waits %s cycles, limit %d"
                                    % (waits, limit)])
     assert max(waits) <= limit, "class 7 frame waited %d cycles" % max(waits)
 
@@ -139,7 +130,7 @@ async def test_line_rate_no_loss(dut, case):
     delivered = len([m for m in board.matched(nm.PORT_IL) if not m.observed.bad])
     lines = ["Line rate %d bytes: %d frames a ring port, %d interlink frames offered, skew up to %d, "
              "%d delivered, no tail drop" % (size, len(plan.late_list), il_count, measured, delivered)]
-    report(env, "line_rate_%d" % size, lines)
+    report(env.log, "line_rate_%d" % size, lines)
 
 
 @cocotb.test()
@@ -157,6 +148,6 @@ async def test_deficit_idle_burst(dut):
     assert period < 22, "burst was not faster than line rate: %.2f cycles a frame" % period
     board = await env.check("deficit_idle_burst")
     forwarded = {p: len(board.matched(p)) for p in (nm.PORT_A, nm.PORT_B)}
-    report(env, "deficit_idle_burst",
+    report(env.log, "deficit_idle_burst",
            ["Deficit-idle burst: 64 frames of 65 bytes a port at %.2f cycles a frame, forwarded %d and %d, "
             "delivered %d" % (period, forwarded[nm.PORT_A], forwarded[nm.PORT_B], len(board.matched(nm.PORT_IL)))])
