@@ -437,12 +437,11 @@ def danp_pairs(arrivals):
     return pairs
 
 
-def mode_writes(writes, resets=()):
-    """Cycles of the accepted CTRL writes that change the mode; a reset returns CTRL to 0."""
+def ctrl_history(writes, resets=(), ctrl=0):
+    """(cycle, CTRL before, CTRL after) of every accepted CTRL write, from ctrl; a reset returns CTRL
+    to 0."""
     events = [(cycle, 0, None) for cycle in resets]
     events += [(cycle, 1, (value, strb)) for cycle, offset, value, strb in writes if offset == REG["CTRL"]]
-    ctrl = 0
-    cycles = []
     for cycle, _, write in sorted(events, key=lambda e: (e[0], e[1])):
         if write is None:
             ctrl = 0
@@ -452,10 +451,13 @@ def mode_writes(writes, resets=()):
         new = ((ctrl & ~mask) | (value & mask)) & REG_BY_OFFSET[REG["CTRL"]].mask
         if not fm.ctrl_write_accepted(ctrl, new):
             continue
-        if (ctrl ^ new) >> 4 & 7:
-            cycles.append(cycle)
+        yield cycle, ctrl, new
         ctrl = new
-    return cycles
+
+
+def mode_writes(writes, resets=()):
+    """Cycles of the accepted CTRL writes that change the mode."""
+    return [cycle for cycle, old, new in ctrl_history(writes, resets) if (old ^ new) >> 4 & 7]
 
 
 @dataclass
@@ -898,23 +900,11 @@ class NodeModel:
     def _ctrl_edges(self, writes, resets):
         """(cycle, port, enabled after, enables raised) of every accepted CTRL write that changes a
         port's enable."""
-        events = [(cycle, 0, None) for cycle in resets]
-        events += [(cycle, 1, (value, strb)) for cycle, offset, value, strb in writes if offset == REG["CTRL"]]
-        ctrl = self.regs[REG["CTRL"]]
         edges = []
-        for cycle, _, write in sorted(events, key=lambda e: (e[0], e[1])):
-            if write is None:
-                ctrl = 0
-                continue
-            value, strb = write
-            mask = 0xFF if strb & 1 else 0
-            new = ((ctrl & ~mask) | (value & mask)) & REG_BY_OFFSET[REG["CTRL"]].mask
-            if not fm.ctrl_write_accepted(ctrl, new):
-                continue
+        for cycle, ctrl, new in ctrl_history(writes, resets, self.regs[REG["CTRL"]]):
             for port in range(4):
                 if (ctrl ^ new) >> port & 1:
                     edges.append((cycle, port, bool(new >> port & 1), new & CTRL_ALL & ~ctrl))
-            ctrl = new
         return edges
 
     def _boundary(self, port, cycle):
