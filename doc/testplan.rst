@@ -1101,42 +1101,43 @@ File                                        Functions   Checks
 ==========
 
 The figures below come from the coverage step of ``.ci/run`` on commit
-``68763a7`` (the final release-3 RTL of ``0c3fb99``), 44 suites with the
-job budget shared with the other steps. Every suite passed under Verilator
-except the two listed known issues, which failed as listed, and
-``top_mix.test_random_soak``, which is skipped without ``TM_SOAK``. Every
-unit and the total are above the 90 % threshold in lines and branches,
-which the report checks. The only exclusions are the seven RAM models of section 2.3. All 163 cover
-points of section 3 were hit in the runs of their suites, and every test
-named for them passed.
+``cffdc07`` (RTL of ``a60d136``), 50 suites with the job budget shared with
+the other steps. Every suite passed under Verilator except the two listed
+known issues, which failed as listed, and ``top_mix.test_random_soak``,
+which is skipped without ``TM_SOAK``. Every unit and the total are above the
+90 % threshold in lines and branches, which the report checks. The only
+exclusions are the seven RAM models of section 2.3. All 163 cover points of
+section 3 were hit in the runs of their suites, and every test named for
+them passed.
 
 The table lists the figures per unit.
 
 ==================  ==========  ==========  ======  ===========  ===========  ======
 Unit                Lines       Hit         %       Branches     Hit          %
 ==================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``      88          88          100.0   50           50           100.0
+``tm_axis_rx``      92          90          97.8    56           55           98.2
 ``tm_axis_tx``      22          22          100.0   12           11           91.7
 ``tm_common``       33          33          100.0   16           16           100.0
-``tm_dup_table``    540         540         100.0   226          223          98.7
+``tm_dup_table``    543         543         100.0   234          231          98.7
 ``tm_frame_edit``   297         297         100.0   130          128          98.5
 ``tm_fwd``          437         437         100.0   256          255          99.6
-``tm_host_regs``    409         409         100.0   180          180          100.0
-``tm_hsr_engine``   4           4           100.0   2            2            100.0
+``tm_host_regs``    414         414         100.0   180          180          100.0
+``tm_hsr_engine``   15          14          93.3    6            6            100.0
 ``tm_mac_rx``       176         176         100.0   74           71           95.9
-``tm_mac_tx``       179         178         99.4    50           49           98.0
+``tm_mac_tx``       185         184         99.5    52           51           98.1
 ``tm_parser``       161         161         100.0   88           87           98.9
 ``tm_pdelay``       478         477         99.8    270          270          100.0
 ``tm_phc``          134         134         100.0   58           58           100.0
 ``tm_servo``        829         826         99.6    334          330          98.8
-``tm_supervision``  378         377         99.7    184          183          99.5
-``tm_switch``       1344        1337        99.5    640          632          98.8
+``tm_supervision``  385         384         99.7    184          183          99.5
+``tm_switch``       1352        1345        99.5    648          639          98.6
 ``tm_tc_edit``      143         143         100.0   54           54           100.0
-total               5652        5639        99.8    2624         2599         99.0
+total               5696        5680        99.7    2652         2625         99.0
 ==================  ==========  ==========  ======  ===========  ===========  ======
 
-The lowest figure of a unit is the branches of ``tm_axis_tx`` (11 of 12,
-91.7 %). The 38 lines and branches not hit are listed in
+The lowest figures of a unit are the branches of ``tm_axis_tx`` (11 of 12,
+91.7 %) and the lines of ``tm_hsr_engine`` (14 of 15, 93.3 %). The 43 lines
+and branches not hit are listed in
 ``build/coverage/summary.txt``. They are arms that no testbench drives, for
 example the saturation of the servo's PPS age, wait and missed-round counters
 and the default arms of its state machines.

@@ -150,18 +150,18 @@ release RTL unless the row says otherwise.
 | 256-cell build at reset values, only `OWN_MAC` and `CTRL` written | interlink, redundant host and raw host frames admitted | all three taken and sent on the ports the model gives, `BUF_FREE` as the specification gives | `make test-top_ncell256` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles, 9 in DANP, held by the 6-cycle issue rule (asserted) | `make test-dup_table` |
-| Unit and top-level tests | all pass | 607 passed in 44 suites, 2 known failures (below), 1 soak test skipped (`make soak`), and 498 model and bench self-tests | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total over 44 suites; lowest unit 99.4 % of lines (`tm_mac_tx`) and 91.7 % of branches (`tm_axis_tx`); `tm_servo` 99.6 % and 98.8 %, `tm_supervision` 99.7 % and 99.5 %, `tm_dup_table` 100 % and 98.7 %, `tm_fwd` 100 % and 99.6 %, `tm_switch` 99.5 % and 98.8 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
-| Cover points of the test plan | every point hit | 163 of 163 hit in the final CI run; the 42 release-3 tests named for them each hit their points when run alone in an earlier run of `make coverage-tests`, on the RTL before the fixes of design review section 11 | `make coverage`, `make coverage-tests` |
-| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 421 s; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent, 1 waived (M38, below); every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
+| Unit and top-level tests | all pass | 669 passed in 50 suites with every bound checker built into each top-level suite, 2 known failures (below), 1 soak test skipped (`make soak`), and 591 model, bench and result-checker self-tests, in the final CI run on commit `cffdc07` | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total over 50 suites; lowest unit 93.3 % of lines (`tm_hsr_engine`, 14 of 15) and 91.7 % of branches (`tm_axis_tx`); `tm_switch` 99.5 % and 98.6 %, `tm_dup_table` 100 % and 98.7 %, `tm_axis_rx` 97.8 % and 98.2 %, `tm_mac_tx` 99.5 % and 98.1 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
+| Cover points of the test plan | every point hit | 163 of 163 hit in the final CI run; the 42 release-3 tests named for them each hit their points when run alone in an earlier run of `make coverage-tests`, on the RTL before the fixes of design review sections 11 and 12 | `make coverage`, `make coverage-tests` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 251 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent (M05, M20 and M50 proved again on the fixed RTL), 1 waived (M38, below), in the final CI run; every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top meets at commit `33f416f` (RTL of `a60d136`): 75.1 ps netlist and register path and 19 ps estimate at medium effort (375,161 cells), 53.8 ps and 2 ps at high; 12 units meet alone; `tm_dup_table` (-17.5 ps), `tm_host_regs` (-61.7 ps) and `tm_switch` (-24.9 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine` |
 | Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the whole `tm_dup_table` (49,146 cells, WC setup +117 ps, BC hold +17 ps), the 512-cell `tm_switch` (188,781 cells, +411 ps, +15 ps), `tm_mac_tx` and `tm_axis_rx` at commit `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes at commit `33f416f`: every net routed, no DRC violation, WC setup +430 ps and hold +45 ps, BC setup +787 ps and hold +17.1 ps, 407,941 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `33f416f` equivalent from every power-up state (3 min 23 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 3 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `33f416f`: 3 of 3 tests pass (19 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 28.2 minutes (1,692 s) for `.ci/run` from a clean clone with an empty HOME, on commit `68763a7`; for its first 6 minutes a netlist simulation of the top shared the machine | `.ci/run` |
+| CI time on the 8-core developer machine | about 30 minutes | 22.7 minutes (1,361 s) for `.ci/run` from a clean clone with an empty HOME, on commit `cffdc07` | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
 interlink waits for the trailer, which the latency target excludes. From a
