@@ -754,8 +754,10 @@ its value after reset.
 
 A stream frame on ``s_il`` or ``s_host`` whose first beat was taken before an
 accepted mode write is discarded and never sent. Once ``tready`` rises again
-its remaining beats are taken and dropped up to its ``tlast``, and it counts
-in ``RX`` and ``BAD_PREAMBLE`` of its port, as a frame cut by a new start.
+its remaining beats are taken and dropped up to its ``tlast``, or up to a beat
+with the start-of-frame bit, which begins a new frame as section 2.3 gives.
+The cut frame counts once in ``RX`` and ``BAD_PREAMBLE`` of its port, as a
+frame cut by a new start.
 
 The rules of the path from the ring (LAN) ports to the interlink are given
 below. "Delivered once" means through the duplicate verdict of sections 3.4

@@ -140,9 +140,10 @@ handled wholly with the value that stood in the cycle before its first beat
 was taken. A write inside a frame applies from the next frame on. The
 switch does not cut a stream frame against ``MAX_LEN`` again, so a frame
 the adapter passes whole is stored whole. Beats without a start bit outside a frame are
-discarded without a count, and a frame that is already cut as oversize is not
-counted again when a new start ends its discard. A port disabled inside a
-frame keeps taking that frame to its end.
+discarded without a count. A frame that is already cut, as oversize or at a
+mode write (interface specification, section 3.12), is not counted again when
+a new start ends its discard. A port disabled inside a frame keeps taking that
+frame to its end.
 
 4. Stream egress adapter
 ========================
