@@ -112,15 +112,16 @@ class StreamPort:
             self.source.clear_pause_generator()
             self.source.pause = False
 
-    def send(self, data, bad=False, sideband=0, sof=True, ident=None, meta=None, extra_sof=()):
-        """Queue a frame; extra_sof lists byte offsets (multiples of 4) of beats that also carry SOF."""
+    def send(self, data, bad=False, sideband=0, sof=True, ident=None, meta=None, extra_sof=(), extra_sideband=0):
+        """Queue a frame; extra_sof lists byte offsets (multiples of 4) of beats that also carry SOF,
+        with extra_sideband."""
         length = len(data)
         user = [0] * length
         for i in range(min(4, length)):
             user[i] = (SOF if sof else 0) | sideband
         for offset in extra_sof:
             for i in range(offset, min(offset + 4, length)):
-                user[i] |= SOF
+                user[i] |= SOF | extra_sideband
         # the source drives the tuser of each beat's last byte
         last_beat = (length - 1) // 4 * 4
         for i in range(last_beat, length):

@@ -3,6 +3,8 @@
 # =============================================================================
 import subprocess
 
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 from scapy.all import IP, UDP, Dot1Q, Ether, Raw
 
 import node_model as nm
@@ -161,6 +163,24 @@ class ModeEnv(TopEnv):
         super().__init__(dut, seed)
         self.sweeps = []
         self.changes = []
+        self.stream_starts = None
+
+    def watch_stream_starts(self):
+        """Record the cycle of every start-of-frame beat taken on s_il and s_host. Call it before
+        the first frame is sent."""
+        self.stream_starts = {nm.PORT_IL: [], nm.PORT_HOST: []}
+        cocotb.start_soon(self._record_stream_starts())
+
+    async def _record_stream_starts(self):
+        dut = self.dut
+        pins = [(port, getattr(dut, name + "_tvalid"), getattr(dut, name + "_tready"), getattr(dut, name + "_tuser"))
+                for port, name in ((nm.PORT_IL, "s_il"), (nm.PORT_HOST, "s_host"))]
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            for port, valid, ready, user in pins:
+                if int(valid.value) and int(ready.value) and int(user.value) & 1:
+                    self.stream_starts[port].append(self.now())
 
     async def release_reset(self):
         self.mode = nm.MODE_DANH
@@ -264,18 +284,40 @@ class ModeEnv(TopEnv):
         resets = list(zip(self.resets, after_reset))
         changes = nm.mode_writes(self.writes, self.resets)
         windows = resets + list(self.sweeps) + [(cycle, cycle) for cycle in changes]
+        if self.stream_starts is not None:
+            for stream in (self.il, self.host):
+                self.date_pieces(stream, self.stream_starts[stream.port])
         arrivals = self.il.arrivals(windows) + self.host.arrivals(windows)
         for stream in (self.il, self.host):
             arrivals += self.cut_at_writes(stream, changes, resets)
         return arrivals
 
     @staticmethod
-    def cut_at_writes(stream, changes, resets):
-        """Frames whose first beat was taken before a mode write and whose tlast after it.
+    def date_pieces(stream, starts):
+        """Give every piece of a frame split on a start-of-frame beat its own start, and a piece cut
+        by the next start beat that beat's cycle as its end. starts holds the cycle of every start
+        beat taken, in order."""
+        pieces = [frame for frame in stream.accepted if frame.sof]
+        if len(pieces) > len(starts):
+            raise AssertionError("%s: %d frames with a start beat were taken, %d start beats recorded"
+                                 % (nm.PORT_NAMES[stream.port], len(pieces), len(starts)))
+        for piece, cycle in zip(pieces, starts):
+            if piece.start is None:
+                piece.start = cycle
+            elif piece.start != cycle:
+                raise AssertionError("%s: the monitor took a start beat at cycle %d, the recorder at %d"
+                                     % (nm.PORT_NAMES[stream.port], piece.start, cycle))
+        for piece, cycle in zip(pieces, starts[1:]):
+            if not piece.closed:
+                piece.end = cycle
 
-        A frame whose rest carries a start-of-frame beat before its tlast is split by the monitor,
-        and whether that beat opens a new frame in the dropped rest is not settled. Its pieces are
-        left to the rules of arrivals(), the first one counted as cut by a new start."""
+    @staticmethod
+    def cut_at_writes(stream, changes, resets):
+        """Frames whose first beat was taken before a mode write and whose tlast, or the start beat
+        that ends them in the dropped rest, after it.
+
+        A piece that a start beat cuts has an end only once date_pieces() has run. Without it such
+        a piece is left to the rules of arrivals() as cut by a new start."""
         out = []
         for frame in stream.accepted:
             if not frame.sof or frame.start is None or frame.end is None:
