@@ -16,6 +16,7 @@ from gap_bench import GapBench, LanGrandmaster, feed_plan, pacing_faults
 from servo_bench import INTERVAL
 from servo_model import UNIT
 from sup_bench import SupBench
+from tm_fabric import host_sideband
 from tm_grandmaster import clock_at_second
 from tm_prp import ModeEnv
 from tm_traffic import GROUP, PairPlan, periodic_sizes, source_mac
@@ -570,4 +571,88 @@ async def test_queued_interlink_frames_held_through_sweep(dut, change):
     if sum(d.low for d in discarded) != 8 - int(offered):
         errors.append("the model counts %d discards at m_il, %d frames queued" % (sum(d.low for d in discarded),
                                                                                 8 - int(offered)))
+    assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
+
+
+# -----------------------------------------------------------------------------
+# Start beat in the dropped rest of a stream frame cut at a mode write
+# -----------------------------------------------------------------------------
+CUT_BYTES = 1200
+FABRIC = bytes.fromhex("02EE000000B3")
+
+
+@cocotb.test()
+async def test_start_beat_in_the_rest_of_a_cut_frame(dut):
+    """DANH, and on s_il and s_host a frame whose first 1,200 bytes are followed by the start beat
+    of a new 200-byte frame (a redundant one on the host). Every port is disabled and HSR-SAN RedBox
+    written about 40 cycles after both first beats, so each frame is open at the write. Both inputs
+    are held until the ports are enabled again in the new mode, then the rest is offered. The rest
+    before the start beat is dropped, the start beat begins a new frame that leaves both ring ports,
+    and the cut frame counts once in RX and BAD_PREAMBLE of its port, as the node model gives."""
+    env = ModeEnv(dut, seed=330)
+    env.watch_stream_starts()
+    await env.start()
+    side = host_sideband(redundant=True, klass=1)
+    cut_ids, new_ids = (33000, 33001), (33010, 33011)
+    for stream, source, cut_id, new_id, extra in ((env.il, FABRIC, cut_ids[0], new_ids[0], {}),
+                                                   (env.host, env.own_mac, cut_ids[1], new_ids[1],
+                                                    {"sideband": side, "extra_sideband": side})):
+        cut = tf.plain_frame(GROUP, source, 1500, cut_id)[:CUT_BYTES]
+        new = tf.plain_frame(GROUP, source, 200, new_id)
+        stream.send(cut + new, extra_sof=(CUT_BYTES,), **extra)
+    while not all(env.stream_starts[port] for port in (nm.PORT_IL, nm.PORT_HOST)):
+        await env.cycles(1)
+    await env.cycles(40)
+
+    def hold():
+        env.il.source.pause = True
+        env.host.source.pause = True
+
+    written, sweeping, done = await env.change_mode(nm.MODE_REDBOX_SAN, after_write=hold)
+    await env.cycles(100)
+    released = env.now()
+    env.il.source.pause = False
+    env.host.source.pause = False
+    await env.wait_sources()
+    try:
+        board = await env.check("start_beat_in_cut_rest", tshark=False)
+        model_error = None
+    except AssertionError as error:
+        board = env.scoreboard
+        model_error = str(error)
+        if board is None:
+            raise
+
+    errors = []
+    arrivals = env.stream_arrivals()
+    for port, cut_id, new_id in ((nm.PORT_IL, cut_ids[0], new_ids[0]), (nm.PORT_HOST, cut_ids[1], new_ids[1])):
+        name = nm.PORT_NAMES[port]
+        starts = env.stream_starts[port]
+        mine = [a for a in arrivals if a.port == port]
+        at_write = [a for a in mine if a.written == written and tf.ident_of(a.data) == cut_id]
+        new = [a for a in mine if a.written is None and not a.cut and tf.ident_of(a.data) == new_id]
+        if len(starts) != 2 or not starts[0] < written < released <= starts[1]:
+            errors.append("stimulus: %s start beats at %s, mode write %d, inputs released at %d"
+                          % (name, starts, written, released))
+        if len(mine) != 2 or len(at_write) != 1 or len(new) != 1:
+            errors.append("stimulus: %s frames as the model takes them: %s" % (
+                name, [(tf.ident_of(a.data), a.cut, a.written) for a in mine]))
+        elif at_write[0].head >= CUT_BYTES:
+            errors.append("stimulus: %s start beat may have been taken before the mode write" % name)
+        for index, count in ((nm.CNT_RX, 2), (nm.CNT_BAD_PREAMBLE, 1)):
+            wanted = env.model.counter_range(port, index)
+            if not wanted.low == wanted.high == count:
+                errors.append("the model counts %s %s as %d..%d, the scenario wants %d" % (
+                    name, nm.COUNTER_NAMES[index], wanted.low, wanted.high, count))
+        for egress in (A, B):
+            out = [tf.ident_of(f.data) for f in env.rings[egress].received if not f.bad]
+            matched = [tf.ident_of(m.observed.data) for m in board.matched(egress)]
+            if out.count(new_id) != 1 or matched.count(new_id) != 1 or cut_id in out:
+                errors.append("%s frames on %s: %s, the new frame %d once and the cut frame %d never" % (
+                    name, nm.PORT_NAMES[egress], out, new_id, cut_id))
+    errors += env.sweep_faults()
+    env.log.info("mode write at %d, STATUS bit 0 seen at %d, inputs released at %d, start beats %s",
+                 written, done, released, env.stream_starts)
+    if model_error is not None:
+        errors.append("node model: %s" % model_error)
     assert not errors, "%d errors, first: %s" % (len(errors), "; ".join(errors[:6]))
