@@ -697,6 +697,11 @@ Test                                                 Stimulus and check
                                                      ``m_il_tready`` raised: all but a frame already offered are
                                                      discarded and counted in ``TAIL_DROP`` of the interlink, none
                                                      starts later, and ``BUF_FREE`` is back to its reset value
+``test_start_beat_in_the_rest_of_a_cut_frame``       DANH to HSR-SAN RedBox while a frame is open on ``s_il`` and on
+                                                     ``s_host``, a start beat after its first 1,200 bytes. Its rest
+                                                     comes after the sweep: the start beat begins a new frame that
+                                                     leaves both ring ports once, and the cut frame counts once in
+                                                     ``RX`` and ``BAD_PREAMBLE``
 ===================================================  =================================================================
 
 ``m_host`` has no sustained-rate test. It receives both copies of every PTP
@@ -984,11 +989,12 @@ Suite                   Tests  Names
                                ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
                                ``test_ctrl_mode_rule``, ``test_miss_limit_reads_at_least_two``,
                                ``test_clock_writes_while_servo_runs``, ``test_c_header``
-``top_release3_gaps``   7      ``test_ring_break_locked_without_pps``,
+``top_release3_gaps``   8      ``test_ring_break_locked_without_pps``,
                                ``test_servo_locked_under_skewed_line_rate``, ``test_full_table_ring_break``,
                                ``test_danp_untagged_grandmaster``, ``test_mixed_sizes_skew_and_wrap``,
                                ``test_mode_change_under_traffic_restart``,
-                               ``test_queued_interlink_frames_held_through_sweep``
+                               ``test_queued_interlink_frames_held_through_sweep``,
+                               ``test_start_beat_in_the_rest_of_a_cut_frame``
 ``top_review``          12     ``test_small_limit_class_streams_flow``,
                                ``test_host_top_class_keeps_ring_reservation``,
                                ``test_host_top_class_passes_backed_up_class``,
@@ -1064,7 +1070,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   601
+total                   602
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests
