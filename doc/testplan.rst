@@ -1083,19 +1083,22 @@ under ``make test-models``. The table lists their files.
 File                                        Functions   Checks
 ==========================================  ==========  ================================================
 ``dv/model/test_charge_model.py``           21          buffer charge and admission models
-``dv/model/test_dup_model.py``              29          duplicate-table model
-``dv/model/test_fwd_model.py``              9           request and interlink timing rules
-``dv/model/test_mode_sweep_model.py``       16          queued frames at a mode change
+``dv/model/test_dup_model.py``              32          duplicate-table model
+``dv/model/test_fwd_model.py``              11          request and interlink timing rules
+``dv/model/test_mode_bench.py``             7           testbench sorting of frames around mode writes
+``dv/model/test_mode_sweep_model.py``       22          queued frames at a mode change
 ``dv/model/test_modes_model.py``            47          operating-mode rules
-``dv/model/test_node_model.py``             31          node reference model
+``dv/model/test_node_model.py``             33          node reference model
 ``dv/model/test_pdelay_model.py``           29          hand-checked peer-delay arithmetic
 ``dv/model/test_phc_timeline.py``           7           PHC timeline against the cycle model
 ``dv/model/test_ptp_frames.py``             6           PTP frame builder against tshark
 ``dv/model/test_ptp_regs_model.py``         24          release-2 register and PPS models
-``dv/model/test_servo_model.py``            94          hand-checked cases of the servo model
+``dv/model/test_servo_model.py``            98          hand-checked cases of the servo model
 ``dv/model/test_sup_model.py``              25          supervision model
+``dv/model/test_switch_seq_model.py``       5           sequence-number check of the switch model
 ``dv/model/test_tc_bench.py``               5           transparent-clock bench on made-up pin traces
 ``dv/model/test_tc_model.py``               22          transparent-clock model
+``dv/lib/test_check_results.py``            9           suite verdicts and known issues
 ``dv/tests/dup_table/bench_selfcheck.py``   3           bench against a behavioural stand-in and its
                                                         faults
 ``dv/tests/top_phc/bench_selfcheck.py``     6           PHC bench against model-made pin traces
