@@ -23,10 +23,17 @@ module tm_switch_chk (
 
     // admission stages and per-cell state
     input wire                   adm_s2,
-    input wire [          17:0]  pool_use,
-    input wire [`TM_NPORT*`TM_NCLASS*12-1:0] reserve,
     input wire [           1:0]  adm_s2_port,
+    input wire [           3:0]  adm_s2_accept,
+    input wire [`TM_CLASS_W-1:0] adm_s2_class,
+    input wire [           6:0]  adm_s2_charge,
+    input wire [`TM_NPORT*`TM_NCLASS*12-1:0] occupancy,
+    input wire [          12:0]  precharge,
+    input wire [`TM_NPORT*`TM_NCLASS*12-1:0] cfg_reserve,
+    input wire [  `TM_LEN_W-1:0] cfg_max_len,
+    input wire                   cfg_store_ring,
     input wire                   pc_go,
+    input wire [           8:0]  pc_amount,
     input wire                   rc_adm_we,
     input wire [`TM_CELL_W-1:0]  rc_adm_head,
     input wire                   rc_we,
@@ -178,29 +185,102 @@ module tm_switch_chk (
   assert property (@(posedge clk) disable iff (rst) adm_pick && adm_s2 |-> adm_port != adm_s2_port)
   else $error("tm_switch_chk: port %0d in both admission stages", adm_port);
 
-  // The cells committed to the queues (occupancy or reservation, whichever is
-  // larger) and the precharges of undecided stream frames never exceed the
-  // shared pool, whatever the lag of the registered pool use. The host may
-  // write reservations that add up to more than the buffer. The pool is then
-  // empty, and no queue holds more than its reservation.
-  localparam POOL_CELLS = `TM_NCELL - 21;
-
-  reg     [17:0] reserve_sum;
-  integer        queue;
-  always @(*) begin
-    reserve_sum = 18'd0;
-    for (queue = 0; queue < `TM_NPORT * `TM_NCLASS; queue = queue + 1)
-      reserve_sum = reserve_sum + reserve[queue*12+:12];
-  end
-  wire [17:0] pool_bound = reserve_sum > POOL_CELLS ? reserve_sum : POOL_CELLS;
-
-  a_pool_not_overdrawn :
-  assert property (@(posedge clk) disable iff (rst) init_done |-> pool_use <= pool_bound)
-  else $error("tm_switch_chk: %0d cells committed against a pool of %0d", pool_use, pool_bound);
-
   a_adm_precharge_alone :
   assert property (@(posedge clk) disable iff (rst) pc_go |-> !adm_pick && !adm_s2)
   else $error("tm_switch_chk: precharge granted beside an admission stage");
+
+  // ---------------------------------------------------------------------------
+  // Shared pool
+  // ---------------------------------------------------------------------------
+  // The committed cells are, over every queue, the larger of its occupancy
+  // and its reservation, plus the precharges held for stream frames. A ring
+  // copy that takes cells beyond its reservation, and a precharge grant, must
+  // leave them within the pool. The host may raise a reservation at any time,
+  // which can push the committed cells past the pool with nothing admitted,
+  // so the pool is checked at each admission and grant, not as a bound.
+  //
+  // Admission works from registered copies of QUEUE and MAX_LEN that lag
+  // the write by up to four cycles, so over that window a queue counts its
+  // lowest recent reservation in the committed cells and its highest when the
+  // cells taken by a copy are worked out, and the pool is its largest recent
+  // size.
+  localparam NQ         = `TM_NPORT * `TM_NCLASS;
+  localparam POOL_FULL  = `TM_NCELL - 21;
+  localparam CFG_WINDOW = 4;
+
+  function [6:0] cells_of;
+    input [13:0] len;
+    begin
+      if (len <= 14'd44) cells_of = 7'd1;
+      else cells_of = 7'd1 + ((len - 14'd44 + 14'd63) >> 6);
+    end
+  endfunction
+
+  // recent reservations and pool sizes
+  reg [NQ*12-1:0] reserve_seen[1:CFG_WINDOW];
+  reg [     17:0] pool_seen   [1:CFG_WINDOW];
+  wire [17:0] pool_now = POOL_FULL - (cfg_store_ring ? 2 * cells_of(cfg_max_len - 14'd4) : 18'd0);
+  integer age;
+  always @(posedge clk) begin
+    reserve_seen[1] <= cfg_reserve;
+    pool_seen[1]    <= pool_now;
+    for (age = 2; age <= CFG_WINDOW; age = age + 1) begin
+      reserve_seen[age] <= reserve_seen[age-1];
+      pool_seen[age]    <= pool_seen[age-1];
+    end
+  end
+
+  reg     [11:0] reserve_low [0:NQ-1];
+  reg     [11:0] reserve_high[0:NQ-1];
+  reg     [11:0] reserve_then;
+  reg     [17:0] pool_high;
+  reg     [17:0] committed;
+  reg     [17:0] taken;
+  reg     [11:0] held;
+  reg     [11:0] grown;
+  reg     [ 4:0] slot;
+  integer        queue;
+  integer        egress;
+  always @(*) begin
+    pool_high = pool_now;
+    for (age = 1; age <= CFG_WINDOW; age = age + 1)
+      if (pool_seen[age] > pool_high) pool_high = pool_seen[age];
+
+    committed = {5'd0, precharge};
+    for (queue = 0; queue < NQ; queue = queue + 1) begin
+      reserve_low[queue]  = cfg_reserve[queue*12+:12];
+      reserve_high[queue] = cfg_reserve[queue*12+:12];
+      for (age = 1; age <= CFG_WINDOW; age = age + 1) begin
+        reserve_then = reserve_seen[age][queue*12+:12];
+        if (reserve_then < reserve_low[queue]) reserve_low[queue] = reserve_then;
+        if (reserve_then > reserve_high[queue]) reserve_high[queue] = reserve_then;
+      end
+      held      = occupancy[queue*12+:12];
+      committed = committed + (held > reserve_low[queue] ? held : reserve_low[queue]);
+    end
+
+    // cells above the reservation that stage 2 adds, over its accepted copies
+    taken = 18'd0;
+    for (egress = 0; egress < `TM_NPORT; egress = egress + 1) begin
+      slot  = {egress[1:0], adm_s2_class};
+      held  = occupancy[slot*12+:12];
+      grown = held + adm_s2_charge;
+      if (adm_s2_accept[egress] && grown > reserve_high[slot])
+        taken = taken + grown - (held > reserve_high[slot] ? held : reserve_high[slot]);
+    end
+  end
+
+  wire ring_s2 = adm_s2 && !adm_s2_port[1];
+
+  a_pool_admit_within :
+  assert property (@(posedge clk) disable iff (rst) ring_s2 && taken != 0 |-> committed + taken <= pool_high)
+  else $error("tm_switch_chk: ring port %0d admitted %0d pool cells with %0d committed against a pool of %0d",
+              adm_s2_port, taken, committed, pool_high);
+
+  a_pool_precharge_within :
+  assert property (@(posedge clk) disable iff (rst) pc_go |-> committed + pc_amount <= pool_high)
+  else $error("tm_switch_chk: precharge of %0d cells granted with %0d committed against a pool of %0d",
+              pc_amount, committed, pool_high);
 
   // ---------------------------------------------------------------------------
   // Reference counts: one write a cycle, no read of a count being set up, and
@@ -289,11 +369,17 @@ bind tm_switch tm_switch_chk u_chk (
     .adm_port  (u_admit.pp),
     .res_valid (u_admit.res_valid),
     .adm_s2       (u_admit.s2),
-    .pool_use     (u_admit.part_sum[0] + u_admit.part_sum[1] + u_admit.part_sum[2] + u_admit.part_sum[3] +
-                   {5'd0, u_admit.precharge_reg}),
-    .reserve      (u_admit.reserve_reg),
     .adm_s2_port  (u_admit.s2_port),
+    .adm_s2_accept(u_admit.acc),
+    .adm_s2_class (u_admit.s2_cls),
+    .adm_s2_charge(u_admit.s2_charge),
+    .occupancy    (u_admit.occ_bus),
+    .precharge    (u_admit.precharge_reg),
+    .cfg_reserve  (cfg_reserve),
+    .cfg_max_len  (cfg_max_len),
+    .cfg_store_ring(cfg_store_ring),
     .pc_go        (u_admit.u_stream.pc_go),
+    .pc_amount    (u_admit.u_stream.pc_amount),
     .rc_adm_we    (u_admit.u_release.rc_wr_valid_reg),
     .rc_adm_head  (u_admit.u_release.rc_wr_head_reg),
     .rc_we        (u_admit.u_release.rc_we),
