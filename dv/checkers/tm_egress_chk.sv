@@ -92,8 +92,15 @@ module tm_egress_chk #(
   // A complete top-class frame at the head of a strict class 7 is committed
   // within one maximum frame and 24 cycles in which the consumer takes beats
   // ---------------------------------------------------------------------------
+  // MAX_LEN can be lowered under traffic while a frame stored under a larger
+  // value is still queued, so the bound takes the largest value since reset.
+  reg  [`TM_LEN_W-1:0] max_len_seen;
+  always @(posedge clk) begin
+    if (rst || cfg_max_len > max_len_seen) max_len_seen <= cfg_max_len;
+  end
+
   reg  [`TM_LEN_W-1:0] top_wait_reg;
-  wire [`TM_LEN_W-1:0] top_bound = (cfg_max_len >> 2) + 14'd25;
+  wire [`TM_LEN_W-1:0] top_bound = (max_len_seen >> 2) + 14'd25;
   always @(posedge clk) begin
     if (rst || !top_ready || (deq_valid && deq_class == 3'd7)) top_wait_reg <= {`TM_LEN_W{1'b0}};
     else if (m_ready || !m_valid) top_wait_reg <= top_wait_reg + 1'b1;
