@@ -849,7 +849,10 @@ the frames each egress had started when the flush took effect. The bound checker
 under backpressure, the slot schedule, the free-list sentinel, no head FIFO
 overflow on a ring ingress, admission answers within 5 cycles, no admission
 against a record already decided, cell conservation whenever nothing is in
-flight, the committed cells and precharges within the shared pool, no open
+flight, no ring copy taken beyond its reservation and no precharge granted
+unless the committed cells (for each queue the larger of its occupancy and
+its reservation, summed, and the precharges) stay within the shared pool
+with it, no open
 stream frame stalled for more than 32 cycles (section 3.2), and the hazards
 of section 3.4. The reference counts and hold states are checked
 against shadow copies of every write, so a release that uses a count other
@@ -858,7 +861,7 @@ against its current state, fails. Further checkers follow the owner of every
 cell from its take by a writer to the return of its frame, the entry order of
 each class queue against a reference list, the head FIFO pointers and
 timestamp count, and the start of a complete top-class frame at a ring egress
-within ``MAX_LEN / 4 + 25`` cycles. The residence table checker asserts
+within ``MAX_LEN / 4 + 25`` cycles of the largest ``MAX_LEN`` since reset. The residence table checker asserts
 that a Follow_Up takes at most one entry and only one of its own key, that a
 bad entry is never taken, and that no two untaken entries hold one key. The
 formal proofs of the head FIFO, the

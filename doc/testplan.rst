@@ -433,6 +433,21 @@ Test                                                 Stimulus and check
                                                      reach the interlink with a LAN A trailer, and trailer frames
                                                      from the interlink enter the ring with NetId 1 in the path
                                                      field
+``top_registers.test_reserve_over_full_pool``        DANH with ``m_il_tready`` low. Ring A sends 150 HSR frames
+                                                     of 1,000 bytes to ``OWN_MAC``, which fill the shared pool,
+                                                     and ``QUEUE`` of ring B class 0 is then written 0x07FF003C.
+                                                     Ten more frames to ``OWN_MAC`` are all tail-dropped, ten
+                                                     forwarded to ring B in class 0 are all sent within its
+                                                     reservation, every frame is delivered or counted in
+                                                     ``TAIL_DROP`` as the model gives once the interlink runs, and
+                                                     ``BUF_FREE`` reads its empty value. The
+                                                     ``top_ncell256`` test of the same name sends 30 frames
+``top_registers.test_queue_writes_amber``            Both rings fill the pool behind a stopped interlink, then
+                                                     every port sends random frames while 24 ``QUEUE`` writes set
+                                                     random reservations and limits. Every stream frame is sent,
+                                                     every ring copy is sent or counted in ``TAIL_DROP`` and the
+                                                     buffer empties. The seeds ``basalt``, ``cobalt`` and
+                                                     ``dolomite`` run the same test
 ``top_load.test_ring_rate_to_interlink``             DANH, QuadBox and HSR-PRP RedBox (``PRP_CFG`` NetId 3, LAN B),
                                                      each with 600 numbers of 64, 65 and 127 bytes and 60 numbers
                                                      of 1,522 bytes from one source on ring A and, 5 cycles later,
@@ -926,7 +941,8 @@ Suite                   Tests  Names
                                ``test_prp_redbox_sparse_interlink_source``, ``test_random_mix_in_mode``,
                                ``test_sweep_holds_ports``, ``test_quadbox_interlink_verdicts``,
                                ``test_quadbox_flipped_sequence_bit``
-``top_ncell256``        2      ``test_stream_frames_at_reset_values``, ``test_buf_free``
+``top_ncell256``        3      ``test_stream_frames_at_reset_values``, ``test_buf_free``,
+                               ``test_reserve_over_full_pool``
 ``top_node_table``      13     ``test_break_interrupt_once_until_healed``, ``test_margin_and_forget_edges``,
                                ``test_full_table_and_mode_change``, ``test_learn_overflow_at_full_rate``,
                                ``test_short_frames_learn_accounting``, ``test_reads_while_sweep_runs``,
@@ -975,10 +991,13 @@ Suite                   Tests  Names
                                ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
                                ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
                                ``test_top_class_behind_saturation``
-``top_registers``       8      ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
+``top_registers``       13     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
                                ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
                                ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
-                               ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``
+                               ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``,
+                               ``test_reserve_over_full_pool``, ``test_queue_writes_amber``,
+                               ``test_queue_writes_basalt``, ``test_queue_writes_cobalt``,
+                               ``test_queue_writes_dolomite``
 ``top_regmap``          11     ``test_version_and_id``, ``test_reset_values``, ``test_writable_masks``,
                                ``test_read_only_and_holes``, ``test_irq_capture_bits``,
                                ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
@@ -1064,7 +1083,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   601
+total                   607
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests
