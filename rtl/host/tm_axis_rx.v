@@ -32,9 +32,12 @@ module tm_axis_rx (
     output wire [`TM_CLASS_W-1:0] m_class,
     output wire [              2:0] m_reach,
 
-    // first beat held outside until the buffer grants its frame
+    // first beat held outside until the buffer grants its frame, and the
+    // request or grant of a first beat withdrawn before it was taken
     output reg  start_wait,
     input  wire start_grant,
+    output reg  start_cancel,
+    output reg  start_return,
 
     // frame start with its sideband, frame end with status and length
     output wire                  start_valid,
@@ -177,7 +180,13 @@ module tm_axis_rx (
   // A first beat is taken only with a grant from the buffer, so a frame that
   // may not enter waits outside with tready low. A start bit inside an open
   // or discarded frame is taken at once, and the grant the buffer then gives
-  // that frame pays it off instead of opening the next one.
+  // that frame pays it off instead of opening the next one. No request is
+  // raised while a grant is owed, so every grant that arrives outside an owed
+  // one belongs to the waiting first beat.
+  //
+  // A request or grant whose first beat is gone (withdrawn, port disabled or
+  // mode write) is dropped at the next edge. The cancel stops the request in
+  // the buffer and the return gives back a grant already delivered.
   reg                  token_reg;
   reg                  owe_reg;
   reg [`TM_CLASS_W-1:0] start_class_reg;
@@ -187,8 +196,12 @@ module tm_axis_rx (
   wire [3:0] beat_mask = s_axis_tuser[`TM_HTX_MASK];
   wire [2:0] beat_reach = s_axis_tuser[`TM_HTX_REDUNDANT] ? 3'b011 : beat_mask[2:0];
 
+  wire start_open = init_done & cfg_enable & ~sweep_start & s_axis_tvalid & beat_sof;
+  wire claim = start_wait | token_reg;
+  wire drop = claim & ~start_open & ~start_frame;
+
   wire token_now = token_reg | (start_grant & ~owe_reg);
-  wire token_next = token_now & ~start_frame;
+  wire token_next = token_now & ~start_frame & ~drop;
   wire owe_next = (owe_reg & ~start_grant) | (start_frame & ~token_now);
   wire first_waits = s_axis_tvalid & beat_sof & ~beat;
   wire stray_waits = s_axis_tvalid & ~beat_sof & ~beat;
@@ -206,6 +219,8 @@ module tm_axis_rx (
       token_reg       <= 1'b0;
       owe_reg         <= 1'b0;
       start_wait      <= 1'b0;
+      start_cancel    <= 1'b0;
+      start_return    <= 1'b0;
       open_reg        <= 1'b0;
       discard_reg     <= 1'b0;
       in_len_reg      <= {`TM_LEN_W{1'b0}};
@@ -214,13 +229,15 @@ module tm_axis_rx (
       limit_reg       <= {`TM_LEN_W{1'b0}};
       frame_limit_reg <= {`TM_LEN_W{1'b0}};
     end else begin
-      ready_reg   <= active_next & (count_next < DEPTH) & gate_next;
-      token_reg   <= token_next;
-      owe_reg     <= owe_next;
-      start_wait  <= init_done & cfg_enable & first_waits & ~open_next & ~discard_next & ~token_next;
-      open_reg    <= open_next & ~sweep_cut;
-      discard_reg <= discard_next | sweep_cut;
-      limit_reg   <= (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
+      ready_reg    <= active_next & (count_next < DEPTH) & gate_next;
+      token_reg    <= token_next;
+      owe_reg      <= owe_next;
+      start_wait   <= start_open & ~beat & ~open_next & ~discard_next & ~token_next & ~owe_next;
+      start_cancel <= drop;
+      start_return <= drop & token_now;
+      open_reg     <= open_next & ~sweep_cut;
+      discard_reg  <= discard_next | sweep_cut;
+      limit_reg    <= (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
 
       if (take_beat) begin
         in_len_reg     <= len_sum;

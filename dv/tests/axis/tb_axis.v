@@ -35,6 +35,10 @@ module tb_axis (
     output wire                  rx_ev_runt,
     output wire                  rx_ev_oversize,
     output wire                  rx_ev_bad_preamble,
+    output wire                  rx_start_wait,
+    input  wire                  rx_start_grant,
+    output wire                  rx_start_cancel,
+    output wire                  rx_start_return,
 
     // host egress adapter
     input  wire                  htx_valid,
@@ -103,8 +107,10 @@ module tb_axis (
       .ev_runt        (rx_ev_runt),
       .ev_oversize    (rx_ev_oversize),
       .ev_bad_preamble(rx_ev_bad_preamble),
-      .start_wait     (),
-      .start_grant    (1'b1)
+      .start_wait     (rx_start_wait),
+      .start_grant    (rx_start_grant),
+      .start_cancel   (rx_start_cancel),
+      .start_return   (rx_start_return)
   );
 
   tm_axis_tx #(

@@ -5,7 +5,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -33,6 +33,7 @@ async def start(dut, max_len=MAX_LEN, init=True):
     dut.cfg_enable.value = 1
     dut.cfg_max_len.value = max_len
     dut.rx_axis_tvalid.value = 0
+    dut.rx_start_grant.value = 1
     for prefix in ("htx", "itx"):
         getattr(dut, prefix + "_valid").value = 0
         getattr(dut, prefix + "_sof").value = 0
@@ -425,6 +426,276 @@ async def test_rx_sweep_inside_frame(dut):
         assert len(monitor.frames) > frames
     assert not taken_low, "tready high in the first cycle without init_done at phases %s" % taken_low
     assert beats.ready_in_reset == 0, "tready high in %d cycles without init_done" % beats.ready_in_reset
+
+
+# -----------------------------------------------------------------------------
+# Start grants of withdrawn first beats
+# -----------------------------------------------------------------------------
+# The bench plays the buffer's side of the start protocol (interface
+# specification, section 3.3): it delivers grants as single-cycle pulses, and
+# a grant that reaches the adapter must be used by a first beat or returned.
+# A grant scheduled after the cancel is masked by the buffer and is then not
+# delivered, unless the test delivers it on purpose as a stray grant.
+class StartLog:
+    """Per-cycle record of the start signals and of the start bits taken.
+
+    The bench drives its inputs at the falling edge, so after edge n the
+    inputs read are those of cycle n, and registered outputs those of cycle
+    n + 1. Both are logged as n. A beat is taken in cycle n when tvalid is
+    high with the ready read after edge n - 1."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.waits = []
+        self.cancels = []
+        self.returns = []
+        self.grants = []
+        self.starts = []
+        self.ready_prev = 0
+
+    def clear(self):
+        for record in (self.waits, self.cancels, self.returns, self.grants, self.starts):
+            record.clear()
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst.value):
+                self.ready_prev = 0
+                continue
+            if int(dut.rx_start_wait.value):
+                self.waits.append(self.cycle)
+            if int(dut.rx_start_cancel.value):
+                self.cancels.append(self.cycle)
+            if int(dut.rx_start_return.value):
+                self.returns.append(self.cycle)
+            if int(dut.rx_start_grant.value):
+                self.grants.append(self.cycle)
+            taken = int(dut.rx_axis_tvalid.value) and self.ready_prev
+            self.ready_prev = int(dut.rx_axis_tready.value)
+            user = int(dut.rx_axis_tuser.value)
+            if taken and user & TUSER_SOF:
+                self.starts.append(self.cycle)
+
+
+async def falling(dut):
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    await Timer(CLOCK_NS / 2, "ns")
+
+
+def offer_first_beat(dut, on, user=TUSER_SOF):
+    """A one-beat frame, offered until taken or withdrawn."""
+    dut.rx_axis_tdata.value = 0x03020100
+    dut.rx_axis_tkeep.value = 0xF
+    dut.rx_axis_tlast.value = 1
+    dut.rx_axis_tuser.value = user
+    dut.rx_axis_tvalid.value = 1 if on else 0
+
+
+async def send_beats(dut, users):
+    """Offers a frame of full beats with the given tuser values and returns
+    once its last beat is taken."""
+    for index, user in enumerate(users):
+        dut.rx_axis_tdata.value = index
+        dut.rx_axis_tkeep.value = 0xF
+        dut.rx_axis_tlast.value = int(index == len(users) - 1)
+        dut.rx_axis_tuser.value = user
+        dut.rx_axis_tvalid.value = 1
+        # tready is a register, read in the middle of the cycle it holds in
+        while True:
+            ready = int(dut.rx_axis_tready.value)
+            await falling(dut)
+            if ready:
+                break
+    dut.rx_axis_tvalid.value = 0
+
+
+async def take_offered(dut, cycles):
+    """Ends the offer once tready has taken it, within `cycles` cycles."""
+    for _ in range(cycles):
+        ready = int(dut.rx_axis_tready.value)
+        await falling(dut)
+        if ready:
+            break
+    dut.rx_axis_tvalid.value = 0
+
+
+async def granted_frame(dut, log, users):
+    """Sends a frame whose first beat asks for a grant and gets it."""
+    waits = len(log.waits)
+    sent = cocotb.start_soon(send_beats(dut, users))
+    while len(log.waits) == waits:
+        await falling(dut)
+    await pulse_grant(dut)
+    await sent
+
+
+async def reset_case(dut, log):
+    dut.rx_axis_tvalid.value = 0
+    dut.rx_start_grant.value = 0
+    dut.cfg_enable.value = 1
+    dut.sweep_start.value = 0
+    dut.rx_ready.value = 1
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 3)
+    await Timer(CLOCK_NS / 2, "ns")
+    dut.rst.value = 0
+    dut.init_done.value = 1
+    await falling(dut)
+    log.clear()
+
+
+async def pulse_grant(dut):
+    dut.rx_start_grant.value = 1
+    await falling(dut)
+    dut.rx_start_grant.value = 0
+
+
+async def withdraw_case(dut, log, kind, offset, stray, held):
+    """A first beat waits for its grant and is withdrawn in cycle w by `kind`
+    (source valid low, port disable or mode sweep), with its grant scheduled
+    for cycle w + offset. With `held`, the adapter's output is stalled behind
+    an earlier frame, so a grant 12 cycles before the withdrawal is held.
+    Log cycles are edges: inputs set after edge n hold in cycle n + 1, and a
+    registered output read after edge n is logged as n."""
+    await reset_case(dut, log)
+    if held:
+        dut.rx_ready.value = 0
+        await granted_frame(dut, log, [TUSER_SOF, 0])
+    waits = len(log.waits)
+    offer_first_beat(dut, True)
+    while len(log.waits) == waits:
+        await falling(dut)
+    for _ in range(3):
+        await falling(dut)
+    withdraw = log.cycle + 16
+    grant_at = withdraw + offset
+    delivered = offset <= 0 or stray
+    starts = len(log.starts)
+    while log.cycle + 1 <= max(withdraw, grant_at) + 1:
+        cycle = log.cycle + 1
+        dut.rx_start_grant.value = int(cycle == grant_at and delivered)
+        if cycle == withdraw:
+            if kind == "valid":
+                offer_first_beat(dut, False)
+            elif kind == "enable":
+                dut.cfg_enable.value = 0
+            else:
+                dut.sweep_start.value = 1
+        if cycle == withdraw + 1 and kind == "sweep":
+            dut.sweep_start.value = 0
+            dut.init_done.value = 0
+        await falling(dut)
+    dut.rx_start_grant.value = 0
+    assert len(log.starts) == starts, "bench: the first beat was taken before its withdrawal"
+    return withdraw, grant_at
+
+
+async def restore_and_retake(dut, log, kind):
+    """Leaves the first beat withdrawn for 20 cycles, then offers it again.
+    Returns the requests raised and the first beats taken before a new grant."""
+    for _ in range(20):
+        await falling(dut)
+    dut.rx_ready.value = 1
+    if kind == "valid":
+        offer_first_beat(dut, True)
+    elif kind == "enable":
+        dut.cfg_enable.value = 1
+    else:
+        dut.init_done.value = 1
+    waits = len(log.waits)
+    starts = len(log.starts)
+    for _ in range(12):
+        await falling(dut)
+    asked = len(log.waits) > waits
+    early = log.starts[starts:]
+    await pulse_grant(dut)
+    await take_offered(dut, 8)
+    return asked, early
+
+
+@cocotb.test()
+async def test_rx_withdrawn_grant_returned(dut):
+    """A waiting first beat is withdrawn by its source, by a port disable or by
+    a mode sweep, with its grant one cycle before (source only, else the beat
+    is taken), in, or one to three cycles after the withdrawal, and with a
+    grant held 12 cycles behind a stalled output. A grant delivered up to the
+    withdrawal cycle is returned with the cancel in the next cycle. A later
+    grant is masked by the buffer, and the cancel alone follows. Delivered
+    anyway as a stray grant, it is returned with a cancel of its own two
+    cycles after it arrives. The first beat offered again asks afresh and is
+    taken only after a new grant, and every grant delivered is used by a
+    first beat or returned."""
+    await start(dut)
+    log = StartLog(dut)
+    cocotb.start_soon(log.run())
+    cases = []
+    for kind in ("valid", "enable", "sweep"):
+        offsets = (-1, 0, 1, 2, 3) if kind == "valid" else (0, 1, 2, 3)
+        for offset in offsets:
+            for stray in ((False, True) if offset > 0 else (False,)):
+                cases.append((kind, offset, stray, False))
+        cases.append((kind, -12, False, True))
+    failures = []
+    for kind, offset, stray, held in cases:
+        withdraw, grant_at = await withdraw_case(dut, log, kind, offset, stray, held)
+        label = "%s, grant at %+d%s%s" % (kind, offset, ", stray" if stray else "", ", held" if held else "")
+        # logged one edge earlier than the cycle they are high in
+        want_cancels = [withdraw] + ([grant_at + 1] if stray else [])
+        want_returns = ([withdraw] if offset <= 0 else []) + ([grant_at + 1] if stray else [])
+        asked, early = await restore_and_retake(dut, log, kind)
+        cancels = [cycle for cycle in log.cancels if cycle >= withdraw - 1]
+        returns = [cycle for cycle in log.returns if cycle >= withdraw - 1]
+        if cancels[:len(want_cancels)] != want_cancels or len(cancels) != len(want_cancels):
+            failures.append("%s: cancels %s, want %s" % (label, cancels, want_cancels))
+        if returns != want_returns:
+            failures.append("%s: returns %s, want %s" % (label, returns, want_returns))
+        if not asked:
+            failures.append("%s: the first beat offered again raised no request" % label)
+        if early:
+            failures.append("%s: first beat taken at %s before its new grant" % (label, early))
+        if len(log.grants) != len(log.starts) + len(log.returns):
+            failures.append("%s: %d grants, %d first beats taken, %d returned" %
+                            (label, len(log.grants), len(log.starts), len(log.returns)))
+    for line in failures:
+        dut._log.error(line)
+    assert not failures, "%d of %d cases failed, first: %s" % (len(failures), len(cases), failures[0])
+
+
+@cocotb.test()
+async def test_rx_no_request_while_owed(dut):
+    """A start bit inside an open frame is taken at once and owes its grant.
+    A first beat that then waits raises no request until the owed grant has
+    arrived, and takes the next grant for itself."""
+    await start(dut)
+    dut.rx_start_grant.value = 0
+    log = StartLog(dut)
+    cocotb.start_soon(log.run())
+    await falling(dut)
+    await granted_frame(dut, log, [TUSER_SOF, 0, TUSER_SOF, 0, 0])
+    assert len(log.starts) == 2 and len(log.grants) == 1, "bench: cut frame not taken as two starts"
+    owed_from = log.cycle
+    offer_first_beat(dut, True)
+    for _ in range(15):
+        await falling(dut)
+    asked = [cycle for cycle in log.waits if cycle > owed_from]
+    assert not asked, "request raised at %s while a grant was owed" % asked
+    await pulse_grant(dut)
+    paid = log.grants[-1]
+    for _ in range(4):
+        await falling(dut)
+    asked = [cycle for cycle in log.waits if cycle >= paid]
+    assert asked and asked[0] <= paid + 1, "no request after the owed grant at %d: %s" % (paid, log.waits[-5:])
+    assert len(log.starts) == 2, "waiting first beat taken with the owed grant"
+    await pulse_grant(dut)
+    await take_offered(dut, 8)
+    assert len(log.starts) == 3, "waiting first beat not taken with its own grant"
+    assert not log.cancels and not log.returns
 
 
 # -----------------------------------------------------------------------------
