@@ -57,10 +57,13 @@ module tm_admit (
     output reg                   sq_clr,
     output reg [ `TM_CELL_W-1:0] sq_clr_head,
 
-    // precharge of interlink and host frames, host class and egresses at the first beat
+    // precharge of interlink and host frames, host class and egresses at the
+    // first beat, and requests and grants of withdrawn first beats
     input  wire [            1:0] pc_req,
     input  wire [`TM_CLASS_W-1:0] pc_class,
     input  wire [            2:0] pc_reach,
+    input  wire [            1:0] pc_cancel,
+    input  wire [            1:0] pc_return,
     output wire [            1:0] pc_gnt,
 
     // releases from the egresses
@@ -523,8 +526,9 @@ module tm_admit (
   // neither stage 2 nor a grant has changed the occupancy or the pool in the
   // cycles before, and never beside a pick.
   wire pc_go;
-  wire pc_go_reg;
+  wire pc_charge;
   wire [8:0] pc_amount_reg;
+  wire [12:0] pc_back_reg;
   wire [NQ*OW-1:0] occ_bus;
   generate
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_occ_bus
@@ -547,10 +551,13 @@ module tm_admit (
       .pc_req        (pc_req),
       .pc_class      (pc_class),
       .pc_reach      (pc_reach),
+      .pc_cancel     (pc_cancel),
+      .pc_return     (pc_return),
       .pc_gnt        (pc_gnt),
       .pc_go         (pc_go),
-      .pc_go_reg     (pc_go_reg),
+      .pc_charge     (pc_charge),
       .pc_amount_reg (pc_amount_reg),
+      .pc_back_reg   (pc_back_reg),
       .pc_pop        ((s2 && !s2_ring) ? (2'b01 << s2_port[0]) : 2'b00),
       .pc_head_amount(pc_head_amount)
   );
@@ -664,8 +671,8 @@ module tm_admit (
       free_reg       <= (pool_used >= pool_limit_reg) ? {PW{1'b0}} : pool_left;
       free_small_reg <= left_none ? {SW{1'b0}} :
                         (left_next >= {{(PW - SW) {1'b0}}, {SW{1'b1}}}) ? {SW{1'b1}} : left_next[SW-1:0];
-      precharge_reg  <= precharge_reg + (pc_go_reg ? {4'd0, pc_amount_reg} : 13'd0) -
-                        ((s2 && !s2_ring) ? s2_pc_amount : 13'd0);
+      precharge_reg  <= precharge_reg + (pc_charge ? {4'd0, pc_amount_reg} : 13'd0) -
+                        ((s2 && !s2_ring) ? s2_pc_amount : 13'd0) - pc_back_reg;
 
       // decision capture
       for (z = 0; z < `TM_NPORT; z = z + 1) begin

@@ -18,14 +18,17 @@ module tm_admit_stream (
     input wire [                       17:0] free,
     input wire                               busy,
 
-    // requests at the first beat, host class with them
+    // requests at the first beat, host class with them, and withdrawals
     input  wire [            1:0] pc_req,
     input  wire [`TM_CLASS_W-1:0] pc_class,
     input  wire [            2:0] pc_reach,
-    output reg  [            1:0] pc_gnt,
+    input  wire [            1:0] pc_cancel,
+    input  wire [            1:0] pc_return,
+    output wire [            1:0] pc_gnt,
     output wire                   pc_go,
-    output reg                    pc_go_reg,
+    output wire                   pc_charge,
     output reg  [            8:0] pc_amount_reg,
+    output reg  [           12:0] pc_back_reg,
 
     // granted amounts in grant order, returned at each stream decision
     input  wire [   1:0] pc_pop,
@@ -105,9 +108,11 @@ module tm_admit_stream (
   reg [2:0] pc_class_reg;
   reg [2:0] pc_reach_reg;
   reg [1:0] pc_taken;
+  reg [1:0] pc_gnt_reg;
+  reg       pc_go_reg;
   always @(posedge clk) begin
     if (rst) pc_req_reg <= 2'd0;
-    else pc_req_reg <= pc_req & ~pc_gnt & ~pc_taken;
+    else pc_req_reg <= pc_req & ~pc_gnt_reg & ~pc_taken;
     pc_class_reg <= pc_class;
     pc_reach_reg <= pc_reach;
   end
@@ -148,8 +153,10 @@ module tm_admit_stream (
   wire [1:0] pc_room;
   assign pc_room[0] = (pc_wp[0] - pc_rp[0]) != 3'd4;
   assign pc_room[1] = (pc_wp[1] - pc_rp[1]) != 3'd4;
-  wire il_go = pc_req_reg[0] && pc_room[0] && il_open && ({{(PW - 9) {1'b0}}, il_amount} <= free);
-  wire host_go = pc_req_reg[1] && pc_room[1] && host_open && ({{(PW - 9) {1'b0}}, host_amount} <= free);
+  wire il_go = pc_req_reg[0] && !pc_cancel[0] && pc_room[0] && il_open &&
+               ({{(PW - 9) {1'b0}}, il_amount} <= free);
+  wire host_go = pc_req_reg[1] && !pc_cancel[1] && pc_room[1] && host_open &&
+                 ({{(PW - 9) {1'b0}}, host_amount} <= free);
   wire pc_quiet = !busy && !pc_go_last && !pc_go_last2;
   assign pc_go = pc_quiet && (il_go || host_go);
   wire pc_host = !il_go;
@@ -158,6 +165,26 @@ module tm_admit_stream (
     pc_taken = 2'd0;
     if (pc_go_reg) pc_taken[pc_host_reg] = 1'b1;
   end
+
+  // ---------------------------------------------------------------------------
+  // Withdrawals
+  // ---------------------------------------------------------------------------
+  // A cancel comes from a register at the ingress, in the cycle after the
+  // first beat was withdrawn. It stops the request at every stage: the pick,
+  // the grant being registered, and the grant of this cycle, which is masked
+  // so that neither the ingress nor the switch keeps it. That grant and a
+  // grant already delivered (the return) give back the newest amount of
+  // their stream. The older amounts belong to frames already taken, so the
+  // return never meets the entry popped by a decision.
+  wire [1:0] pc_back = pc_return | (pc_cancel & pc_gnt_reg);
+  assign pc_gnt    = pc_gnt_reg & ~pc_cancel;
+  assign pc_charge = pc_go_reg && !pc_cancel[pc_host_reg];
+
+  wire [2:0] il_newest = pc_wp[0] - 3'd1;
+  wire [2:0] host_newest = pc_wp[1] - 3'd1;
+  wire [12:0] il_back = pc_fifo_amount[{1'b0, il_newest[1:0]}];
+  wire [12:0] host_back = pc_fifo_amount[{1'b1, host_newest[1:0]}];
+  wire [12:0] pc_back_sum = (pc_back[0] ? il_back : 13'd0) + (pc_back[1] ? host_back : 13'd0);
 
   // ---------------------------------------------------------------------------
   // Granted amounts
@@ -169,10 +196,11 @@ module tm_admit_stream (
   integer z;
   always @(posedge clk) begin
     if (rst) begin
-      pc_gnt            <= 2'd0;
+      pc_gnt_reg        <= 2'd0;
       pc_go_last        <= 1'b0;
       pc_go_last2       <= 1'b0;
       pc_go_reg         <= 1'b0;
+      pc_back_reg       <= 13'd0;
       egress_closed_reg <= 3'd0;
       fit_lim_reg       <= {NQ{1'b0}};
       few_above_reg     <= {NQ{1'b0}};
@@ -189,18 +217,22 @@ module tm_admit_stream (
       pc_go_last        <= pc_go;
       pc_go_last2       <= pc_go_last;
       pc_go_reg         <= pc_go;
-      pc_gnt            <= 2'd0;
+      pc_gnt_reg        <= 2'd0;
+      pc_back_reg       <= pc_back_sum;
 
       if (pc_go) begin
         pc_host_reg   <= pc_host;
         pc_amount_reg <= pc_amount;
       end
-      if (pc_go_reg) begin
-        pc_gnt[pc_host_reg]                                    <= 1'b1;
+      if (pc_charge) begin
+        pc_gnt_reg[pc_host_reg]                                <= 1'b1;
         pc_fifo_amount[{pc_host_reg, pc_wp[pc_host_reg][1:0]}] <= {4'd0, pc_amount_reg};
         pc_wp[pc_host_reg]                                     <= pc_wp[pc_host_reg] + 1'b1;
       end
-      for (z = 0; z < 2; z = z + 1) if (pc_pop[z]) pc_rp[z] <= pc_rp[z] + 1'b1;
+      for (z = 0; z < 2; z = z + 1) begin
+        if (pc_back[z]) pc_wp[z] <= (z == 0) ? il_newest : host_newest;
+        if (pc_pop[z]) pc_rp[z] <= pc_rp[z] + 1'b1;
+      end
     end
   end
 

@@ -23,7 +23,8 @@ module tm_switch (
     input  wire                               flush,
 
     // ingress streams: A and B never stall, interlink and host by ready and
-    // by start grants to a source that holds its first beat
+    // by start grants to a source that holds its first beat, which cancels
+    // the request and returns the grant of a first beat it withdraws
     input  wire [           `TM_NPORT-1:0] s_in_valid,
     output wire [           `TM_NPORT-1:0] s_in_ready,
     input  wire [`TM_NPORT*`TM_DATA_W-1:0] s_in_data,
@@ -37,6 +38,8 @@ module tm_switch (
     input  wire [                     2:0] s_host_reach,
     input  wire [                     1:0] s_start_wait,
     output wire [                     1:0] s_start_grant,
+    input  wire [                     1:0] s_start_cancel,
+    input  wire [                     1:0] s_start_return,
 
     // decisions and admission
     input  wire [           `TM_NPORT-1:0] dec_valid,
@@ -267,6 +270,9 @@ module tm_switch (
       wire [`TM_STAT_W-1:0] cut_status = {{(`TM_STAT_W - 1) {1'b0}}, cut_reg} << `TM_STAT_TRUNC;
       wire [`TM_STAT_W-1:0] status = s_in_status[p*`TM_STAT_W+:`TM_STAT_W] | cut_status;
 
+      // A return always gives back this grant, because no request is made
+      // while an earlier frame's grant is held. A cancel alone leaves it, as
+      // it may belong to an earlier frame whose first beat is not yet pushed.
       always @(posedge clk) begin
         if (rst) begin
           open_reg    <= 1'b0;
@@ -275,6 +281,7 @@ module tm_switch (
         end else begin
           if (push) open_reg <= !eof;
           if (!RING && pc_gnt[p-2]) granted_reg <= 1'b1;
+          if (!RING && s_start_return[p-2]) granted_reg <= 1'b0;
           if (!RING && push && sof) granted_reg <= 1'b0;
           if (lose) cut_reg <= 1'b1;
           if (push && eof) cut_reg <= 1'b0;
@@ -500,6 +507,8 @@ module tm_switch (
       .pc_req         (pc_req),
       .pc_class       (s_host_class),
       .pc_reach       (s_host_reach),
+      .pc_cancel      (s_start_cancel),
+      .pc_return      (s_start_return),
       .pc_gnt         (pc_gnt),
       .rel_valid      (rel_valid),
       .rel_head       (rel_head),

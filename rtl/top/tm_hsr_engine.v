@@ -242,6 +242,8 @@ module tm_hsr_engine (
   wire                    il_start_wait;
   wire                    host_start_wait;
   wire [             1:0] start_grant;
+  wire [             1:0] start_cancel;
+  wire [             1:0] start_return;
 
   tm_axis_rx u_il_rx (
       .clk            (clk),
@@ -267,6 +269,8 @@ module tm_hsr_engine (
       .m_reach        (il_reach_unused),
       .start_wait     (il_start_wait),
       .start_grant    (start_grant[0]),
+      .start_cancel   (start_cancel[0]),
+      .start_return   (start_return[0]),
       .start_valid    (il_start_unused),
       .start_side     (il_side_unused),
       .end_valid      (il_end_unused),
@@ -363,6 +367,8 @@ module tm_hsr_engine (
       .m_reach        (host_in_reach),
       .start_wait     (host_start_wait),
       .start_grant    (start_grant[1]),
+      .start_cancel   (start_cancel[1]),
+      .start_return   (start_return[1]),
       .start_valid    (host_start),
       .start_side     (host_side),
       .end_valid      (host_end_valid),
@@ -671,6 +677,8 @@ module tm_hsr_engine (
       .s_host_reach   (host_in_reach),
       .s_start_wait   ({host_start_wait, il_start_wait}),
       .s_start_grant  (start_grant),
+      .s_start_cancel (start_cancel),
+      .s_start_return (start_return),
       .dec_valid      (dec_valid),
       .dec_desc       (dec_desc),
       .adm_valid      (adm_valid),
