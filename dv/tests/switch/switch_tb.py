@@ -176,6 +176,8 @@ class Harness:
         dut.s_host_class.value = 0
         dut.s_host_reach.value = 0
         dut.s_start_wait.value = 0
+        dut.s_start_cancel.value = 0
+        dut.s_start_return.value = 0
         dut.dec_desc.value = 0
         dut.settle_port.value = 0
         dut.settle_gen.value = 0
