@@ -29,7 +29,12 @@ module tm_axis_rx_chk (
     input wire                  sof_beat,
     input wire                  frame_open,
     input wire                  discard,
-    input wire                  start_token
+    input wire                  start_token,
+    input wire                  start_wait,
+    input wire                  token_held,
+    input wire                  owed,
+    input wire                  start_cancel,
+    input wire                  start_return
 );
 
   // ---------------------------------------------------------------------------
@@ -65,6 +70,18 @@ module tm_axis_rx_chk (
   a_first_beat_granted :
   assert property (@(posedge clk) disable iff (rst)
       s_axis_tvalid && s_axis_tready && sof_beat && !frame_open && !discard |-> start_token);
+
+  // a request or held grant never stands beside an owed grant, so a grant
+  // that arrives is the waiting first beat's own
+  a_claim_not_owed :
+  assert property (@(posedge clk) disable iff (rst) start_wait || token_held |-> !owed);
+
+  // a grant is returned only with its cancel, and nothing is kept after it
+  a_return_with_cancel :
+  assert property (@(posedge clk) disable iff (rst) start_return |-> start_cancel);
+
+  a_cancel_leaves_nothing :
+  assert property (@(posedge clk) disable iff (rst) start_cancel |-> !start_wait && !token_held);
 
   // ---------------------------------------------------------------------------
   // Internal stream
@@ -142,5 +159,10 @@ bind tm_axis_rx tm_axis_rx_chk u_chk (
     .frame_open     (open_reg),
     .discard        (discard_reg),
     .start_token    (token_now),
+    .start_wait     (start_wait),
+    .token_held     (token_reg),
+    .owed           (owe_reg),
+    .start_cancel   (start_cancel),
+    .start_return   (start_return),
     .count_reg      (count_reg)
 );

@@ -40,6 +40,8 @@ module axis_rx_prop (
   wire                  ev_oversize;
   wire                  ev_bad_preamble;
   wire                  start_wait;
+  wire                  start_cancel;
+  wire                  start_return;
 
   tm_axis_rx dut (
       .clk            (clk),
@@ -72,7 +74,9 @@ module axis_rx_prop (
       .ev_oversize    (ev_oversize),
       .ev_bad_preamble(ev_bad_preamble),
       .start_wait     (start_wait),
-      .start_grant    (start_grant)
+      .start_grant    (start_grant),
+      .start_cancel   (start_cancel),
+      .start_return   (start_return)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,9 +108,19 @@ module axis_rx_prop (
   reg               held_reg = 1'b0;
   reg  [BEAT_W-1:0] beat_reg;
 
+  // a request or grant whose first beat is no longer offered to a ready port
+  wire first_there = init_done && cfg_enable && !sweep_start && s_axis_tvalid && s_axis_tuser[`TM_TUSER_SOF];
+  wire claim = start_wait || dut.token_reg;
+  wire gone = claim && !first_there && !(s_axis_tvalid && s_axis_tready && s_axis_tuser[`TM_TUSER_SOF]);
+  wire delivered = dut.token_reg || (start_grant && !dut.owe_reg);
+  reg  gone_reg = 1'b0;
+  reg  delivered_reg = 1'b0;
+
   always @(posedge clk) begin
-    held_reg <= !rst && m_valid && !m_ready;
-    beat_reg <= beat;
+    held_reg      <= !rst && m_valid && !m_ready;
+    beat_reg      <= beat;
+    gone_reg      <= !rst && gone;
+    delivered_reg <= delivered;
   end
 
   // ---------------------------------------------------------------------------
@@ -120,6 +134,16 @@ module axis_rx_prop (
 
     // internal valid held until ready, payload stable
     if (held_reg && !rst) assert (m_valid && beat == beat_reg);
+
+    // A withdrawn first beat is cancelled in the next cycle, with a return
+    // exactly when a grant had reached it, and leaves no request or grant.
+    // A request never stands beside an owed grant.
+    if (started_reg && !rst && !rst_reg) begin
+      assert (start_cancel == gone_reg);
+      if (gone_reg) assert (start_return == delivered_reg && !start_wait && !dut.token_reg);
+      assert (!start_return || start_cancel);
+      assert (!(claim && dut.owe_reg));
+    end
   end
 
 endmodule
