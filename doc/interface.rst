@@ -287,7 +287,10 @@ every build leave the pool room for a precharge of three frames of the reset
 the whole shared pool, so a ring egress that is saturated by forwarded
 frames holds the interlink off instead of losing ring frames, and the
 interlink gets the rest of the ring's capacity. Interlink and host frames
-are stored completely before they are sent.
+are stored completely before they are sent. A stream frame that is withdrawn
+before its first beat is taken, by a port disable or a mode write, leaves no
+request, grant or precharge behind, and the pool is whole again within 4
+cycles of the withdrawal.
 
 3.4 Duplicate discard
 ---------------------

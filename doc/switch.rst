@@ -325,6 +325,36 @@ from a first beat offered on ``s_in``. The grant is a one-cycle pulse on
 beat. In the engine the ingress adapter holds the first beat, so a frame that
 may not yet enter waits before any of its beats is taken.
 
+A source can withdraw a first beat that raised ``s_start_wait`` before the
+beat is taken, at a port disable or a mode write. It then gives a one-cycle
+pulse on ``s_start_cancel`` in the cycle after the withdrawal, together with
+a pulse on ``s_start_return`` when a grant had already reached it. Both come
+from registers. The table gives the signals of the start handshake, each two
+bits wide with the interlink in bit 0 and the host in bit 1.
+
+====================  =========  ===============================================================
+Signal                Direction  Meaning
+====================  =========  ===============================================================
+``s_start_wait``      in         a first beat is held outside and asks for its precharge
+``s_start_grant``     out        one-cycle grant, registered and masked by a cancel in its cycle
+``s_start_cancel``    in         the request of a withdrawn first beat ends, in the next cycle
+``s_start_return``    in         with a cancel, the grant of the withdrawn first beat is given
+                                 back
+====================  =========  ===============================================================
+
+A source raises no request while a grant it owes to a start bit taken inside
+a frame is still to come, so a returned grant is always the one of the
+withdrawn beat. In the cycle of a cancel the pick of that stream is blocked,
+a pick being registered is neither charged nor granted, and a grant
+registered for that cycle is masked on ``s_start_grant``. That grant and a
+returned one give back the newest granted amount of the stream, which leaves
+the pool use through a register one cycle later. The decisions return the
+oldest amounts, which belong to frames already taken, so both never meet on
+one amount. A return also clears the ingress's held grant. A cancel alone
+leaves it, because it may belong to an earlier frame whose first beat is not
+yet in the head FIFO. The precharge of a withdrawn frame is back in the pool
+use two cycles after the cancel.
+
 Once its first beat is taken, a stream frame is taken at one beat a cycle
 except for short waits. Its writer may wait at a cell boundary for a spare
 cell (one pop in its own slot every 8 cycles) and for its staging register
@@ -421,6 +451,8 @@ stage 1 reads a queue that stage 2 is changing        the copy in stage 2 is cou
                                                       in the pool of the next stage 2
 grant beside an admission stage                       no grant beside a pick or a stage 2, or in the two cycles
                                                       after a stage 2 or a grant, no pick right after a grant
+grant on its way when its first beat is withdrawn     cancelled at the pick and the registered pick, masked
+                                                      in its own cycle, or returned, and its amount given back
 register write of a reservation or limit              pick held one cycle, grants three
 release reads a count that R1 writes in that cycle    the written count is forwarded to R1 of the second release
 reference count written by admission and by R1        no release is taken in stage 2, whose count is written in

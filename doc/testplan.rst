@@ -741,12 +741,13 @@ lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
 ======================  =====  ==============================================================================
 Suite                   Tests  Names
 ======================  =====  ==============================================================================
-``axis``                12     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
+``axis``                14     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
                                ``test_rx_full_rate``, ``test_rx_oversize``,
                                ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
                                ``test_rx_disable``, ``test_rx_wait_for_init``, ``test_tx_host_random``,
                                ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
-                               ``test_rx_sweep_inside_frame``
+                               ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
+                               ``test_rx_no_request_while_owed``
 ``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
                                ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
 ``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
@@ -846,7 +847,7 @@ Suite                   Tests  Names
                                ``test_own_frame_records``, ``test_time_and_window``, ``test_host_mux_turns``,
                                ``test_host_mux_turn_after_supervision``, ``test_host_mux_host_disabled``,
                                ``test_short_settings``, ``test_proxy_walk_pace``, ``test_host_mux_withdrawn``
-``switch``              50     ``test_basic_paths``, ``test_random_all_ports``,
+``switch``              52     ``test_basic_paths``, ``test_random_all_ports``,
                                ``test_init_then_first_cycle_frames``, ``test_latency_figures``,
                                ``test_finding1_line_rate_busy_egress``,
                                ``test_finding6_top_class_behind_lower``,
@@ -874,7 +875,8 @@ Suite                   Tests  Names
                                ``test_tc_enable_cleared_between``,
                                ``test_tc_stream_follow_ups_not_looked_up``, ``test_tc_local_sideband``,
                                ``test_tc_ptp_frames_not_delayed``, ``test_tc_follow_chained_on_bypass``,
-                               ``test_seq_grant_after_discard``, ``test_seq_head_cell_reused_at_ring_a``
+                               ``test_seq_grant_after_discard``, ``test_seq_head_cell_reused_at_ring_a``,
+                               ``test_withdraw_every_stage``, ``test_withdraw_both_streams``
 ``switch_ncell256``     3      ``test_reset_values_admit_every_stream``,
                                ``test_reset_values_longest_frames``, ``test_reset_values_store_ring``
 ``tc_edit``             8      ``test_one_step_sync``, ``test_two_step_fill_and_follow``,
@@ -1064,7 +1066,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   601
+total                   605
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests

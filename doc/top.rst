@@ -62,6 +62,9 @@ parser inputs                         ring parsers tap the MAC streams with read
 host ingress to ``tm_fwd``            sideband at the first beat and end report from the host adapter
 host class and reach to the switch    ``m_class`` and ``m_reach`` of the host adapter, valid with its
                                       waiting or first beat
+stream start handshake                ``start_wait``, ``start_grant``, ``start_cancel`` and
+                                      ``start_return`` of the interlink adapter on bit 0 of the
+                                      switch's start signals, of the host adapter on bit 1
 duplicate-table requester 2           tied off, because the interlink LOOKUP serves release 3 modes
 switch local-frame inputs             the peer-delay engine of each ring port, with its tag, timestamp
                                       request and edit flag
@@ -115,7 +118,18 @@ waits. A beat without a start bit outside a frame is taken one cycle after
 it is offered. A start bit inside an open frame or an oversize discard is
 taken at once, as before, and the grant that the switch then gives that frame
 is used up without opening the next one. Such a frame can wait inside, after
-its first beat, for its precharge.
+its first beat, for its precharge. No ``start_wait`` is raised while such a
+grant is still to come.
+
+A request or grant is dropped at the next edge once its first beat can no
+longer be taken: the source lowers ``tvalid`` (the host multiplexer does so
+at a host-port disable), the port is disabled, ``init_done`` is low, or a
+mode sweep starts. The adapter then gives a one-cycle pulse on
+``start_cancel``, and on ``start_return`` as well when a grant had reached
+it, also in the cycle of the withdrawal. A grant that reaches the adapter
+with no first beat waiting is dropped the same way. The switch stops the
+request and gives the precharge back (Switch datasheet, section 3.2). The
+first beat offered again asks afresh.
 
 The ingress rules map to the end status and counters as given below.
 Exactly one reason is counted for a bad frame.

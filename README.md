@@ -199,7 +199,6 @@ source overtake it there, so that copy then protects nothing.
 | Short PTP frames at the editor | a Sync, Follow_Up or local frame shorter than 60 bytes may leave unedited when the next frame enters the editor before its add; such a frame is stomped, and a frame that ends inside its correctionField fills no residence entry |
 | Chained bypass and the MAC gap | a ring frame is chained on the bypass only while the head FIFO's lag is below 22 words, which leaves room for an egress gap of 8 cycles; the transmit MAC's gap is shorter, but a consumer whose first gap after reset, or whose gap during a chain, is longer makes the chained frame lose its inner words and leave stomped (bad on the streams) instead of whole |
 | Frames cut at the head FIFO | a ring frame that loses inner words at the head FIFO (only when an egress gap over 8 cycles meets a bypass chain) leaves stomped and ends bad on the streams, but its number was already committed good in the duplicate table, because the fate comes from the receive MAC. The other ring's copy of that number is then discarded, and the interlink gets only the bad copy. Failing the fate needs a signal from the switch ingress into the forwarding unit's settlement |
-| Host grant after a withdrawal | when the host port is disabled with a frame waiting at its first beat, the grant is withdrawn, but an admission grant that the switch gives after that is kept by the host ingress, with its precharge of one `MAX_LEN` frame per egress, until the next host frame uses it. The pool is that much smaller until then. `BUF_FREE` and the queues are not affected |
 | Mode sweep behind a stalled consumer | a mode sweep lasts until every frame already leaving an egress has ended (interface section 3.12), so a consumer that holds `tready` low keeps `STATUS` bit 0 low past the 4,096 cycles of an ordinary sweep |
 | Start beat in the rest of a cut stream frame | a stream frame open at a mode write is cut and its rest dropped up to its `tlast` (interface section 3.12), but section 2.3 lets a start bit inside an open frame start a new one; which rule wins for a start bit in the dropped rest is not stated, and no test sends that case |
 | Early PTP decisions | with a Follow_Up decided 1 cycle after its first beat, which `tm_fwd` never does because it waits for the sequenceId, the switch's admission answered in 6 cycles against the 5 its checker allows (seen in a switch-bench sweep, not in a test) |
