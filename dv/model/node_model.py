@@ -474,6 +474,8 @@ class StreamArrival:
     ts_request: bool = False
     tag: int = 0
     ident: object = None
+    # cycle of the first beat, when known
+    start: object = None
     # A frame open at a mode write ends there. written is the cycle of that write and head the
     # most bytes that the port can have taken before it.
     written: object = None
@@ -914,6 +916,13 @@ class NodeModel:
             if edge_port == port and cycle <= edge <= cycle + ENABLE_MARGIN:
                 return True, raised if now_enabled else 0
         return False, 0
+
+    def _disabled_inside(self, arrival):
+        """A stream port disabled after a frame's first beat takes that frame to its end."""
+        if arrival.start is None:
+            return False
+        return any(port == arrival.port and not now_enabled and arrival.start <= edge <= arrival.end
+                   for edge, port, now_enabled, _ in self.edges)
 
     @property
     def mode(self):
@@ -1647,6 +1656,8 @@ class NodeModel:
                 elif what == "stream":
                     # a frame taken on a stream port was surely taken, whatever the recorded enable
                     _, self.override = self._boundary(item.port, item.end)
+                    if self._disabled_inside(item):
+                        self.override |= 1 << item.port
                     self._stream_frame(item)
                     self.override = 0
                 elif what == "commit":

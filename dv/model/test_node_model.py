@@ -304,6 +304,21 @@ def test_host_raw_and_redundant():
     assert len(tagged) == 2 and all(e.klass == 3 for e in tagged)
 
 
+def test_stream_frame_across_own_disable():
+    """A host port disabled after a frame's first beat takes that frame to its end; a frame whose
+    first beat comes after the disable is not taken."""
+    frame = OTHER + OWN + struct.pack(">H", 0x88B5) + bytes(200)
+    writes = [(100, REG["CTRL"], nm.CTRL_ALL & ~nm.CTRL_HOST, 0xF)]
+    inside = StreamArrival(port=PORT_HOST, data=frame, end=140, redundant=False, raw_mask=0b100, start=90)
+    after = StreamArrival(port=PORT_HOST, data=frame, end=200, redundant=False, raw_mask=0b100, start=150)
+    node = model()
+    expected = node.run(streams=[inside], writes=writes)
+    assert len(on(expected, PORT_IL)) == 1
+    assert node.counters[PORT_HOST][nm.CNT_RX].low == 1
+    node = model()
+    assert not node.run(streams=[after], writes=writes)
+
+
 def test_stream_errors_counted():
     node = model()
     arrivals = [StreamArrival(port=PORT_IL, data=bytes(60), end=1, bad=True),
