@@ -950,14 +950,17 @@ Suite                   Tests  Names
                                ``test_capture_irq_level``, ``test_capture_same_cycle``,
                                ``test_capture_with_frac_reads``, ``test_capture_full_fifo_and_pop``,
                                ``test_overflow_bit_against_clear``, ``test_reset_mid_pulse_with_events``
-``top_port_rules``      8      ``test_pps_pulse_with_gate_open``,
+``top_port_rules``      11     ``test_pps_pulse_with_gate_open``,
                                ``test_stalled_interlink_beat_across_mode_write``,
                                ``test_cut_through_frame_across_mode_write``,
                                ``test_tagged_frames_to_the_peer_delay_address``,
                                ``test_disable_across_cut_through_end``,
                                ``test_host_disable_with_frame_waiting``,
                                ``test_mode_write_with_host_frame_waiting``,
-                               ``test_mode_write_during_interlink_frame``
+                               ``test_mode_write_during_interlink_frame``,
+                               ``test_interlink_disable_around_grant``,
+                               ``test_mode_write_around_grant``,
+                               ``test_host_disable_around_grant_with_supervision``
 ``top_ptp_modes``       6      ``test_transparent_clock_and_peer_delay``,
                                ``test_mode_change_sweeps_residence_tables``,
                                ``test_peer_delay_through_mode_changes``,
@@ -1064,7 +1067,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   601
+total                   604
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests
@@ -1081,7 +1084,7 @@ File                                        Functions   Checks
 ``dv/model/test_fwd_model.py``              9           request and interlink timing rules
 ``dv/model/test_mode_sweep_model.py``       16          queued frames at a mode change
 ``dv/model/test_modes_model.py``            47          operating-mode rules
-``dv/model/test_node_model.py``             31          node reference model
+``dv/model/test_node_model.py``             34          node reference model
 ``dv/model/test_pdelay_model.py``           29          hand-checked peer-delay arithmetic
 ``dv/model/test_phc_timeline.py``           7           PHC timeline against the cycle model
 ``dv/model/test_ptp_frames.py``             6           PTP frame builder against tshark
