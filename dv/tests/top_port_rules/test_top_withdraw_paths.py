@@ -28,8 +28,10 @@ PROBE_FRAMES = 10
 WAITING_BYTES = 200
 
 # Write responses placed from 10 cycles before to 3 after the reference first beat, and once
-# far ahead of it, while the pool is still full
+# far ahead of it, while the pool is still full. The mode write comes about one write after the
+# write that disables every port, so its positions reach further past the first beat.
 SHIFTS = [-400] + list(range(-10, 4))
+MODE_SHIFTS = [-400] + list(range(-6, 10))
 
 # Cycles from the release to an empty probe egress: eight frames of 250 beats and margin
 DRAIN = 2500
@@ -244,7 +246,8 @@ class WithdrawBench:
 
     def report(self):
         for row in self.rows:
-            self.env.log.info("response %+d from the reference first beat: first beat %s, %d admitted", *row)
+            self.env.log.info("response %+d from the reference first beat (cycle %d): first beat %s, %d admitted",
+                              *row)
 
 
 class CtrlWrite:
@@ -283,7 +286,7 @@ def shift_of(write, aimed, shift):
 
 
 def straddled(rows):
-    return {row[1] is None for row in rows} == {True, False}
+    return {row[2] is None for row in rows} == {True, False}
 
 
 # -----------------------------------------------------------------------------
@@ -320,7 +323,7 @@ async def test_interlink_disable_around_grant(dut):
             bench.faults.append("%s (cycle %d): s_il_tready high at %s while the interlink was disabled"
                                 % (label, write.response, (late + stray)[:4]))
         taken = bench.watch.first_beats("s_il", mark)
-        bench.rows.append((shift_of(write, aimed, shift), taken[0] - released if taken else None, admitted))
+        bench.rows.append((shift_of(write, aimed, shift), write.response, taken[0] - released if taken else None, admitted))
         if not await bench.rearm(label):
             break
 
@@ -339,8 +342,8 @@ async def test_interlink_disable_around_grant(dut):
 @cocotb.test()
 async def test_mode_write_around_grant(dut):
     """The same setup, the waiting interlink frame carrying a PRP trailer. CTRL 0 and the other RedBox
-    mode (HSR-SAN and HSR-PRP in turn) are written with the mode write's response at every cycle from 10
-    before to 3 after the reference first beat, and the ports except the interlink are enabled after
+    mode (HSR-SAN and HSR-PRP in turn) are written with the mode write's response at every cycle from 6
+    before to 9 after the reference first beat, and the ports except the interlink are enabled after
     the sweep. The stopped host egress then admits as many ring frames as the whole pool holds, and the
     waiting frame is taken once the interlink is enabled and delivered as the model gives for the
     mode of that moment."""
@@ -352,7 +355,7 @@ async def test_mode_write_around_grant(dut):
     bench.check_probe("first fill", await bench.fill(), expected)
     await bench.rearm()
 
-    for shift in SHIFTS:
+    for shift in MODE_SHIFTS:
         mark = env.now()
         mode = nm.MODE_REDBOX_PRP if env.mode == nm.MODE_REDBOX_SAN else nm.MODE_REDBOX_SAN
         write = ModeWrite(env, mode, nm.CTRL_ALL & ~nm.CTRL_IL)
@@ -365,7 +368,7 @@ async def test_mode_write_around_grant(dut):
             bench.faults.append("%s (cycle %d): s_il first beats taken at %s before the interlink was enabled"
                                 % (label, write.response, late[:4]))
         taken = bench.watch.first_beats("s_il", mark)
-        bench.rows.append((shift_of(write, aimed, shift), taken[0] - released if taken else None, admitted))
+        bench.rows.append((shift_of(write, aimed, shift), write.response, taken[0] - released if taken else None, admitted))
         if not await bench.rearm(label):
             break
 
@@ -452,7 +455,7 @@ async def test_host_disable_around_grant_with_supervision(dut):
             bench.faults.append("%s (cycle %d): s_host_tready high at %s while the host port was disabled"
                                 % (label, write.response, (late + stray)[:4]))
         taken = bench.watch.first_beats("s_host", mark)
-        bench.rows.append((shift_of(write, aimed, shift), taken[0] - released if taken else None, admitted))
+        bench.rows.append((shift_of(write, aimed, shift), write.response, taken[0] - released if taken else None, admitted))
         if not await bench.rearm(label):
             break
 
