@@ -156,7 +156,7 @@ class StreamPort:
             side = frame.first_user
             arrival = nm.StreamArrival(port=self.port, data=frame.data, end=frame.end or last_end,
                                        bad=frame.bad and frame.closed, cut=not frame.closed,
-                                       ident=None)
+                                       ident=None, start=frame.start)
             if self.port == nm.PORT_HOST:
                 arrival.raw_mask = side >> 2 & 0xF
                 arrival.klass = side >> 6 & 7

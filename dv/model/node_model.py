@@ -478,6 +478,8 @@ class StreamArrival:
     # most bytes that the port can have taken before it.
     written: object = None
     head: int = 0
+    # cycle of the first beat, where known
+    start: object = None
 
 
 @dataclass
@@ -914,6 +916,16 @@ class NodeModel:
             if edge_port == port and cycle <= edge <= cycle + ENABLE_MARGIN:
                 return True, raised if now_enabled else 0
         return False, 0
+
+    def _open_at_disable(self, arrival):
+        """Enable bit of a stream port that was disabled after the frame's first beat was taken. The
+        change takes effect at the frame boundary, so the frame is handled as on an enabled port."""
+        if arrival.start is None:
+            return 0
+        for edge, port, now_enabled, _ in self.edges:
+            if port == arrival.port and not now_enabled and arrival.start < edge <= arrival.end:
+                return 1 << port
+        return 0
 
     @property
     def mode(self):
@@ -1647,6 +1659,7 @@ class NodeModel:
                 elif what == "stream":
                     # a frame taken on a stream port was surely taken, whatever the recorded enable
                     _, self.override = self._boundary(item.port, item.end)
+                    self.override |= self._open_at_disable(item)
                     self._stream_frame(item)
                     self.override = 0
                 elif what == "commit":

@@ -304,6 +304,17 @@ def test_host_raw_and_redundant():
     assert len(tagged) == 2 and all(e.klass == 3 for e in tagged)
 
 
+def test_host_frame_open_at_disable_is_sent():
+    node = model()
+    frame = OTHER + OWN + struct.pack(">H", 0x88B5) + bytes(986)
+    writes = [(100, REG["CTRL"], nm.CTRL_ALL & ~nm.CTRL_HOST, 0xF)]
+    open_frame = StreamArrival(port=PORT_HOST, data=frame, start=90, end=340, redundant=False, raw_mask=0b111)
+    later = StreamArrival(port=PORT_HOST, data=frame, start=120, end=370, redundant=False, raw_mask=0b111)
+    expected = node.run(streams=[open_frame, later], writes=writes)
+    assert sorted(e.egress for e in expected) == [PORT_A, PORT_B, PORT_IL]
+    assert node.counter_range(PORT_HOST, nm.CNT_RX).low == 1
+
+
 def test_stream_errors_counted():
     node = model()
     arrivals = [StreamArrival(port=PORT_IL, data=bytes(60), end=1, bad=True),
