@@ -711,7 +711,7 @@ and the interface specification sets no rate for it.
 -----------------
 
 The table lists every cocotb test of every suite in ``dv/tests``, in the
-order of the suite's files. The stimulus and check of each test of a unit
+order of the suite's files, except the two suites of section 4.3. The stimulus and check of each test of a unit
 suite are given in the verification section of the unit's datasheet, with
 the ``axis`` and ``top_smoke`` suites in the Top level and stream adapters
 datasheet. Those of ``top_servo``, ``top_servo_faults`` and ``top_ptp_modes``
@@ -1081,7 +1081,7 @@ File                                        Functions   Checks
 ``dv/model/test_fwd_model.py``              9           request and interlink timing rules
 ``dv/model/test_mode_sweep_model.py``       16          queued frames at a mode change
 ``dv/model/test_modes_model.py``            47          operating-mode rules
-``dv/model/test_node_model.py``             31          node reference model
+``dv/model/test_node_model.py``             34          node reference model
 ``dv/model/test_pdelay_model.py``           29          hand-checked peer-delay arithmetic
 ``dv/model/test_phc_timeline.py``           7           PHC timeline against the cycle model
 ``dv/model/test_ptp_frames.py``             6           PTP frame builder against tshark
@@ -1096,6 +1096,45 @@ File                                        Functions   Checks
 ``dv/tests/top_pdelay/bench_selfcheck.py``  5           peer-delay bench without the simulator
 ``dv/tests/pdelay/ref_selfcheck.py``        9           hand-worked cases of the peer-delay reference
 ==========================================  ==========  ================================================
+
+4.3 Host port disabled at the start grant
+-----------------------------------------
+
+The suites ``top_withdraw`` (default build) and ``top_withdraw_ncell256``
+(256 cells, built as ``top_ncell256``) disable the host port while a host
+frame waits at its first beat, with the write's response placed cycle by
+cycle around the cycle in which that frame is taken. Every placement starts
+from reset. Three 1,000-byte raw host frames (``port_mask`` 0x7, class 2)
+are sent to a stopped interlink whose class-2 queue is limited to 30 cells,
+so the second frame waits until ``m_il_tready`` is released 200 cycles after
+the first frame's last beat. A reference run with the host port left on
+gives the cycle in which the waiting frame is taken. Each placement then
+writes ``CTRL`` with the host port off, so that the response lands at a
+chosen offset from that cycle.
+
+After each placement no host frame may start after the response, and
+``BUF_FREE`` must return to its reset value. In DANH the interlink is stopped
+again and ten 1,000-byte ring frames to ``OWN_MAC`` (16 cells each) are sent
+on ring A. The shared pool of the interface specification, section 4.5, must
+take floor(pool / 16) of them, which is 8 for a pool of 131 cells, and
+``TAIL_DROP`` of the interlink, class 0, must count the rest. In DANP a
+60-byte interlink frame is offered with the host port still off, and its
+first beat must be taken within 100 cycles. The host port is then enabled
+again, and the node model checks every frame and counter of the placement.
+Each test writes a table of its placements to its build folder.
+
+The tests and their placements (response cycle less take cycle) are listed
+below. With these 3 tests the cocotb suites hold 604 tests.
+
+=========================  ================================================  =========================================
+Suite                      Test                                              Placements
+=========================  ================================================  =========================================
+``top_withdraw_ncell256``  ``test_host_disable_around_grant``                -12 to +3, DANH, pool 131 cells
+``top_withdraw_ncell256``  ``test_danp_interlink_after_disable``             -6 to +1, DANP, pool 81 cells
+``top_withdraw``           ``test_host_disable_around_grant_reserved_pool``  -10 and -6 to +1, DANH, class-7
+                                                                             reservation of the host egress
+                                                                             1,740 cells, pool 131 cells
+=========================  ================================================  =========================================
 
 5. Results
 ==========
