@@ -852,7 +852,7 @@ Suite                   Tests  Names
                                ``test_own_frame_records``, ``test_time_and_window``, ``test_host_mux_turns``,
                                ``test_host_mux_turn_after_supervision``, ``test_host_mux_host_disabled``,
                                ``test_short_settings``, ``test_proxy_walk_pace``, ``test_host_mux_withdrawn``
-``switch``              52     ``test_basic_paths``, ``test_random_all_ports``,
+``switch``              54     ``test_basic_paths``, ``test_random_all_ports``,
                                ``test_init_then_first_cycle_frames``, ``test_latency_figures``,
                                ``test_finding1_line_rate_busy_egress``,
                                ``test_finding6_top_class_behind_lower``,
@@ -881,7 +881,8 @@ Suite                   Tests  Names
                                ``test_tc_stream_follow_ups_not_looked_up``, ``test_tc_local_sideband``,
                                ``test_tc_ptp_frames_not_delayed``, ``test_tc_follow_chained_on_bypass``,
                                ``test_seq_grant_after_discard``, ``test_seq_head_cell_reused_at_ring_a``,
-                               ``test_withdraw_every_stage``, ``test_withdraw_both_streams``
+                               ``test_withdraw_every_stage``, ``test_withdraw_both_streams``,
+                               ``test_withdraw_mix_offered_again``, ``test_withdraw_mix_busy_pool``
 ``switch_ncell256``     3      ``test_reset_values_admit_every_stream``,
                                ``test_reset_values_longest_frames``, ``test_reset_values_store_ring``
 ``tc_edit``             8      ``test_one_step_sync``, ``test_two_step_fill_and_follow``,
@@ -1072,7 +1073,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   606
+total                   608
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests
