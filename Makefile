@@ -63,7 +63,7 @@ test-suites:
 	    --times $(TEST_TIMES) --shard-seconds $(SHARD_SECONDS) $(COV_SUITES)
 
 test-models:
-	python3 -m pytest -q dv/model dv/lib/test_check_results.py
+	python3 -m pytest -q dv/model dv/lib/test_check_results.py dv/lib/test_suite_lists.py
 	cd dv/tests/dup_table && python3 -m pytest -q bench_selfcheck.py
 	cd dv/tests/top_phc && python3 -m pytest -q bench_selfcheck.py
 	cd dv/tests/top_pdelay && python3 -m pytest -q bench_selfcheck.py
