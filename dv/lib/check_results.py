@@ -6,6 +6,7 @@
 
 import argparse
 import os
+import re
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
@@ -23,6 +24,25 @@ manager.discover_tests(*sys.argv[1:])
 for test in manager._test_queue:
     print(int(bool(test.skip)), test.fullname, test.name)
 """
+
+
+# the line cocotb writes as each test starts, and the messages that fail a run
+RUNNING = re.compile(r"running [^.\s]+\.(\S+) \(\d+/\d+\)\s*$")
+ERROR_PREFIXES = ("ERROR:", "FATAL:", "Error:", "Fatal:")
+
+
+def error_lines(logs, excused=()):
+    """Error lines of the logs, and apart from them those written while an excused test ran."""
+    kept, inside = [], []
+    for text in logs:
+        current = None
+        for line in text.splitlines():
+            match = RUNNING.search(line)
+            if match:
+                current = match.group(1)
+            elif line.startswith(ERROR_PREFIXES):
+                (inside if current in excused else kept).append(line)
+    return kept, inside
 
 
 def load_known(path):
@@ -88,7 +108,7 @@ def main():
     passed = failed = known_failed = skipped = 0
 
     # assertion failures and fatal messages in the log
-    assertion_lines = [l for l in log_text.splitlines() if l.startswith(("ERROR:", "FATAL:", "Error:", "Fatal:"))]
+    assertion_lines, _ = error_lines(logs)
 
     if args.plain:
         if exit_code != 0 or assertion_lines:
@@ -131,6 +151,7 @@ def main():
                     problems.append("no test ran%s" % shard)
                 cases.extend(found)
             seen = set()
+            known_bad = set()
             for case in cases:
                 name = "%s.%s" % (args.suite, case.get("name"))
                 if name in seen:
@@ -145,6 +166,7 @@ def main():
                     continue
                 if bad and name in known:
                     known_failed += 1
+                    known_bad.add(case.get("name"))
                     print("KNOWN  %s (%s)" % (name, known[name]))
                 elif bad:
                     failed += 1
@@ -153,6 +175,11 @@ def main():
                     passed += 1
                     if name in known:
                         print("NOTE   %s is listed as a known issue but passed" % name)
+            # a listed test that failed may have fired assertions, which are part of its issue
+            assertion_lines, inside = error_lines(logs, known_bad)
+            if inside:
+                print("KNOWN  %d assertion or error lines inside listed tests, the first: %s" % (len(inside),
+                                                                                            inside[0]))
         if assertion_lines:
             failed += 1
             problems.append("assertion or error messages in the log:")

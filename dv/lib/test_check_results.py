@@ -123,3 +123,27 @@ def test_results_assertion_line_fails(suite):
     code, text = judge(suite, known=["test_second"], log=log, results=RESULTS.format(second=FAILURE))
     assert code == 1, text
     assert "a_ready_before_init" in text
+
+
+def running(name, index):
+    return "     0.00ns INFO     cocotb.regression                  running test_fake.%s (%d/2)\n" % (name, index)
+
+
+def test_results_assertion_inside_listed_failure_known(suite):
+    log = running("test_first", 1) + running("test_second", 2) + "ERROR: a_stream_stall_bound failed\n"
+    code, text = judge(suite, known=["test_second"], log=log, results=RESULTS.format(second=FAILURE))
+    assert code == 0, text
+    assert "1 assertion or error lines inside listed tests" in text
+
+
+def test_results_assertion_inside_other_test_fails(suite):
+    log = running("test_first", 1) + "ERROR: a_stream_stall_bound failed\n" + running("test_second", 2)
+    code, text = judge(suite, known=["test_second"], log=log, results=RESULTS.format(second=FAILURE))
+    assert code == 1, text
+    assert "a_stream_stall_bound" in text
+
+
+def test_results_assertion_inside_listed_pass_fails(suite):
+    log = running("test_first", 1) + running("test_second", 2) + "ERROR: a_stream_stall_bound failed\n"
+    code, text = judge(suite, known=["test_second"], log=log, results=RESULTS.format(second=""))
+    assert code == 1, text
