@@ -17,7 +17,9 @@ unit, and every top-level suite builds ``tm_top_chk.f``, which holds the
 checkers of the top and of every unit in it. Each suite starts from a random
 two-state state as under ``make test`` (``-x-initial unique`` at build and
 ``+verilator+rand+reset+2`` with the run's seed), and is judged by
-``dv/lib/check_results.py`` with the list of known issues. A suite that fails,
+``dv/lib/check_results.py`` with the list of known issues. An assertion that
+fires while a listed test runs belongs to that test's issue, and one that
+fires in any other test fails the suite. A suite that fails,
 crashes, writes no coverage data or runs no test fails the target.
 
 Both targets run the suites through ``dv/lib/run_suites.py`` on ``JOBS``
@@ -448,6 +450,14 @@ Test                                                 Stimulus and check
                                                      every ring copy is sent or counted in ``TAIL_DROP`` and the
                                                      buffer empties. The seeds ``basalt``, ``cobalt`` and
                                                      ``dolomite`` run the same test
+``top_registers.test_max_len_raised_at_grant``       DANH with every reservation 0 and ``m_il_tready`` low. Ring
+                                                     A fills the pool but for the precharge of an interlink frame
+                                                     at a ``MAX_LEN`` of 128, and ``MAX_LEN`` is raised to 1,528
+                                                     at each cycle from the offer of a 1,524-byte interlink frame's
+                                                     first beat. Each frame is counted as oversize or sent whole to
+                                                     both rings, none stalls inside itself, every ring frame
+                                                     reaches the interlink once it runs and ``BUF_FREE`` reads its
+                                                     empty value (known issue)
 ``top_load.test_ring_rate_to_interlink``             DANH, QuadBox and HSR-PRP RedBox (``PRP_CFG`` NetId 3, LAN B),
                                                      each with 600 numbers of 64, 65 and 127 bytes and 60 numbers
                                                      of 1,522 bytes from one source on ring A and, 5 cycles later,
@@ -996,13 +1006,13 @@ Suite                   Tests  Names
                                ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
                                ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
                                ``test_top_class_behind_saturation``
-``top_registers``       13     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
+``top_registers``       14     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
                                ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
                                ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
                                ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``,
                                ``test_reserve_over_full_pool``, ``test_queue_writes_amber``,
                                ``test_queue_writes_basalt``, ``test_queue_writes_cobalt``,
-                               ``test_queue_writes_dolomite``
+                               ``test_queue_writes_dolomite``, ``test_max_len_raised_at_grant``
 ``top_regmap``          11     ``test_version_and_id``, ``test_reset_values``, ``test_writable_masks``,
                                ``test_read_only_and_holes``, ``test_irq_capture_bits``,
                                ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
@@ -1089,7 +1099,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   608
+total                   609
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests
@@ -1117,7 +1127,8 @@ File                                        Functions   Checks
 ``dv/model/test_switch_seq_model.py``       5           sequence-number check of the switch model
 ``dv/model/test_tc_bench.py``               5           transparent-clock bench on made-up pin traces
 ``dv/model/test_tc_model.py``               22          transparent-clock model
-``dv/lib/test_check_results.py``            9           suite verdicts and known issues
+``dv/lib/test_check_results.py``            12          suite verdicts and known issues
+``dv/lib/test_suite_lists.py``              4           checker list of every top-level suite
 ``dv/tests/dup_table/bench_selfcheck.py``   3           bench against a behavioural stand-in and its
                                                         faults
 ``dv/tests/top_phc/bench_selfcheck.py``     6           PHC bench against model-made pin traces
