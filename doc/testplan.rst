@@ -201,6 +201,19 @@ the servo disabled in one of the four states other than FREE_RUN. Two more
 points count the servo disabled while the vote holds a closed round, and
 enabled again before the servo has taken that round.
 
+The withdrawal points count the cancel of a stream start request by the
+stage it meets, for the interlink and the host apart. A request cancelled
+before its pick could not have been granted in that cycle and has nothing
+later under way, and one cancelled at its pick would have been granted in
+that cycle. A cancel at the charge meets the pick being registered, and one
+at the grant masks it. The return points count a grant given back after it
+reached the ingress, and both streams giving back an amount in one cycle.
+The adapter points count a dropped request or grant of a first beat by its
+cause: the beat withdrawn by its source (at the host also by the multiplexer
+of a disabled port), the port disabled, or a mode sweep. One more counts a
+drop in the cycle in which the grant arrives, which the adapter returns at
+once.
+
 The table lists the cover points.
 
 ===================================  ===========================================================  ==================  ========================================================
@@ -234,6 +247,21 @@ Cover point                          Event                                      
 ``c_host_held_off``                  host first beat waits with ``tready`` low                    ``tm_switch``       ``switch.test_stream_past_small_class_limit``
 ``c_hold_settled_before_admission``  held interlink copy settled before the decision is answered  ``tm_switch``       ``switch.test_holds_settled_early_and_late``
 ``c_hold_settled_after_admission``   held interlink copy settled after the decision is answered   ``tm_switch``       ``switch.test_holds_settled_early_and_late``
+``c_cancel_request_il``              interlink request cancelled before it could be picked        ``tm_switch``       ``switch.test_withdraw_both_streams``
+``c_cancel_request_host``            host request cancelled before it could be picked             ``tm_switch``       ``switch.test_withdraw_both_streams``
+``c_cancel_pick_il``                 interlink request cancelled in the cycle of its pick         ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_pick_host``               host request cancelled in the cycle of its pick              ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_charge_il``               interlink pick cancelled while it is registered              ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_charge_host``             host pick cancelled while it is registered                   ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_grant_il``                interlink grant masked by a cancel in its cycle              ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_grant_host``              host grant masked by a cancel in its cycle                   ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_return_grant_il``                interlink grant returned by its ingress                      ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_return_grant_host``              host grant returned by its ingress                           ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_return_both_streams``            both streams give back a granted amount in one cycle         ``tm_switch``       ``switch.test_withdraw_both_streams``
+``c_rx_drop_withdrawn``              claim of a first beat dropped, the beat withdrawn            ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_disabled``               claim of a first beat dropped, the port disabled             ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_sweep``                  claim of a first beat dropped at a mode sweep                ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_grant_arriving``         claim dropped in the cycle its grant arrives                 ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
 ``c_aging``                          scrub removes an aged source                                 ``tm_dup_table``    ``dup_table.aging_with_live_traffic``
 ``c_reset_traffic_ring_a``           reset with a frame open on ring A                            ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
 ``c_reset_traffic_ring_b``           reset with a frame open on ring B                            ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``

@@ -22,7 +22,16 @@ module tm_cover_switch (
     input wire [`TM_NPORT*`TM_STAT_W-1:0] m_eg_status,
     input wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop,
     input wire [                     1:0] byp_go,
-    input wire [                     1:0] q_empty
+    input wire [                     1:0] q_empty,
+
+    // stream start requests and their withdrawals
+    input wire [                     1:0] pc_req_reg,
+    input wire [                     1:0] pc_pick_ready,
+    input wire                            pc_go_reg,
+    input wire                            pc_host_reg,
+    input wire [                     1:0] pc_gnt_reg,
+    input wire [                     1:0] pc_cancel,
+    input wire [                     1:0] pc_return
 );
 
   localparam DW = `TM_DESC_W;
@@ -161,6 +170,52 @@ module tm_cover_switch (
   c_hold_settled_after_admission :
   cover property (@(posedge clk) disable iff (rst) settle_valid && settle_state == 2'd2);
 
+  // ---------------------------------------------------------------------------
+  // Withdrawn stream first beats: the stage the cancel meets
+  // ---------------------------------------------------------------------------
+  // Stream 0 is the interlink and 1 the host. A cancel at the pick stops a
+  // request that would have been granted in that cycle, and a cancel at the
+  // request one that could not be, with nothing later under way.
+  wire [1:0] charging = pc_go_reg ? (2'b01 << pc_host_reg) : 2'b00;
+  wire [1:0] cancel_at_pick = pc_cancel & pc_req_reg & pc_pick_ready;
+  wire [1:0] cancel_at_request = pc_cancel & pc_req_reg & ~pc_pick_ready & ~charging & ~pc_gnt_reg;
+  wire [1:0] cancel_at_charge = pc_cancel & charging;
+  wire [1:0] cancel_at_grant = pc_cancel & pc_gnt_reg;
+  wire [1:0] given_back = pc_return | cancel_at_grant;
+
+  c_cancel_request_il :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_request[0]);
+
+  c_cancel_request_host :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_request[1]);
+
+  c_cancel_pick_il :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_pick[0]);
+
+  c_cancel_pick_host :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_pick[1]);
+
+  c_cancel_charge_il :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_charge[0]);
+
+  c_cancel_charge_host :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_charge[1]);
+
+  c_cancel_grant_il :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_grant[0]);
+
+  c_cancel_grant_host :
+  cover property (@(posedge clk) disable iff (rst) cancel_at_grant[1]);
+
+  c_return_grant_il :
+  cover property (@(posedge clk) disable iff (rst) pc_return[0]);
+
+  c_return_grant_host :
+  cover property (@(posedge clk) disable iff (rst) pc_return[1]);
+
+  c_return_both_streams :
+  cover property (@(posedge clk) disable iff (rst) given_back == 2'b11);
+
 endmodule
 
 bind tm_switch tm_cover_switch u_cover (
@@ -182,5 +237,15 @@ bind tm_switch tm_cover_switch u_cover (
     .m_eg_status (m_eg_status),
     .ev_tail_drop(ev_tail_drop),
     .byp_go      (byp_go),
-    .q_empty     ({g_eg[1].q_empty, g_eg[0].q_empty})
+    .q_empty     ({g_eg[1].q_empty, g_eg[0].q_empty}),
+    .pc_req_reg  (u_admit.u_stream.pc_req_reg),
+    .pc_pick_ready({u_admit.u_stream.pc_quiet && u_admit.u_stream.pc_room[1] && u_admit.u_stream.host_open &&
+                    (u_admit.u_stream.host_amount <= u_admit.u_stream.free) && !u_admit.u_stream.il_go,
+                    u_admit.u_stream.pc_quiet && u_admit.u_stream.pc_room[0] && u_admit.u_stream.il_open &&
+                    (u_admit.u_stream.il_amount <= u_admit.u_stream.free)}),
+    .pc_go_reg   (u_admit.u_stream.pc_go_reg),
+    .pc_host_reg (u_admit.u_stream.pc_host_reg),
+    .pc_gnt_reg  (u_admit.u_stream.pc_gnt_reg),
+    .pc_cancel   (s_start_cancel),
+    .pc_return   (s_start_return)
 );

@@ -13,3 +13,4 @@ tm_cover_phc.sv
 tm_cover_modes.sv
 tm_cover_supervision.sv
 tm_cover_servo.sv
+tm_cover_axis_rx.sv

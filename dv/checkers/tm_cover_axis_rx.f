@@ -1,0 +1,1 @@
+tm_cover_axis_rx.sv
