@@ -886,7 +886,12 @@ unless the committed cells (for each queue the larger of its occupancy and
 its reservation, summed, and the precharges) stay within the shared pool
 with it, no open
 stream frame stalled for more than 32 cycles (section 3.2), and the hazards
-of section 3.4. The reference counts and hold states are checked
+of section 3.4. The precharge must equal the amounts that the streams still
+list as granted, plus an amount given back in the cycle before, which leaves
+the precharge one cycle after the list. Each stream lists at most four. A
+grant never reaches an ingress that holds one, and a return always finds the
+held grant and clears it. The withdrawal stages of section 3.2 have cover
+points of their own in the test plan. The reference counts and hold states are checked
 against shadow copies of every write, so a release that uses a count other
 than the last one written, or a held copy that starts or is discarded
 against its current state, fails. Further checkers follow the owner of every

@@ -357,6 +357,13 @@ its queue before a disable may start within 63 cycles of it. ``pps_out``
 rises only in the cycle after one with the PPS gate open (``PPS_CTRL`` bit 0
 set and the clock state 1 or 2).
 
+The same checker matches the start grants that the switch holds for the
+stream ingresses against the ingress adapters. A grant held by the switch
+belongs to a first beat that its adapter still claims (waiting for the grant
+or holding it) or has taken and not yet passed to the switch. The only
+exception is the cycle of a return, because the switch clears the grant at
+the edge after it. An adapter never holds a grant that the switch does not.
+
 Every top-level suite builds the checker list ``dv/checkers/tm_top_chk.f``,
 which holds this checker and the checker of every unit instantiated in the
 top, so the unit assertions also hold at the top level. The 8 tests of

@@ -28,7 +28,14 @@ module tm_hsr_engine_chk (
     input wire [`TM_NPORT-1:0] cfg_port_enable,
     input wire        cfg_pps_enable,
     input wire [ 1:0] cfg_clock_state,
-    input wire        pps_out
+    input wire        pps_out,
+
+    // stream grants at the buffer and what the ingress adapters hold of them
+    input wire [ 1:0] grant_held,
+    input wire [ 1:0] claim,
+    input wire [ 1:0] token_held,
+    input wire [ 1:0] first_held,
+    input wire [ 1:0] start_return
 );
 
   localparam [31:0] IDLE_D = 32'h0707_0707;
@@ -189,6 +196,28 @@ module tm_hsr_engine_chk (
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Stream grants held by a first beat
+  // ---------------------------------------------------------------------------
+  // A grant the buffer holds for a stream belongs to a first beat that the
+  // adapter still claims (waiting or granted) or has taken and not yet passed
+  // on. A withdrawn first beat returns its grant in the cycle after the
+  // claim is dropped, and the buffer clears it at the next edge, so that
+  // cycle is the only one in which the grant stands alone.
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_grant
+      a_grant_claimed :
+      assert property (@(posedge clk) disable iff (rst)
+          grant_held[s] && !claim[s] && !first_held[s] |-> start_return[s])
+      else $error("tm_hsr_engine_chk: %s grant held at the buffer with no first beat at the adapter",
+                  s ? "host" : "interlink");
+
+      a_token_granted :
+      assert property (@(posedge clk) disable iff (rst) token_held[s] |-> grant_held[s])
+      else $error("tm_hsr_engine_chk: %s adapter holds a grant the buffer does not", s ? "host" : "interlink");
+    end
+  endgenerate
+
 endmodule
 
 bind tm_hsr_engine tm_hsr_engine_chk u_chk (
@@ -216,5 +245,15 @@ bind tm_hsr_engine tm_hsr_engine_chk u_chk (
     .cfg_port_enable (cfg_port_enable),
     .cfg_pps_enable  (cfg_pps_enable),
     .cfg_clock_state (cfg_clock_state),
-    .pps_out         (pps_out)
+    .pps_out         (pps_out),
+    .grant_held      ({u_switch.g_in[3].granted_reg, u_switch.g_in[2].granted_reg}),
+    .claim           ({u_host_rx.start_wait || u_host_rx.token_reg, u_il_rx.start_wait || u_il_rx.token_reg}),
+    .token_held      ({u_host_rx.token_reg, u_il_rx.token_reg}),
+    .first_held      ({u_host_rx.held_valid_reg && u_host_rx.held_reg[`TM_DATA_W+`TM_KEEP_W] ||
+                       u_host_rx.count_reg != 2'd0 && u_host_rx.entry0_reg[`TM_DATA_W+`TM_KEEP_W] ||
+                       u_host_rx.count_reg == 2'd2 && u_host_rx.entry1_reg[`TM_DATA_W+`TM_KEEP_W],
+                       u_il_rx.held_valid_reg && u_il_rx.held_reg[`TM_DATA_W+`TM_KEEP_W] ||
+                       u_il_rx.count_reg != 2'd0 && u_il_rx.entry0_reg[`TM_DATA_W+`TM_KEEP_W] ||
+                       u_il_rx.count_reg == 2'd2 && u_il_rx.entry1_reg[`TM_DATA_W+`TM_KEEP_W]}),
+    .start_return    (start_return)
 );

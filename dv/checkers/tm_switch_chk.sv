@@ -61,7 +61,16 @@ module tm_switch_chk (
     input wire [`TM_CELL_W-1:0]  host_sp_head,
     input wire [`TM_STAT_W-1:0]  host_sp_status,
     input wire [           1:0]  ring_push,
-    input wire [2*`TM_STAT_W-1:0] ring_status
+    input wire [2*`TM_STAT_W-1:0] ring_status,
+
+    // stream grants, their amounts in grant order, and their returns
+    input wire [           5:0]  pc_wp,
+    input wire [           5:0]  pc_rp,
+    input wire [         8*13-1:0] pc_fifo,
+    input wire [          12:0]  pc_back_reg,
+    input wire [           1:0]  pc_gnt,
+    input wire [           1:0]  granted,
+    input wire [           1:0]  start_return
 );
 
   // ---------------------------------------------------------------------------
@@ -283,6 +292,58 @@ module tm_switch_chk (
               pc_amount, committed, pool_high);
 
   // ---------------------------------------------------------------------------
+  // Precharge held for stream grants
+  // ---------------------------------------------------------------------------
+  // The precharge equals the amounts granted and not yet decided, which each
+  // stream keeps in grant order. A grant given back leaves its stream's list
+  // at once, but is taken off the precharge one cycle later, while it stands
+  // in pc_back_reg.
+  reg [12:0] granted_sum;
+  reg [ 2:0] pc_count   [0:1];
+  reg [ 2:0] pc_slot;
+  integer    stream;
+  integer    entry;
+  always @(*) begin
+    granted_sum = 13'd0;
+    for (stream = 0; stream < 2; stream = stream + 1) begin
+      pc_count[stream] = pc_wp[stream*3+:3] - pc_rp[stream*3+:3];
+      for (entry = 0; entry < 4; entry = entry + 1) begin
+        pc_slot = pc_rp[stream*3+:3] + entry[2:0];
+        if (entry < pc_count[stream])
+          granted_sum = granted_sum + pc_fifo[{stream[0], pc_slot[1:0]}*13+:13];
+      end
+    end
+  end
+
+  a_pc_list_bound :
+  assert property (@(posedge clk) disable iff (rst) pc_count[0] <= 3'd4 && pc_count[1] <= 3'd4)
+  else $error("tm_switch_chk: %0d interlink and %0d host grants listed, at most 4 each", pc_count[0],
+              pc_count[1]);
+
+  a_precharge_granted :
+  assert property (@(posedge clk) disable iff (rst) precharge == granted_sum + pc_back_reg)
+  else $error("tm_switch_chk: precharge %0d cells, %0d granted and listed, %0d being given back",
+              precharge, granted_sum, pc_back_reg);
+
+  // A stream ingress asks only while it holds no grant, so a grant never
+  // meets another, and a return always finds the grant it gives back.
+  generate
+    for (q = 0; q < 2; q = q + 1) begin : g_grant
+      a_grant_single :
+      assert property (@(posedge clk) disable iff (rst) pc_gnt[q] |-> !granted[q])
+      else $error("tm_switch_chk: stream %0d granted while it holds a grant", q + 2);
+
+      a_return_held :
+      assert property (@(posedge clk) disable iff (rst) start_return[q] |-> granted[q])
+      else $error("tm_switch_chk: stream %0d returned a grant it does not hold", q + 2);
+
+      a_return_clears :
+      assert property (@(posedge clk) disable iff (rst) start_return[q] |=> !granted[q])
+      else $error("tm_switch_chk: stream %0d holds a grant after its return", q + 2);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Reference counts: one write a cycle, no read of a count being set up, and
   // the count used by a release equals the last one written (forwarding)
   // ---------------------------------------------------------------------------
@@ -408,6 +469,16 @@ bind tm_switch tm_switch_chk u_chk (
     .host_sp_status (g_eg[3].u_egress.sp_end[g_eg[3].u_egress.E_STAT+:`TM_STAT_W]),
     .ring_push      ({g_in[1].push, g_in[0].push}),
     .ring_status    ({g_in[1].status, g_in[0].status}),
+    .pc_wp          ({u_admit.u_stream.pc_wp[1], u_admit.u_stream.pc_wp[0]}),
+    .pc_rp          ({u_admit.u_stream.pc_rp[1], u_admit.u_stream.pc_rp[0]}),
+    .pc_fifo        ({u_admit.u_stream.pc_fifo_amount[7], u_admit.u_stream.pc_fifo_amount[6],
+                      u_admit.u_stream.pc_fifo_amount[5], u_admit.u_stream.pc_fifo_amount[4],
+                      u_admit.u_stream.pc_fifo_amount[3], u_admit.u_stream.pc_fifo_amount[2],
+                      u_admit.u_stream.pc_fifo_amount[1], u_admit.u_stream.pc_fifo_amount[0]}),
+    .pc_back_reg    (u_admit.u_stream.pc_back_reg),
+    .pc_gnt         (pc_gnt),
+    .granted        ({g_in[3].granted_reg, g_in[2].granted_reg}),
+    .start_return   (s_start_return),
     .quiet     (!(|fr_valid) && !(|rel_valid) && !(|enq_valid) && !(|dec_valid) && !u_admit.u_release.r1_valid &&
                 (u_buffer.fq_count == 0) &&
                 g_eg[0].q_empty && g_eg[1].q_empty && g_eg[2].q_empty && g_eg[3].q_empty &&
