@@ -210,9 +210,10 @@ at the grant masks it. The return points count a grant given back after it
 reached the ingress, and both streams giving back an amount in one cycle.
 The adapter points count a dropped request or grant of a first beat by its
 cause: the beat withdrawn by its source (at the host also by the multiplexer
-of a disabled port), the port disabled, or a mode sweep. One more counts a
-drop in the cycle in which the grant arrives, which the adapter returns at
-once.
+of a disabled port), the port disabled, or a mode sweep. A stray grant,
+which arrives with no first beat offered in the cycle before, is counted
+apart, and so is a drop in the cycle in which the grant arrives, which the
+adapter returns at once.
 
 The table lists the cover points.
 
@@ -259,6 +260,7 @@ Cover point                          Event                                      
 ``c_return_grant_host``              host grant returned by its ingress                           ``tm_switch``       ``switch.test_withdraw_every_stage``
 ``c_return_both_streams``            both streams give back a granted amount in one cycle         ``tm_switch``       ``switch.test_withdraw_both_streams``
 ``c_rx_drop_withdrawn``              claim of a first beat dropped, the beat withdrawn            ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_stray``                  stray grant dropped, no first beat offered                   ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
 ``c_rx_drop_disabled``               claim of a first beat dropped, the port disabled             ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
 ``c_rx_drop_sweep``                  claim of a first beat dropped at a mode sweep                ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
 ``c_rx_drop_grant_arriving``         claim dropped in the cycle its grant arrives                 ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``

@@ -8,6 +8,7 @@ module tm_cover_axis_rx (
     input wire init_done,
     input wire cfg_enable,
     input wire sweep_start,
+    input wire start_open,
     input wire drop,
     input wire token_held,
     input wire owed,
@@ -18,9 +19,18 @@ module tm_cover_axis_rx (
   // Request or grant of a first beat dropped, by cause
   // ---------------------------------------------------------------------------
   // A drop with the port enabled and no sweep is a first beat withdrawn by
-  // its source, which at the host is also the multiplexer of a disabled port.
+  // its source, which at the host is also the multiplexer of a disabled port,
+  // or a stray grant that came with no first beat offered.
+  reg offered_reg;
+  always @(posedge clk) offered_reg <= !rst && start_open;
+
+  wire drop_by_source = drop && init_done && cfg_enable && !sweep_start;
+
   c_rx_drop_withdrawn :
-  cover property (@(posedge clk) disable iff (rst) drop && init_done && cfg_enable && !sweep_start);
+  cover property (@(posedge clk) disable iff (rst) drop_by_source && offered_reg);
+
+  c_rx_drop_stray :
+  cover property (@(posedge clk) disable iff (rst) drop_by_source && !offered_reg);
 
   c_rx_drop_disabled :
   cover property (@(posedge clk) disable iff (rst) drop && !cfg_enable && !sweep_start);
@@ -40,6 +50,7 @@ bind tm_axis_rx tm_cover_axis_rx u_cover (
     .init_done  (init_done),
     .cfg_enable (cfg_enable),
     .sweep_start(sweep_start),
+    .start_open (start_open),
     .drop       (drop),
     .token_held (token_reg),
     .owed       (owe_reg),
