@@ -806,30 +806,29 @@ module tm_hsr_engine (
   assign xgmii_b_txc = xgmii_txc_ring[4+:4];
 
   // ---------------------------------------------------------------------------
-  // Tail drops of the switch and of the ring MACs
+  // Tail drops of the switch, the ring MACs and the stream adapters
   // ---------------------------------------------------------------------------
-  // A counter takes one event a cycle, so a MAC drop that meets a switch drop
+  // A counter takes one event a cycle, so a port drop that meets a switch drop
   // of the same queue is owed to a later cycle.
   wire [      2*`TM_NCLASS-1:0] mac_tx_ev_drop;
+  wire [        `TM_NCLASS-1:0] il_tx_ev_drop;
+  wire [        `TM_NCLASS-1:0] host_tx_ev_drop;
+  wire [`TM_NPORT*`TM_NCLASS-1:0] port_ev_drop = {host_tx_ev_drop, il_tx_ev_drop, mac_tx_ev_drop};
   wire [`TM_NPORT*`TM_NCLASS-1:0] ev_tail_drop;
 
   generate
     for (p = 0; p < `TM_NPORT * `TM_NCLASS; p = p + 1) begin : g_tail_drop
-      if (p < 2 * `TM_NCLASS) begin : g_ring
-        reg  [1:0] owed_reg;
-        wire [2:0] events = {2'b00, switch_tail_drop[p]} + {2'b00, mac_tx_ev_drop[p]} + {1'b0, owed_reg};
+      reg  [1:0] owed_reg;
+      wire [2:0] events = {2'b00, switch_tail_drop[p]} + {2'b00, port_ev_drop[p]} + {1'b0, owed_reg};
 
-        always @(posedge clk) begin
-          if (rst) owed_reg <= 2'd0;
-          else if (events == 3'd0) owed_reg <= 2'd0;
-          else if (events > 3'd3) owed_reg <= 2'd3;
-          else owed_reg <= events[1:0] - 2'd1;
-        end
-
-        assign ev_tail_drop[p] = (events != 3'd0);
-      end else begin : g_stream
-        assign ev_tail_drop[p] = switch_tail_drop[p];
+      always @(posedge clk) begin
+        if (rst) owed_reg <= 2'd0;
+        else if (events == 3'd0) owed_reg <= 2'd0;
+        else if (events > 3'd3) owed_reg <= 2'd3;
+        else owed_reg <= events[1:0] - 2'd1;
       end
+
+      assign ev_tail_drop[p] = (events != 3'd0);
     end
   endgenerate
 
@@ -935,6 +934,8 @@ module tm_hsr_engine (
   ) u_il_tx (
       .clk          (clk),
       .rst          (rst),
+      .sweep_start  (mode_sweep),
+      .init_done    (init_done),
       .s_valid      (ed_valid[`TM_DEST_IL]),
       .s_ready      (ed_ready[`TM_DEST_IL]),
       .s_data       (ed_data[`TM_DEST_IL*`TM_DATA_W+:`TM_DATA_W]),
@@ -950,7 +951,8 @@ module tm_hsr_engine (
       .m_axis_tuser (m_il_tuser),
       .m_axis_tvalid(m_il_tvalid),
       .m_axis_tready(m_il_tready),
-      .ev_tx        (il_ev_tx)
+      .ev_tx        (il_ev_tx),
+      .ev_drop      (il_tx_ev_drop)
   );
 
   tm_axis_tx #(
@@ -958,6 +960,8 @@ module tm_hsr_engine (
   ) u_host_tx (
       .clk          (clk),
       .rst          (rst),
+      .sweep_start  (mode_sweep),
+      .init_done    (init_done),
       .s_valid      (ed_valid[`TM_DEST_HOST]),
       .s_ready      (ed_ready[`TM_DEST_HOST]),
       .s_data       (ed_data[`TM_DEST_HOST*`TM_DATA_W+:`TM_DATA_W]),
@@ -973,7 +977,8 @@ module tm_hsr_engine (
       .m_axis_tuser (m_host_tuser),
       .m_axis_tvalid(m_host_tvalid),
       .m_axis_tready(m_host_tready),
-      .ev_tx        (host_ev_tx)
+      .ev_tx        (host_ev_tx),
+      .ev_drop      (host_tx_ev_drop)
   );
 
   // ===========================================================================

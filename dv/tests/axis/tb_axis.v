@@ -57,6 +57,7 @@ module tb_axis (
     output wire                  htx_axis_tvalid,
     input  wire                  htx_axis_tready,
     output wire                  htx_ev_tx,
+    output wire [`TM_NCLASS-1:0] htx_ev_drop,
 
     // interlink egress adapter
     input  wire                      itx_valid,
@@ -74,7 +75,8 @@ module tb_axis (
     output wire [`TM_IL_TUSER_W-1:0] itx_axis_tuser,
     output wire                      itx_axis_tvalid,
     input  wire                      itx_axis_tready,
-    output wire                      itx_ev_tx
+    output wire                      itx_ev_tx,
+    output wire [    `TM_NCLASS-1:0] itx_ev_drop
 );
 
   tm_axis_rx u_rx (
@@ -118,6 +120,8 @@ module tb_axis (
   ) u_host_tx (
       .clk          (clk),
       .rst          (rst),
+      .sweep_start  (sweep_start),
+      .init_done    (init_done),
       .s_valid      (htx_valid),
       .s_ready      (htx_ready),
       .s_data       (htx_data),
@@ -133,7 +137,8 @@ module tb_axis (
       .m_axis_tuser (htx_axis_tuser),
       .m_axis_tvalid(htx_axis_tvalid),
       .m_axis_tready(htx_axis_tready),
-      .ev_tx        (htx_ev_tx)
+      .ev_tx        (htx_ev_tx),
+      .ev_drop      (htx_ev_drop)
   );
 
   tm_axis_tx #(
@@ -141,6 +146,8 @@ module tb_axis (
   ) u_il_tx (
       .clk          (clk),
       .rst          (rst),
+      .sweep_start  (sweep_start),
+      .init_done    (init_done),
       .s_valid      (itx_valid),
       .s_ready      (itx_ready),
       .s_data       (itx_data),
@@ -156,7 +163,8 @@ module tb_axis (
       .m_axis_tuser (itx_axis_tuser),
       .m_axis_tvalid(itx_axis_tvalid),
       .m_axis_tready(itx_axis_tready),
-      .ev_tx        (itx_ev_tx)
+      .ev_tx        (itx_ev_tx),
+      .ev_drop      (itx_ev_drop)
   );
 
 endmodule
