@@ -9,6 +9,8 @@ module axis_tx_prop #(
     input wire clk,
     input wire rst,
 
+    input wire                  sweep_start,
+    input wire                  init_done,
     input wire                  s_valid,
     input wire [`TM_DATA_W-1:0] s_data,
     input wire [`TM_KEEP_W-1:0] s_keep,
@@ -30,12 +32,15 @@ module axis_tx_prop #(
   wire [    USER_W-1:0] m_axis_tuser;
   wire                  m_axis_tvalid;
   wire                  ev_tx;
+  wire [`TM_NCLASS-1:0] ev_drop;
 
   tm_axis_tx #(
       .HOST(HOST)
   ) dut (
       .clk          (clk),
       .rst          (rst),
+      .sweep_start  (sweep_start),
+      .init_done    (init_done),
       .s_valid      (s_valid),
       .s_ready      (s_ready),
       .s_data       (s_data),
@@ -51,7 +56,8 @@ module axis_tx_prop #(
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
-      .ev_tx        (ev_tx)
+      .ev_tx        (ev_tx),
+      .ev_drop      (ev_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -68,11 +74,13 @@ module axis_tx_prop #(
   reg               held_reg = 1'b0;
   reg  [BEAT_W-1:0] beat_reg;
   reg               rst_reg = 1'b0;
+  reg               sweep_reg = 1'b0;
 
   always @(posedge clk) begin
-    held_reg <= !rst && m_axis_tvalid && !m_axis_tready;
-    beat_reg <= beat;
-    rst_reg  <= rst;
+    held_reg  <= !rst && m_axis_tvalid && !m_axis_tready;
+    beat_reg  <= beat;
+    rst_reg   <= rst;
+    sweep_reg <= !rst && (sweep_start || (sweep_reg && !init_done));
   end
 
   // ---------------------------------------------------------------------------
@@ -85,6 +93,13 @@ module axis_tx_prop #(
     // nothing offered or accepted from the first edge of a reset
     if (rst_reg) assert (!m_axis_tvalid);
     if (rst_reg) assert (!s_ready);
+
+    // from the cycle after a mode write until init_done, no new first beat
+    if (sweep_reg && m_axis_tvalid && m_axis_tuser[`TM_TUSER_SOF]) assert (held_reg);
+
+    // induction strengthening
+    if (started_reg) assert (dut.sweep_reg == sweep_reg && dut.held_reg == held_reg);
+    if (started_reg) assert (!(dut.held_reg && dut.drop_reg));
   end
 
 endmodule
