@@ -52,7 +52,9 @@ Task                       Unit and size                          Property      
 ``axis_tx_il``             ``tm_axis_tx``, interlink              ``tvalid`` held until ``tready``      smtbmc yices     full, 20       pass    1 s
                                                                   with a stable beat, no ``tvalid``
                                                                   from the first edge of a reset, no
-                                                                  ``s_ready`` after it
+                                                                  ``s_ready`` after it, no first beat
+                                                                  offered anew from the cycle after
+                                                                  ``sweep_start`` until ``init_done``
 ``axis_tx_host``           ``tm_axis_tx``, host                   as ``axis_tx_il``, 104-bit            smtbmc yices     full, 20       pass    2 s
                                                                   ``tuser``
 ``host_regs``              ``tm_host_regs`` as shipped            every channel ready in the first      smtbmc yices     full, 6        pass    17 s
@@ -132,6 +134,10 @@ a wait above 20 cycles, a delivery, a settled pair delivered once, an append
 to the free list). Each of these failed,
 so those proofs do not pass for lack of reachable behaviour. The timestamp
 failure shows the same for the head FIFO harness.
+
+The two ``axis_tx`` tasks with the sweep property passed on the RTL of commit
+``f66f802`` in 1 s and 2 s. With the adapter's sweep gate removed from a
+copy, the interlink task fails in its base case.
 
 2.1 AXI handshakes
 ------------------

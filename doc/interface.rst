@@ -749,9 +749,12 @@ port) takes each frame at the head of its queues off the queue without
 sending it, returns its cells to the pool and counts it in ``TAIL_DROP`` of
 that egress and class. This holds as well for a frame that a port was still
 receiving when it was disabled and that is queued during the sweep, and for a
-frame that a ring egress took off its queue but had not started on the pins
-when the write was accepted. A frame already leaving an egress at the write is
-sent to its end, and ``STATUS`` bit 0 rises only after that end. After
+frame that an egress took off its queue but had not started on its pins when
+the write was accepted. A ring frame has started once its Start is on the
+XGMII pins, and a stream frame once its first beat has been offered with
+``tvalid``. A ``CTRL`` write is accepted in the cycle before its response. A
+frame already leaving an egress at the write is sent to its end, and
+``STATUS`` bit 0 rises only after that end. After
 ``STATUS`` bit 0 rises every queue is empty and the free-cell count is back to
 its value after reset.
 

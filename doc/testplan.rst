@@ -761,13 +761,14 @@ lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
 ======================  =====  ==============================================================================
 Suite                   Tests  Names
 ======================  =====  ==============================================================================
-``axis``                14     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
+``axis``                16     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
                                ``test_rx_full_rate``, ``test_rx_oversize``,
                                ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
                                ``test_rx_disable``, ``test_rx_wait_for_init``, ``test_tx_host_random``,
                                ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
                                ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
-                               ``test_rx_no_request_while_owed``
+                               ``test_rx_no_request_while_owed``, ``test_tx_host_sweep_positions``,
+                               ``test_tx_interlink_sweep_positions``
 ``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
                                ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
 ``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
@@ -1094,7 +1095,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   615
+total                   617
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests

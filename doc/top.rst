@@ -91,6 +91,11 @@ switch queue flush                    ``flush`` of ``tm_switch`` high from the m
                                       datasheet, section 4.7)
 host egress timestamp                 from the switch through the host editor, which passes it
                                       with the first beat of its frame
+stream egress sweep                   each egress adapter takes the mode-change pulse as
+                                      ``sweep_start``, and ``init_done``
+``TAIL_DROP`` events                  the switch's drops of each egress and class, joined with those
+                                      of the port's transmit MAC or egress adapter. A counter takes
+                                      one event a cycle, and up to three are owed to later cycles
 ====================================  ==============================================================
 
 3. Stream ingress adapter
@@ -178,6 +183,17 @@ ingress A or B and no HSR tag (peer-delay frame)      2
 ``SUP``                                               3
 otherwise                                             0
 ====================================================  ====
+
+The egress of the switch commits to a frame several cycles before its first
+beat reaches the adapter, so a frame committed just before a mode write can
+still arrive after it. From the cycle after ``sweep_start`` until
+``init_done`` is high again, a first beat at the head of the queue that was
+not offered in the cycle before is taken off the queue without being offered,
+and so is every further beat of its frame. A beat offered and not yet taken
+stays offered. A frame discarded in this way that ends without an error
+status gives a one-cycle pulse on the bit of its class in ``ev_drop``, which
+the top counts in ``TAIL_DROP`` of the egress. A frame that ends bad is
+discarded without a count, as in the switch (Switch datasheet, section 4.7).
 
 5. Common cells
 ===============
@@ -315,7 +331,7 @@ as data inputs.
 The suite ``axis`` runs both adapters in a testbench top against the model
 ``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
 ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
-handshake, framing and reset assertions. The 12 tests are listed below.
+handshake, framing and reset assertions. The 16 tests are listed below.
 
 =========================================  ===========================================================
 Test                                       Content
@@ -344,6 +360,15 @@ Test                                       Content
                                            rate and with backpressure
 ``test_tx_reset_mid_frame``                ``tvalid`` falls in reset and the next frame starts with
                                            the start bit
+``test_rx_withdrawn_grant_returned``       a waiting first beat withdrawn by its source, a disable or
+                                           a mode sweep around its grant: every grant used or returned
+``test_rx_no_request_while_owed``          a start bit inside an open frame owes its grant, and the
+                                           next first beat asks only after it arrives
+``test_tx_host_sweep_positions``           host egress, a mode sweep at every cycle over several frame
+                                           starts, each trial run again without it: frames offered by
+                                           the write sent whole, the rest discarded and counted by
+                                           class, nothing started before ``init_done``
+``test_tx_interlink_sweep_positions``      as above for the interlink egress
 =========================================  ===========================================================
 
 The checker ``tm_hsr_engine_chk`` holds these rules at the pins. ``s_il_tready``
