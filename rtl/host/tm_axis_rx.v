@@ -187,18 +187,35 @@ module tm_axis_rx (
   // A request or grant whose first beat is gone (withdrawn, port disabled or
   // mode write) is dropped at the next edge. The cancel stops the request in
   // the buffer and the return gives back a grant already delivered.
+  //
+  // The buffer sizes the precharge from MAX_LEN at most two cycles before the
+  // grant, and the adapter takes the frame limit at the first beat. A MAX_LEN
+  // write seen while a first beat waits therefore drops its request or grant
+  // as well, and the beat asks again under the new value. A frame whose grant
+  // is owed already has its limit, so a write lowers that limit instead.
   reg                  token_reg;
   reg                  owe_reg;
   reg [`TM_CLASS_W-1:0] start_class_reg;
   reg [              2:0] start_reach_reg;
+  reg [  `TM_LEN_W-1:0] max_len_last_reg;
 
   // egresses a host frame may leave by: both rings if redundant, else its mask
   wire [3:0] beat_mask = s_axis_tuser[`TM_HTX_MASK];
   wire [2:0] beat_reach = s_axis_tuser[`TM_HTX_REDUNDANT] ? 3'b011 : beat_mask[2:0];
 
   wire start_open = init_done & cfg_enable & ~sweep_start & s_axis_tvalid & beat_sof;
+  wire max_len_moved = cfg_max_len != max_len_last_reg;
   wire claim = start_wait | token_reg;
-  wire drop = claim & ~start_open & ~start_frame;
+  wire drop = claim & ~start_frame & (~start_open | max_len_moved);
+
+  // frame limit under the value written now, for a frame that owes its grant
+  wire [`TM_LEN_W-1:0] limit_now = (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
+  wire                 lower_at_start = max_len_moved & (limit_now < limit_reg);
+  wire                 lower_owed = max_len_moved & owe_reg & ~start_grant & (limit_now < frame_limit_reg);
+
+  always @(posedge clk) begin
+    max_len_last_reg <= cfg_max_len;
+  end
 
   wire token_now = token_reg | (start_grant & ~owe_reg);
   wire token_next = token_now & ~start_frame & ~drop;
@@ -232,7 +249,7 @@ module tm_axis_rx (
       ready_reg    <= active_next & (count_next < DEPTH) & gate_next;
       token_reg    <= token_next;
       owe_reg      <= owe_next;
-      start_wait   <= start_open & ~beat & ~open_next & ~discard_next & ~token_next & ~owe_next;
+      start_wait   <= start_open & ~beat & ~open_next & ~discard_next & ~token_next & ~owe_next & ~drop;
       start_cancel <= drop;
       start_return <= drop & token_now;
       open_reg     <= open_next & ~sweep_cut;
@@ -250,7 +267,8 @@ module tm_axis_rx (
         held_done_reg <= 1'b1;
       end
 
-      if (start_frame) frame_limit_reg <= limit_reg;
+      if (start_frame) frame_limit_reg <= (~token_now & lower_at_start) ? limit_now : limit_reg;
+      else if (lower_owed) frame_limit_reg <= limit_now;
     end
   end
 
