@@ -108,19 +108,47 @@ module axis_rx_prop (
   reg               held_reg = 1'b0;
   reg  [BEAT_W-1:0] beat_reg;
 
-  // a request or grant whose first beat is no longer offered to a ready port
+  // MAX_LEN of the previous cycle, and the frame limit of a value
+  reg  [`TM_LEN_W-1:0] max_len_reg;
+  wire                 moved = cfg_max_len != max_len_reg;
+
+  function [`TM_LEN_W-1:0] limit_of(input [`TM_LEN_W-1:0] value);
+    limit_of = (value < 4) ? {`TM_LEN_W{1'b0}} : value - 4;
+  endfunction
+
+  function [`TM_LEN_W-1:0] smaller(input [`TM_LEN_W-1:0] a, input [`TM_LEN_W-1:0] b);
+    smaller = (a < b) ? a : b;
+  endfunction
+
+  // a request or grant whose first beat is no longer offered to a ready
+  // port, or that sees a MAX_LEN write before its first beat is taken
   wire first_there = init_done && cfg_enable && !sweep_start && s_axis_tvalid && s_axis_tuser[`TM_TUSER_SOF];
+  wire first_taken = s_axis_tvalid && s_axis_tready && s_axis_tuser[`TM_TUSER_SOF];
   wire claim = start_wait || dut.token_reg;
-  wire gone = claim && !first_there && !(s_axis_tvalid && s_axis_tready && s_axis_tuser[`TM_TUSER_SOF]);
+  wire gone = claim && !first_taken && (!first_there || moved);
   wire delivered = dut.token_reg || (start_grant && !dut.owe_reg);
   reg  gone_reg = 1'b0;
   reg  delivered_reg = 1'b0;
+
+  // MAX_LEN unmoved since the claim of the previous cycle began
+  reg  claim_reg = 1'b0;
+  reg  steady_reg = 1'b0;
+
+  // smallest frame limit since the first beat of a frame that owes its grant
+  reg  [`TM_LEN_W-1:0] owed_bound_reg;
 
   always @(posedge clk) begin
     held_reg      <= !rst && m_valid && !m_ready;
     beat_reg      <= beat;
     gone_reg      <= !rst && gone;
     delivered_reg <= delivered;
+    max_len_reg   <= cfg_max_len;
+    claim_reg     <= !rst && claim;
+    steady_reg    <= !rst && claim && !moved && (claim_reg ? steady_reg : 1'b1);
+    if (first_taken && !delivered)
+      owed_bound_reg <= smaller(limit_of(max_len_reg), limit_of(cfg_max_len));
+    else if (dut.owe_reg && !start_grant)
+      owed_bound_reg <= smaller(owed_bound_reg, limit_of(cfg_max_len));
   end
 
   // ---------------------------------------------------------------------------
@@ -143,6 +171,16 @@ module axis_rx_prop (
       if (gone_reg) assert (start_return == delivered_reg && !start_wait && !dut.token_reg);
       assert (!start_return || start_cancel);
       assert (!(claim && dut.owe_reg));
+    end
+
+    // A claim lasts only while MAX_LEN stands still, so a first beat taken
+    // with its grant has the value its precharge was sized with. A frame
+    // that owes its grant never has a limit above any value written since
+    // the cycle before its first beat.
+    if (started_reg && !rst && !rst_reg) begin
+      assert (dut.max_len_last_reg == max_len_reg && dut.limit_reg == limit_of(max_len_reg));
+      if (claim && claim_reg) assert (steady_reg);
+      if (dut.owe_reg) assert (dut.frame_limit_reg <= owed_bound_reg);
     end
   end
 
