@@ -7,6 +7,7 @@ module tm_axis_rx_chk (
     input wire                  clk,
     input wire                  rst,
     input wire                  init_done,
+    input wire [ `TM_LEN_W-1:0] cfg_max_len,
     input wire                  s_axis_tvalid,
     input wire                  s_axis_tready,
     input wire [`TM_KEEP_W-1:0] s_axis_tkeep,
@@ -83,6 +84,15 @@ module tm_axis_rx_chk (
   a_cancel_leaves_nothing :
   assert property (@(posedge clk) disable iff (rst) start_cancel |-> !start_wait && !token_held);
 
+  // A claim ends at a MAX_LEN write, so the first beat of a grant is taken
+  // under the value its precharge was sized with.
+  logic [`TM_LEN_W-1:0] max_len_reg;
+  always @(posedge clk) max_len_reg <= cfg_max_len;
+
+  a_claim_ends_at_max_len :
+  assert property (@(posedge clk) disable iff (rst)
+      clocked && (start_wait || token_held) && cfg_max_len != max_len_reg |=> !start_wait && !token_held);
+
   // ---------------------------------------------------------------------------
   // Internal stream
   // ---------------------------------------------------------------------------
@@ -137,6 +147,7 @@ bind tm_axis_rx tm_axis_rx_chk u_chk (
     .clk            (clk),
     .rst            (rst),
     .init_done      (init_done),
+    .cfg_max_len    (cfg_max_len),
     .s_axis_tvalid  (s_axis_tvalid),
     .s_axis_tready  (s_axis_tready),
     .s_axis_tkeep   (s_axis_tkeep),
