@@ -290,7 +290,12 @@ interlink gets the rest of the ring's capacity. Interlink and host frames
 are stored completely before they are sent. A stream frame that is withdrawn
 before its first beat is taken, by a port disable or a mode write, leaves no
 request, grant or precharge behind, and the pool is whole again within 4
-cycles of the withdrawal.
+cycles of the withdrawal. A stream frame that waits at its first beat when
+``MAX_LEN`` is written is withdrawn in the same way and waits again for a
+precharge under the new value. A frame whose start bit is taken inside an
+open frame waits for its precharge after its first beat, so a lower
+``MAX_LEN`` written before that precharge is granted applies to it and a
+higher one does not.
 
 3.4 Duplicate discard
 ---------------------
@@ -1469,7 +1474,9 @@ The mode field is changed only while every port is disabled (section 3.12).
 Registers that steer forwarding (``OWN_MAC``, ``HOST_ADDR``, ``PCP_MAP``,
 ``SPECIAL_CLASS``, ``QUEUE``, ``QUANTUM``, ``STRICT``, ``MAX_LEN``) can be
 written while traffic flows. A frame in flight is handled wholly with either
-the old or the new value of each field, never a mixture.
+the old or the new value of each field, never a mixture. Section 3.3 gives
+the value of ``MAX_LEN`` for an interlink or host frame that waits for its
+precharge.
 
 4.4 Maximum length and aging
 ----------------------------

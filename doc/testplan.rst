@@ -457,7 +457,7 @@ Test                                                 Stimulus and check
                                                      first beat. Each frame is counted as oversize or sent whole to
                                                      both rings, none stalls inside itself, every ring frame
                                                      reaches the interlink once it runs and ``BUF_FREE`` reads its
-                                                     empty value (known issue)
+                                                     empty value
 ``top_load.test_ring_rate_to_interlink``             DANH, QuadBox and HSR-PRP RedBox (``PRP_CFG`` NetId 3, LAN B),
                                                      each with 600 numbers of 64, 65 and 127 bytes and 60 numbers
                                                      of 1,522 bytes from one source on ring A and, 5 cycles later,
@@ -771,13 +771,15 @@ lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
 ======================  =====  ==============================================================================
 Suite                   Tests  Names
 ======================  =====  ==============================================================================
-``axis``                14     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
+``axis``                16     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
                                ``test_rx_full_rate``, ``test_rx_oversize``,
                                ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
                                ``test_rx_disable``, ``test_rx_wait_for_init``, ``test_tx_host_random``,
                                ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
                                ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
-                               ``test_rx_no_request_while_owed``
+                               ``test_rx_no_request_while_owed``,
+                               ``test_rx_max_len_write_at_waiting_frame``,
+                               ``test_rx_max_len_write_at_owed_frame``
 ``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
                                ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
 ``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
@@ -1105,7 +1107,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   621
+total                   623
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests

@@ -131,6 +131,20 @@ with no first beat waiting is dropped the same way. The switch stops the
 request and gives the precharge back (Switch datasheet, section 3.2). The
 first beat offered again asks afresh.
 
+A ``MAX_LEN`` write drops a request or grant in the same way. The adapter
+keeps ``cfg_max_len`` of the previous cycle, and a change drops every request
+or grant whose first beat is not taken in that cycle. ``start_wait`` is then
+low for one cycle, with the cancel, and rises again for the new value. The
+switch sizes a precharge from ``cfg_max_len`` one or two cycles before its
+pick, and its pick comes at least one cycle after ``start_wait`` rises. A
+first beat taken with a grant therefore has the value of its precharge, both
+taken from the same ``cfg_max_len`` net. A frame whose grant is owed already
+has its limit. When ``MAX_LEN`` moves before that grant arrives, the limit
+is lowered to the new one if that is smaller, so the frame never passes a
+precharge sized with either value. Such a frame holds at most three beats
+before its grant, so it ends within its first cell even when it is already
+past the lowered limit.
+
 The ingress rules map to the end status and counters as given below.
 Exactly one reason is counted for a bad frame.
 
@@ -315,7 +329,7 @@ as data inputs.
 The suite ``axis`` runs both adapters in a testbench top against the model
 ``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
 ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
-handshake, framing and reset assertions. The 12 tests are listed below.
+handshake, framing and reset assertions. The 16 tests are listed below.
 
 =========================================  ===========================================================
 Test                                       Content
@@ -338,6 +352,22 @@ Test                                       Content
 ``test_rx_sweep_inside_frame``             a mode sweep 60 to 75 cycles into a 1,400-byte frame at full
                                            rate: ``tready`` low from the first cycle without
                                            ``init_done``, the next frame taken whole
+``test_rx_withdrawn_grant_returned``       a waiting first beat withdrawn by its source, a port
+                                           disable or a mode sweep, with its grant before, in or after
+                                           the withdrawal: each delivered grant returned with the
+                                           cancel, and the beat offered again taken only after a new
+                                           grant
+``test_rx_no_request_while_owed``          no ``start_wait`` while the grant of a start bit taken
+                                           inside an open frame is still to come
+``test_rx_max_len_write_at_waiting_frame`` ``MAX_LEN`` raised to 1,528 or lowered to 100 in each cycle
+                                           around the request, grant and first beat of a 200-byte
+                                           frame, with the grant 3 or 5 cycles after the request: a
+                                           frame taken with a grant has the value its precharge was
+                                           sized with, and every grant is used or returned
+``test_rx_max_len_write_at_owed_frame``    the same writes around the start bit and the grant of a
+                                           200-byte frame that owes its grant: the frame is cut at the
+                                           smallest value from the cycle before its first beat to the
+                                           cycle before its grant
 ``test_tx_host_random``                    host egress with its sideband on the first beat, gaps and
                                            backpressure
 ``test_tx_interlink_random``               interlink egress with the start and bad bits, at full
