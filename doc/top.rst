@@ -359,12 +359,12 @@ Test                                       Content
                                            grant
 ``test_rx_no_request_while_owed``          no ``start_wait`` while the grant of a start bit taken
                                            inside an open frame is still to come
-``test_rx_max_len_write_at_waiting_frame`` ``MAX_LEN`` raised to 1,528 or lowered to 100 in each cycle
+``test_rx_max_len_at_waiting_frame``       ``MAX_LEN`` raised to 1,528 or lowered to 100 in each cycle
                                            around the request, grant and first beat of a 200-byte
                                            frame, with the grant 3 or 5 cycles after the request: a
                                            frame taken with a grant has the value its precharge was
                                            sized with, and every grant is used or returned
-``test_rx_max_len_write_at_owed_frame``    the same writes around the start bit and the grant of a
+``test_rx_max_len_at_owed_frame``          the same writes around the start bit and the grant of a
                                            200-byte frame that owes its grant: the frame is cut at the
                                            smallest value from the cycle before its first beat to the
                                            cycle before its grant

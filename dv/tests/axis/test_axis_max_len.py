@@ -233,7 +233,7 @@ def report(dut, failures, trials):
 # Tests
 # -----------------------------------------------------------------------------
 @cocotb.test()
-async def test_rx_max_len_write_at_waiting_frame(dut):
+async def test_rx_max_len_at_waiting_frame(dut):
     """MAX_LEN raised from 100 to 1,528 or lowered back, in each cycle from
     two before the offer of a 200-byte frame to past its first beat, with the
     grant 3 or 5 cycles after the request. A frame taken with a grant is
@@ -254,7 +254,7 @@ async def test_rx_max_len_write_at_waiting_frame(dut):
 
 
 @cocotb.test()
-async def test_rx_max_len_write_at_owed_frame(dut):
+async def test_rx_max_len_at_owed_frame(dut):
     """A start bit inside a 12-byte frame opens a 200-byte frame that owes its
     grant. MAX_LEN is lowered from 1,528 to 100 or raised back in each cycle
     around that start bit and up to past the owed grant. The owed frame is
