@@ -458,6 +458,9 @@ Test                                                 Stimulus and check
                                                      both rings, none stalls inside itself, every ring frame
                                                      reaches the interlink once it runs and ``BUF_FREE`` reads its
                                                      empty value
+``top_registers.test_max_len_raised_at_host_grant``  The same writes around a redundant host frame of 1,524 bytes
+                                                     in class 7, counted in ``OVERSIZE`` of the host port or sent
+                                                     whole to both rings
 ``top_load.test_ring_rate_to_interlink``             DANH, QuadBox and HSR-PRP RedBox (``PRP_CFG`` NetId 3, LAN B),
                                                      each with 600 numbers of 64, 65 and 127 bytes and 60 numbers
                                                      of 1,522 bytes from one source on ring A and, 5 cycles later,
@@ -778,8 +781,8 @@ Suite                   Tests  Names
                                ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
                                ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
                                ``test_rx_no_request_while_owed``,
-                               ``test_rx_max_len_write_at_waiting_frame``,
-                               ``test_rx_max_len_write_at_owed_frame``
+                               ``test_rx_max_len_at_waiting_frame``,
+                               ``test_rx_max_len_at_owed_frame``
 ``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
                                ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
 ``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
@@ -1014,13 +1017,14 @@ Suite                   Tests  Names
                                ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
                                ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
                                ``test_top_class_behind_saturation``
-``top_registers``       14     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
+``top_registers``       15     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
                                ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
                                ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
                                ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``,
                                ``test_reserve_over_full_pool``, ``test_queue_writes_amber``,
                                ``test_queue_writes_basalt``, ``test_queue_writes_cobalt``,
-                               ``test_queue_writes_dolomite``, ``test_max_len_raised_at_grant``
+                               ``test_queue_writes_dolomite``, ``test_max_len_raised_at_grant``,
+                               ``test_max_len_raised_at_host_grant``
 ``top_regmap``          11     ``test_version_and_id``, ``test_reset_values``, ``test_writable_masks``,
                                ``test_read_only_and_holes``, ``test_irq_capture_bits``,
                                ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
@@ -1107,7 +1111,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   623
+total                   624
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests

@@ -8,6 +8,7 @@ import node_model as nm
 import switch_model as sm
 import tm_topframes as tf
 from tm_env import TopEnv
+from tm_fabric import host_sideband
 from tm_queue_writes import KEPT_CELLS, PEER, cells, check_empty, split_free
 from tm_review import queue_offset, queue_word, release_interlink, stall_interlink
 
@@ -23,21 +24,25 @@ FABRIC_SOURCE = bytes.fromhex("02EE00000039")
 FRAME_CYCLES = 1500
 
 
-async def first_beat_offered(env):
+async def first_beat_offered(env, prefix):
     dut = env.dut
+    valid = getattr(dut, prefix + "_tvalid")
+    user = getattr(dut, prefix + "_tuser")
     while True:
         await RisingEdge(dut.clk)
         await ReadOnly()
-        if int(dut.s_il_tvalid.value) and int(dut.s_il_tuser.value) & 1:
+        if int(valid.value) and int(user.value) & 1:
             return env.now()
 
 
-async def count_beats(env, counter):
+async def count_beats(env, prefix, counter):
     dut = env.dut
+    valid = getattr(dut, prefix + "_tvalid")
+    ready = getattr(dut, prefix + "_tready")
     while True:
         await RisingEdge(dut.clk)
         await ReadOnly()
-        if int(dut.s_il_tvalid.value) and int(dut.s_il_tready.value):
+        if int(valid.value) and int(ready.value):
             counter[0] += 1
 
 
@@ -47,9 +52,21 @@ async def test_max_len_raised_at_grant(dut):
     interlink frame of 1,524 bytes, with the pool full but for one precharge at 128 bytes. Each frame is
     handled with one value, so it is counted as oversize or sent whole after a precharge of its own
     length, never stalled inside the frame for cells it was not precharged."""
+    await raised_at_grant(dut, "max_len_raised_at_grant", host=False)
+
+
+@cocotb.test()
+async def test_max_len_raised_at_host_grant(dut):
+    """The same writes around the grant of a redundant host frame of 1,524 bytes in class 7, which
+    is precharged for both rings as the interlink frame is."""
+    await raised_at_grant(dut, "max_len_raised_at_host_grant", host=True)
+
+
+async def raised_at_grant(dut, name, host):
     env = TopEnv(dut, seed=3811)
     await env.start()
-    name = "max_len_raised_at_grant"
+    prefix = "s_host" if host else "s_il"
+    ingress = nm.PORT_HOST if host else nm.PORT_IL
 
     # no reservation, so every cell outside the kept ones is pool
     for egress in range(4):
@@ -81,17 +98,21 @@ async def test_max_len_raised_at_grant(dut):
         ident = 3812000 + delay
         await env.write("MAX_LEN", SMALL_MAX_LEN)
         await env.cycles(20)
-        offered = cocotb.start_soon(first_beat_offered(env))
-        env.il.send(tf.plain_frame(GROUP, FABRIC_SOURCE, LARGE_MAX_LEN - 4, ident), ident=(name, "stream", delay))
+        offered = cocotb.start_soon(first_beat_offered(env, prefix))
+        frame = tf.plain_frame(GROUP, FABRIC_SOURCE, LARGE_MAX_LEN - 4, ident)
+        if host:
+            env.host.send(frame, sideband=host_sideband(klass=7, redundant=True), ident=(name, "stream", delay))
+        else:
+            env.il.send(frame, ident=(name, "stream", delay))
         start = await offered
         beats = [0]
-        counter = cocotb.start_soon(count_beats(env, beats))
+        counter = cocotb.start_soon(count_beats(env, prefix, beats))
         while env.now() < start + delay:
             await env.cycles(1)
         response = await env.write("MAX_LEN", LARGE_MAX_LEN)
         await env.cycles(FRAME_CYCLES)
         counter.cancel()
-        if env.il.idle():
+        if (env.host if host else env.il).idle():
             outcomes[ident] = "ended"
         elif beats[0] == 0:
             # still held at its first beat for a precharge of 2,000 bytes: the old value lets it in
@@ -115,7 +136,7 @@ async def test_max_len_raised_at_grant(dut):
             ident = tf.ident_of(frame.data)
             if ident in outcomes and not frame.bad:
                 whole.setdefault(ident, []).append(egress)
-    oversize = await env.read_counter(nm.PORT_IL, nm.CNT_OVERSIZE)
+    oversize = await env.read_counter(ingress, nm.CNT_OVERSIZE)
     sent = sorted(ident for ident, ports in whole.items() if sorted(ports) == [nm.PORT_A, nm.PORT_B])
     env.log.info("%s: %d frames sent whole, %d oversize of %d", name, len(sent), oversize, len(outcomes))
     assert len(sent) + oversize == len(outcomes), "%d sent whole and %d oversize of %d frames (%s)" \
