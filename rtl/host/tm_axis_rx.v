@@ -82,6 +82,7 @@ module tm_axis_rx (
   // held beat: the newest beat of the open frame, or a finished last beat
   reg                  held_valid_reg;
   reg                  held_done_reg;
+  reg                  held_cut_reg;
   reg  [  ENTRY_W-1:0] held_reg;
 
   // output queue
@@ -112,7 +113,9 @@ module tm_axis_rx (
   wire                  continue_frame = beat & ~beat_sof & open_reg;
   wire                  take_beat = start_frame | continue_frame;
 
-  wire [ `TM_LEN_W-1:0] len_base = start_frame ? {`TM_LEN_W{1'b0}} : in_len_reg;
+  // The beat's length and status are used only where the beat is taken, so
+  // they follow the start bit rather than tvalid.
+  wire [ `TM_LEN_W-1:0] len_base = beat_sof ? {`TM_LEN_W{1'b0}} : in_len_reg;
   wire [ `TM_LEN_W-1:0] len_sum = len_base + {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes};
 
   // The length test is formed from registers for every byte count, so that
@@ -134,7 +137,7 @@ module tm_axis_rx (
     end
   endgenerate
 
-  wire too_long = start_frame ? long_at_start[beat_bytes] : long_in_frame[beat_bytes];
+  wire too_long = beat_sof ? long_at_start[beat_bytes] : long_in_frame[beat_bytes];
 
   // a beat ends its frame at tlast or where it first passes the limit
   wire                  beat_ends = s_axis_tlast | too_long;
@@ -156,7 +159,7 @@ module tm_axis_rx (
   // cuts the frame, or on its own once it is a last beat
   wire room = (count_reg < DEPTH) | pop;
   wire push = held_valid_reg & ((held_done_reg & room) | take_beat);
-  wire [ENTRY_W-1:0] push_entry = cut_frame ?
+  wire [ENTRY_W-1:0] push_entry = (cut_frame | held_cut_reg) ?
       {held_reg[ENTRY_W-1:ENTRY_W-`TM_HTX_W], STAT_CUT, 1'b1,
        held_reg[`TM_DATA_W+`TM_KEEP_W], held_reg[`TM_DATA_W+`TM_KEEP_W-1:0]} :
       held_reg;
@@ -167,12 +170,9 @@ module tm_axis_rx (
 
   // A frame still open at a mode change was taken for the old mode. Its
   // newest beat ends it as a cut frame, and the rest is discarded once
-  // tready rises again.
+  // tready rises again. The cut is kept as a flag beside the held beat and
+  // applied at the push, so the held beat loads only on take_beat.
   wire sweep_cut = sweep_start & open_next;
-  localparam LOW_W = `TM_DATA_W + `TM_KEEP_W + 1;
-  wire [`TM_HTX_W-1:0] cut_side = take_beat ? s_axis_tuser : held_reg[ENTRY_W-1-:`TM_HTX_W];
-  wire [    LOW_W-1:0] cut_low = take_beat ? beat_entry[LOW_W-1:0] : held_reg[LOW_W-1:0];
-  wire [  ENTRY_W-1:0] held_cut = {cut_side, STAT_CUT, 1'b1, cut_low};
 
   // ===========================================================================
   // Start grants
@@ -255,7 +255,8 @@ module tm_axis_rx (
   end
 
   always @(posedge clk) begin
-    if (take_beat || sweep_cut) held_reg <= sweep_cut ? held_cut : beat_entry;
+    if (take_beat) held_reg <= beat_entry;
+    held_cut_reg <= sweep_cut | (held_cut_reg & ~take_beat);
     if (first_waits) start_class_reg <= s_axis_tuser[`TM_HTX_CLASS];
     if (first_waits) start_reach_reg <= beat_reach;
   end
