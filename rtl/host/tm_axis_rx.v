@@ -196,9 +196,11 @@ module tm_axis_rx (
   wire [3:0] beat_mask = s_axis_tuser[`TM_HTX_MASK];
   wire [2:0] beat_reach = s_axis_tuser[`TM_HTX_REDUNDANT] ? 3'b011 : beat_mask[2:0];
 
-  wire start_open = init_done & cfg_enable & ~sweep_start & s_axis_tvalid & beat_sof;
+  wire start_allowed = init_done & cfg_enable & ~sweep_start;
+  wire start_open = start_allowed & s_axis_tvalid & beat_sof;
+  wire start_kept = beat_sof & (start_allowed | ready_reg);
   wire claim = start_wait | token_reg;
-  wire drop = claim & ~start_open & ~start_frame;
+  wire drop = claim & ~(s_axis_tvalid & start_kept);
 
   wire token_now = token_reg | (start_grant & ~owe_reg);
   wire token_next = token_now & ~start_frame & ~drop;
