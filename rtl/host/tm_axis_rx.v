@@ -113,31 +113,35 @@ module tm_axis_rx (
   wire                  continue_frame = beat & ~beat_sof & open_reg;
   wire                  take_beat = start_frame | continue_frame;
 
-  // The beat's length and status are used only where the beat is taken, so
-  // they follow the start bit rather than tvalid.
-  wire [ `TM_LEN_W-1:0] len_base = beat_sof ? {`TM_LEN_W{1'b0}} : in_len_reg;
-  wire [ `TM_LEN_W-1:0] len_sum = len_base + {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes};
-
-  // The length test is formed from registers for every byte count, so that
-  // the beat only selects a finished compare and no adder follows tvalid.
-  wire [7:0] long_at_start;
-  wire [7:0] long_in_frame;
+  // The length and its tests are formed from registers for every byte count,
+  // so that the beat only selects finished results and no adder follows the
+  // port. The start bit rather than tvalid selects, because they are used only
+  // where the beat is taken.
+  wire [`TM_LEN_W-1:0] frame_sum[0:7];
+  wire [          7:0] long_at_start;
+  wire [          7:0] long_in_frame;
+  wire [          7:0] short_at_start;
+  wire [          7:0] short_in_frame;
 
   genvar count;
   generate
     for (count = 0; count < 8; count = count + 1) begin : g_long
       localparam [`TM_LEN_W-1:0] BYTES = count;
-      wire [`TM_LEN_W-1:0] frame_sum = in_len_reg + BYTES;
+      assign frame_sum[count] = in_len_reg + BYTES;
       if (count == 0) begin : g_empty
         assign long_at_start[count] = 1'b0;
       end else begin : g_bytes
         assign long_at_start[count] = BYTES > limit_reg;
       end
-      assign long_in_frame[count] = frame_sum > frame_limit_reg;
+      assign long_in_frame[count]  = frame_sum[count] > frame_limit_reg;
+      assign short_at_start[count] = BYTES < MIN_BYTES;
+      assign short_in_frame[count] = frame_sum[count] < MIN_BYTES;
     end
   endgenerate
 
+  wire [`TM_LEN_W-1:0] len_sum = beat_sof ? {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes} : frame_sum[beat_bytes];
   wire too_long = beat_sof ? long_at_start[beat_bytes] : long_in_frame[beat_bytes];
+  wire too_short = beat_sof ? short_at_start[beat_bytes] : short_in_frame[beat_bytes];
 
   // a beat ends its frame at tlast or where it first passes the limit
   wire                  beat_ends = s_axis_tlast | too_long;
@@ -147,7 +151,7 @@ module tm_axis_rx (
     if (!s_axis_tlast) beat_status = STAT_OVERSIZE;
     else if (beat_bad) beat_status = STAT_BAD;
     else if (too_long) beat_status = STAT_OVERSIZE;
-    else if (len_sum < MIN_BYTES) beat_status = STAT_RUNT;
+    else if (too_short) beat_status = STAT_RUNT;
     else beat_status = STAT_OK;
   end
 
