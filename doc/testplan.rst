@@ -17,7 +17,9 @@ unit, and every top-level suite builds ``tm_top_chk.f``, which holds the
 checkers of the top and of every unit in it. Each suite starts from a random
 two-state state as under ``make test`` (``-x-initial unique`` at build and
 ``+verilator+rand+reset+2`` with the run's seed), and is judged by
-``dv/lib/check_results.py`` with the list of known issues. A suite that fails,
+``dv/lib/check_results.py`` with the list of known issues. An assertion that
+fires while a listed test runs belongs to that test's issue, and one that
+fires in any other test fails the suite. A suite that fails,
 crashes, writes no coverage data or runs no test fails the target.
 
 Both targets run the suites through ``dv/lib/run_suites.py`` on ``JOBS``
@@ -201,6 +203,20 @@ the servo disabled in one of the four states other than FREE_RUN. Two more
 points count the servo disabled while the vote holds a closed round, and
 enabled again before the servo has taken that round.
 
+The withdrawal points count the cancel of a stream start request by the
+stage it meets, for the interlink and the host apart. A request cancelled
+before its pick could not have been granted in that cycle and has nothing
+later under way, and one cancelled at its pick would have been granted in
+that cycle. A cancel at the charge meets the pick being registered, and one
+at the grant masks it. The return points count a grant given back after it
+reached the ingress, and both streams giving back an amount in one cycle.
+The adapter points count a dropped request or grant of a first beat by its
+cause: the beat withdrawn by its source (at the host also by the multiplexer
+of a disabled port), the port disabled, or a mode sweep. A stray grant,
+which arrives with no first beat offered in the cycle before, is counted
+apart, and so is a drop in the cycle in which the grant arrives, which the
+adapter returns at once.
+
 The table lists the cover points.
 
 ===================================  ===========================================================  ==================  ========================================================
@@ -234,6 +250,22 @@ Cover point                          Event                                      
 ``c_host_held_off``                  host first beat waits with ``tready`` low                    ``tm_switch``       ``switch.test_stream_past_small_class_limit``
 ``c_hold_settled_before_admission``  held interlink copy settled before the decision is answered  ``tm_switch``       ``switch.test_holds_settled_early_and_late``
 ``c_hold_settled_after_admission``   held interlink copy settled after the decision is answered   ``tm_switch``       ``switch.test_holds_settled_early_and_late``
+``c_cancel_request_il``              interlink request cancelled before it could be picked        ``tm_switch``       ``switch.test_withdraw_both_streams``
+``c_cancel_request_host``            host request cancelled before it could be picked             ``tm_switch``       ``switch.test_withdraw_both_streams``
+``c_cancel_pick_il``                 interlink request cancelled in the cycle of its pick         ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_pick_host``               host request cancelled in the cycle of its pick              ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_charge_il``               interlink pick cancelled while it is registered              ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_charge_host``             host pick cancelled while it is registered                   ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_grant_il``                interlink grant masked by a cancel in its cycle              ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_cancel_grant_host``              host grant masked by a cancel in its cycle                   ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_return_grant_il``                interlink grant returned by its ingress                      ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_return_grant_host``              host grant returned by its ingress                           ``tm_switch``       ``switch.test_withdraw_every_stage``
+``c_return_both_streams``            both streams give back a granted amount in one cycle         ``tm_switch``       ``switch.test_withdraw_both_streams``
+``c_rx_drop_withdrawn``              claim of a first beat dropped, the beat withdrawn            ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_stray``                  stray grant dropped, no first beat offered                   ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_disabled``               claim of a first beat dropped, the port disabled             ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_sweep``                  claim of a first beat dropped at a mode sweep                ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
+``c_rx_drop_grant_arriving``         claim dropped in the cycle its grant arrives                 ``tm_axis_rx``      ``axis.test_rx_withdrawn_grant_returned``
 ``c_aging``                          scrub removes an aged source                                 ``tm_dup_table``    ``dup_table.aging_with_live_traffic``
 ``c_reset_traffic_ring_a``           reset with a frame open on ring A                            ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
 ``c_reset_traffic_ring_b``           reset with a frame open on ring B                            ``tm_hsr_engine``   ``top_errors.test_reset_mid_traffic``
@@ -448,6 +480,14 @@ Test                                                 Stimulus and check
                                                      every ring copy is sent or counted in ``TAIL_DROP`` and the
                                                      buffer empties. The seeds ``basalt``, ``cobalt`` and
                                                      ``dolomite`` run the same test
+``top_registers.test_max_len_raised_at_grant``       DANH with every reservation 0 and ``m_il_tready`` low. Ring
+                                                     A fills the pool but for the precharge of an interlink frame
+                                                     at a ``MAX_LEN`` of 128, and ``MAX_LEN`` is raised to 1,528
+                                                     at each cycle from the offer of a 1,524-byte interlink frame's
+                                                     first beat. Each frame is counted as oversize or sent whole to
+                                                     both rings, none stalls inside itself, every ring frame
+                                                     reaches the interlink once it runs and ``BUF_FREE`` reads its
+                                                     empty value (known issue)
 ``top_load.test_ring_rate_to_interlink``             DANH, QuadBox and HSR-PRP RedBox (``PRP_CFG`` NetId 3, LAN B),
                                                      each with 600 numbers of 64, 65 and 127 bytes and 60 numbers
                                                      of 1,522 bytes from one source on ring A and, 5 cycles later,
@@ -761,13 +801,14 @@ lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
 ======================  =====  ==============================================================================
 Suite                   Tests  Names
 ======================  =====  ==============================================================================
-``axis``                14     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
+``axis``                16     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
                                ``test_rx_full_rate``, ``test_rx_oversize``,
                                ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
                                ``test_rx_disable``, ``test_rx_wait_for_init``, ``test_tx_host_random``,
                                ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
                                ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
-                               ``test_rx_no_request_while_owed``
+                               ``test_rx_no_request_while_owed``, ``test_tx_host_sweep_positions``,
+                               ``test_tx_interlink_sweep_positions``
 ``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
                                ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
 ``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
@@ -1002,13 +1043,13 @@ Suite                   Tests  Names
                                ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
                                ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
                                ``test_top_class_behind_saturation``
-``top_registers``       13     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
+``top_registers``       14     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
                                ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
                                ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
                                ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``,
                                ``test_reserve_over_full_pool``, ``test_queue_writes_amber``,
                                ``test_queue_writes_basalt``, ``test_queue_writes_cobalt``,
-                               ``test_queue_writes_dolomite``
+                               ``test_queue_writes_dolomite``, ``test_max_len_raised_at_grant``
 ``top_regmap``          11     ``test_version_and_id``, ``test_reset_values``, ``test_writable_masks``,
                                ``test_read_only_and_holes``, ``test_irq_capture_bits``,
                                ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
@@ -1095,7 +1136,7 @@ Suite                   Tests  Names
                                ``test_receive_latency_write_at_the_start``,
                                ``test_transmit_latency_write_at_the_start``
 ``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   620
+total                   623
 ======================  =====  ==============================================================================
 
 4.2 Model self-tests
@@ -1123,7 +1164,8 @@ File                                        Functions   Checks
 ``dv/model/test_switch_seq_model.py``       5           sequence-number check of the switch model
 ``dv/model/test_tc_bench.py``               5           transparent-clock bench on made-up pin traces
 ``dv/model/test_tc_model.py``               22          transparent-clock model
-``dv/lib/test_check_results.py``            9           suite verdicts and known issues
+``dv/lib/test_check_results.py``            12          suite verdicts and known issues
+``dv/lib/test_suite_lists.py``              4           checker list of every top-level suite
 ``dv/tests/dup_table/bench_selfcheck.py``   3           bench against a behavioural stand-in and its
                                                         faults
 ``dv/tests/top_phc/bench_selfcheck.py``     6           PHC bench against model-made pin traces
