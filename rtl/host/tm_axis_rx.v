@@ -82,6 +82,7 @@ module tm_axis_rx (
   // held beat: the newest beat of the open frame, or a finished last beat
   reg                  held_valid_reg;
   reg                  held_done_reg;
+  reg                  held_cut_reg;
   reg  [  ENTRY_W-1:0] held_reg;
 
   // output queue
@@ -112,29 +113,35 @@ module tm_axis_rx (
   wire                  continue_frame = beat & ~beat_sof & open_reg;
   wire                  take_beat = start_frame | continue_frame;
 
-  wire [ `TM_LEN_W-1:0] len_base = start_frame ? {`TM_LEN_W{1'b0}} : in_len_reg;
-  wire [ `TM_LEN_W-1:0] len_sum = len_base + {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes};
-
-  // The length test is formed from registers for every byte count, so that
-  // the beat only selects a finished compare and no adder follows tvalid.
-  wire [7:0] long_at_start;
-  wire [7:0] long_in_frame;
+  // The length and its tests are formed from registers for every byte count,
+  // so that the beat only selects finished results and no adder follows the
+  // port. The start bit rather than tvalid selects, because they are used only
+  // where the beat is taken.
+  wire [`TM_LEN_W-1:0] frame_sum[0:7];
+  wire [          7:0] long_at_start;
+  wire [          7:0] long_in_frame;
+  wire [          7:0] short_at_start;
+  wire [          7:0] short_in_frame;
 
   genvar count;
   generate
     for (count = 0; count < 8; count = count + 1) begin : g_long
       localparam [`TM_LEN_W-1:0] BYTES = count;
-      wire [`TM_LEN_W-1:0] frame_sum = in_len_reg + BYTES;
+      assign frame_sum[count] = in_len_reg + BYTES;
       if (count == 0) begin : g_empty
         assign long_at_start[count] = 1'b0;
       end else begin : g_bytes
         assign long_at_start[count] = BYTES > limit_reg;
       end
-      assign long_in_frame[count] = frame_sum > frame_limit_reg;
+      assign long_in_frame[count]  = frame_sum[count] > frame_limit_reg;
+      assign short_at_start[count] = BYTES < MIN_BYTES;
+      assign short_in_frame[count] = frame_sum[count] < MIN_BYTES;
     end
   endgenerate
 
-  wire too_long = start_frame ? long_at_start[beat_bytes] : long_in_frame[beat_bytes];
+  wire [`TM_LEN_W-1:0] len_sum = beat_sof ? {{(`TM_LEN_W - 3) {1'b0}}, beat_bytes} : frame_sum[beat_bytes];
+  wire too_long = beat_sof ? long_at_start[beat_bytes] : long_in_frame[beat_bytes];
+  wire too_short = beat_sof ? short_at_start[beat_bytes] : short_in_frame[beat_bytes];
 
   // a beat ends its frame at tlast or where it first passes the limit
   wire                  beat_ends = s_axis_tlast | too_long;
@@ -144,7 +151,7 @@ module tm_axis_rx (
     if (!s_axis_tlast) beat_status = STAT_OVERSIZE;
     else if (beat_bad) beat_status = STAT_BAD;
     else if (too_long) beat_status = STAT_OVERSIZE;
-    else if (len_sum < MIN_BYTES) beat_status = STAT_RUNT;
+    else if (too_short) beat_status = STAT_RUNT;
     else beat_status = STAT_OK;
   end
 
@@ -156,7 +163,7 @@ module tm_axis_rx (
   // cuts the frame, or on its own once it is a last beat
   wire room = (count_reg < DEPTH) | pop;
   wire push = held_valid_reg & ((held_done_reg & room) | take_beat);
-  wire [ENTRY_W-1:0] push_entry = cut_frame ?
+  wire [ENTRY_W-1:0] push_entry = (cut_frame | held_cut_reg) ?
       {held_reg[ENTRY_W-1:ENTRY_W-`TM_HTX_W], STAT_CUT, 1'b1,
        held_reg[`TM_DATA_W+`TM_KEEP_W], held_reg[`TM_DATA_W+`TM_KEEP_W-1:0]} :
       held_reg;
@@ -167,12 +174,9 @@ module tm_axis_rx (
 
   // A frame still open at a mode change was taken for the old mode. Its
   // newest beat ends it as a cut frame, and the rest is discarded once
-  // tready rises again.
+  // tready rises again. The cut is kept as a flag beside the held beat and
+  // applied at the push, so the held beat loads only on take_beat.
   wire sweep_cut = sweep_start & open_next;
-  localparam LOW_W = `TM_DATA_W + `TM_KEEP_W + 1;
-  wire [`TM_HTX_W-1:0] cut_side = take_beat ? s_axis_tuser : held_reg[ENTRY_W-1-:`TM_HTX_W];
-  wire [    LOW_W-1:0] cut_low = take_beat ? beat_entry[LOW_W-1:0] : held_reg[LOW_W-1:0];
-  wire [  ENTRY_W-1:0] held_cut = {cut_side, STAT_CUT, 1'b1, cut_low};
 
   // ===========================================================================
   // Start grants
@@ -203,10 +207,12 @@ module tm_axis_rx (
   wire [3:0] beat_mask = s_axis_tuser[`TM_HTX_MASK];
   wire [2:0] beat_reach = s_axis_tuser[`TM_HTX_REDUNDANT] ? 3'b011 : beat_mask[2:0];
 
-  wire start_open = init_done & cfg_enable & ~sweep_start & s_axis_tvalid & beat_sof;
+  wire start_allowed = init_done & cfg_enable & ~sweep_start;
+  wire start_open = start_allowed & s_axis_tvalid & beat_sof;
   wire max_len_moved = cfg_max_len != max_len_last_reg;
+  wire start_kept = beat_sof & (ready_reg | (start_allowed & ~max_len_moved));
   wire claim = start_wait | token_reg;
-  wire drop = claim & ~start_frame & (~start_open | max_len_moved);
+  wire drop = claim & ~(s_axis_tvalid & start_kept);
 
   // frame limit under the value written now, for a frame that owes its grant
   wire [`TM_LEN_W-1:0] limit_now = (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
@@ -254,7 +260,7 @@ module tm_axis_rx (
       start_return <= drop & token_now;
       open_reg     <= open_next & ~sweep_cut;
       discard_reg  <= discard_next | sweep_cut;
-      limit_reg    <= (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
+      limit_reg    <= limit_now;
 
       if (take_beat) begin
         in_len_reg     <= len_sum;
@@ -273,7 +279,8 @@ module tm_axis_rx (
   end
 
   always @(posedge clk) begin
-    if (take_beat || sweep_cut) held_reg <= sweep_cut ? held_cut : beat_entry;
+    if (take_beat) held_reg <= beat_entry;
+    held_cut_reg <= sweep_cut | (held_cut_reg & ~take_beat);
     if (first_waits) start_class_reg <= s_axis_tuser[`TM_HTX_CLASS];
     if (first_waits) start_reach_reg <= beat_reach;
   end
