@@ -53,6 +53,6 @@ bind tm_axis_rx tm_cover_axis_rx u_cover (
     .start_open (start_open),
     .drop       (drop),
     .token_held (token_reg),
-    .owed       (owe_reg),
+    .owed       (owing),
     .start_grant(start_grant)
 );

@@ -180,9 +180,12 @@ module tm_axis_rx (
   // A first beat is taken only with a grant from the buffer, so a frame that
   // may not enter waits outside with tready low. A start bit inside an open
   // or discarded frame is taken at once, and the grant the buffer then gives
-  // that frame pays it off instead of opening the next one. No request is
-  // raised while a grant is owed, so every grant that arrives outside an owed
-  // one belongs to the waiting first beat.
+  // that frame pays it off instead of opening the next one. Start bits can
+  // follow each other before the first is paid, so the owed grants are
+  // counted and each grant pays the oldest. Every owed frame keeps its first
+  // beat in the held beat or the output queue until it is paid, so at most
+  // three are owed. No request is raised while a grant is owed, so every
+  // grant that arrives outside an owed one belongs to the waiting first beat.
   //
   // A request or grant whose first beat is gone (withdrawn, port disabled or
   // mode write) is dropped at the next edge. The cancel stops the request in
@@ -194,7 +197,7 @@ module tm_axis_rx (
   // as well, and the beat asks again under the new value. A frame whose grant
   // is owed already has its limit, so a write lowers that limit instead.
   reg                  token_reg;
-  reg                  owe_reg;
+  reg [              1:0] owed_reg;
   reg [`TM_CLASS_W-1:0] start_class_reg;
   reg [              2:0] start_reach_reg;
   reg [  `TM_LEN_W-1:0] max_len_last_reg;
@@ -208,18 +211,24 @@ module tm_axis_rx (
   wire claim = start_wait | token_reg;
   wire drop = claim & ~start_frame & (~start_open | max_len_moved);
 
+  // owed grants, the oldest paid first
+  wire       owing = owed_reg != 2'd0;
+  wire [1:0] owed_paid = owed_reg - {1'b0, start_grant & owing};
+  wire       owe_left = owed_paid != 2'd0;
+
   // frame limit under the value written now, for a frame that owes its grant
   wire [`TM_LEN_W-1:0] limit_now = (cfg_max_len < FCS_BYTES) ? {`TM_LEN_W{1'b0}} : cfg_max_len - FCS_BYTES;
   wire                 lower_at_start = max_len_moved & (limit_now < limit_reg);
-  wire                 lower_owed = max_len_moved & owe_reg & ~start_grant & (limit_now < frame_limit_reg);
+  wire                 lower_owed = max_len_moved & owe_left & (limit_now < frame_limit_reg);
 
   always @(posedge clk) begin
     max_len_last_reg <= cfg_max_len;
   end
 
-  wire token_now = token_reg | (start_grant & ~owe_reg);
+  wire token_now = token_reg | (start_grant & ~owing);
   wire token_next = token_now & ~start_frame & ~drop;
-  wire owe_next = (owe_reg & ~start_grant) | (start_frame & ~token_now);
+  wire [1:0] owed_next = owed_paid + {1'b0, start_frame & ~token_now};
+  wire owe_next = owe_left | (start_frame & ~token_now);
   wire first_waits = s_axis_tvalid & beat_sof & ~beat;
   wire stray_waits = s_axis_tvalid & ~beat_sof & ~beat;
   wire gate_next = open_next | discard_next | token_next | stray_waits;
@@ -234,7 +243,7 @@ module tm_axis_rx (
     if (rst) begin
       ready_reg       <= 1'b0;
       token_reg       <= 1'b0;
-      owe_reg         <= 1'b0;
+      owed_reg        <= 2'd0;
       start_wait      <= 1'b0;
       start_cancel    <= 1'b0;
       start_return    <= 1'b0;
@@ -248,7 +257,7 @@ module tm_axis_rx (
     end else begin
       ready_reg    <= active_next & (count_next < DEPTH) & gate_next;
       token_reg    <= token_next;
-      owe_reg      <= owe_next;
+      owed_reg     <= owed_next;
       start_wait   <= start_open & ~beat & ~open_next & ~discard_next & ~token_next & ~owe_next & ~drop;
       start_cancel <= drop;
       start_return <= drop & token_now;
