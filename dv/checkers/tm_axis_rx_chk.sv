@@ -33,7 +33,10 @@ module tm_axis_rx_chk (
     input wire                  start_token,
     input wire                  start_wait,
     input wire                  token_held,
-    input wire                  owed,
+    input wire [           1:0] owed_count,
+    input wire                  start_grant,
+    input wire                  held_first,
+    input wire                  next_first,
     input wire                  start_cancel,
     input wire                  start_return
 );
@@ -75,7 +78,37 @@ module tm_axis_rx_chk (
   // a request or held grant never stands beside an owed grant, so a grant
   // that arrives is the waiting first beat's own
   a_claim_not_owed :
-  assert property (@(posedge clk) disable iff (rst) start_wait || token_held |-> !owed);
+  assert property (@(posedge clk) disable iff (rst) start_wait || token_held |-> owed_count == 2'd0);
+
+  // The buffer takes a first beat only with a grant, so every frame that owes
+  // its grant keeps its first beat in the held beat or the output queue until
+  // the grant comes. The owed count therefore never passes the first beats
+  // stored there, and never wraps. A bench that takes a first beat with no
+  // grant standing ends the storage check for the rest of its run.
+  wire [1:0] first_beats = {1'b0, held_first} + {1'b0, count_reg != 2'd0 && m_sof} +
+                           {1'b0, count_reg == 2'd2 && next_first};
+  wire [2:0] grants_spent = {2'd0, m_valid && m_ready && m_sof} + {2'd0, start_return};
+
+  logic [2:0] grants_standing_reg;
+  logic       ungranted_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      grants_standing_reg <= 3'd0;
+      ungranted_reg       <= 1'b0;
+    end else if (grants_spent > grants_standing_reg) begin
+      grants_standing_reg <= {2'd0, start_grant};
+      ungranted_reg       <= 1'b1;
+    end else begin
+      grants_standing_reg <= grants_standing_reg + {2'd0, start_grant} - grants_spent;
+    end
+  end
+
+  a_owed_first_beats_stored :
+  assert property (@(posedge clk) disable iff (rst) !ungranted_reg |-> owed_count <= first_beats);
+
+  a_owed_no_wrap :
+  assert property (@(posedge clk) disable iff (rst)
+      owed_count == 2'd3 && s_axis_tvalid && s_axis_tready && sof_beat && !start_token |-> start_grant);
 
   // a grant is returned only with its cancel, and nothing is kept after it
   a_return_with_cancel :
@@ -172,7 +205,10 @@ bind tm_axis_rx tm_axis_rx_chk u_chk (
     .start_token    (token_now),
     .start_wait     (start_wait),
     .token_held     (token_reg),
-    .owed           (owe_reg),
+    .owed_count     (owed_reg),
+    .start_grant    (start_grant),
+    .held_first     (held_valid_reg & held_reg[`TM_DATA_W+`TM_KEEP_W]),
+    .next_first     (entry1_reg[`TM_DATA_W+`TM_KEEP_W]),
     .start_cancel   (start_cancel),
     .start_return   (start_return),
     .count_reg      (count_reg)
