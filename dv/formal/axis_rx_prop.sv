@@ -126,7 +126,7 @@ module axis_rx_prop (
   wire first_taken = s_axis_tvalid && s_axis_tready && s_axis_tuser[`TM_TUSER_SOF];
   wire claim = start_wait || dut.token_reg;
   wire gone = claim && !first_taken && (!first_there || moved);
-  wire delivered = dut.token_reg || (start_grant && !dut.owe_reg);
+  wire delivered = dut.token_reg || (start_grant && !dut.owing);
   reg  gone_reg = 1'b0;
   reg  delivered_reg = 1'b0;
 
@@ -147,8 +147,30 @@ module axis_rx_prop (
     steady_reg    <= !rst && claim && !moved && (claim_reg ? steady_reg : 1'b1);
     if (first_taken && !delivered)
       owed_bound_reg <= smaller(limit_of(max_len_reg), limit_of(cfg_max_len));
-    else if (dut.owe_reg && !start_grant)
+    else if (dut.owe_left)
       owed_bound_reg <= smaller(owed_bound_reg, limit_of(cfg_max_len));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer side
+  // ---------------------------------------------------------------------------
+  // The buffer holds one grant at most, gives none while it holds one, and
+  // takes a first beat only with the grant it holds.
+  localparam SOF_BIT = `TM_DATA_W + `TM_KEEP_W;
+
+  reg  [2:0] grants_standing_reg = 3'd0;
+  wire [2:0] grants_spent = {2'd0, m_valid && m_ready && m_sof} + {2'd0, start_return};
+  wire [1:0] first_beats = {1'b0, dut.held_valid_reg && dut.held_reg[SOF_BIT]} +
+                           {1'b0, m_valid && m_sof} +
+                           {1'b0, dut.count_reg == 2'd2 && dut.entry1_reg[SOF_BIT]};
+
+  always @(posedge clk) begin
+    if (rst) grants_standing_reg <= 3'd0;
+    else grants_standing_reg <= grants_standing_reg + {2'd0, start_grant} - grants_spent;
+  end
+  always @(*) begin
+    if (!rst) assume (grants_spent <= grants_standing_reg);
+    if (!rst && start_grant) assume (grants_standing_reg == 3'd0);
   end
 
   // ---------------------------------------------------------------------------
@@ -170,7 +192,7 @@ module axis_rx_prop (
       assert (start_cancel == gone_reg);
       if (gone_reg) assert (start_return == delivered_reg && !start_wait && !dut.token_reg);
       assert (!start_return || start_cancel);
-      assert (!(claim && dut.owe_reg));
+      assert (!(claim && dut.owing));
     end
 
     // A claim lasts only while MAX_LEN stands still, so a first beat taken
@@ -180,7 +202,20 @@ module axis_rx_prop (
     if (started_reg && !rst && !rst_reg) begin
       assert (dut.max_len_last_reg == max_len_reg && dut.limit_reg == limit_of(max_len_reg));
       if (claim && claim_reg) assert (steady_reg);
-      if (dut.owe_reg) assert (dut.frame_limit_reg <= owed_bound_reg);
+      if (dut.owing) assert (dut.frame_limit_reg <= owed_bound_reg);
+    end
+
+    // Every frame that owes its grant keeps its first beat in the adapter
+    // until the grant, so at most three are owed and the count never wraps.
+    // The buffer's grant belongs to a stored first beat, the held grant or
+    // the return under way.
+    if (started_reg && !rst) begin
+      assert (dut.count_reg <= 2'd2);
+      assert (grants_standing_reg <= 3'd1);
+      assert ({1'b0, first_beats} + {2'd0, dut.token_reg} + {2'd0, start_return} ==
+              {1'b0, dut.owed_reg} + grants_standing_reg);
+      assert (dut.owed_reg <= first_beats);
+      if (dut.owed_reg == 2'd3 && first_taken && !delivered) assert (start_grant);
     end
   end
 
