@@ -804,7 +804,7 @@ lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
 ======================  =====  ==============================================================================
 Suite                   Tests  Names
 ======================  =====  ==============================================================================
-``axis``                16     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
+``axis``                19     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
                                ``test_rx_full_rate``, ``test_rx_oversize``,
                                ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
                                ``test_rx_disable``, ``test_rx_wait_for_init``, ``test_tx_host_random``,
@@ -813,7 +813,7 @@ Suite                   Tests  Names
                                ``test_rx_no_request_while_owed``, ``test_tx_host_sweep_positions``,
                                ``test_tx_interlink_sweep_positions``,
                                ``test_rx_max_len_at_waiting_frame``,
-                               ``test_rx_max_len_at_owed_frame``
+                               ``test_rx_max_len_at_owed_frame``, ``test_rx_chained_start_bits``
 ``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
                                ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
 ``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
@@ -964,10 +964,11 @@ Suite                   Tests  Names
                                ``test_ptp_to_host_only``, ``test_random_mix``
 ``top_dup_grid``        4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
                                ``test_field_layouts``, ``test_random_field_layouts``
-``top_errors``          8      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
+``top_errors``          9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                                ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
                                ``test_stream_oversize_and_bad_frame_bit``, ``test_reset_mid_traffic``,
-                               ``test_reset_cuts_interlink_frame``, ``test_register_reset_and_access``
+                               ``test_reset_cuts_interlink_frame``, ``test_register_reset_and_access``,
+                               ``test_stream_chained_start_bits``
 ``top_forwarding``      10     ``test_ring_to_ring_and_interlink``, ``test_same_cycle_copies``,
                                ``test_skew_window``, ``test_sequence_wrap_in_window``,
                                ``test_early_copy_corrupted``, ``test_flipped_sequence_bit``,

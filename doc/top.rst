@@ -123,8 +123,12 @@ waits. A beat without a start bit outside a frame is taken one cycle after
 it is offered. A start bit inside an open frame or an oversize discard is
 taken at once, as before, and the grant that the switch then gives that frame
 is used up without opening the next one. Such a frame can wait inside, after
-its first beat, for its precharge. No ``start_wait`` is raised while such a
-grant is still to come.
+its first beat, for its precharge. Start bits can follow one another before
+the first of these grants comes, so the adapter counts the grants owed, and
+each grant goes to the oldest frame that owes one. Every such frame keeps its
+first beat in the adapter (the held beat or the two-entry output queue) until
+its grant, so at most three grants are owed. No ``start_wait`` is raised
+while any of them is still to come.
 
 A request or grant is dropped at the next edge once its first beat can no
 longer be taken: the source lowers ``tvalid`` (the host multiplexer does so
@@ -345,7 +349,7 @@ as data inputs.
 The suite ``axis`` runs both adapters in a testbench top against the model
 ``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
 ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
-handshake, framing and reset assertions. The 16 tests are listed below.
+handshake, framing and reset assertions. The 19 tests are listed below.
 
 =========================================  ===========================================================
 Test                                       Content
@@ -384,6 +388,11 @@ Test                                       Content
                                            200-byte frame that owes its grant: the frame is cut at the
                                            smallest value from the cycle before its first beat to the
                                            cycle before its grant
+``test_rx_chained_start_bits``             chains of 3 or 4 frames of 1 to 3 beats, each cut by the
+                                           next start bit, then a 64-byte frame, with the grant 3, 5
+                                           or 9 cycles after the request: every frame passes with a
+                                           grant of its own and no grant is returned after a first
+                                           beat used it
 ``test_tx_host_random``                    host egress with its sideband on the first beat, gaps and
                                            backpressure
 ``test_tx_interlink_random``               interlink egress with the start and bad bits, at full
