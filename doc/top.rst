@@ -345,7 +345,17 @@ as data inputs.
 The suite ``axis`` runs both adapters in a testbench top against the model
 ``dv/model/axis_model.py``. The checkers ``tm_axis_rx_chk``,
 ``tm_axis_tx_chk``, ``tm_host_regs_chk`` and ``tm_hsr_engine_chk`` hold the
-handshake, framing and reset assertions. The 16 tests are listed below.
+handshake, framing and reset assertions. In the ingress tests other than
+those of withdrawn first beats and owed grants, a model of the buffer takes
+the adapter's output and plays the switch's side of the start handshake
+(Switch datasheet, section 3.2). It grants a request (``start_wait``, or a
+first beat on the output while no grant is held) 3 to 40 cycles later, 3
+being the shortest delay, never while a grant is held and never after a
+cancel. It takes a first beat only with a held grant. At the end of each test
+every grant must have been used by a first beat or returned once, every
+return must follow a withdrawal of its first beat, and the requests must
+balance the grants and the cancels without a return. The 16 tests are listed
+below.
 
 =========================================  ===========================================================
 Test                                       Content
@@ -354,7 +364,8 @@ Test                                       Content
                                            whole
 ``test_rx_random_traffic``                 300 random segments of good, bad, runt, cut and stray
                                            frames with gaps and backpressure
-``test_rx_full_rate``                      back-to-back frames with no gaps and no backpressure
+``test_rx_full_rate``                      back-to-back frames with no gaps and no backpressure,
+                                           every grant at the shortest delay
 ``test_rx_oversize``                       a short ``MAX_LEN`` cuts long frames and discards their
                                            tails
 ``test_rx_max_len_writes_inside_frames``   ``MAX_LEN`` moved between 1,528 and 100 at random cycles

@@ -9,8 +9,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
+from axis_buffer import SHORTEST_DELAY, StartBuffer
 from axis_model import TUSER_BAD, TUSER_SOF, Beat, IngressModel, host_kind
-from tm_stream import StreamDriver, StreamFrame, StreamMonitor
+from tm_stream import StreamDriver, StreamFrame
 from tm_clock import start_clock
 
 CLOCK_NS = 3.2
@@ -33,7 +34,7 @@ async def start(dut, max_len=MAX_LEN, init=True):
     dut.cfg_enable.value = 1
     dut.cfg_max_len.value = max_len
     dut.rx_axis_tvalid.value = 0
-    dut.rx_start_grant.value = 1
+    dut.rx_start_grant.value = 0
     for prefix in ("htx", "itx"):
         getattr(dut, prefix + "_valid").value = 0
         getattr(dut, prefix + "_sof").value = 0
@@ -141,6 +142,18 @@ def random_segment(rng, max_bytes):
     return segment(rng, "good", rng.randint(14, max_bytes))
 
 
+def check_starts(buffer):
+    """Every grant used by a first beat or returned once, and no return
+    without a withdrawn first beat."""
+    dut = buffer.dut
+    dut._log.info("start handshake: %d requests, %d grants, %d cancels, %d returns" %
+                  (buffer.requests, len(buffer.grants), buffer.cancels, buffer.returns))
+    problems = buffer.check()
+    for line in problems:
+        dut._log.error(line)
+    assert not problems, "%d start handshake problems, first: %s" % (len(problems), problems[0])
+
+
 def check_ingress(dut, beats, monitor, reports, max_len):
     model = IngressModel(max_len)
     for beat in beats:
@@ -154,15 +167,16 @@ def check_ingress(dut, beats, monitor, reports, max_len):
     assert reports.sides == [frame.side for frame in model.frames], "start sideband differs"
     assert reports.ends == [(frame.status, len(frame.data)) for frame in model.frames], "end reports differ"
     assert reports.counts == model.counts, "counters %s, model %s" % (reports.counts, model.counts)
+    check_starts(monitor)
     return model
 
 
-async def run_ingress(dut, rng, count, max_bytes, gap_prob, ready_prob, max_len):
+async def run_ingress(dut, rng, count, max_bytes, gap_prob, ready_prob, max_len, longest=40):
     source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
     if gap_prob:
         source.set_pause_generator(pause_generator(rng, gap_prob))
     beats = BeatMonitor(dut)
-    monitor = StreamMonitor(dut, "rx", ready_prob=ready_prob, seed=rng.randrange(1 << 30))
+    monitor = StartBuffer(dut, ready_prob=ready_prob, seed=rng.randrange(1 << 30), longest=longest)
     reports = ReportMonitor(dut)
     for task in (beats, monitor, reports):
         cocotb.start_soon(task.run())
@@ -185,7 +199,7 @@ async def test_rx_first_cycle_after_reset(dut):
     rng = random.Random(11)
     source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
     beats = BeatMonitor(dut)
-    monitor = StreamMonitor(dut, "rx")
+    monitor = StartBuffer(dut)
     reports = ReportMonitor(dut)
     for task in (beats, monitor, reports):
         cocotb.start_soon(task.run())
@@ -206,9 +220,10 @@ async def test_rx_random_traffic(dut):
 
 @cocotb.test()
 async def test_rx_full_rate(dut):
-    """Back-to-back frames with no gaps and no backpressure."""
+    """Back-to-back frames with no gaps and no backpressure, every grant at
+    the shortest delay."""
     await start(dut)
-    await run_ingress(dut, random.Random(22), 150, 120, 0.0, 1.0, MAX_LEN)
+    await run_ingress(dut, random.Random(22), 150, 120, 0.0, 1.0, MAX_LEN, longest=SHORTEST_DELAY)
 
 
 @cocotb.test()
@@ -259,7 +274,7 @@ async def test_rx_max_len_writes_inside_frames(dut):
     source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
     source.set_pause_generator(pause_generator(rng, 0.15))
     beats = LimitBeatMonitor(dut)
-    monitor = StreamMonitor(dut, "rx", ready_prob=0.8, seed=rng.randrange(1 << 30))
+    monitor = StartBuffer(dut, ready_prob=0.8, seed=rng.randrange(1 << 30))
     reports = ReportMonitor(dut)
     for task in (beats, monitor, reports):
         cocotb.start_soon(task.run())
@@ -309,6 +324,7 @@ async def test_rx_max_len_writes_inside_frames(dut):
             straddled["lowered" if limit == values[0] else "raised"] += 1
     assert straddled["lowered"] > 20 and straddled["raised"] > 20, "too few frames with a write inside: %s" % straddled
     assert model.counts["oversize"] > 20 and model.counts["oversize"] < 280
+    check_starts(monitor)
 
 @cocotb.test()
 async def test_rx_reset_mid_frame(dut):
@@ -316,7 +332,7 @@ async def test_rx_reset_mid_frame(dut):
     await start(dut)
     rng = random.Random(24)
     beats = BeatMonitor(dut)
-    monitor = StreamMonitor(dut, "rx", ready_prob=0.8, seed=5)
+    monitor = StartBuffer(dut, ready_prob=0.8, seed=5)
     reports = ReportMonitor(dut)
     for task in (beats, monitor, reports):
         cocotb.start_soon(task.run())
@@ -326,7 +342,9 @@ async def test_rx_reset_mid_frame(dut):
     after = segment(rng, "good", 60)
     await source.send(first)
     await source.send(cut)
-    for _ in range(40):
+
+    # reset ten beats into the cut frame, whenever its grant came
+    while len(beats.beats) < len(first.tdata) // 4 + 10:
         await RisingEdge(dut.clk)
     dut.rst.value = 1
     await ClockCycles(dut.clk, 3)
@@ -341,6 +359,7 @@ async def test_rx_reset_mid_frame(dut):
     got = [(bytes(frame.data), frame.status) for frame in monitor.frames]
     assert got == [(bytes(first.tdata), 0), (bytes(after.tdata), 0)], \
         "frames %s" % [(len(data), status) for data, status in got]
+    check_starts(monitor)
 
 
 @cocotb.test()
@@ -349,7 +368,7 @@ async def test_rx_disable(dut):
     await start(dut)
     rng = random.Random(25)
     source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
-    monitor = StreamMonitor(dut, "rx")
+    monitor = StartBuffer(dut)
     cocotb.start_soon(monitor.run())
     await source.send(segment(rng, "good", 200))
     await ClockCycles(dut.clk, 10)
@@ -367,6 +386,7 @@ async def test_rx_disable(dut):
     await source.wait()
     await ClockCycles(dut.clk, 30)
     assert len(monitor.frames) == 2 and len(monitor.frames[1].data) == 40
+    check_starts(monitor)
 
 
 @cocotb.test()
@@ -375,7 +395,7 @@ async def test_rx_wait_for_init(dut):
     await start(dut, init=False)
     rng = random.Random(26)
     source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
-    monitor = StreamMonitor(dut, "rx")
+    monitor = StartBuffer(dut)
     beats = BeatMonitor(dut)
     cocotb.start_soon(monitor.run())
     cocotb.start_soon(beats.run())
@@ -386,6 +406,7 @@ async def test_rx_wait_for_init(dut):
     await source.wait()
     await ClockCycles(dut.clk, 20)
     assert len(monitor.frames) == 1 and len(monitor.frames[0].data) == 100
+    check_starts(monitor)
 
 
 @cocotb.test()
@@ -396,7 +417,7 @@ async def test_rx_sweep_inside_frame(dut):
     await start(dut)
     rng = random.Random(27)
     beats = BeatMonitor(dut)
-    monitor = StreamMonitor(dut, "rx")
+    monitor = StartBuffer(dut)
     cocotb.start_soon(beats.run())
     cocotb.start_soon(monitor.run())
     source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx_axis"), dut.clk, dut.rst)
@@ -426,6 +447,7 @@ async def test_rx_sweep_inside_frame(dut):
         assert len(monitor.frames) > frames
     assert not taken_low, "tready high in the first cycle without init_done at phases %s" % taken_low
     assert beats.ready_in_reset == 0, "tready high in %d cycles without init_done" % beats.ready_in_reset
+    check_starts(monitor)
 
 
 # -----------------------------------------------------------------------------
