@@ -1062,8 +1062,8 @@ failed there.
        taken while disabled or inside the sweep.
      - high
      - Fixed. A grant whose first beat was not taken is withdrawn at the
-       disable. The switch's late admission grant is then kept for the next
-       host frame (known issue).
+       disable. The switch's late admission grant was then kept for the
+       next host frame, which X1 of section 13 mends.
      - ``top_port_rules.test_host_disable_with_frame_waiting``,
        ``test_mode_write_with_host_frame_waiting``,
        ``supervision.test_host_mux_withdrawn``,
@@ -1135,3 +1135,162 @@ failed there.
      - low
      - Fixed. Each requester's source is hashed before the grant.
      - ``make synth-tm_hsr_engine``
+
+13. Faults found after the port-level repairs
+=============================================
+
+The repairs of section 12 were checked again at the ports of the top in the
+default and the 256-cell builds, with each withdrawal swept cycle by cycle
+around the start grant, and the bound checkers were read against the
+registers that the host may write while traffic flows (interface
+specification, section 4.3). The faults below were found there or in the
+integration of their fixes. Unless a row says otherwise, each test named was
+run on the RTL, checker or bench before its fix and failed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - X1
+     - A stream frame waiting at its first beat is withdrawn by a host
+       disable, an interlink disable or a mode write. A grant already in
+       the switch's registered request stages still arrived, and its
+       precharge stayed charged to the shared pool until the port's next
+       frame (75 cells for a raw host frame to three egresses). In DANP at
+       256 cells the rest of the 81-cell pool was below an interlink
+       frame's precharge, so ``s_il_tready`` never rose again.
+     - high
+     - Fixed. The ingress adapter cancels the request of a withdrawn first
+       beat and returns a grant that has reached it. The switch masks a
+       pick, charge or grant that meets the cancel and takes the returned
+       amount off the precharge, so the pool is whole within 4 cycles of
+       the withdrawal (interface section 3.3). No grant is kept for a later
+       frame.
+     - ``top_withdraw_ncell256.test_host_disable_around_grant``,
+       ``test_danp_interlink_after_disable``,
+       ``top_withdraw.test_host_disable_around_grant_reserved_pool``,
+       ``top_port_rules.test_interlink_disable_around_grant``,
+       ``test_mode_write_around_grant``,
+       ``test_host_disable_around_grant_with_supervision``,
+       ``switch.test_withdraw_every_stage``,
+       ``test_withdraw_both_streams``,
+       ``axis.test_rx_withdrawn_grant_returned``,
+       ``test_rx_no_request_while_owed``, and, written after the fix,
+       ``switch.test_withdraw_mix_offered_again``,
+       ``test_withdraw_mix_busy_pool``
+   * - X2
+     - Ring A fills the shared pool behind a stopped interlink, then
+       ``QUEUE`` of ring B, class 0, is written with a reservation of 60
+       cells. The switch checker bounded the committed cells by the pool in
+       every cycle, and a reservation raised above its queue's occupancy
+       adds to them at once, so ``a_pool_not_overdrawn`` stopped a legal
+       write although the block admitted nothing beyond the pool.
+     - medium
+     - Fixed in the checker. The committed cells are checked against the
+       pool at each ring admission (``a_pool_admit_within``) and each
+       precharge grant (``a_pool_precharge_within``), with the pool worked
+       out by the checker for the build and for DANP.
+     - ``top_registers.test_reserve_over_full_pool``,
+       ``test_queue_writes_amber``, ``test_queue_writes_basalt``,
+       ``test_queue_writes_cobalt``, ``test_queue_writes_dolomite``,
+       ``top_ncell256.test_reserve_over_full_pool``
+   * - X3
+     - ``MAX_LEN`` lowered while a top-class frame stored under the larger
+       value is queued or leaving. The egress checker took the bound of
+       ``a_top_class_starts`` from the current value, so a legal write
+       could stop it.
+     - low
+     - Fixed in the checker. The bound uses the largest ``MAX_LEN``
+       written since reset.
+     - None. Found by reading the checker, and no test places the write.
+   * - X4
+     - W15 of section 12 did not hold for ``top_dup_grid``,
+       ``top_ring_bursts`` and ``top_ncell256``. Their file lists did not
+       include ``dv/checkers/tm_top_chk.f``, so no bound checker ran in
+       those suites.
+     - medium
+     - Fixed. The three suites build every bound checker, and no assertion
+       fires in them. A model self-test fails when a top-level suite does
+       not list ``tm_top_chk.f`` or when that list misses a checker that
+       holds a ``bind``.
+     - ``dv/lib/test_suite_lists.py``:
+       ``test_every_top_suite_builds_the_checkers``,
+       ``test_checker_list_names_every_bound_checker``,
+       ``test_suite_without_checkers_is_found``,
+       ``test_unreadable_config_fails``; suites ``top_dup_grid``,
+       ``top_ring_bursts`` and ``top_ncell256``
+   * - X5
+     - ``CTRL`` 0x20 disables every port, the host egress takes its next
+       queued frame off the queue in the following cycle, and the mode is
+       written before that frame reaches the pins. The stream egress
+       adapters had no sweep input, so the frame started on ``m_host``
+       (or ``m_il``) after the accepted mode write, against interface
+       section 3.12.
+     - medium
+     - Fixed. From the cycle after the mode-change pulse until
+       initialization is done, each stream egress adapter takes a first
+       beat that was not offered before off its queue unsent, with the
+       rest of its frame, and a frame so dropped that ends good counts as
+       a tail drop of its class.
+     - ``axis.test_tx_host_sweep_positions``,
+       ``test_tx_interlink_sweep_positions``,
+       ``top_port_rules.test_mode_write_around_grant``, proofs
+       ``axis_tx_il`` and ``axis_tx_host``
+   * - X6
+     - ``MAX_LEN`` raised between a stream frame's start grant and its
+       first beat. The precharge was sized under the old value and the
+       frame's length limit taken from the new one, so a frame longer than
+       its precharge was let in and stalled inside itself behind a stopped
+       egress once the spare cells ran out.
+     - medium
+     - Fixed. A ``MAX_LEN`` write withdraws the request or grant of a
+       waiting first beat as in X1, and the frame asks again under the new
+       value. A frame whose grant is owed has its length limit lowered to a
+       smaller new value (top-level datasheet, section 3).
+     - ``top_registers.test_max_len_raised_at_grant``,
+       ``test_max_len_raised_at_host_grant``,
+       ``axis.test_rx_max_len_at_waiting_frame``,
+       ``test_rx_max_len_at_owed_frame``
+   * - X7
+     - Chained start bits on ``s_il`` or ``s_host``: a start bit inside a
+       frame that itself still owes its grant. The adapter counted one
+       owed grant, so the second grant was taken as stray and returned
+       while the switch wrote the last frame with it, and that frame's
+       precharge was given back.
+     - high
+     - Fixed. The adapter counts the grants owed, up to three, and each
+       grant pays the oldest frame that owes one.
+     - ``axis.test_rx_chained_start_bits``,
+       ``top_errors.test_stream_chained_start_bits``, proof ``axis_rx``
+   * - X8
+     - The full-size top with the withdrawal logic of X1 missed 312.5 MHz
+       by 137 ps from ``s_host_tvalid`` to the host adapter's held beat,
+       through the selects of a frame cut at a sweep.
+     - low
+     - Fixed. The held beat is loaded only when a beat is taken and a cut
+       is a flag beside it, ``tvalid`` reaches the drop of a withdrawn
+       beat through one gate, and the length sums are formed for each
+       byte count ahead of ``tlast``. Proved equivalent to the adapter
+       before the change.
+     - ``make synth-tm_hsr_engine``, ``make synth-tm_axis_rx``, ``axis``
+   * - X9
+     - The ingress tests of the ``axis`` bench held the start grant high
+       in every cycle, which no buffer does, so the adapter dropped and
+       returned a stray grant in almost every idle cycle and those tests
+       never checked the start handshake.
+     - low
+     - Fixed in the bench. A model of the buffer grants each request 3 to
+       40 cycles later, takes a first beat only with a held grant, and
+       checks that every grant is used or returned once (top-level
+       datasheet, section 8). An extra grant or a cancel that keeps its
+       grant, planted in the model, fails the tests.
+     - ``axis.test_rx_first_cycle_after_reset``,
+       ``test_rx_random_traffic``, ``test_rx_full_rate``,
+       ``test_rx_oversize``, ``test_rx_max_len_writes_inside_frames``,
+       ``test_rx_reset_mid_frame``, ``test_rx_disable``,
+       ``test_rx_wait_for_init``, ``test_rx_sweep_inside_frame``
