@@ -762,6 +762,42 @@ Test                                                 Stimulus and check
                                                      ``RX`` and ``BAD_PREAMBLE``
 ===================================================  =================================================================
 
+The suites ``top_withdraw`` (default build) and ``top_withdraw_ncell256``
+(256 cells) disable the host port while a host frame waits at its first
+beat, with the write's response placed cycle by cycle around the cycle in
+which that frame is taken. Every placement starts from reset. Three
+1,000-byte raw host frames (``port_mask`` 0x7, class 2) are sent to a
+stopped interlink whose class-2 queue is limited to 30 cells, so the second
+frame waits until ``m_il_tready`` is released 200 cycles after the first
+frame's last beat. A reference run with the host port left on gives the
+cycle in which the waiting frame is taken. Each placement then writes
+``CTRL`` with the host port off, so that the response lands at a chosen
+offset from that cycle.
+
+After each placement no host frame may start after the response, and
+``BUF_FREE`` must return to its reset value. In DANH the interlink is stopped
+again and ten 1,000-byte ring frames to ``OWN_MAC`` (16 cells each) are sent
+on ring A. The shared pool of the interface specification, section 4.5, must
+take floor(pool / 16) of them, which is 8 for a pool of 131 cells, and
+``TAIL_DROP`` of the interlink, class 0, must count the rest. In DANP a
+60-byte interlink frame is offered with the host port still off, and its
+first beat must be taken within 100 cycles. The host port is then enabled
+again, and the node model checks every frame and counter of the placement.
+Each test writes a table of its placements to its build folder.
+
+Their tests and placements (response cycle less take cycle) are listed
+below.
+
+=========================  ================================================  =========================================
+Suite                      Test                                              Placements
+=========================  ================================================  =========================================
+``top_withdraw_ncell256``  ``test_host_disable_around_grant``                -12 to +3, DANH, pool 131 cells
+``top_withdraw_ncell256``  ``test_danp_interlink_after_disable``             -6 to +1, DANP, pool 81 cells
+``top_withdraw``           ``test_host_disable_around_grant_reserved_pool``  -10 and -6 to +1, DANH, class-7
+                                                                             reservation of the host egress
+                                                                             1,740 cells, pool 131 cells
+=========================  ================================================  =========================================
+
 ``m_host`` has no sustained-rate test. It receives both copies of every PTP
 and supervision frame, which at ring line rate come at twice the ring's frame
 rate, more than its four bytes a cycle can carry for any frame above 40 bytes,
@@ -774,12 +810,13 @@ and the interface specification sets no rate for it.
 -----------------
 
 The table lists every cocotb test of every suite in ``dv/tests``, in the
-order of the suite's files, except the two suites of section 4.3. The stimulus and check of each test of a unit
+order of the suite's files. The stimulus and check of each test of a unit
 suite are given in the verification section of the unit's datasheet, with
 the ``axis`` and ``top_smoke`` suites in the Top level and stream adapters
-datasheet. Those of ``top_servo``, ``top_servo_faults`` and ``top_ptp_modes``
-are given in the README of the suite, and those of ``top_node_table``,
-``top_mode_faults`` and ``top_release3_gaps`` in section 3. The other
+datasheet. Those of ``top_servo``, ``top_servo_faults`` and
+``top_ptp_modes`` are given in the README of the suite, and those of
+``top_node_table``, ``top_mode_faults``, ``top_release3_gaps``,
+``top_withdraw`` and ``top_withdraw_ncell256`` in section 3. The other
 top-level tests are named in section 3 where they place a cover point or a
 rule of their own, and are described by their docstrings otherwise.
 
@@ -794,357 +831,360 @@ crossover, and checks that each measures its link to the other in every mix
 of one-step and two-step answers and that dropped, doubled and
 misaddressed answers each cost the initiator one measurement.
 
-The ``top_ncell256`` suite builds the top with 256 cells (``TM_NCELL=256``
-and ``TM_CELL_W=8``) and exports ``TM_NCELL``, from which the switch and node
-models take the build's cell count and reset reservations. The ring inputs
-of ``top_ring_bursts`` place each Start a chosen number of bytes after the
-frame before, so they send deficit idle count bursts with every Start in
-lane 0 and bursts with 12-byte gaps whose Starts fall in any lane.
+The ``top_ncell256`` and ``top_withdraw_ncell256`` suites build the top with
+256 cells (``TM_NCELL=256`` and ``TM_CELL_W=8``) and export ``TM_NCELL``,
+from which the switch and node models take the build's cell count and reset
+reservations. The ring inputs of ``top_ring_bursts`` place each Start a
+chosen number of bytes after the frame before, so they send deficit idle
+count bursts with every Start in lane 0 and bursts with 12-byte gaps whose
+Starts fall in any lane.
 
-======================  =====  ==============================================================================
-Suite                   Tests  Names
-======================  =====  ==============================================================================
-``axis``                19     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
-                               ``test_rx_full_rate``, ``test_rx_oversize``,
-                               ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
-                               ``test_rx_disable``, ``test_rx_wait_for_init``, ``test_tx_host_random``,
-                               ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
-                               ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
-                               ``test_rx_no_request_while_owed``, ``test_tx_host_sweep_positions``,
-                               ``test_tx_interlink_sweep_positions``,
-                               ``test_rx_max_len_at_waiting_frame``,
-                               ``test_rx_max_len_at_owed_frame``, ``test_rx_chained_start_bits``
-``dup_smoke``           4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
-                               ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
-``dup_table``           44     ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
-                               ``ring_copies_against_held_frames``, ``generation_skips_open_deferral``,
-                               ``sweep_with_deferrals_open``, ``sweep_with_record_owed``,
-                               ``deferral_after_sweep_while_old_waits``, ``reset_with_deferrals_open``,
-                               ``final_lookups_both_rings``, ``final_lookups_around_sweep``,
-                               ``ring_copy_forwarded_after_dropping_fate``, ``stash_eviction_order``,
-                               ``scrub_walk_keeps_stash``, ``interlink_new_then_ring_copies``,
-                               ``interlink_duplicate_of_committed_copy``,
-                               ``interlink_deferred_then_dropped``, ``interlink_deferred_then_sent``,
-                               ``interlink_and_ring_stale``, ``interlink_waits_for_both_ring_copies``,
-                               ``ring_copy_behind_deferred_interlink``, ``stale_copy_never_waited_on``,
-                               ``sparse_source_every_40000``, ``skew_time_zero_disables_restart``,
-                               ``sweep_start_in_traffic``, ``sweep_start_with_request_waiting``,
-                               ``many_sources_no_eviction``, ``churn_hot_sets``, ``random_traffic``,
-                               ``same_cycle_copies``, ``skew_63_64_early_corrupt``, ``skew_beyond_window``,
-                               ``sequence_wrap``, ``corrupt_sequence_ahead``, ``suppression_list``,
-                               ``mark_returns_late``, ``fate_races_lookup``, ``reset_in_traffic``,
-                               ``aging_with_live_traffic``, ``churn_by_aging``, ``danp_final_line_rate``,
-                               ``danp_final_with_scrub``, ``grid_sources_line_rate``,
-                               ``field_layouts_no_eviction``, ``nibble_fields_no_eviction``
-``frame_edit``          10     ``test_ring_every_mode``, ``test_interlink_every_mode``,
-                               ``test_host_every_mode``, ``test_backpressure``, ``test_ring_no_underrun``,
-                               ``test_short_trailer_frames``, ``test_reset_mid_frame``,
-                               ``test_timestamps_follow_frames``, ``test_end_inside_tag``,
-                               ``test_stream_frame_rate``
-``fwd``                 34     ``test_ring_traffic``, ``test_ptp_copies``, ``test_interlink_mark``,
-                               ``test_first_copy_corrupted``, ``test_runt_after_lookup``,
-                               ``test_same_cycle``, ``test_host_frames``, ``test_config_changes``,
-                               ``test_backpressure``, ``test_len_from_lsdu``,
-                               ``test_max_len_writes_inside_frames``, ``test_length_error_timing``,
-                               ``test_reset_mid_traffic``, ``test_interlink_supervision``,
-                               ``test_danp_lan_frames``, ``test_danp_local_frames``,
-                               ``test_danp_interlink_and_host``, ``test_redbox_san_ring``,
-                               ``test_redbox_prp_ring``, ``test_quadbox_ring``,
-                               ``test_redbox_prp_interlink``, ``test_quadbox_interlink``,
-                               ``test_host_and_supervision_every_mode``, ``test_stale_every_mode``,
-                               ``test_danp_line_rate``, ``test_danp_line_rate_slow_table``,
-                               ``test_danp_lookups_behind_held_requests``, ``test_danp_tail_drop_final``,
-                               ``test_interlink_deferrals_every_order``,
-                               ``test_interlink_deferrals_on_ring_copies``,
-                               ``test_deferrals_across_sweep_and_reset``, ``test_reset_mid_modes``,
-                               ``test_random_every_mode``, ``test_peer_delay_address``
-``host_regs``           28     ``test_first_cycle_after_reset``, ``test_reset_values``,
-                               ``test_random_access``, ``test_write_and_read_together``, ``test_counters``,
-                               ``test_counters_while_counting``, ``test_counter_high_half``,
-                               ``test_interrupts``, ``test_timestamp_fifo``, ``test_phc_access``,
-                               ``test_config_outputs``, ``test_reset_mid_traffic``,
-                               ``test_event_wins_over_clear``, ``test_length_error_counter``,
-                               ``test_buf_free``, ``test_c_header``, ``test_timestamp_bits_cleared``,
-                               ``test_capture_reads``, ``test_capture_empty_reads_zero``,
-                               ``test_peer_delay_status``, ``test_peer_delay_restart``,
-                               ``test_interrupt_bits_5_to_9``, ``test_ctrl_rule_and_mode_sweep``,
-                               ``test_prp_cfg_and_skew_time``, ``test_clock_writes_while_servo_active``,
-                               ``test_release3_counters``, ``test_interrupt_bits_10_to_14``,
-                               ``test_unit_register_reads_and_writes``
-``host_regs_ncell256``  3      ``test_reset_values_small_buffer``, ``test_buf_free_small_buffer``,
-                               ``test_c_header_small_buffer``
-``mac_rx``              8      ``lanes_and_sizes``, ``runts_and_oversize``, ``errors_mid_frame``,
-                               ``random_traffic``, ``max_len_writes_inside_frames``, ``timestamps``,
-                               ``reset_mid_frame``, ``cocotbext_source``
-``mac_tx``              10     ``lengths_and_gaps``, ``timestamp_second_carry``, ``stomp_and_status``,
-                               ``latency_and_backpressure``, ``underrun_defence``, ``reset_and_disable``,
-                               ``disable_start_hold``, ``cocotbext_sink``, ``underrun_every_position``,
-                               ``sweep_ends_start_hold``
-``parser``              5      ``test_tag_combinations``, ``test_short_frames``,
-                               ``test_random_backpressure``, ``test_reset_mid_frame``, ``test_trailers``
-``pdelay``              14     ``test_responder_two_step``, ``test_responder_one_step``,
-                               ``test_responder_busy_and_ignored``, ``test_initiator_two_step_depths``,
-                               ``test_initiator_one_step``, ``test_initiator_timing``,
-                               ``test_initiator_lost_double_foreign``, ``test_initiator_lost_after_sample``,
-                               ``test_initiator_bounds``, ``test_initiator_restarts``,
-                               ``test_reset_mid_exchange``, ``test_initiator_delay_bounds_exact``,
-                               ``test_arithmetic_latency``, ``test_responder_abandon``
-``peer_loop``           2      ``test_partners_measure_the_loop``, ``test_partner_faults``
-``phc``                 14     ``nominal_count``, ``addend_trims``, ``set_and_second_wrap``,
-                               ``set_exact_cycle``, ``steps``, ``reset_mid_run``, ``pps_counted_seconds``,
-                               ``pps_set_and_step``, ``pps_widths_and_gate``, ``pps_reset_mid_pulse``,
-                               ``capture_random_phase``, ``capture_full_and_overflow``,
-                               ``capture_same_cycle_and_reset``, ``servo_ports``
-``ram``                 3      ``random_access``, ``colliding_access``, ``synchronizer``
-``servo``               24     ``receiver_tags_and_steps``, ``receiver_rejects``, ``sample_range``,
-                               ``vote_outcomes``, ``cold_start_whole_seconds``, ``whole_second_locked``,
-                               ``whole_second_holdover``, ``whole_second_no_majority``, ``lone_ring_locked``,
-                               ``lone_ring_holdover``, ``step_and_pi``, ``step_stamp_window``,
-                               ``burst_of_rounds``, ``state_transitions``, ``holdover_addend_clamps``,
-                               ``miss_limit_floor``, ``follow_up_loss_locked``, ``disable_mid_run``,
-                               ``disable_before_take``, ``reset_mid_round_and_holdover``, ``random_rounds``,
-                               ``register_access``, ``disable_while_locking``, ``disable_at_step_request``
-``supervision``         23     ``test_registers_first_cycle``, ``test_reset_mid_sweep``,
-                               ``test_own_frames_every_mode``, ``test_proxy_frames``, ``test_node_learning``,
-                               ``test_set_full``, ``test_learn_rules``, ``test_learn_collision``,
-                               ``test_line_rate_with_learning``, ``test_learn_worst_case``,
-                               ``test_learn_merge``, ``test_learn_cleared``, ``test_aging_and_forget``,
-                               ``test_one_path_and_ring_break``, ``test_break_in_every_visit``,
-                               ``test_own_frame_records``, ``test_time_and_window``, ``test_host_mux_turns``,
-                               ``test_host_mux_turn_after_supervision``, ``test_host_mux_host_disabled``,
-                               ``test_short_settings``, ``test_proxy_walk_pace``, ``test_host_mux_withdrawn``
-``switch``              54     ``test_basic_paths``, ``test_random_all_ports``,
-                               ``test_init_then_first_cycle_frames``, ``test_latency_figures``,
-                               ``test_finding1_line_rate_busy_egress``,
-                               ``test_finding6_top_class_behind_lower``,
-                               ``test_finding11_interlink_full_rate``,
-                               ``test_finding12_ptp_prefix_cut_through``, ``test_strict_and_drr_shares``,
-                               ``test_tail_drop_and_top_reservation``, ``test_holds_settled_early_and_late``,
-                               ``test_reset_mid_traffic``, ``test_interlink_held_by_saturated_rings``,
-                               ``test_stream_past_small_class_limit``,
-                               ``test_stream_first_beat_held_outside``, ``test_charge_cut_and_bypass``,
-                               ``test_charge_admission``, ``test_charge_timing``,
-                               ``test_drr_deficit_carried``, ``test_stream_runts``,
-                               ``test_ring_reserve_used_up``, ``test_host_class_beside_backed_up_class``,
-                               ``test_raw_host_frame_beside_backed_up_ring``,
-                               ``test_local_first_beat_withdrawn``, ``test_bypass_back_to_back_min_gap``,
-                               ``test_bypass_burst_faster_than_egress``, ``test_bypass_trains_from_reset``,
-                               ``test_mode_flush_every_egress``, ``test_mode_flush_idle``,
-                               ``test_disabled_ports_discard_queued_frames``,
-                               ``test_lan_decision_after_end``, ``test_lan_late_decision_with_bad_ends``,
-                               ``test_interlink_decisions_held``, ``test_lan_min_frames_line_rate``,
-                               ``test_host_copies_held``, ``test_stream_egress_queued_rate``,
-                               ``test_stream_egress_line_rate_duplicates``,
-                               ``test_tc_sync_then_follow_at_minimum_gap``, ``test_tc_follow_without_sync``,
-                               ``test_tc_bad_sync_then_follow``, ``test_tc_full_table_replacement``,
-                               ``test_tc_aging``, ``test_tc_taken_entry_kept_until_read``,
-                               ``test_tc_enable_cleared_between``,
-                               ``test_tc_stream_follow_ups_not_looked_up``, ``test_tc_local_sideband``,
-                               ``test_tc_ptp_frames_not_delayed``, ``test_tc_follow_chained_on_bypass``,
-                               ``test_seq_grant_after_discard``, ``test_seq_head_cell_reused_at_ring_a``,
-                               ``test_withdraw_every_stage``, ``test_withdraw_both_streams``,
-                               ``test_withdraw_mix_offered_again``, ``test_withdraw_mix_busy_pool``
-``switch_ncell256``     3      ``test_reset_values_admit_every_stream``,
-                               ``test_reset_values_longest_frames``, ``test_reset_values_store_ring``
-``tc_edit``             8      ``test_one_step_sync``, ``test_two_step_fill_and_follow``,
-                               ``test_local_pdelay_resp``, ``test_saturation``,
-                               ``test_other_kinds_untouched``, ``test_back_to_back_mix``,
-                               ``test_stomped_frames``, ``test_disabled_mac``
-``top_charge``          8      ``test_lsdu_one_cell_short``, ``test_lsdu_short_within_cells``,
-                               ``test_lsdu_too_large``, ``test_lsdu_zero``, ``test_buf_free_register``,
-                               ``test_host_top_class_past_backlog``,
-                               ``test_raw_host_frame_beside_backed_up_ring``,
-                               ``test_interlink_held_at_first_beat``
-``top_cover``           1      ``test_tail_drop_every_class``
-``top_danp``            10     ``test_trailer_size_off_by_one``, ``test_line_rate_with_skew``,
-                               ``test_line_rate_through_aging_walk``,
-                               ``test_line_rate_through_aging_walk_long``,
-                               ``test_sparse_source_and_late_copy``, ``test_skew_counted_at_frame_ends``,
-                               ``test_swapped_lan_identifiers``, ``test_trailer_forms``,
-                               ``test_ptp_to_host_only``, ``test_random_mix``
-``top_dup_grid``        4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
-                               ``test_field_layouts``, ``test_random_field_layouts``
-``top_errors``          9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
-                               ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
-                               ``test_stream_oversize_and_bad_frame_bit``, ``test_reset_mid_traffic``,
-                               ``test_reset_cuts_interlink_frame``, ``test_register_reset_and_access``,
-                               ``test_stream_chained_start_bits``
-``top_forwarding``      10     ``test_ring_to_ring_and_interlink``, ``test_same_cycle_copies``,
-                               ``test_skew_window``, ``test_sequence_wrap_in_window``,
-                               ``test_early_copy_corrupted``, ``test_flipped_sequence_bit``,
-                               ``test_interlink_tagging_and_return``, ``test_host_raw_and_redundant``,
-                               ``test_numbers_rise_past_top_class``, ``test_ptp_host_copies``
-``top_load``            2      ``test_sustained_line_rate``, ``test_ring_rate_to_interlink``
-``top_mix``             2      ``test_random_mix``, ``test_random_soak``
-``top_mode_faults``     15     ``test_danp_trailer_edges``, ``test_interlink_lookup_edges``,
-                               ``test_second_interlink_frame_while_held``,
-                               ``test_silent_side_returns_with_old_numbers``,
-                               ``test_prp_redbox_netid_zero_and_lan_identifiers``,
-                               ``test_interlink_held_off_under_ring_traffic``,
-                               ``test_mode_writes_ignored_under_traffic``,
-                               ``test_mode_change_with_frames_in_flight``, ``test_danp_tagged_lan_frames``,
-                               ``test_held_interlink_frame_ring_copy_fails``,
-                               ``test_danp_own_frames_looped_back``, ``test_interlink_and_ring_copy_race``,
-                               ``test_redbox_unicasts_known_and_unknown``,
-                               ``test_frames_behind_held_interlink_frame``,
-                               ``test_trailer_edits_under_backpressure``
-``top_mode_load``       2      ``test_line_rate_with_skew``, ``test_danp_delivery_delay``
-``top_modes``           13     ``test_mode_write_rule``, ``test_mode_change_with_traffic``,
-                               ``test_san_redbox_ring``, ``test_stale_and_skew_time``,
-                               ``test_reset_mid_traffic_danp``, ``test_redbox_cut_through_latency``,
-                               ``test_prp_redbox``, ``test_quadbox``,
-                               ``test_prp_redbox_sparse_interlink_source``, ``test_random_mix_in_mode``,
-                               ``test_sweep_holds_ports``, ``test_quadbox_interlink_verdicts``,
-                               ``test_quadbox_flipped_sequence_bit``
-``top_ncell256``        3      ``test_stream_frames_at_reset_values``, ``test_buf_free``,
-                               ``test_reserve_over_full_pool``
-``top_node_table``      13     ``test_break_interrupt_once_until_healed``, ``test_margin_and_forget_edges``,
-                               ``test_full_table_and_mode_change``, ``test_learn_overflow_at_full_rate``,
-                               ``test_short_frames_learn_accounting``, ``test_reads_while_sweep_runs``,
-                               ``test_walk_behind_output``, ``test_spoiled_copies_leave_a_path_stale``,
-                               ``test_control_bits_during_break``,
-                               ``test_own_frames_with_host_port_disabled``, ``test_own_record_margin``,
-                               ``test_break_time_below_margin``, ``test_counter_events_together``
-``top_pdelay``          17     ``test_delay_and_ratio``, ``test_bounds_reject_samples``,
-                               ``test_request_acceptance``, ``test_response_lost``, ``test_follow_up_lost``,
-                               ``test_double_answer``, ``test_answer_for_another_port``,
-                               ``test_request_while_busy``, ``test_loss_limit_restart``,
-                               ``test_neighbour_latency_change``, ``test_neighbour_clock_set``,
-                               ``test_step_during_turnaround``, ``test_cable_change``,
-                               ``test_latency_write_restarts``, ``test_top_class_with_pdelay_due``,
-                               ``test_reset_mid_exchange``, ``test_frames_decoded_by_tshark``
-``top_phc``             16     ``test_pps_nominal_widths``, ``test_pps_follows_timestamps``,
-                               ``test_pps_trimmed_addend``, ``test_addend_write_against_timestamps``,
-                               ``test_pps_across_step_and_set``, ``test_pps_gate``,
-                               ``test_pps_restart_while_high``, ``test_pps_random_operations``,
-                               ``test_capture_random_phases``, ``test_capture_overflow``,
-                               ``test_capture_irq_level``, ``test_capture_same_cycle``,
-                               ``test_capture_with_frac_reads``, ``test_capture_full_fifo_and_pop``,
-                               ``test_overflow_bit_against_clear``, ``test_reset_mid_pulse_with_events``
-``top_port_rules``      11     ``test_pps_pulse_with_gate_open``,
-                               ``test_stalled_interlink_beat_across_mode_write``,
-                               ``test_cut_through_frame_across_mode_write``,
-                               ``test_tagged_frames_to_the_peer_delay_address``,
-                               ``test_disable_across_cut_through_end``,
-                               ``test_host_disable_with_frame_waiting``,
-                               ``test_mode_write_with_host_frame_waiting``,
-                               ``test_mode_write_during_interlink_frame``,
-                               ``test_interlink_disable_around_grant``,
-                               ``test_mode_write_around_grant``,
-                               ``test_host_disable_around_grant_with_supervision``
-``top_ptp_modes``       6      ``test_transparent_clock_and_peer_delay``,
-                               ``test_mode_change_sweeps_residence_tables``,
-                               ``test_peer_delay_through_mode_changes``,
-                               ``test_interlink_peer_delay_frames``,
-                               ``test_servo_both_paths_and_follow_up_loss``,
-                               ``test_servo_through_mode_changes``
-``top_quadbox_pair``    10     ``test_line_rate_both_ways``, ``test_long_transit_injection``,
-                               ``test_half_down``, ``test_cut_through_latency``, ``test_reset_each_half``,
-                               ``test_supervision_both_halves``, ``test_top_class_behind_saturation``,
-                               ``test_interlink_deferrals_at_line_rate``,
-                               ``test_interlink_held_out_of_order``,
-                               ``test_interlink_held_out_of_order_long_copy_bad``
-``top_redbox_pair``     9      ``test_line_rate_both_ways``, ``test_long_transit_injection``,
-                               ``test_one_lan_down``, ``test_swapped_lan_identifiers``,
-                               ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
-                               ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
-                               ``test_top_class_behind_saturation``
-``top_registers``       15     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
-                               ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
-                               ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
-                               ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``,
-                               ``test_reserve_over_full_pool``, ``test_queue_writes_amber``,
-                               ``test_queue_writes_basalt``, ``test_queue_writes_cobalt``,
-                               ``test_queue_writes_dolomite``, ``test_max_len_raised_at_grant``,
-                               ``test_max_len_raised_at_host_grant``
-``top_regmap``          11     ``test_version_and_id``, ``test_reset_values``, ``test_writable_masks``,
-                               ``test_read_only_and_holes``, ``test_irq_capture_bits``,
-                               ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
-                               ``test_ctrl_mode_rule``, ``test_miss_limit_reads_at_least_two``,
-                               ``test_clock_writes_while_servo_runs``, ``test_c_header``
-``top_release3_gaps``   8      ``test_ring_break_locked_without_pps``,
-                               ``test_servo_locked_under_skewed_line_rate``, ``test_full_table_ring_break``,
-                               ``test_danp_untagged_grandmaster``, ``test_mixed_sizes_skew_and_wrap``,
-                               ``test_mode_change_under_traffic_restart``,
-                               ``test_queued_interlink_frames_held_through_sweep``,
-                               ``test_start_beat_in_the_rest_of_a_cut_frame``
-``top_review``          12     ``test_small_limit_class_streams_flow``,
-                               ``test_host_top_class_keeps_ring_reservation``,
-                               ``test_host_top_class_passes_backed_up_class``,
-                               ``test_host_top_class_waits_for_pool``, ``test_queue_writes_under_traffic``,
-                               ``test_stream_grant_races_ring_admission``,
-                               ``test_ring_to_interlink_latency_colliding_decisions``,
-                               ``test_held_copy_settled_at_each_offset``, ``test_bypass_meets_local_frame``,
-                               ``test_max_len_writes_inside_frames``,
-                               ``test_short_lsdu_same_outcome_any_decision_time``,
-                               ``test_short_stream_frames_back_to_back``
-``top_ring_bursts``     4      ``test_deficit_idle_burst_lane0``, ``test_exact_gap_burst``,
-                               ``test_random_lane_mix``, ``test_first_trains_after_reset``
-``top_servo``           26     ``test_lock_cold_start_three_sources``,
-                               ``test_lock_cold_start_pps_and_one_ring``, ``test_lock_with_ring_b_disabled``,
-                               ``test_lock_from_rate_error_one_step``, ``test_ring_break``,
-                               ``test_grandmaster_loss``, ``test_holdover_limit_stops_pps``,
-                               ``test_follow_up_loss``, ``test_bad_sources``,
-                               ``test_ring_a_second_off_while_locked``,
-                               ``test_rings_a_second_apart_while_locking``,
-                               ``test_holdover_second_off_on_return``,
-                               ``test_one_second_step_alike_on_both_rings``,
-                               ``test_follow_up_loss_with_ring_b_off``,
-                               ``test_follow_up_loss_with_ring_b_off_without_pps``,
-                               ``test_grandmaster_step_on_one_ring``, ``test_grandmaster_step``,
-                               ``test_disable_and_host_writes``, ``test_reset_mid_round_and_in_holdover``,
-                               ``test_pps_only``, ``test_receiver_rules``,
-                               ``test_disable_just_after_a_close``, ``test_disable_while_step_due``,
-                               ``test_locking_falls_back_to_free_run``, ``test_pps_age_and_step``,
-                               ``test_sample_just_after_a_step``
-``top_servo_faults``    25     ``test_ring_a_drifts_slowly``, ``test_two_sources_split``,
-                               ``test_two_sources_collude``, ``test_ring_a_flaps_every_round``,
-                               ``test_follow_up_loss_with_ring_b_silent``, ``test_lone_ring_b_off_in_phase``,
-                               ``test_grandmaster_returns_with_other_times``,
-                               ``test_pps_pulse_completes_across_holdover_limit``,
-                               ``test_servo_writes_mid_lock``, ``test_reset_in_holdover_during_a_pulse``,
-                               ``test_lone_ring_seconds_stand``, ``test_both_rings_wrong_seconds``,
-                               ``test_sync_just_after_a_step``, ``test_babbling_ring_a``,
-                               ``test_syncs_stamped_before_a_servo_step``,
-                               ``test_sync_stamped_just_after_a_servo_step``,
-                               ``test_rounds_queued_behind_a_servo_step``,
-                               ``test_burst_of_nine_one_step_syncs``, ``test_burst_of_ten_one_step_syncs``,
-                               ``test_untagged_syncs_on_ring_b``,
-                               ``test_sync_start_lanes_around_a_servo_step``,
-                               ``test_disable_while_step_due_in_free_run``,
-                               ``test_disable_while_step_due_in_locking``,
-                               ``test_disable_while_step_due_in_locked``, ``test_disable_after_a_servo_step``
-``top_smoke``           8      ``test_registers_after_reset``, ``test_ring_to_ring_and_interlink``,
-                               ``test_interlink_to_rings``, ``test_pps_with_gate_open``,
-                               ``test_il_beat_held_in_sweep``, ``test_ring_frame_ends_in_sweep``,
-                               ``test_il_ready_at_mode_write``, ``test_host_grant_withdrawn``
-``top_supervision``     21     ``test_frames_every_mode``, ``test_proxy_frames_both_redbox_modes``,
-                               ``test_table_full``, ``test_aging_and_return``, ``test_malformed_frames``,
-                               ``test_ring_break_flags_affected_nodes``, ``test_ring_break_own_frames_only``,
-                               ``test_line_rate_updates``, ``test_learning_at_full_load``,
-                               ``test_reset_mid_sweep``, ``test_mode_change_clears_table``,
-                               ``test_host_and_supervision_take_turns``, ``test_learn_rules``,
-                               ``test_danp_lan_down``, ``test_proxy_frame_returns_around_ring``,
-                               ``test_proxy_frames_of_this_node_keep_own_record``,
-                               ``test_departure_not_flagged``, ``test_random_epochs``,
-                               ``test_reset_while_frame_multiplexed``, ``test_offer_across_mode_change``,
-                               ``test_offer_at_interlink_disable``
-``top_targets``         4      ``test_cut_through_latency``, ``test_top_class_behind_saturation``,
-                               ``test_line_rate_no_loss``, ``test_deficit_idle_burst``
-``top_tc``              18     ``test_correction_both_directions``, ``test_one_step_sync_start_lanes``,
-                               ``test_correction_under_load``, ``test_cut_through_across_second``,
-                               ``test_step_during_residence``, ``test_follow_up_minimum_gap``,
-                               ``test_bad_sync_then_follow_up``, ``test_follow_up_without_sync``,
-                               ``test_unfollowed_sync_ages_out``, ``test_full_table_replacement``,
-                               ``test_host_and_interlink_ptp_unchanged``,
-                               ``test_tc_ctrl_between_sync_and_follow_up``, ``test_correction_saturation``,
-                               ``test_reset_in_mid_traffic``, ``test_cables_of_different_length``,
-                               ``test_asymmetry_write_at_the_correction_field``,
-                               ``test_receive_latency_write_at_the_start``,
-                               ``test_transmit_latency_write_at_the_start``
-``top_thesis``          2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
-total                   625
-======================  =====  ==============================================================================
+=========================  =====  ==============================================================================
+Suite                      Tests  Names
+=========================  =====  ==============================================================================
+``axis``                   19     ``test_rx_first_cycle_after_reset``, ``test_rx_random_traffic``,
+                                  ``test_rx_full_rate``, ``test_rx_oversize``,
+                                  ``test_rx_max_len_writes_inside_frames``, ``test_rx_reset_mid_frame``,
+                                  ``test_rx_disable``, ``test_rx_wait_for_init``,
+                                  ``test_rx_sweep_inside_frame``, ``test_rx_withdrawn_grant_returned``,
+                                  ``test_rx_no_request_while_owed``, ``test_tx_host_random``,
+                                  ``test_tx_interlink_random``, ``test_tx_reset_mid_frame``,
+                                  ``test_tx_host_sweep_positions``, ``test_tx_interlink_sweep_positions``,
+                                  ``test_rx_max_len_at_waiting_frame``, ``test_rx_max_len_at_owed_frame``,
+                                  ``test_rx_chained_start_bits``
+``dup_smoke``              4      ``own_port_repeat_before_commit``, ``verdict_bound_older_first_with_marks``,
+                                  ``own_port_repeat_after_failed_fate``, ``verdict_bound_fast_fates``
+``dup_table``              44     ``many_sources_no_eviction``, ``grid_sources_line_rate``,
+                                  ``field_layouts_no_eviction``, ``nibble_fields_no_eviction``,
+                                  ``churn_hot_sets``, ``random_traffic``, ``same_cycle_copies``,
+                                  ``skew_63_64_early_corrupt``, ``skew_beyond_window``, ``sequence_wrap``,
+                                  ``corrupt_sequence_ahead``, ``suppression_list``, ``mark_returns_late``,
+                                  ``fate_races_lookup``, ``reset_in_traffic``, ``aging_with_live_traffic``,
+                                  ``churn_by_aging``, ``danp_final_line_rate``, ``danp_final_with_scrub``,
+                                  ``stash_eviction_order``, ``scrub_walk_keeps_stash``,
+                                  ``interlink_new_then_ring_copies``, ``interlink_duplicate_of_committed_copy``,
+                                  ``interlink_deferred_then_dropped``, ``interlink_deferred_then_sent``,
+                                  ``interlink_and_ring_stale``, ``interlink_waits_for_both_ring_copies``,
+                                  ``ring_copy_behind_deferred_interlink``, ``stale_copy_never_waited_on``,
+                                  ``sparse_source_every_40000``, ``skew_time_zero_disables_restart``,
+                                  ``sweep_start_in_traffic``, ``sweep_start_with_request_waiting``,
+                                  ``deferrals_settled_in_every_order``, ``same_number_twice_from_interlink``,
+                                  ``ring_copies_against_held_frames``, ``generation_skips_open_deferral``,
+                                  ``sweep_with_deferrals_open``, ``sweep_with_record_owed``,
+                                  ``deferral_after_sweep_while_old_waits``, ``reset_with_deferrals_open``,
+                                  ``final_lookups_both_rings``, ``final_lookups_around_sweep``,
+                                  ``ring_copy_forwarded_after_dropping_fate``
+``frame_edit``             10     ``test_ring_every_mode``, ``test_interlink_every_mode``,
+                                  ``test_host_every_mode``, ``test_backpressure``, ``test_ring_no_underrun``,
+                                  ``test_short_trailer_frames``, ``test_reset_mid_frame``,
+                                  ``test_timestamps_follow_frames``, ``test_end_inside_tag``,
+                                  ``test_stream_frame_rate``
+``fwd``                    34     ``test_ring_traffic``, ``test_ptp_copies``, ``test_interlink_mark``,
+                                  ``test_first_copy_corrupted``, ``test_runt_after_lookup``,
+                                  ``test_same_cycle``, ``test_host_frames``, ``test_config_changes``,
+                                  ``test_backpressure``, ``test_len_from_lsdu``,
+                                  ``test_max_len_writes_inside_frames``, ``test_length_error_timing``,
+                                  ``test_reset_mid_traffic``, ``test_interlink_supervision``,
+                                  ``test_danp_lan_frames``, ``test_danp_local_frames``,
+                                  ``test_danp_interlink_and_host``, ``test_redbox_san_ring``,
+                                  ``test_redbox_prp_ring``, ``test_quadbox_ring``, ``test_peer_delay_address``,
+                                  ``test_redbox_prp_interlink``, ``test_quadbox_interlink``,
+                                  ``test_host_and_supervision_every_mode``, ``test_stale_every_mode``,
+                                  ``test_danp_line_rate``, ``test_danp_line_rate_slow_table``,
+                                  ``test_danp_lookups_behind_held_requests``, ``test_danp_tail_drop_final``,
+                                  ``test_interlink_deferrals_every_order``,
+                                  ``test_interlink_deferrals_on_ring_copies``,
+                                  ``test_deferrals_across_sweep_and_reset``, ``test_reset_mid_modes``,
+                                  ``test_random_every_mode``
+``host_regs``              28     ``test_first_cycle_after_reset``, ``test_reset_values``,
+                                  ``test_random_access``, ``test_write_and_read_together``, ``test_counters``,
+                                  ``test_counters_while_counting``, ``test_counter_high_half``,
+                                  ``test_interrupts``, ``test_timestamp_fifo``, ``test_phc_access``,
+                                  ``test_config_outputs``, ``test_reset_mid_traffic``,
+                                  ``test_event_wins_over_clear``, ``test_length_error_counter``,
+                                  ``test_buf_free``, ``test_c_header``, ``test_timestamp_bits_cleared``,
+                                  ``test_capture_reads``, ``test_capture_empty_reads_zero``,
+                                  ``test_peer_delay_status``, ``test_peer_delay_restart``,
+                                  ``test_interrupt_bits_5_to_9``, ``test_ctrl_rule_and_mode_sweep``,
+                                  ``test_prp_cfg_and_skew_time``, ``test_clock_writes_while_servo_active``,
+                                  ``test_release3_counters``, ``test_interrupt_bits_10_to_14``,
+                                  ``test_unit_register_reads_and_writes``
+``host_regs_ncell256``     3      ``test_reset_values_small_buffer``, ``test_buf_free_small_buffer``,
+                                  ``test_c_header_small_buffer``
+``mac_rx``                 8      ``lanes_and_sizes``, ``runts_and_oversize``, ``errors_mid_frame``,
+                                  ``random_traffic``, ``max_len_writes_inside_frames``, ``timestamps``,
+                                  ``reset_mid_frame``, ``cocotbext_source``
+``mac_tx``                 10     ``lengths_and_gaps``, ``timestamp_second_carry``, ``stomp_and_status``,
+                                  ``latency_and_backpressure``, ``underrun_defence``, ``reset_and_disable``,
+                                  ``disable_start_hold``, ``sweep_ends_start_hold``, ``cocotbext_sink``,
+                                  ``underrun_every_position``
+``parser``                 5      ``test_tag_combinations``, ``test_short_frames``,
+                                  ``test_random_backpressure``, ``test_reset_mid_frame``, ``test_trailers``
+``pdelay``                 14     ``test_responder_two_step``, ``test_responder_one_step``,
+                                  ``test_responder_busy_and_ignored``, ``test_initiator_two_step_depths``,
+                                  ``test_initiator_one_step``, ``test_initiator_timing``,
+                                  ``test_initiator_lost_double_foreign``, ``test_initiator_lost_after_sample``,
+                                  ``test_initiator_bounds``, ``test_initiator_restarts``,
+                                  ``test_reset_mid_exchange``, ``test_initiator_delay_bounds_exact``,
+                                  ``test_arithmetic_latency``, ``test_responder_abandon``
+``peer_loop``              2      ``test_partners_measure_the_loop``, ``test_partner_faults``
+``phc``                    14     ``nominal_count``, ``addend_trims``, ``set_and_second_wrap``,
+                                  ``set_exact_cycle``, ``steps``, ``reset_mid_run``, ``pps_counted_seconds``,
+                                  ``pps_set_and_step``, ``pps_widths_and_gate``, ``pps_reset_mid_pulse``,
+                                  ``capture_random_phase``, ``capture_full_and_overflow``,
+                                  ``capture_same_cycle_and_reset``, ``servo_ports``
+``ram``                    3      ``random_access``, ``colliding_access``, ``synchronizer``
+``servo``                  24     ``receiver_tags_and_steps``, ``receiver_rejects``, ``sample_range``,
+                                  ``vote_outcomes``, ``cold_start_whole_seconds``, ``whole_second_locked``,
+                                  ``whole_second_holdover``, ``whole_second_no_majority``, ``lone_ring_locked``,
+                                  ``lone_ring_holdover``, ``step_and_pi``, ``step_stamp_window``,
+                                  ``burst_of_rounds``, ``state_transitions``, ``holdover_addend_clamps``,
+                                  ``miss_limit_floor``, ``follow_up_loss_locked``, ``disable_mid_run``,
+                                  ``disable_before_take``, ``disable_at_step_request``,
+                                  ``reset_mid_round_and_holdover``, ``random_rounds``, ``register_access``,
+                                  ``disable_while_locking``
+``supervision``            23     ``test_registers_first_cycle``, ``test_reset_mid_sweep``,
+                                  ``test_own_frames_every_mode``, ``test_proxy_frames``, ``test_node_learning``,
+                                  ``test_set_full``, ``test_learn_rules``, ``test_learn_collision``,
+                                  ``test_line_rate_with_learning``, ``test_learn_worst_case``,
+                                  ``test_learn_merge``, ``test_learn_cleared``, ``test_aging_and_forget``,
+                                  ``test_one_path_and_ring_break``, ``test_break_in_every_visit``,
+                                  ``test_own_frame_records``, ``test_time_and_window``, ``test_host_mux_turns``,
+                                  ``test_host_mux_turn_after_supervision``, ``test_host_mux_host_disabled``,
+                                  ``test_host_mux_withdrawn``, ``test_short_settings``, ``test_proxy_walk_pace``
+``switch``                 54     ``test_basic_paths``, ``test_random_all_ports``,
+                                  ``test_init_then_first_cycle_frames``, ``test_latency_figures``,
+                                  ``test_finding1_line_rate_busy_egress``,
+                                  ``test_finding6_top_class_behind_lower``,
+                                  ``test_finding11_interlink_full_rate``,
+                                  ``test_finding12_ptp_prefix_cut_through``, ``test_strict_and_drr_shares``,
+                                  ``test_tail_drop_and_top_reservation``, ``test_holds_settled_early_and_late``,
+                                  ``test_reset_mid_traffic``, ``test_interlink_held_by_saturated_rings``,
+                                  ``test_stream_past_small_class_limit``,
+                                  ``test_stream_first_beat_held_outside``, ``test_ring_reserve_used_up``,
+                                  ``test_host_class_beside_backed_up_class``,
+                                  ``test_raw_host_frame_beside_backed_up_ring``,
+                                  ``test_local_first_beat_withdrawn``, ``test_bypass_back_to_back_min_gap``,
+                                  ``test_bypass_burst_faster_than_egress``, ``test_bypass_trains_from_reset``,
+                                  ``test_charge_cut_and_bypass``, ``test_charge_admission``,
+                                  ``test_charge_timing``, ``test_drr_deficit_carried``, ``test_stream_runts``,
+                                  ``test_tc_sync_then_follow_at_minimum_gap``, ``test_tc_follow_without_sync``,
+                                  ``test_tc_bad_sync_then_follow``, ``test_tc_full_table_replacement``,
+                                  ``test_tc_aging``, ``test_tc_taken_entry_kept_until_read``,
+                                  ``test_tc_enable_cleared_between``,
+                                  ``test_tc_stream_follow_ups_not_looked_up``, ``test_tc_local_sideband``,
+                                  ``test_tc_ptp_frames_not_delayed``, ``test_tc_follow_chained_on_bypass``,
+                                  ``test_lan_decision_after_end``, ``test_lan_late_decision_with_bad_ends``,
+                                  ``test_interlink_decisions_held``, ``test_lan_min_frames_line_rate``,
+                                  ``test_host_copies_held``, ``test_stream_egress_queued_rate``,
+                                  ``test_stream_egress_line_rate_duplicates``, ``test_mode_flush_every_egress``,
+                                  ``test_mode_flush_idle``, ``test_disabled_ports_discard_queued_frames``,
+                                  ``test_seq_grant_after_discard``, ``test_seq_head_cell_reused_at_ring_a``,
+                                  ``test_withdraw_every_stage``, ``test_withdraw_both_streams``,
+                                  ``test_withdraw_mix_offered_again``, ``test_withdraw_mix_busy_pool``
+``switch_ncell256``        3      ``test_reset_values_admit_every_stream``,
+                                  ``test_reset_values_longest_frames``, ``test_reset_values_store_ring``
+``tc_edit``                8      ``test_one_step_sync``, ``test_two_step_fill_and_follow``,
+                                  ``test_local_pdelay_resp``, ``test_saturation``,
+                                  ``test_other_kinds_untouched``, ``test_back_to_back_mix``,
+                                  ``test_stomped_frames``, ``test_disabled_mac``
+``top_charge``             8      ``test_lsdu_one_cell_short``, ``test_lsdu_short_within_cells``,
+                                  ``test_lsdu_too_large``, ``test_lsdu_zero``, ``test_buf_free_register``,
+                                  ``test_host_top_class_past_backlog``,
+                                  ``test_raw_host_frame_beside_backed_up_ring``,
+                                  ``test_interlink_held_at_first_beat``
+``top_cover``              1      ``test_tail_drop_every_class``
+``top_danp``               10     ``test_line_rate_with_skew``, ``test_line_rate_through_aging_walk``,
+                                  ``test_line_rate_through_aging_walk_long``,
+                                  ``test_sparse_source_and_late_copy``, ``test_skew_counted_at_frame_ends``,
+                                  ``test_swapped_lan_identifiers``, ``test_trailer_forms``,
+                                  ``test_ptp_to_host_only``, ``test_random_mix``,
+                                  ``test_trailer_size_off_by_one``
+``top_dup_grid``           4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
+                                  ``test_field_layouts``, ``test_random_field_layouts``
+``top_errors``             9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
+                                  ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
+                                  ``test_stream_oversize_and_bad_frame_bit``, ``test_reset_mid_traffic``,
+                                  ``test_reset_cuts_interlink_frame``, ``test_register_reset_and_access``,
+                                  ``test_stream_chained_start_bits``
+``top_forwarding``         10     ``test_ring_to_ring_and_interlink``, ``test_same_cycle_copies``,
+                                  ``test_skew_window``, ``test_sequence_wrap_in_window``,
+                                  ``test_early_copy_corrupted``, ``test_flipped_sequence_bit``,
+                                  ``test_interlink_tagging_and_return``, ``test_host_raw_and_redundant``,
+                                  ``test_numbers_rise_past_top_class``, ``test_ptp_host_copies``
+``top_load``               2      ``test_sustained_line_rate``, ``test_ring_rate_to_interlink``
+``top_mix``                2      ``test_random_mix``, ``test_random_soak``
+``top_mode_faults``        15     ``test_danp_trailer_edges``, ``test_interlink_lookup_edges``,
+                                  ``test_second_interlink_frame_while_held``,
+                                  ``test_silent_side_returns_with_old_numbers``,
+                                  ``test_prp_redbox_netid_zero_and_lan_identifiers``,
+                                  ``test_interlink_held_off_under_ring_traffic``,
+                                  ``test_mode_writes_ignored_under_traffic``,
+                                  ``test_mode_change_with_frames_in_flight``, ``test_danp_tagged_lan_frames``,
+                                  ``test_held_interlink_frame_ring_copy_fails``,
+                                  ``test_danp_own_frames_looped_back``, ``test_interlink_and_ring_copy_race``,
+                                  ``test_redbox_unicasts_known_and_unknown``,
+                                  ``test_frames_behind_held_interlink_frame``,
+                                  ``test_trailer_edits_under_backpressure``
+``top_mode_load``          2      ``test_line_rate_with_skew``, ``test_danp_delivery_delay``
+``top_modes``              13     ``test_mode_write_rule``, ``test_mode_change_with_traffic``,
+                                  ``test_san_redbox_ring``, ``test_stale_and_skew_time``,
+                                  ``test_reset_mid_traffic_danp``, ``test_redbox_cut_through_latency``,
+                                  ``test_prp_redbox``, ``test_quadbox``,
+                                  ``test_prp_redbox_sparse_interlink_source``, ``test_random_mix_in_mode``,
+                                  ``test_sweep_holds_ports``, ``test_quadbox_interlink_verdicts``,
+                                  ``test_quadbox_flipped_sequence_bit``
+``top_ncell256``           3      ``test_stream_frames_at_reset_values``, ``test_buf_free``,
+                                  ``test_reserve_over_full_pool``
+``top_node_table``         13     ``test_break_interrupt_once_until_healed``, ``test_margin_and_forget_edges``,
+                                  ``test_full_table_and_mode_change``, ``test_learn_overflow_at_full_rate``,
+                                  ``test_short_frames_learn_accounting``, ``test_reads_while_sweep_runs``,
+                                  ``test_walk_behind_output``, ``test_spoiled_copies_leave_a_path_stale``,
+                                  ``test_control_bits_during_break``,
+                                  ``test_own_frames_with_host_port_disabled``, ``test_own_record_margin``,
+                                  ``test_break_time_below_margin``, ``test_counter_events_together``
+``top_pdelay``             17     ``test_delay_and_ratio``, ``test_bounds_reject_samples``,
+                                  ``test_request_acceptance``, ``test_response_lost``, ``test_follow_up_lost``,
+                                  ``test_double_answer``, ``test_answer_for_another_port``,
+                                  ``test_request_while_busy``, ``test_loss_limit_restart``,
+                                  ``test_neighbour_latency_change``, ``test_neighbour_clock_set``,
+                                  ``test_step_during_turnaround``, ``test_cable_change``,
+                                  ``test_latency_write_restarts``, ``test_top_class_with_pdelay_due``,
+                                  ``test_reset_mid_exchange``, ``test_frames_decoded_by_tshark``
+``top_phc``                16     ``test_pps_nominal_widths``, ``test_pps_follows_timestamps``,
+                                  ``test_pps_trimmed_addend``, ``test_addend_write_against_timestamps``,
+                                  ``test_pps_across_step_and_set``, ``test_pps_gate``,
+                                  ``test_pps_restart_while_high``, ``test_pps_random_operations``,
+                                  ``test_capture_random_phases``, ``test_capture_overflow``,
+                                  ``test_capture_irq_level``, ``test_capture_same_cycle``,
+                                  ``test_capture_with_frac_reads``, ``test_capture_full_fifo_and_pop``,
+                                  ``test_overflow_bit_against_clear``, ``test_reset_mid_pulse_with_events``
+``top_port_rules``         11     ``test_pps_pulse_with_gate_open``,
+                                  ``test_stalled_interlink_beat_across_mode_write``,
+                                  ``test_cut_through_frame_across_mode_write``,
+                                  ``test_tagged_frames_to_the_peer_delay_address``,
+                                  ``test_disable_across_cut_through_end``,
+                                  ``test_host_disable_with_frame_waiting``,
+                                  ``test_mode_write_with_host_frame_waiting``,
+                                  ``test_mode_write_during_interlink_frame``,
+                                  ``test_interlink_disable_around_grant``,
+                                  ``test_mode_write_around_grant``,
+                                  ``test_host_disable_around_grant_with_supervision``
+``top_ptp_modes``          6      ``test_transparent_clock_and_peer_delay``,
+                                  ``test_mode_change_sweeps_residence_tables``,
+                                  ``test_peer_delay_through_mode_changes``,
+                                  ``test_interlink_peer_delay_frames``,
+                                  ``test_servo_both_paths_and_follow_up_loss``,
+                                  ``test_servo_through_mode_changes``
+``top_quadbox_pair``       10     ``test_line_rate_both_ways``, ``test_long_transit_injection``,
+                                  ``test_half_down``, ``test_cut_through_latency``, ``test_reset_each_half``,
+                                  ``test_supervision_both_halves``, ``test_top_class_behind_saturation``,
+                                  ``test_interlink_deferrals_at_line_rate``,
+                                  ``test_interlink_held_out_of_order``,
+                                  ``test_interlink_held_out_of_order_long_copy_bad``
+``top_redbox_pair``        9      ``test_line_rate_both_ways``, ``test_long_transit_injection``,
+                                  ``test_one_lan_down``, ``test_swapped_lan_identifiers``,
+                                  ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
+                                  ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
+                                  ``test_top_class_behind_saturation``
+``top_registers``          15     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
+                                  ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
+                                  ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
+                                  ``test_trailer_counters_danp``, ``test_prp_redbox_at_reset_netid``,
+                                  ``test_reserve_over_full_pool``, ``test_queue_writes_amber``,
+                                  ``test_queue_writes_basalt``, ``test_queue_writes_cobalt``,
+                                  ``test_queue_writes_dolomite``, ``test_max_len_raised_at_grant``,
+                                  ``test_max_len_raised_at_host_grant``
+``top_regmap``             11     ``test_version_and_id``, ``test_reset_values``, ``test_writable_masks``,
+                                  ``test_read_only_and_holes``, ``test_irq_capture_bits``,
+                                  ``test_irq_peer_delay_restart_bits``, ``test_irq_orphan_bit``,
+                                  ``test_ctrl_mode_rule``, ``test_miss_limit_reads_at_least_two``,
+                                  ``test_clock_writes_while_servo_runs``, ``test_c_header``
+``top_release3_gaps``      8      ``test_ring_break_locked_without_pps``,
+                                  ``test_servo_locked_under_skewed_line_rate``, ``test_full_table_ring_break``,
+                                  ``test_danp_untagged_grandmaster``, ``test_mixed_sizes_skew_and_wrap``,
+                                  ``test_mode_change_under_traffic_restart``,
+                                  ``test_queued_interlink_frames_held_through_sweep``,
+                                  ``test_start_beat_in_the_rest_of_a_cut_frame``
+``top_review``             12     ``test_small_limit_class_streams_flow``,
+                                  ``test_host_top_class_keeps_ring_reservation``,
+                                  ``test_host_top_class_passes_backed_up_class``,
+                                  ``test_host_top_class_waits_for_pool``, ``test_queue_writes_under_traffic``,
+                                  ``test_stream_grant_races_ring_admission``,
+                                  ``test_ring_to_interlink_latency_colliding_decisions``,
+                                  ``test_held_copy_settled_at_each_offset``, ``test_bypass_meets_local_frame``,
+                                  ``test_max_len_writes_inside_frames``,
+                                  ``test_short_lsdu_same_outcome_any_decision_time``,
+                                  ``test_short_stream_frames_back_to_back``
+``top_ring_bursts``        4      ``test_deficit_idle_burst_lane0``, ``test_exact_gap_burst``,
+                                  ``test_random_lane_mix``, ``test_first_trains_after_reset``
+``top_servo``              26     ``test_lock_cold_start_three_sources``,
+                                  ``test_lock_cold_start_pps_and_one_ring``, ``test_lock_with_ring_b_disabled``,
+                                  ``test_lock_from_rate_error_one_step``, ``test_ring_break``,
+                                  ``test_grandmaster_loss``, ``test_holdover_limit_stops_pps``,
+                                  ``test_follow_up_loss``, ``test_bad_sources``,
+                                  ``test_ring_a_second_off_while_locked``,
+                                  ``test_rings_a_second_apart_while_locking``,
+                                  ``test_holdover_second_off_on_return``,
+                                  ``test_one_second_step_alike_on_both_rings``,
+                                  ``test_follow_up_loss_with_ring_b_off``,
+                                  ``test_follow_up_loss_with_ring_b_off_without_pps``,
+                                  ``test_grandmaster_step_on_one_ring``, ``test_grandmaster_step``,
+                                  ``test_disable_and_host_writes``, ``test_reset_mid_round_and_in_holdover``,
+                                  ``test_pps_only``, ``test_receiver_rules``,
+                                  ``test_disable_just_after_a_close``, ``test_disable_while_step_due``,
+                                  ``test_locking_falls_back_to_free_run``, ``test_pps_age_and_step``,
+                                  ``test_sample_just_after_a_step``
+``top_servo_faults``       25     ``test_ring_a_drifts_slowly``, ``test_two_sources_split``,
+                                  ``test_two_sources_collude``, ``test_ring_a_flaps_every_round``,
+                                  ``test_follow_up_loss_with_ring_b_silent``, ``test_lone_ring_b_off_in_phase``,
+                                  ``test_grandmaster_returns_with_other_times``,
+                                  ``test_pps_pulse_completes_across_holdover_limit``,
+                                  ``test_servo_writes_mid_lock``, ``test_reset_in_holdover_during_a_pulse``,
+                                  ``test_lone_ring_seconds_stand``, ``test_both_rings_wrong_seconds``,
+                                  ``test_sync_just_after_a_step``, ``test_babbling_ring_a``,
+                                  ``test_syncs_stamped_before_a_servo_step``,
+                                  ``test_sync_stamped_just_after_a_servo_step``,
+                                  ``test_rounds_queued_behind_a_servo_step``,
+                                  ``test_burst_of_nine_one_step_syncs``, ``test_burst_of_ten_one_step_syncs``,
+                                  ``test_untagged_syncs_on_ring_b``,
+                                  ``test_sync_start_lanes_around_a_servo_step``,
+                                  ``test_disable_while_step_due_in_free_run``,
+                                  ``test_disable_while_step_due_in_locking``,
+                                  ``test_disable_while_step_due_in_locked``, ``test_disable_after_a_servo_step``
+``top_smoke``              8      ``test_registers_after_reset``, ``test_ring_to_ring_and_interlink``,
+                                  ``test_interlink_to_rings``, ``test_pps_with_gate_open``,
+                                  ``test_il_beat_held_in_sweep``, ``test_ring_frame_ends_in_sweep``,
+                                  ``test_il_ready_at_mode_write``, ``test_host_grant_withdrawn``
+``top_supervision``        21     ``test_frames_every_mode``, ``test_proxy_frames_both_redbox_modes``,
+                                  ``test_table_full``, ``test_aging_and_return``, ``test_malformed_frames``,
+                                  ``test_ring_break_flags_affected_nodes``, ``test_ring_break_own_frames_only``,
+                                  ``test_line_rate_updates``, ``test_learning_at_full_load``,
+                                  ``test_reset_mid_sweep``, ``test_mode_change_clears_table``,
+                                  ``test_host_and_supervision_take_turns``, ``test_learn_rules``,
+                                  ``test_danp_lan_down``, ``test_proxy_frame_returns_around_ring``,
+                                  ``test_proxy_frames_of_this_node_keep_own_record``,
+                                  ``test_departure_not_flagged``, ``test_random_epochs``,
+                                  ``test_reset_while_frame_multiplexed``, ``test_offer_across_mode_change``,
+                                  ``test_offer_at_interlink_disable``
+``top_targets``            4      ``test_cut_through_latency``, ``test_top_class_behind_saturation``,
+                                  ``test_line_rate_no_loss``, ``test_deficit_idle_burst``
+``top_tc``                 18     ``test_correction_both_directions``, ``test_one_step_sync_start_lanes``,
+                                  ``test_correction_under_load``, ``test_cut_through_across_second``,
+                                  ``test_step_during_residence``, ``test_follow_up_minimum_gap``,
+                                  ``test_bad_sync_then_follow_up``, ``test_follow_up_without_sync``,
+                                  ``test_unfollowed_sync_ages_out``, ``test_full_table_replacement``,
+                                  ``test_host_and_interlink_ptp_unchanged``,
+                                  ``test_tc_ctrl_between_sync_and_follow_up``, ``test_correction_saturation``,
+                                  ``test_reset_in_mid_traffic``, ``test_cables_of_different_length``,
+                                  ``test_asymmetry_write_at_the_correction_field``,
+                                  ``test_receive_latency_write_at_the_start``,
+                                  ``test_transmit_latency_write_at_the_start``
+``top_thesis``             2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
+``top_withdraw``           1      ``test_host_disable_around_grant_reserved_pool``
+``top_withdraw_ncell256``  2      ``test_host_disable_around_grant``, ``test_danp_interlink_after_disable``
+total                      628
+=========================  =====  ==============================================================================
 
 4.2 Model self-tests
 --------------------
@@ -1180,57 +1220,19 @@ File                                        Functions   Checks
 ``dv/tests/pdelay/ref_selfcheck.py``        9           hand-worked cases of the peer-delay reference
 ==========================================  ==========  ================================================
 
-4.3 Host port disabled at the start grant
------------------------------------------
-
-The suites ``top_withdraw`` (default build) and ``top_withdraw_ncell256``
-(256 cells, built as ``top_ncell256``) disable the host port while a host
-frame waits at its first beat, with the write's response placed cycle by
-cycle around the cycle in which that frame is taken. Every placement starts
-from reset. Three 1,000-byte raw host frames (``port_mask`` 0x7, class 2)
-are sent to a stopped interlink whose class-2 queue is limited to 30 cells,
-so the second frame waits until ``m_il_tready`` is released 200 cycles after
-the first frame's last beat. A reference run with the host port left on
-gives the cycle in which the waiting frame is taken. Each placement then
-writes ``CTRL`` with the host port off, so that the response lands at a
-chosen offset from that cycle.
-
-After each placement no host frame may start after the response, and
-``BUF_FREE`` must return to its reset value. In DANH the interlink is stopped
-again and ten 1,000-byte ring frames to ``OWN_MAC`` (16 cells each) are sent
-on ring A. The shared pool of the interface specification, section 4.5, must
-take floor(pool / 16) of them, which is 8 for a pool of 131 cells, and
-``TAIL_DROP`` of the interlink, class 0, must count the rest. In DANP a
-60-byte interlink frame is offered with the host port still off, and its
-first beat must be taken within 100 cycles. The host port is then enabled
-again, and the node model checks every frame and counter of the placement.
-Each test writes a table of its placements to its build folder.
-
-The tests and their placements (response cycle less take cycle) are listed
-below.
-
-=========================  ================================================  =========================================
-Suite                      Test                                              Placements
-=========================  ================================================  =========================================
-``top_withdraw_ncell256``  ``test_host_disable_around_grant``                -12 to +3, DANH, pool 131 cells
-``top_withdraw_ncell256``  ``test_danp_interlink_after_disable``             -6 to +1, DANP, pool 81 cells
-``top_withdraw``           ``test_host_disable_around_grant_reserved_pool``  -10 and -6 to +1, DANH, class-7
-                                                                             reservation of the host egress
-                                                                             1,740 cells, pool 131 cells
-=========================  ================================================  =========================================
-
 5. Results
 ==========
 
-The figures below come from the coverage step of ``.ci/run`` on commit
-``cffdc07`` (RTL of ``a60d136``), 50 suites with the job budget shared with
-the other steps. Every suite passed under Verilator except the two listed
-known issues, which failed as listed, and ``top_mix.test_random_soak``,
-which is skipped without ``TM_SOAK``. Every unit and the total are above the
-90 % threshold in lines and branches, which the report checks. The only
-exclusions are the seven RAM models of section 2.3. All 163 cover points of
-section 3 were hit in the runs of their suites, and every test named for
-them passed.
+The figures below are those of the last full CI run, the coverage step of
+``.ci/run`` on commit ``cffdc07`` (RTL of ``a60d136``), 50 suites with the
+job budget shared with the other steps. The suites, tests and cover points
+added since that run are not in them. Every suite passed under Verilator
+except the two listed known issues, which failed as listed, and
+``top_mix.test_random_soak``, which is skipped without ``TM_SOAK``. Every
+unit and the total are above the 90 % threshold in lines and branches, which
+the report checks. The only exclusions are the seven RAM models of section
+2.3. All 163 cover points of section 3 were hit in the runs of their suites,
+and every test named for them passed.
 
 The table lists the figures per unit.
 
