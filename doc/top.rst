@@ -410,10 +410,6 @@ Test                                       Content
                                            rate and with backpressure
 ``test_tx_reset_mid_frame``                ``tvalid`` falls in reset and the next frame starts with
                                            the start bit
-``test_rx_withdrawn_grant_returned``       a waiting first beat withdrawn by its source, a disable or
-                                           a mode sweep around its grant: every grant used or returned
-``test_rx_no_request_while_owed``          a start bit inside an open frame owes its grant, and the
-                                           next first beat asks only after it arrives
 ``test_tx_host_sweep_positions``           host egress, a mode sweep at every cycle over several frame
                                            starts, each trial run again without it: frames offered by
                                            the write sent whole, the rest discarded and counted by
