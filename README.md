@@ -221,6 +221,8 @@ source overtake it there, so that copy then protects nothing.
 | DANP lookups final at issue | a copy judged new whose interlink copy is then tail-dropped is not replaced by the other LAN's copy, so the number is lost under interlink egress congestion (counted as a tail drop; interface section 3.14) |
 | Longest interlink frames | an interlink or host frame of `MAX_LEN` - 4 bytes is accepted and leaves the ring ports 6 bytes longer with its HSR tag or PRP trailer, 1,534 bytes at the reset `MAX_LEN`, which a neighbour with the same `MAX_LEN` cuts as oversize (`top_mode_faults.test_danp_own_frames_looped_back`) |
 | HSR-tagged frames on DANP LANs | they are judged by the tag's number (interface section 3.14), but section 3.12 gives no delivered form and section 3.13 does not say whether they count in `NO_TRAILER`. The block strips the tag and does not count them, and the model takes either form and count (`top_mode_faults.test_danp_tagged_lan_frames`) |
+| Bad frames in `TAIL_DROP` | a frame taken off its queue and then discarded before it starts counts as a tail drop at a stream egress only if it ends good, as the switch's flush counts, while a ring transmit MAC counts it whether it ends good or bad; the specification does not settle whether bad frames count in `TAIL_DROP`, and the model accepts both |
+| `MAX_LEN` written back to back | a `MAX_LEN` write withdraws every stream frame waiting at its first beat, which then asks again for a precharge under the new value (interface section 3.3), so a host that writes changing values faster than a waiting frame is granted (about 4 to 6 cycles while the pool has room) can keep stream frames waiting; the specification does not bound that wait |
 | Frames across a mode change at line rate | a ring frame that ends after the mode write leaves its duplicate-table entry behind, so the other ring's copy of that number is judged a duplicate in the new mode and not delivered (design review V10, `top_release3_gaps.test_mode_change_under_traffic_restart`, which also shows a node-model error in the order of an optional frame near the re-enable). The specification does not say whether a frame still arriving at a disable is queued; the block receives it to its end and queues it only at egresses still enabled when its destinations are chosen |
 | Header lookups in the HSR modes | a port's header lookups are serial, so a run of verdicts at the table's 13-cycle bound adds about 2 cycles of lag per 64-byte frame, a third slot is in use from about the 12th such verdict in a row, all four from about the 24th, and a header finds no slot at about the 35th; verdicts at line rate come 4 to 12 cycles after the request (Forwarding datasheet, section 6) |
 | Committing register | each ring port holds one good frame waiting for its COMMIT, and relies on the fate timing of interface section 3.5 (a fate at least 9 cycles after its verdict) to commit it before the port's next good fate; a checker assertion guards it |
@@ -235,5 +237,6 @@ source overtake it there, so that copy then protects nothing.
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
 | Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
-| Test weaknesses | the servo step dropped at a disable is caught through the rule that `STEPS` counts exactly when PTP time moved, because the model leaves the outcome open within 8 cycles of the step; the first-train latency test compares each frame with a later frame of the same train, since no absolute bypass latency is specified; `LaneSource` of the ring testbench can send an 11-byte gap when a Terminate falls in lane 1, which `top_tc` and `top_servo_faults` use for their lane-start tests; no test checks that every bound checker stays attached in the top; the disable race of a ring port with host frames queued behind a cut-through frame is run at the top in the 2,048-cell build only; the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set |
+| Mode-write cycle in the node model | the node model takes a register write 2 cycles after the block accepts it, so at a mode write it accepts a stream frame that starts up to 2 cycles after the acceptance; only the bound checker `tm_hsr_engine_chk` holds the exact cycle (interface section 3.12) |
+| Test weaknesses | the servo step dropped at a disable is caught through the rule that `STEPS` counts exactly when PTP time moved, because the model leaves the outcome open within 8 cycles of the step; the first-train latency test compares each frame with a later frame of the same train, since no absolute bypass latency is specified; `LaneSource` of the ring testbench can send an 11-byte gap when a Terminate falls in lane 1, which `top_tc` and `top_servo_faults` use for their lane-start tests; the suite-list self-test checks the file lists, not that each bound checker attaches, so no test checks that every bound checker stays attached in the top; the disable race of a ring port with host frames queued behind a cut-through frame is run at the top in the 2,048-cell build only; the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set; only `top_release3_gaps.test_start_beat_in_the_rest_of_a_cut_frame` records the start beats taken on `s_il` and `s_host`, so another mode-write test would date a frame started in the dropped rest of a cut frame at a wrong cycle, and no test places such a start beat after `STATUS` bit 0 rises and before the port is enabled again, a case the specification does not settle; the node model's rule for a stream frame cut by a new start allows `RX` 0 or 1 where the top-level datasheet counts it once; the switch checker's pool checks are looser for 4 cycles after a `QUEUE` or `MAX_LEN` write, and take the committed cells from the block's own occupancy and precharge registers; the PHC, servo and supervision checkers were read against the registers the host may write under traffic only in their configuration parts; the `axis` bench's source never withdraws a waiting first beat, so withdrawals by the source, a disable or a sweep with a grant in flight are covered only by the directed `axis.test_rx_withdrawn_grant_returned`; mutant M80 is killed only by the cycle watchdog of that test; no cover point counts two or three owed start grants, which only line and branch coverage show |
 | Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
