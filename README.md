@@ -156,11 +156,11 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 251 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent (M05, M20 and M50 proved again on the fixed RTL), 1 waived (M38, below), in the final CI run; every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top meets at commit `33f416f` (RTL of `a60d136`): 75.1 ps netlist and register path and 19 ps estimate at medium effort (375,161 cells), 53.8 ps and 2 ps at high; 12 units meet alone; `tm_dup_table` (-17.5 ps), `tm_host_regs` (-61.7 ps) and `tm_switch` (-24.9 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine` |
-| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the whole `tm_dup_table` (49,146 cells, WC setup +117 ps, BC hold +17 ps), the 512-cell `tm_switch` (188,781 cells, +411 ps, +15 ps), `tm_mac_tx` and `tm_axis_rx` at commit `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer | as above | passes at commit `33f416f`: every net routed, no DRC violation, WC setup +430 ps and hold +45 ps, BC setup +787 ps and hold +17.1 ps, 407,941 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `33f416f` equivalent from every power-up state (3 min 23 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 3 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
-| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `33f416f`: 3 of 3 tests pass (19 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them | `make netlist-sim` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top at commit `47c0751` meets only at `max` effort: 6.1 ps netlist and register path and 22 ps estimate (368,176 cells); it misses by 137.2 ps at medium effort (`s_host_tvalid` into the held first beat of the host ingress adapter, 376,825 cells) and by 15.3 ps at high (`rst` into the servo); `tm_axis_rx` and `tm_switch` alone at `47c0751`, the other units at `33f416f` with the same sources; 13 units meet alone, `tm_switch` only at high effort (9.8 ps, -164.8 ps at medium); `tm_dup_table` (-17.5 ps) and `tm_host_regs` (-61.7 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine`, `SYNTH_EFFORT=max make synth-tm_hsr_engine` |
+| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the 512-cell `tm_switch` (179,867 cells, WC setup +327 ps, BC hold +18 ps) and `tm_axis_rx` at commit `47c0751`; the whole `tm_dup_table` (49,146 cells, +117 ps, +17 ps) and `tm_mac_tx` at `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer | as above | passes at commit `47c0751`: every net routed, no DRC violation, WC setup +444 ps and hold +36 ps, BC setup +793 ps and hold +9.6 ps, 406,211 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `47c0751` equivalent from every power-up state (3 min 16 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 3 min 27 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
+| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `47c0751`: 3 of 3 tests pass (17 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which misses setup by 137.2 ps | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 22.7 minutes (1,361 s) for `.ci/run` from a clean clone with an empty HOME, on commit `cffdc07` | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
@@ -208,7 +208,7 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Synthesis of units alone | at commit `33f416f`, with the unit port budgets, three units miss on paths from their ports, each at its best of medium, high and `max` effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` to `lk_ready`, input to output), `tm_host_regs` by 61.7 ps (`cap_count` to `rdata_reg`) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egresses). Their layouts meet, and the full-size top meets with these paths timed flat ([Synthesis](syn/README.rst), section 4.1). The top meets by 75.1 ps at medium effort and by 2 ps on the layout estimate at high effort, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Synthesis of units alone and of the top | under the unit port budgets two units miss 312.5 MHz in synthesis alone, each at its best of medium, high and `max` effort at commit `33f416f`, whose sources of both units are those of `47c0751`: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`, input to output) and `tm_host_regs` by 61.7 ps (`cap_count` into the read data register). `tm_switch` alone at `47c0751` meets at high effort (9.8 ps) but misses by 164.8 ps at medium and by 94.7 ps at `max` (`m_eg_ready` into the queue heads and release queue of the first egress). The layouts of all three meet at both corners, and the same paths are timed flat inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 4.1). The full-size top at `47c0751` meets only at `max` effort (6.1 ps) and misses by 137.2 ps at medium and by 15.3 ps at high, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
@@ -231,7 +231,6 @@ source overtake it there, so that copy then protects nothing.
 | Layout at full size | the switch and the top are laid out with the 512-cell buffer only. At 2,048 cells the switch keeps three `fakeregfile_64x64` macros with one pin edge each, which may meet the router problem that the counter register file met in release 1.0 |
 | Counter storage | the counter words sit in two 64-word banks built from flip-flops, which routes but more than doubles `tm_host_regs`, to 76,362 cells in its latest layout against 32,173 with the counters in a register file in release 2 |
 | Syncs to the interlink | a Sync or Follow_Up delivered to the interlink is never edited (interface section 3.9), so the SANs behind an HSR-SAN RedBox, the PRP LAN behind an HSR-PRP RedBox and the other ring behind a QuadBox get it without its residence in this node; with the interlink-to-ring direction (design review P7) a Sync crossing a RedBox or a QuadBox pair carries neither residence |
-| Units synthesized alone | under the unit port budgets three units miss 312.5 MHz in synthesis alone, at best effort: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`), `tm_host_regs` by 61.7 ps (`cap_count` into the read data register) and `tm_switch` by 24.9 ps (`m_eg_ready` into the egress's next descriptor). Their layouts meet at both corners, and the same paths meet inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 4) |
 | Unit port budgets | a unit synthesized or laid out alone has port delays of 40 % of the period on each side (1,280 ps), not the 60 % of the chip-level ports, so it keeps 60 % of the period on a port path and 20 % (640 ps) on a path straight through it, such as `m_ready` to `s_ready` in `tm_tc_edit`. The chip-level rule applies to the ports of `tm_hsr_engine`, and the unit port paths are timed flat in the synthesis of the full-size top and in the layout of the 512-cell top ([Layout](syn/pnr/README.rst), section 2) |
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
