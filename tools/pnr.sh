@@ -24,6 +24,10 @@ done
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+
+# A proof of the previous layout must not be reported for this one.
+rm -rf "$out/equiv"
+
 log=$out/flow.log
 cores=${NUM_CORES:-3}
 flow_home=${FLOW_HOME:?FLOW_HOME is not set}
