@@ -156,11 +156,11 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 251 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent (M05, M20 and M50 proved again on the fixed RTL), 1 waived (M38, below), in the final CI run; every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top at commit `47c0751` meets only at `max` effort: 6.1 ps netlist and register path and 22 ps estimate (368,176 cells); it misses by 137.2 ps at medium effort (`s_host_tvalid` into the held first beat of the host ingress adapter, 376,825 cells) and by 15.3 ps at high (`rst` into the servo); `tm_axis_rx` and `tm_switch` alone at `47c0751`, the other units at `33f416f` with the same sources; 13 units meet alone, `tm_switch` only at high effort (9.8 ps, -164.8 ps at medium); `tm_dup_table` (-17.5 ps) and `tm_host_regs` (-61.7 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_hsr_engine`, `SYNTH_EFFORT=max make synth-tm_hsr_engine` |
-| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: the 512-cell `tm_switch` (179,867 cells, WC setup +327 ps, BC hold +18 ps) and `tm_axis_rx` at commit `47c0751`; the whole `tm_dup_table` (49,146 cells, +117 ps, +17 ps) and `tm_mac_tx` at `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`, with the same sources ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer | as above | passes at commit `47c0751`: every net routed, no DRC violation, WC setup +444 ps and hold +36 ps, BC setup +793 ps and hold +9.6 ps, 406,211 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent; the routed 512-cell top of commit `47c0751` equivalent from every power-up state (3 min 16 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 3 min 27 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
-| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `47c0751`: 3 of 3 tests pass (17 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which misses setup by 137.2 ps | `make netlist-sim` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top at commit `e4b03ec` meets at medium effort: 12.6 ps netlist (`rst` into the supervision table), 122.8 ps register path and 20 ps estimate (376,660 cells), so high and `max` effort were not run; `tm_axis_rx` and `tm_axis_tx` alone at `e4b03ec`, `tm_switch` alone at `47c0751` and the other units at `33f416f`, each with the sources of `e4b03ec`; 13 units meet alone, `tm_switch` only at high effort (9.8 ps, -164.8 ps at medium); `tm_dup_table` (-17.5 ps) and `tm_host_regs` (-61.7 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_switch` |
+| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: `tm_axis_rx` and `tm_axis_tx` at commit `e4b03ec`, the 512-cell `tm_switch` (179,867 cells, WC setup +327 ps, BC hold +18 ps) at `47c0751`; the whole `tm_dup_table` (49,146 cells, +117 ps, +17 ps) and `tm_mac_tx` at `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`; each with the sources of `e4b03ec` ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
+| Layout of the top at a 512-cell buffer | as above | passes at commit `e4b03ec`: every net routed, no DRC violation, WC setup +406 ps and hold +47 ps, BC setup +779 ps and hold +13 ps, 406,389 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent, `tm_axis_rx` and `tm_axis_tx` proved again at `e4b03ec`; the routed 512-cell top of commit `e4b03ec` equivalent from every power-up state (2 min 41 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 2 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
+| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `e4b03ec`: 3 of 3 tests pass (16 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which meets setup | `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 22.7 minutes (1,361 s) for `.ci/run` from a clean clone with an empty HOME, on commit `cffdc07` | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
@@ -206,7 +206,7 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Synthesis of units alone and of the top | under the unit port budgets two units miss 312.5 MHz in synthesis alone, each at its best of medium, high and `max` effort at commit `33f416f`, whose sources of both units are those of `47c0751`: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`, input to output) and `tm_host_regs` by 61.7 ps (`cap_count` into the read data register). `tm_switch` alone at `47c0751` meets at high effort (9.8 ps) but misses by 164.8 ps at medium and by 94.7 ps at `max` (`m_eg_ready` into the queue heads and release queue of the first egress). The layouts of all three meet at both corners, and the same paths are timed flat inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 4.1). The full-size top at `47c0751` meets only at `max` effort (6.1 ps) and misses by 137.2 ps at medium and by 15.3 ps at high, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Synthesis of units alone and of the top | under the unit port budgets two units miss 312.5 MHz in synthesis alone, each at its best of medium, high and `max` effort at commit `33f416f`, whose sources of both units are those of `e4b03ec`: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`, input to output) and `tm_host_regs` by 61.7 ps (`cap_count` into the read data register). `tm_switch` alone at `47c0751`, with the sources of `e4b03ec`, meets at high effort (9.8 ps) but misses by 164.8 ps at medium and by 94.7 ps at `max` (`m_eg_ready` into the queue heads and release queue of the first egress). The layouts of all three meet at both corners, and the same paths are timed flat inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 4.1). The full-size top at `e4b03ec` meets at medium effort with 12.6 ps on reset paths, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
