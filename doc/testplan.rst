@@ -1224,14 +1224,13 @@ File                                        Functions   Checks
 ==========
 
 The figures below are those of the last full CI run, the coverage step of
-``.ci/run`` on commit ``cffdc07`` (RTL of ``a60d136``), 50 suites with the
-job budget shared with the other steps. The suites, tests and cover points
-added since that run are not in them. Every suite passed under Verilator
+``.ci/run`` on commit ``0f4cbc0`` (RTL of ``e4b03ec``), 52 suites with the
+job budget shared with the other steps. Every suite passed under Verilator
 except the two listed known issues, which failed as listed, and
 ``top_mix.test_random_soak``, which is skipped without ``TM_SOAK``. Every
 unit and the total are above the 90 % threshold in lines and branches, which
 the report checks. The only exclusions are the seven RAM models of section
-2.3. All 163 cover points of section 3 were hit in the runs of their suites,
+2.3. All 179 cover points of section 3 were hit in the runs of their suites,
 and every test named for them passed.
 
 The table lists the figures per unit.
@@ -1239,8 +1238,8 @@ The table lists the figures per unit.
 ==================  ==========  ==========  ======  ===========  ===========  ======
 Unit                Lines       Hit         %       Branches     Hit          %
 ==================  ==========  ==========  ======  ===========  ===========  ======
-``tm_axis_rx``      92          90          97.8    56           55           98.2
-``tm_axis_tx``      22          22          100.0   12           11           91.7
+``tm_axis_rx``      100         98          98.0    54           53           98.1
+``tm_axis_tx``      34          34          100.0   18           17           94.4
 ``tm_common``       33          33          100.0   16           16           100.0
 ``tm_dup_table``    543         543         100.0   234          231          98.7
 ``tm_frame_edit``   297         297         100.0   130          128          98.5
@@ -1254,13 +1253,13 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_phc``          134         134         100.0   58           58           100.0
 ``tm_servo``        829         826         99.6    334          330          98.8
 ``tm_supervision``  385         384         99.7    184          183          99.5
-``tm_switch``       1352        1345        99.5    648          639          98.6
+``tm_switch``       1357        1350        99.5    654          645          98.6
 ``tm_tc_edit``      143         143         100.0   54           54           100.0
-total               5696        5680        99.7    2652         2625         99.0
+total               5721        5705        99.7    2662         2635         99.0
 ==================  ==========  ==========  ======  ===========  ===========  ======
 
-The lowest figures of a unit are the branches of ``tm_axis_tx`` (11 of 12,
-91.7 %) and the lines of ``tm_hsr_engine`` (14 of 15, 93.3 %). The 43 lines
+The lowest figures of a unit are the lines of ``tm_hsr_engine`` (14 of 15,
+93.3 %) and the branches of ``tm_axis_tx`` (17 of 18, 94.4 %). The 43 lines
 and branches not hit are listed in
 ``build/coverage/summary.txt``. They are arms that no testbench drives, for
 example the saturation of the servo's PPS age, wait and missed-round counters

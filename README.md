@@ -96,7 +96,7 @@ from a random two-state initial state with assertions on), `make elab` (the
 synthesis reader refuses latches, loops and undriven or multiply driven
 nets), `make coverage` (every suite again on Verilator with line, branch and
 cover-point coverage, checked against the [test plan](doc/testplan.rst)), `make formal`
-(SymbiYosys proofs, [Formal proofs](doc/formal.rst)) and `make mutants` (70 one-line RTL
+(SymbiYosys proofs, [Formal proofs](doc/formal.rst)) and `make mutants` (79 one-line RTL
 faults, [Mutant table](dv/mutants/README.rst)), which waits for the suites of `make test`.
 `.ci/run` installs the Debian and Python packages and then runs `make ci`.
 The Python packages are listed in `dv/requirements.txt`.
@@ -150,18 +150,18 @@ release RTL unless the row says otherwise.
 | 256-cell build at reset values, only `OWN_MAC` and `CTRL` written | interlink, redundant host and raw host frames admitted | all three taken and sent on the ports the model gives, `BUF_FREE` as the specification gives | `make test-top_ncell256` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles, 9 in DANP, held by the 6-cycle issue rule (asserted) | `make test-dup_table` |
-| Unit and top-level tests | all pass | 669 passed in 50 suites with every bound checker built into each top-level suite, 2 known failures (below), 1 soak test skipped (`make soak`), and 591 model, bench and result-checker self-tests, in the final CI run on commit `cffdc07` | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total over 50 suites; lowest unit 93.3 % of lines (`tm_hsr_engine`, 14 of 15) and 91.7 % of branches (`tm_axis_tx`); `tm_switch` 99.5 % and 98.6 %, `tm_dup_table` 100 % and 98.7 %, `tm_axis_rx` 97.8 % and 98.2 %, `tm_mac_tx` 99.5 % and 98.1 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
-| Cover points of the test plan | every point hit | 163 of 163 hit in the final CI run; the 42 release-3 tests named for them each hit their points when run alone in an earlier run of `make coverage-tests`, on the RTL before the fixes of design review sections 11 and 12 | `make coverage`, `make coverage-tests` |
-| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 251 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
-| Mutants | each killed or proved equivalent, at most two waived | 70 rows (36 control, 34 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL: 61 killed, 8 proved equivalent (M05, M20 and M50 proved again on the fixed RTL), 1 waived (M38, below), in the final CI run; every release-3 row killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
+| Unit and top-level tests | all pass | 696 passed in 52 suites with every bound checker built into each top-level suite, 2 known failures (below), 1 soak test skipped (`make soak`), and 602 model, bench, result-checker and suite-list self-tests, in the final CI run on commit `0f4cbc0` | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total over 52 suites; lowest unit 93.3 % of lines (`tm_hsr_engine`, 14 of 15) and 94.4 % of branches (`tm_axis_tx`, 17 of 18); `tm_switch` 99.5 % and 98.6 %, `tm_dup_table` 100 % and 98.7 %, `tm_axis_rx` 98.0 % and 98.1 %, `tm_mac_tx` 99.5 % and 98.1 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
+| Cover points of the test plan | every point hit | 179 of 179 hit in the final CI run; the 42 release-3 tests named for them each hit their points when run alone in an earlier run of `make coverage-tests`, on the RTL before the fixes of design review sections 11 and 12 | `make coverage`, `make coverage-tests` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 231 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
+| Mutants | each killed or proved equivalent, at most two waived | 79 rows (41 control, 38 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL and 9 (M76 to M84) over the withdrawal of stream first beats and the stream egress sweep gate: 70 killed, 8 proved equivalent, 1 waived (M38, below), in the final CI run; every row from M62 on killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top at commit `e4b03ec` meets at medium effort: 12.6 ps netlist (`rst` into the supervision table), 122.8 ps register path and 20 ps estimate (376,660 cells), so high and `max` effort were not run; `tm_axis_rx` and `tm_axis_tx` alone at `e4b03ec`, `tm_switch` alone at `47c0751` and the other units at `33f416f`, each with the sources of `e4b03ec`; 13 units meet alone, `tm_switch` only at high effort (9.8 ps, -164.8 ps at medium); `tm_dup_table` (-17.5 ps) and `tm_host_regs` (-61.7 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_switch` |
 | Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: `tm_axis_rx` and `tm_axis_tx` at commit `e4b03ec`, the 512-cell `tm_switch` (179,867 cells, WC setup +327 ps, BC hold +18 ps) at `47c0751`; the whole `tm_dup_table` (49,146 cells, +117 ps, +17 ps) and `tm_mac_tx` at `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`; each with the sources of `e4b03ec` ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes at commit `e4b03ec`: every net routed, no DRC violation, WC setup +406 ps and hold +47 ps, BC setup +779 ps and hold +13 ps, 406,389 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent, `tm_axis_rx` and `tm_axis_tx` proved again at `e4b03ec`; the routed 512-cell top of commit `e4b03ec` equivalent from every power-up state (2 min 41 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 2 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `e4b03ec`: 3 of 3 tests pass (16 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which meets setup | `make netlist-sim` |
-| CI time on the 8-core developer machine | about 30 minutes | 22.7 minutes (1,361 s) for `.ci/run` from a clean clone with an empty HOME, on commit `cffdc07` | `.ci/run` |
+| CI time on the 8-core developer machine | about 30 minutes | 25.2 minutes (1,512 s) for `.ci/run` from a clean clone with an empty HOME, on commit `0f4cbc0` | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
 interlink waits for the trailer, which the latency target excludes. From a
