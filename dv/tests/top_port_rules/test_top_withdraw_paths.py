@@ -244,6 +244,19 @@ class WithdrawBench:
             self.faults.append("%s: BUF_FREE shows %d free cells with the buffer drained, %d expected"
                                % (label, free, sm.NCELL))
 
+    def check_closed(self, label, name, write, mark, what):
+        """No first beat and no tready on the stream name after the write's response."""
+        late = [c for c in self.watch.first_beats(name, mark) if c > write.response]
+        stray = self.watch.stray(name, write.response, self.env.now())
+        if late or stray:
+            self.faults.append("%s (cycle %d): %s_tready high at %s while %s was disabled"
+                               % (label, write.response, name, (late + stray)[:4], what))
+
+    def record(self, name, write, aimed, shift, mark, released, admitted):
+        taken = self.watch.first_beats(name, mark)
+        self.rows.append((shift_of(write, aimed, shift), write.response,
+                          taken[0] - released if taken else None, admitted))
+
     def report(self):
         for row in self.rows:
             self.env.log.info("response %+d from the reference first beat (cycle %d): first beat %s, %d admitted",
@@ -317,13 +330,8 @@ async def test_interlink_disable_around_grant(dut):
         await bench.check_free(label)
         admitted = await bench.fill()
         bench.check_probe(label, admitted, expected)
-        late = [c for c in bench.watch.first_beats("s_il", mark) if c > write.response]
-        stray = bench.watch.stray("s_il", write.response, env.now())
-        if late or stray:
-            bench.faults.append("%s (cycle %d): s_il_tready high at %s while the interlink was disabled"
-                                % (label, write.response, (late + stray)[:4]))
-        taken = bench.watch.first_beats("s_il", mark)
-        bench.rows.append((shift_of(write, aimed, shift), write.response, taken[0] - released if taken else None, admitted))
+        bench.check_closed(label, "s_il", write, mark, "the interlink")
+        bench.record("s_il", write, aimed, shift, mark, released, admitted)
         if not await bench.rearm(label):
             break
 
@@ -367,8 +375,7 @@ async def test_mode_write_around_grant(dut):
         if late:
             bench.faults.append("%s (cycle %d): s_il first beats taken at %s before the interlink was enabled"
                                 % (label, write.response, late[:4]))
-        taken = bench.watch.first_beats("s_il", mark)
-        bench.rows.append((shift_of(write, aimed, shift), write.response, taken[0] - released if taken else None, admitted))
+        bench.record("s_il", write, aimed, shift, mark, released, admitted)
         if not await bench.rearm(label):
             break
 
@@ -449,13 +456,8 @@ async def test_host_disable_around_grant_with_supervision(dut):
         admitted = await bench.probe()
         await bench.resume()
         bench.check_probe(label, admitted, expected)
-        late = [c for c in bench.watch.first_beats("s_host", mark) if c > write.response]
-        stray = bench.watch.stray("s_host", write.response, env.now())
-        if late or stray:
-            bench.faults.append("%s (cycle %d): s_host_tready high at %s while the host port was disabled"
-                                % (label, write.response, (late + stray)[:4]))
-        taken = bench.watch.first_beats("s_host", mark)
-        bench.rows.append((shift_of(write, aimed, shift), write.response, taken[0] - released if taken else None, admitted))
+        bench.check_closed(label, "s_host", write, mark, "the host port")
+        bench.record("s_host", write, aimed, shift, mark, released, admitted)
         if not await bench.rearm(label):
             break
 
