@@ -528,6 +528,47 @@ Test                                                 Stimulus and check
                                                      store-and-forward path has no latency target
 ===================================================  ==============================================================
 
+The ``top_reg_reads`` suite reads registers while their values change, with
+several reads open at once and ``rready`` stalls, each read against the model.
+Its tests are listed below.
+
+============================================  =============================================================
+Test                                          Stimulus and check
+============================================  =============================================================
+``test_capture_reads_while_edges_arrive``     142 to 162 edges on each capture input at random phases,
+                                              some in one cycle on several inputs, while the ``EVT_*``
+                                              fields of all three inputs are read back to back in random
+                                              order with repeats, address gaps and ``rready`` stalls,
+                                              ``EVT_FRAC`` last for each head. Each input is flooded twice
+                                              with six edges while unread. Every read must match a FIFO
+                                              state of the PHC model's capture times, an entry counting
+                                              from its sampling edge and seen 8 cycles after it, and every
+                                              kept edge is popped once. ``EVT_OVF`` and ``IRQ_STATUS`` bits
+                                              5 and 6 follow the edges
+``test_timestamp_reads_while_frames_leave``   220 host frames, raw to A, B or all ports and redundant, with
+                                              and without a request, while ``TS_*`` is read back to back
+                                              and ``TS_FRAC`` pops. Each read must match a FIFO state of
+                                              the entries formed from the egress SFD cycles at the pins and
+                                              the PHC model, an entry seen 16 cycles after its SFD, in SFD
+                                              order, and every entry is popped once
+``test_counter_reads_under_traffic``          ring pairs with corrupted copies, interlink frames with bad
+                                              and runt ones and host frames, while port and drop counters,
+                                              ``BUF_FREE``, ``STATUS`` and ``IRQ_STATUS`` are read back to
+                                              back. A counter never falls and ends at the model's total.
+                                              ``TX`` and ``RX`` lie between the frames ended 64 cycles
+                                              before the read and those started by its data. The low-water
+                                              mark of ``BUF_FREE`` never exceeds the count of the read
+                                              before, and ``IRQ_STATUS`` bits are never lost
+``test_back_to_back_reads_over_the_map``      every defined register, 61 holes and 40 random undefined
+                                              addresses, six times in random order with random low address
+                                              bits, address gaps and ``rready`` stalls of up to 20 cycles.
+                                              Each read equals the register model, with counters at the
+                                              node model's totals, timestamp and capture entries queued and
+                                              popped by the reads, and the configuration written with
+                                              random values. ``PHC_LATCH`` holds the time of one cycle of
+                                              its write
+============================================  =============================================================
+
 The top-level tests below place a register write or a Start lane against the
 cycle in which the node takes the value, each against the model.
 
@@ -1087,6 +1128,9 @@ Suite                      Tests  Names
                                   ``test_shared_counter_sparse_source``, ``test_cut_through_latency``,
                                   ``test_reset_each_redbox``, ``test_supervision_both_redboxes``,
                                   ``test_top_class_behind_saturation``
+``top_reg_reads``          4      ``test_capture_reads_while_edges_arrive``,
+                                  ``test_timestamp_reads_while_frames_leave``,
+                                  ``test_counter_reads_under_traffic``, ``test_back_to_back_reads_over_the_map``
 ``top_registers``          15     ``test_transmit_timestamps``, ``test_transmit_latency_write_at_the_start``,
                                   ``test_phc_set_and_step``, ``test_tail_drop_small_limit``,
                                   ``test_aging_forgets_source``, ``test_tail_drop_counted_by_class``,
