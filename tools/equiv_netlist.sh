@@ -28,6 +28,8 @@ fail() {
 
 [ -s "$netlist" ] || fail "no routed netlist"
 [ -s "$syn/sources.f" ] || fail "no source list of the synthesis run"
+[ -f "$pnr/started" ] && [ "$netlist" -nt "$pnr/started" ] || fail "routed netlist older than its layout run"
+[ "$netlist" -nt "$syn/sources.f" ] || fail "routed netlist older than its synthesis"
 [ -d "$syn/stages" ] || fail "no synthesis stages"
 [ -d "$platform" ] || fail "platform folder not found"
 

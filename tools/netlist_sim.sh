@@ -16,11 +16,17 @@ cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-rm -f "$out/results.xml" "$out/sim.log" "$out/files.f"
+rm -f "$out/results.xml" "$out/sim.log" "$out/files.f" "$out/summary.txt"
 
-[ -s "$netlist" ] || { echo "netlist sim: no netlist $netlist" >&2; exit 1; }
-[ -f "$tests/$module.py" ] || { echo "netlist sim: no test $tests/$module.py" >&2; exit 1; }
-ls "$cells"/*RVT*.v > /dev/null 2>&1 || { echo "netlist sim: no cell models in $cells" >&2; exit 1; }
+fail() {
+    { echo "test $module"; echo "result failed"; echo "reason $1"; } > "$out/summary.txt"
+    echo "netlist sim: $1" >&2
+    exit 1
+}
+
+[ -s "$netlist" ] || fail "no netlist $netlist"
+[ -f "$tests/$module.py" ] || fail "no test $tests/$module.py"
+ls "$cells"/*RVT*.v > /dev/null 2>&1 || fail "no cell models in $cells"
 
 # -----------------------------------------------------------------------------
 # Sources
@@ -54,4 +60,5 @@ poppy sim -f "$out/files.f" --top "$top" --timescale 1ns/1ps -nospecify \
 rc=$?
 cd "$root"
 python3 dv/lib/check_results.py --suite "netlist.$module" --results "$out/results.xml" \
-    --log "$out/sim.log" --exit-code "$rc"
+    --log "$out/sim.log" --exit-code "$rc" || fail "tests of $module failed, see $out/sim.log"
+{ echo "test $module"; echo "result passed"; } > "$out/summary.txt"

@@ -25,13 +25,23 @@ done
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# A proof of the previous layout must not be reported for this one.
-rm -rf "$out/equiv"
+# Nothing of an earlier layout, its proof or its figures may stand for this
+# one, and every report read below must be newer than the stamp.
+rm -rf "$out/equiv" "$out/flow" "$out/summary.txt" "$out/flow.log"
+touch "$out/started"
 
 log=$out/flow.log
 cores=${NUM_CORES:-3}
-flow_home=${FLOW_HOME:?FLOW_HOME is not set}
-laypnr=$(command -v laypnr) || { echo "pnr $unit: laypnr not found" >&2; exit 1; }
+
+fail() {
+    { echo "unit $unit"; echo "variant $variant"; echo "result failed"; echo "reason $1"; } > "$out/summary.txt"
+    echo "pnr $unit ($variant): failed ($1)" >&2
+    exit 1
+}
+
+flow_home=${FLOW_HOME:-}
+[ -n "$flow_home" ] || fail "FLOW_HOME is not set"
+laypnr=$(command -v laypnr) || fail "laypnr not found"
 
 # -----------------------------------------------------------------------------
 # Synthesis, with stages for the equivalence check
@@ -39,10 +49,11 @@ laypnr=$(command -v laypnr) || { echo "pnr $unit: laypnr not found" >&2; exit 1;
 SYNTH_PARAMETERS="$parameters" SYNTH_EXTRA_DEFINES="$defines" SYNTH_THREADS=$cores \
     bash tools/synth.sh unit "rtl/$unit.f" "$unit" "$out/syn" || {
     # a setup miss in synthesis still goes to layout, which times it again
-    grep -q '^result violated' "$out/syn/summary.txt" 2>/dev/null || exit 1
+    grep -q '^result violated' "$out/syn/summary.txt" 2>/dev/null ||
+        fail "synthesis failed: $(sed -n 's/^reason //p' "$out/syn/summary.txt" 2>/dev/null | head -n 1)"
 }
 netlist=$out/syn/$unit.v
-[ -s "$netlist" ] || { echo "pnr $unit: no netlist" >&2; exit 1; }
+[ -s "$netlist" ] || fail "no netlist"
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -67,4 +78,4 @@ status=$?
 # Results
 # -----------------------------------------------------------------------------
 python3 syn/pnr/read_reports.py --flow "$out/flow" --unit "$unit" --variant "$variant" \
-    --flow-status $status --summary "$out/summary.txt"
+    --flow-status $status --since "$out/started" --synthesis "$out/syn/summary.txt" --summary "$out/summary.txt"
