@@ -152,17 +152,9 @@ synth-%:
 # -----------------------------------------------------------------------------
 # layout and netlist checks (outside CI), one layout at a time
 # -----------------------------------------------------------------------------
+# The units below 40,000 cells are laid out whole.
 PNR_UNITS   := tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit tm_tc_edit \
                tm_pdelay tm_fwd tm_host_regs tm_servo tm_supervision
-PNR_TABLE   := python3 syn/pnr/read_reports.py --table $(BUILD)/pnr
-
-.PHONY: pnr netlist-equiv netlist-sim netlist-sim-smoke netlist-sim-reset
-pnr:
-	@status=0; for unit in $(PNR_UNITS); do $(PNR_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done; \
-	$(PNR_TABLE) $(PNR_UNITS); exit $$status
-
-pnr-%:
-	$(PNR_RUN) $* $(BUILD)/pnr/$*
 
 # Units above 40,000 cells, each at one size: VARIANT_<unit> names the size
 # and SETTINGS_<variant> its defines or parameters. The switch buffer shrinks
@@ -174,40 +166,63 @@ VARIANT_tm_hsr_engine  := ncell512
 SETTINGS_full          :=
 SETTINGS_ncell512      := -D TM_NCELL=512 -D TM_CELL_W=9
 
-large_dir = $(BUILD)/pnr/$(1)_$(VARIANT_$(1))
+large_dir  = $(BUILD)/pnr/$(1)_$(VARIANT_$(1))
 LARGE_DIRS := $(foreach unit,$(PNR_LARGE),$(unit)_$(VARIANT_$(unit)))
 
-.PHONY: pnr-large netlist-equiv-large
+PNR_TABLE   := python3 syn/pnr/read_reports.py --table $(BUILD)/pnr
+PNR_STAMP   := $(BUILD)/pnr/started
+
+# shell steps that clear status on a failure and go on
+LAYOUT_UNITS = for unit in $(PNR_UNITS); do $(PNR_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done;
+LAYOUT_LARGE = $(foreach unit,$(PNR_LARGE),$(PNR_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) \
+               $(SETTINGS_$(VARIANT_$(unit))) || status=1;)
+EQUIV_UNITS  = for unit in $(PNR_UNITS); do $(EQUIV_NETLIST_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done;
+EQUIV_LARGE  = $(foreach unit,$(PNR_LARGE),$(EQUIV_NETLIST_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) \
+               || status=1;)
+
+# Every layout, then the proof of every routed netlist, then the netlist
+# simulations. Each step runs even when an earlier one failed, and the table
+# fails on any row that failed, did not run or is older than this run.
+.PHONY: pnr pnr-large netlist-equiv netlist-equiv-large
+pnr:
+	@mkdir -p $(BUILD)/pnr; touch $(PNR_STAMP); status=0; \
+	$(LAYOUT_UNITS) $(LAYOUT_LARGE) $(EQUIV_UNITS) $(EQUIV_LARGE) \
+	$(MAKE) --no-print-directory -k netlist-sim || status=1; \
+	echo; $(PNR_TABLE) --check --since $(PNR_STAMP) --netlist $(BUILD)/netlist $(PNR_UNITS) $(LARGE_DIRS) || status=1; \
+	exit $$status
+
+pnr-%:
+	$(PNR_RUN) $* $(BUILD)/pnr/$*
+
 pnr-large:
-	@status=0; \
-	$(foreach unit,$(PNR_LARGE),$(PNR_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) $(SETTINGS_$(VARIANT_$(unit))) || status=1;) \
-	$(PNR_TABLE) $(LARGE_DIRS); exit $$status
+	@status=0; $(LAYOUT_LARGE) $(PNR_TABLE) $(LARGE_DIRS); exit $$status
 
 pnr-large-%:
 	$(PNR_RUN) $* $(call large_dir,$*) $(VARIANT_$*) $(SETTINGS_$(VARIANT_$*))
 
-netlist-equiv-large:
-	@status=0; \
-	$(foreach unit,$(PNR_LARGE),$(EQUIV_NETLIST_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) || status=1;) \
-	$(PNR_TABLE) $(LARGE_DIRS); exit $$status
-
-netlist-equiv-large-%:
-	$(EQUIV_NETLIST_RUN) $* $(call large_dir,$*) $(VARIANT_$*)
-
 netlist-equiv:
-	@status=0; for unit in $(PNR_UNITS); do $(EQUIV_NETLIST_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done; \
-	$(PNR_TABLE) $(PNR_UNITS); exit $$status
+	@status=0; $(EQUIV_UNITS) $(PNR_TABLE) $(PNR_UNITS); exit $$status
 
 netlist-equiv-%:
 	$(EQUIV_NETLIST_RUN) $* $(BUILD)/pnr/$*
 
-# synthesized top, simulated from an unknown start
+netlist-equiv-large:
+	@status=0; $(EQUIV_LARGE) $(PNR_TABLE) $(LARGE_DIRS); exit $$status
+
+netlist-equiv-large-%:
+	$(EQUIV_NETLIST_RUN) $* $(call large_dir,$*) $(VARIANT_$*)
+
+# synthesized full-size top, simulated from an unknown start
 NETLIST_TOP := $(BUILD)/netlist/tm_hsr_engine/tm_hsr_engine.v
 
+.PHONY: netlist-sim netlist-sim-smoke netlist-sim-reset
 netlist-sim: netlist-sim-smoke netlist-sim-reset
 
+# A setup miss keeps the netlist for simulation. Any other failure removes
+# it, so that a later make does not take it as up to date.
 $(NETLIST_TOP): rtl/tm_hsr_engine.f $(wildcard rtl/*/*.v rtl/include/*.vh)
-	$(SYNTH_RUN) unit rtl/tm_hsr_engine.f tm_hsr_engine $(BUILD)/netlist/tm_hsr_engine || test -s $@
+	$(SYNTH_RUN) unit rtl/tm_hsr_engine.f tm_hsr_engine $(@D) || \
+	    grep -q '^result violated' $(@D)/summary.txt || { rm -f $@; exit 1; }
 
 netlist-sim-smoke: $(NETLIST_TOP)
 	$(NETLIST_SIM_RUN) $(NETLIST_TOP) tm_hsr_engine dv/tests/top_smoke test_top_smoke $(BUILD)/netlist/smoke $(SEED)

@@ -21,17 +21,36 @@ def read(path):
     return path.read_text().splitlines()
 
 
+def check_fresh(paths, stamp):
+    """Every file must exist and be written after the stamp of this run."""
+    start = stamp.stat().st_mtime_ns
+    for path in paths:
+        if not path.is_file():
+            raise ReportError(f"missing {path.name}")
+        if path.stat().st_mtime_ns < start:
+            raise ReportError(f"{path.name} is older than this run")
+
+
+def negative(text):
+    # a slack printed as -0.00 is still a miss
+    return text.startswith("-") or float(text) < 0
+
+
 # -----------------------------------------------------------------------------
 # signoff.rpt
 # -----------------------------------------------------------------------------
 def read_signoff(path):
     patterns = {
         "slack": re.compile(rf"^slack (WC|BC) (setup|hold) ({NUMBER}|none)$"),
+        "gap": re.compile(r"^gap (.+)$"),
+        "exception": re.compile(r"^exception (.+)$"),
         "unrouted": re.compile(r"^unrouted (\S+)$"),
         "value": re.compile(rf"^(nets|nets_unrouted|cells|macros|area|core_area|utilization) ({NUMBER})$"),
         "end": re.compile(r"^end$"),
     }
     values = {}
+    gaps = []
+    exceptions = []
     unrouted = []
     ended = False
     for number, line in enumerate(read(path), 1):
@@ -39,6 +58,10 @@ def read_signoff(path):
             raise ReportError(f"{path.name}:{number}: text after the end: {line!r}")
         if m := patterns["slack"].match(line):
             values[f"{m[2]}_{m[1]}"] = m[3]
+        elif m := patterns["gap"].match(line):
+            gaps.append(m[1])
+        elif m := patterns["exception"].match(line):
+            exceptions.append(m[1])
         elif m := patterns["unrouted"].match(line):
             unrouted.append(m[1])
         elif m := patterns["value"].match(line):
@@ -58,7 +81,7 @@ def read_signoff(path):
             raise ReportError(f"{path.name}: no timed path for {key}")
     if int(values["nets_unrouted"]) != len(unrouted):
         raise ReportError(f"{path.name}: unrouted count disagrees with the list")
-    return values
+    return values, gaps, exceptions
 
 
 # -----------------------------------------------------------------------------
@@ -130,47 +153,104 @@ def read_summary(path):
     return values
 
 
-def print_table(base, units):
-    columns = ("unit", "variant", "cells", "area", "utilization", "setup_WC", "hold_WC",
-               "setup_BC", "hold_BC", "nets", "nets_unrouted", "drc", "equivalence", "result")
+def summary_state(path, stamp):
+    """The result of one summary, or 'not run' or 'stale' when it is missing or older than the stamp."""
+    if not path.is_file():
+        return "not run", {}
+    if stamp is not None and path.stat().st_mtime_ns < stamp.stat().st_mtime_ns:
+        return "stale", {}
+    values = read_summary(path)
+    return values.get("result", "no result"), values
+
+
+def print_table(base, units, netlist, stamp):
+    """Print one row a layout and one a netlist simulation, and return the rows that did not pass."""
+    columns = ("unit", "variant", "synthesis", "cells", "area", "utilization", "setup_WC", "hold_WC",
+               "setup_BC", "hold_BC", "nets", "nets_unrouted", "drc", "slew", "cap", "equivalence", "result")
     rows = [columns]
+    failed = []
     for unit in units:
-        layout = read_summary(base / unit / "summary.txt")
-        equiv = read_summary(base / unit / "equiv" / "summary.txt")
-        layout["unit"] = unit
-        layout["equivalence"] = equiv.get("result", "not run")
-        layout.setdefault("result", "not run")
+        result, layout = summary_state(base / unit / "summary.txt", stamp)
+        equivalence, _ = summary_state(base / unit / "equiv" / "summary.txt", stamp)
+        layout = dict(layout, unit=unit, result=result, equivalence=equivalence,
+                      slew=layout.get("slew_violations", "-"), cap=layout.get("cap_violations", "-"))
         rows.append(tuple(layout.get(column, "-") for column in columns))
+        if result != "passed" or equivalence != "equivalent":
+            failed.append(unit)
+    if netlist is not None:
+        for test in ("smoke", "reset"):
+            result, _ = summary_state(netlist / test / "summary.txt", stamp)
+            rows.append((f"netlist {test}",) + ("-",) * (len(columns) - 2) + (result,))
+            if result != "passed":
+                failed.append(f"netlist {test}")
     widths = [max(len(row[index]) for row in rows) for index in range(len(columns))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    return failed
+
+
+def table_main(argv):
+    parser = argparse.ArgumentParser(prog="read_reports.py --table")
+    parser.add_argument("base", type=Path)
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--netlist", type=Path, help="folder of the netlist simulations")
+    parser.add_argument("--since", type=Path, help="stamp written at the start of the run")
+    parser.add_argument("--check", action="store_true", help="fail unless every row passed")
+    args = parser.parse_intermixed_args(argv)
+    if args.since is not None and not args.since.is_file():
+        print(f"no stamp {args.since}")
+        return 1
+    failed = print_table(args.base, args.units, args.netlist, args.since)
+    if not args.check:
+        return 0
+    total = len(args.units) + (2 if args.netlist is not None else 0)
+    if failed:
+        print(f"failed: {len(failed)} of {total} ({' '.join(failed)})")
+        return 1
+    print(f"passed: {total} of {total}")
+    return 0
 
 
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
-    if len(sys.argv) > 2 and sys.argv[1] == "--table":
-        print_table(Path(sys.argv[2]), sys.argv[3:])
-        return 0
+    if len(sys.argv) > 1 and sys.argv[1] == "--table":
+        return table_main(sys.argv[2:])
 
     parser = argparse.ArgumentParser()
     parser.add_argument("--flow", required=True, type=Path)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--variant", default="full")
     parser.add_argument("--flow-status", type=int, default=0)
+    parser.add_argument("--since", required=True, type=Path, help="stamp written at the start of the layout")
+    parser.add_argument("--synthesis", required=True, type=Path, help="summary of the layout's synthesis")
     parser.add_argument("--summary", required=True, type=Path)
     args = parser.parse_args()
 
     part = Path("asap7") / args.unit / args.variant
     reports = args.flow / "reports" / part
     logs = args.flow / "logs" / part
+    results = args.flow / "results" / part
     summary = {"unit": args.unit, "variant": args.variant}
     failures = []
+    gaps = []
+    exceptions = []
     try:
+        synthesis = read_summary(args.synthesis).get("result", "not run")
+        summary["synthesis"] = synthesis
+        # a setup miss in synthesis is timed again by the layout, any other failure is final
+        if synthesis not in ("met", "violated"):
+            raise ReportError(f"synthesis {synthesis}")
         if args.flow_status != 0:
             raise ReportError(f"the flow exited with {args.flow_status}")
-        summary.update(read_signoff(reports / "signoff.rpt"))
+        check_fresh([reports / "signoff.rpt", reports / "5_route_drc.rpt", reports / "6_finish.rpt",
+                     logs / "5_2_route.log", results / "6_final.v", results / "6_final.spef"], args.since)
+        # slacks without extraction would rest on estimated parasitics
+        if (results / "6_final.spef").stat().st_size == 0:
+            raise ReportError("6_final.spef is empty")
+        signoff, gaps, exceptions = read_signoff(reports / "signoff.rpt")
+        summary.update(signoff)
         summary["drc"] = str(read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log"))
         summary.update(read_finish(reports / "6_finish.rpt"))
     except ReportError as error:
@@ -180,14 +260,21 @@ def main():
         worst = min(float(summary[f"setup_{corner}"]) for corner in CORNERS)
         if abs(worst - float(summary["worst_setup"])) > 0.01:
             failures.append(f"corner setup slacks disagree with the worst slack {summary['worst_setup']}")
-        for corner in CORNERS:
-            for kind in ("setup", "hold"):
-                if float(summary[f"{kind}_{corner}"]) < 0:
-                    failures.append(f"{kind} slack {summary[f'{kind}_{corner}']} ps at {corner}")
+        for kind in ("setup", "hold"):
+            missed = [corner for corner in CORNERS if negative(summary[f"{kind}_{corner}"])]
+            for corner in missed:
+                failures.append(f"{kind} slack {summary[f'{kind}_{corner}']} ps at {corner}")
+            count = int(summary[f"{kind}_violations"])
+            if (count > 0) != bool(missed):
+                failures.append(f"{count} {kind} violations in the finish report disagree with the corner slacks")
         if int(summary["nets_unrouted"]) > 0:
             failures.append(f"{summary['nets_unrouted']} nets not routed")
         if int(summary["drc"]) > 0:
             failures.append(f"{summary['drc']} router DRC violations")
+        if gaps:
+            failures.append(f"constraint gaps: {'; '.join(gaps)}")
+        if exceptions:
+            failures.append(f"timing exceptions: {'; '.join(exceptions)}")
 
     summary["result"] = "failed" if failures else "passed"
     with open(args.summary, "w") as out:

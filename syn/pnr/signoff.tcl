@@ -22,6 +22,44 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Constraint gaps
+# -----------------------------------------------------------------------------
+# A port without both a minimum and a maximum delay, an untimed endpoint or an
+# unclocked register is listed, one line each.
+set gaps_file $::env(REPORTS_DIR)/signoff_gaps.txt
+file delete -force $gaps_file
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock > $gaps_file
+set gaps [open $gaps_file r]
+while { [gets $gaps line] >= 0 } {
+    if { [string trim $line] ne "" } {
+        puts $out "gap [string trim $line]"
+    }
+}
+close $gaps
+
+# -----------------------------------------------------------------------------
+# Timing exceptions
+# -----------------------------------------------------------------------------
+# The constraints set none, so any found here leaked from a flow hook.
+set sdc_file $::env(REPORTS_DIR)/signoff.sdc
+write_sdc -no_timestamp $sdc_file
+set sdc [open $sdc_file r]
+set exception {^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis)\M}
+set command ""
+while { [gets $sdc line] >= 0 } {
+    append command [string trim $line]
+    if { [string index $command end] eq "\\" } {
+        set command "[string range $command 0 end-1] "
+        continue
+    }
+    if { [regexp $exception $command] } {
+        puts $out "exception $command"
+    }
+    set command ""
+}
+close $sdc
+
+# -----------------------------------------------------------------------------
 # Routed nets
 # -----------------------------------------------------------------------------
 # A signal net with two or more pins counts, and it is routed when it has wire.
