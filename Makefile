@@ -152,13 +152,14 @@ synth-%:
 # -----------------------------------------------------------------------------
 # layout and netlist checks (outside CI), one layout at a time
 # -----------------------------------------------------------------------------
-# The units below 40,000 cells are laid out whole.
+# units laid out whole, tm_host_regs among them past 40,000 cells
 PNR_UNITS   := tm_axis_tx tm_axis_rx tm_parser tm_phc tm_mac_rx tm_mac_tx tm_frame_edit tm_tc_edit \
                tm_pdelay tm_fwd tm_host_regs tm_servo tm_supervision
 
-# Units above 40,000 cells, each at one size: VARIANT_<unit> names the size
-# and SETTINGS_<variant> its defines or parameters. The switch buffer shrinks
-# to 512 cells, alone and in the top. The duplicate table is laid out whole.
+# The other blocks past 40,000 cells, each at one size: VARIANT_<unit> names
+# the size and SETTINGS_<variant> its defines or parameters. The switch buffer
+# shrinks to 512 cells, alone and in the top. The duplicate table is laid out
+# whole.
 PNR_LARGE              := tm_dup_table tm_switch tm_hsr_engine
 VARIANT_tm_dup_table   := full
 VARIANT_tm_switch      := ncell512
@@ -172,7 +173,7 @@ LARGE_DIRS := $(foreach unit,$(PNR_LARGE),$(unit)_$(VARIANT_$(unit)))
 PNR_TABLE   := python3 syn/pnr/read_reports.py --table $(BUILD)/pnr
 PNR_STAMP   := $(BUILD)/pnr/started
 
-# shell steps that clear status on a failure and go on
+# shell loops that set status on a failure and go on
 LAYOUT_UNITS = for unit in $(PNR_UNITS); do $(PNR_RUN) $$unit $(BUILD)/pnr/$$unit || status=1; done;
 LAYOUT_LARGE = $(foreach unit,$(PNR_LARGE),$(PNR_RUN) $(unit) $(call large_dir,$(unit)) $(VARIANT_$(unit)) \
                $(SETTINGS_$(VARIANT_$(unit))) || status=1;)

@@ -102,12 +102,24 @@ faults, [Mutant table](dv/mutants/README.rst)), which waits for the suites of `m
 The Python packages are listed in `dv/requirements.txt`.
 
 Other targets run outside CI: `make model` (Murphi models with rumur),
-`make synth` (synthesis of every unit at the ASAP7 slow corner),
-`make mutants-equiv` (equivalence proofs of surviving mutants), `make soak`
-(long random top-level mix, `SOAK_SEED` and `SOAK_ROUNDS`), `make pnr` and
-`make pnr-large` (layout), `make netlist-equiv` (routed netlists against the
-RTL) and `make netlist-sim` (the synthesized top on the simulator). The tools
-and their versions are listed in [Tools](tools/README.rst).
+`make synth` (synthesis of every unit and of the full-size top at the ASAP7
+slow corner), `make mutants-equiv` (equivalence proofs of surviving mutants),
+`make soak` (long random top-level mix, `SOAK_SEED` and `SOAK_ROUNDS`) and
+`make pnr` (layout, proofs and netlist simulation). The tools and their
+versions are listed in [Tools](tools/README.rst).
+
+`make pnr` lays out every block one at a time, proves each routed netlist
+equal to its RTL (`make netlist-equiv`, `make netlist-equiv-large`), runs the
+synthesized full-size top on the simulator (`make netlist-sim`) and ends with
+one table. It fails when any layout, proof or simulation fails or does not
+run. Of the blocks past 40,000 cells, `tm_host_regs` and `tm_dup_table` are
+laid out whole. `tm_switch` and the top `tm_hsr_engine` are laid out at a
+reduced size, with a 512-cell buffer in place of 2,048 cells. The top is also
+covered unit by unit, because each of its units is laid out alone, the switch
+at the same reduced size. The full-size top is synthesized and timed by `make synth`. Each layout
+figure below names the target of its own block (`make pnr-<unit>`, or
+`make pnr-large-<unit>` for the duplicate table, the switch and the top),
+which `make pnr` runs in turn ([Layout](syn/pnr/README.rst), section 3).
 
 ## Measured results
 
