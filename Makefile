@@ -221,7 +221,7 @@ netlist-sim: netlist-sim-smoke netlist-sim-reset
 
 # A setup miss keeps the netlist for simulation. Any other failure removes
 # it, so that a later make does not take it as up to date.
-$(NETLIST_TOP): rtl/tm_hsr_engine.f $(wildcard rtl/*/*.v rtl/include/*.vh)
+$(NETLIST_TOP): rtl/tm_hsr_engine.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/constraints.sdc $(wildcard tools/synth.*)
 	$(SYNTH_RUN) unit rtl/tm_hsr_engine.f tm_hsr_engine $(@D) || \
 	    grep -q '^result violated' $(@D)/summary.txt || { rm -f $@; exit 1; }
 
