@@ -319,13 +319,18 @@ module tm_egress #(
   wire loc_gone = (src_reg == SRC_LOC) && first_reg && !loc_valid;
   wire frame_end = (take_buf && buf_last) || (take_byp && b_eof) || (take_loc && loc_eof) || drop_buf_end ||
                    drop_byp_end;
-  wire commit_point = (src_reg == SRC_IDLE) || frame_end;
+
+  // last beat on offer, and whether it leaves
+  wire drop_end = drop_buf_end || drop_byp_end;
+  wire end_offer = (buf_avail && buf_last) || ((src_reg == SRC_BYP) && b_valid && b_eof) ||
+                   ((src_reg == SRC_LOC) && loc_valid && loc_eof);
+  wire beat_end = ld && end_offer;
+  wire commit_point = (src_reg == SRC_IDLE) || drop_end || beat_end;
 
   // The table's frame end leaves out the first beat of a bypassed frame,
   // which is never its last. A chained Follow_Up's lookup sees the mark at
   // the end of a bypassed Sync, and the bypass answer stays off its own pop.
-  wire tc_end = (take_buf && buf_last) || (ld && (src_reg == SRC_BYP) && b_valid && b_eof) ||
-                (take_loc && loc_eof) || drop_buf_end || drop_byp_end;
+  wire tc_end = beat_end || drop_end;
 
   assign b_pop     = take_byp || drop_byp;
   assign chain_end = RING && (src_reg == SRC_BYP) && take_byp && b_eof;
@@ -394,6 +399,8 @@ module tm_egress #(
   // PTP frames start as any other frame does. An orphan Follow_Up whose end
   // is still unknown is committed at its start and dropped in SRC_DROP_BUF.
   wire sp_orphan;
+  wire sp_orphan_end;
+  wire sp_orphan_run;
   wire [6:0] sp_tc;
   wire [6:0] byp_tc;
   wire [`TM_DESC_W-1:0] loc_desc;
@@ -412,7 +419,8 @@ module tm_egress #(
   wire sp_bad = sp_end[E_STAT+:`TM_STAT_W] != 0;
   wire sp_dup = sp_hold && sp_settled && pf_hold_drop[sel_pf];
   wire sp_flush = flush && (!sp_hold || sp_settled);
-  wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok && (sp_bad || sp_dup || sp_orphan || sp_flush);
+  wire sp_cause = sp_bad || sp_dup || sp_flush;
+  wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok && (sp_cause || sp_orphan);
   wire sp_flush_drop = flush && !sp_bad && !sp_dup && !sp_orphan;
 
   // sequence number for a new-tag frame
@@ -431,17 +439,33 @@ module tm_egress #(
 
   wire room = (rq_count < 3'd2) && !q_busy;
   wire byp_due = byp_go || chain_reg;
-  wire go_loc = commit_point && !go_byp && (sel == 2'd2) && !byp_ready && !byp_due;
+
+  // The commits are formed for a cycle whose last beat leaves (index 1) and
+  // for one whose last beat stays (index 0). The beat leaves on the MAC's
+  // late ready, which then only selects between the two. The commit point
+  // and the table's orphan answer both follow that beat.
+  wire [1:0] commit_at = {1'b1, (src_reg == SRC_IDLE) || drop_end};
+  wire [1:0] orphan_at = {sp_orphan_end, drop_end ? sp_orphan_end : sp_orphan_run};
+  wire [1:0] discard_at = {2{sp_valid && pf_desc_ok[sel_pf] && sp_end_ok}} & ({2{sp_cause}} | orphan_at);
+
   // A stream egress discards a bad frame or a settled duplicate at the head
   // while the current frame streams. Waiting for the commit would cost a
   // second prefetch per delivered frame, and a held copy follows nearly every
   // frame of a line-rate ring pair.
-  wire discard_point = !RING || commit_point;
-  wire go_discard = discard_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && sp_discard;
-  wire go_start = commit_point && !byp_due && (sel == 2'd1 || sel == 2'd3) && room && !sp_discard &&
-                  sp_ready && sq_ok;
-  wire go_pf = go_start && !sp_orphan;
-  wire go_drop = go_start && sp_orphan;
+  wire [1:0] discard_point = {2{!RING}} | commit_at;
+  wire [1:0] go_discard_at = discard_point & {2{!byp_due && (sel == 2'd1 || sel == 2'd3) && room}} & discard_at;
+  wire [1:0] go_start_at = commit_at & {2{!byp_due && (sel == 2'd1 || sel == 2'd3) && room && sp_ready && sq_ok}} &
+                           ~discard_at;
+  wire [1:0] go_loc_at = commit_at & {2{!go_byp && (sel == 2'd2) && !byp_ready && !byp_due}};
+  wire [1:0] go_pf_at = go_start_at & ~orphan_at;
+  wire [1:0] go_drop_at = go_start_at & orphan_at;
+  wire [1:0] deq_at = go_start_at | go_discard_at;
+
+  // commits of this cycle
+  wire go_loc = go_loc_at[beat_end];
+  wire go_discard = go_discard_at[beat_end];
+  wire go_pf = go_pf_at[beat_end];
+  wire go_drop = go_drop_at[beat_end];
   // from idle the first word leaves in the commit cycle, except a frame of one beat
   wire go_first = go_pf && (src_reg == SRC_IDLE) && ld &&
                   !(sp_end_ok && sp_end[E_LEN+:12] <= 12'd4);
@@ -541,6 +565,8 @@ module tm_egress #(
       .load_desc  (dr_data[`TM_DESC_DEC_W-1:0]),
       .sel_pf     (sel_pf),
       .sp_orphan  (sp_orphan),
+      .sp_orphan_end(sp_orphan_end),
+      .sp_orphan_run(sp_orphan_run),
       .sp_fields  (sp_tc),
       .byp_desc   (byp_cur_desc[`TM_DESC_DEC_W-1:0]),
       .byp_orphan (byp_orphan),
@@ -945,7 +971,7 @@ module tm_egress #(
     end
   end
 
-  assign deq_valid = go_pf || go_discard || go_drop;
+  assign deq_valid = deq_at[beat_end];
   assign idle      = (src_reg == SRC_IDLE) && !m_valid;
   assign deq_class = pf_cls[sel_pf];
 

@@ -19,6 +19,8 @@ module tm_egress_tc #(
     input  wire [  `TM_DESC_DEC_W-1:0] load_desc,
     input  wire                        sel_pf,
     output wire                        sp_orphan,
+    output wire                        sp_orphan_end,
+    output wire                        sp_orphan_run,
     output wire [                 6:0] sp_fields,
 
     // bypass and local frames
@@ -66,6 +68,8 @@ module tm_egress_tc #(
         desc[`TM_DESC_PTP] && desc[`TM_DESC_HSR_IN];
   endfunction
 
+  reg cur_sync2_reg;
+
   // table requests and answers
   wire alloc_valid;
   wire [KW-1:0] alloc_key;
@@ -76,6 +80,8 @@ module tm_egress_tc #(
   wire look_valid;
   wire byp_hit;
   wire pre_hit;
+  wire pre_hit_plain;
+  wire pre_hit_mark;
   wire [`TM_TC_IDX_W-1:0] look_idx;
 
   // ---------------------------------------------------------------------------
@@ -100,6 +106,11 @@ module tm_egress_tc #(
   assign sp_orphan  = sp_look && !pre_hit;
   assign byp_orphan = byp_look && !byp_hit;
 
+  // The answer for a frame end in this cycle and for none. The egress picks
+  // one with its late ready, so the mark stays off the commit.
+  assign sp_orphan_end = sp_look && !(pre_hit_plain || (cur_sync2_reg && pre_hit_mark));
+  assign sp_orphan_run = sp_look && !pre_hit_plain;
+
   // {LOCAL, TC_IDX, TC_OP}
   wire [2:0] sp_op = !cfg_enable ? `TM_TC_NONE : sp_alloc ? `TM_TC_SYNC2 : sp_sync ? `TM_TC_SYNC1 :
                      sp_follow ? `TM_TC_FOLLOW : `TM_TC_NONE;
@@ -120,7 +131,6 @@ module tm_egress_tc #(
   // ---------------------------------------------------------------------------
   // Table requests
   // ---------------------------------------------------------------------------
-  reg cur_sync2_reg;
   reg [`TM_TC_IDX_W-1:0] cur_idx_reg;
 
   assign alloc_valid = (go_pf && sp_alloc) || (go_byp && byp_alloc);
@@ -165,6 +175,8 @@ module tm_egress_tc #(
           .look_valid (look_valid),
           .byp_hit    (byp_hit),
           .pre_hit    (pre_hit),
+          .pre_hit_plain(pre_hit_plain),
+          .pre_hit_mark (pre_hit_mark),
           .look_idx   (look_idx),
           .fill_valid (fill_valid),
           .fill_idx   (fill_idx),
@@ -180,6 +192,8 @@ module tm_egress_tc #(
       assign alloc_idx  = {`TM_TC_IDX_W{1'b0}};
       assign byp_hit    = 1'b0;
       assign pre_hit    = 1'b0;
+      assign pre_hit_plain = 1'b0;
+      assign pre_hit_mark  = 1'b0;
       assign look_idx   = {`TM_TC_IDX_W{1'b0}};
       assign rd_delta   = {`TM_TC_DELTA_W{1'b0}};
       assign ev_replace = 1'b0;
