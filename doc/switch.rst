@@ -713,6 +713,12 @@ by which time the matches have followed the new key. A bypass commit
 compares the bypass descriptor, which comes from a register, with the
 entries directly.
 
+The mark of its own cycle follows the MAC's ready, which reaches the egress
+late. The table therefore also gives the prefetch answer without a mark and
+for the marked entry alone. The egress forms its commits both for a last
+beat that leaves in the cycle and for one that stays, from these two
+answers, and the ready only selects between them.
+
 An allocation is written into its entry in the cycle after the commit. It is
 held in a pending register until then, and every compare, lookup and aging
 step of that cycle sees the entry as allocated, so the late commit drives
@@ -1041,16 +1047,16 @@ current RTL, all measured with ``make synth-tm_switch``.
 ==================  ===========  ===========  ==========
 Slack (ps)          ``d6673c5``  ``0048f83``  Current
 ==================  ===========  ===========  ==========
-netlist             -183         +191         +16
-register-path       -183         +191         +250
-layout estimate     +38          +13          +35
+netlist             -183         +191         +38
+register-path       -183         +191         +205
+layout estimate     +38          +13          +58
 ==================  ===========  ===========  ==========
 
 The worst path now runs from ``m_eg_ready`` of ring egress B through its
-frame end and discard to its release queue, the worst register-to-register
-path from the hold table's valid bits to the host copy of the hold state
-RAM, and the worst path of the layout estimate from the
-admission's queued class to the first beat's descriptor of ring egress A.
+frame end to its release queue, the worst register-to-register path from the
+hold table's valid bits to the host copy of the hold state RAM, and the worst
+path of the layout estimate from the reset input to the staging register of
+ring A's cell writer.
 The mode-change flush (section 4.7) registers its tail-drop events behind
 one flip-flop on the discard, because a one-hot event register loaded by the
 discard itself gave a netlist slack of -87 ps on the path from
@@ -1072,4 +1078,7 @@ timestamps of the prefetched frame loaded at every commit point. The first
 cell of the prefetched frame is loaded into the current cell register
 whenever the egress could commit to it, and the prefetch select follows the
 strict classes alone, which keeps a local frame's start off that 512-bit
-load.
+load. Each egress forms its commits for a last beat that leaves and for one
+that stays, and ``m_eg_ready`` only selects between them (section 4.5).
+Commits taken through the frame end gave a netlist slack of -165 ps from
+``m_eg_ready`` of ring egress A to its class queue heads.
