@@ -1334,8 +1334,11 @@ class NodeModel:
         self._settle(record, record["state"])
         # a frame judged in an earlier mode commits nothing to the table of the new one
         current = record["epoch"] == self.epoch
+        # A frame judged stale queues no COMMIT, even when the window has moved past its number by
+        # its end (Duplicate table datasheet, section 4).
         if not record["failed"] and current:
-            self.table.record(h.sa, h.seq, (port,), record["restart"])
+            if record["state"] != "stale":
+                self.table.record(h.sa, h.seq, (port,), record["restart"])
         elif current:
             self.failed_copies[(h.sa, h.seq, port)] = arrival.end
         for holder in record["holders"]:

@@ -254,6 +254,20 @@ def test_both_copies_corrupted_nothing_delivered():
     assert not on(expected, PORT_IL)
 
 
+def test_stale_copy_not_recorded_when_window_moves_past_it():
+    node = model()
+    top = 0x1230
+    arrivals = [ring(port, hsr_frame(GROUP, PEER, top, path=port), 0) for port in (PORT_A, PORT_B)]
+    # t + 0x8000 on A is stale beside t + 0x7FFF on B, whose COMMIT lands before A's frame ends
+    arrivals.append(ring(PORT_A, hsr_frame(GROUP, PEER, top + 0x8000), 100))
+    arrivals.append(ring(PORT_B, hsr_frame(GROUP, PEER, top + 0x7FFF, path=1), 97))
+    arrivals.append(ring(PORT_B, hsr_frame(GROUP, PEER, top + 0x8000, path=1), 130))
+    expected = node.run(ring=arrivals)
+    assert node.counters[PORT_A][nm.CNT_STALE].low == 1
+    assert [x.ingress for x in on(expected, PORT_IL)] == [PORT_A, PORT_B, PORT_B]
+    assert node.counters[PORT_B][nm.CNT_UNIQUE].low == 2
+
+
 def test_corrupted_sequence_number_does_not_move_window():
     node = model()
     good = [hsr_frame(GROUP, PEER, n) for n in (100, 101)]
