@@ -438,6 +438,55 @@ Test                                                 Stimulus and check
                                                      after. Every number reaches the interlink once, no good frame
                                                      is stale, and the corrupted copy leaves only stomped or with
                                                      the bad-frame bit and counts as an FCS error
+``top_dup_meet.test_copies_meet_at_each_skew``       DANH, one run for each skew of -3 to 3 cycles, in which ring
+                                                     B's copy of every frame starts that many cycles after ring A's
+                                                     (asserted). The 64-byte frames repeat every 29 cycles, so that
+                                                     the LOOKUPs meet in both phases of the issue cycle. Six
+                                                     sources send 20 numbers each, from 0xFFF0 through the wrap,
+                                                     from 0x7FF0 across 0x8000 and from random numbers, with one
+                                                     copy or both corrupted in a fixed pattern. Two more sources
+                                                     send equal numbers, one of them on each ring in a slot. Each
+                                                     number reaches ``m_il`` once when a copy is intact and never
+                                                     otherwise, each intact copy leaves the other ring once, and
+                                                     frames and counters are as the model gives. Where ring B's
+                                                     copy starts first either copy may be judged first (interface
+                                                     specification, section 6.1). The other copy's form, ring A's
+                                                     corrupted copy delivered with the bad-frame bit and one count
+                                                     moved between ``UNIQUE`` and ``DUPLICATE`` of A and B are then
+                                                     also taken, but the sums over both rings must hold
+``top_dup_meet.test_same_source_numbers_meet``       DANH, one source with ring B one frame behind ring A from
+                                                     0xFFF0 to 0x000F, so that A's LOOKUP of n + 1 meets B's of n
+                                                     at skews of -3 to 3 cycles, with some copies corrupted. A
+                                                     second source whose window stands at t sends t + 0x8000 on A
+                                                     beside t + 0x7FFF on B, then t + 0x7FFF on A beside t + 0x8000
+                                                     on B, then t on both rings, at each skew. t + 0x8000 is stale
+                                                     on A and new on B, t + 0x7FFF is new on B and a duplicate on
+                                                     A, and t is stale on both. Checks as above, and no stale copy
+                                                     is forwarded
+``top_dup_meet.test_many_sources_burst``             DANH, 32 sources send 6 numbers each from 0xFFFD in random
+                                                     order at random skews of -3 to 3 cycles. A third of the ring B
+                                                     copies are swapped with the next slot's, so that sources with
+                                                     equal numbers meet, and 4 % of copies are corrupted. 24
+                                                     interlink and 8 redundant host frames are numbered and
+                                                     recorded with MARK meanwhile. Checks as above, and every
+                                                     injected frame leaves each ring once
+``top_dup_meet.test_interlink_beside_pairs``         HSR-PRP RedBox (NetId 3, LAN B) with trailer frames, or
+                                                     QuadBox with tagged frames, on the interlink every 170 cycles
+                                                     from two sources of their own, two of them sent twice and one
+                                                     behind its window, beside 16 ring sources at random skews of
+                                                     -3 to 3 cycles. In the middle ring A's 1,520-byte copy of a
+                                                     number fails while an interlink frame of that number waits for
+                                                     it (the model must hold it), so that frame is sent and
+                                                     recorded, and ring B's later copy is neither delivered nor
+                                                     forwarded. Redundant host frames add MARKs. Checks as above
+``top_dup_meet.test_danp_lans_meet_64_apart``        DANP with trailer frames. LAN B runs 64 frames of one source
+                                                     behind LAN A from 0xFF90 through the wrap, so that B's LOOKUP
+                                                     of s arrives with A's of s + 64 or up to 3 cycles before it.
+                                                     The older number is judged first, so B's copy is a duplicate
+                                                     and never stale. A second source sends both copies of a number
+                                                     in one cycle, where A's copy is taken. Each number reaches
+                                                     ``m_il`` once, no LAN frame is forwarded, and counters are as
+                                                     the model gives
 ``top_modes.test_quadbox_flipped_sequence_bit``      the same in QuadBox mode, where the delivered frames keep
                                                      their tags
 ``top_supervision.test_learning_at_full_load``       HSR-SAN RedBox with 64-byte supervision frames back to back on
@@ -1002,6 +1051,9 @@ Suite                      Tests  Names
                                   ``test_trailer_size_off_by_one``
 ``top_dup_grid``           4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
                                   ``test_field_layouts``, ``test_random_field_layouts``
+``top_dup_meet``           5      ``test_copies_meet_at_each_skew``, ``test_same_source_numbers_meet``,
+                                  ``test_many_sources_burst``, ``test_interlink_beside_pairs``,
+                                  ``test_danp_lans_meet_64_apart``
 ``top_errors``             9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                                   ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
                                   ``test_stream_oversize_and_bad_frame_bit``, ``test_reset_mid_traffic``,
