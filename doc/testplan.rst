@@ -468,17 +468,21 @@ Test                                                 Stimulus and check
                                                      copies are swapped with the next slot's, so that sources with
                                                      equal numbers meet, and 4 % of copies are corrupted. 24
                                                      interlink and 8 redundant host frames are numbered and
-                                                     recorded with MARK meanwhile. Checks as above, and every
-                                                     injected frame leaves each ring once
+                                                     recorded with MARK meanwhile. Checks as above, every
+                                                     injected frame leaves each ring once and never reaches
+                                                     ``m_il``, and each of its copies sent back in at the other
+                                                     ring port is dropped
 ``top_dup_meet.test_interlink_beside_pairs``         HSR-PRP RedBox (NetId 3, LAN B) with trailer frames, or
                                                      QuadBox with tagged frames, on the interlink every 170 cycles
                                                      from two sources of their own, two of them sent twice and one
-                                                     behind its window, beside 16 ring sources at random skews of
-                                                     -3 to 3 cycles. In the middle ring A's 1,520-byte copy of a
-                                                     number fails while an interlink frame of that number waits for
-                                                     it (the model must hold it), so that frame is sent and
-                                                     recorded, and ring B's later copy is neither delivered nor
-                                                     forwarded. Redundant host frames add MARKs. Checks as above
+                                                     behind its window, beside 16 ring sources in slots of 39
+                                                     cycles at random skews of -3 to 3 cycles. In the middle ring
+                                                     A's 1,520-byte copy of a number fails while an interlink frame
+                                                     of that number waits for it (the model must hold it), so that
+                                                     frame is sent and recorded, and ring B's later copy is neither
+                                                     delivered nor forwarded. A redundant host frame 18 cycles
+                                                     before to 18 cycles after each interlink frame adds a MARK.
+                                                     Checks as above, with the injected frames sent back in
 ``top_dup_meet.test_danp_lans_meet_64_apart``        DANP with trailer frames. LAN B runs 64 frames of one source
                                                      behind LAN A from 0xFF90 through the wrap, so that B's LOOKUP
                                                      of s arrives with A's of s + 64 or up to 3 cycles before it.

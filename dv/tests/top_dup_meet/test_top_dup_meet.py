@@ -21,11 +21,14 @@ PREAMBLE_BYTES = 8
 # ring A's gap after each FCS; 64-byte frames then repeat every 29 cycles, an odd count, so the
 # LOOKUPs of successive slots fall in both phases of the table's issue cycle
 BASE_GAP = 44
+# a wider gap, 39 cycles a slot, leaves the ring egresses room for dense interlink and host frames
+WIDE_GAP = 84
 SKEWS = tuple(range(-3, 4))
 NETID = 3
 LEAD_SOURCE = bytes.fromhex("02D0000000FE")
 FILL_SOURCE = bytes.fromhex("02D0000000FD")
 IL_SOURCES = [bytes.fromhex("02E10000000%d" % n) for n in range(1, 3)]
+HOST_SOURCE = bytes.fromhex("02E3000000F1")
 # the interlink frame that waits for ring A's long copy is sent this many cycles after its Start
 HOLD_OFFSET = 150
 
@@ -65,8 +68,9 @@ class MeetPlan:
 
     Both rings send the same length in a slot, so ring B's gap alone sets the next skew."""
 
-    def __init__(self, prp=False):
+    def __init__(self, prp=False, gap=BASE_GAP):
         self.prp = prp
+        self.gap = gap
         self.slots = []
         self.records = []
         self.idents = {}
@@ -112,14 +116,14 @@ class MeetPlan:
         """Cycle of each ring A Start counted from the first."""
         out = [0]
         for a, _, _ in self.slots[:-1]:
-            out.append(out[-1] + (a.size + PREAMBLE_BYTES + BASE_GAP) // 4)
+            out.append(out[-1] + (a.size + PREAMBLE_BYTES + self.gap) // 4)
         return out
 
     def send(self, env):
         last = 0
         for index, (a, b, skew) in enumerate(self.slots):
-            gap_a = None if index == 0 else BASE_GAP
-            gap_b = None if index == 0 else BASE_GAP + 4 * (skew - last)
+            gap_a = None if index == 0 else self.gap
+            gap_b = None if index == 0 else self.gap + 4 * (skew - last)
             assert index or skew == 0, "the first slot starts both rings together"
             last = skew
             corrupt = [tf.corrupt_payload if c.corrupt else None for c in (a, b)]
@@ -265,11 +269,31 @@ def once_errors(env, plan, injected=()):
             count = sum(1 for f in observed[egress] if not f.bad and tf.ident_of(f.data) == ident)
             if count != 1:
                 errors.append("injected frame %d left ring %s %d times" % (ident, nm.PORT_NAMES[egress], count))
+        count = sum(1 for f in observed[nm.PORT_IL] if tf.ident_of(f.data) == ident)
+        if count:
+            errors.append("injected frame %d reached the interlink %d times" % (ident, count))
     return errors
 
 
+async def loop_back(env, injected):
+    """Send every injected frame that left a ring port back in at the other port, as the ring
+    returns it. The table holds its number on both paths, so it must be dropped there."""
+    await env.cycles(3000)
+    env.collect()
+    wanted = set(injected)
+    count = 0
+    for egress, ingress in ((nm.PORT_A, nm.PORT_B), (nm.PORT_B, nm.PORT_A)):
+        for frame in list(env.rings[egress].received):
+            if not frame.bad and tf.ident_of(frame.data) in wanted:
+                env.rings[ingress].send(frame.data, ident=("back", ingress, count))
+                count += 1
+    await env.wait_sources()
+    return count
+
+
 async def run_plan(env, plan, name, injected=(), extra=None):
-    """Send the plan, check the stimulus, then the model, the counter sums and the independent rules."""
+    """Send the plan, check the stimulus, return the injected frames, then check the model, the
+    counter sums and the independent rules."""
     env.free = plan.free_pairs()
     plan.send(env)
     if extra is not None:
@@ -277,6 +301,9 @@ async def run_plan(env, plan, name, injected=(), extra=None):
     await env.wait_sources()
     errors = plan.stimulus_errors()
     assert not errors, "stimulus: %s" % "; ".join(errors[:4])
+    if injected:
+        returned = await loop_back(env, injected)
+        assert returned == 2 * len(injected), "%d of %d injected copies came back" % (returned, 2 * len(injected))
     board = await env.check(name)
     errors = await sum_errors(env)
     errors += once_errors(env, plan, injected)
@@ -406,8 +433,8 @@ async def test_many_sources_burst(dut):
     """32 sources send 6 numbers each from 0xFFFD in random order, every pair at a random skew of
     -3 to 3 cycles and a third of the ring B copies swapped with the next slot's, so that sources
     with equal numbers meet, 4 % of copies corrupted. The interlink and the host send frames that
-    the node numbers and records with MARK meanwhile. Each number reaches the interlink once, and
-    each injected frame leaves each ring once."""
+    the node numbers and records with MARK meanwhile. Each number reaches the interlink once, each
+    injected frame leaves each ring once, and its copies sent back in at the other port are dropped."""
     env = await start_env(dut, 330)
     rng = random.Random(330)
     plan = MeetPlan()
@@ -421,7 +448,7 @@ async def test_many_sources_burst(dut):
         injected.append(ident)
     for n in range(8):
         ident = 7510000 + n
-        items.append((100 + 650 * n, nm.PORT_HOST, tf.plain_frame(GROUP, env.own_mac, rng.randint(60, 200), ident),
+        items.append((100 + 650 * n, nm.PORT_HOST, tf.plain_frame(GROUP, HOST_SOURCE, rng.randint(60, 200), ident),
                       host_sideband(redundant=True, klass=rng.randrange(8))))
         injected.append(ident)
     await run_plan(env, plan, "many_sources_burst", injected, side_traffic(env, items))
@@ -444,10 +471,11 @@ async def test_interlink_beside_pairs(dut, mode):
     their own are looked up meanwhile, two of them sent twice and one behind its window. In the
     middle, ring A's 1,520-byte copy of a number fails while an interlink frame of that number
     waits for it, so that frame is sent and recorded, and ring B's copy that follows is neither
-    delivered nor forwarded. Host frames add MARKs."""
+    delivered nor forwarded. A redundant host frame beside each interlink frame, at offsets of -18
+    to 18 cycles, adds a MARK. Every injected frame sent back in at the other port is dropped."""
     env = await start_env(dut, 340 + mode, mode)
     rng = random.Random(340 + mode)
-    plan = MeetPlan()
+    plan = MeetPlan(gap=WIDE_GAP)
     sources = [ring_source(60 + s) for s in range(16)]
     first = rng.randrange(nm.SEQ_MOD)
     random_pairs(plan, rng, sources, 4, first)
@@ -485,14 +513,14 @@ async def test_interlink_beside_pairs(dut, mode):
         if n == 12:
             items.append((cycle + 1, nm.PORT_IL, interlink_frame(mode, IL_SOURCES[index], following[index] - 200,
                                                                  80, 7620000), 0))
+        # a redundant host frame beside each, so that MARKs meet interlink LOOKUPs
+        ident = 7630000 + n
+        items.append((cycle + 3 * (n % 13) - 18, nm.PORT_HOST, tf.plain_frame(GROUP, HOST_SOURCE, 60, ident),
+                      host_sideband(redundant=True)))
+        injected.append(ident)
         following[index] += 1
         n += 1
         cycle += 170
-    for k in range(4):
-        ident = 7630000 + k
-        items.append((300 + 1100 * k, nm.PORT_HOST, tf.plain_frame(GROUP, env.own_mac, 120, ident),
-                      host_sideband(redundant=True)))
-        injected.append(ident)
 
     await run_plan(env, plan, "interlink_beside_meet_%d" % mode, injected, side_traffic(env, items))
     model = env.model
