@@ -357,35 +357,43 @@ module tm_host_ptp_regs (
     endcase
   end
 
+  reg        reg_hit;
+  reg [31:0] reg_value;
   always @(*) begin
-    rd_hit  = 1'b1;
-    rd_data = 32'd0;
+    reg_hit   = 1'b1;
+    reg_value = 32'd0;
     case (rd_addr)
-      ADDR_ASYM_A: rd_data = asym_reg[0];
-      ADDR_ASYM_B: rd_data = asym_reg[1];
-      ADDR_PHC_SEC_HI: rd_data = {16'd0, phc_sec_hi_reg};
-      ADDR_PHC_SEC_LO: rd_data = phc_sec_lo_reg;
-      ADDR_PHC_NS: rd_data = phc_ns_reg;
-      ADDR_PHC_LATCH_SEC_HI: rd_data = {16'd0, latch_time_reg[`TM_TIME_W-1-:16]};
-      ADDR_PHC_LATCH_SEC_LO: rd_data = latch_time_reg[`TM_TIME_W-17-:32];
-      ADDR_PHC_LATCH_NS: rd_data = latch_time_reg[`TM_TIME_NS];
-      ADDR_PHC_LATCH_FRAC: rd_data = {16'd0, latch_time_reg[`TM_TIME_FRAC]};
-      ADDR_PHC_ADDEND_NS: rd_data = {24'd0, addend_ns_reg};
-      ADDR_PHC_ADDEND_FRAC: rd_data = addend_frac_reg;
-      ADDR_CLOCK_STATE: rd_data = {30'd0, clock_state};
-      ADDR_PPS_CTRL: rd_data = {31'd0, pps_enable_reg};
-      ADDR_PPS_WIDTH: rd_data = {4'd0, pps_width_reg};
-      ADDR_CLOCK_ID_HI: rd_data = clock_id_hi_reg;
-      ADDR_CLOCK_ID_LO: rd_data = clock_id_lo_reg;
-      ADDR_PTP_CFG: rd_data = {8'd0, ptp_log_interval_reg, 4'd0, ptp_sdo_reg, ptp_domain_reg};
-      ADDR_TC_CTRL: rd_data = {31'd0, tc_enable_reg};
-      ADDR_TC_AGE: rd_data = {16'd0, tc_age_reg};
-      default: begin
-        if (evt_hit) rd_data = evt_value;
-        else if (pd_hit) rd_data = pd_value;
-        else rd_hit = 1'b0;
-      end
+      ADDR_ASYM_A:           reg_value = asym_reg[0];
+      ADDR_ASYM_B:           reg_value = asym_reg[1];
+      ADDR_PHC_SEC_HI:       reg_value = {16'd0, phc_sec_hi_reg};
+      ADDR_PHC_SEC_LO:       reg_value = phc_sec_lo_reg;
+      ADDR_PHC_NS:           reg_value = phc_ns_reg;
+      ADDR_PHC_LATCH_SEC_HI: reg_value = {16'd0, latch_time_reg[`TM_TIME_W-1-:16]};
+      ADDR_PHC_LATCH_SEC_LO: reg_value = latch_time_reg[`TM_TIME_W-17-:32];
+      ADDR_PHC_LATCH_NS:     reg_value = latch_time_reg[`TM_TIME_NS];
+      ADDR_PHC_LATCH_FRAC:   reg_value = {16'd0, latch_time_reg[`TM_TIME_FRAC]};
+      ADDR_PHC_ADDEND_NS:    reg_value = {24'd0, addend_ns_reg};
+      ADDR_PHC_ADDEND_FRAC:  reg_value = addend_frac_reg;
+      ADDR_CLOCK_STATE:      reg_value = {30'd0, clock_state};
+      ADDR_PPS_CTRL:         reg_value = {31'd0, pps_enable_reg};
+      ADDR_PPS_WIDTH:        reg_value = {4'd0, pps_width_reg};
+      ADDR_CLOCK_ID_HI:      reg_value = clock_id_hi_reg;
+      ADDR_CLOCK_ID_LO:      reg_value = clock_id_lo_reg;
+      ADDR_PTP_CFG:          reg_value = {8'd0, ptp_log_interval_reg, 4'd0, ptp_sdo_reg, ptp_domain_reg};
+      ADDR_TC_CTRL:          reg_value = {31'd0, tc_enable_reg};
+      ADDR_TC_AGE:           reg_value = {16'd0, tc_age_reg};
+      default:               reg_hit = 1'b0;
     endcase
+  end
+
+  // The capture and peer-delay inputs arrive late, so their values are
+  // selected after the register case rather than in its default branch.
+  always @(*) begin
+    rd_hit = reg_hit | evt_hit | pd_hit;
+    if (reg_hit) rd_data = reg_value;
+    else if (evt_hit) rd_data = evt_value;
+    else if (pd_hit) rd_data = pd_value;
+    else rd_data = 32'd0;
   end
 
   // a read of EVT_FRAC pops that input's head entry; the FIFO ignores a pop when empty

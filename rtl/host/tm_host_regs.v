@@ -651,32 +651,41 @@ module tm_host_regs (
   // ===========================================================================
   wire        cnt_read = |cnt_decode(rd_addr_s2_reg[15:3]);
   wire        cnt_r3_read = |cnt_r3_decode(rd_addr_s2_reg[15:3]);
+  reg         own_hit;
+  reg  [31:0] own_value;
   reg  [31:0] read_value;
 
   always @(*) begin
-    read_value = 32'd0;
+    own_hit   = 1'b1;
+    own_value = 32'd0;
     case (rq)
-      ADDR_ID:         read_value = ID_VALUE;
-      ADDR_VERSION:    read_value = VERSION_VALUE;
-      ADDR_STATUS:     read_value = {29'd0, ctrl_refused, sweep_reg, init_done};
-      ADDR_BUF_FREE:   read_value = free_valid_reg ? {4'd0, free_low_field, 4'd0, free_field} : 32'd0;
-      ADDR_IRQ_STATUS: read_value = {17'd0, irq_status_reg};
-      ADDR_IRQ_ENABLE: read_value = {17'd0, irq_enable_reg};
-      ADDR_TS_COUNT:   read_value = {27'd0, ts_count};
-      ADDR_TS_INFO:    read_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
-      ADDR_TS_SEC_HI:  read_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
-      ADDR_TS_SEC_LO:  read_value = ts_head_time[`TM_TIME_W-17-:32];
-      ADDR_TS_NS:      read_value = ts_head_time[`TM_TIME_NS];
-      ADDR_TS_FRAC:    read_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
-      default: begin
-        if (cfg_hit) read_value = cfg_value;
-        else if (cnt_read) read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
-        else if (cnt_r3_read) read_value = rq[2] ? {16'd0, cnt_r3_high} : cnt_r3_low;
-        else if (ptp_hit) read_value = ptp_value;
-        else if (servo_rd_hit) read_value = servo_rd_data;
-        else if (sup_rd_hit) read_value = sup_rd_data;
-      end
+      ADDR_ID:         own_value = ID_VALUE;
+      ADDR_VERSION:    own_value = VERSION_VALUE;
+      ADDR_STATUS:     own_value = {29'd0, ctrl_refused, sweep_reg, init_done};
+      ADDR_BUF_FREE:   own_value = free_valid_reg ? {4'd0, free_low_field, 4'd0, free_field} : 32'd0;
+      ADDR_IRQ_STATUS: own_value = {17'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE: own_value = {17'd0, irq_enable_reg};
+      ADDR_TS_COUNT:   own_value = {27'd0, ts_count};
+      ADDR_TS_INFO:    own_value = {ts_count != 5'd0, 21'd0, ts_head_port, ts_head_tag};
+      ADDR_TS_SEC_HI:  own_value = {16'd0, ts_head_time[`TM_TIME_W-1-:16]};
+      ADDR_TS_SEC_LO:  own_value = ts_head_time[`TM_TIME_W-17-:32];
+      ADDR_TS_NS:      own_value = ts_head_time[`TM_TIME_NS];
+      ADDR_TS_FRAC:    own_value = {16'd0, ts_head_time[`TM_TIME_FRAC]};
+      default:         own_hit = 1'b0;
     endcase
+  end
+
+  // Sub-block data is selected after the slave's own case, not in its default
+  // branch, to keep the late capture and unit inputs off a long mux chain.
+  always @(*) begin
+    if (own_hit) read_value = own_value;
+    else if (cfg_hit) read_value = cfg_value;
+    else if (cnt_read) read_value = rq[2] ? {16'd0, cnt_high} : cnt_low;
+    else if (cnt_r3_read) read_value = rq[2] ? {16'd0, cnt_r3_high} : cnt_r3_low;
+    else if (ptp_hit) read_value = ptp_value;
+    else if (servo_rd_hit) read_value = servo_rd_data;
+    else if (sup_rd_hit) read_value = sup_rd_data;
+    else read_value = 32'd0;
   end
 
   always @(posedge clk) begin
