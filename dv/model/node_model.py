@@ -1009,10 +1009,7 @@ class NodeModel:
             self._count(port, CNT_OVERSIZE)
         if not h.hsr:
             if h.pdelay:
-                if not failed and self.enabled(PORT_HOST):
-                    self._expect(egress=PORT_HOST, data=payload, ingress=port,
-                                 klass=self.frame_class(port, h), kind=KIND_PDELAY,
-                                 sfd_cycle=arrival.sfd[0], sfd_lane=arrival.sfd[1], ident=arrival.ident)
+                self._pdelay_copy(arrival, h, payload, failed)
             elif failed:
                 self._count(port, CNT_UNTAGGED, 0, 1)
             else:
@@ -1136,6 +1133,31 @@ class NodeModel:
             first["holders"].append(record)
         self.pending[key] = record
         return record
+
+    def _pdelay_copy(self, arrival, h, payload, failed):
+        """Host copy of an untagged peer-delay frame, decided at its header like an HSR frame.
+
+        The frame states no length, so the copy is charged its own cells only if it has ended by the
+        decision, and a maximum frame otherwise (section 3.7). A copy that does not fit is tail-dropped,
+        and one of a frame that then fails is booked until it is discarded."""
+        port = arrival.port
+        if not self.enabled(PORT_HOST):
+            return
+        klass = self.frame_class(port, h)
+        window = (arrival.start + ADMIT_EARLIEST, arrival.start + ADMIT_LATEST)
+        ended = arrival.end <= window[1]
+        charges = {sm.ring_charge(len(payload), 0, h.vlan, self.max_len, ended=ended),
+                   sm.ring_charge(len(payload), 0, h.vlan, self.max_len, ended=False)}
+        charge = (min(charges), max(charges))
+        ident = arrival.ident if arrival.ident is not None else ("pdelay", port, arrival.start)
+        key = (PORT_HOST, port, ident)
+        outcome = self._admit(PORT_HOST, klass, charge, window, port, key, arrival.end)
+        if failed or outcome == "drop":
+            return
+        item = self._expect(egress=PORT_HOST, data=payload, ingress=port, klass=klass, kind=KIND_PDELAY,
+                            sfd_cycle=arrival.sfd[0], sfd_lane=arrival.sfd[1], ident=arrival.ident,
+                            required=outcome == "admit")
+        item.book = key
 
     def _delivered_form(self, record, data):
         """The frame as delivered: tag stripped, a trailer appended, or the tag kept."""

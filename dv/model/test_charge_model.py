@@ -308,3 +308,139 @@ def test_tail_drop_small_limit_fit():
     assert [e.ident for e in on(expected, PORT_B)] == [("burst", 0), ("burst", 1)]
     assert model.drops[PORT_B][0].low == model.drops[PORT_B][0].high == 28
     assert len(on(expected, PORT_IL)) == 30
+
+
+# -----------------------------------------------------------------------------
+# Peer-delay host copies
+# -----------------------------------------------------------------------------
+SHARED_CELLS = sm.POOL_CELLS - 4 * 52
+
+
+def pdelay(length, pcp=2, fill=0):
+    """Untagged VLAN frame of length bytes without FCS to the peer-delay address."""
+    head = nm.MAC_PDELAY + PEER + struct.pack(">HH", nm.ETYPE_VLAN, pcp << 13 | 7)
+    body = struct.pack(">H", 0x88B5) + bytes((fill + 3 * i) & 0xFF for i in range(length - len(head) - 2))
+    data = head + body
+    return data + nm.fcs_bytes(data)
+
+
+def host_limit(model, klass, cells):
+    model.write(0x100 + 0x20 * PORT_HOST + 4 * klass, cells << 16)
+
+
+def test_pdelay_copy_decided_before_its_end_charged_a_maximum_frame():
+    model = node()
+    host_limit(model, 2, 24)
+    wire = pdelay(500)
+    expected = model.run(ring=[arrival(PORT_A, wire, 0, "long")], departures={})
+    assert on(expected, PORT_HOST) == []
+    assert (model.drops[PORT_HOST][2].low, model.drops[PORT_HOST][2].high) == (1, 1)
+    assert model.read(REG["IRQ_STATUS"]) >> nm.IRQ_TAIL_DROP & 1
+
+    model = node()
+    host_limit(model, 2, 25)
+    expected = model.run(ring=[arrival(PORT_A, wire, 0, "long")], departures={})
+    assert [(e.ident, e.kind, e.required, e.data) for e in on(expected, PORT_HOST)] == [
+        ("long", nm.KIND_PDELAY, True, wire[:-4])]
+    assert model.drops[PORT_HOST][2].high == 0
+
+
+def test_pdelay_copy_that_may_have_ended_is_optional():
+    model = node()
+    host_limit(model, 5, 24)
+    wire = pdelay(64, pcp=5)
+    expected = model.run(ring=[arrival(PORT_B, wire, 0, "short")], departures={})
+    assert [(e.ident, e.required) for e in on(expected, PORT_HOST)] == [("short", False)]
+    assert (model.drops[PORT_HOST][5].low, model.drops[PORT_HOST][5].high) == (0, 1)
+
+
+def test_pdelay_copies_fill_the_shared_pool():
+    """Host copies that never leave take 25 cells each until the shared pool is out."""
+    model = node()
+    count = SHARED_CELLS // 25 + 6
+    arrivals = [arrival(PORT_A, pdelay(500, pcp=n % 7, fill=n), 200 * n, ("pd", n)) for n in range(count)]
+    departures = {(PORT_HOST, PORT_A, ("pd", n)): (10 ** 6, 10 ** 6 + 200) for n in range(count)}
+    expected = model.run(ring=arrivals, departures=departures)
+    kept = [e.ident for e in on(expected, PORT_HOST)]
+    assert kept == [("pd", n) for n in range(SHARED_CELLS // 25)]
+    assert sum(model.drops[PORT_HOST][k].low for k in range(8)) == 6
+    assert sum(model.drops[PORT_HOST][k].high for k in range(8)) == 6
+    # the class 7 copies have their own reservation of 52 cells
+    model = node()
+    departures = {(PORT_HOST, PORT_A, ("pd", n)): (10 ** 6, 10 ** 6 + 200) for n in range(count)}
+    arrivals = [arrival(PORT_A, pdelay(500, pcp=7, fill=n), 200 * n, ("pd", n)) for n in range(count)]
+    expected = model.run(ring=arrivals, departures=departures)
+    assert len(on(expected, PORT_HOST)) == (SHARED_CELLS + 52) // 25
+
+
+def test_pdelay_backlog_tail_drops_ring_copies():
+    """A host backlog of peer-delay copies leaves 19 shared cells, too few for a later HSR frame's
+    copies of 23 cells."""
+    model = node()
+    count = SHARED_CELLS // 25
+    arrivals = [arrival(PORT_A, pdelay(500, pcp=3, fill=n), 200 * n, ("pd", n)) for n in range(count)]
+    departures = {(PORT_HOST, PORT_A, ("pd", n)): (10 ** 6, 10 ** 6 + 200) for n in range(count)}
+    arrivals.append(arrival(PORT_A, frame(1400, seq=9), 200 * count, "late", bypass=False))
+    expected = model.run(ring=arrivals, departures=departures)
+    assert len(on(expected, PORT_HOST)) == count
+    assert on(expected, PORT_B) == [] and on(expected, PORT_IL) == []
+    assert model.drops[PORT_B][0].low == 1 and model.drops[PORT_IL][0].low == 1
+
+    # the same frame once the copies have left is admitted
+    model = node()
+    departures = {(PORT_HOST, PORT_A, ("pd", n)): (300 * n, 300 * n + 130) for n in range(count)}
+    arrivals[-1] = arrival(PORT_A, frame(1400, seq=9), 300 * count, "late", bypass=False)
+    expected = model.run(ring=arrivals, departures=departures)
+    assert [e.ident for e in expected if e.egress in (PORT_B, PORT_IL)] == ["late", "late"]
+
+
+def test_failed_pdelay_copy_held_until_discarded():
+    bad = bytearray(pdelay(500))
+    bad[100] ^= 0xFF
+    first = arrival(PORT_A, bytes(bad), 0, "bad")
+    soon = arrival(PORT_A, pdelay(500, fill=1), first.end + 20, "next")
+    late = arrival(PORT_A, pdelay(500, fill=1), first.end + nm.DISCARD_CYCLES + 20, "next")
+    held = {(PORT_HOST, PORT_A, "next"): (10 ** 6, 10 ** 6 + 200)}
+    outcomes = []
+    for second in (soon, late):
+        model = node()
+        host_limit(model, 2, 49)
+        expected = model.run(ring=[first, second], departures=held)
+        drops = model.drops[PORT_HOST][2]
+        outcomes.append(([(e.ident, e.required) for e in on(expected, PORT_HOST)], (drops.low, drops.high)))
+        assert model.counters[PORT_A][nm.CNT_FCS_ERROR].low == 1
+    # the failed copy is discarded at some time up to its margin, so a copy right behind it may or may
+    # not fit, and one after the margin surely does
+    assert outcomes == [([("next", False)], (0, 1)), ([("next", True)], (0, 0))]
+
+
+def test_pdelay_copies_without_ident_booked_apart():
+    model = node()
+    host_limit(model, 2, 50)
+    arrivals = [arrival(PORT_A, pdelay(500, fill=n), 200 * n) for n in range(3)]
+    departures = {(PORT_HOST, PORT_A, ("pdelay", PORT_A, 0)): (150, 280)}
+    expected = model.run(ring=arrivals, departures=departures)
+    host = on(expected, PORT_HOST)
+    assert [e.book for e in host] == [(PORT_HOST, PORT_A, ("pdelay", PORT_A, 0)),
+                                      (PORT_HOST, PORT_A, ("pdelay", PORT_A, 200)),
+                                      (PORT_HOST, PORT_A, ("pdelay", PORT_A, 400))]
+    assert [e.required for e in host] == [True, True, True]
+
+
+def test_pdelay_copies_all_admitted_without_departures():
+    model = node()
+    host_limit(model, 2, 24)
+    expected = model.run(ring=[arrival(PORT_A, pdelay(500, fill=n), 200 * n, n) for n in range(4)])
+    assert [e.ident for e in on(expected, PORT_HOST)] == [0, 1, 2, 3]
+    assert model.drops[PORT_HOST][2].high == 0
+
+
+def test_pdelay_copy_discarded_at_a_mode_write():
+    model = node()
+    wire = pdelay(500)
+    departures = {(PORT_HOST, PORT_A, "queued"): (5000, 5130)}
+    writes = [(1000, REG["CTRL"], 0, 0xF), (1010, REG["CTRL"], nm.MODE_QUADBOX << 4, 0xF)]
+    expected = model.run(ring=[arrival(PORT_A, wire, 0, "queued")], writes=writes, inits=[2000],
+                         departures=departures)
+    assert on(expected, PORT_HOST) == []
+    assert (model.drops[PORT_HOST][2].low, model.drops[PORT_HOST][2].high) == (1, 1)
