@@ -1043,7 +1043,8 @@ Suite                      Tests  Names
                                   ``test_trailer_size_off_by_one``
 ``top_dup_grid``           4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
                                   ``test_field_layouts``, ``test_random_field_layouts``
-``top_egress``             2      ``test_stream_egress_ready_patterns``, ``test_ring_egress_local_and_forwarded``
+``top_egress``             2      ``test_stream_egress_ready_patterns``, ``test_ring_egress_local_and_forwarded``,
+                                  ``test_peer_delay_address_backlog``
 ``top_errors``             9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                                   ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
                                   ``test_stream_oversize_and_bad_frame_bit``, ``test_reset_mid_traffic``,

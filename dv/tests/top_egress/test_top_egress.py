@@ -91,12 +91,23 @@ class Stimulus:
         ident = ("ring", port, klass, number)
         self.ring_records[ident] = self.env.rings[port].send(frame, ident=ident)
 
+    def to_node(self, port, klass, size):
+        """HSR unicast to the node's own address: delivered to the interlink, never forwarded."""
+        number = self._next()
+        frame = tf.hsr_frame(self.env.own_mac, SOURCE[port], self.seq[port], port, size, number,
+                             vlan=klass << 13 | VID)
+        self.seq[port] = (self.seq[port] + 1) % nm.SEQ_MOD
+        ident = ("node", port, klass, number)
+        self.ring_records[ident] = self.env.rings[port].send(frame, ident=ident)
+        return ident
+
     def pdelay_address(self, port, klass, size):
         """Untagged frame to the peer-delay address with a non-PTP EtherType: the host alone gets it."""
         number = self._next()
         frame = tf.plain_frame(tp.PDELAY_GROUP, SOURCE[port], size - 4, number, vlan=klass << 13 | VID)
         ident = ("pdelay", port, klass, number)
         self.ring_records[ident] = self.env.rings[port].send(frame, ident=ident)
+        return ident
 
     def ptp(self, port):
         """HSR-tagged Sync, copied to the host in the PTP class."""
@@ -220,8 +231,8 @@ def phase(stimulus, rounds, deep):
     ring_b = [(klass, rng.choice((64, 96, 256, 600))) for klass in (0, 2, 3, 6, 7) for _ in range(rounds)]
     rng.shuffle(ring_b)
     # One frame of each class but the PTP class, whose queue is limited, from each ring port. These
-    # frames state no length, so a copy decided before its end is charged a maximum frame, which the
-    # node model does not book, and the batch keeps their charges well inside the shared pool.
+    # frames state no length, so a copy decided before its end is charged a maximum frame, and the
+    # batch keeps their charges well inside the shared pool.
     pdelay = {port: [(klass, rng.choice((64, 100, 200, 500))) for klass in range(8) if klass != PTP_CLASS]
               for port in (A, B)}
     for port in (A, B):
@@ -344,6 +355,169 @@ async def test_stream_egress_ready_patterns(dut, pattern):
     service against the strict ranks and the deficit round robin shares."""
     await stream_egress_patterns(dut, pattern, PATTERN_SEEDS[pattern])
 
+
+
+# -----------------------------------------------------------------------------
+# Peer-delay address frames behind stopped stream outputs
+# -----------------------------------------------------------------------------
+# shared pool of the 2,048-cell build at the reset reservations (interface specification, section 4.5)
+SHARED_POOL = 1819
+RESET_QUEUE = (0, 2047)
+TOP_QUEUE = (52, 2047)
+MAX_FRAME = 1524
+
+# sizes on the wire, the peer-delay frames long enough to be decided before their end
+SIZES = {"pdelay": (200, 256, 300, 400, 500), "node": (64, 120, 300, 700, 1000, 1522)}
+
+
+def cells(length):
+    """Cells of a frame of length bytes without FCS, behind its 20-byte prefix."""
+    return 1 if length <= 44 else 1 + (length - 44 + 63) // 64
+
+
+def fill_queues(copies):
+    """Admission of copies decided one after another while no copy leaves. A queue takes a copy
+    within its reservation, or within its limit while the shared pool has the cells beyond it.
+    Returns the admitted copies and the tail drops by (egress, class)."""
+    held = {}
+    used = 0
+    admitted = set()
+    drops = {}
+    for ident, egress, klass, charge in copies:
+        reserve, limit = TOP_QUEUE if klass == 7 else RESET_QUEUE
+        now = held.get((egress, klass), 0)
+        beyond = now + charge - max(reserve, now)
+        if now + charge <= reserve or (now + charge <= limit and SHARED_POOL - used >= beyond):
+            used += max(0, now + charge - reserve) - max(0, now - reserve)
+            held[egress, klass] = now + charge
+            admitted.add(ident)
+        else:
+            drops[egress, klass] = drops.get((egress, klass), 0) + 1
+    return admitted, drops
+
+
+async def wait_quiet_ring(env, limit):
+    await wait_rings(env, limit)
+    # the last frame's end reaches the switch and a dropped frame's cells return
+    await env.cycles(200)
+
+
+async def fill_round(env, stimulus, first):
+    """Batches of one port at a time, so that every decision falls after the one before, while
+    both stream outputs are stopped. Returns every copy offered as (ident, egress, class, charge)
+    and the cells each frame occupies."""
+    rng = stimulus.rng
+    copies = []
+    stored = {}
+    for batch, port in enumerate((A, B, A, B, A)):
+        frames = [("pdelay", klass) for klass in range(8) for _ in range(2)]
+        frames += [("pdelay", rng.randrange(8)) for _ in range(2)] + [("node", rng.randrange(8)) for _ in range(10)]
+        frames = [(kind, klass, rng.choice(SIZES[kind])) for kind, klass in frames]
+        rng.shuffle(frames)
+        if batch == 0:
+            # long frames first at both outputs, which the stopped adapters cannot take whole
+            frames = [("pdelay", first, 500), ("node", 7 - first, 1000)] + frames
+        for kind, klass, size in frames:
+            if kind == "pdelay":
+                ident = stimulus.pdelay_address(port, klass, size)
+                copies.append((ident, HOST, klass, cells(MAX_FRAME)))
+            else:
+                ident = stimulus.to_node(port, klass, size)
+                copies.append((ident, IL, klass, cells(max(size - 4, 60))))
+            stored[ident] = cells(size - 4)
+        await wait_quiet_ring(env, 60000)
+    return copies, stored
+
+
+@cocotb.test()
+async def test_peer_delay_address_backlog(dut):
+    """Interlink and host outputs stopped while both rings send, one port at a time, untagged
+    VLAN frames to 01-80-C2-00-00-0E (EtherType 0x88B5, 200 to 500 bytes, every class) and HSR
+    unicasts to the node (every class, 64 to 1,522 bytes), until the shared pool is overrun. Each
+    peer-delay copy is decided before its end, so it is charged a maximum frame of 25 cells. The
+    tail drops at the host and interlink, the frames kept and BUF_FREE against admission of the
+    copies one by one at those charges. The outputs are then released with random tready and the
+    fill is repeated once the buffer is empty, so every charge must have been returned. Short
+    peer-delay frames follow beside ring traffic, and every frame and counter against the model."""
+    env = TopEnv(dut, seed=61)
+    await env.start()
+    assert nm.sm.NCELL == 2048, "the pool figures are those of the 2,048-cell build"
+    sinks = {IL: PatternSink.take_over(env.il, dut, "il", dut.clk, PATTERNS["random"](611)),
+             HOST: PatternSink.take_over(env.host, dut, "host", dut.clk, PATTERNS["random"](612))}
+    stimulus = Stimulus(env, 61)
+    rng = stimulus.rng
+
+    problems = []
+    lines = ["Peer-delay address backlog:"]
+    offered = []
+    admitted = set()
+    drops = {}
+    for round_index in range(2):
+        for sink in sinks.values():
+            sink.held = True
+        await env.read_buf_free()
+        copies, stored = await fill_round(env, stimulus, 2 + round_index)
+        kept, dropped = fill_queues(copies)
+        offered += copies
+        admitted |= kept
+        for key, count in dropped.items():
+            drops[key] = drops.get(key, 0) + count
+
+        read = {(egress, klass): await env.read_drop(egress, klass) for egress in (IL, HOST) for klass in range(8)}
+        free, fewest = await env.read_buf_free()
+        held = nm.sm.NCELL - sum(stored[ident] for ident in kept)
+        for key, value in sorted(read.items()):
+            if value != drops.get(key, 0):
+                problems.append("round %d: TAIL_DROP of %s class %d reads %d before the release, %d expected"
+                                % (round_index, nm.PORT_NAMES[key[0]], key[1], value, drops.get(key, 0)))
+        if free != held:
+            problems.append("round %d: BUF_FREE shows %d free cells before the release, %d expected"
+                            % (round_index, free, held))
+        if fewest > free:
+            problems.append("round %d: BUF_FREE low-water mark %d above the %d free cells"
+                            % (round_index, fewest, free))
+        host = [c for c in copies if c[1] == HOST]
+        interlink = [c for c in copies if c[1] == IL]
+        lines += ["  round %d: %d peer-delay and %d interlink copies offered, %d and %d admitted, released at "
+                  "cycle %d" % (round_index, len(host), len(interlink), sum(1 for c in host if c[0] in kept),
+                                sum(1 for c in interlink if c[0] in kept), env.now()),
+                  "    %d cells charged to peer-delay copies, BUF_FREE %d (low-water %d) before the release"
+                  % (sum(c[3] for c in host if c[0] in kept), free, fewest),
+                  "    tail drops so far by class: host %s, interlink %s"
+                  % ([read[HOST, k] for k in range(8)], [read[IL, k] for k in range(8)])]
+        for sink in sinks.values():
+            sink.held = False
+        await wait_empty(env, 200000)
+
+    # short frames to the peer-delay address beside ring traffic for both outputs
+    for n in range(12):
+        for port in (A, B):
+            stimulus.pdelay_address(port, rng.randrange(8), rng.choice((64, 65, 100, 130)))
+            stimulus.ring(port, rng.randrange(8), rng.choice((64, 300, 700)))
+    await env.wait_sources(limit=100000)
+    await wait_empty(env, 200000)
+
+    # the model check runs even after a failed fill, so that both verdicts are reported
+    try:
+        board = await env.check("pdelay_backlog")
+    except (AssertionError, nm.AdmissionMargin) as error:
+        problems.append("model check: %s" % error)
+        board = None
+    if board is not None:
+        left = {m.expected.ident for egress in (IL, HOST) for m in board.matched(egress)}
+        lost = sorted(c[0] for c in offered if c[0] in admitted and c[0] not in left)
+        extra = sorted(c[0] for c in offered if c[0] in left and c[0] not in admitted)
+        if lost:
+            problems.append("%d admitted copies never left, first %s" % (len(lost), lost[0]))
+        if extra:
+            problems.append("%d copies left that admission had no room for, first %s" % (len(extra), extra[0]))
+    report(env.log, "pdelay_backlog", lines)
+    host_classes = sorted(k for (e, k), v in drops.items() if e == HOST and v)
+    il_classes = sorted(k for (e, k), v in drops.items() if e == IL and v)
+    if len(host_classes) < 3 or len(il_classes) < 2:
+        problems.append("stimulus: tail drops at host classes %s and interlink classes %s only"
+                        % (host_classes, il_classes))
+    assert not problems, "%d problems, first: %s" % (len(problems), "; ".join(problems[:3]))
 
 
 # -----------------------------------------------------------------------------
