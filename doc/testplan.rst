@@ -1099,8 +1099,8 @@ Suite                      Tests  Names
 ``top_dup_meet``           5      ``test_copies_meet_at_each_skew``, ``test_same_source_numbers_meet``,
                                   ``test_many_sources_burst``, ``test_interlink_beside_pairs``,
                                   ``test_danp_lans_meet_64_apart``
-``top_egress``             3      ``test_stream_egress_ready_patterns``, ``test_ring_egress_local_and_forwarded``,
-                                  ``test_mode_write_behind_stalled_outputs``
+``top_egress``             4      ``test_stream_egress_ready_patterns``, ``test_ring_egress_local_and_forwarded``,
+                                  ``test_mode_write_behind_stalled_outputs``, ``test_peer_delay_address_backlog``
 ``top_errors``             9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,
                                   ``test_ring_ingress_errors``, ``test_stream_ingress_errors``,
                                   ``test_stream_oversize_and_bad_frame_bit``, ``test_reset_mid_traffic``,
