@@ -42,11 +42,22 @@ module tm_dup_arb (
   // ---------------------------------------------------------------------------
   // Older number first on one source, A first on the same number
   // ---------------------------------------------------------------------------
-  wire [15:0] a_minus_b = ring_seq[0+:16] - ring_seq[16+:16];
-  wire [15:0] b_minus_a = ring_seq[16+:16] - ring_seq[0+:16];
-  wire        both = lk_valid[`TM_PORT_A] && lk_valid[`TM_PORT_B] && ring_src[0+:48] == ring_src[48+:48];
-  wire        hold_a = both && a_minus_b != 16'd0 && !a_minus_b[15];
-  wire        hold_b = both && (b_minus_a == 16'd0 || !b_minus_a[15]);
+  wire [15:0] seq_a = ring_seq[0+:16];
+  wire [15:0] seq_b = ring_seq[16+:16];
+  wire        both_ask = lk_valid[`TM_PORT_A] && lk_valid[`TM_PORT_B];
+  wire        same_src = ring_src[0+:48] == ring_src[48+:48];
+
+  // A is held when (a - b) mod 2^16 lies in 1 to 32,767, B at any other
+  // difference but 32,768. Both follow from the top bits and a compare of the
+  // low 15 bits, which keeps a full subtraction and its zero test off the
+  // grant path.
+  wire        low_above = seq_a[14:0] > seq_b[14:0];
+  wire        low_below = seq_a[14:0] < seq_b[14:0];
+  wire        top_same = seq_a[15] == seq_b[15];
+  wire        newer_a = both_ask && (top_same ? low_above : low_below);
+  wire        newer_b = both_ask && (top_same ? !low_above : low_above);
+  wire        hold_a = same_src && newer_a;
+  wire        hold_b = same_src && newer_b;
 
   // ---------------------------------------------------------------------------
   // Interlink side: record writes first, then LOOKUP and MARK in turn
@@ -73,41 +84,47 @@ module tm_dup_arb (
   // ---------------------------------------------------------------------------
   // Round robin over the three places
   // ---------------------------------------------------------------------------
-  wire [ 2:0] ask = {record_req || il_ask || mk_valid, lk_valid[`TM_PORT_B] && !hold_b,
-                     lk_valid[`TM_PORT_A] && !hold_a};
-  wire [ 2:0] ask_now = {ask[PLACE_SIDE] && !urgent, ask[1:0]};
-
   // both urgent: the pointer order, which puts B first only from B
   reg  [ 1:0] rr_reg;
   wire [ 1:0] rr_now = !urgent ? rr_reg : (urgent_b && (!urgent_a || rr_reg == PLACE_B)) ? PLACE_B : PLACE_A;
-  reg  [ 1:0] pick;
-  reg  [ 2:0] sum;
-  reg  [ 1:0] idx;
-  integer     k;
 
-  always @(*) begin
-    pick = PLACE_A;
-    for (k = 2; k >= 0; k = k - 1) begin
-      sum = {1'b0, rr_now} + k[2:0];
-      idx = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
-      if (ask_now[idx]) pick = idx;
+  // first place from the pointer on that asks, one-hot
+  function [2:0] rr_grant;
+    input [2:0] asks;
+    input [1:0] first;
+    begin
+      case (first)
+        PLACE_B:    rr_grant = asks[1] ? 3'b010 : asks[2] ? 3'b100 : asks[0] ? 3'b001 : 3'b000;
+        PLACE_SIDE: rr_grant = asks[2] ? 3'b100 : asks[0] ? 3'b001 : asks[1] ? 3'b010 : 3'b000;
+        default:    rr_grant = asks[0] ? 3'b001 : asks[1] ? 3'b010 : asks[2] ? 3'b100 : 3'b000;
+      endcase
     end
-  end
+  endfunction
+
+  wire       side_ask = (record_req || il_ask || mk_valid) && !urgent;
+  wire [2:0] ask_free = {side_ask, lk_valid[`TM_PORT_B], lk_valid[`TM_PORT_A]};
 
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
+  // The ring compares come late, so the round robin runs without the holds,
+  // and a held port then passes its win on to the next place that asks. A
+  // held port always has the other port asking, so from A the win goes to B,
+  // and from B to the interlink side or else to A.
   wire       open = slot && (urgent || !commit_req);
-  wire       rr_win = open && |ask_now;
-  wire       win_a = rr_win && pick == PLACE_A;
-  wire       win_b = rr_win && pick == PLACE_B;
-  wire       win_side = rr_win && pick == PLACE_SIDE;
+  wire       rr_win = open && |ask_free;
+  wire [2:0] win_free = {3{open}} & rr_grant(ask_free, rr_now);
+  wire       pass_a = hold_a && win_free[PLACE_A];
+  wire       pass_b = hold_b && win_free[PLACE_B];
+  wire       win_a = win_free[PLACE_A] && !hold_a || pass_b && !side_ask;
+  wire       win_b = win_free[PLACE_B] && !hold_b || pass_a;
+  wire       win_side = win_free[PLACE_SIDE] || pass_b && side_ask;
 
   assign grant_commit = slot && commit_req && !urgent;
   assign grant_lookup = {win_side && side_il, win_b, win_a};
   assign grant_mark   = win_side && side_mark;
   assign grant_record = win_side && side_record;
-  assign grant_scrub  = open && !(|ask_now) && scrub_req;
+  assign grant_scrub  = open && !(|ask_free) && scrub_req;
   assign issue        = grant_commit || rr_win || grant_scrub;
   assign lk_ready     = grant_lookup;
   assign mk_ready     = grant_mark;
@@ -124,7 +141,8 @@ module tm_dup_arb (
       else if (win_a && hold_b) rr_reg <= PLACE_B;
       else if (win_side && (side_record || (side_mark && il_ask))) rr_reg <= PLACE_SIDE;
       else if (win_side) rr_reg <= PLACE_A;
-      else rr_reg <= pick + 2'd1;
+      else if (win_a) rr_reg <= PLACE_B;
+      else rr_reg <= PLACE_SIDE;
     end
   end
 

@@ -16,8 +16,8 @@ module tm_dup_track (
     input  wire                          lk_issue,
     input  wire [        `TM_PORT_W-1:0] lk_port,
     input  wire                          lk_final,
-    input  wire [                  47:0] lk_src,
-    input  wire [                  15:0] lk_seq,
+    input  wire [       `TM_NREQ*48-1:0] lk_src,
+    input  wire [       `TM_NREQ*16-1:0] lk_seq,
     output wire [`TM_NREQ*`TM_GEN_W-1:0] gen,
     output wire                          il_busy,
 
@@ -157,8 +157,8 @@ module tm_dup_track (
         good_gen_reg[p] <= pend_gen_reg[p];
       end
       if (lk_issue && lk_port == p[1:0]) begin
-        pend_src_reg[p] <= lk_src;
-        pend_seq_reg[p] <= lk_seq;
+        pend_src_reg[p] <= lk_src[48*p+:48];
+        pend_seq_reg[p] <= lk_seq[16*p+:16];
         pend_gen_reg[p] <= gen_reg[p];
       end
     end
