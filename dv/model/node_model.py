@@ -702,6 +702,7 @@ class NodeModel:
         self.pending = {}
         self.failed_copies = {}
         self.il_held = {}
+        self.in_flight = {}
 
     def finish_init(self):
         """STATUS bit 0 rises: after reset, or at the end of the sweep that a mode change starts."""
@@ -1329,11 +1330,12 @@ class NodeModel:
         port = record["port"]
         if self.pending.get(key) is record:
             del self.pending[key]
-        if record["state"] == "held":
-            return
-        self._settle(record, record["state"])
         # a frame judged in an earlier mode commits nothing to the table of the new one
         current = record["epoch"] == self.epoch
+        if record["state"] == "held":
+            self._held_copy_end(record, key, arrival.end, current)
+            return
+        self._settle(record, record["state"])
         # A frame judged stale queues no COMMIT, even when the window has moved past its number by
         # its end (Duplicate table datasheet, section 4).
         if not record["failed"] and current:
@@ -1347,14 +1349,45 @@ class NodeModel:
             if not holder["failed"] and holder.get("ended") and current:
                 self.table.record(h.sa, h.seq, (holder["port"],), holder["restart"] and record["failed"])
             holder["settled"] = True
+        self._interlink_fate(record, key)
 
-        # interlink frames held on this copy: dropped if it succeeded, sent if it failed
+    # duplicate hold -------------------------------------------------------------
+    def _copy_judged(self, record):
+        """A ring copy that an interlink LOOKUP waits for until its fate: judged new, or held
+        behind the other port's copy, and not stale."""
+        if record is None or record.get("lan") or record["state"] not in ("new", "held"):
+            return
+        h = parse(record["payload"])
+        self.in_flight.setdefault((h.sa, h.seq), []).append(record)
+
+    def _held_copy_end(self, record, key, end, current):
+        """The fate of a copy held behind the other port's copy. It is settled by that copy, but
+        its own failure still enters the suppression list and leaves the number unrecorded."""
+        if record["failed"] and current:
+            self.failed_copies[(key[0], key[1], record["port"])] = end
+        self._interlink_fate(record, key)
+
+    def _interlink_fate(self, record, key):
+        """A ring copy's fate for the interlink frames waiting on it. The first good fate drops such
+        a frame, and it is sent only when every copy it waits for has failed."""
+        flying = [r for r in self.in_flight.pop(key, []) if r is not record]
+        if flying:
+            self.in_flight[key] = flying
         for held in record["il_holders"]:
-            self.il_held.pop(key, None)
-            if record["failed"]:
-                self._inject(held)
-            else:
+            if held.get("settled"):
+                continue
+            held["waiting"] = [r for r in held["waiting"] if r is not record]
+            if not record["failed"]:
                 self._count(PORT_IL, CNT_DUPLICATE)
+            elif held["waiting"]:
+                continue
+            else:
+                if held["restart"]:
+                    self._count(PORT_IL, CNT_WINDOW_RESTART)
+                self._inject(held)
+            held["settled"] = True
+            if self.il_held.get(key) is held:
+                del self.il_held[key]
 
     def _settle(self, record, outcome):
         # a delivered copy is queued at the frame's decision, although its fate comes at the end
@@ -1534,28 +1567,33 @@ class NodeModel:
         self.order += 1
         held["place"] = self.order
         key = (held["source"], held["seq"])
-        first = self.pending.get(key)
         if key in self.il_held:
             # an earlier interlink frame of the number still waits for a ring copy's fate
             self._count(PORT_IL, CNT_DUPLICATE)
             return
-        if first is not None and first["state"] == "new" and not first.get("lan"):
-            # a ring copy is still arriving: settled when its fate is final
-            first["il_holders"].append(held)
-            self.il_held[key] = True
-            self.interlink_holds += 1
-            return
         verdict = self.table.classify(held["source"], held["seq"])
-        if verdict == "duplicate" or (first is not None and first["state"] == "held"):
+        if verdict == "duplicate":
             self._count(PORT_IL, CNT_DUPLICATE)
             return
         if verdict == "stale":
             self._count(PORT_IL, CNT_STALE)
             return
         held["restart"] = verdict == "restart"
+        if self.in_flight.get(key):
+            self._hold_interlink(held, key)
+            return
         if held["restart"]:
             self._count(PORT_IL, CNT_WINDOW_RESTART)
         self._inject(held)
+
+    def _hold_interlink(self, held, key):
+        """Every ring copy of the number still in flight, a held one included, must fail before
+        the interlink frame is sent (Duplicate table datasheet, section 6.5)."""
+        held["waiting"] = list(self.in_flight[key])
+        for record in held["waiting"]:
+            record["il_holders"].append(held)
+        self.il_held[key] = held
+        self.interlink_holds += 1
 
     def _inject(self, held):
         """An interlink frame judged new goes to both ring ports and takes both paths of its number."""
@@ -1647,6 +1685,7 @@ class NodeModel:
                     if record is not None:
                         record["maybe"] = self.maybe
                         record["decided"] = time
+                        self._copy_judged(record)
                     records[id(item)] = record
                     self.maybe, self.override = False, 0
                 elif what == "end":

@@ -661,3 +661,79 @@ def test_held_interlink_frame_keeps_its_place_among_later_ones():
                         streams=[stream(held, 100), stream(later[0], 150), stream(later[1], 200)])
     sent = sorted(on(expected, PORT_A), key=lambda e: e.order)
     assert [e.data for e in sent] == [held] + later
+
+
+# -----------------------------------------------------------------------------
+# Interlink frames held on failing ring copies
+# -----------------------------------------------------------------------------
+def held_pair(mode, a_ok, b_ok, b_start, il_end, seq=60):
+    """Ring copies of one 1,500-byte frame, B's arriving b_start cycles after A's, and an
+    interlink frame of the same number ending at il_end."""
+    node = node_in(mode, prp_cfg=PRP_CFG_B)
+    copies = [hsr(GROUP, SAN, seq, path=fm.prp_path_field(2, port == PORT_B), length=1500) for port in (PORT_A, PORT_B)]
+    if mode == nm.MODE_QUADBOX:
+        il_frame = hsr(GROUP, SAN, seq, path=1, length=120)
+    else:
+        il_frame = prp(GROUP, SAN, seq, nm.LAN_B, length=120)
+    arrivals = [ring(PORT_A, wire(copies[0]) if a_ok else bad(copies[0]), 0),
+                ring(PORT_B, wire(copies[1]) if b_ok else bad(copies[1]), b_start)]
+    expected = node.run(ring=arrivals, streams=[stream(il_frame, il_end)])
+    injected = [e for e in expected if e.ingress == PORT_IL]
+    delivered = [e.ingress for e in on(expected, PORT_IL)]
+    return node, injected, delivered
+
+
+@pytest.mark.parametrize("mode", [nm.MODE_REDBOX_PRP, nm.MODE_QUADBOX])
+@pytest.mark.parametrize("a_ok, b_ok", [(False, False), (False, True), (True, False), (True, True)])
+def test_interlink_frame_waits_for_both_ring_copies(mode, a_ok, b_ok):
+    # B's copy is held behind A's and still pending when the interlink frame is looked up
+    node, injected, delivered = held_pair(mode, a_ok, b_ok, 60, 200)
+    assert node.interlink_holds == 1
+    sent = not a_ok and not b_ok
+    assert sorted(e.egress for e in injected) == ([PORT_A, PORT_B] if sent else [])
+    assert delivered == ([PORT_A] if a_ok else [PORT_B] if b_ok else [])
+    assert node.counters[PORT_IL][nm.CNT_DUPLICATE].low == node.counters[PORT_IL][nm.CNT_DUPLICATE].high == int(not sent)
+    assert node.counters[PORT_B][nm.CNT_UNIQUE].high == int(not a_ok)
+
+
+@pytest.mark.parametrize("mode", [nm.MODE_REDBOX_PRP, nm.MODE_QUADBOX])
+@pytest.mark.parametrize("b_ok", [False, True])
+def test_interlink_frame_waits_for_the_held_copy_after_the_first_failed(mode, b_ok):
+    # A's copy has failed before the lookup, and B's copy, held behind it, is still arriving
+    node, injected, delivered = held_pair(mode, False, b_ok, 200, 450)
+    assert node.interlink_holds == 1
+    assert sorted(e.egress for e in injected) == ([] if b_ok else [PORT_A, PORT_B])
+    assert delivered == ([PORT_B] if b_ok else [])
+    assert node.counters[PORT_IL][nm.CNT_DUPLICATE].high == int(b_ok)
+
+
+def test_interlink_frame_sent_on_failed_copies_takes_the_number():
+    node = node_in(nm.MODE_QUADBOX)
+    copies = [hsr(GROUP, SAN, 61, path=port, length=1500) for port in (PORT_A, PORT_B)]
+    il_frame = hsr(GROUP, SAN, 61, path=1, length=120)
+    later = hsr(GROUP, SAN, 61, path=0, length=200)
+    expected = node.run(ring=[ring(PORT_A, bad(copies[0]), 0), ring(PORT_B, bad(copies[1]), 60),
+                              ring(PORT_A, wire(later), 900)],
+                        streams=[stream(il_frame, 200), stream(il_frame, 300)])
+    # the second interlink frame is a duplicate of the held one, and the later ring copy of the sent one
+    assert len([e for e in expected if e.ingress == PORT_IL]) == 2
+    assert not on(expected, PORT_IL)
+    assert node.counters[PORT_IL][nm.CNT_DUPLICATE].low == 1
+    assert node.counters[PORT_A][nm.CNT_DUPLICATE].low == 1
+
+
+@pytest.mark.parametrize("b_start", [1, 40, 300])
+def test_failed_held_copy_enters_the_suppression_list(b_start):
+    # both copies of a number fail, B's held behind A's, and the number is still new afterwards
+    node = node_in(nm.MODE_DANH)
+    copies = [hsr(GROUP, PEER, 70, path=port, length=1500) for port in (PORT_A, PORT_B)]
+    again = [hsr(GROUP, PEER, 70, path=port, length=200, fill=9) for port in (PORT_A, PORT_B)]
+    arrivals = [ring(PORT_A, bad(copies[0]), 0), ring(PORT_B, bad(copies[1]), b_start),
+                ring(PORT_B, wire(again[1]), 1000), ring(PORT_A, wire(again[0]), 1200)]
+    expected = node.run(ring=arrivals)
+    assert [(e.ingress, e.data) for e in on(expected, PORT_IL)] == [(PORT_B, nm.strip_hsr(again[1]))]
+    # neither later copy is forwarded, its own port having seen a failed copy within SUPPRESS_AGE
+    assert not on(expected, PORT_A) and not on(expected, PORT_B)
+    assert node.counters[PORT_B][nm.CNT_SUPPRESSED].low == 1
+    assert node.counters[PORT_A][nm.CNT_SUPPRESSED].low == 1
+    assert node.counters[PORT_A][nm.CNT_DUPLICATE].low == 1
