@@ -491,6 +491,27 @@ Test                                                 Stimulus and check
                                                      in one cycle, where A's copy is taken. Each number reaches
                                                      ``m_il`` once, no LAN frame is forwarded, and counters are as
                                                      the model gives
+``top_dup_meet.test_failed_pair_number_new``         DANH. Both 1,520-byte copies of a number fail, by their FCS
+                                                     or as length errors, with ring B's Start -40 to 360 cycles
+                                                     from ring A's, so that the later copy is held for the earlier
+                                                     one's fate. The next number follows, and then the failed
+                                                     number again on both rings, which is new in the window and
+                                                     reaches ``m_il`` once from ring A. Neither of these copies is
+                                                     forwarded, because the failed copy of each ring port, the held
+                                                     one included, is in the suppression list (``SUPPRESSED`` of
+                                                     each ring reads 10). Checks as above
+``top_dup_meet.test_interlink_on_failed_pairs``      HSR-PRP RedBox with trailer frames, or QuadBox with tagged
+                                                     frames. 14 pairs of 1,520-byte ring copies at skews of -200 to
+                                                     200 cycles, the later copy held, and an interlink frame of the
+                                                     same number looked up while both copies are in flight, or once
+                                                     the earlier one has failed and the held one is still arriving
+                                                     (its LOOKUP time asserted against the windows of the interface
+                                                     specification, section 6.1). The interlink frame is sent to
+                                                     both rings when every copy fails, by FCS or length error, and
+                                                     its copies sent back in are dropped. It is dropped when a copy
+                                                     is good, never reaches a ring, and counts in ``DUPLICATE`` of
+                                                     the interlink, while the good copy is delivered. Checks as
+                                                     above
 ``top_modes.test_quadbox_flipped_sequence_bit``      the same in QuadBox mode, where the delivered frames keep
                                                      their tags
 ``top_supervision.test_learning_at_full_load``       HSR-SAN RedBox with 64-byte supervision frames back to back on
@@ -1096,9 +1117,10 @@ Suite                      Tests  Names
                                   ``test_trailer_size_off_by_one``
 ``top_dup_grid``           4      ``test_grid_sources_at_line_rate``, ``test_field_sources_once_each_port``,
                                   ``test_field_layouts``, ``test_random_field_layouts``
-``top_dup_meet``           5      ``test_copies_meet_at_each_skew``, ``test_same_source_numbers_meet``,
+``top_dup_meet``           7      ``test_copies_meet_at_each_skew``, ``test_same_source_numbers_meet``,
                                   ``test_many_sources_burst``, ``test_interlink_beside_pairs``,
-                                  ``test_danp_lans_meet_64_apart``
+                                  ``test_danp_lans_meet_64_apart``, ``test_failed_pair_number_new``,
+                                  ``test_interlink_on_failed_pairs``
 ``top_egress``             3      ``test_stream_egress_ready_patterns``, ``test_ring_egress_local_and_forwarded``,
                                   ``test_mode_write_behind_stalled_outputs``
 ``top_errors``             9      ``test_fcs_error_after_cut_through``, ``test_corrupt_sequence_keeps_window``,

@@ -31,6 +31,9 @@ IL_SOURCES = [bytes.fromhex("02E10000000%d" % n) for n in range(1, 3)]
 HOST_SOURCE = bytes.fromhex("02E3000000F1")
 # the interlink frame that waits for ring A's long copy is sent this many cycles after its Start
 HOLD_OFFSET = 150
+# windows of the order of judgement at the duplicate table (interface specification, section 6.1)
+RING_WINDOW = 9
+IL_WINDOW = 85
 
 
 def ring_source(index):
@@ -51,16 +54,25 @@ class Copy:
     corrupt: bool = False
     forward: object = None
     prp: bool = False
+    # the tag states this many bytes less than the frame holds, so the copy fails as a length error
+    short_lsdu: int = 0
 
     @property
     def key(self):
         return self.source, self.seq
 
+    @property
+    def fails(self):
+        return self.corrupt or self.short_lsdu > 0
+
     def data(self):
         if self.prp:
             lan = nm.LAN_A if self.path == nm.PORT_A else nm.LAN_B
             return tp.prp_frame(GROUP, self.source, self.seq, lan, self.size, self.ident)
-        return tf.hsr_frame(GROUP, self.source, self.seq, self.path, self.size, self.ident)
+        frame = tf.hsr_frame(GROUP, self.source, self.seq, self.path, self.size, self.ident)
+        if self.short_lsdu:
+            frame = tf.with_lsdu(frame, tf.true_lsdu(frame) - self.short_lsdu)
+        return frame
 
 
 class MeetPlan:
@@ -109,8 +121,10 @@ class MeetPlan:
 
     def free_pairs(self):
         """Copies of one number with ring B's Start earlier, so either may be judged first, with
-        their slots."""
-        return [(a, b, index) for index, (a, b, skew) in enumerate(self.slots) if a.key == b.key and skew < 0]
+        their slots. Both LOOKUPs arrive 15 cycles after their Starts, and ring B's comes first by
+        less than the ring window of 9 cycles."""
+        return [(a, b, index) for index, (a, b, skew) in enumerate(self.slots)
+                if a.key == b.key and -RING_WINDOW < skew < 0]
 
     def a_offsets(self):
         """Cycle of each ring A Start counted from the first."""
@@ -151,7 +165,7 @@ class MeetPlan:
         """Interlink deliveries by number: once if a copy is intact, unless the test says otherwise."""
         wanted = {}
         for _, c in self.copies():
-            wanted[c.key] = wanted.get(c.key, 0) or int(not c.corrupt)
+            wanted[c.key] = wanted.get(c.key, 0) or int(not c.fails)
         wanted.update(self.deliver)
         return wanted
 
@@ -255,9 +269,9 @@ def once_errors(env, plan, injected=()):
     sent = {egress: Counter(bytes(f.data) for f in observed[egress] if not f.bad)
             for egress in (nm.PORT_A, nm.PORT_B)}
     for port, c in plan.copies():
-        wanted = c.forward if c.forward is not None else int(not c.corrupt)
+        wanted = c.forward if c.forward is not None else int(not c.fails)
         other = nm.PORT_B if port == nm.PORT_A else nm.PORT_A
-        if c.corrupt and c.forward is None:
+        if c.fails and c.forward is None:
             continue
         count = sent[other][c.data()]
         if count != wanted:
@@ -561,3 +575,137 @@ async def test_danp_lans_meet_64_apart(dut):
     model = env.model
     assert model.counter_range(nm.PORT_B, nm.CNT_STALE).high == 0, "stimulus: the model judges B's copies stale"
     assert model.counter_range(nm.PORT_B, nm.CNT_DUPLICATE).low >= len(lagging)
+
+
+# -----------------------------------------------------------------------------
+# Both copies of a number failing
+# -----------------------------------------------------------------------------
+# a ring gap that lets ring B's Start move by up to 400 cycles from one slot to the next
+FAIL_GAP = 1700
+FAIL_SKEWS = (-40, -3, -1, 0, 1, 3, 20, 100, 250, 360)
+FAIL_KINDS = (("fcs", "fcs"), ("fcs", "long"), ("long", "fcs"), ("long", "long"))
+# a failing tag states this many bytes less than its frame holds
+SHORT_LSDU = 200
+# a ring LOOKUP reaches the table this many cycles after its Start, an interlink LOOKUP after its tlast
+RING_ARRIVAL = 15
+IL_ARRIVAL = 5
+# the fate of a ring frame comes at most this many cycles after its Terminate
+FATE_LATEST = 15
+IL_BYTES = 100
+
+
+def long_copy(plan, source, seq, port, how):
+    """A 1,520-byte copy that fails by its FCS ("fcs"), as a length error ("long"), or is intact ("ok")."""
+    c = plan.copy(source, seq, port, LONG_BYTES, corrupt=how == "fcs")
+    c.short_lsdu = SHORT_LSDU if how == "long" else 0
+    return c
+
+
+@cocotb.test()
+async def test_failed_pair_number_new(dut):
+    """DANH. Both 1,520-byte copies of a number fail, by their FCS or as length errors, with ring
+    B's Start -40 to 360 cycles from ring A's, so that the later copy is held for the earlier
+    one's fate. Neither is delivered or forwarded intact. The next number follows, and then the
+    failed number again on both rings. It is new, in the window with no copy recorded, and reaches
+    the interlink once, and neither copy is forwarded, because the failed copy of each ring port,
+    the held one included, is in the suppression list."""
+    env = await start_env(dut, 360)
+    plan = MeetPlan(gap=FAIL_GAP)
+    source = ring_source(110)
+    seq = 0xFFF0
+    for n, skew in enumerate(FAIL_SKEWS):
+        how = ("fcs", "fcs") if -RING_WINDOW < skew < 0 else FAIL_KINDS[n % len(FAIL_KINDS)]
+        plan.slot(long_copy(plan, source, seq, nm.PORT_A, how[0]), long_copy(plan, source, seq, nm.PORT_B, how[1]),
+                  skew)
+        plan.pair(source, seq + 1, 0)
+        again = [plan.copy(source, seq, port, again=True) for port in (nm.PORT_A, nm.PORT_B)]
+        for c in again:
+            c.forward = 0
+        plan.slot(again[0], again[1], 0)
+        seq += 2
+    await run_plan(env, plan, "failed_pairs")
+
+    for port in (nm.PORT_A, nm.PORT_B):
+        suppressed = await env.read_counter(port, nm.CNT_SUPPRESSED)
+        assert suppressed == len(FAIL_SKEWS), "ring %s SUPPRESSED reads %d, expected %d" % (
+            nm.PORT_NAMES[port], suppressed, len(FAIL_SKEWS))
+
+
+# (skew, ring A, ring B, lookup) where lookup "both" looks the interlink frame up while both ring
+# copies are in flight, and "held" once the earlier copy has failed and the held one is in flight
+FAIL_CASES = (
+    (0, "fcs", "fcs", "both"), (2, "fcs", "long", "both"), (20, "long", "fcs", "both"),
+    (100, "fcs", "fcs", "both"), (200, "long", "long", "both"), (-40, "fcs", "fcs", "both"),
+    (20, "fcs", "ok", "both"), (100, "ok", "fcs", "both"), (-40, "fcs", "ok", "both"), (0, "ok", "ok", "both"),
+    (200, "fcs", "fcs", "held"), (-200, "long", "fcs", "held"), (200, "fcs", "ok", "held"),
+    (-200, "ok", "long", "held"),
+)
+
+
+def lookup_timing_errors(env, plan, cases):
+    """Each interlink LOOKUP must fall where its case says, with the windows of section 6.1 and
+    the latest fate as margins."""
+    ends = {tf.ident_of(x.data): x.end for x in env.il.arrivals()}
+    errors = []
+    for (skew, _, _, lookup), index, ident in cases:
+        arrivals = [record.arrival() for record in plan.records[index]]
+        il = ends[ident] + IL_ARRIVAL
+        later = max(a.start for a in arrivals) + RING_ARRIVAL + RING_WINDOW
+        if lookup == "both":
+            low, high = later, min(a.end for a in arrivals) - IL_WINDOW
+        else:
+            low = min(arrivals, key=lambda a: a.start).end + FATE_LATEST
+            high = max(arrivals, key=lambda a: a.start).end - IL_WINDOW
+        if not max(low, later) <= il <= high:
+            errors.append("skew %d (%s): interlink LOOKUP at %d, meant %d..%d"
+                          % (skew, lookup, il, max(low, later), high))
+    return errors
+
+
+@cocotb.parametrize(mode=(nm.MODE_REDBOX_PRP, nm.MODE_QUADBOX))
+@cocotb.test()
+async def test_interlink_on_failed_pairs(dut, mode):
+    """HSR-PRP RedBox with trailer frames, or QuadBox with tagged frames. Ring copies of 1,520 bytes
+    at skews of -200 to 200 cycles, the later one held for the earlier one's fate, and an
+    interlink frame of the same number looked up while both are in flight, or once the earlier
+    one has failed and the held one is still arriving. The interlink frame waits for every copy
+    in flight. It is sent to both rings and recorded when all of them fail, by FCS or length
+    error, and dropped as a duplicate at the first good fate, whose copy is delivered."""
+    env = await start_env(dut, 370 + mode, mode)
+    plan = MeetPlan(gap=FAIL_GAP)
+    source = ring_source(120)
+    cases = []
+    for n, (skew, how_a, how_b, lookup) in enumerate(FAIL_CASES):
+        seq = 0xFFF8 + n
+        plan.slot(long_copy(plan, source, seq, nm.PORT_A, how_a), long_copy(plan, source, seq, nm.PORT_B, how_b),
+                  skew)
+        cases.append(((skew, how_a, how_b, lookup), len(plan.slots) - 1, 7700000 + n))
+
+    offsets = plan.a_offsets()
+    items, sent, dropped = [], [], []
+    beats = (IL_BYTES + 3) // 4
+    for (skew, how_a, how_b, lookup), index, ident in cases:
+        earlier = offsets[index] + min(skew, 0)
+        if lookup == "both":
+            tlast = offsets[index] + max(skew, 0) + RING_ARRIVAL + RING_WINDOW + 20
+        else:
+            tlast = earlier + 440
+        seq = plan.slots[index][0].seq
+        items.append((tlast - beats, nm.PORT_IL, interlink_frame(mode, source, seq, IL_BYTES, ident), 0))
+        (sent if how_a != "ok" and how_b != "ok" else dropped).append(ident)
+
+    await run_plan(env, plan, "held_on_failing_%d" % mode, sent, side_traffic(env, items))
+    errors = lookup_timing_errors(env, plan, cases)
+    observed = env.observed()
+    for ident in dropped:
+        for egress in (nm.PORT_A, nm.PORT_B):
+            count = sum(1 for f in observed[egress] if tf.ident_of(f.data) == ident)
+            if count:
+                errors.append("interlink frame %d was dropped but left ring %s %d times"
+                              % (ident, nm.PORT_NAMES[egress], count))
+    duplicates = await env.read_counter(nm.PORT_IL, nm.CNT_DUPLICATE)
+    if duplicates != len(dropped):
+        errors.append("DUPLICATE of the interlink reads %d, %d frames were dropped" % (duplicates, len(dropped)))
+    assert not errors, "; ".join(errors[:6])
+    assert env.model.interlink_holds == len(cases), "stimulus: the model held %d of %d interlink frames" % (
+        env.model.interlink_holds, len(cases))
