@@ -1294,3 +1294,88 @@ run on the RTL, checker or bench before its fix and failed there.
        ``test_rx_oversize``, ``test_rx_max_len_writes_inside_frames``,
        ``test_rx_reset_mid_frame``, ``test_rx_disable``,
        ``test_rx_wait_for_init``, ``test_rx_sweep_inside_frame``
+
+14. Timing repairs of units synthesized alone
+=============================================
+
+Every unit is also synthesized alone at the slow corner and medium effort,
+with the unit port budgets of 40 % of the period on each side (Synthesis,
+section 2). Three units missed 312.5 MHz there on paths from their ports,
+although the full-size top met. Each was repaired by restructuring the logic
+between the late port and its endpoint. No register was added or removed, and
+no port, latency or behaviour changed. The old and new RTL of each repair were
+proved equal by an equivalence check run outside the repository, and the
+review worked the cases of each change by hand and found no difference. The
+slacks given are those of the netlist at the unit budget, and every suite
+named passed on the repaired RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - Y1
+     - ``tm_host_regs`` alone missed by 61.7 ps from the capture FIFO fill
+       (``cap_count[6]``) to the read data register. The fill reached it
+       through the default branch of the clock register case and then that
+       of the slave's own read case, which synthesis built as one
+       multiplexer per case item, about 45 levels deep.
+     - low
+     - Fixed. Each case gives only a hit flag and a value for its own
+       registers. The capture and peer-delay values are selected after
+       the clock register case, and the sub-block and unit-bus data after
+       the slave's own case, in the same priority as before. The unit
+       meets with 371.8 ps, on a register-to-register path.
+     - ``make synth-tm_host_regs``, ``host_regs``,
+       ``host_regs_ncell256``, ``top_registers``, ``top_regmap``,
+       ``top_phc``, ``top_smoke``, ``top_cover``, proof ``host_regs``,
+       and the flattened old and new unit proved equal at every register
+       and output
+   * - Y2
+     - ``tm_switch`` alone missed by 164.8 ps from an egress ready
+       (``m_eg_ready``) to the class queue heads. The ready reached the
+       dequeue through the frame end and the commit point, and again
+       through the residence table's mark in the same cycle, whose answer
+       decides whether a prefetched Follow_Up is an orphan.
+     - low
+     - Fixed. Each egress forms its dequeue, discard, orphan drop and
+       starts once for a cycle in which a last beat leaves and once for a
+       cycle in which none does, and the last beat's ready selects between
+       the two at the end. The residence table gives its prefetch answer without the
+       mark and for the marked entry alone. The unit meets with 38.1 ps.
+     - ``make synth-tm_switch``, ``switch``, ``switch_ncell256``,
+       ``top_smoke``, ``top_forwarding``, ``top_load``, ``top_mix``,
+       ``top_charge``, ``top_tc``, ``top_port_rules``, ``top_withdraw``,
+       ``top_targets``, ``top_mode_load``, ``top_quadbox_pair`` (its known
+       issue aside), proofs ``egress``, ``egress_local`` and ``tc_table``,
+       the proof of mutant M46 renewed, and the old and new egress with its
+       sub-blocks proved equal for each of the four egresses
+   * - Y3
+     - ``tm_dup_table`` alone missed by 35.4 ps from a ring sequence number
+       (``lk_seq[12]``) to ``lk_ready[0]``, input to output. The grants are
+       given in the cycle of the request, and the same-source and
+       older-number compares of the two ring requests ran through the
+       whole round robin before reaching them.
+     - low
+     - Fixed. The round robin runs on the requests alone, and a ring port
+       held for the other's older number passes its win on, from A to B
+       and from B to the interlink side or else to A. The older number is
+       found from the top bits and a compare of the low 15 bits. Each
+       in-flight register loads its own requester's source and number. The
+       unit meets with 35.4 ps.
+     - ``make synth-tm_dup_table``, ``dup_table``, ``dup_smoke``, ``fwd``,
+       ``top_dup_grid``, ``top_forwarding``, ``top_danp``, ``top_smoke``,
+       ``top_review``, proofs ``dup_lookup`` and ``dup_table``, the old
+       and new arbiter proved equal at its ports from reset, and the old
+       in-flight registers behind the table's select proved equal to the
+       new ones
+
+The full-size top met with each repair on its own, with layout estimates of
+11, 2.3 and 1 ps, so it must be synthesized again with all three merged. The
+margin of Y3 depends on the exact source text and moved by tens of
+picoseconds between variants of the same logic. Its output gate for
+``lk_ready[2]`` also drives the table's own issue select.
