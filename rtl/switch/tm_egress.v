@@ -373,13 +373,6 @@ module tm_egress #(
   wire [`TM_DESC_W-1:0] sp_d = {{(`TM_DESC_W - `TM_DESC_DEC_W) {1'b0}}, sp_desc[`TM_DESC_DEC_W-1:0]};
   wire                  sp_end_ok = pf_end_now_ok[sel_pf];
   wire [     END_W-1:0] sp_end = pf_end_now[sel_pf];
-  wire                  sp_stream = sp_d[1];
-  // A held copy is the interlink copy, or the host copy of a frame with none.
-  wire [ `TM_NPORT-1:0] sp_dest = sp_d[`TM_DESC_DEST];
-  wire                  sp_hold = sp_d[`TM_DESC_HOLD] && (IL || (HOST && !sp_dest[`TM_DEST_IL]));
-  wire                  sp_dest_unused = &{1'b0, sp_dest[`TM_DEST_HOST], sp_dest[`TM_DEST_B:`TM_DEST_A]};
-  wire                  sp_seq = RING && sp_d[`TM_DESC_SEQ_NEW];
-  wire                  sp_live2 = pf_found[sel_pf] && (pf_written[sel_pf] >= 7'd2);
 
   // The hold state of the two prefetch heads is read in turn and kept with
   // each register. A read that returns after its register was reloaded is
@@ -394,41 +387,89 @@ module tm_egress #(
   reg          pf_hold_drop[0:1];
 
   assign hold_head = pf_head[hold_who_reg];
-  wire sp_settled = pf_hold_ok[sel_pf] && !pf_hold_wait[sel_pf];
 
   // PTP frames start as any other frame does. An orphan Follow_Up whose end
   // is still unknown is committed at its start and dropped in SRC_DROP_BUF.
   wire sp_orphan;
-  wire sp_orphan_end;
-  wire sp_orphan_run;
+  wire [1:0] pf_orphan_end;
+  wire [1:0] pf_orphan_run;
   wire [6:0] sp_tc;
   wire [6:0] byp_tc;
   wire [`TM_DESC_W-1:0] loc_desc;
-
-  reg sp_start_ok;
-  always @(*) begin
-    if (RING) sp_start_ok = sp_stream ? sp_end_ok : (sp_end_ok || sp_live2);
-    else if (IL) sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_stream ? sp_end_ok : 1'b1;
-    else sp_start_ok = sp_hold ? (sp_end_ok && sp_settled) : sp_end_ok;
-    if (flush) sp_start_ok = 1'b0;
-  end
-
-  // A mode change flushes every queued frame once its end is known. A held
-  // copy still waits for its settlement, because the hold table writes the
-  // verdict to the head cell and that cell must not be reused before then.
-  wire sp_bad = sp_end[E_STAT+:`TM_STAT_W] != 0;
-  wire sp_dup = sp_hold && sp_settled && pf_hold_drop[sel_pf];
-  wire sp_flush = flush && (!sp_hold || sp_settled);
-  wire sp_cause = sp_bad || sp_dup || sp_flush;
-  wire sp_discard = sp_valid && pf_desc_ok[sel_pf] && sp_end_ok && (sp_cause || sp_orphan);
-  wire sp_flush_drop = flush && !sp_bad && !sp_dup && !sp_orphan;
 
   // sequence number for a new-tag frame
   reg sq_have_reg;
   reg sq_wait_reg;
   reg [CW-1:0] sq_head_reg;
-  wire sq_ok = !sp_seq || (sq_have_reg && sq_head_reg == pf_head[sel_pf]);
-  wire sp_ready = sp_valid && pf_desc_ok[sel_pf] && pf_cell_ok[sel_pf] && sp_start_ok;
+
+  // ---------------------------------------------------------------------------
+  // Start and discard terms of each prefetch register
+  // ---------------------------------------------------------------------------
+  // A class queue's arrival in this cycle reaches sel_pf and the class tests
+  // late. Every term of the commit is therefore formed for both registers,
+  // and sel_pf and the candidate test select between them at the end.
+  wire [1:0] pf_seq;
+  wire [1:0] pf_bad;
+  wire [1:0] pf_dup;
+  wire [1:0] pf_cause;
+  wire [1:0] pf_ended;
+  wire [1:0] pf_ready;
+  wire [1:0] pf_seq_ok;
+  wire [1:0] pf_short;
+  wire [3:0] pf_orphan_at;
+  wire [3:0] pf_discard_at;
+  wire [3:0] pf_start_at;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_pf_terms
+      wire                 end_ok = pf_end_now_ok[g];
+      wire                 stream = pf_desc[g][1];
+      // A held copy is the interlink copy, or the host copy of a frame with none.
+      wire [`TM_NPORT-1:0] dest = pf_desc[g][`TM_DESC_DEST];
+      wire                 hold = pf_desc[g][`TM_DESC_HOLD] && (IL || (HOST && !dest[`TM_DEST_IL]));
+      wire                 dest_unused = &{1'b0, dest[`TM_DEST_HOST], dest[`TM_DEST_B:`TM_DEST_A]};
+      wire                 live2 = pf_found[g] && (pf_written[g] >= 7'd2);
+      wire                 settled = pf_hold_ok[g] && !pf_hold_wait[g];
+
+      reg start_ok;
+      always @(*) begin
+        if (RING) start_ok = stream ? end_ok : (end_ok || live2);
+        else if (IL) start_ok = hold ? (end_ok && settled) : stream ? end_ok : 1'b1;
+        else start_ok = hold ? (end_ok && settled) : end_ok;
+        if (flush) start_ok = 1'b0;
+      end
+
+      // A mode change flushes every queued frame once its end is known. A held
+      // copy still waits for its settlement, because the hold table writes the
+      // verdict to the head cell and that cell must not be reused before then.
+      wire flush_now = flush && (!hold || settled);
+
+      assign pf_seq[g]    = RING && pf_desc[g][`TM_DESC_SEQ_NEW];
+      assign pf_bad[g]    = pf_end_now[g][E_STAT+:`TM_STAT_W] != 0;
+      assign pf_dup[g]    = hold && settled && pf_hold_drop[g];
+      assign pf_cause[g]  = pf_bad[g] || pf_dup[g] || flush_now;
+      assign pf_ended[g]  = pf_desc_ok[g] && end_ok;
+      assign pf_ready[g]  = pf_desc_ok[g] && pf_cell_ok[g] && start_ok;
+      assign pf_seq_ok[g] = !pf_seq[g] || (sq_have_reg && sq_head_reg == pf_head[g]);
+      assign pf_short[g]  = end_ok && (pf_end_now[g][E_LEN+:12] <= 12'd4);
+
+      // For a last beat that leaves (index 1) and one that stays (index 0).
+      // The table's orphan answer follows that beat.
+      wire [1:0] orphan = {pf_orphan_end[g], drop_end ? pf_orphan_end[g] : pf_orphan_run[g]};
+      assign pf_orphan_at[g*2+:2]  = orphan;
+      assign pf_discard_at[g*2+:2] = {2{pf_ended[g]}} & ({2{pf_cause[g]}} | orphan);
+      assign pf_start_at[g*2+:2]   = {2{pf_ready[g] && pf_seq_ok[g]}} & ~pf_discard_at[g*2+:2];
+    end
+  endgenerate
+
+  // the selected register
+  wire sp_seq = pf_seq[sel_pf];
+  wire sp_bad = pf_bad[sel_pf];
+  wire sp_dup = pf_dup[sel_pf];
+  wire sp_discard = sp_valid && pf_ended[sel_pf] && (pf_cause[sel_pf] || sp_orphan);
+  wire sp_flush_drop = flush && !sp_bad && !sp_dup && !sp_orphan;
+  wire sq_ok = pf_seq_ok[sel_pf];
+  wire sp_ready = sp_valid && pf_ready[sel_pf];
 
   // source address: frame bytes 6 to 11, behind the 5-word prefix
   wire [511:0] sp_cell = pf_cell[sel_pf];
@@ -445,8 +486,9 @@ module tm_egress #(
   // late ready, which then only selects between the two. The commit point
   // and the table's orphan answer both follow that beat.
   wire [1:0] commit_at = {1'b1, (src_reg == SRC_IDLE) || drop_end};
-  wire [1:0] orphan_at = {sp_orphan_end, drop_end ? sp_orphan_end : sp_orphan_run};
-  wire [1:0] discard_at = {2{sp_valid && pf_desc_ok[sel_pf] && sp_end_ok}} & ({2{sp_cause}} | orphan_at);
+  wire [1:0] orphan_at = sel_pf ? pf_orphan_at[3:2] : pf_orphan_at[1:0];
+  wire [1:0] discard_at = {2{sp_valid}} & (sel_pf ? pf_discard_at[3:2] : pf_discard_at[1:0]);
+  wire [1:0] start_at = {2{sp_valid}} & (sel_pf ? pf_start_at[3:2] : pf_start_at[1:0]);
 
   // A stream egress discards a bad frame or a settled duplicate at the head
   // while the current frame streams. Waiting for the commit would cost a
@@ -454,8 +496,7 @@ module tm_egress #(
   // frame of a line-rate ring pair.
   wire [1:0] discard_point = {2{!RING}} | commit_at;
   wire [1:0] go_discard_at = discard_point & {2{!byp_due && (sel == 2'd1 || sel == 2'd3) && room}} & discard_at;
-  wire [1:0] go_start_at = commit_at & {2{!byp_due && (sel == 2'd1 || sel == 2'd3) && room && sp_ready && sq_ok}} &
-                           ~discard_at;
+  wire [1:0] go_start_at = commit_at & {2{!byp_due && (sel == 2'd1 || sel == 2'd3) && room}} & start_at;
   wire [1:0] go_loc_at = commit_at & {2{!go_byp && (sel == 2'd2) && !byp_ready && !byp_due}};
   wire [1:0] go_pf_at = go_start_at & ~orphan_at;
   wire [1:0] go_drop_at = go_start_at & orphan_at;
@@ -467,8 +508,7 @@ module tm_egress #(
   wire go_pf = go_pf_at[beat_end];
   wire go_drop = go_drop_at[beat_end];
   // from idle the first word leaves in the commit cycle, except a frame of one beat
-  wire go_first = go_pf && (src_reg == SRC_IDLE) && ld &&
-                  !(sp_end_ok && sp_end[E_LEN+:12] <= 12'd4);
+  wire go_first = go_pf && (src_reg == SRC_IDLE) && ld && !pf_short[sel_pf];
   // an orphan counts once, when dropped with a good end
   wire go_orphan = (go_discard && sp_orphan && !sp_bad) ||
                    (drop_buf_end && end_now[E_STAT+:`TM_STAT_W] == {`TM_STAT_W{1'b0}}) ||
@@ -565,8 +605,8 @@ module tm_egress #(
       .load_desc  (dr_data[`TM_DESC_DEC_W-1:0]),
       .sel_pf     (sel_pf),
       .sp_orphan  (sp_orphan),
-      .sp_orphan_end(sp_orphan_end),
-      .sp_orphan_run(sp_orphan_run),
+      .pf_orphan_end(pf_orphan_end),
+      .pf_orphan_run(pf_orphan_run),
       .sp_fields  (sp_tc),
       .byp_desc   (byp_cur_desc[`TM_DESC_DEC_W-1:0]),
       .byp_orphan (byp_orphan),

@@ -19,8 +19,8 @@ module tm_egress_tc #(
     input  wire [  `TM_DESC_DEC_W-1:0] load_desc,
     input  wire                        sel_pf,
     output wire                        sp_orphan,
-    output wire                        sp_orphan_end,
-    output wire                        sp_orphan_run,
+    output wire [                 1:0] pf_orphan_end,
+    output wire [                 1:0] pf_orphan_run,
     output wire [                 6:0] sp_fields,
 
     // bypass and local frames
@@ -80,8 +80,8 @@ module tm_egress_tc #(
   wire look_valid;
   wire byp_hit;
   wire pre_hit;
-  wire pre_hit_plain;
-  wire pre_hit_mark;
+  wire [1:0] pre_hit_plain;
+  wire [1:0] pre_hit_mark;
   wire [`TM_TC_IDX_W-1:0] look_idx;
 
   // ---------------------------------------------------------------------------
@@ -106,10 +106,13 @@ module tm_egress_tc #(
   assign sp_orphan  = sp_look && !pre_hit;
   assign byp_orphan = byp_look && !byp_hit;
 
-  // The answer for a frame end in this cycle and for none. The egress picks
-  // one with its late ready, so the mark stays off the commit.
-  assign sp_orphan_end = sp_look && !(pre_hit_plain || (cur_sync2_reg && pre_hit_mark));
-  assign sp_orphan_run = sp_look && !pre_hit_plain;
+  // The answer of each prefetch register for a frame end in this cycle and
+  // for none. The egress picks one with its register select and its late
+  // ready, so neither the mark nor the select reaches the table.
+  wire [1:0] pf_look = {cfg_enable && ring_ptp(pf1) && pf1[`TM_DESC_PTP_TYPE] == `TM_PTP_FOLLOW_UP,
+                        cfg_enable && ring_ptp(pf0) && pf0[`TM_DESC_PTP_TYPE] == `TM_PTP_FOLLOW_UP};
+  assign pf_orphan_end = pf_look & ~(pre_hit_plain | ({2{cur_sync2_reg}} & pre_hit_mark));
+  assign pf_orphan_run = pf_look & ~pre_hit_plain;
 
   // {LOCAL, TC_IDX, TC_OP}
   wire [2:0] sp_op = !cfg_enable ? `TM_TC_NONE : sp_alloc ? `TM_TC_SYNC2 : sp_sync ? `TM_TC_SYNC1 :
@@ -192,8 +195,8 @@ module tm_egress_tc #(
       assign alloc_idx  = {`TM_TC_IDX_W{1'b0}};
       assign byp_hit    = 1'b0;
       assign pre_hit    = 1'b0;
-      assign pre_hit_plain = 1'b0;
-      assign pre_hit_mark  = 1'b0;
+      assign pre_hit_plain = 2'b00;
+      assign pre_hit_mark  = 2'b00;
       assign look_idx   = {`TM_TC_IDX_W{1'b0}};
       assign rd_delta   = {`TM_TC_DELTA_W{1'b0}};
       assign ev_replace = 1'b0;

@@ -38,9 +38,10 @@ module tm_tc_table (
     output wire                    pre_hit,
     output reg  [`TM_TC_IDX_W-1:0] look_idx,
 
-    // prefetch answer without a mark this cycle, and the entry a mark adds
-    output wire                    pre_hit_plain,
-    output wire                    pre_hit_mark,
+    // answers of both prefetch registers without a mark this cycle, and
+    // the entry a mark adds
+    output wire [               1:0] pre_hit_plain,
+    output wire [               1:0] pre_hit_mark,
 
     // residence of a two-step Sync, and its read by the Follow_Up
     input  wire                      fill_valid,
@@ -168,15 +169,16 @@ module tm_tc_table (
   // ---------------------------------------------------------------------------
   // A Follow_Up chained on the bypass is committed at its Sync's last beat,
   // so both answers take the entry marked good in the same cycle. The mark
-  // follows the egress's late ready, so the prefetch answer is also given
-  // without it and with the marked entry alone, for the egress to combine.
+  // and the choice of prefetch register both arrive late at the egress, so
+  // each register's answer is also given without the mark and with the
+  // marked entry alone, for the egress to combine.
   reg [N-1:0] mark_vec;
   reg [N-1:0] good_vec;
   reg [N-1:0] byp_hit_vec;
   reg [N-1:0] pre_hit_vec;
   reg [N-1:0] hit_vec;
-  reg [N-1:0] plain_hit_vec;
-  reg [N-1:0] mark_hit_vec;
+  reg [N-1:0] good_now_vec;
+  reg [N-1:0] mark_only_vec;
   always @(*) begin
     look_idx = {`TM_TC_IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
@@ -184,18 +186,19 @@ module tm_tc_table (
       good_vec[i]      = (state_now[i] == ST_GOOD) || (state_now[i] == ST_ALLOC && mark_vec[i]);
       byp_hit_vec[i]   = byp_eq[i] && good_vec[i];
       pre_hit_vec[i]   = pre_eq_reg[pre_sel][i] && good_vec[i];
-      plain_hit_vec[i] = pre_eq_reg[pre_sel][i] && (state_now[i] == ST_GOOD);
-      mark_hit_vec[i]  = pre_eq_reg[pre_sel][i] && (state_now[i] == ST_ALLOC) && mark_good &&
-                         (mark_idx == i[`TM_TC_IDX_W-1:0]);
+      good_now_vec[i]  = (state_now[i] == ST_GOOD);
+      mark_only_vec[i] = (state_now[i] == ST_ALLOC) && mark_good && (mark_idx == i[`TM_TC_IDX_W-1:0]);
     end
     hit_vec = byp_sel ? byp_hit_vec : pre_hit_vec;
     for (i = N - 1; i >= 0; i = i - 1) if (hit_vec[i]) look_idx = i[`TM_TC_IDX_W-1:0];
   end
 
-  assign byp_hit       = (byp_hit_vec != {N{1'b0}});
-  assign pre_hit       = (pre_hit_vec != {N{1'b0}});
-  assign pre_hit_plain = (plain_hit_vec != {N{1'b0}});
-  assign pre_hit_mark  = (mark_hit_vec != {N{1'b0}});
+  assign byp_hit          = (byp_hit_vec != {N{1'b0}});
+  assign pre_hit          = (pre_hit_vec != {N{1'b0}});
+  assign pre_hit_plain[0] = ((pre_eq_reg[0] & good_now_vec) != {N{1'b0}});
+  assign pre_hit_plain[1] = ((pre_eq_reg[1] & good_now_vec) != {N{1'b0}});
+  assign pre_hit_mark[0]  = ((pre_eq_reg[0] & mark_only_vec) != {N{1'b0}});
+  assign pre_hit_mark[1]  = ((pre_eq_reg[1] & mark_only_vec) != {N{1'b0}});
 
   // ---------------------------------------------------------------------------
   // Aging
