@@ -715,9 +715,13 @@ entries directly.
 
 The mark of its own cycle follows the MAC's ready, which reaches the egress
 late. The table therefore also gives the prefetch answer without a mark and
-for the marked entry alone. The egress forms its commits both for a last
-beat that leaves in the cycle and for one that stays, from these two
-answers, and the ready only selects between them.
+for the marked entry alone, for each of the two prefetch registers. The
+egress forms its commits both for a last beat that leaves in the cycle and
+for one that stays, from these answers, and the ready only selects between
+them. The choice of prefetch register is late as well, because a frame that
+arrives at an empty strict queue counts in its own cycle. Every start and
+discard term is therefore formed for both registers, and the register select
+is applied after them.
 
 An allocation is written into its entry in the cycle after the commit. It is
 held in a pending register until then, and every compare, lookup and aging

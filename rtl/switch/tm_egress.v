@@ -410,8 +410,8 @@ module tm_egress #(
   // and sel_pf and the candidate test select between them at the end.
   wire [1:0] pf_seq;
   wire [1:0] pf_hold;
-  wire [1:0] pf_settled;
   wire [1:0] pf_bad;
+  wire [1:0] pf_dup;
   wire [1:0] pf_cause;
   wire [1:0] pf_ended;
   wire [1:0] pf_ready;
@@ -425,13 +425,11 @@ module tm_egress #(
     for (g = 0; g < 2; g = g + 1) begin : g_pf_terms
       wire                 end_ok = pf_end_now_ok[g];
       wire                 stream = pf_desc[g][1];
-      // A held copy is the interlink copy, or the host copy of a frame with none.
       wire [`TM_NPORT-1:0] dest = pf_desc[g][`TM_DESC_DEST];
-      wire                 hold = pf_desc[g][`TM_DESC_HOLD] && (IL || (HOST && !dest[`TM_DEST_IL]));
       wire                 dest_unused = &{1'b0, dest[`TM_DEST_HOST], dest[`TM_DEST_B:`TM_DEST_A]};
       wire                 live2 = pf_found[g] && (pf_written[g] >= 7'd2);
       wire                 settled = pf_hold_ok[g] && !pf_hold_wait[g];
-      wire                 dup = hold && settled && pf_hold_drop[g];
+      wire                 hold = pf_hold[g];
 
       reg start_ok;
       always @(*) begin
@@ -446,15 +444,16 @@ module tm_egress #(
       // verdict to the head cell and that cell must not be reused before then.
       wire flush_now = flush && (!hold || settled);
 
-      assign pf_seq[g]     = RING && pf_desc[g][`TM_DESC_SEQ_NEW];
-      assign pf_hold[g]    = hold;
-      assign pf_settled[g] = settled;
-      assign pf_bad[g]     = pf_end_now[g][E_STAT+:`TM_STAT_W] != 0;
-      assign pf_cause[g]   = pf_bad[g] || dup || flush_now;
-      assign pf_ended[g]   = pf_desc_ok[g] && end_ok;
-      assign pf_ready[g]   = pf_desc_ok[g] && pf_cell_ok[g] && start_ok;
-      assign pf_seq_ok[g]  = !pf_seq[g] || (sq_have_reg && sq_head_reg == pf_head[g]);
-      assign pf_short[g]   = end_ok && (pf_end_now[g][E_LEN+:12] <= 12'd4);
+      // A held copy is the interlink copy, or the host copy of a frame with none.
+      assign pf_hold[g]   = pf_desc[g][`TM_DESC_HOLD] && (IL || (HOST && !dest[`TM_DEST_IL]));
+      assign pf_seq[g]    = RING && pf_desc[g][`TM_DESC_SEQ_NEW];
+      assign pf_bad[g]    = pf_end_now[g][E_STAT+:`TM_STAT_W] != 0;
+      assign pf_dup[g]    = hold && settled && pf_hold_drop[g];
+      assign pf_cause[g]  = pf_bad[g] || pf_dup[g] || flush_now;
+      assign pf_ended[g]  = pf_desc_ok[g] && end_ok;
+      assign pf_ready[g]  = pf_desc_ok[g] && pf_cell_ok[g] && start_ok;
+      assign pf_seq_ok[g] = !pf_seq[g] || (sq_have_reg && sq_head_reg == pf_head[g]);
+      assign pf_short[g]  = end_ok && (pf_end_now[g][E_LEN+:12] <= 12'd4);
 
       // For a last beat that leaves (index 1) and one that stays (index 0).
       // The table's orphan answer follows that beat.
@@ -467,9 +466,8 @@ module tm_egress #(
 
   // the selected register
   wire sp_seq = pf_seq[sel_pf];
-  wire sp_hold = pf_hold[sel_pf];
   wire sp_bad = pf_bad[sel_pf];
-  wire sp_dup = sp_hold && pf_settled[sel_pf] && pf_hold_drop[sel_pf];
+  wire sp_dup = pf_dup[sel_pf];
   wire sp_discard = sp_valid && pf_ended[sel_pf] && (pf_cause[sel_pf] || sp_orphan);
   wire sp_flush_drop = flush && !sp_bad && !sp_dup && !sp_orphan;
   wire sq_ok = pf_seq_ok[sel_pf];
