@@ -1045,22 +1045,27 @@ The unit is synthesized alone at the slow corner with the constraints of the
 top (3,200 ps clock, 40 % of the period outside every port). The three
 slacks are those defined in the synthesis set-up (Synthesis, section 2). The
 table below compares the single-stage admission of commit ``d6673c5``, the
-RTL of commit ``0048f83`` before the stream egresses discarded early, and the
-current RTL, all measured with ``make synth-tm_switch``.
+RTL of commit ``0048f83`` before the stream egresses discarded early, the
+RTL of commit ``61882f7`` before the commit terms were formed per prefetch
+register, and the current RTL, all measured with ``make synth-tm_switch``.
 
-==================  ===========  ===========  ==========
-Slack (ps)          ``d6673c5``  ``0048f83``  Current
-==================  ===========  ===========  ==========
-netlist             -183         +191         +38
-register-path       -183         +191         +205
-layout estimate     +38          +13          +58
-==================  ===========  ===========  ==========
+==================  ===========  ===========  ===========  ==========
+Slack (ps)          ``d6673c5``  ``0048f83``  ``61882f7``  Current
+==================  ===========  ===========  ===========  ==========
+netlist             -183         +191         +38          +94
+register-path       -183         +191         +205         +190
+layout estimate     +38          +13          +58          +35
+==================  ===========  ===========  ===========  ==========
 
-The worst path now runs from ``m_eg_ready`` of ring egress B through its
-frame end to its release queue, the worst register-to-register path from the
-hold table's valid bits to the host copy of the hold state RAM, and the worst
-path of the layout estimate from the reset input to the staging register of
-ring A's cell writer.
+The worst path now runs from ``cfg_quantum`` of the host egress through the
+deficit refill to its round-robin prefetch head, the worst
+register-to-register path from the hold table's valid bits to the host copy
+of the hold state RAM, and the worst path of the layout estimate from the
+strict prefetch head of ring egress B through its record match and the
+first-beat commit to the descriptor output register. The paths from
+``m_eg_ready`` through the ``s_loc_ready`` gate to the release queue and the
+end register move by more than 300 ps with changes that leave the logic
+unchanged, and they remain the least predictable ones.
 The mode-change flush (section 4.7) registers its tail-drop events behind
 one flip-flop on the discard, because a one-hot event register loaded by the
 discard itself gave a netlist slack of -87 ps on the path from
@@ -1084,5 +1089,9 @@ whenever the egress could commit to it, and the prefetch select follows the
 strict classes alone, which keeps a local frame's start off that 512-bit
 load. Each egress forms its commits for a last beat that leaves and for one
 that stays, and ``m_eg_ready`` only selects between them (section 4.5).
+Its start and discard terms are formed for both prefetch registers and the
+register select is applied last, which keeps a same-cycle queue arrival off
+the commit. In the full top that arrival had been the worst path of the
+layout estimate, at +2 ps to the raw timestamp register of ring egress B.
 Commits taken through the frame end gave a netlist slack of -165 ps from
 ``m_eg_ready`` of ring egress A to its class queue heads.
