@@ -1345,8 +1345,13 @@ named passed on the repaired RTL.
      - Fixed. Each egress forms its dequeue, discard, orphan drop and
        starts once for a cycle in which a last beat leaves and once for a
        cycle in which none does, and the last beat's ready selects between
-       the two at the end. The residence table gives its prefetch answer without the
-       mark and for the marked entry alone. The unit meets with 38.1 ps.
+       the two at the end. The residence table gives its prefetch answer
+       without the mark and for the marked entry alone. This met with
+       38.1 ps, but left the top's estimate at 2.3 ps on a queue's arrival
+       through the register select ``sel_pf`` to the first-beat load, so
+       the start, discard and orphan terms are now also formed for each
+       prefetch register and ``sel_pf`` selects last. The unit meets with
+       93.6 ps.
      - ``make synth-tm_switch``, ``switch``, ``switch_ncell256``,
        ``top_smoke``, ``top_forwarding``, ``top_load``, ``top_mix``,
        ``top_charge``, ``top_tc``, ``top_port_rules``, ``top_withdraw``,
@@ -1374,8 +1379,10 @@ named passed on the repaired RTL.
        in-flight registers behind the table's select proved equal to the
        new ones
 
-The full-size top met with each repair on its own, with layout estimates of
-11, 2.3 and 1 ps, so it must be synthesized again with all three merged. The
-margin of Y3 depends on the exact source text and moved by tens of
-picoseconds between variants of the same logic. Its output gate for
-``lk_ready[2]`` also drives the table's own issue select.
+The full-size top with all three repairs meets at medium effort with 67.9 ps
+of netlist slack and 12 ps in the layout estimate (Synthesis, section 4),
+where runs with one repair at a time had given estimates of 1 ps to 11 ps on
+paths the repairs did not touch. The margins of Y2 and Y3 depend on the
+exact source text, and variants of the same logic moved them by tens to
+hundreds of picoseconds. The output gate of Y3 for ``lk_ready[2]`` also
+drives the table's own issue select.
