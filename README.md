@@ -168,7 +168,7 @@ release RTL unless the row says otherwise.
 | Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 231 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 79 rows (41 control, 38 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL and 9 (M76 to M84) over the withdrawal of stream first beats and the stream egress sweep gate: 70 killed, 8 proved equivalent, 1 waived (M38, below), in the final CI run; every row from M62 on killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
-| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | the full-size top at commit `e4b03ec` meets at medium effort: 12.6 ps netlist (`rst` into the supervision table), 122.8 ps register path and 20 ps estimate (376,660 cells), so high and `max` effort were not run; `tm_axis_rx` and `tm_axis_tx` alone at `e4b03ec`, `tm_switch` alone at `47c0751` and the other units at `33f416f`, each with the sources of `e4b03ec`; 13 units meet alone, `tm_switch` only at high effort (9.8 ps, -164.8 ps at medium); `tm_dup_table` (-17.5 ps) and `tm_host_regs` (-61.7 ps) miss alone on paths from their ports (known issues) | `make synth`, `SYNTH_EFFORT=high make synth-tm_switch` |
+| Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | all 15 units and the full-size top meet at medium effort in one plain `make synth` on a clean checkout of commit `b789b31` (7 minutes): the top 67.9 ps netlist and register path, 12 ps estimate (375,297 cells); `tm_switch` 93.6 / 189.7 / 35 ps, `tm_dup_table` 35.4 / 779.1 / 30 ps, `tm_host_regs` 371.8 / 371.8 / 303 ps; thinnest estimates `tm_pdelay` 0 ps, `tm_servo` 1 ps and `tm_supervision` 5 ps ([Synthesis](syn/README.rst), section 3) | `make synth` |
 | Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: `tm_axis_rx` and `tm_axis_tx` at commit `e4b03ec`, the 512-cell `tm_switch` (179,867 cells, WC setup +327 ps, BC hold +18 ps) at `47c0751`; the whole `tm_dup_table` (49,146 cells, +117 ps, +17 ps) and `tm_mac_tx` at `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`; each with the sources of `e4b03ec` ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
 | Layout of the top at a 512-cell buffer | as above | passes at commit `e4b03ec`: every net routed, no DRC violation, WC setup +406 ps and hold +47 ps, BC setup +779 ps and hold +13 ps, 406,389 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
 | Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent, `tm_axis_rx` and `tm_axis_tx` proved again at `e4b03ec`; the routed 512-cell top of commit `e4b03ec` equivalent from every power-up state (2 min 41 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 2 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
@@ -218,7 +218,7 @@ source overtake it there, so that copy then protects nothing.
 | Peer-delay ring inputs | the peer-delay suites send every Start in lane 0; only `top_tc.test_one_step_sync_start_lanes` and `top_servo_faults.test_sync_start_lanes_around_a_servo_step` start ring frames in lanes 1 to 3 at the top, so the 0.8 ns lane offsets of the peer-delay timestamps are exercised only by the MAC suites |
 | Mutant M38 | waived: the flag it leaves set is cleared before it is read, but the equivalence proof of the whole engine left two partitions with free handshake inputs ([Mutant table](dv/mutants/README.rst)) |
 | Receive MAC latency | 6 cycles against the 4 of the latency budget, because the XGMII inputs are registered for timing; the end-to-end figures above include it |
-| Synthesis of units alone and of the top | under the unit port budgets two units miss 312.5 MHz in synthesis alone, each at its best of medium, high and `max` effort at commit `33f416f`, whose sources of both units are those of `e4b03ec`: `tm_dup_table` by 17.5 ps (`lk_src` and `lk_seq` straight to `lk_ready`, input to output) and `tm_host_regs` by 61.7 ps (`cap_count` into the read data register). `tm_switch` alone at `47c0751`, with the sources of `e4b03ec`, meets at high effort (9.8 ps) but misses by 164.8 ps at medium and by 94.7 ps at `max` (`m_eg_ready` into the queue heads and release queue of the first egress). The layouts of all three meet at both corners, and the same paths are timed flat inside the full-size top; mending them alone needs an RTL change at those ports ([Synthesis](syn/README.rst), section 4.1). The full-size top at `e4b03ec` meets at medium effort with 12.6 ps on reset paths, and unchanged logic moved by up to 100 ps between runs as other units changed, so any RTL change needs the top synthesized again. The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
+| Synthesis margins | every unit and the top meet, but the layout estimates of `tm_pdelay` (0 ps), `tm_servo` (1 ps), `tm_supervision` (5 ps) and the top (12 ps, `rst` into the switch egress's end and output registers) are within 25 ps of the clock; runs of the top with one timing repair at a time gave estimates of 1 to 11 ps on paths the repairs did not touch, and variants of the same logic in the switch egress and the duplicate-table arbiter moved those units alone by tens to hundreds of ps (the switch between -230 ps and 93.6 ps on `m_eg_ready` through the `s_loc_ready` port gate), so any RTL change needs `make synth` again ([Synthesis](syn/README.rst), section 4). The PHC seconds loop no longer limits the top, because a step's seconds are added one cycle ahead, which requires a step to follow a set or a step by at least two cycles (asserted; the register block and the servo keep it) |
 | Murphi pipeline model | cut to run within five minutes: ring A's fates are all good in the mix that checks the issue bound, at most one record write is ever owed, no MARK meets the interlink, no sweep, eviction or stale number is modelled, and since the 6-cycle rule a wrong round-robin pointer is no longer found by it (`dup_smoke.verdict_bound_older_first_with_marks` checks that rule); two DANP cases of the model have no directed test (Duplicate-table datasheet, section 10) |
 | Servo model | the fixed-point model uses Python's exact integers instead of NumPy, because samples need up to 96 bits before they are reduced |
 | Servo sources | PPS samples close no round while a ring source is enabled but silent, so a good PPS does not keep the clock out of HOLDOVER when both ring directions stop |
@@ -249,5 +249,6 @@ source overtake it there, so that copy then protects nothing.
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
 | Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
 | Mode-write cycle in the node model | the node model takes a register write 2 cycles after the block accepts it, so at a mode write it accepts a stream frame that starts up to 2 cycles after the acceptance; only the bound checker `tm_hsr_engine_chk` holds the exact cycle (interface section 3.12) |
-| Test weaknesses | the servo step dropped at a disable is caught through the rule that `STEPS` counts exactly when PTP time moved, because the model leaves the outcome open within 8 cycles of the step; the first-train latency test compares each frame with a later frame of the same train, since no absolute bypass latency is specified; `LaneSource` of the ring testbench can send an 11-byte gap when a Terminate falls in lane 1, which `top_tc` and `top_servo_faults` use for their lane-start tests; the suite-list self-test checks the file lists, not that each bound checker attaches, so no test checks that every bound checker stays attached in the top; the disable race of a ring port with host frames queued behind a cut-through frame is run at the top in the 2,048-cell build only; the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set; only `top_release3_gaps.test_start_beat_in_the_rest_of_a_cut_frame` records the start beats taken on `s_il` and `s_host`, so another mode-write test would date a frame started in the dropped rest of a cut frame at a wrong cycle, and no test places such a start beat after `STATUS` bit 0 rises and before the port is enabled again, a case the specification does not settle; the node model's rule for a stream frame cut by a new start allows `RX` 0 or 1 where the top-level datasheet counts it once; the switch checker's pool checks are looser for 4 cycles after a `QUEUE` or `MAX_LEN` write, and take the committed cells from the block's own occupancy and precharge registers; the PHC, servo and supervision checkers were read against the registers the host may write under traffic only in their configuration parts; the `axis` bench's source never withdraws a waiting first beat, so withdrawals by the source, a disable or a sweep with a grant in flight are covered only by the directed `axis.test_rx_withdrawn_grant_returned`; mutant M80 is killed only by the cycle watchdog of that test; no cover point counts two or three owed start grants, which only line and branch coverage show |
-| Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`) |
+| Node model gaps left | the model allows `UNIQUE` 0 or 1 for a failed ring copy where the specification counts it once; after a mode change it still records an interlink frame that was waiting at the change, which the duplicate-table datasheet settles without a record; its suppression list has no limit where the block keeps 8 entries; an untagged frame to 01-80-C2-00-00-0E below about 190 bytes may be charged its own cells or a maximum frame, because the specification does not fix when such a frame is decided, so the pool-pressure test sends only longer ones; a failed frame's host copy is booked from admission, not from its end |
+| Test weaknesses | the servo step dropped at a disable is caught through the rule that `STEPS` counts exactly when PTP time moved, because the model leaves the outcome open within 8 cycles of the step; the first-train latency test compares each frame with a later frame of the same train, since no absolute bypass latency is specified; `LaneSource` of the ring testbench can send an 11-byte gap when a Terminate falls in lane 1, which `top_tc` and `top_servo_faults` use for their lane-start tests; the suite-list self-test checks the file lists, not that each bound checker attaches, so no test checks that every bound checker stays attached in the top; the disable race of a ring port with host frames queued behind a cut-through frame is run at the top in the 2,048-cell build only; the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set; only `top_release3_gaps.test_start_beat_in_the_rest_of_a_cut_frame` records the start beats taken on `s_il` and `s_host`, so another mode-write test would date a frame started in the dropped rest of a cut frame at a wrong cycle, and no test places such a start beat after `STATUS` bit 0 rises and before the port is enabled again, a case the specification does not settle; the node model's rule for a stream frame cut by a new start allows `RX` 0 or 1 where the top-level datasheet counts it once; the switch checker's pool checks are looser for 4 cycles after a `QUEUE` or `MAX_LEN` write, and take the committed cells from the block's own occupancy and precharge registers; the PHC, servo and supervision checkers were read against the registers the host may write under traffic only in their configuration parts; the `axis` bench's source never withdraws a waiting first beat, so withdrawals by the source, a disable or a sweep with a grant in flight are covered only by the directed `axis.test_rx_withdrawn_grant_returned`; mutant M80 is killed only by the cycle watchdog of that test; no cover point counts two or three owed start grants, which only line and branch coverage show; in the register-read suite (`top_reg_reads`) the high half of a counter is only seen as 0, a counter read without its pending events passes within a 64-cycle tolerance unless it changes the final totals, the 8- and 16-cycle visibility bounds are taken from the PHC and MAC datasheets, no two timestamp entries of A and B fall in one cycle, and the servo and supervision registers are read only while static; in `top_egress` the arbitration margins come from the datasheets, the round-robin check is a bound, the ring egresses see no back-pressure beyond the MAC's gap, two of its tests use one seed each, and two planted egress faults (the `room` term of a start, `m_ready` in the frame-end test) were not caught; in `top_dup_meet` the older-number rule changes no verdict at the pins in the HSR modes, so only the DANP test and the bound checker see a fault there, no interlink frame shares a number with a ring copy within the 85-cycle window, and with both copies of every failed pair failing, a suppression-list fault that mixes up the two ports is not caught |
+| Points of an RTL reading left open | a learn offer that merges in the cycle its waiting register is granted keeps the register set, so the same MAC is granted a second time and one table slot is wasted (`tm_sup_table`); the servo's round queue loads every entry from one pop select and the egress's held candidate adds a select level ahead of `sel_pf`, both met in synthesis (Synthesis, section 3) but candidates for registering; the top entry of the round queue has a load branch that cannot be taken, the switch's 2-bit owed tail-drop count cannot pass 1, and a few new names in the switch are abbreviated (`flush_eg_reg`, `eg_empty`, `sp_dup`); in the timing repairs, the egress comments on the two commit forms say "a last beat that stays" where index 0 covers every cycle in which no last beat leaves, `sp_discard` and `commit_point` repeat terms of the new two-form vectors, `win_a`, `win_b` and `win_side` of the duplicate-table arbiter mix `&&` and `||` without parentheses, and the servo's clock-state inputs still enter the register read data from the middle of the clock-register case; these were left because each file was synthesized, laid out and proved at `b789b31` and the margins of the two repaired units move with their source text |
