@@ -1307,7 +1307,7 @@ Suite                      Tests  Names
 ``top_thesis``             2      ``test_sv_latency_independent_of_ptp``, ``test_top_class_sweep``
 ``top_withdraw``           1      ``test_host_disable_around_grant_reserved_pool``
 ``top_withdraw_ncell256``  2      ``test_host_disable_around_grant``, ``test_danp_interlink_after_disable``
-total                      628
+total                      643
 =========================  =====  ==============================================================================
 
 4.2 Model self-tests
@@ -1319,13 +1319,13 @@ under ``make test-models``. The table lists their files.
 ==========================================  ==========  ================================================
 File                                        Functions   Checks
 ==========================================  ==========  ================================================
-``dv/model/test_charge_model.py``           21          buffer charge and admission models
+``dv/model/test_charge_model.py``           29          buffer charge and admission models
 ``dv/model/test_dup_model.py``              32          duplicate-table model
 ``dv/model/test_fwd_model.py``              11          request and interlink timing rules
 ``dv/model/test_mode_bench.py``             7           testbench sorting of frames around mode writes
 ``dv/model/test_mode_sweep_model.py``       22          queued frames at a mode change
-``dv/model/test_modes_model.py``            47          operating-mode rules
-``dv/model/test_node_model.py``             35          node reference model
+``dv/model/test_modes_model.py``            51          operating-mode rules
+``dv/model/test_node_model.py``             36          node reference model
 ``dv/model/test_pdelay_model.py``           29          hand-checked peer-delay arithmetic
 ``dv/model/test_phc_timeline.py``           7           PHC timeline against the cycle model
 ``dv/model/test_ptp_frames.py``             6           PTP frame builder against tshark
