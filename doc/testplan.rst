@@ -1348,7 +1348,7 @@ File                                        Functions   Checks
 ==========
 
 The figures below are those of the last full CI run, the coverage step of
-``.ci/run`` on commit ``0f4cbc0`` (RTL of ``e4b03ec``), 52 suites with the
+``.ci/run`` on commit ``18df7c7`` (RTL of ``b789b31``), 55 suites with the
 job budget shared with the other steps. Every suite passed under Verilator
 except the two listed known issues, which failed as listed, and
 ``top_mix.test_random_soak``, which is skipped without ``TM_SOAK``. Every
@@ -1365,10 +1365,10 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_axis_rx``      100         98          98.0    54           53           98.1
 ``tm_axis_tx``      34          34          100.0   18           17           94.4
 ``tm_common``       33          33          100.0   16           16           100.0
-``tm_dup_table``    543         543         100.0   234          231          98.7
+``tm_dup_table``    544         544         100.0   248          245          98.8
 ``tm_frame_edit``   297         297         100.0   130          128          98.5
 ``tm_fwd``          437         437         100.0   256          255          99.6
-``tm_host_regs``    414         414         100.0   180          180          100.0
+``tm_host_regs``    421         421         100.0   178          178          100.0
 ``tm_hsr_engine``   15          14          93.3    6            6            100.0
 ``tm_mac_rx``       176         176         100.0   74           71           95.9
 ``tm_mac_tx``       185         184         99.5    52           51           98.1
@@ -1377,13 +1377,13 @@ Unit                Lines       Hit         %       Branches     Hit          %
 ``tm_phc``          134         134         100.0   58           58           100.0
 ``tm_servo``        829         826         99.6    334          330          98.8
 ``tm_supervision``  385         384         99.7    184          183          99.5
-``tm_switch``       1357        1350        99.5    654          645          98.6
+``tm_switch``       1360        1355        99.6    656          647          98.6
 ``tm_tc_edit``      143         143         100.0   54           54           100.0
-total               5721        5705        99.7    2662         2635         99.0
+total               5732        5718        99.8    2676         2649         99.0
 ==================  ==========  ==========  ======  ===========  ===========  ======
 
 The lowest figures of a unit are the lines of ``tm_hsr_engine`` (14 of 15,
-93.3 %) and the branches of ``tm_axis_tx`` (17 of 18, 94.4 %). The 43 lines
+93.3 %) and the branches of ``tm_axis_tx`` (17 of 18, 94.4 %). The 41 lines
 and branches not hit are listed in
 ``build/coverage/summary.txt``. They are arms that no testbench drives, for
 example the saturation of the servo's PPS age, wait and missed-round counters

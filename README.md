@@ -162,17 +162,17 @@ release RTL unless the row says otherwise.
 | 256-cell build at reset values, only `OWN_MAC` and `CTRL` written | interlink, redundant host and raw host frames admitted | all three taken and sent on the ports the model gives, `BUF_FREE` as the specification gives | `make test-top_ncell256` |
 | Receive MAC, Start on the pins to first stream beat | 4 cycles budgeted | 6 cycles | `make test-mac_rx` |
 | Duplicate table, request to verdict | at most 14 cycles | at most 13 cycles, 9 in DANP, held by the 6-cycle issue rule (asserted) | `make test-dup_table` |
-| Unit and top-level tests | all pass | 696 passed in 52 suites with every bound checker built into each top-level suite, 2 known failures (below), 1 soak test skipped (`make soak`), and 602 model, bench, result-checker and suite-list self-tests, in the final CI run on commit `0f4cbc0` | `make test` |
-| Line and branch coverage | 90 % in every unit | 99.7 % of lines and 99.0 % of branches in total over 52 suites; lowest unit 93.3 % of lines (`tm_hsr_engine`, 14 of 15) and 94.4 % of branches (`tm_axis_tx`, 17 of 18); `tm_switch` 99.5 % and 98.6 %, `tm_dup_table` 100 % and 98.7 %, `tm_axis_rx` 98.0 % and 98.1 %, `tm_mac_tx` 99.5 % and 98.1 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
+| Unit and top-level tests | all pass | 722 passed in 55 suites with every bound checker built into each top-level suite, 2 known failures (below), 1 soak test skipped (`make soak`), and 627 model, bench, result-checker and suite-list self-tests, in the final CI run on commit `18df7c7` (RTL of `b789b31`) | `make test` |
+| Line and branch coverage | 90 % in every unit | 99.8 % of lines and 99.0 % of branches in total over 55 suites; lowest unit 93.3 % of lines (`tm_hsr_engine`, 14 of 15) and 94.4 % of branches (`tm_axis_tx`, 17 of 18); `tm_switch` 99.6 % and 98.6 %, `tm_dup_table` 100 % and 98.8 %, `tm_axis_rx` 98.0 % and 98.1 %, `tm_mac_tx` 99.5 % and 98.1 %, `tm_host_regs` 100 % and 100 %; the 7 RAM simulation models excluded | `make coverage` |
 | Cover points of the test plan | every point hit | 179 of 179 hit in the final CI run; the 42 release-3 tests named for them each hit their points when run alone in an earlier run of `make coverage-tests`, on the RTL before the fixes of design review sections 11 and 12 | `make coverage`, `make coverage-tests` |
-| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 231 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
+| Formal proofs | every proof passes, none undecided | 23 of 23 pass, 16 full proofs and 7 bounded (depths in [Formal proofs](doc/formal.rst)), 388 s in the final CI run; among them a MAC in at most one way of the node table (proved), a sweep visit of every set within its period (depth 150), the PPS gate only in LOCKED and HOLDOVER (proved), LOCKED kept through one missed round (proved), and the small duplicate table with the interlink requester, each frame delivered or injected at most once and no stale frame forwarded (depth 19) | `make formal` |
 | Mutants | each killed or proved equivalent, at most two waived | 79 rows (41 control, 38 data), 14 of them (M62 to M75, 7 control) drawn over the amended release-3 RTL and 9 (M76 to M84) over the withdrawal of stream first beats and the stream egress sweep gate: 70 killed, 8 proved equivalent, 1 waived (M38, below), in the final CI run; every row from M62 on killed by a model comparison, a checker assertion or the cycle watchdog | `make mutants`, `make mutants-equiv` |
 | Murphi models of the duplicate table with up to four interlink frames held, DANP lookups final at issue, the 6-cycle issue rule and the end of a dropped frame's hold at its fate | no error, each under 5 minutes | no error: message model 8,319,456 states in 91 s, pipeline model 1,290,069 states in 79 s (112 s with translation and compile) on a shared machine; a planted 7-cycle issue rule, an interlink LOOKUP blind to held frames and a hold kept until the settlement are found | `make model` |
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | all 15 units and the full-size top meet at medium effort in one plain `make synth` on a clean checkout of commit `b789b31` (7 minutes): the top 67.9 ps netlist and register path, 12 ps estimate (375,297 cells); `tm_switch` 93.6 / 189.7 / 35 ps, `tm_dup_table` 35.4 / 779.1 / 30 ps, `tm_host_regs` 371.8 / 371.8 / 303 ps; thinnest estimates `tm_pdelay` 0 ps, `tm_servo` 1 ps and `tm_supervision` 5 ps ([Synthesis](syn/README.rst), section 3) | `make synth` |
-| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 15 pass: `tm_axis_rx` and `tm_axis_tx` at commit `e4b03ec`, the 512-cell `tm_switch` (179,867 cells, WC setup +327 ps, BC hold +18 ps) at `47c0751`; the whole `tm_dup_table` (49,146 cells, +117 ps, +17 ps) and `tm_mac_tx` at `33f416f`, `tm_host_regs` (76,362 cells, +364 ps, +16 ps) and `tm_supervision` at commits with the same sources and constraints; the other units, among them `tm_servo` (29,508 cells, +139 ps, +14 ps), at `c40a81b`; each with the sources of `e4b03ec` ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr-<unit>`, `make pnr-large-tm_dup_table`, `make pnr-large-tm_switch` |
-| Layout of the top at a 512-cell buffer | as above | passes at commit `e4b03ec`: every net routed, no DRC violation, WC setup +406 ps and hold +47 ps, BC setup +779 ps and hold +13 ps, 406,389 cells | `SYNTH_EFFORT=high make pnr-large-tm_hsr_engine` |
-| Routed netlists against the RTL | equivalent | every unit layout of the row above equivalent, `tm_axis_rx` and `tm_axis_tx` proved again at `e4b03ec`; the routed 512-cell top of commit `e4b03ec` equivalent from every power-up state (2 min 41 s) and again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, 2 min 24 s) | `make netlist-equiv-<unit>`, `make netlist-equiv-large-<unit>` |
-| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `e4b03ec`: 3 of 3 tests pass (16 minutes on a shared machine), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which meets setup | `make netlist-sim` |
+| Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 16 layouts of one plain `make pnr` on a clean checkout of commit `b789b31` pass (18 of 18 with the two netlist simulations, 91 minutes): the 13 smaller units and `tm_dup_table` whole (50,062 cells, WC setup +162 ps, BC hold +13 ps), `tm_host_regs` (75,337 cells, +479 ps, +17 ps), `tm_servo` (29,508 cells, +139 ps, +14 ps), the 512-cell `tm_switch` (180,719 cells, +454 ps, +14 ps); every port with a minimum and a maximum delay, no unconstrained endpoint and no timing exception ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr` |
+| Layout of the top at a 512-cell buffer | as above | passes in the same run: every net routed, no DRC violation, WC setup +325 ps and hold +21 ps, BC setup +730 ps and hold +18 ps, 422,908 cells, from a synthesis at medium effort | `make pnr` |
+| Routed netlists against the RTL | equivalent | all 16 routed netlists of `make pnr` at `b789b31` equivalent, the 512-cell top from every power-up state; the proof after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`) is not part of `make pnr` | `make pnr`, `make netlist-equiv-large-tm_hsr_engine` |
+| Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `b789b31`, within `make pnr`: 3 of 3 tests pass (26 minutes on a machine shared with a CI run), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which meets setup | `make pnr`, `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 25.2 minutes (1,512 s) for `.ci/run` from a clean clone with an empty HOME, on commit `0f4cbc0` | `.ci/run` |
 
 DANP forwards nothing from one LAN to the other, and its delivery to the
