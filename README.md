@@ -171,7 +171,7 @@ release RTL unless the row says otherwise.
 | Slack at 312.5 MHz, slow corner, every unit and the full-size top | at least 0 ps by all three measures of [Synthesis](syn/README.rst) | all 15 units and the full-size top meet at medium effort in one plain `make synth` on a clean checkout of commit `b789b31` (7 minutes): the top 67.9 ps netlist and register path, 12 ps estimate (375,297 cells); `tm_switch` 93.6 / 189.7 / 35 ps, `tm_dup_table` 35.4 / 779.1 / 30 ps, `tm_host_regs` 371.8 / 371.8 / 303 ps; thinnest estimates `tm_pdelay` 0 ps, `tm_servo` 1 ps and `tm_supervision` 5 ps ([Synthesis](syn/README.rst), section 3) | `make synth` |
 | Layout of every unit, WC and BC corners | every net routed, no DRC, no negative setup or hold | all 16 layouts of one plain `make pnr` on a clean checkout of commit `b789b31` pass (18 of 18 with the two netlist simulations, 91 minutes): the 13 smaller units and `tm_dup_table` whole (50,062 cells, WC setup +162 ps, BC hold +13 ps), `tm_host_regs` (75,337 cells, +479 ps, +17 ps), `tm_servo` (29,508 cells, +139 ps, +14 ps), the 512-cell `tm_switch` (180,719 cells, +454 ps, +14 ps); every port with a minimum and a maximum delay, no unconstrained endpoint and no timing exception ([Layout](syn/pnr/README.rst), section 4.1) | `make pnr` |
 | Layout of the top at a 512-cell buffer | as above | passes in the same run: every net routed, no DRC violation, WC setup +325 ps and hold +21 ps, BC setup +730 ps and hold +18 ps, 422,908 cells, from a synthesis at medium effort | `make pnr` |
-| Routed netlists against the RTL | equivalent | all 16 routed netlists of `make pnr` at `b789b31` equivalent, the 512-cell top from every power-up state; the proof after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`) is not part of `make pnr` | `make pnr`, `make netlist-equiv-large-tm_hsr_engine` |
+| Routed netlists against the RTL | equivalent | all 16 routed netlists of `make pnr` at `b789b31` equivalent, the 512-cell top from every power-up state, and the same top again after an 8-cycle reset (`EQUIV_RESET_CYCLES=8`, outside `make pnr`) | `make pnr`, `make netlist-equiv-large-tm_hsr_engine` |
 | Synthesized full-size top on the simulator | passes `top_smoke`, control outputs known after reset from X | at commit `b789b31`, within `make pnr`: 3 of 3 tests pass (26 minutes on a machine shared with a CI run), every control output known after reset from an all-unknown start, `pps_out` among them; the netlist is that of medium effort, which meets setup | `make pnr`, `make netlist-sim` |
 | CI time on the 8-core developer machine | about 30 minutes | 25.2 minutes (1,512 s) for `.ci/run` from a clean clone with an empty HOME, on commit `0f4cbc0` | `.ci/run` |
 
