@@ -247,7 +247,7 @@ source overtake it there, so that copy then protects nothing.
 | Layout port constraints | each unit's minimum port delays follow its own clock tree, which assumes that the chip's tree keeps neighbouring units within about 14 ps at the fast corner ([Layout](syn/pnr/README.rst)) |
 | Reduced-size switch | at 512 cells the per-cell state array is below the RAM wrapper's macro threshold and is built from registers, so that layout lacks the two `fakeregfile_64x64` of the full switch |
 | Proof depths | the egress progress, local-frame, PPS, delivery-once and buffer conservation proofs are bounded and run on small environments, which [Formal proofs](doc/formal.rst) lists; the residence-table proof assumes the egress's commit rules |
-| Suite run time | on the simulator in the final CI run, the tests of `switch` took 1,097 s in all, `top_load` 682 s, `top_danp` 561 s, `top_modes` 533 s, `top_redbox_pair` 520 s, `top_thesis` 446 s, `dup_table` 374 s and `top_quadbox_pair` 362 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) predate the testbench speed-up and the tests added last |
+| Suite run time | on the simulator in the CI run on `18df7c7`, which shared the machine with a layout run, the tests of `top_dup_grid` took 748 s in all, `switch` 684 s, `top_danp` 434 s, `top_load` 421 s, `top_modes` 398 s, `top_redbox_pair` 397 s, `top_registers` 351 s, `top_servo_faults` 274 s, `top_quadbox_pair` 271 s and `top_release3_gaps` 257 s, each over the one-minute guide per suite; the recorded times that set the shards (`dv/lib/times_test.txt`, `times_coverage.txt`) were taken from that run with `make suite-times` |
 | Mode-write cycle in the node model | the node model takes a register write 2 cycles after the block accepts it, so at a mode write it accepts a stream frame that starts up to 2 cycles after the acceptance; only the bound checker `tm_hsr_engine_chk` holds the exact cycle (interface section 3.12) |
 | Node model gaps left | the model allows `UNIQUE` 0 or 1 for a failed ring copy where the specification counts it once; after a mode change it still records an interlink frame that was waiting at the change, which the duplicate-table datasheet settles without a record; its suppression list has no limit where the block keeps 8 entries; an untagged frame to 01-80-C2-00-00-0E below about 190 bytes may be charged its own cells or a maximum frame, because the specification does not fix when such a frame is decided, so the pool-pressure test sends only longer ones; a failed frame's host copy is booked from admission, not from its end |
 | Test weaknesses | the servo step dropped at a disable is caught through the rule that `STEPS` counts exactly when PTP time moved, because the model leaves the outcome open within 8 cycles of the step; the first-train latency test compares each frame with a later frame of the same train, since no absolute bypass latency is specified; `LaneSource` of the ring testbench can send an 11-byte gap when a Terminate falls in lane 1, which `top_tc` and `top_servo_faults` use for their lane-start tests; the suite-list self-test checks the file lists, not that each bound checker attaches, so no test checks that every bound checker stays attached in the top; the disable race of a ring port with host frames queued behind a cut-through frame is run at the top in the 2,048-cell build only; the top-level scoreboard matches frames by content, so after a mode change an old queued frame could pair with a new-mode copy of the same number (the sweep-start, order and tail-drop checks still see it); the mode-change model counts any copy that never left as discarded, which can hide a lost frame behind the tail-drop range; a ring frame within 16 cycles of a port enable change may be taken or not; once the servo is enabled the timestamp checks stop, because the bench's PHC timeline does not follow the servo; the 7-cycle rule of a `PD_DELAY` write is neither modelled nor placed; where the specification allows either outcome (skew counted at frame ends in DANP, an interlink and ring copy race, `MAX_LEN` written inside frames, tail-drop counts at admission) the tests take the block's outcome within the allowed set; only `top_release3_gaps.test_start_beat_in_the_rest_of_a_cut_frame` records the start beats taken on `s_il` and `s_host`, so another mode-write test would date a frame started in the dropped rest of a cut frame at a wrong cycle, and no test places such a start beat after `STATUS` bit 0 rises and before the port is enabled again, a case the specification does not settle; the node model's rule for a stream frame cut by a new start allows `RX` 0 or 1 where the top-level datasheet counts it once; the switch checker's pool checks are looser for 4 cycles after a `QUEUE` or `MAX_LEN` write, and take the committed cells from the block's own occupancy and precharge registers; the PHC, servo and supervision checkers were read against the registers the host may write under traffic only in their configuration parts; the `axis` bench's source never withdraws a waiting first beat, so withdrawals by the source, a disable or a sweep with a grant in flight are covered only by the directed `axis.test_rx_withdrawn_grant_returned`; mutant M80 is killed only by the cycle watchdog of that test; no cover point counts two or three owed start grants, which only line and branch coverage show; in the register-read suite (`top_reg_reads`) the high half of a counter is only seen as 0, a counter read without its pending events passes within a 64-cycle tolerance unless it changes the final totals, the 8- and 16-cycle visibility bounds are taken from the PHC and MAC datasheets, no two timestamp entries of A and B fall in one cycle, and the servo and supervision registers are read only while static; in `top_egress` the arbitration margins come from the datasheets, the round-robin check is a bound, the ring egresses see no back-pressure beyond the MAC's gap, two of its tests use one seed each, and two planted egress faults (the `room` term of a start, `m_ready` in the frame-end test) were not caught; in `top_dup_meet` the older-number rule changes no verdict at the pins in the HSR modes, so only the DANP test and the bound checker see a fault there, no interlink frame shares a number with a ring copy within the 85-cycle window, and with both copies of every failed pair failing, a suppression-list fault that mixes up the two ports is not caught |
